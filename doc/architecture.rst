@@ -1,0 +1,307 @@
+==========================================
+Chertsey-DEMOD Architecture
+==========================================
+
+1. Design
+=========
+
+Chertsey-DEMOD is one DVB-T-class demodulator channel. Real IF samples enter
+at 256/7 MHz and leave as 188-byte transport packets on AXI4-Stream. The
+whole block runs in one clock domain at 2304/7 MHz (329.142857 MHz) with one
+synchronous active-low reset. It follows the split between inner and outer
+receiver of the reference chapter (OFDM for Digital Broadcasting
+Applications, section 3.3.1). The inner receiver synchronizes, transforms and
+estimates the channel. The outer receiver equalizes, demaps and decodes.
+
+Acquisition runs once after reset, retune or loss of lock and then hands over
+to tracking. Every symbol carries a descriptor that travels beside its data,
+so no unit reads mode, guard, constellation or code rate from a live register
+while it processes a symbol, and a retune never mixes two configurations in
+one symbol.
+
+The units below sit under the top module ``cdm_demod``.
+
+.. table:: Units
+
+   ===================================  ==============  =====================================================
+   Unit                                 Module          Function
+   ===================================  ==============  =====================================================
+   Front end                            ``cdm_fe``      DC removal, fs/4 mix, half-band, Farrow, channel
+                                                        filter, tuner AGC, in-band gain, NCO shifter
+   Acquisition                          ``cdm_acq``     Cyclic-prefix correlator, integer offset search
+   FFT                                  ``cdm_fft``     Memory-based 2K/8K radix-4/2 transform
+   Tracking                             ``cdm_trk``     Window generator, pilot pre-pass, rotator, loops
+   Channel estimator                    ``cdm_chest``   Pilot phase, time and frequency interpolation
+   Equalizer and measurement            ``cdm_eqm``     One-tap equalizer, CSI, MER, capture
+   TPS and frame                        ``cdm_tps``     Differential TPS decoding, frame sync
+   Symbol deinterleaver and demapper    ``cdm_sdm``     Symbol and bit deinterleaving, soft metrics,
+                                                        depuncturing
+   Viterbi                              ``cdm_vit``     64-state decoder, re-encoder for channel BER
+   Outer decoder                        ``cdm_outer``   Sync search, Forney, RS(204,188), descrambler,
+                                                        packet FIFO
+   Control                              ``cdm_ctrl``    APB4 registers, tables, lock state machine,
+                                                        interrupts
+   ===================================  ==============  =====================================================
+
+The shared types, widths and constants are in ``cdm_pkg``. Memories are
+instantiated through ``cdm_ram_sp`` (one port) and ``cdm_ram_1r1w`` (one read
+and one write port). A common CORDIC (``cdm_cordic``), reciprocal
+(``cdm_recip``) and synchronous FIFO (``cdm_fifo``) are instantiated where
+needed.
+
+2. Rates and clock budget
+=========================
+
+All rates are exact multiples of the 64/7 MHz baseband rate of an 8 MHz
+channel. The table gives clocks per sample.
+
+.. table:: Clocks per sample
+
+   ============================================  =====  =====  =====  =====
+   Point                                         8 MHz  7 MHz  6 MHz  5 MHz
+   ============================================  =====  =====  =====  =====
+   ADC, real                                     9      9      9      9
+   After fs/4 mix and half-band, 128/7 MHz       18     18     18     18
+   Farrow output, twice the baseband rate        18     20.57  24     28.8
+   Baseband rate after the channel filter        36     41.14  48     57.6
+   ============================================  =====  =====  =====  =====
+
+The sampling loop trims the Farrow rate by up to ±100 ppm, and the Farrow can
+emit two outputs for one input. Every unit at the Farrow output rate accepts a
+sample every 16 clocks (``FARROW_SLOT``), and every unit at the baseband rate
+a sample every 32 clocks (``BB_SLOT``), with no loss.
+
+From the FFT output on, carriers move in slots of 32 clocks
+(``CARRIER_SLOT``). Every unit from the FFT output to the symbol
+deinterleaver sustains one carrier per 32 clocks indefinitely. The symbol
+period leaves room for this in the tightest case.
+
+.. table:: Symbol budget at 8 MHz, guard 1/32
+
+   ====  =================  =========  ===================  ==================  ========
+   Mode  Symbol (clocks)    FFT        Pilot pre-pass       Carrier stream      Slack
+   ====  =================  =========  ===================  ==================  ========
+   8K    304,128            30,000     1,500 (6,100)        218,144             54,000
+   2K    76,032             8,000      500 (1,600)          54,560              12,900
+   ====  =================  =========  ===================  ==================  ========
+
+The pre-pass figures in brackets apply while the integer search widens the
+pre-pass to ±8 neighbours. Every arithmetic stage holds at most one 16x16
+multiply or one 32-bit add between registers.
+
+3. Symbol descriptor
+====================
+
+The window generator stamps a descriptor (``desc_t``) on every FFT window.
+It travels beside every beat of the symbol and is constant within the symbol.
+A unit may register it on the first beat.
+
+.. table:: Descriptor fields
+
+   ==================  ======  ===============================================================
+   Field               Bits    Meaning
+   ==================  ======  ===============================================================
+   mode                1       2K or 8K
+   guard               2       1/32, 1/16, 1/8, 1/4
+   constellation       2       QPSK, 16-QAM, 64-QAM
+   rate                3       1/2, 2/3, 3/4, 5/6, 7/8
+   sym_idx             7       Symbol index, modulo 68 with frame_sync, else modulo 4
+   frame_sync          1       sym_idx comes from frame sync
+   pilot_phase_ok      1       sym_idx modulo 4 is the transmitter's
+   seq                 8       Window sequence number, one more than the previous window
+   seq_break           1       One or more symbols were lost before this one
+   win_shift           13      Accumulated window shift W, modulo Nu
+   est_valid           1       The channel estimate history is full
+   ==================  ======  ===============================================================
+
+The window generator sets ``sym_idx`` to ``seq`` modulo 4 with
+``pilot_phase_ok`` low. The channel estimator replaces ``sym_idx`` and sets
+``pilot_phase_ok`` once the scattered-pilot phase is decided, and sets
+``est_valid``. Frame sync later replaces ``sym_idx`` modulo 68. Because 68 is
+a multiple of 4, symbol parity is right from the pilot phase alone.
+
+Any unit that discards a symbol sets ``seq_break`` on the next symbol it
+passes on. A unit that receives a symbol whose ``seq`` is not one more than
+the previous one also sets it. The first symbol after a flush carries
+``seq_break``. The outer decoder restarts its sync search, packet counter and
+Forney fill count on a break, because a gap in the symbol sequence shifts the
+group phase of the packet stream.
+
+4. Unit-boundary streams
+========================
+
+Streams between units are valid-qualified and carry no backpressure, except
+the depunctured pair stream into the Viterbi decoder (valid and ready) and the
+transport stream. The producer guarantees the minimum spacing in the table,
+and the consumer accepts a beat at that spacing indefinitely. Each stream type
+is a packed struct of ``cdm_pkg``.
+
+.. table:: Streams
+
+   ==============================  ===============  ==================  ===========================  =====================
+   Stream                          Type             Producer            Consumers                    Minimum spacing
+   ==============================  ===============  ==================  ===========================  =====================
+   Baseband samples                ``cplx_t``       ``cdm_fe``          ``cdm_acq``, ``cdm_trk``     32 clocks
+   FFT window                      ``win_beat_t``   ``cdm_trk``         ``cdm_fft``                  32 clocks
+   FFT bins                        ``bin_beat_t``   ``cdm_fft``         ``cdm_trk``, ``cdm_acq``     2 clocks (pre-pass),
+                                                                                                     32 clocks (carriers)
+   Rotated carriers                ``cell_beat_t``  ``cdm_trk``         ``cdm_chest``                32 clocks
+   Estimated cells                 ``est_beat_t``   ``cdm_chest``       ``cdm_eqm``                  32 clocks
+   Equalized data cells            ``eq_beat_t``    ``cdm_eqm``         ``cdm_sdm``                  32 clocks
+   TPS cells                       ``tps_beat_t``   ``cdm_eqm``         ``cdm_tps``                  32 clocks
+   Depunctured pairs               ``pair_beat_t``  ``cdm_sdm``         ``cdm_vit``                  valid and ready
+   Decoded bits                    ``bit_beat_t``   ``cdm_vit``         ``cdm_outer``                4 clocks
+   ==============================  ===============  ==================  ===========================  =====================
+
+Each symbol stream carries ``first`` on its first beat and ``last`` on its
+last. A descriptor port (``desc_t``) runs beside every symbol stream.
+
+4.1 FFT bins
+------------
+
+The FFT emits two passes per symbol. The pilot pre-pass (``pass`` =
+``PASS_PILOT``) emits the continual-pilot bins in ascending order of the
+position list. While the integer search runs it emits, for each continual
+pilot p, the bins p−8 to p+8, so ``carrier`` is signed. The carrier pass
+(``PASS_CARRIER``) emits the K active carriers in ascending k. Carrier k sits
+at FFT bin (k − (K−1)/2) modulo Nu, so the channel is centred on DC.
+
+A unit-power data cell has RMS 4096 (``CELL_UNIT``) on each complex bin, 2^-3
+of full scale. The same unit applies to the channel estimate (a flat unit
+channel reads 4096) and to the equalized cell (a transmitted point of unit
+power reads with RMS 4096).
+
+4.2 Window ramp
+---------------
+
+The rotator of the tracking unit turns carrier k by −c_s plus
+2π·(k − (K−1)/2)·W/Nu, and the pre-pass bins by the same ramp. The ramp uses
+the signed index k − (K−1)/2, the true FFT bin, because a ramp over the
+unsigned index would leave a common phase of 2π·852/2048 after a one-sample
+window move, which the carrier loop would take as a frequency error.
+
+4.3 Soft metrics
+----------------
+
+The axis value of the equalized cell is scaled to ASK units, r = z/4096
+times √2, √10 or √42 for QPSK, 16-QAM and 64-QAM, so points fall on odd
+integers. The metric follows the recursion of the reference chapter (section
+3.3.2), D(M−1) = r and D(m) = 2^(m+1) − |D(m+1)|, with a positive D for bit
+one. The output is round(4·D·csi/64) saturated to ±15. Bits y0, y2 and y4 of a
+cell word drive the real axis (y0 most significant), and y1, y3 and y5 the
+imaginary axis, with the Gray ASK mapping of the reference chapter (Figure
+3.3b).
+
+4.4 Bit permutation tables
+--------------------------
+
+For v bits per cell and blocks of 126 cells, table entry j = c·v + i (cell c
+of the block, bit i of the cell word) holds n, the position within the block
+of the coded bit that the transmitter placed there (0 to 126·v − 1, in the
+order after puncturing). One table per constellation covers both the
+demultiplexing and the bit interleaving.
+
+5. Unit ports
+=============
+
+Every datapath unit has ``i_clk``, ``i_rst_n`` and ``i_flush``. A flush is a
+synchronous pulse of one or more clocks that returns every state of the unit
+to its reset value but leaves register and table contents alone. Status
+outputs use the ``*_status_t`` structs of ``cdm_pkg``. Register fields arrive
+as individual ports named after the ``cfg_t`` field (``i_<field>``).
+
+.. table:: Unit ports beyond clock, reset and flush
+
+   ===============  =====================================================================================
+   Module           Ports
+   ===============  =====================================================================================
+   ``cdm_fe``       i_adc_valid, i_adc_data, i_bandwidth, i_agc_target, i_agc_window_log2,
+                    i_agc_gain_shift, i_agc_lock_band, i_agc_gain_init, i_agc_hold, i_dc_shift,
+                    i_bb_target, i_nco_mode, i_nco_word, i_nco_update, i_sfo_word, i_sfo_update,
+                    o_agc_gain, o_agc_update, o_bb_valid, o_bb_data, o_status
+   ``cdm_acq``      i_bb_valid, i_bb_data, i_start, i_mode, i_guard, i_auto_mode, i_acq_edge_frac,
+                    i_acq_confirm, i_acq_margin, i_acq_avg_log2, i_int_ratio, i_int_start, i_bin_valid,
+                    i_bin, i_bin_desc, o_timing_valid, o_timing_count, o_timing_mode, o_timing_guard,
+                    o_frac_word, o_int_valid, o_int_word, o_status
+   ``cdm_trk``      i_bb_valid, i_bb_data, i_timing_valid, i_timing_count, i_timing_mode,
+                    i_timing_guard, i_frac_word, i_int_valid, i_int_word, i_constellation, i_rate,
+                    i_bin_valid, i_bin, i_bin_desc, o_win_valid, o_win, o_win_desc, o_cell_valid, o_cell,
+                    o_cell_desc, o_nco_mode, o_nco_word, o_nco_update, o_sfo_word, o_sfo_update
+   ``cdm_fft``      i_win_valid, i_win, i_win_desc, i_int_search, o_pos_req, i_pos_data, o_bin_valid,
+                    o_bin, o_bin_desc, o_status
+   ``cdm_chest``    i_cell_valid, i_cell, i_cell_desc, i_pilot_seed, i_interp_set, i_cfg_req, o_cfg_rsp,
+                    o_pos_cp_req, i_pos_cp_data, o_pos_tps_req, i_pos_tps_data, o_est_valid, o_est,
+                    o_est_desc, o_status
+   ``cdm_eqm``      i_est_valid, i_est, i_est_desc, o_eq_valid, o_eq, o_eq_desc, o_tps_valid, o_tps,
+                    o_tps_desc
+   ``cdm_sdm``      i_eq_valid, i_eq, i_eq_desc, i_cfg_req, o_cfg_rsp, o_pair_valid, i_pair_ready,
+                    o_pair, o_status
+   ``cdm_vit``      i_pair_valid, o_pair_ready, i_pair, i_ber_window_log2, o_bit_valid, o_bit, o_status
+   ``cdm_outer``    i_bit_valid, i_bit, i_sync_confirm, i_sync_miss, i_ed_seed, o_ts_tvalid,
+                    i_ts_tready, o_ts_tdata, o_ts_tlast, o_ts_tuser, o_status
+   ===============  =====================================================================================
+
+The acquisition reports timing as ``o_timing_count``, the baseband sample
+count since the last flush of the first sample of an FFT window. The tracking
+unit counts the same baseband strobes from the same flush, so both counts
+agree. The NCO word is in carrier spacings with 16 fraction bits
+(``NCO_WORD_W`` = 24). The front end turns it into a phase increment of
+word·2^16/Nu per baseband sample on a 32-bit accumulator, so the word means
+the same for every bandwidth. The sampling word is a rate trim of 2^-24 per
+LSB. Both words take effect on their update strobe.
+
+6. Configuration bus and tables
+===============================
+
+The control unit holds the continual-pilot and TPS position lists in flops
+and serves them through read ports (``pos_rd_req_t`` in, position out one
+clock later). The other tables sit in banks inside the units that read them:
+H(q) and the bit permutations in ``cdm_sdm``, the interpolator coefficients in
+``cdm_chest``. The control unit reaches them over the configuration bus
+(``cfg_req_t`` and ``cfg_rsp_t``). A request is held until the bank answers
+ready for one clock, which it does within 16 clocks (``BANK_WAIT_MAX``). Read
+data is valid with ready. A bank serves the request in a cycle that its own
+datapath leaves free.
+
+7. Memories
+===========
+
+.. table:: Main memories
+
+   ============================  ===========================  ==============
+   Memory                        Size                         Unit
+   ============================  ===========================  ==============
+   Correlator delay line         8192 x 2 x 8 bits            ``cdm_acq``
+   FFT symbol buffers            2 x 4 banks x 2048 x 32      ``cdm_fft``
+   Channel estimator data delay  3 symbols of cells           ``cdm_chest``
+   Pilot history                 2 x 2273 x 32                ``cdm_chest``
+   Symbol deinterleaver          6048 x (32 + 8)              ``cdm_sdm``
+   H(q) tables                   (1512 + 6048) x 13           ``cdm_sdm``
+   Survivor memory               64 x 128 steps               ``cdm_vit``
+   Forney deinterleaver          1122 x 8                     ``cdm_outer``
+   RS codeword buffers           3 x 204 x 8                  ``cdm_outer``
+   Packet FIFO                   16 x 188 x 10                ``cdm_outer``
+   ============================  ===========================  ==============
+
+Arrays above 4,096 bits map to the PDK's memory macros in the layout flow.
+Smaller arrays stay as flops.
+
+8. Numeric budget
+=================
+
+The 45 dB implementation MER target leaves about 3 dB over the sum of the
+contributors below. Each figure is in dB below the power of a unit data cell.
+
+.. table:: Noise budget
+
+   ==============================================  ========
+   Contributor                                     Budget
+   ==============================================  ========
+   ADC quantization in band                        −62 dB
+   Mix, half-band, Farrow and channel filter       −60 dB
+   NCO                                             −75 dB
+   FFT against a floating-point transform          −60 dB
+   Storage quantization in the channel estimator   −60 dB
+   Frequency interpolation inside the extent       −50 dB
+   Equalizer arithmetic                            −60 dB
+   ==============================================  ========
