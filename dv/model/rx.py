@@ -1,0 +1,390 @@
+# =============================================================================
+# rx.py : floating-point OFDM receiver
+# =============================================================================
+
+import json
+import os
+import sys
+
+if __name__ == "__main__" and not __package__:
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    import model  # noqa: F401
+    __package__ = "model"
+
+import numpy as np
+from scipy import signal
+
+from .common import (ASK_NORM, BITS_PER_CELL, BLOCK_CELLS, CELL_UNIT, CSI_UNIT, K,
+                     PILOT_BOOST, SOFT_MAX, SYMBOLS_PER_FRAME, adc_over_baseband)
+from .outer import decode_stream, rs_decode  # noqa: F401
+from .tables import cell_types
+from .tx import TxConfig, build_cells, carrier_bins, pilot_reference, resampling_filter
+from .viterbi import depuncture, viterbi_decode  # noqa: F401
+
+LEADING_EDGE_FRACTION = 0.9
+EXTENT_LEVEL_DB = 15.0
+FIT_LEVEL_DB = 30.0
+TAP_MARGIN = 6
+REGULARIZATION = 1e-4
+INTEGER_SEARCH = 8
+FINE_TIMING_PASSES = 3
+
+
+# -----------------------------------------------------------------------------
+# Soft metrics
+# -----------------------------------------------------------------------------
+def soft_metrics(z, csi, constellation, unit=CELL_UNIT):
+    # z in units where `unit` is a unit cell, csi with 64 at the running mean.
+    # Returns integers in -15..+15, one column per cell bit y0..y(v-1).
+    z = np.atleast_1d(np.asarray(z, dtype=np.complex128)) / unit
+    csi = np.broadcast_to(np.asarray(csi, dtype=np.float64), z.shape)
+    width = BITS_PER_CELL[constellation]
+    levels = width // 2
+    scale = np.sqrt(ASK_NORM[constellation])
+    out = np.zeros(z.shape + (width,), dtype=np.int64)
+    for axis, component in enumerate((z.real, z.imag)):
+        metric = component * scale
+        for m in range(levels - 1, -1, -1):
+            value = np.floor(4.0 * metric * csi / CSI_UNIT + 0.5)
+            out[..., axis + 2 * (levels - 1 - m)] = np.clip(value, -SOFT_MAX, SOFT_MAX)
+            metric = 2.0 ** m - np.abs(metric)
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Capture files
+# -----------------------------------------------------------------------------
+def read_capture(bin_path, json_path=None):
+    json_path = json_path or os.path.splitext(bin_path)[0] + ".json"
+    samples = np.fromfile(bin_path, dtype="<i2").astype(np.float64)
+    with open(json_path) as handle:
+        sidecar = json.load(handle)
+    tables_dir = sidecar.get("tables_dir", "")
+    if not os.path.isabs(tables_dir):
+        repository = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+        for base in (os.path.dirname(os.path.abspath(json_path)), os.getcwd(), repository):
+            if os.path.isfile(os.path.join(base, tables_dir, "seeds.hex")):
+                sidecar["tables_dir"] = os.path.join(base, tables_dir)
+                break
+    return samples, sidecar
+
+
+def config_from_sidecar(sidecar):
+    known = ("mode", "guard", "bandwidth", "constellation", "rate", "tables_dir",
+             "payload_seed", "pilot_seed", "dispersal_seed", "tps_sync")
+    arguments = {key: sidecar[key] for key in known if sidecar.get(key) is not None}
+    return TxConfig(**arguments)
+
+
+# -----------------------------------------------------------------------------
+# Front end
+# -----------------------------------------------------------------------------
+def if_to_baseband(samples, bandwidth):
+    samples = np.asarray(samples, dtype=np.float64)
+    samples = samples - samples.mean()
+    mixed = samples * np.exp(-0.5j * np.pi * np.arange(samples.size))
+    ratio = adc_over_baseband(bandwidth)
+    up, down = ratio.denominator, ratio.numerator
+    fir = resampling_filter(up, down)
+    return 2.0 * signal.resample_poly(mixed, up, down, window=fir)
+
+
+# -----------------------------------------------------------------------------
+# Cyclic-prefix correlation
+# -----------------------------------------------------------------------------
+def cp_correlation(baseband, nu, ng):
+    period = nu + ng
+    lagged = baseband[:-nu] * np.conj(baseband[nu:])
+    energy = 0.5 * (np.abs(baseband[:-nu]) ** 2 + np.abs(baseband[nu:]) ** 2)
+    window = np.ones(ng)
+    correlation = signal.fftconvolve(lagged, window, mode="valid")
+    power = signal.fftconvolve(energy, window, mode="valid").real
+    periods = correlation.size // period
+    folded = correlation[:periods * period].reshape(periods, period).sum(axis=0)
+    folded_power = power[:periods * period].reshape(periods, period).sum(axis=0)
+    return folded, folded_power
+
+
+def coarse_timing(baseband, nu, ng):
+    # Returns the first FFT window start and the fractional offset in spacings.
+    period = nu + ng
+    folded, power = cp_correlation(baseband, nu, ng)
+    metric = np.abs(folded) / np.maximum(power.mean(), 1e-30)
+    peak = int(np.argmax(metric))
+
+    # Leading edge of the plateau marks the first path
+    edge = peak
+    threshold = LEADING_EDGE_FRACTION * metric[peak]
+    for back in range(1, period // 2):
+        if metric[(peak - back) % period] < threshold:
+            break
+        edge = (peak - back) % period
+    fractional = -np.angle(folded[peak]) / (2.0 * np.pi)
+    return (edge + ng) % period, fractional, metric
+
+
+# -----------------------------------------------------------------------------
+# Receiver
+# -----------------------------------------------------------------------------
+class Receiver:
+    def __init__(self, config):
+        self.config = config
+        self.mode = config.mode
+        self.nu = config.nu
+        self.ng = config.ng
+        self.period = self.nu + self.ng
+        self.kc = (K[self.mode] - 1) // 2
+        self.prbs, self.reference = pilot_reference(config)
+        self.cp = config.tables.cp[self.mode]
+        self.tps = config.tables.tps[self.mode]
+
+    # Spectra of every whole window from start
+    def spectra(self, baseband, start):
+        count = (baseband.size - start - self.nu) // self.period + 1
+        positions = start + self.period * np.arange(count)
+        index = positions[:, None] + np.arange(self.nu)[None, :]
+        full = np.fft.fft(baseband[index], axis=1) / np.sqrt(self.nu)
+        return full, full[:, carrier_bins(self.mode)], positions
+
+    def integer_offset(self, full):
+        best, best_value = 0, -1.0
+        bins = carrier_bins(self.mode)[self.cp]
+        for shift in range(-INTEGER_SEARCH, INTEGER_SEARCH + 1):
+            values = full[:, (bins + shift) % self.nu]
+            total = np.abs(np.sum(values[1:] * np.conj(values[:-1])))
+            if total > best_value:
+                best, best_value = shift, total
+        return best
+
+    def residual_offset(self, carriers):
+        pilots = carriers[:, self.cp]
+        increment = np.angle(np.sum(pilots[1:] * np.conj(pilots[:-1])))
+        return increment * self.nu / (2.0 * np.pi * self.period)
+
+    def common_phase(self, carriers):
+        pilots = carriers[:, self.cp]
+        increments = np.angle(np.sum(pilots[1:] * np.conj(pilots[:-1]), axis=1))
+        phase = np.concatenate([[0.0], np.cumsum(increments)])
+        return carriers * np.exp(-1j * phase)[:, None]
+
+    def pilot_phase(self, carriers):
+        power = np.abs(carriers) ** 2
+        scores = []
+        for hypothesis in range(4):
+            score = 0.0
+            for symbol in range(carriers.shape[0]):
+                offset = 3 * ((symbol + hypothesis) % 4)
+                score += power[symbol, offset::12].sum()
+            scores.append(score)
+        return int(np.argmax(scores))
+
+    # Linear interpolation over Ds = 4 on every pilot-grid carrier
+    def time_interpolate(self, carriers, phase):
+        symbols = carriers.shape[0]
+        grid = np.arange(0, K[self.mode], 3)
+        estimate = np.zeros((symbols, grid.size), dtype=np.complex128)
+        valid = np.zeros(symbols, dtype=bool)
+        for column, carrier in enumerate(grid):
+            owners = [s for s in range(symbols) if (carrier - 3 * ((s + phase) % 4)) % 12 == 0]
+            values = carriers[owners, carrier] / self.reference[carrier]
+            estimate[:, column] = (np.interp(np.arange(symbols), owners, values.real)
+                                   + 1j * np.interp(np.arange(symbols), owners, values.imag))
+        first_full = 3
+        last_full = symbols - 4
+        valid[first_full:last_full + 1] = True
+        return grid, estimate, valid
+
+    def delay_profile(self, grid, estimate, valid):
+        spread = np.zeros((estimate.shape[0], self.nu), dtype=np.complex128)
+        spread[:, grid] = estimate
+        profile = np.mean(np.abs(np.fft.ifft(spread, axis=1)[valid]) ** 2, axis=0)
+
+        # Window frame read only over Ng/2 +- Nu/6, where every path fits
+        span = self.nu // 3
+        taps = np.arange(self.ng // 2 - span // 2, self.ng // 2 + span // 2)
+        values = profile[taps % self.nu]
+        above = np.flatnonzero(values >= values.max() * 10 ** (-EXTENT_LEVEL_DB / 10))
+
+        # Taps for the fit, each strong tap widened by the margin
+        strong = np.flatnonzero(values >= values.max() * 10 ** (-FIT_LEVEL_DB / 10))
+        chosen = np.zeros(taps.size, dtype=bool)
+        for index in strong:
+            chosen[max(index - TAP_MARGIN, 0):index + TAP_MARGIN + 1] = True
+        return int(taps[above[0]]), int(taps[above[-1]]), taps[chosen]
+
+    def frequency_interpolate(self, grid, estimate, taps):
+        # Regularized least squares because a dense tap set is badly conditioned
+        basis = np.exp(-2j * np.pi * np.outer(grid, taps) / self.nu)
+        normal = basis.conj().T @ basis
+        normal += REGULARIZATION * grid.size * np.eye(taps.size)
+        impulse = np.linalg.solve(normal, basis.conj().T @ estimate.T)
+        placed = np.zeros((self.nu, estimate.shape[0]), dtype=np.complex128)
+        placed[taps % self.nu] = impulse
+        return (np.fft.fft(placed, axis=0)[:K[self.mode]]).T
+
+    def run(self, samples, lead_samples=0, first_symbol=0):
+        config = self.config
+        baseband = if_to_baseband(samples, config.bandwidth)
+
+        # Acquisition
+        start, fractional, _ = coarse_timing(baseband, self.nu, self.ng)
+        baseband = baseband * np.exp(-2j * np.pi * fractional * np.arange(baseband.size) / self.nu)
+        full, _, _ = self.spectra(baseband, start)
+        shift = self.integer_offset(full)
+        baseband = baseband * np.exp(-2j * np.pi * shift * np.arange(baseband.size) / self.nu)
+
+        # Residual offset from the continual-pilot rotation, because an echo
+        # biases the cyclic-prefix phase enough to leave visible ICI
+        for _ in range(2):
+            _, carriers, _ = self.spectra(baseband, start)
+            residual = self.residual_offset(carriers)
+            baseband = baseband * np.exp(-2j * np.pi * residual * np.arange(baseband.size) / self.nu)
+            fractional += residual
+
+        # Fine timing from the delay profile, then the final windows
+        for attempt in range(FINE_TIMING_PASSES):
+            _, carriers, positions = self.spectra(baseband, start)
+            carriers = self.common_phase(carriers)
+            phase = self.pilot_phase(carriers)
+            grid, estimate, valid = self.time_interpolate(carriers, phase)
+            first, last, taps = self.delay_profile(grid, estimate, valid)
+            move = int(np.round((first + last) / 2.0 - self.ng / 2.0))
+            if move == 0 or attempt == FINE_TIMING_PASSES - 1:
+                break
+            start = (start + move) % self.period
+
+        # Normalize so that a unit channel reads 1.0
+        symbols = carriers.shape[0]
+        frame_index = self.frame_index(positions, lead_samples, first_symbol, phase)
+        types = np.array([cell_types(self.mode, s, self.cp, self.tps) for s in frame_index])
+        expected = np.mean(np.where(types == 0, 1.0, np.where(types == 3, 1.0, PILOT_BOOST ** 2)))
+        gain = np.sqrt(np.mean(np.abs(carriers) ** 2) / expected)
+        carriers = carriers / gain
+        estimate = estimate / gain
+
+        # Channel and equalization
+        channel = self.frequency_interpolate(grid, estimate, taps)
+        magnitude = np.abs(channel)
+        equalized = carriers / np.where(magnitude > 0, channel, 1.0)
+        csi = np.clip(np.round(CSI_UNIT * magnitude / magnitude[valid].mean()), 0, 255)
+
+        # Inner decoding
+        width = BITS_PER_CELL[config.constellation]
+        serial = []
+        data_cells = []
+        for row in range(symbols):
+            index = frame_index[row] % SYMBOLS_PER_FRAME
+            data = np.flatnonzero(types[row] == 0)
+            data_cells.append(data)
+            soft = soft_metrics(equalized[row, data], csi[row, data], config.constellation,
+                                unit=1.0)
+            words = np.empty_like(soft)
+            hq = config.tables.hq[self.mode]
+            if index % 2 == 0:
+                words[:] = soft[hq]
+            else:
+                words[hq] = soft
+            blocks = words.reshape(-1, BLOCK_CELLS * width)
+            coded = np.empty_like(blocks)
+            coded[:, config.tables.perm[config.constellation]] = blocks
+            serial.append(coded.reshape(-1))
+        pairs, erasures = depuncture(np.concatenate(serial), config.rate)
+        decoded = viterbi_decode(pairs, erasures, start_state=0 if frame_index[0] == 0 else None)
+        packets = decode_stream(decoded, config.dispersal_seed)
+
+        # MER against the transmitted cells, weighted by |H|^2 so nulls do not dominate
+        sent = build_cells(config, int(frame_index[-1]) + 1)["cells"][frame_index]
+        mer_symbol = np.full(symbols, np.nan)
+        totals = np.zeros(4)
+        for row in range(symbols):
+            if not valid[row]:
+                continue
+            data = data_cells[row]
+            weight = magnitude[row, data] ** 2
+            error = np.abs(equalized[row, data] - sent[row, data]) ** 2
+            power = np.abs(sent[row, data]) ** 2
+            sums = np.array([np.sum(weight * power), np.sum(weight * error),
+                             np.sum(power), np.sum(error)])
+            mer_symbol[row] = 10 * np.log10(sums[0] / max(sums[1], 1e-30))
+            totals += sums
+
+        tps_bits = self.tps_bits(carriers)
+        return {
+            "packets": packets,
+            "decoded_bits": decoded,
+            "mer_db": 10 * np.log10(totals[0] / max(totals[1], 1e-30)),
+            "mer_unweighted_db": 10 * np.log10(totals[2] / max(totals[3], 1e-30)),
+            "mer_symbol_db": mer_symbol,
+            "frame_index": frame_index,
+            "window_start": int(start),
+            "fractional_offset": float(fractional),
+            "integer_offset": int(shift),
+            "pilot_phase": int(phase),
+            "extent": (first, last),
+            "valid": valid,
+            "carriers": carriers * CELL_UNIT,
+            "channel": channel * CELL_UNIT,
+            "equalized": equalized,
+            "csi": csi,
+            "tps_bits": tps_bits,
+            "tps_frame_starts": self.tps_frame_starts(tps_bits),
+        }
+
+    def frame_index(self, positions, lead_samples, first_symbol, phase):
+        absolute = np.round((positions - self.ng - lead_samples) / self.period).astype(int)
+        index = absolute + first_symbol
+        if (index[0] - phase) % 4:
+            raise RuntimeError(f"pilot phase {phase} disagrees with symbol index {index[0]}")
+        return index
+
+    def tps_bits(self, carriers):
+        # Bit i is the differential decision of row i + 1 against row i
+        cells = carriers[:, self.tps]
+        soft = np.sum(np.real(cells[1:] * np.conj(cells[:-1])), axis=1)
+        return (soft < 0).astype(np.uint8)
+
+    def tps_frame_starts(self, bits):
+        # Rows holding frame index 0, found from the sync word or its inverse
+        word = np.array([(self.config.tps_sync >> (15 - i)) & 1 for i in range(16)], dtype=np.uint8)
+        starts = []
+        for row in range(bits.size - 15):
+            window = bits[row:row + 16]
+            if np.array_equal(window, word) or np.array_equal(window, 1 - word):
+                starts.append(row)
+        return starts
+
+
+def post_viterbi_ber(result, config, guard_bits=128):
+    # Decoded bits against the transmitted ones, skipping the unterminated tail
+    decoded = result["decoded_bits"]
+    offset = int(result["frame_index"][0]) * config.info_bits_per_symbol
+    symbols = int(result["frame_index"][-1]) + 1
+    sent = build_cells(config, symbols)["bits"][offset:offset + decoded.size]
+    count = min(sent.size, decoded.size) - guard_bits
+    errors = int(np.count_nonzero(decoded[:count] != sent[:count]))
+    return errors / count, errors, count
+
+
+def receive(bin_path, json_path=None):
+    samples, sidecar = read_capture(bin_path, json_path)
+    receiver = Receiver(config_from_sidecar(sidecar))
+    return receiver.run(samples, sidecar.get("lead_samples", 0) or 0,
+                        sidecar.get("first_symbol", 0) or 0)
+
+
+def main(arguments=None):
+    arguments = sys.argv[1:] if arguments is None else arguments
+    if not arguments:
+        print("usage: rx.py capture.bin [capture.json]")
+        return 2
+    result = receive(*arguments[:2])
+    packets = result["packets"]
+    flagged = sum(packet["error"] for packet in packets)
+    print(f"packets {len(packets)} flagged {flagged} mer {result['mer_db']:.2f} dB "
+          f"window {result['window_start']} offset {result['integer_offset']} "
+          f"{result['fractional_offset']:+.4f} spacings")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

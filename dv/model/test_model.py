@@ -1,0 +1,443 @@
+#!/usr/bin/env python3
+# =============================================================================
+# test_model.py : self-checks of the reference model and table sets
+# =============================================================================
+
+import os
+import shutil
+import sys
+import tempfile
+import time
+import traceback
+
+sys.dont_write_bytecode = True
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.dirname(HERE))
+
+import numpy as np  # noqa: E402
+
+from model import common, outer, rx, tables, tx, viterbi  # noqa: E402
+
+CASES = os.path.normpath(os.path.join(HERE, "..", "tests", "cases"))
+RESULTS = []
+
+
+def check(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+def case(function):
+    def run():
+        started = time.time()
+        try:
+            function()
+            RESULTS.append((function.__name__, True, ""))
+            status = "PASS"
+        except Exception as error:  # every failure is reported, never skipped
+            RESULTS.append((function.__name__, False, str(error)))
+            status = "FAIL"
+            traceback.print_exc()
+        print(f"{status} {function.__name__} ({time.time() - started:.1f} s)", flush=True)
+    run.__name__ = function.__name__
+    return run
+
+
+# -----------------------------------------------------------------------------
+# Table sets
+# -----------------------------------------------------------------------------
+@case
+def test_tables_pass_checker():
+    violations = tables.check_tables(CASES)
+    check(violations == [], f"committed tables violate rules: {violations}")
+
+
+@case
+def test_tables_regenerate_identically():
+    sys.path.insert(0, CASES)
+    import gen_tables
+    with tempfile.TemporaryDirectory() as directory:
+        check(gen_tables.main(directory) == 0, "generator reported violations")
+        names = sorted(n for n in os.listdir(directory) if n.endswith(".hex"))
+        check(len(names) == 11, f"generator wrote {len(names)} files")
+        for name in names:
+            with open(os.path.join(directory, name)) as fresh, \
+                    open(os.path.join(CASES, name)) as committed:
+                check(fresh.read() == committed.read(), f"{name} differs from the committed file")
+
+
+def _checker_with(replacements):
+    with tempfile.TemporaryDirectory() as directory:
+        for name in os.listdir(CASES):
+            if name.endswith(".hex") and not name.startswith("bad_"):
+                shutil.copy(os.path.join(CASES, name), directory)
+        for name, values in replacements.items():
+            tables.write_hex(os.path.join(directory, f"{name}.hex"), values, 4)
+        return tables.check_tables(directory)
+
+
+@case
+def test_bad_continual_pilots_rejected():
+    bad = tables.read_hex(os.path.join(CASES, "bad_cp_2k.hex"))
+    check(bad.size == 45 and np.all(bad % 12 == 0), "bad set is not 45 pilots on k = 0 mod 12")
+    violations = _checker_with({"cp_2k": bad})
+    check(any("counts on k mod 12" in v for v in violations),
+          f"class counts not reported: {violations}")
+
+    # Without the class rule the set would give the wrong data-cell count
+    tps = tables.read_hex(os.path.join(CASES, "tps_2k.hex"))
+    counts = [int(np.sum(tables.cell_types("2k", s, bad, tps) == 0)) for s in range(4)]
+    check(counts != [1512] * 4, f"bad set gives {counts} data cells")
+
+
+@case
+def test_checker_rejects_each_rule():
+    good = tables.load_tables(CASES)
+    tps_on_pilot_grid = good.tps["2k"].copy()
+    tps_on_pilot_grid[3] = 3 * (tps_on_pilot_grid[3] // 3)
+    hq_repeat = good.hq["8k"].copy()
+    hq_repeat[10] = hq_repeat[11]
+    perm_short = good.perm["16qam"][:-1]
+    cp_unsorted = good.cp["8k"].copy()
+    cp_unsorted[[5, 6]] = cp_unsorted[[6, 5]]
+    cp_without_edge = good.cp["2k"].copy()
+    cp_without_edge[-1] = cp_without_edge[-1] - 12
+    cases = {
+        "tps_2k": ({"tps_2k": np.sort(tps_on_pilot_grid)}, "multiple of 3"),
+        "hq_8k": ({"hq_8k": hq_repeat}, "not a permutation"),
+        "perm_16qam": ({"perm_16qam": perm_short}, "entries, expected 504"),
+        "cp_8k": ({"cp_8k": cp_unsorted}, "not strictly ascending"),
+        "cp_2k": ({"cp_2k": cp_without_edge}, "must both be present"),
+        "seeds": ({"seeds": [0x7FF, good.dispersal_seed, good.tps_sync]}, "all ones"),
+    }
+    for label, (replacement, text) in cases.items():
+        violations = _checker_with(replacement)
+        check(any(text in v for v in violations), f"{label}: expected '{text}' in {violations}")
+
+
+# -----------------------------------------------------------------------------
+# Sequences and mapping
+# -----------------------------------------------------------------------------
+@case
+def test_pilot_prbs():
+    start = common.pilot_prbs(0x7FF, 16)
+    check(list(start) == [1] * 11 + [0] * 5, f"all-ones seed gives {start}")
+    bits = common.pilot_prbs(tables.load_tables(CASES).pilot_seed, 3000).astype(int)
+    check(np.all(bits[11:] == bits[:-11] ^ bits[2:-9]), "sequence breaks o[n] = o[n-11] ^ o[n-9]")
+
+
+@case
+def test_dispersal_prbs():
+    prbs = common.DispersalPrbs(0x4C1B)
+    bits = np.array([prbs.step() for _ in range(32767 + 40)])
+    check(np.all(bits[15:] == bits[1:-14] ^ bits[:-15]), "sequence breaks o[n] = o[n-14] ^ o[n-15]")
+    check(np.array_equal(bits[:40], bits[32767:32767 + 40]), "period is not 32767")
+    check(not np.array_equal(bits[:40], bits[1000:1040]), "sequence is constant")
+
+    # Group of 8 packets, sync bytes untouched, PRBS idle only in the first sync byte
+    packets = tx.make_packets(8, 5)
+    scrambled = tx.energy_dispersal(packets, 0x4C1B)
+    check(scrambled[0, 0] == 0xB8 and np.all(scrambled[1:, 0] == 0x47), "sync bytes wrong")
+    reference = common.DispersalPrbs(0x4C1B)
+    expected = []
+    for packet in range(8):
+        for index in range(188):
+            value = reference.byte() if (packet > 0 or index > 0) else None
+            expected.append(0 if index == 0 else value)
+    mask = np.array(expected, dtype=np.uint8).reshape(8, 188)
+    check(np.array_equal((scrambled ^ packets)[:, 1:], mask[:, 1:]), "payload not XORed with the PRBS")
+
+
+@case
+def test_gray_mapping():
+    table = {0b000: -7, 0b001: -5, 0b011: -3, 0b010: -1, 0b110: 1, 0b111: 3, 0b101: 5, 0b100: 7}
+    for code, level in table.items():
+        bits = np.array([[(code >> 2) & 1, (code >> 1) & 1, code & 1]])
+        check(tx.gray_level(bits)[0] == level, f"code {code:03b} maps to {tx.gray_level(bits)[0]}")
+    for constellation, width in common.BITS_PER_CELL.items():
+        words = (np.arange(1 << width)[:, None] >> (width - 1 - np.arange(width))) & 1
+        cells = tx.map_cells(words, constellation)
+        check(abs(np.mean(np.abs(cells) ** 2) - 1.0) < 1e-12, f"{constellation} not unit power")
+        check(np.all(np.sign(cells.real) == 2 * words[:, 0] - 1), f"{constellation} y0 is not Re sign")
+        check(np.all(np.sign(cells.imag) == 2 * words[:, 1] - 1), f"{constellation} y1 is not Im sign")
+
+
+@case
+def test_soft_metrics_closed_form():
+    # Closed forms of the chapter, section 3.3.2, for 8-ASK against the recursion
+    rng = np.random.default_rng(3)
+    z = (rng.uniform(-1.4, 1.4, 4000) + 1j * rng.uniform(-1.4, 1.4, 4000))
+    csi = rng.integers(0, 256, 4000)
+    soft = rx.soft_metrics(z * common.CELL_UNIT, csi, "64qam")
+    for axis, component in enumerate((z.real, z.imag)):
+        r = component * np.sqrt(42.0)
+        closed = (r, -np.abs(r) + 4, -np.abs(np.abs(r) - 4) + 2)
+        for m, metric in enumerate(closed):
+            expected = np.clip(np.floor(4 * metric * csi / 64 + 0.5), -15, 15)
+            got = soft[:, axis + 2 * m]
+            check(np.max(np.abs(got - expected)) <= 0, f"axis {axis} bit {m} differs")
+
+    # Noiseless cells at CSI 64 decide every bit right
+    for constellation, width in common.BITS_PER_CELL.items():
+        words = rng.integers(0, 2, (500, width))
+        cells = tx.map_cells(words, constellation)
+        soft = rx.soft_metrics(cells * common.CELL_UNIT, 64, constellation)
+        check(np.all((soft > 0) == (words == 1)), f"{constellation} hard decisions wrong")
+        check(np.all(np.abs(soft) >= 4), f"{constellation} metric below one ASK unit")
+
+
+# -----------------------------------------------------------------------------
+# Outer code
+# -----------------------------------------------------------------------------
+def _gf_tables():
+    exp = np.zeros(512, dtype=np.int64)
+    log = np.zeros(256, dtype=np.int64)
+    value = 1
+    for power in range(255):
+        exp[power] = value
+        log[value] = power
+        value <<= 1
+        if value & 0x100:
+            value ^= 0x11D
+    exp[255:510] = exp[:255]
+    return exp, log
+
+
+def _rs_parity_independent(message):
+    exp, log = _gf_tables()
+
+    def multiply(a, b):
+        return 0 if a == 0 or b == 0 else int(exp[log[a] + log[b]])
+
+    generator = [1]
+    for root in range(16):
+        factor = [1, int(exp[root])]
+        product = [0] * (len(generator) + 1)
+        for i, g in enumerate(generator):
+            product[i] ^= g
+            product[i + 1] ^= multiply(g, factor[1])
+        generator = product
+    remainder = [0] * 16
+    for byte in message:
+        feedback = int(byte) ^ remainder[0]
+        remainder = remainder[1:] + [0]
+        for i in range(16):
+            remainder[i] ^= multiply(feedback, generator[i + 1])
+    return np.array(remainder, dtype=np.uint8)
+
+
+@case
+def test_rs_against_independent_encoder():
+    rng = np.random.default_rng(11)
+    for _ in range(5):
+        packet = rng.integers(0, 256, 188).astype(np.uint8)
+        codeword = tx.rs_encode(packet)
+        check(codeword.size == 204 and np.array_equal(codeword[:188], packet), "not systematic")
+        check(np.array_equal(codeword[188:], _rs_parity_independent(packet)), "parity differs")
+
+
+@case
+def test_rs_decoder_limits():
+    rng = np.random.default_rng(12)
+    for errors in range(0, 9):
+        packet = rng.integers(0, 256, 188).astype(np.uint8)
+        codeword = tx.rs_encode(packet)
+        noisy = codeword.copy()
+        where = rng.choice(204, errors, replace=False)
+        noisy[where] ^= rng.integers(1, 256, errors).astype(np.uint8)
+        data, corrected = outer.rs_decode(noisy)
+        check(corrected == errors and np.array_equal(data, packet), f"{errors} errors not corrected")
+    flagged = 0
+    for _ in range(20):
+        packet = rng.integers(0, 256, 188).astype(np.uint8)
+        noisy = tx.rs_encode(packet)
+        where = rng.choice(204, 12, replace=False)
+        noisy[where] ^= rng.integers(1, 256, 12).astype(np.uint8)
+        data, corrected = outer.rs_decode(noisy)
+        flagged += corrected < 0
+    check(flagged == 20, f"only {flagged} of 20 words with 12 errors flagged")
+
+
+@case
+def test_forney_round_trip():
+    rng = np.random.default_rng(13)
+    stream = rng.integers(0, 256, 204 * 40).astype(np.uint8)
+    interleaved = tx.forney_interleave(stream)
+    for branch in (0, 5, 11):
+        position = 204 * 20 + branch
+        check(interleaved[position + branch * 204] == stream[position], f"branch {branch} delay wrong")
+    out = outer.forney_deinterleave(interleaved)
+    check(np.array_equal(out[2244:], stream[:-2244]), "deinterleaver does not undo the interleaver")
+
+
+# -----------------------------------------------------------------------------
+# Inner code
+# -----------------------------------------------------------------------------
+@case
+def test_conv_encoder_independent():
+    rng = np.random.default_rng(14)
+    bits = rng.integers(0, 2, 500).astype(np.uint8)
+    register = [0] * 7
+    expected_x, expected_y = [], []
+    for bit in bits:
+        register = [int(bit)] + register[:6]
+        word = int("".join(str(b) for b in register), 2)
+        expected_x.append(bin(word & 0o171).count("1") & 1)
+        expected_y.append(bin(word & 0o133).count("1") & 1)
+    x, y = tx.conv_encode(bits)
+    check(np.array_equal(x, expected_x) and np.array_equal(y, expected_y), "encoder differs")
+    serial = tx.puncture(x, y, "3/4")
+    check(np.array_equal(serial[:4], [x[0], y[0], y[1], x[2]]), "3/4 order is not X1 Y1 Y2 X3")
+
+
+@case
+def test_viterbi_noiseless_every_rate():
+    rng = np.random.default_rng(15)
+    bits = rng.integers(0, 2, 4200).astype(np.uint8)
+    for rate in common.PUNCTURE:
+        x, y = tx.conv_encode(bits)
+        serial = tx.puncture(x, y, rate)
+        pairs, erasures = viterbi.depuncture(15.0 * (2.0 * serial - 1.0), rate)
+        decoded = viterbi.viterbi_decode(pairs, erasures)
+        check(np.array_equal(decoded[:-40], bits[:decoded.size - 40]), f"rate {rate} decode errors")
+
+
+@case
+def test_viterbi_ber_sanity():
+    rng = np.random.default_rng(16)
+    steps = 30000
+    bits = rng.integers(0, 2, steps).astype(np.uint8)
+    x, y = tx.conv_encode(bits)
+    ebn0_db = 3.0
+    sigma = np.sqrt(1.0 / (2 * 0.5 * 10 ** (ebn0_db / 10)))
+    received = (2.0 * np.stack([x, y], axis=1) - 1.0) + sigma * rng.standard_normal((steps, 2))
+    soft = np.clip(np.floor(4 * received + 0.5), -15, 15)
+    decoded = viterbi.viterbi_decode(soft)
+    coded_ber = np.mean(decoded[:-50] != bits[:-50])
+    raw_ber = np.mean((received > 0) != np.stack([x, y], axis=1))
+    print(f"    rate 1/2 at Eb/N0 {ebn0_db} dB: raw BER {raw_ber:.2e}, decoded BER {coded_ber:.2e}")
+    check(raw_ber > 0.01, "channel too clean for the check")
+    check(coded_ber < 2e-3, f"decoded BER {coded_ber:.2e} above 2e-3")
+
+
+# -----------------------------------------------------------------------------
+# Transmitter to receiver
+# -----------------------------------------------------------------------------
+def _loopback(symbols, **settings):
+    channel = {key: settings.pop(key) for key in ("cn_db", "echoes", "carrier_offset",
+                                                  "lead_samples") if key in settings}
+    config = tx.TxConfig(tables_dir=CASES, payload_seed=settings.pop("payload_seed", 7), **settings)
+    frame = tx.transmit(config, symbols, noise_seed=21, **channel)
+    result = rx.Receiver(config).run(frame["samples"], channel.get("lead_samples", 0))
+    packets = result["packets"]
+    sequences = [int.from_bytes(bytes(p["data"][1:5]), "big") for p in packets]
+    good = [not p["error"] and s < len(frame["packets"]) and np.array_equal(p["data"], frame["packets"][s])
+            for p, s in zip(packets, sequences)]
+    return frame, result, packets, sequences, good
+
+
+def _expect_all_packets(symbols, minimum, **settings):
+    mer_floor = settings.pop("mer_floor", None)
+    frame, result, packets, sequences, good = _loopback(symbols, **settings)
+    print(f"    {len(packets)} packets, {sum(good)} correct, MER {result['mer_db']:.2f} dB")
+    check(len(packets) >= minimum, f"only {len(packets)} packets, expected at least {minimum}")
+    check(all(good), f"{len(good) - sum(good)} packets wrong or flagged")
+    check(sequences == list(range(sequences[0], sequences[0] + len(sequences))),
+          "packets out of order or missing")
+    check(sequences[0] % 8 == 0, "output does not start at a group")
+    if mer_floor is not None:
+        check(result["mer_db"] >= mer_floor, f"MER {result['mer_db']:.2f} dB below {mer_floor}")
+    return result
+
+
+@case
+def test_loopback_2k_qpsk_noiseless():
+    result = _expect_all_packets(48, 24, mode="2k", guard="1/4", bandwidth=8,
+                                 constellation="qpsk", rate="1/2", mer_floor=55.0)
+    frame_rows = list(np.flatnonzero(result["frame_index"] % 68 == 0))
+    check(result["tps_frame_starts"] == frame_rows,
+          f"TPS sync at rows {result['tps_frame_starts']}, frames start at {frame_rows}")
+
+
+@case
+def test_loopback_2k_qpsk_awgn():
+    _expect_all_packets(48, 24, mode="2k", guard="1/4", bandwidth=8, constellation="qpsk",
+                        rate="1/2", cn_db=6.0)
+
+
+@case
+def test_loopback_2k_64qam_noiseless():
+    _expect_all_packets(24, 60, mode="2k", guard="1/4", bandwidth=8, constellation="64qam",
+                        rate="2/3", mer_floor=55.0)
+
+
+@case
+def test_loopback_2k_64qam_awgn_mer():
+    config = dict(mode="2k", guard="1/4", bandwidth=8, constellation="64qam", rate="2/3")
+    cn_db = 22.0
+    result = _expect_all_packets(24, 60, cn_db=cn_db, **config)
+
+    # Noise per bin is the mean cell power over C/N, so data-cell MER is known
+    frame = tx.build_cells(tx.TxConfig(tables_dir=CASES, payload_seed=7, **config), 4)
+    expected = cn_db - 10 * np.log10(np.mean(np.abs(frame["cells"]) ** 2))
+    check(abs(result["mer_db"] - expected) < 0.5,
+          f"MER {result['mer_db']:.2f} dB, expected {expected:.2f} dB within 0.5 dB")
+
+
+@case
+def test_post_viterbi_ber_measure():
+    config = dict(mode="2k", guard="1/4", bandwidth=8, constellation="64qam", rate="2/3")
+    rates = []
+    for cn_db in (None, 15.0):
+        frame, result, packets, _, good = _loopback(20, cn_db=cn_db, **config)
+        model_config = tx.TxConfig(tables_dir=CASES, payload_seed=7, **config)
+        ber, errors, count = rx.post_viterbi_ber(result, model_config)
+        print(f"    C/N {cn_db}: post-Viterbi BER {ber:.2e} ({errors} of {count})")
+        rates.append(ber)
+    check(rates[0] == 0.0, "noiseless run has bit errors")
+    check(0.0 < rates[1] < 0.05, f"BER {rates[1]:.2e} at 15 dB is outside 0 to 0.05")
+
+
+@case
+def test_loopback_echo_and_offsets():
+    # 0 dB echo at 90% of the guard, carrier offset, 7 MHz channel
+    _expect_all_packets(40, 16, mode="2k", guard="1/4", bandwidth=7, constellation="16qam",
+                        rate="1/2", echoes=[(461, 1.0)], carrier_offset=-2.37,
+                        lead_samples=900, mer_floor=55.0)
+
+
+@case
+def test_capture_files_round_trip():
+    config = tx.TxConfig(mode="2k", guard="1/8", bandwidth=6, constellation="qpsk", rate="3/4",
+                         tables_dir=os.path.relpath(CASES), payload_seed=9)
+    frame = tx.transmit(config, 40, cn_db=15.0, dc_offset=37.0)
+    with tempfile.TemporaryDirectory() as directory:
+        prefix = os.path.join(directory, "capture")
+        tx.write_capture(prefix, frame["samples"], frame["sidecar"])
+        check(os.path.getsize(prefix + ".bin") == 2 * frame["samples"].size, "bin size wrong")
+        result = rx.receive(prefix + ".bin")
+    packets = result["packets"]
+    good = [not p["error"] and np.array_equal(p["data"], frame["packets"][int.from_bytes(bytes(p["data"][1:5]), "big")])
+            for p in packets]
+    print(f"    {len(packets)} packets, {sum(good)} correct")
+    check(len(packets) >= 20 and all(good), "capture round trip lost packets")
+
+
+def main():
+    started = time.time()
+    for name, function in list(globals().items()):
+        if name.startswith("test_") and callable(function):
+            function()
+    passed = sum(1 for _, ok, _ in RESULTS if ok)
+    failed = len(RESULTS) - passed
+    for name, ok, message in RESULTS:
+        if not ok:
+            print(f"failed: {name}: {message}")
+    print(f"run time {time.time() - started:.1f} s")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
