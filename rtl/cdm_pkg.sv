@@ -4,6 +4,9 @@
 
 package cdm_pkg;
 
+  // Constants serve every unit and the testbenches, so a build leaves some unused
+  // verilator lint_off UNUSEDPARAM
+
   // ---------------------------------------------------------------------------
   // Clock and rates
   // ---------------------------------------------------------------------------
@@ -369,5 +372,7 @@ package cdm_pkg;
     logic [COUNT_W-1:0]      drop_count;     // packets dropped at the full FIFO
     logic                    drop_pulse;
   } outer_status_t;
+
+  // verilator lint_on UNUSEDPARAM
 
 endpackage
