@@ -1,0 +1,311 @@
+=========================================
+Outer Decoder (``cdm_outer``)
+=========================================
+
+1. Function
+===========
+
+The outer decoder turns the decoded bit stream of the Viterbi decoder into
+188-byte transport packets on AXI4-Stream. A sync search finds the packet
+boundary and the group of eight packets, the Forney deinterleaver
+(I = 12, M = 17) restores codeword order, a three-stage RS(204,188) decoder
+corrects up to 8 byte errors, the descrambler removes the energy dispersal,
+and a packet FIFO of 16 packets absorbs backpressure of the sink.
+
+The unit contains the following modules.
+
+.. table:: Modules
+
+   ========================  ==========================================================
+   Module                    Function
+   ========================  ==========================================================
+   ``cdm_outer_sync``        Sync byte search on every bit position, byte alignment,
+                             group counter
+   ``cdm_outer_forney``      Convolutional deinterleaver, fill count, output start
+   ``cdm_outer_rs_syn``      Syndromes and codeword store
+   ``cdm_outer_rs_kes``      Inversionless Berlekamp-Massey key equation
+   ``cdm_outer_rs_chien``    Chien search, Forney error values, corrected read-out
+   ``cdm_outer_descr``       Descrambler, sync byte and transport error indicator
+   ``cdm_outer_pfifo``       Whole-packet FIFO and AXI4-Stream output
+   ``cdm_outer_pkg``         Constants, handoff types, GF(256) arithmetic
+   ========================  ==========================================================
+
+2. Ports
+========
+
+Every port is synchronous to ``i_clk``. The decoded bit stream has no
+backpressure and carries at most one bit every 4 clocks.
+
+.. table:: Ports
+
+   ===================  =====  ==================  ===============================================
+   Port                 Dir    Type or width       Description
+   ===================  =====  ==================  ===============================================
+   i_clk                in     1                   Clock, 2304/7 MHz
+   i_rst_n              in     1                   Synchronous active-low reset
+   i_flush              in     1                   Synchronous flush, one or more clocks
+   i_bit_valid          in     1                   Decoded bit strobe, at least 4 clocks apart
+   i_bit                in     ``bit_beat_t``      ``bit_value``, and ``restart`` on the first bit
+                                                   after a sequence break or a flush
+   i_sync_confirm       in     4                   Sync bytes needed before lock (section 3)
+   i_sync_miss          in     4                   Consecutive misses that lose sync, 0 acts as 1
+   i_ed_seed            in     15                  Descrambler seed, bit i loads stage i + 1
+   o_ts_tvalid          out    1                   AXI4-Stream valid
+   i_ts_tready          in     1                   AXI4-Stream ready
+   o_ts_tdata           out    8                   Transport stream byte
+   o_ts_tlast           out    1                   High on byte 188 of a packet
+   o_ts_tuser           out    2                   Bit 0 on byte 1 of a packet, bit 1 packet
+                                                   uncorrectable, constant over the packet
+   o_status             out    ``outer_status_t``  Sync flag and counters (section 9)
+   ===================  =====  ==================  ===============================================
+
+3. Sync search
+==============
+
+Every bit position of the 1632-bit packet period has one entry in a hunting
+memory of 1632 x 8 bits. On each bit the last eight bits, MSB first, are
+compared with 0x47 and 0xB8 and the entry of the current position is read and
+written back. An entry holds the number of consecutive sync bytes at that
+position (saturating at 15) and the number of packets since the last 0xB8 of
+the run. A byte that is neither sync value clears the entry.
+
+Lock is declared on a 0xB8 at a position where the previous 0xB8 of the same
+run lies exactly eight packets earlier and at least ``i_sync_confirm`` sync
+bytes precede it. Because of the first condition at least eight sync bytes
+always precede lock, so ``i_sync_confirm`` below 8 has no further effect. A
+single 0x47 corrupted into 0xB8 therefore never sets the group phase. The
+locking 0xB8 starts packet 0 of a group and sets the packet counter, which
+then counts modulo 8 on every packet and is never corrected by a received
+byte.
+
+While locked, the byte at each sync position is checked. A byte that is
+neither sync value is a miss, and a sync byte of either value clears the miss
+count. The packet whose sync byte brings the miss count to ``i_sync_miss``
+is not passed on and sync is lost, so output stops at a codeword boundary.
+Hunting then restarts on the next bit.
+
+A bit with ``restart`` set drops lock at once, restarts the hunt with that bit
+at position 0 and discards a partly received codeword. Entries are treated as
+empty during the first 1632 bits after a restart, a flush, a reset or a loss
+of sync, and a window is examined only once it holds 8 bits of the new
+sequence.
+
+4. Forney deinterleaver
+=======================
+
+The transmitter delays branch j by 17·j bytes and the deinterleaver delays
+branch j by 17·(11 − j) bytes, so every byte is delayed by 2244 bytes end to
+end. The byte after the sync byte goes to branch 1, and every sync byte falls
+on branch 0. The eleven delayed branches share one memory of 1122 bytes with
+one pointer per branch, and branch 11 passes straight through.
+
+The fill count restarts at lock. Output begins with the first codeword that
+starts a group and whose bytes all arrived after lock. This is the codeword
+of the locking 0xB8 itself, which leaves the deinterleaver 2244 bytes after
+lock. From then on every codeword leaves, correct or flagged, until sync is
+lost or a restart arrives.
+
+5. Reed-Solomon decoder
+=======================
+
+The code is RS(204,188), shortened from RS(255,239) over GF(256) with
+p(x) = x^8 + x^4 + x^3 + x^2 + 1 and generator roots alpha^0 to alpha^15.
+The first received byte is the coefficient of x^203. Three stages work
+concurrently on three codewords, each with its own slot of a 3 x 204 byte
+codeword memory.
+
+.. table:: Decoder stages
+
+   ===============  ==========================================  ======================
+   Stage            Work                                        Clocks per codeword
+   ===============  ==========================================  ======================
+   Syndromes        16 syndromes by Horner's rule, codeword     one per byte
+                    written to its slot
+   Key equation     16 Berlekamp-Massey iterations, then the    49
+                    16 evaluator coefficients
+   Chien and        204 search steps, 7 clocks per error        394 + 7·n
+   Forney           value, 188 corrected bytes read out
+   ===============  ==========================================  ======================
+
+Error values are e = Ω(x)/Λodd(x) at each root x = alpha^-d, and the division
+uses d^254 built by repeated squaring. A codeword is uncorrectable when the
+locator degree exceeds 8, when the number of roots in the 204 positions
+differs from the locator degree, or when an error value is zero. An
+uncorrectable codeword leaves uncorrected. These rules decide exactly as a
+bounded-distance decoder of radius 8 does.
+
+6. Descrambler
+==============
+
+The sequence generator 1 + X^14 + X^15 has 15 stages. Bit i of
+``i_ed_seed`` loads stage i + 1, and the output, stage 14 XOR stage 15, is
+shifted into stage 1. The transmitter initialization 100101010000000 of stages
+1 to 15 is therefore seed 0x00A9. The generator is reloaded at the sync byte
+of every packet that the packet counter marks as a group start, and does not
+step during that byte. It steps eight times during each of the other seven
+sync bytes without being applied, and its output is XORed onto every other
+byte, first bit on the MSB.
+
+Every output sync byte is 0x47. An uncorrectable packet leaves with bit 7 of
+byte 1 (the transport error indicator) set and ``o_ts_tuser[1]`` high on all
+its bytes.
+
+7. Packet FIFO and output
+=========================
+
+The FIFO holds 16 packets of 188 words of 10 bits (byte, first-byte flag,
+error flag). A packet is admitted at its first byte only if fewer than 16
+packets are stored, counting the packet being read until its last byte is
+taken. Otherwise the whole packet is dropped, ``drop_count`` is incremented and
+``drop_pulse`` is high for one clock. The sink never sees a partial packet,
+and a packet whose first byte has been read from the FIFO memory always
+completes.
+
+The output follows AXI4-Stream. Once ``o_ts_tvalid`` is high it stays high,
+and ``o_ts_tdata``, ``o_ts_tlast`` and ``o_ts_tuser`` stay stable, until
+``i_ts_tready`` is high. Reads do not cross a packet boundary ahead of the sink,
+so packets are separated by at least 3 clocks without valid.
+
+A flush returns every state of the unit to its reset value, with one
+exception. A packet already on the bus (its read has started) completes with
+all its remaining bytes. Whole packets still waiting in the FIFO are discarded,
+as is a partly written packet. Counters restart from zero.
+
+A reset returns every state to its reset value, a packet on the bus included,
+so ``o_ts_tvalid`` is low from the first clock after the reset. A bit offered
+on that clock is taken.
+
+8. Latency
+==========
+
+From the clock that takes the last bit of a codeword's final deinterleaver
+slot, the first byte of its packet is valid on AXI4-Stream after about
+451 + 7·n clocks, where n is the number of roots found. This figure is
+counted from the pipeline and was not measured. The deinterleaver adds 2244
+bytes, 11 packet periods.
+
+9. Registers and status
+=======================
+
+The unit reads the following register fields.
+
+.. table:: Registers used
+
+   ==============  ======  ===========================================================
+   Field           Bits    Use
+   ==============  ======  ===========================================================
+   sync_confirm    4       Sync bytes before lock, effective minimum 8
+   sync_miss       4       Consecutive missed sync bytes that lose sync, 0 acts as 1
+   ed_seed         15      Descrambler seed, sampled at every group start
+   ==============  ======  ===========================================================
+
+The status output carries the following fields. Counters are 32 bits, wrap,
+and restart at reset and flush.
+
+.. table:: Status
+
+   ================  ==============================================================
+   Field             Meaning
+   ================  ==============================================================
+   sync              Sync search locked
+   packet_count      Codewords decoded, correct or not
+   corrected_bytes   Byte errors corrected, parity bytes included
+   corrected_bits    Bit errors corrected, parity bytes included
+   uncorrectable     Codewords found uncorrectable
+   drop_count        Packets dropped at the full FIFO
+   drop_pulse        One clock per dropped packet
+   ================  ==============================================================
+
+10. Memories
+============
+
+All memories are instances of ``cdm_ram_1r1w``. A read and a write of one
+address in the same clock return the old word, which the deinterleaver relies
+on.
+
+.. table:: Memories
+
+   ====================  =============  ========================================
+   Memory                Size           Use
+   ====================  =============  ========================================
+   Hunting memory        1632 x 8       One entry per bit position
+   Deinterleaver         1122 x 8       Eleven delay lines
+   Codeword memory       612 x 8        Three codeword slots
+   Packet FIFO           3008 x 10      16 packets
+   ====================  =============  ========================================
+
+The output queue of 4 x 11 bits is a ``cdm_fifo``.
+
+11. Error cases
+===============
+
+The unit handles the following cases.
+
+.. table:: Error cases
+
+   ============================================  =================================================
+   Case                                          Behavior
+   ============================================  =================================================
+   Codeword with more than 8 byte errors         Flagged, payload uncorrected, TEI set
+   0xB8 byte of a group start destroyed          Counter runs on, the group is descrambled right
+   0x47 corrupted into 0xB8 before lock          Cannot lock, the following 0xB8 is 3 packets off
+   Fewer than ``i_sync_miss`` missed sync bytes  Packets continue, sync byte corrected by RS
+   ``i_sync_miss`` consecutive misses            Sync lost at a codeword boundary
+   ``restart`` on a bit                          Lock, counter and fill restart, partial codeword
+                                                 discarded
+   FIFO full at a first byte                     Whole packet dropped and counted
+   Flush during output                           Packet on the bus completes, others discarded
+   ============================================  =================================================
+
+12. Assertions
+==============
+
+The RTL carries concurrent assertions for the bit spacing of 4 clocks, the
+AXI4-Stream hold rules, the output queue and packet count bounds, whole-packet
+admission, the FIFO state after a flush, the sync byte on branch 0, output
+starting at a group start, a stage receiving a codeword only when idle, a
+constant error flag within a packet and a 0x47 output sync byte.
+
+13. Verification
+================
+
+Expected values come from reedsolo with the field above and from a
+transmitter model of the tests (RS encoder, Forney interleaver, energy
+dispersal, sync bytes), never from the RTL. Each test runs in the simulator
+and in Verilator.
+
+.. table:: Tests
+
+   ==================  =========================================================================
+   Test                Content
+   ==================  =========================================================================
+   ``rs_decoder``      366 codewords with 0 to 32 byte errors against reedsolo: decision,
+                       corrected bytes, corrected bits and every output byte
+   ``outer_pfifo``     FIFO alone: random backpressure with overflow against an admission
+                       model, 20 packets into a stopped sink, flush with a packet on the bus,
+                       flush of a partial packet, reset in mid-traffic
+   ``outer_stream``    Full unit on 842,174 bits in 11 segments: lock at all 8 group phases,
+                       restarts after gaps that are not multiples of 8 (once 126 packets with
+                       sync bytes still in step), random correctable and uncorrectable
+                       codewords, 0xB8 of a group destroyed, 0x47 turned into 0xB8 before and
+                       after lock, two missed sync bytes, flush and reset each with a packet
+                       on the bus, loss of sync in noise. Every packet is compared with the
+                       model.
+   ==================  =========================================================================
+
+The results are listed below.
+
+.. table:: Measured results
+
+   ==================  ====================================  ===================================
+   Test                Figure                                Result
+   ==================  ====================================  ===================================
+   ``rs_decoder``      Decisions equal to reedsolo           366 of 366, 0 byte mismatches
+   ``outer_pfifo``     Drops equal to the admission model    31 of 31 (seed 1), 4 of 4 at a
+                                                             stopped sink
+   ``outer_stream``    Packets equal to the model            238 received, 0 mismatches,
+                                                             0 unflagged wrong
+   ``outer_stream``    Packets lost at the flush             2, the bus packet completed
+   ``outer_stream``    Packets lost at the reset             3, the bus packet included
+   ``outer_stream``    Counters after the flush              Equal to the model
+   ==================  ====================================  ===================================

@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check.py : outer decoder packets against the transmitter-side model
+# =============================================================================
+
+import json
+import pathlib
+import sys
+
+
+def fail(message):
+    print(f"FAIL {message}")
+    sys.exit(1)
+
+
+def main():
+    outdir = pathlib.Path(sys.argv[1])
+    try:
+        expected = json.loads((outdir / "expected.json").read_text())
+        transmitted = json.loads((outdir / "transmitted.json").read_text())
+        lines = (outdir / "packets.txt").read_text().split("\n")
+        flush_packets, flush_bytes = map(int, (outdir / "flush.txt").read_text().split())
+        reset_packets = int((outdir / "reset.txt").read_text().split()[0])
+        status = list(map(int, (outdir / "status.txt").read_text().split()))
+    except (OSError, ValueError) as error:
+        fail(f"missing or unreadable output: {error}")
+    if len(status) != 5:
+        fail("status.txt needs five counters")
+
+    received = []
+    for number, line in enumerate(lines):
+        if not line.strip():
+            continue
+        parts = line.split()
+        if len(parts) != 2 or parts[0] not in ("0", "1") or len(parts[1]) != 376:
+            fail(f"packets.txt line {number + 1} unparsed")
+        received.append((parts[0] == "1", parts[1]))
+
+    # Scoreboard: every unflagged packet is the transmitted one, in order
+    wrong = 0
+    last_index = -1
+    by_content = {data: int(index) for index, data in transmitted.items()}
+    for number, (flagged, data) in enumerate(received):
+        if flagged:
+            continue
+        index = by_content.get(data)
+        if index is None:
+            print(f"unflagged packet {number} matches no transmitted packet")
+            wrong += 1
+        elif index <= last_index:
+            print(f"packet {number} (transmitted {index}) out of order")
+            wrong += 1
+        else:
+            last_index = index
+    print(f"METRIC unflagged_wrong {wrong}")
+
+    # Exact sequence per segment. The flushed segment delivers a prefix that
+    # ends with the packet that was on the bus.
+    position = 0
+    mismatches = 0
+    flushed_seen = False
+    reset_seen = False
+    for number, segment in enumerate(expected):
+        packets = segment["packets"]
+        if segment["flushed"]:
+            count = flush_packets + 1 - position
+            if count < 1 or count > len(packets):
+                fail(f"segment {number}: {count} packets before the flush, model has {len(packets)}")
+            print(f"METRIC flush_discarded {len(packets) - count}")
+            packets = packets[:count]
+            flushed_seen = True
+        if segment["reset"]:
+            # Packets not wholly taken before the reset are lost
+            count = reset_packets - position
+            if count < 0 or count > len(packets):
+                fail(f"segment {number}: {count} packets before the reset, model has {len(packets)}")
+            print(f"METRIC reset_lost {len(packets) - count}")
+            packets = packets[:count]
+            reset_seen = True
+        for offset, packet in enumerate(packets):
+            if position >= len(received):
+                print(f"segment {number}: packet {packet['index']} missing")
+                mismatches += 1
+                continue
+            flagged, data = received[position]
+            if flagged != packet["fail"] or data != packet["data"]:
+                print(f"segment {number} ({segment['kind']}) packet {packet['index']}: "
+                      f"flag {int(flagged)} expected {int(packet['fail'])}, "
+                      f"bytes {'equal' if data == packet['data'] else 'differ'}")
+                mismatches += 1
+            position += 1
+    if position != len(received):
+        print(f"{len(received) - position} packets beyond the model's")
+        mismatches += 1
+    if not flushed_seen or not reset_seen:
+        fail("no flushed or no reset segment in the expected list")
+    print(f"METRIC packets_received {len(received)}")
+    print(f"METRIC packets_flagged {sum(1 for f, _ in received if f)}")
+    print(f"METRIC sequence_mismatches {mismatches}")
+    print(f"METRIC flush_bytes_before {flush_bytes}")
+
+    # Counters restart at the flush, so only the last segment counts
+    model = expected[-1]["status"]
+    want = [model["packets"], model["bytes"], model["bits"], model["uncorrectable"], 0]
+    names = ["packet_count", "corrected_bytes", "corrected_bits", "uncorrectable", "drop_count"]
+    counter_errors = 0
+    for name, got, value in zip(names, status, want):
+        print(f"METRIC {name} {got}")
+        if got != value:
+            print(f"{name} {got}, model {value}")
+            counter_errors += 1
+
+    if wrong or mismatches or counter_errors:
+        fail(f"{wrong} wrong unflagged, {mismatches} sequence mismatches, "
+             f"{counter_errors} counter errors")
+    print("PASS")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : decoded bit stream and expected packets for the outer decoder
+# =============================================================================
+
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import outer_ref as ref  # noqa: E402
+
+SEED = 7001
+STANDARD_SEED = 0x00A9  # 100101010000000 loaded into stages 1 to 15
+
+# Stimulus flags, one hex digit per bit
+FLAG_VALUE = 1
+FLAG_RESTART = 2
+FLAG_FLUSH = 4
+FLAG_STALL = 8
+FLAG_RESET = 16
+
+PHASE_ORDER = [3, 0, 5, 1, 6, 2, 7, 4]
+PHASE_SEGMENT_PACKETS = 42
+ERROR_PACKETS = 64
+FLUSH_PACKETS = 54
+NOISE_PACKETS = 10
+
+
+def random_errors(rng, count):
+    # Sync bytes are hit only by the directed cases
+    positions = rng.choice(np.arange(1, ref.CODEWORD_BYTES), size=count, replace=False)
+    return [(int(p), int(rng.integers(1, 256))) for p in positions]
+
+
+def main():
+    outdir = pathlib.Path(sys.argv[1])
+    outdir.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(SEED)
+
+    # -------------------------------------------------------------------------
+    # Segment plan on one transmitted stream
+    # -------------------------------------------------------------------------
+    # Each phase segment starts just before a packet of the given group phase
+    # and ends inside a packet. The gap to the next one is a packet count that
+    # is not a multiple of 8, and once exactly 126 packets with the sync bytes
+    # still 1632 bits apart.
+    segments = []
+    packet = 2
+    plan = PHASE_ORDER[:4] + [None] + PHASE_ORDER[4:]
+    for phase in plan:
+        if phase is None:
+            # The review case: 126 packets dropped, sync bytes still in step
+            start = segments[-1]["end"] + 126 * ref.PACKET_BITS
+            packet = -(-start // ref.PACKET_BITS)
+        else:
+            while packet % ref.GROUP != phase:
+                packet += 1
+            start = packet * ref.PACKET_BITS - int(rng.integers(1, ref.PACKET_BITS))
+        end = (packet + PHASE_SEGMENT_PACKETS) * ref.PACKET_BITS + int(rng.integers(8, 1600))
+        segments.append({"start": start, "end": end, "confirm": 3, "miss": 4,
+                         "seed": STANDARD_SEED,
+                         "kind": "gap of 126" if phase is None else f"phase {phase}"})
+        packet = end // ref.PACKET_BITS + int(rng.integers(3, 7))
+        if (packet - end // ref.PACKET_BITS) % ref.GROUP == 0:
+            packet += 1
+
+    # One phase segment ends in a reset instead of a restart alone
+    segments[6]["reset"] = True
+
+    # Error scenarios with another seed, a confirmation count above 8 and a
+    # flush while a packet is on the bus
+    error_seed = 0x5A3C
+    while packet % ref.GROUP != 2:
+        packet += 1
+    error_first = packet
+    error_start = packet * ref.PACKET_BITS - 40
+    error_end = (packet + ERROR_PACKETS) * ref.PACKET_BITS + 800
+    segments.append({"start": error_start, "end": error_end, "confirm": 10, "miss": 3,
+                     "seed": error_seed, "kind": "errors", "flushed": True})
+
+    # After the flush the stream continues without a gap, then turns to noise
+    flush_start = error_end
+    flush_end = (error_end // ref.PACKET_BITS + FLUSH_PACKETS) * ref.PACKET_BITS
+    segments.append({"start": flush_start, "end": flush_end, "confirm": 3, "miss": 3,
+                     "seed": STANDARD_SEED, "kind": "after flush", "noise": True})
+
+    total_packets = flush_end // ref.PACKET_BITS + 2
+
+    # -------------------------------------------------------------------------
+    # Codeword errors
+    # -------------------------------------------------------------------------
+    errors = {}
+    for segment in segments[:len(plan)]:
+        first = -(-segment["start"] // ref.PACKET_BITS)
+        last = segment["end"] // ref.PACKET_BITS
+        for index in range(first, last):
+            if rng.random() < 0.3:
+                errors[index] = random_errors(rng, int(rng.integers(1, 9)))
+        bad = int(rng.integers(first + 30, last - 11))
+        errors[bad] = random_errors(rng, int(rng.integers(9, 20)))
+
+    # Inverted sync byte before lock, at group phase 5
+    errors[error_first + 3] = [(0, ref.SYNC ^ ref.SYNC_INVERTED)]
+    # Group start lost to an uncorrectable codeword covering its 0xB8
+    group_hit = error_first + 30
+    assert group_hit % ref.GROUP == 0
+    errors[group_hit] = [(0, 0x5A)] + [(p, int(rng.integers(1, 256)))
+                                       for p in rng.choice(np.arange(1, 204), 11, replace=False)]
+    # 0x47 turned into 0xB8 after lock
+    errors[group_hit + 10] = [(0, ref.SYNC ^ ref.SYNC_INVERTED)]
+    # Two missed sync bytes in a row, below the loss count of 3
+    errors[group_hit + 12] = [(0, 0x01), (40, 0x11)]
+    errors[group_hit + 13] = [(0, 0x10)]
+    # Correctable and uncorrectable codewords around them
+    for index in range(group_hit + 14, group_hit + 24):
+        errors[index] = random_errors(rng, int(rng.integers(1, 9)))
+    errors[group_hit + 17] = random_errors(rng, 12)
+    for index in range(flush_start // ref.PACKET_BITS + 20, flush_start // ref.PACKET_BITS + 40, 3):
+        errors[index] = random_errors(rng, int(rng.integers(1, 9)))
+
+    def seed_of_packet(index):
+        for segment in segments:
+            if segment["start"] <= index * ref.PACKET_BITS < segment["end"]:
+                return segment["seed"]
+        return STANDARD_SEED
+
+    transport, codewords, stream = ref.transmit(rng, total_packets, seed_of_packet, errors)
+    tx_bits = ref.to_bits(stream)
+
+    # -------------------------------------------------------------------------
+    # Received bits and expected packets
+    # -------------------------------------------------------------------------
+    flags = []
+    config = []
+    expected = []
+    for number, segment in enumerate(segments):
+        bits = tx_bits[segment["start"]:segment["end"]].copy()
+        if segment.get("noise"):
+            bits = np.concatenate([bits, rng.integers(0, 2, NOISE_PACKETS * ref.PACKET_BITS)])
+        emitted, status, lock = ref.segment_output(bits, segment["start"], segment["confirm"],
+                                                   segment["miss"], segment["seed"])
+        segment_flags = [int(b) * FLAG_VALUE for b in bits]
+        segment_flags[0] |= FLAG_RESTART
+        config.append(f"{len(flags):x} {segment['confirm']:x} {segment['miss']:x} "
+                      f"{segment['seed']:x}\n")
+        if segment.get("flushed") or segment.get("reset"):
+            # Stall the sink three packets before the end, flush at the end
+            segment_flags[-3 * ref.PACKET_BITS] |= FLAG_STALL
+        if number > 0 and segments[number - 1].get("flushed"):
+            segment_flags[0] |= FLAG_FLUSH
+        if number > 0 and segments[number - 1].get("reset"):
+            segment_flags[0] |= FLAG_RESET
+        flags.extend(segment_flags)
+
+        for index, fail, data in emitted:
+            if not fail:
+                assert data == transport[index], f"model lost packet {index}"
+        expected.append({
+            "kind": segment["kind"],
+            "lock": lock,
+            "flushed": bool(segment.get("flushed")),
+            "reset": bool(segment.get("reset")),
+            "status": status,
+            "packets": [{"index": i, "fail": f, "data": d.hex()} for i, f, d in emitted],
+        })
+        print(f"segment {number} ({segment['kind']}): lock at packet {lock}, "
+              f"{len(emitted)} packets, {status['uncorrectable']} uncorrectable")
+
+    assert all(len(e["packets"]) >= ref.GROUP for e in expected)
+    assert {e["lock"] % ref.GROUP for e in expected if e["lock"] is not None} == {0}
+    phases = {-(-s["start"] // ref.PACKET_BITS) % ref.GROUP for s in segments[:len(plan)]}
+    assert phases == set(range(ref.GROUP)), phases
+
+    (outdir / "stim.hex").write_text("".join(f"{f:02x}\n" for f in flags))
+    (outdir / "stim_count.txt").write_text(f"{len(flags)} {len(config)}\n")
+    (outdir / "config.txt").write_text("".join(config))
+    (outdir / "expected.json").write_text(json.dumps(expected))
+    transmitted = {i: p.hex() for i, p in enumerate(transport)}
+    (outdir / "transmitted.json").write_text(json.dumps(transmitted))
+    print(f"bits {len(flags)}, packets expected {sum(len(e['packets']) for e in expected)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,301 @@
+// =============================================================================
+// cdm_outer_sync.sv : sync byte search, byte alignment and group counter
+// =============================================================================
+
+module cdm_outer_sync
+  import cdm_pkg::*;
+  import cdm_outer_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_flush,
+    input  logic                    i_bit_valid,
+    input  bit_beat_t               i_bit,
+    input  logic      [        3:0] i_sync_confirm,
+    input  logic      [        3:0] i_sync_miss,
+    output logic                    o_byte_valid,
+    output logic      [        7:0] o_byte,
+    output logic                    o_byte_first,
+    output logic                    o_lock_start,
+    output logic      [GROUP_W-1:0] o_group,
+    output logic                    o_lock
+);
+
+  // One hunting entry per bit position of the packet
+  typedef struct packed {
+    logic [3:0] run;       // consecutive sync bytes, saturating
+    logic       b8_seen;   // an inverted sync byte in this run
+    logic [2:0] since_b8;  // sync bytes since that inverted one
+  } hunt_entry_t;
+
+  localparam int unsigned HUNT_W = $bits(hunt_entry_t);
+
+  // ---------------------------------------------------------------------------
+  // Bit window
+  // ---------------------------------------------------------------------------
+  logic [6:0] window_r;
+  logic [7:0] window_nxt;
+  logic       is_sync;
+  logic       is_inverted;
+
+  assign window_nxt  = {window_r, i_bit.bit_value};
+  assign is_inverted = (window_nxt == SYNC_BYTE_INVERTED);
+  assign is_sync     = (window_nxt == SYNC_BYTE) || is_inverted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      window_r <= '0;
+    end else if (i_bit_valid) begin
+      window_r <= window_nxt[6:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hunting position
+  // ---------------------------------------------------------------------------
+  // The first pass after a restart reads stale entries, so they count as
+  // empty until the position counter wraps once.
+  logic                    locked_r;
+  logic                    locked_nxt;
+  logic [PACKET_BIT_W-1:0] position_r;
+  logic [PACKET_BIT_W-1:0] position_nxt;
+  logic                    first_pass_r;
+  logic                    first_pass_nxt;
+  logic                    hunt_restart;
+  logic                    hunting;
+  logic                    lose_lock;
+  logic                    gain_lock;
+
+  assign hunting      = i_bit_valid && (i_bit.restart || !locked_r);
+  assign hunt_restart = (i_bit_valid && i_bit.restart) || lose_lock;
+
+  always_comb begin
+    position_nxt   = position_r;
+    first_pass_nxt = first_pass_r;
+    if (i_bit_valid) begin
+      if (32'(position_r) == PACKET_BITS - 1) begin
+        position_nxt   = '0;
+        first_pass_nxt = 1'b0;
+      end else begin
+        position_nxt = position_r + 1'b1;
+      end
+    end
+    if (hunt_restart) begin
+      position_nxt   = '0;
+      first_pass_nxt = 1'b1;
+    end
+    if (i_bit_valid && i_bit.restart) begin
+      position_nxt = PACKET_BIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      position_r   <= '0;
+      first_pass_r <= 1'b1;
+    end else begin
+      position_r   <= position_nxt;
+      first_pass_r <= first_pass_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hunting memory
+  // ---------------------------------------------------------------------------
+  logic                           visit_r;
+  logic        [PACKET_BIT_W-1:0] visit_addr_r;
+  logic                           visit_sync_r;
+  logic                           visit_inverted_r;
+  logic                           visit_fresh_r;
+  logic        [PACKET_BIT_W-1:0] visit_addr;
+  logic                           visit_fresh;
+  hunt_entry_t                    entry_read;
+  hunt_entry_t                    entry_old;
+  hunt_entry_t                    entry_new;
+  logic        [      HUNT_W-1:0] entry_rdata;
+
+  // A window is whole from the eighth bit after a restart
+  assign visit_addr  = i_bit.restart ? '0 : position_r;
+  assign visit_fresh = i_bit.restart || first_pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      visit_r          <= 1'b0;
+      visit_addr_r     <= '0;
+      visit_sync_r     <= 1'b0;
+      visit_inverted_r <= 1'b0;
+      visit_fresh_r    <= 1'b0;
+    end else begin
+      visit_r          <= hunting;
+      visit_addr_r     <= visit_addr;
+      visit_sync_r     <= is_sync && !(visit_fresh && visit_addr < PACKET_BIT_W'(7));
+      visit_inverted_r <= is_inverted;
+      visit_fresh_r    <= visit_fresh;
+    end
+  end
+
+  cdm_ram_1r1w #(
+      .DEPTH(PACKET_BITS),
+      .WIDTH(HUNT_W)
+  ) u_hunt_ram (
+      .i_clk  (i_clk),
+      .i_we   (visit_r),
+      .i_waddr(visit_addr_r),
+      .i_wdata(entry_new),
+      .i_re   (hunting),
+      .i_raddr(visit_addr),
+      .o_rdata(entry_rdata)
+  );
+
+  assign entry_read = hunt_entry_t'(entry_rdata);
+  assign entry_old  = visit_fresh_r ? '0 : entry_read;
+
+  always_comb begin
+    entry_new = '0;
+    if (visit_sync_r) begin
+      entry_new.run = (32'(entry_old.run) == RUN_MAX) ? entry_old.run : entry_old.run + 1'b1;
+      if (visit_inverted_r) begin
+        entry_new.b8_seen  = 1'b1;
+        entry_new.since_b8 = '0;
+      end else if (entry_old.b8_seen && entry_old.since_b8 != 3'd7) begin
+        entry_new.b8_seen  = 1'b1;
+        entry_new.since_b8 = entry_old.since_b8 + 1'b1;
+      end
+    end
+  end
+
+  // An inverted sync byte locks only when the previous one sat eight packets
+  // earlier in the same run, so one corrupted 0x47 never sets the group phase.
+  assign gain_lock = visit_r && visit_sync_r && visit_inverted_r && entry_old.b8_seen &&
+      (entry_old.since_b8 == 3'd7) && (entry_old.run >= i_sync_confirm);
+
+  // ---------------------------------------------------------------------------
+  // Locked tracking
+  // ---------------------------------------------------------------------------
+  logic [PACKET_BIT_W-1:0] packet_bit_r;
+  logic [PACKET_BIT_W-1:0] packet_bit_nxt;
+  logic [      MISS_W-1:0] miss_r;
+  logic [      MISS_W-1:0] miss_nxt;
+  logic [     GROUP_W-1:0] group_r;
+  logic [     GROUP_W-1:0] group_nxt;
+  logic [      MISS_W-1:0] miss_limit;
+  logic                    track;
+  logic                    sync_slot;
+  logic                    byte_done;
+  logic                    byte_valid_nxt;
+  logic                    byte_first_nxt;
+  logic                    lock_start_nxt;
+  logic [             7:0] byte_nxt;
+
+  assign miss_limit = (i_sync_miss == '0) ? MISS_W'(1) : i_sync_miss;
+  assign track      = i_bit_valid && !i_bit.restart && locked_r;
+
+  always_comb begin
+    packet_bit_nxt = packet_bit_r;
+    if (32'(packet_bit_r) == PACKET_BITS - 1) begin
+      packet_bit_nxt = '0;
+    end else begin
+      packet_bit_nxt = packet_bit_r + 1'b1;
+    end
+  end
+
+  assign sync_slot = (packet_bit_nxt == PACKET_BIT_W'(7));
+  assign byte_done = (packet_bit_nxt[2:0] == 3'd7);
+  assign lose_lock = track && sync_slot && !is_sync && (miss_r + 1'b1 >= miss_limit);
+
+  always_comb begin
+    locked_nxt     = locked_r;
+    miss_nxt       = miss_r;
+    group_nxt      = group_r;
+    byte_valid_nxt = 1'b0;
+    byte_first_nxt = 1'b0;
+    lock_start_nxt = 1'b0;
+    byte_nxt       = window_nxt;
+
+    if (track) begin
+      if (sync_slot) begin
+        group_nxt = group_r + 1'b1;
+        if (is_sync) begin
+          miss_nxt = '0;
+        end else begin
+          miss_nxt = miss_r + 1'b1;
+        end
+        byte_first_nxt = 1'b1;
+      end
+      byte_valid_nxt = byte_done && !lose_lock;
+    end
+
+    // Lock is decided one clock after the bit, before the next bit can arrive
+    if (gain_lock) begin
+      locked_nxt     = 1'b1;
+      miss_nxt       = '0;
+      group_nxt      = '0;
+      byte_valid_nxt = 1'b1;
+      byte_first_nxt = 1'b1;
+      lock_start_nxt = 1'b1;
+      byte_nxt       = SYNC_BYTE_INVERTED;
+    end
+
+    if (lose_lock || (i_bit_valid && i_bit.restart)) begin
+      locked_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      locked_r     <= 1'b0;
+      packet_bit_r <= '0;
+      miss_r       <= '0;
+      group_r      <= '0;
+      o_byte_valid <= 1'b0;
+      o_byte_first <= 1'b0;
+      o_lock_start <= 1'b0;
+      o_byte       <= '0;
+    end else begin
+      locked_r     <= locked_nxt;
+      miss_r       <= miss_nxt;
+      group_r      <= group_nxt;
+      o_byte_valid <= byte_valid_nxt;
+      o_byte_first <= byte_first_nxt;
+      o_lock_start <= lock_start_nxt;
+      o_byte       <= byte_nxt;
+      if (gain_lock) begin
+        packet_bit_r <= PACKET_BIT_W'(7);
+      end else if (track) begin
+        packet_bit_r <= packet_bit_nxt;
+      end
+    end
+  end
+
+  assign o_group = group_r;
+  assign o_lock  = locked_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The hunting memory is read and written back before the next bit
+  property p_bit_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n) i_bit_valid |=> !i_bit_valid [* 3];
+  endproperty
+  a_bit_spacing :
+  assert property (p_bit_spacing)
+  else $error("cdm_outer_sync: decoded bits closer than 4 clocks");
+
+  property p_no_lock_while_locked;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) gain_lock |-> !locked_r;
+  endproperty
+  a_no_lock_while_locked :
+  assert property (p_no_lock_while_locked)
+  else $error("cdm_outer_sync: lock decided while already locked");
+
+  property p_first_is_group_zero_at_lock;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) o_lock_start |-> o_byte_first && o_byte_valid
+        && (o_group == '0);
+  endproperty
+  a_first_is_group_zero_at_lock :
+  assert property (p_first_is_group_zero_at_lock)
+  else $error("cdm_outer_sync: lock start is not a group start");
+`endif
+
+endmodule
