@@ -1,0 +1,219 @@
+// =============================================================================
+// tb.sv : tuner AGC testbench with a tuner and ADC model
+// =============================================================================
+
+module tb;
+  import cdm_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 5_000_000;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         flush;
+  logic                         adc_valid;
+  logic signed [     ADC_W-1:0] adc_data;
+  logic                         hold;
+  logic        [          11:0] target;
+  logic        [           3:0] window_log2;
+  logic        [           3:0] gain_shift;
+  logic        [           7:0] lock_band;
+  logic        [AGC_GAIN_W-1:0] gain_init;
+  logic        [AGC_GAIN_W-1:0] agc_gain;
+  logic                         agc_update;
+  logic                         bb_valid;
+  cplx_t                        bb_data;
+  fe_status_t                   status;
+
+  string                        outdir;
+  int                           wave_file;
+  int                           control_file;
+  int                           adc_log;
+  int                           window_log;
+  int                           failures;
+  int                           cycle;
+  int                           tuner_gain;
+  int                           updates;
+  int                           clipped;
+
+  cdm_fe dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_flush          (flush),
+      .i_adc_valid      (adc_valid),
+      .i_adc_data       (adc_data),
+      .i_bandwidth      (BW_8MHZ),
+      .i_agc_target     (target),
+      .i_agc_window_log2(window_log2),
+      .i_agc_gain_shift (gain_shift),
+      .i_agc_lock_band  (lock_band),
+      .i_agc_gain_init  (gain_init),
+      .i_agc_hold       (hold),
+      .i_dc_shift       (4'd10),
+      .i_bb_target      (12'd2048),
+      .i_nco_mode       (MODE_2K),
+      .i_nco_word       ('0),
+      .i_nco_update     (1'b0),
+      .i_sfo_word       ('0),
+      .i_sfo_update     (1'b0),
+      .o_agc_gain       (agc_gain),
+      .o_agc_update     (agc_update),
+      .o_bb_valid       (bb_valid),
+      .o_bb_data        (bb_data),
+      .o_status         (status)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Tuner model and update check
+  // ---------------------------------------------------------------------------
+  // The tuner takes a new gain on every update pulse, and every pulse must
+  // carry a new value.
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress after %0d cycles", cycle);
+    end
+    if (rst_n && agc_update) begin
+      if (int'(agc_gain) == tuner_gain) begin
+        $error("update pulse without a gain change at %0d", agc_gain);
+        failures++;
+      end
+      if (hold) begin
+        $error("update pulse while held");
+        failures++;
+      end
+      tuner_gain <= int'(agc_gain);
+      updates    <= updates + 1;
+    end
+  end
+
+  function automatic int adc_of(input real value);
+    real scaled;
+    int  rounded;
+    scaled  = value * $pow(10.0, real'(tuner_gain - int'(gain_init)) / 320.0);
+    rounded = $rtoi(scaled + ((scaled >= 0.0) ? 0.5 : -0.5));
+    if (rounded > 2047) begin
+      return 2047;
+    end
+    if (rounded < -2048) begin
+      return -2048;
+    end
+    return rounded;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  initial begin
+    int total, phases, window, base, phase, code, segment;
+    int window_log2_value, target_value, shift_value, band_value, init_value;
+    int starts[8], holds[8], flushes[8];
+    real value;
+    failures  = 0;
+    cycle     = 0;
+    updates   = 0;
+    clipped   = 0;
+    rst_n     = 1'b0;
+    flush     = 1'b0;
+    hold      = 1'b0;
+    adc_valid = 1'b0;
+    adc_data  = '0;
+    if (!$value$plusargs("outdir=%s", outdir)) begin
+      $fatal(1, "missing +outdir");
+    end
+    wave_file    = $fopen({outdir, "/wave.txt"}, "r");
+    control_file = $fopen({outdir, "/control.txt"}, "r");
+    adc_log      = $fopen({outdir, "/adc_log.txt"}, "w");
+    window_log   = $fopen({outdir, "/window_log.txt"}, "w");
+    if (wave_file == 0 || control_file == 0 || adc_log == 0 || window_log == 0) begin
+      $fatal(1, "cannot open the case files in %s", outdir);
+    end
+    void'($fscanf(
+        control_file,
+        "%d %d %d %d %d %d",
+        total,
+        window_log2_value,
+        target_value,
+        shift_value,
+        band_value,
+        init_value
+    ));
+    void'($fscanf(control_file, "%d", phases));
+    for (int p = 0; p < phases; p++) begin
+      void'($fscanf(control_file, "%d %d %d", starts[p], holds[p], flushes[p]));
+    end
+    window_log2 = 4'(window_log2_value);
+    target      = 12'(target_value);
+    gain_shift  = 4'(shift_value);
+    lock_band   = 8'(band_value);
+    gain_init   = AGC_GAIN_W'(init_value);
+    tuner_gain  = init_value;
+    window      = 1 << window_log2_value;
+    repeat (8) @(negedge clk);
+    if (agc_gain != gain_init) begin
+      $error("gain %0d in reset, expected %0d", agc_gain, gain_init);
+      failures++;
+    end
+    rst_n   = 1'b1;
+    base    = 0;
+    phase   = 0;
+    segment = 0;
+    for (int n = 0; n < total; n++) begin
+      // Hold moves half a window after the level step, so the update that
+      // closes a window always sees the hold of that window's phase
+      if (phase > 0 && n == starts[phase-1] + window / 2) begin
+        hold = holds[phase-1][0];
+      end
+      if (phase < phases && n == starts[phase]) begin
+        if (flushes[phase] != 0) begin
+          if (status.clip_count != COUNT_W'(clipped)) begin
+            $error("clip count %0d before flush, expected %0d", status.clip_count, clipped);
+            failures++;
+          end
+          flush = 1'b1;
+          repeat (2) @(negedge clk);
+          flush = 1'b0;
+          if (agc_gain != gain_init) begin
+            $error("gain %0d after flush, expected %0d", agc_gain, gain_init);
+            failures++;
+          end
+          base    = n;
+          clipped = 0;
+          segment++;
+        end
+        phase++;
+      end
+      if ((n - base) % window == 2 && n - base > window) begin
+        $fdisplay(window_log, "%0d %0d %0d %0d %0d", segment, (n - base) / window - 1,
+                  status.adc_power, agc_gain, status.agc_lock);
+      end
+      void'($fscanf(wave_file, "%f", value));
+      code = adc_of(value);
+      if (code == 2047 || code == -2048) begin
+        clipped++;
+      end
+      $fdisplay(adc_log, "%0d %0d", segment, code);
+      adc_valid = 1'b1;
+      adc_data  = ADC_W'(code);
+      @(negedge clk);
+      adc_valid = 1'b0;
+      repeat (ADC_PERIOD - 1) @(negedge clk);
+    end
+    if (status.clip_count != COUNT_W'(clipped)) begin
+      $error("clip count %0d, expected %0d", status.clip_count, clipped);
+      failures++;
+    end
+    $fclose(adc_log);
+    $fclose(window_log);
+    $display("updates %0d", updates);
+    if (failures == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d failures", failures);
+    end
+    $finish;
+  end
+
+endmodule

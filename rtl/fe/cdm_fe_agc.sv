@@ -1,0 +1,303 @@
+// =============================================================================
+// cdm_fe_agc.sv : tuner AGC loop and ADC statistics
+// =============================================================================
+
+module cdm_fe_agc
+  import cdm_pkg::*;
+  import cdm_fe_coef_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_valid,
+    input  logic signed [     ADC_W-1:0] i_data,
+    input  logic        [          11:0] i_target,
+    input  logic        [           3:0] i_window_log2,
+    input  logic        [           3:0] i_gain_shift,
+    input  logic        [           7:0] i_lock_band,
+    input  logic        [AGC_GAIN_W-1:0] i_gain_init,
+    input  logic                         i_hold,
+    output logic        [AGC_GAIN_W-1:0] o_gain,
+    output logic                         o_update,
+    output fe_status_t                   o_status
+);
+
+  localparam int unsigned SQUARE_W = 2 * ADC_W - 1;
+  localparam int unsigned LOW_W = 24;
+  localparam int unsigned HIGH_W = 16;
+  localparam int unsigned TOTAL_W = LOW_W + HIGH_W;
+  localparam int unsigned MSB_W = $clog2(TOTAL_W);
+  localparam int unsigned MANT_W = $clog2(LOG_ENTRIES);
+  localparam int unsigned POWER_W = 12;
+  localparam int unsigned QUARTER_W = 24;
+  // one octave in 1/4096 dB
+  localparam int unsigned OCTAVE = 12330;
+  localparam int unsigned FULL_SCALE_LOG2 = 2 * (ADC_W - 1);
+  localparam int unsigned GAIN_FRAC_W = 16;
+  localparam int unsigned ACC_W = AGC_GAIN_W + GAIN_FRAC_W + 1;
+  localparam int unsigned LOCK_WINDOWS = 4;
+  localparam int signed ADC_MAX = 2 ** (ADC_W - 1) - 1;
+  localparam int signed ADC_MIN = -(2 ** (ADC_W - 1));
+
+  logic        [  COUNT_W-1:0] clip_count_r;
+  logic        [ SQUARE_W-1:0] square_r;
+  logic                        square_valid_r;
+  logic        [         15:0] sample_count_r;
+  logic                        window_end;
+  logic                        square_first_r;
+  logic                        square_last_r;
+  logic        [    LOW_W-1:0] low_r;
+  logic                        carry_r;
+  logic                        clear_high_r;
+  logic        [   HIGH_W-1:0] high_r;
+  logic        [          1:0] end_delay_r;
+  logic        [  TOTAL_W-1:0] total_r;
+  logic                        total_valid_r;
+  logic        [    MSB_W-1:0] msb_r;
+  logic        [   MANT_W-1:0] mantissa_r;
+  logic                        zero_r;
+  logic                        log_valid_r;
+  logic signed [          6:0] octaves_r;
+  logic signed [         15:0] fraction_r;
+  logic                        zero_2_r;
+  logic                        octave_valid_r;
+  logic signed [QUARTER_W-1:0] scaled_r;
+  logic signed [         15:0] fraction_2_r;
+  logic                        zero_3_r;
+  logic                        scaled_valid_r;
+  logic signed [QUARTER_W-1:0] power_fine_r;
+  logic                        zero_4_r;
+  logic                        fine_valid_r;
+  logic        [  POWER_W-1:0] adc_power_r;
+  logic                        power_valid_r;
+  logic signed [    POWER_W:0] error_r;
+  logic                        error_valid_r;
+  logic signed [    ACC_W-1:0] gain_acc_r;
+  logic signed [    ACC_W-1:0] gain_sum;
+  logic        [          2:0] band_count_r;
+  logic                        lock_r;
+  logic        [    MSB_W-1:0] msb_nxt;
+  // verilator lint_off UNUSEDSIGNAL
+  // The leading one and the bits below the mantissa fall away
+  logic        [  TOTAL_W-1:0] normal_nxt;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [QUARTER_W-1:0] rounded_nxt;
+  logic        [  POWER_W-1:0] magnitude_nxt;
+
+  // A shorter window written mid-window ends the present one at once
+  assign window_end = (sample_count_r >= 16'((32'd1 << i_window_log2) - 1));
+
+  // ---------------------------------------------------------------------------
+  // Clip count and square
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      clip_count_r   <= '0;
+      square_r       <= '0;
+      square_valid_r <= 1'b0;
+      square_first_r <= 1'b0;
+      square_last_r  <= 1'b0;
+      sample_count_r <= '0;
+    end else begin
+      square_valid_r <= i_valid;
+      if (i_valid) begin
+        if ((i_data == ADC_W'(ADC_MAX) || i_data == ADC_W'(ADC_MIN)) && clip_count_r != '1) begin
+          clip_count_r <= clip_count_r + COUNT_W'(1);
+        end
+        square_r <= SQUARE_W'(i_data * i_data);
+        square_first_r <= (sample_count_r == '0);
+        square_last_r <= window_end;
+        sample_count_r <= window_end ? '0 : sample_count_r + 16'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window sum, split with a registered carry
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      low_r         <= '0;
+      carry_r       <= 1'b0;
+      clear_high_r  <= 1'b0;
+      high_r        <= '0;
+      end_delay_r   <= '0;
+      total_r       <= '0;
+      total_valid_r <= 1'b0;
+    end else begin
+      carry_r      <= 1'b0;
+      clear_high_r <= square_valid_r && square_first_r;
+      if (square_valid_r) begin
+        {carry_r, low_r} <= (square_first_r ? (LOW_W + 1)'(0) : (LOW_W + 1)'(low_r)) + (LOW_W + 1)'(square_r);
+      end
+      high_r        <= (clear_high_r ? '0 : high_r) + HIGH_W'(carry_r);
+      end_delay_r   <= {end_delay_r[0], square_valid_r && square_last_r};
+      total_valid_r <= end_delay_r[1];
+      if (end_delay_r[1]) begin
+        total_r <= {high_r, low_r};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Power in 1/16 dB below full scale
+  // ---------------------------------------------------------------------------
+  // Full scale is a square of 2^22, a DC word of -2048.
+  always_comb begin
+    msb_nxt = '0;
+    for (int i = 0; i < TOTAL_W; i++) begin
+      if (total_r[i]) begin
+        msb_nxt = MSB_W'(i);
+      end
+    end
+  end
+
+  assign normal_nxt  = total_r << (MSB_W'(TOTAL_W - 1) - msb_nxt);
+  assign rounded_nxt = (power_fine_r + QUARTER_W'(128)) >>> 8;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      msb_r          <= '0;
+      mantissa_r     <= '0;
+      zero_r         <= 1'b0;
+      log_valid_r    <= 1'b0;
+      octaves_r      <= '0;
+      fraction_r     <= '0;
+      zero_2_r       <= 1'b0;
+      octave_valid_r <= 1'b0;
+      scaled_r       <= '0;
+      fraction_2_r   <= '0;
+      zero_3_r       <= 1'b0;
+      scaled_valid_r <= 1'b0;
+      power_fine_r   <= '0;
+      zero_4_r       <= 1'b0;
+      fine_valid_r   <= 1'b0;
+      adc_power_r    <= '0;
+      power_valid_r  <= 1'b0;
+    end else begin
+      log_valid_r <= total_valid_r;
+      if (total_valid_r) begin
+        msb_r      <= msb_nxt;
+        mantissa_r <= normal_nxt[TOTAL_W-2-:MANT_W];
+        zero_r     <= (total_r == '0);
+      end
+
+      octave_valid_r <= log_valid_r;
+      if (log_valid_r) begin
+        octaves_r  <= 7'(FULL_SCALE_LOG2) + 7'(i_window_log2) - 7'(msb_r);
+        fraction_r <= AGC_LOG[mantissa_r];
+        zero_2_r   <= zero_r;
+      end
+
+      scaled_valid_r <= octave_valid_r;
+      if (octave_valid_r) begin
+        scaled_r     <= octaves_r * $signed(QUARTER_W'(OCTAVE));
+        fraction_2_r <= fraction_r;
+        zero_3_r     <= zero_2_r;
+      end
+
+      fine_valid_r <= scaled_valid_r;
+      if (scaled_valid_r) begin
+        power_fine_r <= scaled_r - QUARTER_W'(fraction_2_r);
+        zero_4_r     <= zero_3_r;
+      end
+
+      power_valid_r <= fine_valid_r;
+      if (fine_valid_r) begin
+        if (zero_4_r || rounded_nxt > QUARTER_W'(2 ** POWER_W - 1)) begin
+          adc_power_r <= '1;
+        end else if (rounded_nxt < 0) begin
+          adc_power_r <= '0;
+        end else begin
+          adc_power_r <= POWER_W'(rounded_nxt);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain loop and lock
+  // ---------------------------------------------------------------------------
+  // A positive error means the signal sits below target, so gain rises.
+  assign gain_sum = gain_acc_r + ((ACC_W'(error_r) <<< GAIN_FRAC_W) >>> i_gain_shift);
+  assign magnitude_nxt = error_r[POWER_W] ? POWER_W'(-error_r) : POWER_W'(error_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      error_r       <= '0;
+      error_valid_r <= 1'b0;
+      gain_acc_r    <= ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
+      band_count_r  <= '0;
+      lock_r        <= 1'b0;
+    end else begin
+      error_valid_r <= power_valid_r;
+      if (power_valid_r) begin
+        error_r <= $signed({1'b0, adc_power_r}) - $signed({1'b0, i_target});
+      end
+
+      if (error_valid_r) begin
+        if (!i_hold) begin
+          if (gain_sum < 0) begin
+            gain_acc_r <= '0;
+          end else if (gain_sum > ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin
+            gain_acc_r <= ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)});
+          end else begin
+            gain_acc_r <= gain_sum;
+          end
+        end
+        if (magnitude_nxt <= POWER_W'(i_lock_band)) begin
+          if (band_count_r != 3'(LOCK_WINDOWS)) begin
+            band_count_r <= band_count_r + 3'd1;
+          end
+        end else begin
+          band_count_r <= '0;
+        end
+      end
+      lock_r <= (band_count_r == 3'(LOCK_WINDOWS));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tuner word
+  // ---------------------------------------------------------------------------
+  // A flush reloads the integrator only. The word follows one clock later
+  // with an update pulse, so the tuner sees the return to the initial gain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_gain   <= i_gain_init;
+      o_update <= 1'b0;
+    end else begin
+      o_gain   <= AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W);
+      o_update <= (AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W) != o_gain);
+    end
+  end
+
+  assign o_status.agc_lock   = lock_r;
+  assign o_status.agc_gain   = o_gain;
+  assign o_status.clip_count = clip_count_r;
+  assign o_status.adc_power  = adc_power_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_update_on_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(o_gain) |-> o_update)
+  else $error("cdm_fe_agc: gain changed without an update pulse");
+
+  a_update_only_on_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> $changed(o_gain))
+  else $error("cdm_fe_agc: update pulse without a gain change");
+
+  a_hold_freezes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_hold && $past(
+      i_hold
+  ) && $past(
+      i_hold, 2
+  ) && !$past(
+      i_flush
+  ) |-> !o_update)
+  else $error("cdm_fe_agc: gain moved while held");
+`endif
+
+endmodule

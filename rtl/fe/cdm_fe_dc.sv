@@ -1,0 +1,80 @@
+// =============================================================================
+// cdm_fe_dc.sv : ADC DC removal
+// =============================================================================
+
+module cdm_fe_dc
+  import cdm_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_flush,
+    input  logic                       i_valid,
+    input  logic signed [   ADC_W-1:0] i_data,
+    input  logic        [         3:0] i_shift,
+    output logic                       o_valid,
+    output logic signed [SAMPLE_W-1:0] o_data
+);
+
+  // Estimate in ADC LSBs with FRAC_W fraction bits, output with OUT_FRAC_W
+  localparam int unsigned FRAC_W = 18;
+  localparam int unsigned OUT_FRAC_W = 3;
+  localparam int unsigned ACC_W = ADC_W + FRAC_W + 1;
+  localparam int signed OUT_MAX = 2 ** (ADC_W + OUT_FRAC_W - 1) - 1;
+  localparam int unsigned DROP_W = FRAC_W - OUT_FRAC_W;
+  localparam logic signed [SAMPLE_W-1:0] OUT_LIMIT = SAMPLE_W'(OUT_MAX);
+
+  logic signed [ACC_W-1:0] estimate_r;
+  logic signed [ACC_W-1:0] diff_r;
+  logic                    diff_valid_r;
+  logic signed [ACC_W-1:0] rounded_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Difference against the running estimate
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      diff_r       <= '0;
+      diff_valid_r <= 1'b0;
+    end else begin
+      diff_valid_r <= i_valid;
+      if (i_valid) begin
+        diff_r <= (ACC_W'(i_data) <<< FRAC_W) - estimate_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Estimate update and output
+  // ---------------------------------------------------------------------------
+  assign rounded_nxt = (diff_r + ACC_W'(2 ** (DROP_W - 1))) >>> DROP_W;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      estimate_r <= '0;
+      o_valid    <= 1'b0;
+      o_data     <= '0;
+    end else begin
+      o_valid <= diff_valid_r;
+      if (diff_valid_r) begin
+        estimate_r <= estimate_r + (diff_r >>> i_shift);
+        if (rounded_nxt > ACC_W'(OUT_MAX)) begin
+          o_data <= SAMPLE_W'(OUT_MAX);
+        end else if (rounded_nxt < -ACC_W'(OUT_MAX)) begin
+          o_data <= -SAMPLE_W'(OUT_MAX);
+        end else begin
+          o_data <= SAMPLE_W'(rounded_nxt);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_output_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_data <= OUT_LIMIT && o_data >= -OUT_LIMIT))
+  else $error("cdm_fe_dc: output out of range");
+`endif
+
+endmodule

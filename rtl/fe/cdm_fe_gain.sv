@@ -1,0 +1,257 @@
+// =============================================================================
+// cdm_fe_gain.sv : in-band digital gain loop
+// =============================================================================
+
+module cdm_fe_gain
+  import cdm_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  logic         i_flush,
+    input  logic         i_valid,
+    input  cplx_t        i_data,
+    input  logic  [11:0] i_target,
+    output logic         o_valid,
+    output cplx_t        o_data
+);
+
+  // Gain as a base-2 logarithm, 4 integer and 12 fraction bits
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned GAIN_FRAC_W = 12;
+  localparam int unsigned LOG_W = GAIN_FRAC_W + 6;
+  localparam int unsigned MANT_W = SAMPLE_W;
+  localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
+  localparam int unsigned BLOCK_LOG2 = 10;
+  localparam int unsigned FAST_BLOCKS = 4;
+  localparam int unsigned FAST_SHIFT = 1;
+  localparam int unsigned SLOW_SHIFT = 3;
+  localparam int signed DEADBAND = 2 ** GAIN_FRAC_W / 32;
+  localparam int signed GAIN_MAX = 2 ** (GAIN_W - 1) - 1;
+  localparam int signed GAIN_MIN = -(2 ** (GAIN_W - 1));
+  localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 1) - 1;
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned TARGET_OCTAVES = 6;
+
+  typedef enum logic [STEP_W-1:0] {
+    STEP_IDLE       = 4'd0,
+    STEP_SCALE_RE   = 4'd1,
+    STEP_SCALE_IM   = 4'd2,
+    STEP_ROUND_RE   = 4'd3,
+    STEP_ROUND_IM   = 4'd4,
+    STEP_SQUARE_RE  = 4'd5,
+    STEP_SQUARE_IM  = 4'd6,
+    STEP_POWER_RE   = 4'd7,
+    STEP_POWER_IM   = 4'd8,
+    STEP_ACCUMULATE = 4'd9,
+    STEP_LOG        = 4'd10,
+    STEP_ERROR      = 4'd11,
+    STEP_UPDATE     = 4'd12,
+    STEP_EXPAND     = 4'd13
+  } step_e;
+
+  step_e                        step_r;
+  cplx_t                        sample_r;
+  cplx_t                        scaled_r;
+  logic signed [ PRODUCT_W-1:0] shifted_re_r;
+  logic signed [ PRODUCT_W-1:0] shifted_im_r;
+  logic signed [ PRODUCT_W-1:0] product_r;
+  logic signed [  SAMPLE_W-1:0] operand_a;
+  logic signed [  SAMPLE_W-1:0] operand_b;
+  logic        [          31:0] power_r;
+  logic        [          31:0] block_power_r;
+  logic        [BLOCK_LOG2-1:0] block_count_r;
+  logic        [           2:0] fast_count_r;
+  logic        [          23:0] target_square_r;
+  logic        [     LOG_W-1:0] log_measured_r;
+  logic        [     LOG_W-1:0] log_target_r;
+  logic signed [       LOG_W:0] error_r;
+  logic signed [    GAIN_W-1:0] gain_log_r;
+  logic signed [     LOG_W+1:0] gain_nxt;
+  logic signed [       LOG_W:0] gain_step;
+  logic        [    MANT_W-1:0] mantissa_r;
+  logic        [           4:0] shift_r;
+
+  // Integer log2 with the next fraction bits read straight from the mantissa
+  function automatic logic [LOG_W-1:0] log2_approx(input logic [31:0] value);
+    logic [ 4:0] msb;
+    // verilator lint_off UNUSEDSIGNAL
+    // The leading one and the bits below the fraction fall away
+    logic [31:0] normal;
+    // verilator lint_on UNUSEDSIGNAL
+    msb = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (value[i]) begin
+        msb = 5'(i);
+      end
+    end
+    normal = value << (5'd31 - msb);
+    return {1'b0, msb, normal[30-:GAIN_FRAC_W]};
+  endfunction
+
+  function automatic sample_t saturate(input logic signed [PRODUCT_W-1:0] value);
+    if (value > PRODUCT_W'(OUT_MAX)) begin
+      return SAMPLE_W'(OUT_MAX);
+    end else if (value < -PRODUCT_W'(OUT_MAX)) begin
+      return -SAMPLE_W'(OUT_MAX);
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Shared multiplier
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    unique case (step_r)
+      STEP_SCALE_RE: begin
+        operand_a = sample_r.re;
+        operand_b = $signed(mantissa_r);
+      end
+      STEP_SCALE_IM: begin
+        operand_a = sample_r.im;
+        operand_b = $signed(mantissa_r);
+      end
+      STEP_SQUARE_RE: begin
+        operand_a = scaled_r.re;
+        operand_b = scaled_r.re;
+      end
+      STEP_SQUARE_IM: begin
+        operand_a = scaled_r.im;
+        operand_b = scaled_r.im;
+      end
+      default: begin
+        operand_a = '0;
+        operand_b = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      product_r <= '0;
+    end else begin
+      product_r <= operand_a * operand_b;
+    end
+  end
+
+  // The target counts in steps of 8 LSB, six octaves of power added after
+  // the logarithm
+  always_ff @(posedge i_clk) begin
+    target_square_r <= i_target * i_target;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sample sequence and block loop
+  // ---------------------------------------------------------------------------
+  assign gain_step = (fast_count_r != '0) ? error_r >>> FAST_SHIFT : error_r >>> SLOW_SHIFT;
+  assign gain_nxt  = (LOG_W + 2)'(gain_log_r) - (LOG_W + 2)'(gain_step);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      step_r         <= STEP_IDLE;
+      sample_r       <= '0;
+      scaled_r       <= '0;
+      shifted_re_r   <= '0;
+      shifted_im_r   <= '0;
+      power_r        <= '0;
+      block_power_r  <= '0;
+      block_count_r  <= '0;
+      fast_count_r   <= 3'(FAST_BLOCKS);
+      log_measured_r <= '0;
+      log_target_r   <= '0;
+      error_r        <= '0;
+      gain_log_r     <= '0;
+      mantissa_r     <= MANT_W'(2 ** (MANT_W - 2));
+      shift_r        <= 5'd14;
+      o_valid        <= 1'b0;
+      o_data         <= '0;
+    end else begin
+      o_valid <= 1'b0;
+      unique case (step_r)
+        STEP_IDLE: begin
+          if (i_valid) begin
+            sample_r <= i_data;
+            step_r   <= STEP_SCALE_RE;
+          end
+        end
+        STEP_SCALE_RE: step_r <= STEP_SCALE_IM;
+        STEP_SCALE_IM: begin
+          shifted_re_r <= product_r >>> (shift_r - 5'd1);
+          step_r       <= STEP_ROUND_RE;
+        end
+        STEP_ROUND_RE: begin
+          shifted_im_r <= product_r >>> (shift_r - 5'd1);
+          scaled_r.re  <= saturate((shifted_re_r + PRODUCT_W'(1)) >>> 1);
+          step_r       <= STEP_ROUND_IM;
+        end
+        STEP_ROUND_IM: begin
+          scaled_r.im <= saturate((shifted_im_r + PRODUCT_W'(1)) >>> 1);
+          step_r      <= STEP_SQUARE_RE;
+        end
+        STEP_SQUARE_RE: begin
+          o_valid <= 1'b1;
+          o_data  <= scaled_r;
+          step_r  <= STEP_SQUARE_IM;
+        end
+        STEP_SQUARE_IM: begin
+          power_r <= 32'(product_r);
+          step_r  <= STEP_POWER_RE;
+        end
+        STEP_POWER_RE: begin
+          power_r <= power_r + 32'(product_r);
+          step_r  <= STEP_POWER_IM;
+        end
+        STEP_POWER_IM: step_r <= STEP_ACCUMULATE;
+        STEP_ACCUMULATE: begin
+          block_power_r <= ((block_count_r == '0) ? '0 : block_power_r) + (power_r >> BLOCK_LOG2);
+          block_count_r <= block_count_r + BLOCK_LOG2'(1);
+          step_r        <= (block_count_r == '1) ? STEP_LOG : STEP_IDLE;
+        end
+        STEP_LOG: begin
+          log_measured_r <= log2_approx(block_power_r);
+          log_target_r <= log2_approx(
+              {8'd0, target_square_r}
+          ) + LOG_W'(TARGET_OCTAVES << GAIN_FRAC_W);
+          step_r <= STEP_ERROR;
+        end
+        STEP_ERROR: begin
+          error_r <= $signed({1'b0, log_measured_r}) - $signed({1'b0, log_target_r});
+          step_r  <= STEP_UPDATE;
+        end
+        STEP_UPDATE: begin
+          // Hold inside the dead band once settled, so the FFT block exponent
+          // does not toggle between symbols
+          if (fast_count_r != '0 || error_r > (LOG_W + 1)'(DEADBAND) || error_r < -(LOG_W + 1)'(DEADBAND)) begin
+            if (gain_nxt > (LOG_W + 2)'(GAIN_MAX)) begin
+              gain_log_r <= GAIN_W'(GAIN_MAX);
+            end else if (gain_nxt < (LOG_W + 2)'(GAIN_MIN)) begin
+              gain_log_r <= GAIN_W'(GAIN_MIN);
+            end else begin
+              gain_log_r <= GAIN_W'(gain_nxt);
+            end
+          end
+          if (fast_count_r != '0) begin
+            fast_count_r <= fast_count_r - 3'd1;
+          end
+          step_r <= STEP_EXPAND;
+        end
+        STEP_EXPAND: begin
+          // 2^f is taken as 1 + f, which the loop absorbs
+          mantissa_r <= {2'b01, gain_log_r[GAIN_FRAC_W-1:0], 2'b00};
+          shift_r    <= 5'(14 - $signed(gain_log_r[GAIN_W-1:GAIN_FRAC_W]));
+          step_r     <= STEP_IDLE;
+        end
+        default:       step_r <= STEP_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_input_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> step_r == STEP_IDLE)
+  else $error("cdm_fe_gain: input arrived during the sample sequence");
+`endif
+
+endmodule

@@ -1,0 +1,246 @@
+// =============================================================================
+// cdm_fe_nco.sv : baseband NCO frequency shifter
+// =============================================================================
+
+module cdm_fe_nco
+  import cdm_pkg::*;
+  import cdm_fe_coef_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_valid,
+    input  cplx_t                        i_data,
+    input  mode_e                        i_mode,
+    input  logic signed [NCO_WORD_W-1:0] i_word,
+    input  logic                         i_update,
+    output logic                         o_valid,
+    output cplx_t                        o_data
+);
+
+  localparam int unsigned PHASE_W = 32;
+  localparam int unsigned INDEX_W = $clog2(4 * NCO_QUARTER);
+  localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
+  // 2*pi in 2^-12, so the offset below reads in radians times 2^23
+  localparam logic signed [SAMPLE_W-1:0] TWO_PI = 16'sd25736;
+  localparam int unsigned RADIAN_SHIFT = 15;
+  localparam int unsigned SLOPE_SHIFT = 23;
+  localparam int unsigned OUT_SHIFT = 15;
+  localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 1) - 1;
+
+  typedef enum logic [3:0] {
+    STEP_IDLE    = 4'd0,
+    STEP_ANGLE   = 4'd1,
+    STEP_RADIAN  = 4'd2,
+    STEP_SLOPE_C = 4'd3,
+    STEP_SLOPE_S = 4'd4,
+    STEP_SINE    = 4'd5,
+    STEP_COSINE  = 4'd6,
+    STEP_MIX_RC  = 4'd7,
+    STEP_MIX_IS  = 4'd8,
+    STEP_MIX_IC  = 4'd9,
+    STEP_SUM_IM  = 4'd10,
+    STEP_OUTPUT  = 4'd11
+  } step_e;
+
+  step_e                       step_r;
+  logic        [  PHASE_W-1:0] increment_r;
+  logic        [  PHASE_W-1:0] phase_r;
+  cplx_t                       sample_r;
+  logic        [  INDEX_W-1:0] index_r;
+  logic signed [ SAMPLE_W-1:0] delta_r;
+  logic signed [ SAMPLE_W-1:0] radian_r;
+  logic signed [ SAMPLE_W-1:0] base_sine_r;
+  logic signed [ SAMPLE_W-1:0] base_cosine_r;
+  logic signed [ SAMPLE_W-1:0] correction_r;
+  logic signed [ SAMPLE_W-1:0] sine_r;
+  logic signed [ SAMPLE_W-1:0] cosine_r;
+  logic signed [ SAMPLE_W-1:0] operand_a;
+  logic signed [ SAMPLE_W-1:0] operand_b;
+  logic signed [PRODUCT_W-1:0] product_r;
+  logic signed [PRODUCT_W-1:0] acc_re_r;
+  logic signed [PRODUCT_W-1:0] acc_im_r;
+  logic signed [ SAMPLE_W-1:0] slope_rounded;
+
+  // Full-circle sine from the quarter table
+  function automatic logic signed [SAMPLE_W-1:0] sine_of(input logic [INDEX_W-1:0] index);
+    logic [INDEX_W-2:0] offset;
+    sample_t value;
+    offset = {1'b0, index[INDEX_W-3:0]};
+    if (index[INDEX_W-2]) begin
+      offset = (INDEX_W - 1)'(NCO_QUARTER) - offset;
+    end
+    value = NCO_SINE[offset];
+    return index[INDEX_W-1] ? -value : value;
+  endfunction
+
+  function automatic sample_t round_saturate(input logic signed [PRODUCT_W-1:0] value);
+    logic signed [PRODUCT_W-1:0] rounded;
+    rounded = (value + PRODUCT_W'(2 ** (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+    if (rounded > PRODUCT_W'(OUT_MAX)) begin
+      return SAMPLE_W'(OUT_MAX);
+    end else if (rounded < -PRODUCT_W'(OUT_MAX)) begin
+      return -SAMPLE_W'(OUT_MAX);
+    end
+    return SAMPLE_W'(rounded);
+  endfunction
+
+  function automatic sample_t clamp_unit(input logic signed [SAMPLE_W:0] value);
+    if (value > (SAMPLE_W + 1)'(OUT_MAX)) begin
+      return SAMPLE_W'(OUT_MAX);
+    end else if (value < -(SAMPLE_W + 1)'(OUT_MAX)) begin
+      return -SAMPLE_W'(OUT_MAX);
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Phase increment
+  // ---------------------------------------------------------------------------
+  // word * 2^16 / Nu per baseband sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      increment_r <= '0;
+    end else if (i_update) begin
+      increment_r <= (i_mode == MODE_8K) ? PHASE_W'(i_word) <<< 3 : PHASE_W'(i_word) <<< 5;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared multiplier
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    unique case (step_r)
+      STEP_ANGLE: begin
+        operand_a = delta_r;
+        operand_b = TWO_PI;
+      end
+      STEP_SLOPE_C: begin
+        operand_a = base_cosine_r;
+        operand_b = radian_r;
+      end
+      STEP_SLOPE_S: begin
+        operand_a = base_sine_r;
+        operand_b = radian_r;
+      end
+      STEP_COSINE: begin
+        operand_a = sample_r.re;
+        operand_b = sine_r;
+      end
+      STEP_MIX_RC: begin
+        operand_a = sample_r.re;
+        operand_b = cosine_r;
+      end
+      STEP_MIX_IS: begin
+        operand_a = sample_r.im;
+        operand_b = sine_r;
+      end
+      STEP_MIX_IC: begin
+        operand_a = sample_r.im;
+        operand_b = cosine_r;
+      end
+      default: begin
+        operand_a = '0;
+        operand_b = '0;
+      end
+    endcase
+  end
+
+  assign slope_rounded = SAMPLE_W'((product_r + PRODUCT_W'(2 ** (SLOPE_SHIFT - 1))) >>> SLOPE_SHIFT);
+
+  // ---------------------------------------------------------------------------
+  // Sample sequence
+  // ---------------------------------------------------------------------------
+  // The table index is the phase rounded to 1024 steps. The residue, as a
+  // signed offset, corrects sine and cosine to first order.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      step_r        <= STEP_IDLE;
+      phase_r       <= '0;
+      sample_r      <= '0;
+      index_r       <= '0;
+      delta_r       <= '0;
+      radian_r      <= '0;
+      base_sine_r   <= '0;
+      base_cosine_r <= '0;
+      correction_r  <= '0;
+      sine_r        <= '0;
+      cosine_r      <= '0;
+      product_r     <= '0;
+      acc_re_r      <= '0;
+      acc_im_r      <= '0;
+      o_valid       <= 1'b0;
+      o_data        <= '0;
+    end else begin
+      o_valid   <= 1'b0;
+      product_r <= operand_a * operand_b;
+      unique case (step_r)
+        STEP_IDLE: begin
+          if (i_valid) begin
+            sample_r <= i_data;
+            index_r  <= phase_r[PHASE_W-1-:INDEX_W] + INDEX_W'(phase_r[PHASE_W-INDEX_W-1]);
+            delta_r  <= phase_r[PHASE_W-INDEX_W-1-:SAMPLE_W];
+            step_r   <= STEP_ANGLE;
+          end
+        end
+        STEP_ANGLE: begin
+          base_sine_r <= sine_of(index_r);
+          step_r      <= STEP_RADIAN;
+        end
+        STEP_RADIAN: begin
+          radian_r      <= SAMPLE_W'(product_r >>> RADIAN_SHIFT);
+          base_cosine_r <= sine_of(index_r + INDEX_W'(NCO_QUARTER));
+          step_r        <= STEP_SLOPE_C;
+        end
+        STEP_SLOPE_C: step_r <= STEP_SLOPE_S;
+        STEP_SLOPE_S: begin
+          correction_r <= slope_rounded;
+          step_r       <= STEP_SINE;
+        end
+        STEP_SINE: begin
+          sine_r       <= clamp_unit(base_sine_r + correction_r);
+          correction_r <= slope_rounded;
+          step_r       <= STEP_COSINE;
+        end
+        STEP_COSINE: begin
+          cosine_r <= clamp_unit(base_cosine_r - correction_r);
+          step_r   <= STEP_MIX_RC;
+        end
+        STEP_MIX_RC: begin
+          acc_im_r <= product_r;
+          step_r   <= STEP_MIX_IS;
+        end
+        STEP_MIX_IS: begin
+          acc_re_r <= product_r;
+          step_r   <= STEP_MIX_IC;
+        end
+        STEP_MIX_IC: begin
+          acc_re_r <= acc_re_r - product_r;
+          step_r   <= STEP_SUM_IM;
+        end
+        STEP_SUM_IM: begin
+          acc_im_r <= acc_im_r + product_r;
+          step_r   <= STEP_OUTPUT;
+        end
+        STEP_OUTPUT: begin
+          o_valid   <= 1'b1;
+          o_data.re <= round_saturate(acc_re_r);
+          o_data.im <= round_saturate(acc_im_r);
+          phase_r   <= phase_r + increment_r;
+          step_r    <= STEP_IDLE;
+        end
+        default:      step_r <= STEP_IDLE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_input_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> step_r == STEP_IDLE)
+  else $error("cdm_fe_nco: input arrived during the sample sequence");
+`endif
+
+endmodule
