@@ -1,0 +1,16 @@
+rtl/cdm_pkg.sv
+rtl/common/cdm_fifo.sv
+rtl/common/cdm_ram_sp.sv
+rtl/common/cdm_ram_1r1w.sv
+rtl/sdm/cdm_sdm_pkg.sv
+rtl/sdm/cdm_sdm_tables.sv
+rtl/sdm/cdm_sdm_symbol.sv
+rtl/sdm/cdm_sdm_demap.sv
+rtl/sdm/cdm_sdm_depuncture.sv
+rtl/sdm/cdm_sdm.sv
+rtl/vit/cdm_vit_pkg.sv
+rtl/vit/cdm_vit_acs.sv
+rtl/vit/cdm_vit_traceback.sv
+rtl/vit/cdm_vit_reencode.sv
+rtl/vit/cdm_vit.sv
+dv/unit/vit_chain/tb.sv
