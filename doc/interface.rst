@@ -1,0 +1,752 @@
+==========================================
+Chertsey-DEMOD Interface Specification
+==========================================
+
+1. Design
+=========
+
+``cdm_demod`` is one DVB-T-class demodulator channel. It takes real IF
+samples from an ADC, drives the tuner gain, and delivers 188-byte transport
+packets on an AXI4-Stream master. Firmware configures and monitors it through
+an APB4 slave, which also loads the configuration tables that the standard
+leaves to the receiver (pilot and TPS carrier positions, symbol and bit
+interleaver permutations, interpolator coefficients). An interrupt line and a
+lock output report progress.
+
+Everything here is seen at the ports of ``cdm_demod``. The block has one clock
+(``i_clk``, 2304/7 MHz) and one synchronous active-low reset (``i_rst_n``).
+Every input is sampled on the rising edge of ``i_clk`` and every output
+changes only after it. A cycle is one period of ``i_clk``. In the timing
+statements below, cycle W denotes the completing cycle of an APB write (the
+cycle in which PSEL, PENABLE and PREADY are high).
+
+Numbers are decimal unless written with a 0x prefix. Register and table
+addresses are byte addresses.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The top-level ports are listed below.
+
+.. table:: Top-level ports
+
+   ==============  =====  =====  ==============================================================
+   Port            Dir    Width  Function
+   ==============  =====  =====  ==============================================================
+   i_clk           in     1      Clock, 2304/7 MHz
+   i_rst_n         in     1      Synchronous reset, active low
+   i_adc_valid     in     1      ADC sample strobe
+   i_adc_data      in     12     Real IF sample, two's complement
+   o_agc_gain      out    12     Tuner gain word, dB-linear
+   o_agc_update    out    1      One-cycle pulse when o_agc_gain changes
+   i_psel          in     1      APB select
+   i_penable       in     1      APB enable
+   i_pwrite        in     1      APB write, 1 for a write
+   i_paddr         in     18     APB byte address
+   i_pwdata        in     32     APB write data
+   i_pstrb         in     4      APB write strobes, bit n for i_pwdata[8n+7:8n]
+   i_pprot         in     3      APB protection, ignored
+   o_pready        out    1      APB ready
+   o_prdata        out    32     APB read data
+   o_pslverr       out    1      APB error
+   o_irq           out    1      Interrupt, level, active high
+   o_lock          out    1      Demodulator locked
+   o_ts_tvalid     out    1      Transport stream valid
+   i_ts_tready     in     1      Transport stream ready
+   o_ts_tdata      out    8      Transport stream byte
+   o_ts_tlast      out    1      Last (188th) byte of a packet
+   o_ts_tuser      out    2      Bit 0 start of packet, bit 1 uncorrectable packet
+   ==============  =====  =====  ==============================================================
+
+2.2 ADC input and tuner gain
+----------------------------
+
+A sample is taken in every cycle in which ``i_adc_valid`` is high. The nominal
+rate is one sample every 9 cycles, and the block accepts a sample at most
+every 9 cycles with no backpressure. A strobe closer than 9 cycles to the
+previous one is outside this specification. Samples that arrive while
+``i_rst_n`` is low or while the datapath is flushed (section 7) are discarded.
+
+``o_agc_gain`` changes only in a cycle in which ``o_agc_update`` is high, and
+``o_agc_update`` is high for exactly one cycle per change. While
+``AGC_LOCK.agc_hold`` is 1 the word does not change except by a flush, which
+returns it to ``AGC_INIT.agc_gain_init``.
+
+2.3 APB4 slave
+--------------
+
+The slave follows the AMBA APB4 protocol with an 18-bit byte address and
+32-bit data. ``i_paddr[1:0]`` and ``i_pprot`` are ignored, so every access
+addresses the whole 32-bit word at ``i_paddr[17:2]``. The master must hold
+``i_psel``, ``i_pwrite``, ``i_paddr``, ``i_pwdata`` and ``i_pstrb`` stable
+from the setup cycle (PSEL high, PENABLE low) until the completing cycle, as
+the protocol requires.
+
+Read data is taken in the setup cycle. A write takes effect at the end of the
+completing cycle, so its effect is visible from cycle W+1 on. Byte lanes
+whose ``i_pstrb`` bit is low are not written, and the bits of those lanes keep
+their value. ``o_prdata`` is valid only in the completing cycle of a read and
+is 0 in every other cycle and on every error. ``o_pslverr`` is valid only in
+the completing cycle and is 0 in every other cycle.
+
+The number of wait states depends on the target.
+
+.. table:: APB wait states
+
+   ==============================================  ==============================================
+   Target                                          Wait states
+   ==============================================  ==============================================
+   Registers, position lists, any access that      0
+   answers PSLVERR for its address or value
+   Table bank, read or write with every strobe     1 to 17, one bank cycle
+   high
+   Table bank, write with some strobes low         2 to 34, a read and a write bank cycle
+   Table bank, write with every strobe low         0, nothing is written
+   ==============================================  ==============================================
+
+A bank serves the access in a cycle that its own datapath leaves free and
+answers within 16 cycles of the request, so a bank cycle adds 1 to 17 wait
+states. A bank that has not answered after 64 cycles is a fault of the bank.
+The slave then ends the access with PSLVERR, and a write may or may not have
+taken place.
+
+An access answers PSLVERR, and changes nothing, in the cases below.
+
+* The address falls in no register or table of the address map (section 3),
+  including the reserved windows and unassigned register offsets.
+* The word offset lies beyond the length of its table.
+* A write would leave an illegal value in a field (section 4.3). The check is
+  made on the value after the strobes are applied, so a field in a lane whose
+  strobe is low keeps its value and raises no error. This also holds for a
+  seed that still has its reset value of 0.
+
+A write to a read-only register or field is ignored and answers OKAY. Write-only
+bits read 0. Reserved bits read 0 and ignore writes.
+
+2.4 Transport stream
+--------------------
+
+The transport stream follows AXI4-Stream. A byte moves in every cycle in
+which ``o_ts_tvalid`` and ``i_ts_tready`` are high. Once ``o_ts_tvalid`` is
+high it stays high, with ``o_ts_tdata``, ``o_ts_tlast`` and ``o_ts_tuser``
+stable, until the byte moves. A packet is 188 bytes, ``o_ts_tuser[0]`` is high
+on the first byte only, ``o_ts_tlast`` on the last only, and ``o_ts_tuser[1]``
+is constant over the packet. The first byte of every packet is 0x47. A packet
+whose ``o_ts_tuser[1]`` is 1 was uncorrectable and has its transport error
+indicator (bit 7 of its second byte) set.
+
+Once the first byte of a packet has been shown, the packet completes, whatever
+happens to the datapath, except for ``i_rst_n``. No partial packet is ever
+shown. ``i_ts_tready`` may be held low for any time. The block then holds up
+to 16 whole packets, and a packet that finds no room is dropped whole
+(section 9).
+
+2.5 Interrupt and lock
+----------------------
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` is 1 (section 6). It is a
+registered output and changes in the cycle after the event or the write that
+changes ``IRQ_STATUS``. ``o_lock`` is high exactly while the lock state
+machine is in LOCKED (section 8). It is a registered output and equals
+``LOCK_STATE.lock``.
+
+3. Address map
+==============
+
+The 18-bit address space holds registers and tables in 32-bit words. Tables
+held in flops inside the control unit answer like registers. The other tables
+sit in banks inside the units that read them and are reached over an internal
+bus, so accesses to them have wait states (section 2.3).
+
+.. table:: Address map
+
+   ===================  =====================================  =======  ===========  ===============
+   Byte address         Contents                               Words    Entry bits   Held in
+   ===================  =====================================  =======  ===========  ===============
+   0x00000 to 0x00FFF   Registers (section 4)                  --       32           control
+   0x02000              Continual-pilot positions, 2K          45       12:0         control, flops
+   0x02400              Continual-pilot positions, 8K          177      12:0         control, flops
+   0x02800              TPS carrier positions, 2K              17       12:0         control, flops
+   0x02C00              TPS carrier positions, 8K              68       12:0         control, flops
+   0x04000              Bit permutation, QPSK                  252      9:0          demapper bank
+   0x04800              Bit permutation, 16-QAM                504      9:0          demapper bank
+   0x05000              Bit permutation, 64-QAM                756      9:0          demapper bank
+   0x08000              Symbol interleaver H(q), 2K            1512     12:0         demapper bank
+   0x10000              Symbol interleaver H(q), 8K            6048     12:0         demapper bank
+   0x20000              Interpolator coefficients              4096     see 5.4      estimator bank
+   0x30000              Per-carrier MER window, reserved       --       --           --
+   0x38000              Capture buffer, reserved               --       --           --
+   ===================  =====================================  =======  ===========  ===============
+
+Table word i lies at byte address base + 4i. Every address not listed, the
+words of each table past its length, and the two reserved windows answer
+PSLVERR. The reserved windows belong to the measurement unit, which this
+release does not contain.
+
+4. Registers
+============
+
+4.1 Register map
+----------------
+
+The registers and their reset values are listed below. Offsets not listed
+answer PSLVERR.
+
+.. table:: Register offsets
+
+   ======  ===============  =========================================  ==========
+   Offset  Register         Function                                   Reset
+   ======  ===============  =========================================  ==========
+   0x000   ID               Block identification                       0x43440100
+   0x004   CTRL             Datapath control                           0x00000000
+   0x008   LOCK_STATE       Lock state machine                         0x00000000
+   0x00C   RESTART_COUNT    Acquisition restarts                       0x00000000
+   0x010   IRQ_RAW          Interrupt events, unmasked                 0x00000000
+   0x014   IRQ_STATUS       Interrupt events, masked                   0x00000000
+   0x018   IRQ_ENABLE       Interrupt enables                          0x00000000
+   0x020   TX_CFG           Transmission parameters                    0x00000030
+   0x030   AGC_CFG          Tuner AGC loop                             0x040A00C0
+   0x034   AGC_LOCK         Tuner AGC lock and hold                    0x0C000010
+   0x038   AGC_INIT         Tuner AGC initial gain                     0x00000800
+   0x03C   BB_CFG           In-band digital gain                       0x00000157
+   0x040   ACQ_CFG          Cyclic-prefix correlator                   0x020214C0
+   0x044   INT_CFG          Integer offset search                      0x00000020
+   0x048   CHEST_CFG        Channel estimator                          0x00000000
+   0x04C   OUTER_CFG        Viterbi and outer decoder                  0x00040314
+   0x050   ED_SEED          Energy dispersal                           0x00000000
+   0x054   TPS_SYNC         TPS frame sync                             0x00000000
+   0x060   TICK_CLOCKS      Timeout tick before FFT windows run        0x00016800
+   0x064   TO_AGC           Timeout, AGC settling                      0x000000C8
+   0x068   TO_CP            Timeout, cyclic-prefix search              0x000000C8
+   0x06C   TO_INT           Timeout, integer search                    0x000000C8
+   0x070   TO_LOOP          Timeout, loop convergence and pilot phase  0x000000C8
+   0x074   TO_FILL          Timeout, channel estimate fill             0x000000C8
+   0x078   TO_SYNC          Timeout, outer sync                        0x000000C8
+   0x080   FE_STATUS        Front end status                           0x08000000
+   0x084   FE_CLIP_COUNT    ADC clips                                  0x00000000
+   0x088   ACQ_STATUS       Acquisition status                         0x00000000
+   0x08C   FFT_OVERRUN      FFT overruns                               0x00000000
+   0x090   CHEST_STATUS     Channel estimator status                   0x00000000
+   0x094   SDM_ERASED       Erased symbols                             0x00000000
+   0x098   BER_ERRORS       Pre-Viterbi errors                         0x00000000
+   0x09C   BER_BITS         Pre-Viterbi compared bits                  0x00000000
+   0x0A0   OUTER_STATUS     Outer decoder status                       0x00000000
+   0x0A4   PACKET_COUNT     Packets                                    0x00000000
+   0x0A8   CORRECTED_BYTES  RS corrected bytes                         0x00000000
+   0x0AC   CORRECTED_BITS   RS corrected bits                          0x00000000
+   0x0B0   UNCORRECTABLE    RS failures                                0x00000000
+   0x0B4   DROP_COUNT       FIFO drops                                 0x00000000
+   ======  ===============  =========================================  ==========
+
+The fields of each register are listed below, grouped by function.
+
+.. table:: Control, lock state and interrupt registers
+
+   =============  =====  ============  ======  ======  ==========================================================
+   Register       Bits   Field         Access  Reset   Meaning
+   =============  =====  ============  ======  ======  ==========================================================
+   ID             31:16  device        RO      0x4344  Device code
+   ID             15:8   major         RO      0x1     Major revision
+   ID             7:0    minor         RO      0x0     Minor revision
+   CTRL           2      acq_enable    RW      0x0     1 runs the lock state machine, 0 holds it in IDLE
+   CTRL           1      retune        WO      0x0     Write 1 to flush the datapath and restart acquisition
+   CTRL           0      soft_reset    RW      0x0     1 holds the datapath in flush
+   LOCK_STATE     8      lock          RO      0x0     Copy of o_lock
+   LOCK_STATE     2:0    state         RO      0x0     Lock state (section 8)
+   RESTART_COUNT  31:0   count         RO      0x0     Restarts by timeout, integer search failure or mode change
+   IRQ_RAW        6      mer_done      RO      0x0     Per-carrier MER done, reserved, reads 0
+   IRQ_RAW        5      capture_done  RO      0x0     Capture done, reserved, reads 0
+   IRQ_RAW        4      tps_frame     RO      0x0     TPS frame latched, reserved, reads 0
+   IRQ_RAW        3      ber_done      RO      0x0     Statistics (BER) window done
+   IRQ_RAW        2      fifo_drop     RO      0x0     Packet dropped at the full FIFO
+   IRQ_RAW        1      lock_lost     RO      0x0     Left the LOCKED state
+   IRQ_RAW        0      lock_gained   RO      0x0     Entered the LOCKED state
+   IRQ_STATUS     6      mer_done      W1C     0x0     Reserved, reads 0
+   IRQ_STATUS     5      capture_done  W1C     0x0     Reserved, reads 0
+   IRQ_STATUS     4      tps_frame     W1C     0x0     Reserved, reads 0
+   IRQ_STATUS     3      ber_done      W1C     0x0     IRQ_RAW.ber_done and IRQ_ENABLE.ber_done
+   IRQ_STATUS     2      fifo_drop     W1C     0x0     IRQ_RAW.fifo_drop and IRQ_ENABLE.fifo_drop
+   IRQ_STATUS     1      lock_lost     W1C     0x0     IRQ_RAW.lock_lost and IRQ_ENABLE.lock_lost
+   IRQ_STATUS     0      lock_gained   W1C     0x0     IRQ_RAW.lock_gained and IRQ_ENABLE.lock_gained
+   IRQ_ENABLE     6      mer_done      RW      0x0     Reserved, has no effect
+   IRQ_ENABLE     5      capture_done  RW      0x0     Reserved, has no effect
+   IRQ_ENABLE     4      tps_frame     RW      0x0     Reserved, has no effect
+   IRQ_ENABLE     3      ber_done      RW      0x0     Enable
+   IRQ_ENABLE     2      fifo_drop     RW      0x0     Enable
+   IRQ_ENABLE     1      lock_lost     RW      0x0     Enable
+   IRQ_ENABLE     0      lock_gained   RW      0x0     Enable
+   =============  =====  ============  ======  ======  ==========================================================
+
+.. table:: Configuration registers
+
+   =========  =====  ===============  ======  ======  =================================================
+   Register   Bits   Field            Access  Reset   Meaning
+   =========  =====  ===============  ======  ======  =================================================
+   TX_CFG     24     auto_mode        RW      0x0     1 takes mode and guard from the correlator
+   TX_CFG     18:16  rate             RW      0x0     0 1/2, 1 2/3, 2 3/4, 3 5/6, 4 7/8, 5 to 7 illegal
+   TX_CFG     13:12  constellation    RW      0x0     0 QPSK, 1 16-QAM, 2 64-QAM, 3 illegal
+   TX_CFG     9:8    bandwidth        RW      0x0     0 8 MHz, 1 7 MHz, 2 6 MHz, 3 5 MHz
+   TX_CFG     5:4    guard            RW      0x3     0 1/32, 1 1/16, 2 1/8, 3 1/4
+   TX_CFG     0      mode             RW      0x0     0 2K, 1 8K
+   AGC_CFG    27:24  agc_gain_shift   RW      0x4     Loop gain, 2^-n
+   AGC_CFG    19:16  agc_window_log2  RW      0xA     Power window, 2^n ADC samples
+   AGC_CFG    11:0   agc_target       RW      0xC0    ADC power target, 1/16 dB below full scale
+   AGC_LOCK   27:24  dc_shift         RW      0xC     DC removal time constant, 2^n ADC samples
+   AGC_LOCK   16     agc_hold         RW      0x0     1 freezes o_agc_gain
+   AGC_LOCK   7:0    agc_lock_band    RW      0x10    Lock band around the target, 1/16 dB
+   AGC_INIT   11:0   agc_gain_init    RW      0x800   o_agc_gain after reset and flush
+   BB_CFG     11:0   bb_target        RW      0x157   In-band RMS target, 8 LSB of complex RMS per step
+   ACQ_CFG    27:24  acq_avg_log2     RW      0x2     Fractional offset average, 2^n symbols
+   ACQ_CFG    19:16  acq_confirm      RW      0x2     Consistent periods to win
+   ACQ_CFG    15:8   acq_margin       RW      0x14    Winner over runner-up, 1/16 per LSB
+   ACQ_CFG    7:0    acq_edge_frac    RW      0xC0    Leading-edge level, 1/256 of the peak
+   INT_CFG    7:0    int_ratio        RW      0x20    Best over second, 1/16 per LSB
+   CHEST_CFG  17:16  interp_set       RW      0x0     Frequency interpolator coefficient set
+   CHEST_CFG  10:0   pilot_seed       RW      0x000   Pilot PRBS seed, 0 illegal
+   OUTER_CFG  19:16  sync_miss        RW      0x4     Missed sync bytes to lose sync
+   OUTER_CFG  11:8   sync_confirm     RW      0x3     Confirmed sync bytes to gain sync
+   OUTER_CFG  4:0    ber_window_log2  RW      0x14    BER window, 2^n compared bits
+   ED_SEED    14:0   ed_seed          RW      0x0000  Descrambler seed, 0 illegal
+   TPS_SYNC   15:0   tps_sync_word    RW      0x0     TPS sync word, its inverse also matches
+   =========  =====  ===============  ======  ======  =================================================
+
+.. table:: Timeout registers
+
+   ===========  ====  =======  ======  =======  ===============================================
+   Register     Bits  Field    Access  Reset    Meaning
+   ===========  ====  =======  ======  =======  ===============================================
+   TICK_CLOCKS  19:0  clocks   RW      0x16800  Clocks per tick in AGC and CP search, 0 illegal
+   TO_AGC       15:0  symbols  RW      0xC8     Ticks, 0 illegal
+   TO_CP        15:0  symbols  RW      0xC8     Ticks, 0 illegal
+   TO_INT       15:0  symbols  RW      0xC8     Symbols, 0 illegal
+   TO_LOOP      15:0  symbols  RW      0xC8     Symbols, 0 illegal
+   TO_FILL      15:0  symbols  RW      0xC8     Symbols, 0 illegal
+   TO_SYNC      15:0  symbols  RW      0xC8     Symbols, 0 illegal
+   ===========  ====  =======  ======  =======  ===============================================
+
+.. table:: Status and counter registers
+
+   ===============  =====  ================  ======  =====  ==========================================
+   Register         Bits   Field             Access  Reset  Meaning
+   ===============  =====  ================  ======  =====  ==========================================
+   FE_STATUS        31     agc_lock          RO      0x0    Tuner AGC locked
+   FE_STATUS        27:16  agc_gain          RO      0x800  Present tuner gain word
+   FE_STATUS        11:0   adc_power         RO      0x0    ADC power, 1/16 dB below full scale
+   FE_CLIP_COUNT    31:0   count             RO      0x0    Clipped ADC samples
+   ACQ_STATUS       20:16  int_offset        RO      0x0    Integer offset, spacings, two's complement
+   ACQ_STATUS       13     int_fail          RO      0x0    Integer search ratio test failed
+   ACQ_STATUS       12     int_done          RO      0x0    Integer search done
+   ACQ_STATUS       9:8    guard             RO      0x0    Detected guard
+   ACQ_STATUS       4      mode              RO      0x0    Detected mode
+   ACQ_STATUS       0      found             RO      0x0    Timing, mode and guard decided
+   FFT_OVERRUN      31:0   count             RO      0x0    Symbols dropped at the FFT input
+   CHEST_STATUS     2      est_valid         RO      0x0    Pilot history full
+   CHEST_STATUS     1      pilot_phase_fail  RO      0x0    Running pilot phase check disagreed
+   CHEST_STATUS     0      pilot_phase_ok    RO      0x0    Scattered-pilot phase decided
+   SDM_ERASED       31:0   count             RO      0x0    Symbols with the wrong data-cell count
+   BER_ERRORS       31:0   count             RO      0x0    Channel bit errors in the last window
+   BER_BITS         31:0   count             RO      0x0    Compared bits in the last window
+   OUTER_STATUS     0      sync              RO      0x0    Sync byte search locked
+   PACKET_COUNT     31:0   count             RO      0x0    Packets decoded
+   CORRECTED_BYTES  31:0   count             RO      0x0    Bytes corrected
+   CORRECTED_BITS   31:0   count             RO      0x0    Bits corrected
+   UNCORRECTABLE    31:0   count             RO      0x0    Uncorrectable packets
+   DROP_COUNT       31:0   count             RO      0x0    Packets dropped at the full FIFO
+   ===============  =====  ================  ======  =====  ==========================================
+
+Status fields show the present state of the units, and their reset column
+gives the value that the units report after ``i_rst_n``. The counters count
+from their last reset or flush and wrap from 0xFFFFFFFF to 0.
+
+4.2 Access types
+----------------
+
+The access types are defined below.
+
+.. table:: Access types
+
+   ======  ===============================================================================
+   Access  Behaviour
+   ======  ===============================================================================
+   RW      Read and write. Reads return the last value written.
+   RO      Read only. Writes are ignored.
+   W1C     Reads return the status. Writing 1 clears the bit, writing 0 has no effect.
+   WO      Write only and self-clearing. Writing 1 starts an action, reads return 0.
+   ======  ===============================================================================
+
+4.3 Illegal values
+------------------
+
+A write that would leave one of the values below in its field answers PSLVERR
+and changes no bit of the register, and no action of the same write (such as
+a retune) takes place.
+
+.. table:: Illegal field values
+
+   ===========================  ==============  ===========
+   Register                     Field           Illegal
+   ===========================  ==============  ===========
+   TX_CFG                       constellation   3
+   TX_CFG                       rate            5, 6, 7
+   CHEST_CFG                    pilot_seed      0
+   ED_SEED                      ed_seed         0
+   TICK_CLOCKS                  clocks          0
+   TO_AGC to TO_SYNC            symbols         0
+   ===========================  ==============  ===========
+
+4.4 Field notes
+---------------
+
+The configuration fields drive the units directly, each as the unit input of
+the same name. Firmware loads every field before it sets
+``CTRL.acq_enable``, the seeds and the TPS sync word included. The reset
+values are a usable starting point for 2K, guard 1/4, 8 MHz, QPSK at rate
+1/2. The seeds and ``tps_sync_word`` reset to 0, a value no write may set, so the
+block holds no seed of its own and firmware must load them. The reset value of
+``bb_target`` (0x157, a complex RMS of 2,744) gives a unit data cell an RMS of
+4096 at the FFT output.
+
+``TX_CFG.mode``, ``guard``, ``bandwidth`` and ``auto_mode`` are read by
+acquisition when it starts, and the front end follows ``bandwidth`` at once.
+Firmware therefore changes them only together with a retune (write them, then
+write ``CTRL.retune``). ``constellation`` and ``rate`` are stamped on each
+symbol when its FFT window starts, so a change applies to whole symbols only.
+When ``auto_mode`` is 1, mode and guard come from the correlator and
+``TX_CFG.mode`` and ``guard`` are not used.
+
+``CTRL.soft_reset`` is a level. The datapath stays flushed while it is 1 and
+the lock state machine stays in IDLE. ``CTRL.retune`` flushes the datapath
+once and restarts acquisition. ``CTRL.acq_enable`` lets the lock state machine
+leave IDLE. Clearing it returns the machine to IDLE with one flush.
+
+``TICK_CLOCKS`` sets the timeout tick used while no FFT window runs (AGC
+settling and cyclic-prefix search). Its reset value, 92,160 cycles, is one 2K
+symbol with guard 1/4 in an 8 MHz channel. The other timeouts count FFT
+windows.
+
+``BER_ERRORS`` and ``BER_BITS`` hold the figures of the last completed window
+and change together when a window ends, which also raises ``ber_done``.
+
+5. Configuration tables
+=======================
+
+5.1 Common rules
+----------------
+
+A table entry occupies the low bits of its word, as given in the address map.
+The upper bits are ignored on a write and read 0. Entries are not checked, so
+no value of an entry answers PSLVERR. A table may be written at any time,
+including while a unit reads it (section 9). The block does not use an entry
+beyond the table length, and those word offsets answer PSLVERR.
+
+The position lists are in flops and read 0 after ``i_rst_n``. The bank tables
+are RAMs. ``i_rst_n`` and flushes leave their contents unchanged, and after
+power-up they hold unknown values until firmware writes them. Firmware loads
+every table that the programmed mode and constellation use before it sets
+``CTRL.acq_enable``.
+
+5.2 Position lists
+------------------
+
+Each position list holds carrier indices (0 to 6816) in ascending order,
+entry 0 first. The continual-pilot lists have 45 entries (2K) and 177 (8K).
+The TPS lists have 17 (2K) and 68 (8K). Every symbol must then hold exactly
+1512 (2K) or 6048 (8K) data cells, so continual pilots fall 12, 11, 11 and 11
+(2K) or 45, 44, 44 and 44 (8K) times on carriers k ≡ 0, 3, 6 and 9 modulo 12,
+and no TPS carrier is a multiple of 3. A list that breaks these rules is not
+detected. Symbols then carry the wrong data-cell count, which the demapper
+erases and counts in ``SDM_ERASED``.
+
+5.3 Bit permutations and symbol interleaver
+-------------------------------------------
+
+Bit permutation entry j = c·v + i (cell c of the 126-cell block, bit i of a
+cell word of v bits) holds n, the position within the block of the coded bit
+that the transmitter placed there, from 0 to 126·v − 1. One table per
+constellation covers the demultiplexing and the bit interleaving together.
+
+Symbol interleaver entry q holds H(q), from 0 to 1511 (2K) or 6047 (8K). Even
+symbols are written at q and read at H(q), odd symbols the other way round, so
+the table must be a permutation.
+
+5.4 Interpolator coefficients
+-----------------------------
+
+The interpolator coefficient table holds the frequency interpolator's
+coefficient sets. Its entry layout and the number of words that each set uses
+are given in the channel estimator's unit description (section Coefficient
+table). ``CHEST_CFG.interp_set`` selects the set in use.
+
+6. Interrupts
+=============
+
+Each interrupt source sets its bit of ``IRQ_RAW`` on each event, whether or
+not it is enabled. The bit stays set until firmware writes 1 to the same bit
+of ``IRQ_STATUS``. ``IRQ_STATUS`` reads ``IRQ_RAW`` AND ``IRQ_ENABLE``, and a
+write of 1 to one of its bits clears that bit of ``IRQ_RAW`` whether or not it
+is enabled. ``o_irq`` is high while ``IRQ_STATUS`` is not 0.
+
+The sources are listed below.
+
+.. table:: Interrupt sources
+
+   ===  ============  =============================================================================
+   Bit  Source        Event
+   ===  ============  =============================================================================
+   0    lock_gained   The lock state machine enters LOCKED (o_lock rises)
+   1    lock_lost     The lock state machine leaves LOCKED for any reason (o_lock falls)
+   2    fifo_drop     A packet is dropped at the full packet FIFO
+   3    ber_done      A pre-Viterbi BER window completes
+   4    tps_frame     Reserved for TPS frame latched, never set in this release
+   5    capture_done  Reserved for capture done, never set in this release
+   6    mer_done      Reserved for per-carrier MER done, never set in this release
+   ===  ============  =============================================================================
+
+An event sets its bit in the same cycle as the change it reports (for the
+lock bits, the cycle in which ``o_lock`` changes), and ``o_irq`` follows in
+that cycle when the bit is enabled. A write to ``IRQ_STATUS`` or
+``IRQ_ENABLE`` in cycle W acts on ``o_irq`` from W+1. The reserved bits read 0
+in ``IRQ_RAW`` and ``IRQ_STATUS``. Their enable bits can be written and read
+but have no effect.
+
+7. Reset and flush
+==================
+
+7.1 Reset
+---------
+
+``i_rst_n`` is sampled on the rising edge of ``i_clk``. From the first edge
+at which it is low, every register holds its reset value, the position lists
+hold 0, and every unit is in its reset state. Bytes and packets held in the
+block are lost. While ``i_rst_n`` is low no port accepts a transfer.
+``o_pready`` and ``o_ts_tvalid`` are low from that first edge on, and ADC
+samples are discarded. A transfer that a master started
+while ``i_rst_n`` was low completes after the reset as a new transfer.
+
+An APB setup cycle in the first cycle after ``i_rst_n`` rises is accepted, and
+so is an ADC sample in that cycle. ``o_ts_tvalid`` stays low after a reset
+until the first packet is ready.
+
+7.2 Flush
+---------
+
+A flush clears the state of every datapath unit but leaves registers and
+tables alone. It happens on a retune, on each acquisition restart (section
+8.3), when ``CTRL.acq_enable`` is cleared, and for as long as
+``CTRL.soft_reset`` is 1. A flush caused by a write in cycle W starts in W+1.
+A retune or restart flush lasts one cycle. A soft reset flush lasts from W+1
+to W2 inclusive, where W2 is the completing cycle of the write that clears
+``soft_reset``.
+
+While a packet is on the AXI4-Stream, the packet completes. Whole packets in
+the packet FIFO are kept and delivered in order after the flush, before any
+packet decoded after it. A packet that was only partly written into the FIFO
+is discarded. Symbols in flight inside the datapath are discarded.
+
+7.3 State after reset and flush
+-------------------------------
+
+The effect of each reset on each port and register is given below.
+
+.. table:: Reset and flush
+
+   ============================  ==================================  ==============================================
+   Port or register              While i_rst_n is low                Flush (retune, restart, soft reset)
+   ============================  ==================================  ==============================================
+   i_adc_valid, i_adc_data       Samples discarded                   Samples discarded while the flush lasts
+   o_agc_gain                    0x800 (AGC_INIT reset)              Returns to AGC_INIT.agc_gain_init within 4
+                                                                     cycles of the flush, with an o_agc_update
+                                                                     pulse if it changes
+   o_agc_update                  0                                   As above
+   o_pready, o_prdata,           0                                   Not affected, APB works during a flush
+   o_pslverr
+   o_irq                         0                                   Follows IRQ_STATUS, lock_lost is set if the
+                                                                     flush left LOCKED
+   o_lock                        0                                   0 from the first flush cycle
+   o_ts_tvalid                   0                                   Started packet completes, whole packets in
+                                                                     the FIFO are delivered
+   o_ts_tdata, o_ts_tlast,       0                                   As above
+   o_ts_tuser
+   Configuration registers       Reset values                        Kept
+   CTRL                          Reset value                         Kept, retune reads 0
+   LOCK_STATE                    IDLE                                AGC (retune, restart) or IDLE (soft reset,
+                                                                     acq_enable cleared) from the first flush cycle
+   RESTART_COUNT                 0                                   Kept, counts one per restart
+   IRQ_RAW, IRQ_STATUS,          0                                   Kept, lock_lost may be set
+   IRQ_ENABLE
+   Status and counter registers  Reset values of section 4.1         Return to their reset values
+   Position lists                0                                   Kept
+   Bank tables                   Unchanged                           Unchanged
+   ============================  ==================================  ==============================================
+
+8. Lock state machine
+=====================
+
+8.1 States
+----------
+
+Acquisition passes through the states below after ``CTRL.acq_enable`` is
+set. ``LOCK_STATE.state`` shows the present state.
+
+.. table:: Lock states
+
+   =====  ==========  ==========================================================================
+   Value  State       Step
+   =====  ==========  ==========================================================================
+   0      IDLE        Acquisition disabled, or soft reset held
+   1      AGC         Tuner AGC settling
+   2      CP_SEARCH   Cyclic-prefix correlator finds mode, guard, timing and fractional offset
+   3      INT_SEARCH  Integer carrier offset search on the continual pilots
+   4      LOOP        Loop convergence and scattered-pilot phase
+   5      FILL        Channel estimate history fill
+   6      SYNC        Outer decoder sync
+   7      LOCKED      Locked, o_lock high
+   =====  ==========  ==========================================================================
+
+8.2 Transitions
+---------------
+
+The conditions are taken from the status of the units, with the field names of
+the status registers (section 4.1). Tracking loops with lock detectors are not
+part of this release, so LOOP waits for the scattered-pilot phase alone. The
+loop lock detectors will join its exit condition, and their loss will return
+LOCKED to LOOP.
+
+.. table:: State transitions
+
+   ==========  ============================================  ==========  ============================================
+   From        Condition                                     To          Action
+   ==========  ============================================  ==========  ============================================
+   IDLE        acq_enable is 1 and soft_reset is 0           AGC
+   AGC         agc_lock                                      CP_SEARCH   Correlator starts
+   CP_SEARCH   found                                         INT_SEARCH  Integer search starts
+   INT_SEARCH  int_fail                                      AGC         Restart (flush)
+   INT_SEARCH  int_done and not int_fail                     LOOP
+   LOOP        pilot_phase_ok and not pilot_phase_fail       FILL
+   FILL        pilot phase lost                              LOOP        Relock, no flush
+   FILL        est_valid                                     SYNC
+   SYNC        pilot phase lost                              LOOP        Relock, no flush
+   SYNC        not est_valid                                 FILL        Relock, no flush
+   SYNC        sync                                          LOCKED      lock_gained
+   LOCKED      pilot phase lost                              LOOP        Relock, no flush, lock_lost
+   LOCKED      not est_valid                                 FILL        Relock, no flush, lock_lost
+   LOCKED      not sync                                      SYNC        Relock, no flush, lock_lost
+   ==========  ============================================  ==========  ============================================
+
+The pilot phase is lost when ``pilot_phase_ok`` is 0 or ``pilot_phase_fail``
+is 1. Where several rows of one state hold, the first listed wins. Loss of
+``agc_lock`` or ``found`` after their step has passed has no effect.
+
+8.3 Restarts, retune and timeouts
+---------------------------------
+
+A restart flushes the datapath, adds one to ``RESTART_COUNT`` and enters AGC.
+An event decided in cycle E (a CTRL write completing in E, a status change
+seen in E, or a tick in E) changes the state at the end of E, so the new
+state, ``o_lock`` and the flush are seen from E+1.
+Because the flush returns the tuner gain to its initial value, acquisition
+waits in AGC for the AGC to lock and then starts the correlator again. The
+causes below are checked every cycle, highest priority first, ahead of the
+transitions of section 8.2.
+
+.. table:: Control events
+
+   ========  ===================================================  =====================================
+   Priority  Event                                                Result
+   ========  ===================================================  =====================================
+   1         i_rst_n low                                          IDLE, everything reset
+   2         CTRL.soft_reset is 1                                 IDLE, flush held
+   3         CTRL.acq_enable is 0 in a state other than IDLE      IDLE, one flush
+   4         CTRL.retune written 1                                AGC, one flush (not counted)
+   5         mode_change with auto_mode 1, in INT_SEARCH to       Restart
+             LOCKED
+   6         Transitions of section 8.2
+   7         Timeout of the present step                          Restart
+   ========  ===================================================  =====================================
+
+A retune with ``acq_enable`` 0 flushes the datapath and stays in IDLE.
+
+Each of the steps AGC to SYNC has a timeout register (``TO_AGC`` to
+``TO_SYNC``). The step times out on the N-th tick after it was entered, where
+N is the register's value at that tick. In AGC and CP_SEARCH the k-th tick
+falls in cycle k·T of the step, where T is ``TICK_CLOCKS`` and the first
+cycle of the step is cycle 1. From INT_SEARCH on a tick is the start of each
+FFT window. Entering a step, also
+by relock, starts its count from 0. LOCKED and IDLE have no timeout. If
+firmware lowers a timeout below the count already reached, the step times out
+on the next tick.
+
+While a flush lasts and for 4 cycles after it, the machine takes no
+transition on unit status (priority 5 and 6), so that no decision rests on
+status from before the flush. Control events and timeouts act as usual in
+those cycles.
+
+8.4 Lock output
+---------------
+
+``o_lock`` is high exactly while the state is LOCKED. It rises in the cycle in
+which the state becomes LOCKED and falls in the cycle in which the state
+leaves it, whether by relock, restart, retune, soft reset or clearing
+``acq_enable``.
+
+8.5 Symbol sequence breaks
+--------------------------
+
+Every FFT window carries a sequence number. A unit that discards a symbol,
+for instance while a relock waits for the pilot phase, marks the next symbol
+that it passes on as following a break (the ``seq_break`` descriptor field of
+the architecture description, section 3). The first symbol after a flush also
+carries the mark. The outer decoder restarts its sync search, its packet
+counter and its Forney fill count on a marked symbol, because a gap shifts the
+group phase of the packet stream. It then drops sync, so the lock state
+machine returns from LOCKED to SYNC, and no packet assembled across the gap
+is delivered.
+
+9. Concurrent requests
+======================
+
+The outcome of requests that meet on one address or resource is given below.
+
+.. table:: Concurrent requests
+
+   ==============================================  =========================================================
+   Case                                            Outcome
+   ==============================================  =========================================================
+   APB write to a table that a unit is reading     Allowed. The access waits for a free bank cycle (1 to 17
+                                                   wait states per bank cycle). The unit sees the old entry
+                                                   before the bank cycle and the new one after, never a mix.
+                                                   Only symbols that read the changed entry are affected.
+   APB write to a position list in use             Allowed with no wait state. Reads by units from W+1 see
+                                                   the new entry.
+   APB access while the lock state changes         A read of LOCK_STATE returns the state of the setup
+                                                   cycle. A soft reset, disable or retune written in cycle
+                                                   W takes priority over a transition in W, whose result
+                                                   is then discarded.
+   W1C in the same cycle as a new event            The new event wins and the bit stays set.
+   Two events of one source in one cycle, or       The bit is set once. Events are not counted.
+   an event on a bit already set
+   Counter read in the same cycle as its           The read returns the value of the setup cycle. The
+   increment                                       increment appears in the next read and is never lost.
+   Packet arriving at a full packet FIFO           The whole packet is dropped, DROP_COUNT counts it and
+                                                   fifo_drop is raised. Packets already in the FIFO are
+                                                   not affected.
+   Flush while a packet is on AXI4-Stream          The packet completes. Whole packets in the FIFO are
+                                                   delivered after it.
+   Retune while symbols are in flight              Symbols in flight are discarded. Packets that were whole
+                                                   in the FIFO are delivered before the first packet decoded
+                                                   after the retune, so no packet from before the retune is
+                                                   delivered after a new one. The packet stream has a gap,
+                                                   and the first new packet starts a new group.
+   Retune or restart while soft reset is held      No effect beyond the held flush.
+   Soft reset released                             The last flush cycle is W2, the completing cycle of the
+                                                   clearing write. With acq_enable 1 the state is AGC from
+                                                   W2+1.
+   Timeout in the same cycle as a step exit or     The transition wins and no restart takes place.
+   relock
+   Write of acq_enable 0 and retune 1 together     One flush, IDLE.
+   Write with soft_reset 1 and retune 1 together   Soft reset wins, the retune has no further effect.
+   Illegal value written with retune 1             PSLVERR, nothing changes, no retune.
+   ==============================================  =========================================================

@@ -1,0 +1,257 @@
+==========================
+Control unit (cdm_ctrl)
+==========================
+
+1. Design
+=========
+
+``cdm_ctrl`` is the APB4 slave of the block. It holds the registers and the
+position lists, reaches the table banks in other units over the configuration
+bus, runs the lock state machine and raises the interrupt. What it shows at
+the top-level ports is specified in the interface specification. This
+document describes the unit's own ports and structure for the integrator and
+for the unit tests.
+
+The unit is split into the sub-modules below.
+
+.. table:: Sub-modules
+
+   ====================  ==============================================================
+   Module                Function
+   ====================  ==============================================================
+   ``cdm_ctrl_apb``      APB4 protocol, address decode, bank requests with
+                         read-modify-write, bank watchdog
+   ``cdm_ctrl_regs``     Configuration words, field checks, read mux, control register
+   ``cdm_ctrl_pos``      Continual-pilot and TPS position lists in flops, three read
+                         ports
+   ``cdm_ctrl_lock``     Lock state machine, step timeouts, flush and start commands
+   ``cdm_ctrl_irq``      Interrupt raw bits, enables and the registered ``o_irq``
+   ``cdm_ctrl_pkg``      Register offsets, lock states, address map constants
+   ====================  ==============================================================
+
+The file list is ``rtl/ctrl/files.f``. It needs ``cdm_pkg`` compiled first.
+
+2. Ports
+========
+
+The unit has the ports below besides ``i_clk`` and ``i_rst_n``. It has no
+``i_flush``, because it generates the flush.
+
+.. table:: Ports
+
+   ===============  ===  ========================  ================================================
+   Port             Dir  Type                      Function and timing
+   ===============  ===  ========================  ================================================
+   i_psel           in   logic                     APB4 slave, straight from the top-level ports
+   i_penable        in   logic
+   i_pwrite         in   logic
+   i_paddr          in   [17:0]
+   i_pwdata         in   [31:0]
+   i_pstrb          in   [3:0]
+   i_pprot          in   [2:0]                     Ignored
+   o_pready         out  logic                     Registered
+   o_prdata         out  [31:0]                    Registered, 0 outside a read completion
+   o_pslverr        out  logic                     Registered
+   o_cfg            out  ``cfg_t``                 Register fields, changes the clock after the
+                                                   completing cycle of a write
+   o_flush          out  logic                     Datapath flush, one clock for a retune, a
+                                                   restart or acquisition disabled, held while
+                                                   soft reset is 1
+   o_acq_start      out  logic                     One clock, the first clock of CP_SEARCH
+   o_int_start      out  logic                     One clock, the first clock of INT_SEARCH
+   o_int_search     out  logic                     High for the whole of INT_SEARCH
+   o_lock           out  logic                     High exactly in LOCKED
+   o_irq            out  logic                     Registered level interrupt
+   i_symbol_tick    in   logic                     One clock per FFT window, counts timeouts
+   o_cfg_req        out  ``cfg_req_t``             Table request, broadcast to every bank
+   i_sdm_cfg_rsp    in   ``cfg_rsp_t``             Answer of the ``cdm_sdm`` bank
+   i_chest_cfg_rsp  in   ``cfg_rsp_t``             Answer of the ``cdm_chest`` bank
+   i_pos_req        in   ``pos_rd_req_t`` [3]      Position list reads, one per port and clock
+   o_pos_data       out  ``pos_rd_data_t`` [3]     Entry, one clock after its request
+   i_fe_status      in   ``fe_status_t``           Unit status, read through the registers
+   i_acq_status     in   ``acq_status_t``
+   i_fft_status     in   ``fft_status_t``
+   i_chest_status   in   ``chest_status_t``
+   i_sdm_status     in   ``sdm_status_t``
+   i_vit_status     in   ``vit_status_t``
+   i_outer_status   in   ``outer_status_t``
+   ===============  ===  ========================  ================================================
+
+The read ports are indexed by ``pos_port_e`` (FFT, channel estimator
+continual pilots, channel estimator TPS). An index past the length of the
+selected list reads 0. Every field of ``o_cfg`` goes to the unit input of the
+same name (``i_<field>``). ``o_int_search`` drives the FFT's widened pre-pass
+and ``o_int_start`` the acquisition's integer search start. ``i_symbol_tick``
+is the first beat of each FFT window from the window generator.
+
+3. APB slave
+============
+
+A transfer is taken in the first clock in which ``i_psel`` is high and the
+slave is idle. That is normally the setup cycle, and after a reset it can be
+an access cycle that the master held through the reset. In that clock the
+decoder classifies the address, the register file and the position lists
+return their read data and the legality of a write combinationally, and the
+results are registered. ``o_pready`` is therefore high in the next clock, the
+first access cycle, with no wait state. The write is applied at the end of
+that completing cycle, with the address, data and strobes captured at the
+start. Between the two clocks no other writer can change a read-write field,
+so the legality check of the first clock still holds.
+
+A bank access issues ``o_cfg_req`` from the first access cycle and holds it
+until the selected bank answers ready. The answer of the unit that owns the
+table id is used and the other is ignored. ``TABLE_INTERP`` belongs to
+``cdm_chest``, the other ids to ``cdm_sdm``. A write with some strobes low
+reads the word first, merges the written lanes and then writes, so it takes
+two bank cycles. A write with every strobe low issues no request. If a bank
+has not answered 64 clocks after the request, the request is dropped and the
+transfer ends with PSLVERR. The bound of 16 clocks is checked by an assertion,
+so the watchdog only acts for a bank that is faulty or not connected.
+
+4. Registers
+============
+
+The read-write fields live in 18 configuration words. Each word has a mask of
+its defined bits and a reset value, which are typed into ``cdm_ctrl_regs``
+from the register description of the interface specification. A write merges
+the strobed lanes into the word and masks it, after the field checks have
+passed. Status registers are read straight from the status inputs, so a read
+returns the status of the setup cycle.
+
+``CTRL`` is held apart. The lock state machine takes the values that ``CTRL``
+will hold after the present clock (``soft_reset`` and ``acq_enable`` with
+this clock's write applied) and the retune bit of a write completing in this
+clock. A control write therefore moves the state and raises the flush from
+the next clock, as the interface specification states.
+
+``include/cdm_regs.h`` and ``dv/tb/cdm_regs_pkg.sv`` are generated by
+``scripts/regmap.py`` from the same register description. ``python3
+scripts/regmap.py --check`` reports whether they are up to date, and
+``--rst`` prints the register tables of the specification.
+
+5. Position lists
+=================
+
+The four lists (45, 177, 17 and 68 entries of 13 bits) are one array of 307
+entries with a reset. Every entry compares its own constant list and index
+with the request, so a read needs no adder and no index leaves the array. An
+index past its list reads 0. Each read port registers its entry. A write from APB
+lands at the end of its completing cycle, so a request in that cycle still
+returns the old entry.
+
+6. Lock state machine
+=====================
+
+The states, transitions and priorities are those of the interface
+specification (section Lock state machine). The implementation adds the
+following details.
+
+* The step timer has two counters. A clock counter runs in AGC and
+  CP_SEARCH and gives a tick every ``TICK_CLOCKS`` clocks. A tick counter
+  counts ticks in the present step and saturates at 65,535. Both restart on
+  every change of state and on every flush.
+* A guard counter is loaded with 4 in every flush clock and counts down after
+  it. While the flush or the guard is active no transition is taken on unit
+  status. Every unit must therefore return its status to its reset value
+  within 4 clocks of the end of a flush.
+* ``mode_change`` is taken as a pulse or a level. It restarts acquisition only
+  while ``auto_mode`` is 1 and the state is INT_SEARCH or later.
+* ``o_lock`` is decoded from the state register, and the lock events for the
+  interrupts are decoded from the next state, so ``IRQ_RAW`` and ``o_irq``
+  change in the same clock as ``o_lock``.
+
+7. Interrupts
+=============
+
+The four live sources set their raw bits, and a W1C clear in the same clock
+loses against a new event. ``o_irq`` is registered from the next raw and
+enable values, so it follows an event, a clear or an enable write by one
+clock. The reserved sources (bits 4 to 6) have no flops and read 0.
+
+8. Size
+=======
+
+A generic synthesis of the unit alone (no cell library) gives about 4,700
+flops, of which 3,991 hold the position lists, and about 43,700 generic
+gates. Most of the gates are the four 307-entry read selectors of the
+position lists (APB and three unit ports). The lists stay in flops because
+they hold fewer than 4,096 bits.
+
+9. Assertions
+=============
+
+Each sub-module ends with concurrent assertions, which are listed below.
+
+.. table:: Assertions
+
+   ====================  ===================================================================
+   Module                Property
+   ====================  ===================================================================
+   ``cdm_ctrl_apb``      PSEL held until PREADY, address, control and data stable in the
+                         setup and wait cycles, setup followed by access, PREADY only in
+                         an access cycle, bank request stable until ready, ready within
+                         16 clocks, PSLVERR only with PREADY and zero data
+   ``cdm_ctrl_regs``     No illegal value ever held in a field, no write with an illegal
+                         value reaches a word
+   ``cdm_ctrl_pos``      No write past the end of a list
+   ``cdm_ctrl_lock``     State known, ``o_lock`` only in LOCKED, LOCKED entered only from
+                         SYNC, soft reset gives IDLE with flush, flush only in IDLE or AGC,
+                         ``o_int_start`` only in INT_SEARCH
+   ``cdm_ctrl_irq``      ``o_irq`` equal to the OR of raw and enable, no event lost,
+                         reserved sources 0
+   ``cdm_ctrl``          ``o_lock`` only in LOCKED, control outputs known after reset
+   ====================  ===================================================================
+
+10. Verification
+================
+
+Two unit tests drive the unit alone. They take their expected values from the
+interface specification through ``cdm_regs_pkg`` and their own models, never
+from the RTL.
+
+.. table:: Unit tests
+
+   =============  ======================================================================
+   Test           Checks
+   =============  ======================================================================
+   ``ctrl_regs``  Transfer in the first clock after reset and a transfer held through
+                  a reset, reset values of every register, every illegal value with
+                  and without its lane strobed, unmapped offsets, windows and table
+                  ends, then 6,000 random transfers over every target against a shadow
+                  model: read data, PSLVERR, wait states per bank cycle, partial and
+                  empty strobes, ``o_cfg`` field by field in every clock, position
+                  read ports in every clock, ``o_flush`` in every clock, W1C against
+                  a new event in the same clock, a silent bank, a reset while the
+                  master waits on a bank. Two bank models hold ready low for a random
+                  0 to 15 clocks.
+   ``ctrl_lock``  A model of the lock state machine from the specification, compared
+                  in every clock (state, flush, lock, start pulses, integer search,
+                  interrupt): a directed walk through every step, relock from SYNC and
+                  LOCKED to each earlier step, W1C of lock_gained in the clock it is
+                  raised, retune, mode change, soft reset and disable from LOCKED, a
+                  timeout in every step, then 400,000 clocks of random status and
+                  random firmware writes with a reset in the middle. Every transition
+                  of the specification's table must have been seen.
+   =============  ======================================================================
+
+The results below were measured with the simulator, seed 1.
+
+.. table:: Measured results
+
+   ========================================  =============  ==========================================
+   Figure                                    Test           Result
+   ========================================  =============  ==========================================
+   APB transfers, bank transfers, partial    ``ctrl_regs``  6,398, 1,548, 219, 1,324
+   writes, PSLVERR answers
+   Longest wait, bank and silent bank        ``ctrl_regs``  34 clocks (two bank cycles), 64 clocks
+   Lock model mismatches over 404,876        ``ctrl_lock``  0, with 2,552 restarts
+   clocks
+   Seeds run, also from a random start       both           1, 2, 3, 4, 7, 11, 12, all pass
+   state of ``cdm_ctrl``
+   Line coverage of ``rtl/ctrl`` (both       both           Every line outside the assertions except
+   tests, Verilator)                                        one unreachable case default
+   ========================================  =============  ==========================================
+
+A random start state is set with the simulator's two-state option on
+``cdm_ctrl``. The test runner does not pass it yet, so those runs were made by
+hand.

@@ -1,0 +1,637 @@
+// =============================================================================
+// tb.sv : cdm_ctrl lock state machine and interrupts against a model
+// =============================================================================
+
+module tb;
+  import cdm_pkg::*;
+  import cdm_regs_pkg::*;
+
+  localparam int unsigned RANDOM_CYCLES = 400000;
+  localparam int unsigned GUARD_CYCLES = 4;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Design and models
+  // ---------------------------------------------------------------------------
+  logic                 psel;
+  logic                 penable;
+  logic                 pwrite;
+  logic          [17:0] paddr;
+  logic          [31:0] pwdata;
+  logic          [ 3:0] pstrb;
+  logic          [ 2:0] pprot;
+  logic                 pready;
+  logic          [31:0] prdata;
+  logic                 pslverr;
+
+  cfg_t                 cfg;
+  logic                 flush;
+  logic                 acq_start;
+  logic                 int_start;
+  logic                 int_search;
+  logic                 lock;
+  logic                 irq;
+  logic                 symbol_tick;
+  cfg_req_t             cfg_req;
+  cfg_rsp_t             sdm_rsp;
+  cfg_rsp_t             chest_rsp;
+  pos_rd_req_t          pos_req      [POS_PORTS];
+  pos_rd_data_t         pos_data     [POS_PORTS];
+  fe_status_t           fe_status;
+  acq_status_t          acq_status;
+  fft_status_t          fft_status;
+  chest_status_t        chest_status;
+  sdm_status_t          sdm_status;
+  vit_status_t          vit_status;
+  outer_status_t        outer_status;
+
+  ctrl_apb_master apb (
+      .clk    (clk),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
+  );
+
+  assign sdm_rsp   = '0;
+  assign chest_rsp = '0;
+
+  cdm_ctrl dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_psel         (psel),
+      .i_penable      (penable),
+      .i_pwrite       (pwrite),
+      .i_paddr        (paddr),
+      .i_pwdata       (pwdata),
+      .i_pstrb        (pstrb),
+      .i_pprot        (pprot),
+      .o_pready       (pready),
+      .o_prdata       (prdata),
+      .o_pslverr      (pslverr),
+      .o_cfg          (cfg),
+      .o_flush        (flush),
+      .o_acq_start    (acq_start),
+      .o_int_start    (int_start),
+      .o_int_search   (int_search),
+      .o_lock         (lock),
+      .o_irq          (irq),
+      .i_symbol_tick  (symbol_tick),
+      .o_cfg_req      (cfg_req),
+      .i_sdm_cfg_rsp  (sdm_rsp),
+      .i_chest_cfg_rsp(chest_rsp),
+      .i_pos_req      (pos_req),
+      .o_pos_data     (pos_data),
+      .i_fe_status    (fe_status),
+      .i_acq_status   (acq_status),
+      .i_fft_status   (fft_status),
+      .i_chest_status (chest_status),
+      .i_sdm_status   (sdm_status),
+      .i_vit_status   (vit_status),
+      .i_outer_status (outer_status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lock state machine model from the specification
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    S_IDLE       = 0,
+    S_AGC        = 1,
+    S_CP_SEARCH  = 2,
+    S_INT_SEARCH = 3,
+    S_LOOP       = 4,
+    S_FILL       = 5,
+    S_SYNC       = 6,
+    S_LOCKED     = 7
+  } state_e;
+
+  // transition causes, counted for coverage
+  typedef enum int {
+    C_ENABLE,
+    C_PROGRESS,
+    C_RELOCK,
+    C_TIMEOUT,
+    C_INT_FAIL,
+    C_MODE_CHANGE,
+    C_RETUNE,
+    C_SOFT_RESET,
+    C_DISABLE,
+    C_COUNT
+  } cause_e;
+
+  state_e            m_state;
+  state_e            m_previous;
+  bit                m_flush;
+  int unsigned       m_guard;
+  int unsigned       m_clocks;
+  int unsigned       m_ticks;
+  int unsigned       m_restarts;
+  logic        [3:0] m_raw;
+  logic        [6:0] m_enable;
+  bit                m_soft_reset;
+  bit                m_acq_enable;
+  bit                m_auto_mode;
+  int unsigned       m_tick_clocks;
+  int unsigned       m_timeout           [S_AGC:S_SYNC];
+  int unsigned       errors = 0;
+  int unsigned       cycle = 0;
+  int unsigned       seen                [           8] [8][C_COUNT];
+  int unsigned       timeouts_seen       [           8];
+  int unsigned       lock_collisions = 0;
+
+  function automatic void model_reset();
+    m_state       = S_IDLE;
+    m_previous    = S_IDLE;
+    m_flush       = 1'b0;
+    m_guard       = 0;
+    m_clocks      = 0;
+    m_ticks       = 0;
+    m_restarts    = 0;
+    m_raw         = '0;
+    m_enable      = '0;
+    m_soft_reset  = 1'b0;
+    m_acq_enable  = 1'b0;
+    m_auto_mode   = 1'b0;
+    m_tick_clocks = (TICK_CLOCKS_RESET & TICK_CLOCKS_CLOCKS_MASK) >> TICK_CLOCKS_CLOCKS_SHIFT;
+    for (int step = S_AGC; step <= S_SYNC; step++) m_timeout[step] = 200;
+  endfunction
+
+  function automatic bit phase_lost();
+    return !chest_status.pilot_phase_ok || chest_status.pilot_phase_fail;
+  endfunction
+
+  // read value of the registers this test checks
+  function automatic logic [31:0] reg_expected(input logic [17:0] addr);
+    unique case (int'({
+      addr[17:2], 2'b00
+    }))
+      LOCK_STATE:    return (32'(m_state == S_LOCKED) << LOCK_STATE_LOCK_SHIFT) | 32'(m_state);
+      RESTART_COUNT: return m_restarts;
+      IRQ_RAW:       return 32'(m_raw);
+      IRQ_STATUS:    return 32'(m_raw) & 32'(m_enable);
+      IRQ_ENABLE:    return 32'(m_enable);
+      CTRL:          return (32'(m_acq_enable) << CTRL_ACQ_ENABLE_SHIFT) | 32'(m_soft_reset);
+      default:       return 'x;
+    endcase
+  endfunction
+
+  bit          in_transfer;
+  logic [17:0] xfer_addr;
+  logic [31:0] xfer_expected;
+
+  always @(posedge clk) begin
+    state_e             next;
+    cause_e             cause;
+    bit                 flush_next;
+    bit                 restart;
+    bit                 retune;
+    bit                 usable;
+    bit                 tick;
+    bit                 timed_out;
+    bit                 entry;
+    logic        [ 3:0] clear;
+    logic        [ 3:0] events;
+    bit                 write_pending;
+    int unsigned        write_offset;
+    logic        [31:0] write_data;
+
+    cycle++;
+    if (!rst_n) begin
+      model_reset();
+      in_transfer = 1'b0;
+    end else begin
+      // outputs in this cycle
+      if (dut.u_lock.o_state !== 3'(m_state) || flush !== m_flush ||
+          lock !== (m_state == S_LOCKED) || int_search !== (m_state == S_INT_SEARCH) ||
+          acq_start !== (m_state == S_CP_SEARCH && m_previous != S_CP_SEARCH) ||
+          int_start !== (m_state == S_INT_SEARCH && m_previous != S_INT_SEARCH) ||
+          irq !== |(m_raw & m_enable[3:0])) begin
+        $error(
+            "cycle %0d: state %0d flush %b lock %b int_search %b acq_start %b int_start %b irq %b, expected state %0d flush %b",
+            cycle, dut.u_lock.o_state, flush, lock, int_search, acq_start, int_start, irq, m_state,
+            m_flush);
+        errors++;
+      end
+
+      // APB: expected read at the setup cycle, register writes at completion
+      if (psel && !in_transfer) begin
+        in_transfer   = 1'b1;
+        xfer_addr     = paddr;
+        xfer_expected = reg_expected(paddr);
+      end
+      retune        = 1'b0;
+      clear         = '0;
+      write_pending = 1'b0;
+      if (in_transfer && psel && penable && pready) begin
+        in_transfer = 1'b0;
+        if (!pwrite && xfer_expected !== 'x && prdata !== xfer_expected) begin
+          $error("cycle %0d: read %h = %h, expected %h", cycle, paddr, prdata, xfer_expected);
+          errors++;
+        end
+        if (pwrite && !pslverr && pstrb == 4'hF) begin
+          if (int'({paddr[17:2], 2'b00}) == CTRL) begin
+            m_soft_reset = pwdata[CTRL_SOFT_RESET_SHIFT];
+            m_acq_enable = pwdata[CTRL_ACQ_ENABLE_SHIFT];
+            retune       = pwdata[CTRL_RETUNE_SHIFT];
+          end else if (int'({paddr[17:2], 2'b00}) == IRQ_STATUS) begin
+            clear = pwdata[3:0];
+          end else begin
+            // other fields act from the next cycle
+            write_pending = 1'b1;
+            write_offset  = {paddr[17:2], 2'b00};
+            write_data    = pwdata;
+          end
+        end
+      end
+
+      // ticks of the present step
+      tick = 1'b0;
+      if (m_state inside {S_AGC, S_CP_SEARCH}) begin
+        m_clocks++;
+        if (m_clocks >= m_tick_clocks) begin
+          tick     = 1'b1;
+          m_clocks = 0;
+        end
+      end else if (m_state inside {S_INT_SEARCH, S_LOOP, S_FILL, S_SYNC}) begin
+        tick = symbol_tick;
+      end
+      timed_out = tick && (m_ticks + 1 >= m_timeout[m_state]);
+      if (tick) m_ticks++;
+
+      // control events, then transitions, then the timeout
+      next       = m_state;
+      cause      = C_PROGRESS;
+      flush_next = 1'b0;
+      restart    = 1'b0;
+      usable     = !m_flush && m_guard == 0;
+      if (m_soft_reset) begin
+        next       = S_IDLE;
+        flush_next = 1'b1;
+        cause      = C_SOFT_RESET;
+      end else if (!m_acq_enable) begin
+        next       = S_IDLE;
+        flush_next = (m_state != S_IDLE) || retune;
+        cause      = C_DISABLE;
+      end else if (retune) begin
+        next       = S_AGC;
+        flush_next = 1'b1;
+        cause      = C_RETUNE;
+      end else if (m_state == S_IDLE) begin
+        next  = S_AGC;
+        cause = C_ENABLE;
+      end else begin
+        if (usable && m_auto_mode && acq_status.mode_change && m_state >= S_INT_SEARCH) begin
+          restart = 1'b1;
+          cause   = C_MODE_CHANGE;
+        end else if (usable) begin
+          unique case (m_state)
+            S_AGC:       if (fe_status.agc_lock) next = S_CP_SEARCH;
+            S_CP_SEARCH: if (acq_status.found) next = S_INT_SEARCH;
+            S_INT_SEARCH: begin
+              if (acq_status.int_fail) begin
+                restart = 1'b1;
+                cause   = C_INT_FAIL;
+              end else if (acq_status.int_done) begin
+                next = S_LOOP;
+              end
+            end
+            S_LOOP:      if (!phase_lost()) next = S_FILL;
+            S_FILL: begin
+              if (phase_lost()) next = S_LOOP;
+              else if (chest_status.est_valid) next = S_SYNC;
+            end
+            S_SYNC: begin
+              if (phase_lost()) next = S_LOOP;
+              else if (!chest_status.est_valid) next = S_FILL;
+              else if (outer_status.sync) next = S_LOCKED;
+            end
+            S_LOCKED: begin
+              if (phase_lost()) next = S_LOOP;
+              else if (!chest_status.est_valid) next = S_FILL;
+              else if (!outer_status.sync) next = S_SYNC;
+            end
+            default:     ;
+          endcase
+          if (next < m_state) cause = C_RELOCK;
+        end
+        if (next == m_state && !restart && timed_out) begin
+          restart = 1'b1;
+          cause   = C_TIMEOUT;
+          timeouts_seen[m_state]++;
+        end
+        if (restart) begin
+          next       = S_AGC;
+          flush_next = 1'b1;
+          m_restarts++;
+        end
+      end
+
+      // interrupts, an event in the clearing cycle wins
+      events = {
+        vit_status.ber_done,
+        outer_status.drop_pulse,
+        m_state == S_LOCKED && next != S_LOCKED,
+        m_state != S_LOCKED && next == S_LOCKED
+      };
+      for (int bit_index = 0; bit_index < 2; bit_index++) begin
+        if (events[bit_index] && clear[bit_index]) lock_collisions++;
+      end
+      m_raw = (m_raw & ~clear) | events;
+
+      if (next != m_state || flush_next) begin
+        seen[m_state][next][cause]++;
+      end
+      entry      = (next != m_state) || flush_next;
+      m_previous = m_state;
+      if (entry) begin
+        m_ticks  = 0;
+        m_clocks = 0;
+      end
+      if (!(next inside {S_AGC, S_CP_SEARCH})) m_clocks = 0;
+      m_guard = m_flush ? GUARD_CYCLES : (m_guard > 0 ? m_guard - 1 : 0);
+      m_flush = flush_next;
+      m_state = next;
+
+      if (write_pending) begin
+        unique case (write_offset)
+          IRQ_ENABLE:  m_enable = write_data[6:0];
+          TX_CFG:      m_auto_mode = write_data[TX_CFG_AUTO_MODE_SHIFT];
+          TICK_CLOCKS: m_tick_clocks = write_data[19:0];
+          TO_AGC:      m_timeout[S_AGC] = write_data[15:0];
+          TO_CP:       m_timeout[S_CP_SEARCH] = write_data[15:0];
+          TO_INT:      m_timeout[S_INT_SEARCH] = write_data[15:0];
+          TO_LOOP:     m_timeout[S_LOOP] = write_data[15:0];
+          TO_FILL:     m_timeout[S_FILL] = write_data[15:0];
+          TO_SYNC:     m_timeout[S_SYNC] = write_data[15:0];
+          default:     ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int unsigned flip_range = 150;
+  int unsigned tick_period = 37;
+  bit          random_status = 1'b0;
+
+  task automatic drive_idle_status();
+    fe_status    = '0;
+    acq_status   = '0;
+    fft_status   = '0;
+    chest_status = '0;
+    sdm_status   = '0;
+    vit_status   = '0;
+    outer_status = '0;
+  endtask
+
+  initial begin
+    drive_idle_status();
+    symbol_tick = 1'b0;
+    for (int port = 0; port < POS_PORTS; port++) pos_req[port] = '0;
+    forever begin
+      @(negedge clk);
+      symbol_tick             = ($urandom_range(tick_period - 1, 0) == 0);
+      acq_status.mode_change  = 1'b0;
+      vit_status.ber_done     = random_status && ($urandom_range(500, 0) == 0);
+      outer_status.drop_pulse = random_status && ($urandom_range(500, 0) == 0);
+      if (random_status) begin
+        if ($urandom_range(flip_range, 0) == 0) fe_status.agc_lock = !fe_status.agc_lock;
+        if ($urandom_range(flip_range, 0) == 0) acq_status.found = !acq_status.found;
+        if ($urandom_range(flip_range, 0) == 0) acq_status.int_done = !acq_status.int_done;
+        if ($urandom_range(8 * flip_range, 0) == 0) acq_status.int_fail = !acq_status.int_fail;
+        if ($urandom_range(flip_range, 0) == 0) begin
+          chest_status.pilot_phase_ok = !chest_status.pilot_phase_ok;
+        end
+        if ($urandom_range(4 * flip_range, 0) == 0) begin
+          chest_status.pilot_phase_fail = !chest_status.pilot_phase_fail;
+        end
+        if ($urandom_range(flip_range, 0) == 0) chest_status.est_valid = !chest_status.est_valid;
+        if ($urandom_range(flip_range, 0) == 0) outer_status.sync = !outer_status.sync;
+        acq_status.mode_change = ($urandom_range(20 * flip_range, 0) == 0);
+      end
+    end
+  end
+
+  task automatic write_reg(input int unsigned offset, input logic [31:0] data);
+    logic error;
+    apb.write(18'(offset), data, 4'hF, error);
+    if (error) begin
+      $error("write %h = %h answered PSLVERR", offset, data);
+      errors++;
+    end
+  endtask
+
+  task automatic read_reg(input int unsigned offset);
+    logic [31:0] data;
+    logic        error;
+    apb.read(18'(offset), data, error);
+  endtask
+
+  task automatic wait_state(input state_e state, input int unsigned limit);
+    int unsigned waited = 0;
+    while (m_state != state && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (m_state != state) begin
+      $error("state %0d not reached, at %0d", state, m_state);
+      errors++;
+    end
+  endtask
+
+  // directed walk through every step, with relock from each
+  task automatic directed_walk();
+    @(negedge clk);
+    drive_idle_status();
+    write_reg(TO_AGC, 1000);
+    write_reg(TO_CP, 1000);
+    write_reg(TO_INT, 1000);
+    write_reg(TO_LOOP, 1000);
+    write_reg(TO_FILL, 1000);
+    write_reg(TO_SYNC, 1000);
+    write_reg(TICK_CLOCKS, 50);
+    write_reg(IRQ_ENABLE, 32'h7F);
+    write_reg(CTRL, 32'h4);
+    wait_state(S_AGC, 20);
+    @(negedge clk) fe_status.agc_lock = 1'b1;
+    wait_state(S_CP_SEARCH, 20);
+    @(negedge clk) acq_status.found = 1'b1;
+    wait_state(S_INT_SEARCH, 20);
+    @(negedge clk) acq_status.int_done = 1'b1;
+    wait_state(S_LOOP, 20);
+    @(negedge clk) chest_status.pilot_phase_ok = 1'b1;
+    wait_state(S_FILL, 20);
+    @(negedge clk) chest_status.est_valid = 1'b1;
+    wait_state(S_SYNC, 20);
+
+    // lock gained in the same cycle as a W1C of it
+    fork
+      write_reg(IRQ_STATUS, 32'h3);
+      begin
+        @(posedge clk iff (psel && !penable));
+        @(negedge clk) outer_status.sync = 1'b1;
+      end
+    join
+    wait_state(S_LOCKED, 20);
+    read_reg(IRQ_RAW);
+
+    // relock to each step and back
+    @(negedge clk) outer_status.sync = 1'b0;
+    wait_state(S_SYNC, 20);
+    @(negedge clk) outer_status.sync = 1'b1;
+    wait_state(S_LOCKED, 20);
+    @(negedge clk) chest_status.est_valid = 1'b0;
+    wait_state(S_FILL, 20);
+    @(negedge clk) chest_status.est_valid = 1'b1;
+    wait_state(S_LOCKED, 20);
+    @(negedge clk) chest_status.pilot_phase_fail = 1'b1;
+    wait_state(S_LOOP, 20);
+    @(negedge clk) chest_status.pilot_phase_fail = 1'b0;
+    wait_state(S_LOCKED, 20);
+    read_reg(IRQ_RAW);
+    write_reg(IRQ_STATUS, 32'h7F);
+
+    // retune, mode change, soft reset and disable from LOCKED
+    write_reg(CTRL, 32'h6);
+    wait_state(S_LOCKED, 40);
+    write_reg(TX_CFG, 32'h0100_0030);
+    @(negedge clk) acq_status.mode_change = 1'b1;
+    @(negedge clk) acq_status.mode_change = 1'b0;
+    wait_state(S_LOCKED, 40);
+    read_reg(RESTART_COUNT);
+    write_reg(CTRL, 32'h5);
+    repeat (10) @(negedge clk);
+    write_reg(CTRL, 32'h4);
+    wait_state(S_LOCKED, 40);
+    write_reg(CTRL, 32'h0);
+    wait_state(S_IDLE, 20);
+    write_reg(CTRL, 32'h2);
+    read_reg(LOCK_STATE);
+    read_reg(IRQ_STATUS);
+
+    // timeouts in every step
+    write_reg(TICK_CLOCKS, 7);
+    for (int step = S_AGC; step <= S_SYNC; step++) begin
+      @(negedge clk);
+      drive_idle_status();
+      fe_status.agc_lock = (step > S_AGC);
+      acq_status.found = (step > S_CP_SEARCH);
+      acq_status.int_done = (step > S_INT_SEARCH);
+      chest_status.pilot_phase_ok = (step > S_LOOP);
+      chest_status.est_valid = (step > S_FILL);
+      write_reg(TO_AGC + 4 * (step - S_AGC), 3);
+      write_reg(CTRL, 32'h4);
+      wait_state(state_e'(step), 100);
+      repeat (4 * 7 + 6 * tick_period * 3) @(negedge clk);
+      write_reg(CTRL, 32'h0);
+      write_reg(TO_AGC + 4 * (step - S_AGC), 1000);
+    end
+    read_reg(RESTART_COUNT);
+  endtask
+
+  // random firmware activity
+  task automatic random_firmware(input int unsigned cycles);
+    int unsigned start;
+    start = cycle;
+    while (cycle - start < cycles) begin
+      int unsigned choice;
+      repeat ($urandom_range(400, 20)) @(negedge clk);
+      choice = $urandom_range(99, 0);
+      if (choice < 10) write_reg(CTRL, 32'h6);
+      else if (choice < 14) write_reg(CTRL, 32'h5);
+      else if (choice < 24) write_reg(CTRL, 32'h4);
+      else if (choice < 28) write_reg(CTRL, 32'h0);
+      else if (choice < 40) write_reg(IRQ_STATUS, $urandom);
+      else if (choice < 46) write_reg(IRQ_ENABLE, $urandom);
+      else if (choice < 50) write_reg(TX_CFG, $urandom_range(1, 0) << TX_CFG_AUTO_MODE_SHIFT);
+      else if (choice < 56) write_reg(TICK_CLOCKS, $urandom_range(300, 1));
+      else if (choice < 68) begin
+        write_reg(TO_AGC + 4 * $urandom_range(5, 0), $urandom_range(12, 1));
+      end else begin
+        int unsigned reads[5] = '{LOCK_STATE, RESTART_COUNT, IRQ_RAW, IRQ_STATUS, CTRL};
+        read_reg(reads[$urandom_range(4, 0)]);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    directed_walk();
+
+    // random status and firmware, with a reset in the middle
+    @(negedge clk);
+    drive_idle_status();
+    random_status = 1'b1;
+    write_reg(CTRL, 32'h4);
+    random_firmware(RANDOM_CYCLES / 2);
+    @(negedge clk) rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    write_reg(CTRL, 32'h4);
+    random_firmware(RANDOM_CYCLES / 2);
+    random_status = 1'b0;
+    repeat (10) @(negedge clk);
+
+    // coverage of the transition table
+    check_seen(S_IDLE, S_AGC, C_ENABLE);
+    check_seen(S_AGC, S_CP_SEARCH, C_PROGRESS);
+    check_seen(S_CP_SEARCH, S_INT_SEARCH, C_PROGRESS);
+    check_seen(S_INT_SEARCH, S_AGC, C_INT_FAIL);
+    check_seen(S_INT_SEARCH, S_LOOP, C_PROGRESS);
+    check_seen(S_LOOP, S_FILL, C_PROGRESS);
+    check_seen(S_FILL, S_LOOP, C_RELOCK);
+    check_seen(S_FILL, S_SYNC, C_PROGRESS);
+    check_seen(S_SYNC, S_LOOP, C_RELOCK);
+    check_seen(S_SYNC, S_FILL, C_RELOCK);
+    check_seen(S_SYNC, S_LOCKED, C_PROGRESS);
+    check_seen(S_LOCKED, S_LOOP, C_RELOCK);
+    check_seen(S_LOCKED, S_FILL, C_RELOCK);
+    check_seen(S_LOCKED, S_SYNC, C_RELOCK);
+    check_seen(S_LOCKED, S_AGC, C_RETUNE);
+    check_seen(S_LOCKED, S_AGC, C_MODE_CHANGE);
+    check_seen(S_LOCKED, S_IDLE, C_SOFT_RESET);
+    check_seen(S_LOCKED, S_IDLE, C_DISABLE);
+    check_seen(S_AGC, S_AGC, C_TIMEOUT);
+    check_seen(S_CP_SEARCH, S_AGC, C_TIMEOUT);
+    check_seen(S_INT_SEARCH, S_AGC, C_TIMEOUT);
+    check_seen(S_LOOP, S_AGC, C_TIMEOUT);
+    check_seen(S_FILL, S_AGC, C_TIMEOUT);
+    check_seen(S_SYNC, S_AGC, C_TIMEOUT);
+    check_seen(S_IDLE, S_IDLE, C_DISABLE);
+    if (lock_collisions == 0) begin
+      $error("no W1C in the same cycle as a lock event");
+      errors++;
+    end
+    $display("METRIC ctrl_lock cycles=%0d restarts_model=%0d transfers=%0d collisions=%0d", cycle,
+             m_restarts, apb.transfers, lock_collisions);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  task automatic check_seen(input state_e from, input state_e to, input cause_e cause);
+    if (seen[from][to][cause] == 0) begin
+      $error("transition %0d to %0d by cause %0d never seen", from, to, cause);
+      errors++;
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/cdm_pkg.sv
+-f rtl/ctrl/files.f
+dv/tb/cdm_regs_pkg.sv
+dv/unit/ctrl_common/ctrl_apb_master.sv
+dv/unit/ctrl_lock/tb.sv

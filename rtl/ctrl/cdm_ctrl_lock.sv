@@ -1,0 +1,296 @@
+// =============================================================================
+// cdm_ctrl_lock.sv : lock state machine, timeouts and flush
+// =============================================================================
+
+module cdm_ctrl_lock
+  import cdm_pkg::*;
+  import cdm_ctrl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // control register, values after this cycle's write
+    input logic                     i_soft_reset_nxt,
+    input logic                     i_acq_enable_nxt,
+    input logic                     i_retune,
+    input logic                     i_auto_mode,
+    input logic [TICK_CLOCKS_W-1:0] i_tick_clocks,
+    input logic [    TIMEOUT_W-1:0] i_timeout       [TIMEOUT_STEPS],
+    input logic                     i_symbol_tick,
+
+    // unit status
+    input fe_status_t    i_fe_status,
+    input acq_status_t   i_acq_status,
+    input chest_status_t i_chest_status,
+    input outer_status_t i_outer_status,
+
+    // datapath commands
+    output logic o_flush,
+    output logic o_acq_start,
+    output logic o_int_start,
+    output logic o_int_search,
+    output logic o_lock,
+
+    // state and events
+    output lock_state_e               o_state,
+    output logic                      o_lock_gained,
+    output logic                      o_lock_lost,
+    output logic        [COUNT_W-1:0] o_restart_count
+);
+
+  localparam int unsigned GUARD_W = $clog2(FLUSH_GUARD + 1);
+
+  lock_state_e                     state_r;
+  lock_state_e                     state_nxt;
+  logic                            flush_r;
+  logic                            flush_nxt;
+  logic                            restart;
+  logic        [      GUARD_W-1:0] guard_r;
+  logic        [TICK_CLOCKS_W-1:0] clock_count_r;
+  logic        [    TIMEOUT_W-1:0] tick_count_r;
+  logic                            clock_tick;
+  logic                            tick;
+  logic                            timed_out;
+  logic                            status_usable;
+  logic                            phase_lost;
+  logic                            step_clear;
+  logic        [    TIMEOUT_W-1:0] timeout;
+  logic                            acq_start_r;
+  logic                            int_start_r;
+  logic        [      COUNT_W-1:0] restart_count_r;
+
+  // ---------------------------------------------------------------------------
+  // Step timeout
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    unique case (state_r)
+      LOCK_AGC:        timeout = i_timeout[STEP_AGC];
+      LOCK_CP_SEARCH:  timeout = i_timeout[STEP_CP];
+      LOCK_INT_SEARCH: timeout = i_timeout[STEP_INT];
+      LOCK_LOOP:       timeout = i_timeout[STEP_LOOP];
+      LOCK_FILL:       timeout = i_timeout[STEP_FILL];
+      default:         timeout = i_timeout[STEP_SYNC];
+    endcase
+  end
+
+  // no FFT window runs before the correlator has found the timing
+  assign clock_tick = (33'(clock_count_r) + 33'd1 >= 33'(i_tick_clocks));
+
+  always_comb begin
+    unique case (state_r)
+      LOCK_AGC, LOCK_CP_SEARCH:                         tick = clock_tick;
+      LOCK_INT_SEARCH, LOCK_LOOP, LOCK_FILL, LOCK_SYNC: tick = i_symbol_tick;
+      default:                                          tick = 1'b0;
+    endcase
+  end
+
+  assign timed_out = tick && (17'(tick_count_r) + 17'd1 >= 17'(timeout));
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  assign status_usable = !flush_r && (guard_r == '0);
+  assign phase_lost    = !i_chest_status.pilot_phase_ok || i_chest_status.pilot_phase_fail;
+
+  always_comb begin
+    state_nxt = state_r;
+    flush_nxt = 1'b0;
+    restart   = 1'b0;
+
+    if (i_soft_reset_nxt) begin
+      state_nxt = LOCK_IDLE;
+      flush_nxt = 1'b1;
+    end else if (!i_acq_enable_nxt) begin
+      state_nxt = LOCK_IDLE;
+      flush_nxt = (state_r != LOCK_IDLE) || i_retune;
+    end else if (i_retune) begin
+      state_nxt = LOCK_AGC;
+      flush_nxt = 1'b1;
+    end else if (state_r == LOCK_IDLE) begin
+      state_nxt = LOCK_AGC;
+    end else begin
+      if (status_usable && i_auto_mode && i_acq_status.mode_change &&
+          state_r >= LOCK_INT_SEARCH) begin
+        restart = 1'b1;
+      end else if (status_usable) begin
+        unique case (state_r)
+          LOCK_AGC: begin
+            if (i_fe_status.agc_lock) begin
+              state_nxt = LOCK_CP_SEARCH;
+            end
+          end
+          LOCK_CP_SEARCH: begin
+            if (i_acq_status.found) begin
+              state_nxt = LOCK_INT_SEARCH;
+            end
+          end
+          LOCK_INT_SEARCH: begin
+            if (i_acq_status.int_fail) begin
+              restart = 1'b1;
+            end else if (i_acq_status.int_done) begin
+              state_nxt = LOCK_LOOP;
+            end
+          end
+          LOCK_LOOP: begin
+            if (!phase_lost) begin
+              state_nxt = LOCK_FILL;
+            end
+          end
+          LOCK_FILL: begin
+            if (phase_lost) begin
+              state_nxt = LOCK_LOOP;
+            end else if (i_chest_status.est_valid) begin
+              state_nxt = LOCK_SYNC;
+            end
+          end
+          LOCK_SYNC: begin
+            if (phase_lost) begin
+              state_nxt = LOCK_LOOP;
+            end else if (!i_chest_status.est_valid) begin
+              state_nxt = LOCK_FILL;
+            end else if (i_outer_status.sync) begin
+              state_nxt = LOCK_LOCKED;
+            end
+          end
+          LOCK_LOCKED: begin
+            if (phase_lost) begin
+              state_nxt = LOCK_LOOP;
+            end else if (!i_chest_status.est_valid) begin
+              state_nxt = LOCK_FILL;
+            end else if (!i_outer_status.sync) begin
+              state_nxt = LOCK_SYNC;
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // progress or relock in the same clock beats the timeout
+      if (state_nxt == state_r && !restart && timed_out) begin
+        restart = 1'b1;
+      end
+
+      if (restart) begin
+        state_nxt = LOCK_AGC;
+        flush_nxt = 1'b1;
+      end
+    end
+  end
+
+  assign step_clear = (state_nxt != state_r) || flush_nxt;
+
+  // ---------------------------------------------------------------------------
+  // State, counters and commands
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= LOCK_IDLE;
+      flush_r         <= 1'b0;
+      guard_r         <= '0;
+      clock_count_r   <= '0;
+      tick_count_r    <= '0;
+      acq_start_r     <= 1'b0;
+      int_start_r     <= 1'b0;
+      restart_count_r <= '0;
+    end else begin
+      state_r     <= state_nxt;
+      flush_r     <= flush_nxt;
+      acq_start_r <= (state_nxt == LOCK_CP_SEARCH) && step_clear;
+      int_start_r <= (state_nxt == LOCK_INT_SEARCH) && step_clear;
+
+      if (flush_r) begin
+        guard_r <= GUARD_W'(FLUSH_GUARD);
+      end else if (guard_r != '0) begin
+        guard_r <= guard_r - 1'b1;
+      end
+
+      if (step_clear || clock_tick || !(state_r inside {LOCK_AGC, LOCK_CP_SEARCH})) begin
+        clock_count_r <= '0;
+      end else begin
+        clock_count_r <= clock_count_r + 1'b1;
+      end
+
+      if (step_clear) begin
+        tick_count_r <= '0;
+      end else if (tick && tick_count_r != '1) begin
+        tick_count_r <= tick_count_r + 1'b1;
+      end
+
+      if (restart) begin
+        restart_count_r <= restart_count_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_flush         = flush_r;
+  assign o_acq_start     = acq_start_r;
+  assign o_int_start     = int_start_r;
+  assign o_int_search    = (state_r == LOCK_INT_SEARCH);
+  assign o_lock          = (state_r == LOCK_LOCKED);
+  assign o_state         = state_r;
+  assign o_lock_gained   = (state_nxt == LOCK_LOCKED) && (state_r != LOCK_LOCKED);
+  assign o_lock_lost     = (state_r == LOCK_LOCKED) && (state_nxt != LOCK_LOCKED);
+  assign o_restart_count = restart_count_r;
+
+  logic unused_status;
+
+  assign unused_status = ^{i_fe_status.agc_gain, i_fe_status.clip_count, i_fe_status.adc_power,
+                           i_acq_status.mode, i_acq_status.guard, i_acq_status.int_offset,
+                           i_outer_status.packet_count, i_outer_status.corrected_bytes,
+                           i_outer_status.corrected_bits, i_outer_status.uncorrectable,
+                           i_outer_status.drop_count, i_outer_status.drop_pulse};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_state_known;
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        state_r
+    );
+  endproperty
+  a_state_known :
+  assert property (p_state_known)
+  else $error("cdm_ctrl_lock: state unknown");
+
+  property p_lock_only_locked;
+    @(posedge i_clk) disable iff (!i_rst_n) o_lock |-> (state_r == LOCK_LOCKED);
+  endproperty
+  a_lock_only_locked :
+  assert property (p_lock_only_locked)
+  else $error("cdm_ctrl_lock: o_lock outside LOCKED");
+
+  property p_locked_via_sync;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != LOCK_LOCKED) ##1 (state_r == LOCK_LOCKED) |-> $past(
+        state_r
+    ) == LOCK_SYNC;
+  endproperty
+  a_locked_via_sync :
+  assert property (p_locked_via_sync)
+  else $error("cdm_ctrl_lock: LOCKED entered from a step other than SYNC");
+
+  property p_idle_in_soft_reset;
+    @(posedge i_clk) disable iff (!i_rst_n) i_soft_reset_nxt |=> (state_r == LOCK_IDLE && o_flush);
+  endproperty
+  a_idle_in_soft_reset :
+  assert property (p_idle_in_soft_reset)
+  else $error("cdm_ctrl_lock: soft reset without IDLE and flush");
+
+  property p_flush_restarts;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_flush |-> (state_r == LOCK_IDLE || state_r == LOCK_AGC);
+  endproperty
+  a_flush_restarts :
+  assert property (p_flush_restarts)
+  else $error("cdm_ctrl_lock: flush outside IDLE or AGC");
+
+  property p_int_search_state;
+    @(posedge i_clk) disable iff (!i_rst_n) o_int_start |-> o_int_search;
+  endproperty
+  a_int_search_state :
+  assert property (p_int_search_state)
+  else $error("cdm_ctrl_lock: integer search start outside its step");
+`endif
+
+endmodule

@@ -1,0 +1,137 @@
+// =============================================================================
+// cdm_ctrl_pkg.sv : control unit address map and states
+// =============================================================================
+
+package cdm_ctrl_pkg;
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+  localparam int unsigned APB_ADDR_W = 18;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = 4;
+  localparam int unsigned REG_OFFSET_W = 12;
+  localparam int unsigned BANK_TIMEOUT = 64;  // clocks before a silent bank is abandoned
+  localparam int unsigned BANK_TIMER_W = 7;
+
+  // ---------------------------------------------------------------------------
+  // Register offsets
+  // ---------------------------------------------------------------------------
+  localparam logic [REG_OFFSET_W-1:0] OFS_ID = 12'h000;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CTRL = 12'h004;
+  localparam logic [REG_OFFSET_W-1:0] OFS_LOCK_STATE = 12'h008;
+  localparam logic [REG_OFFSET_W-1:0] OFS_RESTART_COUNT = 12'h00C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_IRQ_RAW = 12'h010;
+  localparam logic [REG_OFFSET_W-1:0] OFS_IRQ_STATUS = 12'h014;
+  localparam logic [REG_OFFSET_W-1:0] OFS_IRQ_ENABLE = 12'h018;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TX_CFG = 12'h020;
+  localparam logic [REG_OFFSET_W-1:0] OFS_AGC_CFG = 12'h030;
+  localparam logic [REG_OFFSET_W-1:0] OFS_AGC_LOCK = 12'h034;
+  localparam logic [REG_OFFSET_W-1:0] OFS_AGC_INIT = 12'h038;
+  localparam logic [REG_OFFSET_W-1:0] OFS_BB_CFG = 12'h03C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_ACQ_CFG = 12'h040;
+  localparam logic [REG_OFFSET_W-1:0] OFS_INT_CFG = 12'h044;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CHEST_CFG = 12'h048;
+  localparam logic [REG_OFFSET_W-1:0] OFS_OUTER_CFG = 12'h04C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_ED_SEED = 12'h050;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TPS_SYNC = 12'h054;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TICK_CLOCKS = 12'h060;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TO_AGC = 12'h064;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TO_CP = 12'h068;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TO_INT = 12'h06C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TO_LOOP = 12'h070;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TO_FILL = 12'h074;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TO_SYNC = 12'h078;
+  localparam logic [REG_OFFSET_W-1:0] OFS_FE_STATUS = 12'h080;
+  localparam logic [REG_OFFSET_W-1:0] OFS_FE_CLIP_COUNT = 12'h084;
+  localparam logic [REG_OFFSET_W-1:0] OFS_ACQ_STATUS = 12'h088;
+  localparam logic [REG_OFFSET_W-1:0] OFS_FFT_OVERRUN = 12'h08C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CHEST_STATUS = 12'h090;
+  localparam logic [REG_OFFSET_W-1:0] OFS_SDM_ERASED = 12'h094;
+  localparam logic [REG_OFFSET_W-1:0] OFS_BER_ERRORS = 12'h098;
+  localparam logic [REG_OFFSET_W-1:0] OFS_BER_BITS = 12'h09C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_OUTER_STATUS = 12'h0A0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_PACKET_COUNT = 12'h0A4;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CORRECTED_BYTES = 12'h0A8;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CORRECTED_BITS = 12'h0AC;
+  localparam logic [REG_OFFSET_W-1:0] OFS_UNCORRECTABLE = 12'h0B0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_DROP_COUNT = 12'h0B4;
+
+  localparam logic [31:0] ID_VALUE = 32'h4344_0100;
+
+  // ---------------------------------------------------------------------------
+  // Timeouts
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TIMEOUT_W = 16;
+  localparam int unsigned TICK_CLOCKS_W = 20;
+  localparam int unsigned TIMEOUT_STEPS = 6;
+  localparam int unsigned TIMEOUT_RESET = 200;
+  localparam int unsigned TICK_RESET = 92160;  // one 2K symbol, guard 1/4, 8 MHz
+  localparam int unsigned FLUSH_GUARD = 4;  // clocks of ignored status after a flush
+
+  typedef enum logic [2:0] {
+    STEP_AGC  = 3'd0,
+    STEP_CP   = 3'd1,
+    STEP_INT  = 3'd2,
+    STEP_LOOP = 3'd3,
+    STEP_FILL = 3'd4,
+    STEP_SYNC = 3'd5
+  } step_e;
+
+  // ---------------------------------------------------------------------------
+  // Lock states
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    LOCK_IDLE       = 3'd0,
+    LOCK_AGC        = 3'd1,
+    LOCK_CP_SEARCH  = 3'd2,
+    LOCK_INT_SEARCH = 3'd3,
+    LOCK_LOOP       = 3'd4,
+    LOCK_FILL       = 3'd5,
+    LOCK_SYNC       = 3'd6,
+    LOCK_LOCKED     = 3'd7
+  } lock_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  localparam int unsigned IRQ_W = 7;
+  localparam int unsigned IRQ_LIVE_W = 4;  // bits 4 to 6 are reserved
+  localparam int unsigned IRQ_LOCK_GAINED = 0;
+  localparam int unsigned IRQ_LOCK_LOST = 1;
+  localparam int unsigned IRQ_FIFO_DROP = 2;
+  localparam int unsigned IRQ_BER_DONE = 3;
+
+  // ---------------------------------------------------------------------------
+  // Address map
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    REGION_NONE = 3'd0,
+    REGION_REG  = 3'd1,
+    REGION_POS  = 3'd2,
+    REGION_BANK = 3'd3
+  } region_e;
+
+  localparam int unsigned LIST_SEL_W = 2;
+  localparam int unsigned POS_INDEX_W = 8;
+
+  // position list select, from address bits 11:10
+  typedef enum logic [LIST_SEL_W-1:0] {
+    LIST_CP_2K  = 2'd0,
+    LIST_CP_8K  = 2'd1,
+    LIST_TPS_2K = 2'd2,
+    LIST_TPS_8K = 2'd3
+  } list_sel_e;
+
+  localparam int unsigned POS_BASE_CP_2K = 0;
+  localparam int unsigned POS_BASE_CP_8K = POS_BASE_CP_2K + cdm_pkg::CP_COUNT_2K;
+  localparam int unsigned POS_BASE_TPS_2K = POS_BASE_CP_8K + cdm_pkg::CP_COUNT_8K;
+  localparam int unsigned POS_BASE_TPS_8K = POS_BASE_TPS_2K + cdm_pkg::TPS_COUNT_2K;
+  localparam int unsigned POS_TOTAL = POS_BASE_TPS_8K + cdm_pkg::TPS_COUNT_8K;
+
+  localparam int unsigned PERM_QPSK_WORDS = 252;
+  localparam int unsigned PERM_16QAM_WORDS = 504;
+  localparam int unsigned PERM_64QAM_WORDS = 756;
+  localparam int unsigned INTERP_WORDS = 4096;
+
+endpackage

@@ -1,0 +1,390 @@
+// =============================================================================
+// cdm_ctrl_regs.sv : register file, field checks and read mux
+// =============================================================================
+
+module cdm_ctrl_regs
+  import cdm_pkg::*;
+  import cdm_ctrl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // lookup in the APB setup cycle
+    input  logic [REG_OFFSET_W-1:0] i_look_offset,
+    input  logic                    i_look_write,
+    input  logic [  APB_DATA_W-1:0] i_look_wdata,
+    input  logic [  APB_STRB_W-1:0] i_look_strb,
+    output logic [  APB_DATA_W-1:0] o_look_rdata,
+    output logic                    o_look_error,
+
+    // write in the APB completing cycle
+    input logic                    i_wr,
+    input logic [REG_OFFSET_W-1:0] i_wr_offset,
+    input logic [  APB_DATA_W-1:0] i_wr_data,
+    input logic [  APB_STRB_W-1:0] i_wr_strb,
+
+    // fields
+    output cfg_t                     o_cfg,
+    output logic [TICK_CLOCKS_W-1:0] o_tick_clocks,
+    output logic [    TIMEOUT_W-1:0] o_timeout       [TIMEOUT_STEPS],
+    output logic                     o_soft_reset_nxt,
+    output logic                     o_acq_enable_nxt,
+    output logic                     o_retune,
+
+    // interrupt registers
+    output logic [IRQ_W-1:0] o_irq_clear,
+    output logic             o_irq_enable_we,
+    output logic [IRQ_W-1:0] o_irq_enable_wdata,
+    input  logic [IRQ_W-1:0] i_irq_raw,
+    input  logic [IRQ_W-1:0] i_irq_enable,
+
+    // lock state
+    input lock_state_e               i_lock_state,
+    input logic                      i_lock,
+    input logic        [COUNT_W-1:0] i_restart_count,
+
+    // unit status
+    input fe_status_t    i_fe_status,
+    input acq_status_t   i_acq_status,
+    input fft_status_t   i_fft_status,
+    input chest_status_t i_chest_status,
+    input sdm_status_t   i_sdm_status,
+    input vit_status_t   i_vit_status,
+    input outer_status_t i_outer_status
+);
+
+  // ---------------------------------------------------------------------------
+  // Configuration words
+  // ---------------------------------------------------------------------------
+  typedef enum logic [4:0] {
+    W_TX_CFG      = 5'd0,
+    W_AGC_CFG     = 5'd1,
+    W_AGC_LOCK    = 5'd2,
+    W_AGC_INIT    = 5'd3,
+    W_BB_CFG      = 5'd4,
+    W_ACQ_CFG     = 5'd5,
+    W_INT_CFG     = 5'd6,
+    W_CHEST_CFG   = 5'd7,
+    W_OUTER_CFG   = 5'd8,
+    W_ED_SEED     = 5'd9,
+    W_TPS_SYNC    = 5'd10,
+    W_TICK_CLOCKS = 5'd11,
+    W_TO_AGC      = 5'd12,
+    W_TO_CP       = 5'd13,
+    W_TO_INT      = 5'd14,
+    W_TO_LOOP     = 5'd15,
+    W_TO_FILL     = 5'd16,
+    W_TO_SYNC     = 5'd17
+  } cfg_word_e;
+
+  localparam int unsigned CFG_WORDS = 18;
+
+  localparam logic [31:0] WORD_MASK[CFG_WORDS] = '{
+      32'h0107_3331,
+      32'h0F0F_0FFF,
+      32'h0F01_00FF,
+      32'h0000_0FFF,
+      32'h0000_0FFF,
+      32'h0F0F_FFFF,
+      32'h0000_00FF,
+      32'h0003_07FF,
+      32'h000F_0F1F,
+      32'h0000_7FFF,
+      32'h0000_FFFF,
+      32'h000F_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF
+  };
+
+  // 2K, guard 1/4, 8 MHz, QPSK, rate 1/2, AGC at -12 dBFS, timeouts of 200.
+  // The seeds reset to 0, which no write may set, until firmware loads them.
+  localparam logic [31:0] WORD_RESET[CFG_WORDS] = '{
+      32'h0000_0030,
+      32'h040A_00C0,
+      32'h0C00_0010,
+      32'h0000_0800,
+      32'h0000_0157,
+      32'h0202_14C0,
+      32'h0000_0020,
+      32'h0000_0000,
+      32'h0004_0314,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'(TICK_RESET),
+      32'(TIMEOUT_RESET),
+      32'(TIMEOUT_RESET),
+      32'(TIMEOUT_RESET),
+      32'(TIMEOUT_RESET),
+      32'(TIMEOUT_RESET),
+      32'(TIMEOUT_RESET)
+  };
+
+  logic [31:0] word_r[CFG_WORDS];
+
+  function automatic logic word_index(input logic [REG_OFFSET_W-1:0] offset,
+                                      output cfg_word_e index);
+    word_index = 1'b1;
+    index      = W_TX_CFG;
+    unique case (offset)
+      OFS_TX_CFG:      index = W_TX_CFG;
+      OFS_AGC_CFG:     index = W_AGC_CFG;
+      OFS_AGC_LOCK:    index = W_AGC_LOCK;
+      OFS_AGC_INIT:    index = W_AGC_INIT;
+      OFS_BB_CFG:      index = W_BB_CFG;
+      OFS_ACQ_CFG:     index = W_ACQ_CFG;
+      OFS_INT_CFG:     index = W_INT_CFG;
+      OFS_CHEST_CFG:   index = W_CHEST_CFG;
+      OFS_OUTER_CFG:   index = W_OUTER_CFG;
+      OFS_ED_SEED:     index = W_ED_SEED;
+      OFS_TPS_SYNC:    index = W_TPS_SYNC;
+      OFS_TICK_CLOCKS: index = W_TICK_CLOCKS;
+      OFS_TO_AGC:      index = W_TO_AGC;
+      OFS_TO_CP:       index = W_TO_CP;
+      OFS_TO_INT:      index = W_TO_INT;
+      OFS_TO_LOOP:     index = W_TO_LOOP;
+      OFS_TO_FILL:     index = W_TO_FILL;
+      OFS_TO_SYNC:     index = W_TO_SYNC;
+      default:         word_index = 1'b0;
+    endcase
+  endfunction
+
+  // Illegal values answer PSLVERR. A seed is checked only when a strobe of its
+  // lanes is high, because it resets to 0 and another field may be written first.
+  function automatic logic word_legal(input cfg_word_e index, input logic [19:0] word,
+                                      input logic [APB_STRB_W-1:0] strb);
+    word_legal = 1'b1;
+    unique case (index)
+      W_TX_CFG:      word_legal = (word[13:12] != 2'd3) && (word[18:16] <= 3'd4);
+      W_CHEST_CFG:   word_legal = (word[10:0] != '0) || (strb[1:0] == '0);
+      W_ED_SEED:     word_legal = (word[14:0] != '0) || (strb[1:0] == '0);
+      W_TICK_CLOCKS: word_legal = (word[19:0] != '0);
+      W_TO_AGC, W_TO_CP, W_TO_INT, W_TO_LOOP, W_TO_FILL, W_TO_SYNC: begin
+        word_legal = (word[15:0] != '0);
+      end
+      default:       word_legal = 1'b1;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [APB_STRB_W-1:0] strb);
+    for (int lane = 0; lane < APB_STRB_W; lane++) begin
+      strobe_mask[8*lane+:8] = {8{strb[lane]}};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Control register
+  // ---------------------------------------------------------------------------
+  logic soft_reset_r;
+  logic soft_reset_nxt;
+  logic acq_enable_r;
+  logic acq_enable_nxt;
+  logic ctrl_wr;
+
+  assign ctrl_wr = i_wr && (i_wr_offset == OFS_CTRL) && i_wr_strb[0];
+
+  always_comb begin
+    soft_reset_nxt = soft_reset_r;
+    acq_enable_nxt = acq_enable_r;
+    if (ctrl_wr) begin
+      soft_reset_nxt = i_wr_data[0];
+      acq_enable_nxt = i_wr_data[2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_reset_r <= 1'b0;
+      acq_enable_r <= 1'b0;
+    end else begin
+      soft_reset_r <= soft_reset_nxt;
+      acq_enable_r <= acq_enable_nxt;
+    end
+  end
+
+  assign o_soft_reset_nxt = soft_reset_nxt;
+  assign o_acq_enable_nxt = acq_enable_nxt;
+  assign o_retune = ctrl_wr && i_wr_data[1];
+
+  // ---------------------------------------------------------------------------
+  // Interrupt register writes
+  // ---------------------------------------------------------------------------
+  assign o_irq_clear = (i_wr && (i_wr_offset == OFS_IRQ_STATUS) && i_wr_strb[0]) ?
+      i_wr_data[IRQ_W-1:0] : '0;
+  assign o_irq_enable_we = i_wr && (i_wr_offset == OFS_IRQ_ENABLE) && i_wr_strb[0];
+  assign o_irq_enable_wdata = i_wr_data[IRQ_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Configuration word writes
+  // ---------------------------------------------------------------------------
+  cfg_word_e        wr_index;
+  logic             wr_hit;
+
+  logic      [31:0] wr_merged;
+
+  always_comb begin
+    wr_hit = word_index(i_wr_offset, wr_index);
+    wr_merged = ((word_r[wr_index] & ~strobe_mask(i_wr_strb)) |
+                 (i_wr_data & strobe_mask(i_wr_strb))) & WORD_MASK[wr_index];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int word = 0; word < CFG_WORDS; word++) begin
+        word_r[word] <= WORD_RESET[word];
+      end
+    end else if (i_wr && wr_hit) begin
+      word_r[wr_index] <= wr_merged;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Field outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_cfg.mode            = mode_e'(word_r[W_TX_CFG][0]);
+    o_cfg.guard           = guard_e'(word_r[W_TX_CFG][5:4]);
+    o_cfg.bandwidth       = bandwidth_e'(word_r[W_TX_CFG][9:8]);
+    o_cfg.constellation   = const_e'(word_r[W_TX_CFG][13:12]);
+    o_cfg.rate            = rate_e'(word_r[W_TX_CFG][18:16]);
+    o_cfg.auto_mode       = word_r[W_TX_CFG][24];
+    o_cfg.agc_target      = word_r[W_AGC_CFG][11:0];
+    o_cfg.agc_window_log2 = word_r[W_AGC_CFG][19:16];
+    o_cfg.agc_gain_shift  = word_r[W_AGC_CFG][27:24];
+    o_cfg.agc_lock_band   = word_r[W_AGC_LOCK][7:0];
+    o_cfg.agc_hold        = word_r[W_AGC_LOCK][16];
+    o_cfg.dc_shift        = word_r[W_AGC_LOCK][27:24];
+    o_cfg.agc_gain_init   = word_r[W_AGC_INIT][AGC_GAIN_W-1:0];
+    o_cfg.bb_target       = word_r[W_BB_CFG][11:0];
+    o_cfg.acq_edge_frac   = word_r[W_ACQ_CFG][7:0];
+    o_cfg.acq_margin      = word_r[W_ACQ_CFG][15:8];
+    o_cfg.acq_confirm     = word_r[W_ACQ_CFG][19:16];
+    o_cfg.acq_avg_log2    = word_r[W_ACQ_CFG][27:24];
+    o_cfg.int_ratio       = word_r[W_INT_CFG][7:0];
+    o_cfg.pilot_seed      = word_r[W_CHEST_CFG][PILOT_SEED_W-1:0];
+    o_cfg.interp_set      = word_r[W_CHEST_CFG][17:16];
+    o_cfg.ber_window_log2 = word_r[W_OUTER_CFG][4:0];
+    o_cfg.sync_confirm    = word_r[W_OUTER_CFG][11:8];
+    o_cfg.sync_miss       = word_r[W_OUTER_CFG][19:16];
+    o_cfg.ed_seed         = word_r[W_ED_SEED][ED_SEED_W-1:0];
+    o_cfg.tps_sync_word   = word_r[W_TPS_SYNC][TPS_SYNC_W-1:0];
+  end
+
+  assign o_tick_clocks = word_r[W_TICK_CLOCKS][TICK_CLOCKS_W-1:0];
+
+  always_comb begin
+    for (int step = 0; step < TIMEOUT_STEPS; step++) begin
+      o_timeout[step] = word_r[int'(W_TO_AGC)+step][TIMEOUT_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup: read data and write check
+  // ---------------------------------------------------------------------------
+  cfg_word_e        look_index;
+  logic             look_hit;
+  logic      [19:0] look_merged;
+
+  always_comb begin
+    look_hit = word_index(i_look_offset, look_index);
+    look_merged = 20'(((word_r[look_index] & ~strobe_mask(i_look_strb)) |
+                       (i_look_wdata & strobe_mask(i_look_strb))) & WORD_MASK[look_index]);
+    o_look_rdata = '0;
+    o_look_error = 1'b0;
+
+    if (look_hit) begin
+      o_look_rdata = word_r[look_index];
+      o_look_error = i_look_write && !word_legal(look_index, look_merged, i_look_strb);
+    end else begin
+      unique case (i_look_offset)
+        OFS_ID:              o_look_rdata = ID_VALUE;
+        OFS_CTRL:            o_look_rdata = {29'b0, acq_enable_r, 1'b0, soft_reset_r};
+        OFS_LOCK_STATE:      o_look_rdata = {23'b0, i_lock, 5'b0, i_lock_state};
+        OFS_RESTART_COUNT:   o_look_rdata = i_restart_count;
+        OFS_IRQ_RAW:         o_look_rdata = 32'(i_irq_raw);
+        OFS_IRQ_STATUS:      o_look_rdata = 32'(i_irq_raw & i_irq_enable);
+        OFS_IRQ_ENABLE:      o_look_rdata = 32'(i_irq_enable);
+        OFS_FE_STATUS: begin
+          o_look_rdata[31]    = i_fe_status.agc_lock;
+          o_look_rdata[27:16] = i_fe_status.agc_gain;
+          o_look_rdata[11:0]  = i_fe_status.adc_power;
+        end
+        OFS_FE_CLIP_COUNT:   o_look_rdata = i_fe_status.clip_count;
+        OFS_ACQ_STATUS: begin
+          o_look_rdata[20:16] = i_acq_status.int_offset;
+          o_look_rdata[13]    = i_acq_status.int_fail;
+          o_look_rdata[12]    = i_acq_status.int_done;
+          o_look_rdata[9:8]   = i_acq_status.guard;
+          o_look_rdata[4]     = i_acq_status.mode;
+          o_look_rdata[0]     = i_acq_status.found;
+        end
+        OFS_FFT_OVERRUN:     o_look_rdata = i_fft_status.overrun_count;
+        OFS_CHEST_STATUS: begin
+          o_look_rdata[2] = i_chest_status.est_valid;
+          o_look_rdata[1] = i_chest_status.pilot_phase_fail;
+          o_look_rdata[0] = i_chest_status.pilot_phase_ok;
+        end
+        OFS_SDM_ERASED:      o_look_rdata = i_sdm_status.erased_count;
+        OFS_BER_ERRORS:      o_look_rdata = i_vit_status.ber_errors;
+        OFS_BER_BITS:        o_look_rdata = i_vit_status.ber_bits;
+        OFS_OUTER_STATUS:    o_look_rdata[0] = i_outer_status.sync;
+        OFS_PACKET_COUNT:    o_look_rdata = i_outer_status.packet_count;
+        OFS_CORRECTED_BYTES: o_look_rdata = i_outer_status.corrected_bytes;
+        OFS_CORRECTED_BITS:  o_look_rdata = i_outer_status.corrected_bits;
+        OFS_UNCORRECTABLE:   o_look_rdata = i_outer_status.uncorrectable;
+        OFS_DROP_COUNT:      o_look_rdata = i_outer_status.drop_count;
+        default:             o_look_error = 1'b1;
+      endcase
+    end
+  end
+
+  // status bits that only the lock state machine and interrupts use
+  logic unused_status;
+
+  assign unused_status = ^{i_acq_status.mode_change, i_vit_status.ber_done,
+                           i_outer_status.drop_pulse};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_fields_legal;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_cfg.constellation != 2'd3) && (o_cfg.rate <= RATE_7_8) && (o_tick_clocks != '0);
+  endproperty
+  a_fields_legal :
+  assert property (p_fields_legal)
+  else $error("cdm_ctrl_regs: illegal value held in a field");
+
+  // seeds reset to 0 until loaded, and no write can return them to 0
+  property p_seeds_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) (($past(
+        o_cfg.pilot_seed
+    ) == '0) || (o_cfg.pilot_seed != '0)) && (($past(
+        o_cfg.ed_seed
+    ) == '0) || (o_cfg.ed_seed != '0));
+  endproperty
+  a_seeds_kept :
+  assert property (p_seeds_kept)
+  else $error("cdm_ctrl_regs: a loaded seed returned to 0");
+
+  for (genvar step = 0; step < TIMEOUT_STEPS; step++) begin : g_timeout_check
+    a_timeout_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timeout[step] != '0)
+    else $error("cdm_ctrl_regs: zero timeout held for step %0d", step);
+  end
+
+  property p_no_illegal_write;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_wr && wr_hit) |-> word_legal(
+        wr_index, wr_merged[19:0], i_wr_strb
+    );
+  endproperty
+  a_no_illegal_write :
+  assert property (p_no_illegal_write)
+  else $error("cdm_ctrl_regs: write of an illegal value reached the register");
+`endif
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/ctrl/cdm_ctrl_pkg.sv
+rtl/ctrl/cdm_ctrl_apb.sv
+rtl/ctrl/cdm_ctrl_regs.sv
+rtl/ctrl/cdm_ctrl_pos.sv
+rtl/ctrl/cdm_ctrl_lock.sv
+rtl/ctrl/cdm_ctrl_irq.sv
+rtl/ctrl/cdm_ctrl.sv
