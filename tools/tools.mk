@@ -19,3 +19,47 @@ ELAB_CHECK     = gatesyn lint --rules chip --no-latches --top $(1) -f $(2)
 # Versions recorded by make versions
 # -----------------------------------------------------------------------------
 TOOL_VERSIONS  = poppy --version; gatesyn --version; eqcheck --version; laypnr -version
+
+# Build without running, to tell a fault that does not compile from a kill
+SIM_BUILD      = poppy sim --lint-only -f {filelist} --top {top}
+
+# -----------------------------------------------------------------------------
+# Synthesis, layout and equivalence
+# -----------------------------------------------------------------------------
+# Synthesis of $(1) from the file lists $(2) with the SDC $(3) into folder $(4),
+# on the Liberty files $(5)
+SYNTH_RUN      = mkdir -p $(4) && /usr/bin/time -f 'wall %e s' -o $(4)/time.txt \
+                 gatesyn tools/synth.tcl $(1) "$(2)" $(3) $(4) $(JOBS) $(5) > $(4)/synth.log 2>&1 \
+                 || { tail -30 $(4)/synth.log; exit 1; }; \
+                 grep -E '^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) ' $(4)/synth.log \
+                 | sort -u > $(4)/summary.txt; cat $(4)/time.txt >> $(4)/summary.txt; cat $(4)/summary.txt
+
+# The router runs the stock layout flow in place of OpenROAD
+PNR_EXE        = $(shell command -v laypnr)
+
+# Equivalence of the routed netlist $(2) of top $(1) with its RTL, the file
+# lists $(3) and Liberty files $(4), in folder $(5) with the synthesis stages $(6).
+# The checker takes its inputs from a folder below the one it runs in.
+define EQUIV_RUN
+rm -rf $(5) && mkdir -p $(5)/in && cp $(2) $(5)/in/net.v && cp -r $(6) $(5)/in/stages
+gatesyn ref --top $(1) -D CDM_MACROS $(addprefix --lib ,$(4)) -o $(5)/in/ref.v $(addprefix -f ,$(3)) > $(5)/ref.log 2>&1 || { tail -20 $(5)/ref.log; exit 1; }
+printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files: [$(subst $(EQUIV_SPACE),$(EQUIV_COMMA) ,$(strip $(foreach lib,$(4),'$(lib)')))]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['i_clk']" \
+  "hints: ['in/stages']" \
+  "report_json: 'report.json'" \
+  "budget_wall_s: 3000" > $(5)/job.yaml
+cd $(5) && /usr/bin/time -f 'wall %e s' -o time.txt eqcheck --config job.yaml > eqcheck.log 2>&1; \
+  status=$$?; tail -5 eqcheck.log; cat time.txt; echo "eqcheck exit $$status"; test $$status -eq 0
+endef
+EQUIV_COMMA := ,
+EQUIV_EMPTY :=
+EQUIV_SPACE := $(EQUIV_EMPTY) $(EQUIV_EMPTY)
