@@ -1,0 +1,117 @@
+==================================
+Chertsey-DEMOD Verification Plan
+==================================
+
+1. Approach
+===========
+
+Every unit has a self-checking unit test, and the hardest units (FFT,
+channel estimator, Viterbi, Reed-Solomon) have testbenches of their own.
+Expected values come from NumPy, SciPy or reedsolo code written from the
+specification, never from the design. The top-level testbench is written from
+``doc/interface.rst`` and the top's ports only. It contains an OFDM
+transmitter written from the reference chapter and the loaded tables, a
+channel, the ADC and tuner, a firmware model on APB and a packet sink with
+random backpressure. The reference model in ``dv/model`` is a NumPy and SciPy
+floating-point receiver with a bit-true outer decoder. It reads the ADC
+samples that the testbench writes, so both see the same seeds.
+
+Where the specification and the RTL disagree, the specification decides which
+one is fixed.
+
+2. Running the Tests
+====================
+
+``make test`` runs every folder under ``dv/unit`` and ``dv/top`` that holds a
+``test.f``. A test passes when its optional ``gen.py`` exits with 0, the
+simulation exits with 0 and prints ``TEST PASSED``, and its optional
+``check.py`` exits with 0. Each testbench has a cycle watchdog. A test that
+can't run, crashes or times out has failed. Tests listed in
+``dv/known_failures.txt`` still run, and their failures are reported as known
+(see the known issues).
+
+The same testbenches compile in Verilator, which measures line and branch
+coverage.
+
+3. Test Inputs
+==============
+
+The table sets in ``dv/tests/cases`` are the team's own and are never the
+standard's. They meet the reference chapter's constraints, which the model's
+table check enforces before use.
+
+.. table:: Table sets
+
+   ==================  ========================================================
+   File                Content
+   ==================  ========================================================
+   cp_2k.hex           45 continual pilots, 12/11/11/11 on k ≡ 0, 3, 6, 9 mod 12
+   cp_8k.hex           177 continual pilots, 45/44/44/44 on the same classes
+   tps_2k.hex          17 TPS carriers, none a multiple of 3
+   tps_8k.hex          68 TPS carriers, none a multiple of 3
+   hq_2k.hex           H(q) for 1512 data cells
+   hq_8k.hex           H(q) for 6048 data cells
+   perm_*.hex          Bit permutations for 126-cell blocks, one per constellation
+   seeds.hex           Pilot seed, energy-dispersal seed, TPS sync word
+   bad_cp_2k.hex       A deliberately bad continual-pilot set for the check
+   ==================  ========================================================
+
+4. Test Plan
+============
+
+The table lists each planned test, what it checks and the rule or finding it
+covers. Tests of units not in this release are kept in the plan.
+
+.. table:: Planned tests
+
+   =============================  ===================================================================  ===================
+   Test                           Checks                                                               Covers
+   =============================  ===================================================================  ===================
+   common_fifo, common_ram        FIFO against a queue with random flush; RAMs against arrays          Common blocks
+   ctrl_regs                      Reset values, access, strobes, PSLVERR, wait states, first cycle     Registers
+                                  after reset, random accesses against a shadow model
+   ctrl_lock                      Every lock transition, timeouts, relock without flush, retune        Lock state machine
+   fe_*                           Stage noise and images against the numeric budget at every           R7, S5
+                                  bandwidth and ±100 ppm, DC offset at 5 MHz, AGC step, NCO SFDR
+   acq_*                          Coarse timing within ±Nu/24, echo at the guard length, plateau        R3, R10, S2
+                                  across the period boundary, half-spacing offset, integer search
+   fft_*                          SQNR against a floating-point FFT, back-to-back symbols,              R11
+                                  pre-pass length, overrun
+   trk_*                          Window placement, single-symbol phase step, window ramp               R5, S4
+   chest_*                        Estimation error on static echoes up to 0.9 Ng, pilot phase with     R9
+                                  a 0 dB echo at Ng, delay and valid flag
+   eqm_*                          Equalizer arithmetic, CSI                                            Numeric budget
+   sdm_*                          Deinterleaving, soft metrics within one LSB, erased symbols           R4
+   vit_*                          BER against an independent decoder, throughput at 64-QAM 7/8          Throughput
+   outer_*, rs_*                  RS against reedsolo, FIFO under backpressure and overflow, group      R6, S1
+                                  phases, errors on the 0xB8 byte, restart on a sequence break
+   model_selfcheck                Table checks, transmitter to receiver loopback in the model           R4
+   top_2k_qpsk                    2K QPSK 1/2 guard 1/4 at 8 MHz, noiseless, AWGN and static echo,      Main path
+                                  random backpressure, resets in mid-traffic
+   =============================  ===================================================================  ===================
+
+5. Cover Points
+===============
+
+The cover points below are collected by the unit and top-level testbenches.
+
+.. table:: Cover points
+
+   ===========================  ==============================================================
+   Cover point                  Bins
+   ===========================  ==============================================================
+   Mode and guard               2K and 8K crossed with the four guards
+   Constellation and rate       Three constellations crossed with five rates
+   Bandwidth                    5, 6, 7 and 8 MHz, each at −100, 0 and +100 ppm
+   APB access                   Read and write to every register, table access with 0 and 15
+                                wait states, PSLVERR for each cause
+   Lock state                   Every state entered, every timeout, relock and retune
+   FFT overrun                  A dropped symbol, and a symbol after it with seq_break
+   Erased symbol                A symbol with the wrong data-cell count
+   RS decoding                  0 to 8 corrected bytes, uncorrectable packet
+   Outer sync                   Lock at each of the 8 group phases, loss, restart on a break
+   Packet FIFO                  Empty, full, drop of a whole packet, flush during a packet
+   AXI4-Stream                  tready low on the first, a middle and the last byte
+   Per-carrier MER              Data, scattered-pilot and continual-pilot carriers (normalized
+                                by each carrier's own data-cell count, not built yet)
+   ===========================  ==============================================================

@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draws and runs one-line RTL faults
+# =============================================================================
+"""Mutation testing of the RTL.
+
+draw: picks lines with shuf across the units named, half of them control
+logic, picks each line's fault from a fixed list of operators, and appends
+the rows to the table. Rows already in the table are never redrawn.
+
+run: applies each row to a copy of its file and runs the row's test against
+the copy. A row is killed when the test fails after the copy has built. A
+copy that does not build, or a row whose old text is no longer on its line,
+is an error of the table, not a kill.
+"""
+
+import argparse
+import csv
+import os
+import pathlib
+import random
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# Fault operators, tried in a fixed order after a seeded shuffle
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("<=", "<"), (">=", ">"), (" < ", " <= "),
+    (" > ", " >= "), ("&&", "||"), ("||", "&&"), (" + ", " - "),
+    (" - ", " + "), ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" & ", " | "),
+    (" | ", " & "), (" ^ ", " | "), ("<<", ">>"), (">>>", ">>"), ("!", ""),
+    ("~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"state|count|valid|ready|first|last|flush|ptr|pointer|busy|done|"
+    r"start|lock|enable|_en\b|phase_ok|drop|full|empty|slot|timer")
+SKIP = re.compile(r"^\s*(//|`|input|output|logic|localparam|parameter|typedef|"
+                  r"import|module|endmodule|end|begin|else\s*begin|case|"
+                  r"endcase|default|always|assign\s+\w+\s*=\s*[\w']+;|\)|\.)")
+
+
+def candidate_lines(path):
+    """Assignment lines outside assertion blocks that an operator can change."""
+    lines = path.read_text().splitlines()
+    in_checks = False
+    result = []
+    for number, text in enumerate(lines, start=1):
+        if "ifndef SYNTHESIS" in text:
+            in_checks = True
+        if in_checks:
+            if "endif" in text:
+                in_checks = False
+            continue
+        code = text.split("//")[0]
+        if "=" not in code or SKIP.match(code):
+            continue
+        if not any(old in code for old, _ in OPERATORS):
+            continue
+        result.append((number, text))
+    return result
+
+
+def shuf(items, seed):
+    """Draws with shuf from a seeded byte source, the same on every host."""
+    data = "\n".join(items) + "\n"
+    proc = subprocess.run(["shuf", f"--random-source={seed_file(seed)}"],
+                          input=data, capture_output=True, text=True, check=True)
+    return [line for line in proc.stdout.splitlines() if line]
+
+
+def seed_file(seed):
+    path = ROOT / "build" / "mutants" / f"seed_{seed}.bin"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    rng = random.Random(seed)
+    path.write_bytes(bytes(rng.getrandbits(8) for _ in range(1 << 16)))
+    return path
+
+
+def mutate(text, seed):
+    code, sep, comment = text.partition("//")
+    rng = random.Random(f"{seed}:{text}")
+    operators = OPERATORS[:]
+    rng.shuffle(operators)
+    for old, new in operators:
+        if old in code:
+            index = code.find(old)
+            return code[:index] + new + code[index + len(old):] + sep + comment
+    return None
+
+
+def read_table(path):
+    if not path.is_file():
+        return []
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_table(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    table = pathlib.Path(args.table)
+    rows = read_table(table)
+    taken = {(r["file"], r["line"]) for r in rows}
+    control, datapath = [], []
+    for unit in args.units:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            rel = path.relative_to(ROOT).as_posix()
+            for number, text in candidate_lines(path):
+                if (rel, str(number)) in taken:
+                    continue
+                key = f"{unit}|{rel}|{number}"
+                is_control = unit == "ctrl" or CONTROL_WORDS.search(text.split("//")[0])
+                (control if is_control else datapath).append(key)
+    half = args.count // 2
+    picked = shuf(control, args.seed)[:half] + shuf(datapath, args.seed)[:args.count - half]
+    next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+    for key in picked:
+        unit, rel, number = key.split("|")
+        text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+        new = mutate(text, args.seed)
+        if new is None:
+            continue
+        kind = "control" if key in control else "datapath"
+        rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": rel,
+                     "line": number, "old": text.strip(), "new": new.strip(),
+                     "test": args.tests.get(unit, ""), "waiver": ""})
+        next_id += 1
+    write_table(table, rows)
+    print(f"{len(picked)} rows drawn, {len(rows)} in the table")
+    return 0
+
+
+def flatten(filelist):
+    """File list entries with nested -f lists expanded."""
+    words = filelist.read_text().split()
+    entries = []
+    index = 0
+    while index < len(words):
+        if words[index] == "-f" and index + 1 < len(words):
+            entries += flatten(ROOT / words[index + 1])
+            index += 2
+            continue
+        entries.append(words[index])
+        index += 1
+    return entries
+
+
+def run_row(row, args):
+    build = ROOT / "build" / "mutants" / row["id"]
+    if build.exists():
+        shutil.rmtree(build)
+    build.mkdir(parents=True)
+    source = ROOT / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    copy = build / source.name
+    copy.write_text("".join(lines))
+
+    folder = ROOT / "dv" / "unit" / row["test"]
+    if not (folder / "test.f").is_file():
+        folder = ROOT / "dv" / "top" / row["test"]
+    if not (folder / "test.f").is_file():
+        return "no test"
+    entries = flatten(folder / "test.f")
+    if row["file"] not in entries:
+        return "file not in test"
+    filelist = build / "test.f"
+    filelist.write_text("\n".join(
+        os.path.relpath(copy, ROOT) if e == row["file"] else e for e in entries) + "\n")
+    outdir = os.path.relpath(build / "out", ROOT)
+    log = open(build / "run.log", "w")
+
+    def step(cmd):
+        try:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE,
+                                  stderr=subprocess.STDOUT, text=True,
+                                  timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            log.write(f"$ {' '.join(cmd)}\nTIMEOUT\n")
+            return None, ""
+        log.write(f"$ {' '.join(cmd)}\n{proc.stdout}\n[exit {proc.returncode}]\n")
+        return proc.returncode, proc.stdout
+
+    rel_list = os.path.relpath(filelist, ROOT)
+    code, _ = step(shlex.split(args.build_check.format(filelist=rel_list, top="tb")))
+    if code != 0:
+        return "does not build"
+    if (folder / "gen.py").is_file():
+        code, _ = step([sys.executable, str(folder / "gen.py"), outdir])
+        if code != 0:
+            return "gen failed"
+    code, out = step(shlex.split(args.sim.format(filelist=rel_list, top="tb",
+                                                 seed=args.seed, outdir=outdir)))
+    if code is None:
+        return "timeout"
+    if code != 0 or "TEST PASSED" not in out.splitlines():
+        return "killed"
+    if (folder / "check.py").is_file():
+        code, _ = step([sys.executable, str(folder / "check.py"), outdir])
+        if code is None:
+            return "timeout"
+        if code != 0:
+            return "killed"
+    return "survived"
+
+
+def run(args):
+    rows = read_table(pathlib.Path(args.table))
+    rows = [r for r in rows if r["unit"] in args.units]
+    if not rows:
+        print("no mutant rows for these units")
+        print("0 passed, 1 failed")
+        return 1
+    import concurrent.futures
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda r: (r, run_row(r, args)), rows))
+    killed = bad = 0
+    for row, result in results:
+        waived = result == "survived" and row["waiver"]
+        if result == "killed":
+            killed += 1
+        elif not waived:
+            bad += 1
+        tag = "WAIVED" if waived else result.upper()
+        print(f"{tag:12} {row['id']:>3} {row['file']}:{row['line']}  {row['test']}")
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", type=int, default=1)
+    p_draw.add_argument("--test", action="append", default=[],
+                        help="unit=test that catches its faults")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--sim", required=True)
+    p_run.add_argument("--build-check", required=True)
+    p_run.add_argument("--seed", type=int, default=1)
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--timeout", type=int, default=600)
+    for p in (p_draw, p_run):
+        p.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "table.csv"))
+        p.add_argument("--units", nargs="+", required=True)
+    args = parser.parse_args()
+    if args.command == "draw":
+        args.tests = dict(t.split("=", 1) for t in args.test)
+        return draw(args)
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
