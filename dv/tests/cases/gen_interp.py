@@ -3,11 +3,7 @@
 # gen_interp.py : frequency interpolator coefficient sets
 # =============================================================================
 #
-# Writes interp_sets.hex, the team's own coefficient sets for the channel
-# estimator's TABLE_INTERP bank, in table word order. Each set is a
-# least-squares design for channels whose delays, after the rotation by the
-# set's centre delay, lie within plus or minus half its extent. Run it from
-# anywhere; it writes beside itself.
+# The team's own sets, written beside this file as interp_sets.hex.
 
 import os
 

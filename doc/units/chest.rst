@@ -1,0 +1,353 @@
+==========================================
+Channel estimator (cdm_chest)
+==========================================
+
+1. Design
+=========
+
+``cdm_chest`` turns the rotated carriers of each symbol into a channel
+estimate for every carrier. It follows the order of the reference chapter
+(OFDM for Digital Broadcasting Applications, section 3.3.1): time
+interpolation of the scattered pilots first, frequency interpolation second.
+
+Cells of symbol s arrive in ascending carrier order, one per 32 clocks at
+most. Each cell is classified as data, scattered pilot, continual pilot or
+TPS. Every cell is written into a three-symbol delay memory, and the cell of
+symbol s − 3 that it replaces is read out. Each scattered pilot gives a raw
+estimate Y·(±3/4), which goes into a pilot history that keeps the two latest
+pilot values of every carrier on the pilot grid (k a multiple of 3). From
+that history the unit forms a time-interpolated value for symbol t = s − 3
+on every grid carrier. The grid values of symbol t are rotated so that the
+channel extent of the selected coefficient set is centred on zero delay,
+filtered by a 16-tap real FIR per output carrier and rotated back. The output
+stream carries symbol t with the delayed cell Y, the estimate H, the carrier
+index and the cell type.
+
+The scattered-pilot phase is found from pilot power summed over four
+symbols. Until it is known, and until the pilot history is full, the output
+symbols carry ``est_valid`` low and H reads zero.
+
+The unit is built from ``cdm_chest_input`` (classification, delay memory,
+pilot history, time interpolation), ``cdm_chest_phase`` (pilot phase),
+``cdm_chest_freq`` (rotation, FIR, output) and ``cdm_chest_coef`` (coefficient
+bank and bus port). The rotations use the common ``cdm_cordic``.
+
+2. Ports
+========
+
+The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
+
+.. table:: Ports
+
+   ==============  ===  ===================  ======================================================
+   Port            Dir  Type                 Function and timing
+   ==============  ===  ===================  ======================================================
+   i_cell_valid    in   logic                Cell strobe, at least 32 clocks apart
+   i_cell          in   ``cell_beat_t``      Rotated carrier. Carriers 0 to K − 1 in order,
+                                             ``first`` on carrier 0, ``last`` on K − 1
+   i_cell_desc     in   ``desc_t``           Descriptor, sampled with ``first``
+   i_pilot_seed    in   11 bits              Pilot PRBS seed, sampled with ``first``
+   i_interp_set    in   2 bits               Coefficient set, sampled with ``first``
+   i_cfg_req       in   ``cfg_req_t``        Configuration bus request
+   o_cfg_rsp       out  ``cfg_rsp_t``        Answer to ``TABLE_INTERP`` requests only
+   o_pos_cp_req    out  ``pos_rd_req_t``     Continual-pilot list read, ``LIST_CONTINUAL``
+   i_pos_cp_data   in   ``pos_rd_data_t``    Position of the index requested one clock earlier
+   o_pos_tps_req   out  ``pos_rd_req_t``     TPS list read, ``LIST_TPS``
+   i_pos_tps_data  in   ``pos_rd_data_t``    Position of the index requested one clock earlier
+   o_est_valid     out  logic                Estimate strobe, at least 32 clocks apart
+   o_est           out  ``est_beat_t``       Carrier of symbol t with Y, H and the cell type
+   o_est_desc      out  ``desc_t``           Descriptor of symbol t, valid with every beat
+   o_status        out  ``chest_status_t``   Pilot phase state and history fill
+   ==============  ===  ===================  ======================================================
+
+``i_pilot_seed`` and ``i_interp_set`` carry the register fields
+``CHEST_CFG.pilot_seed`` and ``CHEST_CFG.interp_set``.
+
+The position list requests are held from the clock after a cell is captured
+until the next cell, so the data may come from a registered read. The list
+index returns to 0 on every ``first``. Both lists must be ascending.
+
+3. Numeric formats
+==================
+
+All complex values have the unit of the architecture (a unit channel reads
+4096). The formats along the path are listed below.
+
+.. table:: Formats
+
+   ==========================  ============================  =============================================
+   Quantity                    Format                        Note
+   ==========================  ============================  =============================================
+   Cell Y                      2 x 16-bit signed             As received
+   Raw pilot estimate          2 x 16-bit signed             round(3·(±Y)/4), sign from the reference
+   Pilot history entry         4 x 16-bit signed             Latest and previous raw estimate
+   Time-interpolated value     2 x 18-bit signed, 2 frac     Exact weighted sum of two history values
+   FIR input                   2 x 16-bit signed             Rotated value rounded to an integer
+   Coefficient                 16-bit signed, Q2.13          Range ±4
+   Accumulator                 2 x 24-bit signed, 2 frac     Each product rounded to 2 fraction bits
+   Centre delay                16-bit unsigned               Fraction of Nu, 2^-16 per LSB
+   Rotation angle              16-bit                        Turns, 2^-16 per LSB, (k·c) mod 2^16
+   Estimate H                  2 x 16-bit signed             Rounded, saturated to ±32767
+   ==========================  ============================  =============================================
+
+Estimates saturate when a component of the interpolated channel passes about
+±32767, which is eight times the unit channel.
+
+4. Operation
+============
+
+4.1 Cell classification
+-----------------------
+
+Carrier k of symbol s is a scattered pilot when (k − 3·(s mod 4)) mod 12 = 0,
+where s mod 4 is the transmitter's phase. It is a continual pilot or a TPS
+carrier when it equals the next unused entry of the matching position list
+(45 or 177 continual pilots, 17 or 68 TPS carriers in 2K or 8K). TPS takes
+precedence over continual, and continual over scattered, in the reported
+type. Continual pilots are not used for estimation.
+
+The pilot reference comes from the sequence X^11 + X^2 + 1. The register has
+stages 1 to 11, stage i + 1 loaded from bit i of ``i_pilot_seed`` on every
+``first``, the output taken from stage 11 and stage 11 XOR stage 9 fed into
+stage 1. It advances once per carrier, starting with the bit of carrier 0.
+Bit 0 means a pilot of +4/3 and bit 1 a pilot of −4/3, so the raw estimate is
+Y·(+3/4) or Y·(−3/4).
+
+4.2 Scattered-pilot phase
+-------------------------
+
+For every symbol the unit sums \|Y\|^2 / 2^12 over the grid carriers on each of
+the four offsets o = (k/3) mod 4, leaving out continual pilots and TPS
+cells. Hypothesis h says that the newest symbol has phase h. Its metric is the
+sum of the offset h of the newest symbol, h − 1 of the one before, h − 2 and
+h − 3 of the two before that. The largest metric wins (ties go to the lower
+h).
+
+The first time four symbols are available, the winner is taken as the phase
+of the newest symbol, and ``pilot_phase_ok`` is set. After every later symbol
+the phase is advanced by one and compared with the new winner. A mismatch
+clears ``pilot_phase_ok`` and sets ``pilot_phase_fail``, which stays set until
+a flush or a sequence break, and the phase carried forward is kept. Summing
+over four symbols is what holds the decision under a 0 dB echo at Nu/4,
+where \|H\|^2 is 4, 2, 0 and 2 on the four offsets and a one-symbol test picks
+the wrong phase on three symbols of four.
+
+The decision for symbol s − 1 is ready 10 clocks after its last cell, before
+the first cell of symbol s. Classification of scattered pilots starts with
+the first symbol after the decision.
+
+4.3 Time interpolation
+----------------------
+
+The pilot history keeps, for each grid carrier, the latest raw estimate A
+(from symbol s − r with r = (phase(s) − o) mod 4) and the previous one B
+(from symbol s − r − 4). A scattered pilot of symbol s moves A to B and
+writes its raw estimate to A. The value of symbol t = s − 3 is
+
+   G = (d·A + (4 − d)·B) / 4,  d = r + 1,
+
+kept with two fraction bits, so only shifts and adds are used.
+
+4.4 Frequency interpolation
+---------------------------
+
+Output carrier k = 3m + φ uses the 16 grid values w0 to w0 + 15 with
+w0 = min(max(m − 7, 0), M − 15), where M is the last grid index (568 in 2K,
+2272 in 8K). Its position in the window is p = k − 3·w0, from 0 to 45. In the
+middle of the band p is 21, 22 or 23 for φ = 0, 1, 2. The band edges use the
+other positions, so each edge carrier has its own taps.
+
+Before filtering, grid value G(m) is rotated by exp(+j2π·3m·c) and the FIR
+output of carrier k by exp(−j2π·k·c), where c is the centre delay of the set
+as a fraction of Nu. The estimate is
+
+   H(k) = exp(−j2πkc) · Σ_i coef(set, p, i) · exp(+j2π·3(w0 + i)·c) · G(w0 + i).
+
+The sixteen products of a carrier take sixteen clocks on one pair of
+multipliers.
+
+4.5 Output
+----------
+
+The output carries symbol t = s − 3 in carrier order with ``first`` on
+carrier 0 and ``last`` on K − 1. ``y`` is the cell of symbol t exactly as it
+was received. The first three symbols after a flush produce no output.
+
+The output descriptor is the one that symbol t arrived with, changed as
+below.
+
+.. table:: Descriptor fields set by the unit
+
+   ==================  ============================================================================
+   Field               Value on symbol t
+   ==================  ============================================================================
+   sym_idx             Transmitter phase of t (0 to 3) once the phase is known, otherwise as
+                       received
+   pilot_phase_ok      Phase known and not failed when symbol t + 3 started
+   est_valid           pilot_phase_ok and at least 8 classified symbols up to t + 3
+   ==================  ============================================================================
+
+With a sequence starting after a flush, the phase is decided after symbol 3,
+so outputs from t = 1 carry ``pilot_phase_ok`` and outputs from t = 8 carry
+``est_valid``. Every estimate of a symbol with ``est_valid`` low is zero.
+
+The status port gives the state after the latest decision.
+
+.. table:: Status
+
+   ================  ===============================================================
+   Field             Meaning
+   ================  ===============================================================
+   pilot_phase_ok    Phase decided and every check since has agreed
+   pilot_phase_fail  A check disagreed since the last flush or sequence break
+   est_valid         Output symbol t = s − 3 of the symbol s now entering has est_valid
+   ================  ===============================================================
+
+5. Coefficient table
+====================
+
+The coefficients are in a bank of 2,048 words of 32 bits, ``TABLE_INTERP`` on
+the configuration bus. Each of the four sets takes 512 words. Word addresses
+are formed as below.
+
+.. table:: Word address
+
+   ========  =========================================================================
+   Bits      Meaning
+   ========  =========================================================================
+   10:9      Set, selected by ``i_interp_set``
+   8:3       Position p, 0 to 45 (46 to 63 unused)
+   2:0       Tap pair j, 0 to 7
+   8:0       511 holds the set's centre delay
+   ========  =========================================================================
+
+A tap word holds tap 2j in bits 15:0 and tap 2j + 1 in bits 31:16, both Q2.13.
+Tap i multiplies grid value w0 + i. The centre word holds c·2^16 in bits 15:0
+and zero above. Words 368 to 510 of a set are free. The taps of one position
+should sum to 1 for a unit gain on a flat channel.
+
+The bank answers requests whose ``table_id`` is ``TABLE_INTERP`` and ignores
+the others. A request is served in a clock the datapath leaves free. The FIR
+reads the bank on every second clock of its sixteen, and the centre word is
+read once per symbol, so a request waits two clocks at most before it is
+served. ``ready`` rises one clock after the serving clock and lasts one clock,
+with the read data. The longest measured time from ``valid`` to ``ready`` is
+5 clocks against ``BANK_WAIT_MAX`` = 16. Reads at addresses 2,048 and above
+return zero and writes there are ignored, both with ``ready``. The table is
+kept through a flush. Writing a set that is in use changes the estimates of
+the carriers that read the changed words.
+
+The team's own sets are written by ``dv/tests/cases/gen_interp.py`` into
+``dv/tests/cases/interp_sets.hex``. Each is a least-squares design, with a
+ridge of 10^-6, for delays spread uniformly over an extent centred on c.
+
+.. table:: Team coefficient sets
+
+   ===  ===========  ===============  ==================================
+   Set  Extent       Centre c         Use
+   ===  ===========  ===============  ==================================
+   0    Nu/4         Nu/8             Echoes up to the guard at 1/4
+   1    Nu/8         Nu/16            Guard 1/8
+   2    Nu/16        Nu/32            Guard 1/16
+   3    Nu/32        Nu/64            Guard 1/32
+   ===  ===========  ===============  ==================================
+
+The delay-spread measurement is not part of this release, so firmware selects
+the set and the centre travels with it.
+
+6. Latency and memories
+=======================
+
+Output carrier k of symbol t leaves 1,512 clocks after input carrier k of
+symbol t + 3 when cells arrive every 32 clocks (measured in ``chest_echo``).
+Most of this is the wait for the 16 grid values at the low band edge, which
+then holds the output 47 carriers behind the input. The delayed cells wait in
+a FIFO of 64 entries, of which at most 46 were seen in use.
+
+The unit uses the memories below.
+
+.. table:: Memories
+
+   ========================  ==============================  ====================
+   Memory                    Size                            Wrapper
+   ========================  ==============================  ====================
+   Data delay                3 x 6,817 x 32                  ``cdm_ram_sp``
+   Pilot history             2,273 x 64                      ``cdm_ram_sp``
+   Coefficient bank          2,048 x 32                      ``cdm_ram_sp``
+   Grid buffer               64 x 32                         ``cdm_ram_1r1w``
+   Delayed cell FIFO         64 x 34                         ``cdm_fifo``
+   Symbol queue              4 x 60                          ``cdm_fifo``
+   ========================  ==============================  ====================
+
+The delay memory is read in the clock after a cell is captured and written
+with the new cell in the next clock, at slot (s mod 3) · 6,817 + k.
+
+7. Flush, breaks and errors
+===========================
+
+A flush clears every state, the phase decision and the history count, but
+not the coefficient bank. The memories are not cleared; their contents are
+overwritten before they are used again. A descriptor with ``seq_break`` on
+``first`` restarts the phase search and the history count as a flush does,
+while the delayed cells keep flowing, so a gap in the symbol sequence gives
+``est_valid`` low until the history has refilled.
+
+A change of mode between symbols needs a flush, because the three symbols
+in the delay memory were stored for the other carrier count.
+
+The assertions below flag inputs that break the rules of section 2.
+
+.. table:: Assertions
+
+   ============================  =======================================================
+   Assertion                     Condition
+   ============================  =======================================================
+   a_cell_spacing                Cells closer than 32 clocks
+   a_carrier_order               Carrier not 0 on ``first`` or not one more than the last
+   a_last_carrier                ``last`` on a carrier other than K − 1
+   a_phase_ready                 A symbol starts before the phase decision of the last
+   a_grid_room, a_delay_room     Grid buffer or delayed-cell FIFO overrun
+   a_bus_answer                  A ``TABLE_INTERP`` request unanswered after 16 clocks
+   a_bus_held                    A request changed before ``ready``
+   a_ready_to_held_request       ``ready`` with no request held
+   a_output_spacing              Estimates closer than 32 clocks
+   ============================  =======================================================
+
+8. Measured results
+===================
+
+The tests feed noiseless cells built by their own generator directly, with no
+FFT, every 32 clocks with no gap between symbols, and compare with a
+floating-point estimator that follows sections 4.1 to 4.4 with the table's
+coefficients. The quantization error is the hardware estimate against that
+model, and the interpolation error is the model against the true channel,
+both as mean power below a unit cell over every carrier of every valid
+symbol. The channels have three paths with gains 1, 0.8 and 0.6 spread over
+0.9 of the guard and centred on half the guard.
+
+.. table:: Results
+
+   ==================  ==============================  ===============  ===========  ==========
+   Test                Case                            Quantization     Interp.      Total
+   ==================  ==============================  ===============  ===========  ==========
+   chest_echo          2K, guard 1/4, set 0            −74.1 dB         −71.1 dB     −69.3 dB
+   chest_echo          8K, guard 1/4, set 0            −74.6 dB         −70.5 dB     −68.7 dB
+   chest_echo          2K, guard 1/8, set 1            −74.1 dB         −77.5 dB     −72.3 dB
+   ==================  ==============================  ===============  ===========  ==========
+
+The budgets are −60 dB for storage quantization and −50 dB for frequency
+interpolation inside the extent. ``chest_echo`` also checks the three-symbol
+delay, the descriptor fields of section 4.5, every cell type, zero estimates
+while ``est_valid`` is low, a flush in mid-symbol, and the bank under random
+reads and writes while the datapath runs.
+
+``chest_pilot_phase`` uses guard 1/4 with a 0 dB echo at exactly the guard
+length. A one-symbol decision on the same cells is wrong on 75 % (2K) and
+70 % (8K) of the symbols. The unit finds the transmitter's phase, keeps
+``pilot_phase_ok`` on every symbol after the decision and never raises
+``pilot_phase_fail`` (8 and 6 symbols checked in 2K and 8K). Two more cases
+have the transmitter skip a symbol: without a sequence break the running
+check raises ``pilot_phase_fail`` and clears ``pilot_phase_ok``, and with a
+sequence break on the same symbol the unit restarts and decides the new phase
+(10 symbols matched). In every case the flags of every output symbol equal
+those of a model of section 4.2.

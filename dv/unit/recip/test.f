@@ -1,0 +1,3 @@
+rtl/cdm_pkg.sv
+rtl/common/cdm_recip.sv
+dv/unit/recip/tb.sv

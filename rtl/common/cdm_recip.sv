@@ -1,0 +1,174 @@
+// =============================================================================
+// cdm_recip.sv : pipelined reciprocal, mantissa and shift
+// =============================================================================
+
+module cdm_recip #(
+    parameter  int unsigned USER_W  = 1,
+    localparam int unsigned VALUE_W = 32,
+    localparam int unsigned MANT_W  = 16,
+    localparam int unsigned SHIFT_W = 6
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_flush,
+    input  logic               i_valid,
+    input  logic [VALUE_W-1:0] i_value,
+    input  logic [ USER_W-1:0] i_user,
+    output logic               o_valid,
+    output logic [ MANT_W-1:0] o_mant,
+    output logic [SHIFT_W-1:0] o_shift,
+    output logic [ USER_W-1:0] o_user
+);
+
+  // ---------------------------------------------------------------------------
+  // Formats
+  // ---------------------------------------------------------------------------
+  // 1/i_value = o_mant * 2^-o_shift, with o_mant in [2^15, 2^16].
+  localparam int unsigned LZ_W = 5;
+  localparam int unsigned SEED_W = 6;
+  localparam int unsigned STAGES = 10;
+  localparam int unsigned SHIFT_BASE = 47;
+
+  // Seed for the middle of each of 64 intervals of f in [0.5, 1), in Q0.16:
+  // 1 / (2 * (129 + 2i) / 256) = 2^23 / (129 + 2i), rounded.
+  function automatic logic [MANT_W-1:0] seed_value(input int index);
+    return MANT_W'((2 ** 24 / (129 + 2 * index) + 1) / 2);
+  endfunction
+
+  function automatic logic [LZ_W-1:0] leading_zeros(input logic [VALUE_W-1:0] value);
+    logic [LZ_W-1:0] count;
+    count = LZ_W'(VALUE_W - 1);
+    for (int bit_index = 0; bit_index < VALUE_W; bit_index++) begin
+      if (value[bit_index]) begin
+        count = LZ_W'(VALUE_W - 1 - bit_index);
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Valid and user pipeline
+  // ---------------------------------------------------------------------------
+  logic [STAGES-1:0] valid_r;
+  logic [USER_W-1:0] user_r  [STAGES];
+  logic [  LZ_W-1:0] lz_r    [STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    user_r[0] <= i_user;
+    lz_r[0]   <= leading_zeros((i_value == '0) ? VALUE_W'(1) : i_value);
+    for (int stage = 1; stage < STAGES; stage++) begin
+      user_r[stage] <= user_r[stage-1];
+      lz_r[stage]   <= lz_r[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalize
+  // ---------------------------------------------------------------------------
+  // Zero is taken as one, so it returns the largest mantissa and shift 16.
+  logic [VALUE_W-1:0] value_r;
+  logic [VALUE_W-1:0] normal_r;
+  logic [ MANT_W-1:0] frac_r;
+  logic [ MANT_W : 0] frac_round;
+
+  always_ff @(posedge i_clk) begin
+    value_r  <= (i_value == '0) ? VALUE_W'(1) : i_value;
+    normal_r <= value_r << lz_r[0];
+  end
+
+  assign frac_round = {1'b0, normal_r[VALUE_W-1-:MANT_W]} + (MANT_W + 1)'(normal_r[VALUE_W-1-MANT_W]);
+
+  always_ff @(posedge i_clk) begin
+    frac_r <= frac_round[MANT_W] ? '1 : frac_round[MANT_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Seed
+  // ---------------------------------------------------------------------------
+  logic [MANT_W-1:0] seed_table  [2 ** SEED_W];
+  logic [MANT_W-1:0] frac_seed_r;
+  logic [MANT_W-1:0] guess_r     [          3];
+
+  always_comb begin
+    for (int index = 0; index < 2 ** SEED_W; index++) begin
+      seed_table[index] = seed_value(index);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    frac_seed_r <= frac_r;
+    guess_r[0]  <= seed_table[frac_r[MANT_W-2-:SEED_W]];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Newton-Raphson steps
+  // ---------------------------------------------------------------------------
+  // g' = g * (2 - 2 f g), with g = 1 / (2f) in Q0.16 and the error term in
+  // Q1.15. Each step is a multiply, a subtract and a multiply.
+  logic [2*MANT_W-1:0] product_r   [2];
+  logic [  MANT_W-1:0] error_r     [2];
+  logic [  MANT_W-1:0] frac_step_r [3];
+  logic [  MANT_W-1:0] guess_hold_r[2] [2];
+  logic [2*MANT_W : 0] scaled      [2];
+
+  for (genvar step = 0; step < 2; step++) begin : g_step
+    logic [MANT_W-1:0] frac_in;
+
+    assign frac_in = (step == 0) ? frac_seed_r : frac_step_r[2];
+    assign scaled[step] = (2 * MANT_W + 1)'(guess_hold_r[step][1]) * (2 * MANT_W + 1)'(error_r[step])
+        + (2 * MANT_W + 1)'(2 ** (MANT_W - 2));
+
+    always_ff @(posedge i_clk) begin
+      product_r[step] <= frac_in * guess_r[step] + (2 * MANT_W)'(2 ** (MANT_W - 1));
+      guess_hold_r[step][0] <= guess_r[step];
+      error_r[step] <= MANT_W'(17'h10000 - {1'b0, product_r[step][2*MANT_W-1-:MANT_W]});
+      guess_hold_r[step][1] <= guess_hold_r[step][0];
+      guess_r[step+1]       <= (scaled[step][2*MANT_W:MANT_W-1] > (MANT_W + 2)'(2 ** MANT_W - 1))
+          ? '1 : scaled[step][MANT_W-1+:MANT_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    frac_step_r[0] <= frac_seed_r;
+    frac_step_r[1] <= frac_step_r[0];
+    frac_step_r[2] <= frac_step_r[1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+  assign o_valid = valid_r[STAGES-1];
+  assign o_user  = user_r[STAGES-1];
+  assign o_mant  = guess_r[2];
+  assign o_shift = SHIFT_W'(SHIFT_BASE) - SHIFT_W'(lz_r[STAGES-1]);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_valid_known;
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        o_valid
+    );
+  endproperty
+  a_valid_known :
+  assert property (p_valid_known)
+  else $error("cdm_recip: o_valid unknown");
+
+  property p_mant_normal;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_mant[MANT_W-1];
+  endproperty
+  a_mant_normal :
+  assert property (p_mant_normal)
+  else $error("cdm_recip: mantissa not normalized");
+`endif
+
+endmodule
