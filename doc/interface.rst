@@ -176,7 +176,7 @@ bus, so accesses to them have wait states (section 2.3).
    0x05000              Bit permutation, 64-QAM                756      9:0          demapper bank
    0x08000              Symbol interleaver H(q), 2K            1512     12:0         demapper bank
    0x10000              Symbol interleaver H(q), 8K            6048     12:0         demapper bank
-   0x20000              Interpolator coefficients              4096     see 5.4      estimator bank
+   0x20000              Interpolator coefficients              2048     see 5.4      estimator bank
    0x30000              Per-carrier MER window, reserved       --       --           --
    0x38000              Capture buffer, reserved               --       --           --
    ===================  =====================================  =======  ===========  ===============
@@ -477,7 +477,7 @@ the table must be a permutation.
 
 The interpolator coefficient table holds the frequency interpolator's
 coefficient sets. Its entry layout and the number of words that each set uses
-are given in the channel estimator's unit description (section Coefficient
+are given in the channel estimator's datasheet (section 5, Coefficient
 table). ``CHEST_CFG.interp_set`` selects the set in use.
 
 6. Interrupts

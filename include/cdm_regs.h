@@ -353,7 +353,7 @@
 #define CDM_TABLE_HQ_8K_BASE                         0x10000u
 #define CDM_TABLE_HQ_8K_WORDS                        6048u
 #define CDM_TABLE_INTERP_BASE                        0x20000u
-#define CDM_TABLE_INTERP_WORDS                       4096u
+#define CDM_TABLE_INTERP_WORDS                       2048u
 
 // Lock states
 #define CDM_LOCK_STATE_IDLE                          0u

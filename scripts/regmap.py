@@ -208,7 +208,7 @@ TABLES = [
     ("PERM_64QAM", 0x05000, 756, 32, "cdm_sdm", "TABLE_PERM_64QAM"),
     ("HQ_2K", 0x08000, 1512, 32, "cdm_sdm", "TABLE_HQ_2K"),
     ("HQ_8K", 0x10000, 6048, 32, "cdm_sdm", "TABLE_HQ_8K"),
-    ("INTERP", 0x20000, 4096, 32, "cdm_chest", "TABLE_INTERP"),
+    ("INTERP", 0x20000, 2048, 32, "cdm_chest", "TABLE_INTERP"),
 ]
 
 # Reserved windows, unmapped in this release

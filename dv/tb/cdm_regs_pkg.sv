@@ -572,7 +572,7 @@ package cdm_regs_pkg;
   localparam int unsigned TABLE_HQ_8K_WORDS                        = 6048;
   localparam int unsigned TABLE_HQ_8K_BITS                         = 32;
   localparam int unsigned TABLE_INTERP_BASE                        = 32'h20000;
-  localparam int unsigned TABLE_INTERP_WORDS                       = 4096;
+  localparam int unsigned TABLE_INTERP_WORDS                       = 2048;
   localparam int unsigned TABLE_INTERP_BITS                        = 32;
   localparam int unsigned RESERVED_MER_WINDOW_BASE                 = 32'h30000;
   localparam int unsigned RESERVED_CAPTURE_BASE                    = 32'h38000;

@@ -132,6 +132,6 @@ package cdm_ctrl_pkg;
   localparam int unsigned PERM_QPSK_WORDS = 252;
   localparam int unsigned PERM_16QAM_WORDS = 504;
   localparam int unsigned PERM_64QAM_WORDS = 756;
-  localparam int unsigned INTERP_WORDS = 4096;
+  localparam int unsigned INTERP_WORDS = 2048;
 
 endpackage
