@@ -5,6 +5,8 @@
 """Discovers every folder under dv/unit and dv/top that holds a test.f and runs
 it: gen.py, then the simulator, then check.py. The simulator command comes from
 the Makefile as a template with {filelist}, {top}, {seed} and {outdir}.
+A folder that also holds random_init.txt, naming a module, runs a second time
+with every register of that module started from random values.
 
 A test passes when every step exits 0 and the simulation printed TEST PASSED.
 Tests listed in dv/known_failures.txt still run; their failures are reported
@@ -26,6 +28,7 @@ PASS_LINE = "TEST PASSED"
 
 
 def discover(patterns):
+    """Tests as (group, name, folder, random-start module or None)."""
     tests = []
     for group in ("unit", "top"):
         base = ROOT / "dv" / group
@@ -36,7 +39,11 @@ def discover(patterns):
                 name = folder.name
                 if patterns and not any(p in name for p in patterns):
                     continue
-                tests.append((group, name, folder))
+                tests.append((group, name, folder, None))
+                random_file = folder / "random_init.txt"
+                if random_file.is_file():
+                    module = random_file.read_text().split()[0]
+                    tests.append((group, name + "@random", folder, module))
     return tests
 
 
@@ -71,7 +78,7 @@ def run_step(cmd, log, timeout):
 
 
 def run_test(test, args):
-    group, name, folder = test
+    group, name, folder, random_module = test
     outdir = pathlib.Path(args.build) / name
     outdir.mkdir(parents=True, exist_ok=True)
     rel_out = os.path.relpath(outdir, ROOT)
@@ -86,9 +93,11 @@ def run_test(test, args):
             if code != 0:
                 reason = f"gen.py exit {code}"
         if reason is None:
-            cmd = shlex.split(args.sim.format(
+            template = args.sim if random_module is None else args.sim_random
+            cmd = shlex.split(template.format(
                 filelist=os.path.relpath(folder / "test.f", ROOT),
-                top="tb", seed=args.seed, outdir=rel_out))
+                top="tb", seed=args.seed, outdir=rel_out,
+                random_module=random_module))
             code, out = run_step(cmd, log, args.timeout)
             metrics += [l for l in out.splitlines() if l.startswith("METRIC")]
             if code != 0:
@@ -109,6 +118,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True,
                         help="simulator command template")
+    parser.add_argument("--sim-random", default=None,
+                        help="template for a run from a random start state")
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -118,6 +129,8 @@ def main():
     args = parser.parse_args()
 
     tests = discover(args.patterns)
+    if args.sim_random is None:
+        tests = [t for t in tests if t[3] is None]
     known = load_known(pathlib.Path(args.known))
     if not tests:
         print("no test found")

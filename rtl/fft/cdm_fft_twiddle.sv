@@ -62,10 +62,11 @@ module cdm_fft_twiddle
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // checked one clock after a load, since the register has no reset
   property p_index_in_table;
     @(posedge i_clk) !$isunknown(
-        index_r
-    ) |-> (32'(index_r) <= OCTANT_SIZE);
+        i_exponent
+    ) |=> (32'(index_r) <= OCTANT_SIZE);
   endproperty
   a_index_in_table :
   assert property (p_index_in_table)
