@@ -1,0 +1,332 @@
+==========================================
+Acquisition (cdm_acq)
+==========================================
+
+1. Design
+=========
+
+``cdm_acq`` finds mode, guard, coarse timing and the fractional carrier
+offset from the cyclic prefix of the baseband stream, and later the integer
+carrier offset from two consecutive pilot pre-passes of the FFT. It follows
+the two-phase strategy of the reference chapter (OFDM for Digital
+Broadcasting Applications, section 3.3.1): acquisition runs once, then hands
+timing and offset to tracking.
+
+The cyclic-prefix correlator evaluates eight hypotheses, one for each pair
+of mode and guard, numbered h = 4·mode + guard with the ``mode_e`` and
+``guard_e`` codes. Its datapath is split into sub-modules:
+
+.. table:: Sub-modules
+
+   ==================  ===============================================================
+   Module              Function
+   ==================  ===============================================================
+   ``cdm_acq_corr``    Sample reduction, delay line, lag products, window sums
+   ``cdm_acq_log2``    Base-2 logarithm of the window magnitude and energy
+   ``cdm_acq_hyp``     Per-hypothesis peaks and leading edges, decision, offset average
+   ``cdm_acq_int``     Integer offset search on the widened pilot pre-pass
+   ``cdm_acq_pkg``     Sizes, hypothesis geometry and the register logarithm
+   ``cdm_cordic``      Shared vectoring CORDIC, see the CORDIC datasheet
+   ==================  ===============================================================
+
+Every baseband sample is processed in a slot of 16 clocks, and the eight
+hypotheses share one vectoring CORDIC and one metric pipeline, one
+hypothesis per clock.
+
+2. Ports
+========
+
+The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
+
+.. table:: Ports
+
+   ===============  ===  ====================  ===============================================================
+   Port             Dir  Type                  Function and timing
+   ===============  ===  ====================  ===============================================================
+   i_bb_valid       in   logic                 Baseband strobe, at least 17 clocks apart (32 at the boundary)
+   i_bb_data        in   ``cplx_t``            Baseband sample
+   i_start          in   logic                 Starts the correlator, a pulse or a level
+   i_mode           in   ``mode_e``            Programmed mode, used when ``i_auto_mode`` is low
+   i_guard          in   ``guard_e``           Programmed guard, used when ``i_auto_mode`` is low
+   i_auto_mode      in   logic                 1 takes mode and guard from the correlator
+   i_acq_edge_frac  in   [7:0]                 Leading-edge level f, 1/256 of the peak
+   i_acq_confirm    in   [3:0]                 Consistent periods needed, 0 to 15
+   i_acq_margin     in   [7:0]                 Winner over runner-up, 1/16 per LSB
+   i_acq_avg_log2   in   [3:0]                 Offset average over 2^n periods, 0 to 15
+   i_int_ratio      in   [7:0]                 Integer search, best over second, 1/16 per LSB
+   i_int_start      in   logic                 A rising edge starts the integer search
+   i_bin_valid      in   logic                 FFT bin strobe, at least 2 clocks apart
+   i_bin            in   ``bin_beat_t``        FFT bin, only ``PASS_PILOT`` beats are read
+   i_bin_desc       in   ``desc_t``            Descriptor of the bin, ``mode``, ``seq`` and ``seq_break`` read
+   o_timing_valid   out  logic                 One-clock pulse, once after each flush
+   o_timing_count   out  [31:0]                First sample of an FFT window, see section 5
+   o_timing_mode    out  ``mode_e``            Detected or programmed mode, valid with the pulse and after
+   o_timing_guard   out  ``guard_e``           Detected or programmed guard, valid with the pulse and after
+   o_frac_word      out  signed [23:0]         Fractional offset correction, NCO word units
+   o_int_valid      out  logic                 One-clock pulse when the integer search passes
+   o_int_word       out  signed [23:0]         Integer offset correction, NCO word units
+   o_status         out  ``acq_status_t``      Decision and search status, see section 8
+   ===============  ===  ====================  ===============================================================
+
+The baseband sample count starts at 0 with the first ``i_bb_valid`` after
+reset or flush and counts every strobe, also before ``i_start``. The
+correlator reads samples only from the strobe after ``i_start`` on. The
+register ports are read while the unit runs, so they must be stable from
+``i_start`` to the end of the search.
+
+3. Correlator
+=============
+
+3.1 Samples and window sums
+---------------------------
+
+Each component is reduced to 8 bits as round(x/2^IN_SHIFT), saturated to
+±127, with the parameter ``IN_SHIFT`` (default 6). The metric is normalized,
+so the reduction only has to keep the signal well inside 8 bits. A sample
+x(n) is written to an 8192-word delay line, which returns x(n−2048) and
+x(n−8192) for the lags L of 2K and 8K. For each lag the unit forms::
+
+   c_L(n) = x(n)·conj(x(n−L)),  e_L(n) = |x(n)|² + |x(n−L)|²
+
+and keeps running sums P_L(n) and E_L(n), wrapping modulo 2^28. A second
+delay line per lag holds these sums, 512 deep for 2K and 2048 deep for 8K,
+so the window sums of all four guards are::
+
+   Γ(n) = P_L(n) − P_L(n−Ng),  Φ(n) = E_L(n) − E_L(n−Ng)
+
+with Ng = Nu/32, Nu/16, Nu/8 and Nu/4. Delayed samples and sums that were
+never written after reset or flush read as zero.
+
+3.2 Metric
+----------
+
+The metric of each hypothesis is the base-2 logarithm of the normalized
+correlation::
+
+   M(n) = log2(2·|Γ(n)| / Φ(n)),
+
+in signed 16 bits with 8 fraction bits. It is 0 for an exact repetition and
+negative otherwise. The magnitude of Γ comes from the CORDIC after Γ is
+scaled by 2^-7. The
+logarithm takes the leading one and adds 11/32·f·(1 − f) to the mantissa f,
+which is within 0.006 of log2. Zero correlation or zero energy reads as
+−64.0. The window of n ends at sample n, so for a single path the metric
+peaks on the last useful sample of each symbol.
+
+3.3 Leading edge
+----------------
+
+Every hypothesis has a position counter modulo its own period Nu + Ng, and
+all eight start at 0 on sample 10,240 after ``i_start`` (8192 + 2048), when
+every delay line is full. Per period each hypothesis keeps the peak of M and
+the leading edge of the plateau that holds the peak.
+
+The edge threshold is T = R + log2(f/256), where f is ``i_acq_edge_frac``
+(0 acts as 1) and R follows the period peaks as R ← (R + peak)/2 in the log
+domain, starting from the first peak. An upward crossing is a sample with
+M ≥ T while the detector is armed. A crossing disarms the detector, and it
+re-arms when M falls below T − 1, half the threshold level. The position and
+sample count of the latest crossing are kept across period boundaries, so a
+plateau that wraps around the position counter keeps the crossing that began
+it, even in the previous period. When a new peak is found at or above T, the
+edge of the period is that crossing. A peak below T is its own edge.
+
+3.4 Decision
+------------
+
+At the end of each period a hypothesis publishes its peak, edge position and
+edge sample count. Its confirm count rises by one (saturating at 15) when the
+edge lies within Nu/64 of the previous period's edge, measured around the
+period, and returns to 0 otherwise. The first period of a hypothesis never
+counts as consistent. After every published period the eight results are
+scanned.
+
+- With ``i_auto_mode`` high, every hypothesis must have published at least
+  once. The candidates are the hypotheses whose confirm count is at least
+  ``i_acq_confirm``. The best candidate wins when its peak exceeds that of
+  the best other candidate by log2(margin/16) or more, or when it is the only
+  candidate. Margins up to 16 accept any lead.
+- With ``i_auto_mode`` low, the programmed hypothesis wins when its confirm
+  count is at least ``i_acq_confirm``. The other hypotheses still run, for
+  the monitor.
+
+Shorter guards than the true one also correlate fully, but their periods do
+not match the stream, so their edges drift and never confirm.
+
+4. Fractional offset
+====================
+
+After the decision the unit adds the peak correlation Γ of the winner over
+the next 2^avg periods (avg = ``i_acq_avg_log2``), each scaled by 2^-avg,
+and takes the angle of the sum with the CORDIC. Phasors are added rather
+than angles, so an offset of exactly half a spacing gives one consistent
+sign. A carrier offset of ε spacings turns Γ by 2πε, so
+
+   o_frac_word = −round(ε·2^16),  −32768 ≤ o_frac_word ≤ 32768,
+
+which cancels the offset when added to the NCO word. Offsets of ±1/2 spacing
+may read with either sign, and the integer search settles them.
+
+5. Timing report
+================
+
+``o_timing_valid`` pulses once, when the average is complete, together with
+``o_timing_count``, ``o_timing_mode``, ``o_timing_guard`` and
+``o_frac_word``. The count is in baseband samples since the last flush and
+names the first sample of an FFT window, one whole symbol period earlier
+than the edge or later by a multiple of the period. With the edge crossing
+at sample count C,
+
+   o_timing_count = C − (Nu − 1) + ⌊(256 − f)·Ng / 512⌋.
+
+The crossing lies on the rising slope of the metric, before the last useful
+sample of the first path. For a single path it is early by (1 − f/256)·Ng,
+and the correction moves it back by half of that. The window therefore
+starts inside the first path's guard, at most (1 − f/256)·Ng/2 samples
+before its end, which keeps it free of intersymbol interference for every
+echo shorter than the rest of the guard. A 0 dB echo at exactly Ng leaves
+no free position, and the window then starts about (1 − f/256)·Ng/2 samples
+early. The count is taken from the period on which the decision was made.
+
+6. Integer search
+=================
+
+A rising edge of ``i_int_start`` starts a search. The unit stores the next
+complete pre-pass (``pass`` = ``PASS_PILOT``, from ``first`` to ``last``) in
+a RAM, one bin per address in arrival order. The following pre-pass is
+correlated with it when its ``seq`` is one more and its ``seq_break`` is low.
+Otherwise it replaces the stored pass and the unit waits for the next one.
+
+The pass must be widened, 17 bins per continual pilot for m = −8 to +8 in
+that order, as the FFT emits it during the search. The unit takes m from the
+arrival order and p as ``carrier`` − m. For each bin it forms
+Y_s(p+m)·conj(Y_{s−1}(p+m)), scaled by 2^-12, and adds it to a coherent sum
+for m. The pilots are grouped into 14 sub-bands of 128 carriers (2K) or 512
+carriers (8K), from p. When p enters a new sub-band the magnitude of each
+coherent sum is added to the total of its m and the sum restarts. The
+magnitudes tolerate a phase ramp across the band, as a sampling offset
+causes.
+
+The m with the largest total wins when 16·total(m) > ratio·second, with
+ratio = ``i_int_ratio``. The unit then pulses ``o_int_valid`` with
+``o_int_word`` = −m·2^16 and sets ``int_offset`` = m and ``int_done``. When
+the test fails it sets ``int_done`` and ``int_fail`` and gives no pulse. A
+carrier offset of +m spacings moves carrier k to bin k + m and reads as
+``int_offset`` = +m. The result comes about 80 clocks after the last bin of
+the second pass. ``int_done`` and ``int_fail`` clear at the next start.
+
+7. Registers
+============
+
+The unit reads the register fields in the port table. Their reset values
+come from the control unit. For the measured results below the tests used
+edge fraction 205, confirm 2, margin 24 and integer ratio 32.
+
+8. Status
+=========
+
+``o_status`` holds the fields below.
+
+.. table:: Status fields
+
+   ============  ===============================================================
+   Field         Meaning
+   ============  ===============================================================
+   found         Set with ``o_timing_valid``, cleared by reset and flush
+   mode, guard   Copies of ``o_timing_mode`` and ``o_timing_guard``
+   int_done      The integer search has finished since its last start
+   int_offset    Winning m of the last search, spacings
+   int_fail      The last search failed the ratio test
+   mode_change   After the report, the automatic rule chose another hypothesis
+   ============  ===============================================================
+
+``mode_change`` is sticky until reset or flush. The control unit flushes and
+restarts acquisition on it.
+
+9. Reset, flush and errors
+==========================
+
+``i_rst_n`` low and ``i_flush`` high have the same effect. They stop the
+correlator until the next ``i_start``, clear every hypothesis, the decision,
+the status and the integer search, and restart the baseband count. RAM
+contents are left alone and are never read before they are written again.
+
+Assertions report baseband strobes closer than 17 clocks, bins on
+consecutive clocks, a pre-pass longer than 4096 bins and a timing pulse
+longer than one clock. A stream that never confirms a hypothesis gives no
+report, and the control unit times the search out. A pre-pass that is not
+widened gives a meaningless integer result.
+
+10. Memories
+============
+
+The memories are listed below.
+
+.. table:: Memories
+
+   ====================  ===========  ================  ======================================
+   Memory                Size         Wrapper           Use
+   ====================  ===========  ================  ======================================
+   Sample delay line     8192 x 16    ``cdm_ram_1r1w``  Reduced samples, lags 2048 and 8192
+   2K sum line           512 x 84     ``cdm_ram_1r1w``  Running sums of lag 2048
+   8K sum line           2048 x 84    ``cdm_ram_1r1w``  Running sums of lag 8192
+   Pre-pass store        4096 x 32    ``cdm_ram_1r1w``  Previous widened pre-pass
+   ====================  ===========  ================  ======================================
+
+11. Measured results
+====================
+
+The test ``acq_timing`` feeds 2K streams from its own OFDM generator (QPSK on
+K carriers with the team's continual pilots, carrier k on FFT bin
+k − (K−1)/2, guard, echo, AWGN at 25 dB and a carrier offset) directly as
+baseband, one sample per 32 clocks. ``acq_mode`` adds 8K streams at 20 dB and
+a 2K stream whose guard changes after the report. Timing errors are taken
+from the first useful sample of the direct path, modulo the period, with a
+limit of ±Nu/24. The results are below.
+
+.. table:: Results of acq_timing and acq_mode
+
+   ================================================  ==========  ===========  ============  ============
+   Case                                              Decision    Timing       Offset error  Samples to
+                                                                 error        (spacings)    report
+   ================================================  ==========  ===========  ============  ============
+   2K 1/32, auto, offset 0.21                        2K 1/32     −7           0.0006        27,137
+   2K 1/16, auto                                     2K 1/16     −14          0.0004        27,649
+   2K 1/8, auto                                      2K 1/8      −24          −0.0002       28,673
+   2K 1/4, auto                                      2K 1/4      −47          −0.0003       30,721
+   2K 1/4, 0 dB echo at Ng, auto                     2K 1/4      −49          0.0093        30,721
+   2K 1/4, 0 dB echo at 461, wrap 200 into plateau   programmed  −16          −0.0011       30,721
+   Same, 8 other start phases, worst                 programmed  −37, +16     0.0122        38,401
+   2K 1/8, offset exactly +0.5                       programmed  −23          −0.0002       37,889
+   2K 1/16, offset exactly −0.5                      programmed  −8           −0.0009       36,353
+   8K 1/4, auto, offset −0.27                        8K 1/4      −191         0.0005        61,441
+   8K 1/32, auto, offset 0.4                         8K 1/32     −22          −0.0004       52,481
+   8K 1/8, 0 dB echo at Ng                           programmed  −16          0.0056        56,321
+   2K 1/4 then 1/16, auto                            2K 1/4      −46          0.0003        23,041
+   ================================================  ==========  ===========  ============  ============
+
+The limit on the offset error is 0.03 spacing, and the limit on timing is 85
+samples in 2K and 341 in 8K. In the last case ``mode_change`` rises after
+the guard changes and stays low in every other case. The start-phase sweep
+puts the wrap of the position counter at every part of the plateau. The
+sample counts include the fill of 10,240 samples and the offset average of
+4 periods (2K) or 1 period (8K).
+
+The test ``acq_int`` drives numpy FFT bins of two consecutive symbols as a
+widened pre-pass. Each case starts the search inside a pass, which is
+followed by its successor in sequence, then sends a sequence gap and the pair.
+The results are below.
+
+.. table:: Results of acq_int
+
+   ========================================================  ============  ==========
+   Case                                                      Expected      Reported
+   ========================================================  ============  ==========
+   2K 1/4, offsets −8, −3, 0, +5, +8 (+0.02), echo, 20 dB    m             m, pass
+   8K 1/4, −3, phase ramp of ±2.7 rad across the band        −3            −3, pass
+   8K 1/32, +6.01, phase ramp of ∓2.7 rad                    +6            +6, pass
+   2K, noise only                                            fail          fail
+   ========================================================  ============  ==========
+
+All three tests pass in the simulator and in Verilator. Each run takes under
+40 seconds in the simulator.

@@ -1,0 +1,72 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : integer offset search cases from numpy FFT bins
+# =============================================================================
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "acq_timing"))
+import ofdm  # noqa: E402
+
+SPAN = 8
+CELL_UNIT = 4096
+
+
+def pre_pass(mode, guard, offset, rng, snr_db, slope, echo=0.0):
+    """Two consecutive widened pre-passes as (carrier, re, im) rows."""
+    nu = ofdm.NU[mode]
+    ng = nu // ofdm.GUARD_DIV[guard]
+    count = ofdm.K[mode]
+    cells = ofdm.carrier_cells(mode, 2, rng)
+    stream = ofdm.modulate(mode, guard, cells)
+    stream = ofdm.channel(stream, rng, echo_delay=ng // 2, echo_gain=echo, snr_db=snr_db,
+                          offset=offset, nu=nu)
+    scale = CELL_UNIT * np.sqrt(count) / nu
+    pilots = ofdm.continual_pilots(mode)
+    passes = []
+    for symbol in range(2):
+        start = symbol * (nu + ng) + ng
+        spectrum = np.fft.fft(stream[start:start + nu]) * scale
+        # Sampling-offset model: a phase ramp across the band growing per symbol
+        centred = np.arange(nu)
+        centred = np.where(centred >= nu // 2, centred - nu, centred)
+        spectrum = spectrum * np.exp(1j * slope * symbol * centred / (count / 2))
+        rows = []
+        for p in pilots:
+            for m in range(-SPAN, SPAN + 1):
+                index = (p + m - (count - 1) // 2) % nu
+                value = spectrum[index]
+                rows.append((p + m, int(np.clip(np.round(value.real), -32768, 32767)),
+                             int(np.clip(np.round(value.imag), -32768, 32767))))
+        passes.append(rows)
+    return passes
+
+
+def main():
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(5)
+    cases = []
+    for offset in (-8, -3, 0, 5, 8):
+        cases.append((0, 3, offset, offset + 0.02, 20.0, 0.0, 0.5, 0))
+    # Band-wide rotation of 2.7 rad at the edges, which a coherent sum over the
+    # whole band would cancel
+    cases.append((1, 3, -3, -3.0, 20.0, 2.7, 0.3, 0))
+    cases.append((1, 0, 6, 6.01, 20.0, -2.7, 0.0, 0))
+    # Noise only, the ratio test must fail
+    cases.append((0, 0, 0, 0.0, -30.0, 0.0, 0.0, 1))
+    with open(os.path.join(outdir, "cases.txt"), "w") as handle:
+        handle.write(f"{len(cases)}\n")
+        for index, (mode, guard, expected, offset, snr, slope, echo, fail) in enumerate(cases):
+            passes = pre_pass(mode, guard, offset, rng, snr, slope, echo)
+            for symbol, rows in enumerate(passes):
+                with open(os.path.join(outdir, f"case{index}_{symbol}.txt"), "w") as out:
+                    for carrier, re, im in rows:
+                        out.write(f"{carrier} {re} {im}\n")
+            handle.write(f"{index} {mode} {len(passes[0])} {expected} {fail}\n")
+
+
+if __name__ == "__main__":
+    main()

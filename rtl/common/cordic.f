@@ -1,0 +1,1 @@
+rtl/common/cdm_cordic.sv

@@ -1,0 +1,492 @@
+// =============================================================================
+// cdm_trk_rot.sv : pilot common phase and carrier rotator
+// =============================================================================
+
+module cdm_trk_rot
+  import cdm_pkg::*;
+#(
+    parameter int unsigned ANGLE_W = 16
+) (
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_flush,
+    input  logic       i_bin_valid,
+    input  bin_beat_t  i_bin,
+    input  desc_t      i_bin_desc,
+    output logic       o_cell_valid,
+    output cell_beat_t o_cell,
+    output desc_t      o_cell_desc
+);
+
+  localparam int unsigned PILOT_W = 8;
+  localparam int unsigned PILOT_DEPTH = 256;
+  localparam int unsigned SPAN = 2 * INT_SEARCH_SPAN + 1;
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned PROD_SHIFT = 8;
+  localparam int unsigned FIFO_DEPTH = 4;
+  // The last pilot product reaches the sum within this many clocks of the
+  // last pre-pass beat, which need not be a pilot in a widened pass.
+  localparam int unsigned DRAIN = 40;
+
+  typedef enum logic [1:0] {
+    KIND_PILOT   = 2'd0,
+    KIND_VECTOR  = 2'd1,
+    KIND_CARRIER = 2'd2
+  } kind_e;
+
+  typedef struct packed {
+    kind_e                kind;
+    logic                 first;
+    logic                 last;
+    logic [CARRIER_W-1:0] carrier;
+    logic [PILOT_W-1:0]   pilot;
+  } rot_tag_t;
+
+  localparam int unsigned TAG_W = $bits(rot_tag_t);
+
+  // ---------------------------------------------------------------------------
+  // Window ramp
+  // ---------------------------------------------------------------------------
+  // 2*pi*(k - (K-1)/2)*W/Nu in 2^-16 turns. Only the product modulo Nu
+  // matters, so a 13-bit slice of it is scaled to the turn.
+  localparam int unsigned PRODUCT_W = BIN_W + FFT_ADDR_W + 1;
+
+  function automatic logic signed [BIN_W-1:0] centred_index(input mode_e mode,
+                                                            input logic signed [BIN_W-1:0] carrier);
+    return carrier - ((mode == MODE_8K) ? BIN_W'((K_8K - 1) / 2) : BIN_W'((K_2K - 1) / 2));
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic signed [ANGLE_W-1:0] ramp_turns(input mode_e mode,
+                                                           input logic [PRODUCT_W-1:0] product);
+    if (mode == MODE_8K) return {product[12:0], 3'b000};
+    return {product[10:0], 5'b00000};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Pilot selection
+  // ---------------------------------------------------------------------------
+  // Each pre-pass beat is held until the next one arrives, because the
+  // second beat tells whether the pass is widened for the integer search.
+  // In a widened pass only the centre beat of each group of 17 is used.
+  logic                         pilot_in;
+  logic                         hold_valid_r;
+  // verilator lint_off UNUSEDSIGNAL
+  bin_beat_t                    hold_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [     BIN_W-1:0] hold_centred_r;
+  logic        [           4:0] group_pos_r;
+  logic                         widened_r;
+  logic                         widened;
+  logic                         release_hold;
+  logic                         release_pilot;
+  logic        [           4:0] release_pos;
+  logic        [   PILOT_W-1:0] pilot_index_r;
+  logic                         pending_r;
+  logic        [     SEQ_W-1:0] pass_seq_r;
+  logic                         pass_break_r;
+  logic        [   PILOT_W-1:0] prev_count_r;
+  logic                         prev_valid_r;
+  logic        [     SEQ_W-1:0] prev_seq_r;
+  mode_e                        pass_mode_r;
+  logic        [FFT_ADDR_W-1:0] pass_shift_r;
+
+  assign pilot_in = i_bin_valid && (i_bin.pass == PASS_PILOT);
+  assign widened      = (pilot_in && !i_bin.first && group_pos_r == 5'd1) ?
+                        (i_bin.carrier == hold_r.carrier + 1'b1) : widened_r;
+  assign release_hold = hold_valid_r && (pilot_in || hold_r.last);
+  assign release_pos = group_pos_r == 5'd0 ? 5'(SPAN - 1) : group_pos_r - 1'b1;
+  assign release_pilot = release_hold && (!widened || release_pos == 5'(INT_SEARCH_SPAN));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      hold_valid_r   <= 1'b0;
+      hold_r         <= '0;
+      hold_centred_r <= '0;
+      group_pos_r    <= '0;
+      widened_r      <= 1'b0;
+      pass_mode_r    <= MODE_2K;
+      pass_shift_r   <= '0;
+      pass_seq_r     <= '0;
+      pass_break_r   <= 1'b0;
+    end else begin
+      widened_r <= widened;
+      if (pilot_in) begin
+        hold_valid_r   <= 1'b1;
+        hold_r         <= i_bin;
+        hold_centred_r <= centred_index(i_bin_desc.mode, i_bin.carrier);
+        if (i_bin.first) begin
+          group_pos_r  <= 5'd1;
+          widened_r    <= 1'b0;
+          pass_mode_r  <= i_bin_desc.mode;
+          pass_shift_r <= i_bin_desc.win_shift;
+          pass_seq_r   <= i_bin_desc.seq;
+          pass_break_r <= i_bin_desc.seq_break;
+        end else begin
+          group_pos_r <= (group_pos_r == 5'(SPAN - 1)) ? '0 : group_pos_r + 1'b1;
+        end
+      end else if (release_hold) begin
+        hold_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carrier queue
+  // ---------------------------------------------------------------------------
+  // Carriers wait here while the common phase of their symbol is formed.
+  typedef struct packed {
+    logic                    first;
+    logic                    last;
+    logic [CARRIER_W-1:0]    carrier;
+    logic signed [BIN_W-1:0] centred;
+    cplx_t                   data;
+  } queued_t;
+
+  logic    carrier_in;
+  queued_t queue_in;
+  queued_t queue_out;
+  logic    queue_full;
+  logic    queue_empty;
+  logic    queue_pop;
+  desc_t   carrier_desc_r;
+
+  assign carrier_in       = i_bin_valid && (i_bin.pass == PASS_CARRIER);
+  assign queue_in.first   = i_bin.first;
+  assign queue_in.last    = i_bin.last;
+  assign queue_in.carrier = CARRIER_W'(i_bin.carrier);
+  assign queue_in.centred = centred_index(i_bin_desc.mode, i_bin.carrier);
+  assign queue_in.data    = i_bin.data;
+
+  cdm_fifo #(
+      .WIDTH($bits(queued_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_push (carrier_in),
+      .i_wdata(queue_in),
+      .o_full (queue_full),
+      .i_pop  (queue_pop),
+      .o_rdata(queue_out),
+      .o_empty(queue_empty),
+      // verilator lint_off PINCONNECTEMPTY
+      // The queue never fills in normal operation, see the assertion.
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      carrier_desc_r <= '0;
+    end else if (carrier_in && i_bin.first) begin
+      carrier_desc_r <= i_bin_desc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rotation requests
+  // ---------------------------------------------------------------------------
+  // Pilots, then the vector of the pilot sum, then carriers. The three never
+  // compete in normal operation, so a fixed priority is enough.
+  logic                        vector_req;
+  logic signed [ SAMPLE_W-1:0] vector_re;
+  logic signed [ SAMPLE_W-1:0] vector_im;
+  logic signed [  ANGLE_W-1:0] phase_r;
+  logic                        issue_valid_r;
+  logic                        issue_vector_r;
+  cplx_t                       issue_data_r;
+  logic        [PRODUCT_W-1:0] issue_product_r;
+  mode_e                       issue_mode_r;
+  logic                        issue_carrier_r;
+  rot_tag_t                    issue_tag_r;
+  logic                        vector_grant;
+
+  assign vector_grant = vector_req && !release_pilot;
+  assign queue_pop    = !queue_empty && !pending_r && !release_pilot && !vector_req;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      issue_valid_r <= 1'b0;
+    end else begin
+      issue_valid_r <= release_pilot || vector_grant || queue_pop;
+    end
+    issue_vector_r  <= !release_pilot && vector_grant;
+    issue_carrier_r <= !release_pilot && !vector_grant;
+    if (release_pilot) begin
+      issue_data_r        <= hold_r.data;
+      issue_product_r     <= PRODUCT_W'(hold_centred_r) * PRODUCT_W'(pass_shift_r);
+      issue_mode_r        <= pass_mode_r;
+      issue_tag_r.kind    <= KIND_PILOT;
+      issue_tag_r.first   <= 1'b0;
+      issue_tag_r.last    <= hold_r.last;
+      issue_tag_r.carrier <= '0;
+      issue_tag_r.pilot   <= pilot_index_r;
+    end else if (vector_grant) begin
+      issue_data_r.re  <= vector_re;
+      issue_data_r.im  <= vector_im;
+      issue_product_r  <= '0;
+      issue_mode_r     <= MODE_2K;
+      issue_tag_r      <= '0;
+      issue_tag_r.kind <= KIND_VECTOR;
+    end else begin
+      issue_data_r        <= queue_out.data;
+      issue_product_r     <= PRODUCT_W'(queue_out.centred) * PRODUCT_W'(carrier_desc_r.win_shift);
+      issue_mode_r        <= carrier_desc_r.mode;
+      issue_tag_r.kind    <= KIND_CARRIER;
+      issue_tag_r.first   <= queue_out.first;
+      issue_tag_r.last    <= queue_out.last;
+      issue_tag_r.carrier <= queue_out.carrier;
+      issue_tag_r.pilot   <= '0;
+    end
+  end
+
+  // Carriers turn by the ramp less the accumulated common phase.
+  logic                      angle_valid_r;
+  logic                      angle_vector_r;
+  cplx_t                     angle_data_r;
+  logic signed [ANGLE_W-1:0] angle_r;
+  rot_tag_t                  angle_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      angle_valid_r <= 1'b0;
+    end else begin
+      angle_valid_r <= issue_valid_r;
+    end
+    angle_vector_r <= issue_vector_r;
+    angle_data_r   <= issue_data_r;
+    angle_tag_r    <= issue_tag_r;
+    if (issue_carrier_r) begin
+      angle_r <= ramp_turns(issue_mode_r, issue_product_r) - phase_r;
+    end else begin
+      angle_r <= ramp_turns(issue_mode_r, issue_product_r);
+    end
+  end
+
+  logic                      result_valid;
+  logic signed [ SAMPLE_W:0] result_x;
+  logic signed [ SAMPLE_W:0] result_y;
+  logic signed [ANGLE_W-1:0] result_angle;
+  rot_tag_t                  result_tag;
+
+  cdm_cordic #(
+      .DATA_W (SAMPLE_W),
+      .ANGLE_W(ANGLE_W),
+      .ITER   (16),
+      .TAG_W  (TAG_W)
+  ) u_rotator (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (i_flush),
+      .i_valid (angle_valid_r),
+      .i_vector(angle_vector_r),
+      .i_x     (angle_data_r.re),
+      .i_y     (angle_data_r.im),
+      .i_angle (angle_r),
+      .i_tag   (angle_tag_r),
+      .o_valid (result_valid),
+      .o_x     (result_x),
+      .o_y     (result_y),
+      .o_angle (result_angle),
+      .o_tag   (result_tag)
+  );
+
+  function automatic sample_t saturate(input logic signed [SAMPLE_W:0] value);
+    if (value > (SAMPLE_W + 1)'(2 ** (SAMPLE_W - 1) - 1)) return sample_t'(2 ** (SAMPLE_W - 1) - 1);
+    if (value < -(SAMPLE_W + 1)'(2 ** (SAMPLE_W - 1))) return sample_t'(-(2 ** (SAMPLE_W - 1)));
+    return sample_t'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pilot history and products
+  // ---------------------------------------------------------------------------
+  logic                         pilot_result;
+  cplx_t                        pilot_rotated;
+  cplx_t                        pilot_old;
+  cplx_t                        pilot_new_r;
+  logic                         product_go_r;
+  logic signed [2*SAMPLE_W-1:0] part_rr_r;
+  logic signed [2*SAMPLE_W-1:0] part_ii_r;
+  logic signed [2*SAMPLE_W-1:0] part_ir_r;
+  logic signed [2*SAMPLE_W-1:0] part_ri_r;
+  logic                         part_go_r;
+  logic        [     DRAIN-1:0] pass_end_r;
+  logic signed [     SUM_W-1:0] sum_re_r;
+  logic signed [     SUM_W-1:0] sum_im_r;
+  logic                         sum_done_r;
+  logic signed [  2*SAMPLE_W:0] cross_re;
+  logic signed [  2*SAMPLE_W:0] cross_im;
+  logic signed [     SUM_W-1:0] cross_re_r;
+  logic signed [     SUM_W-1:0] cross_im_r;
+  logic                         cross_go_r;
+
+  assign pilot_result     = result_valid && (result_tag.kind == KIND_PILOT);
+  assign pilot_rotated.re = saturate(result_x);
+  assign pilot_rotated.im = saturate(result_y);
+
+  cdm_ram_1r1w #(
+      .DEPTH(PILOT_DEPTH),
+      .WIDTH(2 * SAMPLE_W)
+  ) u_history (
+      .i_clk  (i_clk),
+      .i_we   (pilot_result),
+      .i_waddr(result_tag.pilot),
+      .i_wdata(pilot_rotated),
+      .i_re   (pilot_result),
+      .i_raddr(result_tag.pilot),
+      .o_rdata(pilot_old)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      product_go_r <= 1'b0;
+      part_go_r    <= 1'b0;
+      cross_go_r   <= 1'b0;
+      pass_end_r   <= '0;
+    end else begin
+      product_go_r <= pilot_result;
+      part_go_r    <= product_go_r;
+      cross_go_r   <= part_go_r;
+      pass_end_r   <= {pass_end_r[DRAIN-2:0], release_hold && hold_r.last};
+    end
+    pilot_new_r <= pilot_rotated;
+    part_rr_r   <= pilot_new_r.re * pilot_old.re;
+    part_ii_r   <= pilot_new_r.im * pilot_old.im;
+    part_ir_r   <= pilot_new_r.im * pilot_old.re;
+    part_ri_r   <= pilot_new_r.re * pilot_old.im;
+    cross_re_r  <= SUM_W'(cross_re >>> PROD_SHIFT);
+    cross_im_r  <= SUM_W'(cross_im >>> PROD_SHIFT);
+  end
+
+  assign cross_re = (2 * SAMPLE_W + 1)'(part_rr_r) + (2 * SAMPLE_W + 1)'(part_ii_r);
+  assign cross_im = (2 * SAMPLE_W + 1)'(part_ir_r) - (2 * SAMPLE_W + 1)'(part_ri_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || (pilot_in && i_bin.first)) begin
+      sum_re_r   <= '0;
+      sum_im_r   <= '0;
+      sum_done_r <= 1'b0;
+    end else begin
+      sum_done_r <= pass_end_r[DRAIN-1];
+      if (cross_go_r) begin
+        sum_re_r <= sum_re_r + cross_re_r;
+        sum_im_r <= sum_im_r + cross_im_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Common phase
+  // ---------------------------------------------------------------------------
+  // The sum is normalized to 16 bits before its angle is taken. The phase
+  // is the running sum of the increments, c_s = c_(s-1) + arg(sum z_p).
+  logic [SUM_W-1:0] magnitude_bits;
+  logic [      4:0] norm_shift;
+  logic             increment_ok;
+
+  always_comb begin
+    magnitude_bits = (sum_re_r[SUM_W-1] ? ~sum_re_r : sum_re_r) |
+                     (sum_im_r[SUM_W-1] ? ~sum_im_r : sum_im_r);
+    norm_shift = '0;
+    for (int bit_index = SAMPLE_W - 1; bit_index < SUM_W; bit_index++) begin
+      if (magnitude_bits[bit_index]) norm_shift = 5'(bit_index - SAMPLE_W + 2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      vector_req <= 1'b0;
+      vector_re  <= '0;
+      vector_im  <= '0;
+    end else if (sum_done_r) begin
+      vector_req <= 1'b1;
+      vector_re  <= SAMPLE_W'(sum_re_r >>> norm_shift);
+      vector_im  <= SAMPLE_W'(sum_im_r >>> norm_shift);
+    end else if (vector_grant) begin
+      vector_req <= 1'b0;
+    end
+  end
+
+  assign increment_ok = prev_valid_r && !pass_break_r && (pass_seq_r == prev_seq_r + 1'b1) &&
+                        (pilot_index_r == prev_count_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pilot_index_r <= '0;
+      pending_r     <= 1'b0;
+      prev_valid_r  <= 1'b0;
+      prev_seq_r    <= '0;
+      prev_count_r  <= '0;
+      phase_r       <= '0;
+    end else begin
+      if (pilot_in && i_bin.first) begin
+        pilot_index_r <= '0;
+        pending_r     <= 1'b1;
+      end else if (release_pilot) begin
+        pilot_index_r <= pilot_index_r + 1'b1;
+      end
+      if (result_valid && result_tag.kind == KIND_VECTOR) begin
+        pending_r    <= 1'b0;
+        prev_valid_r <= 1'b1;
+        prev_seq_r   <= pass_seq_r;
+        prev_count_r <= pilot_index_r;
+        if (increment_ok) begin
+          phase_r <= phase_r + result_angle;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rotated carriers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_cell_valid <= 1'b0;
+      o_cell       <= '0;
+      o_cell_desc  <= '0;
+    end else begin
+      o_cell_valid <= result_valid && (result_tag.kind == KIND_CARRIER);
+      if (result_valid && result_tag.kind == KIND_CARRIER) begin
+        o_cell.first   <= result_tag.first;
+        o_cell.last    <= result_tag.last;
+        o_cell.carrier <= result_tag.carrier;
+        o_cell.data.re <= saturate(result_x);
+        o_cell.data.im <= saturate(result_y);
+        if (result_tag.first) begin
+          o_cell_desc <= carrier_desc_r;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_queue_room;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) carrier_in |-> !queue_full;
+  endproperty
+  a_queue_room :
+  assert property (p_queue_room)
+  else $error("cdm_trk_rot: carrier queue overflow");
+
+  property p_pilot_count;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) release_pilot |-> 32'(pilot_index_r) < PILOT_DEPTH - 1;
+  endproperty
+  a_pilot_count :
+  assert property (p_pilot_count)
+  else $error("cdm_trk_rot: more continual pilots than the history holds");
+
+  property p_bin_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_bin_valid |=> !i_bin_valid;
+  endproperty
+  a_bin_spacing :
+  assert property (p_bin_spacing)
+  else $error("cdm_trk_rot: bins on consecutive clocks");
+`endif
+
+endmodule

@@ -1,0 +1,179 @@
+// =============================================================================
+// cdm_trk_win.sv : FFT window generator and descriptor stamp
+// =============================================================================
+
+module cdm_trk_win
+  import cdm_pkg::*;
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_flush,
+    input  logic                       i_bb_valid,
+    input  cplx_t                      i_bb_data,
+    input  logic                       i_timing_valid,
+    input  logic      [BB_COUNT_W-1:0] i_timing_count,
+    input  mode_e                      i_timing_mode,
+    input  guard_e                     i_timing_guard,
+    input  const_e                     i_constellation,
+    input  rate_e                      i_rate,
+    output logic                       o_win_valid,
+    output win_beat_t                  o_win,
+    output desc_t                      o_win_desc,
+    output logic                       o_win_start,
+    output mode_e                      o_mode
+);
+
+  localparam int unsigned POS_W = FFT_ADDR_W + 1;
+
+  typedef enum logic [1:0] {
+    WIN_IDLE,
+    WIN_ALIGN,
+    WIN_RUN
+  } win_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Baseband count
+  // ---------------------------------------------------------------------------
+  logic [BB_COUNT_W-1:0] bb_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      bb_count_r <= '0;
+    end else if (i_bb_valid) begin
+      bb_count_r <= bb_count_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol geometry
+  // ---------------------------------------------------------------------------
+  mode_e              mode_r;
+  guard_e             guard_r;
+  logic   [POS_W-1:0] useful;
+  logic   [POS_W-1:0] period;
+
+  assign useful = (mode_r == MODE_8K) ? POS_W'(NU_8K) : POS_W'(NU_2K);
+  assign period = useful + (useful >> (5 - 32'(guard_r)));
+
+  // ---------------------------------------------------------------------------
+  // Alignment
+  // ---------------------------------------------------------------------------
+  // The reported window start can lie in the past. Whole periods are added,
+  // one per clock, until it lies at or after the next sample.
+  win_state_e                   state_r;
+  logic signed [BB_COUNT_W-1:0] ahead_r;
+  logic                         aligned;
+  logic        [     POS_W-1:0] symbol_pos_r;
+  logic                         window_start;
+  logic                         in_window;
+
+  assign aligned = (state_r == WIN_ALIGN) && (ahead_r >= 0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r      <= WIN_IDLE;
+      mode_r       <= MODE_2K;
+      guard_r      <= GUARD_1_32;
+      ahead_r      <= '0;
+      symbol_pos_r <= '0;
+    end else if (i_timing_valid) begin
+      state_r <= WIN_ALIGN;
+      mode_r  <= i_timing_mode;
+      guard_r <= i_timing_guard;
+      ahead_r <= $signed(i_timing_count - bb_count_r);
+    end else if (state_r == WIN_ALIGN) begin
+      if (i_bb_valid) begin
+        if (aligned && ahead_r == 0) begin
+          state_r      <= WIN_RUN;
+          symbol_pos_r <= POS_W'(1);
+        end else begin
+          ahead_r <= ahead_r - 1'b1;
+        end
+      end else if (!aligned) begin
+        ahead_r <= ahead_r + BB_COUNT_W'(period);
+      end
+    end else if (state_r == WIN_RUN && i_bb_valid) begin
+      symbol_pos_r <= (symbol_pos_r == period - 1'b1) ? '0 : symbol_pos_r + 1'b1;
+    end
+  end
+
+  assign window_start = i_bb_valid && ((aligned && ahead_r == 0) ||
+                                       (state_r == WIN_RUN && symbol_pos_r == '0));
+  assign in_window    = i_bb_valid && (window_start ||
+                                       (state_r == WIN_RUN && symbol_pos_r < useful &&
+                                        symbol_pos_r != '0));
+
+  // ---------------------------------------------------------------------------
+  // Descriptor
+  // ---------------------------------------------------------------------------
+  logic [SEQ_W-1:0] seq_r;
+  logic             break_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      seq_r      <= '0;
+      break_r    <= 1'b1;
+      o_win_desc <= '0;
+    end else begin
+      if (i_timing_valid) begin
+        break_r <= 1'b1;
+      end else if (window_start) begin
+        break_r <= 1'b0;
+      end
+      if (window_start) begin
+        seq_r                     <= seq_r + 1'b1;
+        o_win_desc.mode           <= mode_r;
+        o_win_desc.guard          <= guard_r;
+        o_win_desc.constellation  <= i_constellation;
+        o_win_desc.rate           <= i_rate;
+        o_win_desc.sym_idx        <= SYM_IDX_W'(seq_r[1:0]);
+        o_win_desc.frame_sync     <= 1'b0;
+        o_win_desc.pilot_phase_ok <= 1'b0;
+        o_win_desc.seq            <= seq_r;
+        o_win_desc.seq_break      <= break_r;
+        o_win_desc.win_shift      <= '0;
+        o_win_desc.est_valid      <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window beats
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_win_valid <= 1'b0;
+      o_win_start <= 1'b0;
+      o_win       <= '0;
+    end else begin
+      o_win_valid <= in_window && !i_timing_valid;
+      o_win_start <= window_start && !i_timing_valid;
+      if (in_window) begin
+        o_win.first <= window_start;
+        o_win.data  <= i_bb_data;
+      end
+    end
+  end
+
+  assign o_mode = mode_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_sample_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_bb_valid |=> !i_bb_valid;
+  endproperty
+  a_sample_spacing :
+  assert property (p_sample_spacing)
+  else $error("cdm_trk_win: baseband samples on consecutive clocks");
+
+  property p_position_in_period;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) symbol_pos_r < period;
+  endproperty
+  a_position_in_period :
+  assert property (p_position_in_period)
+  else $error("cdm_trk_win: symbol position outside its period");
+`endif
+
+endmodule
