@@ -71,10 +71,11 @@ module cdm_acq_log2
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // checked four clocks after a known input, since the pipeline has no reset
   property p_log_range;
     @(posedge i_clk) !$isunknown(
-        o_log
-    ) |-> 32'(o_log) < (IN_W << LOG_FRAC_W);
+        i_value
+    ) |-> ##4 32'(o_log) < (IN_W << LOG_FRAC_W);
   endproperty
   a_log_range :
   assert property (p_log_range)
