@@ -250,6 +250,31 @@ word·2^16/Nu per baseband sample on a 32-bit accumulator, so the word means
 the same for every bandwidth. The sampling word is a rate trim of 2^-24 per
 LSB. Both words take effect on their update strobe.
 
+5.1 Top-level nets
+------------------
+
+In ``cdm_demod`` each unit is instantiated as ``u_<unit>`` (``u_fe``,
+``u_acq``, ``u_fft``, ``u_trk``, ``u_chest``, ``u_eqm``, ``u_sdm``,
+``u_vit``, ``u_outer``, ``u_ctrl``). The unit-boundary streams are carried by
+the nets below, which invariant checkers may observe by hierarchical name.
+
+.. table:: Unit-boundary nets in cdm_demod
+
+   ======================================  ================  =====================================
+   Nets                                    Type              Stream
+   ======================================  ================  =====================================
+   bb_valid, bb_data                       ``cplx_t``        Baseband samples
+   win_valid, win, win_desc                ``win_beat_t``    FFT window
+   bin_valid, bin, bin_desc                ``bin_beat_t``    FFT bins
+   rot_valid, rot, rot_desc                ``cell_beat_t``   Rotated carriers
+   est_valid, est, est_desc                ``est_beat_t``    Estimated cells
+   eq_valid, eq, eq_desc                   ``eq_beat_t``     Equalized data cells
+   tps_valid, tps, tps_desc                ``tps_beat_t``    TPS cells
+   pair_valid, pair_ready, pair            ``pair_beat_t``   Depunctured pairs
+   dec_valid, dec                          ``bit_beat_t``    Decoded bits
+   datapath_flush                          logic             Flush of every datapath unit
+   ======================================  ================  =====================================
+
 6. Configuration bus and tables
 ===============================
 
@@ -277,7 +302,7 @@ datapath leaves free.
    Pilot history                 2 x 2273 x 32                ``cdm_chest``
    Symbol deinterleaver          6048 x (32 + 8)              ``cdm_sdm``
    H(q) tables                   (1512 + 6048) x 13           ``cdm_sdm``
-   Survivor memory               64 x 128 steps               ``cdm_vit``
+   Survivor memory               512 steps x 64 decisions     ``cdm_vit``
    Forney deinterleaver          1122 x 8                     ``cdm_outer``
    RS codeword buffers           3 x 204 x 8                  ``cdm_outer``
    Packet FIFO                   16 x 188 x 10                ``cdm_outer``

@@ -155,7 +155,7 @@ module cdm_ctrl_regs
   // Illegal values answer PSLVERR. A seed is checked only when a strobe of its
   // lanes is high, because it resets to 0 and another field may be written first.
   function automatic logic word_legal(input cfg_word_e index, input logic [19:0] word,
-                                      input logic [APB_STRB_W-1:0] strb);
+                                      input logic [1:0] strb);
     word_legal = 1'b1;
     unique case (index)
       W_TX_CFG:      word_legal = (word[13:12] != 2'd3) && (word[18:16] <= 3'd4);
@@ -297,7 +297,7 @@ module cdm_ctrl_regs
 
     if (look_hit) begin
       o_look_rdata = word_r[look_index];
-      o_look_error = i_look_write && !word_legal(look_index, look_merged, i_look_strb);
+      o_look_error = i_look_write && !word_legal(look_index, look_merged, i_look_strb[1:0]);
     end else begin
       unique case (i_look_offset)
         OFS_ID:              o_look_rdata = ID_VALUE;
@@ -379,7 +379,7 @@ module cdm_ctrl_regs
 
   property p_no_illegal_write;
     @(posedge i_clk) disable iff (!i_rst_n) (i_wr && wr_hit) |-> word_legal(
-        wr_index, wr_merged[19:0], i_wr_strb
+        wr_index, wr_merged[19:0], i_wr_strb[1:0]
     );
   endproperty
   a_no_illegal_write :
