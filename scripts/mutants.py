@@ -33,13 +33,15 @@ OPERATORS = [
     ("==", "!="), ("!=", "=="), ("<=", "<"), (">=", ">"), (" < ", " <= "),
     (" > ", " >= "), ("&&", "||"), ("||", "&&"), (" + ", " - "),
     (" - ", " + "), ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" & ", " | "),
-    (" | ", " & "), (" ^ ", " | "), ("<<", ">>"), (">>>", ">>"), ("!", ""),
+    (" | ", " & "), (" ^ ", " | "), ("<<<", ">>>"), (">>>", "<<<"), ("<<", ">>"),
+    (">>", "<<"), ("!", ""),
     ("~", ""),
 ]
 
 CONTROL_WORDS = re.compile(
     r"state|count|valid|ready|first|last|flush|ptr|pointer|busy|done|"
     r"start|lock|enable|_en\b|phase_ok|drop|full|empty|slot|timer")
+ASSIGNMENT = re.compile(r"^\s*(assign\s+)?[\w.\[\]:+\-' ]+?\s*(<=|=)(?!=)")
 SKIP = re.compile(r"^\s*(//|`|input|output|logic|localparam|parameter|typedef|"
                   r"import|module|endmodule|end|begin|else\s*begin|case|"
                   r"endcase|default|always|assign\s+\w+\s*=\s*[\w']+;|\)|\.)")
@@ -60,7 +62,9 @@ def candidate_lines(path):
         code = text.split("//")[0]
         if "=" not in code or SKIP.match(code):
             continue
-        if not any(old in code for old, _ in OPERATORS):
+        match = ASSIGNMENT.match(code)
+        right = code[match.end():] if match else code
+        if not any(find_operator(right, old, 0) >= 0 for old, _ in OPERATORS):
             continue
         result.append((number, text))
     return result
@@ -83,15 +87,34 @@ def seed_file(seed):
 
 
 def mutate(text, seed):
+    """Applies the first operator, in a seeded order, found right of the assignment."""
     code, sep, comment = text.partition("//")
+    match = ASSIGNMENT.match(code)
+    start = match.end() if match else 0
     rng = random.Random(f"{seed}:{text}")
     operators = OPERATORS[:]
     rng.shuffle(operators)
     for old, new in operators:
-        if old in code:
-            index = code.find(old)
+        index = find_operator(code, old, start)
+        if index >= 0:
             return code[:index] + new + code[index + len(old):] + sep + comment
     return None
+
+
+def find_operator(code, operator, start):
+    """First place of an operator that is not part of a longer one."""
+    index = code.find(operator, start)
+    while index >= 0:
+        before = code[index - 1] if index > 0 else " "
+        after = code[index + len(operator)] if index + len(operator) < len(code) else " "
+        edge = operator.strip()
+        clash = (edge[0] in "<>=!&|" and before == edge[0]) or \
+                (edge[-1] in "<>=&|" and after in edge[-1] + "=") or \
+                (edge == "!" and after == "=")
+        if not clash:
+            return index
+        index = code.find(operator, index + 1)
+    return -1
 
 
 def read_table(path):
@@ -135,7 +158,8 @@ def draw(args):
         kind = "control" if key in control else "datapath"
         rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": rel,
                      "line": number, "old": text.strip(), "new": new.strip(),
-                     "test": args.tests.get(unit, ""), "waiver": ""})
+                     "test": args.tests.get(rel, args.tests.get(unit, "")),
+                     "waiver": ""})
         next_id += 1
     write_table(table, rows)
     print(f"{len(picked)} rows drawn, {len(rows)} in the table")
@@ -250,7 +274,7 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=1)
     p_draw.add_argument("--test", action="append", default=[],
-                        help="unit=test that catches its faults")
+                        help="unit=test or file=test that catches its faults")
     p_run = sub.add_parser("run")
     p_run.add_argument("--sim", required=True)
     p_run.add_argument("--build-check", required=True)
