@@ -166,10 +166,14 @@ and ``o_ts_tdata``, ``o_ts_tlast`` and ``o_ts_tuser`` stay stable, until
 ``i_ts_tready`` is high. Reads do not cross a packet boundary ahead of the sink,
 so packets are separated by at least 3 clocks without valid.
 
-A flush returns every state of the unit to its reset value, with one
-exception. A packet already on the bus (its read has started) completes with
-all its remaining bytes. Whole packets still waiting in the FIFO are discarded,
-as is a partly written packet. Counters restart from zero.
+A flush returns every state of the unit to its reset value except the
+whole packets in the FIFO. A packet already on the bus completes, and the
+packets stored behind it are delivered in order after it, ahead of any packet
+decoded after the flush. Reads go on while the flush lasts. Only a partly
+written packet is lost, because the write pointer returns to the base of that
+packet and the packet count is left alone. Bytes offered during a flush are
+ignored, so a packet whose first byte falls in the flush is neither admitted
+nor counted as dropped. Counters restart from zero.
 
 A reset returns every state to its reset value, a packet on the bus included,
 so ``o_ts_tvalid`` is low from the first clock after the reset. A bit offered
@@ -254,7 +258,8 @@ The unit handles the following cases.
    ``restart`` on a bit                          Lock, counter and fill restart, partial codeword
                                                  discarded
    FIFO full at a first byte                     Whole packet dropped and counted
-   Flush during output                           Packet on the bus completes, others discarded
+   Flush during output                           Packet on the bus completes, stored packets are
+                                                 delivered, a partly written packet is discarded
    ============================================  =================================================
 
 12. Assertions
@@ -281,16 +286,18 @@ and in Verilator.
    ==================  =========================================================================
    ``rs_decoder``      366 codewords with 0 to 32 byte errors against reedsolo: decision,
                        corrected bytes, corrected bits and every output byte
-   ``outer_pfifo``     FIFO alone: random backpressure with overflow against an admission
-                       model, 20 packets into a stopped sink, flush with a packet on the bus,
-                       flush of a partial packet, reset in mid-traffic
+   ``outer_pfifo``     FIFO alone against an admission and flush model: random backpressure
+                       with overflow, 20 packets into a stopped sink, flush with a packet on
+                       the bus, four stored and one partial, flush of a partial packet alone,
+                       long flush of a full FIFO, random flushes of 1 to 4 clocks, reset in
+                       mid-traffic
    ``outer_stream``    Full unit on 842,174 bits in 11 segments: lock at all 8 group phases,
                        restarts after gaps that are not multiples of 8 (once 126 packets with
                        sync bytes still in step), random correctable and uncorrectable
                        codewords, 0xB8 of a group destroyed, 0x47 turned into 0xB8 before and
-                       after lock, two missed sync bytes, flush and reset each with a packet
-                       on the bus, loss of sync in noise. Every packet is compared with the
-                       model.
+                       after lock, two missed sync bytes, flush with a packet on the bus and
+                       two stored, reset with a packet on the bus, loss of sync in noise.
+                       Every packet is compared with the model.
    ==================  =========================================================================
 
 The results are listed below.
@@ -301,11 +308,14 @@ The results are listed below.
    Test                Figure                                Result
    ==================  ====================================  ===================================
    ``rs_decoder``      Decisions equal to reedsolo           366 of 366, 0 byte mismatches
-   ``outer_pfifo``     Drops equal to the admission model    31 of 31 (seed 1), 4 of 4 at a
-                                                             stopped sink
-   ``outer_stream``    Packets equal to the model            238 received, 0 mismatches,
+   ``outer_pfifo``     Drops equal to the admission model    61 of 61 (seed 1), 4 of 4 at a
+                                                             stopped sink, 1 of 1 at a full FIFO
+   ``outer_pfifo``     Packets equal to the flush model      347 delivered (seed 1), 61 partial
+                                                             packets lost in 728 flush clocks
+   ``outer_stream``    Packets equal to the model            240 received, 0 mismatches,
                                                              0 unflagged wrong
-   ``outer_stream``    Packets lost at the flush             2, the bus packet completed
+   ``outer_stream``    Packets lost at the flush             0, the bus packet and 2 stored
+                                                             packets delivered
    ``outer_stream``    Packets lost at the reset             3, the bus packet included
    ``outer_stream``    Counters after the flush              Equal to the model
    ==================  ====================================  ===================================

@@ -79,8 +79,7 @@ module cdm_outer_pfifo
   // ---------------------------------------------------------------------------
   // Read side
   // ---------------------------------------------------------------------------
-  // Fetches stay inside one packet, so at most one packet is past the memory
-  // and a flush can tell exactly which packet is on the bus.
+  // Fetches stay inside one packet, so at most one packet is past the memory.
   logic                           read_active_r;
   logic        [PFIFO_ADDR_W-1:0] read_base_r;
   logic        [  BYTE_IDX_W-1:0] read_index_r;
@@ -98,7 +97,7 @@ module cdm_outer_pfifo
   pfifo_word_t                    head;
   logic                           head_last;
 
-  assign start = !read_active_r && (stored_r != '0) && !i_flush;
+  assign start = !read_active_r && (stored_r != '0);
   assign fetch = read_active_r && (32'(read_index_r) < PACKET_BYTES) &&
       (32'(queue_count) + 32'(fetch_r) < PFIFO_QUEUE);
   assign pop = o_ts_tvalid && i_ts_tready;
@@ -130,7 +129,8 @@ module cdm_outer_pfifo
   // ---------------------------------------------------------------------------
   // Count and write base
   // ---------------------------------------------------------------------------
-  // A flush keeps only the packet on the bus and writes again behind it.
+  // A flush changes neither the count nor the write base, so the bytes of a
+  // partly written packet are overwritten by the next packet.
   always_comb begin
     stored_nxt     = stored_r;
     write_base_nxt = write_base_r;
@@ -144,15 +144,6 @@ module cdm_outer_pfifo
       2'b01:   stored_nxt = stored_r - 1'b1;
       default: stored_nxt = stored_r;
     endcase
-    if (i_flush) begin
-      if (read_active_r && !release_packet) begin
-        stored_nxt     = PFIFO_COUNT_W'(1);
-        write_base_nxt = next_base(read_base_r);
-      end else begin
-        stored_nxt     = '0;
-        write_base_nxt = release_packet ? next_base(read_base_r) : read_base_r;
-      end
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -220,6 +211,10 @@ module cdm_outer_pfifo
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [PFIFO_COUNT_W-1:0] stored_kept;
+
+  assign stored_kept = stored_r - PFIFO_COUNT_W'(release_packet);
+
   property p_tvalid_held;
     @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ts_tvalid && !i_ts_tready |=> o_ts_tvalid;
   endproperty
@@ -257,14 +252,24 @@ module cdm_outer_pfifo
   assert property (p_whole_packets)
   else $error("cdm_outer_pfifo: packet started before the previous one ended");
 
-  // After a flush only the packet on the bus is left
-  property p_flush_keeps_bus_packet;
-    @(posedge i_clk) disable iff (!i_rst_n) i_flush |=> (32'(stored_r) == 32'(read_active_r)) &&
-        !write_active_r;
+  // A flush drops only the packet being written
+  property p_flush_keeps_count;
+    @(posedge i_clk) disable iff (!i_rst_n) i_flush |=> stored_r == $past(
+        stored_kept
+    );
   endproperty
-  a_flush_keeps_bus_packet :
-  assert property (p_flush_keeps_bus_packet)
-  else $error("cdm_outer_pfifo: flush left whole packets behind");
+  a_flush_keeps_count :
+  assert property (p_flush_keeps_count)
+  else $error("cdm_outer_pfifo: flush changed the stored packet count");
+
+  property p_flush_rewinds_write;
+    @(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !write_active_r && $stable(
+        write_base_r
+    );
+  endproperty
+  a_flush_rewinds_write :
+  assert property (p_flush_rewinds_write)
+  else $error("cdm_outer_pfifo: flush moved the write base");
 `endif
 
 endmodule

@@ -52,25 +52,31 @@ module tb;
   // Reference queue
   // ---------------------------------------------------------------------------
   // A packet is admitted when fewer than 16 packets are stored at its first
-  // byte, counting the one being read until its last byte is taken.
+  // byte, counting the one being read until its last byte is taken. A flush
+  // loses only the packet being written, and a reset loses every packet.
   typedef struct {
     int   number;
     logic error;
   } packet_t;
 
-  packet_t       expected_q      [           $];
+  packet_t       expected_q          [           $];
   int            stored_model;
   bit            writing_model;
   int            drops_model;
   int            drops_seen;
+  int            flush_clocks;
+  int            flush_clocks_stored;
+  int            flush_releases;
+  int            flush_lost;
   int            delivered;
   int            errors;
   int            sequence_number;
   int            ready_percent;
   bit            sink_hold;
+  bit            random_flush;
   int            byte_index;
   logic          packet_error;
-  logic    [7:0] packet_bytes    [PACKET_BYTES];
+  logic    [7:0] packet_bytes        [PACKET_BYTES];
 
   function automatic logic [7:0] payload(int number, int index);
     if (index == 0) return 8'h47;
@@ -79,22 +85,42 @@ module tb;
   endfunction
 
   initial begin
-    stored_model    = 0;
-    writing_model   = 1'b0;
-    drops_model     = 0;
-    drops_seen      = 0;
-    delivered       = 0;
-    errors          = 0;
-    sequence_number = 0;
-    ready_percent   = 60;
-    sink_hold       = 1'b1;
-    byte_index      = 0;
+    stored_model        = 0;
+    writing_model       = 1'b0;
+    drops_model         = 0;
+    drops_seen          = 0;
+    flush_clocks        = 0;
+    flush_clocks_stored = 0;
+    flush_releases      = 0;
+    flush_lost          = 0;
+    delivered           = 0;
+    errors              = 0;
+    sequence_number     = 0;
+    ready_percent       = 60;
+    sink_hold           = 1'b1;
+    byte_index          = 0;
   end
 
-  // Admission model and drop pulses
+  // Admission, flush and drop pulses
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      // handled by the flush and reset sequences
+    if (!rst_n) begin
+      expected_q.delete();
+      stored_model  = 0;
+      writing_model = 1'b0;
+    end else if (flush) begin
+      flush_clocks++;
+      if (stored_model > 1) begin
+        flush_clocks_stored++;
+      end
+      if (writing_model) begin
+        void'(expected_q.pop_back());
+        writing_model = 1'b0;
+        flush_lost++;
+      end
+      if (tvalid && tready && tlast) begin
+        stored_model--;
+        flush_releases++;
+      end
     end else begin
       if (in_valid && in_first) begin
         writing_model = (stored_model < PFIFO_PACKETS);
@@ -250,6 +276,22 @@ module tb;
     end
   endtask
 
+  // The model's queue right after a flush, checked before the sink drains it
+  task automatic expect_kept(input int packets);
+    if (expected_q.size() != packets) begin
+      $error("tb: model keeps %0d packets after the flush, scenario needs %0d", expected_q.size(),
+             packets);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_delivered(input int start, input int packets);
+    if (delivered - start != packets) begin
+      $error("tb: %0d packets delivered after the flush, expected %0d", delivered - start, packets);
+      errors++;
+    end
+  endtask
+
   task automatic wait_drained();
     int clocks;
     clocks = 0;
@@ -268,6 +310,7 @@ module tb;
   // ---------------------------------------------------------------------------
   initial begin
     int drops_before;
+    int delivered_before;
     rst_n = 1'b0;
     flush = 1'b0;
     repeat (10) @(posedge clk);
@@ -309,6 +352,7 @@ module tb;
     while (byte_index < 50) @(posedge clk);
     sink_hold = 1'b1;
     write_packet(0, 100);
+    delivered_before = delivered;
     flush <= 1'b1;
     @(posedge clk);
     flush <= 1'b0;
@@ -318,16 +362,13 @@ module tb;
       @(posedge clk);
     end
     sequence_number++;
-    // Only the packet on the bus survives
-    expected_q    = expected_q[0:0];
-    stored_model  = 1;
-    writing_model = 1'b0;
+    expect_kept(5);
     sink_hold     = 1'b0;
     ready_percent = 40;
-    wait_drained();
     write_packet(1, PACKET_BYTES);
     write_packet(0, PACKET_BYTES);
     wait_drained();
+    expect_delivered(delivered_before, 7);
 
     // Flush with nothing on the bus and a packet half written
     sink_hold = 1'b1;
@@ -335,9 +376,8 @@ module tb;
     flush <= 1'b1;
     repeat (3) @(posedge clk);
     flush <= 1'b0;
-    expected_q.delete();
-    writing_model = 1'b0;
     sequence_number++;
+    expect_kept(0);
     repeat (20) @(posedge clk);
     if (tvalid) begin
       $error("tb: a flushed partial packet reached the bus");
@@ -347,6 +387,64 @@ module tb;
     write_packet(0, PACKET_BYTES);
     wait_drained();
 
+    // Flush of a full FIFO while the sink keeps taking bytes and a dropped
+    // packet is offered
+    sink_hold = 1'b1;
+    for (int p = 0; p < 16; p++) begin
+      write_packet(0, PACKET_BYTES);
+    end
+    delivered_before = delivered;
+    drops_before     = drops_seen;
+    push_bytes(sequence_number, 0, 30, 0, 1'b0);
+    sequence_number++;
+    repeat (40) @(posedge clk);
+    sink_hold     = 1'b0;
+    ready_percent = 100;
+    flush <= 1'b1;
+    repeat (400) @(posedge clk);
+    flush <= 1'b0;
+    if (drops_seen - drops_before != 1) begin
+      $error("tb: %0d drops at the full FIFO, expected 1", drops_seen - drops_before);
+      errors++;
+    end
+    ready_percent = 50;
+    write_packet(0, PACKET_BYTES);
+    wait_drained();
+    expect_delivered(delivered_before, 17);
+
+    // Random flushes of 1 to 4 clocks under random backpressure
+    random_flush = 1'b1;
+    fork
+      begin
+        for (int p = 0; p < 300; p++) begin
+          ready_percent = (p / 40) % 2 == 0 ? 80 : 10;
+          write_packet($urandom_range(0, 1), PACKET_BYTES);
+          repeat ($urandom_range(0, 200)) @(posedge clk);
+        end
+        random_flush = 1'b0;
+      end
+      begin
+        while (random_flush) begin
+          @(posedge clk);
+          if ($urandom_range(0, 999) == 0) begin
+            flush <= 1'b1;
+            repeat ($urandom_range(1, 4)) @(posedge clk);
+            flush <= 1'b0;
+          end
+        end
+      end
+    join
+    wait_drained();
+    $display("METRIC flush_clocks %0d", flush_clocks);
+    $display("METRIC flush_clocks_stored %0d", flush_clocks_stored);
+    $display("METRIC flush_releases %0d", flush_releases);
+    $display("METRIC flush_lost %0d", flush_lost);
+    if (flush_clocks_stored == 0 || flush_releases == 0 || flush_lost == 0) begin
+      $error("tb: flushes missed a case: %0d clocks with stored packets, %0d releases, %0d lost",
+             flush_clocks_stored, flush_releases, flush_lost);
+      errors++;
+    end
+
     // Reset in mid-traffic, then a transfer right after it
     sink_hold = 1'b1;
     write_packet(0, PACKET_BYTES);
@@ -354,9 +452,6 @@ module tb;
     rst_n <= 1'b0;
     @(posedge clk);
     rst_n <= 1'b1;
-    expected_q.delete();
-    stored_model  = 0;
-    writing_model = 1'b0;
     sequence_number++;
     @(posedge clk);
     if (tvalid) begin

@@ -36,15 +36,16 @@ def main():
             fail(f"packets.txt line {number + 1} unparsed")
         received.append((parts[0] == "1", parts[1]))
 
-    # Scoreboard: every unflagged packet is the transmitted one, in order
+    # Scoreboard: every unflagged packet carries a transmitted sequence number
+    # in bytes 1 to 4, has that packet's content and arrives in order
     wrong = 0
     last_index = -1
-    by_content = {data: int(index) for index, data in transmitted.items()}
+    seen = set()
     for number, (flagged, data) in enumerate(received):
         if flagged:
             continue
-        index = by_content.get(data)
-        if index is None:
+        index = int(data[2:10], 16)
+        if transmitted.get(str(index)) != data:
             print(f"unflagged packet {number} matches no transmitted packet")
             wrong += 1
         elif index <= last_index:
@@ -52,10 +53,12 @@ def main():
             wrong += 1
         else:
             last_index = index
+            seen.add(index)
     print(f"METRIC unflagged_wrong {wrong}")
 
-    # Exact sequence per segment. The flushed segment delivers a prefix that
-    # ends with the packet that was on the bus.
+    # Exact sequence per segment. The flush comes 800 bits after the last
+    # codeword of its segment completes, far beyond the decoder latency, so
+    # the FIFO holds the rest of the segment and all of it must arrive.
     position = 0
     mismatches = 0
     flushed_seen = False
@@ -63,11 +66,17 @@ def main():
     for number, segment in enumerate(expected):
         packets = segment["packets"]
         if segment["flushed"]:
-            count = flush_packets + 1 - position
-            if count < 1 or count > len(packets):
-                fail(f"segment {number}: {count} packets before the flush, model has {len(packets)}")
-            print(f"METRIC flush_discarded {len(packets) - count}")
-            packets = packets[:count]
+            bus = flush_packets + 1 - position
+            if bus < 1 or bus > len(packets):
+                fail(f"segment {number}: bus packet {bus} at the flush, model has {len(packets)}")
+            stored = len(packets) - bus
+            print(f"METRIC flush_stored {stored}")
+            if stored < 1:
+                fail(f"segment {number}: no whole packet stored behind the bus packet at the flush")
+            unseen = [p["index"] for p in packets[bus:] if not p["fail"] and p["index"] not in seen]
+            if unseen:
+                print(f"packets stored at the flush missing from the scoreboard: {unseen}")
+                mismatches += len(unseen)
             flushed_seen = True
         if segment["reset"]:
             # Packets not wholly taken before the reset are lost
