@@ -11,7 +11,9 @@ the rows to the table. Rows already in the table are never redrawn.
 run: applies each row to a copy of its file and runs the row's test against
 the copy. A row is killed when the test fails after the copy has built. A
 copy that does not build, or a row whose old text is no longer on its line,
-is an error of the table, not a kill.
+is an error of the table, not a kill. A row whose waiver column reads
+"eqy: <job>" is run as an equivalence proof of the copy instead, and passes
+only if the proof does. Any other waiver text excuses a survivor, at most two.
 """
 
 import argparse
@@ -221,6 +223,17 @@ def run_row(row, args):
         log.write(f"$ {' '.join(cmd)}\n{proc.stdout}\n[exit {proc.returncode}]\n")
         return proc.returncode, proc.stdout
 
+    if row["waiver"].startswith("eqy:"):
+        # An equivalence proof between the product file and the copy, with the
+        # token MUTANT_COPY in the job standing for the copy.
+        job = ROOT / row["waiver"].split(":", 1)[1].strip()
+        if not job.is_file():
+            return "no proof job"
+        work = build / "eqy.eqy"
+        work.write_text(job.read_text().replace("MUTANT_COPY", str(copy)))
+        code, out = step(["eqy", "-f", str(work), "-d", str(build / "eqy")])
+        return "equivalent" if code == 0 else "not proved"
+
     rel_list = os.path.relpath(filelist, ROOT)
     code, _ = step(shlex.split(args.build_check.format(filelist=rel_list, top="tb")))
     if code != 0:
@@ -255,14 +268,20 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda r: (r, run_row(r, args)), rows))
     killed = bad = 0
+    waivers = 0
     for row, result in results:
-        waived = result == "survived" and row["waiver"]
-        if result == "killed":
+        waived = result == "survived" and bool(row["waiver"]) and \
+            not row["waiver"].startswith("eqy:")
+        waivers += waived
+        if result in ("killed", "equivalent"):
             killed += 1
         elif not waived:
             bad += 1
         tag = "WAIVED" if waived else result.upper()
         print(f"{tag:12} {row['id']:>3} {row['file']}:{row['line']}  {row['test']}")
+    if waivers > 2:
+        print(f"{waivers} survivors waived, more than the 2 allowed")
+        bad += waivers - 2
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 
