@@ -1,0 +1,230 @@
+==================================
+Chertsey-DEMOD Top-Level Testbench
+==================================
+
+1. Design
+=========
+
+The top-level testbench drives ``cdm_demod`` from its ports alone, as a
+tuner, an ADC, firmware and a transport-stream sink would. An OFDM
+transmitter written from the reference chapter (OFDM for Digital Broadcasting
+Applications, sections 3.2 and 3.4.1) and the loaded table sets produces
+baseband symbols. A channel, an IF converter, a tuner and a 12-bit ADC turn
+them into the sample stream on ``i_adc_data``. A firmware model loads the
+tables and registers over APB, and a sink with random backpressure takes the
+packets and hands them to a scoreboard. Monitors watch the unit-boundary nets
+of section 5.1 of the architecture description.
+
+Every ADC sample driven into the block is also written to a capture file that
+the reference receiver in ``dv/model`` reads, so the model and the block see
+the same seeds. The testbench is written in plain classes and runs in the
+simulator and in Verilator.
+
+The parts are listed below.
+
+.. table:: Testbench parts
+
+   ========================  ==========================  ====================================================
+   File                      Part                        Function
+   ========================  ==========================  ====================================================
+   cdm_tx_pkg.sv             ``cdm_ofdm_tx``             Packets, outer and inner coding, mapping, pilots, TPS,
+                                                         inverse FFT and guard interval
+   cdm_tx_pkg.sv             ``cdm_tables``              Table sets from ``dv/tests/cases`` and their rule
+                                                         checks
+   cdm_chan_pkg.sv           ``cdm_channel``             Stages on complex baseband: static echoes, carrier
+                                                         offset, AWGN
+   cdm_chan_pkg.sv           ``cdm_if_converter``        Resampling to the ADC rate and mixing to a quarter of
+                                                         it, with an optional sampling offset
+   cdm_chan_pkg.sv           ``cdm_adc``                 Tuner gain from ``o_agc_gain``, DC offset, rounding
+                                                         and clipping to 12 bits
+   cdm_chan_pkg.sv           ``cdm_adc_source``          The chain above and the capture files
+   cdm_fw_pkg.sv             ``cdm_apb_driver``          APB4 reads and writes with PSTRB, PSLVERR and wait
+                                                         checks
+   cdm_fw_pkg.sv             ``cdm_firmware``            Table loading, register programming, lock polling
+   cdm_ts_pkg.sv             ``cdm_ts_sink``             AXI4-Stream sink with backpressure and protocol checks
+   cdm_ts_pkg.sv             ``cdm_scoreboard``          Packet order and content against the transmitter
+   cdm_mon_pkg.sv            ``cdm_soft_checker``        Soft metrics against the recursion on the equalized
+                                                         cell
+   cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
+   cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
+   cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
+   ========================  ==========================  ====================================================
+
+2. Stimulus
+===========
+
+2.1 Transmitter
+---------------
+
+The transmitter follows the conventions of section 4 of the architecture
+description, which the reference model shares. Packet n carries 0x47, then n
+as a 32-bit big-endian number in bytes 1 to 4, then 183 bytes of an
+X^31 + X^28 + 1 sequence that runs across packets, taken MSB first and seeded
+with the payload seed. Packet 0 opens an energy-dispersal group. The first
+2244 bytes out of the Forney interleaver, which hold its zero fill, are never
+sent, so transmission starts with byte 2244 of the interleaved stream and
+symbol 0 of a frame. The TPS bits follow the reference model's layout (sync
+word, inverted on odd frames, length 23, frame number, constellation, rate,
+guard, mode and a BCH parity).
+
+Baseband samples have unit power per cell on each FFT bin. Carrier k sits at
+bin (k − (K − 1)/2) modulo Nu.
+
+2.2 Channel, tuner and ADC
+--------------------------
+
+The channel runs its stages in the order they are added. Each stage reports
+how it changes the mean power, and the ADC level is set from that figure
+before the first sample. The stages and settings are listed below.
+
+.. table:: Channel and ADC settings
+
+   =====================  ===============================================================
+   Setting                Meaning
+   =====================  ===============================================================
+   Echo                   Delay in baseband samples, amplitude and phase, beside a unit
+                          main path
+   Carrier offset         Offset in carrier spacings
+   AWGN                   C/N in dB against the mean cell power on each FFT bin
+   Sampling offset        ADC clock error in ppm, applied in the IF converter
+   ADC RMS                400 codes at gain word 0x800 (the reference model's level)
+   Tuner gain             (o_agc_gain − 0x800) / 16 dB, applied to the IF
+   DC offset              Codes added before rounding
+   =====================  ===============================================================
+
+The IF converter evaluates a Kaiser-windowed sinc (β = 9, 64 taps, cut-off at
+half the baseband rate) at each ADC instant, so one path serves the four
+bandwidths and a sampling offset. The filter is centred on the output
+instant, which keeps the capture on the baseband timeline of the reference
+model. The real IF is Re{u(n)·j^n}.
+
+The interface specification gives ``o_agc_gain`` as dB-linear but no scale.
+The tuner model takes 1/16 dB per LSB, the unit of the AGC target.
+
+2.3 Capture files
+-----------------
+
+Each run leaves the files below in its output folder.
+
+.. table:: Output files
+
+   ==============  ===============================================================
+   File            Content
+   ==============  ===============================================================
+   adc.bin         Every ADC sample driven, int16 little-endian
+   adc.json        Sidecar read by the reference receiver: mode, guard, bandwidth,
+                   constellation, rate, tables folder, seeds, channel settings
+   packets.hex     Every packet the transmitter coded, 376 hex digits a line
+   ==============  ===============================================================
+
+3. Firmware
+===========
+
+After ``i_rst_n`` the firmware reads ``ID``, loads the position lists of both
+modes, the bit permutation of the programmed constellation, H(q) of the
+programmed mode and the interpolator sets, and reads every entry back. It then
+writes ``TX_CFG`` one byte lane at a time, writes ``CHEST_CFG``, ``ED_SEED``
+and ``TPS_SYNC``, and sets ``CTRL.acq_enable``. Illegal values (constellation
+3, energy-dispersal seed 0), an unassigned register offset and the reserved
+capture window must answer PSLVERR and leave the registers unchanged. After a
+hard reset only the position lists and registers are loaded again, and the
+bank tables are expected to hold their contents.
+
+4. Checks
+=========
+
+Every check below counts into the verdict, and ``TEST PASSED`` is printed only
+when all counts are zero.
+
+.. table:: Checks
+
+   ==============================  ====================================================================
+   Checker                         Rule
+   ==============================  ====================================================================
+   Scoreboard                      Every unflagged packet equals the transmitted packet with its
+                                   sequence number and follows the previous packet directly. A flagged
+                                   packet may be wrong and takes the next number. A gap is accepted
+                                   only across a reset or flush, and never a repeat.
+   Sink                            tuser[0] on the first byte only, tlast on byte 188 only, tuser[1]
+                                   constant in a packet, 0x47 first, the transport error indicator on
+                                   flagged packets, tvalid and the beat held while tready is low
+   APB driver                      PSLVERR as expected, PRDATA 0 on an error, PREADY within 80 cycles
+   Port assertions                 PREADY and tvalid low in reset, outputs known after reset, PRDATA
+                                   and PSLVERR 0 outside the completing cycle, o_agc_gain changes only
+                                   with o_agc_update, o_lock equal to LOCK_STATE.lock
+   Stream monitors                 Minimum spacing, first and last framing, beats per symbol (K
+                                   carriers, 1512 or 6048 data cells, 17 or 68 TPS cells), descriptor
+                                   constant in a symbol, seq one more than the last or seq_break
+   Cell tags                       The estimator's cell type of every carrier against the loaded
+                                   position lists and the scattered-pilot rule
+   Soft metrics                    Every depunctured pair within one LSB of the recursion of section
+                                   4.3 of the architecture description, applied to the equalized cells
+                                   of the same symbol, after symbol and bit deinterleaving
+   Decoded bits                    Reported, never failed. The Viterbi output is aligned to the
+                                   transmitted information bits and its bit errors are counted, to
+                                   tell a decoder fault from an outer-decoder fault
+   Lock interrupt                  After each lock IRQ_STATUS.lock_gained is set and o_irq is high,
+                                   and o_irq is low in the cycle after IRQ_STATUS is cleared
+   Status registers                SDM_ERASED and DROP_COUNT 0, UNCORRECTABLE 0 on clean channels
+   Watchdog                        A run that passes its cycle limit ends with ``$fatal``
+   ==============================  ====================================================================
+
+A continual pilot on the scattered-pilot grid may be tagged as either pilot
+type. The soft-metric checker aligns the pair stream to the equalized symbols
+on the first 64 pairs after each restart, so symbols that the demapper never
+passes on (before its first full symbol) are skipped and counted, not failed.
+
+When a test stops early it reports the beats and symbols seen on each
+boundary stream, the first silent one, and the status registers.
+
+5. Tests
+========
+
+The tests are listed below. The 2K tests use QPSK, rate 1/2, guard 1/4 and an
+8 MHz channel, where one symbol takes 92,160 cycles.
+
+.. table:: Top-level tests
+
+   ====================  ========================================================  =====================================
+   Test                  Stimulus                                                  Passes when
+   ====================  ========================================================  =====================================
+   tx_model_loopback     Transmitter and channel only, four captures: 2K QPSK      The reference receiver decodes every
+                         1/2 8 MHz; 2K 16-QAM 3/4 guard 1/8 7 MHz with an echo,    packet correctly and in order, MER
+                         −2.37 spacings, 28 dB C/N and DC; 2K 64-QAM 2/3 guard     of at least 50 dB (45 dB in 8K) on
+                         1/16 5 MHz; 8K 64-QAM 7/8 guard 1/32 6 MHz                the noiseless captures
+   tb_checkers           Soft-metric checker, scoreboard, sink and decoded-bit     Hand-worked metrics match, planted
+                         checker on known inputs and planted faults                faults are caught, clean input passes
+   top_2k_qpsk           Noiseless, random backpressure                            Lock within 150 symbols, 24 packets
+                                                                                   correct and in order
+   top_2k_qpsk_awgn      10 dB C/N                                                 As above
+   top_2k_qpsk_echo      Echo of 0.7 at 307 samples and 40°, inside the guard      As above
+   top_2k_hard_reset     i_rst_n under a packet, then an APB setup and an ADC      12 packets before and 12 after, and
+                         sample in the first cycle after it                        the checks of section 4
+   top_2k_soft_reset     CTRL.soft_reset under a packet for 2 symbols, then an     As above
+                         APB setup, an ADC sample and a ready sink in the first
+                         cycle after the flush ends
+   ====================  ========================================================  =====================================
+
+The DUT tests also run the reference receiver on their capture (``check.py``)
+to show that the stimulus itself was clean.
+
+6. Running
+==========
+
+From the repository root, ``make test TESTS=top_`` runs the top-level tests,
+and one folder at a time runs with ``python3 dv/run_tests.py --sim '<command>'
+<name>``, where the simulator command comes from the Makefile. The same file
+lists build in Verilator with ``verilator --binary --timing --assert -f
+dv/top/<name>/test.f --top-module tb``. The testbench never relies on the
+DUT's initial values. Tests whose folder holds ``random_init.txt``
+(``top_2k_qpsk`` and ``top_2k_soft_reset``) run a second time with every
+register of ``cdm_demod`` started from random values.
+
+7. Limitations
+==============
+
+Rayleigh echoes, Doppler, phase noise and AGC steps are not modelled yet.
+They will be added as channel stages beside the present ones. The sampling
+offset is modelled but no test uses it. The lock invariant (no lock while the
+residual offset exceeds its threshold) is not checked, because the tracking
+loops and their thresholds are not part of this release.

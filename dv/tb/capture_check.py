@@ -1,0 +1,61 @@
+#!/usr/bin/env python3
+# =============================================================================
+# capture_check.py : reference receiver on a top-level test capture
+# =============================================================================
+
+import os
+import sys
+
+sys.dont_write_bytecode = True
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+
+import numpy as np  # noqa: E402
+
+from model import rx  # noqa: E402
+
+
+def read_packets(path):
+    packets = []
+    with open(path) as handle:
+        for line in handle:
+            text = line.strip()
+            if text:
+                packets.append(np.frombuffer(bytes.fromhex(text), dtype=np.uint8))
+    return packets
+
+
+def check(outdir, name, minimum, mer_floor=None):
+    """Decodes OUTDIR/adc.bin and requires every packet correct and in order."""
+    sent = read_packets(os.path.join(outdir, "packets.hex"))
+    result = rx.receive(os.path.join(outdir, "adc.bin"))
+    packets = result["packets"]
+    sequences = [int.from_bytes(bytes(p["data"][1:5]), "big") for p in packets]
+    flagged = sum(1 for p in packets if p["error"])
+    wrong = sum(1 for p, s in zip(packets, sequences)
+                if not p["error"] and (s >= len(sent) or not np.array_equal(p["data"], sent[s])))
+    print(f"METRIC {name} model_packets {len(packets)} flagged {flagged} wrong {wrong} "
+          f"mer {result['mer_db']:.2f} dB")
+    failures = []
+    if len(packets) < minimum:
+        failures.append(f"model decoded {len(packets)} packets, expected at least {minimum}")
+    if flagged or wrong:
+        failures.append(f"model found {flagged} flagged and {wrong} wrong packets")
+    if sequences and sequences != list(range(sequences[0], sequences[0] + len(sequences))):
+        failures.append("model packets out of order or missing")
+    if mer_floor is not None and not result["mer_db"] >= mer_floor:
+        failures.append(f"model MER {result['mer_db']:.2f} dB below {mer_floor} dB")
+    for text in failures:
+        print(f"FAIL {name}: {text}")
+    return 1 if failures else 0
+
+
+def main(name, minimum, mer_floor=None):
+    if len(sys.argv) != 2:
+        print("usage: check.py OUTDIR")
+        return 2
+    try:
+        return check(sys.argv[1], name, minimum, mer_floor)
+    except Exception as error:  # a capture that cannot be decoded fails
+        print(f"FAIL {name}: {type(error).__name__}: {error}")
+        return 1

@@ -1,0 +1,491 @@
+// =============================================================================
+// cdm_chan_pkg.sv : channel, IF conversion, tuner and ADC models
+// =============================================================================
+
+package cdm_chan_pkg;
+  import cdm_pkg::*;
+  import cdm_tx_pkg::*;
+
+  localparam real ADC_RATE_MHZ = 256.0 / 7.0;
+  localparam real BASEBAND_RATE_MHZ = 64.0 / 7.0;
+  localparam int ADC_MAX = (1 << (ADC_W - 1)) - 1;
+  localparam int ADC_MIN = -(1 << (ADC_W - 1));
+
+  // ===========================================================================
+  // Channel stages
+  // ===========================================================================
+  // Each stage works on one complex baseband sample at a time and reports how
+  // it changes the mean power, which sets the ADC level before any sample runs.
+  virtual class cdm_chan_stage;
+    pure virtual function void process(ref real re, ref real im);
+    pure virtual function real output_power(real input_power);
+    pure virtual function string describe();
+  endclass
+
+  // Static echoes beside a unit main path
+  class cdm_echo_stage extends cdm_chan_stage;
+    int unsigned       delays    [ $];
+    real               gain_re   [ $];
+    real               gain_im   [ $];
+    local real         history_re[];
+    local real         history_im[];
+    local int unsigned head;
+
+    function void add(int unsigned delay, real amplitude, real phase_deg);
+      delays.push_back(delay);
+      gain_re.push_back(amplitude * $cos(phase_deg * PI / 180.0));
+      gain_im.push_back(amplitude * $sin(phase_deg * PI / 180.0));
+      resize();
+    endfunction
+
+    local function void resize();
+      int unsigned longest = 0;
+      foreach (delays[i]) if (delays[i] > longest) longest = delays[i];
+      history_re = new[longest + 1];
+      history_im = new[longest + 1];
+      foreach (history_re[i]) begin
+        history_re[i] = 0.0;
+        history_im[i] = 0.0;
+      end
+      head = 0;
+    endfunction
+
+    virtual function void process(ref real re, ref real im);
+      int unsigned size = history_re.size();
+      real         out_re = re;
+      real         out_im = im;
+      int unsigned slot;
+      history_re[head] = re;
+      history_im[head] = im;
+      foreach (delays[i]) begin
+        slot = (head + size - delays[i]) % size;
+        out_re += gain_re[i] * history_re[slot] - gain_im[i] * history_im[slot];
+        out_im += gain_re[i] * history_im[slot] + gain_im[i] * history_re[slot];
+      end
+      head = (head + 1) % size;
+      re   = out_re;
+      im   = out_im;
+    endfunction
+
+    virtual function real output_power(real input_power);
+      real total = 1.0;
+      foreach (gain_re[i]) total += gain_re[i] * gain_re[i] + gain_im[i] * gain_im[i];
+      return input_power * total;
+    endfunction
+
+    virtual function string describe();
+      string text = "[";
+      foreach (delays[i]) begin
+        text = {
+          text,
+          $sformatf("%s[%0d, %.6f, %.6f]", (i == 0) ? "" : ", ", delays[i], gain_re[i], gain_im[i])
+        };
+      end
+      return {text, "]"};
+    endfunction
+  endclass
+
+  // Carrier offset in carrier spacings
+  class cdm_carrier_offset_stage extends cdm_chan_stage;
+    real          offset;
+    local real    step;
+    local longint count;
+
+    function new(real offset, int unsigned nu);
+      this.offset = offset;
+      step = 2.0 * PI * offset / nu;
+      count = 0;
+    endfunction
+
+    virtual function void process(ref real re, ref real im);
+      real angle = step * count;
+      real rotated_re = re * $cos(angle) - im * $sin(angle);
+      real rotated_im = re * $sin(angle) + im * $cos(angle);
+      re = rotated_re;
+      im = rotated_im;
+      count++;
+    endfunction
+
+    virtual function real output_power(real input_power);
+      return input_power;
+    endfunction
+
+    virtual function string describe();
+      return $sformatf("%.6f", offset);
+    endfunction
+  endclass
+
+  // White noise at C/N against the mean cell power on each FFT bin
+  class cdm_awgn_stage extends cdm_chan_stage;
+    real          cn_db;
+    real          variance;
+    local cdm_rng rng;
+    local real    sigma;
+
+    function new(real cn_db, real cell_power, longint unsigned seed);
+      this.cn_db = cn_db;
+      variance = cell_power / (10.0 ** (cn_db / 10.0));
+      sigma = $sqrt(variance / 2.0);
+      rng = new(seed);
+    endfunction
+
+    virtual function void process(ref real re, ref real im);
+      re += sigma * rng.gauss();
+      im += sigma * rng.gauss();
+    endfunction
+
+    virtual function real output_power(real input_power);
+      return input_power + variance;
+    endfunction
+
+    virtual function string describe();
+      return $sformatf("%.3f", cn_db);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Channel
+  // ===========================================================================
+  class cdm_channel;
+    cdm_ofdm_tx              source;
+    cdm_chan_stage           stages    [$];
+    cdm_echo_stage           echoes;
+    cdm_carrier_offset_stage carrier;
+    cdm_awgn_stage           noise;
+    longint unsigned         noise_seed     = 1;
+    longint                  samples;
+
+    function new(cdm_ofdm_tx source);
+      this.source = source;
+      samples = 0;
+    endfunction
+
+    // Stages run in the order they are added
+    function void add_echo(int unsigned delay, real amplitude, real phase_deg);
+      if (echoes == null) begin
+        echoes = new();
+        stages.push_back(echoes);
+      end
+      echoes.add(delay, amplitude, phase_deg);
+    endfunction
+
+    function void add_carrier_offset(real offset);
+      carrier = new(offset, source.config_h.nu());
+      stages.push_back(carrier);
+    endfunction
+
+    function void add_noise(real cn_db, longint unsigned seed);
+      noise_seed = seed;
+      noise = new(cn_db, source.mean_cell_power, seed);
+      stages.push_back(noise);
+    endfunction
+
+    function real output_power();
+      cdm_tx_config config_h = source.config_h;
+      real power = source.mean_cell_power * config_h.carriers() / config_h.nu();
+      foreach (stages[i]) power = stages[i].output_power(power);
+      return power;
+    endfunction
+
+    function void next_sample(output real re, output real im);
+      source.next_sample(re, im);
+      foreach (stages[i]) stages[i].process(re, im);
+      samples++;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Baseband to real IF at a quarter of the ADC rate
+  // ===========================================================================
+  // Samples the baseband signal at ADC instants through a Kaiser-windowed
+  // sinc read from a fine table, so every bandwidth and a sampling offset use
+  // one path. The filter is centred on the output instant, which keeps the
+  // capture aligned with the baseband timeline for the reference model.
+  class cdm_if_converter;
+    localparam int unsigned HALF_TAPS = 32;
+    localparam int unsigned TABLE_STEP = 512;
+    localparam real KAISER_BETA = 9.0;
+
+    cdm_channel   channel;
+    real          sampling_offset_ppm;
+    local real    step;
+    local real    kernel              [];
+    local real    input_re            [$ ];
+    local real    input_im            [$ ];
+    local longint input_base;
+    local longint input_count;
+    longint       output_count;
+
+    function new(cdm_channel channel, real sampling_offset_ppm = 0.0);
+      bandwidth_e bandwidth = channel.source.config_h.bandwidth;
+      this.channel = channel;
+      this.sampling_offset_ppm = sampling_offset_ppm;
+      step = BASEBAND_RATE_MHZ * bandwidth_mhz(bandwidth) / 8.0 / ADC_RATE_MHZ *
+          (1.0 + sampling_offset_ppm * 1.0e-6);
+      build_kernel();
+
+      // Zero baseband before the first sample
+      input_base  = -longint'(HALF_TAPS);
+      input_count = 0;
+      for (int i = 0; i < HALF_TAPS; i++) begin
+        input_re.push_back(0.0);
+        input_im.push_back(0.0);
+      end
+      output_count = 0;
+    endfunction
+
+    local function real bessel_i0(real x);
+      real sum = 1.0;
+      real term = 1.0;
+      for (int k = 1; k < 40; k++) begin
+        term = term * (x / (2.0 * k)) * (x / (2.0 * k));
+        sum += term;
+      end
+      return sum;
+    endfunction
+
+    local function void build_kernel();
+      int unsigned size = 2 * HALF_TAPS * TABLE_STEP + 2;
+      real         t;
+      real         ratio;
+      real         sinc;
+      kernel = new[size];
+      foreach (kernel[i]) begin
+        t = real'(i) / TABLE_STEP - HALF_TAPS;
+        ratio = t / HALF_TAPS;
+        if (ratio * ratio >= 1.0) begin
+          kernel[i] = 0.0;
+        end else begin
+          sinc = (t == 0.0) ? 1.0 : $sin(PI * t) / (PI * t);
+          kernel[i] = sinc * bessel_i0(KAISER_BETA * $sqrt(1.0 - ratio * ratio)) /
+              bessel_i0(KAISER_BETA);
+        end
+      end
+    endfunction
+
+    local function real kernel_at(real t);
+      real position = (t + HALF_TAPS) * TABLE_STEP;
+      int  index;
+      real fraction;
+      if (position <= 0.0 || position >= kernel.size() - 1) return 0.0;
+      index = int'($floor(position));
+      fraction = position - index;
+      return kernel[index] + fraction * (kernel[index+1] - kernel[index]);
+    endfunction
+
+    // Baseband time of the next ADC sample, in baseband samples
+    function real baseband_time();
+      return real'(output_count) * step;
+    endfunction
+
+    // Next real IF sample, at unit scale
+    function real next_sample();
+      real    tau = baseband_time();
+      longint last = longint'($floor(tau)) + 64'(HALF_TAPS);
+      longint first = longint'($floor(tau)) - 64'(HALF_TAPS) + 1;
+      real    sample_re;
+      real    sample_im;
+      real    sum = 0.0;
+      bit     use_imag = output_count[0];
+      bit     negate = output_count[1] ^ output_count[0];
+
+      while (input_base + 64'(input_re.size()) <= last) begin
+        channel.next_sample(sample_re, sample_im);
+        input_re.push_back(sample_re);
+        input_im.push_back(sample_im);
+        input_count++;
+      end
+      while (input_base < first) begin
+        void'(input_re.pop_front());
+        void'(input_im.pop_front());
+        input_base++;
+      end
+
+      // Re of u * j^n takes Re, -Im, -Re, Im in turn
+      for (longint i = first; i <= last; i++) begin
+        sum += kernel_at(tau - i) * (use_imag ? input_im[i-input_base] : input_re[i-input_base]);
+      end
+      output_count++;
+      return negate ? -sum : sum;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Tuner and ADC
+  // ===========================================================================
+  class cdm_adc;
+    real         rms_target      = 400.0;  // ADC codes at the centre gain word
+    real         gain_db_per_lsb = 1.0 / 16.0;
+    int unsigned gain_centre     = 'h800;
+    real         dc_offset       = 0.0;
+    int unsigned clip_count;
+    local real   unit_scale;
+
+    // Scale so that the IF reaches rms_target at the centre gain word
+    function void set_input_power(real complex_power);
+      unit_scale = rms_target / $sqrt(complex_power / 2.0);
+      clip_count = 0;
+    endfunction
+
+    function real tuner_gain(logic [AGC_GAIN_W-1:0] gain_word);
+      real gain_db = (real'(gain_word) - real'(gain_centre)) * gain_db_per_lsb;
+      return 10.0 ** (gain_db / 20.0);
+    endfunction
+
+    function int convert(real value, logic [AGC_GAIN_W-1:0] gain_word);
+      real level = value * unit_scale * tuner_gain(gain_word) + dc_offset;
+      int  code;
+      if (level >= ADC_MAX) begin
+        clip_count++;
+        return ADC_MAX;
+      end
+      if (level <= ADC_MIN) begin
+        clip_count++;
+        return ADC_MIN;
+      end
+      code = int'($floor(level + 0.5));
+      return code;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // ADC capture for the reference model
+  // ===========================================================================
+  class cdm_capture;
+    string    prefix;
+    local int handle;
+    longint   count;
+
+    function new(string prefix);
+      this.prefix = prefix;
+      handle = $fopen({prefix, ".bin"}, "wb");
+      if (handle == 0) $fatal(1, "cannot open %s.bin", prefix);
+      count = 0;
+    endfunction
+
+    // int16, little-endian
+    function void write(int code);
+      logic [15:0] word = code[15:0];
+      $fwrite(handle, "%c%c", word[7:0], word[15:8]);
+      count++;
+    endfunction
+
+    function void close(string sidecar);
+      int json;
+      $fclose(handle);
+      json = $fopen({prefix, ".json"}, "w");
+      if (json == 0) $fatal(1, "cannot open %s.json", prefix);
+      $fwrite(json, "%s\n", sidecar);
+      $fclose(json);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Transmitter, channel, IF and ADC in one source
+  // ===========================================================================
+  class cdm_adc_source;
+    cdm_tx_config    config_h;
+    cdm_ofdm_tx      tx;
+    cdm_channel      channel;
+    cdm_if_converter converter;
+    cdm_adc          adc;
+    cdm_capture      capture;
+    real             sampling_offset_ppm = 0.0;
+    longint          samples;
+
+    function new(cdm_tx_config config_h);
+      this.config_h = config_h;
+      tx = new(config_h);
+      channel = new(tx);
+      adc = new();
+      samples = 0;
+    endfunction
+
+    // Call after the channel is set up and before the first sample
+    function void start(string capture_prefix = "");
+      converter = new(channel, sampling_offset_ppm);
+      adc.set_input_power(channel.output_power());
+      if (capture_prefix != "") capture = new(capture_prefix);
+    endfunction
+
+    function int next_sample(logic [AGC_GAIN_W-1:0] gain_word);
+      int code = adc.convert(converter.next_sample(), gain_word);
+      if (capture != null) capture.write(code);
+      samples++;
+      return code;
+    endfunction
+
+    function longint samples_per_symbols(int unsigned symbols);
+      real adc_per_baseband = ADC_RATE_MHZ / (BASEBAND_RATE_MHZ * bandwidth_mhz(
+          config_h.bandwidth
+      ) / 8.0);
+      return longint'($ceil(
+          symbols * tx.symbol_samples() * adc_per_baseband / (1.0 + sampling_offset_ppm * 1.0e-6)
+      ));
+    endfunction
+
+    function int unsigned whole_symbols();
+      return int'($floor(converter.baseband_time() / tx.symbol_samples()));
+    endfunction
+
+    function string sidecar();
+      string cn_db = (channel.noise == null) ? "null" : $sformatf("%.6f", channel.noise.cn_db);
+      string echoes = (channel.echoes == null) ? "[]" : channel.echoes.describe();
+      string offset = (channel.carrier == null) ? "0.0" : channel.carrier.describe();
+      return $sformatf(
+          {
+            "{\"mode\": \"%s\", \"guard\": \"%s\", \"bandwidth\": %0d, ",
+            "\"constellation\": \"%s\", \"rate\": \"%s\", \"tables_dir\": \"%s\", ",
+            "\"payload_seed\": %0d, \"pilot_seed\": %0d, \"dispersal_seed\": %0d, ",
+            "\"tps_sync\": %0d, \"symbols\": %0d, \"noise_seed\": %0d, ",
+            "\"cn_db\": %s, \"lead_samples\": 0, \"first_symbol\": 0, ",
+            "\"echoes\": %s, \"carrier_offset\": %s, ",
+            "\"sampling_offset_ppm\": %.3f, \"dc_offset\": %.3f, ",
+            "\"adc_rms\": %.3f, \"samples\": %0d}"
+          },
+          mode_name(
+              config_h.mode
+          ),
+          guard_name(
+              config_h.guard
+          ),
+          bandwidth_mhz(
+              config_h.bandwidth
+          ),
+          constellation_name(
+              config_h.constellation
+          ),
+          rate_name(
+              config_h.rate
+          ),
+          config_h.tables_dir,
+          config_h.payload_seed,
+          config_h.pilot_seed,
+          config_h.dispersal_seed,
+          config_h.tps_sync,
+          whole_symbols(),
+          channel.noise_seed,
+          cn_db,
+          echoes,
+          offset,
+          sampling_offset_ppm,
+          adc.dc_offset,
+          adc.rms_target,
+          samples
+      );
+    endfunction
+
+    function void finish();
+      if (capture != null) capture.close(sidecar());
+    endfunction
+
+    // Transmitted packets, one line of 376 hex digits each
+    function void write_packets(string path);
+      int handle = $fopen(path, "w");
+      if (handle == 0) $fatal(1, "cannot open %s", path);
+      foreach (tx.packets[i]) $fwrite(handle, "%0376h\n", tx.packets[i]);
+      $fclose(handle);
+    endfunction
+  endclass
+
+endpackage

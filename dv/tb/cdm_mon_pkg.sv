@@ -1,0 +1,483 @@
+// =============================================================================
+// cdm_mon_pkg.sv : boundary stream statistics and soft-metric checker
+// =============================================================================
+
+package cdm_mon_pkg;
+  import cdm_pkg::*;
+  import cdm_tx_pkg::*;
+
+  typedef enum int {
+    BEATS_ANY,
+    BEATS_CARRIERS,
+    BEATS_DATA_CELLS,
+    BEATS_TPS_CELLS,
+    BEATS_FFT_SIZE
+  } beats_rule_e;
+
+  function automatic int unsigned symbol_beats(beats_rule_e rule, mode_e mode);
+    case (rule)
+      BEATS_CARRIERS:   return k_of(mode);
+      BEATS_DATA_CELLS: return nmax_of(mode);
+      BEATS_TPS_CELLS:  return (mode == MODE_2K) ? TPS_COUNT_2K : TPS_COUNT_8K;
+      BEATS_FFT_SIZE:   return nu_of(mode);
+      default:          return 0;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Beat and symbol counts of every boundary stream
+  // ===========================================================================
+  class cdm_boundary_stats;
+    string names[$];
+    longint beats[string];
+    longint symbols[string];
+    longint errors[string];
+
+    function void add(string name);
+      names.push_back(name);
+      beats[name]   = 0;
+      symbols[name] = 0;
+      errors[name]  = 0;
+    endfunction
+
+    function void beat(string name, bit first);
+      beats[name]++;
+      if (first) symbols[name]++;
+    endfunction
+
+    function void error(string name);
+      errors[name]++;
+    endfunction
+
+    function longint total_errors();
+      longint total = 0;
+      foreach (names[i]) total += errors[names[i]];
+      return total;
+    endfunction
+
+    // The first silent stream shows where the chain stopped
+    function string first_silent();
+      foreach (names[i]) if (beats[names[i]] == 0) return names[i];
+      return "";
+    endfunction
+
+    function void report();
+      $display("Boundary stream             beats    symbols   errors");
+      foreach (names[i]) begin
+        string label = names[i];
+        while (label.len() < 18) label = {label, " "};
+        $display("  %s %12d %10d %8d", label, beats[names[i]], symbols[names[i]], errors[names[i]]);
+      end
+    endfunction
+  endclass
+
+  cdm_boundary_stats boundary_stats_h;
+
+  function automatic cdm_boundary_stats boundary_stats();
+    if (boundary_stats_h == null) boundary_stats_h = new();
+    return boundary_stats_h;
+  endfunction
+
+  // ===========================================================================
+  // Soft metrics against the recursion on the equalized cell
+  // ===========================================================================
+  typedef struct packed {
+    logic       symbol_start;
+    logic       erase_x;
+    logic       erase_y;
+    logic [7:0] soft_x;
+    logic [7:0] soft_y;
+  } expected_pair_t;
+
+  class cdm_soft_checker;
+    localparam int unsigned ALIGN_PAIRS = 64;
+    localparam int unsigned TOLERANCE = 1;
+
+    cdm_tables            tables;
+    local sample_t        z_re            [$];
+    local sample_t        z_im            [$];
+    local int unsigned    csi             [$];
+    local desc_t          desc;
+    local bit             collecting;
+    local expected_pair_t expected        [$];
+    local pair_beat_t     waiting         [$];
+    local bit             aligned;
+
+    int unsigned          symbols_built;
+    int unsigned          symbols_erased;
+    int unsigned          symbols_skipped;
+    longint               pairs_checked;
+    int unsigned          mismatches;
+    int unsigned          unmatched;
+    int unsigned          max_difference;
+    bit                   quiet;
+
+    function new(cdm_tables tables);
+      this.tables = tables;
+      symbols_built = 0;
+      symbols_erased = 0;
+      symbols_skipped = 0;
+      pairs_checked = 0;
+      mismatches = 0;
+      unmatched = 0;
+      max_difference = 0;
+      quiet = 1'b0;
+      flush();
+    endfunction
+
+    local function void fail(string message);
+      if (quiet) $display("soft metrics: %s", message);
+      else $error("soft metrics: %s", message);
+    endfunction
+
+    function void flush();
+      z_re.delete();
+      z_im.delete();
+      csi.delete();
+      expected.delete();
+      waiting.delete();
+      collecting = 1'b0;
+      aligned = 1'b0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Equalized cells
+    // -------------------------------------------------------------------------
+    function void eq_beat(eq_beat_t beat, desc_t beat_desc);
+      if (beat.first) begin
+        z_re.delete();
+        z_im.delete();
+        csi.delete();
+        desc = beat_desc;
+        collecting = 1'b1;
+      end
+      if (!collecting) return;
+      z_re.push_back(beat.z.re);
+      z_im.push_back(beat.z.im);
+      csi.push_back(32'(beat.csi));
+      if (beat.last) begin
+        build_symbol();
+        collecting = 1'b0;
+      end
+    endfunction
+
+    // round(4 D csi / 64) saturated to 15, D from the recursion
+    static function int soft_value(real metric, int unsigned weight);
+      real value = $floor(4.0 * metric * weight / CSI_UNIT + 0.5);
+      if (value > SOFT_MAX) return SOFT_MAX;
+      if (value < -SOFT_MAX) return -SOFT_MAX;
+      return int'(value);
+    endfunction
+
+    static function void cell_metrics(sample_t re, sample_t im, int unsigned weight,
+                                      const_e constellation, ref int metrics[6]);
+      int unsigned width = bits_per_cell(constellation);
+      int unsigned levels = width / 2;
+      real         scale = $sqrt(ask_norm(constellation)) / CELL_UNIT;
+      real         metric;
+      for (int axis = 0; axis < 2; axis++) begin
+        metric = ((axis == 0) ? real'(re) : real'(im)) * scale;
+        for (int m = levels - 1; m >= 0; m--) begin
+          metrics[axis+2*(levels-1-m)] = soft_value(metric, weight);
+          metric = real'(1 << m) - ((metric < 0.0) ? -metric : metric);
+        end
+      end
+    endfunction
+
+    local function void build_symbol();
+      int unsigned    nmax = nmax_of(desc.mode);
+      int unsigned    width = bits_per_cell(desc.constellation);
+      int unsigned    block_bits = BLOCK_CELLS * width;
+      int unsigned    period = puncture_period(desc.rate);
+      int             hq_table                                  [ $];
+      int             perm_table                                [ $];
+      int             metrics                                   [];
+      int             words                                     [];
+      int             coded                                     [];
+      int             cell_soft                                 [ 6];
+      int unsigned    position;
+      int unsigned    steps;
+      expected_pair_t pair;
+
+      if (z_re.size() != nmax) begin
+        symbols_erased++;
+        return;
+      end
+      tables.hq(desc.mode, hq_table);
+      tables.perm(desc.constellation, perm_table);
+
+      metrics = new[nmax * width];
+      for (int unsigned q = 0; q < nmax; q++) begin
+        cell_metrics(z_re[q], z_im[q], csi[q], desc.constellation, cell_soft);
+        for (int unsigned i = 0; i < width; i++) metrics[q*width+i] = cell_soft[i];
+      end
+
+      // Symbol deinterleaving by parity, then bit deinterleaving
+      words = new[nmax * width];
+      for (int unsigned q = 0; q < nmax; q++) begin
+        for (int unsigned i = 0; i < width; i++) begin
+          if (desc.sym_idx[0] == 1'b0) words[q*width+i] = metrics[hq_table[q]*width+i];
+          else words[hq_table[q]*width+i] = metrics[q*width+i];
+        end
+      end
+      coded = new[nmax * width];
+      for (int unsigned j = 0; j < nmax * width; j++) begin
+        coded[(j/block_bits)*block_bits+perm_table[j%block_bits]] = words[j];
+      end
+
+      // Depuncturing
+      steps = nmax * width * period / puncture_sent(desc.rate);
+      position = 0;
+      for (int unsigned step = 0; step < steps; step++) begin
+        pair = '0;
+        pair.symbol_start = (step == 0);
+        if (puncture_x(desc.rate, step % period)) begin
+          pair.soft_x = 8'(coded[position]);
+          position++;
+        end else begin
+          pair.erase_x = 1'b1;
+        end
+        if (puncture_y(desc.rate, step % period)) begin
+          pair.soft_y = 8'(coded[position]);
+          position++;
+        end else begin
+          pair.erase_y = 1'b1;
+        end
+        expected.push_back(pair);
+      end
+      symbols_built++;
+      if (aligned == 1'b0 && waiting.size() >= ALIGN_PAIRS) align();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Depunctured pairs
+    // -------------------------------------------------------------------------
+    local function int difference(logic [7:0] expected_soft, soft_t seen);
+      int diff = int'($signed(expected_soft)) - int'(seen);
+      return (diff < 0) ? -diff : diff;
+    endfunction
+
+    local function bit pair_matches(expected_pair_t want, pair_beat_t seen);
+      if (want.erase_x != seen.erase_x || want.erase_y != seen.erase_y) return 1'b0;
+      if (!want.erase_x && difference(want.soft_x, seen.soft_x) > TOLERANCE) return 1'b0;
+      if (!want.erase_y && difference(want.soft_y, seen.soft_y) > TOLERANCE) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Find the symbol whose first pairs match the waiting ones. Symbols the
+    // demapper never passed on (before its first full symbol) are skipped.
+    local function void align();
+      int unsigned start = 0;
+      bit          found;
+      while (start + ALIGN_PAIRS <= expected.size()) begin
+        if (expected[start].symbol_start) begin
+          found = 1'b1;
+          for (int unsigned i = 0; i < ALIGN_PAIRS; i++) begin
+            if (!pair_matches(expected[start+i], waiting[i])) begin
+              found = 1'b0;
+              break;
+            end
+          end
+          if (found) begin
+            for (int unsigned i = 0; i < start; i++) begin
+              if (expected[0].symbol_start) symbols_skipped++;
+              void'(expected.pop_front());
+            end
+            aligned = 1'b1;
+            while (waiting.size() != 0) compare(waiting.pop_front());
+            return;
+          end
+        end
+        start++;
+      end
+    endfunction
+
+    local function void compare(pair_beat_t seen);
+      expected_pair_t want;
+      int             diff;
+      if (expected.size() == 0) begin
+        unmatched++;
+        if (unmatched <= 4) fail("pair with no equalized cell behind it");
+        return;
+      end
+      want = expected.pop_front();
+      pairs_checked++;
+      if (!want.erase_x) begin
+        diff = difference(want.soft_x, seen.soft_x);
+        if (diff > max_difference) max_difference = diff;
+      end
+      if (!want.erase_y) begin
+        diff = difference(want.soft_y, seen.soft_y);
+        if (diff > max_difference) max_difference = diff;
+      end
+      if (!pair_matches(want, seen)) begin
+        mismatches++;
+        if (mismatches <= 8) begin
+          fail($sformatf(
+               "pair %0d is x %0d%s y %0d%s, expected x %0d%s y %0d%s",
+               pairs_checked,
+               seen.soft_x,
+               seen.erase_x ? " erased" : "",
+               seen.soft_y,
+               seen.erase_y ? " erased" : "",
+               $signed(
+                   want.soft_x
+               ),
+               want.erase_x ? " erased" : "",
+               $signed(
+                   want.soft_y
+               ),
+               want.erase_y ? " erased" : ""
+               ));
+        end
+      end
+    endfunction
+
+    function void pair_beat(pair_beat_t seen);
+      if (seen.restart) aligned = 1'b0;
+      if (aligned) begin
+        compare(seen);
+        return;
+      end
+      if (seen.restart) waiting.delete();
+      waiting.push_back(seen);
+      if (waiting.size() >= ALIGN_PAIRS) align();
+
+      // Far more pairs than one symbol and still no match is a failure
+      if (!aligned && waiting.size() > 4 * nmax_of(MODE_8K) * 6) begin
+        fail($sformatf(
+             "%0d pairs match no equalized symbol (%0d built, %0d erased)",
+             waiting.size(),
+             symbols_built,
+             symbols_erased
+             ));
+        mismatches++;
+        waiting.delete();
+      end
+    endfunction
+
+    function int unsigned failures();
+      return mismatches + unmatched;
+    endfunction
+
+    function string summary();
+      return $sformatf(
+          {
+            "%0d symbols built, %0d erased, %0d skipped, %0d pairs checked, ",
+            "%0d mismatches, %0d unmatched, largest difference %0d"
+          },
+          symbols_built,
+          symbols_erased,
+          symbols_skipped,
+          pairs_checked,
+          mismatches,
+          unmatched,
+          max_difference
+      );
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Decoded bits against the transmitted information bits
+  // ===========================================================================
+  // A diagnostic that shows whether the Viterbi output is right when packets
+  // are not. The stream is aligned by an exact match of 128 bits, searched in
+  // the last 64 symbols of the transmitter's history.
+  class cdm_bit_checker;
+    localparam int unsigned ALIGN_BITS = 128;
+    localparam int unsigned RETRY_BITS = 1024;
+    localparam int unsigned SEARCH_SYMBOLS = 64;
+
+    cdm_ofdm_tx tx;
+    local bit waiting[$];
+    local bit aligned;
+    local longint position;
+    local int unsigned since_attempt;
+    longint bits_checked;
+    longint bit_errors;
+    int unsigned alignments;
+
+    function new(cdm_ofdm_tx tx);
+      this.tx = tx;
+      bits_checked = 0;
+      bit_errors = 0;
+      alignments = 0;
+      flush();
+    endfunction
+
+    function void flush();
+      waiting.delete();
+      aligned = 1'b0;
+      since_attempt = 0;
+    endfunction
+
+    local function void align();
+      longint history = longint'(tx.info_history.size());
+      longint lowest = history - longint'(SEARCH_SYMBOLS) * tx.config_h.info_bits_per_symbol();
+      bit found;
+      if (lowest < 0) lowest = 0;
+      for (longint start = history - longint'(ALIGN_BITS); start >= lowest; start--) begin
+        found = 1'b1;
+        for (int unsigned i = 0; i < ALIGN_BITS; i++) begin
+          if (tx.info_history[start+i] != waiting[i]) begin
+            found = 1'b0;
+            break;
+          end
+        end
+        if (found) begin
+          aligned  = 1'b1;
+          position = start + longint'(ALIGN_BITS);
+          alignments++;
+          waiting.delete();
+          return;
+        end
+      end
+    endfunction
+
+    function void dec_beat(bit_beat_t beat);
+      if (beat.restart) flush();
+      if (aligned) begin
+        if (position < longint'(tx.info_history.size())) begin
+          bits_checked++;
+          if (beat.bit_value != tx.info_history[position]) bit_errors++;
+          position++;
+        end
+        return;
+      end
+
+      // Retry on a fresh window now and then, so a wrong stream costs little
+      if (since_attempt != 0) begin
+        since_attempt--;
+        return;
+      end
+      waiting.push_back(beat.bit_value);
+      if (waiting.size() == ALIGN_BITS) begin
+        align();
+        if (!aligned) begin
+          waiting.delete();
+          since_attempt = RETRY_BITS;
+        end
+      end
+    endfunction
+
+    function string summary();
+      return $sformatf("%0d alignments, %0d bits checked, %0d bit errors", alignments, bits_checked,
+                       bit_errors);
+    endfunction
+  endclass
+
+  // Set by the environment, read by the boundary monitor
+  cdm_ofdm_tx reference_tx_h;
+
+  // Set by the boundary monitor, read by the test's verdict
+  cdm_soft_checker soft_checker_h;
+  cdm_bit_checker bit_checker_h;
+
+  // Concurrent assertions count their failures here
+  int unsigned assertion_failures = 0;
+
+  function automatic void note_failure();
+    assertion_failures++;
+  endfunction
+
+endpackage
