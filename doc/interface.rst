@@ -522,8 +522,9 @@ but have no effect.
 at which it is low, every register holds its reset value, the position lists
 hold 0, and every unit is in its reset state. Bytes and packets held in the
 block are lost. While ``i_rst_n`` is low no port accepts a transfer.
-``o_pready`` and ``o_ts_tvalid`` are low from that first edge on, and ADC
-samples are discarded. A transfer that a master started
+``o_pready`` and ``o_ts_tvalid`` are low in every cycle in which ``i_rst_n``
+is low, the cycle before the first edge included, and ADC samples are
+discarded in those cycles. A transfer that a master started
 while ``i_rst_n`` was low completes after the reset as a new transfer.
 
 An APB setup cycle in the first cycle after ``i_rst_n`` rises is accepted, and

@@ -364,12 +364,20 @@ module cdm_demod
   assert property (p_pair_hold)
   else $error("cdm_demod: pair stream changed while stalled");
 
-  property p_no_stream_in_reset;
-    @(posedge i_clk) !i_rst_n |=> !o_ts_tvalid && !bb_valid;
+  // no port completes a transfer in any cycle of reset
+  property p_no_transfer_in_reset;
+    @(posedge i_clk) !i_rst_n |-> !o_ts_tvalid && !o_pready;
   endproperty
-  a_no_stream_in_reset :
-  assert property (p_no_stream_in_reset)
-  else $error("cdm_demod: stream valid after a reset clock");
+  a_no_transfer_in_reset :
+  assert property (p_no_transfer_in_reset)
+  else $error("cdm_demod: transfer offered during reset");
+
+  property p_no_baseband_after_reset;
+    @(posedge i_clk) !i_rst_n |=> !bb_valid;
+  endproperty
+  a_no_baseband_after_reset :
+  assert property (p_no_baseband_after_reset)
+  else $error("cdm_demod: baseband sample after a reset clock");
 `endif
 
 endmodule

@@ -293,7 +293,7 @@ module cdm_ctrl_apb
 
   assign local_write = (state_r == ST_DONE) && write_r && !error_r;
 
-  assign o_pready    = pready_r;
+  assign o_pready    = pready_r && i_rst_n;
   assign o_prdata    = prdata_r;
   assign o_pslverr   = pslverr_r;
   assign o_reg_wr    = local_write && (region_r == REGION_REG);

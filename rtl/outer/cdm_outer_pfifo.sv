@@ -202,7 +202,7 @@ module cdm_outer_pfifo
 
   assign head        = pfifo_word_t'(queue_out[WORD_W-1:0]);
   assign head_last   = queue_out[WORD_W];
-  assign o_ts_tvalid = !queue_empty;
+  assign o_ts_tvalid = !queue_empty && i_rst_n;
   assign o_ts_tdata  = head.data;
   assign o_ts_tlast  = head_last;
   assign o_ts_tuser  = {head.error, head.first};
