@@ -40,7 +40,7 @@ The top-level ports are listed below.
    i_rst_n         in     1      Synchronous reset, active low
    i_adc_valid     in     1      ADC sample strobe
    i_adc_data      in     12     Real IF sample, two's complement
-   o_agc_gain      out    12     Tuner gain word, dB-linear
+   o_agc_gain      out    12     Tuner gain word, 1/16 dB per LSB, higher is more gain
    o_agc_update    out    1      One-cycle pulse when o_agc_gain changes
    i_psel          in     1      APB select
    i_penable       in     1      APB enable
