@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test and elaboration of Chertsey-DEMOD
+# Makefile : lint, tests, proofs and implementation of Chertsey-DEMOD
 # =============================================================================
 
 include tools/tools.mk
@@ -12,11 +12,11 @@ BUILDS   := $(basename $(notdir $(wildcard rtl/*.f)))
 VERILATOR_LINT := verilator --lint-only -Wall
 SLANG_LINT     := slang --quiet
 
-.PHONY: all ci lint test elab versions clean
+.PHONY: all ci lint test test-model elab mutants versions clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint of every shipped build (rtl/<top>.f)
@@ -32,9 +32,12 @@ lint:
 # -----------------------------------------------------------------------------
 # Unit and top-level tests
 # -----------------------------------------------------------------------------
-test:
+test: test-model
 	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) \
-	  --build $(BUILD)/tests --sim '$(SIM_RUN)' $(TESTS)
+	  --build $(BUILD)/tests --sim '$(SIM_RUN)' --sim-random '$(SIM_RUN_RANDOM)' $(TESTS)
+
+test-model:
+	$(PYTHON) dv/model/test_model.py
 
 # -----------------------------------------------------------------------------
 # Elaboration check
@@ -45,6 +48,85 @@ elab:
 	  echo "elab $$top"; \
 	  $(call ELAB_CHECK,$$top,rtl/$$top.f); \
 	done
+
+# -----------------------------------------------------------------------------
+# Mutants of the units whose share of the table has joined CI
+# -----------------------------------------------------------------------------
+MUTANT_UNITS ?= $(shell cat dv/mutants/units.txt)
+
+mutants:
+	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit listed"; exit 1; }
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(JOBS) \
+	  --sim '$(SIM_RUN)' --build-check '$(SIM_BUILD)'
+
+# -----------------------------------------------------------------------------
+# Formal proofs, every .sby under formal/
+# -----------------------------------------------------------------------------
+FORMAL_SBY := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_DIR := $(abspath $(BUILD)/formal)
+
+.PHONY: formal
+
+formal:
+	@test -n "$(FORMAL_SBY)" || { echo "formal: no proof in formal/"; exit 1; }
+	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@printf '%s\n' $(FORMAL_SBY) | xargs -P $(JOBS) -I {} sh -c \
+	  'cd formal && sby -f --prefix $(FORMAL_DIR)/{} {}.sby > $(FORMAL_DIR)/{}.log 2>&1; \
+	  status=$$?; grep -h " DONE " $(FORMAL_DIR)/{}.log; \
+	  test $$status -eq 0 || { echo "formal: {} failed, see $(FORMAL_DIR)/{}.log"; exit 1; }'
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage of the RTL in Verilator
+# -----------------------------------------------------------------------------
+COVERAGE_BUILD := $(BUILD)/cov
+
+.PHONY: coverage
+
+coverage:
+	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) \
+	  --build $(COVERAGE_BUILD) $(TESTS)
+
+# -----------------------------------------------------------------------------
+# Synthesis of the full design and layout of one unit on ASAP7
+# -----------------------------------------------------------------------------
+include syn/macros.mk
+
+SYN_TOP    ?= cdm_demod
+UNIT       ?= cdm_vit
+SYN_LISTS  := rtl/cdm_demod.f rtl/common/ram_macro.f
+SYN_SDC    := syn/cdm.sdc
+SLOW_LIBS   = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
+                AO_RVT_SS_nldm_211120.lib.gz \
+                INVBUF_RVT_SS_nldm_220122.lib.gz \
+                OA_RVT_SS_nldm_211120.lib.gz \
+                SEQ_RVT_SS_nldm_220123.lib \
+                SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_LIBS    = $(SLOW_LIBS) $(RAM_MACRO_LIBS)
+UNIT_SYN   := $(BUILD)/syn/$(UNIT)
+PNR_DIR    := $(BUILD)/pnr/$(UNIT)
+PNR_FINAL   = $(PNR_DIR)/results/asap7/$(UNIT)/base
+
+.PHONY: synth pnr
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(call SYNTH_RUN,$(SYN_TOP),$(SYN_LISTS),$(SYN_SDC),$(BUILD)/syn/$(SYN_TOP),$(SYN_LIBS))
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(call SYNTH_RUN,$(UNIT),$(SYN_LISTS),$(SYN_SDC),$(UNIT_SYN),$(SYN_LIBS))
+	mkdir -p $(PNR_DIR)
+	/usr/bin/time -f 'wall %e s' -o $(PNR_DIR)/time.txt \
+	  $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  UNIT=$(UNIT) \
+	  UNIT_NETLIST=$(CURDIR)/$(UNIT_SYN)/$(UNIT).v \
+	  UNIT_SDC=$(CURDIR)/$(SYN_SDC) \
+	  OPENROAD_EXE=$(PNR_EXE) \
+	  NUM_CORES=$(JOBS) \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)
+	$(call EQUIV_RUN,$(UNIT),$(PNR_FINAL)/6_final.v,$(SYN_LISTS),$(SYN_LIBS),$(PNR_DIR)/eq,$(UNIT_SYN)/stages)
 
 versions:
 	@$(TOOL_VERSIONS)

@@ -17,22 +17,51 @@ module cdm_ram_1r1w #(
 );
 
   // ---------------------------------------------------------------------------
-  // Behavioral array
+  // Macro or behavioral array
   // ---------------------------------------------------------------------------
-  // A read of the address written in the same clock returns the old word.
-  logic [WIDTH-1:0] mem_r[DEPTH];
+  // With CDM_MACROS defined, as in the layout flow, an array above
+  // FLOP_MAX_BITS is tiled from the PDK's macros. A read of the address
+  // written in the same clock returns the old word in both forms.
+`ifdef CDM_MACROS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge i_clk) begin
-    if (i_we) begin
-      mem_r[i_waddr] <= i_wdata;
+  if (!USE_MACRO) begin : g_array
+    logic [WIDTH-1:0] mem_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem_r[i_waddr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        o_rdata <= mem_r[i_raddr];
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_re) begin
-      o_rdata <= mem_r[i_raddr];
-    end
+`ifdef CDM_MACROS
+  if (USE_MACRO) begin : g_macro
+    cdm_ram_macro_1r1w #(
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .ADDR_W(ADDR_W)
+    ) u_macro (
+        .i_clk  (i_clk),
+        .i_we   (i_we),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata),
+        .i_re   (i_re),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata)
+    );
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Assertions

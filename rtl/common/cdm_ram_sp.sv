@@ -16,21 +16,48 @@ module cdm_ram_sp #(
 );
 
   // ---------------------------------------------------------------------------
-  // Behavioral array
+  // Macro or behavioral array
   // ---------------------------------------------------------------------------
-  // The layout flow replaces arrays above 4,096 bits with a macro of the same
-  // ports. A write leaves o_rdata unchanged, which matches the macro.
-  logic [WIDTH-1:0] mem_r[DEPTH];
+  // With CDM_MACROS defined, as in the layout flow, an array above
+  // FLOP_MAX_BITS is tiled from the PDK's macros. A write leaves o_rdata
+  // unchanged in both forms.
+`ifdef CDM_MACROS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem_r[i_addr] <= i_wdata;
-      end else begin
-        o_rdata <= mem_r[i_addr];
+  if (!USE_MACRO) begin : g_array
+    logic [WIDTH-1:0] mem_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          o_rdata <= mem_r[i_addr];
+        end
       end
     end
   end
+
+`ifdef CDM_MACROS
+  if (USE_MACRO) begin : g_macro
+    cdm_ram_macro_sp #(
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .ADDR_W(ADDR_W)
+    ) u_macro (
+        .i_clk  (i_clk),
+        .i_en   (i_en),
+        .i_we   (i_we),
+        .i_addr (i_addr),
+        .i_wdata(i_wdata),
+        .o_rdata(o_rdata)
+    );
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -1,0 +1,249 @@
+======================================
+Chertsey-DEMOD Implementation on ASAP7
+======================================
+
+1. Flow
+=======
+
+The demodulator is synthesized whole for the ASAP7 slow corner (SS, RVT) at
+one clock of 3038 ps (329.14 MHz) on ``i_clk``. Layout runs unit by unit
+through the stock OpenROAD-flow-scripts flow, because the full design is far
+above 40,000 cells. One layout configuration (``syn/config.mk``) and one SDC
+(``syn/cdm.sdc``) serve every unit. Each routed netlist is then proved equal
+to its RTL. The tools that run each step and their versions are listed in
+``tools/README.rst``.
+
+The steps are started from the repository root with the make targets below.
+``FLOW_HOME`` must point to the flow's ``flow`` folder.
+
+.. table:: Make targets
+
+   ==========================================  ==================================================
+   Command                                     Result
+   ==========================================  ==================================================
+   ``make synth``                              Netlist, log and summary in ``build/syn/cdm_demod``
+   ``make synth SYN_TOP=cdm_vit``              The same for one unit
+   ``make pnr UNIT=cdm_vit``                   Unit synthesis, layout in ``build/pnr/cdm_vit``,
+                                               equivalence of the routed netlist in ``eq/``
+   ==========================================  ==================================================
+
+Synthesis and layout read ``rtl/cdm_demod.f`` and ``rtl/common/ram_macro.f``
+with ``CDM_MACROS`` defined. The macro simulation models in ``rtl/macros`` are
+never read by synthesis, which takes the macros from their Liberty files.
+
+2. Constraints
+==============
+
+Every unit is timed against the same SDC. Port delays are given on all ports
+but the clock, with separate minimum and maximum values.
+
+.. table:: Timing constraints
+
+   ==========================  ==============================================
+   Item                        Value
+   ==========================  ==============================================
+   Clock ``i_clk``             3038 ps
+   Input delay, maximum        607.6 ps (0.2 of the period)
+   Input delay, minimum        50 ps
+   Output delay, maximum       607.6 ps (0.2 of the period)
+   Output delay, minimum       -20 ps
+   Input driver                BUFx2_ASAP7_75t_R
+   Output load                 2 fF
+   Corners in layout           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
+   ==========================  ==============================================
+
+The only exception is a false path from ``i_rst_n``. The reset net stays one
+unbuffered net of several thousand loads until placement buffers it, so
+synthesis and floorplanning time data paths only. From the resize step on,
+the hook ``syn/time_reset.tcl`` takes the exception back, and the clock tree
+step writes the SDC that routing and the final report read. The routed units
+are therefore timed on every reset path.
+
+3. RAM Macro Mapping
+====================
+
+3.1 Wrappers
+------------
+
+All RAMs sit behind ``cdm_ram_sp`` (one port) and ``cdm_ram_1r1w`` (one read
+port and one write port). Without ``CDM_MACROS`` both are behavioral arrays
+for simulation. With it, an array of more than 4,096 bits is tiled from the
+PDK's macros by ``cdm_ram_macro_sp`` or ``cdm_ram_macro_1r1w``, and smaller
+arrays stay as flip-flops. Ports, parameters and read latency of one clock are
+the same in both forms, as is the behaviour at the ports: a write of the
+single-port RAM leaves ``o_rdata`` unchanged, and a read of the two-port RAM
+at the address written in the same clock returns the old word. ``o_rdata``
+holds its value on every clock without a read.
+
+The array is cut into depth banks of the macro's depth and width slices of its
+width. The low address bits address the macro rows, and the high bits select
+the bank. The bank select of a read is registered one-hot, and the read word
+is an AND-OR of the bank outputs behind it, so the read latency stays one
+clock. The macro output is used only in the clock after a read, because the
+PDK does not state ``rd_out`` after a write or an idle clock. On every other
+clock the output word is kept in a register of the wrapper.
+
+The two-port wrapper writes the macro one clock late from a write register. A
+read in the clock of a write then finds the old word in the macro, and a read
+of the word still in the write register is served from that register. The
+macro never gets a read and a write of the same row in one clock.
+
+3.2 Shapes
+----------
+
+The single-port wrapper picks, from four fakeram shapes, the one whose tiles
+take the least area with the 2 um placement halo on every side. The two-port
+wrapper always uses ``fakeregfile_128x64``, which takes the least area of the
+three register files for every array of the design. The shapes in use are
+listed below with their count in the full design.
+
+.. table:: Macros of the full design
+
+   =====================  ======  ==========  ======================================
+   Macro                  Count   Area (um2)  Ports
+   =====================  ======  ==========  ======================================
+   fakeram7_2048x39       19      63,723      one port, clk, ce_in, we_in
+   fakeram_256x64         9       6,192       one port, clk, ce_in, we_in
+   fakeram_512x8          96      16,511      one port, clk, ce_in, we_in
+   fakeram7_256x32        0       0           one port, clk, ce_in, we_in
+   fakeregfile_128x64     205     56,414      rclk, ren_in, wclk, wen_in, wmask_in
+   =====================  ======  ==========  ======================================
+
+3.3 Simulation Models
+---------------------
+
+The models in ``rtl/macros`` are written from the pin lists and pin functions
+of the LEF and Liberty files. Where these state nothing, the models take the
+cautious reading below, so that a wrapper that relies on it fails its test.
+
+.. table:: Model assumptions
+
+   =========================================  ===================================
+   Case not stated by the PDK                 Model
+   =========================================  ===================================
+   fakeram ``rd_out`` after a write clock     unknown
+   fakeram ``rd_out`` after an idle clock     unknown
+   fakeregfile ``rdata_out`` without a read   unknown
+   fakeregfile read of the row being written  unknown
+   fakeregfile ``wmask_in`` polarity          1 lets the data bit through
+   Unknown control or address when enabled    whole array unknown
+   =========================================  ===================================
+
+The wrappers tie ``wmask_in`` high. If the mask were active low, the two-port
+macros would never be written.
+
+3.4 Test
+--------
+
+``dv/unit/common_ram_macro`` checks both wrappers with ``CDM_MACROS`` against
+an array model. It runs random traffic for 8,000 clocks on six sizes above
+4,096 bits (1512x10, 6048x40, 2273x64, 612x8, 4097x1, 2600x33), checks the
+output on every clock after a read, and demands at least 50 same-clock
+read-write collisions and 50 reads of the word written one clock before. The
+behavioral form is still covered by ``dv/unit/common_ram``.
+
+4. Layout Settings
+==================
+
+``syn/config.mk`` sets the ASAP7 platform, ``CORNER = WC``, ``CORNERS = WC BC``
+with the macro Liberty files added to both corners, the macro LEF files,
+``GDS_ALLOW_EMPTY = fake.*``, a core utilization of 20 %, a placement density
+of 0.55 and ``MACRO_PLACE_HALO = 2 2``. The macros are placed by
+``syn/macro_place.tcl`` before the macro placer runs.
+
+Every macro carries all its pins on one edge at a 0.144 um pitch, between the
+ends of its M4 supply straps. With the macro placer's arrangement these edges
+faced other macros across the halos, and routing ended with 970 spacing
+faults at the pins. The script stacks the macros in columns from the left
+core edge, turned (MY) so that the pins face right, with a channel of up to
+16 um of standard cells before the next column. Each pin edge is also put
+0.74 um before an M5 supply strap of the platform's grid, because a column
+whose edge lay 0.3 um beside a strap still left 798 faults on ``cdm_vit``.
+The channel narrows where the core is short of room, and macros that find no
+room at all are left to the macro placer. At a core utilization of 25 % the
+channels of ``cdm_outer`` (51 macros) narrowed to 14.6 um and routing left
+1,246 faults at the pins, so the utilization is 20 %, where every channel is
+at least 16 um wide.
+
+``syn/corner_report.tcl`` writes the worst and total slack of setup and hold
+at each corner of the routed unit to ``reports/.../6_corners.rpt``.
+
+5. Results
+==========
+
+5.1 Synthesis
+-------------
+
+The full design was synthesized by ``make synth`` on the RTL of this
+revision, which was still being integrated. The slacks below are taken with
+ideal clocks and wires estimated from fan-out. The synthesis tool's own
+estimate of the layout (wires, clock tree and port buffers) called the clock
+met with 3 ps to spare.
+
+.. table:: Full design after synthesis (make synth)
+
+   =================================  ===============
+   Figure                             Value
+   =================================  ===============
+   Cells                              233,642
+   Registers                          50,290
+   Macros                             329
+   Area, cells and macros             176,466 um2
+   Worst setup slack                  -266.4 ps
+   Total negative slack               -20,552.5 ps
+   Run time                           146 s wall, 179 s CPU
+   =================================  ===============
+
+The clock is missed. Of the 100 worst endpoints, the failing ones lie in the
+FFT readout (``u_fft.u_readout.wide_im_r``, -266 ps from ``scale_r``), the
+FFT engine (-236 ps), the APB interface from the input ports (-183 ps), the
+CSI scaling of the equalizer (-102 ps) and the position unit of the control
+block (-74 ps). None of them passes through a RAM wrapper. These paths must
+be fixed in the RTL of their units.
+
+5.2 Layout of Units
+-------------------
+
+Two units with macros were taken to GDS, each by ``make pnr UNIT=<unit>``.
+The Viterbi decoder holds four ``fakeregfile_128x64`` (survivor memory of
+512x64 bits), and the outer decoder holds 51 of them (codeword, Forney delay,
+sync hunt and packet RAMs). The figures below are those of the flow's final
+report, the corner report and the router's DRC report.
+
+.. table:: Units after layout (make pnr)
+
+   =================================  ===============  ===============
+   Figure                             cdm_vit          cdm_outer
+   =================================  ===============  ===============
+   Cells after synthesis              19,166           11,677
+   Standard cells after routing       23,130           39,786
+   Area, standard cells               2,935 um2        2,875 um2
+   Area, macros                       1,124 um2        14,326 um2
+   Core area                          19,125 um2       79,487 um2
+   Setup WNS and TNS, WC              +1,723.7, 0 ps   +1,155.2, 0 ps
+   Hold WNS and TNS, WC               +72.8, 0 ps      +56.6, 0 ps
+   Setup WNS and TNS, BC              +2,103.2, 0 ps   +1,513.1, 0 ps
+   Hold WNS and TNS, BC               +18.0, 0 ps      +19.3, 0 ps
+   Router DRC violations              0                0
+   Slew, load and fan-out violations  0                0
+   Wiring faults (opens)              0                0
+   Equivalence of routed netlist      proved           proved
+   Run time, layout flow              129 s wall       208 s wall
+   Run time, equivalence              16 s wall        23 s wall
+   =================================  ===============  ===============
+
+The standard cells after routing include tap and tie cells. The wiring
+faults were counted by a separate check of the final layout, outside the make
+target. The equivalence proofs treat the registers as free (not paired one
+to one) and compare the macros at their pins.
+
+6. Not Run
+==========
+
+The full design was not laid out whole. Of the units only ``cdm_vit`` and
+``cdm_outer`` were routed and proved. ``cdm_sdm`` holds 108 macros, which do
+not fit the columns at this utilization, and was not tried. The synthesized
+netlist has not been simulated, neither in the top-level test nor from
+unknown values through reset. No KLayout DRC or LVS was run on the GDS, and
+the fakeram macros have no layout in the platform, so the GDS holds them as
+empty cells.

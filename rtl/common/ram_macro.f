@@ -1,0 +1,2 @@
+rtl/common/cdm_ram_macro_sp.sv
+rtl/common/cdm_ram_macro_1r1w.sv

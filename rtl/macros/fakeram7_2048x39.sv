@@ -1,0 +1,38 @@
+// =============================================================================
+// fakeram7_2048x39.sv : simulation model of the fakeram7_2048x39 macro
+// =============================================================================
+
+// Pin names follow the PDK's LEF and Liberty. The Liberty file states no
+// rd_out value after a write or an idle clock, so the model makes it unknown
+// there. An unknown control or address on an enabled clock spoils the whole
+// array.
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  localparam int unsigned DEPTH = 2048;
+
+  logic [38:0] mem_r[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if ($isunknown(ce_in) || (ce_in && $isunknown({we_in, addr_in}))) begin
+      for (int unsigned row = 0; row < DEPTH; row++) begin
+        mem_r[row] <= 'x;
+      end
+      rd_out <= 'x;
+    end else if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+      rd_out         <= 'x;
+    end else if (ce_in) begin
+      rd_out <= mem_r[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
