@@ -192,7 +192,11 @@ def run_row(row, args):
     lines = source.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        # Edits above the line move it: follow the old text if it is unique.
+        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return "line gone"
+        index = places[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     copy = build / source.name
