@@ -201,6 +201,19 @@ of the coded bit that the transmitter placed there (0 to 126·v − 1, in the
 order after puncturing). One table per constellation covers both the
 demultiplexing and the bit interleaving.
 
+4.5 Measurement rules
+---------------------
+
+The measurement functions of the equalizer are not in this release, but two
+rules are fixed for them. Per-carrier MER divides each carrier's sum of
+|z − d|² by the number of data cells that carrier held in the measurement,
+not by the programmed number of symbols. A scattered-pilot carrier holds data
+in three symbols of four, so dividing by the symbol count would read it
+10·log10(4/3) = 1.25 dB too good. A carrier that held no data cell (a
+continual pilot) is reported as not measured. The dB readouts pass through a
+constant per-constellation correction, because decisions on noisy cells make
+the raw figure read high at low MER.
+
 5. Unit ports
 =============
 
