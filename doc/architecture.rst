@@ -186,7 +186,7 @@ window move, which the carrier loop would take as a frequency error.
 The axis value of the equalized cell is scaled to ASK units, r = z/4096
 times √2, √10 or √42 for QPSK, 16-QAM and 64-QAM, so points fall on odd
 integers. The metric follows the recursion of the reference chapter (section
-3.3.2), D(M−1) = r and D(m) = 2^(m+1) − |D(m+1)|, with a positive D for bit
+3.3.2), D(M−1) = r and D(m) = 2^(m+1) − \|D(m+1)\|, with a positive D for bit
 one. The output is round(4·D·csi/64) saturated to ±15. Bits y0, y2 and y4 of a
 cell word drive the real axis (y0 most significant), and y1, y3 and y5 the
 imaginary axis, with the Gray ASK mapping of the reference chapter (Figure
@@ -206,7 +206,7 @@ demultiplexing and the bit interleaving.
 
 The measurement functions of the equalizer are not in this release, but two
 rules are fixed for them. Per-carrier MER divides each carrier's sum of
-|z − d|² by the number of data cells that carrier held in the measurement,
+\|z − d\|² by the number of data cells that carrier held in the measurement,
 not by the programmed number of symbols. A scattered-pilot carrier holds data
 in three symbols of four, so dividing by the symbol count would read it
 10·log10(4/3) = 1.25 dB too good. A carrier that held no data cell (a

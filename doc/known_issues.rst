@@ -52,3 +52,4 @@ them. A release has every feature and no known data corruption or hang.
                                                break.
    Estimate valid late                         ``est_valid`` rises eight symbols after the pilot-phase
                                                decision, later than the three symbols of history needed.
+   ==========================================  ==============================================================

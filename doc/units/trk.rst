@@ -50,7 +50,7 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_win_valid      out  logic                 Window beat, 1 clock after the sample's ``i_bb_valid``
    o_win            out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
    o_win_desc       out  ``desc_t``            Descriptor of the window, changes with ``first``
-   o_cell_valid     out  logic                 Rotated carrier strobe
+   o_cell_valid     out  logic                 Rotated carrier strobe, at least 32 clocks apart
    o_cell           out  ``cell_beat_t``       Rotated carrier, ``first`` on k = 0, ``last`` on k = K−1
    o_cell_desc      out  ``desc_t``            Descriptor of the carrier pass, changes with ``first``
    o_nco_mode       out  ``mode_e``            Mode of the last timing report
@@ -148,9 +148,17 @@ in the CORDIC, rounded to nearest and saturated to 16 bits, and leaves as
 ``o_cell`` with the carrier index of the bin. ``o_cell_desc`` is the bin
 descriptor of the carrier pass. Carriers wait in a four-entry queue while c_s
 of their symbol is formed, which takes about 70 clocks after the last
-pre-pass bin. Once c_s is ready a carrier leaves 24 clocks after the clock
-that samples its ``i_bin_valid``, and the 32-clock carrier spacing is kept.
-A carrier pass with no pre-pass before it uses the last c_s.
+pre-pass bin. A carrier leaves the queue no sooner than 32 clocks after the
+one before it, so ``o_cell_valid`` is at least 32 clocks apart whatever the
+timing of the pre-pass. With no wait a carrier leaves 24 clocks after the
+clock that samples its ``i_bin_valid``. When the carrier pass starts before
+c_s is ready, as it does after a widened pre-pass, the carriers that queued
+stay that many slots late until the end of the pass.
+
+Only the first carrier of a pass waits for c_s. The rest of the pass keeps
+the c_s taken with its first carrier, so the late carriers of one pass are
+not turned by the phase of a pre-pass that follows at once. A carrier pass
+with no pre-pass before it uses the last c_s.
 
 6. Front-end words
 ==================
@@ -174,10 +182,10 @@ again. The unit reads no register field other than ``i_constellation`` and
 ``i_rate``.
 
 Assertions report baseband strobes or bins on consecutive clocks, a queue
-overflow, more than 255 pilots in a pass, a symbol position outside its
-period and an NCO update away from a window start. A queue overflow means
-that the carrier pass started long before the pre-pass ended, which the FFT
-never does.
+overflow, rotated carriers closer than 32 clocks, more than 255 pilots in a
+pass, a symbol position outside its period and an NCO update away from a
+window start. A queue overflow means that the carrier pass started long
+before the pre-pass ended, which the FFT never does.
 
 8. Memories
 ===========
@@ -207,9 +215,13 @@ The test ``trk_rot`` drives 14 symbols of 2K guard 1/8 through an echo of
 0.5 at 40 samples and AWGN at 40 dB, with a common phase drift of 0.37 rad
 per symbol and an extra 5° on symbol 6 only. The window moves 1 sample
 earlier at symbol 9 and 3 samples at symbol 11 (``win_shift`` 1 and 3), and
-the pre-pass of symbol 4 is widened. The bins come from numpy FFTs of the
-time-domain windows, and the numpy model applies the centred ramp and the
-accumulated phase. The results are below.
+the pre-pass of symbol 4 is widened. Every carrier pass starts right after
+its pre-pass, and the pre-pass after every odd symbol follows the last
+carrier bin by 2 clocks, so late carriers still leave while the next c_s is
+formed. The bins come from numpy FFTs of the time-domain windows, and the
+numpy model applies the centred ramp and the accumulated phase. The test
+also checks that rotated carriers are at least 32 clocks apart. The results
+are below.
 
 .. table:: Results of trk_rot
 
