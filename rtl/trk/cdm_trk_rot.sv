@@ -24,6 +24,7 @@ module cdm_trk_rot
   localparam int unsigned SUM_W = 32;
   localparam int unsigned PROD_SHIFT = 8;
   localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned SLOT_W = $clog2(CARRIER_SLOT);
   // The last pilot product reaches the sum within this many clocks of the
   // last pre-pass beat, which need not be a pilot in a widened pass.
   localparam int unsigned DRAIN = 40;
@@ -203,9 +204,25 @@ module cdm_trk_rot
   logic                        issue_carrier_r;
   rot_tag_t                    issue_tag_r;
   logic                        vector_grant;
+  logic        [   SLOT_W-1:0] pop_wait_r;
 
   assign vector_grant = vector_req && !release_pilot;
-  assign queue_pop    = !queue_empty && !pending_r && !release_pilot && !vector_req;
+  assign queue_pop    = !queue_empty && !(pending_r && queue_out.first) && !release_pilot &&
+                        !vector_req && (pop_wait_r == '0);
+
+  // Carriers queued behind a late common phase would otherwise leave on
+  // consecutive clocks, so every pop waits one carrier slot after the last.
+  // The queue then drains a few slots late, into the next pre-pass, so only
+  // the first carrier of a pass waits for its common phase.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pop_wait_r <= '0;
+    end else if (queue_pop) begin
+      pop_wait_r <= SLOT_W'(CARRIER_SLOT - 1);
+    end else if (pop_wait_r != '0) begin
+      pop_wait_r <= pop_wait_r - 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -243,12 +260,26 @@ module cdm_trk_rot
     end
   end
 
-  // Carriers turn by the ramp less the accumulated common phase.
+  // Carriers turn by the ramp less the accumulated common phase. The phase
+  // is held from the first carrier of a pass, because the next pre-pass can
+  // update it before the last carriers leave the queue.
   logic                      angle_valid_r;
   logic                      angle_vector_r;
   cplx_t                     angle_data_r;
   logic signed [ANGLE_W-1:0] angle_r;
   rot_tag_t                  angle_tag_r;
+  logic signed [ANGLE_W-1:0] carrier_phase;
+  logic signed [ANGLE_W-1:0] carrier_phase_r;
+
+  assign carrier_phase = issue_tag_r.first ? phase_r : carrier_phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      carrier_phase_r <= '0;
+    end else if (issue_valid_r && issue_carrier_r) begin
+      carrier_phase_r <= carrier_phase;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -260,7 +291,7 @@ module cdm_trk_rot
     angle_data_r   <= issue_data_r;
     angle_tag_r    <= issue_tag_r;
     if (issue_carrier_r) begin
-      angle_r <= ramp_turns(issue_mode_r, issue_product_r) - phase_r;
+      angle_r <= ramp_turns(issue_mode_r, issue_product_r) - carrier_phase;
     end else begin
       angle_r <= ramp_turns(issue_mode_r, issue_product_r);
     end
@@ -487,6 +518,14 @@ module cdm_trk_rot
   a_bin_spacing :
   assert property (p_bin_spacing)
   else $error("cdm_trk_rot: bins on consecutive clocks");
+
+  property p_cell_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_cell_valid |=> !o_cell_valid [* (CARRIER_SLOT - 1)];
+  endproperty
+  a_cell_spacing :
+  assert property (p_cell_spacing)
+  else $error("cdm_trk_rot: rotated carriers closer than one carrier slot");
 `endif
 
 endmodule

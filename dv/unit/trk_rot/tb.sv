@@ -7,6 +7,10 @@ module tb;
 
   localparam int unsigned MAX_CARRIERS = 8192;
   localparam real TOLERANCE = 4.0;
+  // Odd symbols are followed at once by the next pre-pass, so the carriers
+  // still queued from a widened pass meet the next common phase.
+  localparam int unsigned GAP_LONG = 500;
+  localparam int unsigned GAP_SHORT = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -73,6 +77,20 @@ module tb;
   int    received = 0;
   int    expected_file;
   int    phase_file;
+  int    cycle = 0;
+  int    last_cell_cycle = -1;
+
+  // Rotated carriers keep one carrier slot apart
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && cell_valid) begin
+      if (last_cell_cycle >= 0 && cycle - last_cell_cycle < CARRIER_SLOT) begin
+        $error("tb: cells %0d clocks apart", cycle - last_cell_cycle);
+        errors++;
+      end
+      last_cell_cycle = cycle;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && cell_valid) begin
@@ -178,7 +196,7 @@ module tb;
         bin_valid <= 1'b0;
         repeat (CARRIER_SLOT - 1) @(posedge clk);
       end
-      repeat (500) @(posedge clk);
+      repeat ((symbol % 2 == 1) ? GAP_SHORT : GAP_LONG) @(posedge clk);
     end
     repeat (200) @(posedge clk);
     if (received != symbols * carriers) begin
