@@ -40,16 +40,16 @@ module cdm_ctrl_pos
   endfunction
 
   // Every entry compares its own constant list and index, so the read needs
-  // no adder and no index can leave the array. Past the list reads 0.
+  // no adder and no index can leave the array. Past the list reads 0. At most
+  // one entry matches, so the entries are ORed rather than chained by priority.
   function automatic logic [CARRIER_W-1:0] read_entry(
       input logic [CARRIER_W-1:0] entries[POS_TOTAL], input list_sel_e list,
       input logic [POS_INDEX_W-1:0] index);
     read_entry = '0;
     for (int sel = 0; sel < 4; sel++) begin
       for (int entry = 0; entry < LIST_COUNT[sel]; entry++) begin
-        if (list == list_sel_e'(sel) && index == POS_INDEX_W'(entry)) begin
-          read_entry = entries[LIST_BASE[sel]+entry];
-        end
+        read_entry = read_entry | (entries[LIST_BASE[sel]+entry] &
+            {CARRIER_W{list == list_sel_e'(sel) && index == POS_INDEX_W'(entry)}});
       end
     end
   endfunction

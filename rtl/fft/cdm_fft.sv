@@ -42,6 +42,7 @@ module cdm_fft
   logic  write_last_r;
   pos_t  write_pos_r;
   cplx_t write_data_r;
+  mag_t  write_mag_r;
   mag_t  input_max_r;
   mag_t  window_max;
 
@@ -62,6 +63,7 @@ module cdm_fft
       write_last_r  <= 1'b0;
       write_pos_r   <= '0;
       write_data_r  <= '0;
+      write_mag_r   <= '0;
       input_max_r   <= '0;
     end else begin
       write_valid_r <= accept;
@@ -72,6 +74,7 @@ module cdm_fft
         write_last_r  <= accept_last;
         write_pos_r   <= accept_pos;
         write_data_r  <= i_win.data;
+        write_mag_r   <= magnitude(i_win.data);
       end
       if (accept && i_win.first) begin
         fill_mode_r <= i_win_desc.mode;
@@ -83,9 +86,11 @@ module cdm_fft
     end
   end
 
+  // The magnitude is registered beside the sample, because the window maximum
+  // feeds the first block shift of the engine in the clock of the hand-over.
   always_comb begin
-    window_max = magnitude(write_data_r);
-    if (!write_first_r && (input_max_r > window_max)) begin
+    window_max = write_mag_r;
+    if (!write_first_r && (input_max_r > write_mag_r)) begin
       window_max = input_max_r;
     end
   end

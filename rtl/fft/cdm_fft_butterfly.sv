@@ -41,13 +41,24 @@ module cdm_fft_butterfly
   // ---------------------------------------------------------------------------
   // Input words
   // ---------------------------------------------------------------------------
-  cplx_t slot_r  [BANKS];
-  logic  bypass_r[BANKS];
+  // The words of half 0 go straight to the multiplier registers and half 1
+  // waits one clock, so no half select sits in front of the multiply.
+  cplx_t word_r        [2];
+  logic  word_bypass_r [2];
+  cplx_t upper_r       [2];
+  logic  upper_bypass_r[2];
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      slot_r   <= i_slot;
-      bypass_r <= i_bypass;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (i_valid) begin
+        word_r[lane]         <= i_slot[lane];
+        word_bypass_r[lane]  <= i_bypass[lane];
+        upper_r[lane]        <= i_slot[2+lane];
+        upper_bypass_r[lane] <= i_bypass[2+lane];
+      end else begin
+        word_r[lane]        <= upper_r[lane];
+        word_bypass_r[lane] <= upper_bypass_r[lane];
+      end
     end
   end
 
@@ -67,8 +78,8 @@ module cdm_fft_butterfly
     logic signed [PROD_W-1:0] im_cos;
     logic signed [PROD_W-1:0] re_sin;
 
-    assign word   = valid_r[0] ? slot_r[lane] : slot_r[2+lane];
-    assign bypass = valid_r[0] ? bypass_r[lane] : bypass_r[2+lane];
+    assign word   = word_r[lane];
+    assign bypass = word_bypass_r[lane];
     assign re_cos = PROD_W'(word.re) * PROD_W'(i_twiddle[lane].cos);
     assign im_sin = PROD_W'(word.im) * PROD_W'(i_twiddle[lane].sin);
     assign im_cos = PROD_W'(word.im) * PROD_W'(i_twiddle[lane].cos);

@@ -305,23 +305,29 @@ module cdm_fft_engine
   // ---------------------------------------------------------------------------
   // Stage maximum
   // ---------------------------------------------------------------------------
+  // The magnitudes are taken from the butterfly result beside the write
+  // register, and the group maximum gets a register of its own, so the
+  // running maximum holds only one compare in its loop.
   logic max_valid_r;
   mag_t word_max_r  [BANKS];
-  mag_t group_max;
+  mag_t pair_max    [    2];
+  mag_t group_max_r;
 
   always_ff @(posedge i_clk) begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      word_max_r[bank] <= magnitude(cplx_t'(write_data_r[bank]));
+    for (int slot = 0; slot < BANKS; slot++) begin
+      word_max_r[slot] <= magnitude(result[slot]);
     end
   end
 
   always_comb begin
-    group_max = stage_max_r;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (word_max_r[bank] > group_max) begin
-        group_max = word_max_r[bank];
-      end
+    for (int pair = 0; pair < 2; pair++) begin
+      pair_max[pair] = (word_max_r[2*pair] > word_max_r[2*pair+1]) ? word_max_r[2*pair]
+                                                                    : word_max_r[2*pair+1];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_max_r <= (pair_max[0] > pair_max[1]) ? pair_max[0] : pair_max[1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -332,8 +338,8 @@ module cdm_fft_engine
       max_valid_r <= write_valid_r;
       if (state_r == ENGINE_DRAIN && drain_r == '0) begin
         stage_max_r <= '0;
-      end else if (max_valid_r) begin
-        stage_max_r <= group_max;
+      end else if (max_valid_r && (group_max_r > stage_max_r)) begin
+        stage_max_r <= group_max_r;
       end
     end
   end

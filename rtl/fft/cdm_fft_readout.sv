@@ -30,6 +30,9 @@ module cdm_fft_readout
   localparam int unsigned OFFSET_W = 5;
   localparam int unsigned SCALE_W = 6;
   localparam int unsigned WIDE_W = 2 * SAMPLE_W;
+  localparam int unsigned NARROW_W = SAMPLE_W + 2;
+  localparam int unsigned RIGHT_W = 3;
+  localparam int unsigned LEFT_W = 5;
 
   typedef enum logic [1:0] {
     READ_IDLE,
@@ -53,7 +56,11 @@ module cdm_fft_readout
   read_state_e                 state_nxt;
   mode_e                       mode_r;
   logic                        wide_r;
-  logic signed [  SCALE_W-1:0] scale_r;
+  logic                        right_r;
+  logic        [  RIGHT_W-1:0] right_shift_r;
+  logic        [   LEFT_W-1:0] left_shift_r;
+  logic signed [ NARROW_W-1:0] round_r;
+  logic signed [  SCALE_W-1:0] scale;
   logic        [ CP_IDX_W-1:0] index_r;
   logic        [ CP_IDX_W-1:0] index_nxt;
   logic signed [ OFFSET_W-1:0] offset_r;
@@ -76,6 +83,9 @@ module cdm_fft_readout
   assign first_offset = wide_r ? -OFFSET_W'(INT_SEARCH_SPAN) : '0;
   assign last_offset = wide_r ? OFFSET_W'(INT_SEARCH_SPAN) : '0;
   assign last_pilot_beat = (index_r == last_index) && (offset_r == last_offset);
+
+  assign scale = (i_mode == MODE_8K) ? SCALE_W'(SCALE_SHIFT_8K) - SCALE_W'(i_exponent)
+                                     : SCALE_W'(SCALE_SHIFT_2K) - SCALE_W'(i_exponent);
 
   always_comb begin
     state_nxt       = state_r;
@@ -147,7 +157,10 @@ module cdm_fft_readout
       state_r       <= READ_IDLE;
       mode_r        <= MODE_2K;
       wide_r        <= 1'b0;
-      scale_r       <= '0;
+      right_r       <= 1'b0;
+      right_shift_r <= '0;
+      left_shift_r  <= '0;
+      round_r       <= '0;
       index_r       <= '0;
       offset_r      <= '0;
       phase_r       <= 1'b1;
@@ -158,8 +171,10 @@ module cdm_fft_readout
       if (i_start && (state_r == READ_IDLE)) begin
         mode_r <= i_mode;
         wide_r <= i_int_search;
-        scale_r <= (i_mode == MODE_8K) ? SCALE_W'(SCALE_SHIFT_8K) - SCALE_W'(i_exponent)
-                                       : SCALE_W'(SCALE_SHIFT_2K) - SCALE_W'(i_exponent);
+        right_r <= (scale > 0);
+        right_shift_r <= RIGHT_W'(scale);
+        left_shift_r <= LEFT_W'(-scale);
+        round_r <= (scale > 0) ? NARROW_W'(1) <<< (scale - 1) : '0;
       end
       state_r       <= state_nxt;
       index_r       <= index_nxt;
@@ -236,14 +251,17 @@ module cdm_fft_readout
   logic                     bin_valid_r;
   bin_beat_t                bin_r;
 
-  function automatic logic signed [WIDE_W-1:0] rescale(input sample_t value,
-                                                       input logic signed [SCALE_W-1:0] scale);
-    logic signed [WIDE_W-1:0] wide;
-    wide = WIDE_W'(value);
-    if (scale > 0) begin
-      return (wide + (WIDE_W'(1) <<< (scale - 1))) >>> scale;
+  // The shift, its direction and the rounding constant are decoded once per
+  // symbol, so the read clock holds only a short add and the shifter.
+  function automatic logic signed [WIDE_W-1:0] rescale(
+      input sample_t value, input logic right, input logic [RIGHT_W-1:0] right_shift,
+      input logic [LEFT_W-1:0] left_shift, input logic signed [NARROW_W-1:0] round);
+    logic signed [NARROW_W-1:0] rounded;
+    if (right) begin
+      rounded = NARROW_W'(value) + round;
+      return WIDE_W'(rounded >>> right_shift);
     end
-    return wide <<< (-scale);
+    return WIDE_W'(value) <<< left_shift;
   endfunction
 
   function automatic sample_t saturate(input logic signed [WIDE_W-1:0] value);
@@ -258,8 +276,8 @@ module cdm_fft_readout
   assign stored = cplx_t'(i_ram_rdata[data_bank_r]);
 
   always_ff @(posedge i_clk) begin
-    wide_re_r     <= rescale(stored.re, scale_r);
-    wide_im_r     <= rescale(stored.im, scale_r);
+    wide_re_r     <= rescale(stored.re, right_r, right_shift_r, left_shift_r, round_r);
+    wide_im_r     <= rescale(stored.im, right_r, right_shift_r, left_shift_r, round_r);
     bin_r.data.re <= saturate(wide_re_r);
     bin_r.data.im <= saturate(wide_im_r);
     bin_r.pass    <= scale_beat_r.pass;
