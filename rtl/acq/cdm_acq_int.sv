@@ -410,8 +410,13 @@ module cdm_acq_int
     end
   end
 
+  // The ratio comes straight from a register of the control unit, so it is
+  // taken into a local register to keep that wire out of the multiply stage.
+  logic [7:0] ratio_r;
+
   always_ff @(posedge i_clk) begin
-    second_scaled_r <= (TOTAL_W + 8)'(second_r) * (TOTAL_W + 8)'(i_int_ratio);
+    ratio_r         <= i_int_ratio;
+    second_scaled_r <= (TOTAL_W + 8)'(second_r) * (TOTAL_W + 8)'(ratio_r);
   end
 
   assign best_scaled = (TOTAL_W + 8)'(best_r) << 4;
