@@ -112,15 +112,16 @@ module cdm_outer
       .o_syn        (syn)
   );
 
+  // enables held off in reset, whatever the start state
   cdm_ram_1r1w #(
       .DEPTH(RS_RAM_DEPTH),
       .WIDTH(8)
   ) u_codeword_ram (
       .i_clk  (i_clk),
-      .i_we   (ram_we),
+      .i_we   (ram_we && i_rst_n),
       .i_waddr(ram_waddr),
       .i_wdata(ram_wdata),
-      .i_re   (ram_re),
+      .i_re   (ram_re && i_rst_n),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata)
   );

@@ -111,15 +111,16 @@ module cdm_outer_forney
   // which is the byte that has waited its full delay.
   logic [7:0] delayed;
 
+  // enables held off in reset, whatever the start state
   cdm_ram_1r1w #(
       .DEPTH(FORNEY_BYTES),
       .WIDTH(8)
   ) u_delay_ram (
       .i_clk  (i_clk),
-      .i_we   (i_byte_valid && stored),
+      .i_we   (i_byte_valid && stored && i_rst_n),
       .i_waddr(address),
       .i_wdata(i_byte),
-      .i_re   (i_byte_valid && stored),
+      .i_re   (i_byte_valid && stored && i_rst_n),
       .i_raddr(address),
       .o_rdata(delayed)
   );

@@ -165,15 +165,16 @@ module cdm_outer_pfifo
   assign write_word.first = i_first;
   assign write_word.data  = i_byte;
 
+  // enables held off in reset, whatever the start state
   cdm_ram_1r1w #(
       .DEPTH(PFIFO_DEPTH),
       .WIDTH(WORD_W)
   ) u_packet_ram (
       .i_clk  (i_clk),
-      .i_we   (write_enable),
+      .i_we   (write_enable && i_rst_n),
       .i_waddr(write_base_r + PFIFO_ADDR_W'(write_index)),
       .i_wdata(write_word),
-      .i_re   (fetch),
+      .i_re   (fetch && i_rst_n),
       .i_raddr(read_base_r + PFIFO_ADDR_W'(read_index_r)),
       .o_rdata(memory_word)
   );

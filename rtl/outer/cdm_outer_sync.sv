@@ -134,15 +134,16 @@ module cdm_outer_sync
     end
   end
 
+  // enables held off in reset, whatever the start state
   cdm_ram_1r1w #(
       .DEPTH(PACKET_BITS),
       .WIDTH(HUNT_W)
   ) u_hunt_ram (
       .i_clk  (i_clk),
-      .i_we   (visit_r),
+      .i_we   (visit_r && i_rst_n),
       .i_waddr(visit_addr_r),
       .i_wdata(entry_new),
-      .i_re   (hunting),
+      .i_re   (hunting && i_rst_n),
       .i_raddr(visit_addr),
       .o_rdata(entry_rdata)
   );
