@@ -101,6 +101,7 @@ package cdm_mon_pkg;
     local bit             collecting;
     local expected_pair_t expected        [$];
     local pair_beat_t     waiting         [$];
+    local int unsigned    pairs_skipped        = 0;
     local bit             aligned;
 
     int unsigned          symbols_built;
@@ -266,9 +267,21 @@ package cdm_mon_pkg;
 
     // Find the symbol whose first pairs match the waiting ones. Symbols the
     // demapper never passed on (before its first full symbol) are skipped.
+    // Pairs that carry no soft value (erased symbols, or symbols before the
+    // channel estimate is valid) cannot place the stream, and a window that
+    // matches no symbol start moves on by one pair.
     local function void align();
       int unsigned start = 0;
       bit          found;
+      bit          informative = 1'b0;
+      for (int unsigned i = 0; i < ALIGN_PAIRS; i++) begin
+        if (waiting[i].soft_x != 0 || waiting[i].soft_y != 0) informative = 1'b1;
+      end
+      if (!informative) begin
+        void'(waiting.pop_front());
+        pairs_skipped++;
+        return;
+      end
       while (start + ALIGN_PAIRS <= expected.size()) begin
         if (expected[start].symbol_start) begin
           found = 1'b1;
@@ -290,6 +303,8 @@ package cdm_mon_pkg;
         end
         start++;
       end
+      void'(waiting.pop_front());
+      pairs_skipped++;
     endfunction
 
     local function void compare(pair_beat_t seen);
@@ -339,12 +354,15 @@ package cdm_mon_pkg;
         compare(seen);
         return;
       end
-      if (seen.restart) waiting.delete();
+      if (seen.restart) begin
+        waiting.delete();
+        pairs_skipped = 0;
+      end
       waiting.push_back(seen);
       if (waiting.size() >= ALIGN_PAIRS) align();
 
-      // Far more pairs than one symbol and still no match is a failure
-      if (!aligned && waiting.size() > 4 * nmax_of(MODE_8K) * 6) begin
+      // Far more pairs than a few symbols and still no match is a failure
+      if (!aligned && pairs_skipped > 4 * nmax_of(MODE_8K) * 6) begin
         fail($sformatf(
              "%0d pairs match no equalized symbol (%0d built, %0d erased)",
              waiting.size(),
@@ -353,6 +371,7 @@ package cdm_mon_pkg;
              ));
         mismatches++;
         waiting.delete();
+        pairs_skipped = 0;
       end
     endfunction
 
