@@ -156,16 +156,28 @@ module cdm_eqm_csi
   logic                      saturate_r;
   logic                      unit_out_r;
 
-  assign use_valid  = (mag_valid && first_r[3]) ? pending_valid_r : active_valid_r;
-  assign use_factor = (mag_valid && first_r[3]) ? pending_factor_r : active_factor_r;
-  assign use_shift  = (mag_valid && first_r[3]) ? pending_shift_r : active_shift_r;
+  // The factor select is registered a clock early, because it fans out to
+  // every bit of the multiplier input.
+  logic                      take_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      take_r <= 1'b0;
+    end else begin
+      take_r <= valid_r[2] && first_r[2];
+    end
+  end
+
+  assign use_valid  = take_r ? pending_valid_r : active_valid_r;
+  assign use_factor = take_r ? pending_factor_r : active_factor_r;
+  assign use_shift  = take_r ? pending_shift_r : active_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       active_valid_r  <= 1'b0;
       active_factor_r <= '0;
       active_shift_r  <= '0;
-    end else if (mag_valid && first_r[3]) begin
+    end else if (take_r) begin
       active_valid_r  <= pending_valid_r;
       active_factor_r <= pending_factor_r;
       active_shift_r  <= pending_shift_r;
@@ -212,6 +224,13 @@ module cdm_eqm_csi
   a_mean_before_next :
   assert property (p_mean_before_next)
   else $error("cdm_eqm_csi: symbol started before the last mean was ready");
+
+  property p_take_early;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) take_r == (mag_valid && first_r[3]);
+  endproperty
+  a_take_early :
+  assert property (p_take_early)
+  else $error("cdm_eqm_csi: early factor select out of step");
 `endif
 
 endmodule
