@@ -12,6 +12,8 @@ import ofdm  # noqa: E402
 
 SPAN = 8
 CELL_UNIT = 4096
+BAND_SHIFT = {0: 7, 1: 9}
+RATIO = 32
 
 
 def pre_pass(mode, guard, offset, rng, snr_db, slope, echo=0.0):
@@ -44,6 +46,52 @@ def pre_pass(mode, guard, offset, rng, snr_db, slope, echo=0.0):
     return passes
 
 
+def last_band_pair(mode, offset, rng, level=16000.0, noise=800.0):
+    """Two pre-passes that correlate at m = offset only in the top sub-band."""
+    pilots = ofdm.continual_pilots(mode)
+    top = pilots.max() >> BAND_SHIFT[mode]
+    count = len(pilots) * (2 * SPAN + 1)
+    first = (rng.normal(0.0, noise, count) + 1j * rng.normal(0.0, noise, count))
+    second = (rng.normal(0.0, noise, count) + 1j * rng.normal(0.0, noise, count))
+    rotation = np.exp(1j * rng.uniform(-np.pi, np.pi))
+    carriers = []
+    for row, p in enumerate(pilots):
+        for m in range(-SPAN, SPAN + 1):
+            index = row * (2 * SPAN + 1) + m + SPAN
+            carriers.append(p + m)
+            if m == offset and (p >> BAND_SHIFT[mode]) == top:
+                first[index] = level * np.exp(1j * rng.uniform(-np.pi, np.pi))
+                second[index] = first[index] * rotation
+    passes = []
+    for values in (first, second):
+        values = np.round(values)
+        passes.append([(c, int(v.real), int(v.imag)) for c, v in zip(carriers, values)])
+    return passes
+
+
+def search_model(mode, passes):
+    """Winner and ratio test of the search, in floating point."""
+    pilots = ofdm.continual_pilots(mode)
+    old = np.array([complex(re, im) for _, re, im in passes[0]])
+    new = np.array([complex(re, im) for _, re, im in passes[1]])
+    products = (new * np.conj(old)).reshape(len(pilots), 2 * SPAN + 1)
+    bands = pilots >> BAND_SHIFT[mode]
+    totals = np.zeros(2 * SPAN + 1)
+    for band in np.unique(bands):
+        totals += np.abs(products[bands == band].sum(axis=0))
+    order = np.argsort(totals)[::-1]
+    best, second = totals[order[0]], totals[order[1]]
+    return int(order[0]) - SPAN, best, second
+
+
+def write_case(outdir, handle, index, mode, passes, expected, fail):
+    for symbol, rows in enumerate(passes):
+        with open(os.path.join(outdir, f"case{index}_{symbol}.txt"), "w") as out:
+            for carrier, re, im in rows:
+                out.write(f"{carrier} {re} {im}\n")
+    handle.write(f"{index} {mode} {len(passes[0])} {expected} {fail}\n")
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -57,15 +105,20 @@ def main():
     cases.append((1, 0, 6, 6.01, 20.0, -2.7, 0.0, 0))
     # Noise only, the ratio test must fail
     cases.append((0, 0, 0, 0.0, -30.0, 0.0, 0.0, 1))
+    # Only the top sub-band correlates, so the final dump of every m must count.
+    # The model's winner must pass the ratio test four times over, so that the
+    # unit's rounding cannot change the result.
+    top_offset = 3
+    last_band = last_band_pair(0, top_offset, np.random.default_rng(11))
+    found, best, second = search_model(0, last_band)
+    if found != top_offset or 16 * best < 4 * RATIO * second:
+        sys.exit("gen: top sub-band case has no clear winner")
     with open(os.path.join(outdir, "cases.txt"), "w") as handle:
-        handle.write(f"{len(cases)}\n")
+        handle.write(f"{len(cases) + 1}\n")
         for index, (mode, guard, expected, offset, snr, slope, echo, fail) in enumerate(cases):
             passes = pre_pass(mode, guard, offset, rng, snr, slope, echo)
-            for symbol, rows in enumerate(passes):
-                with open(os.path.join(outdir, f"case{index}_{symbol}.txt"), "w") as out:
-                    for carrier, re, im in rows:
-                        out.write(f"{carrier} {re} {im}\n")
-            handle.write(f"{index} {mode} {len(passes[0])} {expected} {fail}\n")
+            write_case(outdir, handle, index, mode, passes, expected, fail)
+        write_case(outdir, handle, len(cases), 0, last_band, found, 0)
 
 
 if __name__ == "__main__":

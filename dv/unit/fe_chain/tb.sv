@@ -6,6 +6,7 @@ module tb;
   import cdm_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 20_000_000;
+  localparam longint FARROW_ONE = 64'sd1 << 30;
 
   logic                         clk;
   logic                         rst_n;
@@ -39,6 +40,10 @@ module tb;
   int                           capture_length;
   int                           captured;
   int                           current;
+  int                           adc_taken;
+  int                           bb_taken;
+  longint                       farrow_position;
+  longint                       farrow_outputs;
 
   cdm_fe dut (
       .i_clk            (clk),
@@ -93,6 +98,52 @@ module tb;
         captured++;
       end
       bb_count++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output count against the samples taken since reset or flush
+  // ---------------------------------------------------------------------------
+  // Farrow step in units of 2^-30 input samples, from the bandwidth in MHz
+  function automatic longint farrow_step(input bandwidth_e code,
+                                         input logic signed [SFO_WORD_W-1:0] word);
+    real    megahertz;
+    longint nominal;
+    longint coarse;
+    megahertz = real'(8 - int'(code));
+    nominal   = longint'(2.0 ** 30 * 8.0 / megahertz);
+    coarse    = longint'(2.0 ** 14 * 8.0 / megahertz);
+    return nominal - ((coarse * longint'(word)) >>> 8);
+  endfunction
+
+  // Every second ADC sample gives a half-band output, the Farrow places its
+  // outputs by the position rule and the channel filter keeps one in two, so
+  // no baseband sample can leave ahead of the samples behind it.
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      adc_taken       = 0;
+      bb_taken        = 0;
+      farrow_position = FARROW_ONE;
+      farrow_outputs  = 0;
+    end else begin
+      if (adc_valid) begin
+        adc_taken++;
+        if (adc_taken % 2 == 0) begin
+          farrow_position -= FARROW_ONE;
+          while (farrow_position < FARROW_ONE) begin
+            farrow_outputs++;
+            farrow_position += farrow_step(bandwidth, sfo_word);
+          end
+        end
+      end
+      if (bb_valid) begin
+        bb_taken++;
+        if (longint'(bb_taken) > farrow_outputs / 2) begin
+          $error("case %0d: baseband sample %0d after %0d ADC samples, at most %0d due", current,
+                 bb_taken, adc_taken, farrow_outputs / 2);
+          failures++;
+        end
+      end
     end
   end
 
