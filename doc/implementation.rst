@@ -175,31 +175,27 @@ at each corner of the routed unit to ``reports/.../6_corners.rpt``.
 -------------
 
 The full design was synthesized by ``make synth`` on the RTL of this
-revision, which was still being integrated. The slacks below are taken with
-ideal clocks and wires estimated from fan-out. The synthesis tool's own
-estimate of the layout (wires, clock tree and port buffers) called the clock
-met with 3 ps to spare.
+revision. The slacks below are taken with ideal clocks and wires estimated
+from fan-out, at the slow corner. Hold, the fast corner and routed wires are
+not covered by this run.
 
 .. table:: Full design after synthesis (make synth)
 
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              233,642
-   Registers                          50,290
-   Macros                             329
-   Area, cells and macros             176,466 um2
-   Worst setup slack                  -266.4 ps
-   Total negative slack               -20,552.5 ps
-   Run time                           146 s wall, 179 s CPU
+   Cells                              233,978
+   Registers                          50,340
+   Area, cells and macros             176,415 um2
+   Worst setup slack                  +30.3 ps
+   Total negative slack               0 ps
+   Run time                           61 s wall, 157 s CPU
    =================================  ===============
 
-The clock is missed. Of the 100 worst endpoints, the failing ones lie in the
-FFT readout (``u_fft.u_readout.wide_im_r``, -266 ps from ``scale_r``), the
-FFT engine (-236 ps), the APB interface from the input ports (-183 ps), the
-CSI scaling of the equalizer (-102 ps) and the position unit of the control
-block (-74 ps). None of them passes through a RAM wrapper. These paths must
-be fixed in the RTL of their units.
+Earlier runs of the same target missed the clock by up to 266 ps in the FFT
+readout and engine, the APB interface, the position lists, the integer search
+and the CSI scaling of the equalizer. Each of these paths was pipelined in
+the RTL of its unit. The clock period was not changed.
 
 5.2 Layout of Units
 -------------------
