@@ -5,9 +5,11 @@ Chertsey-DEMOD Known Issues
 1. Open Items
 =============
 
-Each line below is a failing test, a missed target, a feature not yet built
-or a weakness found by a test, a review or by reasoning. Work may land with
-them. A release has every feature and no known data corruption or hang.
+Each line below is a failing test, a missed or unmeasured target, a feature
+not yet built or a weakness found by a test, a review or by reasoning. Work
+may land with them. A release has every feature and no known data corruption
+or hang. No test of ``make test`` fails today, so ``dv/known_failures.txt``
+is empty.
 
 1.1 Features not yet built
 --------------------------
@@ -19,18 +21,61 @@ them. A release has every feature and no known data corruption or hang.
    ==========================================  ==============================================================
    Carrier, sampling and timing loops          No tracking of carrier, sampling or timing drift after
                                                acquisition. The window stays where acquisition placed it,
-                                               which is up to (1 − f)·Ng/2 samples early (R1 not covered).
-   Channel impulse response transform          The FFT has no impulse-response memory (R2, R3 profile part).
+                                               up to (1 − f)·Ng/2 samples early with f the edge fraction.
+                                               Design review R1 is not covered.
+   Channel impulse response transform          The FFT has no impulse-response memory (R2, and the profile
+                                               part of R3).
    Delay-spread measurement                    The interpolator set is chosen by ``CHEST_CFG.interp_set``.
-   TPS and frame sync (``cdm_tps``)            TPS cells are dropped at the top level. ``sym_idx`` stays
-                                               modulo 4 and ``frame_sync`` stays low.
-   MER, noise variance and capture             No MER readout (R8, second review S3), no capture buffer.
+   TPS and frame sync (``cdm_tps``)            TPS cells stop at the top level. ``sym_idx`` stays modulo 4
+                                               and ``frame_sync`` stays low.
+   MER, noise variance and capture             No MER readout (R8, second review S3) and no capture buffer.
                                                Their APB windows answer PSLVERR.
-   Synthesis and layout sign-off               ``make synth`` and ``make pnr`` are not part of CI and have
-                                               not passed at full size.
    ==========================================  ==============================================================
 
-1.2 Weaknesses
+1.2 Targets not measured
+------------------------
+
+.. table:: Customer targets without a measurement
+
+   ==========================================  ==============================================================
+   Target                                      Reason
+   ==========================================  ==============================================================
+   Implementation MER of 45 dB, 8K 64-QAM      Needs the MER readout and an 8K top-level test.
+   MER readout within 0.3 dB of the model      Needs the MER readout.
+   Sensitivity within 0.3 dB of the model      Needs a 2K 64-QAM rate 2/3 BER sweep at the top level.
+   First packet within 140 symbols with        The top-level tests run without carrier or sampling offset.
+   ±8 spacings and ±50 ppm                     Without offsets, lock is reported at symbol 45.
+   Corner cases of the requirements            Not run at the top level: echo at exactly the guard length,
+                                               offset of half a spacing, Doppler, retune under traffic,
+                                               AGC step in mid-symbol.
+   8K, 16-QAM, 64-QAM, rates above 1/2, and    Verified in unit tests only. The top-level tests cover 2K
+   5 to 7 MHz at the top level                 QPSK rate 1/2 at 8 MHz.
+   Line and branch coverage of 90%             ``make coverage`` is not yet part of CI (see 1.3).
+   ==========================================  ==============================================================
+
+1.3 Sign-off steps not complete
+-------------------------------
+
+.. table:: Sign-off steps
+
+   ==========================================  ==============================================================
+   Step                                        State
+   ==========================================  ==============================================================
+   ``make synth``                              Met at the slow corner with ideal clocks (+30.3 ps). Hold and
+                                               the fast corner are checked only in unit layouts.
+   ``make pnr``                                Run for ``cdm_vit`` and ``cdm_outer`` only. ``cdm_sdm`` (108
+                                               macros) does not fit the column floorplan at 20% utilization,
+                                               and the other units and the full design have not been laid out.
+   Netlist simulation                          The synthesized netlist has not run a top-level test, and the
+                                               start from unknown values has not been checked.
+   Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
+                                               Its write mask is tied high on the reading that 1 enables a
+                                               bit, which no layout run can confirm.
+   ``make coverage``                           Runs outside CI. Its figures are in ``doc/coverage.rst`` where
+                                               measured.
+   ==========================================  ==============================================================
+
+1.4 Weaknesses
 --------------
 
 .. table:: Known weaknesses
@@ -39,17 +84,28 @@ them. A release has every feature and no known data corruption or hang.
    Item                                        Reason
    ==========================================  ==============================================================
    Register stages with more than one adder    The front end rounds and saturates after an add in one stage
-                                               (Farrow output, filter outputs, AGC integrator) and the FFT
-                                               twiddle stage adds two products and a rounding constant. No
-                                               synthesis run has shown these paths yet.
+                                               (Farrow output, filter outputs, AGC integrator), and the FFT
+                                               twiddle stage adds two products and a rounding constant.
+                                               Synthesis meets the clock, but the stages break the rule of
+                                               one 32-bit add per register stage.
    Outer sync needs eight confirmations        Lock needs a 0xB8 eight packets after another, so
                                                ``OUTER_CFG.sync_confirm`` below 8 has no effect, and outer
                                                sync takes up to about 17 packets plus the Forney fill.
    Survivor memory size                        The Viterbi traceback keeps 512 steps, where the plan named
                                                128, because a 128-step traceback lost BER at rates 5/6 and
                                                7/8.
+   First symbol after a flush erased           The first output symbol after a flush repeats the parity of
+                                               the next, so the demapper erases it.
    Pilot-phase failure latches                 ``pilot_phase_fail`` stays set until a flush or a sequence
                                                break.
    Estimate valid late                         ``est_valid`` rises eight symbols after the pilot-phase
                                                decision, later than the three symbols of history needed.
+   Mutant proofs with abstractions             Fourteen mutants are proved equivalent. The proof of row 19
+                                               uses a RAM model that passes write data only with its enable,
+                                               rows 1, 5 and 12 match memories whole, and row 27 is waived
+                                               as an equivalent bank mapping that the proof cannot pair.
+   Top-level test run time                     Each 2K top-level test takes three to five minutes in the
+                                               simulator, so ``make test`` is near the ten-minute aim.
+   Reference model outer lock                  The model's outer decoder has lock rules of its own (four
+                                               confirmations, eight misses), not the programmable ones.
    ==========================================  ==============================================================

@@ -85,9 +85,14 @@ covers. Tests of units not in this release are kept in the plan.
    vit_*                          BER against an independent decoder, throughput at 64-QAM 7/8          Throughput
    outer_*, rs_*                  RS against reedsolo, FIFO under backpressure and overflow, group      R6, S1
                                   phases, errors on the 0xB8 byte, restart on a sequence break
-   model_selfcheck                Table checks, transmitter to receiver loopback in the model           R4
-   top_2k_qpsk                    2K QPSK 1/2 guard 1/4 at 8 MHz, noiseless, AWGN and static echo,      Main path
-                                  random backpressure, resets in mid-traffic
+   formal_*                       The proved properties of doc/formal.rst as concurrent assertions      Proofs
+   make test-model                Table checks, transmitter to receiver loopback in the model           R4
+   tx_model_loopback              The testbench transmitter's captures decoded by the reference model   Testbench
+   tb_checkers                    The testbench checkers against hand-worked cases and planted faults   Testbench
+   top_2k_qpsk, _awgn, _echo      2K QPSK 1/2 guard 1/4 at 8 MHz, noiseless, 10 dB AWGN and a static    Main path
+                                  echo, random backpressure, soft metrics against the recursion
+   top_2k_hard_reset,             Hard and soft reset in mid-traffic, an APB access and a stream        Resets
+   top_2k_soft_reset              transfer in the first cycle after each, random start state
    =============================  ===================================================================  ===================
 
 5. Cover Points
