@@ -89,6 +89,8 @@ covers. Tests of units not in this release are kept in the plan.
    make test-model                Table checks, transmitter to receiver loopback in the model           R4
    tx_model_loopback              The testbench transmitter's captures decoded by the reference model   Testbench
    tb_checkers                    The testbench checkers against hand-worked cases and planted faults   Testbench
+   tb_bad_tables                  The testbench's table checks pass the team's sets and reject          R4
+                                  bad_cp_2k.hex
    top_2k_qpsk, _awgn, _echo      2K QPSK 1/2 guard 1/4 at 8 MHz, noiseless, 10 dB AWGN and a static    Main path
                                   echo, random backpressure, soft metrics against the recursion
    top_2k_hard_reset,             Hard and soft reset in mid-traffic, an APB access and a stream        Resets

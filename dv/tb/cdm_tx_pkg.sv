@@ -291,7 +291,15 @@ package cdm_tx_pkg;
       end
     endfunction
 
-    // Rule checks, one $error per broken rule
+    // Rule checks, one error per broken rule. A directed test of the checks
+    // sets expect_broken, so a broken rule is only printed.
+    bit expect_broken = 1'b0;
+
+    function void broken(string message);
+      if (expect_broken) $display("table check: %s", message);
+      else $error("%s", message);
+    endfunction
+
     function int check();
       int errors = 0;
       errors += check_positions(MODE_2K);
@@ -302,11 +310,11 @@ package cdm_tx_pkg;
       errors += check_permutation("perm_16qam", perm_16qam, BLOCK_CELLS * 4);
       errors += check_permutation("perm_64qam", perm_64qam, BLOCK_CELLS * 6);
       if (pilot_seed <= 0 || pilot_seed >= (1 << PILOT_SEED_W)) begin
-        $error("pilot seed 0x%0h out of range", pilot_seed);
+        broken($sformatf("pilot seed 0x%0h out of range", pilot_seed));
         errors++;
       end
       if (dispersal_seed <= 0 || dispersal_seed >= (1 << ED_SEED_W)) begin
-        $error("dispersal seed 0x%0h out of range", dispersal_seed);
+        broken($sformatf("dispersal seed 0x%0h out of range", dispersal_seed));
         errors++;
       end
       return errors;
@@ -329,35 +337,41 @@ package cdm_tx_pkg;
       if (mode == MODE_2K) expected_class = '{12, 11, 11, 11};
       else expected_class = '{45, 44, 44, 44};
       if (cp_list.size() != expected_cp) begin
-        $error("cp_%s: %0d entries, expected %0d", name, cp_list.size(), expected_cp);
+        broken($sformatf("cp_%s: %0d entries, expected %0d", name, cp_list.size(), expected_cp));
         errors++;
       end
       if (tps_list.size() != expected_tps) begin
-        $error("tps_%s: %0d entries, expected %0d", name, tps_list.size(), expected_tps);
+        broken($sformatf("tps_%s: %0d entries, expected %0d", name, tps_list.size(), expected_tps));
         errors++;
       end
       classes = '{0, 0, 0, 0};
       foreach (cp_list[i]) begin
         if (cp_list[i] % 3 != 0) begin
-          $error("cp_%s: entry %0d is not a multiple of 3", name, cp_list[i]);
+          broken($sformatf("cp_%s: entry %0d is not a multiple of 3", name, cp_list[i]));
           errors++;
         end else begin
           classes[(cp_list[i]%12)/3]++;
         end
         if (i > 0 && cp_list[i] <= cp_list[i-1]) begin
-          $error("cp_%s: not ascending at entry %0d", name, i);
+          broken($sformatf("cp_%s: not ascending at entry %0d", name, i));
           errors++;
         end
       end
       if (classes[0] != expected_class[0] || classes[1] != expected_class[1] ||
           classes[2] != expected_class[2] || classes[3] != expected_class[3]) begin
-        $error("cp_%s: counts on k mod 12 = 0, 3, 6, 9 are %0d %0d %0d %0d", name, classes[0],
-               classes[1], classes[2], classes[3]);
+        broken($sformatf(
+               "cp_%s: counts on k mod 12 = 0, 3, 6, 9 are %0d %0d %0d %0d",
+               name,
+               classes[0],
+               classes[1],
+               classes[2],
+               classes[3]
+               ));
         errors++;
       end
       foreach (tps_list[i]) begin
         if (tps_list[i] % 3 == 0) begin
-          $error("tps_%s: entry %0d is a multiple of 3", name, tps_list[i]);
+          broken($sformatf("tps_%s: entry %0d is a multiple of 3", name, tps_list[i]));
           errors++;
         end
       end
@@ -368,7 +382,7 @@ package cdm_tx_pkg;
         data = 0;
         foreach (types[k]) data += (types[k] == CELL_DATA);
         if (data != nmax_of(mode)) begin
-          $error("%s symbol phase %0d holds %0d data cells", name, phase, data);
+          broken($sformatf("%s symbol phase %0d holds %0d data cells", name, phase, data));
           errors++;
         end
       end
@@ -378,13 +392,13 @@ package cdm_tx_pkg;
     function int check_permutation(string name, ref int values[$], input int size);
       bit seen[];
       if (values.size() != size) begin
-        $error("%s: %0d entries, expected %0d", name, values.size(), size);
+        broken($sformatf("%s: %0d entries, expected %0d", name, values.size(), size));
         return 1;
       end
       seen = new[size];
       foreach (values[i]) begin
         if (values[i] < 0 || values[i] >= size || seen[values[i]]) begin
-          $error("%s: not a permutation at entry %0d", name, i);
+          broken($sformatf("%s: not a permutation at entry %0d", name, i));
           return 1;
         end
         seen[values[i]] = 1'b1;
