@@ -122,3 +122,34 @@ The cover points below are collected by the unit and top-level testbenches.
    Per-carrier MER              Data, scattered-pilot and continual-pilot carriers (normalized
                                 by each carrier's own data-cell count, not built yet)
    ===========================  ==============================================================
+
+6. Mutants
+==========
+
+The mutants are deliberate test bugs. Each is a one-line fault applied to a
+copy of one RTL file in the build folder, never to the product.
+``scripts/mutants.py draw`` drew 30 lines once with shuf across every unit,
+half of them control logic (the control unit, and lines that assign state,
+counters, valid, ready, first, last or flush signals), and picked each fault
+from a fixed list of operators (comparison, logic, arithmetic, shift and
+constant flips, applied right of the assignment). The table
+``dv/mutants/table.csv`` holds the old text, the new text and the test that
+catches each fault. It was committed before any run, and later draws only
+add rows.
+
+``make mutants`` builds each copy, runs its test and counts a kill only when
+the test fails after the copy has built. A row whose waiver column names an
+equivalence job (``eqy: dv/mutants/eqy/<id>.eqy``) is instead proved
+equivalent to the product, and passes only if the proof does. At most two
+rows may be waived with a written reason.
+
+.. table:: Mutant results (make mutants)
+
+   ==============================  ========
+   Outcome                         Rows
+   ==============================  ========
+   Killed by a test                15
+   Proved equivalent               14
+   Waived with a reason            1
+   Surviving                       0
+   ==============================  ========
