@@ -79,13 +79,14 @@ formal:
 # -----------------------------------------------------------------------------
 # Line and branch coverage of the RTL in Verilator
 # -----------------------------------------------------------------------------
-COVERAGE_BUILD := $(BUILD)/cov
+COVERAGE_BUILD   := $(BUILD)/cov
+COVERAGE_TIMEOUT ?= 2400
 
 .PHONY: coverage
 
 coverage:
 	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) \
-	  --build $(COVERAGE_BUILD) $(TESTS)
+	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) $(TESTS)
 
 # -----------------------------------------------------------------------------
 # Synthesis of the full design and layout of one unit on ASAP7

@@ -22,4 +22,7 @@ below make up its specification and its records.
 * `design_review <design_review.rst>`_
 * `verification <verification.rst>`_
 * `testbench <testbench.rst>`_
+* `formal <formal.rst>`_
+* `coverage <coverage.rst>`_
+* `implementation <implementation.rst>`_
 * `known_issues <known_issues.rst>`_

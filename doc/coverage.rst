@@ -1,0 +1,270 @@
+==============================
+Chertsey-DEMOD Code Coverage
+==============================
+
+1. Method
+=========
+
+Line and branch coverage of the RTL is measured in Verilator 5.052, because
+the simulator counts neither. ``make coverage`` runs ``scripts/coverage.py``,
+which takes every folder under ``dv/unit`` and ``dv/top`` that holds a
+``test.f`` and builds it in ``build/cov/<test>`` with::
+
+   verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
+     --top-module tb --output-split 5000 --output-split-cfuncs 500 --output-groups 32 \
+     -f <test>/test.f -Mdir build/cov/<test>/obj -j 4
+
+The split options let each build compile in parallel. Verilator's default
+compiler options are kept, and they contain no ``-march=native``.
+
+Tests with an identical ``test.f`` share one build. Each test then runs as
+in ``make test``: ``gen.py``, the model with ``+outdir`` and
+``+verilator+seed+1``, and ``check.py``. A test passes when every step exits
+with 0 and the model prints ``TEST PASSED``. Only passing tests contribute
+coverage. Their coverage files are merged by ``verilator_coverage --write``
+into ``build/cov/merged.dat``, and ``verilator_coverage --annotate`` writes the
+annotated sources to ``build/cov/annotate`` with ``--annotate-min 1``, so that
+one hit counts as covered there too. The figures are written to
+``build/cov/coverage.txt``.
+
+Only files under ``rtl/`` are counted. The counts of every instance and every
+test are added per source position before a point is judged, and a point with
+a count of at least one is covered. Code in a generate branch that no test
+elaborates has no points and is not seen.
+
+1.1 Coverage Points
+-------------------
+
+Verilator 5.052 writes a type and a comment with each point, shown by
+``verilator_coverage --annotate-points`` as ``type=`` and ``comment=``. The
+script counts them as listed below.
+
+.. table:: Point labels and how they are counted
+
+   ==========  =====================  ==========================================================
+   type        comment                Counted as
+   ==========  =====================  ==========================================================
+   line        block                  Line: a run of straight-line statements
+   branch      if, else               Branch: the two arms of an ``if`` (the else arm exists
+                                      even where the source has no ``else``)
+   branch      cond_then, cond_else   Branch: the two results of a ``?:`` operator
+   line        if, elsif, else        Branch: the arms of an ``if``/``else if`` chain below
+                                      its first decision
+   line        case                   Branch: one case item, the default included
+   user        cover                  Cover point of a ``cover property``
+   covergroup  (bin name)             Cover point, one per bin
+   ==========  =====================  ==========================================================
+
+Note that Verilator files else-if arms and case items under type ``line``, so
+its own summary counts them as lines. The script counts every
+point other than a block as a branch, so a missed saturation arm or case item
+lowers the branch figure.
+
+Line coverage is taken over source lines. Each point lists the source lines
+it stands for (field ``S`` of the coverage file). A source line is measured
+when at least one point stands for it and is covered when at least one of
+those points is covered. Branch coverage is the fraction of branch points
+covered.
+
+1.2 Pass Criteria
+-----------------
+
+``make coverage`` fails when any of the following holds:
+
+* a test fails, times out or can't be built in Verilator
+* a waiver has no reason, is malformed or matches no point
+* the RTL total of lines or of branches is below 90%
+
+Each step of a test is stopped after ``COVERAGE_TIMEOUT`` seconds (900 by
+default) and then fails.
+
+2. Waivers
+==========
+
+Waivers are kept in ``dv/coverage_waivers.txt``, one a line: a file or glob,
+the lines, and the reason. The lines are given as ``N``, ``N-M``, a regular
+expression ``/re/`` on the source text, a region ``/from/,/to/`` or ``*`` for
+the whole file. A waiver removes every point that starts on a line it names.
+The waivers in force are listed below.
+
+.. table:: Waivers
+
+   ==============================  ==================================  ===============================================
+   File                            Lines                               Reason
+   ==============================  ==================================  ===============================================
+   every RTL file                  named ``property`` declarations     Verilator gives each declaration a line point
+                                                                       that it never counts, because the property is
+                                                                       evaluated at its assert statement
+   rtl/common/cdm_ram_macro_sp.sv  shape functions                     Called only from localparam expressions and
+                                                                       folded at elaboration, so never counted
+   rtl/macros/\*.sv                whole files                         Simulation models of the PDK macros, which
+                                                                       synthesis takes in their place
+   ==============================  ==================================  ===============================================
+
+No waiver covers design logic that runs in the block, such as saturation arms
+or unreachable case defaults. Those stay in the figures below.
+
+3. Results
+==========
+
+The figures below were measured by ``make coverage COVERAGE_TIMEOUT=2400``
+(see section 3.1) on the 36 tests then in the tree:
+31 unit tests and 5 top-level tests. Every test passed in Verilator, so no
+test was left out of the merge. Lines and branches are counted as in section
+1 after the waivers of section 2.
+
+.. table:: Coverage per unit, measured by make coverage
+
+   ======  ================  ======  ================  ======  =============
+   Unit    Lines             %       Branches          %       Measured by
+   ======  ================  ======  ================  ======  =============
+   acq     527 / 527         100.0   209 / 215         97.2    make coverage
+   chest   424 / 435         97.5    195 / 204         95.6    make coverage
+   common  180 / 180         100.0   66 / 66           100.0   make coverage
+   ctrl    424 / 425         99.8    171 / 172         99.4    make coverage
+   eqm     205 / 212         96.7    71 / 77           92.2    make coverage
+   fe      681 / 712         95.6    250 / 269         92.9    make coverage
+   fft     1465 / 1477       99.2    1177 / 1187       99.2    make coverage
+   outer   526 / 532         98.9    204 / 210         97.1    make coverage
+   sdm     368 / 368         100.0   174 / 177         98.3    make coverage
+   trk     269 / 269         100.0   100 / 103         97.1    make coverage
+   vit     218 / 218         100.0   93 / 93           100.0   make coverage
+   Total   5287 / 5355       98.7    2710 / 2773       97.7    make coverage
+   ======  ================  ======  ================  ======  =============
+
+Both totals meet the 90% goal. The run still failed its time budget (section
+3.1). ``cdm_demod.sv`` and ``cdm_fe.sv`` only connect units and hold no point
+once the property declarations are waived. Continuous assignments and
+declarations carry no point in Verilator, so they count neither way.
+
+The generated twiddle ROM (``cdm_fft_twiddle_rom.sv``) holds 1,028 of the
+measured lines and 1,026 of the branch points, one per case item. Without it
+the totals are 98.5% of lines and 96.5% of branches. Before waivers the
+totals are 92.0% of lines (5319 / 5780) and 97.1% of branches (2723 / 2805).
+Most of that difference is the named property declarations.
+
+The figures per file are written to ``build/cov/coverage.txt``.
+
+3.1 Run Time
+------------
+
+The whole run must finish within 15 minutes on 8 cores. It did not. The
+table below gives the two full runs that were made on a shared machine with
+a load average between 5 and 50.
+
+.. table:: Run time of make coverage
+
+   ==================================  ============  =====================================
+   Run                                 Wall time     Longest part
+   ==================================  ============  =====================================
+   Full rebuild of every test          32.5 min      Top-level builds, 13.5 min each
+   Rebuild after source changes        21.6 min      Top-level reset tests, 21.5 min each
+   ==================================  ============  =====================================
+
+Two top-level tests of the first run failed because their testbench was
+edited while it was being built. Both passed in the second run, which gave
+the figures above. The unit tests alone took 5.5 min in the second run. Each
+top-level test is a separate Verilator build of the whole block (6 to 13.5
+min), and its simulation needs 83 symbols (139 for the reset tests), which
+took 9 to 15.5 min in Verilator against 3.5 to 5 min in the simulator. With the default step time
+limit of 900 s the reset tests would have timed out on this machine, so the
+measurement was made with ``COVERAGE_TIMEOUT=2400``. Building the five top-level
+testbenches into one model would remove four of the five builds, but this
+needs a change of the top-level testbench.
+
+4. Uncovered Areas
+==================
+
+The table below lists what is still missed, unit by unit, the largest areas
+first. Line numbers refer to the sources as measured, and the annotated
+sources in ``build/cov/annotate`` show every point with its count. Areas
+marked (R) are arms that end in ``return``, which Verilator can't count
+(section 4.1), so they may have been reached.
+
+.. table:: Uncovered areas
+
+   =====  ====================================  ============================================================
+   Unit   Where                                 What is missed
+   =====  ====================================  ============================================================
+   fe     cdm_fe_gain.sv 92-95 (R), 224-227,    Output saturation, gain clamp at GAIN_MAX and GAIN_MIN,
+          243                                   default of the step state machine
+   fe     cdm_fe_nco.sv 80-83 (R), 89-92 (R),   Both saturation stages, default of the step state machine
+          232
+   fe     cdm_fe_agc.sv 209-210, 240-243        Negative rounding clamp, gain accumulator clamp at 0 and at
+                                                full scale
+   fe     cdm_fe_halfband.sv 148-151,           Output saturation of each filter
+          cdm_fe_chanfilt.sv 67-70 (R),
+          cdm_fe_farrow.sv 90-93 (R)
+   chest  cdm_chest_input.sv 447-451 (R)        Every item of the ``times`` weight case
+   chest  cdm_chest_freq.sv 38-41 (R),          Saturation in ``round_to_sample`` and ``saturate_grid``
+          47-50 (R)
+   eqm    cdm_eqm_hold.sv 74-81, 108-111        Last cell of a symbol sent straight from the input
+                                                (``emit_input``)
+   eqm    cdm_eqm.sv 246-249 (R)                Saturation of the equalized cell
+   fft    cdm_fft_readout.sv 151, 177,          Rescale by a right shift with rounding (a positive scale),
+          260 (R), 268-271 (R)                  output saturation, default of the read state machine
+   fft    cdm_fft_butterfly.sv 187-190 (R)      Butterfly saturation
+   fft    cdm_fft_engine.sv 118,                Defaults of the engine case, the octant case and the ROM
+          cdm_fft_twiddle.sv 51,
+          cdm_fft_twiddle_rom.sv 1040
+   acq    cdm_acq_hyp.sv 356-357 (R),           Clamps of the metric and of the magnitude input, never
+          cdm_acq_int.sv 320-321 (R)            reached by the counts of section 4.1
+   acq    cdm_acq_corr.sv 51-52 (R)             Input clamps, reached by the counts of section 4.1
+   trk    cdm_trk_rot.sv 63 (R), 329-330 (R)    The 8K ramp (no test tracks in 8K) and output saturation,
+                                                never reached by the counts of section 4.1
+   outer  cdm_outer_rs_chien.sv 209-210, 254    More roots than root slots, default of the search state
+   outer  cdm_outer.sv 233-234                  Drop counter (no test drops a packet through ``cdm_outer``)
+   outer  cdm_outer_rs_kes.sv 137,              Default of the key-equation case, the ``i_first`` arm of the
+          cdm_outer_rs_syn.sv 118,              group-start select, wrap of the packet base
+          cdm_outer_pfifo.sv 29-30 (R)
+   sdm    cdm_sdm_depuncture.sv 193,            The else of ``step_advance``, ``b_index`` at all ones, the
+          cdm_sdm_symbol.sv 110,                else of ``cfg_perm``
+          cdm_sdm_tables.sv 100
+   ctrl   cdm_ctrl_lock.sv 164                  Default of the lock state case
+   =====  ====================================  ============================================================
+
+4.1 Return Arms
+---------------
+
+Verilator 5.052 does not count an arm that leaves a function with
+``return``. For example, ``next_base`` in ``cdm_outer_pfifo.sv`` was entered
+6,832 times in the ``formal_pfifo`` test and its else arm was taken 6,420
+times, yet its if arm, the wrap of the packet base, reads 0. Such arms are
+reported as missed, so the branch figures are lower bounds. Of the 63 branch
+points missed, 36 are arms that end in ``return``. Where the arm is a plain
+``if`` without an else, the count of the enclosing block minus that of the
+else arm gives the real count. By that rule the clamps of
+``cdm_acq_corr.sv`` were taken 27 and 10 times, while those of
+``cdm_acq_hyp.sv``, ``cdm_acq_int.sv`` and ``cdm_trk_rot.sv`` and the 8K ramp
+were not taken. They are left in the figures rather than waived, because a
+waiver would also hide the arms that no test reaches.
+
+5. Cover Points
+===============
+
+No testbench under ``dv/`` and no RTL file contains a covergroup or a
+``cover property``, so none of the cover points in section 5 of the
+Chertsey-DEMOD Verification Plan is collected yet, and ``make coverage``
+reports no user point. The script lists every covergroup bin and
+``cover property`` that a test adds (types ``covergroup`` and ``user`` of the
+coverage file) with its count in ``build/cov/coverage.txt``. The cover points
+of the plan stand as follows.
+
+.. table:: Cover points of the verification plan
+
+   ===========================  =========  ============================================
+   Cover point                  Collected  Collected by
+   ===========================  =========  ============================================
+   Mode and guard               no         none
+   Constellation and rate       no         none
+   Bandwidth                    no         none
+   APB access                   no         none
+   Lock state                   no         none
+   FFT overrun                  no         none
+   Erased symbol                no         none
+   RS decoding                  no         none
+   Outer sync                   no         none
+   Packet FIFO                  no         none
+   AXI4-Stream                  no         none
+   Per-carrier MER              no         none (the MER unit is not built)
+   ===========================  =========  ============================================

@@ -1,0 +1,405 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage.py : line and branch coverage of the RTL in Verilator
+# =============================================================================
+"""Exits with 1 when a test fails or can't run in Verilator, when a waiver is
+malformed or matches no point, or when the RTL total of lines or of branches
+is below 90%.
+"""
+
+import argparse
+import collections
+import concurrent.futures
+import fnmatch
+import os
+import pathlib
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+PASS_LINE = "TEST PASSED"
+GOAL = 90.0
+# Split the C++ into small files in 32 groups so that a build compiles in
+# parallel. With one group per build job a unit test took 8 minutes at -Os.
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+             "--coverage-user", "-Wno-fatal", "--top-module", "tb",
+             "--output-split", "5000", "--output-split-cfuncs", "500", "--output-groups", "32"]
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+def discover(patterns):
+    tests = []
+    for group in ("top", "unit"):
+        for folder in sorted((ROOT / "dv" / group).glob("*")):
+            if (folder / "test.f").is_file():
+                if not patterns or any(p in folder.name for p in patterns):
+                    tests.append(folder)
+    return tests
+
+
+def sources(test_f):
+    files = []
+    words = iter(test_f.read_text().split())
+    for word in words:
+        if word == "-f":
+            files += sources(ROOT / next(words))
+        elif not word.startswith(("-", "+")):
+            files.append(word)
+    return files
+
+
+def step(cmd, log, timeout):
+    log.write("$ " + " ".join(cmd) + "\n")
+    log.flush()
+    start = time.monotonic()
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, errors="replace",
+                            start_new_session=True)
+    try:
+        out, _ = proc.communicate(timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        # The build's make and compilers run in the same group, so stop them all
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        out, code = f"timeout after {timeout} s\n", -1
+    log.write(f"{out}\n[exit {code}, {time.monotonic() - start:.1f} s]\n")
+    return code, out
+
+
+# Tests with the same test.f share the build of the first one
+BUILDS = {}
+BUILDS_LOCK = threading.Lock()
+
+
+def build_once(folder, rel, args, log):
+    with BUILDS_LOCK:
+        entry = BUILDS.setdefault((folder / "test.f").read_text(), [threading.Lock(), None, rel])
+    with entry[0]:
+        if entry[1] is None:
+            entry[1], _ = step(VERILATOR + [
+                "-f", os.path.relpath(folder / "test.f", ROOT),
+                "-Mdir", f"{rel}/obj", "-j", str(args.build_jobs)],
+                log, args.timeout)
+        else:
+            log.write(f"build shared with {entry[2]}\n")
+    return entry[1], entry[2]
+
+
+def run_test(folder, args):
+    outdir = pathlib.Path(args.build) / folder.name
+    outdir.mkdir(parents=True, exist_ok=True)
+    rel = os.path.relpath(outdir, ROOT)
+    data = outdir / "coverage.dat"
+    data.unlink(missing_ok=True)
+    start = time.monotonic()
+    with open(outdir / "run.log", "w") as log:
+        code, build = build_once(folder, rel, args, log)
+        if code != 0:
+            return folder.name, f"Verilator build exit {code}", time.monotonic() - start
+
+        if (folder / "gen.py").is_file():
+            code, _ = step([sys.executable, str(folder / "gen.py"), rel], log, args.timeout)
+            if code != 0:
+                return folder.name, f"gen.py exit {code}", time.monotonic() - start
+
+        # The model runs from the repository root, where the test's own paths
+        # resolve, so its coverage file is named on the command line
+        code, out = step([f"{build}/obj/Vtb", f"+outdir={rel}",
+                          f"+verilator+seed+{args.seed}",
+                          f"+verilator+coverage+file+{rel}/coverage.dat"],
+                         log, args.timeout)
+        if code != 0:
+            return folder.name, f"simulation exit {code}", time.monotonic() - start
+        if not any(line.strip() == PASS_LINE for line in out.splitlines()):
+            return folder.name, "no TEST PASSED", time.monotonic() - start
+        if not data.is_file():
+            return folder.name, "no coverage.dat", time.monotonic() - start
+
+        if (folder / "check.py").is_file():
+            code, _ = step([sys.executable, str(folder / "check.py"), rel], log, args.timeout)
+            if code != 0:
+                return folder.name, f"check.py exit {code}", time.monotonic() - start
+    return folder.name, None, time.monotonic() - start
+
+
+# -----------------------------------------------------------------------------
+# Coverage data
+# -----------------------------------------------------------------------------
+# A record is C '<key><value>...' count, each key preceded by \x01 and each
+# value by \x02. Keys used: f file, l line, n column, t type, o comment,
+# S lines the point stands for, h instance.
+def records(path):
+    for text in path.read_text(errors="replace").splitlines():
+        if text.startswith("C '"):
+            body, _, count = text[3:].rpartition("' ")
+            yield dict(item.split("\x02", 1) for item in body.split("\x01")[1:]), int(count)
+
+
+def read_points(path):
+    points = collections.defaultdict(int)
+    spans = {}
+    for fields, count in records(path):
+        if not fields.get("f", "").startswith("rtl/") or fields.get("t") not in ("line", "branch"):
+            continue
+        key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
+        points[key] += count
+        spans[key] = expand(fields.get("S", fields["l"]))
+    return points, spans
+
+
+def read_user(path):
+    user = collections.defaultdict(int)
+    for fields, count in records(path):
+        if fields.get("t") == "covergroup":
+            user[f"covergroup {fields.get('h', '')}"] += count
+        elif fields.get("t") == "user":
+            user[f"{fields.get('o', '')} {fields.get('f', '')}:{fields.get('l', '')} "
+                 f"{fields.get('h', '')}"] += count
+    return user
+
+
+def expand(text):
+    lines = set()
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+# -----------------------------------------------------------------------------
+# Waivers
+# -----------------------------------------------------------------------------
+# Each line holds a file or glob, the lines (N, N-M, /regex/, /from/,/to/ or *
+# for the whole file) and the reason. A waiver removes every point that starts
+# on a line it names.
+def read_waivers(path):
+    waivers, errors = [], []
+    if not path.is_file():
+        return waivers, [f"{path} missing"]
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = re.match(r"(\S+)\s+(/.*?/(?:,/.*?/)?|\*|\d+(?:-\d+)?)\s*(.*)$", text)
+        if not match or not match.group(3):
+            errors.append(f"waiver line {number}: needs file, range or /pattern/, and a reason")
+            continue
+        waivers.append((number,) + match.groups())
+    return waivers, errors
+
+
+def named_lines(file, where):
+    source = (ROOT / file).read_text(errors="replace").splitlines()
+    if where == "*":
+        return set(range(1, len(source) + 1))
+    if not where.startswith("/"):
+        low, _, high = where.partition("-")
+        return set(range(int(low), int(high or low) + 1))
+    first, _, last = where.partition("/,/")
+    first, last = first.strip("/"), last.strip("/")
+    lines, inside = set(), False
+    for number, text in enumerate(source, 1):
+        inside = inside or bool(re.search(first, text))
+        if inside:
+            lines.add(number)
+            inside = bool(last) and not re.search(last, text)
+    return lines
+
+
+def apply_waivers(waivers, points):
+    errors = []
+    for number, glob, where, _ in waivers:
+        lines = {}
+        hits = []
+        for key in points:
+            file, line = key[0], key[1]
+            if fnmatch.fnmatch(file, glob):
+                if file not in lines:
+                    lines[file] = named_lines(file, where)
+                if line in lines[file]:
+                    hits.append(key)
+        if not hits:
+            errors.append(f"waiver line {number}: matches no point")
+        for key in hits:
+            points.pop(key, None)
+    return errors
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+# Block points stand for straight-line code. Every other comment (if, else,
+# elsif, case, cond_then, cond_else) is one arm of a decision and counts as
+# a branch, whether Verilator files it under line or branch.
+def measure(points, spans):
+    per_file = collections.defaultdict(lambda: {"lines": {}, "branches": [0, 0]})
+    for key, count in points.items():
+        file, _, _, _, comment = key
+        entry = per_file[file]
+        for number in spans[key]:
+            entry["lines"][number] = entry["lines"].get(number, False) or count > 0
+        if comment != "block":
+            entry["branches"][1] += 1
+            entry["branches"][0] += count > 0
+    return per_file
+
+
+def ranges(numbers):
+    out = []
+    for number in sorted(numbers):
+        if out and number == out[-1][1] + 1:
+            out[-1][1] = number
+        else:
+            out.append([number, number])
+    return out
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(per_file, gaps, out):
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    out.write(f"{'file':44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}\n")
+    for file in sorted(per_file):
+        entry = per_file[file]
+        line_hit = sum(entry["lines"].values())
+        line_total = len(entry["lines"])
+        branch_hit, branch_total = entry["branches"]
+        parts = pathlib.PurePath(file).parts
+        unit = parts[1] if len(parts) > 2 else "top"
+        for index, value in enumerate((line_hit, line_total, branch_hit, branch_total)):
+            units[unit][index] += value
+            units["total"][index] += value
+        out.write(f"{file:44} {line_hit:6}/{line_total:<6} {percent(line_hit, line_total):6.1f} "
+                  f"{branch_hit:6}/{branch_total:<6} {percent(branch_hit, branch_total):6.1f}\n")
+
+    out.write(f"\n{'unit':44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}\n")
+    for unit in sorted(units, key=lambda u: (u == "total", u)):
+        line_hit, line_total, branch_hit, branch_total = units[unit]
+        out.write(f"{unit:44} {line_hit:6}/{line_total:<6} {percent(line_hit, line_total):6.1f} "
+                  f"{branch_hit:6}/{branch_total:<6} {percent(branch_hit, branch_total):6.1f}\n")
+
+    out.write("\nLargest uncovered line ranges\n")
+    missed = []
+    for file, entry in per_file.items():
+        for low, high in ranges(n for n, hit in entry["lines"].items() if not hit):
+            missed.append((high - low + 1, file, low, high))
+    for size, file, low, high in sorted(missed, key=lambda m: (-m[0], m[1], m[2]))[:gaps]:
+        out.write(f"  {file}:{low}-{high}  {size} lines\n")
+    return units["total"]
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "cov"))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--build-jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--gaps", type=int, default=40)
+    parser.add_argument("--waivers", default=str(ROOT / "dv" / "coverage_waivers.txt"))
+    parser.add_argument("patterns", nargs="*")
+    args = parser.parse_args()
+    build = pathlib.Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+
+    waivers, errors = read_waivers(pathlib.Path(args.waivers))
+    tests = discover(args.patterns)
+    if not tests:
+        errors.append("no test found")
+
+    # Build and run
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(run_test, folder, args) for folder in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, reason, seconds = future.result()
+            if reason:
+                failed.append(name)
+                print(f"FAIL  {name}  {reason}  (log {args.build}/{name}/run.log)")
+            else:
+                print(f"PASS  {name}  {seconds:.0f} s")
+
+    # Merge
+    inputs = [str(build / folder.name / "coverage.dat") for folder in tests
+              if folder.name not in failed and (build / folder.name / "coverage.dat").is_file()]
+    merged = build / "merged.dat"
+    merged.unlink(missing_ok=True)
+    if inputs:
+        code = subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs,
+                              cwd=ROOT).returncode
+        if code != 0 or not merged.is_file():
+            errors.append(f"verilator_coverage --write exit {code}")
+    if not merged.is_file():
+        errors.append("no merged coverage")
+        for text in errors:
+            print(f"ERROR {text}")
+        return 1
+    code = subprocess.run(["verilator_coverage", "--annotate", str(build / "annotate"),
+                           "--annotate-min", "1", "--annotate-points", str(merged)],
+                          cwd=ROOT, stdout=subprocess.DEVNULL).returncode
+    if code != 0:
+        errors.append(f"verilator_coverage --annotate exit {code}")
+
+    # Figures
+    points, spans = read_points(merged)
+    files = sorted({key[0] for key in points})
+    listed = {f for folder in tests for f in sources(folder / "test.f") if f.startswith("rtl/")}
+    unmeasured = sorted(listed - set(files))
+    raw = measure(points, spans)
+    # A subset of the tests leaves some waivers unused, which is no fault
+    unused = apply_waivers(waivers, points)
+    if args.patterns:
+        for text in unused:
+            print(f"note  {text}")
+    else:
+        errors += unused
+    per_file = measure(points, spans)
+    with open(build / "coverage.txt", "w") as out:
+        line_hit, line_total, branch_hit, branch_total = report(per_file, args.gaps, out)
+        line_raw = sum(sum(entry["lines"].values()) for entry in raw.values())
+        line_raw_total = sum(len(entry["lines"]) for entry in raw.values())
+        branch_raw = sum(entry["branches"][0] for entry in raw.values())
+        branch_raw_total = sum(entry["branches"][1] for entry in raw.values())
+        out.write(f"\nTotal before waivers: lines {line_raw}/{line_raw_total} "
+                  f"{percent(line_raw, line_raw_total):.1f}%, branches {branch_raw}/"
+                  f"{branch_raw_total} {percent(branch_raw, branch_raw_total):.1f}%\n")
+        out.write("\nRTL files without a measured point (packages, or used only by failed tests)\n")
+        out.writelines(f"  {file}\n" for file in unmeasured)
+        user = read_user(merged)
+        out.write(f"\nUser cover points: {len(user)}, "
+                  f"{sum(1 for c in user.values() if c)} hit\n")
+        for name in sorted(user):
+            out.write(f"  {user[name]:8}  {name}\n")
+    print((build / "coverage.txt").read_text())
+
+    line_pct = percent(line_hit, line_total)
+    branch_pct = percent(branch_hit, branch_total)
+    if line_total == 0 or branch_total == 0:
+        errors.append("no RTL line or branch point measured")
+    if line_pct < GOAL:
+        errors.append(f"lines {line_pct:.1f}% below {GOAL:.0f}%")
+    if branch_pct < GOAL:
+        errors.append(f"branches {branch_pct:.1f}% below {GOAL:.0f}%")
+    if failed:
+        errors.append(f"{len(failed)} of {len(tests)} tests failed: {' '.join(sorted(failed))}")
+    for text in errors:
+        print(f"ERROR {text}")
+    print(f"lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+    print(f"{len(tests) - len(failed)} passed, {len(failed)} failed")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
