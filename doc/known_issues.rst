@@ -50,7 +50,8 @@ is empty.
                                                AGC step in mid-symbol.
    8K, 16-QAM, 64-QAM, rates above 1/2, and    Verified in unit tests only. The top-level tests cover 2K
    5 to 7 MHz at the top level                 QPSK rate 1/2 at 8 MHz.
-   Line and branch coverage of 90%             ``make coverage`` is not yet part of CI (see 1.3).
+   Cover points of the verification plan       None of the twelve is collected yet. No testbench holds a
+                                               covergroup or a cover property.
    ==========================================  ==============================================================
 
 1.3 Sign-off steps not complete
@@ -71,8 +72,10 @@ is empty.
    Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
                                                Its write mask is tied high on the reading that 1 enables a
                                                bit, which no layout run can confirm.
-   ``make coverage``                           Runs outside CI. Its figures are in ``doc/coverage.rst`` where
-                                               measured.
+   ``make coverage``                           Runs outside CI, because it takes 21 to 32 minutes on eight
+                                               cores on its own (each top-level test is a separate Verilator
+                                               build). It measured 98.7% of lines and 97.7% of branches
+                                               (``doc/coverage.rst``).
    ==========================================  ==============================================================
 
 1.4 Weaknesses
