@@ -57,6 +57,7 @@ make test      # reference-model self-check, unit and top-level tests
 make elab      # no latch, loop, undriven or multiply driven net
 make mutants   # one-line faults of dv/mutants/table.csv against their tests
 make formal    # proofs under formal/
+make coverage  # line and branch coverage in Verilator (outside CI)
 make ci        # lint, test, elab, mutants and formal, as CI runs them
 make synth     # synthesis of the full design (outside CI)
 make pnr       # layout of one unit, UNIT=cdm_vit for example (outside CI)
@@ -88,6 +89,7 @@ Targets are the specification's limits.
 | Equalizer arithmetic | −81.8 dB | −60 dB | `make test` (eqm_arith) |
 | Viterbi throughput | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
+| Line and branch coverage of the RTL, every test in Verilator | 98.7% lines, 97.7% branches | 90% | `make coverage` (outside CI) |
 | Proofs (FIFO, packet FIFO, APB slave) | all proved unbounded | every property | `make formal` |
 | Mutants | 15 killed, 14 proved equivalent, 1 waived of 30 | at most 2 waived | `make mutants` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +30.3 ps, 233,978 cells | no negative slack | `make synth` |
