@@ -37,9 +37,9 @@ does.
                    uncorrectable packet carrying the 0xB8 stops the          counter, sync bytes leave as 0x47, and output begins
                    restart.                                                  with the first whole group after the Forney
                                                                              deinterleaver has filled.
-   R7    Serious   8K guard 1/32 at +100 ppm. A unit scheduled at exactly    Units accept a sample every 16 clocks at the Farrow rate  fe_chain for the front end. The 8K run of 20
-                   18 or 36 clocks drops samples, and the Farrow can give    and every 32 clocks at baseband.                          symbols at ±100 ppm is not built yet.
-                   two outputs for one input.
+   R7    Serious   8K guard 1/32 at +100 ppm. A unit scheduled at exactly    Units accept a sample every 16 clocks at the Farrow rate  inner_ppm (front end, acquisition and window
+                   18 or 36 clocks drops samples, and the Farrow can give    and every 32 clocks at baseband.                          generator, 8K guard 1/32 at 8 MHz, ±100 ppm,
+                   two outputs for one input.                                                                                          26 windows each) and fe_chain.
    R8    Medium    64-QAM at 20 dB C/N reads 20.36 dB with decided points.   Constant per-constellation correction of the dB values.   Not built yet. MER readout is not in this
                                                                                                                                        release.
    R9    Serious   Guard 1/4 with a 0 dB echo at Nu/4. \|H\|² is 4, 2, 0, 2  The pilot phase is decided and checked on power summed    chest_pilot_phase

@@ -78,6 +78,8 @@ covers. Tests of units not in this release are kept in the plan.
    fft_*                          SQNR against a floating-point FFT, back-to-back symbols,              R11
                                   pre-pass length, overrun
    trk_*                          Window placement, single-symbol phase step, window ramp               R5, S4
+   inner_ppm                      Front end, acquisition and window generator at ±100 ppm, 8K guard     R7
+                                  1/32, no sample lost, window lengths and spacing
    chest_*                        Estimation error on static echoes up to 0.9 Ng, pilot phase with     R9
                                   a 0 dB echo at Ng, delay and valid flag
    eqm_*                          Equalizer arithmetic, CSI                                            Numeric budget

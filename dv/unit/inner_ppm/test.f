@@ -1,0 +1,8 @@
+rtl/cdm_pkg.sv
+rtl/common/cdm_ram_1r1w.sv
+rtl/common/cdm_fifo.sv
+rtl/common/cdm_cordic.sv
+-f rtl/fe/files.f
+-f rtl/acq/files.f
+-f rtl/trk/files.f
+dv/unit/inner_ppm/tb.sv

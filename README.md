@@ -80,6 +80,7 @@ Targets are the specification's limits.
 | Hard and soft reset in mid-traffic, from a random start state | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_hard_reset, top_2k_soft_reset) |
 | FFT SQNR on fully loaded symbols | 71.3 dB (2K), 70.6 dB (8K) | at least 60 dB | `make test` (fft_symbols) |
 | FFT transform, 8K and 2K | 28,766 and 6,226 clocks | 30,000 and 8,000 | `make test` (fft_symbols) |
+| 8K guard 1/32 at ±100 ppm through front end, acquisition and window generator | no sample lost, 26 full windows per run, closest baseband spacing 32 clocks | no loss, 32 clocks | `make test` (inner_ppm) |
 | Front-end noise, mix to channel filter | −69.0 dB | −60 dB | `make test` (fe_chain) |
 | Half-band mirror, Farrow image | −80.2 dB, −71.8 dBc | −70 dB, −60 dBc | `make test` (fe_chain) |
 | Channel filter flatness over ±(K/2+16) carriers | 0.021 dB | 0.05 dB | `make test` (fe_chain) |
