@@ -117,8 +117,12 @@ A unit may register it on the first beat.
 The window generator sets ``sym_idx`` to ``seq`` modulo 4 with
 ``pilot_phase_ok`` low. The channel estimator replaces ``sym_idx`` and sets
 ``pilot_phase_ok`` once the scattered-pilot phase is decided, and sets
-``est_valid``. Frame sync later replaces ``sym_idx`` modulo 68. Because 68 is
-a multiple of 4, symbol parity is right from the pilot phase alone.
+``est_valid``. Once the TPS decoder holds frame sync, the equalizer replaces
+``sym_idx`` on the equalized data cells with the index modulo 68 and sets
+``frame_sync``. The TPS cells keep the estimator's index, so the
+TPS decoder can compare its frame position with the scattered-pilot phase.
+Because 68 is a multiple of 4, symbol parity is right from the pilot phase
+alone.
 
 Any unit that discards a symbol sets ``seq_break`` on the next symbol it
 passes on. A unit that receives a symbol whose ``seq`` is not one more than
@@ -138,23 +142,46 @@ is a packed struct of ``cdm_pkg``.
 
 .. table:: Streams
 
-   ==============================  ===============  ==================  ===========================  =====================
-   Stream                          Type             Producer            Consumers                    Minimum spacing
-   ==============================  ===============  ==================  ===========================  =====================
-   Baseband samples                ``cplx_t``       ``cdm_fe``          ``cdm_acq``, ``cdm_trk``     32 clocks
-   FFT window                      ``win_beat_t``   ``cdm_trk``         ``cdm_fft``                  32 clocks
-   FFT bins                        ``bin_beat_t``   ``cdm_fft``         ``cdm_trk``, ``cdm_acq``     2 clocks (pre-pass),
-                                                                                                     32 clocks (carriers)
-   Rotated carriers                ``cell_beat_t``  ``cdm_trk``         ``cdm_chest``                32 clocks
-   Estimated cells                 ``est_beat_t``   ``cdm_chest``       ``cdm_eqm``                  32 clocks
-   Equalized data cells            ``eq_beat_t``    ``cdm_eqm``         ``cdm_sdm``                  32 clocks
-   TPS cells                       ``tps_beat_t``   ``cdm_eqm``         ``cdm_tps``                  32 clocks
-   Depunctured pairs               ``pair_beat_t``  ``cdm_sdm``         ``cdm_vit``                  valid and ready
-   Decoded bits                    ``bit_beat_t``   ``cdm_vit``         ``cdm_outer``                4 clocks
-   ==============================  ===============  ==================  ===========================  =====================
+   ==========================  ===================  ===============  ==========================  ======================
+   Stream                      Type                 Producer         Consumers                   Minimum spacing
+   ==========================  ===================  ===============  ==========================  ======================
+   Baseband samples            ``cplx_t``           ``cdm_fe``       ``cdm_acq``, ``cdm_trk``    32 clocks
+   FFT window                  ``win_beat_t``       ``cdm_trk``      ``cdm_fft``                 32 clocks
+   FFT bins                    ``bin_beat_t``       ``cdm_fft``      ``cdm_trk``, ``cdm_acq``    2 clocks (pre-pass),
+                                                                                                 32 clocks (carriers)
+   Rotated carriers            ``cell_beat_t``      ``cdm_trk``      ``cdm_chest``               32 clocks
+   Estimated cells             ``est_beat_t``       ``cdm_chest``    ``cdm_eqm``                 32 clocks
+   Equalized data cells        ``eq_beat_t``        ``cdm_eqm``      ``cdm_sdm``                 32 clocks
+   TPS cells                   ``tps_beat_t``       ``cdm_eqm``      ``cdm_tps``                 32 clocks
+   Depunctured pairs           ``pair_beat_t``      ``cdm_sdm``      ``cdm_vit``                 valid and ready
+   Decoded bits                ``bit_beat_t``       ``cdm_vit``      ``cdm_outer``               4 clocks
+   Impulse-response request    ``ir_req_beat_t``    ``cdm_chest``    ``cdm_fft``                 32 clocks
+   Impulse response            ``ir_beat_t``        ``cdm_fft``      ``cdm_trk``, ``cdm_eqm``    2 clocks
+   ==========================  ===================  ===============  ==========================  ======================
 
 Each symbol stream carries ``first`` on its first beat and ``last`` on its
-last. A descriptor port (``desc_t``) runs beside every symbol stream.
+last. A descriptor port (``desc_t``) runs beside every symbol stream, the two
+impulse-response streams included, where it is the descriptor of the symbol
+whose pilots made the request.
+
+Two values pass between units once per symbol or per profile rather than as
+streams. Each is a packed struct that holds its value until the next update.
+
+.. table:: Held values
+
+   ===================  ===============  ===============  ===============  ================================================
+   Value                Type             Producer         Consumer         Meaning
+   ===================  ===============  ===============  ===============  ================================================
+   Frame reference      ``frame_ref_t``  ``cdm_tps``      ``cdm_eqm``      The symbol with sequence number ``seq`` is
+                                                                           symbol ``idx`` of its frame, valid with frame
+                                                                           sync
+   Channel extent       ``extent_t``     ``cdm_trk``      ``cdm_chest``    Middle and span of the measured profile in
+                                                                           baseband samples, middle in the window frame
+   ===================  ===============  ===============  ===============  ================================================
+
+The frame reference always names a symbol that the equalizer has already
+passed, so the equalizer finds the index of a later symbol with sequence
+number s as (idx + (s − seq) modulo 256) modulo 68.
 
 4.1 FFT bins
 ------------
@@ -204,8 +231,7 @@ demultiplexing and the bit interleaving.
 4.5 Measurement rules
 ---------------------
 
-The measurement functions of the equalizer are not in this release, but two
-rules are fixed for them. Per-carrier MER divides each carrier's sum of
+Two rules hold for the measurement functions of the equalizer. Per-carrier MER divides each carrier's sum of
 \|z − d\|² by the number of data cells that carrier held in the measurement,
 not by the programmed number of symbols. A scattered-pilot carrier holds data
 in three symbols of four, so dividing by the symbol count would read it
@@ -213,6 +239,21 @@ in three symbols of four, so dividing by the symbol count would read it
 continual pilot) is reported as not measured. The dB readouts pass through a
 constant per-constellation correction, because decisions on noisy cells make
 the raw figure read high at low MER.
+
+4.6 Impulse-response path
+-------------------------
+
+The channel estimator writes the time-interpolated pilot-grid values of one
+symbol (every third carrier, ascending) as a request on every second symbol,
+during its carrier pass. Address a holds pilot-grid value a, and the FFT
+clears the words past the last value. After the next symbol transform the FFT
+runs an inverse transform of 1024 points (2K) or 4096 points (8K) on the
+request and then, during the carrier pass of the symbol after that, in which
+the estimator writes no request, emits the taps as the impulse-response stream
+and writes zeros behind the read. Tap t of the profile lies at a delay of
+t·Nu/(3·N) samples for a transform of N points. The stream leaves at the
+fixed scale given in the FFT datasheet. The memory is never written while it
+is transformed or read, and the transform never delays a symbol transform.
 
 5. Unit ports
 =============
@@ -238,15 +279,24 @@ as individual ports named after the ``cfg_t`` field (``i_<field>``).
                     o_frac_word, o_int_valid, o_int_word, o_status
    ``cdm_trk``      i_bb_valid, i_bb_data, i_timing_valid, i_timing_count, i_timing_mode,
                     i_timing_guard, i_frac_word, i_int_valid, i_int_word, i_constellation, i_rate,
-                    i_bin_valid, i_bin, i_bin_desc, o_win_valid, o_win, o_win_desc, o_cell_valid, o_cell,
-                    o_cell_desc, o_nco_mode, o_nco_word, o_nco_update, o_sfo_word, o_sfo_update
-   ``cdm_fft``      i_win_valid, i_win, i_win_desc, i_int_search, o_pos_req, i_pos_data, o_bin_valid,
-                    o_bin, o_bin_desc, o_status
-   ``cdm_chest``    i_cell_valid, i_cell, i_cell_desc, i_pilot_seed, i_interp_set, i_cfg_req, o_cfg_rsp,
+                    i_bin_valid, i_bin, i_bin_desc, i_ir_valid, i_ir, i_ir_desc, i_car_cfg, i_sam_cfg,
+                    i_tim_cfg, i_tim_level, i_tim_max_step, o_win_valid, o_win, o_win_desc,
+                    o_cell_valid, o_cell, o_cell_desc, o_nco_mode, o_nco_word, o_nco_update, o_sfo_word,
+                    o_sfo_update, o_extent, o_status
+   ``cdm_fft``      i_win_valid, i_win, i_win_desc, i_int_search, o_pos_req, i_pos_data, i_ir_req_valid,
+                    i_ir_req, i_ir_req_desc, o_bin_valid, o_bin, o_bin_desc, o_ir_valid, o_ir, o_ir_desc,
+                    o_status
+   ``cdm_chest``    i_cell_valid, i_cell, i_cell_desc, i_pilot_seed, i_interp_set, i_interp_force,
+                    i_interp_thr0, i_interp_thr1, i_interp_thr2, i_extent, i_cfg_req, o_cfg_rsp,
                     o_pos_cp_req, i_pos_cp_data, o_pos_tps_req, i_pos_tps_data, o_est_valid, o_est,
-                    o_est_desc, o_status
-   ``cdm_eqm``      i_est_valid, i_est, i_est_desc, o_eq_valid, o_eq, o_eq_desc, o_tps_valid, o_tps,
-                    o_tps_desc
+                    o_est_desc, o_ir_req_valid, o_ir_req, o_ir_req_desc, o_status
+   ``cdm_eqm``      i_est_valid, i_est, i_est_desc, i_ir_valid, i_ir, i_ir_desc, i_frame_ref,
+                    i_mer_avg_log2, i_mer_carrier_log2, i_mer_corr_qpsk, i_mer_corr_16qam,
+                    i_mer_corr_64qam, i_carrier_arm, i_capture_start, i_capture_kind, i_capture_stride,
+                    i_capture_start_carrier, i_cfg_req, o_cfg_rsp, o_eq_valid, o_eq, o_eq_desc,
+                    o_tps_valid, o_tps, o_tps_desc, o_status
+   ``cdm_tps``      i_tps_valid, i_tps, i_tps_desc, i_tps_sync_word, i_tps_confirm, i_tps_miss,
+                    i_tps_frame_num_pos, o_frame_ref, o_status
    ``cdm_sdm``      i_eq_valid, i_eq, i_eq_desc, i_cfg_req, o_cfg_rsp, o_pair_valid, i_pair_ready,
                     o_pair, o_status
    ``cdm_vit``      i_pair_valid, o_pair_ready, i_pair, i_ber_window_log2, o_bit_valid, o_bit, o_status
@@ -263,30 +313,43 @@ word·2^16/Nu per baseband sample on a 32-bit accumulator, so the word means
 the same for every bandwidth. The sampling word is a rate trim of 2^-24 per
 LSB. Both words take effect on their update strobe.
 
+The loop settings reach the tracking unit as one ``loop_cfg_t`` per loop
+(``i_car_cfg``, ``i_sam_cfg``, ``i_tim_cfg``), built from the ``*_GAIN`` and
+``*_LOCK`` registers. ``i_carrier_arm`` and ``i_capture_start`` are one-clock
+command pulses from ``MEAS_CMD``, and ``i_capture_start_carrier`` is
+``CAPTURE_CFG.start``. The tracking, TPS and measurement units report
+``trk_status_t``, ``tps_status_t`` and ``meas_status_t``. The per-carrier MER
+and capture windows are banks of ``cdm_eqm`` on the configuration bus
+(``TABLE_CARRIER_MER`` and ``TABLE_CAPTURE``), read only.
+
 5.1 Top-level nets
 ------------------
 
 In ``cdm_demod`` each unit is instantiated as ``u_<unit>`` (``u_fe``,
-``u_acq``, ``u_fft``, ``u_trk``, ``u_chest``, ``u_eqm``, ``u_sdm``,
+``u_acq``, ``u_fft``, ``u_trk``, ``u_chest``, ``u_eqm``, ``u_tps``, ``u_sdm``,
 ``u_vit``, ``u_outer``, ``u_ctrl``). The unit-boundary streams are carried by
 the nets below, which invariant checkers may observe by hierarchical name.
 
 .. table:: Unit-boundary nets in cdm_demod
 
-   ======================================  ================  =====================================
-   Nets                                    Type              Stream
-   ======================================  ================  =====================================
-   bb_valid, bb_data                       ``cplx_t``        Baseband samples
-   win_valid, win, win_desc                ``win_beat_t``    FFT window
-   bin_valid, bin, bin_desc                ``bin_beat_t``    FFT bins
-   rot_valid, rot, rot_desc                ``cell_beat_t``   Rotated carriers
-   est_valid, est, est_desc                ``est_beat_t``    Estimated cells
-   eq_valid, eq, eq_desc                   ``eq_beat_t``     Equalized data cells
-   tps_valid, tps, tps_desc                ``tps_beat_t``    TPS cells
-   pair_valid, pair_ready, pair            ``pair_beat_t``   Depunctured pairs
-   dec_valid, dec                          ``bit_beat_t``    Decoded bits
-   datapath_flush                          logic             Flush of every datapath unit
-   ======================================  ================  =====================================
+   ===================================  ===================  ==============================
+   Nets                                 Type                 Stream
+   ===================================  ===================  ==============================
+   bb_valid, bb_data                    ``cplx_t``           Baseband samples
+   win_valid, win, win_desc             ``win_beat_t``       FFT window
+   bin_valid, bin, bin_desc             ``bin_beat_t``       FFT bins
+   rot_valid, rot, rot_desc             ``cell_beat_t``      Rotated carriers
+   est_valid, est, est_desc             ``est_beat_t``       Estimated cells
+   eq_valid, eq, eq_desc                ``eq_beat_t``        Equalized data cells
+   tps_valid, tps, tps_desc             ``tps_beat_t``       TPS cells
+   pair_valid, pair_ready, pair         ``pair_beat_t``      Depunctured pairs
+   dec_valid, dec                       ``bit_beat_t``       Decoded bits
+   ir_req_valid, ir_req, ir_req_desc    ``ir_req_beat_t``    Impulse-response request
+   ir_valid, ir, ir_desc                ``ir_beat_t``        Impulse response
+   frame_ref                            ``frame_ref_t``      Frame reference
+   extent                               ``extent_t``         Channel extent
+   datapath_flush                       logic                Flush of every datapath unit
+   ===================================  ===================  ==============================
 
 6. Configuration bus and tables
 ===============================
@@ -311,6 +374,9 @@ datapath leaves free.
    ============================  ===========================  ==============
    Correlator delay line         8192 x 2 x 8 bits            ``cdm_acq``
    FFT symbol buffers            2 x 4 banks x 2048 x 32      ``cdm_fft``
+   Impulse-response memory       4096 x 32                    ``cdm_fft``
+   Per-carrier MER               6817 x 32                    ``cdm_eqm``
+   Capture buffer                4096 x 32                    ``cdm_eqm``
    Channel estimator data delay  3 symbols of cells           ``cdm_chest``
    Pilot history                 2 x 2273 x 32                ``cdm_chest``
    Symbol deinterleaver          6048 x (32 + 8)              ``cdm_sdm``

@@ -177,14 +177,19 @@ bus, so accesses to them have wait states (section 2.3).
    0x08000              Symbol interleaver H(q), 2K            1512     12:0         demapper bank
    0x10000              Symbol interleaver H(q), 8K            6048     12:0         demapper bank
    0x20000              Interpolator coefficients              2048     see 5.4      estimator bank
-   0x30000              Per-carrier MER window, reserved       --       --           --
-   0x38000              Capture buffer, reserved               --       --           --
+   0x30000              Per-carrier MER, read only             6817     31, 15:0     equalizer bank
+   0x38000              Capture buffer, read only              4096     31:0         equalizer bank
    ===================  =====================================  =======  ===========  ===============
 
-Table word i lies at byte address base + 4i. Every address not listed, the
-words of each table past its length, and the two reserved windows answer
-PSLVERR. The reserved windows belong to the measurement unit, which this
-release does not contain.
+Table word i lies at byte address base + 4i. Every address not listed and the
+words of each table past its length answer PSLVERR. A write to the per-carrier
+MER window or the capture buffer answers PSLVERR and changes nothing.
+
+Word k of the per-carrier MER window holds carrier k. Bits 15:0 give its MER
+in 1/256 dB and bit 31 is 1 when the carrier held no data cell in the
+measurement (not measured). Word i of the capture buffer holds the real part
+of the i-th captured value in bits 31:16 and the imaginary part in bits 15:0,
+both two's complement at the scale of the captured stream.
 
 4. Registers
 ============
@@ -197,57 +202,100 @@ answer PSLVERR.
 
 .. table:: Register offsets
 
-   ======  ===============  =========================================  ==========
-   Offset  Register         Function                                   Reset
-   ======  ===============  =========================================  ==========
-   0x000   ID               Block identification                       0x43440100
-   0x004   CTRL             Datapath control                           0x00000000
-   0x008   LOCK_STATE       Lock state machine                         0x00000000
-   0x00C   RESTART_COUNT    Acquisition restarts                       0x00000000
-   0x010   IRQ_RAW          Interrupt events, unmasked                 0x00000000
-   0x014   IRQ_STATUS       Interrupt events, masked                   0x00000000
-   0x018   IRQ_ENABLE       Interrupt enables                          0x00000000
-   0x020   TX_CFG           Transmission parameters                    0x00000030
-   0x030   AGC_CFG          Tuner AGC loop                             0x040A00C0
-   0x034   AGC_LOCK         Tuner AGC lock and hold                    0x0C000010
-   0x038   AGC_INIT         Tuner AGC initial gain                     0x00000800
-   0x03C   BB_CFG           In-band digital gain                       0x00000157
-   0x040   ACQ_CFG          Cyclic-prefix correlator                   0x020214C0
-   0x044   INT_CFG          Integer offset search                      0x00000020
-   0x048   CHEST_CFG        Channel estimator                          0x00000000
-   0x04C   OUTER_CFG        Viterbi and outer decoder                  0x00040314
-   0x050   ED_SEED          Energy dispersal                           0x00000000
-   0x054   TPS_SYNC         TPS frame sync                             0x00000000
-   0x060   TICK_CLOCKS      Timeout tick before FFT windows run        0x00016800
-   0x064   TO_AGC           Timeout, AGC settling                      0x000000C8
-   0x068   TO_CP            Timeout, cyclic-prefix search              0x000000C8
-   0x06C   TO_INT           Timeout, integer search                    0x000000C8
-   0x070   TO_LOOP          Timeout, loop convergence and pilot phase  0x000000C8
-   0x074   TO_FILL          Timeout, channel estimate fill             0x000000C8
-   0x078   TO_SYNC          Timeout, outer sync                        0x000000C8
-   0x080   FE_STATUS        Front end status                           0x08000000
-   0x084   FE_CLIP_COUNT    ADC clips                                  0x00000000
-   0x088   ACQ_STATUS       Acquisition status                         0x00000000
-   0x08C   FFT_OVERRUN      FFT overruns                               0x00000000
-   0x090   CHEST_STATUS     Channel estimator status                   0x00000000
-   0x094   SDM_ERASED       Erased symbols                             0x00000000
-   0x098   BER_ERRORS       Pre-Viterbi errors                         0x00000000
-   0x09C   BER_BITS         Pre-Viterbi compared bits                  0x00000000
-   0x0A0   OUTER_STATUS     Outer decoder status                       0x00000000
-   0x0A4   PACKET_COUNT     Packets                                    0x00000000
-   0x0A8   CORRECTED_BYTES  RS corrected bytes                         0x00000000
-   0x0AC   CORRECTED_BITS   RS corrected bits                          0x00000000
-   0x0B0   UNCORRECTABLE    RS failures                                0x00000000
-   0x0B4   DROP_COUNT       FIFO drops                                 0x00000000
-   ======  ===============  =========================================  ==========
-
-The fields of each register are listed below, grouped by function.
+   ======  ==================  =========================================  ==========
+   Offset  Register            Function                                   Reset
+   ======  ==================  =========================================  ==========
+   0x000   ID                  Block identification                       0x43440100
+   0x004   CTRL                Datapath control                           0x00000000
+   0x008   LOCK_STATE          Lock state machine                         0x00000000
+   0x00C   RESTART_COUNT       Acquisition restarts                       0x00000000
+   0x010   IRQ_RAW             Interrupt events, unmasked                 0x00000000
+   0x014   IRQ_STATUS          Interrupt events, masked                   0x00000000
+   0x018   IRQ_ENABLE          Interrupt enables                          0x00000000
+   0x01C   LOCK_CFG            Lock conditions                            0x00000070
+   0x020   TX_CFG              Transmission parameters                    0x00000030
+   0x030   AGC_CFG             Tuner AGC loop                             0x040A00C0
+   0x034   AGC_LOCK            Tuner AGC lock and hold                    0x0C000010
+   0x038   AGC_INIT            Tuner AGC initial gain                     0x00000800
+   0x03C   BB_CFG              In-band digital gain                       0x00000157
+   0x040   ACQ_CFG             Cyclic-prefix correlator                   0x020214C0
+   0x044   INT_CFG             Integer offset search                      0x00000020
+   0x048   CHEST_CFG           Channel estimator                          0x00000000
+   0x04C   OUTER_CFG           Viterbi and outer decoder                  0x00040314
+   0x050   ED_SEED             Energy dispersal                           0x00000000
+   0x054   TPS_SYNC            TPS frame sync                             0x00000000
+   0x058   TPS_CFG             TPS frame sync                             0x00170202
+   0x060   TICK_CLOCKS         Timeout tick before FFT windows run        0x00016800
+   0x064   TO_AGC              Timeout, AGC settling                      0x000000C8
+   0x068   TO_CP               Timeout, cyclic-prefix search              0x000000C8
+   0x06C   TO_INT              Timeout, integer search                    0x000000C8
+   0x070   TO_LOOP             Timeout, loop convergence and pilot phase  0x000000C8
+   0x074   TO_FILL             Timeout, channel estimate fill             0x000000C8
+   0x078   TO_SYNC             Timeout, outer sync                        0x000000C8
+   0x080   FE_STATUS           Front end status                           0x08000000
+   0x084   FE_CLIP_COUNT       ADC clips                                  0x00000000
+   0x088   ACQ_STATUS          Acquisition status                         0x00000000
+   0x08C   FFT_OVERRUN         FFT overruns                               0x00000000
+   0x090   CHEST_STATUS        Channel estimator status                   0x00000000
+   0x094   SDM_ERASED          Erased symbols                             0x00000000
+   0x098   BER_ERRORS          Pre-Viterbi errors                         0x00000000
+   0x09C   BER_BITS            Pre-Viterbi compared bits                  0x00000000
+   0x0A0   OUTER_STATUS        Outer decoder status                       0x00000000
+   0x0A4   PACKET_COUNT        Packets                                    0x00000000
+   0x0A8   CORRECTED_BYTES     RS corrected bytes                         0x00000000
+   0x0AC   CORRECTED_BITS      RS corrected bits                          0x00000000
+   0x0B0   UNCORRECTABLE       RS failures                                0x00000000
+   0x0B4   DROP_COUNT          FIFO drops                                 0x00000000
+   0x0C0   TPS_STATUS          TPS and frame status                       0x00000000
+   0x0C4   TPS_BITS0           TPS bits s1 to s32                         0x00000000
+   0x0C8   TPS_BITS1           TPS bits s33 to s64                        0x00000000
+   0x0CC   TPS_BITS2           TPS bits s65 to s67                        0x00000000
+   0x0D0   TPS_FRAMES          TPS frames latched                         0x00000000
+   0x100   CAR_GAIN            Carrier loop gains                         0x09040602
+   0x104   CAR_LOCK            Carrier loop lock detector                 0x00080200
+   0x108   CAR_ERROR           Carrier loop error                         0x00000000
+   0x10C   CAR_INTEG           Carrier loop integrator                    0x00000000
+   0x110   SAM_GAIN            Sampling loop gains                        0x09040602
+   0x114   SAM_LOCK            Sampling loop lock detector                0x00080200
+   0x118   SAM_ERROR           Sampling loop error                        0x00000000
+   0x11C   SAM_INTEG           Sampling loop integrator                   0x00000000
+   0x120   TIM_GAIN            Timing loop gains                          0x0F020F01
+   0x124   TIM_LOCK            Timing loop lock detector                  0x00080008
+   0x128   TIM_ERROR           Timing loop error                          0x00000000
+   0x12C   TIM_INTEG           Timing loop integrator                     0x00000000
+   0x130   TIM_CFG             Timing loop and extent                     0x00000410
+   0x134   LOOP_STATUS         Tracking loop status                       0x00000000
+   0x138   EXTENT              Measured channel extent                    0x00000000
+   0x13C   NCO_WORD            Applied NCO word                           0x00000000
+   0x140   SFO_WORD            Applied sampling trim                      0x00000000
+   0x144   INTERP_THR0         Interpolator set thresholds                0x01000040
+   0x148   INTERP_THR1         Interpolator set threshold                 0x00000200
+   0x180   MER_CFG             MER measurement                            0x00000402
+   0x184   MEAS_CMD            Measurement commands                       0x00000000
+   0x188   MER_CORR0           MER correction, QPSK and 16-QAM            0x00000000
+   0x18C   MER_CORR1           MER correction, 64-QAM                     0x00000000
+   0x190   MER_SYMBOL          MER of the last symbol                     0x00000000
+   0x194   MER_AVERAGE         Averaged MER                               0x00000000
+   0x198   MER_SIGNAL          MER signal sum                             0x00000000
+   0x19C   MER_ERROR           MER error sum                              0x00000000
+   0x1A0   NOISE_VAR           Noise variance                             0x00000000
+   0x1A4   MEAS_STATUS         Measurement status                         0x00000000
+   0x1B0   CAPTURE_CFG         Capture buffer                             0x00000100
+   0x1C0   STAT_CFG            Statistics window                          0x00000044
+   0x1C4   STAT_BER_ERRORS     Statistics, channel bit errors             0x00000000
+   0x1C8   STAT_BER_BITS       Statistics, compared bits                  0x00000000
+   0x1CC   STAT_RS_BYTES       Statistics, corrected bytes                0x00000000
+   0x1D0   STAT_RS_BITS        Statistics, corrected bits                 0x00000000
+   0x1D4   STAT_UNCORRECTABLE  Statistics, uncorrectable packets          0x00000000
+   0x1D8   STAT_PACKETS        Statistics, packets                        0x00000000
+   0x1DC   STAT_DROPS          Statistics, dropped packets                0x00000000
+   ======  ==================  =========================================  ==========
 
 .. table:: Control, lock state and interrupt registers
 
-   =============  =====  ============  ======  ======  ==========================================================
+   =============  =====  ============  ======  ======  ============================================================================
    Register       Bits   Field         Access  Reset   Meaning
-   =============  =====  ============  ======  ======  ==========================================================
+   =============  =====  ============  ======  ======  ============================================================================
    ID             31:16  device        RO      0x4344  Device code
    ID             15:8   major         RO      0x1     Major revision
    ID             7:0    minor         RO      0x0     Minor revision
@@ -257,61 +305,70 @@ The fields of each register are listed below, grouped by function.
    LOCK_STATE     8      lock          RO      0x0     Copy of o_lock
    LOCK_STATE     2:0    state         RO      0x0     Lock state (section 8)
    RESTART_COUNT  31:0   count         RO      0x0     Restarts by timeout, integer search failure or mode change
-   IRQ_RAW        6      mer_done      RO      0x0     Per-carrier MER done, reserved, reads 0
-   IRQ_RAW        5      capture_done  RO      0x0     Capture done, reserved, reads 0
-   IRQ_RAW        4      tps_frame     RO      0x0     TPS frame latched, reserved, reads 0
+   IRQ_RAW        7      stat_done     RO      0x0     Statistics window latched
+   IRQ_RAW        6      mer_done      RO      0x0     Per-carrier MER result ready
+   IRQ_RAW        5      capture_done  RO      0x0     Capture buffer filled
+   IRQ_RAW        4      tps_frame     RO      0x0     TPS bits of a frame latched
    IRQ_RAW        3      ber_done      RO      0x0     Statistics (BER) window done
    IRQ_RAW        2      fifo_drop     RO      0x0     Packet dropped at the full FIFO
    IRQ_RAW        1      lock_lost     RO      0x0     Left the LOCKED state
    IRQ_RAW        0      lock_gained   RO      0x0     Entered the LOCKED state
-   IRQ_STATUS     6      mer_done      W1C     0x0     Reserved, reads 0
-   IRQ_STATUS     5      capture_done  W1C     0x0     Reserved, reads 0
-   IRQ_STATUS     4      tps_frame     W1C     0x0     Reserved, reads 0
+   IRQ_STATUS     7      stat_done     W1C     0x0     IRQ_RAW.stat_done and IRQ_ENABLE.stat_done
+   IRQ_STATUS     6      mer_done      W1C     0x0     IRQ_RAW.mer_done and IRQ_ENABLE.mer_done
+   IRQ_STATUS     5      capture_done  W1C     0x0     IRQ_RAW.capture_done and IRQ_ENABLE.capture_done
+   IRQ_STATUS     4      tps_frame     W1C     0x0     IRQ_RAW.tps_frame and IRQ_ENABLE.tps_frame
    IRQ_STATUS     3      ber_done      W1C     0x0     IRQ_RAW.ber_done and IRQ_ENABLE.ber_done
    IRQ_STATUS     2      fifo_drop     W1C     0x0     IRQ_RAW.fifo_drop and IRQ_ENABLE.fifo_drop
    IRQ_STATUS     1      lock_lost     W1C     0x0     IRQ_RAW.lock_lost and IRQ_ENABLE.lock_lost
    IRQ_STATUS     0      lock_gained   W1C     0x0     IRQ_RAW.lock_gained and IRQ_ENABLE.lock_gained
-   IRQ_ENABLE     6      mer_done      RW      0x0     Reserved, has no effect
-   IRQ_ENABLE     5      capture_done  RW      0x0     Reserved, has no effect
-   IRQ_ENABLE     4      tps_frame     RW      0x0     Reserved, has no effect
+   IRQ_ENABLE     7      stat_done     RW      0x0     Enable
+   IRQ_ENABLE     6      mer_done      RW      0x0     Enable
+   IRQ_ENABLE     5      capture_done  RW      0x0     Enable
+   IRQ_ENABLE     4      tps_frame     RW      0x0     Enable
    IRQ_ENABLE     3      ber_done      RW      0x0     Enable
    IRQ_ENABLE     2      fifo_drop     RW      0x0     Enable
    IRQ_ENABLE     1      lock_lost     RW      0x0     Enable
    IRQ_ENABLE     0      lock_gained   RW      0x0     Enable
-   =============  =====  ============  ======  ======  ==========================================================
+   LOCK_CFG       6:4    loop_wait     RW      0x7     Loop lock detectors that LOOP waits for, bit 0 carrier, 1 sampling, 2 timing
+   LOCK_CFG       0      need_frame    RW      0x0     1 makes SYNC also wait for TPS frame sync
+   =============  =====  ============  ======  ======  ============================================================================
 
 .. table:: Configuration registers
 
-   =========  =====  ===============  ======  ======  =================================================
-   Register   Bits   Field            Access  Reset   Meaning
-   =========  =====  ===============  ======  ======  =================================================
-   TX_CFG     24     auto_mode        RW      0x0     1 takes mode and guard from the correlator
-   TX_CFG     18:16  rate             RW      0x0     0 1/2, 1 2/3, 2 3/4, 3 5/6, 4 7/8, 5 to 7 illegal
-   TX_CFG     13:12  constellation    RW      0x0     0 QPSK, 1 16-QAM, 2 64-QAM, 3 illegal
-   TX_CFG     9:8    bandwidth        RW      0x0     0 8 MHz, 1 7 MHz, 2 6 MHz, 3 5 MHz
-   TX_CFG     5:4    guard            RW      0x3     0 1/32, 1 1/16, 2 1/8, 3 1/4
-   TX_CFG     0      mode             RW      0x0     0 2K, 1 8K
-   AGC_CFG    27:24  agc_gain_shift   RW      0x4     Loop gain, 2^-n
-   AGC_CFG    19:16  agc_window_log2  RW      0xA     Power window, 2^n ADC samples
-   AGC_CFG    11:0   agc_target       RW      0xC0    ADC power target, 1/16 dB below full scale
-   AGC_LOCK   27:24  dc_shift         RW      0xC     DC removal time constant, 2^n ADC samples
-   AGC_LOCK   16     agc_hold         RW      0x0     1 freezes o_agc_gain
-   AGC_LOCK   7:0    agc_lock_band    RW      0x10    Lock band around the target, 1/16 dB
-   AGC_INIT   11:0   agc_gain_init    RW      0x800   o_agc_gain after reset and flush
-   BB_CFG     11:0   bb_target        RW      0x157   In-band RMS target, 8 LSB of complex RMS per step
-   ACQ_CFG    27:24  acq_avg_log2     RW      0x2     Fractional offset average, 2^n symbols
-   ACQ_CFG    19:16  acq_confirm      RW      0x2     Consistent periods to win
-   ACQ_CFG    15:8   acq_margin       RW      0x14    Winner over runner-up, 1/16 per LSB
-   ACQ_CFG    7:0    acq_edge_frac    RW      0xC0    Leading-edge level, 1/256 of the peak
-   INT_CFG    7:0    int_ratio        RW      0x20    Best over second, 1/16 per LSB
-   CHEST_CFG  17:16  interp_set       RW      0x0     Frequency interpolator coefficient set
-   CHEST_CFG  10:0   pilot_seed       RW      0x000   Pilot PRBS seed, 0 illegal
-   OUTER_CFG  19:16  sync_miss        RW      0x4     Missed sync bytes to lose sync
-   OUTER_CFG  11:8   sync_confirm     RW      0x3     Confirmed sync bytes to gain sync
-   OUTER_CFG  4:0    ber_window_log2  RW      0x14    BER window, 2^n compared bits
-   ED_SEED    14:0   ed_seed          RW      0x0000  Descrambler seed, 0 illegal
-   TPS_SYNC   15:0   tps_sync_word    RW      0x0     TPS sync word, its inverse also matches
-   =========  =====  ===============  ======  ======  =================================================
+   =========  =====  ===============  ======  =====  ============================================================
+   Register   Bits   Field            Access  Reset  Meaning
+   =========  =====  ===============  ======  =====  ============================================================
+   TX_CFG     24     auto_mode        RW      0x0    1 takes mode and guard from the correlator
+   TX_CFG     18:16  rate             RW      0x0    0 1/2, 1 2/3, 2 3/4, 3 5/6, 4 7/8, 5 to 7 illegal
+   TX_CFG     13:12  constellation    RW      0x0    0 QPSK, 1 16-QAM, 2 64-QAM, 3 illegal
+   TX_CFG     9:8    bandwidth        RW      0x0    0 8 MHz, 1 7 MHz, 2 6 MHz, 3 5 MHz
+   TX_CFG     5:4    guard            RW      0x3    0 1/32, 1 1/16, 2 1/8, 3 1/4
+   TX_CFG     0      mode             RW      0x0    0 2K, 1 8K
+   AGC_CFG    27:24  agc_gain_shift   RW      0x4    Loop gain, 2^-n
+   AGC_CFG    19:16  agc_window_log2  RW      0xA    Power window, 2^n ADC samples
+   AGC_CFG    11:0   agc_target       RW      0xC0   ADC power target, 1/16 dB below full scale
+   AGC_LOCK   27:24  dc_shift         RW      0xC    DC removal time constant, 2^n ADC samples
+   AGC_LOCK   16     agc_hold         RW      0x0    1 freezes o_agc_gain
+   AGC_LOCK   7:0    agc_lock_band    RW      0x10   Lock band around the target, 1/16 dB
+   AGC_INIT   11:0   agc_gain_init    RW      0x800  o_agc_gain after reset and flush
+   BB_CFG     11:0   bb_target        RW      0x157  In-band RMS target after the channel filter
+   ACQ_CFG    27:24  acq_avg_log2     RW      0x2    Fractional offset average, 2^n symbols
+   ACQ_CFG    19:16  acq_confirm      RW      0x2    Consistent periods to win
+   ACQ_CFG    15:8   acq_margin       RW      0x14   Winner over runner-up, 1/16 per LSB
+   ACQ_CFG    7:0    acq_edge_frac    RW      0xC0   Leading-edge level, 1/256 of the peak
+   INT_CFG    7:0    int_ratio        RW      0x20   Best over second, 1/16 per LSB
+   CHEST_CFG  20     interp_force     RW      0x0    1 uses interp_set, 0 follows the measured extent
+   CHEST_CFG  17:16  interp_set       RW      0x0    Frequency interpolator coefficient set
+   CHEST_CFG  10:0   pilot_seed       RW      0x0    Pilot PRBS seed, loaded by firmware, 0 illegal
+   OUTER_CFG  19:16  sync_miss        RW      0x4    Missed sync bytes to lose sync
+   OUTER_CFG  11:8   sync_confirm     RW      0x3    Confirmed sync bytes to gain sync
+   OUTER_CFG  4:0    ber_window_log2  RW      0x14   BER window, 2^n compared bits
+   ED_SEED    14:0   ed_seed          RW      0x0    Descrambler seed, loaded by firmware, 0 illegal
+   TPS_SYNC   15:0   tps_sync_word    RW      0x0    TPS sync word, its inverse also matches
+   TPS_CFG    22:16  frame_num_pos    RW      0x17   First of the two frame-number bits, s1 to s66
+   TPS_CFG    11:8   frame_miss       RW      0x2    Frames with no sync word match to lose frame sync, 0 illegal
+   TPS_CFG    3:0    frame_confirm    RW      0x2    Frames with a sync word match to gain frame sync, 0 illegal
+   =========  =====  ===============  ======  =====  ============================================================
 
 .. table:: Timeout registers
 
@@ -356,6 +413,108 @@ The fields of each register are listed below, grouped by function.
    UNCORRECTABLE    31:0   count             RO      0x0    Uncorrectable packets
    DROP_COUNT       31:0   count             RO      0x0    Packets dropped at the full FIFO
    ===============  =====  ================  ======  =====  ==========================================
+
+.. table:: TPS and frame registers
+
+   ==========  ====  ===============  ======  =====  =======================================================
+   Register    Bits  Field            Access  Reset  Meaning
+   ==========  ====  ===============  ======  =====  =======================================================
+   TPS_STATUS  8     phase_mismatch   RO      0x0    Frame position disagrees with the scattered-pilot phase
+   TPS_STATUS  5:4   frame_number     RO      0x0    Frame number of the last latched frame
+   TPS_STATUS  1     superframe_sync  RO      0x0    Frame numbers follow each other
+   TPS_STATUS  0     frame_sync       RO      0x0    TPS frame sync
+   TPS_BITS0   31:0  bits             RO      0x0    Bit i holds s(i+1) of the last latched frame
+   TPS_BITS1   31:0  bits             RO      0x0    Bit i holds s(i+33) of the last latched frame
+   TPS_BITS2   2:0   bits             RO      0x0    Bit i holds s(i+65) of the last latched frame
+   TPS_FRAMES  31:0  count            RO      0x0    Frames latched
+   ==========  ====  ===============  ======  =====  =======================================================
+
+.. table:: Tracking loop registers
+
+   ===========  =====  =========  ======  =====  ===================================================================
+   Register     Bits   Field      Access  Reset  Meaning
+   ===========  =====  =========  ======  =====  ===================================================================
+   CAR_GAIN     27:24  trk_ki     RW      0x9    Integral gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     19:16  trk_kp     RW      0x4    Proportional gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     11:8   acq_ki     RW      0x6    Integral gain before lock, 2^-n, 15 turns it off
+   CAR_GAIN     3:0    acq_kp     RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
+   CAR_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
+   CAR_LOCK     15:0   threshold  RW      0x200  Filtered error magnitude for lock
+   CAR_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
+   CAR_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
+   SAM_GAIN     27:24  trk_ki     RW      0x9    Integral gain when locked, 2^-n, 15 turns it off
+   SAM_GAIN     19:16  trk_kp     RW      0x4    Proportional gain when locked, 2^-n, 15 turns it off
+   SAM_GAIN     11:8   acq_ki     RW      0x6    Integral gain before lock, 2^-n, 15 turns it off
+   SAM_GAIN     3:0    acq_kp     RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
+   SAM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
+   SAM_LOCK     15:0   threshold  RW      0x200  Filtered error magnitude for lock
+   SAM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
+   SAM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
+   TIM_GAIN     27:24  trk_ki     RW      0xF    Integral gain when locked, 2^-n, 15 turns it off
+   TIM_GAIN     19:16  trk_kp     RW      0x2    Proportional gain when locked, 2^-n, 15 turns it off
+   TIM_GAIN     11:8   acq_ki     RW      0xF    Integral gain before lock, 2^-n, 15 turns it off
+   TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 15 turns it off
+   TIM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
+   TIM_LOCK     15:0   threshold  RW      0x8    Filtered error magnitude for lock
+   TIM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
+   TIM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
+   TIM_CFG      11:8   max_step   RW      0x4    Largest window move per profile, samples, 0 illegal
+   TIM_CFG      7:0    level      RW      0x10   Extent level, 1/256 of the peak tap power
+   LOOP_STATUS  28:16  win_shift  RO      0x0    Accumulated window shift W, modulo Nu
+   LOOP_STATUS  2      tim_lock   RO      0x0    Timing loop locked
+   LOOP_STATUS  1      sam_lock   RO      0x0    Sampling loop locked
+   LOOP_STATUS  0      car_lock   RO      0x0    Carrier loop locked
+   EXTENT       31     valid      RO      0x0    A profile has been measured
+   EXTENT       28:16  span       RO      0x0    Extent, samples
+   EXTENT       13:0   centre     RO      0x0    Middle of the extent in the window frame, samples, two's complement
+   NCO_WORD     31:0   word       RO      0x0    Carrier spacings, 16 fraction bits, sign-extended
+   SFO_WORD     31:0   word       RO      0x0    Rate trim, 2^-24 per LSB, sign-extended
+   INTERP_THR0  28:16  thr1       RW      0x100  Extent above which set 2 or higher is used, samples
+   INTERP_THR0  12:0   thr0       RW      0x40   Extent above which set 1 or higher is used, samples
+   INTERP_THR1  12:0   thr2       RW      0x200  Extent above which set 3 is used, samples
+   ===========  =====  =========  ======  =====  ===================================================================
+
+.. table:: Measurement registers
+
+   ===========  =====  =============  ======  =====  ==========================================================================
+   Register     Bits   Field          Access  Reset  Meaning
+   ===========  =====  =============  ======  =====  ==========================================================================
+   MER_CFG      11:8   carrier_log2   RW      0x4    Per-carrier MER over 2^n symbols, 11 to 15 illegal
+   MER_CFG      3:0    avg_log2       RW      0x2    Averaged MER over 2^n symbols, 9 to 15 illegal
+   MEAS_CMD     1      capture_start  WO      0x0    Write 1 to capture the next symbol
+   MEAS_CMD     0      carrier_arm    WO      0x0    Write 1 to start a per-carrier MER measurement
+   MER_CORR0    31:16  qam16          RW      0x0    16-QAM correction, 1/256 dB, two's complement
+   MER_CORR0    15:0   qpsk           RW      0x0    QPSK correction, 1/256 dB, two's complement
+   MER_CORR1    15:0   qam64          RW      0x0    64-QAM correction, 1/256 dB, two's complement
+   MER_SYMBOL   31     valid          RO      0x0    A symbol has been measured
+   MER_SYMBOL   15:0   db             RO      0x0    MER, 1/256 dB
+   MER_AVERAGE  31     valid          RO      0x0    An average is complete
+   MER_AVERAGE  15:0   db             RO      0x0    MER, 1/256 dB
+   MER_SIGNAL   31:0   sum            RO      0x0    Signal sum of the last symbol, scale in the datasheet
+   MER_ERROR    31:0   sum            RO      0x0    Error sum of the last symbol, same scale
+   NOISE_VAR    31:0   var            RO      0x0    Mean error power per data cell, scale in the datasheet
+   MEAS_STATUS  2      capture_busy   RO      0x0    Capture armed or filling
+   MEAS_STATUS  1      carrier_done   RO      0x0    Per-carrier MER result held
+   MEAS_STATUS  0      carrier_busy   RO      0x0    Per-carrier MER accumulating
+   CAPTURE_CFG  28:16  start          RW      0x0    First carrier, or first tap of the impulse response
+   CAPTURE_CFG  15:8   stride         RW      0x1    Carrier or tap step, 0 illegal
+   CAPTURE_CFG  1:0    kind           RW      0x0    0 equalized data cells, 1 channel estimates, 2 impulse response, 3 illegal
+   ===========  =====  =============  ======  =====  ==========================================================================
+
+.. table:: Statistics registers
+
+   ==================  ====  =======  ======  =====  ========================================
+   Register            Bits  Field    Access  Reset  Meaning
+   ==================  ====  =======  ======  =====  ========================================
+   STAT_CFG            15:0  symbols  RW      0x44   Window length, symbols, 0 illegal
+   STAT_BER_ERRORS     31:0  count    RO      0x0    Channel bit errors in the last window
+   STAT_BER_BITS       31:0  count    RO      0x0    Compared bits in the last window
+   STAT_RS_BYTES       31:0  count    RO      0x0    Corrected bytes in the last window
+   STAT_RS_BITS        31:0  count    RO      0x0    Corrected bits in the last window
+   STAT_UNCORRECTABLE  31:0  count    RO      0x0    Uncorrectable packets in the last window
+   STAT_PACKETS        31:0  count    RO      0x0    Packets in the last window
+   STAT_DROPS          31:0  count    RO      0x0    Dropped packets in the last window
+   ==================  ====  =======  ======  =====  ========================================
 
 Status fields show the present state of the units, and their reset column
 gives the value that the units report after ``i_rst_n``. The counters count

@@ -42,6 +42,8 @@
 // Interrupt events, unmasked
 #define CDM_IRQ_RAW                                  0x00010u
 #define CDM_IRQ_RAW_RESET                            0x00000000u
+#define CDM_IRQ_RAW_STAT_DONE_SHIFT                  7u
+#define CDM_IRQ_RAW_STAT_DONE_MASK                   0x00000080u
 #define CDM_IRQ_RAW_MER_DONE_SHIFT                   6u
 #define CDM_IRQ_RAW_MER_DONE_MASK                    0x00000040u
 #define CDM_IRQ_RAW_CAPTURE_DONE_SHIFT               5u
@@ -60,6 +62,8 @@
 // Interrupt events, masked
 #define CDM_IRQ_STATUS                               0x00014u
 #define CDM_IRQ_STATUS_RESET                         0x00000000u
+#define CDM_IRQ_STATUS_STAT_DONE_SHIFT               7u
+#define CDM_IRQ_STATUS_STAT_DONE_MASK                0x00000080u
 #define CDM_IRQ_STATUS_MER_DONE_SHIFT                6u
 #define CDM_IRQ_STATUS_MER_DONE_MASK                 0x00000040u
 #define CDM_IRQ_STATUS_CAPTURE_DONE_SHIFT            5u
@@ -78,6 +82,8 @@
 // Interrupt enables
 #define CDM_IRQ_ENABLE                               0x00018u
 #define CDM_IRQ_ENABLE_RESET                         0x00000000u
+#define CDM_IRQ_ENABLE_STAT_DONE_SHIFT               7u
+#define CDM_IRQ_ENABLE_STAT_DONE_MASK                0x00000080u
 #define CDM_IRQ_ENABLE_MER_DONE_SHIFT                6u
 #define CDM_IRQ_ENABLE_MER_DONE_MASK                 0x00000040u
 #define CDM_IRQ_ENABLE_CAPTURE_DONE_SHIFT            5u
@@ -92,6 +98,14 @@
 #define CDM_IRQ_ENABLE_LOCK_LOST_MASK                0x00000002u
 #define CDM_IRQ_ENABLE_LOCK_GAINED_SHIFT             0u
 #define CDM_IRQ_ENABLE_LOCK_GAINED_MASK              0x00000001u
+
+// Lock conditions
+#define CDM_LOCK_CFG                                 0x0001Cu
+#define CDM_LOCK_CFG_RESET                           0x00000070u
+#define CDM_LOCK_CFG_LOOP_WAIT_SHIFT                 4u
+#define CDM_LOCK_CFG_LOOP_WAIT_MASK                  0x00000070u
+#define CDM_LOCK_CFG_NEED_FRAME_SHIFT                0u
+#define CDM_LOCK_CFG_NEED_FRAME_MASK                 0x00000001u
 
 // Transmission parameters
 #define CDM_TX_CFG                                   0x00020u
@@ -162,6 +176,8 @@
 // Channel estimator
 #define CDM_CHEST_CFG                                0x00048u
 #define CDM_CHEST_CFG_RESET                          0x00000000u
+#define CDM_CHEST_CFG_INTERP_FORCE_SHIFT             20u
+#define CDM_CHEST_CFG_INTERP_FORCE_MASK              0x00100000u
 #define CDM_CHEST_CFG_INTERP_SET_SHIFT               16u
 #define CDM_CHEST_CFG_INTERP_SET_MASK                0x00030000u
 #define CDM_CHEST_CFG_PILOT_SEED_SHIFT               0u
@@ -188,6 +204,16 @@
 #define CDM_TPS_SYNC_RESET                           0x00000000u
 #define CDM_TPS_SYNC_TPS_SYNC_WORD_SHIFT             0u
 #define CDM_TPS_SYNC_TPS_SYNC_WORD_MASK              0x0000FFFFu
+
+// TPS frame sync
+#define CDM_TPS_CFG                                  0x00058u
+#define CDM_TPS_CFG_RESET                            0x00170202u
+#define CDM_TPS_CFG_FRAME_NUM_POS_SHIFT              16u
+#define CDM_TPS_CFG_FRAME_NUM_POS_MASK               0x007F0000u
+#define CDM_TPS_CFG_FRAME_MISS_SHIFT                 8u
+#define CDM_TPS_CFG_FRAME_MISS_MASK                  0x00000F00u
+#define CDM_TPS_CFG_FRAME_CONFIRM_SHIFT              0u
+#define CDM_TPS_CFG_FRAME_CONFIRM_MASK               0x0000000Fu
 
 // Timeout tick before FFT windows run
 #define CDM_TICK_CLOCKS                              0x00060u
@@ -333,6 +359,326 @@
 #define CDM_DROP_COUNT_COUNT_SHIFT                   0u
 #define CDM_DROP_COUNT_COUNT_MASK                    0xFFFFFFFFu
 
+// TPS and frame status
+#define CDM_TPS_STATUS                               0x000C0u
+#define CDM_TPS_STATUS_RESET                         0x00000000u
+#define CDM_TPS_STATUS_PHASE_MISMATCH_SHIFT          8u
+#define CDM_TPS_STATUS_PHASE_MISMATCH_MASK           0x00000100u
+#define CDM_TPS_STATUS_FRAME_NUMBER_SHIFT            4u
+#define CDM_TPS_STATUS_FRAME_NUMBER_MASK             0x00000030u
+#define CDM_TPS_STATUS_SUPERFRAME_SYNC_SHIFT         1u
+#define CDM_TPS_STATUS_SUPERFRAME_SYNC_MASK          0x00000002u
+#define CDM_TPS_STATUS_FRAME_SYNC_SHIFT              0u
+#define CDM_TPS_STATUS_FRAME_SYNC_MASK               0x00000001u
+
+// TPS bits s1 to s32
+#define CDM_TPS_BITS0                                0x000C4u
+#define CDM_TPS_BITS0_RESET                          0x00000000u
+#define CDM_TPS_BITS0_BITS_SHIFT                     0u
+#define CDM_TPS_BITS0_BITS_MASK                      0xFFFFFFFFu
+
+// TPS bits s33 to s64
+#define CDM_TPS_BITS1                                0x000C8u
+#define CDM_TPS_BITS1_RESET                          0x00000000u
+#define CDM_TPS_BITS1_BITS_SHIFT                     0u
+#define CDM_TPS_BITS1_BITS_MASK                      0xFFFFFFFFu
+
+// TPS bits s65 to s67
+#define CDM_TPS_BITS2                                0x000CCu
+#define CDM_TPS_BITS2_RESET                          0x00000000u
+#define CDM_TPS_BITS2_BITS_SHIFT                     0u
+#define CDM_TPS_BITS2_BITS_MASK                      0x00000007u
+
+// TPS frames latched
+#define CDM_TPS_FRAMES                               0x000D0u
+#define CDM_TPS_FRAMES_RESET                         0x00000000u
+#define CDM_TPS_FRAMES_COUNT_SHIFT                   0u
+#define CDM_TPS_FRAMES_COUNT_MASK                    0xFFFFFFFFu
+
+// Carrier loop gains
+#define CDM_CAR_GAIN                                 0x00100u
+#define CDM_CAR_GAIN_RESET                           0x09040602u
+#define CDM_CAR_GAIN_TRK_KI_SHIFT                    24u
+#define CDM_CAR_GAIN_TRK_KI_MASK                     0x0F000000u
+#define CDM_CAR_GAIN_TRK_KP_SHIFT                    16u
+#define CDM_CAR_GAIN_TRK_KP_MASK                     0x000F0000u
+#define CDM_CAR_GAIN_ACQ_KI_SHIFT                    8u
+#define CDM_CAR_GAIN_ACQ_KI_MASK                     0x00000F00u
+#define CDM_CAR_GAIN_ACQ_KP_SHIFT                    0u
+#define CDM_CAR_GAIN_ACQ_KP_MASK                     0x0000000Fu
+
+// Carrier loop lock detector
+#define CDM_CAR_LOCK                                 0x00104u
+#define CDM_CAR_LOCK_RESET                           0x00080200u
+#define CDM_CAR_LOCK_COUNT_SHIFT                     16u
+#define CDM_CAR_LOCK_COUNT_MASK                      0x00FF0000u
+#define CDM_CAR_LOCK_THRESHOLD_SHIFT                 0u
+#define CDM_CAR_LOCK_THRESHOLD_MASK                  0x0000FFFFu
+
+// Carrier loop error
+#define CDM_CAR_ERROR                                0x00108u
+#define CDM_CAR_ERROR_RESET                          0x00000000u
+#define CDM_CAR_ERROR_ERROR_SHIFT                    0u
+#define CDM_CAR_ERROR_ERROR_MASK                     0xFFFFFFFFu
+
+// Carrier loop integrator
+#define CDM_CAR_INTEG                                0x0010Cu
+#define CDM_CAR_INTEG_RESET                          0x00000000u
+#define CDM_CAR_INTEG_INTEG_SHIFT                    0u
+#define CDM_CAR_INTEG_INTEG_MASK                     0xFFFFFFFFu
+
+// Sampling loop gains
+#define CDM_SAM_GAIN                                 0x00110u
+#define CDM_SAM_GAIN_RESET                           0x09040602u
+#define CDM_SAM_GAIN_TRK_KI_SHIFT                    24u
+#define CDM_SAM_GAIN_TRK_KI_MASK                     0x0F000000u
+#define CDM_SAM_GAIN_TRK_KP_SHIFT                    16u
+#define CDM_SAM_GAIN_TRK_KP_MASK                     0x000F0000u
+#define CDM_SAM_GAIN_ACQ_KI_SHIFT                    8u
+#define CDM_SAM_GAIN_ACQ_KI_MASK                     0x00000F00u
+#define CDM_SAM_GAIN_ACQ_KP_SHIFT                    0u
+#define CDM_SAM_GAIN_ACQ_KP_MASK                     0x0000000Fu
+
+// Sampling loop lock detector
+#define CDM_SAM_LOCK                                 0x00114u
+#define CDM_SAM_LOCK_RESET                           0x00080200u
+#define CDM_SAM_LOCK_COUNT_SHIFT                     16u
+#define CDM_SAM_LOCK_COUNT_MASK                      0x00FF0000u
+#define CDM_SAM_LOCK_THRESHOLD_SHIFT                 0u
+#define CDM_SAM_LOCK_THRESHOLD_MASK                  0x0000FFFFu
+
+// Sampling loop error
+#define CDM_SAM_ERROR                                0x00118u
+#define CDM_SAM_ERROR_RESET                          0x00000000u
+#define CDM_SAM_ERROR_ERROR_SHIFT                    0u
+#define CDM_SAM_ERROR_ERROR_MASK                     0xFFFFFFFFu
+
+// Sampling loop integrator
+#define CDM_SAM_INTEG                                0x0011Cu
+#define CDM_SAM_INTEG_RESET                          0x00000000u
+#define CDM_SAM_INTEG_INTEG_SHIFT                    0u
+#define CDM_SAM_INTEG_INTEG_MASK                     0xFFFFFFFFu
+
+// Timing loop gains
+#define CDM_TIM_GAIN                                 0x00120u
+#define CDM_TIM_GAIN_RESET                           0x0F020F01u
+#define CDM_TIM_GAIN_TRK_KI_SHIFT                    24u
+#define CDM_TIM_GAIN_TRK_KI_MASK                     0x0F000000u
+#define CDM_TIM_GAIN_TRK_KP_SHIFT                    16u
+#define CDM_TIM_GAIN_TRK_KP_MASK                     0x000F0000u
+#define CDM_TIM_GAIN_ACQ_KI_SHIFT                    8u
+#define CDM_TIM_GAIN_ACQ_KI_MASK                     0x00000F00u
+#define CDM_TIM_GAIN_ACQ_KP_SHIFT                    0u
+#define CDM_TIM_GAIN_ACQ_KP_MASK                     0x0000000Fu
+
+// Timing loop lock detector
+#define CDM_TIM_LOCK                                 0x00124u
+#define CDM_TIM_LOCK_RESET                           0x00080008u
+#define CDM_TIM_LOCK_COUNT_SHIFT                     16u
+#define CDM_TIM_LOCK_COUNT_MASK                      0x00FF0000u
+#define CDM_TIM_LOCK_THRESHOLD_SHIFT                 0u
+#define CDM_TIM_LOCK_THRESHOLD_MASK                  0x0000FFFFu
+
+// Timing loop error
+#define CDM_TIM_ERROR                                0x00128u
+#define CDM_TIM_ERROR_RESET                          0x00000000u
+#define CDM_TIM_ERROR_ERROR_SHIFT                    0u
+#define CDM_TIM_ERROR_ERROR_MASK                     0xFFFFFFFFu
+
+// Timing loop integrator
+#define CDM_TIM_INTEG                                0x0012Cu
+#define CDM_TIM_INTEG_RESET                          0x00000000u
+#define CDM_TIM_INTEG_INTEG_SHIFT                    0u
+#define CDM_TIM_INTEG_INTEG_MASK                     0xFFFFFFFFu
+
+// Timing loop and extent
+#define CDM_TIM_CFG                                  0x00130u
+#define CDM_TIM_CFG_RESET                            0x00000410u
+#define CDM_TIM_CFG_MAX_STEP_SHIFT                   8u
+#define CDM_TIM_CFG_MAX_STEP_MASK                    0x00000F00u
+#define CDM_TIM_CFG_LEVEL_SHIFT                      0u
+#define CDM_TIM_CFG_LEVEL_MASK                       0x000000FFu
+
+// Tracking loop status
+#define CDM_LOOP_STATUS                              0x00134u
+#define CDM_LOOP_STATUS_RESET                        0x00000000u
+#define CDM_LOOP_STATUS_WIN_SHIFT_SHIFT              16u
+#define CDM_LOOP_STATUS_WIN_SHIFT_MASK               0x1FFF0000u
+#define CDM_LOOP_STATUS_TIM_LOCK_SHIFT               2u
+#define CDM_LOOP_STATUS_TIM_LOCK_MASK                0x00000004u
+#define CDM_LOOP_STATUS_SAM_LOCK_SHIFT               1u
+#define CDM_LOOP_STATUS_SAM_LOCK_MASK                0x00000002u
+#define CDM_LOOP_STATUS_CAR_LOCK_SHIFT               0u
+#define CDM_LOOP_STATUS_CAR_LOCK_MASK                0x00000001u
+
+// Measured channel extent
+#define CDM_EXTENT                                   0x00138u
+#define CDM_EXTENT_RESET                             0x00000000u
+#define CDM_EXTENT_VALID_SHIFT                       31u
+#define CDM_EXTENT_VALID_MASK                        0x80000000u
+#define CDM_EXTENT_SPAN_SHIFT                        16u
+#define CDM_EXTENT_SPAN_MASK                         0x1FFF0000u
+#define CDM_EXTENT_CENTRE_SHIFT                      0u
+#define CDM_EXTENT_CENTRE_MASK                       0x00003FFFu
+
+// Applied NCO word
+#define CDM_NCO_WORD                                 0x0013Cu
+#define CDM_NCO_WORD_RESET                           0x00000000u
+#define CDM_NCO_WORD_WORD_SHIFT                      0u
+#define CDM_NCO_WORD_WORD_MASK                       0xFFFFFFFFu
+
+// Applied sampling trim
+#define CDM_SFO_WORD                                 0x00140u
+#define CDM_SFO_WORD_RESET                           0x00000000u
+#define CDM_SFO_WORD_WORD_SHIFT                      0u
+#define CDM_SFO_WORD_WORD_MASK                       0xFFFFFFFFu
+
+// Interpolator set thresholds
+#define CDM_INTERP_THR0                              0x00144u
+#define CDM_INTERP_THR0_RESET                        0x01000040u
+#define CDM_INTERP_THR0_THR1_SHIFT                   16u
+#define CDM_INTERP_THR0_THR1_MASK                    0x1FFF0000u
+#define CDM_INTERP_THR0_THR0_SHIFT                   0u
+#define CDM_INTERP_THR0_THR0_MASK                    0x00001FFFu
+
+// Interpolator set threshold
+#define CDM_INTERP_THR1                              0x00148u
+#define CDM_INTERP_THR1_RESET                        0x00000200u
+#define CDM_INTERP_THR1_THR2_SHIFT                   0u
+#define CDM_INTERP_THR1_THR2_MASK                    0x00001FFFu
+
+// MER measurement
+#define CDM_MER_CFG                                  0x00180u
+#define CDM_MER_CFG_RESET                            0x00000402u
+#define CDM_MER_CFG_CARRIER_LOG2_SHIFT               8u
+#define CDM_MER_CFG_CARRIER_LOG2_MASK                0x00000F00u
+#define CDM_MER_CFG_AVG_LOG2_SHIFT                   0u
+#define CDM_MER_CFG_AVG_LOG2_MASK                    0x0000000Fu
+
+// Measurement commands
+#define CDM_MEAS_CMD                                 0x00184u
+#define CDM_MEAS_CMD_RESET                           0x00000000u
+#define CDM_MEAS_CMD_CAPTURE_START_SHIFT             1u
+#define CDM_MEAS_CMD_CAPTURE_START_MASK              0x00000002u
+#define CDM_MEAS_CMD_CARRIER_ARM_SHIFT               0u
+#define CDM_MEAS_CMD_CARRIER_ARM_MASK                0x00000001u
+
+// MER correction, QPSK and 16-QAM
+#define CDM_MER_CORR0                                0x00188u
+#define CDM_MER_CORR0_RESET                          0x00000000u
+#define CDM_MER_CORR0_QAM16_SHIFT                    16u
+#define CDM_MER_CORR0_QAM16_MASK                     0xFFFF0000u
+#define CDM_MER_CORR0_QPSK_SHIFT                     0u
+#define CDM_MER_CORR0_QPSK_MASK                      0x0000FFFFu
+
+// MER correction, 64-QAM
+#define CDM_MER_CORR1                                0x0018Cu
+#define CDM_MER_CORR1_RESET                          0x00000000u
+#define CDM_MER_CORR1_QAM64_SHIFT                    0u
+#define CDM_MER_CORR1_QAM64_MASK                     0x0000FFFFu
+
+// MER of the last symbol
+#define CDM_MER_SYMBOL                               0x00190u
+#define CDM_MER_SYMBOL_RESET                         0x00000000u
+#define CDM_MER_SYMBOL_VALID_SHIFT                   31u
+#define CDM_MER_SYMBOL_VALID_MASK                    0x80000000u
+#define CDM_MER_SYMBOL_DB_SHIFT                      0u
+#define CDM_MER_SYMBOL_DB_MASK                       0x0000FFFFu
+
+// Averaged MER
+#define CDM_MER_AVERAGE                              0x00194u
+#define CDM_MER_AVERAGE_RESET                        0x00000000u
+#define CDM_MER_AVERAGE_VALID_SHIFT                  31u
+#define CDM_MER_AVERAGE_VALID_MASK                   0x80000000u
+#define CDM_MER_AVERAGE_DB_SHIFT                     0u
+#define CDM_MER_AVERAGE_DB_MASK                      0x0000FFFFu
+
+// MER signal sum
+#define CDM_MER_SIGNAL                               0x00198u
+#define CDM_MER_SIGNAL_RESET                         0x00000000u
+#define CDM_MER_SIGNAL_SUM_SHIFT                     0u
+#define CDM_MER_SIGNAL_SUM_MASK                      0xFFFFFFFFu
+
+// MER error sum
+#define CDM_MER_ERROR                                0x0019Cu
+#define CDM_MER_ERROR_RESET                          0x00000000u
+#define CDM_MER_ERROR_SUM_SHIFT                      0u
+#define CDM_MER_ERROR_SUM_MASK                       0xFFFFFFFFu
+
+// Noise variance
+#define CDM_NOISE_VAR                                0x001A0u
+#define CDM_NOISE_VAR_RESET                          0x00000000u
+#define CDM_NOISE_VAR_VAR_SHIFT                      0u
+#define CDM_NOISE_VAR_VAR_MASK                       0xFFFFFFFFu
+
+// Measurement status
+#define CDM_MEAS_STATUS                              0x001A4u
+#define CDM_MEAS_STATUS_RESET                        0x00000000u
+#define CDM_MEAS_STATUS_CAPTURE_BUSY_SHIFT           2u
+#define CDM_MEAS_STATUS_CAPTURE_BUSY_MASK            0x00000004u
+#define CDM_MEAS_STATUS_CARRIER_DONE_SHIFT           1u
+#define CDM_MEAS_STATUS_CARRIER_DONE_MASK            0x00000002u
+#define CDM_MEAS_STATUS_CARRIER_BUSY_SHIFT           0u
+#define CDM_MEAS_STATUS_CARRIER_BUSY_MASK            0x00000001u
+
+// Capture buffer
+#define CDM_CAPTURE_CFG                              0x001B0u
+#define CDM_CAPTURE_CFG_RESET                        0x00000100u
+#define CDM_CAPTURE_CFG_START_SHIFT                  16u
+#define CDM_CAPTURE_CFG_START_MASK                   0x1FFF0000u
+#define CDM_CAPTURE_CFG_STRIDE_SHIFT                 8u
+#define CDM_CAPTURE_CFG_STRIDE_MASK                  0x0000FF00u
+#define CDM_CAPTURE_CFG_KIND_SHIFT                   0u
+#define CDM_CAPTURE_CFG_KIND_MASK                    0x00000003u
+
+// Statistics window
+#define CDM_STAT_CFG                                 0x001C0u
+#define CDM_STAT_CFG_RESET                           0x00000044u
+#define CDM_STAT_CFG_SYMBOLS_SHIFT                   0u
+#define CDM_STAT_CFG_SYMBOLS_MASK                    0x0000FFFFu
+
+// Statistics, channel bit errors
+#define CDM_STAT_BER_ERRORS                          0x001C4u
+#define CDM_STAT_BER_ERRORS_RESET                    0x00000000u
+#define CDM_STAT_BER_ERRORS_COUNT_SHIFT              0u
+#define CDM_STAT_BER_ERRORS_COUNT_MASK               0xFFFFFFFFu
+
+// Statistics, compared bits
+#define CDM_STAT_BER_BITS                            0x001C8u
+#define CDM_STAT_BER_BITS_RESET                      0x00000000u
+#define CDM_STAT_BER_BITS_COUNT_SHIFT                0u
+#define CDM_STAT_BER_BITS_COUNT_MASK                 0xFFFFFFFFu
+
+// Statistics, corrected bytes
+#define CDM_STAT_RS_BYTES                            0x001CCu
+#define CDM_STAT_RS_BYTES_RESET                      0x00000000u
+#define CDM_STAT_RS_BYTES_COUNT_SHIFT                0u
+#define CDM_STAT_RS_BYTES_COUNT_MASK                 0xFFFFFFFFu
+
+// Statistics, corrected bits
+#define CDM_STAT_RS_BITS                             0x001D0u
+#define CDM_STAT_RS_BITS_RESET                       0x00000000u
+#define CDM_STAT_RS_BITS_COUNT_SHIFT                 0u
+#define CDM_STAT_RS_BITS_COUNT_MASK                  0xFFFFFFFFu
+
+// Statistics, uncorrectable packets
+#define CDM_STAT_UNCORRECTABLE                       0x001D4u
+#define CDM_STAT_UNCORRECTABLE_RESET                 0x00000000u
+#define CDM_STAT_UNCORRECTABLE_COUNT_SHIFT           0u
+#define CDM_STAT_UNCORRECTABLE_COUNT_MASK            0xFFFFFFFFu
+
+// Statistics, packets
+#define CDM_STAT_PACKETS                             0x001D8u
+#define CDM_STAT_PACKETS_RESET                       0x00000000u
+#define CDM_STAT_PACKETS_COUNT_SHIFT                 0u
+#define CDM_STAT_PACKETS_COUNT_MASK                  0xFFFFFFFFu
+
+// Statistics, dropped packets
+#define CDM_STAT_DROPS                               0x001DCu
+#define CDM_STAT_DROPS_RESET                         0x00000000u
+#define CDM_STAT_DROPS_COUNT_SHIFT                   0u
+#define CDM_STAT_DROPS_COUNT_MASK                    0xFFFFFFFFu
+
 // Configuration tables, byte base and length in words
 #define CDM_TABLE_CP_2K_BASE                         0x02000u
 #define CDM_TABLE_CP_2K_WORDS                        45u
@@ -354,6 +700,10 @@
 #define CDM_TABLE_HQ_8K_WORDS                        6048u
 #define CDM_TABLE_INTERP_BASE                        0x20000u
 #define CDM_TABLE_INTERP_WORDS                       2048u
+#define CDM_TABLE_CARRIER_MER_BASE                   0x30000u
+#define CDM_TABLE_CARRIER_MER_WORDS                  6817u
+#define CDM_TABLE_CAPTURE_BASE                       0x38000u
+#define CDM_TABLE_CAPTURE_WORDS                      4096u
 
 // Lock states
 #define CDM_LOCK_STATE_IDLE                          0u
@@ -366,6 +716,7 @@
 #define CDM_LOCK_STATE_LOCKED                        7u
 
 // Interrupt bits
+#define CDM_IRQ_STAT_DONE                            (1u << 7)
 #define CDM_IRQ_MER_DONE                             (1u << 6)
 #define CDM_IRQ_CAPTURE_DONE                         (1u << 5)
 #define CDM_IRQ_TPS_FRAME                            (1u << 4)

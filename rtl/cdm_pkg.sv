@@ -220,6 +220,40 @@ package cdm_pkg;
     logic                    erase_y;
   } pair_beat_t;
 
+  // Impulse-response request, channel estimator to FFT, pilot-grid values in
+  // ascending carrier order, every second symbol
+  localparam int unsigned IR_ADDR_W = 12;     // 4096-word impulse-response memory
+
+  typedef struct packed {
+    logic                    first;
+    logic                    last;
+    logic [IR_ADDR_W-1:0]    addr;
+    cplx_t                   data;
+  } ir_req_beat_t;
+
+  // Impulse response, FFT to tracking and measurement, taps in ascending order
+  typedef struct packed {
+    logic                    first;
+    logic                    last;
+    logic [IR_ADDR_W-1:0]    tap;
+    cplx_t                   data;
+  } ir_beat_t;
+
+  // Measured channel extent, tracking to channel estimator, baseband samples
+  typedef struct packed {
+    logic                        valid;
+    logic signed [FFT_ADDR_W:0]  centre;         // middle of the extent, window frame
+    logic [FFT_ADDR_W-1:0]       span;           // last tap minus first tap
+  } extent_t;
+
+  // Frame position, TPS decoder to equalizer: the symbol with sequence number
+  // seq is symbol idx of its frame
+  typedef struct packed {
+    logic                    valid;          // frame sync held
+    logic [SEQ_W-1:0]        seq;
+    logic [SYM_IDX_W-1:0]    idx;
+  } frame_ref_t;
+
   // Decoded bits, Viterbi to outer decoder
   typedef struct packed {
     logic                    restart;        // first bit after a sequence break or flush
@@ -232,12 +266,14 @@ package cdm_pkg;
   localparam int unsigned TABLE_ADDR_W = 13;
 
   typedef enum logic [2:0] {
-    TABLE_HQ_2K      = 3'd0,
-    TABLE_HQ_8K      = 3'd1,
-    TABLE_PERM_QPSK  = 3'd2,
-    TABLE_PERM_16QAM = 3'd3,
-    TABLE_PERM_64QAM = 3'd4,
-    TABLE_INTERP     = 3'd5
+    TABLE_HQ_2K       = 3'd0,
+    TABLE_HQ_8K       = 3'd1,
+    TABLE_PERM_QPSK   = 3'd2,
+    TABLE_PERM_16QAM  = 3'd3,
+    TABLE_PERM_64QAM  = 3'd4,
+    TABLE_INTERP      = 3'd5,
+    TABLE_CARRIER_MER = 3'd6,
+    TABLE_CAPTURE     = 3'd7
   } table_e;
 
   // A request is held until the bank returns ready, at most 16 clocks later.
@@ -279,6 +315,22 @@ package cdm_pkg;
 
   localparam int unsigned POS_PORTS = 3;
 
+
+  // ---------------------------------------------------------------------------
+  // Loop filter settings, one set per tracking loop
+  // ---------------------------------------------------------------------------
+  localparam int unsigned GAIN_SHIFT_W   = 4;     // gain 2^-n, 15 turns the term off
+  localparam int unsigned LOOP_THR_W     = 16;
+  localparam int unsigned LOOP_COUNT_W   = 8;
+
+  typedef struct packed {
+    logic [GAIN_SHIFT_W-1:0] acq_kp;
+    logic [GAIN_SHIFT_W-1:0] acq_ki;
+    logic [GAIN_SHIFT_W-1:0] trk_kp;
+    logic [GAIN_SHIFT_W-1:0] trk_ki;
+    logic [LOOP_THR_W-1:0]   lock_thr;
+    logic [LOOP_COUNT_W-1:0] lock_count;
+  } loop_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Register fields seen by the units
@@ -372,6 +424,49 @@ package cdm_pkg;
     logic [COUNT_W-1:0]      drop_count;     // packets dropped at the full FIFO
     logic                    drop_pulse;
   } outer_status_t;
+
+  typedef struct packed {
+    logic                    frame_sync;
+    logic                    superframe_sync;
+    logic [1:0]              frame_number;
+    logic                    phase_mismatch;  // frame position against pilot phase
+    logic                    frame_pulse;     // one clock, bits latched
+    logic [TPS_BITS-1:0]     bits;            // s1 in bit 0
+    logic [COUNT_W-1:0]      frame_count;
+  } tps_status_t;
+
+  typedef struct packed {
+    logic                    car_lock;
+    logic                    sam_lock;
+    logic                    tim_lock;
+    logic signed [31:0]      car_error;
+    logic signed [31:0]      car_integ;
+    logic signed [31:0]      sam_error;
+    logic signed [31:0]      sam_integ;
+    logic signed [31:0]      tim_error;
+    logic signed [31:0]      tim_integ;
+    logic [FFT_ADDR_W-1:0]   win_shift;
+    extent_t                 extent;
+    logic signed [NCO_WORD_W-1:0] nco_word;   // applied
+    logic signed [SFO_WORD_W-1:0] sfo_word;   // applied
+  } trk_status_t;
+
+  localparam int unsigned MER_DB_W = 16;      // 1/256 dB
+
+  typedef struct packed {
+    logic                    symbol_valid;
+    logic [MER_DB_W-1:0]     symbol_db;
+    logic                    average_valid;
+    logic [MER_DB_W-1:0]     average_db;
+    logic [31:0]             signal_sum;
+    logic [31:0]             error_sum;
+    logic [31:0]             noise_var;
+    logic                    carrier_busy;
+    logic                    carrier_done;    // result held
+    logic                    carrier_pulse;   // one clock, result ready
+    logic                    capture_busy;
+    logic                    capture_pulse;   // one clock, buffer filled
+  } meas_status_t;
 
   // verilator lint_on UNUSEDPARAM
 

@@ -39,31 +39,38 @@ REGISTERS = [
         ("count", 31, 0, "RO", 0, "Restarts by timeout, integer search failure or mode change"),
     ]),
     ("IRQ_RAW", 0x010, "Interrupt events, unmasked", [
-        ("mer_done", 6, 6, "RO", 0, "Per-carrier MER done, reserved, reads 0"),
-        ("capture_done", 5, 5, "RO", 0, "Capture done, reserved, reads 0"),
-        ("tps_frame", 4, 4, "RO", 0, "TPS frame latched, reserved, reads 0"),
+        ("stat_done", 7, 7, "RO", 0, "Statistics window latched"),
+        ("mer_done", 6, 6, "RO", 0, "Per-carrier MER result ready"),
+        ("capture_done", 5, 5, "RO", 0, "Capture buffer filled"),
+        ("tps_frame", 4, 4, "RO", 0, "TPS bits of a frame latched"),
         ("ber_done", 3, 3, "RO", 0, "Statistics (BER) window done"),
         ("fifo_drop", 2, 2, "RO", 0, "Packet dropped at the full FIFO"),
         ("lock_lost", 1, 1, "RO", 0, "Left the LOCKED state"),
         ("lock_gained", 0, 0, "RO", 0, "Entered the LOCKED state"),
     ]),
     ("IRQ_STATUS", 0x014, "Interrupt events, masked", [
-        ("mer_done", 6, 6, "W1C", 0, "Reserved, reads 0"),
-        ("capture_done", 5, 5, "W1C", 0, "Reserved, reads 0"),
-        ("tps_frame", 4, 4, "W1C", 0, "Reserved, reads 0"),
+        ("stat_done", 7, 7, "W1C", 0, "IRQ_RAW.stat_done and IRQ_ENABLE.stat_done"),
+        ("mer_done", 6, 6, "W1C", 0, "IRQ_RAW.mer_done and IRQ_ENABLE.mer_done"),
+        ("capture_done", 5, 5, "W1C", 0, "IRQ_RAW.capture_done and IRQ_ENABLE.capture_done"),
+        ("tps_frame", 4, 4, "W1C", 0, "IRQ_RAW.tps_frame and IRQ_ENABLE.tps_frame"),
         ("ber_done", 3, 3, "W1C", 0, "IRQ_RAW.ber_done and IRQ_ENABLE.ber_done"),
         ("fifo_drop", 2, 2, "W1C", 0, "IRQ_RAW.fifo_drop and IRQ_ENABLE.fifo_drop"),
         ("lock_lost", 1, 1, "W1C", 0, "IRQ_RAW.lock_lost and IRQ_ENABLE.lock_lost"),
         ("lock_gained", 0, 0, "W1C", 0, "IRQ_RAW.lock_gained and IRQ_ENABLE.lock_gained"),
     ]),
     ("IRQ_ENABLE", 0x018, "Interrupt enables", [
-        ("mer_done", 6, 6, "RW", 0, "Reserved, has no effect"),
-        ("capture_done", 5, 5, "RW", 0, "Reserved, has no effect"),
-        ("tps_frame", 4, 4, "RW", 0, "Reserved, has no effect"),
+        ("stat_done", 7, 7, "RW", 0, "Enable"),
+        ("mer_done", 6, 6, "RW", 0, "Enable"),
+        ("capture_done", 5, 5, "RW", 0, "Enable"),
+        ("tps_frame", 4, 4, "RW", 0, "Enable"),
         ("ber_done", 3, 3, "RW", 0, "Enable"),
         ("fifo_drop", 2, 2, "RW", 0, "Enable"),
         ("lock_lost", 1, 1, "RW", 0, "Enable"),
         ("lock_gained", 0, 0, "RW", 0, "Enable"),
+    ]),
+    ("LOCK_CFG", 0x01C, "Lock conditions", [
+        ("loop_wait", 6, 4, "RW", 7, "Loop lock detectors that LOOP waits for, bit 0 carrier, 1 sampling, 2 timing"),
+        ("need_frame", 0, 0, "RW", 0, "1 makes SYNC also wait for TPS frame sync"),
     ]),
     ("TX_CFG", 0x020, "Transmission parameters", [
         ("auto_mode", 24, 24, "RW", 0, "1 takes mode and guard from the correlator"),
@@ -99,6 +106,7 @@ REGISTERS = [
         ("int_ratio", 7, 0, "RW", 0x20, "Best over second, 1/16 per LSB"),
     ]),
     ("CHEST_CFG", 0x048, "Channel estimator", [
+        ("interp_force", 20, 20, "RW", 0, "1 uses interp_set, 0 follows the measured extent"),
         ("interp_set", 17, 16, "RW", 0, "Frequency interpolator coefficient set"),
         ("pilot_seed", 10, 0, "RW", 0x000, "Pilot PRBS seed, loaded by firmware, 0 illegal"),
     ]),
@@ -112,6 +120,11 @@ REGISTERS = [
     ]),
     ("TPS_SYNC", 0x054, "TPS frame sync", [
         ("tps_sync_word", 15, 0, "RW", 0x0000, "TPS sync word, its inverse also matches"),
+    ]),
+    ("TPS_CFG", 0x058, "TPS frame sync", [
+        ("frame_num_pos", 22, 16, "RW", 23, "First of the two frame-number bits, s1 to s66"),
+        ("frame_miss", 11, 8, "RW", 2, "Frames with no sync word match to lose frame sync, 0 illegal"),
+        ("frame_confirm", 3, 0, "RW", 2, "Frames with a sync word match to gain frame sync, 0 illegal"),
     ]),
     ("TICK_CLOCKS", 0x060, "Timeout tick before FFT windows run", [
         ("clocks", 19, 0, "RW", 92160, "Clocks per tick in AGC and CP search, 0 illegal"),
@@ -185,6 +198,166 @@ REGISTERS = [
     ("DROP_COUNT", 0x0B4, "FIFO drops", [
         ("count", 31, 0, "RO", 0, "Packets dropped at the full FIFO"),
     ]),
+    ("TPS_STATUS", 0x0C0, "TPS and frame status", [
+        ("phase_mismatch", 8, 8, "RO", 0, "Frame position disagrees with the scattered-pilot phase"),
+        ("frame_number", 5, 4, "RO", 0, "Frame number of the last latched frame"),
+        ("superframe_sync", 1, 1, "RO", 0, "Frame numbers follow each other"),
+        ("frame_sync", 0, 0, "RO", 0, "TPS frame sync"),
+    ]),
+    ("TPS_BITS0", 0x0C4, "TPS bits s1 to s32", [
+        ("bits", 31, 0, "RO", 0, "Bit i holds s(i+1) of the last latched frame"),
+    ]),
+    ("TPS_BITS1", 0x0C8, "TPS bits s33 to s64", [
+        ("bits", 31, 0, "RO", 0, "Bit i holds s(i+33) of the last latched frame"),
+    ]),
+    ("TPS_BITS2", 0x0CC, "TPS bits s65 to s67", [
+        ("bits", 2, 0, "RO", 0, "Bit i holds s(i+65) of the last latched frame"),
+    ]),
+    ("TPS_FRAMES", 0x0D0, "TPS frames latched", [
+        ("count", 31, 0, "RO", 0, "Frames latched"),
+    ]),
+    ("CAR_GAIN", 0x100, "Carrier loop gains", [
+        ("trk_ki", 27, 24, "RW", 9, "Integral gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kp", 19, 16, "RW", 4, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_ki", 11, 8, "RW", 6, "Integral gain before lock, 2^-n, 15 turns it off"),
+        ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
+    ]),
+    ("CAR_LOCK", 0x104, "Carrier loop lock detector", [
+        ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
+        ("threshold", 15, 0, "RW", 512, "Filtered error magnitude for lock"),
+    ]),
+    ("CAR_ERROR", 0x108, "Carrier loop error", [
+        ("error", 31, 0, "RO", 0, "Last loop error, two's complement"),
+    ]),
+    ("CAR_INTEG", 0x10C, "Carrier loop integrator", [
+        ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
+    ]),
+    ("SAM_GAIN", 0x110, "Sampling loop gains", [
+        ("trk_ki", 27, 24, "RW", 9, "Integral gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kp", 19, 16, "RW", 4, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_ki", 11, 8, "RW", 6, "Integral gain before lock, 2^-n, 15 turns it off"),
+        ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
+    ]),
+    ("SAM_LOCK", 0x114, "Sampling loop lock detector", [
+        ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
+        ("threshold", 15, 0, "RW", 512, "Filtered error magnitude for lock"),
+    ]),
+    ("SAM_ERROR", 0x118, "Sampling loop error", [
+        ("error", 31, 0, "RO", 0, "Last loop error, two's complement"),
+    ]),
+    ("SAM_INTEG", 0x11C, "Sampling loop integrator", [
+        ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
+    ]),
+    ("TIM_GAIN", 0x120, "Timing loop gains", [
+        ("trk_ki", 27, 24, "RW", 15, "Integral gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kp", 19, 16, "RW", 2, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_ki", 11, 8, "RW", 15, "Integral gain before lock, 2^-n, 15 turns it off"),
+        ("acq_kp", 3, 0, "RW", 1, "Proportional gain before lock, 2^-n, 15 turns it off"),
+    ]),
+    ("TIM_LOCK", 0x124, "Timing loop lock detector", [
+        ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
+        ("threshold", 15, 0, "RW", 8, "Filtered error magnitude for lock"),
+    ]),
+    ("TIM_ERROR", 0x128, "Timing loop error", [
+        ("error", 31, 0, "RO", 0, "Last loop error, two's complement"),
+    ]),
+    ("TIM_INTEG", 0x12C, "Timing loop integrator", [
+        ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
+    ]),
+    ("TIM_CFG", 0x130, "Timing loop and extent", [
+        ("max_step", 11, 8, "RW", 4, "Largest window move per profile, samples, 0 illegal"),
+        ("level", 7, 0, "RW", 0x10, "Extent level, 1/256 of the peak tap power"),
+    ]),
+    ("LOOP_STATUS", 0x134, "Tracking loop status", [
+        ("win_shift", 28, 16, "RO", 0, "Accumulated window shift W, modulo Nu"),
+        ("tim_lock", 2, 2, "RO", 0, "Timing loop locked"),
+        ("sam_lock", 1, 1, "RO", 0, "Sampling loop locked"),
+        ("car_lock", 0, 0, "RO", 0, "Carrier loop locked"),
+    ]),
+    ("EXTENT", 0x138, "Measured channel extent", [
+        ("valid", 31, 31, "RO", 0, "A profile has been measured"),
+        ("span", 28, 16, "RO", 0, "Extent, samples"),
+        ("centre", 13, 0, "RO", 0, "Middle of the extent in the window frame, samples, two's complement"),
+    ]),
+    ("NCO_WORD", 0x13C, "Applied NCO word", [
+        ("word", 31, 0, "RO", 0, "Carrier spacings, 16 fraction bits, sign-extended"),
+    ]),
+    ("SFO_WORD", 0x140, "Applied sampling trim", [
+        ("word", 31, 0, "RO", 0, "Rate trim, 2^-24 per LSB, sign-extended"),
+    ]),
+    ("INTERP_THR0", 0x144, "Interpolator set thresholds", [
+        ("thr1", 28, 16, "RW", 0x100, "Extent above which set 2 or higher is used, samples"),
+        ("thr0", 12, 0, "RW", 0x40, "Extent above which set 1 or higher is used, samples"),
+    ]),
+    ("INTERP_THR1", 0x148, "Interpolator set threshold", [
+        ("thr2", 12, 0, "RW", 0x200, "Extent above which set 3 is used, samples"),
+    ]),
+    ("MER_CFG", 0x180, "MER measurement", [
+        ("carrier_log2", 11, 8, "RW", 4, "Per-carrier MER over 2^n symbols, 11 to 15 illegal"),
+        ("avg_log2", 3, 0, "RW", 2, "Averaged MER over 2^n symbols, 9 to 15 illegal"),
+    ]),
+    ("MEAS_CMD", 0x184, "Measurement commands", [
+        ("capture_start", 1, 1, "WO", 0, "Write 1 to capture the next symbol"),
+        ("carrier_arm", 0, 0, "WO", 0, "Write 1 to start a per-carrier MER measurement"),
+    ]),
+    ("MER_CORR0", 0x188, "MER correction, QPSK and 16-QAM", [
+        ("qam16", 31, 16, "RW", 0, "16-QAM correction, 1/256 dB, two's complement"),
+        ("qpsk", 15, 0, "RW", 0, "QPSK correction, 1/256 dB, two's complement"),
+    ]),
+    ("MER_CORR1", 0x18C, "MER correction, 64-QAM", [
+        ("qam64", 15, 0, "RW", 0, "64-QAM correction, 1/256 dB, two's complement"),
+    ]),
+    ("MER_SYMBOL", 0x190, "MER of the last symbol", [
+        ("valid", 31, 31, "RO", 0, "A symbol has been measured"),
+        ("db", 15, 0, "RO", 0, "MER, 1/256 dB"),
+    ]),
+    ("MER_AVERAGE", 0x194, "Averaged MER", [
+        ("valid", 31, 31, "RO", 0, "An average is complete"),
+        ("db", 15, 0, "RO", 0, "MER, 1/256 dB"),
+    ]),
+    ("MER_SIGNAL", 0x198, "MER signal sum", [
+        ("sum", 31, 0, "RO", 0, "Signal sum of the last symbol, scale in the datasheet"),
+    ]),
+    ("MER_ERROR", 0x19C, "MER error sum", [
+        ("sum", 31, 0, "RO", 0, "Error sum of the last symbol, same scale"),
+    ]),
+    ("NOISE_VAR", 0x1A0, "Noise variance", [
+        ("var", 31, 0, "RO", 0, "Mean error power per data cell, scale in the datasheet"),
+    ]),
+    ("MEAS_STATUS", 0x1A4, "Measurement status", [
+        ("capture_busy", 2, 2, "RO", 0, "Capture armed or filling"),
+        ("carrier_done", 1, 1, "RO", 0, "Per-carrier MER result held"),
+        ("carrier_busy", 0, 0, "RO", 0, "Per-carrier MER accumulating"),
+    ]),
+    ("CAPTURE_CFG", 0x1B0, "Capture buffer", [
+        ("start", 28, 16, "RW", 0, "First carrier, or first tap of the impulse response"),
+        ("stride", 15, 8, "RW", 1, "Carrier or tap step, 0 illegal"),
+        ("kind", 1, 0, "RW", 0, "0 equalized data cells, 1 channel estimates, 2 impulse response, 3 illegal"),
+    ]),
+    ("STAT_CFG", 0x1C0, "Statistics window", [
+        ("symbols", 15, 0, "RW", 68, "Window length, symbols, 0 illegal"),
+    ]),
+    ("STAT_BER_ERRORS", 0x1C4, "Statistics, channel bit errors", [
+        ("count", 31, 0, "RO", 0, "Channel bit errors in the last window"),
+    ]),
+    ("STAT_BER_BITS", 0x1C8, "Statistics, compared bits", [
+        ("count", 31, 0, "RO", 0, "Compared bits in the last window"),
+    ]),
+    ("STAT_RS_BYTES", 0x1CC, "Statistics, corrected bytes", [
+        ("count", 31, 0, "RO", 0, "Corrected bytes in the last window"),
+    ]),
+    ("STAT_RS_BITS", 0x1D0, "Statistics, corrected bits", [
+        ("count", 31, 0, "RO", 0, "Corrected bits in the last window"),
+    ]),
+    ("STAT_UNCORRECTABLE", 0x1D4, "Statistics, uncorrectable packets", [
+        ("count", 31, 0, "RO", 0, "Uncorrectable packets in the last window"),
+    ]),
+    ("STAT_PACKETS", 0x1D8, "Statistics, packets", [
+        ("count", 31, 0, "RO", 0, "Packets in the last window"),
+    ]),
+    ("STAT_DROPS", 0x1DC, "Statistics, dropped packets", [
+        ("count", 31, 0, "RO", 0, "Dropped packets in the last window"),
+    ]),
 ]
 
 # Field values that answer PSLVERR: (register, field, description, predicate)
@@ -194,6 +367,18 @@ ILLEGAL = [
     ("CHEST_CFG", "pilot_seed", "0", lambda v: v == 0),
     ("ED_SEED", "ed_seed", "0", lambda v: v == 0),
     ("TICK_CLOCKS", "clocks", "0", lambda v: v == 0),
+    ("TPS_CFG", "frame_confirm", "0", lambda v: v == 0),
+    ("TPS_CFG", "frame_miss", "0", lambda v: v == 0),
+    ("TPS_CFG", "frame_num_pos", "0, 67 to 127", lambda v: v == 0 or v >= 67),
+    ("CAR_LOCK", "count", "0", lambda v: v == 0),
+    ("SAM_LOCK", "count", "0", lambda v: v == 0),
+    ("TIM_LOCK", "count", "0", lambda v: v == 0),
+    ("TIM_CFG", "max_step", "0", lambda v: v == 0),
+    ("MER_CFG", "carrier_log2", "11 to 15", lambda v: v >= 11),
+    ("MER_CFG", "avg_log2", "9 to 15", lambda v: v >= 9),
+    ("CAPTURE_CFG", "stride", "0", lambda v: v == 0),
+    ("CAPTURE_CFG", "kind", "3", lambda v: v == 3),
+    ("STAT_CFG", "symbols", "0", lambda v: v == 0),
 ] + [(name, "symbols", "0", lambda v: v == 0)
      for name in ("TO_AGC", "TO_CP", "TO_INT", "TO_LOOP", "TO_FILL", "TO_SYNC")]
 
@@ -209,13 +394,12 @@ TABLES = [
     ("HQ_2K", 0x08000, 1512, 32, "cdm_sdm", "TABLE_HQ_2K"),
     ("HQ_8K", 0x10000, 6048, 32, "cdm_sdm", "TABLE_HQ_8K"),
     ("INTERP", 0x20000, 2048, 32, "cdm_chest", "TABLE_INTERP"),
+    ("CARRIER_MER", 0x30000, 6817, 32, "cdm_eqm", "TABLE_CARRIER_MER"),
+    ("CAPTURE", 0x38000, 4096, 32, "cdm_eqm", "TABLE_CAPTURE"),
 ]
 
 # Reserved windows, unmapped in this release
-RESERVED = [
-    ("MER_WINDOW", 0x30000, "per-carrier MER window"),
-    ("CAPTURE", 0x38000, "capture buffer"),
-]
+RESERVED = []
 
 LOCK_STATES = [
     ("IDLE", 0, "Acquisition disabled or soft reset held"),
@@ -386,7 +570,11 @@ GROUPS = [
     ("Control, lock state and interrupt registers", 0x000, 0x020),
     ("Configuration registers", 0x020, 0x060),
     ("Timeout registers", 0x060, 0x080),
-    ("Status and counter registers", 0x080, 0x1000),
+    ("Status and counter registers", 0x080, 0x0C0),
+    ("TPS and frame registers", 0x0C0, 0x100),
+    ("Tracking loop registers", 0x100, 0x180),
+    ("Measurement registers", 0x180, 0x1C0),
+    ("Statistics registers", 0x1C0, 0x1000),
 ]
 
 

@@ -36,6 +36,8 @@ package cdm_regs_pkg;
 
   localparam int unsigned IRQ_RAW                                  = 32'h00010;
   localparam logic [31:0] IRQ_RAW_RESET                            = 32'h00000000;
+  localparam int unsigned IRQ_RAW_STAT_DONE_SHIFT                  = 7;
+  localparam logic [31:0] IRQ_RAW_STAT_DONE_MASK                   = 32'h00000080;
   localparam int unsigned IRQ_RAW_MER_DONE_SHIFT                   = 6;
   localparam logic [31:0] IRQ_RAW_MER_DONE_MASK                    = 32'h00000040;
   localparam int unsigned IRQ_RAW_CAPTURE_DONE_SHIFT               = 5;
@@ -53,6 +55,8 @@ package cdm_regs_pkg;
 
   localparam int unsigned IRQ_STATUS                               = 32'h00014;
   localparam logic [31:0] IRQ_STATUS_RESET                         = 32'h00000000;
+  localparam int unsigned IRQ_STATUS_STAT_DONE_SHIFT               = 7;
+  localparam logic [31:0] IRQ_STATUS_STAT_DONE_MASK                = 32'h00000080;
   localparam int unsigned IRQ_STATUS_MER_DONE_SHIFT                = 6;
   localparam logic [31:0] IRQ_STATUS_MER_DONE_MASK                 = 32'h00000040;
   localparam int unsigned IRQ_STATUS_CAPTURE_DONE_SHIFT            = 5;
@@ -70,6 +74,8 @@ package cdm_regs_pkg;
 
   localparam int unsigned IRQ_ENABLE                               = 32'h00018;
   localparam logic [31:0] IRQ_ENABLE_RESET                         = 32'h00000000;
+  localparam int unsigned IRQ_ENABLE_STAT_DONE_SHIFT               = 7;
+  localparam logic [31:0] IRQ_ENABLE_STAT_DONE_MASK                = 32'h00000080;
   localparam int unsigned IRQ_ENABLE_MER_DONE_SHIFT                = 6;
   localparam logic [31:0] IRQ_ENABLE_MER_DONE_MASK                 = 32'h00000040;
   localparam int unsigned IRQ_ENABLE_CAPTURE_DONE_SHIFT            = 5;
@@ -84,6 +90,13 @@ package cdm_regs_pkg;
   localparam logic [31:0] IRQ_ENABLE_LOCK_LOST_MASK                = 32'h00000002;
   localparam int unsigned IRQ_ENABLE_LOCK_GAINED_SHIFT             = 0;
   localparam logic [31:0] IRQ_ENABLE_LOCK_GAINED_MASK              = 32'h00000001;
+
+  localparam int unsigned LOCK_CFG                                 = 32'h0001C;
+  localparam logic [31:0] LOCK_CFG_RESET                           = 32'h00000070;
+  localparam int unsigned LOCK_CFG_LOOP_WAIT_SHIFT                 = 4;
+  localparam logic [31:0] LOCK_CFG_LOOP_WAIT_MASK                  = 32'h00000070;
+  localparam int unsigned LOCK_CFG_NEED_FRAME_SHIFT                = 0;
+  localparam logic [31:0] LOCK_CFG_NEED_FRAME_MASK                 = 32'h00000001;
 
   localparam int unsigned TX_CFG                                   = 32'h00020;
   localparam logic [31:0] TX_CFG_RESET                             = 32'h00000030;
@@ -146,6 +159,8 @@ package cdm_regs_pkg;
 
   localparam int unsigned CHEST_CFG                                = 32'h00048;
   localparam logic [31:0] CHEST_CFG_RESET                          = 32'h00000000;
+  localparam int unsigned CHEST_CFG_INTERP_FORCE_SHIFT             = 20;
+  localparam logic [31:0] CHEST_CFG_INTERP_FORCE_MASK              = 32'h00100000;
   localparam int unsigned CHEST_CFG_INTERP_SET_SHIFT               = 16;
   localparam logic [31:0] CHEST_CFG_INTERP_SET_MASK                = 32'h00030000;
   localparam int unsigned CHEST_CFG_PILOT_SEED_SHIFT               = 0;
@@ -169,6 +184,15 @@ package cdm_regs_pkg;
   localparam logic [31:0] TPS_SYNC_RESET                           = 32'h00000000;
   localparam int unsigned TPS_SYNC_TPS_SYNC_WORD_SHIFT             = 0;
   localparam logic [31:0] TPS_SYNC_TPS_SYNC_WORD_MASK              = 32'h0000FFFF;
+
+  localparam int unsigned TPS_CFG                                  = 32'h00058;
+  localparam logic [31:0] TPS_CFG_RESET                            = 32'h00170202;
+  localparam int unsigned TPS_CFG_FRAME_NUM_POS_SHIFT              = 16;
+  localparam logic [31:0] TPS_CFG_FRAME_NUM_POS_MASK               = 32'h007F0000;
+  localparam int unsigned TPS_CFG_FRAME_MISS_SHIFT                 = 8;
+  localparam logic [31:0] TPS_CFG_FRAME_MISS_MASK                  = 32'h00000F00;
+  localparam int unsigned TPS_CFG_FRAME_CONFIRM_SHIFT              = 0;
+  localparam logic [31:0] TPS_CFG_FRAME_CONFIRM_MASK               = 32'h0000000F;
 
   localparam int unsigned TICK_CLOCKS                              = 32'h00060;
   localparam logic [31:0] TICK_CLOCKS_RESET                        = 32'h00016800;
@@ -293,8 +317,285 @@ package cdm_regs_pkg;
   localparam int unsigned DROP_COUNT_COUNT_SHIFT                   = 0;
   localparam logic [31:0] DROP_COUNT_COUNT_MASK                    = 32'hFFFFFFFF;
 
+  localparam int unsigned TPS_STATUS                               = 32'h000C0;
+  localparam logic [31:0] TPS_STATUS_RESET                         = 32'h00000000;
+  localparam int unsigned TPS_STATUS_PHASE_MISMATCH_SHIFT          = 8;
+  localparam logic [31:0] TPS_STATUS_PHASE_MISMATCH_MASK           = 32'h00000100;
+  localparam int unsigned TPS_STATUS_FRAME_NUMBER_SHIFT            = 4;
+  localparam logic [31:0] TPS_STATUS_FRAME_NUMBER_MASK             = 32'h00000030;
+  localparam int unsigned TPS_STATUS_SUPERFRAME_SYNC_SHIFT         = 1;
+  localparam logic [31:0] TPS_STATUS_SUPERFRAME_SYNC_MASK          = 32'h00000002;
+  localparam int unsigned TPS_STATUS_FRAME_SYNC_SHIFT              = 0;
+  localparam logic [31:0] TPS_STATUS_FRAME_SYNC_MASK               = 32'h00000001;
+
+  localparam int unsigned TPS_BITS0                                = 32'h000C4;
+  localparam logic [31:0] TPS_BITS0_RESET                          = 32'h00000000;
+  localparam int unsigned TPS_BITS0_BITS_SHIFT                     = 0;
+  localparam logic [31:0] TPS_BITS0_BITS_MASK                      = 32'hFFFFFFFF;
+
+  localparam int unsigned TPS_BITS1                                = 32'h000C8;
+  localparam logic [31:0] TPS_BITS1_RESET                          = 32'h00000000;
+  localparam int unsigned TPS_BITS1_BITS_SHIFT                     = 0;
+  localparam logic [31:0] TPS_BITS1_BITS_MASK                      = 32'hFFFFFFFF;
+
+  localparam int unsigned TPS_BITS2                                = 32'h000CC;
+  localparam logic [31:0] TPS_BITS2_RESET                          = 32'h00000000;
+  localparam int unsigned TPS_BITS2_BITS_SHIFT                     = 0;
+  localparam logic [31:0] TPS_BITS2_BITS_MASK                      = 32'h00000007;
+
+  localparam int unsigned TPS_FRAMES                               = 32'h000D0;
+  localparam logic [31:0] TPS_FRAMES_RESET                         = 32'h00000000;
+  localparam int unsigned TPS_FRAMES_COUNT_SHIFT                   = 0;
+  localparam logic [31:0] TPS_FRAMES_COUNT_MASK                    = 32'hFFFFFFFF;
+
+  localparam int unsigned CAR_GAIN                                 = 32'h00100;
+  localparam logic [31:0] CAR_GAIN_RESET                           = 32'h09040602;
+  localparam int unsigned CAR_GAIN_TRK_KI_SHIFT                    = 24;
+  localparam logic [31:0] CAR_GAIN_TRK_KI_MASK                     = 32'h0F000000;
+  localparam int unsigned CAR_GAIN_TRK_KP_SHIFT                    = 16;
+  localparam logic [31:0] CAR_GAIN_TRK_KP_MASK                     = 32'h000F0000;
+  localparam int unsigned CAR_GAIN_ACQ_KI_SHIFT                    = 8;
+  localparam logic [31:0] CAR_GAIN_ACQ_KI_MASK                     = 32'h00000F00;
+  localparam int unsigned CAR_GAIN_ACQ_KP_SHIFT                    = 0;
+  localparam logic [31:0] CAR_GAIN_ACQ_KP_MASK                     = 32'h0000000F;
+
+  localparam int unsigned CAR_LOCK                                 = 32'h00104;
+  localparam logic [31:0] CAR_LOCK_RESET                           = 32'h00080200;
+  localparam int unsigned CAR_LOCK_COUNT_SHIFT                     = 16;
+  localparam logic [31:0] CAR_LOCK_COUNT_MASK                      = 32'h00FF0000;
+  localparam int unsigned CAR_LOCK_THRESHOLD_SHIFT                 = 0;
+  localparam logic [31:0] CAR_LOCK_THRESHOLD_MASK                  = 32'h0000FFFF;
+
+  localparam int unsigned CAR_ERROR                                = 32'h00108;
+  localparam logic [31:0] CAR_ERROR_RESET                          = 32'h00000000;
+  localparam int unsigned CAR_ERROR_ERROR_SHIFT                    = 0;
+  localparam logic [31:0] CAR_ERROR_ERROR_MASK                     = 32'hFFFFFFFF;
+
+  localparam int unsigned CAR_INTEG                                = 32'h0010C;
+  localparam logic [31:0] CAR_INTEG_RESET                          = 32'h00000000;
+  localparam int unsigned CAR_INTEG_INTEG_SHIFT                    = 0;
+  localparam logic [31:0] CAR_INTEG_INTEG_MASK                     = 32'hFFFFFFFF;
+
+  localparam int unsigned SAM_GAIN                                 = 32'h00110;
+  localparam logic [31:0] SAM_GAIN_RESET                           = 32'h09040602;
+  localparam int unsigned SAM_GAIN_TRK_KI_SHIFT                    = 24;
+  localparam logic [31:0] SAM_GAIN_TRK_KI_MASK                     = 32'h0F000000;
+  localparam int unsigned SAM_GAIN_TRK_KP_SHIFT                    = 16;
+  localparam logic [31:0] SAM_GAIN_TRK_KP_MASK                     = 32'h000F0000;
+  localparam int unsigned SAM_GAIN_ACQ_KI_SHIFT                    = 8;
+  localparam logic [31:0] SAM_GAIN_ACQ_KI_MASK                     = 32'h00000F00;
+  localparam int unsigned SAM_GAIN_ACQ_KP_SHIFT                    = 0;
+  localparam logic [31:0] SAM_GAIN_ACQ_KP_MASK                     = 32'h0000000F;
+
+  localparam int unsigned SAM_LOCK                                 = 32'h00114;
+  localparam logic [31:0] SAM_LOCK_RESET                           = 32'h00080200;
+  localparam int unsigned SAM_LOCK_COUNT_SHIFT                     = 16;
+  localparam logic [31:0] SAM_LOCK_COUNT_MASK                      = 32'h00FF0000;
+  localparam int unsigned SAM_LOCK_THRESHOLD_SHIFT                 = 0;
+  localparam logic [31:0] SAM_LOCK_THRESHOLD_MASK                  = 32'h0000FFFF;
+
+  localparam int unsigned SAM_ERROR                                = 32'h00118;
+  localparam logic [31:0] SAM_ERROR_RESET                          = 32'h00000000;
+  localparam int unsigned SAM_ERROR_ERROR_SHIFT                    = 0;
+  localparam logic [31:0] SAM_ERROR_ERROR_MASK                     = 32'hFFFFFFFF;
+
+  localparam int unsigned SAM_INTEG                                = 32'h0011C;
+  localparam logic [31:0] SAM_INTEG_RESET                          = 32'h00000000;
+  localparam int unsigned SAM_INTEG_INTEG_SHIFT                    = 0;
+  localparam logic [31:0] SAM_INTEG_INTEG_MASK                     = 32'hFFFFFFFF;
+
+  localparam int unsigned TIM_GAIN                                 = 32'h00120;
+  localparam logic [31:0] TIM_GAIN_RESET                           = 32'h0F020F01;
+  localparam int unsigned TIM_GAIN_TRK_KI_SHIFT                    = 24;
+  localparam logic [31:0] TIM_GAIN_TRK_KI_MASK                     = 32'h0F000000;
+  localparam int unsigned TIM_GAIN_TRK_KP_SHIFT                    = 16;
+  localparam logic [31:0] TIM_GAIN_TRK_KP_MASK                     = 32'h000F0000;
+  localparam int unsigned TIM_GAIN_ACQ_KI_SHIFT                    = 8;
+  localparam logic [31:0] TIM_GAIN_ACQ_KI_MASK                     = 32'h00000F00;
+  localparam int unsigned TIM_GAIN_ACQ_KP_SHIFT                    = 0;
+  localparam logic [31:0] TIM_GAIN_ACQ_KP_MASK                     = 32'h0000000F;
+
+  localparam int unsigned TIM_LOCK                                 = 32'h00124;
+  localparam logic [31:0] TIM_LOCK_RESET                           = 32'h00080008;
+  localparam int unsigned TIM_LOCK_COUNT_SHIFT                     = 16;
+  localparam logic [31:0] TIM_LOCK_COUNT_MASK                      = 32'h00FF0000;
+  localparam int unsigned TIM_LOCK_THRESHOLD_SHIFT                 = 0;
+  localparam logic [31:0] TIM_LOCK_THRESHOLD_MASK                  = 32'h0000FFFF;
+
+  localparam int unsigned TIM_ERROR                                = 32'h00128;
+  localparam logic [31:0] TIM_ERROR_RESET                          = 32'h00000000;
+  localparam int unsigned TIM_ERROR_ERROR_SHIFT                    = 0;
+  localparam logic [31:0] TIM_ERROR_ERROR_MASK                     = 32'hFFFFFFFF;
+
+  localparam int unsigned TIM_INTEG                                = 32'h0012C;
+  localparam logic [31:0] TIM_INTEG_RESET                          = 32'h00000000;
+  localparam int unsigned TIM_INTEG_INTEG_SHIFT                    = 0;
+  localparam logic [31:0] TIM_INTEG_INTEG_MASK                     = 32'hFFFFFFFF;
+
+  localparam int unsigned TIM_CFG                                  = 32'h00130;
+  localparam logic [31:0] TIM_CFG_RESET                            = 32'h00000410;
+  localparam int unsigned TIM_CFG_MAX_STEP_SHIFT                   = 8;
+  localparam logic [31:0] TIM_CFG_MAX_STEP_MASK                    = 32'h00000F00;
+  localparam int unsigned TIM_CFG_LEVEL_SHIFT                      = 0;
+  localparam logic [31:0] TIM_CFG_LEVEL_MASK                       = 32'h000000FF;
+
+  localparam int unsigned LOOP_STATUS                              = 32'h00134;
+  localparam logic [31:0] LOOP_STATUS_RESET                        = 32'h00000000;
+  localparam int unsigned LOOP_STATUS_WIN_SHIFT_SHIFT              = 16;
+  localparam logic [31:0] LOOP_STATUS_WIN_SHIFT_MASK               = 32'h1FFF0000;
+  localparam int unsigned LOOP_STATUS_TIM_LOCK_SHIFT               = 2;
+  localparam logic [31:0] LOOP_STATUS_TIM_LOCK_MASK                = 32'h00000004;
+  localparam int unsigned LOOP_STATUS_SAM_LOCK_SHIFT               = 1;
+  localparam logic [31:0] LOOP_STATUS_SAM_LOCK_MASK                = 32'h00000002;
+  localparam int unsigned LOOP_STATUS_CAR_LOCK_SHIFT               = 0;
+  localparam logic [31:0] LOOP_STATUS_CAR_LOCK_MASK                = 32'h00000001;
+
+  localparam int unsigned EXTENT                                   = 32'h00138;
+  localparam logic [31:0] EXTENT_RESET                             = 32'h00000000;
+  localparam int unsigned EXTENT_VALID_SHIFT                       = 31;
+  localparam logic [31:0] EXTENT_VALID_MASK                        = 32'h80000000;
+  localparam int unsigned EXTENT_SPAN_SHIFT                        = 16;
+  localparam logic [31:0] EXTENT_SPAN_MASK                         = 32'h1FFF0000;
+  localparam int unsigned EXTENT_CENTRE_SHIFT                      = 0;
+  localparam logic [31:0] EXTENT_CENTRE_MASK                       = 32'h00003FFF;
+
+  localparam int unsigned NCO_WORD                                 = 32'h0013C;
+  localparam logic [31:0] NCO_WORD_RESET                           = 32'h00000000;
+  localparam int unsigned NCO_WORD_WORD_SHIFT                      = 0;
+  localparam logic [31:0] NCO_WORD_WORD_MASK                       = 32'hFFFFFFFF;
+
+  localparam int unsigned SFO_WORD                                 = 32'h00140;
+  localparam logic [31:0] SFO_WORD_RESET                           = 32'h00000000;
+  localparam int unsigned SFO_WORD_WORD_SHIFT                      = 0;
+  localparam logic [31:0] SFO_WORD_WORD_MASK                       = 32'hFFFFFFFF;
+
+  localparam int unsigned INTERP_THR0                              = 32'h00144;
+  localparam logic [31:0] INTERP_THR0_RESET                        = 32'h01000040;
+  localparam int unsigned INTERP_THR0_THR1_SHIFT                   = 16;
+  localparam logic [31:0] INTERP_THR0_THR1_MASK                    = 32'h1FFF0000;
+  localparam int unsigned INTERP_THR0_THR0_SHIFT                   = 0;
+  localparam logic [31:0] INTERP_THR0_THR0_MASK                    = 32'h00001FFF;
+
+  localparam int unsigned INTERP_THR1                              = 32'h00148;
+  localparam logic [31:0] INTERP_THR1_RESET                        = 32'h00000200;
+  localparam int unsigned INTERP_THR1_THR2_SHIFT                   = 0;
+  localparam logic [31:0] INTERP_THR1_THR2_MASK                    = 32'h00001FFF;
+
+  localparam int unsigned MER_CFG                                  = 32'h00180;
+  localparam logic [31:0] MER_CFG_RESET                            = 32'h00000402;
+  localparam int unsigned MER_CFG_CARRIER_LOG2_SHIFT               = 8;
+  localparam logic [31:0] MER_CFG_CARRIER_LOG2_MASK                = 32'h00000F00;
+  localparam int unsigned MER_CFG_AVG_LOG2_SHIFT                   = 0;
+  localparam logic [31:0] MER_CFG_AVG_LOG2_MASK                    = 32'h0000000F;
+
+  localparam int unsigned MEAS_CMD                                 = 32'h00184;
+  localparam logic [31:0] MEAS_CMD_RESET                           = 32'h00000000;
+  localparam int unsigned MEAS_CMD_CAPTURE_START_SHIFT             = 1;
+  localparam logic [31:0] MEAS_CMD_CAPTURE_START_MASK              = 32'h00000002;
+  localparam int unsigned MEAS_CMD_CARRIER_ARM_SHIFT               = 0;
+  localparam logic [31:0] MEAS_CMD_CARRIER_ARM_MASK                = 32'h00000001;
+
+  localparam int unsigned MER_CORR0                                = 32'h00188;
+  localparam logic [31:0] MER_CORR0_RESET                          = 32'h00000000;
+  localparam int unsigned MER_CORR0_QAM16_SHIFT                    = 16;
+  localparam logic [31:0] MER_CORR0_QAM16_MASK                     = 32'hFFFF0000;
+  localparam int unsigned MER_CORR0_QPSK_SHIFT                     = 0;
+  localparam logic [31:0] MER_CORR0_QPSK_MASK                      = 32'h0000FFFF;
+
+  localparam int unsigned MER_CORR1                                = 32'h0018C;
+  localparam logic [31:0] MER_CORR1_RESET                          = 32'h00000000;
+  localparam int unsigned MER_CORR1_QAM64_SHIFT                    = 0;
+  localparam logic [31:0] MER_CORR1_QAM64_MASK                     = 32'h0000FFFF;
+
+  localparam int unsigned MER_SYMBOL                               = 32'h00190;
+  localparam logic [31:0] MER_SYMBOL_RESET                         = 32'h00000000;
+  localparam int unsigned MER_SYMBOL_VALID_SHIFT                   = 31;
+  localparam logic [31:0] MER_SYMBOL_VALID_MASK                    = 32'h80000000;
+  localparam int unsigned MER_SYMBOL_DB_SHIFT                      = 0;
+  localparam logic [31:0] MER_SYMBOL_DB_MASK                       = 32'h0000FFFF;
+
+  localparam int unsigned MER_AVERAGE                              = 32'h00194;
+  localparam logic [31:0] MER_AVERAGE_RESET                        = 32'h00000000;
+  localparam int unsigned MER_AVERAGE_VALID_SHIFT                  = 31;
+  localparam logic [31:0] MER_AVERAGE_VALID_MASK                   = 32'h80000000;
+  localparam int unsigned MER_AVERAGE_DB_SHIFT                     = 0;
+  localparam logic [31:0] MER_AVERAGE_DB_MASK                      = 32'h0000FFFF;
+
+  localparam int unsigned MER_SIGNAL                               = 32'h00198;
+  localparam logic [31:0] MER_SIGNAL_RESET                         = 32'h00000000;
+  localparam int unsigned MER_SIGNAL_SUM_SHIFT                     = 0;
+  localparam logic [31:0] MER_SIGNAL_SUM_MASK                      = 32'hFFFFFFFF;
+
+  localparam int unsigned MER_ERROR                                = 32'h0019C;
+  localparam logic [31:0] MER_ERROR_RESET                          = 32'h00000000;
+  localparam int unsigned MER_ERROR_SUM_SHIFT                      = 0;
+  localparam logic [31:0] MER_ERROR_SUM_MASK                       = 32'hFFFFFFFF;
+
+  localparam int unsigned NOISE_VAR                                = 32'h001A0;
+  localparam logic [31:0] NOISE_VAR_RESET                          = 32'h00000000;
+  localparam int unsigned NOISE_VAR_VAR_SHIFT                      = 0;
+  localparam logic [31:0] NOISE_VAR_VAR_MASK                       = 32'hFFFFFFFF;
+
+  localparam int unsigned MEAS_STATUS                              = 32'h001A4;
+  localparam logic [31:0] MEAS_STATUS_RESET                        = 32'h00000000;
+  localparam int unsigned MEAS_STATUS_CAPTURE_BUSY_SHIFT           = 2;
+  localparam logic [31:0] MEAS_STATUS_CAPTURE_BUSY_MASK            = 32'h00000004;
+  localparam int unsigned MEAS_STATUS_CARRIER_DONE_SHIFT           = 1;
+  localparam logic [31:0] MEAS_STATUS_CARRIER_DONE_MASK            = 32'h00000002;
+  localparam int unsigned MEAS_STATUS_CARRIER_BUSY_SHIFT           = 0;
+  localparam logic [31:0] MEAS_STATUS_CARRIER_BUSY_MASK            = 32'h00000001;
+
+  localparam int unsigned CAPTURE_CFG                              = 32'h001B0;
+  localparam logic [31:0] CAPTURE_CFG_RESET                        = 32'h00000100;
+  localparam int unsigned CAPTURE_CFG_START_SHIFT                  = 16;
+  localparam logic [31:0] CAPTURE_CFG_START_MASK                   = 32'h1FFF0000;
+  localparam int unsigned CAPTURE_CFG_STRIDE_SHIFT                 = 8;
+  localparam logic [31:0] CAPTURE_CFG_STRIDE_MASK                  = 32'h0000FF00;
+  localparam int unsigned CAPTURE_CFG_KIND_SHIFT                   = 0;
+  localparam logic [31:0] CAPTURE_CFG_KIND_MASK                    = 32'h00000003;
+
+  localparam int unsigned STAT_CFG                                 = 32'h001C0;
+  localparam logic [31:0] STAT_CFG_RESET                           = 32'h00000044;
+  localparam int unsigned STAT_CFG_SYMBOLS_SHIFT                   = 0;
+  localparam logic [31:0] STAT_CFG_SYMBOLS_MASK                    = 32'h0000FFFF;
+
+  localparam int unsigned STAT_BER_ERRORS                          = 32'h001C4;
+  localparam logic [31:0] STAT_BER_ERRORS_RESET                    = 32'h00000000;
+  localparam int unsigned STAT_BER_ERRORS_COUNT_SHIFT              = 0;
+  localparam logic [31:0] STAT_BER_ERRORS_COUNT_MASK               = 32'hFFFFFFFF;
+
+  localparam int unsigned STAT_BER_BITS                            = 32'h001C8;
+  localparam logic [31:0] STAT_BER_BITS_RESET                      = 32'h00000000;
+  localparam int unsigned STAT_BER_BITS_COUNT_SHIFT                = 0;
+  localparam logic [31:0] STAT_BER_BITS_COUNT_MASK                 = 32'hFFFFFFFF;
+
+  localparam int unsigned STAT_RS_BYTES                            = 32'h001CC;
+  localparam logic [31:0] STAT_RS_BYTES_RESET                      = 32'h00000000;
+  localparam int unsigned STAT_RS_BYTES_COUNT_SHIFT                = 0;
+  localparam logic [31:0] STAT_RS_BYTES_COUNT_MASK                 = 32'hFFFFFFFF;
+
+  localparam int unsigned STAT_RS_BITS                             = 32'h001D0;
+  localparam logic [31:0] STAT_RS_BITS_RESET                       = 32'h00000000;
+  localparam int unsigned STAT_RS_BITS_COUNT_SHIFT                 = 0;
+  localparam logic [31:0] STAT_RS_BITS_COUNT_MASK                  = 32'hFFFFFFFF;
+
+  localparam int unsigned STAT_UNCORRECTABLE                       = 32'h001D4;
+  localparam logic [31:0] STAT_UNCORRECTABLE_RESET                 = 32'h00000000;
+  localparam int unsigned STAT_UNCORRECTABLE_COUNT_SHIFT           = 0;
+  localparam logic [31:0] STAT_UNCORRECTABLE_COUNT_MASK            = 32'hFFFFFFFF;
+
+  localparam int unsigned STAT_PACKETS                             = 32'h001D8;
+  localparam logic [31:0] STAT_PACKETS_RESET                       = 32'h00000000;
+  localparam int unsigned STAT_PACKETS_COUNT_SHIFT                 = 0;
+  localparam logic [31:0] STAT_PACKETS_COUNT_MASK                  = 32'hFFFFFFFF;
+
+  localparam int unsigned STAT_DROPS                               = 32'h001DC;
+  localparam logic [31:0] STAT_DROPS_RESET                         = 32'h00000000;
+  localparam int unsigned STAT_DROPS_COUNT_SHIFT                   = 0;
+  localparam logic [31:0] STAT_DROPS_COUNT_MASK                    = 32'hFFFFFFFF;
+
   // Register list
-  localparam int unsigned REG_COUNT                                = 39;
+  localparam int unsigned REG_COUNT                                = 84;
   localparam logic [31:0] REG_OFFSET[REG_COUNT] = '{
       32'h00000000,
       32'h00000004,
@@ -303,6 +604,7 @@ package cdm_regs_pkg;
       32'h00000010,
       32'h00000014,
       32'h00000018,
+      32'h0000001C,
       32'h00000020,
       32'h00000030,
       32'h00000034,
@@ -314,6 +616,7 @@ package cdm_regs_pkg;
       32'h0000004C,
       32'h00000050,
       32'h00000054,
+      32'h00000058,
       32'h00000060,
       32'h00000064,
       32'h00000068,
@@ -334,7 +637,50 @@ package cdm_regs_pkg;
       32'h000000A8,
       32'h000000AC,
       32'h000000B0,
-      32'h000000B4
+      32'h000000B4,
+      32'h000000C0,
+      32'h000000C4,
+      32'h000000C8,
+      32'h000000CC,
+      32'h000000D0,
+      32'h00000100,
+      32'h00000104,
+      32'h00000108,
+      32'h0000010C,
+      32'h00000110,
+      32'h00000114,
+      32'h00000118,
+      32'h0000011C,
+      32'h00000120,
+      32'h00000124,
+      32'h00000128,
+      32'h0000012C,
+      32'h00000130,
+      32'h00000134,
+      32'h00000138,
+      32'h0000013C,
+      32'h00000140,
+      32'h00000144,
+      32'h00000148,
+      32'h00000180,
+      32'h00000184,
+      32'h00000188,
+      32'h0000018C,
+      32'h00000190,
+      32'h00000194,
+      32'h00000198,
+      32'h0000019C,
+      32'h000001A0,
+      32'h000001A4,
+      32'h000001B0,
+      32'h000001C0,
+      32'h000001C4,
+      32'h000001C8,
+      32'h000001CC,
+      32'h000001D0,
+      32'h000001D4,
+      32'h000001D8,
+      32'h000001DC
   };
   localparam logic [31:0] REG_RESET[REG_COUNT] = '{
       32'h43440100,
@@ -344,6 +690,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000070,
       32'h00000030,
       32'h040A00C0,
       32'h0C000010,
@@ -355,6 +702,7 @@ package cdm_regs_pkg;
       32'h00040314,
       32'h00000000,
       32'h00000000,
+      32'h00170202,
       32'h00016800,
       32'h000000C8,
       32'h000000C8,
@@ -375,6 +723,49 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h09040602,
+      32'h00080200,
+      32'h00000000,
+      32'h00000000,
+      32'h09040602,
+      32'h00080200,
+      32'h00000000,
+      32'h00000000,
+      32'h0F020F01,
+      32'h00080008,
+      32'h00000000,
+      32'h00000000,
+      32'h00000410,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h01000040,
+      32'h00000200,
+      32'h00000402,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000100,
+      32'h00000044,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] REG_RW_MASK[REG_COUNT] = '{
@@ -384,7 +775,8 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h0000007F,
+      32'h000000FF,
+      32'h00000071,
       32'h01073331,
       32'h0F0F0FFF,
       32'h0F0100FF,
@@ -392,10 +784,11 @@ package cdm_regs_pkg;
       32'h00000FFF,
       32'h0F0FFFFF,
       32'h000000FF,
-      32'h000307FF,
+      32'h001307FF,
       32'h000F0F1F,
       32'h00007FFF,
       32'h0000FFFF,
+      32'h007F0F0F,
       32'h000FFFFF,
       32'h0000FFFF,
       32'h0000FFFF,
@@ -416,6 +809,49 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h0F0F0F0F,
+      32'h00FFFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'h0F0F0F0F,
+      32'h00FFFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'h0F0F0F0F,
+      32'h00FFFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000FFF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h1FFF1FFF,
+      32'h00001FFF,
+      32'h00000F0F,
+      32'h00000000,
+      32'hFFFFFFFF,
+      32'h0000FFFF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h1FFFFF03,
+      32'h0000FFFF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] REG_RO_MASK[REG_COUNT] = '{
@@ -423,7 +859,9 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000107,
       32'hFFFFFFFF,
-      32'h0000007F,
+      32'h000000FF,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -457,6 +895,49 @@ package cdm_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000133,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000007,
+      32'hFFFFFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000000,
+      32'h1FFF0007,
+      32'h9FFF3FFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h8000FFFF,
+      32'h8000FFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000007,
+      32'h00000000,
+      32'h00000000,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
       32'hFFFFFFFF
   };
   localparam logic [31:0] REG_W1C_MASK[REG_COUNT] = '{
@@ -465,7 +946,52 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h0000007F,
+      32'h000000FF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -539,11 +1065,56 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000003,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
 
   // Configuration tables
-  localparam int unsigned TABLE_COUNT                              = 10;
+  localparam int unsigned TABLE_COUNT                              = 12;
   localparam int unsigned TABLE_CP_2K_BASE                         = 32'h02000;
   localparam int unsigned TABLE_CP_2K_WORDS                        = 45;
   localparam int unsigned TABLE_CP_2K_BITS                         = 13;
@@ -574,8 +1145,12 @@ package cdm_regs_pkg;
   localparam int unsigned TABLE_INTERP_BASE                        = 32'h20000;
   localparam int unsigned TABLE_INTERP_WORDS                       = 2048;
   localparam int unsigned TABLE_INTERP_BITS                        = 32;
-  localparam int unsigned RESERVED_MER_WINDOW_BASE                 = 32'h30000;
-  localparam int unsigned RESERVED_CAPTURE_BASE                    = 32'h38000;
+  localparam int unsigned TABLE_CARRIER_MER_BASE                   = 32'h30000;
+  localparam int unsigned TABLE_CARRIER_MER_WORDS                  = 6817;
+  localparam int unsigned TABLE_CARRIER_MER_BITS                   = 32;
+  localparam int unsigned TABLE_CAPTURE_BASE                       = 32'h38000;
+  localparam int unsigned TABLE_CAPTURE_WORDS                      = 4096;
+  localparam int unsigned TABLE_CAPTURE_BITS                       = 32;
 
   // Lock states
   localparam int unsigned LOCK_STATE_IDLE                          = 0;
