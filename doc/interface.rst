@@ -212,7 +212,7 @@ answer PSLVERR.
    0x010   IRQ_RAW             Interrupt events, unmasked                 0x00000000
    0x014   IRQ_STATUS          Interrupt events, masked                   0x00000000
    0x018   IRQ_ENABLE          Interrupt enables                          0x00000000
-   0x01C   LOCK_CFG            Lock conditions                            0x00000070
+   0x01C   LOCK_CFG            Lock conditions                            0x00000000
    0x020   TX_CFG              Transmission parameters                    0x00000030
    0x030   AGC_CFG             Tuner AGC loop                             0x040A00C0
    0x034   AGC_LOCK            Tuner AGC lock and hold                    0x0C000010
@@ -293,9 +293,9 @@ answer PSLVERR.
 
 .. table:: Control, lock state and interrupt registers
 
-   =============  =====  ============  ======  ======  ============================================================================
+   =============  =====  ============  ======  ======  =============================================================================================
    Register       Bits   Field         Access  Reset   Meaning
-   =============  =====  ============  ======  ======  ============================================================================
+   =============  =====  ============  ======  ======  =============================================================================================
    ID             31:16  device        RO      0x4344  Device code
    ID             15:8   major         RO      0x1     Major revision
    ID             7:0    minor         RO      0x0     Minor revision
@@ -329,9 +329,9 @@ answer PSLVERR.
    IRQ_ENABLE     2      fifo_drop     RW      0x0     Enable
    IRQ_ENABLE     1      lock_lost     RW      0x0     Enable
    IRQ_ENABLE     0      lock_gained   RW      0x0     Enable
-   LOCK_CFG       6:4    loop_wait     RW      0x7     Loop lock detectors that LOOP waits for, bit 0 carrier, 1 sampling, 2 timing
+   LOCK_CFG       6:4    loop_wait     RW      0x0     Loop lock detectors that LOOP waits for and LOCKED keeps, bit 0 carrier, 1 sampling, 2 timing
    LOCK_CFG       0      need_frame    RW      0x0     1 makes SYNC also wait for TPS frame sync
-   =============  =====  ============  ======  ======  ============================================================================
+   =============  =====  ============  ======  ======  =============================================================================================
 
 .. table:: Configuration registers
 

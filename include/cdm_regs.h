@@ -101,7 +101,7 @@
 
 // Lock conditions
 #define CDM_LOCK_CFG                                 0x0001Cu
-#define CDM_LOCK_CFG_RESET                           0x00000070u
+#define CDM_LOCK_CFG_RESET                           0x00000000u
 #define CDM_LOCK_CFG_LOOP_WAIT_SHIFT                 4u
 #define CDM_LOCK_CFG_LOOP_WAIT_MASK                  0x00000070u
 #define CDM_LOCK_CFG_NEED_FRAME_SHIFT                0u

@@ -69,7 +69,7 @@ REGISTERS = [
         ("lock_gained", 0, 0, "RW", 0, "Enable"),
     ]),
     ("LOCK_CFG", 0x01C, "Lock conditions", [
-        ("loop_wait", 6, 4, "RW", 7, "Loop lock detectors that LOOP waits for, bit 0 carrier, 1 sampling, 2 timing"),
+        ("loop_wait", 6, 4, "RW", 0, "Loop lock detectors that LOOP waits for and LOCKED keeps, bit 0 carrier, 1 sampling, 2 timing"),
         ("need_frame", 0, 0, "RW", 0, "1 makes SYNC also wait for TPS frame sync"),
     ]),
     ("TX_CFG", 0x020, "Transmission parameters", [

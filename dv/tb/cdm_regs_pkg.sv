@@ -92,7 +92,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] IRQ_ENABLE_LOCK_GAINED_MASK              = 32'h00000001;
 
   localparam int unsigned LOCK_CFG                                 = 32'h0001C;
-  localparam logic [31:0] LOCK_CFG_RESET                           = 32'h00000070;
+  localparam logic [31:0] LOCK_CFG_RESET                           = 32'h00000000;
   localparam int unsigned LOCK_CFG_LOOP_WAIT_SHIFT                 = 4;
   localparam logic [31:0] LOCK_CFG_LOOP_WAIT_MASK                  = 32'h00000070;
   localparam int unsigned LOCK_CFG_NEED_FRAME_SHIFT                = 0;
@@ -690,7 +690,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000070,
+      32'h00000000,
       32'h00000030,
       32'h040A00C0,
       32'h0C000010,
