@@ -12,8 +12,6 @@ from .common import (CODEWORD_BYTES, FORNEY_BRANCHES, FORNEY_DEPTH, PACKET_BYTES
 RS_CODEC = reedsolo.RSCodec(16, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
 
 PACKET_BITS = CODEWORD_BYTES * 8
-LOCK_CONFIRMS = 4
-LOSS_MISSES = 8
 FILL_BYTES = (FORNEY_BRANCHES - 1) * FORNEY_DEPTH * FORNEY_BRANCHES
 TRANSPORT_ERROR = 0x80
 
@@ -42,6 +40,10 @@ def rs_decode(codeword):
 # -----------------------------------------------------------------------------
 # Sync search
 # -----------------------------------------------------------------------------
+# The rules follow OUTER_CFG: lock after sync_confirm sync bytes one packet
+# apart, loss after sync_miss missed ones, a packet counter phased by the first
+# 0xB8 and confirmed by the next one a group later, and output from the first
+# group start after the Forney deinterleaver has filled.
 def bytes_at_every_bit(bits):
     bits = np.asarray(bits, dtype=np.int64)
     count = bits.size - 7
@@ -55,19 +57,74 @@ def is_sync(value):
     return (value == SYNC_BYTE) | (value == SYNC_BYTE_INVERTED)
 
 
-def find_sync(values, start=0):
-    # First bit position from start whose byte and the next LOCK_CONFIRMS - 1
-    # bytes one packet apart are all sync bytes
-    span = (LOCK_CONFIRMS - 1) * PACKET_BITS
-    last = values.size - span
-    if last <= start:
-        return None
-    candidates = np.flatnonzero(is_sync(values[start:last])) + start
-    for position in candidates:
-        ahead = values[position:position + span + 1:PACKET_BITS]
-        if np.all(is_sync(ahead)):
-            return int(position)
+class PacketCounter:
+    def __init__(self):
+        self.count = 0
+        self.phased = False
+        self.confirmed = False
+
+    def step(self, value):
+        if self.phased:
+            self.count = (self.count + 1) % PACKETS_PER_GROUP
+        if value == SYNC_BYTE_INVERTED and not self.confirmed:
+            self.confirmed = self.phased and self.count == 0
+            self.phased = True
+            self.count = 0
+
+
+def find_lock(values, start, confirm):
+    # First byte start position, at or after start, that ends a run of
+    # max(confirm, 1) sync bytes one packet apart, all inside this pass
+    need = max(confirm, 1)
+    rows = (values.size - start) // PACKET_BITS
+    run = np.zeros(PACKET_BITS, dtype=np.int64)
+    for row in range(rows):
+        base = start + row * PACKET_BITS
+        run = np.where(is_sync(values[base:base + PACKET_BITS]), np.minimum(run + 1, 15), 0)
+        hits = np.flatnonzero(run == need)
+        if hits.size:
+            return base + int(hits[0])
     return None
+
+
+def lock_segments(values, confirm=3, miss=4):
+    # Each lock as (lock position, packets held, first output codeword or None)
+    segments = []
+    start = 0
+    need_miss = max(miss, 1)
+    while True:
+        lock = find_lock(values, start, confirm)
+        if lock is None:
+            return segments
+        counter = PacketCounter()
+        for run in range(max(confirm, 1) - 1, -1, -1):
+            counter.step(values[lock - run * PACKET_BITS])
+
+        misses = 0
+        first = None
+        packet = 1
+        lost = False
+        while lock + packet * PACKET_BITS < values.size:
+            value = values[lock + packet * PACKET_BITS]
+            counter.step(value)
+            if is_sync(value):
+                misses = 0
+            else:
+                misses += 1
+                if misses >= need_miss:
+                    lost = True
+                    break
+            if first is None and packet >= FORNEY_BRANCHES - 1 and counter.confirmed and \
+                    (counter.count - (FORNEY_BRANCHES - 1)) % PACKETS_PER_GROUP == 0:
+                first = packet - (FORNEY_BRANCHES - 1)
+            packet += 1
+
+        # Codeword n leaves at the sync byte of packet n + 11, the packet of a
+        # loss included in the count but not passed on
+        segments.append((lock, packet, first))
+        if not lost:
+            return segments
+        start = lock + packet * PACKET_BITS + 8
 
 
 # -----------------------------------------------------------------------------
@@ -95,60 +152,25 @@ def descramble(packet, phase, mask):
 # -----------------------------------------------------------------------------
 # Whole decoder
 # -----------------------------------------------------------------------------
-def decode_stream(bits, dispersal_seed):
+def decode_stream(bits, dispersal_seed, sync_confirm=3, sync_miss=4):
     # Returns a list of dicts: data (188 bytes), error flag, corrected bytes
     values = bytes_at_every_bit(bits)
     mask = dispersal_sequence(dispersal_seed)
     packets = []
-    search_from = 0
-
-    while True:
-        lock = find_sync(values, search_from)
-        if lock is None:
-            break
-
-        # Sync positions flywheel until LOSS_MISSES misses in a row
-        positions = []
-        misses = 0
-        position = lock
-        while position + PACKET_BITS <= values.size:
-            if is_sync(values[position]):
-                misses = 0
-            else:
-                misses += 1
-                if misses >= LOSS_MISSES:
-                    break
-            positions.append(position)
-            position += PACKET_BITS
-        search_from = position + 1
-
-        # Group phase from an inverted sync byte confirmed a group later
-        phase_origin = None
-        for index in range(len(positions) - PACKETS_PER_GROUP):
-            if values[positions[index]] == SYNC_BYTE_INVERTED and \
-                    values[positions[index + PACKETS_PER_GROUP]] == SYNC_BYTE_INVERTED:
-                phase_origin = index
-                break
-        if phase_origin is None:
+    for lock, held, first in lock_segments(values, sync_confirm, sync_miss):
+        if first is None:
             continue
-
-        # Aligned byte stream from the lock point
-        whole = len(positions) * CODEWORD_BYTES
-        stream = np.packbits(np.asarray(bits[lock:lock + whole * 8], dtype=np.uint8))
+        stream = np.packbits(np.asarray(bits[lock:lock + held * PACKET_BITS], dtype=np.uint8))
         deinterleaved = forney_deinterleave(stream)
-
-        # Codeword c leaves the deinterleaver at FILL_BYTES + 204 c
-        first = phase_origin % PACKETS_PER_GROUP
-        codeword = first
-        while FILL_BYTES + (codeword + 1) * CODEWORD_BYTES <= deinterleaved.size:
+        for codeword in range(first, held - (FORNEY_BRANCHES - 1)):
             start = FILL_BYTES + codeword * CODEWORD_BYTES
             word = deinterleaved[start:start + CODEWORD_BYTES]
+            if word.size < CODEWORD_BYTES:
+                break
             data, corrected = rs_decode(word)
-            phase = (codeword - phase_origin) % PACKETS_PER_GROUP
-            packet = descramble(data, phase, mask)
+            packet = descramble(data, (codeword - first) % PACKETS_PER_GROUP, mask)
             error = corrected < 0
             if error:
                 packet[1] |= TRANSPORT_ERROR
             packets.append({"data": packet, "error": error, "corrected": max(corrected, 0)})
-            codeword += 1
     return packets

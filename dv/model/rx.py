@@ -71,7 +71,7 @@ def read_capture(bin_path, json_path=None):
 
 def config_from_sidecar(sidecar):
     known = ("mode", "guard", "bandwidth", "constellation", "rate", "tables_dir",
-             "payload_seed", "pilot_seed", "dispersal_seed", "tps_sync")
+             "payload_seed", "pilot_seed", "dispersal_seed", "tps_sync", "tps_first_frame")
     arguments = {key: sidecar[key] for key in known if sidecar.get(key) is not None}
     return TxConfig(**arguments)
 
@@ -137,6 +137,10 @@ class Receiver:
         self.prbs, self.reference = pilot_reference(config)
         self.cp = config.tables.cp[self.mode]
         self.tps = config.tables.tps[self.mode]
+
+        # OUTER_CFG reset values, or the sidecar's when a test programs others
+        self.sync_confirm = 3
+        self.sync_miss = 4
 
     # Spectra of every whole window from start
     def spectra(self, baseband, start):
@@ -290,7 +294,7 @@ class Receiver:
             serial.append(coded.reshape(-1))
         pairs, erasures = depuncture(np.concatenate(serial), config.rate)
         decoded = viterbi_decode(pairs, erasures, start_state=0 if frame_index[0] == 0 else None)
-        packets = decode_stream(decoded, config.dispersal_seed)
+        packets = decode_stream(decoded, config.dispersal_seed, self.sync_confirm, self.sync_miss)
 
         # MER against the transmitted cells, weighted by |H|^2 so nulls do not dominate
         sent = build_cells(config, int(frame_index[-1]) + 1)["cells"][frame_index]
@@ -354,6 +358,24 @@ class Receiver:
         return starts
 
 
+def tps_frames(result, config):
+    # The 68 bits of each whole frame, s0 as 0, with the frame number read
+    # through the layout
+    from .tx import tps_field, tps_syndrome
+    bits = result["tps_bits"]
+    layout = config.tables.tps_layout
+    frames = []
+    for row in result["tps_frame_starts"]:
+        if row + 67 > bits.size:
+            break
+        frame = np.zeros(68, dtype=np.uint8)
+        frame[1:68] = bits[row:row + 67]
+        frames.append({"row": row, "bits": frame,
+                       "number": tps_field(frame, layout, "frame_number"),
+                       "syndrome": tps_syndrome(frame, layout["generator"])})
+    return frames
+
+
 def post_viterbi_ber(result, config, guard_bits=128):
     # Decoded bits against the transmitted ones, skipping the unterminated tail
     decoded = result["decoded_bits"]
@@ -365,9 +387,16 @@ def post_viterbi_ber(result, config, guard_bits=128):
     return errors / count, errors, count
 
 
+def make_receiver(sidecar):
+    receiver = Receiver(config_from_sidecar(sidecar))
+    receiver.sync_confirm = sidecar.get("sync_confirm", receiver.sync_confirm)
+    receiver.sync_miss = sidecar.get("sync_miss", receiver.sync_miss)
+    return receiver
+
+
 def receive(bin_path, json_path=None):
     samples, sidecar = read_capture(bin_path, json_path)
-    receiver = Receiver(config_from_sidecar(sidecar))
+    receiver = make_receiver(sidecar)
     return receiver.run(samples, sidecar.get("lead_samples", 0) or 0,
                         sidecar.get("first_symbol", 0) or 0)
 

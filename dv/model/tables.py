@@ -47,6 +47,29 @@ class Tables:
         self.pilot_seed = int(seeds[0])
         self.dispersal_seed = int(seeds[1])
         self.tps_sync = int(seeds[2])
+        self.tps_layout = read_tps_layout(os.path.join(directory, "tps_layout.txt"))
+
+
+def read_tps_layout(path):
+    # Fields as {name: (first, width, value)} and the parity generator
+    fields = {}
+    generator = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("//"):
+                continue
+            parts = text.split()
+            if len(parts) != 4:
+                raise ValueError(f"{path}:{number}: expected name, first, width and value")
+            name, first, width, value = parts[0], int(parts[1]), int(parts[2]), int(parts[3], 16)
+            if name == "generator":
+                generator = value
+            else:
+                fields[name] = (first, width, value)
+    if generator is None or generator.bit_length() != 15:
+        raise ValueError(f"{path}: no 15-bit parity generator")
+    return {"fields": fields, "generator": generator}
 
 
 def load_tables(directory):

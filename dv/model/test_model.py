@@ -274,6 +274,63 @@ def test_forney_round_trip():
 # -----------------------------------------------------------------------------
 # Inner code
 # -----------------------------------------------------------------------------
+def _outer_bits(packets, prefix_bits, corrupt=()):
+    # Transmitted outer stream from interleaver byte 2244 on, as the air carries it
+    seed = tables.load_tables(CASES).dispersal_seed
+    sent = tx.make_packets(packets, 5)
+    coded = np.concatenate([tx.rs_encode(p) for p in tx.energy_dispersal(sent, seed)])
+    stream = tx.forney_interleave(coded)[tx.PREROLL_BYTES:].copy()
+    for packet in corrupt:
+        stream[packet * common.CODEWORD_BYTES] ^= 0x10
+    bits = np.concatenate([np.zeros(prefix_bits, dtype=np.uint8), common.bytes_to_bits(stream)])
+    return sent, bits, seed
+
+
+def _outer_sequences(sent, decoded):
+    sequences = []
+    for packet in decoded:
+        number = int.from_bytes(bytes(packet["data"][1:5]), "big")
+        check(not packet["error"] and np.array_equal(packet["data"], sent[number]),
+              f"packet {number} wrong or flagged")
+        sequences.append(number)
+    check(sequences == sorted(set(sequences)), "packets repeated or out of order")
+    return sequences
+
+
+@case
+def test_outer_sync_rules():
+    # Air packet q carries the sync byte of codeword q + 11, so an inverted
+    # sync byte sits on q = 5 mod 8. The lock comes on air packet confirm - 1,
+    # the counter is confirmed on q = 13, and output starts at the first
+    # group start at or after both the fill and the confirmation.
+    for confirm in (1, 3, 8):
+        sent, bits, seed = _outer_bits(64, 1000)
+        sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, confirm, 4))
+        lock = max(confirm, 1) - 1
+        first = -(-max(lock + 11, 13) // 8) * 8
+        check(sequences and sequences[0] == first,
+              f"confirm {confirm}: output starts at packet {sequences[:1]}, expected {first}")
+        check(sequences == list(range(first, first + len(sequences))), "gap in the output")
+        check(sequences[-1] == 52, f"confirm {confirm}: output stops at {sequences[-1]}")
+
+    # Three missed sync bytes in a row keep sync at sync_miss 4, four lose it
+    sent, bits, seed = _outer_bits(96, 0, corrupt=(40, 41, 42))
+    sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, 3, 4))
+    check(sequences == list(range(16, 85)), "three misses broke the output")
+    sent, bits, seed = _outer_bits(96, 0, corrupt=(40, 41, 42, 43))
+    segments = outer.lock_segments(outer.bytes_at_every_bit(bits), 3, 4)
+    # Lost on air packet 43, relocked on 46 and confirmed on 53
+    check(len(segments) == 2 and segments[0][1] == 41, f"loss and relock wrong: {segments}")
+    sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, 3, 4))
+    check(sequences == list(range(16, 43)) + list(range(64, 85)),
+          f"packets around the loss wrong: {sequences}")
+
+    # A lock on data bytes is never confirmed, so nothing leaves
+    rng = np.random.default_rng(3)
+    noise = rng.integers(0, 2, 40 * outer.PACKET_BITS).astype(np.uint8)
+    check(outer.decode_stream(noise, seed, 1, 4) == [], "packets from a lock on noise")
+
+
 @case
 def test_conv_encoder_independent():
     rng = np.random.default_rng(14)
@@ -358,6 +415,39 @@ def test_loopback_2k_qpsk_noiseless():
     frame_rows = list(np.flatnonzero(result["frame_index"] % 68 == 0))
     check(result["tps_frame_starts"] == frame_rows,
           f"TPS sync at rows {result['tps_frame_starts']}, frames start at {frame_rows}")
+
+
+@case
+def test_tps_layout():
+    config = tx.TxConfig(tables_dir=CASES, tps_first_frame=2)
+    layout = config.tables.tps_layout
+    generator = layout["generator"]
+
+    # The generator divides x^127 + 1, so the code is cyclic
+    remainder = 1 << 127 | 1
+    while remainder.bit_length() >= 15:
+        remainder ^= generator << (remainder.bit_length() - 15)
+    check(remainder == 0, "parity generator does not divide x^127 + 1")
+
+    # Fields stay inside s17 to s53 and do not overlap
+    used = np.zeros(68, dtype=int)
+    for name, (first, width, _) in layout["fields"].items():
+        used[first:first + width] += 1
+    check(used.max() == 1 and used[1:68].sum() <= 67, "TPS fields overlap")
+
+    # Every frame is a codeword and every one- and two-bit error shows
+    for frame in range(4):
+        bits = tx.tps_bits(config, frame)
+        check(tx.tps_syndrome(bits, generator) == 0, f"frame {frame} is not a codeword")
+        check(tx.tps_field(bits, layout, "frame_number") == (frame + 2) % 4, "frame number")
+    bits = tx.tps_bits(config, 0)
+    for first in range(1, 68):
+        for second in range(first, 68):
+            damaged = bits.copy()
+            damaged[first] ^= 1
+            if second != first:
+                damaged[second] ^= 1
+            check(tx.tps_syndrome(damaged, generator) != 0, f"error at s{first}, s{second} unseen")
 
 
 @case

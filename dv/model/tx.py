@@ -21,9 +21,6 @@ from .tables import cell_types, load_tables
 
 RS_CODEC = reedsolo.RSCodec(16, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
 
-TPS_BCH_GENERATOR = 0b100001101110111   # x^14+x^9+x^8+x^6+x^5+x^4+x^2+x+1
-TPS_LENGTH_FIELD = 23
-
 # The transmitted stream starts after this many interleaver output bytes, so the
 # all-zero fill of the Forney interleaver never reaches the air and a coherent
 # peak cannot clip the ADC.
@@ -45,6 +42,7 @@ class TxConfig:
     pilot_seed: int = None
     dispersal_seed: int = None
     tps_sync: int = None
+    tps_first_frame: int = 0
 
     def __post_init__(self):
         self.mode = parse_mode(self.mode)
@@ -89,7 +87,7 @@ class TxConfig:
             "constellation": self.constellation, "rate": self.rate,
             "tables_dir": self.tables_dir, "payload_seed": self.payload_seed,
             "pilot_seed": self.pilot_seed, "dispersal_seed": self.dispersal_seed,
-            "tps_sync": self.tps_sync,
+            "tps_sync": self.tps_sync, "tps_first_frame": self.tps_first_frame,
         }
 
 
@@ -202,33 +200,54 @@ def map_cells(words, constellation):
 # -----------------------------------------------------------------------------
 # TPS
 # -----------------------------------------------------------------------------
-def tps_bits(config, frame):
-    # Team layout: sync word, length, frame number, parameters, zeros, BCH parity
-    bits = np.zeros(68, dtype=np.uint8)
-    sync = config.tps_sync if frame % 2 == 0 else (~config.tps_sync) & 0xFFFF
-    bits[1:17] = [(sync >> (15 - i)) & 1 for i in range(16)]
-
-    def put(start, width, value):
-        bits[start:start + width] = [(value >> (width - 1 - i)) & 1 for i in range(width)]
-
-    put(17, 6, TPS_LENGTH_FIELD)
-    put(23, 2, frame % 4)
-    put(25, 2, {"qpsk": 0, "16qam": 1, "64qam": 2}[config.constellation])
-    put(27, 3, 0)
-    rate_code = ("1/2", "2/3", "3/4", "5/6", "7/8").index(config.rate)
-    put(30, 3, rate_code)
-    put(33, 3, rate_code)
-    put(36, 2, ("1/32", "1/16", "1/8", "1/4").index(config.guard))
-    put(38, 2, 0 if config.mode == "2k" else 1)
-
-    # BCH parity over bits 1..53
+def tps_parity(bits, generator):
+    # Shift-register parity of s1 to s53
     register = 0
     for bit in bits[1:54]:
         feedback = ((register >> 13) & 1) ^ int(bit)
         register = (register << 1) & 0x3FFF
         if feedback:
-            register ^= TPS_BCH_GENERATOR & 0x3FFF
-    put(54, 14, register)
+            register ^= generator & 0x3FFF
+    return register
+
+
+def tps_syndrome(bits, generator):
+    # Remainder of s1 to s67 divided by the generator, 0 for a codeword
+    remainder = 0
+    for bit in bits[1:68]:
+        remainder = (remainder << 1) | int(bit)
+        if remainder >> 14:
+            remainder ^= generator
+    return remainder
+
+
+def tps_field(bits, layout, name):
+    first, width, _ = layout["fields"][name]
+    value = 0
+    for bit in bits[first:first + width]:
+        value = (value << 1) | int(bit)
+    return value
+
+
+def tps_bits(config, frame):
+    # Frame f carries frame number f + tps_first_frame in the team layout
+    layout = config.tables.tps_layout
+    number = frame + config.tps_first_frame
+    bits = np.zeros(68, dtype=np.uint8)
+
+    def put(name, value):
+        first, width, _ = layout["fields"][name]
+        bits[first:first + width] = [(value >> (width - 1 - i)) & 1 for i in range(width)]
+
+    for name, (_, _, value) in layout["fields"].items():
+        put(name, value)
+    put("sync", config.tps_sync if number % 2 == 0 else (~config.tps_sync) & 0xFFFF)
+    put("mode", 0 if config.mode == "2k" else 1)
+    put("guard", ("1/32", "1/16", "1/8", "1/4").index(config.guard))
+    put("constellation", ("qpsk", "16qam", "64qam").index(config.constellation))
+    put("rate", ("1/2", "2/3", "3/4", "5/6", "7/8").index(config.rate))
+    put("frame_number", number % 4)
+    put("parity", tps_parity(bits, layout["generator"]))
     return bits
 
 

@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 import numpy as np  # noqa: E402
 
-from model import rx  # noqa: E402
+from model import rx, tx  # noqa: E402
 
 
 def read_packets(path):
@@ -25,10 +25,29 @@ def read_packets(path):
     return packets
 
 
-def check(outdir, name, minimum, mer_floor=None):
+def check_tps(result, config, name, minimum):
+    # Every whole frame that the model decodes must equal the frame sent
+    frames = rx.tps_frames(result, config)
+    failures = []
+    wrong = 0
+    for frame in frames:
+        index = int(result["frame_index"][frame["row"]]) // 68
+        wrong += int(np.count_nonzero(frame["bits"][1:] != tx.tps_bits(config, index)[1:]))
+    print(f"METRIC {name} model_tps_frames {len(frames)} wrong_bits {wrong}")
+    if len(frames) < minimum:
+        failures.append(f"model decoded {len(frames)} TPS frames, expected at least {minimum}")
+    if wrong:
+        failures.append(f"model TPS frames hold {wrong} wrong bits")
+    return failures
+
+
+def check(outdir, name, minimum, mer_floor=None, tps_frames=0):
     """Decodes OUTDIR/adc.bin and requires every packet correct and in order."""
     sent = read_packets(os.path.join(outdir, "packets.hex"))
-    result = rx.receive(os.path.join(outdir, "adc.bin"))
+    samples, sidecar = rx.read_capture(os.path.join(outdir, "adc.bin"))
+    config = rx.config_from_sidecar(sidecar)
+    result = rx.make_receiver(sidecar).run(samples, sidecar.get("lead_samples", 0) or 0,
+                                     sidecar.get("first_symbol", 0) or 0)
     packets = result["packets"]
     sequences = [int.from_bytes(bytes(p["data"][1:5]), "big") for p in packets]
     flagged = sum(1 for p in packets if p["error"])
@@ -45,17 +64,19 @@ def check(outdir, name, minimum, mer_floor=None):
         failures.append("model packets out of order or missing")
     if mer_floor is not None and not result["mer_db"] >= mer_floor:
         failures.append(f"model MER {result['mer_db']:.2f} dB below {mer_floor} dB")
+    if tps_frames:
+        failures += check_tps(result, config, name, tps_frames)
     for text in failures:
         print(f"FAIL {name}: {text}")
     return 1 if failures else 0
 
 
-def main(name, minimum, mer_floor=None):
+def main(name, minimum, mer_floor=None, tps_frames=0):
     if len(sys.argv) != 2:
         print("usage: check.py OUTDIR")
         return 2
     try:
-        return check(sys.argv[1], name, minimum, mer_floor)
+        return check(sys.argv[1], name, minimum, mer_floor, tps_frames)
     except Exception as error:  # a capture that cannot be decoded fails
         print(f"FAIL {name}: {type(error).__name__}: {error}")
         return 1

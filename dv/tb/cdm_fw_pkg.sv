@@ -32,10 +32,12 @@ package cdm_fw_pkg;
     int unsigned       max_waits;
     int unsigned       idle_max   = 2;
     cdm_rng            rng;
+    semaphore          bus;
 
     function new(virtual cdm_apb_if vif, longint unsigned seed);
       this.vif = vif;
       rng = new(seed);
+      bus = new(1);
       errors = 0;
       transfers = 0;
       max_waits = 0;
@@ -60,6 +62,9 @@ package cdm_fw_pkg;
                             input bit at_edge = 1'b0);
       int unsigned waits = 0;
       int unsigned gap;
+
+      // Background firmware threads share the bus, so a transfer holds it
+      bus.get(1);
       if (!at_edge) begin
         gap = rng.below(idle_max + 1);
         repeat (gap + 1) @(negedge vif.clk);
@@ -91,6 +96,7 @@ package cdm_fw_pkg;
       @(negedge vif.clk);
       vif.psel = 1'b0;
       vif.penable = 1'b0;
+      bus.put(1);
     endtask
 
     local function void check_response(string kind, int unsigned address, bit error,
@@ -149,6 +155,10 @@ package cdm_fw_pkg;
     cdm_tx_config  config_h;
     int unsigned   errors;
     bit            verify_tables = 1'b1;
+
+    // Writes that a test adds to the register set-up, made in order after it
+    int unsigned   extra_address[$];
+    logic [31:0]   extra_value[$];
 
     function new(cdm_apb_driver apb, cdm_tx_config config_h);
       this.apb = apb;
@@ -242,18 +252,25 @@ package cdm_fw_pkg;
       apb.read_expect(ED_SEED, 32'(config_h.dispersal_seed), ED_SEED_ED_SEED_MASK);
       apb.read_expect(TPS_SYNC, 32'(config_h.tps_sync), TPS_SYNC_TPS_SYNC_WORD_MASK);
 
-      // An unassigned offset and a reserved window
-      apb.write('h1C, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
+      // An unassigned offset, a read-only table and a word past its end
+      apb.write('h2C, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
       apb.read_expect(TX_CFG, tx_cfg, rw_mask(TX_CFG));
+      apb.write(TABLE_CAPTURE_BASE, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
       begin
         logic [31:0] data;
-        apb.read(RESERVED_CAPTURE_BASE, data, APB_ERROR);
+        apb.read(TABLE_CAPTURE_BASE + 4 * TABLE_CAPTURE_WORDS, data, APB_ERROR);
       end
 
       apb.write(
           IRQ_ENABLE,
           IRQ_ENABLE_LOCK_GAINED_MASK | IRQ_ENABLE_LOCK_LOST_MASK | IRQ_ENABLE_FIFO_DROP_MASK);
+      foreach (extra_address[i]) apb.write(extra_address[i], extra_value[i]);
     endtask
+
+    function void add_write(int unsigned address, logic [31:0] value);
+      extra_address.push_back(address);
+      extra_value.push_back(value);
+    endfunction
 
     task automatic enable_acquisition();
       apb.write(CTRL, CTRL_ACQ_ENABLE_MASK);
@@ -277,6 +294,198 @@ package cdm_fw_pkg;
     task automatic read_register(input int unsigned address, output logic [31:0] data);
       apb.read(address, data);
     endtask
+  endclass
+
+  // ===========================================================================
+  // TPS reader
+  // ===========================================================================
+  // Firmware side of the TPS unit. Each latched frame is read over APB, its
+  // parity checked in the team's layout, and its 67 bits compared with the
+  // frame that the transmitter sent with the same frame number.
+  class cdm_tps_reader;
+    cdm_apb_driver   apb;
+    cdm_ofdm_tx      tx;
+    cdm_tps_layout   layout;
+    int unsigned     symbol_clocks;
+    int unsigned     errors;
+
+    int unsigned     frames_read;
+    int unsigned     frames_seen;
+    int unsigned     wrong_bits;
+    int unsigned     parity_failures;
+    int unsigned     superframe_crossings;
+    int unsigned     inverted_frames;
+    int              last_frame;
+    int unsigned     last_count;
+    real             est_valid_symbol;
+    real             frame_sync_symbol;
+    longint          cycle;
+    tps_frame_t      last_bits;
+    int unsigned     last_fields[string];
+
+    function new(cdm_apb_driver apb, cdm_ofdm_tx tx, int unsigned symbol_clocks);
+      this.apb = apb;
+      this.tx = tx;
+      this.symbol_clocks = symbol_clocks;
+      layout = tx.config_h.tables.tps_layout;
+      errors = 0;
+      frames_read = 0;
+      frames_seen = 0;
+      wrong_bits = 0;
+      parity_failures = 0;
+      superframe_crossings = 0;
+      inverted_frames = 0;
+      last_frame = -1;
+      last_count = 0;
+      est_valid_symbol = -1.0;
+      frame_sync_symbol = -1.0;
+      cycle = 0;
+    endfunction
+
+    local function void fail(string message);
+      $error("tps: %s", message);
+      errors++;
+    endfunction
+
+    function real symbols_now();
+      return real'(cycle) / symbol_clocks;
+    endfunction
+
+    function logic [31:0] config_value(int unsigned confirm = 2, int unsigned miss = 2);
+      logic [31:0] value = '0;
+      value[TPS_CFG_FRAME_NUM_POS_SHIFT+:7] = 7'(layout.first["frame_number"]);
+      value[TPS_CFG_FRAME_MISS_SHIFT+:4] = 4'(miss);
+      value[TPS_CFG_FRAME_CONFIRM_SHIFT+:4] = 4'(confirm);
+      return value;
+    endfunction
+
+    task automatic setup(int unsigned confirm = 2, int unsigned miss = 2);
+      apb.write(TPS_CFG, config_value(confirm, miss));
+      apb.read_expect(TPS_CFG, config_value(confirm, miss), rw_mask(TPS_CFG));
+    endtask
+
+    // Three words and the count around them, read again if a frame latched
+    // between the first and the last read
+    task automatic read_frame(output tps_frame_t bits, output logic [31:0] status,
+                              output logic [31:0] count);
+      logic [31:0] words[3];
+      logic [31:0] after;
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        apb.read(TPS_FRAMES, count);
+        apb.read(TPS_STATUS, status);
+        apb.read(TPS_BITS0, words[0]);
+        apb.read(TPS_BITS1, words[1]);
+        apb.read(TPS_BITS2, words[2]);
+        apb.read(TPS_FRAMES, after);
+        if (after == count) break;
+      end
+      bits[0] = 1'b0;
+      for (int i = 1; i < TPS_FRAME_BITS; i++) bits[i] = words[(i-1)/32][(i-1)%32];
+      if (words[2][31:3] != 0) fail($sformatf("TPS_BITS2 reserved bits 0x%08h", words[2]));
+    endtask
+
+    // The newest whole frame sent with this frame number
+    local function int sent_frame(int unsigned number);
+      int whole = int'(tx.symbol_count / SYMBOLS_PER_FRAME);
+      for (int frame = whole - 1; frame >= 0 && frame >= whole - 4; frame--) begin
+        if ((frame + int'(tx.config_h.tps_first_frame)) % 4 == int'(number)) return frame;
+      end
+      return -1;
+    endfunction
+
+    local task automatic check_frame(tps_frame_t bits, logic [31:0] status, logic [31:0] count);
+      int unsigned number = status[TPS_STATUS_FRAME_NUMBER_SHIFT+:2];
+      int          frame = sent_frame(number);
+      int unsigned differ = 0;
+      logic [31:0] irq;
+      frames_read++;
+
+      if (layout.syndrome(bits) != 0) begin
+        parity_failures++;
+        fail($sformatf("frame %0d fails the parity check, syndrome 0x%04h", count,
+                       layout.syndrome(bits)));
+      end
+      if (layout.get(bits, "frame_number") != number) begin
+        fail($sformatf("TPS_STATUS.frame_number %0d, the bits carry %0d", number,
+                       layout.get(bits, "frame_number")));
+      end
+      if (!status[TPS_STATUS_FRAME_SYNC_SHIFT]) fail("a frame latched without frame sync");
+      if (frame < 0) begin
+        fail($sformatf("frame number %0d matches no whole frame sent", number));
+        return;
+      end
+      for (int i = 1; i < TPS_FRAME_BITS; i++) differ += (bits[i] != tx.tps_sent[frame][i]);
+      wrong_bits += differ;
+      if (differ != 0) begin
+        fail($sformatf("frame %0d (number %0d): %0d of 67 bits differ from those sent", frame,
+                       number, differ));
+      end
+      if (last_frame >= 0 && frame != last_frame + 1 && count == last_count + 1) begin
+        fail($sformatf("frame %0d latched after frame %0d", frame, last_frame));
+      end
+      if (last_frame >= 0 && frame == last_frame + 1 && number == 0) superframe_crossings++;
+      if (layout.get(bits, "sync") != tx.config_h.tps_sync[15:0]) inverted_frames++;
+      if (last_frame >= 0 && frame == last_frame + 1 && !status[TPS_STATUS_SUPERFRAME_SYNC_SHIFT])
+        fail("superframe_sync clear with consecutive frame numbers");
+      if (status[TPS_STATUS_PHASE_MISMATCH_SHIFT]) fail("phase_mismatch set on a clean channel");
+
+      // The tps_frame event is raised whether or not it is enabled
+      apb.read(IRQ_RAW, irq);
+      if (!irq[IRQ_RAW_TPS_FRAME_SHIFT]) fail("IRQ_RAW.tps_frame clear after a frame latched");
+      apb.write(IRQ_STATUS, IRQ_STATUS_TPS_FRAME_MASK);
+
+      foreach (layout.first[name]) last_fields[name] = layout.get(bits, name);
+      last_bits = bits;
+      last_frame = frame;
+      $display("tps: frame %0d latched at symbol %.1f, number %0d, %0d bits differ", frame,
+               symbols_now(), number, differ);
+    endtask
+
+    local task automatic count_cycles();
+      forever begin
+        @(posedge apb.vif.clk);
+        cycle++;
+      end
+    endtask
+
+    // Polls twice a symbol until stopped
+    bit stop = 1'b0;
+
+    task automatic run();
+      tps_frame_t  bits;
+      logic [31:0] status;
+      logic [31:0] count;
+      logic [31:0] value;
+      fork
+        count_cycles();
+      join_none
+      while (!stop) begin
+        repeat (symbol_clocks / 2) @(posedge apb.vif.clk);
+        if (est_valid_symbol < 0.0) begin
+          apb.read(CHEST_STATUS, value);
+          if (value[CHEST_STATUS_EST_VALID_SHIFT]) est_valid_symbol = symbols_now();
+        end
+        if (frame_sync_symbol < 0.0) begin
+          apb.read(TPS_STATUS, value);
+          if (value[TPS_STATUS_FRAME_SYNC_SHIFT]) frame_sync_symbol = symbols_now();
+        end
+        apb.read(TPS_FRAMES, count);
+        if (count == last_count) continue;
+        if (count != last_count + 1 && last_count != 0) begin
+          fail($sformatf("TPS_FRAMES went from %0d to %0d between two reads", last_count, count));
+        end
+        read_frame(bits, status, count);
+        check_frame(bits, status, count);
+        last_count = count;
+        frames_seen = count;
+      end
+    endtask
+
+    function string summary();
+      return $sformatf(
+          "%0d frames read, %0d wrong bits, %0d parity failures, %0d superframe crossings, %0d inverted",
+          frames_read, wrong_bits, parity_failures, superframe_crossings, inverted_frames);
+    endfunction
   endclass
 
 endpackage

@@ -16,11 +16,10 @@ package cdm_tx_pkg;
   localparam byte unsigned SYNC_BYTE = 8'h47;
   localparam byte unsigned SYNC_BYTE_INVERTED = 8'hB8;
 
-  localparam int unsigned TPS_BCH_GENERATOR = 32'b100001101110111;
-  localparam int unsigned TPS_LENGTH_FIELD = 23;
   localparam int unsigned TPS_FRAME_BITS = 68;
 
   typedef logic [PACKET_BYTES*8-1:0] packet_t;
+  typedef bit tps_frame_t[TPS_FRAME_BITS];
 
   // ===========================================================================
   // Helpers
@@ -193,6 +192,84 @@ package cdm_tx_pkg;
   endclass
 
   // ===========================================================================
+  // TPS layout
+  // ===========================================================================
+  // Fields of the 67 TPS bits in the team's own layout, read from
+  // tps_layout.txt. Bit array index i holds s(i), and s0 is the reference.
+  class cdm_tps_layout;
+    int unsigned first[string];
+    int unsigned width[string];
+    int unsigned value[string];
+    int unsigned generator;
+
+    function new(string path);
+      int    handle;
+      string line;
+      string name;
+      int    field_first;
+      int    field_width;
+      int    field_value;
+      handle = $fopen(path, "r");
+      if (handle == 0) $fatal(1, "cannot open %s", path);
+      while ($fgets(line, handle) != 0) begin
+        if (line.len() < 2 || line.substr(0, 1) == "//") continue;
+        if ($sscanf(line, "%s %d %d %h", name, field_first, field_width, field_value) != 4)
+          $fatal(1, "%s: cannot read %s", path, line);
+        if (name == "generator") begin
+          generator = field_value;
+        end else begin
+          first[name] = field_first;
+          width[name] = field_width;
+          value[name] = field_value;
+        end
+      end
+      $fclose(handle);
+      foreach (first[name]) begin
+        if (first[name] < 1 || first[name] + width[name] > TPS_FRAME_BITS)
+          $fatal(1, "%s: field %s outside s1 to s67", path, name);
+      end
+      if (!first.exists("sync") || first["sync"] != 1 || width["sync"] != TPS_SYNC_W)
+        $fatal(1, "%s: the sync word must fill s1 to s16", path);
+      if (!first.exists("parity") || width["parity"] != 14 || first["parity"] != 54)
+        $fatal(1, "%s: the parity must fill s54 to s67", path);
+      if (!first.exists("frame_number") || width["frame_number"] != 2)
+        $fatal(1, "%s: frame_number must be two bits", path);
+    endfunction
+
+    function void put(ref bit bits[TPS_FRAME_BITS], input string name, input int unsigned field);
+      for (int i = 0; i < width[name]; i++) bits[first[name]+i] = field[width[name]-1-i];
+    endfunction
+
+    function int unsigned get(const ref bit bits[TPS_FRAME_BITS], input string name);
+      int unsigned field = 0;
+      for (int i = 0; i < width[name]; i++) field = (field << 1) | 32'(bits[first[name]+i]);
+      return field;
+    endfunction
+
+    // Parity of s1 to s53 from a shift register, as a transmitter forms it
+    function logic [13:0] parity(const ref bit bits[TPS_FRAME_BITS]);
+      logic [13:0] register = '0;
+      bit          feedback;
+      for (int i = 1; i < 54; i++) begin
+        feedback = register[13] ^ bits[i];
+        register = register << 1;
+        if (feedback) register = register ^ generator[13:0];
+      end
+      return register;
+    endfunction
+
+    // Remainder of s1 to s67 divided by the generator, zero for a codeword
+    function int unsigned syndrome(const ref bit bits[TPS_FRAME_BITS]);
+      logic [14:0] remainder = '0;
+      for (int i = 1; i < TPS_FRAME_BITS; i++) begin
+        remainder = {remainder[13:0], bits[i]};
+        if (remainder[14]) remainder = remainder ^ generator[14:0];
+      end
+      return 32'(remainder[13:0]);
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Table sets
   // ===========================================================================
   class cdm_tables;
@@ -210,10 +287,12 @@ package cdm_tx_pkg;
     int pilot_seed;
     int dispersal_seed;
     int tps_sync;
+    cdm_tps_layout tps_layout;
 
     function new(string directory);
       int seeds[$];
       this.directory = directory;
+      tps_layout = new({directory, "/tps_layout.txt"});
       read_hex("cp_2k", cp_2k);
       read_hex("cp_8k", cp_8k);
       read_hex("tps_2k", tps_2k);
@@ -417,6 +496,7 @@ package cdm_tx_pkg;
     const_e constellation = CONST_QPSK;
     rate_e rate = RATE_1_2;
     int unsigned payload_seed = 1;
+    int unsigned tps_first_frame = 0;
     int unsigned pilot_seed;
     int unsigned dispersal_seed;
     int unsigned tps_sync;
@@ -547,6 +627,7 @@ package cdm_tx_pkg;
     local bit pilot_prbs[];
     local bit tps_bits[TPS_FRAME_BITS];
     local bit tps_differential;
+    tps_frame_t tps_sent[$];
 
     // Modulator
     local real twiddle_re[];
@@ -716,30 +797,21 @@ package cdm_tx_pkg;
       return real'(2 * int'(index) - ((1 << (width / 2)) - 1));
     endfunction
 
+    // Frame f of the transmission carries frame number f + tps_first_frame
     local function void build_tps_bits(int unsigned frame);
-      logic [15:0] sync = (frame % 2 == 0) ? config_h.tps_sync[15:0] : ~config_h.tps_sync[15:0];
-      logic [13:0] parity = '0;
-      bit          feedback;
+      cdm_tps_layout layout = config_h.tables.tps_layout;
+      int unsigned   number = frame + config_h.tps_first_frame;
+      logic   [15:0] sync = (number % 2 == 0) ? config_h.tps_sync[15:0] : ~config_h.tps_sync[15:0];
       foreach (tps_bits[i]) tps_bits[i] = 0;
-      for (int i = 0; i < 16; i++) tps_bits[1+i] = sync[15-i];
-      put_tps(17, 6, TPS_LENGTH_FIELD);
-      put_tps(23, 2, frame % 4);
-      put_tps(25, 2, 32'(config_h.constellation));
-      put_tps(27, 3, 0);
-      put_tps(30, 3, 32'(config_h.rate));
-      put_tps(33, 3, 32'(config_h.rate));
-      put_tps(36, 2, 32'(config_h.guard));
-      put_tps(38, 2, 32'(config_h.mode));
-      for (int i = 1; i < 54; i++) begin
-        feedback = parity[13] ^ tps_bits[i];
-        parity   = parity << 1;
-        if (feedback) parity = parity ^ TPS_BCH_GENERATOR[13:0];
-      end
-      put_tps(54, 14, 32'(parity));
-    endfunction
-
-    local function void put_tps(int start, int width, int unsigned value);
-      for (int i = 0; i < width; i++) tps_bits[start+i] = value[width-1-i];
+      foreach (layout.value[name]) layout.put(tps_bits, name, layout.value[name]);
+      layout.put(tps_bits, "sync", 32'(sync));
+      layout.put(tps_bits, "mode", 32'(config_h.mode));
+      layout.put(tps_bits, "guard", 32'(config_h.guard));
+      layout.put(tps_bits, "constellation", 32'(config_h.constellation));
+      layout.put(tps_bits, "rate", 32'(config_h.rate));
+      layout.put(tps_bits, "frame_number", number % 4);
+      layout.put(tps_bits, "parity", 32'(layout.parity(tps_bits)));
+      tps_sent.push_back(tps_bits);
     endfunction
 
     // Mean power over the four pilot phases, as the noise reference
