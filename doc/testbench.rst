@@ -31,8 +31,10 @@ The parts are listed below.
                                                          inverse FFT and guard interval
    cdm_tx_pkg.sv             ``cdm_tables``              Table sets from ``dv/tests/cases`` and their rule
                                                          checks
+   cdm_tx_pkg.sv             ``cdm_tps_layout``          TPS fields and parity generator from
+                                                         ``tps_layout.txt``
    cdm_chan_pkg.sv           ``cdm_channel``             Stages on complex baseband: static echoes, carrier
-                                                         offset, AWGN
+                                                         offset, fade, AWGN
    cdm_chan_pkg.sv           ``cdm_if_converter``        Resampling to the ADC rate and mixing to a quarter of
                                                          it, with an optional sampling offset
    cdm_chan_pkg.sv           ``cdm_adc``                 Tuner gain from ``o_agc_gain``, DC offset, rounding
@@ -41,13 +43,21 @@ The parts are listed below.
    cdm_fw_pkg.sv             ``cdm_apb_driver``          APB4 reads and writes with PSTRB, PSLVERR and wait
                                                          checks
    cdm_fw_pkg.sv             ``cdm_firmware``            Table loading, register programming, lock polling
+   cdm_fw_pkg.sv             ``cdm_tps_reader``          TPS frames read over APB, parity check, comparison
+                                                         with the frames sent
    cdm_ts_pkg.sv             ``cdm_ts_sink``             AXI4-Stream sink with backpressure and protocol checks
    cdm_ts_pkg.sv             ``cdm_scoreboard``          Packet order and content against the transmitter
    cdm_mon_pkg.sv            ``cdm_soft_checker``        Soft metrics against the recursion on the equalized
                                                          cell
+   cdm_mon_pkg.sv            ``cdm_mer_monitor``         MER of each equalized symbol against the transmitted
+                                                         cells
+   cdm_feature_pkg.sv        ``cdm_mer_check``           MER_AVERAGE against the monitor, C/N steps, lock
+                                                         loss and return helpers
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
    cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
+   cdm_tb_mer_mon.sv         ``cdm_tb_mer_mon``          Feeds the equalized stream (``eq_valid``, ``eq``,
+                                                         ``eq_desc``) to the MER monitor
    ========================  ==========================  ====================================================
 
 2. Stimulus
@@ -63,9 +73,33 @@ X^31 + X^28 + 1 sequence that runs across packets, taken MSB first and seeded
 with the payload seed. Packet 0 opens an energy-dispersal group. The first
 2244 bytes out of the Forney interleaver, which hold its zero fill, are never
 sent, so transmission starts with byte 2244 of the interleaved stream and
-symbol 0 of a frame. The TPS bits follow the reference model's layout (sync
-word, inverted on odd frames, length 23, frame number, constellation, rate,
-guard, mode and a BCH parity).
+symbol 0 of a frame.
+
+The TPS bits follow the team's own layout in ``dv/tests/cases/tps_layout.txt``,
+which ``gen_tps_layout.py`` writes and which the reference model reads too.
+It is not the standard's layout. The fields are listed below, with codes as in
+``TX_CFG``.
+
+.. table:: TPS layout
+
+   ==============  ==========  ==========================================================
+   Field           Bits        Content
+   ==============  ==========  ==========================================================
+   sync            s1 to s16   ``TPS_SYNC`` on even frame numbers, its inverse on odd ones
+   mode            s17         0 2K, 1 8K
+   guard           s18, s19    Guard code
+   constellation   s20, s21    Constellation code
+   rate            s22 to s24  Code rate code
+   length          s25 to s30  32
+   frame_number    s31, s32    Frame number modulo 4, so ``TPS_CFG.frame_num_pos`` is 31
+   cell_id         s33 to s48  0x5A3C
+   parity          s54 to s67  Remainder of s1 to s53 by the generator 0x547D
+   ==============  ==========  ==========================================================
+
+The generator is the product of the minimal polynomials of α and α^3 for the
+primitive polynomial x^7 + x + 1, a shortened two-error-correcting BCH code.
+The frame number of transmitted frame f is f plus ``tps_first_frame``, which a
+test sets so that a superframe boundary falls early in the run.
 
 Baseband samples have unit power per cell on each FFT bin. Carrier k sits at
 bin (k − (K − 1)/2) modulo Nu.
@@ -85,7 +119,9 @@ before the first sample. The stages and settings are listed below.
    Echo                   Delay in baseband samples, amplitude and phase, beside a unit
                           main path
    Carrier offset         Offset in carrier spacings
-   AWGN                   C/N in dB against the mean cell power on each FFT bin
+   Fade                   Signal set to 0 over whole symbols, stages after it still run
+   AWGN                   C/N in dB against the mean cell power on each FFT bin, can be
+                          changed in mid-run with the noise sequence kept
    Sampling offset        ADC clock error in ppm, applied in the IF converter
    ADC RMS                400 codes at gain word 0x800 (the reference model's level)
    Tuner gain             (o_agc_gain − 0x800) / 16 dB, applied to the IF
@@ -124,9 +160,20 @@ After ``i_rst_n`` the firmware reads ``ID``, loads the position lists of both
 modes, the bit permutation of the programmed constellation, H(q) of the
 programmed mode and the interpolator sets, and reads every entry back. It then
 writes ``TX_CFG`` one byte lane at a time, writes ``CHEST_CFG``, ``ED_SEED``
-and ``TPS_SYNC``, and sets ``CTRL.acq_enable``. Illegal values (constellation
-3, energy-dispersal seed 0), an unassigned register offset and the reserved
-capture window must answer PSLVERR and leave the registers unchanged. After a
+and ``TPS_SYNC``, then the writes that the test adds (``TPS_CFG``,
+``MER_CFG``, timeouts), and sets ``CTRL.acq_enable``. Illegal values
+(constellation 3, energy-dispersal seed 0), an unassigned register offset
+(0x02C), a write to the capture buffer and a read past its end must answer
+PSLVERR and leave the registers unchanged.
+
+The TPS reader runs beside the other firmware threads, which share the APB
+driver through a semaphore. Twice a symbol it reads ``TPS_FRAMES``. When the
+count moves it reads ``TPS_STATUS`` and ``TPS_BITS0`` to ``TPS_BITS2`` (again
+if the count moved during the reads), divides s1 to s67 by the generator,
+finds the whole frame sent last with the same frame number, and compares all
+67 bits. It also checks ``IRQ_RAW.tps_frame`` and clears it, ``frame_sync``
+and ``superframe_sync``, and records when ``CHEST_STATUS.est_valid`` and
+``TPS_STATUS.frame_sync`` were first seen. After a
 hard reset only the position lists and registers are loaded again, and the
 bank tables are expected to hold their contents.
 
@@ -166,6 +213,13 @@ when all counts are zero.
    Lock interrupt                  After each lock IRQ_STATUS.lock_gained is set and o_irq is high,
                                    and o_irq is low in the cycle after IRQ_STATUS is cleared
    Status registers                SDM_ERASED and DROP_COUNT 0, UNCORRECTABLE 0 on clean channels
+   TPS frames                      Parity of every latched frame, all 67 bits equal to the frame sent
+                                   with its number, frames consecutive, frame number field equal to
+                                   ``TPS_STATUS.frame_number``, tps_frame raised
+   Equalizer MER                   Each equalized symbol with est_valid is matched to the transmitted
+                                   symbol of its pilot phase with the least error among the last 24
+                                   sent, and its MER is Σ\|d\|² / Σ\|z/4096 − d\|². Tests compare it
+                                   with a floor or with ``MER_AVERAGE`` over the same number of symbols
    Watchdog                        A run that passes its cycle limit ends with ``$fatal``
    ==============================  ====================================================================
 
@@ -205,6 +259,33 @@ The tests are listed below. The 2K tests use QPSK, rate 1/2, guard 1/4 and an
                          cycle after the flush ends
    ====================  ========================================================  =====================================
 
+The feature tests below were added with the TPS, measurement and relock
+work. Each also checks every packet as above.
+
+.. table:: Feature tests
+
+   ====================  ========================================================  =====================================
+   Test                  Stimulus                                                  Passes when
+   ====================  ========================================================  =====================================
+   top_2k_tps            2K QPSK 1/2, frame numbers from 1                         Three frames or more across a
+                                                                                   superframe boundary, no wrong bit,
+                                                                                   frame sync within 136 symbols of
+                                                                                   est_valid
+   top_8k_tps            8K guard 1/32, frame_confirm 1, frame numbers from 2      As above with two frames
+   top_2k_mer            2K 64-QAM 2/3, AWGN 40, 35, 30, 25 and 20 dB in one run   MER_AVERAGE within 0.3 dB of the
+                                                                                   equalizer monitor at each step
+   top_2k_64qam_echo     2K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 461      Equalizer MER of 16 symbols after
+                         samples                                                   lock at least 45 dB, readout within
+                                                                                   0.3 dB of it
+   top_8k_64qam_echo     8K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 1843     As above, and one TPS frame with no
+                         samples                                                   wrong bit
+   top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns, 60 packets
+                                                                                   after it, no wrong unflagged packet
+   top_2k_signal_loss    2K QPSK, 20 dB C/N, signal off for 60 symbols, every      Lock falls, lock_lost and o_irq
+                         timeout 10                                                rise, at least one restart, relock
+                                                                                   and 24 packets after the return
+   ====================  ========================================================  =====================================
+
 The DUT tests also run the reference receiver on their capture (``check.py``)
 to show that the stimulus itself was clean.
 
@@ -223,8 +304,11 @@ register of ``cdm_demod`` started from random values.
 7. Limitations
 ==============
 
-Rayleigh echoes, Doppler, phase noise and AGC steps are not modelled yet.
-They will be added as channel stages beside the present ones. The sampling
+Rayleigh echoes, Doppler, tuner drift, phase noise and AGC steps are not
+modelled yet, and the reference model has no tracking loops. The sampling
 offset is modelled but no test uses it. The lock invariant (no lock while the
-residual offset exceeds its threshold) is not checked, because the tracking
-loops and their thresholds are not part of this release.
+residual offset exceeds its threshold) is not checked. There is no test yet of
+a retune under traffic, of auto mode, of the per-carrier MER, of the capture
+buffer or of the statistics windows. The fade and signal-loss tests have no
+``check.py``, because the reference receiver decodes a capture as one block
+and does not relock.

@@ -14,7 +14,11 @@ transmitter written from the reference chapter and the loaded tables, a
 channel, the ADC and tuner, a firmware model on APB and a packet sink with
 random backpressure. The reference model in ``dv/model`` is a NumPy and SciPy
 floating-point receiver with a bit-true outer decoder. It reads the ADC
-samples that the testbench writes, so both see the same seeds.
+samples that the testbench writes, so both see the same seeds. Its outer
+decoder follows the sync rules of ``OUTER_CFG`` (lock after ``sync_confirm``
+sync bytes, loss after ``sync_miss`` misses, output from the first group
+start after the Forney fill once the packet counter is confirmed), with the
+reset values unless the capture's sidecar names others.
 
 Where the specification and the RTL disagree, the specification decides which
 one is fixed.
@@ -53,6 +57,8 @@ table check enforces before use.
    hq_8k.hex           H(q) for 6048 data cells
    perm_*.hex          Bit permutations for 126-cell blocks, one per constellation
    seeds.hex           Pilot seed, energy-dispersal seed, TPS sync word
+   tps_layout.txt      TPS fields in s1 to s67 and the parity generator, written
+                       by gen_tps_layout.py
    bad_cp_2k.hex       A deliberately bad continual-pilot set for the check
    ==================  ========================================================
 
@@ -97,6 +103,13 @@ covers. Tests of units not in this release are kept in the plan.
                                   echo, random backpressure, soft metrics against the recursion
    top_2k_hard_reset,             Hard and soft reset in mid-traffic, an APB access and a stream        Resets
    top_2k_soft_reset              transfer in the first cycle after each, random start state
+   top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
+                                  against the frames sent, superframe boundary, frame sync time
+   top_2k_mer                     MER_AVERAGE against the equalizer monitor at five C/N steps           MER readout
+   top_2k_64qam_echo,             Implementation MER at the equalizer, 0 dB echo at 0.9 Ng, readout     R3
+   top_8k_64qam_echo              against the monitor, TPS bits through the echo (8K)
+   top_2k_fade                    34 symbols lost without a flush in 2K 64-QAM 2/3, relock              S1
+   top_2k_signal_loss             Noise only, lock_lost, timeouts restart acquisition, relock           Lock state machine
    =============================  ===================================================================  ===================
 
 5. Cover Points

@@ -115,6 +115,36 @@ package cdm_chan_pkg;
     endfunction
   endclass
 
+  // Signal switched off between two baseband sample counts, as a deep fade
+  // or a lost signal. Stages after it (noise) still run.
+  class cdm_fade_stage extends cdm_chan_stage;
+    longint       start_sample;
+    longint       end_sample;
+    local longint count;
+
+    function new(longint start_sample, longint end_sample);
+      this.start_sample = start_sample;
+      this.end_sample = end_sample;
+      count = 0;
+    endfunction
+
+    virtual function void process(ref real re, ref real im);
+      if (count >= start_sample && count < end_sample) begin
+        re = 0.0;
+        im = 0.0;
+      end
+      count++;
+    endfunction
+
+    virtual function real output_power(real input_power);
+      return input_power;
+    endfunction
+
+    virtual function string describe();
+      return $sformatf("[%0d, %0d]", start_sample, end_sample);
+    endfunction
+  endclass
+
   // White noise at C/N against the mean cell power on each FFT bin
   class cdm_awgn_stage extends cdm_chan_stage;
     real          cn_db;
@@ -122,11 +152,19 @@ package cdm_chan_pkg;
     local cdm_rng rng;
     local real    sigma;
 
+    local real cell_power;
+
     function new(real cn_db, real cell_power, longint unsigned seed);
+      this.cell_power = cell_power;
+      rng = new(seed);
+      set_cn(cn_db);
+    endfunction
+
+    // A level change in mid-run keeps the noise sequence
+    function void set_cn(real cn_db);
       this.cn_db = cn_db;
       variance = cell_power / (10.0 ** (cn_db / 10.0));
       sigma = $sqrt(variance / 2.0);
-      rng = new(seed);
     endfunction
 
     virtual function void process(ref real re, ref real im);
@@ -172,6 +210,15 @@ package cdm_chan_pkg;
     function void add_carrier_offset(real offset);
       carrier = new(offset, source.config_h.nu());
       stages.push_back(carrier);
+    endfunction
+
+    cdm_fade_stage           fade;
+
+    // Fade over whole symbols from symbol `first`, counted from the first sent
+    function void add_fade(int unsigned first, int unsigned symbols);
+      longint period = longint'(source.symbol_samples());
+      fade = new(first * period, (first + symbols) * period);
+      stages.push_back(fade);
     endfunction
 
     function void add_noise(real cn_db, longint unsigned seed);

@@ -485,6 +485,114 @@ package cdm_mon_pkg;
     endfunction
   endclass
 
+  // ===========================================================================
+  // MER at the equalizer boundary
+  // ===========================================================================
+  // Each equalized symbol is matched to the transmitted symbol of the same
+  // pilot phase that it fits best among the last ones sent, and its MER is
+  // taken against those cells. A unit cell reads CELL_UNIT.
+  class cdm_mer_monitor;
+    cdm_ofdm_tx tx;
+    real        z_re          [$];
+    real        z_im          [$];
+    desc_t      desc;
+    bit         collecting;
+
+    // One entry per measured symbol
+    int unsigned sent_symbol  [$];
+    real         signal_power [$];
+    real         error_power  [$];
+    longint      end_cycle    [$];
+    int unsigned unmatched;
+    longint      cycle;
+
+    function new(cdm_ofdm_tx tx);
+      this.tx = tx;
+      collecting = 1'b0;
+      unmatched = 0;
+      cycle = 0;
+    endfunction
+
+    function void flush();
+      z_re.delete();
+      z_im.delete();
+      collecting = 1'b0;
+    endfunction
+
+    function void eq_beat(eq_beat_t beat, desc_t beat_desc);
+      if (beat.first) begin
+        z_re.delete();
+        z_im.delete();
+        desc = beat_desc;
+        collecting = 1'b1;
+      end
+      if (!collecting) return;
+      z_re.push_back(real'(beat.z.re) / CELL_UNIT);
+      z_im.push_back(real'(beat.z.im) / CELL_UNIT);
+      if (beat.last) begin
+        measure();
+        collecting = 1'b0;
+      end
+    endfunction
+
+    local function void measure();
+      int  best = -1;
+      real best_error = 0.0;
+      real signal = 0.0;
+      real error;
+      if (!desc.pilot_phase_ok || !desc.est_valid) return;
+      foreach (tx.history_symbol[h]) begin
+        if (tx.history_symbol[h] % 4 != desc.sym_idx % 4) continue;
+        if (tx.history_re[h].size() != z_re.size()) continue;
+        error = 0.0;
+        foreach (z_re[i]) begin
+          error += (z_re[i] - tx.history_re[h][i]) ** 2 + (z_im[i] - tx.history_im[h][i]) ** 2;
+        end
+        if (best < 0 || error < best_error) begin
+          best = h;
+          best_error = error;
+        end
+      end
+      if (best < 0) begin
+        unmatched++;
+        return;
+      end
+      foreach (z_re[i]) signal += tx.history_re[best][i] ** 2 + tx.history_im[best][i] ** 2;
+      sent_symbol.push_back(tx.history_symbol[best]);
+      signal_power.push_back(signal);
+      error_power.push_back(best_error);
+      end_cycle.push_back(cycle);
+    endfunction
+
+    function int unsigned measured();
+      return sent_symbol.size();
+    endfunction
+
+    // MER in dB over the measured symbols first to last, as a ratio of sums
+    function real mer_db(int unsigned first, int unsigned last);
+      real signal = 0.0;
+      real error = 0.0;
+      for (int unsigned i = first; i <= last && i < sent_symbol.size(); i++) begin
+        signal += signal_power[i];
+        error += error_power[i];
+      end
+      if (error <= 0.0) return 200.0;
+      return 10.0 * $log10(signal / error);
+    endfunction
+
+    // Worst single symbol over the same range
+    function real worst_symbol_db(int unsigned first, int unsigned last);
+      real worst = 200.0;
+      for (int unsigned i = first; i <= last && i < sent_symbol.size(); i++) begin
+        if (error_power[i] > 0.0 && 10.0 * $log10(signal_power[i] / error_power[i]) < worst)
+          worst = 10.0 * $log10(signal_power[i] / error_power[i]);
+      end
+      return worst;
+    endfunction
+  endclass
+
+  cdm_mer_monitor mer_monitor_h;
+
   // Set by the environment, read by the boundary monitor
   cdm_ofdm_tx reference_tx_h;
 

@@ -637,6 +637,13 @@ package cdm_tx_pkg;
 
     int unsigned symbol_count;
     real mean_cell_power;
+
+    // Data cells of the last symbols sent, ascending carrier, for MER checks
+    localparam int unsigned HISTORY_SYMBOLS = 24;
+    typedef real cell_values_t[];
+    cell_values_t history_re[$];
+    cell_values_t history_im[$];
+    int unsigned history_symbol[$];
     bit last_serial[];
     bit info_history[$];
 
@@ -895,7 +902,29 @@ package cdm_tx_pkg;
         endcase
       end
       if (q != nmax) $fatal(1, "symbol %0d holds %0d data cells", symbol_count, q);
+      keep_history(cell_re, cell_im, types);
       symbol_count++;
+    endfunction
+
+    local function void keep_history(ref real cell_re[], ref real cell_im[], ref cell_e types[]);
+      cell_values_t data_re = new[nmax_of(config_h.mode)];
+      cell_values_t data_im = new[nmax_of(config_h.mode)];
+      int unsigned  q = 0;
+      foreach (types[k]) begin
+        if (types[k] == CELL_DATA) begin
+          data_re[q] = cell_re[k];
+          data_im[q] = cell_im[k];
+          q++;
+        end
+      end
+      history_re.push_back(data_re);
+      history_im.push_back(data_im);
+      history_symbol.push_back(symbol_count);
+      if (history_symbol.size() > HISTORY_SYMBOLS) begin
+        void'(history_re.pop_front());
+        void'(history_im.pop_front());
+        void'(history_symbol.pop_front());
+      end
     endfunction
 
     // -------------------------------------------------------------------------

@@ -1,0 +1,74 @@
+// =============================================================================
+// tb.sv : 34-symbol fade in 2K 64-QAM, relock without a flush
+// =============================================================================
+
+module tb;
+  import cdm_pkg::*;
+  import cdm_regs_pkg::*;
+  import cdm_env_pkg::*;
+  import cdm_feature_pkg::*;
+
+  localparam string NAME = "top_2k_fade";
+  localparam int unsigned LOCK_SYMBOLS = 150;
+  localparam int unsigned RELOCK_SYMBOLS = 80;
+  localparam int unsigned PACKET_SYMBOLS = 40;
+  localparam int unsigned MIN_PACKETS = 60;
+  localparam int unsigned FADE_START = 70;
+  localparam int unsigned FADE_SYMBOLS = 34;
+  localparam real CN_DB = 35.0;
+  localparam longint WATCHDOG = 64'd32_000_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  cdm_pin_if pins (.clk(clk));
+  cdm_apb_if apb (.clk(clk));
+  cdm_ts_if ts (.clk(clk));
+
+  cdm_tb_bench #(
+      .WATCHDOG_CYCLES(WATCHDOG)
+  ) u_bench (
+      .clk (clk),
+      .pins(pins),
+      .apb (apb),
+      .ts  (ts)
+  );
+
+  initial begin
+    cdm_top_env  env;
+    bit          locked;
+    bit          unlocked;
+    bit          done;
+    real         lost_at;
+    logic [31:0] restarts;
+
+    env = new(NAME, pins, apb, ts);
+    env.config_h.constellation = CONST_64QAM;
+    env.config_h.rate = RATE_2_3;
+    env.build();
+    env.source.channel.add_fade(FADE_START, FADE_SYMBOLS);
+    env.source.channel.add_noise(CN_DB, env.seed * 7 + 3);
+    env.start();
+    env.wait_lock(LOCK_SYMBOLS, locked);
+    if (locked) begin
+      wait_sent(env, FADE_START);
+      $display("%s: fade from symbol %.1f, %0d packets before it", NAME, env.symbols_now(),
+               env.scoreboard.delivered);
+      if (env.scoreboard.delivered == 0) env.fail("no packet before the fade");
+
+      // Packets held in the decoder when the fade starts are lost, so the
+      // stream may jump once, never repeat
+      env.scoreboard.allow_gap();
+      wait_unlock(env, env.symbols_now() + FADE_SYMBOLS + 10, unlocked, lost_at);
+      if (!unlocked) env.fail("lock held through the fade");
+      wait_sent(env, FADE_START + FADE_SYMBOLS);
+      env.wait_lock(RELOCK_SYMBOLS, locked);
+      if (locked) env.wait_packets(MIN_PACKETS, PACKET_SYMBOLS, done);
+    end
+    env.firmware.read_register(RESTART_COUNT, restarts);
+    $display("METRIC %s lost_at %.1f relock %0d restarts %0d", NAME, lost_at, env.lock_symbol,
+             restarts);
+    env.finish(MIN_PACKETS, 1'b0);
+  end
+
+endmodule

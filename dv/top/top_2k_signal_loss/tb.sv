@@ -1,0 +1,86 @@
+// =============================================================================
+// tb.sv : signal lost and back, timeouts restart acquisition
+// =============================================================================
+
+module tb;
+  import cdm_pkg::*;
+  import cdm_regs_pkg::*;
+  import cdm_env_pkg::*;
+  import cdm_feature_pkg::*;
+
+  localparam string NAME = "top_2k_signal_loss";
+  localparam int unsigned LOCK_SYMBOLS = 150;
+  localparam int unsigned PACKET_SYMBOLS = 40;
+  localparam int unsigned MIN_PACKETS = 24;
+  localparam int unsigned LOSS_START = 60;
+  localparam int unsigned LOSS_SYMBOLS = 60;
+  localparam int unsigned TIMEOUT = 10;
+  localparam real CN_DB = 20.0;
+  localparam longint WATCHDOG = 64'd40_000_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  cdm_pin_if pins (.clk(clk));
+  cdm_apb_if apb (.clk(clk));
+  cdm_ts_if ts (.clk(clk));
+
+  cdm_tb_bench #(
+      .WATCHDOG_CYCLES(WATCHDOG)
+  ) u_bench (
+      .clk (clk),
+      .pins(pins),
+      .apb (apb),
+      .ts  (ts)
+  );
+
+  initial begin
+    cdm_top_env  env;
+    bit          locked;
+    bit          unlocked;
+    bit          done;
+    real         lost_at;
+    logic [31:0] value;
+    logic [31:0] restarts;
+
+    env = new(NAME, pins, apb, ts);
+    env.build();
+    env.source.channel.add_fade(LOSS_START, LOSS_SYMBOLS);
+    env.source.channel.add_noise(CN_DB, env.seed * 7 + 3);
+
+    // Short timeouts, so that noise alone restarts acquisition several times
+    env.firmware.add_write(TO_AGC, TIMEOUT);
+    env.firmware.add_write(TO_CP, TIMEOUT);
+    env.firmware.add_write(TO_INT, TIMEOUT);
+    env.firmware.add_write(TO_LOOP, TIMEOUT);
+    env.firmware.add_write(TO_FILL, TIMEOUT);
+    env.firmware.add_write(TO_SYNC, TIMEOUT);
+    env.start();
+    env.wait_lock(LOCK_SYMBOLS, locked);
+    if (locked) begin
+      wait_sent(env, LOSS_START);
+      env.scoreboard.allow_gap();
+      wait_unlock(env, env.symbols_now() + LOSS_SYMBOLS, unlocked, lost_at);
+      if (!unlocked) env.fail("lock held with the signal gone");
+
+      // lock_lost is enabled by the firmware, so o_irq must be high
+      env.firmware.read_register(IRQ_STATUS, value);
+      if (!value[IRQ_STATUS_LOCK_LOST_SHIFT]) env.fail("IRQ_STATUS.lock_lost clear after o_lock fell");
+      if (pins.irq !== 1'b1) env.fail("o_irq low with lock_lost pending");
+      env.apb.write(IRQ_STATUS, IRQ_STATUS_LOCK_LOST_MASK);
+
+      wait_sent(env, LOSS_START + LOSS_SYMBOLS);
+      env.firmware.read_register(RESTART_COUNT, restarts);
+      $display("%s: signal back at symbol %.1f after %0d restarts", NAME, env.symbols_now(),
+               restarts);
+      if (restarts == 0) env.fail("no acquisition restart while the signal was gone");
+      env.wait_lock(LOCK_SYMBOLS, locked);
+      if (locked) env.wait_packets(MIN_PACKETS, PACKET_SYMBOLS, done);
+    end
+    env.firmware.read_register(RESTART_COUNT, restarts);
+    $display("METRIC %s lost_at %.1f relock %0d restarts %0d", NAME, lost_at, env.lock_symbol,
+             restarts);
+    env.finish(MIN_PACKETS, 1'b0);
+  end
+
+endmodule

@@ -1,0 +1,90 @@
+// =============================================================================
+// tb.sv : implementation MER and TPS, 8K 64-QAM through a 0 dB echo at 0.9 Ng
+// =============================================================================
+
+module tb;
+  import cdm_pkg::*;
+  import cdm_regs_pkg::*;
+  import cdm_fw_pkg::*;
+  import cdm_env_pkg::*;
+  import cdm_feature_pkg::*;
+
+  localparam string NAME = "top_8k_64qam_echo";
+  localparam int unsigned LOCK_SYMBOLS = 100;
+  localparam int unsigned MIN_PACKETS = 200;
+  localparam int unsigned MER_SYMBOLS = 16;
+  localparam int unsigned SKIP_SYMBOLS = 4;
+  localparam real MER_FLOOR_DB = 45.0;
+  localparam int unsigned ECHO_DELAY = 1843;
+  localparam int unsigned TPS_SYMBOLS = 180;
+  localparam int unsigned FRAME_CONFIRM = 1;
+  localparam int unsigned FIRST_FRAME_NUMBER = 3;
+  localparam longint WATCHDOG = 64'd70_000_000;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  cdm_pin_if pins (.clk(clk));
+  cdm_apb_if apb (.clk(clk));
+  cdm_ts_if ts (.clk(clk));
+
+  cdm_tb_bench #(
+      .WATCHDOG_CYCLES(WATCHDOG)
+  ) u_bench (
+      .clk (clk),
+      .pins(pins),
+      .apb (apb),
+      .ts  (ts)
+  );
+
+  cdm_tb_mer_mon u_mer (
+      .i_clk           (clk),
+      .i_rst_n         (u_bench.dut.i_rst_n),
+      .i_datapath_flush(u_bench.dut.datapath_flush),
+      .i_eq_valid      (u_bench.dut.eq_valid),
+      .i_eq            (u_bench.dut.eq),
+      .i_eq_desc       (u_bench.dut.eq_desc)
+  );
+
+  initial begin
+    cdm_top_env   env;
+    cdm_mer_check  mer;
+    cdm_tps_reader tps;
+    bit            locked;
+    logic    [2:0] state;
+    bit            lock;
+
+    env = new(NAME, pins, apb, ts);
+    env.config_h.constellation = CONST_64QAM;
+    env.config_h.rate = RATE_2_3;
+    env.config_h.mode = MODE_8K;
+    env.config_h.tps_first_frame = FIRST_FRAME_NUMBER;
+    env.build();
+    env.source.channel.add_echo(ECHO_DELAY, 1.0, 0.0);
+    mer = new(env, 2);
+    tps = new(env.apb, env.source.tx, env.symbol_clocks());
+    env.firmware.add_write(TPS_CFG, tps.config_value(FRAME_CONFIRM));
+    env.start();
+    fork
+      tps.run();
+    join_none
+    env.wait_lock(LOCK_SYMBOLS, locked);
+    if (locked) begin
+      check_implementation_mer(env, MER_SYMBOLS, SKIP_SYMBOLS, MER_FLOOR_DB);
+      mer.compare("64qam echo");
+    end
+
+    // One whole frame through the echo, every bit right
+    while (env.symbols_now() < TPS_SYMBOLS && tps.frames_read == 0) begin
+      repeat (env.symbol_clocks() / 4) @(posedge clk);
+      env.poll_state(state, lock);
+    end
+    tps.stop = 1'b1;
+    $display("%s: %s", NAME, tps.summary());
+    $display("METRIC %s tps_frames %0d wrong_bits %0d", NAME, tps.frames_read, tps.wrong_bits);
+    if (tps.errors != 0) env.fail($sformatf("%0d TPS check failures", tps.errors));
+    if (tps.frames_read == 0) env.fail("no TPS frame latched");
+    env.finish(MIN_PACKETS);
+  end
+
+endmodule
