@@ -9,6 +9,12 @@
 SIM_RUN        = poppy sim -f {filelist} --top {top} --seed {seed} +outdir={outdir}
 SIM_RUN_RANDOM = poppy sim -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {random_module} +outdir={outdir}
 
+# The top-level testbench is built once into the cache folder {cache}, and
+# every run with the same options reuses that build. +test chooses the test.
+SIM_TOP_BUILD      = poppy sim --cache {cache} -f {filelist} --top {top} +list_tests
+SIM_TOP_RUN        = poppy sim --cache {cache} -f {filelist} --top {top} --seed {seed} +test={test} +seed={seed} +outdir={outdir}
+SIM_TOP_RUN_RANDOM = poppy sim --cache {cache} -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {random_module} +test={test} +seed={seed} +outdir={outdir}
+
 # -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------

@@ -1,4 +1,0 @@
-rtl/cdm_pkg.sv
--f rtl/cdm_demod.f
--f dv/tb/cdm_tb.f
-dv/top/top_2k_qpsk/tb.sv
