@@ -34,7 +34,9 @@ lint:
 # -----------------------------------------------------------------------------
 test: test-model
 	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) \
-	  --build $(BUILD)/tests --sim '$(SIM_RUN)' --sim-random '$(SIM_RUN_RANDOM)' $(TESTS)
+	  --build $(BUILD)/tests --sim '$(SIM_RUN)' --sim-random '$(SIM_RUN_RANDOM)' \
+	  --cache $(BUILD)/tests/top_cache --top-build '$(SIM_TOP_BUILD)' \
+	  --top-sim '$(SIM_TOP_RUN)' --top-sim-random '$(SIM_TOP_RUN_RANDOM)' $(TESTS)
 
 test-model:
 	$(PYTHON) dv/model/test_model.py

@@ -211,14 +211,78 @@ to show that the stimulus itself was clean.
 6. Running
 ==========
 
-From the repository root, ``make test TESTS=top_`` runs the top-level tests,
-and one folder at a time runs with ``python3 dv/run_tests.py --sim '<command>'
-<name>``, where the simulator command comes from the Makefile. The same file
-lists build in Verilator with ``verilator --binary --timing --assert -f
-dv/top/<name>/test.f --top-module tb``. The testbench never relies on the
-DUT's initial values. Tests whose folder holds ``random_init.txt``
-(``top_2k_qpsk`` and ``top_2k_soft_reset``) run a second time with every
-register of ``cdm_demod`` started from random values.
+6.1 Shared build
+----------------
+
+Every top-level test is built into one testbench, the file list
+``dv/top/cdm_top.f`` with the module ``tb`` of ``dv/top/cdm_top_tb.sv``. Two
+plusargs choose what a run does.
+
+.. table:: Run-time plusargs
+
+   ================  ==============================================================
+   Plusarg           Meaning
+   ================  ==============================================================
+   +test=<name>      The registered test to run. An unknown name ends the run with
+                     ``$fatal`` and lists the registered names.
+   +seed=<n>         Seed of the APB driver's wait-state draws and of the sink's
+                     backpressure (1 if absent)
+   +outdir=<folder>  Folder of the capture files
+   +list_tests       Print every registered name and end
+   ================  ==============================================================
+
+``make test`` builds the testbench once, by a run with ``+list_tests``, and
+then runs the chosen tests side by side, ``JOBS`` at a time, each with
+``+outdir=build/tests/<name>``. The simulator keeps the build in
+``build/tests/top_cache`` and every run with the same options reuses it. The
+random-start runs use other simulator options, so they share a second build.
+A folder with a ``test.svh`` whose test is not registered fails, and so does
+every top-level test when the build fails. ``make test TESTS=top_2k`` runs the
+tests whose names contain ``top_2k``. In Verilator the same file list builds
+with ``verilator --binary --timing --assert -f dv/top/cdm_top.f --top-module
+tb``, and the model runs with ``+test=<name>``.
+
+The testbench never relies on the DUT's initial values. Tests whose folder
+holds ``random_init.txt`` (``top_2k_qpsk`` and ``top_2k_soft_reset``) run a
+second time, as ``<name>@random``, with every register of ``cdm_demod``
+started from random values.
+
+6.2 Adding a test
+-----------------
+
+A test is a class derived from ``cdm_top_test`` (``cdm_env_pkg``), named as
+its folder under ``dv/top``. The files of a test are listed below.
+
+.. table:: Files of a top-level test
+
+   ==============================  =========  ===========================================================
+   File                            Needed     Content
+   ==============================  =========  ===========================================================
+   dv/top/<name>/test.svh          Yes        Class ``<name>``. Its constructor calls ``super.new("<name>")``
+                                              and may change ``watchdog_cycles``. Its task ``body()`` runs
+                                              the test.
+   dv/top/cdm_top_tests.sv         Yes        One ``include`` line for the file above and one
+                                              ``CDM_TOP_TEST(<name>)`` line in ``create``, which registers it
+   dv/top/<name>/check.py          No         Run with the output folder as its argument after the
+                                              simulation passes. Exit 0 passes.
+   dv/top/<name>/gen.py            No         Run with the output folder as its argument before the
+                                              simulation
+   dv/top/<name>/random_init.txt   No         Name of the module whose registers start random in the
+                                              second run
+   ==============================  =========  ===========================================================
+
+A DUT test takes its environment from ``new_env()``, sets the fields of
+``env.config_h`` (mode, guard, bandwidth, constellation, rate, seeds), calls
+``env.build()``, adds channel stages to ``env.source.channel``, and calls
+``env.start()``. It then waits with ``wait_lock`` and ``wait_packets`` and
+ends with ``env.finish(<least packets>)``, which applies the checks of section
+4 and prints ``TEST PASSED`` only when every count is zero. A test that
+returns without printing it has failed. ``tb`` stops a run that passes
+``watchdog_cycles`` clock cycles (24,000,000 by default) with ``$fatal``.
+
+Tests of the testbench itself use the same build. The DUT is then held in
+reset, and a test that drives a transport stream in place of the DUT uses the
+free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
 
 7. Limitations
 ==============

@@ -22,13 +22,17 @@ one is fixed.
 2. Running the Tests
 ====================
 
-``make test`` runs every folder under ``dv/unit`` and ``dv/top`` that holds a
-``test.f``. A test passes when its optional ``gen.py`` exits with 0, the
+``make test`` runs every unit test, a folder under ``dv/unit`` that holds a
+``test.f`` and is built on its own, and every top-level test, a folder under
+``dv/top`` that holds a ``test.svh``. The top-level tests share one build of
+the top-level testbench and are chosen at run time by ``+test=<name>``
+(``doc/testbench.rst``, section 6). Independent runs go side by side, ``JOBS``
+at a time. A test passes when its optional ``gen.py`` exits with 0, the
 simulation exits with 0 and prints ``TEST PASSED``, and its optional
 ``check.py`` exits with 0. Each testbench has a cycle watchdog. A test that
 can't run, crashes or times out has failed. Tests listed in
 ``dv/known_failures.txt`` still run, and their failures are reported as known
-(see the known issues).
+(see the known issues). The run ends with the line ``N passed, N failed``.
 
 The same testbenches compile in Verilator, which measures line and branch
 coverage.

@@ -2,11 +2,18 @@
 # =============================================================================
 # run_tests.py : runs unit and top-level tests in parallel
 # =============================================================================
-"""Discovers every folder under dv/unit and dv/top that holds a test.f and runs
-it: gen.py, then the simulator, then check.py. The simulator command comes from
-the Makefile as a template with {filelist}, {top}, {seed} and {outdir}.
-A folder that also holds random_init.txt, naming a module, runs a second time
-with every register of that module started from random values.
+"""Runs the unit tests and the top-level tests in parallel.
+
+A unit test is a folder under dv/unit with a test.f, built and run by itself.
+The top-level tests share one build of dv/top/cdm_top.f. Each is a folder
+under dv/top with a test.svh, registered in dv/top/cdm_top_tests.sv, and is
+chosen at run time by +test=<name>. The build step runs the testbench with
++list_tests, which prints every registered name.
+
+Each test runs gen.py, then the simulator, then check.py. A folder that also
+holds random_init.txt, naming a module, runs a second time with every
+register of that module started from random values. The simulator commands
+come from the Makefile as templates.
 
 A test passes when every step exits 0 and the simulation printed TEST PASSED.
 Tests listed in dv/known_failures.txt still run; their failures are reported
@@ -25,26 +32,53 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_LINE = "TEST PASSED"
+TOP_LIST = "dv/top/cdm_top.f"
+TOP_REGISTRY = "dv/top/cdm_top_tests.sv"
+
+
+def selected(name, patterns):
+    return not patterns or any(p in name for p in patterns)
+
+
+def with_random(group, name, folder):
+    """The test, and its random-start run where the folder asks for one."""
+    tests = [(group, name, folder, None)]
+    random_file = folder / "random_init.txt"
+    if random_file.is_file():
+        tests.append((group, name + "@random", folder, random_file.read_text().split()[0]))
+    return tests
 
 
 def discover(patterns):
-    """Tests as (group, name, folder, random-start module or None)."""
+    """Tests as (group, name, folder, random-start module or None). Group
+    "unit" has its own build, group "shared" runs in the top-level build."""
     tests = []
     for group in ("unit", "top"):
         base = ROOT / "dv" / group
         if not base.is_dir():
             continue
         for folder in sorted(base.iterdir()):
+            if not selected(folder.name, patterns):
+                continue
             if (folder / "test.f").is_file():
-                name = folder.name
-                if patterns and not any(p in name for p in patterns):
-                    continue
-                tests.append((group, name, folder, None))
-                random_file = folder / "random_init.txt"
-                if random_file.is_file():
-                    module = random_file.read_text().split()[0]
-                    tests.append((group, name + "@random", folder, module))
+                tests += with_random("unit", folder.name, folder)
+            elif group == "top" and (folder / "test.svh").is_file():
+                tests += with_random("shared", folder.name, folder)
     return tests
+
+
+def registered(args, log):
+    """Builds the top-level testbench and returns the registered names, or
+    None with the reason when the build fails."""
+    cmd = shlex.split(args.top_build.format(filelist=TOP_LIST, top="tb", cache=args.cache))
+    code, out = run_step(cmd, log, args.timeout)
+    names = [line.split()[1] for line in out.splitlines()
+             if line.startswith("REGISTERED ") and len(line.split()) == 2]
+    if code != 0:
+        return None, f"top-level build exit {code}"
+    if not names:
+        return None, "top-level build listed no test"
+    return names, None
 
 
 def load_known(path):
@@ -77,7 +111,20 @@ def run_step(cmd, log, timeout):
     return code, out
 
 
-def run_test(test, args):
+def sim_command(test, args, rel_out):
+    group, name, folder, random_module = test
+    if group == "unit":
+        template = args.sim if random_module is None else args.sim_random
+        filelist = os.path.relpath(folder / "test.f", ROOT)
+    else:
+        template = args.top_sim if random_module is None else args.top_sim_random
+        filelist = TOP_LIST
+    return shlex.split(template.format(
+        filelist=filelist, top="tb", seed=args.seed, outdir=rel_out, cache=args.cache,
+        test=folder.name, random_module=random_module))
+
+
+def run_test(test, args, blocked):
     group, name, folder, random_module = test
     outdir = pathlib.Path(args.build) / name
     outdir.mkdir(parents=True, exist_ok=True)
@@ -85,20 +132,15 @@ def run_test(test, args):
     metrics = []
     start = time.monotonic()
     with open(outdir / "run.log", "w") as log:
-        reason = None
+        reason = blocked
         gen = folder / "gen.py"
-        if gen.is_file():
+        if reason is None and gen.is_file():
             code, _ = run_step([sys.executable, str(gen), rel_out], log,
                                args.timeout)
             if code != 0:
                 reason = f"gen.py exit {code}"
         if reason is None:
-            template = args.sim if random_module is None else args.sim_random
-            cmd = shlex.split(template.format(
-                filelist=os.path.relpath(folder / "test.f", ROOT),
-                top="tb", seed=args.seed, outdir=rel_out,
-                random_module=random_module))
-            code, out = run_step(cmd, log, args.timeout)
+            code, out = run_step(sim_command(test, args, rel_out), log, args.timeout)
             metrics += [l for l in out.splitlines() if l.startswith("METRIC")]
             if code != 0:
                 reason = f"simulation exit {code}"
@@ -120,6 +162,14 @@ def main():
                         help="simulator command template")
     parser.add_argument("--sim-random", default=None,
                         help="template for a run from a random start state")
+    parser.add_argument("--top-build", default=None,
+                        help="template that builds the top-level testbench")
+    parser.add_argument("--top-sim", default=None,
+                        help="template that runs one top-level test")
+    parser.add_argument("--top-sim-random", default=None,
+                        help="template for a top-level run from a random start state")
+    parser.add_argument("--cache", default=None,
+                        help="folder of the shared top-level build")
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -130,16 +180,46 @@ def main():
 
     tests = discover(args.patterns)
     if args.sim_random is None:
-        tests = [t for t in tests if t[3] is None]
+        tests = [t for t in tests if t[3] is None or t[0] != "unit"]
+    if args.top_sim_random is None:
+        tests = [t for t in tests if t[3] is None or t[0] != "shared"]
     known = load_known(pathlib.Path(args.known))
     if not tests:
         print("no test found")
         print("0 passed, 1 failed")
         return 1
 
+    # One build of the top-level testbench, checked against the folders
+    blocked = {}
+    if any(t[0] == "shared" for t in tests):
+        if None in (args.top_build, args.top_sim, args.cache):
+            print("top-level tests need --top-build, --top-sim and --cache")
+            print("0 passed, 1 failed")
+            return 1
+        args.cache = os.path.abspath(args.cache)
+        build_dir = pathlib.Path(args.build)
+        build_dir.mkdir(parents=True, exist_ok=True)
+        start = time.monotonic()
+        with open(build_dir / "top_build.log", "w") as log:
+            names, reason = registered(args, log)
+        print(f"top-level build {time.monotonic() - start:.0f} s"
+              + (f", {reason} (log {args.build}/top_build.log)" if reason else ""))
+        for name in names or []:
+            folder = ROOT / "dv" / "top" / name
+            if selected(name, args.patterns) and not (folder / "test.svh").is_file():
+                tests.append(("shared", name, folder, None))
+                blocked[name] = f"registered without {os.path.relpath(folder, ROOT)}/test.svh"
+        for test in tests:
+            if test[0] != "shared" or test[1] in blocked:
+                continue
+            if reason:
+                blocked[test[1]] = reason
+            elif test[2].name not in names:
+                blocked[test[1]] = f"not registered in {TOP_REGISTRY}"
+
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_test, t, args) for t in tests]
+        futures = [pool.submit(run_test, t, args, blocked.get(t[1])) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             name, reason, metrics, seconds = future.result()
             for line in metrics:

@@ -33,13 +33,29 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+# Unit tests build their own test.f. Top-level tests share one build of
+# dv/top/cdm_top.f and are chosen by +test=<name>.
+TOP_LIST = ROOT / "dv" / "top" / "cdm_top.f"
+
+
+class Test:
+    def __init__(self, folder, filelist, plusargs):
+        self.name = folder.name
+        self.folder = folder
+        self.filelist = filelist
+        self.plusargs = plusargs
+
+
 def discover(patterns):
     tests = []
     for group in ("top", "unit"):
         for folder in sorted((ROOT / "dv" / group).glob("*")):
+            if patterns and not any(p in folder.name for p in patterns):
+                continue
             if (folder / "test.f").is_file():
-                if not patterns or any(p in folder.name for p in patterns):
-                    tests.append(folder)
+                tests.append(Test(folder, folder / "test.f", []))
+            elif group == "top" and (folder / "test.svh").is_file():
+                tests.append(Test(folder, TOP_LIST, [f"+test={folder.name}"]))
     return tests
 
 
@@ -73,60 +89,65 @@ def step(cmd, log, timeout):
     return code, out
 
 
-# Tests with the same test.f share the build of the first one
+# Tests with the same file list share the build of the first one
 BUILDS = {}
 BUILDS_LOCK = threading.Lock()
 
 
-def build_once(folder, rel, args, log):
+def build_once(test, rel, args, log):
+    if test.filelist == TOP_LIST:
+        key, place = "top", os.path.relpath(pathlib.Path(args.build) / "top", ROOT)
+    else:
+        key, place = test.filelist.read_text(), rel
     with BUILDS_LOCK:
-        entry = BUILDS.setdefault((folder / "test.f").read_text(), [threading.Lock(), None, rel])
+        entry = BUILDS.setdefault(key, [threading.Lock(), None, place])
     with entry[0]:
         if entry[1] is None:
             entry[1], _ = step(VERILATOR + [
-                "-f", os.path.relpath(folder / "test.f", ROOT),
-                "-Mdir", f"{rel}/obj", "-j", str(args.build_jobs)],
+                "-f", os.path.relpath(test.filelist, ROOT),
+                "-Mdir", f"{entry[2]}/obj", "-j", str(args.build_jobs)],
                 log, args.timeout)
         else:
             log.write(f"build shared with {entry[2]}\n")
     return entry[1], entry[2]
 
 
-def run_test(folder, args):
-    outdir = pathlib.Path(args.build) / folder.name
+def run_test(test, args):
+    folder = test.folder
+    outdir = pathlib.Path(args.build) / test.name
     outdir.mkdir(parents=True, exist_ok=True)
     rel = os.path.relpath(outdir, ROOT)
     data = outdir / "coverage.dat"
     data.unlink(missing_ok=True)
     start = time.monotonic()
     with open(outdir / "run.log", "w") as log:
-        code, build = build_once(folder, rel, args, log)
+        code, build = build_once(test, rel, args, log)
         if code != 0:
-            return folder.name, f"Verilator build exit {code}", time.monotonic() - start
+            return test.name, f"Verilator build exit {code}", time.monotonic() - start
 
         if (folder / "gen.py").is_file():
             code, _ = step([sys.executable, str(folder / "gen.py"), rel], log, args.timeout)
             if code != 0:
-                return folder.name, f"gen.py exit {code}", time.monotonic() - start
+                return test.name, f"gen.py exit {code}", time.monotonic() - start
 
         # The model runs from the repository root, where the test's own paths
         # resolve, so its coverage file is named on the command line
-        code, out = step([f"{build}/obj/Vtb", f"+outdir={rel}",
+        code, out = step([f"{build}/obj/Vtb", f"+outdir={rel}", f"+seed={args.seed}",
                           f"+verilator+seed+{args.seed}",
-                          f"+verilator+coverage+file+{rel}/coverage.dat"],
+                          f"+verilator+coverage+file+{rel}/coverage.dat"] + test.plusargs,
                          log, args.timeout)
         if code != 0:
-            return folder.name, f"simulation exit {code}", time.monotonic() - start
+            return test.name, f"simulation exit {code}", time.monotonic() - start
         if not any(line.strip() == PASS_LINE for line in out.splitlines()):
-            return folder.name, "no TEST PASSED", time.monotonic() - start
+            return test.name, "no TEST PASSED", time.monotonic() - start
         if not data.is_file():
-            return folder.name, "no coverage.dat", time.monotonic() - start
+            return test.name, "no coverage.dat", time.monotonic() - start
 
         if (folder / "check.py").is_file():
             code, _ = step([sys.executable, str(folder / "check.py"), rel], log, args.timeout)
             if code != 0:
-                return folder.name, f"check.py exit {code}", time.monotonic() - start
-    return folder.name, None, time.monotonic() - start
+                return test.name, f"check.py exit {code}", time.monotonic() - start
+    return test.name, None, time.monotonic() - start
 
 
 # -----------------------------------------------------------------------------
@@ -322,7 +343,7 @@ def main():
     # Build and run
     failed = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_test, folder, args) for folder in tests]
+        futures = [pool.submit(run_test, test, args) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             name, reason, seconds = future.result()
             if reason:
@@ -332,8 +353,8 @@ def main():
                 print(f"PASS  {name}  {seconds:.0f} s")
 
     # Merge
-    inputs = [str(build / folder.name / "coverage.dat") for folder in tests
-              if folder.name not in failed and (build / folder.name / "coverage.dat").is_file()]
+    inputs = [str(build / test.name / "coverage.dat") for test in tests
+              if test.name not in failed and (build / test.name / "coverage.dat").is_file()]
     merged = build / "merged.dat"
     merged.unlink(missing_ok=True)
     if inputs:
@@ -355,7 +376,7 @@ def main():
     # Figures
     points, spans = read_points(merged)
     files = sorted({key[0] for key in points})
-    listed = {f for folder in tests for f in sources(folder / "test.f") if f.startswith("rtl/")}
+    listed = {f for test in tests for f in sources(test.filelist) if f.startswith("rtl/")}
     unmeasured = sorted(listed - set(files))
     raw = measure(points, spans)
     # A subset of the tests leaves some waivers unused, which is no fault

@@ -357,4 +357,43 @@ package cdm_env_pkg;
     endtask
   endclass
 
+  // ===========================================================================
+  // Test base
+  // ===========================================================================
+  // Every top-level test derives from this class and is built into the one
+  // testbench. The free interfaces reach no DUT port and serve checker
+  // self-tests that drive a stream themselves.
+  virtual class cdm_top_test;
+    string             name;
+    longint            watchdog_cycles;
+    virtual cdm_pin_if pins;
+    virtual cdm_apb_if apb_vif;
+    virtual cdm_ts_if  ts_vif;
+    virtual cdm_pin_if free_pins;
+    virtual cdm_ts_if  free_ts;
+
+    function new(string name);
+      this.name = name;
+      watchdog_cycles = 64'd24_000_000;
+    endfunction
+
+    function void connect(virtual cdm_pin_if pins, virtual cdm_apb_if apb_vif,
+                          virtual cdm_ts_if ts_vif, virtual cdm_pin_if free_pins,
+                          virtual cdm_ts_if free_ts);
+      this.pins = pins;
+      this.apb_vif = apb_vif;
+      this.ts_vif = ts_vif;
+      this.free_pins = free_pins;
+      this.free_ts = free_ts;
+    endfunction
+
+    // An environment on the DUT's interfaces
+    function cdm_top_env new_env();
+      cdm_top_env env = new(name, pins, apb_vif, ts_vif);
+      return env;
+    endfunction
+
+    pure virtual task body();
+  endclass
+
 endpackage

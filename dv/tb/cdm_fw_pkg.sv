@@ -242,13 +242,10 @@ package cdm_fw_pkg;
       apb.read_expect(ED_SEED, 32'(config_h.dispersal_seed), ED_SEED_ED_SEED_MASK);
       apb.read_expect(TPS_SYNC, 32'(config_h.tps_sync), TPS_SYNC_TPS_SYNC_WORD_MASK);
 
-      // An unassigned offset and a reserved window
+      // An unassigned offset and the read-only capture buffer
       apb.write('h1C, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
       apb.read_expect(TX_CFG, tx_cfg, rw_mask(TX_CFG));
-      begin
-        logic [31:0] data;
-        apb.read(RESERVED_CAPTURE_BASE, data, APB_ERROR);
-      end
+      apb.write(TABLE_CAPTURE_BASE, 32'h0, 4'hF, APB_ERROR);
 
       apb.write(
           IRQ_ENABLE,

@@ -1,13 +1,11 @@
 // =============================================================================
-// cdm_tb_bench.sv : DUT, boundary monitor, port assertions and watchdog
+// cdm_tb_bench.sv : DUT, boundary monitor and port assertions
 // =============================================================================
 
 module cdm_tb_bench
   import cdm_pkg::*;
   import cdm_mon_pkg::*;
-#(
-    parameter longint WATCHDOG_CYCLES = 64'd20_000_000
-) (
+(
     input logic clk,
     cdm_pin_if pins,
     cdm_apb_if apb,
@@ -76,19 +74,6 @@ module cdm_tb_bench
       .i_dec_valid     (dut.dec_valid),
       .i_dec           (dut.dec)
   );
-
-  // ---------------------------------------------------------------------------
-  // Watchdog
-  // ---------------------------------------------------------------------------
-  longint cycles = 0;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles == WATCHDOG_CYCLES) begin
-      boundary_stats().report();
-      $fatal(1, "watchdog: %0d cycles without an end of test", cycles);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Port assertions

@@ -284,7 +284,7 @@ module cdm_tb_boundary_mon
 
   final begin
     boundary_stats().report();
-    $display("Soft metrics: %s", soft_checker.summary());
+    if (soft_checker != null) $display("Soft metrics: %s", soft_checker.summary());
     if (bit_checker_h != null) $display("Decoded bits: %s", bit_checker_h.summary());
   end
 

@@ -1,19 +1,21 @@
 // =============================================================================
-// tb.sv : table checks reject a bad continual-pilot set
+// test.svh : table checks reject a bad continual-pilot set
 // =============================================================================
 
-module tb;
-  import cdm_pkg::*;
-  import cdm_tx_pkg::*;
+class tb_bad_tables extends cdm_top_test;
 
-  cdm_tables   tables;
-  int unsigned errors = 0;
-  int          broken_good;
-  int          broken_bad;
+  function new();
+    super.new("tb_bad_tables");
+  endfunction
 
-  initial begin
+  task body();
+    cdm_tables   tables;
+    int unsigned errors = 0;
+    int          broken_good;
+    int          broken_bad;
+
     // the team's sets pass every rule
-    tables = new("dv/tests/cases");
+    tables = new(TABLES_DIR);
     tables.expect_broken = 1'b1;
     broken_good = tables.check();
     if (broken_good != 0) begin
@@ -31,7 +33,5 @@ module tb;
     end
 
     if (errors == 0) $display("TEST PASSED");
-    $finish;
-  end
-
-endmodule
+  endtask
+endclass

@@ -1,23 +1,16 @@
 // =============================================================================
-// tb.sv : self-check of the soft-metric soft_check and scoreboard
+// test.svh : self-check of the soft-metric soft_check and scoreboard
 // =============================================================================
 
-module tb;
-  import cdm_pkg::*;
-  import cdm_tx_pkg::*;
-  import cdm_ts_pkg::*;
-  import cdm_mon_pkg::*;
-
-  localparam string TABLES_DIR = "dv/tests/cases";
-
+// The sink checks run on the free interfaces, which this test drives in
+// place of the DUT.
+class tb_checkers extends cdm_top_test;
   cdm_tables tables;
   int        errors = 0;
 
-  logic      clk = 1'b0;
-  always #1 clk = ~clk;
-
-  cdm_pin_if pins (.clk(clk));
-  cdm_ts_if ts (.clk(clk));
+  function new();
+    super.new("tb_checkers");
+  endfunction
 
   function automatic void expect_equal(string what, int seen, int expected);
     if (seen != expected) begin
@@ -210,7 +203,7 @@ module tb;
     cdm_tx_config  config_h = new(tables);
     cdm_ofdm_tx    tx = new(config_h);
     cdm_scoreboard scoreboard = new(tx);
-    cdm_ts_sink    sink = new(ts, pins, scoreboard, 9);
+    cdm_ts_sink    sink = new(free_ts, free_pins, scoreboard, 9);
     real           cell_re                             [];
     real           cell_im                             [];
     cell_e         types                               [];
@@ -220,8 +213,8 @@ module tb;
     while (tx.packets.size() < 8) tx.build_symbol(cell_re, cell_im, types);
     scoreboard.quiet = 1'b1;
     sink.quiet = 1'b1;
-    pins.rst_n = 1'b1;
-    ts.tvalid = 1'b0;
+    free_pins.rst_n = 1'b1;
+    free_ts.tvalid = 1'b0;
     fork
       sink.drive();
       sink.monitor();
@@ -231,25 +224,25 @@ module tb;
       length  = (p == 5) ? 100 : PACKET_BYTES;
       planted = 1'b0;
       for (int b = 0; b < length; b++) begin
-        @(negedge clk);
-        ts.tvalid = 1'b1;
-        ts.tdata  = packet_byte(tx.packets[p], b);
-        ts.tlast  = (b == length - 1);
-        ts.tuser  = {1'b0, b == 0};
+        @(negedge free_ts.clk);
+        free_ts.tvalid = 1'b1;
+        free_ts.tdata  = packet_byte(tx.packets[p], b);
+        free_ts.tlast  = (b == length - 1);
+        free_ts.tuser  = {1'b0, b == 0};
         forever begin
-          @(posedge clk);
-          if (ts.tready) break;
-          @(negedge clk);
+          @(posedge free_ts.clk);
+          if (free_ts.tready) break;
+          @(negedge free_ts.clk);
           if (p == 3 && b >= 10 && !planted) begin
-            ts.tdata = ~ts.tdata;
+            free_ts.tdata = ~free_ts.tdata;
             planted  = 1'b1;
           end
         end
       end
     end
-    @(negedge clk);
-    ts.tvalid = 1'b0;
-    repeat (4) @(posedge clk);
+    @(negedge free_ts.clk);
+    free_ts.tvalid = 1'b0;
+    repeat (4) @(posedge free_ts.clk);
     $display("sink: %0d errors, %s", sink.errors, scoreboard.summary());
     expect_equal("packets taken", sink.packets_taken, 5);
     if (sink.errors < 2) begin
@@ -259,7 +252,7 @@ module tb;
     expect_equal("scoreboard errors", scoreboard.errors, 1);
   endtask
 
-  initial begin
+  task body();
     tables = new(TABLES_DIR);
     errors += tables.check();
     check_metrics();
@@ -272,7 +265,5 @@ module tb;
     check_bits();
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
-    $finish;
-  end
-
-endmodule
+  endtask
+endclass

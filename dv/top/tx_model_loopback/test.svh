@@ -1,18 +1,17 @@
 // =============================================================================
-// tb.sv : transmitter and channel captures for the reference receiver
+// test.svh : transmitter and channel captures for the reference receiver
 // =============================================================================
 
-module tb;
-  import cdm_pkg::*;
-  import cdm_tx_pkg::*;
-  import cdm_chan_pkg::*;
-
-  localparam string TABLES_DIR = "dv/tests/cases";
+class tx_model_loopback extends cdm_top_test;
   localparam longint SAMPLE_LIMIT = 64'd20_000_000;
 
   string     outdir;
   cdm_tables tables;
   int        errors = 0;
+
+  function new();
+    super.new("tx_model_loopback");
+  endfunction
 
   // ---------------------------------------------------------------------------
   // One capture
@@ -35,7 +34,7 @@ module tb;
     end
   endtask
 
-  initial begin
+  task body();
     cdm_tx_config  config_h;
     cdm_adc_source source;
 
@@ -87,7 +86,5 @@ module tb;
 
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
-    $finish;
-  end
-
-endmodule
+  endtask
+endclass

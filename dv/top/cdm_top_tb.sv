@@ -1,0 +1,74 @@
+// =============================================================================
+// cdm_top_tb.sv : top-level testbench, one build for every test
+// =============================================================================
+
+module tb;
+  import cdm_mon_pkg::*;
+  import cdm_env_pkg::*;
+  import cdm_top_tests_pkg::*;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  cdm_pin_if pins (.clk(clk));
+  cdm_apb_if apb (.clk(clk));
+  cdm_ts_if ts (.clk(clk));
+  cdm_pin_if free_pins (.clk(clk));
+  cdm_ts_if free_ts (.clk(clk));
+
+  cdm_tb_bench u_bench (
+      .clk (clk),
+      .pins(pins),
+      .apb (apb),
+      .ts  (ts)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  cdm_top_test test;
+  longint      cycles = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (test != null && test.watchdog_cycles > 0 && cycles == test.watchdog_cycles) begin
+      boundary_stats().report();
+      $fatal(1, "watchdog: %0d cycles without an end of test", cycles);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test choice
+  // ---------------------------------------------------------------------------
+  // +list_tests prints every registered name and ends, which the test runner
+  // uses as the build step.
+  initial begin
+    string name;
+    string names[$];
+
+    pins.rst_n = 1'b0;
+    free_pins.rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", name)) name = "";
+    test = create(name, names);
+
+    if ($test$plusargs("list_tests")) begin
+      foreach (names[i]) $display("REGISTERED %s", names[i]);
+      $finish;
+    end
+    if (test == null) begin
+      $fatal(1, "no test named '%s' (+test=<name>), registered: %s", name, join_names(names));
+    end
+
+    $display("test %s", name);
+    test.connect(pins, apb, ts, free_pins, free_ts);
+    test.body();
+    $finish;
+  end
+
+  function automatic string join_names(string names[$]);
+    string text = "";
+    foreach (names[i]) text = {text, (i == 0) ? "" : " ", names[i]};
+    return text;
+  endfunction
+
+endmodule
