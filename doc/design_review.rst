@@ -32,8 +32,8 @@ does.
    R5    Serious   A 5° phase hit on one symbol. Correcting by the           The rotator corrects by the accumulated phase c_s, and    trk_rot
                    increment moves the error to the next symbol. A window    the pre-pass bins are turned by the window ramp before
                    move puts a 2.6 rad slope into z_p.                       z_p is formed.
-   R6    Serious   Outer sync locks three packets after a 0xB8, and up to    Lock needs a confirmed 0xB8, which starts a free-running  outer_stream
-                   seven packets leave wrongly descrambled. An               packet counter. The descrambler restarts from the
+   R6    Serious   Outer sync locks three packets after a 0xB8, and up to    A confirmed 0xB8 starts a free-running packet counter.    outer_stream
+                   seven packets leave wrongly descrambled. An               The descrambler restarts from the
                    uncorrectable packet carrying the 0xB8 stops the          counter, sync bytes leave as 0x47, and output begins
                    restart.                                                  with the first whole group after the Forney
                                                                              deinterleaver has filled.

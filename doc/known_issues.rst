@@ -91,9 +91,6 @@ is empty.
                                                twiddle stage adds two products and a rounding constant.
                                                Synthesis meets the clock, but the stages break the rule of
                                                one 32-bit add per register stage.
-   Outer sync needs eight confirmations        Lock needs a 0xB8 eight packets after another, so
-                                               ``OUTER_CFG.sync_confirm`` below 8 has no effect, and outer
-                                               sync takes up to about 17 packets plus the Forney fill.
    Survivor memory size                        The Viterbi traceback keeps 512 steps, where the plan named
                                                128, because a 128-step traceback lost BER at rates 5/6 and
                                                7/8.

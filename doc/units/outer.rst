@@ -63,20 +63,39 @@ backpressure and carries at most one bit every 4 clocks.
 ==============
 
 Every bit position of the 1632-bit packet period has one entry in a hunting
-memory of 1632 x 8 bits. On each bit the last eight bits, MSB first, are
+memory of 1632 x 9 bits. On each bit the last eight bits, MSB first, are
 compared with 0x47 and 0xB8 and the entry of the current position is read and
 written back. An entry holds the number of consecutive sync bytes at that
-position (saturating at 15) and the number of packets since the last 0xB8 of
-the run. A byte that is neither sync value clears the entry.
+position (saturating at 15) and the state of a packet counter for that
+position. A byte that is neither sync value clears the entry.
 
-Lock is declared on a 0xB8 at a position where the previous 0xB8 of the same
-run lies exactly eight packets earlier and at least ``i_sync_confirm`` sync
-bytes precede it. Because of the first condition at least eight sync bytes
-always precede lock, so ``i_sync_confirm`` below 8 has no further effect. A
-single 0x47 corrupted into 0xB8 therefore never sets the group phase. The
-locking 0xB8 starts packet 0 of a group and sets the packet counter, which
-then counts modulo 8 on every packet and is never corrected by a received
-byte.
+Lock is declared on the sync byte, of either value, that brings the count of
+consecutive sync bytes at one position to ``i_sync_confirm`` (0 acts as 1).
+The locking byte starts a packet, and the packet counter of its entry is
+carried into lock.
+
+The packet counter counts packets modulo 8 and holds two flags, phased and
+confirmed. It is stepped on every sync byte of its position, before lock in
+the hunting entry and after lock at every sync position, by the rules below.
+
+.. table:: Packet counter step
+
+   ==============================  ============================================================
+   Sync byte and counter state     Next state
+   ==============================  ============================================================
+   Any byte but 0xB8, or any       Count advances by 1 if phased, flags unchanged
+   byte while confirmed
+   0xB8, not phased                Phased, count 0
+   0xB8, phased, count 7           Confirmed, count 0
+   0xB8, phased, other count       Phased again, count 0, not confirmed
+   ==============================  ============================================================
+
+The first 0xB8 therefore phases the counter, and a 0xB8 exactly eight packets
+later confirms it. Count 0 marks packet 0 of a group. A confirmed counter
+counts on every packet and is never corrected by a received byte, so a lost
+0xB8 or a 0x47 corrupted into 0xB8 after confirmation has no effect. Before
+confirmation a 0xB8 at any other count phases the counter again, so a single
+0x47 corrupted into 0xB8 never reaches the output.
 
 While locked, the byte at each sync position is checked. A byte that is
 neither sync value is a miss, and a sync byte of either value clears the miss
@@ -100,10 +119,12 @@ on branch 0. The eleven delayed branches share one memory of 1122 bytes with
 one pointer per branch, and branch 11 passes straight through.
 
 The fill count restarts at lock. Output begins with the first codeword that
-starts a group and whose bytes all arrived after lock. This is the codeword
-of the locking 0xB8 itself, which leaves the deinterleaver 2244 bytes after
-lock. From then on every codeword leaves, correct or flagged, until sync is
-lost or a restart arrives.
+starts a group and whose bytes all arrived after lock, once the packet
+counter is confirmed. Because every codeword is delayed by 11 packets, this
+is decided at the sync byte of packet n + 11 for codeword n. From then on
+every codeword leaves, correct or flagged, until sync is lost or a restart
+arrives. A lock on data bytes that happen to match a sync value is never
+confirmed and produces no output.
 
 5. Reed-Solomon decoder
 =======================
@@ -198,7 +219,7 @@ The unit reads the following register fields.
    ==============  ======  ===========================================================
    Field           Bits    Use
    ==============  ======  ===========================================================
-   sync_confirm    4       Sync bytes before lock, effective minimum 8
+   sync_confirm    4       Consecutive sync bytes at one position for lock, 0 acts as 1
    sync_miss       4       Consecutive missed sync bytes that lose sync, 0 acts as 1
    ed_seed         15      Descrambler seed, sampled at every group start
    ==============  ======  ===========================================================
@@ -232,7 +253,7 @@ on.
    ====================  =============  ========================================
    Memory                Size           Use
    ====================  =============  ========================================
-   Hunting memory        1632 x 8       One entry per bit position
+   Hunting memory        1632 x 9       One entry per bit position
    Deinterleaver         1122 x 8       Eleven delay lines
    Codeword memory       612 x 8        Three codeword slots
    Packet FIFO           3008 x 10      16 packets
@@ -252,11 +273,15 @@ The unit handles the following cases.
    ============================================  =================================================
    Codeword with more than 8 byte errors         Flagged, payload uncorrected, TEI set
    0xB8 byte of a group start destroyed          Counter runs on, the group is descrambled right
-   0x47 corrupted into 0xB8 before lock          Cannot lock, the following 0xB8 is 3 packets off
+   0x47 corrupted into 0xB8 before confirmation  Counter phased again by the next 0xB8, output
+                                                 waits for its confirmation
    Fewer than ``i_sync_miss`` missed sync bytes  Packets continue, sync byte corrected by RS
    ``i_sync_miss`` consecutive misses            Sync lost at a codeword boundary
    ``restart`` on a bit                          Lock, counter and fill restart, partial codeword
                                                  discarded
+   Data bytes matching a sync value              With a low ``i_sync_confirm`` lock may be
+                                                 declared on data, never confirmed, and lost
+                                                 after ``i_sync_miss`` misses
    FIFO full at a first byte                     Whole packet dropped and counted
    Flush during output                           Packet on the bus completes, stored packets are
                                                  delivered, a partly written packet is discarded
@@ -267,8 +292,9 @@ The unit handles the following cases.
 
 The RTL carries concurrent assertions for the bit spacing of 4 clocks, the
 AXI4-Stream hold rules, the output queue and packet count bounds, whole-packet
-admission, the FIFO state after a flush, the sync byte on branch 0, output
-starting at a group start, a stage receiving a codeword only when idle, a
+admission, the FIFO state after a flush, the sync byte on branch 0, lock on a
+sync byte, a confirmed packet counter that only advances, output starting at a
+group start, a stage receiving a codeword only when idle, a
 constant error flag within a packet and a 0x47 output sync byte.
 
 13. Verification
@@ -291,13 +317,17 @@ and in Verilator.
                        the bus, four stored and one partial, flush of a partial packet alone,
                        long flush of a full FIFO, random flushes of 1 to 4 clocks, reset in
                        mid-traffic
-   ``outer_stream``    Full unit on 842,174 bits in 11 segments: lock at all 8 group phases,
-                       restarts after gaps that are not multiples of 8 (once 126 packets with
-                       sync bytes still in step), random correctable and uncorrectable
-                       codewords, 0xB8 of a group destroyed, 0x47 turned into 0xB8 before and
-                       after lock, two missed sync bytes, flush with a packet on the bus and
-                       two stored, reset with a packet on the bus, loss of sync in noise.
-                       Every packet is compared with the model.
+   ``outer_stream``    Full unit on 1,083,782 bits in 12 segments: lock at all 8 group phases
+                       with ``i_sync_confirm`` of 1, 3 and 8 in turn, restarts after gaps that
+                       are not multiples of 8 (once 126 packets with sync bytes still in
+                       step), 150 packets hunted from a random bit with ``i_sync_confirm`` 1
+                       (locks on data, lost, then found), random correctable and
+                       uncorrectable codewords, 0xB8 of a group destroyed, 0x47 turned into
+                       0xB8 before lock, after the first 0xB8 and after confirmation, two
+                       missed sync bytes, flush with a packet on the bus and two stored, reset
+                       with a packet on the bus, loss of sync in noise. The model runs the
+                       hunt on every bit position by the rules of section 3. Every packet is
+                       compared with the model.
    ==================  =========================================================================
 
 The results are listed below.
@@ -312,7 +342,7 @@ The results are listed below.
                                                              stopped sink, 1 of 1 at a full FIFO
    ``outer_pfifo``     Packets equal to the flush model      347 delivered (seed 1), 61 partial
                                                              packets lost in 728 flush clocks
-   ``outer_stream``    Packets equal to the model            240 received, 0 mismatches,
+   ``outer_stream``    Packets equal to the model            406 received, 0 mismatches,
                                                              0 unflagged wrong
    ``outer_stream``    Packets lost at the flush             0, the bus packet and 2 stored
                                                              packets delivered

@@ -30,6 +30,7 @@ module cdm_outer
   logic               sync_first;
   logic               lock_start;
   logic [GROUP_W-1:0] group;
+  logic               group_valid;
   logic               lock;
 
   cdm_outer_sync u_sync (
@@ -45,6 +46,7 @@ module cdm_outer
       .o_byte_first  (sync_first),
       .o_lock_start  (lock_start),
       .o_group       (group),
+      .o_group_valid (group_valid),
       .o_lock        (lock)
   );
 
@@ -67,6 +69,7 @@ module cdm_outer
       .i_byte_first (sync_first),
       .i_lock_start (lock_start),
       .i_group      (group),
+      .i_group_valid(group_valid),
       .o_valid      (forney_valid),
       .o_byte       (forney_byte),
       .o_first      (forney_first),

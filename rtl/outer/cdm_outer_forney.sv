@@ -15,6 +15,7 @@ module cdm_outer_forney
     input  logic               i_byte_first,
     input  logic               i_lock_start,
     input  logic [GROUP_W-1:0] i_group,
+    input  logic               i_group_valid,
     output logic               o_valid,
     output logic [        7:0] o_byte,
     output logic               o_first,
@@ -60,10 +61,11 @@ module cdm_outer_forney
   assign out_group = i_group + GROUP_SHIFT;
   assign stored    = (32'(branch) < STORED_BRANCHES);
 
-  // Output starts at the first group start whose bytes all arrived after lock
+  // Output starts at the first group start whose bytes all arrived after lock,
+  // once the packet counter is confirmed
   always_comb begin
     emit = emit_r && !i_lock_start;
-    if (i_byte_first && (32'(fill) == FORNEY_DELAY) && (out_group == '0)) begin
+    if (i_byte_first && i_group_valid && (32'(fill) == FORNEY_DELAY) && (out_group == '0)) begin
       emit = 1'b1;
     end
   end

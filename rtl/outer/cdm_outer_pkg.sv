@@ -18,6 +18,13 @@ package cdm_outer_pkg;
   localparam int unsigned MISS_W = 4;
   localparam int unsigned RUN_MAX = 15;
 
+  // Packet counter, modulo 8, phased by a 0xB8 and confirmed by the next one
+  typedef struct packed {
+    logic               phased;
+    logic               confirmed;
+    logic [GROUP_W-1:0] count;
+  } group_state_t;
+
   // ---------------------------------------------------------------------------
   // Forney deinterleaver
   // ---------------------------------------------------------------------------

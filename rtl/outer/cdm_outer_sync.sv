@@ -18,17 +18,33 @@ module cdm_outer_sync
     output logic                    o_byte_first,
     output logic                    o_lock_start,
     output logic      [GROUP_W-1:0] o_group,
+    output logic                    o_group_valid,
     output logic                    o_lock
 );
 
   // One hunting entry per bit position of the packet
   typedef struct packed {
-    logic [3:0] run;       // consecutive sync bytes, saturating
-    logic       b8_seen;   // an inverted sync byte in this run
-    logic [2:0] since_b8;  // sync bytes since that inverted one
+    logic [3:0]   run;    // consecutive sync bytes, saturating
+    group_state_t group;  // packet counter phase at this position
   } hunt_entry_t;
 
   localparam int unsigned HUNT_W = $bits(hunt_entry_t);
+
+  // Packet counter step on one sync byte. The first 0xB8 phases the counter,
+  // and a second 0xB8 eight packets later confirms it. Until then a 0xB8 off
+  // the counter's group start phases it again, so one 0x47 corrupted into
+  // 0xB8 never reaches the output. A confirmed counter is never moved.
+  function automatic group_state_t group_step(input group_state_t state, input logic inverted);
+    group_state_t next;
+    next       = state;
+    next.count = state.phased ? state.count + 1'b1 : '0;
+    if (inverted && !state.confirmed) begin
+      next.phased    = 1'b1;
+      next.confirmed = state.phased && (next.count == '0);
+      next.count     = '0;
+    end
+    return next;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Bit window
@@ -154,39 +170,34 @@ module cdm_outer_sync
   always_comb begin
     entry_new = '0;
     if (visit_sync_r) begin
-      entry_new.run = (32'(entry_old.run) == RUN_MAX) ? entry_old.run : entry_old.run + 1'b1;
-      if (visit_inverted_r) begin
-        entry_new.b8_seen  = 1'b1;
-        entry_new.since_b8 = '0;
-      end else if (entry_old.b8_seen && entry_old.since_b8 != 3'd7) begin
-        entry_new.b8_seen  = 1'b1;
-        entry_new.since_b8 = entry_old.since_b8 + 1'b1;
-      end
+      entry_new.run   = (32'(entry_old.run) == RUN_MAX) ? entry_old.run : entry_old.run + 1'b1;
+      entry_new.group = group_step(entry_old.group, visit_inverted_r);
     end
   end
 
-  // An inverted sync byte locks only when the previous one sat eight packets
-  // earlier in the same run, so one corrupted 0x47 never sets the group phase.
-  assign gain_lock = visit_r && visit_sync_r && visit_inverted_r && entry_old.b8_seen &&
-      (entry_old.since_b8 == 3'd7) && (entry_old.run >= i_sync_confirm);
+  // Lock on the sync byte that completes the confirmation run
+  logic [3:0] confirm_limit;
+
+  assign confirm_limit = (i_sync_confirm == '0) ? 4'd1 : i_sync_confirm;
+  assign gain_lock     = visit_r && visit_sync_r && (entry_new.run >= confirm_limit);
 
   // ---------------------------------------------------------------------------
   // Locked tracking
   // ---------------------------------------------------------------------------
-  logic [PACKET_BIT_W-1:0] packet_bit_r;
-  logic [PACKET_BIT_W-1:0] packet_bit_nxt;
-  logic [      MISS_W-1:0] miss_r;
-  logic [      MISS_W-1:0] miss_nxt;
-  logic [     GROUP_W-1:0] group_r;
-  logic [     GROUP_W-1:0] group_nxt;
-  logic [      MISS_W-1:0] miss_limit;
-  logic                    track;
-  logic                    sync_slot;
-  logic                    byte_done;
-  logic                    byte_valid_nxt;
-  logic                    byte_first_nxt;
-  logic                    lock_start_nxt;
-  logic [             7:0] byte_nxt;
+  logic         [PACKET_BIT_W-1:0] packet_bit_r;
+  logic         [PACKET_BIT_W-1:0] packet_bit_nxt;
+  logic         [      MISS_W-1:0] miss_r;
+  logic         [      MISS_W-1:0] miss_nxt;
+  group_state_t                    group_r;
+  group_state_t                    group_nxt;
+  logic         [      MISS_W-1:0] miss_limit;
+  logic                            track;
+  logic                            sync_slot;
+  logic                            byte_done;
+  logic                            byte_valid_nxt;
+  logic                            byte_first_nxt;
+  logic                            lock_start_nxt;
+  logic         [             7:0] byte_nxt;
 
   assign miss_limit = (i_sync_miss == '0) ? MISS_W'(1) : i_sync_miss;
   assign track      = i_bit_valid && !i_bit.restart && locked_r;
@@ -215,7 +226,7 @@ module cdm_outer_sync
 
     if (track) begin
       if (sync_slot) begin
-        group_nxt = group_r + 1'b1;
+        group_nxt = group_step(group_r, is_inverted);
         if (is_sync) begin
           miss_nxt = '0;
         end else begin
@@ -230,11 +241,11 @@ module cdm_outer_sync
     if (gain_lock) begin
       locked_nxt     = 1'b1;
       miss_nxt       = '0;
-      group_nxt      = '0;
+      group_nxt      = entry_new.group;
       byte_valid_nxt = 1'b1;
       byte_first_nxt = 1'b1;
       lock_start_nxt = 1'b1;
-      byte_nxt       = SYNC_BYTE_INVERTED;
+      byte_nxt       = visit_inverted_r ? SYNC_BYTE_INVERTED : SYNC_BYTE;
     end
 
     if (lose_lock || (i_bit_valid && i_bit.restart)) begin
@@ -268,8 +279,9 @@ module cdm_outer_sync
     end
   end
 
-  assign o_group = group_r;
-  assign o_lock  = locked_r;
+  assign o_group       = group_r.count;
+  assign o_group_valid = group_r.confirmed;
+  assign o_lock        = locked_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -290,13 +302,24 @@ module cdm_outer_sync
   assert property (p_no_lock_while_locked)
   else $error("cdm_outer_sync: lock decided while already locked");
 
-  property p_first_is_group_zero_at_lock;
+  property p_lock_on_sync_byte;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) o_lock_start |-> o_byte_first && o_byte_valid
-        && (o_group == '0);
+        && (o_byte == SYNC_BYTE || o_byte == SYNC_BYTE_INVERTED);
   endproperty
-  a_first_is_group_zero_at_lock :
-  assert property (p_first_is_group_zero_at_lock)
-  else $error("cdm_outer_sync: lock start is not a group start");
+  a_lock_on_sync_byte :
+  assert property (p_lock_on_sync_byte)
+  else $error("cdm_outer_sync: lock start is not a sync byte");
+
+  // A confirmed counter advances by one packet and is never moved
+  property p_confirmed_counter_runs;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) track && sync_slot && group_r.confirmed
+        |=> group_r.confirmed && (group_r.count == $past(
+        group_r.count
+    ) + 1'b1);
+  endproperty
+  a_confirmed_counter_runs :
+  assert property (p_confirmed_counter_runs)
+  else $error("cdm_outer_sync: confirmed packet counter moved");
 `endif
 
 endmodule

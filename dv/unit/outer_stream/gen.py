@@ -24,7 +24,9 @@ FLAG_STALL = 8
 FLAG_RESET = 16
 
 PHASE_ORDER = [3, 0, 5, 1, 6, 2, 7, 4]
+CONFIRM_ORDER = [1, 3, 8]
 PHASE_SEGMENT_PACKETS = 42
+HUNT_PACKETS = 150
 ERROR_PACKETS = 64
 FLUSH_PACKETS = 54
 NOISE_PACKETS = 10
@@ -45,13 +47,16 @@ def main():
     # Segment plan on one transmitted stream
     # -------------------------------------------------------------------------
     # Each phase segment starts just before a packet of the given group phase
-    # and ends inside a packet. The gap to the next one is a packet count that
-    # is not a multiple of 8, and once exactly 126 packets with the sync bytes
-    # still 1632 bits apart.
+    # and ends inside a packet, with sync_confirm cycling through 1, 3 and 8.
+    # At sync_confirm 1 the segment starts a few bits before the sync byte,
+    # because data bytes would lock first. The gap to the next segment is a
+    # packet count that is not a multiple of 8, and once exactly 126 packets
+    # with the sync bytes still 1632 bits apart.
     segments = []
     packet = 2
     plan = PHASE_ORDER[:4] + [None] + PHASE_ORDER[4:]
-    for phase in plan:
+    for number, phase in enumerate(plan):
+        confirm = CONFIRM_ORDER[number % len(CONFIRM_ORDER)]
         if phase is None:
             # The review case: 126 packets dropped, sync bytes still in step
             start = segments[-1]["end"] + 126 * ref.PACKET_BITS
@@ -59,14 +64,24 @@ def main():
         else:
             while packet % ref.GROUP != phase:
                 packet += 1
-            start = packet * ref.PACKET_BITS - int(rng.integers(1, ref.PACKET_BITS))
+            lead = int(rng.integers(8, 40)) if confirm == 1 else int(rng.integers(1, ref.PACKET_BITS))
+            start = packet * ref.PACKET_BITS - lead
         end = (packet + PHASE_SEGMENT_PACKETS) * ref.PACKET_BITS + int(rng.integers(8, 1600))
-        segments.append({"start": start, "end": end, "confirm": 3, "miss": 4,
+        segments.append({"start": start, "end": end, "confirm": confirm, "miss": 4,
                          "seed": STANDARD_SEED,
                          "kind": "gap of 126" if phase is None else f"phase {phase}"})
         packet = end // ref.PACKET_BITS + int(rng.integers(3, 7))
         if (packet - end // ref.PACKET_BITS) % ref.GROUP == 0:
             packet += 1
+
+    # sync_confirm 1 from a random bit, so that data bytes lock and lose sync
+    # before the sync bytes are found
+    start = packet * ref.PACKET_BITS + int(rng.integers(0, ref.PACKET_BITS))
+    end = start + HUNT_PACKETS * ref.PACKET_BITS
+    segments.append({"start": start, "end": end, "confirm": 1, "miss": 2,
+                     "seed": STANDARD_SEED, "kind": "hunt through data"})
+    packet = end // ref.PACKET_BITS + 3
+    hunt_segments = len(plan) + 1
 
     # One phase segment ends in a reset instead of a restart alone
     segments[6]["reset"] = True
@@ -94,7 +109,7 @@ def main():
     # Codeword errors
     # -------------------------------------------------------------------------
     errors = {}
-    for segment in segments[:len(plan)]:
+    for segment in segments[:hunt_segments]:
         first = -(-segment["start"] // ref.PACKET_BITS)
         last = segment["end"] // ref.PACKET_BITS
         for index in range(first, last):
@@ -102,6 +117,11 @@ def main():
                 errors[index] = random_errors(rng, int(rng.integers(1, 9)))
         bad = int(rng.integers(first + 30, last - 11))
         errors[bad] = random_errors(rng, int(rng.integers(9, 20)))
+
+    # A 0x47 turned into 0xB8 after the first 0xB8, before it is confirmed
+    phase_zero = next(s for s in segments if s["kind"] == "phase 0")
+    false_b8 = -(-phase_zero["start"] // ref.PACKET_BITS) + 3
+    errors[false_b8] = [(0, ref.SYNC ^ ref.SYNC_INVERTED)]
 
     # Inverted sync byte before lock, at group phase 5
     errors[error_first + 3] = [(0, ref.SYNC ^ ref.SYNC_INVERTED)]
@@ -171,9 +191,11 @@ def main():
               f"{len(emitted)} packets, {status['uncorrectable']} uncorrectable")
 
     assert all(len(e["packets"]) >= ref.GROUP for e in expected)
-    assert {e["lock"] % ref.GROUP for e in expected if e["lock"] is not None} == {0}
     phases = {-(-s["start"] // ref.PACKET_BITS) % ref.GROUP for s in segments[:len(plan)]}
     assert phases == set(range(ref.GROUP)), phases
+    assert {s["confirm"] for s in segments} >= set(CONFIRM_ORDER)
+    hunt = expected[len(plan)]
+    assert hunt["lock"] == -1 and hunt["packets"], "the hunt segment never locked on data"
 
     (outdir / "stim.hex").write_text("".join(f"{f:02x}\n" for f in flags))
     (outdir / "stim_count.txt").write_text(f"{len(flags)} {len(config)}\n")

@@ -113,87 +113,144 @@ def rs_decode(received):
 
 
 # -----------------------------------------------------------------------------
+# Sync search and packet counter
+# -----------------------------------------------------------------------------
+def group_step(state, inverted):
+    # state is (phased, confirmed, count). The first 0xB8 phases the counter,
+    # a 0xB8 eight packets later confirms it, any other 0xB8 before that
+    # phases it again, and a confirmed counter only counts.
+    phased, confirmed, count = state
+    count = (count + 1) % GROUP if phased else 0
+    if inverted and not confirmed:
+        return (True, phased and count == 0, 0)
+    return (phased, confirmed, count)
+
+
+EMPTY_GROUP = (False, False, 0)
+
+
+def find_locks(bits, confirm, miss):
+    # Runs the bit-position hunt and the locked check over one segment that
+    # starts with a restart. Returns one (lock bit, packet states, lost) per
+    # lock: lock bit is the segment offset of the last bit of the locking
+    # sync byte, packet states the counter state after each checked sync byte
+    # (entry 0 is the locking byte) and lost whether sync was lost.
+    length = len(bits)
+    values = np.zeros(length, dtype=np.int32)
+    for shift in range(8):
+        values[7:] |= bits[7 - shift:length - shift].astype(np.int32) << shift
+    sync = (values == SYNC) | (values == SYNC_INVERTED)
+    sync[:7] = False
+    confirm_limit = max(confirm, 1)
+    miss_limit = max(miss, 1)
+
+    episodes = []
+    entries = [(0, EMPTY_GROUP)] * PACKET_BITS
+    position, first_pass = 0, True
+    n = 0
+    while n < length:
+        fresh = first_pass
+        hit = bool(sync[n]) and not (fresh and position < 7)
+        old = (0, EMPTY_GROUP) if fresh else entries[position]
+        if hit:
+            new = (min(old[0] + 1, RUN_MAX), group_step(old[1], values[n] == SYNC_INVERTED))
+        else:
+            new = (0, EMPTY_GROUP)
+        entries[position] = new
+        if position == PACKET_BITS - 1:
+            position, first_pass = 0, False
+        else:
+            position += 1
+        if not (hit and new[0] >= confirm_limit):
+            n += 1
+            continue
+
+        # Locked: the sync byte of every following packet is checked
+        lock_bit = n
+        states = [new[1]]
+        misses = 0
+        lost = False
+        slot = lock_bit + PACKET_BITS
+        while slot < length:
+            if sync[slot]:
+                misses = 0
+            else:
+                misses += 1
+            states.append(group_step(states[-1], values[slot] == SYNC_INVERTED))
+            if misses >= miss_limit:
+                lost = True
+                break
+            slot += PACKET_BITS
+        episodes.append((lock_bit, states, lost))
+        if not lost:
+            break
+        n = slot + 1
+        position, first_pass = 0, True
+    return episodes
+
+
+# -----------------------------------------------------------------------------
 # Expected receiver output for one segment
 # -----------------------------------------------------------------------------
 def segment_output(bits, start, confirm, miss, seed):
     # bits: the segment's received bits, which begin at transmitted bit start.
-    # Returns the emitted packets as (packet index, flagged, bytes) and the
-    # status sums.
+    # Returns the emitted packets as (transmitted packet index, flagged,
+    # bytes), the status sums and the transmitted index of the packet whose
+    # sync byte locked, or None. A lock off the packet grid gives index -1.
     length = len(bits)
-
-    def byte_at(stream_index):
-        offset = 8 * stream_index - start
-        value = 0
-        for bit in bits[offset:offset + 8]:
-            value = (value << 1) | int(bit)
-        return value
-
-    def slot_visible(slot, width):
-        offset = PACKET_BITS * slot - start
-        return offset >= 0 and offset + width <= length
-
-    first = -(-start // PACKET_BITS)
-    miss_limit = max(miss, 1)
-
-    # Hunting at the sync positions
-    run, b8_seen, since = 0, False, 0
-    lock = None
-    slot = first
-    while slot_visible(slot, 8):
-        value = byte_at(CODEWORD_BYTES * slot)
-        if value in (SYNC, SYNC_INVERTED):
-            if value == SYNC_INVERTED and b8_seen and since == 7 and run >= confirm:
-                lock = slot
-                break
-            run = min(run + 1, RUN_MAX)
-            if value == SYNC_INVERTED:
-                b8_seen, since = True, 0
-            elif b8_seen and since != 7:
-                since += 1
-            else:
-                b8_seen = False
-        else:
-            run, b8_seen, since = 0, False, 0
-        slot += 1
-
     emitted = []
     status = {"packets": 0, "bytes": 0, "bits": 0, "uncorrectable": 0}
-    if lock is None:
-        return emitted, status, None
-
-    # Tracking: a slot's sync byte is checked, then its bytes flow
-    misses = 0
-    slot = lock + 1
-    end_slot = lock + 1
-    while slot_visible(slot, PACKET_BITS):
-        value = byte_at(CODEWORD_BYTES * slot)
-        if value in (SYNC, SYNC_INVERTED):
-            misses = 0
-        else:
-            misses += 1
-            if misses >= miss_limit:
-                break
-        slot += 1
-        end_slot = slot
-
     sequence = group_sequence(seed)
-    for codeword_index in range(lock, end_slot - DEINTERLEAVER_PACKETS):
-        received = bytes(
-            byte_at(CODEWORD_BYTES * codeword_index + k + CODEWORD_BYTES * (k % BRANCHES))
-            for k in range(CODEWORD_BYTES))
-        fail, data, count, flipped = rs_decode(received)
-        phase = (codeword_index - lock) % GROUP
-        packet = bytearray(data)
-        packet[0] = SYNC
-        for index in range(1, PACKET_BYTES):
-            packet[index] ^= prbs_for_byte(sequence, phase, index)
-        if fail:
-            packet[1] |= TEI
-        emitted.append((codeword_index, fail, bytes(packet)))
-        status["packets"] += 1
-        if fail:
-            status["uncorrectable"] += 1
-        else:
-            status["bytes"] += count
-            status["bits"] += flipped
-    return emitted, status, lock
+    first_lock = None
+
+    for lock_bit, states, lost in find_locks(bits, confirm, miss):
+        base = lock_bit - 7
+        aligned = (start + base) % PACKET_BITS == 0
+        if first_lock is None:
+            first_lock = (start + base) // PACKET_BITS if aligned else -1
+
+        def byte_at(index, base=base):
+            offset = base + 8 * index
+            value = 0
+            for bit in bits[offset:offset + 8]:
+                value = (value << 1) | int(bit)
+            return value
+
+        # Packets passed on: a lost packet's sync byte is not passed
+        passed = len(states) - 1 if lost else len(states)
+        whole = 0
+        while whole < passed and base + PACKET_BITS * (whole + 1) <= length:
+            whole += 1
+
+        # Output from the first group start, all of whose bytes arrived after
+        # lock, once the counter is confirmed
+        first_out = None
+        for packet in range(DEINTERLEAVER_PACKETS, passed):
+            _, confirmed, count = states[packet]
+            if confirmed and (count - DEINTERLEAVER_PACKETS) % GROUP == 0:
+                first_out = packet - DEINTERLEAVER_PACKETS
+                break
+        if first_out is None:
+            continue
+
+        for codeword in range(first_out, whole - DEINTERLEAVER_PACKETS):
+            received = bytes(
+                byte_at(CODEWORD_BYTES * codeword + k + CODEWORD_BYTES * (k % BRANCHES))
+                for k in range(CODEWORD_BYTES))
+            fail, data, count, flipped = rs_decode(received)
+            phase = (codeword - first_out) % GROUP
+            packet = bytearray(data)
+            packet[0] = SYNC
+            for index in range(1, PACKET_BYTES):
+                packet[index] ^= prbs_for_byte(sequence, phase, index)
+            if fail:
+                packet[1] |= TEI
+            index = (start + base) // PACKET_BITS + codeword if aligned else -1
+            emitted.append((index, fail, bytes(packet)))
+            status["packets"] += 1
+            if fail:
+                status["uncorrectable"] += 1
+            else:
+                status["bytes"] += count
+                status["bits"] += flipped
+    return emitted, status, first_lock
