@@ -13,6 +13,7 @@ below make up its specification and its records.
 * `units/trk <units/trk.rst>`_
 * `units/chest <units/chest.rst>`_
 * `units/eqm <units/eqm.rst>`_
+* `units/tps <units/tps.rst>`_
 * `units/sdm <units/sdm.rst>`_
 * `units/vit <units/vit.rst>`_
 * `units/outer <units/outer.rst>`_

@@ -1,0 +1,6 @@
+rtl/cdm_pkg.sv
+rtl/tps/cdm_tps_pkg.sv
+rtl/tps/cdm_tps_diff.sv
+rtl/tps/cdm_tps_frame.sv
+rtl/tps/cdm_tps.sv
+dv/unit/tps_frames/tb.sv
