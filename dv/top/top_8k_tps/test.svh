@@ -1,13 +1,8 @@
 // =============================================================================
-// tb.sv : TPS frames read by firmware in 8K
+// test.svh : TPS frames read by firmware in 8K
 // =============================================================================
 
-module tb;
-  import cdm_pkg::*;
-  import cdm_regs_pkg::*;
-  import cdm_fw_pkg::*;
-  import cdm_env_pkg::*;
-
+class top_8k_tps extends cdm_top_test;
   localparam int unsigned LOCK_SYMBOLS = 100;
   localparam int unsigned TPS_SYMBOLS = 260;
   localparam int unsigned MIN_FRAMES = 2;
@@ -15,25 +10,13 @@ module tb;
   localparam int unsigned SYNC_AFTER_ESTIMATE = 2 * SYMBOLS_PER_FRAME;
   localparam int unsigned FIRST_FRAME_NUMBER = 2;
   localparam int unsigned FRAME_CONFIRM = 1;
-  localparam longint WATCHDOG = 64'd90_000_000;
 
-  logic clk = 1'b0;
-  always #1 clk = ~clk;
+  function new();
+    super.new("top_8k_tps");
+    watchdog_cycles = 64'd90_000_000;
+  endfunction
 
-  cdm_pin_if pins (.clk(clk));
-  cdm_apb_if apb (.clk(clk));
-  cdm_ts_if ts (.clk(clk));
-
-  cdm_tb_bench #(
-      .WATCHDOG_CYCLES(WATCHDOG)
-  ) u_bench (
-      .clk (clk),
-      .pins(pins),
-      .apb (apb),
-      .ts  (ts)
-  );
-
-  initial begin
+  task body();
     cdm_top_env    env;
     cdm_tps_reader tps;
     bit            locked;
@@ -42,7 +25,7 @@ module tb;
     real           limit;
     real           delay;
 
-    env = new("top_8k_tps", pins, apb, ts);
+    env = new_env();
     env.config_h.mode = MODE_8K;
     env.config_h.guard = GUARD_1_32;
     env.config_h.tps_first_frame = FIRST_FRAME_NUMBER;
@@ -61,7 +44,7 @@ module tb;
     limit = real'(TPS_SYMBOLS);
     while (env.symbols_now() < limit &&
            !(tps.frames_read >= MIN_FRAMES && tps.superframe_crossings > 0)) begin
-      repeat (env.symbol_clocks() / 4) @(posedge clk);
+      repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
       env.poll_state(state, lock);
     end
     tps.stop = 1'b1;
@@ -80,6 +63,5 @@ module tb;
       env.fail($sformatf("frame sync %.1f symbols after a valid estimate", delay));
     end
     env.finish(MIN_PACKETS);
-  end
-
-endmodule
+  endtask
+endclass

@@ -1,38 +1,21 @@
 // =============================================================================
-// tb.sv : TPS frames read by firmware in 2K
+// test.svh : TPS frames read by firmware in 2K
 // =============================================================================
 
-module tb;
-  import cdm_pkg::*;
-  import cdm_regs_pkg::*;
-  import cdm_fw_pkg::*;
-  import cdm_env_pkg::*;
-
+class top_2k_tps extends cdm_top_test;
   localparam int unsigned LOCK_SYMBOLS = 150;
   localparam int unsigned TPS_SYMBOLS = 520;
   localparam int unsigned MIN_FRAMES = 3;
   localparam int unsigned MIN_PACKETS = 24;
   localparam int unsigned SYNC_AFTER_ESTIMATE = 2 * SYMBOLS_PER_FRAME;
   localparam int unsigned FIRST_FRAME_NUMBER = 1;
-  localparam longint WATCHDOG = 64'd56_000_000;
 
-  logic clk = 1'b0;
-  always #1 clk = ~clk;
+  function new();
+    super.new("top_2k_tps");
+    watchdog_cycles = 64'd56_000_000;
+  endfunction
 
-  cdm_pin_if pins (.clk(clk));
-  cdm_apb_if apb (.clk(clk));
-  cdm_ts_if ts (.clk(clk));
-
-  cdm_tb_bench #(
-      .WATCHDOG_CYCLES(WATCHDOG)
-  ) u_bench (
-      .clk (clk),
-      .pins(pins),
-      .apb (apb),
-      .ts  (ts)
-  );
-
-  initial begin
+  task body();
     cdm_top_env    env;
     cdm_tps_reader tps;
     bit            locked;
@@ -41,7 +24,7 @@ module tb;
     real           limit;
     real           delay;
 
-    env = new("top_2k_tps", pins, apb, ts);
+    env = new_env();
     env.config_h.tps_first_frame = FIRST_FRAME_NUMBER;
     env.build();
     tps = new(env.apb, env.source.tx, env.symbol_clocks());
@@ -56,7 +39,7 @@ module tb;
     limit = real'(TPS_SYMBOLS);
     while (env.symbols_now() < limit &&
            !(tps.frames_read >= MIN_FRAMES && tps.superframe_crossings > 0)) begin
-      repeat (env.symbol_clocks() / 4) @(posedge clk);
+      repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
       env.poll_state(state, lock);
     end
     tps.stop = 1'b1;
@@ -75,6 +58,5 @@ module tb;
       env.fail($sformatf("frame sync %.1f symbols after a valid estimate", delay));
     end
     env.finish(MIN_PACKETS);
-  end
-
-endmodule
+  endtask
+endclass
