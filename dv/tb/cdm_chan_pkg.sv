@@ -27,6 +27,7 @@ package cdm_chan_pkg;
     int unsigned       delays    [ $];
     real               gain_re   [ $];
     real               gain_im   [ $];
+    real               main_gain = 1.0;
     local real         history_re[];
     local real         history_im[];
     local int unsigned head;
@@ -52,8 +53,8 @@ package cdm_chan_pkg;
 
     virtual function void process(ref real re, ref real im);
       int unsigned size = history_re.size();
-      real         out_re = re;
-      real         out_im = im;
+      real         out_re = main_gain * re;
+      real         out_im = main_gain * im;
       int unsigned slot;
       history_re[head] = re;
       history_im[head] = im;
@@ -68,7 +69,7 @@ package cdm_chan_pkg;
     endfunction
 
     virtual function real output_power(real input_power);
-      real total = 1.0;
+      real total = main_gain * main_gain;
       foreach (gain_re[i]) total += gain_re[i] * gain_re[i] + gain_im[i] * gain_im[i];
       return input_power * total;
     endfunction
@@ -142,6 +143,183 @@ package cdm_chan_pkg;
 
     virtual function string describe();
       return $sformatf("[%0d, %0d]", start_sample, end_sample);
+    endfunction
+  endclass
+
+  // Carrier offset that moves linearly with time, as a drifting tuner, from
+  // a start phase drawn from its own seed
+  class cdm_drift_stage extends cdm_chan_stage;
+    real          start_offset;
+    real          ramp;
+    local real    phase;
+    local real    nu;
+    local longint count;
+
+    // ramp in carrier spacings per baseband sample
+    function new(real start_offset, real ramp, int unsigned nu, longint unsigned seed);
+      cdm_rng rng = new(seed);
+      this.start_offset = start_offset;
+      this.ramp = ramp;
+      this.nu = real'(nu);
+      phase = 2.0 * PI * rng.uniform();
+      count = 0;
+    endfunction
+
+    function real offset_now();
+      return start_offset + ramp * real'(count);
+    endfunction
+
+    virtual function void process(ref real re, ref real im);
+      real rotated_re = re * $cos(phase) - im * $sin(phase);
+      real rotated_im = re * $sin(phase) + im * $cos(phase);
+      re = rotated_re;
+      im = rotated_im;
+      phase += 2.0 * PI * offset_now() / nu;
+      if (phase > PI) phase -= 2.0 * PI;
+      if (phase < -PI) phase += 2.0 * PI;
+      count++;
+    endfunction
+
+    virtual function real output_power(real input_power);
+      return input_power;
+    endfunction
+
+    virtual function string describe();
+      return $sformatf("[%.6f, %.3e]", start_offset, ramp);
+    endfunction
+  endclass
+
+  // Rayleigh paths, each a sum of sinusoids with its own maximum Doppler
+  // frequency, delay and mean power. No fixed main path is added.
+  class cdm_rayleigh_stage extends cdm_chan_stage;
+    localparam int unsigned OSCILLATORS = 16;
+
+    int unsigned       delays     [$];
+    real               powers     [$];
+    real               dopplers   [$];
+    local real         step       [$][OSCILLATORS];
+    local real         start_i    [$][OSCILLATORS];
+    local real         start_q    [$][OSCILLATORS];
+    local real         history_re [];
+    local real         history_im [];
+    local int unsigned head;
+    local real         sample_rate;
+    local cdm_rng      rng;
+    local longint      count;
+
+    function new(real sample_rate, longint unsigned seed);
+      this.sample_rate = sample_rate;
+      rng = new(seed);
+      count = 0;
+      head = 0;
+    endfunction
+
+    function void add(int unsigned delay, real power_db, real doppler_hz);
+      real angles[OSCILLATORS];
+      real phases_i[OSCILLATORS];
+      real phases_q[OSCILLATORS];
+      real alpha;
+      delays.push_back(delay);
+      powers.push_back(10.0 ** (power_db / 10.0));
+      dopplers.push_back(doppler_hz);
+      for (int n = 0; n < OSCILLATORS; n++) begin
+        alpha = (2.0 * PI * (n + 1) - PI + 2.0 * PI * rng.uniform() / 4.0) / (4.0 * OSCILLATORS);
+        angles[n] = 2.0 * PI * doppler_hz * $cos(alpha) / sample_rate;
+        phases_i[n] = 2.0 * PI * rng.uniform();
+        phases_q[n] = 2.0 * PI * rng.uniform();
+      end
+      step.push_back(angles);
+      start_i.push_back(phases_i);
+      start_q.push_back(phases_q);
+      history_re = new[delays.max()[0] + 1];
+      history_im = new[delays.max()[0] + 1];
+      foreach (history_re[i]) begin
+        history_re[i] = 0.0;
+        history_im[i] = 0.0;
+      end
+      head = 0;
+    endfunction
+
+    // Unit mean power per path before scaling
+    function void gain(int unsigned path, longint at, output real g_re, output real g_im);
+      g_re = 0.0;
+      g_im = 0.0;
+      for (int n = 0; n < OSCILLATORS; n++) begin
+        g_re += $cos(step[path][n] * real'(at) + start_i[path][n]);
+        g_im += $sin(step[path][n] * real'(at) + start_q[path][n]);
+      end
+      g_re = g_re * $sqrt(powers[path] / OSCILLATORS);
+      g_im = g_im * $sqrt(powers[path] / OSCILLATORS);
+    endfunction
+
+    virtual function void process(ref real re, ref real im);
+      int unsigned size = history_re.size();
+      real         out_re = 0.0;
+      real         out_im = 0.0;
+      real         g_re;
+      real         g_im;
+      int unsigned slot;
+      history_re[head] = re;
+      history_im[head] = im;
+      foreach (delays[i]) begin
+        slot = (head + size - delays[i]) % size;
+        gain(i, count, g_re, g_im);
+        out_re += g_re * history_re[slot] - g_im * history_im[slot];
+        out_im += g_re * history_im[slot] + g_im * history_re[slot];
+      end
+      head = (head + 1) % size;
+      count++;
+      re = out_re;
+      im = out_im;
+    endfunction
+
+    virtual function real output_power(real input_power);
+      real total = 0.0;
+      foreach (powers[i]) total += powers[i];
+      return input_power * total;
+    endfunction
+
+    virtual function string describe();
+      string text = "[";
+      foreach (delays[i]) begin
+        text = {
+          text,
+          $sformatf("%s[%0d, %.6f, %.3f]", (i == 0) ? "" : ", ", delays[i], powers[i], dopplers[i])
+        };
+      end
+      return {text, "]"};
+    endfunction
+  endclass
+
+  // Oscillator phase noise as a Wiener process of the given two-sided
+  // linewidth in Hz, from its own seed
+  class cdm_phase_noise_stage extends cdm_chan_stage;
+    real          linewidth_hz;
+    local real    sigma;
+    local real    phase;
+    local cdm_rng rng;
+
+    function new(real linewidth_hz, real sample_rate, longint unsigned seed);
+      this.linewidth_hz = linewidth_hz;
+      sigma = $sqrt(2.0 * PI * linewidth_hz / sample_rate);
+      phase = 0.0;
+      rng = new(seed);
+    endfunction
+
+    virtual function void process(ref real re, ref real im);
+      real rotated_re = re * $cos(phase) - im * $sin(phase);
+      real rotated_im = re * $sin(phase) + im * $cos(phase);
+      re = rotated_re;
+      im = rotated_im;
+      phase += sigma * rng.gauss();
+    endfunction
+
+    virtual function real output_power(real input_power);
+      return input_power;
+    endfunction
+
+    virtual function string describe();
+      return $sformatf("%.3f", linewidth_hz);
     endfunction
   endclass
 
@@ -219,6 +397,43 @@ package cdm_chan_pkg;
       longint period = longint'(source.symbol_samples());
       fade = new(first * period, (first + symbols) * period);
       stages.push_back(fade);
+    endfunction
+
+    cdm_drift_stage          drift;
+    cdm_rayleigh_stage       rayleigh;
+    cdm_phase_noise_stage    phase_noise;
+
+    function real sample_rate();
+      return BASEBAND_RATE_MHZ * 1.0e6 * bandwidth_mhz(source.config_h.bandwidth) / 8.0;
+    endfunction
+
+    // Offset in spacings at the start, ramp in spacings per symbol
+    function void add_drift(real start_offset, real ramp_per_symbol, longint unsigned seed);
+      drift = new(start_offset, ramp_per_symbol / source.symbol_samples(), source.config_h.nu(),
+                  seed);
+      stages.push_back(drift);
+    endfunction
+
+    function void add_rayleigh(int unsigned delay, real power_db, real doppler_hz,
+                               longint unsigned seed);
+      if (rayleigh == null) begin
+        rayleigh = new(sample_rate(), seed);
+        stages.push_back(rayleigh);
+      end
+      rayleigh.add(delay, power_db, doppler_hz);
+    endfunction
+
+    function void add_phase_noise(real linewidth_hz, longint unsigned seed);
+      phase_noise = new(linewidth_hz, sample_rate(), seed);
+      stages.push_back(phase_noise);
+    endfunction
+
+    // True carrier offset in spacings at the present sample
+    function real carrier_offset_now();
+      real total = 0.0;
+      if (carrier != null) total += carrier.offset;
+      if (drift != null) total += drift.offset_now();
+      return total;
     endfunction
 
     function void add_noise(real cn_db, longint unsigned seed);

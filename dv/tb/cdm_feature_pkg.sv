@@ -133,8 +133,10 @@ package cdm_feature_pkg;
       last = mer_monitor_h.measured() - 1;
       mer = mer_monitor_h.mer_db(first, last);
       worst = mer_monitor_h.worst_symbol_db(first, last);
-      $display("METRIC %s equalizer_mer %.2f worst_symbol %.2f symbols %0d unmatched %0d", env.name,
-               mer, worst, last + 1 - first, mer_monitor_h.unmatched);
+      $display(
+          "METRIC %s equalizer_mer %.2f unweighted %.2f worst_symbol %.2f symbols %0d unmatched %0d",
+          env.name, mer, mer_monitor_h.mer_db(first, last, 1'b0), worst, last + 1 - first,
+          mer_monitor_h.unmatched);
       if (last + 1 < first + symbols) env.fail("too few equalized symbols measured");
       if (!(mer >= floor_db)) env.fail($sformatf("equalizer MER %.2f dB under %.1f dB", mer, floor_db));
   endtask
@@ -168,5 +170,211 @@ package cdm_feature_pkg;
       env.poll_state(state, lock);
     end
   endtask
+
+  // ===========================================================================
+  // Residual offsets while locked
+  // ===========================================================================
+  // Once a symbol the applied words are read and set against the channel's
+  // true offsets: ε + NCO_WORD/2^16 spacings and p − SFO_WORD·2^-24 (in ppm).
+  // The specification gives no threshold for either residual yet, so a run
+  // that saw lock cannot decide the invariant and fails with that reason.
+  class cdm_residual_monitor;
+    cdm_top_env  env;
+    real         max_carrier;
+    real         max_sampling_ppm;
+    int unsigned locked_reads;
+    bit          stop = 1'b0;
+
+    function new(cdm_top_env env);
+      this.env = env;
+      max_carrier = 0.0;
+      max_sampling_ppm = 0.0;
+      locked_reads = 0;
+    endfunction
+
+    task automatic run();
+      logic [31:0] nco;
+      logic [31:0] sfo;
+      real         carrier;
+      real         sampling;
+      while (!stop) begin
+        repeat (env.symbol_clocks()) @(posedge env.pins.clk);
+        env.firmware.read_register(NCO_WORD, nco);
+        env.firmware.read_register(SFO_WORD, sfo);
+        carrier = env.source.channel.carrier_offset_now() + real'($signed(nco)) / 65536.0;
+        sampling = env.source.sampling_offset_ppm - real'($signed(sfo)) * 1.0e6 / 16777216.0;
+        if (env.pins.lock !== 1'b1) continue;
+        locked_reads++;
+        if (carrier < 0.0) carrier = -carrier;
+        if (sampling < 0.0) sampling = -sampling;
+        if (carrier > max_carrier) max_carrier = carrier;
+        if (sampling > max_sampling_ppm) max_sampling_ppm = sampling;
+      end
+    endtask
+
+    function void report();
+      $display("METRIC %s residual_carrier %.4f spacings residual_sampling %.2f ppm reads %0d",
+               env.name, max_carrier, max_sampling_ppm, locked_reads);
+      if (locked_reads > 0) env.fail("lock invariant undecided, no residual threshold specified");
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // First correct packet
+  // ===========================================================================
+  task automatic wait_first_packet(cdm_top_env env, real max_symbols, output real at_symbol);
+    logic [2:0] state;
+    bit         lock;
+    at_symbol = -1.0;
+    while (env.symbols_now() < max_symbols) begin
+      repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+      if (env.scoreboard.correct > 0) begin
+        at_symbol = env.symbols_now();
+        return;
+      end
+    end
+    env.poll_state(state, lock);
+  endtask
+
+  // ===========================================================================
+  // Channel tests
+  // ===========================================================================
+  class cdm_channel_test extends cdm_top_test;
+    mode_e       mode = MODE_2K;
+    guard_e      guard = GUARD_1_4;
+    const_e      constellation = CONST_QPSK;
+    rate_e       rate = RATE_1_2;
+    bit          auto_mode = 1'b0;
+    real         carrier_offset = 0.0;
+    real         drift_per_symbol = 0.0;
+    real         sampling_ppm = 0.0;
+    int unsigned skip_samples = 0;
+    real         cn_db = -1.0;
+    real         phase_noise_hz = 0.0;
+    int unsigned rayleigh_delays[$];
+    real         rayleigh_dopplers[$];
+    int unsigned echo_delays[$];
+    real         echo_amplitudes[$];
+    real         main_gain = 1.0;
+  
+    int unsigned lock_symbols = 150;
+    real         first_packet_limit = -1.0;
+    int unsigned hold_symbols = 30;
+    bit          lock_must_hold = 1'b1;
+    bit          clean = 1'b1;
+    bit          check_residual = 1'b0;
+    int unsigned min_packets = 24;
+  
+    function new(string name);
+      super.new(name);
+    endfunction
+  
+    task body();
+      cdm_top_env          env;
+      cdm_residual_monitor residual;
+      bit                  locked;
+      bit                  unlocked;
+      real                 first_packet;
+      real                 lost_at = -1.0;
+      real                 hold_end;
+      logic          [2:0] state;
+      bit                  lock;
+      logic         [31:0] ber_errors;
+      logic         [31:0] ber_bits;
+  
+      env = new_env();
+      env.config_h.mode = mode;
+      env.config_h.guard = guard;
+      env.config_h.constellation = constellation;
+      env.config_h.rate = rate;
+      env.config_h.skip_samples = skip_samples;
+      env.build();
+      env.firmware.auto_mode = auto_mode;
+      env.source.sampling_offset_ppm = sampling_ppm;
+      if (main_gain != 1.0 || echo_delays.size() > 0) begin
+        foreach (echo_delays[i]) env.source.channel.add_echo(echo_delays[i], echo_amplitudes[i], 0.0);
+        env.source.channel.echoes.main_gain = main_gain;
+      end
+      foreach (rayleigh_delays[i]) begin
+        env.source.channel.add_rayleigh(rayleigh_delays[i], 0.0, rayleigh_dopplers[i],
+                                        env.seed * 11 + 5);
+      end
+      if (carrier_offset != 0.0 || drift_per_symbol != 0.0) begin
+        env.source.channel.add_drift(carrier_offset, drift_per_symbol, env.seed * 13 + 7);
+      end
+      if (phase_noise_hz > 0.0) env.source.channel.add_phase_noise(phase_noise_hz, env.seed * 17 + 9);
+      if (cn_db > 0.0) env.source.channel.add_noise(cn_db, env.seed * 7 + 3);
+      residual = new(env);
+      env.start();
+      if (check_residual) begin
+        fork
+          residual.run();
+        join_none
+      end
+  
+      if (first_packet_limit > 0.0) begin
+        wait_first_packet(env, first_packet_limit + 20.0, first_packet);
+        $display("METRIC %s first_correct_packet %.1f symbols after reset, limit %.0f", name,
+                 first_packet, first_packet_limit);
+        if (first_packet < 0.0 || first_packet > first_packet_limit) begin
+          env.fail($sformatf("first correct packet at symbol %.1f, limit %.0f", first_packet,
+                             first_packet_limit));
+        end
+      end
+      env.wait_lock(lock_symbols, locked);
+  
+      // Lock must hold over the stated number of symbols
+      if (locked) begin
+        hold_end = env.symbols_now() + hold_symbols;
+        wait_unlock(env, hold_end, unlocked, lost_at);
+        if (unlocked && lock_must_hold) env.fail($sformatf("lock lost at symbol %.1f", lost_at));
+        if (unlocked) begin
+          env.scoreboard.allow_gap();
+          while (env.symbols_now() < hold_end) begin
+            repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
+            env.poll_state(state, lock);
+          end
+        end
+      end
+      residual.stop = 1'b1;
+      env.firmware.read_register(BER_ERRORS, ber_errors);
+      env.firmware.read_register(BER_BITS, ber_bits);
+      $display("METRIC %s lock %0d lost_at %.1f ber %0d/%0d flagged %0d packets %0d", name,
+               env.lock_symbol, lost_at, ber_errors, ber_bits, env.scoreboard.flagged,
+               env.scoreboard.delivered);
+      if (check_residual) residual.report();
+      env.finish(min_packets, clean);
+    endtask
+  endclass
+
+  class cdm_acq_case extends cdm_channel_test;
+    function new(string name, guard_e guard, real offset, real ppm, int unsigned skip);
+      super.new(name);
+      this.guard = guard;
+      auto_mode = 1'b1;
+      carrier_offset = offset;
+      sampling_ppm = ppm;
+      skip_samples = skip;
+      first_packet_limit = 140.0;
+      hold_symbols = 10;
+      check_residual = 1'b1;
+      watchdog_cycles = 64'd20_000_000;
+    endfunction
+  endclass
+
+  class cdm_rayleigh_case extends cdm_channel_test;
+    function new(string name, real doppler_hz, bit must_hold);
+      super.new(name);
+      constellation = CONST_16QAM;
+      rayleigh_delays = '{0, 250};
+      rayleigh_dopplers = '{doppler_hz, doppler_hz};
+      cn_db = 30.0;
+      lock_must_hold = must_hold;
+      clean = 1'b0;
+      hold_symbols = 40;
+      min_packets = 12;
+      watchdog_cycles = 64'd24_000_000;
+    endfunction
+  endclass
 
 endpackage

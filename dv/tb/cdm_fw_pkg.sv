@@ -11,6 +11,8 @@ package cdm_fw_pkg;
   // must end every access well before this.
   localparam int unsigned APB_WAIT_LIMIT = 80;
 
+  typedef class cdm_tps_reader;
+
   typedef enum {
     APB_OKAY,
     APB_ERROR,
@@ -156,6 +158,15 @@ package cdm_fw_pkg;
     int unsigned   errors;
     bit            verify_tables = 1'b1;
 
+    // With tps_driven set the firmware does not know the constellation and
+    // rate. It starts with QPSK 1/2, loads every bit permutation, and takes
+    // both from the TPS bits later.
+    bit            tps_driven = 1'b0;
+
+    // With auto_mode set, TX_CFG.auto_mode is 1 and the mode and guard fields
+    // hold wrong values, so only detection can find them
+    bit            auto_mode = 1'b0;
+
     // Writes that a test adds to the register set-up, made in order after it
     int unsigned   extra_address[$];
     logic [31:0]   extra_value[$];
@@ -168,13 +179,23 @@ package cdm_fw_pkg;
 
     function logic [31:0] tx_cfg_value();
       logic [31:0] value = '0;
-      value[TX_CFG_MODE_SHIFT+:1] = config_h.mode;
-      value[TX_CFG_GUARD_SHIFT+:2] = config_h.guard;
+      value[TX_CFG_MODE_SHIFT+:1] = auto_mode ? ~config_h.mode : config_h.mode;
+      value[TX_CFG_GUARD_SHIFT+:2] = auto_mode ? 2'(config_h.guard + 1) : config_h.guard;
+      value[TX_CFG_AUTO_MODE_SHIFT] = auto_mode;
       value[TX_CFG_BANDWIDTH_SHIFT+:2] = config_h.bandwidth;
-      value[TX_CFG_CONSTELLATION_SHIFT+:2] = config_h.constellation;
-      value[TX_CFG_RATE_SHIFT+:3] = config_h.rate;
+      value[TX_CFG_CONSTELLATION_SHIFT+:2] = tps_driven ? 2'd0 : config_h.constellation;
+      value[TX_CFG_RATE_SHIFT+:3] = tps_driven ? 3'd0 : config_h.rate;
       return value;
     endfunction
+
+    // Constellation and rate from the last frame the TPS reader accepted
+    task automatic program_from_tps(cdm_tps_reader reader);
+      logic [31:0] value;
+      apb.read(TX_CFG, value);
+      value[TX_CFG_CONSTELLATION_SHIFT+:2] = 2'(reader.last_fields["constellation"]);
+      value[TX_CFG_RATE_SHIFT+:3] = 3'(reader.last_fields["rate"]);
+      apb.write(TX_CFG, value);
+    endtask
 
     // -------------------------------------------------------------------------
     // Tables
@@ -199,15 +220,23 @@ package cdm_fw_pkg;
       load_table("cp_8k", TABLE_CP_8K_BASE, TABLE_CP_8K_WORDS, tables.cp_8k);
       load_table("tps_2k", TABLE_TPS_2K_BASE, TABLE_TPS_2K_WORDS, tables.tps_2k);
       load_table("tps_8k", TABLE_TPS_8K_BASE, TABLE_TPS_8K_WORDS, tables.tps_8k);
-      tables.perm(config_h.constellation, list);
-      case (config_h.constellation)
-        CONST_QPSK:  load_table("perm_qpsk", TABLE_PERM_QPSK_BASE, TABLE_PERM_QPSK_WORDS, list);
-        CONST_16QAM: load_table("perm_16qam", TABLE_PERM_16QAM_BASE, TABLE_PERM_16QAM_WORDS, list);
-        default:     load_table("perm_64qam", TABLE_PERM_64QAM_BASE, TABLE_PERM_64QAM_WORDS, list);
-      endcase
-      if (config_h.mode == MODE_2K) begin
-        load_table("hq_2k", TABLE_HQ_2K_BASE, TABLE_HQ_2K_WORDS, tables.hq_2k);
+      if (tps_driven) begin
+        load_table("perm_qpsk", TABLE_PERM_QPSK_BASE, TABLE_PERM_QPSK_WORDS, tables.perm_qpsk);
+        load_table("perm_16qam", TABLE_PERM_16QAM_BASE, TABLE_PERM_16QAM_WORDS, tables.perm_16qam);
+        load_table("perm_64qam", TABLE_PERM_64QAM_BASE, TABLE_PERM_64QAM_WORDS, tables.perm_64qam);
       end else begin
+        tables.perm(config_h.constellation, list);
+        case (config_h.constellation)
+          CONST_QPSK:  load_table("perm_qpsk", TABLE_PERM_QPSK_BASE, TABLE_PERM_QPSK_WORDS, list);
+          CONST_16QAM:
+          load_table("perm_16qam", TABLE_PERM_16QAM_BASE, TABLE_PERM_16QAM_WORDS, list);
+          default:     load_table("perm_64qam", TABLE_PERM_64QAM_BASE, TABLE_PERM_64QAM_WORDS, list);
+        endcase
+      end
+      if (config_h.mode == MODE_2K || auto_mode) begin
+        load_table("hq_2k", TABLE_HQ_2K_BASE, TABLE_HQ_2K_WORDS, tables.hq_2k);
+      end
+      if (config_h.mode == MODE_8K || auto_mode) begin
         load_table("hq_8k", TABLE_HQ_8K_BASE, TABLE_HQ_8K_WORDS, tables.hq_8k);
       end
       load_table("interp_sets", TABLE_INTERP_BASE, TABLE_INTERP_WORDS, tables.interp);
@@ -321,6 +350,7 @@ package cdm_fw_pkg;
     real             frame_sync_symbol;
     longint          cycle;
     tps_frame_t      last_bits;
+    bit              last_parity_ok = 1'b0;
     int unsigned     last_fields[string];
 
     function new(cdm_apb_driver apb, cdm_ofdm_tx tx, int unsigned symbol_clocks);
@@ -435,6 +465,7 @@ package cdm_fw_pkg;
       apb.write(IRQ_STATUS, IRQ_STATUS_TPS_FRAME_MASK);
 
       foreach (layout.first[name]) last_fields[name] = layout.get(bits, name);
+      last_parity_ok = (layout.syndrome(bits) == 0);
       last_bits = bits;
       last_frame = frame;
       $display("tps: frame %0d latched at symbol %.1f, number %0d, %0d bits differ", frame,

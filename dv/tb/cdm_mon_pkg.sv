@@ -490,11 +490,14 @@ package cdm_mon_pkg;
   // ===========================================================================
   // Each equalized symbol is matched to the transmitted symbol of the same
   // pilot phase that it fits best among the last ones sent, and its MER is
-  // taken against those cells. A unit cell reads CELL_UNIT.
+  // taken against those cells, with a unit cell at CELL_UNIT. Each cell is
+  // weighted by CSI squared, which follows |H|^2, so that carriers in a null
+  // count as little as their power. The unweighted figure is kept as well.
   class cdm_mer_monitor;
     cdm_ofdm_tx tx;
     real        z_re          [$];
     real        z_im          [$];
+    real        weight        [$];
     desc_t      desc;
     bit         collecting;
 
@@ -502,6 +505,8 @@ package cdm_mon_pkg;
     int unsigned sent_symbol  [$];
     real         signal_power [$];
     real         error_power  [$];
+    real         plain_signal [$];
+    real         plain_error  [$];
     longint      end_cycle    [$];
     int unsigned unmatched;
     longint      cycle;
@@ -516,19 +521,20 @@ package cdm_mon_pkg;
     function void flush();
       z_re.delete();
       z_im.delete();
+      weight.delete();
       collecting = 1'b0;
     endfunction
 
     function void eq_beat(eq_beat_t beat, desc_t beat_desc);
       if (beat.first) begin
-        z_re.delete();
-        z_im.delete();
+        flush();
         desc = beat_desc;
         collecting = 1'b1;
       end
       if (!collecting) return;
       z_re.push_back(real'(beat.z.re) / CELL_UNIT);
       z_im.push_back(real'(beat.z.im) / CELL_UNIT);
+      weight.push_back(real'(beat.csi) * real'(beat.csi));
       if (beat.last) begin
         measure();
         collecting = 1'b0;
@@ -538,8 +544,10 @@ package cdm_mon_pkg;
     local function void measure();
       int  best = -1;
       real best_error = 0.0;
-      real signal = 0.0;
       real error;
+      real power;
+      real cell_error;
+      real sums[4];
       if (!desc.pilot_phase_ok || !desc.est_valid) return;
       foreach (tx.history_symbol[h]) begin
         if (tx.history_symbol[h] % 4 != desc.sym_idx % 4) continue;
@@ -557,10 +565,21 @@ package cdm_mon_pkg;
         unmatched++;
         return;
       end
-      foreach (z_re[i]) signal += tx.history_re[best][i] ** 2 + tx.history_im[best][i] ** 2;
+      sums = '{0.0, 0.0, 0.0, 0.0};
+      foreach (z_re[i]) begin
+        power = tx.history_re[best][i] ** 2 + tx.history_im[best][i] ** 2;
+        cell_error = (z_re[i] - tx.history_re[best][i]) ** 2 +
+            (z_im[i] - tx.history_im[best][i]) ** 2;
+        sums[0] += weight[i] * power;
+        sums[1] += weight[i] * cell_error;
+        sums[2] += power;
+        sums[3] += cell_error;
+      end
       sent_symbol.push_back(tx.history_symbol[best]);
-      signal_power.push_back(signal);
-      error_power.push_back(best_error);
+      signal_power.push_back(sums[0]);
+      error_power.push_back(sums[1]);
+      plain_signal.push_back(sums[2]);
+      plain_error.push_back(sums[3]);
       end_cycle.push_back(cycle);
     endfunction
 
@@ -568,24 +587,28 @@ package cdm_mon_pkg;
       return sent_symbol.size();
     endfunction
 
-    // MER in dB over the measured symbols first to last, as a ratio of sums
-    function real mer_db(int unsigned first, int unsigned last);
-      real signal = 0.0;
-      real error = 0.0;
-      for (int unsigned i = first; i <= last && i < sent_symbol.size(); i++) begin
-        signal += signal_power[i];
-        error += error_power[i];
-      end
+    local function real ratio_db(real signal, real error);
       if (error <= 0.0) return 200.0;
       return 10.0 * $log10(signal / error);
     endfunction
 
-    // Worst single symbol over the same range
+    // MER in dB over the measured symbols first to last, as a ratio of sums
+    function real mer_db(int unsigned first, int unsigned last, bit weighted = 1'b1);
+      real signal = 0.0;
+      real error = 0.0;
+      for (int unsigned i = first; i <= last && i < sent_symbol.size(); i++) begin
+        signal += weighted ? signal_power[i] : plain_signal[i];
+        error += weighted ? error_power[i] : plain_error[i];
+      end
+      return ratio_db(signal, error);
+    endfunction
+
+    // Worst single symbol over the same range, weighted
     function real worst_symbol_db(int unsigned first, int unsigned last);
       real worst = 200.0;
       for (int unsigned i = first; i <= last && i < sent_symbol.size(); i++) begin
-        if (error_power[i] > 0.0 && 10.0 * $log10(signal_power[i] / error_power[i]) < worst)
-          worst = 10.0 * $log10(signal_power[i] / error_power[i]);
+        if (ratio_db(signal_power[i], error_power[i]) < worst)
+          worst = ratio_db(signal_power[i], error_power[i]);
       end
       return worst;
     endfunction

@@ -497,6 +497,7 @@ package cdm_tx_pkg;
     rate_e rate = RATE_1_2;
     int unsigned payload_seed = 1;
     int unsigned tps_first_frame = 0;
+    int unsigned skip_samples = 0;
     int unsigned pilot_seed;
     int unsigned dispersal_seed;
     int unsigned tps_sync;
@@ -1018,7 +1019,16 @@ package cdm_tx_pkg;
     endfunction
 
     // Next baseband sample, unit power per cell
+    // The first skip_samples of the transmission are never sent, which sets
+    // the start phase of the ADC stream within a symbol
     function void next_sample(output real re, output real im);
+      if (sample_re.size() == 0) modulate_symbol();
+      while (config_h.skip_samples > 0) begin
+        if (sample_re.size() == 0) modulate_symbol();
+        void'(sample_re.pop_front());
+        void'(sample_im.pop_front());
+        config_h.skip_samples--;
+      end
       if (sample_re.size() == 0) modulate_symbol();
       re = sample_re.pop_front();
       im = sample_im.pop_front();

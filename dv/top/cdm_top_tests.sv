@@ -31,6 +31,19 @@ package cdm_top_tests_pkg;
   `include "top_8k_64qam_echo/test.svh"
   `include "top_2k_fade/test.svh"
   `include "top_2k_signal_loss/test.svh"
+  `include "top_2k_tps_acq/test.svh"
+  `include "top_2k_acq_p84/test.svh"
+  `include "top_2k_acq_m84/test.svh"
+  `include "top_2k_acq_p05/test.svh"
+  `include "top_2k_acq_m75/test.svh"
+  `include "top_2k_drift/test.svh"
+  `include "top_8k_ppm_p100/test.svh"
+  `include "top_8k_ppm_m100/test.svh"
+  `include "top_2k_echo_guard/test.svh"
+  `include "top_2k_r1/test.svh"
+  `include "top_2k_rayleigh_100/test.svh"
+  `include "top_2k_rayleigh_nyquist/test.svh"
+  `include "top_2k_phase_noise/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -59,6 +72,19 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_8k_64qam_echo)
     `CDM_TOP_TEST(top_2k_fade)
     `CDM_TOP_TEST(top_2k_signal_loss)
+    `CDM_TOP_TEST(top_2k_tps_acq)
+    `CDM_TOP_TEST(top_2k_acq_p84)
+    `CDM_TOP_TEST(top_2k_acq_m84)
+    `CDM_TOP_TEST(top_2k_acq_p05)
+    `CDM_TOP_TEST(top_2k_acq_m75)
+    `CDM_TOP_TEST(top_2k_drift)
+    `CDM_TOP_TEST(top_8k_ppm_p100)
+    `CDM_TOP_TEST(top_8k_ppm_m100)
+    `CDM_TOP_TEST(top_2k_echo_guard)
+    `CDM_TOP_TEST(top_2k_r1)
+    `CDM_TOP_TEST(top_2k_rayleigh_100)
+    `CDM_TOP_TEST(top_2k_rayleigh_nyquist)
+    `CDM_TOP_TEST(top_2k_phase_noise)
     return null;
   endfunction
 
