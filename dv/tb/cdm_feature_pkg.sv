@@ -237,6 +237,55 @@ package cdm_feature_pkg;
   endtask
 
   // ===========================================================================
+  // Change of multiplex under traffic
+  // ===========================================================================
+  // The ADC driver moves to a new transmitter at once. With retune set the
+  // firmware loads the new tables and writes TX_CFG and CTRL.retune while a
+  // packet is on the stream, and that packet must complete. The scoreboard
+  // moves to the new transmitter when acquisition reaches SYNC, after the
+  // packets held from the old multiplex have left.
+  task automatic change_multiplex(cdm_top_env env, cdm_tx_config next, bit retune,
+                                  int unsigned max_symbols, output bit locked);
+    cdm_adc_source source = new(next);
+    logic    [2:0] state;
+    bit            lock;
+    bit            in_flight;
+    real           limit;
+
+    source.start();
+    env.firmware.config_h = next;
+    if (retune) env.firmware.load_tables();
+    env.wait_packet_on_stream(8);
+    in_flight = env.sink.in_packet();
+    env.adc_driver.source = source;
+    if (retune) begin
+      env.apb.write(TX_CFG, env.firmware.tx_cfg_value());
+      env.apb.write(CTRL, CTRL_ACQ_ENABLE_MASK | CTRL_RETUNE_MASK);
+    end
+    $display("%s: multiplex changed to %s at cycle %0d%s", env.name, next.describe(), env.cycle,
+             in_flight ? ", a packet in flight" : "");
+    env.config_h = next;
+    reference_tx_h = source.tx;
+    if (mer_monitor_h != null) mer_monitor_h.tx = source.tx;
+
+    // The packet in flight completes
+    while (env.sink.in_packet()) @(posedge env.pins.clk);
+
+    // Old packets drain while the new multiplex is acquired
+    limit = env.symbols_now() + max_symbols;
+    locked = 1'b0;
+    while (env.symbols_now() < limit) begin
+      repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+      env.poll_state(state, lock);
+      if (int'(state) >= LOCK_STATE_SYNC) break;
+    end
+    env.scoreboard.tx = source.tx;
+    env.scoreboard.last_sequence = -1;
+    env.scoreboard.allow_gap();
+    env.wait_lock(max_symbols, locked);
+  endtask
+
+  // ===========================================================================
   // Channel tests
   // ===========================================================================
   class cdm_channel_test extends cdm_top_test;

@@ -616,6 +616,55 @@ package cdm_mon_pkg;
 
   cdm_mer_monitor mer_monitor_h;
 
+  // ===========================================================================
+  // Capture kinds at the unit boundary
+  // ===========================================================================
+  // The last symbols of each capture kind as seen on the boundary nets:
+  // kind 0 the equalized data cells, 1 the channel estimates of every
+  // carrier, 2 the impulse-response taps.
+  class cdm_capture_monitor;
+    localparam int unsigned KEEP = 8;
+    typedef cplx_t values_t[$];
+
+    values_t    symbols   [3][$];
+    int unsigned seqs     [3][$];
+    local cplx_t current  [3][$];
+    local bit    collecting[3];
+    local desc_t desc     [3];
+
+    function new();
+      foreach (collecting[kind]) collecting[kind] = 1'b0;
+    endfunction
+
+    function void flush();
+      foreach (collecting[kind]) begin
+        collecting[kind] = 1'b0;
+        current[kind].delete();
+      end
+    endfunction
+
+    function void beat(int kind, logic first, logic last, cplx_t value, desc_t beat_desc);
+      if (first) begin
+        current[kind].delete();
+        desc[kind] = beat_desc;
+        collecting[kind] = 1'b1;
+      end
+      if (!collecting[kind]) return;
+      current[kind].push_back(value);
+      if (last) begin
+        symbols[kind].push_back(current[kind]);
+        seqs[kind].push_back(32'(desc[kind].seq));
+        if (symbols[kind].size() > KEEP) begin
+          void'(symbols[kind].pop_front());
+          void'(seqs[kind].pop_front());
+        end
+        collecting[kind] = 1'b0;
+      end
+    endfunction
+  endclass
+
+  cdm_capture_monitor capture_monitor_h;
+
   // Set by the environment, read by the boundary monitor
   cdm_ofdm_tx reference_tx_h;
 

@@ -11,5 +11,5 @@ dv/tb/cdm_env_pkg.sv
 dv/tb/cdm_feature_pkg.sv
 dv/tb/cdm_tb_stream_mon.sv
 dv/tb/cdm_tb_boundary_mon.sv
-dv/tb/cdm_tb_mer_mon.sv
+dv/tb/cdm_tb_meas_mon.sv
 dv/tb/cdm_tb_bench.sv

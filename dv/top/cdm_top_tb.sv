@@ -23,13 +23,21 @@ module tb;
       .ts  (ts)
   );
 
-  cdm_tb_mer_mon u_mer (
+  // cdm_demod carries no impulse-response nets yet, so that stream is tied
+  // off and the capture test of that kind fails with a plain reason
+  cdm_tb_meas_mon u_meas (
       .i_clk           (clk),
       .i_rst_n         (u_bench.dut.i_rst_n),
       .i_datapath_flush(u_bench.dut.datapath_flush),
+      .i_est_valid     (u_bench.dut.est_valid),
+      .i_est           (u_bench.dut.est),
+      .i_est_desc      (u_bench.dut.est_desc),
       .i_eq_valid      (u_bench.dut.eq_valid),
       .i_eq            (u_bench.dut.eq),
-      .i_eq_desc       (u_bench.dut.eq_desc)
+      .i_eq_desc       (u_bench.dut.eq_desc),
+      .i_ir_valid      (1'b0),
+      .i_ir            ('0),
+      .i_ir_desc       ('0)
   );
 
   // ---------------------------------------------------------------------------

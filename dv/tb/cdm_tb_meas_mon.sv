@@ -1,0 +1,46 @@
+// =============================================================================
+// cdm_tb_meas_mon.sv : MER and capture monitors on the boundary nets
+// =============================================================================
+
+module cdm_tb_meas_mon
+  import cdm_pkg::*;
+  import cdm_mon_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      i_datapath_flush,
+    input logic      i_est_valid,
+    input est_beat_t i_est,
+    input desc_t     i_est_desc,
+    input logic      i_eq_valid,
+    input eq_beat_t  i_eq,
+    input desc_t     i_eq_desc,
+    input logic      i_ir_valid,
+    input ir_beat_t  i_ir,
+    input desc_t     i_ir_desc
+);
+
+  logic active;
+
+  assign active = (i_rst_n === 1'b1) && (i_datapath_flush !== 1'b1);
+
+  always @(posedge i_clk) begin
+    if (mer_monitor_h == null && reference_tx_h != null) mer_monitor_h = new(reference_tx_h);
+    if (capture_monitor_h == null) capture_monitor_h = new();
+    if (mer_monitor_h != null) begin
+      mer_monitor_h.cycle++;
+      if (!active) mer_monitor_h.flush();
+      else if (i_eq_valid === 1'b1) mer_monitor_h.eq_beat(i_eq, i_eq_desc);
+    end
+    if (!active) begin
+      capture_monitor_h.flush();
+    end else begin
+      if (i_eq_valid === 1'b1) capture_monitor_h.beat(0, i_eq.first, i_eq.last, i_eq.z, i_eq_desc);
+      if (i_est_valid === 1'b1) begin
+        capture_monitor_h.beat(1, i_est.first, i_est.last, i_est.h, i_est_desc);
+      end
+      if (i_ir_valid === 1'b1) capture_monitor_h.beat(2, i_ir.first, i_ir.last, i_ir.data, i_ir_desc);
+    end
+  end
+
+endmodule
