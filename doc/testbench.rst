@@ -34,7 +34,8 @@ The parts are listed below.
    cdm_tx_pkg.sv             ``cdm_tps_layout``          TPS fields and parity generator from
                                                          ``tps_layout.txt``
    cdm_chan_pkg.sv           ``cdm_channel``             Stages on complex baseband: static echoes, carrier
-                                                         offset, fade, AWGN
+                                                         offset, drift, Rayleigh paths, phase noise, fade,
+                                                         AWGN
    cdm_chan_pkg.sv           ``cdm_if_converter``        Resampling to the ADC rate and mixing to a quarter of
                                                          it, with an optional sampling offset
    cdm_chan_pkg.sv           ``cdm_adc``                 Tuner gain from ``o_agc_gain``, DC offset, rounding
@@ -51,13 +52,19 @@ The parts are listed below.
                                                          cell
    cdm_mon_pkg.sv            ``cdm_mer_monitor``         MER of each equalized symbol against the transmitted
                                                          cells
+   cdm_mon_pkg.sv            ``cdm_capture_monitor``     The last eight symbols of each capture kind at the
+                                                         unit boundary
    cdm_feature_pkg.sv        ``cdm_mer_check``           MER_AVERAGE against the monitor, C/N steps, lock
                                                          loss and return helpers
+   cdm_feature_pkg.sv        ``cdm_residual_monitor``    NCO_WORD and SFO_WORD against the channel's offsets
+   cdm_feature_pkg.sv        ``cdm_channel_test``        Parametrized tracking and acquisition test
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
    cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
-   cdm_tb_mer_mon.sv         ``cdm_tb_mer_mon``          Feeds the equalized stream (``eq_valid``, ``eq``,
-                                                         ``eq_desc``) to the MER monitor
+   cdm_tb_meas_mon.sv        ``cdm_tb_meas_mon``         Feeds the estimated and equalized streams to the MER
+                                                         and capture monitors. The impulse-response inputs
+                                                         are tied off, because ``cdm_demod`` has no such nets
+                                                         yet
    ========================  ==========================  ====================================================
 
 2. Stimulus
@@ -119,6 +126,16 @@ before the first sample. The stages and settings are listed below.
    Echo                   Delay in baseband samples, amplitude and phase, beside a unit
                           main path
    Carrier offset         Offset in carrier spacings
+   Drift                  Carrier offset at the start and its change per symbol, start
+                          phase from its own seed
+   Rayleigh path          Delay, mean power and maximum Doppler frequency of each path, a
+                          sum of 16 sinusoids from the stage's own seed, no fixed main
+                          path
+   Phase noise            Wiener phase of a given linewidth in Hz, own seed
+   Echo main gain         The gain of the main path of the static echo stage, 0 for a
+                          channel of echoes alone
+   Start phase            Baseband samples of the transmission skipped before the first
+                          one sent
    Fade                   Signal set to 0 over whole symbols, stages after it still run
    AWGN                   C/N in dB against the mean cell power on each FFT bin, can be
                           changed in mid-run with the noise sequence kept
@@ -164,7 +181,11 @@ and ``TPS_SYNC``, then the writes that the test adds (``TPS_CFG``,
 ``MER_CFG``, timeouts), and sets ``CTRL.acq_enable``. Illegal values
 (constellation 3, energy-dispersal seed 0), an unassigned register offset
 (0x02C), a write to the capture buffer and a read past its end must answer
-PSLVERR and leave the registers unchanged.
+PSLVERR and leave the registers unchanged. Two options change the set-up.
+With ``tps_driven`` the firmware writes QPSK 1/2, loads all three bit
+permutations and later takes the constellation and rate from the first TPS
+frame with good parity. With ``auto_mode`` it sets ``TX_CFG.auto_mode``,
+writes the wrong mode and guard beside it and loads both H(q) tables.
 
 The TPS reader runs beside the other firmware threads, which share the APB
 driver through a semaphore. Twice a symbol it reads ``TPS_FRAMES``. When the
@@ -218,8 +239,10 @@ when all counts are zero.
                                    ``TPS_STATUS.frame_number``, tps_frame raised
    Equalizer MER                   Each equalized symbol with est_valid is matched to the transmitted
                                    symbol of its pilot phase with the least error among the last 24
-                                   sent, and its MER is Σ\|d\|² / Σ\|z/4096 − d\|². Tests compare it
-                                   with a floor or with ``MER_AVERAGE`` over the same number of symbols
+                                   sent, and its MER is Σ w\|d\|² / Σ w\|z/4096 − d\|² with w = CSI²,
+                                   which follows \|H\|² as in the reference model. The unweighted
+                                   figure is reported too. Tests compare it with a floor or with
+                                   ``MER_AVERAGE`` over the same number of symbols
    Watchdog                        A run that passes its cycle limit ends with ``$fatal``
    ==============================  ====================================================================
 
@@ -284,7 +307,61 @@ work. Each also checks every packet as above.
    top_2k_signal_loss    2K QPSK, 20 dB C/N, signal off for 60 symbols, every      Lock falls, lock_lost and o_irq
                          timeout 10                                                rise, at least one restart, relock
                                                                                    and 24 packets after the return
+   top_2k_tps_acq        2K 16-QAM 3/4 guard 1/8. Firmware starts with QPSK 1/2,   The first TPS frame with good parity
+                         all bit permutations loaded, frame_confirm 1, TO_SYNC     gives the sent constellation and
+                         400                                                       rate, 24 packets follow. The symbol
+                                                                                   of the first packet is reported
+   top_5mhz_carrier_mer  2K QPSK at 5 MHz, 25 dB C/N, ADC DC offset of 40 codes,   Continual-pilot and TPS carriers read
+                         per-carrier MER over 64 symbols                           not measured and no other carrier
+                                                                                   does, scattered-pilot carriers within
+                                                                                   0.3 dB of the others on average,
+                                                                                   carrier 1671 within 2 dB of its ten
+                                                                                   neighbours each side
+   top_2k_capture        2K QPSK, 30 dB C/N. Captures of kind 0, 1 (twice, the     Each buffer equals a symbol that the
+                         second from carrier 100 with stride 3) and 2              boundary monitor kept, capture_done
+                                                                                   raised
+   top_2k_retune         2K QPSK 1/2 guard 1/4, then 8K 16-QAM 3/4 guard 1/8 from  The packet on the stream completes,
+                         a packet on the stream on, with new tables, TX_CFG and    lock within 80 symbols, 24 packets of
+                         CTRL.retune                                               the new multiplex
+   top_2k_auto_mode      auto_mode 1 with wrong mode and guard in TX_CFG, then     Lock on both, 24 packets of the new
+                         8K guard 1/16 with no register write                      multiplex
    ====================  ========================================================  =====================================
+
+The tracking and acquisition tests share one class, ``cdm_channel_test`` of
+``cdm_feature_pkg``, whose fields set the channel and the limits. Each
+reports the lock symbol, the symbol at which lock was lost if it was, the
+pre-Viterbi error count, and the flagged and delivered packets. The tests
+marked with R below also read ``NCO_WORD`` and ``SFO_WORD`` once a symbol
+and report the largest residual offsets while locked. The specification gives
+no threshold for them yet, so those tests fail with that reason once lock is
+seen.
+
+.. table:: Tracking and acquisition tests
+
+   =======================  =======================================================  =====================================
+   Test                     Stimulus                                                 Passes when
+   =======================  =======================================================  =====================================
+   top_2k_acq_p84 (R)       Guard 1/4, +8.4 spacings, +50 ppm, auto_mode             First correct packet within 140
+                                                                                     symbols of reset, lock held for 10
+   top_2k_acq_m84 (R)       Guard 1/32, −8.4 spacings, −50 ppm, start 777 samples    As above
+                            into the stream
+   top_2k_acq_p05 (R)       Guard 1/4, +0.5 spacing, −50 ppm, start 1,900 samples    As above
+                            in
+   top_2k_acq_m75 (R)       Guard 1/32, −7.5 spacings, +50 ppm, start 1,234 samples  As above
+                            in
+   top_2k_drift (R)         +0.1 spacing rising by 0.0025 a symbol                   Lock held for 60 symbols
+   top_8k_ppm_p100 (R)      8K guard 1/32, +100 ppm                                  Lock within 80 symbols and held for 30
+   top_8k_ppm_m100 (R)      8K guard 1/32, −100 ppm                                  As above
+   top_2k_echo_guard        0 dB echo at 512 samples, the guard length               Lock held for 30 symbols
+   top_2k_r1                Paths of equal power at 40 and 501 samples, no path at   Lock held for 40 symbols
+                            0
+   top_2k_rayleigh_100      16-QAM, Rayleigh paths at 0 and 250 samples, 100 Hz      Lock held for 40 symbols, unflagged
+                            Doppler each, 30 dB C/N                                  packets correct
+   top_2k_rayleigh_nyquist  As above at 446 Hz, 1/(2·Ds·Ts)                          Unflagged packets correct, lock and
+                                                                                     flagged packets reported
+   top_2k_phase_noise       16-QAM, Wiener phase noise of 20 Hz linewidth, 30 dB     As above
+                            C/N
+   =======================  =======================================================  =====================================
 
 The DUT tests also run the reference receiver on their capture (``check.py``)
 to show that the stimulus itself was clean.
@@ -368,11 +445,12 @@ free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
 7. Limitations
 ==============
 
-Rayleigh echoes, Doppler, tuner drift, phase noise and AGC steps are not
-modelled yet, and the reference model has no tracking loops. The sampling
-offset is modelled but no test uses it. The lock invariant (no lock while the
-residual offset exceeds its threshold) is not checked. There is no test yet of
-a retune under traffic, of auto mode, of the per-carrier MER, of the capture
-buffer or of the statistics windows. The fade and signal-loss tests have no
-``check.py``, because the reference receiver decodes a capture as one block
-and does not relock.
+The reference model has no tracking loops and decodes a capture as one
+block, so the tests with a sampling offset, drift, Rayleigh paths, phase
+noise, a fade, a lost signal or a change of multiplex have no ``check.py``.
+AGC steps are not modelled. The lock invariant is read only in the tests
+marked R, not in every test, and cannot be decided until the specification
+gives the residual thresholds. The statistics windows (``STAT_*``) are not
+tested against the model's pre-Viterbi errors or reedsolo yet. The capture of
+kind 2 cannot match, because the impulse-response nets are not in
+``cdm_demod``.

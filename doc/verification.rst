@@ -114,6 +114,19 @@ covers. Tests of units not in this release are kept in the plan.
    top_8k_64qam_echo              against the monitor, TPS bits through the echo (8K)
    top_2k_fade                    34 symbols lost without a flush in 2K 64-QAM 2/3, relock              S1
    top_2k_signal_loss             Noise only, lock_lost, timeouts restart acquisition, relock           Lock state machine
+   top_2k_tps_acq                 Constellation and rate programmed from TPS, time to first packet      TPS and frame
+   top_5mhz_carrier_mer           Per-carrier MER, not-measured carriers, no scattered-pilot comb,      MER readout, S5
+                                  the ADC DC carrier at 5 MHz
+   top_2k_capture                 Capture kinds against the boundary streams                            Capture
+   top_2k_retune,                 Retune to 8K 16-QAM under traffic, auto-mode change of mode and       Retune, auto mode
+   top_2k_auto_mode               guard without a retune
+   top_2k_acq_*                   First correct packet within 140 symbols at ±8.4, +0.5 and −7.5        R12
+                                  spacings, ±50 ppm, guards 1/4 and 1/32 detected, several start phases
+   top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, residual offsets while        Tracking, lock
+                                  locked                                                                invariant
+   top_2k_echo_guard, top_2k_r1   0 dB echo at the guard length, paths at 40 and 501 samples            Corner cases, R1
+   top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
+   top_2k_phase_noise                                                                                   noise
    =============================  ===================================================================  ===================
 
 5. Cover Points
