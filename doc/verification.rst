@@ -20,6 +20,17 @@ sync bytes, loss after ``sync_miss`` misses, output from the first group
 start after the Forney fill once the packet counter is confirmed), with the
 reset values unless the capture's sidecar names others.
 
+When a capture has a sampling offset or a carrier drift, the model tracks it
+symbol by symbol with three loops on the continual pilots. A carrier PI loop
+takes the common phase turn between symbols, a sampling PI loop the phase
+slope over the carrier index, and a proportional timing loop the slope
+against the first tracked symbol, which moves the window. Windows are cut by
+a Kaiser-windowed sinc at fractional positions. ``make test-model`` checks
+them on 72 symbols with a drift of 0.002 spacing a symbol from 2.3 spacings,
+a 40 ppm sampling offset and 30 dB C/N: every packet is right, the carrier
+error stays under 0.02 spacing and the window step within 5·10^-6 of the
+offset.
+
 Where the specification and the RTL disagree, the specification decides which
 one is fixed.
 

@@ -28,6 +28,23 @@ TAP_MARGIN = 6
 REGULARIZATION = 1e-4
 INTEGER_SEARCH = 8
 FINE_TIMING_PASSES = 3
+TRACK_TAPS = 16
+LOOP_KP = 0.5
+LOOP_KI = 0.05
+TIMING_KP = 0.1
+
+
+def sinc_interpolate(samples, times, half=TRACK_TAPS):
+    # Kaiser-windowed sinc at fractional sample times
+    base = np.floor(times).astype(np.int64)
+    offsets = np.arange(-half + 1, half + 1)
+    taps = base[:, None] + offsets[None, :]
+    distance = times[:, None] - taps
+    shape = np.sqrt(np.clip(1.0 - (distance / half) ** 2, 0.0, None))
+    kernel = np.sinc(distance) * np.i0(8.0 * shape) / np.i0(8.0)
+    valid = (taps >= 0) & (taps < samples.size)
+    values = np.where(valid, samples[np.clip(taps, 0, samples.size - 1)], 0.0)
+    return np.sum(values * kernel, axis=1)
 
 
 # -----------------------------------------------------------------------------
@@ -142,6 +159,10 @@ class Receiver:
         self.sync_confirm = 3
         self.sync_miss = 4
 
+        # Tracking loops, off for captures with no drift or sampling offset
+        self.track = False
+        self.loop_log = []
+
     # Spectra of every whole window from start
     def spectra(self, baseband, start):
         count = (baseband.size - start - self.nu) // self.period + 1
@@ -237,25 +258,35 @@ class Receiver:
         shift = self.integer_offset(full)
         baseband = baseband * np.exp(-2j * np.pi * shift * np.arange(baseband.size) / self.nu)
 
-        # Residual offset from the continual-pilot rotation, because an echo
-        # biases the cyclic-prefix phase enough to leave visible ICI
-        for _ in range(2):
-            _, carriers, _ = self.spectra(baseband, start)
-            residual = self.residual_offset(carriers)
-            baseband = baseband * np.exp(-2j * np.pi * residual * np.arange(baseband.size) / self.nu)
-            fractional += residual
-
-        # Fine timing from the delay profile, then the final windows
-        for attempt in range(FINE_TIMING_PASSES):
-            _, carriers, positions = self.spectra(baseband, start)
+        self.acquired_offset = fractional + shift
+        if self.track:
+            # Loops follow drift and a sampling offset symbol by symbol
+            carriers, positions = self.tracked_spectra(baseband, start)
             carriers = self.common_phase(carriers)
             phase = self.pilot_phase(carriers)
             grid, estimate, valid = self.time_interpolate(carriers, phase)
             first, last, taps = self.delay_profile(grid, estimate, valid)
-            move = int(np.round((first + last) / 2.0 - self.ng / 2.0))
-            if move == 0 or attempt == FINE_TIMING_PASSES - 1:
-                break
-            start = (start + move) % self.period
+        else:
+            # Residual offset from the continual-pilot rotation, because an
+            # echo biases the cyclic-prefix phase enough to leave visible ICI
+            for _ in range(2):
+                _, carriers, _ = self.spectra(baseband, start)
+                residual = self.residual_offset(carriers)
+                baseband = baseband * np.exp(-2j * np.pi * residual * np.arange(baseband.size)
+                                             / self.nu)
+                fractional += residual
+
+            # Fine timing from the delay profile, then the final windows
+            for attempt in range(FINE_TIMING_PASSES):
+                _, carriers, positions = self.spectra(baseband, start)
+                carriers = self.common_phase(carriers)
+                phase = self.pilot_phase(carriers)
+                grid, estimate, valid = self.time_interpolate(carriers, phase)
+                first, last, taps = self.delay_profile(grid, estimate, valid)
+                move = int(np.round((first + last) / 2.0 - self.ng / 2.0))
+                if move == 0 or attempt == FINE_TIMING_PASSES - 1:
+                    break
+                start = (start + move) % self.period
 
         # Normalize so that a unit channel reads 1.0
         symbols = carriers.shape[0]
@@ -334,6 +365,67 @@ class Receiver:
             "tps_frame_starts": self.tps_frame_starts(tps_bits),
         }
 
+    # -------------------------------------------------------------------------
+    # Tracking loops
+    # -------------------------------------------------------------------------
+    # Window start T and sample step r follow the sampling loop, the NCO
+    # frequency f (spacings) the carrier loop, and the timing loop pulls the
+    # window back by the pilot phase slope against the first tracked symbol.
+    # The errors come from the continual-pilot rotation between symbols:
+    # a common term 2*pi*e_f*P/Nu and a slope 2*pi*k*e_t/Nu over the signed
+    # carrier index k, e_t being the window slip in samples per symbol.
+    def tracked_spectra(self, baseband, start):
+        bins = carrier_bins(self.mode)
+        index = np.arange(K[self.mode]) - self.kc
+        pilots = self.cp
+        weights = None
+        position = float(start)
+        step = 1.0
+        frequency = 0.0
+        frequency_integral = 0.0
+        step_integral = 0.0
+        phase = 0.0
+        previous = None
+        reference = None
+        rows, starts = [], []
+        while position + self.nu * step + TRACK_TAPS < baseband.size:
+            times = position + step * np.arange(self.nu)
+            window = sinc_interpolate(baseband, times)
+            window *= np.exp(-1j * (phase + 2.0 * np.pi * frequency * (times - position) / self.nu))
+            carriers = (np.fft.fft(window) / np.sqrt(self.nu))[bins]
+            rows.append(carriers)
+            starts.append(position)
+
+            error_frequency = error_timing = drift = 0.0
+            if previous is not None:
+                product = carriers[pilots] * np.conj(previous[pilots])
+                common = np.angle(np.sum(product))
+                residual = np.angle(product * np.exp(-1j * common))
+                weights = np.abs(product)
+                error_timing = (np.sum(weights * index[pilots] * residual)
+                                / np.sum(weights * index[pilots] ** 2) * self.nu / (2.0 * np.pi))
+                error_frequency = common * self.nu / (2.0 * np.pi * self.period * step)
+                if reference is None:
+                    reference = carriers[pilots]
+                else:
+                    slope_product = carriers[pilots] * np.conj(reference)
+                    slope_common = np.angle(np.sum(slope_product))
+                    slope = np.angle(slope_product * np.exp(-1j * slope_common))
+                    drift = (np.sum(weights * index[pilots] * slope)
+                             / np.sum(weights * index[pilots] ** 2) * self.nu / (2.0 * np.pi))
+
+            # PI loops, then the next window
+            frequency_integral += LOOP_KI * error_frequency
+            frequency += LOOP_KP * error_frequency + frequency_integral
+            step_integral += LOOP_KI * error_timing / self.period
+            step -= LOOP_KP * error_timing / self.period + step_integral
+            self.loop_log.append((position, frequency, step, error_frequency, error_timing, drift))
+            next_position = position + self.period * step - TIMING_KP * drift
+            phase += 2.0 * np.pi * frequency * (next_position - position) / self.nu
+            position = next_position
+            previous = carriers
+        return np.array(rows), np.array(starts)
+
     def frame_index(self, positions, lead_samples, first_symbol, phase):
         absolute = np.round((positions - self.ng - lead_samples) / self.period).astype(int)
         index = absolute + first_symbol
@@ -391,6 +483,7 @@ def make_receiver(sidecar):
     receiver = Receiver(config_from_sidecar(sidecar))
     receiver.sync_confirm = sidecar.get("sync_confirm", receiver.sync_confirm)
     receiver.sync_miss = sidecar.get("sync_miss", receiver.sync_miss)
+    receiver.track = bool(sidecar.get("track", False))
     return receiver
 
 

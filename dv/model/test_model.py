@@ -498,6 +498,33 @@ def test_loopback_echo_and_offsets():
 
 
 @case
+def test_tracking_loops():
+    # Drift of 0.002 spacing a symbol from 2.3 spacings and a 40 ppm slow
+    # sampling clock leave the block receiver behind, and the loops follow
+    config = tx.TxConfig(tables_dir=CASES, payload_seed=7)
+    period = config.nu + config.ng
+    frame = tx.transmit(config, 72, cn_db=30.0, carrier_offset=2.3, drift=0.002 / period,
+                        sampling_ppm=40.0, noise_seed=5)
+    receiver = rx.Receiver(config)
+    receiver.track = True
+    result = receiver.run(frame["samples"])
+    packets = result["packets"]
+    good = [not p["error"] and np.array_equal(p["data"], frame["packets"][
+        int.from_bytes(bytes(p["data"][1:5]), "big")]) for p in packets]
+    # Last 20 symbols: the NCO against the drifting offset, the window step
+    # against 1/(1 + 40e-6)
+    log = np.array(receiver.loop_log[-20:])
+    offset = receiver.acquired_offset + log[:, 1]
+    expected = 2.3 + 0.002 * log[:, 0] * (1.0 + 40e-6) / period
+    step = np.mean(log[:, 2]) - 1.0
+    print(f"    {len(packets)} packets, {sum(good)} correct, MER {result['mer_db']:.2f} dB, "
+          f"carrier error {np.max(np.abs(offset - expected)):.4f} spacings, step {step:.3e}")
+    check(len(packets) >= 30 and all(good), "tracking receiver lost packets")
+    check(np.max(np.abs(offset - expected)) < 0.02, "carrier loop behind the drift")
+    check(abs(step + 40e-6) < 5e-6, f"sampling step {step:.3e}, expected -4.0e-05")
+
+
+@case
 def test_capture_files_round_trip():
     config = tx.TxConfig(mode="2k", guard="1/8", bandwidth=6, constellation="qpsk", rate="3/4",
                          tables_dir=os.path.relpath(CASES), payload_seed=9)

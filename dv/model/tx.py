@@ -329,8 +329,21 @@ def ofdm_modulate(cells, mode, guard):
 # -----------------------------------------------------------------------------
 # Channel
 # -----------------------------------------------------------------------------
+def stretch(baseband, ppm, half=16):
+    # Receiver samples at n (1 + ppm 1e-6) of the transmitted timeline, a
+    # sampling clock that runs slow by ppm
+    times = np.arange(int(baseband.size / (1.0 + ppm * 1e-6)) - half) * (1.0 + ppm * 1e-6)
+    base = np.floor(times).astype(np.int64)
+    taps = base[:, None] + np.arange(-half + 1, half + 1)[None, :]
+    distance = times[:, None] - taps
+    shape = np.sqrt(np.clip(1.0 - (distance / half) ** 2, 0.0, None))
+    kernel = np.sinc(distance) * np.i0(8.0 * shape) / np.i0(8.0)
+    values = baseband[np.clip(taps, 0, baseband.size - 1)] * ((taps >= 0) & (taps < baseband.size))
+    return np.sum(values * kernel, axis=1)
+
+
 def apply_channel(baseband, rng, cn_db=None, echoes=(), carrier_offset=0.0, nu=2048,
-                  cell_power=1.0):
+                  cell_power=1.0, drift=0.0, sampling_ppm=0.0):
     out = np.array(baseband, dtype=np.complex128)
 
     # Static echoes, (delay in samples, complex gain)
@@ -342,9 +355,13 @@ def apply_channel(baseband, rng, cn_db=None, echoes=(), carrier_offset=0.0, nu=2
             total += gain * shifted
         out = total
 
-    # Carrier offset in carrier spacings
-    if carrier_offset:
-        out *= np.exp(2j * np.pi * carrier_offset * np.arange(out.size) / nu)
+    # Carrier offset in carrier spacings, drift in spacings per sample
+    if carrier_offset or drift:
+        n = np.arange(out.size, dtype=np.float64)
+        out *= np.exp(2j * np.pi * (carrier_offset * n + 0.5 * drift * n * n) / nu)
+
+    if sampling_ppm:
+        out = stretch(out, sampling_ppm)
 
     # AWGN against the mean cell power on each FFT bin
     if cn_db is not None:
@@ -388,7 +405,8 @@ def write_capture(prefix, samples, sidecar):
 # Whole transmitter
 # -----------------------------------------------------------------------------
 def transmit(config, symbols, cn_db=None, echoes=(), carrier_offset=0.0,
-             noise_seed=1, adc_rms=400.0, dc_offset=0.0, lead_samples=0):
+             noise_seed=1, adc_rms=400.0, dc_offset=0.0, lead_samples=0, drift=0.0,
+             sampling_ppm=0.0):
     frame = build_cells(config, symbols)
     baseband = ofdm_modulate(frame["cells"], config.mode, config.guard)
     if lead_samples:
@@ -396,7 +414,7 @@ def transmit(config, symbols, cn_db=None, echoes=(), carrier_offset=0.0,
     rng = np.random.default_rng(noise_seed)
     cell_power = np.mean(np.abs(frame["cells"]) ** 2)
     received = apply_channel(baseband, rng, cn_db, echoes, carrier_offset, config.nu,
-                             cell_power)
+                             cell_power, drift, sampling_ppm)
     frame["baseband"] = baseband
     frame["samples"] = baseband_to_if(received, config.bandwidth, adc_rms, dc_offset)
     frame["sidecar"] = dict(config.sidecar(), symbols=symbols, noise_seed=noise_seed,

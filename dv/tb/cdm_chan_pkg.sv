@@ -703,7 +703,7 @@ package cdm_chan_pkg;
             "\"noise_seed\": %0d, ",
             "\"cn_db\": %s, \"lead_samples\": 0, \"first_symbol\": 0, ",
             "\"echoes\": %s, \"carrier_offset\": %s, ",
-            "\"sampling_offset_ppm\": %.3f, \"dc_offset\": %.3f, ",
+            "\"sampling_offset_ppm\": %.3f, \"dc_offset\": %.3f, \"track\": %s, ",
             "\"adc_rms\": %.3f, \"samples\": %0d}"
           },
           mode_name(
@@ -734,6 +734,7 @@ package cdm_chan_pkg;
           offset,
           sampling_offset_ppm,
           adc.dc_offset,
+          (sampling_offset_ppm != 0.0 || channel.drift != null) ? "true" : "false",
           adc.rms_target,
           samples
       );
