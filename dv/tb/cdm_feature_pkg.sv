@@ -406,6 +406,7 @@ package cdm_feature_pkg;
       skip_samples = skip;
       first_packet_limit = 140.0;
       hold_symbols = 10;
+      min_packets = 8;
       check_residual = 1'b1;
       watchdog_cycles = 64'd20_000_000;
     endfunction
