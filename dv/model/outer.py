@@ -168,9 +168,14 @@ def decode_stream(bits, dispersal_seed, sync_confirm=3, sync_miss=4):
             if word.size < CODEWORD_BYTES:
                 break
             data, corrected = rs_decode(word)
+            bits_fixed = 0
+            if corrected > 0:
+                encoded = np.frombuffer(bytes(RS_CODEC.encode(bytes(data))), dtype=np.uint8)
+                bits_fixed = int(np.unpackbits(encoded ^ word).sum())
             packet = descramble(data, (codeword - first) % PACKETS_PER_GROUP, mask)
             error = corrected < 0
             if error:
                 packet[1] |= TRANSPORT_ERROR
-            packets.append({"data": packet, "error": error, "corrected": max(corrected, 0)})
+            packets.append({"data": packet, "error": error, "corrected": max(corrected, 0),
+                            "corrected_bits": bits_fixed})
     return packets

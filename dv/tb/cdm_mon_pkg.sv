@@ -511,6 +511,11 @@ package cdm_mon_pkg;
     int unsigned unmatched;
     longint      cycle;
 
+    // Hard decisions of the recursion against the bits sent, per symbol
+    int unsigned seqs         [$];
+    int unsigned bit_errors   [$];
+    int unsigned bits_compared[$];
+
     function new(cdm_ofdm_tx tx);
       this.tx = tx;
       collecting = 1'b0;
@@ -575,6 +580,7 @@ package cdm_mon_pkg;
         sums[2] += power;
         sums[3] += cell_error;
       end
+      count_bit_errors(best);
       sent_symbol.push_back(tx.history_symbol[best]);
       signal_power.push_back(sums[0]);
       error_power.push_back(sums[1]);
@@ -585,6 +591,33 @@ package cdm_mon_pkg;
 
     function int unsigned measured();
       return sent_symbol.size();
+    endfunction
+
+    // A bit is decided one where its metric D is positive, as the demapper's
+    // sign would be. Cells with CSI 0 carry no decision and are skipped.
+    local function void count_bit_errors(int best);
+      int unsigned width = bits_per_cell(desc.constellation);
+      int unsigned levels = width / 2;
+      real         scale = $sqrt(ask_norm(desc.constellation));
+      real         metric;
+      int unsigned errors = 0;
+      int unsigned compared = 0;
+      bit          decided;
+      foreach (z_re[q]) begin
+        if (weight[q] == 0.0) continue;
+        for (int axis = 0; axis < 2; axis++) begin
+          metric = ((axis == 0) ? z_re[q] : z_im[q]) * scale;
+          for (int m = levels - 1; m >= 0; m--) begin
+            decided = (metric > 0.0);
+            errors += (decided != tx.history_words[best][q][axis+2*(levels-1-m)]);
+            compared++;
+            metric = real'(1 << m) - ((metric < 0.0) ? -metric : metric);
+          end
+        end
+      end
+      seqs.push_back(32'(desc.seq));
+      bit_errors.push_back(errors);
+      bits_compared.push_back(compared);
     endfunction
 
     local function real ratio_db(real signal, real error);
@@ -664,6 +697,9 @@ package cdm_mon_pkg;
   endclass
 
   cdm_capture_monitor capture_monitor_h;
+
+  // Open by a test that wants the decoded bits written out
+  int decoded_file = 0;
 
   // Set by the environment, read by the boundary monitor
   cdm_ofdm_tx reference_tx_h;

@@ -1,5 +1,5 @@
 // =============================================================================
-// cdm_tb_meas_mon.sv : MER and capture monitors on the boundary nets
+// cdm_tb_meas_mon.sv : MER, capture and decoded-bit monitors
 // =============================================================================
 
 module cdm_tb_meas_mon
@@ -17,7 +17,9 @@ module cdm_tb_meas_mon
     input desc_t     i_eq_desc,
     input logic      i_ir_valid,
     input ir_beat_t  i_ir,
-    input desc_t     i_ir_desc
+    input desc_t     i_ir_desc,
+    input logic      i_dec_valid,
+    input bit_beat_t i_dec
 );
 
   logic active;
@@ -40,6 +42,12 @@ module cdm_tb_meas_mon
         capture_monitor_h.beat(1, i_est.first, i_est.last, i_est.h, i_est_desc);
       end
       if (i_ir_valid === 1'b1) capture_monitor_h.beat(2, i_ir.first, i_ir.last, i_ir.data, i_ir_desc);
+    end
+
+    // Decoded bits for the outer-decoder check, R before a restart bit
+    if (decoded_file != 0 && i_dec_valid === 1'b1) begin
+      if (i_dec.restart) $fwrite(decoded_file, "R");
+      $fwrite(decoded_file, "%0d", i_dec.bit_value);
     end
   end
 

@@ -644,6 +644,8 @@ package cdm_tx_pkg;
     typedef real cell_values_t[];
     cell_values_t history_re[$];
     cell_values_t history_im[$];
+    typedef int unsigned cell_words_t[];
+    cell_words_t history_words[$];
     int unsigned history_symbol[$];
     bit last_serial[];
     bit info_history[$];
@@ -903,11 +905,12 @@ package cdm_tx_pkg;
         endcase
       end
       if (q != nmax) $fatal(1, "symbol %0d holds %0d data cells", symbol_count, q);
-      keep_history(cell_re, cell_im, types);
+      keep_history(cell_re, cell_im, types, ordered);
       symbol_count++;
     endfunction
 
-    local function void keep_history(ref real cell_re[], ref real cell_im[], ref cell_e types[]);
+    local function void keep_history(ref real cell_re[], ref real cell_im[], ref cell_e types[],
+                                     ref int unsigned words[]);
       cell_values_t data_re = new[nmax_of(config_h.mode)];
       cell_values_t data_im = new[nmax_of(config_h.mode)];
       int unsigned  q = 0;
@@ -920,8 +923,10 @@ package cdm_tx_pkg;
       end
       history_re.push_back(data_re);
       history_im.push_back(data_im);
+      history_words.push_back(words);
       history_symbol.push_back(symbol_count);
       if (history_symbol.size() > HISTORY_SYMBOLS) begin
+        void'(history_words.pop_front());
         void'(history_re.pop_front());
         void'(history_im.pop_front());
         void'(history_symbol.pop_front());

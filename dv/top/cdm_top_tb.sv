@@ -37,7 +37,9 @@ module tb;
       .i_eq_desc       (u_bench.dut.eq_desc),
       .i_ir_valid      (1'b0),
       .i_ir            ('0),
-      .i_ir_desc       ('0)
+      .i_ir_desc       ('0),
+      .i_dec_valid     (u_bench.dut.dec_valid),
+      .i_dec           (u_bench.dut.dec)
   );
 
   // ---------------------------------------------------------------------------

@@ -46,6 +46,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_phase_noise/test.svh"
   `include "top_5mhz_carrier_mer/test.svh"
   `include "top_2k_auto_mode/test.svh"
+  `include "top_2k_stats/test.svh"
   `include "top_2k_retune/test.svh"
   `include "top_2k_capture/test.svh"
 
@@ -91,6 +92,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_phase_noise)
     `CDM_TOP_TEST(top_5mhz_carrier_mer)
     `CDM_TOP_TEST(top_2k_auto_mode)
+    `CDM_TOP_TEST(top_2k_stats)
     `CDM_TOP_TEST(top_2k_retune)
     `CDM_TOP_TEST(top_2k_capture)
     return null;
