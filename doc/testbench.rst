@@ -297,6 +297,16 @@ work. Each also checks every packet as above.
    top_8k_tps            8K guard 1/32, frame_confirm 1, frame numbers from 2      As above with two frames
    top_2k_mer            2K 64-QAM 2/3, AWGN 40, 35, 30, 25 and 20 dB in one run   MER_AVERAGE within 0.3 dB of the
                                                                                    equalizer monitor at each step
+   top_8k_mer            8K 64-QAM 2/3 guard 1/32, the same five steps             As above
+   top_2k_mer_qpsk,      2K QPSK 1/2 at 25 dB and 16-QAM 1/2 at 30 dB              As above
+   top_2k_mer_16qam
+   top_2k_stats          2K 16-QAM 1/2 at 10.5 dB, STAT_CFG 16 symbols, four       STAT_BER_ERRORS and STAT_BER_BITS
+                         windows, decoded bits written out                         equal the hard-decision errors of
+                                                                                   some run of 16 equalized symbols.
+                                                                                   check.py: the RS counts equal those
+                                                                                   of some run of STAT_PACKETS packets
+                                                                                   that the bit-true outer decoder and
+                                                                                   reedsolo give on the decoded bits
    top_2k_64qam_echo     2K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 461      Equalizer MER of 16 symbols after
                          samples                                                   lock at least 45 dB, readout within
                                                                                    0.3 dB of it
@@ -453,7 +463,9 @@ and neither have the 8K sampling-offset tests, whose captures the model has
 not been run on.
 AGC steps are not modelled. The lock invariant is read only in the tests
 marked R, not in every test, and cannot be decided until the specification
-gives the residual thresholds. The statistics windows (``STAT_*``) are not
-tested against the model's pre-Viterbi errors or reedsolo yet. The capture of
+gives the residual thresholds. The pre-Viterbi counts of ``top_2k_stats``
+come from the testbench's hard decisions on the block's own equalized cells,
+not from the reference receiver's equalizer, which would decide differently
+on noisy cells. The capture of
 kind 2 cannot match, because the impulse-response nets are not in
 ``cdm_demod``.

@@ -237,6 +237,44 @@ package cdm_feature_pkg;
   endtask
 
   // ===========================================================================
+  // MER readout sweep
+  // ===========================================================================
+  class cdm_mer_sweep_test extends cdm_top_test;
+    mode_e       mode = MODE_2K;
+    guard_e      guard = GUARD_1_4;
+    const_e      constellation = CONST_64QAM;
+    rate_e       rate = RATE_2_3;
+    real         points[$];
+    int unsigned average_log2 = 2;
+    int unsigned lock_symbols = 150;
+    int unsigned min_packets = 24;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    task body();
+      cdm_top_env   env;
+      cdm_mer_check mer;
+      bit           locked;
+
+      env = new_env();
+      env.config_h.mode = mode;
+      env.config_h.guard = guard;
+      env.config_h.constellation = constellation;
+      env.config_h.rate = rate;
+      env.build();
+      env.source.channel.add_noise(points[0], env.seed * 7 + 3);
+      env.firmware.add_write(MER_CFG, cdm_mer_check::config_value(average_log2));
+      mer = new(env, average_log2);
+      env.start();
+      env.wait_lock(lock_symbols, locked);
+      if (locked) foreach (points[i]) mer.point(points[i], constellation_name(constellation));
+      env.finish(min_packets);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Change of multiplex under traffic
   // ===========================================================================
   // The ADC driver moves to a new transmitter at once. With retune set the

@@ -47,6 +47,9 @@ package cdm_top_tests_pkg;
   `include "top_5mhz_carrier_mer/test.svh"
   `include "top_2k_auto_mode/test.svh"
   `include "top_2k_stats/test.svh"
+  `include "top_2k_mer_16qam/test.svh"
+  `include "top_2k_mer_qpsk/test.svh"
+  `include "top_8k_mer/test.svh"
   `include "top_2k_retune/test.svh"
   `include "top_2k_capture/test.svh"
 
@@ -93,6 +96,9 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_5mhz_carrier_mer)
     `CDM_TOP_TEST(top_2k_auto_mode)
     `CDM_TOP_TEST(top_2k_stats)
+    `CDM_TOP_TEST(top_2k_mer_16qam)
+    `CDM_TOP_TEST(top_2k_mer_qpsk)
+    `CDM_TOP_TEST(top_8k_mer)
     `CDM_TOP_TEST(top_2k_retune)
     `CDM_TOP_TEST(top_2k_capture)
     return null;
