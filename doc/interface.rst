@@ -553,7 +553,18 @@ a retune) takes place.
    CHEST_CFG                    pilot_seed      0
    ED_SEED                      ed_seed         0
    TICK_CLOCKS                  clocks          0
+   TPS_CFG                      frame_confirm   0
+   TPS_CFG                      frame_miss      0
+   TPS_CFG                      frame_num_pos   0, 67 to 127
    TO_AGC to TO_SYNC            symbols         0
+   CAR_LOCK, SAM_LOCK,          count           0
+   TIM_LOCK
+   TIM_CFG                      max_step        0
+   MER_CFG                      carrier_log2    11 to 15
+   MER_CFG                      avg_log2        9 to 15
+   CAPTURE_CFG                  stride          0
+   CAPTURE_CFG                  kind            3
+   STAT_CFG                     symbols         0
    ===========================  ==============  ===========
 
 4.4 Field notes
@@ -588,6 +599,23 @@ windows.
 
 ``BER_ERRORS`` and ``BER_BITS`` hold the figures of the last completed window
 and change together when a window ends, which also raises ``ber_done``.
+
+The ``*_GAIN`` and ``*_LOCK`` registers of each tracking loop reach the
+tracking unit as one ``loop_cfg_t`` (``car_cfg``, ``sam_cfg``, ``tim_cfg``),
+with ``threshold`` as ``lock_thr`` and ``count`` as ``lock_count``.
+``TPS_CFG.frame_confirm``, ``frame_miss`` and ``frame_num_pos`` reach the TPS
+decoder as ``tps_confirm``, ``tps_miss`` and ``tps_frame_num_pos``, and
+``CAPTURE_CFG.start`` reaches the equalizer as ``capture_start_carrier``.
+``LOCK_CFG`` is read by the lock state machine only (section 8).
+``LOCK_CFG.loop_wait`` resets to 0, so that the block locks without waiting
+for any loop lock detector until firmware selects them.
+
+A write of 1 to ``MEAS_CMD.carrier_arm`` or ``MEAS_CMD.capture_start`` in
+cycle W gives a one-cycle pulse on the equalizer's ``i_carrier_arm`` or
+``i_capture_start`` in W+1. Both bits may be written together, and a write of
+0 has no effect.
+
+Statistics registers (``STAT_*``) are described in section 8.6.
 
 5. Configuration tables
 =======================
@@ -659,17 +687,19 @@ The sources are listed below.
    1    lock_lost     The lock state machine leaves LOCKED for any reason (o_lock falls)
    2    fifo_drop     A packet is dropped at the full packet FIFO
    3    ber_done      A pre-Viterbi BER window completes
-   4    tps_frame     Reserved for TPS frame latched, never set in this release
-   5    capture_done  Reserved for capture done, never set in this release
-   6    mer_done      Reserved for per-carrier MER done, never set in this release
+   4    tps_frame     The TPS decoder latches the bits of a frame (``frame_pulse``)
+   5    capture_done  The capture buffer is filled (``capture_pulse``)
+   6    mer_done      A per-carrier MER result is ready (``carrier_pulse``)
+   7    stat_done     A statistics window completes and the ``STAT_*`` registers latch
    ===  ============  =============================================================================
 
 An event sets its bit in the same cycle as the change it reports (for the
 lock bits, the cycle in which ``o_lock`` changes), and ``o_irq`` follows in
-that cycle when the bit is enabled. A write to ``IRQ_STATUS`` or
-``IRQ_ENABLE`` in cycle W acts on ``o_irq`` from W+1. The reserved bits read 0
-in ``IRQ_RAW`` and ``IRQ_STATUS``. Their enable bits can be written and read
-but have no effect.
+that cycle when the bit is enabled. A unit's one-cycle event pulse in cycle E
+(``drop_pulse``, ``ber_done``, ``frame_pulse``, ``capture_pulse``,
+``carrier_pulse``) sets its bit from E+1. ``stat_done`` is set in the cycle in
+which the ``STAT_*`` registers change. A write to ``IRQ_STATUS`` or
+``IRQ_ENABLE`` in cycle W acts on ``o_irq`` from W+1.
 
 7. Reset and flush
 ==================

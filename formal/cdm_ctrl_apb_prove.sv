@@ -21,7 +21,8 @@ module cdm_ctrl_apb_prove
     input logic                      i_reg_error,
     input logic     [ CARRIER_W-1:0] i_pos_rdata,
     input cfg_rsp_t                  i_sdm_cfg_rsp,
-    input cfg_rsp_t                  i_chest_cfg_rsp
+    input cfg_rsp_t                  i_chest_cfg_rsp,
+    input cfg_rsp_t                  i_eqm_cfg_rsp
 );
 
   // Wait states allowed per access class, with a bank that answers within
@@ -30,7 +31,7 @@ module cdm_ctrl_apb_prove
   localparam int unsigned MERGE_WAITS = 2 * BANK_WAITS;
 
   // Byte address windows of the address map
-  function automatic logic address_error(input logic [APB_ADDR_W-1:0] address);
+  function automatic logic address_error(input logic [APB_ADDR_W-1:0] address, input logic write);
     logic [APB_ADDR_W-1:0] word;
     word = address >> 2;
     unique case (address[17:12])
@@ -52,6 +53,9 @@ module cdm_ctrl_apb_prove
         end
         if (address[17:16] == 2'b10) begin
           return 32'(word[13:0]) >= 2048;
+        end
+        if (address[17:16] == 2'b11) begin
+          return write || (32'(word[12:0]) >= (address[15] ? 4096 : 6817));
         end
         return 1'b1;
       end
@@ -109,7 +113,8 @@ module cdm_ctrl_apb_prove
       .o_wr_strb      (wr_strb),
       .o_cfg_req      (cfg_req),
       .i_sdm_cfg_rsp  (i_sdm_cfg_rsp),
-      .i_chest_cfg_rsp(i_chest_cfg_rsp)
+      .i_chest_cfg_rsp(i_chest_cfg_rsp),
+      .i_eqm_cfg_rsp  (i_eqm_cfg_rsp)
   );
 
   // ---------------------------------------------------------------------------
@@ -146,7 +151,7 @@ module cdm_ctrl_apb_prove
   assign empty_write   = i_pwrite && (i_pstrb == '0);
 
   always_comb begin
-    if (local_access || address_error(i_paddr) || empty_write) begin
+    if (local_access || address_error(i_paddr, i_pwrite) || empty_write) begin
       wait_max = '0;
     end else if (partial_write) begin
       wait_max = AGE_W'(MERGE_WAITS);
@@ -174,7 +179,7 @@ module cdm_ctrl_apb_prove
       wait_max_r        <= wait_max;
       local_r           <= local_access;
       local_error_r     <= (i_paddr[17:12] == 6'h00) && i_reg_error;
-      address_error_r   <= address_error(i_paddr);
+      address_error_r   <= address_error(i_paddr, i_pwrite);
       request_seen_r    <= 1'b0;
       bank_write_seen_r <= 1'b0;
     end else if (busy_r) begin
@@ -192,11 +197,17 @@ module cdm_ctrl_apb_prove
   // Bank model
   // ---------------------------------------------------------------------------
   // The owning bank answers a request within BANK_WAIT_MAX clocks of its first
-  // clock. The other bank is left free, because its answer must be ignored.
+  // clock. The other banks are left free, because their answers must be ignored.
   cfg_rsp_t             owner_rsp;
   logic     [AGE_W-1:0] request_age_r;
 
-  assign owner_rsp = (cfg_req.table_id == TABLE_INTERP) ? i_chest_cfg_rsp : i_sdm_cfg_rsp;
+  always_comb begin
+    unique case (cfg_req.table_id)
+      TABLE_INTERP:                     owner_rsp = i_chest_cfg_rsp;
+      TABLE_CARRIER_MER, TABLE_CAPTURE: owner_rsp = i_eqm_cfg_rsp;
+      default:                          owner_rsp = i_sdm_cfg_rsp;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !cfg_req.valid || owner_rsp.ready) begin

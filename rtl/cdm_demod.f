@@ -10,6 +10,7 @@ rtl/ctrl/cdm_ctrl_regs.sv
 rtl/ctrl/cdm_ctrl_pos.sv
 rtl/ctrl/cdm_ctrl_lock.sv
 rtl/ctrl/cdm_ctrl_irq.sv
+rtl/ctrl/cdm_ctrl_stats.sv
 rtl/ctrl/cdm_ctrl.sv
 rtl/fe/cdm_fe_coef_pkg.sv
 rtl/fe/cdm_fe_dc.sv

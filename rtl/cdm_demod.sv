@@ -53,6 +53,7 @@ module cdm_demod
   cfg_req_t                        cfg_req;
   cfg_rsp_t                        sdm_cfg_rsp;
   cfg_rsp_t                        chest_cfg_rsp;
+  cfg_rsp_t                        eqm_cfg_rsp;
   pos_rd_req_t                     pos_req         [POS_PORTS];
   pos_rd_data_t                    pos_data        [POS_PORTS];
 
@@ -63,6 +64,20 @@ module cdm_demod
   sdm_status_t                     sdm_status;
   vit_status_t                     vit_status;
   outer_status_t                   outer_status;
+  tps_status_t                     tps_status;
+  trk_status_t                     trk_status;
+  meas_status_t                    meas_status;
+
+  // Measurement commands wait for the measurement unit
+  // verilator lint_off UNUSEDSIGNAL
+  logic                            carrier_arm;
+  logic                            capture_start;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign tps_status  = '0;  // until cdm_tps drives it
+  assign trk_status  = '0;  // until cdm_trk drives it
+  assign meas_status = '0;  // until cdm_eqm drives it
+  assign eqm_cfg_rsp = '0;  // until cdm_eqm answers on the configuration bus
 
   // ---------------------------------------------------------------------------
   // Unit-boundary streams
@@ -138,10 +153,13 @@ module cdm_demod
       .o_int_search   (int_search),
       .o_lock         (o_lock),
       .o_irq          (o_irq),
+      .o_carrier_arm  (carrier_arm),
+      .o_capture_start(capture_start),
       .i_symbol_tick  (symbol_tick),
       .o_cfg_req      (cfg_req),
       .i_sdm_cfg_rsp  (sdm_cfg_rsp),
       .i_chest_cfg_rsp(chest_cfg_rsp),
+      .i_eqm_cfg_rsp  (eqm_cfg_rsp),
       .i_pos_req      (pos_req),
       .o_pos_data     (pos_data),
       .i_fe_status    (fe_status),
@@ -150,7 +168,10 @@ module cdm_demod
       .i_chest_status (chest_status),
       .i_sdm_status   (sdm_status),
       .i_vit_status   (vit_status),
-      .i_outer_status (outer_status)
+      .i_outer_status (outer_status),
+      .i_tps_status   (tps_status),
+      .i_trk_status   (trk_status),
+      .i_meas_status  (meas_status)
   );
 
   // ---------------------------------------------------------------------------

@@ -361,9 +361,34 @@ package cdm_pkg;
     logic [3:0]              acq_avg_log2;   // phasor average length
     logic [7:0]              int_ratio;      // integer search, best over second, 1/16 per LSB
 
+    // lock conditions
+    logic                    need_frame;     // SYNC also waits for TPS frame sync
+    logic [2:0]              loop_wait;      // loop lock detectors, bit 0 carrier, 1 sampling, 2 timing
+
+    // tracking loops and extent
+    loop_cfg_t               car_cfg;
+    loop_cfg_t               sam_cfg;
+    loop_cfg_t               tim_cfg;
+    logic [7:0]              tim_level;      // extent level, 1/256 of the peak tap power
+    logic [3:0]              tim_max_step;   // largest window move per profile, samples
+
     // channel estimator
     logic [PILOT_SEED_W-1:0] pilot_seed;
     logic [1:0]              interp_set;
+    logic                    interp_force;   // interp_set instead of the measured extent
+    logic [CARRIER_W-1:0]    interp_thr0;    // extent thresholds, samples
+    logic [CARRIER_W-1:0]    interp_thr1;
+    logic [CARRIER_W-1:0]    interp_thr2;
+
+    // measurement and capture
+    logic [3:0]              mer_avg_log2;
+    logic [3:0]              mer_carrier_log2;
+    logic signed [15:0]      mer_corr_qpsk;  // 1/256 dB
+    logic signed [15:0]      mer_corr_16qam;
+    logic signed [15:0]      mer_corr_64qam;
+    logic [1:0]              capture_kind;
+    logic [7:0]              capture_stride;
+    logic [CARRIER_W-1:0]    capture_start_carrier;
 
     // Viterbi and outer decoder
     logic [4:0]              ber_window_log2; // bits per BER window
@@ -373,6 +398,12 @@ package cdm_pkg;
 
     // TPS
     logic [TPS_SYNC_W-1:0]   tps_sync_word;
+    logic [3:0]              tps_confirm;    // frames with a sync word match to gain sync
+    logic [3:0]              tps_miss;       // frames without a match to lose sync
+    logic [SYM_IDX_W-1:0]    tps_frame_num_pos;
+
+    // statistics
+    logic [15:0]             stat_symbols;   // window, FFT windows
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -413,6 +444,8 @@ package cdm_pkg;
     logic [COUNT_W-1:0]      ber_errors;     // channel bit errors in the last window
     logic [COUNT_W-1:0]      ber_bits;       // compared bits in the last window
     logic                    ber_done;       // one-clock pulse, window complete
+    logic [COUNT_W-1:0]      total_errors;   // running channel bit errors since flush
+    logic [COUNT_W-1:0]      total_bits;     // running compared bits since flush
   } vit_status_t;
 
   typedef struct packed {

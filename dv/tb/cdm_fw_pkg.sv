@@ -242,12 +242,13 @@ package cdm_fw_pkg;
       apb.read_expect(ED_SEED, 32'(config_h.dispersal_seed), ED_SEED_ED_SEED_MASK);
       apb.read_expect(TPS_SYNC, 32'(config_h.tps_sync), TPS_SYNC_TPS_SYNC_WORD_MASK);
 
-      // An unassigned offset and a reserved window
-      apb.write('h1C, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
+      // An unassigned offset, a read-only window and a word past a table
+      apb.write('h24, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
       apb.read_expect(TX_CFG, tx_cfg, rw_mask(TX_CFG));
+      apb.write(TABLE_CARRIER_MER_BASE, 32'h0, 4'hF, APB_ERROR);
       begin
         logic [31:0] data;
-        apb.read(RESERVED_CAPTURE_BASE, data, APB_ERROR);
+        apb.read(TABLE_CAPTURE_BASE + 4 * TABLE_CAPTURE_WORDS, data, APB_ERROR);
       end
 
       apb.write(

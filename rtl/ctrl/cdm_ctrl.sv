@@ -29,12 +29,15 @@ module cdm_ctrl
     output logic o_int_search,
     output logic o_lock,
     output logic o_irq,
+    output logic o_carrier_arm,
+    output logic o_capture_start,
     input  logic i_symbol_tick,
 
     // configuration bus
     output cfg_req_t o_cfg_req,
     input  cfg_rsp_t i_sdm_cfg_rsp,
     input  cfg_rsp_t i_chest_cfg_rsp,
+    input  cfg_rsp_t i_eqm_cfg_rsp,
 
     // position lists
     input  pos_rd_req_t  i_pos_req [POS_PORTS],
@@ -47,7 +50,10 @@ module cdm_ctrl
     input chest_status_t i_chest_status,
     input sdm_status_t   i_sdm_status,
     input vit_status_t   i_vit_status,
-    input outer_status_t i_outer_status
+    input outer_status_t i_outer_status,
+    input tps_status_t   i_tps_status,
+    input trk_status_t   i_trk_status,
+    input meas_status_t  i_meas_status
 );
 
   // ---------------------------------------------------------------------------
@@ -100,26 +106,29 @@ module cdm_ctrl
       .o_wr_strb      (wr_strb),
       .o_cfg_req      (o_cfg_req),
       .i_sdm_cfg_rsp  (i_sdm_cfg_rsp),
-      .i_chest_cfg_rsp(i_chest_cfg_rsp)
+      .i_chest_cfg_rsp(i_chest_cfg_rsp),
+      .i_eqm_cfg_rsp  (i_eqm_cfg_rsp)
   );
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  logic        [TICK_CLOCKS_W-1:0] tick_clocks;
-  logic        [    TIMEOUT_W-1:0] timeout          [TIMEOUT_STEPS];
-  logic                            soft_reset_nxt;
-  logic                            acq_enable_nxt;
-  logic                            retune;
-  logic        [        IRQ_W-1:0] irq_clear;
-  logic                            irq_enable_we;
-  logic        [        IRQ_W-1:0] irq_enable_wdata;
-  logic        [        IRQ_W-1:0] irq_raw;
-  logic        [        IRQ_W-1:0] irq_enable;
-  lock_state_e                     lock_state;
-  logic                            lock_gained;
-  logic                            lock_lost;
-  logic        [      COUNT_W-1:0] restart_count;
+  logic         [TICK_CLOCKS_W-1:0] tick_clocks;
+  logic         [    TIMEOUT_W-1:0] timeout          [TIMEOUT_STEPS];
+  logic                             soft_reset_nxt;
+  logic                             acq_enable_nxt;
+  logic                             retune;
+  logic         [        IRQ_W-1:0] irq_clear;
+  logic                             irq_enable_we;
+  logic         [        IRQ_W-1:0] irq_enable_wdata;
+  logic         [        IRQ_W-1:0] irq_raw;
+  logic         [        IRQ_W-1:0] irq_enable;
+  lock_state_e                      lock_state;
+  logic                             lock_gained;
+  logic                             lock_lost;
+  logic         [      COUNT_W-1:0] restart_count;
+  stat_counts_t                     stat_counts;
+  logic                             stat_done;
 
   cdm_ctrl_regs u_regs (
       .i_clk             (i_clk),
@@ -140,6 +149,8 @@ module cdm_ctrl
       .o_soft_reset_nxt  (soft_reset_nxt),
       .o_acq_enable_nxt  (acq_enable_nxt),
       .o_retune          (retune),
+      .o_carrier_arm     (o_carrier_arm),
+      .o_capture_start   (o_capture_start),
       .o_irq_clear       (irq_clear),
       .o_irq_enable_we   (irq_enable_we),
       .o_irq_enable_wdata(irq_enable_wdata),
@@ -154,7 +165,11 @@ module cdm_ctrl
       .i_chest_status    (i_chest_status),
       .i_sdm_status      (i_sdm_status),
       .i_vit_status      (i_vit_status),
-      .i_outer_status    (i_outer_status)
+      .i_outer_status    (i_outer_status),
+      .i_tps_status      (i_tps_status),
+      .i_trk_status      (i_trk_status),
+      .i_meas_status     (i_meas_status),
+      .i_stat_counts     (stat_counts)
   );
 
   // ---------------------------------------------------------------------------
@@ -204,6 +219,21 @@ module cdm_ctrl
   );
 
   // ---------------------------------------------------------------------------
+  // Statistics window
+  // ---------------------------------------------------------------------------
+  cdm_ctrl_stats u_stats (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (o_flush),
+      .i_symbol_tick (i_symbol_tick),
+      .i_symbols     (o_cfg.stat_symbols),
+      .i_vit_status  (i_vit_status),
+      .i_outer_status(i_outer_status),
+      .o_counts      (stat_counts),
+      .o_done        (stat_done)
+  );
+
+  // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
   cdm_ctrl_irq u_irq (
@@ -213,6 +243,10 @@ module cdm_ctrl
       .i_lock_lost   (lock_lost),
       .i_fifo_drop   (i_outer_status.drop_pulse),
       .i_ber_done    (i_vit_status.ber_done),
+      .i_tps_frame   (i_tps_status.frame_pulse),
+      .i_capture_done(i_meas_status.capture_pulse),
+      .i_mer_done    (i_meas_status.carrier_pulse),
+      .i_stat_done   (stat_done),
       .i_clear       (irq_clear),
       .i_enable_we   (irq_enable_we),
       .i_enable_wdata(irq_enable_wdata),

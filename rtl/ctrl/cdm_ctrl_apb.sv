@@ -43,7 +43,8 @@ module cdm_ctrl_apb
     // configuration bus
     output cfg_req_t o_cfg_req,
     input  cfg_rsp_t i_sdm_cfg_rsp,
-    input  cfg_rsp_t i_chest_cfg_rsp
+    input  cfg_rsp_t i_chest_cfg_rsp,
+    input  cfg_rsp_t i_eqm_cfg_rsp
 );
 
   typedef enum logic [1:0] {
@@ -60,12 +61,14 @@ module cdm_ctrl_apb
   table_e         look_table;
   logic    [13:0] look_word;
   logic           look_in_range;
+  logic           look_read_only;
 
   always_comb begin
-    look_region   = REGION_NONE;
-    look_table    = TABLE_HQ_2K;
-    look_word     = '0;
-    look_in_range = 1'b0;
+    look_region    = REGION_NONE;
+    look_table     = TABLE_HQ_2K;
+    look_word      = '0;
+    look_in_range  = 1'b0;
+    look_read_only = 1'b0;
 
     if (i_paddr[17:12] == 6'h00) begin
       look_region   = REGION_REG;
@@ -109,8 +112,27 @@ module cdm_ctrl_apb
       look_table    = TABLE_INTERP;
       look_word     = i_paddr[15:2];
       look_in_range = (32'(look_word) < INTERP_WORDS);
+    end else if (i_paddr[17:16] == 2'b11) begin
+      look_region    = REGION_BANK;
+      look_word      = {1'b0, i_paddr[14:2]};
+      look_read_only = 1'b1;
+      if (!i_paddr[15]) begin
+        look_table    = TABLE_CARRIER_MER;
+        look_in_range = (32'(look_word) < CARRIER_MER_WORDS);
+      end else begin
+        look_table    = TABLE_CAPTURE;
+        look_in_range = (32'(look_word) < CAPTURE_WORDS);
+      end
     end
   end
+
+  function automatic bank_e bank_of(input table_e table_id);
+    unique case (table_id)
+      TABLE_INTERP:                     bank_of = BANK_CHEST;
+      TABLE_CARRIER_MER, TABLE_CAPTURE: bank_of = BANK_EQM;
+      default:                          bank_of = BANK_SDM;
+    endcase
+  endfunction
 
   assign o_look_offset = {i_paddr[REG_OFFSET_W-1:2], 2'b00};
   assign o_look_write  = i_pwrite;
@@ -144,8 +166,8 @@ module cdm_ctrl_apb
   logic                          pslverr_nxt;
   cfg_req_t                      req_r;
   cfg_req_t                      req_nxt;
-  logic                          chest_r;
-  logic                          chest_nxt;
+  bank_e                         bank_r;
+  bank_e                         bank_nxt;
   logic                          merge_r;
   logic                          merge_nxt;
   logic       [BANK_TIMER_W-1:0] timer_r;
@@ -154,7 +176,13 @@ module cdm_ctrl_apb
   logic       [  APB_DATA_W-1:0] merged;
   logic       [  APB_DATA_W-1:0] byte_mask;
 
-  assign rsp = chest_r ? i_chest_cfg_rsp : i_sdm_cfg_rsp;
+  always_comb begin
+    unique case (bank_r)
+      BANK_CHEST: rsp = i_chest_cfg_rsp;
+      BANK_EQM:   rsp = i_eqm_cfg_rsp;
+      default:    rsp = i_sdm_cfg_rsp;
+    endcase
+  end
 
   always_comb begin
     for (int lane = 0; lane < APB_STRB_W; lane++) begin
@@ -176,7 +204,7 @@ module cdm_ctrl_apb
     prdata_nxt  = '0;
     pslverr_nxt = 1'b0;
     req_nxt     = req_r;
-    chest_nxt   = chest_r;
+    bank_nxt    = bank_r;
     merge_nxt   = merge_r;
     timer_nxt   = '0;
 
@@ -193,7 +221,7 @@ module cdm_ctrl_apb
           pready_nxt = 1'b1;
 
           // registers and position lists answer at once
-          if (!look_in_range || look_region == REGION_NONE) begin
+          if (!look_in_range || look_region == REGION_NONE || (i_pwrite && look_read_only)) begin
             error_nxt = 1'b1;
           end else if (look_region == REGION_REG) begin
             error_nxt = i_reg_error;
@@ -209,7 +237,7 @@ module cdm_ctrl_apb
             state_nxt        = (i_pwrite && i_pstrb == '1) ? ST_BANK_WRITE : ST_BANK_READ;
             pready_nxt       = 1'b0;
             merge_nxt        = i_pwrite;
-            chest_nxt        = (look_table == TABLE_INTERP);
+            bank_nxt         = bank_of(look_table);
             req_nxt.valid    = 1'b1;
             req_nxt.write    = i_pwrite && i_pstrb == '1;
             req_nxt.table_id = look_table;
@@ -265,7 +293,7 @@ module cdm_ctrl_apb
       prdata_r  <= '0;
       pslverr_r <= 1'b0;
       req_r     <= '0;
-      chest_r   <= 1'b0;
+      bank_r    <= BANK_SDM;
       merge_r   <= 1'b0;
       timer_r   <= '0;
     end else begin
@@ -280,7 +308,7 @@ module cdm_ctrl_apb
       prdata_r  <= prdata_nxt;
       pslverr_r <= pslverr_nxt;
       req_r     <= req_nxt;
-      chest_r   <= chest_nxt;
+      bank_r    <= bank_nxt;
       merge_r   <= merge_nxt;
       timer_r   <= timer_nxt;
     end

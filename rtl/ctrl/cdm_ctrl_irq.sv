@@ -13,6 +13,10 @@ module cdm_ctrl_irq
     input logic i_lock_lost,
     input logic i_fifo_drop,
     input logic i_ber_done,
+    input logic i_tps_frame,
+    input logic i_capture_done,
+    input logic i_mer_done,
+    input logic i_stat_done,
 
     // register access
     input  logic [IRQ_W-1:0] i_clear,
@@ -24,23 +28,27 @@ module cdm_ctrl_irq
     output logic o_irq
 );
 
-  logic [IRQ_LIVE_W-1:0] raw_r;
-  logic [IRQ_LIVE_W-1:0] raw_nxt;
-  logic [IRQ_LIVE_W-1:0] events;
-  logic [     IRQ_W-1:0] enable_r;
-  logic [     IRQ_W-1:0] enable_nxt;
-  logic                  irq_r;
+  logic [IRQ_W-1:0] raw_r;
+  logic [IRQ_W-1:0] raw_nxt;
+  logic [IRQ_W-1:0] events;
+  logic [IRQ_W-1:0] enable_r;
+  logic [IRQ_W-1:0] enable_nxt;
+  logic             irq_r;
 
   always_comb begin
-    events                  = '0;
-    events[IRQ_LOCK_GAINED] = i_lock_gained;
-    events[IRQ_LOCK_LOST]   = i_lock_lost;
-    events[IRQ_FIFO_DROP]   = i_fifo_drop;
-    events[IRQ_BER_DONE]    = i_ber_done;
+    events                   = '0;
+    events[IRQ_LOCK_GAINED]  = i_lock_gained;
+    events[IRQ_LOCK_LOST]    = i_lock_lost;
+    events[IRQ_FIFO_DROP]    = i_fifo_drop;
+    events[IRQ_BER_DONE]     = i_ber_done;
+    events[IRQ_TPS_FRAME]    = i_tps_frame;
+    events[IRQ_CAPTURE_DONE] = i_capture_done;
+    events[IRQ_MER_DONE]     = i_mer_done;
+    events[IRQ_STAT_DONE]    = i_stat_done;
   end
 
   // an event in the clearing cycle wins
-  assign raw_nxt    = (raw_r & ~i_clear[IRQ_LIVE_W-1:0]) | events;
+  assign raw_nxt    = (raw_r & ~i_clear) | events;
   assign enable_nxt = i_enable_we ? i_enable_wdata : enable_r;
 
   always_ff @(posedge i_clk) begin
@@ -51,18 +59,13 @@ module cdm_ctrl_irq
     end else begin
       raw_r    <= raw_nxt;
       enable_r <= enable_nxt;
-      irq_r    <= |(raw_nxt & enable_nxt[IRQ_LIVE_W-1:0]);
+      irq_r    <= |(raw_nxt & enable_nxt);
     end
   end
 
-  // reserved sources read 0
-  assign o_raw    = IRQ_W'(raw_r);
+  assign o_raw    = raw_r;
   assign o_enable = enable_r;
   assign o_irq    = irq_r;
-
-  logic unused_clear;
-
-  assign unused_clear = ^i_clear[IRQ_W-1:IRQ_LIVE_W];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -85,13 +88,6 @@ module cdm_ctrl_irq
   a_event_sets :
   assert property (p_event_sets)
   else $error("cdm_ctrl_irq: event lost");
-
-  property p_reserved_zero;
-    @(posedge i_clk) disable iff (!i_rst_n) o_raw[IRQ_W-1:IRQ_LIVE_W] == '0;
-  endproperty
-  a_reserved_zero :
-  assert property (p_reserved_zero)
-  else $error("cdm_ctrl_irq: reserved source set");
 `endif
 
 endmodule

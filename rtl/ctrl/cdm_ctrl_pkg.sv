@@ -24,6 +24,7 @@ package cdm_ctrl_pkg;
   localparam logic [REG_OFFSET_W-1:0] OFS_IRQ_RAW = 12'h010;
   localparam logic [REG_OFFSET_W-1:0] OFS_IRQ_STATUS = 12'h014;
   localparam logic [REG_OFFSET_W-1:0] OFS_IRQ_ENABLE = 12'h018;
+  localparam logic [REG_OFFSET_W-1:0] OFS_LOCK_CFG = 12'h01C;
   localparam logic [REG_OFFSET_W-1:0] OFS_TX_CFG = 12'h020;
   localparam logic [REG_OFFSET_W-1:0] OFS_AGC_CFG = 12'h030;
   localparam logic [REG_OFFSET_W-1:0] OFS_AGC_LOCK = 12'h034;
@@ -35,6 +36,7 @@ package cdm_ctrl_pkg;
   localparam logic [REG_OFFSET_W-1:0] OFS_OUTER_CFG = 12'h04C;
   localparam logic [REG_OFFSET_W-1:0] OFS_ED_SEED = 12'h050;
   localparam logic [REG_OFFSET_W-1:0] OFS_TPS_SYNC = 12'h054;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TPS_CFG = 12'h058;
   localparam logic [REG_OFFSET_W-1:0] OFS_TICK_CLOCKS = 12'h060;
   localparam logic [REG_OFFSET_W-1:0] OFS_TO_AGC = 12'h064;
   localparam logic [REG_OFFSET_W-1:0] OFS_TO_CP = 12'h068;
@@ -56,6 +58,49 @@ package cdm_ctrl_pkg;
   localparam logic [REG_OFFSET_W-1:0] OFS_CORRECTED_BITS = 12'h0AC;
   localparam logic [REG_OFFSET_W-1:0] OFS_UNCORRECTABLE = 12'h0B0;
   localparam logic [REG_OFFSET_W-1:0] OFS_DROP_COUNT = 12'h0B4;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TPS_STATUS = 12'h0C0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TPS_BITS0 = 12'h0C4;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TPS_BITS1 = 12'h0C8;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TPS_BITS2 = 12'h0CC;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TPS_FRAMES = 12'h0D0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CAR_GAIN = 12'h100;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CAR_LOCK = 12'h104;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CAR_ERROR = 12'h108;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CAR_INTEG = 12'h10C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_SAM_GAIN = 12'h110;
+  localparam logic [REG_OFFSET_W-1:0] OFS_SAM_LOCK = 12'h114;
+  localparam logic [REG_OFFSET_W-1:0] OFS_SAM_ERROR = 12'h118;
+  localparam logic [REG_OFFSET_W-1:0] OFS_SAM_INTEG = 12'h11C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TIM_GAIN = 12'h120;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TIM_LOCK = 12'h124;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TIM_ERROR = 12'h128;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TIM_INTEG = 12'h12C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TIM_CFG = 12'h130;
+  localparam logic [REG_OFFSET_W-1:0] OFS_LOOP_STATUS = 12'h134;
+  localparam logic [REG_OFFSET_W-1:0] OFS_EXTENT = 12'h138;
+  localparam logic [REG_OFFSET_W-1:0] OFS_NCO_WORD = 12'h13C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_SFO_WORD = 12'h140;
+  localparam logic [REG_OFFSET_W-1:0] OFS_INTERP_THR0 = 12'h144;
+  localparam logic [REG_OFFSET_W-1:0] OFS_INTERP_THR1 = 12'h148;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MER_CFG = 12'h180;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MEAS_CMD = 12'h184;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MER_CORR0 = 12'h188;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MER_CORR1 = 12'h18C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MER_SYMBOL = 12'h190;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MER_AVERAGE = 12'h194;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MER_SIGNAL = 12'h198;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MER_ERROR = 12'h19C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_NOISE_VAR = 12'h1A0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_MEAS_STATUS = 12'h1A4;
+  localparam logic [REG_OFFSET_W-1:0] OFS_CAPTURE_CFG = 12'h1B0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_STAT_CFG = 12'h1C0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_STAT_BER_ERRORS = 12'h1C4;
+  localparam logic [REG_OFFSET_W-1:0] OFS_STAT_BER_BITS = 12'h1C8;
+  localparam logic [REG_OFFSET_W-1:0] OFS_STAT_RS_BYTES = 12'h1CC;
+  localparam logic [REG_OFFSET_W-1:0] OFS_STAT_RS_BITS = 12'h1D0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_STAT_UNCORRECTABLE = 12'h1D4;
+  localparam logic [REG_OFFSET_W-1:0] OFS_STAT_PACKETS = 12'h1D8;
+  localparam logic [REG_OFFSET_W-1:0] OFS_STAT_DROPS = 12'h1DC;
 
   localparam logic [31:0] ID_VALUE = 32'h4344_0100;
 
@@ -95,12 +140,28 @@ package cdm_ctrl_pkg;
   // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
-  localparam int unsigned IRQ_W = 7;
-  localparam int unsigned IRQ_LIVE_W = 4;  // bits 4 to 6 are reserved
+  localparam int unsigned IRQ_W = 8;
   localparam int unsigned IRQ_LOCK_GAINED = 0;
   localparam int unsigned IRQ_LOCK_LOST = 1;
   localparam int unsigned IRQ_FIFO_DROP = 2;
   localparam int unsigned IRQ_BER_DONE = 3;
+  localparam int unsigned IRQ_TPS_FRAME = 4;
+  localparam int unsigned IRQ_CAPTURE_DONE = 5;
+  localparam int unsigned IRQ_MER_DONE = 6;
+  localparam int unsigned IRQ_STAT_DONE = 7;
+
+  // ---------------------------------------------------------------------------
+  // Statistics window
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [31:0] ber_errors;
+    logic [31:0] ber_bits;
+    logic [31:0] rs_bytes;
+    logic [31:0] rs_bits;
+    logic [31:0] uncorrectable;
+    logic [31:0] packets;
+    logic [31:0] drops;
+  } stat_counts_t;
 
   // ---------------------------------------------------------------------------
   // Address map
@@ -111,6 +172,13 @@ package cdm_ctrl_pkg;
     REGION_POS  = 3'd2,
     REGION_BANK = 3'd3
   } region_e;
+
+  // bank that answers a configuration bus request
+  typedef enum logic [1:0] {
+    BANK_SDM   = 2'd0,
+    BANK_CHEST = 2'd1,
+    BANK_EQM   = 2'd2
+  } bank_e;
 
   localparam int unsigned LIST_SEL_W = 2;
   localparam int unsigned POS_INDEX_W = 8;
@@ -133,5 +201,7 @@ package cdm_ctrl_pkg;
   localparam int unsigned PERM_16QAM_WORDS = 504;
   localparam int unsigned PERM_64QAM_WORDS = 756;
   localparam int unsigned INTERP_WORDS = 2048;
+  localparam int unsigned CARRIER_MER_WORDS = cdm_pkg::K_8K;
+  localparam int unsigned CAPTURE_WORDS = 4096;
 
 endpackage

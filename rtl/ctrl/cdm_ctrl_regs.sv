@@ -30,6 +30,8 @@ module cdm_ctrl_regs
     output logic                     o_soft_reset_nxt,
     output logic                     o_acq_enable_nxt,
     output logic                     o_retune,
+    output logic                     o_carrier_arm,
+    output logic                     o_capture_start,
 
     // interrupt registers
     output logic [IRQ_W-1:0] o_irq_clear,
@@ -50,34 +52,55 @@ module cdm_ctrl_regs
     input chest_status_t i_chest_status,
     input sdm_status_t   i_sdm_status,
     input vit_status_t   i_vit_status,
-    input outer_status_t i_outer_status
+    input outer_status_t i_outer_status,
+    input tps_status_t   i_tps_status,
+    input trk_status_t   i_trk_status,
+    input meas_status_t  i_meas_status,
+    input stat_counts_t  i_stat_counts
 );
 
   // ---------------------------------------------------------------------------
   // Configuration words
   // ---------------------------------------------------------------------------
-  typedef enum logic [4:0] {
-    W_TX_CFG      = 5'd0,
-    W_AGC_CFG     = 5'd1,
-    W_AGC_LOCK    = 5'd2,
-    W_AGC_INIT    = 5'd3,
-    W_BB_CFG      = 5'd4,
-    W_ACQ_CFG     = 5'd5,
-    W_INT_CFG     = 5'd6,
-    W_CHEST_CFG   = 5'd7,
-    W_OUTER_CFG   = 5'd8,
-    W_ED_SEED     = 5'd9,
-    W_TPS_SYNC    = 5'd10,
-    W_TICK_CLOCKS = 5'd11,
-    W_TO_AGC      = 5'd12,
-    W_TO_CP       = 5'd13,
-    W_TO_INT      = 5'd14,
-    W_TO_LOOP     = 5'd15,
-    W_TO_FILL     = 5'd16,
-    W_TO_SYNC     = 5'd17
-  } cfg_word_e;
+  localparam int unsigned CFG_WORDS = 34;
+  localparam int unsigned CFG_INDEX_W = 6;
 
-  localparam int unsigned CFG_WORDS = 18;
+  typedef enum logic [CFG_INDEX_W-1:0] {
+    W_TX_CFG      = 6'd0,
+    W_AGC_CFG     = 6'd1,
+    W_AGC_LOCK    = 6'd2,
+    W_AGC_INIT    = 6'd3,
+    W_BB_CFG      = 6'd4,
+    W_ACQ_CFG     = 6'd5,
+    W_INT_CFG     = 6'd6,
+    W_CHEST_CFG   = 6'd7,
+    W_OUTER_CFG   = 6'd8,
+    W_ED_SEED     = 6'd9,
+    W_TPS_SYNC    = 6'd10,
+    W_TICK_CLOCKS = 6'd11,
+    W_TO_AGC      = 6'd12,
+    W_TO_CP       = 6'd13,
+    W_TO_INT      = 6'd14,
+    W_TO_LOOP     = 6'd15,
+    W_TO_FILL     = 6'd16,
+    W_TO_SYNC     = 6'd17,
+    W_LOCK_CFG    = 6'd18,
+    W_TPS_CFG     = 6'd19,
+    W_CAR_GAIN    = 6'd20,
+    W_CAR_LOCK    = 6'd21,
+    W_SAM_GAIN    = 6'd22,
+    W_SAM_LOCK    = 6'd23,
+    W_TIM_GAIN    = 6'd24,
+    W_TIM_LOCK    = 6'd25,
+    W_TIM_CFG     = 6'd26,
+    W_INTERP_THR0 = 6'd27,
+    W_INTERP_THR1 = 6'd28,
+    W_MER_CFG     = 6'd29,
+    W_MER_CORR0   = 6'd30,
+    W_MER_CORR1   = 6'd31,
+    W_CAPTURE_CFG = 6'd32,
+    W_STAT_CFG    = 6'd33
+  } cfg_word_e;
 
   localparam logic [31:0] WORD_MASK[CFG_WORDS] = '{
       32'h0107_3331,
@@ -87,7 +110,7 @@ module cdm_ctrl_regs
       32'h0000_0FFF,
       32'h0F0F_FFFF,
       32'h0000_00FF,
-      32'h0003_07FF,
+      32'h0013_07FF,
       32'h000F_0F1F,
       32'h0000_7FFF,
       32'h0000_FFFF,
@@ -97,6 +120,22 @@ module cdm_ctrl_regs
       32'h0000_FFFF,
       32'h0000_FFFF,
       32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_0071,
+      32'h007F_0F0F,
+      32'h0F0F_0F0F,
+      32'h00FF_FFFF,
+      32'h0F0F_0F0F,
+      32'h00FF_FFFF,
+      32'h0F0F_0F0F,
+      32'h00FF_FFFF,
+      32'h0000_0FFF,
+      32'h1FFF_1FFF,
+      32'h0000_1FFF,
+      32'h0000_0F0F,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'h1FFF_FF03,
       32'h0000_FFFF
   };
 
@@ -120,7 +159,23 @@ module cdm_ctrl_regs
       32'(TIMEOUT_RESET),
       32'(TIMEOUT_RESET),
       32'(TIMEOUT_RESET),
-      32'(TIMEOUT_RESET)
+      32'(TIMEOUT_RESET),
+      32'h0000_0000,
+      32'h0017_0202,
+      32'h0904_0602,
+      32'h0008_0200,
+      32'h0904_0602,
+      32'h0008_0200,
+      32'h0F02_0F01,
+      32'h0008_0008,
+      32'h0000_0410,
+      32'h0100_0040,
+      32'h0000_0200,
+      32'h0000_0402,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0100,
+      32'h0000_0044
   };
 
   logic [31:0] word_r[CFG_WORDS];
@@ -148,24 +203,48 @@ module cdm_ctrl_regs
       OFS_TO_LOOP:     index = W_TO_LOOP;
       OFS_TO_FILL:     index = W_TO_FILL;
       OFS_TO_SYNC:     index = W_TO_SYNC;
+      OFS_LOCK_CFG:    index = W_LOCK_CFG;
+      OFS_TPS_CFG:     index = W_TPS_CFG;
+      OFS_CAR_GAIN:    index = W_CAR_GAIN;
+      OFS_CAR_LOCK:    index = W_CAR_LOCK;
+      OFS_SAM_GAIN:    index = W_SAM_GAIN;
+      OFS_SAM_LOCK:    index = W_SAM_LOCK;
+      OFS_TIM_GAIN:    index = W_TIM_GAIN;
+      OFS_TIM_LOCK:    index = W_TIM_LOCK;
+      OFS_TIM_CFG:     index = W_TIM_CFG;
+      OFS_INTERP_THR0: index = W_INTERP_THR0;
+      OFS_INTERP_THR1: index = W_INTERP_THR1;
+      OFS_MER_CFG:     index = W_MER_CFG;
+      OFS_MER_CORR0:   index = W_MER_CORR0;
+      OFS_MER_CORR1:   index = W_MER_CORR1;
+      OFS_CAPTURE_CFG: index = W_CAPTURE_CFG;
+      OFS_STAT_CFG:    index = W_STAT_CFG;
       default:         word_index = 1'b0;
     endcase
   endfunction
 
   // Illegal values answer PSLVERR. A seed is checked only when a strobe of its
   // lanes is high, because it resets to 0 and another field may be written first.
-  function automatic logic word_legal(input cfg_word_e index, input logic [19:0] word,
+  function automatic logic word_legal(input cfg_word_e index, input logic [23:0] word,
                                       input logic [1:0] strb);
     word_legal = 1'b1;
     unique case (index)
-      W_TX_CFG:      word_legal = (word[13:12] != 2'd3) && (word[18:16] <= 3'd4);
-      W_CHEST_CFG:   word_legal = (word[10:0] != '0) || (strb[1:0] == '0);
-      W_ED_SEED:     word_legal = (word[14:0] != '0) || (strb[1:0] == '0);
+      W_TX_CFG: word_legal = (word[13:12] != 2'd3) && (word[18:16] <= 3'd4);
+      W_CHEST_CFG: word_legal = (word[10:0] != '0) || (strb[1:0] == '0);
+      W_ED_SEED: word_legal = (word[14:0] != '0) || (strb[1:0] == '0);
       W_TICK_CLOCKS: word_legal = (word[19:0] != '0);
-      W_TO_AGC, W_TO_CP, W_TO_INT, W_TO_LOOP, W_TO_FILL, W_TO_SYNC: begin
+      W_TO_AGC, W_TO_CP, W_TO_INT, W_TO_LOOP, W_TO_FILL, W_TO_SYNC, W_STAT_CFG: begin
         word_legal = (word[15:0] != '0);
       end
-      default:       word_legal = 1'b1;
+      W_TPS_CFG: begin
+        word_legal = (word[3:0] != '0) && (word[11:8] != '0) && (word[22:16] != '0) &&
+            (word[22:16] <= 7'd66);
+      end
+      W_CAR_LOCK, W_SAM_LOCK, W_TIM_LOCK: word_legal = (word[23:16] != '0);
+      W_TIM_CFG: word_legal = (word[11:8] != '0);
+      W_MER_CFG: word_legal = (word[11:8] <= 4'd10) && (word[3:0] <= 4'd8);
+      W_CAPTURE_CFG: word_legal = (word[15:8] != '0) && (word[1:0] != 2'd3);
+      default: word_legal = 1'b1;
     endcase
   endfunction
 
@@ -210,6 +289,28 @@ module cdm_ctrl_regs
   assign o_retune = ctrl_wr && i_wr_data[1];
 
   // ---------------------------------------------------------------------------
+  // Measurement commands
+  // ---------------------------------------------------------------------------
+  logic meas_wr;
+  logic carrier_arm_r;
+  logic capture_start_r;
+
+  assign meas_wr = i_wr && (i_wr_offset == OFS_MEAS_CMD) && i_wr_strb[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carrier_arm_r   <= 1'b0;
+      capture_start_r <= 1'b0;
+    end else begin
+      carrier_arm_r   <= meas_wr && i_wr_data[0];
+      capture_start_r <= meas_wr && i_wr_data[1];
+    end
+  end
+
+  assign o_carrier_arm = carrier_arm_r;
+  assign o_capture_start = capture_start_r;
+
+  // ---------------------------------------------------------------------------
   // Interrupt register writes
   // ---------------------------------------------------------------------------
   assign o_irq_clear = (i_wr && (i_wr_offset == OFS_IRQ_STATUS) && i_wr_strb[0]) ?
@@ -244,33 +345,67 @@ module cdm_ctrl_regs
   // ---------------------------------------------------------------------------
   // Field outputs
   // ---------------------------------------------------------------------------
+  function automatic loop_cfg_t loop_fields(input cfg_word_e gain, input cfg_word_e lock);
+    loop_fields = '{
+        acq_kp: word_r[gain][3:0],
+        acq_ki: word_r[gain][11:8],
+        trk_kp: word_r[gain][19:16],
+        trk_ki: word_r[gain][27:24],
+        lock_thr: word_r[lock][15:0],
+        lock_count: word_r[lock][23:16]
+    };
+  endfunction
+
   always_comb begin
-    o_cfg.mode            = mode_e'(word_r[W_TX_CFG][0]);
-    o_cfg.guard           = guard_e'(word_r[W_TX_CFG][5:4]);
-    o_cfg.bandwidth       = bandwidth_e'(word_r[W_TX_CFG][9:8]);
-    o_cfg.constellation   = const_e'(word_r[W_TX_CFG][13:12]);
-    o_cfg.rate            = rate_e'(word_r[W_TX_CFG][18:16]);
-    o_cfg.auto_mode       = word_r[W_TX_CFG][24];
-    o_cfg.agc_target      = word_r[W_AGC_CFG][11:0];
-    o_cfg.agc_window_log2 = word_r[W_AGC_CFG][19:16];
-    o_cfg.agc_gain_shift  = word_r[W_AGC_CFG][27:24];
-    o_cfg.agc_lock_band   = word_r[W_AGC_LOCK][7:0];
-    o_cfg.agc_hold        = word_r[W_AGC_LOCK][16];
-    o_cfg.dc_shift        = word_r[W_AGC_LOCK][27:24];
-    o_cfg.agc_gain_init   = word_r[W_AGC_INIT][AGC_GAIN_W-1:0];
-    o_cfg.bb_target       = word_r[W_BB_CFG][11:0];
-    o_cfg.acq_edge_frac   = word_r[W_ACQ_CFG][7:0];
-    o_cfg.acq_margin      = word_r[W_ACQ_CFG][15:8];
-    o_cfg.acq_confirm     = word_r[W_ACQ_CFG][19:16];
-    o_cfg.acq_avg_log2    = word_r[W_ACQ_CFG][27:24];
-    o_cfg.int_ratio       = word_r[W_INT_CFG][7:0];
-    o_cfg.pilot_seed      = word_r[W_CHEST_CFG][PILOT_SEED_W-1:0];
-    o_cfg.interp_set      = word_r[W_CHEST_CFG][17:16];
-    o_cfg.ber_window_log2 = word_r[W_OUTER_CFG][4:0];
-    o_cfg.sync_confirm    = word_r[W_OUTER_CFG][11:8];
-    o_cfg.sync_miss       = word_r[W_OUTER_CFG][19:16];
-    o_cfg.ed_seed         = word_r[W_ED_SEED][ED_SEED_W-1:0];
-    o_cfg.tps_sync_word   = word_r[W_TPS_SYNC][TPS_SYNC_W-1:0];
+    o_cfg.mode                  = mode_e'(word_r[W_TX_CFG][0]);
+    o_cfg.guard                 = guard_e'(word_r[W_TX_CFG][5:4]);
+    o_cfg.bandwidth             = bandwidth_e'(word_r[W_TX_CFG][9:8]);
+    o_cfg.constellation         = const_e'(word_r[W_TX_CFG][13:12]);
+    o_cfg.rate                  = rate_e'(word_r[W_TX_CFG][18:16]);
+    o_cfg.auto_mode             = word_r[W_TX_CFG][24];
+    o_cfg.agc_target            = word_r[W_AGC_CFG][11:0];
+    o_cfg.agc_window_log2       = word_r[W_AGC_CFG][19:16];
+    o_cfg.agc_gain_shift        = word_r[W_AGC_CFG][27:24];
+    o_cfg.agc_lock_band         = word_r[W_AGC_LOCK][7:0];
+    o_cfg.agc_hold              = word_r[W_AGC_LOCK][16];
+    o_cfg.dc_shift              = word_r[W_AGC_LOCK][27:24];
+    o_cfg.agc_gain_init         = word_r[W_AGC_INIT][AGC_GAIN_W-1:0];
+    o_cfg.bb_target             = word_r[W_BB_CFG][11:0];
+    o_cfg.acq_edge_frac         = word_r[W_ACQ_CFG][7:0];
+    o_cfg.acq_margin            = word_r[W_ACQ_CFG][15:8];
+    o_cfg.acq_confirm           = word_r[W_ACQ_CFG][19:16];
+    o_cfg.acq_avg_log2          = word_r[W_ACQ_CFG][27:24];
+    o_cfg.int_ratio             = word_r[W_INT_CFG][7:0];
+    o_cfg.pilot_seed            = word_r[W_CHEST_CFG][PILOT_SEED_W-1:0];
+    o_cfg.interp_set            = word_r[W_CHEST_CFG][17:16];
+    o_cfg.ber_window_log2       = word_r[W_OUTER_CFG][4:0];
+    o_cfg.sync_confirm          = word_r[W_OUTER_CFG][11:8];
+    o_cfg.sync_miss             = word_r[W_OUTER_CFG][19:16];
+    o_cfg.ed_seed               = word_r[W_ED_SEED][ED_SEED_W-1:0];
+    o_cfg.tps_sync_word         = word_r[W_TPS_SYNC][TPS_SYNC_W-1:0];
+    o_cfg.interp_force          = word_r[W_CHEST_CFG][20];
+    o_cfg.interp_thr0           = word_r[W_INTERP_THR0][CARRIER_W-1:0];
+    o_cfg.interp_thr1           = word_r[W_INTERP_THR0][16+:CARRIER_W];
+    o_cfg.interp_thr2           = word_r[W_INTERP_THR1][CARRIER_W-1:0];
+    o_cfg.need_frame            = word_r[W_LOCK_CFG][0];
+    o_cfg.loop_wait             = word_r[W_LOCK_CFG][6:4];
+    o_cfg.tps_confirm           = word_r[W_TPS_CFG][3:0];
+    o_cfg.tps_miss              = word_r[W_TPS_CFG][11:8];
+    o_cfg.tps_frame_num_pos     = word_r[W_TPS_CFG][16+:SYM_IDX_W];
+    o_cfg.car_cfg               = loop_fields(W_CAR_GAIN, W_CAR_LOCK);
+    o_cfg.sam_cfg               = loop_fields(W_SAM_GAIN, W_SAM_LOCK);
+    o_cfg.tim_cfg               = loop_fields(W_TIM_GAIN, W_TIM_LOCK);
+    o_cfg.tim_level             = word_r[W_TIM_CFG][7:0];
+    o_cfg.tim_max_step          = word_r[W_TIM_CFG][11:8];
+    o_cfg.mer_avg_log2          = word_r[W_MER_CFG][3:0];
+    o_cfg.mer_carrier_log2      = word_r[W_MER_CFG][11:8];
+    o_cfg.mer_corr_qpsk         = word_r[W_MER_CORR0][15:0];
+    o_cfg.mer_corr_16qam        = word_r[W_MER_CORR0][31:16];
+    o_cfg.mer_corr_64qam        = word_r[W_MER_CORR1][15:0];
+    o_cfg.capture_kind          = word_r[W_CAPTURE_CFG][1:0];
+    o_cfg.capture_stride        = word_r[W_CAPTURE_CFG][15:8];
+    o_cfg.capture_start_carrier = word_r[W_CAPTURE_CFG][16+:CARRIER_W];
+    o_cfg.stat_symbols          = word_r[W_STAT_CFG][15:0];
   end
 
   assign o_tick_clocks = word_r[W_TICK_CLOCKS][TICK_CLOCKS_W-1:0];
@@ -286,11 +421,11 @@ module cdm_ctrl_regs
   // ---------------------------------------------------------------------------
   cfg_word_e        look_index;
   logic             look_hit;
-  logic      [19:0] look_merged;
+  logic      [23:0] look_merged;
 
   always_comb begin
     look_hit = word_index(i_look_offset, look_index);
-    look_merged = 20'(((word_r[look_index] & ~strobe_mask(i_look_strb)) |
+    look_merged = 24'(((word_r[look_index] & ~strobe_mask(i_look_strb)) |
                        (i_look_wdata & strobe_mask(i_look_strb))) & WORD_MASK[look_index]);
     o_look_rdata = '0;
     o_look_error = 1'b0;
@@ -300,19 +435,19 @@ module cdm_ctrl_regs
       o_look_error = i_look_write && !word_legal(look_index, look_merged, i_look_strb[1:0]);
     end else begin
       unique case (i_look_offset)
-        OFS_ID:              o_look_rdata = ID_VALUE;
-        OFS_CTRL:            o_look_rdata = {29'b0, acq_enable_r, 1'b0, soft_reset_r};
-        OFS_LOCK_STATE:      o_look_rdata = {23'b0, i_lock, 5'b0, i_lock_state};
-        OFS_RESTART_COUNT:   o_look_rdata = i_restart_count;
-        OFS_IRQ_RAW:         o_look_rdata = 32'(i_irq_raw);
-        OFS_IRQ_STATUS:      o_look_rdata = 32'(i_irq_raw & i_irq_enable);
-        OFS_IRQ_ENABLE:      o_look_rdata = 32'(i_irq_enable);
+        OFS_ID:                 o_look_rdata = ID_VALUE;
+        OFS_CTRL:               o_look_rdata = {29'b0, acq_enable_r, 1'b0, soft_reset_r};
+        OFS_LOCK_STATE:         o_look_rdata = {23'b0, i_lock, 5'b0, i_lock_state};
+        OFS_RESTART_COUNT:      o_look_rdata = i_restart_count;
+        OFS_IRQ_RAW:            o_look_rdata = 32'(i_irq_raw);
+        OFS_IRQ_STATUS:         o_look_rdata = 32'(i_irq_raw & i_irq_enable);
+        OFS_IRQ_ENABLE:         o_look_rdata = 32'(i_irq_enable);
         OFS_FE_STATUS: begin
           o_look_rdata[31]    = i_fe_status.agc_lock;
           o_look_rdata[27:16] = i_fe_status.agc_gain;
           o_look_rdata[11:0]  = i_fe_status.adc_power;
         end
-        OFS_FE_CLIP_COUNT:   o_look_rdata = i_fe_status.clip_count;
+        OFS_FE_CLIP_COUNT:      o_look_rdata = i_fe_status.clip_count;
         OFS_ACQ_STATUS: begin
           o_look_rdata[20:16] = i_acq_status.int_offset;
           o_look_rdata[13]    = i_acq_status.int_fail;
@@ -321,22 +456,83 @@ module cdm_ctrl_regs
           o_look_rdata[4]     = i_acq_status.mode;
           o_look_rdata[0]     = i_acq_status.found;
         end
-        OFS_FFT_OVERRUN:     o_look_rdata = i_fft_status.overrun_count;
+        OFS_FFT_OVERRUN:        o_look_rdata = i_fft_status.overrun_count;
         OFS_CHEST_STATUS: begin
           o_look_rdata[2] = i_chest_status.est_valid;
           o_look_rdata[1] = i_chest_status.pilot_phase_fail;
           o_look_rdata[0] = i_chest_status.pilot_phase_ok;
         end
-        OFS_SDM_ERASED:      o_look_rdata = i_sdm_status.erased_count;
-        OFS_BER_ERRORS:      o_look_rdata = i_vit_status.ber_errors;
-        OFS_BER_BITS:        o_look_rdata = i_vit_status.ber_bits;
-        OFS_OUTER_STATUS:    o_look_rdata[0] = i_outer_status.sync;
-        OFS_PACKET_COUNT:    o_look_rdata = i_outer_status.packet_count;
-        OFS_CORRECTED_BYTES: o_look_rdata = i_outer_status.corrected_bytes;
-        OFS_CORRECTED_BITS:  o_look_rdata = i_outer_status.corrected_bits;
-        OFS_UNCORRECTABLE:   o_look_rdata = i_outer_status.uncorrectable;
-        OFS_DROP_COUNT:      o_look_rdata = i_outer_status.drop_count;
-        default:             o_look_error = 1'b1;
+        OFS_SDM_ERASED:         o_look_rdata = i_sdm_status.erased_count;
+        OFS_BER_ERRORS:         o_look_rdata = i_vit_status.ber_errors;
+        OFS_BER_BITS:           o_look_rdata = i_vit_status.ber_bits;
+        OFS_OUTER_STATUS:       o_look_rdata[0] = i_outer_status.sync;
+        OFS_PACKET_COUNT:       o_look_rdata = i_outer_status.packet_count;
+        OFS_CORRECTED_BYTES:    o_look_rdata = i_outer_status.corrected_bytes;
+        OFS_CORRECTED_BITS:     o_look_rdata = i_outer_status.corrected_bits;
+        OFS_UNCORRECTABLE:      o_look_rdata = i_outer_status.uncorrectable;
+        OFS_DROP_COUNT:         o_look_rdata = i_outer_status.drop_count;
+        OFS_TPS_STATUS: begin
+          o_look_rdata[8]   = i_tps_status.phase_mismatch;
+          o_look_rdata[5:4] = i_tps_status.frame_number;
+          o_look_rdata[1]   = i_tps_status.superframe_sync;
+          o_look_rdata[0]   = i_tps_status.frame_sync;
+        end
+        OFS_TPS_BITS0:          o_look_rdata = i_tps_status.bits[31:0];
+        OFS_TPS_BITS1:          o_look_rdata = i_tps_status.bits[63:32];
+        OFS_TPS_BITS2:          o_look_rdata[2:0] = i_tps_status.bits[66:64];
+        OFS_TPS_FRAMES:         o_look_rdata = i_tps_status.frame_count;
+        OFS_CAR_ERROR:          o_look_rdata = i_trk_status.car_error;
+        OFS_CAR_INTEG:          o_look_rdata = i_trk_status.car_integ;
+        OFS_SAM_ERROR:          o_look_rdata = i_trk_status.sam_error;
+        OFS_SAM_INTEG:          o_look_rdata = i_trk_status.sam_integ;
+        OFS_TIM_ERROR:          o_look_rdata = i_trk_status.tim_error;
+        OFS_TIM_INTEG:          o_look_rdata = i_trk_status.tim_integ;
+        OFS_LOOP_STATUS: begin
+          o_look_rdata[28:16] = i_trk_status.win_shift;
+          o_look_rdata[2]     = i_trk_status.tim_lock;
+          o_look_rdata[1]     = i_trk_status.sam_lock;
+          o_look_rdata[0]     = i_trk_status.car_lock;
+        end
+        OFS_EXTENT: begin
+          o_look_rdata[31]    = i_trk_status.extent.valid;
+          o_look_rdata[28:16] = i_trk_status.extent.span;
+          o_look_rdata[13:0]  = i_trk_status.extent.centre;
+        end
+        OFS_NCO_WORD: begin
+          o_look_rdata = {
+            {(32 - NCO_WORD_W) {i_trk_status.nco_word[NCO_WORD_W-1]}}, i_trk_status.nco_word
+          };
+        end
+        OFS_SFO_WORD: begin
+          o_look_rdata = {
+            {(32 - SFO_WORD_W) {i_trk_status.sfo_word[SFO_WORD_W-1]}}, i_trk_status.sfo_word
+          };
+        end
+        OFS_MEAS_CMD:           o_look_rdata = '0;
+        OFS_MER_SYMBOL: begin
+          o_look_rdata[31]   = i_meas_status.symbol_valid;
+          o_look_rdata[15:0] = i_meas_status.symbol_db;
+        end
+        OFS_MER_AVERAGE: begin
+          o_look_rdata[31]   = i_meas_status.average_valid;
+          o_look_rdata[15:0] = i_meas_status.average_db;
+        end
+        OFS_MER_SIGNAL:         o_look_rdata = i_meas_status.signal_sum;
+        OFS_MER_ERROR:          o_look_rdata = i_meas_status.error_sum;
+        OFS_NOISE_VAR:          o_look_rdata = i_meas_status.noise_var;
+        OFS_MEAS_STATUS: begin
+          o_look_rdata[2] = i_meas_status.capture_busy;
+          o_look_rdata[1] = i_meas_status.carrier_done;
+          o_look_rdata[0] = i_meas_status.carrier_busy;
+        end
+        OFS_STAT_BER_ERRORS:    o_look_rdata = i_stat_counts.ber_errors;
+        OFS_STAT_BER_BITS:      o_look_rdata = i_stat_counts.ber_bits;
+        OFS_STAT_RS_BYTES:      o_look_rdata = i_stat_counts.rs_bytes;
+        OFS_STAT_RS_BITS:       o_look_rdata = i_stat_counts.rs_bits;
+        OFS_STAT_UNCORRECTABLE: o_look_rdata = i_stat_counts.uncorrectable;
+        OFS_STAT_PACKETS:       o_look_rdata = i_stat_counts.packets;
+        OFS_STAT_DROPS:         o_look_rdata = i_stat_counts.drops;
+        default:                o_look_error = 1'b1;
       endcase
     end
   end
@@ -345,7 +541,9 @@ module cdm_ctrl_regs
   logic unused_status;
 
   assign unused_status = ^{i_acq_status.mode_change, i_vit_status.ber_done,
-                           i_outer_status.drop_pulse};
+                           i_vit_status.total_errors, i_vit_status.total_bits,
+                           i_outer_status.drop_pulse, i_tps_status.frame_pulse,
+                           i_meas_status.carrier_pulse, i_meas_status.capture_pulse};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -379,7 +577,7 @@ module cdm_ctrl_regs
 
   property p_no_illegal_write;
     @(posedge i_clk) disable iff (!i_rst_n) (i_wr && wr_hit) |-> word_legal(
-        wr_index, wr_merged[19:0], i_wr_strb[1:0]
+        wr_index, wr_merged[23:0], i_wr_strb[1:0]
     );
   endproperty
   a_no_illegal_write :

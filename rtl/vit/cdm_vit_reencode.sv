@@ -92,13 +92,22 @@ module cdm_vit_reencode
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      bits_r              <= '0;
-      errors_r            <= '0;
-      o_status.ber_bits   <= '0;
-      o_status.ber_errors <= '0;
-      o_status.ber_done   <= 1'b0;
+      bits_r                <= '0;
+      errors_r              <= '0;
+      o_status.ber_bits     <= '0;
+      o_status.ber_errors   <= '0;
+      o_status.ber_done     <= 1'b0;
+      o_status.total_bits   <= '0;
+      o_status.total_errors <= '0;
     end else begin
       o_status.ber_done <= 1'b0;
+
+      // running totals wrap freely, the statistics window takes differences
+      if (compare_valid) begin
+        o_status.total_bits   <= o_status.total_bits + 1'b1;
+        o_status.total_errors <= o_status.total_errors + COUNT_W'(compare_error);
+      end
+
       if (window_end) begin
         bits_r              <= '0;
         errors_r            <= '0;

@@ -5,7 +5,7 @@
 module ctrl_bank_model
   import cdm_pkg::*;
 #(
-    parameter bit CHEST = 1'b0
+    parameter int unsigned OWNER = 0  // 0 demapper, 1 estimator, 2 equalizer
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -36,7 +36,11 @@ module ctrl_bank_model
   endfunction
 
   function automatic bit mine(input table_e table_id);
-    return CHEST ? (table_id == TABLE_INTERP) : (table_id != TABLE_INTERP);
+    unique case (table_id)
+      TABLE_INTERP:                     return OWNER == 1;
+      TABLE_CARRIER_MER, TABLE_CAPTURE: return OWNER == 2;
+      default:                          return OWNER == 0;
+    endcase
   endfunction
 
   typedef enum {

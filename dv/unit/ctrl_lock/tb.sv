@@ -40,6 +40,9 @@ module tb;
   cfg_req_t             cfg_req;
   cfg_rsp_t             sdm_rsp;
   cfg_rsp_t             chest_rsp;
+  cfg_rsp_t             eqm_rsp;
+  logic                 carrier_arm;
+  logic                 capture_start;
   pos_rd_req_t          pos_req      [POS_PORTS];
   pos_rd_data_t         pos_data     [POS_PORTS];
   fe_status_t           fe_status;
@@ -49,6 +52,9 @@ module tb;
   sdm_status_t          sdm_status;
   vit_status_t          vit_status;
   outer_status_t        outer_status;
+  tps_status_t          tps_status;
+  trk_status_t          trk_status;
+  meas_status_t         meas_status;
 
   ctrl_apb_master apb (
       .clk    (clk),
@@ -66,6 +72,7 @@ module tb;
 
   assign sdm_rsp   = '0;
   assign chest_rsp = '0;
+  assign eqm_rsp   = '0;
 
   cdm_ctrl dut (
       .i_clk          (clk),
@@ -87,10 +94,13 @@ module tb;
       .o_int_search   (int_search),
       .o_lock         (lock),
       .o_irq          (irq),
+      .o_carrier_arm  (carrier_arm),
+      .o_capture_start(capture_start),
       .i_symbol_tick  (symbol_tick),
       .o_cfg_req      (cfg_req),
       .i_sdm_cfg_rsp  (sdm_rsp),
       .i_chest_cfg_rsp(chest_rsp),
+      .i_eqm_cfg_rsp  (eqm_rsp),
       .i_pos_req      (pos_req),
       .o_pos_data     (pos_data),
       .i_fe_status    (fe_status),
@@ -99,7 +109,10 @@ module tb;
       .i_chest_status (chest_status),
       .i_sdm_status   (sdm_status),
       .i_vit_status   (vit_status),
-      .i_outer_status (outer_status)
+      .i_outer_status (outer_status),
+      .i_tps_status   (tps_status),
+      .i_trk_status   (trk_status),
+      .i_meas_status  (meas_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -137,8 +150,11 @@ module tb;
   int unsigned       m_clocks;
   int unsigned       m_ticks;
   int unsigned       m_restarts;
-  logic        [3:0] m_raw;
-  logic        [6:0] m_enable;
+  logic        [7:0] m_raw;
+  logic        [7:0] m_enable;
+  int unsigned       m_stat_symbols;
+  int unsigned       m_stat_ticks;
+  int unsigned       stat_windows = 0;
   bit                m_soft_reset;
   bit                m_acq_enable;
   bit                m_auto_mode;
@@ -163,6 +179,8 @@ module tb;
     m_soft_reset  = 1'b0;
     m_acq_enable  = 1'b0;
     m_auto_mode   = 1'b0;
+    m_stat_symbols = (STAT_CFG_RESET & STAT_CFG_SYMBOLS_MASK) >> STAT_CFG_SYMBOLS_SHIFT;
+    m_stat_ticks  = 0;
     m_tick_clocks = (TICK_CLOCKS_RESET & TICK_CLOCKS_CLOCKS_MASK) >> TICK_CLOCKS_CLOCKS_SHIFT;
     for (int step = S_AGC; step <= S_SYNC; step++) m_timeout[step] = 200;
   endfunction
@@ -200,8 +218,10 @@ module tb;
     bit                 tick;
     bit                 timed_out;
     bit                 entry;
-    logic        [ 3:0] clear;
-    logic        [ 3:0] events;
+    logic        [ 7:0] clear;
+    logic        [ 7:0] events;
+    bit                 stat_restart;
+    bit                 stat_end;
     bit                 write_pending;
     int unsigned        write_offset;
     logic        [31:0] write_data;
@@ -216,7 +236,7 @@ module tb;
           lock !== (m_state == S_LOCKED) || int_search !== (m_state == S_INT_SEARCH) ||
           acq_start !== (m_state == S_CP_SEARCH && m_previous != S_CP_SEARCH) ||
           int_start !== (m_state == S_INT_SEARCH && m_previous != S_INT_SEARCH) ||
-          irq !== |(m_raw & m_enable[3:0])) begin
+          irq !== |(m_raw & m_enable)) begin
         $error(
             "cycle %0d: state %0d flush %b lock %b int_search %b acq_start %b int_start %b irq %b, expected state %0d flush %b",
             cycle, dut.u_lock.o_state, flush, lock, int_search, acq_start, int_start, irq, m_state,
@@ -245,7 +265,7 @@ module tb;
             m_acq_enable = pwdata[CTRL_ACQ_ENABLE_SHIFT];
             retune       = pwdata[CTRL_RETUNE_SHIFT];
           end else if (int'({paddr[17:2], 2'b00}) == IRQ_STATUS) begin
-            clear = pwdata[3:0];
+            clear = pwdata[7:0];
           end else begin
             // other fields act from the next cycle
             write_pending = 1'b1;
@@ -337,8 +357,17 @@ module tb;
         end
       end
 
+      // statistics window, restarted by a flush and its guard cycles
+      stat_restart = m_flush || m_guard != 0;
+      stat_end     = !stat_restart && symbol_tick && (m_stat_ticks + 1 >= m_stat_symbols);
+      if (stat_restart || stat_end) m_stat_ticks = 0;
+      else if (symbol_tick) m_stat_ticks++;
+      if (stat_end) stat_windows++;
+
       // interrupts, an event in the clearing cycle wins
       events = {
+        stat_end,
+        3'b000,
         vit_status.ber_done,
         outer_status.drop_pulse,
         m_state == S_LOCKED && next != S_LOCKED,
@@ -365,7 +394,8 @@ module tb;
 
       if (write_pending) begin
         unique case (write_offset)
-          IRQ_ENABLE:  m_enable = write_data[6:0];
+          IRQ_ENABLE:  m_enable = write_data[7:0];
+          STAT_CFG:    m_stat_symbols = write_data[15:0];
           TX_CFG:      m_auto_mode = write_data[TX_CFG_AUTO_MODE_SHIFT];
           TICK_CLOCKS: m_tick_clocks = write_data[19:0];
           TO_AGC:      m_timeout[S_AGC] = write_data[15:0];
@@ -395,6 +425,9 @@ module tb;
     sdm_status   = '0;
     vit_status   = '0;
     outer_status = '0;
+    tps_status   = '0;
+    trk_status   = '0;
+    meas_status  = '0;
   endtask
 
   initial begin
@@ -557,7 +590,8 @@ module tb;
       else if (choice < 40) write_reg(IRQ_STATUS, $urandom);
       else if (choice < 46) write_reg(IRQ_ENABLE, $urandom);
       else if (choice < 50) write_reg(TX_CFG, $urandom_range(1, 0) << TX_CFG_AUTO_MODE_SHIFT);
-      else if (choice < 56) write_reg(TICK_CLOCKS, $urandom_range(300, 1));
+      else if (choice < 54) write_reg(TICK_CLOCKS, $urandom_range(300, 1));
+      else if (choice < 56) write_reg(STAT_CFG, $urandom_range(40, 1));
       else if (choice < 68) begin
         write_reg(TO_AGC + 4 * $urandom_range(5, 0), $urandom_range(12, 1));
       end else begin
@@ -619,6 +653,10 @@ module tb;
     check_seen(S_IDLE, S_IDLE, C_DISABLE);
     if (lock_collisions == 0) begin
       $error("no W1C in the same cycle as a lock event");
+      errors++;
+    end
+    if (stat_windows == 0) begin
+      $error("no statistics window completed");
       errors++;
     end
     $display("METRIC ctrl_lock cycles=%0d restarts_model=%0d transfers=%0d collisions=%0d", cycle,

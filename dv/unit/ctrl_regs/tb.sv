@@ -38,6 +38,9 @@ module tb;
   cfg_req_t             cfg_req;
   cfg_rsp_t             sdm_rsp;
   cfg_rsp_t             chest_rsp;
+  cfg_rsp_t             eqm_rsp;
+  logic                 carrier_arm;
+  logic                 capture_start;
   pos_rd_req_t          pos_req      [POS_PORTS];
   pos_rd_data_t         pos_data     [POS_PORTS];
   fe_status_t           fe_status;
@@ -47,6 +50,9 @@ module tb;
   sdm_status_t          sdm_status;
   vit_status_t          vit_status;
   outer_status_t        outer_status;
+  tps_status_t          tps_status;
+  trk_status_t          trk_status;
+  meas_status_t         meas_status;
 
   ctrl_apb_master apb (
       .clk    (clk),
@@ -63,7 +69,7 @@ module tb;
   );
 
   ctrl_bank_model #(
-      .CHEST(1'b0)
+      .OWNER(0)
   ) sdm_bank (
       .clk  (clk),
       .rst_n(rst_n),
@@ -72,12 +78,21 @@ module tb;
   );
 
   ctrl_bank_model #(
-      .CHEST(1'b1)
+      .OWNER(1)
   ) chest_bank (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (cfg_req),
       .rsp  (chest_rsp)
+  );
+
+  ctrl_bank_model #(
+      .OWNER(2)
+  ) eqm_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (cfg_req),
+      .rsp  (eqm_rsp)
   );
 
   cdm_ctrl dut (
@@ -100,10 +115,13 @@ module tb;
       .o_int_search   (int_search),
       .o_lock         (lock),
       .o_irq          (irq),
+      .o_carrier_arm  (carrier_arm),
+      .o_capture_start(capture_start),
       .i_symbol_tick  (1'b0),
       .o_cfg_req      (cfg_req),
       .i_sdm_cfg_rsp  (sdm_rsp),
       .i_chest_cfg_rsp(chest_rsp),
+      .i_eqm_cfg_rsp  (eqm_rsp),
       .i_pos_req      (pos_req),
       .o_pos_data     (pos_data),
       .i_fe_status    (fe_status),
@@ -112,7 +130,10 @@ module tb;
       .i_chest_status (chest_status),
       .i_sdm_status   (sdm_status),
       .i_vit_status   (vit_status),
-      .i_outer_status (outer_status)
+      .i_outer_status (outer_status),
+      .i_tps_status   (tps_status),
+      .i_trk_status   (trk_status),
+      .i_meas_status  (meas_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -131,6 +152,7 @@ module tb;
     int          list;       // position list 0 to 3
     table_e      table_id;
     int unsigned word;
+    bit          read_only;
   } decode_t;
 
   int unsigned pos_words[4] = '{
@@ -156,6 +178,7 @@ module tb;
     result.list      = 0;
     result.table_id  = TABLE_HQ_2K;
     result.word      = 0;
+    result.read_only = 1'b0;
     if (byte_addr < 32'h1000) begin
       result.reg_index = reg_index(addr);
       result.target    = (result.reg_index >= 0) ? T_REG : T_NONE;
@@ -164,35 +187,42 @@ module tb;
       result.word   = ((byte_addr - TABLE_CP_2K_BASE) % 32'h400) / 4;
       result.target = (result.word < pos_words[result.list]) ? T_POS : T_NONE;
     end else begin
-      table_e ids[6] = '{
+      table_e ids[8] = '{
           TABLE_PERM_QPSK,
           TABLE_PERM_16QAM,
           TABLE_PERM_64QAM,
           TABLE_HQ_2K,
           TABLE_HQ_8K,
-          TABLE_INTERP
+          TABLE_INTERP,
+          TABLE_CARRIER_MER,
+          TABLE_CAPTURE
       };
-      int unsigned bases[6] = '{
+      int unsigned bases[8] = '{
           TABLE_PERM_QPSK_BASE,
           TABLE_PERM_16QAM_BASE,
           TABLE_PERM_64QAM_BASE,
           TABLE_HQ_2K_BASE,
           TABLE_HQ_8K_BASE,
-          TABLE_INTERP_BASE
+          TABLE_INTERP_BASE,
+          TABLE_CARRIER_MER_BASE,
+          TABLE_CAPTURE_BASE
       };
-      int unsigned words[6] = '{
+      int unsigned words[8] = '{
           TABLE_PERM_QPSK_WORDS,
           TABLE_PERM_16QAM_WORDS,
           TABLE_PERM_64QAM_WORDS,
           TABLE_HQ_2K_WORDS,
           TABLE_HQ_8K_WORDS,
-          TABLE_INTERP_WORDS
+          TABLE_INTERP_WORDS,
+          TABLE_CARRIER_MER_WORDS,
+          TABLE_CAPTURE_WORDS
       };
-      for (int entry = 0; entry < 6; entry++) begin
+      for (int entry = 0; entry < 8; entry++) begin
         if (byte_addr >= bases[entry] && byte_addr < bases[entry] + 4 * words[entry]) begin
-          result.target   = T_BANK;
-          result.table_id = ids[entry];
-          result.word     = (byte_addr - bases[entry]) / 4;
+          result.target    = T_BANK;
+          result.table_id  = ids[entry];
+          result.word      = (byte_addr - bases[entry]) / 4;
+          result.read_only = (entry >= 6);
         end
       end
     end
@@ -217,6 +247,25 @@ module tb;
       TO_AGC, TO_CP, TO_INT, TO_LOOP, TO_FILL, TO_SYNC: begin
         return (value & TO_AGC_SYMBOLS_MASK) != 0;
       end
+      TPS_CFG: begin
+        int unsigned position;
+        position = (value & TPS_CFG_FRAME_NUM_POS_MASK) >> TPS_CFG_FRAME_NUM_POS_SHIFT;
+        return (value & TPS_CFG_FRAME_CONFIRM_MASK) != 0 &&
+               (value & TPS_CFG_FRAME_MISS_MASK) != 0 && position != 0 && position < 67;
+      end
+      CAR_LOCK:    return (value & CAR_LOCK_COUNT_MASK) != 0;
+      SAM_LOCK:    return (value & SAM_LOCK_COUNT_MASK) != 0;
+      TIM_LOCK:    return (value & TIM_LOCK_COUNT_MASK) != 0;
+      TIM_CFG:     return (value & TIM_CFG_MAX_STEP_MASK) != 0;
+      MER_CFG: begin
+        return ((value & MER_CFG_CARRIER_LOG2_MASK) >> MER_CFG_CARRIER_LOG2_SHIFT) < 11 &&
+               ((value & MER_CFG_AVG_LOG2_MASK) >> MER_CFG_AVG_LOG2_SHIFT) < 9;
+      end
+      CAPTURE_CFG: begin
+        return (value & CAPTURE_CFG_STRIDE_MASK) != 0 &&
+               ((value & CAPTURE_CFG_KIND_MASK) >> CAPTURE_CFG_KIND_SHIFT) != 3;
+      end
+      STAT_CFG:    return (value & STAT_CFG_SYMBOLS_MASK) != 0;
       default:     return 1'b1;
     endcase
   endfunction
@@ -227,7 +276,7 @@ module tb;
   logic        [31:0] shadow                                   [REG_COUNT];
   logic        [12:0] pos_shadow                               [        4] [256];
   logic        [31:0] bank_shadow                              [int];
-  logic        [ 3:0] irq_raw;  // live sources of this release
+  logic        [ 7:0] irq_raw;
   int unsigned        model_state;
   int unsigned        errors = 0;
 
@@ -291,6 +340,56 @@ module tb;
       CORRECTED_BITS:  value = outer_status.corrected_bits;
       UNCORRECTABLE:   value = outer_status.uncorrectable;
       DROP_COUNT:      value = outer_status.drop_count;
+      TPS_STATUS: begin
+        value = (32'(tps_status.phase_mismatch) << TPS_STATUS_PHASE_MISMATCH_SHIFT) |
+                (32'(tps_status.frame_number) << TPS_STATUS_FRAME_NUMBER_SHIFT) |
+                (32'(tps_status.superframe_sync) << TPS_STATUS_SUPERFRAME_SYNC_SHIFT) |
+                (32'(tps_status.frame_sync) << TPS_STATUS_FRAME_SYNC_SHIFT);
+      end
+      TPS_BITS0:       value = tps_status.bits[31:0];
+      TPS_BITS1:       value = tps_status.bits[63:32];
+      TPS_BITS2:       value = 32'(tps_status.bits[66:64]);
+      TPS_FRAMES:      value = tps_status.frame_count;
+      CAR_ERROR:       value = trk_status.car_error;
+      CAR_INTEG:       value = trk_status.car_integ;
+      SAM_ERROR:       value = trk_status.sam_error;
+      SAM_INTEG:       value = trk_status.sam_integ;
+      TIM_ERROR:       value = trk_status.tim_error;
+      TIM_INTEG:       value = trk_status.tim_integ;
+      LOOP_STATUS: begin
+        value = (32'(trk_status.win_shift) << LOOP_STATUS_WIN_SHIFT_SHIFT) |
+                (32'(trk_status.tim_lock) << LOOP_STATUS_TIM_LOCK_SHIFT) |
+                (32'(trk_status.sam_lock) << LOOP_STATUS_SAM_LOCK_SHIFT) |
+                (32'(trk_status.car_lock) << LOOP_STATUS_CAR_LOCK_SHIFT);
+      end
+      EXTENT: begin
+        value = (32'(trk_status.extent.valid) << EXTENT_VALID_SHIFT) |
+                (32'(trk_status.extent.span) << EXTENT_SPAN_SHIFT) |
+                ((32'(trk_status.extent.centre) << EXTENT_CENTRE_SHIFT) & EXTENT_CENTRE_MASK);
+      end
+      NCO_WORD:        value = 32'(signed'(trk_status.nco_word));
+      SFO_WORD:        value = 32'(signed'(trk_status.sfo_word));
+      MER_SYMBOL: begin
+        value = (32'(meas_status.symbol_valid) << MER_SYMBOL_VALID_SHIFT) |
+                (32'(meas_status.symbol_db) << MER_SYMBOL_DB_SHIFT);
+      end
+      MER_AVERAGE: begin
+        value = (32'(meas_status.average_valid) << MER_AVERAGE_VALID_SHIFT) |
+                (32'(meas_status.average_db) << MER_AVERAGE_DB_SHIFT);
+      end
+      MER_SIGNAL:      value = meas_status.signal_sum;
+      MER_ERROR:       value = meas_status.error_sum;
+      NOISE_VAR:       value = meas_status.noise_var;
+      MEAS_STATUS: begin
+        value = (32'(meas_status.capture_busy) << MEAS_STATUS_CAPTURE_BUSY_SHIFT) |
+                (32'(meas_status.carrier_done) << MEAS_STATUS_CARRIER_DONE_SHIFT) |
+                (32'(meas_status.carrier_busy) << MEAS_STATUS_CARRIER_BUSY_SHIFT);
+      end
+      // no FFT window runs in this test, so no statistics window completes
+      STAT_BER_ERRORS, STAT_BER_BITS, STAT_RS_BYTES, STAT_RS_BITS, STAT_UNCORRECTABLE,
+      STAT_PACKETS, STAT_DROPS: begin
+        value = REG_RESET[index];
+      end
       default: begin
         value = shadow[index] & (REG_RW_MASK[index] | REG_RO_MASK[index]);
       end
@@ -301,6 +400,17 @@ module tb;
   function automatic logic [31:0] field(input int unsigned offset, input logic [31:0] mask,
                                         input int unsigned shift);
     return (shadow[index_of(offset)] & mask) >> shift;
+  endfunction
+
+  function automatic loop_cfg_t loop_expected(input int unsigned gain, input int unsigned lock);
+    loop_cfg_t expected;
+    expected.acq_kp = field(gain, CAR_GAIN_ACQ_KP_MASK, CAR_GAIN_ACQ_KP_SHIFT);
+    expected.acq_ki = field(gain, CAR_GAIN_ACQ_KI_MASK, CAR_GAIN_ACQ_KI_SHIFT);
+    expected.trk_kp = field(gain, CAR_GAIN_TRK_KP_MASK, CAR_GAIN_TRK_KP_SHIFT);
+    expected.trk_ki = field(gain, CAR_GAIN_TRK_KI_MASK, CAR_GAIN_TRK_KI_SHIFT);
+    expected.lock_thr = field(lock, CAR_LOCK_THRESHOLD_MASK, CAR_LOCK_THRESHOLD_SHIFT);
+    expected.lock_count = field(lock, CAR_LOCK_COUNT_MASK, CAR_LOCK_COUNT_SHIFT);
+    return expected;
   endfunction
 
   // every unit-facing field drives the cfg_t field of the same name
@@ -341,6 +451,34 @@ module tb;
     expected.ed_seed = field(ED_SEED, ED_SEED_ED_SEED_MASK, ED_SEED_ED_SEED_SHIFT);
     expected.tps_sync_word =
         field(TPS_SYNC, TPS_SYNC_TPS_SYNC_WORD_MASK, TPS_SYNC_TPS_SYNC_WORD_SHIFT);
+    expected.tps_confirm = field(TPS_CFG, TPS_CFG_FRAME_CONFIRM_MASK, TPS_CFG_FRAME_CONFIRM_SHIFT);
+    expected.tps_miss = field(TPS_CFG, TPS_CFG_FRAME_MISS_MASK, TPS_CFG_FRAME_MISS_SHIFT);
+    expected.tps_frame_num_pos =
+        field(TPS_CFG, TPS_CFG_FRAME_NUM_POS_MASK, TPS_CFG_FRAME_NUM_POS_SHIFT);
+    expected.need_frame = field(LOCK_CFG, LOCK_CFG_NEED_FRAME_MASK, LOCK_CFG_NEED_FRAME_SHIFT);
+    expected.loop_wait = field(LOCK_CFG, LOCK_CFG_LOOP_WAIT_MASK, LOCK_CFG_LOOP_WAIT_SHIFT);
+    expected.car_cfg = loop_expected(CAR_GAIN, CAR_LOCK);
+    expected.sam_cfg = loop_expected(SAM_GAIN, SAM_LOCK);
+    expected.tim_cfg = loop_expected(TIM_GAIN, TIM_LOCK);
+    expected.tim_level = field(TIM_CFG, TIM_CFG_LEVEL_MASK, TIM_CFG_LEVEL_SHIFT);
+    expected.tim_max_step = field(TIM_CFG, TIM_CFG_MAX_STEP_MASK, TIM_CFG_MAX_STEP_SHIFT);
+    expected.interp_force =
+        field(CHEST_CFG, CHEST_CFG_INTERP_FORCE_MASK, CHEST_CFG_INTERP_FORCE_SHIFT);
+    expected.interp_thr0 = field(INTERP_THR0, INTERP_THR0_THR0_MASK, INTERP_THR0_THR0_SHIFT);
+    expected.interp_thr1 = field(INTERP_THR0, INTERP_THR0_THR1_MASK, INTERP_THR0_THR1_SHIFT);
+    expected.interp_thr2 = field(INTERP_THR1, INTERP_THR1_THR2_MASK, INTERP_THR1_THR2_SHIFT);
+    expected.mer_avg_log2 = field(MER_CFG, MER_CFG_AVG_LOG2_MASK, MER_CFG_AVG_LOG2_SHIFT);
+    expected.mer_carrier_log2 =
+        field(MER_CFG, MER_CFG_CARRIER_LOG2_MASK, MER_CFG_CARRIER_LOG2_SHIFT);
+    expected.mer_corr_qpsk = field(MER_CORR0, MER_CORR0_QPSK_MASK, MER_CORR0_QPSK_SHIFT);
+    expected.mer_corr_16qam = field(MER_CORR0, MER_CORR0_QAM16_MASK, MER_CORR0_QAM16_SHIFT);
+    expected.mer_corr_64qam = field(MER_CORR1, MER_CORR1_QAM64_MASK, MER_CORR1_QAM64_SHIFT);
+    expected.capture_kind = field(CAPTURE_CFG, CAPTURE_CFG_KIND_MASK, CAPTURE_CFG_KIND_SHIFT);
+    expected.capture_stride =
+        field(CAPTURE_CFG, CAPTURE_CFG_STRIDE_MASK, CAPTURE_CFG_STRIDE_SHIFT);
+    expected.capture_start_carrier =
+        field(CAPTURE_CFG, CAPTURE_CFG_START_MASK, CAPTURE_CFG_START_SHIFT);
+    expected.stat_symbols = field(STAT_CFG, STAT_CFG_SYMBOLS_MASK, STAT_CFG_SYMBOLS_SHIFT);
     if (cfg !== expected) begin
       $error("o_cfg %h, expected %h", cfg, expected);
       errors++;
@@ -360,7 +498,9 @@ module tb;
   bit                 flush_last;
   int unsigned        bank_reads_at_setup;
   int unsigned        bank_writes_at_setup;
-  int unsigned        collisions             [        4];
+  int unsigned        collisions             [        8];
+  bit                 arm_last = 1'b0;
+  bit                 capture_last = 1'b0;
   int unsigned        bank_transfers = 0;
   int unsigned        rmw_transfers = 0;
   int unsigned        error_transfers = 0;
@@ -373,7 +513,8 @@ module tb;
   int unsigned        watchdog_transfers = 0;
 
   function automatic int unsigned bank_accesses();
-    return sdm_bank.reads + sdm_bank.writes + chest_bank.reads + chest_bank.writes;
+    return sdm_bank.reads + sdm_bank.writes + chest_bank.reads + chest_bank.writes +
+        eqm_bank.reads + eqm_bank.writes;
   endfunction
 
   function automatic logic [12:0] pos_lookup(input pos_rd_req_t request);
@@ -384,8 +525,8 @@ module tb;
 
   always @(posedge clk) begin
     logic [31:0] merged;
-    logic [ 3:0] events;
-    logic [ 3:0] clear;
+    logic [ 7:0] events;
+    logic [ 7:0] clear;
     bit          complete;
     bit          expected_flush;
 
@@ -399,6 +540,8 @@ module tb;
       flush_last         = 1'b0;
       model_state        = LOCK_STATE_IDLE;
       pos_expected_valid = 1'b0;
+      arm_last           = 1'b0;
+      capture_last       = 1'b0;
     end else begin
       reset_edge_seen = 1'b0;
       // commands and fields, before this cycle's write lands
@@ -410,12 +553,19 @@ module tb;
       if (lock !== 1'b0 || acq_start !== 1'b0 || int_search !== 1'b0 || irq !== |(irq_raw &
           shadow[index_of(
               IRQ_ENABLE
-          )][3:0])) begin
+          )][7:0])) begin
         $error("command outputs wrong: lock %b acq_start %b int_search %b irq %b", lock, acq_start,
                int_search, irq);
         errors++;
       end
       check_cfg();
+      if (carrier_arm !== arm_last || capture_start !== capture_last) begin
+        $error("measurement commands %b %b, expected %b %b", carrier_arm, capture_start, arm_last,
+               capture_last);
+        errors++;
+      end
+      arm_last     = 1'b0;
+      capture_last = 1'b0;
 
       // position read ports, data one clock after the request
       if (pos_expected_valid) begin
@@ -438,7 +588,7 @@ module tb;
         setup_cycle         = cycle;
         xfer                = decode(paddr);
         expected_data       = '0;
-        expected_error      = (xfer.target == T_NONE);
+        expected_error      = (xfer.target == T_NONE) || (xfer.read_only && pwrite);
         expected_bank       = (xfer.target == T_BANK);
         bank_reads_at_setup = bank_accesses();
         if (xfer.target == T_REG && pwrite) begin
@@ -459,7 +609,15 @@ module tb;
 
       // completion
       complete = in_transfer && psel && penable && pready;
-      events   = {vit_status.ber_done, outer_status.drop_pulse, 2'b00};
+      events = {
+        1'b0,
+        meas_status.carrier_pulse,
+        meas_status.capture_pulse,
+        tps_status.frame_pulse,
+        vit_status.ber_done,
+        outer_status.drop_pulse,
+        2'b00
+      };
       clear    = '0;
       flush_last = 1'b0;
       if (complete) begin
@@ -508,10 +666,14 @@ module tb;
               int index;
               index = xfer.reg_index;
               if (REG_OFFSET[index] == IRQ_STATUS) begin
-                if (pstrb[0]) clear = pwdata[3:0];
+                if (pstrb[0]) clear = pwdata[7:0];
               end
               merged = (shadow[index] & ~lane_mask(pstrb)) | (pwdata & lane_mask(pstrb));
               shadow[index] = (shadow[index] & ~REG_RW_MASK[index]) | (merged & REG_RW_MASK[index]);
+              if (REG_OFFSET[index] == MEAS_CMD && pstrb[0]) begin
+                arm_last     = pwdata[MEAS_CMD_CARRIER_ARM_SHIFT];
+                capture_last = pwdata[MEAS_CMD_CAPTURE_START_SHIFT];
+              end
               if (REG_OFFSET[index] == CTRL && pstrb[0]) begin
                 bit soft_reset;
                 bit enable;
@@ -540,7 +702,7 @@ module tb;
       end
 
       // an event in the clearing cycle wins
-      for (int bit_index = 0; bit_index < 4; bit_index++) begin
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
         if (events[bit_index] && clear[bit_index]) collisions[bit_index]++;
       end
       irq_raw = (irq_raw & ~clear) | events;
@@ -561,6 +723,9 @@ module tb;
     sdm_status   = '0;
     vit_status   = '0;
     outer_status = '0;
+    tps_status   = '0;
+    trk_status   = '0;
+    meas_status  = '0;
     fe_status.agc_gain = 12'h800;
     for (int port = 0; port < POS_PORTS; port++) pos_req[port] = '0;
     forever begin
@@ -572,6 +737,9 @@ module tb;
       end
       vit_status.ber_done     = event_random && ($urandom_range(40, 0) == 0);
       outer_status.drop_pulse = event_random && ($urandom_range(40, 0) == 0);
+      tps_status.frame_pulse = event_random && ($urandom_range(40, 0) == 0);
+      meas_status.capture_pulse = event_random && ($urandom_range(40, 0) == 0);
+      meas_status.carrier_pulse = event_random && ($urandom_range(40, 0) == 0);
       if (status_random && $urandom_range(3, 0) == 0) begin
         fe_status.agc_gain           = 12'($urandom);
         fe_status.adc_power          = 12'($urandom);
@@ -593,6 +761,35 @@ module tb;
         outer_status.corrected_bits  = $urandom;
         outer_status.uncorrectable   = $urandom;
         outer_status.drop_count      = $urandom;
+        tps_status.frame_sync        = 1'($urandom);
+        tps_status.superframe_sync   = 1'($urandom);
+        tps_status.frame_number      = 2'($urandom);
+        tps_status.phase_mismatch    = 1'($urandom);
+        tps_status.bits              = {$urandom, $urandom, $urandom};
+        tps_status.frame_count       = $urandom;
+        trk_status.car_lock          = 1'($urandom);
+        trk_status.sam_lock          = 1'($urandom);
+        trk_status.tim_lock          = 1'($urandom);
+        trk_status.car_error         = $urandom;
+        trk_status.car_integ         = $urandom;
+        trk_status.sam_error         = $urandom;
+        trk_status.sam_integ         = $urandom;
+        trk_status.tim_error         = $urandom;
+        trk_status.tim_integ         = $urandom;
+        trk_status.win_shift         = 13'($urandom);
+        trk_status.extent            = 28'($urandom);
+        trk_status.nco_word          = 24'($urandom);
+        trk_status.sfo_word          = 16'($urandom);
+        meas_status.symbol_valid     = 1'($urandom);
+        meas_status.symbol_db        = 16'($urandom);
+        meas_status.average_valid    = 1'($urandom);
+        meas_status.average_db       = 16'($urandom);
+        meas_status.signal_sum       = $urandom;
+        meas_status.error_sum        = $urandom;
+        meas_status.noise_var        = $urandom;
+        meas_status.carrier_busy     = 1'($urandom);
+        meas_status.carrier_done     = 1'($urandom);
+        meas_status.capture_busy     = 1'($urandom);
       end
       // the lock state machine stays in IDLE unless a test enables it
       if (agc_lock_low) fe_status.agc_lock = 1'b0;
@@ -636,7 +833,9 @@ module tb;
     if (choice < 72) return 18'(TABLE_PERM_QPSK_BASE + 4 * $urandom_range(1100, 0));
     if (choice < 79) return 18'(TABLE_HQ_2K_BASE + 4 * $urandom_range(1600, 0));
     if (choice < 86) return 18'(TABLE_HQ_8K_BASE + 4 * $urandom_range(6100, 0));
-    if (choice < 93) return 18'(TABLE_INTERP_BASE + 4 * $urandom_range(4200, 0));
+    if (choice < 91) return 18'(TABLE_INTERP_BASE + 4 * $urandom_range(4200, 0));
+    if (choice < 94) return 18'(TABLE_CARRIER_MER_BASE + 4 * $urandom_range(8191, 0));
+    if (choice < 97) return 18'(TABLE_CAPTURE_BASE + 4 * $urandom_range(8191, 0));
     return 18'($urandom);
   endfunction
 
@@ -650,10 +849,28 @@ module tb;
       data[CTRL_ACQ_ENABLE_SHIFT] = 1'b0;
       data[CTRL_SOFT_RESET_SHIFT] = ($urandom_range(3, 0) == 0);
     end else if (target.target == T_REG && $urandom_range(3, 0) != 0) begin
-      if (REG_OFFSET[target.reg_index] == TX_CFG) begin
-        data[13:12] = 2'($urandom_range(2, 0));
-        data[18:16] = 3'($urandom_range(4, 0));
-      end
+      unique case (REG_OFFSET[target.reg_index])
+        TX_CFG: begin
+          data[13:12] = 2'($urandom_range(2, 0));
+          data[18:16] = 3'($urandom_range(4, 0));
+        end
+        TPS_CFG: begin
+          data[22:16] = 7'($urandom_range(66, 1));
+          data[11:8]  = 4'($urandom_range(15, 1));
+          data[3:0]   = 4'($urandom_range(15, 1));
+        end
+        CAR_LOCK, SAM_LOCK, TIM_LOCK: data[23:16] = 8'($urandom_range(255, 1));
+        TIM_CFG: data[11:8] = 4'($urandom_range(15, 1));
+        MER_CFG: begin
+          data[11:8] = 4'($urandom_range(10, 0));
+          data[3:0]  = 4'($urandom_range(8, 0));
+        end
+        CAPTURE_CFG: begin
+          data[15:8] = 8'($urandom_range(255, 1));
+          data[1:0]  = 2'($urandom_range(2, 0));
+        end
+        default: ;
+      endcase
     end
     return data;
   endfunction
@@ -717,8 +934,35 @@ module tb;
     write_check(18'(ID), 32'hFFFF_FFFF, 4'hF, 1'b0);
     write_check(18'h00FFC, 32'h0, 4'hF, 1'b1);
     write_check(18'h01000, 32'h0, 4'hF, 1'b1);
-    write_check(18'(RESERVED_MER_WINDOW_BASE), 32'h0, 4'hF, 1'b1);
-    write_check(18'(RESERVED_CAPTURE_BASE), 32'h0, 4'hF, 1'b1);
+    write_check(18'(TABLE_CARRIER_MER_BASE), 32'h0, 4'hF, 1'b1);
+    write_check(18'(TABLE_CARRIER_MER_BASE + 4 * 100), 32'h0, 4'h0, 1'b1);
+    write_check(18'(TABLE_CAPTURE_BASE + 4 * 4095), 32'h0, 4'h3, 1'b1);
+    write_check(18'(TABLE_CARRIER_MER_BASE + 4 * TABLE_CARRIER_MER_WORDS), 32'h0, 4'hF, 1'b1);
+    write_check(18'(TABLE_CAPTURE_BASE + 4 * TABLE_CAPTURE_WORDS), 32'h0, 4'hF, 1'b1);
+    write_check(18'(TPS_CFG), 32'h0017_0200, 4'hF, 1'b1);
+    write_check(18'(TPS_CFG), 32'h0017_0002, 4'hF, 1'b1);
+    write_check(18'(TPS_CFG), 32'h0000_0202, 4'hF, 1'b1);
+    write_check(18'(TPS_CFG), 32'h0043_0202, 4'hF, 1'b1);
+    write_check(18'(TPS_CFG), 32'h0042_0202, 4'hF, 1'b0);
+    write_check(18'(TPS_CFG), 32'h0001_0F01, 4'hF, 1'b0);
+    write_check(18'(CAR_LOCK), 32'h0000_FFFF, 4'hF, 1'b1);
+    write_check(18'(SAM_LOCK), 32'h0000_FFFF, 4'h4, 1'b1);
+    write_check(18'(TIM_LOCK), 32'h0000_1234, 4'h3, 1'b0);
+    write_check(18'(TIM_CFG), 32'h0000_00FF, 4'hF, 1'b1);
+    write_check(18'(TIM_CFG), 32'h0000_00FF, 4'h1, 1'b0);
+    write_check(18'(MER_CFG), 32'h0000_0B00, 4'hF, 1'b1);
+    write_check(18'(MER_CFG), 32'h0000_0009, 4'hF, 1'b1);
+    write_check(18'(MER_CFG), 32'h0000_0A08, 4'hF, 1'b0);
+    write_check(18'(CAPTURE_CFG), 32'h0000_0001, 4'hF, 1'b1);
+    write_check(18'(CAPTURE_CFG), 32'h0000_0103, 4'hF, 1'b1);
+    write_check(18'(CAPTURE_CFG), 32'h1FFF_FF02, 4'hF, 1'b0);
+    write_check(18'(STAT_CFG), 32'h0000_0000, 4'hF, 1'b1);
+    write_check(18'(STAT_CFG), 32'h0000_0100, 4'h2, 1'b0);
+    write_check(18'(MEAS_CMD), 32'h0000_0003, 4'hF, 1'b0);
+    write_check(18'(MEAS_CMD), 32'h0000_0002, 4'h1, 1'b0);
+    write_check(18'(MEAS_CMD), 32'h0000_0001, 4'h2, 1'b0);
+    write_check(18'(LOCK_CFG), 32'hFFFF_FFFF, 4'hF, 1'b0);
+    write_check(18'(LOCK_CFG), 32'h0000_0000, 4'hF, 1'b0);
     write_check(18'(TABLE_CP_8K_BASE + 4 * TABLE_CP_8K_WORDS), 32'h0, 4'hF, 1'b1);
     write_check(18'(TABLE_HQ_8K_BASE + 4 * TABLE_HQ_8K_WORDS), 32'h0, 4'hF, 1'b1);
     write_check(18'(TABLE_INTERP_BASE + 4 * TABLE_INTERP_WORDS), 32'h0, 4'hF, 1'b1);
@@ -758,17 +1002,25 @@ module tb;
 
     // W1C in the same cycle as a new event
     event_random = 1'b0;
-    for (int bit_index = 2; bit_index < 4; bit_index++) begin
+    for (int bit_index = 2; bit_index < 7; bit_index++) begin
       fork
-        write_check(18'(IRQ_STATUS), 32'h0000_000F, 4'h1, 1'b0);
+        write_check(18'(IRQ_STATUS), 32'h0000_00FF, 4'h1, 1'b0);
         begin
           @(posedge clk iff (psel && !penable));
           @(negedge clk);
-          if (bit_index == 2) outer_status.drop_pulse = 1'b1;
-          else vit_status.ber_done = 1'b1;
+          unique case (bit_index)
+            2: outer_status.drop_pulse = 1'b1;
+            3: vit_status.ber_done = 1'b1;
+            4: tps_status.frame_pulse = 1'b1;
+            5: meas_status.capture_pulse = 1'b1;
+            default: meas_status.carrier_pulse = 1'b1;
+          endcase
           @(negedge clk);
           outer_status.drop_pulse = 1'b0;
           vit_status.ber_done = 1'b0;
+          tps_status.frame_pulse = 1'b0;
+          meas_status.capture_pulse = 1'b0;
+          meas_status.carrier_pulse = 1'b0;
         end
       join
       apb.read(18'(IRQ_RAW), data, error);
@@ -817,14 +1069,14 @@ module tb;
       $error("PREADY high in %0d reset cycles", reset_pready);
       errors++;
     end
-    for (int bit_index = 2; bit_index < 4; bit_index++) begin
+    for (int bit_index = 2; bit_index < 7; bit_index++) begin
       if (collisions[bit_index] == 0) begin
         $error("no W1C collision on bit %0d", bit_index);
         errors++;
       end
     end
     if (bank_transfers < 500 || rmw_transfers < 50 || error_transfers < 200 ||
-        sdm_bank.errors != 0 || chest_bank.errors != 0) begin
+        sdm_bank.errors != 0 || chest_bank.errors != 0 || eqm_bank.errors != 0) begin
       $error("stimulus weak or bank errors: %0d bank, %0d partial, %0d errors, %0d %0d",
              bank_transfers, rmw_transfers, error_transfers, sdm_bank.errors, chest_bank.errors);
       errors++;

@@ -21,7 +21,7 @@ module tb;
   always #1 clk = ~clk;
 
   // Byte address windows of the address map
-  function automatic logic address_error(input logic [APB_ADDR_W-1:0] address);
+  function automatic logic address_error(input logic [APB_ADDR_W-1:0] address, input logic write);
     logic [APB_ADDR_W-1:0] word;
     word = address >> 2;
     unique case (address[17:12])
@@ -43,6 +43,9 @@ module tb;
         end
         if (address[17:16] == 2'b10) begin
           return 32'(word[13:0]) >= 2048;
+        end
+        if (address[17:16] == 2'b11) begin
+          return write || (32'(word[12:0]) >= (address[15] ? 4096 : 6817));
         end
         return 1'b1;
       end
@@ -80,6 +83,7 @@ module tb;
   cfg_req_t                     cfg_req;
   cfg_rsp_t                     sdm_rsp;
   cfg_rsp_t                     chest_rsp;
+  cfg_rsp_t                     eqm_rsp;
 
   cdm_ctrl_apb dut (
       .i_clk          (clk),
@@ -111,7 +115,8 @@ module tb;
       .o_wr_strb      (wr_strb),
       .o_cfg_req      (cfg_req),
       .i_sdm_cfg_rsp  (sdm_rsp),
-      .i_chest_cfg_rsp(chest_rsp)
+      .i_chest_cfg_rsp(chest_rsp),
+      .i_eqm_cfg_rsp  (eqm_rsp)
   );
 
   // ---------------------------------------------------------------------------
@@ -141,7 +146,7 @@ module tb;
   assign empty_write   = pwrite && (pstrb == '0);
 
   always_comb begin
-    if (local_access || address_error(paddr) || empty_write) begin
+    if (local_access || address_error(paddr, pwrite) || empty_write) begin
       wait_max = '0;
     end else if (bank_silent) begin
       wait_max = AGE_W'(partial_write ? SILENT_WAITS : BANK_TIMEOUT);
@@ -159,7 +164,7 @@ module tb;
       wait_max_r        <= wait_max;
       local_r           <= local_access;
       local_error_r     <= (paddr[17:12] == 6'h00) && reg_error;
-      address_error_r   <= address_error(paddr);
+      address_error_r   <= address_error(paddr, pwrite);
       silent_r          <= bank_silent;
       request_seen_r    <= 1'b0;
       bank_write_seen_r <= 1'b0;
@@ -178,13 +183,20 @@ module tb;
   // Banks
   // ---------------------------------------------------------------------------
   // The owner answers after a random delay of 0 to 16 clocks, or never while
-  // the bank is silent. The other bank raises ready at random.
+  // the bank is silent. The other banks raise ready at random.
   logic [AGE_W-1:0] request_age_r;
   logic [AGE_W-1:0] answer_at_r;
-  logic             owner_chest;
+  bank_e            owner;
   logic             owner_ready;
 
-  assign owner_chest = (cfg_req.table_id == TABLE_INTERP);
+  always_comb begin
+    unique case (cfg_req.table_id)
+      TABLE_INTERP:                     owner = BANK_CHEST;
+      TABLE_CARRIER_MER, TABLE_CAPTURE: owner = BANK_EQM;
+      default:                          owner = BANK_SDM;
+    endcase
+  end
+
   assign owner_ready = cfg_req.valid && !bank_silent && (request_age_r == answer_at_r);
 
   always_ff @(posedge clk) begin
@@ -197,10 +209,12 @@ module tb;
   end
 
   always_comb begin
-    sdm_rsp.ready   = owner_chest ? ($urandom_range(0, 3) == 0) : owner_ready;
+    sdm_rsp.ready   = (owner == BANK_SDM) ? owner_ready : ($urandom_range(0, 3) == 0);
     sdm_rsp.rdata   = $urandom;
-    chest_rsp.ready = owner_chest ? owner_ready : ($urandom_range(0, 3) == 0);
+    chest_rsp.ready = (owner == BANK_CHEST) ? owner_ready : ($urandom_range(0, 3) == 0);
     chest_rsp.rdata = $urandom;
+    eqm_rsp.ready   = (owner == BANK_EQM) ? owner_ready : ($urandom_range(0, 3) == 0);
+    eqm_rsp.rdata   = $urandom;
   end
 
   // ---------------------------------------------------------------------------
@@ -208,7 +222,7 @@ module tb;
   // ---------------------------------------------------------------------------
   function automatic logic [APB_ADDR_W-1:0] pick_address();
     unique case ($urandom_range(
-        0, 7
+        0, 8
     ))
       0, 1:    return {6'h00, 10'($urandom_range(0, 63)), 2'b00};
       2:       return {6'h02, 2'($urandom), 8'($urandom_range(0, 180)), 2'($urandom)};
@@ -216,6 +230,7 @@ module tb;
       4:       return 18'h08000 + 18'($urandom_range(0, 6100));
       5:       return 18'h20000 + 18'($urandom_range(0, 8300));
       6:       return 18'h10000 + 18'($urandom_range(0, 24300));
+      7:       return 18'h30000 + 18'($urandom_range(0, 32767));
       default: return 18'($urandom);
     endcase
   endfunction
