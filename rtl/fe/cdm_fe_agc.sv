@@ -68,12 +68,18 @@ module cdm_fe_agc
   logic signed [QUARTER_W-1:0] power_fine_r;
   logic                        zero_4_r;
   logic                        fine_valid_r;
+  logic signed [QUARTER_W-1:0] rounded_r;
+  logic                        zero_5_r;
+  logic                        rounded_valid_r;
   logic        [  POWER_W-1:0] adc_power_r;
   logic                        power_valid_r;
   logic signed [    POWER_W:0] error_r;
   logic                        error_valid_r;
   logic signed [    ACC_W-1:0] gain_acc_r;
-  logic signed [    ACC_W-1:0] gain_sum;
+  logic signed [    ACC_W-1:0] gain_sum_r;
+  logic                        gain_load_r;
+  logic        [  POWER_W-1:0] magnitude_r;
+  logic                        magnitude_valid_r;
   logic        [          2:0] band_count_r;
   logic                        lock_r;
   logic        [    MSB_W-1:0] msb_nxt;
@@ -81,8 +87,6 @@ module cdm_fe_agc
   // The leading one and the bits below the mantissa fall away
   logic        [  TOTAL_W-1:0] normal_nxt;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [QUARTER_W-1:0] rounded_nxt;
-  logic        [  POWER_W-1:0] magnitude_nxt;
 
   // A shorter window written mid-window ends the present one at once
   assign window_end = (sample_count_r >= 16'((32'd1 << i_window_log2) - 1));
@@ -152,28 +156,30 @@ module cdm_fe_agc
     end
   end
 
-  assign normal_nxt  = total_r << (MSB_W'(TOTAL_W - 1) - msb_nxt);
-  assign rounded_nxt = (power_fine_r + QUARTER_W'(128)) >>> 8;
+  assign normal_nxt = total_r << (MSB_W'(TOTAL_W - 1) - msb_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      msb_r          <= '0;
-      mantissa_r     <= '0;
-      zero_r         <= 1'b0;
-      log_valid_r    <= 1'b0;
-      octaves_r      <= '0;
-      fraction_r     <= '0;
-      zero_2_r       <= 1'b0;
-      octave_valid_r <= 1'b0;
-      scaled_r       <= '0;
-      fraction_2_r   <= '0;
-      zero_3_r       <= 1'b0;
-      scaled_valid_r <= 1'b0;
-      power_fine_r   <= '0;
-      zero_4_r       <= 1'b0;
-      fine_valid_r   <= 1'b0;
-      adc_power_r    <= '0;
-      power_valid_r  <= 1'b0;
+      msb_r           <= '0;
+      mantissa_r      <= '0;
+      zero_r          <= 1'b0;
+      log_valid_r     <= 1'b0;
+      octaves_r       <= '0;
+      fraction_r      <= '0;
+      zero_2_r        <= 1'b0;
+      octave_valid_r  <= 1'b0;
+      scaled_r        <= '0;
+      fraction_2_r    <= '0;
+      zero_3_r        <= 1'b0;
+      scaled_valid_r  <= 1'b0;
+      power_fine_r    <= '0;
+      zero_4_r        <= 1'b0;
+      fine_valid_r    <= 1'b0;
+      rounded_r       <= '0;
+      zero_5_r        <= 1'b0;
+      rounded_valid_r <= 1'b0;
+      adc_power_r     <= '0;
+      power_valid_r   <= 1'b0;
     end else begin
       log_valid_r <= total_valid_r;
       if (total_valid_r) begin
@@ -202,14 +208,20 @@ module cdm_fe_agc
         zero_4_r     <= zero_3_r;
       end
 
-      power_valid_r <= fine_valid_r;
+      rounded_valid_r <= fine_valid_r;
       if (fine_valid_r) begin
-        if (zero_4_r || rounded_nxt > QUARTER_W'(2 ** POWER_W - 1)) begin
+        rounded_r <= (power_fine_r + QUARTER_W'(128)) >>> 8;
+        zero_5_r  <= zero_4_r;
+      end
+
+      power_valid_r <= rounded_valid_r;
+      if (rounded_valid_r) begin
+        if (zero_5_r || rounded_r > QUARTER_W'(2 ** POWER_W - 1)) begin
           adc_power_r <= '1;
-        end else if (rounded_nxt < 0) begin
+        end else if (rounded_r < 0) begin
           adc_power_r <= '0;
         end else begin
-          adc_power_r <= POWER_W'(rounded_nxt);
+          adc_power_r <= POWER_W'(rounded_r);
         end
       end
     end
@@ -218,34 +230,44 @@ module cdm_fe_agc
   // ---------------------------------------------------------------------------
   // Gain loop and lock
   // ---------------------------------------------------------------------------
-  // A positive error means the signal sits below target, so gain rises.
-  assign gain_sum = gain_acc_r + ((ACC_W'(error_r) <<< GAIN_FRAC_W) >>> i_gain_shift);
-  assign magnitude_nxt = error_r[POWER_W] ? POWER_W'(-error_r) : POWER_W'(error_r);
-
+  // A positive error means the signal sits below target, so gain rises. The
+  // sum and its clamp take one clock each.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      error_r       <= '0;
-      error_valid_r <= 1'b0;
-      gain_acc_r    <= ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
-      band_count_r  <= '0;
-      lock_r        <= 1'b0;
+      error_r           <= '0;
+      error_valid_r     <= 1'b0;
+      gain_sum_r        <= '0;
+      gain_load_r       <= 1'b0;
+      magnitude_r       <= '0;
+      magnitude_valid_r <= 1'b0;
+      gain_acc_r        <= ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
+      band_count_r      <= '0;
+      lock_r            <= 1'b0;
     end else begin
       error_valid_r <= power_valid_r;
       if (power_valid_r) begin
         error_r <= $signed({1'b0, adc_power_r}) - $signed({1'b0, i_target});
       end
 
+      gain_load_r       <= error_valid_r && !i_hold;
+      magnitude_valid_r <= error_valid_r;
       if (error_valid_r) begin
-        if (!i_hold) begin
-          if (gain_sum < 0) begin
-            gain_acc_r <= '0;
-          end else if (gain_sum > ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin
-            gain_acc_r <= ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)});
-          end else begin
-            gain_acc_r <= gain_sum;
-          end
+        gain_sum_r  <= gain_acc_r + ((ACC_W'(error_r) <<< GAIN_FRAC_W) >>> i_gain_shift);
+        magnitude_r <= error_r[POWER_W] ? POWER_W'(-error_r) : POWER_W'(error_r);
+      end
+
+      if (gain_load_r) begin
+        if (gain_sum_r < 0) begin
+          gain_acc_r <= '0;
+        end else if (gain_sum_r > ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin
+          gain_acc_r <= ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)});
+        end else begin
+          gain_acc_r <= gain_sum_r;
         end
-        if (magnitude_nxt <= POWER_W'(i_lock_band)) begin
+      end
+
+      if (magnitude_valid_r) begin
+        if (magnitude_r <= POWER_W'(i_lock_band)) begin
           if (band_count_r != 3'(LOCK_WINDOWS)) begin
             band_count_r <= band_count_r + 3'd1;
           end

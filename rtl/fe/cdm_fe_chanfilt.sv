@@ -23,6 +23,7 @@ module cdm_fe_chanfilt
   localparam int unsigned OUT_SHIFT = COEF_FRAC_W - 1;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned FILL_W = 6;
+  localparam int unsigned ROUND_W = ACC_W - OUT_SHIFT;
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 1) - 1;
 
   logic        [  ADDR_W-1:0] write_addr_r;
@@ -56,20 +57,25 @@ module cdm_fe_chanfilt
   logic signed [   ACC_W-1:0] acc_re_r;
   logic signed [   ACC_W-1:0] acc_im_r;
   logic                       acc_done_r;
+  logic signed [ ROUND_W-1:0] rounded_re_r;
+  logic signed [ ROUND_W-1:0] rounded_im_r;
+  logic                       rounded_valid_r;
   sample_t                    operand_a_re;
   sample_t                    operand_a_im;
   sample_t                    operand_b_re;
   sample_t                    operand_b_im;
 
-  function automatic sample_t round_saturate(input logic signed [ACC_W-1:0] value);
-    logic signed [ACC_W-1:0] rounded;
-    rounded = (value + ACC_W'(2 ** (OUT_SHIFT - 1))) >>> OUT_SHIFT;
-    if (rounded > ACC_W'(OUT_MAX)) begin
+  function automatic logic signed [ROUND_W-1:0] round_off(input logic signed [ACC_W-1:0] value);
+    return ROUND_W'((value + ACC_W'(2 ** (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+  endfunction
+
+  function automatic sample_t saturate(input logic signed [ROUND_W-1:0] value);
+    if (value > ROUND_W'(OUT_MAX)) begin
       return SAMPLE_W'(OUT_MAX);
-    end else if (rounded < -ACC_W'(OUT_MAX)) begin
+    end else if (value < -ROUND_W'(OUT_MAX)) begin
       return -SAMPLE_W'(OUT_MAX);
     end
-    return SAMPLE_W'(rounded);
+    return SAMPLE_W'(value);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -226,15 +232,26 @@ module cdm_fe_chanfilt
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Rounding and output limit
+  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      o_valid <= 1'b0;
-      o_data  <= '0;
+      rounded_re_r    <= '0;
+      rounded_im_r    <= '0;
+      rounded_valid_r <= 1'b0;
+      o_valid         <= 1'b0;
+      o_data          <= '0;
     end else begin
-      o_valid <= acc_done_r;
+      rounded_valid_r <= acc_done_r;
       if (acc_done_r) begin
-        o_data.re <= round_saturate(acc_re_r);
-        o_data.im <= round_saturate(acc_im_r);
+        rounded_re_r <= round_off(acc_re_r);
+        rounded_im_r <= round_off(acc_im_r);
+      end
+      o_valid <= rounded_valid_r;
+      if (rounded_valid_r) begin
+        o_data.re <= saturate(rounded_re_r);
+        o_data.im <= saturate(rounded_im_r);
       end
     end
   end

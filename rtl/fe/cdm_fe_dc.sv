@@ -21,12 +21,14 @@ module cdm_fe_dc
   localparam int unsigned ACC_W = ADC_W + FRAC_W + 1;
   localparam int signed OUT_MAX = 2 ** (ADC_W + OUT_FRAC_W - 1) - 1;
   localparam int unsigned DROP_W = FRAC_W - OUT_FRAC_W;
+  localparam int unsigned ROUND_W = ACC_W - DROP_W;
   localparam logic signed [SAMPLE_W-1:0] OUT_LIMIT = SAMPLE_W'(OUT_MAX);
 
-  logic signed [ACC_W-1:0] estimate_r;
-  logic signed [ACC_W-1:0] diff_r;
-  logic                    diff_valid_r;
-  logic signed [ACC_W-1:0] rounded_nxt;
+  logic signed [  ACC_W-1:0] estimate_r;
+  logic signed [  ACC_W-1:0] diff_r;
+  logic                      diff_valid_r;
+  logic signed [ROUND_W-1:0] rounded_r;
+  logic                      rounded_valid_r;
 
   // ---------------------------------------------------------------------------
   // Difference against the running estimate
@@ -44,25 +46,38 @@ module cdm_fe_dc
   end
 
   // ---------------------------------------------------------------------------
-  // Estimate update and output
+  // Estimate update and rounding
   // ---------------------------------------------------------------------------
-  assign rounded_nxt = (diff_r + ACC_W'(2 ** (DROP_W - 1))) >>> DROP_W;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      estimate_r <= '0;
-      o_valid    <= 1'b0;
-      o_data     <= '0;
+      estimate_r      <= '0;
+      rounded_r       <= '0;
+      rounded_valid_r <= 1'b0;
     end else begin
-      o_valid <= diff_valid_r;
+      rounded_valid_r <= diff_valid_r;
       if (diff_valid_r) begin
         estimate_r <= estimate_r + (diff_r >>> i_shift);
-        if (rounded_nxt > ACC_W'(OUT_MAX)) begin
+        rounded_r  <= ROUND_W'((diff_r + ACC_W'(2 ** (DROP_W - 1))) >>> DROP_W);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output limit
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_valid <= 1'b0;
+      o_data  <= '0;
+    end else begin
+      o_valid <= rounded_valid_r;
+      if (rounded_valid_r) begin
+        if (rounded_r > ROUND_W'(OUT_MAX)) begin
           o_data <= SAMPLE_W'(OUT_MAX);
-        end else if (rounded_nxt < -ACC_W'(OUT_MAX)) begin
+        end else if (rounded_r < -ROUND_W'(OUT_MAX)) begin
           o_data <= -SAMPLE_W'(OUT_MAX);
         end else begin
-          o_data <= SAMPLE_W'(rounded_nxt);
+          o_data <= SAMPLE_W'(rounded_r);
         end
       end
     end

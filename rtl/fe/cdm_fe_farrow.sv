@@ -27,6 +27,8 @@ module cdm_fe_farrow
   localparam int unsigned POS_FRAC_W = 30;
   localparam int unsigned TRIM_SHIFT = 8;
   localparam int unsigned OFFSET_FRAC_W = 16;
+  localparam int unsigned ROUND_W = ACC_W - COEF_FRAC_W;
+  localparam int unsigned TERM_SUM_W = ACC_W + 1 - OFFSET_FRAC_W;
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 2) - 1;
   localparam int signed WORD_MAX = 2 ** (SAMPLE_W - 1) - 1;
   localparam logic [POS_W-1:0] ONE = POS_W'(2 ** POS_FRAC_W);
@@ -40,7 +42,10 @@ module cdm_fe_farrow
     HORNER_C3   = 4'd5,
     HORNER_C4   = 4'd6,
     HORNER_C5   = 4'd7,
-    HORNER_C6   = 4'd8
+    HORNER_C6   = 4'd8,
+    HORNER_C7   = 4'd9,
+    HORNER_C8   = 4'd10,
+    HORNER_C9   = 4'd11
   } horner_e;
 
   cplx_t                        line_r           [       TAPS];
@@ -71,8 +76,14 @@ module cdm_fe_farrow
   logic signed [     ACC_W-1:0] acc_im_r;
   logic                         acc_done_r;
   logic        [           1:0] acc_power_r;
+  logic signed [   ROUND_W-1:0] round_re_r;
+  logic signed [   ROUND_W-1:0] round_im_r;
+  logic                         round_done_r;
+  logic        [           1:0] round_power_r;
   cplx_t                        poly_next_r      [FARROW_POLY];
   logic                         poly_done_r;
+  cplx_t                        poly_hold_r      [FARROW_POLY];
+  logic                         hold_full_r;
   cplx_t                        poly_r           [FARROW_POLY];
 
   horner_e                      horner_r;
@@ -81,8 +92,8 @@ module cdm_fe_farrow
   logic                         horner_im;
   logic signed [  SAMPLE_W-1:0] horner_operand;
   logic signed [     ACC_W-1:0] horner_product_r;
-  logic signed [     ACC_W-1:0] horner_sum;
   logic signed [  SAMPLE_W-1:0] horner_add;
+  logic signed [TERM_SUM_W-1:0] term_sum_r;
   cplx_t                        term_r;
 
   function automatic sample_t saturate(input logic signed [ACC_W-1:0] value,
@@ -201,17 +212,24 @@ module cdm_fe_farrow
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      poly_next_r <= '{default: '0};
-      poly_done_r <= 1'b0;
+      round_re_r    <= '0;
+      round_im_r    <= '0;
+      round_done_r  <= 1'b0;
+      round_power_r <= '0;
+      poly_next_r   <= '{default: '0};
+      poly_done_r   <= 1'b0;
     end else begin
-      poly_done_r <= acc_done_r && (acc_power_r == 2'(FARROW_POLY - 1));
+      round_done_r  <= acc_done_r;
+      round_power_r <= acc_power_r;
       if (acc_done_r) begin
-        poly_next_r[acc_power_r].re <= saturate(
-            (acc_re_r + ACC_W'(2 ** (COEF_FRAC_W - 1))) >>> COEF_FRAC_W, WORD_MAX
-        );
-        poly_next_r[acc_power_r].im <= saturate(
-            (acc_im_r + ACC_W'(2 ** (COEF_FRAC_W - 1))) >>> COEF_FRAC_W, WORD_MAX
-        );
+        round_re_r <= ROUND_W'((acc_re_r + ACC_W'(2 ** (COEF_FRAC_W - 1))) >>> COEF_FRAC_W);
+        round_im_r <= ROUND_W'((acc_im_r + ACC_W'(2 ** (COEF_FRAC_W - 1))) >>> COEF_FRAC_W);
+      end
+
+      poly_done_r <= round_done_r && (round_power_r == 2'(FARROW_POLY - 1));
+      if (round_done_r) begin
+        poly_next_r[round_power_r].re <= saturate(ACC_W'(round_re_r), WORD_MAX);
+        poly_next_r[round_power_r].im <= saturate(ACC_W'(round_im_r), WORD_MAX);
       end
     end
   end
@@ -221,81 +239,110 @@ module cdm_fe_farrow
   // ---------------------------------------------------------------------------
   // Each input moves the position back by one sample. An output is placed
   // while the position is below one, so two outputs can follow one input.
-  // The evaluation interleaves the two components on one multiplier.
-  assign horner_im = (horner_r == HORNER_C1) || (horner_r == HORNER_C3) || (horner_r == HORNER_C5);
+  // A complete set of branches waits in poly_hold_r until the evaluations of
+  // the previous set end, because two evaluations take longer than an input
+  // slot.
+  //
+  // A Horner step takes three clocks, multiply, add and limit, and the two
+  // components run one clock apart through the same multiplier.
+  assign horner_im = (horner_r == HORNER_C1) || (horner_r == HORNER_C4) || (horner_r == HORNER_C7);
   assign horner_operand = horner_im ? term_r.im : term_r.re;
-  assign horner_sum = horner_product_r + ACC_W'({horner_add, 16'h8000});
 
   always_comb begin
     unique case (horner_r)
       HORNER_C1: horner_add = poly_r[2].re;
       HORNER_C2: horner_add = poly_r[2].im;
-      HORNER_C3: horner_add = poly_r[1].re;
-      HORNER_C4: horner_add = poly_r[1].im;
-      HORNER_C5: horner_add = poly_r[0].re;
-      HORNER_C6: horner_add = poly_r[0].im;
+      HORNER_C4: horner_add = poly_r[1].re;
+      HORNER_C5: horner_add = poly_r[1].im;
+      HORNER_C7: horner_add = poly_r[0].re;
+      HORNER_C8: horner_add = poly_r[0].im;
       default:   horner_add = '0;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      poly_r           <= '{default: '0};
-      position_r       <= ONE;
-      horner_r         <= HORNER_IDLE;
-      result_r         <= 1'b0;
-      offset_r         <= '0;
-      term_r           <= '0;
-      horner_product_r <= '0;
-      o_valid          <= 1'b0;
-      o_data           <= '0;
+      poly_hold_r <= '{default: '0};
+      hold_full_r <= 1'b0;
     end else begin
-      o_valid          <= 1'b0;
-      horner_product_r <= horner_operand * offset_r;
       if (poly_done_r) begin
-        poly_r     <= poly_next_r;
-        position_r <= position_r - ONE;
-        horner_r   <= HORNER_LOAD;
-        result_r   <= 1'b0;
-      end else begin
-        unique case (horner_r)
-          HORNER_LOAD: begin
-            if (result_r) begin
-              o_valid   <= 1'b1;
-              o_data.re <= saturate(ACC_W'(term_r.re), OUT_MAX);
-              o_data.im <= saturate(ACC_W'(term_r.im), OUT_MAX);
-            end
-            if (position_r < ONE) begin
-              // offset from the centre of the interval, -1/2 to +1/2
-              offset_r   <= {~position_r[POS_FRAC_W-1], position_r[POS_FRAC_W-2-:OFFSET_FRAC_W-1]};
-              term_r     <= poly_r[3];
-              position_r <= position_r + step_r;
-              horner_r   <= HORNER_C0;
-            end else begin
-              horner_r <= HORNER_IDLE;
-            end
+        poly_hold_r <= poly_next_r;
+        hold_full_r <= 1'b1;
+      end else if (horner_r == HORNER_IDLE) begin
+        hold_full_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      horner_product_r <= '0;
+      term_sum_r       <= '0;
+    end else begin
+      horner_product_r <= horner_operand * offset_r;
+      term_sum_r <= TERM_SUM_W'(((ACC_W + 1)'(horner_product_r) + (ACC_W + 1)'($signed(
+          {horner_add, 16'h8000}
+      ))) >>> OFFSET_FRAC_W);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      poly_r     <= '{default: '0};
+      position_r <= ONE;
+      horner_r   <= HORNER_IDLE;
+      result_r   <= 1'b0;
+      offset_r   <= '0;
+      term_r     <= '0;
+      o_valid    <= 1'b0;
+      o_data     <= '0;
+    end else begin
+      o_valid <= 1'b0;
+      unique case (horner_r)
+        HORNER_IDLE: begin
+          if (hold_full_r) begin
+            poly_r     <= poly_hold_r;
+            position_r <= position_r - ONE;
+            horner_r   <= HORNER_LOAD;
+            result_r   <= 1'b0;
           end
-          HORNER_C0: begin
-            horner_r <= HORNER_C1;
+        end
+        HORNER_LOAD: begin
+          if (result_r) begin
+            o_valid   <= 1'b1;
+            o_data.re <= saturate(ACC_W'(term_r.re), OUT_MAX);
+            o_data.im <= saturate(ACC_W'(term_r.im), OUT_MAX);
           end
-          HORNER_C1, HORNER_C3, HORNER_C5: begin
-            term_r.re <= saturate(horner_sum >>> OFFSET_FRAC_W, WORD_MAX);
-            horner_r  <= horner_e'(horner_r + 4'd1);
-          end
-          HORNER_C2, HORNER_C4: begin
-            term_r.im <= saturate(horner_sum >>> OFFSET_FRAC_W, WORD_MAX);
-            horner_r  <= horner_e'(horner_r + 4'd1);
-          end
-          HORNER_C6: begin
-            term_r.im <= saturate(horner_sum >>> OFFSET_FRAC_W, WORD_MAX);
-            horner_r  <= HORNER_LOAD;
-            result_r  <= 1'b1;
-          end
-          default: begin
+          if (position_r < ONE) begin
+            // offset from the centre of the interval, -1/2 to +1/2
+            offset_r   <= {~position_r[POS_FRAC_W-1], position_r[POS_FRAC_W-2-:OFFSET_FRAC_W-1]};
+            term_r     <= poly_r[3];
+            position_r <= position_r + step_r;
+            horner_r   <= HORNER_C0;
+          end else begin
             horner_r <= HORNER_IDLE;
           end
-        endcase
-      end
+        end
+        HORNER_C2, HORNER_C5, HORNER_C8: begin
+          term_r.re <= saturate(ACC_W'(term_sum_r), WORD_MAX);
+          horner_r  <= horner_e'(horner_r + 4'd1);
+        end
+        HORNER_C3, HORNER_C6: begin
+          term_r.im <= saturate(ACC_W'(term_sum_r), WORD_MAX);
+          horner_r  <= horner_e'(horner_r + 4'd1);
+        end
+        HORNER_C9: begin
+          term_r.im <= saturate(ACC_W'(term_sum_r), WORD_MAX);
+          horner_r  <= HORNER_LOAD;
+          result_r  <= 1'b1;
+        end
+        HORNER_C0, HORNER_C1, HORNER_C4, HORNER_C7: begin
+          horner_r <= horner_e'(horner_r + 4'd1);
+        end
+        default: begin
+          horner_r <= HORNER_IDLE;
+        end
+      endcase
     end
   end
 
@@ -307,9 +354,9 @@ module cdm_fe_farrow
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> sub_step_r == '0)
   else $error("cdm_fe_farrow: input arrived during the branch sequence");
 
-  a_evaluation_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) poly_done_r |-> horner_r == HORNER_IDLE)
-  else $error("cdm_fe_farrow: branches replaced during an evaluation");
+  a_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) poly_done_r |-> !hold_full_r)
+  else $error("cdm_fe_farrow: branches replaced before their evaluation");
 
   a_position_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) position_r < 3 * ONE)

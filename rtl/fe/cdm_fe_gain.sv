@@ -38,25 +38,27 @@ module cdm_fe_gain
     STEP_SCALE_IM   = 4'd2,
     STEP_ROUND_RE   = 4'd3,
     STEP_ROUND_IM   = 4'd4,
-    STEP_SQUARE_RE  = 4'd5,
-    STEP_SQUARE_IM  = 4'd6,
-    STEP_POWER_RE   = 4'd7,
-    STEP_POWER_IM   = 4'd8,
-    STEP_ACCUMULATE = 4'd9,
-    STEP_LOG        = 4'd10,
-    STEP_ERROR      = 4'd11,
-    STEP_UPDATE     = 4'd12,
-    STEP_EXPAND     = 4'd13
+    STEP_LIMIT_IM   = 4'd5,
+    STEP_SQUARE_RE  = 4'd6,
+    STEP_SQUARE_IM  = 4'd7,
+    STEP_POWER_RE   = 4'd8,
+    STEP_POWER_IM   = 4'd9,
+    STEP_ACCUMULATE = 4'd10,
+    STEP_LOG        = 4'd11,
+    STEP_ERROR      = 4'd12,
+    STEP_UPDATE     = 4'd13,
+    STEP_LIMIT      = 4'd14,
+    STEP_EXPAND     = 4'd15
   } step_e;
 
   step_e                        step_r;
-  cplx_t                        sample_r;
+  sample_t                      sample_im_r;
   cplx_t                        scaled_r;
   logic signed [ PRODUCT_W-1:0] shifted_re_r;
   logic signed [ PRODUCT_W-1:0] shifted_im_r;
   logic signed [ PRODUCT_W-1:0] product_r;
-  logic signed [  SAMPLE_W-1:0] operand_a;
-  logic signed [  SAMPLE_W-1:0] operand_b;
+  logic signed [  SAMPLE_W-1:0] operand_a_r;
+  logic signed [  SAMPLE_W-1:0] operand_b_r;
   logic        [          31:0] power_r;
   logic        [          31:0] block_power_r;
   logic        [BLOCK_LOG2-1:0] block_count_r;
@@ -66,6 +68,8 @@ module cdm_fe_gain
   logic        [     LOG_W-1:0] log_target_r;
   logic signed [       LOG_W:0] error_r;
   logic signed [    GAIN_W-1:0] gain_log_r;
+  logic signed [     LOG_W+1:0] gain_sum_r;
+  logic                         gain_move_r;
   logic signed [     LOG_W+1:0] gain_nxt;
   logic signed [       LOG_W:0] gain_step;
   logic        [    MANT_W-1:0] mantissa_r;
@@ -100,36 +104,42 @@ module cdm_fe_gain
   // ---------------------------------------------------------------------------
   // Shared multiplier
   // ---------------------------------------------------------------------------
-  always_comb begin
-    unique case (step_r)
-      STEP_SCALE_RE: begin
-        operand_a = sample_r.re;
-        operand_b = $signed(mantissa_r);
-      end
-      STEP_SCALE_IM: begin
-        operand_a = sample_r.im;
-        operand_b = $signed(mantissa_r);
-      end
-      STEP_SQUARE_RE: begin
-        operand_a = scaled_r.re;
-        operand_b = scaled_r.re;
-      end
-      STEP_SQUARE_IM: begin
-        operand_a = scaled_r.im;
-        operand_b = scaled_r.im;
-      end
-      default: begin
-        operand_a = '0;
-        operand_b = '0;
-      end
-    endcase
+  // Each operand pair is registered in the step before its multiply, so no
+  // select sits in front of the multiplier.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      operand_a_r <= '0;
+      operand_b_r <= '0;
+    end else begin
+      unique case (step_r)
+        STEP_IDLE: begin
+          operand_a_r <= i_data.re;
+          operand_b_r <= $signed(mantissa_r);
+        end
+        STEP_SCALE_RE: begin
+          operand_a_r <= sample_im_r;
+        end
+        STEP_LIMIT_IM: begin
+          operand_a_r <= scaled_r.re;
+          operand_b_r <= scaled_r.re;
+        end
+        STEP_SQUARE_RE: begin
+          operand_a_r <= scaled_r.im;
+          operand_b_r <= scaled_r.im;
+        end
+        default: begin
+          operand_a_r <= operand_a_r;
+          operand_b_r <= operand_b_r;
+        end
+      endcase
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       product_r <= '0;
     end else begin
-      product_r <= operand_a * operand_b;
+      product_r <= operand_a_r * operand_b_r;
     end
   end
 
@@ -148,7 +158,7 @@ module cdm_fe_gain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       step_r         <= STEP_IDLE;
-      sample_r       <= '0;
+      sample_im_r    <= '0;
       scaled_r       <= '0;
       shifted_re_r   <= '0;
       shifted_im_r   <= '0;
@@ -160,6 +170,8 @@ module cdm_fe_gain
       log_target_r   <= '0;
       error_r        <= '0;
       gain_log_r     <= '0;
+      gain_sum_r     <= '0;
+      gain_move_r    <= 1'b0;
       mantissa_r     <= MANT_W'(2 ** (MANT_W - 2));
       shift_r        <= 5'd14;
       o_valid        <= 1'b0;
@@ -169,8 +181,8 @@ module cdm_fe_gain
       unique case (step_r)
         STEP_IDLE: begin
           if (i_valid) begin
-            sample_r <= i_data;
-            step_r   <= STEP_SCALE_RE;
+            sample_im_r <= i_data.im;
+            step_r <= STEP_SCALE_RE;
           end
         end
         STEP_SCALE_RE: step_r <= STEP_SCALE_IM;
@@ -180,11 +192,16 @@ module cdm_fe_gain
         end
         STEP_ROUND_RE: begin
           shifted_im_r <= product_r >>> (shift_r - 5'd1);
-          scaled_r.re  <= saturate((shifted_re_r + PRODUCT_W'(1)) >>> 1);
+          shifted_re_r <= (shifted_re_r + PRODUCT_W'(1)) >>> 1;
           step_r       <= STEP_ROUND_IM;
         end
         STEP_ROUND_IM: begin
-          scaled_r.im <= saturate((shifted_im_r + PRODUCT_W'(1)) >>> 1);
+          shifted_im_r <= (shifted_im_r + PRODUCT_W'(1)) >>> 1;
+          scaled_r.re  <= saturate(shifted_re_r);
+          step_r       <= STEP_LIMIT_IM;
+        end
+        STEP_LIMIT_IM: begin
+          scaled_r.im <= saturate(shifted_im_r);
           step_r      <= STEP_SQUARE_RE;
         end
         STEP_SQUARE_RE: begin
@@ -220,17 +237,23 @@ module cdm_fe_gain
         STEP_UPDATE: begin
           // Hold inside the dead band once settled, so the FFT block exponent
           // does not toggle between symbols
-          if (fast_count_r != '0 || error_r > (LOG_W + 1)'(DEADBAND) || error_r < -(LOG_W + 1)'(DEADBAND)) begin
-            if (gain_nxt > (LOG_W + 2)'(GAIN_MAX)) begin
-              gain_log_r <= GAIN_W'(GAIN_MAX);
-            end else if (gain_nxt < (LOG_W + 2)'(GAIN_MIN)) begin
-              gain_log_r <= GAIN_W'(GAIN_MIN);
-            end else begin
-              gain_log_r <= GAIN_W'(gain_nxt);
-            end
-          end
+          gain_sum_r <= gain_nxt;
+          gain_move_r <= fast_count_r != '0 || error_r > (LOG_W + 1)'(DEADBAND)
+              || error_r < -(LOG_W + 1)'(DEADBAND);
           if (fast_count_r != '0) begin
             fast_count_r <= fast_count_r - 3'd1;
+          end
+          step_r <= STEP_LIMIT;
+        end
+        STEP_LIMIT: begin
+          if (gain_move_r) begin
+            if (gain_sum_r > (LOG_W + 2)'(GAIN_MAX)) begin
+              gain_log_r <= GAIN_W'(GAIN_MAX);
+            end else if (gain_sum_r < (LOG_W + 2)'(GAIN_MIN)) begin
+              gain_log_r <= GAIN_W'(GAIN_MIN);
+            end else begin
+              gain_log_r <= GAIN_W'(gain_sum_r);
+            end
           end
           step_r <= STEP_EXPAND;
         end

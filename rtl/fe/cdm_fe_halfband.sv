@@ -21,6 +21,7 @@ module cdm_fe_halfband
   localparam int unsigned ACC_W = 32;
   localparam int unsigned STEP_W = $clog2(HB_PAIRS + 1);
   localparam int unsigned INDEX_W = $clog2(TAPS);
+  localparam int unsigned ROUND_W = ACC_W - COEF_FRAC_W;
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 2) - 1;
 
   sample_t                    odd_line_r      [    TAPS];
@@ -38,7 +39,8 @@ module cdm_fe_halfband
   logic                       product_last_r;
   logic signed [   ACC_W-1:0] acc_r;
   logic                       acc_done_r;
-  logic signed [   ACC_W-1:0] rounded_nxt;
+  logic signed [ ROUND_W-1:0] rounded_r;
+  logic                       rounded_valid_r;
   logic                       odd_write;
   logic                       even_write;
   logic                       round_up;
@@ -133,24 +135,36 @@ module cdm_fe_halfband
   end
 
   // ---------------------------------------------------------------------------
-  // Output
+  // Rounding and output limit
   // ---------------------------------------------------------------------------
-  assign rounded_nxt = (acc_r + ACC_W'(2 ** (COEF_FRAC_W - 1))) >>> COEF_FRAC_W;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rounded_r       <= '0;
+      rounded_valid_r <= 1'b0;
+    end else begin
+      rounded_valid_r <= acc_done_r;
+      if (acc_done_r) begin
+        rounded_r <= ROUND_W'((acc_r + ACC_W'(2 ** (COEF_FRAC_W - 1))) >>> COEF_FRAC_W);
+      end
+    end
+  end
 
+  // centre_r changes only on an odd input, at least 18 clocks apart, so it
+  // still belongs to this output
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       o_valid <= 1'b0;
       o_data  <= '0;
     end else begin
-      o_valid <= acc_done_r;
-      if (acc_done_r) begin
+      o_valid <= rounded_valid_r;
+      if (rounded_valid_r) begin
         o_data.re <= centre_r;
-        if (rounded_nxt > ACC_W'(OUT_MAX)) begin
+        if (rounded_r > ROUND_W'(OUT_MAX)) begin
           o_data.im <= SAMPLE_W'(OUT_MAX);
-        end else if (rounded_nxt < -ACC_W'(OUT_MAX)) begin
+        end else if (rounded_r < -ROUND_W'(OUT_MAX)) begin
           o_data.im <= -SAMPLE_W'(OUT_MAX);
         end else begin
-          o_data.im <= SAMPLE_W'(rounded_nxt);
+          o_data.im <= SAMPLE_W'(rounded_r);
         end
       end
     end

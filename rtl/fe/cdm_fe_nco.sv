@@ -29,18 +29,20 @@ module cdm_fe_nco
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 1) - 1;
 
   typedef enum logic [3:0] {
-    STEP_IDLE    = 4'd0,
-    STEP_ANGLE   = 4'd1,
-    STEP_RADIAN  = 4'd2,
-    STEP_SLOPE_C = 4'd3,
-    STEP_SLOPE_S = 4'd4,
-    STEP_SINE    = 4'd5,
-    STEP_COSINE  = 4'd6,
-    STEP_MIX_RC  = 4'd7,
-    STEP_MIX_IS  = 4'd8,
-    STEP_MIX_IC  = 4'd9,
-    STEP_SUM_IM  = 4'd10,
-    STEP_OUTPUT  = 4'd11
+    STEP_IDLE     = 4'd0,
+    STEP_ANGLE    = 4'd1,
+    STEP_RADIAN   = 4'd2,
+    STEP_SLOPE_C  = 4'd3,
+    STEP_SLOPE_S  = 4'd4,
+    STEP_SINE     = 4'd5,
+    STEP_COSINE   = 4'd6,
+    STEP_LIMIT_C  = 4'd7,
+    STEP_MIX_RC   = 4'd8,
+    STEP_MIX_IS   = 4'd9,
+    STEP_MIX_IC   = 4'd10,
+    STEP_SUM_IM   = 4'd11,
+    STEP_ROUND_IM = 4'd12,
+    STEP_OUTPUT   = 4'd13
   } step_e;
 
   step_e                       step_r;
@@ -53,6 +55,8 @@ module cdm_fe_nco
   logic signed [ SAMPLE_W-1:0] base_sine_r;
   logic signed [ SAMPLE_W-1:0] base_cosine_r;
   logic signed [ SAMPLE_W-1:0] correction_r;
+  logic signed [   SAMPLE_W:0] sine_sum_r;
+  logic signed [   SAMPLE_W:0] cosine_sum_r;
   logic signed [ SAMPLE_W-1:0] sine_r;
   logic signed [ SAMPLE_W-1:0] cosine_r;
   logic signed [ SAMPLE_W-1:0] operand_a;
@@ -74,15 +78,18 @@ module cdm_fe_nco
     return index[INDEX_W-1] ? -value : value;
   endfunction
 
-  function automatic sample_t round_saturate(input logic signed [PRODUCT_W-1:0] value);
-    logic signed [PRODUCT_W-1:0] rounded;
-    rounded = (value + PRODUCT_W'(2 ** (OUT_SHIFT - 1))) >>> OUT_SHIFT;
-    if (rounded > PRODUCT_W'(OUT_MAX)) begin
+  function automatic logic signed [PRODUCT_W-1:0] round_off(
+      input logic signed [PRODUCT_W-1:0] value);
+    return (value + PRODUCT_W'(2 ** (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+  endfunction
+
+  function automatic sample_t saturate(input logic signed [PRODUCT_W-1:0] value);
+    if (value > PRODUCT_W'(OUT_MAX)) begin
       return SAMPLE_W'(OUT_MAX);
-    end else if (rounded < -PRODUCT_W'(OUT_MAX)) begin
+    end else if (value < -PRODUCT_W'(OUT_MAX)) begin
       return -SAMPLE_W'(OUT_MAX);
     end
-    return SAMPLE_W'(rounded);
+    return SAMPLE_W'(value);
   endfunction
 
   function automatic sample_t clamp_unit(input logic signed [SAMPLE_W:0] value);
@@ -123,7 +130,7 @@ module cdm_fe_nco
         operand_a = base_sine_r;
         operand_b = radian_r;
       end
-      STEP_COSINE: begin
+      STEP_LIMIT_C: begin
         operand_a = sample_r.re;
         operand_b = sine_r;
       end
@@ -164,6 +171,8 @@ module cdm_fe_nco
       base_sine_r   <= '0;
       base_cosine_r <= '0;
       correction_r  <= '0;
+      sine_sum_r    <= '0;
+      cosine_sum_r  <= '0;
       sine_r        <= '0;
       cosine_r      <= '0;
       product_r     <= '0;
@@ -198,12 +207,17 @@ module cdm_fe_nco
           step_r       <= STEP_SINE;
         end
         STEP_SINE: begin
-          sine_r       <= clamp_unit(base_sine_r + correction_r);
+          sine_sum_r   <= (SAMPLE_W + 1)'(base_sine_r) + (SAMPLE_W + 1)'(correction_r);
           correction_r <= slope_rounded;
           step_r       <= STEP_COSINE;
         end
         STEP_COSINE: begin
-          cosine_r <= clamp_unit(base_cosine_r - correction_r);
+          cosine_sum_r <= (SAMPLE_W + 1)'(base_cosine_r) - (SAMPLE_W + 1)'(correction_r);
+          sine_r       <= clamp_unit(sine_sum_r);
+          step_r       <= STEP_LIMIT_C;
+        end
+        STEP_LIMIT_C: begin
+          cosine_r <= clamp_unit(cosine_sum_r);
           step_r   <= STEP_MIX_RC;
         end
         STEP_MIX_RC: begin
@@ -220,12 +234,17 @@ module cdm_fe_nco
         end
         STEP_SUM_IM: begin
           acc_im_r <= acc_im_r + product_r;
+          acc_re_r <= round_off(acc_re_r);
+          step_r   <= STEP_ROUND_IM;
+        end
+        STEP_ROUND_IM: begin
+          acc_im_r <= round_off(acc_im_r);
           step_r   <= STEP_OUTPUT;
         end
         STEP_OUTPUT: begin
           o_valid   <= 1'b1;
-          o_data.re <= round_saturate(acc_re_r);
-          o_data.im <= round_saturate(acc_im_r);
+          o_data.re <= saturate(acc_re_r);
+          o_data.im <= saturate(acc_im_r);
           phase_r   <= phase_r + increment_r;
           step_r    <= STEP_IDLE;
         end
