@@ -20,7 +20,13 @@ module cdm_fft_butterfly
 );
 
   localparam int unsigned DEPTH = 7;
-  localparam int signed ROUND_PROD = 1 << (TW_FRAC_W - GUARD_FRAC_W - 1);
+
+  // One fraction bit beyond GUARD_FRAC_W is carried to the block shift
+  localparam int unsigned FRAC_W = GUARD_FRAC_W + 1;
+  localparam int unsigned ROTATED_W = ROT_W + 1;
+  localparam int unsigned LEVEL1_W = SUM1_W + 1;
+  localparam int unsigned LEVEL2_W = SUM2_W + 1;
+  localparam int unsigned PROD_SHIFT = TW_FRAC_W - FRAC_W;
 
   // ---------------------------------------------------------------------------
   // Valid pipeline
@@ -65,10 +71,13 @@ module cdm_fft_butterfly
   // ---------------------------------------------------------------------------
   // Twiddle multiply, two words per clock
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] re_cos_r[2];
-  logic signed [PROD_W-1:0] im_sin_r[2];
-  logic signed [PROD_W-1:0] im_cos_r[2];
-  logic signed [PROD_W-1:0] re_sin_r[2];
+  // Each product keeps FRAC_W fraction bits, cut towards minus infinity.
+  // The cuts lose half an LSB each on average, which the carry of the sum
+  // below returns, so the rotation needs no rounding constant.
+  logic signed [ROTATED_W-1:0] re_cos_r[2];
+  logic signed [ROTATED_W-1:0] im_sin_r[2];
+  logic signed [ROTATED_W-1:0] im_cos_r[2];
+  logic signed [ROTATED_W-1:0] re_sin_r[2];
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_multiply
     cplx_t                    word;
@@ -80,42 +89,44 @@ module cdm_fft_butterfly
 
     assign word   = word_r[lane];
     assign bypass = word_bypass_r[lane];
-    assign re_cos = PROD_W'(word.re) * PROD_W'(i_twiddle[lane].cos);
-    assign im_sin = PROD_W'(word.im) * PROD_W'(i_twiddle[lane].sin);
-    assign im_cos = PROD_W'(word.im) * PROD_W'(i_twiddle[lane].cos);
-    assign re_sin = PROD_W'(word.re) * PROD_W'(i_twiddle[lane].sin);
+    assign re_cos = word.re * i_twiddle[lane].cos;
+    assign im_sin = word.im * i_twiddle[lane].sin;
+    assign im_cos = word.im * i_twiddle[lane].cos;
+    assign re_sin = word.re * i_twiddle[lane].sin;
 
-    // Exponent 0 bypasses the table value 32767 to keep the word exact
+    // Exponent 0 bypasses the table value 32767 to keep the word exact. The
+    // -1 cancels the carry of the real sum.
     always_ff @(posedge i_clk) begin
-      re_cos_r[lane] <= bypass ? (PROD_W'(word.re) <<< TW_FRAC_W) : re_cos;
-      im_sin_r[lane] <= bypass ? '0 : im_sin;
-      im_cos_r[lane] <= bypass ? (PROD_W'(word.im) <<< TW_FRAC_W) : im_cos;
-      re_sin_r[lane] <= bypass ? '0 : re_sin;
+      re_cos_r[lane] <= bypass ? (ROTATED_W'(word.re) <<< FRAC_W) : ROTATED_W'(re_cos >>> PROD_SHIFT);
+      im_sin_r[lane] <= bypass ? '1 : ROTATED_W'(im_sin >>> PROD_SHIFT);
+      im_cos_r[lane] <= bypass ? (ROTATED_W'(word.im) <<< FRAC_W) : ROTATED_W'(im_cos >>> PROD_SHIFT);
+      re_sin_r[lane] <= bypass ? '0 : ROTATED_W'(re_sin >>> PROD_SHIFT);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Combine and round to two fraction bits
+  // Combine
   // ---------------------------------------------------------------------------
-  // x * (cos - j sin) = (re*cos + im*sin) + j (im*cos - re*sin)
-  rot_t rotated_r[BANKS];
+  // x * (cos - j sin) = (re*cos + im*sin) + j (im*cos - re*sin). The real sum
+  // takes a carry in of one, and the subtraction has its own.
+  logic signed [ROTATED_W-1:0] rotated_re_r[BANKS];
+  logic signed [ROTATED_W-1:0] rotated_im_r[BANKS];
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_combine
-    logic signed [PROD_W:0] sum_re;
-    logic signed [PROD_W:0] sum_im;
-    rot_t                   rotated;
+    logic signed [ROTATED_W-1:0] rotated_re;
+    logic signed [ROTATED_W-1:0] rotated_im;
 
-    assign sum_re     = (PROD_W + 1)'(re_cos_r[lane]) + (PROD_W + 1)'(im_sin_r[lane]) + ROUND_PROD;
-    assign sum_im     = (PROD_W + 1)'(im_cos_r[lane]) - (PROD_W + 1)'(re_sin_r[lane]) + ROUND_PROD;
-    assign rotated.re = ROT_W'(sum_re >>> (TW_FRAC_W - GUARD_FRAC_W));
-    assign rotated.im = ROT_W'(sum_im >>> (TW_FRAC_W - GUARD_FRAC_W));
+    assign rotated_re = re_cos_r[lane] + im_sin_r[lane] + ROTATED_W'(1);
+    assign rotated_im = im_cos_r[lane] - re_sin_r[lane];
 
     always_ff @(posedge i_clk) begin
       if (valid_r[1]) begin
-        rotated_r[lane] <= rotated;
+        rotated_re_r[lane] <= rotated_re;
+        rotated_im_r[lane] <= rotated_im;
       end
       if (valid_r[2]) begin
-        rotated_r[2+lane] <= rotated;
+        rotated_re_r[2+lane] <= rotated_re;
+        rotated_im_r[2+lane] <= rotated_im;
       end
     end
   end
@@ -123,20 +134,17 @@ module cdm_fft_butterfly
   // ---------------------------------------------------------------------------
   // First adder level
   // ---------------------------------------------------------------------------
-  sum1_t sum_a_r;
-  sum1_t sum_b_r;
-  sum1_t sum_c_r;
-  sum1_t sum_d_r;
+  // Index 0 to 3 hold a = x0 + x2, b = x0 - x2, c = x1 + x3 and d = x1 - x3
+  logic signed [LEVEL1_W-1:0] level1_re_r[BANKS];
+  logic signed [LEVEL1_W-1:0] level1_im_r[BANKS];
 
   always_ff @(posedge i_clk) begin
-    sum_a_r.re <= SUM1_W'(rotated_r[0].re) + SUM1_W'(rotated_r[2].re);
-    sum_a_r.im <= SUM1_W'(rotated_r[0].im) + SUM1_W'(rotated_r[2].im);
-    sum_b_r.re <= SUM1_W'(rotated_r[0].re) - SUM1_W'(rotated_r[2].re);
-    sum_b_r.im <= SUM1_W'(rotated_r[0].im) - SUM1_W'(rotated_r[2].im);
-    sum_c_r.re <= SUM1_W'(rotated_r[1].re) + SUM1_W'(rotated_r[3].re);
-    sum_c_r.im <= SUM1_W'(rotated_r[1].im) + SUM1_W'(rotated_r[3].im);
-    sum_d_r.re <= SUM1_W'(rotated_r[1].re) - SUM1_W'(rotated_r[3].re);
-    sum_d_r.im <= SUM1_W'(rotated_r[1].im) - SUM1_W'(rotated_r[3].im);
+    for (int pair = 0; pair < 2; pair++) begin
+      level1_re_r[2*pair]   <= LEVEL1_W'(rotated_re_r[pair]) + LEVEL1_W'(rotated_re_r[2+pair]);
+      level1_im_r[2*pair]   <= LEVEL1_W'(rotated_im_r[pair]) + LEVEL1_W'(rotated_im_r[2+pair]);
+      level1_re_r[2*pair+1] <= LEVEL1_W'(rotated_re_r[pair]) - LEVEL1_W'(rotated_re_r[2+pair]);
+      level1_im_r[2*pair+1] <= LEVEL1_W'(rotated_im_r[pair]) - LEVEL1_W'(rotated_im_r[2+pair]);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -144,29 +152,47 @@ module cdm_fft_butterfly
   // ---------------------------------------------------------------------------
   // Radix-2 groups hold two pairs, (slot 0, slot 2) and (slot 1, slot 3), and
   // leave the first level untouched.
-  sum2_t sum_nxt[BANKS];
-  sum2_t sum_r  [BANKS];
+  logic signed [LEVEL2_W-1:0] a_re;
+  logic signed [LEVEL2_W-1:0] a_im;
+  logic signed [LEVEL2_W-1:0] b_re;
+  logic signed [LEVEL2_W-1:0] b_im;
+  logic signed [LEVEL2_W-1:0] c_re;
+  logic signed [LEVEL2_W-1:0] c_im;
+  logic signed [LEVEL2_W-1:0] d_re;
+  logic signed [LEVEL2_W-1:0] d_im;
+  logic signed [LEVEL2_W-1:0] sum_re_nxt[BANKS];
+  logic signed [LEVEL2_W-1:0] sum_im_nxt[BANKS];
+  logic signed [LEVEL2_W-1:0] sum_re_r  [BANKS];
+  logic signed [LEVEL2_W-1:0] sum_im_r  [BANKS];
+
+  assign a_re = LEVEL2_W'(level1_re_r[0]);
+  assign a_im = LEVEL2_W'(level1_im_r[0]);
+  assign b_re = LEVEL2_W'(level1_re_r[1]);
+  assign b_im = LEVEL2_W'(level1_im_r[1]);
+  assign c_re = LEVEL2_W'(level1_re_r[2]);
+  assign c_im = LEVEL2_W'(level1_im_r[2]);
+  assign d_re = LEVEL2_W'(level1_re_r[3]);
+  assign d_im = LEVEL2_W'(level1_im_r[3]);
 
   always_comb begin
     if (i_radix2) begin
-      sum_nxt[0] = '{re: SUM2_W'(sum_a_r.re), im: SUM2_W'(sum_a_r.im)};
-      sum_nxt[1] = '{re: SUM2_W'(sum_c_r.re), im: SUM2_W'(sum_c_r.im)};
-      sum_nxt[2] = '{re: SUM2_W'(sum_b_r.re), im: SUM2_W'(sum_b_r.im)};
-      sum_nxt[3] = '{re: SUM2_W'(sum_d_r.re), im: SUM2_W'(sum_d_r.im)};
+      sum_re_nxt = '{a_re, c_re, b_re, d_re};
+      sum_im_nxt = '{a_im, c_im, b_im, d_im};
     end else begin
-      sum_nxt[0].re = SUM2_W'(sum_a_r.re) + SUM2_W'(sum_c_r.re);
-      sum_nxt[0].im = SUM2_W'(sum_a_r.im) + SUM2_W'(sum_c_r.im);
-      sum_nxt[1].re = SUM2_W'(sum_b_r.re) + SUM2_W'(sum_d_r.im);
-      sum_nxt[1].im = SUM2_W'(sum_b_r.im) - SUM2_W'(sum_d_r.re);
-      sum_nxt[2].re = SUM2_W'(sum_a_r.re) - SUM2_W'(sum_c_r.re);
-      sum_nxt[2].im = SUM2_W'(sum_a_r.im) - SUM2_W'(sum_c_r.im);
-      sum_nxt[3].re = SUM2_W'(sum_b_r.re) - SUM2_W'(sum_d_r.im);
-      sum_nxt[3].im = SUM2_W'(sum_b_r.im) + SUM2_W'(sum_d_r.re);
+      sum_re_nxt[0] = a_re + c_re;
+      sum_im_nxt[0] = a_im + c_im;
+      sum_re_nxt[1] = b_re + d_im;
+      sum_im_nxt[1] = b_im - d_re;
+      sum_re_nxt[2] = a_re - c_re;
+      sum_im_nxt[2] = a_im - c_im;
+      sum_re_nxt[3] = b_re - d_im;
+      sum_im_nxt[3] = b_im + d_re;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sum_r <= sum_nxt;
+    sum_re_r <= sum_re_nxt;
+    sum_im_r <= sum_im_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -175,18 +201,18 @@ module cdm_fft_butterfly
   cplx_t data_r[BANKS];
   logic saturated[BANKS];
 
-  function automatic sample_t shift_round(input logic signed [SUM2_W-1:0] value,
+  function automatic sample_t shift_round(input logic signed [LEVEL2_W-1:0] value,
                                           input logic [SHIFT_W-1:0] shift, output logic clipped);
-    logic signed [SUM2_W:0] rounded;
-    logic signed [SUM2_W:0] shifted;
-    int unsigned            amount;
-    amount  = GUARD_FRAC_W + 32'(shift);
-    rounded = (SUM2_W + 1)'(value) + ((SUM2_W + 1)'(1) <<< (amount - 1));
+    logic signed [LEVEL2_W:0] rounded;
+    logic signed [LEVEL2_W:0] shifted;
+    int unsigned              amount;
+    amount  = FRAC_W + 32'(shift);
+    rounded = (LEVEL2_W + 1)'(value) + ((LEVEL2_W + 1)'(1) <<< (amount - 1));
     shifted = rounded >>> amount;
     clipped = 1'b1;
-    if (shifted > (SUM2_W + 1)'(SAT_MAX)) begin
+    if (shifted > (LEVEL2_W + 1)'(SAT_MAX)) begin
       return sample_t'(SAT_MAX);
-    end else if (shifted < -(SUM2_W + 1)'(SAT_MAX)) begin
+    end else if (shifted < -(LEVEL2_W + 1)'(SAT_MAX)) begin
       return sample_t'(-SAT_MAX);
     end
     clipped = 1'b0;
@@ -199,8 +225,8 @@ module cdm_fft_butterfly
     cplx_t rounded;
 
     always_comb begin
-      rounded.re = shift_round(sum_r[slot].re, i_shift, clipped_re);
-      rounded.im = shift_round(sum_r[slot].im, i_shift, clipped_im);
+      rounded.re = shift_round(sum_re_r[slot], i_shift, clipped_re);
+      rounded.im = shift_round(sum_im_r[slot], i_shift, clipped_im);
     end
 
     always_ff @(posedge i_clk) begin
@@ -228,10 +254,10 @@ module cdm_fft_butterfly
   for (genvar slot = 0; slot < BANKS; slot++) begin : g_saturation_check
     property p_saturation_small;
       @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      saturated[slot] |-> ((sum_r[slot].re >>> (GUARD_FRAC_W + 32'(i_shift))) <= SUM2_W'(SAT_MAX + 16))
-        && ((sum_r[slot].re >>> (GUARD_FRAC_W + 32'(i_shift))) >= -SUM2_W'(SAT_MAX + 16))
-        && ((sum_r[slot].im >>> (GUARD_FRAC_W + 32'(i_shift))) <= SUM2_W'(SAT_MAX + 16))
-        && ((sum_r[slot].im >>> (GUARD_FRAC_W + 32'(i_shift))) >= -SUM2_W'(SAT_MAX + 16));
+      saturated[slot] |-> ((sum_re_r[slot] >>> (FRAC_W + 32'(i_shift))) <= LEVEL2_W'(SAT_MAX + 16))
+        && ((sum_re_r[slot] >>> (FRAC_W + 32'(i_shift))) >= -LEVEL2_W'(SAT_MAX + 16))
+        && ((sum_im_r[slot] >>> (FRAC_W + 32'(i_shift))) <= LEVEL2_W'(SAT_MAX + 16))
+        && ((sum_im_r[slot] >>> (FRAC_W + 32'(i_shift))) >= -LEVEL2_W'(SAT_MAX + 16));
     endproperty
     a_saturation_small :
     assert property (p_saturation_small)
