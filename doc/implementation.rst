@@ -75,6 +75,13 @@ single-port RAM leaves ``o_rdata`` unchanged, and a read of the two-port RAM
 at the address written in the same clock returns the old word. ``o_rdata``
 holds its value on every clock without a read.
 
+Every enabled read and write must address a word below ``DEPTH``, and
+assertions in both wrappers check this on every clock. Should an address pass
+the end all the same, both forms behave alike: the write is dropped and the
+read returns zero. The behavioral array is padded to 2^``ADDR_W`` words for
+this, so that no index can pass its end. The padding is never written or
+read.
+
 The array is cut into depth banks of the macro's depth and width slices of its
 width. The low address bits address the macro rows, and the high bits select
 the bank. The bank select of a read is registered one-hot, and the read word

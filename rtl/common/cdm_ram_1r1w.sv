@@ -29,18 +29,26 @@ module cdm_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // The array is padded to 2^ADDR_W words so that no index passes its end.
+  // The padding is never written, and a read past DEPTH returns zero, as the
+  // macro form does.
   if (!USE_MACRO) begin : g_array
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_r          [2**ADDR_W];
+    logic             write_in_range;
+    logic             read_in_range;
+
+    assign write_in_range = 32'(i_waddr) < DEPTH;
+    assign read_in_range  = 32'(i_raddr) < DEPTH;
 
     always_ff @(posedge i_clk) begin
-      if (i_we) begin
+      if (i_we && write_in_range) begin
         mem_r[i_waddr] <= i_wdata;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (i_re) begin
-        o_rdata <= mem_r[i_raddr];
+        o_rdata <= read_in_range ? mem_r[i_raddr] : '0;
       end
     end
   end

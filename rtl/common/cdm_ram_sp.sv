@@ -28,15 +28,23 @@ module cdm_ram_sp #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  // The array is padded to 2^ADDR_W words so that no index passes its end.
+  // The padding is never written, and a read past DEPTH returns zero, as the
+  // macro form does.
   if (!USE_MACRO) begin : g_array
-    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] mem_r    [2**ADDR_W];
+    logic             in_range;
+
+    assign in_range = 32'(i_addr) < DEPTH;
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         if (i_we) begin
-          mem_r[i_addr] <= i_wdata;
+          if (in_range) begin
+            mem_r[i_addr] <= i_wdata;
+          end
         end else begin
-          o_rdata <= mem_r[i_addr];
+          o_rdata <= in_range ? mem_r[i_addr] : '0;
         end
       end
     end
