@@ -20,7 +20,6 @@ module cdm_fe_halfband
   localparam int unsigned COEF_FRAC_W = 16;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned STEP_W = $clog2(HB_PAIRS + 1);
-  localparam int unsigned INDEX_W = $clog2(TAPS);
   localparam int unsigned ROUND_W = ACC_W - COEF_FRAC_W;
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 2) - 1;
 
@@ -44,14 +43,25 @@ module cdm_fe_halfband
   logic                       odd_write;
   logic                       even_write;
   logic                       round_up;
-  logic        [ INDEX_W-1:0] pair_index;
-  logic        [ INDEX_W-1:0] mirror_index;
+  sample_t                    pair_sum;
+  sample_t                    pair_coef;
 
-  assign odd_write = i_valid && i_odd;
+  assign odd_write  = i_valid && i_odd;
   assign even_write = i_valid && !i_odd;
-  assign round_up = even_line_r[HB_PAIRS-1][1] & even_line_r[HB_PAIRS-1][0];
-  assign pair_index = INDEX_W'(step_r) - INDEX_W'(1);
-  assign mirror_index = INDEX_W'(TAPS) - INDEX_W'(step_r);
+  assign round_up   = even_line_r[HB_PAIRS-1][1] & even_line_r[HB_PAIRS-1][0];
+
+  // Pair p + 1 of the sequence, selected by comparison with each pair so that
+  // no read passes the delay line or the table
+  always_comb begin
+    pair_sum  = '0;
+    pair_coef = '0;
+    for (int pair = 0; pair < HB_PAIRS; pair++) begin
+      if (step_r == STEP_W'(pair + 1)) begin
+        pair_sum  = odd_line_r[pair] + odd_line_r[TAPS-1-pair];
+        pair_coef = HB_COEF[pair];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Delay lines
@@ -99,8 +109,8 @@ module cdm_fe_halfband
       if (odd_write) begin
         step_r <= STEP_W'(1);
       end else if (step_r != '0) begin
-        pre_r       <= odd_line_r[pair_index] + odd_line_r[mirror_index];
-        coef_r      <= HB_COEF[step_r-STEP_W'(1)];
+        pre_r       <= pair_sum;
+        coef_r      <= pair_coef;
         pre_valid_r <= 1'b1;
         pre_first_r <= (step_r == STEP_W'(1));
         pre_last_r  <= (step_r == STEP_W'(HB_PAIRS));

@@ -92,7 +92,16 @@ module cdm_outer_forney
   logic [FORNEY_ADDR_W-1:0] pointer_r[STORED_BRANCHES];
   logic [FORNEY_ADDR_W-1:0] address;
 
-  assign address = stored ? pointer_r[branch] : '0;
+  // Selected by comparison with each branch, so that no read passes the
+  // stored branches
+  always_comb begin
+    address = '0;
+    for (int unsigned j = 0; j < STORED_BRANCHES; j++) begin
+      if (32'(branch) == j) begin
+        address = pointer_r[j];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int unsigned j = 0; j < STORED_BRANCHES; j++) begin
