@@ -701,7 +701,7 @@ package cdm_chan_pkg;
             "\"payload_seed\": %0d, \"pilot_seed\": %0d, \"dispersal_seed\": %0d, ",
             "\"tps_sync\": %0d, \"tps_first_frame\": %0d, \"symbols\": %0d, ",
             "\"noise_seed\": %0d, ",
-            "\"cn_db\": %s, \"lead_samples\": 0, \"first_symbol\": 0, ",
+            "\"cn_db\": %s, \"lead_samples\": %0d, \"first_symbol\": 0, ",
             "\"echoes\": %s, \"carrier_offset\": %s, ",
             "\"sampling_offset_ppm\": %.3f, \"dc_offset\": %.3f, \"track\": %s, ",
             "\"adc_rms\": %.3f, \"samples\": %0d}"
@@ -730,6 +730,7 @@ package cdm_chan_pkg;
           whole_symbols(),
           channel.noise_seed,
           cn_db,
+          -int'(config_h.skip_samples),
           echoes,
           offset,
           sampling_offset_ppm,

@@ -637,6 +637,7 @@ package cdm_tx_pkg;
     local real sample_im[$];
 
     int unsigned symbol_count;
+    int unsigned skipped_samples = 0;
     real mean_cell_power;
 
     // Data cells of the last symbols sent, ascending carrier, for MER checks
@@ -1028,11 +1029,11 @@ package cdm_tx_pkg;
     // the start phase of the ADC stream within a symbol
     function void next_sample(output real re, output real im);
       if (sample_re.size() == 0) modulate_symbol();
-      while (config_h.skip_samples > 0) begin
+      while (skipped_samples < config_h.skip_samples) begin
         if (sample_re.size() == 0) modulate_symbol();
         void'(sample_re.pop_front());
         void'(sample_im.pop_front());
-        config_h.skip_samples--;
+        skipped_samples++;
       end
       if (sample_re.size() == 0) modulate_symbol();
       re = sample_re.pop_front();
