@@ -457,10 +457,9 @@ free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
 
 The reference model decodes a capture as one block. Its tracking loops run
 when the sidecar sets ``track`` (a sampling offset or a drift), so the
-acquisition and drift tests have a ``check.py``, but the tests with Rayleigh
-paths, phase noise, a fade, a lost signal or a change of multiplex have none,
-and neither have the 8K sampling-offset tests, whose captures the model has
-not been run on.
+acquisition, drift and 8K sampling-offset tests have a ``check.py``, but the
+tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
+multiplex have none.
 AGC steps are not modelled. The lock invariant is read only in the tests
 marked R, not in every test, and cannot be decided until the specification
 gives the residual thresholds. The pre-Viterbi counts of ``top_2k_stats``
