@@ -29,6 +29,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_mer/test.svh"
   `include "top_2k_64qam_echo/test.svh"
   `include "top_8k_64qam_echo/test.svh"
+  `include "top_8k_tps_echo/test.svh"
   `include "top_2k_fade/test.svh"
   `include "top_2k_signal_loss/test.svh"
   `include "top_2k_tps_acq/test.svh"
@@ -78,6 +79,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_mer)
     `CDM_TOP_TEST(top_2k_64qam_echo)
     `CDM_TOP_TEST(top_8k_64qam_echo)
+    `CDM_TOP_TEST(top_8k_tps_echo)
     `CDM_TOP_TEST(top_2k_fade)
     `CDM_TOP_TEST(top_2k_signal_loss)
     `CDM_TOP_TEST(top_2k_tps_acq)

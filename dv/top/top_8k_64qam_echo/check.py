@@ -13,4 +13,4 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import capture_check  # noqa: E402
 
 if __name__ == "__main__":
-    sys.exit(capture_check.main("top_8k_64qam_echo", 200, 45.0, tps_frames=1))
+    sys.exit(capture_check.main("top_8k_64qam_echo", 60, 45.0))
