@@ -500,7 +500,10 @@ package cdm_fw_pkg;
         end
         if (frame_sync_symbol < 0.0) begin
           apb.read(TPS_STATUS, value);
-          if (value[TPS_STATUS_FRAME_SYNC_SHIFT]) frame_sync_symbol = symbols_now();
+          if (value[TPS_STATUS_FRAME_SYNC_SHIFT]) begin
+            frame_sync_symbol = symbols_now();
+            $display("tps: frame_sync at symbol %.1f, TPS_STATUS 0x%08h", frame_sync_symbol, value);
+          end
         end
         apb.read(TPS_FRAMES, count);
         if (count == last_count) continue;
@@ -515,9 +518,14 @@ package cdm_fw_pkg;
     endtask
 
     function string summary();
-      return $sformatf(
-          "%0d frames read, %0d wrong bits, %0d parity failures, %0d superframe crossings, %0d inverted",
-          frames_read, wrong_bits, parity_failures, superframe_crossings, inverted_frames);
+      string sync_text = $sformatf("frame sync at %.1f, estimate valid at %.1f, %0d frames counted",
+                                   frame_sync_symbol, est_valid_symbol, frames_seen);
+      return {
+        sync_text,
+        $sformatf(
+            ", %0d frames read, %0d wrong bits, %0d parity failures, %0d superframe crossings, %0d inverted",
+            frames_read, wrong_bits, parity_failures, superframe_crossings, inverted_frames)
+      };
     endfunction
   endclass
 

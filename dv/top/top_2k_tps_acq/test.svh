@@ -63,6 +63,7 @@ class top_2k_tps_acq extends cdm_top_test;
       env.fail("no TPS frame with good parity");
     end
     tps.stop = 1'b1;
+    $display("%s: %s", name, tps.summary());
     $display("METRIC %s tps_programmed %.1f first_packet %.1f symbols after reset", name,
              tps_symbol, packet_symbol);
     if (tps.errors != 0) env.fail($sformatf("%0d TPS check failures", tps.errors));
