@@ -661,12 +661,15 @@ package cdm_mon_pkg;
 
     values_t    symbols   [3][$];
     int unsigned seqs     [3][$];
+    longint     ends      [3][$];
+    longint     cycle;
     local cplx_t current  [3][$];
     local bit    collecting[3];
     local desc_t desc     [3];
 
     function new();
       foreach (collecting[kind]) collecting[kind] = 1'b0;
+      cycle = 0;
     endfunction
 
     function void flush();
@@ -687,9 +690,11 @@ package cdm_mon_pkg;
       if (last) begin
         symbols[kind].push_back(current[kind]);
         seqs[kind].push_back(32'(desc[kind].seq));
+        ends[kind].push_back(cycle);
         if (symbols[kind].size() > KEEP) begin
           void'(symbols[kind].pop_front());
           void'(seqs[kind].pop_front());
+          void'(ends[kind].pop_front());
         end
         collecting[kind] = 1'b0;
       end

@@ -29,6 +29,7 @@ module cdm_tb_meas_mon
   always @(posedge i_clk) begin
     if (mer_monitor_h == null && reference_tx_h != null) mer_monitor_h = new(reference_tx_h);
     if (capture_monitor_h == null) capture_monitor_h = new();
+    capture_monitor_h.cycle++;
     if (mer_monitor_h != null) begin
       mer_monitor_h.cycle++;
       if (!active) mer_monitor_h.flush();

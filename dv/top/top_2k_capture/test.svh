@@ -23,6 +23,8 @@ class top_2k_capture extends cdm_top_test;
     int                 found = -1;
     int unsigned        compared = 0;
     bit                 done = 1'b0;
+    bit                 all_zero = 1'b1;
+    longint             armed;
     cdm_capture_monitor monitor = capture_monitor_h;
 
     value = '0;
@@ -32,6 +34,7 @@ class top_2k_capture extends cdm_top_test;
     env.apb.write(CAPTURE_CFG, value);
     env.apb.write(IRQ_STATUS, IRQ_STATUS_CAPTURE_DONE_MASK);
     env.apb.write(MEAS_CMD, MEAS_CMD_CAPTURE_START_MASK);
+    armed = monitor.cycle;
     limit = env.symbols_now() + CAPTURE_SYMBOLS;
     while (env.symbols_now() < limit && !done) begin
       repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
@@ -53,9 +56,14 @@ class top_2k_capture extends cdm_top_test;
       if (start + i * stride >= monitor.symbols[kind][0].size()) break;
       env.apb.read(TABLE_CAPTURE_BASE + 4 * i, value);
       words.push_back(value);
+      if (value != 0) all_zero = 1'b0;
     end
+
+    // Only a symbol that ended after the command can be the captured one,
+    // and an all-zero buffer proves nothing
+    if (all_zero) env.fail($sformatf("capture of kind %0d reads all zero", kind));
     for (int s = 0; s < monitor.symbols[kind].size(); s++) begin
-      bit same = (words.size() > 0);
+      bit same = (words.size() > 0) && !all_zero && (monitor.ends[kind][s] > armed);
       foreach (words[i]) begin
         cplx_t seen = monitor.symbols[kind][s][start+i*stride];
         if (words[i] !== {seen.re, seen.im}) begin
