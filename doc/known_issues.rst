@@ -94,8 +94,6 @@ is empty.
    Survivor memory size                        The Viterbi traceback keeps 512 steps, where the plan named
                                                128, because a 128-step traceback lost BER at rates 5/6 and
                                                7/8.
-   First symbol after a flush erased           The first output symbol after a flush repeats the parity of
-                                               the next, so the demapper erases it.
    Pilot-phase failure latches                 ``pilot_phase_fail`` stays set until a flush or a sequence
                                                break.
    Estimate valid late                         ``est_valid`` rises eight symbols after the pilot-phase

@@ -104,6 +104,17 @@ A symbol whose beat count differs from 1512 or 6048 increments
 ``erased_count`` when the next symbol opens. A parity repeat or a mode
 change erases the readout without being counted.
 
+The first symbol after a flush is normally stamped before the
+scattered-pilot phase is decided, with ``sym_idx`` taken from the window
+sequence number, so its parity is wrong in half of the cases and then repeats
+the parity of the next symbol. Its readout is erased in that case, and this
+erase is kept on purpose. The single buffer writes each symbol in the order
+that its own parity selects, and a symbol written in the wrong order could
+only be read out correctly through a second buffer. The loss is nil because
+that symbol and the following ones up to ``est_valid`` carry no channel
+estimate, so their soft values would be 0 in any case. Where the guessed
+parity is right, the readout is clean.
+
 4. Soft metrics
 ===============
 
@@ -253,8 +264,10 @@ The results below come from the unit tests with seed 1.
    3 8K symbols, all constellations and rates
    Soft value error                            ``sdm_stream``   at most 1 LSB, 99.9 % exact
    Erased readouts (two short symbols, one     ``sdm_stream``   all pairs erased,
-   without ``last``, parity repeat, mode                        ``erased_count`` 2
-   change, cut-short remainders)
+   without ``last``, parity repeat after a                      ``erased_count`` 2
+   lost symbol and at the first symbol after
+   a flush, mode change, cut-short
+   remainders)
    Longest bank wait while running             ``sdm_stream``   7 clocks
    Table reads and rewrites during the stream  ``sdm_stream``   1,852 each, all match, 3
                                                                 reads out of range give 0

@@ -112,7 +112,9 @@ def readout_pairs(symbol, clean_cells, tables):
 def symbol_plan():
     # Position 7 is short with its last flag, position 11 short without it,
     # and position 2 has the right count but no last flag. The long gap after
-    # position 12 lets the erased cells owed for position 11 drain.
+    # position 12 lets the erased cells owed for position 11 drain. Position 5,
+    # the first after the flush, is stamped as before the pilot-phase decision
+    # with the parity of its successor, so its readout is erased.
     plan = []
     index = 0
     for position in range(17):
@@ -120,8 +122,9 @@ def symbol_plan():
         rate = RATES[position % 5]
         if position == 13:
             index += 1                      # a lost symbol repeats the parity
+        stamped = index + 1 if position == 5 else index
         plan.append({"mode": "2k", "const": constellation, "rate": rate,
-                     "sym_idx": index % 68, "seq_break": int(position in (0, 10, 13)),
+                     "sym_idx": stamped % 68, "seq_break": int(position in (0, 5, 10, 13)),
                      "count": {7: 1500, 11: 1400}.get(position, CELLS["2k"]),
                      "flush_after": int(position == 4),
                      "last_flag": int(position not in (2, 11)),
