@@ -132,7 +132,7 @@ module cdm_acq_int
           end
         end
         SEARCH_PICK: begin
-          if (pick_index_r == SPAN_W'(SPAN)) begin
+          if (pick_index_r == SPAN_W'(SPAN + 1)) begin
             state_r <= SEARCH_REPORT;
           end
         end
@@ -192,6 +192,13 @@ module cdm_acq_int
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
+  // The store output is a select across its macros, so both bins get a
+  // register of their own before the multiply.
+  cplx_t                        operand_new_r;
+  cplx_t                        operand_old_r;
+  logic                         operand_go_r;
+  logic        [    SPAN_W-1:0] operand_offset_r;
+  logic        [           3:0] operand_band_r;
   logic signed [2*SAMPLE_W-1:0] part_rr_r;
   logic signed [2*SAMPLE_W-1:0] part_ii_r;
   logic signed [2*SAMPLE_W-1:0] part_ir_r;
@@ -209,22 +216,28 @@ module cdm_acq_int
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      part_go_r <= 1'b0;
-      prod_go_r <= 1'b0;
+      operand_go_r <= 1'b0;
+      part_go_r    <= 1'b0;
+      prod_go_r    <= 1'b0;
     end else begin
-      part_go_r <= product_go_r;
-      prod_go_r <= part_go_r;
+      operand_go_r <= product_go_r;
+      part_go_r    <= operand_go_r;
+      prod_go_r    <= part_go_r;
     end
-    part_rr_r     <= new_bin_r.re * old_bin.re;
-    part_ii_r     <= new_bin_r.im * old_bin.im;
-    part_ir_r     <= new_bin_r.im * old_bin.re;
-    part_ri_r     <= new_bin_r.re * old_bin.im;
-    part_offset_r <= product_offset_r;
-    part_band_r   <= product_band_r;
-    prod_re_r     <= PROD_W'(sum_re >>> PROD_SHIFT);
-    prod_im_r     <= PROD_W'(sum_im >>> PROD_SHIFT);
-    prod_offset_r <= part_offset_r;
-    prod_band_r   <= part_band_r;
+    operand_new_r    <= new_bin_r;
+    operand_old_r    <= old_bin;
+    operand_offset_r <= product_offset_r;
+    operand_band_r   <= product_band_r;
+    part_rr_r        <= operand_new_r.re * operand_old_r.re;
+    part_ii_r        <= operand_new_r.im * operand_old_r.im;
+    part_ir_r        <= operand_new_r.im * operand_old_r.re;
+    part_ri_r        <= operand_new_r.re * operand_old_r.im;
+    part_offset_r    <= operand_offset_r;
+    part_band_r      <= operand_band_r;
+    prod_re_r        <= PROD_W'(sum_re >>> PROD_SHIFT);
+    prod_im_r        <= PROD_W'(sum_im >>> PROD_SHIFT);
+    prod_offset_r    <= part_offset_r;
+    prod_band_r      <= part_band_r;
   end
 
   assign sum_re = (2 * SAMPLE_W + 1)'(part_rr_r) + (2 * SAMPLE_W + 1)'(part_ii_r);
@@ -393,8 +406,10 @@ module cdm_acq_int
       best_r       <= '0;
       second_r     <= '0;
     end else if (state_r == SEARCH_PICK) begin
-      if (pick_index_r != SPAN_W'(SPAN)) begin
+      if (pick_index_r != SPAN_W'(SPAN + 1)) begin
         pick_index_r <= pick_index_r + 1'b1;
+      end
+      if (pick_index_r < SPAN_W'(SPAN)) begin
         if (pick_total > best_r) begin
           best_r       <= pick_total;
           best_index_r <= pick_index_r;
@@ -412,11 +427,19 @@ module cdm_acq_int
 
   // The ratio comes straight from a register of the control unit, so it is
   // taken into a local register to keep that wire out of the multiply stage.
+  // The product is formed from two halves of the ratio and summed in the
+  // clock after, which the extra clock of SEARCH_PICK leaves room for.
+  localparam int unsigned NIBBLE_W = 4;
+
   logic [7:0] ratio_r;
+  logic [TOTAL_W+NIBBLE_W-1:0] scaled_low_r;
+  logic [TOTAL_W+NIBBLE_W-1:0] scaled_high_r;
 
   always_ff @(posedge i_clk) begin
-    ratio_r         <= i_int_ratio;
-    second_scaled_r <= (TOTAL_W + 8)'(second_r) * (TOTAL_W + 8)'(ratio_r);
+    ratio_r <= i_int_ratio;
+    scaled_low_r <= (TOTAL_W + NIBBLE_W)'(second_r) * (TOTAL_W + NIBBLE_W)'(ratio_r[NIBBLE_W-1:0]);
+    scaled_high_r <= (TOTAL_W + NIBBLE_W)'(second_r) * (TOTAL_W + NIBBLE_W)'(ratio_r[7:NIBBLE_W]);
+    second_scaled_r <= (TOTAL_W + 8)'(scaled_low_r) + ((TOTAL_W + 8)'(scaled_high_r) << NIBBLE_W);
   end
 
   assign best_scaled = (TOTAL_W + 8)'(best_r) << 4;
