@@ -1,5 +1,5 @@
 ==========================================
-Equalizer (cdm_eqm)
+Equalizer and measurement (cdm_eqm)
 ==========================================
 
 1. Design
@@ -13,11 +13,32 @@ attaches a channel state value to each. For every estimated cell it forms
 with the reciprocal of ``cdm_recip``, in the unit of the architecture (a
 transmitted point of unit power reads with RMS 4096). Data cells leave on the
 equalized stream with z and the CSI. TPS cells leave unequalized on the TPS
-stream. Pilot cells are dropped. The pipeline takes one cell per clock, so
-the 32-clock carrier slot is never a limit.
+stream. Pilot cells are dropped. Once the TPS decoder holds frame sync, the
+equalized stream carries the symbol index modulo 68.
 
-Per-carrier and per-symbol MER, the noise variance estimate and the capture
-buffer are not part of this release.
+Beside the equalizer the unit measures the signal quality. Every data cell is
+decided to the nearest point of its constellation, and the decision feeds the
+per-symbol MER, its average, the noise variance and the per-carrier MER. A
+capture buffer records one symbol of equalized cells, channel estimates or
+impulse-response taps for firmware. The per-carrier MER and the capture
+buffer are read over the configuration bus.
+
+The sub-modules are listed below.
+
+.. table:: Sub-modules
+
+   ======================  ==========================================================
+   Module                  Function
+   ======================  ==========================================================
+   ``cdm_eqm_csi``         \|H\| estimate and running mean for the CSI
+   ``cdm_eqm_hold``        Output hold that marks the last cell of a symbol
+   ``cdm_eqm_stamp``       Frame index of the equalized stream
+   ``cdm_eqm_mer``         Decision, per-symbol sums, average and noise variance
+   ``cdm_eqm_carrier``     Per-carrier MER memory and its bank
+   ``cdm_eqm_capture``     Capture buffer and its bank
+   ``cdm_eqm_db``          Ratio of two sums in 1/256 dB
+   ``cdm_eqm_log``         Base-2 logarithm, shared by both inputs of the ratio
+   ======================  ==========================================================
 
 2. Ports
 ========
@@ -26,25 +47,43 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
 
 .. table:: Ports
 
-   ============  ===  ================  =========================================================
-   Port          Dir  Type              Function and timing
-   ============  ===  ================  =========================================================
-   i_est_valid   in   logic             Estimate strobe, at least 32 clocks apart
-   i_est         in   ``est_beat_t``    Cell with Y, H and type, in carrier order
-   i_est_desc    in   ``desc_t``        Descriptor, valid with every beat
-   o_eq_valid    out  logic             Equalized data cell strobe, at least 32 clocks apart
-   o_eq          out  ``eq_beat_t``     z and CSI. ``first`` and ``last`` mark the first and last
-                                        data cell of the symbol
-   o_eq_desc     out  ``desc_t``        Descriptor of the cell's symbol, unchanged
-   o_tps_valid   out  logic             TPS cell strobe, at least 32 clocks apart
-   o_tps         out  ``tps_beat_t``    Y of a TPS cell as received, ``first`` and ``last`` over
-                                        the TPS cells of the symbol
-   o_tps_desc    out  ``desc_t``        Descriptor of the cell's symbol, unchanged
-   ============  ===  ================  =========================================================
+   =======================  ===  =================  =========================================================
+   Port                     Dir  Type               Function and timing
+   =======================  ===  =================  =========================================================
+   i_est_valid              in   logic              Estimate strobe, at least 32 clocks apart
+   i_est                    in   ``est_beat_t``     Cell with Y, H, carrier and type, carriers ascending
+   i_est_desc               in   ``desc_t``         Descriptor, valid with every beat
+   i_ir_valid               in   logic              Impulse-response tap strobe, at least 2 clocks apart
+   i_ir                     in   ``ir_beat_t``      Impulse-response tap, taps ascending
+   i_ir_desc                in   ``desc_t``         Descriptor of the profile, not used
+   i_frame_ref              in   ``frame_ref_t``    Frame reference of the TPS decoder
+   i_mer_avg_log2           in   [3:0]              Averaging window, 2^n measured symbols, 0 to 8
+   i_mer_carrier_log2       in   [3:0]              Per-carrier window, 2^n symbols, 0 to 10
+   i_mer_corr_qpsk          in   signed [15:0]      Correction, 1/256 dB
+   i_mer_corr_16qam         in   signed [15:0]      Correction, 1/256 dB
+   i_mer_corr_64qam         in   signed [15:0]      Correction, 1/256 dB
+   i_carrier_arm            in   logic              One clock, starts a per-carrier measurement
+   i_capture_start          in   logic              One clock, captures the next symbol
+   i_capture_kind           in   [1:0]              0 equalized cells, 1 channel estimates, 2 impulse response
+   i_capture_stride         in   [7:0]              Carrier or tap step, 1 to 255
+   i_capture_start_carrier  in   [12:0]             First carrier or tap
+   i_cfg_req                in   ``cfg_req_t``      Configuration bus request
+   o_cfg_rsp                out  ``cfg_rsp_t``      Answer for ``TABLE_CARRIER_MER`` and ``TABLE_CAPTURE``
+   o_eq_valid               out  logic              Equalized data cell strobe, at least 32 clocks apart
+   o_eq                     out  ``eq_beat_t``      z and CSI, ``first`` and ``last`` on the first and last
+                                                    data cell of the symbol
+   o_eq_desc                out  ``desc_t``         Descriptor of the cell's symbol, frame index stamped
+   o_tps_valid              out  logic              TPS cell strobe, at least 32 clocks apart
+   o_tps                    out  ``tps_beat_t``     Y of a TPS cell as received, ``first`` and ``last`` over
+                                                    the TPS cells of the symbol
+   o_tps_desc               out  ``desc_t``         Descriptor of the cell's symbol, unchanged
+   o_status                 out  ``meas_status_t``  Measurement results, section 6
+   =======================  ===  =================  =========================================================
 
-The carrier index of ``i_est`` is not used. Symbols with ``est_valid`` low are
-equalized and passed like the others, and their descriptor says so. The unit
-reads no register.
+The register inputs are read live, except where a section below says that a
+value is taken at the start of a measurement. Symbols with ``est_valid`` low
+are equalized and passed like the others, and their descriptor says so, but
+they are not measured.
 
 3. Equalizer arithmetic
 =======================
@@ -105,9 +144,233 @@ symbol is itself a data cell it leaves 32 clocks after the one before it. A
 ``last``) sends that cell out with ``last``. TPS cells go through the same
 hold. Each output stream keeps at least 32 clocks between beats.
 
-A flush clears the pipeline, the held cells and the running mean.
+The frame reference is sampled on the first cell of each symbol. While it is
+valid, the equalized stream carries ``frame_sync`` high and
 
-6. Measured results
+   sym_idx = (idx + ((seq − ref.seq) mod 256)) mod 68,
+
+where seq is the symbol's own sequence number. Otherwise the descriptor leaves
+as it arrived. The TPS stream always keeps the estimator's descriptor.
+
+A flush clears the pipeline, the held cells, the running mean and every
+measurement state (section 6.6).
+
+6. Measurement
+==============
+
+6.1 Decision
+------------
+
+Each component of z is decided to the nearest level of the constellation in
+the descriptor. The levels and the thresholds on \|z\| are integers in z units,
+as listed below. A component at or above a threshold takes the outer level,
+and a component of 0 is positive.
+
+.. table:: Decision levels
+
+   ============  ==============================  ===================
+   Constellation Levels d (z units)              Thresholds on \|z\|
+   ============  ==============================  ===================
+   QPSK          ±2896                           --
+   16-QAM        ±1295, ±3886                    2591
+   64-QAM        ±632, ±1896, ±3160, ±4424        1265, 2529, 3793
+   ============  ==============================  ===================
+
+6.2 Per-symbol MER
+------------------
+
+For the data cells of a symbol with ``est_valid`` high the unit forms
+
+   P = round(H·d / 4096) and e = Y − P,
+
+each component saturated to 16 bits, and sums \|P\|^2 into the signal sum S
+and \|e\|^2 into the error sum E, both 48 bits wide. Because Y − H·d equals
+H·(z − d), E weights every cell by \|H\|^2, so spectral nulls of an echo do not
+dominate the figure. The raw MER is 10·log10(S/E). At the last cell of the
+symbol the unit reports
+
+   MER_SYMBOL = sat16(raw + correction),
+
+with the correction register of the symbol's constellation. The registers
+``MER_SIGNAL`` and ``MER_ERROR`` give S and E divided by 2^12, truncated and
+saturated to 32 bits, so a unit-power cell through a unit channel adds 4096
+to ``MER_SIGNAL``.
+
+The averaged MER adds S, E and the data-cell count of 2^n measured symbols
+(n = ``i_mer_avg_log2``, compared live) in 56-bit sums. When the window is
+full ``MER_AVERAGE`` becomes 10·log10(ΣS/ΣE) plus the correction of the last
+symbol's constellation, and the next window starts. ``NOISE_VAR`` is updated
+at the same time with the mean error power per data cell of the window,
+
+   NOISE_VAR = ΣE / cells,
+
+in units of Y^2, in which a unit-power cell reads 2^24 (``CELL_UNIT``^2). It
+is formed from the reciprocal of the cell count and a 16-bit mantissa of ΣE,
+rounded, within 0.5 + 10^-4 of the value, and saturates at 2^32 − 1.
+
+6.3 Logarithm and dB scale
+--------------------------
+
+``cdm_eqm_db`` takes the base-2 logarithm of both sums with ``cdm_eqm_log``
+and scales the difference by 2560·log10(2) to 1/256 dB. The logarithm finds
+the leading one, normalizes the value to 1.f with 16 bits of f, and
+interpolates log2(1 + f) linearly in a table of 64 segments (generated by
+``gen_log_table.py``). The interpolation error is below 2^-14 of a unit of
+log2, which is 0.04 of an LSB of the dB result. The difference of the two
+logarithms is scaled in two parts, its integer part by 197283/256 and its
+fraction by 49321/2^14, and the sum is rounded to the nearest 1/256 dB and
+saturated to ±32767 (±128 dB). The dB path is specified within 0.6 LSB of
+2560·log10(S/E). An error sum of zero reads +32767 and a signal sum of zero
+−32767. Every dB readout is two's complement in 1/256 dB.
+
+6.4 Correction values
+---------------------
+
+Deciding a noisy cell to the nearest point makes the raw MER read high,
+because a cell pushed past a threshold is measured against the wrong, closer
+point. The bias depends only on the MER and the constellation. The figures
+below are the excess of the decision-directed MER over the MER against the
+transmitted cells in AWGN, from 400,000 cells per point
+(``dv/unit/eqm_mer/decision_bias.py``).
+
+.. table:: Decision bias in AWGN (dB)
+
+   ==========  =======  =======  =======  =======  =======  =======  =======
+   MER (dB)    18       19       20       22       25       30       40
+   ==========  =======  =======  =======  =======  =======  =======  =======
+   QPSK        0.000    0.000    0.000    0.000    0.000    0.000    0.000
+   16-QAM      0.004    0.001    0.000    0.000    0.000    0.000    0.000
+   64-QAM      0.994    0.622    0.355    0.077    0.002    0.000    0.000
+   ==========  =======  =======  =======  =======  =======  =======  =======
+
+A constant correction c leaves an error between c and c + bias over a range
+of MER, so the best constant for a range is minus half the largest bias in
+it. The customer's range is 20 to 40 dB C/N in AWGN. The MER after the
+channel estimate is a little below C/N, which raises the bias at the low end.
+In ``eqm_mer`` the estimate carries noise 12 dB below the cell noise, the
+model MER at 20 dB C/N is 19.76 dB, and the raw 64-QAM readout there is
+0.37 to 0.38 dB high. The recommended values are listed below.
+
+.. table:: Recommended correction registers
+
+   ==============  ============  =========  ===============================================
+   Register field  Value         dB         Reason
+   ==============  ============  =========  ===============================================
+   qpsk            0x0000        0          No decision error above 10 dB
+   qam16           0x0000        0          Bias below 0.005 dB from 18 dB up
+   qam64           0xFFD0 (−48)  −0.1875    Half the 0.375 dB bias at 20 dB C/N, so the
+                                            error stays within ±0.19 dB from 20 to 40 dB
+   ==============  ============  =========  ===============================================
+
+A receiver whose channel estimate is noisier than in ``eqm_mer`` sees a larger
+bias at 20 dB C/N and needs a more negative 64-QAM value. The bias also grows
+in a frequency-selective channel, because carriers in a fade decide at a lower
+local MER (section 8).
+
+6.5 Per-carrier MER
+-------------------
+
+Writing 1 to ``MEAS_CMD.carrier_arm`` (``i_carrier_arm``) arms a measurement
+over N = 2^L symbols, with L = ``i_mer_carrier_log2`` taken at the start. The
+measurement starts at the first cell of the next symbol with ``est_valid``
+high, and the mode and constellation of that symbol hold for the whole
+measurement. For every cell of carrier k the memory word of k is updated with
+the cell's term round(\|z − d\|^2 / 4), in which a unit-power cell reads 2^22.
+The word holds a data flag, a scattered-pilot flag and a 30-bit saturating
+sum. The first symbol writes every carrier, so no clearing pass is needed.
+
+A symbol with ``est_valid`` low returns the measurement to the armed state,
+and a symbol with ``seq_break`` restarts it at that symbol, so the N symbols
+of a result are always consecutive. After the last cell of the N-th symbol
+the result is held, ``carrier_done`` rises and ``carrier_pulse`` is high for
+one clock. Arming again discards the result.
+
+Each carrier is divided by its own number of data cells n, as listed below.
+
+.. table:: Data cells per carrier
+
+   ==================================  ==========  =====  =====
+   Carrier                             L ≥ 2       L = 1  L = 0
+   ==================================  ==========  =====  =====
+   Data in every symbol                2^L         2      1
+   Scattered pilot in some symbol      3·2^(L−2)   1      --
+   No data cell                        --          --     --
+   ==================================  ==========  =====  =====
+
+A carrier that held no data cell (continual pilots, TPS carriers, and with L =
+0 the carrier that held a scattered pilot) reads as not measured. The MER of
+carrier k is
+
+   MER_k = sat16(10·log10(n·2^22 / sum_k) + correction),
+
+in 1/256 dB. A saturated sum reads low, which happens only for a mean MER
+below 10·log10(n/256) dB (6 dB for L = 10).
+
+6.6 Reading and commands
+------------------------
+
+What firmware reads over each window is listed below.
+
+.. table:: Window contents
+
+   =====================  =============================================  ==================================
+   Window                 Result held                                    Otherwise
+   =====================  =============================================  ==================================
+   ``TABLE_CARRIER_MER``  Word k: bits 15:0 MER_k, bit 31 not measured,  0x80000000, also for k ≥ K of the
+                          other bits 0                                   measured mode
+   ``TABLE_CAPTURE``      Word i: real part in 31:16, imaginary 15:0     Buffer as it is being written
+   =====================  =============================================  ==================================
+
+The per-carrier window reads 0x80000000 while a measurement is armed or
+running, after a flush, and before the first result, because the memory then
+holds partial sums. A word is converted on each read, and the bank answers
+within 14 clocks. The capture bank answers within 3 clocks. Writes to either
+window are answered and ignored.
+
+A flush clears the averaging window, both valid flags, the sums, the noise
+variance and the per-carrier and capture states. A measurement or capture
+that a flush interrupts must be started again.
+
+6.7 Capture
+-----------
+
+Writing 1 to ``MEAS_CMD.capture_start`` (``i_capture_start``) takes the kind,
+stride and start and arms the capture. The command is ignored while
+``capture_busy`` is high. The capture records the next whole symbol or
+profile of the selected source.
+
+.. table:: Capture kinds
+
+   ====  ==========================  ==================================================
+   Kind  Source                      Values written
+   ====  ==========================  ==================================================
+   0     Equalized cells (z)         Data cells on carriers start + j·stride
+   1     Channel estimates (H)       Every cell on carriers start + j·stride
+   2     Impulse response            Taps start + j·stride of the next profile
+   ====  ==========================  ==================================================
+
+Values are written from word 0 upwards and stop when the buffer is full.
+Once the symbol or profile has ended, the words after the last value are
+written with 0, then ``capture_busy`` falls and ``capture_pulse`` is high for
+one clock. The fill takes at most 4,096 clocks. Impulse-response taps keep the
+fixed scale of the FFT datasheet, z and H keep ``CELL_UNIT``.
+
+7. Resources
+============
+
+The unit holds the memories below, both behind ``cdm_ram_1r1w`` or
+``cdm_ram_sp`` and mapped to macros in the layout flow.
+
+.. table:: Memories
+
+   =================  ===========  ================  ===========================================
+   Memory             Size         Wrapper           Ports in use
+   =================  ===========  ================  ===========================================
+   Per-carrier MER    6817 x 32    ``cdm_ram_1r1w``  Read-modify-write per cell, bus reads
+   Capture buffer     4096 x 32    ``cdm_ram_sp``    Stream writes, bus reads, fill
+   =================  ===========  ================  ===========================================
+
+8. Measured results
 ===================
 
 ``eqm_arith`` feeds seven symbols (six 2K, one 8K, with a flush before the
@@ -117,7 +380,7 @@ fifth and a first symbol with ``est_valid`` low and H zero) of random
 the same integer Y and H. One symbol ends on a data cell and another on a TPS
 cell.
 
-.. table:: Results
+.. table:: Equalizer results
 
    =====================================  ==================  ==========================
    Figure                                 Measured            Limit
@@ -132,3 +395,40 @@ cell.
 
 The test also checks that TPS cells leave unchanged, that descriptors pass
 through, and that no stream has beats closer than 32 clocks.
+
+``eqm_mer`` sends 41 symbols (39 2K, two 8K) of random cells of each
+constellation through a flat channel with AWGN at 20, 30 and 40 dB C/N, and
+through a two-path and a three-path channel, with channel estimates that
+carry their own noise 12 dB below the cell noise. An integer model decides
+the equalized cells, forms S, E and the per-carrier sums, and counts each
+carrier's data cells from the cell types. A floating-point model gives the
+MER against the transmitted cells. The test runs five per-carrier
+measurements (L = 0, 1 and 2, one restarted by a symbol with ``est_valid``
+low, one by ``seq_break``) and one cut by a flush, reads every word of both
+windows after each, reads the per-carrier window while a measurement runs,
+captures each kind once, issues one capture while the buffer is still
+filling, writes both windows, and checks the frame index on every equalized
+cell across a wrap of ``seq``. ``make test TESTS=eqm_mer`` measured the
+figures below with the recommended correction values.
+
+.. table:: Measurement results
+
+   ===============================================  ==========  =================================
+   Figure                                           Measured    Limit
+   ===============================================  ==========  =================================
+   dB path, worst error (per-symbol and average)    0.517 LSB   0.6 LSB
+   Per-carrier MER, worst error                     0.530 LSB   0.6 LSB
+   MER_SYMBOL against the model, 20 dB C/N          0.191 dB    0.3 dB
+   MER_SYMBOL against the model, 30 dB C/N          0.190 dB    0.3 dB
+   MER_SYMBOL against the model, 40 dB C/N          0.192 dB    0.3 dB
+   64-QAM, 20 dB C/N, two-path channel              0.546 dB    None (not AWGN)
+   MER_SIGNAL, MER_ERROR                            Exact       Integer model
+   NOISE_VAR                                        Passed      0.5 + 10^-4 of the value
+   Per-carrier bank, longest answer                 12 clocks   14 clocks
+   Capture bank, longest answer                     2 clocks    3 clocks
+   Capture words, three kinds                       Exact       Values, order and zero fill
+   ===============================================  ==========  =================================
+
+The QPSK and 16-QAM readouts agree with the model within 0.003 dB in AWGN.
+The 64-QAM error is the correction itself at 30 and 40 dB and the remaining
+decision bias at 20 dB.
