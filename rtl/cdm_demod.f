@@ -45,8 +45,15 @@ rtl/chest/cdm_chest_input.sv
 rtl/chest/cdm_chest_freq.sv
 rtl/chest/cdm_chest.sv
 rtl/eqm/cdm_eqm_pkg.sv
+rtl/eqm/cdm_eqm_log_pkg.sv
 rtl/eqm/cdm_eqm_csi.sv
 rtl/eqm/cdm_eqm_hold.sv
+rtl/eqm/cdm_eqm_stamp.sv
+rtl/eqm/cdm_eqm_log.sv
+rtl/eqm/cdm_eqm_db.sv
+rtl/eqm/cdm_eqm_mer.sv
+rtl/eqm/cdm_eqm_carrier.sv
+rtl/eqm/cdm_eqm_capture.sv
 rtl/eqm/cdm_eqm.sv
 rtl/sdm/cdm_sdm_pkg.sv
 rtl/sdm/cdm_sdm_tables.sv

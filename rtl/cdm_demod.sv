@@ -68,16 +68,11 @@ module cdm_demod
   trk_status_t                     trk_status;
   meas_status_t                    meas_status;
 
-  // Measurement commands wait for the measurement unit
-  // verilator lint_off UNUSEDSIGNAL
   logic                            carrier_arm;
   logic                            capture_start;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign tps_status  = '0;  // until cdm_tps drives it
   assign trk_status  = '0;  // until cdm_trk drives it
-  assign meas_status = '0;  // until cdm_eqm drives it
-  assign eqm_cfg_rsp = '0;  // until cdm_eqm answers on the configuration bus
 
   // ---------------------------------------------------------------------------
   // Unit-boundary streams
@@ -301,19 +296,38 @@ module cdm_demod
       .o_status      (chest_status)
   );
 
+  // The impulse response and the frame reference stay idle until the FFT
+  // and the TPS decoder drive them.
   cdm_eqm u_eqm (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (datapath_flush),
-      .i_est_valid(est_valid),
-      .i_est      (est),
-      .i_est_desc (est_desc),
-      .o_eq_valid (eq_valid),
-      .o_eq       (eq),
-      .o_eq_desc  (eq_desc),
-      .o_tps_valid(tps_valid),
-      .o_tps      (tps),
-      .o_tps_desc (tps_desc)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_flush                (datapath_flush),
+      .i_est_valid            (est_valid),
+      .i_est                  (est),
+      .i_est_desc             (est_desc),
+      .i_ir_valid             (1'b0),
+      .i_ir                   ('0),
+      .i_ir_desc              ('0),
+      .i_frame_ref            ('0),
+      .i_mer_avg_log2         (cfg.mer_avg_log2),
+      .i_mer_carrier_log2     (cfg.mer_carrier_log2),
+      .i_mer_corr_qpsk        (cfg.mer_corr_qpsk),
+      .i_mer_corr_16qam       (cfg.mer_corr_16qam),
+      .i_mer_corr_64qam       (cfg.mer_corr_64qam),
+      .i_carrier_arm          (carrier_arm),
+      .i_capture_start        (capture_start),
+      .i_capture_kind         (cfg.capture_kind),
+      .i_capture_stride       (cfg.capture_stride),
+      .i_capture_start_carrier(cfg.capture_start_carrier),
+      .i_cfg_req              (cfg_req),
+      .o_cfg_rsp              (eqm_cfg_rsp),
+      .o_eq_valid             (eq_valid),
+      .o_eq                   (eq),
+      .o_eq_desc              (eq_desc),
+      .o_tps_valid            (tps_valid),
+      .o_tps                  (tps),
+      .o_tps_desc             (tps_desc),
+      .o_status               (meas_status)
   );
 
   // ---------------------------------------------------------------------------

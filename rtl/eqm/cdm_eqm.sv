@@ -1,27 +1,44 @@
 // =============================================================================
-// cdm_eqm.sv : one-tap equalizer with CSI
+// cdm_eqm.sv : one-tap equalizer, CSI and measurement
 // =============================================================================
 
-// verilator lint_off UNUSEDSIGNAL
-// The carrier index is not needed because cells keep their stream order.
 module cdm_eqm
   import cdm_pkg::*;
   import cdm_eqm_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_flush,
-    input  logic      i_est_valid,
-    input  est_beat_t i_est,
-    input  desc_t     i_est_desc,
-    output logic      o_eq_valid,
-    output eq_beat_t  o_eq,
-    output desc_t     o_eq_desc,
-    output logic      o_tps_valid,
-    output tps_beat_t o_tps,
-    output desc_t     o_tps_desc
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_est_valid,
+    input  est_beat_t                    i_est,
+    input  desc_t                        i_est_desc,
+    input  logic                         i_ir_valid,
+    input  ir_beat_t                     i_ir,
+    // verilator lint_off UNUSEDSIGNAL
+    // Taps are captured whatever symbol requested them.
+    input  desc_t                        i_ir_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    input  frame_ref_t                   i_frame_ref,
+    input  logic         [          3:0] i_mer_avg_log2,
+    input  logic         [          3:0] i_mer_carrier_log2,
+    input  logic signed  [         15:0] i_mer_corr_qpsk,
+    input  logic signed  [         15:0] i_mer_corr_16qam,
+    input  logic signed  [         15:0] i_mer_corr_64qam,
+    input  logic                         i_carrier_arm,
+    input  logic                         i_capture_start,
+    input  logic         [          1:0] i_capture_kind,
+    input  logic         [          7:0] i_capture_stride,
+    input  logic         [CARRIER_W-1:0] i_capture_start_carrier,
+    input  cfg_req_t                     i_cfg_req,
+    output cfg_rsp_t                     o_cfg_rsp,
+    output logic                         o_eq_valid,
+    output eq_beat_t                     o_eq,
+    output desc_t                        o_eq_desc,
+    output logic                         o_tps_valid,
+    output tps_beat_t                    o_tps,
+    output desc_t                        o_tps_desc,
+    output meas_status_t                 o_status
 );
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Stage plan
@@ -36,6 +53,7 @@ module cdm_eqm
   localparam int unsigned STAGE_Z = 21;
   localparam int unsigned POWER_BASE = 28;
   localparam int unsigned W_FRAC = MANT_W - 1;
+  localparam int unsigned MEAS_HOLD = 10;  // clocks after z that read the held beat
 
   function automatic logic [NORM_W-1:0] norm_shift(input logic [SAMPLE_W-1:0] magnitude);
     logic [NORM_W-1:0] shift;
@@ -109,6 +127,28 @@ module cdm_eqm
     csi_r[STAGE_CSI+1] <= csi_value;
     for (int stage = STAGE_CSI + 2; stage <= STAGE_Z; stage++) begin
       csi_r[stage] <= csi_r[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat held for the measurement
+  // ---------------------------------------------------------------------------
+  // The measurement reads Y, H and the carrier from here, which stay valid
+  // until the next estimate, at least 32 clocks later.
+  meas_beat_t beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_est_valid) begin
+      beat_r.first         <= i_est.first;
+      beat_r.last          <= i_est.last;
+      beat_r.carrier       <= i_est.carrier;
+      beat_r.cell_type     <= i_est.cell_type;
+      beat_r.y             <= i_est.y;
+      beat_r.h             <= i_est.h;
+      beat_r.mode          <= i_est_desc.mode;
+      beat_r.constellation <= i_est_desc.constellation;
+      beat_r.est_valid     <= i_est_desc.est_valid;
+      beat_r.seq_break     <= i_est_desc.seq_break;
     end
   end
 
@@ -267,7 +307,20 @@ module cdm_eqm
   logic                            tps_first;
   logic                            tps_last;
 
+  desc_t                           stamped_desc;
+
   assign out_side = side_r[STAGE_Z];
+
+  cdm_eqm_stamp u_stamp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_beat     (valid_r[STAGE_Z-1]),
+      .i_first    (side_r[STAGE_Z-1].first),
+      .i_desc     (side_r[STAGE_Z-1].desc),
+      .i_frame_ref(i_frame_ref),
+      .o_desc     (stamped_desc)
+  );
 
   cdm_eqm_hold #(
       .WIDTH(2 * SAMPLE_W + CSI_W)
@@ -280,7 +333,7 @@ module cdm_eqm
       .i_sym_last (out_side.last),
       .i_kind     (out_side.cell_type == CELL_DATA),
       .i_payload  ({z_value, csi_r[STAGE_Z]}),
-      .i_desc     (out_side.desc),
+      .i_desc     (stamped_desc),
       .o_valid    (o_eq_valid),
       .o_first    (eq_first),
       .o_last     (eq_last),
@@ -316,6 +369,116 @@ module cdm_eqm
   assign o_tps.last  = tps_last;
 
   // ---------------------------------------------------------------------------
+  // Measurement
+  // ---------------------------------------------------------------------------
+  logic                     term_valid;
+  logic     [CAR_SUM_W-1:0] term;
+  logic                     mer_db_req;
+  logic     [AVG_SUM_W-1:0] mer_db_num;
+  logic     [AVG_SUM_W-1:0] mer_db_den;
+  db_tag_e                  mer_db_tag;
+  logic                     carrier_db_req;
+  logic     [AVG_SUM_W-1:0] carrier_db_num;
+  logic     [AVG_SUM_W-1:0] carrier_db_den;
+  logic                     db_valid;
+  logic     [ MER_DB_W-1:0] db_value;
+  db_tag_e                  db_tag;
+  cfg_rsp_t                 carrier_rsp;
+  cfg_rsp_t                 capture_rsp;
+
+  cdm_eqm_mer u_mer (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_valid        (valid_r[STAGE_Z]),
+      .i_beat         (beat_r),
+      .i_z            (z_value),
+      .i_avg_log2     (i_mer_avg_log2),
+      .i_corr_qpsk    (i_mer_corr_qpsk),
+      .i_corr_16qam   (i_mer_corr_16qam),
+      .i_corr_64qam   (i_mer_corr_64qam),
+      .o_term_valid   (term_valid),
+      .o_term         (term),
+      .o_db_req       (mer_db_req),
+      .o_db_num       (mer_db_num),
+      .o_db_den       (mer_db_den),
+      .o_db_tag       (mer_db_tag),
+      .i_db_grant     (mer_db_req && !carrier_db_req),
+      .i_db_valid     (db_valid),
+      .i_db_tag       (db_tag),
+      .i_db_value     (db_value),
+      .o_symbol_valid (o_status.symbol_valid),
+      .o_symbol_db    (o_status.symbol_db),
+      .o_average_valid(o_status.average_valid),
+      .o_average_db   (o_status.average_db),
+      .o_signal_sum   (o_status.signal_sum),
+      .o_error_sum    (o_status.error_sum),
+      .o_noise_var    (o_status.noise_var)
+  );
+
+  cdm_eqm_carrier u_carrier (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_term_valid  (term_valid),
+      .i_term        (term),
+      .i_beat        (beat_r),
+      .i_arm         (i_carrier_arm),
+      .i_carrier_log2(i_mer_carrier_log2),
+      .i_corr_qpsk   (i_mer_corr_qpsk),
+      .i_corr_16qam  (i_mer_corr_16qam),
+      .i_corr_64qam  (i_mer_corr_64qam),
+      .i_cfg_req     (i_cfg_req),
+      .o_cfg_rsp     (carrier_rsp),
+      .o_db_req      (carrier_db_req),
+      .o_db_num      (carrier_db_num),
+      .o_db_den      (carrier_db_den),
+      .i_db_valid    (db_valid),
+      .i_db_tag      (db_tag),
+      .i_db_value    (db_value),
+      .o_busy        (o_status.carrier_busy),
+      .o_done        (o_status.carrier_done),
+      .o_pulse       (o_status.carrier_pulse)
+  );
+
+  // Bus reads of the per-carrier window go first, symbol results can wait
+  cdm_eqm_db u_db (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(carrier_db_req || mer_db_req),
+      .i_num  (carrier_db_req ? carrier_db_num : mer_db_num),
+      .i_den  (carrier_db_req ? carrier_db_den : mer_db_den),
+      .i_tag  (carrier_db_req ? DB_CARRIER : mer_db_tag),
+      .o_valid(db_valid),
+      .o_db   (db_value),
+      .o_tag  (db_tag)
+  );
+
+  cdm_eqm_capture u_capture (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_z_valid    (valid_r[STAGE_Z]),
+      .i_beat       (beat_r),
+      .i_z          (z_value),
+      .i_ir_valid   (i_ir_valid),
+      .i_ir         (i_ir),
+      .i_start      (i_capture_start),
+      .i_kind       (i_capture_kind),
+      .i_stride     (i_capture_stride),
+      .i_start_index(i_capture_start_carrier),
+      .i_cfg_req    (i_cfg_req),
+      .o_cfg_rsp    (capture_rsp),
+      .o_busy       (o_status.capture_busy),
+      .o_pulse      (o_status.capture_pulse)
+  );
+
+  // Each bank answers only its own table, so the answers can be merged
+  assign o_cfg_rsp.ready = carrier_rsp.ready || capture_rsp.ready;
+  assign o_cfg_rsp.rdata = carrier_rsp.rdata | capture_rsp.rdata;
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -333,6 +496,21 @@ module cdm_eqm
   a_drop_range :
   assert property (p_drop_range)
   else $error("cdm_eqm: z shift below one");
+
+  property p_answer_alone;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) !(carrier_rsp.ready && capture_rsp.ready);
+  endproperty
+  a_answer_alone :
+  assert property (p_answer_alone)
+  else $error("cdm_eqm: both banks answered at once");
+
+  property p_measure_in_slot;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      valid_r[STAGE_Z] |-> !i_est_valid [* MEAS_HOLD];
+  endproperty
+  a_measure_in_slot :
+  assert property (p_measure_in_slot)
+  else $error("cdm_eqm: next estimate arrived while the held beat was in use");
 
   property p_input_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)

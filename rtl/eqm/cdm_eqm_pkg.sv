@@ -7,17 +7,39 @@ package cdm_eqm_pkg;
   import cdm_pkg::*;
 
   // verilog_format: off
-  localparam int unsigned MAG_W       = 16;  // |H| estimate, H units
-  localparam int unsigned SUM_W       = 32;  // |H| sum over a symbol
-  localparam int unsigned NORM_W      = 4;   // normalizing shift of H
-  localparam int unsigned RECIP_W     = 32;
-  localparam int unsigned MANT_W      = 16;
-  localparam int unsigned SHIFT_W     = 6;
-  localparam int unsigned RECIP_DELAY = 10;  // cdm_recip latency
-  localparam int unsigned CSI_DELAY   = 7;   // cdm_eqm_csi latency
-  localparam int unsigned FACTOR_DROP = 13;  // count * mantissa down to 16 bits
-  localparam int unsigned LINES       = 4;   // tangents at 0, 15, 30 and 45 degrees
+  localparam int unsigned MAG_W          = 16;        // |H| estimate, H units
+  localparam int unsigned SUM_W          = 32;        // |H| sum over a symbol
+  localparam int unsigned NORM_W         = 4;         // normalizing shift of H
+  localparam int unsigned RECIP_W        = 32;
+  localparam int unsigned MANT_W         = 16;
+  localparam int unsigned SHIFT_W        = 6;
+  localparam int unsigned RECIP_DELAY    = 10;        // cdm_recip latency
+  localparam int unsigned CSI_DELAY      = 7;         // cdm_eqm_csi latency
+  localparam int unsigned FACTOR_DROP    = 13;        // count * mantissa down to 16 bits
+  localparam int unsigned LINES          = 4;         // tangents at 0, 15, 30 and 45 degrees
+  localparam int unsigned MER_SUM_W      = 48;        // per-symbol signal and error sums
+  localparam int unsigned AVG_SUM_W      = 56;        // sums over the averaging window
+  localparam int unsigned TERM_W         = 32;        // one cell's squared magnitude
+  localparam int unsigned CAR_SUM_W      = 30;        // per-carrier error sum
+  localparam int unsigned CELLS_W        = 13;        // data cells in one symbol
+  localparam int unsigned AVG_CELLS_W    = 21;        // data cells in the averaging window
+  localparam int unsigned AVG_MAX_LOG2   = 8;
+  localparam int unsigned CAR_MAX_LOG2   = 10;
+  localparam int unsigned LOG_W          = 22;        // log2, Q6.16
+  localparam int unsigned LOG_DELAY      = 5;         // cdm_eqm_log latency
+  localparam int unsigned DB_DELAY       = 9;         // cdm_eqm_db latency
+  localparam int unsigned TERM_DELAY     = 5;         // z to the per-carrier term
+  localparam int unsigned CAPTURE_WORDS  = 4096;
+  localparam int unsigned CAPTURE_ADDR_W = 12;
+  localparam int signed   DB_MAX         = 32767;
   // verilog_format: on
+
+  // Ratio requests of the dB unit
+  typedef enum logic [1:0] {
+    DB_SYMBOL  = 2'd0,
+    DB_AVERAGE = 2'd1,
+    DB_CARRIER = 2'd2
+  } db_tag_e;
 
   // Beat fields carried beside the arithmetic
   typedef struct packed {
@@ -27,5 +49,19 @@ package cdm_eqm_pkg;
     cell_e cell_type;
     cplx_t y;
   } eq_side_t;
+
+  // Estimated cell held from its input beat until the next one
+  typedef struct packed {
+    logic                 first;
+    logic                 last;
+    logic [CARRIER_W-1:0] carrier;
+    cell_e                cell_type;
+    cplx_t                y;
+    cplx_t                h;
+    mode_e                mode;
+    const_e               constellation;
+    logic                 est_valid;
+    logic                 seq_break;
+  } meas_beat_t;
 
 endpackage

@@ -14,39 +14,59 @@ module tb;
   logic flush = 1'b0;
   always #1 clk = ~clk;
 
-  string            outdir;
-  int               errors = 0;
-  int               monitor_errors = 0;
-  logic      [71:0] beats              [MAX_BEATS];
-  int               eq_file;
-  int               tps_file;
+  string               outdir;
+  int                  errors = 0;
+  int                  monitor_errors = 0;
+  logic         [71:0] beats              [MAX_BEATS];
+  int                  eq_file;
+  int                  tps_file;
 
   // ---------------------------------------------------------------------------
   // Device
   // ---------------------------------------------------------------------------
-  logic             est_valid = 1'b0;
-  est_beat_t        est;
-  desc_t            est_desc;
-  logic             eq_valid;
-  eq_beat_t         eq;
-  desc_t            eq_desc;
-  logic             tps_valid;
-  tps_beat_t        tps;
-  desc_t            tps_desc;
+  logic                est_valid = 1'b0;
+  est_beat_t           est;
+  desc_t               est_desc;
+  logic                eq_valid;
+  eq_beat_t            eq;
+  desc_t               eq_desc;
+  logic                tps_valid;
+  tps_beat_t           tps;
+  desc_t               tps_desc;
+  cfg_rsp_t            cfg_rsp;
+  meas_status_t        status;
 
+  // The measurement is idle: no frame reference, no command, no bus request
   cdm_eqm u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_flush    (flush),
-      .i_est_valid(est_valid),
-      .i_est      (est),
-      .i_est_desc (est_desc),
-      .o_eq_valid (eq_valid),
-      .o_eq       (eq),
-      .o_eq_desc  (eq_desc),
-      .o_tps_valid(tps_valid),
-      .o_tps      (tps),
-      .o_tps_desc (tps_desc)
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_flush                (flush),
+      .i_est_valid            (est_valid),
+      .i_est                  (est),
+      .i_est_desc             (est_desc),
+      .i_ir_valid             (1'b0),
+      .i_ir                   ('0),
+      .i_ir_desc              ('0),
+      .i_frame_ref            ('0),
+      .i_mer_avg_log2         (4'd2),
+      .i_mer_carrier_log2     (4'd4),
+      .i_mer_corr_qpsk        (16'sd0),
+      .i_mer_corr_16qam       (16'sd0),
+      .i_mer_corr_64qam       (16'sd0),
+      .i_carrier_arm          (1'b0),
+      .i_capture_start        (1'b0),
+      .i_capture_kind         (2'd0),
+      .i_capture_stride       (8'd1),
+      .i_capture_start_carrier('0),
+      .i_cfg_req              ('0),
+      .o_cfg_rsp              (cfg_rsp),
+      .o_eq_valid             (eq_valid),
+      .o_eq                   (eq),
+      .o_eq_desc              (eq_desc),
+      .o_tps_valid            (tps_valid),
+      .o_tps                  (tps),
+      .o_tps_desc             (tps_desc),
+      .o_status               (status)
   );
 
   // ---------------------------------------------------------------------------

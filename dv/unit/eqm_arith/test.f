@@ -1,7 +1,6 @@
 rtl/cdm_pkg.sv
+rtl/common/cdm_ram_sp.sv
+rtl/common/cdm_ram_1r1w.sv
 rtl/common/cdm_recip.sv
-rtl/eqm/cdm_eqm_pkg.sv
-rtl/eqm/cdm_eqm_csi.sv
-rtl/eqm/cdm_eqm_hold.sv
-rtl/eqm/cdm_eqm.sv
+-f rtl/eqm/files.f
 dv/unit/eqm_arith/tb.sv

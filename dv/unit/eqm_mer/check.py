@@ -1,0 +1,372 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check.py : measurement readouts against an integer and a float model
+# =============================================================================
+
+import math
+import os
+import sys
+
+import numpy as np
+
+CELL_DATA, CELL_SCATTERED = 0, 1
+CONST_CODE = {"qpsk": 0, "16qam": 1, "64qam": 2}
+LEVELS = {"qpsk": (2896,), "16qam": (1295, 3886), "64qam": (632, 1896, 3160, 4424)}
+EDGES = {"qpsk": (), "16qam": (2591,), "64qam": (1265, 2529, 3793)}
+DB_MAX = 32767
+NOT_MEASURED = 0x80000000
+CAR_SUM_MAX = 2 ** 30 - 1
+LOG_LIMIT = 0.6              # LSB of 1/256 dB, datasheet section 6.3
+TARGET_DB = 0.3              # customer's agreement with the model, 20 to 40 dB C/N
+NOISE_REL = 1e-4
+CARRIER_WAIT = 14
+CAPTURE_WAIT = 3
+CAPTURE_WORDS = 4096
+SYMBOLS_PER_FRAME = 68
+
+
+def read_tagged(path, tags):
+    rows = {tag: [] for tag in tags}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] not in rows:
+                raise ValueError(f"unparsed line {line!r} in {path}")
+            rows[fields[0]].append([int(field) for field in fields[1:]])
+    return rows
+
+
+def sat16(value):
+    return max(-32768, min(32767, value))
+
+
+def decide(value, const):
+    magnitude = abs(value)
+    level = LEVELS[const][0]
+    for step, edge in enumerate(EDGES[const]):
+        if magnitude >= edge:
+            level = LEVELS[const][step + 1]
+    return -level if value < 0 else level
+
+
+def cell_terms(z, y, h, const):
+    """Integer model of one data cell: signal, error and per-carrier term."""
+    d = (decide(z[0], const), decide(z[1], const))
+    hd_re = h[0] * d[0] - h[1] * d[1]
+    hd_im = h[0] * d[1] + h[1] * d[0]
+    p = (sat16((hd_re + 2048) >> 12), sat16((hd_im + 2048) >> 12))
+    e = (sat16(y[0] - p[0]), sat16(y[1] - p[1]))
+    ez = (sat16(z[0] - d[0]), sat16(z[1] - d[1]))
+    term = (ez[0] ** 2 + ez[1] ** 2 + 2) >> 2
+    return p[0] ** 2 + p[1] ** 2, e[0] ** 2 + e[1] ** 2, term
+
+
+def db256(num, den):
+    if den == 0:
+        return float(DB_MAX)
+    if num == 0:
+        return float(-DB_MAX)
+    return 2560.0 * math.log10(num / den)
+
+
+def clamp_db(value):
+    return max(-DB_MAX, min(DB_MAX, value))
+
+
+def main():
+    outdir = sys.argv[1]
+    setup = np.load(os.path.join(outdir, "expected.npy"), allow_pickle=True)[0]
+    records = setup["records"]
+    corrections = setup["corrections"]
+    eq = read_tagged(os.path.join(outdir, "eq.txt"), ("Q",))["Q"]
+    status = read_tagged(os.path.join(outdir, "status.txt"), ("S",))["S"]
+    reads = read_tagged(os.path.join(outdir, "reads.txt"), ("B", "C", "P", "E"))
+    failures = []
+    metrics = []
+
+    def fail(text):
+        if len(failures) < 40:
+            failures.append(text)
+
+    # reads grouped by the symbol they follow
+    blocks = {}
+    block = {"B": [], "C": [], "P": []}
+    with open(os.path.join(outdir, "reads.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "E":
+                blocks[int(fields[1])] = block
+                block = {"B": [], "C": [], "P": []}
+            else:
+                block[fields[0]].append([int(field) for field in fields[1:]])
+    if len(status) != len(records):
+        fail(f"{len(status)} status lines for {len(records)} symbols")
+
+    # -------------------------------------------------------------------------
+    # Per-symbol model, equalized cells and descriptors
+    # -------------------------------------------------------------------------
+    at = 0
+    per_symbol = []
+    ref_seq = (records[0]["seq"] + setup["frame_from"] - 1 - records[0]["index"]) % 256
+    for record in records:
+        types = record["types"]
+        data = np.flatnonzero(types == CELL_DATA)
+        rows = eq[at:at + len(data)]
+        at += len(data)
+        if len(rows) != len(data):
+            fail(f"symbol {record['index']}: {len(rows)} equalized cells for {len(data)}")
+            per_symbol.append(None)
+            continue
+        frame = record["index"] >= setup["frame_from"]
+        expected_idx = ((setup["frame_idx"] + (record["seq"] - ref_seq) % 256) % SYMBOLS_PER_FRAME
+                        if frame else record["seq"] % 4)
+        for row in rows:
+            if row[0] != record["seq"] or row[5] != expected_idx or row[6] != int(frame):
+                fail(f"symbol {record['index']}: descriptor seq {row[0]} idx {row[5]} sync {row[6]},"
+                     f" expected {record['seq']} {expected_idx} {int(frame)}")
+                break
+        z = np.zeros((len(types), 2), dtype=np.int64)
+        z[data] = [(row[3], row[4]) for row in rows]
+        y = np.stack([record["y"].real, record["y"].imag], axis=1).astype(np.int64)
+        h = np.stack([record["h"].real, record["h"].imag], axis=1).astype(np.int64)
+        signal = error = 0
+        terms = np.zeros(len(types), dtype=np.int64)
+        for carrier in data:
+            cell = cell_terms(tuple(z[carrier]), tuple(y[carrier]), tuple(h[carrier]), record["const"])
+            signal += cell[0]
+            error += cell[1]
+            terms[carrier] = cell[2]
+        # MER against the transmitted cells, weighted by |H|^2
+        estimate = record["h"][data] / 4096.0
+        reference = estimate * record["sent"][data]
+        model_db = 10 * math.log10(np.sum(np.abs(reference) ** 2)
+                                   / np.sum(np.abs(record["y"][data] / 4096.0 - reference) ** 2))
+        per_symbol.append(dict(signal=signal, error=error, cells=len(data), terms=terms,
+                               model_db=model_db))
+    if at != len(eq):
+        fail(f"{len(eq) - at} equalized cells beyond the stimulus")
+
+    # -------------------------------------------------------------------------
+    # MER_SYMBOL, sums, average and noise variance
+    # -------------------------------------------------------------------------
+    log_worst = 0.0
+    target = {}
+    model_mer = {}
+    window = []
+    last_average = None
+    previous = None
+    for record, model, line in zip(records, per_symbol, status):
+        if model is None:
+            continue
+        if record.get("flush"):
+            window = []
+            last_average = None
+        seq, symbol_valid, symbol_db, average_valid, average_db, signal_sum, error_sum, noise_var = line[:8]
+        correction = corrections[CONST_CODE[record["const"]]]
+        name = f"symbol {record['index']}"
+        if seq != record["seq"]:
+            fail(f"{name}: status of seq {seq}")
+            continue
+        if not record["valid"]:
+            before = previous[1:8] if previous is not None else [0] * 7
+            if line[1:8] != before:
+                fail(f"{name}: a symbol with est_valid low changed the results")
+            previous = line
+            continue
+        previous = line
+        if not symbol_valid:
+            fail(f"{name}: MER_SYMBOL not valid")
+            continue
+        if signal_sum != min(model["signal"] >> 12, 2 ** 32 - 1):
+            fail(f"{name}: MER_SIGNAL {signal_sum}, model {model['signal'] >> 12}")
+        if error_sum != min(model["error"] >> 12, 2 ** 32 - 1):
+            fail(f"{name}: MER_ERROR {error_sum}, model {model['error'] >> 12}")
+        exact = db256(model["signal"], model["error"])
+        log_error = (symbol_db - correction) - exact
+        log_worst = max(log_worst, abs(log_error))
+        if abs(log_error) > LOG_LIMIT:
+            fail(f"{name}: raw MER {symbol_db - correction}, exact {exact:.2f} (1/256 dB)")
+        agreement = symbol_db / 256.0 - model["model_db"]
+        key = (record["const"], record["cn"], record.get("channel", "flat"))
+        target.setdefault(key, []).append(agreement)
+        model_mer.setdefault(key, []).append(model["model_db"])
+
+        window.append((model["signal"], model["error"], model["cells"], correction))
+        if len(window) == 2 ** setup["avg_log2"]:
+            total_signal = sum(entry[0] for entry in window)
+            total_error = sum(entry[1] for entry in window)
+            cells = sum(entry[2] for entry in window)
+            last_average = (db256(total_signal, total_error) + window[-1][3], total_error / cells)
+            window = []
+        if last_average is not None:
+            if not average_valid or abs(average_db - clamp_db(last_average[0])) > LOG_LIMIT:
+                fail(f"{name}: MER_AVERAGE {average_db} valid {average_valid}, model {last_average[0]:.2f}")
+            if abs(noise_var - last_average[1]) > 0.5 + NOISE_REL * last_average[1]:
+                fail(f"{name}: NOISE_VAR {noise_var}, model {last_average[1]:.1f}")
+        elif average_valid:
+            fail(f"{name}: MER_AVERAGE valid before a window completed")
+
+    metrics.append(("eqm_log_worst_lsb", log_worst))
+    for cn in (20.0, 30.0, 40.0):
+        worst = max((abs(value) for (const, level, channel), values in target.items()
+                     if level == cn and channel == "flat" for value in values), default=float("nan"))
+        metrics.append((f"eqm_mer_error_{int(cn)}db", worst))
+        if not worst <= TARGET_DB:
+            fail(f"MER at {cn:.0f} dB C/N differs from the model by {worst:.3f} dB")
+    for (const, cn, channel), values in sorted(target.items()):
+        print(f"  {const:6s} {cn:4.0f} dB {channel:5s}: model MER {np.mean(model_mer[(const, cn, channel)]):6.2f} dB,"
+              f" readout minus model {np.mean(values):+.3f} dB (worst {max(values, key=abs):+.3f})")
+    mild = target.get(("64qam", 20.0, "mild"), [float("nan")])
+    metrics.append(("eqm_mer_error_20db_two_path", max(abs(value) for value in mild)))
+
+    # -------------------------------------------------------------------------
+    # Per-carrier MER
+    # -------------------------------------------------------------------------
+    # measurement windows from the arm, restart and flush rules of the datasheet
+    results = {}
+    state, length, span = "idle", 0, []
+    for record in records:
+        if record.get("flush"):
+            state, span = "idle", []
+            results.pop("held", None)
+        if record.get("arm", -1) >= 0:
+            state, length, span = "armed", record["arm"], []
+            results.pop("held", None)
+        if state == "armed" and record["valid"]:
+            state, span = "run", [record]
+        elif state == "run" and not record["valid"]:
+            state, span = "armed", []
+        elif state == "run" and record.get("seq_break"):
+            span = [record]
+        elif state == "run":
+            span.append(record)
+        if state == "run" and len(span) == 2 ** length:
+            results["held"] = (length, span)
+            state = "idle"
+        if record.get("read_carrier"):
+            results[record["index"]] = results.get("held")
+    carrier_worst = 0.0
+    carrier_wait = 0
+    checked = 0
+    carrier_pulses = 0
+    for reader in (record for record in records if record.get("read_carrier")):
+        words = blocks.get(reader["seq"], {}).get("C", [])
+        if len(words) != len(reader["types"]) + 5:
+            fail(f"per-carrier result after symbol {reader['index']}: {len(words)} words read")
+            continue
+        if results[reader["index"]] is None:
+            for address, value, waited in words:
+                carrier_wait = max(carrier_wait, waited)
+                if value != NOT_MEASURED:
+                    fail(f"carrier {address} after symbol {reader['index']}: {value:#x} with no result held")
+            print(f"  per-carrier read after symbol {reader['index']}: no result held")
+            continue
+        length, span = results[reader["index"]]
+        carrier_pulses += 1
+        last = span[-1]
+        count = len(span[0]["types"])
+        sums = np.zeros(count, dtype=np.int64)
+        cells = np.zeros(count, dtype=np.int64)
+        for record in span:
+            model = per_symbol[record["index"]]
+            data = record["types"] == CELL_DATA
+            sums = np.minimum(sums + np.where(data, model["terms"], 0), CAR_SUM_MAX)
+            cells += data
+        const = span[0]["const"]
+        correction = corrections[CONST_CODE[const]]
+        for address, value, waited in words:
+            carrier_wait = max(carrier_wait, waited)
+            if address >= count or cells[address] == 0:
+                if value != NOT_MEASURED:
+                    fail(f"carrier {address} after symbol {last['index']}: {value:#x}, not measured expected")
+                continue
+            expected = clamp_db(db256(int(cells[address]) << 22, int(sums[address])) + correction)
+            got = value & 0xFFFF
+            got = got - 65536 if got >= 32768 else got
+            if value >> 16 != 0 or abs(got - expected) > LOG_LIMIT:
+                fail(f"carrier {address} after symbol {last['index']}: {value:#x}, model {expected:.2f}")
+            carrier_worst = max(carrier_worst, abs(got - expected))
+            checked += 1
+        pilot_cells = cells[(span[0]["types"] == CELL_SCATTERED)]
+        print(f"  per-carrier L = {length} over symbols {span[0]['index']} to {last['index']}: "
+              f"{int(np.sum(cells > 0))} carriers measured, "
+              f"scattered-pilot carriers hold {sorted(set(pilot_cells.tolist()))} data cells")
+    if checked == 0:
+        fail("no per-carrier result checked")
+    busy_reads = [row for block in blocks.values() for row in block["B"]]
+    if not busy_reads:
+        fail("no read while a per-carrier measurement ran")
+    for address, value, waited in busy_reads:
+        carrier_wait = max(carrier_wait, waited)
+        if value != NOT_MEASURED:
+            fail(f"carrier {address} read {value:#x} while the measurement ran")
+    if carrier_wait > CARRIER_WAIT:
+        fail(f"per-carrier bank answered after {carrier_wait} clocks")
+    metrics.append(("eqm_carrier_worst_lsb", carrier_worst))
+    metrics.append(("eqm_carrier_wait_clocks", carrier_wait))
+
+    # -------------------------------------------------------------------------
+    # Capture buffer
+    # -------------------------------------------------------------------------
+    capture_wait = 0
+    captures = 0
+    for record in records:
+        kind, stride, first = record.get("capture", (-1, 1, 0))
+        if kind < 0 or record.get("ignored"):
+            continue
+        if kind == 2:
+            values = [tuple(tap) for tap in setup["taps"][first::stride]]
+        else:
+            types = record["types"]
+            model_z = {}
+            data = np.flatnonzero(types == CELL_DATA)
+            start = sum(int(np.sum(r["types"] == CELL_DATA)) for r in records[:record["index"]])
+            for carrier, row in zip(data, eq[start:start + len(data)]):
+                model_z[carrier] = (row[3], row[4])
+            values = []
+            for carrier in range(first, len(types), stride):
+                if kind == 1:
+                    values.append((int(record["h"][carrier].real), int(record["h"][carrier].imag)))
+                elif carrier in model_z:
+                    values.append(model_z[carrier])
+        values = values[:CAPTURE_WORDS]
+        expected = [((re & 0xFFFF) << 16) | (im & 0xFFFF) for re, im in values]
+        expected += [0] * (CAPTURE_WORDS - len(expected))
+        reader = next(later for later in records[record["index"]:] if later.get("read_capture"))
+        words = blocks.get(reader["seq"], {}).get("P", [])
+        if len(words) != CAPTURE_WORDS + 5:
+            fail(f"capture kind {kind} at symbol {record['index']}: {len(words)} words read")
+            continue
+        mismatches = 0
+        for address, value, waited in words:
+            capture_wait = max(capture_wait, waited)
+            want = expected[address] if address < CAPTURE_WORDS else 0
+            if value != want:
+                mismatches += 1
+                if mismatches <= 3:
+                    fail(f"capture kind {kind} word {address}: {value:#010x}, expected {want:#010x}")
+        print(f"  capture kind {kind}: {len(values)} values, {mismatches} mismatches")
+        captures += 1
+    if captures != 3:
+        fail(f"{captures} captures checked, 3 planned")
+    if capture_wait > CAPTURE_WAIT:
+        fail(f"capture bank answered after {capture_wait} clocks")
+    metrics.append(("eqm_capture_wait_clocks", capture_wait))
+
+    pulses = status[-1][11]
+    if pulses != carrier_pulses * 1000 + captures:
+        fail(f"done pulses {pulses // 1000} per-carrier and {pulses % 1000} capture, "
+             f"{carrier_pulses} and {captures} expected")
+
+    for name, value in metrics:
+        print(f"METRIC {name} {value:.3f}")
+    for text in failures:
+        print("FAIL", text)
+    print("check", "failed" if failures else "passed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

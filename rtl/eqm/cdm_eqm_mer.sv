@@ -1,0 +1,498 @@
+// =============================================================================
+// cdm_eqm_mer.sv : decisions, per-symbol MER, average and noise variance
+// =============================================================================
+
+module cdm_eqm_mer
+  import cdm_pkg::*;
+  import cdm_eqm_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_flush,
+    input  logic                        i_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The carrier index and the mode are not needed here.
+    input  meas_beat_t                  i_beat,
+    // verilator lint_on UNUSEDSIGNAL
+    input  cplx_t                       i_z,
+    input  logic        [          3:0] i_avg_log2,
+    input  logic signed [         15:0] i_corr_qpsk,
+    input  logic signed [         15:0] i_corr_16qam,
+    input  logic signed [         15:0] i_corr_64qam,
+    output logic                        o_term_valid,
+    output logic        [CAR_SUM_W-1:0] o_term,
+    output logic                        o_db_req,
+    output logic        [AVG_SUM_W-1:0] o_db_num,
+    output logic        [AVG_SUM_W-1:0] o_db_den,
+    output db_tag_e                     o_db_tag,
+    input  logic                        i_db_grant,
+    input  logic                        i_db_valid,
+    input  db_tag_e                     i_db_tag,
+    input  logic        [ MER_DB_W-1:0] i_db_value,
+    output logic                        o_symbol_valid,
+    output logic        [ MER_DB_W-1:0] o_symbol_db,
+    output logic                        o_average_valid,
+    output logic        [ MER_DB_W-1:0] o_average_db,
+    output logic        [         31:0] o_signal_sum,
+    output logic        [         31:0] o_error_sum,
+    output logic        [         31:0] o_noise_var
+);
+
+  localparam int unsigned STAGES = 10;
+  localparam int unsigned HALF_W = MER_SUM_W / 2;
+  localparam int unsigned AVG_HALF_W = AVG_SUM_W / 2;
+  localparam int unsigned READOUT_DROP = 12;
+  localparam int unsigned POS_W = 6;
+
+  // verilog_format: off
+  localparam int signed LEVEL_QPSK     = 2896;
+  localparam int signed LEVEL_16QAM[2] = '{1295, 3886};
+  localparam int signed LEVEL_64QAM[4] = '{632, 1896, 3160, 4424};
+  localparam int signed EDGE_16QAM     = 2591;
+  localparam int signed EDGE_64QAM[3]  = '{1265, 2529, 3793};
+  // verilog_format: on
+
+  function automatic sample_t decide(input sample_t value, input const_e constellation);
+    logic [SAMPLE_W:0] magnitude;
+    int                level;
+    magnitude = value[SAMPLE_W-1] ? -(SAMPLE_W + 1)'(value) : (SAMPLE_W + 1)'(value);
+    level = LEVEL_QPSK;
+    if (constellation == CONST_16QAM) begin
+      level = (int'(magnitude) >= EDGE_16QAM) ? LEVEL_16QAM[1] : LEVEL_16QAM[0];
+    end else if (constellation == CONST_64QAM) begin
+      level = LEVEL_64QAM[0];
+      for (int step = 0; step < 3; step++) begin
+        if (int'(magnitude) >= EDGE_64QAM[step]) begin
+          level = LEVEL_64QAM[step+1];
+        end
+      end
+    end
+    return value[SAMPLE_W-1] ? sample_t'(-level) : sample_t'(level);
+  endfunction
+
+  function automatic sample_t saturate(input logic signed [SAMPLE_W+1:0] value);
+    if (value > (SAMPLE_W + 2)'(2 ** (SAMPLE_W - 1) - 1)) begin
+      return sample_t'(2 ** (SAMPLE_W - 1) - 1);
+    end else if (value < -(SAMPLE_W + 2)'(2 ** (SAMPLE_W - 1))) begin
+      return sample_t'(-(2 ** (SAMPLE_W - 1)));
+    end
+    return sample_t'(value);
+  endfunction
+
+  function automatic logic [31:0] readout(input logic [MER_SUM_W-1:0] sum);
+    if ((sum >> READOUT_DROP) > MER_SUM_W'(32'hFFFF_FFFF)) begin
+      return 32'hFFFF_FFFF;
+    end
+    return 32'(sum >> READOUT_DROP);
+  endfunction
+
+  function automatic logic signed [MER_DB_W-1:0] corrected(input logic [MER_DB_W-1:0] raw,
+                                                           input logic signed [15:0] correction);
+    logic signed [MER_DB_W:0] sum;
+    sum = $signed({raw[MER_DB_W-1], raw}) + $signed({correction[15], correction});
+    if (sum > (MER_DB_W + 1)'(DB_MAX)) begin
+      return MER_DB_W'(DB_MAX);
+    end else if (sum < -(MER_DB_W + 1)'(DB_MAX)) begin
+      return MER_DB_W'(-DB_MAX);
+    end
+    return MER_DB_W'(sum);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cell flags along the stages
+  // ---------------------------------------------------------------------------
+  // Stage s holds the cell s clocks after z. The held beat stays valid for
+  // the whole pipeline because estimates come at least 32 clocks apart.
+  logic [STAGES:1] valid_r;
+  logic [     9:1] first_r;
+  logic [STAGES:1] last_r;
+  logic [     8:1] count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-1:1], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_r <= {first_r[8:1], i_beat.first};
+    last_r  <= {last_r[STAGES-1:1], i_beat.last};
+    count_r <= {count_r[7:1], i_beat.cell_type == CELL_DATA && i_beat.est_valid};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 1 to 5: decision, error of z, H times d
+  // ---------------------------------------------------------------------------
+  cplx_t                       z_r;
+  cplx_t                       decided_r;
+  cplx_t                       error_z_r;
+  logic signed [         31:0] product_rr_r;
+  logic signed [         31:0] product_ii_r;
+  logic signed [         31:0] product_ri_r;
+  logic signed [         31:0] product_ir_r;
+  logic        [         31:0] square_re_r;
+  logic        [         31:0] square_im_r;
+  logic signed [         32:0] hd_re_r;
+  logic signed [         32:0] hd_im_r;
+  logic        [         31:0] power_z_r;
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [         32:0] hd_round_re_r;
+  logic signed [         32:0] hd_round_im_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [CAR_SUM_W-1:0] term_r;
+  cplx_t                       reference_r;
+
+  always_ff @(posedge i_clk) begin
+    z_r.re         <= i_z.re;
+    z_r.im         <= i_z.im;
+    decided_r.re   <= decide(i_z.re, i_beat.constellation);
+    decided_r.im   <= decide(i_z.im, i_beat.constellation);
+
+    error_z_r.re   <= saturate((SAMPLE_W + 2)'(z_r.re) - (SAMPLE_W + 2)'(decided_r.re));
+    error_z_r.im   <= saturate((SAMPLE_W + 2)'(z_r.im) - (SAMPLE_W + 2)'(decided_r.im));
+    product_rr_r   <= i_beat.h.re * decided_r.re;
+    product_ii_r   <= i_beat.h.im * decided_r.im;
+    product_ri_r   <= i_beat.h.re * decided_r.im;
+    product_ir_r   <= i_beat.h.im * decided_r.re;
+
+    square_re_r    <= 32'(error_z_r.re * error_z_r.re);
+    square_im_r    <= 32'(error_z_r.im * error_z_r.im);
+    hd_re_r        <= 33'(product_rr_r) - 33'(product_ii_r);
+    hd_im_r        <= 33'(product_ri_r) + 33'(product_ir_r);
+
+    power_z_r      <= square_re_r + square_im_r;
+    hd_round_re_r  <= (hd_re_r + 33'(CELL_UNIT / 2)) >>> CELL_UNIT_LOG2;
+    hd_round_im_r  <= (hd_im_r + 33'(CELL_UNIT / 2)) >>> CELL_UNIT_LOG2;
+
+    term_r         <= CAR_SUM_W'((power_z_r + 32'd2) >> 2);
+    reference_r.re <= saturate((SAMPLE_W + 2)'(hd_round_re_r));
+    reference_r.im <= saturate((SAMPLE_W + 2)'(hd_round_im_r));
+  end
+
+  assign o_term_valid = valid_r[TERM_DELAY];
+  assign o_term       = term_r;
+
+  // ---------------------------------------------------------------------------
+  // Stages 6 to 8: signal and error power of the cell
+  // ---------------------------------------------------------------------------
+  cplx_t        error_y_r;
+  cplx_t        reference_d_r;
+  logic  [31:0] ref_re_sq_r;
+  logic  [31:0] ref_im_sq_r;
+  logic  [31:0] err_re_sq_r;
+  logic  [31:0] err_im_sq_r;
+  logic  [31:0] signal_r;
+  logic  [31:0] error_r;
+
+  always_ff @(posedge i_clk) begin
+    error_y_r.re  <= saturate((SAMPLE_W + 2)'(i_beat.y.re) - (SAMPLE_W + 2)'(reference_r.re));
+    error_y_r.im  <= saturate((SAMPLE_W + 2)'(i_beat.y.im) - (SAMPLE_W + 2)'(reference_r.im));
+    reference_d_r <= reference_r;
+
+    ref_re_sq_r   <= 32'(reference_d_r.re * reference_d_r.re);
+    ref_im_sq_r   <= 32'(reference_d_r.im * reference_d_r.im);
+    err_re_sq_r   <= 32'(error_y_r.re * error_y_r.re);
+    err_im_sq_r   <= 32'(error_y_r.im * error_y_r.im);
+
+    signal_r      <= ref_re_sq_r + ref_im_sq_r;
+    error_r       <= err_re_sq_r + err_im_sq_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 9 and 10: symbol sums, added in two halves
+  // ---------------------------------------------------------------------------
+  logic [       HALF_W-1:0] signal_lo_r;
+  logic [       HALF_W-1:0] signal_hi_r;
+  logic [       HALF_W-1:0] error_lo_r;
+  logic [       HALF_W-1:0] error_hi_r;
+  logic                     signal_carry_r;
+  logic                     error_carry_r;
+  logic [TERM_W-HALF_W-1:0] signal_top_r;
+  logic [TERM_W-HALF_W-1:0] error_top_r;
+  logic [      CELLS_W-1:0] cells_r;
+  logic [       HALF_W-1:0] signal_add;
+  logic [       HALF_W-1:0] error_add;
+
+  assign signal_add = count_r[8] ? HALF_W'(signal_r) : '0;
+  assign error_add  = count_r[8] ? HALF_W'(error_r) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[8]) begin
+      {signal_carry_r, signal_lo_r} <= (first_r[8] ? (HALF_W + 1)'(0) : (HALF_W + 1)'(signal_lo_r))
+          + (HALF_W + 1)'(signal_add);
+      {error_carry_r, error_lo_r} <= (first_r[8] ? (HALF_W + 1)'(0) : (HALF_W + 1)'(error_lo_r))
+          + (HALF_W + 1)'(error_add);
+      signal_top_r <= count_r[8] ? signal_r[TERM_W-1:HALF_W] : '0;
+      error_top_r <= count_r[8] ? error_r[TERM_W-1:HALF_W] : '0;
+      cells_r <= (first_r[8] ? '0 : cells_r) + CELLS_W'(count_r[8]);
+    end
+    if (valid_r[9]) begin
+      signal_hi_r <= (first_r[9] ? '0 : signal_hi_r) + HALF_W'(signal_top_r) + HALF_W'(signal_carry_r);
+      error_hi_r <= (first_r[9] ? '0 : error_hi_r) + HALF_W'(error_top_r) + HALF_W'(error_carry_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol end and averaging window
+  // ---------------------------------------------------------------------------
+  logic   [            2:0] end_r;
+  logic   [  MER_SUM_W-1:0] symbol_signal_r;
+  logic   [  MER_SUM_W-1:0] symbol_error_r;
+  logic   [    CELLS_W-1:0] symbol_cells_r;
+  const_e                   symbol_const_r;
+  logic   [ AVG_HALF_W-1:0] avg_signal_lo_r;
+  logic   [ AVG_HALF_W-1:0] avg_signal_hi_r;
+  logic   [ AVG_HALF_W-1:0] avg_error_lo_r;
+  logic   [ AVG_HALF_W-1:0] avg_error_hi_r;
+  logic                     avg_signal_carry_r;
+  logic                     avg_error_carry_r;
+  logic   [AVG_CELLS_W-1:0] avg_cells_r;
+  logic   [ AVG_MAX_LOG2:0] avg_symbols_r;
+  logic   [  AVG_SUM_W-1:0] window_signal_r;
+  logic   [  AVG_SUM_W-1:0] window_error_r;
+  logic   [AVG_CELLS_W-1:0] window_cells_r;
+  const_e                   window_const_r;
+  logic   [ AVG_MAX_LOG2:0] avg_target;
+  logic                     window_full;
+  logic                     symbol_pending_r;
+  logic                     average_pending_r;
+  logic                     noise_go_r;
+
+  assign avg_target  = (i_avg_log2 > 4'(AVG_MAX_LOG2)) ? (AVG_MAX_LOG2 + 1)'(2 ** AVG_MAX_LOG2)
+                                                       : (AVG_MAX_LOG2 + 1)'(1) << i_avg_log2;
+  assign window_full = avg_symbols_r >= avg_target;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      end_r              <= '0;
+      avg_signal_lo_r    <= '0;
+      avg_signal_hi_r    <= '0;
+      avg_error_lo_r     <= '0;
+      avg_error_hi_r     <= '0;
+      avg_signal_carry_r <= 1'b0;
+      avg_error_carry_r  <= 1'b0;
+      avg_cells_r        <= '0;
+      avg_symbols_r      <= '0;
+      noise_go_r         <= 1'b0;
+      o_signal_sum       <= '0;
+      o_error_sum        <= '0;
+    end else begin
+      end_r[0]   <= valid_r[10] && last_r[10] && cells_r != '0;
+      end_r[2:1] <= end_r[1:0];
+      noise_go_r <= 1'b0;
+
+      if (end_r[0]) begin
+        o_signal_sum <= readout(symbol_signal_r);
+        o_error_sum <= readout(symbol_error_r);
+        {avg_signal_carry_r, avg_signal_lo_r} <= (AVG_HALF_W + 1)'(avg_signal_lo_r)
+            + (AVG_HALF_W + 1)'(symbol_signal_r[AVG_HALF_W-1:0]);
+        {avg_error_carry_r, avg_error_lo_r} <= (AVG_HALF_W + 1)'(avg_error_lo_r)
+            + (AVG_HALF_W + 1)'(symbol_error_r[AVG_HALF_W-1:0]);
+        avg_cells_r <= avg_cells_r + AVG_CELLS_W'(symbol_cells_r);
+      end
+      if (end_r[1]) begin
+        avg_signal_hi_r <= avg_signal_hi_r + AVG_HALF_W'(symbol_signal_r[MER_SUM_W-1:AVG_HALF_W])
+            + AVG_HALF_W'(avg_signal_carry_r);
+        avg_error_hi_r <= avg_error_hi_r + AVG_HALF_W'(symbol_error_r[MER_SUM_W-1:AVG_HALF_W])
+            + AVG_HALF_W'(avg_error_carry_r);
+        avg_symbols_r <= avg_symbols_r + 1'b1;
+      end
+      if (end_r[2] && window_full) begin
+        avg_signal_lo_r <= '0;
+        avg_signal_hi_r <= '0;
+        avg_error_lo_r  <= '0;
+        avg_error_hi_r  <= '0;
+        avg_cells_r     <= '0;
+        avg_symbols_r   <= '0;
+        noise_go_r      <= 1'b1;
+      end
+    end
+  end
+
+  // Symbol sums are only read after the symbol's last cell has settled
+  always_ff @(posedge i_clk) begin
+    if (valid_r[10] && last_r[10]) begin
+      symbol_signal_r <= {signal_hi_r, signal_lo_r};
+      symbol_error_r  <= {error_hi_r, error_lo_r};
+      symbol_cells_r  <= cells_r;
+      symbol_const_r  <= i_beat.constellation;
+    end
+    if (end_r[2] && window_full) begin
+      window_signal_r <= {avg_signal_hi_r, avg_signal_lo_r};
+      window_error_r  <= {avg_error_hi_r, avg_error_lo_r};
+      window_cells_r  <= avg_cells_r;
+      window_const_r  <= symbol_const_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // dB requests and results
+  // ---------------------------------------------------------------------------
+  logic signed [15:0] symbol_correction;
+  logic signed [15:0] window_correction;
+
+  always_comb begin
+    o_db_req = symbol_pending_r || average_pending_r;
+    o_db_tag = symbol_pending_r ? DB_SYMBOL : DB_AVERAGE;
+    o_db_num = symbol_pending_r ? AVG_SUM_W'(symbol_signal_r) : window_signal_r;
+    o_db_den = symbol_pending_r ? AVG_SUM_W'(symbol_error_r) : window_error_r;
+  end
+
+  always_comb begin
+    case (symbol_const_r)
+      CONST_16QAM: symbol_correction = i_corr_16qam;
+      CONST_64QAM: symbol_correction = i_corr_64qam;
+      default:     symbol_correction = i_corr_qpsk;
+    endcase
+    case (window_const_r)
+      CONST_16QAM: window_correction = i_corr_16qam;
+      CONST_64QAM: window_correction = i_corr_64qam;
+      default:     window_correction = i_corr_qpsk;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      symbol_pending_r  <= 1'b0;
+      average_pending_r <= 1'b0;
+      o_symbol_valid    <= 1'b0;
+      o_symbol_db       <= '0;
+      o_average_valid   <= 1'b0;
+      o_average_db      <= '0;
+    end else begin
+      if (end_r[0]) begin
+        symbol_pending_r <= 1'b1;
+      end else if (i_db_grant && symbol_pending_r) begin
+        symbol_pending_r <= 1'b0;
+      end
+      if (end_r[2] && window_full) begin
+        average_pending_r <= 1'b1;
+      end else if (i_db_grant && !symbol_pending_r) begin
+        average_pending_r <= 1'b0;
+      end
+      if (i_db_valid && i_db_tag == DB_SYMBOL) begin
+        o_symbol_valid <= 1'b1;
+        o_symbol_db    <= corrected(i_db_value, symbol_correction);
+      end
+      if (i_db_valid && i_db_tag == DB_AVERAGE) begin
+        o_average_valid <= 1'b1;
+        o_average_db    <= corrected(i_db_value, window_correction);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Noise variance: error sum times the reciprocal of the cell count
+  // ---------------------------------------------------------------------------
+  logic                        recip_valid;
+  logic        [         15:0] recip_mant;
+  logic        [          5:0] recip_shift;
+  logic        [    POS_W-1:0] noise_position;
+  logic        [    POS_W-1:0] noise_position_r;
+  logic        [         15:0] noise_mant_r;
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [AVG_SUM_W-1:0] noise_normalized;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [         31:0] noise_product_r;
+  logic signed [          7:0] noise_right_r;
+  logic        [         33:0] noise_rounded_r;
+  logic        [          5:0] noise_drop_r;
+  logic        [          4:0] noise_raise_r;
+  logic        [          1:0] noise_scale_r;
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [         63:0] noise_wide;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    noise_position = '0;
+    for (int bit_index = 0; bit_index < AVG_SUM_W; bit_index++) begin
+      if (window_error_r[bit_index]) begin
+        noise_position = POS_W'(bit_index);
+      end
+    end
+  end
+
+  assign noise_normalized = window_error_r << (POS_W'(AVG_SUM_W - 1) - noise_position_r);
+
+  always_ff @(posedge i_clk) begin
+    noise_position_r <= noise_position;
+    noise_mant_r     <= noise_normalized[AVG_SUM_W-1-:16];
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  cdm_recip #(
+      .USER_W(1)
+  ) u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(noise_go_r),
+      .i_value(32'(window_cells_r)),
+      .i_user (1'b0),
+      .o_valid(recip_valid),
+      .o_mant (recip_mant),
+      .o_shift(recip_shift),
+      .o_user ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // The product is E_m * m with E = E_m 2^(p - 15) and 1/cells = m 2^-e
+  always_ff @(posedge i_clk) begin
+    noise_product_r <= noise_mant_r * recip_mant;
+    noise_right_r   <= $signed({2'b0, recip_shift}) + 8'sd15 - $signed({2'b0, noise_position_r});
+  end
+
+  // A right shift is rounded, and one past 33 bits leaves nothing of the product.
+  always_ff @(posedge i_clk) begin
+    noise_drop_r  <= '0;
+    noise_raise_r <= '0;
+    if (noise_right_r > 8'sd33) begin
+      noise_drop_r <= 6'd34;
+    end else if (noise_right_r > 8'sd0) begin
+      noise_drop_r <= 6'(noise_right_r);
+    end else begin
+      noise_raise_r <= 5'(-noise_right_r);
+    end
+    noise_rounded_r <= 34'(noise_product_r);
+    if (noise_right_r > 8'sd0 && noise_right_r <= 8'sd33) begin
+      noise_rounded_r <= 34'(noise_product_r) + (34'(1) << (noise_right_r - 8'sd1));
+    end
+  end
+
+  assign noise_wide = (64'(noise_rounded_r) >> noise_drop_r) << noise_raise_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      noise_scale_r <= '0;
+      o_noise_var   <= '0;
+    end else begin
+      noise_scale_r <= {noise_scale_r[0], recip_valid};
+      if (noise_scale_r[1]) begin
+        o_noise_var <= (noise_wide[63:32] != '0) ? 32'hFFFF_FFFF : noise_wide[31:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_request_served;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) end_r[0] |-> !symbol_pending_r;
+  endproperty
+  a_request_served :
+  assert property (p_request_served)
+  else $error("cdm_eqm_mer: symbol ended before the last MER was converted");
+
+  property p_window_served;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      end_r[2] && window_full |-> !average_pending_r && !noise_go_r && !recip_valid;
+  endproperty
+  a_window_served :
+  assert property (p_window_served)
+  else $error("cdm_eqm_mer: averaging window ended before the last one was converted");
+`endif
+
+endmodule
