@@ -36,6 +36,7 @@ rtl/fft/cdm_fft_twiddle.sv
 rtl/fft/cdm_fft_butterfly.sv
 rtl/fft/cdm_fft_engine.sv
 rtl/fft/cdm_fft_readout.sv
+rtl/fft/cdm_fft_ir.sv
 rtl/fft/cdm_fft.sv
 rtl/chest/cdm_chest_pkg.sv
 rtl/chest/cdm_chest_coef.sv

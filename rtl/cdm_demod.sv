@@ -81,6 +81,17 @@ module cdm_demod
   logic                            est_valid;
   est_beat_t                       est;
   desc_t                           est_desc;
+  logic                            ir_req_valid;
+  ir_req_beat_t                    ir_req;
+  desc_t                           ir_req_desc;
+  extent_t                         extent;
+
+  // The impulse response waits for tracking and measurement to read it
+  // verilator lint_off UNUSEDSIGNAL
+  logic                            ir_valid;
+  ir_beat_t                        ir;
+  desc_t                           ir_desc;
+  // verilator lint_on UNUSEDSIGNAL
   logic                            eq_valid;
   eq_beat_t                        eq;
   desc_t                           eq_desc;
@@ -244,20 +255,28 @@ module cdm_demod
   );
 
   cdm_fft u_fft (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (datapath_flush),
-      .i_win_valid (win_valid),
-      .i_win       (win),
-      .i_win_desc  (win_desc),
-      .i_int_search(int_search),
-      .o_pos_req   (pos_req[POS_PORT_FFT]),
-      .i_pos_data  (pos_data[POS_PORT_FFT]),
-      .o_bin_valid (bin_valid),
-      .o_bin       (bin),
-      .o_bin_desc  (bin_desc),
-      .o_status    (fft_status)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (datapath_flush),
+      .i_win_valid   (win_valid),
+      .i_win         (win),
+      .i_win_desc    (win_desc),
+      .i_int_search  (int_search),
+      .o_pos_req     (pos_req[POS_PORT_FFT]),
+      .i_pos_data    (pos_data[POS_PORT_FFT]),
+      .i_ir_req_valid(ir_req_valid),
+      .i_ir_req      (ir_req),
+      .i_ir_req_desc (ir_req_desc),
+      .o_bin_valid   (bin_valid),
+      .o_bin         (bin),
+      .o_bin_desc    (bin_desc),
+      .o_ir_valid    (ir_valid),
+      .o_ir          (ir),
+      .o_ir_desc     (ir_desc),
+      .o_status      (fft_status)
   );
+
+  assign extent = '0;  // until the tracking unit measures the extent
 
   cdm_chest u_chest (
       .i_clk         (i_clk),
@@ -268,6 +287,11 @@ module cdm_demod
       .i_cell_desc   (rot_desc),
       .i_pilot_seed  (cfg.pilot_seed),
       .i_interp_set  (cfg.interp_set),
+      .i_interp_force(1'b0),
+      .i_interp_thr0 ('0),
+      .i_interp_thr1 ('0),
+      .i_interp_thr2 ('0),
+      .i_extent      (extent),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (chest_cfg_rsp),
       .o_pos_cp_req  (pos_req[POS_PORT_CHEST_CP]),
@@ -277,6 +301,9 @@ module cdm_demod
       .o_est_valid   (est_valid),
       .o_est         (est),
       .o_est_desc    (est_desc),
+      .o_ir_req_valid(ir_req_valid),
+      .o_ir_req      (ir_req),
+      .o_ir_req_desc (ir_req_desc),
       .o_status      (chest_status)
   );
 

@@ -18,10 +18,12 @@ estimate Y·(±3/4), which goes into a pilot history that keeps the two latest
 pilot values of every carrier on the pilot grid (k a multiple of 3). From
 that history the unit forms a time-interpolated value for symbol t = s − 3
 on every grid carrier. The grid values of symbol t are rotated so that the
-channel extent of the selected coefficient set is centred on zero delay,
-filtered by a 16-tap real FIR per output carrier and rotated back. The output
-stream carries symbol t with the delayed cell Y, the estimate H, the carrier
-index and the cell type.
+measured channel extent is centred on zero delay, filtered by a 16-tap real
+FIR per output carrier and rotated back. The coefficient set follows the
+width of the measured extent. The output stream carries symbol t with the
+delayed cell Y, the estimate H, the carrier index and the cell type. On every
+second symbol the grid values also go to the FFT as an impulse-response
+request, from which the tracking unit measures the extent.
 
 The scattered-pilot phase is found from pilot power summed over four
 symbols. Until it is known, and until the pilot history is full, the output
@@ -48,6 +50,11 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_cell_desc     in   ``desc_t``           Descriptor, sampled with ``first``
    i_pilot_seed    in   11 bits              Pilot PRBS seed, sampled with ``first``
    i_interp_set    in   2 bits               Coefficient set, sampled with ``first``
+   i_interp_force  in   logic                Use ``i_interp_set`` whatever the extent
+   i_interp_thr0   in   13 bits              Span above which set 1 or higher is used, samples
+   i_interp_thr1   in   13 bits              Span above which set 2 or higher is used, samples
+   i_interp_thr2   in   13 bits              Span above which set 3 is used, samples
+   i_extent        in   ``extent_t``         Measured extent, held value, sampled with ``first``
    i_cfg_req       in   ``cfg_req_t``        Configuration bus request
    o_cfg_rsp       out  ``cfg_rsp_t``        Answer to ``TABLE_INTERP`` requests only
    o_pos_cp_req    out  ``pos_rd_req_t``     Continual-pilot list read, ``LIST_CONTINUAL``
@@ -57,11 +64,15 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_est_valid     out  logic                Estimate strobe, at least 32 clocks apart
    o_est           out  ``est_beat_t``       Carrier of symbol t with Y, H and the cell type
    o_est_desc      out  ``desc_t``           Descriptor of symbol t, valid with every beat
+   o_ir_req_valid  out  logic                Request strobe, at least 32 clocks apart
+   o_ir_req        out  ``ir_req_beat_t``    Grid value ``data`` at address ``addr``
+   o_ir_req_desc   out  ``desc_t``           Descriptor of the symbol s carrying the request
    o_status        out  ``chest_status_t``   Pilot phase state and history fill
    ==============  ===  ===================  ======================================================
 
-``i_pilot_seed`` and ``i_interp_set`` carry the register fields
-``CHEST_CFG.pilot_seed`` and ``CHEST_CFG.interp_set``.
+``i_pilot_seed``, ``i_interp_set`` and ``i_interp_force`` carry the register
+fields of ``CHEST_CFG``, and the thresholds those of ``INTERP_THR0`` and
+``INTERP_THR1``. ``i_extent`` comes from the tracking unit.
 
 The position list requests are held from the clock after a cell is captured
 until the next cell, so the data may come from a registered read. The list
@@ -158,8 +169,8 @@ middle of the band p is 21, 22 or 23 for φ = 0, 1, 2. The band edges use the
 other positions, so each edge carrier has its own taps.
 
 Before filtering, grid value G(m) is rotated by exp(+j2π·3m·c) and the FIR
-output of carrier k by exp(−j2π·k·c), where c is the centre delay of the set
-as a fraction of Nu. The estimate is
+output of carrier k by exp(−j2π·k·c), where c is the centre delay as a
+fraction of Nu (section 4.6). The estimate is
 
    H(k) = exp(−j2πkc) · Σ_i coef(set, p, i) · exp(+j2π·3(w0 + i)·c) · G(w0 + i).
 
@@ -184,12 +195,57 @@ below.
    sym_idx             Transmitter phase of t (0 to 3) once the phase is known, otherwise as
                        received
    pilot_phase_ok      Phase known and not failed when symbol t + 3 started
-   est_valid           pilot_phase_ok and at least 8 classified symbols up to t + 3
+   est_valid           pilot_phase_ok and at least 7 classified symbols up to t + 3
    ==================  ============================================================================
 
 With a sequence starting after a flush, the phase is decided after symbol 3,
-so outputs from t = 1 carry ``pilot_phase_ok`` and outputs from t = 8 carry
+so outputs from t = 1 carry ``pilot_phase_ok`` and outputs from t = 7 carry
 ``est_valid``. Every estimate of a symbol with ``est_valid`` low is zero.
+
+``est_valid`` cannot rise earlier. Symbol t is interpolated between the
+pilots of each grid carrier before and after it, which lie as far as t − 3
+and t + 3, so the seven symbols t − 3 to t + 3 must all have been classified.
+Classification starts with the symbol after the phase decision (symbol 4),
+because the pilots of the four symbols before it cannot be told from data
+until the phase is known, and they are not kept. Output t = 7 therefore
+leaves while symbol 10 enters, seven symbols after the decision.
+
+4.6 Coefficient set and centre
+------------------------------
+
+The set and the centre delay are chosen when symbol s starts and apply to
+output symbol t. While ``i_extent.valid`` is high and ``i_interp_force`` is
+low, the set is the number of thresholds that ``i_extent.span`` exceeds:
+
+   set = [span > thr0] + [span > thr1] + [span > thr2].
+
+Otherwise the set is ``i_interp_set``. Firmware forces a set by setting
+``CHEST_CFG.interp_force``, and until the tracking unit has measured a
+profile the set is ``i_interp_set`` whether or not it is forced.
+
+While ``i_extent.valid`` is high the centre delay is the middle of the
+measured extent, moved from the window frame into the rotated frame by the
+window shift W of symbol t:
+
+   c = ((i_extent.centre + W) mod Nu) / Nu,
+
+held to 16 bits. Otherwise c is the centre word of the set (section 5). A
+window move between the measured profile and symbol t leaves c off by the
+move, at most ``TIM_CFG.max_step`` samples per profile, which is small
+against the width of any set.
+
+4.7 Impulse-response request
+----------------------------
+
+From the first symbol s whose output symbol t has ``est_valid``, every second
+symbol carries a request, during its own input: the time-interpolated grid
+values of symbol t, rounded to integers and saturated to ±32767, at
+addresses 0 to M in ascending order, ``first`` on 0 and ``last`` on M. A beat
+follows its grid carrier's cell by 7 clocks, so beats are at least 32 clocks
+apart and the last leaves 7 clocks after the last cell of s. The request
+descriptor is that of symbol s with ``sym_idx`` set to the phase of s and
+``pilot_phase_ok`` and ``est_valid`` set. A sequence break or a flush
+restarts the alternation with the history.
 
 The status port gives the state after the latest decision.
 
@@ -252,8 +308,10 @@ ridge of 10^-6, for delays spread uniformly over an extent centred on c.
    3    Nu/32        Nu/64            Guard 1/32
    ===  ===========  ===============  ==================================
 
-The delay-spread measurement is not part of this release, so firmware selects
-the set and the centre travels with it.
+The team's sets are ordered from the widest extent down. Where the set
+follows the measured extent (section 4.6), which uses set numbers that grow
+with the extent, firmware must force a set or load sets in ascending order of
+extent.
 
 6. Latency and memories
 =======================
@@ -351,3 +409,34 @@ check raises ``pilot_phase_fail`` and clears ``pilot_phase_ok``, and with a
 sequence break on the same symbol the unit restarts and decides the new phase
 (10 symbols matched). In every case the flags of every output symbol equal
 those of a model of section 4.2.
+
+``chest_extent`` runs six 2K cases at guard 1/4 through a 0 dB echo at 0.9
+of the guard, centred on half the guard in the window frame, with a window
+shift W of 300 samples on every symbol, so the channel sits 300 samples off
+every set's own centre in the rotated frame. The extent is given as measured
+(centre 256, span 461) or not measured, and the thresholds and the force bit
+select each set in turn. Every case is compared with the floating-point
+estimator of the set and centre that section 4.6 prescribes, so a wrong set
+or centre shows as an error near 0 dB. The requests of every case are checked
+against a floating-point time interpolation for their symbols, addresses,
+flags and ``sym_idx``.
+
+.. table:: Results of chest_extent
+
+   ============  =========  ===========  ====  ============  ===========  ==========
+   Case          Measured   Thresholds   Set   Quantization  Interp.      Total
+   ============  =========  ===========  ====  ============  ===========  ==========
+   centred       yes        500/600/700  0     −73.6 dB      −68.1 dB     −67.2 dB
+   unmeasured    no         500/600/700  0     −73.7 dB      0.0 dB       0.0 dB
+   set1          yes        100/–/–      1     −74.2 dB      ·            ·
+   set2          yes        100/200/–    2     −74.9 dB      ·            ·
+   set3          yes        100/200/300  3     −75.7 dB      ·            ·
+   forced        yes        100/200/300  1     −74.2 dB      ·            ·
+   ============  =========  ===========  ====  ============  ===========  ==========
+
+A dash stands for 8191. The forced case has ``interp_set`` = 1. The
+interpolation and total errors of the sets narrower than the echo are not
+meaningful and are left out. Centring on the measured extent keeps the
+centred case inside the −50 dB budget, against 0 dB for the same channel on
+the set's own centre. Each case holds three valid output symbols and two
+requests.

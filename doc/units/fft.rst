@@ -23,8 +23,10 @@ the continual-pilot bins in list order. The carrier pass then emits the K
 active carriers in ascending order at one carrier per ``CARRIER_SLOT`` (32
 clocks).
 
-The channel impulse response memory and its inverse transform are not part of
-this release.
+A third memory holds the impulse-response request of the channel estimator.
+The engine runs an inverse transform of Nu/2 points on it (1024 in 2K, 4096
+in 8K) in the clock after a symbol transform ends, and the result is read
+back during that symbol's carrier pass (section 6).
 
 2. Ports
 ========
@@ -43,9 +45,15 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_pos_req       out  ``pos_rd_req_t``   Continual-pilot list read: mode of the symbol,
                                            ``LIST_CONTINUAL``, index
    i_pos_data      in   ``pos_rd_data_t``  Position of the index requested in the previous clock
+   i_ir_req_valid  in   logic              Request beat strobe, at most one per 32 clocks
+   i_ir_req        in   ``ir_req_beat_t``  Pilot-grid value ``data`` for address ``addr``
+   i_ir_req_desc   in   ``desc_t``         Descriptor of the request, sampled on ``first``
    o_bin_valid     out  logic              Bin strobe
    o_bin           out  ``bin_beat_t``     Bin, pass, first, last and carrier index
    o_bin_desc      out  ``desc_t``         Descriptor of the symbol being read, valid with every bin
+   o_ir_valid      out  logic              Tap strobe, every 2 clocks during a read-back
+   o_ir            out  ``ir_beat_t``      Tap ``tap`` of the profile, ``first`` on 0, ``last`` on N − 1
+   o_ir_desc       out  ``desc_t``         Descriptor of the request, valid with every tap
    o_status        out  ``fft_status_t``   ``overrun_count``
    ==============  ===  =================  ==========================================================
 
@@ -88,7 +96,7 @@ front end must hold its in-band level there, which is ``bb_target`` = 343
 
 The formula above is the reference. The implementation differs from it by
 rounding noise only. On fully loaded symbols the error is at least 60 dB below
-the bin power (section 9).
+the bin power (section 10).
 
 4. Transform
 ============
@@ -162,7 +170,106 @@ emits carriers k = 0 to K−1 (K = 1705 or 6817) with ``pass`` =
 (k − (K−1)/2) modulo Nu, which is bin (k − 852) mod 2048 in 2K and
 (k − 3408) mod 8192 in 8K. ``first`` marks k = 0 and ``last`` k = K−1.
 
-6. Symbol flow and overrun
+6. Impulse-response path
+========================
+
+6.1 Request
+-----------
+
+A request is the pilot-grid values of one symbol, value a at address a, from
+address 0 (``first``) to M (``last``), where M is 568 in 2K and 2272 in 8K.
+Each value is stored conjugated at position a of the impulse-response memory,
+so the forward engine computes the conjugate of the inverse transform, and
+the read-back conjugates it again. Positions M + 1 to N − 1 hold zero. The
+memory is cleared after reset and flush, and every read-back writes zero
+behind each tap it reads, so the next request finds its padding cleared.
+
+A first beat is accepted only while the memory is free, that is neither
+waiting for, in, nor read back from its transform, and the beats after it
+only while that request fills. The estimator writes a request on every second
+symbol, so this never drops a request in normal operation.
+
+6.2 Inverse transform
+---------------------
+
+A complete request is transformed in the clock after the next symbol
+transform ends. The engine runs the stages of section 4 without the radix-2
+stage, over the positions below Nu/2, which form a DFT of N = Nu/2 points of
+their own. Its block exponent works as in section 4.3, the first stage scaled
+as a radix-4 stage. The transform takes 5 · (2 · 256 + 13) clocks in 2K and
+6 · (2 · 1024 + 13) in 8K. While it runs, the symbol buffers serve the
+read-out, so the pre-pass and carrier pass are not affected.
+
+6.3 Read-back and fixed scale
+-----------------------------
+
+The read-back starts when the inverse transform ends. Taps t = 0 to N − 1
+leave in order, one every 2 clocks. Tap t is read in one clock and its word
+written to zero in the next. For request values G(a) the taps are
+
+   h(t) = sat(round(2^-S · Σ G(a)·exp(+j2πat/N)))
+
+with S = 7 in 2K and S = 9 in 8K, saturated to ±32767 on each component. A
+flat unit channel (every G at 4096) reads about 18,200 on tap 0 in both modes,
+which leaves 5 dB of headroom over a unit path. Tap t lies at a delay of
+t·Nu/(3N) = 2t/3 samples. ``o_ir_desc`` is the request's descriptor,
+held until the next request is read back.
+
+6.4 Schedule
+------------
+
+The schedule below holds at guard 1/32 with one window sample per 32 clocks
+(the tightest window rate) and a plain pre-pass. Clocks count from the last
+beat of window s + 1, where the estimator wrote its request during the
+carrier pass of symbol s.
+
+.. table:: Impulse-response schedule, clocks after the last window beat
+
+   ==============================================  ========  ========
+   Event                                           2K        8K
+   ==============================================  ========  ========
+   Symbol transform ends, inverse transform starts 6,218     28,758
+   First pre-pass bin                              6,225     28,765
+   First carrier                                   6,315     29,119
+   Inverse transform ends                          8,839     41,119
+   Read-back, first tap                            8,844     41,124
+   Read-back ends                                  10,892    49,316
+   Carrier pass ends                               60,843    247,231
+   Next window complete (32 clocks per sample)     67,584    270,336
+   Next window complete (8 MHz, 36 clocks)         76,032    304,128
+   ==============================================  ========  ========
+
+The inverse transform never delays a symbol transform, because the next
+symbol transform can start only once the carrier pass of this symbol has
+ended, and the inverse transform and its read-back end long before that. The
+widened pre-pass moves the first carrier to 7,756 (2K) and 34,784 (8K), still
+ahead of the read-back. The read-back falls in the carrier pass of symbol
+s + 1, in which the estimator writes no request, and ends before the
+estimator receives the first carrier of symbol s + 2. The estimator's request
+ends a few clocks after the last carrier of symbol s and therefore at least
+6,700 clocks (2K) and 23,000 clocks (8K) before window s + 1 completes.
+
+6.5 Memory ownership
+--------------------
+
+The memory has one owner at a time: the clear after reset, the request, the
+engine during the inverse transform, or the read-back. Two assertions check
+the rule that it is never written while transformed or read.
+
+.. table:: Impulse-response assertions
+
+   ======================  =================================================================
+   Assertion               Condition
+   ======================  =================================================================
+   a_request_when_free     A request beat arrives while the memory waits for, is in, or is
+                           read back from its transform
+   a_no_write_in_use       A request word is written while the memory is transformed or read
+   a_request_in_range      A request does not start at address 0
+   a_request_addr          A request address at or above N
+   a_symbol_first          A window completes while the engine is busy
+   ======================  =================================================================
+
+7. Symbol flow and overrun
 ==========================
 
 A buffer is handed to the transform when its window completes and the other
@@ -183,7 +290,7 @@ fills with the next window, and the next symbol that is emitted carries
 ``o_bin_desc`` changes only when a buffer is handed over, which is never
 during a read-out.
 
-7. Reset, flush and status
+8. Reset, flush and status
 ==========================
 
 ``i_rst_n`` low and ``i_flush`` high have the same effect. Both abandon the
@@ -192,11 +299,15 @@ and set the break flag for the next symbol. The buffer contents are left
 alone but are never read before they are written again. The unit accepts a
 first beat in the clock after reset or flush ends.
 
+Both also abandon a request, an inverse transform or a read-back, and clear
+the impulse-response memory, which takes 1,024 clocks. A request that starts
+during the clear is ignored.
+
 ``o_status.overrun_count`` counts dropped symbols since reset or flush, wraps
 at 2^32, and is read by the control unit as ``FFT_OVERRUN``. The unit reads no
 register field.
 
-8. Memories
+9. Memories
 ===========
 
 The memories are listed below.
@@ -207,11 +318,12 @@ The memories are listed below.
    Memory               Size                 Wrapper         Use
    ===================  ===================  ==============  ================================
    Symbol buffer 0, 1   4 x 2048 x 32 each   ``cdm_ram_sp``  Window fill, transform, read-out
+   Impulse response     4 x 1024 x 32        ``cdm_ram_sp``  Request, inverse transform, read-back
    Twiddle table        1025 x 32            constant table  cos and sin, first octant
    ===================  ===================  ==============  ================================
 
-9. Measured results
-===================
+10. Measured results
+====================
 
 The test ``fft_symbols`` drives 2K and 8K windows of random 64-QAM on all K
 carriers with boosted pilots, made by the inverse transform at the level of
@@ -245,3 +357,32 @@ order, first and last flags, the 32-clock carrier slot, the descriptor and
 ``seq_break`` of every symbol, and ``overrun_count`` before and after each
 flush are checked by the testbench. The test passes in the simulator and in
 Verilator.
+
+The test ``fft_ir`` runs the unit with the channel estimator on its
+impulse-response port, in 2K and then 8K at guard 1/32, with 16 windows at
+one sample per 32 clocks. The carrier pass feeds the estimator directly. The
+symbols carry random 64-QAM through two paths 6 dB apart, 0.9 of the guard
+apart. The testbench records every carrier, request beat and tap. The check
+recomputes each request from the recorded carriers with a floating-point
+time interpolation, compares the read-back with numpy's inverse FFT of that
+grid at the scale of section 6.3, and takes the schedule from the log. The
+assertions of section 6.5 are active, and the testbench also fails on a
+request beat during a transform or read-back, on a tap outside a carrier
+pass and on taps not 2 clocks apart.
+
+.. table:: Results of fft_ir
+
+   ===============================================  ===========  ==========  ===========
+   Figure                                           2K           8K          Limit
+   ===============================================  ===========  ==========  ===========
+   Requests and read-backs                          3            3           ≥ 3
+   SQNR of the read-back, worst                     63.7 dB      57.8 dB     ≥ 50 dB
+   Request against the model, worst                 0.94 LSB     0.94 LSB    1 LSB
+   Last window beat to first pre-pass bin, every    6,225        28,765      equal
+   symbol with and without an inverse transform
+   ===============================================  ===========  ==========  ===========
+
+The SQNR is held to 50 dB rather than the 60 dB of the symbol transform. The
+profile serves the extent measurement, whose lowest level is 1/256 of the
+peak tap power, and the rounding of N taps to integers at the scale of
+section 6.3 alone limits it to about 59 dB in 8K.

@@ -14,6 +14,11 @@ module cdm_chest
     input  desc_t                            i_cell_desc,
     input  logic          [PILOT_SEED_W-1:0] i_pilot_seed,
     input  logic          [             1:0] i_interp_set,
+    input  logic                             i_interp_force,
+    input  logic          [       THR_W-1:0] i_interp_thr0,
+    input  logic          [       THR_W-1:0] i_interp_thr1,
+    input  logic          [       THR_W-1:0] i_interp_thr2,
+    input  extent_t                          i_extent,
     input  cfg_req_t                         i_cfg_req,
     output cfg_rsp_t                         o_cfg_rsp,
     output pos_rd_req_t                      o_pos_cp_req,
@@ -23,6 +28,9 @@ module cdm_chest
     output logic                             o_est_valid,
     output est_beat_t                        o_est,
     output desc_t                            o_est_desc,
+    output logic                             o_ir_req_valid,
+    output ir_req_beat_t                     o_ir_req,
+    output desc_t                            o_ir_req_desc,
     output chest_status_t                    o_status
 );
 
@@ -54,6 +62,11 @@ module cdm_chest
       .i_cell_desc    (i_cell_desc),
       .i_pilot_seed   (i_pilot_seed),
       .i_interp_set   (i_interp_set),
+      .i_interp_force (i_interp_force),
+      .i_interp_thr0  (i_interp_thr0),
+      .i_interp_thr1  (i_interp_thr1),
+      .i_interp_thr2  (i_interp_thr2),
+      .i_extent       (i_extent),
       .o_pos_cp_req   (o_pos_cp_req),
       .i_pos_cp_data  (i_pos_cp_data),
       .o_pos_tps_req  (o_pos_tps_req),
@@ -71,6 +84,9 @@ module cdm_chest
       .o_grid         (grid),
       .o_sym_push     (sym_push),
       .o_sym_info     (sym_info),
+      .o_ir_req_valid (o_ir_req_valid),
+      .o_ir_req       (o_ir_req),
+      .o_ir_req_desc  (o_ir_req_desc),
       .o_est_valid    (history_full)
   );
 

@@ -81,6 +81,7 @@ module cdm_chest_freq
   // ---------------------------------------------------------------------------
   sym_info_t                sym_info_r;
   logic      [CENTRE_W-1:0] in_centre_r;
+  logic      [CENTRE_W-1:0] sym_centre;
   out_sym_t                 sym_push_entry;
   out_sym_t                 sym_head;
   logic                     sym_empty;
@@ -91,7 +92,7 @@ module cdm_chest_freq
     if (!i_rst_n || i_flush) begin
       in_centre_r <= '0;
     end else if (centre_valid) begin
-      in_centre_r <= centre;
+      in_centre_r <= sym_centre;
     end
   end
 
@@ -104,7 +105,8 @@ module cdm_chest_freq
   assign sym_push_entry.desc   = sym_info_r.desc;
   assign sym_push_entry.phase  = sym_info_r.phase;
   assign sym_push_entry.set    = sym_info_r.set;
-  assign sym_push_entry.back_centre = -centre;
+  assign sym_centre = sym_info_r.measured ? sym_info_r.centre : centre;
+  assign sym_push_entry.back_centre = -sym_centre;
 
   // verilator lint_off PINCONNECTEMPTY
   // The queue and FIFO counts and the rotators' angle outputs are not needed.

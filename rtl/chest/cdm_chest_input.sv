@@ -14,6 +14,11 @@ module cdm_chest_input
     input  desc_t                           i_cell_desc,
     input  logic         [PILOT_SEED_W-1:0] i_pilot_seed,
     input  logic         [       SET_W-1:0] i_interp_set,
+    input  logic                            i_interp_force,
+    input  logic         [       THR_W-1:0] i_interp_thr0,
+    input  logic         [       THR_W-1:0] i_interp_thr1,
+    input  logic         [       THR_W-1:0] i_interp_thr2,
+    input  extent_t                         i_extent,
     output pos_rd_req_t                     o_pos_cp_req,
     input  pos_rd_data_t                    i_pos_cp_data,
     output pos_rd_req_t                     o_pos_tps_req,
@@ -31,6 +36,9 @@ module cdm_chest_input
     output grid_beat_t                      o_grid,
     output logic                            o_sym_push,
     output sym_info_t                       o_sym_info,
+    output logic                            o_ir_req_valid,
+    output ir_req_beat_t                    o_ir_req,
+    output desc_t                           o_ir_req_desc,
     output logic                            o_est_valid
 );
 
@@ -58,6 +66,32 @@ module cdm_chest_input
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Coefficient set and centre from the measured extent
+  // ---------------------------------------------------------------------------
+  // The set is the number of thresholds that the span exceeds. The centre is
+  // the middle of the extent moved into the rotated frame by the window shift
+  // of the output symbol, as a fraction of Nu.
+  extent_t                  extent_r;
+  logic    [     SET_W-1:0] extent_set_r;
+  logic    [     SET_W-1:0] set_nxt;
+  logic    [FFT_ADDR_W-1:0] rotated_centre;
+  logic    [  CENTRE_W-1:0] centre_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      extent_r     <= '0;
+      extent_set_r <= '0;
+    end else begin
+      extent_r <= i_extent;
+      extent_set_r <= SET_W'(THR_W'(extent_r.span) > i_interp_thr0)
+                      + SET_W'(THR_W'(extent_r.span) > i_interp_thr1)
+                      + SET_W'(THR_W'(extent_r.span) > i_interp_thr2);
+    end
+  end
+
+  assign set_nxt = (i_interp_force || !extent_r.valid) ? i_interp_set : extent_set_r;
+
+  // ---------------------------------------------------------------------------
   // Symbol state
   // ---------------------------------------------------------------------------
   logic                      start;
@@ -76,6 +110,9 @@ module cdm_chest_input
   logic                      est_valid_nxt;
   mode_e                     mode_r;
   desc_t                     desc_hist_r     [DELAY_SLOTS];
+  logic                      request_r;
+  logic                      request_nxt;
+  desc_t                     request_desc_r;
   desc_t                     out_desc;
   logic  [              1:0] out_phase;
 
@@ -94,6 +131,13 @@ module cdm_chest_input
   end
 
   assign est_valid_nxt = classify_nxt && i_phase_ok && (class_count_nxt == CLASS_COUNT_W'(HISTORY_FULL));
+
+  // Every second symbol with a full history carries an impulse-response request
+  assign request_nxt = est_valid_nxt && (sym_count_r == 2'd3) && !request_r;
+
+  assign rotated_centre = FFT_ADDR_W'(extent_r.centre) + desc_hist_r[DELAY_SLOTS-1].win_shift;
+  assign centre_nxt = (i_cell_desc.mode == MODE_8K) ? CENTRE_W'(rotated_centre) << CENTRE_SHIFT_8K
+                                                    : CENTRE_W'(rotated_centre) << CENTRE_SHIFT_2K;
 
   // Output symbol t = s - 3 is stamped from its own descriptor
   assign out_phase = classify_nxt ? phase_nxt + 2'd1 : desc_hist_r[DELAY_SLOTS-1].sym_idx[1:0];
@@ -116,6 +160,7 @@ module cdm_chest_input
       phase_r       <= '0;
       class_count_r <= '0;
       est_valid_r   <= 1'b0;
+      request_r     <= 1'b0;
       mode_r        <= MODE_2K;
       o_sym_push    <= 1'b0;
       o_restart     <= 1'b0;
@@ -130,6 +175,7 @@ module cdm_chest_input
         phase_r       <= phase_nxt;
         class_count_r <= class_count_nxt;
         est_valid_r   <= est_valid_nxt && (sym_count_r == 2'd3);
+        request_r     <= request_nxt;
         mode_r        <= i_cell_desc.mode;
         o_sym_push    <= (sym_count_r == 2'd3);
       end
@@ -138,10 +184,16 @@ module cdm_chest_input
 
   always_ff @(posedge i_clk) begin
     if (start) begin
-      o_sym_info.desc  <= out_desc;
-      o_sym_info.phase <= out_phase;
-      o_sym_info.set   <= i_interp_set;
-      desc_hist_r[0]   <= i_cell_desc;
+      o_sym_info.desc               <= out_desc;
+      o_sym_info.phase              <= out_phase;
+      o_sym_info.set                <= set_nxt;
+      o_sym_info.measured           <= extent_r.valid;
+      o_sym_info.centre             <= centre_nxt;
+      desc_hist_r[0]                <= i_cell_desc;
+      request_desc_r                <= i_cell_desc;
+      request_desc_r.sym_idx        <= SYM_IDX_W'(phase_nxt);
+      request_desc_r.pilot_phase_ok <= 1'b1;
+      request_desc_r.est_valid      <= 1'b1;
       for (int index = 1; index < DELAY_SLOTS; index++) begin
         desc_hist_r[index] <= desc_hist_r[index-1];
       end
@@ -420,16 +472,17 @@ module cdm_chest_input
   // Latest pilot A at symbol s - r and previous B at s - r - 4, with
   // r = (phase - offset) mod 4. Output t = s - 3 takes (d A + (4 - d) B) / 4
   // with d = r + 1, kept with two fraction bits.
-  cplx_t                   latest_new;
-  cplx_t                   previous_new;
-  logic    [          1:0] distance;
-  logic                    valid4_r;
-  logic                    grid4_r;
-  logic    [CARRIER_W-1:0] carrier4_r;
-  grid_t                   term_a4_r;
-  grid_t                   term_b4_r;
-  energy_t                 energy_r     [PILOT_PERIOD];
-  logic    [ ENERGY_W-1:0] power_scaled;
+  cplx_t                      latest_new;
+  cplx_t                      previous_new;
+  logic    [             1:0] distance;
+  logic                       valid4_r;
+  logic                       grid4_r;
+  logic    [   CARRIER_W-1:0] carrier4_r;
+  logic    [GRID_INDEX_W-1:0] grid_index4_r;
+  grid_t                      term_a4_r;
+  grid_t                      term_b4_r;
+  energy_t                    energy_r      [PILOT_PERIOD];
+  logic    [    ENERGY_W-1:0] power_scaled;
 
   assign latest_new    = scattered3_r ? raw3_r : latest3_r;
   assign previous_new  = scattered3_r ? latest3_r : previous3_r;
@@ -462,12 +515,13 @@ module cdm_chest_input
 
   always_ff @(posedge i_clk) begin
     if (valid3_r) begin
-      grid4_r      <= grid3_r;
-      carrier4_r   <= carrier3_r;
-      term_a4_r.re <= times(latest_new.re, 3'(distance) + 3'd1);
-      term_a4_r.im <= times(latest_new.im, 3'(distance) + 3'd1);
-      term_b4_r.re <= times(previous_new.re, 3'd3 - 3'(distance));
-      term_b4_r.im <= times(previous_new.im, 3'd3 - 3'(distance));
+      grid4_r       <= grid3_r;
+      carrier4_r    <= carrier3_r;
+      grid_index4_r <= grid_index3_r;
+      term_a4_r.re  <= times(latest_new.re, 3'(distance) + 3'd1);
+      term_a4_r.im  <= times(latest_new.im, 3'(distance) + 3'd1);
+      term_b4_r.re  <= times(previous_new.re, 3'd3 - 3'(distance));
+      term_b4_r.im  <= times(previous_new.im, 3'd3 - 3'(distance));
     end
   end
 
@@ -505,13 +559,54 @@ module cdm_chest_input
     end
   end
 
+  logic [GRID_INDEX_W-1:0] grid_index5_r;
+
   always_ff @(posedge i_clk) begin
     if (valid4_r) begin
       o_grid.carrier  <= carrier4_r;
       o_grid.value.re <= est_valid_r ? term_a4_r.re + term_b4_r.re : '0;
       o_grid.value.im <= est_valid_r ? term_a4_r.im + term_b4_r.im : '0;
+      grid_index5_r   <= grid_index4_r;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: impulse-response request
+  // ---------------------------------------------------------------------------
+  // The grid value is rounded to an integer and saturated to +-32767, so the
+  // FFT can conjugate it. Address a holds grid value a.
+  logic [GRID_INDEX_W-1:0] grid_last;
+
+  function automatic sample_t round_grid(input logic signed [GRID_W-1:0] value);
+    if (value > GRID_W'(4 * (2 ** (SAMPLE_W - 1) - 1))) begin
+      return sample_t'(2 ** (SAMPLE_W - 1) - 1);
+    end else if (value < -GRID_W'(4 * (2 ** (SAMPLE_W - 1) - 1) + 2)) begin
+      return -sample_t'(2 ** (SAMPLE_W - 1) - 1);
+    end
+    return sample_t'((value + GRID_W'(2)) >>> H_FRAC_W);
+  endfunction
+
+  assign grid_last = (mode_r == MODE_8K) ? GRID_INDEX_W'(GRID_LAST_8K) : GRID_INDEX_W'(GRID_LAST_2K);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_ir_req_valid <= 1'b0;
+    end else begin
+      o_ir_req_valid <= o_grid_valid && request_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_grid_valid) begin
+      o_ir_req.first   <= (grid_index5_r == '0);
+      o_ir_req.last    <= (grid_index5_r == grid_last);
+      o_ir_req.addr    <= IR_ADDR_W'(grid_index5_r);
+      o_ir_req.data.re <= round_grid(o_grid.value.re);
+      o_ir_req.data.im <= round_grid(o_grid.value.im);
+    end
+  end
+
+  assign o_ir_req_desc = request_desc_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -16,7 +16,7 @@ package cdm_chest_pkg;
   localparam int unsigned GRID_LAST_8K  = (K_8K - 1) / PILOT_GRID;  // 2272
   localparam int unsigned GRID_INDEX_W  = 12;
   localparam int unsigned HISTORY_DEPTH = GRID_LAST_8K + 1;
-  localparam int unsigned HISTORY_FULL  = 8;                        // classified symbols
+  localparam int unsigned HISTORY_FULL  = 7;                        // classified symbols, t - 3 to t + 3
   localparam int unsigned ENERGY_W      = 30;
   localparam int unsigned ENERGY_SHIFT  = 12;
   localparam int unsigned METRIC_W      = ENERGY_W + 2;
@@ -44,10 +44,13 @@ package cdm_chest_pkg;
   localparam int unsigned COEF_W         = 16;
   localparam int unsigned COEF_FRAC_W    = 13;
   localparam int unsigned SET_W          = 2;
+  localparam int unsigned THR_W          = 13;                                    // set thresholds, samples
   localparam int unsigned SET_WORDS_LOG2 = 9;
   localparam int unsigned INTERP_WORDS   = (2 ** SET_W) * (2 ** SET_WORDS_LOG2);
   localparam int unsigned INTERP_ADDR_W  = SET_W + SET_WORDS_LOG2;
   localparam int unsigned CENTRE_W       = 16;                                    // fraction of Nu, 2^-16 per LSB
+  localparam int unsigned CENTRE_SHIFT_2K = 5;                                    // samples to fractions of Nu
+  localparam int unsigned CENTRE_SHIFT_8K = 3;
   localparam int unsigned ANGLE_W        = 16;
   localparam int unsigned ACC_W          = 24;
   localparam int unsigned GRID_BUF_DEPTH = 64;
@@ -81,9 +84,11 @@ package cdm_chest_pkg;
   } delay_entry_t;
 
   typedef struct packed {
-    desc_t            desc;
-    logic [1:0]       phase;
-    logic [SET_W-1:0] set;
+    desc_t               desc;
+    logic [1:0]          phase;
+    logic [SET_W-1:0]    set;
+    logic                measured;  // centre from the measured extent
+    logic [CENTRE_W-1:0] centre;
   } sym_info_t;
 
   typedef struct packed {

@@ -15,9 +15,15 @@ module cdm_fft
     input  logic         i_int_search,
     output pos_rd_req_t  o_pos_req,
     input  pos_rd_data_t i_pos_data,
+    input  logic         i_ir_req_valid,
+    input  ir_req_beat_t i_ir_req,
+    input  desc_t        i_ir_req_desc,
     output logic         o_bin_valid,
     output bin_beat_t    o_bin,
     output desc_t        o_bin_desc,
+    output logic         o_ir_valid,
+    output ir_beat_t     o_ir,
+    output desc_t        o_ir_desc,
     output fft_status_t  o_status
 );
 
@@ -113,6 +119,8 @@ module cdm_fft
   logic  [COUNT_W-1:0] overrun_count_r;
   logic                engine_busy;
   logic                engine_done;
+  logic                symbol_done;
+  logic                ir_transform;
   logic  [  EXP_W-1:0] engine_exponent;
   logic                readout_done;
 
@@ -161,19 +169,31 @@ module cdm_fft
   // ---------------------------------------------------------------------------
   // Transform engine
   // ---------------------------------------------------------------------------
+  // The inverse transform of a request starts in the clock a symbol transform
+  // ends, and always ends before that symbol's carrier pass does, so the next
+  // hand-over always finds the engine free.
   logic       [ BANKS-1:0] engine_en;
   logic       [ BANKS-1:0] engine_we;
   bank_addr_t              engine_addr  [BANKS];
   logic       [WORD_W-1:0] engine_wdata [BANKS];
+  logic       [WORD_W-1:0] engine_rdata [BANKS];
   logic       [WORD_W-1:0] process_rdata[BANKS];
+  logic       [WORD_W-1:0] ir_rdata     [BANKS];
+  logic                    ir_start;
+  mode_e                   ir_mode;
+  mag_t                    ir_input_max;
+
+  assign symbol_done  = engine_done && !ir_transform;
+  assign engine_rdata = ir_transform ? ir_rdata : process_rdata;
 
   cdm_fft_engine u_engine (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
-      .i_start    (hand_over),
-      .i_mode     (fill_mode_r),
-      .i_input_max(window_max),
+      .i_start    (hand_over || ir_start),
+      .i_half     (ir_start),
+      .i_mode     (ir_start ? ir_mode : fill_mode_r),
+      .i_input_max(ir_start ? ir_input_max : window_max),
       .o_busy     (engine_busy),
       .o_done     (engine_done),
       .o_exponent (engine_exponent),
@@ -181,7 +201,34 @@ module cdm_fft
       .o_ram_we   (engine_we),
       .o_ram_addr (engine_addr),
       .o_ram_wdata(engine_wdata),
-      .i_ram_rdata(process_rdata)
+      .i_ram_rdata(engine_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Impulse-response memory
+  // ---------------------------------------------------------------------------
+  cdm_fft_ir u_ir (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_req_valid   (i_ir_req_valid),
+      .i_req         (i_ir_req),
+      .i_req_desc    (i_ir_req_desc),
+      .i_symbol_done (symbol_done),
+      .o_start       (ir_start),
+      .o_mode        (ir_mode),
+      .o_input_max   (ir_input_max),
+      .o_transform   (ir_transform),
+      .i_done        (engine_done && ir_transform),
+      .i_exponent    (engine_exponent),
+      .i_engine_en   (engine_en),
+      .i_engine_we   (engine_we),
+      .i_engine_addr (engine_addr),
+      .i_engine_wdata(engine_wdata),
+      .o_engine_rdata(ir_rdata),
+      .o_ir_valid    (o_ir_valid),
+      .o_ir          (o_ir),
+      .o_ir_desc     (o_ir_desc)
   );
 
   // ---------------------------------------------------------------------------
@@ -195,7 +242,7 @@ module cdm_fft
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_start     (engine_done),
+      .i_start     (symbol_done),
       .i_mode      (process_desc_r.mode),
       .i_exponent  (engine_exponent),
       .i_int_search(i_int_search),
@@ -232,9 +279,9 @@ module cdm_fft
           ram_addr  = addr_of(write_pos_r);
           ram_wdata = write_data_r;
         end else begin
-          ram_en    = engine_en[bank] || readout_en[bank];
-          ram_we    = engine_we[bank];
-          ram_addr  = engine_en[bank] ? engine_addr[bank] : readout_addr[bank];
+          ram_en    = (engine_en[bank] && !ir_transform) || readout_en[bank];
+          ram_we    = engine_we[bank] && !ir_transform;
+          ram_addr  = (engine_en[bank] && !ir_transform) ? engine_addr[bank] : readout_addr[bank];
           ram_wdata = engine_wdata[bank];
         end
       end
@@ -268,15 +315,23 @@ module cdm_fft
   else $error("cdm_fft: fill and transform share a buffer");
 
   property p_engine_readout_apart;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) !(engine_busy && readout_busy);
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    !(engine_busy && !ir_transform && readout_busy);
   endproperty
   a_engine_readout_apart :
   assert property (p_engine_readout_apart)
   else $error("cdm_fft: transform and read-out overlap");
 
+  property p_symbol_first;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) hand_over |-> !engine_busy;
+  endproperty
+  a_symbol_first :
+  assert property (p_symbol_first)
+  else $error("cdm_fft: symbol transform delayed by the inverse transform");
+
   property p_process_owner;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (engine_busy || readout_busy) |-> process_busy_r;
+    ((engine_busy && !ir_transform) || readout_busy) |-> process_busy_r;
   endproperty
   a_process_owner :
   assert property (p_process_owner)

@@ -10,6 +10,7 @@ module cdm_fft_engine
     input  logic                    i_rst_n,
     input  logic                    i_flush,
     input  logic                    i_start,
+    input  logic                    i_half,
     input  mode_e                   i_mode,
     input  mag_t                    i_input_max,
     output logic                    o_busy,
@@ -38,6 +39,7 @@ module cdm_fft_engine
   engine_state_e               state_r;
   engine_state_e               state_nxt;
   mode_e                       mode_r;
+  logic                        half_r;
   logic          [STAGE_W-1:0] stage_r;
   logic          [STAGE_W-1:0] stage_nxt;
   logic          [GROUP_W-1:0] group_r;
@@ -59,8 +61,19 @@ module cdm_fft_engine
   mag_t                        stage_max_r;
 
   assign issue = (state_r == ENGINE_ISSUE) && !issue_phase_r;
-  assign last_group = (mode_r == MODE_8K) ? (group_r == GROUP_W'(NU_8K / 4 - 1))
-                                          : (group_r == GROUP_W'(NU_2K / 4 - 1));
+
+  // A half-size transform skips the radix-2 stage and covers the positions
+  // with the top bit clear, which form a DFT of Nu/2 points on their own.
+  always_comb begin
+    if (half_r) begin
+      last_group = (mode_r == MODE_8K) ? (group_r == GROUP_W'(NU_8K / 8 - 1))
+                                       : (group_r == GROUP_W'(NU_2K / 8 - 1));
+    end else begin
+      last_group = (mode_r == MODE_8K) ? (group_r == GROUP_W'(NU_8K / 4 - 1))
+                                       : (group_r == GROUP_W'(NU_2K / 4 - 1));
+    end
+  end
+
   assign last_stage = (mode_r == MODE_8K) ? (stage_r == STAGE_W'(LAST_STAGE_8K))
                                           : (stage_r == STAGE_W'(LAST_STAGE_2K));
   assign radix2 = (stage_r == '0);
@@ -79,11 +92,11 @@ module cdm_fft_engine
       ENGINE_IDLE: begin
         if (i_start) begin
           state_nxt       = ENGINE_ISSUE;
-          stage_nxt       = '0;
+          stage_nxt       = i_half ? STAGE_W'(1) : '0;
           group_nxt       = '0;
           issue_phase_nxt = 1'b0;
-          shift_nxt       = block_shift(i_input_max, 1'b1);
-          exponent_nxt    = EXP_W'(block_shift(i_input_max, 1'b1));
+          shift_nxt       = block_shift(i_input_max, !i_half);
+          exponent_nxt    = EXP_W'(block_shift(i_input_max, !i_half));
         end
       end
 
@@ -123,6 +136,7 @@ module cdm_fft_engine
     if (!i_rst_n || i_flush) begin
       state_r       <= ENGINE_IDLE;
       mode_r        <= MODE_2K;
+      half_r        <= 1'b0;
       stage_r       <= '0;
       group_r       <= '0;
       issue_phase_r <= 1'b0;
@@ -133,6 +147,7 @@ module cdm_fft_engine
     end else begin
       if (i_start && (state_r == ENGINE_IDLE)) begin
         mode_r <= i_mode;
+        half_r <= i_half;
       end
       state_r       <= state_nxt;
       stage_r       <= stage_nxt;

@@ -33,6 +33,19 @@ package cdm_fft_pkg;
   localparam int unsigned SCALE_SHIFT_2K = 5;
   localparam int unsigned SCALE_SHIFT_8K = 6;
 
+  // Impulse response, tap = inverse DFT * 2^-S over Nu/2 points
+  localparam int unsigned IR_SHIFT_2K = 7;
+  localparam int unsigned IR_SHIFT_8K = 9;
+  localparam int unsigned IR_BANK_DEPTH = 1024;
+  localparam int unsigned IR_BANK_ADDR_W = 10;
+
+  // Output rescaling
+  localparam int unsigned SCALE_W = 6;
+  localparam int unsigned WIDE_W = 2 * SAMPLE_W;
+  localparam int unsigned NARROW_W = SAMPLE_W + 2;
+  localparam int unsigned RIGHT_W = 4;
+  localparam int unsigned LEFT_W = 5;
+
   // ---------------------------------------------------------------------------
   // Datapath widths
   // ---------------------------------------------------------------------------
@@ -145,6 +158,31 @@ package cdm_fft_pkg;
       return SHIFT_W'(2);
     end
     return SHIFT_W'(3);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fixed-scale output
+  // ---------------------------------------------------------------------------
+  // The shift, its direction and the rounding constant are decoded once per
+  // transform, so the read clock holds only a short add and the shifter.
+  function automatic logic signed [WIDE_W-1:0] rescale(
+      input sample_t value, input logic right, input logic [RIGHT_W-1:0] right_shift,
+      input logic [LEFT_W-1:0] left_shift, input logic signed [NARROW_W-1:0] round);
+    logic signed [NARROW_W-1:0] rounded;
+    if (right) begin
+      rounded = NARROW_W'(value) + round;
+      return WIDE_W'(rounded >>> right_shift);
+    end
+    return WIDE_W'(value) <<< left_shift;
+  endfunction
+
+  function automatic sample_t saturate(input logic signed [WIDE_W-1:0] value);
+    if (value > WIDE_W'(SAT_MAX)) begin
+      return sample_t'(SAT_MAX);
+    end else if (value < -WIDE_W'(SAT_MAX)) begin
+      return sample_t'(-SAT_MAX);
+    end
+    return sample_t'(value);
   endfunction
 
   // ---------------------------------------------------------------------------

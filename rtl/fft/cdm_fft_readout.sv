@@ -28,11 +28,6 @@ module cdm_fft_readout
   localparam int unsigned HALF_8K = (K_8K - 1) / 2;
   localparam int unsigned SLOT_W = $clog2(CARRIER_SLOT);
   localparam int unsigned OFFSET_W = 5;
-  localparam int unsigned SCALE_W = 6;
-  localparam int unsigned WIDE_W = 2 * SAMPLE_W;
-  localparam int unsigned NARROW_W = SAMPLE_W + 2;
-  localparam int unsigned RIGHT_W = 3;
-  localparam int unsigned LEFT_W = 5;
 
   typedef enum logic [1:0] {
     READ_IDLE,
@@ -250,28 +245,6 @@ module cdm_fft_readout
   logic signed [WIDE_W-1:0] wide_im_r;
   logic                     bin_valid_r;
   bin_beat_t                bin_r;
-
-  // The shift, its direction and the rounding constant are decoded once per
-  // symbol, so the read clock holds only a short add and the shifter.
-  function automatic logic signed [WIDE_W-1:0] rescale(
-      input sample_t value, input logic right, input logic [RIGHT_W-1:0] right_shift,
-      input logic [LEFT_W-1:0] left_shift, input logic signed [NARROW_W-1:0] round);
-    logic signed [NARROW_W-1:0] rounded;
-    if (right) begin
-      rounded = NARROW_W'(value) + round;
-      return WIDE_W'(rounded >>> right_shift);
-    end
-    return WIDE_W'(value) <<< left_shift;
-  endfunction
-
-  function automatic sample_t saturate(input logic signed [WIDE_W-1:0] value);
-    if (value > WIDE_W'(SAT_MAX)) begin
-      return sample_t'(SAT_MAX);
-    end else if (value < -WIDE_W'(SAT_MAX)) begin
-      return sample_t'(-SAT_MAX);
-    end
-    return sample_t'(value);
-  endfunction
 
   assign stored = cplx_t'(i_ram_rdata[data_bank_r]);
 

@@ -13,7 +13,7 @@ import chest_model as model  # noqa: E402
 
 QUANT_LIMIT_DB = -60.0       # storage quantization in the channel estimator
 INTERP_LIMIT_DB = -50.0      # frequency interpolation inside the extent
-FIRST_VALID = 8              # 4 symbols to decide, then 8 classified symbols
+FIRST_VALID = 7              # 4 symbols to decide, then 7 classified symbols
 FIRST_PHASE_OK = 1           # output t = s - 3 after the decision at the end of s = 3
 
 

@@ -16,6 +16,9 @@ GUARD_CODE = {32: 0, 16: 1, 8: 2, 4: 3}
 
 CELL_DATA, CELL_SCATTERED, CELL_CONTINUAL, CELL_TPS = 0, 1, 2, 3
 
+# Output t needs pilots from t - 3 to t + 3, all classified
+HISTORY_FULL = 7
+
 TAPS = 16
 SET_WORDS = 512
 PAIRS = TAPS // 2
@@ -143,9 +146,9 @@ def expected_flags(energy, breaks):
             count = 0
         classify = decided
         phase_now = (phase + 1) % 4
-        count = min(count + 1, 8) if classify else 0
+        count = min(count + 1, HISTORY_FULL) if classify else 0
         if s >= 3:
-            flags.append((classify and ok, classify and ok and count == 8,
+            flags.append((classify and ok, classify and ok and count == HISTORY_FULL,
                           (phase_now + 1) % 4 if classify else None))
         history = [energy[s]] + history[:3]
         if len(history) == 4:
@@ -209,12 +212,16 @@ def estimate(cells, mode, first_phase, signs, taps, centre, outputs):
 # Files for the testbench
 # -----------------------------------------------------------------------------
 def write_stimulus(outdir, index, mode, guard, cells, interp_set_index, cp, tps, seed, words,
-                   seq_start=0, abort_cells=0, break_at=0):
+                   seq_start=0, abort_cells=0, break_at=0, force=0, thresholds=(0, 0, 0),
+                   extent=None, win_shift=0):
+    """extent: None for no measurement, else (centre, span) in samples."""
     symbols, count = cells.shape
+    valid, centre, span = (0, 0, 0) if extent is None else (1, extent[0], extent[1])
     with open(os.path.join(outdir, "config.txt"), "a") as handle:
         handle.write(f"{1 if mode == '8k' else 0} {GUARD_CODE[guard]} {symbols} {count} "
                      f"{interp_set_index} {seed} {len(cp)} {len(tps)} {seq_start} {abort_cells} "
-                     f"{break_at}\n")
+                     f"{break_at} {force} {thresholds[0]} {thresholds[1]} {thresholds[2]} "
+                     f"{valid} {centre} {span} {win_shift}\n")
     with open(os.path.join(outdir, f"cells_{index}.hex"), "w") as handle:
         for symbol in range(symbols):
             for carrier in range(count):

@@ -32,6 +32,12 @@ module tb;
   int                               seq_start;
   int                               abort_cells;
   int                               break_at;
+  int                               force_set;
+  int                               thresholds          [         3];
+  int                               extent_valid;
+  int                               extent_centre;
+  int                               extent_span;
+  int                               win_shift;
   logic          [            31:0] cells               [ MAX_CELLS];
   logic          [            15:0] cp_list             [       256];
   logic          [            15:0] tps_list            [       256];
@@ -50,6 +56,12 @@ module tb;
   desc_t                            cell_desc;
   logic          [PILOT_SEED_W-1:0] pilot_seed;
   logic          [             1:0] interp_set;
+  logic                             interp_force;
+  logic          [            12:0] interp_thr          [         3];
+  extent_t                          extent;
+  logic                             ir_req_valid;
+  ir_req_beat_t                     ir_req;
+  desc_t                            ir_req_desc;
   cfg_req_t                         cfg_req;
   cfg_rsp_t                         cfg_rsp;
   pos_rd_req_t                      pos_cp_req;
@@ -70,6 +82,11 @@ module tb;
       .i_cell_desc   (cell_desc),
       .i_pilot_seed  (pilot_seed),
       .i_interp_set  (interp_set),
+      .i_interp_force(interp_force),
+      .i_interp_thr0 (interp_thr[0]),
+      .i_interp_thr1 (interp_thr[1]),
+      .i_interp_thr2 (interp_thr[2]),
+      .i_extent      (extent),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (cfg_rsp),
       .o_pos_cp_req  (pos_cp_req),
@@ -79,6 +96,9 @@ module tb;
       .o_est_valid   (est_valid),
       .o_est         (est),
       .o_est_desc    (est_desc),
+      .o_ir_req_valid(ir_req_valid),
+      .o_ir_req      (ir_req),
+      .o_ir_req_desc (ir_req_desc),
       .o_status      (status)
   );
 
@@ -245,6 +265,28 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Impulse-response requests
+  // ---------------------------------------------------------------------------
+  int req_file = 0;
+  int request_errors = 0;
+  int last_req_cycle = -1000;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && ir_req_valid) begin
+      if (cycle - last_req_cycle < CARRIER_SLOT) begin
+        $error("request beats %0d clocks apart", cycle - last_req_cycle);
+        request_errors <= request_errors + 1;
+      end
+      last_req_cycle <= cycle;
+      if (req_file != 0) begin
+        $fwrite(req_file, "R %0d %0d %0d %0d %0d %0d %0d\n", ir_req_desc.seq, ir_req.addr,
+                int'(ir_req.data.re), int'(ir_req.data.im), ir_req.first, ir_req.last,
+                ir_req_desc.sym_idx);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Cell stream
   // ---------------------------------------------------------------------------
   task automatic send_cells();
@@ -267,7 +309,7 @@ module tb;
         cell_desc.pilot_phase_ok <= 1'b0;
         cell_desc.seq            <= SEQ_W'(seq_start + symbol);
         cell_desc.seq_break      <= (symbol == 0) || (symbol == break_at);
-        cell_desc.win_shift      <= '0;
+        cell_desc.win_shift      <= FFT_ADDR_W'(win_shift);
         cell_desc.est_valid      <= 1'b0;
         @(posedge clk);
         cell_valid <= 1'b0;
@@ -283,7 +325,7 @@ module tb;
     int scenario = 0;
     while ($fscanf(
         config_file,
-        "%d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         mode_8k,
         guard,
         symbols,
@@ -294,16 +336,32 @@ module tb;
         tps_count,
         seq_start,
         abort_cells,
-        break_at
-    ) == 11) begin
+        break_at,
+        force_set,
+        thresholds[0],
+        thresholds[1],
+        thresholds[2],
+        extent_valid,
+        extent_centre,
+        extent_span,
+        win_shift
+    ) == 19) begin
       int status_file;
       int symbols_before = out_symbols;
       $readmemh($sformatf("%s/cells_%0d.hex", outdir, scenario), cells, 0, symbols * carriers - 1);
       $readmemh($sformatf("%s/cp_%0d.hex", outdir, scenario), cp_list, 0, cp_count - 1);
       $readmemh($sformatf("%s/tps_%0d.hex", outdir, scenario), tps_list, 0, tps_count - 1);
-      est_file   = $fopen($sformatf("%s/est_%0d.txt", outdir, scenario), "w");
+      est_file = $fopen($sformatf("%s/est_%0d.txt", outdir, scenario), "w");
+      req_file = $fopen($sformatf("%s/req_%0d.txt", outdir, scenario), "w");
       pilot_seed = PILOT_SEED_W'(seed);
       interp_set = 2'(set_index);
+      interp_force = 1'(force_set);
+      for (int index = 0; index < 3; index++) begin
+        interp_thr[index] = 13'(thresholds[index]);
+      end
+      extent.valid  = 1'(extent_valid);
+      extent.centre = (FFT_ADDR_W + 1)'(extent_centre);
+      extent.span   = FFT_ADDR_W'(extent_span);
 
       // an aborted scenario is cut by a flush in mid-symbol
       send_cells();
@@ -311,6 +369,8 @@ module tb;
         repeat (DRAIN) @(posedge clk);
       end
       $fclose(est_file);
+      $fclose(req_file);
+      req_file = 0;
 
       status_file = $fopen($sformatf("%s/status_%0d.txt", outdir, scenario), "w");
       $fwrite(status_file, "%0d %0d %0d %0d %0d %0d\n", status.pilot_phase_ok,
@@ -356,6 +416,9 @@ module tb;
     cell_desc  = '0;
     pilot_seed = '0;
     interp_set = '0;
+    interp_force = 1'b0;
+    interp_thr = '{default: '0};
+    extent = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -370,7 +433,7 @@ module tb;
       $error("bus waited %0d clocks", bus_worst_wait);
       errors++;
     end
-    if (errors == 0 && monitor_errors == 0 && protocol_errors == 0) begin
+    if (errors == 0 && monitor_errors == 0 && protocol_errors == 0 && request_errors == 0) begin
       $display("TEST PASSED");
     end
     $finish;

@@ -34,19 +34,25 @@ module tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   cdm_fft u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_flush     (flush),
-      .i_win_valid (win_valid),
-      .i_win       (win),
-      .i_win_desc  (win_desc),
-      .i_int_search(int_search),
-      .o_pos_req   (pos_req),
-      .i_pos_data  (pos_data),
-      .o_bin_valid (bin_valid),
-      .o_bin       (bin),
-      .o_bin_desc  (bin_desc),
-      .o_status    (status)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (flush),
+      .i_win_valid   (win_valid),
+      .i_win         (win),
+      .i_win_desc    (win_desc),
+      .i_int_search  (int_search),
+      .o_pos_req     (pos_req),
+      .i_pos_data    (pos_data),
+      .i_ir_req_valid(1'b0),
+      .i_ir_req      ('0),
+      .i_ir_req_desc ('0),
+      .o_bin_valid   (bin_valid),
+      .o_bin         (bin),
+      .o_bin_desc    (bin_desc),
+      .o_ir_valid    (),
+      .o_ir          (),
+      .o_ir_desc     (),
+      .o_status      (status)
   );
 
   // ---------------------------------------------------------------------------

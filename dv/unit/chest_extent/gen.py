@@ -1,0 +1,61 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : coefficient set and centre from the measured extent
+# =============================================================================
+
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "chest_echo"))
+import chest_model as model  # noqa: E402
+
+MODE = "2k"
+GUARD = 4
+SYMBOLS = 14
+FIRST_PHASE = 2
+WIN_SHIFT = 300
+# 0 dB echo at 0.9 of the guard, centred on Ng/2 of the window frame
+GAINS = (1.0, np.exp(1.0j))
+
+# name, interp_set, force, thresholds, extent measured
+SCENARIOS = (
+    ("centred", 0, 0, (500, 600, 700), True),
+    ("unmeasured", 0, 0, (500, 600, 700), False),
+    ("set1", 0, 0, (100, 8191, 8191), True),
+    ("set2", 0, 0, (100, 200, 8191), True),
+    ("set3", 0, 0, (100, 200, 300), True),
+    ("forced", 1, 1, (100, 200, 300), True),
+)
+
+
+def main():
+    outdir = sys.argv[1]
+    model.start_scenarios(outdir)
+    rng = np.random.default_rng(23)
+    words = model.load_interp()
+    guard_len = model.NU[MODE] // GUARD
+    paths = model.echo_paths(MODE, GUARD, 0.9, GAINS)
+    span = int(round(paths[-1][1] - paths[0][1]))
+    centre = int(round((paths[0][1] + paths[-1][1]) / 2))
+    # the estimator sees the rotated frame, the window frame moved by W
+    rotated = [(gain, delay + WIN_SHIFT) for gain, delay in paths]
+    response = model.channel(MODE, rotated)
+    cp, tps, seed = model.load_lists(MODE)
+    for index, (name, set_index, force, thresholds, measured) in enumerate(SCENARIOS):
+        cells, types, _ = model.transmit(rng, MODE, SYMBOLS, FIRST_PHASE, response, cp, tps, seed)
+        extent = (centre, span) if measured else None
+        model.write_stimulus(outdir, index, MODE, GUARD, cells, set_index, cp, tps, seed, words,
+                             seq_start=40 * index, force=force, thresholds=thresholds,
+                             extent=extent, win_shift=WIN_SHIFT)
+        np.savez(os.path.join(outdir, f"expected_{index}.npz"), name=name, response=response,
+                 types=types, first_phase=FIRST_PHASE, symbols=SYMBOLS, cells=cells, mode=MODE,
+                 guard=GUARD, guard_len=guard_len, set_index=set_index, force=force,
+                 thresholds=np.array(thresholds), measured=measured, centre=centre, span=span,
+                 win_shift=WIN_SHIFT, seq_start=40 * index)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,20 @@
+rtl/cdm_pkg.sv
+rtl/common/cdm_ram_sp.sv
+rtl/common/cdm_ram_1r1w.sv
+rtl/common/cdm_fifo.sv
+rtl/common/cdm_cordic.sv
+rtl/fft/cdm_fft_pkg.sv
+rtl/fft/cdm_fft_twiddle_rom.sv
+rtl/fft/cdm_fft_twiddle.sv
+rtl/fft/cdm_fft_butterfly.sv
+rtl/fft/cdm_fft_engine.sv
+rtl/fft/cdm_fft_readout.sv
+rtl/fft/cdm_fft_ir.sv
+rtl/fft/cdm_fft.sv
+rtl/chest/cdm_chest_pkg.sv
+rtl/chest/cdm_chest_coef.sv
+rtl/chest/cdm_chest_phase.sv
+rtl/chest/cdm_chest_input.sv
+rtl/chest/cdm_chest_freq.sv
+rtl/chest/cdm_chest.sv
+dv/unit/fft_ir/tb.sv
