@@ -48,6 +48,7 @@ rtl/eqm/cdm_eqm_pkg.sv
 rtl/eqm/cdm_eqm_csi.sv
 rtl/eqm/cdm_eqm_hold.sv
 rtl/eqm/cdm_eqm.sv
+-f rtl/tps/files.f
 rtl/sdm/cdm_sdm_pkg.sv
 rtl/sdm/cdm_sdm_tables.sv
 rtl/sdm/cdm_sdm_symbol.sv

@@ -41,7 +41,7 @@ module cdm_demod
   // ---------------------------------------------------------------------------
   // Control nets
   // ---------------------------------------------------------------------------
-  // The TPS sync word waits for the TPS decoder, which is not in this release
+  // Tracking and measurement fields wait for their units
   // verilator lint_off UNUSEDSIGNAL
   cfg_t                            cfg;
   // verilator lint_on UNUSEDSIGNAL
@@ -74,7 +74,6 @@ module cdm_demod
   logic                            capture_start;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign tps_status  = '0;  // until cdm_tps drives it
   assign trk_status  = '0;  // until cdm_trk drives it
   assign meas_status = '0;  // until cdm_eqm drives it
   assign eqm_cfg_rsp = '0;  // until cdm_eqm answers on the configuration bus
@@ -105,11 +104,13 @@ module cdm_demod
   logic                            dec_valid;
   bit_beat_t                       dec;
 
-  // TPS cells wait for the TPS decoder, which is not in this release
-  // verilator lint_off UNUSEDSIGNAL
   logic                            tps_valid;
   tps_beat_t                       tps;
   desc_t                           tps_desc;
+
+  // The frame reference waits for the equalizer's descriptor stamping
+  // verilator lint_off UNUSEDSIGNAL
+  frame_ref_t                      frame_ref;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -314,6 +315,21 @@ module cdm_demod
       .o_tps_valid(tps_valid),
       .o_tps      (tps),
       .o_tps_desc (tps_desc)
+  );
+
+  cdm_tps u_tps (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (datapath_flush),
+      .i_tps_valid        (tps_valid),
+      .i_tps              (tps),
+      .i_tps_desc         (tps_desc),
+      .i_tps_sync_word    (cfg.tps_sync_word),
+      .i_tps_confirm      (cfg.tps_confirm),
+      .i_tps_miss         (cfg.tps_miss),
+      .i_tps_frame_num_pos(cfg.tps_frame_num_pos),
+      .o_frame_ref        (frame_ref),
+      .o_status           (tps_status)
   );
 
   // ---------------------------------------------------------------------------

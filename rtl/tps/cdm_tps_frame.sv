@@ -72,8 +72,7 @@ module cdm_tps_frame
 
   always_ff @(posedge i_clk) begin
     if (step_r == STEP_IDLE && i_symbol_valid) begin
-      symbol_r      <= i_symbol;
-      symbol_r.step <= '0;
+      symbol_r <= i_symbol;
     end
   end
 
@@ -219,8 +218,10 @@ module cdm_tps_frame
   // Frame number s(p) s(p+1), s(p) first, from bits s1 to s67
   always_comb begin
     number = '0;
-    if (i_frame_num_pos != '0 && 32'(i_frame_num_pos) < TPS_BITS) begin
-      number = {bits_new[i_frame_num_pos-1'b1], bits_new[i_frame_num_pos]};
+    for (int p = 1; p < TPS_BITS; p++) begin
+      if (32'(i_frame_num_pos) == p) begin
+        number = {bits_new[p-1], bits_new[p]};
+      end
     end
   end
 
