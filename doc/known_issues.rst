@@ -26,8 +26,9 @@ is empty.
    Channel impulse response transform          The FFT has no impulse-response memory (R2, and the profile
                                                part of R3).
    Delay-spread measurement                    The interpolator set is chosen by ``CHEST_CFG.interp_set``.
-   TPS and frame sync (``cdm_tps``)            TPS cells stop at the top level. ``sym_idx`` stays modulo 4
-                                               and ``frame_sync`` stays low.
+   Frame index on the data cells               ``cdm_tps`` drives the frame reference, but the equalizer
+                                               does not read it yet, so ``sym_idx`` on the data cells stays
+                                               modulo 4 and the descriptor's ``frame_sync`` stays low.
    MER, noise variance and capture             No MER readout (R8, second review S3) and no capture buffer.
                                                Their APB windows answer PSLVERR.
    ==========================================  ==============================================================

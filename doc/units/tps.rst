@@ -213,12 +213,15 @@ modulation of its own: random payload bits, the sync word and its inverse on
 alternate frames, frame numbers 0 to 3 at the programmed position, a random
 reference bit per carrier, a complex gain per carrier from 0.4 to 1.5 with a
 random phase, a common phase drift of 0.04 rad per symbol and Gaussian noise
-of 0.3 RMS per component against a unit cell. It runs a 2K segment (sync
-confirm 2, miss 2, frame number at s23) that ends with three frames of a
-foreign sync word, then a flush and an 8K segment (confirm 3, miss 3, frame
-number at s40). Each segment loses one symbol, the next carrying
-``seq_break``, the 2K segment has one symbol one cell short, and 34 symbols
-carry a wrong pilot phase. The cells are 32 to 40 clocks apart.
+of 0.3 RMS per component against a unit cell. It runs three segments. A 2K
+segment (sync confirm 2, miss 2, frame number at s23) ends with three frames
+of a foreign sync word. A flush in the middle of its last symbol starts an 8K
+segment (confirm 3, miss 3, frame number at s40), and a reset in the middle
+of that segment's last symbol starts a short 2K segment (confirm 1, miss 1,
+frame number at s60) whose first cell comes in the first clock after the
+reset. Each segment loses one symbol, the next carrying ``seq_break``, the
+first 2K segment has one symbol one cell short, and 34 symbols carry a wrong
+pilot phase. The cells are 32 to 40 clocks apart.
 
 The check compares every latched frame's 67 bits and frame number with the
 transmitted ones, requires exactly the whole frames that end in frame sync to
@@ -232,8 +235,8 @@ a model of the rules of section 4.
    ================  ===========================================  ==================================
    Test              Figure                                       Result (seed 1)
    ================  ===========================================  ==================================
-   ``tps_frames``    Frames latched, bits and numbers equal to    9 of 9 (6 in 2K, 3 in 8K)
+   ``tps_frames``    Frames latched, bits and numbers equal to    10 of 10 (6 and 2 in 2K, 2 in 8K)
                      the transmitted ones
-   ``tps_frames``    Frame sync rise and fall against the model   Same symbol, 3 edges of 3
+   ``tps_frames``    Frame sync rise and fall against the model   Same symbol, 4 edges of 4
    ``tps_frames``    Symbols with a wrong pilot phase flagged     34 of 34
    ================  ===========================================  ==================================

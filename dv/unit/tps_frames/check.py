@@ -33,6 +33,9 @@ def model_segment(segment):
     latched = []
     for symbol in segment["symbols"]:
         frame, index = symbol["frame"], symbol["index"]
+        if not symbol["closes"]:
+            sync_after.append(state == "held")
+            continue
         decided = (previous is not None and symbol["whole"] and previous["whole"]
                    and not symbol["seq_break"]
                    and symbol["seq"] == (previous["seq"] + 1) % 256)
@@ -114,6 +117,8 @@ def main():
 
         # Frame reference and pilot-phase comparison on every symbol in sync
         for row, symbol in zip(rows, segment["symbols"]):
+            if not symbol["closes"]:
+                continue
             if not row[1]:
                 if row[4]:
                     print(f"symbol {row[0]}: phase_mismatch without frame sync")
@@ -139,7 +144,8 @@ def main():
         whole_frames = set()
         for frame in range(len(segment["frames"])):
             members = [s for s in segment["symbols"] if s["frame"] == frame]
-            if (len(members) == SYMBOLS_PER_FRAME and all(s["whole"] for s in members)
+            if (len(members) == SYMBOLS_PER_FRAME
+                    and all(s["whole"] and s["closes"] for s in members)
                     and not any(s["seq_break"] for s in members)):
                 whole_frames.add(frame)
         want_latched = sorted(whole_frames & in_sync_ends)

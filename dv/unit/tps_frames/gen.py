@@ -17,14 +17,20 @@ CELL_UNIT = 4096
 NOISE_RMS = 0.3   # per component, relative to a unit cell
 PHASE_DRIFT = 0.04  # common phase step per symbol, radians
 
-# Segments, each after a flush: mode, carriers, frames, sync word, confirm,
-# miss, frame number position, first frame number, frames sent with a foreign
-# sync word at the end
+# Segments: mode, carriers, frames, sync word, confirm, miss, frame number
+# position, first frame number, frames sent with a foreign sync word at the
+# end, and how the segment starts. A flush or reset comes in the middle of the
+# previous segment's last symbol, and the first cell after a reset comes in
+# the first clock out of it.
+START_FLUSH = 1
+START_RESET = 2
 SEGMENTS = [
     {"mode": 0, "carriers": 17, "frames": 9, "word": 0x35EE, "confirm": 2, "miss": 2,
-     "position": 23, "first_number": 2, "foreign": 3},
+     "position": 23, "first_number": 2, "foreign": 3, "start": 0},
     {"mode": 1, "carriers": 68, "frames": 7, "word": 0xA1C6, "confirm": 3, "miss": 3,
-     "position": 40, "first_number": 1, "foreign": 0},
+     "position": 40, "first_number": 1, "foreign": 0, "start": START_FLUSH},
+    {"mode": 0, "carriers": 17, "frames": 4, "word": 0x5C3A, "confirm": 1, "miss": 1,
+     "position": 60, "first_number": 0, "foreign": 0, "start": START_RESET},
 ]
 
 
@@ -73,8 +79,8 @@ def main():
 
         # Symbols dropped on the way (a lost one, the next carries seq_break),
         # one symbol cut short, and a stretch with the wrong pilot phase
-        lost = {4 * SYMBOLS_PER_FRAME + 30}
-        short = {6 * SYMBOLS_PER_FRAME + 50} if segment["mode"] == 0 else set()
+        lost = {4 * SYMBOLS_PER_FRAME + 30} if frames > 4 else {2 * SYMBOLS_PER_FRAME + 5}
+        short = {6 * SYMBOLS_PER_FRAME + 50} if segment["mode"] == 0 and frames > 6 else set()
         wrong_phase = set(range(7 * SYMBOLS_PER_FRAME, 7 * SYMBOLS_PER_FRAME + 34))
         phase_unknown = set(range(start_symbol, start_symbol + 12))
 
@@ -102,17 +108,21 @@ def main():
             re = np.clip(np.round(received.real), -32768, 32767).astype(int)
             im = np.clip(np.round(received.imag), -32768, 32767).astype(int)
             count = carriers - 1 if symbol in short else carriers
+            cut = symbol == total - 1 and number_of_segment + 1 < len(SEGMENTS)
+            if cut:
+                count = carriers // 2
             pilot_ok = symbol not in phase_unknown
             pilot_phase = (index + (1 if symbol in wrong_phase else 0)) % 4
             headers.append(f"{segment['mode']} {seq_now:x} {int(pending_break)} {pilot_phase} "
-                           f"{int(pilot_ok)} {count} {int(first and number_of_segment > 0)} "
-                           f"{segment['word']:x} {segment['confirm']:x} {segment['miss']:x} "
-                           f"{segment['position']:x}\n")
+                           f"{int(pilot_ok)} {count} {segment['start'] if first else 0} "
+                           f"{int(not cut)} {segment['word']:x} {segment['confirm']:x} "
+                           f"{segment['miss']:x} {segment['position']:x}\n")
             for k in range(count):
                 cells.append(f"{(re[k] & 0xFFFF):04x}{(im[k] & 0xFFFF):04x}\n")
             segment_symbols.append({"number": symbol_number, "frame": frame, "index": index,
                                     "seq": seq_now, "seq_break": pending_break,
-                                    "whole": count == carriers, "pilot_ok": pilot_ok,
+                                    "whole": count == carriers, "closes": not cut,
+                                    "pilot_ok": pilot_ok,
                                     "pilot_phase": pilot_phase})
             symbol_number += 1
             pending_break = False

@@ -10,6 +10,8 @@ module tb;
   localparam int unsigned MAX_CELLS = 200_000;
   localparam int unsigned SETTLE_CLOCKS = 24;
   localparam longint WATCHDOG = 5_000_000;
+  localparam int START_FLUSH = 1;
+  localparam int START_RESET = 2;
 
   logic clk;
   logic rst_n;
@@ -120,7 +122,8 @@ module tb;
     int pilot_phase;
     int pilot_ok;
     int count;
-    int flush_first;
+    int start;
+    int last_flag;
     int word;
     int confirm_value;
     int miss_value;
@@ -144,31 +147,37 @@ module tb;
     for (int s = 0; s < symbol_count; s++) begin
       if ($fscanf(
               header_fd,
-              "%d %h %d %d %d %d %d %h %h %h %h",
+              "%d %h %d %d %d %d %d %d %h %h %h %h",
               mode,
               seq,
               seq_break,
               pilot_phase,
               pilot_ok,
               count,
-              flush_first,
+              start,
+              last_flag,
               word,
               confirm_value,
               miss_value,
               position
-          ) != 11) begin
+          ) != 12) begin
         $fatal(1, "tb: symbols.txt line %0d unreadable", s + 1);
-      end
-      if (flush_first != 0) begin
-        flush <= 1'b1;
-        repeat (2) @(posedge clk);
-        flush <= 1'b0;
       end
       sync_word     <= TPS_SYNC_W'(word);
       confirm       <= 4'(confirm_value);
       miss          <= 4'(miss_value);
       frame_num_pos <= SYM_IDX_W'(position);
-      @(posedge clk);
+      if (start == START_FLUSH) begin
+        flush <= 1'b1;
+        repeat (2) @(posedge clk);
+        flush <= 1'b0;
+      end else if (start == START_RESET) begin
+        rst_n <= 1'b0;
+        repeat (2) @(posedge clk);
+        rst_n <= 1'b1;
+      end else begin
+        @(posedge clk);
+      end
 
       tps_desc                <= '0;
       tps_desc.mode           <= mode_e'(mode);
@@ -179,7 +188,7 @@ module tb;
       for (int k = 0; k < count; k++) begin
         tps_valid <= 1'b1;
         tps.first <= (k == 0);
-        tps.last  <= (k == count - 1);
+        tps.last  <= (k == count - 1) && (last_flag != 0);
         tps.y     <= cells[cell_index];
         cell_index++;
         @(posedge clk);

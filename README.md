@@ -38,6 +38,9 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 - One-tap equalizer with CSI, symbol and bit deinterleavers, recursive soft
   metrics, depuncturer for rates 1/2 to 7/8 and a 64-state Viterbi decoder
   with a re-encoder for the channel bit error count.
+- TPS decoder with differential decisions soft-combined over the TPS
+  carriers, programmable frame sync, superframe sync and the 67 bits of every
+  frame latched for firmware.
 - Outer decoder with sync search, Forney deinterleaver, RS(204,188),
   descrambler and a 16-packet FIFO that drops whole packets.
 - APB4 control unit with register map, pilot position lists, configuration
@@ -45,7 +48,7 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   register header for software is `include/cdm_regs.h`.
 
 The chain delivers packets end to end in 2K. The tracking loops, the
-impulse-response memory, TPS decoding and MER measurement are not built, and
+impulse-response memory and MER measurement are not built, and
 8K has been verified unit by unit only. See
 [doc/known_issues.rst](doc/known_issues.rst).
 
