@@ -615,7 +615,40 @@ cycle W gives a one-cycle pulse on the equalizer's ``i_carrier_arm`` or
 ``i_capture_start`` in W+1. Both bits may be written together, and a write of
 0 has no effect.
 
-Statistics registers (``STAT_*``) are described in section 8.6.
+The statistics window spans ``STAT_CFG.symbols`` FFT windows, counted at the
+start of each FFT window whatever the lock state. When the window ends, the
+seven ``STAT_*`` count registers latch in the same cycle, each with the growth
+of its source counter over the window, and ``stat_done`` is raised. Firmware
+that reads the seven registers after ``stat_done`` and before the next window
+ends therefore reads one consistent window. The sources are listed below.
+
+.. table:: Statistics sources
+
+   ==================  ============================================================================
+   Register            Source
+   ==================  ============================================================================
+   STAT_BER_ERRORS     Channel bit errors found by the re-encoder, on every compared bit
+   STAT_BER_BITS       Bits compared by the re-encoder
+   STAT_RS_BYTES       Bytes corrected by the RS decoder (``CORRECTED_BYTES``)
+   STAT_RS_BITS        Bits corrected by the RS decoder (``CORRECTED_BITS``)
+   STAT_UNCORRECTABLE  Uncorrectable packets (``UNCORRECTABLE``)
+   STAT_PACKETS        Packets decoded (``PACKET_COUNT``)
+   STAT_DROPS          Packets dropped at the full packet FIFO (``DROP_COUNT``)
+   ==================  ============================================================================
+
+The window ends in the cycle E of its N-th FFT window start, where N is the
+value of ``STAT_CFG.symbols`` in E. The counts take the source counters as
+seen in E, the ``STAT_*`` registers and ``IRQ_RAW.stat_done`` change in E+1,
+and the next window counts FFT window starts from E+1. If firmware lowers
+``symbols`` below the count already reached, the window ends at the next FFT
+window start. An event is counted in the window in which its counter
+changes, so the decoder latency moves the last packets of one window's
+symbols into the next window.
+
+A flush discards the window in progress. No FFT window start is counted
+during the flush and the 4 cycles after it, and the next window starts after
+them. The ``STAT_*`` registers keep the last completed window until the next
+one ends, and read 0 after ``i_rst_n``.
 
 5. Configuration tables
 =======================
@@ -767,6 +800,7 @@ The effect of each reset on each port and register is given below.
    RESTART_COUNT                 0                                   Kept, counts one per restart
    IRQ_RAW, IRQ_STATUS,          0                                   Kept, lock_lost may be set
    IRQ_ENABLE
+   STAT_* count registers        0                                   Kept, the window in progress is discarded
    Status and counter registers  Reset values of section 4.1         Return to their reset values
    Position lists                0                                   Kept
    Bank tables                   Unchanged                           Unchanged
@@ -800,10 +834,25 @@ set. ``LOCK_STATE.state`` shows the present state.
 ---------------
 
 The conditions are taken from the status of the units, with the field names of
-the status registers (section 4.1). Tracking loops with lock detectors are not
-part of this release, so LOOP waits for the scattered-pilot phase alone. The
-loop lock detectors will join its exit condition, and their loss will return
-LOCKED to LOOP.
+the status registers (section 4.1). Three derived conditions are used.
+
+.. table:: Derived lock conditions
+
+   ============  ===================================================================================
+   Condition     Definition
+   ============  ===================================================================================
+   loops         Every loop lock detector selected by ``LOCK_CFG.loop_wait`` is locked: bit 0
+                 selects ``car_lock``, bit 1 ``sam_lock`` and bit 2 ``tim_lock``. With
+                 ``loop_wait`` 0 the condition always holds.
+   phase         ``pilot_phase_ok`` is 1, ``pilot_phase_fail`` is 0, and ``phase_mismatch`` is 0
+                 or ``frame_sync`` is 0
+   frame         ``LOCK_CFG.need_frame`` is 0 or ``frame_sync`` is 1
+   ============  ===================================================================================
+
+A frame position that disagrees with the scattered-pilot phase while TPS frame
+sync is held (``phase_mismatch``) means that the pilot phase decision was
+wrong, so it counts as a loss of the pilot phase. Without frame sync the flag
+is ignored, because the frame position is then unknown.
 
 .. table:: State transitions
 
@@ -815,20 +864,23 @@ LOCKED to LOOP.
    CP_SEARCH   found                                         INT_SEARCH  Integer search starts
    INT_SEARCH  int_fail                                      AGC         Restart (flush)
    INT_SEARCH  int_done and not int_fail                     LOOP
-   LOOP        pilot_phase_ok and not pilot_phase_fail       FILL
-   FILL        pilot phase lost                              LOOP        Relock, no flush
+   LOOP        loops and phase                               FILL
+   FILL        not loops or not phase                        LOOP        Relock, no flush
    FILL        est_valid                                     SYNC
-   SYNC        pilot phase lost                              LOOP        Relock, no flush
+   SYNC        not loops or not phase                        LOOP        Relock, no flush
    SYNC        not est_valid                                 FILL        Relock, no flush
-   SYNC        sync                                          LOCKED      lock_gained
-   LOCKED      pilot phase lost                              LOOP        Relock, no flush, lock_lost
+   SYNC        sync and frame                                LOCKED      lock_gained
+   LOCKED      not loops or not phase                        LOOP        Relock, no flush, lock_lost
    LOCKED      not est_valid                                 FILL        Relock, no flush, lock_lost
-   LOCKED      not sync                                      SYNC        Relock, no flush, lock_lost
+   LOCKED      not sync or not frame                         SYNC        Relock, no flush, lock_lost
    ==========  ============================================  ==========  ============================================
 
-The pilot phase is lost when ``pilot_phase_ok`` is 0 or ``pilot_phase_fail``
-is 1. Where several rows of one state hold, the first listed wins. Loss of
-``agc_lock`` or ``found`` after their step has passed has no effect.
+Where several rows of one state hold, the first listed wins. Loss of
+``agc_lock`` or ``found`` after their step has passed has no effect. A status
+change seen in cycle E moves the state at the end of E, so ``o_lock`` falls in
+E+1 when a selected loop lock detector falls in E. ``LOCK_CFG`` acts from the
+cycle after the write, and a change of ``loop_wait`` or ``need_frame`` in
+LOCKED is judged like a status change.
 
 8.3 Restarts, retune and timeouts
 ---------------------------------

@@ -7,7 +7,8 @@ Control unit (cdm_ctrl)
 
 ``cdm_ctrl`` is the APB4 slave of the block. It holds the registers and the
 position lists, reaches the table banks in other units over the configuration
-bus, runs the lock state machine and raises the interrupt. What it shows at
+bus, runs the lock state machine and the statistics window, and raises the
+interrupt. What it shows at
 the top-level ports is specified in the interface specification. This
 document describes the unit's own ports and structure for the integrator and
 for the unit tests.
@@ -26,6 +27,7 @@ The unit is split into the sub-modules below.
                          ports
    ``cdm_ctrl_lock``     Lock state machine, step timeouts, flush and start commands
    ``cdm_ctrl_irq``      Interrupt raw bits, enables and the registered ``o_irq``
+   ``cdm_ctrl_stats``    Statistics window over the decoder's running counters
    ``cdm_ctrl_pkg``      Register offsets, lock states, address map constants
    ====================  ==============================================================
 
@@ -62,10 +64,15 @@ The unit has the ports below besides ``i_clk`` and ``i_rst_n``. It has no
    o_int_search     out  logic                     High for the whole of INT_SEARCH
    o_lock           out  logic                     High exactly in LOCKED
    o_irq            out  logic                     Registered level interrupt
+   o_carrier_arm    out  logic                     One clock, the clock after a ``MEAS_CMD``
+                                                   write of ``carrier_arm`` 1
+   o_capture_start  out  logic                     One clock, the clock after a ``MEAS_CMD``
+                                                   write of ``capture_start`` 1
    i_symbol_tick    in   logic                     One clock per FFT window, counts timeouts
    o_cfg_req        out  ``cfg_req_t``             Table request, broadcast to every bank
    i_sdm_cfg_rsp    in   ``cfg_rsp_t``             Answer of the ``cdm_sdm`` bank
    i_chest_cfg_rsp  in   ``cfg_rsp_t``             Answer of the ``cdm_chest`` bank
+   i_eqm_cfg_rsp    in   ``cfg_rsp_t``             Answer of the ``cdm_eqm`` banks
    i_pos_req        in   ``pos_rd_req_t`` [3]      Position list reads, one per port and clock
    o_pos_data       out  ``pos_rd_data_t`` [3]     Entry, one clock after its request
    i_fe_status      in   ``fe_status_t``           Unit status, read through the registers
@@ -75,6 +82,9 @@ The unit has the ports below besides ``i_clk`` and ``i_rst_n``. It has no
    i_sdm_status     in   ``sdm_status_t``
    i_vit_status     in   ``vit_status_t``
    i_outer_status   in   ``outer_status_t``
+   i_tps_status     in   ``tps_status_t``          Also frame sync and phase mismatch for the lock
+   i_trk_status     in   ``trk_status_t``          Also the loop lock detectors for the lock
+   i_meas_status    in   ``meas_status_t``
    ===============  ===  ========================  ================================================
 
 The read ports are indexed by ``pos_port_e`` (FFT, channel estimator
@@ -100,8 +110,10 @@ so the legality check of the first clock still holds.
 
 A bank access issues ``o_cfg_req`` from the first access cycle and holds it
 until the selected bank answers ready. The answer of the unit that owns the
-table id is used and the other is ignored. ``TABLE_INTERP`` belongs to
-``cdm_chest``, the other ids to ``cdm_sdm``. A write with some strobes low
+table id is used and the others are ignored. ``TABLE_INTERP`` belongs to
+``cdm_chest``, ``TABLE_CARRIER_MER`` and ``TABLE_CAPTURE`` to ``cdm_eqm``, the
+other ids to ``cdm_sdm``. The two ``cdm_eqm`` tables are read only, so a write
+to them answers PSLVERR in the first clock and issues no request. A write with some strobes low
 reads the word first, merges the written lanes and then writes, so it takes
 two bank cycles. A write with every strobe low issues no request. If a bank
 has not answered 64 clocks after the request, the request is dropped and the
@@ -111,7 +123,7 @@ so the watchdog only acts for a bank that is faulty or not connected.
 4. Registers
 ============
 
-The read-write fields live in 18 configuration words. Each word has a mask of
+The read-write fields live in 34 configuration words. Each word has a mask of
 its defined bits and a reset value, which are typed into ``cdm_ctrl_regs``
 from the register description of the interface specification. A write merges
 the strobed lanes into the word and masks it, after the field checks have
@@ -156,6 +168,10 @@ following details.
   within 4 clocks of the end of a flush.
 * ``mode_change`` is taken as a pulse or a level. It restarts acquisition only
   while ``auto_mode`` is 1 and the state is INT_SEARCH or later.
+* The loop, phase and frame conditions are decoded from the status inputs and
+  ``LOCK_CFG`` in the same clock. ``i_loop_lock`` carries ``tim_lock``,
+  ``sam_lock`` and ``car_lock`` (bits 2 to 0), and a bit counts only where
+  ``loop_wait`` selects it.
 * ``o_lock`` is decoded from the state register, and the lock events for the
   interrupts are decoded from the next state, so ``IRQ_RAW`` and ``o_irq``
   change in the same clock as ``o_lock``.
@@ -163,12 +179,26 @@ following details.
 7. Interrupts
 =============
 
-The four live sources set their raw bits, and a W1C clear in the same clock
+The eight sources set their raw bits, and a W1C clear in the same clock
 loses against a new event. ``o_irq`` is registered from the next raw and
 enable values, so it follows an event, a clear or an enable write by one
-clock. The reserved sources (bits 4 to 6) have no flops and read 0.
+clock. ``stat_done`` is the statistics window end, taken in the clock in
+which the window's counts are registered.
 
-8. Size
+8. Statistics window
+====================
+
+``cdm_ctrl_stats`` keeps one base value per source counter and a count of FFT
+window starts. At the window end it registers the seven differences between
+the present counter values and the bases, in one clock, and loads the bases
+with the present values. During a flush and the 4 guard clocks after it the
+bases follow the counters and the start count stays 0, because the units
+return their counters to 0 somewhere in that time. Each difference is one
+32-bit subtraction in its own register stage. The sources are the re-encoder
+running totals ``total_errors`` and ``total_bits`` and the outer decoder
+counters, all of which wrap, so the differences are taken modulo 2^32.
+
+9. Size
 =======
 
 A generic synthesis of the unit alone (no cell library) gives about 4,700
@@ -177,8 +207,8 @@ gates. Most of the gates are the four 307-entry read selectors of the
 position lists (APB and three unit ports). The lists stay in flops because
 they hold fewer than 4,096 bits.
 
-9. Assertions
-=============
+10. Assertions
+==============
 
 Each sub-module ends with concurrent assertions, which are listed below.
 
@@ -196,13 +226,15 @@ Each sub-module ends with concurrent assertions, which are listed below.
    ``cdm_ctrl_pos``      No write past the end of a list
    ``cdm_ctrl_lock``     State known, ``o_lock`` only in LOCKED, LOCKED entered only from
                          SYNC, soft reset gives IDLE with flush, flush only in IDLE or AGC,
-                         ``o_int_start`` only in INT_SEARCH
-   ``cdm_ctrl_irq``      ``o_irq`` equal to the OR of raw and enable, no event lost,
-                         reserved sources 0
+                         ``o_int_start`` only in INT_SEARCH, LOCKED left the clock after a
+                         selected loop lock detector falls
+   ``cdm_ctrl_irq``      ``o_irq`` equal to the OR of raw and enable, no event lost
+   ``cdm_ctrl_stats``    No window end during a flush or its guard, counts change only at
+                         a window end
    ``cdm_ctrl``          ``o_lock`` only in LOCKED, control outputs known after reset
    ====================  ===================================================================
 
-10. Verification
+11. Verification
 ================
 
 Two unit tests drive the unit alone. They take their expected values from the
@@ -230,28 +262,33 @@ from the RTL.
                   LOCKED to each earlier step, W1C of lock_gained in the clock it is
                   raised, retune, mode change, soft reset and disable from LOCKED, a
                   timeout in every step, then 400,000 clocks of random status and
-                  random firmware writes with a reset in the middle. Every transition
-                  of the specification's table must have been seen.
+                  random firmware writes with a reset in the middle. LOOP is held
+                  while a selected loop lock detector is low, SYNC while frame sync
+                  is missing with ``need_frame`` 1, and each loss returns to its step.
+                  Every transition of the specification's table must have been seen,
+                  including returns to LOOP on a loop loss and on a phase mismatch and
+                  to SYNC on a frame loss. A model of the statistics window checks
+                  every ``STAT_*`` read and the ``stat_done`` interrupt against
+                  running totals that grow at random and return to 0 in a flush.
    =============  ======================================================================
 
-The results below were measured with the simulator, seed 1.
+The results below were measured with ``make test TESTS=ctrl_``, seed 1.
 
 .. table:: Measured results
 
    ========================================  =============  ==========================================
    Figure                                    Test           Result
    ========================================  =============  ==========================================
-   APB transfers, bank transfers, partial    ``ctrl_regs``  6,398, 1,548, 219, 1,324
+   APB transfers, bank transfers, partial    ``ctrl_regs``  6,836, 1,424, 188, 1,489
    writes, PSLVERR answers
-   Longest wait, bank and silent bank        ``ctrl_regs``  34 clocks (two bank cycles), 64 clocks
-   Lock model mismatches over 404,876        ``ctrl_lock``  0, with 2,552 restarts
+   Longest wait, silent bank                 ``ctrl_regs``  64 clocks
+   Lock model mismatches over 404,760        ``ctrl_lock``  0, with 2,897 restarts
    clocks
-   Seeds run, also from a random start       both           1, 2, 3, 4, 7, 11, 12, all pass
-   state of ``cdm_ctrl``
-   Line coverage of ``rtl/ctrl`` (both       both           Every line outside the assertions except
-   tests, Verilator)                                        one unreachable case default
+   Statistics windows, all with counts,      ``ctrl_lock``  277, 369
+   and ``STAT_*`` reads checked
+   Seeds run, each also from a random        both           1, 2, 3, 4, 7, all pass
+   start state of ``cdm_ctrl``
    ========================================  =============  ==========================================
 
-A random start state is set with the simulator's two-state option on
-``cdm_ctrl``. The test runner does not pass it yet, so those runs were made by
-hand.
+Line coverage of ``rtl/ctrl`` was not measured again after the register map
+grew.

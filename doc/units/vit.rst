@@ -41,7 +41,7 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_ber_window_log2  in   [4:0]             BER window of 2^n compared bits
    o_bit_valid        out  logic             Decoded bit strobe, at least 4 clocks apart
    o_bit              out  ``bit_beat_t``    Decoded bit, ``restart`` on the first of a run
-   o_status           out  ``vit_status_t``  BER window result and ``ber_done``
+   o_status           out  ``vit_status_t``  BER window result, ``ber_done``, running totals
    =================  ===  ================  ==================================================
 
 With pairs always offered, one pair is taken every 4 clocks indefinitely.
@@ -101,7 +101,10 @@ value above zero reads as one and zero or below as zero. The first six bits
 of a run are encoded but not compared, because they depend on bits before
 the run. X is compared before Y, and after exactly 2^n compared bits
 ``ber_errors`` and ``ber_bits`` are latched and ``ber_done`` is high for one
-clock. The counters then restart from zero. The received decisions wait in a
+clock. The counters then restart from zero. Beside the window, ``total_errors``
+and ``total_bits`` count every comparison since the last reset or flush and
+wrap from 0xFFFFFFFF to 0. The statistics window of the control unit takes
+their growth between its own window ends. The received decisions wait in a
 512-entry store, and an assertion reports a read of an entry older than 504
 steps.
 

@@ -14,15 +14,20 @@ module cdm_ctrl_lock
     input logic                     i_acq_enable_nxt,
     input logic                     i_retune,
     input logic                     i_auto_mode,
+    input logic [              2:0] i_loop_wait,
+    input logic                     i_need_frame,
     input logic [TICK_CLOCKS_W-1:0] i_tick_clocks,
     input logic [    TIMEOUT_W-1:0] i_timeout       [TIMEOUT_STEPS],
     input logic                     i_symbol_tick,
 
     // unit status
-    input fe_status_t    i_fe_status,
-    input acq_status_t   i_acq_status,
-    input chest_status_t i_chest_status,
-    input outer_status_t i_outer_status,
+    input fe_status_t          i_fe_status,
+    input acq_status_t         i_acq_status,
+    input chest_status_t       i_chest_status,
+    input outer_status_t       i_outer_status,
+    input logic          [2:0] i_loop_lock,      // timing, sampling, carrier
+    input logic                i_frame_sync,
+    input logic                i_phase_mismatch,
 
     // datapath commands
     output logic o_flush,
@@ -53,6 +58,9 @@ module cdm_ctrl_lock
   logic                            timed_out;
   logic                            status_usable;
   logic                            phase_lost;
+  logic                            loops_lost;
+  logic                            frame_lost;
+  logic                            track_lost;
   logic                            step_clear;
   logic        [    TIMEOUT_W-1:0] timeout;
   logic                            acq_start_r;
@@ -90,7 +98,12 @@ module cdm_ctrl_lock
   // Next state
   // ---------------------------------------------------------------------------
   assign status_usable = !flush_r && (guard_r == '0);
-  assign phase_lost    = !i_chest_status.pilot_phase_ok || i_chest_status.pilot_phase_fail;
+  // A frame position against the pilot phase means the phase decision was wrong
+  assign phase_lost = !i_chest_status.pilot_phase_ok || i_chest_status.pilot_phase_fail ||
+      (i_frame_sync && i_phase_mismatch);
+  assign loops_lost = |(i_loop_wait & ~i_loop_lock);
+  assign frame_lost = i_need_frame && !i_frame_sync;
+  assign track_lost = phase_lost || loops_lost;
 
   always_comb begin
     state_nxt = state_r;
@@ -132,32 +145,32 @@ module cdm_ctrl_lock
             end
           end
           LOCK_LOOP: begin
-            if (!phase_lost) begin
+            if (!track_lost) begin
               state_nxt = LOCK_FILL;
             end
           end
           LOCK_FILL: begin
-            if (phase_lost) begin
+            if (track_lost) begin
               state_nxt = LOCK_LOOP;
             end else if (i_chest_status.est_valid) begin
               state_nxt = LOCK_SYNC;
             end
           end
           LOCK_SYNC: begin
-            if (phase_lost) begin
+            if (track_lost) begin
               state_nxt = LOCK_LOOP;
             end else if (!i_chest_status.est_valid) begin
               state_nxt = LOCK_FILL;
-            end else if (i_outer_status.sync) begin
+            end else if (i_outer_status.sync && !frame_lost) begin
               state_nxt = LOCK_LOCKED;
             end
           end
           LOCK_LOCKED: begin
-            if (phase_lost) begin
+            if (track_lost) begin
               state_nxt = LOCK_LOOP;
             end else if (!i_chest_status.est_valid) begin
               state_nxt = LOCK_FILL;
-            end else if (!i_outer_status.sync) begin
+            end else if (!i_outer_status.sync || frame_lost) begin
               state_nxt = LOCK_SYNC;
             end
           end
@@ -284,6 +297,14 @@ module cdm_ctrl_lock
   a_flush_restarts :
   assert property (p_flush_restarts)
   else $error("cdm_ctrl_lock: flush outside IDLE or AGC");
+
+  // LOCKED is never held a clock past a selected loop losing lock
+  property p_locked_with_loops;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_lock && status_usable && loops_lost) |=> !o_lock;
+  endproperty
+  a_locked_with_loops :
+  assert property (p_locked_with_loops)
+  else $error("cdm_ctrl_lock: LOCKED held after a loop lost lock");
 
   property p_int_search_state;
     @(posedge i_clk) disable iff (!i_rst_n) o_int_start |-> o_int_search;

@@ -140,6 +140,9 @@ module tb;
     C_RETUNE,
     C_SOFT_RESET,
     C_DISABLE,
+    C_LOOP_LOST,
+    C_FRAME_LOST,
+    C_MISMATCH,
     C_COUNT
   } cause_e;
 
@@ -155,9 +158,15 @@ module tb;
   int unsigned       m_stat_symbols;
   int unsigned       m_stat_ticks;
   int unsigned       stat_windows = 0;
+  int unsigned       stat_busy_windows = 0;
+  int unsigned       stat_reads = 0;
+  logic       [31:0] m_stat_base         [7];
+  logic       [31:0] m_stat_counts       [7];
   bit                m_soft_reset;
   bit                m_acq_enable;
   bit                m_auto_mode;
+  logic        [2:0] m_loop_wait;
+  bit                m_need_frame;
   int unsigned       m_tick_clocks;
   int unsigned       m_timeout           [S_AGC:S_SYNC];
   int unsigned       errors = 0;
@@ -179,14 +188,51 @@ module tb;
     m_soft_reset  = 1'b0;
     m_acq_enable  = 1'b0;
     m_auto_mode   = 1'b0;
+    m_loop_wait   = (LOCK_CFG_RESET & LOCK_CFG_LOOP_WAIT_MASK) >> LOCK_CFG_LOOP_WAIT_SHIFT;
+    m_need_frame  = (LOCK_CFG_RESET & LOCK_CFG_NEED_FRAME_MASK) >> LOCK_CFG_NEED_FRAME_SHIFT;
     m_stat_symbols = (STAT_CFG_RESET & STAT_CFG_SYMBOLS_MASK) >> STAT_CFG_SYMBOLS_SHIFT;
     m_stat_ticks  = 0;
+    for (int count = 0; count < 7; count++) begin
+      m_stat_base[count]   = '0;
+      m_stat_counts[count] = '0;
+    end
     m_tick_clocks = (TICK_CLOCKS_RESET & TICK_CLOCKS_CLOCKS_MASK) >> TICK_CLOCKS_CLOCKS_SHIFT;
     for (int step = S_AGC; step <= S_SYNC; step++) m_timeout[step] = 200;
   endfunction
 
+  // derived conditions of the specification
+  function automatic bit mismatch();
+    return tps_status.frame_sync && tps_status.phase_mismatch;
+  endfunction
+
   function automatic bit phase_lost();
-    return !chest_status.pilot_phase_ok || chest_status.pilot_phase_fail;
+    return !chest_status.pilot_phase_ok || chest_status.pilot_phase_fail || mismatch();
+  endfunction
+
+  function automatic bit loops_lost();
+    return (m_loop_wait[0] && !trk_status.car_lock) || (m_loop_wait[1] && !trk_status.sam_lock) ||
+        (m_loop_wait[2] && !trk_status.tim_lock);
+  endfunction
+
+  function automatic bit frame_lost();
+    return m_need_frame && !tps_status.frame_sync;
+  endfunction
+
+  function automatic bit track_lost();
+    return phase_lost() || loops_lost();
+  endfunction
+
+  // running totals in the order of the STAT_* registers
+  function automatic logic [31:0] stat_total(input int count);
+    unique case (count)
+      0: return vit_status.total_errors;
+      1: return vit_status.total_bits;
+      2: return outer_status.corrected_bytes;
+      3: return outer_status.corrected_bits;
+      4: return outer_status.uncorrectable;
+      5: return outer_status.packet_count;
+      default: return outer_status.drop_count;
+    endcase
   endfunction
 
   // read value of the registers this test checks
@@ -200,6 +246,13 @@ module tb;
       IRQ_STATUS:    return 32'(m_raw) & 32'(m_enable);
       IRQ_ENABLE:    return 32'(m_enable);
       CTRL:          return (32'(m_acq_enable) << CTRL_ACQ_ENABLE_SHIFT) | 32'(m_soft_reset);
+      STAT_BER_ERRORS:    return m_stat_counts[0];
+      STAT_BER_BITS:      return m_stat_counts[1];
+      STAT_RS_BYTES:      return m_stat_counts[2];
+      STAT_RS_BITS:       return m_stat_counts[3];
+      STAT_UNCORRECTABLE: return m_stat_counts[4];
+      STAT_PACKETS:       return m_stat_counts[5];
+      STAT_DROPS:         return m_stat_counts[6];
       default:       return 'x;
     endcase
   endfunction
@@ -255,6 +308,10 @@ module tb;
       write_pending = 1'b0;
       if (in_transfer && psel && penable && pready) begin
         in_transfer = 1'b0;
+        if (!pwrite && int'({paddr[17:2], 2'b00}) >= STAT_BER_ERRORS &&
+            int'({paddr[17:2], 2'b00}) <= STAT_DROPS) begin
+          stat_reads++;
+        end
         if (!pwrite && xfer_expected !== 'x && prdata !== xfer_expected) begin
           $error("cycle %0d: read %h = %h, expected %h", cycle, paddr, prdata, xfer_expected);
           errors++;
@@ -326,24 +383,31 @@ module tb;
                 next = S_LOOP;
               end
             end
-            S_LOOP:      if (!phase_lost()) next = S_FILL;
+            S_LOOP:      if (!track_lost()) next = S_FILL;
             S_FILL: begin
-              if (phase_lost()) next = S_LOOP;
+              if (track_lost()) next = S_LOOP;
               else if (chest_status.est_valid) next = S_SYNC;
             end
             S_SYNC: begin
-              if (phase_lost()) next = S_LOOP;
+              if (track_lost()) next = S_LOOP;
               else if (!chest_status.est_valid) next = S_FILL;
-              else if (outer_status.sync) next = S_LOCKED;
+              else if (outer_status.sync && !frame_lost()) next = S_LOCKED;
             end
             S_LOCKED: begin
-              if (phase_lost()) next = S_LOOP;
+              if (track_lost()) next = S_LOOP;
               else if (!chest_status.est_valid) next = S_FILL;
-              else if (!outer_status.sync) next = S_SYNC;
+              else if (!outer_status.sync || frame_lost()) next = S_SYNC;
             end
             default:     ;
           endcase
-          if (next < m_state) cause = C_RELOCK;
+          if (next < m_state) begin
+            cause = C_RELOCK;
+            if (next == S_LOOP && loops_lost()) cause = C_LOOP_LOST;
+            else if (next == S_LOOP && mismatch() && chest_status.pilot_phase_ok &&
+                     !chest_status.pilot_phase_fail) begin
+              cause = C_MISMATCH;
+            end else if (next == S_SYNC && outer_status.sync) cause = C_FRAME_LOST;
+          end
         end
         if (next == m_state && !restart && timed_out) begin
           restart = 1'b1;
@@ -362,7 +426,18 @@ module tb;
       stat_end     = !stat_restart && symbol_tick && (m_stat_ticks + 1 >= m_stat_symbols);
       if (stat_restart || stat_end) m_stat_ticks = 0;
       else if (symbol_tick) m_stat_ticks++;
-      if (stat_end) stat_windows++;
+      if (stat_end) begin
+        bit busy = 1'b0;
+        stat_windows++;
+        for (int count = 0; count < 7; count++) begin
+          m_stat_counts[count] = stat_total(count) - m_stat_base[count];
+          if (m_stat_counts[count] != 0) busy = 1'b1;
+        end
+        if (busy) stat_busy_windows++;
+      end
+      if (stat_restart || stat_end) begin
+        for (int count = 0; count < 7; count++) m_stat_base[count] = stat_total(count);
+      end
 
       // interrupts, an event in the clearing cycle wins
       events = {
@@ -395,6 +470,10 @@ module tb;
       if (write_pending) begin
         unique case (write_offset)
           IRQ_ENABLE:  m_enable = write_data[7:0];
+          LOCK_CFG: begin
+            m_loop_wait  = write_data[LOCK_CFG_LOOP_WAIT_SHIFT+:3];
+            m_need_frame = write_data[LOCK_CFG_NEED_FRAME_SHIFT];
+          end
           STAT_CFG:    m_stat_symbols = write_data[15:0];
           TX_CFG:      m_auto_mode = write_data[TX_CFG_AUTO_MODE_SHIFT];
           TICK_CLOCKS: m_tick_clocks = write_data[19:0];
@@ -416,6 +495,31 @@ module tb;
   int unsigned flip_range = 150;
   int unsigned tick_period = 37;
   bit          random_status = 1'b0;
+
+  // Running totals grow at random, wrap, and return to 0 one or two clocks into
+  // a flush as the units' counters do.
+  int unsigned flush_clocks = 0;
+
+  task automatic drive_totals();
+    flush_clocks = flush ? flush_clocks + 1 : 0;
+    if (flush_clocks == 1 + (cycle % 2)) begin
+      vit_status.total_errors      = '0;
+      vit_status.total_bits        = '0;
+      outer_status.corrected_bytes = '0;
+      outer_status.corrected_bits  = '0;
+      outer_status.uncorrectable   = '0;
+      outer_status.packet_count    = '0;
+      outer_status.drop_count      = '0;
+    end else if (!flush) begin
+      vit_status.total_bits += 32'($urandom_range(3, 0));
+      vit_status.total_errors += 32'($urandom_range(3, 0) == 0);
+      outer_status.corrected_bytes += 32'($urandom_range(40, 0) == 0);
+      outer_status.corrected_bits += 32'(($urandom_range(40, 0) == 0) ? 3 : 0);
+      outer_status.uncorrectable += 32'($urandom_range(400, 0) == 0);
+      outer_status.packet_count += 32'($urandom_range(20, 0) == 0);
+      outer_status.drop_count += 32'($urandom_range(300, 0) == 0);
+    end
+  endtask
 
   task automatic drive_idle_status();
     fe_status    = '0;
@@ -439,6 +543,7 @@ module tb;
       symbol_tick             = ($urandom_range(tick_period - 1, 0) == 0);
       acq_status.mode_change  = 1'b0;
       vit_status.ber_done     = random_status && ($urandom_range(500, 0) == 0);
+      drive_totals();
       outer_status.drop_pulse = random_status && ($urandom_range(500, 0) == 0);
       if (random_status) begin
         if ($urandom_range(flip_range, 0) == 0) fe_status.agc_lock = !fe_status.agc_lock;
@@ -454,6 +559,13 @@ module tb;
         if ($urandom_range(flip_range, 0) == 0) chest_status.est_valid = !chest_status.est_valid;
         if ($urandom_range(flip_range, 0) == 0) outer_status.sync = !outer_status.sync;
         acq_status.mode_change = ($urandom_range(20 * flip_range, 0) == 0);
+        if ($urandom_range(2 * flip_range, 0) == 0) trk_status.car_lock = !trk_status.car_lock;
+        if ($urandom_range(2 * flip_range, 0) == 0) trk_status.sam_lock = !trk_status.sam_lock;
+        if ($urandom_range(2 * flip_range, 0) == 0) trk_status.tim_lock = !trk_status.tim_lock;
+        if ($urandom_range(2 * flip_range, 0) == 0) tps_status.frame_sync = !tps_status.frame_sync;
+        if ($urandom_range(6 * flip_range, 0) == 0) begin
+          tps_status.phase_mismatch = !tps_status.phase_mismatch;
+        end
       end
     end
   end
@@ -573,6 +685,74 @@ module tb;
       write_reg(TO_AGC + 4 * (step - S_AGC), 1000);
     end
     read_reg(RESTART_COUNT);
+
+    loop_and_frame_walk();
+  endtask
+
+  // LOOP waits for the selected loop lock detectors, SYNC for frame sync
+  task automatic loop_and_frame_walk();
+    @(negedge clk);
+    drive_idle_status();
+    write_reg(TICK_CLOCKS, 50);
+    for (int step = 0; step < 6; step++) write_reg(TO_AGC + 4 * step, 1000);
+    write_reg(LOCK_CFG, 32'h71);
+    fe_status.agc_lock = 1'b1;
+    acq_status.found = 1'b1;
+    acq_status.int_done = 1'b1;
+    chest_status.pilot_phase_ok = 1'b1;
+    chest_status.est_valid = 1'b1;
+    outer_status.sync = 1'b1;
+    write_reg(CTRL, 32'h4);
+    wait_state(S_LOOP, 40);
+    for (int loop = 0; loop < 3; loop++) begin
+      repeat (30) @(negedge clk);
+      if (m_state != S_LOOP) begin
+        $error("left LOOP with loop lock detectors %b", {trk_status.tim_lock, trk_status.sam_lock,
+                                                          trk_status.car_lock});
+        errors++;
+      end
+      if (loop == 0) trk_status.car_lock = 1'b1;
+      else if (loop == 1) trk_status.sam_lock = 1'b1;
+      else trk_status.tim_lock = 1'b1;
+    end
+    wait_state(S_SYNC, 40);
+    repeat (30) @(negedge clk);
+    tps_status.frame_sync = 1'b1;
+    wait_state(S_LOCKED, 40);
+
+    // each loss returns to its own step
+    for (int loop = 0; loop < 3; loop++) begin
+      @(negedge clk);
+      if (loop == 0) trk_status.car_lock = 1'b0;
+      else if (loop == 1) trk_status.sam_lock = 1'b0;
+      else trk_status.tim_lock = 1'b0;
+      wait_state(S_LOOP, 20);
+      @(negedge clk);
+      trk_status.car_lock = 1'b1;
+      trk_status.sam_lock = 1'b1;
+      trk_status.tim_lock = 1'b1;
+      wait_state(S_LOCKED, 20);
+    end
+    @(negedge clk) tps_status.frame_sync = 1'b0;
+    wait_state(S_SYNC, 20);
+    @(negedge clk) tps_status.frame_sync = 1'b1;
+    wait_state(S_LOCKED, 20);
+    @(negedge clk) tps_status.phase_mismatch = 1'b1;
+    wait_state(S_LOOP, 20);
+    @(negedge clk) tps_status.phase_mismatch = 1'b0;
+    wait_state(S_LOCKED, 20);
+
+    // a mismatch without frame sync is ignored
+    write_reg(LOCK_CFG, 32'h70);
+    @(negedge clk) tps_status.frame_sync = 1'b0;
+    tps_status.phase_mismatch = 1'b1;
+    repeat (30) @(negedge clk);
+    if (m_state != S_LOCKED) begin
+      $error("left LOCKED on a mismatch without frame sync");
+      errors++;
+    end
+    write_reg(CTRL, 32'h0);
+    write_reg(LOCK_CFG, 32'h0);
   endtask
 
   // random firmware activity
@@ -589,14 +769,28 @@ module tb;
       else if (choice < 28) write_reg(CTRL, 32'h0);
       else if (choice < 40) write_reg(IRQ_STATUS, $urandom);
       else if (choice < 46) write_reg(IRQ_ENABLE, $urandom);
-      else if (choice < 50) write_reg(TX_CFG, $urandom_range(1, 0) << TX_CFG_AUTO_MODE_SHIFT);
+      else if (choice < 48) write_reg(TX_CFG, $urandom_range(1, 0) << TX_CFG_AUTO_MODE_SHIFT);
+      else if (choice < 50) write_reg(LOCK_CFG, $urandom);
       else if (choice < 54) write_reg(TICK_CLOCKS, $urandom_range(300, 1));
       else if (choice < 56) write_reg(STAT_CFG, $urandom_range(40, 1));
       else if (choice < 68) begin
         write_reg(TO_AGC + 4 * $urandom_range(5, 0), $urandom_range(12, 1));
       end else begin
-        int unsigned reads[5] = '{LOCK_STATE, RESTART_COUNT, IRQ_RAW, IRQ_STATUS, CTRL};
-        read_reg(reads[$urandom_range(4, 0)]);
+        int unsigned reads[12] = '{
+            LOCK_STATE,
+            RESTART_COUNT,
+            IRQ_RAW,
+            IRQ_STATUS,
+            CTRL,
+            STAT_BER_ERRORS,
+            STAT_BER_BITS,
+            STAT_RS_BYTES,
+            STAT_RS_BITS,
+            STAT_UNCORRECTABLE,
+            STAT_PACKETS,
+            STAT_DROPS
+        };
+        read_reg(reads[$urandom_range(11, 0)]);
       end
     end
   endtask
@@ -615,6 +809,7 @@ module tb;
     @(negedge clk);
     drive_idle_status();
     random_status = 1'b1;
+    vit_status.total_bits = 32'hFFFF_F000;
     write_reg(CTRL, 32'h4);
     random_firmware(RANDOM_CYCLES / 2);
     @(negedge clk) rst_n = 1'b0;
@@ -651,16 +846,24 @@ module tb;
     check_seen(S_FILL, S_AGC, C_TIMEOUT);
     check_seen(S_SYNC, S_AGC, C_TIMEOUT);
     check_seen(S_IDLE, S_IDLE, C_DISABLE);
+    check_seen(S_FILL, S_LOOP, C_LOOP_LOST);
+    check_seen(S_SYNC, S_LOOP, C_LOOP_LOST);
+    check_seen(S_LOCKED, S_LOOP, C_LOOP_LOST);
+    check_seen(S_LOCKED, S_LOOP, C_MISMATCH);
+    check_seen(S_LOCKED, S_SYNC, C_FRAME_LOST);
     if (lock_collisions == 0) begin
       $error("no W1C in the same cycle as a lock event");
       errors++;
     end
-    if (stat_windows == 0) begin
-      $error("no statistics window completed");
+    if (stat_busy_windows < 20 || stat_reads < 100) begin
+      $error("statistics stimulus weak: %0d windows with counts, %0d reads", stat_busy_windows,
+             stat_reads);
       errors++;
     end
     $display("METRIC ctrl_lock cycles=%0d restarts_model=%0d transfers=%0d collisions=%0d", cycle,
              m_restarts, apb.transfers, lock_collisions);
+    $display("METRIC ctrl_lock stat_windows=%0d busy=%0d stat_reads=%0d", stat_windows,
+             stat_busy_windows, stat_reads);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
