@@ -50,8 +50,6 @@ module cdm_fe_nco
   logic        [  PHASE_W-1:0] phase_r;
   cplx_t                       sample_r;
   logic        [  INDEX_W-1:0] index_r;
-  logic signed [ SAMPLE_W-1:0] delta_r;
-  logic signed [ SAMPLE_W-1:0] radian_r;
   logic signed [ SAMPLE_W-1:0] base_sine_r;
   logic signed [ SAMPLE_W-1:0] base_cosine_r;
   logic signed [ SAMPLE_W-1:0] correction_r;
@@ -59,8 +57,8 @@ module cdm_fe_nco
   logic signed [   SAMPLE_W:0] cosine_sum_r;
   logic signed [ SAMPLE_W-1:0] sine_r;
   logic signed [ SAMPLE_W-1:0] cosine_r;
-  logic signed [ SAMPLE_W-1:0] operand_a;
-  logic signed [ SAMPLE_W-1:0] operand_b;
+  logic signed [ SAMPLE_W-1:0] operand_a_r;
+  logic signed [ SAMPLE_W-1:0] operand_b_r;
   logic signed [PRODUCT_W-1:0] product_r;
   logic signed [PRODUCT_W-1:0] acc_re_r;
   logic signed [PRODUCT_W-1:0] acc_im_r;
@@ -116,41 +114,45 @@ module cdm_fe_nco
   // ---------------------------------------------------------------------------
   // Shared multiplier
   // ---------------------------------------------------------------------------
-  always_comb begin
-    unique case (step_r)
-      STEP_ANGLE: begin
-        operand_a = delta_r;
-        operand_b = TWO_PI;
-      end
-      STEP_SLOPE_C: begin
-        operand_a = base_cosine_r;
-        operand_b = radian_r;
-      end
-      STEP_SLOPE_S: begin
-        operand_a = base_sine_r;
-        operand_b = radian_r;
-      end
-      STEP_LIMIT_C: begin
-        operand_a = sample_r.re;
-        operand_b = sine_r;
-      end
-      STEP_MIX_RC: begin
-        operand_a = sample_r.re;
-        operand_b = cosine_r;
-      end
-      STEP_MIX_IS: begin
-        operand_a = sample_r.im;
-        operand_b = sine_r;
-      end
-      STEP_MIX_IC: begin
-        operand_a = sample_r.im;
-        operand_b = cosine_r;
-      end
-      default: begin
-        operand_a = '0;
-        operand_b = '0;
-      end
-    endcase
+  // Each operand pair is registered in the step before its multiply, so no
+  // select sits in front of the multiplier.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      operand_a_r <= '0;
+      operand_b_r <= '0;
+    end else begin
+      unique case (step_r)
+        STEP_IDLE: begin
+          operand_a_r <= phase_r[PHASE_W-INDEX_W-1-:SAMPLE_W];
+          operand_b_r <= TWO_PI;
+        end
+        STEP_RADIAN: begin
+          operand_a_r <= sine_of(index_r + INDEX_W'(NCO_QUARTER));
+          operand_b_r <= SAMPLE_W'(product_r >>> RADIAN_SHIFT);
+        end
+        STEP_SLOPE_C: begin
+          operand_a_r <= base_sine_r;
+        end
+        STEP_COSINE: begin
+          operand_a_r <= sample_r.re;
+          operand_b_r <= clamp_unit(sine_sum_r);
+        end
+        STEP_LIMIT_C: begin
+          operand_b_r <= clamp_unit(cosine_sum_r);
+        end
+        STEP_MIX_RC: begin
+          operand_a_r <= sample_r.im;
+          operand_b_r <= sine_r;
+        end
+        STEP_MIX_IS: begin
+          operand_b_r <= cosine_r;
+        end
+        default: begin
+          operand_a_r <= operand_a_r;
+          operand_b_r <= operand_b_r;
+        end
+      endcase
+    end
   end
 
   assign slope_rounded = SAMPLE_W'((product_r + PRODUCT_W'(2 ** (SLOPE_SHIFT - 1))) >>> SLOPE_SHIFT);
@@ -166,8 +168,6 @@ module cdm_fe_nco
       phase_r       <= '0;
       sample_r      <= '0;
       index_r       <= '0;
-      delta_r       <= '0;
-      radian_r      <= '0;
       base_sine_r   <= '0;
       base_cosine_r <= '0;
       correction_r  <= '0;
@@ -182,13 +182,12 @@ module cdm_fe_nco
       o_data        <= '0;
     end else begin
       o_valid   <= 1'b0;
-      product_r <= operand_a * operand_b;
+      product_r <= operand_a_r * operand_b_r;
       unique case (step_r)
         STEP_IDLE: begin
           if (i_valid) begin
             sample_r <= i_data;
             index_r  <= phase_r[PHASE_W-1-:INDEX_W] + INDEX_W'(phase_r[PHASE_W-INDEX_W-1]);
-            delta_r  <= phase_r[PHASE_W-INDEX_W-1-:SAMPLE_W];
             step_r   <= STEP_ANGLE;
           end
         end
@@ -197,7 +196,6 @@ module cdm_fe_nco
           step_r      <= STEP_RADIAN;
         end
         STEP_RADIAN: begin
-          radian_r      <= SAMPLE_W'(product_r >>> RADIAN_SHIFT);
           base_cosine_r <= sine_of(index_r + INDEX_W'(NCO_QUARTER));
           step_r        <= STEP_SLOPE_C;
         end
