@@ -89,7 +89,9 @@ reset are free in every cycle.
 
 ``cdm_outer_pfifo`` has no parameter for the packet length or the number of
 packets, so it is proved at its full size. The packet memory of 3008 words
-is removed from the proof and its read data is left free, except for one
+(an array of 4096 in the behavioral form of ``cdm_ram_1r1w``, whose words
+past 3008 are never written or read) is removed from the proof and its read
+data is left free, except for one
 tracked word. The tracked word is the word of a tagged byte, at the address
 that the design writes it to, and a read of that address returns the word
 with the old-word-first rule of ``cdm_ram_1r1w``. The abstraction admits every
