@@ -137,8 +137,12 @@ h).
 The first time four symbols are available, the winner is taken as the phase
 of the newest symbol, and ``pilot_phase_ok`` is set. After every later symbol
 the phase is advanced by one and compared with the new winner. A mismatch
-clears ``pilot_phase_ok`` and sets ``pilot_phase_fail``, which stays set until
-a flush or a sequence break, and the phase carried forward is kept. Summing
+clears ``pilot_phase_ok``, sets ``pilot_phase_fail`` and takes the new winner
+as the phase of the newest symbol. The next check that agrees sets
+``pilot_phase_ok`` again and clears ``pilot_phase_fail``, so the unit relocks
+after a fade or a lost symbol without a flush. The history count restarts
+with every symbol that starts while ``pilot_phase_ok`` is low, so
+``est_valid`` returns seven symbols after the phase. Summing
 over four symbols is what holds the decision under a 0 dB echo at Nu/4,
 where \|H\|^2 is 4, 2, 0 and 2 on the four offsets and a one-symbol test picks
 the wrong phase on three symbols of four.
@@ -255,7 +259,7 @@ The status port gives the state after the latest decision.
    Field             Meaning
    ================  ===============================================================
    pilot_phase_ok    Phase decided and every check since has agreed
-   pilot_phase_fail  A check disagreed since the last flush or sequence break
+   pilot_phase_fail  A check disagreed and no check has agreed since
    est_valid         Output symbol t = s − 3 of the symbol s now entering has est_valid
    ================  ===============================================================
 
@@ -404,11 +408,12 @@ length. A one-symbol decision on the same cells is wrong on 75 % (2K) and
 70 % (8K) of the symbols. The unit finds the transmitter's phase, keeps
 ``pilot_phase_ok`` on every symbol after the decision and never raises
 ``pilot_phase_fail`` (8 and 6 symbols checked in 2K and 8K). Two more cases
-have the transmitter skip a symbol: without a sequence break the running
-check raises ``pilot_phase_fail`` and clears ``pilot_phase_ok``, and with a
-sequence break on the same symbol the unit restarts and decides the new phase
-(10 symbols matched). In every case the flags of every output symbol equal
-those of a model of section 4.2.
+have the transmitter skip a symbol. Without a sequence break the running
+check raises ``pilot_phase_fail`` and clears ``pilot_phase_ok``, then takes
+the new phase and ends with ``pilot_phase_ok`` set and ``pilot_phase_fail``
+clear (11 symbols matched). With a sequence break on the same symbol the unit
+restarts and decides the new phase (10 symbols matched). In every case the
+flags of every output symbol equal those of a model of section 4.2.
 
 ``chest_extent`` runs six 2K cases at guard 1/4 through a 0 dB echo at 0.9
 of the guard, centred on half the guard in the window frame, with a window

@@ -196,9 +196,10 @@ A complete request is transformed in the clock after the next symbol
 transform ends. The engine runs the stages of section 4 without the radix-2
 stage, over the positions below Nu/2, which form a DFT of N = Nu/2 points of
 their own. Its block exponent works as in section 4.3, the first stage scaled
-as a radix-4 stage. The transform takes 5 · (2 · 256 + 13) clocks in 2K and
-6 · (2 · 1024 + 13) in 8K. While it runs, the symbol buffers serve the
-read-out, so the pre-pass and carrier pass are not affected.
+as a radix-4 stage. Five stages of 256 groups (2K) or six of 1024 groups
+(8K) at 2 clocks per group, each with its drain, take 2,621 and 12,361 clocks.
+While the transform runs, the symbol buffers serve the read-out, so the
+pre-pass and carrier pass are not affected.
 
 6.3 Read-back and fixed scale
 -----------------------------

@@ -124,7 +124,7 @@ module cdm_chest_input
 
   always_comb begin
     class_count_nxt = '0;
-    if (classify_nxt) begin
+    if (classify_nxt && i_phase_ok) begin
       class_count_nxt = (class_count_r == CLASS_COUNT_W'(HISTORY_FULL)) ? class_count_r
                                                                  : class_count_r + 1'b1;
     end

@@ -88,7 +88,9 @@ module cdm_chest_phase
   // Decision and running check
   // ---------------------------------------------------------------------------
   // The first full history decides. Every later symbol must agree with the
-  // phase carried forward, or the check fails and stays failed until flush.
+  // phase carried forward. A disagreement fails the check and takes the new
+  // winner, and the next agreement restores the phase, so the unit relocks
+  // after a fade without a flush.
   logic       decided_r;
   logic       ok_r;
   logic       fail_r;
@@ -111,8 +113,12 @@ module cdm_chest_phase
       end else begin
         phase_r <= predicted;
         if (winner != predicted) begin
-          ok_r   <= 1'b0;
-          fail_r <= 1'b1;
+          ok_r    <= 1'b0;
+          fail_r  <= 1'b1;
+          phase_r <= winner;
+        end else if (!ok_r) begin
+          ok_r   <= 1'b1;
+          fail_r <= 1'b0;
         end
       end
     end

@@ -132,9 +132,10 @@ def transmitter_phase(first_phase, symbol, jump_at=0):
 def expected_flags(energy, breaks):
     """Pilot phase state per output symbol t = s - 3, from per-symbol offset
     powers and the symbols that carry a sequence break. Returns lists of
-    (pilot_phase_ok, est_valid, phase of t) and the final (ok, fail)."""
+    (pilot_phase_ok, est_valid, phase of t), the final (ok, fail) and whether
+    any check failed."""
     history = []
-    decided = ok = fail = False
+    decided = ok = fail = failed = False
     phase = 0
     count = 0
     flags = []
@@ -146,7 +147,7 @@ def expected_flags(energy, breaks):
             count = 0
         classify = decided
         phase_now = (phase + 1) % 4
-        count = min(count + 1, HISTORY_FULL) if classify else 0
+        count = min(count + 1, HISTORY_FULL) if classify and ok else 0
         if s >= 3:
             flags.append((classify and ok, classify and ok and count == HISTORY_FULL,
                           (phase_now + 1) % 4 if classify else None))
@@ -161,8 +162,12 @@ def expected_flags(energy, breaks):
                 phase = (phase + 1) % 4
                 if winner != phase:
                     ok = False
-                    fail = True
-    return flags, (ok, fail)
+                    fail = failed = True
+                    phase = winner
+                elif not ok:
+                    ok = True
+                    fail = False
+    return flags, (ok, fail), failed
 
 
 def pilot_energy(cells, types):

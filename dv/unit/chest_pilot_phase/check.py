@@ -27,7 +27,7 @@ def check_scenario(outdir, index, failures):
 
     energy = model.pilot_energy(cells, types)
     breaks = {0} | ({break_at} if break_at else set())
-    flags, (final_ok, final_fail) = model.expected_flags(energy, breaks)
+    flags, (final_ok, final_fail), failed = model.expected_flags(energy, breaks)
 
     # without a jump the stimulus must defeat a one-symbol decision
     if not jump_at:
@@ -36,8 +36,10 @@ def check_scenario(outdir, index, failures):
         print(f"METRIC {name}_single_symbol_wrong_fraction {wrong:.2f}")
         if wrong == 0.0:
             failures.append(f"{name}: stimulus does not defeat a one-symbol decision")
-    if jump_at and not break_at and not final_fail:
+    if jump_at and not break_at and not failed:
         failures.append(f"{name}: the phase jump does not make the check fail")
+    if jump_at and not break_at and not (final_ok and not final_fail):
+        failures.append(f"{name}: the phase is not decided again after the jump")
 
     output = model.read_output(outdir, index)
     if len(output) != symbols - 3:
