@@ -228,10 +228,12 @@ Otherwise the set is ``i_interp_set``. Firmware forces a set by setting
 profile the set is ``i_interp_set`` whether or not it is forced.
 
 While ``i_extent.valid`` is high the centre delay is the middle of the
-measured extent, moved from the window frame into the rotated frame by the
-window shift W of symbol t:
+measured extent, moved from the window frame into the rotated frame. The
+rotator turns carrier k by +2π·(k − (K−1)/2)·W/Nu, so a path lies W samples
+earlier in the rotated frame than in the window frame of the symbol, and with
+the window shift W of symbol t
 
-   c = ((i_extent.centre + W) mod Nu) / Nu,
+   c = ((i_extent.centre − W) mod Nu) / Nu,
 
 held to 16 bits. Otherwise c is the centre word of the set (section 5). A
 window move between the measured profile and symbol t leaves c off by the
@@ -431,12 +433,12 @@ flags and ``sym_idx``.
    ============  =========  ===========  ====  ============  ===========  ==========
    Case          Measured   Thresholds   Set   Quantization  Interp.      Total
    ============  =========  ===========  ====  ============  ===========  ==========
-   centred       yes        500/600/700  0     −73.6 dB      −68.1 dB     −67.2 dB
-   unmeasured    no         500/600/700  0     −73.7 dB      0.0 dB       0.0 dB
-   set1          yes        100/–/–      1     −74.2 dB      ·            ·
-   set2          yes        100/200/–    2     −74.9 dB      ·            ·
-   set3          yes        100/200/300  3     −75.7 dB      ·            ·
-   forced        yes        100/200/300  1     −74.2 dB      ·            ·
+   centred       yes        500/600/700  0     −72.9 dB      −68.0 dB     −66.7 dB
+   unmeasured    no         500/600/700  0     −73.6 dB      0.0 dB       0.0 dB
+   set1          yes        100/–/–      1     −73.9 dB      ·            ·
+   set2          yes        100/200/–    2     −74.3 dB      ·            ·
+   set3          yes        100/200/300  3     −74.5 dB      ·            ·
+   forced        yes        100/200/300  1     −73.9 dB      ·            ·
    ============  =========  ===========  ====  ============  ===========  ==========
 
 A dash stands for 8191. The forced case has ``interp_set`` = 1. The

@@ -69,8 +69,8 @@ module cdm_chest_input
   // Coefficient set and centre from the measured extent
   // ---------------------------------------------------------------------------
   // The set is the number of thresholds that the span exceeds. The centre is
-  // the middle of the extent moved into the rotated frame by the window shift
-  // of the output symbol, as a fraction of Nu.
+  // the middle of the extent moved into the rotated frame, which lies W
+  // samples before the window frame of the output symbol, as a fraction of Nu.
   extent_t                  extent_r;
   logic    [     SET_W-1:0] extent_set_r;
   logic    [     SET_W-1:0] set_nxt;
@@ -135,7 +135,7 @@ module cdm_chest_input
   // Every second symbol with a full history carries an impulse-response request
   assign request_nxt = est_valid_nxt && (sym_count_r == 2'd3) && !request_r;
 
-  assign rotated_centre = FFT_ADDR_W'(extent_r.centre) + desc_hist_r[DELAY_SLOTS-1].win_shift;
+  assign rotated_centre = FFT_ADDR_W'(extent_r.centre) - desc_hist_r[DELAY_SLOTS-1].win_shift;
   assign centre_nxt = (i_cell_desc.mode == MODE_8K) ? CENTRE_W'(rotated_centre) << CENTRE_SHIFT_8K
                                                     : CENTRE_W'(rotated_centre) << CENTRE_SHIFT_2K;
 

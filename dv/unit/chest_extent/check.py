@@ -71,7 +71,7 @@ def check_scenario(outdir, index, failures):
     set_index = expected_set(expected)
     taps, table_centre = model.interp_set(model.load_interp(), set_index)
     if bool(expected["measured"]):
-        rotated = (int(expected["centre"]) + int(expected["win_shift"])) % nu
+        rotated = (int(expected["centre"]) - int(expected["win_shift"])) % nu
         centre = (rotated * 65536 // nu) * CENTRE_STEP
     else:
         centre = table_centre

@@ -40,8 +40,8 @@ def main():
     paths = model.echo_paths(MODE, GUARD, 0.9, GAINS)
     span = int(round(paths[-1][1] - paths[0][1]))
     centre = int(round((paths[0][1] + paths[-1][1]) / 2))
-    # the estimator sees the rotated frame, the window frame moved by W
-    rotated = [(gain, delay + WIN_SHIFT) for gain, delay in paths]
+    # the estimator sees the rotated frame, W samples before the window frame
+    rotated = [(gain, delay - WIN_SHIFT) for gain, delay in paths]
     response = model.channel(MODE, rotated)
     cp, tps, seed = model.load_lists(MODE)
     for index, (name, set_index, force, thresholds, measured) in enumerate(SCENARIOS):
