@@ -20,7 +20,7 @@ module cdm_fe_halfband
   localparam int unsigned COEF_FRAC_W = 16;
   localparam int unsigned ACC_W = 32;
   localparam int unsigned STEP_W = $clog2(HB_PAIRS + 1);
-  localparam int unsigned INDEX_W = $clog2(TAPS);
+  localparam int unsigned ROUND_W = ACC_W - COEF_FRAC_W;
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 2) - 1;
 
   sample_t                    odd_line_r      [    TAPS];
@@ -38,18 +38,30 @@ module cdm_fe_halfband
   logic                       product_last_r;
   logic signed [   ACC_W-1:0] acc_r;
   logic                       acc_done_r;
-  logic signed [   ACC_W-1:0] rounded_nxt;
+  logic signed [ ROUND_W-1:0] rounded_r;
+  logic                       rounded_valid_r;
   logic                       odd_write;
   logic                       even_write;
   logic                       round_up;
-  logic        [ INDEX_W-1:0] pair_index;
-  logic        [ INDEX_W-1:0] mirror_index;
+  sample_t                    pair_sum;
+  sample_t                    pair_coef;
 
-  assign odd_write = i_valid && i_odd;
+  assign odd_write  = i_valid && i_odd;
   assign even_write = i_valid && !i_odd;
-  assign round_up = even_line_r[HB_PAIRS-1][1] & even_line_r[HB_PAIRS-1][0];
-  assign pair_index = INDEX_W'(step_r) - INDEX_W'(1);
-  assign mirror_index = INDEX_W'(TAPS) - INDEX_W'(step_r);
+  assign round_up   = even_line_r[HB_PAIRS-1][1] & even_line_r[HB_PAIRS-1][0];
+
+  // Pair p + 1 of the sequence, selected by comparison with each pair so that
+  // no read passes the delay line or the table
+  always_comb begin
+    pair_sum  = '0;
+    pair_coef = '0;
+    for (int pair = 0; pair < HB_PAIRS; pair++) begin
+      if (step_r == STEP_W'(pair + 1)) begin
+        pair_sum  = odd_line_r[pair] + odd_line_r[TAPS-1-pair];
+        pair_coef = HB_COEF[pair];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Delay lines
@@ -97,8 +109,8 @@ module cdm_fe_halfband
       if (odd_write) begin
         step_r <= STEP_W'(1);
       end else if (step_r != '0) begin
-        pre_r       <= odd_line_r[pair_index] + odd_line_r[mirror_index];
-        coef_r      <= HB_COEF[step_r-STEP_W'(1)];
+        pre_r       <= pair_sum;
+        coef_r      <= pair_coef;
         pre_valid_r <= 1'b1;
         pre_first_r <= (step_r == STEP_W'(1));
         pre_last_r  <= (step_r == STEP_W'(HB_PAIRS));
@@ -133,24 +145,36 @@ module cdm_fe_halfband
   end
 
   // ---------------------------------------------------------------------------
-  // Output
+  // Rounding and output limit
   // ---------------------------------------------------------------------------
-  assign rounded_nxt = (acc_r + ACC_W'(2 ** (COEF_FRAC_W - 1))) >>> COEF_FRAC_W;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rounded_r       <= '0;
+      rounded_valid_r <= 1'b0;
+    end else begin
+      rounded_valid_r <= acc_done_r;
+      if (acc_done_r) begin
+        rounded_r <= ROUND_W'((acc_r + ACC_W'(2 ** (COEF_FRAC_W - 1))) >>> COEF_FRAC_W);
+      end
+    end
+  end
 
+  // centre_r changes only on an odd input, at least 18 clocks apart, so it
+  // still belongs to this output
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       o_valid <= 1'b0;
       o_data  <= '0;
     end else begin
-      o_valid <= acc_done_r;
-      if (acc_done_r) begin
+      o_valid <= rounded_valid_r;
+      if (rounded_valid_r) begin
         o_data.re <= centre_r;
-        if (rounded_nxt > ACC_W'(OUT_MAX)) begin
+        if (rounded_r > ROUND_W'(OUT_MAX)) begin
           o_data.im <= SAMPLE_W'(OUT_MAX);
-        end else if (rounded_nxt < -ACC_W'(OUT_MAX)) begin
+        end else if (rounded_r < -ROUND_W'(OUT_MAX)) begin
           o_data.im <= -SAMPLE_W'(OUT_MAX);
         end else begin
-          o_data.im <= SAMPLE_W'(rounded_nxt);
+          o_data.im <= SAMPLE_W'(rounded_r);
         end
       end
     end
