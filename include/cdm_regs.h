@@ -397,7 +397,7 @@
 
 // Carrier loop gains
 #define CDM_CAR_GAIN                                 0x00100u
-#define CDM_CAR_GAIN_RESET                           0x09040602u
+#define CDM_CAR_GAIN_RESET                           0x04030202u
 #define CDM_CAR_GAIN_TRK_KI_SHIFT                    24u
 #define CDM_CAR_GAIN_TRK_KI_MASK                     0x0F000000u
 #define CDM_CAR_GAIN_TRK_KP_SHIFT                    16u
@@ -429,7 +429,7 @@
 
 // Sampling loop gains
 #define CDM_SAM_GAIN                                 0x00110u
-#define CDM_SAM_GAIN_RESET                           0x09040602u
+#define CDM_SAM_GAIN_RESET                           0x04030202u
 #define CDM_SAM_GAIN_TRK_KI_SHIFT                    24u
 #define CDM_SAM_GAIN_TRK_KI_MASK                     0x0F000000u
 #define CDM_SAM_GAIN_TRK_KP_SHIFT                    16u
@@ -473,7 +473,7 @@
 
 // Timing loop lock detector
 #define CDM_TIM_LOCK                                 0x00124u
-#define CDM_TIM_LOCK_RESET                           0x00080008u
+#define CDM_TIM_LOCK_RESET                           0x00080010u
 #define CDM_TIM_LOCK_COUNT_SHIFT                     16u
 #define CDM_TIM_LOCK_COUNT_MASK                      0x00FF0000u
 #define CDM_TIM_LOCK_THRESHOLD_SHIFT                 0u

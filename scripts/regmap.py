@@ -217,9 +217,9 @@ REGISTERS = [
         ("count", 31, 0, "RO", 0, "Frames latched"),
     ]),
     ("CAR_GAIN", 0x100, "Carrier loop gains", [
-        ("trk_ki", 27, 24, "RW", 9, "Integral gain when locked, 2^-n, 15 turns it off"),
-        ("trk_kp", 19, 16, "RW", 4, "Proportional gain when locked, 2^-n, 15 turns it off"),
-        ("acq_ki", 11, 8, "RW", 6, "Integral gain before lock, 2^-n, 15 turns it off"),
+        ("trk_ki", 27, 24, "RW", 4, "Integral gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kp", 19, 16, "RW", 3, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_ki", 11, 8, "RW", 2, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
     ("CAR_LOCK", 0x104, "Carrier loop lock detector", [
@@ -233,9 +233,9 @@ REGISTERS = [
         ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
     ]),
     ("SAM_GAIN", 0x110, "Sampling loop gains", [
-        ("trk_ki", 27, 24, "RW", 9, "Integral gain when locked, 2^-n, 15 turns it off"),
-        ("trk_kp", 19, 16, "RW", 4, "Proportional gain when locked, 2^-n, 15 turns it off"),
-        ("acq_ki", 11, 8, "RW", 6, "Integral gain before lock, 2^-n, 15 turns it off"),
+        ("trk_ki", 27, 24, "RW", 4, "Integral gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kp", 19, 16, "RW", 3, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_ki", 11, 8, "RW", 2, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
     ("SAM_LOCK", 0x114, "Sampling loop lock detector", [
@@ -256,7 +256,7 @@ REGISTERS = [
     ]),
     ("TIM_LOCK", 0x124, "Timing loop lock detector", [
         ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
-        ("threshold", 15, 0, "RW", 8, "Filtered error magnitude for lock"),
+        ("threshold", 15, 0, "RW", 16, "Filtered error magnitude for lock"),
     ]),
     ("TIM_ERROR", 0x128, "Timing loop error", [
         ("error", 31, 0, "RO", 0, "Last loop error, two's complement"),

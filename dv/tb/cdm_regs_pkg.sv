@@ -349,7 +349,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] TPS_FRAMES_COUNT_MASK                    = 32'hFFFFFFFF;
 
   localparam int unsigned CAR_GAIN                                 = 32'h00100;
-  localparam logic [31:0] CAR_GAIN_RESET                           = 32'h09040602;
+  localparam logic [31:0] CAR_GAIN_RESET                           = 32'h04030202;
   localparam int unsigned CAR_GAIN_TRK_KI_SHIFT                    = 24;
   localparam logic [31:0] CAR_GAIN_TRK_KI_MASK                     = 32'h0F000000;
   localparam int unsigned CAR_GAIN_TRK_KP_SHIFT                    = 16;
@@ -377,7 +377,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] CAR_INTEG_INTEG_MASK                     = 32'hFFFFFFFF;
 
   localparam int unsigned SAM_GAIN                                 = 32'h00110;
-  localparam logic [31:0] SAM_GAIN_RESET                           = 32'h09040602;
+  localparam logic [31:0] SAM_GAIN_RESET                           = 32'h04030202;
   localparam int unsigned SAM_GAIN_TRK_KI_SHIFT                    = 24;
   localparam logic [31:0] SAM_GAIN_TRK_KI_MASK                     = 32'h0F000000;
   localparam int unsigned SAM_GAIN_TRK_KP_SHIFT                    = 16;
@@ -416,7 +416,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] TIM_GAIN_ACQ_KP_MASK                     = 32'h0000000F;
 
   localparam int unsigned TIM_LOCK                                 = 32'h00124;
-  localparam logic [31:0] TIM_LOCK_RESET                           = 32'h00080008;
+  localparam logic [31:0] TIM_LOCK_RESET                           = 32'h00080010;
   localparam int unsigned TIM_LOCK_COUNT_SHIFT                     = 16;
   localparam logic [31:0] TIM_LOCK_COUNT_MASK                      = 32'h00FF0000;
   localparam int unsigned TIM_LOCK_THRESHOLD_SHIFT                 = 0;
@@ -729,16 +729,16 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h09040602,
+      32'h04030202,
       32'h00080200,
       32'h00000000,
       32'h00000000,
-      32'h09040602,
+      32'h04030202,
       32'h00080200,
       32'h00000000,
       32'h00000000,
       32'h0F020F01,
-      32'h00080008,
+      32'h00080010,
       32'h00000000,
       32'h00000000,
       32'h00000410,
