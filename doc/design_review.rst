@@ -16,15 +16,18 @@ does.
    ====  ========  ========================================================  ========================================================  ============================================
    Row   Severity  Failing case                                              Fix                                                       Test
    ====  ========  ========================================================  ========================================================  ============================================
-   R1    Serious   2K guard 1/4, paths at apparent delays 40 and 501. A      The impulse response is read in the frame of the window   Not built yet. The timing loop is not in
-                   one-sample window move is cancelled by the rotator, the   that produced it (tap minus that symbol's W, modulo       this release.
-                   profile does not change, and the window runs away.        Nu/3).
+   R1    Serious   2K guard 1/4, paths at apparent delays 40 and 501. A      The impulse response is read in the frame of the window   trk_timing (unit, the two paths with the
+                   one-sample window move is cancelled by the rotator, the   that produced it (tap plus that symbol's W, modulo        window 50 samples early, then a moved path).
+                   profile does not change, and the window runs away.        Nu/3).                                                    The top-level run waits for the impulse-
+                                                                                                                                       response stream.
    R2    Serious   2K guard 1/32. The estimator writes the next impulse-     Requests on every second symbol only, transformed after   Not built yet. The impulse-response memory
                    response request into words that are still being          the next symbol transform, read back with zeros written   is not in this release.
                    transformed, and stale padding remains.                   behind during a carrier pass with no writes.
    R3    Serious   8K guard 1/4, 0 dB echo at 1843.2 samples. The pilot-     Acquisition takes the leading edge of the correlation     acq_timing and acq_mode (0 dB echo at the
-                   grid profile aliases at Nu/3, and the correlator plateau  plateau. Tracking reads the profile only over Ng/2 ±      guard length). The profile range is not
-                   lets coarse timing land anywhere in 1843 samples.         Nu/6 of the window frame.                                 built yet.
+                   grid profile aliases at Nu/3, and the correlator plateau  plateau. Tracking reads the profile only over Ng/2 ±      guard length). trk_timing (unit, 0 dB echoes
+                   lets coarse timing land anywhere in 1843 samples.         Nu/6 of the window frame.                                 at 0.9·Ng and Ng in 2K and 8K). The top-
+                                                                                                                                       level run waits for the impulse-response
+                                                                                                                                       stream.
    R4    Serious   45 continual pilots in 2K, all on k ≡ 0 mod 12, give      Continual pilots fall 12/11/11/11 (2K) and 45/44/44/44    The table check of make test-model, with a
                    1545 and 1501 data cells instead of 1512, so every        (8K) on k ≡ 0, 3, 6, 9 mod 12, and TPS carriers are       deliberately bad set. The top-level erased-
                    symbol is erased.                                         never multiples of 3. The chapter's 177 for 2K is a       count check waits for a working chain.

@@ -68,6 +68,11 @@ module cdm_demod
   trk_status_t                     trk_status;
   meas_status_t                    meas_status;
 
+  // The channel extent waits for the channel estimator
+  // verilator lint_off UNUSEDSIGNAL
+  extent_t                         extent;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Measurement commands wait for the measurement unit
   // verilator lint_off UNUSEDSIGNAL
   logic                            carrier_arm;
@@ -75,7 +80,6 @@ module cdm_demod
   // verilator lint_on UNUSEDSIGNAL
 
   assign tps_status  = '0;  // until cdm_tps drives it
-  assign trk_status  = '0;  // until cdm_trk drives it
   assign meas_status = '0;  // until cdm_eqm drives it
   assign eqm_cfg_rsp = '0;  // until cdm_eqm answers on the configuration bus
 
@@ -251,6 +255,15 @@ module cdm_demod
       .i_bin_valid    (bin_valid),
       .i_bin          (bin),
       .i_bin_desc     (bin_desc),
+      // No impulse-response stream until the FFT delivers one
+      .i_ir_valid     (1'b0),
+      .i_ir           ('0),
+      .i_ir_desc      ('0),
+      .i_car_cfg      (cfg.car_cfg),
+      .i_sam_cfg      (cfg.sam_cfg),
+      .i_tim_cfg      (cfg.tim_cfg),
+      .i_tim_level    (cfg.tim_level),
+      .i_tim_max_step (cfg.tim_max_step),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),
@@ -261,7 +274,9 @@ module cdm_demod
       .o_nco_word     (nco_word),
       .o_nco_update   (nco_update),
       .o_sfo_word     (sfo_word),
-      .o_sfo_update   (sfo_update)
+      .o_sfo_update   (sfo_update),
+      .o_extent       (extent),
+      .o_status       (trk_status)
   );
 
   cdm_fft u_fft (

@@ -8,20 +8,28 @@ Tracking (cdm_trk)
 ``cdm_trk`` cuts FFT windows out of the baseband stream, measures the common
 phase of each symbol on the continual pilots of the FFT pre-pass, and rotates
 every carrier of the carrier pass by the accumulated common phase and the
-window ramp. It also sends the NCO and sampling words to the front end. The
-carrier, sampling and timing loops are not part of this release, so the
-window never moves (W = 0), the NCO word holds only the acquisition
-estimates and the sampling word stays at zero.
+window ramp. Three loops keep the receiver on the signal. The carrier loop
+trims the NCO word, the sampling loop trims the Farrow rate, and the timing
+loop moves the FFT window by whole samples. The carrier and sampling errors
+come from the rotated pilots of the pre-pass, the timing error from the power
+profile of the channel impulse response. Each loop is a PI filter with an
+acquisition and a tracking gain set and its own lock detector.
+
+The sub-modules are listed below.
 
 .. table:: Sub-modules
 
-   =================  =======================================================
-   Module             Function
-   =================  =======================================================
-   ``cdm_trk_win``    Window generator and descriptor stamp
-   ``cdm_trk_rot``    Pilot selection, common phase, carrier rotator
-   ``cdm_cordic``     Rotator and pilot-sum angle, see the CORDIC datasheet
-   =================  =======================================================
+   ===================  =======================================================
+   Module               Function
+   ===================  =======================================================
+   ``cdm_trk_win``      Window generator, window moves and descriptor stamp
+   ``cdm_trk_rot``      Pilot selection, common phase, carrier rotator
+   ``cdm_trk_err``      Sampling error from the half-band pilot sums
+   ``cdm_trk_profile``  Impulse-response scan, channel extent, timing error
+   ``cdm_trk_loop``     PI filter and lock detector, one per loop
+   ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
+   ``cdm_recip``        Reciprocal of the pilot distance, see its datasheet
+   ===================  =======================================================
 
 2. Ports
 ========
@@ -40,13 +48,21 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_timing_mode    in   ``mode_e``            Mode of the windows
    i_timing_guard   in   ``guard_e``           Guard of the windows
    i_frac_word      in   signed [23:0]         Fractional offset word, loaded with ``i_timing_valid``
-   i_int_valid      in   logic                 Loads ``i_int_word``
+   i_int_valid      in   logic                 Loads ``i_int_word`` and starts the loops
    i_int_word       in   signed [23:0]         Integer offset word
    i_constellation  in   ``const_e``           Stamped into the descriptor at each window start
    i_rate           in   ``rate_e``            Stamped into the descriptor at each window start
    i_bin_valid      in   logic                 FFT bin strobe, at least 2 clocks apart
    i_bin            in   ``bin_beat_t``        FFT bin of either pass
    i_bin_desc       in   ``desc_t``            Descriptor of the bin
+   i_ir_valid       in   logic                 Impulse-response tap strobe, at least 2 clocks apart
+   i_ir             in   ``ir_beat_t``         Tap of the profile, ``first`` on tap 0, ``last`` on tap N − 1
+   i_ir_desc        in   ``desc_t``            Descriptor of the symbol whose pilots made the request
+   i_car_cfg        in   ``loop_cfg_t``        Carrier loop gains and lock detector
+   i_sam_cfg        in   ``loop_cfg_t``        Sampling loop gains and lock detector
+   i_tim_cfg        in   ``loop_cfg_t``        Timing loop gains and lock detector
+   i_tim_level      in   [7:0]                 Extent level, 1/256 of the peak tap power
+   i_tim_max_step   in   [3:0]                 Largest window move per profile, samples
    o_win_valid      out  logic                 Window beat, 1 clock after the sample's ``i_bb_valid``
    o_win            out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
    o_win_desc       out  ``desc_t``            Descriptor of the window, changes with ``first``
@@ -56,24 +72,48 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_nco_mode       out  ``mode_e``            Mode of the last timing report
    o_nco_word       out  signed [23:0]         NCO word, carrier spacings with 16 fraction bits
    o_nco_update     out  logic                 One clock when ``o_nco_word`` changes
-   o_sfo_word       out  signed [15:0]         Sampling word, always 0 in this release
-   o_sfo_update     out  logic                 One clock, in the first clock after reset or flush
+   o_sfo_word       out  signed [15:0]         Farrow rate trim, 2^-24 per LSB
+   o_sfo_update     out  logic                 One clock when ``o_sfo_word`` changes, and after reset or flush
+   o_extent         out  ``extent_t``          Channel extent of the last profile
+   o_status         out  ``trk_status_t``      Loop errors, integrators, locks, W and the applied words
    ===============  ===  ====================  ==============================================================
 
 3. Window generator
 ===================
+
+3.1 Window phase
+----------------
 
 The unit counts baseband strobes from 0 after reset or flush, the same count
 as acquisition. On ``i_timing_valid`` it takes the period P = Nu + Ng of the
 reported mode and guard. A reported count in the past is moved forward by
 whole periods, one period per clock, to the first count at or after the next
 sample, and a count in the future is kept. The first window starts on that
-count and the next ones every P samples. Each window emits the Nu samples from its start as ``o_win`` beats,
-one clock after each sample, and skips the Ng samples that follow.
+count and the next ones every P samples unless the timing loop moves them.
+Each window emits the Nu samples from its start as ``o_win`` beats, one clock
+after each sample, and skips the Ng samples that follow.
 
 A new ``i_timing_valid`` abandons a window in progress without a ``last``
-beat and restarts the alignment. The descriptor is stamped at each window
-start as listed below.
+beat, restarts the alignment and sets W to 0.
+
+3.2 Window end and moves
+------------------------
+
+The first sample after the Nu window samples is the window end. Everything
+that changes the window or the front end is applied there, inside the guard
+interval, so that no window sees a change in the middle. A pending window
+move of m samples (positive is later) is applied, W becomes (W − m) modulo
+Nu, and the next window starts P + m samples after the current one. The NCO
+and sampling words are sent if they have changed (section 8).
+
+Moves are at most 15 samples and the guard is at least 64 samples, so the
+window end always lies well before the next window start. W is the number of
+samples by which the window has moved earlier since the timing report.
+
+3.3 Descriptor
+--------------
+
+The descriptor is stamped at each window start as listed below.
 
 .. table:: Window descriptor
 
@@ -88,7 +128,7 @@ start as listed below.
    pilot_phase_ok    0
    frame_sync        0
    seq_break         1 on the first window after reset, flush or a timing report
-   win_shift         0
+   win_shift         W of the window
    est_valid         0
    ================  ========================================================
 
@@ -107,17 +147,17 @@ until the next one arrives, so that the first bin can be classified.
 4.2 Window ramp
 ---------------
 
-W is the window shift of the bin descriptor, the number of samples by which
-the window has moved earlier, modulo Nu. A move of W samples multiplies bin
-k by exp(−j·2π·(k − (K−1)/2)·W/Nu), so every pilot and every carrier is
-turned by
+A window that has moved W samples earlier multiplies bin k by
+exp(−j·2π·(k − (K−1)/2)·W/Nu), so every pilot and every carrier is turned by
 
    ramp(k) = 2π·(k − (K−1)/2)·W/Nu,
 
 on the signed index of the true FFT bin, (K−1)/2 being 852 in 2K and 3408 in
 8K. The product (k − (K−1)/2)·W is taken modulo Nu and scaled to 2^-16 turn.
 A ramp on the unsigned index would add 2π·852·W/2048 to the pilot phase at
-every window move, which a carrier loop would take as a frequency error.
+every window move, which the carrier loop would take as a frequency error.
+Because the pilots are turned before any error is formed, a window move
+reaches neither the carrier nor the sampling error.
 
 4.3 Accumulated phase
 ---------------------
@@ -125,17 +165,17 @@ every window move, which a carrier loop would take as a frequency error.
 The rotated pilots Y_s(p) of the pass are stored, up to 255 per symbol, and
 the unit forms
 
-   z = Σ_p Y_s(p)·conj(Y_{s−1}(p)),  c_s = c_{s−1} + arg z  (modulo 2π),
+   z_p = Y_s(p)·conj(Y_{s−1}(p)),  c_s = c_{s−1} + arg Σ_p z_p  (modulo 2π),
 
 with the products scaled by 2^-8 and the sum normalized to 16 bits before
 its angle is taken. c_s is held in 2^-16 turn and is 0 after reset or
 flush. The increment is skipped, leaving c_s = c_{s−1}, for the first pass
 after reset or flush, when ``seq`` is not one more than that of the previous
 pass, when ``seq_break`` is set, and when the pilot count differs from the
-previous pass. The stored pilots are replaced in every case. Because the
-correction is the accumulated phase and not the increment, a phase error on
-one symbol alone is removed from that symbol and leaves the next one
-untouched.
+previous pass. Such a pass gives no loop error either. The stored pilots are
+replaced in every case. Because the correction is the accumulated phase and
+not the increment, a phase error on one symbol alone is removed from that
+symbol and leaves the next one untouched.
 
 5. Carrier rotator
 ==================
@@ -160,35 +200,237 @@ the c_s taken with its first carrier, so the late carriers of one pass are
 not turned by the phase of a pre-pass that follows at once. A carrier pass
 with no pre-pass before it uses the last c_s.
 
-6. Front-end words
+6. Loop errors
+==============
+
+6.1 Carrier error
+-----------------
+
+The carrier error of symbol s is the increment arg Σ_p z_p of section 4.3,
+in 2^-16 turn per symbol. A residual offset of Δf carrier spacings gives an
+error of Δf·(Nu + Ng)/Nu·2^16, so one error LSB is close to one LSB of the
+NCO word.
+
+6.2 Sampling error
+------------------
+
+The pilots of the pass are split by the sign of k − (K−1)/2. The products
+z_p of the upper half and of the lower half are summed separately, and the
+mean signed index of each half is kept as a sum of indices and a count. The
+sampling error is
+
+   e = (arg Z_upper − arg Z_lower) / D,  D = mean index of the upper half − mean index of the lower half,
+
+in 2^-24 turn per carrier per symbol, where the angle difference is taken
+modulo one turn. A rate error η of the receiver clock turns carrier k by
+2π·k·η·(Nu + Ng)/Nu per symbol, so one error LSB is close to one LSB of the
+sampling word (2^-24). The division uses ``cdm_recip`` on
+D·n_upper·n_lower = S_upper·n_lower + S_lower·n_upper, where S are the index
+sums (lower half negated) and n the counts. The error is skipped when a half
+holds no pilot. The angle difference stays inside half a turn up to about
+115 ppm in 8K guard 1/4.
+
+6.3 Timing error and extent
+---------------------------
+
+Tap t of an impulse response of N points (1024 in 2K, 4096 in 8K) lies at
+t·Nu/(3N) = 2t/3 samples in the frame of the rotated carriers, which the
+ramp has turned back to W = 0. In the frame of the window that produced the
+profile it lies at 2t/3 + W, where W is the ``win_shift`` of ``i_ir_desc``.
+The profile repeats every Nu/3 samples, so each tap is placed in the range
+Ng/2 − Nu/6 to Ng/2 + Nu/6 of that window frame, working in thirds of a
+sample:
+
+   v(t) = (2t + 3W − 3Ng/2 + Nu/2) modulo Nu,  delay(t) = Ng/2 − Nu/6 + v(t)/3.
+
+The tap power is re² + im². A tap belongs to the extent when its power is at
+least ``i_tim_level``/256 of the peak power of the previous profile, and the
+smallest and largest v among those taps give the first and last tap. The
+previous peak is used because the profile is read once and is not stored.
+The first profile after reset, flush, a timing report or an integer word
+only records its peak and gives neither an error nor an extent.
+
+The timing error is the middle of the extent minus Ng/2,
+
+   e = (v_first + v_last − Nu)·8/3,
+
+in 1/16 sample. A positive error means that the paths lie late in the window,
+so the window moves later. Note that the frame adds W: the rotated
+carriers have been turned back to W = 0, and a window that moved W samples
+earlier sees every path W samples later. The extent is reported in samples, rounded to
+nearest, as listed below.
+
+.. table:: Extent fields
+
+   =======  ==================================================================
+   Field    Value
+   =======  ==================================================================
+   valid    A profile has given an extent since reset, flush, timing report or
+            integer word
+   centre   Middle of the extent in the frame of the producing window,
+            (v_first + v_last)/6 + Ng/2 − Nu/6
+   span     Last tap minus first tap, (v_last − v_first)/3
+   =======  ==================================================================
+
+Every path of a window free of intersymbol interference lies inside the
+range, and acquisition places the first path within ±Nu/24 of its place, so
+the reading is unambiguous. A 0 dB echo at 0.9·Ng that also shows 0.108·Nu
+before the main path (the alias at Nu/3) falls outside the range.
+
+7. Loop filters and lock detectors
+==================================
+
+7.1 PI filter
+-------------
+
+Every loop takes one error e per update and keeps an integrator I with 8
+fraction bits below the output LSB:
+
+   I ← I + e·2^(8−ki),  u = (I + e·2^(8−kp)) / 2^8,
+
+rounded towards minus infinity, where kp and ki are the shifts of the active
+gain set. A shift of 15 turns its term off. Each loop uses the acquisition
+gains (``acq_kp``, ``acq_ki``) until its own lock detector sets and the
+tracking gains (``trk_kp``, ``trk_ki``) while it is set. The integrator
+saturates at ±2^31 − 1. The timing loop drives both terms with 0 when its
+error is within one sample (\|e\| < 16), so a window that sits between two
+whole-sample positions stays put instead of toggling. Its lock detector still
+sees every error.
+
+The outputs are used as follows.
+
+.. table:: Loop outputs
+
+   ========  =============  ====================================================================
+   Loop      Update         Output
+   ========  =============  ====================================================================
+   Carrier   Every pass     u in NCO word LSB, subtracted from the acquisition words
+   Sampling  Every pass     u in sampling word LSB, saturated to 16 bits
+   Timing    Every profile  u in 1/16 sample, added to the residue R
+   ========  =============  ====================================================================
+
+The window moves by m = round(R/16) samples, limited to
+±``i_tim_max_step``. R then becomes R − 16·m, limited to −8 to +7, so a
+move cut short by the limit cannot wind up the residue.
+
+7.2 Lock detector
+-----------------
+
+Each detector filters its error as f ← f + (e − f)/4 at every update. While
+unlocked it counts consecutive updates with \|f\| ≤ ``lock_thr`` and sets
+lock when the count reaches ``lock_count``. While locked it counts
+consecutive updates with \|f\| > ``lock_thr`` and clears lock when that
+count reaches ``lock_count``. The units of the errors and thresholds are
+below.
+
+.. table:: Error and threshold units
+
+   ========  ====================================  ================  =========================
+   Loop      Error and threshold unit              Reset threshold   Meaning of the reset value
+   ========  ====================================  ================  =========================
+   Carrier   2^-16 turn per symbol                 512               About 0.006 spacings
+   Sampling  2^-24 turn per carrier per symbol     512               About 24 ppm
+   Timing    1/16 sample                           16                One sample
+   ========  ====================================  ================  =========================
+
+7.3 Start and restart
+---------------------
+
+Reset, flush, ``i_timing_valid`` and ``i_int_valid`` clear all three loops
+(integrators, residue, filtered errors, lock bits and outputs). The carrier
+and sampling loops stay idle until an integer word has arrived, because
+before the integer search the pilots sit on the wrong bins. After the
+integer word has been sent to the front end, an error is taken only from a
+pass whose previous symbol started its window after that send, and a
+profile only from a symbol that did. Profiles are ignored until the integer
+word has arrived as well.
+
+7.4 Reset gains
+---------------
+
+The reset values of ``CAR_GAIN`` and ``SAM_GAIN`` are acquisition shifts of
+2 and 2 and tracking shifts of 3 and 4 (kp, ki). With the two-symbol delay
+between a pass and the window that sees its correction, these settle a
+frequency step to 1 % in about 20 symbols without overshoot, and the
+tracking set halves the error noise passed to the words. ``TIM_GAIN`` keeps
+the integral term off, so the window follows the error with a gain of 1/2
+while acquiring and 1/4 when locked. The timing lock threshold resets to 16
+(one sample), the width of the dead band, because a settled window can sit
+up to one sample from the ideal middle.
+
+8. Front-end words
 ==================
 
-``o_nco_word`` follows the sum of the fractional word of the last timing
-report and the integer word of the last ``i_int_valid``, both 0 after reset
-or flush. The word changes only in the clock after the first beat of a
-window, with a one-clock ``o_nco_update``, so the front end sees at most one update per
-symbol and none before the first window. ``o_nco_mode`` is the mode of the
-last timing report. ``o_sfo_word`` is 0, with one ``o_sfo_update`` pulse in
-the first clock after reset or flush.
+The NCO word is the sum of the fractional word of the last timing report,
+the integer word of the last ``i_int_valid`` and the carrier loop output,
+saturated to 24 bits. The sampling word is the sampling loop output. Both
+are sent at a window end when they differ from the words last sent, each
+with a one-clock update strobe, so the front end sees at most one update of
+each per symbol. The error of symbol s is ready long before the end of the
+window of symbol s + 1, so it reaches the front end at that window end and
+first acts on the guard and window of symbol s + 2. ``o_nco_mode`` is the
+mode of the last timing report. ``o_sfo_update`` also pulses in the first
+clock after reset or flush, when the word is 0.
 
-7. Reset, flush and errors
-==========================
+The front-end words meet the ranges that the loops need, as the table below
+shows.
+
+.. table:: Word ranges against the front end
+
+   ===========  ==================================  =============================  ======================================
+   Word         Range                               Step                           Need
+   ===========  ==================================  =============================  ======================================
+   NCO          ±128 carrier spacings               2^-16 spacing                  ±8.5 spacings in 2K and tuner drift
+   Sampling     ±1953 ppm                           0.06 ppm                       ±100 ppm
+   ===========  ==================================  =============================  ======================================
+
+A step of 2^-16 spacing leaves a residual offset below 8·10^-6 spacing,
+which turns the common phase by less than 0.004° per symbol and adds no
+measurable intercarrier interference. A step of 0.06 ppm leaves at most
+0.03 ppm, which turns the edge carrier of 8K by less than 0.05° per symbol,
+drifts the window by less than 0.0004 samples per symbol and puts its
+intercarrier interference below −100 dB. Both lie far inside the NCO line
+(−75 dB) of the numeric budget.
+
+9. Status
+=========
+
+``o_status`` holds the fields below, each updated when its value changes.
+
+.. table:: Status fields
+
+   =========================  =============================================================
+   Field                      Value
+   =========================  =============================================================
+   car_lock, sam_lock,        Lock bits of the three detectors
+   tim_lock
+   car_error, sam_error,      Last error of each loop, in the units of section 7.2
+   tim_error
+   car_integ, sam_integ,      Integrators, with 8 fraction bits below the output LSB
+   tim_integ
+   win_shift                  W of the next window
+   extent                     ``o_extent``
+   nco_word, sfo_word         Words last sent to the front end
+   =========================  =============================================================
+
+10. Reset, flush and errors
+===========================
 
 ``i_rst_n`` low and ``i_flush`` high have the same effect. They clear the
-count, the window phase, ``seq``, c_s, the pilot history state, the queue and
-the words. The unit takes a sample or a bin in the first clock after them.
-RAM contents are left alone and are never used before they are written
-again. The unit reads no register field other than ``i_constellation`` and
-``i_rate``.
+count, the window phase, W, ``seq``, c_s, the pilot history state, the queue,
+the loops, the extent and the words. The unit takes a sample, a bin or a tap
+in the first clock after them. RAM contents are left alone and are never
+used before they are written again.
 
-Assertions report baseband strobes or bins on consecutive clocks, a queue
-overflow, rotated carriers closer than 32 clocks, more than 255 pilots in a
-pass, a symbol position outside its period and an NCO update away from a
-window start. A queue overflow means that the carrier pass started long
-before the pre-pass ended, which the FFT never does.
+Assertions report baseband strobes, bins or taps on consecutive clocks, a
+queue overflow, rotated carriers closer than 32 clocks, more than 255 pilots
+in a pass, a symbol position outside its period, a front-end update away
+from a window end and a window move larger than 15 samples. A queue overflow
+means that the carrier pass started long before the pre-pass ended, which
+the FFT never does.
 
-8. Memories
-===========
+11. Memories
+============
 
 The memories are listed below.
 
@@ -201,15 +443,15 @@ The memories are listed below.
    Carrier queue       4 x 61     ``cdm_fifo``      Carriers waiting for c_s
    ==================  =========  ================  ===================================
 
-9. Measured results
-===================
+12. Measured results
+====================
 
 The test ``trk_window`` feeds a counting baseband stream and checks every
 window beat, first flag and descriptor field against a model of the window
 rule in its generator. It covers a timing count in the past, a timing change
 that abandons a window, the integer word, a flush in mid-stream and 8K
-windows after it. All 39,840 beats, 14 windows, the 4 NCO updates with their
-words and the two sampling-word pulses match.
+windows after it. All 39,840 beats, 14 windows, the NCO updates at window
+ends with their words and the two sampling-word pulses match.
 
 The test ``trk_rot`` drives 14 symbols of 2K guard 1/8 through an echo of
 0.5 at 40 samples and AWGN at 40 dB, with a common phase drift of 0.37 rad
@@ -237,6 +479,72 @@ are below.
 
 The residual phase is measured against the channel seen on the first
 symbol. It stays flat through the 5° step and through both window moves.
-The accumulated phase is probed inside the unit, because no port carries it
-before the carrier loop exists. Both tests pass in the simulator and in
-Verilator, in under 5 seconds each.
+
+The test ``trk_loops`` closes the carrier and sampling loops over synthetic
+pre-pass bins in 2K guard 1/4. The testbench turns the pilots of every window
+by the carrier and sampling offsets left over by the words in effect at that
+window, through a random static channel and AWGN at 20 dB per cell, and
+rounds them to integers. The offsets are 3.0287 spacings and 37 ppm, with
+acquisition words that leave 0.0093 spacings, and from window 80 they ramp
+by 2·10^-4 spacings and 0.08 ppm per symbol. From window 32 the timing loop
+receives profiles of a path 150 samples into the window and moves the window
+106 samples earlier in 32 moves, so the rotated pilots must keep every move
+out of the errors. The generator runs the same closed loop in floating point
+with the filters of section 7 and no window moves, and the check compares
+the words of every window, the lock windows and the settled words against
+it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
+90 ppm and a move of 88 samples. The results are below.
+
+.. table:: Results of trk_loops and trk_loops_8k
+
+   ==============================================================  ===========  ===========  ===========
+   Figure                                                          2K           8K           Limit
+   ==============================================================  ===========  ===========  ===========
+   NCO word against the model, worst window                        1 LSB        1 LSB        16 LSB
+   Sampling word against the model, worst window                   1 LSB        1 LSB        8 LSB
+   Carrier lock window (model)                                     12 (12)      12 (12)      ±2 windows
+   Sampling lock window (model)                                    12 (12)      17 (17)      ±2 windows
+   NCO word against the true offset, windows 40 to 79, mean        1.8 LSB      0.5 LSB      16 LSB
+   NCO word against the true offset, windows 40 to 79, RMS         19.9 LSB     10.6 LSB     --
+   Sampling word against the true offset, windows 40 to 79, mean   −0.7 LSB     −2.0 LSB     8 LSB
+   Sampling word against the true offset, windows 40 to 79, RMS    13.6 LSB     2.7 LSB      --
+   NCO lag on the ramp, last 20 windows                            163 LSB      172 LSB      --
+   Sampling lag on the ramp, last 20 windows                       −18 LSB      −18 LSB      --
+   ==============================================================  ===========  ===========  ===========
+
+An NCO error of 20 LSB is 3·10^-4 spacings, and a sampling error of 14 LSB
+is 0.8 ppm. The ramp lag of 163 LSB (0.0025 spacings) is the steady error of
+the type-1 carrier loop with the tracking gains.
+
+The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
+profile is the inverse transform of N points of the pilot grid of a static
+channel with complex noise 30 dB below the peak tap, in the rotated frame, so
+it does not change when the window moves. The profile of window s is
+delivered during window s + 2 with the descriptor of window s, as the FFT
+delivers it. The generator models the scan, the filter, the residue and the
+moves bit for bit, and the check compares W, the lock bit and the extent of
+every window with it and then checks the result against the channel itself:
+the middle of the paths within 1.5 samples of Ng/2, the span within 2
+samples of the path spread, every path inside the guard, W unchanged over the
+last 40 windows and the loop locked. The scenarios and results are below.
+
+.. table:: Results of trk_timing (2K and 8K guard 1/4)
+
+   ====================================================  ======  ============  ======  ======
+   Channel (delays in the window frame at W = 0)         Mode    Final W       Middle  Span
+   ====================================================  ======  ============  ======  ======
+   One path at 30                                        2K      226           256.0   1
+   Paths at 90 and 551 (40 and 501 with the window 50    2K      −64 then −14  256.0   361
+   samples early), second path moved to 450 at window
+   200
+   0 dB echo at 0.9·Ng, first path at −80                2K      105           255.4   462
+   0 dB echo at 0.9·Ng, first path at 80                 2K      −54           256.4   462
+   0 dB echo at Ng, first path at 40                     2K      −40           256.0   513
+   0 dB echo at 0.9·Ng, first path at 200                8K      −98           1023.6  1845
+   ====================================================  ======  ============  ======  ======
+
+In the two-path case W holds at −64 for the 60 windows before the path
+moves. Every window of every scenario matches the model. The top-level
+tests run the carrier and sampling loops with the reset gains, but their
+channels have no carrier or sampling offset and the FFT has no
+impulse-response stream yet, so the timing loop holds the window there.

@@ -22,6 +22,14 @@ module cdm_trk
     input  logic                         i_bin_valid,
     input  bin_beat_t                    i_bin,
     input  desc_t                        i_bin_desc,
+    input  logic                         i_ir_valid,
+    input  ir_beat_t                     i_ir,
+    input  desc_t                        i_ir_desc,
+    input  loop_cfg_t                    i_car_cfg,
+    input  loop_cfg_t                    i_sam_cfg,
+    input  loop_cfg_t                    i_tim_cfg,
+    input  logic        [           7:0] i_tim_level,
+    input  logic        [           3:0] i_tim_max_step,
     output logic                         o_win_valid,
     output win_beat_t                    o_win,
     output desc_t                        o_win_desc,
@@ -32,16 +40,36 @@ module cdm_trk
     output logic signed [NCO_WORD_W-1:0] o_nco_word,
     output logic                         o_nco_update,
     output logic signed [SFO_WORD_W-1:0] o_sfo_word,
-    output logic                         o_sfo_update
+    output logic                         o_sfo_update,
+    output extent_t                      o_extent,
+    output trk_status_t                  o_status
 );
+
+  localparam int unsigned ERROR_W = 20;
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned MOVE_W = 5;
+  localparam int unsigned RESIDUE_W = ERROR_W + 6;
+  // One sample in the 1/16-sample unit of the timing error
+  localparam int unsigned TIM_DEADBAND = 16;
+
+  // Acquisition words and the integer word restart every loop
+  logic restart;
+
+  assign restart = i_flush || i_timing_valid || i_int_valid;
 
   // ---------------------------------------------------------------------------
   // Window generator
   // ---------------------------------------------------------------------------
-  logic  win_start;
-  mode_e win_mode;
+  logic                         win_end;
+  mode_e                        win_mode;
+  logic        [FFT_ADDR_W-1:0] win_shift;
+  logic        [     SEQ_W-1:0] next_seq;
+  logic                         move_valid_r;
+  logic signed [    MOVE_W-1:0] move_r;
 
-  cdm_trk_win u_win (
+  cdm_trk_win #(
+      .MOVE_W(MOVE_W)
+  ) u_win (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
@@ -53,43 +81,357 @@ module cdm_trk
       .i_timing_guard (i_timing_guard),
       .i_constellation(i_constellation),
       .i_rate         (i_rate),
+      .i_move_valid   (move_valid_r),
+      .i_move         (move_r),
       .o_win_valid    (o_win_valid),
       .o_win          (o_win),
       .o_win_desc     (o_win_desc),
-      .o_win_start    (win_start),
+      .o_win_end      (win_end),
+      .o_shift        (win_shift),
+      .o_next_seq     (next_seq),
       .o_mode         (win_mode)
   );
 
   // ---------------------------------------------------------------------------
   // Pilot phase and rotator
   // ---------------------------------------------------------------------------
-  cdm_trk_rot u_rot (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_bin_valid (i_bin_valid),
-      .i_bin       (i_bin),
-      .i_bin_desc  (i_bin_desc),
-      .o_cell_valid(o_cell_valid),
-      .o_cell      (o_cell),
-      .o_cell_desc (o_cell_desc)
+  logic                      pass_start;
+  logic                      pass_done;
+  logic                      product_valid;
+  logic signed [       31:0] product_re;
+  logic signed [       31:0] product_im;
+  logic signed [  BIN_W-1:0] product_centred;
+  logic                      increment_valid;
+  logic                      increment_ok;
+  logic signed [ANGLE_W-1:0] increment;
+  logic        [  SEQ_W-1:0] pass_seq;
+
+  cdm_trk_rot #(
+      .ANGLE_W(ANGLE_W)
+  ) u_rot (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_bin_valid      (i_bin_valid),
+      .i_bin            (i_bin),
+      .i_bin_desc       (i_bin_desc),
+      .o_cell_valid     (o_cell_valid),
+      .o_cell           (o_cell),
+      .o_cell_desc      (o_cell_desc),
+      .o_pass_start     (pass_start),
+      .o_pass_done      (pass_done),
+      .o_product_valid  (product_valid),
+      .o_product_re     (product_re),
+      .o_product_im     (product_im),
+      .o_product_centred(product_centred),
+      .o_increment_valid(increment_valid),
+      .o_increment_ok   (increment_ok),
+      .o_increment      (increment),
+      .o_pass_seq       (pass_seq)
   );
+
+  // ---------------------------------------------------------------------------
+  // Sampling error
+  // ---------------------------------------------------------------------------
+  logic                      sam_error_valid;
+  logic                      sam_error_ok;
+  logic signed [ERROR_W-1:0] sam_error;
+
+  cdm_trk_err #(
+      .ERROR_W(ERROR_W)
+  ) u_err (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_pass_start     (pass_start),
+      .i_product_valid  (product_valid),
+      .i_product_re     (product_re),
+      .i_product_im     (product_im),
+      .i_product_centred(product_centred),
+      .i_pass_done      (pass_done),
+      .o_valid          (sam_error_valid),
+      .o_ok             (sam_error_ok),
+      .o_error          (sam_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Impulse-response scan
+  // ---------------------------------------------------------------------------
+  logic                      profile_valid;
+  logic                      profile_usable;
+  logic signed [ERROR_W-1:0] tim_error;
+  logic        [  SEQ_W-1:0] profile_seq;
+
+  cdm_trk_profile #(
+      .ERROR_W(ERROR_W)
+  ) u_profile (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (restart),
+      .i_ir_valid(i_ir_valid),
+      .i_ir      (i_ir),
+      .i_ir_desc (i_ir_desc),
+      .i_level   (i_tim_level),
+      .o_valid   (profile_valid),
+      .o_usable  (profile_usable),
+      .o_error   (tim_error),
+      .o_extent  (o_extent),
+      .o_seq     (profile_seq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Loop start
+  // ---------------------------------------------------------------------------
+  // The loops start once the integer word has reached the front end. A pass
+  // counts only when its previous symbol was windowed after that send, and a
+  // profile only when its own symbol was.
+  logic             int_seen_r;
+  logic             send_acq_r;
+  logic             armed_r;
+  logic [SEQ_W-1:0] clean_seq_r;
+  logic             pass_open_r;
+  logic             profile_open_r;
+  logic [SEQ_W-1:0] pass_distance;
+  logic [SEQ_W-1:0] profile_distance;
+  logic             pass_clean;
+  logic             profile_clean;
+
+  assign pass_distance = pass_seq - clean_seq_r;
+  assign profile_distance = profile_seq - clean_seq_r;
+  assign pass_clean = armed_r && (pass_open_r || (pass_distance != '0 && !pass_distance[SEQ_W-1]));
+  assign profile_clean = armed_r && (profile_open_r || !profile_distance[SEQ_W-1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_timing_valid) begin
+      int_seen_r  <= 1'b0;
+      send_acq_r  <= 1'b1;
+      armed_r     <= 1'b0;
+      clean_seq_r <= '0;
+    end else begin
+      if (i_int_valid) begin
+        int_seen_r <= 1'b1;
+        send_acq_r <= 1'b1;
+        armed_r    <= 1'b0;
+      end else if (win_end && send_acq_r) begin
+        send_acq_r  <= 1'b0;
+        armed_r     <= int_seen_r;
+        clean_seq_r <= next_seq;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass errors
+  // ---------------------------------------------------------------------------
+  // The carrier and sampling errors of a pass are taken together once both
+  // have arrived, whichever comes first.
+  logic                      car_ready_r;
+  logic                      car_ok_r;
+  logic signed [ANGLE_W-1:0] car_value_r;
+  logic                      sam_ready_r;
+  logic                      sam_ok_r;
+  logic signed [ERROR_W-1:0] sam_value_r;
+  logic                      pass_fire;
+  logic                      car_update;
+  logic                      sam_update;
+  logic                      tim_update;
+
+  assign pass_fire  = car_ready_r && sam_ready_r;
+  assign car_update = pass_fire && car_ok_r;
+  assign sam_update = pass_fire && car_ok_r && sam_ok_r;
+  assign tim_update = profile_valid && profile_usable && profile_clean;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart || pass_start) begin
+      car_ready_r <= 1'b0;
+      car_ok_r    <= 1'b0;
+      car_value_r <= '0;
+      sam_ready_r <= 1'b0;
+      sam_ok_r    <= 1'b0;
+      sam_value_r <= '0;
+    end else begin
+      if (increment_valid) begin
+        car_ready_r <= 1'b1;
+        car_ok_r    <= increment_ok && pass_clean;
+        car_value_r <= increment;
+      end
+      if (sam_error_valid) begin
+        sam_ready_r <= 1'b1;
+        sam_ok_r    <= sam_error_ok;
+        sam_value_r <= sam_error;
+      end
+      if (pass_fire) begin
+        car_ready_r <= 1'b0;
+        sam_ready_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      pass_open_r    <= 1'b0;
+      profile_open_r <= 1'b0;
+    end else begin
+      if (car_update) begin
+        pass_open_r <= 1'b1;
+      end
+      if (tim_update) begin
+        profile_open_r <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loop filters
+  // ---------------------------------------------------------------------------
+  logic signed [NCO_WORD_W-1:0] car_out;
+  logic signed [          31:0] car_error_seen;
+  logic signed [          31:0] car_integ;
+  logic                         car_lock;
+  logic signed [NCO_WORD_W-1:0] sam_out;
+  logic signed [          31:0] sam_error_seen;
+  logic signed [          31:0] sam_integ;
+  logic                         sam_lock;
+  logic                         tim_valid;
+  logic signed [NCO_WORD_W-1:0] tim_out;
+  logic signed [          31:0] tim_error_seen;
+  logic signed [          31:0] tim_integ;
+  logic                         tim_lock;
+
+  cdm_trk_loop #(
+      .ERROR_W(ERROR_W),
+      .OUT_W  (NCO_WORD_W)
+  ) u_car (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(restart),
+      .i_cfg  (i_car_cfg),
+      .i_valid(car_update),
+      .i_error(ERROR_W'(car_value_r)),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_valid(),
+      // verilator lint_on PINCONNECTEMPTY
+      .o_out  (car_out),
+      .o_error(car_error_seen),
+      .o_integ(car_integ),
+      .o_lock (car_lock)
+  );
+
+  cdm_trk_loop #(
+      .ERROR_W(ERROR_W),
+      .OUT_W  (NCO_WORD_W)
+  ) u_sam (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(restart),
+      .i_cfg  (i_sam_cfg),
+      .i_valid(sam_update),
+      .i_error(sam_value_r),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_valid(),
+      // verilator lint_on PINCONNECTEMPTY
+      .o_out  (sam_out),
+      .o_error(sam_error_seen),
+      .o_integ(sam_integ),
+      .o_lock (sam_lock)
+  );
+
+  cdm_trk_loop #(
+      .ERROR_W (ERROR_W),
+      .OUT_W   (NCO_WORD_W),
+      .DEADBAND(TIM_DEADBAND)
+  ) u_tim (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(restart),
+      .i_cfg  (i_tim_cfg),
+      .i_valid(tim_update),
+      .i_error(tim_error),
+      .o_valid(tim_valid),
+      .o_out  (tim_out),
+      .o_error(tim_error_seen),
+      .o_integ(tim_integ),
+      .o_lock (tim_lock)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window moves
+  // ---------------------------------------------------------------------------
+  // The timing output in 1/16 sample is added to a residue, the window moves
+  // by the rounded whole samples within the step limit, and the residue keeps
+  // only the part below half a sample so that a limited move cannot wind up.
+  localparam logic signed [RESIDUE_W-1:0] HALF = RESIDUE_W'(8);
+
+  logic                        sum_go_r;
+  logic                        step_go_r;
+  logic                        left_go_r;
+  logic signed [RESIDUE_W-1:0] residue_r;
+  logic signed [RESIDUE_W-1:0] residue_sum_r;
+  logic signed [RESIDUE_W-1:0] whole_r;
+  logic signed [RESIDUE_W-1:0] step_r;
+  logic signed [RESIDUE_W-1:0] left;
+  logic signed [RESIDUE_W-1:0] limit;
+
+  assign limit = RESIDUE_W'(i_tim_max_step);
+  assign left  = residue_sum_r - (step_r <<< 4);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      sum_go_r      <= 1'b0;
+      step_go_r     <= 1'b0;
+      left_go_r     <= 1'b0;
+      residue_r     <= '0;
+      residue_sum_r <= '0;
+      whole_r       <= '0;
+      step_r        <= '0;
+      move_valid_r  <= 1'b0;
+      move_r        <= '0;
+    end else begin
+      sum_go_r     <= tim_valid;
+      step_go_r    <= sum_go_r;
+      left_go_r    <= step_go_r;
+      move_valid_r <= left_go_r;
+      if (tim_valid) begin
+        residue_sum_r <= residue_r + RESIDUE_W'(tim_out);
+      end
+      if (sum_go_r) begin
+        whole_r <= (residue_sum_r + HALF) >>> 4;
+      end
+      if (step_go_r) begin
+        step_r <= (whole_r > limit) ? limit : (whole_r < -limit) ? -limit : whole_r;
+      end
+      if (left_go_r) begin
+        move_r    <= MOVE_W'(step_r);
+        residue_r <= (left > HALF - 1) ? HALF - 1 : (left < -HALF) ? -HALF : left;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Front-end words
   // ---------------------------------------------------------------------------
-  // The NCO word is the sum of the acquisition estimates. It changes only at
-  // a window start, so the front end sees at most one update per symbol.
+  // Both words go out at a window end, in the guard, so the front end sees at
+  // most one update of each per symbol and never one inside a window.
+  localparam logic signed [NCO_WORD_W:0] NCO_MAX = (NCO_WORD_W + 1)'(2 ** (NCO_WORD_W - 1) - 1);
+  localparam logic signed [NCO_WORD_W-1:0] SFO_MAX = NCO_WORD_W'(2 ** (SFO_WORD_W - 1) - 1);
+
   logic signed [NCO_WORD_W-1:0] frac_r;
   logic signed [NCO_WORD_W-1:0] int_r;
-  logic signed [NCO_WORD_W-1:0] target_r;
+  logic signed [NCO_WORD_W-1:0] acq_word_r;
+  logic signed [  NCO_WORD_W:0] nco_sum;
+  logic signed [NCO_WORD_W-1:0] nco_target_r;
+  logic signed [SFO_WORD_W-1:0] sfo_target_r;
   logic                         sfo_sent_r;
+
+  assign nco_sum = (NCO_WORD_W + 1)'(acq_word_r) - (NCO_WORD_W + 1)'(car_out);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       frac_r       <= '0;
       int_r        <= '0;
-      target_r     <= '0;
+      acq_word_r   <= '0;
+      nco_target_r <= '0;
+      sfo_target_r <= '0;
       o_nco_word   <= '0;
       o_nco_update <= 1'b0;
       o_nco_mode   <= MODE_2K;
@@ -103,37 +445,80 @@ module cdm_trk
       if (i_int_valid) begin
         int_r <= i_int_word;
       end
-      target_r     <= frac_r + int_r;
+      acq_word_r <= frac_r + int_r;
+      nco_target_r <= (nco_sum > NCO_MAX) ? NCO_WORD_W'(NCO_MAX) :
+                      (nco_sum < -NCO_MAX) ? NCO_WORD_W'(-NCO_MAX) : NCO_WORD_W'(nco_sum);
+      sfo_target_r <= (sam_out > SFO_MAX) ? SFO_WORD_W'(SFO_MAX) :
+                      (sam_out < -SFO_MAX) ? SFO_WORD_W'(-SFO_MAX) : SFO_WORD_W'(sam_out);
       o_nco_update <= 1'b0;
-      if (win_start && (target_r != o_nco_word)) begin
-        o_nco_word   <= target_r;
+      o_sfo_update <= !sfo_sent_r;
+      sfo_sent_r <= 1'b1;
+      if (win_end && (nco_target_r != o_nco_word)) begin
+        o_nco_word   <= nco_target_r;
         o_nco_update <= 1'b1;
       end
-      o_nco_mode   <= win_mode;
-      o_sfo_update <= !sfo_sent_r;
-      sfo_sent_r   <= 1'b1;
+      if (win_end && (sfo_target_r != o_sfo_word)) begin
+        o_sfo_word   <= sfo_target_r;
+        o_sfo_update <= 1'b1;
+      end
+      o_nco_mode <= win_mode;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_status           = '0;
+    o_status.car_lock  = car_lock;
+    o_status.sam_lock  = sam_lock;
+    o_status.tim_lock  = tim_lock;
+    o_status.car_error = car_error_seen;
+    o_status.car_integ = car_integ;
+    o_status.sam_error = sam_error_seen;
+    o_status.sam_integ = sam_integ;
+    o_status.tim_error = tim_error_seen;
+    o_status.tim_integ = tim_integ;
+    o_status.win_shift = win_shift;
+    o_status.extent    = o_extent;
+    o_status.nco_word  = o_nco_word;
+    o_status.sfo_word  = o_sfo_word;
   end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  property p_nco_update_on_window;
+  property p_nco_update_on_window_end;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) o_nco_update |-> $past(
-        win_start
+        win_end
     );
   endproperty
-  a_nco_update_on_window :
-  assert property (p_nco_update_on_window)
-  else $error("cdm_trk: NCO update away from a window start");
+  a_nco_update_on_window_end :
+  assert property (p_nco_update_on_window_end)
+  else $error("cdm_trk: NCO update away from a window end");
 
-  property p_sfo_word_zero;
-    @(posedge i_clk) disable iff (!i_rst_n) o_sfo_word == '0;
+  property p_sfo_update_on_window_end;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) o_sfo_update && $past(
+        sfo_sent_r
+    ) |-> $past(
+        win_end
+    );
   endproperty
-  a_sfo_word_zero :
-  assert property (p_sfo_word_zero)
-  else $error("cdm_trk: sampling word moved without a sampling loop");
+  a_sfo_update_on_window_end :
+  assert property (p_sfo_update_on_window_end)
+  else $error("cdm_trk: sampling update away from a window end");
+
+  property p_move_limit;
+    @(posedge i_clk) disable iff (!i_rst_n || restart) move_valid_r |-> (move_r <= $signed(
+        MOVE_W'(i_tim_max_step)
+    )) && (move_r >= -$signed(
+        MOVE_W'(i_tim_max_step)
+    ));
+  endproperty
+  a_move_limit :
+  assert property (p_move_limit)
+  else $error("cdm_trk: window move beyond the step limit");
 `endif
 
 endmodule

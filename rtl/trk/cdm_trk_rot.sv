@@ -7,15 +7,25 @@ module cdm_trk_rot
 #(
     parameter int unsigned ANGLE_W = 16
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_flush,
-    input  logic       i_bin_valid,
-    input  bin_beat_t  i_bin,
-    input  desc_t      i_bin_desc,
-    output logic       o_cell_valid,
-    output cell_beat_t o_cell,
-    output desc_t      o_cell_desc
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,
+    input  logic                      i_bin_valid,
+    input  bin_beat_t                 i_bin,
+    input  desc_t                     i_bin_desc,
+    output logic                      o_cell_valid,
+    output cell_beat_t                o_cell,
+    output desc_t                     o_cell_desc,
+    output logic                      o_pass_start,
+    output logic                      o_pass_done,
+    output logic                      o_product_valid,
+    output logic signed [       31:0] o_product_re,
+    output logic signed [       31:0] o_product_im,
+    output logic signed [  BIN_W-1:0] o_product_centred,
+    output logic                      o_increment_valid,
+    output logic                      o_increment_ok,
+    output logic signed [ANGLE_W-1:0] o_increment,
+    output logic        [  SEQ_W-1:0] o_pass_seq
 );
 
   localparam int unsigned PILOT_W = 8;
@@ -239,7 +249,7 @@ module cdm_trk_rot
       issue_tag_r.kind    <= KIND_PILOT;
       issue_tag_r.first   <= 1'b0;
       issue_tag_r.last    <= hold_r.last;
-      issue_tag_r.carrier <= '0;
+      issue_tag_r.carrier <= CARRIER_W'(hold_centred_r);
       issue_tag_r.pilot   <= pilot_index_r;
     end else if (vector_grant) begin
       issue_data_r.re  <= vector_re;
@@ -353,6 +363,9 @@ module cdm_trk_rot
   logic signed [     SUM_W-1:0] cross_re_r;
   logic signed [     SUM_W-1:0] cross_im_r;
   logic                         cross_go_r;
+  logic signed [ CARRIER_W-1:0] centred_product_r;
+  logic signed [ CARRIER_W-1:0] centred_part_r;
+  logic signed [ CARRIER_W-1:0] centred_cross_r;
 
   assign pilot_result     = result_valid && (result_tag.kind == KIND_PILOT);
   assign pilot_rotated.re = saturate(result_x);
@@ -383,13 +396,16 @@ module cdm_trk_rot
       cross_go_r   <= part_go_r;
       pass_end_r   <= {pass_end_r[DRAIN-2:0], release_hold && hold_r.last};
     end
-    pilot_new_r <= pilot_rotated;
-    part_rr_r   <= pilot_new_r.re * pilot_old.re;
-    part_ii_r   <= pilot_new_r.im * pilot_old.im;
-    part_ir_r   <= pilot_new_r.im * pilot_old.re;
-    part_ri_r   <= pilot_new_r.re * pilot_old.im;
-    cross_re_r  <= SUM_W'(cross_re >>> PROD_SHIFT);
-    cross_im_r  <= SUM_W'(cross_im >>> PROD_SHIFT);
+    pilot_new_r       <= pilot_rotated;
+    centred_product_r <= result_tag.carrier;
+    centred_part_r    <= centred_product_r;
+    centred_cross_r   <= centred_part_r;
+    part_rr_r         <= pilot_new_r.re * pilot_old.re;
+    part_ii_r         <= pilot_new_r.im * pilot_old.im;
+    part_ir_r         <= pilot_new_r.im * pilot_old.re;
+    part_ri_r         <= pilot_new_r.re * pilot_old.im;
+    cross_re_r        <= SUM_W'(cross_re >>> PROD_SHIFT);
+    cross_im_r        <= SUM_W'(cross_im >>> PROD_SHIFT);
   end
 
   assign cross_re = (2 * SAMPLE_W + 1)'(part_rr_r) + (2 * SAMPLE_W + 1)'(part_ii_r);
@@ -470,6 +486,22 @@ module cdm_trk_rot
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Loop error taps
+  // ---------------------------------------------------------------------------
+  // The pilot carries its centred index in the carrier field of the tag, which
+  // only carriers use otherwise.
+  assign o_pass_start      = pilot_in && i_bin.first;
+  assign o_pass_done       = sum_done_r;
+  assign o_product_valid   = cross_go_r;
+  assign o_product_re      = cross_re_r;
+  assign o_product_im      = cross_im_r;
+  assign o_product_centred = BIN_W'(centred_cross_r);
+  assign o_increment_valid = result_valid && (result_tag.kind == KIND_VECTOR);
+  assign o_increment_ok    = increment_ok;
+  assign o_increment       = result_angle;
+  assign o_pass_seq        = pass_seq_r;
 
   // ---------------------------------------------------------------------------
   // Rotated carriers

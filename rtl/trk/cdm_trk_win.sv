@@ -4,26 +4,33 @@
 
 module cdm_trk_win
   import cdm_pkg::*;
-(
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_flush,
-    input  logic                       i_bb_valid,
-    input  cplx_t                      i_bb_data,
-    input  logic                       i_timing_valid,
-    input  logic      [BB_COUNT_W-1:0] i_timing_count,
-    input  mode_e                      i_timing_mode,
-    input  guard_e                     i_timing_guard,
-    input  const_e                     i_constellation,
-    input  rate_e                      i_rate,
-    output logic                       o_win_valid,
-    output win_beat_t                  o_win,
-    output desc_t                      o_win_desc,
-    output logic                       o_win_start,
-    output mode_e                      o_mode
+#(
+    parameter int unsigned MOVE_W = 5
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_bb_valid,
+    input  cplx_t                        i_bb_data,
+    input  logic                         i_timing_valid,
+    input  logic        [BB_COUNT_W-1:0] i_timing_count,
+    input  mode_e                        i_timing_mode,
+    input  guard_e                       i_timing_guard,
+    input  const_e                       i_constellation,
+    input  rate_e                        i_rate,
+    input  logic                         i_move_valid,
+    input  logic signed [    MOVE_W-1:0] i_move,
+    output logic                         o_win_valid,
+    output win_beat_t                    o_win,
+    output desc_t                        o_win_desc,
+    output logic                         o_win_end,
+    output logic        [FFT_ADDR_W-1:0] o_shift,
+    output logic        [     SEQ_W-1:0] o_next_seq,
+    output mode_e                        o_mode
 );
 
   localparam int unsigned POS_W = FFT_ADDR_W + 1;
+  localparam int unsigned PENDING_W = MOVE_W + 2;
 
   typedef enum logic [1:0] {
     WIN_IDLE,
@@ -66,8 +73,35 @@ module cdm_trk_win
   logic        [     POS_W-1:0] symbol_pos_r;
   logic                         window_start;
   logic                         in_window;
+  logic                         window_end;
+  logic signed [ PENDING_W-1:0] pending_r;
+  logic        [    MOVE_W-1:0] delay_r;
+  logic        [FFT_ADDR_W-1:0] shift_r;
+  logic        [FFT_ADDR_W-1:0] shift_mask;
+  logic        [     POS_W-1:0] advance;
 
-  assign aligned = (state_r == WIN_ALIGN) && (ahead_r >= 0);
+  assign aligned    = (state_r == WIN_ALIGN) && (ahead_r >= 0);
+  assign window_end = i_bb_valid && (state_r == WIN_RUN) && (symbol_pos_r == useful);
+  assign shift_mask = (mode_r == MODE_8K) ? FFT_ADDR_W'(NU_8K - 1) : FFT_ADDR_W'(NU_2K - 1);
+  assign advance    = (pending_r < 0) ? POS_W'(-pending_r) : '0;
+
+  // ---------------------------------------------------------------------------
+  // Window moves
+  // ---------------------------------------------------------------------------
+  // A move is applied at the window end, in the guard. A move earlier skips
+  // guard samples at once, a move later holds the position at the end of the
+  // period for that many samples, and W follows by the opposite amount.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_timing_valid) begin
+      pending_r <= '0;
+      shift_r   <= '0;
+    end else if (window_end) begin
+      pending_r <= i_move_valid ? PENDING_W'(i_move) : '0;
+      shift_r   <= (shift_r - FFT_ADDR_W'(pending_r)) & shift_mask;
+    end else if (i_move_valid) begin
+      pending_r <= pending_r + PENDING_W'(i_move);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -93,7 +127,24 @@ module cdm_trk_win
         ahead_r <= ahead_r + BB_COUNT_W'(period);
       end
     end else if (state_r == WIN_RUN && i_bb_valid) begin
-      symbol_pos_r <= (symbol_pos_r == period - 1'b1) ? '0 : symbol_pos_r + 1'b1;
+      if (window_end) begin
+        symbol_pos_r <= symbol_pos_r + 1'b1 + advance;
+      end else if (symbol_pos_r != period - 1'b1) begin
+        symbol_pos_r <= symbol_pos_r + 1'b1;
+      end else if (delay_r == '0) begin
+        symbol_pos_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_timing_valid) begin
+      delay_r <= '0;
+    end else if (window_end) begin
+      delay_r <= (pending_r > 0) ? MOVE_W'(pending_r) : '0;
+    end else if (i_bb_valid && state_r == WIN_RUN && symbol_pos_r == period - 1'b1 &&
+                 delay_r != '0) begin
+      delay_r <= delay_r - 1'b1;
     end
   end
 
@@ -131,7 +182,7 @@ module cdm_trk_win
         o_win_desc.pilot_phase_ok <= 1'b0;
         o_win_desc.seq            <= seq_r;
         o_win_desc.seq_break      <= break_r;
-        o_win_desc.win_shift      <= '0;
+        o_win_desc.win_shift      <= shift_r;
         o_win_desc.est_valid      <= 1'b0;
       end
     end
@@ -143,11 +194,11 @@ module cdm_trk_win
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       o_win_valid <= 1'b0;
-      o_win_start <= 1'b0;
+      o_win_end   <= 1'b0;
       o_win       <= '0;
     end else begin
       o_win_valid <= in_window && !i_timing_valid;
-      o_win_start <= window_start && !i_timing_valid;
+      o_win_end   <= window_end && !i_timing_valid;
       if (in_window) begin
         o_win.first <= window_start;
         o_win.data  <= i_bb_data;
@@ -155,7 +206,9 @@ module cdm_trk_win
     end
   end
 
-  assign o_mode = mode_r;
+  assign o_mode     = mode_r;
+  assign o_shift    = shift_r;
+  assign o_next_seq = seq_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -174,6 +227,14 @@ module cdm_trk_win
   a_position_in_period :
   assert property (p_position_in_period)
   else $error("cdm_trk_win: symbol position outside its period");
+
+  property p_move_range;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) window_end |->
+      (pending_r >= -PENDING_W'(15)) && (pending_r <= PENDING_W'(15));
+  endproperty
+  a_move_range :
+  assert property (p_move_range)
+  else $error("cdm_trk_win: window move beyond 15 samples");
 `endif
 
 endmodule

@@ -2,7 +2,6 @@ rtl/cdm_pkg.sv
 rtl/common/cdm_fifo.sv
 rtl/common/cdm_ram_1r1w.sv
 rtl/common/cdm_cordic.sv
-rtl/trk/cdm_trk_win.sv
-rtl/trk/cdm_trk_rot.sv
-rtl/trk/cdm_trk.sv
+rtl/common/cdm_recip.sv
+-f rtl/trk/files.f
 dv/unit/trk_rot/tb.sv

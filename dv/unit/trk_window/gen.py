@@ -57,16 +57,19 @@ def main():
             position = 0
             window_index += 1
             beats.append((count, 1, mode, guard, seq, int(pending_break)))
-            target = frac + integer
-            if target != word:
-                word = target
-                updates.append((window_index, word))
             seq = (seq + 1) % 256
             pending_break = False
         elif position is not None and 0 < position + 1 < NU[mode]:
             position += 1
             beats.append((count, 0, mode, guard, (seq - 1) % 256, 0))
         else:
+            # The first sample after a whole window is its end, where the
+            # NCO word goes out if it has changed
+            if position is not None and position + 1 == NU[mode]:
+                target = frac + integer
+                if target != word:
+                    word = target
+                    updates.append((window_index, word))
             position = None
         count += 1
     with open(os.path.join(outdir, "events.txt"), "w") as handle:

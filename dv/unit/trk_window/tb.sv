@@ -55,6 +55,14 @@ module tb;
       .i_bin_valid    (1'b0),
       .i_bin          ('0),
       .i_bin_desc     ('0),
+      .i_ir_valid     (1'b0),
+      .i_ir           ('0),
+      .i_ir_desc      ('0),
+      .i_car_cfg      ('0),
+      .i_sam_cfg      ('0),
+      .i_tim_cfg      ('0),
+      .i_tim_level    ('0),
+      .i_tim_max_step ('0),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),
@@ -65,7 +73,11 @@ module tb;
       .o_nco_word     (nco_word),
       .o_nco_update   (nco_update),
       .o_sfo_word     (sfo_word),
-      .o_sfo_update   (sfo_update)
+      .o_sfo_update   (sfo_update),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_extent       (),
+      .o_status       ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : timing loop scenarios, synthetic profiles and the loop model
+# =============================================================================
+import os
+import sys
+
+import numpy as np
+
+NU = {0: 2048, 1: 8192}
+K = {0: 1705, 1: 6817}
+POINTS = {0: 1024, 1: 4096}
+GUARD_DIV = {0: 32, 1: 16, 2: 8, 3: 4}
+PEAK = 6000.0
+NOISE_DB = -30.0
+INT_WINDOW = 2
+FIRST_PROFILE = 4
+# Timing loop settings: acq kp, acq ki, trk kp, trk ki, threshold, count
+TIM_CFG = (1, 15, 2, 15, 16, 8)
+DEADBAND = 16
+LEVEL = 16
+MAX_STEP = 4
+
+# Paths as (delay in samples in the W = 0 window frame, complex gain). Each
+# scenario may switch to a second channel at a given window.
+SCENARIOS = [
+    # one path, 30 samples late in the guard
+    dict(mode=0, guard=3, windows=180, paths=[(30.0, 1.0)]),
+    # two paths at 40 and 501 with the window 50 samples early, then the
+    # second path moves to 400
+    dict(mode=0, guard=3, windows=290, paths=[(90.0, 1.0), (551.0, 0.7j)],
+         change=200, paths2=[(90.0, 1.0), (450.0, 0.7j)]),
+    # 0 dB echo at 0.9 Ng, first path 80 samples early
+    dict(mode=0, guard=3, windows=120, paths=[(-80.0, 1.0), (-80.0 + 460.8, -1.0)]),
+    # 0 dB echo at 0.9 Ng, first path 80 samples late
+    dict(mode=0, guard=3, windows=120, paths=[(80.0, 1.0), (80.0 + 460.8, 1.0j)]),
+    # 0 dB echo at exactly Ng
+    dict(mode=0, guard=3, windows=120, paths=[(40.0, 1.0), (40.0 + 512.0, 1.0)]),
+    # 8K guard 1/4, 0 dB echo at 0.9 Ng, first path 200 samples late
+    dict(mode=1, guard=3, windows=120, paths=[(200.0, 1.0), (200.0 + 1843.2, 1.0)]),
+]
+
+
+def profile(mode, paths, rng):
+    nu = NU[mode]
+    points = POINTS[mode]
+    centre = (K[mode] - 1) // 2
+    k = np.arange(0, K[mode], 3)
+    grid = np.zeros(points, dtype=complex)
+    for delay, gain in paths:
+        grid[:len(k)] += gain * np.exp(-2j * np.pi * (k - centre) * delay / nu)
+    taps = np.fft.ifft(grid)
+    taps *= PEAK / np.max(np.abs(taps))
+    sigma = PEAK * 10 ** (NOISE_DB / 20) / np.sqrt(2)
+    taps += sigma * (rng.standard_normal(points) + 1j * rng.standard_normal(points))
+    return np.round(taps.real).astype(int), np.round(taps.imag).astype(int)
+
+
+def run_model(scenario, taps_by_window):
+    """Windows s carry W_s. The profile of every second symbol from
+    FIRST_PROFILE arrives in window s + 2 and its move acts from s + 3."""
+    mode = scenario["mode"]
+    nu = NU[mode]
+    ng = nu // GUARD_DIV[scenario["guard"]]
+    acq_kp, acq_ki, trk_kp, trk_ki, thr, count_max = TIM_CFG
+    shift = 0
+    shifts = []
+    peak = None
+    integ = filt = count = residue = 0
+    lock = False
+    extent = (0, 0, 0)
+    moves = {}
+    rows = []
+    for s in range(scenario["windows"]):
+        if s in moves:
+            shift = (shift - moves[s]) % nu
+        shifts.append(shift)
+        rows.append([s, shift, int(lock), *extent])
+        source = s - 2
+        if source < FIRST_PROFILE or source % 2:
+            continue
+        re, im = taps_by_window(source)
+        power = np.minimum(re.astype(np.int64) ** 2 + im.astype(np.int64) ** 2, 2 ** 32 - 1)
+        base = (3 * shifts[source] - (3 * ng >> 1) + (nu >> 1)) % 65536
+        position = (2 * np.arange(len(power)) + base) & (nu - 1)
+        usable = False
+        if peak:
+            threshold = (peak * LEVEL) >> 8
+            above = power >= threshold
+            if np.any(above):
+                usable = True
+                first = int(position[above].min())
+                last = int(position[above].max())
+        peak = int(power.max())
+        if not usable:
+            continue
+        error = ((first + last - nu) * 43691 + 2 ** 13) >> 14
+        centre = ((first + last + 3 * ng - nu) * 10923 + 2 ** 15) >> 16
+        span = ((last - first) * 21845 + 2 ** 15) >> 16
+        extent = (1, centre, span)
+        kp, ki = (trk_kp, trk_ki) if lock else (acq_kp, acq_ki)
+        scaled = (lambda e, n: 0 if n == 15 else (e << 8) >> n)
+        drive = 0 if abs(error) < DEADBAND else error
+        integ += scaled(drive, ki)
+        out = (integ + scaled(drive, kp)) >> 8
+        filt += (error - filt) >> 2
+        under = abs(filt) <= thr
+        if under == lock:
+            count = 0
+        elif count + 1 >= count_max:
+            count = 0
+            lock = not lock
+        else:
+            count += 1
+        total = residue + out
+        step = max(-MAX_STEP, min(MAX_STEP, (total + 8) >> 4))
+        residue = max(-8, min(7, total - 16 * step))
+        moves[s + 1] = step
+    return rows
+
+
+def main():
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(5)
+    with open(os.path.join(outdir, "scenarios.txt"), "w") as spec, \
+            open(os.path.join(outdir, "taps.txt"), "w") as taps_file, \
+            open(os.path.join(outdir, "model.txt"), "w") as model_file:
+        spec.write(f"{len(SCENARIOS)} {INT_WINDOW} {FIRST_PROFILE} {LEVEL} {MAX_STEP} " +
+                   " ".join(str(v) for v in TIM_CFG) + "\n")
+        for number, scenario in enumerate(SCENARIOS):
+            first = profile(scenario["mode"], scenario["paths"], rng)
+            second = profile(scenario["mode"], scenario.get("paths2", scenario["paths"]), rng)
+            change = scenario.get("change", scenario["windows"] + 10)
+
+            def taps_by_window(source, first=first, second=second, change=change):
+                return second if source >= change else first
+
+            rows = run_model(scenario, taps_by_window)
+            spec.write(f"{scenario['mode']} {scenario['guard']} {scenario['windows']} {change}\n")
+            for re, im in (first, second):
+                for a, b in zip(re, im):
+                    taps_file.write(f"{a} {b}\n")
+            for row in rows:
+                model_file.write(f"{number} " + " ".join(str(v) for v in row) + "\n")
+            nu = NU[scenario["mode"]]
+            ng = nu // GUARD_DIV[scenario["guard"]]
+            final = rows[-1]
+            delays = [d for d, _ in scenario.get("paths2", scenario["paths"])]
+            print(f"scenario {number}: final W {final[1]} ({(final[1] + nu // 2) % nu - nu // 2}), "
+                  f"lock {final[2]}, extent centre {final[4]} span {final[5]}, "
+                  f"paths {delays}, Ng/2 {ng // 2}")
+
+
+if __name__ == "__main__":
+    main()

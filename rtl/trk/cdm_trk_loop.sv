@@ -1,0 +1,193 @@
+// =============================================================================
+// cdm_trk_loop.sv : PI loop filter with lock detector
+// =============================================================================
+
+module cdm_trk_loop
+  import cdm_pkg::*;
+#(
+    parameter int unsigned ERROR_W  = 20,
+    parameter int unsigned OUT_W    = 24,
+    parameter int unsigned DEADBAND = 0
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  loop_cfg_t                 i_cfg,
+    input  logic                      i_valid,
+    input  logic signed [ERROR_W-1:0] i_error,
+    output logic                      o_valid,
+    output logic signed [  OUT_W-1:0] o_out,
+    output logic signed [       31:0] o_error,
+    output logic signed [       31:0] o_integ,
+    output logic                      o_lock
+);
+
+  localparam int unsigned ACC_W = 32;
+  localparam int unsigned FRAC_W = 8;
+  localparam int unsigned FILTER_W = ERROR_W + 1;
+  localparam logic [GAIN_SHIFT_W-1:0] GAIN_OFF = '1;
+  localparam logic signed [ACC_W:0] ACC_MAX = (ACC_W + 1)'(2 ** (ACC_W - 1) - 1);
+  localparam logic signed [ACC_W:0] ACC_MIN = -ACC_MAX;
+
+  function automatic logic signed [ACC_W-1:0] clamp(input logic signed [ACC_W:0] value);
+    if (value > ACC_MAX) return ACC_W'(ACC_MAX);
+    if (value < ACC_MIN) return ACC_W'(ACC_MIN);
+    return ACC_W'(value);
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] scaled(input logic signed [ERROR_W-1:0] error,
+                                                     input logic [GAIN_SHIFT_W-1:0] shift);
+    logic signed [ACC_W-1:0] wide;
+    wide = ACC_W'(error) <<< FRAC_W;
+    if (shift == GAIN_OFF) return '0;
+    return wide >>> shift;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Gain set and terms
+  // ---------------------------------------------------------------------------
+  logic                           lock_r;
+  logic        [GAIN_SHIFT_W-1:0] kp;
+  logic        [GAIN_SHIFT_W-1:0] ki;
+  logic                           term_valid_r;
+  logic signed [       ACC_W-1:0] prop_r;
+  logic signed [       ACC_W-1:0] step_r;
+  logic signed [     ERROR_W-1:0] error_r;
+
+  logic signed [     ERROR_W-1:0] drive;
+
+  assign kp = lock_r ? i_cfg.trk_kp : i_cfg.acq_kp;
+  assign ki = lock_r ? i_cfg.trk_ki : i_cfg.acq_ki;
+
+  // Errors inside the dead band drive neither term, so a loop that sits
+  // between two output steps holds still. The lock detector sees every error.
+  assign drive = ((i_error < $signed(
+      ERROR_W'(DEADBAND)
+  )) && (i_error > -$signed(
+      ERROR_W'(DEADBAND)
+  ))) ? '0 : i_error;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      term_valid_r <= 1'b0;
+      prop_r       <= '0;
+      step_r       <= '0;
+      error_r      <= '0;
+    end else begin
+      term_valid_r <= i_valid;
+      if (i_valid) begin
+        prop_r  <= scaled(drive, kp);
+        step_r  <= scaled(drive, ki);
+        error_r <= i_error;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Integrator and output
+  // ---------------------------------------------------------------------------
+  logic                    integ_valid_r;
+  logic signed [ACC_W-1:0] integ_r;
+  logic signed [ACC_W-1:0] prop_hold_r;
+  logic                    sum_valid_r;
+  logic signed [ACC_W-1:0] sum_r;
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [ACC_W-1:0] out_wide;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      integ_valid_r <= 1'b0;
+      integ_r       <= '0;
+      prop_hold_r   <= '0;
+      sum_valid_r   <= 1'b0;
+      sum_r         <= '0;
+      o_valid       <= 1'b0;
+      o_out         <= '0;
+    end else begin
+      integ_valid_r <= term_valid_r;
+      sum_valid_r   <= integ_valid_r;
+      o_valid       <= sum_valid_r;
+      if (term_valid_r) begin
+        integ_r     <= clamp((ACC_W + 1)'(integ_r) + (ACC_W + 1)'(step_r));
+        prop_hold_r <= prop_r;
+      end
+      if (integ_valid_r) begin
+        sum_r <= clamp((ACC_W + 1)'(integ_r) + (ACC_W + 1)'(prop_hold_r));
+      end
+      if (sum_valid_r) begin
+        o_out <= OUT_W'(out_wide);
+      end
+    end
+  end
+
+  // The sum is at most 2^23 output LSB, so a 24-bit output never wraps.
+  assign out_wide = sum_r >>> FRAC_W;
+
+  // ---------------------------------------------------------------------------
+  // Lock detector
+  // ---------------------------------------------------------------------------
+  logic                           filter_valid_r;
+  logic signed [    FILTER_W-1:0] filter_r;
+  logic signed [    FILTER_W-1:0] filter_diff_r;
+  logic                           diff_valid_r;
+  logic        [    FILTER_W-1:0] magnitude;
+  logic                           under;
+  logic        [LOOP_COUNT_W-1:0] count_r;
+  logic        [  LOOP_COUNT_W:0] count_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      diff_valid_r   <= 1'b0;
+      filter_diff_r  <= '0;
+      filter_valid_r <= 1'b0;
+      filter_r       <= '0;
+    end else begin
+      diff_valid_r   <= term_valid_r;
+      filter_valid_r <= diff_valid_r;
+      if (term_valid_r) begin
+        filter_diff_r <= FILTER_W'(error_r) - filter_r;
+      end
+      if (diff_valid_r) begin
+        filter_r <= filter_r + (filter_diff_r >>> 2);
+      end
+    end
+  end
+
+  assign magnitude  = filter_r[FILTER_W-1] ? FILTER_W'(-filter_r) : FILTER_W'(filter_r);
+  assign under      = magnitude <= FILTER_W'(i_cfg.lock_thr);
+  assign count_next = (LOOP_COUNT_W + 1)'(count_r) + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      lock_r  <= 1'b0;
+      count_r <= '0;
+    end else if (filter_valid_r) begin
+      if (under == lock_r) begin
+        count_r <= '0;
+      end else if (count_next >= (LOOP_COUNT_W + 1)'(i_cfg.lock_count)) begin
+        count_r <= '0;
+        lock_r  <= !lock_r;
+      end else begin
+        count_r <= LOOP_COUNT_W'(count_next);
+      end
+    end
+  end
+
+  assign o_lock  = lock_r;
+  assign o_error = 32'(error_r);
+  assign o_integ = integ_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_update_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid |=> !i_valid [* 4];
+  endproperty
+  a_update_spacing :
+  assert property (p_update_spacing)
+  else $error("cdm_trk_loop: errors closer than the filter pipeline");
+`endif
+
+endmodule
