@@ -68,20 +68,10 @@ module cdm_demod
   trk_status_t                     trk_status;
   meas_status_t                    meas_status;
 
-  // The channel extent waits for the channel estimator
-  // verilator lint_off UNUSEDSIGNAL
-  extent_t                         extent;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Measurement commands wait for the measurement unit
-  // verilator lint_off UNUSEDSIGNAL
   logic                            carrier_arm;
   logic                            capture_start;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign tps_status  = '0;  // until cdm_tps drives it
-  assign meas_status = '0;  // until cdm_eqm drives it
-  assign eqm_cfg_rsp = '0;  // until cdm_eqm answers on the configuration bus
 
   // ---------------------------------------------------------------------------
   // Unit-boundary streams
@@ -100,6 +90,17 @@ module cdm_demod
   logic                            est_valid;
   est_beat_t                       est;
   desc_t                           est_desc;
+  logic                            ir_req_valid;
+  ir_req_beat_t                    ir_req;
+  desc_t                           ir_req_desc;
+  extent_t                         extent;
+
+  // The impulse response waits for tracking and measurement to read it
+  // verilator lint_off UNUSEDSIGNAL
+  logic                            ir_valid;
+  ir_beat_t                        ir;
+  desc_t                           ir_desc;
+  // verilator lint_on UNUSEDSIGNAL
   logic                            eq_valid;
   eq_beat_t                        eq;
   desc_t                           eq_desc;
@@ -255,10 +256,9 @@ module cdm_demod
       .i_bin_valid    (bin_valid),
       .i_bin          (bin),
       .i_bin_desc     (bin_desc),
-      // No impulse-response stream until the FFT delivers one
-      .i_ir_valid     (1'b0),
-      .i_ir           ('0),
-      .i_ir_desc      ('0),
+      .i_ir_valid     (ir_valid),
+      .i_ir           (ir),
+      .i_ir_desc      (ir_desc),
       .i_car_cfg      (cfg.car_cfg),
       .i_sam_cfg      (cfg.sam_cfg),
       .i_tim_cfg      (cfg.tim_cfg),
@@ -280,19 +280,25 @@ module cdm_demod
   );
 
   cdm_fft u_fft (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (datapath_flush),
-      .i_win_valid (win_valid),
-      .i_win       (win),
-      .i_win_desc  (win_desc),
-      .i_int_search(int_search),
-      .o_pos_req   (pos_req[POS_PORT_FFT]),
-      .i_pos_data  (pos_data[POS_PORT_FFT]),
-      .o_bin_valid (bin_valid),
-      .o_bin       (bin),
-      .o_bin_desc  (bin_desc),
-      .o_status    (fft_status)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (datapath_flush),
+      .i_win_valid   (win_valid),
+      .i_win         (win),
+      .i_win_desc    (win_desc),
+      .i_int_search  (int_search),
+      .o_pos_req     (pos_req[POS_PORT_FFT]),
+      .i_pos_data    (pos_data[POS_PORT_FFT]),
+      .i_ir_req_valid(ir_req_valid),
+      .i_ir_req      (ir_req),
+      .i_ir_req_desc (ir_req_desc),
+      .o_bin_valid   (bin_valid),
+      .o_bin         (bin),
+      .o_bin_desc    (bin_desc),
+      .o_ir_valid    (ir_valid),
+      .o_ir          (ir),
+      .o_ir_desc     (ir_desc),
+      .o_status      (fft_status)
   );
 
   cdm_chest u_chest (
@@ -304,6 +310,11 @@ module cdm_demod
       .i_cell_desc   (rot_desc),
       .i_pilot_seed  (cfg.pilot_seed),
       .i_interp_set  (cfg.interp_set),
+      .i_interp_force(1'b0),
+      .i_interp_thr0 ('0),
+      .i_interp_thr1 ('0),
+      .i_interp_thr2 ('0),
+      .i_extent      (extent),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (chest_cfg_rsp),
       .o_pos_cp_req  (pos_req[POS_PORT_CHEST_CP]),
@@ -313,22 +324,44 @@ module cdm_demod
       .o_est_valid   (est_valid),
       .o_est         (est),
       .o_est_desc    (est_desc),
+      .o_ir_req_valid(ir_req_valid),
+      .o_ir_req      (ir_req),
+      .o_ir_req_desc (ir_req_desc),
       .o_status      (chest_status)
   );
 
+  // The impulse response and the frame reference stay idle until the FFT
+  // and the TPS decoder drive them.
   cdm_eqm u_eqm (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (datapath_flush),
-      .i_est_valid(est_valid),
-      .i_est      (est),
-      .i_est_desc (est_desc),
-      .o_eq_valid (eq_valid),
-      .o_eq       (eq),
-      .o_eq_desc  (eq_desc),
-      .o_tps_valid(tps_valid),
-      .o_tps      (tps),
-      .o_tps_desc (tps_desc)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_flush                (datapath_flush),
+      .i_est_valid            (est_valid),
+      .i_est                  (est),
+      .i_est_desc             (est_desc),
+      .i_ir_valid             (1'b0),
+      .i_ir                   ('0),
+      .i_ir_desc              ('0),
+      .i_frame_ref            ('0),
+      .i_mer_avg_log2         (cfg.mer_avg_log2),
+      .i_mer_carrier_log2     (cfg.mer_carrier_log2),
+      .i_mer_corr_qpsk        (cfg.mer_corr_qpsk),
+      .i_mer_corr_16qam       (cfg.mer_corr_16qam),
+      .i_mer_corr_64qam       (cfg.mer_corr_64qam),
+      .i_carrier_arm          (carrier_arm),
+      .i_capture_start        (capture_start),
+      .i_capture_kind         (cfg.capture_kind),
+      .i_capture_stride       (cfg.capture_stride),
+      .i_capture_start_carrier(cfg.capture_start_carrier),
+      .i_cfg_req              (cfg_req),
+      .o_cfg_rsp              (eqm_cfg_rsp),
+      .o_eq_valid             (eq_valid),
+      .o_eq                   (eq),
+      .o_eq_desc              (eq_desc),
+      .o_tps_valid            (tps_valid),
+      .o_tps                  (tps),
+      .o_tps_desc             (tps_desc),
+      .o_status               (meas_status)
   );
 
   // ---------------------------------------------------------------------------
