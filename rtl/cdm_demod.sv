@@ -71,7 +71,6 @@ module cdm_demod
   logic                            carrier_arm;
   logic                            capture_start;
 
-  assign trk_status  = '0;  // until cdm_trk drives it
 
   // ---------------------------------------------------------------------------
   // Unit-boundary streams
@@ -258,6 +257,14 @@ module cdm_demod
       .i_bin_valid    (bin_valid),
       .i_bin          (bin),
       .i_bin_desc     (bin_desc),
+      .i_ir_valid     (ir_valid),
+      .i_ir           (ir),
+      .i_ir_desc      (ir_desc),
+      .i_car_cfg      (cfg.car_cfg),
+      .i_sam_cfg      (cfg.sam_cfg),
+      .i_tim_cfg      (cfg.tim_cfg),
+      .i_tim_level    (cfg.tim_level),
+      .i_tim_max_step (cfg.tim_max_step),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),
@@ -268,7 +275,9 @@ module cdm_demod
       .o_nco_word     (nco_word),
       .o_nco_update   (nco_update),
       .o_sfo_word     (sfo_word),
-      .o_sfo_update   (sfo_update)
+      .o_sfo_update   (sfo_update),
+      .o_extent       (extent),
+      .o_status       (trk_status)
   );
 
   cdm_fft u_fft (
@@ -292,8 +301,6 @@ module cdm_demod
       .o_ir_desc     (ir_desc),
       .o_status      (fft_status)
   );
-
-  assign extent = '0;  // until the tracking unit measures the extent
 
   cdm_chest u_chest (
       .i_clk         (i_clk),
