@@ -96,7 +96,9 @@ bits, and
    z = sat(round(Y·W·2^(28 + n − e))),
 
 where the shift is to the right by 2 to 19 bits and sat limits each
-component to ±32767. Every multiply is 16 x 16 bits. The relative error of W
+component to ±32767. Every multiply is at most 16 x 16 bits. The products
+Y·W are formed from the upper and lower bytes of W and added two stages
+later, which leaves the multiply stage margin for layout. The relative error of W
 is about 2^-15, so the arithmetic noise stays far below the −60 dB budget for
 any H. An estimate of exactly zero gives z = 0.
 
@@ -136,7 +138,7 @@ which had no data cell, get CSI = 64 on every cell.
 5. Streams and timing
 =====================
 
-Arithmetic takes 21 clocks. A data cell is then held until the next data
+Arithmetic takes 22 clocks. A data cell is then held until the next data
 cell of its symbol reaches the same point, or the symbol's last cell does,
 so that ``last`` can be set on the last data cell. When the last carrier of a
 symbol is itself a data cell it leaves 32 clocks after the one before it. A
@@ -424,7 +426,7 @@ figures below with the recommended correction values.
    64-QAM, 20 dB C/N, two-path channel              0.546 dB    None (not AWGN)
    MER_SIGNAL, MER_ERROR                            Exact       Integer model
    NOISE_VAR                                        Passed      0.5 + 10^-4 of the value
-   Per-carrier bank, longest answer                 12 clocks   14 clocks
+   Per-carrier bank, longest answer                 14 clocks   14 clocks
    Capture bank, longest answer                     2 clocks    3 clocks
    Capture words, three kinds                       Exact       Values, order and zero fill
    ===============================================  ==========  =================================

@@ -45,14 +45,15 @@ module cdm_eqm
   // ---------------------------------------------------------------------------
   // Stage 1 captures the beat and |H| components, stage 2 finds the
   // normalizing shift, |Hn|^2 is ready in 5, the reciprocal returns in 15,
-  // and z is ready in 21.
+  // and z is ready in 22.
   localparam int unsigned STAGE_NORM = 2;
   localparam int unsigned STAGE_POWER = 5;
   localparam int unsigned STAGE_RECIP = STAGE_POWER + RECIP_DELAY;  // 15
   localparam int unsigned STAGE_CSI = STAGE_NORM + CSI_DELAY;  // 9
-  localparam int unsigned STAGE_Z = 21;
+  localparam int unsigned STAGE_Z = 22;
   localparam int unsigned POWER_BASE = 28;
   localparam int unsigned W_FRAC = MANT_W - 1;
+  localparam int unsigned LOW_W = 8;  // low part of W in the split products
   localparam int unsigned MEAS_HOLD = 10;  // clocks after z that read the held beat
 
   function automatic logic [NORM_W-1:0] norm_shift(input logic [SAMPLE_W-1:0] magnitude);
@@ -220,28 +221,36 @@ module cdm_eqm
   // verilator lint_on PINCONNECTEMPTY
 
   // ---------------------------------------------------------------------------
-  // Stages 16 to 21: z = Y conj(Hn) m 2^(28 + shift - exponent)
+  // Stages 16 to 22: z = Y conj(Hn) m 2^(28 + shift - exponent)
   // ---------------------------------------------------------------------------
-  logic signed [2*SAMPLE_W-1:0] w_re_r;
-  logic signed [2*SAMPLE_W-1:0] w_im_r;
-  logic signed [  SAMPLE_W-1:0] w16_re_r;
-  logic signed [  SAMPLE_W-1:0] w16_im_r;
-  logic signed [     SHIFT_W:0] drop_r     [4];
-  logic signed [2*SAMPLE_W-1:0] prod_rr_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ii_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ir_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ri_r;
-  logic signed [  2*SAMPLE_W:0] full_re_r;
-  logic signed [  2*SAMPLE_W:0] full_im_r;
-  logic signed [  2*SAMPLE_W:0] part_re_r;
-  logic signed [  2*SAMPLE_W:0] part_im_r;
+  logic signed [    2*SAMPLE_W-1:0] w_re_r;
+  logic signed [    2*SAMPLE_W-1:0] w_im_r;
+  logic signed [      SAMPLE_W-1:0] w16_re_r;
+  logic signed [      SAMPLE_W-1:0] w16_im_r;
+  logic signed [         SHIFT_W:0] drop_r     [5];
+  logic signed [SAMPLE_W+LOW_W-1:0] high_rr_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ii_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ir_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ri_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_rr_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ii_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ir_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ri_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] high_re_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] high_im_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] low_re_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] low_im_r;
+  logic signed [      2*SAMPLE_W:0] full_re_r;
+  logic signed [      2*SAMPLE_W:0] full_im_r;
+  logic signed [      2*SAMPLE_W:0] part_re_r;
+  logic signed [      2*SAMPLE_W:0] part_im_r;
   // verilator lint_off UNUSEDSIGNAL
   // The rounded factor always fits 16 bits.
-  logic signed [  2*SAMPLE_W:0] w_round_re;
-  logic signed [  2*SAMPLE_W:0] w_round_im;
+  logic signed [      2*SAMPLE_W:0] w_round_re;
+  logic signed [      2*SAMPLE_W:0] w_round_im;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [  SAMPLE_W-1:0] mant_half;
-  cplx_t                        z_value;
+  logic signed [      SAMPLE_W-1:0] mant_half;
+  cplx_t                            z_value;
 
   // The mantissa is halved to a positive 16-bit factor for a signed multiply
   assign mant_half = $signed({1'b0, recip_mant[MANT_W-1:1]});
@@ -264,19 +273,30 @@ module cdm_eqm
     w16_im_r  <= SAMPLE_W'(w_round_im);
     drop_r[1] <= drop_r[0];
 
-    prod_rr_r <= side_r[STAGE_RECIP+2].y.re * w16_re_r;
-    prod_ii_r <= side_r[STAGE_RECIP+2].y.im * w16_im_r;
-    prod_ir_r <= side_r[STAGE_RECIP+2].y.im * w16_re_r;
-    prod_ri_r <= side_r[STAGE_RECIP+2].y.re * w16_im_r;
+    // Each product is split at bit 8 of W and put together two stages later,
+    // to leave the multiply stage margin for layout.
+    high_rr_r <= side_r[STAGE_RECIP+2].y.re * $signed(w16_re_r[SAMPLE_W-1:LOW_W]);
+    high_ii_r <= side_r[STAGE_RECIP+2].y.im * $signed(w16_im_r[SAMPLE_W-1:LOW_W]);
+    high_ir_r <= side_r[STAGE_RECIP+2].y.im * $signed(w16_re_r[SAMPLE_W-1:LOW_W]);
+    high_ri_r <= side_r[STAGE_RECIP+2].y.re * $signed(w16_im_r[SAMPLE_W-1:LOW_W]);
+    low_rr_r  <= side_r[STAGE_RECIP+2].y.re * $signed({1'b0, w16_re_r[LOW_W-1:0]});
+    low_ii_r  <= side_r[STAGE_RECIP+2].y.im * $signed({1'b0, w16_im_r[LOW_W-1:0]});
+    low_ir_r  <= side_r[STAGE_RECIP+2].y.im * $signed({1'b0, w16_re_r[LOW_W-1:0]});
+    low_ri_r  <= side_r[STAGE_RECIP+2].y.re * $signed({1'b0, w16_im_r[LOW_W-1:0]});
     drop_r[2] <= drop_r[1];
 
-    full_re_r <= (2 * SAMPLE_W + 1)'(prod_rr_r) - (2 * SAMPLE_W + 1)'(prod_ii_r);
-    full_im_r <= (2 * SAMPLE_W + 1)'(prod_ri_r) + (2 * SAMPLE_W + 1)'(prod_ir_r);
-
+    high_re_r <= (SAMPLE_W + LOW_W + 2)'(high_rr_r) - (SAMPLE_W + LOW_W + 2)'(high_ii_r);
+    high_im_r <= (SAMPLE_W + LOW_W + 2)'(high_ri_r) + (SAMPLE_W + LOW_W + 2)'(high_ir_r);
+    low_re_r  <= (SAMPLE_W + LOW_W + 2)'(low_rr_r) - (SAMPLE_W + LOW_W + 2)'(low_ii_r);
+    low_im_r  <= (SAMPLE_W + LOW_W + 2)'(low_ri_r) + (SAMPLE_W + LOW_W + 2)'(low_ir_r);
     drop_r[3] <= drop_r[2];
 
-    part_re_r <= full_re_r >>> (drop_r[3] - 1);
-    part_im_r <= full_im_r >>> (drop_r[3] - 1);
+    full_re_r <= ((2 * SAMPLE_W + 1)'(high_re_r) <<< LOW_W) + (2 * SAMPLE_W + 1)'(low_re_r);
+    full_im_r <= ((2 * SAMPLE_W + 1)'(high_im_r) <<< LOW_W) + (2 * SAMPLE_W + 1)'(low_im_r);
+    drop_r[4] <= drop_r[3];
+
+    part_re_r <= full_re_r >>> (drop_r[4] - 1);
+    part_im_r <= full_im_r >>> (drop_r[4] - 1);
   end
 
   function automatic logic signed [SAMPLE_W-1:0] round_half(

@@ -160,7 +160,7 @@ module cdm_eqm_carrier
   assign o_busy = state_r != CAR_IDLE || done_delay_r != '0;
 
   // ---------------------------------------------------------------------------
-  // Memory: read at the term, add, write two clocks later
+  // Memory: read at the term, add, write three clocks later
   // ---------------------------------------------------------------------------
   logic                      bus_grant;
   logic                      bus_mine;
@@ -168,28 +168,29 @@ module cdm_eqm_carrier
   logic                      ram_re;
   logic      [CARRIER_W-1:0] ram_raddr;
   logic      [   WORD_W-1:0] ram_rdata;
-  car_word_t                 old_word;
-  logic                      update_r       [2];
+  car_word_t                 old_word_r;
+  logic                      update_r       [3];
   logic                      update_over_r;
   logic                      update_data_r;
   logic                      update_pilot_r;
-  logic      [CARRIER_W-1:0] update_addr_r  [2];
+  logic      [CARRIER_W-1:0] update_addr_r  [3];
   logic      [CAR_SUM_W-1:0] update_term_r;
   car_word_t                 new_word_r;
   logic      [  CAR_SUM_W:0] added;
 
   assign ram_re    = i_term_valid || (bus_grant && bus_in_range && !i_cfg_req.write);
   assign ram_raddr = i_term_valid ? i_beat.carrier : CARRIER_W'(i_cfg_req.addr);
-  assign old_word  = ram_rdata;
-  assign added     = (CAR_SUM_W + 1)'(old_word.total) + (CAR_SUM_W + 1)'(update_term_r);
+  assign added     = (CAR_SUM_W + 1)'(old_word_r.total) + (CAR_SUM_W + 1)'(update_term_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       update_r[0] <= 1'b0;
       update_r[1] <= 1'b0;
+      update_r[2] <= 1'b0;
     end else begin
       update_r[0] <= i_term_valid && cell_measure;
       update_r[1] <= update_r[0];
+      update_r[2] <= update_r[1];
     end
   end
 
@@ -201,14 +202,16 @@ module cdm_eqm_carrier
       update_addr_r[0] <= i_beat.carrier;
       update_term_r    <= (i_beat.cell_type == CELL_DATA) ? i_term : '0;
     end
+    old_word_r       <= ram_rdata;
     update_addr_r[1] <= update_addr_r[0];
+    update_addr_r[2] <= update_addr_r[1];
     if (update_over_r) begin
       new_word_r.data  <= update_data_r;
       new_word_r.pilot <= update_pilot_r;
       new_word_r.total <= update_term_r;
     end else begin
-      new_word_r.data  <= old_word.data || update_data_r;
-      new_word_r.pilot <= old_word.pilot || update_pilot_r;
+      new_word_r.data  <= old_word_r.data || update_data_r;
+      new_word_r.pilot <= old_word_r.pilot || update_pilot_r;
       new_word_r.total <= added[CAR_SUM_W] ? '1 : added[CAR_SUM_W-1:0];
     end
   end
@@ -218,8 +221,8 @@ module cdm_eqm_carrier
       .WIDTH(WORD_W)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_we   (update_r[1]),
-      .i_waddr(update_addr_r[1]),
+      .i_we   (update_r[2]),
+      .i_waddr(update_addr_r[2]),
       .i_wdata(new_word_r),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
@@ -233,6 +236,7 @@ module cdm_eqm_carrier
   // in one of two for L = 1.
   logic                        bus_busy_r;
   logic                        bus_read_r;
+  logic                        bus_fetch_r;
   logic                        bus_convert_r;
   logic                        bus_measured_r;
   logic        [AVG_SUM_W-1:0] cells_scaled;
@@ -247,7 +251,7 @@ module cdm_eqm_carrier
   assign carrier_count = (mode_r == MODE_8K) ? CARRIER_W'(K_8K) : CARRIER_W'(K_2K);
 
   always_comb begin
-    if (!old_word.pilot) begin
+    if (!old_word_r.pilot) begin
       cells_scaled = AVG_SUM_W'(1) << (NUM_BASE + 32'(length_r));
     end else if (length_r >= 4'd2) begin
       cells_scaled = AVG_SUM_W'(3) << (NUM_BASE - 2 + 32'(length_r));
@@ -256,9 +260,9 @@ module cdm_eqm_carrier
     end
   end
 
-  assign o_db_req = bus_read_r;
+  assign o_db_req = bus_fetch_r;
   assign o_db_num = cells_scaled;
-  assign o_db_den = AVG_SUM_W'(old_word.total);
+  assign o_db_den = AVG_SUM_W'(old_word_r.total);
 
   always_comb begin
     case (const_r)
@@ -278,12 +282,14 @@ module cdm_eqm_carrier
     if (!i_rst_n || i_flush) begin
       bus_busy_r     <= 1'b0;
       bus_read_r     <= 1'b0;
+      bus_fetch_r    <= 1'b0;
       bus_convert_r  <= 1'b0;
       bus_measured_r <= 1'b0;
       bus_answer_r   <= 1'b0;
       bus_rdata_r    <= '0;
     end else begin
       bus_answer_r <= 1'b0;
+      bus_fetch_r  <= bus_read_r;
       bus_read_r   <= bus_grant && !i_cfg_req.write && bus_in_range;
       if (bus_grant) begin
         bus_busy_r <= 1'b1;
@@ -292,9 +298,9 @@ module cdm_eqm_carrier
           bus_rdata_r  <= i_cfg_req.write ? '0 : NOT_MEASURED;
         end
       end
-      if (bus_read_r) begin
+      if (bus_fetch_r) begin
         bus_convert_r  <= 1'b1;
-        bus_measured_r <= old_word.data;
+        bus_measured_r <= old_word_r.data;
       end
       if (bus_convert_r && i_db_valid && i_db_tag == DB_CARRIER) begin
         bus_convert_r <= 1'b0;

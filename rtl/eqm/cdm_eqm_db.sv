@@ -78,12 +78,12 @@ module cdm_eqm_db
   // Difference and scale
   // ---------------------------------------------------------------------------
   logic signed [  LOG_W:0] delta_r;
-  logic        [      1:0] limit_r  [3];
+  logic        [      1:0] limit_r   [4];
   logic signed [ACC_W-1:0] whole_r;
   logic        [     31:0] part_r;
   logic signed [ACC_W-1:0] scaled_r;
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [ACC_W-1:0] rounded;
+  logic signed [ACC_W-1:0] rounded_r;
   // verilator lint_on UNUSEDSIGNAL
 
   // limit bit 1: no error power, bit 0: no signal power
@@ -95,21 +95,21 @@ module cdm_eqm_db
     limit_r[1] <= limit_r[0];
     scaled_r   <= whole_r + ACC_W'(part_r >> SCALE_FRAC_DROP);
     limit_r[2] <= limit_r[1];
+    rounded_r  <= (scaled_r + ACC_W'(2 ** (DB_FRAC_W - 1))) >>> DB_FRAC_W;
+    limit_r[3] <= limit_r[2];
   end
 
-  assign rounded = (scaled_r + ACC_W'(2 ** (DB_FRAC_W - 1))) >>> DB_FRAC_W;
-
   always_ff @(posedge i_clk) begin
-    if (limit_r[2][1]) begin
+    if (limit_r[3][1]) begin
       o_db <= MER_DB_W'(DB_MAX);
-    end else if (limit_r[2][0]) begin
+    end else if (limit_r[3][0]) begin
       o_db <= MER_DB_W'(-DB_MAX);
-    end else if (rounded > ACC_W'(DB_MAX)) begin
+    end else if (rounded_r > ACC_W'(DB_MAX)) begin
       o_db <= MER_DB_W'(DB_MAX);
-    end else if (rounded < -ACC_W'(DB_MAX)) begin
+    end else if (rounded_r < -ACC_W'(DB_MAX)) begin
       o_db <= MER_DB_W'(-DB_MAX);
     end else begin
-      o_db <= MER_DB_W'(rounded);
+      o_db <= MER_DB_W'(rounded_r);
     end
   end
 

@@ -27,7 +27,7 @@ package cdm_eqm_pkg;
   localparam int unsigned CAR_MAX_LOG2   = 10;
   localparam int unsigned LOG_W          = 22;        // log2, Q6.16
   localparam int unsigned LOG_DELAY      = 5;         // cdm_eqm_log latency
-  localparam int unsigned DB_DELAY       = 9;         // cdm_eqm_db latency
+  localparam int unsigned DB_DELAY       = 10;        // cdm_eqm_db latency
   localparam int unsigned TERM_DELAY     = 5;         // z to the per-carrier term
   localparam int unsigned CAPTURE_WORDS  = 4096;
   localparam int unsigned CAPTURE_ADDR_W = 12;
