@@ -5,27 +5,30 @@ Chertsey-DEMOD Code Coverage
 1. Method
 =========
 
-Line and branch coverage of the RTL is measured in Verilator 5.052, because
-the simulator counts neither. ``make coverage`` runs ``scripts/coverage.py``,
-which takes every folder under ``dv/unit`` and ``dv/top`` that holds a
-``test.f`` and builds it in ``build/cov/<test>`` with::
+Line and branch coverage of the RTL and the cover points of the verification
+plan are measured in Verilator 5.052, because the simulator counts no line
+or branch. ``make coverage`` runs ``scripts/coverage.py``. It builds every
+unit test (a folder under ``dv/unit`` that holds a ``test.f``) in
+``build/cov/<test>``, and the top-level testbench once, from
+``dv/top/cdm_top.f``, in ``build/cov/top``, each with::
 
    verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal \
      --top-module tb --output-split 5000 --output-split-cfuncs 500 --output-groups 32 \
-     -f <test>/test.f -Mdir build/cov/<test>/obj -j 4
+     -f <file list> -Mdir <build folder>/obj -j 4
 
 The split options let each build compile in parallel. Verilator's default
 compiler options are kept, and they contain no ``-march=native``.
 
-Tests with an identical ``test.f`` share one build. Each test then runs as
-in ``make test``: ``gen.py``, the model with ``+outdir`` and
-``+verilator+seed+1``, and ``check.py``. A test passes when every step exits
-with 0 and the model prints ``TEST PASSED``. Only passing tests contribute
-coverage. Their coverage files are merged by ``verilator_coverage --write``
-into ``build/cov/merged.dat``, and ``verilator_coverage --annotate`` writes the
+Each test then runs as in ``make test``: ``gen.py``, the model with
+``+outdir``, ``+seed`` and ``+verilator+seed`` (from the run's seed, or once
+for each seed of a ``seeds.txt``), with ``+test=<name>`` for a top-level
+test, and ``check.py``. A test passes when every step exits with 0 and the
+model prints ``TEST PASSED``. Only passing tests contribute coverage. Their
+coverage files are merged by ``verilator_coverage --write`` into
+``build/cov/merged.dat``, and ``verilator_coverage --annotate`` writes the
 annotated sources to ``build/cov/annotate`` with ``--annotate-min 1``, so that
-one hit counts as covered there too. The figures are written to
-``build/cov/coverage.txt``.
+one hit counts as covered there too. The figures and every cover bin with its
+count are written to ``build/cov/coverage.txt``.
 
 Only files under ``rtl/`` are counted. The counts of every instance and every
 test are added per source position before a point is judged, and a point with
@@ -74,6 +77,11 @@ covered.
 * a test fails, times out or can't be built in Verilator
 * a waiver has no reason, is malformed or matches no point
 * the RTL total of lines or of branches is below 90%
+* a covergroup or cover property of the verification plan (section 5 of
+  ``doc/verification.rst``) is missing from the merged data of a full run
+
+A cover bin with a count of 0 is reported but does not fail the run, because
+the plan sets no goal for the cover points.
 
 Each step of a test is stopped after ``COVERAGE_TIMEOUT`` seconds (900 by
 default) and then fails.

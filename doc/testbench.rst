@@ -89,6 +89,8 @@ before the first sample. The stages and settings are listed below.
    Sampling offset        ADC clock error in ppm, applied in the IF converter
    ADC RMS                400 codes at gain word 0x800 (the reference model's level)
    Tuner gain             (o_agc_gain − 0x800) / 16 dB, applied to the IF
+   Level step             A change of the received level in 1/16 dB, added to the tuner
+                          gain at one ADC sample (``level_step`` of the ADC driver)
    DC offset              Codes added before rounding
    =====================  ===============================================================
 
@@ -125,8 +127,8 @@ modes, the bit permutation of the programmed constellation, H(q) of the
 programmed mode and the interpolator sets, and reads every entry back. It then
 writes ``TX_CFG`` one byte lane at a time, writes ``CHEST_CFG``, ``ED_SEED``
 and ``TPS_SYNC``, and sets ``CTRL.acq_enable``. Illegal values (constellation
-3, energy-dispersal seed 0), an unassigned register offset and the reserved
-capture window must answer PSLVERR and leave the registers unchanged. After a
+3, energy-dispersal seed 0), an unassigned register offset and a write to the
+read-only capture buffer must answer PSLVERR and leave the registers unchanged. After a
 hard reset only the position lists and registers are loaded again, and the
 bank tables are expected to hold their contents.
 
@@ -166,6 +168,9 @@ when all counts are zero.
    Lock interrupt                  After each lock IRQ_STATUS.lock_gained is set and o_irq is high,
                                    and o_irq is low in the cycle after IRQ_STATUS is cleared
    Status registers                SDM_ERASED and DROP_COUNT 0, UNCORRECTABLE 0 on clean channels
+   Packet drops                    Where a test lets the FIFO overflow, the packets missing from the
+                                   stream equal DROP_COUNT, at least 16 packets leave the FIFO after
+                                   each stall before the first gap, and fifo_drop is raised
    Watchdog                        A run that passes its cycle limit ends with ``$fatal``
    ==============================  ====================================================================
 
@@ -180,8 +185,11 @@ boundary stream, the first silent one, and the status registers.
 5. Tests
 ========
 
-The tests are listed below. The 2K tests use QPSK, rate 1/2, guard 1/4 and an
-8 MHz channel, where one symbol takes 92,160 cycles.
+The tests are listed below. Unless a row says otherwise, a DUT test uses 2K,
+guard 1/4, QPSK, rate 1/2 and an 8 MHz channel, where one symbol takes
+92,160 cycles, and sink backpressure with 60% ready and rare long stalls.
+Every DUT test requires each delivered packet to be correct and in order,
+none flagged, and the checks of section 4.
 
 .. table:: Top-level tests
 
@@ -194,15 +202,36 @@ The tests are listed below. The 2K tests use QPSK, rate 1/2, guard 1/4 and an
                          1/16 5 MHz; 8K 64-QAM 7/8 guard 1/32 6 MHz                the noiseless captures
    tb_checkers           Soft-metric checker, scoreboard, sink and decoded-bit     Hand-worked metrics match, planted
                          checker on known inputs and planted faults                faults are caught, clean input passes
-   top_2k_qpsk           Noiseless, random backpressure                            Lock within 150 symbols, 24 packets
-                                                                                   correct and in order
+   tb_bad_tables         The team's table sets and bad_cp_2k.hex                   The sets pass and the bad set fails
+   top_2k_qpsk           Noiseless                                                 Lock within 150 symbols, 24 packets
    top_2k_qpsk_awgn      10 dB C/N                                                 As above
    top_2k_qpsk_echo      Echo of 0.7 at 307 samples and 40°, inside the guard      As above
-   top_2k_hard_reset     i_rst_n under a packet, then an APB setup and an ADC      12 packets before and 12 after, and
-                         sample in the first cycle after it                        the checks of section 4
+   top_2k_guard_1_8,     Guard 1/8, 1/16 and 1/32                                  As above
+   _1_16, _1_32
+   top_8k_guard_1_4,     8K at each guard                                          Lock within 100 symbols, 48 packets
+   _1_8, _1_16, _1_32
+   top_2k_16qam_2_3      16-QAM rate 2/3                                           Lock within 150 symbols, 48 packets
+   top_2k_64qam_3_4      64-QAM rate 3/4                                           As above
+   top_2k_16qam_5_6      16-QAM rate 5/6                                           As above
+   top_2k_64qam_7_8      64-QAM rate 7/8                                           As above
+   top_2k_5mhz, _6mhz,   5, 6 and 7 MHz channels                                   Lock within 150 symbols, 24 packets
+   _7mhz
+   top_2k_agc_step       The received level falls by 6 dB in the middle of a      24 packets after lock and 24 after
+                         symbol while locked, and rises again in the middle of     each step, lock held, o_agc_gain
+                         a later symbol                                            moved by the step within 32 LSB
+   top_2k_fifo_overflow  QPSK rate 7/8. The sink holds tready low for 14          Packets missing from the stream equal
+                         symbols, twice                                            DROP_COUNT, 16 packets held, the
+                                                                                   checks of section 4
+   top_2k_reset_apb      Power-on reset, then i_rst_n and CTRL.soft_reset before   24 packets after the last reset
+                         lock. A read, a write and the write after the clearing
+                         write fall in the first cycle after each reset
+   top_2k_hard_reset     i_rst_n under a packet, then an APB setup and an ADC      12 packets before and 12 after
+                         sample in the first cycle after it
    top_2k_soft_reset     CTRL.soft_reset under a packet for 2 symbols, then an     As above
                          APB setup, an ADC sample and a ready sink in the first
                          cycle after the flush ends
+   top_random            Mode, guard, constellation, rate and bandwidth drawn      As for the fixed test of the drawn
+                         from the seed, on the seeds of ``seeds.txt`` (1 to 4)     mode
    ====================  ========================================================  =====================================
 
 The DUT tests also run the reference receiver on their capture (``check.py``)
@@ -245,7 +274,9 @@ tb``, and the model runs with ``+test=<name>``.
 The testbench never relies on the DUT's initial values. Tests whose folder
 holds ``random_init.txt`` (``top_2k_qpsk`` and ``top_2k_soft_reset``) run a
 second time, as ``<name>@random``, with every register of ``cdm_demod``
-started from random values.
+started from random values. A test whose folder holds ``seeds.txt`` runs once
+per seed listed there, as ``<name>@seed<n>`` with ``+seed=<n>``, in place of
+the run's own seed.
 
 6.2 Adding a test
 -----------------
@@ -269,9 +300,15 @@ its folder under ``dv/top``. The files of a test are listed below.
                                               simulation
    dv/top/<name>/random_init.txt   No         Name of the module whose registers start random in the
                                               second run
+   dv/top/<name>/seeds.txt         No         Seeds on which the test runs, one run each
    ==============================  =========  ===========================================================
 
-A DUT test takes its environment from ``new_env()``, sets the fields of
+A test of one transmission mode derives from ``cdm_mode_test`` and sets
+``mode``, ``guard``, ``bandwidth``, ``constellation``, ``rate``,
+``min_packets`` and ``lock_symbols`` in its constructor. It can add channel
+stages in ``add_channel()`` and a step after the first packets in
+``stimulus()``, and its watchdog follows from the symbol length. Any other DUT
+test takes its environment from ``new_env()``, sets the fields of
 ``env.config_h`` (mode, guard, bandwidth, constellation, rate, seeds), calls
 ``env.build()``, adds channel stages to ``env.source.channel``, and calls
 ``env.start()``. It then waits with ``wait_lock`` and ``wait_packets`` and
@@ -287,8 +324,10 @@ free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
 7. Limitations
 ==============
 
-Rayleigh echoes, Doppler, phase noise and AGC steps are not modelled yet.
-They will be added as channel stages beside the present ones. The sampling
-offset is modelled but no test uses it. The lock invariant (no lock while the
-residual offset exceeds its threshold) is not checked, because the tracking
-loops and their thresholds are not part of this release.
+Rayleigh echoes, Doppler and phase noise are not modelled yet. They will be
+added as channel stages beside the present ones. The sampling offset is
+modelled but no test uses it. The lock invariant (no lock while the residual
+offset exceeds its threshold) is not checked, because the tracking loops and
+their thresholds are not part of this release. The lock state is seen only
+through ``LOCK_STATE`` reads every quarter symbol, so a state held for less
+than that can pass unseen by the lock-state cover point.

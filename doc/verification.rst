@@ -101,33 +101,60 @@ covers. Tests of units not in this release are kept in the plan.
                                   echo, random backpressure, soft metrics against the recursion
    top_2k_hard_reset,             Hard and soft reset in mid-traffic, an APB access and a stream        Resets
    top_2k_soft_reset              transfer in the first cycle after each, random start state
+   top_2k_guard_*, top_8k_guard_* 2K and 8K at every guard, every packet correct and in order           Modes
+   top_2k_16qam_*, top_2k_64qam_* 16-QAM and 64-QAM at rates 2/3 to 7/8, every packet correct           Modes
+   top_2k_5mhz, _6mhz, _7mhz      5, 6 and 7 MHz channels, every packet correct                         Modes
+   top_2k_agc_step                Received level step of 6 dB in mid-symbol while locked, both ways     Corner case
+   top_2k_fifo_overflow           Sink stalls that overflow the packet FIFO, whole packets dropped      R6
+                                  and counted, every delivered packet correct
+   top_2k_reset_apb               An APB read or write in the first cycle after power-on reset, a       Registers
+                                  hard reset and a soft reset
+   top_random                     Mode, guard, constellation, rate and bandwidth drawn on fixed seeds   Modes
    =============================  ===================================================================  ===================
 
 5. Cover Points
 ===============
 
-The cover points below are collected by the unit and top-level testbenches.
+The cover points below are collected by the top-level testbench, as the
+covergroups of ``cdm_cover_pkg`` and the cover properties of
+``cdm_tb_cover``. ``make coverage`` reports the hit count of every bin
+(``doc/coverage.rst``). A bin that no test reaches stays in the report with a
+count of 0.
 
 .. table:: Cover points
 
-   ===========================  ==============================================================
-   Cover point                  Bins
-   ===========================  ==============================================================
-   Mode and guard               2K and 8K crossed with the four guards
-   Constellation and rate       Three constellations crossed with five rates
-   Bandwidth                    5, 6, 7 and 8 MHz, each at −100, 0 and +100 ppm
-   APB access                   Read and write to every register, table access with 0 and 15
-                                wait states, PSLVERR for each cause
-   Lock state                   Every state entered, every timeout, relock and retune
-   FFT overrun                  A dropped symbol, and a symbol after it with seq_break
-   Erased symbol                A symbol with the wrong data-cell count
-   RS decoding                  0 to 8 corrected bytes, uncorrectable packet
-   Outer sync                   Lock at each of the 8 group phases, loss, restart on a break
-   Packet FIFO                  Empty, full, drop of a whole packet, flush during a packet
-   AXI4-Stream                  tready low on the first, a middle and the last byte
-   Per-carrier MER              Data, scattered-pilot and continual-pilot carriers (normalized
-                                by each carrier's own data-cell count, not built yet)
-   ===========================  ==============================================================
+   ===========================  ==============================================================  ==============================================
+   Cover point                  Bins                                                            Collected as
+   ===========================  ==============================================================  ==============================================
+   Mode and guard               2K and 8K crossed with the four guards                          ``cg_mode_guard``, once per correct packet
+   Constellation and rate       Three constellations crossed with five rates                    ``cg_constellation_rate``, once per correct
+                                                                                                packet
+   Bandwidth                    5, 6, 7 and 8 MHz, each at −100, 0 and +100 ppm                 ``cg_bandwidth_offset``, once per correct
+                                                                                                packet, at the transmitter's sampling offset
+   APB access                   Read and write to every register, table access with 0 and 15   ``cg_apb_register`` (entry i is register i of
+                                wait states, PSLVERR for each cause                             the map in offset order), ``cg_apb_table_waits``
+                                                                                                and ``cg_apb_error``, once per completed access
+   Lock state                   Every state entered, every timeout, relock and retune           ``cg_lock_state`` and ``cg_lock_event``, from
+                                                                                                ``LOCK_STATE`` reads every quarter symbol. A
+                                                                                                restart is binned by the state it left.
+   FFT overrun                  A dropped symbol, and a symbol after it with seq_break          ``cg_fft_overrun`` (``FFT_OVERRUN`` at the end
+                                                                                                of a test) and ``c_fft_seq_break`` (rotated
+                                                                                                carriers, not the first symbol after a flush)
+   Erased symbol                A symbol with the wrong data-cell count                         ``cg_erased_symbol``, ``SDM_ERASED`` at the end
+                                                                                                of a test
+   RS decoding                  0 to 8 corrected bytes, uncorrectable packet                    ``cg_rs_decoding``, once per codeword, from the
+                                                                                                wrong bytes of the decoded bits against the
+                                                                                                transmitter
+   Outer sync                   Lock at each of the 8 group phases, loss, restart on a break    ``cg_outer_sync`` (group phase of the first
+                                                                                                packet after each sync search), and the
+                                                                                                ``sync_loss`` bin of ``cg_lock_event``
+   Packet FIFO                  Empty, full, drop of a whole packet, flush during a packet      ``cg_packet_fifo``. Empty is a locked stream
+                                                                                                idle for 64 cycles after a packet, full is 16
+                                                                                                packets leaving after a stall before a gap.
+   AXI4-Stream                  tready low on the first, a middle and the last byte             ``c_tready_low_first``, ``_middle``, ``_last``
+   Per-carrier MER              Data, scattered-pilot and continual-pilot carriers (normalized  Not collected, the per-carrier MER is not
+                                by each carrier's own data-cell count, not built yet)           built
+   ===========================  ==============================================================  ==============================================
 
 6. Mutants
 ==========

@@ -41,17 +41,25 @@ def selected(name, patterns):
 
 
 def with_random(group, name, folder):
-    """The test, and its random-start run where the folder asks for one."""
-    tests = [(group, name, folder, None)]
+    """The test, once per seed of its seeds.txt or once on the run's seed,
+    and its random-start run where the folder asks for one."""
+    tests = []
+    seeds_file = folder / "seeds.txt"
+    if seeds_file.is_file():
+        for seed in seeds_file.read_text().split():
+            tests.append((group, f"{name}@seed{int(seed)}", folder, None, int(seed)))
+    else:
+        tests.append((group, name, folder, None, None))
     random_file = folder / "random_init.txt"
     if random_file.is_file():
-        tests.append((group, name + "@random", folder, random_file.read_text().split()[0]))
+        tests.append((group, name + "@random", folder, random_file.read_text().split()[0], None))
     return tests
 
 
 def discover(patterns):
-    """Tests as (group, name, folder, random-start module or None). Group
-    "unit" has its own build, group "shared" runs in the top-level build."""
+    """Tests as (group, name, folder, random-start module or None, seed or
+    None). Group "unit" has its own build, group "shared" runs in the
+    top-level build."""
     tests = []
     for group in ("unit", "top"):
         base = ROOT / "dv" / group
@@ -112,7 +120,7 @@ def run_step(cmd, log, timeout):
 
 
 def sim_command(test, args, rel_out):
-    group, name, folder, random_module = test
+    group, name, folder, random_module, seed = test
     if group == "unit":
         template = args.sim if random_module is None else args.sim_random
         filelist = os.path.relpath(folder / "test.f", ROOT)
@@ -120,12 +128,13 @@ def sim_command(test, args, rel_out):
         template = args.top_sim if random_module is None else args.top_sim_random
         filelist = TOP_LIST
     return shlex.split(template.format(
-        filelist=filelist, top="tb", seed=args.seed, outdir=rel_out, cache=args.cache,
+        filelist=filelist, top="tb", seed=args.seed if seed is None else seed,
+        outdir=rel_out, cache=args.cache,
         test=folder.name, random_module=random_module))
 
 
 def run_test(test, args, blocked):
-    group, name, folder, random_module = test
+    group, name, folder, random_module, seed = test
     outdir = pathlib.Path(args.build) / name
     outdir.mkdir(parents=True, exist_ok=True)
     rel_out = os.path.relpath(outdir, ROOT)
@@ -207,7 +216,7 @@ def main():
         for name in names or []:
             folder = ROOT / "dv" / "top" / name
             if selected(name, args.patterns) and not (folder / "test.svh").is_file():
-                tests.append(("shared", name, folder, None))
+                tests.append(("shared", name, folder, None, None))
                 blocked[name] = f"registered without {os.path.relpath(folder, ROOT)}/test.svh"
         for test in tests:
             if test[0] != "shared" or test[1] in blocked:

@@ -39,11 +39,12 @@ TOP_LIST = ROOT / "dv" / "top" / "cdm_top.f"
 
 
 class Test:
-    def __init__(self, folder, filelist, plusargs):
-        self.name = folder.name
+    def __init__(self, folder, filelist, plusargs, seed=None):
+        self.name = folder.name if seed is None else f"{folder.name}@seed{seed}"
         self.folder = folder
         self.filelist = filelist
         self.plusargs = plusargs
+        self.seed = seed
 
 
 def discover(patterns):
@@ -55,7 +56,13 @@ def discover(patterns):
             if (folder / "test.f").is_file():
                 tests.append(Test(folder, folder / "test.f", []))
             elif group == "top" and (folder / "test.svh").is_file():
-                tests.append(Test(folder, TOP_LIST, [f"+test={folder.name}"]))
+                plusargs = [f"+test={folder.name}"]
+                seeds = folder / "seeds.txt"
+                if seeds.is_file():
+                    tests += [Test(folder, TOP_LIST, plusargs, int(seed))
+                              for seed in seeds.read_text().split()]
+                else:
+                    tests.append(Test(folder, TOP_LIST, plusargs))
     return tests
 
 
@@ -103,6 +110,7 @@ def build_once(test, rel, args, log):
         entry = BUILDS.setdefault(key, [threading.Lock(), None, place])
     with entry[0]:
         if entry[1] is None:
+            (ROOT / entry[2]).mkdir(parents=True, exist_ok=True)
             entry[1], _ = step(VERILATOR + [
                 "-f", os.path.relpath(test.filelist, ROOT),
                 "-Mdir", f"{entry[2]}/obj", "-j", str(args.build_jobs)],
@@ -132,8 +140,9 @@ def run_test(test, args):
 
         # The model runs from the repository root, where the test's own paths
         # resolve, so its coverage file is named on the command line
-        code, out = step([f"{build}/obj/Vtb", f"+outdir={rel}", f"+seed={args.seed}",
-                          f"+verilator+seed+{args.seed}",
+        seed = args.seed if test.seed is None else test.seed
+        code, out = step([f"{build}/obj/Vtb", f"+outdir={rel}", f"+seed={seed}",
+                          f"+verilator+seed+{seed}",
                           f"+verilator+coverage+file+{rel}/coverage.dat"] + test.plusargs,
                          log, args.timeout)
         if code != 0:
@@ -176,14 +185,55 @@ def read_points(path):
 
 
 def read_user(path):
+    """Cover bins as {(group, bin): count}. A covergroup bin is named by its
+    group, coverpoint or cross, and bin, a cover property by its label."""
     user = collections.defaultdict(int)
     for fields, count in records(path):
         if fields.get("t") == "covergroup":
-            user[f"covergroup {fields.get('h', '')}"] += count
+            parts = fields.get("h", "").split(".")
+            group = re.sub(r"^__vlAnonCG_", "", parts[0])
+            user[(group, ".".join(parts[1:]))] += count
         elif fields.get("t") == "user":
-            user[f"{fields.get('o', '')} {fields.get('f', '')}:{fields.get('l', '')} "
-                 f"{fields.get('h', '')}"] += count
+            user[(fields.get("o", ""), "hit")] += count
     return user
+
+
+# Cover points of the verification plan, section 5, and the groups and cover
+# properties of the testbench that collect them
+PLAN = (
+    ("Mode and guard", ("cg_mode_guard",)),
+    ("Constellation and rate", ("cg_constellation_rate",)),
+    ("Bandwidth", ("cg_bandwidth_offset",)),
+    ("APB access", ("cg_apb_register", "cg_apb_table_waits", "cg_apb_error")),
+    ("Lock state", ("cg_lock_state", "cg_lock_event")),
+    ("FFT overrun", ("cg_fft_overrun", "c_fft_seq_break")),
+    ("Erased symbol", ("cg_erased_symbol",)),
+    ("RS decoding", ("cg_rs_decoding",)),
+    ("Outer sync", ("cg_outer_sync",)),
+    ("Packet FIFO", ("cg_packet_fifo",)),
+    ("AXI4-Stream", ("c_tready_low_first", "c_tready_low_middle", "c_tready_low_last")),
+    ("Per-carrier MER", ()),
+)
+NOT_COLLECTED = {"Per-carrier MER": "the per-carrier MER is not built"}
+
+
+def cover_report(user, out):
+    """Writes every bin with its count and returns the plan groups that the
+    data lacks."""
+    missing = []
+    out.write("\nCover points of the verification plan\n")
+    for title, groups in PLAN:
+        bins = [(key, count) for key, count in sorted(user.items()) if key[0] in groups]
+        hit = sum(1 for _, count in bins if count)
+        if not groups:
+            out.write(f"\n{title}: not collected, {NOT_COLLECTED[title]}\n")
+            continue
+        out.write(f"\n{title}: {hit} of {len(bins)} bins hit\n")
+        for (group, name), count in bins:
+            out.write(f"  {count:10}  {group}.{name}\n")
+        missing += [f"{title}: {group}" for group in groups
+                    if not any(key[0] == group for key, _ in bins)]
+    return missing
 
 
 def expand(text):
@@ -399,11 +449,10 @@ def main():
         out.write("\nRTL files without a measured point (packages, or used only by failed tests)\n")
         out.writelines(f"  {file}\n" for file in unmeasured)
         user = read_user(merged)
-        out.write(f"\nUser cover points: {len(user)}, "
-                  f"{sum(1 for c in user.values() if c)} hit\n")
-        for name in sorted(user):
-            out.write(f"  {user[name]:8}  {name}\n")
+        missing_groups = cover_report(user, out)
     print((build / "coverage.txt").read_text())
+    if any(test.filelist == TOP_LIST for test in tests) and not args.patterns:
+        errors += [f"cover point missing from the data: {text}" for text in missing_groups]
 
     line_pct = percent(line_hit, line_total)
     branch_pct = percent(branch_hit, branch_total)

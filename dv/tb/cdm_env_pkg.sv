@@ -5,6 +5,7 @@
 package cdm_env_pkg;
   import cdm_pkg::*;
   import cdm_regs_pkg::*;
+  import cdm_cover_pkg::*;
   import cdm_tx_pkg::*;
   import cdm_chan_pkg::*;
   import cdm_fw_pkg::*;
@@ -30,19 +31,30 @@ package cdm_env_pkg;
   // ADC driver
   // ===========================================================================
   // One sample every ADC_PERIOD clocks, driven on the falling edge. The tuner
-  // applies the present o_agc_gain to the IF before the ADC.
+  // applies the present o_agc_gain to the IF before the ADC. A level step
+  // adds level_step (1/16 dB) to the tuner gain the IF sees, as a change of
+  // the received level would.
   class cdm_adc_driver;
     virtual cdm_pin_if                  vif;
     cdm_adc_source                      source;
     int unsigned                        phase;
     event                               strobe;
     logic              [AGC_GAIN_W-1:0] gain;
+    int                                 level_step;
 
     function new(virtual cdm_pin_if vif, cdm_adc_source source);
       this.vif = vif;
       this.source = source;
       phase = 0;
       gain = 12'h800;
+      level_step = 0;
+    endfunction
+
+    function logic [AGC_GAIN_W-1:0] tuner_word();
+      int word = int'(gain) + level_step;
+      if (word < 0) word = 0;
+      if (word > (1 << AGC_GAIN_W) - 1) word = (1 << AGC_GAIN_W) - 1;
+      return AGC_GAIN_W'(word);
     endfunction
 
     task automatic run();
@@ -52,7 +64,7 @@ package cdm_env_pkg;
         @(negedge vif.clk);
         if (phase == 0) begin
           if (!$isunknown(vif.agc_gain)) gain = vif.agc_gain;
-          vif.adc_data  = ADC_W'(source.next_sample(gain));
+          vif.adc_data  = ADC_W'(source.next_sample(tuner_word()));
           vif.adc_valid = 1'b1;
           ->strobe;
         end else begin
@@ -87,6 +99,8 @@ package cdm_env_pkg;
     longint                  cycle;
     logic              [2:0] last_state;
     int unsigned             lock_symbol;
+    bit                      expect_drops;
+    bit                      retune_pending;
 
     function new(string name, virtual cdm_pin_if pins, virtual cdm_apb_if apb_vif,
                  virtual cdm_ts_if ts_vif);
@@ -104,6 +118,8 @@ package cdm_env_pkg;
       cycle = 0;
       last_state = 3'd0;
       lock_symbol = 0;
+      expect_drops = 1'b0;
+      retune_pending = 1'b0;
     endfunction
 
     // After the test has set config_h, before channel stages are added
@@ -113,6 +129,8 @@ package cdm_env_pkg;
       apb = new(apb_vif, seed * 3 + 1);
       firmware = new(apb, config_h);
       scoreboard = new(source.tx);
+      scoreboard.collect = 1'b1;
+      scoreboard.sampling_offset_ppm = source.sampling_offset_ppm;
       reference_tx_h = source.tx;
       sink = new(ts_vif, pins, scoreboard, seed * 5 + 2);
     endfunction
@@ -129,6 +147,21 @@ package cdm_env_pkg;
       $error("%s: %s", name, message);
       errors++;
     endfunction
+
+    // Returns at the ADC strobe that carries the middle of a transmitted symbol
+    task automatic wait_mid_symbol();
+      real length = real'(config_h.nu() + config_h.ng());
+      real middle = length / 2.0;
+      real previous;
+      real position = source.converter.baseband_time() - length * $floor(
+          source.converter.baseband_time() / length);
+      do begin
+        previous = position;
+        @(adc_driver.strobe);
+        position = source.converter.baseband_time() - length * $floor(
+            source.converter.baseband_time() / length);
+      end while (!(previous < middle && position >= middle));
+    endtask
 
     // -------------------------------------------------------------------------
     // Start-up
@@ -158,12 +191,18 @@ package cdm_env_pkg;
     endtask
 
     // Reset rises with an ADC strobe, and an APB setup cycle starts in the
-    // same cycle, so both meet the first cycle after reset.
-    task automatic release_reset();
+    // same cycle, so both meet the first cycle after reset. That access is a
+    // read of ID, or with write_first a write of IRQ_ENABLE read back after.
+    task automatic release_reset(bit write_first = 1'b0);
       @(adc_driver.strobe);
       repeat (ADC_PERIOD) @(negedge pins.clk);
       pins.rst_n = 1'b1;
-      apb.read_expect_at_edge(ID, ID_RESET);
+      if (write_first) begin
+        apb.write(IRQ_ENABLE, IRQ_ENABLE_LOCK_LOST_MASK, 4'hF, APB_OKAY, 1'b1);
+        apb.read_expect(IRQ_ENABLE, IRQ_ENABLE_LOCK_LOST_MASK);
+      end else begin
+        apb.read_expect_at_edge(ID, ID_RESET);
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -179,8 +218,41 @@ package cdm_env_pkg;
       end
       if (state != last_state) begin
         $display("%s: lock state %s at symbol %.1f", name, state_name(state), symbols_now());
+        cover_lock_change(last_state, state);
         last_state = state;
       end
+    endtask
+
+    // A restart enters AGC from a later state and a relock steps back
+    // without a flush. A retune is sampled where the test writes it.
+    local function void cover_lock_change(logic [2:0] previous, logic [2:0] state);
+      coverage().lock_state(int'(state));
+      if (int'(state) == LOCK_STATE_AGC && int'(previous) >= LOCK_STATE_AGC && !retune_pending) begin
+        case (int'(previous))
+          LOCK_STATE_AGC:        coverage().lock_change(LOCK_EVENT_RESTART_AGC);
+          LOCK_STATE_CP_SEARCH:  coverage().lock_change(LOCK_EVENT_RESTART_CP);
+          LOCK_STATE_INT_SEARCH: coverage().lock_change(LOCK_EVENT_RESTART_INT);
+          LOCK_STATE_LOOP:       coverage().lock_change(LOCK_EVENT_RESTART_LOOP);
+          LOCK_STATE_FILL:       coverage().lock_change(LOCK_EVENT_RESTART_FILL);
+          default:               coverage().lock_change(LOCK_EVENT_RESTART_SYNC);
+        endcase
+      end
+      if (int'(state) >= LOCK_STATE_LOOP && int'(state) < int'(previous)) begin
+        coverage().lock_change(LOCK_EVENT_RELOCK);
+        if (int'(previous) == LOCK_STATE_LOCKED && int'(state) == LOCK_STATE_SYNC) begin
+          coverage().lock_change(LOCK_EVENT_SYNC_LOSS);
+        end
+      end
+      retune_pending = 1'b0;
+    endfunction
+
+    task automatic retune();
+      $display("%s: retune at symbol %.1f", name, symbols_now());
+      coverage().lock_change(LOCK_EVENT_RETUNE);
+      if (sink.in_packet()) coverage().fifo(FIFO_EVENT_FLUSH_IN_PACKET);
+      retune_pending = 1'b1;
+      scoreboard.allow_gap();
+      apb.write(CTRL, CTRL_ACQ_ENABLE_MASK | CTRL_RETUNE_MASK);
     endtask
 
     task automatic wait_lock(int unsigned max_symbols, output bit locked);
@@ -267,15 +339,16 @@ package cdm_env_pkg;
       if (!sink.in_packet()) fail("no packet on the stream to reset under");
     endtask
 
-    task automatic hard_reset(int unsigned hold_cycles);
-      wait_packet_on_stream(8);
+    task automatic hard_reset(int unsigned hold_cycles, bit under_packet = 1'b1,
+                              bit write_first = 1'b0);
+      if (under_packet) wait_packet_on_stream(8);
       $display("%s: i_rst_n low at symbol %.1f, %0d bytes into a packet", name, symbols_now(),
                sink.bytes_held());
       @(negedge pins.clk);
       pins.rst_n = 1'b0;
       repeat (hold_cycles) @(negedge pins.clk);
       scoreboard.allow_gap();
-      release_reset();
+      release_reset(write_first);
 
       // Registers and position lists are back at reset, the banks are kept
       apb.read_expect(LOCK_STATE, LOCK_STATE_RESET);
@@ -289,12 +362,13 @@ package cdm_env_pkg;
 
     // The clearing write completes one cycle before an ADC strobe, so the
     // strobe, an APB setup and a ready sink meet the first cycle after it.
-    task automatic soft_reset(int unsigned hold_symbols);
+    task automatic soft_reset(int unsigned hold_symbols, bit under_packet = 1'b1);
       logic [2:0] state;
       bit         lock;
-      wait_packet_on_stream(8);
+      if (under_packet) wait_packet_on_stream(8);
       $display("%s: soft reset at symbol %.1f%s", name, symbols_now(),
                sink.in_packet() ? ", inside a packet" : "");
+      if (sink.in_packet()) coverage().fifo(FIFO_EVENT_FLUSH_IN_PACKET);
       apb.write(CTRL, CTRL_ACQ_ENABLE_MASK | CTRL_SOFT_RESET_MASK);
       poll_state(state, lock);
       if (int'(state) != LOCK_STATE_IDLE || lock)
@@ -315,14 +389,56 @@ package cdm_env_pkg;
     // -------------------------------------------------------------------------
     // Verdict
     // -------------------------------------------------------------------------
+    // Info bit i lies in byte PREROLL_BYTES + i / 8 of the interleaved stream,
+    // and interleaved byte p holds byte p - (p mod 12) * 204 of the RS stream.
+    // Each codeword whose 204 bytes were all checked is sampled with its
+    // count of wrong bytes.
+    local function void cover_codewords();
+      localparam longint CODEWORD = 204;
+      localparam longint SPREAD = (FORNEY_BRANCHES - 1) * CODEWORD;
+      int unsigned wrong[longint];
+      bit          seen [longint];
+      longint      first_byte;
+      longint      last_byte;
+      longint      codeword;
+      longint      interleaved;
+      if (bit_checker_h == null) return;
+      foreach (bit_checker_h.error_positions[i]) begin
+        interleaved = PREROLL_BYTES + bit_checker_h.error_positions[i] / 8;
+        if (seen.exists(interleaved)) continue;
+        seen[interleaved] = 1'b1;
+        codeword = (interleaved - (interleaved % FORNEY_BRANCHES) * CODEWORD) / CODEWORD;
+        wrong[codeword] = wrong.exists(codeword) ? wrong[codeword] + 1 : 1;
+      end
+      foreach (bit_checker_h.span_start[s]) begin
+        first_byte = PREROLL_BYTES + (bit_checker_h.span_start[s] + 7) / 8;
+        last_byte  = PREROLL_BYTES + bit_checker_h.span_end[s] / 8 - 1;
+        for (codeword = (first_byte + CODEWORD - 1) / CODEWORD;
+             codeword * CODEWORD + CODEWORD - 1 + SPREAD <= last_byte; codeword++) begin
+          coverage().codeword(wrong.exists(codeword) ? wrong[codeword] : 0);
+        end
+      end
+    endfunction
     task automatic finish(int unsigned min_packets, bit require_clean = 1'b1);
       logic [31:0] value;
       int unsigned total;
+      bit          overrun;
 
+      firmware.read_register(FFT_OVERRUN, value);
+      overrun = (value != 0);
       firmware.read_register(SDM_ERASED, value);
       if (value != 0) fail($sformatf("SDM_ERASED %0d", value));
+      coverage().end_of_test(overrun, value != 0);
+      cover_codewords();
       firmware.read_register(DROP_COUNT, value);
-      if (value != 0) fail($sformatf("DROP_COUNT %0d", value));
+      $display("%s: DROP_COUNT %0d, %0d packets missing from the stream", name, value,
+               scoreboard.missing);
+      if (!expect_drops && value != 0) fail($sformatf("DROP_COUNT %0d", value));
+      if (expect_drops && value == 0) fail("no packet dropped");
+      if (expect_drops && value != scoreboard.missing) begin
+        fail($sformatf("DROP_COUNT %0d, but %0d packets are missing from the stream", value,
+                       scoreboard.missing));
+      end
       firmware.read_register(UNCORRECTABLE, value);
       $display("%s: UNCORRECTABLE %0d", name, value);
       if (require_clean && value != 0) fail($sformatf("UNCORRECTABLE %0d", value));
@@ -394,6 +510,76 @@ package cdm_env_pkg;
     endfunction
 
     pure virtual task body();
+  endclass
+
+  // ===========================================================================
+  // Transmission mode test
+  // ===========================================================================
+  // Lock on one mode, then min_packets packets, each correct and in order.
+  // A derived test sets the mode fields in its constructor and may add a
+  // step after lock in stimulus().
+  class cdm_mode_test extends cdm_top_test;
+    mode_e       mode;
+    guard_e      guard;
+    bandwidth_e  bandwidth;
+    const_e      constellation;
+    rate_e       rate;
+    int unsigned lock_symbols;
+    int unsigned packet_symbols;
+    int unsigned extra_symbols;
+    int unsigned min_packets;
+    cdm_top_env  env;
+
+    function new(string name);
+      super.new(name);
+      mode = MODE_2K;
+      guard = GUARD_1_4;
+      bandwidth = BW_8MHZ;
+      constellation = CONST_QPSK;
+      rate = RATE_1_2;
+      lock_symbols = 150;
+      packet_symbols = 60;
+      extra_symbols = 0;
+      min_packets = 24;
+    endfunction
+
+    virtual function void configure(cdm_tx_config config_h);
+      config_h.mode = mode;
+      config_h.guard = guard;
+      config_h.bandwidth = bandwidth;
+      config_h.constellation = constellation;
+      config_h.rate = rate;
+    endfunction
+
+    // Channel stages, after env.build()
+    virtual function void add_channel();
+    endfunction
+
+    // Runs once lock and the first packets are in
+    virtual task stimulus();
+    endtask
+
+    // Waits for count more packets in sequence
+    task automatic more_packets(int unsigned count, int unsigned max_symbols, output bit done);
+      env.wait_packets(env.scoreboard.since_gap + count, max_symbols, done);
+    endtask
+
+    task body();
+      bit locked;
+      bit done;
+
+      env = new_env();
+      configure(env.config_h);
+      watchdog_cycles = longint'(lock_symbols + packet_symbols + extra_symbols + 20) *
+          env.symbol_clocks();
+      env.build();
+      add_channel();
+      env.start();
+      env.wait_lock(lock_symbols, locked);
+      if (locked) env.wait_packets(min_packets, packet_symbols, done);
+      if (locked && done) stimulus();
+      env.finish(min_packets);
+    endtask
   endclass
 
 endpackage

@@ -416,6 +416,12 @@ package cdm_mon_pkg;
     longint bit_errors;
     int unsigned alignments;
 
+    // Checked spans of info_history, one per alignment, and the positions of
+    // wrong bits, for the RS cover point
+    longint span_start[$];
+    longint span_end[$];
+    longint error_positions[$];
+
     function new(cdm_ofdm_tx tx);
       this.tx = tx;
       bits_checked = 0;
@@ -447,6 +453,8 @@ package cdm_mon_pkg;
           aligned  = 1'b1;
           position = start + longint'(ALIGN_BITS);
           alignments++;
+          span_start.push_back(position);
+          span_end.push_back(position);
           waiting.delete();
           return;
         end
@@ -458,8 +466,12 @@ package cdm_mon_pkg;
       if (aligned) begin
         if (position < longint'(tx.info_history.size())) begin
           bits_checked++;
-          if (beat.bit_value != tx.info_history[position]) bit_errors++;
+          if (beat.bit_value != tx.info_history[position]) begin
+            bit_errors++;
+            error_positions.push_back(position);
+          end
           position++;
+          span_end[$] = position;
         end
         return;
       end

@@ -76,6 +76,29 @@ module cdm_tb_bench
   );
 
   // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  cdm_tb_cover u_cover (
+      .i_clk           (clk),
+      .i_rst_n         (pins.rst_n),
+      .i_lock          (pins.lock),
+      .i_psel          (apb.psel),
+      .i_penable       (apb.penable),
+      .i_pwrite        (apb.pwrite),
+      .i_paddr         (apb.paddr),
+      .i_pready        (apb.pready),
+      .i_pslverr       (apb.pslverr),
+      .i_ts_tvalid     (ts.tvalid),
+      .i_ts_tready     (ts.tready),
+      .i_ts_tlast      (ts.tlast),
+      .i_ts_tuser      (ts.tuser),
+      .i_cell_valid    (dut.rot_valid),
+      .i_cell          (dut.rot),
+      .i_cell_desc     (dut.rot_desc),
+      .i_datapath_flush(dut.datapath_flush)
+  );
+
+  // ---------------------------------------------------------------------------
   // Port assertions
   // ---------------------------------------------------------------------------
   logic apb_read_done;

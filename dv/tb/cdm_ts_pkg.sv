@@ -5,6 +5,7 @@
 package cdm_ts_pkg;
   import cdm_pkg::*;
   import cdm_tx_pkg::*;
+  import cdm_cover_pkg::*;
 
   localparam byte unsigned TRANSPORT_ERROR = 8'h80;
 
@@ -25,6 +26,11 @@ package cdm_ts_pkg;
     int unsigned since_gap;
     int unsigned gaps;
     bit          quiet;
+    bit          drops_allowed;
+    int unsigned missing;
+    int unsigned drop_positions[$];
+    real         sampling_offset_ppm;
+    bit          collect;
 
     function new(cdm_ofdm_tx tx);
       this.tx = tx;
@@ -37,6 +43,10 @@ package cdm_ts_pkg;
       since_gap = 0;
       gaps = 0;
       quiet = 1'b0;
+      drops_allowed = 1'b0;
+      missing = 0;
+      sampling_offset_ppm = 0.0;
+      collect = 1'b0;
     endfunction
 
     // Quiet mode lets a self-check plant faults without failing the run
@@ -75,6 +85,11 @@ package cdm_ts_pkg;
         report_difference(packet, tx.packets[sequence_number]);
       end else begin
         correct++;
+        if (collect) begin
+          coverage().packet(tx.config_h.mode, tx.config_h.guard, tx.config_h.constellation,
+                            tx.config_h.rate, tx.config_h.bandwidth, sampling_offset_ppm);
+          if (gap_allowed) coverage().sync_phase(int'(sequence_number % 8));
+        end
       end
 
       if (last_sequence >= 0) begin
@@ -82,7 +97,12 @@ package cdm_ts_pkg;
           fail($sformatf(
                "packet %0d after %0d: repeated or out of order", sequence_number, last_sequence));
         end
-        if (!gap_allowed && sequence_number != last_sequence + 1) begin
+        // Whole packets dropped at the full FIFO leave a forward jump
+        if (!gap_allowed && drops_allowed && sequence_number > last_sequence + 1) begin
+          missing += int'(sequence_number - last_sequence - 1);
+          drop_positions.push_back(delivered);
+          if (collect) coverage().fifo(FIFO_EVENT_DROP);
+        end else if (!gap_allowed && sequence_number != last_sequence + 1) begin
           fail($sformatf(
                "packet %0d after %0d: %s",
                sequence_number,
@@ -109,10 +129,11 @@ package cdm_ts_pkg;
 
     function string summary();
       return $sformatf(
-          "%0d packets delivered, %0d correct, %0d flagged, %0d errors, last %0d",
+          "%0d packets delivered, %0d correct, %0d flagged, %0d missing, %0d errors, last %0d",
           delivered,
           correct,
           flagged,
+          missing,
           errors,
           last_sequence
       );
@@ -133,6 +154,7 @@ package cdm_ts_pkg;
     int unsigned              stall_per_mille     = 1;
     int unsigned              stall_max           = 3000;
     bit                       force_ready;
+    bit                       force_stall;
     bit                       quiet;
 
     int unsigned              errors;
@@ -158,6 +180,7 @@ package cdm_ts_pkg;
       pending = 1'b0;
       stall_left = 0;
       force_ready = 1'b0;
+      force_stall = 1'b0;
       quiet = 1'b0;
     endfunction
 
@@ -181,6 +204,8 @@ package cdm_ts_pkg;
         @(negedge vif.clk);
         if (force_ready) begin
           vif.tready = 1'b1;
+        end else if (force_stall) begin
+          vif.tready = 1'b0;
         end else if (stall_left != 0) begin
           vif.tready = 1'b0;
           stall_left--;

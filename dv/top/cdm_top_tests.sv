@@ -10,6 +10,7 @@ package cdm_top_tests_pkg;
   import cdm_fw_pkg::*;
   import cdm_ts_pkg::*;
   import cdm_mon_pkg::*;
+  import cdm_cover_pkg::*;
   import cdm_env_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -23,6 +24,24 @@ package cdm_top_tests_pkg;
   `include "top_2k_qpsk_echo/test.svh"
   `include "top_2k_hard_reset/test.svh"
   `include "top_2k_soft_reset/test.svh"
+  `include "top_2k_guard_1_8/test.svh"
+  `include "top_2k_guard_1_16/test.svh"
+  `include "top_2k_guard_1_32/test.svh"
+  `include "top_8k_guard_1_4/test.svh"
+  `include "top_8k_guard_1_8/test.svh"
+  `include "top_8k_guard_1_16/test.svh"
+  `include "top_8k_guard_1_32/test.svh"
+  `include "top_2k_16qam_2_3/test.svh"
+  `include "top_2k_64qam_3_4/test.svh"
+  `include "top_2k_16qam_5_6/test.svh"
+  `include "top_2k_64qam_7_8/test.svh"
+  `include "top_2k_5mhz/test.svh"
+  `include "top_2k_6mhz/test.svh"
+  `include "top_2k_7mhz/test.svh"
+  `include "top_2k_agc_step/test.svh"
+  `include "top_2k_fifo_overflow/test.svh"
+  `include "top_2k_reset_apb/test.svh"
+  `include "top_random/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -44,6 +63,24 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_qpsk_echo)
     `CDM_TOP_TEST(top_2k_hard_reset)
     `CDM_TOP_TEST(top_2k_soft_reset)
+    `CDM_TOP_TEST(top_2k_guard_1_8)
+    `CDM_TOP_TEST(top_2k_guard_1_16)
+    `CDM_TOP_TEST(top_2k_guard_1_32)
+    `CDM_TOP_TEST(top_8k_guard_1_4)
+    `CDM_TOP_TEST(top_8k_guard_1_8)
+    `CDM_TOP_TEST(top_8k_guard_1_16)
+    `CDM_TOP_TEST(top_8k_guard_1_32)
+    `CDM_TOP_TEST(top_2k_16qam_2_3)
+    `CDM_TOP_TEST(top_2k_64qam_3_4)
+    `CDM_TOP_TEST(top_2k_16qam_5_6)
+    `CDM_TOP_TEST(top_2k_64qam_7_8)
+    `CDM_TOP_TEST(top_2k_5mhz)
+    `CDM_TOP_TEST(top_2k_6mhz)
+    `CDM_TOP_TEST(top_2k_7mhz)
+    `CDM_TOP_TEST(top_2k_agc_step)
+    `CDM_TOP_TEST(top_2k_fifo_overflow)
+    `CDM_TOP_TEST(top_2k_reset_apb)
+    `CDM_TOP_TEST(top_random)
     return null;
   endfunction
 

@@ -1,0 +1,17 @@
+// =============================================================================
+// test.svh : 2K QPSK 1/2 at guard 1/16
+// =============================================================================
+
+class top_2k_guard_1_16 extends cdm_mode_test;
+
+  function new();
+    super.new("top_2k_guard_1_16");
+    mode = MODE_2K;
+    guard = GUARD_1_16;
+    bandwidth = BW_8MHZ;
+    constellation = CONST_QPSK;
+    rate = RATE_1_2;
+    min_packets = 24;
+    lock_symbols = 150;
+  endfunction
+endclass

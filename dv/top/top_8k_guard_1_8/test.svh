@@ -1,0 +1,17 @@
+// =============================================================================
+// test.svh : 8K QPSK 1/2 at guard 1/8
+// =============================================================================
+
+class top_8k_guard_1_8 extends cdm_mode_test;
+
+  function new();
+    super.new("top_8k_guard_1_8");
+    mode = MODE_8K;
+    guard = GUARD_1_8;
+    bandwidth = BW_8MHZ;
+    constellation = CONST_QPSK;
+    rate = RATE_1_2;
+    min_packets = 48;
+    lock_symbols = 100;
+  endfunction
+endclass
