@@ -61,10 +61,9 @@ The parts are listed below.
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
    cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
-   cdm_tb_meas_mon.sv        ``cdm_tb_meas_mon``         Feeds the estimated and equalized streams to the MER
-                                                         and capture monitors. The impulse-response inputs
-                                                         are tied off, because ``cdm_demod`` has no such nets
-                                                         yet
+   cdm_tb_meas_mon.sv        ``cdm_tb_meas_mon``         Feeds the estimated, equalized and impulse-response
+                                                         streams to the MER and capture monitors, and writes
+                                                         the decoded bits out when a test asks
    ========================  ==========================  ====================================================
 
 2. Stimulus
@@ -142,6 +141,8 @@ before the first sample. The stages and settings are listed below.
    Sampling offset        ADC clock error in ppm, applied in the IF converter
    ADC RMS                400 codes at gain word 0x800 (the reference model's level)
    Tuner gain             (o_agc_gain − 0x800) / 16 dB, applied to the IF
+   Level step             A change of the received level in 1/16 dB, added to the tuner
+                          gain at one ADC sample (``level_step`` of the ADC driver)
    DC offset              Codes added before rounding
    =====================  ===============================================================
 
@@ -243,6 +244,9 @@ when all counts are zero.
                                    which follows \|H\|² as in the reference model. The unweighted
                                    figure is reported too. Tests compare it with a floor or with
                                    ``MER_AVERAGE`` over the same number of symbols
+   Packet drops                    Where a test lets the FIFO overflow, the packets missing from the
+                                   stream equal DROP_COUNT, at least 16 packets leave the FIFO after
+                                   each stall before the first gap, and fifo_drop is raised
    Watchdog                        A run that passes its cycle limit ends with ``$fatal``
    ==============================  ====================================================================
 
@@ -257,8 +261,11 @@ boundary stream, the first silent one, and the status registers.
 5. Tests
 ========
 
-The tests are listed below. The 2K tests use QPSK, rate 1/2, guard 1/4 and an
-8 MHz channel, where one symbol takes 92,160 cycles.
+The tests are listed below. Unless a row says otherwise, a DUT test uses 2K,
+guard 1/4, QPSK, rate 1/2 and an 8 MHz channel, where one symbol takes
+92,160 cycles, and sink backpressure with 60% ready and rare long stalls.
+Every DUT test requires each delivered packet to be correct and in order,
+none flagged, and the checks of section 4.
 
 .. table:: Top-level tests
 
@@ -271,15 +278,36 @@ The tests are listed below. The 2K tests use QPSK, rate 1/2, guard 1/4 and an
                          1/16 5 MHz; 8K 64-QAM 7/8 guard 1/32 6 MHz                the noiseless captures
    tb_checkers           Soft-metric checker, scoreboard, sink and decoded-bit     Hand-worked metrics match, planted
                          checker on known inputs and planted faults                faults are caught, clean input passes
-   top_2k_qpsk           Noiseless, random backpressure                            Lock within 150 symbols, 24 packets
-                                                                                   correct and in order
+   tb_bad_tables         The team's table sets and bad_cp_2k.hex                   The sets pass and the bad set fails
+   top_2k_qpsk           Noiseless                                                 Lock within 150 symbols, 24 packets
    top_2k_qpsk_awgn      10 dB C/N                                                 As above
    top_2k_qpsk_echo      Echo of 0.7 at 307 samples and 40°, inside the guard      As above
-   top_2k_hard_reset     i_rst_n under a packet, then an APB setup and an ADC      12 packets before and 12 after, and
-                         sample in the first cycle after it                        the checks of section 4
+   top_2k_guard_1_8,     Guard 1/8, 1/16 and 1/32                                  As above
+   _1_16, _1_32
+   top_8k_guard_1_4,     8K at each guard                                          Lock within 100 symbols, 48 packets
+   _1_8, _1_16, _1_32
+   top_2k_16qam_2_3      16-QAM rate 2/3                                           Lock within 150 symbols, 48 packets
+   top_2k_64qam_3_4      64-QAM rate 3/4                                           As above
+   top_2k_16qam_5_6      16-QAM rate 5/6                                           As above
+   top_2k_64qam_7_8      64-QAM rate 7/8                                           As above
+   top_2k_5mhz, _6mhz,   5, 6 and 7 MHz channels                                   Lock within 150 symbols, 24 packets
+   _7mhz
+   top_2k_agc_step       The received level falls by 6 dB in the middle of a      24 packets after lock and 24 after
+                         symbol while locked, and rises again in the middle of     each step, lock held, o_agc_gain
+                         a later symbol                                            moved by the step within 32 LSB
+   top_2k_fifo_overflow  QPSK rate 7/8. The sink holds tready low for 14          Packets missing from the stream equal
+                         symbols, twice                                            DROP_COUNT, 16 packets held, the
+                                                                                   checks of section 4
+   top_2k_reset_apb      Power-on reset, then i_rst_n and CTRL.soft_reset before   24 packets after the last reset
+                         lock. A read, a write and the write after the clearing
+                         write fall in the first cycle after each reset
+   top_2k_hard_reset     i_rst_n under a packet, then an APB setup and an ADC      12 packets before and 12 after
+                         sample in the first cycle after it
    top_2k_soft_reset     CTRL.soft_reset under a packet for 2 symbols, then an     As above
                          APB setup, an ADC sample and a ready sink in the first
                          cycle after the flush ends
+   top_random            Mode, guard, constellation, rate and bandwidth drawn      As for the fixed test of the drawn
+                         from the seed, on the seeds of ``seeds.txt`` (1 to 4)     mode
    ====================  ========================================================  =====================================
 
 The feature tests below were added with the TPS, measurement and relock
@@ -413,7 +441,9 @@ tb``, and the model runs with ``+test=<name>``.
 The testbench never relies on the DUT's initial values. Tests whose folder
 holds ``random_init.txt`` (``top_2k_qpsk`` and ``top_2k_soft_reset``) run a
 second time, as ``<name>@random``, with every register of ``cdm_demod``
-started from random values.
+started from random values. A test whose folder holds ``seeds.txt`` runs once
+per seed listed there, as ``<name>@seed<n>`` with ``+seed=<n>``, in place of
+the run's own seed.
 
 6.2 Adding a test
 -----------------
@@ -437,9 +467,15 @@ its folder under ``dv/top``. The files of a test are listed below.
                                               simulation
    dv/top/<name>/random_init.txt   No         Name of the module whose registers start random in the
                                               second run
+   dv/top/<name>/seeds.txt         No         Seeds on which the test runs, one run each
    ==============================  =========  ===========================================================
 
-A DUT test takes its environment from ``new_env()``, sets the fields of
+A test of one transmission mode derives from ``cdm_mode_test`` and sets
+``mode``, ``guard``, ``bandwidth``, ``constellation``, ``rate``,
+``min_packets`` and ``lock_symbols`` in its constructor. It can add channel
+stages in ``add_channel()`` and a step after the first packets in
+``stimulus()``, and its watchdog follows from the symbol length. Any other DUT
+test takes its environment from ``new_env()``, sets the fields of
 ``env.config_h`` (mode, guard, bandwidth, constellation, rate, seeds), calls
 ``env.build()``, adds channel stages to ``env.source.channel``, and calls
 ``env.start()``. It then waits with ``wait_lock`` and ``wait_packets`` and
@@ -459,12 +495,11 @@ The reference model decodes a capture as one block. Its tracking loops run
 when the sidecar sets ``track`` (a sampling offset or a drift), so the
 acquisition, drift and 8K sampling-offset tests have a ``check.py``, but the
 tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
-multiplex have none.
-AGC steps are not modelled. The lock invariant is read only in the tests
-marked R, not in every test, and cannot be decided until the specification
-gives the residual thresholds. The pre-Viterbi counts of ``top_2k_stats``
-come from the testbench's hard decisions on the block's own equalized cells,
-not from the reference receiver's equalizer, which would decide differently
-on noisy cells. The capture of
-kind 2 cannot match, because the impulse-response nets are not in
-``cdm_demod``.
+multiplex have none. The lock invariant is read only in the tests marked R,
+not in every test, and cannot be decided until the specification gives the
+residual thresholds. The pre-Viterbi counts of ``top_2k_stats`` come from the
+testbench's hard decisions on the block's own equalized cells, not from the
+reference receiver's equalizer, which would decide differently on noisy
+cells. The lock state is seen only through ``LOCK_STATE`` reads every quarter
+symbol, so a state held for less than that can pass unseen by the lock-state
+cover point.

@@ -23,8 +23,6 @@ module tb;
       .ts  (ts)
   );
 
-  // cdm_demod carries no impulse-response nets yet, so that stream is tied
-  // off and the capture test of that kind fails with a plain reason
   cdm_tb_meas_mon u_meas (
       .i_clk           (clk),
       .i_rst_n         (u_bench.dut.i_rst_n),
@@ -35,9 +33,9 @@ module tb;
       .i_eq_valid      (u_bench.dut.eq_valid),
       .i_eq            (u_bench.dut.eq),
       .i_eq_desc       (u_bench.dut.eq_desc),
-      .i_ir_valid      (1'b0),
-      .i_ir            ('0),
-      .i_ir_desc       ('0),
+      .i_ir_valid      (u_bench.dut.ir_valid),
+      .i_ir            (u_bench.dut.ir),
+      .i_ir_desc       (u_bench.dut.ir_desc),
       .i_dec_valid     (u_bench.dut.dec_valid),
       .i_dec           (u_bench.dut.dec)
   );

@@ -1,41 +1,60 @@
 // =============================================================================
-// cdm_eqm.sv : one-tap equalizer with CSI
+// cdm_eqm.sv : one-tap equalizer, CSI and measurement
 // =============================================================================
 
-// verilator lint_off UNUSEDSIGNAL
-// The carrier index is not needed because cells keep their stream order.
 module cdm_eqm
   import cdm_pkg::*;
   import cdm_eqm_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_flush,
-    input  logic      i_est_valid,
-    input  est_beat_t i_est,
-    input  desc_t     i_est_desc,
-    output logic      o_eq_valid,
-    output eq_beat_t  o_eq,
-    output desc_t     o_eq_desc,
-    output logic      o_tps_valid,
-    output tps_beat_t o_tps,
-    output desc_t     o_tps_desc
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_est_valid,
+    input  est_beat_t                    i_est,
+    input  desc_t                        i_est_desc,
+    input  logic                         i_ir_valid,
+    input  ir_beat_t                     i_ir,
+    // verilator lint_off UNUSEDSIGNAL
+    // Taps are captured whatever symbol requested them.
+    input  desc_t                        i_ir_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    input  frame_ref_t                   i_frame_ref,
+    input  logic         [          3:0] i_mer_avg_log2,
+    input  logic         [          3:0] i_mer_carrier_log2,
+    input  logic signed  [         15:0] i_mer_corr_qpsk,
+    input  logic signed  [         15:0] i_mer_corr_16qam,
+    input  logic signed  [         15:0] i_mer_corr_64qam,
+    input  logic                         i_carrier_arm,
+    input  logic                         i_capture_start,
+    input  logic         [          1:0] i_capture_kind,
+    input  logic         [          7:0] i_capture_stride,
+    input  logic         [CARRIER_W-1:0] i_capture_start_carrier,
+    input  cfg_req_t                     i_cfg_req,
+    output cfg_rsp_t                     o_cfg_rsp,
+    output logic                         o_eq_valid,
+    output eq_beat_t                     o_eq,
+    output desc_t                        o_eq_desc,
+    output logic                         o_tps_valid,
+    output tps_beat_t                    o_tps,
+    output desc_t                        o_tps_desc,
+    output meas_status_t                 o_status
 );
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Stage plan
   // ---------------------------------------------------------------------------
   // Stage 1 captures the beat and |H| components, stage 2 finds the
   // normalizing shift, |Hn|^2 is ready in 5, the reciprocal returns in 15,
-  // and z is ready in 21.
+  // and z is ready in 22.
   localparam int unsigned STAGE_NORM = 2;
   localparam int unsigned STAGE_POWER = 5;
   localparam int unsigned STAGE_RECIP = STAGE_POWER + RECIP_DELAY;  // 15
   localparam int unsigned STAGE_CSI = STAGE_NORM + CSI_DELAY;  // 9
-  localparam int unsigned STAGE_Z = 21;
+  localparam int unsigned STAGE_Z = 22;
   localparam int unsigned POWER_BASE = 28;
   localparam int unsigned W_FRAC = MANT_W - 1;
+  localparam int unsigned LOW_W = 8;  // low part of W in the split products
+  localparam int unsigned MEAS_HOLD = 10;  // clocks after z that read the held beat
 
   function automatic logic [NORM_W-1:0] norm_shift(input logic [SAMPLE_W-1:0] magnitude);
     logic [NORM_W-1:0] shift;
@@ -113,6 +132,28 @@ module cdm_eqm
   end
 
   // ---------------------------------------------------------------------------
+  // Beat held for the measurement
+  // ---------------------------------------------------------------------------
+  // The measurement reads Y, H and the carrier from here, which stay valid
+  // until the next estimate, at least 32 clocks later.
+  meas_beat_t beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_est_valid) begin
+      beat_r.first         <= i_est.first;
+      beat_r.last          <= i_est.last;
+      beat_r.carrier       <= i_est.carrier;
+      beat_r.cell_type     <= i_est.cell_type;
+      beat_r.y             <= i_est.y;
+      beat_r.h             <= i_est.h;
+      beat_r.mode          <= i_est_desc.mode;
+      beat_r.constellation <= i_est_desc.constellation;
+      beat_r.est_valid     <= i_est_desc.est_valid;
+      beat_r.seq_break     <= i_est_desc.seq_break;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stages 2 to 4: normalize H
   // ---------------------------------------------------------------------------
   // H is shifted left until its larger component reaches 2^14, so |Hn|^2 sits
@@ -180,28 +221,36 @@ module cdm_eqm
   // verilator lint_on PINCONNECTEMPTY
 
   // ---------------------------------------------------------------------------
-  // Stages 16 to 21: z = Y conj(Hn) m 2^(28 + shift - exponent)
+  // Stages 16 to 22: z = Y conj(Hn) m 2^(28 + shift - exponent)
   // ---------------------------------------------------------------------------
-  logic signed [2*SAMPLE_W-1:0] w_re_r;
-  logic signed [2*SAMPLE_W-1:0] w_im_r;
-  logic signed [  SAMPLE_W-1:0] w16_re_r;
-  logic signed [  SAMPLE_W-1:0] w16_im_r;
-  logic signed [     SHIFT_W:0] drop_r     [4];
-  logic signed [2*SAMPLE_W-1:0] prod_rr_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ii_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ir_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ri_r;
-  logic signed [  2*SAMPLE_W:0] full_re_r;
-  logic signed [  2*SAMPLE_W:0] full_im_r;
-  logic signed [  2*SAMPLE_W:0] part_re_r;
-  logic signed [  2*SAMPLE_W:0] part_im_r;
+  logic signed [    2*SAMPLE_W-1:0] w_re_r;
+  logic signed [    2*SAMPLE_W-1:0] w_im_r;
+  logic signed [      SAMPLE_W-1:0] w16_re_r;
+  logic signed [      SAMPLE_W-1:0] w16_im_r;
+  logic signed [         SHIFT_W:0] drop_r     [5];
+  logic signed [SAMPLE_W+LOW_W-1:0] high_rr_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ii_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ir_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ri_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_rr_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ii_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ir_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ri_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] high_re_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] high_im_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] low_re_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] low_im_r;
+  logic signed [      2*SAMPLE_W:0] full_re_r;
+  logic signed [      2*SAMPLE_W:0] full_im_r;
+  logic signed [      2*SAMPLE_W:0] part_re_r;
+  logic signed [      2*SAMPLE_W:0] part_im_r;
   // verilator lint_off UNUSEDSIGNAL
   // The rounded factor always fits 16 bits.
-  logic signed [  2*SAMPLE_W:0] w_round_re;
-  logic signed [  2*SAMPLE_W:0] w_round_im;
+  logic signed [      2*SAMPLE_W:0] w_round_re;
+  logic signed [      2*SAMPLE_W:0] w_round_im;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [  SAMPLE_W-1:0] mant_half;
-  cplx_t                        z_value;
+  logic signed [      SAMPLE_W-1:0] mant_half;
+  cplx_t                            z_value;
 
   // The mantissa is halved to a positive 16-bit factor for a signed multiply
   assign mant_half = $signed({1'b0, recip_mant[MANT_W-1:1]});
@@ -224,19 +273,30 @@ module cdm_eqm
     w16_im_r  <= SAMPLE_W'(w_round_im);
     drop_r[1] <= drop_r[0];
 
-    prod_rr_r <= side_r[STAGE_RECIP+2].y.re * w16_re_r;
-    prod_ii_r <= side_r[STAGE_RECIP+2].y.im * w16_im_r;
-    prod_ir_r <= side_r[STAGE_RECIP+2].y.im * w16_re_r;
-    prod_ri_r <= side_r[STAGE_RECIP+2].y.re * w16_im_r;
+    // Each product is split at bit 8 of W and put together two stages later,
+    // to leave the multiply stage margin for layout.
+    high_rr_r <= side_r[STAGE_RECIP+2].y.re * $signed(w16_re_r[SAMPLE_W-1:LOW_W]);
+    high_ii_r <= side_r[STAGE_RECIP+2].y.im * $signed(w16_im_r[SAMPLE_W-1:LOW_W]);
+    high_ir_r <= side_r[STAGE_RECIP+2].y.im * $signed(w16_re_r[SAMPLE_W-1:LOW_W]);
+    high_ri_r <= side_r[STAGE_RECIP+2].y.re * $signed(w16_im_r[SAMPLE_W-1:LOW_W]);
+    low_rr_r  <= side_r[STAGE_RECIP+2].y.re * $signed({1'b0, w16_re_r[LOW_W-1:0]});
+    low_ii_r  <= side_r[STAGE_RECIP+2].y.im * $signed({1'b0, w16_im_r[LOW_W-1:0]});
+    low_ir_r  <= side_r[STAGE_RECIP+2].y.im * $signed({1'b0, w16_re_r[LOW_W-1:0]});
+    low_ri_r  <= side_r[STAGE_RECIP+2].y.re * $signed({1'b0, w16_im_r[LOW_W-1:0]});
     drop_r[2] <= drop_r[1];
 
-    full_re_r <= (2 * SAMPLE_W + 1)'(prod_rr_r) - (2 * SAMPLE_W + 1)'(prod_ii_r);
-    full_im_r <= (2 * SAMPLE_W + 1)'(prod_ri_r) + (2 * SAMPLE_W + 1)'(prod_ir_r);
-
+    high_re_r <= (SAMPLE_W + LOW_W + 2)'(high_rr_r) - (SAMPLE_W + LOW_W + 2)'(high_ii_r);
+    high_im_r <= (SAMPLE_W + LOW_W + 2)'(high_ri_r) + (SAMPLE_W + LOW_W + 2)'(high_ir_r);
+    low_re_r  <= (SAMPLE_W + LOW_W + 2)'(low_rr_r) - (SAMPLE_W + LOW_W + 2)'(low_ii_r);
+    low_im_r  <= (SAMPLE_W + LOW_W + 2)'(low_ri_r) + (SAMPLE_W + LOW_W + 2)'(low_ir_r);
     drop_r[3] <= drop_r[2];
 
-    part_re_r <= full_re_r >>> (drop_r[3] - 1);
-    part_im_r <= full_im_r >>> (drop_r[3] - 1);
+    full_re_r <= ((2 * SAMPLE_W + 1)'(high_re_r) <<< LOW_W) + (2 * SAMPLE_W + 1)'(low_re_r);
+    full_im_r <= ((2 * SAMPLE_W + 1)'(high_im_r) <<< LOW_W) + (2 * SAMPLE_W + 1)'(low_im_r);
+    drop_r[4] <= drop_r[3];
+
+    part_re_r <= full_re_r >>> (drop_r[4] - 1);
+    part_im_r <= full_im_r >>> (drop_r[4] - 1);
   end
 
   function automatic logic signed [SAMPLE_W-1:0] round_half(
@@ -267,7 +327,20 @@ module cdm_eqm
   logic                            tps_first;
   logic                            tps_last;
 
+  desc_t                           stamped_desc;
+
   assign out_side = side_r[STAGE_Z];
+
+  cdm_eqm_stamp u_stamp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_beat     (valid_r[STAGE_Z-1]),
+      .i_first    (side_r[STAGE_Z-1].first),
+      .i_desc     (side_r[STAGE_Z-1].desc),
+      .i_frame_ref(i_frame_ref),
+      .o_desc     (stamped_desc)
+  );
 
   cdm_eqm_hold #(
       .WIDTH(2 * SAMPLE_W + CSI_W)
@@ -280,7 +353,7 @@ module cdm_eqm
       .i_sym_last (out_side.last),
       .i_kind     (out_side.cell_type == CELL_DATA),
       .i_payload  ({z_value, csi_r[STAGE_Z]}),
-      .i_desc     (out_side.desc),
+      .i_desc     (stamped_desc),
       .o_valid    (o_eq_valid),
       .o_first    (eq_first),
       .o_last     (eq_last),
@@ -316,6 +389,116 @@ module cdm_eqm
   assign o_tps.last  = tps_last;
 
   // ---------------------------------------------------------------------------
+  // Measurement
+  // ---------------------------------------------------------------------------
+  logic                     term_valid;
+  logic     [CAR_SUM_W-1:0] term;
+  logic                     mer_db_req;
+  logic     [AVG_SUM_W-1:0] mer_db_num;
+  logic     [AVG_SUM_W-1:0] mer_db_den;
+  db_tag_e                  mer_db_tag;
+  logic                     carrier_db_req;
+  logic     [AVG_SUM_W-1:0] carrier_db_num;
+  logic     [AVG_SUM_W-1:0] carrier_db_den;
+  logic                     db_valid;
+  logic     [ MER_DB_W-1:0] db_value;
+  db_tag_e                  db_tag;
+  cfg_rsp_t                 carrier_rsp;
+  cfg_rsp_t                 capture_rsp;
+
+  cdm_eqm_mer u_mer (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_valid        (valid_r[STAGE_Z]),
+      .i_beat         (beat_r),
+      .i_z            (z_value),
+      .i_avg_log2     (i_mer_avg_log2),
+      .i_corr_qpsk    (i_mer_corr_qpsk),
+      .i_corr_16qam   (i_mer_corr_16qam),
+      .i_corr_64qam   (i_mer_corr_64qam),
+      .o_term_valid   (term_valid),
+      .o_term         (term),
+      .o_db_req       (mer_db_req),
+      .o_db_num       (mer_db_num),
+      .o_db_den       (mer_db_den),
+      .o_db_tag       (mer_db_tag),
+      .i_db_grant     (mer_db_req && !carrier_db_req),
+      .i_db_valid     (db_valid),
+      .i_db_tag       (db_tag),
+      .i_db_value     (db_value),
+      .o_symbol_valid (o_status.symbol_valid),
+      .o_symbol_db    (o_status.symbol_db),
+      .o_average_valid(o_status.average_valid),
+      .o_average_db   (o_status.average_db),
+      .o_signal_sum   (o_status.signal_sum),
+      .o_error_sum    (o_status.error_sum),
+      .o_noise_var    (o_status.noise_var)
+  );
+
+  cdm_eqm_carrier u_carrier (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_term_valid  (term_valid),
+      .i_term        (term),
+      .i_beat        (beat_r),
+      .i_arm         (i_carrier_arm),
+      .i_carrier_log2(i_mer_carrier_log2),
+      .i_corr_qpsk   (i_mer_corr_qpsk),
+      .i_corr_16qam  (i_mer_corr_16qam),
+      .i_corr_64qam  (i_mer_corr_64qam),
+      .i_cfg_req     (i_cfg_req),
+      .o_cfg_rsp     (carrier_rsp),
+      .o_db_req      (carrier_db_req),
+      .o_db_num      (carrier_db_num),
+      .o_db_den      (carrier_db_den),
+      .i_db_valid    (db_valid),
+      .i_db_tag      (db_tag),
+      .i_db_value    (db_value),
+      .o_busy        (o_status.carrier_busy),
+      .o_done        (o_status.carrier_done),
+      .o_pulse       (o_status.carrier_pulse)
+  );
+
+  // Bus reads of the per-carrier window go first, symbol results can wait
+  cdm_eqm_db u_db (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(carrier_db_req || mer_db_req),
+      .i_num  (carrier_db_req ? carrier_db_num : mer_db_num),
+      .i_den  (carrier_db_req ? carrier_db_den : mer_db_den),
+      .i_tag  (carrier_db_req ? DB_CARRIER : mer_db_tag),
+      .o_valid(db_valid),
+      .o_db   (db_value),
+      .o_tag  (db_tag)
+  );
+
+  cdm_eqm_capture u_capture (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_z_valid    (valid_r[STAGE_Z]),
+      .i_beat       (beat_r),
+      .i_z          (z_value),
+      .i_ir_valid   (i_ir_valid),
+      .i_ir         (i_ir),
+      .i_start      (i_capture_start),
+      .i_kind       (i_capture_kind),
+      .i_stride     (i_capture_stride),
+      .i_start_index(i_capture_start_carrier),
+      .i_cfg_req    (i_cfg_req),
+      .o_cfg_rsp    (capture_rsp),
+      .o_busy       (o_status.capture_busy),
+      .o_pulse      (o_status.capture_pulse)
+  );
+
+  // Each bank answers only its own table, so the answers can be merged
+  assign o_cfg_rsp.ready = carrier_rsp.ready || capture_rsp.ready;
+  assign o_cfg_rsp.rdata = carrier_rsp.rdata | capture_rsp.rdata;
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -333,6 +516,21 @@ module cdm_eqm
   a_drop_range :
   assert property (p_drop_range)
   else $error("cdm_eqm: z shift below one");
+
+  property p_answer_alone;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) !(carrier_rsp.ready && capture_rsp.ready);
+  endproperty
+  a_answer_alone :
+  assert property (p_answer_alone)
+  else $error("cdm_eqm: both banks answered at once");
+
+  property p_measure_in_slot;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      valid_r[STAGE_Z] |-> !i_est_valid [* MEAS_HOLD];
+  endproperty
+  a_measure_in_slot :
+  assert property (p_measure_in_slot)
+  else $error("cdm_eqm: next estimate arrived while the held beat was in use");
 
   property p_input_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
