@@ -285,7 +285,7 @@ package cdm_feature_pkg;
   task automatic change_multiplex(cdm_top_env env, cdm_tx_config next, bit retune,
                                   int unsigned max_symbols, output bit locked);
     cdm_adc_source source = new(next);
-    logic    [2:0] state;
+    logic    [2:0] state = 3'(LOCK_STATE_LOCKED);
     bit            lock;
     bit            in_flight;
     real           limit;
@@ -309,9 +309,16 @@ package cdm_feature_pkg;
     // The packet in flight completes
     while (env.sink.in_packet()) @(posedge env.pins.clk);
 
-    // Old packets drain while the new multiplex is acquired
+    // The old lock must go first, then old packets drain while the new
+    // multiplex is acquired up to SYNC
     limit = env.symbols_now() + max_symbols;
     locked = 1'b0;
+    lock = 1'b1;
+    while (env.symbols_now() < limit && int'(state) >= LOCK_STATE_SYNC) begin
+      repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+      env.poll_state(state, lock);
+    end
+    if (int'(state) >= LOCK_STATE_SYNC) env.fail("the old lock held after the change");
     while (env.symbols_now() < limit) begin
       repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
       env.poll_state(state, lock);
