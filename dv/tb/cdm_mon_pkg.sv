@@ -146,35 +146,37 @@ package cdm_mon_pkg;
     // -------------------------------------------------------------------------
     // With +soft_dump every equalized symbol and every pair goes to
     // soft_dump.txt in the output folder, for a check outside the simulator
-    local int dump = -1;
+    local int dump = 0;
+    local bit dump_checked = 1'b0;
 
     local function void open_dump();
       string outdir;
-      dump = 0;
+      dump_checked = 1'b1;
       if (!$test$plusargs("soft_dump")) return;
       if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
       dump = $fopen({outdir, "/soft_dump.txt"}, "w");
     endfunction
 
     function void eq_beat(eq_beat_t beat, desc_t beat_desc);
-      if (dump < 0) open_dump();
+      if (!dump_checked) open_dump();
       if (beat.first) begin
         z_re.delete();
         z_im.delete();
         csi.delete();
         desc = beat_desc;
         collecting = 1'b1;
-        if (dump > 0) begin
+        if (dump != 0) begin
           $fwrite(dump, "S %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", desc.seq, desc.sym_idx,
                   desc.constellation, desc.rate, desc.pilot_phase_ok, desc.est_valid,
                   desc.frame_sync, desc.seq_break, desc.mode);
+          $fflush(dump);
         end
       end
       if (!collecting) return;
       z_re.push_back(beat.z.re);
       z_im.push_back(beat.z.im);
       csi.push_back(32'(beat.csi));
-      if (dump > 0) $fwrite(dump, "C %0d %0d %0d\n", beat.z.re, beat.z.im, beat.csi);
+      if (dump != 0) $fwrite(dump, "C %0d %0d %0d\n", beat.z.re, beat.z.im, beat.csi);
       if (beat.last) begin
         build_symbol();
         collecting = 1'b0;
@@ -368,7 +370,7 @@ package cdm_mon_pkg;
     endfunction
 
     function void pair_beat(pair_beat_t seen);
-      if (dump > 0) begin
+      if (dump != 0) begin
         $fwrite(dump, "P %0d %0d %0d %0d %0d\n", seen.restart, seen.soft_x, seen.erase_x,
                 seen.soft_y, seen.erase_y);
       end
