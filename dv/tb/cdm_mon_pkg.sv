@@ -83,6 +83,7 @@ package cdm_mon_pkg;
   // ===========================================================================
   typedef struct packed {
     logic       symbol_start;
+    logic       blank;           // symbol of all-zero cells, no place to align on
     logic       erase_x;
     logic       erase_y;
     logic [7:0] soft_x;
@@ -220,6 +221,7 @@ package cdm_mon_pkg;
       int unsigned    position;
       int unsigned    steps;
       expected_pair_t pair;
+      bit             blank = 1'b1;
 
       if (z_re.size() != nmax) begin
         symbols_erased++;
@@ -227,6 +229,7 @@ package cdm_mon_pkg;
       end
       tables.hq(desc.mode, hq_table);
       tables.perm(desc.constellation, perm_table);
+      foreach (z_re[q]) if (z_re[q] != 0 || z_im[q] != 0) blank = 1'b0;
 
       metrics = new[nmax * width];
       for (int unsigned q = 0; q < nmax; q++) begin
@@ -253,6 +256,7 @@ package cdm_mon_pkg;
       for (int unsigned step = 0; step < steps; step++) begin
         pair = '0;
         pair.symbol_start = (step == 0);
+        pair.blank = blank;
         if (puncture_x(desc.rate, step % period)) begin
           pair.soft_x = 8'(coded[position]);
           position++;
@@ -304,7 +308,9 @@ package cdm_mon_pkg;
         return;
       end
       while (start + ALIGN_PAIRS <= expected.size()) begin
-        if (expected[start].symbol_start) begin
+        // Symbols of zero cells all give the same pattern (0 and 8 in 16-QAM),
+        // so the stream is placed only on a symbol that carries cells
+        if (expected[start].symbol_start && !expected[start].blank) begin
           found = 1'b1;
           for (int unsigned i = 0; i < ALIGN_PAIRS; i++) begin
             if (!pair_matches(expected[start+i], waiting[i])) begin
