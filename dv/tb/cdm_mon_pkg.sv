@@ -101,6 +101,8 @@ package cdm_mon_pkg;
     local desc_t          desc;
     local bit             collecting;
     local expected_pair_t expected        [$];
+    local desc_t          last_desc;
+    local int unsigned    last_pairs      = 0;
     local pair_beat_t     waiting         [$];
     local int unsigned    pairs_skipped        = 0;
     local bit             aligned;
@@ -108,6 +110,7 @@ package cdm_mon_pkg;
     int unsigned          symbols_built;
     int unsigned          symbols_erased;
     int unsigned          symbols_skipped;
+    int unsigned          readouts_erased = 0;
     longint               pairs_checked;
     int unsigned          mismatches;
     int unsigned          unmatched;
@@ -137,6 +140,7 @@ package cdm_mon_pkg;
       z_im.delete();
       csi.delete();
       expected.delete();
+      last_pairs = 0;
       waiting.delete();
       collecting = 1'b0;
       aligned = 1'b0;
@@ -160,6 +164,7 @@ package cdm_mon_pkg;
 
     function void eq_beat(eq_beat_t beat, desc_t beat_desc);
       if (!dump_checked) open_dump();
+      if (beat.first) erase_last_readout(beat_desc);
       if (beat.first) begin
         z_re.delete();
         z_im.delete();
@@ -225,6 +230,7 @@ package cdm_mon_pkg;
 
       if (z_re.size() != nmax) begin
         symbols_erased++;
+        last_pairs = 0;
         return;
       end
       tables.hq(desc.mode, hq_table);
@@ -271,8 +277,33 @@ package cdm_mon_pkg;
         end
         expected.push_back(pair);
       end
+      last_desc = desc;
+      last_pairs = steps;
       symbols_built++;
       if (aligned == 1'b0 && waiting.size() >= ALIGN_PAIRS) align();
+    endfunction
+
+    // A stored symbol is read out while the next one arrives, and its whole
+    // readout is erased unless the next symbol has the other parity and the
+    // same mode (demapper datasheet, readout rules). Its pairs still waiting
+    // in the queue are turned into erasures, which cannot place the stream.
+    local function void erase_last_readout(desc_t next);
+      int unsigned first;
+      if (last_pairs == 0) return;
+      if (next.sym_idx[0] != last_desc.sym_idx[0] && next.mode == last_desc.mode) begin
+        last_pairs = 0;
+        return;
+      end
+      first = (expected.size() > last_pairs) ? expected.size() - last_pairs : 0;
+      for (int unsigned i = first; i < expected.size(); i++) begin
+        expected[i].blank = 1'b1;
+        expected[i].erase_x = 1'b1;
+        expected[i].erase_y = 1'b1;
+        expected[i].soft_x = '0;
+        expected[i].soft_y = '0;
+      end
+      readouts_erased++;
+      last_pairs = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -413,11 +444,12 @@ package cdm_mon_pkg;
     function string summary();
       return $sformatf(
           {
-            "%0d symbols built, %0d erased, %0d skipped, %0d pairs checked, ",
-            "%0d mismatches, %0d unmatched, largest difference %0d"
+            "%0d symbols built, %0d erased, %0d readouts erased, %0d skipped, ",
+            "%0d pairs checked, %0d mismatches, %0d unmatched, largest difference %0d"
           },
           symbols_built,
           symbols_erased,
+          readouts_erased,
           symbols_skipped,
           pairs_checked,
           mismatches,

@@ -13,6 +13,7 @@ class top_2k_auto_mode extends cdm_top_test;
     watchdog_cycles = 64'd48_000_000;
   endfunction
 
+  // Packets decoded from symbols that straddle the change may be flagged
   task body();
     cdm_top_env   env;
     cdm_tx_config next;
@@ -35,6 +36,6 @@ class top_2k_auto_mode extends cdm_top_test;
       $display("METRIC %s relock %0d packets %0d", name, env.lock_symbol,
                env.scoreboard.since_gap);
     end
-    env.finish(MIN_PACKETS);
+    env.finish(MIN_PACKETS, 1'b0);
   endtask
 endclass
