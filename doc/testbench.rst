@@ -254,6 +254,10 @@ A continual pilot on the scattered-pilot grid may be tagged as either pilot
 type. The soft-metric checker aligns the pair stream to the equalized symbols
 on the first 64 pairs after each restart, so symbols that the demapper never
 passes on (before its first full symbol) are skipped and counted, not failed.
+It aligns only on a symbol whose cells are not all zero, because the symbols
+before a valid estimate give one and the same pattern, and it expects a whole
+erased readout when the next symbol repeats the parity or changes the mode,
+as the demapper's readout rules give.
 
 When a test stops early it reports the beats and symbols seen on each
 boundary stream, the first silent one, and the status registers.

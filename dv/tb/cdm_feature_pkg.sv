@@ -257,6 +257,7 @@ package cdm_feature_pkg;
       cdm_top_env   env;
       cdm_mer_check mer;
       bit           locked;
+      bit           done;
 
       env = new_env();
       env.config_h.mode = mode;
@@ -269,7 +270,10 @@ package cdm_feature_pkg;
       mer = new(env, average_log2);
       env.start();
       env.wait_lock(lock_symbols, locked);
-      if (locked) foreach (points[i]) mer.point(points[i], constellation_name(constellation));
+      if (locked) begin
+        foreach (points[i]) mer.point(points[i], constellation_name(constellation));
+        env.wait_packets(min_packets, 40, done);
+      end
       env.finish(min_packets);
     endtask
   endclass
