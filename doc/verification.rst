@@ -223,3 +223,39 @@ rows may be waived with a written reason.
    Waived with a reason            1
    Surviving                       0
    ==============================  ========
+
+7. Feature Test Results
+=======================
+
+The figures below were measured with the tests of the TPS, measurement,
+relock and tracking work, each by ``make test TESTS=<test>``, on the main
+branch of the day with the tracking loops, the impulse-response path and the
+measurement unit merged unless the table says otherwise. The machine was
+shared, so no run time here is a CI figure.
+
+.. table:: Measured figures
+
+   ==================================================  =================  ============  =======================
+   Figure                                              Measured           Limit         Test
+   ==================================================  =================  ============  =======================
+   First correct packet, −7.5 spacings, +50 ppm,       83.3 symbols       140           top_2k_acq_m75
+   guard 1/32 detected
+   First correct packet, +8.4, −8.4 and +0.5           49.4, 49.1, 48.6   140           top_2k_acq_p84, _m84,
+   spacings, before the loops were merged              symbols                          _p05
+   Residual offsets while locked, top_2k_acq_m75       0.0003 spacing,    Not given     top_2k_acq_m75
+                                                       2.97 ppm
+   Residual carrier offset while locked through a      0.0085 spacing     Not given     top_2k_drift
+   drift of 0.0025 spacing a symbol, lock held 60
+   symbols
+   MER readout against the equalizer monitor, 2K       28.24 against      ±0.3 dB       top_2k_mer_16qam
+   16-QAM at 30 dB C/N                                 28.24 dB
+   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      −15.6 dB           45 dB         top_2k_64qam_echo
+   samples (33.6 dB before the loops were merged; the
+   reference model gives 46.2 dB on the same capture)
+   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.8 dB            45 dB         top_8k_64qam_echo
+   samples, before the loops were merged
+   Capture of kinds 0 and 1 against the boundary       Word for word      Equal         top_2k_capture
+   streams
+   Reference model on the top_2k_acq_m75 capture,      38 packets, none   Every packet  top_2k_acq_m75
+   with its tracking loops                             wrong, 41.6 dB     right         (check.py)
+   ==================================================  =================  ============  =======================
