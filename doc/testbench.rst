@@ -342,8 +342,10 @@ work. Each also checks every packet as above.
    top_2k_64qam_echo     2K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 461      Equalizer MER of 16 symbols after
                          samples                                                   lock at least 45 dB, readout within
                                                                                    0.3 dB of it
-   top_8k_64qam_echo     8K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 1843     As above, and one TPS frame with no
-                         samples                                                   wrong bit
+   top_8k_64qam_echo     8K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 1843     As above
+                         samples
+   top_8k_tps_echo       The channel above, frame_confirm 1, frame numbers from 3  One TPS frame latched with no wrong
+                                                                                   bit
    top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns, 60 packets
                                                                                    after it, no wrong unflagged packet
    top_2k_signal_loss    2K QPSK, 20 dB C/N, signal off for 60 symbols, every      Lock falls, lock_lost and o_irq
