@@ -44,6 +44,9 @@ class top_2k_fade extends cdm_top_test;
       wait_unlock(env, env.symbols_now() + FADE_SYMBOLS + 10, unlocked, lost_at);
       if (!unlocked) env.fail("lock held through the fade");
       wait_sent(env, FADE_START + FADE_SYMBOLS);
+
+      // Packets lost in the fade leave one gap after the relock
+      env.scoreboard.allow_gap();
       env.wait_lock(RELOCK_SYMBOLS, locked);
       if (locked) env.wait_packets(MIN_PACKETS, PACKET_SYMBOLS, done);
     end
