@@ -81,7 +81,7 @@ the hunting entry and after lock at every sync position, by the rules below.
 .. table:: Packet counter step
 
    ==============================  ============================================================
-   Sync byte and counter state     Next state
+   Byte and state before it        Next state
    ==============================  ============================================================
    Any byte but 0xB8, or any       Count advances by 1 if phased, flags unchanged
    byte while confirmed
