@@ -168,7 +168,8 @@ from a fixed list of operators (comparison, logic, arithmetic, shift and
 constant flips, applied right of the assignment). The table
 ``dv/mutants/table.csv`` holds the old text, the new text and the test that
 catches each fault. It was committed before any run, and later draws only
-add rows.
+add rows. Rows 31 and 32 were drawn the same way for the TPS decoder when it
+landed.
 
 ``make mutants`` builds each copy, runs its test and counts a kill only when
 the test fails after the copy has built. A row whose waiver column names an
@@ -181,7 +182,7 @@ rows may be waived with a written reason.
    ==============================  ========
    Outcome                         Rows
    ==============================  ========
-   Killed by a test                15
+   Killed by a test                17
    Proved equivalent               14
    Waived with a reason            1
    Surviving                       0
