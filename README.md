@@ -19,6 +19,7 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
             | FIFO                                                                   |
             +-------------------------------------------------------------------------+
  APB    <-> cdm_ctrl: registers, pilot position lists, table banks, lock state machine, IRQ
+            cdm_tps: TPS cells from cdm_eqm, frame sync and bits to cdm_ctrl, frame reference
 ```
 
 ## Features
