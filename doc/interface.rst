@@ -852,7 +852,8 @@ the status registers (section 4.1). Three derived conditions are used.
 A frame position that disagrees with the scattered-pilot phase while TPS frame
 sync is held (``phase_mismatch``) means that the pilot phase decision was
 wrong, so it counts as a loss of the pilot phase. Without frame sync the flag
-is ignored, because the frame position is then unknown.
+is ignored, because the frame position is then unknown. If the mismatch
+persists, LOOP times out and acquisition restarts.
 
 .. table:: State transitions
 
@@ -991,4 +992,11 @@ The outcome of requests that meet on one address or resource is given below.
    Write of acq_enable 0 and retune 1 together     One flush, IDLE.
    Write with soft_reset 1 and retune 1 together   Soft reset wins, the retune has no further effect.
    Illegal value written with retune 1             PSLVERR, nothing changes, no retune.
+   STAT_* read in the cycle in which a             The read returns the value of the setup cycle. A read
+   statistics window ends                          of the seven registers that spans a window end mixes
+                                                   two windows, so firmware reads them after stat_done.
+   Statistics window end during a flush            The window in progress is discarded and no stat_done
+                                                   is raised.
+   Loop lock detector falls in the cycle in        The soft reset, disable or retune wins. Otherwise the
+   which a control write completes                 state returns to LOOP from the next cycle.
    ==============================================  =========================================================

@@ -557,6 +557,19 @@ module cdm_ctrl_regs
   assert property (p_fields_legal)
   else $error("cdm_ctrl_regs: illegal value held in a field");
 
+  property p_unit_fields_legal;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_cfg.tps_confirm != '0) && (o_cfg.tps_miss != '0) && (o_cfg.tps_frame_num_pos != '0) &&
+      (o_cfg.tps_frame_num_pos <= 7'd66) && (o_cfg.car_cfg.lock_count != '0) &&
+      (o_cfg.sam_cfg.lock_count != '0) && (o_cfg.tim_cfg.lock_count != '0) &&
+      (o_cfg.tim_max_step != '0) && (o_cfg.mer_carrier_log2 <= 4'd10) &&
+      (o_cfg.mer_avg_log2 <= 4'd8) && (o_cfg.capture_stride != '0) &&
+      (o_cfg.capture_kind != 2'd3) && (o_cfg.stat_symbols != '0);
+  endproperty
+  a_unit_fields_legal :
+  assert property (p_unit_fields_legal)
+  else $error("cdm_ctrl_regs: illegal value held in a TPS, loop, measurement or window field");
+
   // seeds reset to 0 until loaded, and no write can return them to 0
   property p_seeds_kept;
     @(posedge i_clk) disable iff (!i_rst_n) (($past(
