@@ -41,7 +41,7 @@ module cdm_demod
   // ---------------------------------------------------------------------------
   // Control nets
   // ---------------------------------------------------------------------------
-  // The TPS sync word waits for the TPS decoder, which is not in this release
+  // Tracking and measurement fields wait for their units
   // verilator lint_off UNUSEDSIGNAL
   cfg_t                            cfg;
   // verilator lint_on UNUSEDSIGNAL
@@ -71,8 +71,6 @@ module cdm_demod
   logic                            carrier_arm;
   logic                            capture_start;
 
-  assign tps_status  = '0;  // until cdm_tps drives it
-  assign trk_status  = '0;  // until cdm_trk drives it
 
   // ---------------------------------------------------------------------------
   // Unit-boundary streams
@@ -111,11 +109,13 @@ module cdm_demod
   logic                            dec_valid;
   bit_beat_t                       dec;
 
-  // TPS cells wait for the TPS decoder, which is not in this release
-  // verilator lint_off UNUSEDSIGNAL
   logic                            tps_valid;
   tps_beat_t                       tps;
   desc_t                           tps_desc;
+
+  // The frame reference waits for the equalizer's descriptor stamping
+  // verilator lint_off UNUSEDSIGNAL
+  frame_ref_t                      frame_ref;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -257,6 +257,14 @@ module cdm_demod
       .i_bin_valid    (bin_valid),
       .i_bin          (bin),
       .i_bin_desc     (bin_desc),
+      .i_ir_valid     (ir_valid),
+      .i_ir           (ir),
+      .i_ir_desc      (ir_desc),
+      .i_car_cfg      (cfg.car_cfg),
+      .i_sam_cfg      (cfg.sam_cfg),
+      .i_tim_cfg      (cfg.tim_cfg),
+      .i_tim_level    (cfg.tim_level),
+      .i_tim_max_step (cfg.tim_max_step),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),
@@ -267,7 +275,9 @@ module cdm_demod
       .o_nco_word     (nco_word),
       .o_nco_update   (nco_update),
       .o_sfo_word     (sfo_word),
-      .o_sfo_update   (sfo_update)
+      .o_sfo_update   (sfo_update),
+      .o_extent       (extent),
+      .o_status       (trk_status)
   );
 
   cdm_fft u_fft (
@@ -292,8 +302,6 @@ module cdm_demod
       .o_status      (fft_status)
   );
 
-  assign extent = '0;  // until the tracking unit measures the extent
-
   cdm_chest u_chest (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -303,10 +311,10 @@ module cdm_demod
       .i_cell_desc   (rot_desc),
       .i_pilot_seed  (cfg.pilot_seed),
       .i_interp_set  (cfg.interp_set),
-      .i_interp_force(1'b0),
-      .i_interp_thr0 ('0),
-      .i_interp_thr1 ('0),
-      .i_interp_thr2 ('0),
+      .i_interp_force(cfg.interp_force),
+      .i_interp_thr0 (cfg.interp_thr0),
+      .i_interp_thr1 (cfg.interp_thr1),
+      .i_interp_thr2 (cfg.interp_thr2),
       .i_extent      (extent),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (chest_cfg_rsp),
@@ -355,6 +363,21 @@ module cdm_demod
       .o_tps                  (tps),
       .o_tps_desc             (tps_desc),
       .o_status               (meas_status)
+  );
+
+  cdm_tps u_tps (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (datapath_flush),
+      .i_tps_valid        (tps_valid),
+      .i_tps              (tps),
+      .i_tps_desc         (tps_desc),
+      .i_tps_sync_word    (cfg.tps_sync_word),
+      .i_tps_confirm      (cfg.tps_confirm),
+      .i_tps_miss         (cfg.tps_miss),
+      .i_tps_frame_num_pos(cfg.tps_frame_num_pos),
+      .o_frame_ref        (frame_ref),
+      .o_status           (tps_status)
   );
 
   // ---------------------------------------------------------------------------
