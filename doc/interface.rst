@@ -608,7 +608,12 @@ decoder as ``tps_confirm``, ``tps_miss`` and ``tps_frame_num_pos``, and
 ``CAPTURE_CFG.start`` reaches the equalizer as ``capture_start_carrier``.
 ``LOCK_CFG`` is read by the lock state machine only (section 8).
 ``LOCK_CFG.loop_wait`` resets to 0, so that the block locks without waiting
-for any loop lock detector until firmware selects them.
+for any loop lock detector until firmware selects them. With
+``LOCK_CFG.need_frame`` 1, SYNC waits for TPS frame sync, which the TPS
+decoder gains only after ``frame_confirm`` frames of 68 symbols with a sync
+word match, so firmware sets ``TO_SYNC`` above (``frame_confirm`` + 1) × 68
+symbols (205 with the reset value of ``frame_confirm``) to avoid a restart by
+timeout.
 
 A write of 1 to ``MEAS_CMD.carrier_arm`` or ``MEAS_CMD.capture_start`` in
 cycle W gives a one-cycle pulse on the equalizer's ``i_carrier_arm`` or
