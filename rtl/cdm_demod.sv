@@ -96,12 +96,9 @@ module cdm_demod
   desc_t                           ir_req_desc;
   extent_t                         extent;
 
-  // The impulse response waits for tracking and measurement to read it
-  // verilator lint_off UNUSEDSIGNAL
   logic                            ir_valid;
   ir_beat_t                        ir;
   desc_t                           ir_desc;
-  // verilator lint_on UNUSEDSIGNAL
   logic                            eq_valid;
   eq_beat_t                        eq;
   desc_t                           eq_desc;
@@ -323,8 +320,7 @@ module cdm_demod
       .o_status      (chest_status)
   );
 
-  // The impulse response and the frame reference stay idle until the FFT
-  // and the TPS decoder drive them.
+  // The frame reference stays idle until the TPS decoder drives it
   cdm_eqm u_eqm (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -332,9 +328,9 @@ module cdm_demod
       .i_est_valid            (est_valid),
       .i_est                  (est),
       .i_est_desc             (est_desc),
-      .i_ir_valid             (1'b0),
-      .i_ir                   ('0),
-      .i_ir_desc              ('0),
+      .i_ir_valid             (ir_valid),
+      .i_ir                   (ir),
+      .i_ir_desc              (ir_desc),
       .i_frame_ref            ('0),
       .i_mer_avg_log2         (cfg.mer_avg_log2),
       .i_mer_carrier_log2     (cfg.mer_carrier_log2),

@@ -50,11 +50,10 @@ module cdm_eqm
   localparam int unsigned STAGE_POWER = 5;
   localparam int unsigned STAGE_RECIP = STAGE_POWER + RECIP_DELAY;  // 15
   localparam int unsigned STAGE_CSI = STAGE_NORM + CSI_DELAY;  // 9
-  localparam int unsigned STAGE_Z = 22;
+  localparam int unsigned STAGE_Z = STAGE_RECIP + 7;  // 22
   localparam int unsigned POWER_BASE = 28;
   localparam int unsigned W_FRAC = MANT_W - 1;
   localparam int unsigned LOW_W = 8;  // low part of W in the split products
-  localparam int unsigned MEAS_HOLD = 10;  // clocks after z that read the held beat
 
   function automatic logic [NORM_W-1:0] norm_shift(input logic [SAMPLE_W-1:0] magnitude);
     logic [NORM_W-1:0] shift;
@@ -134,8 +133,8 @@ module cdm_eqm
   // ---------------------------------------------------------------------------
   // Beat held for the measurement
   // ---------------------------------------------------------------------------
-  // The measurement reads Y, H and the carrier from here, which stay valid
-  // until the next estimate, at least 32 clocks later.
+  // The measurement takes Y, H and the carrier from here when z is ready,
+  // which must come before the next estimate.
   meas_beat_t beat_r;
 
   always_ff @(posedge i_clk) begin
@@ -391,20 +390,21 @@ module cdm_eqm
   // ---------------------------------------------------------------------------
   // Measurement
   // ---------------------------------------------------------------------------
-  logic                     term_valid;
-  logic     [CAR_SUM_W-1:0] term;
-  logic                     mer_db_req;
-  logic     [AVG_SUM_W-1:0] mer_db_num;
-  logic     [AVG_SUM_W-1:0] mer_db_den;
-  db_tag_e                  mer_db_tag;
-  logic                     carrier_db_req;
-  logic     [AVG_SUM_W-1:0] carrier_db_num;
-  logic     [AVG_SUM_W-1:0] carrier_db_den;
-  logic                     db_valid;
-  logic     [ MER_DB_W-1:0] db_value;
-  db_tag_e                  db_tag;
-  cfg_rsp_t                 carrier_rsp;
-  cfg_rsp_t                 capture_rsp;
+  logic                       term_valid;
+  meas_beat_t                 term_beat;
+  logic       [CAR_SUM_W-1:0] term;
+  logic                       mer_db_req;
+  logic       [AVG_SUM_W-1:0] mer_db_num;
+  logic       [AVG_SUM_W-1:0] mer_db_den;
+  db_tag_e                    mer_db_tag;
+  logic                       carrier_db_req;
+  logic       [AVG_SUM_W-1:0] carrier_db_num;
+  logic       [AVG_SUM_W-1:0] carrier_db_den;
+  logic                       db_valid;
+  logic       [ MER_DB_W-1:0] db_value;
+  db_tag_e                    db_tag;
+  cfg_rsp_t                   carrier_rsp;
+  cfg_rsp_t                   capture_rsp;
 
   cdm_eqm_mer u_mer (
       .i_clk          (i_clk),
@@ -418,6 +418,7 @@ module cdm_eqm
       .i_corr_16qam   (i_mer_corr_16qam),
       .i_corr_64qam   (i_mer_corr_64qam),
       .o_term_valid   (term_valid),
+      .o_term_beat    (term_beat),
       .o_term         (term),
       .o_db_req       (mer_db_req),
       .o_db_num       (mer_db_num),
@@ -442,7 +443,7 @@ module cdm_eqm
       .i_flush       (i_flush),
       .i_term_valid  (term_valid),
       .i_term        (term),
-      .i_beat        (beat_r),
+      .i_beat        (term_beat),
       .i_arm         (i_carrier_arm),
       .i_carrier_log2(i_mer_carrier_log2),
       .i_corr_qpsk   (i_mer_corr_qpsk),
@@ -524,13 +525,11 @@ module cdm_eqm
   assert property (p_answer_alone)
   else $error("cdm_eqm: both banks answered at once");
 
-  property p_measure_in_slot;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      valid_r[STAGE_Z] |-> !i_est_valid [* MEAS_HOLD];
-  endproperty
-  a_measure_in_slot :
-  assert property (p_measure_in_slot)
-  else $error("cdm_eqm: next estimate arrived while the held beat was in use");
+  // The measurement copies the held beat when z is ready
+  initial begin
+    assert (STAGE_Z < CARRIER_SLOT)
+    else $error("cdm_eqm: z comes after the next estimate");
+  end
 
   property p_input_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -20,6 +20,7 @@ module cdm_eqm_mer
     input  logic signed [         15:0] i_corr_16qam,
     input  logic signed [         15:0] i_corr_64qam,
     output logic                        o_term_valid,
+    output meas_beat_t                  o_term_beat,
     output logic        [CAR_SUM_W-1:0] o_term,
     output logic                        o_db_req,
     output logic        [AVG_SUM_W-1:0] o_db_num,
@@ -101,12 +102,14 @@ module cdm_eqm_mer
   // ---------------------------------------------------------------------------
   // Cell flags along the stages
   // ---------------------------------------------------------------------------
-  // Stage s holds the cell s clocks after z. The held beat stays valid for
-  // the whole pipeline because estimates come at least 32 clocks apart.
-  logic [STAGES:1] valid_r;
-  logic [     9:1] first_r;
-  logic [STAGES:1] last_r;
-  logic [     8:1] count_r;
+  // Stage s holds the cell s clocks after z. The beat is copied at z and the
+  // copy serves the later stages, so the next estimate may arrive at any time
+  // after z.
+  meas_beat_t            cell_r;
+  logic       [STAGES:1] valid_r;
+  logic       [     9:1] first_r;
+  logic       [STAGES:1] last_r;
+  logic       [     8:1] count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -117,6 +120,9 @@ module cdm_eqm_mer
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      cell_r <= i_beat;
+    end
     first_r <= {first_r[8:1], i_beat.first};
     last_r  <= {last_r[STAGES-1:1], i_beat.last};
     count_r <= {count_r[7:1], i_beat.cell_type == CELL_DATA && i_beat.est_valid};
@@ -152,10 +158,10 @@ module cdm_eqm_mer
 
     error_z_r.re   <= saturate((SAMPLE_W + 2)'(z_r.re) - (SAMPLE_W + 2)'(decided_r.re));
     error_z_r.im   <= saturate((SAMPLE_W + 2)'(z_r.im) - (SAMPLE_W + 2)'(decided_r.im));
-    product_rr_r   <= i_beat.h.re * decided_r.re;
-    product_ii_r   <= i_beat.h.im * decided_r.im;
-    product_ri_r   <= i_beat.h.re * decided_r.im;
-    product_ir_r   <= i_beat.h.im * decided_r.re;
+    product_rr_r   <= cell_r.h.re * decided_r.re;
+    product_ii_r   <= cell_r.h.im * decided_r.im;
+    product_ri_r   <= cell_r.h.re * decided_r.im;
+    product_ir_r   <= cell_r.h.im * decided_r.re;
 
     square_re_r    <= 32'(error_z_r.re * error_z_r.re);
     square_im_r    <= 32'(error_z_r.im * error_z_r.im);
@@ -172,6 +178,7 @@ module cdm_eqm_mer
   end
 
   assign o_term_valid = valid_r[TERM_DELAY];
+  assign o_term_beat  = cell_r;
   assign o_term       = term_r;
 
   // ---------------------------------------------------------------------------
@@ -187,8 +194,8 @@ module cdm_eqm_mer
   logic  [31:0] error_r;
 
   always_ff @(posedge i_clk) begin
-    error_y_r.re  <= saturate((SAMPLE_W + 2)'(i_beat.y.re) - (SAMPLE_W + 2)'(reference_r.re));
-    error_y_r.im  <= saturate((SAMPLE_W + 2)'(i_beat.y.im) - (SAMPLE_W + 2)'(reference_r.im));
+    error_y_r.re  <= saturate((SAMPLE_W + 2)'(cell_r.y.re) - (SAMPLE_W + 2)'(reference_r.re));
+    error_y_r.im  <= saturate((SAMPLE_W + 2)'(cell_r.y.im) - (SAMPLE_W + 2)'(reference_r.im));
     reference_d_r <= reference_r;
 
     ref_re_sq_r   <= 32'(reference_d_r.re * reference_d_r.re);
@@ -317,7 +324,7 @@ module cdm_eqm_mer
       symbol_signal_r <= {signal_hi_r, signal_lo_r};
       symbol_error_r  <= {error_hi_r, error_lo_r};
       symbol_cells_r  <= cells_r;
-      symbol_const_r  <= i_beat.constellation;
+      symbol_const_r  <= cell_r.constellation;
     end
     if (end_r[2] && window_full) begin
       window_signal_r <= {avg_signal_hi_r, avg_signal_lo_r};
