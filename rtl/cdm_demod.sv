@@ -93,13 +93,9 @@ module cdm_demod
   ir_req_beat_t                    ir_req;
   desc_t                           ir_req_desc;
   extent_t                         extent;
-
-  // The impulse response waits for tracking and measurement to read it
-  // verilator lint_off UNUSEDSIGNAL
   logic                            ir_valid;
   ir_beat_t                        ir;
   desc_t                           ir_desc;
-  // verilator lint_on UNUSEDSIGNAL
   logic                            eq_valid;
   eq_beat_t                        eq;
   desc_t                           eq_desc;
