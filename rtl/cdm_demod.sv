@@ -93,7 +93,6 @@ module cdm_demod
   ir_req_beat_t                    ir_req;
   desc_t                           ir_req_desc;
   extent_t                         extent;
-
   logic                            ir_valid;
   ir_beat_t                        ir;
   desc_t                           ir_desc;
