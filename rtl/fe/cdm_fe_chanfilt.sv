@@ -22,6 +22,8 @@ module cdm_fe_chanfilt
   localparam int unsigned COEF_FRAC_W = 15;
   localparam int unsigned OUT_SHIFT = COEF_FRAC_W - 1;
   localparam int unsigned ACC_W = 32;
+  localparam int unsigned HALF_W = SAMPLE_W / 2;
+  localparam int unsigned PART_W = SAMPLE_W + HALF_W + 1;
   localparam int unsigned FILL_W = 6;
   localparam int unsigned ROUND_W = ACC_W - OUT_SHIFT;
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 1) - 1;
@@ -49,6 +51,13 @@ module cdm_fe_chanfilt
   logic                       pre_valid_r;
   logic                       pre_first_r;
   logic                       pre_last_r;
+  logic signed [  PART_W-1:0] part_high_re_r;
+  logic signed [  PART_W-1:0] part_high_im_r;
+  logic signed [  PART_W-1:0] part_low_re_r;
+  logic signed [  PART_W-1:0] part_low_im_r;
+  logic                       part_valid_r;
+  logic                       part_first_r;
+  logic                       part_last_r;
   logic signed [   ACC_W-1:0] product_re_r;
   logic signed [   ACC_W-1:0] product_im_r;
   logic                       product_valid_r;
@@ -206,8 +215,17 @@ module cdm_fe_chanfilt
   // ---------------------------------------------------------------------------
   // Multiply and accumulate
   // ---------------------------------------------------------------------------
+  // The multiply takes two clocks, partial products on the high and low
+  // bytes of the coefficient and then their sum.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      part_high_re_r  <= '0;
+      part_high_im_r  <= '0;
+      part_low_re_r   <= '0;
+      part_low_im_r   <= '0;
+      part_valid_r    <= 1'b0;
+      part_first_r    <= 1'b0;
+      part_last_r     <= 1'b0;
       product_re_r    <= '0;
       product_im_r    <= '0;
       product_valid_r <= 1'b0;
@@ -217,12 +235,21 @@ module cdm_fe_chanfilt
       acc_im_r        <= '0;
       acc_done_r      <= 1'b0;
     end else begin
-      product_valid_r <= pre_valid_r;
-      product_first_r <= pre_first_r;
-      product_last_r  <= pre_last_r;
+      part_valid_r <= pre_valid_r;
+      part_first_r <= pre_first_r;
+      part_last_r  <= pre_last_r;
       if (pre_valid_r) begin
-        product_re_r <= pre_r.re * coef_r;
-        product_im_r <= pre_r.im * coef_r;
+        part_high_re_r <= pre_r.re * $signed(coef_r[SAMPLE_W-1:HALF_W]);
+        part_high_im_r <= pre_r.im * $signed(coef_r[SAMPLE_W-1:HALF_W]);
+        part_low_re_r  <= pre_r.re * $signed({1'b0, coef_r[HALF_W-1:0]});
+        part_low_im_r  <= pre_r.im * $signed({1'b0, coef_r[HALF_W-1:0]});
+      end
+      product_valid_r <= part_valid_r;
+      product_first_r <= part_first_r;
+      product_last_r  <= part_last_r;
+      if (part_valid_r) begin
+        product_re_r <= (ACC_W'(part_high_re_r) <<< HALF_W) + ACC_W'(part_low_re_r);
+        product_im_r <= (ACC_W'(part_high_im_r) <<< HALF_W) + ACC_W'(part_low_im_r);
       end
       acc_done_r <= product_valid_r && product_last_r;
       if (product_valid_r) begin

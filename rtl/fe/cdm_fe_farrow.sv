@@ -23,6 +23,8 @@ module cdm_fe_farrow
   localparam int unsigned STEP_W = $clog2(PRODUCTS + 1);
   localparam int unsigned COEF_FRAC_W = 14;
   localparam int unsigned ACC_W = 32;
+  localparam int unsigned HALF_W = SAMPLE_W / 2;
+  localparam int unsigned PART_W = SAMPLE_W + HALF_W + 1;
   localparam int unsigned POS_W = 32;
   localparam int unsigned POS_FRAC_W = 30;
   localparam int unsigned TRIM_SHIFT = 8;
@@ -66,6 +68,14 @@ module cdm_fe_farrow
   logic                         pre_first_r;
   logic                         pre_last_r;
   logic        [           1:0] pre_power_r;
+  logic signed [    PART_W-1:0] part_high_re_r;
+  logic signed [    PART_W-1:0] part_high_im_r;
+  logic signed [    PART_W-1:0] part_low_re_r;
+  logic signed [    PART_W-1:0] part_low_im_r;
+  logic                         part_valid_r;
+  logic                         part_first_r;
+  logic                         part_last_r;
+  logic        [           1:0] part_power_r;
   logic signed [     ACC_W-1:0] product_re_r;
   logic signed [     ACC_W-1:0] product_im_r;
   logic                         product_valid_r;
@@ -180,8 +190,18 @@ module cdm_fe_farrow
     end
   end
 
+  // The multiply takes two clocks, partial products on the high and low
+  // bytes of the coefficient and then their sum.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      part_high_re_r  <= '0;
+      part_high_im_r  <= '0;
+      part_low_re_r   <= '0;
+      part_low_im_r   <= '0;
+      part_valid_r    <= 1'b0;
+      part_first_r    <= 1'b0;
+      part_last_r     <= 1'b0;
+      part_power_r    <= '0;
       product_re_r    <= '0;
       product_im_r    <= '0;
       product_valid_r <= 1'b0;
@@ -193,13 +213,23 @@ module cdm_fe_farrow
       acc_done_r      <= 1'b0;
       acc_power_r     <= '0;
     end else begin
-      product_valid_r <= pre_valid_r;
-      product_first_r <= pre_first_r;
-      product_last_r  <= pre_last_r;
-      product_power_r <= pre_power_r;
+      part_valid_r <= pre_valid_r;
+      part_first_r <= pre_first_r;
+      part_last_r  <= pre_last_r;
+      part_power_r <= pre_power_r;
       if (pre_valid_r) begin
-        product_re_r <= pre_r.re * coef_r;
-        product_im_r <= pre_r.im * coef_r;
+        part_high_re_r <= pre_r.re * $signed(coef_r[SAMPLE_W-1:HALF_W]);
+        part_high_im_r <= pre_r.im * $signed(coef_r[SAMPLE_W-1:HALF_W]);
+        part_low_re_r  <= pre_r.re * $signed({1'b0, coef_r[HALF_W-1:0]});
+        part_low_im_r  <= pre_r.im * $signed({1'b0, coef_r[HALF_W-1:0]});
+      end
+      product_valid_r <= part_valid_r;
+      product_first_r <= part_first_r;
+      product_last_r  <= part_last_r;
+      product_power_r <= part_power_r;
+      if (part_valid_r) begin
+        product_re_r <= (ACC_W'(part_high_re_r) <<< HALF_W) + ACC_W'(part_low_re_r);
+        product_im_r <= (ACC_W'(part_high_im_r) <<< HALF_W) + ACC_W'(part_low_im_r);
       end
       acc_done_r  <= product_valid_r && product_last_r;
       acc_power_r <= product_power_r;
