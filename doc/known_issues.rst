@@ -26,8 +26,9 @@ is empty.
    Channel impulse response transform          The FFT has no impulse-response memory (R2, and the profile
                                                part of R3).
    Delay-spread measurement                    The interpolator set is chosen by ``CHEST_CFG.interp_set``.
-   TPS and frame sync (``cdm_tps``)            TPS cells stop at the top level. ``sym_idx`` stays modulo 4
-                                               and ``frame_sync`` stays low.
+   Frame index on the data cells               ``cdm_tps`` drives the frame reference, but the equalizer
+                                               does not read it yet, so ``sym_idx`` on the data cells stays
+                                               modulo 4 and the descriptor's ``frame_sync`` stays low.
    MER, noise variance and capture             No MER readout (R8, second review S3) and no capture buffer.
                                                Their APB windows answer PSLVERR.
    ==========================================  ==============================================================
@@ -94,8 +95,6 @@ is empty.
    Survivor memory size                        The Viterbi traceback keeps 512 steps, where the plan named
                                                128, because a 128-step traceback lost BER at rates 5/6 and
                                                7/8.
-   First symbol after a flush erased           The first output symbol after a flush repeats the parity of
-                                               the next, so the demapper erases it.
    Pilot-phase failure latches                 ``pilot_phase_fail`` stays set until a flush or a sequence
                                                break.
    Estimate valid late                         ``est_valid`` rises eight symbols after the pilot-phase
