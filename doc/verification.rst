@@ -146,7 +146,8 @@ count of 0.
                                                                                                 wrong bytes of the decoded bits against the
                                                                                                 transmitter
    Outer sync                   Lock at each of the 8 group phases, loss, restart on a break    ``cg_outer_sync`` (group phase of the first
-                                                                                                packet after each sync search), and the
+                                                                                                whole codeword in the decoded bits after each
+                                                                                                restart, where the search begins), and the
                                                                                                 ``sync_loss`` bin of ``cg_lock_event``
    Packet FIFO                  Empty, full, drop of a whole packet, flush during a packet      ``cg_packet_fifo``. Empty is a locked stream
                                                                                                 idle for 64 cycles after a packet, full is 16

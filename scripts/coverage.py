@@ -390,6 +390,11 @@ def main():
     if not tests:
         errors.append("no test found")
 
+    # The first top-level test starts the shared build, and the unit tests
+    # take the other workers meanwhile
+    top = [test for test in tests if test.filelist == TOP_LIST]
+    tests = top[:1] + [test for test in tests if test.filelist != TOP_LIST] + top[1:]
+
     # Build and run
     failed = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:

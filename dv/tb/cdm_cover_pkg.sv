@@ -207,7 +207,8 @@ package cdm_cover_pkg;
       }
     endgroup
 
-    // Group phase of the first packet after each sync search
+    // Group phase of the first whole codeword after each restart of the
+    // decoded bits, where the outer sync search begins
     covergroup cg_outer_sync;
       group_phase: coverpoint group_phase {bins phase[] = {[0 : 7]};}
     endgroup

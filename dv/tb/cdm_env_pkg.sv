@@ -392,7 +392,8 @@ package cdm_env_pkg;
     // Info bit i lies in byte PREROLL_BYTES + i / 8 of the interleaved stream,
     // and interleaved byte p holds byte p - (p mod 12) * 204 of the RS stream.
     // Each codeword whose 204 bytes were all checked is sampled with its
-    // count of wrong bytes.
+    // count of wrong bytes. The first whole codeword after each restart of
+    // the decoded bits gives the group phase at which the sync search began.
     local function void cover_codewords();
       localparam longint CODEWORD = 204;
       localparam longint SPREAD = (FORNEY_BRANCHES - 1) * CODEWORD;
@@ -413,6 +414,7 @@ package cdm_env_pkg;
       foreach (bit_checker_h.span_start[s]) begin
         first_byte = PREROLL_BYTES + (bit_checker_h.span_start[s] + 7) / 8;
         last_byte  = PREROLL_BYTES + bit_checker_h.span_end[s] / 8 - 1;
+        coverage().sync_phase(int'(((first_byte + CODEWORD - 1) / CODEWORD) % 8));
         for (codeword = (first_byte + CODEWORD - 1) / CODEWORD;
              codeword * CODEWORD + CODEWORD - 1 + SPREAD <= last_byte; codeword++) begin
           coverage().codeword(wrong.exists(codeword) ? wrong[codeword] : 0);

@@ -88,7 +88,6 @@ package cdm_ts_pkg;
         if (collect) begin
           coverage().packet(tx.config_h.mode, tx.config_h.guard, tx.config_h.constellation,
                             tx.config_h.rate, tx.config_h.bandwidth, sampling_offset_ppm);
-          if (gap_allowed) coverage().sync_phase(int'(sequence_number % 8));
         end
       end
 

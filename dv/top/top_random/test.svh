@@ -1,5 +1,5 @@
 // =============================================================================
-// test.svh : mode, guard, constellation, rate and bandwidth drawn from the seed
+// test.svh : transmission parameters drawn from the seed
 // =============================================================================
 
 class top_random extends cdm_mode_test;
