@@ -110,10 +110,7 @@ module cdm_demod
   tps_beat_t                       tps;
   desc_t                           tps_desc;
 
-  // The frame reference waits for the equalizer's descriptor stamping
-  // verilator lint_off UNUSEDSIGNAL
   frame_ref_t                      frame_ref;
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Acquisition and tracking handover
@@ -328,7 +325,6 @@ module cdm_demod
       .o_status      (chest_status)
   );
 
-  // The frame reference stays idle until the TPS decoder drives it
   cdm_eqm u_eqm (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -339,7 +335,7 @@ module cdm_demod
       .i_ir_valid             (ir_valid),
       .i_ir                   (ir),
       .i_ir_desc              (ir_desc),
-      .i_frame_ref            ('0),
+      .i_frame_ref            (frame_ref),
       .i_mer_avg_log2         (cfg.mer_avg_log2),
       .i_mer_carrier_log2     (cfg.mer_carrier_log2),
       .i_mer_corr_qpsk        (cfg.mer_corr_qpsk),

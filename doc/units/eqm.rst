@@ -170,13 +170,13 @@ and a component of 0 is positive.
 
 .. table:: Decision levels
 
-   ============  ==============================  ===================
-   Constellation Levels d (z units)              Thresholds on \|z\|
-   ============  ==============================  ===================
-   QPSK          ±2896                           --
-   16-QAM        ±1295, ±3886                    2591
-   64-QAM        ±632, ±1896, ±3160, ±4424        1265, 2529, 3793
-   ============  ==============================  ===================
+   =============  ==============================  ===================
+   Constellation  Levels d (z units)              Thresholds on \|z\|
+   =============  ==============================  ===================
+   QPSK           ±2896                           --
+   16-QAM         ±1295, ±3886                    2591
+   64-QAM         ±632, ±1896, ±3160, ±4424       1265, 2529, 3793
+   =============  ==============================  ===================
 
 6.2 Per-symbol MER
 ------------------
@@ -206,7 +206,7 @@ at the same time with the mean error power per data cell of the window,
 
    NOISE_VAR = ΣE / cells,
 
-in units of Y^2, in which a unit-power cell reads 2^24 (``CELL_UNIT``^2). It
+in units of Y^2, in which a unit-power cell reads 2^24, the square of ``CELL_UNIT``. It
 is formed from the reciprocal of the cell count and a 16-bit mantissa of ΣE,
 rounded, within 0.5 + 10^-4 of the value, and saturates at 2^32 − 1.
 

@@ -142,12 +142,9 @@ module cdm_eqm_csi
   // A symbol takes the factor at its first cell, so every cell of it uses
   // the mean of the symbol before. With no mean, or a zero mean, the CSI is
   // CSI_UNIT.
-  logic                      active_valid_r;
-  logic        [ MANT_W-1:0] active_factor_r;
-  logic        [SHIFT_W-1:0] active_shift_r;
-  logic                      use_valid;
-  logic        [ MANT_W-1:0] use_factor;
-  logic        [SHIFT_W-1:0] use_shift;
+  logic                      applied_valid_r;
+  logic        [ MANT_W-1:0] applied_factor_r;
+  logic        [SHIFT_W-1:0] applied_shift_r;
   logic        [       31:0] scaled_r;
   logic                      unit_r;
   logic signed [  SHIFT_W:0] drop_r;
@@ -155,39 +152,28 @@ module cdm_eqm_csi
   logic        [       32:0] rounded;
   logic                      saturate_r;
   logic                      unit_out_r;
+  logic                      take;
 
-  // The factor select is registered a clock early, because it fans out to
-  // every bit of the multiplier input.
-  logic                      take_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      take_r <= 1'b0;
-    end else begin
-      take_r <= valid_r[2] && first_r[2];
-    end
-  end
-
-  assign use_valid  = take_r ? pending_valid_r : active_valid_r;
-  assign use_factor = take_r ? pending_factor_r : active_factor_r;
-  assign use_shift  = take_r ? pending_shift_r : active_shift_r;
+  // The factor is taken one clock before the first cell reaches the
+  // multiplier, so the multiplier input comes straight from a register.
+  assign take = valid_r[2] && first_r[2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      active_valid_r  <= 1'b0;
-      active_factor_r <= '0;
-      active_shift_r  <= '0;
-    end else if (take_r) begin
-      active_valid_r  <= pending_valid_r;
-      active_factor_r <= pending_factor_r;
-      active_shift_r  <= pending_shift_r;
+      applied_valid_r  <= 1'b0;
+      applied_factor_r <= '0;
+      applied_shift_r  <= '0;
+    end else if (take) begin
+      applied_valid_r  <= pending_valid_r;
+      applied_factor_r <= pending_factor_r;
+      applied_shift_r  <= pending_shift_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    scaled_r <= mag_r * use_factor;
-    unit_r   <= !use_valid;
-    drop_r   <= $signed({1'b0, use_shift}) - (SHIFT_W + 1)'(CSI_SHIFT_BASE);
+    scaled_r <= mag_r * applied_factor_r;
+    unit_r   <= !applied_valid_r;
+    drop_r   <= $signed({1'b0, applied_shift_r}) - (SHIFT_W + 1)'(CSI_SHIFT_BASE);
   end
 
   // Shift to one fraction bit, then round and saturate in the next stage
@@ -225,12 +211,12 @@ module cdm_eqm_csi
   assert property (p_mean_before_next)
   else $error("cdm_eqm_csi: symbol started before the last mean was ready");
 
-  property p_take_early;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) take_r == (mag_valid && first_r[3]);
+  property p_mean_before_take;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) take |-> !mean_ready && !factor_ready_r;
   endproperty
-  a_take_early :
-  assert property (p_take_early)
-  else $error("cdm_eqm_csi: early factor select out of step");
+  a_mean_before_take :
+  assert property (p_mean_before_take)
+  else $error("cdm_eqm_csi: factor taken while the last mean was still in progress");
 `endif
 
 endmodule
