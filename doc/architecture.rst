@@ -251,7 +251,11 @@ runs an inverse transform of 1024 points (2K) or 4096 points (8K) on the
 request and then, during the carrier pass of the symbol after that, in which
 the estimator writes no request, emits the taps as the impulse-response stream
 and writes zeros behind the read. Tap t of the profile lies at a delay of
-t·Nu/(3·N) samples for a transform of N points. The stream leaves at the
+t·Nu/(3·N) samples for a transform of N points. The rotated carriers are
+turned back to W = 0, so in the frame of the window that produced the
+request the tap lies at t·Nu/(3·N) + W samples, modulo Nu/3, where W is the
+``win_shift`` of the stream's descriptor. A frame conversion with −W reads a
+window move as a move of the channel, and the timing loop runs away. The stream leaves at the
 fixed scale given in the FFT datasheet. The memory is never written while it
 is transformed or read, and the transform never delays a symbol transform.
 

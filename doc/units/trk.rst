@@ -219,16 +219,17 @@ z_p of the upper half and of the lower half are summed separately, and the
 mean signed index of each half is kept as a sum of indices and a count. The
 sampling error is
 
-   e = (arg Z_upper − arg Z_lower) / D,  D = mean index of the upper half − mean index of the lower half,
+   e = (arg Z_upper − arg Z_lower) / D,
 
-in 2^-24 turn per carrier per symbol, where the angle difference is taken
-modulo one turn. A rate error η of the receiver clock turns carrier k by
+in 2^-24 turn per carrier per symbol, where D is the mean index of the upper
+half less that of the lower half (882 in 2K and 3458 in 8K for the team's
+pilot sets) and the angle difference is taken modulo one turn. A rate error η of the receiver clock turns carrier k by
 2π·k·η·(Nu + Ng)/Nu per symbol, so one error LSB is close to one LSB of the
 sampling word (2^-24). The division uses ``cdm_recip`` on
 D·n_upper·n_lower = S_upper·n_lower + S_lower·n_upper, where S are the index
 sums (lower half negated) and n the counts. The error is skipped when a half
-holds no pilot. The angle difference stays inside half a turn up to about
-115 ppm in 8K guard 1/4.
+holds no pilot. The angle difference stays inside half a turn up to 115 ppm
+in 8K guard 1/4 with the team's set.
 
 6.3 Timing error and extent
 ---------------------------
@@ -254,11 +255,10 @@ The timing error is the middle of the extent minus Ng/2,
 
    e = (v_first + v_last − Nu)·8/3,
 
-in 1/16 sample. A positive error means that the paths lie late in the window,
-so the window moves later. Note that the frame adds W: the rotated
-carriers have been turned back to W = 0, and a window that moved W samples
-earlier sees every path W samples later. The extent is reported in samples, rounded to
-nearest, as listed below.
+in 1/16 sample. A positive error means that the paths lie late in the
+window, so the window moves later. Note that the frame adds W, because a
+window that moved W samples earlier sees every path W samples later. The
+extent is reported in samples, rounded to nearest, as listed below.
 
 .. table:: Extent fields
 
@@ -544,7 +544,13 @@ last 40 windows and the loop locked. The scenarios and results are below.
    ====================================================  ======  ============  ======  ======
 
 In the two-path case W holds at −64 for the 60 windows before the path
-moves. Every window of every scenario matches the model. The top-level
-tests run the carrier and sampling loops with the reset gains, but their
-channels have no carrier or sampling offset and the FFT has no
-impulse-response stream yet, so the timing loop holds the window there.
+moves. Every window of every scenario matches the model.
+
+The top-level tests run all three loops with the reset gains on the FFT's
+profiles. Their channels have no carrier or sampling offset, so the carrier
+and sampling loops lock within a few symbols of the integer word on errors
+of a few LSB. In ``top_2k_qpsk`` the first profile puts the path 55 samples
+into the window, the acquisition's early placement, and the window moves
+earlier by the step limit of 4 samples per profile towards Ng/2. The extent
+does not reach the channel estimator at the top level yet, so the estimator
+keeps its programmed set.
