@@ -59,6 +59,7 @@ rtl/eqm/cdm_eqm_mer.sv
 rtl/eqm/cdm_eqm_carrier.sv
 rtl/eqm/cdm_eqm_capture.sv
 rtl/eqm/cdm_eqm.sv
+-f rtl/tps/files.f
 rtl/sdm/cdm_sdm_pkg.sv
 rtl/sdm/cdm_sdm_tables.sv
 rtl/sdm/cdm_sdm_symbol.sv

@@ -41,7 +41,7 @@ module cdm_demod
   // ---------------------------------------------------------------------------
   // Control nets
   // ---------------------------------------------------------------------------
-  // The TPS sync word waits for the TPS decoder, which is not in this release
+  // Tracking and measurement fields wait for their units
   // verilator lint_off UNUSEDSIGNAL
   cfg_t                            cfg;
   // verilator lint_on UNUSEDSIGNAL
@@ -74,7 +74,6 @@ module cdm_demod
   extent_t                         measured_extent;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign tps_status  = '0;  // until cdm_tps drives it
 
   // ---------------------------------------------------------------------------
   // Unit-boundary streams
@@ -97,13 +96,9 @@ module cdm_demod
   ir_req_beat_t                    ir_req;
   desc_t                           ir_req_desc;
   extent_t                         extent;
-
-  // The impulse response waits for tracking and measurement to read it
-  // verilator lint_off UNUSEDSIGNAL
   logic                            ir_valid;
   ir_beat_t                        ir;
   desc_t                           ir_desc;
-  // verilator lint_on UNUSEDSIGNAL
   logic                            eq_valid;
   eq_beat_t                        eq;
   desc_t                           eq_desc;
@@ -113,11 +108,13 @@ module cdm_demod
   logic                            dec_valid;
   bit_beat_t                       dec;
 
-  // TPS cells wait for the TPS decoder, which is not in this release
-  // verilator lint_off UNUSEDSIGNAL
   logic                            tps_valid;
   tps_beat_t                       tps;
   desc_t                           tps_desc;
+
+  // The frame reference waits for the equalizer's descriptor stamping
+  // verilator lint_off UNUSEDSIGNAL
+  frame_ref_t                      frame_ref;
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -318,10 +315,10 @@ module cdm_demod
       .i_cell_desc   (rot_desc),
       .i_pilot_seed  (cfg.pilot_seed),
       .i_interp_set  (cfg.interp_set),
-      .i_interp_force(1'b0),
-      .i_interp_thr0 ('0),
-      .i_interp_thr1 ('0),
-      .i_interp_thr2 ('0),
+      .i_interp_force(cfg.interp_force),
+      .i_interp_thr0 (cfg.interp_thr0),
+      .i_interp_thr1 (cfg.interp_thr1),
+      .i_interp_thr2 (cfg.interp_thr2),
       .i_extent      (extent),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (chest_cfg_rsp),
@@ -338,8 +335,7 @@ module cdm_demod
       .o_status      (chest_status)
   );
 
-  // The impulse response and the frame reference stay idle until the FFT
-  // and the TPS decoder drive them.
+  // The frame reference stays idle until the TPS decoder drives it
   cdm_eqm u_eqm (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -347,9 +343,9 @@ module cdm_demod
       .i_est_valid            (est_valid),
       .i_est                  (est),
       .i_est_desc             (est_desc),
-      .i_ir_valid             (1'b0),
-      .i_ir                   ('0),
-      .i_ir_desc              ('0),
+      .i_ir_valid             (ir_valid),
+      .i_ir                   (ir),
+      .i_ir_desc              (ir_desc),
       .i_frame_ref            ('0),
       .i_mer_avg_log2         (cfg.mer_avg_log2),
       .i_mer_carrier_log2     (cfg.mer_carrier_log2),
@@ -370,6 +366,21 @@ module cdm_demod
       .o_tps                  (tps),
       .o_tps_desc             (tps_desc),
       .o_status               (meas_status)
+  );
+
+  cdm_tps u_tps (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (datapath_flush),
+      .i_tps_valid        (tps_valid),
+      .i_tps              (tps),
+      .i_tps_desc         (tps_desc),
+      .i_tps_sync_word    (cfg.tps_sync_word),
+      .i_tps_confirm      (cfg.tps_confirm),
+      .i_tps_miss         (cfg.tps_miss),
+      .i_tps_frame_num_pos(cfg.tps_frame_num_pos),
+      .o_frame_ref        (frame_ref),
+      .o_status           (tps_status)
   );
 
   // ---------------------------------------------------------------------------

@@ -45,15 +45,15 @@ module cdm_eqm
   // ---------------------------------------------------------------------------
   // Stage 1 captures the beat and |H| components, stage 2 finds the
   // normalizing shift, |Hn|^2 is ready in 5, the reciprocal returns in 15,
-  // and z is ready in 21.
+  // and z is ready in 22.
   localparam int unsigned STAGE_NORM = 2;
   localparam int unsigned STAGE_POWER = 5;
   localparam int unsigned STAGE_RECIP = STAGE_POWER + RECIP_DELAY;  // 15
   localparam int unsigned STAGE_CSI = STAGE_NORM + CSI_DELAY;  // 9
-  localparam int unsigned STAGE_Z = 21;
+  localparam int unsigned STAGE_Z = STAGE_RECIP + 7;  // 22
   localparam int unsigned POWER_BASE = 28;
   localparam int unsigned W_FRAC = MANT_W - 1;
-  localparam int unsigned MEAS_HOLD = 10;  // clocks after z that read the held beat
+  localparam int unsigned LOW_W = 8;  // low part of W in the split products
 
   function automatic logic [NORM_W-1:0] norm_shift(input logic [SAMPLE_W-1:0] magnitude);
     logic [NORM_W-1:0] shift;
@@ -133,8 +133,8 @@ module cdm_eqm
   // ---------------------------------------------------------------------------
   // Beat held for the measurement
   // ---------------------------------------------------------------------------
-  // The measurement reads Y, H and the carrier from here, which stay valid
-  // until the next estimate, at least 32 clocks later.
+  // The measurement takes Y, H and the carrier from here when z is ready,
+  // which must come before the next estimate.
   meas_beat_t beat_r;
 
   always_ff @(posedge i_clk) begin
@@ -220,28 +220,36 @@ module cdm_eqm
   // verilator lint_on PINCONNECTEMPTY
 
   // ---------------------------------------------------------------------------
-  // Stages 16 to 21: z = Y conj(Hn) m 2^(28 + shift - exponent)
+  // Stages 16 to 22: z = Y conj(Hn) m 2^(28 + shift - exponent)
   // ---------------------------------------------------------------------------
-  logic signed [2*SAMPLE_W-1:0] w_re_r;
-  logic signed [2*SAMPLE_W-1:0] w_im_r;
-  logic signed [  SAMPLE_W-1:0] w16_re_r;
-  logic signed [  SAMPLE_W-1:0] w16_im_r;
-  logic signed [     SHIFT_W:0] drop_r     [4];
-  logic signed [2*SAMPLE_W-1:0] prod_rr_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ii_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ir_r;
-  logic signed [2*SAMPLE_W-1:0] prod_ri_r;
-  logic signed [  2*SAMPLE_W:0] full_re_r;
-  logic signed [  2*SAMPLE_W:0] full_im_r;
-  logic signed [  2*SAMPLE_W:0] part_re_r;
-  logic signed [  2*SAMPLE_W:0] part_im_r;
+  logic signed [    2*SAMPLE_W-1:0] w_re_r;
+  logic signed [    2*SAMPLE_W-1:0] w_im_r;
+  logic signed [      SAMPLE_W-1:0] w16_re_r;
+  logic signed [      SAMPLE_W-1:0] w16_im_r;
+  logic signed [         SHIFT_W:0] drop_r     [5];
+  logic signed [SAMPLE_W+LOW_W-1:0] high_rr_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ii_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ir_r;
+  logic signed [SAMPLE_W+LOW_W-1:0] high_ri_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_rr_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ii_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ir_r;
+  logic signed [  SAMPLE_W+LOW_W:0] low_ri_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] high_re_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] high_im_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] low_re_r;
+  logic signed [SAMPLE_W+LOW_W+1:0] low_im_r;
+  logic signed [      2*SAMPLE_W:0] full_re_r;
+  logic signed [      2*SAMPLE_W:0] full_im_r;
+  logic signed [      2*SAMPLE_W:0] part_re_r;
+  logic signed [      2*SAMPLE_W:0] part_im_r;
   // verilator lint_off UNUSEDSIGNAL
   // The rounded factor always fits 16 bits.
-  logic signed [  2*SAMPLE_W:0] w_round_re;
-  logic signed [  2*SAMPLE_W:0] w_round_im;
+  logic signed [      2*SAMPLE_W:0] w_round_re;
+  logic signed [      2*SAMPLE_W:0] w_round_im;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [  SAMPLE_W-1:0] mant_half;
-  cplx_t                        z_value;
+  logic signed [      SAMPLE_W-1:0] mant_half;
+  cplx_t                            z_value;
 
   // The mantissa is halved to a positive 16-bit factor for a signed multiply
   assign mant_half = $signed({1'b0, recip_mant[MANT_W-1:1]});
@@ -264,19 +272,30 @@ module cdm_eqm
     w16_im_r  <= SAMPLE_W'(w_round_im);
     drop_r[1] <= drop_r[0];
 
-    prod_rr_r <= side_r[STAGE_RECIP+2].y.re * w16_re_r;
-    prod_ii_r <= side_r[STAGE_RECIP+2].y.im * w16_im_r;
-    prod_ir_r <= side_r[STAGE_RECIP+2].y.im * w16_re_r;
-    prod_ri_r <= side_r[STAGE_RECIP+2].y.re * w16_im_r;
+    // Each product is split at bit 8 of W and put together two stages later,
+    // to leave the multiply stage margin for layout.
+    high_rr_r <= side_r[STAGE_RECIP+2].y.re * $signed(w16_re_r[SAMPLE_W-1:LOW_W]);
+    high_ii_r <= side_r[STAGE_RECIP+2].y.im * $signed(w16_im_r[SAMPLE_W-1:LOW_W]);
+    high_ir_r <= side_r[STAGE_RECIP+2].y.im * $signed(w16_re_r[SAMPLE_W-1:LOW_W]);
+    high_ri_r <= side_r[STAGE_RECIP+2].y.re * $signed(w16_im_r[SAMPLE_W-1:LOW_W]);
+    low_rr_r  <= side_r[STAGE_RECIP+2].y.re * $signed({1'b0, w16_re_r[LOW_W-1:0]});
+    low_ii_r  <= side_r[STAGE_RECIP+2].y.im * $signed({1'b0, w16_im_r[LOW_W-1:0]});
+    low_ir_r  <= side_r[STAGE_RECIP+2].y.im * $signed({1'b0, w16_re_r[LOW_W-1:0]});
+    low_ri_r  <= side_r[STAGE_RECIP+2].y.re * $signed({1'b0, w16_im_r[LOW_W-1:0]});
     drop_r[2] <= drop_r[1];
 
-    full_re_r <= (2 * SAMPLE_W + 1)'(prod_rr_r) - (2 * SAMPLE_W + 1)'(prod_ii_r);
-    full_im_r <= (2 * SAMPLE_W + 1)'(prod_ri_r) + (2 * SAMPLE_W + 1)'(prod_ir_r);
-
+    high_re_r <= (SAMPLE_W + LOW_W + 2)'(high_rr_r) - (SAMPLE_W + LOW_W + 2)'(high_ii_r);
+    high_im_r <= (SAMPLE_W + LOW_W + 2)'(high_ri_r) + (SAMPLE_W + LOW_W + 2)'(high_ir_r);
+    low_re_r  <= (SAMPLE_W + LOW_W + 2)'(low_rr_r) - (SAMPLE_W + LOW_W + 2)'(low_ii_r);
+    low_im_r  <= (SAMPLE_W + LOW_W + 2)'(low_ri_r) + (SAMPLE_W + LOW_W + 2)'(low_ir_r);
     drop_r[3] <= drop_r[2];
 
-    part_re_r <= full_re_r >>> (drop_r[3] - 1);
-    part_im_r <= full_im_r >>> (drop_r[3] - 1);
+    full_re_r <= ((2 * SAMPLE_W + 1)'(high_re_r) <<< LOW_W) + (2 * SAMPLE_W + 1)'(low_re_r);
+    full_im_r <= ((2 * SAMPLE_W + 1)'(high_im_r) <<< LOW_W) + (2 * SAMPLE_W + 1)'(low_im_r);
+    drop_r[4] <= drop_r[3];
+
+    part_re_r <= full_re_r >>> (drop_r[4] - 1);
+    part_im_r <= full_im_r >>> (drop_r[4] - 1);
   end
 
   function automatic logic signed [SAMPLE_W-1:0] round_half(
@@ -371,20 +390,21 @@ module cdm_eqm
   // ---------------------------------------------------------------------------
   // Measurement
   // ---------------------------------------------------------------------------
-  logic                     term_valid;
-  logic     [CAR_SUM_W-1:0] term;
-  logic                     mer_db_req;
-  logic     [AVG_SUM_W-1:0] mer_db_num;
-  logic     [AVG_SUM_W-1:0] mer_db_den;
-  db_tag_e                  mer_db_tag;
-  logic                     carrier_db_req;
-  logic     [AVG_SUM_W-1:0] carrier_db_num;
-  logic     [AVG_SUM_W-1:0] carrier_db_den;
-  logic                     db_valid;
-  logic     [ MER_DB_W-1:0] db_value;
-  db_tag_e                  db_tag;
-  cfg_rsp_t                 carrier_rsp;
-  cfg_rsp_t                 capture_rsp;
+  logic                       term_valid;
+  meas_beat_t                 term_beat;
+  logic       [CAR_SUM_W-1:0] term;
+  logic                       mer_db_req;
+  logic       [AVG_SUM_W-1:0] mer_db_num;
+  logic       [AVG_SUM_W-1:0] mer_db_den;
+  db_tag_e                    mer_db_tag;
+  logic                       carrier_db_req;
+  logic       [AVG_SUM_W-1:0] carrier_db_num;
+  logic       [AVG_SUM_W-1:0] carrier_db_den;
+  logic                       db_valid;
+  logic       [ MER_DB_W-1:0] db_value;
+  db_tag_e                    db_tag;
+  cfg_rsp_t                   carrier_rsp;
+  cfg_rsp_t                   capture_rsp;
 
   cdm_eqm_mer u_mer (
       .i_clk          (i_clk),
@@ -398,6 +418,7 @@ module cdm_eqm
       .i_corr_16qam   (i_mer_corr_16qam),
       .i_corr_64qam   (i_mer_corr_64qam),
       .o_term_valid   (term_valid),
+      .o_term_beat    (term_beat),
       .o_term         (term),
       .o_db_req       (mer_db_req),
       .o_db_num       (mer_db_num),
@@ -422,7 +443,7 @@ module cdm_eqm
       .i_flush       (i_flush),
       .i_term_valid  (term_valid),
       .i_term        (term),
-      .i_beat        (beat_r),
+      .i_beat        (term_beat),
       .i_arm         (i_carrier_arm),
       .i_carrier_log2(i_mer_carrier_log2),
       .i_corr_qpsk   (i_mer_corr_qpsk),
@@ -504,13 +525,11 @@ module cdm_eqm
   assert property (p_answer_alone)
   else $error("cdm_eqm: both banks answered at once");
 
-  property p_measure_in_slot;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      valid_r[STAGE_Z] |-> !i_est_valid [* MEAS_HOLD];
-  endproperty
-  a_measure_in_slot :
-  assert property (p_measure_in_slot)
-  else $error("cdm_eqm: next estimate arrived while the held beat was in use");
+  // The measurement copies the held beat when z is ready
+  initial begin
+    assert (STAGE_Z < CARRIER_SLOT)
+    else $error("cdm_eqm: z comes after the next estimate");
+  end
 
   property p_input_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
