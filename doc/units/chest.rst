@@ -49,7 +49,7 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
                                              ``first`` on carrier 0, ``last`` on K − 1
    i_cell_desc     in   ``desc_t``           Descriptor, sampled with ``first``
    i_pilot_seed    in   11 bits              Pilot PRBS seed, sampled with ``first``
-   i_interp_set    in   2 bits               Coefficient set, sampled with ``first``
+   i_interp_set    in   2 bits               Coefficient set while forced, sampled with ``first``
    i_interp_force  in   logic                Use ``i_interp_set`` whatever the extent
    i_interp_thr0   in   13 bits              Span above which set 1 or higher is used, samples
    i_interp_thr1   in   13 bits              Span above which set 2 or higher is used, samples
@@ -223,9 +223,11 @@ low, the set is the number of thresholds that ``i_extent.span`` exceeds:
 
    set = [span > thr0] + [span > thr1] + [span > thr2].
 
-Otherwise the set is ``i_interp_set``. Firmware forces a set by setting
-``CHEST_CFG.interp_force``, and until the tracking unit has measured a
-profile the set is ``i_interp_set`` whether or not it is forced.
+Firmware forces ``i_interp_set`` by setting ``CHEST_CFG.interp_force``.
+Unforced, an extent that has not been measured counts as wider than every
+threshold, so set 3 serves from reset or flush until the tracking unit has
+measured a profile. This lets the reset values of the registers work with
+sets whose extents grow with the set number.
 
 While ``i_extent.valid`` is high the centre delay is the middle of the
 measured extent, moved from the window frame into the rotated frame. The
@@ -305,19 +307,21 @@ ridge of 10^-6, for delays spread uniformly over an extent centred on c.
 
 .. table:: Team coefficient sets
 
-   ===  ===========  ===============  ==================================
-   Set  Extent       Centre c         Use
-   ===  ===========  ===============  ==================================
-   0    Nu/4         Nu/8             Echoes up to the guard at 1/4
-   1    Nu/8         Nu/16            Guard 1/8
-   2    Nu/16        Nu/32            Guard 1/16
-   3    Nu/32        Nu/64            Guard 1/32
-   ===  ===========  ===============  ==================================
+   ===  ===========  ===============  ============================================
+   Set  Extent       Centre c         Use with the reset thresholds (64, 256, 512)
+   ===  ===========  ===============  ============================================
+   0    Nu/16        Nu/32            Spans up to 64 samples
+   1    Nu/8         Nu/16            Spans up to 256 samples
+   2    Nu/4         Nu/8             Spans up to 512 samples, guard 1/4 in 2K
+   3    Nu/4         Nu/8             Longer spans, up to the guard 1/4 in 8K
+   ===  ===========  ===============  ============================================
 
-The team's sets are ordered from the widest extent down. Where the set
-follows the measured extent (section 4.6), which uses set numbers that grow
-with the extent, firmware must force a set or load sets in ascending order of
-extent.
+The extents grow with the set number, as the thresholds of section 4.6 choose
+it. Set 3 repeats set 2, because a set wider than Nu/4 falls short of the
+−50 dB interpolation budget (about −47 dB at 9Nu/32 for a 0 dB echo at 0.9
+of the 2K guard, in the floating-point model). Until the first profile is
+measured, set 3 applies with its own centre, which covers delays from 0 to
+the guard length at 1/4.
 
 6. Latency and memories
 =======================
@@ -394,8 +398,8 @@ symbol. The channels have three paths with gains 1, 0.8 and 0.6 spread over
    ==================  ==============================  ===============  ===========  ==========
    Test                Case                            Quantization     Interp.      Total
    ==================  ==============================  ===============  ===========  ==========
-   chest_echo          2K, guard 1/4, set 0            −74.1 dB         −71.1 dB     −69.3 dB
-   chest_echo          8K, guard 1/4, set 0            −74.6 dB         −70.5 dB     −68.7 dB
+   chest_echo          2K, guard 1/4, set 2            −74.1 dB         −71.1 dB     −69.3 dB
+   chest_echo          8K, guard 1/4, set 2            −74.6 dB         −70.5 dB     −68.7 dB
    chest_echo          2K, guard 1/8, set 1            −74.1 dB         −77.5 dB     −72.3 dB
    ==================  ==============================  ===============  ===========  ==========
 
@@ -433,17 +437,19 @@ flags and ``sym_idx``.
    ============  =========  ===========  ====  ============  ===========  ==========
    Case          Measured   Thresholds   Set   Quantization  Interp.      Total
    ============  =========  ===========  ====  ============  ===========  ==========
-   centred       yes        500/600/700  0     −72.9 dB      −68.0 dB     −66.7 dB
-   unmeasured    no         500/600/700  0     −73.6 dB      0.0 dB       0.0 dB
+   centred       yes        64/256/512   2     −72.9 dB      −68.0 dB     −66.7 dB
+   unmeasured    no         64/256/512   3     −74.6 dB      ·            ·
    set1          yes        100/–/–      1     −73.9 dB      ·            ·
-   set2          yes        100/200/–    2     −74.3 dB      ·            ·
-   set3          yes        100/200/300  3     −74.5 dB      ·            ·
+   set2          yes        100/200/–    2     −72.9 dB      −68.0 dB     −66.7 dB
+   set3          yes        100/200/300  3     −74.3 dB      ·            ·
    forced        yes        100/200/300  1     −73.9 dB      ·            ·
    ============  =========  ===========  ====  ============  ===========  ==========
 
-A dash stands for 8191. The forced case has ``interp_set`` = 1. The
-interpolation and total errors of the sets narrower than the echo are not
-meaningful and are left out. Centring on the measured extent keeps the
-centred case inside the −50 dB budget, against 0 dB for the same channel on
-the set's own centre. Each case holds three valid output symbols and two
-requests.
+A dash stands for 8191. The unmeasured case has ``interp_set`` = 2 and the
+forced case 1. The test loads set 0 into set 3, so that choosing set 2 where
+set 3 is due shows, and the unmeasured case then runs on a narrow set at its
+own centre (−2.6 dB total error). The interpolation and total errors of the
+sets narrower than the echo are not meaningful and are left out. Centring on
+the measured extent keeps the centred case inside the −50 dB budget with the
+reset thresholds. Each case holds three valid output symbols and two
+requests. ``chest_echo`` forces its sets.

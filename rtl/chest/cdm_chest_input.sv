@@ -89,7 +89,17 @@ module cdm_chest_input
     end
   end
 
-  assign set_nxt = (i_interp_force || !extent_r.valid) ? i_interp_set : extent_set_r;
+  // An extent not yet measured counts as wider than every threshold, so the
+  // widest set serves until the first profile
+  always_comb begin
+    if (i_interp_force) begin
+      set_nxt = i_interp_set;
+    end else if (extent_r.valid) begin
+      set_nxt = extent_set_r;
+    end else begin
+      set_nxt = '1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Symbol state

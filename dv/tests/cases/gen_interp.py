@@ -21,8 +21,10 @@ COEF_FRAC_W = 13
 RIDGE = 1e-6
 DELAY_POINTS = 800
 
-# Extent as a fraction of Nu, one per set (guard 1/4, 1/8, 1/16, 1/32)
-EXTENTS = (1 / 4, 1 / 8, 1 / 16, 1 / 32)
+# Extent as a fraction of Nu, one per set, growing with the set number as the
+# thresholds choose it. Set 3 repeats set 2 because a wider set falls short of
+# the -50 dB interpolation budget.
+EXTENTS = (1 / 16, 1 / 8, 1 / 4, 1 / 4)
 
 
 def design(extent, position):

@@ -14,9 +14,9 @@ import chest_model as model  # noqa: E402
 # mode, guard, symbols, transmitter phase of the first symbol, set, first seq,
 # cells sent before a flush cuts the scenario (0 runs it to the end)
 SCENARIOS = (
-    ("2k", 4, 8, 0, 0, 120, 5 * 1705 + 700),
-    ("2k", 4, 15, 2, 0, 201, 0),
-    ("8k", 4, 14, 1, 0, 250, 0),
+    ("2k", 4, 8, 0, 2, 120, 5 * 1705 + 700),
+    ("2k", 4, 15, 2, 2, 201, 0),
+    ("8k", 4, 14, 1, 2, 250, 0),
     ("2k", 8, 14, 3, 1, 17, 0),
 )
 GAINS = (1.0, 0.8 * np.exp(1.0j), 0.6 * np.exp(2.2j))
@@ -33,7 +33,7 @@ def main():
         cp, tps, seed = model.load_lists(mode)
         cells, types, _ = model.transmit(rng, mode, symbols, phase, response, cp, tps, seed)
         model.write_stimulus(outdir, index, mode, guard, cells, set_index, cp, tps, seed, words,
-                             seq_start, abort, 0)
+                             seq_start, abort, 0, force=1)
         np.savez(os.path.join(outdir, f"expected_{index}.npz"), response=response, types=types,
                  first_phase=phase, symbols=symbols, set_index=set_index, seq_start=seq_start,
                  cells=cells, mode=mode, guard=guard, abort=abort)

@@ -20,8 +20,10 @@ CENTRE_STEP = 2.0 ** -16
 
 
 def expected_set(expected):
-    if int(expected["force"]) or not bool(expected["measured"]):
+    if int(expected["force"]):
         return int(expected["set_index"])
+    if not bool(expected["measured"]):
+        return 3
     return int(sum(int(expected["span"]) > int(thr) for thr in expected["thresholds"]))
 
 
@@ -69,7 +71,8 @@ def check_scenario(outdir, index, failures):
     signs = model.reference_signs(seed, count)
 
     set_index = expected_set(expected)
-    taps, table_centre = model.interp_set(model.load_interp(), set_index)
+    words = model.read_hex(os.path.join(outdir, "interp.hex"))
+    taps, table_centre = model.interp_set(words, set_index)
     if bool(expected["measured"]):
         rotated = (int(expected["centre"]) - int(expected["win_shift"])) % nu
         centre = (rotated * 65536 // nu) * CENTRE_STEP

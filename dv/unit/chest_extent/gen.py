@@ -22,8 +22,8 @@ GAINS = (1.0, np.exp(1.0j))
 
 # name, interp_set, force, thresholds, extent measured
 SCENARIOS = (
-    ("centred", 0, 0, (500, 600, 700), True),
-    ("unmeasured", 0, 0, (500, 600, 700), False),
+    ("centred", 0, 0, (64, 256, 512), True),
+    ("unmeasured", 2, 0, (64, 256, 512), False),
     ("set1", 0, 0, (100, 8191, 8191), True),
     ("set2", 0, 0, (100, 200, 8191), True),
     ("set3", 0, 0, (100, 200, 300), True),
@@ -35,7 +35,10 @@ def main():
     outdir = sys.argv[1]
     model.start_scenarios(outdir)
     rng = np.random.default_rng(23)
+    # Set 3 of the team table repeats set 2, so it takes set 0's words here
+    # to tell the two apart
     words = model.load_interp()
+    words[3 * model.SET_WORDS:4 * model.SET_WORDS] = words[:model.SET_WORDS]
     guard_len = model.NU[MODE] // GUARD
     paths = model.echo_paths(MODE, GUARD, 0.9, GAINS)
     span = int(round(paths[-1][1] - paths[0][1]))

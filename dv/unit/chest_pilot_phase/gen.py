@@ -21,7 +21,7 @@ SCENARIOS = (
     ("2k", 18, 2, 30, 0.5, 7, 7),
 )
 GUARD = 4
-SET_INDEX = 0
+SET_INDEX = 2
 
 
 def main():
