@@ -53,6 +53,8 @@ module cdm_fe_farrow
   cplx_t                        line_r           [       TAPS];
 
   logic signed [SFO_WORD_W-1:0] sfo_r;
+  logic signed [  SAMPLE_W-1:0] nominal_q14_r;
+  logic signed [     POS_W-1:0] nominal_q30_r;
   logic signed [     ACC_W-1:0] trim_r;
   logic        [     POS_W-1:0] step_r;
   logic        [     POS_W-1:0] position_r;
@@ -120,18 +122,24 @@ module cdm_fe_farrow
   // Step per output
   // ---------------------------------------------------------------------------
   // step = nominal * (1 - sfo * 2^-24), with the trim product formed from a
-  // 14-bit copy of the nominal step
+  // 14-bit copy of the nominal step. The bandwidth comes straight from a
+  // register of the control unit, so the nominal steps are registered before
+  // the multiply.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      sfo_r  <= '0;
-      trim_r <= '0;
-      step_r <= STEP_Q30[0];
+      sfo_r         <= '0;
+      nominal_q14_r <= STEP_Q14[0];
+      nominal_q30_r <= STEP_Q30[0];
+      trim_r        <= '0;
+      step_r        <= STEP_Q30[0];
     end else begin
       if (i_sfo_update) begin
         sfo_r <= i_sfo_word;
       end
-      trim_r <= SAMPLE_W'(STEP_Q14[i_bandwidth]) * sfo_r;
-      step_r <= STEP_Q30[i_bandwidth] - POS_W'(trim_r >>> TRIM_SHIFT);
+      nominal_q14_r <= STEP_Q14[i_bandwidth];
+      nominal_q30_r <= STEP_Q30[i_bandwidth];
+      trim_r        <= nominal_q14_r * sfo_r;
+      step_r        <= POS_W'(nominal_q30_r) - POS_W'(trim_r >>> TRIM_SHIFT);
     end
   end
 

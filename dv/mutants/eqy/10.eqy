@@ -17,6 +17,10 @@ gold-nomatch pre_valid_r
 gate-nomatch pre_valid_r
 gold-nomatch pre_first_r
 gate-nomatch pre_first_r
+gold-nomatch part_valid_r
+gate-nomatch part_valid_r
+gold-nomatch part_first_r
+gate-nomatch part_first_r
 gold-nomatch product_valid_r
 gate-nomatch product_valid_r
 gold-nomatch product_first_r
