@@ -21,6 +21,14 @@ gold-nomatch acc_re_r
 gate-nomatch acc_re_r
 gold-nomatch acc_im_r
 gate-nomatch acc_im_r
+gold-nomatch round_done_r
+gate-nomatch round_done_r
+gold-nomatch round_power_r
+gate-nomatch round_power_r
+gold-nomatch round_re_r
+gate-nomatch round_re_r
+gold-nomatch round_im_r
+gate-nomatch round_im_r
 
 [collect *]
 join *
