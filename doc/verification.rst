@@ -184,7 +184,8 @@ count of 0.
                                                                                                 wrong bytes of the decoded bits against the
                                                                                                 transmitter
    Outer sync                   Lock at each of the 8 group phases, loss, restart on a break    ``cg_outer_sync`` (group phase of the first
-                                                                                                packet after each sync search), and the
+                                                                                                whole codeword in the decoded bits after each
+                                                                                                restart, where the search begins), and the
                                                                                                 ``sync_loss`` bin of ``cg_lock_event``
    Packet FIFO                  Empty, full, drop of a whole packet, flush during a packet      ``cg_packet_fifo``. Empty is a locked stream
                                                                                                 idle for 64 cycles after a packet, full is 16
@@ -206,7 +207,8 @@ from a fixed list of operators (comparison, logic, arithmetic, shift and
 constant flips, applied right of the assignment). The table
 ``dv/mutants/table.csv`` holds the old text, the new text and the test that
 catches each fault. It was committed before any run, and later draws only
-add rows.
+add rows. Rows 31 and 32 were drawn the same way for the TPS decoder when it
+landed.
 
 ``make mutants`` builds each copy, runs its test and counts a kill only when
 the test fails after the copy has built. A row whose waiver column names an
@@ -219,7 +221,7 @@ rows may be waived with a written reason.
    ==============================  ========
    Outcome                         Rows
    ==============================  ========
-   Killed by a test                15
+   Killed by a test                17
    Proved equivalent               14
    Waived with a reason            1
    Surviving                       0

@@ -70,6 +70,9 @@ module cdm_demod
 
   logic                            carrier_arm;
   logic                            capture_start;
+  // verilator lint_off UNUSEDSIGNAL
+  extent_t                         measured_extent;
+  // verilator lint_on UNUSEDSIGNAL
 
 
   // ---------------------------------------------------------------------------
@@ -93,13 +96,9 @@ module cdm_demod
   ir_req_beat_t                    ir_req;
   desc_t                           ir_req_desc;
   extent_t                         extent;
-
-  // The impulse response waits for tracking and measurement to read it
-  // verilator lint_off UNUSEDSIGNAL
   logic                            ir_valid;
   ir_beat_t                        ir;
   desc_t                           ir_desc;
-  // verilator lint_on UNUSEDSIGNAL
   logic                            eq_valid;
   eq_beat_t                        eq;
   desc_t                           eq_desc;
@@ -113,10 +112,7 @@ module cdm_demod
   tps_beat_t                       tps;
   desc_t                           tps_desc;
 
-  // The frame reference waits for the equalizer's descriptor stamping
-  // verilator lint_off UNUSEDSIGNAL
   frame_ref_t                      frame_ref;
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Acquisition and tracking handover
@@ -276,7 +272,7 @@ module cdm_demod
       .o_nco_update   (nco_update),
       .o_sfo_word     (sfo_word),
       .o_sfo_update   (sfo_update),
-      .o_extent       (extent),
+      .o_extent       (measured_extent),
       .o_status       (trk_status)
   );
 
@@ -301,6 +297,11 @@ module cdm_demod
       .o_ir_desc     (ir_desc),
       .o_status      (fft_status)
   );
+
+  // The estimator takes the measured extent once it moves the centre into
+  // the rotated frame by -W and has its set thresholds. Until then it keeps
+  // its programmed set, and the extent is read from the tracking status.
+  assign extent = '0;
 
   cdm_chest u_chest (
       .i_clk         (i_clk),
@@ -331,8 +332,6 @@ module cdm_demod
       .o_status      (chest_status)
   );
 
-  // The impulse response and the frame reference stay idle until the FFT
-  // and the TPS decoder drive them.
   cdm_eqm u_eqm (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -340,10 +339,10 @@ module cdm_demod
       .i_est_valid            (est_valid),
       .i_est                  (est),
       .i_est_desc             (est_desc),
-      .i_ir_valid             (1'b0),
-      .i_ir                   ('0),
-      .i_ir_desc              ('0),
-      .i_frame_ref            ('0),
+      .i_ir_valid             (ir_valid),
+      .i_ir                   (ir),
+      .i_ir_desc              (ir_desc),
+      .i_frame_ref            (frame_ref),
       .i_mer_avg_log2         (cfg.mer_avg_log2),
       .i_mer_carrier_log2     (cfg.mer_carrier_log2),
       .i_mer_corr_qpsk        (cfg.mer_corr_qpsk),
