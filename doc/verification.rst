@@ -250,8 +250,16 @@ shared, so no run time here is a CI figure.
    Residual carrier offset while locked through a      0.0085 spacing     Not given     top_2k_drift
    drift of 0.0025 spacing a symbol, lock held 60
    symbols
+   MER readout minus the equalizer monitor, 2K         0.00, 0.00, 0.00,  ±0.3 dB       top_2k_mer
+   64-QAM 2/3 at 40, 35, 30, 25 and 20 dB C/N          +0.05, +0.84 dB
+   (monitor 37.77, 32.72, 28.17, 23.02, 18.22 dB)
    MER readout against the equalizer monitor, 2K       28.24 against      ±0.3 dB       top_2k_mer_16qam
    16-QAM at 30 dB C/N                                 28.24 dB
+   MER readout against the equalizer monitor, 2K       23.27 against      ±0.3 dB       top_2k_mer_qpsk
+   QPSK at 25 dB C/N                                   23.27 dB
+   Relock after 34 symbols lost without a flush, 2K    Lost at 74.2,      Relock, no    top_2k_fade
+   64-QAM 2/3 (S1)                                     locked at 115.5,   restart
+                                                       no restart
    Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      −15.6 dB           45 dB         top_2k_64qam_echo
    samples (33.6 dB before the loops were merged; the
    reference model gives 46.2 dB on the same capture)
