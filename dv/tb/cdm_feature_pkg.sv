@@ -361,6 +361,7 @@ package cdm_feature_pkg;
     bit          lock_must_hold = 1'b1;
     bit          clean = 1'b1;
     bit          check_residual = 1'b0;
+    bit          check_window = 1'b0;
     int unsigned min_packets = 24;
   
     function new(string name);
@@ -379,6 +380,8 @@ package cdm_feature_pkg;
       bit                  lock;
       logic         [31:0] ber_errors;
       logic         [31:0] ber_bits;
+      logic         [31:0] window_early;
+      logic         [31:0] window_late;
   
       env = new_env();
       env.config_h.mode = mode;
@@ -421,10 +424,22 @@ package cdm_feature_pkg;
       end
       env.wait_lock(lock_symbols, locked);
   
-      // Lock must hold over the stated number of symbols
+      // Lock must hold over the stated number of symbols, and with
+      // check_window the window shift must not move over its second half
       if (locked) begin
         hold_end = env.symbols_now() + hold_symbols;
-        wait_unlock(env, hold_end, unlocked, lost_at);
+        wait_unlock(env, hold_end - hold_symbols / 2, unlocked, lost_at);
+        env.firmware.read_register(LOOP_STATUS, window_early);
+        if (!unlocked) wait_unlock(env, hold_end, unlocked, lost_at);
+        env.firmware.read_register(LOOP_STATUS, window_late);
+        if (check_window) begin
+          $display("METRIC %s win_shift %0d then %0d", name,
+                   window_early[LOOP_STATUS_WIN_SHIFT_SHIFT+:13],
+                   window_late[LOOP_STATUS_WIN_SHIFT_SHIFT+:13]);
+          if (window_early[LOOP_STATUS_WIN_SHIFT_SHIFT+:13] !=
+              window_late[LOOP_STATUS_WIN_SHIFT_SHIFT+:13])
+            env.fail("the window moved after it had settled");
+        end
         if (unlocked && lock_must_hold) env.fail($sformatf("lock lost at symbol %.1f", lost_at));
         if (unlocked) begin
           env.scoreboard.allow_gap();

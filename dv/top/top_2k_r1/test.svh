@@ -8,7 +8,8 @@ class top_2k_r1 extends cdm_channel_test;
     main_gain = 0.0;
     echo_delays = '{40, 501};
     echo_amplitudes = '{1.0, 1.0};
-    hold_symbols = 40;
+    hold_symbols = 60;
+    check_window = 1'b1;
     watchdog_cycles = 64'd24_000_000;
   endfunction
 endclass
