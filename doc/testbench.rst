@@ -397,8 +397,9 @@ seen.
    top_8k_ppm_p100 (R)      8K guard 1/32, +100 ppm                                  Lock within 80 symbols and held for 30
    top_8k_ppm_m100 (R)      8K guard 1/32, −100 ppm                                  As above
    top_2k_echo_guard        0 dB echo at 512 samples, the guard length               Lock held for 30 symbols
-   top_2k_r1                Paths of equal power at 40 and 501 samples, no path at   Lock held for 40 symbols
-                            0
+   top_2k_r1                Paths of equal power at 40 and 501 samples, no path at   Lock held for 60 symbols,
+                            0                                                        LOOP_STATUS.win_shift unchanged over
+                                                                                     the last 30
    top_2k_rayleigh_100      16-QAM, Rayleigh paths at 0 and 250 samples, 100 Hz      Lock held for 40 symbols, unflagged
                             Doppler each, 30 dB C/N                                  packets correct
    top_2k_rayleigh_nyquist  As above at 446 Hz, 1/(2·Ds·Ts)                          Unflagged packets correct, lock and
