@@ -265,6 +265,9 @@ shared, so no run time here is a CI figure.
    reference model gives 46.2 dB on the same capture)
    Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.8 dB            45 dB         top_8k_64qam_echo
    samples, before the loops were merged
+   TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3    None (R13)    top_2k_tps_acq
+   constellation and rate programmed from TPS, first   symbols after
+   correct packet                                      reset
    Capture of kinds 0 and 1 against the boundary       Word for word      Equal         top_2k_capture
    streams
    Reference model on the top_2k_acq_m75 capture,      38 packets, none   Every packet  top_2k_acq_m75
