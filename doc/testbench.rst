@@ -349,7 +349,7 @@ work. Each also checks every packet as above.
    top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns, 60 packets
                                                                                    after it, no wrong unflagged packet
    top_2k_signal_loss    2K QPSK, 20 dB C/N, signal off for 60 symbols, every      Lock falls, lock_lost and o_irq
-                         timeout 10                                                rise, at least one restart, relock
+                         timeout 40                                                rise, at least one restart, relock
                                                                                    and 24 packets after the return
    top_2k_tps_acq        2K 16-QAM 3/4 guard 1/8. Firmware starts with QPSK 1/2,   The first TPS frame with good parity
                          all bit permutations loaded, frame_confirm 1, TO_SYNC     gives the sent constellation and

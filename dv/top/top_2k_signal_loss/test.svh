@@ -8,7 +8,7 @@ class top_2k_signal_loss extends cdm_top_test;
   localparam int unsigned MIN_PACKETS = 24;
   localparam int unsigned LOSS_START = 60;
   localparam int unsigned LOSS_SYMBOLS = 60;
-  localparam int unsigned TIMEOUT = 10;
+  localparam int unsigned TIMEOUT = 40;
   localparam real CN_DB = 20.0;
 
   function new();
@@ -30,7 +30,8 @@ class top_2k_signal_loss extends cdm_top_test;
     env.source.channel.add_fade(LOSS_START, LOSS_SYMBOLS);
     env.source.channel.add_noise(CN_DB, env.seed * 7 + 3);
 
-    // Short timeouts, so that noise alone restarts acquisition several times
+    // Timeouts above the 13 symbols of the cyclic-prefix search, short enough
+    // that noise alone restarts acquisition during the loss
     env.firmware.add_write(TO_AGC, TIMEOUT);
     env.firmware.add_write(TO_CP, TIMEOUT);
     env.firmware.add_write(TO_INT, TIMEOUT);
