@@ -255,8 +255,8 @@ shared, so no run time here is a CI figure.
    (monitor 37.77, 32.72, 28.17, 23.02, 18.22 dB)
    MER readout against the equalizer monitor, 2K       28.24 against      ±0.3 dB       top_2k_mer_16qam
    16-QAM at 30 dB C/N                                 28.24 dB
-   MER readout against the equalizer monitor, 2K       23.27 against      ±0.3 dB       top_2k_mer_qpsk
-   QPSK at 25 dB C/N                                   23.27 dB
+   MER readout against the equalizer monitor, 2K       23.28 against      ±0.3 dB       top_2k_mer_qpsk
+   QPSK at 25 dB C/N                                   23.28 dB
    Relock after 34 symbols lost without a flush, 2K    Lost at 74.2,      Relock, no    top_2k_fade
    64-QAM 2/3 (S1)                                     locked at 115.5,   restart
                                                        no restart
@@ -268,6 +268,14 @@ shared, so no run time here is a CI figure.
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3    None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
+   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock held, 63      Lock held     top_2k_rayleigh_100
+   2K 16-QAM 1/2 at 30 dB C/N                          packets, none
+                                                       flagged
+   Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61      Reported      top_2k_phase_noise
+   30 dB C/N                                           packets, none
+                                                       flagged
+   Window shift with paths at 40 and 501 samples (R1)  2016, unchanged    Unchanged     top_2k_r1
+                                                       over 30 symbols
    Capture of kinds 0 and 1 against the boundary       Word for word      Equal         top_2k_capture
    streams
    Reference model on the top_2k_acq_m75 capture,      38 packets, none   Every packet  top_2k_acq_m75
