@@ -37,7 +37,7 @@ The sub-modules are listed below.
    ``cdm_eqm_carrier``     Per-carrier MER memory and its bank
    ``cdm_eqm_capture``     Capture buffer and its bank
    ``cdm_eqm_db``          Ratio of two sums in 1/256 dB
-   ``cdm_eqm_log``         Base-2 logarithm, shared by both inputs of the ratio
+   ``cdm_eqm_log``         Base-2 logarithm, one for each sum of the ratio
    ======================  ==========================================================
 
 2. Ports
