@@ -407,7 +407,8 @@ module cdm_eqm_mer
   logic        [         33:0] noise_rounded_r;
   logic        [          5:0] noise_drop_r;
   logic        [          4:0] noise_raise_r;
-  logic        [          1:0] noise_scale_r;
+  logic        [         33:0] noise_half_r;
+  logic        [          2:0] noise_scale_r;
   // verilator lint_off UNUSEDSIGNAL
   logic        [         63:0] noise_wide;
   // verilator lint_on UNUSEDSIGNAL
@@ -462,10 +463,11 @@ module cdm_eqm_mer
     end else begin
       noise_raise_r <= 5'(-noise_right_r);
     end
-    noise_rounded_r <= 34'(noise_product_r);
+    noise_half_r <= '0;
     if (noise_right_r > 8'sd0 && noise_right_r <= 8'sd33) begin
-      noise_rounded_r <= 34'(noise_product_r) + (34'(1) << (noise_right_r - 8'sd1));
+      noise_half_r <= 34'(1) << (noise_right_r - 8'sd1);
     end
+    noise_rounded_r <= 34'(noise_product_r) + noise_half_r;
   end
 
   assign noise_wide = (64'(noise_rounded_r) >> noise_drop_r) << noise_raise_r;
@@ -475,8 +477,8 @@ module cdm_eqm_mer
       noise_scale_r <= '0;
       o_noise_var   <= '0;
     end else begin
-      noise_scale_r <= {noise_scale_r[0], recip_valid};
-      if (noise_scale_r[1]) begin
+      noise_scale_r <= {noise_scale_r[1:0], recip_valid};
+      if (noise_scale_r[2]) begin
         o_noise_var <= (noise_wide[63:32] != '0) ? 32'hFFFF_FFFF : noise_wide[31:0];
       end
     end
