@@ -339,7 +339,9 @@ that a flush interrupts must be started again.
 Writing 1 to ``MEAS_CMD.capture_start`` (``i_capture_start``) takes the kind,
 stride and start and arms the capture. The command is ignored while
 ``capture_busy`` is high. The capture records the next whole symbol or
-profile of the selected source.
+profile of the selected source. It stays armed until that source delivers
+the first beat of a symbol or profile, which for the impulse response comes
+every second symbol, and only a flush ends it earlier.
 
 .. table:: Capture kinds
 
