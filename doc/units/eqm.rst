@@ -269,6 +269,14 @@ bias at 20 dB C/N and needs a more negative 64-QAM value. The bias also grows
 in a frequency-selective channel, because carriers in a fade decide at a lower
 local MER (section 8).
 
+The whole receiver does not meet the 0.3 dB target for 64-QAM with a constant
+correction. ``make test TESTS=top_2k_mer`` (2K 64-QAM, corrections 0) read
+``MER_AVERAGE`` 0.00 dB from the model at 40 to 30 dB C/N, 0.05 dB high at 25 dB
+and 0.84 dB high at 20 dB, where the MER after the channel estimate is 18.2 dB.
+The best constant for that spread is −108 (−0.42 dB), which leaves ±0.42 dB.
+Meeting 0.3 dB needs a correction that follows the raw MER (about zero from
+25 dB up), which the registers of this release do not provide.
+
 6.5 Per-carrier MER
 -------------------
 
@@ -356,7 +364,8 @@ every second symbol, and only a flush ends it earlier.
 Values are written from word 0 upwards and stop when the buffer is full.
 Once the symbol or profile has ended, the words after the last value are
 written with 0, then ``capture_busy`` falls and ``capture_pulse`` is high for
-one clock. The fill takes at most 4,096 clocks. Impulse-response taps keep the
+one clock. The fill takes at most 4,096 clocks plus one for every bus read of
+the buffer during the fill, because bus reads go first. Impulse-response taps keep the
 fixed scale of the FFT datasheet, z and H keep ``CELL_UNIT``.
 
 7. Resources
