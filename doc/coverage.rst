@@ -218,8 +218,9 @@ marked (R) are arms that end in ``return``, which Verilator can't count
    acq    cdm_acq_hyp.sv 356-357 (R),           Clamps of the metric and of the magnitude input, never
           cdm_acq_int.sv 320-321 (R)            reached by the counts of section 4.1
    acq    cdm_acq_corr.sv 51-52 (R)             Input clamps, reached by the counts of section 4.1
-   trk    cdm_trk_rot.sv 63 (R), 329-330 (R)    The 8K ramp (no test tracks in 8K) and output saturation,
-                                                never reached by the counts of section 4.1
+   trk    cdm_trk_rot.sv 73 (R), 339-340 (R)    The 8K ramp, which ``trk_loops_8k`` takes in a return arm,
+                                                and output saturation, never reached by the counts of
+                                                section 4.1
    outer  cdm_outer_rs_chien.sv 209-210, 254    More roots than root slots, default of the search state
    outer  cdm_outer.sv 233-234                  Drop counter (no test drops a packet through ``cdm_outer``)
    outer  cdm_outer_rs_kes.sv 137,              Default of the key-equation case, the ``i_first`` arm of the
@@ -243,8 +244,8 @@ points missed, 36 are arms that end in ``return``. Where the arm is a plain
 ``if`` without an else, the count of the enclosing block minus that of the
 else arm gives the real count. By that rule the clamps of
 ``cdm_acq_corr.sv`` were taken 27 and 10 times, while those of
-``cdm_acq_hyp.sv``, ``cdm_acq_int.sv`` and ``cdm_trk_rot.sv`` and the 8K ramp
-were not taken. They are left in the figures rather than waived, because a
+``cdm_acq_hyp.sv``, ``cdm_acq_int.sv`` and ``cdm_trk_rot.sv`` were not
+taken. They are left in the figures rather than waived, because a
 waiver would also hide the arms that no test reaches.
 
 5. Cover Points
