@@ -31,8 +31,11 @@ The parts are listed below.
                                                          inverse FFT and guard interval
    cdm_tx_pkg.sv             ``cdm_tables``              Table sets from ``dv/tests/cases`` and their rule
                                                          checks
+   cdm_tx_pkg.sv             ``cdm_tps_layout``          TPS fields and parity generator from
+                                                         ``tps_layout.txt``
    cdm_chan_pkg.sv           ``cdm_channel``             Stages on complex baseband: static echoes, carrier
-                                                         offset, AWGN
+                                                         offset, drift, Rayleigh paths, phase noise, fade,
+                                                         AWGN
    cdm_chan_pkg.sv           ``cdm_if_converter``        Resampling to the ADC rate and mixing to a quarter of
                                                          it, with an optional sampling offset
    cdm_chan_pkg.sv           ``cdm_adc``                 Tuner gain from ``o_agc_gain``, DC offset, rounding
@@ -41,13 +44,26 @@ The parts are listed below.
    cdm_fw_pkg.sv             ``cdm_apb_driver``          APB4 reads and writes with PSTRB, PSLVERR and wait
                                                          checks
    cdm_fw_pkg.sv             ``cdm_firmware``            Table loading, register programming, lock polling
+   cdm_fw_pkg.sv             ``cdm_tps_reader``          TPS frames read over APB, parity check, comparison
+                                                         with the frames sent
    cdm_ts_pkg.sv             ``cdm_ts_sink``             AXI4-Stream sink with backpressure and protocol checks
    cdm_ts_pkg.sv             ``cdm_scoreboard``          Packet order and content against the transmitter
    cdm_mon_pkg.sv            ``cdm_soft_checker``        Soft metrics against the recursion on the equalized
                                                          cell
+   cdm_mon_pkg.sv            ``cdm_mer_monitor``         MER of each equalized symbol against the transmitted
+                                                         cells
+   cdm_mon_pkg.sv            ``cdm_capture_monitor``     The last eight symbols of each capture kind at the
+                                                         unit boundary
+   cdm_feature_pkg.sv        ``cdm_mer_check``           MER_AVERAGE against the monitor, C/N steps, lock
+                                                         loss and return helpers
+   cdm_feature_pkg.sv        ``cdm_residual_monitor``    NCO_WORD and SFO_WORD against the channel's offsets
+   cdm_feature_pkg.sv        ``cdm_channel_test``        Parametrized tracking and acquisition test
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
    cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
+   cdm_tb_meas_mon.sv        ``cdm_tb_meas_mon``         Feeds the estimated, equalized and impulse-response
+                                                         streams to the MER and capture monitors, and writes
+                                                         the decoded bits out when a test asks
    ========================  ==========================  ====================================================
 
 2. Stimulus
@@ -63,9 +79,33 @@ X^31 + X^28 + 1 sequence that runs across packets, taken MSB first and seeded
 with the payload seed. Packet 0 opens an energy-dispersal group. The first
 2244 bytes out of the Forney interleaver, which hold its zero fill, are never
 sent, so transmission starts with byte 2244 of the interleaved stream and
-symbol 0 of a frame. The TPS bits follow the reference model's layout (sync
-word, inverted on odd frames, length 23, frame number, constellation, rate,
-guard, mode and a BCH parity).
+symbol 0 of a frame.
+
+The TPS bits follow the team's own layout in ``dv/tests/cases/tps_layout.txt``,
+which ``gen_tps_layout.py`` writes and which the reference model reads too.
+It is not the standard's layout. The fields are listed below, with codes as in
+``TX_CFG``.
+
+.. table:: TPS layout
+
+   ==============  ==========  ==========================================================
+   Field           Bits        Content
+   ==============  ==========  ==========================================================
+   sync            s1 to s16   ``TPS_SYNC`` on even frame numbers, its inverse on odd ones
+   mode            s17         0 2K, 1 8K
+   guard           s18, s19    Guard code
+   constellation   s20, s21    Constellation code
+   rate            s22 to s24  Code rate code
+   length          s25 to s30  32
+   frame_number    s31, s32    Frame number modulo 4, so ``TPS_CFG.frame_num_pos`` is 31
+   cell_id         s33 to s48  0x5A3C
+   parity          s54 to s67  Remainder of s1 to s53 by the generator 0x547D
+   ==============  ==========  ==========================================================
+
+The generator is the product of the minimal polynomials of α and α^3 for the
+primitive polynomial x^7 + x + 1, a shortened two-error-correcting BCH code.
+The frame number of transmitted frame f is f plus ``tps_first_frame``, which a
+test sets so that a superframe boundary falls early in the run.
 
 Baseband samples have unit power per cell on each FFT bin. Carrier k sits at
 bin (k − (K − 1)/2) modulo Nu.
@@ -85,7 +125,19 @@ before the first sample. The stages and settings are listed below.
    Echo                   Delay in baseband samples, amplitude and phase, beside a unit
                           main path
    Carrier offset         Offset in carrier spacings
-   AWGN                   C/N in dB against the mean cell power on each FFT bin
+   Drift                  Carrier offset at the start and its change per symbol, start
+                          phase from its own seed
+   Rayleigh path          Delay, mean power and maximum Doppler frequency of each path, a
+                          sum of 16 sinusoids from the stage's own seed, no fixed main
+                          path
+   Phase noise            Wiener phase of a given linewidth in Hz, own seed
+   Echo main gain         The gain of the main path of the static echo stage, 0 for a
+                          channel of echoes alone
+   Start phase            Baseband samples of the transmission skipped before the first
+                          one sent
+   Fade                   Signal set to 0 over whole symbols, stages after it still run
+   AWGN                   C/N in dB against the mean cell power on each FFT bin, can be
+                          changed in mid-run with the noise sequence kept
    Sampling offset        ADC clock error in ppm, applied in the IF converter
    ADC RMS                400 codes at gain word 0x800 (the reference model's level)
    Tuner gain             (o_agc_gain − 0x800) / 16 dB, applied to the IF
@@ -126,9 +178,24 @@ After ``i_rst_n`` the firmware reads ``ID``, loads the position lists of both
 modes, the bit permutation of the programmed constellation, H(q) of the
 programmed mode and the interpolator sets, and reads every entry back. It then
 writes ``TX_CFG`` one byte lane at a time, writes ``CHEST_CFG``, ``ED_SEED``
-and ``TPS_SYNC``, and sets ``CTRL.acq_enable``. Illegal values (constellation
-3, energy-dispersal seed 0), an unassigned register offset and a write to the
-read-only capture buffer must answer PSLVERR and leave the registers unchanged. After a
+and ``TPS_SYNC``, then the writes that the test adds (``TPS_CFG``,
+``MER_CFG``, timeouts), and sets ``CTRL.acq_enable``. Illegal values
+(constellation 3, energy-dispersal seed 0), an unassigned register offset
+(0x02C), a write to the capture buffer and a read past its end must answer
+PSLVERR and leave the registers unchanged. Two options change the set-up.
+With ``tps_driven`` the firmware writes QPSK 1/2, loads all three bit
+permutations and later takes the constellation and rate from the first TPS
+frame with good parity. With ``auto_mode`` it sets ``TX_CFG.auto_mode``,
+writes the wrong mode and guard beside it and loads both H(q) tables.
+
+The TPS reader runs beside the other firmware threads, which share the APB
+driver through a semaphore. Twice a symbol it reads ``TPS_FRAMES``. When the
+count moves it reads ``TPS_STATUS`` and ``TPS_BITS0`` to ``TPS_BITS2`` (again
+if the count moved during the reads), divides s1 to s67 by the generator,
+finds the whole frame sent last with the same frame number, and compares all
+67 bits. It also checks ``IRQ_RAW.tps_frame`` and clears it, ``frame_sync``
+and ``superframe_sync``, and records when ``CHEST_STATUS.est_valid`` and
+``TPS_STATUS.frame_sync`` were first seen. After a
 hard reset only the position lists and registers are loaded again, and the
 bank tables are expected to hold their contents.
 
@@ -168,6 +235,15 @@ when all counts are zero.
    Lock interrupt                  After each lock IRQ_STATUS.lock_gained is set and o_irq is high,
                                    and o_irq is low in the cycle after IRQ_STATUS is cleared
    Status registers                SDM_ERASED and DROP_COUNT 0, UNCORRECTABLE 0 on clean channels
+   TPS frames                      Parity of every latched frame, all 67 bits equal to the frame sent
+                                   with its number, frames consecutive, frame number field equal to
+                                   ``TPS_STATUS.frame_number``, tps_frame raised
+   Equalizer MER                   Each equalized symbol with est_valid is matched to the transmitted
+                                   symbol of its pilot phase with the least error among the last 24
+                                   sent, and its MER is Σ w\|d\|² / Σ w\|z/4096 − d\|² with w = CSI²,
+                                   which follows \|H\|² as in the reference model. The unweighted
+                                   figure is reported too. Tests compare it with a floor or with
+                                   ``MER_AVERAGE`` over the same number of symbols
    Packet drops                    Where a test lets the FIFO overflow, the packets missing from the
                                    stream equal DROP_COUNT, at least 16 packets leave the FIFO after
                                    each stall before the first gap, and fifo_drop is raised
@@ -178,6 +254,10 @@ A continual pilot on the scattered-pilot grid may be tagged as either pilot
 type. The soft-metric checker aligns the pair stream to the equalized symbols
 on the first 64 pairs after each restart, so symbols that the demapper never
 passes on (before its first full symbol) are skipped and counted, not failed.
+It aligns only on a symbol whose cells are not all zero, because the symbols
+before a valid estimate give one and the same pattern, and it expects a whole
+erased readout when the next symbol repeats the parity or changes the mode,
+as the demapper's readout rules give.
 
 When a test stops early it reports the beats and symbols seen on each
 boundary stream, the first silent one, and the status registers.
@@ -233,6 +313,99 @@ none flagged, and the checks of section 4.
    top_random            Mode, guard, constellation, rate and bandwidth drawn      As for the fixed test of the drawn
                          from the seed, on the seeds of ``seeds.txt`` (1 to 4)     mode
    ====================  ========================================================  =====================================
+
+The feature tests below were added with the TPS, measurement and relock
+work. Each also checks every packet as above.
+
+.. table:: Feature tests
+
+   ====================  ========================================================  =====================================
+   Test                  Stimulus                                                  Passes when
+   ====================  ========================================================  =====================================
+   top_2k_tps            2K QPSK 1/2, frame numbers from 1                         Three frames or more across a
+                                                                                   superframe boundary, no wrong bit,
+                                                                                   frame sync within 136 symbols of
+                                                                                   est_valid
+   top_8k_tps            8K guard 1/32, frame_confirm 1, frame numbers from 2      As above with two frames
+   top_2k_mer            2K 64-QAM 2/3, AWGN 40, 35, 30, 25 and 20 dB in one run   MER_AVERAGE within 0.3 dB of the
+                                                                                   equalizer monitor at each step
+   top_8k_mer            8K 64-QAM 2/3 guard 1/32, the same five steps             As above
+   top_2k_mer_qpsk,      2K QPSK 1/2 at 25 dB and 16-QAM 1/2 at 30 dB              As above
+   top_2k_mer_16qam
+   top_2k_stats          2K 16-QAM 1/2 at 10.5 dB, STAT_CFG 16 symbols, four       STAT_BER_ERRORS and STAT_BER_BITS
+                         windows, decoded bits written out                         equal the hard-decision errors of
+                                                                                   some run of 16 equalized symbols.
+                                                                                   check.py: the RS counts equal those
+                                                                                   of some run of STAT_PACKETS packets
+                                                                                   that the bit-true outer decoder and
+                                                                                   reedsolo give on the decoded bits
+   top_2k_64qam_echo     2K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 461      Equalizer MER of 16 symbols after
+                         samples                                                   lock at least 45 dB, readout within
+                                                                                   0.3 dB of it
+   top_8k_64qam_echo     8K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 1843     As above
+                         samples
+   top_8k_tps_echo       The channel above, frame_confirm 1, frame numbers from 3  One TPS frame latched with no wrong
+                                                                                   bit
+   top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns, 60 packets
+                                                                                   after it, no wrong unflagged packet
+   top_2k_signal_loss    2K QPSK, 20 dB C/N, signal off for 60 symbols, every      Lock falls, lock_lost and o_irq
+                         timeout 10                                                rise, at least one restart, relock
+                                                                                   and 24 packets after the return
+   top_2k_tps_acq        2K 16-QAM 3/4 guard 1/8. Firmware starts with QPSK 1/2,   The first TPS frame with good parity
+                         all bit permutations loaded, frame_confirm 1, TO_SYNC     gives the sent constellation and
+                         400                                                       rate, 24 packets follow. The symbol
+                                                                                   of the first packet is reported
+   top_5mhz_carrier_mer  2K QPSK at 5 MHz, 25 dB C/N, ADC DC offset of 40 codes,   Continual-pilot and TPS carriers read
+                         per-carrier MER over 64 symbols                           not measured and no other carrier
+                                                                                   does, scattered-pilot carriers within
+                                                                                   0.3 dB of the others on average,
+                                                                                   carrier 1671 within 2 dB of its ten
+                                                                                   neighbours each side
+   top_2k_capture        2K QPSK, 30 dB C/N. Captures of kind 0, 1 (twice, the     Each buffer equals a symbol that the
+                         second from carrier 100 with stride 3) and 2              boundary monitor kept, capture_done
+                                                                                   raised
+   top_2k_retune         2K QPSK 1/2 guard 1/4, then 8K 16-QAM 3/4 guard 1/8 from  The packet on the stream completes,
+                         a packet on the stream on, with new tables, TX_CFG and    lock within 80 symbols, 24 packets of
+                         CTRL.retune                                               the new multiplex
+   top_2k_auto_mode      auto_mode 1 with wrong mode and guard in TX_CFG, then     Lock on both, 24 packets of the new
+                         8K guard 1/16 with no register write                      multiplex
+   ====================  ========================================================  =====================================
+
+The tracking and acquisition tests share one class, ``cdm_channel_test`` of
+``cdm_feature_pkg``, whose fields set the channel and the limits. Each
+reports the lock symbol, the symbol at which lock was lost if it was, the
+pre-Viterbi error count, and the flagged and delivered packets. The tests
+marked with R below also read ``NCO_WORD`` and ``SFO_WORD`` once a symbol
+and report the largest residual offsets while locked. The specification gives
+no threshold for them yet, so those tests fail with that reason once lock is
+seen.
+
+.. table:: Tracking and acquisition tests
+
+   =======================  =======================================================  =====================================
+   Test                     Stimulus                                                 Passes when
+   =======================  =======================================================  =====================================
+   top_2k_acq_p84 (R)       Guard 1/4, +8.4 spacings, +50 ppm, auto_mode             First correct packet within 140
+                                                                                     symbols of reset, lock held for 10
+   top_2k_acq_m84 (R)       Guard 1/32, −8.4 spacings, −50 ppm, start 777 samples    As above
+                            into the stream
+   top_2k_acq_p05 (R)       Guard 1/4, +0.5 spacing, −50 ppm, start 1,900 samples    As above
+                            in
+   top_2k_acq_m75 (R)       Guard 1/32, −7.5 spacings, +50 ppm, start 1,234 samples  As above
+                            in
+   top_2k_drift (R)         +0.1 spacing rising by 0.0025 a symbol                   Lock held for 60 symbols
+   top_8k_ppm_p100 (R)      8K guard 1/32, +100 ppm                                  Lock within 80 symbols and held for 30
+   top_8k_ppm_m100 (R)      8K guard 1/32, −100 ppm                                  As above
+   top_2k_echo_guard        0 dB echo at 512 samples, the guard length               Lock held for 30 symbols
+   top_2k_r1                Paths of equal power at 40 and 501 samples, no path at   Lock held for 40 symbols
+                            0
+   top_2k_rayleigh_100      16-QAM, Rayleigh paths at 0 and 250 samples, 100 Hz      Lock held for 40 symbols, unflagged
+                            Doppler each, 30 dB C/N                                  packets correct
+   top_2k_rayleigh_nyquist  As above at 446 Hz, 1/(2·Ds·Ts)                          Unflagged packets correct, lock and
+                                                                                     flagged packets reported
+   top_2k_phase_noise       16-QAM, Wiener phase noise of 20 Hz linewidth, 30 dB     As above
+                            C/N
+   =======================  =======================================================  =====================================
 
 The DUT tests also run the reference receiver on their capture (``check.py``)
 to show that the stimulus itself was clean.
@@ -324,10 +497,15 @@ free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
 7. Limitations
 ==============
 
-Rayleigh echoes, Doppler and phase noise are not modelled yet. They will be
-added as channel stages beside the present ones. The sampling offset is
-modelled but no test uses it. The lock invariant (no lock while the residual
-offset exceeds its threshold) is not checked, because the tracking loops and
-their thresholds are not part of this release. The lock state is seen only
-through ``LOCK_STATE`` reads every quarter symbol, so a state held for less
-than that can pass unseen by the lock-state cover point.
+The reference model decodes a capture as one block. Its tracking loops run
+when the sidecar sets ``track`` (a sampling offset or a drift), so the
+acquisition, drift and 8K sampling-offset tests have a ``check.py``, but the
+tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
+multiplex have none. The lock invariant is read only in the tests marked R,
+not in every test, and cannot be decided until the specification gives the
+residual thresholds. The pre-Viterbi counts of ``top_2k_stats`` come from the
+testbench's hard decisions on the block's own equalized cells, not from the
+reference receiver's equalizer, which would decide differently on noisy
+cells. The lock state is seen only through ``LOCK_STATE`` reads every quarter
+symbol, so a state held for less than that can pass unseen by the lock-state
+cover point.

@@ -83,6 +83,7 @@ package cdm_mon_pkg;
   // ===========================================================================
   typedef struct packed {
     logic       symbol_start;
+    logic       blank;           // symbol of all-zero cells, no place to align on
     logic       erase_x;
     logic       erase_y;
     logic [7:0] soft_x;
@@ -100,6 +101,8 @@ package cdm_mon_pkg;
     local desc_t          desc;
     local bit             collecting;
     local expected_pair_t expected        [$];
+    local desc_t          last_desc;
+    local int unsigned    last_pairs      = 0;
     local pair_beat_t     waiting         [$];
     local int unsigned    pairs_skipped        = 0;
     local bit             aligned;
@@ -107,6 +110,7 @@ package cdm_mon_pkg;
     int unsigned          symbols_built;
     int unsigned          symbols_erased;
     int unsigned          symbols_skipped;
+    int unsigned          readouts_erased = 0;
     longint               pairs_checked;
     int unsigned          mismatches;
     int unsigned          unmatched;
@@ -136,6 +140,7 @@ package cdm_mon_pkg;
       z_im.delete();
       csi.delete();
       expected.delete();
+      last_pairs = 0;
       waiting.delete();
       collecting = 1'b0;
       aligned = 1'b0;
@@ -144,18 +149,40 @@ package cdm_mon_pkg;
     // -------------------------------------------------------------------------
     // Equalized cells
     // -------------------------------------------------------------------------
+    // With +soft_dump every equalized symbol and every pair goes to
+    // soft_dump.txt in the output folder, for a check outside the simulator
+    local int dump = 0;
+    local bit dump_checked = 1'b0;
+
+    local function void open_dump();
+      string outdir;
+      dump_checked = 1'b1;
+      if (!$test$plusargs("soft_dump")) return;
+      if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+      dump = $fopen({outdir, "/soft_dump.txt"}, "w");
+    endfunction
+
     function void eq_beat(eq_beat_t beat, desc_t beat_desc);
+      if (!dump_checked) open_dump();
+      if (beat.first) erase_last_readout(beat_desc);
       if (beat.first) begin
         z_re.delete();
         z_im.delete();
         csi.delete();
         desc = beat_desc;
         collecting = 1'b1;
+        if (dump != 0) begin
+          $fwrite(dump, "S %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", desc.seq, desc.sym_idx,
+                  desc.constellation, desc.rate, desc.pilot_phase_ok, desc.est_valid,
+                  desc.frame_sync, desc.seq_break, desc.mode);
+          $fflush(dump);
+        end
       end
       if (!collecting) return;
       z_re.push_back(beat.z.re);
       z_im.push_back(beat.z.im);
       csi.push_back(32'(beat.csi));
+      if (dump != 0) $fwrite(dump, "C %0d %0d %0d\n", beat.z.re, beat.z.im, beat.csi);
       if (beat.last) begin
         build_symbol();
         collecting = 1'b0;
@@ -199,13 +226,16 @@ package cdm_mon_pkg;
       int unsigned    position;
       int unsigned    steps;
       expected_pair_t pair;
+      bit             blank = 1'b1;
 
       if (z_re.size() != nmax) begin
         symbols_erased++;
+        last_pairs = 0;
         return;
       end
       tables.hq(desc.mode, hq_table);
       tables.perm(desc.constellation, perm_table);
+      foreach (z_re[q]) if (z_re[q] != 0 || z_im[q] != 0) blank = 1'b0;
 
       metrics = new[nmax * width];
       for (int unsigned q = 0; q < nmax; q++) begin
@@ -232,6 +262,7 @@ package cdm_mon_pkg;
       for (int unsigned step = 0; step < steps; step++) begin
         pair = '0;
         pair.symbol_start = (step == 0);
+        pair.blank = blank;
         if (puncture_x(desc.rate, step % period)) begin
           pair.soft_x = 8'(coded[position]);
           position++;
@@ -246,8 +277,33 @@ package cdm_mon_pkg;
         end
         expected.push_back(pair);
       end
+      last_desc = desc;
+      last_pairs = steps;
       symbols_built++;
       if (aligned == 1'b0 && waiting.size() >= ALIGN_PAIRS) align();
+    endfunction
+
+    // A stored symbol is read out while the next one arrives, and its whole
+    // readout is erased unless the next symbol has the other parity and the
+    // same mode (demapper datasheet, readout rules). Its pairs still waiting
+    // in the queue are turned into erasures, which cannot place the stream.
+    local function void erase_last_readout(desc_t next);
+      int unsigned first;
+      if (last_pairs == 0) return;
+      if (next.sym_idx[0] != last_desc.sym_idx[0] && next.mode == last_desc.mode) begin
+        last_pairs = 0;
+        return;
+      end
+      first = (expected.size() > last_pairs) ? expected.size() - last_pairs : 0;
+      for (int unsigned i = first; i < expected.size(); i++) begin
+        expected[i].blank = 1'b1;
+        expected[i].erase_x = 1'b1;
+        expected[i].erase_y = 1'b1;
+        expected[i].soft_x = '0;
+        expected[i].soft_y = '0;
+      end
+      readouts_erased++;
+      last_pairs = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -283,7 +339,9 @@ package cdm_mon_pkg;
         return;
       end
       while (start + ALIGN_PAIRS <= expected.size()) begin
-        if (expected[start].symbol_start) begin
+        // Symbols of zero cells all give the same pattern (0 and 8 in 16-QAM),
+        // so the stream is placed only on a symbol that carries cells
+        if (expected[start].symbol_start && !expected[start].blank) begin
           found = 1'b1;
           for (int unsigned i = 0; i < ALIGN_PAIRS; i++) begin
             if (!pair_matches(expected[start+i], waiting[i])) begin
@@ -349,6 +407,10 @@ package cdm_mon_pkg;
     endfunction
 
     function void pair_beat(pair_beat_t seen);
+      if (dump != 0) begin
+        $fwrite(dump, "P %0d %0d %0d %0d %0d\n", seen.restart, seen.soft_x, seen.erase_x,
+                seen.soft_y, seen.erase_y);
+      end
       if (seen.restart) aligned = 1'b0;
       if (aligned) begin
         compare(seen);
@@ -382,11 +444,12 @@ package cdm_mon_pkg;
     function string summary();
       return $sformatf(
           {
-            "%0d symbols built, %0d erased, %0d skipped, %0d pairs checked, ",
-            "%0d mismatches, %0d unmatched, largest difference %0d"
+            "%0d symbols built, %0d erased, %0d readouts erased, %0d skipped, ",
+            "%0d pairs checked, %0d mismatches, %0d unmatched, largest difference %0d"
           },
           symbols_built,
           symbols_erased,
+          readouts_erased,
           symbols_skipped,
           pairs_checked,
           mismatches,
@@ -496,6 +559,227 @@ package cdm_mon_pkg;
                        bit_errors);
     endfunction
   endclass
+
+  // ===========================================================================
+  // MER at the equalizer boundary
+  // ===========================================================================
+  // Each equalized symbol is matched to the transmitted symbol of the same
+  // pilot phase that it fits best among the last ones sent, and its MER is
+  // taken against those cells, with a unit cell at CELL_UNIT. Each cell is
+  // weighted by CSI squared, which follows |H|^2, so that carriers in a null
+  // count as little as their power. The unweighted figure is kept as well.
+  class cdm_mer_monitor;
+    cdm_ofdm_tx tx;
+    real        z_re          [$];
+    real        z_im          [$];
+    real        weight        [$];
+    desc_t      desc;
+    bit         collecting;
+
+    // One entry per measured symbol
+    int unsigned sent_symbol  [$];
+    real         signal_power [$];
+    real         error_power  [$];
+    real         plain_signal [$];
+    real         plain_error  [$];
+    longint      end_cycle    [$];
+    int unsigned unmatched;
+    longint      cycle;
+
+    // Hard decisions of the recursion against the bits sent, per symbol
+    int unsigned seqs         [$];
+    int unsigned bit_errors   [$];
+    int unsigned bits_compared[$];
+
+    function new(cdm_ofdm_tx tx);
+      this.tx = tx;
+      collecting = 1'b0;
+      unmatched = 0;
+      cycle = 0;
+    endfunction
+
+    function void flush();
+      z_re.delete();
+      z_im.delete();
+      weight.delete();
+      collecting = 1'b0;
+    endfunction
+
+    function void eq_beat(eq_beat_t beat, desc_t beat_desc);
+      if (beat.first) begin
+        flush();
+        desc = beat_desc;
+        collecting = 1'b1;
+      end
+      if (!collecting) return;
+      z_re.push_back(real'(beat.z.re) / CELL_UNIT);
+      z_im.push_back(real'(beat.z.im) / CELL_UNIT);
+      weight.push_back(real'(beat.csi) * real'(beat.csi));
+      if (beat.last) begin
+        measure();
+        collecting = 1'b0;
+      end
+    endfunction
+
+    local function void measure();
+      int  best = -1;
+      real best_error = 0.0;
+      real error;
+      real power;
+      real cell_error;
+      real sums[4];
+      if (!desc.pilot_phase_ok || !desc.est_valid) return;
+      foreach (tx.history_symbol[h]) begin
+        if (tx.history_symbol[h] % 4 != desc.sym_idx % 4) continue;
+        if (tx.history_re[h].size() != z_re.size()) continue;
+        error = 0.0;
+        foreach (z_re[i]) begin
+          error += (z_re[i] - tx.history_re[h][i]) ** 2 + (z_im[i] - tx.history_im[h][i]) ** 2;
+        end
+        if (best < 0 || error < best_error) begin
+          best = h;
+          best_error = error;
+        end
+      end
+      if (best < 0) begin
+        unmatched++;
+        return;
+      end
+      sums = '{0.0, 0.0, 0.0, 0.0};
+      foreach (z_re[i]) begin
+        power = tx.history_re[best][i] ** 2 + tx.history_im[best][i] ** 2;
+        cell_error = (z_re[i] - tx.history_re[best][i]) ** 2 +
+            (z_im[i] - tx.history_im[best][i]) ** 2;
+        sums[0] += weight[i] * power;
+        sums[1] += weight[i] * cell_error;
+        sums[2] += power;
+        sums[3] += cell_error;
+      end
+      count_bit_errors(best);
+      sent_symbol.push_back(tx.history_symbol[best]);
+      signal_power.push_back(sums[0]);
+      error_power.push_back(sums[1]);
+      plain_signal.push_back(sums[2]);
+      plain_error.push_back(sums[3]);
+      end_cycle.push_back(cycle);
+    endfunction
+
+    function int unsigned measured();
+      return sent_symbol.size();
+    endfunction
+
+    // A bit is decided one where its metric D is positive, as the demapper's
+    // sign would be. Cells with CSI 0 carry no decision and are skipped.
+    local function void count_bit_errors(int best);
+      int unsigned width = bits_per_cell(desc.constellation);
+      int unsigned levels = width / 2;
+      real         scale = $sqrt(ask_norm(desc.constellation));
+      real         metric;
+      int unsigned errors = 0;
+      int unsigned compared = 0;
+      bit          decided;
+      foreach (z_re[q]) begin
+        if (weight[q] == 0.0) continue;
+        for (int axis = 0; axis < 2; axis++) begin
+          metric = ((axis == 0) ? z_re[q] : z_im[q]) * scale;
+          for (int m = levels - 1; m >= 0; m--) begin
+            decided = (metric > 0.0);
+            errors += (decided != tx.history_words[best][q][axis+2*(levels-1-m)]);
+            compared++;
+            metric = real'(1 << m) - ((metric < 0.0) ? -metric : metric);
+          end
+        end
+      end
+      seqs.push_back(32'(desc.seq));
+      bit_errors.push_back(errors);
+      bits_compared.push_back(compared);
+    endfunction
+
+    local function real ratio_db(real signal, real error);
+      if (error <= 0.0) return 200.0;
+      return 10.0 * $log10(signal / error);
+    endfunction
+
+    // MER in dB over the measured symbols first to last, as a ratio of sums
+    function real mer_db(int unsigned first, int unsigned last, bit weighted = 1'b1);
+      real signal = 0.0;
+      real error = 0.0;
+      for (int unsigned i = first; i <= last && i < sent_symbol.size(); i++) begin
+        signal += weighted ? signal_power[i] : plain_signal[i];
+        error += weighted ? error_power[i] : plain_error[i];
+      end
+      return ratio_db(signal, error);
+    endfunction
+
+    // Worst single symbol over the same range, weighted
+    function real worst_symbol_db(int unsigned first, int unsigned last);
+      real worst = 200.0;
+      for (int unsigned i = first; i <= last && i < sent_symbol.size(); i++) begin
+        if (ratio_db(signal_power[i], error_power[i]) < worst)
+          worst = ratio_db(signal_power[i], error_power[i]);
+      end
+      return worst;
+    endfunction
+  endclass
+
+  cdm_mer_monitor mer_monitor_h;
+
+  // ===========================================================================
+  // Capture kinds at the unit boundary
+  // ===========================================================================
+  // The last symbols of each capture kind as seen on the boundary nets:
+  // kind 0 the equalized data cells, 1 the channel estimates of every
+  // carrier, 2 the impulse-response taps.
+  class cdm_capture_monitor;
+    localparam int unsigned KEEP = 8;
+    typedef cplx_t values_t[$];
+
+    values_t    symbols   [3][$];
+    int unsigned seqs     [3][$];
+    longint     ends      [3][$];
+    longint     cycle;
+    local cplx_t current  [3][$];
+    local bit    collecting[3];
+    local desc_t desc     [3];
+
+    function new();
+      foreach (collecting[kind]) collecting[kind] = 1'b0;
+      cycle = 0;
+    endfunction
+
+    function void flush();
+      foreach (collecting[kind]) begin
+        collecting[kind] = 1'b0;
+        current[kind].delete();
+      end
+    endfunction
+
+    function void beat(int kind, logic first, logic last, cplx_t value, desc_t beat_desc);
+      if (first) begin
+        current[kind].delete();
+        desc[kind] = beat_desc;
+        collecting[kind] = 1'b1;
+      end
+      if (!collecting[kind]) return;
+      current[kind].push_back(value);
+      if (last) begin
+        symbols[kind].push_back(current[kind]);
+        seqs[kind].push_back(32'(desc[kind].seq));
+        ends[kind].push_back(cycle);
+        if (symbols[kind].size() > KEEP) begin
+          void'(symbols[kind].pop_front());
+          void'(seqs[kind].pop_front());
+          void'(ends[kind].pop_front());
+        end
+        collecting[kind] = 1'b0;
+      end
+    endfunction
+  endclass
+
+  cdm_capture_monitor capture_monitor_h;
+
+  // Open by a test that wants the decoded bits written out
+  int decoded_file = 0;
 
   // Set by the environment, read by the boundary monitor
   cdm_ofdm_tx reference_tx_h;
