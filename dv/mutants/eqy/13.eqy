@@ -3,13 +3,13 @@
 # =============================================================================
 
 [gold]
-read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/common/cdm_ram_sp.sv rtl/fft/cdm_fft_pkg.sv rtl/fft/cdm_fft_twiddle_rom.sv rtl/fft/cdm_fft_twiddle.sv rtl/fft/cdm_fft_butterfly.sv rtl/fft/cdm_fft_engine.sv rtl/fft/cdm_fft_readout.sv rtl/fft/cdm_fft.sv --top cdm_fft
-blackbox cdm_ram_sp* cdm_fft_engine* cdm_fft_readout*
+read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/common/cdm_ram_sp.sv rtl/fft/cdm_fft_pkg.sv rtl/fft/cdm_fft_twiddle_rom.sv rtl/fft/cdm_fft_twiddle.sv rtl/fft/cdm_fft_butterfly.sv rtl/fft/cdm_fft_engine.sv rtl/fft/cdm_fft_readout.sv rtl/fft/cdm_fft_ir.sv rtl/fft/cdm_fft.sv --top cdm_fft
+blackbox cdm_ram_sp* cdm_fft_engine* cdm_fft_readout* cdm_fft_ir*
 prep -top cdm_fft
 
 [gate]
-read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/common/cdm_ram_sp.sv rtl/fft/cdm_fft_pkg.sv rtl/fft/cdm_fft_twiddle_rom.sv rtl/fft/cdm_fft_twiddle.sv rtl/fft/cdm_fft_butterfly.sv rtl/fft/cdm_fft_engine.sv rtl/fft/cdm_fft_readout.sv MUTANT_COPY --top cdm_fft
-blackbox cdm_ram_sp* cdm_fft_engine* cdm_fft_readout*
+read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/common/cdm_ram_sp.sv rtl/fft/cdm_fft_pkg.sv rtl/fft/cdm_fft_twiddle_rom.sv rtl/fft/cdm_fft_twiddle.sv rtl/fft/cdm_fft_butterfly.sv rtl/fft/cdm_fft_engine.sv rtl/fft/cdm_fft_readout.sv rtl/fft/cdm_fft_ir.sv MUTANT_COPY --top cdm_fft
+blackbox cdm_ram_sp* cdm_fft_engine* cdm_fft_readout* cdm_fft_ir*
 prep -top cdm_fft
 
 # The submodules are the same in both, so only the capture and hand-over
