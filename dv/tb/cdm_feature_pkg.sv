@@ -28,6 +28,15 @@ package cdm_feature_pkg;
       failures = 0;
     endfunction
 
+    // Correction values recommended by the equalizer datasheet (section 6.4)
+    localparam logic [31:0] CORRECTION_QPSK_16QAM = 32'h0000_0000;
+    localparam logic [31:0] CORRECTION_64QAM = 32'h0000_FFD0;
+
+    static function void program_corrections(cdm_top_env env);
+      env.firmware.add_write(MER_CORR0, CORRECTION_QPSK_16QAM);
+      env.firmware.add_write(MER_CORR1, CORRECTION_64QAM);
+    endfunction
+
     static function logic [31:0] config_value(int unsigned average_log2,
                                               int unsigned carrier_log2 = 4);
       logic [31:0] value = '0;
@@ -267,6 +276,7 @@ package cdm_feature_pkg;
       env.build();
       env.source.channel.add_noise(points[0], env.seed * 7 + 3);
       env.firmware.add_write(MER_CFG, cdm_mer_check::config_value(average_log2));
+      cdm_mer_check::program_corrections(env);
       mer = new(env, average_log2);
       env.start();
       env.wait_lock(lock_symbols, locked);

@@ -111,6 +111,7 @@ package cdm_mon_pkg;
     int unsigned          symbols_erased;
     int unsigned          symbols_skipped;
     int unsigned          readouts_erased = 0;
+    int unsigned          informative_symbols = 0;
     longint               pairs_checked;
     int unsigned          mismatches;
     int unsigned          unmatched;
@@ -236,6 +237,10 @@ package cdm_mon_pkg;
       tables.hq(desc.mode, hq_table);
       tables.perm(desc.constellation, perm_table);
       foreach (z_re[q]) if (z_re[q] != 0 || z_im[q] != 0) blank = 1'b0;
+
+      // Pairs skipped while only blank symbols were known do not count
+      // toward the give-up limit
+      if (!blank && informative_symbols++ == 0) pairs_skipped = 0;
 
       metrics = new[nmax * width];
       for (int unsigned q = 0; q < nmax; q++) begin
@@ -424,7 +429,7 @@ package cdm_mon_pkg;
       if (waiting.size() >= ALIGN_PAIRS) align();
 
       // Far more pairs than a few symbols and still no match is a failure
-      if (!aligned && pairs_skipped > 4 * nmax_of(MODE_8K) * 6) begin
+      if (!aligned && informative_symbols > 0 && pairs_skipped > 4 * nmax_of(MODE_8K) * 6) begin
         fail($sformatf(
              "%0d pairs match no equalized symbol (%0d built, %0d erased)",
              waiting.size(),

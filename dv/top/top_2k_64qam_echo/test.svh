@@ -25,6 +25,7 @@ class top_2k_64qam_echo extends cdm_top_test;
     env.config_h.rate = RATE_2_3;
     env.build();
     env.source.channel.add_echo(ECHO_DELAY, 1.0, 0.0);
+    cdm_mer_check::program_corrections(env);
     mer = new(env, 2);
     env.start();
     env.wait_lock(LOCK_SYMBOLS, locked);

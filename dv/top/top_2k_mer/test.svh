@@ -24,6 +24,7 @@ class top_2k_mer extends cdm_top_test;
     env.build();
     env.source.channel.add_noise(CN_DB[0], env.seed * 7 + 3);
     env.firmware.add_write(MER_CFG, cdm_mer_check::config_value(AVERAGE_LOG2));
+    cdm_mer_check::program_corrections(env);
     mer = new(env, AVERAGE_LOG2);
     env.start();
     env.wait_lock(LOCK_SYMBOLS, locked);

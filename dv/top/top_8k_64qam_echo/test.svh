@@ -26,6 +26,7 @@ class top_8k_64qam_echo extends cdm_top_test;
     env.config_h.mode = MODE_8K;
     env.build();
     env.source.channel.add_echo(ECHO_DELAY, 1.0, 0.0);
+    cdm_mer_check::program_corrections(env);
     mer = new(env, 2);
     env.start();
     env.wait_lock(LOCK_SYMBOLS, locked);
