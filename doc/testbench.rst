@@ -507,8 +507,10 @@ tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
 multiplex have none. The lock invariant is read only in the tests marked R,
 not in every test, and cannot be decided until the specification gives the
 residual thresholds. The pre-Viterbi counts of ``top_2k_stats`` come from the
-testbench's hard decisions on the block's own equalized cells, not from the
-reference receiver's equalizer, which would decide differently on noisy
-cells. The lock state is seen only through ``LOCK_STATE`` reads every quarter
+testbench's hard decisions on the block's own equalized cells, summed per
+symbol. The block decides on the rounded soft values and compares them with
+the re-encoded decoder output, with a bit offset of its own, so its windows
+do not fall on symbol boundaries and the test fails until the count moves to
+the depunctured pairs. The lock state is seen only through ``LOCK_STATE`` reads every quarter
 symbol, so a state held for less than that can pass unseen by the lock-state
 cover point.
