@@ -265,6 +265,14 @@ shared, so no run time here is a CI figure.
    reference model gives 46.2 dB on the same capture)
    Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.8 dB            45 dB         top_8k_64qam_echo
    samples, before the loops were merged
+   TPS frames in 2K read over APB against the frames   3 frames across    No wrong bit  top_2k_tps
+   sent (the reference model decodes 5 frames of the   the boundary, 0
+   same capture, none wrong)                           wrong bits
+   Frame sync after a valid estimate, 2K               130.5 symbols      136 symbols   top_2k_tps
+   Relock on an 8K guard 1/16 signal in auto mode      46 symbols after   Relock        top_2k_auto_mode
+   after a 2K guard 1/4 one, no retune                 reset (8K count),
+                                                       4 flagged packets
+                                                       at the change
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3    None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
