@@ -273,6 +273,17 @@ shared, so no run time here is a CI figure.
    after a 2K guard 1/4 one, no retune                 reset (8K count),
                                                        4 flagged packets
                                                        at the change
+   Retune under traffic from 2K QPSK 1/2 to 8K 16-QAM  Packet in flight   Lock, 24      top_2k_retune
+   3/4 guard 1/8                                       completed, lock    packets
+                                                       at 40 (8K count),
+                                                       25 packets
+   Per-carrier MER at 5 MHz, 25 dB C/N, ADC DC 40      Scattered 23.37,   0.3 dB comb,  top_5mhz_carrier_mer
+   codes: scattered-pilot carriers against the others,  others 23.27 dB;  2 dB
+   carrier 1671 against its neighbours (S5)            23.14 against
+                                                       23.22 dB
+   Loss of signal for 60 symbols with timeouts of 40   Lock lost at       Restart and   top_2k_signal_loss
+                                                       64.7, no restart,  relock
+                                                       no relock
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3    None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
