@@ -149,6 +149,8 @@ package cdm_fw_pkg;
     cdm_tx_config  config_h;
     int unsigned   errors;
     bit            verify_tables = 1'b1;
+    int unsigned   extra_offsets[$];
+    logic [31:0]   extra_values [$];
 
     function new(cdm_apb_driver apb, cdm_tx_config config_h);
       this.apb = apb;
@@ -254,7 +256,18 @@ package cdm_fw_pkg;
       apb.write(
           IRQ_ENABLE,
           IRQ_ENABLE_LOCK_GAINED_MASK | IRQ_ENABLE_LOCK_LOST_MASK | IRQ_ENABLE_FIFO_DROP_MASK);
+
+      // Registers a test sets beyond these
+      foreach (extra_offsets[i]) begin
+        apb.write(extra_offsets[i], extra_values[i]);
+        apb.read_expect(extra_offsets[i], extra_values[i], rw_mask(extra_offsets[i]));
+      end
     endtask
+
+    function void add_register(int unsigned offset, logic [31:0] value);
+      extra_offsets.push_back(offset);
+      extra_values.push_back(value);
+    endfunction
 
     task automatic enable_acquisition();
       apb.write(CTRL, CTRL_ACQ_ENABLE_MASK);
