@@ -219,6 +219,17 @@ none flagged, and the checks of section 4.
    top_2k_agc_step       The received level falls by 6 dB in the middle of a      24 packets after lock and 24 after
                          symbol while locked, and rises again in the middle of     each step, lock held, o_agc_gain
                          a later symbol                                            moved by the step within 32 LSB
+   top_2k_lock_wait      LOCK_CFG.loop_wait 7 and need_frame 1,                    The states climb to LOCKED, LOOP is
+                         TPS_CFG.frame_confirm 3 and TO_SYNC 280. After 12         left only with the three loop locks
+                         packets the carrier offset steps to 0.04 spacings in the  and LOCKED only with frame sync.
+                         middle of a symbol                                        After the step o_lock falls, the
+                                                                                   state returns to LOOP with
+                                                                                   RESTART_COUNT kept and lock_lost
+                                                                                   raised, lock comes back within 80
+                                                                                   symbols, NCO_WORD moves by 2621 ± 131
+                                                                                   LSB and 12 packets follow. Packets
+                                                                                   may be flagged or skipped only across
+                                                                                   the relock
    top_2k_fifo_overflow  QPSK rate 7/8. The sink holds tready low for 14          Packets missing from the stream equal
                          symbols, twice                                            DROP_COUNT, 16 packets held, the
                                                                                    checks of section 4
@@ -311,7 +322,9 @@ stages in ``add_channel()`` and a step after the first packets in
 test takes its environment from ``new_env()``, sets the fields of
 ``env.config_h`` (mode, guard, bandwidth, constellation, rate, seeds), calls
 ``env.build()``, adds channel stages to ``env.source.channel``, and calls
-``env.start()``. It then waits with ``wait_lock`` and ``wait_packets`` and
+``env.start()``. Registers beyond the firmware's own set are queued with
+``env.firmware.add_register()`` before ``env.start()``, and the firmware
+writes and reads them back before it sets ``CTRL.acq_enable``. It then waits with ``wait_lock`` and ``wait_packets`` and
 ends with ``env.finish(<least packets>)``, which applies the checks of section
 4 and prints ``TEST PASSED`` only when every count is zero. A test that
 returns without printing it has failed. ``tb`` stops a run that passes
@@ -327,7 +340,7 @@ free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
 Rayleigh echoes, Doppler and phase noise are not modelled yet. They will be
 added as channel stages beside the present ones. The sampling offset is
 modelled but no test uses it. The lock invariant (no lock while the residual
-offset exceeds its threshold) is not checked, because the tracking loops and
-their thresholds are not part of this release. The lock state is seen only
+offset exceeds its threshold) is checked only through the loop lock bits in
+``top_2k_lock_wait``, and never against the true offset of the channel. The lock state is seen only
 through ``LOCK_STATE`` reads every quarter symbol, so a state held for less
 than that can pass unseen by the lock-state cover point.

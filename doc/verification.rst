@@ -105,6 +105,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_16qam_*, top_2k_64qam_* 16-QAM and 64-QAM at rates 2/3 to 7/8, every packet correct           Modes
    top_2k_5mhz, _6mhz, _7mhz      5, 6 and 7 MHz channels, every packet correct                         Modes
    top_2k_agc_step                Received level step of 6 dB in mid-symbol while locked, both ways     Corner case
+   top_2k_lock_wait               Lock waiting for the three loop locks and TPS frame sync, then a     Lock states
+                                  carrier offset step that drops the carrier lock, relock from LOOP
    top_2k_fifo_overflow           Sink stalls that overflow the packet FIFO, whole packets dropped      R6
                                   and counted, every delivered packet correct
    top_2k_reset_apb               An APB read or write in the first cycle after power-on reset, a       Registers

@@ -39,6 +39,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_6mhz/test.svh"
   `include "top_2k_7mhz/test.svh"
   `include "top_2k_agc_step/test.svh"
+  `include "top_2k_lock_wait/test.svh"
   `include "top_2k_fifo_overflow/test.svh"
   `include "top_2k_reset_apb/test.svh"
   `include "top_random/test.svh"
@@ -78,6 +79,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_6mhz)
     `CDM_TOP_TEST(top_2k_7mhz)
     `CDM_TOP_TEST(top_2k_agc_step)
+    `CDM_TOP_TEST(top_2k_lock_wait)
     `CDM_TOP_TEST(top_2k_fifo_overflow)
     `CDM_TOP_TEST(top_2k_reset_apb)
     `CDM_TOP_TEST(top_random)
