@@ -350,24 +350,28 @@ class top_2k_lock_wait extends cdm_top_test;
   endtask
 
   task body();
-    bit          locked;
-    logic [31:0] value;
+    cdm_tps_reader tps;
+    bit            locked;
+    logic   [31:0] value;
 
     env = new_env();
     foreach (violations[i]) violations[i] = 0;
     env.build();
     step = new(env.config_h.nu());
     env.source.channel.stages.push_back(step);
-    env.firmware.add_register(LOCK_CFG, (32'(LOOP_WAIT) << LOCK_CFG_LOOP_WAIT_SHIFT) |
-                              LOCK_CFG_NEED_FRAME_MASK);
+    env.firmware.add_write(LOCK_CFG,
+                           (32'(LOOP_WAIT) << LOCK_CFG_LOOP_WAIT_SHIFT) | LOCK_CFG_NEED_FRAME_MASK);
 
     // Frame sync needs one more frame than the reset value asks for, so that
     // it comes after the loop locks and SYNC has to wait for it. TO_SYNC
     // stays above (confirm + 1) frames.
-    env.firmware.add_register(TO_SYNC, 32'(TO_SYNC_SYMBOLS));
-    env.firmware.add_register(TPS_CFG, (TPS_CFG_RESET & ~TPS_CFG_FRAME_CONFIRM_MASK) |
-                              32'(FRAME_CONFIRM));
+    env.firmware.add_write(TO_SYNC, 32'(TO_SYNC_SYMBOLS));
+    tps = new(env.apb, env.source.tx, env.symbol_clocks());
+    env.firmware.add_write(TPS_CFG, tps.config_value(FRAME_CONFIRM));
     env.start();
+    env.apb.read_expect(LOCK_CFG,
+                        (32'(LOOP_WAIT) << LOCK_CFG_LOOP_WAIT_SHIFT) | LOCK_CFG_NEED_FRAME_MASK);
+    env.apb.read_expect(TPS_CFG, tps.config_value(FRAME_CONFIRM), rw_mask(TPS_CFG));
 
     acquire(locked);
     if (locked) locked_packets(MIN_PACKETS, "the first lock");

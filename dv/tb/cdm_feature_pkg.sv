@@ -1,0 +1,479 @@
+// =============================================================================
+// cdm_feature_pkg.sv : measurement and lock checks shared by feature tests
+// =============================================================================
+
+package cdm_feature_pkg;
+  import cdm_pkg::*;
+  import cdm_regs_pkg::*;
+  import cdm_tx_pkg::*;
+  import cdm_chan_pkg::*;
+  import cdm_mon_pkg::*;
+  import cdm_env_pkg::*;
+
+  // ===========================================================================
+  // Averaged MER readout against the equalizer-boundary monitor
+  // ===========================================================================
+  class cdm_mer_check;
+    cdm_top_env  env;
+    int unsigned average_symbols;
+    int unsigned settle_symbols = 6;
+    real         limit_db = 0.3;
+    int unsigned points;
+    int unsigned failures;
+
+    function new(cdm_top_env env, int unsigned average_log2);
+      this.env = env;
+      average_symbols = 1 << average_log2;
+      points = 0;
+      failures = 0;
+    endfunction
+
+    static function logic [31:0] config_value(int unsigned average_log2,
+                                              int unsigned carrier_log2 = 4);
+      logic [31:0] value = '0;
+      value[MER_CFG_AVG_LOG2_SHIFT+:4] = 4'(average_log2);
+      value[MER_CFG_CARRIER_LOG2_SHIFT+:4] = 4'(carrier_log2);
+      return value;
+    endfunction
+
+    // Waits for the next completed average and reads it, with the monitor's
+    // MER over the same number of symbols, the last ones it measured
+    task automatic next_average(output real readout_db, output real monitor_db, output bit ok);
+      logic [31:0] first;
+      logic [31:0] value;
+      logic  [2:0] state;
+      bit          lock;
+      real         limit = env.symbols_now() + 3 * average_symbols + 4;
+      int unsigned last;
+      ok = 1'b0;
+      env.firmware.read_register(MER_AVERAGE, first);
+      while (env.symbols_now() < limit) begin
+        repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+        env.firmware.read_register(MER_AVERAGE, value);
+        if (value[MER_AVERAGE_VALID_SHIFT] && value != first) begin
+          ok = 1'b1;
+          break;
+        end
+      end
+      env.poll_state(state, lock);
+      readout_db = real'(value[MER_AVERAGE_DB_SHIFT+:16]) / 256.0;
+      if (mer_monitor_h == null || mer_monitor_h.measured() < average_symbols) begin
+        monitor_db = -1.0;
+        ok = 1'b0;
+        return;
+      end
+      last = mer_monitor_h.measured() - 1;
+      monitor_db = mer_monitor_h.mer_db(last + 1 - average_symbols, last);
+    endtask
+
+    // One C/N point: set the level, let it reach the equalizer, skip one
+    // average that may straddle the change, then compare the next
+    task automatic point(real cn_db, string label = "");
+      real readout_db;
+      real monitor_db;
+      bit  ok;
+      env.source.channel.noise.set_cn(cn_db);
+      repeat (settle_symbols * env.symbol_clocks()) @(posedge env.pins.clk);
+      next_average(readout_db, monitor_db, ok);
+      next_average(readout_db, monitor_db, ok);
+      points++;
+      $display("METRIC %s mer_point %s cn %.1f readout %.2f monitor %.2f difference %.2f", env.name,
+               label, cn_db, readout_db, monitor_db, readout_db - monitor_db);
+      if (!ok) begin
+        failures++;
+        env.fail($sformatf("no fresh MER_AVERAGE at %.1f dB C/N", cn_db));
+      end else if (readout_db - monitor_db > limit_db || monitor_db - readout_db > limit_db) begin
+        failures++;
+        env.fail($sformatf("MER readout %.2f dB against %.2f dB at the equalizer, C/N %.1f dB",
+                           readout_db, monitor_db, cn_db));
+      end
+    endtask
+
+    // Readout against the monitor on the present channel
+    task automatic compare(string label);
+      real readout_db;
+      real monitor_db;
+      bit  ok;
+      next_average(readout_db, monitor_db, ok);
+      next_average(readout_db, monitor_db, ok);
+      points++;
+      $display("METRIC %s mer_readout %s readout %.2f monitor %.2f difference %.2f", env.name,
+               label, readout_db, monitor_db, readout_db - monitor_db);
+      if (!ok) begin
+        failures++;
+        env.fail("no fresh MER_AVERAGE");
+      end else if (readout_db - monitor_db > limit_db || monitor_db - readout_db > limit_db) begin
+        failures++;
+        env.fail($sformatf("MER readout %.2f dB against %.2f dB at the equalizer", readout_db,
+                           monitor_db));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Implementation MER at the equalizer boundary
+  // ===========================================================================
+  // MER of the symbols measured after the first `skip` following lock, against
+  // the transmitted cells
+  task automatic check_implementation_mer(cdm_top_env env, int unsigned symbols,
+                                          int unsigned skip, real floor_db);
+      int unsigned first;
+      int unsigned last;
+      real         mer;
+      real         worst;
+      if (mer_monitor_h == null) begin
+        env.fail("no MER monitor");
+        return;
+      end
+      first = mer_monitor_h.measured() + skip;
+      while (mer_monitor_h.measured() < first + symbols) begin
+        repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
+        if (env.symbols_now() > 400.0) break;
+      end
+      last = mer_monitor_h.measured() - 1;
+      mer = mer_monitor_h.mer_db(first, last);
+      worst = mer_monitor_h.worst_symbol_db(first, last);
+      $display(
+          "METRIC %s equalizer_mer %.2f unweighted %.2f worst_symbol %.2f symbols %0d unmatched %0d",
+          env.name, mer, mer_monitor_h.mer_db(first, last, 1'b0), worst, last + 1 - first,
+          mer_monitor_h.unmatched);
+      if (last + 1 < first + symbols) env.fail("too few equalized symbols measured");
+      if (!(mer >= floor_db)) env.fail($sformatf("equalizer MER %.2f dB under %.1f dB", mer, floor_db));
+  endtask
+
+  // ===========================================================================
+  // Loss and return of lock
+  // ===========================================================================
+  task automatic wait_unlock(cdm_top_env env, real until_symbol, output bit unlocked,
+                             output real at_symbol);
+    logic [2:0] state;
+    bit         lock;
+    unlocked = 1'b0;
+    at_symbol = -1.0;
+    while (env.symbols_now() < until_symbol) begin
+      repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+      env.poll_state(state, lock);
+      if (!lock) begin
+        unlocked = 1'b1;
+        at_symbol = env.symbols_now();
+        return;
+      end
+    end
+  endtask
+
+  // Waits until the transmitter has sent `symbols` symbols
+  task automatic wait_sent(cdm_top_env env, int unsigned symbols);
+    logic [2:0] state;
+    bit         lock;
+    while (env.source.tx.symbol_count < symbols) begin
+      repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+      env.poll_state(state, lock);
+    end
+  endtask
+
+  // ===========================================================================
+  // Residual offsets while locked
+  // ===========================================================================
+  // Once a symbol the applied words are read and set against the channel's
+  // true offsets: ε + NCO_WORD/2^16 spacings and p − SFO_WORD·2^-24 (in ppm).
+  // The specification gives no threshold for either residual yet, so a run
+  // that saw lock cannot decide the invariant and fails with that reason.
+  class cdm_residual_monitor;
+    cdm_top_env  env;
+    real         max_carrier;
+    real         max_sampling_ppm;
+    int unsigned locked_reads;
+    bit          stop = 1'b0;
+
+    function new(cdm_top_env env);
+      this.env = env;
+      max_carrier = 0.0;
+      max_sampling_ppm = 0.0;
+      locked_reads = 0;
+    endfunction
+
+    task automatic run();
+      logic [31:0] nco;
+      logic [31:0] sfo;
+      real         carrier;
+      real         sampling;
+      while (!stop) begin
+        repeat (env.symbol_clocks()) @(posedge env.pins.clk);
+        env.firmware.read_register(NCO_WORD, nco);
+        env.firmware.read_register(SFO_WORD, sfo);
+        carrier = env.source.channel.carrier_offset_now() + real'($signed(nco)) / 65536.0;
+        sampling = env.source.sampling_offset_ppm - real'($signed(sfo)) * 1.0e6 / 16777216.0;
+        if (env.pins.lock !== 1'b1) continue;
+        locked_reads++;
+        if (carrier < 0.0) carrier = -carrier;
+        if (sampling < 0.0) sampling = -sampling;
+        if (carrier > max_carrier) max_carrier = carrier;
+        if (sampling > max_sampling_ppm) max_sampling_ppm = sampling;
+      end
+    endtask
+
+    function void report();
+      $display("METRIC %s residual_carrier %.4f spacings residual_sampling %.2f ppm reads %0d",
+               env.name, max_carrier, max_sampling_ppm, locked_reads);
+      if (locked_reads > 0) env.fail("lock invariant undecided, no residual threshold specified");
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // First correct packet
+  // ===========================================================================
+  task automatic wait_first_packet(cdm_top_env env, real max_symbols, output real at_symbol);
+    logic [2:0] state;
+    bit         lock;
+    at_symbol = -1.0;
+    while (env.symbols_now() < max_symbols) begin
+      repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+      if (env.scoreboard.correct > 0) begin
+        at_symbol = env.symbols_now();
+        return;
+      end
+    end
+    env.poll_state(state, lock);
+  endtask
+
+  // ===========================================================================
+  // MER readout sweep
+  // ===========================================================================
+  class cdm_mer_sweep_test extends cdm_top_test;
+    mode_e       mode = MODE_2K;
+    guard_e      guard = GUARD_1_4;
+    const_e      constellation = CONST_64QAM;
+    rate_e       rate = RATE_2_3;
+    real         points[$];
+    int unsigned average_log2 = 2;
+    int unsigned lock_symbols = 150;
+    int unsigned min_packets = 24;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    task body();
+      cdm_top_env   env;
+      cdm_mer_check mer;
+      bit           locked;
+      bit           done;
+
+      env = new_env();
+      env.config_h.mode = mode;
+      env.config_h.guard = guard;
+      env.config_h.constellation = constellation;
+      env.config_h.rate = rate;
+      env.build();
+      env.source.channel.add_noise(points[0], env.seed * 7 + 3);
+      env.firmware.add_write(MER_CFG, cdm_mer_check::config_value(average_log2));
+      mer = new(env, average_log2);
+      env.start();
+      env.wait_lock(lock_symbols, locked);
+      if (locked) begin
+        foreach (points[i]) mer.point(points[i], constellation_name(constellation));
+        env.wait_packets(min_packets, 40, done);
+      end
+      env.finish(min_packets);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Change of multiplex under traffic
+  // ===========================================================================
+  // The ADC driver moves to a new transmitter at once. With retune set the
+  // firmware loads the new tables and writes TX_CFG and CTRL.retune while a
+  // packet is on the stream, and that packet must complete. The scoreboard
+  // moves to the new transmitter when acquisition reaches SYNC, after the
+  // packets held from the old multiplex have left.
+  task automatic change_multiplex(cdm_top_env env, cdm_tx_config next, bit retune,
+                                  int unsigned max_symbols, output bit locked);
+    cdm_adc_source source = new(next);
+    logic    [2:0] state = 3'(LOCK_STATE_LOCKED);
+    bit            lock;
+    bit            in_flight;
+    real           limit;
+
+    source.start();
+    env.firmware.config_h = next;
+    if (retune) env.firmware.load_tables();
+    env.wait_packet_on_stream(8);
+    in_flight = env.sink.in_packet();
+    env.adc_driver.source = source;
+    if (retune) begin
+      env.apb.write(TX_CFG, env.firmware.tx_cfg_value());
+      env.apb.write(CTRL, CTRL_ACQ_ENABLE_MASK | CTRL_RETUNE_MASK);
+    end
+    $display("%s: multiplex changed to %s at cycle %0d%s", env.name, next.describe(), env.cycle,
+             in_flight ? ", a packet in flight" : "");
+    env.config_h = next;
+    reference_tx_h = source.tx;
+    if (mer_monitor_h != null) mer_monitor_h.tx = source.tx;
+
+    // The packet in flight completes
+    while (env.sink.in_packet()) @(posedge env.pins.clk);
+
+    // The old lock must go first, then old packets drain while the new
+    // multiplex is acquired up to SYNC
+    limit = env.symbols_now() + max_symbols;
+    locked = 1'b0;
+    lock = 1'b1;
+    while (env.symbols_now() < limit && int'(state) >= LOCK_STATE_SYNC) begin
+      repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+      env.poll_state(state, lock);
+    end
+    if (int'(state) >= LOCK_STATE_SYNC) env.fail("the old lock held after the change");
+    while (env.symbols_now() < limit) begin
+      repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+      env.poll_state(state, lock);
+      if (int'(state) >= LOCK_STATE_SYNC) break;
+    end
+    env.scoreboard.tx = source.tx;
+    env.scoreboard.last_sequence = -1;
+    env.scoreboard.allow_gap();
+    env.wait_lock(max_symbols, locked);
+  endtask
+
+  // ===========================================================================
+  // Channel tests
+  // ===========================================================================
+  class cdm_channel_test extends cdm_top_test;
+    mode_e       mode = MODE_2K;
+    guard_e      guard = GUARD_1_4;
+    const_e      constellation = CONST_QPSK;
+    rate_e       rate = RATE_1_2;
+    bit          auto_mode = 1'b0;
+    real         carrier_offset = 0.0;
+    real         drift_per_symbol = 0.0;
+    real         sampling_ppm = 0.0;
+    int unsigned skip_samples = 0;
+    real         cn_db = -1.0;
+    real         phase_noise_hz = 0.0;
+    int unsigned rayleigh_delays[$];
+    real         rayleigh_dopplers[$];
+    int unsigned echo_delays[$];
+    real         echo_amplitudes[$];
+    real         main_gain = 1.0;
+  
+    int unsigned lock_symbols = 150;
+    real         first_packet_limit = -1.0;
+    int unsigned hold_symbols = 30;
+    bit          lock_must_hold = 1'b1;
+    bit          clean = 1'b1;
+    bit          check_residual = 1'b0;
+    int unsigned min_packets = 24;
+  
+    function new(string name);
+      super.new(name);
+    endfunction
+  
+    task body();
+      cdm_top_env          env;
+      cdm_residual_monitor residual;
+      bit                  locked;
+      bit                  unlocked;
+      real                 first_packet;
+      real                 lost_at = -1.0;
+      real                 hold_end;
+      logic          [2:0] state;
+      bit                  lock;
+      logic         [31:0] ber_errors;
+      logic         [31:0] ber_bits;
+  
+      env = new_env();
+      env.config_h.mode = mode;
+      env.config_h.guard = guard;
+      env.config_h.constellation = constellation;
+      env.config_h.rate = rate;
+      env.config_h.skip_samples = skip_samples;
+      env.build();
+      env.firmware.auto_mode = auto_mode;
+      env.source.sampling_offset_ppm = sampling_ppm;
+      if (main_gain != 1.0 || echo_delays.size() > 0) begin
+        foreach (echo_delays[i]) env.source.channel.add_echo(echo_delays[i], echo_amplitudes[i], 0.0);
+        env.source.channel.echoes.main_gain = main_gain;
+      end
+      foreach (rayleigh_delays[i]) begin
+        env.source.channel.add_rayleigh(rayleigh_delays[i], 0.0, rayleigh_dopplers[i],
+                                        env.seed * 11 + 5);
+      end
+      if (carrier_offset != 0.0 || drift_per_symbol != 0.0) begin
+        env.source.channel.add_drift(carrier_offset, drift_per_symbol, env.seed * 13 + 7);
+      end
+      if (phase_noise_hz > 0.0) env.source.channel.add_phase_noise(phase_noise_hz, env.seed * 17 + 9);
+      if (cn_db > 0.0) env.source.channel.add_noise(cn_db, env.seed * 7 + 3);
+      residual = new(env);
+      env.start();
+      if (check_residual) begin
+        fork
+          residual.run();
+        join_none
+      end
+  
+      if (first_packet_limit > 0.0) begin
+        wait_first_packet(env, first_packet_limit + 20.0, first_packet);
+        $display("METRIC %s first_correct_packet %.1f symbols after reset, limit %.0f", name,
+                 first_packet, first_packet_limit);
+        if (first_packet < 0.0 || first_packet > first_packet_limit) begin
+          env.fail($sformatf("first correct packet at symbol %.1f, limit %.0f", first_packet,
+                             first_packet_limit));
+        end
+      end
+      env.wait_lock(lock_symbols, locked);
+  
+      // Lock must hold over the stated number of symbols
+      if (locked) begin
+        hold_end = env.symbols_now() + hold_symbols;
+        wait_unlock(env, hold_end, unlocked, lost_at);
+        if (unlocked && lock_must_hold) env.fail($sformatf("lock lost at symbol %.1f", lost_at));
+        if (unlocked) begin
+          env.scoreboard.allow_gap();
+          while (env.symbols_now() < hold_end) begin
+            repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
+            env.poll_state(state, lock);
+          end
+        end
+      end
+      residual.stop = 1'b1;
+      env.firmware.read_register(BER_ERRORS, ber_errors);
+      env.firmware.read_register(BER_BITS, ber_bits);
+      $display("METRIC %s lock %0d lost_at %.1f ber %0d/%0d flagged %0d packets %0d", name,
+               env.lock_symbol, lost_at, ber_errors, ber_bits, env.scoreboard.flagged,
+               env.scoreboard.delivered);
+      if (check_residual) residual.report();
+      env.finish(min_packets, clean);
+    endtask
+  endclass
+
+  class cdm_acq_case extends cdm_channel_test;
+    function new(string name, guard_e guard, real offset, real ppm, int unsigned skip);
+      super.new(name);
+      this.guard = guard;
+      auto_mode = 1'b1;
+      carrier_offset = offset;
+      sampling_ppm = ppm;
+      skip_samples = skip;
+      first_packet_limit = 140.0;
+      hold_symbols = 10;
+      min_packets = 8;
+      check_residual = 1'b1;
+      watchdog_cycles = 64'd20_000_000;
+    endfunction
+  endclass
+
+  class cdm_rayleigh_case extends cdm_channel_test;
+    function new(string name, real doppler_hz, bit must_hold);
+      super.new(name);
+      constellation = CONST_16QAM;
+      rayleigh_delays = '{0, 250};
+      rayleigh_dopplers = '{doppler_hz, doppler_hz};
+      cn_db = 30.0;
+      lock_must_hold = must_hold;
+      clean = 1'b0;
+      hold_symbols = 40;
+      min_packets = 12;
+      watchdog_cycles = 64'd24_000_000;
+    endfunction
+  endclass
+
+endpackage
