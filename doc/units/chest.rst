@@ -326,9 +326,11 @@ the guard length at 1/4.
 6. Latency and memories
 =======================
 
-Output carrier k of symbol t leaves 1,512 clocks after input carrier k of
-symbol t + 3 when cells arrive every 32 clocks (measured in ``chest_echo``).
-Most of this is the wait for the 16 grid values at the low band edge, which
+Output carrier k of symbol t leaves 1,514 clocks after input carrier k of
+symbol t + 3 when cells arrive every 32 clocks. This is the 1,512 clocks
+measured in ``chest_echo`` before the FIR product was split into a multiply
+stage and a rounding stage, plus those two stages, and has not been measured
+again. Most of this is the wait for the 16 grid values at the low band edge, which
 then holds the output 47 carriers behind the input. The delayed cells wait in
 a FIFO of 64 entries, of which at most 46 were seen in use.
 

@@ -386,7 +386,7 @@ pass and on taps not 2 clocks apart.
    Figure                                           2K           8K          Limit
    ===============================================  ===========  ==========  ===========
    Requests and read-backs                          3            3           ≥ 3
-   SQNR of the read-back, worst                     63.7 dB      57.8 dB     ≥ 50 dB
+   SQNR of the read-back, worst                     63.9 dB      57.9 dB     ≥ 50 dB
    Request against the model, worst                 0.94 LSB     0.94 LSB    1 LSB
    Last window beat to first pre-pass bin, every    6,225        28,765      equal
    symbol with and without an inverse transform

@@ -26,7 +26,7 @@ module cdm_chest_freq
   localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
   localparam int unsigned PRODUCT_SHIFT = COEF_FRAC_W - H_FRAC_W;
   localparam int unsigned GAP_W = 6;
-  localparam int unsigned DATA_PIPE = 3;
+  localparam int unsigned DATA_PIPE = 5;
   localparam int unsigned TAG_W = $bits(est_tag_t);
   localparam int unsigned GRID_BUF_W = $clog2(GRID_BUF_DEPTH);
   localparam logic [GRID_PTR_W-1:0] WINDOW = GRID_PTR_W'(TAPS);
@@ -361,8 +361,14 @@ module cdm_chest_freq
   logic                          data_even_r;
   logic        [     COEF_W-1:0] tap_hold_r;
   logic signed [     COEF_W-1:0] tap;
+  logic signed [     COEF_W-1:0] tap_r;
+  cplx_t                         operand_r;
   logic signed [  PRODUCT_W-1:0] product_re_r;
   logic signed [  PRODUCT_W-1:0] product_im_r;
+  logic signed [  PRODUCT_W-1:0] rounded_re;
+  logic signed [  PRODUCT_W-1:0] rounded_im;
+  logic signed [      ACC_W-1:0] term_re_r;
+  logic signed [      ACC_W-1:0] term_im_r;
   logic signed [      ACC_W-1:0] acc_re_r;
   logic signed [      ACC_W-1:0] acc_im_r;
   logic signed [      ACC_W-1:0] term_re;
@@ -416,7 +422,8 @@ module cdm_chest_freq
     end
   end
 
-  // Stage 1: RAM data, stage 2: products, stage 3: accumulate
+  // Stage 1: RAM data and tap, stage 2: products, stage 3: rounding,
+  // stage 4: accumulate
   always_ff @(posedge i_clk) begin
     data_even_r <= mac_busy_r && !mac_index_r[0];
     if (data_even_r) begin
@@ -428,18 +435,28 @@ module cdm_chest_freq
 
   always_ff @(posedge i_clk) begin
     if (data_valid_r[0]) begin
-      product_re_r <= grid_rdata.re * tap + PRODUCT_W'(2 ** (PRODUCT_SHIFT - 1));
-      product_im_r <= grid_rdata.im * tap + PRODUCT_W'(2 ** (PRODUCT_SHIFT - 1));
+      tap_r     <= tap;
+      operand_r <= grid_rdata;
+    end
+    if (data_valid_r[1]) begin
+      product_re_r <= operand_r.re * tap_r;
+      product_im_r <= operand_r.im * tap_r;
     end
   end
 
-  assign term_re = ACC_W'(product_re_r >>> PRODUCT_SHIFT);
-  assign term_im = ACC_W'(product_im_r >>> PRODUCT_SHIFT);
+  assign rounded_re = product_re_r + PRODUCT_W'(2 ** (PRODUCT_SHIFT - 1));
+  assign rounded_im = product_im_r + PRODUCT_W'(2 ** (PRODUCT_SHIFT - 1));
+  assign term_re    = ACC_W'(rounded_re >>> PRODUCT_SHIFT);
+  assign term_im    = ACC_W'(rounded_im >>> PRODUCT_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    if (data_valid_r[1]) begin
-      acc_re_r <= (data_first_r[1] ? '0 : acc_re_r) + term_re;
-      acc_im_r <= (data_first_r[1] ? '0 : acc_im_r) + term_im;
+    if (data_valid_r[2]) begin
+      term_re_r <= term_re;
+      term_im_r <= term_im;
+    end
+    if (data_valid_r[3]) begin
+      acc_re_r <= (data_first_r[3] ? '0 : acc_re_r) + term_re_r;
+      acc_im_r <= (data_first_r[3] ? '0 : acc_im_r) + term_im_r;
     end
   end
 

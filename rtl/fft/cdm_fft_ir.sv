@@ -296,6 +296,8 @@ module cdm_fft_ir
   // Fixed output scale
   // ---------------------------------------------------------------------------
   // The stored word is the conjugate of the inverse DFT times 2^-exponent.
+  // The conjugate is taken after the symmetric saturation, which keeps the
+  // read clock to the shift and the rounding add.
   cplx_t                    stored;
   logic                     scale_valid_r;
   logic signed [WIDE_W-1:0] wide_re_r;
@@ -320,7 +322,7 @@ module cdm_fft_ir
 
   always_ff @(posedge i_clk) begin
     wide_re_r     <= rescale(stored.re, right_r, right_shift_r, left_shift_r, round_r);
-    wide_im_r     <= -rescale(stored.im, right_r, right_shift_r, left_shift_r, round_r);
+    wide_im_r     <= rescale(stored.im, right_r, right_shift_r, left_shift_r, round_r);
     scale_first_r <= zero_first_r;
     scale_last_r  <= zero_last_r;
     scale_tap_r   <= zero_tap_r;
@@ -328,7 +330,7 @@ module cdm_fft_ir
     ir_r.last     <= scale_last_r;
     ir_r.tap      <= scale_tap_r;
     ir_r.data.re  <= saturate(wide_re_r);
-    ir_r.data.im  <= saturate(wide_im_r);
+    ir_r.data.im  <= -saturate(wide_im_r);
   end
 
   assign o_ir_valid = ir_valid_r;
