@@ -28,6 +28,23 @@ TAP_MARGIN = 6
 REGULARIZATION = 1e-4
 INTEGER_SEARCH = 8
 FINE_TIMING_PASSES = 3
+TRACK_TAPS = 16
+LOOP_KP = 0.5
+LOOP_KI = 0.05
+TIMING_KP = 0.1
+
+
+def sinc_interpolate(samples, times, half=TRACK_TAPS):
+    # Kaiser-windowed sinc at fractional sample times
+    base = np.floor(times).astype(np.int64)
+    offsets = np.arange(-half + 1, half + 1)
+    taps = base[:, None] + offsets[None, :]
+    distance = times[:, None] - taps
+    shape = np.sqrt(np.clip(1.0 - (distance / half) ** 2, 0.0, None))
+    kernel = np.sinc(distance) * np.i0(8.0 * shape) / np.i0(8.0)
+    valid = (taps >= 0) & (taps < samples.size)
+    values = np.where(valid, samples[np.clip(taps, 0, samples.size - 1)], 0.0)
+    return np.sum(values * kernel, axis=1)
 
 
 # -----------------------------------------------------------------------------
@@ -71,7 +88,7 @@ def read_capture(bin_path, json_path=None):
 
 def config_from_sidecar(sidecar):
     known = ("mode", "guard", "bandwidth", "constellation", "rate", "tables_dir",
-             "payload_seed", "pilot_seed", "dispersal_seed", "tps_sync")
+             "payload_seed", "pilot_seed", "dispersal_seed", "tps_sync", "tps_first_frame")
     arguments = {key: sidecar[key] for key in known if sidecar.get(key) is not None}
     return TxConfig(**arguments)
 
@@ -137,6 +154,14 @@ class Receiver:
         self.prbs, self.reference = pilot_reference(config)
         self.cp = config.tables.cp[self.mode]
         self.tps = config.tables.tps[self.mode]
+
+        # OUTER_CFG reset values, or the sidecar's when a test programs others
+        self.sync_confirm = 3
+        self.sync_miss = 4
+
+        # Tracking loops, off for captures with no drift or sampling offset
+        self.track = False
+        self.loop_log = []
 
     # Spectra of every whole window from start
     def spectra(self, baseband, start):
@@ -233,25 +258,35 @@ class Receiver:
         shift = self.integer_offset(full)
         baseband = baseband * np.exp(-2j * np.pi * shift * np.arange(baseband.size) / self.nu)
 
-        # Residual offset from the continual-pilot rotation, because an echo
-        # biases the cyclic-prefix phase enough to leave visible ICI
-        for _ in range(2):
-            _, carriers, _ = self.spectra(baseband, start)
-            residual = self.residual_offset(carriers)
-            baseband = baseband * np.exp(-2j * np.pi * residual * np.arange(baseband.size) / self.nu)
-            fractional += residual
-
-        # Fine timing from the delay profile, then the final windows
-        for attempt in range(FINE_TIMING_PASSES):
-            _, carriers, positions = self.spectra(baseband, start)
+        self.acquired_offset = fractional + shift
+        if self.track:
+            # Loops follow drift and a sampling offset symbol by symbol
+            carriers, positions = self.tracked_spectra(baseband, start)
             carriers = self.common_phase(carriers)
             phase = self.pilot_phase(carriers)
             grid, estimate, valid = self.time_interpolate(carriers, phase)
             first, last, taps = self.delay_profile(grid, estimate, valid)
-            move = int(np.round((first + last) / 2.0 - self.ng / 2.0))
-            if move == 0 or attempt == FINE_TIMING_PASSES - 1:
-                break
-            start = (start + move) % self.period
+        else:
+            # Residual offset from the continual-pilot rotation, because an
+            # echo biases the cyclic-prefix phase enough to leave visible ICI
+            for _ in range(2):
+                _, carriers, _ = self.spectra(baseband, start)
+                residual = self.residual_offset(carriers)
+                baseband = baseband * np.exp(-2j * np.pi * residual * np.arange(baseband.size)
+                                             / self.nu)
+                fractional += residual
+
+            # Fine timing from the delay profile, then the final windows
+            for attempt in range(FINE_TIMING_PASSES):
+                _, carriers, positions = self.spectra(baseband, start)
+                carriers = self.common_phase(carriers)
+                phase = self.pilot_phase(carriers)
+                grid, estimate, valid = self.time_interpolate(carriers, phase)
+                first, last, taps = self.delay_profile(grid, estimate, valid)
+                move = int(np.round((first + last) / 2.0 - self.ng / 2.0))
+                if move == 0 or attempt == FINE_TIMING_PASSES - 1:
+                    break
+                start = (start + move) % self.period
 
         # Normalize so that a unit channel reads 1.0
         symbols = carriers.shape[0]
@@ -290,7 +325,7 @@ class Receiver:
             serial.append(coded.reshape(-1))
         pairs, erasures = depuncture(np.concatenate(serial), config.rate)
         decoded = viterbi_decode(pairs, erasures, start_state=0 if frame_index[0] == 0 else None)
-        packets = decode_stream(decoded, config.dispersal_seed)
+        packets = decode_stream(decoded, config.dispersal_seed, self.sync_confirm, self.sync_miss)
 
         # MER against the transmitted cells, weighted by |H|^2 so nulls do not dominate
         sent = build_cells(config, int(frame_index[-1]) + 1)["cells"][frame_index]
@@ -330,6 +365,67 @@ class Receiver:
             "tps_frame_starts": self.tps_frame_starts(tps_bits),
         }
 
+    # -------------------------------------------------------------------------
+    # Tracking loops
+    # -------------------------------------------------------------------------
+    # Window start T and sample step r follow the sampling loop, the NCO
+    # frequency f (spacings) the carrier loop, and the timing loop pulls the
+    # window back by the pilot phase slope against the first tracked symbol.
+    # The errors come from the continual-pilot rotation between symbols:
+    # a common term 2*pi*e_f*P/Nu and a slope 2*pi*k*e_t/Nu over the signed
+    # carrier index k, e_t being the window slip in samples per symbol.
+    def tracked_spectra(self, baseband, start):
+        bins = carrier_bins(self.mode)
+        index = np.arange(K[self.mode]) - self.kc
+        pilots = self.cp
+        weights = None
+        position = float(start)
+        step = 1.0
+        frequency = 0.0
+        frequency_integral = 0.0
+        step_integral = 0.0
+        phase = 0.0
+        previous = None
+        reference = None
+        rows, starts = [], []
+        while position + self.nu * step + TRACK_TAPS < baseband.size:
+            times = position + step * np.arange(self.nu)
+            window = sinc_interpolate(baseband, times)
+            window *= np.exp(-1j * (phase + 2.0 * np.pi * frequency * (times - position) / self.nu))
+            carriers = (np.fft.fft(window) / np.sqrt(self.nu))[bins]
+            rows.append(carriers)
+            starts.append(position)
+
+            error_frequency = error_timing = drift = 0.0
+            if previous is not None:
+                product = carriers[pilots] * np.conj(previous[pilots])
+                common = np.angle(np.sum(product))
+                residual = np.angle(product * np.exp(-1j * common))
+                weights = np.abs(product)
+                error_timing = (np.sum(weights * index[pilots] * residual)
+                                / np.sum(weights * index[pilots] ** 2) * self.nu / (2.0 * np.pi))
+                error_frequency = common * self.nu / (2.0 * np.pi * self.period * step)
+                if reference is None:
+                    reference = carriers[pilots]
+                else:
+                    slope_product = carriers[pilots] * np.conj(reference)
+                    slope_common = np.angle(np.sum(slope_product))
+                    slope = np.angle(slope_product * np.exp(-1j * slope_common))
+                    drift = (np.sum(weights * index[pilots] * slope)
+                             / np.sum(weights * index[pilots] ** 2) * self.nu / (2.0 * np.pi))
+
+            # PI loops, then the next window
+            frequency_integral += LOOP_KI * error_frequency
+            frequency += LOOP_KP * error_frequency + frequency_integral
+            step_integral += LOOP_KI * error_timing / self.period
+            step -= LOOP_KP * error_timing / self.period + step_integral
+            self.loop_log.append((position, frequency, step, error_frequency, error_timing, drift))
+            next_position = position + self.period * step - TIMING_KP * drift
+            phase += 2.0 * np.pi * frequency * (next_position - position) / self.nu
+            position = next_position
+            previous = carriers
+        return np.array(rows), np.array(starts)
+
     def frame_index(self, positions, lead_samples, first_symbol, phase):
         absolute = np.round((positions - self.ng - lead_samples) / self.period).astype(int)
         index = absolute + first_symbol
@@ -354,6 +450,24 @@ class Receiver:
         return starts
 
 
+def tps_frames(result, config):
+    # The 68 bits of each whole frame, s0 as 0, with the frame number read
+    # through the layout
+    from .tx import tps_field, tps_syndrome
+    bits = result["tps_bits"]
+    layout = config.tables.tps_layout
+    frames = []
+    for row in result["tps_frame_starts"]:
+        if row + 67 > bits.size:
+            break
+        frame = np.zeros(68, dtype=np.uint8)
+        frame[1:68] = bits[row:row + 67]
+        frames.append({"row": row, "bits": frame,
+                       "number": tps_field(frame, layout, "frame_number"),
+                       "syndrome": tps_syndrome(frame, layout["generator"])})
+    return frames
+
+
 def post_viterbi_ber(result, config, guard_bits=128):
     # Decoded bits against the transmitted ones, skipping the unterminated tail
     decoded = result["decoded_bits"]
@@ -365,9 +479,17 @@ def post_viterbi_ber(result, config, guard_bits=128):
     return errors / count, errors, count
 
 
+def make_receiver(sidecar):
+    receiver = Receiver(config_from_sidecar(sidecar))
+    receiver.sync_confirm = sidecar.get("sync_confirm", receiver.sync_confirm)
+    receiver.sync_miss = sidecar.get("sync_miss", receiver.sync_miss)
+    receiver.track = bool(sidecar.get("track", False))
+    return receiver
+
+
 def receive(bin_path, json_path=None):
     samples, sidecar = read_capture(bin_path, json_path)
-    receiver = Receiver(config_from_sidecar(sidecar))
+    receiver = make_receiver(sidecar)
     return receiver.run(samples, sidecar.get("lead_samples", 0) or 0,
                         sidecar.get("first_symbol", 0) or 0)
 
