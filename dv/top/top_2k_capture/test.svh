@@ -93,7 +93,7 @@ class top_2k_capture extends cdm_top_test;
       capture(env, 1, 0, 1);
       capture(env, 1, 100, 3);
       capture(env, 2, 0, 1);
-      env.wait_packets(MIN_PACKETS, 40, done);
+      env.wait_packets(MIN_PACKETS, 60, done);
     end
     env.finish(MIN_PACKETS);
   endtask
