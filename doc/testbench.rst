@@ -180,9 +180,9 @@ programmed mode and the interpolator sets, and reads every entry back. It then
 writes ``TX_CFG`` one byte lane at a time, writes ``CHEST_CFG``, ``ED_SEED``
 and ``TPS_SYNC``, then the writes that the test adds (``TPS_CFG``,
 ``MER_CFG``, timeouts), and sets ``CTRL.acq_enable``. Illegal values
-(constellation 3, energy-dispersal seed 0), an unassigned register offset
-(0x02C), a write to the capture buffer and a read past its end must answer
-PSLVERR and leave the registers unchanged. The MER tests also write the
+(constellation 3, energy-dispersal seed 0), the unassigned offsets 0x024 and
+0x02C, a write to either read-only window and a read past the capture buffer
+must answer PSLVERR and leave the registers unchanged. The MER tests also write the
 correction values that the equalizer datasheet recommends (0 for QPSK and
 16-QAM, −48 for 64-QAM). Two options change the set-up.
 With ``tps_driven`` the firmware writes QPSK 1/2, loads all three bit
