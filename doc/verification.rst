@@ -295,10 +295,14 @@ shared, so no run time here is a CI figure.
    Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61      Reported      top_2k_phase_noise
    30 dB C/N                                           packets, none
                                                        flagged
+   Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts)           Lock at 37, lost   Reported      top_2k_rayleigh_nyquist
+                                                       at 40.2, 5
+                                                       packets, none
+                                                       wrong
    Window shift with paths at 40 and 501 samples (R1)  2016, unchanged    Unchanged     top_2k_r1
                                                        over 30 symbols
-   Capture of kinds 0 and 1 against the boundary       Word for word      Equal         top_2k_capture
-   streams
+   Capture of kinds 0, 1 (twice) and 2 against the     Word for word      Equal         top_2k_capture
+   boundary streams
    Reference model on the top_2k_acq_m75 capture,      38 packets, none   Every packet  top_2k_acq_m75
    with its tracking loops                             wrong, 41.6 dB     right         (check.py)
    ==================================================  =================  ============  =======================
