@@ -265,8 +265,13 @@ shared, so no run time here is a CI figure.
    Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      −15.6 dB           45 dB         top_2k_64qam_echo
    samples (33.6 dB before the loops were merged; the
    reference model gives 46.2 dB on the same capture)
-   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.8 dB            45 dB         top_8k_64qam_echo
-   samples, before the loops were merged
+   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.5 dB            45 dB         top_8k_64qam_echo
+   samples
+   MER readout against the monitor, same 8K case       40.99 against      ±0.3 dB       top_8k_64qam_echo
+                                                       41.10 dB
+   8K guard 1/32 at +100 ppm: lock, hold, residual     Lock at 23, held   Hold 30       top_8k_ppm_p100
+   offsets while locked                                30, 0.0005
+                                                       spacing, 5.23 ppm
    TPS frames in 2K read over APB against the frames   3 frames across    No wrong bit  top_2k_tps
    sent (the reference model decodes 5 frames of the   the boundary, 0
    same capture, none wrong)                           wrong bits
