@@ -106,8 +106,9 @@ move of m samples (positive is later) is applied, W becomes (W − m) modulo
 Nu, and the next window starts P + m samples after the current one. The NCO
 and sampling words are sent if they have changed (section 8).
 
-Moves are at most 15 samples and the guard is at least 64 samples, so the
-window end always lies well before the next window start. W is the number of
+The first move after a restart is at most Ng/2 samples and later moves at
+most 15, against a guard of at least 64 samples, so a move never reaches the
+next window start. W is the number of
 samples by which the window has moved earlier since the timing report.
 
 3.3 Descriptor
@@ -249,7 +250,8 @@ least ``i_tim_level``/256 of the peak power of the previous profile, and the
 smallest and largest v among those taps give the first and last tap. The
 previous peak is used because the profile is read once and is not stored.
 The first profile after reset, flush, a timing report or an integer word
-only records its peak and gives neither an error nor an extent.
+only records its peak and gives neither an error nor an extent. A profile
+with no tap at or above the level gives neither either.
 
 The timing error is the middle of the extent minus Ng/2,
 
@@ -313,6 +315,20 @@ The window moves by m = round(R/16) samples, limited to
 ±``i_tim_max_step``. R then becomes R − 16·m, limited to −8 to +7, so a
 move cut short by the limit cannot wind up the residue.
 
+The first timing error after a restart is handled apart. Acquisition leaves
+the window up to (1 − f)·Ng/2 early, and the step limit alone would take
+about a hundred symbols to pull it in. So the window moves at once by the
+whole error, round(e/16) samples limited to ±Ng/2, the residue is cleared
+and the error does not enter the filter or the lock detector. Profiles of
+windows cut before that move took effect would read it a second time and
+are dropped. The window is on time from the next profile on, and the lock
+detector needs ``lock_count`` more profiles.
+
+The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off. A
+gain of 1 with the one-profile delay of the profile stream gives a limit
+cycle of a few samples, and the carrier and sampling loops behave the same
+way at kp = 0.
+
 7.2 Lock detector
 -----------------
 
@@ -332,6 +348,19 @@ below.
    Sampling  2^-24 turn per carrier per symbol     512               About 24 ppm
    Timing    1/16 sample                           16                One sample
    ========  ====================================  ================  =========================
+
+The filtered error relates to the residual offsets as follows. The carrier
+residual is ε + w_nco/2^16 spacings, where ε is the offset of the received
+signal (positive above its nominal frequency) and w_nco the NCO word, and an
+error e means a residual of e·2^-16·Nu/(Nu + Ng) spacings. The reset
+threshold is therefore 0.0063 spacings at guard 1/4 and 0.0076 at guard
+1/32. When the ADC clock runs p ppm fast, the sampling word settles at
+w_sfo = −p·10^-6·2^24, the residual is −(p·10^-6 + w_sfo·2^-24), and an error
+e means a residual of e·2^-24·Nu/(Nu + Ng). The reset threshold is therefore
+24.4 ppm at guard 1/4 and 29.6 ppm at guard 1/32. The timing threshold is
+the distance of the extent middle from Ng/2. Lock clears only after
+``lock_count`` updates above the threshold, so a step in the offset keeps the
+lock bit set for up to ``lock_count`` − 1 updates.
 
 7.3 Start and restart
 ---------------------
@@ -368,8 +397,9 @@ are sent at a window end when they differ from the words last sent, each
 with a one-clock update strobe, so the front end sees at most one update of
 each per symbol. The error of symbol s is ready long before the end of the
 window of symbol s + 1, so it reaches the front end at that window end and
-first acts on the guard and window of symbol s + 2. ``o_nco_mode`` is the
-mode of the last timing report. ``o_sfo_update`` also pulses in the first
+first acts on the guard and window of symbol s + 2. The words, and the
+``NCO_WORD`` and ``SFO_WORD`` registers that show them, therefore change at
+most once per symbol. ``o_nco_mode`` is the mode of the last timing report. ``o_sfo_update`` also pulses in the first
 clock after reset or flush, when the word is 0.
 
 The front-end words meet the ranges that the loops need, as the table below
@@ -425,9 +455,9 @@ used before they are written again.
 Assertions report baseband strobes, bins or taps on consecutive clocks, a
 queue overflow, rotated carriers closer than 32 clocks, more than 255 pilots
 in a pass, a symbol position outside its period, a front-end update away
-from a window end and a window move larger than 15 samples. A queue overflow
-means that the carrier pass started long before the pre-pass ended, which
-the FFT never does.
+from a window end, a window move beyond half the guard and a later move
+beyond the step limit. A queue overflow means that the carrier pass started
+long before the pre-pass ended, which the FFT never does.
 
 11. Memories
 ============
@@ -488,12 +518,12 @@ rounds them to integers. The offsets are 3.0287 spacings and 37 ppm, with
 acquisition words that leave 0.0093 spacings, and from window 80 they ramp
 by 2·10^-4 spacings and 0.08 ppm per symbol. From window 32 the timing loop
 receives profiles of a path 150 samples into the window and moves the window
-106 samples earlier in 32 moves, so the rotated pilots must keep every move
-out of the errors. The generator runs the same closed loop in floating point
+106 samples earlier in its first move, so the rotated pilots must keep the
+move out of the errors. The generator runs the same closed loop in floating point
 with the filters of section 7 and no window moves, and the check compares
 the words of every window, the lock windows and the settled words against
 it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
-90 ppm and a move of 88 samples. The results are below.
+90 ppm and a first move of 88 samples. The results are below.
 
 .. table:: Results of trk_loops and trk_loops_8k
 
@@ -544,13 +574,14 @@ last 40 windows and the loop locked. The scenarios and results are below.
    ====================================================  ======  ============  ======  ======
 
 In the two-path case W holds at −64 for the 60 windows before the path
-moves. Every window of every scenario matches the model.
+moves. Every window of every scenario matches the model. In every scenario
+the first usable profile comes from window 6, its move acts from window 9,
+and the timing loop locks at window 27.
 
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier
 and sampling loops lock within a few symbols of the integer word on errors
 of a few LSB. In ``top_2k_qpsk`` the first profile puts the path 55 samples
-into the window, the acquisition's early placement, and the window moves
-earlier by the step limit of 4 samples per profile towards Ng/2. The extent
-does not reach the channel estimator at the top level yet, so the estimator
-keeps its programmed set.
+into the window, the acquisition's early placement. The extent does not
+reach the channel estimator at the top level yet, so the estimator keeps its
+programmed set.

@@ -47,7 +47,7 @@ module cdm_trk
 
   localparam int unsigned ERROR_W = 20;
   localparam int unsigned ANGLE_W = 16;
-  localparam int unsigned MOVE_W = 5;
+  localparam int unsigned MOVE_W = 12;
   localparam int unsigned RESIDUE_W = ERROR_W + 6;
   // One sample in the 1/16-sample unit of the timing error
   localparam int unsigned TIM_DEADBAND = 16;
@@ -235,11 +235,17 @@ module cdm_trk
   logic                      car_update;
   logic                      sam_update;
   logic                      tim_update;
+  logic                      profile_take;
+  logic                      profile_stale;
+  logic                      first_update;
+  logic                      first_r;
 
-  assign pass_fire  = car_ready_r && sam_ready_r;
+  assign pass_fire = car_ready_r && sam_ready_r;
   assign car_update = pass_fire && car_ok_r;
   assign sam_update = pass_fire && car_ok_r && sam_ok_r;
-  assign tim_update = profile_valid && profile_usable && profile_clean;
+  assign profile_take = profile_valid && profile_usable && profile_clean && !profile_stale;
+  assign tim_update = profile_take && !first_r;
+  assign first_update = profile_take && first_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart || pass_start) begin
@@ -275,7 +281,7 @@ module cdm_trk
       if (car_update) begin
         pass_open_r <= 1'b1;
       end
-      if (tim_update) begin
+      if (profile_take) begin
         profile_open_r <= 1'b1;
       end
     end
@@ -365,21 +371,44 @@ module cdm_trk
   logic                        sum_go_r;
   logic                        step_go_r;
   logic                        left_go_r;
+  logic                        sum_first_r;
+  logic                        step_first_r;
+  logic                        left_first_r;
+  logic                        move_first_r;
   logic signed [RESIDUE_W-1:0] residue_r;
   logic signed [RESIDUE_W-1:0] residue_sum_r;
   logic signed [RESIDUE_W-1:0] whole_r;
   logic signed [RESIDUE_W-1:0] step_r;
   logic signed [RESIDUE_W-1:0] left;
   logic signed [RESIDUE_W-1:0] limit;
+  logic signed [RESIDUE_W-1:0] half_guard_r;
 
-  assign limit = RESIDUE_W'(i_tim_max_step);
+  // The first move after a restart takes the whole error, up to half the
+  // guard, because acquisition leaves the window up to (1 - f)*Ng/2 early
+  // and the step limit alone would take a hundred symbols to pull it in.
+  // That error bypasses the filter, so the lock detector starts afresh.
+  assign limit = step_first_r ? half_guard_r : RESIDUE_W'(i_tim_max_step);
   assign left  = residue_sum_r - (step_r <<< 4);
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      half_guard_r <= '0;
+    end else if (i_timing_valid) begin
+      half_guard_r <= RESIDUE_W'(((i_timing_mode == MODE_8K) ? NU_8K : NU_2K) >>
+                                 (6 - 32'(i_timing_guard)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart) begin
+      first_r       <= 1'b1;
       sum_go_r      <= 1'b0;
       step_go_r     <= 1'b0;
       left_go_r     <= 1'b0;
+      sum_first_r   <= 1'b0;
+      step_first_r  <= 1'b0;
+      left_first_r  <= 1'b0;
+      move_first_r  <= 1'b0;
       residue_r     <= '0;
       residue_sum_r <= '0;
       whole_r       <= '0;
@@ -387,11 +416,18 @@ module cdm_trk
       move_valid_r  <= 1'b0;
       move_r        <= '0;
     end else begin
-      sum_go_r     <= tim_valid;
+      sum_go_r     <= tim_valid || first_update;
       step_go_r    <= sum_go_r;
       left_go_r    <= step_go_r;
       move_valid_r <= left_go_r;
-      if (tim_valid) begin
+      step_first_r <= sum_first_r;
+      left_first_r <= step_first_r;
+      if (first_update) begin
+        sum_first_r   <= 1'b1;
+        first_r       <= 1'b0;
+        residue_sum_r <= RESIDUE_W'(tim_error);
+      end else if (tim_valid) begin
+        sum_first_r   <= 1'b0;
         residue_sum_r <= residue_r + RESIDUE_W'(tim_out);
       end
       if (sum_go_r) begin
@@ -401,8 +437,41 @@ module cdm_trk
         step_r <= (whole_r > limit) ? limit : (whole_r < -limit) ? -limit : whole_r;
       end
       if (left_go_r) begin
-        move_r    <= MOVE_W'(step_r);
-        residue_r <= (left > HALF - 1) ? HALF - 1 : (left < -HALF) ? -HALF : left;
+        move_r       <= MOVE_W'(step_r);
+        move_first_r <= left_first_r;
+        if (left_first_r) begin
+          residue_r <= '0;
+        end else begin
+          residue_r <= (left > HALF - 1) ? HALF - 1 : (left < -HALF) ? -HALF : left;
+        end
+      end
+    end
+  end
+
+  // Profiles made before the first move reaches a window would read it a
+  // second time, so they are dropped until one from a later window arrives.
+  logic             jump_wait_r;
+  logic             jump_armed_r;
+  logic [SEQ_W-1:0] jump_seq_r;
+  logic [SEQ_W-1:0] jump_distance;
+
+  assign jump_distance = profile_seq - jump_seq_r;
+  assign profile_stale = jump_wait_r || (jump_armed_r && jump_distance[SEQ_W-1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      jump_wait_r  <= 1'b0;
+      jump_armed_r <= 1'b0;
+      jump_seq_r   <= '0;
+    end else begin
+      if (move_valid_r && move_first_r) begin
+        jump_wait_r <= 1'b1;
+      end else if (jump_wait_r && win_end) begin
+        jump_wait_r  <= 1'b0;
+        jump_armed_r <= 1'b1;
+        jump_seq_r   <= next_seq;
+      end else if (profile_valid && jump_armed_r && !jump_distance[SEQ_W-1]) begin
+        jump_armed_r <= 1'b0;
       end
     end
   end
@@ -510,7 +579,7 @@ module cdm_trk
   else $error("cdm_trk: sampling update away from a window end");
 
   property p_move_limit;
-    @(posedge i_clk) disable iff (!i_rst_n || restart) move_valid_r |-> (move_r <= $signed(
+    @(posedge i_clk) disable iff (!i_rst_n || restart) move_valid_r && !move_first_r |-> (move_r <= $signed(
         MOVE_W'(i_tim_max_step)
     )) && (move_r >= -$signed(
         MOVE_W'(i_tim_max_step)

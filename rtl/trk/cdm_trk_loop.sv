@@ -86,17 +86,22 @@ module cdm_trk_loop
   // ---------------------------------------------------------------------------
   // Integrator and output
   // ---------------------------------------------------------------------------
+  // Each add has a stage of its own and its saturation the next one.
+  logic                    add_valid_r;
+  logic signed [  ACC_W:0] integ_sum_r;
   logic                    integ_valid_r;
   logic signed [ACC_W-1:0] integ_r;
   logic signed [ACC_W-1:0] prop_hold_r;
   logic                    sum_valid_r;
-  logic signed [ACC_W-1:0] sum_r;
+  logic signed [  ACC_W:0] sum_r;
   // verilator lint_off UNUSEDSIGNAL
   logic signed [ACC_W-1:0] out_wide;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      add_valid_r   <= 1'b0;
+      integ_sum_r   <= '0;
       integ_valid_r <= 1'b0;
       integ_r       <= '0;
       prop_hold_r   <= '0;
@@ -105,15 +110,19 @@ module cdm_trk_loop
       o_valid       <= 1'b0;
       o_out         <= '0;
     end else begin
-      integ_valid_r <= term_valid_r;
+      add_valid_r   <= term_valid_r;
+      integ_valid_r <= add_valid_r;
       sum_valid_r   <= integ_valid_r;
       o_valid       <= sum_valid_r;
       if (term_valid_r) begin
-        integ_r     <= clamp((ACC_W + 1)'(integ_r) + (ACC_W + 1)'(step_r));
+        integ_sum_r <= (ACC_W + 1)'(integ_r) + (ACC_W + 1)'(step_r);
         prop_hold_r <= prop_r;
       end
+      if (add_valid_r) begin
+        integ_r <= clamp(integ_sum_r);
+      end
       if (integ_valid_r) begin
-        sum_r <= clamp((ACC_W + 1)'(integ_r) + (ACC_W + 1)'(prop_hold_r));
+        sum_r <= (ACC_W + 1)'(integ_r) + (ACC_W + 1)'(prop_hold_r);
       end
       if (sum_valid_r) begin
         o_out <= OUT_W'(out_wide);
@@ -122,7 +131,7 @@ module cdm_trk_loop
   end
 
   // The sum is at most 2^23 output LSB, so a 24-bit output never wraps.
-  assign out_wide = sum_r >>> FRAC_W;
+  assign out_wide = clamp(sum_r) >>> FRAC_W;
 
   // ---------------------------------------------------------------------------
   // Lock detector
@@ -183,7 +192,7 @@ module cdm_trk_loop
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   property p_update_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid |=> !i_valid [* 4];
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid |=> !i_valid [* 6];
   endproperty
   a_update_spacing :
   assert property (p_update_spacing)

@@ -137,9 +137,10 @@ module cdm_trk_profile
   logic               scan_done_r;
   logic               scan_usable_r;
   logic [POWER_W+7:0] threshold_wide;
+  logic [        7:0] level_r;
   logic               above;
 
-  assign threshold_wide = last_peak_r * i_level;
+  assign threshold_wide = last_peak_r * level_r;
   assign above          = power_r >= threshold_r;
 
   always_ff @(posedge i_clk) begin
@@ -153,8 +154,12 @@ module cdm_trk_profile
       last_pos_r    <= '0;
       scan_done_r   <= 1'b0;
       scan_usable_r <= 1'b0;
+      level_r       <= '0;
     end else begin
       scan_done_r <= 1'b0;
+      // The level is registered here so that the control unit's wire does
+      // not reach the threshold multiply.
+      level_r     <= i_level;
       if (i_ir_valid && i_ir.first) begin
         threshold_r <= POWER_W'(threshold_wide >> 8);
         peak_r      <= '0;

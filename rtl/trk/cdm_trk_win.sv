@@ -229,12 +229,15 @@ module cdm_trk_win
   else $error("cdm_trk_win: symbol position outside its period");
 
   property p_move_range;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) window_end |->
-      (pending_r >= -PENDING_W'(15)) && (pending_r <= PENDING_W'(15));
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) window_end |-> (pending_r >= -$signed(
+        PENDING_W'((period - useful) >> 1)
+    )) && (pending_r <= $signed(
+        PENDING_W'((period - useful) >> 1)
+    ));
   endproperty
   a_move_range :
   assert property (p_move_range)
-  else $error("cdm_trk_win: window move beyond 15 samples");
+  else $error("cdm_trk_win: window move beyond half the guard");
 `endif
 
 endmodule

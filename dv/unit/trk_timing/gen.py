@@ -71,6 +71,8 @@ def run_model(scenario, taps_by_window):
     extent = (0, 0, 0)
     moves = {}
     rows = []
+    first_move = True
+    jump = None
     for s in range(scenario["windows"]):
         if s in moves:
             shift = (shift - moves[s]) % nu
@@ -79,6 +81,8 @@ def run_model(scenario, taps_by_window):
         source = s - 2
         if source < FIRST_PROFILE or source % 2:
             continue
+        # Profiles of windows before the first move took effect are dropped
+        stale = jump is not None and source < jump
         re, im = taps_by_window(source)
         power = np.minimum(re.astype(np.int64) ** 2 + im.astype(np.int64) ** 2, 2 ** 32 - 1)
         base = (3 * shifts[source] - (3 * ng >> 1) + (nu >> 1)) % 65536
@@ -92,12 +96,20 @@ def run_model(scenario, taps_by_window):
                 first = int(position[above].min())
                 last = int(position[above].max())
         peak = int(power.max())
-        if not usable:
+        if not usable or stale:
             continue
+        jump = None
         error = ((first + last - nu) * 43691 + 2 ** 13) >> 14
         centre = ((first + last + 3 * ng - nu) * 10923 + 2 ** 15) >> 16
         span = ((last - first) * 21845 + 2 ** 15) >> 16
         extent = (1, centre, span)
+        if first_move:
+            # The first move takes the whole error, up to half the guard,
+            # and bypasses the filter
+            moves[s + 1] = max(-(ng // 2), min(ng // 2, (error + 8) >> 4))
+            first_move = False
+            jump = s + 1
+            continue
         kp, ki = (trk_kp, trk_ki) if lock else (acq_kp, acq_ki)
         scaled = (lambda e, n: 0 if n == 15 else (e << 8) >> n)
         drive = 0 if abs(error) < DEADBAND else error
