@@ -23,6 +23,23 @@ module tb;
       .ts  (ts)
   );
 
+  cdm_tb_meas_mon u_meas (
+      .i_clk           (clk),
+      .i_rst_n         (u_bench.dut.i_rst_n),
+      .i_datapath_flush(u_bench.dut.datapath_flush),
+      .i_est_valid     (u_bench.dut.est_valid),
+      .i_est           (u_bench.dut.est),
+      .i_est_desc      (u_bench.dut.est_desc),
+      .i_eq_valid      (u_bench.dut.eq_valid),
+      .i_eq            (u_bench.dut.eq),
+      .i_eq_desc       (u_bench.dut.eq_desc),
+      .i_ir_valid      (u_bench.dut.ir_valid),
+      .i_ir            (u_bench.dut.ir),
+      .i_ir_desc       (u_bench.dut.ir_desc),
+      .i_dec_valid     (u_bench.dut.dec_valid),
+      .i_dec           (u_bench.dut.dec)
+  );
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------

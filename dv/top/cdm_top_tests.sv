@@ -12,6 +12,7 @@ package cdm_top_tests_pkg;
   import cdm_mon_pkg::*;
   import cdm_cover_pkg::*;
   import cdm_env_pkg::*;
+  import cdm_feature_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -24,6 +25,35 @@ package cdm_top_tests_pkg;
   `include "top_2k_qpsk_echo/test.svh"
   `include "top_2k_hard_reset/test.svh"
   `include "top_2k_soft_reset/test.svh"
+  `include "top_2k_tps/test.svh"
+  `include "top_8k_tps/test.svh"
+  `include "top_2k_mer/test.svh"
+  `include "top_2k_64qam_echo/test.svh"
+  `include "top_8k_64qam_echo/test.svh"
+  `include "top_8k_tps_echo/test.svh"
+  `include "top_2k_fade/test.svh"
+  `include "top_2k_signal_loss/test.svh"
+  `include "top_2k_tps_acq/test.svh"
+  `include "top_2k_acq_p84/test.svh"
+  `include "top_2k_acq_m84/test.svh"
+  `include "top_2k_acq_p05/test.svh"
+  `include "top_2k_acq_m75/test.svh"
+  `include "top_2k_drift/test.svh"
+  `include "top_8k_ppm_p100/test.svh"
+  `include "top_8k_ppm_m100/test.svh"
+  `include "top_2k_echo_guard/test.svh"
+  `include "top_2k_r1/test.svh"
+  `include "top_2k_rayleigh_100/test.svh"
+  `include "top_2k_rayleigh_nyquist/test.svh"
+  `include "top_2k_phase_noise/test.svh"
+  `include "top_5mhz_carrier_mer/test.svh"
+  `include "top_2k_auto_mode/test.svh"
+  `include "top_2k_stats/test.svh"
+  `include "top_2k_mer_16qam/test.svh"
+  `include "top_2k_mer_qpsk/test.svh"
+  `include "top_8k_mer/test.svh"
+  `include "top_2k_retune/test.svh"
+  `include "top_2k_capture/test.svh"
   `include "top_2k_guard_1_8/test.svh"
   `include "top_2k_guard_1_16/test.svh"
   `include "top_2k_guard_1_32/test.svh"
@@ -63,6 +93,35 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_qpsk_echo)
     `CDM_TOP_TEST(top_2k_hard_reset)
     `CDM_TOP_TEST(top_2k_soft_reset)
+    `CDM_TOP_TEST(top_2k_tps)
+    `CDM_TOP_TEST(top_8k_tps)
+    `CDM_TOP_TEST(top_2k_mer)
+    `CDM_TOP_TEST(top_2k_64qam_echo)
+    `CDM_TOP_TEST(top_8k_64qam_echo)
+    `CDM_TOP_TEST(top_8k_tps_echo)
+    `CDM_TOP_TEST(top_2k_fade)
+    `CDM_TOP_TEST(top_2k_signal_loss)
+    `CDM_TOP_TEST(top_2k_tps_acq)
+    `CDM_TOP_TEST(top_2k_acq_p84)
+    `CDM_TOP_TEST(top_2k_acq_m84)
+    `CDM_TOP_TEST(top_2k_acq_p05)
+    `CDM_TOP_TEST(top_2k_acq_m75)
+    `CDM_TOP_TEST(top_2k_drift)
+    `CDM_TOP_TEST(top_8k_ppm_p100)
+    `CDM_TOP_TEST(top_8k_ppm_m100)
+    `CDM_TOP_TEST(top_2k_echo_guard)
+    `CDM_TOP_TEST(top_2k_r1)
+    `CDM_TOP_TEST(top_2k_rayleigh_100)
+    `CDM_TOP_TEST(top_2k_rayleigh_nyquist)
+    `CDM_TOP_TEST(top_2k_phase_noise)
+    `CDM_TOP_TEST(top_5mhz_carrier_mer)
+    `CDM_TOP_TEST(top_2k_auto_mode)
+    `CDM_TOP_TEST(top_2k_stats)
+    `CDM_TOP_TEST(top_2k_mer_16qam)
+    `CDM_TOP_TEST(top_2k_mer_qpsk)
+    `CDM_TOP_TEST(top_8k_mer)
+    `CDM_TOP_TEST(top_2k_retune)
+    `CDM_TOP_TEST(top_2k_capture)
     `CDM_TOP_TEST(top_2k_guard_1_8)
     `CDM_TOP_TEST(top_2k_guard_1_16)
     `CDM_TOP_TEST(top_2k_guard_1_32)
