@@ -324,10 +324,10 @@ windows cut before that move took effect would read it a second time and
 are dropped. The window is on time from the next profile on, and the lock
 detector needs ``lock_count`` more profiles.
 
-The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off. A
-gain of 1 with the one-profile delay of the profile stream gives a limit
-cycle of a few samples, and the carrier and sampling loops behave the same
-way at kp = 0.
+The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
+At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
+loop pole on the unit circle, and the window can cycle around the middle.
+The carrier and sampling loops were simulated at the reset gains only.
 
 7.2 Lock detector
 -----------------
@@ -381,7 +381,7 @@ The reset values of ``CAR_GAIN`` and ``SAM_GAIN`` are acquisition shifts of
 2 and 2 and tracking shifts of 3 and 4 (kp, ki). With the two-symbol delay
 between a pass and the window that sees its correction, these settle a
 frequency step to 1 % in about 20 symbols without overshoot, and the
-tracking set halves the error noise passed to the words. ``TIM_GAIN`` keeps
+smaller tracking gains pass less of the error noise to the words. ``TIM_GAIN`` keeps
 the integral term off, so the window follows the error with a gain of 1/2
 while acquiring and 1/4 when locked. The timing lock threshold resets to 16
 (one sample), the width of the dead band, because a settled window can sit
