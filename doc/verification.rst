@@ -14,7 +14,22 @@ transmitter written from the reference chapter and the loaded tables, a
 channel, the ADC and tuner, a firmware model on APB and a packet sink with
 random backpressure. The reference model in ``dv/model`` is a NumPy and SciPy
 floating-point receiver with a bit-true outer decoder. It reads the ADC
-samples that the testbench writes, so both see the same seeds.
+samples that the testbench writes, so both see the same seeds. Its outer
+decoder follows the sync rules of ``OUTER_CFG`` (lock after ``sync_confirm``
+sync bytes, loss after ``sync_miss`` misses, output from the first group
+start after the Forney fill once the packet counter is confirmed), with the
+reset values unless the capture's sidecar names others.
+
+When a capture has a sampling offset or a carrier drift, the model tracks it
+symbol by symbol with three loops on the continual pilots. A carrier PI loop
+takes the common phase turn between symbols, a sampling PI loop the phase
+slope over the carrier index, and a proportional timing loop the slope
+against the first tracked symbol, which moves the window. Windows are cut by
+a Kaiser-windowed sinc at fractional positions. ``make test-model`` checks
+them on 72 symbols with a drift of 0.002 spacing a symbol from 2.3 spacings,
+a 40 ppm sampling offset and 30 dB C/N: every packet is right, the carrier
+error stays under 0.02 spacing and the window step within 5·10^-6 of the
+offset.
 
 Where the specification and the RTL disagree, the specification decides which
 one is fixed.
@@ -57,6 +72,8 @@ table check enforces before use.
    hq_8k.hex           H(q) for 6048 data cells
    perm_*.hex          Bit permutations for 126-cell blocks, one per constellation
    seeds.hex           Pilot seed, energy-dispersal seed, TPS sync word
+   tps_layout.txt      TPS fields in s1 to s67 and the parity generator, written
+                       by gen_tps_layout.py
    bad_cp_2k.hex       A deliberately bad continual-pilot set for the check
    ==================  ========================================================
 
@@ -110,6 +127,27 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_reset_apb               An APB read or write in the first cycle after power-on reset, a       Registers
                                   hard reset and a soft reset
    top_random                     Mode, guard, constellation, rate and bandwidth drawn on fixed seeds   Modes
+   top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
+                                  against the frames sent, superframe boundary, frame sync time
+   top_2k_mer                     MER_AVERAGE against the equalizer monitor at five C/N steps           MER readout
+   top_2k_64qam_echo,             Implementation MER at the equalizer, 0 dB echo at 0.9 Ng, readout     R3
+   top_8k_64qam_echo              against the monitor
+   top_8k_tps_echo                TPS bits through the 8K echo above                                    TPS and frame
+   top_2k_fade                    34 symbols lost without a flush in 2K 64-QAM 2/3, relock              S1
+   top_2k_signal_loss             Noise only, lock_lost, timeouts restart acquisition, relock           Lock state machine
+   top_2k_tps_acq                 Constellation and rate programmed from TPS, time to first packet      TPS and frame
+   top_5mhz_carrier_mer           Per-carrier MER, not-measured carriers, no scattered-pilot comb,      MER readout, S5
+                                  the ADC DC carrier at 5 MHz
+   top_2k_capture                 Capture kinds against the boundary streams                            Capture
+   top_2k_retune,                 Retune to 8K 16-QAM under traffic, auto-mode change of mode and       Retune, auto mode
+   top_2k_auto_mode               guard without a retune
+   top_2k_acq_*                   First correct packet within 140 symbols at ±8.4, +0.5 and −7.5        R12
+                                  spacings, ±50 ppm, guards 1/4 and 1/32 detected, several start phases
+   top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, residual offsets while        Tracking, lock
+                                  locked                                                                invariant
+   top_2k_echo_guard, top_2k_r1   0 dB echo at the guard length, paths at 40 and 501 samples            Corner cases, R1
+   top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
+   top_2k_phase_noise                                                                                   noise
    =============================  ===================================================================  ===================
 
 5. Cover Points
@@ -169,7 +207,8 @@ from a fixed list of operators (comparison, logic, arithmetic, shift and
 constant flips, applied right of the assignment). The table
 ``dv/mutants/table.csv`` holds the old text, the new text and the test that
 catches each fault. It was committed before any run, and later draws only
-add rows.
+add rows. Rows 31 and 32 were drawn the same way for the TPS decoder when it
+landed.
 
 ``make mutants`` builds each copy, runs its test and counts a kill only when
 the test fails after the copy has built. A row whose waiver column names an
@@ -182,8 +221,52 @@ rows may be waived with a written reason.
    ==============================  ========
    Outcome                         Rows
    ==============================  ========
-   Killed by a test                15
+   Killed by a test                17
    Proved equivalent               14
    Waived with a reason            1
    Surviving                       0
    ==============================  ========
+
+7. Feature Test Results
+=======================
+
+The figures below were measured with the tests of the TPS, measurement,
+relock and tracking work, each by ``make test TESTS=<test>``, on the main
+branch of the day with the tracking loops, the impulse-response path and the
+measurement unit merged unless the table says otherwise. The machine was
+shared, so no run time here is a CI figure.
+
+.. table:: Measured figures
+
+   ==================================================  =================  ============  =======================
+   Figure                                              Measured           Limit         Test
+   ==================================================  =================  ============  =======================
+   First correct packet, −7.5 spacings, +50 ppm,       83.3 symbols       140           top_2k_acq_m75
+   guard 1/32 detected
+   First correct packet, +8.4, −8.4 and +0.5           49.4, 49.1, 48.6   140           top_2k_acq_p84, _m84,
+   spacings, before the loops were merged              symbols                          _p05
+   Residual offsets while locked, top_2k_acq_m75       0.0003 spacing,    Not given     top_2k_acq_m75
+                                                       2.97 ppm
+   Residual carrier offset while locked through a      0.0085 spacing     Not given     top_2k_drift
+   drift of 0.0025 spacing a symbol, lock held 60
+   symbols
+   MER readout minus the equalizer monitor, 2K         0.00, 0.00, 0.00,  ±0.3 dB       top_2k_mer
+   64-QAM 2/3 at 40, 35, 30, 25 and 20 dB C/N          +0.05, +0.84 dB
+   (monitor 37.77, 32.72, 28.17, 23.02, 18.22 dB)
+   MER readout against the equalizer monitor, 2K       28.24 against      ±0.3 dB       top_2k_mer_16qam
+   16-QAM at 30 dB C/N                                 28.24 dB
+   MER readout against the equalizer monitor, 2K       23.27 against      ±0.3 dB       top_2k_mer_qpsk
+   QPSK at 25 dB C/N                                   23.27 dB
+   Relock after 34 symbols lost without a flush, 2K    Lost at 74.2,      Relock, no    top_2k_fade
+   64-QAM 2/3 (S1)                                     locked at 115.5,   restart
+                                                       no restart
+   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      −15.6 dB           45 dB         top_2k_64qam_echo
+   samples (33.6 dB before the loops were merged; the
+   reference model gives 46.2 dB on the same capture)
+   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.8 dB            45 dB         top_8k_64qam_echo
+   samples, before the loops were merged
+   Capture of kinds 0 and 1 against the boundary       Word for word      Equal         top_2k_capture
+   streams
+   Reference model on the top_2k_acq_m75 capture,      38 packets, none   Every packet  top_2k_acq_m75
+   with its tracking loops                             wrong, 41.6 dB     right         (check.py)
+   ==================================================  =================  ============  =======================

@@ -70,6 +70,9 @@ module cdm_demod
 
   logic                            carrier_arm;
   logic                            capture_start;
+  // verilator lint_off UNUSEDSIGNAL
+  extent_t                         measured_extent;
+  // verilator lint_on UNUSEDSIGNAL
 
 
   // ---------------------------------------------------------------------------
@@ -109,10 +112,7 @@ module cdm_demod
   tps_beat_t                       tps;
   desc_t                           tps_desc;
 
-  // The frame reference waits for the equalizer's descriptor stamping
-  // verilator lint_off UNUSEDSIGNAL
   frame_ref_t                      frame_ref;
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Acquisition and tracking handover
@@ -272,7 +272,7 @@ module cdm_demod
       .o_nco_update   (nco_update),
       .o_sfo_word     (sfo_word),
       .o_sfo_update   (sfo_update),
-      .o_extent       (extent),
+      .o_extent       (measured_extent),
       .o_status       (trk_status)
   );
 
@@ -297,6 +297,11 @@ module cdm_demod
       .o_ir_desc     (ir_desc),
       .o_status      (fft_status)
   );
+
+  // The estimator takes the measured extent once it moves the centre into
+  // the rotated frame by -W and has its set thresholds. Until then it keeps
+  // its programmed set, and the extent is read from the tracking status.
+  assign extent = '0;
 
   cdm_chest u_chest (
       .i_clk         (i_clk),
@@ -327,7 +332,6 @@ module cdm_demod
       .o_status      (chest_status)
   );
 
-  // The frame reference stays idle until the TPS decoder drives it
   cdm_eqm u_eqm (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -338,7 +342,7 @@ module cdm_demod
       .i_ir_valid             (ir_valid),
       .i_ir                   (ir),
       .i_ir_desc              (ir_desc),
-      .i_frame_ref            ('0),
+      .i_frame_ref            (frame_ref),
       .i_mer_avg_log2         (cfg.mer_avg_log2),
       .i_mer_carrier_log2     (cfg.mer_carrier_log2),
       .i_mer_corr_qpsk        (cfg.mer_corr_qpsk),

@@ -37,7 +37,7 @@ The sub-modules are listed below.
    ``cdm_eqm_carrier``     Per-carrier MER memory and its bank
    ``cdm_eqm_capture``     Capture buffer and its bank
    ``cdm_eqm_db``          Ratio of two sums in 1/256 dB
-   ``cdm_eqm_log``         Base-2 logarithm, shared by both inputs of the ratio
+   ``cdm_eqm_log``         Base-2 logarithm, one for each sum of the ratio
    ======================  ==========================================================
 
 2. Ports
@@ -170,13 +170,13 @@ and a component of 0 is positive.
 
 .. table:: Decision levels
 
-   ============  ==============================  ===================
-   Constellation Levels d (z units)              Thresholds on \|z\|
-   ============  ==============================  ===================
-   QPSK          ±2896                           --
-   16-QAM        ±1295, ±3886                    2591
-   64-QAM        ±632, ±1896, ±3160, ±4424        1265, 2529, 3793
-   ============  ==============================  ===================
+   =============  ==============================  ===================
+   Constellation  Levels d (z units)              Thresholds on \|z\|
+   =============  ==============================  ===================
+   QPSK           ±2896                           --
+   16-QAM         ±1295, ±3886                    2591
+   64-QAM         ±632, ±1896, ±3160, ±4424       1265, 2529, 3793
+   =============  ==============================  ===================
 
 6.2 Per-symbol MER
 ------------------
@@ -206,7 +206,7 @@ at the same time with the mean error power per data cell of the window,
 
    NOISE_VAR = ΣE / cells,
 
-in units of Y^2, in which a unit-power cell reads 2^24 (``CELL_UNIT``^2). It
+in units of Y^2, in which a unit-power cell reads 2^24, the square of ``CELL_UNIT``. It
 is formed from the reciprocal of the cell count and a 16-bit mantissa of ΣE,
 rounded, within 0.5 + 10^-4 of the value, and saturates at 2^32 − 1.
 
@@ -339,7 +339,9 @@ that a flush interrupts must be started again.
 Writing 1 to ``MEAS_CMD.capture_start`` (``i_capture_start``) takes the kind,
 stride and start and arms the capture. The command is ignored while
 ``capture_busy`` is high. The capture records the next whole symbol or
-profile of the selected source.
+profile of the selected source. It stays armed until that source delivers
+the first beat of a symbol or profile, which for the impulse response comes
+every second symbol, and only a flush ends it earlier.
 
 .. table:: Capture kinds
 
