@@ -131,6 +131,12 @@ plateau that wraps around the position counter keeps the crossing that began
 it, even in the previous period. When a new peak is found at or above T, the
 edge of the period is that crossing. A peak below T is its own edge.
 
+A low edge fraction moves the window early. With a 0 dB echo at Ng and guard
+1/4, a fraction f of 170 or less places the window so far before the first
+path that the echo aliases in the channel profile and the timing loop settles
+on the wrong side of the guard. The fraction must therefore be at least 171
+(``0xAB``) for echoes up to the guard length.
+
 3.4 Decision
 ------------
 
