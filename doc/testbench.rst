@@ -299,6 +299,17 @@ none flagged, and the checks of section 4.
    top_2k_agc_step       The received level falls by 6 dB in the middle of a      24 packets after lock and 24 after
                          symbol while locked, and rises again in the middle of     each step, lock held, o_agc_gain
                          a later symbol                                            moved by the step within 32 LSB
+   top_2k_lock_wait      LOCK_CFG.loop_wait 7 and need_frame 1,                    The states climb to LOCKED, LOOP is
+                         TPS_CFG.frame_confirm 3 and TO_SYNC 280. After 12         left only with the three loop locks
+                         packets the carrier offset steps to 0.04 spacings in the  and LOCKED only with frame sync.
+                         middle of a symbol                                        After the step o_lock falls, the
+                                                                                   state returns to LOOP with
+                                                                                   RESTART_COUNT kept and lock_lost
+                                                                                   raised, lock comes back within 80
+                                                                                   symbols, NCO_WORD moves by 2621 ± 131
+                                                                                   LSB and 12 packets follow. Packets
+                                                                                   may be flagged or skipped only across
+                                                                                   the relock
    top_2k_fifo_overflow  QPSK rate 7/8. The sink holds tready low for 14          Packets missing from the stream equal
                          symbols, twice                                            DROP_COUNT, 16 packets held, the
                                                                                    checks of section 4
