@@ -32,8 +32,12 @@ lint:
 # -----------------------------------------------------------------------------
 # Unit and top-level tests
 # -----------------------------------------------------------------------------
+# Wall-clock limit of each step in seconds. The testbenches' cycle watchdogs
+# end a hung run long before it on an idle machine.
+TEST_TIMEOUT ?= 1800
+
 test: test-model
-	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) \
+	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --build $(BUILD)/tests --sim '$(SIM_RUN)' --sim-random '$(SIM_RUN_RANDOM)' \
 	  --cache $(BUILD)/tests/top_cache --top-build '$(SIM_TOP_BUILD)' \
 	  --top-sim '$(SIM_TOP_RUN)' --top-sim-random '$(SIM_TOP_RUN_RANDOM)' $(TESTS)

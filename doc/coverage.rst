@@ -156,29 +156,33 @@ The figures per file are written to ``build/cov/coverage.txt``.
 3.1 Run Time
 ------------
 
-The whole run must finish within 15 minutes on 8 cores. It did not. The
-table below gives the two full runs that were made on a shared machine with
-a load average between 5 and 50.
+CI aims at half an hour on 8 cores for all its targets together, with a hard
+limit of two hours. ``make coverage`` stays outside ``make ci`` because it
+does not fit that aim. The figures of section 3 come from the earlier tree of
+five top-level tests. The run with every top-level test of the shared build
+was started as ``make coverage JOBS=5 COVERAGE_TIMEOUT=3600`` on a shared
+machine with a load average near 50, and was stopped after 58 minutes with
+19 of its 60 tests done. The unit tests were then run on their own by
+``scripts/coverage.py`` with two workers. The measured parts are listed
+below.
 
-.. table:: Run time of make coverage
+.. table:: Run time of make coverage, shared machine, load average near 50
 
-   ==================================  ============  =====================================
-   Run                                 Wall time     Longest part
-   ==================================  ============  =====================================
-   Full rebuild of every test          32.5 min      Top-level builds, 13.5 min each
-   Rebuild after source changes        21.6 min      Top-level reset tests, 21.5 min each
-   ==================================  ============  =====================================
+   ======================================  ==============================================
+   Part                                    Wall time
+   ======================================  ==============================================
+   Top-level build in Verilator, -j 4      7.3 min, once for every top-level test
+   2K top-level test at 8 MHz              9.9 to 22.7 min each, 2.0 to 4.2 times the
+                                           simulator's time for the same test under the
+                                           same load
+   8K top-level tests and top_random       Not reached before the run was stopped
+   ======================================  ==============================================
 
-Two top-level tests of the first run failed because their testbench was
-edited while it was being built. Both passed in the second run, which gave
-the figures above. The unit tests alone took 5.5 min in the second run. Each
-top-level test is a separate Verilator build of the whole block (6 to 13.5
-min), and its simulation needs 83 symbols (139 for the reset tests), which
-took 9 to 15.5 min in Verilator against 3.5 to 5 min in the simulator. With the default step time
-limit of 900 s the reset tests would have timed out on this machine, so the
-measurement was made with ``COVERAGE_TIMEOUT=2400``. Building the five top-level
-testbenches into one model would remove four of the five builds, but this
-needs a change of the top-level testbench.
+From the simulator's speed on an idle machine (0.5 s of wall time and 0.9 s
+of CPU time per 2K symbol at 8 MHz) and the ratio above, the top-level tests
+need about 130 CPU minutes in Verilator and the unit tests about 45, so
+``make coverage`` alone would take about 24 minutes on 8 idle cores, and CI
+with it about 43 minutes. This is an estimate, not a measurement.
 
 4. Uncovered Areas
 ==================

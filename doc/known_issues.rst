@@ -46,12 +46,18 @@ is empty.
    First packet within 140 symbols with        The top-level tests run without carrier or sampling offset.
    ±8 spacings and ±50 ppm                     Without offsets, lock is reported at symbol 45.
    Corner cases of the requirements            Not run at the top level: echo at exactly the guard length,
-                                               offset of half a spacing, Doppler, retune under traffic,
-                                               AGC step in mid-symbol.
-   8K, 16-QAM, 64-QAM, rates above 1/2, and    Verified in unit tests only. The top-level tests cover 2K
-   5 to 7 MHz at the top level                 QPSK rate 1/2 at 8 MHz.
-   Cover points of the verification plan       None of the twelve is collected yet. No testbench holds a
-                                               covergroup or a cover property.
+                                               offset of half a spacing, Doppler, retune under traffic.
+                                               The AGC step in mid-symbol runs as top_2k_agc_step.
+   Soft metrics at 16-QAM 2/3 and 64-QAM 7/8   top_2k_16qam_2_3 and top_2k_64qam_7_8 deliver every packet
+                                               correct, but the soft-metric checker and the depunctured pairs
+                                               disagree from the eighth symbol on. Which side departs from
+                                               the recursion is not yet known. Both tests are listed in
+                                               ``dv/known_failures.txt``.
+   Cover points of the verification plan       Eleven of the twelve are collected (``doc/verification.rst``,
+                                               section 5). The per-carrier MER is not built. No test runs a
+                                               sampling offset, an FFT overrun, an erased symbol, a retune,
+                                               a noisy enough channel for RS corrections, or a table access
+                                               of 15 wait states, so those bins stay at 0.
    ==========================================  ==============================================================
 
 1.3 Sign-off steps not complete
@@ -72,10 +78,14 @@ is empty.
    Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
                                                Its write mask is tied high on the reading that 1 enables a
                                                bit, which no layout run can confirm.
-   ``make coverage``                           Runs outside CI, because it takes 21 to 32 minutes on eight
-                                               cores on its own (each top-level test is a separate Verilator
-                                               build). It measured 98.7% of lines and 97.7% of branches
-                                               (``doc/coverage.rst``).
+   ``make coverage``                           Runs outside CI. The top-level tests now share one Verilator
+                                               build, but their runs take 2 to 4 times the simulator's time,
+                                               and an estimated 24 minutes on 8 idle cores would bring CI to
+                                               about 43 minutes against the half-hour aim. The full run with
+                                               every top-level test did not finish on the shared machine
+                                               (``doc/coverage.rst``, section 3.1). The last complete run, on
+                                               five top-level tests, measured 98.7% of lines and 97.7% of
+                                               branches.
    ==========================================  ==============================================================
 
 1.4 Weaknesses
@@ -104,8 +114,11 @@ is empty.
                                                uses a RAM model that passes write data only with its enable,
                                                rows 1, 5 and 12 match memories whole, and row 27 is waived
                                                as an equivalent bank mapping that the proof cannot pair.
-   Top-level test run time                     Each 2K top-level test takes three to five minutes in the
-                                               simulator, so ``make test`` is near the ten-minute aim.
+   Top-level test run time                     The top-level tests share one build, which the simulator
+                                               compiles in about a second. A 2K symbol takes about 0.5 s and
+                                               an 8K symbol about 2 s, so the 31 top-level runs take about
+                                               an hour of CPU time in the simulator and two to three times
+                                               that in Verilator.
    Reference model outer lock                  The model's outer decoder has lock rules of its own (four
                                                confirmations, eight misses), not the programmable ones.
    ==========================================  ==============================================================
