@@ -44,7 +44,7 @@ is empty.
    MER readout within 0.3 dB of the model      Needs the MER readout.
    Sensitivity within 0.3 dB of the model      Needs a 2K 64-QAM rate 2/3 BER sweep at the top level.
    First packet within 140 symbols with        The top-level tests run without carrier or sampling offset.
-   ±8 spacings and ±50 ppm                     Without offsets, lock is reported at symbol 45.
+   ±8 spacings and ±50 ppm                     Without offsets, lock is reported at symbol 31.
    Corner cases of the requirements            Not run at the top level: echo at exactly the guard length,
                                                offset of half a spacing, Doppler, retune under traffic.
                                                The AGC step in mid-symbol runs as top_2k_agc_step.
