@@ -34,7 +34,7 @@ package cdm_fw_pkg;
     int unsigned       max_waits;
     int unsigned       idle_max   = 2;
     cdm_rng            rng;
-    semaphore          bus;
+    std::semaphore     bus;
 
     function new(virtual cdm_apb_if vif, longint unsigned seed);
       this.vif = vif;
