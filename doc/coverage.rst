@@ -183,7 +183,7 @@ of CPU time per 2K symbol at 8 MHz) and the ratio above, the 29 runs of the
 mode, reset, stream and checker tests need about 130 CPU minutes in Verilator
 and the unit tests about 45, so those alone would take about 24 minutes of
 ``make coverage`` on 8 idle cores, and CI with them about 43 minutes. The TPS,
-measurement, tracking and relock tests added since (26 more, several of 120
+measurement, tracking and relock tests added since (29 more, several of 120
 to 210 8K symbols) lengthen both runs further. These are estimates, not
 measurements.
 

@@ -82,7 +82,7 @@ is empty.
    ``make coverage``                           Runs outside CI. The top-level tests now share one Verilator
                                                build, but their runs take 2 to 4 times the simulator's time.
                                                An estimated 24 minutes on 8 idle cores for the unit tests and
-                                               29 of the 59 top-level runs would bring CI to about 43 minutes
+                                               29 of the 58 top-level runs would bring CI to about 43 minutes
                                                against the half-hour aim, before the remaining runs. The full run with
                                                every top-level test did not finish on the shared machine
                                                (``doc/coverage.rst``, section 3.1). The last complete run, on
