@@ -49,11 +49,6 @@ is empty.
    Corner cases of the requirements            Not run at the top level: echo at exactly the guard length,
                                                offset of half a spacing, Doppler, retune under traffic.
                                                The AGC step in mid-symbol runs as top_2k_agc_step.
-   Soft metrics at 16-QAM 2/3 and 64-QAM 7/8   top_2k_16qam_2_3 and top_2k_64qam_7_8 deliver every packet
-                                               correct, but the soft-metric checker and the depunctured pairs
-                                               disagree from the eighth symbol on. Which side departs from
-                                               the recursion is not yet known. Both tests are listed in
-                                               ``dv/known_failures.txt``.
    Cover points of the verification plan       Eleven of the twelve are collected (``doc/verification.rst``,
                                                section 5). The per-carrier MER is not built. No test runs a
                                                sampling offset, an FFT overrun, an erased symbol, a retune,

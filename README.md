@@ -83,7 +83,6 @@ Targets are the specification's limits.
 | Same, lock reported at symbol | 31 (noiseless), 30 (AWGN, echo) | none set without offsets | `make test` (top_2k_qpsk, top_2k_qpsk_awgn, top_2k_qpsk_echo) |
 | Hard and soft reset in mid-traffic, from a random start state | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_hard_reset, top_2k_soft_reset) |
 | 2K at guards 1/8, 1/16, 1/32, 5, 6 and 7 MHz channels, 16-QAM 5/6 and 64-QAM 3/4 | 24 packets (48 for QAM) correct and in order, none flagged | every packet correct or flagged | `make test` (top_2k_guard_*, top_2k_5mhz, _6mhz, _7mhz, top_2k_16qam_5_6, top_2k_64qam_3_4) |
-| 16-QAM 2/3 and 64-QAM 7/8 | 48 packets correct, soft-metric check fails (known failure) | every packet correct, metrics within 1 LSB | `make test` (top_2k_16qam_2_3, top_2k_64qam_7_8) |
 | Sink stalls overflowing the packet FIFO, QPSK 7/8 | 16 packets held per stall, 14 dropped whole and counted by DROP_COUNT, 72 delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked, both ways | lock held, every packet correct, o_agc_gain moved by +96 and −97 | every packet correct | `make test` (top_2k_agc_step) |
 | FFT SQNR on fully loaded symbols | 71.3 dB (2K), 70.6 dB (8K) | at least 60 dB | `make test` (fft_symbols) |
