@@ -296,10 +296,10 @@ none flagged, and the checks of section 4.
    top_2k_64qam_7_8      64-QAM rate 7/8                                           As above
    top_2k_5mhz, _6mhz,   5, 6 and 7 MHz channels                                   Lock within 150 symbols, 24 packets
    _7mhz
-   top_2k_agc_step       The received level falls by 6 dB in the middle of a      24 packets after lock and 24 after
+   top_2k_agc_step       The received level falls by 6 dB in the middle of a       24 packets after lock and 24 after
                          symbol while locked, and rises again in the middle of     each step, lock held, o_agc_gain
                          a later symbol                                            moved by the step within 32 LSB
-   top_2k_fifo_overflow  QPSK rate 7/8. The sink holds tready low for 14          Packets missing from the stream equal
+   top_2k_fifo_overflow  QPSK rate 7/8. The sink holds tready low for 14           Packets missing from the stream equal
                          symbols, twice                                            DROP_COUNT, 16 packets held, the
                                                                                    checks of section 4
    top_2k_reset_apb      Power-on reset, then i_rst_n and CTRL.soft_reset before   24 packets after the last reset

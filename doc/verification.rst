@@ -119,8 +119,10 @@ covers. Tests of units not in this release are kept in the plan.
                                   echo, random backpressure, soft metrics against the recursion
    top_2k_hard_reset,             Hard and soft reset in mid-traffic, an APB access and a stream        Resets
    top_2k_soft_reset              transfer in the first cycle after each, random start state
-   top_2k_guard_*, top_8k_guard_* 2K and 8K at every guard, every packet correct and in order           Modes
-   top_2k_16qam_*, top_2k_64qam_* 16-QAM and 64-QAM at rates 2/3 to 7/8, every packet correct           Modes
+   top_2k_guard_*,                2K and 8K at every guard, every packet correct and in order           Modes
+   top_8k_guard_*
+   top_2k_16qam_*,                16-QAM and 64-QAM at rates 2/3 to 7/8, every packet correct           Modes
+   top_2k_64qam_*
    top_2k_5mhz, _6mhz, _7mhz      5, 6 and 7 MHz channels, every packet correct                         Modes
    top_2k_agc_step                Received level step of 6 dB in mid-symbol while locked, both ways     Corner case
    top_2k_fifo_overflow           Sink stalls that overflow the packet FIFO, whole packets dropped      R6
@@ -143,7 +145,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_retune,                 Retune to 8K 16-QAM under traffic, auto-mode change of mode and       Retune, auto mode
    top_2k_auto_mode               guard without a retune
    top_2k_acq_*                   First correct packet within 140 symbols at ±8.4, +0.5 and −7.5        R12
-                                  spacings, ±50 ppm, guards 1/4 and 1/32 detected, several start phases
+                                  spacings, ±50 ppm, guards 1/4 and 1/32 detected, several start
+                                  phases
    top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, residual offsets while        Tracking, lock
                                   locked                                                                invariant
    top_2k_echo_guard, top_2k_r1   0 dB echo at the guard length, paths at 40 and 501 samples            Corner cases, R1
@@ -170,8 +173,8 @@ count of 0.
                                                                                                 packet
    Bandwidth                    5, 6, 7 and 8 MHz, each at −100, 0 and +100 ppm                 ``cg_bandwidth_offset``, once per correct
                                                                                                 packet, at the transmitter's sampling offset
-   APB access                   Read and write to every register, table access with 0 and 15   ``cg_apb_register`` (entry i is register i of
-                                wait states, PSLVERR for each cause                             the map in offset order), ``cg_apb_table_waits``
+   APB access                   Read and write to every register, table access with 0 and      ``cg_apb_register`` (entry i is register i of
+                                15 wait states, PSLVERR for each cause                          the map in offset order), ``cg_apb_table_waits``
                                                                                                 and ``cg_apb_error``, once per completed access
    Lock state                   Every state entered, every timeout, relock and retune           ``cg_lock_state`` and ``cg_lock_event``, from
                                                                                                 ``LOCK_STATE`` reads every quarter symbol. A
