@@ -173,7 +173,7 @@ count of 0.
                                                                                                 packet
    Bandwidth                    5, 6, 7 and 8 MHz, each at −100, 0 and +100 ppm                 ``cg_bandwidth_offset``, once per correct
                                                                                                 packet, at the transmitter's sampling offset
-   APB access                   Read and write to every register, table access with 0 and      ``cg_apb_register`` (entry i is register i of
+   APB access                   Read and write to every register, table access with 0 and       ``cg_apb_register`` (entry i is register i of
                                 15 wait states, PSLVERR for each cause                          the map in offset order), ``cg_apb_table_waits``
                                                                                                 and ``cg_apb_error``, once per completed access
    Lock state                   Every state entered, every timeout, relock and retune           ``cg_lock_state`` and ``cg_lock_event``, from
