@@ -172,7 +172,7 @@ below.
    Part                                    Wall time
    ======================================  ==============================================
    Top-level build in Verilator, -j 4      7.3 min, once for every top-level test
-   2K top-level test                       9.9 to 22.7 min each, 1.8 to 4.2 times the
+   2K top-level test                       8.1 to 22.7 min each, 1.8 to 4.2 times the
                                            simulator's time for the same test under the
                                            same load
    8K top-level tests and top_random       Not reached before the run was stopped
