@@ -49,6 +49,11 @@ is empty.
    Corner cases of the requirements            Not run at the top level: echo at exactly the guard length,
                                                offset of half a spacing, Doppler, retune under traffic.
                                                The AGC step in mid-symbol runs as top_2k_agc_step.
+   Soft metrics before lock in 8K at high       top_random on seeds 2, 3 and 4 (8K, 16-QAM 7/8 or 64-QAM
+   rates                                       3/4) delivers every packet correct, but before lock the
+                                               soft-metric checker finds 63 pairs that match no equalized
+                                               symbol. Which side departs is open. The runs are listed in
+                                               ``dv/known_failures.txt``.
    Cover points of the verification plan       Eleven of the twelve are collected (``doc/verification.rst``,
                                                section 5). The per-carrier MER is not built. No test runs a
                                                sampling offset, an FFT overrun, an erased symbol, a retune,
