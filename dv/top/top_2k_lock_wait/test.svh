@@ -383,8 +383,9 @@ class top_2k_lock_wait extends cdm_top_test;
     if (locked) carrier_step();
 
     foreach (violations[i]) begin
+      rule_e rule = rule_e'(i);
       if (violations[i] > 1) begin
-        $display("%s: %s broken at %0d polls", name, rule_e'(i).name(), violations[i]);
+        $display("%s: %s broken at %0d polls", name, rule.name(), violations[i]);
       end
     end
     env.finish(2 * MIN_PACKETS, 1'b0);
