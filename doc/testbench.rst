@@ -501,6 +501,13 @@ ends with ``env.finish(<least packets>)``, which applies the checks of section
 returns without printing it has failed. ``tb`` stops a run that passes
 ``watchdog_cycles`` clock cycles (24,000,000 by default) with ``$fatal``.
 
+Every test must also build in Verilator, because ``make coverage`` builds the
+same file list there, and one test that does not build stops every
+top-level test. ``verilator --lint-only --timing -f dv/top/cdm_top.f
+--top-module tb`` checks this in about a minute. Verilator 5.052 takes no
+method call on a cast and knows the built-in semaphore only as
+``std::semaphore``.
+
 Tests of the testbench itself use the same build. The DUT is then held in
 reset, and a test that drives a transport stream in place of the DUT uses the
 free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
