@@ -298,7 +298,7 @@ none flagged, and the checks of section 4.
    top_2k_64qam_7_8      64-QAM rate 7/8                                           As above
    top_2k_5mhz, _6mhz,   5, 6 and 7 MHz channels                                   Lock within 150 symbols, 24 packets
    _7mhz
-   top_2k_agc_step       The received level falls by 6 dB in the middle of a      24 packets after lock and 24 after
+   top_2k_agc_step       The received level falls by 6 dB in the middle of a       24 packets after lock and 24 after
                          symbol while locked, and rises again in the middle of     each step, lock held, o_agc_gain
                          a later symbol                                            moved by the step within 32 LSB
    top_2k_lock_wait      LOCK_CFG.loop_wait 7 and need_frame 1,                    The states climb to LOCKED, LOOP is
@@ -312,7 +312,7 @@ none flagged, and the checks of section 4.
                                                                                    LSB and 12 packets follow. Packets
                                                                                    may be flagged or skipped only across
                                                                                    the relock
-   top_2k_fifo_overflow  QPSK rate 7/8. The sink holds tready low for 14          Packets missing from the stream equal
+   top_2k_fifo_overflow  QPSK rate 7/8. The sink holds tready low for 14           Packets missing from the stream equal
                          symbols, twice                                            DROP_COUNT, 16 packets held, the
                                                                                    checks of section 4
    top_2k_reset_apb      Power-on reset, then i_rst_n and CTRL.soft_reset before   24 packets after the last reset
@@ -503,6 +503,13 @@ ends with ``env.finish(<least packets>)``, which applies the checks of section
 4 and prints ``TEST PASSED`` only when every count is zero. A test that
 returns without printing it has failed. ``tb`` stops a run that passes
 ``watchdog_cycles`` clock cycles (24,000,000 by default) with ``$fatal``.
+
+Every test must also build in Verilator, because ``make coverage`` builds the
+same file list there, and one test that does not build stops every
+top-level test. ``verilator --lint-only --timing -f dv/top/cdm_top.f
+--top-module tb`` checks this in about a minute. Verilator 5.052 takes no
+method call on a cast and knows the built-in semaphore only as
+``std::semaphore``.
 
 Tests of the testbench itself use the same build. The DUT is then held in
 reset, and a test that drives a transport stream in place of the DUT uses the
