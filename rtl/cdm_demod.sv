@@ -71,7 +71,6 @@ module cdm_demod
   logic                            carrier_arm;
   logic                            capture_start;
   // verilator lint_off UNUSEDSIGNAL
-  extent_t                         measured_extent;
   // verilator lint_on UNUSEDSIGNAL
 
 
@@ -272,7 +271,7 @@ module cdm_demod
       .o_nco_update   (nco_update),
       .o_sfo_word     (sfo_word),
       .o_sfo_update   (sfo_update),
-      .o_extent       (measured_extent),
+      .o_extent       (extent),
       .o_status       (trk_status)
   );
 
@@ -297,11 +296,6 @@ module cdm_demod
       .o_ir_desc     (ir_desc),
       .o_status      (fft_status)
   );
-
-  // The estimator takes the measured extent once it moves the centre into
-  // the rotated frame by -W and has its set thresholds. Until then it keeps
-  // its programmed set, and the extent is read from the tracking status.
-  assign extent = '0;
 
   cdm_chest u_chest (
       .i_clk         (i_clk),
