@@ -18,16 +18,21 @@ does.
    ====  ========  ========================================================  ========================================================  ============================================
    R1    Serious   2K guard 1/4, paths at apparent delays 40 and 501. A      The impulse response is read in the frame of the window   trk_timing (unit, the two paths with the
                    one-sample window move is cancelled by the rotator, the   that produced it (tap plus that symbol's W, modulo        window 50 samples early, then a moved path).
-                   profile does not change, and the window runs away.        Nu/3).                                                    The top-level run waits for the impulse-
-                                                                                                                                       response stream.
-   R2    Serious   2K guard 1/32. The estimator writes the next impulse-     Requests on every second symbol only, transformed after   Not built yet. The impulse-response memory
-                   response request into words that are still being          the next symbol transform, read back with zeros written   is not in this release.
-                   transformed, and stale padding remains.                   behind during a carrier pass with no writes.
+                   profile does not change, and the window runs away.        Nu/3).                                                    top_2k_r1 (top level, paths at 40 and 501
+                                                                                                                                       samples): the window shift settles and
+                                                                                                                                       stays.
+   R2    Serious   2K guard 1/32. The estimator writes the next impulse-     Requests on every second symbol only, transformed after   fft_ir (2K and 8K at guard 1/32, three
+                   response request into words that are still being          the next symbol transform, read back with zeros written   requests each, read-back against numpy's
+                   transformed, and stale padding remains.                   behind during a carrier pass with no writes.              inverse FFT). The assertions
+                                                                                                                                       a_request_when_free and a_no_write_in_use
+                                                                                                                                       fired on two faults planted in a copy.
    R3    Serious   8K guard 1/4, 0 dB echo at 1843.2 samples. The pilot-     Acquisition takes the leading edge of the correlation     acq_timing and acq_mode (0 dB echo at the
-                   grid profile aliases at Nu/3, and the correlator plateau  plateau. Tracking reads the profile only over Ng/2 ±      guard length). trk_timing (unit, 0 dB echoes
-                   lets coarse timing land anywhere in 1843 samples.         Nu/6 of the window frame.                                 at 0.9·Ng and Ng in 2K and 8K). The top-
-                                                                                                                                       level run waits for the impulse-response
-                                                                                                                                       stream.
+                   grid profile aliases at Nu/3, and the correlator plateau  plateau. Tracking reads the profile only over Ng/2 ±      guard length). trk_timing (0 dB echoes at
+                   lets coarse timing land anywhere in 1843 samples.         Nu/6 of the window frame.                                 0.9·Ng and Ng in 2K and 8K). chest_extent
+                                                                                                                                       (centring on the measured extent).
+                                                                                                                                       top_2k_64qam_echo and top_8k_64qam_echo
+                                                                                                                                       measure the MER, top_2k_echo_guard the echo
+                                                                                                                                       at Ng (known issues).
    R4    Serious   45 continual pilots in 2K, all on k ≡ 0 mod 12, give      Continual pilots fall 12/11/11/11 (2K) and 45/44/44/44    The table check of make test-model, with a
                    1545 and 1501 data cells instead of 1512, so every        (8K) on k ≡ 0, 3, 6, 9 mod 12, and TPS carriers are       deliberately bad set. The top-level erased-
                    symbol is erased.                                         never multiples of 3. The chapter's 177 for 2K is a       count check waits for a working chain.
@@ -36,15 +41,18 @@ does.
                    increment moves the error to the next symbol. A window    the pre-pass bins are turned by the window ramp before
                    move puts a 2.6 rad slope into z_p.                       z_p is formed.
    R6    Serious   Outer sync locks three packets after a 0xB8, and up to    A confirmed 0xB8 starts a free-running packet counter.    outer_stream
-                   seven packets leave wrongly descrambled. An               The descrambler restarts from the
-                   uncorrectable packet carrying the 0xB8 stops the          counter, sync bytes leave as 0x47, and output begins
-                   restart.                                                  with the first whole group after the Forney
-                                                                             deinterleaver has filled.
+                   seven packets leave wrongly descrambled. An               The descrambler restarts from the counter, sync bytes
+                   uncorrectable packet carrying the 0xB8 stops the          leave as 0x47, and output begins with the first whole
+                   restart.                                                  group after the Forney deinterleaver has filled.
    R7    Serious   8K guard 1/32 at +100 ppm. A unit scheduled at exactly    Units accept a sample every 16 clocks at the Farrow rate  inner_ppm (front end, acquisition and window
                    18 or 36 clocks drops samples, and the Farrow can give    and every 32 clocks at baseband.                          generator, 8K guard 1/32 at 8 MHz, ±100 ppm,
                    two outputs for one input.                                                                                          26 windows each) and fe_chain.
-   R8    Medium    64-QAM at 20 dB C/N reads 20.36 dB with decided points.   Constant per-constellation correction of the dB values.   Not built yet. MER readout is not in this
-                                                                                                                                       release.
+   R8    Medium    64-QAM at 20 dB C/N reads 20.36 dB with decided points.   Constant per-constellation correction of the dB values.   eqm_mer (unit, against a NumPy model at 20,
+                                                                                                                                       30 and 40 dB). top_2k_mer, top_2k_mer_qpsk
+                                                                                                                                       and top_2k_mer_16qam (top level, against the
+                                                                                                                                       equalizer-boundary monitor). The 64-QAM
+                                                                                                                                       point at 20 dB misses the 0.3 dB target
+                                                                                                                                       (known issues).
    R9    Serious   Guard 1/4 with a 0 dB echo at Nu/4. \|H\|² is 4, 2, 0, 2  The pilot phase is decided and checked on power summed    chest_pilot_phase
                    on k mod 4 = 0 to 3, so a one-symbol power test picks     over four symbols, each hypothesis advancing one offset
                    the wrong phase on three symbols of four.                 per symbol.
@@ -53,9 +61,11 @@ does.
                    drops to 0.17.
    R11   Minor     The widened pre-pass needs 3,009 bins in 8K and 765 in    Budgets of 6,100 and 1,600 clocks.                        fft_symbols
                    2K.
-   R12   Minor     Guard 1/32 is the worst case for rejecting 8K.            Acquisition budget stated at guard 1/32.                  Not built yet. The acquisition-time run
-                                                                                                                                       needs the full chain.
-   R13   Minor     Acquisition driven by TPS needs about 167 symbols.        The measurement programs constellation and code rate.     Not built yet. TPS is not in this release.
+   R12   Minor     Guard 1/32 is the worst case for rejecting 8K.            Acquisition budget stated at guard 1/32.                  top_2k_acq_p84, _m84, _p05 and _m75 (guards
+                                                                                                                                       1/32 and 1/4, ±50 ppm, first packet time
+                                                                                                                                       against 140 symbols).
+   R13   Minor     Acquisition driven by TPS needs about 167 symbols.        The measurement programs constellation and code rate.     top_2k_tps_acq (constellation and rate from
+                                                                                                                                       TPS, time to first packet reported).
    ====  ========  ========================================================  ========================================================  ============================================
 
 2. Second Review
@@ -71,19 +81,70 @@ same columns.
    ====  ========  ========================================================  ========================================================  ============================================
    S1    Serious   2K 64-QAM rate 2/3. An inner relock drops 34 symbols      A symbol lost anywhere sets seq_break on the next         outer_stream (126-packet gap). The path
                    (126 packets) without a flush. Sync bytes still recur,    symbol's descriptor. The Viterbi decoder passes it on as  through the demapper and decoder is covered
-                   the packet counter is off by 6, and every packet leaves   a restart bit, and the outer decoder restarts sync,       by sdm_stream and vit_stream.
-                   wrongly descrambled and unflagged.                        packet counter and Forney fill on it.
+                   the packet counter is off by 6, and every packet leaves   a restart bit, and the outer decoder restarts sync,       by sdm_stream and vit_stream. top_2k_fade
+                   wrongly descrambled and unflagged.                        packet counter and Forney fill on it.                     (34 symbols lost without a flush, relock,
+                                                                                                                                       every unflagged packet correct).
    S2    Serious   2K guard 1/4, 0 dB echo at 461 samples. The hypothesis    The leading edge is the upward threshold crossing that    acq_timing
                    counter wraps inside the plateau, so the first position   begins the plateau holding the peak, searched circularly
                    above threshold is the wrap point and the window is 200   over the period.
                    samples late.
-   S3    Serious   Per-carrier MER over 256 symbols. Scattered-pilot         Each carrier is normalized by its own count of data       Not built yet. Per-carrier MER is not in
-                   carriers hold data in 192 symbols only, so they read      cells, and carriers without data cells are marked not     this release. The rule is in the
-                   1.25 dB high, and continual pilots read perfect.          measured (architecture, section 4.5).                     verification plan.
+   S3    Serious   Per-carrier MER over 256 symbols. Scattered-pilot         Each carrier is normalized by its own count of data       eqm_mer (unit, scattered-pilot normalization
+                   carriers hold data in 192 symbols only, so they read      cells, and carriers without data cells are marked not     and not-measured carriers).
+                   1.25 dB high, and continual pilots read perfect.          measured (architecture, section 4.5).                     top_5mhz_carrier_mer (top level, no comb on
+                                                                                                                                       the scattered-pilot carriers).
    S4    Serious   The window ramp over the unsigned carrier index leaves a  Both ramps use the signed index k − (K−1)/2.              trk_rot
                    common phase of 2π·852/2048 after a one-sample move,
                    which the carrier loop takes as a frequency error.
-   S5    Serious   5 MHz channel. ADC DC moves to −64/7 MHz, the half-band   DC is removed from the ADC samples before the fs/4 mix.   fe_chain
-                   passes it at −6 dB, and the Farrow output rate of 80/7
-                   MHz aliases it to +2.29 MHz, inside the band.
+   S5    Serious   5 MHz channel. ADC DC moves to −64/7 MHz, the half-band   DC is removed from the ADC samples before the fs/4 mix.   fe_chain. top_5mhz_carrier_mer (carrier +819
+                   passes it at −6 dB, and the Farrow output rate of 80/7                                                              against its neighbours at 5 MHz with an ADC
+                   MHz aliases it to +2.29 MHz, inside the band.                                                                       DC offset).
+   ====  ========  ========================================================  ========================================================  ============================================
+
+3. Review of the Later Work
+===========================
+
+The tracking loops, the impulse-response path, the TPS decoder, the
+measurement functions and the new lock conditions were reviewed from the
+specification by a reviewer who had no part in them. The cases below were
+shown. The reviewer found no fault in the frame reference across sequence
+breaks and the 8-bit sequence wrap, the impulse-response schedule at guard
+1/32 with FFT overruns, the statistics window edges, the per-carrier MER cell
+counts, or a retune during a capture.
+
+.. table:: Findings on the later work
+
+   ====  ========  ========================================================  ========================================================  ============================================
+   Row   Severity  Failing case                                              Fix                                                       Test
+   ====  ========  ========================================================  ========================================================  ============================================
+   T1    Serious   2K guard 1/4. Acquisition leaves the first path about 55  The first timing error after acquisition moves the        trk_timing (unit). top_2k_lock_wait ran with
+                   samples into the window and the timing loop must move it  window at once, by up to Ng/2, and profiles made before   loop_wait 7 before the fix. The acquisition
+                   about 201 samples. At a step limit of 4 samples per       that move are dropped (tracking datasheet, section 7.1).  time with loop_wait 7 after the fix has not
+                   profile and one profile every second symbol, the timing   LOCK_CFG.loop_wait still resets to 0, so the reset        been measured.
+                   lock sets only near symbol 134, so o_lock is high with a  configuration does not make lock wait for the loops
+                   200-sample timing error while LOCK_CFG.loop_wait is 0,    (known issues).
+                   and acquisition takes about 163 symbols while it is 7.
+   T2    Medium    A carrier step of 0.05 spacings while locked. The lock    Not changed. The behaviour is stated in the tracking      top_2k_lock_wait (o_lock fell 8.5 symbols
+                   detector clears lock only after lock_count (8) updates    datasheet, section 7.2, and listed in the known issues.   after a 0.04-spacing step).
+                   above the threshold, so o_lock stays high for 7 symbols
+                   above the threshold, and about 16 for the timing loop.
+   T3    Medium    64-QAM at 40 dB C/N. The fixed-point noise reads the MER  Not fixed. A constant correction per constellation        top_2k_mer (known issues).
+                   about 0.16 dB low, and the constant correction of -0.19   cannot meet 0.3 dB from 20 to 40 dB. The limit is stated
+                   dB brings the error to -0.35 dB. At 20 dB the readout is  in the equalizer datasheet, section 6.4.
+                   0.84 dB high at the top level.
+   T4    Medium    2K guard 1/4, 0 dB echo at Ng, ACQ_CFG.acq_edge_frac      The bound is stated: the edge fraction must be at least   None at 0xAA and 0xB0.
+                   0x80. The window is placed 128 samples early, the echo    171 (0xAB) for echoes up to the guard length
+                   aliases to -42.7 samples in the profile range, and the    (acquisition datasheet). No register check enforces it.
+                   timing loop settles with the echo 341 samples past the
+                   guard.
+   T5    Minor     TIM_GAIN with a proportional shift of 0 (gain 1). The     The stable range is stated in the tracking datasheet,     None.
+                   one-profile delay makes the window swing by 8 samples     section 7.1. No register check enforces it.
+                   and never lock.
+   T6    Minor     A level drop of 14 dB between two profiles leaves no tap  Stated: such a profile gives neither an error nor an      None.
+                   above the level, so the extent is undefined.              extent (tracking datasheet, section 6.3).
+   T7    Minor     A capture polled by bus reads during its fill takes       The bound is stated as 4,096 clocks plus one for every    None.
+                   longer than the 4,096 clocks stated, because bus reads    bus read during the fill (equalizer datasheet).
+                   go first.
+   T8    Minor     A TPS payload that repeats the sync word in the same      Not changed. The TPS unit accepts the word or its         None.
+                   place in every frame can give frame sync 24 symbols off,  inverse in every frame. Listed in the known issues.
+                   which is 0 modulo 4, so no phase mismatch is reported.
    ====  ========  ========================================================  ========================================================  ============================================

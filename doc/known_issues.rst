@@ -5,120 +5,224 @@ Chertsey-DEMOD Known Issues
 1. Open Items
 =============
 
-Each line below is a failing test, a missed or unmeasured target, a feature
-not yet built or a weakness found by a test, a review or by reasoning. Work
-may land with them. A release has every feature and no known data corruption
-or hang. No test of ``make test`` fails today, so ``dv/known_failures.txt``
-is empty.
+Each line below is a feature not complete, a failing test, a missed or
+unmeasured target or a weakness found by a test, a review or by reasoning.
+Work may land with them. A release has every feature and no known data
+corruption or hang. The failing tests are listed in ``dv/known_failures.txt``
+and do not fail ``make test``.
 
-1.1 Features not yet built
---------------------------
+1.1 Features not complete
+-------------------------
 
-.. table:: Features not in this release
+The features below are built only in part.
 
-   ==========================================  ==============================================================
-   Feature                                     Consequence
-   ==========================================  ==============================================================
-   Carrier, sampling and timing loops          No tracking of carrier, sampling or timing drift after
-                                               acquisition. The window stays where acquisition placed it,
-                                               up to (1 − f)·Ng/2 samples early with f the edge fraction.
-                                               Design review R1 is not covered.
-   Channel impulse response transform          The FFT has no impulse-response memory (R2, and the profile
-                                               part of R3).
-   Delay-spread measurement                    The interpolator set is chosen by ``CHEST_CFG.interp_set``.
-   Frame index on the data cells               ``cdm_tps`` drives the frame reference, but the equalizer
-                                               does not read it yet, so ``sym_idx`` on the data cells stays
-                                               modulo 4 and the descriptor's ``frame_sync`` stays low.
-   MER, noise variance and capture             No MER readout (R8, second review S3) and no capture buffer.
-                                               Their APB windows answer PSLVERR.
-   ==========================================  ==============================================================
-
-1.2 Targets not measured
-------------------------
-
-.. table:: Customer targets without a measurement
+.. table:: Features not complete
 
    ==========================================  ==============================================================
-   Target                                      Reason
+   Feature                                     State
    ==========================================  ==============================================================
-   Implementation MER of 45 dB, 8K 64-QAM      Needs the MER readout and an 8K top-level test.
-   MER readout within 0.3 dB of the model      Needs the MER readout.
-   Sensitivity within 0.3 dB of the model      Needs a 2K 64-QAM rate 2/3 BER sweep at the top level.
-   First packet within 140 symbols with        The top-level tests run without carrier or sampling offset.
-   ±8 spacings and ±50 ppm                     Without offsets, lock is reported at symbol 31.
-   Corner cases of the requirements            Not run at the top level: echo at exactly the guard length,
-                                               offset of half a spacing, Doppler, retune under traffic.
-                                               The AGC step in mid-symbol runs as top_2k_agc_step.
-   Soft metrics before lock in 8K at high       top_random on seeds 2, 3 and 4 (8K, 16-QAM 7/8 or 64-QAM
-   rates                                       3/4) delivers every packet correct, but before lock the
-                                               soft-metric checker finds 63 pairs that match no equalized
-                                               symbol. Which side departs is open. The runs are listed in
-                                               ``dv/known_failures.txt``.
-   Cover points of the verification plan       Eleven of the twelve are collected (``doc/verification.rst``,
-                                               section 5). The per-carrier MER is not built. No test runs a
-                                               sampling offset, an FFT overrun, an erased symbol, a retune,
-                                               a noisy enough channel for RS corrections, or a table access
-                                               of 15 wait states, so those bins stay at 0.
+   Lock waiting for the loops                  LOCK_CFG.loop_wait resets to 0, so with reset values o_lock
+                                               does not wait for the loop lock detectors and promises no
+                                               residual offset (design review T1). With loop_wait 7 and
+                                               need_frame 1, top_2k_lock_wait locks at symbol 225, the TPS
+                                               frame wait included. The acquisition time with loop_wait 7
+                                               alone has not been measured.
+   Residual-offset threshold of o_lock         No threshold for the lock invariant is specified at the top
+                                               level, so the tests that check it report it as undecided. The
+                                               residual checker runs only in the acquisition, drift and 8K
+                                               sampling-offset tests, not in every top-level test.
+   Retune and mode change                      A retune or a new mode and guard in auto mode restarts through
+                                               the AGC step, because the flush returns the tuner gain to its
+                                               initial value. Acquisition then starts at the correlator after
+                                               the AGC settles.
+   Loop hold during a fade                     The loops keep running on noise while the signal is gone, and
+                                               top_2k_fade no longer relocks (section 1.2).
+   Acquisition restart without a signal        With noise only the state machine moves between LOOP and FILL,
+                                               and each return restarts the step timeout, so no timeout
+                                               restarts acquisition (top_2k_signal_loss).
+   MER correction                              The correction is a constant per constellation. It cannot meet
+                                               0.3 dB from 20 to 40 dB C/N in 64-QAM (design review R8 and
+                                               T3).
+   Sensitivity measurement                     No top-level BER sweep in 2K 64-QAM rate 2/3 against the
+                                               floating-point model exists.
    ==========================================  ==============================================================
 
-1.3 Sign-off steps not complete
+1.2 Failing tests
+-----------------
+
+The tests below fail in the latest full run of ``make test``.
+
+.. table:: Failing tests
+
+   ==========================================  ==============================================================
+   Test                                        Reason
+   ==========================================  ==============================================================
+   top_2k_mer, top_8k_mer                      64-QAM readout 0.39 dB (2K) and 0.35 dB (8K) above the
+                                               equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
+                                               40 dB.
+   top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 39.7 dB (2K) and 38.4 dB (8K) against 45 dB.
+                                               Every packet is correct.
+   top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24
+                                               awaited packets.
+   top_2k_acq_p84, _m84, _m75, top_2k_drift,   Every packet correct and first packets within 140 symbols, but
+   top_8k_ppm_p100, _m100                      the lock invariant is undecided (section 1.1).
+   top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
+                                               until symbol 160 and every integer search then fails its ratio
+                                               test, so no packet comes.
+   top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. Lock at symbol 37,
+                                               lost at 40.3, 4 correct packets of 12 awaited.
+   top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
+                                               symbols of its return.
+   top_2k_fade                                 After 34 symbols of noise the block returns to SYNC but
+                                               decodes about a third of the bits wrong. It passed on a tree
+                                               before the last tracking changes.
+   top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
+                                               equalized symbol, while the block counts against its own re-
+                                               encoder with a bit offset, so no window lines up and the RS
+                                               counts are never checked.
+   ==========================================  ==============================================================
+
+1.3 Targets
+-----------
+
+The customer targets and sign-off aims below are missed or not measured.
+
+.. table:: Targets missed or not measured
+
+   ==========================================  ==============================================================
+   Target                                      Measured
+   ==========================================  ==============================================================
+   Implementation MER of 45 dB                 38.4 dB in 8K and 39.7 dB in 2K, 64-QAM through a 0 dB echo at
+                                               0.9 Ng, measured at the equalizer against the transmitted
+                                               cells (make test, top_8k_64qam_echo and top_2k_64qam_echo). At
+                                               40 dB C/N in AWGN the equalizer MER is 37.8 dB (2K) and 36.1
+                                               dB (8K) (top_2k_mer, top_8k_mer), so the receiver noise
+                                               dominates near the operators' 40 dB limit.
+   MER readout within 0.3 dB of the model      QPSK 0.00 dB at 25 dB C/N and 16-QAM 0.00 dB at 30 dB
+                                               (top_2k_mer_qpsk, top_2k_mer_16qam). 64-QAM +0.39 dB (2K) and
+                                               +0.35 dB (8K) at 20 dB, −0.19 dB from 25 to 40 dB (top_2k_mer,
+                                               top_8k_mer). The readout is compared with the testbench
+                                               monitor at the equalizer, not with the reference model.
+   Sensitivity within 0.3 dB of the model      Not measured.
+   First packet within 140 symbols             49.3, 49.1 and 83.3 symbols at +8.4, −8.4 and −7.5 spacings
+                                               with ±50 ppm (make test, top_2k_acq_*), with
+                                               LOCK_CFG.loop_wait 0. The +0.5 spacing case delivers no
+                                               packet.
+   Corner cases of the requirements            Echo at exactly the guard length, half a spacing and Doppler
+                                               at the Nyquist bound fail (section 1.2). Retune under traffic
+                                               (top_2k_retune) and the AGC step in mid-symbol
+                                               (top_2k_agc_step) pass.
+   Synthesis with no negative slack            make synth on the tree before the last tracking changes gave
+                                               −234.8 ps, all in the timing loop's threshold path, which was
+                                               registered afterwards. Synthesis has not been rerun since.
+   CI within half an hour                      A clean-clone run of lint and test took 22.6 minutes on 8
+                                               cores, and mutants and formal about 5 minutes more. make
+                                               coverage is not in CI (section 1.3).
+   Cover points                                Bins at 0: sampling offset, FFT overrun, erased symbol,
+                                               retune, restart, RS corrections and most register writes were
+                                               not seen in the coverage runs, which did not include every
+                                               top-level test.
+   ==========================================  ==============================================================
+
+1.4 Sign-off steps not complete
 -------------------------------
+
+The sign-off steps below have not been run in full.
 
 .. table:: Sign-off steps
 
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   ``make synth``                              Met at the slow corner with ideal clocks (+30.3 ps). Hold and
-                                               the fast corner are checked only in unit layouts.
-   ``make pnr``                                Run for ``cdm_vit`` and ``cdm_outer`` only. ``cdm_sdm`` (108
-                                               macros) does not fit the column floorplan at 20% utilization,
-                                               and the other units and the full design have not been laid out.
+   make synth                                  Last run −234.8 ps worst slack, 293,023 cells, on a tree
+                                               before the last tracking and estimator changes. Hold and the
+                                               fast corner are checked only in unit layouts.
+   make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
+                                               memory grew to 1632 x 9 bits. The other units and the full
+                                               design have not been laid out.
    Netlist simulation                          The synthesized netlist has not run a top-level test, and the
                                                start from unknown values has not been checked.
    Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
                                                Its write mask is tied high on the reading that 1 enables a
                                                bit, which no layout run can confirm.
-   ``make coverage``                           Runs outside CI. The top-level tests now share one Verilator
-                                               build, but their runs take 2 to 4 times the simulator's time.
-                                               An estimated 24 minutes on 8 idle cores for the unit tests and
-                                               29 of the 58 top-level runs would bring CI to about 43 minutes
-                                               against the half-hour aim, before the remaining runs. The full run with
-                                               every top-level test did not finish on the shared machine
-                                               (``doc/coverage.rst``, section 3.1). The last complete run, on
-                                               five top-level tests, measured 98.7% of lines and 97.7% of
-                                               branches.
+   make coverage                               Runs outside CI. The top-level tests share one Verilator
+                                               build, but Verilator runs take 2 to 4 times the simulator's
+                                               time, and a full run did not finish on the shared machine. The
+                                               last complete run, on five top-level tests, measured 98.7% of
+                                               lines and 97.7% of branches. The new tracking, TPS and
+                                               measurement modules have no coverage figure.
    ==========================================  ==============================================================
 
-1.4 Weaknesses
+1.5 Weaknesses
 --------------
+
+The weaknesses below were found by tests, the reviews or reasoning.
 
 .. table:: Known weaknesses
 
    ==========================================  ==============================================================
    Item                                        Reason
    ==========================================  ==============================================================
-   Register stages with more than one adder    The front end rounds and saturates after an add in one stage
-                                               (Farrow output, filter outputs, AGC integrator), and the FFT
-                                               twiddle stage adds two products and a rounding constant.
-                                               Synthesis meets the clock, but the stages break the rule of
-                                               one 32-bit add per register stage.
+   Register stages with more than one          The FFT block-shift stage rounds and saturates in one stage,
+   operation                                   the cdm_recip Newton steps hold a multiply, a rounding add and
+                                               a saturation, and the NCO sine lookup, the DC-removal shift
+                                               and add and the gain logarithm step each hold two operations.
+   Paths within 200 ps                         cdm_trk_err product (+96 ps), the rotator history read into
+                                               its products (+193 ps), cdm_recip (+181 ps), the Farrow trim
+                                               (+129 ps) and the FFT multiplies (+166 to +176 ps).
+   Lock detector hold                          Lock clears only after lock_count updates above the threshold,
+                                               so o_lock stays high for up to 7 updates after a step (review
+                                               T2). top_2k_lock_wait saw o_lock fall 8.5 symbols after a
+                                               0.04-spacing step.
+   Loop details                                The sampling lock threshold resets to about 24 ppm at guard
+                                               1/4. The carrier loop is type 1 and lags a frequency ramp. The
+                                               timing loop settles anywhere within ±1 sample of the middle.
+                                               The first profile after a restart only records the peak.
+   Unchecked register bounds                   ACQ_CFG.acq_edge_frac must be at least 171 and the timing
+                                               proportional shift at least 1 for the loops to work (review T4
+                                               and T5). No register check enforces either.
+   Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
+                                               because pilots received before it are not kept. Team set 3
+                                               repeats set 2, because a set wider than Nu/4 misses the −50 dB
+                                               budget. Before the first profile an unforced estimator uses
+                                               set 3. The centre uses W of the output symbol, so a window
+                                               move between profile and symbol offsets it by up to max_step.
+   Impulse-response path                       The 8K read-back SQNR is 57.9 dB, below the 60 dB of the
+                                               symbol transform (fft_ir limit 50 dB). A request that finds
+                                               the memory busy is dropped with no counter.
+   Measurement                                 The per-carrier window reads 0x80000000 while a measurement
+                                               runs and after a flush. The per-carrier sum saturates below
+                                               10·log10(n/256) dB. A capture of kind 2 stays armed until a
+                                               profile arrives, and an 8K capture keeps the first 4096
+                                               values.
+   First symbol after a flush                  The demapper erases it, because it is stamped before the pilot
+                                               phase is known (demapper datasheet).
+   TPS                                         Losing 256 or more symbols without a flush leaves a wrong
+                                               frame index until frame sync drops. superframe_sync falls at
+                                               any sequence break. A payload that repeats the sync word in
+                                               place can give frame sync 24 symbols off with no phase
+                                               mismatch (review T8).
+   Outer sync                                  Output waits for a second 0xB8 eight packets after the first,
+                                               up to about 16 packets plus a group after lock. At low
+                                               sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
+   Lock state machine                          TO_SYNC resets to 200, below the 205 symbols that need_frame
+                                               can take. A lasting phase mismatch holds LOOP until its
+                                               timeout. cdm_ctrl_regs.sv sits at about 600 lines.
+   Statistics                                  Events count in the window in which their counter changes, so
+                                               decoder latency moves packets into the next window. Reading
+                                               the STAT registers across a window end mixes two windows. A
+                                               counter wrap across a window has not been exercised.
    Survivor memory size                        The Viterbi traceback keeps 512 steps, where the plan named
                                                128, because a 128-step traceback lost BER at rates 5/6 and
                                                7/8.
-   Pilot-phase failure latches                 ``pilot_phase_fail`` stays set until a flush or a sequence
-                                               break.
-   Estimate valid late                         ``est_valid`` rises eight symbols after the pilot-phase
-                                               decision, later than the three symbols of history needed.
-   Mutant proofs with abstractions             Fourteen mutants are proved equivalent. The proof of row 19
-                                               uses a RAM model that passes write data only with its enable,
-                                               rows 1, 5 and 12 match memories whole, and row 27 is waived
-                                               as an equivalent bank mapping that the proof cannot pair.
-   Top-level test run time                     The top-level tests share one build, which the simulator
-                                               compiles in about a second. A 2K symbol takes about 0.5 s and
-                                               an 8K symbol about 2 s, so the 31 top-level runs take about
-                                               an hour of CPU time in the simulator and two to three times
-                                               that in Verilator.
-   Reference model outer lock                  The model's outer decoder has lock rules of its own (four
-                                               confirmations, eight misses), not the programmable ones.
+   Mutant proofs                               Rows 1, 5 and 12 match memories whole, row 19 uses a RAM model
+                                               that passes write data only with its enable, and row 27 is
+                                               waived as an equivalent bank mapping. Row 11 mutates the
+                                               rewritten bank select of the APB slave, since its first line
+                                               no longer exists.
+   Simulator warning                           Every top-level run reports a unique case with no matching
+                                               item at rtl/ctrl/cdm_ctrl_apb.sv line 211 during start-up.
+   Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
+                                               symbol, so a short state can be missed, and "o_lock falls at
+                                               once" is checked per poll.
    ==========================================  ==============================================================

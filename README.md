@@ -1,7 +1,7 @@
 # Chertsey-DEMOD
 
 Chertsey-DEMOD is a DVB-T-class COFDM demodulator channel in SystemVerilog. It
-takes 12-bit real IF samples at 256/7 MHz and is built to deliver 188-byte
+takes 12-bit real IF samples at 256/7 MHz and delivers 188-byte
 transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 2304/7 MHz (329.14 MHz). The top module is `cdm_demod`.
 
@@ -26,32 +26,44 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 
 - Front end with DC removal, fs/4 mix, half-band decimation, 8-tap cubic Farrow
   resampler for 5, 6, 7 and 8 MHz with ±100 ppm trim, channel filter, in-band
-  gain, NCO shifter and tuner AGC.
+  gain, NCO shifter and tuner AGC, each rounding and saturation in a register
+  stage of its own.
 - Cyclic-prefix acquisition of mode, guard, coarse timing (leading edge of the
   plateau, searched circularly) and fractional offset, and an integer offset
   search over ±8 spacings in sub-bands.
 - Memory-based 2K/8K radix-4/2 FFT with block floating point, double-buffered
-  input, continual-pilot pre-pass and overrun handling.
-- Tracking data path: window generator, accumulated common phase correction
-  and a window ramp over the centred carrier index.
+  input, continual-pilot pre-pass, overrun handling, and an impulse-response
+  memory whose inverse transform of 1024 or 4096 points runs between symbol
+  transforms.
+- Tracking with the window generator, accumulated common phase correction and
+  three PI loops with lock detectors: carrier from the continual pilots,
+  sampling from the upper and lower pilot halves, and timing from the
+  impulse-response profile read in the frame of the window that produced it.
 - Channel estimator with four-symbol scattered-pilot phase detection, linear
-  time interpolation and a programmable frequency interpolator.
-- One-tap equalizer with CSI, symbol and bit deinterleavers, recursive soft
-  metrics, depuncturer for rates 1/2 to 7/8 and a 64-state Viterbi decoder
-  with a re-encoder for the channel bit error count.
+  time interpolation and a programmable frequency interpolator whose set and
+  centre follow the measured channel extent.
+- One-tap equalizer with CSI, per-symbol and averaged MER in 1/256 dB,
+  per-carrier MER, noise variance and a 4096-word capture buffer for
+  equalized cells, channel estimates or the impulse response.
 - TPS decoder with differential decisions soft-combined over the TPS
   carriers, programmable frame sync, superframe sync and the 67 bits of every
   frame latched for firmware.
-- Outer decoder with sync search, Forney deinterleaver, RS(204,188),
-  descrambler and a 16-packet FIFO that drops whole packets.
+- Symbol and bit deinterleavers, recursive soft metrics, depuncturer for
+  rates 1/2 to 7/8 and a 64-state Viterbi decoder with a re-encoder for the
+  channel bit error count.
+- Outer decoder with programmable sync search, Forney deinterleaver,
+  RS(204,188), descrambler and a 16-packet FIFO that drops whole packets.
 - APB4 control unit with register map, pilot position lists, configuration
-  bus to the table banks in the units, lock state machine and interrupts. The
-  register header for software is `include/cdm_regs.h`.
+  bus to the table banks, lock state machine with relock and retune,
+  statistics windows and interrupts. The register header for software is
+  `include/cdm_regs.h`.
 
-The chain delivers packets end to end in 2K. The tracking loops, the
-impulse-response memory and MER measurement are not built, and
-8K has been verified unit by unit only. See
-[doc/known_issues.rst](doc/known_issues.rst).
+Every mode, guard, constellation, code rate and bandwidth delivers packets at
+the top level. The implementation MER, the 64-QAM MER readout at 20 dB C/N,
+the corner cases of an echo at the guard length, half a spacing and Doppler
+at the Nyquist bound, relock after a fade or a loss of signal, and the timing
+slack miss their targets, and the sensitivity target has not been measured.
+See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
 
@@ -67,7 +79,10 @@ make synth     # synthesis of the full design (outside CI)
 make pnr       # layout of one unit, UNIT=cdm_vit for example (outside CI)
 ```
 
-CI runs `bash .ci/run`, which installs the Python packages of
+Every top-level test shares one simulator build and is chosen by
+`+test=<name>` (`make test TESTS=<part of a name>`). Tests listed in
+`dv/known_failures.txt` run but do not fail `make test`. CI runs
+`bash .ci/run`, which installs the Python packages of
 `dv/model/requirements.txt` into a private environment and calls `make ci`.
 The team's simulator, synthesis, router and equivalence tools are described
 in [tools/README.rst](tools/README.rst).
@@ -79,38 +94,49 @@ Targets are the specification's limits.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| 2K QPSK 1/2, guard 1/4, 8 MHz, noiseless, AWGN 10 dB and static echo: packets | 24 of 24 correct and in order, none flagged | every packet correct or flagged | `make test` (top_2k_qpsk, top_2k_qpsk_awgn, top_2k_qpsk_echo) |
-| Same, lock reported at symbol | 31 (noiseless), 30 (AWGN, echo) | none set without offsets | `make test` (top_2k_qpsk, top_2k_qpsk_awgn, top_2k_qpsk_echo) |
-| Hard and soft reset in mid-traffic, from a random start state | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_hard_reset, top_2k_soft_reset) |
-| 2K at guards 1/8, 1/16, 1/32, 5, 6 and 7 MHz channels, 16-QAM 5/6 and 64-QAM 3/4 | 24 packets (48 for QAM) correct and in order, none flagged | every packet correct or flagged | `make test` (top_2k_guard_*, top_2k_5mhz, _6mhz, _7mhz, top_2k_16qam_5_6, top_2k_64qam_3_4) |
-| Sink stalls overflowing the packet FIFO, QPSK 7/8 | 16 packets held per stall, 14 dropped whole and counted by DROP_COUNT, 72 delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
-| 6 dB level step in mid-symbol while locked, both ways | lock held, every packet correct, o_agc_gain moved by +96 and −97 | every packet correct | `make test` (top_2k_agc_step) |
-| FFT SQNR on fully loaded symbols | 71.3 dB (2K), 70.6 dB (8K) | at least 60 dB | `make test` (fft_symbols) |
-| FFT transform, 8K and 2K | 28,766 and 6,226 clocks | 30,000 and 8,000 | `make test` (fft_symbols) |
-| 8K guard 1/32 at ±100 ppm through front end, acquisition and window generator | no sample lost, 26 full windows per run, closest baseband spacing 32 clocks | no loss, 32 clocks | `make test` (inner_ppm) |
-| Front-end noise, mix to channel filter | −69.0 dB | −60 dB | `make test` (fe_chain) |
-| Half-band mirror, Farrow image | −80.2 dB, −71.8 dBc | −70 dB, −60 dBc | `make test` (fe_chain) |
-| Channel filter flatness over ±(K/2+16) carriers | 0.021 dB | 0.05 dB | `make test` (fe_chain) |
+| Top-level tests, latest full run | 95 passed, 16 listed as known failures | every test passes | `make test` |
+| 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, _7mhz, top_random) |
+| Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_hard_reset, top_2k_soft_reset, top_2k_reset_apb) |
+| Sink stalls overflowing the packet FIFO | 14 packets dropped whole and counted by DROP_COUNT, 72 delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
+| 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test` (top_2k_agc_step) |
+| First correct packet after reset, 2K QPSK 1/2, ±8.4 and −7.5 spacings, ±50 ppm | 49.3, 49.1 and 83.3 symbols | 140 symbols | `make test` (top_2k_acq_p84, _m84, _m75) |
+| Same at +0.5 spacings | no packet | 140 symbols | `make test` (top_2k_acq_p05) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 38.4 dB (8K), 39.7 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
+| MER readout against the equalizer monitor, 20 to 40 dB C/N | QPSK 0.00 dB, 16-QAM 0.00 dB, 64-QAM −0.19 to +0.39 dB (2K) and +0.35 dB (8K) | 0.3 dB | `make test` (top_2k_mer_qpsk, top_2k_mer_16qam, top_2k_mer, top_8k_mer) |
+| Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
+| TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
+| First packet with constellation and rate taken from TPS | 152.3 symbols | reported, no target | `make test` (top_2k_tps_acq) |
+| Retune from 2K QPSK to 8K 16-QAM, and a mode change in auto mode | relock on the new multiplex, packet in flight completed | every packet correct or flagged | `make test` (top_2k_retune, top_2k_auto_mode) |
+| Lock waiting for the three loops and TPS frame sync, then a carrier step | LOOP, SYNC, LOCKED in order, relock from LOOP without a restart | every packet correct | `make test` (top_2k_lock_wait) |
+| Two paths at 40 and 501 samples, Rayleigh echoes at 100 Hz, phase noise | window shift settles and stays, lock held, every packet correct | lock held | `make test` (top_2k_r1, top_2k_rayleigh_100, top_2k_phase_noise) |
+| 8K guard 1/32 at ±100 ppm | lock at symbol 23, residual 5.2 and 4.9 ppm | locks and holds | `make test` (top_8k_ppm_p100, top_8k_ppm_m100) |
+| Tracking loops against an independent model | words within 1 LSB, extent within 0.4 samples of Ng/2 | exact to 1 LSB | `make test` (trk_loops, trk_loops_8k, trk_timing) |
+| Impulse-response read-back against numpy's inverse FFT | 63.9 dB (2K), 57.9 dB (8K) | 50 dB | `make test` (fft_ir) |
+| Channel estimate centred on the measured extent, 0 dB echo at 0.9 Ng | −66.7 dB | −50 dB | `make test` (chest_extent) |
+| FFT SQNR on fully loaded symbols | 71.7 dB (2K), 71.1 dB (8K) | at least 60 dB | `make test` (fft_symbols) |
+| 8K guard 1/32 at ±100 ppm through front end, acquisition and window generator | no sample lost, closest baseband spacing 32 clocks | no loss, 32 clocks | `make test` (inner_ppm) |
+| Front-end noise, half-band mirror, Farrow image, channel filter flatness | −69.0 dB, −80.2 dB, −71.8 dBc, 0.021 dB | −60 dB, −70 dB, −60 dBc, 0.05 dB | `make test` (fe_chain) |
 | NCO spurious-free range | 113.4 dB | 80 dB | `make test` (fe_nco) |
 | Coarse timing error, 2K, every guard and 0 dB echoes | at most 0.024 Nu | Nu/24 (0.042 Nu) | `make test` (acq_timing) |
 | Channel estimate error, static echoes to 0.9 Ng | −69.3 dB (2K), −68.7 dB (8K) | −50 dB interpolation, −60 dB storage | `make test` (chest_echo) |
-| Equalizer arithmetic | −81.8 dB | −60 dB | `make test` (eqm_arith) |
+| Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, 0.19 dB at 20, 30 and 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage of the RTL, every test in Verilator | 98.7% lines, 97.7% branches | 90% | `make coverage` (outside CI) |
-| Proofs (FIFO, packet FIFO, APB slave) | all proved unbounded | every property | `make formal` |
-| Mutants | 15 killed, 14 proved equivalent, 1 waived of 30 | at most 2 waived | `make mutants` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +30.3 ps, 233,978 cells | no negative slack | `make synth` |
+| Line and branch coverage, five top-level tests and the unit tests in Verilator | 98.7% lines, 97.7% branches (before the tracking, TPS and measurement units) | 90% | `make coverage` (outside CI) |
+| Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
+| Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
+| CI in a clean clone on 8 cores | lint and test 22.6 min, mutants and formal about 5 min | half an hour | `bash .ci/run` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack −234.8 ps, 293,023 cells, before the last tracking changes | no negative slack | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
-The customer targets for implementation MER (45 dB), sensitivity and
-acquisition time under offsets have not been measured yet, because the
-measurement unit and the tracking loops are not built.
+The sensitivity target has not been measured, and the coverage and layout
+figures predate the tracking, TPS and measurement units.
 
 ## Documents
 
 The specification starts at [doc/interface.rst](doc/interface.rst) (ports,
-registers, resets) and [doc/architecture.rst](doc/architecture.rst) (units,
-streams, rates, memories, numeric budget). Each unit has a datasheet in
-`doc/units/`. The design review, verification plan, formal proofs and known
-issues are in `doc/`.
+registers, resets, lock state machine) and
+[doc/architecture.rst](doc/architecture.rst) (units, streams, rates,
+memories, numeric budget). Each unit has a datasheet in `doc/units/`. The
+design review, verification plan, testbench, formal proofs, coverage and
+known issues are in `doc/`.
