@@ -220,6 +220,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                waived as an equivalent bank mapping. Row 11 mutates the
                                                rewritten bank select of the APB slave, since its first line
                                                no longer exists.
+   Local types                                 cdm_eqm_capture, cdm_eqm_carrier, cdm_trk_rot and cdm_trk_win
+                                               declare enums and structs inside the module, where the house
+                                               rule puts types in packages.
+   Repeated logic                              The configuration-bank answer of cdm_eqm_capture repeats that
+                                               of cdm_chest_coef, and the split multiply of the channel
+                                               filter repeats that of the Farrow. Each could be one shared
+                                               module.
    Simulator warning                           Every top-level run reports a unique case with no matching
                                                item at rtl/ctrl/cdm_ctrl_apb.sv line 211 during start-up.
    Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
