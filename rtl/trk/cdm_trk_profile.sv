@@ -138,9 +138,14 @@ module cdm_trk_profile
   logic               scan_usable_r;
   logic [POWER_W+7:0] threshold_wide;
   logic [        7:0] level_r;
+  logic [       23:0] part_high_r;
+  logic [       23:0] part_low_r;
   logic               above;
 
-  assign threshold_wide = last_peak_r * level_r;
+  // The peak changes at the end of a profile and the level only by a
+  // register write, so the split product is ready long before the next
+  // profile's first tap.
+  assign threshold_wide = {part_high_r, 16'b0} + (POWER_W + 8)'(part_low_r);
   assign above          = power_r >= threshold_r;
 
   always_ff @(posedge i_clk) begin
@@ -155,11 +160,15 @@ module cdm_trk_profile
       scan_done_r   <= 1'b0;
       scan_usable_r <= 1'b0;
       level_r       <= '0;
+      part_high_r   <= '0;
+      part_low_r    <= '0;
     end else begin
       scan_done_r <= 1'b0;
       // The level is registered here so that the control unit's wire does
       // not reach the threshold multiply.
       level_r     <= i_level;
+      part_high_r <= last_peak_r[POWER_W-1:16] * level_r;
+      part_low_r  <= last_peak_r[15:0] * level_r;
       if (i_ir_valid && i_ir.first) begin
         threshold_r <= POWER_W'(threshold_wide >> 8);
         peak_r      <= '0;
