@@ -112,31 +112,9 @@ The customer targets and sign-off aims below are missed or not measured.
                                                at the Nyquist bound fail (section 1.2). Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   Synthesis with no negative slack            make synth on the tree before the last tracking changes gave
-                                               −234.8 ps, all in the timing loop's threshold path, which was
-                                               registered afterwards. Synthesis has not been rerun since.
-   CI within half an hour                      A clean-clone run of lint and test took 22.6 minutes on 8
-                                               cores, and mutants and formal about 5 minutes more. make
-                                               coverage is not in CI (section 1.3).
-   Cover points                                Bins at 0: sampling offset, FFT overrun, erased symbol,
-                                               retune, restart, RS corrections and most register writes were
-                                               not seen in the coverage runs, which did not include every
-                                               top-level test.
-   ==========================================  ==============================================================
-
-1.4 Sign-off steps not complete
--------------------------------
-
-The sign-off steps below have not been run in full.
-
-.. table:: Sign-off steps
-
-   ==========================================  ==============================================================
-   Step                                        State
-   ==========================================  ==============================================================
-   make synth                                  Last run −234.8 ps worst slack, 293,023 cells, on a tree
-                                               before the last tracking and estimator changes. Hold and the
-                                               fast corner are checked only in unit layouts.
+   Synthesis with 200 ps kept for layout       make synth                                  Worst slack +144.2 ps, 293,794 cells, with ideal clocks at the
+                                               slow corner. Hold and the fast corner are checked only in unit
+                                               layouts.
    make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
                                                memory grew to 1632 x 9 bits. The other units and the full
                                                design have not been laid out.

@@ -61,8 +61,8 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 Every mode, guard, constellation, code rate and bandwidth delivers packets at
 the top level. The implementation MER, the 64-QAM MER readout at 20 dB C/N,
 the corner cases of an echo at the guard length, half a spacing and Doppler
-at the Nyquist bound, relock after a fade or a loss of signal, and the timing
-slack miss their targets, and the sensitivity target has not been measured.
+at the Nyquist bound and relock after a fade or a loss of signal miss their targets, synthesis keeps 144 ps of the 200 ps aimed for layout, and the
+sensitivity target has not been measured.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -126,7 +126,7 @@ Targets are the specification's limits.
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | CI in a clean clone on 8 cores | lint and test 22.6 min, mutants and formal about 5 min | half an hour | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack −234.8 ps, 293,023 cells, before the last tracking changes | no negative slack | `make synth` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +144.2 ps (estimator, timing-loop error and reciprocal products), 293,794 cells, 63,345 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
 The sensitivity target has not been measured, and the coverage and layout
