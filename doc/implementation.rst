@@ -191,24 +191,25 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              293,023
-   Registers                          62,952
-   Area, cells and macros             212,263 um2
-   Worst setup slack                  -234.8 ps
-   Total negative slack               -764.0 ps
-   Run time                           270 s wall, 153 s CPU
+   Cells                              293,794
+   Registers                          63,345
+   Area, cells and macros             212,416 um2
+   Worst setup slack                  +144.2 ps
+   Total negative slack               0 ps
+   Run time                           169 s wall, 141 s CPU
    =================================  ===============
 
 The run time was taken on a machine shared with other jobs. Synthesis trades
 all spare time for area and keeps no margin of its own, so the worst slack
 of a run lands near zero wherever the pipeline is cut, and the path that
 sets it moves from run to run. Its own estimate of the layout (wires, clock
-tree and port buffers) called the clock met with 17 ps to spare in this run.
-All negative slack lies in the tracking unit's profile threshold, a control
-register word straight into a multiply. The Newton steps of the four
-``cdm_recip`` instances follow within 200 ps, because each still holds a
-multiply, a rounding add and a saturation, and the equalizer and the
-tracking unit rely on its latency of 10 clocks.
+tree and port buffers) is not recorded for this run. The worst paths are
+the estimator's interpolator products, the sampling-error product of the
+tracking unit and the Newton steps of the ``cdm_recip`` instances, which
+still hold a multiply, a rounding add and a saturation, because the
+equalizer and the tracking unit rely on its latency of 10 clocks. The
+extent threshold of the timing loop, which held all the negative slack of an
+earlier run, now takes its product over two register stages.
 
 The front end, the FFT rotation, the integer search and the RAM wrappers were
 pipelined so that each of their stages holds one add or one multiply. The
