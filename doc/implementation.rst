@@ -203,7 +203,7 @@ The run time was taken on a machine shared with other jobs. Synthesis trades
 all spare time for area and keeps no margin of its own, so the worst slack
 of a run lands near zero wherever the pipeline is cut, and the path that
 sets it moves from run to run. Its own estimate of the layout (wires, clock
-tree and port buffers) is not recorded for this run. The worst paths are
+tree and port buffers) was not read for this run. The worst paths are
 the estimator's interpolator products, the sampling-error product of the
 tracking unit and the Newton steps of the ``cdm_recip`` instances, which
 still hold a multiply, a rounding add and a saturation, because the
