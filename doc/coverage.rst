@@ -282,5 +282,5 @@ of the plan stand as follows.
    Outer sync                   no         none
    Packet FIFO                  no         none
    AXI4-Stream                  no         none
-   Per-carrier MER              no         none (the MER unit is not built)
+   Per-carrier MER              no         none (no covergroup samples it yet)
    ===========================  =========  ============================================
