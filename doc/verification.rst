@@ -237,81 +237,88 @@ rows may be waived with a written reason.
 =======================
 
 The figures below were measured with the tests of the TPS, measurement,
-relock and tracking work, each by ``make test TESTS=<test>``, on the main
-branch of the day with the tracking loops, the impulse-response path and the
-measurement unit merged unless the table says otherwise. The machine was
-shared, so no run time here is a CI figure.
+relock and tracking work by ``make test`` in a clean clone, with every unit
+merged, unless the table says otherwise.
 
 .. table:: Measured figures
 
-   ==================================================  =================  ============  =======================
-   Figure                                              Measured           Limit         Test
-   ==================================================  =================  ============  =======================
-   First correct packet, −7.5 spacings, +50 ppm,       83.3 symbols       140           top_2k_acq_m75
+   ==================================================  ===================  ============  =======================
+   Figure                                              Measured             Limit         Test
+   ==================================================  ===================  ============  =======================
+   First correct packet, −7.5 spacings, +50 ppm,       83.3 symbols         140           top_2k_acq_m75
    guard 1/32 detected
-   First correct packet, +8.4, −8.4 and +0.5           49.4, 49.1, 48.6   140           top_2k_acq_p84, _m84,
-   spacings, before the loops were merged              symbols                          _p05
-   Residual offsets while locked, top_2k_acq_m75       0.0003 spacing,    Not given     top_2k_acq_m75
+   First correct packet, +8.4, −8.4 and +0.5 spacings  49.3, 49.1 symbols,  140           top_2k_acq_p84, _m84,
+                                                       no packet at +0.5
+   spacings, before the loops were merged              symbols                            _p05
+   Residual offsets while locked, top_2k_acq_m75       0.0003 spacing,      Not given     top_2k_acq_m75
                                                        2.97 ppm
-   Residual carrier offset while locked through a      0.0085 spacing     Not given     top_2k_drift
+   Residual carrier offset while locked through a      0.0085 spacing       Not given     top_2k_drift
    drift of 0.0025 spacing a symbol, lock held 60
    symbols
-   MER readout minus the equalizer monitor, 2K         0.00, 0.00, 0.00,  ±0.3 dB       top_2k_mer
+   MER readout minus the equalizer monitor, 2K 64-QAM  −0.19, −0.19,        ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (monitor        −0.19, −0.18, +0.39
+   37.78, 33.57, 29.12, 24.00, 19.10 dB)               dB
    64-QAM 2/3 at 40, 35, 30, 25 and 20 dB C/N          +0.05, +0.84 dB
    (monitor 37.77, 32.72, 28.17, 23.02, 18.22 dB)
-   MER readout against the equalizer monitor, 2K       28.24 against      ±0.3 dB       top_2k_mer_16qam
+   MER readout against the equalizer monitor, 2K       28.24 against        ±0.3 dB       top_2k_mer_16qam
    16-QAM at 30 dB C/N                                 28.24 dB
-   MER readout against the equalizer monitor, 2K       23.28 against      ±0.3 dB       top_2k_mer_qpsk
+   MER readout against the equalizer monitor, 2K       23.28 against        ±0.3 dB       top_2k_mer_qpsk
    QPSK at 25 dB C/N                                   23.28 dB
-   Relock after 34 symbols lost without a flush, 2K    Lost at 74.2,      Relock, no    top_2k_fade
-   64-QAM 2/3 (S1)                                     locked at 115.5,   restart
-                                                       no restart
-   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      −15.6 dB           45 dB         top_2k_64qam_echo
+   Relock after 34 symbols lost without a flush, 2K    Lost at 74.6, no     Relock, no    top_2k_fade
+                                                       relock within 80
+                                                       symbols, no restart
+   64-QAM 2/3 (S1)                                     locked at 115.5, no  restart
+                                                       restart
+   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      39.7 dB              45 dB         top_2k_64qam_echo
+   samples (the reference model gives 46.2 dB on an
+   earlier capture of the same case)
    samples (33.6 dB before the loops were merged; the
    reference model gives 46.2 dB on the same capture)
-   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.5 dB            45 dB         top_8k_64qam_echo
+   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.4 dB              45 dB         top_8k_64qam_echo
    samples
-   MER readout against the monitor, same 8K case       40.99 against      ±0.3 dB       top_8k_64qam_echo
-                                                       41.10 dB
-   8K guard 1/32 at +100 ppm: lock, hold, residual     Lock at 23, held   Hold 30       top_8k_ppm_p100
-   offsets while locked                                30, 0.0005
-                                                       spacing, 5.23 ppm
-   TPS frames in 2K read over APB against the frames   3 frames across    No wrong bit  top_2k_tps
+   MER readout against the monitor, same 8K case       40.89 against 41.00  ±0.3 dB       top_8k_64qam_echo
+                                                       dB
+   8K guard 1/32 at +100 ppm: lock, hold, residual     Lock at 23, held     Hold 30       top_8k_ppm_p100
+   offsets while locked                                30, 0.0005 spacing,
+                                                       5.23 ppm
+   TPS frames in 2K read over APB against the frames   3 frames across      No wrong bit  top_2k_tps
    sent (the reference model decodes 5 frames of the   the boundary, 0
    same capture, none wrong)                           wrong bits
-   Frame sync after a valid estimate, 2K               130.5 symbols      136 symbols   top_2k_tps
-   Relock on an 8K guard 1/16 signal in auto mode      46 symbols after   Relock        top_2k_auto_mode
-   after a 2K guard 1/4 one, no retune                 reset (8K count),
-                                                       4 flagged packets
-                                                       at the change
-   Retune under traffic from 2K QPSK 1/2 to 8K 16-QAM  Packet in flight   Lock, 24      top_2k_retune
-   3/4 guard 1/8                                       completed, lock    packets
-                                                       at 40 (8K count),
-                                                       25 packets
-   Per-carrier MER at 5 MHz, 25 dB C/N, ADC DC 40      Scattered 23.37,   0.3 dB comb,  top_5mhz_carrier_mer
-   codes: scattered-pilot carriers against the others,  others 23.27 dB;  2 dB
-   carrier 1671 against its neighbours (S5)            23.14 against
-                                                       23.22 dB
-   Loss of signal for 60 symbols with timeouts of 40   Lock lost at       Restart and   top_2k_signal_loss
-                                                       64.7, no restart,  relock
-                                                       no relock
-   TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3    None (R13)    top_2k_tps_acq
+   Frame sync after a valid estimate, 2K               130.5 symbols        136 symbols   top_2k_tps
+   Relock on an 8K guard 1/16 signal in auto mode      46 symbols after     Relock        top_2k_auto_mode
+   after a 2K guard 1/4 one, no retune                 reset (8K count), 4
+                                                       flagged packets at
+                                                       the change
+   Retune under traffic from 2K QPSK 1/2 to 8K 16-QAM  Packet in flight     Lock, 24      top_2k_retune
+   3/4 guard 1/8                                       completed, lock at   packets
+                                                       40 (8K count), 25
+                                                       packets
+   Per-carrier MER at 5 MHz, 25 dB C/N, ADC DC 40      Scattered 24.14,     0.3 dB comb,  top_5mhz_carrier_mer
+                                                       others 24.09 dB;
+                                                       23.45 against 24.14
+                                                       dB
+   codes: scattered-pilot carriers against the         thers 23.27 dB;      dB
+   carrier 1671 against its neighbours (S5)            23.14 against 23.22
+                                                       dB
+   Loss of signal for 60 symbols with timeouts of 40   Lock lost at 64.7,   Restart and   top_2k_signal_loss
+                                                       no restart, no       relock
+                                                       relock
+   TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
-   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock held, 63      Lock held     top_2k_rayleigh_100
+   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock held, 63        Lock held     top_2k_rayleigh_100
    2K 16-QAM 1/2 at 30 dB C/N                          packets, none
                                                        flagged
-   Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61      Reported      top_2k_phase_noise
+   Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
    30 dB C/N                                           packets, none
                                                        flagged
-   Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts)           Lock at 37, lost   Reported      top_2k_rayleigh_nyquist
-                                                       at 40.2, 5
-                                                       packets, none
-                                                       wrong
-   Window shift with paths at 40 and 501 samples (R1)  2016, unchanged    Unchanged     top_2k_r1
+   Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts)           Lock at 37, lost at  Reported      top_2k_rayleigh_nyquist
+                                                       40.3, 4 packets,
+                                                       none wrong
+   Window shift with paths at 40 and 501 samples (R1)  2016, unchanged      Unchanged     top_2k_r1
                                                        over 30 symbols
-   Capture of kinds 0, 1 (twice) and 2 against the     Word for word      Equal         top_2k_capture
+   Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
-   Reference model on the top_2k_acq_m75 capture,      38 packets, none   Every packet  top_2k_acq_m75
-   with its tracking loops                             wrong, 41.6 dB     right         (check.py)
-   ==================================================  =================  ============  =======================
+   Reference model on the top_2k_acq_m75 capture,      38 packets, none     Every packet  top_2k_acq_m75
+   with its tracking loops                             wrong, 41.6 dB       right         (check.py)
+   ==================================================  ===================  ============  =======================
