@@ -252,7 +252,7 @@ merged, unless the table says otherwise.
    spacings, before the loops were merged              symbols                            _p05
    Residual offsets while locked, top_2k_acq_m75       0.0003 spacing,      Not given     top_2k_acq_m75
                                                        2.97 ppm
-   Residual carrier offset while locked through a      0.0085 spacing       Not given     top_2k_drift
+   Residual carrier offset while locked through a      0.0087 spacing       Not given     top_2k_drift
    drift of 0.0025 spacing a symbol, lock held 60
    symbols
    MER readout minus the equalizer monitor, 2K 64-QAM  −0.19, −0.19,        ±0.3 dB       top_2k_mer
@@ -319,6 +319,6 @@ merged, unless the table says otherwise.
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
-   Reference model on the top_2k_acq_m75 capture,      38 packets, none     Every packet  top_2k_acq_m75
-   with its tracking loops                             wrong, 41.6 dB       right         (check.py)
+   Reference model on an earlier top_2k_acq_m75        38 packets, none     Every packet  top_2k_acq_m75
+   capture, with its tracking loops                    wrong, 41.6 dB       right         (check.py)
    ==================================================  ===================  ============  =======================
