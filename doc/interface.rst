@@ -116,7 +116,9 @@ taken place.
 An access answers PSLVERR, and changes nothing, in the cases below.
 
 * The address falls in no register or table of the address map (section 3),
-  including the reserved windows and unassigned register offsets.
+  including unassigned register offsets.
+* The access writes the per-carrier MER window or the capture buffer, which
+  are read only.
 * The word offset lies beyond the length of its table.
 * A write would leave an illegal value in a field (section 4.3). The check is
   made on the value after the strobes are applied, so a field in a lane whose
