@@ -125,7 +125,7 @@ Targets are the specification's limits.
 | Line and branch coverage, five top-level tests and the unit tests in Verilator | 98.7% lines, 97.7% branches (before the tracking, TPS and measurement units) | 90% | `make coverage` (outside CI) |
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| CI in a clean clone on 8 cores | lint and test 22.6 min, mutants and formal about 5 min | half an hour | `bash .ci/run` |
+| CI in a clean clone on 8 cores | 32.5 min (lint, test, elab, mutants and formal), coverage not included | half an hour | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +144.2 ps (estimator, timing-loop error and reciprocal products), 293,794 cells, 63,345 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
