@@ -112,7 +112,30 @@ The customer targets and sign-off aims below are missed or not measured.
                                                at the Nyquist bound fail (section 1.2). Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   Synthesis with 200 ps kept for layout       make synth                                  Worst slack +144.2 ps, 293,794 cells, with ideal clocks at the
+   Synthesis with 200 ps kept for layout       make synth gives a worst slack of +144.2 ps with ideal clocks,
+                                               in the estimator's interpolator products, the sampling error
+                                               product of the tracking unit and the CSI mean reciprocal. No
+                                               negative slack remains.
+   CI within half an hour                      A clean-clone run of bash .ci/run took 32.5 minutes on 8 cores
+                                               (lint, test, elab, mutants and formal). make coverage is not
+                                               in CI (section 1.4).
+   Cover points                                Bins at 0: sampling offset, FFT overrun, erased symbol,
+                                               retune, restart, RS corrections and most register writes were
+                                               not seen in the coverage runs, which did not include every
+                                               top-level test.
+   ==========================================  ==============================================================
+
+1.4 Sign-off steps not complete
+-------------------------------
+
+The sign-off steps below have not been run in full.
+
+.. table:: Sign-off steps
+
+   ==========================================  ==============================================================
+   Step                                        State
+   ==========================================  ==============================================================
+   make synth                                  Worst slack +144.2 ps, 293,794 cells, with ideal clocks at the
                                                slow corner. Hold and the fast corner are checked only in unit
                                                layouts.
    make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
