@@ -353,6 +353,8 @@ the nets below, which invariant checkers may observe by hierarchical name.
    frame_ref                            ``frame_ref_t``      Frame reference
    extent                               ``extent_t``         Channel extent
    datapath_flush                       logic                Flush of every datapath unit
+   nco_word, nco_update                 logic signed         NCO word applied by the front end
+   sfo_word, sfo_update                 logic signed         Sampling word applied by the front end
    ===================================  ===================  ==============================
 
 6. Configuration bus and tables

@@ -214,7 +214,7 @@ answer PSLVERR.
    0x010   IRQ_RAW             Interrupt events, unmasked                 0x00000000
    0x014   IRQ_STATUS          Interrupt events, masked                   0x00000000
    0x018   IRQ_ENABLE          Interrupt enables                          0x00000000
-   0x01C   LOCK_CFG            Lock conditions                            0x00000000
+   0x01C   LOCK_CFG            Lock conditions                            0x00000070
    0x020   TX_CFG              Transmission parameters                    0x00000030
    0x030   AGC_CFG             Tuner AGC loop                             0x040A00C0
    0x034   AGC_LOCK            Tuner AGC lock and hold                    0x0C000010
@@ -272,7 +272,7 @@ answer PSLVERR.
    0x140   SFO_WORD            Applied sampling trim                      0x00000000
    0x144   INTERP_THR0         Interpolator set thresholds                0x01000040
    0x148   INTERP_THR1         Interpolator set threshold                 0x00000200
-   0x180   MER_CFG             MER measurement                            0x00000402
+   0x180   MER_CFG             MER measurement                            0x00010402
    0x184   MEAS_CMD            Measurement commands                       0x00000000
    0x188   MER_CORR0           MER correction, QPSK and 16-QAM            0x00000000
    0x18C   MER_CORR1           MER correction, 64-QAM                     0x00000000
@@ -331,7 +331,7 @@ answer PSLVERR.
    IRQ_ENABLE     2      fifo_drop     RW      0x0     Enable
    IRQ_ENABLE     1      lock_lost     RW      0x0     Enable
    IRQ_ENABLE     0      lock_gained   RW      0x0     Enable
-   LOCK_CFG       6:4    loop_wait     RW      0x0     Loop lock detectors that LOOP waits for and LOCKED keeps, bit 0 carrier, 1 sampling, 2 timing
+   LOCK_CFG       6:4    loop_wait     RW      0x7     Loop lock detectors that LOOP waits for and LOCKED keeps, bit 0 carrier, 1 sampling, 2 timing
    LOCK_CFG       0      need_frame    RW      0x0     1 makes SYNC also wait for TPS frame sync
    =============  =====  ============  ======  ======  =============================================================================================
 
@@ -481,6 +481,7 @@ answer PSLVERR.
    ===========  =====  =============  ======  =====  ==========================================================================
    Register     Bits   Field          Access  Reset  Meaning
    ===========  =====  =============  ======  =====  ==========================================================================
+   MER_CFG      16     decision_corr  RW      0x1    1 removes the decision bias of the raw MER before the correction registers
    MER_CFG      11:8   carrier_log2   RW      0x4    Per-carrier MER over 2^n symbols, 11 to 15 illegal
    MER_CFG      3:0    avg_log2       RW      0x2    Averaged MER over 2^n symbols, 9 to 15 illegal
    MEAS_CMD     1      capture_start  WO      0x0    Write 1 to capture the next symbol
@@ -609,8 +610,9 @@ with ``threshold`` as ``lock_thr`` and ``count`` as ``lock_count``.
 decoder as ``tps_confirm``, ``tps_miss`` and ``tps_frame_num_pos``, and
 ``CAPTURE_CFG.start`` reaches the equalizer as ``capture_start_carrier``.
 ``LOCK_CFG`` is read by the lock state machine only (section 8).
-``LOCK_CFG.loop_wait`` resets to 0, so that the block locks without waiting
-for any loop lock detector until firmware selects them. With
+``LOCK_CFG.loop_wait`` resets to 7, so that LOOP waits for all three loop
+lock detectors and LOCKED is left when any of them falls. The lock invariant
+(section 8.6) covers only the loops that ``loop_wait`` selects. With
 ``LOCK_CFG.need_frame`` 1, SYNC waits for TPS frame sync, which the TPS
 decoder gains only after ``frame_confirm`` frames of 68 symbols with a sync
 word match, so firmware sets ``TO_SYNC`` above (``frame_confirm`` + 1) × 68
@@ -954,6 +956,40 @@ counter and its Forney fill count on a marked symbol, because a gap shifts the
 group phase of the packet stream. It then drops sync, so the lock state
 machine returns from LOCKED to SYNC, and no packet assembled across the gap
 is delivered.
+
+8.6 Lock invariant
+------------------
+
+Lock is never reported while a residual frequency offset exceeds its
+threshold. The residuals are taken against the words that the front end
+applies, the nets ``nco_word`` and ``sfo_word`` of ``cdm_demod``. For a
+received signal ε carrier spacings above its nominal frequency and an ADC
+clock p ppm fast, the carrier residual is ε + w_nco·2^-16 spacings and the
+sampling residual is p + w_sfo·2^-24·10^6 ppm. Each threshold is twice the
+residual that the programmed lock threshold of the loop stands for (tracking
+unit datasheet, section 7.2).
+
+.. table:: Invariant thresholds
+
+   ========  =======================================  ===================  ====================
+   Residual  Threshold                                Reset, guard 1/4     Reset, guard 1/32
+   ========  =======================================  ===================  ====================
+   Carrier   2·thr·2^-16·Nu/(Nu + Ng) spacings        0.0125 spacings      0.0152 spacings
+   Sampling  2·thr·2^-24·Nu/(Nu + Ng)·10^6 ppm        48.8 ppm             59.2 ppm
+   ========  =======================================  ===================  ====================
+
+In the table thr is ``CAR_LOCK.threshold`` or ``SAM_LOCK.threshold``.
+
+While ``o_lock`` is high, neither residual stays above its threshold for
+more than five consecutive symbol periods of Nu + Ng samples at the nominal
+sample rate. The five periods allow for the two symbols between a window and
+its loop error and for the detector filter, whose output passes the lock
+threshold at the third update after the error reaches twice that threshold.
+A residual that is above its threshold when ``o_lock`` rises therefore
+violates the invariant once it has lasted five periods. The invariant covers
+a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. The timing
+residual is not part of it, because the position of the window against the
+channel's paths is judged by the packet and MER checks of the echo tests.
 
 9. Concurrent requests
 ======================

@@ -101,7 +101,7 @@
 
 // Lock conditions
 #define CDM_LOCK_CFG                                 0x0001Cu
-#define CDM_LOCK_CFG_RESET                           0x00000000u
+#define CDM_LOCK_CFG_RESET                           0x00000070u
 #define CDM_LOCK_CFG_LOOP_WAIT_SHIFT                 4u
 #define CDM_LOCK_CFG_LOOP_WAIT_MASK                  0x00000070u
 #define CDM_LOCK_CFG_NEED_FRAME_SHIFT                0u
@@ -549,7 +549,9 @@
 
 // MER measurement
 #define CDM_MER_CFG                                  0x00180u
-#define CDM_MER_CFG_RESET                            0x00000402u
+#define CDM_MER_CFG_RESET                            0x00010402u
+#define CDM_MER_CFG_DECISION_CORR_SHIFT              16u
+#define CDM_MER_CFG_DECISION_CORR_MASK               0x00010000u
 #define CDM_MER_CFG_CARRIER_LOG2_SHIFT               8u
 #define CDM_MER_CFG_CARRIER_LOG2_MASK                0x00000F00u
 #define CDM_MER_CFG_AVG_LOG2_SHIFT                   0u

@@ -383,6 +383,7 @@ package cdm_pkg;
     // measurement and capture
     logic [3:0]              mer_avg_log2;
     logic [3:0]              mer_carrier_log2;
+    logic                    mer_decision_corr; // decision-bias removal
     logic signed [15:0]      mer_corr_qpsk;  // 1/256 dB
     logic signed [15:0]      mer_corr_16qam;
     logic signed [15:0]      mer_corr_64qam;

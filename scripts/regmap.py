@@ -69,7 +69,7 @@ REGISTERS = [
         ("lock_gained", 0, 0, "RW", 0, "Enable"),
     ]),
     ("LOCK_CFG", 0x01C, "Lock conditions", [
-        ("loop_wait", 6, 4, "RW", 0, "Loop lock detectors that LOOP waits for and LOCKED keeps, bit 0 carrier, 1 sampling, 2 timing"),
+        ("loop_wait", 6, 4, "RW", 7, "Loop lock detectors that LOOP waits for and LOCKED keeps, bit 0 carrier, 1 sampling, 2 timing"),
         ("need_frame", 0, 0, "RW", 0, "1 makes SYNC also wait for TPS frame sync"),
     ]),
     ("TX_CFG", 0x020, "Transmission parameters", [
@@ -293,6 +293,7 @@ REGISTERS = [
         ("thr2", 12, 0, "RW", 0x200, "Extent above which set 3 is used, samples"),
     ]),
     ("MER_CFG", 0x180, "MER measurement", [
+        ("decision_corr", 16, 16, "RW", 1, "1 removes the decision bias of the raw MER before the correction registers"),
         ("carrier_log2", 11, 8, "RW", 4, "Per-carrier MER over 2^n symbols, 11 to 15 illegal"),
         ("avg_log2", 3, 0, "RW", 2, "Averaged MER over 2^n symbols, 9 to 15 illegal"),
     ]),

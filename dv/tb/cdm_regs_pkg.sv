@@ -92,7 +92,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] IRQ_ENABLE_LOCK_GAINED_MASK              = 32'h00000001;
 
   localparam int unsigned LOCK_CFG                                 = 32'h0001C;
-  localparam logic [31:0] LOCK_CFG_RESET                           = 32'h00000000;
+  localparam logic [31:0] LOCK_CFG_RESET                           = 32'h00000070;
   localparam int unsigned LOCK_CFG_LOOP_WAIT_SHIFT                 = 4;
   localparam logic [31:0] LOCK_CFG_LOOP_WAIT_MASK                  = 32'h00000070;
   localparam int unsigned LOCK_CFG_NEED_FRAME_SHIFT                = 0;
@@ -482,7 +482,9 @@ package cdm_regs_pkg;
   localparam logic [31:0] INTERP_THR1_THR2_MASK                    = 32'h00001FFF;
 
   localparam int unsigned MER_CFG                                  = 32'h00180;
-  localparam logic [31:0] MER_CFG_RESET                            = 32'h00000402;
+  localparam logic [31:0] MER_CFG_RESET                            = 32'h00010402;
+  localparam int unsigned MER_CFG_DECISION_CORR_SHIFT              = 16;
+  localparam logic [31:0] MER_CFG_DECISION_CORR_MASK               = 32'h00010000;
   localparam int unsigned MER_CFG_CARRIER_LOG2_SHIFT               = 8;
   localparam logic [31:0] MER_CFG_CARRIER_LOG2_MASK                = 32'h00000F00;
   localparam int unsigned MER_CFG_AVG_LOG2_SHIFT                   = 0;
@@ -690,7 +692,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h00000000,
+      32'h00000070,
       32'h00000030,
       32'h040A00C0,
       32'h0C000010,
@@ -748,7 +750,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h01000040,
       32'h00000200,
-      32'h00000402,
+      32'h00010402,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -834,7 +836,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h1FFF1FFF,
       32'h00001FFF,
-      32'h00000F0F,
+      32'h00010F0F,
       32'h00000000,
       32'hFFFFFFFF,
       32'h0000FFFF,

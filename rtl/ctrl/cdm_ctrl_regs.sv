@@ -132,7 +132,7 @@ module cdm_ctrl_regs
       32'h0000_0FFF,
       32'h1FFF_1FFF,
       32'h0000_1FFF,
-      32'h0000_0F0F,
+      32'h0001_0F0F,
       32'hFFFF_FFFF,
       32'h0000_FFFF,
       32'h1FFF_FF03,
@@ -160,7 +160,7 @@ module cdm_ctrl_regs
       32'(TIMEOUT_RESET),
       32'(TIMEOUT_RESET),
       32'(TIMEOUT_RESET),
-      32'h0000_0000,
+      32'h0000_0070,
       32'h0017_0202,
       32'h0403_0202,
       32'h0008_0200,
@@ -171,7 +171,7 @@ module cdm_ctrl_regs
       32'h0000_0410,
       32'h0100_0040,
       32'h0000_0200,
-      32'h0000_0402,
+      32'h0001_0402,
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0100,
@@ -398,6 +398,7 @@ module cdm_ctrl_regs
     o_cfg.tim_level             = word_r[W_TIM_CFG][7:0];
     o_cfg.tim_max_step          = word_r[W_TIM_CFG][11:8];
     o_cfg.mer_avg_log2          = word_r[W_MER_CFG][3:0];
+    o_cfg.mer_decision_corr     = word_r[W_MER_CFG][16];
     o_cfg.mer_carrier_log2      = word_r[W_MER_CFG][11:8];
     o_cfg.mer_corr_qpsk         = word_r[W_MER_CORR0][15:0];
     o_cfg.mer_corr_16qam        = word_r[W_MER_CORR0][31:16];
