@@ -56,7 +56,6 @@ The parts are listed below.
                                                          unit boundary
    cdm_feature_pkg.sv        ``cdm_mer_check``           MER_AVERAGE against the monitor, C/N steps, lock
                                                          loss and return helpers
-   cdm_feature_pkg.sv        ``cdm_residual_monitor``    NCO_WORD and SFO_WORD against the channel's offsets
    cdm_feature_pkg.sv        ``cdm_channel_test``        Parametrized tracking and acquisition test
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
@@ -64,6 +63,9 @@ The parts are listed below.
    cdm_tb_meas_mon.sv        ``cdm_tb_meas_mon``         Feeds the estimated, equalized and impulse-response
                                                          streams to the MER and capture monitors, and writes
                                                          the decoded bits out when a test asks
+   cdm_lock_pkg.sv           ``cdm_lock_invariant``      The lock invariant of section 8.6 of the interface
+                                                         specification against the channel's true offsets
+   cdm_tb_lock_mon.sv        ``cdm_tb_lock_mon``         Feeds the lock invariant checker every clock
    ========================  ==========================  ====================================================
 
 2. Stimulus
@@ -145,6 +147,11 @@ before the first sample. The stages and settings are listed below.
                           gain at one ADC sample (``level_step`` of the ADC driver)
    DC offset              Codes added before rounding
    =====================  ===============================================================
+
+Each stage declares through ``carrier_shift()`` the carrier offset that it
+puts on the signal at the present sample, which the lock invariant checker
+reads (section 4.1). A stage that a test defines for itself must override it,
+because the base class declares nothing.
 
 The IF converter evaluates a Kaiser-windowed sinc (β = 9, 64 taps, cut-off at
 half the baseband rate) at each ADC instant, so one path serves the four
@@ -249,6 +256,9 @@ when all counts are zero.
    Packet drops                    Where a test lets the FIFO overflow, the packets missing from the
                                    stream equal DROP_COUNT, at least 16 packets leave the FIFO after
                                    each stall before the first gap, and fifo_drop is raised
+   Lock invariant                  While o_lock is high, no residual offset that ``LOCK_CFG.loop_wait``
+                                   covers has been above its threshold for more than five symbol
+                                   periods (section 4.1)
    Watchdog                        A run that passes its cycle limit ends with ``$fatal``
    ==============================  ====================================================================
 
@@ -263,6 +273,58 @@ as the demapper's readout rules give.
 
 When a test stops early it reports the beats and symbols seen on each
 boundary stream, the first silent one, and the status registers.
+
+4.1 Lock invariant
+------------------
+
+The lock invariant checker runs in every top-level test. Module ``u_lock`` of
+``tb`` samples ``o_lock``, ``i_rst_n``, the nets ``nco_word`` and ``sfo_word``
+of ``cdm_demod`` and the APB bus at every rising clock edge, and hands them to
+the one ``cdm_lock_invariant`` object of ``cdm_lock_pkg``. The environment
+attaches the ADC source of its test when it builds it and again when a test
+changes the multiplex, and its verdict adds the checker's failures. The
+checker takes its inputs as listed below.
+
+.. table:: Inputs of the lock invariant checker
+
+   ==================  =========================================================================
+   Input               Source
+   ==================  =========================================================================
+   ε                   Sum of the carrier offsets that the channel stages declare at the present
+                       sample, the drift ramp included
+   p                   1/(1 + s·10^-6) − 1 in ppm, where s is the IF converter's sampling offset
+   w_nco, w_sfo        ``nco_word`` (2^-16 spacing) and ``sfo_word`` (2^-24) of ``cdm_demod``
+   thr                 ``CAR_LOCK.threshold`` and ``SAM_LOCK.threshold``, from the completed APB
+                       writes without PSLVERR, with their byte strobes, and the reset values
+                       after ``i_rst_n``
+   Covered loops       ``LOCK_CFG.loop_wait`` bits 0 and 1, taken the same way
+   Nu, Ng, bandwidth   The transmitted mode, guard and channel bandwidth of the attached source
+   ==================  =========================================================================
+
+The testbench's sampling offset s moves the ADC instants through the baseband
+by (1 + s·10^-6) per sample, so a positive s is an ADC clock that runs slow
+and p is negative. The residuals are ε + w_nco·2^-16 spacings and
+p + w_sfo·2^-24·10^6 ppm, and the thresholds are those of the interface
+specification, section 8.6. The symbol period is (Nu + Ng)·288/B clock cycles
+for a channel of B MHz. Each residual keeps the cycle at which it last rose
+above its threshold, whether or not ``o_lock`` is high and whether or not its
+loop is covered. A violation is counted when ``o_lock`` is high, the loop is
+covered and that run has lasted more than five symbol periods. It is counted
+once per run.
+
+Rayleigh paths and phase noise declare no offset. Their Doppler spread is
+centred on the carrier and a Wiener phase has no mean frequency, so the
+carrier loop's following of them counts as residual. A stage that declares
+no offset of its own (the base class answers so) leaves the invariant
+undecided, and so do a missing source, a source that has not started and an
+unknown word. Each stretch of cycles with ``o_lock`` high in which the checker
+cannot decide counts as one failure.
+
+At the end of a test the checker prints the largest carrier and sampling
+residual seen while ``o_lock`` was high, with the threshold in force at that
+moment, the symbol of the first rise of ``o_lock``, the symbols with
+``o_lock`` high, and its violation and undecided counts, on a ``METRIC``
+line. The test ``tb_lock_invariant`` shows that it can fail (section 5).
 
 5. Tests
 ========
@@ -285,6 +347,13 @@ none flagged, and the checks of section 4.
    tb_checkers           Soft-metric checker, scoreboard, sink and decoded-bit     Hand-worked metrics match, planted
                          checker on known inputs and planted faults                faults are caught, clean input passes
    tb_bad_tables         The team's table sets and bad_cp_2k.hex                   The sets pass and the bad set fails
+   tb_lock_invariant     2K at +0.3 spacings and +20 ppm. Once locked the checker  No violation while a wrong channel
+                         alone is handed a channel 0.05 spacings off, then one     is inside the five periods, one past
+                         100 ppm off, then the first again with loop_wait 6 and    them, none with the loop uncovered
+                         7, with CAR_LOCK.threshold 4096 and 512, no channel and   or the threshold raised, one
+                         a stage that declares no offset                           undecided per step without an
+                                                                                   offset, none on the true channel,
+                                                                                   lock held throughout
    top_2k_qpsk           Noiseless                                                 Lock within 150 symbols, 24 packets
    top_2k_qpsk_awgn      10 dB C/N                                                 As above
    top_2k_qpsk_echo      Echo of 0.7 at 307 samples and 40°, inside the guard      As above
@@ -387,28 +456,33 @@ work. Each also checks every packet as above.
 The tracking and acquisition tests share one class, ``cdm_channel_test`` of
 ``cdm_feature_pkg``, whose fields set the channel and the limits. Each
 reports the lock symbol, the symbol at which lock was lost if it was, the
-pre-Viterbi error count, and the flagged and delivered packets. The tests
-marked with R below also read ``NCO_WORD`` and ``SFO_WORD`` once a symbol
-and report the largest residual offsets while locked. The specification gives
-no threshold for them yet, so those tests fail with that reason once lock is
-seen.
+pre-Viterbi error count, and the flagged and delivered packets. The
+acquisition tests also report the symbol of their first correct packet, and
+the lock invariant checker reports the first rise of ``o_lock`` (section 4.1).
 
 .. table:: Tracking and acquisition tests
 
    =======================  =======================================================  =====================================
    Test                     Stimulus                                                 Passes when
    =======================  =======================================================  =====================================
-   top_2k_acq_p84 (R)       Guard 1/4, +8.4 spacings, +50 ppm, auto_mode             First correct packet within 140
+   top_2k_acq_p84           Guard 1/4, +8.4 spacings, +50 ppm, auto_mode             First correct packet within 140
                                                                                      symbols of reset, lock held for 10
-   top_2k_acq_m84 (R)       Guard 1/32, −8.4 spacings, −50 ppm, start 777 samples    As above
+   top_2k_acq_p84_1_32      Guard 1/32, +8.4 spacings, −50 ppm, start 2,345 samples  As above
+                            in
+   top_2k_acq_m84           Guard 1/32, −8.4 spacings, −50 ppm, start 777 samples    As above
                             into the stream
-   top_2k_acq_p05 (R)       Guard 1/4, +0.5 spacing, −50 ppm, start 1,900 samples    As above
+   top_2k_acq_m84_1_4       Guard 1/4, −8.4 spacings, +50 ppm, start 3,100 samples   As above
                             in
-   top_2k_acq_m75 (R)       Guard 1/32, −7.5 spacings, +50 ppm, start 1,234 samples  As above
+   top_2k_acq_p05           Guard 1/4, +0.5 spacing, −50 ppm, start 1,900 samples    As above
                             in
-   top_2k_drift (R)         +0.1 spacing rising by 0.0025 a symbol                   Lock held for 60 symbols
-   top_8k_ppm_p100 (R)      8K guard 1/32, +100 ppm                                  Lock within 80 symbols and held for 30
-   top_8k_ppm_m100 (R)      8K guard 1/32, −100 ppm                                  As above
+   top_2k_acq_p05_1_32      Guard 1/32, +0.5 spacing, +50 ppm, start 611 samples in  As above
+   top_2k_acq_m75           Guard 1/32, −7.5 spacings, +50 ppm, start 1,234 samples  As above
+                            in
+   top_2k_acq_m75_1_4       Guard 1/4, −7.5 spacings, −50 ppm, start 1,500 samples   As above
+                            in
+   top_2k_drift             +0.1 spacing rising by 0.0025 a symbol                   Lock held for 60 symbols
+   top_8k_ppm_p100          8K guard 1/32, +100 ppm                                  Lock within 80 symbols and held for 30
+   top_8k_ppm_m100          8K guard 1/32, −100 ppm                                  As above
    top_2k_echo_guard        0 dB echo at 512 samples, the guard length               Lock held for 30 symbols
    top_2k_r1                Paths of equal power at 40 and 501 samples, no path at   Lock held for 60 symbols,
                             0                                                        LOOP_STATUS.win_shift unchanged over
@@ -522,9 +596,7 @@ The reference model decodes a capture as one block. Its tracking loops run
 when the sidecar sets ``track`` (a sampling offset or a drift), so the
 acquisition, drift and 8K sampling-offset tests have a ``check.py``, but the
 tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
-multiplex have none. The lock invariant is read only in the tests marked R,
-not in every test, and cannot be decided until the specification gives the
-residual thresholds. The pre-Viterbi counts of ``top_2k_stats`` come from the
+multiplex have none. The pre-Viterbi counts of ``top_2k_stats`` come from the
 testbench's hard decisions on the block's own equalized cells, summed per
 symbol. The block decides on the rounded soft values and compares them with
 the re-encoded decoder output, with a bit offset of its own, so its windows

@@ -115,6 +115,8 @@ covers. Tests of units not in this release are kept in the plan.
    tb_checkers                    The testbench checkers against hand-worked cases and planted faults   Testbench
    tb_bad_tables                  The testbench's table checks pass the team's sets and reject          R4
                                   bad_cp_2k.hex
+   tb_lock_invariant              The lock invariant checker on a locked DUT, handed wrong offsets,     Testbench
+                                  an uncovered loop, a raised threshold and no offset at all
    top_2k_qpsk, _awgn, _echo      2K QPSK 1/2 guard 1/4 at 8 MHz, noiseless, 10 dB AWGN and a static    Main path
                                   echo, random backpressure, soft metrics against the recursion
    top_2k_hard_reset,             Hard and soft reset in mid-traffic, an APB access and a stream        Resets
@@ -146,11 +148,12 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_capture                 Capture kinds against the boundary streams                            Capture
    top_2k_retune,                 Retune to 8K 16-QAM under traffic, auto-mode change of mode and       Retune, auto mode
    top_2k_auto_mode               guard without a retune
-   top_2k_acq_*                   First correct packet within 140 symbols at ±8.4, +0.5 and −7.5        R12
-                                  spacings, ±50 ppm, guards 1/4 and 1/32 detected, several start
-                                  phases
-   top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, residual offsets while        Tracking, lock
-                                  locked                                                                invariant
+   top_2k_acq_*                   First correct packet within 140 symbols at +8.4, −8.4, +0.5 and       R12
+                                  −7.5 spacings, each at guards 1/4 and 1/32 detected and at +50
+                                  and −50 ppm, several start phases
+   top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, lock held                    Tracking
+   Every top-level test           The lock invariant of the interface specification, section 8.6,      Lock invariant
+                                  against the channel's true offsets
    top_2k_echo_guard, top_2k_r1   0 dB echo at the guard length, paths at 40 and 501 samples            Corner cases, R1
    top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
    top_2k_phase_noise                                                                                   noise

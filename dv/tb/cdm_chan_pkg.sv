@@ -20,6 +20,14 @@ package cdm_chan_pkg;
     pure virtual function void process(ref real re, ref real im);
     pure virtual function real output_power(real input_power);
     pure virtual function string describe();
+
+    // Frequency offset that the stage puts on the signal at the present
+    // sample, in carrier spacings. It returns 0 for a stage that does not
+    // declare one, which leaves the lock invariant undecided.
+    virtual function bit carrier_shift(output real spacings);
+      spacings = 0.0;
+      return 1'b0;
+    endfunction
   endclass
 
   // Static echoes beside a unit main path
@@ -84,6 +92,11 @@ package cdm_chan_pkg;
       end
       return {text, "]"};
     endfunction
+
+    virtual function bit carrier_shift(output real spacings);
+      spacings = 0.0;
+      return 1'b1;
+    endfunction
   endclass
 
   // Carrier offset in carrier spacings
@@ -114,6 +127,11 @@ package cdm_chan_pkg;
     virtual function string describe();
       return $sformatf("%.6f", offset);
     endfunction
+
+    virtual function bit carrier_shift(output real spacings);
+      spacings = offset;
+      return 1'b1;
+    endfunction
   endclass
 
   // Signal switched off between two baseband sample counts, as a deep fade
@@ -143,6 +161,11 @@ package cdm_chan_pkg;
 
     virtual function string describe();
       return $sformatf("[%0d, %0d]", start_sample, end_sample);
+    endfunction
+
+    virtual function bit carrier_shift(output real spacings);
+      spacings = 0.0;
+      return 1'b1;
     endfunction
   endclass
 
@@ -186,6 +209,11 @@ package cdm_chan_pkg;
 
     virtual function string describe();
       return $sformatf("[%.6f, %.3e]", start_offset, ramp);
+    endfunction
+
+    virtual function bit carrier_shift(output real spacings);
+      spacings = offset_now();
+      return 1'b1;
     endfunction
   endclass
 
@@ -289,6 +317,12 @@ package cdm_chan_pkg;
       end
       return {text, "]"};
     endfunction
+
+    // The Doppler spread of each path is centred on the carrier
+    virtual function bit carrier_shift(output real spacings);
+      spacings = 0.0;
+      return 1'b1;
+    endfunction
   endclass
 
   // Oscillator phase noise as a Wiener process of the given two-sided
@@ -320,6 +354,12 @@ package cdm_chan_pkg;
 
     virtual function string describe();
       return $sformatf("%.3f", linewidth_hz);
+    endfunction
+
+    // A Wiener phase has no mean frequency
+    virtual function bit carrier_shift(output real spacings);
+      spacings = 0.0;
+      return 1'b1;
     endfunction
   endclass
 
@@ -356,6 +396,11 @@ package cdm_chan_pkg;
 
     virtual function string describe();
       return $sformatf("%.3f", cn_db);
+    endfunction
+
+    virtual function bit carrier_shift(output real spacings);
+      spacings = 0.0;
+      return 1'b1;
     endfunction
   endclass
 
@@ -426,6 +471,17 @@ package cdm_chan_pkg;
     function void add_phase_noise(real linewidth_hz, longint unsigned seed);
       phase_noise = new(linewidth_hz, sample_rate(), seed);
       stages.push_back(phase_noise);
+    endfunction
+
+    // Sum of the stages' declared offsets, 0 when a stage declares none
+    function bit declared_offset(output real spacings);
+      real part;
+      spacings = 0.0;
+      foreach (stages[i]) begin
+        if (!stages[i].carrier_shift(part)) return 1'b0;
+        spacings += part;
+      end
+      return 1'b1;
     endfunction
 
     // True carrier offset in spacings at the present sample

@@ -11,6 +11,7 @@ package cdm_env_pkg;
   import cdm_fw_pkg::*;
   import cdm_ts_pkg::*;
   import cdm_mon_pkg::*;
+  import cdm_lock_pkg::*;
 
   localparam string TABLES_DIR = "dv/tests/cases";
 
@@ -132,6 +133,7 @@ package cdm_env_pkg;
       scoreboard.collect = 1'b1;
       scoreboard.sampling_offset_ppm = source.sampling_offset_ppm;
       reference_tx_h = source.tx;
+      lock_invariant().attach(name, source);
       sink = new(ts_vif, pins, scoreboard, seed * 5 + 2);
     endfunction
 
@@ -467,7 +469,7 @@ package cdm_env_pkg;
                scoreboard.delivered, scoreboard.flagged, symbols_now());
 
       total = errors + apb.errors + firmware.errors + sink.errors + scoreboard.errors +
-          int'(boundary_stats().total_errors()) + assertion_failures;
+          int'(boundary_stats().total_errors()) + assertion_failures + lock_invariant().report();
       if (soft_checker_h != null) total += soft_checker_h.failures();
       if (total == 0) $display("TEST PASSED");
       else $error("%s: %0d failures", name, total);

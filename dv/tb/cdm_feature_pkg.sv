@@ -8,6 +8,7 @@ package cdm_feature_pkg;
   import cdm_tx_pkg::*;
   import cdm_chan_pkg::*;
   import cdm_mon_pkg::*;
+  import cdm_lock_pkg::*;
   import cdm_env_pkg::*;
 
   // ===========================================================================
@@ -181,54 +182,6 @@ package cdm_feature_pkg;
   endtask
 
   // ===========================================================================
-  // Residual offsets while locked
-  // ===========================================================================
-  // Once a symbol the applied words are read and set against the channel's
-  // true offsets: ε + NCO_WORD/2^16 spacings and p − SFO_WORD·2^-24 (in ppm).
-  // The specification gives no threshold for either residual yet, so a run
-  // that saw lock cannot decide the invariant and fails with that reason.
-  class cdm_residual_monitor;
-    cdm_top_env  env;
-    real         max_carrier;
-    real         max_sampling_ppm;
-    int unsigned locked_reads;
-    bit          stop = 1'b0;
-
-    function new(cdm_top_env env);
-      this.env = env;
-      max_carrier = 0.0;
-      max_sampling_ppm = 0.0;
-      locked_reads = 0;
-    endfunction
-
-    task automatic run();
-      logic [31:0] nco;
-      logic [31:0] sfo;
-      real         carrier;
-      real         sampling;
-      while (!stop) begin
-        repeat (env.symbol_clocks()) @(posedge env.pins.clk);
-        env.firmware.read_register(NCO_WORD, nco);
-        env.firmware.read_register(SFO_WORD, sfo);
-        carrier = env.source.channel.carrier_offset_now() + real'($signed(nco)) / 65536.0;
-        sampling = env.source.sampling_offset_ppm - real'($signed(sfo)) * 1.0e6 / 16777216.0;
-        if (env.pins.lock !== 1'b1) continue;
-        locked_reads++;
-        if (carrier < 0.0) carrier = -carrier;
-        if (sampling < 0.0) sampling = -sampling;
-        if (carrier > max_carrier) max_carrier = carrier;
-        if (sampling > max_sampling_ppm) max_sampling_ppm = sampling;
-      end
-    endtask
-
-    function void report();
-      $display("METRIC %s residual_carrier %.4f spacings residual_sampling %.2f ppm reads %0d",
-               env.name, max_carrier, max_sampling_ppm, locked_reads);
-      if (locked_reads > 0) env.fail("lock invariant undecided, no residual threshold specified");
-    endfunction
-  endclass
-
-  // ===========================================================================
   // First correct packet
   // ===========================================================================
   task automatic wait_first_packet(cdm_top_env env, real max_symbols, output real at_symbol);
@@ -310,6 +263,7 @@ package cdm_feature_pkg;
     env.wait_packet_on_stream(8);
     in_flight = env.sink.in_packet();
     env.adc_driver.source = source;
+    lock_invariant().attach(env.name, source);
     if (retune) begin
       env.apb.write(TX_CFG, env.firmware.tx_cfg_value());
       env.apb.write(CTRL, CTRL_ACQ_ENABLE_MASK | CTRL_RETUNE_MASK);
@@ -370,7 +324,6 @@ package cdm_feature_pkg;
     int unsigned hold_symbols = 30;
     bit          lock_must_hold = 1'b1;
     bit          clean = 1'b1;
-    bit          check_residual = 1'b0;
     bit          check_window = 1'b0;
     int unsigned min_packets = 24;
   
@@ -380,7 +333,6 @@ package cdm_feature_pkg;
   
     task body();
       cdm_top_env          env;
-      cdm_residual_monitor residual;
       bit                  locked;
       bit                  unlocked;
       real                 first_packet;
@@ -415,13 +367,7 @@ package cdm_feature_pkg;
       end
       if (phase_noise_hz > 0.0) env.source.channel.add_phase_noise(phase_noise_hz, env.seed * 17 + 9);
       if (cn_db > 0.0) env.source.channel.add_noise(cn_db, env.seed * 7 + 3);
-      residual = new(env);
       env.start();
-      if (check_residual) begin
-        fork
-          residual.run();
-        join_none
-      end
   
       if (first_packet_limit > 0.0) begin
         wait_first_packet(env, first_packet_limit + 20.0, first_packet);
@@ -459,13 +405,11 @@ package cdm_feature_pkg;
           end
         end
       end
-      residual.stop = 1'b1;
       env.firmware.read_register(BER_ERRORS, ber_errors);
       env.firmware.read_register(BER_BITS, ber_bits);
       $display("METRIC %s lock %0d lost_at %.1f ber %0d/%0d flagged %0d packets %0d", name,
                env.lock_symbol, lost_at, ber_errors, ber_bits, env.scoreboard.flagged,
                env.scoreboard.delivered);
-      if (check_residual) residual.report();
       env.finish(min_packets, clean);
     endtask
   endclass
@@ -481,7 +425,6 @@ package cdm_feature_pkg;
       first_packet_limit = 140.0;
       hold_symbols = 10;
       min_packets = 8;
-      check_residual = 1'b1;
       watchdog_cycles = 64'd20_000_000;
     endfunction
   endclass

@@ -40,6 +40,22 @@ module tb;
       .i_dec           (u_bench.dut.dec)
   );
 
+  cdm_tb_lock_mon u_lock (
+      .i_clk     (clk),
+      .i_rst_n   (pins.rst_n),
+      .i_lock    (pins.lock),
+      .i_nco_word(u_bench.dut.nco_word),
+      .i_sfo_word(u_bench.dut.sfo_word),
+      .i_psel    (apb.psel),
+      .i_penable (apb.penable),
+      .i_pwrite  (apb.pwrite),
+      .i_pready  (apb.pready),
+      .i_pslverr (apb.pslverr),
+      .i_paddr   (apb.paddr),
+      .i_pwdata  (apb.pwdata),
+      .i_pstrb   (apb.pstrb)
+  );
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------

@@ -13,12 +13,14 @@ package cdm_top_tests_pkg;
   import cdm_cover_pkg::*;
   import cdm_env_pkg::*;
   import cdm_feature_pkg::*;
+  import cdm_lock_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   `include "tb_bad_tables/test.svh"
   `include "tb_checkers/test.svh"
+  `include "tb_lock_invariant/test.svh"
   `include "tx_model_loopback/test.svh"
   `include "top_2k_qpsk/test.svh"
   `include "top_2k_qpsk_awgn/test.svh"
@@ -38,6 +40,10 @@ package cdm_top_tests_pkg;
   `include "top_2k_acq_m84/test.svh"
   `include "top_2k_acq_p05/test.svh"
   `include "top_2k_acq_m75/test.svh"
+  `include "top_2k_acq_p84_1_32/test.svh"
+  `include "top_2k_acq_m84_1_4/test.svh"
+  `include "top_2k_acq_p05_1_32/test.svh"
+  `include "top_2k_acq_m75_1_4/test.svh"
   `include "top_2k_drift/test.svh"
   `include "top_8k_ppm_p100/test.svh"
   `include "top_8k_ppm_m100/test.svh"
@@ -88,6 +94,7 @@ package cdm_top_tests_pkg;
   function automatic cdm_top_test create(string name, ref string names[$]);
     `CDM_TOP_TEST(tb_bad_tables)
     `CDM_TOP_TEST(tb_checkers)
+    `CDM_TOP_TEST(tb_lock_invariant)
     `CDM_TOP_TEST(tx_model_loopback)
     `CDM_TOP_TEST(top_2k_qpsk)
     `CDM_TOP_TEST(top_2k_qpsk_awgn)
@@ -107,6 +114,10 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_acq_m84)
     `CDM_TOP_TEST(top_2k_acq_p05)
     `CDM_TOP_TEST(top_2k_acq_m75)
+    `CDM_TOP_TEST(top_2k_acq_p84_1_32)
+    `CDM_TOP_TEST(top_2k_acq_m84_1_4)
+    `CDM_TOP_TEST(top_2k_acq_p05_1_32)
+    `CDM_TOP_TEST(top_2k_acq_m75_1_4)
     `CDM_TOP_TEST(top_2k_drift)
     `CDM_TOP_TEST(top_8k_ppm_p100)
     `CDM_TOP_TEST(top_8k_ppm_m100)

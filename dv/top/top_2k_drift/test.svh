@@ -8,7 +8,6 @@ class top_2k_drift extends cdm_channel_test;
     carrier_offset = 0.1;
     drift_per_symbol = 0.0025;
     hold_symbols = 60;
-    check_residual = 1'b1;
     watchdog_cycles = 64'd24_000_000;
   endfunction
 endclass

@@ -31,6 +31,11 @@ class carrier_step_stage extends cdm_chan_stage;
   virtual function string describe();
     return $sformatf("%.6f", offset);
   endfunction
+
+  virtual function bit carrier_shift(output real spacings);
+    spacings = offset;
+    return 1'b1;
+  endfunction
 endclass
 
 class top_2k_lock_wait extends cdm_top_test;

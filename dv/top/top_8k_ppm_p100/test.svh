@@ -9,7 +9,6 @@ class top_8k_ppm_p100 extends cdm_channel_test;
     guard = GUARD_1_32;
     sampling_ppm = 100.0;
     lock_symbols = 80;
-    check_residual = 1'b1;
     min_packets = 24;
     watchdog_cycles = 64'd40_000_000;
   endfunction
