@@ -27,10 +27,6 @@ The features below are built only in part.
                                                need_frame 1, top_2k_lock_wait locks at symbol 225, the TPS
                                                frame wait included. The acquisition time with loop_wait 7
                                                alone has not been measured.
-   Residual-offset threshold of o_lock         No threshold for the lock invariant is specified at the top
-                                               level, so the tests that check it report it as undecided. The
-                                               residual checker runs only in the acquisition, drift and 8K
-                                               sampling-offset tests, not in every top-level test.
    Retune and mode change                      A retune or a new mode and guard in auto mode restarts through
                                                the AGC step, because the flush returns the tuner gain to its
                                                initial value. Acquisition then starts at the correlator after
@@ -64,8 +60,11 @@ The tests below fail in the latest full run of ``make test``.
                                                Every packet is correct.
    top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24
                                                awaited packets.
-   top_2k_acq_p84, _m84, _m75, top_2k_drift,   Every packet correct and first packets within 140 symbols, but
-   top_8k_ppm_p100, _m100                      the lock invariant is undecided (section 1.1).
+   top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
+                                               0.0025 spacings a symbol by about 0.0087 spacings, above the
+                                               carrier lock threshold of 0.0063 spacings, so the state stays
+                                               in LOOP with LOCK_CFG.loop_wait 7. Every packet is correct and
+                                               the lock invariant holds.
    top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
                                                until symbol 160 and every integer search then fails its ratio
                                                test, so no packet comes.

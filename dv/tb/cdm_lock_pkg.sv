@@ -229,21 +229,19 @@ package cdm_lock_pkg;
       string carrier;
       string sampling;
       string counts;
+      string last;
+      real   locked = symbols(locked_cycles);
       if (first_lock_cycle >= 0) first = $sformatf("%.1f", symbols(first_lock_cycle));
       carrier = $sformatf("carrier_max %.6f threshold %.4f", largest[CARRIER],
                           threshold_at_largest[CARRIER]);
       sampling = $sformatf("sampling_max %.3f threshold %.2f", largest[SAMPLING],
                            threshold_at_largest[SAMPLING]);
-      counts = $sformatf(
-          "locked_symbols %.1f violations %0d undecided %0d",
-          symbols(
-              locked_cycles
-          ),
-          violations,
-          undecided
-      );
-      $display("METRIC %s lock_invariant %s %s first_lock %s %s", name, carrier, sampling, first,
-               counts);
+      counts = $sformatf("locked_symbols %.1f violations %0d undecided %0d", locked, violations,
+                         undecided);
+      last =
+          $sformatf("carrier_last %.6f sampling_last %.3f", residual[CARRIER], residual[SAMPLING]);
+      $display("METRIC %s lock_invariant %s %s first_lock %s %s %s", name, carrier, sampling,
+               first, counts, last);
       if (violations + undecided != 0) begin
         $error("%s: lock invariant broken %0d times and undecided %0d times", name, violations,
                undecided);
