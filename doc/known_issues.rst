@@ -103,10 +103,10 @@ The customer targets and sign-off aims below are missed or not measured.
                                                top_8k_mer). The readout is compared with the testbench
                                                monitor at the equalizer, not with the reference model.
    Sensitivity within 0.3 dB of the model      Not measured.
-   First packet within 140 symbols             49.3, 49.1 and 83.3 symbols at +8.4, −8.4 and −7.5 spacings
-                                               with ±50 ppm (make test, top_2k_acq_*), with
-                                               LOCK_CFG.loop_wait 0. The +0.5 spacing case delivers no
-                                               packet.
+   First packet within 140 symbols             From 48.1 to 91.8 symbols in the seven acquisition tests run
+                                               with LOCK_CFG.loop_wait 7 (make test, top_2k_acq_*, Verification
+                                               Plan, section 7.1). The +0.5 spacing case at guard 1/4 and −50
+                                               ppm (top_2k_acq_p05) delivered no packet in its last run.
    Corner cases of the requirements            Echo at exactly the guard length, half a spacing and Doppler
                                                at the Nyquist bound fail (section 1.2). Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol

@@ -248,16 +248,6 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   First correct packet, −7.5 spacings, +50 ppm,       83.3 symbols         140           top_2k_acq_m75
-   guard 1/32 detected
-   First correct packet, +8.4, −8.4 and +0.5 spacings  49.3, 49.1 symbols,  140           top_2k_acq_p84, _m84,
-                                                       no packet at +0.5
-   spacings, before the loops were merged              symbols                            _p05
-   Residual offsets while locked, top_2k_acq_m75       0.0003 spacing,      Not given     top_2k_acq_m75
-                                                       2.97 ppm
-   Residual carrier offset while locked through a      0.0087 spacing       Not given     top_2k_drift
-   drift of 0.0025 spacing a symbol, lock held 60
-   symbols
    MER readout minus the equalizer monitor, 2K 64-QAM  −0.19, −0.19,        ±0.3 dB       top_2k_mer
    2/3 at 40, 35, 30, 25 and 20 dB C/N (monitor        −0.19, −0.18, +0.39
    37.78, 33.57, 29.12, 24.00, 19.10 dB)               dB
@@ -281,9 +271,6 @@ merged, unless the table says otherwise.
    samples
    MER readout against the monitor, same 8K case       40.89 against 41.00  ±0.3 dB       top_8k_64qam_echo
                                                        dB
-   8K guard 1/32 at +100 ppm: lock, hold, residual     Lock at 23, held     Hold 30       top_8k_ppm_p100
-   offsets while locked                                30, 0.0005 spacing,
-                                                       5.23 ppm
    TPS frames in 2K read over APB against the frames   3 frames across      No wrong bit  top_2k_tps
    sent (the reference model decodes 5 frames of the   the boundary, 0
    same capture, none wrong)                           wrong bits
@@ -322,6 +309,39 @@ merged, unless the table says otherwise.
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
-   Reference model on an earlier top_2k_acq_m75        38 packets, none     Every packet  top_2k_acq_m75
-   capture, with its tracking loops                    wrong, 41.6 dB       right         (check.py)
    ==================================================  ===================  ============  =======================
+
+7.1 Acquisition and lock invariant
+----------------------------------
+
+The acquisition and tracking tests gave the figures below with the reset
+registers (``LOCK_CFG.loop_wait`` 7), measured by ``make test
+TESTS="top_2k_acq top_2k_drift top_8k_ppm"``. Times are in symbols of the
+transmitted mode from the start of the run, where reset ends within 40 clock
+cycles. The first lock is the first rise of ``o_lock``, and the residuals are
+the largest that the lock invariant checker saw while ``o_lock`` was high. The
+limit of the first correct packet is 140 symbols, and the residual thresholds
+are 0.0125 spacings and 48.8 ppm at guard 1/4 and 0.0152 spacings and 59.2 ppm
+at guard 1/32.
+
+.. table:: Acquisition, lock and residuals
+
+   ===================  =====  ==========  =======  ============  ==========  ============  =========
+   Test                 Guard  Offset      ppm      First packet  First lock  Carrier       Sampling
+   ===================  =====  ==========  =======  ============  ==========  ============  =========
+   top_2k_acq_p84       1/4    +8.4        +50      49.3          47.0        0.000024      0.47 ppm
+   top_2k_acq_p84_1_32  1/32   +8.4        −50      65.5          66.0        0.000067      0.95 ppm
+   top_2k_acq_m84       1/32   −8.4        −50      49.1          47.8        under 0.0001  0.95 ppm
+   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          46.8        under 0.0001  0.47 ppm
+   top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          47.8        0.000046      0.94 ppm
+   top_2k_acq_m75       1/32   −7.5        +50      83.3          84.6        0.000107      0.94 ppm
+   top_2k_acq_m75_1_4   1/4    −7.5        −50      91.8          96.4        0.000015      0.41 ppm
+   top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
+   top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
+   top_2k_drift         1/4    +0.1 ramp   0        None awaited  No lock     Not locked    Not locked
+   ===================  =====  ==========  =======  ============  ==========  ============  =========
+
+The ppm column gives the testbench's sampling offset s, which is an ADC clock
+s ppm slow. top_2k_acq_p05 (+0.5 spacings at guard 1/4 and −50 ppm) was not
+run with the checker and stays a known failure. The reference receiver
+decoded every capture above without a wrong packet (``check.py``).
