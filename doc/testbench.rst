@@ -596,7 +596,12 @@ The reference model decodes a capture as one block. Its tracking loops run
 when the sidecar sets ``track`` (a sampling offset or a drift), so the
 acquisition, drift and 8K sampling-offset tests have a ``check.py``, but the
 tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
-multiplex have none. The pre-Viterbi counts of ``top_2k_stats`` come from the
+multiplex have none. The lock invariant checker reads the channel's offset
+at the sample that the channel produces last, which the IF converter's filter
+holds 32 baseband samples ahead of the ADC instant, and it does not allow for
+the front end's latency. At the drift of ``top_2k_drift`` that lead is worth
+3·10^-5 spacings. Its thresholds follow the transmitted mode and guard, not
+those the block detected. The pre-Viterbi counts of ``top_2k_stats`` come from the
 testbench's hard decisions on the block's own equalized cells, summed per
 symbol. The block decides on the rounded soft values and compares them with
 the re-encoded decoder output, with a bit offset of its own, so its windows

@@ -154,7 +154,7 @@ package cdm_lock_pkg;
         magnitude = known ? ((residual[r] < 0.0) ? -residual[r] : residual[r]) : 0.0;
         if (!known || magnitude <= threshold[r]) above_since[r] = -1;
         else if (above_since[r] < 0) above_since[r] = cycle;
-        if (locked && known && magnitude > largest[r]) begin
+        if (locked && known && magnitude >= largest[r]) begin
           largest[r] = magnitude;
           threshold_at_largest[r] = threshold[r];
         end
