@@ -204,9 +204,11 @@ module cdm_outer_pfifo
   assign head        = pfifo_word_t'(queue_out[WORD_W-1:0]);
   assign head_last   = queue_out[WORD_W];
   assign o_ts_tvalid = !queue_empty && i_rst_n;
-  assign o_ts_tdata  = head.data;
-  assign o_ts_tlast  = head_last;
-  assign o_ts_tuser  = {head.error, head.first};
+
+  // Stream sideband held at zero while empty, because the queue storage is not reset
+  assign o_ts_tdata  = o_ts_tvalid ? head.data : '0;
+  assign o_ts_tlast  = o_ts_tvalid && head_last;
+  assign o_ts_tuser  = o_ts_tvalid ? {head.error, head.first} : '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
