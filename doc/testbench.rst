@@ -257,8 +257,8 @@ when all counts are zero.
                                    stream equal DROP_COUNT, at least 16 packets leave the FIFO after
                                    each stall before the first gap, and fifo_drop is raised
    Lock invariant                  While o_lock is high, no residual offset that ``LOCK_CFG.loop_wait``
-                                   covers has been above its threshold for more than five symbol
-                                   periods (section 4.1)
+                                   covers has been above its threshold for longer than the interface
+                                   specification allows (section 4.1)
    Watchdog                        A run that passes its cycle limit ends with ``$fatal``
    ==============================  ====================================================================
 
@@ -309,8 +309,9 @@ specification, section 8.6. The symbol period is (Nu + Ng)·288/B clock cycles
 for a channel of B MHz. Each residual keeps the cycle at which it last rose
 above its threshold, whether or not ``o_lock`` is high and whether or not its
 loop is covered. A violation is counted when ``o_lock`` is high, the loop is
-covered and that run has lasted more than five symbol periods. It is counted
-once per run.
+covered and that run has lasted more than ``LIMIT_PERIODS`` symbol periods,
+the count of section 8.6 of the interface specification. It is counted once
+per run.
 
 Rayleigh paths and phase noise declare no offset. Their Doppler spread is
 centred on the carrier and a Wiener phase has no mean frequency, so the
@@ -348,10 +349,11 @@ none flagged, and the checks of section 4.
                          checker on known inputs and planted faults                faults are caught, clean input passes
    tb_bad_tables         The team's table sets and bad_cp_2k.hex                   The sets pass and the bad set fails
    tb_lock_invariant     2K at +0.3 spacings and +20 ppm. Once locked the checker  No violation while a wrong channel
-                         alone is handed a channel 0.05 spacings off, then one     is inside the five periods, one past
-                         100 ppm off, then the first again with loop_wait 6 and    them, none with the loop uncovered
-                         7, with CAR_LOCK.threshold 4096 and 512, no channel and   or the threshold raised, one
-                         a stage that declares no offset                           undecided per step without an
+                         alone is handed a channel 0.05 spacings off, then one     has lasted one period less than
+                         100 ppm off, then the first again with loop_wait 6 and    allowed, one when it has lasted two
+                         7, with CAR_LOCK.threshold 4096 and 512, no channel and   more, none with the loop uncovered
+                         a stage that declares no offset                           or the threshold raised, one
+                                                                                   undecided per step without an
                                                                                    offset, none on the true channel,
                                                                                    lock held throughout
    top_2k_qpsk           Noiseless                                                 Lock within 150 symbols, 24 packets
