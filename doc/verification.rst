@@ -345,3 +345,27 @@ The ppm column gives the testbench's sampling offset s, which is an ADC clock
 s ppm slow. top_2k_acq_p05 (+0.5 spacings at guard 1/4 and −50 ppm) was not
 run with the checker and stays a known failure. The reference receiver
 decoded every capture above without a wrong packet (``check.py``).
+
+The checker runs in every top-level test. A sample of other tests gave the
+results below (``make test`` with each name in ``TESTS``), with the largest
+residuals while locked, the carrier residual in spacings. A test that never
+locked leaves the invariant unexercised.
+
+.. table:: Lock invariant in other top-level tests
+
+   ===================  ==========  ============  ==========  =====================================
+   Test                 First lock  Carrier       Sampling    Result
+   ===================  ==========  ============  ==========  =====================================
+   top_2k_qpsk          47.0        0.000031      0.06 ppm    Passes, also from a random start
+   top_2k_qpsk_awgn     46.0        0.0018        3.70 ppm    Passes
+   top_2k_qpsk_echo     46.1        0.000031      0.06 ppm    Passes
+   top_2k_guard_1_32    47.1        0.000031      0.00 ppm    Passes
+   top_2k_agc_step      47.0        0.00092       2.03 ppm    Passes
+   top_2k_lock_wait     224.6       0.0400        0.60 ppm    Fails the invariant after the carrier
+                                                              step (Known Issues, section 1.2)
+   top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
+   top_2k_rayleigh_100  No lock     Not locked    Not locked  Fails, no lock within 150 symbols
+   ===================  ==========  ============  ==========  =====================================
+
+Rayleigh paths and phase noise add no declared offset, so where they lock the
+carrier loop's following of the channel's common phase counts as residual.
