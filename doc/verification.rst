@@ -342,9 +342,10 @@ at guard 1/32.
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock
-s ppm slow. top_2k_acq_p05 (+0.5 spacings at guard 1/4 and −50 ppm) was not
-run with the checker and stays a known failure. The reference receiver
-decoded every capture above without a wrong packet (``check.py``).
+s ppm slow. top_2k_acq_p05 (+0.5 spacings at guard 1/4 and −50 ppm) delivers
+no packet, because every integer search fails and restarts acquisition, and
+stays a known failure. The reference receiver decoded the capture of every
+test above that passed without a wrong packet (``check.py``).
 
 The checker runs in every top-level test. A sample of other tests gave the
 results below (``make test`` with each name in ``TESTS``), with the largest
