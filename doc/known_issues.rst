@@ -232,6 +232,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                module.
    Simulator warning                           Every top-level run reports a unique case with no matching
                                                item at rtl/ctrl/cdm_ctrl_apb.sv line 211 during start-up.
+   Lock invariant checker                      It takes the channel's offset from what each stage declares, so
+                                               Rayleigh paths and phase noise count as no offset and a test's
+                                               own stage must declare its shift. The offset is read 32
+                                               baseband samples ahead of the ADC instant, and the thresholds
+                                               follow the transmitted mode and guard. Tests that never lock
+                                               (top_2k_drift, top_2k_phase_noise, top_2k_rayleigh_100 with
+                                               loop_wait 7) do not exercise it.
+   Sampling residual while locked              The sampling word stops 0.41 to 0.47 ppm short of a 50 ppm
+                                               offset at guard 1/4 and 0.94 to 0.95 ppm short at guard 1/32
+                                               in 2K (top_2k_acq_*), and the residual reaches 0.51 ppm in 8K
+                                               (top_8k_ppm_*), up to 2% of the invariant threshold.
    Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
                                                symbol, so a short state can be missed, and "o_lock falls at
                                                once" is checked per poll.
