@@ -295,10 +295,10 @@ as individual ports named after the ``cfg_t`` field (``i_<field>``).
                     o_pos_cp_req, i_pos_cp_data, o_pos_tps_req, i_pos_tps_data, o_est_valid, o_est,
                     o_est_desc, o_ir_req_valid, o_ir_req, o_ir_req_desc, o_status
    ``cdm_eqm``      i_est_valid, i_est, i_est_desc, i_ir_valid, i_ir, i_ir_desc, i_frame_ref,
-                    i_mer_avg_log2, i_mer_carrier_log2, i_mer_corr_qpsk, i_mer_corr_16qam,
-                    i_mer_corr_64qam, i_carrier_arm, i_capture_start, i_capture_kind, i_capture_stride,
-                    i_capture_start_carrier, i_cfg_req, o_cfg_rsp, o_eq_valid, o_eq, o_eq_desc,
-                    o_tps_valid, o_tps, o_tps_desc, o_status
+                    i_mer_avg_log2, i_mer_carrier_log2, i_mer_decision_corr, i_mer_corr_qpsk,
+                    i_mer_corr_16qam, i_mer_corr_64qam, i_carrier_arm, i_capture_start, i_capture_kind,
+                    i_capture_stride, i_capture_start_carrier, i_cfg_req, o_cfg_rsp, o_eq_valid, o_eq,
+                    o_eq_desc, o_tps_valid, o_tps, o_tps_desc, o_status
    ``cdm_tps``      i_tps_valid, i_tps, i_tps_desc, i_tps_sync_word, i_tps_confirm, i_tps_miss,
                     i_tps_frame_num_pos, o_frame_ref, o_status
    ``cdm_sdm``      i_eq_valid, i_eq, i_eq_desc, i_cfg_req, o_cfg_rsp, o_pair_valid, i_pair_ready,

@@ -339,6 +339,7 @@ module cdm_demod
       .i_frame_ref            (frame_ref),
       .i_mer_avg_log2         (cfg.mer_avg_log2),
       .i_mer_carrier_log2     (cfg.mer_carrier_log2),
+      .i_mer_decision_corr    (cfg.mer_decision_corr),
       .i_mer_corr_qpsk        (cfg.mer_corr_qpsk),
       .i_mer_corr_16qam       (cfg.mer_corr_16qam),
       .i_mer_corr_64qam       (cfg.mer_corr_64qam),

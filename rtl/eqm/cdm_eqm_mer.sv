@@ -5,6 +5,7 @@
 module cdm_eqm_mer
   import cdm_pkg::*;
   import cdm_eqm_pkg::*;
+  import cdm_eqm_bias_pkg::*;
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -16,6 +17,7 @@ module cdm_eqm_mer
     // verilator lint_on UNUSEDSIGNAL
     input  cplx_t                       i_z,
     input  logic        [          3:0] i_avg_log2,
+    input  logic                        i_decision_corr,
     input  logic signed [         15:0] i_corr_qpsk,
     input  logic signed [         15:0] i_corr_16qam,
     input  logic signed [         15:0] i_corr_64qam,
@@ -44,6 +46,12 @@ module cdm_eqm_mer
   localparam int unsigned AVG_HALF_W = AVG_SUM_W / 2;
   localparam int unsigned READOUT_DROP = 12;
   localparam int unsigned POS_W = 6;
+
+  // Raw values outside the table take its first or last bin
+  localparam logic signed [MER_DB_W-1:0] BIAS_RAW_LOW = MER_DB_W'(BIAS_FIRST_BIN << BIAS_BIN_DROP);
+  localparam logic signed [MER_DB_W-1:0] BIAS_RAW_HIGH = MER_DB_W'(
+      ((BIAS_LAST_BIN + 1) << BIAS_BIN_DROP) - 1
+  );
 
   // verilog_format: off
   localparam int signed LEVEL_QPSK     = 2896;
@@ -87,16 +95,31 @@ module cdm_eqm_mer
     return 32'(sum >> READOUT_DROP);
   endfunction
 
-  function automatic logic signed [MER_DB_W-1:0] corrected(input logic [MER_DB_W-1:0] raw,
-                                                           input logic signed [15:0] correction);
-    logic signed [MER_DB_W:0] sum;
-    sum = $signed({raw[MER_DB_W-1], raw}) + $signed({correction[15], correction});
-    if (sum > (MER_DB_W + 1)'(DB_MAX)) begin
+  function automatic logic [MER_DB_W-1:0] saturate_db(input logic signed [MER_DB_W+1:0] value);
+    if (value > (MER_DB_W + 2)'(DB_MAX)) begin
       return MER_DB_W'(DB_MAX);
-    end else if (sum < -(MER_DB_W + 1)'(DB_MAX)) begin
+    end else if (value < -(MER_DB_W + 2)'(DB_MAX)) begin
       return MER_DB_W'(-DB_MAX);
     end
-    return MER_DB_W'(sum);
+    return MER_DB_W'(value);
+  endfunction
+
+  function automatic logic [BIAS_BIN_W-1:0] bias_bin(input logic signed [MER_DB_W-1:0] raw);
+    if (raw < BIAS_RAW_LOW) begin
+      return BIAS_BIN_W'(BIAS_FIRST_BIN);
+    end else if (raw > BIAS_RAW_HIGH) begin
+      return BIAS_BIN_W'(BIAS_LAST_BIN);
+    end
+    return raw[BIAS_BIN_DROP+:BIAS_BIN_W];
+  endfunction
+
+  function automatic logic [BIAS_W-1:0] bias_of(input const_e constellation,
+                                                input logic [BIAS_BIN_W-1:0] bin);
+    case (constellation)
+      CONST_16QAM: return bias_16qam(bin);
+      CONST_64QAM: return bias_64qam(bin);
+      default:     return bias_qpsk(bin);
+    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -335,11 +358,8 @@ module cdm_eqm_mer
   end
 
   // ---------------------------------------------------------------------------
-  // dB requests and results
+  // dB requests
   // ---------------------------------------------------------------------------
-  logic signed [15:0] symbol_correction;
-  logic signed [15:0] window_correction;
-
   always_comb begin
     o_db_req = symbol_pending_r || average_pending_r;
     o_db_tag = symbol_pending_r ? DB_SYMBOL : DB_AVERAGE;
@@ -347,27 +367,10 @@ module cdm_eqm_mer
     o_db_den = symbol_pending_r ? AVG_SUM_W'(symbol_error_r) : window_error_r;
   end
 
-  always_comb begin
-    case (symbol_const_r)
-      CONST_16QAM: symbol_correction = i_corr_16qam;
-      CONST_64QAM: symbol_correction = i_corr_64qam;
-      default:     symbol_correction = i_corr_qpsk;
-    endcase
-    case (window_const_r)
-      CONST_16QAM: window_correction = i_corr_16qam;
-      CONST_64QAM: window_correction = i_corr_64qam;
-      default:     window_correction = i_corr_qpsk;
-    endcase
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       symbol_pending_r  <= 1'b0;
       average_pending_r <= 1'b0;
-      o_symbol_valid    <= 1'b0;
-      o_symbol_db       <= '0;
-      o_average_valid   <= 1'b0;
-      o_average_db      <= '0;
     end else begin
       if (end_r[0]) begin
         symbol_pending_r <= 1'b1;
@@ -379,13 +382,78 @@ module cdm_eqm_mer
       end else if (i_db_grant && !symbol_pending_r) begin
         average_pending_r <= 1'b0;
       end
-      if (i_db_valid && i_db_tag == DB_SYMBOL) begin
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results: bin, decision bias, bias removed, correction added, limit
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RESULT_STAGES = 4;
+
+  logic        [RESULT_STAGES-1:0] result_valid_r;
+  db_tag_e                         result_tag_r      [  RESULT_STAGES];
+  const_e                          result_const_r    [RESULT_STAGES-1];
+  logic signed [     MER_DB_W-1:0] result_raw_r      [              2];
+  logic        [   BIAS_BIN_W-1:0] result_bin_r;
+  logic        [       BIAS_W-1:0] result_bias_r;
+  logic signed [       MER_DB_W:0] result_debiased_r;
+  logic signed [             15:0] result_correction;
+  logic signed [     MER_DB_W+1:0] result_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      result_valid_r <= '0;
+    end else begin
+      result_valid_r <= {result_valid_r[RESULT_STAGES-2:0], i_db_valid && i_db_tag != DB_CARRIER};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_tag_r[0]   <= i_db_tag;
+    result_const_r[0] <= (i_db_tag == DB_SYMBOL) ? symbol_const_r : window_const_r;
+    for (int stage = 1; stage < RESULT_STAGES; stage++) begin
+      result_tag_r[stage] <= result_tag_r[stage-1];
+    end
+    for (int stage = 1; stage < RESULT_STAGES - 1; stage++) begin
+      result_const_r[stage] <= result_const_r[stage-1];
+    end
+
+    result_raw_r[0] <= i_db_value;
+    result_bin_r <= bias_bin(i_db_value);
+
+    result_raw_r[1] <= result_raw_r[0];
+    result_bias_r <= i_decision_corr ? bias_of(result_const_r[0], result_bin_r) : '0;
+
+    result_debiased_r <= (MER_DB_W + 1)'(result_raw_r[1]) - (MER_DB_W + 1)'($signed(
+        {1'b0, result_bias_r}
+    ));
+  end
+
+  always_comb begin
+    case (result_const_r[RESULT_STAGES-2])
+      CONST_16QAM: result_correction = i_corr_16qam;
+      CONST_64QAM: result_correction = i_corr_64qam;
+      default:     result_correction = i_corr_qpsk;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_sum_r <= (MER_DB_W + 2)'(result_debiased_r) + (MER_DB_W + 2)'(result_correction);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_symbol_valid  <= 1'b0;
+      o_symbol_db     <= '0;
+      o_average_valid <= 1'b0;
+      o_average_db    <= '0;
+    end else if (result_valid_r[RESULT_STAGES-1]) begin
+      if (result_tag_r[RESULT_STAGES-1] == DB_SYMBOL) begin
         o_symbol_valid <= 1'b1;
-        o_symbol_db    <= corrected(i_db_value, symbol_correction);
-      end
-      if (i_db_valid && i_db_tag == DB_AVERAGE) begin
+        o_symbol_db    <= saturate_db(result_sum_r);
+      end else begin
         o_average_valid <= 1'b1;
-        o_average_db    <= corrected(i_db_value, window_correction);
+        o_average_db    <= saturate_db(result_sum_r);
       end
     end
   end

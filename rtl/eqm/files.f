@@ -1,5 +1,6 @@
 rtl/eqm/cdm_eqm_pkg.sv
 rtl/eqm/cdm_eqm_log_pkg.sv
+rtl/eqm/cdm_eqm_bias_pkg.sv
 rtl/eqm/cdm_eqm_csi.sv
 rtl/eqm/cdm_eqm_hold.sv
 rtl/eqm/cdm_eqm_stamp.sv

@@ -50,6 +50,7 @@ module tb;
       .i_frame_ref            ('0),
       .i_mer_avg_log2         (4'd2),
       .i_mer_carrier_log2     (4'd4),
+      .i_mer_decision_corr    (1'b1),
       .i_mer_corr_qpsk        (16'sd0),
       .i_mer_corr_16qam       (16'sd0),
       .i_mer_corr_64qam       (16'sd0),

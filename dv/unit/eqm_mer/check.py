@@ -8,6 +8,7 @@ import os
 import sys
 
 import numpy as np
+from scipy.special import ndtr
 
 CELL_DATA, CELL_SCATTERED = 0, 1
 CONST_CODE = {"qpsk": 0, "16qam": 1, "64qam": 2}
@@ -17,6 +18,11 @@ DB_MAX = 32767
 NOT_MEASURED = 0x80000000
 CAR_SUM_MAX = 2 ** 30 - 1
 LOG_LIMIT = 0.6              # LSB of 1/256 dB, datasheet section 6.3
+BIAS_LIMIT = LOG_LIMIT + 0.5  # and the rounding of the bias table, section 6.4
+BIAS_BIN = 16                # 1/16 dB bins of the raw MER
+BIAS_BINS = (96, 511)        # first and last bin, 6 to 32 dB
+TARGET_CN = (20.0, 25.0, 30.0, 40.0)
+AXIS_LEVELS = {"qpsk": 2, "16qam": 4, "64qam": 8}
 TARGET_DB = 0.3              # customer's agreement with the model, 20 to 40 dB C/N
 NOISE_REL = 1e-4
 CARRIER_WAIT = 14
@@ -75,11 +81,72 @@ def clamp_db(value):
     return max(-DB_MAX, min(DB_MAX, value))
 
 
+# -----------------------------------------------------------------------------
+# Decision bias in AWGN, from the Gaussian moments of each decision region
+# -----------------------------------------------------------------------------
+def decided_mer(side, sigma):
+    """10 log10(E d^2 / E (r - d)^2) on one axis of unit-power levels."""
+    step = math.sqrt(1.5 / (side * side - 1))
+    levels = [(2 * index - (side - 1)) * step for index in range(side)]
+    edges = [-np.inf] + [(levels[k] + levels[k + 1]) / 2 for k in range(side - 1)] + [np.inf]
+    signal = np.zeros_like(sigma)
+    error = np.zeros_like(sigma)
+
+    def density(t):
+        return np.where(np.isfinite(t), np.exp(-np.minimum(t * t, 1e4) / 2) / math.sqrt(2 * math.pi), 0.0)
+
+    def t_density(t):
+        return np.where(np.isfinite(t), np.nan_to_num(t) * density(t), 0.0)
+
+    for sent in levels:
+        for region, level in enumerate(levels):
+            low = (edges[region] - sent) / sigma
+            high = (edges[region + 1] - sent) / sigma
+            mass = ndtr(high) - ndtr(low)
+            first = density(low) - density(high)
+            second = mass - (t_density(high) - t_density(low))
+            offset = sent - level
+            error += (sigma * sigma * second + 2 * offset * sigma * first + offset * offset * mass) / side
+            signal += level * level * mass / side
+    return 10 * np.log10(signal / error)
+
+
+def bias_table():
+    """Bias in 1/256 dB at the centre of every bin, per constellation."""
+    bins = np.arange(BIAS_BINS[0], BIAS_BINS[1] + 1)
+    centre = (bins + 0.5) * BIAS_BIN / 256
+    table = {}
+    for const, side in AXIS_LEVELS.items():
+        low = np.full(len(bins), -12.0)
+        high = np.full(len(bins), 3.0)
+        for _ in range(70):
+            middle = (low + high) / 2
+            above = decided_mer(side, np.exp(middle)) > centre
+            low = np.where(above, middle, low)
+            high = np.where(above, high, middle)
+        sigma = np.exp((low + high) / 2)
+        true_db = 10 * np.log10(1 / (2 * sigma * sigma))
+        table[const] = dict(zip(bins.tolist(), (256 * (centre - true_db)).tolist()))
+    return table
+
+
+def bias_candidates(table, const, exact):
+    """Bias of every bin the readout's raw MER may fall in, given the exact
+    ratio and the dB path's error."""
+    found = set()
+    for edge in (-LOG_LIMIT, LOG_LIMIT):
+        raw = exact + edge
+        index = math.floor(raw / BIAS_BIN) if abs(raw) < DB_MAX else (BIAS_BINS[1] if raw > 0 else BIAS_BINS[0])
+        found.add(min(BIAS_BINS[1], max(BIAS_BINS[0], index)))
+    return [table[const][index] for index in sorted(found)]
+
+
 def main():
     outdir = sys.argv[1]
     setup = np.load(os.path.join(outdir, "expected.npy"), allow_pickle=True)[0]
     records = setup["records"]
-    corrections = setup["corrections"]
+    recommended = tuple(setup["recommended"])
+    bias = bias_table()
     eq = read_tagged(os.path.join(outdir, "eq.txt"), ("Q",))["Q"]
     status = read_tagged(os.path.join(outdir, "status.txt"), ("S",))["S"]
     reads = read_tagged(os.path.join(outdir, "reads.txt"), ("B", "C", "P", "E"))
@@ -151,7 +218,7 @@ def main():
     # -------------------------------------------------------------------------
     # MER_SYMBOL, sums, average and noise variance
     # -------------------------------------------------------------------------
-    log_worst = 0.0
+    log_worst = {"raw": 0.0, "bias": 0.0}
     target = {}
     model_mer = {}
     window = []
@@ -164,7 +231,7 @@ def main():
             window = []
             last_average = None
         seq, symbol_valid, symbol_db, average_valid, average_db, signal_sum, error_sum, noise_var = line[:8]
-        correction = corrections[CONST_CODE[record["const"]]]
+        correction = record["corrections"][CONST_CODE[record["const"]]]
         name = f"symbol {record['index']}"
         if seq != record["seq"]:
             fail(f"{name}: status of seq {seq}")
@@ -184,41 +251,62 @@ def main():
         if error_sum != min(model["error"] >> 12, 2 ** 32 - 1):
             fail(f"{name}: MER_ERROR {error_sum}, model {model['error'] >> 12}")
         exact = db256(model["signal"], model["error"])
-        log_error = (symbol_db - correction) - exact
-        log_worst = max(log_worst, abs(log_error))
-        if abs(log_error) > LOG_LIMIT:
-            fail(f"{name}: raw MER {symbol_db - correction}, exact {exact:.2f} (1/256 dB)")
+        if record["decision"]:
+            options = [clamp_db(exact - value + correction) for value in bias_candidates(bias, record["const"], exact)]
+            limit = BIAS_LIMIT
+        else:
+            options = [clamp_db(exact + correction)]
+            limit = LOG_LIMIT
+        log_error = min((symbol_db - option for option in options), key=abs)
+        worst_key = "bias" if record["decision"] else "raw"
+        log_worst[worst_key] = max(log_worst[worst_key], abs(log_error))
+        if abs(log_error) > limit:
+            fail(f"{name}: MER_SYMBOL {symbol_db}, model {', '.join(f'{option:.2f}' for option in options)}"
+                 f" (1/256 dB, decision bias {'on' if record['decision'] else 'off'})")
         agreement = symbol_db / 256.0 - model["model_db"]
-        key = (record["const"], record["cn"], record.get("channel", "flat"))
+        setting = "recommended" if tuple(record["corrections"]) == recommended else "other"
+        setting += "" if record["decision"] else ", bias off"
+        key = (record["const"], record["cn"], record.get("channel", "flat"), setting)
         target.setdefault(key, []).append(agreement)
         model_mer.setdefault(key, []).append(model["model_db"])
 
-        window.append((model["signal"], model["error"], model["cells"], correction))
+        window.append((model["signal"], model["error"], model["cells"]))
         if len(window) == 2 ** setup["avg_log2"]:
             total_signal = sum(entry[0] for entry in window)
             total_error = sum(entry[1] for entry in window)
             cells = sum(entry[2] for entry in window)
-            last_average = (db256(total_signal, total_error) + window[-1][3], total_error / cells)
+            exact = db256(total_signal, total_error)
+            if record["decision"]:
+                options = [clamp_db(exact - value + correction)
+                           for value in bias_candidates(bias, record["const"], exact)]
+            else:
+                options = [clamp_db(exact + correction)]
+            last_average = (options, total_error / cells, limit)
             window = []
         if last_average is not None:
-            if not average_valid or abs(average_db - clamp_db(last_average[0])) > LOG_LIMIT:
-                fail(f"{name}: MER_AVERAGE {average_db} valid {average_valid}, model {last_average[0]:.2f}")
+            average_error = min((average_db - option for option in last_average[0]), key=abs)
+            if not average_valid or abs(average_error) > last_average[2]:
+                fail(f"{name}: MER_AVERAGE {average_db} valid {average_valid},"
+                     f" model {', '.join(f'{option:.2f}' for option in last_average[0])}")
             if abs(noise_var - last_average[1]) > 0.5 + NOISE_REL * last_average[1]:
                 fail(f"{name}: NOISE_VAR {noise_var}, model {last_average[1]:.1f}")
         elif average_valid:
             fail(f"{name}: MER_AVERAGE valid before a window completed")
 
-    metrics.append(("eqm_log_worst_lsb", log_worst))
-    for cn in (20.0, 30.0, 40.0):
-        worst = max((abs(value) for (const, level, channel), values in target.items()
-                     if level == cn and channel == "flat" for value in values), default=float("nan"))
+    metrics.append(("eqm_log_worst_lsb", log_worst["raw"]))
+    metrics.append(("eqm_bias_worst_lsb", log_worst["bias"]))
+    for cn in TARGET_CN:
+        worst = max((abs(value) for (const, level, channel, setting), values in target.items()
+                     if level == cn and channel == "flat" and setting == "recommended" for value in values),
+                    default=float("nan"))
         metrics.append((f"eqm_mer_error_{int(cn)}db", worst))
         if not worst <= TARGET_DB:
             fail(f"MER at {cn:.0f} dB C/N differs from the model by {worst:.3f} dB")
-    for (const, cn, channel), values in sorted(target.items()):
-        print(f"  {const:6s} {cn:4.0f} dB {channel:5s}: model MER {np.mean(model_mer[(const, cn, channel)]):6.2f} dB,"
-              f" readout minus model {np.mean(values):+.3f} dB (worst {max(values, key=abs):+.3f})")
-    mild = target.get(("64qam", 20.0, "mild"), [float("nan")])
+    for key, values in sorted(target.items()):
+        const, cn, channel, setting = key
+        print(f"  {const:6s} {cn:4.0f} dB {channel:5s}: model MER {np.mean(model_mer[key]):6.2f} dB,"
+              f" readout minus model {np.mean(values):+.3f} dB (worst {max(values, key=abs):+.3f}), {setting}")
+    mild = target.get(("64qam", 20.0, "mild", "recommended"), [float("nan")])
     metrics.append(("eqm_mer_error_20db_two_path", max(abs(value) for value in mild)))
 
     # -------------------------------------------------------------------------
@@ -275,7 +363,7 @@ def main():
             sums = np.minimum(sums + np.where(data, model["terms"], 0), CAR_SUM_MAX)
             cells += data
         const = span[0]["const"]
-        correction = corrections[CONST_CODE[const]]
+        correction = reader["corrections"][CONST_CODE[const]]
         for address, value, waited in words:
             carrier_wait = max(carrier_wait, waited)
             if address >= count or cells[address] == 0:

@@ -16,7 +16,8 @@ LEVELS = {"qpsk": 2, "16qam": 4, "64qam": 8}
 CONST_CODE = {"qpsk": 0, "16qam": 1, "64qam": 2}
 ESTIMATE_MARGIN_DB = 12.0    # estimate noise below the cell noise
 SEQ_START = 240
-CORRECTIONS = (0, 0, -48)   # QPSK, 16-QAM, 64-QAM, 1/256 dB, datasheet section 6.4
+CORRECTIONS = (0, 0, 0)      # QPSK, 16-QAM, 64-QAM, 1/256 dB, datasheet section 6.4
+OTHER_CORRECTIONS = (17, -23, -48)
 AVG_LOG2 = 1
 IR_TAPS = 1024
 FRAME_FROM = 10              # frame reference valid from this symbol on
@@ -27,8 +28,16 @@ def symbol_plan():
     """One dict per symbol, commands applied before it, reads after it."""
     plan = [dict(mode="2k", const="qpsk", cn=30.0, valid=0)]
     for const in ("qpsk", "16qam", "64qam"):
-        for cn in (20.0, 30.0, 40.0):
+        for cn in (20.0, 25.0, 30.0, 40.0):
             plan += [dict(mode="2k", const=const, cn=cn, valid=1) for _ in range(2)]
+    # low MER across the bias table, and below its first bin
+    for const, cn in (("qpsk", 3.0), ("qpsk", 8.0), ("16qam", 12.0), ("64qam", 10.0), ("64qam", 16.0)):
+        plan += [dict(mode="2k", const=const, cn=cn, valid=1) for _ in range(2)]
+    # decision bias off, raw MER plus the correction registers
+    plan += [dict(mode="2k", const="64qam", cn=20.0, valid=1, decision=0, corrections=OTHER_CORRECTIONS)
+             for _ in range(2)]
+    plan += [dict(mode="2k", const="16qam", cn=14.0, valid=1, corrections=OTHER_CORRECTIONS)
+             for _ in range(2)]
     # a frequency-selective channel, reported beside the AWGN target
     plan += [dict(mode="2k", const="64qam", cn=20.0, valid=1, channel="mild") for _ in range(2)]
     # per-carrier L = 2 over four symbols with capture of equalized cells
@@ -40,11 +49,12 @@ def symbol_plan():
     plan[-1].update(read_carrier=1, read_capture=1)
     # per-carrier L = 0 with capture of channel estimates
     plan.append(dict(mode="2k", const="64qam", cn=35.0, valid=1, channel="echo", arm=0,
-                     capture=(1, 1, 2), read_carrier=1, read_capture=1))
+                     capture=(1, 1, 2), read_carrier=1, read_capture=1, corrections=(0, 0, 37)))
     # per-carrier L = 1, capture of impulse-response taps
     plan.append(dict(mode="2k", const="qpsk", cn=25.0, valid=1, channel="echo", arm=1))
     plan.append(dict(mode="2k", const="qpsk", cn=25.0, valid=1, channel="echo", ir=1,
-                     capture=(2, 2, 10), read_carrier=1, read_capture=1))
+                     capture=(2, 2, 10), read_carrier=1, read_capture=1, corrections=(-29, 0, 0),
+                     decision=0))
     # restarts: a symbol without a valid estimate, a sequence break, a flush
     restart = [dict(mode="2k", const="16qam", cn=30.0, valid=1, channel="echo") for _ in range(6)]
     restart[0].update(arm=2)
@@ -107,7 +117,9 @@ def main():
                       int(arm >= 0), max(arm, 0), capture[0], capture[1], capture[2],
                       entry.get("read_busy", 0), entry.get("read_carrier", 0),
                       entry.get("read_capture", 0), IR_TAPS if entry.get("ir") else 0,
-                      entry.get("seq_break", 0), entry.get("flush", 0)]
+                      entry.get("seq_break", 0), entry.get("flush", 0), entry.get("decision", 1),
+                      *entry.setdefault("corrections", CORRECTIONS)]
+            entry.setdefault("decision", 1)
             handle.write(" ".join(str(value) for value in fields) + "\n")
             for carrier in range(count):
                 word = int(types[carrier])
@@ -124,9 +136,9 @@ def main():
         for word in words:
             handle.write(f"{word:018x}\n")
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
-        handle.write(f"{AVG_LOG2} {CORRECTIONS[0]} {CORRECTIONS[1]} {CORRECTIONS[2]}\n")
+        handle.write(f"{AVG_LOG2}\n")
     np.save(os.path.join(outdir, "expected.npy"),
-            np.array([dict(records=records, taps=taps, corrections=CORRECTIONS, avg_log2=AVG_LOG2,
+            np.array([dict(records=records, taps=taps, recommended=CORRECTIONS, avg_log2=AVG_LOG2,
                            frame_from=FRAME_FROM, frame_idx=FRAME_IDX)], dtype=object),
             allow_pickle=True)
 

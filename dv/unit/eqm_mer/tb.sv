@@ -11,7 +11,7 @@ module tb;
   localparam int unsigned SETTLE = 300;
   localparam int unsigned BUSY_READS = 4;
   localparam int unsigned EXTRA_WORDS = 5;
-  localparam int unsigned FIELDS = 19;
+  localparam int unsigned FIELDS = 23;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -38,6 +38,7 @@ module tb;
   frame_ref_t                   frame_ref;
   logic         [          3:0] avg_log2;
   logic         [          3:0] carrier_log2;
+  logic                         decision_corr;
   logic signed  [         15:0] corr_qpsk;
   logic signed  [         15:0] corr_16qam;
   logic signed  [         15:0] corr_64qam;
@@ -69,6 +70,7 @@ module tb;
       .i_frame_ref            (frame_ref),
       .i_mer_avg_log2         (avg_log2),
       .i_mer_carrier_log2     (carrier_log2),
+      .i_mer_decision_corr    (decision_corr),
       .i_mer_corr_qpsk        (corr_qpsk),
       .i_mer_corr_16qam       (corr_16qam),
       .i_mer_corr_64qam       (corr_64qam),
@@ -169,9 +171,6 @@ module tb;
   int symbols = 0;
   int count;
   int value_avg;
-  int value_qpsk;
-  int value_16qam;
-  int value_64qam;
 
   initial begin
     if (!$value$plusargs("outdir=%s", outdir)) begin
@@ -184,15 +183,14 @@ module tb;
     if (symbol_file == 0 || config_file == 0) begin
       $fatal(1, "cannot read the stimulus");
     end
-    if ($fscanf(
-            config_file, "%d %d %d %d", value_avg, value_qpsk, value_16qam, value_64qam
-        ) != 4) begin
+    if ($fscanf(config_file, "%d", value_avg) != 1) begin
       $fatal(1, "cannot parse config.txt");
     end
     avg_log2       = 4'(value_avg);
-    corr_qpsk      = 16'(value_qpsk);
-    corr_16qam     = 16'(value_16qam);
-    corr_64qam     = 16'(value_64qam);
+    decision_corr  = 1'b1;
+    corr_qpsk      = '0;
+    corr_16qam     = '0;
+    corr_64qam     = '0;
     carrier_log2   = '0;
     capture_kind   = '0;
     capture_stride = 8'd1;
@@ -226,6 +224,12 @@ module tb;
       end
       symbols++;
       count = fields[1];
+
+      // results of the symbol before have been read, so its settings may go
+      decision_corr <= fields[19][0];
+      corr_qpsk     <= 16'(fields[20]);
+      corr_16qam    <= 16'(fields[21]);
+      corr_64qam    <= 16'(fields[22]);
 
       if (fields[18] != 0) begin
         flush <= 1'b1;
