@@ -3,6 +3,7 @@ rtl/common/cdm_ram_sp.sv
 rtl/common/cdm_ram_1r1w.sv
 rtl/common/cdm_fifo.sv
 rtl/common/cdm_cordic.sv
+rtl/common/cdm_recip_pkg.sv
 rtl/common/cdm_recip.sv
 rtl/ctrl/cdm_ctrl_pkg.sv
 rtl/ctrl/cdm_ctrl_apb.sv

@@ -139,7 +139,7 @@ which had no data cell, get CSI = 64 on every cell.
 5. Streams and timing
 =====================
 
-Arithmetic takes 22 clocks. A data cell is then held until the next data
+Arithmetic takes 27 clocks, 15 of them in ``cdm_recip``. A data cell is then held until the next data
 cell of its symbol reaches the same point, or the symbol's last cell does,
 so that ``last`` can be set on the last data cell. When the last carrier of a
 symbol is itself a data cell it leaves 32 clocks after the one before it. A

@@ -10,8 +10,14 @@ shift, one result per clock, with no divider. The input is normalized by its
 leading zeros to f in [0.5, 1), rounded to 16 bits. The six bits below the
 leading one select a seed for g = 1/(2f) from a 64-entry constant table
 (the middle of each interval), and two Newton-Raphson steps
-g' = g·(2 − 2fg) refine it. Each step is a multiply, a subtract and a
-multiply, each in its own register stage.
+g' = g·(2 − 2fg) refine it. Every register stage holds one operation. A step
+takes five: the product fg, the error term 2 − 2fg, the product with g, its
+rounding and its saturation. The rounding of fg is folded into the constant
+of the error term, so it needs no stage of its own. The rounding of f and its
+saturation take one stage each.
+
+The latency is exported as ``RECIP_LATENCY`` in ``cdm_recip_pkg``, together
+with the widths of the value, the mantissa and the shift.
 
 2. Ports
 ========
@@ -28,7 +34,7 @@ value.
    i_valid    in   1           Value strobe, any rate up to one per clock
    i_value    in   32          x, unsigned
    i_user     in   USER_W      Sideband
-   o_valid    out  1           Result strobe, 10 clocks after i_valid
+   o_valid    out  1           Result strobe, ``RECIP_LATENCY`` (15) clocks after i_valid
    o_mant     out  16          m, with 2^15 ≤ m ≤ 2^16 − 1
    o_shift    out  6           e, from 16 to 47
    o_user     out  USER_W      Sideband of the same value
@@ -49,7 +55,8 @@ flight is lost.
 
 ``recip`` drives 20,000 values at one per clock: every power of two and its
 neighbours, the ends of the range and log-uniform values, and compares with
-numpy. It also checks the latency of every result and the sideband.
+numpy. It also checks the latency of every result against 15 clocks, the
+value of ``RECIP_LATENCY``, and the sideband.
 
 .. table:: Results
 
@@ -58,5 +65,5 @@ numpy. It also checks the latency of every result and the sideband.
    ====================  ============  ============
    Worst relative error  3.4·10^-5     6.1·10^-5
    RMS relative error    1.1·10^-5     --
-   Latency               10 clocks     --
+   Latency               15 clocks     15 clocks
    ====================  ============  ============

@@ -2,11 +2,13 @@
 // cdm_recip.sv : pipelined reciprocal, mantissa and shift
 // =============================================================================
 
-module cdm_recip #(
+module cdm_recip
+  import cdm_recip_pkg::*;
+#(
     parameter  int unsigned USER_W  = 1,
-    localparam int unsigned VALUE_W = 32,
-    localparam int unsigned MANT_W  = 16,
-    localparam int unsigned SHIFT_W = 6
+    localparam int unsigned VALUE_W = RECIP_VALUE_W,
+    localparam int unsigned MANT_W  = RECIP_MANT_W,
+    localparam int unsigned SHIFT_W = RECIP_SHIFT_W
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -26,13 +28,22 @@ module cdm_recip #(
   // 1/i_value = o_mant * 2^-o_shift, with o_mant in [2^15, 2^16].
   localparam int unsigned LZ_W = 5;
   localparam int unsigned SEED_W = 6;
-  localparam int unsigned STAGES = 10;
+  localparam int unsigned STAGES = RECIP_LATENCY;
+  localparam int unsigned STEP_STAGES = 5;
   localparam int unsigned SHIFT_BASE = 47;
 
   // Seed for the middle of each of 64 intervals of f in [0.5, 1), in Q0.16:
   // 1 / (2 * (129 + 2i) / 256) = 2^23 / (129 + 2i), rounded.
   function automatic logic [MANT_W-1:0] seed_value(input int index);
     return MANT_W'((2 ** 24 / (129 + 2 * index) + 1) / 2);
+  endfunction
+
+  // Rounded product in Q2.16 to Q0.16, held below 1
+  function automatic logic [MANT_W-1:0] guess_limit(input logic [MANT_W+1:0] value);
+    if (value > (MANT_W + 2)'(2 ** MANT_W - 1)) begin
+      return '1;
+    end
+    return value[MANT_W-1:0];
   endfunction
 
   function automatic logic [LZ_W-1:0] leading_zeros(input logic [VALUE_W-1:0] value);
@@ -76,18 +87,14 @@ module cdm_recip #(
   // Zero is taken as one, so it returns the largest mantissa and shift 16.
   logic [VALUE_W-1:0] value_r;
   logic [VALUE_W-1:0] normal_r;
+  logic [ MANT_W : 0] frac_round_r;
   logic [ MANT_W-1:0] frac_r;
-  logic [ MANT_W : 0] frac_round;
 
   always_ff @(posedge i_clk) begin
-    value_r  <= (i_value == '0) ? VALUE_W'(1) : i_value;
+    value_r <= (i_value == '0) ? VALUE_W'(1) : i_value;
     normal_r <= value_r << lz_r[0];
-  end
-
-  assign frac_round = {1'b0, normal_r[VALUE_W-1-:MANT_W]} + (MANT_W + 1)'(normal_r[VALUE_W-1-MANT_W]);
-
-  always_ff @(posedge i_clk) begin
-    frac_r <= frac_round[MANT_W] ? '1 : frac_round[MANT_W-1:0];
+    frac_round_r <= {1'b0, normal_r[VALUE_W-1-:MANT_W]} + (MANT_W + 1)'(normal_r[VALUE_W-1-MANT_W]);
+    frac_r <= frac_round_r[MANT_W] ? '1 : frac_round_r[MANT_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -112,34 +119,47 @@ module cdm_recip #(
   // Newton-Raphson steps
   // ---------------------------------------------------------------------------
   // g' = g * (2 - 2 f g), with g = 1 / (2f) in Q0.16 and the error term in
-  // Q1.15. Each step is a multiply, a subtract and a multiply.
-  logic [2*MANT_W-1:0] product_r   [2];
-  logic [  MANT_W-1:0] error_r     [2];
-  logic [  MANT_W-1:0] frac_step_r [3];
-  logic [  MANT_W-1:0] guess_hold_r[2] [2];
-  logic [2*MANT_W : 0] scaled      [2];
+  // Q1.15. Each step takes five stages: f g, the error term, g times the
+  // error, rounding and saturation.
+  localparam logic [2*MANT_W:0] ERROR_BASE = {1'b1, (2 * MANT_W)'(2 ** (MANT_W - 1) - 1)};
+  localparam logic [2*MANT_W:0] ROUND_HALF = (2 * MANT_W + 1)'(2 ** (MANT_W - 2));
+
+  logic [2*MANT_W-1:0] product_r   [          2];
+  logic [  MANT_W-1:0] error_r     [          2];
+  logic [2*MANT_W-1:0] scaled_r    [          2];
+  logic [  MANT_W+1:0] rounded_r   [          2];
+  logic [  MANT_W-1:0] frac_step_r [STEP_STAGES];
+  logic [  MANT_W-1:0] guess_hold_r[          2] [2];
+  logic [2*MANT_W : 0] error_wide  [          2];
 
   for (genvar step = 0; step < 2; step++) begin : g_step
     logic [MANT_W-1:0] frac_in;
 
-    assign frac_in = (step == 0) ? frac_seed_r : frac_step_r[2];
-    assign scaled[step] = (2 * MANT_W + 1)'(guess_hold_r[step][1]) * (2 * MANT_W + 1)'(error_r[step])
-        + (2 * MANT_W + 1)'(2 ** (MANT_W - 2));
+    assign frac_in = (step == 0) ? frac_seed_r : frac_step_r[STEP_STAGES-1];
+
+    // 2^16 - round(f g / 2^16), with the rounding folded into 2^32 + 2^15 - 1
+    assign error_wide[step] = ERROR_BASE - (2 * MANT_W + 1)'(product_r[step]);
 
     always_ff @(posedge i_clk) begin
-      product_r[step] <= frac_in * guess_r[step] + (2 * MANT_W)'(2 ** (MANT_W - 1));
+      product_r[step] <= frac_in * guess_r[step];
       guess_hold_r[step][0] <= guess_r[step];
-      error_r[step] <= MANT_W'(17'h10000 - {1'b0, product_r[step][2*MANT_W-1-:MANT_W]});
+
+      error_r[step] <= error_wide[step][MANT_W+:MANT_W];
       guess_hold_r[step][1] <= guess_hold_r[step][0];
-      guess_r[step+1]       <= (scaled[step][2*MANT_W:MANT_W-1] > (MANT_W + 2)'(2 ** MANT_W - 1))
-          ? '1 : scaled[step][MANT_W-1+:MANT_W];
+
+      scaled_r[step] <= guess_hold_r[step][1] * error_r[step];
+
+      rounded_r[step] <= (MANT_W + 2)'((scaled_r[step] + ROUND_HALF) >> (MANT_W - 1));
+
+      guess_r[step+1] <= guess_limit(rounded_r[step]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     frac_step_r[0] <= frac_seed_r;
-    frac_step_r[1] <= frac_step_r[0];
-    frac_step_r[2] <= frac_step_r[1];
+    for (int stage = 1; stage < STEP_STAGES; stage++) begin
+      frac_step_r[stage] <= frac_step_r[stage-1];
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -1,1 +1,2 @@
+rtl/common/cdm_recip_pkg.sv
 rtl/common/cdm_recip.sv

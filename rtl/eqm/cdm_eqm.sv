@@ -45,13 +45,13 @@ module cdm_eqm
   // Stage plan
   // ---------------------------------------------------------------------------
   // Stage 1 captures the beat and |H| components, stage 2 finds the
-  // normalizing shift, |Hn|^2 is ready in 5, the reciprocal returns in 15,
-  // and z is ready in 22.
+  // normalizing shift, |Hn|^2 is ready in 5, the reciprocal returns in 20,
+  // and z is ready in 27.
   localparam int unsigned STAGE_NORM = 2;
   localparam int unsigned STAGE_POWER = 5;
-  localparam int unsigned STAGE_RECIP = STAGE_POWER + RECIP_DELAY;  // 15
+  localparam int unsigned STAGE_RECIP = STAGE_POWER + RECIP_DELAY;  // 20
   localparam int unsigned STAGE_CSI = STAGE_NORM + CSI_DELAY;  // 9
-  localparam int unsigned STAGE_Z = STAGE_RECIP + 7;  // 22
+  localparam int unsigned STAGE_Z = STAGE_RECIP + 7;  // 27
   localparam int unsigned POWER_BASE = 28;
   localparam int unsigned W_FRAC = MANT_W - 1;
   localparam int unsigned LOW_W = 8;  // low part of W in the split products
@@ -221,7 +221,7 @@ module cdm_eqm
   // verilator lint_on PINCONNECTEMPTY
 
   // ---------------------------------------------------------------------------
-  // Stages 16 to 22: z = Y conj(Hn) m 2^(28 + shift - exponent)
+  // Stages 21 to 27: z = Y conj(Hn) m 2^(28 + shift - exponent)
   // ---------------------------------------------------------------------------
   logic signed [    2*SAMPLE_W-1:0] w_re_r;
   logic signed [    2*SAMPLE_W-1:0] w_im_r;

@@ -13,7 +13,7 @@ package cdm_eqm_pkg;
   localparam int unsigned RECIP_W        = 32;
   localparam int unsigned MANT_W         = 16;
   localparam int unsigned SHIFT_W        = 6;
-  localparam int unsigned RECIP_DELAY    = 10;        // cdm_recip latency
+  localparam int unsigned RECIP_DELAY    = cdm_recip_pkg::RECIP_LATENCY;
   localparam int unsigned CSI_DELAY      = 7;         // cdm_eqm_csi latency
   localparam int unsigned FACTOR_DROP    = 13;        // count * mantissa down to 16 bits
   localparam int unsigned LINES          = 4;         // tangents at 0, 15, 30 and 45 degrees

@@ -4,6 +4,7 @@ rtl/common/cdm_fifo.sv
 rtl/common/cdm_cordic.sv
 -f rtl/fe/files.f
 -f rtl/acq/files.f
+rtl/common/cdm_recip_pkg.sv
 rtl/common/cdm_recip.sv
 -f rtl/trk/files.f
 dv/unit/inner_ppm/tb.sv

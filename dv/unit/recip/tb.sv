@@ -6,7 +6,7 @@ module tb;
 
   localparam int unsigned MAX_CASES = 32768;
   localparam int unsigned TIMEOUT = 100000;
-  localparam int unsigned LATENCY = 10;
+  localparam int unsigned LATENCY = 15;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -72,6 +72,15 @@ module tb;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
+  // The exported latency must match the datasheet's
+  initial begin
+    if (cdm_recip_pkg::RECIP_LATENCY != LATENCY) begin
+      $error("RECIP_LATENCY is %0d, the datasheet gives %0d", cdm_recip_pkg::RECIP_LATENCY,
+             LATENCY);
+      errors++;
+    end
+  end
+
   initial begin
     int count_file;
     if (!$value$plusargs("outdir=%s", outdir)) begin
