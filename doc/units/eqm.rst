@@ -34,8 +34,9 @@ The sub-modules are listed below.
    ``cdm_eqm_hold``        Output hold that marks the last cell of a symbol
    ``cdm_eqm_stamp``       Frame index of the equalized stream
    ``cdm_eqm_mer``         Decision, per-symbol sums, average and noise variance
-   ``cdm_eqm_carrier``     Per-carrier MER memory and its bank
-   ``cdm_eqm_capture``     Capture buffer and its bank
+   ``cdm_eqm_carrier``     Per-carrier MER memory and its conversion
+   ``cdm_eqm_capture``     Capture buffer
+   ``cdm_eqm_bank``        Bus answer of one window, one for each of the two above
    ``cdm_eqm_db``          Ratio of two sums in 1/256 dB
    ``cdm_eqm_log``         Base-2 logarithm, one for each sum of the ratio
    ======================  ==========================================================
@@ -383,7 +384,8 @@ The per-carrier window reads 0x80000000 while a measurement is armed or
 running, after a flush, and before the first result, because the memory then
 holds partial sums. A word is converted on each read, and the bank answers
 within 14 clocks. The capture bank answers within 3 clocks. Writes to either
-window are answered and ignored.
+window, and reads past its end, are answered on the clock after the request
+is taken. Writes are ignored.
 
 A flush clears the averaging window, both valid flags, the sums, the noise
 variance and the per-carrier and capture states. A measurement or capture
@@ -493,7 +495,7 @@ constellations with the recommended correction values.
    MER_SIGNAL, MER_ERROR                            Exact       Integer model
    NOISE_VAR                                        Passed      0.5 + 10^-4 of the value
    Per-carrier bank, longest answer                 14 clocks   14 clocks
-   Capture bank, longest answer                     2 clocks    3 clocks
+   Capture bank, longest answer                     3 clocks    3 clocks
    Capture words, three kinds                       Exact       Values, order and zero fill
    ===============================================  ==========  =================================
 

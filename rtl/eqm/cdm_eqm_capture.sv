@@ -32,30 +32,17 @@ module cdm_eqm_capture
   localparam int unsigned INDEX_W = CARRIER_W + 1;
   localparam int unsigned POINTER_W = CAPTURE_ADDR_W + 1;
 
-  typedef enum logic [1:0] {
-    KIND_CELLS    = 2'd0,
-    KIND_ESTIMATE = 2'd1,
-    KIND_IMPULSE  = 2'd2
-  } kind_e;
-
-  typedef enum logic [1:0] {
-    CAP_IDLE  = 2'd0,
-    CAP_ARMED = 2'd1,
-    CAP_RUN   = 2'd2,
-    CAP_FILL  = 2'd3
-  } cap_state_e;
-
   // ---------------------------------------------------------------------------
   // Source selection
   // ---------------------------------------------------------------------------
-  kind_e               kind_r;
-  logic  [        7:0] stride_r;
-  logic                source_valid;
-  logic                source_first;
-  logic                source_last;
-  logic  [INDEX_W-1:0] source_index;
-  logic                source_keep;
-  cplx_t               source_data;
+  capture_kind_e               kind_r;
+  logic          [        7:0] stride_r;
+  logic                        source_valid;
+  logic                        source_first;
+  logic                        source_last;
+  logic          [INDEX_W-1:0] source_index;
+  logic                        source_keep;
+  cplx_t                       source_data;
 
   always_comb begin
     source_valid = i_z_valid;
@@ -65,11 +52,11 @@ module cdm_eqm_capture
     source_keep  = 1'b1;
     source_data  = i_beat.h;
     case (kind_r)
-      KIND_CELLS: begin
+      CAPTURE_CELLS: begin
         source_keep = i_beat.cell_type == CELL_DATA;
         source_data = i_z;
       end
-      KIND_IMPULSE: begin
+      CAPTURE_IMPULSE: begin
         source_valid = i_ir_valid;
         source_first = i_ir.first;
         source_last  = i_ir.last;
@@ -83,27 +70,27 @@ module cdm_eqm_capture
   // ---------------------------------------------------------------------------
   // Capture control
   // ---------------------------------------------------------------------------
-  cap_state_e                      state_r;
-  logic       [       INDEX_W-1:0] next_r;
-  logic       [     POINTER_W-1:0] pointer_r;
-  logic                            write_r;
-  logic       [CAPTURE_ADDR_W-1:0] write_addr_r;
-  cplx_t                           write_data_r;
-  logic                            take;
-  logic                            pick;
-  logic                            fill_write;
-  logic                            full;
-  logic                            bus_grant;
+  capture_state_e                      state_r;
+  logic           [       INDEX_W-1:0] next_r;
+  logic           [     POINTER_W-1:0] pointer_r;
+  logic                                write_r;
+  logic           [CAPTURE_ADDR_W-1:0] write_addr_r;
+  cplx_t                               write_data_r;
+  logic                                take;
+  logic                                pick;
+  logic                                fill_write;
+  logic                                full;
+  logic                                bus_read;
 
   assign full = pointer_r[CAPTURE_ADDR_W];
-  assign take = source_valid && (state_r == CAP_RUN || (state_r == CAP_ARMED && source_first));
+  assign take = source_valid && (state_r == CAPTURE_RUN || (state_r == CAPTURE_ARMED && source_first));
   assign pick = take && source_index == next_r;
-  assign fill_write = state_r == CAP_FILL && !full && !write_r && !bus_grant;
+  assign fill_write = state_r == CAPTURE_FILL && !full && !write_r && !bus_read;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r   <= CAP_IDLE;
-      kind_r    <= KIND_CELLS;
+      state_r   <= CAPTURE_IDLE;
+      kind_r    <= CAPTURE_CELLS;
       stride_r  <= 8'd1;
       next_r    <= '0;
       pointer_r <= '0;
@@ -113,23 +100,23 @@ module cdm_eqm_capture
       write_r <= pick && source_keep && !full;
       o_pulse <= 1'b0;
       case (state_r)
-        CAP_IDLE: begin
+        CAPTURE_IDLE: begin
           if (i_start) begin
-            state_r   <= CAP_ARMED;
-            kind_r    <= kind_e'(i_kind);
+            state_r   <= CAPTURE_ARMED;
+            kind_r    <= capture_kind_e'(i_kind);
             stride_r  <= i_stride;
             next_r    <= INDEX_W'(i_start_index);
             pointer_r <= '0;
           end
         end
-        CAP_ARMED, CAP_RUN: begin
+        CAPTURE_ARMED, CAPTURE_RUN: begin
           if (take) begin
-            state_r <= source_last ? CAP_FILL : CAP_RUN;
+            state_r <= source_last ? CAPTURE_FILL : CAPTURE_RUN;
           end
         end
         default: begin
           if (full) begin
-            state_r <= CAP_IDLE;
+            state_r <= CAPTURE_IDLE;
             o_pulse <= 1'b1;
           end
         end
@@ -148,24 +135,17 @@ module cdm_eqm_capture
     write_data_r <= source_data;
   end
 
-  assign o_busy = state_r != CAP_IDLE;
+  assign o_busy = state_r != CAPTURE_IDLE;
 
   // ---------------------------------------------------------------------------
   // Buffer: stream writes, then bus reads, then the fill
   // ---------------------------------------------------------------------------
-  logic                      bus_mine;
-  logic                      bus_in_range;
-  logic                      rsp_ready_r;
-  logic                      rsp_read_r;
+  logic                      bus_read_r;
   logic                      ram_en;
   logic                      ram_we;
   logic [CAPTURE_ADDR_W-1:0] ram_addr;
   logic [              31:0] ram_wdata;
   logic [              31:0] ram_rdata;
-
-  assign bus_mine     = i_cfg_req.valid && i_cfg_req.table_id == TABLE_CAPTURE;
-  assign bus_in_range = i_cfg_req.addr < TABLE_ADDR_W'(CAPTURE_WORDS);
-  assign bus_grant    = bus_mine && !rsp_ready_r && !write_r;
 
   always_comb begin
     ram_en    = 1'b0;
@@ -177,8 +157,8 @@ module cdm_eqm_capture
       ram_we    = 1'b1;
       ram_addr  = write_addr_r;
       ram_wdata = write_data_r;
-    end else if (bus_grant) begin
-      ram_en   = bus_in_range && !i_cfg_req.write;
+    end else if (bus_read) begin
+      ram_en   = 1'b1;
       ram_addr = CAPTURE_ADDR_W'(i_cfg_req.addr);
     end else if (fill_write) begin
       ram_en = 1'b1;
@@ -200,36 +180,32 @@ module cdm_eqm_capture
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      rsp_ready_r <= 1'b0;
-      rsp_read_r  <= 1'b0;
+      bus_read_r <= 1'b0;
     end else begin
-      rsp_ready_r <= bus_grant;
-      rsp_read_r  <= bus_grant && bus_in_range && !i_cfg_req.write;
+      bus_read_r <= bus_read;
     end
   end
 
-  assign o_cfg_rsp.ready = rsp_ready_r;
-  assign o_cfg_rsp.rdata = rsp_read_r ? ram_rdata : '0;
+  cdm_eqm_bank #(
+      .TABLE(TABLE_CAPTURE),
+      .EMPTY('0)
+  ) u_bank (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_cfg_req   (i_cfg_req),
+      .i_hold      (write_r),
+      .i_in_range  (i_cfg_req.addr < TABLE_ADDR_W'(CAPTURE_WORDS)),
+      .o_read      (bus_read),
+      .i_data_valid(bus_read_r),
+      .i_data      (ram_rdata),
+      .o_cfg_rsp   (o_cfg_rsp)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  property p_bus_answer;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      bus_mine && !rsp_ready_r |-> ##[1:BANK_WAIT_MAX] rsp_ready_r;
-  endproperty
-  a_bus_answer :
-  assert property (p_bus_answer)
-  else $error("cdm_eqm_capture: bus request not answered within BANK_WAIT_MAX clocks");
-
-  property p_ready_to_held_request;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) rsp_ready_r |-> bus_mine;
-  endproperty
-  a_ready_to_held_request :
-  assert property (p_ready_to_held_request)
-  else $error("cdm_eqm_capture: ready without a held request");
-
   property p_write_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) write_r |=> !write_r;
   endproperty

@@ -40,41 +40,28 @@ module cdm_eqm_carrier
   localparam int unsigned NUM_BASE = 22;  // a unit-power cell's term is 2^22
   localparam logic [31:0] NOT_MEASURED = 32'h8000_0000;
 
-  // Memory word: data seen, scattered pilot seen, error sum
-  typedef struct packed {
-    logic                 data;
-    logic                 pilot;
-    logic [CAR_SUM_W-1:0] total;
-  } car_word_t;
-
-  typedef enum logic [1:0] {
-    CAR_IDLE  = 2'd0,
-    CAR_ARMED = 2'd1,
-    CAR_RUN   = 2'd2
-  } car_state_e;
-
   // ---------------------------------------------------------------------------
   // Measurement control
   // ---------------------------------------------------------------------------
   // The decision for a symbol is taken on its first cell and held for the
   // rest of it, so the first cell already writes or adds.
-  car_state_e                 state_r;
-  car_state_e                 state_nxt;
-  logic                       measure_r;
-  logic                       measure_nxt;
-  logic                       overwrite_r;
-  logic                       overwrite_nxt;
-  logic       [SYMBOLS_W-1:0] symbols_r;
-  logic       [SYMBOLS_W-1:0] symbols_nxt;
-  logic       [          3:0] length_r;
-  logic       [          3:0] length_nxt;
-  mode_e                      mode_r;
-  const_e                     const_r;
-  logic                       finish;
-  logic                       cell_measure;
-  logic                       cell_overwrite;
-  logic       [          2:0] done_delay_r;
-  logic       [          3:0] length_clamped;
+  carrier_state_e                 state_r;
+  carrier_state_e                 state_nxt;
+  logic                           measure_r;
+  logic                           measure_nxt;
+  logic                           overwrite_r;
+  logic                           overwrite_nxt;
+  logic           [SYMBOLS_W-1:0] symbols_r;
+  logic           [SYMBOLS_W-1:0] symbols_nxt;
+  logic           [          3:0] length_r;
+  logic           [          3:0] length_nxt;
+  mode_e                          mode_r;
+  const_e                         const_r;
+  logic                           finish;
+  logic                           cell_measure;
+  logic                           cell_overwrite;
+  logic           [          2:0] done_delay_r;
+  logic           [          3:0] length_clamped;
 
   assign length_clamped = (i_carrier_log2 > 4'(CAR_MAX_LOG2)) ? 4'(CAR_MAX_LOG2) : i_carrier_log2;
 
@@ -89,15 +76,15 @@ module cdm_eqm_carrier
     if (i_term_valid && i_beat.first) begin
       measure_nxt   = 1'b0;
       overwrite_nxt = 1'b0;
-      if (state_r == CAR_ARMED && i_beat.est_valid) begin
-        state_nxt     = CAR_RUN;
+      if (state_r == CARRIER_ARMED && i_beat.est_valid) begin
+        state_nxt     = CARRIER_RUN;
         measure_nxt   = 1'b1;
         overwrite_nxt = 1'b1;
         symbols_nxt   = '0;
         length_nxt    = length_clamped;
-      end else if (state_r == CAR_RUN && !i_beat.est_valid) begin
-        state_nxt = CAR_ARMED;
-      end else if (state_r == CAR_RUN) begin
+      end else if (state_r == CARRIER_RUN && !i_beat.est_valid) begin
+        state_nxt = CARRIER_ARMED;
+      end else if (state_r == CARRIER_RUN) begin
         measure_nxt   = 1'b1;
         overwrite_nxt = i_beat.seq_break;
         if (i_beat.seq_break) begin
@@ -113,20 +100,20 @@ module cdm_eqm_carrier
       measure_nxt = 1'b0;
       symbols_nxt = symbols_nxt + 1'b1;
       if (symbols_nxt == SYMBOLS_W'(1) << length_nxt) begin
-        state_nxt = CAR_IDLE;
+        state_nxt = CARRIER_IDLE;
         finish    = 1'b1;
       end
     end
 
     if (i_arm) begin
-      state_nxt   = CAR_ARMED;
+      state_nxt   = CARRIER_ARMED;
       measure_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r      <= CAR_IDLE;
+      state_r      <= CARRIER_IDLE;
       measure_r    <= 1'b0;
       overwrite_r  <= 1'b0;
       symbols_r    <= '0;
@@ -151,34 +138,33 @@ module cdm_eqm_carrier
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_term_valid && i_beat.first && state_r == CAR_ARMED && i_beat.est_valid) begin
+    if (i_term_valid && i_beat.first && state_r == CARRIER_ARMED && i_beat.est_valid) begin
       mode_r  <= i_beat.mode;
       const_r <= i_beat.constellation;
     end
   end
 
-  assign o_busy = state_r != CAR_IDLE || done_delay_r != '0;
+  assign o_busy = state_r != CARRIER_IDLE || done_delay_r != '0;
 
   // ---------------------------------------------------------------------------
   // Memory: read at the term, add, write three clocks later
   // ---------------------------------------------------------------------------
-  logic                      bus_grant;
-  logic                      bus_mine;
-  logic                      bus_in_range;
-  logic                      ram_re;
-  logic      [CARRIER_W-1:0] ram_raddr;
-  logic      [   WORD_W-1:0] ram_rdata;
-  car_word_t                 old_word_r;
-  logic                      update_r       [3];
-  logic                      update_over_r;
-  logic                      update_data_r;
-  logic                      update_pilot_r;
-  logic      [CARRIER_W-1:0] update_addr_r  [3];
-  logic      [CAR_SUM_W-1:0] update_term_r;
-  car_word_t                 new_word_r;
-  logic      [  CAR_SUM_W:0] added;
+  logic                          bus_read;
+  logic                          bus_in_range;
+  logic                          ram_re;
+  logic          [CARRIER_W-1:0] ram_raddr;
+  logic          [   WORD_W-1:0] ram_rdata;
+  carrier_word_t                 old_word_r;
+  logic                          update_r       [3];
+  logic                          update_over_r;
+  logic                          update_data_r;
+  logic                          update_pilot_r;
+  logic          [CARRIER_W-1:0] update_addr_r  [3];
+  logic          [CAR_SUM_W-1:0] update_term_r;
+  carrier_word_t                 new_word_r;
+  logic          [  CAR_SUM_W:0] added;
 
-  assign ram_re    = i_term_valid || (bus_grant && bus_in_range && !i_cfg_req.write);
+  assign ram_re    = i_term_valid || bus_read;
   assign ram_raddr = i_term_valid ? i_beat.carrier : CARRIER_W'(i_cfg_req.addr);
   assign added     = (CAR_SUM_W + 1)'(old_word_r.total) + (CAR_SUM_W + 1)'(update_term_r);
 
@@ -234,20 +220,17 @@ module cdm_eqm_carrier
   // ---------------------------------------------------------------------------
   // A carrier with a scattered pilot held data in three symbols of four, or
   // in one of two for L = 1.
-  logic                        bus_busy_r;
   logic                        bus_read_r;
   logic                        bus_fetch_r;
   logic                        bus_convert_r;
   logic                        bus_measured_r;
+  logic                        bus_done;
+  logic        [         31:0] bus_word;
   logic        [AVG_SUM_W-1:0] cells_scaled;
-  logic                        bus_answer_r;
-  logic        [         31:0] bus_rdata_r;
   logic signed [         15:0] correction;
   logic        [CARRIER_W-1:0] carrier_count;
   logic signed [   MER_DB_W:0] corrected_sum;
 
-  assign bus_mine = i_cfg_req.valid && i_cfg_req.table_id == TABLE_CARRIER_MER;
-  assign bus_grant = bus_mine && !bus_busy_r && !i_term_valid;
   assign carrier_count = (mode_r == MODE_8K) ? CARRIER_W'(K_8K) : CARRIER_W'(K_2K);
 
   always_comb begin
@@ -278,45 +261,34 @@ module cdm_eqm_carrier
       {correction[15], correction}
   );
 
+  always_comb begin
+    if (!bus_measured_r) begin
+      bus_word = NOT_MEASURED;
+    end else if (corrected_sum > (MER_DB_W + 1)'(DB_MAX)) begin
+      bus_word = {16'b0, MER_DB_W'(DB_MAX)};
+    end else if (corrected_sum < -(MER_DB_W + 1)'(DB_MAX)) begin
+      bus_word = {16'b0, MER_DB_W'(-DB_MAX)};
+    end else begin
+      bus_word = {16'b0, MER_DB_W'(corrected_sum)};
+    end
+  end
+
+  assign bus_done = bus_convert_r && i_db_valid && i_db_tag == DB_CARRIER;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      bus_busy_r     <= 1'b0;
       bus_read_r     <= 1'b0;
       bus_fetch_r    <= 1'b0;
       bus_convert_r  <= 1'b0;
       bus_measured_r <= 1'b0;
-      bus_answer_r   <= 1'b0;
-      bus_rdata_r    <= '0;
     end else begin
-      bus_answer_r <= 1'b0;
-      bus_fetch_r  <= bus_read_r;
-      bus_read_r   <= bus_grant && !i_cfg_req.write && bus_in_range;
-      if (bus_grant) begin
-        bus_busy_r <= 1'b1;
-        if (i_cfg_req.write || !bus_in_range) begin
-          bus_answer_r <= 1'b1;
-          bus_rdata_r  <= i_cfg_req.write ? '0 : NOT_MEASURED;
-        end
-      end
+      bus_read_r  <= bus_read;
+      bus_fetch_r <= bus_read_r;
       if (bus_fetch_r) begin
         bus_convert_r  <= 1'b1;
         bus_measured_r <= old_word_r.data;
-      end
-      if (bus_convert_r && i_db_valid && i_db_tag == DB_CARRIER) begin
+      end else if (bus_done) begin
         bus_convert_r <= 1'b0;
-        bus_answer_r  <= 1'b1;
-        if (!bus_measured_r) begin
-          bus_rdata_r <= NOT_MEASURED;
-        end else if (corrected_sum > (MER_DB_W + 1)'(DB_MAX)) begin
-          bus_rdata_r <= {16'b0, MER_DB_W'(DB_MAX)};
-        end else if (corrected_sum < -(MER_DB_W + 1)'(DB_MAX)) begin
-          bus_rdata_r <= {16'b0, MER_DB_W'(-DB_MAX)};
-        end else begin
-          bus_rdata_r <= {16'b0, MER_DB_W'(corrected_sum)};
-        end
-      end
-      if (bus_answer_r) begin
-        bus_busy_r <= 1'b0;
       end
     end
   end
@@ -324,28 +296,26 @@ module cdm_eqm_carrier
   // Results exist only while a measurement is held and for the measured mode
   assign bus_in_range = o_done && (i_cfg_req.addr < TABLE_ADDR_W'(carrier_count));
 
-  assign o_cfg_rsp.ready = bus_answer_r;
-  assign o_cfg_rsp.rdata = bus_answer_r ? bus_rdata_r : '0;
+  cdm_eqm_bank #(
+      .TABLE(TABLE_CARRIER_MER),
+      .EMPTY(NOT_MEASURED)
+  ) u_bank (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_cfg_req   (i_cfg_req),
+      .i_hold      (i_term_valid),
+      .i_in_range  (bus_in_range),
+      .o_read      (bus_read),
+      .i_data_valid(bus_done),
+      .i_data      (bus_word),
+      .o_cfg_rsp   (o_cfg_rsp)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  property p_bus_answer;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      bus_mine && !bus_busy_r |-> ##[1:BANK_WAIT_MAX] bus_answer_r;
-  endproperty
-  a_bus_answer :
-  assert property (p_bus_answer)
-  else $error("cdm_eqm_carrier: bus request not answered within BANK_WAIT_MAX clocks");
-
-  property p_ready_to_held_request;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) bus_answer_r |-> bus_mine;
-  endproperty
-  a_ready_to_held_request :
-  assert property (p_ready_to_held_request)
-  else $error("cdm_eqm_carrier: ready without a held request");
-
   property p_term_spacing;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
       i_term_valid |=> !i_term_valid [* (CARRIER_SLOT - 1)];

@@ -64,4 +64,31 @@ package cdm_eqm_pkg;
     logic                 seq_break;
   } meas_beat_t;
 
+  // Per-carrier memory word: data seen, scattered pilot seen, error sum
+  typedef struct packed {
+    logic                 data;
+    logic                 pilot;
+    logic [CAR_SUM_W-1:0] total;
+  } carrier_word_t;
+
+  typedef enum logic [1:0] {
+    CARRIER_IDLE  = 2'd0,
+    CARRIER_ARMED = 2'd1,
+    CARRIER_RUN   = 2'd2
+  } carrier_state_e;
+
+  // Capture kinds, as in CAPTURE_CFG.kind
+  typedef enum logic [1:0] {
+    CAPTURE_CELLS    = 2'd0,
+    CAPTURE_ESTIMATE = 2'd1,
+    CAPTURE_IMPULSE  = 2'd2
+  } capture_kind_e;
+
+  typedef enum logic [1:0] {
+    CAPTURE_IDLE  = 2'd0,
+    CAPTURE_ARMED = 2'd1,
+    CAPTURE_RUN   = 2'd2,
+    CAPTURE_FILL  = 2'd3
+  } capture_state_e;
+
 endpackage
