@@ -297,8 +297,8 @@ values.
                                    would offset the readout from 25 dB up, where b is 0
    ==============  ========  ====  ========================================================
 
-``make test TESTS=top_2k_mer`` measured the whole receiver with
-``decision_corr`` at 1 and the recommended registers. The readouts are listed
+``make test TESTS=top_2k_mer`` and ``make test TESTS=top_8k_mer`` measured the
+whole receiver with ``decision_corr`` at 1 and the recommended registers. The readouts are listed
 below against the MER of the model at the equalizer boundary.
 
 .. table:: Receiver readout against the model, recommended settings
@@ -313,6 +313,11 @@ below against the MER of the model at the equalizer boundary.
    top_2k_mer        64-QAM         20        19.09       19.03         −0.06 dB
    top_2k_mer_16qam  16-QAM         30        29.00       29.00         0.00 dB
    top_2k_mer_qpsk   QPSK           25        24.12       24.12         0.00 dB
+   top_8k_mer        64-QAM         40        36.71       36.71         0.00 dB
+   top_8k_mer        64-QAM         35        33.39       33.39         0.00 dB
+   top_8k_mer        64-QAM         30        28.88       28.88         0.00 dB
+   top_8k_mer        64-QAM         25        24.09       24.09         0.00 dB
+   top_8k_mer        64-QAM         20        19.12       19.07         −0.05 dB
    ================  =============  ========  ==========  ============  ==========
 
 The table assumes Gaussian noise on z. The bias grows in a frequency-selective
@@ -413,10 +418,19 @@ every second symbol, and only a flush ends it earlier.
 
 Values are written from word 0 upwards and stop when the buffer is full.
 Once the symbol or profile has ended, the words after the last value are
-written with 0, then ``capture_busy`` falls and ``capture_pulse`` is high for
-one clock. The fill takes at most 4,096 clocks plus one for every bus read of
-the buffer during the fill, because bus reads go first. Impulse-response taps keep the
-fixed scale of the FFT datasheet, z and H keep ``CELL_UNIT``.
+written with 0, one word per clock, then ``capture_busy`` falls and
+``capture_pulse`` is high for one clock. Stream writes and bus reads of the
+buffer go before the fill, so each bus read granted during the fill delays
+it by one clock. With n values written and r bus reads granted during the
+fill, ``capture_pulse`` rises at most
+
+   4,099 − n + r
+
+clocks after the last beat of the source reaches the buffer, and one clock
+earlier when that beat wrote no value. The bound is therefore 4,098 + r
+clocks. Cells and estimates reach the buffer when z is ready (section 5),
+taps on the clock of the tap. Impulse-response taps keep the fixed scale of
+the FFT datasheet, z and H keep ``CELL_UNIT``.
 
 7. Resources
 ============
@@ -474,8 +488,10 @@ per-carrier measurements (L = 0, 1 and 2, one restarted by a symbol with
 ``est_valid`` low, one by ``seq_break``) and one cut by a flush, reads every
 word of both windows after each, reads the per-carrier window while a
 measurement runs, captures each kind once, issues one capture while the
-buffer is still filling, writes both windows, and checks the frame index on
-every equalized cell across a wrap of ``seq``. ``make test TESTS=eqm_mer``
+buffer is still filling, reads the buffer eight times during one fill,
+writes both windows, and checks the frame index on every equalized cell
+across a wrap of ``seq``. It times each capture from its last beat to
+``capture_pulse``. ``make test TESTS=eqm_mer``
 measured the figures below. The MER figures are the worst symbol of the three
 constellations with the recommended correction values.
 
@@ -497,6 +513,7 @@ constellations with the recommended correction values.
    Per-carrier bank, longest answer                 14 clocks   14 clocks
    Capture bank, longest answer                     3 clocks    3 clocks
    Capture words, three kinds                       Exact       Values, order and zero fill
+   Capture pulse, three kinds, 8 reads in one fill  At bound    4,099 − n + r clocks, 6.7
    ===============================================  ==========  =================================
 
 The 64-QAM readout at 20 dB C/N is 0.016 dB below the model on average. At 10

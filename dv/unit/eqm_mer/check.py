@@ -29,6 +29,8 @@ CARRIER_WAIT = 14
 CAPTURE_WAIT = 3
 CAPTURE_WORDS = 4096
 SYMBOLS_PER_FRAME = 68
+FILL_BASE = 4099             # pulse within 4,099 - n + r clocks of the last beat, section 6.7
+PIPELINE = 27                # estimate to z, section 5
 
 
 def read_tagged(path, tags):
@@ -149,7 +151,8 @@ def main():
     bias = bias_table()
     eq = read_tagged(os.path.join(outdir, "eq.txt"), ("Q",))["Q"]
     status = read_tagged(os.path.join(outdir, "status.txt"), ("S",))["S"]
-    reads = read_tagged(os.path.join(outdir, "reads.txt"), ("B", "C", "P", "E"))
+    reads = read_tagged(os.path.join(outdir, "reads.txt"), ("B", "C", "P", "F", "E"))
+    timing = read_tagged(os.path.join(outdir, "capture.txt"), ("L", "T", "K"))
     failures = []
     metrics = []
 
@@ -159,13 +162,13 @@ def main():
 
     # reads grouped by the symbol they follow
     blocks = {}
-    block = {"B": [], "C": [], "P": []}
+    block = {"B": [], "C": [], "P": [], "F": []}
     with open(os.path.join(outdir, "reads.txt")) as handle:
         for line in handle:
             fields = line.split()
             if fields[0] == "E":
                 blocks[int(fields[1])] = block
-                block = {"B": [], "C": [], "P": []}
+                block = {"B": [], "C": [], "P": [], "F": []}
             else:
                 block[fields[0]].append([int(field) for field in fields[1:]])
     if len(status) != len(records):
@@ -400,6 +403,8 @@ def main():
     # -------------------------------------------------------------------------
     capture_wait = 0
     captures = 0
+    fill_margin = float("inf")
+    fill_reads = 0
     for record in records:
         kind, stride, first = record.get("capture", (-1, 1, 0))
         if kind < 0 or record.get("ignored"):
@@ -435,13 +440,31 @@ def main():
                 mismatches += 1
                 if mismatches <= 3:
                     fail(f"capture kind {kind} word {address}: {value:#010x}, expected {want:#010x}")
-        print(f"  capture kind {kind}: {len(values)} values, {mismatches} mismatches")
+        # fill time from the last beat of the source to capture_pulse
+        beats = timing["T" if kind == 2 else "L"]
+        beat = next((row for row in beats if row[0] == record["seq"]), None)
+        pulse = next((row for row in timing["K"] if beat is not None and row[0] > beat[1]), None)
+        if beat is None or pulse is None:
+            fail(f"capture kind {kind} at symbol {record['index']}: no last beat or no pulse logged")
+        else:
+            elapsed = pulse[0] - beat[1]
+            bus_reads = pulse[1] - beat[2]
+            allowed = FILL_BASE - len(values) + bus_reads + (PIPELINE if kind != 2 else 0)
+            fill_margin = min(fill_margin, allowed - elapsed)
+            fill_reads = max(fill_reads, bus_reads)
+            if elapsed > allowed:
+                fail(f"capture kind {kind}: pulse {elapsed} clocks after the last beat, bound {allowed}")
+            print(f"  capture kind {kind}: {len(values)} values, {mismatches} mismatches, pulse {elapsed}"
+                  f" clocks after the last beat with {bus_reads} bus reads, bound {allowed}")
         captures += 1
     if captures != 3:
         fail(f"{captures} captures checked, 3 planned")
     if capture_wait > CAPTURE_WAIT:
         fail(f"capture bank answered after {capture_wait} clocks")
     metrics.append(("eqm_capture_wait_clocks", capture_wait))
+    metrics.append(("eqm_capture_fill_margin_clocks", fill_margin))
+    if fill_reads == 0:
+        fail("no bus read of the capture buffer during a fill")
 
     pulses = status[-1][11]
     if pulses != carrier_pulses * 1000 + captures:

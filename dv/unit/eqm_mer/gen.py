@@ -43,7 +43,7 @@ def symbol_plan():
     # per-carrier L = 2 over four symbols with capture of equalized cells
     for index in range(4):
         plan.append(dict(mode="2k", const="16qam", cn=30.0, valid=1, channel="echo"))
-    plan[-4].update(arm=2, capture=(0, 3, 5))
+    plan[-4].update(arm=2, capture=(0, 3, 5), fill_reads=8)
     # ignored: the buffer is still being filled
     plan[-3].update(read_busy=1, capture=(1, 1, 0), ignored=1)
     plan[-1].update(read_carrier=1, read_capture=1)
@@ -118,7 +118,7 @@ def main():
                       entry.get("read_busy", 0), entry.get("read_carrier", 0),
                       entry.get("read_capture", 0), IR_TAPS if entry.get("ir") else 0,
                       entry.get("seq_break", 0), entry.get("flush", 0), entry.get("decision", 1),
-                      *entry.setdefault("corrections", CORRECTIONS)]
+                      *entry.setdefault("corrections", CORRECTIONS), entry.get("fill_reads", 0)]
             entry.setdefault("decision", 1)
             handle.write(" ".join(str(value) for value in fields) + "\n")
             for carrier in range(count):

@@ -11,7 +11,8 @@ module tb;
   localparam int unsigned SETTLE = 300;
   localparam int unsigned BUSY_READS = 4;
   localparam int unsigned EXTRA_WORDS = 5;
-  localparam int unsigned FIELDS = 23;
+  localparam int unsigned FIELDS = 24;
+  localparam int unsigned FILL_READ_DELAY = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -26,6 +27,8 @@ module tb;
   int                           eq_file;
   int                           status_file;
   int                           read_file;
+  int                           capture_file;
+  int                           capture_requests = 0;
 
   // ---------------------------------------------------------------------------
   // Device
@@ -108,6 +111,7 @@ module tb;
     end
     if (rst_n && status.capture_pulse) begin
       capture_pulses <= capture_pulses + 1;
+      $fwrite(capture_file, "K %0d %0d\n", cycle, capture_requests);
     end
     if (rst_n && cfg_rsp.ready && !cfg_req.valid) begin
       $error("bank answered without a request");
@@ -120,6 +124,9 @@ module tb;
   // ---------------------------------------------------------------------------
   task automatic bank_read(input table_e table_id, input int addr, input string tag);
     int waited;
+    if (table_id == TABLE_CAPTURE) begin
+      capture_requests++;
+    end
     cfg_req.valid    <= 1'b1;
     cfg_req.write    <= 1'b0;
     cfg_req.table_id <= table_id;
@@ -201,6 +208,7 @@ module tb;
     eq_file        = $fopen({outdir, "/eq.txt"}, "w");
     status_file    = $fopen({outdir, "/status.txt"}, "w");
     read_file      = $fopen({outdir, "/reads.txt"}, "w");
+    capture_file   = $fopen({outdir, "/capture.txt"}, "w");
 
     est            = '0;
     est_desc       = '0;
@@ -256,6 +264,9 @@ module tb;
         ir.data.re <= taps[tap][31:16];
         ir.data.im <= taps[tap][15:0];
         @(posedge clk);
+        if (tap == fields[16] - 1) begin
+          $fwrite(capture_file, "T %0d %0d %0d\n", fields[2], cycle, capture_requests);
+        end
         ir_valid <= 1'b0;
         @(posedge clk);
       end
@@ -293,6 +304,20 @@ module tb;
         est_desc.seq_break      <= fields[17][0];
         @(posedge clk);
         est_valid <= 1'b0;
+        if (carrier == count - 1) begin
+          $fwrite(capture_file, "L %0d %0d %0d\n", fields[2], cycle, capture_requests);
+        end
+        // the capture buffer is read while it is filled, after the last z
+        if (fields[23] != 0 && carrier == count - 1) begin
+          fork
+            begin
+              repeat (FILL_READ_DELAY) @(posedge clk);
+              for (int word_index = 0; word_index < fields[23]; word_index++) begin
+                bank_read(TABLE_CAPTURE, word_index, "F");
+              end
+            end
+          join_none
+        end
         // the bank is read while the measurement runs
         if (fields[13] != 0 && carrier == count / 2) begin
           fork
@@ -332,6 +357,7 @@ module tb;
     $fclose(eq_file);
     $fclose(status_file);
     $fclose(read_file);
+    $fclose(capture_file);
     $display("symbols %0d", symbols);
     if (symbols == 0) begin
       $error("no symbol read");
