@@ -196,17 +196,16 @@ symbol the unit reports
    MER_SYMBOL = sat16(raw − b + correction),
 
 with the decision bias b of section 6.4 and the correction register of the
-symbol's constellation. The registers
-``MER_SIGNAL`` and ``MER_ERROR`` give S and E divided by 2^12, truncated and
-saturated to 32 bits, so a unit-power cell through a unit channel adds 4096
-to ``MER_SIGNAL``.
+symbol's constellation. The registers ``MER_SIGNAL`` and ``MER_ERROR`` give S
+and E divided by 2^12, truncated and saturated to 32 bits, so a unit-power
+cell through a unit channel adds 4096 to ``MER_SIGNAL``.
 
 The averaged MER adds S, E and the data-cell count of 2^n measured symbols
 (n = ``i_mer_avg_log2``, compared live) in 56-bit sums. When the window is
 full ``MER_AVERAGE`` becomes 10·log10(ΣS/ΣE) less its decision bias plus the
 correction, both of the last symbol's constellation, and the next window
-starts. ``NOISE_VAR`` is updated
-at the same time with the mean error power per data cell of the window,
+starts. ``NOISE_VAR`` is updated at the same time with the mean error power
+per data cell of the window,
 
    NOISE_VAR = ΣE / cells,
 
@@ -298,8 +297,10 @@ values.
    ==============  ========  ====  ========================================================
 
 ``make test TESTS=top_2k_mer`` and ``make test TESTS=top_8k_mer`` measured the
-whole receiver with ``decision_corr`` at 1 and the recommended registers. The readouts are listed
-below against the MER of the model at the equalizer boundary.
+whole receiver with ``decision_corr`` at 1 and the recommended registers, which
+needs the firmware model of the testbench to write ``MER_CFG`` with
+``decision_corr`` set and 0 to ``MER_CORR0`` and ``MER_CORR1``. The readouts
+are listed below against the MER of the model at the equalizer boundary.
 
 .. table:: Receiver readout against the model, recommended settings
 
