@@ -67,3 +67,16 @@ value of ``RECIP_LATENCY``, and the sideband.
    RMS relative error    1.1·10^-5     --
    Latency               15 clocks     15 clocks
    ====================  ============  ============
+
+``make synth SYN_TOP=cdm_recip`` (synthesis alone, slow corner, no layout)
+gave the figures below for the unit by itself.
+
+.. table:: Synthesis
+
+   ====================  ============
+   Figure                Measured
+   ====================  ============
+   Worst setup slack     +716 ps
+   Registers             530
+   Area                  456 um2
+   ====================  ============
