@@ -13,7 +13,7 @@ package cdm_eqm_pkg;
   localparam int unsigned RECIP_W        = 32;
   localparam int unsigned MANT_W         = 16;
   localparam int unsigned SHIFT_W        = 6;
-  localparam int unsigned RECIP_DELAY    = 10;        // cdm_recip latency
+  localparam int unsigned RECIP_DELAY    = cdm_recip_pkg::RECIP_LATENCY;
   localparam int unsigned CSI_DELAY      = 7;         // cdm_eqm_csi latency
   localparam int unsigned FACTOR_DROP    = 13;        // count * mantissa down to 16 bits
   localparam int unsigned LINES          = 4;         // tangents at 0, 15, 30 and 45 degrees
@@ -63,5 +63,32 @@ package cdm_eqm_pkg;
     logic                 est_valid;
     logic                 seq_break;
   } meas_beat_t;
+
+  // Per-carrier memory word: data seen, scattered pilot seen, error sum
+  typedef struct packed {
+    logic                 data;
+    logic                 pilot;
+    logic [CAR_SUM_W-1:0] total;
+  } carrier_word_t;
+
+  typedef enum logic [1:0] {
+    CARRIER_IDLE  = 2'd0,
+    CARRIER_ARMED = 2'd1,
+    CARRIER_RUN   = 2'd2
+  } carrier_state_e;
+
+  // Capture kinds, as in CAPTURE_CFG.kind
+  typedef enum logic [1:0] {
+    CAPTURE_CELLS    = 2'd0,
+    CAPTURE_ESTIMATE = 2'd1,
+    CAPTURE_IMPULSE  = 2'd2
+  } capture_kind_e;
+
+  typedef enum logic [1:0] {
+    CAPTURE_IDLE  = 2'd0,
+    CAPTURE_ARMED = 2'd1,
+    CAPTURE_RUN   = 2'd2,
+    CAPTURE_FILL  = 2'd3
+  } capture_state_e;
 
 endpackage
