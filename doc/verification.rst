@@ -364,6 +364,10 @@ locked leaves the invariant unexercised.
    top_2k_agc_step      47.0        0.00092       2.03 ppm    Passes
    top_2k_lock_wait     224.6       0.0400        0.60 ppm    Fails the invariant after the carrier
                                                               step (Known Issues, section 1.2)
+   top_2k_hard_reset    47.0        0.000031      0.06 ppm    Passes
+   top_2k_retune        47.0        0.000031      0.06 ppm    No violation. Fails on packets of the
+                                                              new multiplex delivered in LOOP,
+                                                              before the scoreboard moves to it
    top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
    top_2k_rayleigh_100  No lock     Not locked    Not locked  Fails, no lock within 150 symbols
    ===================  ==========  ============  ==========  =====================================
