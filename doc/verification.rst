@@ -332,7 +332,7 @@ at guard 1/32.
    top_2k_acq_p84       1/4    +8.4        +50      49.3          47.0        0.000024      0.47 ppm
    top_2k_acq_p84_1_32  1/32   +8.4        −50      65.5          66.0        0.000067      0.95 ppm
    top_2k_acq_m84       1/32   −8.4        −50      49.1          47.8        under 0.0001  0.95 ppm
-   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          46.8        under 0.0001  0.47 ppm
+   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          46.8        0.000024      0.47 ppm
    top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          47.8        0.000046      0.94 ppm
    top_2k_acq_m75       1/32   −7.5        +50      83.3          84.6        0.000107      0.94 ppm
    top_2k_acq_m75_1_4   1/4    −7.5        −50      91.8          96.4        0.000015      0.41 ppm
