@@ -60,6 +60,7 @@ class tb_lock_invariant extends cdm_mode_test;
                             int unsigned violations, int unsigned undecided);
     int unsigned seen_violations;
     int unsigned seen_undecided;
+    string       found;
     lock_invariant().attach(name, source);
     repeat (symbols * env.symbol_clocks()) @(posedge pins.clk);
     lock_invariant().take(seen_violations, seen_undecided);
@@ -67,8 +68,8 @@ class tb_lock_invariant extends cdm_mode_test;
              seen_violations, seen_undecided);
     if (pins.lock !== 1'b1) env.fail($sformatf("%s: o_lock fell, the step proves nothing", label));
     if (seen_violations != violations || seen_undecided != undecided) begin
-      env.fail($sformatf("%s: %0d violations and %0d undecided, expected %0d and %0d", label,
-                         seen_violations, seen_undecided, violations, undecided));
+      found = $sformatf("%0d violations and %0d undecided", seen_violations, seen_undecided);
+      env.fail($sformatf("%s: %s, expected %0d and %0d", label, found, violations, undecided));
     end
   endtask
 
@@ -76,8 +77,9 @@ class tb_lock_invariant extends cdm_mode_test;
     cdm_adc_source carrier_off = wrong_source(OFFSET + CARRIER_ERROR, PPM);
     cdm_adc_source sampling_off = wrong_source(OFFSET, PPM + SAMPLING_ERROR);
     cdm_adc_source unknown = wrong_source(OFFSET, PPM, 1'b1);
+    cdm_lock_invariant invariant = lock_invariant();
 
-    lock_invariant().expect_failures = 1'b1;
+    invariant.expect_failures = 1'b1;
     step("true channel", truth, 4, 0, 0);
 
     // LIMIT_PERIODS symbol periods are allowed, the next one is not
@@ -106,6 +108,6 @@ class tb_lock_invariant extends cdm_mode_test;
     step("no channel", null, 1, 0, 1);
     step("undeclared stage", unknown, 1, 0, 1);
     step("true channel", truth, 4, 0, 0);
-    lock_invariant().expect_failures = 1'b0;
+    invariant.expect_failures = 1'b0;
   endtask
 endclass
