@@ -981,12 +981,15 @@ unit datasheet, section 7.2).
 In the table thr is ``CAR_LOCK.threshold`` or ``SAM_LOCK.threshold``.
 
 While ``o_lock`` is high, neither residual stays above its threshold for
-more than five consecutive symbol periods of Nu + Ng samples at the nominal
-sample rate. The five periods allow for the two symbols between a window and
+more than six consecutive symbol periods of Nu + Ng samples at the nominal
+sample rate. The six periods allow for the two symbols between a window and
 its loop error and for the detector filter, whose output passes the lock
-threshold at the third update after the error reaches twice that threshold.
+threshold at the fourth update at the latest after the error reaches twice
+that threshold. It passes at the third when the filter starts from zero and
+needs the fourth only when it starts near the opposite threshold, which puts
+the fall of ``o_lock`` up to 5.1 periods after the residual begins.
 A residual that is above its threshold when ``o_lock`` rises therefore
-violates the invariant once it has lasted five periods. The invariant covers
+violates the invariant once it has lasted six periods. The invariant covers
 a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. The timing
 residual is not part of it, because the position of the window against the
 channel's paths is judged by the packet and MER checks of the echo tests.

@@ -334,10 +334,9 @@ The carrier and sampling loops were simulated at the reset gains only.
 
 Each detector filters its error as f ← f + (e − f)/4 at every update. While
 unlocked it counts consecutive updates with \|f\| ≤ ``lock_thr`` and sets
-lock when the count reaches ``lock_count``. While locked it counts
-consecutive updates with \|f\| > ``lock_thr`` and clears lock when that
-count reaches ``lock_count``. The units of the errors and thresholds are
-below.
+lock when the count reaches ``lock_count``. While locked it clears lock at
+the first update with \|f\| > ``lock_thr``. The units of the errors and
+thresholds are below.
 
 .. table:: Error and threshold units
 
@@ -358,9 +357,17 @@ threshold is therefore 0.0063 spacings at guard 1/4 and 0.0076 at guard
 w_sfo = −p·10^-6·2^24, the residual is −(p·10^-6 + w_sfo·2^-24), and an error
 e means a residual of e·2^-24·Nu/(Nu + Ng). The reset threshold is therefore
 24.4 ppm at guard 1/4 and 29.6 ppm at guard 1/32. The timing threshold is
-the distance of the extent middle from Ng/2. Lock clears only after
-``lock_count`` updates above the threshold, so a step in the offset keeps the
-lock bit set for up to ``lock_count`` − 1 updates.
+the distance of the extent middle from Ng/2.
+
+An error that steps from near zero to twice the threshold and stays there
+takes the filter over the threshold at its third update. From a filter that
+sits at the opposite threshold it takes the fourth. An error of a carrier or
+sampling residual reaches the detector about 6,450 clocks after the end of
+its window in 2K and 29,200 in 8K (the FFT pre-pass latency and the pilot
+sums), so the lock bit falls at most 5.1 symbol periods after a residual of
+twice the threshold begins, and at most 4.1 from a filter at zero. The test
+``trk_lock`` drives the detector with such steps and checks that lock falls
+exactly at the first filtered update above the threshold (section 12).
 
 7.3 Start and restart
 ---------------------
@@ -545,6 +552,24 @@ it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
 An NCO error of 20 LSB is 3·10^-4 spacings, and a sampling error of 14 LSB
 is 0.8 ppm. The ramp lag of 163 LSB (0.0025 spacings) is the steady error of
 the type-1 carrier loop with the tracking gains.
+
+The test ``trk_lock`` drives one loop filter with error sequences at the
+reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
+integrator and output of every update with a model of section 7 and checks
+that lock falls at, and only at, the first update whose filtered error is
+above the threshold. The updates from each step to the fall of lock are
+below.
+
+.. table:: Results of trk_lock
+
+   ====================================================  ==================
+   Step while locked                                     Fall at update
+   ====================================================  ==================
+   Errors of ±128, then 1,024                            3
+   Errors of ±128, then −1,025                           3
+   Errors of 256, then one error of 2,064                1
+   Filter at −448, then 1,024                            4
+   ====================================================  ==================
 
 The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
 profile is the inverse transform of N points of the pilot grid of a static

@@ -167,16 +167,19 @@ module cdm_trk_loop
   assign under      = magnitude <= FILTER_W'(i_cfg.lock_thr);
   assign count_next = (LOOP_COUNT_W + 1)'(count_r) + 1'b1;
 
+  // Lock needs lock_count updates in a row under the threshold and falls at
+  // the first one above it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       lock_r  <= 1'b0;
       count_r <= '0;
     end else if (filter_valid_r) begin
-      if (under == lock_r) begin
+      if (lock_r || !under) begin
         count_r <= '0;
+        lock_r  <= lock_r && under;
       end else if (count_next >= (LOOP_COUNT_W + 1)'(i_cfg.lock_count)) begin
         count_r <= '0;
-        lock_r  <= !lock_r;
+        lock_r  <= 1'b1;
       end else begin
         count_r <= LOOP_COUNT_W'(count_next);
       end

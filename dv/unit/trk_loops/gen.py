@@ -65,11 +65,12 @@ class Loop:
         self.out = self.clamp(self.integ + self.scaled(error, kp)) >> 8
         self.filt += (error - self.filt) >> 2
         under = abs(self.filt) <= self.thr
-        if under == self.lock:
+        if self.lock or not under:
             self.count = 0
+            self.lock = self.lock and under
         elif self.count + 1 >= self.count_max:
             self.count = 0
-            self.lock = not self.lock
+            self.lock = True
         else:
             self.count += 1
 

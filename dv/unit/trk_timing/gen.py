@@ -116,12 +116,15 @@ def run_model(scenario, taps_by_window):
         integ += scaled(drive, ki)
         out = (integ + scaled(drive, kp)) >> 8
         filt += (error - filt) >> 2
+        # Lock is gained after count_max updates in a row under the
+        # threshold and lost at the first update above it
         under = abs(filt) <= thr
-        if under == lock:
+        if lock or not under:
             count = 0
+            lock = lock and under
         elif count + 1 >= count_max:
             count = 0
-            lock = not lock
+            lock = True
         else:
             count += 1
         total = residue + out

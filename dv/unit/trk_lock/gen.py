@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : error sequences for the loop filter and lock detector
+# =============================================================================
+import os
+import sys
+
+import numpy as np
+
+# Gain shifts (acq kp, acq ki, trk kp, trk ki), threshold, count
+CFG = (2, 2, 3, 4, 512, 8)
+THRESHOLD = CFG[4]
+LIMIT = 2 ** 31 - 1
+
+
+def scaled(error, shift):
+    return 0 if shift == 15 else (error << 8) >> shift
+
+
+def model(errors, holds):
+    """PI filter and lock detector of the tracking datasheet, section 7."""
+    acq_kp, acq_ki, trk_kp, trk_ki, thr, count_max = CFG
+    integ = filt = count = 0
+    lock = False
+    rows = []
+    for error, hold in zip(errors, holds):
+        if hold:
+            lock = False
+            count = 0
+            rows.append((int(lock), filt, integ, (integ >> 8)))
+            continue
+        kp, ki = (trk_kp, trk_ki) if lock else (acq_kp, acq_ki)
+        integ = max(-LIMIT, min(LIMIT, integ + scaled(error, ki)))
+        out = max(-LIMIT, min(LIMIT, integ + scaled(error, kp))) >> 8
+        filt += (error - filt) >> 2
+        if abs(filt) > thr:
+            lock = False
+            count = 0
+        elif not lock:
+            count += 1
+            if count >= count_max:
+                lock = True
+                count = 0
+        rows.append((int(lock), filt, integ, out))
+    return rows
+
+
+def main():
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(5)
+    errors = []
+    marks = []
+
+    def noise(count, spread):
+        errors.extend(int(v) for v in rng.integers(-spread, spread + 1, count))
+
+    # Lock on small errors, then a step to exactly twice the threshold
+    noise(20, THRESHOLD // 4)
+    marks.append(("step_2thr", len(errors)))
+    errors.extend([2 * THRESHOLD] * 6)
+    # Relock, then one update just over the threshold between small ones
+    noise(20, THRESHOLD // 8)
+    errors.extend([THRESHOLD // 2] * 20)
+    marks.append(("single", len(errors)))
+    errors.extend([4 * THRESHOLD + 16] + [0] * 20)
+    # Filter held near -thr, then a step of +2 thr: the worst start
+    errors.extend([-THRESHOLD - 170] * 3 + [-THRESHOLD + 64] * 12)
+    marks.append(("step_from_minus", len(errors)))
+    errors.extend([2 * THRESHOLD] * 6)
+    # Negative step from lock
+    noise(24, THRESHOLD // 4)
+    marks.append(("step_negative", len(errors)))
+    errors.extend([-2 * THRESHOLD - 1] * 6)
+    noise(24, THRESHOLD // 4)
+    holds = [0] * len(errors)
+
+    with open(os.path.join(outdir, "errors.txt"), "w") as handle:
+        handle.write(" ".join(str(v) for v in CFG) + f" {len(errors)}\n")
+        for error, hold in zip(errors, holds):
+            handle.write(f"{error} {hold}\n")
+    with open(os.path.join(outdir, "model.txt"), "w") as handle:
+        for row in model(errors, holds):
+            handle.write(" ".join(str(v) for v in row) + "\n")
+    with open(os.path.join(outdir, "marks.txt"), "w") as handle:
+        for name, index in marks:
+            handle.write(f"{name} {index}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,3 @@
+rtl/cdm_pkg.sv
+rtl/trk/cdm_trk_loop.sv
+dv/unit/trk_lock/tb.sv
