@@ -123,9 +123,9 @@ counts, or a retune during a capture.
                    lock sets only near symbol 134, so o_lock is high with a  configuration does not make lock wait for the loops
                    200-sample timing error while LOCK_CFG.loop_wait is 0,    (known issues).
                    and acquisition takes about 163 symbols while it is 7.
-   T2    Medium    A carrier step of 0.05 spacings while locked. The lock    Not changed. The behaviour is stated in the tracking      top_2k_lock_wait (o_lock fell 8.5 symbols
-                   detector clears lock only after lock_count (8) updates    datasheet, section 7.2, and listed in the known issues.   after a 0.04-spacing step).
-                   above the threshold, so o_lock stays high for 7 symbols
+   T2    Medium    A carrier step of 0.05 spacings while locked. The lock    Lock clears at the first filtered update above the        trk_lock (unit). top_2k_lock_wait (o_lock
+                   detector clears lock only after lock_count (8) updates    threshold, and lock_count is only the count to gain       fell 1.48 symbols after a 0.04-spacing
+                   above the threshold, so o_lock stays high for 7 symbols   lock (tracking datasheet, section 7.2).                   step).
                    above the threshold, and about 16 for the timing loop.
    T3    Medium    64-QAM at 40 dB C/N. The fixed-point noise reads the MER  Not fixed. A constant correction per constellation        top_2k_mer (known issues).
                    about 0.16 dB low, and the constant correction of -0.19   cannot meet 0.3 dB from 20 to 40 dB. The limit is stated

@@ -35,8 +35,6 @@ The features below are built only in part.
                                                the AGC step, because the flush returns the tuner gain to its
                                                initial value. Acquisition then starts at the correlator after
                                                the AGC settles.
-   Loop hold during a fade                     The loops keep running on noise while the signal is gone, and
-                                               top_2k_fade no longer relocks (section 1.2).
    Acquisition restart without a signal        With noise only the state machine moves between LOOP and FILL,
                                                and each return restarts the step timeout, so no timeout
                                                restarts acquisition (top_2k_signal_loss).
@@ -73,9 +71,6 @@ The tests below fail in the latest full run of ``make test``.
                                                lost at 40.3, 4 correct packets of 12 awaited.
    top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
                                                symbols of its return.
-   top_2k_fade                                 After 34 symbols of noise the block returns to SYNC but
-                                               decodes about a third of the bits wrong. It passed on a tree
-                                               before the last tracking changes.
    top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
                                                equalized symbol, while the block counts against its own re-
                                                encoder with a bit offset, so no window lines up and the RS
@@ -171,10 +166,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Paths within 200 ps                         cdm_trk_err product (+96 ps), the rotator history read into
                                                its products (+193 ps), cdm_recip (+181 ps), the Farrow trim
                                                (+129 ps) and the FFT multiplies (+166 to +176 ps).
-   Lock detector hold                          Lock clears only after lock_count updates above the threshold,
-                                               so o_lock stays high for up to 7 updates after a step (review
-                                               T2). top_2k_lock_wait saw o_lock fall 8.5 symbols after a
-                                               0.04-spacing step.
+   Fade hold                                   A pass is judged on the coherence of its pilot products
+                                               against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
+                                               sampling loop settles the ratio averages 0.61 at 5 dB pilot
+                                               SNR (trk_signal), and two Rayleigh paths at the Doppler bound
+                                               give about one pair of incoherent passes in 1,500 at 30 dB.
+                                               Each pair holds the loops and drops o_lock. The timing lock
+                                               needs 8 profiles after a fade, so top_2k_fade locks 23 symbols
+                                               after the signal returns.
    Loop details                                The sampling lock threshold resets to about 24 ppm at guard
                                                1/4. The carrier loop is type 1 and lags a frequency ramp. The
                                                timing loop settles anywhere within ±1 sample of the middle.

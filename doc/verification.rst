@@ -264,10 +264,8 @@ merged, unless the table says otherwise.
    16-QAM at 30 dB C/N                                 28.24 dB
    MER readout against the equalizer monitor, 2K       23.28 against        ±0.3 dB       top_2k_mer_qpsk
    QPSK at 25 dB C/N                                   23.28 dB
-   Relock after 34 symbols lost without a flush, 2K    Lost at 74.6, no     Relock, no    top_2k_fade
-                                                       relock within 80
-                                                       symbols, no restart
-   64-QAM 2/3 (S1)                                     locked at 115.5, no  restart
+   Relock after 34 symbols lost without a flush, 2K    Lost at 72.0,        Relock, no    top_2k_fade
+   64-QAM 2/3 (S1)                                     locked at 127.1, no  restart
                                                        restart
    Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      39.7 dB              45 dB         top_2k_64qam_echo
    samples (the reference model gives 46.2 dB on an

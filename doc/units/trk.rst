@@ -25,6 +25,7 @@ The sub-modules are listed below.
    ``cdm_trk_win``      Window generator, window moves and descriptor stamp
    ``cdm_trk_rot``      Pilot selection, common phase, carrier rotator
    ``cdm_trk_err``      Sampling error from the half-band pilot sums
+   ``cdm_trk_signal``   Pilot coherence test for the fade hold
    ``cdm_trk_profile``  Impulse-response scan, channel extent, timing error
    ``cdm_trk_loop``     PI filter and lock detector, one per loop
    ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
@@ -394,6 +395,45 @@ while acquiring and 1/4 when locked. The timing lock threshold resets to 16
 (one sample), the width of the dead band, because a settled window can sit
 up to one sample from the ideal middle.
 
+7.5 Fade hold
+-------------
+
+Each clean pass (one whose increment counts, section 4.3) is also tested
+for signal. The products z_p of the upper and the lower half of the band are
+summed apart, as for the sampling error, and the pass carries signal when
+
+   \|Z_upper\| + \|Z_lower\| ≥ Σ_p \|z_p\| / 2.
+
+Every magnitude in the test is taken as max(\|re\|, \|im\|) + min(\|re\|,
+\|im\|)/2, which reads up to 12 % high, so both sides carry the same bias.
+With signal the products of one half share a phase and the ratio of the two
+sides is close to 1. With noise alone the sums grow only as the square root
+of the pilot count, and the ratio averages 0.23 in 2K and 0.12 in 8K. The
+halves keep a sampling offset from cancelling the sums, because 100 ppm
+turns the edge pilots of 8K guard 1/4 by 2.7 rad per symbol. The test
+compares one pass with itself, so it needs no running level and does not
+depend on the AGC gain, which climbs while the signal is gone.
+
+A pass without signal gives no loop error. Two such passes in a row start a
+hold, because a single one also occurs when one path of a fast-fading
+channel passes through a deep fade. While the hold lasts:
+
+* the carrier and sampling loops take no error, so their integrators,
+  outputs and front-end words keep their values,
+* profiles give neither a timing error nor an extent, and the scan keeps the
+  peak of the last profile before the hold, so the window stays where it is
+  and the first profile after the hold is read against the channel,
+* the three lock bits are held clear, so ``o_lock`` falls.
+
+The hold ends after two clean passes in a row with signal, and the pass
+after them is the first update. Profiles count again from the symbol four
+after the pass that ended the hold, because the estimator builds each
+profile from the pilots of the six symbols before it. Each loop then
+resumes from its held integrator with the acquisition gains and sets lock
+again after ``lock_count`` updates under its threshold. Reset, flush, a
+timing report and the integer word end a hold. The common phase c_s is not
+held.
+
 8. Front-end words
 ==================
 
@@ -570,6 +610,38 @@ below.
    Errors of 256, then one error of 2,064                1
    Filter at −448, then 1,024                            4
    ====================================================  ==================
+
+The test ``trk_signal`` feeds the coherence test with the scaled pilot
+products of 2K and 8K passes built in numpy from 16-bit pilots, and compares
+every decision with a model of the rule. Noise passes carry unit-power noise
+alone. Signal passes carry the boosted continual pilots through a static
+channel, a sampling offset or two Rayleigh paths 250 samples apart, at the
+pilot signal-to-noise ratio given. The Doppler case turns over 0.125 of the
+symbol rate, the Doppler bound of the slanted pilot grid. The results are
+below.
+
+.. table:: Results of trk_signal
+
+   ==========================================  ======  =============  ===================  =======
+   Passes                                      Count   Ratio, mean    Judged wrongly       Limit
+   ==========================================  ======  =============  ===================  =======
+   2K, noise alone                             1,500   0.23           1 (max ratio 0.50)   0.2 %
+   8K, noise alone                             300     0.12           0 (max ratio 0.28)   0.2 %
+   2K, static channel, 5 dB                    200     0.82           0                    5 %
+   2K, two Rayleigh paths at 0.125, 30 dB      200     0.92           4, once two in a     5 %
+                                                                      row
+   8K guard 1/4, 100 ppm, 20 dB                100     0.71           0                    5 %
+   8K guard 1/4, 100 ppm, 5 dB                 100     0.61           0 (min ratio 0.54)   5 %
+   ==========================================  ======  =============  ===================  =======
+
+The test ``trk_fade`` runs the ``trk_loops`` scenario in 2K guard 1/4
+without the ramp and with noise alone in windows 50 to 69, and the model of
+the generator holds the loops as section 7.5 states. The words of every
+window stay within 1 LSB of the model. Both words keep one value from window
+51 to window 74, both lock bits fall at window 52 and set again at window 81,
+11 windows after the signal returns, as in the model. Over the last 30
+windows the NCO word lies 3.9 LSB and the sampling word 1.4 LSB from the true
+offsets on average.
 
 The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
 profile is the inverse transform of N points of the pilot grid of a static

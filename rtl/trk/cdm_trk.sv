@@ -54,6 +54,8 @@ module cdm_trk
 
   // Acquisition words and the integer word restart every loop
   logic restart;
+  logic hold_r;
+  logic profile_live;
 
   assign restart = i_flush || i_timing_valid || i_int_valid;
 
@@ -155,6 +157,26 @@ module cdm_trk
   );
 
   // ---------------------------------------------------------------------------
+  // Pilot coherence
+  // ---------------------------------------------------------------------------
+  logic signal_valid;
+  logic signal_seen;
+
+  cdm_trk_signal u_signal (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_pass_start     (pass_start),
+      .i_product_valid  (product_valid),
+      .i_product_re     (product_re),
+      .i_product_im     (product_im),
+      .i_product_centred(product_centred),
+      .i_pass_done      (pass_done),
+      .o_valid          (signal_valid),
+      .o_signal         (signal_seen)
+  );
+
+  // ---------------------------------------------------------------------------
   // Impulse-response scan
   // ---------------------------------------------------------------------------
   logic                      profile_valid;
@@ -168,6 +190,7 @@ module cdm_trk
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_clear   (restart),
+      .i_hold    (hold_r),
       .i_ir_valid(i_ir_valid),
       .i_ir      (i_ir),
       .i_ir_desc (i_ir_desc),
@@ -227,6 +250,8 @@ module cdm_trk
   // have arrived, whichever comes first.
   logic                      car_ready_r;
   logic                      car_ok_r;
+  logic                      signal_ready_r;
+  logic                      signal_r;
   logic signed [ANGLE_W-1:0] car_value_r;
   logic                      sam_ready_r;
   logic                      sam_ok_r;
@@ -240,21 +265,24 @@ module cdm_trk
   logic                      first_update;
   logic                      first_r;
 
-  assign pass_fire = car_ready_r && sam_ready_r;
-  assign car_update = pass_fire && car_ok_r;
-  assign sam_update = pass_fire && car_ok_r && sam_ok_r;
-  assign profile_take = profile_valid && profile_usable && profile_clean && !profile_stale;
+  assign pass_fire = car_ready_r && sam_ready_r && signal_ready_r;
+  assign car_update = pass_fire && car_ok_r && signal_r && !hold_r;
+  assign sam_update = car_update && sam_ok_r;
+  assign profile_take = profile_valid && profile_usable && profile_clean && !profile_stale &&
+                        profile_live;
   assign tim_update = profile_take && !first_r;
   assign first_update = profile_take && first_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart || pass_start) begin
-      car_ready_r <= 1'b0;
-      car_ok_r    <= 1'b0;
-      car_value_r <= '0;
-      sam_ready_r <= 1'b0;
-      sam_ok_r    <= 1'b0;
-      sam_value_r <= '0;
+      car_ready_r    <= 1'b0;
+      car_ok_r       <= 1'b0;
+      car_value_r    <= '0;
+      sam_ready_r    <= 1'b0;
+      sam_ok_r       <= 1'b0;
+      sam_value_r    <= '0;
+      signal_ready_r <= 1'b0;
+      signal_r       <= 1'b0;
     end else begin
       if (increment_valid) begin
         car_ready_r <= 1'b1;
@@ -266,9 +294,14 @@ module cdm_trk
         sam_ok_r    <= sam_error_ok;
         sam_value_r <= sam_error;
       end
+      if (signal_valid) begin
+        signal_ready_r <= 1'b1;
+        signal_r       <= signal_seen;
+      end
       if (pass_fire) begin
-        car_ready_r <= 1'b0;
-        sam_ready_r <= 1'b0;
+        car_ready_r    <= 1'b0;
+        sam_ready_r    <= 1'b0;
+        signal_ready_r <= 1'b0;
       end
     end
   end
@@ -283,6 +316,63 @@ module cdm_trk
       end
       if (profile_take) begin
         profile_open_r <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fade hold
+  // ---------------------------------------------------------------------------
+  // A clean pass whose pilots are not coherent gives no error. HOLD_PASSES
+  // of them in a row hold every loop, because a single one also comes with
+  // a deep Doppler fade of one path. The hold ends after RESUME_PASSES
+  // coherent passes in a row, and profiles count again from PROFILE_LAG
+  // symbols after the releasing pass, because the estimator builds each
+  // profile from the pilots of the six symbols before it.
+  localparam int unsigned HOLD_PASSES = 2;
+  localparam int unsigned RESUME_PASSES = 2;
+  localparam int unsigned PROFILE_LAG = 4;
+
+  logic             pass_judged;
+  logic [      1:0] miss_count_r;
+  logic [      1:0] resume_count_r;
+  logic             resume_wait_r;
+  logic [SEQ_W-1:0] resume_seq_r;
+  logic [SEQ_W-1:0] resume_distance;
+
+  assign pass_judged = pass_fire && car_ok_r;
+  assign resume_distance = profile_seq - resume_seq_r;
+  assign profile_live = !hold_r && !(resume_wait_r && resume_distance[SEQ_W-1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      hold_r         <= 1'b0;
+      miss_count_r   <= '0;
+      resume_count_r <= '0;
+      resume_wait_r  <= 1'b0;
+      resume_seq_r   <= '0;
+    end else begin
+      if (pass_judged && !signal_r) begin
+        resume_count_r <= '0;
+        if (32'(miss_count_r) + 1 >= HOLD_PASSES) begin
+          hold_r <= 1'b1;
+        end else begin
+          miss_count_r <= miss_count_r + 1'b1;
+        end
+      end else if (pass_judged) begin
+        miss_count_r <= '0;
+        if (hold_r) begin
+          resume_count_r <= resume_count_r + 1'b1;
+          if (32'(resume_count_r) + 1 >= RESUME_PASSES) begin
+            hold_r         <= 1'b0;
+            resume_count_r <= '0;
+            resume_wait_r  <= 1'b1;
+            resume_seq_r   <= pass_seq + SEQ_W'(PROFILE_LAG);
+          end
+        end
+      end
+      if (profile_valid && resume_wait_r && !resume_distance[SEQ_W-1]) begin
+        resume_wait_r <= 1'b0;
       end
     end
   end
@@ -311,6 +401,7 @@ module cdm_trk
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
+      .i_hold (hold_r),
       .i_cfg  (i_car_cfg),
       .i_valid(car_update),
       .i_error(ERROR_W'(car_value_r)),
@@ -330,6 +421,7 @@ module cdm_trk
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
+      .i_hold (hold_r),
       .i_cfg  (i_sam_cfg),
       .i_valid(sam_update),
       .i_error(sam_value_r),
@@ -350,6 +442,7 @@ module cdm_trk
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
+      .i_hold (hold_r),
       .i_cfg  (i_tim_cfg),
       .i_valid(tim_update),
       .i_error(tim_error),

@@ -12,6 +12,7 @@ module cdm_trk_loop
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_clear,
+    input  logic                      i_hold,
     input  loop_cfg_t                 i_cfg,
     input  logic                      i_valid,
     input  logic signed [ERROR_W-1:0] i_error,
@@ -168,9 +169,9 @@ module cdm_trk_loop
   assign count_next = (LOOP_COUNT_W + 1)'(count_r) + 1'b1;
 
   // Lock needs lock_count updates in a row under the threshold and falls at
-  // the first one above it.
+  // the first one above it. A hold clears it at once.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || i_clear || i_hold) begin
       lock_r  <= 1'b0;
       count_r <= '0;
     end else if (filter_valid_r) begin

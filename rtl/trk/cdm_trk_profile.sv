@@ -10,6 +10,7 @@ module cdm_trk_profile
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_clear,
+    input  logic                      i_hold,
     input  logic                      i_ir_valid,
     input  ir_beat_t                  i_ir,
     // verilator lint_off UNUSEDSIGNAL
@@ -187,11 +188,16 @@ module cdm_trk_profile
             last_pos_r <= power_pos_r;
           end
         end
+        // A profile made during a fade leaves the peak of the last one
+        // before it, so the first profile after the fade is read against
+        // the channel and not against noise.
         if (power_last_r) begin
           scan_done_r   <= 1'b1;
-          scan_usable_r <= peak_known_r && (found_r || above);
-          peak_known_r  <= (power_r > peak_r) || (peak_r != '0);
-          last_peak_r   <= (power_r > peak_r) ? power_r : peak_r;
+          scan_usable_r <= peak_known_r && (found_r || above) && !i_hold;
+          if (!i_hold) begin
+            peak_known_r <= (power_r > peak_r) || (peak_r != '0);
+            last_peak_r  <= (power_r > peak_r) ? power_r : peak_r;
+          end
         end
       end
     end

@@ -30,12 +30,14 @@ def main():
             failed = True
 
     # Lock must fall exactly at the first update whose filtered error is
-    # above the threshold, and only there
+    # above the threshold or at a hold, and only there
     lock = result[:, 0]
     filtered = np.abs(model[:, 1])
+    holds = np.loadtxt(os.path.join(outdir, "errors.txt"), dtype=np.int64, skiprows=1,
+                       ndmin=2)[:, 1]
     falls = 0
     for update in range(1, len(lock)):
-        above = filtered[update] > threshold
+        above = filtered[update] > threshold or holds[update] != 0
         if lock[update - 1] and above and lock[update]:
             print(f"FAIL lock held at update {update} with filtered error {model[update, 1]}")
             failed = True
@@ -44,7 +46,7 @@ def main():
             if not above:
                 print(f"FAIL lock fell at update {update} with filtered error {model[update, 1]}")
                 failed = True
-    if falls < 4:
+    if falls < 5:
         print(f"FAIL only {falls} lock falls seen")
         failed = True
     print(f"METRIC lock_falls {falls}")

@@ -20,14 +20,15 @@ def scaled(error, shift):
 def model(errors, holds):
     """PI filter and lock detector of the tracking datasheet, section 7."""
     acq_kp, acq_ki, trk_kp, trk_ki, thr, count_max = CFG
-    integ = filt = count = 0
+    integ = filt = count = out = 0
     lock = False
     rows = []
     for error, hold in zip(errors, holds):
+        # A hold takes no update and clears the lock
         if hold:
             lock = False
             count = 0
-            rows.append((int(lock), filt, integ, (integ >> 8)))
+            rows.append((int(lock), filt, integ, out))
             continue
         kp, ki = (trk_kp, trk_ki) if lock else (acq_kp, acq_ki)
         integ = max(-LIMIT, min(LIMIT, integ + scaled(error, ki)))
@@ -74,6 +75,12 @@ def main():
     errors.extend([-2 * THRESHOLD - 1] * 6)
     noise(24, THRESHOLD // 4)
     holds = [0] * len(errors)
+    # A hold while locked, with errors that must not reach the filter
+    marks.append(("hold", len(errors)))
+    errors.extend([3 * THRESHOLD] * 5)
+    holds.extend([1] * 5)
+    noise(24, THRESHOLD // 4)
+    holds.extend([0] * (len(errors) - len(holds)))
 
     with open(os.path.join(outdir, "errors.txt"), "w") as handle:
         handle.write(" ".join(str(v) for v in CFG) + f" {len(errors)}\n")

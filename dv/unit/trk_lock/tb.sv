@@ -33,6 +33,7 @@ module tb;
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_clear(1'b0),
+      .i_hold (hold),
       .i_cfg  (cfg),
       .i_valid(valid),
       .i_error(error),

@@ -37,6 +37,12 @@ TIM_CFG = (1, 15, 2, 15, 16, 8)
 PROFILE_START = 30
 PROFILE_DELAY = 150.0
 PROFILE_POINTS = 1024
+# Windows whose pilots carry noise alone, as (first, count), or None. The
+# loops hold from the second pass without signal until two passes in a row
+# carry it again.
+FADE = None
+HOLD_PASSES = 2
+RESUME_PASSES = 2
 
 
 class Loop:
@@ -75,6 +81,11 @@ class Loop:
             self.count += 1
 
 
+    def hold(self):
+        self.lock = False
+        self.count = 0
+
+
 def turns16(angle):
     value = int(np.round(angle / (2 * np.pi) * 65536.0))
     return ((value + 32768) % 65536) - 32768
@@ -97,6 +108,9 @@ def main():
                      1j * rng.standard_normal((SYMBOLS, len(pilots))))
     carrier = np.full(SYMBOLS, CARRIER_OFFSET)
     sampling = np.full(SYMBOLS, SAMPLING_OFFSET)
+    gain = np.ones(SYMBOLS)
+    if FADE is not None:
+        gain[FADE[0]:FADE[0] + FADE[1]] = 0.0
     ramp = np.arange(SYMBOLS) - RAMP_START
     carrier[RAMP_START:] += CARRIER_RAMP * ramp[RAMP_START:]
     sampling[RAMP_START:] += SAMPLING_RAMP * ramp[RAMP_START:]
@@ -119,6 +133,9 @@ def main():
     previous = None
     locks = []
     rows = []
+    held = False
+    misses = 0
+    resumes = 0
     for s in range(SYMBOLS):
         residual = carrier[s] + nco[s] / 65536.0
         rate = sampling[s] - sfo[s] / 2.0 ** 24
@@ -126,9 +143,31 @@ def main():
             phase += 2 * np.pi / nu * (nu / 2 * last_residual + (ng + nu / 2) * residual)
             delay += nu / 2 * last_rate + (ng + nu / 2) * rate
         last_residual, last_rate = residual, rate
-        values = amplitude * channel * np.exp(1j * (phase + 2 * np.pi * centred * delay / nu)) + noise[s]
+        values = gain[s] * amplitude * channel * np.exp(1j * (phase + 2 * np.pi * centred * delay / nu)) + noise[s]
         bins = np.round(values.real) + 1j * np.round(values.imag)
+        update = False
         if previous is not None and s >= first_pass:
+            if gain[s] == 0.0 or gain[s - 1] == 0.0:
+                resumes = 0
+                if misses + 1 >= HOLD_PASSES:
+                    held = True
+                    car.hold()
+                    sam.hold()
+                else:
+                    misses += 1
+            else:
+                misses = 0
+                if held:
+                    resumes += 1
+                    if resumes >= RESUME_PASSES:
+                        held = False
+                        resumes = 0
+                else:
+                    update = True
+        if not update and previous is not None and s >= first_pass:
+            nco[s + 2] = nco[s + 1]
+            sfo[s + 2] = sfo[s + 1]
+        if update:
             products = bins * np.conj(previous)
             car.update(turns16(np.angle(np.sum(products))))
             step = (turns16(np.angle(np.sum(products[upper]))) -
@@ -141,14 +180,15 @@ def main():
         # The lock bits seen at a window start follow the pass before it
         lock_seen = locks[s - 1] if s > 0 else (0, 0)
         rows.append((s, nco[s], sfo[s], lock_seen[0], lock_seen[1],
-                     int(round(-carrier[s] * 65536)), int(round(sampling[s] * 2 ** 24))))
+                     int(round(-carrier[s] * 65536)), int(round(sampling[s] * 2 ** 24)),
+                     int(gain[s])))
 
     with open(os.path.join(outdir, "scenario.txt"), "w") as handle:
         handle.write(f"{MODE} {GUARD} {SYMBOLS} {len(pilots)} {INT_WINDOW} {FRAC_WORD} {INT_WORD}\n")
         handle.write(" ".join(str(v) for v in CAR_CFG) + "\n")
         handle.write(" ".join(str(v) for v in SAM_CFG) + "\n")
         for s in range(SYMBOLS):
-            handle.write(f"{carrier[s]:.12e} {sampling[s]:.12e}\n")
+            handle.write(f"{carrier[s]:.12e} {sampling[s]:.12e} {gain[s]:.1f}\n")
         for index, p in enumerate(pilots):
             handle.write(f"{p} {amplitude * channel[index].real:.9f} {amplitude * channel[index].imag:.9f}\n")
         for s in range(SYMBOLS):

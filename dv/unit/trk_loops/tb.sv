@@ -102,6 +102,7 @@ module tb;
   int    centre;
   real   carrier_offset [MAX_SYMBOLS];
   real   sampling_offset[MAX_SYMBOLS];
+  real   signal_gain    [MAX_SYMBOLS];
   int    pilot_pos      [ MAX_PILOTS];
   real   channel_re     [ MAX_PILOTS];
   real   channel_im     [ MAX_PILOTS];
@@ -145,7 +146,7 @@ module tb;
         lock_count: 8'(cfg[5])
     };
     for (int s = 0; s < symbols; s++) begin
-      void'($fscanf(file, "%f %f", carrier_offset[s], sampling_offset[s]));
+      void'($fscanf(file, "%f %f %f", carrier_offset[s], sampling_offset[s], signal_gain[s]));
     end
     for (int p = 0; p < pilot_count; p++) begin
       void'($fscanf(file, "%d %f %f", pilot_pos[p], channel_re[p], channel_im[p]));
@@ -252,8 +253,8 @@ module tb;
     for (int p = 0; p < pilot_count; p++) begin
       k            = pilot_pos[p] - centre;
       angle        = phase + 2.0 * PI * real'(k) * delay / real'(nu);
-      magnitude_re = channel_re[p] * $cos(angle) - channel_im[p] * $sin(angle);
-      magnitude_im = channel_re[p] * $sin(angle) + channel_im[p] * $cos(angle);
+      magnitude_re = signal_gain[s] * (channel_re[p] * $cos(angle) - channel_im[p] * $sin(angle));
+      magnitude_im = signal_gain[s] * (channel_re[p] * $sin(angle) + channel_im[p] * $cos(angle));
       noisy_re     = magnitude_re + noise_re[s][p];
       noisy_im     = magnitude_im + noise_im[s][p];
       // A window W samples earlier turns the whole bin k by -2*pi*k*W/Nu
