@@ -28,6 +28,7 @@ rtl/acq/cdm_acq_corr.sv
 rtl/acq/cdm_acq_hyp.sv
 rtl/acq/cdm_acq_int.sv
 rtl/acq/cdm_acq.sv
+rtl/trk/cdm_trk_pkg.sv
 rtl/trk/cdm_trk_win.sv
 rtl/trk/cdm_trk_rot.sv
 rtl/trk/cdm_trk_err.sv

@@ -28,6 +28,7 @@ The sub-modules are listed below.
    ``cdm_trk_signal``   Pilot coherence test for the fade hold
    ``cdm_trk_profile``  Impulse-response scan, channel extent, timing error
    ``cdm_trk_loop``     PI filter and lock detector, one per loop
+   ``cdm_trk_pkg``      Types and sizes shared by the sub-modules
    ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
    ``cdm_recip``        Reciprocal of the pilot distance, see its datasheet
    ===================  =======================================================

@@ -4,6 +4,7 @@
 
 module cdm_trk_rot
   import cdm_pkg::*;
+  import cdm_trk_pkg::*;
 #(
     parameter int unsigned ANGLE_W = 16
 ) (
@@ -28,7 +29,6 @@ module cdm_trk_rot
     output logic        [  SEQ_W-1:0] o_pass_seq
 );
 
-  localparam int unsigned PILOT_W = 8;
   localparam int unsigned PILOT_DEPTH = 256;
   localparam int unsigned SPAN = 2 * INT_SEARCH_SPAN + 1;
   localparam int unsigned SUM_W = 32;
@@ -38,20 +38,6 @@ module cdm_trk_rot
   // The last pilot product reaches the sum within this many clocks of the
   // last pre-pass beat, which need not be a pilot in a widened pass.
   localparam int unsigned DRAIN = 40;
-
-  typedef enum logic [1:0] {
-    KIND_PILOT   = 2'd0,
-    KIND_VECTOR  = 2'd1,
-    KIND_CARRIER = 2'd2
-  } kind_e;
-
-  typedef struct packed {
-    kind_e                kind;
-    logic                 first;
-    logic                 last;
-    logic [CARRIER_W-1:0] carrier;
-    logic [PILOT_W-1:0]   pilot;
-  } rot_tag_t;
 
   localparam int unsigned TAG_W = $bits(rot_tag_t);
 
@@ -147,14 +133,6 @@ module cdm_trk_rot
   // Carrier queue
   // ---------------------------------------------------------------------------
   // Carriers wait here while the common phase of their symbol is formed.
-  typedef struct packed {
-    logic                    first;
-    logic                    last;
-    logic [CARRIER_W-1:0]    carrier;
-    logic signed [BIN_W-1:0] centred;
-    cplx_t                   data;
-  } queued_t;
-
   logic    carrier_in;
   queued_t queue_in;
   queued_t queue_out;

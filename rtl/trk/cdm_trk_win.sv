@@ -4,6 +4,7 @@
 
 module cdm_trk_win
   import cdm_pkg::*;
+  import cdm_trk_pkg::*;
 #(
     parameter int unsigned MOVE_W = 5
 ) (
@@ -31,12 +32,6 @@ module cdm_trk_win
 
   localparam int unsigned POS_W = FFT_ADDR_W + 1;
   localparam int unsigned PENDING_W = MOVE_W + 2;
-
-  typedef enum logic [1:0] {
-    WIN_IDLE,
-    WIN_ALIGN,
-    WIN_RUN
-  } win_state_e;
 
   // ---------------------------------------------------------------------------
   // Baseband count

@@ -1,3 +1,4 @@
+rtl/trk/cdm_trk_pkg.sv
 rtl/trk/cdm_trk_win.sv
 rtl/trk/cdm_trk_rot.sv
 rtl/trk/cdm_trk_err.sv
