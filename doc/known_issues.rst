@@ -163,9 +163,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
    operation                                   the cdm_recip Newton steps hold a multiply, a rounding add and
                                                a saturation, and the NCO sine lookup, the DC-removal shift
                                                and add and the gain logarithm step each hold two operations.
-   Paths within 200 ps                         cdm_trk_err product (+96 ps), the rotator history read into
-                                               its products (+193 ps), cdm_recip (+181 ps), the Farrow trim
-                                               (+129 ps) and the FFT multiplies (+166 to +176 ps).
+   Paths within 200 ps                         cdm_recip (+181 ps), the Farrow trim (+129 ps) and the FFT
+                                               multiplies (+166 to +176 ps).
    Fade hold                                   A pass is judged on the coherence of its pilot products
                                                against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
                                                sampling loop settles the ratio averages 0.61 at 5 dB pilot

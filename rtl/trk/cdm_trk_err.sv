@@ -177,39 +177,61 @@ module cdm_trk_err
   localparam int unsigned PAIRS_W = 2 * COUNT_W8;
   localparam int unsigned PRODUCT_W = PAIRS_W + MANT_W;
 
-  logic                 part_go_r;
-  logic [   PART_W-1:0] upper_part_r;
-  logic [   PART_W-1:0] lower_part_r;
-  logic [  PAIRS_W-1:0] pairs_r;
-  logic                 total_go_r;
-  logic [         31:0] total_r;
-  logic [  PAIRS_W-1:0] pairs_hold_r;
-  logic                 recip_valid;
-  logic [   MANT_W-1:0] recip_mant;
-  logic [  SHIFT_W-1:0] recip_shift;
-  logic                 scale_go_r;
-  logic [PRODUCT_W-1:0] scale_product_r;
-  logic [  SHIFT_W-1:0] scale_shift_r;
-  logic [  RECIP_W-1:0] inverse_r;
-  logic                 inverse_ready_r;
-  logic [PRODUCT_W-1:0] inverse_wide;
+  localparam int unsigned NIBBLE_W = COUNT_W8 / 2;
+  localparam int unsigned HALF_PART_W = INDEX_W + NIBBLE_W;
 
+  logic                   half_go_r;
+  logic [HALF_PART_W-1:0] upper_low_r;
+  logic [HALF_PART_W-1:0] upper_high_r;
+  logic [HALF_PART_W-1:0] lower_low_r;
+  logic [HALF_PART_W-1:0] lower_high_r;
+  logic                   part_go_r;
+  logic [     PART_W-1:0] upper_part_r;
+  logic [     PART_W-1:0] lower_part_r;
+  logic [    PAIRS_W-1:0] pairs_r;
+  logic                   total_go_r;
+  logic [           31:0] total_r;
+  logic [    PAIRS_W-1:0] pairs_hold_r;
+  logic                   recip_valid;
+  logic [     MANT_W-1:0] recip_mant;
+  logic [    SHIFT_W-1:0] recip_shift;
+  logic                   scale_go_r;
+  logic [  PRODUCT_W-1:0] scale_product_r;
+  logic [    SHIFT_W-1:0] scale_shift_r;
+  logic [    RECIP_W-1:0] inverse_r;
+  logic                   inverse_ready_r;
+  logic [  PRODUCT_W-1:0] inverse_wide;
+
+  // Each index-count product is taken as two 20x4 halves and summed in the
+  // next stage, because the whole 20x8 product left little of the cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      half_go_r    <= 1'b0;
       part_go_r    <= 1'b0;
       total_go_r   <= 1'b0;
+      upper_low_r  <= '0;
+      upper_high_r <= '0;
+      lower_low_r  <= '0;
+      lower_high_r <= '0;
       upper_part_r <= '0;
       lower_part_r <= '0;
       pairs_r      <= '0;
       total_r      <= '0;
       pairs_hold_r <= '0;
     end else begin
-      part_go_r  <= i_pass_done;
+      half_go_r  <= i_pass_done;
+      part_go_r  <= half_go_r;
       total_go_r <= part_go_r;
       if (i_pass_done) begin
-        upper_part_r <= upper_index_r * lower_count_r;
-        lower_part_r <= lower_index_r * upper_count_r;
+        upper_low_r  <= upper_index_r * lower_count_r[NIBBLE_W-1:0];
+        upper_high_r <= upper_index_r * lower_count_r[COUNT_W8-1:NIBBLE_W];
+        lower_low_r  <= lower_index_r * upper_count_r[NIBBLE_W-1:0];
+        lower_high_r <= lower_index_r * upper_count_r[COUNT_W8-1:NIBBLE_W];
         pairs_r      <= upper_count_r * lower_count_r;
+      end
+      if (half_go_r) begin
+        upper_part_r <= PART_W'(upper_low_r) + (PART_W'(upper_high_r) << NIBBLE_W);
+        lower_part_r <= PART_W'(lower_low_r) + (PART_W'(lower_high_r) << NIBBLE_W);
       end
       if (part_go_r) begin
         total_r      <= 32'(upper_part_r) + 32'(lower_part_r);

@@ -327,6 +327,9 @@ module cdm_trk_rot
   cplx_t                        pilot_old;
   cplx_t                        pilot_new_r;
   logic                         product_go_r;
+  logic                         read_go_r;
+  cplx_t                        pilot_old_r;
+  cplx_t                        pilot_new_hold_r;
   logic signed [2*SAMPLE_W-1:0] part_rr_r;
   logic signed [2*SAMPLE_W-1:0] part_ii_r;
   logic signed [2*SAMPLE_W-1:0] part_ir_r;
@@ -342,6 +345,7 @@ module cdm_trk_rot
   logic signed [     SUM_W-1:0] cross_im_r;
   logic                         cross_go_r;
   logic signed [ CARRIER_W-1:0] centred_product_r;
+  logic signed [ CARRIER_W-1:0] centred_read_r;
   logic signed [ CARRIER_W-1:0] centred_part_r;
   logic signed [ CARRIER_W-1:0] centred_cross_r;
 
@@ -365,23 +369,30 @@ module cdm_trk_rot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       product_go_r <= 1'b0;
+      read_go_r    <= 1'b0;
       part_go_r    <= 1'b0;
       cross_go_r   <= 1'b0;
       pass_end_r   <= '0;
     end else begin
       product_go_r <= pilot_result;
-      part_go_r    <= product_go_r;
+      read_go_r    <= product_go_r;
+      part_go_r    <= read_go_r;
       cross_go_r   <= part_go_r;
       pass_end_r   <= {pass_end_r[DRAIN-2:0], release_hold && hold_r.last};
     end
+    // The history read is registered before the multiplies, because the
+    // memory's clock-to-output left the products too little of the cycle.
     pilot_new_r       <= pilot_rotated;
+    pilot_new_hold_r  <= pilot_new_r;
+    pilot_old_r       <= pilot_old;
     centred_product_r <= result_tag.carrier;
-    centred_part_r    <= centred_product_r;
+    centred_read_r    <= centred_product_r;
+    centred_part_r    <= centred_read_r;
     centred_cross_r   <= centred_part_r;
-    part_rr_r         <= pilot_new_r.re * pilot_old.re;
-    part_ii_r         <= pilot_new_r.im * pilot_old.im;
-    part_ir_r         <= pilot_new_r.im * pilot_old.re;
-    part_ri_r         <= pilot_new_r.re * pilot_old.im;
+    part_rr_r         <= pilot_new_hold_r.re * pilot_old_r.re;
+    part_ii_r         <= pilot_new_hold_r.im * pilot_old_r.im;
+    part_ir_r         <= pilot_new_hold_r.im * pilot_old_r.re;
+    part_ri_r         <= pilot_new_hold_r.re * pilot_old_r.im;
     cross_re_r        <= SUM_W'(cross_re >>> PROD_SHIFT);
     cross_im_r        <= SUM_W'(cross_im >>> PROD_SHIFT);
   end
