@@ -210,7 +210,8 @@ module tb;
           window_shift[window_count] = win_desc.win_shift;
           beat_count = 0;
           $fwrite(result_file, "%0d %0d %0d %0d %0d %0d %0d\n", scenario, window_count,
-                  win_desc.win_shift, status.tim_lock, extent.valid, extent.centre, extent.span);
+                  win_desc.win_shift, status.tim_lock, extent.valid, int'(extent.centre),
+                  int'(extent.span));
           if (win_desc.win_shift != status.win_shift) begin
             $error("tb: window shift %0d against status %0d", win_desc.win_shift, status.win_shift);
           end
