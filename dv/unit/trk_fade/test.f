@@ -1,7 +1,1 @@
-rtl/cdm_pkg.sv
-rtl/common/cdm_fifo.sv
-rtl/common/cdm_ram_1r1w.sv
-rtl/common/cdm_cordic.sv
-rtl/common/cdm_recip.sv
--f rtl/trk/files.f
-dv/unit/trk_loops/tb.sv
+-f dv/unit/trk_loops/test.f
