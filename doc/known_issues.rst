@@ -67,8 +67,11 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
                                                until symbol 160 and every integer search then fails its ratio
                                                test, so no packet comes.
-   top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. Lock at symbol 37,
-                                               lost at 40.3, 4 correct packets of 12 awaited.
+   top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. With loop_wait 7 no
+                                               lock within 150 symbols. The carrier detector follows the
+                                               Doppler common phase (tracking datasheet, section 7.6) and the
+                                               timing detector sees aliased path images. One run also lost
+                                               16 packets (packet 171 after 155).
    top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
                                                symbols of its return.
    top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per

@@ -435,6 +435,26 @@ again after ``lock_count`` updates under its threshold. Reset, flush, a
 timing report and the integer word end a hold. The common phase c_s is not
 held.
 
+7.6 Channel variation
+---------------------
+
+The carrier error is the common phase increment of the pilots, so it also
+carries the phase change of the channel itself. With two Rayleigh paths at
+446 Hz, the Doppler bound of the slanted pilot grid in 2K guard 1/4 at
+8 MHz, the pilot sum turns by an RMS 5,650 error LSB (31°) per symbol, and
+93 % of the carrier errors lie above the reset threshold of 512
+(``top_2k_rayleigh_nyquist``). The carrier loop follows this with its
+acquisition gains, and its word swings from −0.26 to +0.10 spacings. The carrier
+detector therefore never holds lock, and this is the behaviour that section
+7.2 and the lock invariant ask for: the swing is a real offset of the NCO
+against the signal, and a detector slow enough to average the Doppler out
+would miss the six symbol periods of the invariant. Lock at this Doppler
+needs a higher ``CAR_LOCK.threshold``, with the wider invariant that goes
+with it, or ``LOCK_CFG.loop_wait`` without the carrier loop. The timing
+detector does not set either, because the time-interpolated pilot grid of
+the profile carries aliased images of the paths at this Doppler, and the
+measured span jumps between the true 251 samples and 421 or 513.
+
 8. Front-end words
 ==================
 
