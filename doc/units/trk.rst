@@ -700,6 +700,16 @@ The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier
 and sampling loops lock within a few symbols of the integer word on errors
 of a few LSB. In ``top_2k_qpsk`` the first profile puts the path 55 samples
-into the window, the acquisition's early placement. The extent does not
-reach the channel estimator at the top level yet, so the estimator keeps its
-programmed set.
+into the window, the acquisition's early placement. The extent drives the
+estimator's coefficient set and centre.
+
+In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
+symbols from symbol 70) the hold starts at the second pass without signal,
+and ``o_lock`` falls at symbol 72.0. The words and the window keep their
+values through the fade, and ``o_lock`` returns at symbol 127.1, 23 symbols
+after the signal, with no restart. The timing lock, which needs 8 profiles
+at one profile every second symbol, sets last. Of the 223 packets, 220 are
+correct and 3 are flagged, and none is wrong. Without the hold the loops ran on
+the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
+to 0.56 spacings (seen with a probe of the loop updates in the same test),
+and the block never locked again.
