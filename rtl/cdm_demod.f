@@ -3,6 +3,7 @@ rtl/common/cdm_ram_sp.sv
 rtl/common/cdm_ram_1r1w.sv
 rtl/common/cdm_fifo.sv
 rtl/common/cdm_cordic.sv
+rtl/common/cdm_recip_pkg.sv
 rtl/common/cdm_recip.sv
 rtl/ctrl/cdm_ctrl_pkg.sv
 rtl/ctrl/cdm_ctrl_apb.sv
@@ -52,11 +53,13 @@ rtl/chest/cdm_chest_freq.sv
 rtl/chest/cdm_chest.sv
 rtl/eqm/cdm_eqm_pkg.sv
 rtl/eqm/cdm_eqm_log_pkg.sv
+rtl/eqm/cdm_eqm_bias_pkg.sv
 rtl/eqm/cdm_eqm_csi.sv
 rtl/eqm/cdm_eqm_hold.sv
 rtl/eqm/cdm_eqm_stamp.sv
 rtl/eqm/cdm_eqm_log.sv
 rtl/eqm/cdm_eqm_db.sv
+rtl/eqm/cdm_eqm_bank.sv
 rtl/eqm/cdm_eqm_mer.sv
 rtl/eqm/cdm_eqm_carrier.sv
 rtl/eqm/cdm_eqm_capture.sv

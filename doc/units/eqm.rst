@@ -34,8 +34,9 @@ The sub-modules are listed below.
    ``cdm_eqm_hold``        Output hold that marks the last cell of a symbol
    ``cdm_eqm_stamp``       Frame index of the equalized stream
    ``cdm_eqm_mer``         Decision, per-symbol sums, average and noise variance
-   ``cdm_eqm_carrier``     Per-carrier MER memory and its bank
-   ``cdm_eqm_capture``     Capture buffer and its bank
+   ``cdm_eqm_carrier``     Per-carrier MER memory and its conversion
+   ``cdm_eqm_capture``     Capture buffer
+   ``cdm_eqm_bank``        Bus answer of one window, one for each of the two above
    ``cdm_eqm_db``          Ratio of two sums in 1/256 dB
    ``cdm_eqm_log``         Base-2 logarithm, one for each sum of the ratio
    ======================  ==========================================================
@@ -59,6 +60,7 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_frame_ref              in   ``frame_ref_t``    Frame reference of the TPS decoder
    i_mer_avg_log2           in   [3:0]              Averaging window, 2^n measured symbols, 0 to 8
    i_mer_carrier_log2       in   [3:0]              Per-carrier window, 2^n symbols, 0 to 10
+   i_mer_decision_corr      in   logic              1 removes the decision bias (section 6.4)
    i_mer_corr_qpsk          in   signed [15:0]      Correction, 1/256 dB
    i_mer_corr_16qam         in   signed [15:0]      Correction, 1/256 dB
    i_mer_corr_64qam         in   signed [15:0]      Correction, 1/256 dB
@@ -138,7 +140,7 @@ which had no data cell, get CSI = 64 on every cell.
 5. Streams and timing
 =====================
 
-Arithmetic takes 22 clocks. A data cell is then held until the next data
+Arithmetic takes 27 clocks, 15 of them in ``cdm_recip``. A data cell is then held until the next data
 cell of its symbol reaches the same point, or the symbol's last cell does,
 so that ``last`` can be set on the last data cell. When the last carrier of a
 symbol is itself a data cell it leaves 32 clocks after the one before it. A
@@ -191,18 +193,19 @@ H·(z − d), E weights every cell by \|H\|^2, so spectral nulls of an echo do n
 dominate the figure. The raw MER is 10·log10(S/E). At the last cell of the
 symbol the unit reports
 
-   MER_SYMBOL = sat16(raw + correction),
+   MER_SYMBOL = sat16(raw − b + correction),
 
-with the correction register of the symbol's constellation. The registers
-``MER_SIGNAL`` and ``MER_ERROR`` give S and E divided by 2^12, truncated and
-saturated to 32 bits, so a unit-power cell through a unit channel adds 4096
-to ``MER_SIGNAL``.
+with the decision bias b of section 6.4 and the correction register of the
+symbol's constellation. The registers ``MER_SIGNAL`` and ``MER_ERROR`` give S
+and E divided by 2^12, truncated and saturated to 32 bits, so a unit-power
+cell through a unit channel adds 4096 to ``MER_SIGNAL``.
 
 The averaged MER adds S, E and the data-cell count of 2^n measured symbols
 (n = ``i_mer_avg_log2``, compared live) in 56-bit sums. When the window is
-full ``MER_AVERAGE`` becomes 10·log10(ΣS/ΣE) plus the correction of the last
-symbol's constellation, and the next window starts. ``NOISE_VAR`` is updated
-at the same time with the mean error power per data cell of the window,
+full ``MER_AVERAGE`` becomes 10·log10(ΣS/ΣE) less its decision bias plus the
+correction, both of the last symbol's constellation, and the next window
+starts. ``NOISE_VAR`` is updated at the same time with the mean error power
+per data cell of the window,
 
    NOISE_VAR = ΣE / cells,
 
@@ -225,57 +228,109 @@ saturated to ±32767 (±128 dB). The dB path is specified within 0.6 LSB of
 2560·log10(S/E). An error sum of zero reads +32767 and a signal sum of zero
 −32767. Every dB readout is two's complement in 1/256 dB.
 
-6.4 Correction values
----------------------
+6.4 Decision bias and correction
+--------------------------------
 
 Deciding a noisy cell to the nearest point makes the raw MER read high,
 because a cell pushed past a threshold is measured against the wrong, closer
-point. The bias depends only on the MER and the constellation. The figures
-below are the excess of the decision-directed MER over the MER against the
-transmitted cells in AWGN, from 400,000 cells per point
-(``dv/unit/eqm_mer/decision_bias.py``).
+point. In AWGN the excess depends only on the constellation and the MER, so
+the unit removes it with a constant table. With ``i_mer_decision_corr``
+(``MER_CFG.decision_corr``) high, the per-symbol and averaged readouts are
 
-.. table:: Decision bias in AWGN (dB)
+   MER = sat16(raw − b(raw) + correction),
 
-   ==========  =======  =======  =======  =======  =======  =======  =======
-   MER (dB)    18       19       20       22       25       30       40
-   ==========  =======  =======  =======  =======  =======  =======  =======
-   QPSK        0.000    0.000    0.000    0.000    0.000    0.000    0.000
-   16-QAM      0.004    0.001    0.000    0.000    0.000    0.000    0.000
-   64-QAM      0.994    0.622    0.355    0.077    0.002    0.000    0.000
-   ==========  =======  =======  =======  =======  =======  =======  =======
+where b is the bias of the constellation at the raw MER and correction is its
+``MER_CORR`` field. With ``i_mer_decision_corr`` low, b is 0. Both inputs are
+read when the result is formed.
 
-A constant correction c leaves an error between c and c + bias over a range
-of MER, so the best constant for a range is minus half the largest bias in
-it. The customer's range is 20 to 40 dB C/N in AWGN. The MER after the
-channel estimate is a little below C/N, which raises the bias at the low end.
-In ``eqm_mer`` the estimate carries noise 12 dB below the cell noise, the
-model MER at 20 dB C/N is 19.76 dB, and the raw 64-QAM readout there is
-0.37 to 0.38 dB high. The recommended values are listed below.
+The table ``cdm_eqm_bias_pkg`` is generated by ``gen_bias_table.py``. For a
+raw MER x the generator finds by bisection the noise level at which the
+decision-directed MER of the constellation in AWGN,
+10·log10(E[d^2] / E[(r − d)^2]) on one axis, equals x, and stores the excess
+b of x over the true MER at that noise level. The expectations are
+integrated numerically over every decision region with 96 Gauss-Legendre
+nodes. The table holds b at the centre of each 1/16 dB bin of the raw MER from
+6 to 32 dB, rounded to 1/256 dB. The bin is the raw value shifted right by 4
+bits, and a raw value below 6 dB or from 32 dB up takes the first or the last
+bin. The last bin holds 0 for every constellation, so a raw value of +32767
+(no error power) passes unchanged. Selected entries are listed below.
+
+.. table:: Decision bias b against the raw MER (dB)
+
+   ==========  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+   Raw (dB)    6      10     12     14     16     18     19     20     22     25
+   ==========  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+   QPSK        0.363  0.012  0      0      0      0      0      0      0      0
+   16-QAM      4.824  3.016  1.191  0.312  0.055  0.004  0      0      0      0
+   64-QAM      6.988  7.258  7.184  6.758  5.414  2.000  0.965  0.457  0.078  0
+   ==========  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
+
+The bias is 0 for QPSK from 11.25 dB raw, for 16-QAM from 18.5 dB and for
+64-QAM from 24.8 dB. Taking the bin centre for the whole bin adds at most
+0.064 dB for 64-QAM, and 0.024 dB from 19 dB raw up. The corrected readouts
+are within 1.1 LSB of 2560·log10(S/E) − b, which is the 0.6 LSB of the dB path
+plus the rounding of b.
+
+The bin, the lookup, the subtraction, the correction and the limit take one
+register stage each, so a readout is updated five clocks after its dB value.
+
+The per-carrier MER does not use the table. In AWGN its expected bias is the
+same b, but the bank already takes 14 of the ``BANK_WAIT_MAX`` (16) clocks to
+answer, and the table's three stages would exceed it. A carrier's sum also
+holds only 1 to 1024 cells, and at the reset length of 16 symbols one
+carrier's reading scatters by about 1.1 dB, more than the bias from 20 dB
+C/N up. A 64-QAM carrier measured over a long window at 20 dB C/N therefore
+reads about 0.36 dB high.
+
+The recommended correction registers are listed below. They are the reset
+values.
 
 .. table:: Recommended correction registers
 
-   ==============  ============  =========  ===============================================
-   Register field  Value         dB         Reason
-   ==============  ============  =========  ===============================================
-   qpsk            0x0000        0          No decision error above 10 dB
-   qam16           0x0000        0          Bias below 0.005 dB from 18 dB up
-   qam64           0xFFD0 (−48)  −0.1875    Half the 0.375 dB bias at 20 dB C/N, so the
-                                            error stays within ±0.19 dB from 20 to 40 dB
-   ==============  ============  =========  ===============================================
+   ==============  ========  ====  ========================================================
+   Register field  Value     dB    Reason
+   ==============  ========  ====  ========================================================
+   qpsk            0x0000    0     Decision bias removed by the table
+   qam16           0x0000    0     Decision bias removed by the table
+   qam64           0x0000    0     Decision bias removed by the table, and any constant
+                                   would offset the readout from 25 dB up, where b is 0
+   ==============  ========  ====  ========================================================
 
-A receiver whose channel estimate is noisier than in ``eqm_mer`` sees a larger
-bias at 20 dB C/N and needs a more negative 64-QAM value. The bias also grows
-in a frequency-selective channel, because carriers in a fade decide at a lower
-local MER (section 8).
+``make test TESTS=top_2k_mer`` and ``make test TESTS=top_8k_mer`` measured the
+whole receiver with ``decision_corr`` at 1 and the recommended registers, which
+needs the firmware model of the testbench to write ``MER_CFG`` with
+``decision_corr`` set and 0 to ``MER_CORR0`` and ``MER_CORR1``. The readouts
+are listed below against the MER of the model at the equalizer boundary.
 
-The whole receiver does not meet the 0.3 dB target for 64-QAM with a constant
-correction. ``make test TESTS=top_2k_mer`` (2K 64-QAM, corrections 0) read
-``MER_AVERAGE`` 0.00 dB from the model at 40 to 30 dB C/N, 0.05 dB high at 25 dB
-and 0.84 dB high at 20 dB, where the MER after the channel estimate is 18.2 dB.
-The best constant for that spread is −108 (−0.42 dB), which leaves ±0.42 dB.
-Meeting 0.3 dB needs a correction that follows the raw MER (about zero from
-25 dB up), which the registers of this release do not provide.
+.. table:: Receiver readout against the model, recommended settings
+
+   ================  =============  ========  ==========  ============  ==========
+   Test              Constellation  C/N (dB)  Model (dB)  Readout (dB)  Difference
+   ================  =============  ========  ==========  ============  ==========
+   top_2k_mer        64-QAM         40        37.68       37.68         0.00 dB
+   top_2k_mer        64-QAM         35        33.86       33.86         0.00 dB
+   top_2k_mer        64-QAM         30        28.93       28.93         0.00 dB
+   top_2k_mer        64-QAM         25        24.10       24.09         < 0.01 dB
+   top_2k_mer        64-QAM         20        19.09       19.03         −0.06 dB
+   top_2k_mer_16qam  16-QAM         30        29.00       29.00         0.00 dB
+   top_2k_mer_qpsk   QPSK           25        24.12       24.12         0.00 dB
+   top_8k_mer        64-QAM         40        36.71       36.71         0.00 dB
+   top_8k_mer        64-QAM         35        33.39       33.39         0.00 dB
+   top_8k_mer        64-QAM         30        28.88       28.88         0.00 dB
+   top_8k_mer        64-QAM         25        24.09       24.09         0.00 dB
+   top_8k_mer        64-QAM         20        19.12       19.07         −0.05 dB
+   ================  =============  ========  ==========  ============  ==========
+
+The table assumes Gaussian noise on z. The bias grows in a frequency-selective
+channel, because carriers in a fade decide at a lower local MER than the
+weighted mean (section 8). Noise in the channel estimate scales with the
+transmitted point, so the outer points of 64-QAM see more noise than the
+inner ones. The registers remain for such a receiver or channel.
+
+With ``decision_corr`` at 0 the readout is the raw MER plus the register, as
+in earlier releases. No constant then meets 0.3 dB for 64-QAM from 20 to 40 dB
+C/N, because the bias is 0 from 25 dB up and 0.4 to 1 dB at 20 dB C/N,
+depending on the MER after the channel estimate.
 
 6.5 Per-carrier MER
 -------------------
@@ -313,7 +368,7 @@ carrier k is
 
    MER_k = sat16(10·log10(n·2^22 / sum_k) + correction),
 
-in 1/256 dB. A saturated sum reads low, which happens only for a mean MER
+in 1/256 dB, without the decision bias of section 6.4. A saturated sum reads low, which happens only for a mean MER
 below 10·log10(n/256) dB (6 dB for L = 10).
 
 6.6 Reading and commands
@@ -335,7 +390,8 @@ The per-carrier window reads 0x80000000 while a measurement is armed or
 running, after a flush, and before the first result, because the memory then
 holds partial sums. A word is converted on each read, and the bank answers
 within 14 clocks. The capture bank answers within 3 clocks. Writes to either
-window are answered and ignored.
+window, and reads past its end, are answered on the clock after the request
+is taken. Writes are ignored.
 
 A flush clears the averaging window, both valid flags, the sums, the noise
 variance and the per-carrier and capture states. A measurement or capture
@@ -363,10 +419,19 @@ every second symbol, and only a flush ends it earlier.
 
 Values are written from word 0 upwards and stop when the buffer is full.
 Once the symbol or profile has ended, the words after the last value are
-written with 0, then ``capture_busy`` falls and ``capture_pulse`` is high for
-one clock. The fill takes at most 4,096 clocks plus one for every bus read of
-the buffer during the fill, because bus reads go first. Impulse-response taps keep the
-fixed scale of the FFT datasheet, z and H keep ``CELL_UNIT``.
+written with 0, one word per clock, then ``capture_busy`` falls and
+``capture_pulse`` is high for one clock. Stream writes and bus reads of the
+buffer go before the fill, so each bus read granted during the fill delays
+it by one clock. With n values written and r bus reads granted during the
+fill, ``capture_pulse`` rises at most
+
+   4,099 − n + r
+
+clocks after the last beat of the source reaches the buffer, and one clock
+earlier when that beat wrote no value. The bound is therefore 4,098 + r
+clocks. Cells and estimates reach the buffer when z is ready (section 5),
+taps on the clock of the tap. Impulse-response taps keep the fixed scale of
+the FFT datasheet, z and H keep ``CELL_UNIT``.
 
 7. Resources
 ============
@@ -409,39 +474,52 @@ cell.
 The test also checks that TPS cells leave unchanged, that descriptors pass
 through, and that no stream has beats closer than 32 clocks.
 
-``eqm_mer`` sends 41 symbols (39 2K, two 8K) of random cells of each
-constellation through a flat channel with AWGN at 20, 30 and 40 dB C/N, and
-through a two-path and a three-path channel, with channel estimates that
-carry their own noise 12 dB below the cell noise. An integer model decides
-the equalized cells, forms S, E and the per-carrier sums, and counts each
-carrier's data cells from the cell types. A floating-point model gives the
-MER against the transmitted cells. The test runs five per-carrier
-measurements (L = 0, 1 and 2, one restarted by a symbol with ``est_valid``
-low, one by ``seq_break``) and one cut by a flush, reads every word of both
-windows after each, reads the per-carrier window while a measurement runs,
-captures each kind once, issues one capture while the buffer is still
-filling, writes both windows, and checks the frame index on every equalized
-cell across a wrap of ``seq``. ``make test TESTS=eqm_mer`` measured the
-figures below with the recommended correction values.
+``eqm_mer`` sends 61 symbols (59 2K, two 8K) of random cells of each
+constellation through a flat channel with AWGN at 20, 25, 30 and 40 dB C/N,
+at lower C/N across the bias table and below it (3 to 16 dB), and through a
+two-path and a three-path channel, with channel estimates that carry their
+own noise 12 dB below the cell noise. Two symbols run with the decision bias
+off and non-zero corrections, two with the bias on and non-zero corrections.
+An integer model decides the equalized cells, forms S, E and the per-carrier
+sums, and counts each carrier's data cells from the cell types. The bias
+model of the test takes the Gaussian moments of each decision region in
+closed form, independently of the generator's integration. A floating-point
+model gives the MER against the transmitted cells. The test runs five
+per-carrier measurements (L = 0, 1 and 2, one restarted by a symbol with
+``est_valid`` low, one by ``seq_break``) and one cut by a flush, reads every
+word of both windows after each, reads the per-carrier window while a
+measurement runs, captures each kind once, issues one capture while the
+buffer is still filling, reads the buffer eight times during one fill,
+writes both windows, and checks the frame index on every equalized cell
+across a wrap of ``seq``. It times each capture from its last beat to
+``capture_pulse``. ``make test TESTS=eqm_mer``
+measured the figures below. The MER figures are the worst symbol of the three
+constellations with the recommended correction values.
 
 .. table:: Measurement results
 
    ===============================================  ==========  =================================
    Figure                                           Measured    Limit
    ===============================================  ==========  =================================
-   dB path, worst error (per-symbol and average)    0.517 LSB   0.6 LSB
-   Per-carrier MER, worst error                     0.530 LSB   0.6 LSB
-   MER_SYMBOL against the model, 20 dB C/N          0.191 dB    0.3 dB
-   MER_SYMBOL against the model, 30 dB C/N          0.190 dB    0.3 dB
-   MER_SYMBOL against the model, 40 dB C/N          0.192 dB    0.3 dB
-   64-QAM, 20 dB C/N, two-path channel              0.546 dB    None (not AWGN)
+   dB path with the bias off, worst error           0.376 LSB   0.6 LSB
+   dB path with the bias on, worst error            0.810 LSB   1.1 LSB
+   Per-carrier MER, worst error                     0.532 LSB   0.6 LSB
+   MER_SYMBOL against the model, 20 dB C/N          0.063 dB    0.3 dB
+   MER_SYMBOL against the model, 25 dB C/N          0.004 dB    0.3 dB
+   MER_SYMBOL against the model, 30 dB C/N          0.002 dB    0.3 dB
+   MER_SYMBOL against the model, 40 dB C/N          0.001 dB    0.3 dB
+   64-QAM, 20 dB C/N, two-path channel              0.416 dB    None (not AWGN)
    MER_SIGNAL, MER_ERROR                            Exact       Integer model
    NOISE_VAR                                        Passed      0.5 + 10^-4 of the value
    Per-carrier bank, longest answer                 14 clocks   14 clocks
-   Capture bank, longest answer                     2 clocks    3 clocks
+   Capture bank, longest answer                     3 clocks    3 clocks
    Capture words, three kinds                       Exact       Values, order and zero fill
+   Capture pulse, three kinds, 8 reads in one fill  At bound    4,099 − n + r clocks, 6.7
    ===============================================  ==========  =================================
 
-The QPSK and 16-QAM readouts agree with the model within 0.003 dB in AWGN.
-The 64-QAM error is the correction itself at 30 and 40 dB and the remaining
-decision bias at 20 dB.
+The 64-QAM readout at 20 dB C/N is 0.016 dB below the model on average. At 10
+dB C/N (9.7 dB model MER, more than 5 dB of bias) it is 0.20 dB low on average and
+0.72 dB low on the worst symbol, because the per-symbol raw MER scatters where
+the bias is steep. QPSK at 3 dB C/N lies below the table and reads 0.59 dB
+high. The per-symbol check of the dB path with the bias off covers only the
+symbols and windows that run with it off.
