@@ -222,6 +222,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                waived as an equivalent bank mapping. Row 11 mutates the
                                                rewritten bank select of the APB slave, since its first line
                                                no longer exists.
+   Local types                                 cdm_eqm_capture and cdm_eqm_carrier declare enums and structs
+                                               inside the module, where the house rule puts types in
+                                               packages.
    Repeated logic                              The configuration-bank answer of cdm_eqm_capture repeats that
                                                of cdm_chest_coef, and the split multiply of the channel
                                                filter repeats that of the Farrow. Each could be one shared
