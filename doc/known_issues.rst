@@ -31,8 +31,6 @@ The features below are built only in part.
                                                the AGC step, because the flush returns the tuner gain to its
                                                initial value. Acquisition then starts at the correlator after
                                                the AGC settles.
-   Loop hold during a fade                     The loops keep running on noise while the signal is gone, and
-                                               top_2k_fade no longer relocks (section 1.2).
    Acquisition restart without a signal        With noise only the state machine moves between LOOP and FILL,
                                                and each return restarts the step timeout, so no timeout
                                                restarts acquisition (top_2k_signal_loss).
@@ -71,13 +69,13 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
                                                until symbol 160 and every integer search then fails its ratio
                                                test, so no packet comes.
-   top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. Lock at symbol 37,
-                                               lost at 40.3, 4 correct packets of 12 awaited.
+   top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. With loop_wait 7 no
+                                               lock within 150 symbols. The carrier detector follows the
+                                               Doppler common phase (tracking datasheet, section 7.6) and the
+                                               timing detector sees aliased path images. One run also lost
+                                               16 packets (packet 171 after 155).
    top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
                                                symbols of its return.
-   top_2k_fade                                 After 34 symbols of noise the block returns to SYNC but
-                                               decodes about a third of the bits wrong. It passed on a tree
-                                               before the last tracking changes.
    top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
                                                equalized symbol, while the block counts against its own re-
                                                encoder with a bit offset, so no window lines up and the RS
@@ -170,13 +168,16 @@ The weaknesses below were found by tests, the reviews or reasoning.
    operation                                   the cdm_recip Newton steps hold a multiply, a rounding add and
                                                a saturation, and the NCO sine lookup, the DC-removal shift
                                                and add and the gain logarithm step each hold two operations.
-   Paths within 200 ps                         cdm_trk_err product (+96 ps), the rotator history read into
-                                               its products (+193 ps), cdm_recip (+181 ps), the Farrow trim
-                                               (+129 ps) and the FFT multiplies (+166 to +176 ps).
-   Lock detector hold                          Lock clears only after lock_count updates above the threshold,
-                                               so o_lock stays high for up to 7 updates after a step (review
-                                               T2). top_2k_lock_wait saw o_lock fall 8.5 symbols after a
-                                               0.04-spacing step.
+   Paths within 200 ps                         cdm_recip (+181 ps), the Farrow trim (+129 ps) and the FFT
+                                               multiplies (+166 to +176 ps).
+   Fade hold                                   A pass is judged on the coherence of its pilot products
+                                               against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
+                                               sampling loop settles the ratio averages 0.61 at 5 dB pilot
+                                               SNR (trk_signal), and two Rayleigh paths at the Doppler bound
+                                               give about one pair of incoherent passes in 1,500 at 30 dB.
+                                               Each pair holds the loops and drops o_lock. The timing lock
+                                               needs 8 profiles after a fade, so top_2k_fade locks 23 symbols
+                                               after the signal returns.
    Loop details                                The sampling lock threshold resets to about 24 ppm at guard
                                                1/4. The carrier loop is type 1 and lags a frequency ramp. The
                                                timing loop settles anywhere within ±1 sample of the middle.
@@ -223,9 +224,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                waived as an equivalent bank mapping. Row 11 mutates the
                                                rewritten bank select of the APB slave, since its first line
                                                no longer exists.
-   Local types                                 cdm_eqm_capture, cdm_eqm_carrier, cdm_trk_rot and cdm_trk_win
-                                               declare enums and structs inside the module, where the house
-                                               rule puts types in packages.
+   Local types                                 cdm_acq, cdm_acq_corr, cdm_acq_hyp, cdm_acq_int,
+                                               cdm_ctrl_apb, cdm_ctrl_regs, cdm_fe_farrow, cdm_fe_gain,
+                                               cdm_fe_mix, cdm_fe_nco, cdm_fft_engine, cdm_fft_ir,
+                                               cdm_fft_readout, cdm_outer_rs_chien, cdm_outer_rs_kes,
+                                               cdm_outer_sync, cdm_sdm_demap, cdm_tps_frame and cdm_vit_acs
+                                               declare types inside the module, where the house rule puts
+                                               types in packages.
    Repeated logic                              The configuration-bank answer of cdm_eqm_capture repeats that
                                                of cdm_chest_coef, and the split multiply of the channel
                                                filter repeats that of the Farrow. Each could be one shared
