@@ -63,9 +63,6 @@ The tests below fail in the latest full run of ``make test``.
                                                carrier lock threshold of 0.0063 spacings, so the state stays
                                                in LOOP with LOCK_CFG.loop_wait 7. Every packet is correct and
                                                the lock invariant holds.
-   top_2k_lock_wait                            After a carrier step of 0.04 spacings o_lock falls 8.5 symbols
-                                               later, so the lock invariant checker fails the test (review T2,
-                                               section 1.5). Every packet is correct.
    top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
                                                until symbol 160 and every integer search then fails its ratio
                                                test, so no packet comes.

@@ -348,7 +348,13 @@ test above that passed without a wrong packet (``check.py``).
 The checker runs in every top-level test. A sample of other tests gave the
 results below (``make test`` with each name in ``TESTS``), with the largest
 residuals while locked, the carrier residual in spacings. A test that never
-locked leaves the invariant unexercised.
+locked leaves the invariant unexercised. Except for top_2k_lock_wait and
+tb_lock_invariant, the runs of both tables used the earlier lock detector,
+which cleared lock only after ``lock_count`` updates above its threshold,
+and a limit of five periods. With that detector top_2k_lock_wait kept
+``o_lock`` high 8.5 symbols after its carrier step and failed the invariant.
+The two tests were run again with the present detector and the six periods
+of the interface specification.
 
 .. table:: Lock invariant in other top-level tests
 
@@ -360,8 +366,8 @@ locked leaves the invariant unexercised.
    top_2k_qpsk_echo     46.1        0.000031      0.06 ppm    Passes
    top_2k_guard_1_32    47.1        0.000031      0.00 ppm    Passes
    top_2k_agc_step      47.0        0.00092       2.03 ppm    Passes
-   top_2k_lock_wait     224.6       0.0400        0.60 ppm    Fails the invariant after the carrier
-                                                              step (Known Issues, section 1.2)
+   top_2k_lock_wait     224.6       0.0400        0.06 ppm    Passes, o_lock falls 1.5 symbols
+                                                              after the carrier step
    top_2k_hard_reset    47.0        0.000031      0.06 ppm    Passes
    top_2k_retune        47.0        0.000031      0.06 ppm    No violation. Fails on packets of the
                                                               new multiplex delivered in LOOP,
