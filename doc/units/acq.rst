@@ -170,8 +170,11 @@ sign. A carrier offset of ε spacings turns Γ by 2πε, so
 
    o_frac_word = −round(ε·2^16),  −32768 ≤ o_frac_word ≤ 32768,
 
-which cancels the offset when added to the NCO word. Offsets of ±1/2 spacing
-may read with either sign, and the integer search settles them.
+which cancels the offset when added to the NCO word. An offset of exactly
+half a spacing may read with either sign, and two acquisitions of the same
+stream can differ by one whole spacing in ``o_frac_word``. The integer search
+measures against the word that was applied (section 6), so the sum of both
+words is the same either way.
 
 5. Timing report
 ================
@@ -197,11 +200,24 @@ early. The count is taken from the period on which the decision was made.
 6. Integer search
 =================
 
-A rising edge of ``i_int_start`` starts a search. The unit stores the next
-complete pre-pass (``pass`` = ``PASS_PILOT``, from ``first`` to ``last``) in
-a RAM, one bin per address in arrival order. The following pre-pass is
+A rising edge of ``i_int_start`` starts a search. The first complete
+pre-pass (``pass`` = ``PASS_PILOT``, from ``first`` to ``last``) that begins
+after the start is skipped, because its window was taken before the
+fractional word reached the NCO. The unit stores the next complete pre-pass
+in a RAM, one bin per address in arrival order. The following pre-pass is
 correlated with it when its ``seq`` is one more and its ``seq_break`` is low.
 Otherwise it replaces the stored pass and the unit waits for the next one.
+
+Both passes of a search therefore carry the same fractional correction, and
+m is the integer offset left after that correction. With a carrier offset of
+exactly +0.5 spacing, for example, ``o_frac_word`` of −32768 gives m = 0 and
+``o_frac_word`` of +32768 gives m = +1. A pass taken with the offset still
+at half a spacing spreads every pilot over two neighbouring bins at about
+0.64 of its amplitude. Paired with a corrected pass it then leaves too little
+lead over the data carriers seen by the other hypotheses, and the ratio test
+fails. The control unit must raise ``i_int_start`` before the first window
+after ``o_timing_valid`` begins, which it does within two clocks of the
+report.
 
 The pass must be widened, 17 bins per continual pilot for m = −8 to +8 in
 that order, as the FFT emits it during the search. The unit takes m from the
@@ -318,10 +334,11 @@ puts the wrap of the position counter at every part of the plateau. The
 sample counts include the fill of 10,240 samples and the offset average of
 4 periods (2K) or 1 period (8K).
 
-The test ``acq_int`` drives numpy FFT bins of two consecutive symbols as a
-widened pre-pass. Each case starts the search inside a pass, which is
-followed by its successor in sequence, then sends a sequence gap and the pair.
-The results are below.
+The test ``acq_int`` drives numpy FFT bins of three consecutive symbols as
+widened pre-passes. Each case starts the search inside a pass. The first
+whole pass after the start comes from a window taken before the fractional
+word was applied, and the second follows it in sequence. A sequence gap and
+the pair of corrected passes come next. The results are below.
 
 .. table:: Results of acq_int
 
@@ -329,10 +346,17 @@ The results are below.
    Case                                                      Expected      Reported
    ========================================================  ============  ==========
    2K 1/4, offsets −8, −3, 0, +5, +8 (+0.02), echo, 20 dB    m             m, pass
+   2K 1/4, +3.5, estimate +0.5 and −0.5, 25 dB               +3, +4        +3, +4, pass
+   2K 1/4, −0.5, estimate +0.5 and −0.5, 25 dB               −1, 0         −1, 0, pass
    8K 1/4, −3, phase ramp of ±2.7 rad across the band        −3            −3, pass
    8K 1/32, +6.01, phase ramp of ∓2.7 rad                    +6            +6, pass
    2K, noise only                                            fail          fail
+   2K, only the top sub-band correlates, first pass noise    +3            +3, pass
    ========================================================  ============  ==========
 
-All three tests pass in the simulator and in Verilator. Each run takes under
-40 seconds in the simulator.
+In the half-spacing cases the first pass still carries the half spacing.
+Without the skip of section 6 the search paired it with the first corrected
+pass, and the +3.5 case with the estimate +0.5 and the top sub-band case
+failed the ratio test.
+
+All three tests pass in the simulator, each in under 40 seconds.

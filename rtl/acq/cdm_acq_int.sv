@@ -61,6 +61,7 @@ module cdm_acq_int
   logic                  pass_ok;
   logic                  pass_ok_r;
   logic                  in_pass_r;
+  logic                  skip_r;
   logic    [ SPAN_W-1:0] flush_index_r;
   logic    [        5:0] drain_r;
   logic    [ SPAN_W-1:0] pick_index_r;
@@ -83,6 +84,7 @@ module cdm_acq_int
       drain_r       <= '0;
       pass_ok_r     <= 1'b0;
       in_pass_r     <= 1'b0;
+      skip_r        <= 1'b0;
     end else begin
       start_d_r <= i_int_start;
       if (pilot_beat) begin
@@ -98,11 +100,16 @@ module cdm_acq_int
         SEARCH_IDLE: begin
           if (start) begin
             state_r <= SEARCH_FIRST;
+            skip_r  <= 1'b1;
           end
         end
         SEARCH_FIRST: begin
           if (pass_end && in_pass_r) begin
-            state_r <= SEARCH_SECOND;
+            if (skip_r) begin
+              skip_r <= 1'b0;
+            end else begin
+              state_r <= SEARCH_SECOND;
+            end
           end
         end
         SEARCH_SECOND: begin
@@ -155,8 +162,11 @@ module cdm_acq_int
   logic  [SPAN_W-1:0] product_offset_r;
   logic  [       3:0] product_band_r;
 
+  // The first whole pass after the start is never stored. Its window was
+  // taken before the fractional word reached the NCO, and a residual of half a
+  // spacing there splits every pilot over two hypotheses.
   assign store_we = pilot_beat && (state_r == SEARCH_SECOND ||
-                                   (state_r == SEARCH_FIRST && (in_pass_r || i_bin.first)));
+                                   (state_r == SEARCH_FIRST && !skip_r && (in_pass_r || i_bin.first)));
 
   cdm_ram_1r1w #(
       .DEPTH(STORE_DEPTH),

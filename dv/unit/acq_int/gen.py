@@ -16,21 +16,27 @@ BAND_SHIFT = {0: 7, 1: 9}
 RATIO = 32
 
 
-def pre_pass(mode, guard, offset, rng, snr_db, slope, echo=0.0):
-    """Two consecutive widened pre-passes as (carrier, re, im) rows."""
+def pre_pass(mode, guard, offset, rng, snr_db, slope, echo=0.0, early_offset=None):
+    """Three consecutive widened pre-passes as (carrier, re, im) rows.
+
+    The first is windowed before the fractional word reached the NCO and sees
+    early_offset (offset when None). The other two see offset."""
     nu = ofdm.NU[mode]
     ng = nu // ofdm.GUARD_DIV[guard]
     count = ofdm.K[mode]
-    cells = ofdm.carrier_cells(mode, 2, rng)
+    cells = ofdm.carrier_cells(mode, 3, rng)
     stream = ofdm.modulate(mode, guard, cells)
     stream = ofdm.channel(stream, rng, echo_delay=ng // 2, echo_gain=echo, snr_db=snr_db,
                           offset=offset, nu=nu)
     scale = CELL_UNIT * np.sqrt(count) / nu
     pilots = ofdm.continual_pilots(mode)
     passes = []
-    for symbol in range(2):
+    for symbol in range(3):
         start = symbol * (nu + ng) + ng
-        spectrum = np.fft.fft(stream[start:start + nu]) * scale
+        samples = stream[start:start + nu]
+        if symbol == 0 and early_offset is not None:
+            samples = samples * np.exp(2j * np.pi * (early_offset - offset) * np.arange(nu) / nu)
+        spectrum = np.fft.fft(samples) * scale
         # Sampling-offset model: a phase ramp across the band growing per symbol
         centred = np.arange(nu)
         centred = np.where(centred >= nu // 2, centred - nu, centred)
@@ -62,8 +68,9 @@ def last_band_pair(mode, offset, rng, level=16000.0, noise=800.0):
             if m == offset and (p >> BAND_SHIFT[mode]) == top:
                 first[index] = level * np.exp(1j * rng.uniform(-np.pi, np.pi))
                 second[index] = first[index] * rotation
+    early = (rng.normal(0.0, noise, count) + 1j * rng.normal(0.0, noise, count))
     passes = []
-    for values in (first, second):
+    for values in (early, first, second):
         values = np.round(values)
         passes.append([(c, int(v.real), int(v.imag)) for c, v in zip(carriers, values)])
     return passes
@@ -72,8 +79,8 @@ def last_band_pair(mode, offset, rng, level=16000.0, noise=800.0):
 def search_model(mode, passes):
     """Winner and ratio test of the search, in floating point."""
     pilots = ofdm.continual_pilots(mode)
-    old = np.array([complex(re, im) for _, re, im in passes[0]])
-    new = np.array([complex(re, im) for _, re, im in passes[1]])
+    old = np.array([complex(re, im) for _, re, im in passes[1]])
+    new = np.array([complex(re, im) for _, re, im in passes[2]])
     products = (new * np.conj(old)).reshape(len(pilots), 2 * SPAN + 1)
     bands = pilots >> BAND_SHIFT[mode]
     totals = np.zeros(2 * SPAN + 1)
@@ -98,13 +105,19 @@ def main():
     rng = np.random.default_rng(5)
     cases = []
     for offset in (-8, -3, 0, 5, 8):
-        cases.append((0, 3, offset, offset + 0.02, 20.0, 0.0, 0.5, 0))
+        cases.append((0, 3, offset, offset + 0.02, 20.0, 0.0, 0.5, 0, None))
+    # Offsets of exactly half a spacing. The fractional word can take either
+    # sign, so the residual is a whole spacing either side, and the window taken
+    # before the word was applied carries the half spacing.
+    for true_offset, estimate in ((3.5, 0.5), (3.5, -0.5), (-0.5, 0.5), (-0.5, -0.5)):
+        residual = true_offset - estimate
+        cases.append((0, 3, int(residual), residual, 25.0, 0.0, 0.0, 0, true_offset))
     # Band-wide rotation of 2.7 rad at the edges, which a coherent sum over the
     # whole band would cancel
-    cases.append((1, 3, -3, -3.0, 20.0, 2.7, 0.3, 0))
-    cases.append((1, 0, 6, 6.01, 20.0, -2.7, 0.0, 0))
+    cases.append((1, 3, -3, -3.0, 20.0, 2.7, 0.3, 0, None))
+    cases.append((1, 0, 6, 6.01, 20.0, -2.7, 0.0, 0, None))
     # Noise only, the ratio test must fail
-    cases.append((0, 0, 0, 0.0, -30.0, 0.0, 0.0, 1))
+    cases.append((0, 0, 0, 0.0, -30.0, 0.0, 0.0, 1, None))
     # Only the top sub-band correlates, so the final dump of every m must count.
     # The model's winner must pass the ratio test four times over, so that the
     # unit's rounding cannot change the result.
@@ -115,8 +128,8 @@ def main():
         sys.exit("gen: top sub-band case has no clear winner")
     with open(os.path.join(outdir, "cases.txt"), "w") as handle:
         handle.write(f"{len(cases) + 1}\n")
-        for index, (mode, guard, expected, offset, snr, slope, echo, fail) in enumerate(cases):
-            passes = pre_pass(mode, guard, offset, rng, snr, slope, echo)
+        for index, (mode, guard, expected, offset, snr, slope, echo, fail, early) in enumerate(cases):
+            passes = pre_pass(mode, guard, offset, rng, snr, slope, echo, early)
             write_case(outdir, handle, index, mode, passes, expected, fail)
         write_case(outdir, handle, len(cases), 0, last_band, found, 0)
 

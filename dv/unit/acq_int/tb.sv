@@ -131,21 +131,25 @@ module tb;
       @(posedge clk);
       flush <= 1'b0;
       @(posedge clk);
-      // The search starts inside a pass, which must be skipped although its
-      // successor follows in sequence. A sequence gap follows, then the pair.
+      // The search starts inside a pass, which is ignored. The first whole pass
+      // after the start comes from the window taken before the fractional word
+      // was applied and must be skipped although its successor follows in
+      // sequence. A sequence gap follows, then the pair.
       fork
         begin
           repeat (200) @(posedge clk);
           int_start <= 1'b1;
         end
       join_none
-      send_pass($sformatf("%s/case%0d_1.txt", outdir, fields[0]), fields[2], fields[1], 20);
+      send_pass($sformatf("%s/case%0d_2.txt", outdir, fields[0]), fields[2], fields[1], 20);
       repeat (100) @(posedge clk);
       send_pass($sformatf("%s/case%0d_0.txt", outdir, fields[0]), fields[2], fields[1], 21);
       repeat (100) @(posedge clk);
-      send_pass($sformatf("%s/case%0d_0.txt", outdir, fields[0]), fields[2], fields[1], 30);
+      send_pass($sformatf("%s/case%0d_1.txt", outdir, fields[0]), fields[2], fields[1], 22);
       repeat (100) @(posedge clk);
-      send_pass($sformatf("%s/case%0d_1.txt", outdir, fields[0]), fields[2], fields[1], 31);
+      send_pass($sformatf("%s/case%0d_1.txt", outdir, fields[0]), fields[2], fields[1], 30);
+      repeat (100) @(posedge clk);
+      send_pass($sformatf("%s/case%0d_2.txt", outdir, fields[0]), fields[2], fields[1], 31);
       waited = 0;
       while (!status.int_done && waited < 1000) begin
         @(posedge clk);
