@@ -131,11 +131,8 @@ plateau that wraps around the position counter keeps the crossing that began
 it, even in the previous period. When a new peak is found at or above T, the
 edge of the period is that crossing. A peak below T is its own edge.
 
-A low edge fraction moves the window early. With a 0 dB echo at Ng and guard
-1/4, a fraction f of 170 or less places the window so far before the first
-path that the echo aliases in the channel profile and the timing loop settles
-on the wrong side of the guard. The fraction must therefore be at least 171
-(``0xAB``) for echoes up to the guard length.
+A low edge fraction moves the window early, which limits the fraction from
+below (section 7).
 
 3.4 Decision
 ------------
@@ -243,6 +240,16 @@ the second pass. ``int_done`` and ``int_fail`` clear at the next start.
 The unit reads the register fields in the port table. Their reset values
 come from the control unit. For the measured results below the tests used
 edge fraction 205, confirm 2, margin 24 and integer ratio 32.
+
+The edge fraction ``ACQ_CFG.acq_edge_frac`` must be at least 171 (``0xAB``).
+With a 0 dB echo at exactly Ng the window starts about (1 − f/256)·Ng/2
+samples before the end of the first path's guard (section 5). Tracking
+reads the channel profile over Ng/2 ± Nu/6 of the window frame, and the
+pilot-grid profile repeats every Nu/3 samples. At guard 1/4 the echo then
+lies at (1 − f/256)·Ng/2 + Ng, which stays inside that range only for
+f ≥ 171. A lower fraction lets the echo alias before the first path, and
+the timing loop settles on the wrong side of the guard. The control unit
+rejects lower values in its register checks.
 
 8. Status
 =========
