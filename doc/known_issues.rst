@@ -64,11 +64,8 @@ The tests below fail in the latest full run of ``make test``.
                                                Every packet is correct.
    top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24
                                                awaited packets.
-   top_2k_acq_p84, _m84, _m75, top_2k_drift,   Every packet correct and first packets within 140 symbols, but
-   top_8k_ppm_p100, _m100                      the lock invariant is undecided (section 1.1).
-   top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
-                                               until symbol 160 and every integer search then fails its ratio
-                                               test, so no packet comes.
+   top_2k_acq_p05, _p84, _m84, _m75,           Every packet correct and first packets within 140 symbols, but
+   top_2k_drift, top_8k_ppm_p100, _m100        the lock invariant is undecided (section 1.1).
    top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. Lock at symbol 37,
                                                lost at 40.3, 4 correct packets of 12 awaited.
    top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
@@ -104,12 +101,11 @@ The customer targets and sign-off aims below are missed or not measured.
                                                top_8k_mer). The readout is compared with the testbench
                                                monitor at the equalizer, not with the reference model.
    Sensitivity within 0.3 dB of the model      Not measured.
-   First packet within 140 symbols             49.3, 49.1 and 83.3 symbols at +8.4, −8.4 and −7.5 spacings
-                                               with ±50 ppm (make test, top_2k_acq_*), with
-                                               LOCK_CFG.loop_wait 0. The +0.5 spacing case delivers no
-                                               packet.
-   Corner cases of the requirements            Echo at exactly the guard length, half a spacing and Doppler
-                                               at the Nyquist bound fail (section 1.2). Retune under traffic
+   First packet within 140 symbols             49.3, 49.1, 48.8 and 48.6 symbols at +8.4, −8.4, −7.5 and
+                                               +0.5 spacings with ±50 ppm (make test, top_2k_acq_*).
+   Corner cases of the requirements            Echo at exactly the guard length and Doppler at the Nyquist
+                                               bound fail (section 1.2). Half a spacing delivers every
+                                               packet, with the lock invariant undecided. Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
    Synthesis with 200 ps kept for layout       make synth gives a worst slack of +144.2 ps with ideal clocks,

@@ -245,13 +245,12 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   First correct packet, −7.5 spacings, +50 ppm,       83.3 symbols         140           top_2k_acq_m75
+   First correct packet, −7.5 spacings, +50 ppm,       48.8 symbols         140           top_2k_acq_m75
    guard 1/32 detected
-   First correct packet, +8.4, −8.4 and +0.5 spacings  49.3, 49.1 symbols,  140           top_2k_acq_p84, _m84,
-                                                       no packet at +0.5
-   spacings, before the loops were merged              symbols                            _p05
-   Residual offsets while locked, top_2k_acq_m75       0.0003 spacing,      Not given     top_2k_acq_m75
-                                                       2.97 ppm
+   First correct packet, +8.4, −8.4 and +0.5 spacings  49.3, 49.1, 48.6     140           top_2k_acq_p84, _m84,
+                                                       symbols                            _p05
+   Residual offsets while locked, top_2k_acq_m75       0.0000 spacing,      Not given     top_2k_acq_m75
+                                                       0.95 ppm
    Residual carrier offset while locked through a      0.0087 spacing       Not given     top_2k_drift
    drift of 0.0025 spacing a symbol, lock held 60
    symbols
