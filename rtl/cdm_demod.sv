@@ -191,6 +191,7 @@ module cdm_demod
       .i_agc_lock_band  (cfg.agc_lock_band),
       .i_agc_gain_init  (cfg.agc_gain_init),
       .i_agc_hold       (cfg.agc_hold),
+      .i_agc_restart    (datapath_flush),
       .i_dc_shift       (cfg.dc_shift),
       .i_bb_target      (cfg.bb_target),
       .i_nco_mode       (nco_mode),

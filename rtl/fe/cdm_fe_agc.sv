@@ -5,10 +5,13 @@
 module cdm_fe_agc
   import cdm_pkg::*;
   import cdm_fe_coef_pkg::*;
-(
+#(
+    parameter logic [AGC_GAIN_W-1:0] GAIN_RESET = 12'h800
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic                         i_flush,
+    input  logic                         i_restart,
     input  logic                         i_valid,
     input  logic signed [     ADC_W-1:0] i_data,
     input  logic        [          11:0] i_target,
@@ -82,6 +85,7 @@ module cdm_fe_agc
   logic                        magnitude_valid_r;
   logic        [          2:0] band_count_r;
   logic                        lock_r;
+  logic signed [    ACC_W-1:0] init_acc;
   logic        [    MSB_W-1:0] msb_nxt;
   // verilator lint_off UNUSEDSIGNAL
   // The leading one and the bits below the mantissa fall away
@@ -240,7 +244,6 @@ module cdm_fe_agc
       gain_load_r       <= 1'b0;
       magnitude_r       <= '0;
       magnitude_valid_r <= 1'b0;
-      gain_acc_r        <= ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
       band_count_r      <= '0;
       lock_r            <= 1'b0;
     end else begin
@@ -256,16 +259,6 @@ module cdm_fe_agc
         magnitude_r <= error_r[POWER_W] ? POWER_W'(-error_r) : POWER_W'(error_r);
       end
 
-      if (gain_load_r) begin
-        if (gain_sum_r < 0) begin
-          gain_acc_r <= '0;
-        end else if (gain_sum_r > ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin
-          gain_acc_r <= ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)});
-        end else begin
-          gain_acc_r <= gain_sum_r;
-        end
-      end
-
       if (magnitude_valid_r) begin
         if (magnitude_r <= POWER_W'(i_lock_band)) begin
           if (band_count_r != 3'(LOCK_WINDOWS)) begin
@@ -279,14 +272,34 @@ module cdm_fe_agc
     end
   end
 
+  assign init_acc = ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
+
+  // A flush alone keeps the integrator, so that the tuner stays where it is
+  // while the datapath restarts. Only a restart returns it to the initial gain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_acc_r <= ACC_W'({GAIN_RESET, GAIN_FRAC_W'(0)});
+    end else if (i_restart) begin
+      gain_acc_r <= init_acc;
+    end else if (gain_load_r && !i_flush) begin
+      if (gain_sum_r < 0) begin
+        gain_acc_r <= '0;
+      end else if (gain_sum_r > ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin
+        gain_acc_r <= ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)});
+      end else begin
+        gain_acc_r <= gain_sum_r;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Tuner word
   // ---------------------------------------------------------------------------
-  // A flush reloads the integrator only. The word follows one clock later
-  // with an update pulse, so the tuner sees the return to the initial gain.
+  // Reset takes the register's reset value rather than i_gain_init, which is
+  // itself only defined from the same edge on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_gain   <= i_gain_init;
+      o_gain   <= GAIN_RESET;
       o_update <= 1'b0;
     end else begin
       o_gain   <= AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W);
@@ -312,14 +325,28 @@ module cdm_fe_agc
   else $error("cdm_fe_agc: update pulse without a gain change");
 
   a_hold_freezes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_hold && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_restart) i_hold && $past(
       i_hold
   ) && $past(
       i_hold, 2
   ) && !$past(
-      i_flush
+      i_restart
+  ) && !$past(
+      i_restart, 2
   ) |-> !o_update)
   else $error("cdm_fe_agc: gain moved while held");
+
+  a_flush_keeps_gain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && !i_restart |=> $stable(
+      gain_acc_r
+  ))
+  else $error("cdm_fe_agc: integrator moved in a flush without a restart");
+
+  a_restart_loads_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |=> gain_acc_r == $past(
+      init_acc
+  ))
+  else $error("cdm_fe_agc: restart did not load the initial gain");
 `endif
 
 endmodule

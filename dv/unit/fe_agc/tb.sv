@@ -6,10 +6,13 @@ module tb;
   import cdm_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 5_000_000;
+  localparam logic [AGC_GAIN_W-1:0] GAIN_RESET = 12'h800;
+  localparam int unsigned SETTLE_CYCLES = 8;
 
   logic                         clk;
   logic                         rst_n;
   logic                         flush;
+  logic                         restart;
   logic                         adc_valid;
   logic signed [     ADC_W-1:0] adc_data;
   logic                         hold;
@@ -48,6 +51,7 @@ module tb;
       .i_agc_lock_band  (lock_band),
       .i_agc_gain_init  (gain_init),
       .i_agc_hold       (hold),
+      .i_agc_restart    (restart),
       .i_dc_shift       (4'd10),
       .i_bb_target      (12'd2048),
       .i_nco_mode       (MODE_2K),
@@ -103,6 +107,38 @@ module tb;
     return rounded;
   endfunction
 
+  // A flush alone must leave the word and the tuner alone. With a restart the
+  // word returns to the initial gain within four clocks, with one update if it
+  // changes.
+  task automatic flush_gain(input logic with_restart);
+    int                    updates_before;
+    logic [AGC_GAIN_W-1:0] gain_before;
+    logic [AGC_GAIN_W-1:0] gain_early;
+    updates_before = updates;
+    gain_before    = agc_gain;
+    flush          = 1'b1;
+    restart        = with_restart;
+    repeat (2) @(negedge clk);
+    flush   = 1'b0;
+    restart = 1'b0;
+    repeat (2) @(negedge clk);
+    gain_early = agc_gain;
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    if (with_restart) begin
+      if (gain_early != gain_init || agc_gain != gain_init ||
+          updates - updates_before != int'(gain_before != gain_init)) begin
+        $error("gain %0d, then %0d with %0d updates after a restart, expected %0d and %0d",
+               gain_early, agc_gain, updates - updates_before, gain_init,
+               int'(gain_before != gain_init));
+        failures++;
+      end
+    end else if (agc_gain != gain_before || updates != updates_before) begin
+      $error("gain %0d and %0d updates after a flush, expected %0d unchanged", agc_gain,
+             updates - updates_before, gain_before);
+      failures++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -117,6 +153,7 @@ module tb;
     clipped   = 0;
     rst_n     = 1'b0;
     flush     = 1'b0;
+    restart   = 1'b0;
     hold      = 1'b0;
     adc_valid = 1'b0;
     adc_data  = '0;
@@ -149,14 +186,20 @@ module tb;
     gain_shift  = 4'(shift_value);
     lock_band   = 8'(band_value);
     gain_init   = AGC_GAIN_W'(init_value);
-    tuner_gain  = init_value;
     window      = 1 << window_log2_value;
+    tuner_gain  = int'(GAIN_RESET);
     repeat (8) @(negedge clk);
-    if (agc_gain != gain_init) begin
-      $error("gain %0d in reset, expected %0d", agc_gain, gain_init);
+    if (agc_gain != GAIN_RESET) begin
+      $error("gain %0d in reset, expected %0d", agc_gain, GAIN_RESET);
       failures++;
     end
-    rst_n   = 1'b1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (agc_gain != GAIN_RESET || updates != 0) begin
+      $error("gain %0d and %0d updates after reset, expected %0d", agc_gain, updates, GAIN_RESET);
+      failures++;
+    end
+    flush_gain(1'b1);
     base    = 0;
     phase   = 0;
     segment = 0;
@@ -166,19 +209,17 @@ module tb;
       if (phase > 0 && n == starts[phase-1] + window / 2) begin
         hold = holds[phase-1][0];
       end
+      if (phase < phases && flushes[phase] != 0 && n == starts[phase] - window / 2) begin
+        flush_gain(1'b0);
+        clipped = 0;
+      end
       if (phase < phases && n == starts[phase]) begin
         if (flushes[phase] != 0) begin
           if (status.clip_count != COUNT_W'(clipped)) begin
             $error("clip count %0d before flush, expected %0d", status.clip_count, clipped);
             failures++;
           end
-          flush = 1'b1;
-          repeat (2) @(negedge clk);
-          flush = 1'b0;
-          if (agc_gain != gain_init) begin
-            $error("gain %0d after flush, expected %0d", agc_gain, gain_init);
-            failures++;
-          end
+          flush_gain(1'b1);
           base    = n;
           clipped = 0;
           segment++;

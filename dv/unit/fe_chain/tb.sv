@@ -58,6 +58,7 @@ module tb;
       .i_agc_lock_band  (8'd8),
       .i_agc_gain_init  (12'd1024),
       .i_agc_hold       (1'b1),
+      .i_agc_restart    (flush),
       .i_dc_shift       (dc_shift),
       .i_bb_target      (bb_target),
       .i_nco_mode       (nco_mode),

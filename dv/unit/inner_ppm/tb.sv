@@ -68,6 +68,7 @@ module tb;
       .i_agc_lock_band  (8'h10),
       .i_agc_gain_init  (12'h800),
       .i_agc_hold       (1'b0),
+      .i_agc_restart    (1'b0),
       .i_dc_shift       (4'hC),
       .i_bb_target      (12'h157),
       .i_nco_mode       (nco_mode),
