@@ -86,6 +86,7 @@ module cdm_fe_agc
   logic        [          2:0] band_count_r;
   logic                        lock_r;
   logic signed [    ACC_W-1:0] init_acc;
+  logic                        dead_band;
   logic        [    MSB_W-1:0] msb_nxt;
   // verilator lint_off UNUSEDSIGNAL
   // The leading one and the bits below the mantissa fall away
@@ -272,7 +273,12 @@ module cdm_fe_agc
     end
   end
 
-  assign init_acc = ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
+  assign init_acc  = ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
+
+  // Once locked, an error inside the lock band is not integrated. The power
+  // of an OFDM window wanders by a few tenths of a dB, and every step of the
+  // tuner word inside an FFT window spreads into all carriers.
+  assign dead_band = lock_r && (magnitude_r <= POWER_W'(i_lock_band));
 
   // A flush alone keeps the integrator, so that the tuner stays where it is
   // while the datapath restarts. Only a restart returns it to the initial gain.
@@ -281,7 +287,7 @@ module cdm_fe_agc
       gain_acc_r <= ACC_W'({GAIN_RESET, GAIN_FRAC_W'(0)});
     end else if (i_restart) begin
       gain_acc_r <= init_acc;
-    end else if (gain_load_r && !i_flush) begin
+    end else if (gain_load_r && !i_flush && !dead_band) begin
       if (gain_sum_r < 0) begin
         gain_acc_r <= '0;
       end else if (gain_sum_r > ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin

@@ -8,7 +8,8 @@ Every window's power is recomputed from the ADC samples the testbench sent,
 as 16*10*log10(2^22/mean(x^2)), and must match the readout within 1 LSB
 (1/16 dB). The gain is modelled from the readout as an integrator of
 (power - target)*2^-shift in 1/16 dB with 16 fraction bits, clamped to 0 to
-4095, frozen while held. Lock is four windows in a row within the band.
+4095, frozen while held. Lock is four windows in a row within the band, and
+once locked an error within the band is not integrated.
 """
 
 import json
@@ -58,7 +59,8 @@ def main():
         absolute = model["start"] + index
         phase = int(np.searchsorted(windows, absolute, side="right"))
         error = power - target
-        if not setup["hold"][phase]:
+        locked = model["count"] >= LOCK_WINDOWS
+        if not setup["hold"][phase] and not (locked and abs(error) <= band):
             model["acc"] = int(np.clip(model["acc"] + ((error << FRAC) >> shift), 0, (4096 << FRAC) - 1))
         model["count"] = model["count"] + 1 if abs(error) <= band else 0
         if gain != model["acc"] >> FRAC:
