@@ -60,10 +60,7 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_mer, top_8k_mer                      64-QAM readout 0.39 dB (2K) and 0.35 dB (8K) above the
                                                equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
                                                40 dB.
-   top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 39.7 dB (2K) and 38.4 dB (8K) against 45 dB.
-                                               Every packet is correct.
-   top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24
-                                               awaited packets.
+   top_8k_64qam_echo                           Equalizer MER 43.8 dB against 45 dB. Every packet is correct.
    top_2k_acq_p05, _p84, _m84, _m75,           Every packet correct and first packets within 140 symbols, but
    top_2k_drift, top_8k_ppm_p100, _m100        the lock invariant is undecided (section 1.1).
    top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. Lock at symbol 37,
@@ -89,7 +86,7 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 38.4 dB in 8K and 39.7 dB in 2K, 64-QAM through a 0 dB echo at
+   Implementation MER of 45 dB                 43.8 dB in 8K (45.9 dB in 2K), 64-QAM through a 0 dB echo at
                                                0.9 Ng, measured at the equalizer against the transmitted
                                                cells (make test, top_8k_64qam_echo and top_2k_64qam_echo). At
                                                40 dB C/N in AWGN the equalizer MER is 37.8 dB (2K) and 36.1
@@ -103,8 +100,8 @@ The customer targets and sign-off aims below are missed or not measured.
    Sensitivity within 0.3 dB of the model      Not measured.
    First packet within 140 symbols             49.3, 49.1, 48.8 and 48.6 symbols at +8.4, −8.4, −7.5 and
                                                +0.5 spacings with ±50 ppm (make test, top_2k_acq_*).
-   Corner cases of the requirements            Echo at exactly the guard length and Doppler at the Nyquist
-                                               bound fail (section 1.2). Half a spacing delivers every
+   Corner cases of the requirements            Doppler at the Nyquist bound fails (section 1.2). Echo at
+                                               exactly the guard length passes. Half a spacing delivers every
                                                packet, with the lock invariant undecided. Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.

@@ -268,14 +268,12 @@ merged, unless the table says otherwise.
                                                        symbols, no restart
    64-QAM 2/3 (S1)                                     locked at 115.5, no  restart
                                                        restart
-   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      39.7 dB              45 dB         top_2k_64qam_echo
+   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      45.9 dB              45 dB         top_2k_64qam_echo
    samples (the reference model gives 46.2 dB on an
    earlier capture of the same case)
-   samples (33.6 dB before the loops were merged; the
-   reference model gives 46.2 dB on the same capture)
-   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.4 dB              45 dB         top_8k_64qam_echo
+   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     43.8 dB              45 dB         top_8k_64qam_echo
    samples
-   MER readout against the monitor, same 8K case       40.89 against 41.00  ±0.3 dB       top_8k_64qam_echo
+   MER readout against the monitor, same 8K case       43.01 against 43.15  ±0.3 dB       top_8k_64qam_echo
                                                        dB
    8K guard 1/32 at +100 ppm: lock, hold, residual     Lock at 23, held     Hold 30       top_8k_ppm_p100
    offsets while locked                                30, 0.0005 spacing,
