@@ -54,18 +54,12 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_mer, top_8k_mer                      64-QAM readout 0.39 dB (2K) and 0.35 dB (8K) above the
                                                equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
                                                40 dB.
-   top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 39.7 dB (2K) and 38.4 dB (8K) against 45 dB.
-                                               Every packet is correct.
-   top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24
-                                               awaited packets.
+   top_8k_64qam_echo                           Equalizer MER 43.8 dB against 45 dB. Every packet is correct.
    top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
-                                               0.0025 spacings a symbol by about 0.0087 spacings, above the
-                                               carrier lock threshold of 0.0063 spacings, so the state stays
-                                               in LOOP with LOCK_CFG.loop_wait 7. Every packet is correct and
-                                               the lock invariant holds.
-   top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
-                                               until symbol 160 and every integer search then fails its ratio
-                                               test, so no packet comes.
+                                               0.0025 spacings a symbol by 0.0083 spacings, above the carrier
+                                               lock threshold of 0.0063 spacings, so the state stays in LOOP
+                                               with LOCK_CFG.loop_wait 7. Every packet is correct and the lock
+                                               invariant holds.
    top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. With loop_wait 7 no
                                                lock within 150 symbols. The carrier detector follows the
                                                Doppler common phase (tracking datasheet, section 7.6) and the
@@ -89,7 +83,7 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 38.4 dB in 8K and 39.7 dB in 2K, 64-QAM through a 0 dB echo at
+   Implementation MER of 45 dB                 43.8 dB in 8K (45.9 dB in 2K), 64-QAM through a 0 dB echo at
                                                0.9 Ng, measured at the equalizer against the transmitted
                                                cells (make test, top_8k_64qam_echo and top_2k_64qam_echo). At
                                                40 dB C/N in AWGN the equalizer MER is 37.8 dB (2K) and 36.1
@@ -101,14 +95,18 @@ The customer targets and sign-off aims below are missed or not measured.
                                                top_8k_mer). The readout is compared with the testbench
                                                monitor at the equalizer, not with the reference model.
    Sensitivity within 0.3 dB of the model      Not measured.
-   First packet within 140 symbols             From 48.1 to 91.8 symbols in the seven acquisition tests run
-                                               with LOCK_CFG.loop_wait 7 (make test, top_2k_acq_*, Verification
-                                               Plan, section 7.1). The +0.5 spacing case at guard 1/4 and −50
-                                               ppm (top_2k_acq_p05) delivered no packet in its last run.
-   Corner cases of the requirements            Echo at exactly the guard length, half a spacing and Doppler
-                                               at the Nyquist bound fail (section 1.2). Retune under traffic
-                                               (top_2k_retune) and the AGC step in mid-symbol
-                                               (top_2k_agc_step) pass.
+   First packet within 140 symbols             49.3, 48.6 and 48.3 symbols at +8.4 and +0.5 spacings (guard
+                                               1/4) and +8.4 (guard 1/32) with ±50 ppm and loop_wait 7 after
+                                               the last change of the integer search, 48.1 to 91.8 symbols in
+                                               seven cases before it (make test, top_2k_acq_*, Verification
+                                               Plan, section 7.1).
+   Corner cases of the requirements            Doppler at the Nyquist bound fails (section 1.2). Echo at
+                                               exactly the guard length passes. Half a spacing delivers every
+                                               packet and meets the lock invariant. The AGC step in
+                                               mid-symbol (top_2k_agc_step) passes. Retune under traffic
+                                               (top_2k_retune) failed in its last run, because packets of
+                                               the new multiplex come out in LOOP, before the scoreboard
+                                               moves to it at SYNC (a fault of the test).
    Synthesis with 200 ps kept for layout       make synth gives a worst slack of +144.2 ps with ideal clocks,
                                                in the estimator's interpolator products, the sampling error
                                                product of the tracking unit and the CSI mean reciprocal. No

@@ -260,14 +260,12 @@ merged, unless the table says otherwise.
    Relock after 34 symbols lost without a flush, 2K    Lost at 72.0,        Relock, no    top_2k_fade
    64-QAM 2/3 (S1)                                     locked at 127.1, no  restart
                                                        restart
-   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      39.7 dB              45 dB         top_2k_64qam_echo
+   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      45.9 dB              45 dB         top_2k_64qam_echo
    samples (the reference model gives 46.2 dB on an
    earlier capture of the same case)
-   samples (33.6 dB before the loops were merged; the
-   reference model gives 46.2 dB on the same capture)
-   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.4 dB              45 dB         top_8k_64qam_echo
+   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     43.8 dB              45 dB         top_8k_64qam_echo
    samples
-   MER readout against the monitor, same 8K case       40.89 against 41.00  ±0.3 dB       top_8k_64qam_echo
+   MER readout against the monitor, same 8K case       43.01 against 43.15  ±0.3 dB       top_8k_64qam_echo
                                                        dB
    TPS frames in 2K read over APB against the frames   3 frames across      No wrong bit  top_2k_tps
    sent (the reference model decodes 5 frames of the   the boundary, 0
@@ -327,8 +325,9 @@ at guard 1/32.
    ===================  =====  ==========  =======  ============  ==========  ============  =========
    Test                 Guard  Offset      ppm      First packet  First lock  Carrier       Sampling
    ===================  =====  ==========  =======  ============  ==========  ============  =========
-   top_2k_acq_p84       1/4    +8.4        +50      49.3          47.0        0.000024      0.47 ppm
-   top_2k_acq_p84_1_32  1/32   +8.4        −50      65.5          66.0        0.000067      0.95 ppm
+   top_2k_acq_p84       1/4    +8.4        +50      49.3          49.0        0.000024      0.17 ppm
+   top_2k_acq_p84_1_32  1/32   +8.4        −50      48.3          50.0        0.000067      0.89 ppm
+   top_2k_acq_p05       1/4    +0.5        −50      48.6          46.3        0.000031      0.47 ppm
    top_2k_acq_m84       1/32   −8.4        −50      49.1          47.8        under 0.0001  0.95 ppm
    top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          46.8        0.000024      0.47 ppm
    top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          47.8        0.000046      0.94 ppm
@@ -340,10 +339,12 @@ at guard 1/32.
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock
-s ppm slow. top_2k_acq_p05 (+0.5 spacings at guard 1/4 and −50 ppm) delivers
-no packet, because every integer search fails and restarts acquisition, and
-stays a known failure. The reference receiver decoded the capture of every
-test above that passed without a wrong packet (``check.py``).
+s ppm slow. The first three rows were measured after the last change of the
+integer search, the others before it. Before that change top_2k_acq_p05
+delivered no packet, because every integer search failed and restarted
+acquisition, and top_2k_acq_p84_1_32 gave its first packet at 65.5 symbols.
+The reference receiver decoded the capture of every test above that passed
+without a wrong packet (``check.py``).
 
 The checker runs in every top-level test. A sample of other tests gave the
 results below (``make test`` with each name in ``TESTS``), with the largest
