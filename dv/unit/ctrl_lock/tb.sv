@@ -570,6 +570,13 @@ module tb;
     end
   end
 
+  // LOCK_CFG.loop_wait resets to all three loops
+  task automatic drive_loops_locked();
+    trk_status.car_lock = 1'b1;
+    trk_status.sam_lock = 1'b1;
+    trk_status.tim_lock = 1'b1;
+  endtask
+
   task automatic write_reg(input int unsigned offset, input logic [31:0] data);
     logic error;
     apb.write(18'(offset), data, 4'hF, error);
@@ -601,6 +608,7 @@ module tb;
   task automatic directed_walk();
     @(negedge clk);
     drive_idle_status();
+    drive_loops_locked();
     write_reg(TO_AGC, 1000);
     write_reg(TO_CP, 1000);
     write_reg(TO_INT, 1000);
@@ -672,6 +680,7 @@ module tb;
     for (int step = S_AGC; step <= S_SYNC; step++) begin
       @(negedge clk);
       drive_idle_status();
+      drive_loops_locked();
       fe_status.agc_lock = (step > S_AGC);
       acq_status.found = (step > S_CP_SEARCH);
       acq_status.int_done = (step > S_INT_SEARCH);

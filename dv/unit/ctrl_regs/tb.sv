@@ -470,6 +470,8 @@ module tb;
     expected.mer_avg_log2 = field(MER_CFG, MER_CFG_AVG_LOG2_MASK, MER_CFG_AVG_LOG2_SHIFT);
     expected.mer_carrier_log2 =
         field(MER_CFG, MER_CFG_CARRIER_LOG2_MASK, MER_CFG_CARRIER_LOG2_SHIFT);
+    expected.mer_decision_corr =
+        field(MER_CFG, MER_CFG_DECISION_CORR_MASK, MER_CFG_DECISION_CORR_SHIFT);
     expected.mer_corr_qpsk = field(MER_CORR0, MER_CORR0_QPSK_MASK, MER_CORR0_QPSK_SHIFT);
     expected.mer_corr_16qam = field(MER_CORR0, MER_CORR0_QAM16_MASK, MER_CORR0_QAM16_SHIFT);
     expected.mer_corr_64qam = field(MER_CORR1, MER_CORR1_QAM64_MASK, MER_CORR1_QAM64_SHIFT);
