@@ -276,7 +276,7 @@ as individual ports named after the ``cfg_t`` field (``i_<field>``).
    ``cdm_fe``       i_adc_valid, i_adc_data, i_bandwidth, i_agc_target, i_agc_window_log2,
                     i_agc_gain_shift, i_agc_lock_band, i_agc_gain_init, i_agc_hold, i_dc_shift,
                     i_bb_target, i_nco_mode, i_nco_word, i_nco_update, i_sfo_word, i_sfo_update,
-                    o_agc_gain, o_agc_update, o_bb_valid, o_bb_data, o_status
+                    i_agc_restart, o_agc_gain, o_agc_update, o_bb_valid, o_bb_data, o_status
    ``cdm_acq``      i_bb_valid, i_bb_data, i_start, i_mode, i_guard, i_auto_mode, i_acq_edge_frac,
                     i_acq_confirm, i_acq_margin, i_acq_avg_log2, i_int_ratio, i_int_start, i_bin_valid,
                     i_bin, i_bin_desc, o_timing_valid, o_timing_count, o_timing_mode, o_timing_guard,
@@ -317,6 +317,15 @@ word·2^16/Nu per baseband sample on a 32-bit accumulator, so the word means
 the same for every bandwidth. The sampling word is a rate trim of 2^-24 per
 LSB. Both words take effect on their update strobe.
 
+The front end's flush leaves the tuner AGC's gain integrator and
+``o_agc_gain`` alone. ``i_agc_restart`` returns them to ``i_agc_gain_init``
+(within 4 clocks, with one ``o_agc_update`` if the word changes) and clears
+the AGC lock. The control unit raises it together with the flush in every
+flush clock of a restart through AGC, of a soft reset and of clearing
+``CTRL.acq_enable``, and never without the flush. A retune and a mode change
+in auto mode flush without it, so the AGC runs on from its present gain
+(interface specification, section 8.3).
+
 The loop settings reach the tracking unit as one ``loop_cfg_t`` per loop
 (``i_car_cfg``, ``i_sam_cfg``, ``i_tim_cfg``), built from the ``*_GAIN`` and
 ``*_LOCK`` registers. ``i_carrier_arm`` and ``i_capture_start`` are one-clock
@@ -353,6 +362,7 @@ the nets below, which invariant checkers may observe by hierarchical name.
    frame_ref                            ``frame_ref_t``      Frame reference
    extent                               ``extent_t``         Channel extent
    datapath_flush                       logic                Flush of every datapath unit
+   agc_restart                          logic                Return of the tuner AGC to its initial gain
    nco_word, nco_update                 logic signed         NCO word applied by the front end
    sfo_word, sfo_update                 logic signed         Sampling word applied by the front end
    ===================================  ===================  ==============================

@@ -72,8 +72,9 @@ previous one is outside this specification. Samples that arrive while
 
 ``o_agc_gain`` changes only in a cycle in which ``o_agc_update`` is high, and
 ``o_agc_update`` is high for exactly one cycle per change. While
-``AGC_LOCK.agc_hold`` is 1 the word does not change except by a flush, which
-returns it to ``AGC_INIT.agc_gain_init``.
+``AGC_LOCK.agc_hold`` is 1 the word does not change except by a restart
+through AGC, a soft reset or clearing ``acq_enable`` (section 8.3), which
+return it to ``AGC_INIT.agc_gain_init``.
 
 2.3 APB4 slave
 --------------
@@ -302,7 +303,7 @@ answer PSLVERR.
    ID             15:8   major         RO      0x1     Major revision
    ID             7:0    minor         RO      0x0     Minor revision
    CTRL           2      acq_enable    RW      0x0     1 runs the lock state machine, 0 holds it in IDLE
-   CTRL           1      retune        WO      0x0     Write 1 to flush the datapath and restart acquisition
+   CTRL           1      retune        WO      0x0     Write 1 to flush the datapath and restart from the correlator
    CTRL           0      soft_reset    RW      0x0     1 holds the datapath in flush
    LOCK_STATE     8      lock          RO      0x0     Copy of o_lock
    LOCK_STATE     2:0    state         RO      0x0     Lock state (section 8)
@@ -352,7 +353,7 @@ answer PSLVERR.
    AGC_LOCK   27:24  dc_shift         RW      0xC    DC removal time constant, 2^n ADC samples
    AGC_LOCK   16     agc_hold         RW      0x0    1 freezes o_agc_gain
    AGC_LOCK   7:0    agc_lock_band    RW      0x10   Lock band around the target, 1/16 dB
-   AGC_INIT   11:0   agc_gain_init    RW      0x800  o_agc_gain after reset and flush
+   AGC_INIT   11:0   agc_gain_init    RW      0x800  o_agc_gain after reset and after a restart through AGC
    BB_CFG     11:0   bb_target        RW      0x157  In-band RMS target after the channel filter
    ACQ_CFG    27:24  acq_avg_log2     RW      0x2    Fractional offset average, 2^n symbols
    ACQ_CFG    19:16  acq_confirm      RW      0x2    Consistent periods to win
@@ -592,7 +593,7 @@ When ``auto_mode`` is 1, mode and guard come from the correlator and
 
 ``CTRL.soft_reset`` is a level. The datapath stays flushed while it is 1 and
 the lock state machine stays in IDLE. ``CTRL.retune`` flushes the datapath
-once and restarts acquisition. ``CTRL.acq_enable`` lets the lock state machine
+once and restarts acquisition from the correlator. ``CTRL.acq_enable`` lets the lock state machine
 leave IDLE. Clearing it returns the machine to IDLE with one flush.
 
 ``TICK_CLOCKS`` sets the timeout tick used while no FFT window runs (AGC
@@ -789,9 +790,11 @@ The effect of each reset on each port and register is given below.
    Port or register              While i_rst_n is low                Flush (retune, restart, soft reset)
    ============================  ==================================  ==============================================
    i_adc_valid, i_adc_data       Samples discarded                   Samples discarded while the flush lasts
-   o_agc_gain                    0x800 (AGC_INIT reset)              Returns to AGC_INIT.agc_gain_init within 4
-                                                                     cycles of the flush, with an o_agc_update
-                                                                     pulse if it changes
+   o_agc_gain                    0x800 (AGC_INIT reset)              Restart, soft reset, acq_enable cleared:
+                                                                     returns to AGC_INIT.agc_gain_init within 4
+                                                                     cycles of the first flush cycle, with an
+                                                                     o_agc_update pulse if it changes. Retune
+                                                                     and mode change: kept, the AGC runs on
    o_agc_update                  0                                   As above
    o_pready, o_prdata,           0                                   Not affected, APB works during a flush
    o_pslverr
@@ -804,7 +807,8 @@ The effect of each reset on each port and register is given below.
    o_ts_tuser
    Configuration registers       Reset values                        Kept
    CTRL                          Reset value                         Kept, retune reads 0
-   LOCK_STATE                    IDLE                                AGC (retune, restart) or IDLE (soft reset,
+   LOCK_STATE                    IDLE                                CP_SEARCH (retune, mode change), AGC
+                                                                     (other restarts) or IDLE (soft reset,
                                                                      acq_enable cleared) from the first flush cycle
    RESTART_COUNT                 0                                   Kept, counts one per restart
    IRQ_RAW, IRQ_STATUS,          0                                   Kept, lock_lost may be set
@@ -896,13 +900,19 @@ LOCKED is judged like a status change.
 ---------------------------------
 
 A restart flushes the datapath, adds one to ``RESTART_COUNT`` and enters AGC.
+It also returns the tuner AGC to ``AGC_INIT.agc_gain_init``, so acquisition
+waits in AGC for the AGC to lock and then starts the correlator again. A
+retune and a mode change in auto mode flush the datapath and restart from the
+correlator instead. They enter CP_SEARCH and leave the AGC running on from
+its present gain, and the correlator starts in the first cycle after the
+flush. A soft reset and clearing ``acq_enable`` return the AGC to its initial
+gain as a restart does.
+
 An event decided in cycle E (a CTRL write completing in E, a status change
 seen in E, or a tick in E) changes the state at the end of E, so the new
-state, ``o_lock`` and the flush are seen from E+1.
-Because the flush returns the tuner gain to its initial value, acquisition
-waits in AGC for the AGC to lock and then starts the correlator again. The
-causes below are checked every cycle, highest priority first, ahead of the
-transitions of section 8.2.
+state, ``o_lock`` and the flush are seen from E+1. The causes below are
+checked every cycle, highest priority first, ahead of the transitions of
+section 8.2.
 
 .. table:: Control events
 
@@ -912,24 +922,38 @@ transitions of section 8.2.
    1         i_rst_n low                                          IDLE, everything reset
    2         CTRL.soft_reset is 1                                 IDLE, flush held
    3         CTRL.acq_enable is 0 in a state other than IDLE      IDLE, one flush
-   4         CTRL.retune written 1                                AGC, one flush (not counted)
-   5         mode_change with auto_mode 1, in INT_SEARCH to       Restart
-             LOCKED
+   4         CTRL.retune written 1                                CP_SEARCH, one flush (not counted)
+   5         mode_change with auto_mode 1, in INT_SEARCH to       CP_SEARCH, one flush, counted in
+             LOCKED                                               ``RESTART_COUNT``
    6         Transitions of section 8.2
    7         Timeout of the present step                          Restart
    ========  ===================================================  =====================================
 
-A retune with ``acq_enable`` 0 flushes the datapath and stays in IDLE.
+A retune with ``acq_enable`` 0 flushes the datapath and stays in IDLE. A
+retune written in IDLE together with ``acq_enable`` 1 flushes the datapath
+and enters AGC, as enabling alone does.
 
 Each of the steps AGC to SYNC has a timeout register (``TO_AGC`` to
-``TO_SYNC``). The step times out on the N-th tick after it was entered, where
-N is the register's value at that tick. In AGC and CP_SEARCH the k-th tick
-falls in cycle k·T of the step, where T is ``TICK_CLOCKS`` and the first
-cycle of the step is cycle 1. From INT_SEARCH on a tick is the start of each
-FFT window. Entering a step, also
-by relock, starts its count from 0. LOCKED and IDLE have no timeout. If
-firmware lowers a timeout below the count already reached, the step times out
-on the next tick.
+``TO_SYNC``) and the machine keeps one tick count. Each tick in a step adds
+one to the count, and the step times out on the tick that brings the count
+to N or above, where N is the present step's register value at that tick. In
+AGC and CP_SEARCH the k-th tick falls in cycle k·T of the step, where T is
+``TICK_CLOCKS`` and the first cycle of the step is cycle 1. From INT_SEARCH on
+a tick is the start of each FFT window. LOCKED and IDLE have no ticks.
+
+The count returns to 0 on every flush and every change of state, except
+during a relock. A relock begins with a transition of section 8.2 from FILL,
+SYNC or LOCKED to an earlier step and ends when LOCKED is entered or a flush
+takes place. The transition that begins it and every entry of LOOP, FILL or
+SYNC while it lasts keep the count. After a loss of lock the count is 0 when
+``o_lock`` falls, because LOCKED has no ticks, and from then on it counts
+every FFT window until LOCKED is regained or a restart. A relock that begins
+in FILL or SYNC before lock goes on from the ticks already counted in that
+step. A state that keeps moving between the tracking steps therefore
+restarts on the timeout of whichever step it is in. Because the count is
+compared with the present step's register, a step entered with a count
+already at or above its own timeout times out on its first tick, as it does
+when firmware lowers a timeout below the count already reached.
 
 While a flush lasts and for 4 cycles after it, the machine takes no
 transition on unit status (priority 5 and 6), so that no decision rests on

@@ -46,6 +46,10 @@ module cdm_demod
   cfg_t                            cfg;
   // verilator lint_on UNUSEDSIGNAL
   logic                            datapath_flush;
+  // The front end takes the AGC restart once its port is in
+  // verilator lint_off UNUSEDSIGNAL
+  logic                            agc_restart;
+  // verilator lint_on UNUSEDSIGNAL
   logic                            acq_start;
   logic                            int_start;
   logic                            int_search;
@@ -149,6 +153,7 @@ module cdm_demod
       .o_pslverr      (o_pslverr),
       .o_cfg          (cfg),
       .o_flush        (datapath_flush),
+      .o_agc_restart  (agc_restart),
       .o_acq_start    (acq_start),
       .o_int_start    (int_start),
       .o_int_search   (int_search),

@@ -28,7 +28,7 @@ REGISTERS = [
     ]),
     ("CTRL", 0x004, "Datapath control", [
         ("acq_enable", 2, 2, "RW", 0, "1 runs the lock state machine, 0 holds it in IDLE"),
-        ("retune", 1, 1, "WO", 0, "Write 1 to flush the datapath and restart acquisition"),
+        ("retune", 1, 1, "WO", 0, "Write 1 to flush the datapath and restart from the correlator"),
         ("soft_reset", 0, 0, "RW", 0, "1 holds the datapath in flush"),
     ]),
     ("LOCK_STATE", 0x008, "Lock state machine", [
@@ -91,7 +91,7 @@ REGISTERS = [
         ("agc_lock_band", 7, 0, "RW", 0x10, "Lock band around the target, 1/16 dB"),
     ]),
     ("AGC_INIT", 0x038, "Tuner AGC initial gain", [
-        ("agc_gain_init", 11, 0, "RW", 0x800, "o_agc_gain after reset and flush"),
+        ("agc_gain_init", 11, 0, "RW", 0x800, "o_agc_gain after reset and after a restart through AGC"),
     ]),
     ("BB_CFG", 0x03C, "In-band digital gain", [
         ("bb_target", 11, 0, "RW", 0x157, "In-band RMS target after the channel filter"),

@@ -59,7 +59,13 @@ The unit has the ports below besides ``i_clk`` and ``i_rst_n``. It has no
    o_flush          out  logic                     Datapath flush, one clock for a retune, a
                                                    restart or acquisition disabled, held while
                                                    soft reset is 1
-   o_acq_start      out  logic                     One clock, the first clock of CP_SEARCH
+   o_agc_restart    out  logic                     High with ``o_flush`` in the flush clocks of
+                                                   a restart through AGC, a soft reset and
+                                                   acquisition disabled, low in a retune or
+                                                   mode-change flush
+   o_acq_start      out  logic                     One clock, the first clock of CP_SEARCH, or
+                                                   the first clock after the flush when
+                                                   CP_SEARCH is entered with one
    o_int_start      out  logic                     One clock, the first clock of INT_SEARCH
    o_int_search     out  logic                     High for the whole of INT_SEARCH
    o_lock           out  logic                     High exactly in LOCKED
@@ -159,9 +165,16 @@ specification (section Lock state machine). The implementation adds the
 following details.
 
 * The step timer has two counters. A clock counter runs in AGC and
-  CP_SEARCH and gives a tick every ``TICK_CLOCKS`` clocks. A tick counter
-  counts ticks in the present step and saturates at 65,535. Both restart on
-  every change of state and on every flush.
+  CP_SEARCH and gives a tick every ``TICK_CLOCKS`` clocks, and restarts on
+  every change of state and on every flush. A tick counter counts ticks and
+  saturates at 65,535. It restarts on every flush and every change of state
+  except while a relock flag is set. The flag is set by a transition from
+  FILL, SYNC or LOCKED to an earlier step and stays set while the state is
+  LOOP, FILL or SYNC without a flush, so it clears on entering LOCKED and on
+  any restart.
+* A retune and a mode change enter CP_SEARCH with a flush but without
+  ``o_agc_restart``. The correlator's start waits for the clock after the
+  flush, because the flush would clear a start given with it.
 * A guard counter is loaded with 4 in every flush clock and counts down after
   it. While the flush or the guard is active no transition is taken on unit
   status. Every unit must therefore return its status to its reset value
@@ -225,9 +238,11 @@ Each sub-module ends with concurrent assertions, which are listed below.
                          value reaches a word
    ``cdm_ctrl_pos``      No write past the end of a list
    ``cdm_ctrl_lock``     State known, ``o_lock`` only in LOCKED, LOCKED entered only from
-                         SYNC, soft reset gives IDLE with flush, flush only in IDLE or AGC,
-                         ``o_int_start`` only in INT_SEARCH, LOCKED left the clock after a
-                         selected loop lock detector falls
+                         SYNC, soft reset gives IDLE with flush, flush only in IDLE, AGC or
+                         CP_SEARCH, ``o_agc_restart`` only with a flush into IDLE or AGC,
+                         no correlator start during a flush, relock flag only in LOOP,
+                         FILL and SYNC, ``o_int_start`` only in INT_SEARCH, LOCKED left
+                         the clock after a selected loop lock detector falls
    ``cdm_ctrl_irq``      ``o_irq`` equal to the OR of raw and enable, no event lost
    ``cdm_ctrl_stats``    No window end during a flush or its guard, counts change only at
                          a window end
@@ -257,17 +272,20 @@ from the RTL.
                   master waits on a bank. Two bank models hold ready low for a random
                   0 to 15 clocks.
    ``ctrl_lock``  A model of the lock state machine from the specification, compared
-                  in every clock (state, flush, lock, start pulses, integer search,
-                  interrupt): a directed walk through every step, relock from SYNC and
-                  LOCKED to each earlier step, W1C of lock_gained in the clock it is
-                  raised, retune, mode change, soft reset and disable from LOCKED, a
-                  timeout in every step, then 400,000 clocks of random status and
+                  in every clock (state, flush, AGC restart, lock, start pulses,
+                  integer search, interrupt): a directed walk through every step,
+                  relock from SYNC and LOCKED to each earlier step, W1C of
+                  lock_gained in the clock it is raised, retune, mode change, soft
+                  reset and disable from LOCKED, a timeout in every step, a loop
+                  lock detector that keeps dropping out after lock until the relock
+                  count restarts acquisition, then 400,000 clocks of random status and
                   random firmware writes with a reset in the middle. LOOP is held
                   while a selected loop lock detector is low, SYNC while frame sync
                   is missing with ``need_frame`` 1, and each loss returns to its step.
                   Every transition of the specification's table must have been seen,
                   including returns to LOOP on a loop loss and on a phase mismatch and
-                  to SYNC on a frame loss. A model of the statistics window checks
+                  to SYNC on a frame loss, retunes and mode changes into CP_SEARCH,
+                  and at least 5 timeouts during a relock. A model of the statistics window checks
                   every ``STAT_*`` read and the ``stat_done`` interrupt against
                   running totals that grow at random and return to 0 in a flush.
    =============  ======================================================================

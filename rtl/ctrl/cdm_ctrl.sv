@@ -24,6 +24,7 @@ module cdm_ctrl
     // configuration and commands
     output cfg_t o_cfg,
     output logic o_flush,
+    output logic o_agc_restart,
     output logic o_acq_start,
     output logic o_int_start,
     output logic o_int_search,
@@ -213,6 +214,7 @@ module cdm_ctrl
       .i_frame_sync    (i_tps_status.frame_sync),
       .i_phase_mismatch(i_tps_status.phase_mismatch),
       .o_flush         (o_flush),
+      .o_agc_restart   (o_agc_restart),
       .o_acq_start     (o_acq_start),
       .o_int_start     (o_int_start),
       .o_int_search    (o_int_search),

@@ -31,6 +31,7 @@ module cdm_ctrl_lock
 
     // datapath commands
     output logic o_flush,
+    output logic o_agc_restart,
     output logic o_acq_start,
     output logic o_int_start,
     output logic o_int_search,
@@ -49,7 +50,15 @@ module cdm_ctrl_lock
   lock_state_e                     state_nxt;
   logic                            flush_r;
   logic                            flush_nxt;
+  logic                            agc_restart_r;
+  logic                            agc_restart_nxt;
   logic                            restart;
+  logic                            resume;
+  logic                            relock;
+  logic                            relocking_r;
+  logic                            relock_hold;
+  logic                            count_clear;
+  logic                            acq_start_nxt;
   logic        [      GUARD_W-1:0] guard_r;
   logic        [TICK_CLOCKS_W-1:0] clock_count_r;
   logic        [    TIMEOUT_W-1:0] tick_count_r;
@@ -106,25 +115,31 @@ module cdm_ctrl_lock
   assign track_lost = phase_lost || loops_lost;
 
   always_comb begin
-    state_nxt = state_r;
-    flush_nxt = 1'b0;
-    restart   = 1'b0;
+    state_nxt       = state_r;
+    flush_nxt       = 1'b0;
+    agc_restart_nxt = 1'b0;
+    restart         = 1'b0;
+    resume          = 1'b0;
 
     if (i_soft_reset_nxt) begin
-      state_nxt = LOCK_IDLE;
-      flush_nxt = 1'b1;
+      state_nxt       = LOCK_IDLE;
+      flush_nxt       = 1'b1;
+      agc_restart_nxt = 1'b1;
     end else if (!i_acq_enable_nxt) begin
-      state_nxt = LOCK_IDLE;
-      flush_nxt = (state_r != LOCK_IDLE) || i_retune;
-    end else if (i_retune) begin
-      state_nxt = LOCK_AGC;
-      flush_nxt = 1'b1;
+      state_nxt       = LOCK_IDLE;
+      flush_nxt       = (state_r != LOCK_IDLE) || i_retune;
+      agc_restart_nxt = (state_r != LOCK_IDLE);
     end else if (state_r == LOCK_IDLE) begin
       state_nxt = LOCK_AGC;
+      flush_nxt = i_retune;
+    end else if (i_retune) begin
+      state_nxt = LOCK_CP_SEARCH;
+      flush_nxt = 1'b1;
     end else begin
       if (status_usable && i_auto_mode && i_acq_status.mode_change &&
           state_r >= LOCK_INT_SEARCH) begin
         restart = 1'b1;
+        resume  = 1'b1;
       end else if (status_usable) begin
         unique case (state_r)
           LOCK_AGC: begin
@@ -183,14 +198,30 @@ module cdm_ctrl_lock
         restart = 1'b1;
       end
 
+      // A mode change keeps the tuner gain and goes back to the correlator
       if (restart) begin
-        state_nxt = LOCK_AGC;
-        flush_nxt = 1'b1;
+        state_nxt       = resume ? LOCK_CP_SEARCH : LOCK_AGC;
+        flush_nxt       = 1'b1;
+        agc_restart_nxt = !resume;
       end
     end
   end
 
   assign step_clear = (state_nxt != state_r) || flush_nxt;
+
+  // ---------------------------------------------------------------------------
+  // Relock count
+  // ---------------------------------------------------------------------------
+  // A relock keeps the step count running until LOCKED is regained, so a
+  // state that cycles between the tracking steps still meets its timeout.
+  assign relock = !flush_nxt && (state_nxt < state_r) && (state_nxt >= LOCK_LOOP);
+  assign relock_hold = (relock || relocking_r) && !flush_nxt &&
+      (state_nxt inside {LOCK_LOOP, LOCK_FILL, LOCK_SYNC});
+  assign count_clear = flush_nxt || ((state_nxt != state_r) && !relock_hold);
+
+  // The correlator starts once the flush that entered CP_SEARCH is over
+  assign acq_start_nxt = (state_nxt == LOCK_CP_SEARCH) && !flush_nxt &&
+      ((state_r != LOCK_CP_SEARCH) || flush_r);
 
   // ---------------------------------------------------------------------------
   // State, counters and commands
@@ -199,6 +230,8 @@ module cdm_ctrl_lock
     if (!i_rst_n) begin
       state_r         <= LOCK_IDLE;
       flush_r         <= 1'b0;
+      agc_restart_r   <= 1'b0;
+      relocking_r     <= 1'b0;
       guard_r         <= '0;
       clock_count_r   <= '0;
       tick_count_r    <= '0;
@@ -206,10 +239,12 @@ module cdm_ctrl_lock
       int_start_r     <= 1'b0;
       restart_count_r <= '0;
     end else begin
-      state_r     <= state_nxt;
-      flush_r     <= flush_nxt;
-      acq_start_r <= (state_nxt == LOCK_CP_SEARCH) && step_clear;
-      int_start_r <= (state_nxt == LOCK_INT_SEARCH) && step_clear;
+      state_r       <= state_nxt;
+      flush_r       <= flush_nxt;
+      agc_restart_r <= agc_restart_nxt;
+      relocking_r   <= relock_hold;
+      acq_start_r   <= acq_start_nxt;
+      int_start_r   <= (state_nxt == LOCK_INT_SEARCH) && step_clear;
 
       if (flush_r) begin
         guard_r <= GUARD_W'(FLUSH_GUARD);
@@ -223,7 +258,7 @@ module cdm_ctrl_lock
         clock_count_r <= clock_count_r + 1'b1;
       end
 
-      if (step_clear) begin
+      if (count_clear) begin
         tick_count_r <= '0;
       end else if (tick && tick_count_r != '1) begin
         tick_count_r <= tick_count_r + 1'b1;
@@ -236,6 +271,7 @@ module cdm_ctrl_lock
   end
 
   assign o_flush         = flush_r;
+  assign o_agc_restart   = agc_restart_r;
   assign o_acq_start     = acq_start_r;
   assign o_int_start     = int_start_r;
   assign o_int_search    = (state_r == LOCK_INT_SEARCH);
@@ -292,11 +328,34 @@ module cdm_ctrl_lock
 
   property p_flush_restarts;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_flush |-> (state_r == LOCK_IDLE || state_r == LOCK_AGC);
+      o_flush |-> (state_r inside {LOCK_IDLE, LOCK_AGC, LOCK_CP_SEARCH});
   endproperty
   a_flush_restarts :
   assert property (p_flush_restarts)
-  else $error("cdm_ctrl_lock: flush outside IDLE or AGC");
+  else $error("cdm_ctrl_lock: flush outside IDLE, AGC or CP_SEARCH");
+
+  property p_agc_restart_in_flush;
+    @(posedge i_clk) disable iff (!i_rst_n) o_agc_restart |-> o_flush && state_r != LOCK_CP_SEARCH;
+  endproperty
+  a_agc_restart_in_flush :
+  assert property (p_agc_restart_in_flush)
+  else $error("cdm_ctrl_lock: AGC restart outside a flush into IDLE or AGC");
+
+  property p_acq_start_clear;
+    @(posedge i_clk) disable iff (!i_rst_n) o_acq_start |-> !o_flush;
+  endproperty
+  a_acq_start_clear :
+  assert property (p_acq_start_clear)
+  else $error("cdm_ctrl_lock: correlator start during a flush");
+
+  // A relock count runs only between the tracking steps
+  property p_relocking_steps;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      relocking_r |-> state_r inside {LOCK_LOOP, LOCK_FILL, LOCK_SYNC};
+  endproperty
+  a_relocking_steps :
+  assert property (p_relocking_steps)
+  else $error("cdm_ctrl_lock: relock count outside LOOP, FILL and SYNC");
 
   // LOCKED is never held a clock past a selected loop losing lock
   property p_locked_with_loops;

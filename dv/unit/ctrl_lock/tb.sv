@@ -31,6 +31,7 @@ module tb;
 
   cfg_t                 cfg;
   logic                 flush;
+  logic                 agc_restart;
   logic                 acq_start;
   logic                 int_start;
   logic                 int_search;
@@ -89,6 +90,7 @@ module tb;
       .o_pslverr      (pslverr),
       .o_cfg          (cfg),
       .o_flush        (flush),
+      .o_agc_restart  (agc_restart),
       .o_acq_start    (acq_start),
       .o_int_start    (int_start),
       .o_int_search   (int_search),
@@ -149,6 +151,11 @@ module tb;
   state_e            m_state;
   state_e            m_previous;
   bit                m_flush;
+  bit                m_agc_restart;
+  bit                m_acq_start;
+  bit                m_relocking;
+  int unsigned       relock_timeouts = 0;
+  int unsigned       relock_entries = 0;
   int unsigned       m_guard;
   int unsigned       m_clocks;
   int unsigned       m_ticks;
@@ -179,6 +186,9 @@ module tb;
     m_state       = S_IDLE;
     m_previous    = S_IDLE;
     m_flush       = 1'b0;
+    m_agc_restart = 1'b0;
+    m_acq_start   = 1'b0;
+    m_relocking   = 1'b0;
     m_guard       = 0;
     m_clocks      = 0;
     m_ticks       = 0;
@@ -265,6 +275,8 @@ module tb;
     state_e             next;
     cause_e             cause;
     bit                 flush_next;
+    bit                 agc_restart_next;
+    bit                 relock_next;
     bit                 restart;
     bit                 retune;
     bit                 usable;
@@ -286,14 +298,14 @@ module tb;
     end else begin
       // outputs in this cycle
       if (dut.u_lock.o_state !== 3'(m_state) || flush !== m_flush ||
-          lock !== (m_state == S_LOCKED) || int_search !== (m_state == S_INT_SEARCH) ||
-          acq_start !== (m_state == S_CP_SEARCH && m_previous != S_CP_SEARCH) ||
+          agc_restart !== m_agc_restart || lock !== (m_state == S_LOCKED) ||
+          int_search !== (m_state == S_INT_SEARCH) || acq_start !== m_acq_start ||
           int_start !== (m_state == S_INT_SEARCH && m_previous != S_INT_SEARCH) ||
           irq !== |(m_raw & m_enable)) begin
         $error(
-            "cycle %0d: state %0d flush %b lock %b int_search %b acq_start %b int_start %b irq %b, expected state %0d flush %b",
-            cycle, dut.u_lock.o_state, flush, lock, int_search, acq_start, int_start, irq, m_state,
-            m_flush);
+            "cycle %0d: state %0d flush %b agc_restart %b lock %b int_search %b acq_start %b int_start %b irq %b, expected state %0d flush %b agc_restart %b acq_start %b",
+            cycle, dut.u_lock.o_state, flush, agc_restart, lock, int_search, acq_start, int_start,
+            irq, m_state, m_flush, m_agc_restart, m_acq_start);
         errors++;
       end
 
@@ -347,30 +359,37 @@ module tb;
       if (tick) m_ticks++;
 
       // control events, then transitions, then the timeout
-      next       = m_state;
-      cause      = C_PROGRESS;
-      flush_next = 1'b0;
-      restart    = 1'b0;
-      usable     = !m_flush && m_guard == 0;
+      next             = m_state;
+      cause            = C_PROGRESS;
+      flush_next       = 1'b0;
+      agc_restart_next = 1'b0;
+      restart          = 1'b0;
+      usable           = !m_flush && m_guard == 0;
       if (m_soft_reset) begin
-        next       = S_IDLE;
-        flush_next = 1'b1;
-        cause      = C_SOFT_RESET;
+        next             = S_IDLE;
+        flush_next       = 1'b1;
+        agc_restart_next = 1'b1;
+        cause            = C_SOFT_RESET;
       end else if (!m_acq_enable) begin
-        next       = S_IDLE;
-        flush_next = (m_state != S_IDLE) || retune;
-        cause      = C_DISABLE;
-      end else if (retune) begin
+        next             = S_IDLE;
+        flush_next       = (m_state != S_IDLE) || retune;
+        agc_restart_next = (m_state != S_IDLE);
+        cause            = C_DISABLE;
+      end else if (m_state == S_IDLE) begin
+        // enabling starts at AGC, a retune written with it only adds a flush
         next       = S_AGC;
+        flush_next = retune;
+        cause      = retune ? C_RETUNE : C_ENABLE;
+      end else if (retune) begin
+        next       = S_CP_SEARCH;
         flush_next = 1'b1;
         cause      = C_RETUNE;
-      end else if (m_state == S_IDLE) begin
-        next  = S_AGC;
-        cause = C_ENABLE;
       end else begin
         if (usable && m_auto_mode && acq_status.mode_change && m_state >= S_INT_SEARCH) begin
-          restart = 1'b1;
-          cause   = C_MODE_CHANGE;
+          next       = S_CP_SEARCH;
+          flush_next = 1'b1;
+          cause      = C_MODE_CHANGE;
+          m_restarts++;
         end else if (usable) begin
           unique case (m_state)
             S_AGC:       if (fe_status.agc_lock) next = S_CP_SEARCH;
@@ -409,14 +428,16 @@ module tb;
             end else if (next == S_SYNC && outer_status.sync) cause = C_FRAME_LOST;
           end
         end
-        if (next == m_state && !restart && timed_out) begin
+        if (next == m_state && !flush_next && !restart && timed_out) begin
           restart = 1'b1;
           cause   = C_TIMEOUT;
           timeouts_seen[m_state]++;
+          if (m_relocking) relock_timeouts++;
         end
         if (restart) begin
-          next       = S_AGC;
-          flush_next = 1'b1;
+          next             = S_AGC;
+          flush_next       = 1'b1;
+          agc_restart_next = 1'b1;
           m_restarts++;
         end
       end
@@ -456,12 +477,17 @@ module tb;
       if (next != m_state || flush_next) begin
         seen[m_state][next][cause]++;
       end
-      entry      = (next != m_state) || flush_next;
-      m_previous = m_state;
-      if (entry) begin
-        m_ticks  = 0;
-        m_clocks = 0;
-      end
+      // From a relock until LOCKED the tick count runs across LOOP, FILL and SYNC
+      relock_next = !flush_next && next inside {S_LOOP, S_FILL, S_SYNC} &&
+          (m_relocking || next < m_state);
+      if (relock_next && !m_relocking) relock_entries++;
+      entry = (next != m_state) || flush_next;
+      if (entry && !relock_next) m_ticks = 0;
+      if (entry) m_clocks = 0;
+      m_relocking   = relock_next;
+      m_acq_start   = next == S_CP_SEARCH && !flush_next && (m_state != S_CP_SEARCH || m_flush);
+      m_agc_restart = agc_restart_next;
+      m_previous    = m_state;
       if (!(next inside {S_AGC, S_CP_SEARCH})) m_clocks = 0;
       m_guard = m_flush ? GUARD_CYCLES : (m_guard > 0 ? m_guard - 1 : 0);
       m_flush = flush_next;
@@ -696,6 +722,8 @@ module tb;
     read_reg(RESTART_COUNT);
 
     loop_and_frame_walk();
+    relock_cycle_walk();
+    read_reg(RESTART_COUNT);
   endtask
 
   // LOOP waits for the selected loop lock detectors, SYNC for frame sync
@@ -762,6 +790,46 @@ module tb;
     end
     write_reg(CTRL, 32'h0);
     write_reg(LOCK_CFG, 32'h0);
+  endtask
+
+  // A detector that keeps dropping out cycles LOOP and FILL, and the relock
+  // count must still reach TO_LOOP and restart
+  task automatic relock_cycle_walk();
+    int unsigned restarts_before;
+    int unsigned waited;
+    @(negedge clk);
+    drive_idle_status();
+    drive_loops_locked();
+    write_reg(TICK_CLOCKS, 50);
+    for (int step = 0; step < 6; step++) write_reg(TO_AGC + 4 * step, 1000);
+    write_reg(TO_LOOP, 6);
+    write_reg(TO_FILL, 6);
+    fe_status.agc_lock = 1'b1;
+    acq_status.found = 1'b1;
+    acq_status.int_done = 1'b1;
+    chest_status.pilot_phase_ok = 1'b1;
+    outer_status.sync = 1'b1;
+    write_reg(CTRL, 32'h4);
+    wait_state(S_FILL, 100);
+    @(negedge clk) chest_status.est_valid = 1'b1;
+    wait_state(S_LOCKED, 40);
+    restarts_before = m_restarts;
+    waited = 0;
+    while (m_restarts == restarts_before && waited < 40 * tick_period) begin
+      @(negedge clk);
+      waited++;
+      if (waited % 12 == 0) begin
+        chest_status.est_valid = 1'b0;
+        trk_status.car_lock = !trk_status.car_lock;
+      end
+    end
+    if (m_state != S_AGC || m_restarts != restarts_before + 1) begin
+      $error("no restart after %0d cycles of relock cycling, state %0d", waited, m_state);
+      errors++;
+    end
+    write_reg(CTRL, 32'h0);
+    write_reg(TO_LOOP, 1000);
+    write_reg(TO_FILL, 1000);
   endtask
 
   // random firmware activity
@@ -844,8 +912,10 @@ module tb;
     check_seen(S_LOCKED, S_LOOP, C_RELOCK);
     check_seen(S_LOCKED, S_FILL, C_RELOCK);
     check_seen(S_LOCKED, S_SYNC, C_RELOCK);
-    check_seen(S_LOCKED, S_AGC, C_RETUNE);
-    check_seen(S_LOCKED, S_AGC, C_MODE_CHANGE);
+    check_seen(S_LOCKED, S_CP_SEARCH, C_RETUNE);
+    check_seen(S_LOCKED, S_CP_SEARCH, C_MODE_CHANGE);
+    check_seen(S_CP_SEARCH, S_CP_SEARCH, C_RETUNE);
+    check_seen(S_IDLE, S_AGC, C_RETUNE);
     check_seen(S_LOCKED, S_IDLE, C_SOFT_RESET);
     check_seen(S_LOCKED, S_IDLE, C_DISABLE);
     check_seen(S_AGC, S_AGC, C_TIMEOUT);
@@ -860,6 +930,10 @@ module tb;
     check_seen(S_LOCKED, S_LOOP, C_LOOP_LOST);
     check_seen(S_LOCKED, S_LOOP, C_MISMATCH);
     check_seen(S_LOCKED, S_SYNC, C_FRAME_LOST);
+    if (relock_timeouts < 5) begin
+      $error("only %0d timeouts while relocking", relock_timeouts);
+      errors++;
+    end
     if (lock_collisions == 0) begin
       $error("no W1C in the same cycle as a lock event");
       errors++;
@@ -873,6 +947,7 @@ module tb;
              m_restarts, apb.transfers, lock_collisions);
     $display("METRIC ctrl_lock stat_windows=%0d busy=%0d stat_reads=%0d", stat_windows,
              stat_busy_windows, stat_reads);
+    $display("METRIC ctrl_lock relocks=%0d relock_timeouts=%0d", relock_entries, relock_timeouts);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

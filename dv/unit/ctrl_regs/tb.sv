@@ -30,6 +30,7 @@ module tb;
 
   cfg_t                 cfg;
   logic                 flush;
+  logic                 agc_restart;
   logic                 acq_start;
   logic                 int_start;
   logic                 int_search;
@@ -110,6 +111,7 @@ module tb;
       .o_pslverr      (pslverr),
       .o_cfg          (cfg),
       .o_flush        (flush),
+      .o_agc_restart  (agc_restart),
       .o_acq_start    (acq_start),
       .o_int_start    (int_start),
       .o_int_search   (int_search),
@@ -498,6 +500,9 @@ module tb;
   int unsigned        setup_cycle;
   int unsigned        cycle = 0;
   bit                 flush_last;
+  bit                 search_entry = 1'b0;
+  bit                 search_start = 1'b0;
+  int unsigned        search_starts = 0;
   int unsigned        bank_reads_at_setup;
   int unsigned        bank_writes_at_setup;
   int unsigned        collisions             [        8];
@@ -540,6 +545,8 @@ module tb;
       model_reset();
       in_transfer        = 1'b0;
       flush_last         = 1'b0;
+      search_entry       = 1'b0;
+      search_start       = 1'b0;
       model_state        = LOCK_STATE_IDLE;
       pos_expected_valid = 1'b0;
       arm_last           = 1'b0;
@@ -552,7 +559,9 @@ module tb;
         $error("o_flush %b, expected %b", flush, expected_flush);
         errors++;
       end
-      if (lock !== 1'b0 || acq_start !== 1'b0 || int_search !== 1'b0 || irq !== |(irq_raw &
+      // a retune enters CP_SEARCH and starts the correlator after its flush
+      if (acq_start) search_starts++;
+      if (lock !== 1'b0 || acq_start !== search_start || int_search !== 1'b0 || irq !== |(irq_raw &
           shadow[index_of(
               IRQ_ENABLE
           )][7:0])) begin
@@ -568,6 +577,8 @@ module tb;
       end
       arm_last     = 1'b0;
       capture_last = 1'b0;
+      search_start = search_entry;
+      search_entry = 1'b0;
 
       // position read ports, data one clock after the request
       if (pos_expected_valid) begin
@@ -683,7 +694,14 @@ module tb;
                 enable = shadow[index][CTRL_ACQ_ENABLE_SHIFT];
                 flush_last  = pwdata[CTRL_RETUNE_SHIFT] ||
                               (!enable && model_state != LOCK_STATE_IDLE);
-                model_state = (soft_reset || !enable) ? LOCK_STATE_IDLE : LOCK_STATE_AGC;
+                if (soft_reset || !enable) begin
+                  model_state = LOCK_STATE_IDLE;
+                end else if (pwdata[CTRL_RETUNE_SHIFT] && model_state != LOCK_STATE_IDLE) begin
+                  model_state  = LOCK_STATE_CP_SEARCH;
+                  search_entry = 1'b1;
+                end else begin
+                  model_state = LOCK_STATE_AGC;
+                end
               end
             end
             T_POS: begin
@@ -1076,6 +1094,10 @@ module tb;
         $error("no W1C collision on bit %0d", bit_index);
         errors++;
       end
+    end
+    if (search_starts == 0) begin
+      $error("no correlator start after a retune");
+      errors++;
     end
     if (bank_transfers < 500 || rmw_transfers < 50 || error_transfers < 200 ||
         sdm_bank.errors != 0 || chest_bank.errors != 0 || eqm_bank.errors != 0) begin
