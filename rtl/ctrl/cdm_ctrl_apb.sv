@@ -274,7 +274,9 @@ module cdm_ctrl_apb
         end
       end
 
-      ST_DONE: begin
+      // ST_DONE. The default also takes the unknown state that the synchronous
+      // reset leaves before its first clock, so the decode always has a match.
+      default: begin
         state_nxt = ST_IDLE;
       end
     endcase

@@ -448,7 +448,8 @@ module tb;
       if (stat_restart || stat_end) m_stat_ticks = 0;
       else if (symbol_tick) m_stat_ticks++;
       if (stat_end) begin
-        bit busy = 1'b0;
+        bit busy;
+        busy = 1'b0;
         stat_windows++;
         for (int count = 0; count < 7; count++) begin
           m_stat_counts[count] = stat_total(count) - m_stat_base[count];
