@@ -358,7 +358,7 @@ answer PSLVERR.
    ACQ_CFG    27:24  acq_avg_log2     RW      0x2    Fractional offset average, 2^n symbols
    ACQ_CFG    19:16  acq_confirm      RW      0x2    Consistent periods to win
    ACQ_CFG    15:8   acq_margin       RW      0x14   Winner over runner-up, 1/16 per LSB
-   ACQ_CFG    7:0    acq_edge_frac    RW      0xC0   Leading-edge level, 1/256 of the peak
+   ACQ_CFG    7:0    acq_edge_frac    RW      0xC0   Leading-edge level, 1/256 of the peak, below 171 illegal
    INT_CFG    7:0    int_ratio        RW      0x20   Best over second, 1/16 per LSB
    CHEST_CFG  20     interp_force     RW      0x0    1 uses interp_set, 0 follows the measured extent
    CHEST_CFG  17:16  interp_set       RW      0x0    Frequency interpolator coefficient set
@@ -454,9 +454,9 @@ answer PSLVERR.
    SAM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    SAM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
    TIM_GAIN     27:24  trk_ki     RW      0xF    Integral gain when locked, 2^-n, 15 turns it off
-   TIM_GAIN     19:16  trk_kp     RW      0x2    Proportional gain when locked, 2^-n, 15 turns it off
+   TIM_GAIN     19:16  trk_kp     RW      0x2    Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off
    TIM_GAIN     11:8   acq_ki     RW      0xF    Integral gain before lock, 2^-n, 15 turns it off
-   TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 15 turns it off
+   TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off
    TIM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
    TIM_LOCK     15:0   threshold  RW      0x10   Filtered error magnitude for lock
    TIM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
@@ -545,31 +545,36 @@ The access types are defined below.
 
 A write that would leave one of the values below in its field answers PSLVERR
 and changes no bit of the register, and no action of the same write (such as
-a retune) takes place.
+a retune) takes place. An ``acq_edge_frac`` of 170 or less lets an echo at the
+guard length alias in the channel profile at guard 1/4 (acquisition unit
+datasheet, section 3.3). A timing loop proportional shift of 0 puts the loop
+pole on the unit circle (tracking unit datasheet, section 7.1).
 
 .. table:: Illegal field values
 
-   ===========================  ==============  ===========
-   Register                     Field           Illegal
-   ===========================  ==============  ===========
-   TX_CFG                       constellation   3
-   TX_CFG                       rate            5, 6, 7
-   CHEST_CFG                    pilot_seed      0
-   ED_SEED                      ed_seed         0
-   TICK_CLOCKS                  clocks          0
-   TPS_CFG                      frame_confirm   0
-   TPS_CFG                      frame_miss      0
-   TPS_CFG                      frame_num_pos   0, 67 to 127
-   TO_AGC to TO_SYNC            symbols         0
-   CAR_LOCK, SAM_LOCK,          count           0
-   TIM_LOCK
-   TIM_CFG                      max_step        0
-   MER_CFG                      carrier_log2    11 to 15
-   MER_CFG                      avg_log2        9 to 15
-   CAPTURE_CFG                  stride          0
-   CAPTURE_CFG                  kind            3
-   STAT_CFG                     symbols         0
-   ===========================  ==============  ===========
+   ================================================  =============  ============
+   Register                                          Field          Illegal
+   ================================================  =============  ============
+   TX_CFG                                            constellation  3
+   TX_CFG                                            rate           5 to 7
+   CHEST_CFG                                         pilot_seed     0
+   ED_SEED                                           ed_seed        0
+   ACQ_CFG                                           acq_edge_frac  0 to 170
+   TICK_CLOCKS                                       clocks         0
+   TPS_CFG                                           frame_confirm  0
+   TPS_CFG                                           frame_miss     0
+   TPS_CFG                                           frame_num_pos  0, 67 to 127
+   TO_AGC, TO_CP, TO_INT, TO_LOOP, TO_FILL, TO_SYNC  symbols        0
+   CAR_LOCK, SAM_LOCK, TIM_LOCK                      count          0
+   TIM_GAIN                                          acq_kp         0
+   TIM_GAIN                                          trk_kp         0
+   TIM_CFG                                           max_step       0
+   MER_CFG                                           carrier_log2   11 to 15
+   MER_CFG                                           avg_log2       9 to 15
+   CAPTURE_CFG                                       stride         0
+   CAPTURE_CFG                                       kind           3
+   STAT_CFG                                          symbols        0
+   ================================================  =============  ============
 
 4.4 Field notes
 ---------------

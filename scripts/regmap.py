@@ -100,7 +100,7 @@ REGISTERS = [
         ("acq_avg_log2", 27, 24, "RW", 2, "Fractional offset average, 2^n symbols"),
         ("acq_confirm", 19, 16, "RW", 2, "Consistent periods to win"),
         ("acq_margin", 15, 8, "RW", 0x14, "Winner over runner-up, 1/16 per LSB"),
-        ("acq_edge_frac", 7, 0, "RW", 0xC0, "Leading-edge level, 1/256 of the peak"),
+        ("acq_edge_frac", 7, 0, "RW", 0xC0, "Leading-edge level, 1/256 of the peak, below 171 illegal"),
     ]),
     ("INT_CFG", 0x044, "Integer offset search", [
         ("int_ratio", 7, 0, "RW", 0x20, "Best over second, 1/16 per LSB"),
@@ -250,9 +250,9 @@ REGISTERS = [
     ]),
     ("TIM_GAIN", 0x120, "Timing loop gains", [
         ("trk_ki", 27, 24, "RW", 15, "Integral gain when locked, 2^-n, 15 turns it off"),
-        ("trk_kp", 19, 16, "RW", 2, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kp", 19, 16, "RW", 2, "Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 15, "Integral gain before lock, 2^-n, 15 turns it off"),
-        ("acq_kp", 3, 0, "RW", 1, "Proportional gain before lock, 2^-n, 15 turns it off"),
+        ("acq_kp", 3, 0, "RW", 1, "Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off"),
     ]),
     ("TIM_LOCK", 0x124, "Timing loop lock detector", [
         ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
@@ -367,21 +367,25 @@ ILLEGAL = [
     ("TX_CFG", "rate", "5 to 7", lambda v: v >= 5),
     ("CHEST_CFG", "pilot_seed", "0", lambda v: v == 0),
     ("ED_SEED", "ed_seed", "0", lambda v: v == 0),
+    ("ACQ_CFG", "acq_edge_frac", "0 to 170", lambda v: v <= 170),
     ("TICK_CLOCKS", "clocks", "0", lambda v: v == 0),
     ("TPS_CFG", "frame_confirm", "0", lambda v: v == 0),
     ("TPS_CFG", "frame_miss", "0", lambda v: v == 0),
     ("TPS_CFG", "frame_num_pos", "0, 67 to 127", lambda v: v == 0 or v >= 67),
+] + [(name, "symbols", "0", lambda v: v == 0)
+     for name in ("TO_AGC", "TO_CP", "TO_INT", "TO_LOOP", "TO_FILL", "TO_SYNC")] + [
     ("CAR_LOCK", "count", "0", lambda v: v == 0),
     ("SAM_LOCK", "count", "0", lambda v: v == 0),
     ("TIM_LOCK", "count", "0", lambda v: v == 0),
+    ("TIM_GAIN", "acq_kp", "0", lambda v: v == 0),
+    ("TIM_GAIN", "trk_kp", "0", lambda v: v == 0),
     ("TIM_CFG", "max_step", "0", lambda v: v == 0),
     ("MER_CFG", "carrier_log2", "11 to 15", lambda v: v >= 11),
     ("MER_CFG", "avg_log2", "9 to 15", lambda v: v >= 9),
     ("CAPTURE_CFG", "stride", "0", lambda v: v == 0),
     ("CAPTURE_CFG", "kind", "3", lambda v: v == 3),
     ("STAT_CFG", "symbols", "0", lambda v: v == 0),
-] + [(name, "symbols", "0", lambda v: v == 0)
-     for name in ("TO_AGC", "TO_CP", "TO_INT", "TO_LOOP", "TO_FILL", "TO_SYNC")]
+]
 
 # Tables: (name, base, words, entry bits, holder, table_id)
 TABLES = [
@@ -450,6 +454,9 @@ def check_map():
             assert value < (1 << (msb - lsb + 1)), (name, fname)
             used |= mask
     assert reg_summary(REGISTERS[0][3])[0] == ID_VALUE
+    for name, fname, _, _ in ILLEGAL:
+        fields = {f[0]: f for f in REGISTERS_BY_NAME[name][3]}
+        assert fname in fields and fields[fname][3] == "RW", (name, fname)
 
 
 # -----------------------------------------------------------------------------
@@ -579,6 +586,17 @@ GROUPS = [
 ]
 
 
+def illegal_rows():
+    # neighbours with the same field and values share a row
+    rows = []
+    for name, fname, text, _ in ILLEGAL:
+        if rows and rows[-1][1:] == [fname, text]:
+            rows[-1][0].append(name)
+        else:
+            rows.append([[name], fname, text])
+    return [(", ".join(names), fname, text) for names, fname, text in rows]
+
+
 def rst_tables():
     rows = []
     for name, offset, text, fields in REGISTERS:
@@ -594,6 +612,7 @@ def rst_tables():
                 rows.append((name, bits, fname, access, f"0x{value:X}", desc))
         out.append(rst_table(caption, ("Register", "Bits", "Field", "Access", "Reset", "Meaning"),
                              rows))
+    out.append(rst_table("Illegal field values", ("Register", "Field", "Illegal"), illegal_rows()))
     return "\n".join(out)
 
 

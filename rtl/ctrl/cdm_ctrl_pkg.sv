@@ -104,6 +104,10 @@ package cdm_ctrl_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4344_0100;
 
+  // Lowest leading-edge level whose window keeps a guard-length echo out of
+  // the channel profile at guard 1/4
+  localparam logic [7:0] EDGE_FRAC_MIN = 8'd171;
+
   // ---------------------------------------------------------------------------
   // Timeouts
   // ---------------------------------------------------------------------------

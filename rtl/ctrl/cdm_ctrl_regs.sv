@@ -232,6 +232,7 @@ module cdm_ctrl_regs
       W_TX_CFG: word_legal = (word[13:12] != 2'd3) && (word[18:16] <= 3'd4);
       W_CHEST_CFG: word_legal = (word[10:0] != '0) || (strb[1:0] == '0);
       W_ED_SEED: word_legal = (word[14:0] != '0) || (strb[1:0] == '0);
+      W_ACQ_CFG: word_legal = (word[7:0] >= EDGE_FRAC_MIN);
       W_TICK_CLOCKS: word_legal = (word[19:0] != '0);
       W_TO_AGC, W_TO_CP, W_TO_INT, W_TO_LOOP, W_TO_FILL, W_TO_SYNC, W_STAT_CFG: begin
         word_legal = (word[15:0] != '0);
@@ -241,6 +242,7 @@ module cdm_ctrl_regs
             (word[22:16] <= 7'd66);
       end
       W_CAR_LOCK, W_SAM_LOCK, W_TIM_LOCK: word_legal = (word[23:16] != '0);
+      W_TIM_GAIN: word_legal = (word[3:0] != '0) && (word[19:16] != '0);
       W_TIM_CFG: word_legal = (word[11:8] != '0);
       W_MER_CFG: word_legal = (word[11:8] <= 4'd10) && (word[3:0] <= 4'd8);
       W_CAPTURE_CFG: word_legal = (word[15:8] != '0) && (word[1:0] != 2'd3);
@@ -565,11 +567,16 @@ module cdm_ctrl_regs
       (o_cfg.sam_cfg.lock_count != '0) && (o_cfg.tim_cfg.lock_count != '0) &&
       (o_cfg.tim_max_step != '0) && (o_cfg.mer_carrier_log2 <= 4'd10) &&
       (o_cfg.mer_avg_log2 <= 4'd8) && (o_cfg.capture_stride != '0) &&
-      (o_cfg.capture_kind != 2'd3) && (o_cfg.stat_symbols != '0);
+      (o_cfg.capture_kind != 2'd3) && (o_cfg.stat_symbols != '0) &&
+      (o_cfg.acq_edge_frac >= EDGE_FRAC_MIN) && (o_cfg.tim_cfg.acq_kp != '0) &&
+      (o_cfg.tim_cfg.trk_kp != '0);
   endproperty
   a_unit_fields_legal :
   assert property (p_unit_fields_legal)
-  else $error("cdm_ctrl_regs: illegal value held in a TPS, loop, measurement or window field");
+  else
+    $error(
+        "cdm_ctrl_regs: illegal value held in an acquisition, TPS, loop, measurement or window field"
+    );
 
   // seeds reset to 0 until loaded, and no write can return them to 0
   property p_seeds_kept;

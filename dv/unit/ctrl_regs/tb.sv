@@ -259,6 +259,12 @@ module tb;
       SAM_LOCK:    return (value & SAM_LOCK_COUNT_MASK) != 0;
       TIM_LOCK:    return (value & TIM_LOCK_COUNT_MASK) != 0;
       TIM_CFG:     return (value & TIM_CFG_MAX_STEP_MASK) != 0;
+      ACQ_CFG: begin
+        return ((value & ACQ_CFG_ACQ_EDGE_FRAC_MASK) >> ACQ_CFG_ACQ_EDGE_FRAC_SHIFT) >= 171;
+      end
+      TIM_GAIN: begin
+        return (value & TIM_GAIN_ACQ_KP_MASK) != 0 && (value & TIM_GAIN_TRK_KP_MASK) != 0;
+      end
       MER_CFG: begin
         return ((value & MER_CFG_CARRIER_LOG2_MASK) >> MER_CFG_CARRIER_LOG2_SHIFT) < 11 &&
                ((value & MER_CFG_AVG_LOG2_MASK) >> MER_CFG_AVG_LOG2_SHIFT) < 9;
@@ -881,6 +887,11 @@ module tb;
         end
         CAR_LOCK, SAM_LOCK, TIM_LOCK: data[23:16] = 8'($urandom_range(255, 1));
         TIM_CFG: data[11:8] = 4'($urandom_range(15, 1));
+        ACQ_CFG: data[7:0] = 8'($urandom_range(255, 171));
+        TIM_GAIN: begin
+          data[19:16] = 4'($urandom_range(15, 1));
+          data[3:0]   = 4'($urandom_range(15, 1));
+        end
         MER_CFG: begin
           data[11:8] = 4'($urandom_range(10, 0));
           data[3:0]  = 4'($urandom_range(8, 0));
@@ -970,6 +981,16 @@ module tb;
     write_check(18'(TIM_LOCK), 32'h0000_1234, 4'h3, 1'b0);
     write_check(18'(TIM_CFG), 32'h0000_00FF, 4'hF, 1'b1);
     write_check(18'(TIM_CFG), 32'h0000_00FF, 4'h1, 1'b0);
+    write_check(18'(ACQ_CFG), 32'h0000_00AA, 4'hF, 1'b1);
+    write_check(18'(ACQ_CFG), 32'h0000_0000, 4'h1, 1'b1);
+    write_check(18'(ACQ_CFG), 32'h0000_0000, 4'h2, 1'b0);
+    write_check(18'(ACQ_CFG), 32'h0314_28AB, 4'hF, 1'b0);
+    write_check(18'(TIM_GAIN), 32'h0F02_0F00, 4'hF, 1'b1);
+    write_check(18'(TIM_GAIN), 32'h0F00_0F01, 4'hF, 1'b1);
+    write_check(18'(TIM_GAIN), 32'h0000_0000, 4'h4, 1'b1);
+    write_check(18'(TIM_GAIN), 32'h0F01_0F01, 4'hF, 1'b0);
+    write_check(18'(CAR_GAIN), 32'h0200_0200, 4'hF, 1'b0);
+    write_check(18'(SAM_GAIN), 32'h0400_0200, 4'hF, 1'b0);
     write_check(18'(MER_CFG), 32'h0000_0B00, 4'hF, 1'b1);
     write_check(18'(MER_CFG), 32'h0000_0009, 4'hF, 1'b1);
     write_check(18'(MER_CFG), 32'h0000_0A08, 4'hF, 1'b0);
