@@ -805,6 +805,7 @@ module tb;
     for (int step = 0; step < 6; step++) write_reg(TO_AGC + 4 * step, 1000);
     write_reg(TO_LOOP, 6);
     write_reg(TO_FILL, 6);
+    write_reg(LOCK_CFG, 32'h70);
     fe_status.agc_lock = 1'b1;
     acq_status.found = 1'b1;
     acq_status.int_done = 1'b1;
@@ -814,9 +815,14 @@ module tb;
     wait_state(S_FILL, 100);
     @(negedge clk) chest_status.est_valid = 1'b1;
     wait_state(S_LOCKED, 40);
-    restarts_before = m_restarts;
+    // watch the design's own state and count, so the check stands apart from the model
+    if (dut.u_lock.o_state !== 3'(S_LOCKED)) begin
+      $error("relock walk starts in state %0d", dut.u_lock.o_state);
+      errors++;
+    end
+    restarts_before = dut.u_lock.o_restart_count;
     waited = 0;
-    while (m_restarts == restarts_before && waited < 40 * tick_period) begin
+    while (dut.u_lock.o_restart_count == restarts_before && waited < 40 * tick_period) begin
       @(negedge clk);
       waited++;
       if (waited % 12 == 0) begin
@@ -824,10 +830,13 @@ module tb;
         trk_status.car_lock = !trk_status.car_lock;
       end
     end
-    if (m_state != S_AGC || m_restarts != restarts_before + 1) begin
-      $error("no restart after %0d cycles of relock cycling, state %0d", waited, m_state);
+    if (dut.u_lock.o_state !== 3'(S_AGC) ||
+        dut.u_lock.o_restart_count != restarts_before + 1) begin
+      $error("no restart after %0d cycles of relock cycling, state %0d", waited,
+             dut.u_lock.o_state);
       errors++;
     end
+    $display("METRIC ctrl_lock relock_restart_cycles=%0d", waited);
     write_reg(CTRL, 32'h0);
     write_reg(TO_LOOP, 1000);
     write_reg(TO_FILL, 1000);
