@@ -37,9 +37,6 @@ The features below are built only in part.
                                                the AGC settles.
    Loop hold during a fade                     The loops keep running on noise while the signal is gone, and
                                                top_2k_fade no longer relocks (section 1.2).
-   Acquisition restart without a signal        With noise only the state machine moves between LOOP and FILL,
-                                               and each return restarts the step timeout, so no timeout
-                                               restarts acquisition (top_2k_signal_loss).
    MER correction                              The correction is a constant per constellation. It cannot meet
                                                0.3 dB from 20 to 40 dB C/N in 64-QAM (design review R8 and
                                                T3).
@@ -71,8 +68,10 @@ The tests below fail in the latest full run of ``make test``.
                                                test, so no packet comes.
    top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. Lock at symbol 37,
                                                lost at 40.3, 4 correct packets of 12 awaited.
-   top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
-                                               symbols of its return.
+   top_2k_signal_loss                          A fault of the test. Lock falls at 64.7, a timeout restarts
+                                               acquisition at 104.2 and lock returns at 165.1, but the
+                                               scoreboard's gap allowance is spent before the restart, so the
+                                               gap after it counts as lost packets.
    top_2k_fade                                 After 34 symbols of noise the block returns to SYNC but
                                                decodes about a third of the bits wrong. It passed on a tree
                                                before the last tracking changes.

@@ -301,8 +301,8 @@ merged, unless the table says otherwise.
    carrier 1671 against its neighbours (S5)            23.14 against 23.22
                                                        dB
    Loss of signal for 60 symbols with timeouts of 40   Lock lost at 64.7,   Restart and   top_2k_signal_loss
-                                                       no restart, no       relock
-                                                       relock
+                                                       restart at 104.2,    relock
+                                                       relock at 165.1
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
