@@ -217,7 +217,7 @@ answer PSLVERR.
    0x018   IRQ_ENABLE          Interrupt enables                          0x00000000
    0x01C   LOCK_CFG            Lock conditions                            0x00000070
    0x020   TX_CFG              Transmission parameters                    0x00000030
-   0x030   AGC_CFG             Tuner AGC loop                             0x040A00C0
+   0x030   AGC_CFG             Tuner AGC loop                             0x040A00E0
    0x034   AGC_LOCK            Tuner AGC lock and hold                    0x0C000010
    0x038   AGC_INIT            Tuner AGC initial gain                     0x00000800
    0x03C   BB_CFG              In-band digital gain                       0x00000157
@@ -349,7 +349,7 @@ answer PSLVERR.
    TX_CFG     0      mode             RW      0x0    0 2K, 1 8K
    AGC_CFG    27:24  agc_gain_shift   RW      0x4    Loop gain, 2^-n
    AGC_CFG    19:16  agc_window_log2  RW      0xA    Power window, 2^n ADC samples
-   AGC_CFG    11:0   agc_target       RW      0xC0   ADC power target, 1/16 dB below full scale
+   AGC_CFG    11:0   agc_target       RW      0xE0   ADC power target, 1/16 dB below full scale
    AGC_LOCK   27:24  dc_shift         RW      0xC    DC removal time constant, 2^n ADC samples
    AGC_LOCK   16     agc_hold         RW      0x0    1 freezes o_agc_gain
    AGC_LOCK   7:0    agc_lock_band    RW      0x10   Lock band around the target, 1/16 dB

@@ -125,7 +125,7 @@
 
 // Tuner AGC loop
 #define CDM_AGC_CFG                                  0x00030u
-#define CDM_AGC_CFG_RESET                            0x040A00C0u
+#define CDM_AGC_CFG_RESET                            0x040A00E0u
 #define CDM_AGC_CFG_AGC_GAIN_SHIFT_SHIFT             24u
 #define CDM_AGC_CFG_AGC_GAIN_SHIFT_MASK              0x0F000000u
 #define CDM_AGC_CFG_AGC_WINDOW_LOG2_SHIFT            16u

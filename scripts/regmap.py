@@ -83,7 +83,7 @@ REGISTERS = [
     ("AGC_CFG", 0x030, "Tuner AGC loop", [
         ("agc_gain_shift", 27, 24, "RW", 4, "Loop gain, 2^-n"),
         ("agc_window_log2", 19, 16, "RW", 10, "Power window, 2^n ADC samples"),
-        ("agc_target", 11, 0, "RW", 0x0C0, "ADC power target, 1/16 dB below full scale"),
+        ("agc_target", 11, 0, "RW", 0x0E0, "ADC power target, 1/16 dB below full scale"),
     ]),
     ("AGC_LOCK", 0x034, "Tuner AGC lock and hold", [
         ("dc_shift", 27, 24, "RW", 12, "DC removal time constant, 2^n ADC samples"),

@@ -114,7 +114,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] TX_CFG_MODE_MASK                         = 32'h00000001;
 
   localparam int unsigned AGC_CFG                                  = 32'h00030;
-  localparam logic [31:0] AGC_CFG_RESET                            = 32'h040A00C0;
+  localparam logic [31:0] AGC_CFG_RESET                            = 32'h040A00E0;
   localparam int unsigned AGC_CFG_AGC_GAIN_SHIFT_SHIFT             = 24;
   localparam logic [31:0] AGC_CFG_AGC_GAIN_SHIFT_MASK              = 32'h0F000000;
   localparam int unsigned AGC_CFG_AGC_WINDOW_LOG2_SHIFT            = 16;
@@ -694,7 +694,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000070,
       32'h00000030,
-      32'h040A00C0,
+      32'h040A00E0,
       32'h0C000010,
       32'h00000800,
       32'h00000157,

@@ -143,7 +143,7 @@ module cdm_ctrl_regs
   // The seeds reset to 0, which no write may set, until firmware loads them.
   localparam logic [31:0] WORD_RESET[CFG_WORDS] = '{
       32'h0000_0030,
-      32'h040A_00C0,
+      32'h040A_00E0,
       32'h0C00_0010,
       32'h0000_0800,
       32'h0000_0157,
