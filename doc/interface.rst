@@ -598,8 +598,9 @@ When ``auto_mode`` is 1, mode and guard come from the correlator and
 
 ``CTRL.soft_reset`` is a level. The datapath stays flushed while it is 1 and
 the lock state machine stays in IDLE. ``CTRL.retune`` flushes the datapath
-once and restarts acquisition from the correlator. ``CTRL.acq_enable`` lets the lock state machine
-leave IDLE. Clearing it returns the machine to IDLE with one flush.
+once and restarts acquisition from the correlator. ``CTRL.acq_enable`` lets
+the lock state machine leave IDLE. Clearing it returns the machine to IDLE
+with one flush.
 
 ``TICK_CLOCKS`` sets the timeout tick used while no FFT window runs (AGC
 settling and cyclic-prefix search). Its reset value, 92,160 cycles, is one 2K

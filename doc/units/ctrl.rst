@@ -181,8 +181,9 @@ following details.
   it. While the flush or the guard is active no transition is taken on unit
   status. Every unit must therefore return its status to its reset value
   within 4 clocks of the end of a flush.
-* ``mode_change`` is taken as a pulse or a level. It restarts acquisition only
-  while ``auto_mode`` is 1 and the state is INT_SEARCH or later.
+* ``mode_change`` is taken as a pulse or a level. It restarts acquisition
+  from CP_SEARCH only while ``auto_mode`` is 1 and the state is INT_SEARCH or
+  later.
 * The loop, phase and frame conditions are decoded from the status inputs and
   ``LOCK_CFG`` in the same clock. ``i_loop_lock`` carries ``tim_lock``,
   ``sam_lock`` and ``car_lock`` (bits 2 to 0), and a bit counts only where
