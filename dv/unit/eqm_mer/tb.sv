@@ -11,7 +11,8 @@ module tb;
   localparam int unsigned SETTLE = 300;
   localparam int unsigned BUSY_READS = 4;
   localparam int unsigned EXTRA_WORDS = 5;
-  localparam int unsigned FIELDS = 19;
+  localparam int unsigned FIELDS = 24;
+  localparam int unsigned FILL_READ_DELAY = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -26,6 +27,8 @@ module tb;
   int                           eq_file;
   int                           status_file;
   int                           read_file;
+  int                           capture_file;
+  int                           capture_requests = 0;
 
   // ---------------------------------------------------------------------------
   // Device
@@ -38,6 +41,7 @@ module tb;
   frame_ref_t                   frame_ref;
   logic         [          3:0] avg_log2;
   logic         [          3:0] carrier_log2;
+  logic                         decision_corr;
   logic signed  [         15:0] corr_qpsk;
   logic signed  [         15:0] corr_16qam;
   logic signed  [         15:0] corr_64qam;
@@ -69,6 +73,7 @@ module tb;
       .i_frame_ref            (frame_ref),
       .i_mer_avg_log2         (avg_log2),
       .i_mer_carrier_log2     (carrier_log2),
+      .i_mer_decision_corr    (decision_corr),
       .i_mer_corr_qpsk        (corr_qpsk),
       .i_mer_corr_16qam       (corr_16qam),
       .i_mer_corr_64qam       (corr_64qam),
@@ -106,6 +111,7 @@ module tb;
     end
     if (rst_n && status.capture_pulse) begin
       capture_pulses <= capture_pulses + 1;
+      $fwrite(capture_file, "K %0d %0d\n", cycle, capture_requests);
     end
     if (rst_n && cfg_rsp.ready && !cfg_req.valid) begin
       $error("bank answered without a request");
@@ -118,6 +124,9 @@ module tb;
   // ---------------------------------------------------------------------------
   task automatic bank_read(input table_e table_id, input int addr, input string tag);
     int waited;
+    if (table_id == TABLE_CAPTURE) begin
+      capture_requests++;
+    end
     cfg_req.valid    <= 1'b1;
     cfg_req.write    <= 1'b0;
     cfg_req.table_id <= table_id;
@@ -169,9 +178,6 @@ module tb;
   int symbols = 0;
   int count;
   int value_avg;
-  int value_qpsk;
-  int value_16qam;
-  int value_64qam;
 
   initial begin
     if (!$value$plusargs("outdir=%s", outdir)) begin
@@ -184,15 +190,14 @@ module tb;
     if (symbol_file == 0 || config_file == 0) begin
       $fatal(1, "cannot read the stimulus");
     end
-    if ($fscanf(
-            config_file, "%d %d %d %d", value_avg, value_qpsk, value_16qam, value_64qam
-        ) != 4) begin
+    if ($fscanf(config_file, "%d", value_avg) != 1) begin
       $fatal(1, "cannot parse config.txt");
     end
     avg_log2       = 4'(value_avg);
-    corr_qpsk      = 16'(value_qpsk);
-    corr_16qam     = 16'(value_16qam);
-    corr_64qam     = 16'(value_64qam);
+    decision_corr  = 1'b1;
+    corr_qpsk      = '0;
+    corr_16qam     = '0;
+    corr_64qam     = '0;
     carrier_log2   = '0;
     capture_kind   = '0;
     capture_stride = 8'd1;
@@ -203,6 +208,7 @@ module tb;
     eq_file        = $fopen({outdir, "/eq.txt"}, "w");
     status_file    = $fopen({outdir, "/status.txt"}, "w");
     read_file      = $fopen({outdir, "/reads.txt"}, "w");
+    capture_file   = $fopen({outdir, "/capture.txt"}, "w");
 
     est            = '0;
     est_desc       = '0;
@@ -226,6 +232,12 @@ module tb;
       end
       symbols++;
       count = fields[1];
+
+      // results of the symbol before have been read, so its settings may go
+      decision_corr <= fields[19][0];
+      corr_qpsk     <= 16'(fields[20]);
+      corr_16qam    <= 16'(fields[21]);
+      corr_64qam    <= 16'(fields[22]);
 
       if (fields[18] != 0) begin
         flush <= 1'b1;
@@ -252,6 +264,9 @@ module tb;
         ir.data.re <= taps[tap][31:16];
         ir.data.im <= taps[tap][15:0];
         @(posedge clk);
+        if (tap == fields[16] - 1) begin
+          $fwrite(capture_file, "T %0d %0d %0d\n", fields[2], cycle, capture_requests);
+        end
         ir_valid <= 1'b0;
         @(posedge clk);
       end
@@ -289,6 +304,20 @@ module tb;
         est_desc.seq_break      <= fields[17][0];
         @(posedge clk);
         est_valid <= 1'b0;
+        if (carrier == count - 1) begin
+          $fwrite(capture_file, "L %0d %0d %0d\n", fields[2], cycle, capture_requests);
+        end
+        // the capture buffer is read while it is filled, after the last z
+        if (fields[23] != 0 && carrier == count - 1) begin
+          fork
+            begin
+              repeat (FILL_READ_DELAY) @(posedge clk);
+              for (int word_index = 0; word_index < fields[23]; word_index++) begin
+                bank_read(TABLE_CAPTURE, word_index, "F");
+              end
+            end
+          join_none
+        end
         // the bank is read while the measurement runs
         if (fields[13] != 0 && carrier == count / 2) begin
           fork
@@ -328,6 +357,7 @@ module tb;
     $fclose(eq_file);
     $fclose(status_file);
     $fclose(read_file);
+    $fclose(capture_file);
     $display("symbols %0d", symbols);
     if (symbols == 0) begin
       $error("no symbol read");
