@@ -33,9 +33,7 @@ The features below are built only in part.
                                                sampling-offset tests, not in every top-level test.
    Retune and mode change                      A retune or a new mode and guard in auto mode restarts at the
                                                correlator and keeps the tuner gain only once the front end
-                                               takes the control unit's AGC restart in place of the flush. In
-                                               top_2k_auto_mode the report after the restart is followed by a
-                                               second mode_change 0.2 symbols later, which costs 20 symbols.
+                                               takes the control unit's AGC restart in place of the flush.
    Loop hold during a fade                     The loops keep running on noise while the signal is gone, and
                                                top_2k_fade no longer relocks (section 1.2).
    MER correction                              The correction is a constant per constellation. It cannot meet
