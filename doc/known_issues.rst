@@ -27,13 +27,6 @@ The features below are built only in part.
                                                need_frame 1, top_2k_lock_wait locks at symbol 225, the TPS
                                                frame wait included. The acquisition time with loop_wait 7
                                                alone has not been measured.
-   Retune and mode change                      A retune or a new mode and guard in auto mode restarts through
-                                               the AGC step, because the flush returns the tuner gain to its
-                                               initial value. Acquisition then starts at the correlator after
-                                               the AGC settles.
-   Acquisition restart without a signal        With noise only the state machine moves between LOOP and FILL,
-                                               and each return restarts the step timeout, so no timeout
-                                               restarts acquisition (top_2k_signal_loss).
    MER correction                              The correction is a constant per constellation. It cannot meet
                                                0.3 dB from 20 to 40 dB C/N in 64-QAM (design review R8 and
                                                T3).
@@ -65,8 +58,10 @@ The tests below fail in the latest full run of ``make test``.
                                                Doppler common phase (tracking datasheet, section 7.6) and the
                                                timing detector sees aliased path images. One run also lost
                                                16 packets (packet 171 after 155).
-   top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
-                                               symbols of its return.
+   top_2k_signal_loss                          A fault of the test. Lock falls at 64.7, a timeout restarts
+                                               acquisition at 104.2 and lock returns at 165.1, but the
+                                               scoreboard's gap allowance is spent before the restart, so the
+                                               gap after it counts as lost packets.
    top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
                                                equalized symbol, while the block counts against its own re-
                                                encoder with a bit offset, so no window lines up and the RS

@@ -30,6 +30,7 @@ module tb;
 
   cfg_t                 cfg;
   logic                 flush;
+  logic                 agc_restart;
   logic                 acq_start;
   logic                 int_start;
   logic                 int_search;
@@ -110,6 +111,7 @@ module tb;
       .o_pslverr      (pslverr),
       .o_cfg          (cfg),
       .o_flush        (flush),
+      .o_agc_restart  (agc_restart),
       .o_acq_start    (acq_start),
       .o_int_start    (int_start),
       .o_int_search   (int_search),
@@ -257,6 +259,12 @@ module tb;
       SAM_LOCK:    return (value & SAM_LOCK_COUNT_MASK) != 0;
       TIM_LOCK:    return (value & TIM_LOCK_COUNT_MASK) != 0;
       TIM_CFG:     return (value & TIM_CFG_MAX_STEP_MASK) != 0;
+      ACQ_CFG: begin
+        return ((value & ACQ_CFG_ACQ_EDGE_FRAC_MASK) >> ACQ_CFG_ACQ_EDGE_FRAC_SHIFT) >= 171;
+      end
+      TIM_GAIN: begin
+        return (value & TIM_GAIN_ACQ_KP_MASK) != 0 && (value & TIM_GAIN_TRK_KP_MASK) != 0;
+      end
       MER_CFG: begin
         return ((value & MER_CFG_CARRIER_LOG2_MASK) >> MER_CFG_CARRIER_LOG2_SHIFT) < 11 &&
                ((value & MER_CFG_AVG_LOG2_MASK) >> MER_CFG_AVG_LOG2_SHIFT) < 9;
@@ -470,6 +478,8 @@ module tb;
     expected.mer_avg_log2 = field(MER_CFG, MER_CFG_AVG_LOG2_MASK, MER_CFG_AVG_LOG2_SHIFT);
     expected.mer_carrier_log2 =
         field(MER_CFG, MER_CFG_CARRIER_LOG2_MASK, MER_CFG_CARRIER_LOG2_SHIFT);
+    expected.mer_decision_corr =
+        field(MER_CFG, MER_CFG_DECISION_CORR_MASK, MER_CFG_DECISION_CORR_SHIFT);
     expected.mer_corr_qpsk = field(MER_CORR0, MER_CORR0_QPSK_MASK, MER_CORR0_QPSK_SHIFT);
     expected.mer_corr_16qam = field(MER_CORR0, MER_CORR0_QAM16_MASK, MER_CORR0_QAM16_SHIFT);
     expected.mer_corr_64qam = field(MER_CORR1, MER_CORR1_QAM64_MASK, MER_CORR1_QAM64_SHIFT);
@@ -496,6 +506,9 @@ module tb;
   int unsigned        setup_cycle;
   int unsigned        cycle = 0;
   bit                 flush_last;
+  bit                 search_entry = 1'b0;
+  bit                 search_start = 1'b0;
+  int unsigned        search_starts = 0;
   int unsigned        bank_reads_at_setup;
   int unsigned        bank_writes_at_setup;
   int unsigned        collisions             [        8];
@@ -538,6 +551,8 @@ module tb;
       model_reset();
       in_transfer        = 1'b0;
       flush_last         = 1'b0;
+      search_entry       = 1'b0;
+      search_start       = 1'b0;
       model_state        = LOCK_STATE_IDLE;
       pos_expected_valid = 1'b0;
       arm_last           = 1'b0;
@@ -550,7 +565,9 @@ module tb;
         $error("o_flush %b, expected %b", flush, expected_flush);
         errors++;
       end
-      if (lock !== 1'b0 || acq_start !== 1'b0 || int_search !== 1'b0 || irq !== |(irq_raw &
+      // a retune enters CP_SEARCH and starts the correlator after its flush
+      if (acq_start) search_starts++;
+      if (lock !== 1'b0 || acq_start !== search_start || int_search !== 1'b0 || irq !== |(irq_raw &
           shadow[index_of(
               IRQ_ENABLE
           )][7:0])) begin
@@ -566,6 +583,8 @@ module tb;
       end
       arm_last     = 1'b0;
       capture_last = 1'b0;
+      search_start = search_entry;
+      search_entry = 1'b0;
 
       // position read ports, data one clock after the request
       if (pos_expected_valid) begin
@@ -681,7 +700,14 @@ module tb;
                 enable = shadow[index][CTRL_ACQ_ENABLE_SHIFT];
                 flush_last  = pwdata[CTRL_RETUNE_SHIFT] ||
                               (!enable && model_state != LOCK_STATE_IDLE);
-                model_state = (soft_reset || !enable) ? LOCK_STATE_IDLE : LOCK_STATE_AGC;
+                if (soft_reset || !enable) begin
+                  model_state = LOCK_STATE_IDLE;
+                end else if (pwdata[CTRL_RETUNE_SHIFT] && model_state != LOCK_STATE_IDLE) begin
+                  model_state  = LOCK_STATE_CP_SEARCH;
+                  search_entry = 1'b1;
+                end else begin
+                  model_state = LOCK_STATE_AGC;
+                end
               end
             end
             T_POS: begin
@@ -861,6 +887,11 @@ module tb;
         end
         CAR_LOCK, SAM_LOCK, TIM_LOCK: data[23:16] = 8'($urandom_range(255, 1));
         TIM_CFG: data[11:8] = 4'($urandom_range(15, 1));
+        ACQ_CFG: data[7:0] = 8'($urandom_range(255, 171));
+        TIM_GAIN: begin
+          data[19:16] = 4'($urandom_range(15, 1));
+          data[3:0]   = 4'($urandom_range(15, 1));
+        end
         MER_CFG: begin
           data[11:8] = 4'($urandom_range(10, 0));
           data[3:0]  = 4'($urandom_range(8, 0));
@@ -950,6 +981,16 @@ module tb;
     write_check(18'(TIM_LOCK), 32'h0000_1234, 4'h3, 1'b0);
     write_check(18'(TIM_CFG), 32'h0000_00FF, 4'hF, 1'b1);
     write_check(18'(TIM_CFG), 32'h0000_00FF, 4'h1, 1'b0);
+    write_check(18'(ACQ_CFG), 32'h0000_00AA, 4'hF, 1'b1);
+    write_check(18'(ACQ_CFG), 32'h0000_0000, 4'h1, 1'b1);
+    write_check(18'(ACQ_CFG), 32'h0000_0000, 4'h2, 1'b0);
+    write_check(18'(ACQ_CFG), 32'h0314_28AB, 4'hF, 1'b0);
+    write_check(18'(TIM_GAIN), 32'h0F02_0F00, 4'hF, 1'b1);
+    write_check(18'(TIM_GAIN), 32'h0F00_0F01, 4'hF, 1'b1);
+    write_check(18'(TIM_GAIN), 32'h0000_0000, 4'h4, 1'b1);
+    write_check(18'(TIM_GAIN), 32'h0F01_0F01, 4'hF, 1'b0);
+    write_check(18'(CAR_GAIN), 32'h0200_0200, 4'hF, 1'b0);
+    write_check(18'(SAM_GAIN), 32'h0400_0200, 4'hF, 1'b0);
     write_check(18'(MER_CFG), 32'h0000_0B00, 4'hF, 1'b1);
     write_check(18'(MER_CFG), 32'h0000_0009, 4'hF, 1'b1);
     write_check(18'(MER_CFG), 32'h0000_0A08, 4'hF, 1'b0);
@@ -1074,6 +1115,10 @@ module tb;
         $error("no W1C collision on bit %0d", bit_index);
         errors++;
       end
+    end
+    if (search_starts == 0) begin
+      $error("no correlator start after a retune");
+      errors++;
     end
     if (bank_transfers < 500 || rmw_transfers < 50 || error_transfers < 200 ||
         sdm_bank.errors != 0 || chest_bank.errors != 0 || eqm_bank.errors != 0) begin
