@@ -313,7 +313,7 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    and ``STAT_*`` reads checked
    Seeds run, each also from a random        both           1, 2, 3, 4, 7, all pass
    start state of ``cdm_ctrl``
-   Line and branch coverage of ``rtl/ctrl``  both           591 of 592 lines, 240 of 241 branches
+   Line and branch coverage of ``rtl/ctrl``  both           605 of 606 lines, 244 of 245 branches
    (``make coverage``)                                      (the unreachable case default of the lock
                                                             state machine)
    ========================================  =============  ==========================================
