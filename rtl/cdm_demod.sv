@@ -46,10 +46,7 @@ module cdm_demod
   cfg_t                            cfg;
   // verilator lint_on UNUSEDSIGNAL
   logic                            datapath_flush;
-  // The front end takes the AGC restart once its port is in
-  // verilator lint_off UNUSEDSIGNAL
   logic                            agc_restart;
-  // verilator lint_on UNUSEDSIGNAL
   logic                            acq_start;
   logic                            int_start;
   logic                            int_search;
