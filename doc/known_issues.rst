@@ -76,10 +76,6 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_fade                                 After 34 symbols of noise the block returns to SYNC but
                                                decodes about a third of the bits wrong. It passed on a tree
                                                before the last tracking changes.
-   top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
-                                               equalized symbol, while the block counts against its own re-
-                                               encoder with a bit offset, so no window lines up and the RS
-                                               counts are never checked.
    ==========================================  ==============================================================
 
 1.3 Targets

@@ -54,8 +54,9 @@ The parts are listed below.
                                                          cells
    cdm_mon_pkg.sv            ``cdm_capture_monitor``     The last eight symbols of each capture kind at the
                                                          unit boundary
-   cdm_feature_pkg.sv        ``cdm_mer_check``           MER_AVERAGE against the monitor, C/N steps, lock
-                                                         loss and return helpers
+   cdm_feature_pkg.sv        ``cdm_mer_check``           MER_AVERAGE and its symbols at C/N steps for the
+                                                         model, lock loss and return helpers
+   cdm_feature_pkg.sv        ``cdm_lock_periods``        Packets delivered in each period of o_lock high
    cdm_feature_pkg.sv        ``cdm_residual_monitor``    NCO_WORD and SFO_WORD against the channel's offsets
    cdm_feature_pkg.sv        ``cdm_channel_test``        Parametrized tracking and acquisition test
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
@@ -264,6 +265,65 @@ as the demapper's readout rules give.
 When a test stops early it reports the beats and symbols seen on each
 boundary stream, the first silent one, and the status registers.
 
+4.1 Statistics windows
+----------------------
+
+The statistics test writes the block's equalized cells (value and CSI of each
+data cell of every matched symbol), the depunctured pairs that the decoder
+takes and the decoded bits to files, and ``check.py`` rebuilds each window as
+the interface description and the decoder datasheet define it. A compared
+bit is each pair value that is not erased, X before Y, and it is an error
+where the soft value read as a bit (above zero is one) differs from the
+decoded bits re-encoded. The decoded bits are placed on the pairs by the
+model's own decoding of the same pairs. The model also demaps the equalized
+cells with the demapper's rounding, deinterleaves and depunctures them and
+counts the errors of those pairs over the same windows. The demapper
+datasheet lets a soft value differ from the exact rounding where the exact
+value lies within 0.02 LSB of a half, so that count may differ from the
+readout by the number of compared values of the window within 0.02 of +0.5.
+The expected counts are listed below.
+
+.. table:: Expected statistics counts
+
+   ==================  =================================================  ===============================
+   Register            Expected                                           Freedom
+   ==================  =================================================  ===============================
+   STAT_BER_BITS       16 symbols of coded bits (96,768 in 2K 16-QAM)     ±64 steps of compared bits
+   STAT_BER_ERRORS     Errors of the pairs over the window's compared     Start of the first window
+                       bits, and the model's errors from the cells        and, for the model, values
+                                                                          within 0.02 of +0.5
+   STAT_RS_BYTES,      reedsolo on the decoded bits through the model's   Start of the first window
+   STAT_RS_BITS,       outer decoder, summed over STAT_PACKETS codewords
+   STAT_UNCORRECTABLE
+   STAT_PACKETS        16 symbols of codewords (29.6 in 2K 16-QAM 1/2)    Less than 2
+   STAT_DROPS          No more than the packets missing from the stream   None
+   ==================  =================================================  ===============================
+
+The windows are consecutive, so a single start position in the model's
+compared bits must give every window's error count, and a single start
+codeword every window's RS counts. The start is free because the
+specification ties a window end to an FFT window start and not to a bit
+position, which depends on the pipeline's latency. The ±64 steps cover the
+decoder, whose bits leave in traces of 64 steps, so the bits compared between
+two window ends vary by up to one trace. The packet count may differ by one
+from the codeword rate at each end of the window. Each window is read twice
+and the seven counts must not change between the reads, so they come from one
+window end, and a window must be read within one symbol of 16 symbols after
+the one before, so that none is missed.
+
+4.2 MER readout
+---------------
+
+A MER test records, for each C/N step, the ``MER_AVERAGE`` readout and the
+transmitted symbol numbers of the average it holds, which are those of the
+last 2^n symbols that the equalizer monitor has matched when the new readout
+is seen. ``check.py`` runs the reference receiver on the ADC capture of the
+same run and takes its MER against the transmitted cells over the same
+symbols, as Σ\|H\|²\|d\|² / Σ\|H\|²\|z − d\|², the weighting of the block's own
+figure. The readout must be within 0.3 dB of it at every step. The equalizer
+monitor's figure over the same symbols is printed beside it and is not
+checked, because the requirement compares the readout with the model.
+
 5. Tests
 ========
 
@@ -340,18 +400,15 @@ work. Each also checks every packet as above.
                                                                                    frame sync within 136 symbols of
                                                                                    est_valid
    top_8k_tps            8K guard 1/32, frame_confirm 1, frame numbers from 2      As above with two frames
-   top_2k_mer            2K 64-QAM 2/3, AWGN 40, 35, 30, 25 and 20 dB in one run   MER_AVERAGE within 0.3 dB of the
-                                                                                   equalizer monitor at each step
+   top_2k_mer            2K 64-QAM 2/3, AWGN 40, 35, 30, 25 and 20 dB in one run   check.py: MER_AVERAGE within 0.3 dB
+                                                                                   of the model at each step (section
+                                                                                   4.2)
    top_8k_mer            8K 64-QAM 2/3 guard 1/32, the same five steps             As above
    top_2k_mer_qpsk,      2K QPSK 1/2 at 25 dB and 16-QAM 1/2 at 30 dB              As above
    top_2k_mer_16qam
-   top_2k_stats          2K 16-QAM 1/2 at 10.5 dB, STAT_CFG 16 symbols, four       STAT_BER_ERRORS and STAT_BER_BITS
-                         windows, decoded bits written out                         equal the hard-decision errors of
-                                                                                   some run of 16 equalized symbols.
-                                                                                   check.py: the RS counts equal those
-                                                                                   of some run of STAT_PACKETS packets
-                                                                                   that the bit-true outer decoder and
-                                                                                   reedsolo give on the decoded bits
+   top_2k_stats          2K 16-QAM 1/2, STAT_CFG 16 symbols, six windows, three    check.py: every window rebuilt from
+                         at 9.5 dB C/N and three from 7.2 dB, equalized cells,     the same data (section 4.1), seven
+                         pairs and decoded bits written out                        counts equal in two reads
    top_2k_64qam_echo     2K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 461      Equalizer MER of 16 symbols after
                          samples                                                   lock at least 45 dB, readout within
                                                                                    0.3 dB of it
@@ -359,8 +416,9 @@ work. Each also checks every packet as above.
                          samples
    top_8k_tps_echo       The channel above, frame_confirm 1, frame numbers from 3  One TPS frame latched with no wrong
                                                                                    bit
-   top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns, 60 packets
-                                                                                   after it, no wrong unflagged packet
+   top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns with no
+                                                                                   restart, 60 packets after it, no
+                                                                                   wrong unflagged packet
    top_2k_signal_loss    2K QPSK, 20 dB C/N, signal off for 60 symbols, every      Lock falls, lock_lost and o_irq
                          timeout 40                                                rise, at least one restart, relock
                                                                                    and 24 packets after the return
@@ -415,8 +473,9 @@ seen.
                                                                                      the last 30
    top_2k_rayleigh_100      16-QAM, Rayleigh paths at 0 and 250 samples, 100 Hz      Lock held for 40 symbols, unflagged
                             Doppler each, 30 dB C/N                                  packets correct
-   top_2k_rayleigh_nyquist  As above at 446 Hz, 1/(2·Ds·Ts)                          Unflagged packets correct, lock and
-                                                                                     flagged packets reported
+   top_2k_rayleigh_nyquist  As above at 446 Hz, 1/(2·Ds·Ts)                          Unflagged packets correct, each lock
+                                                                                     period at least floor(rate·L) − 2
+                                                                                     packets, lock and flags reported
    top_2k_phase_noise       16-QAM, Wiener phase noise of 20 Hz linewidth, 30 dB     As above
                             C/N
    =======================  =======================================================  =====================================
@@ -524,11 +583,6 @@ acquisition, drift and 8K sampling-offset tests have a ``check.py``, but the
 tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
 multiplex have none. The lock invariant is read only in the tests marked R,
 not in every test, and cannot be decided until the specification gives the
-residual thresholds. The pre-Viterbi counts of ``top_2k_stats`` come from the
-testbench's hard decisions on the block's own equalized cells, summed per
-symbol. The block decides on the rounded soft values and compares them with
-the re-encoded decoder output, with a bit offset of its own, so its windows
-do not fall on symbol boundaries and the test fails until the count moves to
-the depunctured pairs. The lock state is seen only through ``LOCK_STATE`` reads every quarter
+residual thresholds. The lock state is seen only through ``LOCK_STATE`` reads every quarter
 symbol, so a state held for less than that can pass unseen by the lock-state
 cover point.

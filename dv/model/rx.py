@@ -50,20 +50,23 @@ def sinc_interpolate(samples, times, half=TRACK_TAPS):
 # -----------------------------------------------------------------------------
 # Soft metrics
 # -----------------------------------------------------------------------------
-def soft_metrics(z, csi, constellation, unit=CELL_UNIT):
+def soft_metrics(z, csi, constellation, unit=CELL_UNIT, exact=False):
     # z in units where `unit` is a unit cell, csi with 64 at the running mean.
-    # Returns integers in -15..+15, one column per cell bit y0..y(v-1).
+    # Returns integers in -15..+15, one column per cell bit y0..y(v-1), or
+    # with exact the values before rounding and saturation.
     z = np.atleast_1d(np.asarray(z, dtype=np.complex128)) / unit
     csi = np.broadcast_to(np.asarray(csi, dtype=np.float64), z.shape)
     width = BITS_PER_CELL[constellation]
     levels = width // 2
     scale = np.sqrt(ASK_NORM[constellation])
-    out = np.zeros(z.shape + (width,), dtype=np.int64)
+    out = np.zeros(z.shape + (width,), dtype=np.float64 if exact else np.int64)
     for axis, component in enumerate((z.real, z.imag)):
         metric = component * scale
         for m in range(levels - 1, -1, -1):
-            value = np.floor(4.0 * metric * csi / CSI_UNIT + 0.5)
-            out[..., axis + 2 * (levels - 1 - m)] = np.clip(value, -SOFT_MAX, SOFT_MAX)
+            value = 4.0 * metric * csi / CSI_UNIT
+            if not exact:
+                value = np.clip(np.floor(value + 0.5), -SOFT_MAX, SOFT_MAX)
+            out[..., axis + 2 * (levels - 1 - m)] = value
             metric = 2.0 ** m - np.abs(metric)
     return out
 
@@ -143,6 +146,25 @@ def coarse_timing(baseband, nu, ng):
 # -----------------------------------------------------------------------------
 # Receiver
 # -----------------------------------------------------------------------------
+# -----------------------------------------------------------------------------
+# Inner deinterleaving
+# -----------------------------------------------------------------------------
+def deinterleave(config, soft, frame_symbol):
+    # Soft values of one symbol's data cells, in carrier order, to the coded
+    # bit stream of that symbol
+    width = BITS_PER_CELL[config.constellation]
+    hq = config.tables.hq[config.mode]
+    words = np.empty_like(soft)
+    if frame_symbol % 2 == 0:
+        words[:] = soft[hq]
+    else:
+        words[hq] = soft
+    blocks = words.reshape(-1, BLOCK_CELLS * width)
+    coded = np.empty_like(blocks)
+    coded[:, config.tables.perm[config.constellation]] = blocks
+    return coded.reshape(-1)
+
+
 class Receiver:
     def __init__(self, config):
         self.config = config
@@ -304,7 +326,6 @@ class Receiver:
         csi = np.clip(np.round(CSI_UNIT * magnitude / magnitude[valid].mean()), 0, 255)
 
         # Inner decoding
-        width = BITS_PER_CELL[config.constellation]
         serial = []
         data_cells = []
         for row in range(symbols):
@@ -313,16 +334,7 @@ class Receiver:
             data_cells.append(data)
             soft = soft_metrics(equalized[row, data], csi[row, data], config.constellation,
                                 unit=1.0)
-            words = np.empty_like(soft)
-            hq = config.tables.hq[self.mode]
-            if index % 2 == 0:
-                words[:] = soft[hq]
-            else:
-                words[hq] = soft
-            blocks = words.reshape(-1, BLOCK_CELLS * width)
-            coded = np.empty_like(blocks)
-            coded[:, config.tables.perm[config.constellation]] = blocks
-            serial.append(coded.reshape(-1))
+            serial.append(deinterleave(config, soft, index))
         pairs, erasures = depuncture(np.concatenate(serial), config.rate)
         decoded = viterbi_decode(pairs, erasures, start_state=0 if frame_index[0] == 0 else None)
         packets = decode_stream(decoded, config.dispersal_seed, self.sync_confirm, self.sync_miss)
@@ -330,6 +342,7 @@ class Receiver:
         # MER against the transmitted cells, weighted by |H|^2 so nulls do not dominate
         sent = build_cells(config, int(frame_index[-1]) + 1)["cells"][frame_index]
         mer_symbol = np.full(symbols, np.nan)
+        mer_sums = np.zeros((symbols, 2))
         totals = np.zeros(4)
         for row in range(symbols):
             if not valid[row]:
@@ -341,6 +354,7 @@ class Receiver:
             sums = np.array([np.sum(weight * power), np.sum(weight * error),
                              np.sum(power), np.sum(error)])
             mer_symbol[row] = 10 * np.log10(sums[0] / max(sums[1], 1e-30))
+            mer_sums[row] = sums[:2]
             totals += sums
 
         tps_bits = self.tps_bits(carriers)
@@ -350,6 +364,7 @@ class Receiver:
             "mer_db": 10 * np.log10(totals[0] / max(totals[1], 1e-30)),
             "mer_unweighted_db": 10 * np.log10(totals[2] / max(totals[3], 1e-30)),
             "mer_symbol_db": mer_symbol,
+            "mer_sums": mer_sums,
             "frame_index": frame_index,
             "window_start": int(start),
             "fractional_offset": float(fractional),

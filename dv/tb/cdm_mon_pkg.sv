@@ -565,6 +565,15 @@ package cdm_mon_pkg;
     endfunction
   endclass
 
+  // Open by a test that wants the matched equalized cells written out
+  int cells_file = 0;
+
+  // Open by a test that wants the depunctured pairs written out
+  int pairs_file = 0;
+
+  // Rising edges of datapath_flush, counted by the measurement monitor
+  longint flush_starts = 0;
+
   // ===========================================================================
   // MER at the equalizer boundary
   // ===========================================================================
@@ -661,12 +670,22 @@ package cdm_mon_pkg;
         sums[3] += cell_error;
       end
       count_bit_errors(best);
+      if (cells_file != 0) write_cells(tx.history_symbol[best]);
       sent_symbol.push_back(tx.history_symbol[best]);
       signal_power.push_back(sums[0]);
       error_power.push_back(sums[1]);
       plain_signal.push_back(sums[2]);
       plain_error.push_back(sums[3]);
       end_cycle.push_back(cycle);
+    endfunction
+
+    // Equalized cells of one matched symbol in CELL_UNIT and CSI units
+    local function void write_cells(int unsigned symbol);
+      $fwrite(cells_file, "S %0d %0d %0d %0d\n", symbol, desc.seq, desc.constellation, z_re.size());
+      foreach (z_re[i]) begin
+        $fwrite(cells_file, "%0d %0d %0d\n", $rtoi(z_re[i] * CELL_UNIT), $rtoi(z_im[i] * CELL_UNIT),
+                $rtoi($sqrt(weight[i]) + 0.5));
+      end
     endfunction
 
     function int unsigned measured();

@@ -280,6 +280,10 @@ module cdm_tb_boundary_mon
       if (i_eq_valid === 1'b1) soft_checker.eq_beat(i_eq, i_eq_desc);
       if (pair_taken) soft_checker.pair_beat(i_pair);
     end
+    if (pairs_file != 0 && pair_taken) begin
+      $fwrite(pairs_file, "%0d %0d %0d %0d %0d\n", i_pair.restart, $signed(i_pair.soft_x),
+              $signed(i_pair.soft_y), i_pair.erase_x, i_pair.erase_y);
+    end
   end
 
   final begin

@@ -23,8 +23,14 @@ module cdm_tb_meas_mon
 );
 
   logic active;
+  logic flush_seen;
 
   assign active = (i_rst_n === 1'b1) && (i_datapath_flush !== 1'b1);
+
+  always @(posedge i_clk) begin
+    if (i_datapath_flush === 1'b1 && flush_seen !== 1'b1) flush_starts++;
+    flush_seen <= (i_datapath_flush === 1'b1);
+  end
 
   always @(posedge i_clk) begin
     if (mer_monitor_h == null && reference_tx_h != null) mer_monitor_h = new(reference_tx_h);
