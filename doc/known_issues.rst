@@ -40,9 +40,10 @@ The features below are built only in part.
    Acquisition restart without a signal        With noise only the state machine moves between LOOP and FILL,
                                                and each return restarts the step timeout, so no timeout
                                                restarts acquisition (top_2k_signal_loss).
-   MER correction                              The correction is a constant per constellation. It cannot meet
-                                               0.3 dB from 20 to 40 dB C/N in 64-QAM (design review R8 and
-                                               T3).
+   MER readout against the model               The block's equalized cells are 0.4 to 1.1 dB below the
+                                               reference model's MER on the same capture, growing with C/N,
+                                               so the readout misses 0.3 dB at every 64-QAM step from 25 dB up
+                                               and in QPSK and 16-QAM (top_2k_mer*).
    Sensitivity measurement                     No top-level BER sweep in 2K 64-QAM rate 2/3 against the
                                                floating-point model exists.
    ==========================================  ==============================================================
@@ -57,9 +58,13 @@ The tests below fail in the latest full run of ``make test``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_mer, top_8k_mer                      64-QAM readout 0.39 dB (2K) and 0.35 dB (8K) above the
-                                               equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
-                                               40 dB.
+   top_2k_mer                                  64-QAM readout 1.27, 0.82, 0.75, 0.64 and 0.10 dB below the
+                                               reference model at 40, 35, 30, 25 and 20 dB C/N.
+   top_2k_mer_16qam, top_2k_mer_qpsk           Readout 0.42 dB (16-QAM, 30 dB) and 0.41 dB (QPSK, 25 dB)
+                                               below the reference model.
+   top_8k_mer                                  64-QAM readout 0.35 dB above the equalizer monitor at 20 dB
+                                               C/N and 0.19 dB below it from 25 to 40 dB (before the check
+                                               moved to the model).
    top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 39.7 dB (2K) and 38.4 dB (8K) against 45 dB.
                                                Every packet is correct.
    top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24

@@ -134,7 +134,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_random                     Mode, guard, constellation, rate and bandwidth drawn on fixed seeds   Modes
    top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
                                   against the frames sent, superframe boundary, frame sync time
-   top_2k_mer                     MER_AVERAGE against the equalizer monitor at five C/N steps           MER readout
+   top_2k_mer                     MER_AVERAGE against the reference model at five C/N steps             MER readout
    top_2k_64qam_echo,             Implementation MER at the equalizer, 0 dB echo at 0.9 Ng, readout     R3
    top_8k_64qam_echo              against the monitor
    top_8k_tps_echo                TPS bits through the 8K echo above                                    TPS and frame
@@ -155,6 +155,31 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
    top_2k_phase_noise                                                                                   noise
    =============================  ===================================================================  ===================
+
+4.1 Doppler at the grid bound
+-----------------------------
+
+At 1/(2·Ds·Ts) the pilot history samples each carrier exactly at the Nyquist
+rate of its fastest Doppler component, so the channel estimate cannot follow
+the channel and the specification sets no packet or BER figure there. Lock
+must hold only at 100 Hz. ``top_2k_rayleigh_nyquist`` therefore no longer
+waits for 12 packets. It reports lock, BER and flagged packets, and asserts
+two rules that still hold at the bound. Every delivered packet is correct or
+flagged. Every period of ``o_lock`` high delivers at least floor(r·L) − 2
+packets, where L is the period in symbols and r the multiplex's codeword
+rate (1.85 a symbol in 2K 16-QAM 1/2), because every packet sent must emerge
+once and a reported lock claims that the stream runs. The two packets allow
+for the codewords cut by the ends of the period. A fall of ``o_lock`` allows
+one gap in the stream, and the test fails when no lock period occurs.
+
+4.2 Statistics and MER readout
+------------------------------
+
+``top_2k_stats`` takes its expected counts from the reference model and
+reedsolo, and the MER tests compare ``MER_AVERAGE`` with the reference
+receiver's MER over the same symbols of the same capture. The rules and the
+freedom left by the specification are given in the testbench description
+(sections 4.1 and 4.2).
 
 5. Cover Points
 ===============
@@ -255,15 +280,14 @@ merged, unless the table says otherwise.
    Residual carrier offset while locked through a      0.0087 spacing       Not given     top_2k_drift
    drift of 0.0025 spacing a symbol, lock held 60
    symbols
-   MER readout minus the equalizer monitor, 2K 64-QAM  −0.19, −0.19,        ±0.3 dB       top_2k_mer
-   2/3 at 40, 35, 30, 25 and 20 dB C/N (monitor        −0.19, −0.18, +0.39
-   37.78, 33.57, 29.12, 24.00, 19.10 dB)               dB
-   64-QAM 2/3 at 40, 35, 30, 25 and 20 dB C/N          +0.05, +0.84 dB
-   (monitor 37.77, 32.72, 28.17, 23.02, 18.22 dB)
-   MER readout against the equalizer monitor, 2K       28.24 against        ±0.3 dB       top_2k_mer_16qam
-   16-QAM at 30 dB C/N                                 28.24 dB
-   MER readout against the equalizer monitor, 2K       23.28 against        ±0.3 dB       top_2k_mer_qpsk
-   QPSK at 25 dB C/N                                   23.28 dB
+   MER readout minus the reference model, 2K 64-QAM    −1.27, −0.82,        ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 38.76,   −0.75, −0.64,
+   34.49, 29.50, 24.56, 19.55 dB, equalizer monitor    −0.10 dB
+   37.68, 33.86, 28.93, 24.10, 19.09 dB)
+   MER readout against the reference model, 2K         29.00 against        ±0.3 dB       top_2k_mer_16qam
+   16-QAM 1/2 at 30 dB C/N                             29.42 dB
+   MER readout against the reference model, 2K QPSK    24.12 against        ±0.3 dB       top_2k_mer_qpsk
+   1/2 at 25 dB C/N                                    24.53 dB
    Relock after 34 symbols lost without a flush, 2K    Lost at 74.6, no     Relock, no    top_2k_fade
                                                        relock within 80
                                                        symbols, no restart

@@ -41,7 +41,38 @@ def check_tps(result, config, name, minimum):
     return failures
 
 
-def check(outdir, name, minimum, mer_floor=None, tps_frames=0):
+def check_mer_points(outdir, result, name, limit_db=0.3):
+    # Each MER_AVERAGE readout against the model's MER over the same symbols
+    frame_index = np.asarray(result["frame_index"])
+    sums = result["mer_sums"]
+    valid = np.asarray(result["valid"])
+    failures = []
+    points = 0
+    with open(os.path.join(outdir, "mer_points.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0] != "point":
+                continue
+            label, cn_db, readout = fields[1], float(fields[2]), float(fields[3])
+            first, last = int(fields[4]), int(fields[5])
+            rows = np.flatnonzero((frame_index >= first) & (frame_index <= last))
+            points += 1
+            if rows.size != last - first + 1 or not valid[rows].all():
+                failures.append(f"model has no valid MER for symbols {first} to {last}")
+                continue
+            model_db = 10 * np.log10(sums[rows, 0].sum() / sums[rows, 1].sum())
+            error = readout - model_db
+            print(f"METRIC {name} mer_model {label} cn {cn_db:.1f} readout {readout:.2f} "
+                  f"model {model_db:.2f} error {error:+.2f} symbols {first}-{last}")
+            if abs(error) > limit_db:
+                failures.append(f"MER readout {readout:.2f} dB against the model's "
+                                f"{model_db:.2f} dB at {cn_db:.1f} dB C/N")
+    if not points:
+        failures.append("no MER point recorded")
+    return failures
+
+
+def check(outdir, name, minimum, mer_floor=None, tps_frames=0, mer_points=False):
     """Decodes OUTDIR/adc.bin and requires every packet correct and in order."""
     sent = read_packets(os.path.join(outdir, "packets.hex"))
     samples, sidecar = rx.read_capture(os.path.join(outdir, "adc.bin"))
@@ -66,17 +97,19 @@ def check(outdir, name, minimum, mer_floor=None, tps_frames=0):
         failures.append(f"model MER {result['mer_db']:.2f} dB below {mer_floor} dB")
     if tps_frames:
         failures += check_tps(result, config, name, tps_frames)
+    if mer_points:
+        failures += check_mer_points(outdir, result, name)
     for text in failures:
         print(f"FAIL {name}: {text}")
     return 1 if failures else 0
 
 
-def main(name, minimum, mer_floor=None, tps_frames=0):
+def main(name, minimum, mer_floor=None, tps_frames=0, mer_points=False):
     if len(sys.argv) != 2:
         print("usage: check.py OUTDIR")
         return 2
     try:
-        return check(sys.argv[1], name, minimum, mer_floor, tps_frames)
+        return check(sys.argv[1], name, minimum, mer_floor, tps_frames, mer_points)
     except Exception as error:  # a capture that cannot be decoded fails
         print(f"FAIL {name}: {type(error).__name__}: {error}")
         return 1

@@ -20,12 +20,14 @@ package cdm_feature_pkg;
     real         limit_db = 0.3;
     int unsigned points;
     int unsigned failures;
+    int          points_file;
 
     function new(cdm_top_env env, int unsigned average_log2);
       this.env = env;
       average_symbols = 1 << average_log2;
       points = 0;
       failures = 0;
+      points_file = 0;
     endfunction
 
     // Correction values recommended by the equalizer datasheet (section 6.4)
@@ -38,16 +40,20 @@ package cdm_feature_pkg;
     endfunction
 
     static function logic [31:0] config_value(int unsigned average_log2,
-                                              int unsigned carrier_log2 = 4);
+                                              int unsigned carrier_log2 = 4,
+                                              bit decision_corr = 1'b1);
       logic [31:0] value = '0;
       value[MER_CFG_AVG_LOG2_SHIFT+:4] = 4'(average_log2);
       value[MER_CFG_CARRIER_LOG2_SHIFT+:4] = 4'(carrier_log2);
+      value[MER_CFG_DECISION_CORR_SHIFT] = decision_corr;
       return value;
     endfunction
 
     // Waits for the next completed average and reads it, with the monitor's
-    // MER over the same number of symbols, the last ones it measured
-    task automatic next_average(output real readout_db, output real monitor_db, output bit ok);
+    // MER over the same number of symbols, the last ones it measured, and the
+    // transmitted indices of the first and last of them
+    task automatic next_average(output real readout_db, output real monitor_db, output bit ok,
+                                output int unsigned first_symbol, output int unsigned last_symbol);
       logic [31:0] first;
       logic [31:0] value;
       logic  [2:0] state;
@@ -55,6 +61,8 @@ package cdm_feature_pkg;
       real         limit = env.symbols_now() + 3 * average_symbols + 4;
       int unsigned last;
       ok = 1'b0;
+      first_symbol = 0;
+      last_symbol = 0;
       env.firmware.read_register(MER_AVERAGE, first);
       while (env.symbols_now() < limit) begin
         repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
@@ -65,7 +73,7 @@ package cdm_feature_pkg;
         end
       end
       env.poll_state(state, lock);
-      readout_db = real'(value[MER_AVERAGE_DB_SHIFT+:16]) / 256.0;
+      readout_db = real'($signed(value[MER_AVERAGE_DB_SHIFT+:16])) / 256.0;
       if (mer_monitor_h == null || mer_monitor_h.measured() < average_symbols) begin
         monitor_db = -1.0;
         ok = 1'b0;
@@ -73,38 +81,47 @@ package cdm_feature_pkg;
       end
       last = mer_monitor_h.measured() - 1;
       monitor_db = mer_monitor_h.mer_db(last + 1 - average_symbols, last);
+      first_symbol = mer_monitor_h.sent_symbol[last+1-average_symbols];
+      last_symbol = mer_monitor_h.sent_symbol[last];
     endtask
 
     // One C/N point: set the level, let it reach the equalizer, skip one
-    // average that may straddle the change, then compare the next
+    // average that may straddle the change, then record the next. check.py
+    // compares the readout with the model's MER over the same symbols.
     task automatic point(real cn_db, string label = "");
-      real readout_db;
-      real monitor_db;
-      bit  ok;
+      real         readout_db;
+      real         monitor_db;
+      bit          ok;
+      int unsigned first_symbol;
+      int unsigned last_symbol;
+      if (points_file == 0) points_file = $fopen({env.outdir, "/mer_points.txt"}, "w");
       env.source.channel.noise.set_cn(cn_db);
       repeat (settle_symbols * env.symbol_clocks()) @(posedge env.pins.clk);
-      next_average(readout_db, monitor_db, ok);
-      next_average(readout_db, monitor_db, ok);
+      next_average(readout_db, monitor_db, ok, first_symbol, last_symbol);
+      next_average(readout_db, monitor_db, ok, first_symbol, last_symbol);
       points++;
-      $display("METRIC %s mer_point %s cn %.1f readout %.2f monitor %.2f difference %.2f", env.name,
-               label, cn_db, readout_db, monitor_db, readout_db - monitor_db);
+      $display("METRIC %s mer_point %s cn %.1f readout %.2f monitor %.2f difference %.2f symbols %0d-%0d",
+               env.name, label, cn_db, readout_db, monitor_db, readout_db - monitor_db,
+               first_symbol, last_symbol);
       if (!ok) begin
         failures++;
         env.fail($sformatf("no fresh MER_AVERAGE at %.1f dB C/N", cn_db));
-      end else if (readout_db - monitor_db > limit_db || monitor_db - readout_db > limit_db) begin
-        failures++;
-        env.fail($sformatf("MER readout %.2f dB against %.2f dB at the equalizer, C/N %.1f dB",
-                           readout_db, monitor_db, cn_db));
+        return;
       end
+      $fwrite(points_file, "point %s %.1f %.4f %0d %0d %.4f\n", label, cn_db, readout_db,
+              first_symbol, last_symbol, monitor_db);
+      $fflush(points_file);
     endtask
 
     // Readout against the monitor on the present channel
     task automatic compare(string label);
-      real readout_db;
-      real monitor_db;
-      bit  ok;
-      next_average(readout_db, monitor_db, ok);
-      next_average(readout_db, monitor_db, ok);
+      real         readout_db;
+      real         monitor_db;
+      bit          ok;
+      int unsigned first_symbol;
+      int unsigned last_symbol;
+      next_average(readout_db, monitor_db, ok, first_symbol, last_symbol);
+      next_average(readout_db, monitor_db, ok, first_symbol, last_symbol);
       points++;
       $display("METRIC %s mer_readout %s readout %.2f monitor %.2f difference %.2f", env.name,
                label, readout_db, monitor_db, readout_db - monitor_db);
@@ -296,24 +313,54 @@ package cdm_feature_pkg;
   // packet is on the stream, and that packet must complete. The scoreboard
   // moves to the new transmitter when acquisition reaches SYNC, after the
   // packets held from the old multiplex have left.
+  //
+  // A retune, and a mode change found by the correlator in auto mode, must
+  // flush and enter CP_SEARCH from the first flush cycle, so LOCK_STATE is
+  // read as soon as the flush is seen. The retune is not counted as a
+  // restart and the mode change is, and neither may be followed by another
+  // restart before lock.
   task automatic change_multiplex(cdm_top_env env, cdm_tx_config next, bit retune,
-                                  int unsigned max_symbols, output bit locked);
+                                  int unsigned max_symbols, output bit locked,
+                                  input bit check_restart = 1'b0);
     cdm_adc_source source = new(next);
     logic    [2:0] state = 3'(LOCK_STATE_LOCKED);
     bit            lock;
     bit            in_flight;
     real           limit;
+    longint        flushes = flush_starts;
+    logic   [31:0] restarts_before;
+    logic   [31:0] restarts;
+    logic   [31:0] value;
 
     source.start();
     env.firmware.config_h = next;
     if (retune) env.firmware.load_tables();
+    env.firmware.read_register(RESTART_COUNT, restarts_before);
     env.wait_packet_on_stream(8);
     in_flight = env.sink.in_packet();
     env.adc_driver.source = source;
+    flushes = flush_starts;
     if (retune) begin
       env.apb.write(TX_CFG, env.firmware.tx_cfg_value());
       env.apb.write(CTRL, CTRL_ACQ_ENABLE_MASK | CTRL_RETUNE_MASK);
     end
+    if (check_restart) fork
+      begin
+        real flush_limit = env.symbols_now() + max_symbols;
+        while (flush_starts == flushes && env.symbols_now() < flush_limit) @(posedge env.pins.clk);
+        if (flush_starts == flushes) begin
+          env.fail(retune ? "no flush after the retune" : "no flush after the mode change");
+        end else begin
+          env.apb.read(LOCK_STATE, value);
+          $display("%s: flush at symbol %.1f, LOCK_STATE %s", env.name, env.symbols_now(),
+                   state_name(value[2:0]));
+          if (int'(value[2:0]) != LOCK_STATE_CP_SEARCH) begin
+            env.fail($sformatf("LOCK_STATE %s after the %s flush, CP_SEARCH expected",
+                               state_name(value[2:0]), retune ? "retune" : "mode-change"));
+          end
+        end
+      end
+    join_none
     $display("%s: multiplex changed to %s at cycle %0d%s", env.name, next.describe(), env.cycle,
              in_flight ? ", a packet in flight" : "");
     env.config_h = next;
@@ -342,6 +389,12 @@ package cdm_feature_pkg;
     env.scoreboard.last_sequence = -1;
     env.scoreboard.allow_gap();
     env.wait_lock(max_symbols, locked);
+    env.firmware.read_register(RESTART_COUNT, restarts);
+    $display("METRIC %s change_restarts %0d", env.name, restarts - restarts_before);
+    if (check_restart && restarts - restarts_before != (retune ? 0 : 1)) begin
+      env.fail($sformatf("%0d restarts from the change to lock, %0d expected",
+                         restarts - restarts_before, retune ? 0 : 1));
+    end
   endtask
 
   // ===========================================================================
@@ -372,6 +425,7 @@ package cdm_feature_pkg;
     bit          clean = 1'b1;
     bit          check_residual = 1'b0;
     bit          check_window = 1'b0;
+    bit          check_lock_periods = 1'b0;
     int unsigned min_packets = 24;
   
     function new(string name);
@@ -381,6 +435,7 @@ package cdm_feature_pkg;
     task body();
       cdm_top_env          env;
       cdm_residual_monitor residual;
+      cdm_lock_periods     periods;
       bit                  locked;
       bit                  unlocked;
       real                 first_packet;
@@ -416,10 +471,16 @@ package cdm_feature_pkg;
       if (phase_noise_hz > 0.0) env.source.channel.add_phase_noise(phase_noise_hz, env.seed * 17 + 9);
       if (cn_db > 0.0) env.source.channel.add_noise(cn_db, env.seed * 7 + 3);
       residual = new(env);
+      periods = new(env);
       env.start();
       if (check_residual) begin
         fork
           residual.run();
+        join_none
+      end
+      if (check_lock_periods) begin
+        fork
+          periods.run();
         join_none
       end
   
@@ -452,7 +513,7 @@ package cdm_feature_pkg;
         end
         if (unlocked && lock_must_hold) env.fail($sformatf("lock lost at symbol %.1f", lost_at));
         if (unlocked) begin
-          env.scoreboard.allow_gap();
+          if (!check_lock_periods) env.scoreboard.allow_gap();
           while (env.symbols_now() < hold_end) begin
             repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
             env.poll_state(state, lock);
@@ -460,6 +521,7 @@ package cdm_feature_pkg;
         end
       end
       residual.stop = 1'b1;
+      if (check_lock_periods) periods.check();
       env.firmware.read_register(BER_ERRORS, ber_errors);
       env.firmware.read_register(BER_BITS, ber_bits);
       $display("METRIC %s lock %0d lost_at %.1f ber %0d/%0d flagged %0d packets %0d", name,
@@ -468,6 +530,62 @@ package cdm_feature_pkg;
       if (check_residual) residual.report();
       env.finish(min_packets, clean);
     endtask
+  endclass
+
+  // ===========================================================================
+  // Packets while locked
+  // ===========================================================================
+  // Every packet sent must emerge, so while o_lock is high the stream runs at
+  // the multiplex's packet rate. Each lock period of L symbols must deliver at
+  // least floor(rate * L) - 2 packets, correct or flagged, the two allowing
+  // for the packets cut by its two ends. A fall of o_lock opens one gap.
+  class cdm_lock_periods;
+    cdm_top_env  env;
+    real         starts   [$];
+    real         ends     [$];
+    int unsigned packets  [$];
+    int unsigned first;
+    bit          stop;
+
+    function new(cdm_top_env env);
+      this.env = env;
+      stop = 1'b0;
+    endfunction
+
+    task run();
+      forever begin
+        while (env.pins.lock !== 1'b1 && !stop) repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+        if (stop) return;
+        starts.push_back(env.symbols_now());
+        first = env.scoreboard.delivered;
+        while (env.pins.lock === 1'b1 && !stop) repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+        if (stop) return;
+        ends.push_back(env.symbols_now());
+        packets.push_back(env.scoreboard.delivered - first);
+        env.scoreboard.allow_gap();
+      end
+    endtask
+
+    // Stops the watch and closes a period still open
+    function void check();
+      real rate = real'(env.config_h.info_bits_per_symbol()) / real'(CODEWORD_BYTES * 8);
+      int  minimum;
+      stop = 1'b1;
+      if (starts.size() > ends.size()) begin
+        ends.push_back(env.symbols_now());
+        packets.push_back(env.scoreboard.delivered - first);
+      end
+      foreach (packets[i]) begin
+        minimum = int'($floor(rate * (ends[i] - starts[i]))) - 2;
+        $display("METRIC %s lock_period %.1f to %.1f packets %0d minimum %0d", env.name, starts[i],
+                 ends[i], packets[i], minimum);
+        if (int'(packets[i]) < minimum) begin
+          env.fail($sformatf("%0d packets while locked from symbol %.1f to %.1f, at least %0d expected",
+                             packets[i], starts[i], ends[i], minimum));
+        end
+      end
+      if (packets.size() == 0) env.fail("no lock period");
+    endfunction
   endclass
 
   class cdm_acq_case extends cdm_channel_test;

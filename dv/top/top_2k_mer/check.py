@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check.py : reference receiver on the top_2k_mer capture
+# check.py : MER readouts against the reference receiver on the capture
 # =============================================================================
 
 import os
@@ -13,4 +13,4 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import capture_check  # noqa: E402
 
 if __name__ == "__main__":
-    sys.exit(capture_check.main("top_2k_mer", 100, None))
+    sys.exit(capture_check.main("top_2k_mer", 100, None, mer_points=True))
