@@ -62,9 +62,8 @@ The tests below fail in the latest full run of ``make test``.
                                                reference model at 40, 35, 30, 25 and 20 dB C/N.
    top_2k_mer_16qam, top_2k_mer_qpsk           Readout 0.42 dB (16-QAM, 30 dB) and 0.41 dB (QPSK, 25 dB)
                                                below the reference model.
-   top_8k_mer                                  64-QAM readout 0.35 dB above the equalizer monitor at 20 dB
-                                               C/N and 0.19 dB below it from 25 to 40 dB (before the check
-                                               moved to the model).
+   top_8k_mer                                  64-QAM readout 1.97, 1.10, 0.84, 0.76 and 0.12 dB below the
+                                               reference model at 40, 35, 30, 25 and 20 dB C/N.
    top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 39.7 dB (2K) and 38.4 dB (8K) against 45 dB.
                                                Every packet is correct.
    top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24
@@ -74,8 +73,6 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
                                                until symbol 160 and every integer search then fails its ratio
                                                test, so no packet comes.
-   top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. Lock at symbol 37,
-                                               lost at 40.3, 4 correct packets of 12 awaited.
    top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
                                                symbols of its return.
    top_2k_fade                                 After 34 symbols of noise the block returns to SYNC but
@@ -109,8 +106,10 @@ The customer targets and sign-off aims below are missed or not measured.
                                                with ±50 ppm (make test, top_2k_acq_*), with
                                                LOCK_CFG.loop_wait 0. The +0.5 spacing case delivers no
                                                packet.
-   Corner cases of the requirements            Echo at exactly the guard length, half a spacing and Doppler
-                                               at the Nyquist bound fail (section 1.2). Retune under traffic
+   Corner cases of the requirements            Echo at exactly the guard length and half a spacing fail
+                                               (section 1.2). At the Doppler bound no lock comes with all
+                                               three loops awaited, and 10 of 81 packets are correct, the
+                                               rest flagged (top_2k_rayleigh_nyquist). Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
    Synthesis with 200 ps kept for layout       make synth gives a worst slack of +144.2 ps with ideal clocks,

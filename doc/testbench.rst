@@ -473,9 +473,12 @@ seen.
                                                                                      the last 30
    top_2k_rayleigh_100      16-QAM, Rayleigh paths at 0 and 250 samples, 100 Hz      Lock held for 40 symbols, unflagged
                             Doppler each, 30 dB C/N                                  packets correct
-   top_2k_rayleigh_nyquist  As above at 446 Hz, 1/(2·Ds·Ts)                          Unflagged packets correct, each lock
-                                                                                     period at least floor(rate·L) − 2
-                                                                                     packets, lock and flags reported
+   top_2k_rayleigh_nyquist  As above at 446 Hz, 1/(2·Ds·Ts)                          Gaps only at lock falls, decoder
+                                                                                     restarts and outer sync losses, each
+                                                                                     lock period at least
+                                                                                     floor(rate·L) − 2 packets, 12
+                                                                                     packets correct or flagged, lock
+                                                                                     only reported
    top_2k_phase_noise       16-QAM, Wiener phase noise of 20 Hz linewidth, 30 dB     As above
                             C/N
    =======================  =======================================================  =====================================

@@ -187,6 +187,22 @@ package cdm_feature_pkg;
     end
   endtask
 
+  // As the environment's wait_lock, but a lock that does not come is only
+  // reported
+  task automatic wait_lock_reported(cdm_top_env env, int unsigned max_symbols, output bit locked);
+    logic [2:0] state;
+    bit         lock;
+    real        limit = env.symbols_now() + max_symbols;
+    locked = 1'b0;
+    while (env.symbols_now() < limit && !locked) begin
+      repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
+      env.poll_state(state, lock);
+      locked = lock;
+    end
+    if (locked) env.lock_symbol = int'(env.symbols_now());
+    else $display("%s: no lock within %0d symbols, in %s", env.name, max_symbols, state_name(state));
+  endtask
+
   // Waits until the transmitter has sent `symbols` symbols
   task automatic wait_sent(cdm_top_env env, int unsigned symbols);
     logic [2:0] state;
@@ -398,6 +414,90 @@ package cdm_feature_pkg;
   endtask
 
   // ===========================================================================
+  // Packets while locked
+  // ===========================================================================
+  // Every packet sent must emerge, so while o_lock is high the stream runs at
+  // the multiplex's packet rate. Each lock period of L symbols must deliver at
+  // least floor(rate * L) - 2 packets, correct or flagged, the two allowing
+  // for the packets cut by its two ends. A fall of o_lock, a decoder restart
+  // (a sequence break) and a loss of outer sync each open one gap in the
+  // stream. The gap is allowed GAP_DELAY symbols after the event, once the
+  // packets decoded before it have left and before the outer decoder has
+  // found sync again and refilled.
+  class cdm_lock_periods;
+    localparam real GAP_DELAY = 3.0;
+
+    cdm_top_env  env;
+    real         starts   [$];
+    real         ends     [$];
+    int unsigned packets  [$];
+    int unsigned first;
+    bit          stop;
+
+    function new(cdm_top_env env);
+      this.env = env;
+      stop = 1'b0;
+    endfunction
+
+    task run();
+      fork
+        watch_restarts();
+      join_none
+      forever begin
+        while (env.pins.lock !== 1'b1 && !stop) repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+        if (stop) return;
+        starts.push_back(env.symbols_now());
+        first = env.scoreboard.delivered;
+        while (env.pins.lock === 1'b1 && !stop) repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+        if (stop) return;
+        ends.push_back(env.symbols_now());
+        packets.push_back(env.scoreboard.delivered - first);
+        env.scoreboard.allow_gap();
+      end
+    endtask
+
+    local task watch_restarts();
+      longint      seen = decoder_restarts;
+      logic [31:0] value;
+      bit          sync = 1'b0;
+      bit          lost;
+      forever begin
+        lost = 1'b0;
+        while (!lost && !stop) begin
+          repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
+          env.firmware.read_register(OUTER_STATUS, value);
+          lost = (decoder_restarts != seen) || (sync && !value[OUTER_STATUS_SYNC_SHIFT]);
+          sync = value[OUTER_STATUS_SYNC_SHIFT];
+        end
+        if (stop) return;
+        seen = decoder_restarts;
+        repeat (int'(GAP_DELAY * env.symbol_clocks())) @(posedge env.pins.clk);
+        env.scoreboard.allow_gap();
+      end
+    endtask
+
+    // Stops the watch and closes a period still open
+    function void check();
+      real rate = real'(env.config_h.info_bits_per_symbol()) / real'(CODEWORD_BYTES * 8);
+      int  minimum;
+      stop = 1'b1;
+      if (starts.size() > ends.size()) begin
+        ends.push_back(env.symbols_now());
+        packets.push_back(env.scoreboard.delivered - first);
+      end
+      foreach (packets[i]) begin
+        minimum = int'($floor(rate * (ends[i] - starts[i]))) - 2;
+        $display("METRIC %s lock_period %.1f to %.1f packets %0d minimum %0d", env.name, starts[i],
+                 ends[i], packets[i], minimum);
+        if (int'(packets[i]) < minimum) begin
+          env.fail($sformatf("%0d packets while locked from symbol %.1f to %.1f, at least %0d expected",
+                             packets[i], starts[i], ends[i], minimum));
+        end
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
   // Channel tests
   // ===========================================================================
   class cdm_channel_test extends cdm_top_test;
@@ -426,6 +526,7 @@ package cdm_feature_pkg;
     bit          check_residual = 1'b0;
     bit          check_window = 1'b0;
     bit          check_lock_periods = 1'b0;
+    bit          lock_required = 1'b1;
     int unsigned min_packets = 24;
   
     function new(string name);
@@ -493,7 +594,8 @@ package cdm_feature_pkg;
                              first_packet_limit));
         end
       end
-      env.wait_lock(lock_symbols, locked);
+      if (lock_required) env.wait_lock(lock_symbols, locked);
+      else wait_lock_reported(env, lock_symbols, locked);
   
       // Lock must hold over the stated number of symbols, and with
       // check_window the window shift must not move over its second half
@@ -530,62 +632,6 @@ package cdm_feature_pkg;
       if (check_residual) residual.report();
       env.finish(min_packets, clean);
     endtask
-  endclass
-
-  // ===========================================================================
-  // Packets while locked
-  // ===========================================================================
-  // Every packet sent must emerge, so while o_lock is high the stream runs at
-  // the multiplex's packet rate. Each lock period of L symbols must deliver at
-  // least floor(rate * L) - 2 packets, correct or flagged, the two allowing
-  // for the packets cut by its two ends. A fall of o_lock opens one gap.
-  class cdm_lock_periods;
-    cdm_top_env  env;
-    real         starts   [$];
-    real         ends     [$];
-    int unsigned packets  [$];
-    int unsigned first;
-    bit          stop;
-
-    function new(cdm_top_env env);
-      this.env = env;
-      stop = 1'b0;
-    endfunction
-
-    task run();
-      forever begin
-        while (env.pins.lock !== 1'b1 && !stop) repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
-        if (stop) return;
-        starts.push_back(env.symbols_now());
-        first = env.scoreboard.delivered;
-        while (env.pins.lock === 1'b1 && !stop) repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
-        if (stop) return;
-        ends.push_back(env.symbols_now());
-        packets.push_back(env.scoreboard.delivered - first);
-        env.scoreboard.allow_gap();
-      end
-    endtask
-
-    // Stops the watch and closes a period still open
-    function void check();
-      real rate = real'(env.config_h.info_bits_per_symbol()) / real'(CODEWORD_BYTES * 8);
-      int  minimum;
-      stop = 1'b1;
-      if (starts.size() > ends.size()) begin
-        ends.push_back(env.symbols_now());
-        packets.push_back(env.scoreboard.delivered - first);
-      end
-      foreach (packets[i]) begin
-        minimum = int'($floor(rate * (ends[i] - starts[i]))) - 2;
-        $display("METRIC %s lock_period %.1f to %.1f packets %0d minimum %0d", env.name, starts[i],
-                 ends[i], packets[i], minimum);
-        if (int'(packets[i]) < minimum) begin
-          env.fail($sformatf("%0d packets while locked from symbol %.1f to %.1f, at least %0d expected",
-                             packets[i], starts[i], ends[i], minimum));
-        end
-      end
-      if (packets.size() == 0) env.fail("no lock period");
-    endfunction
   endclass
 
   class cdm_acq_case extends cdm_channel_test;

@@ -571,8 +571,10 @@ package cdm_mon_pkg;
   // Open by a test that wants the depunctured pairs written out
   int pairs_file = 0;
 
-  // Rising edges of datapath_flush, counted by the measurement monitor
+  // Rising edges of datapath_flush and decoded bits with restart, counted by
+  // the measurement monitor
   longint flush_starts = 0;
+  longint decoder_restarts = 0;
 
   // ===========================================================================
   // MER at the equalizer boundary

@@ -29,6 +29,7 @@ module cdm_tb_meas_mon
 
   always @(posedge i_clk) begin
     if (i_datapath_flush === 1'b1 && flush_seen !== 1'b1) flush_starts++;
+    if (i_dec_valid === 1'b1 && i_dec.restart === 1'b1) decoder_restarts++;
     flush_seen <= (i_datapath_flush === 1'b1);
   end
 
