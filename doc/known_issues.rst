@@ -75,9 +75,9 @@ The tests below fail in the latest full run of ``make test``.
                                                test, so no packet comes.
    top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
                                                symbols of its return.
-   top_2k_fade                                 After 34 symbols of noise the block returns to SYNC but
-                                               decodes about a third of the bits wrong. It passed on a tree
-                                               before the last tracking changes.
+   top_2k_fade                                 After 34 symbols of noise the state stays in LOOP for 80
+                                               symbols after the signal returns, with no restart. Every
+                                               delivered packet is correct or flagged.
    ==========================================  ==============================================================
 
 1.3 Targets

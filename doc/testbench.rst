@@ -216,7 +216,10 @@ when all counts are zero.
    Scoreboard                      Every unflagged packet equals the transmitted packet with its
                                    sequence number and follows the previous packet directly. A flagged
                                    packet may be wrong and takes the next number. A gap is accepted
-                                   only across a reset or flush, and never a repeat.
+                                   only across a reset or flush, and never a repeat. After a change of
+                                   multiplex it moves to the new transmitter at the first unflagged
+                                   packet equal to one of the new transmitter's packets, because the
+                                   outer decoder may deliver before the lock state reaches SYNC.
    Sink                            tuser[0] on the first byte only, tlast on byte 188 only, tuser[1]
                                    constant in a packet, 0x47 first, the transport error indicator on
                                    flagged packets, tvalid and the beat held while tready is low

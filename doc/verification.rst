@@ -303,11 +303,12 @@ merged, unless the table says otherwise.
    16-QAM 1/2 at 30 dB C/N                             29.42 dB
    MER readout against the reference model, 2K QPSK    24.12 against        ±0.3 dB       top_2k_mer_qpsk
    1/2 at 25 dB C/N                                    24.53 dB
-   Relock after 34 symbols lost without a flush, 2K    Lost at 74.6, no     Relock, no    top_2k_fade
-                                                       relock within 80
-                                                       symbols, no restart
-   64-QAM 2/3 (S1)                                     locked at 115.5, no  restart
-                                                       restart
+   Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
+   64-QAM 2/3 at 35 dB C/N (S1)                        lost at 74.6, in     restart
+                                                       LOOP until 183.1,
+                                                       no restart, 160
+                                                       packets correct, 3
+                                                       flagged
    Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      39.7 dB              45 dB         top_2k_64qam_echo
    samples (the reference model gives 46.2 dB on an
    earlier capture of the same case)
@@ -324,14 +325,18 @@ merged, unless the table says otherwise.
    sent (the reference model decodes 5 frames of the   the boundary, 0
    same capture, none wrong)                           wrong bits
    Frame sync after a valid estimate, 2K               130.5 symbols        136 symbols   top_2k_tps
-   Relock on an 8K guard 1/16 signal in auto mode      46 symbols after     Relock        top_2k_auto_mode
-   after a 2K guard 1/4 one, no retune                 reset (8K count), 4
-                                                       flagged packets at
-                                                       the change
+   Relock on an 8K guard 1/16 signal in auto mode      Lock lost at 19.7,   Relock        top_2k_auto_mode
+   after a 2K guard 1/4 one, no retune (symbols in 8K  restart through AGC
+   periods from reset)                                 at 23.7, lock at
+                                                       65.4, 62 new
+                                                       packets, 4 flagged
+                                                       at the change
    Retune under traffic from 2K QPSK 1/2 to 8K 16-QAM  Packet in flight     Lock, 24      top_2k_retune
-   3/4 guard 1/8                                       completed, lock at   packets
-                                                       40 (8K count), 25
-                                                       packets
+   3/4 guard 1/8 (symbols in 8K periods from reset)    completed, AGC at    packets
+                                                       17.7, lock at 59.7,
+                                                       no restart, 212 new
+                                                       packets, none
+                                                       flagged
    Per-carrier MER at 5 MHz, 25 dB C/N, ADC DC 40      Scattered 24.14,     0.3 dB comb,  top_5mhz_carrier_mer
                                                        others 24.09 dB;
                                                        23.45 against 24.14

@@ -327,8 +327,8 @@ package cdm_feature_pkg;
   // The ADC driver moves to a new transmitter at once. With retune set the
   // firmware loads the new tables and writes TX_CFG and CTRL.retune while a
   // packet is on the stream, and that packet must complete. The scoreboard
-  // moves to the new transmitter when acquisition reaches SYNC, after the
-  // packets held from the old multiplex have left.
+  // moves to the new transmitter at the first packet of the new multiplex,
+  // which may leave before acquisition reaches SYNC.
   //
   // A retune, and a mode change found by the correlator in auto mode, must
   // flush and enter CP_SEARCH from the first flush cycle, so LOCK_STATE is
@@ -382,6 +382,7 @@ package cdm_feature_pkg;
     env.config_h = next;
     reference_tx_h = source.tx;
     if (mer_monitor_h != null) mer_monitor_h.tx = source.tx;
+    env.scoreboard.next_tx = source.tx;
 
     // The packet in flight completes
     while (env.sink.in_packet()) @(posedge env.pins.clk);
@@ -401,9 +402,6 @@ package cdm_feature_pkg;
       env.poll_state(state, lock);
       if (int'(state) >= LOCK_STATE_SYNC) break;
     end
-    env.scoreboard.tx = source.tx;
-    env.scoreboard.last_sequence = -1;
-    env.scoreboard.allow_gap();
     env.wait_lock(max_symbols, locked);
     env.firmware.read_register(RESTART_COUNT, restarts);
     $display("METRIC %s change_restarts %0d", env.name, restarts - restarts_before);

@@ -14,9 +14,12 @@ package cdm_ts_pkg;
   // ===========================================================================
   // Packets are matched by the sequence number in bytes 1 to 4. An unflagged
   // packet must equal the transmitted one and follow the previous packet
-  // directly. A flagged packet may be wrong and takes the next number.
+  // directly. A flagged packet may be wrong and takes the next number. After
+  // a change of multiplex, next_tx names the new transmitter, and the first
+  // unflagged packet equal to one of its packets moves the scoreboard to it.
   class cdm_scoreboard;
     cdm_ofdm_tx  tx;
+    cdm_ofdm_tx  next_tx;
     longint      last_sequence;
     bit          gap_allowed;
     int unsigned delivered;
@@ -70,6 +73,15 @@ package cdm_ts_pkg;
         flagged++;
         if (!gap_allowed && last_sequence >= 0) last_sequence++;
         return;
+      end
+
+      if (next_tx != null && sequence_number < longint'(next_tx.packets.size()) &&
+          packet === next_tx.packets[sequence_number]) begin
+        tx = next_tx;
+        next_tx = null;
+        last_sequence = -1;
+        gap_allowed = 1'b1;
+        since_gap = 1;
       end
 
       if (sequence_number >= longint'(tx.packets.size())) begin

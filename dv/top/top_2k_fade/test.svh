@@ -23,6 +23,8 @@ class top_2k_fade extends cdm_top_test;
     bit          done;
     real         lost_at;
     logic [31:0] restarts;
+    logic [31:0] restarts_before;
+    logic [31:0] value;
 
     env = new_env();
     env.config_h.constellation = CONST_64QAM;
@@ -37,6 +39,7 @@ class top_2k_fade extends cdm_top_test;
       $display("%s: fade from symbol %.1f, %0d packets before it", name, env.symbols_now(),
                env.scoreboard.delivered);
       if (env.scoreboard.delivered == 0) env.fail("no packet before the fade");
+      env.firmware.read_register(RESTART_COUNT, restarts_before);
 
       // Packets held in the decoder when the fade starts are lost, so the
       // stream may jump once, never repeat
@@ -49,10 +52,17 @@ class top_2k_fade extends cdm_top_test;
       env.scoreboard.allow_gap();
       env.wait_lock(RELOCK_SYMBOLS, locked);
       if (locked) env.wait_packets(MIN_PACKETS, PACKET_SYMBOLS, done);
+
+      // The fade is far shorter than every timeout, so the relock needs no restart
+      env.firmware.read_register(RESTART_COUNT, restarts);
+      if (restarts != restarts_before) begin
+        env.fail($sformatf("%0d restarts during the fade and relock", restarts - restarts_before));
+      end
     end
     env.firmware.read_register(RESTART_COUNT, restarts);
-    $display("METRIC %s lost_at %.1f relock %0d restarts %0d", name, lost_at, env.lock_symbol,
-             restarts);
+    env.firmware.read_register(LOOP_STATUS, value);
+    $display("METRIC %s lost_at %.1f relock %0d restarts %0d loop_status 0x%08h", name, lost_at,
+             env.lock_symbol, restarts, value);
     env.finish(MIN_PACKETS, 1'b0);
   endtask
 endclass
