@@ -37,9 +37,10 @@ The features below are built only in part.
                                                the AGC settles.
    Loop hold during a fade                     The loops keep running on noise while the signal is gone, and
                                                top_2k_fade no longer relocks (section 1.2).
-   Acquisition restart without a signal        With noise only the state machine moves between LOOP and FILL,
-                                               and each return restarts the step timeout, so no timeout
-                                               restarts acquisition (top_2k_signal_loss).
+   Acquisition restart without a signal        Each return to LOOP or FILL restarts the step timeout, so a
+                                               state that keeps moving between them can postpone a restart.
+                                               top_2k_signal_loss passes because the state stays in LOOP
+                                               from symbol 68.0 and times out at 107.2.
    MER readout against the model               The block's equalized cells are 0.4 to 1.1 dB below the
                                                reference model's MER on the same capture, growing with C/N,
                                                so the readout misses 0.3 dB at every 64-QAM step from 25 dB up
@@ -73,8 +74,6 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
                                                until symbol 160 and every integer search then fails its ratio
                                                test, so no packet comes.
-   top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
-                                               symbols of its return.
    top_2k_fade                                 After 34 symbols of noise the state stays in LOOP for 80
                                                symbols after the signal returns, with no restart. Every
                                                delivered packet is correct or flagged.

@@ -344,9 +344,12 @@ merged, unless the table says otherwise.
    codes: scattered-pilot carriers against the         thers 23.27 dB;      dB
    carrier 1671 against its neighbours (S5)            23.14 against 23.22
                                                        dB
-   Loss of signal for 60 symbols with timeouts of 40   Lock lost at 64.7,   Restart and   top_2k_signal_loss
-                                                       no restart, no       relock
-                                                       relock
+   Loss of signal for 60 symbols with timeouts of 40,  Lock lost at 64.7,   Restart and   top_2k_signal_loss
+   2K QPSK 1/2 at 20 dB C/N                            restart at 107.2,    relock
+                                                       signal back at
+                                                       119.1, lock at
+                                                       165.1, 40 correct,
+                                                       3 flagged
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset

@@ -57,6 +57,10 @@ class top_2k_signal_loss extends cdm_top_test;
       $display("%s: signal back at symbol %.1f after %0d restarts", name, env.symbols_now(),
                restarts);
       if (restarts == 0) env.fail("no acquisition restart while the signal was gone");
+
+      // Packets held in the pipeline at the fade take the first allowance,
+      // and the restart's flush opens a second gap
+      env.scoreboard.allow_gap();
       env.wait_lock(LOCK_SYMBOLS, locked);
       if (locked) env.wait_packets(MIN_PACKETS, PACKET_SYMBOLS, done);
     end

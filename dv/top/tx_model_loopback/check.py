@@ -9,9 +9,11 @@ import sys
 sys.dont_write_bytecode = True
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "tb"))
 
 import numpy as np  # noqa: E402
 
+from capture_check import read_packets  # noqa: E402
 from model import rx, tx  # noqa: E402
 
 # Capture name, least packets, least MER (dB) or None
@@ -21,16 +23,6 @@ CAPTURES = (
     ("adc_5mhz", 50, 50.0),
     ("adc_8k", 150, 45.0),
 )
-
-
-def read_packets(path):
-    packets = []
-    with open(path) as handle:
-        for line in handle:
-            text = line.strip()
-            if text:
-                packets.append(np.frombuffer(bytes.fromhex(text), dtype=np.uint8))
-    return packets
 
 
 def check_capture(outdir, name, minimum, mer_floor):
