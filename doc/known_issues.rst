@@ -43,8 +43,8 @@ The features below are built only in part.
                                                from symbol 68.0 and times out at 107.2.
    MER readout against the model               The block's equalized cells are 0.4 to 1.1 dB below the
                                                reference model's MER on the same capture, growing with C/N,
-                                               so the readout misses 0.3 dB at every 64-QAM step from 25 dB up
-                                               and in QPSK and 16-QAM (top_2k_mer*).
+                                               so the readout misses 0.3 dB at every 64-QAM step and in QPSK
+                                               and 16-QAM (top_2k_mer*, top_8k_mer).
    Sensitivity measurement                     No top-level BER sweep in 2K 64-QAM rate 2/3 against the
                                                floating-point model exists.
    ==========================================  ==============================================================
@@ -59,11 +59,11 @@ The tests below fail in the latest full run of ``make test``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_mer                                  64-QAM readout 1.27, 0.82, 0.75, 0.64 and 0.10 dB below the
+   top_2k_mer                                  64-QAM readout 1.08, 0.63, 0.56, 0.46 and 0.52 dB below the
                                                reference model at 40, 35, 30, 25 and 20 dB C/N.
    top_2k_mer_16qam, top_2k_mer_qpsk           Readout 0.42 dB (16-QAM, 30 dB) and 0.41 dB (QPSK, 25 dB)
                                                below the reference model.
-   top_8k_mer                                  64-QAM readout 1.97, 1.10, 0.84, 0.76 and 0.12 dB below the
+   top_8k_mer                                  64-QAM readout 1.78, 0.91, 0.65, 0.58 and 0.54 dB below the
                                                reference model at 40, 35, 30, 25 and 20 dB C/N.
    top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 39.7 dB (2K) and 38.4 dB (8K) against 45 dB.
                                                Every packet is correct.

@@ -186,10 +186,10 @@ reedsolo, and the MER tests compare ``MER_AVERAGE`` with the reference
 receiver's MER over the same symbols of the same capture. The rules and the
 freedom left by the specification are given in the testbench description
 (sections 4.1 and 4.2). The MER figures of section 7 were measured with
-``MER_CORR1`` at −48, as the equalizer datasheet then recommended, on a design
-without the decision-bias removal of ``MER_CFG.decision_corr``. The readout
-follows the block's own equalized cells within 0.19 dB, and the gap to the
-model lies in the cells themselves.
+``MER_CFG.decision_corr`` 1 and every ``MER_CORR`` field 0, the settings that
+the equalizer datasheet recommends (section 6.4). The readout follows the
+block's own equalized cells within 0.06 dB, and the gap to the model lies in
+the cells themselves.
 
 5. Cover Points
 ===============
@@ -290,13 +290,13 @@ merged, unless the table says otherwise.
    Residual carrier offset while locked through a      0.0087 spacing       Not given     top_2k_drift
    drift of 0.0025 spacing a symbol, lock held 60
    symbols
-   MER readout minus the reference model, 2K 64-QAM    −1.27, −0.82,        ±0.3 dB       top_2k_mer
-   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 38.76,   −0.75, −0.64,
-   34.49, 29.50, 24.56, 19.55 dB, equalizer monitor    −0.10 dB
+   MER readout minus the reference model, 2K 64-QAM    −1.08, −0.63,        ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 38.76,   −0.56, −0.46,
+   34.49, 29.50, 24.56, 19.55 dB, equalizer monitor    −0.52 dB
    37.68, 33.86, 28.93, 24.10, 19.09 dB)
-   MER readout minus the reference model, 8K 64-QAM    −1.97, −1.10,        ±0.3 dB       top_8k_mer
-   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      −0.84, −0.76,
-   (model 38.50, 34.30, 29.54, 24.67, 19.61 dB,        −0.12 dB
+   MER readout minus the reference model, 8K 64-QAM    −1.78, −0.91,        ±0.3 dB       top_8k_mer
+   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      −0.65, −0.58,
+   (model 38.50, 34.30, 29.54, 24.67, 19.61 dB,        −0.54 dB
    equalizer monitor 36.71, 33.39, 28.88, 24.09,
    19.12 dB)
    MER readout against the reference model, 2K         29.00 against        ±0.3 dB       top_2k_mer_16qam

@@ -32,7 +32,7 @@ package cdm_feature_pkg;
 
     // Correction values recommended by the equalizer datasheet (section 6.4)
     localparam logic [31:0] CORRECTION_QPSK_16QAM = 32'h0000_0000;
-    localparam logic [31:0] CORRECTION_64QAM = 32'h0000_FFD0;
+    localparam logic [31:0] CORRECTION_64QAM = 32'h0000_0000;
 
     static function void program_corrections(cdm_top_env env);
       env.firmware.add_write(MER_CORR0, CORRECTION_QPSK_16QAM);
