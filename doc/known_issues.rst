@@ -35,13 +35,11 @@ The features below are built only in part.
                                                the AGC step, because the flush returns the tuner gain to its
                                                initial value. Acquisition then starts at the correlator after
                                                the AGC settles.
-   Loop hold during a fade                     The loops keep running on noise while the signal is gone, and
-                                               top_2k_fade no longer relocks (section 1.2).
    Acquisition restart without a signal        Each return to LOOP or FILL restarts the step timeout, so a
                                                state that keeps moving between them can postpone a restart.
                                                top_2k_signal_loss passes because the state stays in LOOP
                                                from symbol 68.0 and times out at 107.2.
-   MER readout against the model               The block's equalized cells are 0.4 to 1.1 dB below the
+   MER readout against the model               The block's equalized cells are 0.4 to 1.8 dB below the
                                                reference model's MER on the same capture, growing with C/N,
                                                so the readout misses 0.3 dB at every 64-QAM step and in QPSK
                                                and 16-QAM (top_2k_mer*, top_8k_mer).
@@ -65,15 +63,9 @@ The tests below fail in the latest full run of ``make test``.
                                                below the reference model.
    top_8k_mer                                  64-QAM readout 1.78, 0.91, 0.65, 0.58 and 0.54 dB below the
                                                reference model at 40, 35, 30, 25 and 20 dB C/N.
-   top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 39.7 dB (2K) and 38.4 dB (8K) against 45 dB.
-                                               Every packet is correct.
-   top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24
-                                               awaited packets.
-   top_2k_acq_p84, _m84, _m75, top_2k_drift,   Every packet correct and first packets within 140 symbols, but
-   top_8k_ppm_p100, _m100                      the lock invariant is undecided (section 1.1).
-   top_2k_acq_p05                              Carrier offset of exactly +0.5 spacings. The AGC step lasts
-                                               until symbol 160 and every integer search then fails its ratio
-                                               test, so no packet comes.
+   top_8k_64qam_echo                           Equalizer MER 43.8 dB against 45 dB. Every packet is correct.
+   top_2k_acq_p05, _p84, _m84, _m75,           Every packet correct and first packets within 140 symbols, but
+   top_2k_drift, top_8k_ppm_p100, _m100        the lock invariant is undecided (section 1.1).
    top_2k_fade                                 After 34 symbols of noise the state stays in LOOP for 80
                                                symbols after the signal returns, with no restart. Every
                                                delivered packet is correct or flagged.
@@ -89,26 +81,25 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 38.4 dB in 8K and 39.7 dB in 2K, 64-QAM through a 0 dB echo at
+   Implementation MER of 45 dB                 43.8 dB in 8K (45.9 dB in 2K), 64-QAM through a 0 dB echo at
                                                0.9 Ng, measured at the equalizer against the transmitted
                                                cells (make test, top_8k_64qam_echo and top_2k_64qam_echo). At
                                                40 dB C/N in AWGN the equalizer MER is 37.8 dB (2K) and 36.1
                                                dB (8K) (top_2k_mer, top_8k_mer), so the receiver noise
                                                dominates near the operators' 40 dB limit.
-   MER readout within 0.3 dB of the model      QPSK 0.00 dB at 25 dB C/N and 16-QAM 0.00 dB at 30 dB
-                                               (top_2k_mer_qpsk, top_2k_mer_16qam). 64-QAM +0.39 dB (2K) and
-                                               +0.35 dB (8K) at 20 dB, −0.19 dB from 25 to 40 dB (top_2k_mer,
-                                               top_8k_mer). The readout is compared with the testbench
-                                               monitor at the equalizer, not with the reference model.
+   MER readout within 0.3 dB of the model      Against the reference model on the same symbols, QPSK −0.41 dB
+                                               at 25 dB C/N, 16-QAM −0.42 dB at 30 dB, 64-QAM −1.08 to −0.46
+                                               dB (2K) and −1.78 to −0.54 dB (8K) from 40 to 20 dB
+                                               (top_2k_mer*, top_8k_mer). The readout follows the block's
+                                               equalized cells within 0.06 dB.
    Sensitivity within 0.3 dB of the model      Not measured.
-   First packet within 140 symbols             49.3, 49.1 and 83.3 symbols at +8.4, −8.4 and −7.5 spacings
-                                               with ±50 ppm (make test, top_2k_acq_*), with
-                                               LOCK_CFG.loop_wait 0. The +0.5 spacing case delivers no
-                                               packet.
-   Corner cases of the requirements            Echo at exactly the guard length and half a spacing fail
-                                               (section 1.2). At the Doppler bound no lock comes with all
-                                               three loops awaited, and 10 of 81 packets are correct, the
-                                               rest flagged (top_2k_rayleigh_nyquist). Retune under traffic
+   First packet within 140 symbols             49.3, 49.1, 48.8 and 48.6 symbols at +8.4, −8.4, −7.5 and
+                                               +0.5 spacings with ±50 ppm (make test, top_2k_acq_*).
+   Corner cases of the requirements            Echo at exactly the guard length passes. Half a spacing
+                                               delivers every packet, with the lock invariant undecided. At
+                                               the Doppler bound no lock comes with all three loops awaited,
+                                               and 10 of 81 packets are correct, the rest flagged
+                                               (top_2k_rayleigh_nyquist). Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
    Synthesis with 200 ps kept for layout       make synth gives a worst slack of +144.2 ps with ideal clocks,
@@ -167,13 +158,16 @@ The weaknesses below were found by tests, the reviews or reasoning.
    operation                                   the cdm_recip Newton steps hold a multiply, a rounding add and
                                                a saturation, and the NCO sine lookup, the DC-removal shift
                                                and add and the gain logarithm step each hold two operations.
-   Paths within 200 ps                         cdm_trk_err product (+96 ps), the rotator history read into
-                                               its products (+193 ps), cdm_recip (+181 ps), the Farrow trim
-                                               (+129 ps) and the FFT multiplies (+166 to +176 ps).
-   Lock detector hold                          Lock clears only after lock_count updates above the threshold,
-                                               so o_lock stays high for up to 7 updates after a step (review
-                                               T2). top_2k_lock_wait saw o_lock fall 8.5 symbols after a
-                                               0.04-spacing step.
+   Paths within 200 ps                         cdm_recip (+181 ps), the Farrow trim (+129 ps) and the FFT
+                                               multiplies (+166 to +176 ps).
+   Fade hold                                   A pass is judged on the coherence of its pilot products
+                                               against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
+                                               sampling loop settles the ratio averages 0.61 at 5 dB pilot
+                                               SNR (trk_signal), and two Rayleigh paths at the Doppler bound
+                                               give about one pair of incoherent passes in 1,500 at 30 dB.
+                                               Each pair holds the loops and drops o_lock. The timing lock
+                                               needs 8 profiles after a fade, so top_2k_fade locks 23 symbols
+                                               after the signal returns.
    Loop details                                The sampling lock threshold resets to about 24 ppm at guard
                                                1/4. The carrier loop is type 1 and lags a frequency ramp. The
                                                timing loop settles anywhere within ±1 sample of the middle.
@@ -220,9 +214,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                waived as an equivalent bank mapping. Row 11 mutates the
                                                rewritten bank select of the APB slave, since its first line
                                                no longer exists.
-   Local types                                 cdm_eqm_capture, cdm_eqm_carrier, cdm_trk_rot and cdm_trk_win
-                                               declare enums and structs inside the module, where the house
-                                               rule puts types in packages.
+   Local types                                 cdm_acq, cdm_acq_corr, cdm_acq_hyp, cdm_acq_int,
+                                               cdm_ctrl_apb, cdm_ctrl_regs, cdm_fe_farrow, cdm_fe_gain,
+                                               cdm_fe_mix, cdm_fe_nco, cdm_fft_engine, cdm_fft_ir,
+                                               cdm_fft_readout, cdm_outer_rs_chien, cdm_outer_rs_kes,
+                                               cdm_outer_sync, cdm_sdm_demap, cdm_tps_frame and cdm_vit_acs
+                                               declare types inside the module, where the house rule puts
+                                               types in packages.
    Repeated logic                              The configuration-bank answer of cdm_eqm_capture repeats that
                                                of cdm_chest_coef, and the split multiply of the channel
                                                filter repeats that of the Farrow. Each could be one shared

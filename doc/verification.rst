@@ -280,13 +280,12 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   First correct packet, −7.5 spacings, +50 ppm,       83.3 symbols         140           top_2k_acq_m75
+   First correct packet, −7.5 spacings, +50 ppm,       48.8 symbols         140           top_2k_acq_m75
    guard 1/32 detected
-   First correct packet, +8.4, −8.4 and +0.5 spacings  49.3, 49.1 symbols,  140           top_2k_acq_p84, _m84,
-                                                       no packet at +0.5
-   spacings, before the loops were merged              symbols                            _p05
-   Residual offsets while locked, top_2k_acq_m75       0.0003 spacing,      Not given     top_2k_acq_m75
-                                                       2.97 ppm
+   First correct packet, +8.4, −8.4 and +0.5 spacings  49.3, 49.1, 48.6     140           top_2k_acq_p84, _m84,
+                                                       symbols                            _p05
+   Residual offsets while locked, top_2k_acq_m75       0.0000 spacing,      Not given     top_2k_acq_m75
+                                                       0.95 ppm
    Residual carrier offset while locked through a      0.0087 spacing       Not given     top_2k_drift
    drift of 0.0025 spacing a symbol, lock held 60
    symbols
@@ -303,20 +302,15 @@ merged, unless the table says otherwise.
    16-QAM 1/2 at 30 dB C/N                             29.42 dB
    MER readout against the reference model, 2K QPSK    24.12 against        ±0.3 dB       top_2k_mer_qpsk
    1/2 at 25 dB C/N                                    24.53 dB
-   Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
-   64-QAM 2/3 at 35 dB C/N (S1)                        lost at 74.6, in     restart
-                                                       LOOP until 183.1,
-                                                       no restart, 160
-                                                       packets correct, 3
-                                                       flagged
-   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      39.7 dB              45 dB         top_2k_64qam_echo
+   Relock after 34 symbols lost without a flush, 2K    Lost at 72.0,        Relock, no    top_2k_fade
+   64-QAM 2/3 (S1)                                     locked at 127.1, no  restart
+                                                       restart
+   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      45.9 dB              45 dB         top_2k_64qam_echo
    samples (the reference model gives 46.2 dB on an
    earlier capture of the same case)
-   samples (33.6 dB before the loops were merged; the
-   reference model gives 46.2 dB on the same capture)
-   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     38.4 dB              45 dB         top_8k_64qam_echo
+   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     43.8 dB              45 dB         top_8k_64qam_echo
    samples
-   MER readout against the monitor, same 8K case       40.89 against 41.00  ±0.3 dB       top_8k_64qam_echo
+   MER readout against the monitor, same 8K case       43.01 against 43.15  ±0.3 dB       top_8k_64qam_echo
                                                        dB
    8K guard 1/32 at +100 ppm: lock, hold, residual     Lock at 23, held     Hold 30       top_8k_ppm_p100
    offsets while locked                                30, 0.0005 spacing,

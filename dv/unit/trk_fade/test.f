@@ -1,0 +1,1 @@
+-f dv/unit/trk_loops/test.f
