@@ -66,9 +66,6 @@ The tests below fail in the latest full run of ``make test``.
    top_8k_64qam_echo                           Equalizer MER 43.8 dB against 45 dB. Every packet is correct.
    top_2k_acq_p05, _p84, _m84, _m75,           Every packet correct and first packets within 140 symbols, but
    top_2k_drift, top_8k_ppm_p100, _m100        the lock invariant is undecided (section 1.1).
-   top_2k_fade                                 After 34 symbols of noise the state stays in LOOP for 80
-                                               symbols after the signal returns, with no restart. Every
-                                               delivered packet is correct or flagged.
    ==========================================  ==============================================================
 
 1.3 Targets

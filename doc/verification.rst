@@ -302,9 +302,11 @@ merged, unless the table says otherwise.
    16-QAM 1/2 at 30 dB C/N                             29.42 dB
    MER readout against the reference model, 2K QPSK    24.12 against        ±0.3 dB       top_2k_mer_qpsk
    1/2 at 25 dB C/N                                    24.53 dB
-   Relock after 34 symbols lost without a flush, 2K    Lost at 72.0,        Relock, no    top_2k_fade
-   64-QAM 2/3 (S1)                                     locked at 127.1, no  restart
-                                                       restart
+   Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
+   64-QAM 2/3 at 35 dB C/N (S1)                        lost at 72.0,        restart
+                                                       locked at 127.1, no
+                                                       restart, 220
+                                                       correct, 3 flagged
    Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      45.9 dB              45 dB         top_2k_64qam_echo
    samples (the reference model gives 46.2 dB on an
    earlier capture of the same case)
