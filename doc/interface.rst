@@ -72,8 +72,9 @@ previous one is outside this specification. Samples that arrive while
 
 ``o_agc_gain`` changes only in a cycle in which ``o_agc_update`` is high, and
 ``o_agc_update`` is high for exactly one cycle per change. While
-``AGC_LOCK.agc_hold`` is 1 the word does not change except by a flush, which
-returns it to ``AGC_INIT.agc_gain_init``.
+``AGC_LOCK.agc_hold`` is 1 the word does not change except by a restart
+through AGC, a soft reset or clearing ``acq_enable`` (section 8.3), which
+return it to ``AGC_INIT.agc_gain_init``.
 
 2.3 APB4 slave
 --------------
@@ -216,7 +217,7 @@ answer PSLVERR.
    0x018   IRQ_ENABLE          Interrupt enables                          0x00000000
    0x01C   LOCK_CFG            Lock conditions                            0x00000070
    0x020   TX_CFG              Transmission parameters                    0x00000030
-   0x030   AGC_CFG             Tuner AGC loop                             0x040A00C0
+   0x030   AGC_CFG             Tuner AGC loop                             0x040A00E0
    0x034   AGC_LOCK            Tuner AGC lock and hold                    0x0C000010
    0x038   AGC_INIT            Tuner AGC initial gain                     0x00000800
    0x03C   BB_CFG              In-band digital gain                       0x00000157
@@ -302,7 +303,7 @@ answer PSLVERR.
    ID             15:8   major         RO      0x1     Major revision
    ID             7:0    minor         RO      0x0     Minor revision
    CTRL           2      acq_enable    RW      0x0     1 runs the lock state machine, 0 holds it in IDLE
-   CTRL           1      retune        WO      0x0     Write 1 to flush the datapath and restart acquisition
+   CTRL           1      retune        WO      0x0     Write 1 to flush the datapath and restart from the correlator
    CTRL           0      soft_reset    RW      0x0     1 holds the datapath in flush
    LOCK_STATE     8      lock          RO      0x0     Copy of o_lock
    LOCK_STATE     2:0    state         RO      0x0     Lock state (section 8)
@@ -348,16 +349,16 @@ answer PSLVERR.
    TX_CFG     0      mode             RW      0x0    0 2K, 1 8K
    AGC_CFG    27:24  agc_gain_shift   RW      0x4    Loop gain, 2^-n
    AGC_CFG    19:16  agc_window_log2  RW      0xA    Power window, 2^n ADC samples
-   AGC_CFG    11:0   agc_target       RW      0xC0   ADC power target, 1/16 dB below full scale
+   AGC_CFG    11:0   agc_target       RW      0xE0   ADC power target, 1/16 dB below full scale
    AGC_LOCK   27:24  dc_shift         RW      0xC    DC removal time constant, 2^n ADC samples
    AGC_LOCK   16     agc_hold         RW      0x0    1 freezes o_agc_gain
    AGC_LOCK   7:0    agc_lock_band    RW      0x10   Lock band around the target, 1/16 dB
-   AGC_INIT   11:0   agc_gain_init    RW      0x800  o_agc_gain after reset and flush
+   AGC_INIT   11:0   agc_gain_init    RW      0x800  o_agc_gain after reset and after a restart through AGC
    BB_CFG     11:0   bb_target        RW      0x157  In-band RMS target after the channel filter
    ACQ_CFG    27:24  acq_avg_log2     RW      0x2    Fractional offset average, 2^n symbols
    ACQ_CFG    19:16  acq_confirm      RW      0x2    Consistent periods to win
    ACQ_CFG    15:8   acq_margin       RW      0x14   Winner over runner-up, 1/16 per LSB
-   ACQ_CFG    7:0    acq_edge_frac    RW      0xC0   Leading-edge level, 1/256 of the peak
+   ACQ_CFG    7:0    acq_edge_frac    RW      0xC0   Leading-edge level, 1/256 of the peak, below 171 illegal
    INT_CFG    7:0    int_ratio        RW      0x20   Best over second, 1/16 per LSB
    CHEST_CFG  20     interp_force     RW      0x0    1 uses interp_set, 0 follows the measured extent
    CHEST_CFG  17:16  interp_set       RW      0x0    Frequency interpolator coefficient set
@@ -453,9 +454,9 @@ answer PSLVERR.
    SAM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    SAM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
    TIM_GAIN     27:24  trk_ki     RW      0xF    Integral gain when locked, 2^-n, 15 turns it off
-   TIM_GAIN     19:16  trk_kp     RW      0x2    Proportional gain when locked, 2^-n, 15 turns it off
+   TIM_GAIN     19:16  trk_kp     RW      0x2    Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off
    TIM_GAIN     11:8   acq_ki     RW      0xF    Integral gain before lock, 2^-n, 15 turns it off
-   TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 15 turns it off
+   TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off
    TIM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
    TIM_LOCK     15:0   threshold  RW      0x10   Filtered error magnitude for lock
    TIM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
@@ -544,31 +545,36 @@ The access types are defined below.
 
 A write that would leave one of the values below in its field answers PSLVERR
 and changes no bit of the register, and no action of the same write (such as
-a retune) takes place.
+a retune) takes place. An ``acq_edge_frac`` of 170 or less lets an echo at the
+guard length alias in the channel profile at guard 1/4 (acquisition unit
+datasheet, section 3.3). A timing loop proportional shift of 0 puts the loop
+pole on the unit circle (tracking unit datasheet, section 7.1).
 
 .. table:: Illegal field values
 
-   ===========================  ==============  ===========
-   Register                     Field           Illegal
-   ===========================  ==============  ===========
-   TX_CFG                       constellation   3
-   TX_CFG                       rate            5, 6, 7
-   CHEST_CFG                    pilot_seed      0
-   ED_SEED                      ed_seed         0
-   TICK_CLOCKS                  clocks          0
-   TPS_CFG                      frame_confirm   0
-   TPS_CFG                      frame_miss      0
-   TPS_CFG                      frame_num_pos   0, 67 to 127
-   TO_AGC to TO_SYNC            symbols         0
-   CAR_LOCK, SAM_LOCK,          count           0
-   TIM_LOCK
-   TIM_CFG                      max_step        0
-   MER_CFG                      carrier_log2    11 to 15
-   MER_CFG                      avg_log2        9 to 15
-   CAPTURE_CFG                  stride          0
-   CAPTURE_CFG                  kind            3
-   STAT_CFG                     symbols         0
-   ===========================  ==============  ===========
+   ================================================  =============  ============
+   Register                                          Field          Illegal
+   ================================================  =============  ============
+   TX_CFG                                            constellation  3
+   TX_CFG                                            rate           5 to 7
+   CHEST_CFG                                         pilot_seed     0
+   ED_SEED                                           ed_seed        0
+   ACQ_CFG                                           acq_edge_frac  0 to 170
+   TICK_CLOCKS                                       clocks         0
+   TPS_CFG                                           frame_confirm  0
+   TPS_CFG                                           frame_miss     0
+   TPS_CFG                                           frame_num_pos  0, 67 to 127
+   TO_AGC, TO_CP, TO_INT, TO_LOOP, TO_FILL, TO_SYNC  symbols        0
+   CAR_LOCK, SAM_LOCK, TIM_LOCK                      count          0
+   TIM_GAIN                                          acq_kp         0
+   TIM_GAIN                                          trk_kp         0
+   TIM_CFG                                           max_step       0
+   MER_CFG                                           carrier_log2   11 to 15
+   MER_CFG                                           avg_log2       9 to 15
+   CAPTURE_CFG                                       stride         0
+   CAPTURE_CFG                                       kind           3
+   STAT_CFG                                          symbols        0
+   ================================================  =============  ============
 
 4.4 Field notes
 ---------------
@@ -592,8 +598,9 @@ When ``auto_mode`` is 1, mode and guard come from the correlator and
 
 ``CTRL.soft_reset`` is a level. The datapath stays flushed while it is 1 and
 the lock state machine stays in IDLE. ``CTRL.retune`` flushes the datapath
-once and restarts acquisition. ``CTRL.acq_enable`` lets the lock state machine
-leave IDLE. Clearing it returns the machine to IDLE with one flush.
+once and restarts acquisition from the correlator. ``CTRL.acq_enable`` lets
+the lock state machine leave IDLE. Clearing it returns the machine to IDLE
+with one flush.
 
 ``TICK_CLOCKS`` sets the timeout tick used while no FFT window runs (AGC
 settling and cyclic-prefix search). Its reset value, 92,160 cycles, is one 2K
@@ -789,9 +796,11 @@ The effect of each reset on each port and register is given below.
    Port or register              While i_rst_n is low                Flush (retune, restart, soft reset)
    ============================  ==================================  ==============================================
    i_adc_valid, i_adc_data       Samples discarded                   Samples discarded while the flush lasts
-   o_agc_gain                    0x800 (AGC_INIT reset)              Returns to AGC_INIT.agc_gain_init within 4
-                                                                     cycles of the flush, with an o_agc_update
-                                                                     pulse if it changes
+   o_agc_gain                    0x800 (AGC_INIT reset)              Restart, soft reset, acq_enable cleared:
+                                                                     returns to AGC_INIT.agc_gain_init within 4
+                                                                     cycles of the first flush cycle, with an
+                                                                     o_agc_update pulse if it changes. Retune
+                                                                     and mode change: kept, the AGC runs on
    o_agc_update                  0                                   As above
    o_pready, o_prdata,           0                                   Not affected, APB works during a flush
    o_pslverr
@@ -804,7 +813,8 @@ The effect of each reset on each port and register is given below.
    o_ts_tuser
    Configuration registers       Reset values                        Kept
    CTRL                          Reset value                         Kept, retune reads 0
-   LOCK_STATE                    IDLE                                AGC (retune, restart) or IDLE (soft reset,
+   LOCK_STATE                    IDLE                                CP_SEARCH (retune, mode change), AGC
+                                                                     (other restarts) or IDLE (soft reset,
                                                                      acq_enable cleared) from the first flush cycle
    RESTART_COUNT                 0                                   Kept, counts one per restart
    IRQ_RAW, IRQ_STATUS,          0                                   Kept, lock_lost may be set
@@ -896,13 +906,19 @@ LOCKED is judged like a status change.
 ---------------------------------
 
 A restart flushes the datapath, adds one to ``RESTART_COUNT`` and enters AGC.
+It also returns the tuner AGC to ``AGC_INIT.agc_gain_init``, so acquisition
+waits in AGC for the AGC to lock and then starts the correlator again. A
+retune and a mode change in auto mode flush the datapath and restart from the
+correlator instead. They enter CP_SEARCH and leave the AGC running on from
+its present gain, and the correlator starts in the first cycle after the
+flush. A soft reset and clearing ``acq_enable`` return the AGC to its initial
+gain as a restart does.
+
 An event decided in cycle E (a CTRL write completing in E, a status change
 seen in E, or a tick in E) changes the state at the end of E, so the new
-state, ``o_lock`` and the flush are seen from E+1.
-Because the flush returns the tuner gain to its initial value, acquisition
-waits in AGC for the AGC to lock and then starts the correlator again. The
-causes below are checked every cycle, highest priority first, ahead of the
-transitions of section 8.2.
+state, ``o_lock`` and the flush are seen from E+1. The causes below are
+checked every cycle, highest priority first, ahead of the transitions of
+section 8.2.
 
 .. table:: Control events
 
@@ -912,24 +928,38 @@ transitions of section 8.2.
    1         i_rst_n low                                          IDLE, everything reset
    2         CTRL.soft_reset is 1                                 IDLE, flush held
    3         CTRL.acq_enable is 0 in a state other than IDLE      IDLE, one flush
-   4         CTRL.retune written 1                                AGC, one flush (not counted)
-   5         mode_change with auto_mode 1, in INT_SEARCH to       Restart
-             LOCKED
+   4         CTRL.retune written 1                                CP_SEARCH, one flush (not counted)
+   5         mode_change with auto_mode 1, in INT_SEARCH to       CP_SEARCH, one flush, counted in
+             LOCKED                                               ``RESTART_COUNT``
    6         Transitions of section 8.2
    7         Timeout of the present step                          Restart
    ========  ===================================================  =====================================
 
-A retune with ``acq_enable`` 0 flushes the datapath and stays in IDLE.
+A retune with ``acq_enable`` 0 flushes the datapath and stays in IDLE. A
+retune written in IDLE together with ``acq_enable`` 1 flushes the datapath
+and enters AGC, as enabling alone does.
 
 Each of the steps AGC to SYNC has a timeout register (``TO_AGC`` to
-``TO_SYNC``). The step times out on the N-th tick after it was entered, where
-N is the register's value at that tick. In AGC and CP_SEARCH the k-th tick
-falls in cycle k·T of the step, where T is ``TICK_CLOCKS`` and the first
-cycle of the step is cycle 1. From INT_SEARCH on a tick is the start of each
-FFT window. Entering a step, also
-by relock, starts its count from 0. LOCKED and IDLE have no timeout. If
-firmware lowers a timeout below the count already reached, the step times out
-on the next tick.
+``TO_SYNC``) and the machine keeps one tick count. Each tick in a step adds
+one to the count, and the step times out on the tick that brings the count
+to N or above, where N is the present step's register value at that tick. In
+AGC and CP_SEARCH the k-th tick falls in cycle k·T of the step, where T is
+``TICK_CLOCKS`` and the first cycle of the step is cycle 1. From INT_SEARCH on
+a tick is the start of each FFT window. LOCKED and IDLE have no ticks.
+
+The count returns to 0 on every flush and every change of state, except
+during a relock. A relock begins with a transition of section 8.2 from FILL,
+SYNC or LOCKED to an earlier step and ends when LOCKED is entered or a flush
+takes place. The transition that begins it and every entry of LOOP, FILL or
+SYNC while it lasts keep the count. After a loss of lock the count is 0 when
+``o_lock`` falls, because LOCKED has no ticks, and from then on it counts
+every FFT window until LOCKED is regained or a restart. A relock that begins
+in FILL or SYNC before lock goes on from the ticks already counted in that
+step. A state that keeps moving between the tracking steps therefore
+restarts on the timeout of whichever step it is in. Because the count is
+compared with the present step's register, a step entered with a count
+already at or above its own timeout times out on its first tick, as it does
+when firmware lowers a timeout below the count already reached.
 
 While a flush lasts and for 4 cycles after it, the machine takes no
 transition on unit status (priority 5 and 6), so that no decision rests on

@@ -31,14 +31,6 @@ The features below are built only in part.
                                                level, so the tests that check it report it as undecided. The
                                                residual checker runs only in the acquisition, drift and 8K
                                                sampling-offset tests, not in every top-level test.
-   Retune and mode change                      A retune or a new mode and guard in auto mode restarts through
-                                               the AGC step, because the flush returns the tuner gain to its
-                                               initial value. Acquisition then starts at the correlator after
-                                               the AGC settles.
-   Acquisition restart without a signal        Each return to LOOP or FILL restarts the step timeout, so a
-                                               state that keeps moving between them can postpone a restart.
-                                               top_2k_signal_loss passes because the state stays in LOOP
-                                               from symbol 68.0 and times out at 107.2.
    MER readout against the model               The block's equalized cells are 0.4 to 1.8 dB below the
                                                reference model's MER on the same capture, growing with C/N,
                                                so the readout misses 0.3 dB at every 64-QAM step and in QPSK
@@ -95,7 +87,7 @@ The customer targets and sign-off aims below are missed or not measured.
    Corner cases of the requirements            Echo at exactly the guard length passes. Half a spacing
                                                delivers every packet, with the lock invariant undecided. At
                                                the Doppler bound no lock comes with all three loops awaited,
-                                               and 10 of 81 packets are correct, the rest flagged
+                                               and 7 of 84 packets are correct, the rest flagged
                                                (top_2k_rayleigh_nyquist). Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.

@@ -356,10 +356,9 @@ merged, unless the table says otherwise.
    30 dB C/N                                           packets, none
                                                        flagged
    Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts), 2K       No lock in 150       Lock          top_2k_rayleigh_nyquist
-   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 81          reported, 12
-                                                       packets, 10          packets, none
-                                                       correct, 71          wrong
-                                                       flagged
+   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 84          reported, 12
+                                                       packets, 7 correct,  packets, none
+                                                       77 flagged           wrong
    Window shift with paths at 40 and 501 samples (R1)  2016, unchanged      Unchanged     top_2k_r1
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
