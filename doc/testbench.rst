@@ -439,10 +439,14 @@ work. Each also checks every packet as above.
                          second from carrier 100 with stride 3) and 2              boundary monitor kept, capture_done
                                                                                    raised
    top_2k_retune         2K QPSK 1/2 guard 1/4, then 8K 16-QAM 3/4 guard 1/8 from  The packet on the stream completes,
-                         a packet on the stream on, with new tables, TX_CFG and    lock within 80 symbols, 24 packets of
-                         CTRL.retune                                               the new multiplex
-   top_2k_auto_mode      auto_mode 1 with wrong mode and guard in TX_CFG, then     Lock on both, 24 packets of the new
-                         8K guard 1/16 with no register write                      multiplex
+                         a packet on the stream on, with new tables, TX_CFG and    LOCK_STATE CP_SEARCH when the flush
+                         CTRL.retune                                               is seen, no restart, lock within 80
+                                                                                   symbols, 24 packets of the new
+                                                                                   multiplex
+   top_2k_auto_mode      auto_mode 1 with wrong mode and guard in TX_CFG, then     Lock on both, LOCK_STATE CP_SEARCH
+                         8K guard 1/16 with no register write                      at the first flush after the change,
+                                                                                   one restart, 24 packets of the new
+                                                                                   multiplex
    ====================  ========================================================  =====================================
 
 The tracking and acquisition tests share one class, ``cdm_channel_test`` of

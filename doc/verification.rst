@@ -321,15 +321,17 @@ merged, unless the table says otherwise.
    sent (the reference model decodes 5 frames of the   the boundary, 0
    same capture, none wrong)                           wrong bits
    Frame sync after a valid estimate, 2K               130.5 symbols        136 symbols   top_2k_tps
-   Relock on an 8K guard 1/16 signal in auto mode      Lock lost at 19.7,   Relock        top_2k_auto_mode
-   after a 2K guard 1/4 one, no retune (symbols in 8K  restart through AGC
-   periods from reset)                                 at 23.7, lock at
-                                                       65.4, 62 new
+   Relock on an 8K guard 1/16 signal in auto mode      Lock lost at 18.9,   Relock from   top_2k_auto_mode
+   after a 2K guard 1/4 one, no retune (symbols in 8K  flush into           CP_SEARCH
+   periods from reset)                                 CP_SEARCH at 21.6,
+                                                       one restart, lock
+                                                       at 63.4, 63 new
                                                        packets, 4 flagged
                                                        at the change
-   Retune under traffic from 2K QPSK 1/2 to 8K 16-QAM  Packet in flight     Lock, 24      top_2k_retune
-   3/4 guard 1/8 (symbols in 8K periods from reset)    completed, AGC at    packets
-                                                       17.7, lock at 59.7,
+   Retune under traffic from 2K QPSK 1/2 to 8K 16-QAM  Packet in flight     Lock from     top_2k_retune
+   3/4 guard 1/8 (symbols in 8K periods from reset)    completed, flush     CP_SEARCH,
+                                                       into CP_SEARCH at    24 packets
+                                                       17.6, lock at 59.7,
                                                        no restart, 212 new
                                                        packets, none
                                                        flagged

@@ -31,7 +31,7 @@ class top_2k_auto_mode extends cdm_top_test;
       next.mode = MODE_8K;
       next.guard = GUARD_1_16;
       next.payload_seed = 91;
-      change_multiplex(env, next, 1'b0, RELOCK_SYMBOLS, locked);
+      change_multiplex(env, next, 1'b0, RELOCK_SYMBOLS, locked, 1'b1);
       if (locked) env.wait_packets(NEW_PACKETS, 40, done);
       if (env.scoreboard.next_tx != null) env.fail("no packet of the new multiplex delivered");
       $display("METRIC %s relock %0d packets %0d", name, env.lock_symbol,

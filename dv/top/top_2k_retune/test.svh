@@ -32,7 +32,7 @@ class top_2k_retune extends cdm_top_test;
       next.constellation = CONST_16QAM;
       next.rate = RATE_3_4;
       next.payload_seed = 77;
-      change_multiplex(env, next, 1'b1, RELOCK_SYMBOLS, locked);
+      change_multiplex(env, next, 1'b1, RELOCK_SYMBOLS, locked, 1'b1);
       if (locked) env.wait_packets(NEW_PACKETS, 40, done);
       if (env.scoreboard.next_tx != null) env.fail("no packet of the new multiplex delivered");
       $display("METRIC %s relock %0d packets %0d", name, env.lock_symbol,
