@@ -27,9 +27,10 @@ The features below are built only in part.
                                                need_frame 1, top_2k_lock_wait locks at symbol 225, the TPS
                                                frame wait included. The acquisition time with loop_wait 7
                                                alone has not been measured.
-   MER correction                              The correction is a constant per constellation. It cannot meet
-                                               0.3 dB from 20 to 40 dB C/N in 64-QAM (design review R8 and
-                                               T3).
+   MER readout against the model               The block's equalized cells are 0.4 to 1.8 dB below the
+                                               reference model's MER on the same capture, growing with C/N,
+                                               so the readout misses 0.3 dB at every 64-QAM step and in QPSK
+                                               and 16-QAM (top_2k_mer*, top_8k_mer).
    Sensitivity measurement                     No top-level BER sweep in 2K 64-QAM rate 2/3 against the
                                                floating-point model exists.
    ==========================================  ==============================================================
@@ -44,28 +45,18 @@ The tests below fail in the latest full run of ``make test``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_mer, top_8k_mer                      64-QAM readout 0.39 dB (2K) and 0.35 dB (8K) above the
-                                               equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
-                                               40 dB.
+   top_2k_mer                                  64-QAM readout 1.08, 0.63, 0.56, 0.46 and 0.52 dB below the
+                                               reference model at 40, 35, 30, 25 and 20 dB C/N.
+   top_2k_mer_16qam, top_2k_mer_qpsk           Readout 0.42 dB (16-QAM, 30 dB) and 0.41 dB (QPSK, 25 dB)
+                                               below the reference model.
+   top_8k_mer                                  64-QAM readout 1.78, 0.91, 0.65, 0.58 and 0.54 dB below the
+                                               reference model at 40, 35, 30, 25 and 20 dB C/N.
    top_8k_64qam_echo                           Equalizer MER 43.8 dB against 45 dB. Every packet is correct.
    top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
                                                0.0025 spacings a symbol by 0.0083 spacings, above the carrier
                                                lock threshold of 0.0063 spacings, so the state stays in LOOP
                                                with LOCK_CFG.loop_wait 7. Every packet is correct and the lock
                                                invariant holds.
-   top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. With loop_wait 7 no
-                                               lock within 150 symbols. The carrier detector follows the
-                                               Doppler common phase (tracking datasheet, section 7.6) and the
-                                               timing detector sees aliased path images. One run also lost
-                                               16 packets (packet 171 after 155).
-   top_2k_signal_loss                          A fault of the test. Lock falls at 64.7, a timeout restarts
-                                               acquisition at 104.2 and lock returns at 165.1, but the
-                                               scoreboard's gap allowance is spent before the restart, so the
-                                               gap after it counts as lost packets.
-   top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
-                                               equalized symbol, while the block counts against its own re-
-                                               encoder with a bit offset, so no window lines up and the RS
-                                               counts are never checked.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -84,24 +75,24 @@ The customer targets and sign-off aims below are missed or not measured.
                                                40 dB C/N in AWGN the equalizer MER is 37.8 dB (2K) and 36.1
                                                dB (8K) (top_2k_mer, top_8k_mer), so the receiver noise
                                                dominates near the operators' 40 dB limit.
-   MER readout within 0.3 dB of the model      QPSK 0.00 dB at 25 dB C/N and 16-QAM 0.00 dB at 30 dB
-                                               (top_2k_mer_qpsk, top_2k_mer_16qam). 64-QAM +0.39 dB (2K) and
-                                               +0.35 dB (8K) at 20 dB, −0.19 dB from 25 to 40 dB (top_2k_mer,
-                                               top_8k_mer). The readout is compared with the testbench
-                                               monitor at the equalizer, not with the reference model.
+   MER readout within 0.3 dB of the model      Against the reference model on the same symbols, QPSK −0.41 dB
+                                               at 25 dB C/N, 16-QAM −0.42 dB at 30 dB, 64-QAM −1.08 to −0.46
+                                               dB (2K) and −1.78 to −0.54 dB (8K) from 40 to 20 dB
+                                               (top_2k_mer*, top_8k_mer). The readout follows the block's
+                                               equalized cells within 0.06 dB.
    Sensitivity within 0.3 dB of the model      Not measured.
    First packet within 140 symbols             49.3, 48.6 and 48.3 symbols at +8.4 and +0.5 spacings (guard
                                                1/4) and +8.4 (guard 1/32) with ±50 ppm and loop_wait 7 after
                                                the last change of the integer search, 48.1 to 91.8 symbols in
                                                seven cases before it (make test, top_2k_acq_*, Verification
                                                Plan, section 7.1).
-   Corner cases of the requirements            Doppler at the Nyquist bound fails (section 1.2). Echo at
-                                               exactly the guard length passes. Half a spacing delivers every
-                                               packet and meets the lock invariant. The AGC step in
-                                               mid-symbol (top_2k_agc_step) passes. Retune under traffic
-                                               (top_2k_retune) failed in its last run, because packets of
-                                               the new multiplex come out in LOOP, before the scoreboard
-                                               moves to it at SYNC (a fault of the test).
+   Corner cases of the requirements            Echo at exactly the guard length passes. Half a spacing
+                                               delivers every packet and meets the lock invariant. At the
+                                               Doppler bound no lock comes with all three loops awaited, and
+                                               7 of 84 packets are correct, the rest flagged
+                                               (top_2k_rayleigh_nyquist, lock reported only). Retune under
+                                               traffic (top_2k_retune) and the AGC step in mid-symbol
+                                               (top_2k_agc_step) pass.
    Synthesis with 200 ps kept for layout       make synth gives a worst slack of +144.2 ps with ideal clocks,
                                                in the estimator's interpolator products, the sampling error
                                                product of the tracking unit and the CSI mean reciprocal. No

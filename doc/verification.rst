@@ -136,7 +136,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_random                     Mode, guard, constellation, rate and bandwidth drawn on fixed seeds   Modes
    top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
                                   against the frames sent, superframe boundary, frame sync time
-   top_2k_mer                     MER_AVERAGE against the equalizer monitor at five C/N steps           MER readout
+   top_2k_mer                     MER_AVERAGE against the reference model at five C/N steps             MER readout
    top_2k_64qam_echo,             Implementation MER at the equalizer, 0 dB echo at 0.9 Ng, readout     R3
    top_8k_64qam_echo              against the monitor
    top_8k_tps_echo                TPS bits through the 8K echo above                                    TPS and frame
@@ -158,6 +158,41 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
    top_2k_phase_noise                                                                                   noise
    =============================  ===================================================================  ===================
+
+4.1 Doppler at the grid bound
+-----------------------------
+
+At 1/(2·Ds·Ts) the pilot history samples each carrier exactly at the Nyquist
+rate of its fastest Doppler component, so the channel estimate cannot follow
+the channel and the specification sets no lock, packet or BER figure there.
+Lock must hold only at 100 Hz. ``top_2k_rayleigh_nyquist`` therefore reports
+lock, BER and flagged packets and no longer fails when lock does not come.
+It asserts three rules that still hold at the bound:
+
+* Every delivered packet is correct or flagged and in order. A gap is allowed
+  only at a fall of ``o_lock``, a decoder restart (a sequence break, section
+  8.5 of the interface description) and a loss of outer sync
+  (``OUTER_STATUS.sync``), three symbols after the event, when the packets
+  decoded before it have left and the outer decoder has not yet refilled.
+* Every period of ``o_lock`` high delivers at least floor(r·L) − 2 packets,
+  where L is the period in symbols and r the codeword rate (1.85 a symbol in
+  2K 16-QAM 1/2), because a reported lock claims that the stream runs. The
+  two packets allow for the codewords cut by the ends of the period.
+* At least 12 packets, correct or flagged, emerge in the 150 symbols after
+  reset, so that the chain is shown to deliver at the bound.
+
+4.2 Statistics and MER readout
+------------------------------
+
+``top_2k_stats`` takes its expected counts from the reference model and
+reedsolo, and the MER tests compare ``MER_AVERAGE`` with the reference
+receiver's MER over the same symbols of the same capture. The rules and the
+freedom left by the specification are given in the testbench description
+(sections 4.1 and 4.2). The MER figures of section 7 were measured with
+``MER_CFG.decision_corr`` 1 and every ``MER_CORR`` field 0, the settings that
+the equalizer datasheet recommends (section 6.4). The readout follows the
+block's own equalized cells within 0.06 dB, and the gap to the model lies in
+the cells themselves.
 
 5. Cover Points
 ===============
@@ -248,18 +283,24 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   MER readout minus the equalizer monitor, 2K 64-QAM  −0.19, −0.19,        ±0.3 dB       top_2k_mer
-   2/3 at 40, 35, 30, 25 and 20 dB C/N (monitor        −0.19, −0.18, +0.39
-   37.78, 33.57, 29.12, 24.00, 19.10 dB)               dB
-   64-QAM 2/3 at 40, 35, 30, 25 and 20 dB C/N          +0.05, +0.84 dB
-   (monitor 37.77, 32.72, 28.17, 23.02, 18.22 dB)
-   MER readout against the equalizer monitor, 2K       28.24 against        ±0.3 dB       top_2k_mer_16qam
-   16-QAM at 30 dB C/N                                 28.24 dB
-   MER readout against the equalizer monitor, 2K       23.28 against        ±0.3 dB       top_2k_mer_qpsk
-   QPSK at 25 dB C/N                                   23.28 dB
-   Relock after 34 symbols lost without a flush, 2K    Lost at 72.0,        Relock, no    top_2k_fade
-   64-QAM 2/3 (S1)                                     locked at 127.1, no  restart
-                                                       restart
+   MER readout minus the reference model, 2K 64-QAM    −1.08, −0.63,        ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 38.76,   −0.56, −0.46,
+   34.49, 29.50, 24.56, 19.55 dB, equalizer monitor    −0.52 dB
+   37.68, 33.86, 28.93, 24.10, 19.09 dB)
+   MER readout minus the reference model, 8K 64-QAM    −1.78, −0.91,        ±0.3 dB       top_8k_mer
+   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      −0.65, −0.58,
+   (model 38.50, 34.30, 29.54, 24.67, 19.61 dB,        −0.54 dB
+   equalizer monitor 36.71, 33.39, 28.88, 24.09,
+   19.12 dB)
+   MER readout against the reference model, 2K         29.00 against        ±0.3 dB       top_2k_mer_16qam
+   16-QAM 1/2 at 30 dB C/N                             29.42 dB
+   MER readout against the reference model, 2K QPSK    24.12 against        ±0.3 dB       top_2k_mer_qpsk
+   1/2 at 25 dB C/N                                    24.53 dB
+   Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
+   64-QAM 2/3 at 35 dB C/N (S1)                        lost at 72.0,        restart
+                                                       locked at 127.1, no
+                                                       restart, 220
+                                                       correct, 3 flagged
    Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      45.9 dB              45 dB         top_2k_64qam_echo
    samples (the reference model gives 46.2 dB on an
    earlier capture of the same case)
@@ -271,24 +312,30 @@ merged, unless the table says otherwise.
    sent (the reference model decodes 5 frames of the   the boundary, 0
    same capture, none wrong)                           wrong bits
    Frame sync after a valid estimate, 2K               130.5 symbols        136 symbols   top_2k_tps
-   Relock on an 8K guard 1/16 signal in auto mode      46 symbols after     Relock        top_2k_auto_mode
-   after a 2K guard 1/4 one, no retune                 reset (8K count), 4
-                                                       flagged packets at
-                                                       the change
-   Retune under traffic from 2K QPSK 1/2 to 8K 16-QAM  Packet in flight     Lock, 24      top_2k_retune
-   3/4 guard 1/8                                       completed, lock at   packets
-                                                       40 (8K count), 25
-                                                       packets
+   Relock on an 8K guard 1/16 signal in auto mode      Lock lost at 18.9,   Relock from   top_2k_auto_mode
+   after a 2K guard 1/4 one, no retune (symbols in 8K  flush into           CP_SEARCH
+   periods from reset)                                 CP_SEARCH at 21.6,
+                                                       one restart, lock
+                                                       at 63.4, 63 new
+                                                       packets, 4 flagged
+                                                       at the change
+   Retune under traffic from 2K QPSK 1/2 to 8K 16-QAM  Packet in flight     Lock from     top_2k_retune
+   3/4 guard 1/8 (symbols in 8K periods from reset)    completed, flush     CP_SEARCH,
+                                                       into CP_SEARCH at    24 packets
+                                                       17.6, lock at 59.7,
+                                                       no restart, 212 new
+                                                       packets, none
+                                                       flagged
    Per-carrier MER at 5 MHz, 25 dB C/N, ADC DC 40      Scattered 24.14,     0.3 dB comb,  top_5mhz_carrier_mer
-                                                       others 24.09 dB;
-                                                       23.45 against 24.14
-                                                       dB
-   codes: scattered-pilot carriers against the         thers 23.27 dB;      dB
-   carrier 1671 against its neighbours (S5)            23.14 against 23.22
-                                                       dB
-   Loss of signal for 60 symbols with timeouts of 40   Lock lost at 64.7,   Restart and   top_2k_signal_loss
-                                                       restart at 104.2,    relock
-                                                       relock at 165.1
+   codes: scattered-pilot carriers against the         others 24.09 dB;     0.3 dB
+   others, and carrier 1671 against its neighbours     23.45 against 24.14
+   (S5)                                                dB
+   Loss of signal for 60 symbols with timeouts of 40,  Lock lost at 64.7,   Restart and   top_2k_signal_loss
+   2K QPSK 1/2 at 20 dB C/N                            restart at 107.2,    relock
+                                                       signal back at
+                                                       119.1, lock at
+                                                       165.1, 40 correct,
+                                                       3 flagged
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
@@ -298,9 +345,10 @@ merged, unless the table says otherwise.
    Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
    30 dB C/N                                           packets, none
                                                        flagged
-   Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts)           Lock at 37, lost at  Reported      top_2k_rayleigh_nyquist
-                                                       40.3, 4 packets,
-                                                       none wrong
+   Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts), 2K       No lock in 150       Lock          top_2k_rayleigh_nyquist
+   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 84          reported,
+                                                       packets, 7           12 packets,
+                                                       correct, 77 flagged  none wrong
    Window shift with paths at 40 and 501 samples (R1)  2016, unchanged      Unchanged     top_2k_r1
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
