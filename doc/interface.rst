@@ -1024,6 +1024,14 @@ a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. The timing
 residual is not part of it, because the position of the window against the
 channel's paths is judged by the packet and MER checks of the echo tests.
 
+Path Doppler and phase noise are not frequency offsets of the signal, because
+a Doppler spread is centred on the carrier and a Wiener phase has no mean
+frequency. A carrier loop that follows them therefore leaves a residual, and
+lock is withheld once that residual passes the threshold. With the reset
+settings this happens under Doppler near the slanted grid's bound and under
+phase noise of 20 Hz linewidth in 2K, where the common phase of a symbol
+moves by 11° RMS or more (tracking unit datasheet, section 7.6).
+
 9. Concurrent requests
 ======================
 
