@@ -455,6 +455,11 @@ detector does not set either, because the time-interpolated pilot grid of
 the profile carries aliased images of the paths at this Doppler, and the
 measured span jumps between the true 251 samples and 421 or 513.
 
+Phase noise acts the same way. With a Wiener phase of 20 Hz linewidth in 2K
+(``top_2k_phase_noise``) a probe of the loop updates read carrier errors of
+2,095 LSB RMS (11.5° per symbol), 78 % of them above the reset threshold,
+so the carrier detector does not hold lock there either.
+
 8. Front-end words
 ==================
 
