@@ -164,9 +164,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
    ==========================================  ==============================================================
    Item                                        Reason
    ==========================================  ==============================================================
-   Register stages with more than one          The FFT block-shift stage rounds and saturates in one stage,
-   operation                                   the cdm_recip Newton steps hold a multiply, a rounding add and
-                                               a saturation, and the NCO sine lookup, the DC-removal shift
+   Register stages with more than one          The cdm_recip Newton steps hold a multiply, a rounding add and
+   operation                                   a saturation, and the NCO sine lookup, the DC-removal shift
                                                and add and the gain logarithm step each hold two operations.
    Paths within 200 ps                         cdm_trk_err product (+96 ps), the rotator history read into
                                                its products (+193 ps), cdm_recip (+181 ps), the Farrow trim

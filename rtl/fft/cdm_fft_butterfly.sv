@@ -19,7 +19,7 @@ module cdm_fft_butterfly
     output cplx_t               o_data   [BANKS]
 );
 
-  localparam int unsigned DEPTH = 7;
+  localparam int unsigned DEPTH = 9;
 
   // One fraction bit beyond GUARD_FRAC_W is carried to the block shift
   localparam int unsigned FRAC_W = GUARD_FRAC_W + 1;
@@ -196,47 +196,65 @@ module cdm_fft_butterfly
   end
 
   // ---------------------------------------------------------------------------
-  // Block shift, round and saturate
+  // Block shift: rounding add, shift and saturation in three stages
   // ---------------------------------------------------------------------------
-  cplx_t data_r[BANKS];
-  logic saturated[BANKS];
+  localparam int unsigned ROUNDED_W = LEVEL2_W + 1;
 
-  function automatic sample_t shift_round(input logic signed [LEVEL2_W-1:0] value,
-                                          input logic [SHIFT_W-1:0] shift, output logic clipped);
-    logic signed [LEVEL2_W:0] rounded;
-    logic signed [LEVEL2_W:0] shifted;
-    int unsigned              amount;
-    amount  = FRAC_W + 32'(shift);
-    rounded = (LEVEL2_W + 1)'(value) + ((LEVEL2_W + 1)'(1) <<< (amount - 1));
-    shifted = rounded >>> amount;
-    clipped = 1'b1;
-    if (shifted > (LEVEL2_W + 1)'(SAT_MAX)) begin
-      return sample_t'(SAT_MAX);
-    end else if (shifted < -(LEVEL2_W + 1)'(SAT_MAX)) begin
-      return sample_t'(-SAT_MAX);
-    end
-    clipped = 1'b0;
-    return sample_t'(shifted);
+  logic signed [ROUNDED_W-1:0] rounded_re_r[BANKS];
+  logic signed [ROUNDED_W-1:0] rounded_im_r[BANKS];
+  logic signed [ROUNDED_W-1:0] shifted_re_r[BANKS];
+  logic signed [ROUNDED_W-1:0] shifted_im_r[BANKS];
+  cplx_t                       data_r      [BANKS];
+  logic                        saturated   [BANKS];
+  logic signed [ROUNDED_W-1:0] round_bit;
+  int unsigned                 amount;
+
+  assign amount    = FRAC_W + 32'(i_shift);
+  assign round_bit = ROUNDED_W'(1) <<< (amount - 1);
+
+  function automatic logic out_of_range(input logic signed [ROUNDED_W-1:0] value);
+    return (value > ROUNDED_W'(SAT_MAX)) || (value < -ROUNDED_W'(SAT_MAX));
   endfunction
 
-  for (genvar slot = 0; slot < BANKS; slot++) begin : g_round
-    logic  clipped_re;
-    logic  clipped_im;
-    cplx_t rounded;
-
-    always_comb begin
-      rounded.re = shift_round(sum_re_r[slot], i_shift, clipped_re);
-      rounded.im = shift_round(sum_im_r[slot], i_shift, clipped_im);
+  function automatic sample_t saturate(input logic signed [ROUNDED_W-1:0] value);
+    if (value > ROUNDED_W'(SAT_MAX)) begin
+      return sample_t'(SAT_MAX);
+    end else if (value < -ROUNDED_W'(SAT_MAX)) begin
+      return sample_t'(-SAT_MAX);
     end
+    return sample_t'(value);
+  endfunction
 
-    always_ff @(posedge i_clk) begin
-      data_r[slot] <= rounded;
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < BANKS; slot++) begin
+      rounded_re_r[slot] <= ROUNDED_W'(sum_re_r[slot]) + round_bit;
+      rounded_im_r[slot] <= ROUNDED_W'(sum_im_r[slot]) + round_bit;
     end
-
-    assign saturated[slot] = valid_r[5] && (clipped_re || clipped_im);
   end
 
-  assign o_valid = valid_r[6];
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < BANKS; slot++) begin
+      shifted_re_r[slot] <= rounded_re_r[slot] >>> amount;
+      shifted_im_r[slot] <= rounded_im_r[slot] >>> amount;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < BANKS; slot++) begin
+      data_r[slot].re <= saturate(shifted_re_r[slot]);
+      data_r[slot].im <= saturate(shifted_im_r[slot]);
+    end
+  end
+
+  for (genvar slot = 0; slot < BANKS; slot++) begin : g_saturated
+    assign saturated[slot] = valid_r[7] && (out_of_range(
+        shifted_re_r[slot]
+    ) || out_of_range(
+        shifted_im_r[slot]
+    ));
+  end
+
+  assign o_valid = valid_r[8];
   assign o_data  = data_r;
 
   // ---------------------------------------------------------------------------
@@ -254,10 +272,10 @@ module cdm_fft_butterfly
   for (genvar slot = 0; slot < BANKS; slot++) begin : g_saturation_check
     property p_saturation_small;
       @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      saturated[slot] |-> ((sum_re_r[slot] >>> (FRAC_W + 32'(i_shift))) <= LEVEL2_W'(SAT_MAX + 16))
-        && ((sum_re_r[slot] >>> (FRAC_W + 32'(i_shift))) >= -LEVEL2_W'(SAT_MAX + 16))
-        && ((sum_im_r[slot] >>> (FRAC_W + 32'(i_shift))) <= LEVEL2_W'(SAT_MAX + 16))
-        && ((sum_im_r[slot] >>> (FRAC_W + 32'(i_shift))) >= -LEVEL2_W'(SAT_MAX + 16));
+      saturated[slot] |-> (shifted_re_r[slot] <= ROUNDED_W'(SAT_MAX + 16))
+        && (shifted_re_r[slot] >= -ROUNDED_W'(SAT_MAX + 16))
+        && (shifted_im_r[slot] <= ROUNDED_W'(SAT_MAX + 16))
+        && (shifted_im_r[slot] >= -ROUNDED_W'(SAT_MAX + 16));
     endproperty
     a_saturation_small :
     assert property (p_saturation_small)

@@ -24,7 +24,7 @@ module cdm_fft_engine
 );
 
   // Clocks from a group's read to its write, odd so reads and writes alternate
-  localparam int unsigned WRITE_DELAY = 9;
+  localparam int unsigned WRITE_DELAY = 11;
   localparam int unsigned DRAIN_CLOCKS = WRITE_DELAY + 3;
 
   typedef enum logic [1:0] {
