@@ -21,10 +21,11 @@ module cdm_fe_gain
   localparam int unsigned LOG_W = GAIN_FRAC_W + 6;
   localparam int unsigned MANT_W = SAMPLE_W;
   localparam int unsigned PRODUCT_W = 2 * SAMPLE_W;
-  localparam int unsigned BLOCK_LOG2 = 10;
+  localparam int unsigned FAST_BLOCK_LOG2 = 10;
+  localparam int unsigned SLOW_BLOCK_LOG2 = 14;
   localparam int unsigned FAST_BLOCKS = 4;
   localparam int unsigned FAST_SHIFT = 1;
-  localparam int unsigned SLOW_SHIFT = 3;
+  localparam int unsigned SLOW_SHIFT = 2;
   localparam int signed DEADBAND = 2 ** GAIN_FRAC_W / 32;
   localparam int signed GAIN_MAX = 2 ** (GAIN_W - 1) - 1;
   localparam int signed GAIN_MIN = -(2 ** (GAIN_W - 1));
@@ -51,29 +52,31 @@ module cdm_fe_gain
     STEP_EXPAND     = 4'd15
   } step_e;
 
-  step_e                        step_r;
-  sample_t                      sample_im_r;
-  cplx_t                        scaled_r;
-  logic signed [ PRODUCT_W-1:0] shifted_re_r;
-  logic signed [ PRODUCT_W-1:0] shifted_im_r;
-  logic signed [ PRODUCT_W-1:0] product_r;
-  logic signed [  SAMPLE_W-1:0] operand_a_r;
-  logic signed [  SAMPLE_W-1:0] operand_b_r;
-  logic        [          31:0] power_r;
-  logic        [          31:0] block_power_r;
-  logic        [BLOCK_LOG2-1:0] block_count_r;
-  logic        [           2:0] fast_count_r;
-  logic        [          23:0] target_square_r;
-  logic        [     LOG_W-1:0] log_measured_r;
-  logic        [     LOG_W-1:0] log_target_r;
-  logic signed [       LOG_W:0] error_r;
-  logic signed [    GAIN_W-1:0] gain_log_r;
-  logic signed [     LOG_W+1:0] gain_sum_r;
-  logic                         gain_move_r;
-  logic signed [     LOG_W+1:0] gain_nxt;
-  logic signed [       LOG_W:0] gain_step;
-  logic        [    MANT_W-1:0] mantissa_r;
-  logic        [           4:0] shift_r;
+  step_e                             step_r;
+  sample_t                           sample_im_r;
+  cplx_t                             scaled_r;
+  logic signed [      PRODUCT_W-1:0] shifted_re_r;
+  logic signed [      PRODUCT_W-1:0] shifted_im_r;
+  logic signed [      PRODUCT_W-1:0] product_r;
+  logic signed [       SAMPLE_W-1:0] operand_a_r;
+  logic signed [       SAMPLE_W-1:0] operand_b_r;
+  logic        [               31:0] power_r;
+  logic        [               31:0] block_power_r;
+  logic        [SLOW_BLOCK_LOG2-1:0] block_count_r;
+  logic                              block_last;
+  logic        [               31:0] power_share;
+  logic        [                2:0] fast_count_r;
+  logic        [               23:0] target_square_r;
+  logic        [          LOG_W-1:0] log_measured_r;
+  logic        [          LOG_W-1:0] log_target_r;
+  logic signed [            LOG_W:0] error_r;
+  logic signed [         GAIN_W-1:0] gain_log_r;
+  logic signed [          LOG_W+1:0] gain_sum_r;
+  logic                              gain_move_r;
+  logic signed [          LOG_W+1:0] gain_nxt;
+  logic signed [            LOG_W:0] gain_step;
+  logic        [         MANT_W-1:0] mantissa_r;
+  logic        [                4:0] shift_r;
 
   // Integer log2 with the next fraction bits read straight from the mantissa
   function automatic logic [LOG_W-1:0] log2_approx(input logic [31:0] value);
@@ -152,8 +155,15 @@ module cdm_fe_gain
   // ---------------------------------------------------------------------------
   // Sample sequence and block loop
   // ---------------------------------------------------------------------------
+  // Blocks after the first four are 16 times longer, so that the measured
+  // power stays inside the dead band and the gain does not step during a symbol
+  assign block_last = (fast_count_r != '0) ? block_count_r[FAST_BLOCK_LOG2-1:0] == '1
+      : block_count_r == '1;
+  assign power_share = (fast_count_r != '0) ? power_r >> FAST_BLOCK_LOG2
+      : power_r >> SLOW_BLOCK_LOG2;
+
   assign gain_step = (fast_count_r != '0) ? error_r >>> FAST_SHIFT : error_r >>> SLOW_SHIFT;
-  assign gain_nxt  = (LOG_W + 2)'(gain_log_r) - (LOG_W + 2)'(gain_step);
+  assign gain_nxt = (LOG_W + 2)'(gain_log_r) - (LOG_W + 2)'(gain_step);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -219,9 +229,9 @@ module cdm_fe_gain
         end
         STEP_POWER_IM: step_r <= STEP_ACCUMULATE;
         STEP_ACCUMULATE: begin
-          block_power_r <= ((block_count_r == '0) ? '0 : block_power_r) + (power_r >> BLOCK_LOG2);
-          block_count_r <= block_count_r + BLOCK_LOG2'(1);
-          step_r        <= (block_count_r == '1) ? STEP_LOG : STEP_IDLE;
+          block_power_r <= ((block_count_r == '0) ? '0 : block_power_r) + power_share;
+          block_count_r <= block_last ? '0 : block_count_r + SLOW_BLOCK_LOG2'(1);
+          step_r        <= block_last ? STEP_LOG : STEP_IDLE;
         end
         STEP_LOG: begin
           log_measured_r <= log2_approx(block_power_r);
