@@ -158,8 +158,8 @@ module tb;
         $fwrite(log_file, "P %0d %0d\n", bin_desc.seq, cycle);
       end
       if (cell_valid) begin
-        $fwrite(log_file, "B %0d %0d %0d %0d\n", bin_desc.seq, bin.carrier, bin.data.re,
-                bin.data.im);
+        $fwrite(log_file, "B %0d %0d %0d %0d\n", bin_desc.seq, int'(bin.carrier), int'(bin.data.re),
+                int'(bin.data.im));
         if (bin.first) begin
           $fwrite(log_file, "C %0d %0d\n", bin_desc.seq, cycle);
           in_carrier_pass <= 1'b1;
@@ -170,8 +170,8 @@ module tb;
         end
       end
       if (ir_req_valid) begin
-        $fwrite(log_file, "R %0d %0d %0d %0d %0d\n", ir_req_desc.seq, cycle, ir_req.addr,
-                ir_req.data.re, ir_req.data.im);
+        $fwrite(log_file, "R %0d %0d %0d %0d %0d\n", ir_req_desc.seq, cycle, int'(ir_req.addr),
+                int'(ir_req.data.re), int'(ir_req.data.im));
         if (in_read_back || in_transform) begin
           fail("request beat while the memory is transformed or read");
         end
@@ -185,8 +185,8 @@ module tb;
         in_transform <= 1'b0;
       end
       if (ir_valid) begin
-        $fwrite(log_file, "I %0d %0d %0d %0d %0d\n", ir_desc.seq, cycle, ir.tap, ir.data.re,
-                ir.data.im);
+        $fwrite(log_file, "I %0d %0d %0d %0d %0d\n", ir_desc.seq, cycle, int'(ir.tap),
+                int'(ir.data.re), int'(ir.data.im));
         if (ir.first) begin
           read_desc = ir_desc;
           in_read_back <= 1'b1;
