@@ -27,6 +27,8 @@ module cdm_fe_dc
   logic signed [  ACC_W-1:0] estimate_r;
   logic signed [  ACC_W-1:0] diff_r;
   logic                      diff_valid_r;
+  logic signed [  ACC_W-1:0] step_r;
+  logic                      step_valid_r;
   logic signed [ROUND_W-1:0] rounded_r;
   logic                      rounded_valid_r;
 
@@ -46,19 +48,31 @@ module cdm_fe_dc
   end
 
   // ---------------------------------------------------------------------------
-  // Estimate update and rounding
+  // Estimate step and rounding
   // ---------------------------------------------------------------------------
+  // The step is shifted in one stage and added in the next, which still
+  // updates the estimate long before the next ADC strobe.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      estimate_r      <= '0;
+      step_r          <= '0;
+      step_valid_r    <= 1'b0;
       rounded_r       <= '0;
       rounded_valid_r <= 1'b0;
     end else begin
+      step_valid_r    <= diff_valid_r;
       rounded_valid_r <= diff_valid_r;
       if (diff_valid_r) begin
-        estimate_r <= estimate_r + (diff_r >>> i_shift);
-        rounded_r  <= ROUND_W'((diff_r + ACC_W'(2 ** (DROP_W - 1))) >>> DROP_W);
+        step_r    <= diff_r >>> i_shift;
+        rounded_r <= ROUND_W'((diff_r + ACC_W'(2 ** (DROP_W - 1))) >>> DROP_W);
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      estimate_r <= '0;
+    end else if (step_valid_r) begin
+      estimate_r <= estimate_r + step_r;
     end
   end
 
@@ -90,6 +104,11 @@ module cdm_fe_dc
   a_output_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_data <= OUT_LIMIT && o_data >= -OUT_LIMIT))
   else $error("cdm_fe_dc: output out of range");
+
+  // The estimate must be updated before the next difference reads it
+  a_strobe_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |=> !i_valid ##1 !i_valid)
+  else $error("cdm_fe_dc: ADC strobes closer than 3 clocks");
 `endif
 
 endmodule

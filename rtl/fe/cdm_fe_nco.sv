@@ -30,19 +30,21 @@ module cdm_fe_nco
 
   typedef enum logic [3:0] {
     STEP_IDLE     = 4'd0,
-    STEP_ANGLE    = 4'd1,
-    STEP_RADIAN   = 4'd2,
-    STEP_SLOPE_C  = 4'd3,
-    STEP_SLOPE_S  = 4'd4,
-    STEP_SINE     = 4'd5,
-    STEP_COSINE   = 4'd6,
-    STEP_LIMIT_C  = 4'd7,
-    STEP_MIX_RC   = 4'd8,
-    STEP_MIX_IS   = 4'd9,
-    STEP_MIX_IC   = 4'd10,
-    STEP_SUM_IM   = 4'd11,
-    STEP_ROUND_IM = 4'd12,
-    STEP_OUTPUT   = 4'd13
+    STEP_FOLD     = 4'd1,
+    STEP_TABLE    = 4'd2,
+    STEP_ANGLE    = 4'd3,
+    STEP_RADIAN   = 4'd4,
+    STEP_SLOPE_C  = 4'd5,
+    STEP_SLOPE_S  = 4'd6,
+    STEP_SINE     = 4'd7,
+    STEP_COSINE   = 4'd8,
+    STEP_LIMIT_C  = 4'd9,
+    STEP_MIX_RC   = 4'd10,
+    STEP_MIX_IS   = 4'd11,
+    STEP_MIX_IC   = 4'd12,
+    STEP_SUM_IM   = 4'd13,
+    STEP_ROUND_IM = 4'd14,
+    STEP_OUTPUT   = 4'd15
   } step_e;
 
   step_e                       step_r;
@@ -50,6 +52,12 @@ module cdm_fe_nco
   logic        [  PHASE_W-1:0] phase_r;
   cplx_t                       sample_r;
   logic        [  INDEX_W-1:0] index_r;
+  logic        [  INDEX_W-2:0] sine_offset_r;
+  logic        [  INDEX_W-2:0] cosine_offset_r;
+  logic                        sine_negative_r;
+  logic                        cosine_negative_r;
+  sample_t                     sine_table_r;
+  sample_t                     cosine_table_r;
   logic signed [ SAMPLE_W-1:0] base_sine_r;
   logic signed [ SAMPLE_W-1:0] base_cosine_r;
   logic signed [ SAMPLE_W-1:0] correction_r;
@@ -64,16 +72,12 @@ module cdm_fe_nco
   logic signed [PRODUCT_W-1:0] acc_im_r;
   logic signed [ SAMPLE_W-1:0] slope_rounded;
 
-  // Full-circle sine from the quarter table
-  function automatic logic signed [SAMPLE_W-1:0] sine_of(input logic [INDEX_W-1:0] index);
+  // Quarter-table offset of an index, mirrored in the second and fourth
+  // quadrants
+  function automatic logic [INDEX_W-2:0] fold(input logic [INDEX_W-3:0] low, input logic mirror);
     logic [INDEX_W-2:0] offset;
-    sample_t value;
-    offset = {1'b0, index[INDEX_W-3:0]};
-    if (index[INDEX_W-2]) begin
-      offset = (INDEX_W - 1)'(NCO_QUARTER) - offset;
-    end
-    value = NCO_SINE[offset];
-    return index[INDEX_W-1] ? -value : value;
+    offset = {1'b0, low};
+    return mirror ? (INDEX_W - 1)'(NCO_QUARTER) - offset : offset;
   endfunction
 
   function automatic logic signed [PRODUCT_W-1:0] round_off(
@@ -127,7 +131,7 @@ module cdm_fe_nco
           operand_b_r <= TWO_PI;
         end
         STEP_RADIAN: begin
-          operand_a_r <= sine_of(index_r + INDEX_W'(NCO_QUARTER));
+          operand_a_r <= base_cosine_r;
           operand_b_r <= SAMPLE_W'(product_r >>> RADIAN_SHIFT);
         end
         STEP_SLOPE_C: begin
@@ -164,22 +168,28 @@ module cdm_fe_nco
   // signed offset, corrects sine and cosine to first order.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      step_r        <= STEP_IDLE;
-      phase_r       <= '0;
-      sample_r      <= '0;
-      index_r       <= '0;
-      base_sine_r   <= '0;
-      base_cosine_r <= '0;
-      correction_r  <= '0;
-      sine_sum_r    <= '0;
-      cosine_sum_r  <= '0;
-      sine_r        <= '0;
-      cosine_r      <= '0;
-      product_r     <= '0;
-      acc_re_r      <= '0;
-      acc_im_r      <= '0;
-      o_valid       <= 1'b0;
-      o_data        <= '0;
+      step_r            <= STEP_IDLE;
+      phase_r           <= '0;
+      sample_r          <= '0;
+      index_r           <= '0;
+      sine_offset_r     <= '0;
+      cosine_offset_r   <= '0;
+      sine_negative_r   <= 1'b0;
+      cosine_negative_r <= 1'b0;
+      sine_table_r      <= '0;
+      cosine_table_r    <= '0;
+      base_sine_r       <= '0;
+      base_cosine_r     <= '0;
+      correction_r      <= '0;
+      sine_sum_r        <= '0;
+      cosine_sum_r      <= '0;
+      sine_r            <= '0;
+      cosine_r          <= '0;
+      product_r         <= '0;
+      acc_re_r          <= '0;
+      acc_im_r          <= '0;
+      o_valid           <= 1'b0;
+      o_data            <= '0;
     end else begin
       o_valid   <= 1'b0;
       product_r <= operand_a_r * operand_b_r;
@@ -188,17 +198,28 @@ module cdm_fe_nco
           if (i_valid) begin
             sample_r <= i_data;
             index_r  <= phase_r[PHASE_W-1-:INDEX_W] + INDEX_W'(phase_r[PHASE_W-INDEX_W-1]);
-            step_r   <= STEP_ANGLE;
+            step_r   <= STEP_FOLD;
           end
         end
+        // The cosine index is a quarter turn ahead, one quadrant on
+        STEP_FOLD: begin
+          sine_offset_r     <= fold(index_r[INDEX_W-3:0], index_r[INDEX_W-2]);
+          sine_negative_r   <= index_r[INDEX_W-1];
+          cosine_offset_r   <= fold(index_r[INDEX_W-3:0], !index_r[INDEX_W-2]);
+          cosine_negative_r <= index_r[INDEX_W-1] ^ index_r[INDEX_W-2];
+          step_r            <= STEP_TABLE;
+        end
+        STEP_TABLE: begin
+          sine_table_r   <= NCO_SINE[sine_offset_r];
+          cosine_table_r <= NCO_SINE[cosine_offset_r];
+          step_r         <= STEP_ANGLE;
+        end
         STEP_ANGLE: begin
-          base_sine_r <= sine_of(index_r);
-          step_r      <= STEP_RADIAN;
+          base_sine_r   <= sine_negative_r ? -sine_table_r : sine_table_r;
+          base_cosine_r <= cosine_negative_r ? -cosine_table_r : cosine_table_r;
+          step_r        <= STEP_RADIAN;
         end
-        STEP_RADIAN: begin
-          base_cosine_r <= sine_of(index_r + INDEX_W'(NCO_QUARTER));
-          step_r        <= STEP_SLOPE_C;
-        end
+        STEP_RADIAN:  step_r <= STEP_SLOPE_C;
         STEP_SLOPE_C: step_r <= STEP_SLOPE_S;
         STEP_SLOPE_S: begin
           correction_r <= slope_rounded;
