@@ -60,8 +60,15 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_mer, top_8k_mer                      64-QAM readout 0.39 dB (2K) and 0.35 dB (8K) above the
                                                equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
                                                40 dB.
-   top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 39.7 dB (2K) and 38.4 dB (8K) against 45 dB.
-                                               Every packet is correct.
+   top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 44.2 dB (2K) and 38.4 dB (8K) against 45 dB.
+                                               Every packet is correct. The tuner AGC word steps inside FFT
+                                               windows after lock and the ADC clips at the reset target.
+   top_2k_budget_echo, top_2k_budget_flat      ADC words at −44.0 dB (echo) and −49.9 dB (flat) against the
+                                               −62 dB budget, for the AGC reasons above. In the echo case the
+                                               front end (−59.6 dB), the estimate (−42.9 dB) and the
+                                               equalized MER (43.4 dB) also miss. With the level 14 dB below
+                                               full scale and the gain held after lock every boundary is
+                                               within budget (top_2k_budget_held).
    top_2k_echo_guard                           0 dB echo at exactly Ng. Lock at symbol 32, 12 of the 24
                                                awaited packets.
    top_2k_acq_p84, _m84, _m75, top_2k_drift,   Every packet correct and first packets within 140 symbols, but

@@ -357,6 +357,11 @@ work. Each also checks every packet as above.
                                                                                    0.3 dB of it
    top_8k_64qam_echo     8K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 1843     As above
                          samples
+   top_2k_budget_echo    2K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 461      check.py: error power at each unit
+                         samples, boundary streams written for 24 symbols after    boundary within the numeric budget
+                         lock                                                      of the architecture description,
+                                                                                   equalized MER at least 45 dB
+   top_2k_budget_flat    As above, flat channel                                    As above
    top_8k_tps_echo       The channel above, frame_confirm 1, frame numbers from 3  One TPS frame latched with no wrong
                                                                                    bit
    top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns, 60 packets

@@ -786,6 +786,9 @@ package cdm_mon_pkg;
   // Open by a test that wants the decoded bits written out
   int decoded_file = 0;
 
+  // Open by a test that wants the boundary streams written out
+  int boundary_file = 0;
+
   // Set by the environment, read by the boundary monitor
   cdm_ofdm_tx reference_tx_h;
 

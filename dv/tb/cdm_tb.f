@@ -13,5 +13,6 @@ dv/tb/cdm_feature_pkg.sv
 dv/tb/cdm_tb_stream_mon.sv
 dv/tb/cdm_tb_boundary_mon.sv
 dv/tb/cdm_tb_meas_mon.sv
+dv/tb/cdm_tb_dump.sv
 dv/tb/cdm_tb_cover.sv
 dv/tb/cdm_tb_bench.sv

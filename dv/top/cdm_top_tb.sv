@@ -40,6 +40,27 @@ module tb;
       .i_dec           (u_bench.dut.dec)
   );
 
+  cdm_tb_dump u_dump (
+      .i_clk           (clk),
+      .i_rst_n         (u_bench.dut.i_rst_n),
+      .i_datapath_flush(u_bench.dut.datapath_flush),
+      .i_win_valid     (u_bench.dut.win_valid),
+      .i_win           (u_bench.dut.win),
+      .i_win_desc      (u_bench.dut.win_desc),
+      .i_bin_valid     (u_bench.dut.bin_valid),
+      .i_bin           (u_bench.dut.bin),
+      .i_bin_desc      (u_bench.dut.bin_desc),
+      .i_cell_valid    (u_bench.dut.rot_valid),
+      .i_cell          (u_bench.dut.rot),
+      .i_cell_desc     (u_bench.dut.rot_desc),
+      .i_est_valid     (u_bench.dut.est_valid),
+      .i_est           (u_bench.dut.est),
+      .i_est_desc      (u_bench.dut.est_desc),
+      .i_eq_valid      (u_bench.dut.eq_valid),
+      .i_eq            (u_bench.dut.eq),
+      .i_eq_desc       (u_bench.dut.eq_desc)
+  );
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
