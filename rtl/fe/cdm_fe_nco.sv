@@ -52,8 +52,10 @@ module cdm_fe_nco
   logic        [  PHASE_W-1:0] phase_r;
   cplx_t                       sample_r;
   logic        [  INDEX_W-1:0] index_r;
-  logic        [  INDEX_W-2:0] sine_offset_r;
-  logic        [  INDEX_W-2:0] cosine_offset_r;
+  logic        [  INDEX_W-3:0] sine_offset_r;
+  logic        [  INDEX_W-3:0] cosine_offset_r;
+  logic                        sine_peak_r;
+  logic                        cosine_peak_r;
   logic                        sine_negative_r;
   logic                        cosine_negative_r;
   sample_t                     sine_table_r;
@@ -73,11 +75,10 @@ module cdm_fe_nco
   logic signed [ SAMPLE_W-1:0] slope_rounded;
 
   // Quarter-table offset of an index, mirrored in the second and fourth
-  // quadrants
-  function automatic logic [INDEX_W-2:0] fold(input logic [INDEX_W-3:0] low, input logic mirror);
-    logic [INDEX_W-2:0] offset;
-    offset = {1'b0, low};
-    return mirror ? (INDEX_W - 1)'(NCO_QUARTER) - offset : offset;
+  // quadrants. The mirror of offset 0 is the last entry, which is flagged as
+  // the peak so that the table index keeps to 8 bits.
+  function automatic logic [INDEX_W-3:0] fold(input logic [INDEX_W-3:0] low, input logic mirror);
+    return mirror ? -low : low;
   endfunction
 
   function automatic logic signed [PRODUCT_W-1:0] round_off(
@@ -174,6 +175,8 @@ module cdm_fe_nco
       index_r           <= '0;
       sine_offset_r     <= '0;
       cosine_offset_r   <= '0;
+      sine_peak_r       <= 1'b0;
+      cosine_peak_r     <= 1'b0;
       sine_negative_r   <= 1'b0;
       cosine_negative_r <= 1'b0;
       sine_table_r      <= '0;
@@ -204,15 +207,17 @@ module cdm_fe_nco
         // The cosine index is a quarter turn ahead, one quadrant on
         STEP_FOLD: begin
           sine_offset_r     <= fold(index_r[INDEX_W-3:0], index_r[INDEX_W-2]);
+          sine_peak_r       <= index_r[INDEX_W-2] && index_r[INDEX_W-3:0] == '0;
+          cosine_peak_r     <= !index_r[INDEX_W-2] && index_r[INDEX_W-3:0] == '0;
           sine_negative_r   <= index_r[INDEX_W-1];
           cosine_offset_r   <= fold(index_r[INDEX_W-3:0], !index_r[INDEX_W-2]);
           cosine_negative_r <= index_r[INDEX_W-1] ^ index_r[INDEX_W-2];
           step_r            <= STEP_TABLE;
         end
         STEP_TABLE: begin
-          sine_table_r   <= NCO_SINE[sine_offset_r];
-          cosine_table_r <= NCO_SINE[cosine_offset_r];
-          step_r         <= STEP_ANGLE;
+          sine_table_r <= sine_peak_r ? NCO_SINE[NCO_QUARTER] : NCO_SINE[{1'b0, sine_offset_r}];
+          cosine_table_r <= cosine_peak_r ? NCO_SINE[NCO_QUARTER] : NCO_SINE[{1'b0, cosine_offset_r}];
+          step_r <= STEP_ANGLE;
         end
         STEP_ANGLE: begin
           base_sine_r   <= sine_negative_r ? -sine_table_r : sine_table_r;
