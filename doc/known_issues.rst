@@ -172,8 +172,7 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Item                                        Reason
    ==========================================  ==============================================================
    Register stages with more than one          The cdm_recip Newton steps hold a multiply, a rounding add and
-   operation                                   a saturation, and the in-band gain logarithm step holds a
-                                               leading-one search and an add.
+   operation                                   a saturation.
    Paths within 200 ps                         cdm_trk_err product (+96 ps), the rotator history read into
                                                its products (+193 ps), cdm_recip (+181 ps), the Farrow trim
                                                (+129 ps) and the FFT multiplies (+166 to +176 ps).

@@ -68,6 +68,7 @@ module cdm_fe_gain
   logic        [                2:0] fast_count_r;
   logic        [               23:0] target_square_r;
   logic        [          LOG_W-1:0] log_measured_r;
+  logic        [          LOG_W-1:0] target_log_r;
   logic        [          LOG_W-1:0] log_target_r;
   logic signed [            LOG_W:0] error_r;
   logic signed [         GAIN_W-1:0] gain_log_r;
@@ -147,9 +148,12 @@ module cdm_fe_gain
   end
 
   // The target counts in steps of 8 LSB, six octaves of power added after
-  // the logarithm
+  // the logarithm. The register field is static, so its logarithm is formed
+  // here in three stages and not in the block loop.
   always_ff @(posedge i_clk) begin
     target_square_r <= i_target * i_target;
+    target_log_r    <= log2_approx({8'd0, target_square_r});
+    log_target_r    <= target_log_r + LOG_W'(TARGET_OCTAVES << GAIN_FRAC_W);
   end
 
   // ---------------------------------------------------------------------------
@@ -177,7 +181,6 @@ module cdm_fe_gain
       block_count_r  <= '0;
       fast_count_r   <= 3'(FAST_BLOCKS);
       log_measured_r <= '0;
-      log_target_r   <= '0;
       error_r        <= '0;
       gain_log_r     <= '0;
       gain_sum_r     <= '0;
@@ -235,10 +238,7 @@ module cdm_fe_gain
         end
         STEP_LOG: begin
           log_measured_r <= log2_approx(block_power_r);
-          log_target_r <= log2_approx(
-              {8'd0, target_square_r}
-          ) + LOG_W'(TARGET_OCTAVES << GAIN_FRAC_W);
-          step_r <= STEP_ERROR;
+          step_r         <= STEP_ERROR;
         end
         STEP_ERROR: begin
           error_r <= $signed({1'b0, log_measured_r}) - $signed({1'b0, log_target_r});
