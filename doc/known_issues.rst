@@ -57,10 +57,10 @@ The tests below fail in the latest full run of ``make test``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_mer, top_8k_mer                      64-QAM readout 0.39 dB (2K) and 0.35 dB (8K) above the
+   top_2k_mer, top_8k_mer                      64-QAM readout 0.35 dB (2K and 8K) above the
                                                equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
                                                40 dB.
-   top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 44.2 dB (2K) and 38.4 dB (8K) against 45 dB.
+   top_2k_64qam_echo, top_8k_64qam_echo        Equalizer MER 44.2 dB (2K) and 43.6 dB (8K) against 45 dB.
                                                Every packet is correct. The tuner AGC word steps inside FFT
                                                windows after lock and the ADC clips at the reset target.
    top_2k_budget_echo, top_2k_budget_flat      ADC words at −44.0 dB (echo) and −49.9 dB (flat) against the
@@ -99,12 +99,15 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 38.4 dB in 8K and 39.7 dB in 2K, 64-QAM through a 0 dB echo at
+   Implementation MER of 45 dB                 43.6 dB in 8K and 44.2 dB in 2K, 64-QAM through a 0 dB echo at
                                                0.9 Ng, measured at the equalizer against the transmitted
-                                               cells (make test, top_8k_64qam_echo and top_2k_64qam_echo). At
-                                               40 dB C/N in AWGN the equalizer MER is 37.8 dB (2K) and 36.1
-                                               dB (8K) (top_2k_mer, top_8k_mer), so the receiver noise
-                                               dominates near the operators' 40 dB limit.
+                                               cells (make test, top_8k_64qam_echo and top_2k_64qam_echo).
+                                               The tuner AGC word steps inside FFT windows after lock and the
+                                               ADC clips at the reset target. With the level 14 dB below full
+                                               scale and the gain held after lock, 2K reaches 59.9 dB
+                                               (top_2k_budget_held). At 40 dB C/N in AWGN the 2K equalizer
+                                               MER is 38.4 dB (top_2k_mer). 8K at 40 dB C/N was not rerun
+                                               (36.1 dB before the in-band gain change, top_8k_mer).
    MER readout within 0.3 dB of the model      QPSK 0.00 dB at 25 dB C/N and 16-QAM 0.00 dB at 30 dB
                                                (top_2k_mer_qpsk, top_2k_mer_16qam). 64-QAM +0.39 dB (2K) and
                                                +0.35 dB (8K) at 20 dB, −0.19 dB from 25 to 40 dB (top_2k_mer,
