@@ -255,10 +255,10 @@ to one) and compare the macros at their pins.
 =================
 
 The error power at each unit boundary was measured by ``make test
-TESTS="top_2k_budget_echo top_2k_budget_flat top_2k_budget_held"`` on the
-RTL of this revision. Each test receives noiseless 2K 64-QAM 2/3 at guard 1/4
-and writes the unit-boundary streams of the 24 symbols after lock. Its
-check.py rebuilds the transmitted cells with the reference model, fits one
+TESTS="top_2k_budget_echo top_2k_budget_flat top_2k_budget_held
+top_8k_budget_held"`` on the RTL of this revision. Each test receives
+noiseless 64-QAM 2/3 at guard 1/4 (2K unless named) and writes the
+unit-boundary streams of the 24 symbols after lock. Its check.py rebuilds the transmitted cells with the reference model, fits one
 complex gain and one delay per symbol and one static response per carrier,
 which the equalizer removes with the channel, and gives the remaining error
 in dB below a unit data cell. The ADC row runs a floating-point receiver on
@@ -267,24 +267,24 @@ receiver, so it holds the front end alone. The FFT row compares the carriers
 with numpy's transform of the same window. Rows without a limit are
 cumulative.
 
-.. table:: Error at the unit boundaries (make test, top_2k_budget_*)
+.. table:: Error at the unit boundaries (make test, top_2k_budget_* and top_8k_budget_held)
 
-   ======================================  ==========  ==========  ==========  ==========
-   Boundary                                Echo        Flat        Echo, held  Limit
-   ======================================  ==========  ==========  ==========  ==========
-   ADC words, float receiver               −44.0 dB    −49.9 dB    −63.3 dB    −62 dB
-   Front end against the float receiver    −59.6 dB    −70.6 dB    −66.4 dB    −59.9 dB
-   FFT window samples                      −43.9 dB    −49.9 dB    −61.7 dB    ·
-   FFT against numpy                       −68.6 dB    −71.6 dB    −68.6 dB    −60 dB
-   Rotated carriers                        −43.9 dB    −49.8 dB    −60.8 dB    ·
-   Channel estimate                        −42.9 dB    −50.7 dB    −56.1 dB    −49.6 dB
-   Equalizer arithmetic                    −79.3 dB    −79.8 dB    −79.5 dB    −60 dB
-   Equalized MER, CSI-weighted             43.4 dB     47.4 dB     59.9 dB     ≥ 45 dB
-   ======================================  ==========  ==========  ==========  ==========
+   ======================================  ========  ========  ==========  ==========  ========
+   Boundary                                Echo      Flat      Echo, held  8K, held    Limit
+   ======================================  ========  ========  ==========  ==========  ========
+   ADC words, float receiver               −44.0 dB  −49.9 dB  −63.3 dB    −63.4 dB    −62 dB
+   Front end against the float receiver    −59.6 dB  −70.6 dB  −66.4 dB    −67.0 dB    −59.9 dB
+   FFT window samples                      −43.9 dB  −49.9 dB  −61.7 dB    −61.8 dB    ·
+   FFT against numpy                       −68.6 dB  −71.6 dB  −68.6 dB    −67.7 dB    −60 dB
+   Rotated carriers                        −43.9 dB  −49.8 dB  −60.8 dB    −60.8 dB    ·
+   Channel estimate                        −42.9 dB  −50.7 dB  −56.1 dB    −57.4 dB    −49.6 dB
+   Equalizer arithmetic                    −79.3 dB  −79.8 dB  −79.5 dB    −79.5 dB    −60 dB
+   Equalized MER, CSI-weighted             43.4 dB   47.4 dB   59.9 dB     59.6 dB     ≥ 45 dB
+   ======================================  ========  ========  ==========  ==========  ========
 
-The echo is 0 dB at 461 samples (0.9 Ng). The held case uses the same echo
-with ``AGC_CFG.agc_target`` at 0xE0 (14 dB below full scale) and
-``AGC_LOCK.agc_hold`` written 1 once the block has locked. The limits are the
+The echo is 0 dB at 0.9 Ng (461 samples in 2K, 1,843 in 8K). The held cases
+use the same echo with ``AGC_CFG.agc_target`` at 0xE0 (14 dB below full
+scale) and ``AGC_LOCK.agc_hold`` written 1 once the block has locked. The limits are the
 lines of the noise budget in the architecture description (section 8), added
 in power where two lines share a boundary. The front end and the NCO share
 one row, and so do storage quantization and frequency interpolation in the
@@ -295,9 +295,10 @@ measures 1024 ADC samples per window, and the spread of that measurement on
 an OFDM signal moves the gain word by 1/16 dB within most symbols after
 lock. A step inside an FFT window spreads into every carrier, and a step
 between symbols biases the time interpolation of the channel estimator. At
-12 dB below full scale the ADC also clips about once per symbol. With the
+12 dB below full scale the ADC also clips about once in two symbols. With the
 level 14 dB below full scale and the gain word frozen after lock, every
-boundary is within its budget and the echo case reaches 59.9 dB.
+boundary is within its budget and the echo reaches 59.9 dB in 2K and 59.6 dB
+in 8K.
 
 7. Not Run
 ==========

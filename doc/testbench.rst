@@ -362,6 +362,9 @@ work. Each also checks every packet as above.
                          lock                                                      of the architecture description,
                                                                                    equalized MER at least 45 dB
    top_2k_budget_flat    As above, flat channel                                    As above
+   top_2k_budget_held    The echo above, AGC_CFG.agc_target 0xE0 and               As above
+                         AGC_LOCK.agc_hold written 1 after lock
+   top_8k_budget_held    As top_2k_budget_held in 8K, echo at 1843 samples         As above
    top_8k_tps_echo       The channel above, frame_confirm 1, frame numbers from 3  One TPS frame latched with no wrong
                                                                                    bit
    top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns, 60 packets

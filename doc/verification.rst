@@ -137,8 +137,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_mer                     MER_AVERAGE against the equalizer monitor at five C/N steps           MER readout
    top_2k_64qam_echo,             Implementation MER at the equalizer, 0 dB echo at 0.9 Ng, readout     R3
    top_8k_64qam_echo              against the monitor
-   top_2k_budget_echo,            Error power at each unit boundary against an ideal, 2K 64-QAM,        Numeric budget
-   top_2k_budget_flat             0 dB echo at 0.9 Ng and flat channel
+   top_2k_budget_echo, _flat,     Error power at each unit boundary against an ideal, 64-QAM, 0 dB      Numeric budget
+   _held, top_8k_budget_held      echo at 0.9 Ng and flat channel, AGC held after lock
    top_8k_tps_echo                TPS bits through the 8K echo above                                    TPS and frame
    top_2k_fade                    34 symbols lost without a flush in 2K 64-QAM 2/3, relock              S1
    top_2k_signal_loss             Noise only, lock_lost, timeouts restart acquisition, relock           Lock state machine

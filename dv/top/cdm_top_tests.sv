@@ -32,6 +32,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_budget_echo/test.svh"
   `include "top_2k_budget_flat/test.svh"
   `include "top_2k_budget_held/test.svh"
+  `include "top_8k_budget_held/test.svh"
   `include "top_8k_64qam_echo/test.svh"
   `include "top_8k_tps_echo/test.svh"
   `include "top_2k_fade/test.svh"
@@ -104,6 +105,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_budget_echo)
     `CDM_TOP_TEST(top_2k_budget_flat)
     `CDM_TOP_TEST(top_2k_budget_held)
+    `CDM_TOP_TEST(top_8k_budget_held)
     `CDM_TOP_TEST(top_8k_64qam_echo)
     `CDM_TOP_TEST(top_8k_tps_echo)
     `CDM_TOP_TEST(top_2k_fade)

@@ -6,7 +6,8 @@ class top_2k_budget_echo extends cdm_top_test;
   localparam int unsigned LOCK_SYMBOLS = 150;
   localparam int unsigned MIN_PACKETS = 60;
   localparam int unsigned DUMP_SYMBOLS = 24;
-  localparam int unsigned ECHO_DELAY = 461;
+  mode_e       mode = MODE_2K;
+  int unsigned echo_delay = 461;
 
   function new(string name = "top_2k_budget_echo");
     super.new(name);
@@ -14,7 +15,7 @@ class top_2k_budget_echo extends cdm_top_test;
   endfunction
 
   virtual function void channel(cdm_top_env env);
-    env.source.channel.add_echo(ECHO_DELAY, 1.0, 0.0);
+    env.source.channel.add_echo(echo_delay, 1.0, 0.0);
   endfunction
 
   // Register writes of the test before the start and after lock
@@ -31,6 +32,7 @@ class top_2k_budget_echo extends cdm_top_test;
     env = new_env();
     env.config_h.constellation = CONST_64QAM;
     env.config_h.rate = RATE_2_3;
+    env.config_h.mode = mode;
     env.build();
     channel(env);
     configure(env);

@@ -7,8 +7,8 @@
 class top_2k_budget_held extends top_2k_budget_echo;
   localparam logic [11:0] AGC_TARGET = 12'h0E0;
 
-  function new();
-    super.new("top_2k_budget_held");
+  function new(string name = "top_2k_budget_held");
+    super.new(name);
   endfunction
 
   virtual function void configure(cdm_top_env env);

@@ -1,0 +1,12 @@
+// =============================================================================
+// test.svh : numeric budget with the tuner gain held after lock, 8K
+// =============================================================================
+
+class top_8k_budget_held extends top_2k_budget_held;
+  function new();
+    super.new("top_8k_budget_held");
+    mode = MODE_8K;
+    echo_delay = 1843;
+    watchdog_cycles = 64'd40_000_000;
+  endfunction
+endclass
