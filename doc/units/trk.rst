@@ -25,8 +25,10 @@ The sub-modules are listed below.
    ``cdm_trk_win``      Window generator, window moves and descriptor stamp
    ``cdm_trk_rot``      Pilot selection, common phase, carrier rotator
    ``cdm_trk_err``      Sampling error from the half-band pilot sums
+   ``cdm_trk_signal``   Pilot coherence test for the fade hold
    ``cdm_trk_profile``  Impulse-response scan, channel extent, timing error
    ``cdm_trk_loop``     PI filter and lock detector, one per loop
+   ``cdm_trk_pkg``      Types and sizes shared by the sub-modules
    ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
    ``cdm_recip``        Reciprocal of the pilot distance, see its datasheet
    ===================  =======================================================
@@ -334,10 +336,9 @@ The carrier and sampling loops were simulated at the reset gains only.
 
 Each detector filters its error as f ← f + (e − f)/4 at every update. While
 unlocked it counts consecutive updates with \|f\| ≤ ``lock_thr`` and sets
-lock when the count reaches ``lock_count``. While locked it counts
-consecutive updates with \|f\| > ``lock_thr`` and clears lock when that
-count reaches ``lock_count``. The units of the errors and thresholds are
-below.
+lock when the count reaches ``lock_count``. While locked it clears lock at
+the first update with \|f\| > ``lock_thr``. The units of the errors and
+thresholds are below.
 
 .. table:: Error and threshold units
 
@@ -358,9 +359,17 @@ threshold is therefore 0.0063 spacings at guard 1/4 and 0.0076 at guard
 w_sfo = −p·10^-6·2^24, the residual is −(p·10^-6 + w_sfo·2^-24), and an error
 e means a residual of e·2^-24·Nu/(Nu + Ng). The reset threshold is therefore
 24.4 ppm at guard 1/4 and 29.6 ppm at guard 1/32. The timing threshold is
-the distance of the extent middle from Ng/2. Lock clears only after
-``lock_count`` updates above the threshold, so a step in the offset keeps the
-lock bit set for up to ``lock_count`` − 1 updates.
+the distance of the extent middle from Ng/2.
+
+An error that steps from near zero to twice the threshold and stays there
+takes the filter over the threshold at its third update. From a filter that
+sits at the opposite threshold it takes the fourth. An error of a carrier or
+sampling residual reaches the detector about 6,450 clocks after the end of
+its window in 2K and 29,200 in 8K (the FFT pre-pass latency and the pilot
+sums), so the lock bit falls at most 5.1 symbol periods after a residual of
+twice the threshold begins, and at most 4.1 from a filter at zero. The test
+``trk_lock`` drives the detector with such steps and checks that lock falls
+exactly at the first filtered update above the threshold (section 12).
 
 7.3 Start and restart
 ---------------------
@@ -386,6 +395,65 @@ the integral term off, so the window follows the error with a gain of 1/2
 while acquiring and 1/4 when locked. The timing lock threshold resets to 16
 (one sample), the width of the dead band, because a settled window can sit
 up to one sample from the ideal middle.
+
+7.5 Fade hold
+-------------
+
+Each clean pass (one whose increment counts, section 4.3) is also tested
+for signal. The products z_p of the upper and the lower half of the band are
+summed apart, as for the sampling error, and the pass carries signal when
+
+   \|Z_upper\| + \|Z_lower\| ≥ Σ_p \|z_p\| / 2.
+
+Every magnitude in the test is taken as max(\|re\|, \|im\|) + min(\|re\|,
+\|im\|)/2, which reads up to 12 % high, so both sides carry the same bias.
+With signal the products of one half share a phase and the ratio of the two
+sides is close to 1. With noise alone the sums grow only as the square root
+of the pilot count, and the ratio averages 0.23 in 2K and 0.12 in 8K. The
+halves keep a sampling offset from cancelling the sums, because 100 ppm
+turns the edge pilots of 8K guard 1/4 by 2.7 rad per symbol. The test
+compares one pass with itself, so it needs no running level and does not
+depend on the AGC gain, which climbs while the signal is gone.
+
+A pass without signal gives no loop error. Two such passes in a row start a
+hold, because a single one also occurs when one path of a fast-fading
+channel passes through a deep fade. While the hold lasts:
+
+* the carrier and sampling loops take no error, so their integrators,
+  outputs and front-end words keep their values,
+* profiles give neither a timing error nor an extent, and the scan keeps the
+  peak of the last profile before the hold, so the window stays where it is
+  and the first profile after the hold is read against the channel,
+* the three lock bits are held clear, so ``o_lock`` falls.
+
+The hold ends after two clean passes in a row with signal, and the pass
+after them is the first update. Profiles count again from the symbol four
+after the pass that ended the hold, because the estimator builds each
+profile from the pilots of the six symbols before it. Each loop then
+resumes from its held integrator with the acquisition gains and sets lock
+again after ``lock_count`` updates under its threshold. Reset, flush, a
+timing report and the integer word end a hold. The common phase c_s is not
+held.
+
+7.6 Channel variation
+---------------------
+
+The carrier error is the common phase increment of the pilots, so it also
+carries the phase change of the channel itself. With two Rayleigh paths at
+446 Hz, the Doppler bound of the slanted pilot grid in 2K guard 1/4 at
+8 MHz, the pilot sum turns by an RMS 5,650 error LSB (31°) per symbol, and
+93 % of the carrier errors lie above the reset threshold of 512
+(``top_2k_rayleigh_nyquist``). The carrier loop follows this with its
+acquisition gains, and its word swings from −0.26 to +0.10 spacings. The carrier
+detector therefore never holds lock, and this is the behaviour that section
+7.2 and the lock invariant ask for: the swing is a real offset of the NCO
+against the signal, and a detector slow enough to average the Doppler out
+would miss the six symbol periods of the invariant. Lock at this Doppler
+needs a higher ``CAR_LOCK.threshold``, with the wider invariant that goes
+with it, or ``LOCK_CFG.loop_wait`` without the carrier loop. The timing
+detector does not set either, because the time-interpolated pilot grid of
+the profile carries aliased images of the paths at this Doppler, and the
+measured span jumps between the true 251 samples and 421 or 513.
 
 8. Front-end words
 ==================
@@ -546,6 +614,56 @@ An NCO error of 20 LSB is 3·10^-4 spacings, and a sampling error of 14 LSB
 is 0.8 ppm. The ramp lag of 163 LSB (0.0025 spacings) is the steady error of
 the type-1 carrier loop with the tracking gains.
 
+The test ``trk_lock`` drives one loop filter with error sequences at the
+reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
+integrator and output of every update with a model of section 7 and checks
+that lock falls at, and only at, the first update whose filtered error is
+above the threshold. The updates from each step to the fall of lock are
+below.
+
+.. table:: Results of trk_lock
+
+   ====================================================  ==================
+   Step while locked                                     Fall at update
+   ====================================================  ==================
+   Errors of ±128, then 1,024                            3
+   Errors of ±128, then −1,025                           3
+   Errors of 256, then one error of 2,064                1
+   Filter at −448, then 1,024                            4
+   ====================================================  ==================
+
+The test ``trk_signal`` feeds the coherence test with the scaled pilot
+products of 2K and 8K passes built in numpy from 16-bit pilots, and compares
+every decision with a model of the rule. Noise passes carry unit-power noise
+alone. Signal passes carry the boosted continual pilots through a static
+channel, a sampling offset or two Rayleigh paths 250 samples apart, at the
+pilot signal-to-noise ratio given. The Doppler case turns over 0.125 of the
+symbol rate, the Doppler bound of the slanted pilot grid. The results are
+below.
+
+.. table:: Results of trk_signal
+
+   ==========================================  ======  =============  ===================  =======
+   Passes                                      Count   Ratio, mean    Judged wrongly       Limit
+   ==========================================  ======  =============  ===================  =======
+   2K, noise alone                             1,500   0.23           1 (max ratio 0.50)   0.2 %
+   8K, noise alone                             300     0.12           0 (max ratio 0.28)   0.2 %
+   2K, static channel, 5 dB                    200     0.82           0                    5 %
+   2K, two Rayleigh paths at 0.125, 30 dB      200     0.92           4, once two in a     5 %
+                                                                      row
+   8K guard 1/4, 100 ppm, 20 dB                100     0.71           0                    5 %
+   8K guard 1/4, 100 ppm, 5 dB                 100     0.61           0 (min ratio 0.54)   5 %
+   ==========================================  ======  =============  ===================  =======
+
+The test ``trk_fade`` runs the ``trk_loops`` scenario in 2K guard 1/4
+without the ramp and with noise alone in windows 50 to 69, and the model of
+the generator holds the loops as section 7.5 states. The words of every
+window stay within 1 LSB of the model. Both words keep one value from window
+51 to window 74, both lock bits fall at window 52 and set again at window 81,
+11 windows after the signal returns, as in the model. Over the last 30
+windows the NCO word lies 3.9 LSB and the sampling word 1.4 LSB from the true
+offsets on average.
+
 The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
 profile is the inverse transform of N points of the pilot grid of a static
 channel with complex noise 30 dB below the peak tap, in the rotated frame, so
@@ -582,6 +700,16 @@ The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier
 and sampling loops lock within a few symbols of the integer word on errors
 of a few LSB. In ``top_2k_qpsk`` the first profile puts the path 55 samples
-into the window, the acquisition's early placement. The extent does not
-reach the channel estimator at the top level yet, so the estimator keeps its
-programmed set.
+into the window, the acquisition's early placement. The extent drives the
+estimator's coefficient set and centre.
+
+In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
+symbols from symbol 70) the hold starts at the second pass without signal,
+and ``o_lock`` falls at symbol 72.0. The words and the window keep their
+values through the fade, and ``o_lock`` returns at symbol 127.1, 23 symbols
+after the signal, with no restart. The timing lock, which needs 8 profiles
+at one profile every second symbol, sets last. Of the 223 packets, 220 are
+correct and 3 are flagged, and none is wrong. Without the hold the loops ran on
+the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
+to 0.56 spacings (seen with a probe of the loop updates in the same test),
+and the block never locked again.
