@@ -272,33 +272,33 @@ cumulative.
    ======================================  ========  ========  ==========  ==========  ========
    Boundary                                Echo      Flat      Echo, held  8K, held    Limit
    ======================================  ========  ========  ==========  ==========  ========
-   ADC words, float receiver               −44.0 dB  −49.9 dB  −63.3 dB    −63.4 dB    −62 dB
-   Front end against the float receiver    −59.6 dB  −70.6 dB  −66.4 dB    −67.0 dB    −59.9 dB
-   FFT window samples                      −43.9 dB  −49.9 dB  −61.7 dB    −61.8 dB    ·
-   FFT against numpy                       −68.6 dB  −71.6 dB  −68.6 dB    −67.7 dB    −60 dB
-   Rotated carriers                        −43.9 dB  −49.8 dB  −60.8 dB    −60.8 dB    ·
-   Channel estimate                        −42.9 dB  −50.7 dB  −56.1 dB    −57.4 dB    −49.6 dB
-   Equalizer arithmetic                    −79.3 dB  −79.8 dB  −79.5 dB    −79.5 dB    −60 dB
-   Equalized MER, CSI-weighted             43.4 dB   47.4 dB   59.9 dB     59.6 dB     ≥ 45 dB
+   ADC words, float receiver               −63.4 dB  −66.2 dB  −63.3 dB    −63.4 dB    −62 dB
+   Front end against the float receiver    −66.5 dB  −62.6 dB  −66.4 dB    −67.0 dB    −59.9 dB
+   FFT window samples                      −61.7 dB  −61.0 dB  −61.7 dB    −61.8 dB    ·
+   FFT against numpy                       −68.5 dB  −71.6 dB  −68.6 dB    −67.7 dB    −60 dB
+   Rotated carriers                        −60.8 dB  −60.6 dB  −60.8 dB    −60.8 dB    ·
+   Channel estimate                        −57.7 dB  −61.7 dB  −56.1 dB    −57.4 dB    −49.6 dB
+   Equalizer arithmetic                    −79.5 dB  −79.8 dB  −79.5 dB    −79.5 dB    −60 dB
+   Equalized MER, CSI-weighted             61.2 dB   62.8 dB   59.9 dB     59.6 dB     ≥ 45 dB
    ======================================  ========  ========  ==========  ==========  ========
 
 The echo is 0 dB at 0.9 Ng (461 samples in 2K, 1,843 in 8K). The held cases
 use the same echo with ``AGC_CFG.agc_target`` at 0xE0 (14 dB below full
-scale) and ``AGC_LOCK.agc_hold`` written 1 once the block has locked. The limits are the
-lines of the noise budget in the architecture description (section 8), added
+scale) and ``AGC_LOCK.agc_hold`` written 1 once the block has locked. They
+were taken before the tuner AGC dead band, which the hold makes irrelevant.
+The limits are the lines of the noise budget in the architecture description (section 8), added
 in power where two lines share a boundary. The front end and the NCO share
 one row, and so do storage quantization and frequency interpolation in the
 estimator.
 
-At the reset register values the ADC words limit the result. The tuner AGC
-measures 1024 ADC samples per window, and the spread of that measurement on
-an OFDM signal moves the gain word by 1/16 dB within most symbols after
-lock. A step inside an FFT window spreads into every carrier, and a step
-between symbols biases the time interpolation of the channel estimator. At
-12 dB below full scale the ADC also clips about once in two symbols. With the
-level 14 dB below full scale and the gain word frozen after lock, every
-boundary is within its budget and the echo reaches 59.9 dB in 2K and 59.6 dB
-in 8K.
+At the reset register values (``AGC_CFG.agc_target`` 0xE0) the tuner AGC
+stops integrating errors inside its lock band once locked, so its word no
+longer steps inside FFT windows, and the in-band gain stays constant after
+its first blocks. Every boundary is then within its budget without a
+firmware hold. Before these two changes the ADC words read −44.0 dB (echo)
+and −49.9 dB (flat), because a 1/16 dB step of the tuner word inside an FFT
+window spreads into every carrier and the ADC clipped at 12 dB below full
+scale.
 
 7. Not Run
 ==========
