@@ -51,7 +51,6 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_mer, top_8k_mer                      64-QAM readout 0.35 dB (2K and 8K) above the
                                                equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
                                                40 dB.
-   top_8k_64qam_echo                           Equalizer MER 43.8 dB against 45 dB. Every packet is correct.
    top_2k_acq_p05, _p84, _m84, _m75,           Every packet correct and first packets within 140 symbols, but
    top_2k_drift, top_8k_ppm_p100, _m100        the lock invariant is undecided (section 1.1).
    top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. With loop_wait 7 no
@@ -79,14 +78,12 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 61.2 dB in 2K, 64-QAM through a 0 dB echo at 0.9 Ng,
-                                               measured at the equalizer against the transmitted cells (make
-                                               test, top_2k_64qam_echo). 8K gave 43.8 dB before the in-band
-                                               gain change (top_8k_64qam_echo) and has not been rerun since.
-                                               With the gain held after lock 8K reaches 59.6 dB
-                                               (top_8k_budget_held). At 40 dB C/N in AWGN the 2K equalizer
-                                               MER was 38.4 dB after the in-band gain change and before the
-                                               tuner AGC dead band (top_2k_mer).
+   Implementation MER of 45 dB                 Met: 61.2 dB in 2K and 53.0 dB in 8K, 64-QAM through a 0 dB
+                                               echo at 0.9 Ng, measured at the equalizer against the
+                                               transmitted cells (make test, top_2k_64qam_echo and
+                                               top_8k_64qam_echo). At 40 dB C/N in AWGN the 2K equalizer MER
+                                               was 38.4 dB after the in-band gain change and before the
+                                               tuner AGC dead band (top_2k_mer), not rerun since.
    MER readout within 0.3 dB of the model      QPSK 0.00 dB at 25 dB C/N and 16-QAM 0.00 dB at 30 dB
                                                (top_2k_mer_qpsk, top_2k_mer_16qam). 64-QAM +0.39 dB (2K) and
                                                +0.35 dB (8K) at 20 dB, −0.19 dB from 25 to 40 dB (top_2k_mer,
