@@ -251,7 +251,56 @@ faults were counted by a separate check of the final layout, outside the make
 target. The equivalence proofs treat the registers as free (not paired one
 to one) and compare the macros at their pins.
 
-6. Not Run
+6. Numeric Budget
+=================
+
+The error power at each unit boundary was measured by ``make test
+TESTS="top_2k_budget_echo top_2k_budget_flat top_2k_budget_held
+top_8k_budget_held"`` on the RTL of this revision. Each test receives
+noiseless 64-QAM 2/3 at guard 1/4 (2K unless named) and writes the
+unit-boundary streams of the 24 symbols after lock. Its check.py rebuilds the transmitted cells with the reference model, fits one
+complex gain and one delay per symbol and one static response per carrier,
+which the equalizer removes with the channel, and gives the remaining error
+in dB below a unit data cell. The ADC row runs a floating-point receiver on
+the ADC words, and the front-end row compares the FFT window with that
+receiver, so it holds the front end alone. The FFT row compares the carriers
+with numpy's transform of the same window. Rows without a limit are
+cumulative.
+
+.. table:: Error at the unit boundaries (make test, top_2k_budget_* and top_8k_budget_held)
+
+   ======================================  ========  ========  ==========  ==========  ========
+   Boundary                                Echo      Flat      Echo, held  8K, held    Limit
+   ======================================  ========  ========  ==========  ==========  ========
+   ADC words, float receiver               −63.4 dB  −66.2 dB  −63.3 dB    −63.4 dB    −62 dB
+   Front end against the float receiver    −66.5 dB  −62.6 dB  −66.4 dB    −67.0 dB    −59.9 dB
+   FFT window samples                      −61.7 dB  −61.0 dB  −61.7 dB    −61.8 dB    ·
+   FFT against numpy                       −68.5 dB  −71.6 dB  −68.6 dB    −67.7 dB    −60 dB
+   Rotated carriers                        −60.8 dB  −60.6 dB  −60.8 dB    −60.8 dB    ·
+   Channel estimate                        −57.7 dB  −61.7 dB  −56.1 dB    −57.4 dB    −49.6 dB
+   Equalizer arithmetic                    −79.5 dB  −79.8 dB  −79.5 dB    −79.5 dB    −60 dB
+   Equalized MER, CSI-weighted             61.2 dB   62.8 dB   59.9 dB     59.6 dB     ≥ 45 dB
+   ======================================  ========  ========  ==========  ==========  ========
+
+The echo is 0 dB at 0.9 Ng (461 samples in 2K, 1,843 in 8K). The held cases
+use the same echo with ``AGC_CFG.agc_target`` at 0xE0 (14 dB below full
+scale) and ``AGC_LOCK.agc_hold`` written 1 once the block has locked. They
+were taken before the tuner AGC dead band, which the hold makes irrelevant.
+The limits are the lines of the noise budget in the architecture description (section 8), added
+in power where two lines share a boundary. The front end and the NCO share
+one row, and so do storage quantization and frequency interpolation in the
+estimator.
+
+At the reset register values (``AGC_CFG.agc_target`` 0xE0) the tuner AGC
+stops integrating errors inside its lock band once locked, so its word no
+longer steps inside FFT windows, and the in-band gain stays constant after
+its first blocks. Every boundary is then within its budget without a
+firmware hold. Before these two changes the ADC words read −44.0 dB (echo)
+and −49.9 dB (flat), because a 1/16 dB step of the tuner word inside an FFT
+window spreads into every carrier and the ADC clipped at 12 dB below full
+scale.
+
+7. Not Run
 ==========
 
 The full design was not laid out whole. Of the units only ``cdm_vit`` and

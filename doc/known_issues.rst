@@ -51,7 +51,6 @@ The tests below fail in the latest full run of ``make test``.
                                                below the reference model.
    top_8k_mer                                  64-QAM readout 1.78, 0.91, 0.65, 0.58 and 0.54 dB below the
                                                reference model at 40, 35, 30, 25 and 20 dB C/N.
-   top_8k_64qam_echo                           Equalizer MER 43.8 dB against 45 dB. Every packet is correct.
    top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
                                                0.0025 spacings a symbol by 0.0083 spacings, above the carrier
                                                lock threshold of 0.0063 spacings, so the state stays in LOOP
@@ -69,12 +68,12 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 43.8 dB in 8K (45.9 dB in 2K), 64-QAM through a 0 dB echo at
-                                               0.9 Ng, measured at the equalizer against the transmitted
-                                               cells (make test, top_8k_64qam_echo and top_2k_64qam_echo). At
-                                               40 dB C/N in AWGN the equalizer MER is 37.8 dB (2K) and 36.1
-                                               dB (8K) (top_2k_mer, top_8k_mer), so the receiver noise
-                                               dominates near the operators' 40 dB limit.
+   Implementation MER of 45 dB                 Met: 61.2 dB in 2K and 53.0 dB in 8K, 64-QAM through a 0 dB
+                                               echo at 0.9 Ng, measured at the equalizer against the
+                                               transmitted cells (make test, top_2k_64qam_echo and
+                                               top_8k_64qam_echo). At 40 dB C/N in AWGN the 2K equalizer MER
+                                               was 38.4 dB after the in-band gain change and before the
+                                               tuner AGC dead band (top_2k_mer), not rerun since.
    MER readout within 0.3 dB of the model      Against the reference model on the same symbols, QPSK −0.41 dB
                                                at 25 dB C/N, 16-QAM −0.42 dB at 30 dB, 64-QAM −1.08 to −0.46
                                                dB (2K) and −1.78 to −0.54 dB (8K) from 40 to 20 dB
@@ -145,10 +144,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
    ==========================================  ==============================================================
    Item                                        Reason
    ==========================================  ==============================================================
-   Register stages with more than one          The FFT block-shift stage rounds and saturates in one stage,
-   operation                                   the cdm_recip Newton steps hold a multiply, a rounding add and
-                                               a saturation, and the NCO sine lookup, the DC-removal shift
-                                               and add and the gain logarithm step each hold two operations.
+   Register stages with more than one          The cdm_recip Newton steps hold a multiply, a rounding add and
+   operation                                   a saturation.
    Paths within 200 ps                         cdm_recip (+181 ps), the Farrow trim (+129 ps) and the FFT
                                                multiplies (+166 to +176 ps).
    Fade hold                                   A pass is judged on the coherence of its pilot products

@@ -488,6 +488,14 @@ work. Each also checks every packet as above.
                                                                                    0.3 dB of it
    top_8k_64qam_echo     8K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 1843     As above
                          samples
+   top_2k_budget_echo    2K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 461      check.py: error power at each unit
+                         samples, boundary streams written for 24 symbols after    boundary within the numeric budget
+                         lock                                                      of the architecture description,
+                                                                                   equalized MER at least 45 dB
+   top_2k_budget_flat    As above, flat channel                                    As above
+   top_2k_budget_held    The echo above, AGC_CFG.agc_target 0xE0 and               As above
+                         AGC_LOCK.agc_hold written 1 after lock
+   top_8k_budget_held    As top_2k_budget_held in 8K, echo at 1843 samples         As above
    top_8k_tps_echo       The channel above, frame_confirm 1, frame numbers from 3  One TPS frame latched with no wrong
                                                                                    bit
    top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns with no
