@@ -15,6 +15,15 @@ SIM_TOP_BUILD      = poppy sim --cache {cache} -f {filelist} --top {top} +list_t
 SIM_TOP_RUN        = poppy sim --cache {cache} -f {filelist} --top {top} --seed {seed} +test={test} +seed={seed} +outdir={outdir}
 SIM_TOP_RUN_RANDOM = poppy sim --cache {cache} -f {filelist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {random_module} +test={test} +seed={seed} +outdir={outdir}
 
+# Netlist run of the testbench top $(1) on the sources $(2) in folder $(3),
+# with the plusargs $(4). Paths and timing checks are off, and every cell
+# register and macro word starts unknown.
+GATE_SIM_RUN   = mkdir -p $(3) && /usr/bin/time -f 'wall %e s' -o $(3)/time.txt \
+                 poppy sim -nospecify --timescale 1ns/1ps --cache $(3)/cache --top $(1) $(2) $(4) \
+                 > $(3)/sim.log 2>&1; status=$$?; grep -E '^(ERROR|[0-9]+ times|reset low|[0-9]+ cycles)' $(3)/sim.log; \
+                 cat $(3)/time.txt; echo "simulator exit $$status"; \
+                 test $$status -eq 0 && grep -qx 'TEST PASSED' $(3)/sim.log
+
 # -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
