@@ -135,6 +135,27 @@ pnr:
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)
 	$(call EQUIV_RUN,$(UNIT),$(PNR_FINAL)/6_final.v,$(SYN_LISTS),$(SYN_LIBS),$(PNR_DIR)/eq,$(UNIT_SYN)/stages)
 
+# -----------------------------------------------------------------------------
+# Netlist of the full design from unknown state through reset
+# -----------------------------------------------------------------------------
+# The netlist is synthesized again whenever a source or the SDC is newer. The
+# cell models of the typical corner serve, since only the function is used.
+GATE_NETLIST  = $(BUILD)/syn/cdm_demod/cdm_demod.v
+GATE_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_SOURCES  = rtl/cdm_pkg.sv dv/tb/cdm_regs_pkg.sv $(GATE_CELLS) \
+                $(shell cat rtl/macros/models.f) $(GATE_NETLIST) dv/unit/reset_unknown/tb.sv
+RTL_SOURCES  := $(shell find rtl -name '*.sv' -o -name '*.f')
+GATE_ARGS    ?=
+
+.PHONY: netlist-reset
+
+$(GATE_NETLIST): $(RTL_SOURCES) $(SYN_SDC) tools/synth.tcl
+	$(MAKE) synth SYN_TOP=cdm_demod
+
+netlist-reset: $(GATE_NETLIST)
+	@test -n "$(GATE_CELLS)" || { echo "netlist-reset: no cell models under FLOW_HOME"; exit 1; }
+	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(BUILD)/gate/reset,$(GATE_ARGS))
+
 versions:
 	@$(TOOL_VERSIONS)
 
