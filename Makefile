@@ -91,7 +91,7 @@ COVERAGE_TIMEOUT ?= 2400
 .PHONY: coverage
 
 coverage:
-	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) \
+	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build-jobs $(JOBS) \
 	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) $(TESTS)
 
 # -----------------------------------------------------------------------------

@@ -47,11 +47,18 @@ class Test:
         self.seed = seed
 
 
+def selected(name, patterns, names):
+    """A pattern that is the name of a test selects that test alone, any
+    other pattern every test whose name contains it."""
+    return not patterns or any(p == name if p in names else p in name for p in patterns)
+
+
 def discover(patterns):
     tests = []
+    names = {folder.name for group in ("top", "unit") for folder in (ROOT / "dv" / group).glob("*")}
     for group in ("top", "unit"):
         for folder in sorted((ROOT / "dv" / group).glob("*")):
-            if patterns and not any(p in folder.name for p in patterns):
+            if not selected(folder.name, patterns, names):
                 continue
             if (folder / "test.f").is_file():
                 tests.append(Test(folder, folder / "test.f", []))
