@@ -25,6 +25,8 @@ The steps are started from the repository root with the make targets below.
    ``make synth SYN_TOP=cdm_vit``              The same for one unit
    ``make pnr UNIT=cdm_vit``                   Unit synthesis, layout in ``build/pnr/cdm_vit``,
                                                equivalence of the routed netlist in ``eq/``
+   ``make netlist-reset``                      Netlist of ``make synth`` from unknown state through
+                                               reset, log in ``build/gate/reset``
    ==========================================  ==================================================
 
 Synthesis and layout read ``rtl/cdm_demod.f`` and ``rtl/common/ram_macro.f``
@@ -251,13 +253,61 @@ faults were counted by a separate check of the final layout, outside the make
 target. The equivalence proofs treat the registers as free (not paired one
 to one) and compare the macros at their pins.
 
+5.3 Netlist from Unknown State
+------------------------------
+
+``make netlist-reset`` simulates the netlist of ``make synth`` with the
+PDK's cell models and the macro models of ``rtl/macros``, with paths and
+timing checks off. It synthesizes first when a source is newer than the
+netlist. The bench is that of the unit test ``reset_unknown``, which runs the
+same sequence on the RTL.
+
+Every flip-flop and macro word starts unknown. ``i_rst_n`` is held low for 16
+clocks and then released, and the inputs stay idle (no ADC strobe, PSEL low,
+``i_ts_tready`` high). From the first reset edge on, the bench checks in every
+clock that the control outputs (``o_lock``, ``o_irq``, ``o_ts_tvalid``,
+``o_ts_tlast``, ``o_ts_tuser``, ``o_pready``, ``o_pslverr`` and
+``o_agc_update``) are 0 or 1, and that every output holds its value of the
+reset table (interface specification, section 7.3). After 5,000 idle clocks
+it reads all 84 registers, the first and last word of the four position
+lists, one word of three banks and one unmapped address, and then waits
+another 5,000 idle clocks. The results of the run on the netlist of this
+revision are listed below.
+
+.. table:: Netlist from unknown state (make netlist-reset)
+
+   ================================================  ================================================
+   Check                                             Result
+   ================================================  ================================================
+   o_lock, o_irq, o_ts_tvalid, o_pready, o_pslverr,  Known and at their reset values from the first
+   o_agc_update                                      reset edge through all 10,309 clocks
+   o_ts_tlast, o_ts_tuser, o_ts_tdata                Unknown in every clock, in reset and after
+   o_agc_gain                                        Unknown after the first reset edge, 0x800 from
+                                                     the second
+   Register reads (84)                               Reset value, no wait state, OKAY
+   Position lists, bank words, unmapped address      0 and OKAY, answered and OKAY, PSLVERR with 0
+   Run time                                          14 s wall, netlist build included
+   ================================================  ================================================
+
+The sideband outputs of the stream come straight from the output queue of
+the packet FIFO (``u_outer.u_pfifo.u_queue.mem_r``), whose words are not
+reset. The tuner word reloads ``AGC_INIT`` in the first reset edge, while
+that register takes its own reset value only in the same edge. The RTL shows
+both faults in the same clocks, so neither comes from the netlist. A run
+without reset (``GATE_ARGS="+reset_clocks=0"``) leaves every control output
+unknown and fails every check, as it must.
+
 6. Not Run
 ==========
 
 The full design was not laid out whole. Of the units only ``cdm_vit`` and
 ``cdm_outer`` were routed and proved. ``cdm_sdm`` holds 108 macros, which do
-not fit the columns at this utilization, and was not tried. The synthesized
-netlist has not been simulated, neither in the top-level test nor from
-unknown values through reset. No KLayout DRC or LVS was run on the GDS, and
+not fit the columns at this utilization, and was not tried. No top-level test
+has run on the netlist. The top-level bench reads internal nets of the RTL
+for its boundary monitors, so a netlist run needs a bench without them. Such
+a run of ``top_2k_qpsk`` was started and stopped after 4 minutes: it
+simulated about 23 ADC samples per second of wall time on the shared machine,
+while the test takes about 700,000 samples, so it would have needed several
+hours. No KLayout DRC or LVS was run on the GDS, and
 the fakeram macros have no layout in the platform, so the GDS holds them as
 empty cells.

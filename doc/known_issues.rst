@@ -76,6 +76,12 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_fade                                 After 34 symbols of noise the block returns to SYNC but
                                                decodes about a third of the bits wrong. It passed on a tree
                                                before the last tracking changes.
+   reset_unknown                               From an unknown start, o_ts_tlast, o_ts_tuser and o_ts_tdata
+                                               stay unknown through reset and idle, because they come from
+                                               the unreset output queue of the packet FIFO. o_agc_gain is
+                                               unknown after the first reset edge, because it reloads from
+                                               the AGC_INIT register in that same edge. The netlist behaves
+                                               the same (make netlist-reset).
    top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
                                                equalized symbol, while the block counts against its own re-
                                                encoder with a bit offset, so no window lines up and the RS
@@ -141,8 +147,11 @@ The sign-off steps below have not been run in full.
    make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
                                                memory grew to 1632 x 9 bits. The other units and the full
                                                design have not been laid out.
-   Netlist simulation                          The synthesized netlist has not run a top-level test, and the
-                                               start from unknown values has not been checked.
+   Netlist simulation                          make netlist-reset runs the start from unknown values on the
+                                               netlist and fails as reset_unknown does (section 1.2). No
+                                               top-level test has run on the netlist. At about 23 ADC samples
+                                               per second of wall time, top_2k_qpsk (about 700,000 samples)
+                                               would take several hours.
    Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
                                                Its write mask is tied high on the reading that 1 enables a
                                                bit, which no layout run can confirm.
