@@ -271,8 +271,10 @@ clock that the control outputs (``o_lock``, ``o_irq``, ``o_ts_tvalid``,
 reset table (interface specification, section 7.3). After 5,000 idle clocks
 it reads all 84 registers, the first and last word of the four position
 lists, one word of three banks and one unmapped address, and then waits
-another 5,000 idle clocks. The results of the run on the netlist of this
-revision are listed below.
+another 5,000 idle clocks. Last, it sets ``CTRL.acq_enable`` and feeds random
+12-bit samples every 9 clocks for 100,000 clocks, in which only the control
+outputs are checked, and reads ``LOCK_STATE``, which must be known. The
+results of the run on the netlist of this revision are listed below.
 
 .. table:: Netlist from unknown state (make netlist-reset)
 
@@ -280,13 +282,15 @@ revision are listed below.
    Check                                             Result
    ================================================  ================================================
    o_lock, o_irq, o_ts_tvalid, o_pready, o_pslverr,  Known and at their reset values from the first
-   o_agc_update                                      reset edge through all 10,309 clocks
+   o_agc_update                                      reset edge through the idle clocks, known through
+                                                     the random samples (110,315 clocks in all)
    o_ts_tlast, o_ts_tuser, o_ts_tdata                Unknown in every clock, in reset and after
    o_agc_gain                                        Unknown after the first reset edge, 0x800 from
                                                      the second
    Register reads (84)                               Reset value, no wait state, OKAY
    Position lists, bank words, unmapped address      0 and OKAY, answered and OKAY, PSLVERR with 0
-   Run time                                          14 s wall, netlist build included
+   Random samples                                    10 tuner updates, LOCK_STATE 0x1 (AGC)
+   Run time                                          356 s wall, netlist build included
    ================================================  ================================================
 
 The sideband outputs of the stream come straight from the output queue of

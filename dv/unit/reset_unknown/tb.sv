@@ -11,6 +11,8 @@ module tb;
 
   localparam int unsigned RESET_CLOCKS = 16;
   localparam int unsigned IDLE_CLOCKS = 5000;
+  localparam int unsigned ACTIVE_CLOCKS = 100000;
+  localparam int unsigned SAMPLE_SPACING = 9;
   localparam int unsigned BANK_WAIT_MAX = 17;
   localparam int unsigned REPORT_LIMIT = 20;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_RESET = AGC_GAIN_W'(AGC_INIT_RESET);
@@ -42,9 +44,12 @@ module tb;
 
   int unsigned                  reset_clocks;
   int unsigned                  idle_clocks;
+  int unsigned                  active_clocks;
+  int unsigned                  gain_updates;
   int unsigned                  cycle;
   int unsigned                  errors;
   logic                         in_reset;
+  logic                         active;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -138,7 +143,7 @@ module tb;
     if (in_reset || rst_n) begin
       names = control_unknown();
       if (names != "") fail({"unknown control output:", names});
-      names = reset_mismatch();
+      names = active ? "" : reset_mismatch();
       if (names != "") fail({"output differs from its reset value:", names});
     end
   end
@@ -146,6 +151,7 @@ module tb;
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) in_reset <= 1'b1;
+    if (agc_update === 1'b1) gain_updates++;
   end
 
   // ---------------------------------------------------------------------------
@@ -179,6 +185,31 @@ module tb;
     psel    = 1'b0;
     penable = 1'b0;
     paddr   = '0;
+  endtask
+
+  task automatic apb_write(input logic [17:0] addr, input logic [31:0] value);
+    logic done;
+    logic error;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = value;
+    pstrb   = '1;
+    @(negedge clk);
+    penable = 1'b1;
+    #4;
+    done  = (pready === 1'b1);
+    error = pslverr;
+    @(negedge clk);
+    if (!done || error !== 1'b0) fail($sformatf("write 0x%05h: not accepted", addr));
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -249,22 +280,28 @@ module tb;
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
+    logic [31:0] data;
+    logic        error;
+    logic        done;
     if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = RESET_CLOCKS;
     if (!$value$plusargs("idle_clocks=%d", idle_clocks)) idle_clocks = IDLE_CLOCKS;
-    cycle     = 0;
-    errors    = 0;
-    in_reset  = 1'b0;
-    rst_n     = (reset_clocks == 0);
-    adc_valid = 1'b0;
-    adc_data  = '0;
-    psel      = 1'b0;
-    penable   = 1'b0;
-    pwrite    = 1'b0;
-    paddr     = '0;
-    pwdata    = '0;
-    pstrb     = '0;
-    pprot     = '0;
-    ts_tready = 1'b1;
+    if (!$value$plusargs("active_clocks=%d", active_clocks)) active_clocks = ACTIVE_CLOCKS;
+    cycle        = 0;
+    errors       = 0;
+    in_reset     = 1'b0;
+    active       = 1'b0;
+    gain_updates = 0;
+    rst_n        = (reset_clocks == 0);
+    adc_valid    = 1'b0;
+    adc_data     = '0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    pprot        = '0;
+    ts_tready    = 1'b1;
 
     // PREADY and TVALID are low before the first reset edge too
     #1;
@@ -288,6 +325,25 @@ module tb;
     check_bank(TABLE_CARRIER_MER_BASE);
     check_unmapped();
     repeat (idle_clocks) @(posedge clk);
+
+    // Acquisition on noise, with only the control outputs checked
+    active = 1'b1;
+    apb_write(18'(CTRL), CTRL_ACQ_ENABLE_MASK);
+    for (int unsigned clock = 0; clock < active_clocks; clock++) begin
+      @(negedge clk);
+      adc_valid = (clock % SAMPLE_SPACING == 0);
+      adc_data  = adc_valid ? ADC_W'($urandom) : '0;
+    end
+    adc_valid = 1'b0;
+    adc_data  = '0;
+    apb_read(18'(LOCK_STATE), 0, data, error, done);
+    if (!done || error !== 1'b0 || $isunknown(data)) begin
+      fail($sformatf(
+           "LOCK_STATE after acquisition on noise: done %b, PSLVERR %b, read %h", done, error, data
+           ));
+    end
+    $display("acquisition on noise: %0d clocks, %0d tuner updates, LOCK_STATE %h", active_clocks,
+             gain_updates, data);
 
     @(negedge clk);
     foreach (seen[text]) $display("%0d times: %s", seen[text], text);
