@@ -187,6 +187,60 @@ measurement, tracking and relock tests added since (29 more, several of 120
 to 210 8K symbols) lengthen both runs further. These are estimates, not
 measurements.
 
+3.2 Tracking, TPS and Measurement Run
+-------------------------------------
+
+The tracking, TPS and measurement units joined after the run of section 3.
+They were measured by one run of ``make coverage JOBS=2
+COVERAGE_TIMEOUT=4800`` on the RTL of main at the ``LOCK_CFG.loop_wait``
+reset change, with the unit tests ``trk_loops``, ``trk_loops_8k``,
+``trk_rot``, ``trk_timing``, ``trk_window``, ``tps_frames``, ``eqm_mer`` and
+``fft_ir`` and the top-level tests ``top_2k_tps``, ``top_2k_capture``,
+``top_2k_lock_wait`` and ``top_5mhz_carrier_mer``. The run took 81.9 minutes
+of wall time on the shared machine (load average 35 to 45), of which the
+top-level build took 13 minutes and ``top_2k_tps`` alone 55 minutes.
+
+``fft_ir`` and ``trk_timing`` passed in the simulator but failed their
+``check.py`` under Verilator, because the numbers the bench prints from
+packed struct fields differ from the simulator's (a carrier index of 98,304,
+an extent centre 16,384 above the model's). Their coverage is left out of
+the merge, so the figures below come from the other ten tests.
+
+.. table:: Coverage per unit, tracking, TPS and measurement run (make coverage)
+
+   ======  ================  ======  ================  ======  =============
+   Unit    Lines             %       Branches          %       Measured by
+   ======  ================  ======  ================  ======  =============
+   acq     532 / 536         99.3    205 / 217         94.5    make coverage
+   chest   469 / 493         95.1    207 / 227         91.2    make coverage
+   common  141 / 141         100.0   56 / 59           94.9    make coverage
+   ctrl    540 / 593         91.1    215 / 241         89.2    make coverage
+   eqm     682 / 722         94.5    241 / 269         89.6    make coverage
+   fe      800 / 838         95.5    283 / 307         92.2    make coverage
+   fft     825 / 1608        51.3    452 / 1242        36.4    make coverage
+   outer   503 / 541         93.0    187 / 215         87.0    make coverage
+   sdm     332 / 368         90.2    157 / 177         88.7    make coverage
+   tps     184 / 184         100.0   87 / 88           98.9    make coverage
+   trk     731 / 733         99.7    289 / 311         92.9    make coverage
+   vit     217 / 223         97.3    94 / 95           98.9    make coverage
+   Total   5956 / 6980       85.3    2473 / 3448       71.7    make coverage
+   ======  ================  ======  ================  ======  =============
+
+The totals miss the 90% goal, and the run therefore failed, because this
+set of tests was chosen for the three new units and not for the whole
+block. Only ``trk_loops_8k`` runs an 8K FFT, so 769 of the 1,028 case items
+of the generated twiddle ROM were not reached. Without the ROM the totals
+are 95.7% of lines (5697 / 5952) and 91.5% of branches (2216 / 2422). The
+new units are covered as follows: ``rtl/tps`` 100% of lines and 98.9% of
+branches, ``rtl/trk`` 99.7% and 92.9%, ``rtl/eqm`` 94.5% and 89.6%. The
+largest gaps of the new code are in ``cdm_eqm_hold.sv``, where a held cell
+closing its symbol (lines 61-64) and a last cell sent straight from the input
+(lines 74-81) were not reached, the limits at ``DB_MAX`` of
+``cdm_eqm_db.sv`` (lines 105-110), and the reduction of a frame position by
+four and three frames in ``cdm_eqm_stamp.sv`` (lines 53-56). The waivers of
+the shape functions and of the macro models matched no point in this run,
+because no test of the set builds with ``CDM_MACROS``.
+
 4. Uncovered Areas
 ==================
 

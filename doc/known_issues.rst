@@ -158,9 +158,13 @@ The sign-off steps below have not been run in full.
    make coverage                               Runs outside CI. The top-level tests share one Verilator
                                                build, but Verilator runs take 2 to 4 times the simulator's
                                                time, and a full run did not finish on the shared machine. The
-                                               last complete run, on five top-level tests, measured 98.7% of
-                                               lines and 97.7% of branches. The new tracking, TPS and
-                                               measurement modules have no coverage figure.
+                                               last run on every unit, with five top-level tests, measured
+                                               98.7% of lines and 97.7% of branches. A run on 8 unit and 4
+                                               top-level tests of the tracking, TPS and measurement units
+                                               (82 minutes) measured 85.3% and 71.7% in all, below the 90%
+                                               goal, with rtl/trk at 99.7% and 92.9%, rtl/tps at 100% and
+                                               98.9% and rtl/eqm at 94.5% and 89.6%. fft_ir and trk_timing
+                                               fail under Verilator only, on values their benches print.
    ==========================================  ==============================================================
 
 1.5 Weaknesses
