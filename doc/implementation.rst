@@ -193,25 +193,44 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              293,794
-   Registers                          63,345
-   Area, cells and macros             212,416 um2
-   Worst setup slack                  +144.2 ps
+   Cells                              295,824
+   Registers                          64,496
+   Area, cells and macros             212,882 um2
+   Worst setup slack                  +111.0 ps
    Total negative slack               0 ps
-   Run time                           169 s wall, 141 s CPU
+   Endpoints within 200 ps            16
+   Run time                           233 s wall, 177 s CPU
    =================================  ===============
 
 The run time was taken on a machine shared with other jobs. Synthesis trades
 all spare time for area and keeps no margin of its own, so the worst slack
 of a run lands near zero wherever the pipeline is cut, and the path that
-sets it moves from run to run. Its own estimate of the layout (wires, clock
-tree and port buffers) was not read for this run. The worst paths are
-the estimator's interpolator products, the sampling-error product of the
-tracking unit and the Newton steps of the ``cdm_recip`` instances, which
-still hold a multiply, a rounding add and a saturation, because the
-equalizer and the tracking unit rely on its latency of 10 clocks. The
-extent threshold of the timing loop, which held all the negative slack of an
-earlier run, now takes its product over two register stages.
+sets it moves from run to run. A run on the RTL of a few hours earlier gave
++68.6 ps in the estimator's interpolator products, which are not within
+200 ps here. Its own estimate of the layout (wires, clock tree and port
+buffers) was not read for this run. The paths within 200 ps are listed
+below, grouped by the registers they start and end at.
+
+.. table:: Paths within 200 ps of the clock (make synth)
+
+   ==============================================  ==========  =================
+   Path                                            Endpoints   Slack (ps)
+   ==============================================  ==========  =================
+   Rotator history read select to its four         6           +111.0 to +198.3
+   partial products (cdm_trk_rot)
+   Farrow Horner step to its product               3           +116.5 to +156.7
+   Farrow nominal step to the trim                 2           +119.0 to +185.4
+   Timing valid of cdm_acq_hyp to the window       2           +124.9 to +182.8
+   generator (cdm_trk_win)
+   MER decided value to its products               2           +139.6 to +154.1
+   (cdm_eqm_mer)
+   Channel filter coefficient to the low partial   1           +161.5
+   product
+   ==============================================  ==========  =================
+
+The ``cdm_recip`` instances, which held a multiply, a rounding add and a
+saturation in one stage in the earlier runs, now take one operation a stage
+and have no path within 200 ps.
 
 The front end, the FFT rotation, the integer search and the RAM wrappers were
 pipelined so that each of their stages holds one add or one multiply. The

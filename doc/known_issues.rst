@@ -118,10 +118,9 @@ The customer targets and sign-off aims below are missed or not measured.
                                                at the Nyquist bound fail (section 1.2). Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   Synthesis with 200 ps kept for layout       make synth gives a worst slack of +144.2 ps with ideal clocks,
-                                               in the estimator's interpolator products, the sampling error
-                                               product of the tracking unit and the CSI mean reciprocal. No
-                                               negative slack remains.
+   Synthesis with 200 ps kept for layout       make synth gives a worst slack of +111.0 ps with ideal clocks,
+                                               in the rotator history read of the tracking unit, and 16
+                                               endpoints within 200 ps. No negative slack remains.
    CI within half an hour                      A clean-clone run of bash .ci/run took 32.5 minutes on 8 cores
                                                (lint, test, elab, mutants and formal). make coverage is not
                                                in CI (section 1.4).
@@ -141,9 +140,14 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make synth                                  Worst slack +144.2 ps, 293,794 cells, with ideal clocks at the
-                                               slow corner. Hold and the fast corner are checked only in unit
-                                               layouts.
+   make synth                                  Worst slack +111.0 ps, total negative slack 0 ps, 295,824
+                                               cells, with ideal clocks at the slow corner. Paths within 200
+                                               ps: the rotator history read into its products (+111 to +198
+                                               ps), the Farrow Horner product and trim (+117 to +185 ps), the
+                                               acquisition timing valid into the window generator (+125 ps),
+                                               the MER decided value into its products (+140 ps) and the
+                                               channel filter's low partial product (+162 ps). Hold and the
+                                               fast corner are checked only in unit layouts.
    make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
                                                memory grew to 1632 x 9 bits. The other units and the full
                                                design have not been laid out.
@@ -181,9 +185,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
    operation                                   the cdm_recip Newton steps hold a multiply, a rounding add and
                                                a saturation, and the NCO sine lookup, the DC-removal shift
                                                and add and the gain logarithm step each hold two operations.
-   Paths within 200 ps                         cdm_trk_err product (+96 ps), the rotator history read into
-                                               its products (+193 ps), cdm_recip (+181 ps), the Farrow trim
-                                               (+129 ps) and the FFT multiplies (+166 to +176 ps).
+   Paths within 200 ps                         16 endpoints in the last make synth (section 1.4). The worst
+                                               path moves from run to run, and an earlier run of the same day
+                                               gave +68.6 ps in the estimator's interpolator products.
    Lock detector hold                          Lock clears only after lock_count updates above the threshold,
                                                so o_lock stays high for up to 7 updates after a step (review
                                                T2). top_2k_lock_wait saw o_lock fall 8.5 symbols after a
