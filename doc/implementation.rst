@@ -193,44 +193,48 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              295,824
-   Registers                          64,496
-   Area, cells and macros             212,882 um2
-   Worst setup slack                  +111.0 ps
+   Cells                              299,844
+   Registers                          65,391
+   Area, cells and macros             213,376 um2
+   Worst setup slack                  +116.2 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            16
-   Run time                           233 s wall, 177 s CPU
+   Endpoints within 200 ps            18
+   Run time                           259 s wall, 359 s CPU
    =================================  ===============
 
 The run time was taken on a machine shared with other jobs. Synthesis trades
 all spare time for area and keeps no margin of its own, so the worst slack
 of a run lands near zero wherever the pipeline is cut, and the path that
-sets it moves from run to run. A run on the RTL of a few hours earlier gave
-+68.6 ps in the estimator's interpolator products, which are not within
-200 ps here. Its own estimate of the layout (wires, clock tree and port
-buffers) was not read for this run. The paths within 200 ps are listed
-below, grouped by the registers they start and end at.
+sets it moves from run to run. Three earlier runs of the same day, on RTL
+that differed from this one in a few units, gave +68.6 ps, +111.0 ps and
++11.1 ps. The first and the last were set by the estimator's interpolator
+products (``cdm_chest_freq``, tap to product), which come within 200 ps only
+once here, so that path can lose nearly all the margin kept for layout. Its
+own estimate of the layout (wires, clock tree and port buffers) was not read
+for this run. The paths within 200 ps are listed below, grouped by the
+registers they start and end at.
 
 .. table:: Paths within 200 ps of the clock (make synth)
 
    ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
    ==============================================  ==========  =================
-   Rotator history read select to its four         6           +111.0 to +198.3
-   partial products (cdm_trk_rot)
-   Farrow Horner step to its product               3           +116.5 to +156.7
-   Farrow nominal step to the trim                 2           +119.0 to +185.4
-   Timing valid of cdm_acq_hyp to the window       2           +124.9 to +182.8
-   generator (cdm_trk_win)
-   MER decided value to its products               2           +139.6 to +154.1
+   Farrow nominal step to the trim                 2           +116.2 to +154.4
+   (cdm_fe_farrow)
+   MER decided value to its four products          7           +119.6 to +197.2
    (cdm_eqm_mer)
-   Channel filter coefficient to the low partial   1           +161.5
-   product
+   Equalizer reciprocal guess to the weight        2           +133.0 to +199.4
+   (cdm_eqm)
+   Farrow Horner step to its product               3           +140.7 to +181.1
+   Rotator pilot history to its partial products   2           +169.5 to +182.7
+   (cdm_trk_rot)
+   Profile centre to its widened copy              1           +189.9
+   (cdm_trk_profile)
+   Interpolator tap to product (cdm_chest_freq)    1           +198.6
    ==============================================  ==========  =================
 
-The ``cdm_recip`` instances, which held a multiply, a rounding add and a
-saturation in one stage in the earlier runs, now take one operation a stage
-and have no path within 200 ps.
+The ``cdm_recip`` stages now hold one operation each. Only the equalizer's
+use of the reciprocal's first guess comes within 200 ps.
 
 The front end, the FFT rotation, the integer search and the RAM wrappers were
 pipelined so that each of their stages holds one add or one multiply. The
@@ -293,32 +297,36 @@ lists, one word of three banks and one unmapped address, and then waits
 another 5,000 idle clocks. Last, it sets ``CTRL.acq_enable`` and feeds random
 12-bit samples every 9 clocks for 100,000 clocks, in which only the control
 outputs are checked, and reads ``LOCK_STATE``, which must be known. The
-results of the run on the netlist of this revision are listed below.
+results of the run on the netlist of an earlier revision, before the fix of
+the tuner word's reset, are listed below.
 
 .. table:: Netlist from unknown state (make netlist-reset)
 
    ================================================  ================================================
    Check                                             Result
    ================================================  ================================================
-   o_lock, o_irq, o_ts_tvalid, o_pready, o_pslverr,  Known and at their reset values from the first
-   o_agc_update                                      reset edge through the idle clocks, known through
+   o_lock, o_irq, o_ts_tvalid, o_ts_tlast,           Known and at their reset values from the first
+   o_ts_tuser, o_pready, o_pslverr, o_agc_update     reset edge through the idle clocks, known through
                                                      the random samples (110,315 clocks in all)
-   o_ts_tlast, o_ts_tuser, o_ts_tdata                Unknown in every clock, in reset and after
+   o_ts_tdata, o_prdata                              0 from the first reset edge through the idle
+                                                     clocks, outside the reads
    o_agc_gain                                        Unknown after the first reset edge, 0x800 from
                                                      the second
    Register reads (84)                               Reset value, no wait state, OKAY
    Position lists, bank words, unmapped address      0 and OKAY, answered and OKAY, PSLVERR with 0
    Random samples                                    10 tuner updates, LOCK_STATE 0x1 (AGC)
-   Run time                                          356 s wall, netlist build included
+   Run time                                          275 s wall, netlist build included
    ================================================  ================================================
 
-The sideband outputs of the stream come straight from the output queue of
-the packet FIFO (``u_outer.u_pfifo.u_queue.mem_r``), whose words are not
-reset. The tuner word reloads ``AGC_INIT`` in the first reset edge, while
-that register takes its own reset value only in the same edge. The RTL shows
-both faults in the same clocks, so neither comes from the netlist. A run
-without reset (``GATE_ARGS="+reset_clocks=0"``) leaves every control output
-unknown and fails every check, as it must.
+The tuner word reloads ``AGC_INIT`` in the first reset edge, while that
+register takes its own reset value only in the same edge. The RTL shows the
+same fault in the same clock, so it does not come from the netlist. An
+earlier run, before the packet FIFO held its outputs at zero while empty,
+also found ``o_ts_tlast``, ``o_ts_tuser`` and ``o_ts_tdata`` unknown in every
+clock, driven from the unreset words of its output queue
+(``u_outer.u_pfifo.u_queue.mem_r``). A run without reset
+(``GATE_ARGS="+reset_clocks=0"``) leaves every control output unknown and
+fails every check, as it must.
 
 6. Not Run
 ==========

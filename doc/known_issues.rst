@@ -68,10 +68,6 @@ The tests below fail in the latest full run of ``make test``.
                                                16 packets (packet 171 after 155).
    top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
                                                symbols of its return.
-   reset_unknown                               From an unknown start, o_agc_gain is unknown in the clock after
-                                               the first reset edge, because it reloads from the AGC_INIT
-                                               register, which takes its own reset value only in that edge.
-                                               The netlist behaves the same (make netlist-reset).
    top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
                                                equalized symbol, while the block counts against its own re-
                                                encoder with a bit offset, so no window lines up and the RS
@@ -107,9 +103,10 @@ The customer targets and sign-off aims below are missed or not measured.
                                                packet, with the lock invariant undecided. Retune under traffic
                                                (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   Synthesis with 200 ps kept for layout       make synth gives a worst slack of +111.0 ps with ideal clocks,
-                                               in the rotator history read of the tracking unit, and 16
-                                               endpoints within 200 ps. No negative slack remains.
+   Synthesis with 200 ps kept for layout       make synth gives a worst slack of +116.2 ps with ideal clocks,
+                                               in the Farrow trim, and 18 endpoints within 200 ps. An earlier
+                                               run of the same day gave +11.1 ps in the estimator's
+                                               interpolator products. No negative slack remains.
    CI within half an hour                      A clean-clone run of bash .ci/run took 32.5 minutes on 8 cores
                                                (lint, test, elab, mutants and formal). make coverage is not
                                                in CI (section 1.4).
@@ -129,19 +126,20 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make synth                                  Worst slack +111.0 ps, total negative slack 0 ps, 295,824
+   make synth                                  Worst slack +116.2 ps, total negative slack 0 ps, 299,844
                                                cells, with ideal clocks at the slow corner. Paths within 200
-                                               ps: the rotator history read into its products (+111 to +198
-                                               ps), the Farrow Horner product and trim (+117 to +185 ps), the
-                                               acquisition timing valid into the window generator (+125 ps),
-                                               the MER decided value into its products (+140 ps) and the
-                                               channel filter's low partial product (+162 ps). Hold and the
-                                               fast corner are checked only in unit layouts.
+                                               ps: the Farrow trim and Horner product (+116 to +181 ps), the
+                                               MER decided value into its products (+120 to +197 ps), the
+                                               equalizer's reciprocal guess into its weight (+133 ps), the
+                                               rotator pilot history into its products (+170 ps), the profile
+                                               centre (+190 ps) and the estimator's interpolator product
+                                               (+199 ps, but +11.1 ps in an earlier run of the same day).
+                                               Hold and the fast corner are checked only in unit layouts.
    make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
                                                memory grew to 1632 x 9 bits. The other units and the full
                                                design have not been laid out.
    Netlist simulation                          make netlist-reset runs the start from unknown values on the
-                                               netlist and fails as reset_unknown does (section 1.2). No
+                                               netlist (implementation datasheet, section 5.3). No
                                                top-level test has run on the netlist. At about 23 ADC samples
                                                per second of wall time, top_2k_qpsk (about 700,000 samples)
                                                would take several hours.
@@ -174,9 +172,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
    operation                                   the cdm_recip Newton steps hold a multiply, a rounding add and
                                                a saturation, and the NCO sine lookup, the DC-removal shift
                                                and add and the gain logarithm step each hold two operations.
-   Paths within 200 ps                         16 endpoints in the last make synth (section 1.4). The worst
-                                               path moves from run to run, and an earlier run of the same day
-                                               gave +68.6 ps in the estimator's interpolator products.
+   Paths within 200 ps                         18 endpoints in the last make synth (section 1.4). The worst
+                                               path moves from run to run by up to 100 ps, and the
+                                               estimator's interpolator products came to +11.1 ps in one run.
    Fade hold                                   A pass is judged on the coherence of its pilot products
                                                against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
                                                sampling loop settles the ratio averages 0.61 at 5 dB pilot
