@@ -27,17 +27,6 @@ The features below are built only in part.
                                                need_frame 1, top_2k_lock_wait locks at symbol 225, the TPS
                                                frame wait included. The acquisition time with loop_wait 7
                                                alone has not been measured.
-   Residual-offset threshold of o_lock         No threshold for the lock invariant is specified at the top
-                                               level, so the tests that check it report it as undecided. The
-                                               residual checker runs only in the acquisition, drift and 8K
-                                               sampling-offset tests, not in every top-level test.
-   Retune and mode change                      A retune or a new mode and guard in auto mode restarts through
-                                               the AGC step, because the flush returns the tuner gain to its
-                                               initial value. Acquisition then starts at the correlator after
-                                               the AGC settles.
-   Acquisition restart without a signal        With noise only the state machine moves between LOOP and FILL,
-                                               and each return restarts the step timeout, so no timeout
-                                               restarts acquisition (top_2k_signal_loss).
    MER correction                              The correction is a constant per constellation. It cannot meet
                                                0.3 dB from 20 to 40 dB C/N in 64-QAM (design review R8 and
                                                T3).
@@ -59,15 +48,20 @@ The tests below fail in the latest full run of ``make test``.
                                                equalizer monitor at 20 dB C/N and 0.19 dB below it from 25 to
                                                40 dB.
    top_8k_64qam_echo                           Equalizer MER 43.8 dB against 45 dB. Every packet is correct.
-   top_2k_acq_p05, _p84, _m84, _m75,           Every packet correct and first packets within 140 symbols, but
-   top_2k_drift, top_8k_ppm_p100, _m100        the lock invariant is undecided (section 1.1).
+   top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
+                                               0.0025 spacings a symbol by 0.0083 spacings, above the carrier
+                                               lock threshold of 0.0063 spacings, so the state stays in LOOP
+                                               with LOCK_CFG.loop_wait 7. Every packet is correct and the lock
+                                               invariant holds.
    top_2k_rayleigh_nyquist                     Doppler at 446 Hz, the slanted grid bound. With loop_wait 7 no
                                                lock within 150 symbols. The carrier detector follows the
                                                Doppler common phase (tracking datasheet, section 7.6) and the
                                                timing detector sees aliased path images. One run also lost
                                                16 packets (packet 171 after 155).
-   top_2k_signal_loss                          No restart while the signal is gone and no lock within 150
-                                               symbols of its return.
+   top_2k_signal_loss                          A fault of the test. Lock falls at 64.7, a timeout restarts
+                                               acquisition at 104.2 and lock returns at 165.1, but the
+                                               scoreboard's gap allowance is spent before the restart, so the
+                                               gap after it counts as lost packets.
    top_2k_stats                                A fault of the test. It counts pre-Viterbi errors per
                                                equalized symbol, while the block counts against its own re-
                                                encoder with a bit offset, so no window lines up and the RS
@@ -96,13 +90,18 @@ The customer targets and sign-off aims below are missed or not measured.
                                                top_8k_mer). The readout is compared with the testbench
                                                monitor at the equalizer, not with the reference model.
    Sensitivity within 0.3 dB of the model      Not measured.
-   First packet within 140 symbols             49.3, 49.1, 48.8 and 48.6 symbols at +8.4, −8.4, −7.5 and
-                                               +0.5 spacings with ±50 ppm (make test, top_2k_acq_*).
+   First packet within 140 symbols             49.3, 48.6 and 48.3 symbols at +8.4 and +0.5 spacings (guard
+                                               1/4) and +8.4 (guard 1/32) with ±50 ppm and loop_wait 7 after
+                                               the last change of the integer search, 48.1 to 91.8 symbols in
+                                               seven cases before it (make test, top_2k_acq_*, Verification
+                                               Plan, section 7.1).
    Corner cases of the requirements            Doppler at the Nyquist bound fails (section 1.2). Echo at
                                                exactly the guard length passes. Half a spacing delivers every
-                                               packet, with the lock invariant undecided. Retune under traffic
-                                               (top_2k_retune) and the AGC step in mid-symbol
-                                               (top_2k_agc_step) pass.
+                                               packet and meets the lock invariant. The AGC step in
+                                               mid-symbol (top_2k_agc_step) passes. Retune under traffic
+                                               (top_2k_retune) failed in its last run, because packets of
+                                               the new multiplex come out in LOOP, before the scoreboard
+                                               moves to it at SYNC (a fault of the test).
    Synthesis with 200 ps kept for layout       make synth gives a worst slack of +116.2 ps with ideal clocks,
                                                in the Farrow trim, and 18 endpoints within 200 ps. An earlier
                                                run of the same day gave +11.1 ps in the estimator's
@@ -242,6 +241,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                module.
    Simulator warning                           Every top-level run reports a unique case with no matching
                                                item at rtl/ctrl/cdm_ctrl_apb.sv line 211 during start-up.
+   Lock invariant checker                      It takes the channel's offset from what each stage declares, so
+                                               Rayleigh paths and phase noise count as no offset and a test's
+                                               own stage must declare its shift. The offset is read 32
+                                               baseband samples ahead of the ADC instant, and the thresholds
+                                               follow the transmitted mode and guard. Tests that never lock
+                                               (top_2k_drift, top_2k_phase_noise, top_2k_rayleigh_100 with
+                                               loop_wait 7) do not exercise it.
+   Sampling residual while locked              The sampling word stops 0.41 to 0.47 ppm short of a 50 ppm
+                                               offset at guard 1/4 and 0.94 to 0.95 ppm short at guard 1/32
+                                               in 2K (top_2k_acq_*), and the residual reaches 0.51 ppm in 8K
+                                               (top_8k_ppm_*), up to 2% of the invariant threshold.
    Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
                                                symbol, so a short state can be missed, and "o_lock falls at
                                                once" is checked per poll.

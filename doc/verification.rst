@@ -120,6 +120,8 @@ covers. Tests of units not in this release are kept in the plan.
    tb_checkers                    The testbench checkers against hand-worked cases and planted faults   Testbench
    tb_bad_tables                  The testbench's table checks pass the team's sets and reject          R4
                                   bad_cp_2k.hex
+   tb_lock_invariant              The lock invariant checker on a locked DUT, handed wrong offsets,     Testbench
+                                  an uncovered loop, a raised threshold and no offset at all
    top_2k_qpsk, _awgn, _echo      2K QPSK 1/2 guard 1/4 at 8 MHz, noiseless, 10 dB AWGN and a static    Main path
                                   echo, random backpressure, soft metrics against the recursion
    top_2k_hard_reset,             Hard and soft reset in mid-traffic, an APB access and a stream        Resets
@@ -151,11 +153,12 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_capture                 Capture kinds against the boundary streams                            Capture
    top_2k_retune,                 Retune to 8K 16-QAM under traffic, auto-mode change of mode and       Retune, auto mode
    top_2k_auto_mode               guard without a retune
-   top_2k_acq_*                   First correct packet within 140 symbols at ±8.4, +0.5 and −7.5        R12
-                                  spacings, ±50 ppm, guards 1/4 and 1/32 detected, several start
-                                  phases
-   top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, residual offsets while        Tracking, lock
-                                  locked                                                                invariant
+   top_2k_acq_*                   First correct packet within 140 symbols at +8.4, −8.4, +0.5 and       R12
+                                  −7.5 spacings, each at guards 1/4 and 1/32 detected and at +50
+                                  and −50 ppm, several start phases
+   top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, lock held                    Tracking
+   Every top-level test           The lock invariant of the interface specification, section 8.6,      Lock invariant
+                                  against the channel's true offsets
    top_2k_echo_guard, top_2k_r1   0 dB echo at the guard length, paths at 40 and 501 samples            Corner cases, R1
    top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
    top_2k_phase_noise                                                                                   noise
@@ -250,15 +253,6 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   First correct packet, −7.5 spacings, +50 ppm,       48.8 symbols         140           top_2k_acq_m75
-   guard 1/32 detected
-   First correct packet, +8.4, −8.4 and +0.5 spacings  49.3, 49.1, 48.6     140           top_2k_acq_p84, _m84,
-                                                       symbols                            _p05
-   Residual offsets while locked, top_2k_acq_m75       0.0000 spacing,      Not given     top_2k_acq_m75
-                                                       0.95 ppm
-   Residual carrier offset while locked through a      0.0087 spacing       Not given     top_2k_drift
-   drift of 0.0025 spacing a symbol, lock held 60
-   symbols
    MER readout minus the equalizer monitor, 2K 64-QAM  −0.19, −0.19,        ±0.3 dB       top_2k_mer
    2/3 at 40, 35, 30, 25 and 20 dB C/N (monitor        −0.19, −0.18, +0.39
    37.78, 33.57, 29.12, 24.00, 19.10 dB)               dB
@@ -278,9 +272,6 @@ merged, unless the table says otherwise.
    samples
    MER readout against the monitor, same 8K case       43.01 against 43.15  ±0.3 dB       top_8k_64qam_echo
                                                        dB
-   8K guard 1/32 at +100 ppm: lock, hold, residual     Lock at 23, held     Hold 30       top_8k_ppm_p100
-   offsets while locked                                30, 0.0005 spacing,
-                                                       5.23 ppm
    TPS frames in 2K read over APB against the frames   3 frames across      No wrong bit  top_2k_tps
    sent (the reference model decodes 5 frames of the   the boundary, 0
    same capture, none wrong)                           wrong bits
@@ -301,8 +292,8 @@ merged, unless the table says otherwise.
    carrier 1671 against its neighbours (S5)            23.14 against 23.22
                                                        dB
    Loss of signal for 60 symbols with timeouts of 40   Lock lost at 64.7,   Restart and   top_2k_signal_loss
-                                                       no restart, no       relock
-                                                       relock
+                                                       restart at 104.2,    relock
+                                                       relock at 165.1
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
@@ -319,6 +310,77 @@ merged, unless the table says otherwise.
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
-   Reference model on an earlier top_2k_acq_m75        38 packets, none     Every packet  top_2k_acq_m75
-   capture, with its tracking loops                    wrong, 41.6 dB       right         (check.py)
    ==================================================  ===================  ============  =======================
+
+7.1 Acquisition and lock invariant
+----------------------------------
+
+The acquisition and tracking tests gave the figures below with the reset
+registers (``LOCK_CFG.loop_wait`` 7), measured by ``make test
+TESTS="top_2k_acq top_2k_drift top_8k_ppm"``. Times are in symbols of the
+transmitted mode from the start of the run, where reset ends within 40 clock
+cycles. The first lock is the first rise of ``o_lock``, and the residuals are
+the largest that the lock invariant checker saw while ``o_lock`` was high. The
+limit of the first correct packet is 140 symbols, and the residual thresholds
+are 0.0125 spacings and 48.8 ppm at guard 1/4 and 0.0152 spacings and 59.2 ppm
+at guard 1/32.
+
+.. table:: Acquisition, lock and residuals
+
+   ===================  =====  ==========  =======  ============  ==========  ============  =========
+   Test                 Guard  Offset      ppm      First packet  First lock  Carrier       Sampling
+   ===================  =====  ==========  =======  ============  ==========  ============  =========
+   top_2k_acq_p84       1/4    +8.4        +50      49.3          49.0        0.000024      0.17 ppm
+   top_2k_acq_p84_1_32  1/32   +8.4        −50      48.3          50.0        0.000067      0.89 ppm
+   top_2k_acq_p05       1/4    +0.5        −50      48.6          46.3        0.000031      0.47 ppm
+   top_2k_acq_m84       1/32   −8.4        −50      49.1          47.8        under 0.0001  0.95 ppm
+   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          46.8        0.000024      0.47 ppm
+   top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          47.8        0.000046      0.94 ppm
+   top_2k_acq_m75       1/32   −7.5        +50      83.3          84.6        0.000107      0.94 ppm
+   top_2k_acq_m75_1_4   1/4    −7.5        −50      91.8          96.4        0.000015      0.41 ppm
+   top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
+   top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
+   top_2k_drift         1/4    +0.1 ramp   0        None awaited  No lock     Not locked    Not locked
+   ===================  =====  ==========  =======  ============  ==========  ============  =========
+
+The ppm column gives the testbench's sampling offset s, which is an ADC clock
+s ppm slow. The first three rows were measured after the last change of the
+integer search, the others before it. Before that change top_2k_acq_p05
+delivered no packet, because every integer search failed and restarted
+acquisition, and top_2k_acq_p84_1_32 gave its first packet at 65.5 symbols.
+The reference receiver decoded the capture of every test above that passed
+without a wrong packet (``check.py``).
+
+The checker runs in every top-level test. A sample of other tests gave the
+results below (``make test`` with each name in ``TESTS``), with the largest
+residuals while locked, the carrier residual in spacings. A test that never
+locked leaves the invariant unexercised. Except for top_2k_lock_wait and
+tb_lock_invariant, the runs of both tables used the earlier lock detector,
+which cleared lock only after ``lock_count`` updates above its threshold,
+and a limit of five periods. With that detector top_2k_lock_wait kept
+``o_lock`` high 8.5 symbols after its carrier step and failed the invariant.
+The two tests were run again with the present detector and the six periods
+of the interface specification.
+
+.. table:: Lock invariant in other top-level tests
+
+   ===================  ==========  ============  ==========  =====================================
+   Test                 First lock  Carrier       Sampling    Result
+   ===================  ==========  ============  ==========  =====================================
+   top_2k_qpsk          47.0        0.000031      0.06 ppm    Passes, also from a random start
+   top_2k_qpsk_awgn     46.0        0.0018        3.70 ppm    Passes
+   top_2k_qpsk_echo     46.1        0.000031      0.06 ppm    Passes
+   top_2k_guard_1_32    47.1        0.000031      0.00 ppm    Passes
+   top_2k_agc_step      47.0        0.00092       2.03 ppm    Passes
+   top_2k_lock_wait     224.6       0.0400        0.06 ppm    Passes, o_lock falls 1.5 symbols
+                                                              after the carrier step
+   top_2k_hard_reset    47.0        0.000031      0.06 ppm    Passes
+   top_2k_retune        47.0        0.000031      0.06 ppm    No violation. Fails on packets of the
+                                                              new multiplex delivered in LOOP,
+                                                              before the scoreboard moves to it
+   top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
+   top_2k_rayleigh_100  No lock     Not locked    Not locked  Fails, no lock within 150 symbols
+   ===================  ==========  ============  ==========  =====================================
+
+Rayleigh paths and phase noise add no declared offset, so where they lock the
+carrier loop's following of the channel's common phase counts as residual.
