@@ -183,8 +183,8 @@ at each corner of the routed unit to ``reports/.../6_corners.rpt``.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on the RTL of this
-revision. The slacks below are taken with ideal clocks and wires estimated
+The full design was synthesized by ``make synth`` on the RTL just before the
+control unit's relock and AGC restart changes were merged. The slacks below are taken with ideal clocks and wires estimated
 from fan-out, at the slow corner. Hold, the fast corner and routed wires are
 not covered by this run.
 
