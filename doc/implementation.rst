@@ -328,6 +328,11 @@ clock, driven from the unreset words of its output queue
 (``GATE_ARGS="+reset_clocks=0"``) leaves every control output unknown and
 fails every check, as it must.
 
+The tuner word has since been given its reset constant, and ``reset_unknown``
+passes on the RTL. A run on the netlist of section 5.1, which has that fix,
+reported no fault in the reset clocks, but had not finished after 25 minutes
+on the loaded machine and was not waited for.
+
 6. Not Run
 ==========
 
