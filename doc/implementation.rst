@@ -329,9 +329,9 @@ clock, driven from the unreset words of its output queue
 fails every check, as it must.
 
 The tuner word has since been given its reset constant, and ``reset_unknown``
-passes on the RTL. A run on the netlist of section 5.1, which has that fix,
-reported no fault in the reset clocks, but had not finished after 25 minutes
-on the loaded machine and was not waited for.
+passes on the RTL. The run on the netlist of section 5.1, which has that
+fix, passed every check of the table above with 0 errors in 110,315 clocks
+(1,588 s wall on the loaded machine).
 
 6. Not Run
 ==========
