@@ -25,6 +25,8 @@ The steps are started from the repository root with the make targets below.
    ``make synth SYN_TOP=cdm_vit``              The same for one unit
    ``make pnr UNIT=cdm_vit``                   Unit synthesis, layout in ``build/pnr/cdm_vit``,
                                                equivalence of the routed netlist in ``eq/``
+   ``make netlist-reset``                      Netlist of ``make synth`` from unknown state through
+                                               reset, log in ``build/gate/reset``
    ==========================================  ==================================================
 
 Synthesis and layout read ``rtl/cdm_demod.f`` and ``rtl/common/ram_macro.f``
@@ -181,8 +183,8 @@ at each corner of the routed unit to ``reports/.../6_corners.rpt``.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on the RTL of this
-revision. The slacks below are taken with ideal clocks and wires estimated
+The full design was synthesized by ``make synth`` on the RTL just before the
+control unit's relock and AGC restart changes were merged. The slacks below are taken with ideal clocks and wires estimated
 from fan-out, at the slow corner. Hold, the fast corner and routed wires are
 not covered by this run.
 
@@ -191,25 +193,48 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              293,794
-   Registers                          63,345
-   Area, cells and macros             212,416 um2
-   Worst setup slack                  +144.2 ps
+   Cells                              299,844
+   Registers                          65,391
+   Area, cells and macros             213,376 um2
+   Worst setup slack                  +116.2 ps
    Total negative slack               0 ps
-   Run time                           169 s wall, 141 s CPU
+   Endpoints within 200 ps            18
+   Run time                           259 s wall, 359 s CPU
    =================================  ===============
 
 The run time was taken on a machine shared with other jobs. Synthesis trades
 all spare time for area and keeps no margin of its own, so the worst slack
 of a run lands near zero wherever the pipeline is cut, and the path that
-sets it moves from run to run. Its own estimate of the layout (wires, clock
-tree and port buffers) was not read for this run. The worst paths are
-the estimator's interpolator products, the sampling-error product of the
-tracking unit and the Newton steps of the ``cdm_recip`` instances, which
-still hold a multiply, a rounding add and a saturation, because the
-equalizer and the tracking unit rely on its latency of 10 clocks. The
-extent threshold of the timing loop, which held all the negative slack of an
-earlier run, now takes its product over two register stages.
+sets it moves from run to run. Three earlier runs of the same day, on RTL
+that differed from this one in a few units, gave +68.6 ps, +111.0 ps and
++11.1 ps. The first and the last were set by the estimator's interpolator
+products (``cdm_chest_freq``, tap to product), which come within 200 ps only
+once here, so that path can lose nearly all the margin kept for layout. Its
+own estimate of the layout (wires, clock tree and port buffers) was not read
+for this run. The paths within 200 ps are listed below, grouped by the
+registers they start and end at.
+
+.. table:: Paths within 200 ps of the clock (make synth)
+
+   ==============================================  ==========  =================
+   Path                                            Endpoints   Slack (ps)
+   ==============================================  ==========  =================
+   Farrow nominal step to the trim                 2           +116.2 to +154.4
+   (cdm_fe_farrow)
+   MER decided value to its four products          7           +119.6 to +197.2
+   (cdm_eqm_mer)
+   Equalizer reciprocal guess to the weight        2           +133.0 to +199.4
+   (cdm_eqm)
+   Farrow Horner step to its product               3           +140.7 to +181.1
+   Rotator pilot history to its partial products   2           +169.5 to +182.7
+   (cdm_trk_rot)
+   Profile centre to its widened copy              1           +189.9
+   (cdm_trk_profile)
+   Interpolator tap to product (cdm_chest_freq)    1           +198.6
+   ==============================================  ==========  =================
+
+The ``cdm_recip`` stages now hold one operation each. Only the equalizer's
+use of the reciprocal's first guess comes within 200 ps.
 
 The front end, the FFT rotation, the integer search and the RAM wrappers were
 pipelined so that each of their stages holds one add or one multiply. The
@@ -250,6 +275,63 @@ The standard cells after routing include tap and tie cells. The wiring
 faults were counted by a separate check of the final layout, outside the make
 target. The equivalence proofs treat the registers as free (not paired one
 to one) and compare the macros at their pins.
+
+5.3 Netlist from Unknown State
+------------------------------
+
+``make netlist-reset`` simulates the netlist of ``make synth`` with the
+PDK's cell models and the macro models of ``rtl/macros``, with paths and
+timing checks off. It synthesizes first when a source is newer than the
+netlist. The bench is that of the unit test ``reset_unknown``, which runs the
+same sequence on the RTL.
+
+Every flip-flop and macro word starts unknown. ``i_rst_n`` is held low for 16
+clocks and then released, and the inputs stay idle (no ADC strobe, PSEL low,
+``i_ts_tready`` high). From the first reset edge on, the bench checks in every
+clock that the control outputs (``o_lock``, ``o_irq``, ``o_ts_tvalid``,
+``o_ts_tlast``, ``o_ts_tuser``, ``o_pready``, ``o_pslverr`` and
+``o_agc_update``) are 0 or 1, and that every output holds its value of the
+reset table (interface specification, section 7.3). After 5,000 idle clocks
+it reads all 84 registers, the first and last word of the four position
+lists, one word of three banks and one unmapped address, and then waits
+another 5,000 idle clocks. Last, it sets ``CTRL.acq_enable`` and feeds random
+12-bit samples every 9 clocks for 100,000 clocks, in which only the control
+outputs are checked, and reads ``LOCK_STATE``, which must be known. The
+results of the run on the netlist of an earlier revision, before the fix of
+the tuner word's reset, are listed below.
+
+.. table:: Netlist from unknown state (make netlist-reset)
+
+   ================================================  ================================================
+   Check                                             Result
+   ================================================  ================================================
+   o_lock, o_irq, o_ts_tvalid, o_ts_tlast,           Known and at their reset values from the first
+   o_ts_tuser, o_pready, o_pslverr, o_agc_update     reset edge through the idle clocks, known through
+                                                     the random samples (110,315 clocks in all)
+   o_ts_tdata, o_prdata                              0 from the first reset edge through the idle
+                                                     clocks, outside the reads
+   o_agc_gain                                        Unknown after the first reset edge, 0x800 from
+                                                     the second
+   Register reads (84)                               Reset value, no wait state, OKAY
+   Position lists, bank words, unmapped address      0 and OKAY, answered and OKAY, PSLVERR with 0
+   Random samples                                    10 tuner updates, LOCK_STATE 0x1 (AGC)
+   Run time                                          275 s wall, netlist build included
+   ================================================  ================================================
+
+The tuner word reloads ``AGC_INIT`` in the first reset edge, while that
+register takes its own reset value only in the same edge. The RTL shows the
+same fault in the same clock, so it does not come from the netlist. An
+earlier run, before the packet FIFO held its outputs at zero while empty,
+also found ``o_ts_tlast``, ``o_ts_tuser`` and ``o_ts_tdata`` unknown in every
+clock, driven from the unreset words of its output queue
+(``u_outer.u_pfifo.u_queue.mem_r``). A run without reset
+(``GATE_ARGS="+reset_clocks=0"``) leaves every control output unknown and
+fails every check, as it must.
+
+The tuner word has since been given its reset constant, and ``reset_unknown``
+passes on the RTL. The run on the netlist of section 5.1, which has that
+fix, passed every check of the table above with 0 errors in 110,315 clocks
+(1,588 s wall on the loaded machine).
 
 6. Numeric Budget
 =================
@@ -305,8 +387,12 @@ scale.
 
 The full design was not laid out whole. Of the units only ``cdm_vit`` and
 ``cdm_outer`` were routed and proved. ``cdm_sdm`` holds 108 macros, which do
-not fit the columns at this utilization, and was not tried. The synthesized
-netlist has not been simulated, neither in the top-level test nor from
-unknown values through reset. No KLayout DRC or LVS was run on the GDS, and
+not fit the columns at this utilization, and was not tried. No top-level test
+has run on the netlist. The top-level bench reads internal nets of the RTL
+for its boundary monitors, so a netlist run needs a bench without them. Such
+a run of ``top_2k_qpsk`` was started and stopped after 4 minutes: it
+simulated about 23 ADC samples per second of wall time on the shared machine,
+while the test takes about 700,000 samples, so it would have needed several
+hours. No KLayout DRC or LVS was run on the GDS, and
 the fakeram macros have no layout in the platform, so the GDS holds them as
 empty cells.

@@ -92,10 +92,10 @@ The customer targets and sign-off aims below are missed or not measured.
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   Synthesis with 200 ps kept for layout       make synth gives a worst slack of +144.2 ps with ideal clocks,
-                                               in the estimator's interpolator products, the sampling error
-                                               product of the tracking unit and the CSI mean reciprocal. No
-                                               negative slack remains.
+   Synthesis with 200 ps kept for layout       make synth gives a worst slack of +116.2 ps with ideal clocks,
+                                               in the Farrow trim, and 18 endpoints within 200 ps. An earlier
+                                               run of the same day gave +11.1 ps in the estimator's
+                                               interpolator products. No negative slack remains.
    CI within half an hour                      A clean-clone run of bash .ci/run took 32.5 minutes on 8 cores
                                                (lint, test, elab, mutants and formal). make coverage is not
                                                in CI (section 1.4).
@@ -115,23 +115,36 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make synth                                  Worst slack +144.2 ps, 293,794 cells, with ideal clocks at the
-                                               slow corner. Hold and the fast corner are checked only in unit
-                                               layouts.
+   make synth                                  Worst slack +116.2 ps, total negative slack 0 ps, 299,844
+                                               cells, with ideal clocks at the slow corner. Paths within 200
+                                               ps: the Farrow trim and Horner product (+116 to +181 ps), the
+                                               MER decided value into its products (+120 to +197 ps), the
+                                               equalizer's reciprocal guess into its weight (+133 ps), the
+                                               rotator pilot history into its products (+170 ps), the profile
+                                               centre (+190 ps) and the estimator's interpolator product
+                                               (+199 ps, but +11.1 ps in an earlier run of the same day).
+                                               Hold and the fast corner are checked only in unit layouts.
    make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
                                                memory grew to 1632 x 9 bits. The other units and the full
                                                design have not been laid out.
-   Netlist simulation                          The synthesized netlist has not run a top-level test, and the
-                                               start from unknown values has not been checked.
+   Netlist simulation                          make netlist-reset runs the start from unknown values on the
+                                               netlist (implementation datasheet, section 5.3). No
+                                               top-level test has run on the netlist. At about 23 ADC samples
+                                               per second of wall time, top_2k_qpsk (about 700,000 samples)
+                                               would take several hours.
    Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
                                                Its write mask is tied high on the reading that 1 enables a
                                                bit, which no layout run can confirm.
    make coverage                               Runs outside CI. The top-level tests share one Verilator
                                                build, but Verilator runs take 2 to 4 times the simulator's
                                                time, and a full run did not finish on the shared machine. The
-                                               last complete run, on five top-level tests, measured 98.7% of
-                                               lines and 97.7% of branches. The new tracking, TPS and
-                                               measurement modules have no coverage figure.
+                                               last run on every unit, with five top-level tests, measured
+                                               98.7% of lines and 97.7% of branches. A run on 8 unit and 4
+                                               top-level tests of the tracking, TPS and measurement units
+                                               (82 minutes) measured 85.3% and 71.7% in all, below the 90%
+                                               goal, with rtl/trk at 99.7% and 92.9%, rtl/tps at 100% and
+                                               98.9% and rtl/eqm at 94.5% and 89.6%. fft_ir and trk_timing
+                                               fail under Verilator only, on values their benches print.
    ==========================================  ==============================================================
 
 1.5 Weaknesses
@@ -144,10 +157,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
    ==========================================  ==============================================================
    Item                                        Reason
    ==========================================  ==============================================================
-   Register stages with more than one          The cdm_recip Newton steps hold a multiply, a rounding add and
-   operation                                   a saturation.
-   Paths within 200 ps                         cdm_recip (+181 ps), the Farrow trim (+129 ps) and the FFT
-                                               multiplies (+166 to +176 ps).
+   Paths within 200 ps                         18 endpoints in the last make synth (section 1.4). The worst
+                                               path moves from run to run by up to 100 ps, and the
+                                               estimator's interpolator products came to +11.1 ps in one run.
    Fade hold                                   A pass is judged on the coherence of its pilot products
                                                against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
                                                sampling loop settles the ratio averages 0.61 at 5 dB pilot
