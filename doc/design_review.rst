@@ -116,35 +116,72 @@ counts, or a retune during a capture.
    ====  ========  ========================================================  ========================================================  ============================================
    Row   Severity  Failing case                                              Fix                                                       Test
    ====  ========  ========================================================  ========================================================  ============================================
-   T1    Serious   2K guard 1/4. Acquisition leaves the first path about 55  The first timing error after acquisition moves the        trk_timing (unit). top_2k_lock_wait ran with
-                   samples into the window and the timing loop must move it  window at once, by up to Ng/2, and profiles made before   loop_wait 7 before the fix. The acquisition
-                   about 201 samples. At a step limit of 4 samples per       that move are dropped (tracking datasheet, section 7.1).  time with loop_wait 7 after the fix has not
-                   profile and one profile every second symbol, the timing   LOCK_CFG.loop_wait still resets to 0, so the reset        been measured.
-                   lock sets only near symbol 134, so o_lock is high with a  configuration does not make lock wait for the loops
-                   200-sample timing error while LOCK_CFG.loop_wait is 0,    (known issues).
+   T1    Serious   2K guard 1/4. Acquisition leaves the first path about 55  The first timing error after acquisition moves the        trk_timing (unit). The acquisition tests
+                   samples into the window and the timing loop must move it  window at once, by up to Ng/2, and profiles made before   (top_2k_acq_*) run with the reset loop_wait
+                   about 201 samples. At a step limit of 4 samples per       that move are dropped (tracking datasheet, section 7.1).  7 and the lock invariant checker.
+                   profile and one profile every second symbol, the timing   LOCK_CFG.loop_wait now resets to 7, so the reset
+                   lock sets only near symbol 134, so o_lock is high with a  configuration waits for all three loops.
+                   200-sample timing error while LOCK_CFG.loop_wait is 0,
                    and acquisition takes about 163 symbols while it is 7.
    T2    Medium    A carrier step of 0.05 spacings while locked. The lock    Lock clears at the first filtered update above the        trk_lock (unit). top_2k_lock_wait (o_lock
                    detector clears lock only after lock_count (8) updates    threshold, and lock_count is only the count to gain       fell 1.48 symbols after a 0.04-spacing
                    above the threshold, so o_lock stays high for 7 symbols   lock (tracking datasheet, section 7.2).                   step).
                    above the threshold, and about 16 for the timing loop.
-   T3    Medium    64-QAM at 40 dB C/N. The fixed-point noise reads the MER  Not fixed. A constant correction per constellation        top_2k_mer (known issues).
-                   about 0.16 dB low, and the constant correction of -0.19   cannot meet 0.3 dB from 20 to 40 dB. The limit is stated
-                   dB brings the error to -0.35 dB. At 20 dB the readout is  in the equalizer datasheet, section 6.4.
-                   0.84 dB high at the top level.
-   T4    Medium    2K guard 1/4, 0 dB echo at Ng, ACQ_CFG.acq_edge_frac      The bound is stated: the edge fraction must be at least   None at 0xAA and 0xB0.
+   T3    Medium    64-QAM at 40 dB C/N. The fixed-point noise reads the MER  MER_CFG.decision_corr (reset 1) removes the decision      eqm_mer (unit). top_2k_mer, top_8k_mer,
+                   about 0.16 dB low, and the constant correction of -0.19   bias with a constant table per constellation indexed by   top_2k_mer_16qam and top_2k_mer_qpsk
+                   dB brings the error to -0.35 dB. At 20 dB the readout is  the raw MER, and the recommended MER_CORR values are 0    against the reference model.
+                   0.84 dB high at the top level.                            (equalizer datasheet, section 6.4).
+   T4    Medium    2K guard 1/4, 0 dB echo at Ng, ACQ_CFG.acq_edge_frac      The bound is stated: the edge fraction must be at least   ctrl_regs (unit, PSLVERR on 0 to 170).
                    0x80. The window is placed 128 samples early, the echo    171 (0xAB) for echoes up to the guard length
-                   aliases to -42.7 samples in the profile range, and the    (acquisition datasheet). No register check enforces it.
-                   timing loop settles with the echo 341 samples past the
+                   aliases to -42.7 samples in the profile range, and the    (acquisition datasheet). Writes below 171 are illegal
+                   timing loop settles with the echo 341 samples past the    and answer PSLVERR.
                    guard.
-   T5    Minor     TIM_GAIN with a proportional shift of 0 (gain 1). The     The stable range is stated in the tracking datasheet,     None.
-                   one-profile delay makes the window swing by 8 samples     section 7.1. No register check enforces it.
-                   and never lock.
+   T5    Minor     TIM_GAIN with a proportional shift of 0 (gain 1). The     The stable range is stated in the tracking datasheet,     ctrl_regs (unit, PSLVERR on a shift of 0).
+                   one-profile delay makes the window swing by 8 samples     section 7.1. A shift of 0 is illegal and answers
+                   and never lock.                                           PSLVERR.
    T6    Minor     A level drop of 14 dB between two profiles leaves no tap  Stated: such a profile gives neither an error nor an      None.
                    above the level, so the extent is undefined.              extent (tracking datasheet, section 6.3).
-   T7    Minor     A capture polled by bus reads during its fill takes       The bound is stated as 4,096 clocks plus one for every    None.
+   T7    Minor     A capture polled by bus reads during its fill takes       The bound is stated as 4,098 clocks plus one for every    eqm_mer (unit, every capture timed).
                    longer than the 4,096 clocks stated, because bus reads    bus read during the fill (equalizer datasheet).
                    go first.
    T8    Minor     A TPS payload that repeats the sync word in the same      Not changed. The TPS unit accepts the word or its         None.
                    place in every frame can give frame sync 24 symbols off,  inverse in every frame. Listed in the known issues.
                    which is 0 modulo 4, so no phase mismatch is reported.
+   ====  ========  ========================================================  ========================================================  ============================================
+
+4. Findings of the Integration
+==============================
+
+The lock invariant, the reset of ``LOCK_CFG.loop_wait`` to all three loops,
+the relock timing, the restarts from the correlator, the front-end gain
+changes and the MER bias table were merged together, and the whole top-level
+suite was run on the result. The findings below came from those runs and
+from reading the changed lock state machine and tuner AGC. The other changed
+modules were not read in full by anyone but their designers.
+
+.. table:: Findings of the integration
+
+   ====  ========  ========================================================  ========================================================  ============================================
+   Row   Severity  Failing case                                              Fix                                                       Test
+   ====  ========  ========================================================  ========================================================  ============================================
+   U1    Serious   Reset registers, two Rayleigh paths at 100 Hz, and phase  Not fixed in the design. Lock is withheld because the     top_2k_rayleigh_100 (known failure),
+                   noise of 20 Hz linewidth. With the loops awaited, lock    carrier word follows the channel phase and the timing     top_2k_phase_noise (lock reported only).
+                   never comes. The carrier loop follows the common phase    detector follows a faded path. An averaged power
+                   of the channel and its word swings by up to 0.044         profile for the extent, or a slower carrier loop with a
+                   spacings under the phase noise, and the timing detector   wider invariant window, would be needed (known issues).
+                   follows the extent of whichever path is not faded.
+   U2    Medium    A carrier ramp of 0.0025 spacings a symbol. The PI        Not fixed. The tracking datasheet gives the relation      top_2k_drift (known failure).
+                   carrier loop lags a ramp by about r·2^ki, so the lock     (lock holds below 32 NCO LSB a symbol at the tracking
+                   detector never sets above 32 NCO LSB a symbol and         gains). No drift rate is specified for lock.
+                   toggles between 32 and 128.
+   U3    Medium    Retune and mode change. The flush returned the tuner      A separate AGC restart from the control unit. A retune    top_2k_retune, top_2k_auto_mode.
+                   gain to its initial value, so acquisition passed          or a mode change keeps the tuner gain and enters
+                   through AGC.                                              CP_SEARCH (interface specification, section 8.3).
+   U4    Medium    Noiseless 64-QAM through the echo of the implementation   The tuner AGC stops integrating errors inside its lock    top_2k_budget_*, top_8k_budget_held,
+                   MER target. The tuner word and the in-band gain stepped   band once locked, the in-band gain measures long blocks   top_2k_64qam_echo, top_8k_64qam_echo.
+                   inside FFT windows and the ADC clipped at 12 dB below     after settling, and AGC_CFG.agc_target resets to 0xE0.
+                   full scale, which set the MER near 40 dB.
+   U5    Minor     Reset from unknown state. The transport-stream data and   The stream outputs are held at 0 while the packet FIFO    reset_unknown (unit), make netlist-reset.
+                   sideband came from unreset FIFO words, and the tuner      is empty, and the tuner word resets to its constant.
+                   word took an unreset register value in the first clock.
    ====  ========  ========================================================  ========================================================  ============================================

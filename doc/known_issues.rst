@@ -21,16 +21,20 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock waiting for the loops                  LOCK_CFG.loop_wait resets to 0, so with reset values o_lock
-                                               does not wait for the loop lock detectors and promises no
-                                               residual offset (design review T1). With loop_wait 7 and
-                                               need_frame 1, top_2k_lock_wait locks at symbol 225, the TPS
-                                               frame wait included. The acquisition time with loop_wait 7
-                                               alone has not been measured.
-   MER readout against the model               The block's equalized cells are 0.4 to 1.8 dB below the
-                                               reference model's MER on the same capture, growing with C/N,
-                                               so the readout misses 0.3 dB at every 64-QAM step and in QPSK
-                                               and 16-QAM (top_2k_mer*, top_8k_mer).
+   Lock through Doppler, phase noise and       With the reset loop_wait of 7, lock is withheld under two
+   drift                                       Rayleigh paths at 100 Hz (the timing detector follows a faded
+                                               path), under phase noise of 20 Hz linewidth in 2K (the carrier
+                                               word follows the phase) and under carrier ramps above about
+                                               32 NCO LSB a symbol (4.9·10^-4 spacings). The customer asks for
+                                               lock through Doppler and tuner drift (design review U1, U2).
+                                               Packets stay correct or flagged in all three.
+   MER readout against the model               The block's equalized cells carry about 0.4 dB more noise than
+                                               the reference model's at every C/N from 20 to 40 dB and in
+                                               every constellation, so the readout, which follows those cells
+                                               within 0.03 dB, misses 0.3 dB (top_2k_mer*, top_8k_mer). The
+                                               gap does not grow with C/N, which points at the noise gain of
+                                               the channel estimate against the model's estimator. The two
+                                               have not been compared.
    Sensitivity measurement                     No top-level BER sweep in 2K 64-QAM rate 2/3 against the
                                                floating-point model exists.
    ==========================================  ==============================================================
@@ -45,17 +49,20 @@ The tests below fail in the latest full run of ``make test``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_mer                                  64-QAM readout 1.08, 0.63, 0.56, 0.46 and 0.52 dB below the
+   top_2k_mer                                  64-QAM readout 0.39, 0.42, 0.42, 0.44 and 0.46 dB below the
                                                reference model at 40, 35, 30, 25 and 20 dB C/N.
-   top_2k_mer_16qam, top_2k_mer_qpsk           Readout 0.42 dB (16-QAM, 30 dB) and 0.41 dB (QPSK, 25 dB)
+   top_2k_mer_16qam, top_2k_mer_qpsk           Readout 0.38 dB (16-QAM, 30 dB) and 0.40 dB (QPSK, 25 dB)
                                                below the reference model.
-   top_8k_mer                                  64-QAM readout 1.78, 0.91, 0.65, 0.58 and 0.54 dB below the
-                                               reference model at 40, 35, 30, 25 and 20 dB C/N.
+   top_8k_mer                                  64-QAM readout below the reference model by more than 0.3 dB
+                                               (dv/known_failures.txt gives the figures).
    top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
                                                0.0025 spacings a symbol by 0.0083 spacings, above the carrier
                                                lock threshold of 0.0063 spacings, so the state stays in LOOP
                                                with LOCK_CFG.loop_wait 7. Every packet is correct and the lock
                                                invariant holds.
+   top_2k_rayleigh_100                         No lock within 150 symbols with loop_wait 7. The timing lock
+                                               detector follows the extent of whichever path is not faded.
+                                               Every delivered packet is correct or flagged.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -72,19 +79,19 @@ The customer targets and sign-off aims below are missed or not measured.
                                                echo at 0.9 Ng, measured at the equalizer against the
                                                transmitted cells (make test, top_2k_64qam_echo and
                                                top_8k_64qam_echo). At 40 dB C/N in AWGN the 2K equalizer MER
-                                               was 38.4 dB after the in-band gain change and before the
-                                               tuner AGC dead band (top_2k_mer), not rerun since.
-   MER readout within 0.3 dB of the model      Against the reference model on the same symbols, QPSK −0.41 dB
-                                               at 25 dB C/N, 16-QAM −0.42 dB at 30 dB, 64-QAM −1.08 to −0.46
-                                               dB (2K) and −1.78 to −0.54 dB (8K) from 40 to 20 dB
-                                               (top_2k_mer*, top_8k_mer). The readout follows the block's
-                                               equalized cells within 0.06 dB.
+                                               is 39.2 dB (top_2k_mer).
+   MER readout within 0.3 dB of the model      Missed. Against the reference model on the same symbols,
+                                               64-QAM −0.39 to −0.46 dB from 40 to 20 dB C/N in 2K, 16-QAM
+                                               −0.38 dB at 30 dB and QPSK −0.40 dB at 25 dB (top_2k_mer,
+                                               top_2k_mer_16qam, top_2k_mer_qpsk), and more in 8K
+                                               (top_8k_mer). A constant correction and then a decision-bias
+                                               table were tried. The readout follows the equalized cells
+                                               within 0.03 dB, so the gap is in the cells (section 1.1).
    Sensitivity within 0.3 dB of the model      Not measured.
-   First packet within 140 symbols             49.3, 48.6 and 48.3 symbols at +8.4 and +0.5 spacings (guard
-                                               1/4) and +8.4 (guard 1/32) with ±50 ppm and loop_wait 7 after
-                                               the last change of the integer search, 48.1 to 91.8 symbols in
-                                               seven cases before it (make test, top_2k_acq_*, Verification
-                                               Plan, section 7.1).
+   First packet within 140 symbols             Met: 48.1 to 91.8 symbols at +8.4, −8.4, +0.5 and −7.5
+                                               spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
+                                               three loops (make test, top_2k_acq_*, verification plan,
+                                               section 7.1).
    Corner cases of the requirements            Echo at exactly the guard length passes. Half a spacing
                                                delivers every packet and meets the lock invariant. At the
                                                Doppler bound no lock comes with all three loops awaited, and
@@ -172,9 +179,15 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                1/4. The carrier loop is type 1 and lags a frequency ramp. The
                                                timing loop settles anywhere within ±1 sample of the middle.
                                                The first profile after a restart only records the peak.
-   Unchecked register bounds                   ACQ_CFG.acq_edge_frac must be at least 171 and the timing
-                                               proportional shift at least 1 for the loops to work (review T4
-                                               and T5). No register check enforces either.
+   Integer search at half a spacing            The best-over-second ratio at +0.5 and −7.5 spacings is 2.35
+                                               to 2.67 against the limit of 2 in noiseless runs, and it has
+                                               not been measured in noise. A failed search restarts through
+                                               AGC and costs about 16 symbols. Skipping the first pre-pass
+                                               adds about one symbol to every acquisition.
+   Tuner AGC dead band                         Once locked, errors inside agc_lock_band are not integrated,
+                                               so the level can sit up to the band (1 dB at reset) from the
+                                               target. The reset gain 0x800 is kept both in the AGC and in
+                                               the register reset.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
                                                because pilots received before it are not kept. Team set 3
                                                repeats set 2, because a set wider than Nu/4 misses the −50 dB
@@ -221,12 +234,20 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                cdm_outer_sync, cdm_sdm_demap, cdm_tps_frame and cdm_vit_acs
                                                declare types inside the module, where the house rule puts
                                                types in packages.
-   Repeated logic                              The configuration-bank answer of cdm_eqm_capture repeats that
-                                               of cdm_chest_coef, and the split multiply of the channel
-                                               filter repeats that of the Farrow. Each could be one shared
-                                               module.
-   Simulator warning                           Every top-level run reports a unique case with no matching
-                                               item at rtl/ctrl/cdm_ctrl_apb.sv line 211 during start-up.
+   Repeated logic                              The split-coefficient multiply-accumulate of the channel
+                                               filter repeats that of the Farrow, and the two RAM macro
+                                               wrappers repeat their bank read multiplexer. Each could be one
+                                               shared module.
+   MER bias table                              The table assumes Gaussian noise on the equalized cell. 64-QAM
+                                               through two paths at 20 dB C/N reads 0.32 dB high in eqm_mer.
+                                               The per-carrier MER does not use the table and reads about
+                                               0.36 dB high for 64-QAM at 20 dB C/N.
+   Estimator noise                             In the noiseless echo case the channel estimate adds about
+                                               −60 dB of its own error, the largest remaining numeric
+                                               contributor (implementation datasheet, section 6).
+   Netlist start from unknown state            The random samples of make netlist-reset never take
+                                               acquisition past AGC, so registers beyond it are checked only
+                                               for known control outputs.
    Lock invariant checker                      It takes the channel's offset from what each stage declares, so
                                                Rayleigh paths and phase noise count as no offset and a test's
                                                own stage must declare its shift. The offset is read 32

@@ -290,19 +290,16 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   MER readout minus the reference model, 2K 64-QAM    −1.08, −0.63,        ±0.3 dB       top_2k_mer
-   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 38.76,   −0.56, −0.46,
-   34.49, 29.50, 24.56, 19.55 dB, equalizer monitor    −0.52 dB
-   37.68, 33.86, 28.93, 24.10, 19.09 dB)
-   MER readout minus the reference model, 8K 64-QAM    −1.78, −0.91,        ±0.3 dB       top_8k_mer
-   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      −0.65, −0.58,
-   (model 38.50, 34.30, 29.54, 24.67, 19.61 dB,        −0.54 dB
-   equalizer monitor 36.71, 33.39, 28.88, 24.09,
-   19.12 dB)
-   MER readout against the reference model, 2K         29.00 against        ±0.3 dB       top_2k_mer_16qam
-   16-QAM 1/2 at 30 dB C/N                             29.42 dB
-   MER readout against the reference model, 2K QPSK    24.12 against        ±0.3 dB       top_2k_mer_qpsk
-   1/2 at 25 dB C/N                                    24.53 dB
+   MER readout minus the reference model, 2K 64-QAM    −0.39, −0.42,        ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.56,   −0.42, −0.44,
+   34.66, 29.52, 24.49, 19.53 dB, equalizer monitor    −0.46 dB
+   39.17, 34.24, 29.10, 24.04, 19.10 dB)
+   MER readout minus the reference model, 8K 64-QAM    See                  ±0.3 dB       top_8k_mer
+   2/3 guard 1/32 at 40 to 20 dB C/N                   known_failures.txt
+   MER readout against the reference model, 2K         29.16 against        ±0.3 dB       top_2k_mer_16qam
+   16-QAM 1/2 at 30 dB C/N                             29.54 dB
+   MER readout against the reference model, 2K QPSK    24.13 against        ±0.3 dB       top_2k_mer_qpsk
+   1/2 at 25 dB C/N                                    24.54 dB
    Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
    64-QAM 2/3 at 35 dB C/N (S1)                        lost at 72.0,        restart
                                                        locked at 127.1, no

@@ -59,10 +59,11 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   `include/cdm_regs.h`.
 
 Every mode, guard, constellation, code rate and bandwidth delivers packets at
-the top level. The implementation MER, the 64-QAM MER readout at 20 dB C/N,
-the corner cases of an echo at the guard length, half a spacing and Doppler
-at the Nyquist bound and relock after a fade or a loss of signal miss their targets, synthesis keeps 144 ps of the 200 ps aimed for layout, and the
-sensitivity target has not been measured.
+the top level, and the implementation MER and acquisition targets are met.
+The MER readout sits about 0.4 dB below the reference model, lock is
+withheld under 100 Hz Rayleigh echoes, phase noise and fast carrier ramps
+because the loops follow the channel, synthesis keeps 116 ps of the 200 ps
+aimed for layout, and the sensitivity target has not been measured.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -99,17 +100,22 @@ Targets are the specification's limits.
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_hard_reset, top_2k_soft_reset, top_2k_reset_apb) |
 | Sink stalls overflowing the packet FIFO | 14 packets dropped whole and counted by DROP_COUNT, 72 delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test` (top_2k_agc_step) |
-| First correct packet after reset, 2K QPSK 1/2, ±8.4 and −7.5 spacings, ±50 ppm | 49.3, 49.1 and 83.3 symbols | 140 symbols | `make test` (top_2k_acq_p84, _m84, _m75) |
-| Same at +0.5 spacings | no packet | 140 symbols | `make test` (top_2k_acq_p05) |
-| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 38.4 dB (8K), 39.7 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
-| MER readout against the equalizer monitor, 20 to 40 dB C/N | QPSK 0.00 dB, 16-QAM 0.00 dB, 64-QAM −0.19 to +0.39 dB (2K) and +0.35 dB (8K) | 0.3 dB | `make test` (top_2k_mer_qpsk, top_2k_mer_16qam, top_2k_mer, top_8k_mer) |
+| First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 91.8 symbols, first lock 46.3 to 96.4 | 140 symbols | `make test` (top_2k_acq_*) |
+| Lock invariant in every top-level test: largest residual while o_lock is high | 0.000275 spacings, 0.95 ppm | 0.0125 spacings, 48.8 ppm (guard 1/4) | `make test` (every top-level test, tb_lock_invariant) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 53.0 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
+| Error at the unit boundaries, noiseless 64-QAM echo case | front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat) |
+| MER readout against the reference model on the same symbols, 20 to 40 dB C/N | QPSK −0.40 dB, 16-QAM −0.38 dB, 64-QAM −0.39 to −0.46 dB (2K); the readout follows the equalized cells within 0.03 dB | 0.3 dB | `make test` (top_2k_mer_qpsk, top_2k_mer_16qam, top_2k_mer, top_8k_mer) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
 | First packet with constellation and rate taken from TPS | 152.3 symbols | reported, no target | `make test` (top_2k_tps_acq) |
 | Retune from 2K QPSK to 8K 16-QAM, and a mode change in auto mode | relock on the new multiplex, packet in flight completed | every packet correct or flagged | `make test` (top_2k_retune, top_2k_auto_mode) |
 | Lock waiting for the three loops and TPS frame sync, then a carrier step | LOOP, SYNC, LOCKED in order, relock from LOOP without a restart | every packet correct | `make test` (top_2k_lock_wait) |
-| Two paths at 40 and 501 samples, Rayleigh echoes at 100 Hz, phase noise | window shift settles and stays, lock held, every packet correct | lock held | `make test` (top_2k_r1, top_2k_rayleigh_100, top_2k_phase_noise) |
-| 8K guard 1/32 at ±100 ppm | lock at symbol 23, residual 5.2 and 4.9 ppm | locks and holds | `make test` (top_8k_ppm_p100, top_8k_ppm_m100) |
+| Two paths at 40 and 501 samples | window shift settles and stays | unchanged | `make test` (top_2k_r1) |
+| Rayleigh echoes at 100 Hz, phase noise of 20 Hz linewidth | no lock with the loops awaited, every packet correct or flagged | lock held at 100 Hz | `make test` (top_2k_rayleigh_100, top_2k_phase_noise) |
+| Fade of 34 symbols without a flush, loss of signal with restart | relock 23 symbols after the signal returns, no restart; restart by timeout and relock | every packet correct or flagged | `make test` (top_2k_fade, top_2k_signal_loss) |
+| 8K guard 1/32 at ±100 ppm | first lock at symbol 42, residual 0.51 and 0.47 ppm | locks and holds | `make test` (top_8k_ppm_p100, top_8k_ppm_m100) |
+| Statistics windows against the re-encoded pairs and reedsolo | channel bit errors and RS counts exact in six windows | exact | `make test` (top_2k_stats) |
+| Netlist from unknown state through reset | every control output known, every register at its reset value | known outputs | `make netlist-reset` (outside CI) |
 | Tracking loops against an independent model | words within 1 LSB, extent within 0.4 samples of Ng/2 | exact to 1 LSB | `make test` (trk_loops, trk_loops_8k, trk_timing) |
 | Impulse-response read-back against numpy's inverse FFT | 63.9 dB (2K), 57.9 dB (8K) | 50 dB | `make test` (fft_ir) |
 | Channel estimate centred on the measured extent, 0 dB echo at 0.9 Ng | −66.7 dB | −50 dB | `make test` (chest_extent) |
@@ -122,11 +128,11 @@ Targets are the specification's limits.
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, 0.19 dB at 20, 30 and 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage, five top-level tests and the unit tests in Verilator | 98.7% lines, 97.7% branches (before the tracking, TPS and measurement units) | 90% | `make coverage` (outside CI) |
+| Line and branch coverage, tracking, TPS and measurement tests in Verilator | 85.3% lines, 71.7% branches in all (8K twiddle ROM not reached); rtl/trk 99.7%/92.9%, rtl/tps 100%/98.9%, rtl/eqm 94.5%/89.6% | 90% | `make coverage` (outside CI) |
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | CI in a clean clone on 8 cores | 32.5 min (lint, test, elab, mutants and formal), coverage not included | half an hour | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +144.2 ps (estimator, timing-loop error and reciprocal products), 293,794 cells, 63,345 registers | no negative slack, 200 ps kept for layout | `make synth` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +116.2 ps (Farrow trim), 18 endpoints within 200 ps, 299,844 cells, 65,391 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
 The sensitivity target has not been measured, and the coverage and layout
