@@ -53,8 +53,13 @@ The tests below fail in the latest full run of ``make test``.
                                                reference model at 40, 35, 30, 25 and 20 dB C/N.
    top_2k_mer_16qam, top_2k_mer_qpsk           Readout 0.38 dB (16-QAM, 30 dB) and 0.40 dB (QPSK, 25 dB)
                                                below the reference model.
-   top_8k_mer                                  64-QAM readout below the reference model by more than 0.3 dB
-                                               (dv/known_failures.txt gives the figures).
+   top_8k_mer                                  64-QAM readout 0.64, 0.47, 0.49, 0.52 and 0.51 dB below the
+                                               reference model at 40, 35, 30, 25 and 20 dB C/N.
+   top_8k_budget_held                          Front end −56.3 dB against the floating-point receiver, limit
+                                               −59.9 dB, in 8K with the tuner word held by firmware. It read
+                                               −67.0 dB before the tuner AGC dead band and the 0xE0 level
+                                               target were merged, and has not been looked at since. The
+                                               equalized MER is 53.8 dB.
    top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
                                                0.0025 spacings a symbol by 0.0083 spacings, above the carrier
                                                lock threshold of 0.0063 spacings, so the state stays in LOOP
@@ -83,8 +88,8 @@ The customer targets and sign-off aims below are missed or not measured.
    MER readout within 0.3 dB of the model      Missed. Against the reference model on the same symbols,
                                                64-QAM −0.39 to −0.46 dB from 40 to 20 dB C/N in 2K, 16-QAM
                                                −0.38 dB at 30 dB and QPSK −0.40 dB at 25 dB (top_2k_mer,
-                                               top_2k_mer_16qam, top_2k_mer_qpsk), and more in 8K
-                                               (top_8k_mer). A constant correction and then a decision-bias
+                                               top_2k_mer_16qam, top_2k_mer_qpsk), and −0.47 to −0.64 dB in
+                                               8K (top_8k_mer). A constant correction and then a decision-bias
                                                table were tried. The readout follows the equalized cells
                                                within 0.03 dB, so the gap is in the cells (section 1.1).
    Sensitivity within 0.3 dB of the model      Not measured.
@@ -103,9 +108,10 @@ The customer targets and sign-off aims below are missed or not measured.
                                                in the Farrow trim, and 18 endpoints within 200 ps. An earlier
                                                run of the same day gave +11.1 ps in the estimator's
                                                interpolator products. No negative slack remains.
-   CI within half an hour                      A clean-clone run of bash .ci/run took 32.5 minutes on 8 cores
-                                               (lint, test, elab, mutants and formal). make coverage is not
-                                               in CI (section 1.4).
+   CI within half an hour                      Missed. In the last clean-clone run of bash .ci/run, lint and
+                                               make test alone took 45 minutes on 8 cores (117 top-level and
+                                               unit tests passed, 7 known failures). make coverage is not in
+                                               CI (section 1.4).
    Cover points                                Bins at 0: sampling offset, FFT overrun, erased symbol,
                                                retune, restart, RS corrections and most register writes were
                                                not seen in the coverage runs, which did not include every

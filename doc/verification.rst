@@ -294,8 +294,9 @@ merged, unless the table says otherwise.
    2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.56,   −0.42, −0.44,
    34.66, 29.52, 24.49, 19.53 dB, equalizer monitor    −0.46 dB
    39.17, 34.24, 29.10, 24.04, 19.10 dB)
-   MER readout minus the reference model, 8K 64-QAM    See                  ±0.3 dB       top_8k_mer
-   2/3 guard 1/32 at 40 to 20 dB C/N                   known_failures.txt
+   MER readout minus the reference model, 8K 64-QAM    −0.64, −0.47,        ±0.3 dB       top_8k_mer
+   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      −0.49, −0.52,
+   (model 39.63, 34.56, 29.67, 24.69, 19.63 dB)        −0.51 dB
    MER readout against the reference model, 2K         29.16 against        ±0.3 dB       top_2k_mer_16qam
    16-QAM 1/2 at 30 dB C/N                             29.54 dB
    MER readout against the reference model, 2K QPSK    24.13 against        ±0.3 dB       top_2k_mer_qpsk

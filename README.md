@@ -95,7 +95,7 @@ Targets are the specification's limits.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Top-level tests, latest full run | 95 passed, 16 listed as known failures | every test passes | `make test` |
+| Unit and top-level tests, latest full run | 117 passed, 7 listed as known failures | every test passes | `make test` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, _7mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_hard_reset, top_2k_soft_reset, top_2k_reset_apb) |
 | Sink stalls overflowing the packet FIFO | 14 packets dropped whole and counted by DROP_COUNT, 72 delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
@@ -104,7 +104,7 @@ Targets are the specification's limits.
 | Lock invariant in every top-level test: largest residual while o_lock is high | 0.000275 spacings, 0.95 ppm | 0.0125 spacings, 48.8 ppm (guard 1/4) | `make test` (every top-level test, tb_lock_invariant) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 53.0 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM echo case | front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat) |
-| MER readout against the reference model on the same symbols, 20 to 40 dB C/N | QPSK −0.40 dB, 16-QAM −0.38 dB, 64-QAM −0.39 to −0.46 dB (2K); the readout follows the equalized cells within 0.03 dB | 0.3 dB | `make test` (top_2k_mer_qpsk, top_2k_mer_16qam, top_2k_mer, top_8k_mer) |
+| MER readout against the reference model on the same symbols, 20 to 40 dB C/N | QPSK −0.40 dB, 16-QAM −0.38 dB, 64-QAM −0.39 to −0.46 dB (2K) and −0.47 to −0.64 dB (8K); the readout follows the equalized cells within 0.03 dB | 0.3 dB | `make test` (top_2k_mer_qpsk, top_2k_mer_16qam, top_2k_mer, top_8k_mer) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
 | First packet with constellation and rate taken from TPS | 152.3 symbols | reported, no target | `make test` (top_2k_tps_acq) |
@@ -131,7 +131,7 @@ Targets are the specification's limits.
 | Line and branch coverage, tracking, TPS and measurement tests in Verilator | 85.3% lines, 71.7% branches in all (8K twiddle ROM not reached); rtl/trk 99.7%/92.9%, rtl/tps 100%/98.9%, rtl/eqm 94.5%/89.6% | 90% | `make coverage` (outside CI) |
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| CI in a clean clone on 8 cores | 32.5 min (lint, test, elab, mutants and formal), coverage not included | half an hour | `bash .ci/run` |
+| CI in a clean clone on 8 cores | lint and make test alone 45 min; coverage not included | half an hour | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +116.2 ps (Farrow trim), 18 endpoints within 200 ps, 299,844 cells, 65,391 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
