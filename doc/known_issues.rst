@@ -109,9 +109,11 @@ The customer targets and sign-off aims below are missed or not measured.
                                                run of the same day gave +11.1 ps in the estimator's
                                                interpolator products. No negative slack remains.
    CI within half an hour                      Missed. In the last clean-clone run of bash .ci/run, lint and
-                                               make test alone took 45 minutes on 8 cores (117 top-level and
-                                               unit tests passed, 7 known failures). make coverage is not in
-                                               CI (section 1.4).
+                                               make test took 45 minutes on 8 cores (117 top-level and unit
+                                               tests passed, 7 known failures), and make mutants, formal and
+                                               elab on the same clone another 5.3 minutes (19 killed, 12
+                                               equivalent, 1 waived, every proof passed). make coverage is
+                                               not in CI (section 1.4).
    Cover points                                Bins at 0: sampling offset, FFT overrun, erased symbol,
                                                retune, restart, RS corrections and most register writes were
                                                not seen in the coverage runs, which did not include every

@@ -131,7 +131,7 @@ Targets are the specification's limits.
 | Line and branch coverage, tracking, TPS and measurement tests in Verilator | 85.3% lines, 71.7% branches in all (8K twiddle ROM not reached); rtl/trk 99.7%/92.9%, rtl/tps 100%/98.9%, rtl/eqm 94.5%/89.6% | 90% | `make coverage` (outside CI) |
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| CI in a clean clone on 8 cores | lint and make test alone 45 min; coverage not included | half an hour | `bash .ci/run` |
+| CI in a clean clone on 8 cores | about 50 min: lint and make test 45 min, then mutants, formal and elab 5.3 min run separately on the same clone; coverage not included | half an hour | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +116.2 ps (Farrow trim), 18 endpoints within 200 ps, 299,844 cells, 65,391 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
