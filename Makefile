@@ -36,8 +36,13 @@ lint:
 # end a hung run long before it on an idle machine.
 TEST_TIMEOUT ?= 1800
 
+# RECORD_TIMES=1 writes the wall times of the run into dv/test_times.txt,
+# which sets the order of the next runs.
+RECORD_TIMES ?=
+
 test: test-model
 	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(RECORD_TIMES),--record-times) \
 	  --build $(BUILD)/tests --sim '$(SIM_RUN)' --sim-random '$(SIM_RUN_RANDOM)' \
 	  --cache $(BUILD)/tests/top_cache --top-build '$(SIM_TOP_BUILD)' \
 	  --top-sim '$(SIM_TOP_RUN)' --top-sim-random '$(SIM_TOP_RUN_RANDOM)' $(TESTS)

@@ -15,6 +15,11 @@ holds random_init.txt, naming a module, runs a second time with every
 register of that module started from random values. The simulator commands
 come from the Makefile as templates.
 
+The longest tests start first, by the wall times of dv/test_times.txt, so
+that no long test starts near the end of a run. A test that the file does
+not list is taken to be as long as the median of its group. --record-times
+writes the wall times of the run logs in the build folder into that file.
+
 A test passes when every step exits 0 and the simulation printed TEST PASSED.
 Tests listed in dv/known_failures.txt still run; their failures are reported
 as known and do not change the exit code, while an unexpected pass is reported
@@ -25,6 +30,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
@@ -99,6 +105,54 @@ def load_known(path):
             name, _, reason = line.partition(":")
             known[name.strip()] = reason.strip()
     return known
+
+
+# -----------------------------------------------------------------------------
+# Wall times
+# -----------------------------------------------------------------------------
+TIMES_HEADER = """\
+# Wall seconds of each test in its latest logged run, written by
+# dv/run_tests.py --record-times from the run logs. Only the order in which
+# make test starts the tests depends on it. One line each, name seconds
+"""
+
+
+def load_times(path):
+    times = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and not line.startswith("#"):
+                times[words[0]] = float(words[1])
+    return times
+
+
+def logged_seconds(log):
+    """Sum of the step times of a run log, or None without a whole run."""
+    text = log.read_text(errors="replace")
+    steps = [float(m) for m in re.findall(r"^\[exit -?\d+, ([0-9.]+) s\]$", text, re.M)]
+    return sum(steps) if steps else None
+
+
+def record_times(tests, build, path):
+    times = load_times(path)
+    for test in tests:
+        log = pathlib.Path(build) / test[1] / "run.log"
+        seconds = logged_seconds(log) if log.is_file() else None
+        if seconds is not None:
+            times[test[1]] = seconds
+    path.write_text(TIMES_HEADER + "".join(f"{name} {times[name]:.0f}\n" for name in sorted(times)))
+    return len(times)
+
+
+def longest_first(tests, times):
+    """Tests by their listed time, longest first. An unlisted test takes the
+    median of the listed tests of its group."""
+    def median(group):
+        values = sorted(times[t[1]] for t in tests if t[0] == group and t[1] in times)
+        return values[len(values) // 2] if values else 0.0
+    medians = {group: median(group) for group in ("unit", "shared")}
+    return sorted(tests, key=lambda t: -times.get(t[1], medians[t[0]]))
 
 
 def run_step(cmd, log, timeout):
@@ -184,6 +238,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_failures.txt"))
+    parser.add_argument("--times", default=str(ROOT / "dv" / "test_times.txt"),
+                        help="wall times that set the order of the tests")
+    parser.add_argument("--record-times", action="store_true",
+                        help="write the times of the run logs into --times after the run")
+    parser.add_argument("--no-run", action="store_true",
+                        help="with --record-times, take the logs of an earlier run")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
 
@@ -193,6 +253,14 @@ def main():
     if args.top_sim_random is None:
         tests = [t for t in tests if t[3] is None or t[0] != "shared"]
     known = load_known(pathlib.Path(args.known))
+    if args.no_run:
+        if not args.record_times:
+            print("--no-run needs --record-times")
+            return 1
+        count = record_times(tests, args.build, pathlib.Path(args.times))
+        print(f"{count} wall times in {args.times}")
+        return 0
+    tests = longest_first(tests, load_times(pathlib.Path(args.times)))
     if not tests:
         print("no test found")
         print("0 passed, 1 failed")
@@ -244,6 +312,8 @@ def main():
                 failed += 1
                 print(f"FAIL  {name}  {reason}  (log {args.build}/{name}/run.log)")
 
+    if args.record_times:
+        record_times(tests, args.build, pathlib.Path(args.times))
     if expected:
         print(f"{expected} known failures, listed in doc/known_issues.rst")
     print(f"{passed} passed, {failed} failed")
