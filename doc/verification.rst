@@ -242,8 +242,8 @@ count of 0.
                                                                                                 idle for 64 cycles after a packet, full is 16
                                                                                                 packets leaving after a stall before a gap.
    AXI4-Stream                  tready low on the first, a middle and the last byte             ``c_tready_low_first``, ``_middle``, ``_last``
-   Per-carrier MER              Data, scattered-pilot and continual-pilot carriers (normalized  Not collected. The function is tested by
-                                by each carrier's own data-cell count)                          eqm_mer and top_5mhz_carrier_mer only
+   Per-carrier MER              Data, scattered-pilot and continual-pilot carriers (normalized  ``cg_carrier_mer``, once per carrier that
+                                by each carrier's own data-cell count)                          top_5mhz_carrier_mer reads from the window
    ===========================  ==============================================================  ==============================================
 
 6. Mutants

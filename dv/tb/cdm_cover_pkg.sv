@@ -36,6 +36,12 @@ package cdm_cover_pkg;
     FIFO_EVENT_FLUSH_IN_PACKET
   } fifo_event_e;
 
+  typedef enum int {
+    CARRIER_DATA,
+    CARRIER_SCATTERED_PILOT,
+    CARRIER_CONTINUAL_PILOT
+  } carrier_kind_e;
+
   // Sampling offset classes of the bandwidth cover point
   localparam int PPM_MINUS_100 = -1;
   localparam int PPM_ZERO = 0;
@@ -79,6 +85,7 @@ package cdm_cover_pkg;
     int unsigned corrected;
     int unsigned group_phase;
     fifo_event_e fifo_event;
+    carrier_kind_e carrier_kind;
 
     // -------------------------------------------------------------------------
     // Transmission parameters, once per correct packet
@@ -222,6 +229,15 @@ package cdm_cover_pkg;
       }
     endgroup
 
+    // Per-carrier MER, once per carrier read from its window
+    covergroup cg_carrier_mer;
+      carrier_kind: coverpoint carrier_kind {
+        bins data = {CARRIER_DATA};
+        bins scattered_pilot = {CARRIER_SCATTERED_PILOT};
+        bins continual_pilot = {CARRIER_CONTINUAL_PILOT};
+      }
+    endgroup
+
     function new();
       cg_mode_guard = new();
       cg_constellation_rate = new();
@@ -236,6 +252,7 @@ package cdm_cover_pkg;
       cg_rs_decoding = new();
       cg_outer_sync = new();
       cg_packet_fifo = new();
+      cg_carrier_mer = new();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -315,6 +332,11 @@ package cdm_cover_pkg;
     function void fifo(fifo_event_e fifo_event);
       this.fifo_event = fifo_event;
       cg_packet_fifo.sample();
+    endfunction
+
+    function void carrier_mer(carrier_kind_e carrier_kind);
+      this.carrier_kind = carrier_kind;
+      cg_carrier_mer.sample();
     endfunction
   endclass
 

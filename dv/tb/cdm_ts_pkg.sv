@@ -75,13 +75,17 @@ package cdm_ts_pkg;
         return;
       end
 
-      if (next_tx != null && sequence_number < longint'(next_tx.packets.size()) &&
-          packet === next_tx.packets[sequence_number]) begin
-        tx = next_tx;
-        next_tx = null;
-        last_sequence = -1;
-        gap_allowed = 1'b1;
-        since_gap = 1;
+      // Keep the null test in an if of its own. Verilator reads the wide
+      // packet before the && is decided and stops on a null next_tx.
+      if (next_tx != null) begin
+        if (sequence_number < longint'(next_tx.packets.size()) &&
+            packet === next_tx.packets[sequence_number]) begin
+          tx = next_tx;
+          next_tx = null;
+          last_sequence = -1;
+          gap_allowed = 1'b1;
+          since_gap = 1;
+        end
       end
 
       if (sequence_number >= longint'(tx.packets.size())) begin

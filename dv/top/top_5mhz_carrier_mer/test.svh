@@ -75,6 +75,8 @@ class top_5mhz_carrier_mer extends cdm_top_test;
     counts = '{0, 0};
     for (int unsigned k = 0; k < K_2K; k++) begin
       env.apb.read(TABLE_CARRIER_MER_BASE + 4 * k, value);
+      if (continual[k]) coverage().carrier_mer(CARRIER_CONTINUAL_PILOT);
+      else if (!tps_carrier[k]) coverage().carrier_mer(k % 3 == 0 ? CARRIER_SCATTERED_PILOT : CARRIER_DATA);
       measured[k] = !value[31];
       mer[k] = real'(value[15:0]) / 256.0;
       if (measured[k] == (continual[k] || tps_carrier[k])) begin
