@@ -16,7 +16,7 @@ SLANG_LINT     := slang --quiet
 
 all: ci
 
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 # -----------------------------------------------------------------------------
 # Lint of every shipped build (rtl/<top>.f)
@@ -90,14 +90,17 @@ formal:
 # -----------------------------------------------------------------------------
 # Line and branch coverage of the RTL in Verilator
 # -----------------------------------------------------------------------------
+# The tests of dv/coverage_tests.txt, or those that TESTS names.
+# COVERAGE_LIST= runs every test.
 COVERAGE_BUILD   := $(BUILD)/cov
+COVERAGE_LIST    ?= dv/coverage_tests.txt
 COVERAGE_TIMEOUT ?= 2400
 
 .PHONY: coverage
 
 coverage:
 	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build-jobs $(JOBS) \
-	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) $(TESTS)
+	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) --list '$(COVERAGE_LIST)' $(TESTS)
 
 # -----------------------------------------------------------------------------
 # Synthesis of the full design and layout of one unit on ASAP7

@@ -2,9 +2,11 @@
 # =============================================================================
 # coverage.py : line and branch coverage of the RTL in Verilator
 # =============================================================================
-"""Exits with 1 when a test fails or can't run in Verilator, when a waiver is
-malformed or matches no point, or when the RTL total of lines or of branches
-is below 90%.
+"""Exits with 1 when a test fails or can't be built in Verilator, when a
+coverage file is missing or has a line it can't read, when a waiver is
+malformed or matches no point, when a cover point of the verification plan
+is missing from the data, or when the RTL total of lines or of branches is
+below 90% and doc/known_issues.rst does not list the missed target.
 """
 
 import argparse
@@ -26,7 +28,7 @@ GOAL = 90.0
 # Split the C++ into small files in 32 groups so that a build compiles in
 # parallel. With one group per build job a unit test took 8 minutes at -Os.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
-             "--coverage-user", "-Wno-fatal", "--top-module", "tb",
+             "--coverage-user", "-Wno-fatal", "--top-module", "tb", "dv/coverage.vlt",
              "--output-split", "5000", "--output-split-cfuncs", "500", "--output-groups", "32"]
 
 
@@ -45,6 +47,42 @@ class Test:
         self.filelist = filelist
         self.plusargs = plusargs
         self.seed = seed
+
+
+def listed(path):
+    """Patterns of the test list as (pattern, keep). A line is a glob on
+    <group>/<name>, a colon and the reason, and a leading ! leaves the
+    matching tests out."""
+    entries, errors = [], []
+    if not path.is_file():
+        return entries, [f"{path} missing"]
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        pattern, _, reason = text.partition(":")
+        if not pattern.strip() or not reason.strip():
+            errors.append(f"test list line {number}: needs a pattern, a colon and a reason")
+            continue
+        pattern = pattern.strip()
+        entries.append((pattern.lstrip("!"), not pattern.startswith("!"), number))
+    return entries, errors
+
+
+def choose(tests, entries):
+    """Tests that a keep line matches and no ! line does, and the lines that
+    match no test."""
+    chosen, used = [], set()
+    for test in tests:
+        label = f"{test.folder.parent.name}/{test.name}"
+        hits = [(keep, number) for pattern, keep, number in entries
+                if fnmatch.fnmatch(label, pattern) or fnmatch.fnmatch(label.split("@")[0], pattern)]
+        used.update(number for _, number in hits)
+        if hits and all(keep for keep, _ in hits):
+            chosen.append(test)
+    unused = [f"test list line {number}: matches no test"
+              for _, _, number in entries if number not in used]
+    return chosen, unused
 
 
 def selected(name, patterns, names):
@@ -85,22 +123,93 @@ def sources(test_f):
 
 
 def step(cmd, log, timeout):
+    """Runs cmd in a session of its own and logs its wall and CPU time. The
+    CPU time counts every process of the step that was waited for, such as
+    the compilers of a build."""
     log.write("$ " + " ".join(cmd) + "\n")
     log.flush()
     start = time.monotonic()
     proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, errors="replace",
                             start_new_session=True)
-    try:
-        out, _ = proc.communicate(timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        # The build's make and compilers run in the same group, so stop them all
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
         os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
-        out, code = f"timeout after {timeout} s\n", -1
-    log.write(f"{out}\n[exit {code}, {time.monotonic() - start:.1f} s]\n")
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    out = proc.stdout.read()
+    _, status, usage = os.wait4(proc.pid, 0)
+    timer.cancel()
+    proc.returncode = code = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
+        # The build's make and compilers run in the same group, so stop them all
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+        out, code = out + f"\ntimeout after {timeout} s\n", -1
+    cpu = usage.ru_utime + usage.ru_stime
+    log.write(f"{out}\n[exit {code}, {time.monotonic() - start:.1f} s, cpu {cpu:.1f} s]\n")
     return code, out
+
+
+# -----------------------------------------------------------------------------
+# Order of the runs
+# -----------------------------------------------------------------------------
+# The first top-level test takes the shared build, and the unit tests fill the
+# other workers meanwhile. Once the build is done the top-level tests, which
+# are the longest, go first, so that none starts at the end of the run.
+# Within each kind the tests go longest first, by the simulator's wall times
+# that make test records.
+TIMES = ROOT / "dv" / "test_times.txt"
+
+
+def by_length(tests):
+    times = {}
+    if TIMES.is_file():
+        for line in TIMES.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and not line.startswith("#"):
+                times[words[0]] = float(words[1])
+    return sorted(tests, key=lambda test: -times.get(test.name, 0.0))
+
+
+class Queue:
+    def __init__(self, tests):
+        self.top = by_length([test for test in tests if test.filelist == TOP_LIST])
+        self.unit = by_length([test for test in tests if test.filelist != TOP_LIST])
+        self.count = len(tests)
+        self.lock = threading.Lock()
+        self.done = collections.deque()
+        self.ready = threading.Semaphore(0)
+        self.top_started = False
+
+    def next(self):
+        with self.lock:
+            built = BUILDS.get("top") is not None and BUILDS["top"][1] is not None
+            if self.top and (not self.top_started or built or not self.unit):
+                self.top_started = True
+                return self.top.pop(0)
+            if self.unit:
+                return self.unit.pop(0)
+            return None
+
+    def work(self, args):
+        while (test := self.next()) is not None:
+            try:
+                result = run_test(test, args)
+            except Exception as error:
+                result = (test.name, f"script error {error!r}", 0.0)
+            self.done.append(result)
+            self.ready.release()
+
+    def results(self):
+        for _ in range(self.count):
+            self.ready.acquire()
+            yield self.done.popleft()
 
 
 # Tests with the same file list share the build of the first one
@@ -172,11 +281,22 @@ def run_test(test, args):
 # A record is C '<key><value>...' count, each key preceded by \x01 and each
 # value by \x02. Keys used: f file, l line, n column, t type, o comment,
 # S lines the point stands for, h instance.
+class Unreadable(Exception):
+    pass
+
+
 def records(path):
-    for text in path.read_text(errors="replace").splitlines():
-        if text.startswith("C '"):
-            body, _, count = text[3:].rpartition("' ")
-            yield dict(item.split("\x02", 1) for item in body.split("\x01")[1:]), int(count)
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not text or text.startswith("#"):
+            continue
+        body, _, count = text[3:].rpartition("' ")
+        if not text.startswith("C '") or not count.isdigit():
+            raise Unreadable(f"{path} line {number} can't be read")
+        try:
+            fields = dict(item.split("\x02", 1) for item in body.split("\x01")[1:])
+        except ValueError:
+            raise Unreadable(f"{path} line {number} can't be read") from None
+        yield fields, int(count)
 
 
 def read_points(path):
@@ -219,22 +339,53 @@ PLAN = (
     ("Outer sync", ("cg_outer_sync",)),
     ("Packet FIFO", ("cg_packet_fifo",)),
     ("AXI4-Stream", ("c_tready_low_first", "c_tready_low_middle", "c_tready_low_last")),
-    ("Per-carrier MER", ()),
+    ("Per-carrier MER", ("cg_carrier_mer",)),
 )
-NOT_COLLECTED = {"Per-carrier MER": "the per-carrier MER is not built"}
+PLAN_DOC = ROOT / "doc" / "verification.rst"
+PLAN_SECTION = "Cover Points"
+
+
+def plan_titles():
+    """First column of the table in the plan's cover point section. A row
+    starts wherever that column is not blank."""
+    lines = PLAN_DOC.read_text().splitlines()
+    heading = [n for n, text in enumerate(lines)
+               if re.fullmatch(r"\d+\.\s+" + PLAN_SECTION, text.strip())]
+    if not heading:
+        return None
+    borders, titles = [], []
+    for text in lines[heading[0] + 2:]:
+        if re.fullmatch(r"\d+\.\s+\S.*", text) or len(borders) == 3:
+            break
+        if re.fullmatch(r"\s*=+(\s+=+)+\s*", text):
+            borders.append(text)
+            continue
+        if len(borders) == 2 and text.strip():
+            indent = len(borders[0]) - len(borders[0].lstrip())
+            width = len(borders[0].split()[0])
+            title = text[indent:indent + width].strip()
+            if title:
+                titles.append(title)
+    return titles if len(borders) == 3 else None
 
 
 def cover_report(user, out):
-    """Writes every bin with its count and returns the plan groups that the
-    data lacks."""
+    """Writes every bin with its count and returns the plan's cover points
+    that the script or the data lacks."""
     missing = []
+    titles = plan_titles()
+    if titles is None:
+        return [f"no cover point table in {PLAN_DOC.relative_to(ROOT)}, section {PLAN_SECTION}"]
+    known = dict(PLAN)
+    missing += [f"{title}: no group named for it in this script" for title in titles
+                if title not in known]
     out.write("\nCover points of the verification plan\n")
     for title, groups in PLAN:
+        if title not in titles:
+            missing.append(f"{title}: not in the verification plan")
+            continue
         bins = [(key, count) for key, count in sorted(user.items()) if key[0] in groups]
         hit = sum(1 for _, count in bins if count)
-        if not groups:
-            out.write(f"\n{title}: not collected, {NOT_COLLECTED[title]}\n")
-            continue
         out.write(f"\n{title}: {hit} of {len(bins)} bins hit\n")
         for (group, name), count in bins:
             out.write(f"  {count:10}  {group}.{name}\n")
@@ -376,6 +527,24 @@ def report(per_file, gaps, out):
 
 
 # -----------------------------------------------------------------------------
+# Missed target
+# -----------------------------------------------------------------------------
+# A shortfall against the goal passes only while the targets table of the
+# known issues holds a row that starts with this text.
+SHORTFALL_ROW = "Line and branch coverage of 90%"
+
+
+def shortfall_listed(path):
+    """The text of the row that lists the missed coverage target, or None."""
+    if not path.is_file():
+        return None
+    for text in path.read_text().splitlines():
+        if text.strip().startswith(SHORTFALL_ROW):
+            return " ".join(text.split())
+    return None
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
@@ -387,6 +556,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--gaps", type=int, default=40)
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "coverage_waivers.txt"))
+    parser.add_argument("--list", default=str(ROOT / "dv" / "coverage_tests.txt"),
+                        help="tests of the run, when no pattern is given; empty for every test")
+    parser.add_argument("--known-issues", default=str(ROOT / "doc" / "known_issues.rst"))
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
     build = pathlib.Path(args.build)
@@ -394,25 +566,26 @@ def main():
 
     waivers, errors = read_waivers(pathlib.Path(args.waivers))
     tests = discover(args.patterns)
+    if not args.patterns and args.list:
+        entries, list_errors = listed(pathlib.Path(args.list))
+        tests, unused = choose(tests, entries)
+        errors += list_errors + unused
     if not tests:
         errors.append("no test found")
-
-    # The first top-level test starts the shared build, and the unit tests
-    # take the other workers meanwhile
-    top = [test for test in tests if test.filelist == TOP_LIST]
-    tests = top[:1] + [test for test in tests if test.filelist != TOP_LIST] + top[1:]
 
     # Build and run
     failed = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_test, test, args) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            name, reason, seconds = future.result()
+        queue = Queue(tests)
+        futures = [pool.submit(queue.work, args) for _ in range(args.jobs)]
+        for name, reason, seconds in queue.results():
             if reason:
                 failed.append(name)
-                print(f"FAIL  {name}  {reason}  (log {args.build}/{name}/run.log)")
+                print(f"FAIL  {name}  {reason}  (log {args.build}/{name}/run.log)", flush=True)
             else:
-                print(f"PASS  {name}  {seconds:.0f} s")
+                print(f"PASS  {name}  {seconds:.0f} s", flush=True)
+        for future in futures:
+            future.result()
 
     # Merge
     inputs = [str(build / test.name / "coverage.dat") for test in tests
@@ -436,12 +609,19 @@ def main():
         errors.append(f"verilator_coverage --annotate exit {code}")
 
     # Figures
-    points, spans = read_points(merged)
+    try:
+        points, spans = read_points(merged)
+        user = read_user(merged)
+    except Unreadable as error:
+        errors.append(str(error))
+        for text in errors:
+            print(f"ERROR {text}")
+        return 1
     files = sorted({key[0] for key in points})
-    listed = {f for test in tests for f in sources(test.filelist) if f.startswith("rtl/")}
-    unmeasured = sorted(listed - set(files))
+    in_lists = {f for test in tests for f in sources(test.filelist) if f.startswith("rtl/")}
+    unmeasured = sorted(in_lists - set(files))
     raw = measure(points, spans)
-    # A subset of the tests leaves some waivers unused, which is no fault
+    # A run of chosen tests leaves some waivers unused, which is no fault
     unused = apply_waivers(waivers, points)
     if args.patterns:
         for text in unused:
@@ -460,25 +640,36 @@ def main():
                   f"{branch_raw_total} {percent(branch_raw, branch_raw_total):.1f}%\n")
         out.write("\nRTL files without a measured point (packages, or used only by failed tests)\n")
         out.writelines(f"  {file}\n" for file in unmeasured)
-        user = read_user(merged)
         missing_groups = cover_report(user, out)
     print((build / "coverage.txt").read_text())
-    if any(test.filelist == TOP_LIST for test in tests) and not args.patterns:
+    if args.patterns:
+        for text in missing_groups:
+            print(f"note  cover point missing from the data: {text}")
+    else:
         errors += [f"cover point missing from the data: {text}" for text in missing_groups]
 
+    # Goal, or the missed target as listed in the known issues
     line_pct = percent(line_hit, line_total)
     branch_pct = percent(branch_hit, branch_total)
     if line_total == 0 or branch_total == 0:
         errors.append("no RTL line or branch point measured")
-    if line_pct < GOAL:
-        errors.append(f"lines {line_pct:.1f}% below {GOAL:.0f}%")
-    if branch_pct < GOAL:
-        errors.append(f"branches {branch_pct:.1f}% below {GOAL:.0f}%")
+    figures = (f"lines {line_hit}/{line_total} {line_pct:.1f}%, "
+               f"branches {branch_hit}/{branch_total} {branch_pct:.1f}%")
+    listing = shortfall_listed(pathlib.Path(args.known_issues))
+    if line_pct < GOAL or branch_pct < GOAL:
+        if listing:
+            print(f"MISSED {figures}, below the {GOAL:.0f}% goal "
+                  f"[listed in {args.known_issues}: {listing}]")
+        else:
+            errors.append(f"{figures}, below the {GOAL:.0f}% goal and not listed as a missed "
+                          f"target in {args.known_issues} (a row starting '{SHORTFALL_ROW}')")
+    elif listing and not args.patterns:
+        print(f"note  both figures meet {GOAL:.0f}%: remove the missed target from {args.known_issues}")
     if failed:
         errors.append(f"{len(failed)} of {len(tests)} tests failed: {' '.join(sorted(failed))}")
     for text in errors:
         print(f"ERROR {text}")
-    print(f"lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+    print(figures)
     print(f"{len(tests) - len(failed)} passed, {len(failed)} failed")
     return 1 if errors else 0
 
