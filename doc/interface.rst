@@ -266,7 +266,7 @@ answer PSLVERR.
    0x124   TIM_LOCK            Timing loop lock detector                  0x00080010
    0x128   TIM_ERROR           Timing loop error                          0x00000000
    0x12C   TIM_INTEG           Timing loop integrator                     0x00000000
-   0x130   TIM_CFG             Timing loop and extent                     0x00000410
+   0x130   TIM_CFG             Timing loop and extent                     0x00008410
    0x134   LOOP_STATUS         Tracking loop status                       0x00000000
    0x138   EXTENT              Measured channel extent                    0x00000000
    0x13C   NCO_WORD            Applied NCO word                           0x00000000
@@ -434,9 +434,9 @@ answer PSLVERR.
 
 .. table:: Tracking loop registers
 
-   ===========  =====  =========  ======  =====  ===================================================================
+   ===========  =====  =========  ======  =====  ==================================================================================
    Register     Bits   Field      Access  Reset  Meaning
-   ===========  =====  =========  ======  =====  ===================================================================
+   ===========  =====  =========  ======  =====  ==================================================================================
    CAR_GAIN     27:24  trk_ki     RW      0x4    Integral gain when locked, 2^-n, 15 turns it off
    CAR_GAIN     19:16  trk_kp     RW      0x3    Proportional gain when locked, 2^-n, 15 turns it off
    CAR_GAIN     11:8   acq_ki     RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
@@ -461,6 +461,7 @@ answer PSLVERR.
    TIM_LOCK     15:0   threshold  RW      0x10   Filtered error magnitude for lock
    TIM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    TIM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
+   TIM_CFG      15:12  hold       RW      0x8    Profiles an extent edge is held after its path was last seen, 0 turns the hold off
    TIM_CFG      11:8   max_step   RW      0x4    Largest window move per profile, samples, 0 illegal
    TIM_CFG      7:0    level      RW      0x10   Extent level, 1/256 of the peak tap power
    LOOP_STATUS  28:16  win_shift  RO      0x0    Accumulated window shift W, modulo Nu
@@ -475,7 +476,7 @@ answer PSLVERR.
    INTERP_THR0  28:16  thr1       RW      0x100  Extent above which set 2 or higher is used, samples
    INTERP_THR0  12:0   thr0       RW      0x40   Extent above which set 1 or higher is used, samples
    INTERP_THR1  12:0   thr2       RW      0x200  Extent above which set 3 is used, samples
-   ===========  =====  =========  ======  =====  ===================================================================
+   ===========  =====  =========  ======  =====  ==================================================================================
 
 .. table:: Measurement registers
 

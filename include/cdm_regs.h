@@ -493,7 +493,9 @@
 
 // Timing loop and extent
 #define CDM_TIM_CFG                                  0x00130u
-#define CDM_TIM_CFG_RESET                            0x00000410u
+#define CDM_TIM_CFG_RESET                            0x00008410u
+#define CDM_TIM_CFG_HOLD_SHIFT                       12u
+#define CDM_TIM_CFG_HOLD_MASK                        0x0000F000u
 #define CDM_TIM_CFG_MAX_STEP_SHIFT                   8u
 #define CDM_TIM_CFG_MAX_STEP_MASK                    0x00000F00u
 #define CDM_TIM_CFG_LEVEL_SHIFT                      0u

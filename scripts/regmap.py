@@ -265,6 +265,7 @@ REGISTERS = [
         ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
     ]),
     ("TIM_CFG", 0x130, "Timing loop and extent", [
+        ("hold", 15, 12, "RW", 8, "Profiles an extent edge is held after its path was last seen, 0 turns the hold off"),
         ("max_step", 11, 8, "RW", 4, "Largest window move per profile, samples, 0 illegal"),
         ("level", 7, 0, "RW", 0x10, "Extent level, 1/256 of the peak tap power"),
     ]),

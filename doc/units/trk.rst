@@ -65,6 +65,7 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_tim_cfg        in   ``loop_cfg_t``        Timing loop gains and lock detector
    i_tim_level      in   [7:0]                 Extent level, 1/256 of the peak tap power
    i_tim_max_step   in   [3:0]                 Largest window move per profile, samples
+   i_tim_hold       in   [3:0]                 Profiles an extent edge is held, 0 turns the hold off
    o_win_valid      out  logic                 Window beat, 1 clock after the sample's ``i_bb_valid``
    o_win            out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
    o_win_desc       out  ``desc_t``            Descriptor of the window, changes with ``first``
@@ -281,6 +282,53 @@ range, and acquisition places the first path within ±Nu/24 of its place, so
 the reading is unambiguous. A 0 dB echo at 0.9·Ng that also shows 0.108·Nu
 before the main path (the alias at Nu/3) falls outside the range.
 
+6.4 Extent hold
+---------------
+
+A path in a Rayleigh fade can drop below the level for a few profiles. An
+extent that lost it would move the middle by half the path spread and back,
+and the timing lock detector would fall at each fade. Each edge of the extent
+is therefore held over ``TIM_CFG.hold`` profiles (``i_tim_hold``) and then
+decays. The first and last positions found by the scan of section 6.3 are
+the profile's own edges. The held edges carry the W of the profile that last
+set them (W_h), and before the comparison they are moved into the frame of
+the new profile by 3·d thirds, where d = W − W_h is taken modulo Nu into the
+range −Nu/2 to Nu/2 − 1. The first edge of the extent is then chosen by the
+rule below, and the last edge by the same rule mirrored (later instead of
+earlier).
+
+.. table:: First edge of the extent
+
+   ===============================================================  ==================================  ===========
+   Case                                                             First edge                          Age
+   ===============================================================  ==================================  ===========
+   Hold 0, no held edge, moved edge outside 0 to Nu − 1, or own     Own edge                            0
+   edge at most 6 thirds (2 samples) after the moved edge
+   Otherwise, age below the hold                                    Moved edge                          Age + 1
+   Otherwise                                                        own − ⌊(own − moved)/2⌋             Unchanged
+   ===============================================================  ==================================  ===========
+
+The margin of 2 samples is needed because the edge tap of a fading path
+wanders by a tap or two as its power changes against the level. Without it
+the edge that the path set would age while the path is present, and decay
+at its next fade. The error, the extent fields and the extent sent to the
+estimator are formed from the chosen edges, which become the held edges with
+the W of the profile. A path that stays below the level for up to ``hold`` profiles in a
+row therefore leaves the extent as it was, and a path that has gone for good
+leaves it after ``hold`` profiles and a few halving steps. With the reset
+value of 8 the hold spans 16 symbols. Profiles that give no extent leave the
+held edges and their ages alone. These are the first one after a restart,
+those of a fade hold (section 7.5) and those that the loops do not take
+because their symbol was windowed before the integer word was applied or
+too soon after a fade hold (section 7.3 and 7.5).
+
+Reset, flush, a timing report and an integer word clear the held edges.
+After such a restart the first hold − 1 profiles that give an extent only
+gather edges, and give neither an error nor an extent. The first move of
+section 7.1 therefore acts on the edges of ``hold`` profiles and also sees a
+path that was in a fade during part of them. This delays the first move by
+2·(hold − 1) symbols, 14 with the reset value.
+
 7. Loop filters and lock detectors
 ==================================
 
@@ -317,7 +365,8 @@ The window moves by m = round(R/16) samples, limited to
 ±``i_tim_max_step``. R then becomes R − 16·m, limited to −8 to +7, so a
 move cut short by the limit cannot wind up the residue.
 
-The first timing error after a restart is handled apart. Acquisition leaves
+The first timing error after a restart, which comes from the profile that
+ends the gathering of section 6.4, is handled apart. Acquisition leaves
 the window up to (1 − f)·Ng/2 early, and the step limit alone would take
 about a hundred symbols to pull it in. So the window moves at once by the
 whole error, round(e/16) samples limited to ±Ng/2, the residue is cleared
@@ -690,16 +739,30 @@ last 40 windows and the loop locked. The scenarios and results are below.
    Paths at 90 and 551 (40 and 501 with the window 50    2K      −64 then −14  256.0   361
    samples early), second path moved to 450 at window
    200
-   0 dB echo at 0.9·Ng, first path at −80                2K      105           255.4   462
+   0 dB echo at 0.9·Ng, first path at −80                2K      106           256.4   462
    0 dB echo at 0.9·Ng, first path at 80                 2K      −54           256.4   462
    0 dB echo at Ng, first path at 40                     2K      −40           256.0   513
    0 dB echo at 0.9·Ng, first path at 200                8K      −98           1023.6  1845
+   Paths at 90 and 340, the later one absent from the    2K      41            256.0   251
+   profiles of windows 100 to 113 and the earlier one
+   from those of windows 140 to 143
+   As above, the later path absent from the profiles     2K      41            256.0   251
+   of windows 0 to 13 only
    ====================================================  ======  ============  ======  ======
 
-In the two-path case W holds at −64 for the 60 windows before the path
-moves. Every window of every scenario matches the model. In every scenario
-the first usable profile comes from window 6, its move acts from window 9,
-and the timing loop locks at window 27.
+The test runs with ``TIM_CFG.hold`` at 8. In the two-path case W holds at −64
+for the 60 windows before the path moves, and the extent keeps the old last
+edge up to window 218, then decays to the new one, and W settles at −14 from
+window 263. In the fade case W stays at 41 and the lock bit stays set from
+window 100 to window 161, both checked against the channel as well as
+against the model. With the hold off the same profiles move the window by
+up to 28 samples and clear the lock at the first fade. In the last case the
+first move already places the window at 41 and W never changes after it,
+where a first move on the profile of window 6 alone would put the window
+125 samples early and take 31 profiles to pull it back. Every window of every
+scenario matches the model. In every scenario the first profile with an
+extent comes from window 6, the first move is made on the profile of window
+20 and acts from window 23, and the timing loop locks at window 41.
 
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier
@@ -718,3 +781,20 @@ correct and 3 are flagged, and none is wrong. Without the hold the loops ran on
 the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
 to 0.56 spacings (seen with a probe of the loop updates in the same test),
 and the block never locked again.
+
+In ``top_2k_rayleigh_100`` (two 0 dB Rayleigh paths at 0 and 250 samples,
+100 Hz Doppler each, 2K 16-QAM 1/2 at 30 dB C/N) ``o_lock`` rises at symbol
+61.3 and holds over the 40 symbols of the test, with 122 packets correct,
+none flagged and a largest carrier residual of 0.0056 spacings while locked
+(``make test TESTS=top_2k_rayleigh_100``). A probe of the profile updates in
+the same test read the rest. The later path is below the level in the first
+five profiles. The first move is made on the profile of window seq 26 from
+the edges of eight profiles, with a span of 251 samples, and from then on
+the span stays at 251 or 252 samples and the middle within one sample of
+Ng/2. The timing detector sets at the profile of seq 46. With the extent of
+each profile alone, the first move centred the one path that was seen, the
+window took 31 profiles to come back at the step limit, and each later fade
+of a path moved the middle by 125 samples and cleared the timing lock, so
+``o_lock`` never rose within 150 symbols. The carrier detector still falls
+in this run at seq 99, near symbol 114 and after the end of the test, when
+the carrier error reaches 1,728 LSB (section 7.6).

@@ -433,7 +433,9 @@ package cdm_regs_pkg;
   localparam logic [31:0] TIM_INTEG_INTEG_MASK                     = 32'hFFFFFFFF;
 
   localparam int unsigned TIM_CFG                                  = 32'h00130;
-  localparam logic [31:0] TIM_CFG_RESET                            = 32'h00000410;
+  localparam logic [31:0] TIM_CFG_RESET                            = 32'h00008410;
+  localparam int unsigned TIM_CFG_HOLD_SHIFT                       = 12;
+  localparam logic [31:0] TIM_CFG_HOLD_MASK                        = 32'h0000F000;
   localparam int unsigned TIM_CFG_MAX_STEP_SHIFT                   = 8;
   localparam logic [31:0] TIM_CFG_MAX_STEP_MASK                    = 32'h00000F00;
   localparam int unsigned TIM_CFG_LEVEL_SHIFT                      = 0;
@@ -743,7 +745,7 @@ package cdm_regs_pkg;
       32'h00080010,
       32'h00000000,
       32'h00000000,
-      32'h00000410,
+      32'h00008410,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -829,7 +831,7 @@ package cdm_regs_pkg;
       32'h00FFFFFF,
       32'h00000000,
       32'h00000000,
-      32'h00000FFF,
+      32'h0000FFFF,
       32'h00000000,
       32'h00000000,
       32'h00000000,

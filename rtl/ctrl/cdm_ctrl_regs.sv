@@ -129,7 +129,7 @@ module cdm_ctrl_regs
       32'h00FF_FFFF,
       32'h0F0F_0F0F,
       32'h00FF_FFFF,
-      32'h0000_0FFF,
+      32'h0000_FFFF,
       32'h1FFF_1FFF,
       32'h0000_1FFF,
       32'h0001_0F0F,
@@ -168,7 +168,7 @@ module cdm_ctrl_regs
       32'h0008_0200,
       32'h0F02_0F01,
       32'h0008_0010,
-      32'h0000_0410,
+      32'h0000_8410,
       32'h0100_0040,
       32'h0000_0200,
       32'h0001_0402,
@@ -399,6 +399,7 @@ module cdm_ctrl_regs
     o_cfg.tim_cfg               = loop_fields(W_TIM_GAIN, W_TIM_LOCK);
     o_cfg.tim_level             = word_r[W_TIM_CFG][7:0];
     o_cfg.tim_max_step          = word_r[W_TIM_CFG][11:8];
+    o_cfg.tim_hold              = word_r[W_TIM_CFG][15:12];
     o_cfg.mer_avg_log2          = word_r[W_MER_CFG][3:0];
     o_cfg.mer_decision_corr     = word_r[W_MER_CFG][16];
     o_cfg.mer_carrier_log2      = word_r[W_MER_CFG][11:8];

@@ -29,6 +29,7 @@ module cdm_trk
     input  loop_cfg_t                    i_sam_cfg,
     input  loop_cfg_t                    i_tim_cfg,
     input  logic        [           7:0] i_tim_level,
+    input  logic        [           3:0] i_tim_hold,
     input  logic        [           3:0] i_tim_max_step,
     output logic                         o_win_valid,
     output win_beat_t                    o_win,
@@ -56,6 +57,7 @@ module cdm_trk
   logic restart;
   logic hold_r;
   logic profile_live;
+  logic profile_clean;
 
   assign restart = i_flush || i_timing_valid || i_int_valid;
 
@@ -187,19 +189,21 @@ module cdm_trk
   cdm_trk_profile #(
       .ERROR_W(ERROR_W)
   ) u_profile (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_clear   (restart),
-      .i_hold    (hold_r),
-      .i_ir_valid(i_ir_valid),
-      .i_ir      (i_ir),
-      .i_ir_desc (i_ir_desc),
-      .i_level   (i_tim_level),
-      .o_valid   (profile_valid),
-      .o_usable  (profile_usable),
-      .o_error   (tim_error),
-      .o_extent  (o_extent),
-      .o_seq     (profile_seq)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (restart),
+      .i_hold      (hold_r),
+      .i_ir_valid  (i_ir_valid),
+      .i_ir        (i_ir),
+      .i_ir_desc   (i_ir_desc),
+      .i_level     (i_tim_level),
+      .i_hold_count(i_tim_hold),
+      .i_accept    (profile_clean && profile_live),
+      .o_valid     (profile_valid),
+      .o_usable    (profile_usable),
+      .o_error     (tim_error),
+      .o_extent    (o_extent),
+      .o_seq       (profile_seq)
   );
 
   // ---------------------------------------------------------------------------
@@ -217,7 +221,6 @@ module cdm_trk
   logic [SEQ_W-1:0] pass_distance;
   logic [SEQ_W-1:0] profile_distance;
   logic             pass_clean;
-  logic             profile_clean;
 
   assign pass_distance = pass_seq - clean_seq_r;
   assign profile_distance = profile_seq - clean_seq_r;

@@ -17,6 +17,8 @@ module cdm_trk_profile
     input  desc_t                     i_ir_desc,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [        7:0] i_level,
+    input  logic        [        3:0] i_hold_count,
+    input  logic                      i_accept,
     output logic                      o_valid,
     output logic                      o_usable,
     output logic signed [ERROR_W-1:0] o_error,
@@ -49,6 +51,7 @@ module cdm_trk_profile
   cplx_t                  tap_data_r;
   logic   [    POS_W-1:0] base_r;
   logic   [    POS_W-1:0] mask_r;
+  logic   [    POS_W-1:0] shift_r;
   mode_e                  mode_r;
   guard_e                 guard_r;
   // verilator lint_off UNUSEDSIGNAL
@@ -70,6 +73,7 @@ module cdm_trk_profile
       tap_data_r  <= '0;
       base_r      <= '0;
       mask_r      <= '0;
+      shift_r     <= '0;
       mode_r      <= MODE_2K;
       guard_r     <= GUARD_1_32;
       o_seq       <= '0;
@@ -83,6 +87,7 @@ module cdm_trk_profile
       if (i_ir_valid && i_ir.first) begin
         base_r  <= POS_W'(base_first);
         mask_r  <= POS_W'(useful_samples(i_ir_desc.mode) - 1'b1);
+        shift_r <= i_ir_desc.win_shift;
         mode_r  <= i_ir_desc.mode;
         guard_r <= i_ir_desc.guard;
         o_seq   <= i_ir_desc.seq;
@@ -204,6 +209,173 @@ module cdm_trk_profile
   end
 
   // ---------------------------------------------------------------------------
+  // Edge hold
+  // ---------------------------------------------------------------------------
+  // The held edges stay in the frame of the window that set them. At the
+  // first tap of a profile they are moved by 3 thirds per sample of window
+  // shift into the new frame, and an edge that leaves the range is dropped.
+  localparam int unsigned DELTA_W = POS_W + 1;
+  localparam int unsigned MOVED_W = POS_W + 4;
+  // Two samples in thirds
+  localparam logic signed [MOVED_W-1:0] NEAR = MOVED_W'(6);
+
+  logic                      frame_go_r;
+  logic                      delta_go_r;
+  logic                      thirds_go_r;
+  logic        [  POS_W-1:0] delta_mod_r;
+  logic signed [DELTA_W-1:0] delta_r;
+  logic signed [MOVED_W-1:0] delta_thirds_r;
+  logic signed [MOVED_W-1:0] moved_first_r;
+  logic signed [MOVED_W-1:0] moved_last_r;
+  logic                      held_valid_r;
+  logic        [  POS_W-1:0] held_first_r;
+  logic        [  POS_W-1:0] held_last_r;
+  logic        [  POS_W-1:0] held_shift_r;
+  logic        [        3:0] first_age_r;
+  logic        [        3:0] last_age_r;
+  logic        [        3:0] hold_count_r;
+  logic        [        3:0] gathered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      frame_go_r     <= 1'b0;
+      delta_go_r     <= 1'b0;
+      thirds_go_r    <= 1'b0;
+      delta_mod_r    <= '0;
+      delta_r        <= '0;
+      delta_thirds_r <= '0;
+      moved_first_r  <= '0;
+      moved_last_r   <= '0;
+      hold_count_r   <= '0;
+    end else begin
+      frame_go_r   <= i_ir_valid && i_ir.first;
+      delta_go_r   <= frame_go_r;
+      thirds_go_r  <= delta_go_r;
+      hold_count_r <= i_hold_count;
+      if (frame_go_r) begin
+        delta_mod_r <= (shift_r - held_shift_r) & mask_r;
+      end
+      if (delta_go_r) begin
+        delta_r <= (delta_mod_r > (mask_r >> 1)) ? $signed({1'b0, delta_mod_r} + ~{1'b0, mask_r}) :
+            $signed({1'b0, delta_mod_r});
+      end
+      if (thirds_go_r) begin
+        delta_thirds_r <= MOVED_W'(delta_r) + MOVED_W'(delta_r <<< 1);
+      end
+      moved_first_r <= $signed(MOVED_W'(held_first_r)) + delta_thirds_r;
+      moved_last_r  <= $signed(MOVED_W'(held_last_r)) + delta_thirds_r;
+    end
+  end
+
+  // An edge that the profile reaches, passes or comes within two samples of
+  // is taken from the profile. One that it falls further short of is held for
+  // hold_count profiles and then moves halfway to the profile's edge at every
+  // profile. The two samples keep a path whose edge tap wanders with its
+  // fading from ageing the edge it set.
+  logic                      edge_go_r;
+  logic                      edge_usable_r;
+  logic        [  POS_W-1:0] edge_first_r;
+  logic        [  POS_W-1:0] edge_last_r;
+  logic                      first_kept_r;
+  logic                      last_kept_r;
+  logic        [  POS_W-1:0] first_gap_r;
+  logic        [  POS_W-1:0] last_gap_r;
+  logic                      select_go_r;
+  logic                      select_usable_r;
+  logic        [  POS_W-1:0] select_first_r;
+  logic        [  POS_W-1:0] select_last_r;
+  logic signed [MOVED_W-1:0] first_gap_wide;
+  logic signed [MOVED_W-1:0] last_gap_wide;
+  logic                      first_in_range;
+  logic                      last_in_range;
+  logic                      hold_on;
+
+  assign first_gap_wide = $signed(MOVED_W'(first_pos_r)) - moved_first_r;
+  assign last_gap_wide  = moved_last_r - $signed(MOVED_W'(last_pos_r));
+  assign first_in_range = (moved_first_r >= 0) && (moved_first_r <= $signed(MOVED_W'(mask_r)));
+  assign last_in_range  = (moved_last_r >= 0) && (moved_last_r <= $signed(MOVED_W'(mask_r)));
+  assign hold_on        = held_valid_r && (hold_count_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      edge_go_r       <= 1'b0;
+      edge_usable_r   <= 1'b0;
+      edge_first_r    <= '0;
+      edge_last_r     <= '0;
+      first_kept_r    <= 1'b0;
+      last_kept_r     <= 1'b0;
+      first_gap_r     <= '0;
+      last_gap_r      <= '0;
+      select_go_r     <= 1'b0;
+      select_usable_r <= 1'b0;
+      select_first_r  <= '0;
+      select_last_r   <= '0;
+      held_valid_r    <= 1'b0;
+      held_first_r    <= '0;
+      held_last_r     <= '0;
+      held_shift_r    <= '0;
+      first_age_r     <= '0;
+      last_age_r      <= '0;
+      gathered_r      <= '0;
+    end else begin
+      edge_go_r   <= scan_done_r;
+      select_go_r <= edge_go_r;
+
+      // Gap of each held edge beyond the profile's own
+      if (scan_done_r) begin
+        edge_usable_r <= scan_usable_r && i_accept;
+        edge_first_r  <= first_pos_r;
+        edge_last_r   <= last_pos_r;
+        first_kept_r  <= hold_on && first_in_range && (first_gap_wide > NEAR);
+        last_kept_r   <= hold_on && last_in_range && (last_gap_wide > NEAR);
+        first_gap_r   <= POS_W'(first_gap_wide);
+        last_gap_r    <= POS_W'(last_gap_wide);
+      end
+
+      // Held, decayed or fresh edges
+      if (edge_go_r) begin
+        select_usable_r <= edge_usable_r;
+        if (!first_kept_r) begin
+          select_first_r <= edge_first_r;
+        end else if (first_age_r < hold_count_r) begin
+          select_first_r <= edge_first_r - first_gap_r;
+        end else begin
+          select_first_r <= edge_first_r - (first_gap_r >> 1);
+        end
+        if (!last_kept_r) begin
+          select_last_r <= edge_last_r;
+        end else if (last_age_r < hold_count_r) begin
+          select_last_r <= edge_last_r + last_gap_r;
+        end else begin
+          select_last_r <= edge_last_r + (last_gap_r >> 1);
+        end
+      end
+
+      if (select_go_r && select_usable_r) begin
+        held_valid_r <= 1'b1;
+        held_first_r <= select_first_r;
+        held_last_r  <= select_last_r;
+        held_shift_r <= shift_r;
+        if (gathered_r != '1) begin
+          gathered_r <= gathered_r + 1'b1;
+        end
+      end
+      if (edge_go_r && edge_usable_r) begin
+        if (!first_kept_r) begin
+          first_age_r <= '0;
+        end else if (first_age_r < hold_count_r) begin
+          first_age_r <= first_age_r + 1'b1;
+        end
+        if (!last_kept_r) begin
+          last_age_r <= '0;
+        end else if (last_age_r < hold_count_r) begin
+          last_age_r <= last_age_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Error and extent
   // ---------------------------------------------------------------------------
   // e = (v_first + v_last - Nu)*8/3 in 1/16 sample, centre in samples
@@ -218,6 +390,7 @@ module cdm_trk_profile
 
   logic                       scale_go_r;
   logic                       scale_usable_r;
+  logic                       gathered;
   logic signed [   SUM_W-1:0] error_sixths_r;
   logic signed [   SUM_W-1:0] centre_sixths_r;
   logic        [   SUM_W-1:0] span_thirds_r;
@@ -230,6 +403,9 @@ module cdm_trk_profile
   logic        [THIRDS_W-1:0] useful_now;
   // verilator lint_on UNUSEDSIGNAL
 
+  // After a restart the first hold_count - 1 profiles with an extent only
+  // gather edges, so that the first move sees a path that was in a fade.
+  assign gathered   = 5'(gathered_r) + 5'd1 >= 5'(hold_count_r);
   assign guard_now  = guard_samples(mode_r, guard_r);
   assign useful_now = useful_samples(mode_r);
 
@@ -245,14 +421,14 @@ module cdm_trk_profile
       centre_wide_r   <= '0;
       span_wide_r     <= '0;
     end else begin
-      scale_go_r  <= scan_done_r;
+      scale_go_r  <= select_go_r;
       result_go_r <= scale_go_r;
-      if (scan_done_r) begin
-        scale_usable_r <= scan_usable_r;
-        error_sixths_r <= SUM_W'(first_pos_r) + SUM_W'(last_pos_r) - SUM_W'(useful_now);
-        centre_sixths_r <= SUM_W'(first_pos_r) + SUM_W'(last_pos_r) + SUM_W'(3 * guard_now) -
-                           SUM_W'(useful_now);
-        span_thirds_r <= SUM_W'(last_pos_r) - SUM_W'(first_pos_r);
+      if (select_go_r) begin
+        scale_usable_r <= select_usable_r && gathered;
+        error_sixths_r <= SUM_W'(select_first_r) + SUM_W'(select_last_r) - SUM_W'(useful_now);
+        centre_sixths_r <= SUM_W'(select_first_r) + SUM_W'(select_last_r) +
+                           SUM_W'(3 * guard_now) - SUM_W'(useful_now);
+        span_thirds_r <= SUM_W'(select_last_r) - SUM_W'(select_first_r);
       end
       if (scale_go_r) begin
         error_wide_r  <= error_sixths_r * $signed({1'b0, EIGHT_THIRDS});
@@ -302,6 +478,13 @@ module cdm_trk_profile
   a_tap_spacing :
   assert property (p_tap_spacing)
   else $error("cdm_trk_profile: taps on consecutive clocks");
+
+  property p_held_order;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) held_valid_r |-> held_first_r <= held_last_r;
+  endproperty
+  a_held_order :
+  assert property (p_held_order)
+  else $error("cdm_trk_profile: held first edge after the held last edge");
 `endif
 
 endmodule

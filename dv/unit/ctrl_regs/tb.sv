@@ -470,6 +470,7 @@ module tb;
     expected.tim_cfg = loop_expected(TIM_GAIN, TIM_LOCK);
     expected.tim_level = field(TIM_CFG, TIM_CFG_LEVEL_MASK, TIM_CFG_LEVEL_SHIFT);
     expected.tim_max_step = field(TIM_CFG, TIM_CFG_MAX_STEP_MASK, TIM_CFG_MAX_STEP_SHIFT);
+    expected.tim_hold = field(TIM_CFG, TIM_CFG_HOLD_MASK, TIM_CFG_HOLD_SHIFT);
     expected.interp_force =
         field(CHEST_CFG, CHEST_CFG_INTERP_FORCE_MASK, CHEST_CFG_INTERP_FORCE_SHIFT);
     expected.interp_thr0 = field(INTERP_THR0, INTERP_THR0_THR0_MASK, INTERP_THR0_THR0_SHIFT);

@@ -70,6 +70,25 @@ def main():
             if not np.all(seen[scenario["change"] - 60:scenario["change"] + 1, 1] == before):
                 print(f"FAIL scenario {number}: W moved in the 60 windows before the change")
                 failed = True
+        if "settled" in scenario:
+            # The first move already places the window for good
+            still = np.all(seen[scenario["settled"]:, 1] == shift)
+            print(f"METRIC scenario{number}_settled_from_first_move {int(still)}")
+            if not still:
+                print(f"FAIL scenario {number}: W moved after the first move")
+                failed = True
+        elif "fades" in scenario:
+            # Fades shorter than the hold leave the window and the lock alone
+            start = scenario["fades"][0][0]
+            end = scenario["fades"][-1][1] + 2 + 2 * gen.HOLD
+            before = seen[start, 1]
+            still = np.all(seen[start:end, 1] == before)
+            kept = np.all(seen[start:end, 2] == 1)
+            print(f"METRIC scenario{number}_fades W held {int(still)} lock held {int(kept)} "
+                  f"windows {start} to {end - 1}")
+            if not still or not kept:
+                print(f"FAIL scenario {number}: W or lock changed through the fades")
+                failed = True
     sys.exit(1 if failed else 0)
 
 

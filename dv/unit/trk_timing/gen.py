@@ -20,6 +20,8 @@ TIM_CFG = (1, 15, 2, 15, 16, 8)
 DEADBAND = 16
 LEVEL = 16
 MAX_STEP = 4
+HOLD = 8
+NEAR = 6                    # thirds of a sample
 
 # Paths as (delay in samples in the W = 0 window frame, complex gain). Each
 # scenario may switch to a second channel at a given window.
@@ -28,7 +30,7 @@ SCENARIOS = [
     dict(mode=0, guard=3, windows=180, paths=[(30.0, 1.0)]),
     # two paths at 40 and 501 with the window 50 samples early, then the
     # second path moves to 400
-    dict(mode=0, guard=3, windows=290, paths=[(90.0, 1.0), (551.0, 0.7j)],
+    dict(mode=0, guard=3, windows=330, paths=[(90.0, 1.0), (551.0, 0.7j)],
          change=200, paths2=[(90.0, 1.0), (450.0, 0.7j)]),
     # 0 dB echo at 0.9 Ng, first path 80 samples early
     dict(mode=0, guard=3, windows=120, paths=[(-80.0, 1.0), (-80.0 + 460.8, -1.0)]),
@@ -38,6 +40,14 @@ SCENARIOS = [
     dict(mode=0, guard=3, windows=120, paths=[(40.0, 1.0), (40.0 + 512.0, 1.0)]),
     # 8K guard 1/4, 0 dB echo at 0.9 Ng, first path 200 samples late
     dict(mode=1, guard=3, windows=120, paths=[(200.0, 1.0), (200.0 + 1843.2, 1.0)]),
+    # two paths 250 apart, the later one gone for the profiles of windows 100
+    # to 112 and the earlier one for those of windows 140 to 142
+    dict(mode=0, guard=3, windows=200, paths=[(90.0, 1.0), (340.0, 0.8j)],
+         fades=[(100, 114, [(90.0, 1.0)]), (140, 144, [(340.0, 0.8j)])]),
+    # the same paths with the later one absent from the first five profiles,
+    # which the first move must still see
+    dict(mode=0, guard=3, windows=120, paths=[(90.0, 1.0), (340.0, 0.8j)],
+         fades=[(0, 14, [(90.0, 1.0)])], settled=23),
 ]
 
 
@@ -56,6 +66,32 @@ def profile(mode, paths, rng):
     return np.round(taps.real).astype(int), np.round(taps.imag).astype(int)
 
 
+def hold_edges(held, ages, first, last, shift, nu):
+    """Extent hold of the datasheet: an edge that the profile falls more than
+    two samples short of is kept for HOLD profiles, then moves halfway to the
+    profile's edge at every profile. The held edges are moved into the
+    profile's frame first."""
+    if held is None or HOLD == 0:
+        ages[:] = [0, 0]
+        return first, last
+    delta = (shift - held[2]) % nu
+    if delta >= nu // 2:
+        delta -= nu
+    edges = []
+    for index, (own, kept) in enumerate(((first, held[0] + 3 * delta),
+                                         (last, held[1] + 3 * delta))):
+        sign = 1 if index == 0 else -1   # the first edge holds earlier taps
+        if not 0 <= kept < nu or sign * (own - kept) <= NEAR:
+            ages[index] = 0
+            edges.append(own)
+        elif ages[index] < HOLD:
+            ages[index] += 1
+            edges.append(kept)
+        else:
+            edges.append(own - sign * ((sign * (own - kept)) // 2))
+    return edges[0], edges[1]
+
+
 def run_model(scenario, taps_by_window):
     """Windows s carry W_s. The profile of every second symbol from
     FIRST_PROFILE arrives in window s + 2 and its move acts from s + 3."""
@@ -69,6 +105,9 @@ def run_model(scenario, taps_by_window):
     integ = filt = count = residue = 0
     lock = False
     extent = (0, 0, 0)
+    held = None             # first, last, W of the held edges
+    gathered = 0
+    ages = [0, 0]
     moves = {}
     rows = []
     first_move = True
@@ -96,7 +135,13 @@ def run_model(scenario, taps_by_window):
                 first = int(position[above].min())
                 last = int(position[above].max())
         peak = int(power.max())
-        if not usable or stale:
+        if not usable:
+            continue
+        first, last = hold_edges(held, ages, first, last, shifts[source], nu)
+        held = (first, last, shifts[source])
+        # After a restart the first HOLD - 1 extents only gather edges
+        gathered += 1
+        if gathered < HOLD or stale:
             continue
         jump = None
         error = ((first + last - nu) * 43691 + 2 ** 13) >> 14
@@ -134,6 +179,22 @@ def run_model(scenario, taps_by_window):
     return rows
 
 
+def channel_plan(scenario):
+    """Channels of a scenario and the channel of the profile of each window"""
+    windows = scenario["windows"]
+    channels = [scenario["paths"]]
+    channel_of = [0] * windows
+    if "change" in scenario:
+        channels.append(scenario["paths2"])
+        for s in range(scenario["change"], windows):
+            channel_of[s] = len(channels) - 1
+    for start, end, paths in scenario.get("fades", []):
+        channels.append(paths)
+        for s in range(start, end):
+            channel_of[s] = len(channels) - 1
+    return channels, channel_of
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -142,18 +203,18 @@ def main():
             open(os.path.join(outdir, "taps.txt"), "w") as taps_file, \
             open(os.path.join(outdir, "model.txt"), "w") as model_file:
         spec.write(f"{len(SCENARIOS)} {INT_WINDOW} {FIRST_PROFILE} {LEVEL} {MAX_STEP} " +
-                   " ".join(str(v) for v in TIM_CFG) + "\n")
+                   " ".join(str(v) for v in TIM_CFG) + f" {HOLD}\n")
         for number, scenario in enumerate(SCENARIOS):
-            first = profile(scenario["mode"], scenario["paths"], rng)
-            second = profile(scenario["mode"], scenario.get("paths2", scenario["paths"]), rng)
-            change = scenario.get("change", scenario["windows"] + 10)
+            channels, channel_of = channel_plan(scenario)
+            sets = [profile(scenario["mode"], paths, rng) for paths in channels]
 
-            def taps_by_window(source, first=first, second=second, change=change):
-                return second if source >= change else first
+            def taps_by_window(source, sets=sets, channel_of=channel_of):
+                return sets[channel_of[source]]
 
             rows = run_model(scenario, taps_by_window)
-            spec.write(f"{scenario['mode']} {scenario['guard']} {scenario['windows']} {change}\n")
-            for re, im in (first, second):
+            spec.write(f"{scenario['mode']} {scenario['guard']} {scenario['windows']} "
+                       f"{len(sets)}\n" + " ".join(str(c) for c in channel_of) + "\n")
+            for re, im in sets:
                 for a, b in zip(re, im):
                     taps_file.write(f"{a} {b}\n")
             for row in rows:

@@ -29,6 +29,7 @@ module tb;
   loop_cfg_t                    tim_cfg;
   logic        [           7:0] level;
   logic        [           3:0] max_step;
+  logic        [           3:0] hold;
   logic                         win_valid;
   win_beat_t                    win;
   desc_t                        win_desc;
@@ -71,6 +72,7 @@ module tb;
       .i_tim_cfg      (tim_cfg),
       .i_tim_level    (level),
       .i_tim_max_step (max_step),
+      .i_tim_hold     (hold),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),
@@ -93,27 +95,29 @@ module tb;
   int    scenario_count;
   int    int_window;
   int    first_profile;
-  int    scenario_mode  [MAX_SCENARIOS];
-  int    scenario_guard [MAX_SCENARIOS];
-  int    scenario_length[MAX_SCENARIOS];
-  int    scenario_change[MAX_SCENARIOS];
-  int    scenario_base  [MAX_SCENARIOS];
-  int    tap_re         [     MAX_TAPS];
-  int    tap_im         [     MAX_TAPS];
+  int    scenario_mode  [              MAX_SCENARIOS];
+  int    scenario_guard [              MAX_SCENARIOS];
+  int    scenario_length[              MAX_SCENARIOS];
+  int    scenario_sets  [              MAX_SCENARIOS];
+  int    scenario_base  [              MAX_SCENARIOS];
+  int    channel_of     [MAX_SCENARIOS * MAX_WINDOWS];
+  int    tap_re         [                   MAX_TAPS];
+  int    tap_im         [                   MAX_TAPS];
 
   task automatic load();
     int file;
-    int fields [11];
+    int fields [12];
     int offset;
     int points;
     file = $fopen({outdir, "/scenarios.txt"}, "r");
     if (file == 0) $fatal(1, "tb: scenarios.txt missing");
-    for (int index = 0; index < 11; index++) void'($fscanf(file, "%d", fields[index]));
+    for (int index = 0; index < 12; index++) void'($fscanf(file, "%d", fields[index]));
     scenario_count = fields[0];
     int_window = fields[1];
     first_profile = fields[2];
     level = 8'(fields[3]);
     max_step = 4'(fields[4]);
+    hold = 4'(fields[11]);
     tim_cfg = '{
         acq_kp: 4'(fields[5]),
         acq_ki: 4'(fields[6]),
@@ -130,10 +134,15 @@ module tb;
           scenario_mode[number],
           scenario_guard[number],
           scenario_length[number],
-          scenario_change[number]
+          scenario_sets[number]
       ));
+      if (scenario_length[number] > MAX_WINDOWS) $fatal(1, "tb: scenario too long");
+      for (int window = 0; window < scenario_length[number]; window++) begin
+        void'($fscanf(file, "%d", channel_of[number*MAX_WINDOWS+window]));
+      end
       scenario_base[number] = offset;
-      offset += 2 * ((scenario_mode[number] == 1) ? 4096 : 1024);
+      offset += scenario_sets[number] * ((scenario_mode[number] == 1) ? 4096 : 1024);
+      if (offset > MAX_TAPS) $fatal(1, "tb: too many taps");
     end
     $fclose(file);
     file = $fopen({outdir, "/taps.txt"}, "r");
@@ -179,7 +188,7 @@ module tb;
     int points;
     int base;
     points = (scenario_mode[scenario] == 1) ? 4096 : 1024;
-    base   = scenario_base[scenario] + ((source >= scenario_change[scenario]) ? points : 0);
+    base   = scenario_base[scenario] + channel_of[scenario*MAX_WINDOWS+source] * points;
     ir_desc           <= '0;
     ir_desc.mode      <= mode;
     ir_desc.guard     <= guard;
