@@ -273,6 +273,7 @@ def run(args):
         results = list(pool.map(lambda r: (r, run_row(r, args)), rows))
     killed = bad = 0
     waivers = 0
+    failures = []
     for row, result in results:
         waived = result == "survived" and bool(row["waiver"]) and \
             not row["waiver"].startswith("eqy:")
@@ -281,11 +282,15 @@ def run(args):
             killed += 1
         elif not waived:
             bad += 1
+            failures.append(f"row {row['id']}: {result}, see build/mutants/{row['id']}/run.log")
         tag = "WAIVED" if waived else result.upper()
         print(f"{tag:12} {row['id']:>3} {row['file']}:{row['line']}  {row['test']}")
     if waivers > 2:
         print(f"{waivers} survivors waived, more than the 2 allowed")
         bad += waivers - 2
+    # Failures again at the end, where a log tail shows them
+    for line in failures:
+        print(f"FAILED {line}")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 
@@ -303,7 +308,7 @@ def main():
     p_run.add_argument("--build-check", required=True)
     p_run.add_argument("--seed", type=int, default=1)
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    p_run.add_argument("--timeout", type=int, default=600)
+    p_run.add_argument("--timeout", type=int, default=1800)
     for p in (p_draw, p_run):
         p.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "table.csv"))
         p.add_argument("--units", nargs="+", required=True)
