@@ -65,9 +65,6 @@ The tests below fail in the latest full run of ``make test``.
                                                lock threshold of 0.0063 spacings, so the state stays in LOOP
                                                with LOCK_CFG.loop_wait 7. Every packet is correct and the lock
                                                invariant holds.
-   top_2k_rayleigh_100                         No lock within 150 symbols with loop_wait 7. The timing lock
-                                               detector follows the extent of whichever path is not faded.
-                                               Every delivered packet is correct or flagged.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -100,7 +97,7 @@ The customer targets and sign-off aims below are missed or not measured.
    Corner cases of the requirements            Echo at exactly the guard length passes. Half a spacing
                                                delivers every packet and meets the lock invariant. At the
                                                Doppler bound no lock comes with all three loops awaited, and
-                                               7 of 84 packets are correct, the rest flagged
+                                               15 of 86 packets are correct, the rest flagged
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
@@ -261,8 +258,7 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                own stage must declare its shift. The offset is read 32
                                                baseband samples ahead of the ADC instant, and the thresholds
                                                follow the transmitted mode and guard. Tests that never lock
-                                               (top_2k_drift, top_2k_phase_noise, top_2k_rayleigh_100 with
-                                               loop_wait 7) do not exercise it.
+                                               (top_2k_drift, top_2k_phase_noise) do not exercise it.
    Sampling residual while locked              The sampling word stops 0.41 to 0.47 ppm short of a 50 ppm
                                                offset at guard 1/4 and 0.94 to 0.95 ppm short at guard 1/32
                                                in 2K (top_2k_acq_*), and the residual reaches 0.51 ppm in 8K

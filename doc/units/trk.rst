@@ -299,28 +299,29 @@ earlier).
 
 .. table:: First edge of the extent
 
-   ===============================================================  ==================================  ===========
-   Case                                                             First edge                          Age
-   ===============================================================  ==================================  ===========
-   Hold 0, no held edge, moved edge outside 0 to Nu − 1, or own     Own edge                            0
-   edge at most 6 thirds (2 samples) after the moved edge
-   Otherwise, age below the hold                                    Moved edge                          Age + 1
-   Otherwise                                                        own − ⌊(own − moved)/2⌋             Unchanged
-   ===============================================================  ==================================  ===========
+   ======  ========================================================  ========================  =========
+   Case    Condition                                                 First edge                Age
+   ======  ========================================================  ========================  =========
+   Own     ``hold`` 0, no held edge, moved edge outside 0 to         Own edge                  0
+           Nu − 1, or own edge at most 6 thirds (2 samples) after
+           the moved edge
+   Held    Otherwise, with the age below ``hold``                    Moved edge                Age + 1
+   Decay   Otherwise                                                 own − ⌊(own − moved)/2⌋   Unchanged
+   ======  ========================================================  ========================  =========
 
 The margin of 2 samples is needed because the edge tap of a fading path
 wanders by a tap or two as its power changes against the level. Without it
 the edge that the path set would age while the path is present, and decay
 at its next fade. The error, the extent fields and the extent sent to the
-estimator are formed from the chosen edges, which become the held edges with
-the W of the profile. A path that stays below the level for up to ``hold`` profiles in a
-row therefore leaves the extent as it was, and a path that has gone for good
-leaves it after ``hold`` profiles and a few halving steps. With the reset
-value of 8 the hold spans 16 symbols. Profiles that give no extent leave the
-held edges and their ages alone. These are the first one after a restart,
-those of a fade hold (section 7.5) and those that the loops do not take
-because their symbol was windowed before the integer word was applied or
-too soon after a fade hold (section 7.3 and 7.5).
+estimator are formed from the chosen edges, which become the held edges
+with the W of the profile. A path that stays below the level for up to
+``hold`` profiles in a row therefore leaves the extent as it was, and a path
+that has gone for good leaves it after ``hold`` profiles and a few halving
+steps. With the reset value of 8 the hold spans 16 symbols. Profiles that
+give no extent leave the held edges and their ages alone. These are the
+first one after a restart, those of a fade hold (section 7.5) and those that
+the loops do not take because their symbol was windowed before the integer
+word was applied or too soon after a fade hold (sections 7.3 and 7.5).
 
 Reset, flush, a timing report and an integer word clear the held edges.
 After such a restart the first hold − 1 profiles that give an extent only
@@ -501,8 +502,10 @@ would miss the six symbol periods of the invariant. Lock at this Doppler
 needs a higher ``CAR_LOCK.threshold``, with the wider invariant that goes
 with it, or ``LOCK_CFG.loop_wait`` without the carrier loop. The timing
 detector does not set either, because the time-interpolated pilot grid of
-the profile carries aliased images of the paths at this Doppler, and the
-measured span jumps between the true 251 samples and 421 or 513.
+the profile carries aliased images of the paths at this Doppler. The extent
+hold keeps the images as well as the paths, so the span reads 592 samples
+against the true 251 for long stretches and jumps between 150 and 592 as the
+images come and go.
 
 Phase noise acts the same way. With a Wiener phase of 20 Hz linewidth in 2K
 (``top_2k_phase_noise``) a probe of the loop updates read carrier errors of
