@@ -23,15 +23,21 @@ from .viterbi import depuncture, viterbi_decode  # noqa: F401
 
 LEADING_EDGE_FRACTION = 0.9
 EXTENT_LEVEL_DB = 15.0
-FIT_LEVEL_DB = 30.0
-TAP_MARGIN = 6
-REGULARIZATION = 1e-4
 INTEGER_SEARCH = 8
 FINE_TIMING_PASSES = 3
 TRACK_TAPS = 16
 LOOP_KP = 0.5
 LOOP_KI = 0.05
 TIMING_KP = 0.1
+
+# Frequency interpolator of the channel estimator datasheet
+INTERP_TAPS = 16
+INTERP_GRID = 3
+INTERP_POSITIONS = INTERP_GRID * (INTERP_TAPS - 1) + 1
+INTERP_SETS = 4
+INTERP_SET_WORDS = 512
+INTERP_FRAC_BITS = 13
+INTERP_THRESHOLDS = (64, 256, 512)
 
 
 def sinc_interpolate(samples, times, half=TRACK_TAPS):
@@ -251,23 +257,32 @@ class Receiver:
         taps = np.arange(self.ng // 2 - span // 2, self.ng // 2 + span // 2)
         values = profile[taps % self.nu]
         above = np.flatnonzero(values >= values.max() * 10 ** (-EXTENT_LEVEL_DB / 10))
+        return int(taps[above[0]]), int(taps[above[-1]])
 
-        # Taps for the fit, each strong tap widened by the margin
-        strong = np.flatnonzero(values >= values.max() * 10 ** (-FIT_LEVEL_DB / 10))
-        chosen = np.zeros(taps.size, dtype=bool)
-        for index in strong:
-            chosen[max(index - TAP_MARGIN, 0):index + TAP_MARGIN + 1] = True
-        return int(taps[above[0]]), int(taps[above[-1]]), taps[chosen]
+    def interp_taps(self):
+        # Team coefficient sets as loaded into TABLE_INTERP, (set, position, tap)
+        path = os.path.join(self.config.tables.directory, "interp_sets.hex")
+        with open(path) as handle:
+            words = np.array([int(line, 16) for line in handle
+                              if line.strip() and not line.startswith("//")], dtype=np.int64)
+        words = words.reshape(INTERP_SETS, INTERP_SET_WORDS)[:, :INTERP_POSITIONS * INTERP_TAPS // 2]
+        halves = np.stack([words & 0xFFFF, words >> 16], axis=-1).reshape(
+            INTERP_SETS, INTERP_POSITIONS, INTERP_TAPS)
+        return np.where(halves >= 0x8000, halves - 0x10000, halves) / 2.0 ** INTERP_FRAC_BITS
 
-    def frequency_interpolate(self, grid, estimate, taps):
-        # Regularized least squares because a dense tap set is badly conditioned
-        basis = np.exp(-2j * np.pi * np.outer(grid, taps) / self.nu)
-        normal = basis.conj().T @ basis
-        normal += REGULARIZATION * grid.size * np.eye(taps.size)
-        impulse = np.linalg.solve(normal, basis.conj().T @ estimate.T)
-        placed = np.zeros((self.nu, estimate.shape[0]), dtype=np.complex128)
-        placed[taps % self.nu] = impulse
-        return (np.fft.fft(placed, axis=0)[:K[self.mode]]).T
+    def frequency_interpolate(self, estimate, first, last):
+        # 16 grid values per carrier, rotated so that the middle of the extent
+        # lies at zero delay, with the set that the span selects
+        coefficients = self.interp_taps()[sum(last - first > t for t in INTERP_THRESHOLDS)]
+        centre = 0.5 * (first + last) / self.nu
+        count = estimate.shape[1]
+        carriers = np.arange(K[self.mode])
+        start = np.clip(carriers // INTERP_GRID - 7, 0, count - INTERP_TAPS)
+        window = start[:, None] + np.arange(INTERP_TAPS)[None, :]
+        rotated = estimate * np.exp(2j * np.pi * INTERP_GRID * np.arange(count) * centre)
+        taps = coefficients[carriers - INTERP_GRID * start]
+        filtered = np.einsum("skt,kt->sk", rotated[:, window], taps)
+        return filtered * np.exp(-2j * np.pi * carriers * centre)
 
     def run(self, samples, lead_samples=0, first_symbol=0):
         config = self.config
@@ -287,7 +302,7 @@ class Receiver:
             carriers = self.common_phase(carriers)
             phase = self.pilot_phase(carriers)
             grid, estimate, valid = self.time_interpolate(carriers, phase)
-            first, last, taps = self.delay_profile(grid, estimate, valid)
+            first, last = self.delay_profile(grid, estimate, valid)
         else:
             # Residual offset from the continual-pilot rotation, because an
             # echo biases the cyclic-prefix phase enough to leave visible ICI
@@ -304,7 +319,7 @@ class Receiver:
                 carriers = self.common_phase(carriers)
                 phase = self.pilot_phase(carriers)
                 grid, estimate, valid = self.time_interpolate(carriers, phase)
-                first, last, taps = self.delay_profile(grid, estimate, valid)
+                first, last = self.delay_profile(grid, estimate, valid)
                 move = int(np.round((first + last) / 2.0 - self.ng / 2.0))
                 if move == 0 or attempt == FINE_TIMING_PASSES - 1:
                     break
@@ -320,7 +335,7 @@ class Receiver:
         estimate = estimate / gain
 
         # Channel and equalization
-        channel = self.frequency_interpolate(grid, estimate, taps)
+        channel = self.frequency_interpolate(estimate, first, last)
         magnitude = np.abs(channel)
         equalized = carriers / np.where(magnitude > 0, channel, 1.0)
         csi = np.clip(np.round(CSI_UNIT * magnitude / magnitude[valid].mean()), 0, 255)

@@ -468,9 +468,18 @@ def test_loopback_2k_64qam_awgn_mer():
     cn_db = 22.0
     result = _expect_all_packets(24, 60, cn_db=cn_db, **config)
 
-    # Noise per bin is the mean cell power over C/N, so data-cell MER is known
-    frame = tx.build_cells(tx.TxConfig(tables_dir=CASES, payload_seed=7, **config), 4)
-    expected = cn_db - 10 * np.log10(np.mean(np.abs(frame["cells"]) ** 2))
+    # Noise per bin is the mean cell power over C/N, and the estimate adds its
+    # own share: pilot scaling (3/4)^2, linear time weights and the squared
+    # taps of each carrier's set-0 window
+    model_config = tx.TxConfig(tables_dir=CASES, payload_seed=7, **config)
+    frame = tx.build_cells(model_config, 4)
+    carriers = np.arange(common.K["2k"])
+    start = np.clip(carriers // 3 - 7, 0, (common.K["2k"] - 1) // 3 - 15)
+    taps = rx.Receiver(model_config).interp_taps()[0][carriers - 3 * start]
+    weights = np.mean([(d / 4) ** 2 + (1 - d / 4) ** 2 for d in range(1, 5)])
+    gain = (3 / 4) ** 2 * weights * np.mean(np.sum(taps ** 2, axis=1))
+    expected = (cn_db - 10 * np.log10(np.mean(np.abs(frame["cells"]) ** 2))
+                - 10 * np.log10(1 + gain))
     check(abs(result["mer_db"] - expected) < 0.5,
           f"MER {result['mer_db']:.2f} dB, expected {expected:.2f} dB within 0.5 dB")
 
