@@ -496,6 +496,9 @@ work. Each also checks every packet as above.
    top_2k_budget_held    The echo above, AGC_CFG.agc_target 0xE0 and               As above
                          AGC_LOCK.agc_hold written 1 after lock
    top_8k_budget_held    As top_2k_budget_held in 8K, echo at 1843 samples         As above
+   top_2k_chest_noise    As top_2k_budget_flat with AWGN at 30 dB C/N              check.py: estimate error over cell
+                                                                                   noise within 0.5 dB of the
+                                                                                   reference model's on the capture
    top_8k_tps_echo       The channel above, frame_confirm 1, frame numbers from 3  One TPS frame latched with no wrong
                                                                                    bit
    top_2k_fade           2K 64-QAM 2/3, 35 dB C/N, signal off for 34 symbols       Lock falls and returns with no

@@ -18,7 +18,11 @@ samples that the testbench writes, so both see the same seeds. Its outer
 decoder follows the sync rules of ``OUTER_CFG`` (lock after ``sync_confirm``
 sync bytes, loss after ``sync_miss`` misses, output from the first group
 start after the Forney fill once the packet counter is confirmed), with the
-reset values unless the capture's sidecar names others.
+reset values unless the capture's sidecar names others. Its channel estimate
+follows the channel estimator datasheet, with linear time interpolation over
+four symbols and then the 16-tap interpolator of the team's coefficient
+sets, chosen by the reset thresholds and centred on the model's own extent,
+so its equalized cells carry the same estimate noise as the block's.
 
 When a capture has a sampling offset or a carrier drift, the model tracks it
 symbol by symbol with three loops on the continual pilots. A carrier PI loop
@@ -146,6 +150,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_8k_64qam_echo              against the monitor
    top_2k_budget_echo, _flat,     Error power at each unit boundary against an ideal, 64-QAM, 0 dB      Numeric budget
    _held, top_8k_budget_held      echo at 0.9 Ng and flat channel, AGC held after lock
+   top_2k_chest_noise             Channel estimate error in AWGN against the reference model's          Numeric budget
    top_8k_tps_echo                TPS bits through the 8K echo above                                    TPS and frame
    top_2k_fade                    34 symbols lost without a flush in 2K 64-QAM 2/3, relock              S1
    top_2k_signal_loss             Noise only, lock_lost, timeouts restart acquisition, relock           Lock state machine

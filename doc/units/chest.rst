@@ -455,3 +455,26 @@ sets narrower than the echo are not meaningful and are left out. Centring on
 the measured extent keeps the centred case inside the −50 dB budget with the
 reset thresholds. Each case holds three valid output symbols and two
 requests. ``chest_echo`` forces its sets.
+
+In AWGN the estimate carries part of the cell noise. Pilots scaled by 3/4
+give (3/4)^2, the linear time weights average 11/16 over the four values of
+d, and the set-0 taps of each carrier's window sum in square to 0.344 on
+average in 2K. The estimate error is therefore 0.133 of the cell noise
+(−8.8 dB) in 2K and 0.132 in 8K, which lowers the equalized MER on a flat
+channel by 0.54 dB.
+``top_2k_chest_noise`` measures it on the whole receiver, 2K 64-QAM at 30 dB
+C/N with no echo, from the boundary streams of 23 symbols, against a gain and
+delay fitted to each symbol's own cells. It compares the result with the
+reference model on the same capture, whose frequency interpolation follows
+section 4.4 with the same sets and the set chosen by its own extent.
+
+.. table:: Estimate error in AWGN, top_2k_chest_noise
+
+   ===============  ==========  ==============  ==========
+   Receiver         Cell noise  Estimate error  Ratio
+   ===============  ==========  ==============  ==========
+   Block            −29.66 dB   −38.31 dB       −8.64 dB
+   Reference model  −29.64 dB   −38.28 dB       −8.65 dB
+   ===============  ==========  ==============  ==========
+
+The test passes when the two ratios agree within 0.5 dB.

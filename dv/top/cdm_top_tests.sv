@@ -33,6 +33,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_64qam_echo/test.svh"
   `include "top_2k_budget_echo/test.svh"
   `include "top_2k_budget_flat/test.svh"
+  `include "top_2k_chest_noise/test.svh"
   `include "top_2k_budget_held/test.svh"
   `include "top_8k_budget_held/test.svh"
   `include "top_8k_64qam_echo/test.svh"
@@ -111,6 +112,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_64qam_echo)
     `CDM_TOP_TEST(top_2k_budget_echo)
     `CDM_TOP_TEST(top_2k_budget_flat)
+    `CDM_TOP_TEST(top_2k_chest_noise)
     `CDM_TOP_TEST(top_2k_budget_held)
     `CDM_TOP_TEST(top_8k_budget_held)
     `CDM_TOP_TEST(top_8k_64qam_echo)
