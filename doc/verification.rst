@@ -295,17 +295,16 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   MER readout minus the reference model, 2K 64-QAM    −0.39, −0.42,        ±0.3 dB       top_2k_mer
-   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.56,   −0.42, −0.44,
-   34.66, 29.52, 24.49, 19.53 dB, equalizer monitor    −0.46 dB
-   39.17, 34.24, 29.10, 24.04, 19.10 dB)
-   MER readout minus the reference model, 8K 64-QAM    −0.64, −0.47,        ±0.3 dB       top_8k_mer
-   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      −0.49, −0.52,
-   (model 39.63, 34.56, 29.67, 24.69, 19.63 dB)        −0.51 dB
+   MER readout minus the reference model, 2K 64-QAM    0.00, 0.00, +0.02,   ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.17,   0.00, −0.03 dB
+   34.24, 29.08, 24.05, 19.11 dB)
+   MER readout minus the reference model, 8K 64-QAM    −0.13, 0.00, 0.00,   ±0.3 dB       top_8k_mer
+   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      0.00, −0.04 dB
+   (model 39.13, 34.10, 29.17, 24.18, 19.16 dB)
    MER readout against the reference model, 2K         29.16 against        ±0.3 dB       top_2k_mer_16qam
-   16-QAM 1/2 at 30 dB C/N                             29.54 dB
+   16-QAM 1/2 at 30 dB C/N                             29.16 dB
    MER readout against the reference model, 2K QPSK    24.13 against        ±0.3 dB       top_2k_mer_qpsk
-   1/2 at 25 dB C/N                                    24.54 dB
+   1/2 at 25 dB C/N                                    24.14 dB
    Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
    64-QAM 2/3 at 35 dB C/N (S1)                        lost at 72.0,        restart
                                                        locked at 127.1, no
@@ -364,6 +363,10 @@ merged, unless the table says otherwise.
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
    ==================================================  ===================  ============  =======================
+
+The four MER readout rows were measured by ``make test`` with only those
+tests named, after the reference model took the frequency interpolator of
+the estimator datasheet, and not in the clean-clone run.
 
 7.1 Acquisition and lock invariant
 ----------------------------------

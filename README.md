@@ -60,8 +60,7 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 
 Every mode, guard, constellation, code rate and bandwidth delivers packets at
 the top level, and the implementation MER and acquisition targets are met.
-The MER readout sits about 0.4 dB below the reference model, lock is
-withheld under 100 Hz Rayleigh echoes, phase noise and fast carrier ramps
+Lock is withheld under 100 Hz Rayleigh echoes, phase noise and fast carrier ramps
 because the loops follow the channel, synthesis keeps 116 ps of the 200 ps
 aimed for layout, and the sensitivity target has not been measured.
 See [doc/known_issues.rst](doc/known_issues.rst).
@@ -104,7 +103,8 @@ Targets are the specification's limits.
 | Lock invariant in every top-level test: largest residual while o_lock is high | 0.000275 spacings, 0.95 ppm | 0.0125 spacings, 48.8 ppm (guard 1/4) | `make test` (every top-level test, tb_lock_invariant) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 53.0 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM echo case | front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat) |
-| MER readout against the reference model on the same symbols, 20 to 40 dB C/N | QPSK −0.40 dB, 16-QAM −0.38 dB, 64-QAM −0.39 to −0.46 dB (2K) and −0.47 to −0.64 dB (8K); the readout follows the equalized cells within 0.03 dB | 0.3 dB | `make test` (top_2k_mer_qpsk, top_2k_mer_16qam, top_2k_mer, top_8k_mer) |
+| MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K 0.00, 0.00, +0.02, 0.00 and −0.03 dB and 8K −0.13, 0.00, 0.00, 0.00 and −0.04 dB at 40, 35, 30, 25 and 20 dB; 16-QAM 0.00 dB at 30 dB; QPSK 0.00 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_8k_mer, top_2k_mer_16qam, top_2k_mer_qpsk) |
+| Channel estimate error over the cell noise, 2K AWGN 30 dB C/N | −8.64 dB, reference model −8.65 dB on the same capture | 0.5 dB from the model | `make test` (top_2k_chest_noise) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
 | First packet with constellation and rate taken from TPS | 152.3 symbols | reported, no target | `make test` (top_2k_tps_acq) |
