@@ -235,13 +235,10 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                waived as an equivalent bank mapping. Row 11 mutates the
                                                rewritten bank select of the APB slave, since its first line
                                                no longer exists.
-   Local types                                 cdm_acq, cdm_acq_corr, cdm_acq_hyp, cdm_acq_int,
-                                               cdm_ctrl_apb, cdm_ctrl_regs, cdm_fe_farrow, cdm_fe_gain,
-                                               cdm_fe_mix, cdm_fe_nco, cdm_fft_engine, cdm_fft_ir,
-                                               cdm_fft_readout, cdm_outer_rs_chien, cdm_outer_rs_kes,
-                                               cdm_outer_sync, cdm_sdm_demap, cdm_tps_frame and cdm_vit_acs
-                                               declare types inside the module, where the house rule puts
-                                               types in packages.
+   Local types                                 cdm_fe_farrow, cdm_fe_gain, cdm_fe_mix, cdm_fe_nco,
+                                               cdm_fft_engine, cdm_fft_ir and cdm_fft_readout declare types
+                                               inside the module, where the house rule puts types in
+                                               packages.
    Repeated logic                              The split-coefficient multiply-accumulate of the channel
                                                filter repeats that of the Farrow, and the two RAM macro
                                                wrappers repeat their bank read multiplexer. Each could be one

@@ -83,16 +83,6 @@ module cdm_acq
   // ---------------------------------------------------------------------------
   // The correlator has priority. The phasor angle for the fractional offset
   // waits for a clock without a window sum.
-  typedef struct packed {
-    logic                      angle;
-    logic                      live;
-    logic [HYP_W-1:0]          hyp;
-    logic [SUM_W-1:0]          energy;
-    logic [BB_COUNT_W-1:0]     count;
-    logic signed [GAMMA_W-1:0] re;
-    logic signed [GAMMA_W-1:0] im;
-  } vector_tag_t;
-
   localparam int unsigned TAG_W = $bits(vector_tag_t);
 
   logic                      angle_req;

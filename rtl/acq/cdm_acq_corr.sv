@@ -28,19 +28,6 @@ module cdm_acq_corr
   localparam int unsigned SUM_LINE_W = 3 * SUM_W;
   localparam int signed SMALL_MAX = 2 ** (ACQ_SAMPLE_W - 1) - 1;
 
-  typedef logic signed [ACQ_SAMPLE_W-1:0] small_t;
-
-  typedef struct packed {
-    small_t re;
-    small_t im;
-  } small_cplx_t;
-
-  typedef struct packed {
-    logic signed [SUM_W-1:0] re;
-    logic signed [SUM_W-1:0] im;
-    logic [SUM_W-1:0]        energy;
-  } sums_t;
-
   // ---------------------------------------------------------------------------
   // Sample reduction
   // ---------------------------------------------------------------------------

@@ -330,14 +330,6 @@ module cdm_acq_hyp
   // ---------------------------------------------------------------------------
   // Decision, phasor average and report
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    DECIDE_SEARCH,
-    DECIDE_AVERAGE,
-    DECIDE_ANGLE,
-    DECIDE_WAIT,
-    DECIDE_DONE
-  } decide_e;
-
   decide_e                      state_r;
   logic        [     HYP_W-1:0] winner_r;
   logic        [          15:0] average_left_r;

@@ -4,6 +4,7 @@
 
 module cdm_acq_int
   import cdm_pkg::*;
+  import cdm_acq_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -38,17 +39,6 @@ module cdm_acq_int
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    SEARCH_IDLE,
-    SEARCH_FIRST,
-    SEARCH_SECOND,
-    SEARCH_SETTLE,
-    SEARCH_FLUSH,
-    SEARCH_DRAIN,
-    SEARCH_PICK,
-    SEARCH_REPORT
-  } search_e;
-
   search_e               state_r;
   logic                  start_d_r;
   logic                  start;

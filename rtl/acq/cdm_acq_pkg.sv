@@ -29,6 +29,55 @@ package cdm_acq_pkg;
   localparam logic signed [METRIC_W-1:0] METRIC_MIN = -METRIC_W'(1 << 14);
 
   // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  // Reduced correlator samples and window sums
+  typedef logic signed [ACQ_SAMPLE_W-1:0] small_t;
+
+  typedef struct packed {
+    small_t re;
+    small_t im;
+  } small_cplx_t;
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] re;
+    logic signed [SUM_W-1:0] im;
+    logic [SUM_W-1:0]        energy;
+  } sums_t;
+
+  // Correlator result held across the shared CORDIC
+  typedef struct packed {
+    logic                      angle;
+    logic                      live;
+    logic [HYP_W-1:0]          hyp;
+    logic [SUM_W-1:0]          energy;
+    logic [BB_COUNT_W-1:0]     count;
+    logic signed [GAMMA_W-1:0] re;
+    logic signed [GAMMA_W-1:0] im;
+  } vector_tag_t;
+
+  // Winner decision of the hypothesis tracker
+  typedef enum logic [2:0] {
+    DECIDE_SEARCH,
+    DECIDE_AVERAGE,
+    DECIDE_ANGLE,
+    DECIDE_WAIT,
+    DECIDE_DONE
+  } decide_e;
+
+  // Integer offset search
+  typedef enum logic [2:0] {
+    SEARCH_IDLE,
+    SEARCH_FIRST,
+    SEARCH_SECOND,
+    SEARCH_SETTLE,
+    SEARCH_FLUSH,
+    SEARCH_DRAIN,
+    SEARCH_PICK,
+    SEARCH_REPORT
+  } search_e;
+
+  // ---------------------------------------------------------------------------
   // Hypothesis geometry
   // ---------------------------------------------------------------------------
   function automatic logic [POS_W-1:0] guard_length(input logic [HYP_W-1:0] hyp);

@@ -47,13 +47,6 @@ module cdm_ctrl_apb
     input  cfg_rsp_t i_eqm_cfg_rsp
 );
 
-  typedef enum logic [1:0] {
-    ST_IDLE       = 2'd0,
-    ST_DONE       = 2'd1,
-    ST_BANK_READ  = 2'd2,
-    ST_BANK_WRITE = 2'd3
-  } apb_state_e;
-
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
@@ -209,7 +202,7 @@ module cdm_ctrl_apb
     timer_nxt   = '0;
 
     unique case (state_r)
-      ST_IDLE: begin
+      APB_IDLE: begin
         if (i_psel) begin
           region_nxt = look_region;
           write_nxt  = i_pwrite;
@@ -217,7 +210,7 @@ module cdm_ctrl_apb
           wdata_nxt  = i_pwdata;
           strb_nxt   = i_pstrb;
           error_nxt  = 1'b0;
-          state_nxt  = ST_DONE;
+          state_nxt  = APB_DONE;
           pready_nxt = 1'b1;
 
           // registers and position lists answer at once
@@ -234,7 +227,7 @@ module cdm_ctrl_apb
             end
           end else if (!(i_pwrite && i_pstrb == '0)) begin
             // bank: a partial write reads the word first
-            state_nxt        = (i_pwrite && i_pstrb == '1) ? ST_BANK_WRITE : ST_BANK_READ;
+            state_nxt        = (i_pwrite && i_pstrb == '1) ? APB_BANK_WRITE : APB_BANK_READ;
             pready_nxt       = 1'b0;
             merge_nxt        = i_pwrite;
             bank_nxt         = bank_of(look_table);
@@ -248,16 +241,16 @@ module cdm_ctrl_apb
         end
       end
 
-      ST_BANK_READ, ST_BANK_WRITE: begin
+      APB_BANK_READ, APB_BANK_WRITE: begin
         timer_nxt = timer_r + 1'b1;
         if (rsp.ready) begin
-          if (state_r == ST_BANK_READ && merge_r) begin
-            state_nxt     = ST_BANK_WRITE;
+          if (state_r == APB_BANK_READ && merge_r) begin
+            state_nxt     = APB_BANK_WRITE;
             req_nxt.write = 1'b1;
             req_nxt.wdata = merged;
             timer_nxt     = '0;
           end else begin
-            state_nxt     = ST_DONE;
+            state_nxt     = APB_DONE;
             req_nxt.valid = 1'b0;
             pready_nxt    = 1'b1;
             if (!write_r) begin
@@ -266,7 +259,7 @@ module cdm_ctrl_apb
           end
         end else if (32'(timer_r) == BANK_TIMEOUT - 1) begin
           // the bank broke its bound: end the transfer rather than hang the bus
-          state_nxt     = ST_DONE;
+          state_nxt     = APB_DONE;
           req_nxt.valid = 1'b0;
           error_nxt     = 1'b1;
           pready_nxt    = 1'b1;
@@ -274,17 +267,17 @@ module cdm_ctrl_apb
         end
       end
 
-      // ST_DONE. The default also takes the unknown state that the synchronous
+      // APB_DONE. The default also takes the unknown state that the synchronous
       // reset leaves before its first clock, so the decode always has a match.
       default: begin
-        state_nxt = ST_IDLE;
+        state_nxt = APB_IDLE;
       end
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= ST_IDLE;
+      state_r   <= APB_IDLE;
       region_r  <= REGION_NONE;
       write_r   <= 1'b0;
       error_r   <= 1'b0;
@@ -321,7 +314,7 @@ module cdm_ctrl_apb
   // ---------------------------------------------------------------------------
   logic local_write;
 
-  assign local_write = (state_r == ST_DONE) && write_r && !error_r;
+  assign local_write = (state_r == APB_DONE) && write_r && !error_r;
 
   assign o_pready    = pready_r && i_rst_n;
   assign o_prdata    = prdata_r;

@@ -62,46 +62,6 @@ module cdm_ctrl_regs
   // ---------------------------------------------------------------------------
   // Configuration words
   // ---------------------------------------------------------------------------
-  localparam int unsigned CFG_WORDS = 34;
-  localparam int unsigned CFG_INDEX_W = 6;
-
-  typedef enum logic [CFG_INDEX_W-1:0] {
-    W_TX_CFG      = 6'd0,
-    W_AGC_CFG     = 6'd1,
-    W_AGC_LOCK    = 6'd2,
-    W_AGC_INIT    = 6'd3,
-    W_BB_CFG      = 6'd4,
-    W_ACQ_CFG     = 6'd5,
-    W_INT_CFG     = 6'd6,
-    W_CHEST_CFG   = 6'd7,
-    W_OUTER_CFG   = 6'd8,
-    W_ED_SEED     = 6'd9,
-    W_TPS_SYNC    = 6'd10,
-    W_TICK_CLOCKS = 6'd11,
-    W_TO_AGC      = 6'd12,
-    W_TO_CP       = 6'd13,
-    W_TO_INT      = 6'd14,
-    W_TO_LOOP     = 6'd15,
-    W_TO_FILL     = 6'd16,
-    W_TO_SYNC     = 6'd17,
-    W_LOCK_CFG    = 6'd18,
-    W_TPS_CFG     = 6'd19,
-    W_CAR_GAIN    = 6'd20,
-    W_CAR_LOCK    = 6'd21,
-    W_SAM_GAIN    = 6'd22,
-    W_SAM_LOCK    = 6'd23,
-    W_TIM_GAIN    = 6'd24,
-    W_TIM_LOCK    = 6'd25,
-    W_TIM_CFG     = 6'd26,
-    W_INTERP_THR0 = 6'd27,
-    W_INTERP_THR1 = 6'd28,
-    W_MER_CFG     = 6'd29,
-    W_MER_CORR0   = 6'd30,
-    W_MER_CORR1   = 6'd31,
-    W_CAPTURE_CFG = 6'd32,
-    W_STAT_CFG    = 6'd33
-  } cfg_word_e;
-
   localparam logic [31:0] WORD_MASK[CFG_WORDS] = '{
       32'h0107_3331,
       32'h0F0F_0FFF,

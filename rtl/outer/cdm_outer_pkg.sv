@@ -25,6 +25,12 @@ package cdm_outer_pkg;
     logic [GROUP_W-1:0] count;
   } group_state_t;
 
+  // One hunting entry per bit position of the packet
+  typedef struct packed {
+    logic [3:0]   run;    // consecutive sync bytes, saturating
+    group_state_t group;  // packet counter phase at this position
+  } hunt_entry_t;
+
   // ---------------------------------------------------------------------------
   // Forney deinterleaver
   // ---------------------------------------------------------------------------
@@ -95,6 +101,25 @@ package cdm_outer_pkg;
     logic [RS_ROOT_W-1:0] bytes;
     logic [RS_BITS_W-1:0] bits;
   } rs_result_t;
+
+  // ---------------------------------------------------------------------------
+  // Decoder states
+  // ---------------------------------------------------------------------------
+  // Key equation solver
+  typedef enum logic [1:0] {
+    KES_IDLE   = 2'd0,
+    KES_DELTA  = 2'd1,
+    KES_UPDATE = 2'd2,
+    KES_OMEGA  = 2'd3
+  } kes_state_e;
+
+  // Chien search and error values
+  typedef enum logic [1:0] {
+    CHIEN_IDLE   = 2'd0,
+    CHIEN_SEARCH = 2'd1,
+    CHIEN_VALUE  = 2'd2,
+    CHIEN_OUTPUT = 2'd3
+  } chien_state_e;
 
   // ---------------------------------------------------------------------------
   // GF(256) arithmetic

@@ -27,13 +27,6 @@ module cdm_outer_rs_chien
   localparam int unsigned ROOT_SLOTS = RS_T;
   localparam int unsigned INV_STEPS = 7;
 
-  typedef enum logic [1:0] {
-    CHIEN_IDLE   = 2'd0,
-    CHIEN_SEARCH = 2'd1,
-    CHIEN_VALUE  = 2'd2,
-    CHIEN_OUTPUT = 2'd3
-  } chien_state_e;
-
   // Byte k of the codeword is the coefficient of x^(203 - k), so the search
   // starts at alpha^-203 and steps by alpha per term degree.
   function automatic gf_t start_factor(input int unsigned degree);

@@ -17,13 +17,6 @@ module cdm_outer_rs_kes
 
   localparam int unsigned STEP_W = 5;
 
-  typedef enum logic [1:0] {
-    KES_IDLE   = 2'd0,
-    KES_DELTA  = 2'd1,
-    KES_UPDATE = 2'd2,
-    KES_OMEGA  = 2'd3
-  } kes_state_e;
-
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------

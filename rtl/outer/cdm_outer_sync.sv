@@ -22,12 +22,6 @@ module cdm_outer_sync
     output logic                    o_lock
 );
 
-  // One hunting entry per bit position of the packet
-  typedef struct packed {
-    logic [3:0]   run;    // consecutive sync bytes, saturating
-    group_state_t group;  // packet counter phase at this position
-  } hunt_entry_t;
-
   localparam int unsigned HUNT_W = $bits(hunt_entry_t);
 
   // Packet counter step on one sync byte. The first 0xB8 phases the counter,

@@ -28,13 +28,6 @@ module cdm_sdm_demap
   localparam int unsigned CELL_FIFO_DEPTH = 4;
   localparam int unsigned QUEUE_W = $bits(sdm_cell_t) + $bits(desc_t);
 
-  typedef enum logic [1:0] {
-    IDLE,
-    SCALE,
-    ROUND,
-    BITS
-  } state_e;
-
   // ---------------------------------------------------------------------------
   // Cell queue
   // ---------------------------------------------------------------------------
@@ -71,34 +64,34 @@ module cdm_sdm_demap
   // ---------------------------------------------------------------------------
   // Cell sequencer
   // ---------------------------------------------------------------------------
-  state_e                         state_r;
-  logic                           cell_erase_r;
-  logic                           cell_symbol_first_r;
+  demap_state_e                    state_r;
+  logic                            cell_erase_r;
+  logic                            cell_symbol_first_r;
   // Constellation, rate and break flag are the only descriptor fields used
   // verilator lint_off UNUSEDSIGNAL
-  desc_t                          cell_desc_r;
+  desc_t                           cell_desc_r;
   // verilator lint_on UNUSEDSIGNAL
-  cplx_t                          cell_z_r;
-  logic        [         CSI_W:0] cell_csi_r;
-  logic        [BLOCK_CELL_W-1:0] block_cell_r;
-  logic                           block_symbol_first_r;
-  logic                           write_bank_r;
-  logic        [             2:0] bit_r;
-  logic        [             2:0] bit_count;
-  logic                           bit_last;
-  logic        [ PERM_ADDR_W-1:0] bit_index_r;
-  logic signed [     SCALE_W-1:0] scale;
-  logic signed [   PRODUCT_W-1:0] product_re_r;
-  logic signed [   PRODUCT_W-1:0] product_im_r;
-  logic signed [    METRIC_W-1:0] metric_re_r;
-  logic signed [    METRIC_W-1:0] metric_im_r;
-  logic signed [    METRIC_W-1:0] metric_sel;
-  logic signed [    METRIC_W-1:0] metric_next;
-  logic signed [    METRIC_W-1:0] level;
+  cplx_t                           cell_z_r;
+  logic         [         CSI_W:0] cell_csi_r;
+  logic         [BLOCK_CELL_W-1:0] block_cell_r;
+  logic                            block_symbol_first_r;
+  logic                            write_bank_r;
+  logic         [             2:0] bit_r;
+  logic         [             2:0] bit_count;
+  logic                            bit_last;
+  logic         [ PERM_ADDR_W-1:0] bit_index_r;
+  logic signed  [     SCALE_W-1:0] scale;
+  logic signed  [   PRODUCT_W-1:0] product_re_r;
+  logic signed  [   PRODUCT_W-1:0] product_im_r;
+  logic signed  [    METRIC_W-1:0] metric_re_r;
+  logic signed  [    METRIC_W-1:0] metric_im_r;
+  logic signed  [    METRIC_W-1:0] metric_sel;
+  logic signed  [    METRIC_W-1:0] metric_next;
+  logic signed  [    METRIC_W-1:0] level;
 
   assign bit_count = bits_per_cell(cell_desc_r.constellation);
   assign bit_last = (bit_r == bit_count - 1'b1);
-  assign queue_pop = (state_r == IDLE) && !queue_empty
+  assign queue_pop = (state_r == DEMAP_IDLE) && !queue_empty
                   && !((block_cell_r == '0) && i_bank_full[write_bank_r]);
 
   always_comb begin
@@ -122,7 +115,7 @@ module cdm_sdm_demap
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r              <= IDLE;
+      state_r              <= DEMAP_IDLE;
       block_cell_r         <= '0;
       block_symbol_first_r <= 1'b0;
       write_bank_r         <= 1'b0;
@@ -130,30 +123,30 @@ module cdm_sdm_demap
       bit_index_r          <= '0;
     end else begin
       unique case (state_r)
-        IDLE: begin
+        DEMAP_IDLE: begin
           if (queue_pop) begin
-            state_r <= SCALE;
+            state_r <= DEMAP_SCALE;
             if (head_cell.first) begin
               block_cell_r <= '0;
               bit_index_r  <= '0;
             end
           end
         end
-        SCALE: begin
-          state_r <= ROUND;
+        DEMAP_SCALE: begin
+          state_r <= DEMAP_ROUND;
         end
-        ROUND: begin
-          state_r <= BITS;
+        DEMAP_ROUND: begin
+          state_r <= DEMAP_BITS;
           bit_r   <= '0;
           if (block_cell_r == '0) begin
             block_symbol_first_r <= cell_symbol_first_r;
           end
         end
-        BITS: begin
+        DEMAP_BITS: begin
           bit_r       <= bit_r + 1'b1;
           bit_index_r <= bit_index_r + 1'b1;
           if (bit_last) begin
-            state_r <= IDLE;
+            state_r <= DEMAP_IDLE;
             if (32'(block_cell_r) == BLOCK_CELLS - 1) begin
               block_cell_r <= '0;
               bit_index_r  <= '0;
@@ -179,17 +172,17 @@ module cdm_sdm_demap
 
   // Axis values in ASK units
   always_ff @(posedge i_clk) begin
-    if (state_r == SCALE) begin
+    if (state_r == DEMAP_SCALE) begin
       product_re_r <= cell_z_r.re * scale;
       product_im_r <= cell_z_r.im * scale;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ROUND) begin
+    if (state_r == DEMAP_ROUND) begin
       metric_re_r <= METRIC_W'((product_re_r + (PRODUCT_W'(1) <<< (R_SHIFT - 1))) >>> R_SHIFT);
       metric_im_r <= METRIC_W'((product_im_r + (PRODUCT_W'(1) <<< (R_SHIFT - 1))) >>> R_SHIFT);
-    end else if (state_r == BITS) begin
+    end else if (state_r == DEMAP_BITS) begin
       if (bit_r[0]) begin
         metric_im_r <= metric_next;
       end else begin
@@ -210,7 +203,7 @@ module cdm_sdm_demap
   logic signed [SOFT_PROD_W-1:0] p1_rounded;
   soft_t                         p1_soft;
 
-  assign o_perm_rd    = (state_r == BITS);
+  assign o_perm_rd    = (state_r == DEMAP_BITS);
   assign o_perm_const = cell_desc_r.constellation;
   assign o_perm_index = bit_index_r;
 
@@ -219,13 +212,13 @@ module cdm_sdm_demap
       p1_valid_r <= 1'b0;
       p1_done_r  <= 1'b0;
     end else begin
-      p1_valid_r <= (state_r == BITS);
-      p1_done_r  <= (state_r == BITS) && bit_last && (32'(block_cell_r) == BLOCK_CELLS - 1);
+      p1_valid_r <= (state_r == DEMAP_BITS);
+      p1_done_r  <= (state_r == DEMAP_BITS) && bit_last && (32'(block_cell_r) == BLOCK_CELLS - 1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == BITS) begin
+    if (state_r == DEMAP_BITS) begin
       p1_erase_r              <= cell_erase_r;
       p1_product_r            <= metric_sel * $signed(cell_csi_r);
       p1_bank_r               <= write_bank_r;

@@ -66,6 +66,14 @@ package cdm_sdm_pkg;
     soft_t value;
   } sdm_soft_t;
 
+  // Demapper steps of one cell
+  typedef enum logic [1:0] {
+    DEMAP_IDLE,
+    DEMAP_SCALE,
+    DEMAP_ROUND,
+    DEMAP_BITS
+  } demap_state_e;
+
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------

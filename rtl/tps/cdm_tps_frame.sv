@@ -19,24 +19,12 @@ module cdm_tps_frame
     output tps_status_t                  o_status
 );
 
-  typedef enum logic [1:0] {
-    STEP_IDLE   = 2'd0,
-    STEP_REDUCE = 2'd1,
-    STEP_UPDATE = 2'd2
-  } step_e;
-
-  typedef enum logic [1:0] {
-    SYNC_HUNT  = 2'd0,
-    SYNC_CHECK = 2'd1,
-    SYNC_HELD  = 2'd2
-  } sync_e;
-
   // ---------------------------------------------------------------------------
   // Frame position of the closed symbol
   // ---------------------------------------------------------------------------
   // The index advances by the sequence step modulo 68. A step of up to 255
   // leaves at most four subtractions, done one per clock.
-  step_e                       step_r;
+  frame_step_e                 step_r;
   // The step is used on arrival only
   // verilator lint_off UNUSEDSIGNAL
   tps_symbol_t                 symbol_r;
@@ -127,14 +115,14 @@ module cdm_tps_frame
   // ---------------------------------------------------------------------------
   // Frame sync
   // ---------------------------------------------------------------------------
-  sync_e                 sync_r;
-  sync_e                 sync_nxt;
-  logic  [          3:0] count_r;
-  logic  [          3:0] count_nxt;
-  logic  [SYM_IDX_W-1:0] index_nxt;
-  logic  [          3:0] confirm_limit;
-  logic  [          3:0] miss_limit;
-  logic                  check_slot;
+  frame_sync_e                 sync_r;
+  frame_sync_e                 sync_nxt;
+  logic        [          3:0] count_r;
+  logic        [          3:0] count_nxt;
+  logic        [SYM_IDX_W-1:0] index_nxt;
+  logic        [          3:0] confirm_limit;
+  logic        [          3:0] miss_limit;
+  logic                        check_slot;
 
   assign confirm_limit = (i_confirm == '0) ? 4'd1 : i_confirm;
   assign miss_limit    = (i_miss == '0) ? 4'd1 : i_miss;

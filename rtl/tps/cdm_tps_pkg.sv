@@ -33,4 +33,18 @@ package cdm_tps_pkg;
     logic [1:0]       pilot_phase;     // sym_idx modulo 4 from the estimator
   } tps_symbol_t;
 
+  // Frame logic steps of one closed symbol
+  typedef enum logic [1:0] {
+    STEP_IDLE   = 2'd0,
+    STEP_REDUCE = 2'd1,
+    STEP_UPDATE = 2'd2
+  } frame_step_e;
+
+  // Frame sync
+  typedef enum logic [1:0] {
+    SYNC_HUNT  = 2'd0,
+    SYNC_CHECK = 2'd1,
+    SYNC_HELD  = 2'd2
+  } frame_sync_e;
+
 endpackage

@@ -20,8 +20,6 @@ module cdm_vit_acs
 
   localparam int unsigned PHASE_W = $clog2(STEP_CLOCKS);
 
-  typedef logic [METRIC_W-1:0] metric_t;
-
   // ---------------------------------------------------------------------------
   // Step sequencer
   // ---------------------------------------------------------------------------

@@ -26,6 +26,8 @@ package cdm_vit_pkg;
   localparam int unsigned BRANCH_W = 7;
   localparam int unsigned METRIC_W = 12;
 
+  typedef logic [METRIC_W-1:0] metric_t;
+
   // ---------------------------------------------------------------------------
   // Traceback
   // ---------------------------------------------------------------------------

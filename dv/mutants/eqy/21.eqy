@@ -3,12 +3,12 @@
 # =============================================================================
 
 [gold]
-read_slang --keep-hierarchy --no-implicit-memories -D SYNTHESIS rtl/cdm_pkg.sv rtl/common/cdm_ram_1r1w.sv rtl/common/cdm_cordic.sv rtl/acq/cdm_acq_int.sv --top cdm_acq_int
+read_slang --keep-hierarchy --no-implicit-memories -D SYNTHESIS rtl/cdm_pkg.sv rtl/common/cdm_ram_1r1w.sv rtl/common/cdm_cordic.sv rtl/acq/cdm_acq_pkg.sv rtl/acq/cdm_acq_int.sv --top cdm_acq_int
 blackbox cdm_ram_1r1w* cdm_cordic*
 prep -top cdm_acq_int
 
 [gate]
-read_slang --keep-hierarchy --no-implicit-memories -D SYNTHESIS rtl/cdm_pkg.sv rtl/common/cdm_ram_1r1w.sv rtl/common/cdm_cordic.sv MUTANT_COPY --top cdm_acq_int
+read_slang --keep-hierarchy --no-implicit-memories -D SYNTHESIS rtl/cdm_pkg.sv rtl/common/cdm_ram_1r1w.sv rtl/common/cdm_cordic.sv rtl/acq/cdm_acq_pkg.sv MUTANT_COPY --top cdm_acq_int
 blackbox cdm_ram_1r1w* cdm_cordic*
 prep -top cdm_acq_int
 
