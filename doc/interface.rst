@@ -234,7 +234,7 @@ answer PSLVERR.
    0x06C   TO_INT              Timeout, integer search                    0x000000C8
    0x070   TO_LOOP             Timeout, loop convergence and pilot phase  0x000000C8
    0x074   TO_FILL             Timeout, channel estimate fill             0x000000C8
-   0x078   TO_SYNC             Timeout, outer sync                        0x000000C8
+   0x078   TO_SYNC             Timeout, outer sync                        0x00000100
    0x080   FE_STATUS           Front end status                           0x08000000
    0x084   FE_CLIP_COUNT       ADC clips                                  0x00000000
    0x088   ACQ_STATUS          Acquisition status                         0x00000000
@@ -384,7 +384,7 @@ answer PSLVERR.
    TO_INT       15:0  symbols  RW      0xC8     Symbols, 0 illegal
    TO_LOOP      15:0  symbols  RW      0xC8     Symbols, 0 illegal
    TO_FILL      15:0  symbols  RW      0xC8     Symbols, 0 illegal
-   TO_SYNC      15:0  symbols  RW      0xC8     Symbols, 0 illegal
+   TO_SYNC      15:0  symbols  RW      0x100    Symbols, 0 illegal
    ===========  ====  =======  ======  =======  ===============================================
 
 .. table:: Status and counter registers
@@ -622,9 +622,10 @@ lock detectors and LOCKED is left when any of them falls. The lock invariant
 (section 8.6) covers only the loops that ``loop_wait`` selects. With
 ``LOCK_CFG.need_frame`` 1, SYNC waits for TPS frame sync, which the TPS
 decoder gains only after ``frame_confirm`` frames of 68 symbols with a sync
-word match, so firmware sets ``TO_SYNC`` above (``frame_confirm`` + 1) × 68
-symbols (205 with the reset value of ``frame_confirm``) to avoid a restart by
-timeout.
+word match. ``TO_SYNC`` must therefore stay above (``frame_confirm`` + 1) × 68
+symbols to avoid a restart by timeout. Its reset value of 256 meets this at
+the reset ``frame_confirm`` of 2 (204 symbols), and firmware that raises
+``frame_confirm`` must raise ``TO_SYNC`` with it.
 
 A write of 1 to ``MEAS_CMD.carrier_arm`` or ``MEAS_CMD.capture_start`` in
 cycle W gives a one-cycle pulse on the equalizer's ``i_carrier_arm`` or

@@ -220,9 +220,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Outer sync                                  Output waits for a second 0xB8 eight packets after the first,
                                                up to about 16 packets plus a group after lock. At low
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
-   Lock state machine                          TO_SYNC resets to 200, below the 205 symbols that need_frame
-                                               can take. A lasting phase mismatch holds LOOP until its
-                                               timeout. cdm_ctrl_regs.sv sits at about 600 lines.
+   Lock state machine                          A lasting phase mismatch holds LOOP until its timeout.
+                                               cdm_ctrl_regs.sv sits at about 600 lines.
    Statistics                                  Events count in the window in which their counter changes, so
                                                decoder latency moves packets into the next window. Reading
                                                the STAT registers across a window end mixes two windows. A

@@ -253,7 +253,7 @@
 
 // Timeout, outer sync
 #define CDM_TO_SYNC                                  0x00078u
-#define CDM_TO_SYNC_RESET                            0x000000C8u
+#define CDM_TO_SYNC_RESET                            0x00000100u
 #define CDM_TO_SYNC_SYMBOLS_SHIFT                    0u
 #define CDM_TO_SYNC_SYMBOLS_MASK                     0x0000FFFFu
 

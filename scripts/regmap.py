@@ -145,7 +145,7 @@ REGISTERS = [
         ("symbols", 15, 0, "RW", 200, "Symbols, 0 illegal"),
     ]),
     ("TO_SYNC", 0x078, "Timeout, outer sync", [
-        ("symbols", 15, 0, "RW", 200, "Symbols, 0 illegal"),
+        ("symbols", 15, 0, "RW", 256, "Symbols, 0 illegal"),
     ]),
     ("FE_STATUS", 0x080, "Front end status", [
         ("agc_lock", 31, 31, "RO", 0, "Tuner AGC locked"),

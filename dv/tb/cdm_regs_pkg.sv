@@ -225,7 +225,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] TO_FILL_SYMBOLS_MASK                     = 32'h0000FFFF;
 
   localparam int unsigned TO_SYNC                                  = 32'h00078;
-  localparam logic [31:0] TO_SYNC_RESET                            = 32'h000000C8;
+  localparam logic [31:0] TO_SYNC_RESET                            = 32'h00000100;
   localparam int unsigned TO_SYNC_SYMBOLS_SHIFT                    = 0;
   localparam logic [31:0] TO_SYNC_SYMBOLS_MASK                     = 32'h0000FFFF;
 
@@ -711,7 +711,7 @@ package cdm_regs_pkg;
       32'h000000C8,
       32'h000000C8,
       32'h000000C8,
-      32'h000000C8,
+      32'h00000100,
       32'h08000000,
       32'h00000000,
       32'h00000000,

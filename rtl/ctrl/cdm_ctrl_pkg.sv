@@ -158,6 +158,7 @@ package cdm_ctrl_pkg;
   localparam int unsigned TICK_CLOCKS_W = 20;
   localparam int unsigned TIMEOUT_STEPS = 6;
   localparam int unsigned TIMEOUT_RESET = 200;
+  localparam int unsigned SYNC_TIMEOUT_RESET = 256;  // above three TPS frames
   localparam int unsigned TICK_RESET = 92160;  // one 2K symbol, guard 1/4, 8 MHz
   localparam int unsigned FLUSH_GUARD = 4;  // clocks of ignored status after a flush
 

@@ -100,6 +100,8 @@ module cdm_ctrl_regs
   };
 
   // 2K, guard 1/4, 8 MHz, QPSK, rate 1/2, AGC at -12 dBFS, timeouts of 200.
+  // TO_SYNC resets to 256 so that need_frame can wait for frame_confirm + 1
+  // TPS frames at the reset frame_confirm.
   // The seeds reset to 0, which no write may set, until firmware loads them.
   localparam logic [31:0] WORD_RESET[CFG_WORDS] = '{
       32'h0000_0030,
@@ -119,7 +121,7 @@ module cdm_ctrl_regs
       32'(TIMEOUT_RESET),
       32'(TIMEOUT_RESET),
       32'(TIMEOUT_RESET),
-      32'(TIMEOUT_RESET),
+      32'(SYNC_TIMEOUT_RESET),
       32'h0000_0070,
       32'h0017_0202,
       32'h0403_0202,

@@ -207,7 +207,12 @@ module tb;
       m_stat_counts[count] = '0;
     end
     m_tick_clocks = (TICK_CLOCKS_RESET & TICK_CLOCKS_CLOCKS_MASK) >> TICK_CLOCKS_CLOCKS_SHIFT;
-    for (int step = S_AGC; step <= S_SYNC; step++) m_timeout[step] = 200;
+    m_timeout[S_AGC]        = TO_AGC_RESET & TO_AGC_SYMBOLS_MASK;
+    m_timeout[S_CP_SEARCH]  = TO_CP_RESET & TO_CP_SYMBOLS_MASK;
+    m_timeout[S_INT_SEARCH] = TO_INT_RESET & TO_INT_SYMBOLS_MASK;
+    m_timeout[S_LOOP]       = TO_LOOP_RESET & TO_LOOP_SYMBOLS_MASK;
+    m_timeout[S_FILL]       = TO_FILL_RESET & TO_FILL_SYMBOLS_MASK;
+    m_timeout[S_SYNC]       = TO_SYNC_RESET & TO_SYNC_SYMBOLS_MASK;
   endfunction
 
   // derived conditions of the specification
