@@ -220,7 +220,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Outer sync                                  Output waits for a second 0xB8 eight packets after the first,
                                                up to about 16 packets plus a group after lock. At low
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
-   Lock state machine                          A lasting phase mismatch holds LOOP until its timeout.
+   Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols
+                                               before acquisition restarts, as the interface specifies.
                                                cdm_ctrl_regs.sv sits at about 600 lines.
    Statistics                                  Events count in the window in which their counter changes, so
                                                decoder latency moves packets into the next window. Reading

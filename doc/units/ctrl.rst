@@ -184,6 +184,10 @@ following details.
 * ``mode_change`` is taken as a pulse or a level. It restarts acquisition
   from CP_SEARCH only while ``auto_mode`` is 1 and the state is INT_SEARCH or
   later.
+* A phase mismatch with frame sync held counts as a loss of the pilot phase.
+  A relock flushes neither the estimator's phase decision nor the TPS frame
+  position, so a mismatch that lasts holds LOOP until ``TO_LOOP`` restarts
+  acquisition, whose flush clears both.
 * The loop, phase and frame conditions are decoded from the status inputs and
   ``LOCK_CFG`` in the same clock. ``i_loop_lock`` carries ``tim_lock``,
   ``sam_lock`` and ``car_lock`` (bits 2 to 0), and a bit counts only where
