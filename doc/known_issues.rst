@@ -190,9 +190,10 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                budget. Before the first profile an unforced estimator uses
                                                set 3. The centre uses W of the output symbol, so a window
                                                move between profile and symbol offsets it by up to max_step.
-   Estimate noise                              With set 0 the estimate carries 0.133 of the cell noise
-                                               (−8.64 dB, top_2k_chest_noise), so on a flat channel the
-                                               equalized cells and the MER readout sit 0.54 dB below the MER
+   Estimate noise                              With set 0 the estimate carries 0.133 of the cell noise by
+                                               the estimator datasheet (−8.76 dB), and make test measured
+                                               −8.64 dB (top_2k_chest_noise). On a flat channel the equalized
+                                               cells and the MER readout therefore sit 0.54 dB below the MER
                                                of the received signal at every C/N. The reference model now
                                                uses the same interpolator and carries the same loss, so the
                                                0.3 dB agreement does not cover it. A narrower set for short

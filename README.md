@@ -60,9 +60,9 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 
 Every mode, guard, constellation, code rate and bandwidth delivers packets at
 the top level, and the implementation MER and acquisition targets are met.
-Lock is withheld under 100 Hz Rayleigh echoes, phase noise and fast carrier ramps
-because the loops follow the channel, synthesis keeps 116 ps of the 200 ps
-aimed for layout, and the sensitivity target has not been measured.
+Lock is withheld under 100 Hz Rayleigh echoes, phase noise and fast carrier
+ramps because the loops follow the channel, synthesis keeps 116 ps of the 200
+ps aimed for layout, and the sensitivity target has not been measured.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
