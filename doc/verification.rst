@@ -18,7 +18,11 @@ samples that the testbench writes, so both see the same seeds. Its outer
 decoder follows the sync rules of ``OUTER_CFG`` (lock after ``sync_confirm``
 sync bytes, loss after ``sync_miss`` misses, output from the first group
 start after the Forney fill once the packet counter is confirmed), with the
-reset values unless the capture's sidecar names others.
+reset values unless the capture's sidecar names others. Its channel estimate
+follows the channel estimator datasheet, with linear time interpolation over
+four symbols and then the 16-tap interpolator of the team's coefficient
+sets, chosen by the reset thresholds and centred on the model's own extent,
+so its equalized cells carry the same estimate noise as the block's.
 
 When a capture has a sampling offset or a carrier drift, the model tracks it
 symbol by symbol with three loops on the continual pilots. A carrier PI loop
@@ -146,6 +150,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_8k_64qam_echo              against the monitor
    top_2k_budget_echo, _flat,     Error power at each unit boundary against an ideal, 64-QAM, 0 dB      Numeric budget
    _held, top_8k_budget_held      echo at 0.9 Ng and flat channel, AGC held after lock
+   top_2k_chest_noise             Channel estimate error in AWGN against the reference model's          Numeric budget
    top_8k_tps_echo                TPS bits through the 8K echo above                                    TPS and frame
    top_2k_fade                    34 symbols lost without a flush in 2K 64-QAM 2/3, relock              S1
    top_2k_signal_loss             Noise only, lock_lost, timeouts restart acquisition, relock           Lock state machine
@@ -290,17 +295,16 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   MER readout minus the reference model, 2K 64-QAM    −0.39, −0.42,        ±0.3 dB       top_2k_mer
-   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.56,   −0.42, −0.44,
-   34.66, 29.52, 24.49, 19.53 dB, equalizer monitor    −0.46 dB
-   39.17, 34.24, 29.10, 24.04, 19.10 dB)
-   MER readout minus the reference model, 8K 64-QAM    −0.64, −0.47,        ±0.3 dB       top_8k_mer
-   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      −0.49, −0.52,
-   (model 39.63, 34.56, 29.67, 24.69, 19.63 dB)        −0.51 dB
+   MER readout minus the reference model, 2K 64-QAM    0.00, 0.00, +0.02,   ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.17,   0.00, −0.03 dB
+   34.24, 29.08, 24.05, 19.11 dB)
+   MER readout minus the reference model, 8K 64-QAM    −0.13, 0.00, 0.00,   ±0.3 dB       top_8k_mer
+   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      0.00, −0.04 dB
+   (model 39.13, 34.10, 29.17, 24.18, 19.16 dB)
    MER readout against the reference model, 2K         29.16 against        ±0.3 dB       top_2k_mer_16qam
-   16-QAM 1/2 at 30 dB C/N                             29.54 dB
+   16-QAM 1/2 at 30 dB C/N                             29.16 dB
    MER readout against the reference model, 2K QPSK    24.13 against        ±0.3 dB       top_2k_mer_qpsk
-   1/2 at 25 dB C/N                                    24.54 dB
+   1/2 at 25 dB C/N                                    24.14 dB
    Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
    64-QAM 2/3 at 35 dB C/N (S1)                        lost at 72.0,        restart
                                                        locked at 127.1, no
@@ -359,6 +363,10 @@ merged, unless the table says otherwise.
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
    ==================================================  ===================  ============  =======================
+
+The four MER readout rows were measured by ``make test`` with only those
+tests named, after the reference model took the frequency interpolator of
+the estimator datasheet, and not in the clean-clone run.
 
 7.1 Acquisition and lock invariant
 ----------------------------------
