@@ -78,7 +78,7 @@ The customer targets and sign-off aims below are missed or not measured.
                                                interpolation now follows the estimator datasheet (section
                                                1.5, estimate noise).
    Sensitivity within 0.3 dB of the model      Not measured.
-   First packet within 140 symbols             Met: 48.1 to 91.8 symbols at +8.4, −8.4, +0.5 and −7.5
+   First packet within 140 symbols             Met: 48.1 to 49.3 symbols at +8.4, −8.4, +0.5 and −7.5
                                                spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
                                                three loops (make test, top_2k_acq_*, verification plan,
                                                section 7.1).

@@ -387,24 +387,26 @@ at guard 1/32.
    ===================  =====  ==========  =======  ============  ==========  ============  =========
    Test                 Guard  Offset      ppm      First packet  First lock  Carrier       Sampling
    ===================  =====  ==========  =======  ============  ==========  ============  =========
-   top_2k_acq_p84       1/4    +8.4        +50      49.3          49.0        0.000024      0.17 ppm
-   top_2k_acq_p84_1_32  1/32   +8.4        −50      48.3          50.0        0.000067      0.89 ppm
-   top_2k_acq_p05       1/4    +0.5        −50      48.6          46.3        0.000031      0.47 ppm
-   top_2k_acq_m84       1/32   −8.4        −50      49.1          47.8        under 0.0001  0.95 ppm
-   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          46.8        0.000024      0.47 ppm
-   top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          47.8        0.000046      0.94 ppm
-   top_2k_acq_m75       1/32   −7.5        +50      83.3          84.6        0.000107      0.94 ppm
-   top_2k_acq_m75_1_4   1/4    −7.5        −50      91.8          96.4        0.000015      0.41 ppm
+   top_2k_acq_p84       1/4    +8.4        +50      49.3          63.0        0.000009      0.11 ppm
+   top_2k_acq_p84_1_32  1/32   +8.4        −50      48.3          63.0        0.000021      0.35 ppm
+   top_2k_acq_p05       1/4    +0.5        −50      48.6          59.3        0.000015      0.17 ppm
+   top_2k_acq_m84       1/32   −8.4        −50      49.1          62.8        0.000009      0.41 ppm
+   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          61.8        0.000009      0.05 ppm
+   top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          60.8        0.000015      0.41 ppm
+   top_2k_acq_m75       1/32   −7.5        +50      48.8          62.6        0.000015      0.41 ppm
+   top_2k_acq_m75_1_4   1/4    −7.5        −50      48.7          62.4        0.000015      0.17 ppm
    top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
    top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
    top_2k_drift         1/4    +0.1 ramp   0        None awaited  No lock     Not locked    Not locked
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock
-s ppm slow. The first three rows were measured after the last change of the
-integer search, the others before it. Before that change top_2k_acq_p05
-delivered no packet, because every integer search failed and restarted
-acquisition, and top_2k_acq_p84_1_32 gave its first packet at 65.5 symbols.
+s ppm slow. The 2K rows were measured with the extent hold of the tracking
+datasheet (section 6.4), which delays the first window move and so the first
+lock by about 14 symbols, and the 8K rows before it. Before the last change
+of the integer search top_2k_acq_p05 delivered no packet, because every
+integer search failed and restarted acquisition, and top_2k_acq_p84_1_32
+gave its first packet at 65.5 symbols.
 The reference receiver decoded the capture of every test above that passed
 without a wrong packet (``check.py``).
 
