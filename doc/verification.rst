@@ -348,16 +348,17 @@ merged, unless the table says otherwise.
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
-   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock held, 63        Lock held     top_2k_rayleigh_100
-   2K 16-QAM 1/2 at 30 dB C/N                          packets, none
+   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 61.3 held    Lock held     top_2k_rayleigh_100
+   2K 16-QAM 1/2 at 30 dB C/N                          40 symbols, 122
+                                                       packets, none
                                                        flagged
    Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
    30 dB C/N                                           packets, none
                                                        flagged
    Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts), 2K       No lock in 150       Lock          top_2k_rayleigh_nyquist
-   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 84          reported,
-                                                       packets, 7           12 packets,
-                                                       correct, 77 flagged  none wrong
+   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 86          reported,
+                                                       packets, 15          12 packets,
+                                                       correct, 71 flagged  none wrong
    Window shift with paths at 40 and 501 samples (R1)  2016, unchanged      Unchanged     top_2k_r1
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
@@ -386,24 +387,26 @@ at guard 1/32.
    ===================  =====  ==========  =======  ============  ==========  ============  =========
    Test                 Guard  Offset      ppm      First packet  First lock  Carrier       Sampling
    ===================  =====  ==========  =======  ============  ==========  ============  =========
-   top_2k_acq_p84       1/4    +8.4        +50      49.3          49.0        0.000024      0.17 ppm
-   top_2k_acq_p84_1_32  1/32   +8.4        −50      48.3          50.0        0.000067      0.89 ppm
-   top_2k_acq_p05       1/4    +0.5        −50      48.6          46.3        0.000031      0.47 ppm
-   top_2k_acq_m84       1/32   −8.4        −50      49.1          47.8        under 0.0001  0.95 ppm
-   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          46.8        0.000024      0.47 ppm
-   top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          47.8        0.000046      0.94 ppm
-   top_2k_acq_m75       1/32   −7.5        +50      83.3          84.6        0.000107      0.94 ppm
-   top_2k_acq_m75_1_4   1/4    −7.5        −50      91.8          96.4        0.000015      0.41 ppm
+   top_2k_acq_p84       1/4    +8.4        +50      49.3          63.0        0.000009      0.11 ppm
+   top_2k_acq_p84_1_32  1/32   +8.4        −50      48.3          63.0        0.000021      0.35 ppm
+   top_2k_acq_p05       1/4    +0.5        −50      48.6          59.3        0.000015      0.17 ppm
+   top_2k_acq_m84       1/32   −8.4        −50      49.1          62.8        0.000009      0.41 ppm
+   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          61.8        0.000009      0.05 ppm
+   top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          60.8        0.000015      0.41 ppm
+   top_2k_acq_m75       1/32   −7.5        +50      48.8          62.6        0.000015      0.41 ppm
+   top_2k_acq_m75_1_4   1/4    −7.5        −50      48.7          62.4        0.000015      0.17 ppm
    top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
    top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
    top_2k_drift         1/4    +0.1 ramp   0        None awaited  No lock     Not locked    Not locked
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock
-s ppm slow. The first three rows were measured after the last change of the
-integer search, the others before it. Before that change top_2k_acq_p05
-delivered no packet, because every integer search failed and restarted
-acquisition, and top_2k_acq_p84_1_32 gave its first packet at 65.5 symbols.
+s ppm slow. The 2K rows were measured with the extent hold of the tracking
+datasheet (section 6.4), which delays the first window move and so the first
+lock by about 14 symbols, and the 8K rows before it. Before the last change
+of the integer search top_2k_acq_p05 delivered no packet, because every
+integer search failed and restarted acquisition, and top_2k_acq_p84_1_32
+gave its first packet at 65.5 symbols.
 The reference receiver decoded the capture of every test above that passed
 without a wrong packet (``check.py``).
 
@@ -435,7 +438,7 @@ of the interface specification.
                                                               new multiplex delivered in LOOP,
                                                               before the scoreboard moves to it
    top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
-   top_2k_rayleigh_100  No lock     Not locked    Not locked  Fails, no lock within 150 symbols
+   top_2k_rayleigh_100  61.1        0.0056        0.83 ppm    Passes
    ===================  ==========  ============  ==========  =====================================
 
 Rayleigh paths and phase noise add no declared offset, so where they lock the
