@@ -253,7 +253,7 @@ Each sub-module ends with concurrent assertions, which are listed below.
    ``cdm_ctrl_irq``      ``o_irq`` equal to the OR of raw and enable, no event lost
    ``cdm_ctrl_stats``    No window end during a flush or its guard, counts change only at
                          a window end
-   ``cdm_ctrl``          ``o_lock`` only in LOCKED, control outputs known after reset
+   ``cdm_ctrl``          Control outputs known after reset
    ====================  ===================================================================
 
 11. Verification

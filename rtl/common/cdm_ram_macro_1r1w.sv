@@ -79,7 +79,7 @@ module cdm_ram_macro_1r1w #(
   // ---------------------------------------------------------------------------
   // wmask_in is tied high. The Liberty file gives the mask no polarity, and a
   // set bit is taken to let its data bit through.
-  logic [WORD_W-1:0] bank_rdata[BANKS];
+  logic [BANKS-1:0][WORD_W-1:0] bank_rdata;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
@@ -100,36 +100,22 @@ module cdm_ram_macro_1r1w #(
   end
 
   // ---------------------------------------------------------------------------
-  // Read select and held word
+  // Read select
   // ---------------------------------------------------------------------------
-  // The macro output is used only in the clock after a macro read. A
-  // forwarded word or the last output waits in held_r instead. One of
-  // read_hit_r and held_r is always zero, so the output is a plain OR.
-  logic [ BANKS-1:0] read_hit_r;
-  logic [ WIDTH-1:0] held_r;
-  logic [WORD_W-1:0] read_word;
-
-  always_ff @(posedge i_clk) begin
-    if (macro_read) begin
-      read_hit_r <= read_hit;
-      held_r     <= '0;
-    end else if (forward) begin
-      read_hit_r <= '0;
-      held_r     <= pending_data_r;
-    end else begin
-      read_hit_r <= '0;
-      held_r     <= o_rdata;
-    end
-  end
-
-  always_comb begin
-    read_word = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      read_word = read_word | (bank_rdata[bank] & {WORD_W{read_hit_r[bank]}});
-    end
-  end
-
-  assign o_rdata = read_word[WIDTH-1:0] | held_r;
+  // A read of the word still pending is loaded from the write register.
+  cdm_ram_macro_read #(
+      .BANKS (BANKS),
+      .WIDTH (WIDTH),
+      .WORD_W(WORD_W)
+  ) u_read (
+      .i_clk       (i_clk),
+      .i_read      (macro_read),
+      .i_read_hit  (read_hit),
+      .i_load      (forward),
+      .i_load_data (pending_data_r),
+      .i_bank_rdata(bank_rdata),
+      .o_rdata     (o_rdata)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -118,7 +118,7 @@ module cdm_ram_macro_sp #(
   // ---------------------------------------------------------------------------
   // Macro array
   // ---------------------------------------------------------------------------
-  logic [WORD_W-1:0] bank_rdata[BANKS];
+  logic [BANKS-1:0][WORD_W-1:0] bank_rdata;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
@@ -165,34 +165,21 @@ module cdm_ram_macro_sp #(
   end
 
   // ---------------------------------------------------------------------------
-  // Read select and held word
+  // Read select
   // ---------------------------------------------------------------------------
-  // The macro output is used only in the clock after a read. On any other
-  // clock the word is copied into held_r, because the PDK does not state what
-  // rd_out shows after a write or an idle clock. One of read_hit_r and held_r
-  // is always zero, so the output is a plain OR.
-  logic [ BANKS-1:0] read_hit_r;
-  logic [ WIDTH-1:0] held_r;
-  logic [WORD_W-1:0] read_word;
-
-  always_ff @(posedge i_clk) begin
-    if (read) begin
-      read_hit_r <= bank_hit;
-      held_r     <= '0;
-    end else begin
-      read_hit_r <= '0;
-      held_r     <= o_rdata;
-    end
-  end
-
-  always_comb begin
-    read_word = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      read_word = read_word | (bank_rdata[bank] & {WORD_W{read_hit_r[bank]}});
-    end
-  end
-
-  assign o_rdata = read_word[WIDTH-1:0] | held_r;
+  cdm_ram_macro_read #(
+      .BANKS (BANKS),
+      .WIDTH (WIDTH),
+      .WORD_W(WORD_W)
+  ) u_read (
+      .i_clk       (i_clk),
+      .i_read      (read),
+      .i_read_hit  (bank_hit),
+      .i_load      (1'b0),
+      .i_load_data ('0),
+      .i_bank_rdata(bank_rdata),
+      .o_rdata     (o_rdata)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions

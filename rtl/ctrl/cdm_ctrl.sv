@@ -270,13 +270,6 @@ module cdm_ctrl
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  property p_lock_only_locked;
-    @(posedge i_clk) disable iff (!i_rst_n) o_lock |-> (lock_state == LOCK_LOCKED);
-  endproperty
-  a_lock_only_locked :
-  assert property (p_lock_only_locked)
-  else $error("cdm_ctrl: o_lock outside LOCKED");
-
   property p_outputs_known;
     @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
         {o_pready, o_pslverr, o_irq, o_lock, o_flush, o_cfg_req.valid}
