@@ -124,7 +124,7 @@ An access answers PSLVERR, and changes nothing, in the cases below.
 * A write would leave an illegal value in a field (section 4.3). The check is
   made on the value after the strobes are applied, so a field in a lane whose
   strobe is low keeps its value and raises no error. This also holds for a
-  seed that still has its reset value of 0.
+  seed or the TPS sync word while it still has its reset value of 0.
 
 A write to a read-only register or field is ignored and answers OKAY. Write-only
 bits read 0. Reserved bits read 0 and ignore writes.
@@ -367,7 +367,7 @@ answer PSLVERR.
    OUTER_CFG  11:8   sync_confirm     RW      0x3    Confirmed sync bytes to gain sync
    OUTER_CFG  4:0    ber_window_log2  RW      0x14   BER window, 2^n compared bits
    ED_SEED    14:0   ed_seed          RW      0x0    Descrambler seed, loaded by firmware, 0 illegal
-   TPS_SYNC   15:0   tps_sync_word    RW      0x0    TPS sync word, its inverse also matches
+   TPS_SYNC   15:0   tps_sync_word    RW      0x0    TPS sync word, its inverse also matches, 0 illegal
    TPS_CFG    22:16  frame_num_pos    RW      0x17   First of the two frame-number bits, s1 to s66
    TPS_CFG    11:8   frame_miss       RW      0x2    Frames with no sync word match to lose frame sync, 0 illegal
    TPS_CFG    3:0    frame_confirm    RW      0x2    Frames with a sync word match to gain frame sync, 0 illegal
@@ -559,6 +559,7 @@ pole on the unit circle (tracking unit datasheet, section 7.1).
    TX_CFG                                            rate           5 to 7
    CHEST_CFG                                         pilot_seed     0
    ED_SEED                                           ed_seed        0
+   TPS_SYNC                                          tps_sync_word  0
    ACQ_CFG                                           acq_edge_frac  0 to 170
    TICK_CLOCKS                                       clocks         0
    TPS_CFG                                           frame_confirm  0

@@ -119,7 +119,7 @@ REGISTERS = [
         ("ed_seed", 14, 0, "RW", 0x0000, "Descrambler seed, loaded by firmware, 0 illegal"),
     ]),
     ("TPS_SYNC", 0x054, "TPS frame sync", [
-        ("tps_sync_word", 15, 0, "RW", 0x0000, "TPS sync word, its inverse also matches"),
+        ("tps_sync_word", 15, 0, "RW", 0x0000, "TPS sync word, its inverse also matches, 0 illegal"),
     ]),
     ("TPS_CFG", 0x058, "TPS frame sync", [
         ("frame_num_pos", 22, 16, "RW", 23, "First of the two frame-number bits, s1 to s66"),
@@ -367,6 +367,7 @@ ILLEGAL = [
     ("TX_CFG", "rate", "5 to 7", lambda v: v >= 5),
     ("CHEST_CFG", "pilot_seed", "0", lambda v: v == 0),
     ("ED_SEED", "ed_seed", "0", lambda v: v == 0),
+    ("TPS_SYNC", "tps_sync_word", "0", lambda v: v == 0),
     ("ACQ_CFG", "acq_edge_frac", "0 to 170", lambda v: v <= 170),
     ("TICK_CLOCKS", "clocks", "0", lambda v: v == 0),
     ("TPS_CFG", "frame_confirm", "0", lambda v: v == 0),

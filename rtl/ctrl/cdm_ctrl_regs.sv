@@ -185,8 +185,9 @@ module cdm_ctrl_regs
     endcase
   endfunction
 
-  // Illegal values answer PSLVERR. A seed is checked only when a strobe of its
-  // lanes is high, because it resets to 0 and another field may be written first.
+  // Illegal values answer PSLVERR. A seed or the TPS sync word is checked only
+  // when a strobe of its lanes is high, because it resets to 0 and another
+  // field may be written first.
   function automatic logic word_legal(input cfg_word_e index, input logic [23:0] word,
                                       input logic [1:0] strb);
     word_legal = 1'b1;
@@ -194,6 +195,7 @@ module cdm_ctrl_regs
       W_TX_CFG: word_legal = (word[13:12] != 2'd3) && (word[18:16] <= 3'd4);
       W_CHEST_CFG: word_legal = (word[10:0] != '0) || (strb[1:0] == '0);
       W_ED_SEED: word_legal = (word[14:0] != '0) || (strb[1:0] == '0);
+      W_TPS_SYNC: word_legal = (word[15:0] != '0) || (strb[1:0] == '0);
       W_ACQ_CFG: word_legal = (word[7:0] >= EDGE_FRAC_MIN);
       W_TICK_CLOCKS: word_legal = (word[19:0] != '0);
       W_TO_AGC, W_TO_CP, W_TO_INT, W_TO_LOOP, W_TO_FILL, W_TO_SYNC, W_STAT_CFG: begin
@@ -546,11 +548,13 @@ module cdm_ctrl_regs
         o_cfg.pilot_seed
     ) == '0) || (o_cfg.pilot_seed != '0)) && (($past(
         o_cfg.ed_seed
-    ) == '0) || (o_cfg.ed_seed != '0));
+    ) == '0) || (o_cfg.ed_seed != '0)) && (($past(
+        o_cfg.tps_sync_word
+    ) == '0) || (o_cfg.tps_sync_word != '0));
   endproperty
   a_seeds_kept :
   assert property (p_seeds_kept)
-  else $error("cdm_ctrl_regs: a loaded seed returned to 0");
+  else $error("cdm_ctrl_regs: a loaded seed or sync word returned to 0");
 
   for (genvar step = 0; step < TIMEOUT_STEPS; step++) begin : g_timeout_check
     a_timeout_legal :

@@ -245,6 +245,7 @@ module tb;
       // a seed is judged only when one of its lanes is written
       CHEST_CFG:   return (value & CHEST_CFG_PILOT_SEED_MASK) != 0 || strb[1:0] == 2'b00;
       ED_SEED:     return (value & ED_SEED_ED_SEED_MASK) != 0 || strb[1:0] == 2'b00;
+      TPS_SYNC:    return (value & TPS_SYNC_TPS_SYNC_WORD_MASK) != 0 || strb[1:0] == 2'b00;
       TICK_CLOCKS: return (value & TICK_CLOCKS_CLOCKS_MASK) != 0;
       TO_AGC, TO_CP, TO_INT, TO_LOOP, TO_FILL, TO_SYNC: begin
         return (value & TO_AGC_SYMBOLS_MASK) != 0;
@@ -951,6 +952,8 @@ module tb;
     write_check(18'(CHEST_CFG), 32'h0000_0100, 4'h2, 1'b0);
     write_check(18'(ED_SEED), 32'h0000_0000, 4'hF, 1'b1);
     write_check(18'(ED_SEED), 32'hFFFF_0000, 4'hC, 1'b0);
+    write_check(18'(TPS_SYNC), 32'h0000_0000, 4'h1, 1'b1);
+    write_check(18'(TPS_SYNC), 32'h0000_0000, 4'hC, 1'b0);
     write_check(18'(TICK_CLOCKS), 32'h0000_0000, 4'hF, 1'b1);
     write_check(18'(TO_AGC), 32'h0000_0000, 4'hF, 1'b1);
     write_check(18'(TO_CP), 32'h0000_0000, 4'h3, 1'b1);
