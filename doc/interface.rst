@@ -457,7 +457,7 @@ answer PSLVERR.
    TIM_GAIN     19:16  trk_kp     RW      0x2    Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off
    TIM_GAIN     11:8   acq_ki     RW      0xF    Integral gain before lock, 2^-n, 15 turns it off
    TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off
-   TIM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
+   TIM_LOCK     23:16  count      RW      0x8    Profiles under the threshold to lock, 0 illegal
    TIM_LOCK     15:0   threshold  RW      0x10   Filtered error magnitude for lock
    TIM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    TIM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement

@@ -255,7 +255,7 @@ REGISTERS = [
         ("acq_kp", 3, 0, "RW", 1, "Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off"),
     ]),
     ("TIM_LOCK", 0x124, "Timing loop lock detector", [
-        ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
+        ("count", 23, 16, "RW", 8, "Profiles under the threshold to lock, 0 illegal"),
         ("threshold", 15, 0, "RW", 16, "Filtered error magnitude for lock"),
     ]),
     ("TIM_ERROR", 0x128, "Timing loop error", [
