@@ -1022,7 +1022,10 @@ needs the fourth only when it starts near the opposite threshold, which puts
 the fall of ``o_lock`` up to 5.1 periods after the residual begins.
 A residual that is above its threshold when ``o_lock`` rises therefore
 violates the invariant once it has lasted six periods. The invariant covers
-a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. The timing
+a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. For a loop that
+a write of ``loop_wait`` brings under the invariant, or whose threshold a
+write of its ``*_LOCK`` register moves below the residual, the six periods
+count from the later of that write and the rise of the residual. The timing
 residual is not part of it, because the position of the window against the
 channel's paths is judged by the packet and MER checks of the echo tests.
 
