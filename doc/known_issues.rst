@@ -226,7 +226,6 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
    Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols
                                                before acquisition restarts, as the interface specifies.
-                                               cdm_ctrl_regs.sv sits at about 600 lines.
    Statistics                                  Events count in the window in which their counter changes, so
                                                decoder latency moves packets into the next window. Reading
                                                the STAT registers across a window end mixes two windows. A
@@ -244,9 +243,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                inside the module, where the house rule puts types in
                                                packages.
    Repeated logic                              The split-coefficient multiply-accumulate of the channel
-                                               filter repeats that of the Farrow, and the two RAM macro
-                                               wrappers repeat their bank read multiplexer. Each could be one
-                                               shared module.
+                                               filter repeats that of the Farrow and could be one shared
+                                               module. The single-port macro wrapper repeats one instance
+                                               per macro shape, because a module name cannot be a parameter.
    MER bias table                              The table assumes Gaussian noise on the equalized cell. 64-QAM
                                                through two paths at 20 dB C/N reads 0.32 dB high in eqm_mer.
                                                The per-carrier MER does not use the table and reads about
