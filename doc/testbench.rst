@@ -459,6 +459,10 @@ none flagged, and the checks of section 4.
                          cycle after the flush ends
    top_random            Mode, guard, constellation, rate and bandwidth drawn      As for the fixed test of the drawn
                          from the seed, on the seeds of ``seeds.txt`` (1 to 4)     mode
+   top_2k_need_frame     LOCK_CFG.need_frame 1 with TO_SYNC and TPS_CFG at their   LOCKED with frame sync and no
+                         reset values                                              restart, SYNC left within
+                                                                                   (frame_confirm + 1) × 68 symbols,
+                                                                                   24 packets
    ====================  ========================================================  =====================================
 
 The feature tests below were added with the TPS, measurement and relock

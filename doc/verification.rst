@@ -143,6 +143,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_reset_apb               An APB read or write in the first cycle after power-on reset, a       Registers
                                   hard reset and a soft reset
    top_random                     Mode, guard, constellation, rate and bandwidth drawn on fixed seeds   Modes
+   top_2k_need_frame              SYNC waiting for TPS frame sync under the reset TO_SYNC, no restart   Lock states
    top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
                                   against the frames sent, superframe boundary, frame sync time
    top_2k_mer                     MER_AVERAGE against the reference model at five C/N steps             MER readout
