@@ -32,7 +32,7 @@ module cdm_fifo #(
   logic [COUNT_W-1:0] count_nxt;
   logic               push_ok;
   logic               pop_ok;
-  logic [  WIDTH-1:0] mem_r     [DEPTH];
+  logic [  WIDTH-1:0] mem_r      [DEPTH];
 
   assign push_ok = i_push && !o_full;
   assign pop_ok  = i_pop && !o_empty;
