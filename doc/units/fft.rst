@@ -235,19 +235,19 @@ carrier pass of symbol s.
 
 .. table:: Impulse-response schedule, clocks after the last window beat
 
-   ==============================================  ========  ========
-   Event                                           2K        8K
-   ==============================================  ========  ========
-   Symbol transform ends, inverse transform starts 6,230     28,772
-   First pre-pass bin                              6,237     28,779
-   First carrier                                   6,327     29,133
-   Inverse transform ends                          8,861     41,145
-   Read-back, first tap                            8,866     41,150
-   Read-back ends                                  10,914    49,342
-   Carrier pass ends                               60,855    247,245
-   Next window complete (32 clocks per sample)     67,584    270,336
-   Next window complete (8 MHz, 36 clocks)         76,032    304,128
-   ==============================================  ========  ========
+   ===============================================  ========  ========
+   Event                                            2K        8K
+   ===============================================  ========  ========
+   Symbol transform ends, inverse transform starts  6,230     28,772
+   First pre-pass bin                               6,237     28,779
+   First carrier                                    6,327     29,133
+   Inverse transform ends                           8,861     41,145
+   Read-back, first tap                             8,866     41,150
+   Read-back ends                                   10,914    49,342
+   Carrier pass ends                                60,855    247,245
+   Next window complete (32 clocks per sample)      67,584    270,336
+   Next window complete (8 MHz, 36 clocks)          76,032    304,128
+   ===============================================  ========  ========
 
 The inverse transform never delays a symbol transform, because the next
 symbol transform can start only once the carrier pass of this symbol has
