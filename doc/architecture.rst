@@ -276,7 +276,8 @@ as individual ports named after the ``cfg_t`` field (``i_<field>``).
    ``cdm_fe``       i_adc_valid, i_adc_data, i_bandwidth, i_agc_target, i_agc_window_log2,
                     i_agc_gain_shift, i_agc_lock_band, i_agc_gain_init, i_agc_hold, i_dc_shift,
                     i_bb_target, i_nco_mode, i_nco_word, i_nco_update, i_sfo_word, i_sfo_update,
-                    i_agc_restart, o_agc_gain, o_agc_update, o_bb_valid, o_bb_data, o_status
+                    i_window_start, i_agc_restart, o_agc_gain, o_agc_update, o_bb_valid, o_bb_data,
+                    o_status
    ``cdm_acq``      i_bb_valid, i_bb_data, i_start, i_mode, i_guard, i_auto_mode, i_acq_edge_frac,
                     i_acq_confirm, i_acq_margin, i_acq_avg_log2, i_int_ratio, i_int_start, i_bin_valid,
                     i_bin, i_bin_desc, o_timing_valid, o_timing_count, o_timing_mode, o_timing_guard,

@@ -201,6 +201,7 @@ module cdm_demod
       .i_nco_update     (nco_update),
       .i_sfo_word       (sfo_word),
       .i_sfo_update     (sfo_update),
+      .i_window_start   (symbol_tick),
       .o_agc_gain       (o_agc_gain),
       .o_agc_update     (o_agc_update),
       .o_bb_valid       (bb_valid),

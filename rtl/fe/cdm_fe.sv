@@ -25,6 +25,7 @@ module cdm_fe
     input  logic                         i_nco_update,
     input  logic signed [SFO_WORD_W-1:0] i_sfo_word,
     input  logic                         i_sfo_update,
+    input  logic                         i_window_start,
     output logic        [AGC_GAIN_W-1:0] o_agc_gain,
     output logic                         o_agc_update,
     output logic                         o_bb_valid,
@@ -110,14 +111,16 @@ module cdm_fe
   );
 
   cdm_fe_gain u_gain (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_flush (i_flush),
-      .i_valid (channel_valid),
-      .i_data  (channel_data),
-      .i_target(i_bb_target),
-      .o_valid (gain_valid),
-      .o_data  (gain_data)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_valid       (channel_valid),
+      .i_data        (channel_data),
+      .i_target      (i_bb_target),
+      .i_mode        (i_nco_mode),
+      .i_window_start(i_window_start),
+      .o_valid       (gain_valid),
+      .o_data        (gain_data)
   );
 
   cdm_fe_nco u_nco (

@@ -11,6 +11,8 @@ module cdm_fe_gain
     input  logic         i_valid,
     input  cplx_t        i_data,
     input  logic  [11:0] i_target,
+    input  mode_e        i_mode,
+    input  logic         i_window_start,
     output logic         o_valid,
     output cplx_t        o_data
 );
@@ -32,6 +34,9 @@ module cdm_fe_gain
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 1) - 1;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned TARGET_OCTAVES = 6;
+  localparam int unsigned WINDOW_COUNT_W = FFT_ADDR_W + 1;
+  localparam int unsigned GAP_FIRST = 1;
+  localparam int unsigned GAP_MARGIN = 4;
 
   typedef enum logic [STEP_W-1:0] {
     STEP_IDLE       = 4'd0,
@@ -78,6 +83,13 @@ module cdm_fe_gain
   logic signed [            LOG_W:0] gain_step;
   logic        [         MANT_W-1:0] mantissa_r;
   logic        [                4:0] shift_r;
+  logic        [         MANT_W-1:0] new_mantissa_r;
+  logic        [                4:0] new_shift_r;
+  logic                              pending_r;
+  logic        [ WINDOW_COUNT_W-1:0] window_count_r;
+  logic        [ WINDOW_COUNT_W-1:0] useful;
+  logic                              gap;
+  logic                              apply;
 
   // Integer log2 with the next fraction bits read straight from the mantissa
   function automatic logic [LOG_W-1:0] log2_approx(input logic [31:0] value);
@@ -157,6 +169,30 @@ module cdm_fe_gain
   end
 
   // ---------------------------------------------------------------------------
+  // FFT window position
+  // ---------------------------------------------------------------------------
+  // Output samples since the first sample of the last FFT window, held at
+  // all ones while no window runs. A new gain is applied only in the guard
+  // just after a window, before the next window can start even after a move
+  // of half the shortest guard, because a step inside a window spreads into
+  // every carrier.
+  assign useful = (i_mode == MODE_8K) ? WINDOW_COUNT_W'(NU_8K) : WINDOW_COUNT_W'(NU_2K);
+  assign gap = (window_count_r >= useful + WINDOW_COUNT_W'(GAP_FIRST)
+      && window_count_r < useful + (useful >> 6) - WINDOW_COUNT_W'(GAP_MARGIN))
+      || window_count_r == '1;
+  assign apply = step_r == STEP_IDLE && !i_valid && pending_r && gap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      window_count_r <= '1;
+    end else if (i_window_start) begin
+      window_count_r <= '0;
+    end else if (o_valid && window_count_r != '1) begin
+      window_count_r <= window_count_r + WINDOW_COUNT_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sample sequence and block loop
   // ---------------------------------------------------------------------------
   // Blocks after the first four are 16 times longer, so that the measured
@@ -187,6 +223,9 @@ module cdm_fe_gain
       gain_move_r    <= 1'b0;
       mantissa_r     <= MANT_W'(2 ** (MANT_W - 2));
       shift_r        <= 5'd14;
+      new_mantissa_r <= MANT_W'(2 ** (MANT_W - 2));
+      new_shift_r    <= 5'd14;
+      pending_r      <= 1'b0;
       o_valid        <= 1'b0;
       o_data         <= '0;
     end else begin
@@ -196,6 +235,15 @@ module cdm_fe_gain
           if (i_valid) begin
             sample_im_r <= i_data.im;
             step_r <= STEP_SCALE_RE;
+          end
+
+          // The block restarts with the new gain, so that samples taken at
+          // the old one do not move the gain a second time
+          if (apply) begin
+            mantissa_r    <= new_mantissa_r;
+            shift_r       <= new_shift_r;
+            pending_r     <= 1'b0;
+            block_count_r <= '0;
           end
         end
         STEP_SCALE_RE: step_r <= STEP_SCALE_IM;
@@ -269,9 +317,10 @@ module cdm_fe_gain
         end
         STEP_EXPAND: begin
           // 2^f is taken as 1 + f, which the loop absorbs
-          mantissa_r <= {2'b01, gain_log_r[GAIN_FRAC_W-1:0], 2'b00};
-          shift_r    <= 5'(14 - $signed(gain_log_r[GAIN_W-1:GAIN_FRAC_W]));
-          step_r     <= STEP_IDLE;
+          new_mantissa_r <= {2'b01, gain_log_r[GAIN_FRAC_W-1:0], 2'b00};
+          new_shift_r    <= 5'(14 - $signed(gain_log_r[GAIN_W-1:GAIN_FRAC_W]));
+          pending_r      <= pending_r || gain_move_r;
+          step_r         <= STEP_IDLE;
         end
         default:       step_r <= STEP_IDLE;
       endcase
@@ -285,6 +334,16 @@ module cdm_fe_gain
   a_input_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> step_r == STEP_IDLE)
   else $error("cdm_fe_gain: input arrived during the sample sequence");
+
+  a_gain_outside_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $changed(
+      mantissa_r
+  ) || $changed(
+      shift_r
+  ) |-> $past(
+      gap
+  ))
+  else $error("cdm_fe_gain: gain changed inside an FFT window");
 `endif
 
 endmodule

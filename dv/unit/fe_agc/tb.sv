@@ -59,6 +59,7 @@ module tb;
       .i_nco_update     (1'b0),
       .i_sfo_word       ('0),
       .i_sfo_update     (1'b0),
+      .i_window_start   (1'b0),
       .o_agc_gain       (agc_gain),
       .o_agc_update     (agc_update),
       .o_bb_valid       (bb_valid),

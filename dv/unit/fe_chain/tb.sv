@@ -66,6 +66,7 @@ module tb;
       .i_nco_update     (nco_update),
       .i_sfo_word       (sfo_word),
       .i_sfo_update     (sfo_update),
+      .i_window_start   (1'b0),
       .o_agc_gain       (agc_gain),
       .o_agc_update     (agc_update),
       .o_bb_valid       (bb_valid),
