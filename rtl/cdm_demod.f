@@ -14,6 +14,7 @@ rtl/ctrl/cdm_ctrl_irq.sv
 rtl/ctrl/cdm_ctrl_stats.sv
 rtl/ctrl/cdm_ctrl.sv
 rtl/fe/cdm_fe_coef_pkg.sv
+rtl/fe/cdm_fe_pkg.sv
 rtl/fe/cdm_fe_dc.sv
 rtl/fe/cdm_fe_mix.sv
 rtl/fe/cdm_fe_halfband.sv

@@ -5,6 +5,7 @@
 module cdm_fe_chanfilt
   import cdm_pkg::*;
   import cdm_fe_coef_pkg::*;
+  import cdm_fe_pkg::*;
 (
     input  logic  i_clk,
     input  logic  i_rst_n,
@@ -76,15 +77,6 @@ module cdm_fe_chanfilt
 
   function automatic logic signed [ROUND_W-1:0] round_off(input logic signed [ACC_W-1:0] value);
     return ROUND_W'((value + ACC_W'(2 ** (OUT_SHIFT - 1))) >>> OUT_SHIFT);
-  endfunction
-
-  function automatic sample_t saturate(input logic signed [ROUND_W-1:0] value);
-    if (value > ROUND_W'(OUT_MAX)) begin
-      return SAMPLE_W'(OUT_MAX);
-    end else if (value < -ROUND_W'(OUT_MAX)) begin
-      return -SAMPLE_W'(OUT_MAX);
-    end
-    return SAMPLE_W'(value);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -277,8 +269,8 @@ module cdm_fe_chanfilt
       end
       o_valid <= rounded_valid_r;
       if (rounded_valid_r) begin
-        o_data.re <= saturate(rounded_re_r);
-        o_data.im <= saturate(rounded_im_r);
+        o_data.re <= saturate(LIMIT_W'(rounded_re_r), OUT_MAX);
+        o_data.im <= saturate(LIMIT_W'(rounded_im_r), OUT_MAX);
       end
     end
   end

@@ -4,6 +4,7 @@
 
 module cdm_fe_dc
   import cdm_pkg::*;
+  import cdm_fe_pkg::*;
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -86,13 +87,7 @@ module cdm_fe_dc
     end else begin
       o_valid <= rounded_valid_r;
       if (rounded_valid_r) begin
-        if (rounded_r > ROUND_W'(OUT_MAX)) begin
-          o_data <= SAMPLE_W'(OUT_MAX);
-        end else if (rounded_r < -ROUND_W'(OUT_MAX)) begin
-          o_data <= -SAMPLE_W'(OUT_MAX);
-        end else begin
-          o_data <= SAMPLE_W'(rounded_r);
-        end
+        o_data <= saturate(LIMIT_W'(rounded_r), OUT_MAX);
       end
     end
   end

@@ -5,6 +5,7 @@
 module cdm_fe_farrow
   import cdm_pkg::*;
   import cdm_fe_coef_pkg::*;
+  import cdm_fe_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -34,21 +35,6 @@ module cdm_fe_farrow
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 2) - 1;
   localparam int signed WORD_MAX = 2 ** (SAMPLE_W - 1) - 1;
   localparam logic [POS_W-1:0] ONE = POS_W'(2 ** POS_FRAC_W);
-
-  typedef enum logic [3:0] {
-    HORNER_IDLE = 4'd0,
-    HORNER_LOAD = 4'd1,
-    HORNER_C0   = 4'd2,
-    HORNER_C1   = 4'd3,
-    HORNER_C2   = 4'd4,
-    HORNER_C3   = 4'd5,
-    HORNER_C4   = 4'd6,
-    HORNER_C5   = 4'd7,
-    HORNER_C6   = 4'd8,
-    HORNER_C7   = 4'd9,
-    HORNER_C8   = 4'd10,
-    HORNER_C9   = 4'd11
-  } horner_e;
 
   cplx_t                        line_r           [       TAPS];
 
@@ -108,15 +94,6 @@ module cdm_fe_farrow
   logic signed [TERM_SUM_W-1:0] term_sum_r;
   cplx_t                        term_r;
 
-  function automatic sample_t saturate(input logic signed [ACC_W-1:0] value,
-                                       input int signed limit);
-    if (value > ACC_W'(limit)) begin
-      return SAMPLE_W'(limit);
-    end else if (value < -ACC_W'(limit)) begin
-      return -SAMPLE_W'(limit);
-    end
-    return SAMPLE_W'(value);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Step per output

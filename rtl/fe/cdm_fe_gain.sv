@@ -4,6 +4,7 @@
 
 module cdm_fe_gain
   import cdm_pkg::*;
+  import cdm_fe_pkg::*;
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -32,32 +33,12 @@ module cdm_fe_gain
   localparam int signed GAIN_MAX = 2 ** (GAIN_W - 1) - 1;
   localparam int signed GAIN_MIN = -(2 ** (GAIN_W - 1));
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 1) - 1;
-  localparam int unsigned STEP_W = 4;
   localparam int unsigned TARGET_OCTAVES = 6;
   localparam int unsigned WINDOW_COUNT_W = FFT_ADDR_W + 1;
   localparam int unsigned GAP_FIRST = 1;
   localparam int unsigned GAP_MARGIN = 4;
 
-  typedef enum logic [STEP_W-1:0] {
-    STEP_IDLE       = 4'd0,
-    STEP_SCALE_RE   = 4'd1,
-    STEP_SCALE_IM   = 4'd2,
-    STEP_ROUND_RE   = 4'd3,
-    STEP_ROUND_IM   = 4'd4,
-    STEP_LIMIT_IM   = 4'd5,
-    STEP_SQUARE_RE  = 4'd6,
-    STEP_SQUARE_IM  = 4'd7,
-    STEP_POWER_RE   = 4'd8,
-    STEP_POWER_IM   = 4'd9,
-    STEP_ACCUMULATE = 4'd10,
-    STEP_LOG        = 4'd11,
-    STEP_ERROR      = 4'd12,
-    STEP_UPDATE     = 4'd13,
-    STEP_LIMIT      = 4'd14,
-    STEP_EXPAND     = 4'd15
-  } step_e;
-
-  step_e                             step_r;
+  gain_step_e                        step_r;
   sample_t                           sample_im_r;
   cplx_t                             scaled_r;
   logic signed [      PRODUCT_W-1:0] shifted_re_r;
@@ -108,15 +89,6 @@ module cdm_fe_gain
     return {1'b0, msb, normal[30-:GAIN_FRAC_W]};
   endfunction
 
-  function automatic sample_t saturate(input logic signed [PRODUCT_W-1:0] value);
-    if (value > PRODUCT_W'(OUT_MAX)) begin
-      return SAMPLE_W'(OUT_MAX);
-    end else if (value < -PRODUCT_W'(OUT_MAX)) begin
-      return -SAMPLE_W'(OUT_MAX);
-    end
-    return SAMPLE_W'(value);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Shared multiplier
   // ---------------------------------------------------------------------------
@@ -128,18 +100,18 @@ module cdm_fe_gain
       operand_b_r <= '0;
     end else begin
       unique case (step_r)
-        STEP_IDLE: begin
+        GAIN_STEP_IDLE: begin
           operand_a_r <= i_data.re;
           operand_b_r <= $signed(mantissa_r);
         end
-        STEP_SCALE_RE: begin
+        GAIN_STEP_SCALE_RE: begin
           operand_a_r <= sample_im_r;
         end
-        STEP_LIMIT_IM: begin
+        GAIN_STEP_LIMIT_IM: begin
           operand_a_r <= scaled_r.re;
           operand_b_r <= scaled_r.re;
         end
-        STEP_SQUARE_RE: begin
+        GAIN_STEP_SQUARE_RE: begin
           operand_a_r <= scaled_r.im;
           operand_b_r <= scaled_r.im;
         end
@@ -180,7 +152,7 @@ module cdm_fe_gain
   assign gap = (window_count_r >= useful + WINDOW_COUNT_W'(GAP_FIRST)
       && window_count_r < useful + (useful >> 6) - WINDOW_COUNT_W'(GAP_MARGIN))
       || window_count_r == '1;
-  assign apply = step_r == STEP_IDLE && !i_valid && pending_r && gap;
+  assign apply = step_r == GAIN_STEP_IDLE && !i_valid && pending_r && gap;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -207,7 +179,7 @@ module cdm_fe_gain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      step_r         <= STEP_IDLE;
+      step_r         <= GAIN_STEP_IDLE;
       sample_im_r    <= '0;
       scaled_r       <= '0;
       shifted_re_r   <= '0;
@@ -231,10 +203,10 @@ module cdm_fe_gain
     end else begin
       o_valid <= 1'b0;
       unique case (step_r)
-        STEP_IDLE: begin
+        GAIN_STEP_IDLE: begin
           if (i_valid) begin
             sample_im_r <= i_data.im;
-            step_r <= STEP_SCALE_RE;
+            step_r <= GAIN_STEP_SCALE_RE;
           end
 
           // The block restarts with the new gain, so that samples taken at
@@ -246,53 +218,53 @@ module cdm_fe_gain
             block_count_r <= '0;
           end
         end
-        STEP_SCALE_RE: step_r <= STEP_SCALE_IM;
-        STEP_SCALE_IM: begin
+        GAIN_STEP_SCALE_RE: step_r <= GAIN_STEP_SCALE_IM;
+        GAIN_STEP_SCALE_IM: begin
           shifted_re_r <= product_r >>> (shift_r - 5'd1);
-          step_r       <= STEP_ROUND_RE;
+          step_r       <= GAIN_STEP_ROUND_RE;
         end
-        STEP_ROUND_RE: begin
+        GAIN_STEP_ROUND_RE: begin
           shifted_im_r <= product_r >>> (shift_r - 5'd1);
           shifted_re_r <= (shifted_re_r + PRODUCT_W'(1)) >>> 1;
-          step_r       <= STEP_ROUND_IM;
+          step_r       <= GAIN_STEP_ROUND_IM;
         end
-        STEP_ROUND_IM: begin
+        GAIN_STEP_ROUND_IM: begin
           shifted_im_r <= (shifted_im_r + PRODUCT_W'(1)) >>> 1;
-          scaled_r.re  <= saturate(shifted_re_r);
-          step_r       <= STEP_LIMIT_IM;
+          scaled_r.re  <= saturate(shifted_re_r, OUT_MAX);
+          step_r       <= GAIN_STEP_LIMIT_IM;
         end
-        STEP_LIMIT_IM: begin
-          scaled_r.im <= saturate(shifted_im_r);
-          step_r      <= STEP_SQUARE_RE;
+        GAIN_STEP_LIMIT_IM: begin
+          scaled_r.im <= saturate(shifted_im_r, OUT_MAX);
+          step_r      <= GAIN_STEP_SQUARE_RE;
         end
-        STEP_SQUARE_RE: begin
+        GAIN_STEP_SQUARE_RE: begin
           o_valid <= 1'b1;
           o_data  <= scaled_r;
-          step_r  <= STEP_SQUARE_IM;
+          step_r  <= GAIN_STEP_SQUARE_IM;
         end
-        STEP_SQUARE_IM: begin
+        GAIN_STEP_SQUARE_IM: begin
           power_r <= 32'(product_r);
-          step_r  <= STEP_POWER_RE;
+          step_r  <= GAIN_STEP_POWER_RE;
         end
-        STEP_POWER_RE: begin
+        GAIN_STEP_POWER_RE: begin
           power_r <= power_r + 32'(product_r);
-          step_r  <= STEP_POWER_IM;
+          step_r  <= GAIN_STEP_POWER_IM;
         end
-        STEP_POWER_IM: step_r <= STEP_ACCUMULATE;
-        STEP_ACCUMULATE: begin
+        GAIN_STEP_POWER_IM: step_r <= GAIN_STEP_ACCUMULATE;
+        GAIN_STEP_ACCUMULATE: begin
           block_power_r <= ((block_count_r == '0) ? '0 : block_power_r) + power_share;
           block_count_r <= block_last ? '0 : block_count_r + SLOW_BLOCK_LOG2'(1);
-          step_r        <= block_last ? STEP_LOG : STEP_IDLE;
+          step_r        <= block_last ? GAIN_STEP_LOG : GAIN_STEP_IDLE;
         end
-        STEP_LOG: begin
+        GAIN_STEP_LOG: begin
           log_measured_r <= log2_approx(block_power_r);
-          step_r         <= STEP_ERROR;
+          step_r         <= GAIN_STEP_ERROR;
         end
-        STEP_ERROR: begin
+        GAIN_STEP_ERROR: begin
           error_r <= $signed({1'b0, log_measured_r}) - $signed({1'b0, log_target_r});
-          step_r  <= STEP_UPDATE;
+          step_r  <= GAIN_STEP_UPDATE;
         end
-        STEP_UPDATE: begin
+        GAIN_STEP_UPDATE: begin
           // Hold inside the dead band once settled, so the FFT block exponent
           // does not toggle between symbols
           gain_sum_r <= gain_nxt;
@@ -301,9 +273,9 @@ module cdm_fe_gain
           if (fast_count_r != '0) begin
             fast_count_r <= fast_count_r - 3'd1;
           end
-          step_r <= STEP_LIMIT;
+          step_r <= GAIN_STEP_LIMIT;
         end
-        STEP_LIMIT: begin
+        GAIN_STEP_LIMIT: begin
           if (gain_move_r) begin
             if (gain_sum_r > (LOG_W + 2)'(GAIN_MAX)) begin
               gain_log_r <= GAIN_W'(GAIN_MAX);
@@ -313,16 +285,16 @@ module cdm_fe_gain
               gain_log_r <= GAIN_W'(gain_sum_r);
             end
           end
-          step_r <= STEP_EXPAND;
+          step_r <= GAIN_STEP_EXPAND;
         end
-        STEP_EXPAND: begin
+        GAIN_STEP_EXPAND: begin
           // 2^f is taken as 1 + f, which the loop absorbs
           new_mantissa_r <= {2'b01, gain_log_r[GAIN_FRAC_W-1:0], 2'b00};
           new_shift_r    <= 5'(14 - $signed(gain_log_r[GAIN_W-1:GAIN_FRAC_W]));
           pending_r      <= pending_r || gain_move_r;
-          step_r         <= STEP_IDLE;
+          step_r         <= GAIN_STEP_IDLE;
         end
-        default:       step_r <= STEP_IDLE;
+        default:            step_r <= GAIN_STEP_IDLE;
       endcase
     end
   end
@@ -332,7 +304,7 @@ module cdm_fe_gain
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_input_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> step_r == STEP_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> step_r == GAIN_STEP_IDLE)
   else $error("cdm_fe_gain: input arrived during the sample sequence");
 
   a_gain_outside_window :

@@ -5,6 +5,7 @@
 module cdm_fe_halfband
   import cdm_pkg::*;
   import cdm_fe_coef_pkg::*;
+  import cdm_fe_pkg::*;
 (
     input  logic  i_clk,
     input  logic  i_rst_n,
@@ -169,13 +170,7 @@ module cdm_fe_halfband
       o_valid <= rounded_valid_r;
       if (rounded_valid_r) begin
         o_data.re <= centre_r;
-        if (rounded_r > ROUND_W'(OUT_MAX)) begin
-          o_data.im <= SAMPLE_W'(OUT_MAX);
-        end else if (rounded_r < -ROUND_W'(OUT_MAX)) begin
-          o_data.im <= -SAMPLE_W'(OUT_MAX);
-        end else begin
-          o_data.im <= SAMPLE_W'(rounded_r);
-        end
+        o_data.im <= saturate(LIMIT_W'(rounded_r), OUT_MAX);
       end
     end
   end

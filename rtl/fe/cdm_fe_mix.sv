@@ -4,6 +4,7 @@
 
 module cdm_fe_mix
   import cdm_pkg::*;
+  import cdm_fe_pkg::*;
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -14,14 +15,6 @@ module cdm_fe_mix
     output logic                       o_odd,
     output cplx_t                      o_data
 );
-
-  // Multiplier sequence 1, -j, -1, +j
-  typedef enum logic [1:0] {
-    ROT_ONE       = 2'd0,
-    ROT_MINUS_J   = 2'd1,
-    ROT_MINUS_ONE = 2'd2,
-    ROT_PLUS_J    = 2'd3
-  } rotation_e;
 
   rotation_e rotation_r;
 

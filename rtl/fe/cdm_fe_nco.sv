@@ -5,6 +5,7 @@
 module cdm_fe_nco
   import cdm_pkg::*;
   import cdm_fe_coef_pkg::*;
+  import cdm_fe_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -28,26 +29,7 @@ module cdm_fe_nco
   localparam int unsigned OUT_SHIFT = 15;
   localparam int signed OUT_MAX = 2 ** (SAMPLE_W - 1) - 1;
 
-  typedef enum logic [3:0] {
-    STEP_IDLE     = 4'd0,
-    STEP_FOLD     = 4'd1,
-    STEP_TABLE    = 4'd2,
-    STEP_ANGLE    = 4'd3,
-    STEP_RADIAN   = 4'd4,
-    STEP_SLOPE_C  = 4'd5,
-    STEP_SLOPE_S  = 4'd6,
-    STEP_SINE     = 4'd7,
-    STEP_COSINE   = 4'd8,
-    STEP_LIMIT_C  = 4'd9,
-    STEP_MIX_RC   = 4'd10,
-    STEP_MIX_IS   = 4'd11,
-    STEP_MIX_IC   = 4'd12,
-    STEP_SUM_IM   = 4'd13,
-    STEP_ROUND_IM = 4'd14,
-    STEP_OUTPUT   = 4'd15
-  } step_e;
-
-  step_e                       step_r;
+  nco_step_e                   step_r;
   logic        [  PHASE_W-1:0] increment_r;
   logic        [  PHASE_W-1:0] phase_r;
   cplx_t                       sample_r;
@@ -86,24 +68,6 @@ module cdm_fe_nco
     return (value + PRODUCT_W'(2 ** (OUT_SHIFT - 1))) >>> OUT_SHIFT;
   endfunction
 
-  function automatic sample_t saturate(input logic signed [PRODUCT_W-1:0] value);
-    if (value > PRODUCT_W'(OUT_MAX)) begin
-      return SAMPLE_W'(OUT_MAX);
-    end else if (value < -PRODUCT_W'(OUT_MAX)) begin
-      return -SAMPLE_W'(OUT_MAX);
-    end
-    return SAMPLE_W'(value);
-  endfunction
-
-  function automatic sample_t clamp_unit(input logic signed [SAMPLE_W:0] value);
-    if (value > (SAMPLE_W + 1)'(OUT_MAX)) begin
-      return SAMPLE_W'(OUT_MAX);
-    end else if (value < -(SAMPLE_W + 1)'(OUT_MAX)) begin
-      return -SAMPLE_W'(OUT_MAX);
-    end
-    return SAMPLE_W'(value);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Phase increment
   // ---------------------------------------------------------------------------
@@ -127,29 +91,29 @@ module cdm_fe_nco
       operand_b_r <= '0;
     end else begin
       unique case (step_r)
-        STEP_IDLE: begin
+        NCO_STEP_IDLE: begin
           operand_a_r <= phase_r[PHASE_W-INDEX_W-1-:SAMPLE_W];
           operand_b_r <= TWO_PI;
         end
-        STEP_RADIAN: begin
+        NCO_STEP_RADIAN: begin
           operand_a_r <= base_cosine_r;
           operand_b_r <= SAMPLE_W'(product_r >>> RADIAN_SHIFT);
         end
-        STEP_SLOPE_C: begin
+        NCO_STEP_SLOPE_C: begin
           operand_a_r <= base_sine_r;
         end
-        STEP_COSINE: begin
+        NCO_STEP_COSINE: begin
           operand_a_r <= sample_r.re;
-          operand_b_r <= clamp_unit(sine_sum_r);
+          operand_b_r <= saturate(LIMIT_W'(sine_sum_r), OUT_MAX);
         end
-        STEP_LIMIT_C: begin
-          operand_b_r <= clamp_unit(cosine_sum_r);
+        NCO_STEP_LIMIT_C: begin
+          operand_b_r <= saturate(LIMIT_W'(cosine_sum_r), OUT_MAX);
         end
-        STEP_MIX_RC: begin
+        NCO_STEP_MIX_RC: begin
           operand_a_r <= sample_r.im;
           operand_b_r <= sine_r;
         end
-        STEP_MIX_IS: begin
+        NCO_STEP_MIX_IS: begin
           operand_b_r <= cosine_r;
         end
         default: begin
@@ -169,7 +133,7 @@ module cdm_fe_nco
   // signed offset, corrects sine and cosine to first order.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      step_r            <= STEP_IDLE;
+      step_r            <= NCO_STEP_IDLE;
       phase_r           <= '0;
       sample_r          <= '0;
       index_r           <= '0;
@@ -197,82 +161,82 @@ module cdm_fe_nco
       o_valid   <= 1'b0;
       product_r <= operand_a_r * operand_b_r;
       unique case (step_r)
-        STEP_IDLE: begin
+        NCO_STEP_IDLE: begin
           if (i_valid) begin
             sample_r <= i_data;
             index_r  <= phase_r[PHASE_W-1-:INDEX_W] + INDEX_W'(phase_r[PHASE_W-INDEX_W-1]);
-            step_r   <= STEP_FOLD;
+            step_r   <= NCO_STEP_FOLD;
           end
         end
         // The cosine index is a quarter turn ahead, one quadrant on
-        STEP_FOLD: begin
+        NCO_STEP_FOLD: begin
           sine_offset_r     <= fold(index_r[INDEX_W-3:0], index_r[INDEX_W-2]);
           sine_peak_r       <= index_r[INDEX_W-2] && index_r[INDEX_W-3:0] == '0;
           cosine_peak_r     <= !index_r[INDEX_W-2] && index_r[INDEX_W-3:0] == '0;
           sine_negative_r   <= index_r[INDEX_W-1];
           cosine_offset_r   <= fold(index_r[INDEX_W-3:0], !index_r[INDEX_W-2]);
           cosine_negative_r <= index_r[INDEX_W-1] ^ index_r[INDEX_W-2];
-          step_r            <= STEP_TABLE;
+          step_r            <= NCO_STEP_TABLE;
         end
-        STEP_TABLE: begin
+        NCO_STEP_TABLE: begin
           sine_table_r <= sine_peak_r ? NCO_SINE[NCO_QUARTER] : NCO_SINE[{1'b0, sine_offset_r}];
           cosine_table_r <= cosine_peak_r ? NCO_SINE[NCO_QUARTER] : NCO_SINE[{1'b0, cosine_offset_r}];
-          step_r <= STEP_ANGLE;
+          step_r <= NCO_STEP_ANGLE;
         end
-        STEP_ANGLE: begin
+        NCO_STEP_ANGLE: begin
           base_sine_r   <= sine_negative_r ? -sine_table_r : sine_table_r;
           base_cosine_r <= cosine_negative_r ? -cosine_table_r : cosine_table_r;
-          step_r        <= STEP_RADIAN;
+          step_r        <= NCO_STEP_RADIAN;
         end
-        STEP_RADIAN:  step_r <= STEP_SLOPE_C;
-        STEP_SLOPE_C: step_r <= STEP_SLOPE_S;
-        STEP_SLOPE_S: begin
+        NCO_STEP_RADIAN:  step_r <= NCO_STEP_SLOPE_C;
+        NCO_STEP_SLOPE_C: step_r <= NCO_STEP_SLOPE_S;
+        NCO_STEP_SLOPE_S: begin
           correction_r <= slope_rounded;
-          step_r       <= STEP_SINE;
+          step_r       <= NCO_STEP_SINE;
         end
-        STEP_SINE: begin
+        NCO_STEP_SINE: begin
           sine_sum_r   <= (SAMPLE_W + 1)'(base_sine_r) + (SAMPLE_W + 1)'(correction_r);
           correction_r <= slope_rounded;
-          step_r       <= STEP_COSINE;
+          step_r       <= NCO_STEP_COSINE;
         end
-        STEP_COSINE: begin
+        NCO_STEP_COSINE: begin
           cosine_sum_r <= (SAMPLE_W + 1)'(base_cosine_r) - (SAMPLE_W + 1)'(correction_r);
-          sine_r       <= clamp_unit(sine_sum_r);
-          step_r       <= STEP_LIMIT_C;
+          sine_r       <= saturate(LIMIT_W'(sine_sum_r), OUT_MAX);
+          step_r       <= NCO_STEP_LIMIT_C;
         end
-        STEP_LIMIT_C: begin
-          cosine_r <= clamp_unit(cosine_sum_r);
-          step_r   <= STEP_MIX_RC;
+        NCO_STEP_LIMIT_C: begin
+          cosine_r <= saturate(LIMIT_W'(cosine_sum_r), OUT_MAX);
+          step_r   <= NCO_STEP_MIX_RC;
         end
-        STEP_MIX_RC: begin
+        NCO_STEP_MIX_RC: begin
           acc_im_r <= product_r;
-          step_r   <= STEP_MIX_IS;
+          step_r   <= NCO_STEP_MIX_IS;
         end
-        STEP_MIX_IS: begin
+        NCO_STEP_MIX_IS: begin
           acc_re_r <= product_r;
-          step_r   <= STEP_MIX_IC;
+          step_r   <= NCO_STEP_MIX_IC;
         end
-        STEP_MIX_IC: begin
+        NCO_STEP_MIX_IC: begin
           acc_re_r <= acc_re_r - product_r;
-          step_r   <= STEP_SUM_IM;
+          step_r   <= NCO_STEP_SUM_IM;
         end
-        STEP_SUM_IM: begin
+        NCO_STEP_SUM_IM: begin
           acc_im_r <= acc_im_r + product_r;
           acc_re_r <= round_off(acc_re_r);
-          step_r   <= STEP_ROUND_IM;
+          step_r   <= NCO_STEP_ROUND_IM;
         end
-        STEP_ROUND_IM: begin
+        NCO_STEP_ROUND_IM: begin
           acc_im_r <= round_off(acc_im_r);
-          step_r   <= STEP_OUTPUT;
+          step_r   <= NCO_STEP_OUTPUT;
         end
-        STEP_OUTPUT: begin
+        NCO_STEP_OUTPUT: begin
           o_valid   <= 1'b1;
-          o_data.re <= saturate(acc_re_r);
-          o_data.im <= saturate(acc_im_r);
+          o_data.re <= saturate(acc_re_r, OUT_MAX);
+          o_data.im <= saturate(acc_im_r, OUT_MAX);
           phase_r   <= phase_r + increment_r;
-          step_r    <= STEP_IDLE;
+          step_r    <= NCO_STEP_IDLE;
         end
-        default:      step_r <= STEP_IDLE;
+        default:          step_r <= NCO_STEP_IDLE;
       endcase
     end
   end
@@ -282,7 +246,7 @@ module cdm_fe_nco
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_input_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> step_r == STEP_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> step_r == NCO_STEP_IDLE)
   else $error("cdm_fe_nco: input arrived during the sample sequence");
 `endif
 

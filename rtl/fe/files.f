@@ -1,4 +1,5 @@
 rtl/fe/cdm_fe_coef_pkg.sv
+rtl/fe/cdm_fe_pkg.sv
 rtl/fe/cdm_fe_dc.sv
 rtl/fe/cdm_fe_mix.sv
 rtl/fe/cdm_fe_halfband.sv

@@ -216,15 +216,6 @@ module cdm_fft_butterfly
     return (value > ROUNDED_W'(SAT_MAX)) || (value < -ROUNDED_W'(SAT_MAX));
   endfunction
 
-  function automatic sample_t saturate(input logic signed [ROUNDED_W-1:0] value);
-    if (value > ROUNDED_W'(SAT_MAX)) begin
-      return sample_t'(SAT_MAX);
-    end else if (value < -ROUNDED_W'(SAT_MAX)) begin
-      return sample_t'(-SAT_MAX);
-    end
-    return sample_t'(value);
-  endfunction
-
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < BANKS; slot++) begin
       rounded_re_r[slot] <= ROUNDED_W'(sum_re_r[slot]) + round_bit;
@@ -241,8 +232,8 @@ module cdm_fft_butterfly
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < BANKS; slot++) begin
-      data_r[slot].re <= saturate(shifted_re_r[slot]);
-      data_r[slot].im <= saturate(shifted_im_r[slot]);
+      data_r[slot].re <= saturate(WIDE_W'(shifted_re_r[slot]));
+      data_r[slot].im <= saturate(WIDE_W'(shifted_im_r[slot]));
     end
   end
 

@@ -27,12 +27,6 @@ module cdm_fft_engine
   localparam int unsigned WRITE_DELAY = 11;
   localparam int unsigned DRAIN_CLOCKS = WRITE_DELAY + 3;
 
-  typedef enum logic [1:0] {
-    ENGINE_IDLE,
-    ENGINE_ISSUE,
-    ENGINE_DRAIN
-  } engine_state_e;
-
   // ---------------------------------------------------------------------------
   // Stage sequencer
   // ---------------------------------------------------------------------------

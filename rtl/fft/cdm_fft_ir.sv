@@ -29,17 +29,6 @@ module cdm_fft_ir
     output desc_t                     o_ir_desc
 );
 
-  typedef enum logic [2:0] {
-    IR_CLEAR,
-    IR_IDLE,
-    IR_FILL,
-    IR_READY,
-    IR_TRANSFORM,
-    IR_READ
-  } ir_state_e;
-
-  typedef logic [IR_ADDR_W-1:0] tap_t;
-
   // ---------------------------------------------------------------------------
   // Request capture
   // ---------------------------------------------------------------------------

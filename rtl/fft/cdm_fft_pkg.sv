@@ -217,4 +217,39 @@ package cdm_fft_pkg;
     return TW_EXP_W'(product << scale);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Sequencer states and read-out beat
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ENGINE_IDLE,
+    ENGINE_ISSUE,
+    ENGINE_DRAIN
+  } engine_state_e;
+
+  typedef enum logic [2:0] {
+    IR_CLEAR,
+    IR_IDLE,
+    IR_FILL,
+    IR_READY,
+    IR_TRANSFORM,
+    IR_READ
+  } ir_state_e;
+
+  typedef enum logic [1:0] {
+    READ_IDLE,
+    READ_PILOT,
+    READ_CARRIER,
+    READ_FINISH
+  } read_state_e;
+
+  typedef logic [IR_ADDR_W-1:0] tap_t;
+
+  typedef struct packed {
+    logic                    valid;
+    pass_e                   pass;
+    logic                    first;
+    logic                    last;
+    logic signed [BIN_W-1:0] carrier;
+  } read_beat_t;
+
 endpackage

@@ -29,21 +29,6 @@ module cdm_fft_readout
   localparam int unsigned SLOT_W = $clog2(CARRIER_SLOT);
   localparam int unsigned OFFSET_W = 5;
 
-  typedef enum logic [1:0] {
-    READ_IDLE,
-    READ_PILOT,
-    READ_CARRIER,
-    READ_FINISH
-  } read_state_e;
-
-  typedef struct packed {
-    logic                    valid;
-    pass_e                   pass;
-    logic                    first;
-    logic                    last;
-    logic signed [BIN_W-1:0] carrier;
-  } beat_t;
-
   // ---------------------------------------------------------------------------
   // Pass sequencer
   // ---------------------------------------------------------------------------
@@ -71,7 +56,7 @@ module cdm_fft_readout
   logic signed [ OFFSET_W-1:0] first_offset;
   logic signed [ OFFSET_W-1:0] last_offset;
   logic                        last_pilot_beat;
-  beat_t                       beat;
+  read_beat_t                  beat;
 
   assign last_index = (mode_r == MODE_8K) ? CP_IDX_W'(CP_COUNT_8K - 1) : CP_IDX_W'(CP_COUNT_2K - 1);
   assign last_carrier = (mode_r == MODE_8K) ? CARRIER_W'(K_8K - 1) : CARRIER_W'(K_2K - 1);
@@ -192,10 +177,10 @@ module cdm_fft_readout
   // ---------------------------------------------------------------------------
   // Carrier k sits at bin (k - (K-1)/2) modulo Nu. Widened pilots below 0 or
   // above K-1 wrap the same way.
-  beat_t      beat_r;
-  beat_t      address_beat_r;
-  beat_t      read_beat_r;
-  beat_t      scale_beat_r;
+  read_beat_t beat_r;
+  read_beat_t address_beat_r;
+  read_beat_t read_beat_r;
+  read_beat_t scale_beat_r;
   pos_t       centred;
   pos_t       bin;
   pos_t       bin_pos;

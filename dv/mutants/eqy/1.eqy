@@ -3,11 +3,11 @@
 # =============================================================================
 
 [gold]
-read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/common/cdm_ram_1r1w.sv rtl/fe/cdm_fe_chanfilt.sv --top cdm_fe_chanfilt
+read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_pkg.sv rtl/common/cdm_ram_1r1w.sv rtl/fe/cdm_fe_chanfilt.sv --top cdm_fe_chanfilt
 prep -top cdm_fe_chanfilt
 
 [gate]
-read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/common/cdm_ram_1r1w.sv MUTANT_COPY --top cdm_fe_chanfilt
+read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_pkg.sv rtl/common/cdm_ram_1r1w.sv MUTANT_COPY --top cdm_fe_chanfilt
 prep -top cdm_fe_chanfilt
 
 # The stray valid adds the cleared product to the accumulator, so the flag is

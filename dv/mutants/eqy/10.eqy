@@ -3,11 +3,11 @@
 # =============================================================================
 
 [gold]
-read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_farrow.sv --top cdm_fe_farrow
+read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_pkg.sv rtl/fe/cdm_fe_farrow.sv --top cdm_fe_farrow
 prep -top cdm_fe_farrow
 
 [gate]
-read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv MUTANT_COPY --top cdm_fe_farrow
+read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_pkg.sv MUTANT_COPY --top cdm_fe_farrow
 prep -top cdm_fe_farrow
 
 # The first flag is loaded with every valid product, so it is proved together

@@ -3,11 +3,11 @@
 # =============================================================================
 
 [gold]
-read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_halfband.sv --top cdm_fe_halfband
+read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_pkg.sv rtl/fe/cdm_fe_halfband.sv --top cdm_fe_halfband
 prep -top cdm_fe_halfband
 
 [gate]
-read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv MUTANT_COPY --top cdm_fe_halfband
+read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_pkg.sv MUTANT_COPY --top cdm_fe_halfband
 prep -top cdm_fe_halfband
 
 # The last flag counts only beside a valid product, so the flag pipeline is

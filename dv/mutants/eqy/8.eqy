@@ -3,11 +3,11 @@
 # =============================================================================
 
 [gold]
-read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_farrow.sv --top cdm_fe_farrow
+read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_pkg.sv rtl/fe/cdm_fe_farrow.sv --top cdm_fe_farrow
 prep -top cdm_fe_farrow
 
 [gate]
-read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv MUTANT_COPY --top cdm_fe_farrow
+read_slang rtl/cdm_pkg.sv rtl/fe/cdm_fe_coef_pkg.sv rtl/fe/cdm_fe_pkg.sv MUTANT_COPY --top cdm_fe_farrow
 prep -top cdm_fe_farrow
 
 # The stray done flag writes the cleared accumulator over the cleared first

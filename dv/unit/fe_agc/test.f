@@ -1,6 +1,7 @@
 rtl/cdm_pkg.sv
 rtl/common/cdm_ram_1r1w.sv
 rtl/fe/cdm_fe_coef_pkg.sv
+rtl/fe/cdm_fe_pkg.sv
 rtl/fe/cdm_fe_dc.sv
 rtl/fe/cdm_fe_mix.sv
 rtl/fe/cdm_fe_halfband.sv
