@@ -39,6 +39,8 @@ module cdm_fe_agc
   localparam int unsigned GAIN_FRAC_W = 16;
   localparam int unsigned ACC_W = AGC_GAIN_W + GAIN_FRAC_W + 1;
   localparam int unsigned LOCK_WINDOWS = 4;
+  localparam int unsigned SPAN_LOG2 = 4;
+  localparam int unsigned SPAN_W = POWER_W + SPAN_LOG2 + 1;
   localparam int signed ADC_MAX = 2 ** (ADC_W - 1) - 1;
   localparam int signed ADC_MIN = -(2 ** (ADC_W - 1));
 
@@ -87,6 +89,15 @@ module cdm_fe_agc
   logic                        lock_r;
   logic signed [    ACC_W-1:0] init_acc;
   logic                        dead_band;
+  logic signed [   SPAN_W-1:0] span_sum_r;
+  logic        [SPAN_LOG2-1:0] span_count_r;
+  logic                        span_end_r;
+  logic                        span_check_r;
+  logic        [   SPAN_W-1:0] span_magnitude_r;
+  logic signed [    ACC_W-1:0] span_step_r;
+  logic                        span_move_r;
+  logic signed [      ACC_W:0] span_gain_sum_r;
+  logic        [   SPAN_W-1:0] span_limit;
   logic        [    MSB_W-1:0] msb_nxt;
   // verilator lint_off UNUSEDSIGNAL
   // The leading one and the bits below the mantissa fall away
@@ -273,11 +284,52 @@ module cdm_fe_agc
     end
   end
 
-  assign init_acc  = ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
+  assign init_acc   = ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
 
-  // Once locked, an error inside the lock band is not integrated. The power
-  // of an OFDM window wanders by a few tenths of a dB, and every step of the
-  // tuner word inside an FFT window spreads into all carriers.
+  // ---------------------------------------------------------------------------
+  // Locked span
+  // ---------------------------------------------------------------------------
+  // Once locked, the window errors are summed over spans of 16 windows. When
+  // the mean error of a span lies outside half the lock band, the word moves
+  // once by that mean, whatever the loop gain. The mean of 16 windows is about
+  // four times steadier than one window.
+  assign span_limit = SPAN_W'(i_lock_band >> 1) << SPAN_LOG2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      span_sum_r       <= '0;
+      span_count_r     <= '0;
+      span_end_r       <= 1'b0;
+      span_check_r     <= 1'b0;
+      span_magnitude_r <= '0;
+      span_step_r      <= '0;
+      span_move_r      <= 1'b0;
+      span_gain_sum_r  <= '0;
+    end else begin
+      span_end_r <= error_valid_r && lock_r && span_count_r == '1;
+      if (error_valid_r) begin
+        if (lock_r) begin
+          span_sum_r   <= ((span_count_r == '0) ? '0 : span_sum_r) + SPAN_W'(error_r);
+          span_count_r <= span_count_r + SPAN_LOG2'(1);
+        end else begin
+          span_count_r <= '0;
+        end
+      end
+
+      // The last window must itself lie inside the band, or lock falls
+      span_check_r     <= span_end_r && magnitude_r <= POWER_W'(i_lock_band);
+      span_magnitude_r <= span_sum_r[SPAN_W-1] ? -span_sum_r : span_sum_r;
+      span_step_r      <= ACC_W'(span_sum_r) <<< (GAIN_FRAC_W - SPAN_LOG2);
+
+      span_move_r      <= span_check_r && span_magnitude_r > span_limit;
+      span_gain_sum_r  <= (ACC_W + 1)'(gain_acc_r) + (ACC_W + 1)'(span_step_r);
+    end
+  end
+
+  // Once locked, an error inside the lock band is not integrated window by
+  // window. The power of an OFDM window wanders by a few tenths of a dB, and
+  // every step of the tuner word inside an FFT window spreads into all
+  // carriers.
   assign dead_band = lock_r && (magnitude_r <= POWER_W'(i_lock_band));
 
   // A flush alone keeps the integrator, so that the tuner stays where it is
@@ -294,6 +346,14 @@ module cdm_fe_agc
         gain_acc_r <= ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)});
       end else begin
         gain_acc_r <= gain_sum_r;
+      end
+    end else if (span_move_r && !i_hold && !i_flush) begin
+      if (span_gain_sum_r < 0) begin
+        gain_acc_r <= '0;
+      end else if (span_gain_sum_r > (ACC_W + 1)'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin
+        gain_acc_r <= ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)});
+      end else begin
+        gain_acc_r <= ACC_W'(span_gain_sum_r);
       end
     end
   end
