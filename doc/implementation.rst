@@ -354,33 +354,39 @@ cumulative.
    ======================================  ========  ========  ==========  ==========  ========
    Boundary                                Echo      Flat      Echo, held  8K, held    Limit
    ======================================  ========  ========  ==========  ==========  ========
-   ADC words, float receiver               −63.4 dB  −66.2 dB  −63.3 dB    −63.4 dB    −62 dB
-   Front end against the float receiver    −66.5 dB  −62.6 dB  −66.4 dB    −67.0 dB    −59.9 dB
-   FFT window samples                      −61.7 dB  −61.0 dB  −61.7 dB    −61.8 dB    ·
-   FFT against numpy                       −68.5 dB  −71.6 dB  −68.6 dB    −67.7 dB    −60 dB
-   Rotated carriers                        −60.8 dB  −60.6 dB  −60.8 dB    −60.8 dB    ·
-   Channel estimate                        −57.7 dB  −61.7 dB  −56.1 dB    −57.4 dB    −49.6 dB
+   ADC words, float receiver               −63.4 dB  −66.2 dB  −63.4 dB    −63.4 dB    −62 dB
+   Front end against the float receiver    −66.5 dB  −62.6 dB  −66.5 dB    −66.7 dB    −59.9 dB
+   FFT window samples                      −61.7 dB  −61.0 dB  −61.7 dB    −61.7 dB    ·
+   FFT against numpy                       −68.5 dB  −71.6 dB  −68.5 dB    −67.7 dB    −60 dB
+   Rotated carriers                        −60.8 dB  −60.6 dB  −60.8 dB    −60.7 dB    ·
+   Channel estimate                        −57.7 dB  −61.7 dB  −57.7 dB    −53.3 dB    −49.6 dB
    Equalizer arithmetic                    −79.5 dB  −79.8 dB  −79.5 dB    −79.5 dB    −60 dB
-   Equalized MER, CSI-weighted             61.2 dB   62.8 dB   59.9 dB     59.6 dB     ≥ 45 dB
+   Equalized MER, CSI-weighted             61.2 dB   62.8 dB   61.2 dB     56.3 dB     ≥ 45 dB
    ======================================  ========  ========  ==========  ==========  ========
 
 The echo is 0 dB at 0.9 Ng (461 samples in 2K, 1,843 in 8K). The held cases
 use the same echo with ``AGC_CFG.agc_target`` at 0xE0 (14 dB below full
-scale) and ``AGC_LOCK.agc_hold`` written 1 once the block has locked. They
-were taken before the tuner AGC dead band, which the hold makes irrelevant.
+scale) and ``AGC_LOCK.agc_hold`` written 1 once the block has locked. In 2K
+the held case reads the same as the echo case, because the tuner word no
+longer moves after lock in either.
 The limits are the lines of the noise budget in the architecture description (section 8), added
 in power where two lines share a boundary. The front end and the NCO share
 one row, and so do storage quantization and frequency interpolation in the
 estimator.
 
 At the reset register values (``AGC_CFG.agc_target`` 0xE0) the tuner AGC
-stops integrating errors inside its lock band once locked, so its word no
-longer steps inside FFT windows, and the in-band gain stays constant after
-its first blocks. Every boundary is then within its budget without a
-firmware hold. Before these two changes the ADC words read −44.0 dB (echo)
-and −49.9 dB (flat), because a 1/16 dB step of the tuner word inside an FFT
-window spreads into every carrier and the ADC clipped at 12 dB below full
-scale.
+integrates no single window inside its lock band once locked and corrects
+only a mean error beyond half the band, so its word does not step inside FFT
+windows while the level holds. The in-band gain applies a new gain only in
+the guard after an FFT window. Every boundary is then within its budget
+without a firmware hold. Before the AGC change the ADC words read −44.0 dB
+(echo) and −49.9 dB (flat), because a 1/16 dB step of the tuner word inside
+an FFT window spreads into every carrier and the ADC clipped at 12 dB below
+full scale. Before the in-band gain waited for the guard, one of its steps
+fell inside an 8K window and the front end read −56.3 dB in
+top_8k_budget_held. Its steps between symbols still bias the channel
+estimate of the symbols around them, which is why the 8K estimate reads
+−53.3 dB against −57.7 dB in 2K.
 
 7. Not Run
 ==========

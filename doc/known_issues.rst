@@ -55,11 +55,6 @@ The tests below fail in the latest full run of ``make test``.
                                                below the reference model.
    top_8k_mer                                  64-QAM readout 0.64, 0.47, 0.49, 0.52 and 0.51 dB below the
                                                reference model at 40, 35, 30, 25 and 20 dB C/N.
-   top_8k_budget_held                          Front end −56.3 dB against the floating-point receiver, limit
-                                               −59.9 dB, in 8K with the tuner word held by firmware. It read
-                                               −67.0 dB before the tuner AGC dead band and the 0xE0 level
-                                               target were merged, and has not been looked at since. The
-                                               equalized MER is 53.8 dB.
    top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
                                                0.0025 spacings a symbol by 0.0083 spacings, above the carrier
                                                lock threshold of 0.0063 spacings, so the state stays in LOOP
@@ -80,7 +75,7 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 Met: 61.2 dB in 2K and 53.0 dB in 8K, 64-QAM through a 0 dB
+   Implementation MER of 45 dB                 Met: 61.2 dB in 2K and 55.2 dB in 8K, 64-QAM through a 0 dB
                                                echo at 0.9 Ng, measured at the equalizer against the
                                                transmitted cells (make test, top_2k_64qam_echo and
                                                top_8k_64qam_echo). At 40 dB C/N in AWGN the 2K equalizer MER
@@ -192,10 +187,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                not been measured in noise. A failed search restarts through
                                                AGC and costs about 16 symbols. Skipping the first pre-pass
                                                adds about one symbol to every acquisition.
-   Tuner AGC dead band                         Once locked, errors inside agc_lock_band are not integrated,
-                                               so the level can sit up to the band (1 dB at reset) from the
-                                               target. The reset gain 0x800 is kept both in the AGC and in
-                                               the register reset.
+   Tuner AGC dead band                         Once locked, the level is held within half of agc_lock_band
+                                               (0.5 dB at reset) by the mean error of 16 windows. A
+                                               correction moves the word by that mean, 0.5 to 1 dB at reset,
+                                               in one step and inside an FFT window if one runs. The reset
+                                               gain 0x800 is kept both in the AGC and in the register reset.
+   In-band gain steps                          The block power of the in-band gain is noisy enough in 8K
+                                               through a 0 dB echo that a settled gain still steps by a few
+                                               hundredths of a dB every few blocks. Steps now fall between
+                                               FFT windows, but each biases the channel estimate of the
+                                               symbols around it. A window move beyond half the guard would
+                                               let a step fall at the start of a window.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
                                                because pilots received before it are not kept. Team set 3
                                                repeats set 2, because a set wider than Nu/4 misses the −50 dB
@@ -235,14 +237,11 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                waived as an equivalent bank mapping. Row 11 mutates the
                                                rewritten bank select of the APB slave, since its first line
                                                no longer exists.
-   Local types                                 cdm_fe_farrow, cdm_fe_gain, cdm_fe_mix, cdm_fe_nco,
-                                               cdm_fft_engine, cdm_fft_ir and cdm_fft_readout declare types
-                                               inside the module, where the house rule puts types in
-                                               packages.
    Repeated logic                              The split-coefficient multiply-accumulate of the channel
                                                filter repeats that of the Farrow, and the two RAM macro
-                                               wrappers repeat their bank read multiplexer. Each could be one
-                                               shared module.
+                                               wrappers repeat their bank read multiplexer. Mutant rows 1 and
+                                               8 name lines in both copies of the multiply-accumulate, so a
+                                               shared module would move them into another file.
    MER bias table                              The table assumes Gaussian noise on the equalized cell. 64-QAM
                                                through two paths at 20 dB C/N reads 0.32 dB high in eqm_mer.
                                                The per-carrier MER does not use the table and reads about

@@ -102,8 +102,8 @@ Targets are the specification's limits.
 | 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 91.8 symbols, first lock 46.3 to 96.4 | 140 symbols | `make test` (top_2k_acq_*) |
 | Lock invariant in every top-level test: largest residual while o_lock is high | 0.000275 spacings, 0.95 ppm | 0.0125 spacings, 48.8 ppm (guard 1/4) | `make test` (every top-level test, tb_lock_invariant) |
-| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 53.0 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
-| Error at the unit boundaries, noiseless 64-QAM echo case | front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 55.2 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
+| Error at the unit boundaries, noiseless 64-QAM echo case | 2K: front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB; 8K with the tuner word held: front end −66.7 dB, FFT −67.7 dB, channel estimate −53.3 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | QPSK −0.40 dB, 16-QAM −0.38 dB, 64-QAM −0.39 to −0.46 dB (2K) and −0.47 to −0.64 dB (8K); the readout follows the equalized cells within 0.03 dB | 0.3 dB | `make test` (top_2k_mer_qpsk, top_2k_mer_16qam, top_2k_mer, top_8k_mer) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
