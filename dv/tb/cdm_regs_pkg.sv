@@ -225,7 +225,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] TO_FILL_SYMBOLS_MASK                     = 32'h0000FFFF;
 
   localparam int unsigned TO_SYNC                                  = 32'h00078;
-  localparam logic [31:0] TO_SYNC_RESET                            = 32'h000000C8;
+  localparam logic [31:0] TO_SYNC_RESET                            = 32'h00000100;
   localparam int unsigned TO_SYNC_SYMBOLS_SHIFT                    = 0;
   localparam logic [31:0] TO_SYNC_SYMBOLS_MASK                     = 32'h0000FFFF;
 
@@ -433,7 +433,9 @@ package cdm_regs_pkg;
   localparam logic [31:0] TIM_INTEG_INTEG_MASK                     = 32'hFFFFFFFF;
 
   localparam int unsigned TIM_CFG                                  = 32'h00130;
-  localparam logic [31:0] TIM_CFG_RESET                            = 32'h00000410;
+  localparam logic [31:0] TIM_CFG_RESET                            = 32'h00008410;
+  localparam int unsigned TIM_CFG_HOLD_SHIFT                       = 12;
+  localparam logic [31:0] TIM_CFG_HOLD_MASK                        = 32'h0000F000;
   localparam int unsigned TIM_CFG_MAX_STEP_SHIFT                   = 8;
   localparam logic [31:0] TIM_CFG_MAX_STEP_MASK                    = 32'h00000F00;
   localparam int unsigned TIM_CFG_LEVEL_SHIFT                      = 0;
@@ -711,7 +713,7 @@ package cdm_regs_pkg;
       32'h000000C8,
       32'h000000C8,
       32'h000000C8,
-      32'h000000C8,
+      32'h00000100,
       32'h08000000,
       32'h00000000,
       32'h00000000,
@@ -743,7 +745,7 @@ package cdm_regs_pkg;
       32'h00080010,
       32'h00000000,
       32'h00000000,
-      32'h00000410,
+      32'h00008410,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -829,7 +831,7 @@ package cdm_regs_pkg;
       32'h00FFFFFF,
       32'h00000000,
       32'h00000000,
-      32'h00000FFF,
+      32'h0000FFFF,
       32'h00000000,
       32'h00000000,
       32'h00000000,

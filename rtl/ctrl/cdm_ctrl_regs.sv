@@ -62,46 +62,6 @@ module cdm_ctrl_regs
   // ---------------------------------------------------------------------------
   // Configuration words
   // ---------------------------------------------------------------------------
-  localparam int unsigned CFG_WORDS = 34;
-  localparam int unsigned CFG_INDEX_W = 6;
-
-  typedef enum logic [CFG_INDEX_W-1:0] {
-    W_TX_CFG      = 6'd0,
-    W_AGC_CFG     = 6'd1,
-    W_AGC_LOCK    = 6'd2,
-    W_AGC_INIT    = 6'd3,
-    W_BB_CFG      = 6'd4,
-    W_ACQ_CFG     = 6'd5,
-    W_INT_CFG     = 6'd6,
-    W_CHEST_CFG   = 6'd7,
-    W_OUTER_CFG   = 6'd8,
-    W_ED_SEED     = 6'd9,
-    W_TPS_SYNC    = 6'd10,
-    W_TICK_CLOCKS = 6'd11,
-    W_TO_AGC      = 6'd12,
-    W_TO_CP       = 6'd13,
-    W_TO_INT      = 6'd14,
-    W_TO_LOOP     = 6'd15,
-    W_TO_FILL     = 6'd16,
-    W_TO_SYNC     = 6'd17,
-    W_LOCK_CFG    = 6'd18,
-    W_TPS_CFG     = 6'd19,
-    W_CAR_GAIN    = 6'd20,
-    W_CAR_LOCK    = 6'd21,
-    W_SAM_GAIN    = 6'd22,
-    W_SAM_LOCK    = 6'd23,
-    W_TIM_GAIN    = 6'd24,
-    W_TIM_LOCK    = 6'd25,
-    W_TIM_CFG     = 6'd26,
-    W_INTERP_THR0 = 6'd27,
-    W_INTERP_THR1 = 6'd28,
-    W_MER_CFG     = 6'd29,
-    W_MER_CORR0   = 6'd30,
-    W_MER_CORR1   = 6'd31,
-    W_CAPTURE_CFG = 6'd32,
-    W_STAT_CFG    = 6'd33
-  } cfg_word_e;
-
   localparam logic [31:0] WORD_MASK[CFG_WORDS] = '{
       32'h0107_3331,
       32'h0F0F_0FFF,
@@ -129,7 +89,7 @@ module cdm_ctrl_regs
       32'h00FF_FFFF,
       32'h0F0F_0F0F,
       32'h00FF_FFFF,
-      32'h0000_0FFF,
+      32'h0000_FFFF,
       32'h1FFF_1FFF,
       32'h0000_1FFF,
       32'h0001_0F0F,
@@ -140,6 +100,8 @@ module cdm_ctrl_regs
   };
 
   // 2K, guard 1/4, 8 MHz, QPSK, rate 1/2, AGC at -12 dBFS, timeouts of 200.
+  // TO_SYNC resets to 256 so that need_frame can wait for frame_confirm + 1
+  // TPS frames at the reset frame_confirm.
   // The seeds reset to 0, which no write may set, until firmware loads them.
   localparam logic [31:0] WORD_RESET[CFG_WORDS] = '{
       32'h0000_0030,
@@ -159,7 +121,7 @@ module cdm_ctrl_regs
       32'(TIMEOUT_RESET),
       32'(TIMEOUT_RESET),
       32'(TIMEOUT_RESET),
-      32'(TIMEOUT_RESET),
+      32'(SYNC_TIMEOUT_RESET),
       32'h0000_0070,
       32'h0017_0202,
       32'h0403_0202,
@@ -168,7 +130,7 @@ module cdm_ctrl_regs
       32'h0008_0200,
       32'h0F02_0F01,
       32'h0008_0010,
-      32'h0000_0410,
+      32'h0000_8410,
       32'h0100_0040,
       32'h0000_0200,
       32'h0001_0402,
@@ -223,8 +185,9 @@ module cdm_ctrl_regs
     endcase
   endfunction
 
-  // Illegal values answer PSLVERR. A seed is checked only when a strobe of its
-  // lanes is high, because it resets to 0 and another field may be written first.
+  // Illegal values answer PSLVERR. A seed or the TPS sync word is checked only
+  // when a strobe of its lanes is high, because it resets to 0 and another
+  // field may be written first.
   function automatic logic word_legal(input cfg_word_e index, input logic [23:0] word,
                                       input logic [1:0] strb);
     word_legal = 1'b1;
@@ -232,6 +195,7 @@ module cdm_ctrl_regs
       W_TX_CFG: word_legal = (word[13:12] != 2'd3) && (word[18:16] <= 3'd4);
       W_CHEST_CFG: word_legal = (word[10:0] != '0) || (strb[1:0] == '0);
       W_ED_SEED: word_legal = (word[14:0] != '0) || (strb[1:0] == '0);
+      W_TPS_SYNC: word_legal = (word[15:0] != '0) || (strb[1:0] == '0);
       W_ACQ_CFG: word_legal = (word[7:0] >= EDGE_FRAC_MIN);
       W_TICK_CLOCKS: word_legal = (word[19:0] != '0);
       W_TO_AGC, W_TO_CP, W_TO_INT, W_TO_LOOP, W_TO_FILL, W_TO_SYNC, W_STAT_CFG: begin
@@ -399,6 +363,7 @@ module cdm_ctrl_regs
     o_cfg.tim_cfg               = loop_fields(W_TIM_GAIN, W_TIM_LOCK);
     o_cfg.tim_level             = word_r[W_TIM_CFG][7:0];
     o_cfg.tim_max_step          = word_r[W_TIM_CFG][11:8];
+    o_cfg.tim_hold              = word_r[W_TIM_CFG][15:12];
     o_cfg.mer_avg_log2          = word_r[W_MER_CFG][3:0];
     o_cfg.mer_decision_corr     = word_r[W_MER_CFG][16];
     o_cfg.mer_carrier_log2      = word_r[W_MER_CFG][11:8];
@@ -584,11 +549,13 @@ module cdm_ctrl_regs
         o_cfg.pilot_seed
     ) == '0) || (o_cfg.pilot_seed != '0)) && (($past(
         o_cfg.ed_seed
-    ) == '0) || (o_cfg.ed_seed != '0));
+    ) == '0) || (o_cfg.ed_seed != '0)) && (($past(
+        o_cfg.tps_sync_word
+    ) == '0) || (o_cfg.tps_sync_word != '0));
   endproperty
   a_seeds_kept :
   assert property (p_seeds_kept)
-  else $error("cdm_ctrl_regs: a loaded seed returned to 0");
+  else $error("cdm_ctrl_regs: a loaded seed or sync word returned to 0");
 
   for (genvar step = 0; step < TIMEOUT_STEPS; step++) begin : g_timeout_check
     a_timeout_legal :
