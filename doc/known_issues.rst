@@ -92,12 +92,20 @@ The customer targets and sign-off aims below are missed or not measured.
                                                make test took 45 minutes on 8 cores (117 top-level and unit
                                                tests passed, 7 known failures), and make mutants, formal and
                                                elab on the same clone another 5.3 minutes (19 killed, 12
-                                               equivalent, 1 waived, every proof passed). make coverage is
-                                               not in CI (section 1.4).
-   Cover points                                Bins at 0: sampling offset, FFT overrun, erased symbol,
-                                               retune, restart, RS corrections and most register writes were
-                                               not seen in the coverage runs, which did not include every
-                                               top-level test.
+                                               equivalent, 1 waived, every proof passed). make coverage has
+                                               joined CI since, and is estimated at 10 to 15 minutes on 8
+                                               cores from a run with two workers on the shared machine
+                                               (coverage datasheet, section 3.1). Starting the longest tests
+                                               first is estimated, from the same clean-clone test times, to
+                                               take make test from about 43 to 40 minutes. Neither estimate
+                                               has been checked in a clean-clone run.
+   Cover points                                Every cover point of the plan is collected, but the CI run of
+                                               make coverage has one top-level test and hits 62 of the 370
+                                               bins. 8K, every guard but 1/4, 16-QAM, 64-QAM, rates above
+                                               1/2, 5 to 7 MHz, ±100 ppm, FFT overrun, erased symbol, RS
+                                               corrections, restarts, relock, retune, FIFO full and drop and
+                                               the per-carrier MER bins are at 0 there. No run of make
+                                               coverage on every test has been made.
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete
@@ -130,16 +138,13 @@ The sign-off steps below have not been run in full.
    Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
                                                Its write mask is tied high on the reading that 1 enables a
                                                bit, which no layout run can confirm.
-   make coverage                               Runs outside CI. The top-level tests share one Verilator
-                                               build, but Verilator runs take 2 to 4 times the simulator's
-                                               time, and a full run did not finish on the shared machine. The
-                                               last run on every unit, with five top-level tests, measured
-                                               98.7% of lines and 97.7% of branches. A run on 8 unit and 4
-                                               top-level tests of the tracking, TPS and measurement units
-                                               (82 minutes) measured 85.3% and 71.7% in all, below the 90%
-                                               goal, with rtl/trk at 99.7% and 92.9%, rtl/tps at 100% and
-                                               98.9% and rtl/eqm at 94.5% and 89.6%. fft_ir and trk_timing
-                                               fail under Verilator only, on values their benches print.
+   make coverage                               In CI on the 41 unit tests and top_2k_qpsk_echo only, because
+                                               a top-level run takes about five times the simulator's time in
+                                               Verilator. That set measured 98.7% of lines and 97.1% of
+                                               branches, with rtl/eqm lowest at 95.4% and 90.0%, on the RTL
+                                               before the unit packages took the module-local types. The
+                                               other top-level tests are not measured, and the time in CI is
+                                               estimated, not measured.
    ==========================================  ==============================================================
 
 1.5 Weaknesses

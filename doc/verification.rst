@@ -53,9 +53,11 @@ is also stopped after ``TEST_TIMEOUT`` seconds of wall time (1800 by
 default). A test that can't run, crashes or times out has failed. Tests listed in
 ``dv/known_failures.txt`` still run, and their failures are reported as known
 (see the known issues). The run ends with the line ``N passed, N failed``.
+The tests start longest first, by the wall times of ``dv/test_times.txt``,
+which ``make test RECORD_TIMES=1`` rewrites from the run logs.
 
 The same testbenches compile in Verilator, which measures line and branch
-coverage.
+coverage in ``make coverage``, the last step of ``make ci``.
 
 3. Test Inputs
 ==============

@@ -73,8 +73,8 @@ make test      # reference-model self-check, unit and top-level tests
 make elab      # no latch, loop, undriven or multiply driven net
 make mutants   # one-line faults of dv/mutants/table.csv against their tests
 make formal    # proofs under formal/
-make coverage  # line, branch and cover-point coverage in Verilator (outside CI)
-make ci        # lint, test, elab, mutants and formal, as CI runs them
+make coverage  # line, branch and cover-point coverage in Verilator
+make ci        # lint, test, elab, mutants, formal and coverage, as CI runs them
 make synth     # synthesis of the full design (outside CI)
 make pnr       # layout of one unit, UNIT=cdm_vit for example (outside CI)
 ```
@@ -128,15 +128,15 @@ Targets are the specification's limits.
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, 0.19 dB at 20, 30 and 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage, tracking, TPS and measurement tests in Verilator | 85.3% lines, 71.7% branches in all (8K twiddle ROM not reached); rtl/trk 99.7%/92.9%, rtl/tps 100%/98.9%, rtl/eqm 94.5%/89.6% | 90% | `make coverage` (outside CI) |
+| Line and branch coverage in Verilator, the 41 unit tests and top_2k_qpsk_echo | 98.7% lines, 97.1% branches; lowest unit rtl/eqm 95.4%/90.0%; 62 of 370 cover bins hit | 90% | `make coverage` |
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| CI in a clean clone on 8 cores | about 50 min: lint and make test 45 min, then mutants, formal and elab 5.3 min run separately on the same clone; coverage not included | half an hour | `bash .ci/run` |
+| CI in a clean clone on 8 cores | about 50 min: lint and make test 45 min, then mutants, formal and elab 5.3 min run separately on the same clone; coverage joined CI later and is estimated at 10 to 15 min more | half an hour | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +116.2 ps (Farrow trim), 18 endpoints within 200 ps, 299,844 cells, 65,391 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
-The sensitivity target has not been measured, and the coverage and layout
-figures predate the tracking, TPS and measurement units.
+The sensitivity target has not been measured, and the layout figures
+predate the tracking, TPS and measurement units.
 
 ## Documents
 
