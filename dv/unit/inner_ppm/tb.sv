@@ -216,7 +216,7 @@ module tb;
   int     windows_done;
   logic   window_open;
   int     window_beats;
-  int     window_start;
+  int     window_first;
   int     window_seq;
   logic   window_faulty;
 
@@ -254,7 +254,7 @@ module tb;
     windows_done      = 0;
     window_open       = 1'b0;
     window_beats      = 0;
-    window_start      = 0;
+    window_first      = 0;
     window_seq        = 0;
     window_faulty     = 1'b0;
   endfunction
@@ -359,9 +359,9 @@ module tb;
           errors++;
         end
       end else begin
-        if (index - window_start != PERIOD) begin
+        if (index - window_first != PERIOD) begin
           $error("tb: %s window %0d starts %0d samples after the one before", label,
-                 windows_started, index - window_start);
+                 windows_started, index - window_first);
           errors++;
         end
         if (win_desc.seq != SEQ_W'(window_seq + 1)) begin
@@ -377,7 +377,7 @@ module tb;
       window_open   = 1'b1;
       window_faulty = 1'b0;
       window_beats  = 0;
-      window_start  = index;
+      window_first  = index;
       window_seq    = int'(win_desc.seq);
       windows_started++;
     end else if (!window_open) begin
@@ -394,9 +394,9 @@ module tb;
         $error("tb: %s window %0d runs past %0d beats", label, windows_started - 1, NU);
         errors++;
         window_faulty = 1'b1;
-      end else if (index != window_start + window_beats) begin
+      end else if (index != window_first + window_beats) begin
         $error("tb: %s beat %0d of window %0d carries sample %0d, expected %0d", label,
-               window_beats, windows_started - 1, index, window_start + window_beats);
+               window_beats, windows_started - 1, index, window_first + window_beats);
         errors++;
         window_faulty = 1'b1;
       end else if (win.data != last_edge_data) begin
