@@ -163,10 +163,10 @@ or unreachable case defaults. Those stay in the figures below.
 
 The figures below were measured by one run of ``make coverage`` on the tests
 of section 1.2, 41 unit tests and ``top_2k_qpsk_echo``, with two workers
-(``scripts/coverage.py --jobs 2 --build-jobs 3``), on the RTL before the
+(``scripts/coverage.py --jobs 2 --build-jobs 3``), on the RTL after the
 module-local types moved into the unit packages. Every test passed in
-Verilator, so every test is in the merge. Lines and branches are counted as
-in section 1.1 after the waivers of section 2.
+Verilator, so every test is in the merge, and the run exited with 0. Lines
+and branches are counted as in section 1.1 after the waivers of section 2.
 
 .. table:: Coverage per unit, measured by make coverage
 
@@ -175,21 +175,21 @@ in section 1.1 after the waivers of section 2.
    ======  ================  ======  ================  ======  =============
    acq     541 / 541         100.0   213 / 219         97.3    make coverage
    chest   479 / 493         97.2    216 / 227         95.2    make coverage
-   common  185 / 186         99.5    68 / 72           94.4    make coverage
-   ctrl    605 / 606         99.8    244 / 245         99.6    make coverage
+   common  174 / 175         99.4    66 / 70           94.3    make coverage
+   ctrl    607 / 608         99.8    245 / 246         99.6    make coverage
    eqm     718 / 753         95.4    252 / 280         90.0    make coverage
-   fe      833 / 864         96.4    307 / 326         94.2    make coverage
-   fft     1599 / 1607       99.5    1234 / 1242       99.4    make coverage
+   fe      855 / 871         98.2    316 / 325         97.2    make coverage
+   fft     1596 / 1601       99.7    1233 / 1239       99.5    make coverage
    outer   537 / 543         98.9    212 / 219         96.8    make coverage
    sdm     368 / 368         100.0   174 / 177         98.3    make coverage
    tps     184 / 184         100.0   87 / 88           98.9    make coverage
-   trk     845 / 845         100.0   344 / 360         95.6    make coverage
+   trk     932 / 934         99.8    376 / 394         95.4    make coverage
    vit     223 / 223         100.0   95 / 95           100.0   make coverage
-   Total   7117 / 7213       98.7    3446 / 3550       97.1    make coverage
+   Total   7214 / 7294       98.9    3485 / 3579       97.4    make coverage
    ======  ================  ======  ================  ======  =============
 
-Both totals meet the 90% goal. Before waivers the totals are 92.5% of lines
-(7149 / 7732) and 96.6% of branches (3459 / 3582), and most of that
+Both totals meet the 90% goal. Before waivers the totals are 92.7% of lines
+(7246 / 7818) and 96.9% of branches (3498 / 3611), and most of that
 difference is the named property declarations. ``cdm_demod.sv`` and
 ``cdm_fe.sv`` only connect units and hold no point once those declarations
 are waived. Continuous assignments and declarations carry no point in
@@ -201,7 +201,7 @@ default. The figures per file are written to ``build/cov/coverage.txt``.
 3.1 Run Time
 ------------
 
-The run of section 3 took 38.5 minutes of wall time and 54.4 minutes of CPU
+The run of section 3 took 41.0 minutes of wall time and 54.1 minutes of CPU
 time on the shared 8-core machine, at a load average of 25 to 37. Each step
 logs both times, and the CPU time counts the compilers of a build. The parts
 are listed below.
@@ -211,11 +211,11 @@ are listed below.
    ===================================  ==========  ==========
    Part                                 Wall (min)  CPU (min)
    ===================================  ==========  ==========
-   Top-level build, 3 compile jobs      9.3         6.7
-   top_2k_qpsk_echo                     10.9        8.0
-   41 unit builds                                   26.9
-   41 unit runs, gen.py and check.py                12.9
-   Whole run                            38.5        54.4
+   Top-level build, 3 compile jobs      9.2         5.5
+   top_2k_qpsk_echo                     10.6        7.7
+   41 unit builds                                   27.2
+   41 unit runs, gen.py and check.py                13.6
+   Whole run                            41.0        54.1
    ===================================  ==========  ==========
 
 In the same load the simulator ran ``top_2k_qpsk_echo`` in 2.1 minutes of
@@ -224,19 +224,22 @@ wall time, so a top-level run takes about five times as long in Verilator.
 In CI, ``make coverage`` runs with ``JOBS=8`` on 8 cores, so each run has
 about one core. Taking each step's CPU time as its wall time there, which
 overstates it because CPU time on a loaded machine includes the sharing of
-caches and cores, the 54.4 CPU minutes take 6.8 minutes on 8 workers. The
-longest path is the top-level build followed by ``top_2k_qpsk_echo``: 8.0
-minutes of run after 6.7 CPU minutes of compiling, which takes 1.7 minutes
-on four free cores and 6.7 minutes on one. ``make coverage`` is therefore
-expected to add 10 to 15 minutes to CI, inside the 20 minutes allowed to
-it. This is an estimate from the shared machine, not a clean-clone
+caches and cores, the 54.1 CPU minutes take 6.8 minutes on 8 workers. The
+longest path is the top-level build followed by ``top_2k_qpsk_echo``: 7.7
+minutes of run after 5.5 CPU minutes of compiling, which takes 1.4 minutes
+on four free cores and 5.5 minutes on one. An earlier run on the RTL before
+the move of the types took 6.7 and 8.0 CPU minutes for the same two steps.
+``make coverage`` is therefore expected to add 10 to 15 minutes to CI,
+inside the 20 minutes allowed to it. This is an estimate from the shared machine, not a clean-clone
 measurement.
 
 4. Uncovered Areas
 ==================
 
 The table below lists what is still missed, unit by unit, the largest areas
-first. Line numbers refer to the sources as measured, and the annotated
+first, as measured by the earlier run on the RTL before the move of the
+types. The front end has gained points since (section 3). Line numbers refer
+to the sources of that run, and the annotated
 sources in ``build/cov/annotate`` show every point with its count. Areas
 marked (R) are arms that end in ``return``, which Verilator can't count
 (section 4.1), so they may have been reached.

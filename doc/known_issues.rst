@@ -140,9 +140,9 @@ The sign-off steps below have not been run in full.
                                                bit, which no layout run can confirm.
    make coverage                               In CI on the 41 unit tests and top_2k_qpsk_echo only, because
                                                a top-level run takes about five times the simulator's time in
-                                               Verilator. That set measured 98.7% of lines and 97.1% of
+                                               Verilator. That set measured 98.9% of lines and 97.4% of
                                                branches, with rtl/eqm lowest at 95.4% and 90.0%, on the RTL
-                                               before the unit packages took the module-local types. The
+                                               after the unit packages took the module-local types. The
                                                other top-level tests are not measured, and the time in CI is
                                                estimated, not measured.
    ==========================================  ==============================================================
