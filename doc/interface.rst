@@ -254,15 +254,15 @@ answer PSLVERR.
    0x0C8   TPS_BITS1           TPS bits s33 to s64                        0x00000000
    0x0CC   TPS_BITS2           TPS bits s65 to s67                        0x00000000
    0x0D0   TPS_FRAMES          TPS frames latched                         0x00000000
-   0x100   CAR_GAIN            Carrier loop gains                         0x04030202
+   0x100   CAR_GAIN            Carrier loop gains                         0x74035202
    0x104   CAR_LOCK            Carrier loop lock detector                 0x00080200
    0x108   CAR_ERROR           Carrier loop error                         0x00000000
    0x10C   CAR_INTEG           Carrier loop integrator                    0x00000000
-   0x110   SAM_GAIN            Sampling loop gains                        0x04030202
+   0x110   SAM_GAIN            Sampling loop gains                        0xF403F202
    0x114   SAM_LOCK            Sampling loop lock detector                0x00080200
    0x118   SAM_ERROR           Sampling loop error                        0x00000000
    0x11C   SAM_INTEG           Sampling loop integrator                   0x00000000
-   0x120   TIM_GAIN            Timing loop gains                          0x0F020F01
+   0x120   TIM_GAIN            Timing loop gains                          0xFF02FF01
    0x124   TIM_LOCK            Timing loop lock detector                  0x00080010
    0x128   TIM_ERROR           Timing loop error                          0x00000000
    0x12C   TIM_INTEG           Timing loop integrator                     0x00000000
@@ -437,24 +437,30 @@ answer PSLVERR.
    ===========  =====  =========  ======  =====  ===================================================================
    Register     Bits   Field      Access  Reset  Meaning
    ===========  =====  =========  ======  =====  ===================================================================
+   CAR_GAIN     31:28  trk_kr     RW      0x7    Ramp gain when locked, 2^-n, 15 turns it off
    CAR_GAIN     27:24  trk_ki     RW      0x4    Integral gain when locked, 2^-n, 15 turns it off
    CAR_GAIN     19:16  trk_kp     RW      0x3    Proportional gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     15:12  acq_kr     RW      0x5    Ramp gain before lock, 2^-n, 15 turns it off
    CAR_GAIN     11:8   acq_ki     RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
    CAR_GAIN     3:0    acq_kp     RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
    CAR_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
    CAR_LOCK     15:0   threshold  RW      0x200  Filtered error magnitude for lock
    CAR_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    CAR_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
+   SAM_GAIN     31:28  trk_kr     RW      0xF    Ramp gain when locked, 2^-n, 15 turns it off
    SAM_GAIN     27:24  trk_ki     RW      0x4    Integral gain when locked, 2^-n, 15 turns it off
    SAM_GAIN     19:16  trk_kp     RW      0x3    Proportional gain when locked, 2^-n, 15 turns it off
+   SAM_GAIN     15:12  acq_kr     RW      0xF    Ramp gain before lock, 2^-n, 15 turns it off
    SAM_GAIN     11:8   acq_ki     RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
    SAM_GAIN     3:0    acq_kp     RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
    SAM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
    SAM_LOCK     15:0   threshold  RW      0x200  Filtered error magnitude for lock
    SAM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    SAM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
+   TIM_GAIN     31:28  trk_kr     RW      0xF    Ramp gain when locked, 2^-n, 15 turns it off
    TIM_GAIN     27:24  trk_ki     RW      0xF    Integral gain when locked, 2^-n, 15 turns it off
    TIM_GAIN     19:16  trk_kp     RW      0x2    Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off
+   TIM_GAIN     15:12  acq_kr     RW      0xF    Ramp gain before lock, 2^-n, 15 turns it off
    TIM_GAIN     11:8   acq_ki     RW      0xF    Integral gain before lock, 2^-n, 15 turns it off
    TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off
    TIM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal

@@ -397,11 +397,15 @@
 
 // Carrier loop gains
 #define CDM_CAR_GAIN                                 0x00100u
-#define CDM_CAR_GAIN_RESET                           0x04030202u
+#define CDM_CAR_GAIN_RESET                           0x74035202u
+#define CDM_CAR_GAIN_TRK_KR_SHIFT                    28u
+#define CDM_CAR_GAIN_TRK_KR_MASK                     0xF0000000u
 #define CDM_CAR_GAIN_TRK_KI_SHIFT                    24u
 #define CDM_CAR_GAIN_TRK_KI_MASK                     0x0F000000u
 #define CDM_CAR_GAIN_TRK_KP_SHIFT                    16u
 #define CDM_CAR_GAIN_TRK_KP_MASK                     0x000F0000u
+#define CDM_CAR_GAIN_ACQ_KR_SHIFT                    12u
+#define CDM_CAR_GAIN_ACQ_KR_MASK                     0x0000F000u
 #define CDM_CAR_GAIN_ACQ_KI_SHIFT                    8u
 #define CDM_CAR_GAIN_ACQ_KI_MASK                     0x00000F00u
 #define CDM_CAR_GAIN_ACQ_KP_SHIFT                    0u
@@ -429,11 +433,15 @@
 
 // Sampling loop gains
 #define CDM_SAM_GAIN                                 0x00110u
-#define CDM_SAM_GAIN_RESET                           0x04030202u
+#define CDM_SAM_GAIN_RESET                           0xF403F202u
+#define CDM_SAM_GAIN_TRK_KR_SHIFT                    28u
+#define CDM_SAM_GAIN_TRK_KR_MASK                     0xF0000000u
 #define CDM_SAM_GAIN_TRK_KI_SHIFT                    24u
 #define CDM_SAM_GAIN_TRK_KI_MASK                     0x0F000000u
 #define CDM_SAM_GAIN_TRK_KP_SHIFT                    16u
 #define CDM_SAM_GAIN_TRK_KP_MASK                     0x000F0000u
+#define CDM_SAM_GAIN_ACQ_KR_SHIFT                    12u
+#define CDM_SAM_GAIN_ACQ_KR_MASK                     0x0000F000u
 #define CDM_SAM_GAIN_ACQ_KI_SHIFT                    8u
 #define CDM_SAM_GAIN_ACQ_KI_MASK                     0x00000F00u
 #define CDM_SAM_GAIN_ACQ_KP_SHIFT                    0u
@@ -461,11 +469,15 @@
 
 // Timing loop gains
 #define CDM_TIM_GAIN                                 0x00120u
-#define CDM_TIM_GAIN_RESET                           0x0F020F01u
+#define CDM_TIM_GAIN_RESET                           0xFF02FF01u
+#define CDM_TIM_GAIN_TRK_KR_SHIFT                    28u
+#define CDM_TIM_GAIN_TRK_KR_MASK                     0xF0000000u
 #define CDM_TIM_GAIN_TRK_KI_SHIFT                    24u
 #define CDM_TIM_GAIN_TRK_KI_MASK                     0x0F000000u
 #define CDM_TIM_GAIN_TRK_KP_SHIFT                    16u
 #define CDM_TIM_GAIN_TRK_KP_MASK                     0x000F0000u
+#define CDM_TIM_GAIN_ACQ_KR_SHIFT                    12u
+#define CDM_TIM_GAIN_ACQ_KR_MASK                     0x0000F000u
 #define CDM_TIM_GAIN_ACQ_KI_SHIFT                    8u
 #define CDM_TIM_GAIN_ACQ_KI_MASK                     0x00000F00u
 #define CDM_TIM_GAIN_ACQ_KP_SHIFT                    0u

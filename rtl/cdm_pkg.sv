@@ -326,8 +326,10 @@ package cdm_pkg;
   typedef struct packed {
     logic [GAIN_SHIFT_W-1:0] acq_kp;
     logic [GAIN_SHIFT_W-1:0] acq_ki;
+    logic [GAIN_SHIFT_W-1:0] acq_kr;
     logic [GAIN_SHIFT_W-1:0] trk_kp;
     logic [GAIN_SHIFT_W-1:0] trk_ki;
+    logic [GAIN_SHIFT_W-1:0] trk_kr;
     logic [LOOP_THR_W-1:0]   lock_thr;
     logic [LOOP_COUNT_W-1:0] lock_count;
   } loop_cfg_t;

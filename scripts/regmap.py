@@ -217,8 +217,10 @@ REGISTERS = [
         ("count", 31, 0, "RO", 0, "Frames latched"),
     ]),
     ("CAR_GAIN", 0x100, "Carrier loop gains", [
+        ("trk_kr", 31, 28, "RW", 7, "Ramp gain when locked, 2^-n, 15 turns it off"),
         ("trk_ki", 27, 24, "RW", 4, "Integral gain when locked, 2^-n, 15 turns it off"),
         ("trk_kp", 19, 16, "RW", 3, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_kr", 15, 12, "RW", 5, "Ramp gain before lock, 2^-n, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 2, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
@@ -233,8 +235,10 @@ REGISTERS = [
         ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
     ]),
     ("SAM_GAIN", 0x110, "Sampling loop gains", [
+        ("trk_kr", 31, 28, "RW", 15, "Ramp gain when locked, 2^-n, 15 turns it off"),
         ("trk_ki", 27, 24, "RW", 4, "Integral gain when locked, 2^-n, 15 turns it off"),
         ("trk_kp", 19, 16, "RW", 3, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_kr", 15, 12, "RW", 15, "Ramp gain before lock, 2^-n, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 2, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
@@ -249,8 +253,10 @@ REGISTERS = [
         ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
     ]),
     ("TIM_GAIN", 0x120, "Timing loop gains", [
+        ("trk_kr", 31, 28, "RW", 15, "Ramp gain when locked, 2^-n, 15 turns it off"),
         ("trk_ki", 27, 24, "RW", 15, "Integral gain when locked, 2^-n, 15 turns it off"),
         ("trk_kp", 19, 16, "RW", 2, "Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off"),
+        ("acq_kr", 15, 12, "RW", 15, "Ramp gain before lock, 2^-n, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 15, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 1, "Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off"),
     ]),

@@ -13,7 +13,8 @@ trims the NCO word, the sampling loop trims the Farrow rate, and the timing
 loop moves the FFT window by whole samples. The carrier and sampling errors
 come from the rotated pilots of the pre-pass, the timing error from the power
 profile of the channel impulse response. Each loop is a PI filter with an
-acquisition and a tracking gain set and its own lock detector.
+acquisition and a tracking gain set and its own lock detector. The carrier
+loop also has a ramp term, so that it follows tuner drift without a lag.
 
 The sub-modules are listed below.
 
@@ -287,19 +288,30 @@ before the main path (the alias at Nu/3) falls outside the range.
 7.1 PI filter
 -------------
 
-Every loop takes one error e per update and keeps an integrator I with 8
-fraction bits below the output LSB:
+Every loop takes one error e per update and keeps a ramp accumulator R and
+an integrator I, both with 8 fraction bits below the output LSB:
 
-   I ← I + e·2^(8−ki),  u = (I + e·2^(8−kp)) / 2^8,
+   R ← R + e·2^(8−kr),  I ← I + e·2^(8−ki) + R,  u = (I + e·2^(8−kp)) / 2^8,
 
-rounded towards minus infinity, where kp and ki are the shifts of the active
-gain set. A shift of 15 turns its term off. Each loop uses the acquisition
-gains (``acq_kp``, ``acq_ki``) until its own lock detector sets and the
-tracking gains (``trk_kp``, ``trk_ki``) while it is set. The integrator
-saturates at ±2^31 − 1. The timing loop drives both terms with 0 when its
-error is within one sample (\|e\| < 16), so a window that sits between two
-whole-sample positions stays put instead of toggling. Its lock detector still
-sees every error.
+where kp, ki and kr are the shifts of the active gain set. Each product
+e·2^(8−k) and the output are rounded towards minus infinity, and a shift of
+15 turns its term off. Each loop uses the acquisition gains (``acq_kp``,
+``acq_ki``, ``acq_kr``) until its own lock detector sets and the tracking
+gains (``trk_kp``, ``trk_ki``, ``trk_kr``) while it is set. R saturates at
+±(2^30 − 1) and I at ±(2^31 − 1). With kr = 15, R stays 0 and the filter is
+the plain PI filter. The reset values turn the ramp term on for the carrier
+loop only (section 7.4).
+
+R is left unchanged by the first three updates after a start (section 7.3).
+An error comes from the pilots of two windows, and the output of the first
+update acts from the window two symbols after its pass, so the first error
+that sees that output in both windows is the fourth. The errors before it
+carry the residual that acquisition left, which is a frequency step, and R
+would take it for a ramp.
+
+The timing loop drives all terms with 0 when its error is within one sample
+(\|e\| < 16), so a window that sits between two whole-sample positions stays
+put instead of toggling. Its lock detector still sees every error.
 
 The outputs are used as follows.
 
@@ -329,7 +341,9 @@ detector needs ``lock_count`` more profiles.
 The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
 At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
 loop pole on the unit circle, and the window can cycle around the middle.
-The carrier and sampling loops were simulated at the reset gains only.
+The ramp term of the timing loop resets off and was not analysed. The
+stable gains of the carrier and sampling loops are given in section 7.7, and
+these loops were simulated at the reset gains only.
 
 7.2 Lock detector
 -----------------
@@ -375,8 +389,9 @@ exactly at the first filtered update above the threshold (section 12).
 ---------------------
 
 Reset, flush, ``i_timing_valid`` and ``i_int_valid`` clear all three loops
-(integrators, residue, filtered errors, lock bits and outputs). The carrier
-and sampling loops stay idle until an integer word has arrived, because
+(ramp accumulators, integrators, residue, filtered errors, lock bits and
+outputs). The carrier and sampling loops stay idle until an integer word has
+arrived, because
 before the integer search the pilots sit on the wrong bins. After the
 integer word has been sent to the front end, an error is taken only from a
 pass whose previous symbol started its window after that send, and a
@@ -386,15 +401,16 @@ word has arrived as well.
 7.4 Reset gains
 ---------------
 
-The reset values of ``CAR_GAIN`` and ``SAM_GAIN`` are acquisition shifts of
-2 and 2 and tracking shifts of 3 and 4 (kp, ki). With the two-symbol delay
-between a pass and the window that sees its correction, these settle a
-frequency step to 1 % in about 20 symbols without overshoot, and the
-smaller tracking gains pass less of the error noise to the words. ``TIM_GAIN`` keeps
-the integral term off, so the window follows the error with a gain of 1/2
-while acquiring and 1/4 when locked. The timing lock threshold resets to 16
-(one sample), the width of the dead band, because a settled window can sit
-up to one sample from the ideal middle.
+The reset values of ``CAR_GAIN`` are acquisition shifts of 2, 2 and 5 and
+tracking shifts of 3, 4 and 7 (kp, ki, kr). The smaller tracking gains pass
+less of the error noise to the word. Section 7.7 gives the dynamics of the
+carrier loop at these values. ``SAM_GAIN`` resets to the same kp and ki with
+the ramp term off. Its lag on a clock ramp of 0.08 ppm per symbol is about
+1 ppm (``trk_loops``), far inside its threshold of 24 ppm. ``TIM_GAIN`` keeps
+the integral and ramp terms off, so the window follows the error with a gain
+of 1/2 while acquiring and 1/4 when locked. The timing lock threshold resets
+to 16 (one sample), the width of the dead band, because a settled window can
+sit up to one sample from the ideal middle.
 
 7.5 Fade hold
 -------------
@@ -419,8 +435,8 @@ A pass without signal gives no loop error. Two such passes in a row start a
 hold, because a single one also occurs when one path of a fast-fading
 channel passes through a deep fade. While the hold lasts:
 
-* the carrier and sampling loops take no error, so their integrators,
-  outputs and front-end words keep their values,
+* the carrier and sampling loops take no error, so their ramp
+  accumulators, integrators, outputs and front-end words keep their values,
 * profiles give neither a timing error nor an extent, and the scan keeps the
   peak of the last profile before the hold, so the window stays where it is
   and the first profile after the hold is read against the channel,
@@ -430,7 +446,7 @@ The hold ends after two clean passes in a row with signal, and the pass
 after them is the first update. Profiles count again from the symbol four
 after the pass that ended the hold, because the estimator builds each
 profile from the pilots of the six symbols before it. Each loop then
-resumes from its held integrator with the acquisition gains and sets lock
+resumes from its held R and I with the acquisition gains and sets lock
 again after ``lock_count`` updates under its threshold. Reset, flush, a
 timing report and the integer word end a hold. The common phase c_s is not
 held.
@@ -459,6 +475,74 @@ Phase noise acts the same way. With a Wiener phase of 20 Hz linewidth in 2K
 (``top_2k_phase_noise``) a probe of the loop updates read carrier errors of
 2,095 LSB RMS (11.5° per symbol), 78 % of them above the reset threshold,
 so the carrier detector does not hold lock there either.
+
+7.7 Carrier loop dynamics
+-------------------------
+
+The carrier error measures frequency, not phase. The NCO word changes at
+the window end, so the increment of pass s spans the second half of window
+s − 1 at the residual ρ of that window and the guard and first half of
+window s at the residual of window s:
+
+   e_s = 2^16·(ρ_{s−1}·Nu/2 + ρ_s·(Ng + Nu/2))/Nu,  ρ_s = ε_s + w_s·2^-16,
+
+with ε the offset of the signal and w_s the NCO word of window s in
+spacings. The output u_s of pass s is subtracted from the word of window
+s + 2 (section 8).
+
+A PI filter on a frequency error makes a type-1 frequency loop. It removes a
+step of the offset in full, but a ramp of r spacings per symbol leaves a
+steady lag of r·Nu/((Nu + Ng)·2^-ki) spacings, which is 3.2·r with the
+acquisition gains and 12.8·r with the tracking gains at guard 1/4. Against
+the lock threshold of 0.0063 spacings that PI filter held lock through ramps
+of 4.9·10^-4 spacings per symbol only, and a ramp of 0.0025 kept it out of
+lock with a lag of 0.008 spacings. The ramp term is a second integrator in
+the loop and makes it type 2, so the steady lag on a ramp is zero and R
+settles at r·2^24. A PI filter driven by the accumulated phase c_s would be
+the same type-2 loop, because both of its terms would then act on the sum of
+the errors, but kp and ki would take new meanings and new values. The ramp
+term keeps the PI filter and its reset gains and adds one gain to each set.
+
+The roots of the closed loop at the reset gains are listed below. Damping is
+that of the root of largest magnitude, and the step and settling figures are
+for a step of the offset with that gain set alone.
+
+.. table:: Carrier loop at the reset gains
+
+   ================  =======  ========  =======  =========  ===============  ================
+   Gain set          Guard    Largest   Damping  Overshoot  Settling to 1 %  Lag on a ramp r
+                              root
+   ================  =======  ========  =======  =========  ===============  ================
+   Acquisition       1/4      0.850     0.76     24 %       24 symbols       0
+   Acquisition       1/32     0.876     0.67     28 %       38 symbols       0
+   Tracking          1/4      0.968     0.33     41 %       138 symbols      0
+   Tracking          1/32     0.974     0.30     45 %       155 symbols      0
+   PI, acquisition   1/4      0.701     1        2 %        14 symbols       3.2·r
+   PI, tracking      1/4      0.927     1        0          60 symbols       12.8·r
+   ================  =======  ========  =======  =========  ===============  ================
+
+The last two rows are the same gain sets with the ramp term off. The same
+equations hold for the sampling loop. Over the four guards both loops are
+stable for kp from 1 to 15 with ki from 1 to kr − 1, or ki from 1 to 14 with
+the ramp term off, and roots come close to the unit circle near the ends of
+these ranges. A kp or ki of 0, and a ki of kr or more with the ramp term on,
+make the loop unstable. These values are legal, and keeping the gains inside
+the stable range is left to firmware.
+
+A ramp that starts while the loop is locked raises the residual to a peak
+of 6.5·r at guard 1/4 and 7.4·r at guard 1/32, after which it returns to
+zero. The tracking gains therefore hold lock through a ramp that starts
+under lock up to 9.6·10^-4 spacings per symbol at guard 1/4 and 1.0·10^-3 at
+guard 1/32, twice the rate of the PI filter alone. A ramp that is already
+there during acquisition is taken up by the acquisition gains, and lock then
+holds with no lag whatever the rate. In ``top_2k_drift`` a ramp of 0.0025
+spacings per symbol is followed with lock held over 60 symbols (section 12).
+
+Lock can set before R has reached the ramp when acquisition leaves a
+residual of the opposite sign to a fast ramp, because the residual then
+passes through zero. The tracking gains take the rest of the ramp up more
+slowly, and lock can fall once before it sets for good. The step that the
+first updates see is kept out of R by the wait of section 7.1.
 
 8. Front-end words
 ==================
@@ -515,6 +599,8 @@ intercarrier interference below −100 dB. Both lie far inside the NCO line
    extent                     ``o_extent``
    nco_word, sfo_word         Words last sent to the front end
    =========================  =============================================================
+
+The ramp accumulators are not reported.
 
 10. Reset, flush and errors
 ===========================
@@ -607,20 +693,23 @@ it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
    Sampling word against the model, worst window                   1 LSB        1 LSB        8 LSB
    Carrier lock window (model)                                     12 (12)      12 (12)      ±2 windows
    Sampling lock window (model)                                    12 (12)      17 (17)      ±2 windows
-   NCO word against the true offset, windows 40 to 79, mean        1.8 LSB      0.5 LSB      16 LSB
-   NCO word against the true offset, windows 40 to 79, RMS         19.9 LSB     10.6 LSB     --
+   NCO word against the true offset, windows 40 to 79, mean        1.4 LSB      −11.8 LSB    16 LSB
+   NCO word against the true offset, windows 40 to 79, RMS         20.2 LSB     20.4 LSB     --
    Sampling word against the true offset, windows 40 to 79, mean   −0.7 LSB     −2.0 LSB     8 LSB
-   Sampling word against the true offset, windows 40 to 79, RMS    13.6 LSB     2.7 LSB      --
-   NCO lag on the ramp, last 20 windows                            163 LSB      172 LSB      --
+   Sampling word against the true offset, windows 40 to 79, RMS    13.5 LSB     2.7 LSB      --
+   NCO lag on the ramp, last 20 windows                            −19 LSB      48 LSB       --
    Sampling lag on the ramp, last 20 windows                       −18 LSB      −18 LSB      --
    ==============================================================  ===========  ===========  ===========
 
 An NCO error of 20 LSB is 3·10^-4 spacings, and a sampling error of 14 LSB
-is 0.8 ppm. The ramp lag of 163 LSB (0.0025 spacings) is the steady error of
-the type-1 carrier loop with the tracking gains.
+is 0.8 ppm. The carrier ramp lag was 163 LSB (0.0025 spacings) in 2K with the
+PI filter alone. With the ramp term it falls to the noise in 2K, while in 8K
+the ramp lasts 40 windows only and the tracking gains are still taking it
+up. The 8K mean of −11.8 LSB is the tail of the acquisition step (section
+7.7).
 
 The test ``trk_lock`` drives one loop filter with error sequences at the
-reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
+carrier loop's reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
 integrator and output of every update with a model of section 7 and checks
 that lock falls at, and only at, the first update whose filtered error is
 above the threshold. The updates from each step to the fall of lock are
@@ -707,6 +796,16 @@ and sampling loops lock within a few symbols of the integer word on errors
 of a few LSB. In ``top_2k_qpsk`` the first profile puts the path 55 samples
 into the window, the acquisition's early placement. The extent drives the
 estimator's coefficient set and centre.
+
+In ``top_2k_drift`` (2K QPSK 1/2, guard 1/4, no noise) the offset starts
+at 0.1 spacings and ramps by 0.0025 spacings per symbol from reset. The
+state reaches LOOP at symbol 18.3 and LOCKED at symbol 47.0, and lock holds
+over the 60 symbols of the test while the offset moves by 0.15 spacings. The
+carrier residual against the applied NCO word stays within 0.0020 spacings
+while locked and ends at −0.0008, against the invariant threshold of
+0.0125. The word changes once per symbol while the offset moves on, so the
+residual sampled every clock sweeps ±0.0013 spacings around its symbol
+mean. All 54 packets are correct.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,

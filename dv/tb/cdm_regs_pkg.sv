@@ -349,11 +349,15 @@ package cdm_regs_pkg;
   localparam logic [31:0] TPS_FRAMES_COUNT_MASK                    = 32'hFFFFFFFF;
 
   localparam int unsigned CAR_GAIN                                 = 32'h00100;
-  localparam logic [31:0] CAR_GAIN_RESET                           = 32'h04030202;
+  localparam logic [31:0] CAR_GAIN_RESET                           = 32'h74035202;
+  localparam int unsigned CAR_GAIN_TRK_KR_SHIFT                    = 28;
+  localparam logic [31:0] CAR_GAIN_TRK_KR_MASK                     = 32'hF0000000;
   localparam int unsigned CAR_GAIN_TRK_KI_SHIFT                    = 24;
   localparam logic [31:0] CAR_GAIN_TRK_KI_MASK                     = 32'h0F000000;
   localparam int unsigned CAR_GAIN_TRK_KP_SHIFT                    = 16;
   localparam logic [31:0] CAR_GAIN_TRK_KP_MASK                     = 32'h000F0000;
+  localparam int unsigned CAR_GAIN_ACQ_KR_SHIFT                    = 12;
+  localparam logic [31:0] CAR_GAIN_ACQ_KR_MASK                     = 32'h0000F000;
   localparam int unsigned CAR_GAIN_ACQ_KI_SHIFT                    = 8;
   localparam logic [31:0] CAR_GAIN_ACQ_KI_MASK                     = 32'h00000F00;
   localparam int unsigned CAR_GAIN_ACQ_KP_SHIFT                    = 0;
@@ -377,11 +381,15 @@ package cdm_regs_pkg;
   localparam logic [31:0] CAR_INTEG_INTEG_MASK                     = 32'hFFFFFFFF;
 
   localparam int unsigned SAM_GAIN                                 = 32'h00110;
-  localparam logic [31:0] SAM_GAIN_RESET                           = 32'h04030202;
+  localparam logic [31:0] SAM_GAIN_RESET                           = 32'hF403F202;
+  localparam int unsigned SAM_GAIN_TRK_KR_SHIFT                    = 28;
+  localparam logic [31:0] SAM_GAIN_TRK_KR_MASK                     = 32'hF0000000;
   localparam int unsigned SAM_GAIN_TRK_KI_SHIFT                    = 24;
   localparam logic [31:0] SAM_GAIN_TRK_KI_MASK                     = 32'h0F000000;
   localparam int unsigned SAM_GAIN_TRK_KP_SHIFT                    = 16;
   localparam logic [31:0] SAM_GAIN_TRK_KP_MASK                     = 32'h000F0000;
+  localparam int unsigned SAM_GAIN_ACQ_KR_SHIFT                    = 12;
+  localparam logic [31:0] SAM_GAIN_ACQ_KR_MASK                     = 32'h0000F000;
   localparam int unsigned SAM_GAIN_ACQ_KI_SHIFT                    = 8;
   localparam logic [31:0] SAM_GAIN_ACQ_KI_MASK                     = 32'h00000F00;
   localparam int unsigned SAM_GAIN_ACQ_KP_SHIFT                    = 0;
@@ -405,11 +413,15 @@ package cdm_regs_pkg;
   localparam logic [31:0] SAM_INTEG_INTEG_MASK                     = 32'hFFFFFFFF;
 
   localparam int unsigned TIM_GAIN                                 = 32'h00120;
-  localparam logic [31:0] TIM_GAIN_RESET                           = 32'h0F020F01;
+  localparam logic [31:0] TIM_GAIN_RESET                           = 32'hFF02FF01;
+  localparam int unsigned TIM_GAIN_TRK_KR_SHIFT                    = 28;
+  localparam logic [31:0] TIM_GAIN_TRK_KR_MASK                     = 32'hF0000000;
   localparam int unsigned TIM_GAIN_TRK_KI_SHIFT                    = 24;
   localparam logic [31:0] TIM_GAIN_TRK_KI_MASK                     = 32'h0F000000;
   localparam int unsigned TIM_GAIN_TRK_KP_SHIFT                    = 16;
   localparam logic [31:0] TIM_GAIN_TRK_KP_MASK                     = 32'h000F0000;
+  localparam int unsigned TIM_GAIN_ACQ_KR_SHIFT                    = 12;
+  localparam logic [31:0] TIM_GAIN_ACQ_KR_MASK                     = 32'h0000F000;
   localparam int unsigned TIM_GAIN_ACQ_KI_SHIFT                    = 8;
   localparam logic [31:0] TIM_GAIN_ACQ_KI_MASK                     = 32'h00000F00;
   localparam int unsigned TIM_GAIN_ACQ_KP_SHIFT                    = 0;
@@ -731,15 +743,15 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h04030202,
+      32'h74035202,
       32'h00080200,
       32'h00000000,
       32'h00000000,
-      32'h04030202,
+      32'hF403F202,
       32'h00080200,
       32'h00000000,
       32'h00000000,
-      32'h0F020F01,
+      32'hFF02FF01,
       32'h00080010,
       32'h00000000,
       32'h00000000,
@@ -817,15 +829,15 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h0F0F0F0F,
+      32'hFF0FFF0F,
       32'h00FFFFFF,
       32'h00000000,
       32'h00000000,
-      32'h0F0F0F0F,
+      32'hFF0FFF0F,
       32'h00FFFFFF,
       32'h00000000,
       32'h00000000,
-      32'h0F0F0F0F,
+      32'hFF0FFF0F,
       32'h00FFFFFF,
       32'h00000000,
       32'h00000000,

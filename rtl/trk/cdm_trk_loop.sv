@@ -29,10 +29,20 @@ module cdm_trk_loop
   localparam logic [GAIN_SHIFT_W-1:0] GAIN_OFF = '1;
   localparam logic signed [ACC_W:0] ACC_MAX = (ACC_W + 1)'(2 ** (ACC_W - 1) - 1);
   localparam logic signed [ACC_W:0] ACC_MIN = -ACC_MAX;
+  localparam logic signed [ACC_W:0] RAMP_MAX = (ACC_W + 1)'(2 ** (ACC_W - 2) - 1);
+  localparam logic signed [ACC_W:0] RAMP_MIN = -RAMP_MAX;
+  localparam int unsigned RAMP_WAIT = 3;
+  localparam int unsigned RAMP_WAIT_W = $clog2(RAMP_WAIT + 1);
 
   function automatic logic signed [ACC_W-1:0] clamp(input logic signed [ACC_W:0] value);
     if (value > ACC_MAX) return ACC_W'(ACC_MAX);
     if (value < ACC_MIN) return ACC_W'(ACC_MIN);
+    return ACC_W'(value);
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] ramp_clamp(input logic signed [ACC_W:0] value);
+    if (value > RAMP_MAX) return ACC_W'(RAMP_MAX);
+    if (value < RAMP_MIN) return ACC_W'(RAMP_MIN);
     return ACC_W'(value);
   endfunction
 
@@ -50,18 +60,29 @@ module cdm_trk_loop
   logic                           lock_r;
   logic        [GAIN_SHIFT_W-1:0] kp;
   logic        [GAIN_SHIFT_W-1:0] ki;
+  logic        [GAIN_SHIFT_W-1:0] kr;
+  logic        [ RAMP_WAIT_W-1:0] wait_r;
+  logic                           ramp_live;
   logic                           term_valid_r;
   logic signed [       ACC_W-1:0] prop_r;
   logic signed [       ACC_W-1:0] step_r;
+  logic signed [       ACC_W-1:0] ramp_step_r;
   logic signed [     ERROR_W-1:0] error_r;
 
   logic signed [     ERROR_W-1:0] drive;
 
   assign kp = lock_r ? i_cfg.trk_kp : i_cfg.acq_kp;
   assign ki = lock_r ? i_cfg.trk_ki : i_cfg.acq_ki;
+  assign kr = lock_r ? i_cfg.trk_kr : i_cfg.acq_kr;
 
-  // Errors inside the dead band drive neither term, so a loop that sits
-  // between two output steps holds still. The lock detector sees every error.
+  // The ramp term skips the first RAMP_WAIT updates after a clear. Their
+  // errors come from windows that the loop's first output has not reached
+  // in full, so the residual left by acquisition, a frequency step, would
+  // read as a ramp.
+  assign ramp_live = wait_r == RAMP_WAIT_W'(RAMP_WAIT);
+
+  // Errors inside the dead band drive no term, so a loop that sits between
+  // two output steps holds still. The lock detector sees every error.
   assign drive = ((i_error < $signed(
       ERROR_W'(DEADBAND)
   )) && (i_error > -$signed(
@@ -70,28 +91,43 @@ module cdm_trk_loop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      wait_r       <= '0;
       term_valid_r <= 1'b0;
       prop_r       <= '0;
       step_r       <= '0;
+      ramp_step_r  <= '0;
       error_r      <= '0;
     end else begin
       term_valid_r <= i_valid;
       if (i_valid) begin
-        prop_r  <= scaled(drive, kp);
-        step_r  <= scaled(drive, ki);
-        error_r <= i_error;
+        prop_r      <= scaled(drive, kp);
+        step_r      <= scaled(drive, ki);
+        ramp_step_r <= ramp_live ? scaled(drive, kr) : '0;
+        error_r     <= i_error;
+        if (!ramp_live) begin
+          wait_r <= wait_r + 1'b1;
+        end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Integrator and output
+  // Ramp, integrator and output
   // ---------------------------------------------------------------------------
-  // Each add has a stage of its own and its saturation the next one.
+  // Each add has a stage of its own and its saturation the next one. The
+  // ramp saturates at 2^30 - 1 either way, so its sum with the integral step
+  // fits 32 bits without one.
+  logic                    ramp_add_valid_r;
+  logic signed [  ACC_W:0] ramp_sum_r;
+  logic                    ramp_valid_r;
+  logic signed [ACC_W-1:0] ramp_r;
+  logic                    push_valid_r;
+  logic signed [ACC_W-1:0] push_r;
   logic                    add_valid_r;
   logic signed [  ACC_W:0] integ_sum_r;
   logic                    integ_valid_r;
   logic signed [ACC_W-1:0] integ_r;
+  logic signed [ACC_W-1:0] step_hold_r;
   logic signed [ACC_W-1:0] prop_hold_r;
   logic                    sum_valid_r;
   logic signed [  ACC_W:0] sum_r;
@@ -101,23 +137,43 @@ module cdm_trk_loop
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      add_valid_r   <= 1'b0;
-      integ_sum_r   <= '0;
-      integ_valid_r <= 1'b0;
-      integ_r       <= '0;
-      prop_hold_r   <= '0;
-      sum_valid_r   <= 1'b0;
-      sum_r         <= '0;
-      o_valid       <= 1'b0;
-      o_out         <= '0;
+      ramp_add_valid_r <= 1'b0;
+      ramp_sum_r       <= '0;
+      ramp_valid_r     <= 1'b0;
+      ramp_r           <= '0;
+      push_valid_r     <= 1'b0;
+      push_r           <= '0;
+      add_valid_r      <= 1'b0;
+      integ_sum_r      <= '0;
+      integ_valid_r    <= 1'b0;
+      integ_r          <= '0;
+      step_hold_r      <= '0;
+      prop_hold_r      <= '0;
+      sum_valid_r      <= 1'b0;
+      sum_r            <= '0;
+      o_valid          <= 1'b0;
+      o_out            <= '0;
     end else begin
-      add_valid_r   <= term_valid_r;
-      integ_valid_r <= add_valid_r;
-      sum_valid_r   <= integ_valid_r;
-      o_valid       <= sum_valid_r;
+      ramp_add_valid_r <= term_valid_r;
+      ramp_valid_r     <= ramp_add_valid_r;
+      push_valid_r     <= ramp_valid_r;
+      add_valid_r      <= push_valid_r;
+      integ_valid_r    <= add_valid_r;
+      sum_valid_r      <= integ_valid_r;
+      o_valid          <= sum_valid_r;
       if (term_valid_r) begin
-        integ_sum_r <= (ACC_W + 1)'(integ_r) + (ACC_W + 1)'(step_r);
+        ramp_sum_r  <= (ACC_W + 1)'(ramp_r) + (ACC_W + 1)'(ramp_step_r);
+        step_hold_r <= step_r;
         prop_hold_r <= prop_r;
+      end
+      if (ramp_add_valid_r) begin
+        ramp_r <= ramp_clamp(ramp_sum_r);
+      end
+      if (ramp_valid_r) begin
+        push_r <= step_hold_r + ramp_r;
+      end
+      if (push_valid_r) begin
+        integ_sum_r <= (ACC_W + 1)'(integ_r) + (ACC_W + 1)'(push_r);
       end
       if (add_valid_r) begin
         integ_r <= clamp(integ_sum_r);
@@ -196,7 +252,7 @@ module cdm_trk_loop
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   property p_update_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid |=> !i_valid [* 6];
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_valid |=> !i_valid [* 8];
   endproperty
   a_update_spacing :
   assert property (p_update_spacing)

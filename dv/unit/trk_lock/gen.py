@@ -7,10 +7,12 @@ import sys
 
 import numpy as np
 
-# Gain shifts (acq kp, acq ki, trk kp, trk ki), threshold, count
-CFG = (2, 2, 3, 4, 512, 8)
-THRESHOLD = CFG[4]
+# Gain shifts (acq kp, ki, kr, trk kp, ki, kr), threshold, count
+CFG = (2, 2, 5, 3, 4, 7, 512, 8)
+THRESHOLD = CFG[6]
 LIMIT = 2 ** 31 - 1
+RAMP_LIMIT = 2 ** 30 - 1
+RAMP_WAIT = 3
 
 
 def scaled(error, shift):
@@ -19,8 +21,8 @@ def scaled(error, shift):
 
 def model(errors, holds):
     """PI filter and lock detector of the tracking datasheet, section 7."""
-    acq_kp, acq_ki, trk_kp, trk_ki, thr, count_max = CFG
-    integ = filt = count = out = 0
+    acq_kp, acq_ki, acq_kr, trk_kp, trk_ki, trk_kr, thr, count_max = CFG
+    updates = ramp = integ = filt = count = out = 0
     lock = False
     rows = []
     for error, hold in zip(errors, holds):
@@ -30,8 +32,13 @@ def model(errors, holds):
             count = 0
             rows.append((int(lock), filt, integ, out))
             continue
-        kp, ki = (trk_kp, trk_ki) if lock else (acq_kp, acq_ki)
-        integ = max(-LIMIT, min(LIMIT, integ + scaled(error, ki)))
+        kp, ki, kr = (trk_kp, trk_ki, trk_kr) if lock else (acq_kp, acq_ki, acq_kr)
+        # No ramp term for the first updates after a start
+        if updates < RAMP_WAIT:
+            updates += 1
+        else:
+            ramp = max(-RAMP_LIMIT, min(RAMP_LIMIT, ramp + scaled(error, kr)))
+        integ = max(-LIMIT, min(LIMIT, integ + scaled(error, ki) + ramp))
         out = max(-LIMIT, min(LIMIT, integ + scaled(error, kp))) >> 8
         filt += (error - filt) >> 2
         if abs(filt) > thr:

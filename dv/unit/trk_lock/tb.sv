@@ -51,7 +51,7 @@ module tb;
   int    file;
   int    result_file;
   int    count;
-  int    fields[7];
+  int    fields[9];
   int    value;
   int    held;
 
@@ -59,16 +59,18 @@ module tb;
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "tb: +outdir missing");
     file = $fopen({outdir, "/errors.txt"}, "r");
     if (file == 0) $fatal(1, "tb: errors.txt missing");
-    for (int index = 0; index < 7; index++) void'($fscanf(file, "%d", fields[index]));
+    for (int index = 0; index < 9; index++) void'($fscanf(file, "%d", fields[index]));
     cfg = '{
         acq_kp: 4'(fields[0]),
         acq_ki: 4'(fields[1]),
-        trk_kp: 4'(fields[2]),
-        trk_ki: 4'(fields[3]),
-        lock_thr: 16'(fields[4]),
-        lock_count: 8'(fields[5])
+        acq_kr: 4'(fields[2]),
+        trk_kp: 4'(fields[3]),
+        trk_ki: 4'(fields[4]),
+        trk_kr: 4'(fields[5]),
+        lock_thr: 16'(fields[6]),
+        lock_count: 8'(fields[7])
     };
-    count = fields[6];
+    count = fields[8];
     result_file = $fopen({outdir, "/result.txt"}, "w");
     valid = 1'b0;
     hold = 1'b0;

@@ -26,9 +26,10 @@ SAMPLING_RAMP = 0.08e-6        # per symbol
 FRAC_WORD = -int(round((CARRIER_OFFSET - 3.0 - 0.0093) * 65536))
 INT_WORD = -3 * 65536
 INT_WINDOW = 2
-# Gain shifts (acq kp, acq ki, trk kp, trk ki), threshold, count
-CAR_CFG = (2, 2, 3, 4, 512, 8)
-SAM_CFG = (2, 2, 3, 4, 512, 8)
+# Gain shifts (acq kp, ki, kr, trk kp, ki, kr), threshold, count
+CAR_CFG = (2, 2, 5, 3, 4, 7, 512, 8)
+SAM_CFG = (2, 2, 15, 3, 4, 15, 512, 8)
+# Timing gain shifts (acq kp, ki, trk kp, ki), threshold, count
 TIM_CFG = (1, 15, 2, 15, 16, 8)
 # From this window on, profiles of a path 150 samples into the window make
 # the timing loop move the window earlier. The moves must not reach the
@@ -49,9 +50,14 @@ class Loop:
     """PI filter and lock detector as the tracking datasheet specifies."""
 
     LIMIT = 2 ** 31 - 1
+    RAMP_LIMIT = 2 ** 30 - 1
+    RAMP_WAIT = 3
 
     def __init__(self, cfg):
-        self.acq_kp, self.acq_ki, self.trk_kp, self.trk_ki, self.thr, self.count_max = cfg
+        (self.acq_kp, self.acq_ki, self.acq_kr, self.trk_kp, self.trk_ki, self.trk_kr,
+         self.thr, self.count_max) = cfg
+        self.updates = 0
+        self.ramp = 0
         self.integ = 0
         self.out = 0
         self.filt = 0
@@ -62,12 +68,21 @@ class Loop:
     def scaled(error, shift):
         return 0 if shift == 15 else (error << 8) >> shift
 
-    def clamp(self, value):
-        return max(-self.LIMIT, min(self.LIMIT, value))
+    @staticmethod
+    def clamp(value, limit=LIMIT):
+        return max(-limit, min(limit, value))
 
     def update(self, error):
-        kp, ki = (self.trk_kp, self.trk_ki) if self.lock else (self.acq_kp, self.acq_ki)
-        self.integ = self.clamp(self.integ + self.scaled(error, ki))
+        if self.lock:
+            kp, ki, kr = self.trk_kp, self.trk_ki, self.trk_kr
+        else:
+            kp, ki, kr = self.acq_kp, self.acq_ki, self.acq_kr
+        # The ramp term sits out the first updates after a start
+        if self.updates < self.RAMP_WAIT:
+            self.updates += 1
+        else:
+            self.ramp = self.clamp(self.ramp + self.scaled(error, kr), self.RAMP_LIMIT)
+        self.integ = self.clamp(self.integ + self.scaled(error, ki) + self.ramp)
         self.out = self.clamp(self.integ + self.scaled(error, kp)) >> 8
         self.filt += (error - self.filt) >> 2
         under = abs(self.filt) <= self.thr

@@ -113,6 +113,22 @@ module tb;
   int    tap_re         [4096];
   int    tap_im         [4096];
 
+  // Gains as acq kp, ki, kr, trk kp, ki, kr, then threshold and count
+  function automatic loop_cfg_t read_loop_cfg(input int file);
+    int fields[8];
+    for (int index = 0; index < 8; index++) void'($fscanf(file, "%d", fields[index]));
+    return '{
+        acq_kp: 4'(fields[0]),
+        acq_ki: 4'(fields[1]),
+        acq_kr: 4'(fields[2]),
+        trk_kp: 4'(fields[3]),
+        trk_ki: 4'(fields[4]),
+        trk_kr: 4'(fields[5]),
+        lock_thr: 16'(fields[6]),
+        lock_count: 8'(fields[7])
+    };
+  endfunction
+
   task automatic load_scenario();
     int file;
     int fields[7];
@@ -127,24 +143,8 @@ module tb;
     int_window  = fields[4];
     frac_word   = NCO_WORD_W'(fields[5]);
     int_word    = NCO_WORD_W'(fields[6]);
-    for (int index = 0; index < 6; index++) void'($fscanf(file, "%d", cfg[index]));
-    car_cfg = '{
-        acq_kp: 4'(cfg[0]),
-        acq_ki: 4'(cfg[1]),
-        trk_kp: 4'(cfg[2]),
-        trk_ki: 4'(cfg[3]),
-        lock_thr: 16'(cfg[4]),
-        lock_count: 8'(cfg[5])
-    };
-    for (int index = 0; index < 6; index++) void'($fscanf(file, "%d", cfg[index]));
-    sam_cfg = '{
-        acq_kp: 4'(cfg[0]),
-        acq_ki: 4'(cfg[1]),
-        trk_kp: 4'(cfg[2]),
-        trk_ki: 4'(cfg[3]),
-        lock_thr: 16'(cfg[4]),
-        lock_count: 8'(cfg[5])
-    };
+    car_cfg = read_loop_cfg(file);
+    sam_cfg = read_loop_cfg(file);
     for (int s = 0; s < symbols; s++) begin
       void'($fscanf(file, "%f %f %f", carrier_offset[s], sampling_offset[s], signal_gain[s]));
     end
@@ -162,8 +162,16 @@ module tb;
     if (file == 0) $fatal(1, "tb: profile.txt missing");
     void'($fscanf(file, "%d %d", profile_start, profile_points));
     for (int index = 0; index < 6; index++) void'($fscanf(file, "%d", cfg[index]));
-    tim_cfg = '{acq_kp: 4'(cfg[0]), acq_ki: 4'(cfg[1]), trk_kp: 4'(cfg[2]), trk_ki: 4'(cfg[3]),
-                lock_thr: 16'(cfg[4]), lock_count: 8'(cfg[5])};
+    tim_cfg = '{
+        acq_kp: 4'(cfg[0]),
+        acq_ki: 4'(cfg[1]),
+        acq_kr: 4'hF,
+        trk_kp: 4'(cfg[2]),
+        trk_ki: 4'(cfg[3]),
+        trk_kr: 4'hF,
+        lock_thr: 16'(cfg[4]),
+        lock_count: 8'(cfg[5])
+    };
     for (int tap = 0; tap < profile_points; tap++) begin
       if ($fscanf(file, "%d %d", tap_re[tap], tap_im[tap]) != 2) $fatal(1, "tb: short profile");
     end

@@ -117,8 +117,10 @@ module tb;
     tim_cfg = '{
         acq_kp: 4'(fields[5]),
         acq_ki: 4'(fields[6]),
+        acq_kr: 4'hF,
         trk_kp: 4'(fields[7]),
         trk_ki: 4'(fields[8]),
+        trk_kr: 4'hF,
         lock_thr: 16'(fields[9]),
         lock_count: 8'(fields[10])
     };
