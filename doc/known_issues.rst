@@ -21,13 +21,12 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock through Doppler, phase noise and       With the reset loop_wait of 7, lock is withheld under two
-   drift                                       Rayleigh paths at 100 Hz (the timing detector follows a faded
-                                               path), under phase noise of 20 Hz linewidth in 2K (the carrier
-                                               word follows the phase) and under carrier ramps above about
-                                               32 NCO LSB a symbol (4.9·10^-4 spacings). The customer asks for
-                                               lock through Doppler and tuner drift (design review U1, U2).
-                                               Packets stay correct or flagged in all three.
+   Lock through Doppler and phase noise        With the reset loop_wait of 7, lock is withheld under two
+                                               Rayleigh paths at 100 Hz (the timing detector follows a faded
+                                               path) and under phase noise of 20 Hz linewidth in 2K (the
+                                               carrier word follows the phase). The customer asks for lock
+                                               through Doppler (design review U1). Packets stay correct or
+                                               flagged in both.
    MER readout against the model               The block's equalized cells carry about 0.4 dB more noise than
                                                the reference model's at every C/N from 20 to 40 dB and in
                                                every constellation, so the readout, which follows those cells
@@ -60,11 +59,6 @@ The tests below fail in the latest full run of ``make test``.
                                                −67.0 dB before the tuner AGC dead band and the 0xE0 level
                                                target were merged, and has not been looked at since. The
                                                equalized MER is 53.8 dB.
-   top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
-                                               0.0025 spacings a symbol by 0.0083 spacings, above the carrier
-                                               lock threshold of 0.0063 spacings, so the state stays in LOOP
-                                               with LOCK_CFG.loop_wait 7. Every packet is correct and the lock
-                                               invariant holds.
    top_2k_rayleigh_100                         No lock within 150 symbols with loop_wait 7. The timing lock
                                                detector follows the extent of whichever path is not faded.
                                                Every delivered packet is correct or flagged.
@@ -184,7 +178,11 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                needs 8 profiles after a fade, so top_2k_fade locks 23 symbols
                                                after the signal returns.
    Loop details                                The sampling lock threshold resets to about 24 ppm at guard
-                                               1/4. The carrier loop is type 1 and lags a frequency ramp. The
+                                               1/4. A carrier ramp that starts under lock faster than
+                                               9.6·10^-4 spacings a symbol at guard 1/4 drops lock until the
+                                               ramp term has taken it up, and lock can fall once when
+                                               acquisition leaves a residual of the opposite sign to a fast
+                                               ramp (tracking datasheet, section 7.7). The
                                                timing loop settles anywhere within ±1 sample of the middle.
                                                The first profile after a restart only records the peak.
    Integer search at half a spacing            The best-over-second ratio at +0.5 and −7.5 spacings is 2.35
@@ -261,7 +259,7 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                own stage must declare its shift. The offset is read 32
                                                baseband samples ahead of the ADC instant, and the thresholds
                                                follow the transmitted mode and guard. Tests that never lock
-                                               (top_2k_drift, top_2k_phase_noise, top_2k_rayleigh_100 with
+                                               (top_2k_phase_noise, top_2k_rayleigh_100 with
                                                loop_wait 7) do not exercise it.
    Sampling residual while locked              The sampling word stops 0.41 to 0.47 ppm short of a 50 ppm
                                                offset at guard 1/4 and 0.94 to 0.95 ppm short at guard 1/32

@@ -388,7 +388,7 @@ at guard 1/32.
    top_2k_acq_m75_1_4   1/4    −7.5        −50      91.8          96.4        0.000015      0.41 ppm
    top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
    top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
-   top_2k_drift         1/4    +0.1 ramp   0        None awaited  No lock     Not locked    Not locked
+   top_2k_drift         1/4    +0.1 ramp   0        None awaited  47.0        0.001962      0.06 ppm
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock
@@ -397,7 +397,8 @@ integer search, the others before it. Before that change top_2k_acq_p05
 delivered no packet, because every integer search failed and restarted
 acquisition, and top_2k_acq_p84_1_32 gave its first packet at 65.5 symbols.
 The reference receiver decoded the capture of every test above that passed
-without a wrong packet (``check.py``).
+without a wrong packet (``check.py``). The top_2k_drift row was measured with the
+ramp term of the carrier loop.
 
 The checker runs in every top-level test. A sample of other tests gave the
 results below (``make test`` with each name in ``TESTS``), with the largest
