@@ -124,7 +124,7 @@ An access answers PSLVERR, and changes nothing, in the cases below.
 * A write would leave an illegal value in a field (section 4.3). The check is
   made on the value after the strobes are applied, so a field in a lane whose
   strobe is low keeps its value and raises no error. This also holds for a
-  seed that still has its reset value of 0.
+  seed or the TPS sync word while it still has its reset value of 0.
 
 A write to a read-only register or field is ignored and answers OKAY. Write-only
 bits read 0. Reserved bits read 0 and ignore writes.
@@ -234,7 +234,7 @@ answer PSLVERR.
    0x06C   TO_INT              Timeout, integer search                    0x000000C8
    0x070   TO_LOOP             Timeout, loop convergence and pilot phase  0x000000C8
    0x074   TO_FILL             Timeout, channel estimate fill             0x000000C8
-   0x078   TO_SYNC             Timeout, outer sync                        0x000000C8
+   0x078   TO_SYNC             Timeout, outer sync                        0x00000100
    0x080   FE_STATUS           Front end status                           0x08000000
    0x084   FE_CLIP_COUNT       ADC clips                                  0x00000000
    0x088   ACQ_STATUS          Acquisition status                         0x00000000
@@ -266,7 +266,7 @@ answer PSLVERR.
    0x124   TIM_LOCK            Timing loop lock detector                  0x00080010
    0x128   TIM_ERROR           Timing loop error                          0x00000000
    0x12C   TIM_INTEG           Timing loop integrator                     0x00000000
-   0x130   TIM_CFG             Timing loop and extent                     0x00000410
+   0x130   TIM_CFG             Timing loop and extent                     0x00008410
    0x134   LOOP_STATUS         Tracking loop status                       0x00000000
    0x138   EXTENT              Measured channel extent                    0x00000000
    0x13C   NCO_WORD            Applied NCO word                           0x00000000
@@ -367,7 +367,7 @@ answer PSLVERR.
    OUTER_CFG  11:8   sync_confirm     RW      0x3    Confirmed sync bytes to gain sync
    OUTER_CFG  4:0    ber_window_log2  RW      0x14   BER window, 2^n compared bits
    ED_SEED    14:0   ed_seed          RW      0x0    Descrambler seed, loaded by firmware, 0 illegal
-   TPS_SYNC   15:0   tps_sync_word    RW      0x0    TPS sync word, its inverse also matches
+   TPS_SYNC   15:0   tps_sync_word    RW      0x0    TPS sync word, its inverse also matches, 0 illegal
    TPS_CFG    22:16  frame_num_pos    RW      0x17   First of the two frame-number bits, s1 to s66
    TPS_CFG    11:8   frame_miss       RW      0x2    Frames with no sync word match to lose frame sync, 0 illegal
    TPS_CFG    3:0    frame_confirm    RW      0x2    Frames with a sync word match to gain frame sync, 0 illegal
@@ -384,7 +384,7 @@ answer PSLVERR.
    TO_INT       15:0  symbols  RW      0xC8     Symbols, 0 illegal
    TO_LOOP      15:0  symbols  RW      0xC8     Symbols, 0 illegal
    TO_FILL      15:0  symbols  RW      0xC8     Symbols, 0 illegal
-   TO_SYNC      15:0  symbols  RW      0xC8     Symbols, 0 illegal
+   TO_SYNC      15:0  symbols  RW      0x100    Symbols, 0 illegal
    ===========  ====  =======  ======  =======  ===============================================
 
 .. table:: Status and counter registers
@@ -434,9 +434,9 @@ answer PSLVERR.
 
 .. table:: Tracking loop registers
 
-   ===========  =====  =========  ======  =====  ===================================================================
+   ===========  =====  =========  ======  =====  ==================================================================================
    Register     Bits   Field      Access  Reset  Meaning
-   ===========  =====  =========  ======  =====  ===================================================================
+   ===========  =====  =========  ======  =====  ==================================================================================
    CAR_GAIN     31:28  trk_kr     RW      0x7    Ramp gain when locked, 2^-n, 15 turns it off
    CAR_GAIN     27:24  trk_ki     RW      0x4    Integral gain when locked, 2^-n, 15 turns it off
    CAR_GAIN     19:16  trk_kp     RW      0x3    Proportional gain when locked, 2^-n, 15 turns it off
@@ -463,10 +463,11 @@ answer PSLVERR.
    TIM_GAIN     15:12  acq_kr     RW      0xF    Ramp gain before lock, 2^-n, 15 turns it off
    TIM_GAIN     11:8   acq_ki     RW      0xF    Integral gain before lock, 2^-n, 15 turns it off
    TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off
-   TIM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
+   TIM_LOCK     23:16  count      RW      0x8    Profiles under the threshold to lock, 0 illegal
    TIM_LOCK     15:0   threshold  RW      0x10   Filtered error magnitude for lock
    TIM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    TIM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
+   TIM_CFG      15:12  hold       RW      0x8    Profiles an extent edge is held after its path was last seen, 0 turns the hold off
    TIM_CFG      11:8   max_step   RW      0x4    Largest window move per profile, samples, 0 illegal
    TIM_CFG      7:0    level      RW      0x10   Extent level, 1/256 of the peak tap power
    LOOP_STATUS  28:16  win_shift  RO      0x0    Accumulated window shift W, modulo Nu
@@ -481,7 +482,7 @@ answer PSLVERR.
    INTERP_THR0  28:16  thr1       RW      0x100  Extent above which set 2 or higher is used, samples
    INTERP_THR0  12:0   thr0       RW      0x40   Extent above which set 1 or higher is used, samples
    INTERP_THR1  12:0   thr2       RW      0x200  Extent above which set 3 is used, samples
-   ===========  =====  =========  ======  =====  ===================================================================
+   ===========  =====  =========  ======  =====  ==================================================================================
 
 .. table:: Measurement registers
 
@@ -565,6 +566,7 @@ pole on the unit circle (tracking unit datasheet, section 7.1).
    TX_CFG                                            rate           5 to 7
    CHEST_CFG                                         pilot_seed     0
    ED_SEED                                           ed_seed        0
+   TPS_SYNC                                          tps_sync_word  0
    ACQ_CFG                                           acq_edge_frac  0 to 170
    TICK_CLOCKS                                       clocks         0
    TPS_CFG                                           frame_confirm  0
@@ -628,9 +630,10 @@ lock detectors and LOCKED is left when any of them falls. The lock invariant
 (section 8.6) covers only the loops that ``loop_wait`` selects. With
 ``LOCK_CFG.need_frame`` 1, SYNC waits for TPS frame sync, which the TPS
 decoder gains only after ``frame_confirm`` frames of 68 symbols with a sync
-word match, so firmware sets ``TO_SYNC`` above (``frame_confirm`` + 1) × 68
-symbols (205 with the reset value of ``frame_confirm``) to avoid a restart by
-timeout.
+word match. ``TO_SYNC`` must therefore stay above (``frame_confirm`` + 1) × 68
+symbols to avoid a restart by timeout. Its reset value of 256 meets this at
+the reset ``frame_confirm`` of 2 (204 symbols), and firmware that raises
+``frame_confirm`` must raise ``TO_SYNC`` with it.
 
 A write of 1 to ``MEAS_CMD.carrier_arm`` or ``MEAS_CMD.capture_start`` in
 cycle W gives a one-cycle pulse on the equalizer's ``i_carrier_arm`` or
@@ -1026,7 +1029,10 @@ needs the fourth only when it starts near the opposite threshold, which puts
 the fall of ``o_lock`` up to 5.1 periods after the residual begins.
 A residual that is above its threshold when ``o_lock`` rises therefore
 violates the invariant once it has lasted six periods. The invariant covers
-a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. The timing
+a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. For a loop that
+a write of ``loop_wait`` brings under the invariant, or whose threshold a
+write of its ``*_LOCK`` register moves below the residual, the six periods
+count from the later of that write and the rise of the residual. The timing
 residual is not part of it, because the position of the window against the
 channel's paths is judged by the packet and MER checks of the echo tests.
 

@@ -18,7 +18,11 @@ samples that the testbench writes, so both see the same seeds. Its outer
 decoder follows the sync rules of ``OUTER_CFG`` (lock after ``sync_confirm``
 sync bytes, loss after ``sync_miss`` misses, output from the first group
 start after the Forney fill once the packet counter is confirmed), with the
-reset values unless the capture's sidecar names others.
+reset values unless the capture's sidecar names others. Its channel estimate
+follows the channel estimator datasheet, with linear time interpolation over
+four symbols and then the 16-tap interpolator of the team's coefficient
+sets, chosen by the reset thresholds and centred on the model's own extent,
+so its equalized cells carry the same estimate noise as the block's.
 
 When a capture has a sampling offset or a carrier drift, the model tracks it
 symbol by symbol with three loops on the continual pilots. A carrier PI loop
@@ -139,6 +143,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_reset_apb               An APB read or write in the first cycle after power-on reset, a       Registers
                                   hard reset and a soft reset
    top_random                     Mode, guard, constellation, rate and bandwidth drawn on fixed seeds   Modes
+   top_2k_need_frame              SYNC waiting for TPS frame sync under the reset TO_SYNC, no restart   Lock states
    top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
                                   against the frames sent, superframe boundary, frame sync time
    top_2k_mer                     MER_AVERAGE against the reference model at five C/N steps             MER readout
@@ -146,6 +151,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_8k_64qam_echo              against the monitor
    top_2k_budget_echo, _flat,     Error power at each unit boundary against an ideal, 64-QAM, 0 dB      Numeric budget
    _held, top_8k_budget_held      echo at 0.9 Ng and flat channel, AGC held after lock
+   top_2k_chest_noise             Channel estimate error in AWGN against the reference model's          Numeric budget
    top_8k_tps_echo                TPS bits through the 8K echo above                                    TPS and frame
    top_2k_fade                    34 symbols lost without a flush in 2K 64-QAM 2/3, relock              S1
    top_2k_signal_loss             Noise only, lock_lost, timeouts restart acquisition, relock           Lock state machine
@@ -242,8 +248,8 @@ count of 0.
                                                                                                 idle for 64 cycles after a packet, full is 16
                                                                                                 packets leaving after a stall before a gap.
    AXI4-Stream                  tready low on the first, a middle and the last byte             ``c_tready_low_first``, ``_middle``, ``_last``
-   Per-carrier MER              Data, scattered-pilot and continual-pilot carriers (normalized  Not collected. The function is tested by
-                                by each carrier's own data-cell count)                          eqm_mer and top_5mhz_carrier_mer only
+   Per-carrier MER              Data, scattered-pilot and continual-pilot carriers (normalized  ``cg_carrier_mer``, once per carrier that
+                                by each carrier's own data-cell count)                          top_5mhz_carrier_mer reads from the window
    ===========================  ==============================================================  ==============================================
 
 6. Mutants
@@ -290,17 +296,16 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   MER readout minus the reference model, 2K 64-QAM    −0.39, −0.42,        ±0.3 dB       top_2k_mer
-   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.56,   −0.42, −0.44,
-   34.66, 29.52, 24.49, 19.53 dB, equalizer monitor    −0.46 dB
-   39.17, 34.24, 29.10, 24.04, 19.10 dB)
-   MER readout minus the reference model, 8K 64-QAM    −0.64, −0.47,        ±0.3 dB       top_8k_mer
-   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      −0.49, −0.52,
-   (model 39.63, 34.56, 29.67, 24.69, 19.63 dB)        −0.51 dB
+   MER readout minus the reference model, 2K 64-QAM    0.00, 0.00, +0.02,   ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.17,   0.00, −0.03 dB
+   34.24, 29.08, 24.05, 19.11 dB)
+   MER readout minus the reference model, 8K 64-QAM    −0.13, 0.00, 0.00,   ±0.3 dB       top_8k_mer
+   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      0.00, −0.04 dB
+   (model 39.13, 34.10, 29.17, 24.18, 19.16 dB)
    MER readout against the reference model, 2K         29.16 against        ±0.3 dB       top_2k_mer_16qam
-   16-QAM 1/2 at 30 dB C/N                             29.54 dB
+   16-QAM 1/2 at 30 dB C/N                             29.16 dB
    MER readout against the reference model, 2K QPSK    24.13 against        ±0.3 dB       top_2k_mer_qpsk
-   1/2 at 25 dB C/N                                    24.54 dB
+   1/2 at 25 dB C/N                                    24.14 dB
    Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
    64-QAM 2/3 at 35 dB C/N (S1)                        lost at 72.0,        restart
                                                        locked at 127.1, no
@@ -344,21 +349,26 @@ merged, unless the table says otherwise.
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
-   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock held, 63        Lock held     top_2k_rayleigh_100
-   2K 16-QAM 1/2 at 30 dB C/N                          packets, none
+   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 61.3 held    Lock held     top_2k_rayleigh_100
+   2K 16-QAM 1/2 at 30 dB C/N                          40 symbols, 122
+                                                       packets, none
                                                        flagged
    Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
    30 dB C/N                                           packets, none
                                                        flagged
    Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts), 2K       No lock in 150       Lock          top_2k_rayleigh_nyquist
-   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 84          reported,
-                                                       packets, 7           12 packets,
-                                                       correct, 77 flagged  none wrong
+   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 86          reported,
+                                                       packets, 15          12 packets,
+                                                       correct, 71 flagged  none wrong
    Window shift with paths at 40 and 501 samples (R1)  2016, unchanged      Unchanged     top_2k_r1
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
    ==================================================  ===================  ============  =======================
+
+The four MER readout rows were measured by ``make test`` with only those
+tests named, after the reference model took the frequency interpolator of
+the estimator datasheet, and not in the clean-clone run.
 
 7.1 Acquisition and lock invariant
 ----------------------------------
@@ -378,24 +388,26 @@ at guard 1/32.
    ===================  =====  ==========  =======  ============  ==========  ============  =========
    Test                 Guard  Offset      ppm      First packet  First lock  Carrier       Sampling
    ===================  =====  ==========  =======  ============  ==========  ============  =========
-   top_2k_acq_p84       1/4    +8.4        +50      49.3          49.0        0.000024      0.17 ppm
-   top_2k_acq_p84_1_32  1/32   +8.4        −50      48.3          50.0        0.000067      0.89 ppm
-   top_2k_acq_p05       1/4    +0.5        −50      48.6          46.3        0.000031      0.47 ppm
-   top_2k_acq_m84       1/32   −8.4        −50      49.1          47.8        under 0.0001  0.95 ppm
-   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          46.8        0.000024      0.47 ppm
-   top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          47.8        0.000046      0.94 ppm
-   top_2k_acq_m75       1/32   −7.5        +50      83.3          84.6        0.000107      0.94 ppm
-   top_2k_acq_m75_1_4   1/4    −7.5        −50      91.8          96.4        0.000015      0.41 ppm
+   top_2k_acq_p84       1/4    +8.4        +50      49.3          63.0        0.000009      0.11 ppm
+   top_2k_acq_p84_1_32  1/32   +8.4        −50      48.3          63.0        0.000021      0.35 ppm
+   top_2k_acq_p05       1/4    +0.5        −50      48.6          59.3        0.000015      0.17 ppm
+   top_2k_acq_m84       1/32   −8.4        −50      49.1          62.8        0.000009      0.41 ppm
+   top_2k_acq_m84_1_4   1/4    −8.4        +50      48.1          61.8        0.000009      0.05 ppm
+   top_2k_acq_p05_1_32  1/32   +0.5        +50      49.2          60.8        0.000015      0.41 ppm
+   top_2k_acq_m75       1/32   −7.5        +50      48.8          62.6        0.000015      0.41 ppm
+   top_2k_acq_m75_1_4   1/4    −7.5        −50      48.7          62.4        0.000015      0.17 ppm
    top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
    top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
    top_2k_drift         1/4    +0.1 ramp   0        None awaited  47.0        0.001962      0.06 ppm
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock
-s ppm slow. The first three rows were measured after the last change of the
-integer search, the others before it. Before that change top_2k_acq_p05
-delivered no packet, because every integer search failed and restarted
-acquisition, and top_2k_acq_p84_1_32 gave its first packet at 65.5 symbols.
+s ppm slow. The 2K rows were measured with the extent hold of the tracking
+datasheet (section 6.4), which delays the first window move and so the first
+lock by about 14 symbols, and the 8K rows before it. Before the last change
+of the integer search top_2k_acq_p05 delivered no packet, because every
+integer search failed and restarted acquisition, and top_2k_acq_p84_1_32
+gave its first packet at 65.5 symbols.
 The reference receiver decoded the capture of every test above that passed
 without a wrong packet (``check.py``). The top_2k_drift row was measured with the
 ramp term of the carrier loop.
@@ -428,7 +440,7 @@ of the interface specification.
                                                               new multiplex delivered in LOOP,
                                                               before the scoreboard moves to it
    top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
-   top_2k_rayleigh_100  No lock     Not locked    Not locked  Fails, no lock within 150 symbols
+   top_2k_rayleigh_100  61.1        0.0056        0.83 ppm    Passes
    ===================  ==========  ============  ==========  =====================================
 
 Rayleigh paths and phase noise add no declared offset, so where they lock the

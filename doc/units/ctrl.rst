@@ -184,6 +184,10 @@ following details.
 * ``mode_change`` is taken as a pulse or a level. It restarts acquisition
   from CP_SEARCH only while ``auto_mode`` is 1 and the state is INT_SEARCH or
   later.
+* A phase mismatch with frame sync held counts as a loss of the pilot phase.
+  A relock flushes neither the estimator's phase decision nor the TPS frame
+  position, so a mismatch that lasts holds LOOP until ``TO_LOOP`` restarts
+  acquisition, whose flush clears both.
 * The loop, phase and frame conditions are decoded from the status inputs and
   ``LOCK_CFG`` in the same clock. ``i_loop_lock`` carries ``tim_lock``,
   ``sam_lock`` and ``car_lock`` (bits 2 to 0), and a bit counts only where
@@ -249,7 +253,7 @@ Each sub-module ends with concurrent assertions, which are listed below.
    ``cdm_ctrl_irq``      ``o_irq`` equal to the OR of raw and enable, no event lost
    ``cdm_ctrl_stats``    No window end during a flush or its guard, counts change only at
                          a window end
-   ``cdm_ctrl``          ``o_lock`` only in LOCKED, control outputs known after reset
+   ``cdm_ctrl``          Control outputs known after reset
    ====================  ===================================================================
 
 11. Verification

@@ -33,6 +33,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_64qam_echo/test.svh"
   `include "top_2k_budget_echo/test.svh"
   `include "top_2k_budget_flat/test.svh"
+  `include "top_2k_chest_noise/test.svh"
   `include "top_2k_budget_held/test.svh"
   `include "top_8k_budget_held/test.svh"
   `include "top_8k_64qam_echo/test.svh"
@@ -83,6 +84,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_fifo_overflow/test.svh"
   `include "top_2k_reset_apb/test.svh"
   `include "top_random/test.svh"
+  `include "top_2k_need_frame/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -111,6 +113,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_64qam_echo)
     `CDM_TOP_TEST(top_2k_budget_echo)
     `CDM_TOP_TEST(top_2k_budget_flat)
+    `CDM_TOP_TEST(top_2k_chest_noise)
     `CDM_TOP_TEST(top_2k_budget_held)
     `CDM_TOP_TEST(top_8k_budget_held)
     `CDM_TOP_TEST(top_8k_64qam_echo)
@@ -161,6 +164,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_fifo_overflow)
     `CDM_TOP_TEST(top_2k_reset_apb)
     `CDM_TOP_TEST(top_random)
+    `CDM_TOP_TEST(top_2k_need_frame)
     return null;
   endfunction
 
