@@ -58,6 +58,10 @@ The parts are listed below.
                                                          model, lock loss and return helpers
    cdm_feature_pkg.sv        ``cdm_lock_periods``        Packets delivered in each period of o_lock high
    cdm_feature_pkg.sv        ``cdm_channel_test``        Parametrized tracking and acquisition test
+   cdm_feature_pkg.sv        ``cdm_sensitivity_test``    Post-Viterbi BER at C/N steps from the decoded-bit
+                                                         checker (section 4.4)
+   sensitivity_check.py      ``check``                   The reference receiver's errors on the same symbols
+                                                         and the two BER crossings
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
    cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
@@ -330,7 +334,7 @@ residual seen while ``o_lock`` was high, with the threshold in force at that
 moment, the symbol of the first rise of ``o_lock``, the symbols with
 ``o_lock`` high, and its violation and undecided counts, on a ``METRIC``
 line. The test ``tb_lock_invariant`` shows that it can fail (section 5).
-=======
+
 4.2 Statistics windows
 ----------------------
 
@@ -389,6 +393,32 @@ symbols, as Σ\|H\|²\|d\|² / Σ\|H\|²\|z − d\|², the weighting of the bloc
 figure. The readout must be within 0.3 dB of it at every step. The equalizer
 monitor's figure over the same symbols is printed beside it and is not
 checked, because the requirement compares the readout with the model.
+
+4.4 Post-Viterbi BER
+--------------------
+
+The sensitivity test counts the block's post-Viterbi errors with the
+decoded-bit checker of section 4, which watches ``dec_valid`` and ``dec``
+between the Viterbi and outer decoders. The checker aligns the decoded bits
+to the transmitter's information bits once after lock and keeps, for each
+alignment, the span of information bits it checked and the position of every
+wrong bit. Information bit i belongs to transmitted symbol i / b, where b is
+the number of information bits a symbol carries (6,048 in 2K 64-QAM 2/3),
+because the inner interleavers work within one symbol.
+
+A point of ``cdm_sensitivity_test`` sets the C/N of the AWGN stage at the
+next baseband sample that the channel produces. The first whole transmitted
+symbol after that sample opens the point, and the symbols counted are given
+by their numbers in the transmitter. After the last point the test waits
+until the checker has passed the last counted bit, then writes one line per
+point to ``sensitivity.txt`` in the output folder: the C/N, the first and
+last symbol, the bits checked, the bit errors and the equalizer monitor's
+MER over the same symbols. A point fails when fewer bits were checked than
+its symbols hold or when a symbol was not matched by the equalizer monitor,
+and the test fails when lock is lost during the points.
+``sensitivity_check.py`` reads the file, decodes the capture with the
+reference receiver, counts the model's errors on the same symbols and
+compares the crossings (verification plan, section 4.3).
 
 5. Tests
 ========
@@ -483,6 +513,10 @@ work. Each also checks every packet as above.
    top_2k_stats          2K 16-QAM 1/2, STAT_CFG 16 symbols, six windows, three    check.py: every window rebuilt from
                          at 9.5 dB C/N and three from 7.2 dB, equalized cells,     the same data (section 4.1), seven
                          pairs and decoded bits written out                        counts equal in two reads
+   top_2k_sensitivity    2K 64-QAM 2/3, lock at 30 dB C/N, then 17.8, 17.4, 17.0,  check.py: the reference receiver's
+                         16.6 and 16.2 dB for 55 symbols each, 48 counted          BER crosses 2·10^-4 within 0.3 dB
+                                                                                   of the block's, every point present
+                                                                                   and every bit checked (section 4.4)
    top_2k_64qam_echo     2K 64-QAM 2/3 guard 1/4, noiseless, 0 dB echo at 461      Equalizer MER of 16 symbols after
                          samples                                                   lock at least 45 dB, readout within
                                                                                    0.3 dB of it

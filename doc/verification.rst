@@ -142,6 +142,9 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
                                   against the frames sent, superframe boundary, frame sync time
    top_2k_mer                     MER_AVERAGE against the reference model at five C/N steps             MER readout
+   top_2k_sensitivity             Post-Viterbi BER at five C/N steps, at the decoder boundary and in    Sensitivity
+                                  the reference model on the same capture, crossings of 2·10^-4
+                                  within 0.3 dB (section 4.3)
    top_2k_64qam_echo,             Implementation MER at the equalizer, 0 dB echo at 0.9 Ng, readout     R3
    top_8k_64qam_echo              against the monitor
    top_2k_budget_echo, _flat,     Error power at each unit boundary against an ideal, 64-QAM, 0 dB      Numeric budget
@@ -200,6 +203,30 @@ freedom left by the specification are given in the testbench description
 the equalizer datasheet recommends (section 6.4). The readout follows the
 block's own equalized cells within 0.06 dB, and the gap to the model lies in
 the cells themselves.
+
+4.3 Sensitivity
+---------------
+
+``top_2k_sensitivity`` measures the sensitivity target in 2K 64-QAM rate 2/3
+at guard 1/4 and 8 MHz. The block locks at 30 dB C/N, and the AWGN stage then
+steps to 17.8, 17.4, 17.0, 16.6 and 16.2 dB with its noise sequence kept.
+Each point counts 48 whole transmitted symbols that carry its noise alone,
+290,304 information bits, which hold about 58 errors at a BER of 2·10^-4.
+The four symbols after a step and the three before the next are left out,
+because their channel estimates take pilots from the other level.
+
+The block's errors are counted on every information bit of those symbols by
+the decoded-bit checker on the Viterbi output nets (``dec_valid``, ``dec``,
+architecture description, section 5.1), and a point fails unless every bit
+was checked. ``check.py`` decodes the same ADC capture with the reference
+receiver and counts its errors on the same symbols. For each curve,
+log10(BER) is interpolated linearly in C/N between the highest point at or
+above 2·10^-4 and the point above it, and a point without errors counts as
+half an error. The test passes when both crossings lie inside the points and
+are within 0.3 dB of each other. It fails when a point is missing. The
+scoreboard checks every packet as in the other tests, and flagged packets are
+allowed. The run covers about 330 symbols and takes about five minutes in the
+simulator and under a minute in ``check.py``.
 
 5. Cover Points
 ===============
@@ -358,6 +385,9 @@ merged, unless the table says otherwise.
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
+   C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM     17.29 against 16.91  0.3 dB        top_2k_sensitivity
+   2/3 guard 1/4, block against the reference model    dB, +0.38 dB
+   on the same capture (section 7.2)
    ==================================================  ===================  ============  =======================
 
 7.1 Acquisition and lock invariant
@@ -432,3 +462,32 @@ of the interface specification.
 
 Rayleigh paths and phase noise add no declared offset, so where they lock the
 carrier loop's following of the channel's common phase counts as residual.
+
+7.2 Sensitivity
+---------------
+
+``make test TESTS=top_2k_sensitivity`` gave the counts below (section 4.3),
+on seed 1. Each point holds 290,304 information bits. The equalizer MER is
+the block's at the equalizer boundary and the model's on the same symbols,
+both weighted by \|H\|².
+
+.. table:: Post-Viterbi bit errors at each point
+
+   ==========  =========  ==============  ==============  ===========  ===========
+   C/N (dB)    Symbols    Block errors    Model errors    Block MER    Model MER
+   ==========  =========  ==============  ==============  ===========  ===========
+   17.8        50–97      14              11              16.93 dB     17.36 dB
+   17.4        106–153    41              38              16.51 dB     16.94 dB
+   17.0        162–209    145             44              16.13 dB     16.57 dB
+   16.6        218–265    192             146             15.69 dB     16.14 dB
+   16.2        274–321    489             195             15.32 dB     15.75 dB
+   ==========  =========  ==============  ==============  ===========  ===========
+
+The block reaches 2·10^-4 at 17.29 dB and the model at 16.91 dB, 0.38 dB
+apart, so the target is missed. The model's equalized cells are 0.43 dB
+cleaner at every point, the same gap as the MER tests show. The model fits
+the channel's impulse response on its strongest taps and not with the
+16-tap sets of the estimator datasheet (sections 4.4 and 4.6). With the
+datasheet's interpolator in the model, run on the same capture outside
+``make test``, the two MER figures agree within 0.01 dB at every point and
+both crossings fall at 17.29 dB.

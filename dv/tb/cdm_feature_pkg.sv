@@ -606,4 +606,170 @@ package cdm_feature_pkg;
     endfunction
   endclass
 
+  // ===========================================================================
+  // Post-Viterbi BER against C/N
+  // ===========================================================================
+  // Lock comes on a clean signal, then the noise steps through the points.
+  // A point counts the decoded bits of whole transmitted symbols that carry
+  // its noise alone. The first lead_symbols after a step and the last
+  // tail_symbols before the next are left out, because their channel
+  // estimates take pilots from the other level. Bits and errors come from the
+  // bit checker at the decoder boundary, and check.py counts the reference
+  // receiver's errors on the same symbols of the same capture.
+  class cdm_sensitivity_test extends cdm_top_test;
+    const_e      constellation = CONST_64QAM;
+    rate_e       rate = RATE_2_3;
+    real         lock_cn_db = 30.0;
+    real         points[$];
+    int unsigned lead_symbols = 4;
+    int unsigned measure_symbols = 48;
+    int unsigned tail_symbols = 3;
+    int unsigned lock_symbols = 150;
+    int unsigned min_packets = 100;
+
+    local cdm_top_env  env;
+    local int unsigned first_symbol[$];
+    local int unsigned last_symbol [$];
+    local bit          lock_lost = 1'b0;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    task body();
+      bit          locked;
+      int          file;
+      int unsigned run_symbols;
+
+      env = new_env();
+      env.config_h.constellation = constellation;
+      env.config_h.rate = rate;
+      env.build();
+      env.source.channel.add_noise(lock_cn_db, env.seed * 7 + 3);
+      run_symbols = lock_symbols + 40 + points.size() *
+          (lead_symbols + measure_symbols + tail_symbols);
+      watchdog_cycles = longint'(run_symbols) * longint'(env.symbol_clocks());
+      env.start();
+      env.wait_lock(lock_symbols, locked);
+      if (locked) begin
+        wait_aligned();
+        foreach (points[i]) step(points[i]);
+        env.source.channel.noise.set_cn(lock_cn_db);
+        wait_decoded();
+        file = $fopen({env.outdir, "/sensitivity.txt"}, "w");
+        $fwrite(file, "info_bits_per_symbol %0d\n", env.config_h.info_bits_per_symbol());
+        foreach (points[i]) record(file, i);
+        $fclose(file);
+      end
+      env.finish(min_packets, 1'b0);
+    endtask
+
+    // Transmitter sample that the channel produces next
+    local function longint next_sample();
+      return longint'(env.config_h.skip_samples) + env.source.channel.samples;
+    endfunction
+
+    local task automatic wait_until_sample(longint sample);
+      logic [2:0] state;
+      bit         lock;
+      while (next_sample() < sample) begin
+        repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+        env.poll_state(state, lock);
+        if (!lock && !lock_lost) begin
+          lock_lost = 1'b1;
+          env.fail($sformatf("lock lost at symbol %.1f", env.symbols_now()));
+        end
+      end
+    endtask
+
+    local task automatic wait_aligned();
+      real limit = env.symbols_now() + 20.0;
+      while ((bit_checker_h == null || bit_checker_h.alignments == 0) && env.symbols_now() < limit)
+        repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
+      if (bit_checker_h == null || bit_checker_h.alignments == 0)
+        env.fail("decoded bits never aligned to the transmitted bits");
+    endtask
+
+    // The level changes at the next sample, which opens the next whole symbol
+    local task automatic step(real cn_db);
+      longint      period = longint'(env.source.tx.symbol_samples());
+      longint      change = next_sample();
+      int unsigned opened = int'((change + period - 1) / period);
+      int unsigned ended;
+      env.source.channel.noise.set_cn(cn_db);
+      first_symbol.push_back(opened + lead_symbols);
+      last_symbol.push_back(opened + lead_symbols + measure_symbols - 1);
+      $display("%s: C/N %.2f dB from sample %0d, symbols %0d to %0d counted", env.name, cn_db,
+               change, first_symbol[$], last_symbol[$]);
+      ended = last_symbol[$] + tail_symbols + 1;
+      wait_until_sample(longint'(ended) * period);
+    endtask
+
+    // The decoded bits of the last counted symbol have to leave the decoder
+    local task automatic wait_decoded();
+      longint wanted = (longint'(last_symbol[$]) + 1) * longint'(env.config_h.info_bits_per_symbol());
+      real    limit = env.symbols_now() + 20.0;
+      while (env.symbols_now() < limit) begin
+        if (bit_checker_h != null && bit_checker_h.span_end.size() != 0 &&
+            bit_checker_h.span_end[$] >= wanted)
+          return;
+        repeat (env.symbol_clocks() / 4) @(posedge env.pins.clk);
+      end
+      env.fail("decoded bits of the last point never came out");
+    endtask
+
+    // Checked bits, errors and equalizer MER of one point
+    local function void record(int file, int unsigned index);
+      longint width = longint'(env.config_h.info_bits_per_symbol());
+      longint low = longint'(first_symbol[index]) * width;
+      longint high = (longint'(last_symbol[index]) + 1) * width;
+      longint bits = 0;
+      longint errors = 0;
+      longint overlap;
+      real    signal = 0.0;
+      real    noise = 0.0;
+      int     symbols = 0;
+      real    mer_db;
+
+      if (bit_checker_h == null) begin
+        env.fail("no decoded-bit checker");
+        return;
+      end
+      foreach (bit_checker_h.span_start[s]) begin
+        overlap = ((bit_checker_h.span_end[s] < high) ? bit_checker_h.span_end[s] : high) -
+            ((bit_checker_h.span_start[s] > low) ? bit_checker_h.span_start[s] : low);
+        if (overlap > 0) bits += overlap;
+      end
+      foreach (bit_checker_h.error_positions[e]) begin
+        if (bit_checker_h.error_positions[e] >= low && bit_checker_h.error_positions[e] < high)
+          errors++;
+      end
+      if (mer_monitor_h != null) begin
+        foreach (mer_monitor_h.sent_symbol[m]) begin
+          if (mer_monitor_h.sent_symbol[m] < first_symbol[index] ||
+              mer_monitor_h.sent_symbol[m] > last_symbol[index])
+            continue;
+          signal += mer_monitor_h.signal_power[m];
+          noise += mer_monitor_h.error_power[m];
+          symbols++;
+        end
+      end
+      mer_db = (noise > 0.0) ? 10.0 * $log10(signal / noise) : 0.0;
+
+      $fwrite(file, "point %.2f %0d %0d %0d %0d %.4f %0d\n", points[index], first_symbol[index],
+              last_symbol[index], bits, errors, mer_db, symbols);
+      $display("METRIC %s point cn %.2f symbols %0d-%0d bits %0d errors %0d ber %.3e mer %.2f",
+               env.name, points[index], first_symbol[index], last_symbol[index], bits, errors,
+               (bits > 0) ? real'(errors) / real'(bits) : 0.0, mer_db);
+      if (bits != high - low) begin
+        env.fail($sformatf("%0d of %0d decoded bits checked at %.2f dB C/N", bits, high - low,
+                           points[index]));
+      end
+      if (symbols != int'(measure_symbols)) begin
+        env.fail($sformatf("%0d of %0d equalized symbols matched at %.2f dB C/N", symbols,
+                           measure_symbols, points[index]));
+      end
+    endfunction
+  endclass
+
 endpackage

@@ -83,6 +83,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_fifo_overflow/test.svh"
   `include "top_2k_reset_apb/test.svh"
   `include "top_random/test.svh"
+  `include "top_2k_sensitivity/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -161,6 +162,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_fifo_overflow)
     `CDM_TOP_TEST(top_2k_reset_apb)
     `CDM_TOP_TEST(top_random)
+    `CDM_TOP_TEST(top_2k_sensitivity)
     return null;
   endfunction
 

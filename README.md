@@ -63,7 +63,9 @@ the top level, and the implementation MER and acquisition targets are met.
 The MER readout sits about 0.4 dB below the reference model, lock is
 withheld under 100 Hz Rayleigh echoes, phase noise and fast carrier ramps
 because the loops follow the channel, synthesis keeps 116 ps of the 200 ps
-aimed for layout, and the sensitivity target has not been measured.
+aimed for layout, and the sensitivity crossing sits 0.38 dB from the
+reference model, whose frequency interpolator departs from the estimator
+datasheet.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -105,6 +107,7 @@ Targets are the specification's limits.
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 53.0 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM echo case | front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | QPSK −0.40 dB, 16-QAM −0.38 dB, 64-QAM −0.39 to −0.46 dB (2K) and −0.47 to −0.64 dB (8K); the readout follows the equalized cells within 0.03 dB | 0.3 dB | `make test` (top_2k_mer_qpsk, top_2k_mer_16qam, top_2k_mer, top_8k_mer) |
+| C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM 2/3 guard 1/4, against the reference model on the same capture | 17.29 dB against 16.91 dB, +0.38 dB (48 symbols, 290,304 bits a point, 41 and 145 errors at the points either side of the crossing) | 0.3 dB | `make test` (top_2k_sensitivity) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
 | First packet with constellation and rate taken from TPS | 152.3 symbols | reported, no target | `make test` (top_2k_tps_acq) |
@@ -135,8 +138,8 @@ Targets are the specification's limits.
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +116.2 ps (Farrow trim), 18 endpoints within 200 ps, 299,844 cells, 65,391 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
-The sensitivity target has not been measured, and the coverage and layout
-figures predate the tracking, TPS and measurement units.
+The coverage and layout figures predate the tracking, TPS and measurement
+units.
 
 ## Documents
 
