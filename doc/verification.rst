@@ -224,9 +224,12 @@ log10(BER) is interpolated linearly in C/N between the highest point at or
 above 2·10^-4 and the point above it, and a point without errors counts as
 half an error. The test passes when both crossings lie inside the points and
 are within 0.3 dB of each other. It fails when a point is missing. The
-scoreboard checks every packet as in the other tests, and flagged packets are
-allowed. The run covers about 330 symbols and takes about five minutes in the
-simulator and under a minute in ``check.py``.
+model's own soft metrics are the demapper's 5-bit values, so ``check.py``
+also reports, without a limit, the model's crossing with the metrics taken
+before rounding and saturation. The scoreboard checks every packet as in the
+other tests, and flagged packets are allowed. The run covers about 330
+symbols and takes about five minutes in the simulator and about a minute and
+a half in ``check.py``, which runs the model twice.
 
 5. Cover Points
 ===============

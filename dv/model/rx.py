@@ -185,6 +185,10 @@ class Receiver:
         self.track = False
         self.loop_log = []
 
+        # Soft metrics before the demapper's rounding and saturation, to
+        # show what the 5-bit format costs
+        self.exact_metrics = False
+
     # Spectra of every whole window from start
     def spectra(self, baseband, start):
         count = (baseband.size - start - self.nu) // self.period + 1
@@ -333,7 +337,7 @@ class Receiver:
             data = np.flatnonzero(types[row] == 0)
             data_cells.append(data)
             soft = soft_metrics(equalized[row, data], csi[row, data], config.constellation,
-                                unit=1.0)
+                                unit=1.0, exact=self.exact_metrics)
             serial.append(deinterleave(config, soft, index))
         pairs, erasures = depuncture(np.concatenate(serial), config.rate)
         decoded = viterbi_decode(pairs, erasures, start_state=0 if frame_index[0] == 0 else None)

@@ -44,15 +44,17 @@ def read_points(outdir):
     return points, width
 
 
-def model_counts(outdir, points, width):
+def model_counts(outdir, points, width, key="model", exact=False):
     # The reference receiver's bit errors and MER on the symbols of each point
     samples, sidecar = rx.read_capture(os.path.join(outdir, "adc.bin"))
     config = rx.config_from_sidecar(sidecar)
     if config.info_bits_per_symbol != width:
         raise ValueError(f"capture has {config.info_bits_per_symbol} info bits a symbol, "
                          f"the test {width}")
-    result = rx.make_receiver(sidecar).run(samples, sidecar.get("lead_samples", 0) or 0,
-                                           sidecar.get("first_symbol", 0) or 0)
+    receiver = rx.make_receiver(sidecar)
+    receiver.exact_metrics = exact
+    result = receiver.run(samples, sidecar.get("lead_samples", 0) or 0,
+                          sidecar.get("first_symbol", 0) or 0)
     decoded = result["decoded_bits"]
     frame_index = np.asarray(result["frame_index"])
     offset = int(frame_index[0]) * width
@@ -66,11 +68,11 @@ def model_counts(outdir, points, width):
             raise ValueError(f"model decoded bits {offset} to {usable}, point at "
                              f"{point['cn']:.2f} dB needs {low} to {high}")
         wrong = decoded[low - offset:high - offset] != sent[low:high]
-        point["model_bits"] = high - low
-        point["model_errors"] = int(np.count_nonzero(wrong))
+        point[key + "_bits"] = high - low
+        point[key + "_errors"] = int(np.count_nonzero(wrong))
         rows = np.flatnonzero((frame_index >= point["first"]) & (frame_index <= point["last"]))
         sums = result["mer_sums"][rows]
-        point["model_mer"] = 10 * np.log10(sums[:, 0].sum() / sums[:, 1].sum())
+        point[key + "_mer"] = 10 * np.log10(sums[:, 0].sum() / sums[:, 1].sum())
 
 
 def crossing(cn, errors, bits):
@@ -94,6 +96,7 @@ def check(name, expected, outdirs):
     for outdir in outdirs:
         found, width = read_points(outdir)
         model_counts(outdir, found, width)
+        model_counts(outdir, found, width, "exact", exact=True)
         points += found
 
     failures = []
@@ -126,6 +129,13 @@ def check(name, expected, outdirs):
                         f"{block - model:+.2f} dB apart (limit {LIMIT_DB} dB)")
     else:
         print(f"METRIC {name} crossing difference {block - model:+.3f} dB")
+
+    # Reported only, the model with soft metrics before rounding and saturation
+    exact = crossing(cn, [point["exact_errors"] for point in points],
+                     [point["exact_bits"] for point in points])
+    print(f"METRIC {name} crossing model_unrounded {exact if exact is None else round(exact, 3)} "
+          f"dB, errors " + " ".join(f"{point['cn']:.2f}:{point['exact_errors']}"
+                                    for point in sorted(points, key=lambda item: item["cn"])))
 
     for text in failures:
         print(f"FAIL {name}: {text}")
