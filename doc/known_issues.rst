@@ -53,12 +53,6 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_rayleigh_100                         No lock within 150 symbols with loop_wait 7. The timing lock
                                                detector follows the extent of whichever path is not faded.
                                                Every delivered packet is correct or flagged.
-   top_2k_sensitivity                          The block reaches a post-Viterbi BER of 2·10^-4 at 17.29 dB
-                                               C/N and the reference model at 16.91 dB on the same capture,
-                                               0.38 dB apart. The model's equalized cells are 0.43 dB cleaner
-                                               at every point, because its frequency interpolator fits the
-                                               strongest taps instead of using the estimator datasheet's
-                                               16-tap sets (section 1.3).
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -84,13 +78,16 @@ The customer targets and sign-off aims below are missed or not measured.
                                                (top_2k_mer_qpsk), all by make test. The model's frequency
                                                interpolation now follows the estimator datasheet (section
                                                1.5, estimate noise).
-   Sensitivity within 0.3 dB of the model      Missed against the model as it stands: 17.29 dB C/N for the
-                                               block and 16.91 dB for the model at a BER of 2·10^-4, 2K
-                                               64-QAM 2/3 guard 1/4 (make test, top_2k_sensitivity,
-                                               verification plan, section 7.2). The model departs from the
-                                               estimator datasheet (sections 4.4 and 4.6) in its frequency
-                                               interpolator. Run on the same capture with the datasheet's
-                                               sets, outside make test, the model crosses at 17.29 dB too.
+   Sensitivity within 0.3 dB of the model      Met. At a post-Viterbi BER of 2·10^-4 in 2K 64-QAM 2/3 guard
+                                               1/4 the block crosses at 17.290 dB C/N and the reference model
+                                               at 17.289 dB on the same capture (make test,
+                                               top_2k_sensitivity, verification plan, section 7.2). Both
+                                               carry the noise of the specified frequency interpolator, which
+                                               costs about 0.4 dB of sensitivity on a flat channel against the
+                                               least-squares fit the model used before (16.91 dB on the same
+                                               capture), so the agreement does not cover it (section 1.5,
+                                               estimate noise). The test runs on one seed, and the points
+                                               either side of the crossing hold 145 and 41 block errors.
    First packet within 140 symbols             Met: 48.1 to 91.8 symbols at +8.4, −8.4, +0.5 and −7.5
                                                spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
                                                three loops (make test, top_2k_acq_*, verification plan,

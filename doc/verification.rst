@@ -392,9 +392,9 @@ merged, unless the table says otherwise.
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
-   C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM     17.29 against 16.91  0.3 dB        top_2k_sensitivity
-   2/3 guard 1/4, block against the reference model    dB, +0.38 dB
-   on the same capture (section 7.2)
+   C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM     17.290 against       0.3 dB        top_2k_sensitivity
+   2/3 guard 1/4, block against the reference model    17.289 dB, +0.001
+   on the same capture (section 7.2)                   dB
    ==================================================  ===================  ============  =======================
 
 The four MER readout rows were measured by ``make test`` with only those
@@ -487,18 +487,18 @@ both weighted by \|H\|².
    ==========  =========  ==============  ==============  ===========  ===========
    C/N (dB)    Symbols    Block errors    Model errors    Block MER    Model MER
    ==========  =========  ==============  ==============  ===========  ===========
-   17.8        50–97      14              11              16.93 dB     17.36 dB
-   17.4        106–153    41              38              16.51 dB     16.94 dB
-   17.0        162–209    145             44              16.13 dB     16.57 dB
-   16.6        218–265    192             146             15.69 dB     16.14 dB
-   16.2        274–321    489             195             15.32 dB     15.75 dB
+   17.8        50–97      14              14              16.93 dB     16.93 dB
+   17.4        106–153    41              41              16.51 dB     16.51 dB
+   17.0        162–209    145             143             16.13 dB     16.13 dB
+   16.6        218–265    192             176             15.69 dB     15.70 dB
+   16.2        274–321    489             466             15.32 dB     15.32 dB
    ==========  =========  ==============  ==============  ===========  ===========
 
-The block reaches 2·10^-4 at 17.29 dB and the model at 16.91 dB, 0.38 dB
-apart, so the target is missed. The model's equalized cells are 0.43 dB
-cleaner at every point, the same gap as the MER tests show. The model fits
-the channel's impulse response on its strongest taps and not with the
-16-tap sets of the estimator datasheet (sections 4.4 and 4.6). With the
-datasheet's interpolator in the model, run on the same capture outside
-``make test``, the two MER figures agree within 0.01 dB at every point and
-both crossings fall at 17.29 dB.
+The block reaches 2·10^-4 at 17.290 dB and the model at 17.289 dB, so the
+target is met with 0.001 dB between them. With soft metrics taken before the
+demapper's rounding and saturation the model crosses at 17.25 dB, which puts
+the cost of the 5-bit format at about 0.04 dB. Both curves carry the noise
+of the specified frequency interpolator. Before the model took it, its
+least-squares fit on the strongest taps gave equalized cells 0.43 dB cleaner
+and crossed at 16.91 dB on the same capture, so a narrower interpolator for
+flat channels would gain about 0.4 dB of sensitivity.
