@@ -21,14 +21,13 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock through Doppler and phase noise        With the reset loop_wait of 7, lock is withheld under two
-                                               Rayleigh paths at 100 Hz (the timing detector follows a faded
-                                               path) and under phase noise of 20 Hz linewidth in 2K (the
-                                               carrier word follows the phase). The customer asks for lock
-                                               through Doppler (design review U1). Packets stay correct or
-                                               flagged in both.
-   Sensitivity measurement                     No top-level BER sweep in 2K 64-QAM rate 2/3 against the
-                                               floating-point model exists.
+   Lock through Doppler and phase noise        Under two Rayleigh paths at 100 Hz lock is reached at symbol
+                                               61.3 and held over the 40 symbols of top_2k_rayleigh_100, but
+                                               the carrier detector clears it near symbol 114 of the same run,
+                                               because the carrier word follows the Doppler by more than the
+                                               invariant's residual. Under phase noise of 20 Hz linewidth in
+                                               2K lock is withheld for the same reason (tracking datasheet,
+                                               section 7.6). Packets stay correct or flagged in both.
    ==========================================  ==============================================================
 
 1.2 Failing tests
@@ -59,7 +58,16 @@ The customer targets and sign-off aims below are missed or not measured.
                                                (top_2k_mer_qpsk), all by make test. The model's frequency
                                                interpolation now follows the estimator datasheet (section
                                                1.5, estimate noise).
-   Sensitivity within 0.3 dB of the model      Not measured.
+   Sensitivity within 0.3 dB of the model      Met. At a post-Viterbi BER of 2·10^-4 in 2K 64-QAM 2/3 guard
+                                               1/4 the block crosses at 17.290 dB C/N and the reference model
+                                               at 17.289 dB on the same capture (make test,
+                                               top_2k_sensitivity, verification plan, section 7.2). Both
+                                               carry the noise of the specified frequency interpolator, which
+                                               costs about 0.4 dB of sensitivity on a flat channel against the
+                                               least-squares fit the model used before (16.91 dB on the same
+                                               capture), so the agreement does not cover it (section 1.5,
+                                               estimate noise). The test runs on one seed, and the points
+                                               either side of the crossing hold 145 and 41 block errors.
    First packet within 140 symbols             Met: 48.1 to 49.3 symbols at +8.4, −8.4, +0.5 and −7.5
                                                spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
                                                three loops (make test, top_2k_acq_*, verification plan,

@@ -85,6 +85,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_reset_apb/test.svh"
   `include "top_random/test.svh"
   `include "top_2k_need_frame/test.svh"
+  `include "top_2k_sensitivity/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -165,6 +166,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_reset_apb)
     `CDM_TOP_TEST(top_random)
     `CDM_TOP_TEST(top_2k_need_frame)
+    `CDM_TOP_TEST(top_2k_sensitivity)
     return null;
   endfunction
 
