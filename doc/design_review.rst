@@ -185,3 +185,78 @@ modules were not read in full by anyone but their designers.
                    sideband came from unreset FIFO words, and the tuner      is empty, and the tuner word resets to its constant.
                    word took an unreset register value in the first clock.
    ====  ========  ========================================================  ========================================================  ============================================
+
+5. Review of the Tracking, Lock and Measurement Specification
+=============================================================
+
+The tracking loops and their lock detectors, the lock state machine with its
+relocks and timeouts, the lock invariant, the measurement functions, TPS and
+frame sync, and the register map were reviewed again from the specification
+as it stands, by a reviewer who had no part in them. The figures below were
+recomputed from the specification and agree with it.
+
+* The reset lock thresholds stand for 0.0063 spacings and 24.4 ppm at guard
+  1/4 and 0.0076 spacings and 29.6 ppm at guard 1/32, and the invariant
+  thresholds are twice these.
+* With the correction of symbol s acting from the guard of s + 2 and the
+  error taken between window centres, the carrier and sampling loops have
+  their largest pole at 0.70 to 0.74 with the reset acquisition gains and
+  0.93 to 0.94 with the reset tracking gains over the four guards. A
+  frequency step settles to 1 % in 14 to 15 symbols, with an undershoot of
+  at most 1.6 % at guard 1/4. The timing loop has poles of magnitude 0.71 and
+  0.50 at the reset gains.
+* From a filter at the opposite threshold, lock falls at most 4.6 symbol
+  periods after a residual of twice the threshold begins (8K guard 1/32 at
+  8 MHz), inside the 5.1 periods of the tracking datasheet and the six of the
+  invariant. A residual that the loop itself reduces cannot stay above twice
+  the threshold for six periods without four errors above it.
+* Each step takes far less than its reset timeout. The correlator needs about
+  58 ticks of ``TICK_CLOCKS`` in 8K guard 1/4 at 5 MHz with the reset average
+  of four periods, and the integer search 4 windows. LOOP to LOCKED took 29
+  windows in 2K in the tests below and needs about as many windows in 8K,
+  because every count of the tracking and estimator steps is in windows. TPS
+  frame sync needs at most about 152 symbols after the TPS cells begin,
+  inside the 205 of the register notes.
+
+The reviewer found no fault in the statistics and averaging windows lowered
+below the count already reached, the per-carrier length taken at the start
+of a measurement, the status and counter registers inside a held soft reset,
+or a statistics window cut by a retune. Tests for these cases were written
+from the specification and pass (``make test
+TESTS="top_2k_window_lower top_2k_flush_status top_2k_carrier_length
+top_2k_stats_retune"``). The cases below were shown.
+
+.. table:: Findings on tracking, lock and measurement
+
+   ====  ========  ========================================================  ========================================================  ============================================
+   Row   Severity  Failing case                                              Fix                                                       Test
+   ====  ========  ========================================================  ========================================================  ============================================
+   V1    Minor     TPS_SYNC written with 0. Section 4.4 of the interface     Open. Either TPS_SYNC 0 is made illegal in section 4.3    None yet.
+                   specification says that tps_sync_word resets to a value   and the field check, or the sentence of section 4.4 is
+                   no write may set, but section 4.3 does not list it, so    limited to the two seeds.
+                   by section 4.3 the write is legal. With 0, any 16 equal
+                   TPS bits match as the sync word or its inverse, frame
+                   sync can be taken at a wrong symbol and phase_mismatch
+                   then takes LOCKED back to LOOP.
+   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     Open. The stable region of each loop is to be stated in   None (worked out from the loop equations).
+                   legal. With the one-profile delay of the tracking         section 7.1 of the tracking datasheet, and the settings
+                   datasheet, section 7.1, the timing loop has a pole of     outside it made illegal or left to firmware in plain
+                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  words.
+                   window swings against the step limit as in T5, which
+                   made only kp 0 illegal. The carrier and sampling loops
+                   are unstable at ki 0 for every kp (poles 1.07 to 1.33)
+                   and at guard 1/4 at kp 0 with ki up to 4, none of which
+                   is illegal.
+   V3    Minor     Reset registers. TIM_LOCK.count is described as symbols   Open. The register description is to say profiles.        trk_timing (lock window against the model).
+                   under the threshold, but the timing detector is updated
+                   once per profile, one every second symbol, so the reset
+                   count of 8 takes 16 symbols (trk_timing locks at window
+                   27 from a first profile at window 6).
+   V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Open. Section 8.6 is to count the six periods from the    top_2k_cover_carrier (known failure: one
+                   residual above its invariant threshold, firmware writes   later of the rise of the residual and the cycle in which  violation, lock falls one cycle after the
+                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   the loop becomes covered, and the checker is to follow    write, relock without a flush).
+                   in which the write acts and drops it in the next, but     it.
+                   section 8.6 counts the six periods from the rise of the
+                   residual, so that cycle breaks the invariant whatever
+                   the design does.
+   ====  ========  ========================================================  ========================================================  ============================================

@@ -68,6 +68,12 @@ The tests below fail in the latest full run of ``make test``.
    top_2k_rayleigh_100                         No lock within 150 symbols with loop_wait 7. The timing lock
                                                detector follows the extent of whichever path is not faded.
                                                Every delivered packet is correct or flagged.
+   top_2k_cover_carrier                        The lock invariant checker counts the one cycle with o_lock
+                                               high after LOCK_CFG.loop_wait adds an unlocked carrier loop,
+                                               which section 8.2 of the interface specification requires,
+                                               because section 8.6 runs the six periods from the rise of the
+                                               residual (design review V4). The state machine itself behaves
+                                               as specified.
    ==========================================  ==============================================================
 
 1.3 Targets

@@ -164,6 +164,16 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_echo_guard, top_2k_r1   0 dB echo at the guard length, paths at 40 and 501 samples            Corner cases, R1
    top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
    top_2k_phase_noise                                                                                   noise
+   top_2k_window_lower            STAT_CFG.symbols and MER_CFG.avg_log2 lowered below the count        Design review
+                                  reached, window ends at once, next window of the new length
+   top_2k_flush_status            Every status and counter register at its reset value inside a held   Resets
+                                  soft reset, statistics and restart count kept, relock
+   top_2k_carrier_length          Per-carrier length raised while a measurement runs, result after     MER readout
+                                  the length taken at its start, carriers marked, re-arm discards
+   top_2k_stats_retune            Retune three symbols into a statistics window, window discarded,     Design review
+                                  next stat_done at the eighth window start, STAT_* kept until then
+   top_2k_cover_carrier           loop_wait raised to cover an unlocked carrier loop while locked,     Lock states
+                                  LOOP from the next cycle, relock without a flush (known failure)
    =============================  ===================================================================  ===================
 
 4.1 Doppler at the grid bound

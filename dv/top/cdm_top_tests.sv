@@ -83,6 +83,11 @@ package cdm_top_tests_pkg;
   `include "top_2k_fifo_overflow/test.svh"
   `include "top_2k_reset_apb/test.svh"
   `include "top_random/test.svh"
+  `include "top_2k_window_lower/test.svh"
+  `include "top_2k_flush_status/test.svh"
+  `include "top_2k_carrier_length/test.svh"
+  `include "top_2k_stats_retune/test.svh"
+  `include "top_2k_cover_carrier/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -161,6 +166,11 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_fifo_overflow)
     `CDM_TOP_TEST(top_2k_reset_apb)
     `CDM_TOP_TEST(top_random)
+    `CDM_TOP_TEST(top_2k_window_lower)
+    `CDM_TOP_TEST(top_2k_flush_status)
+    `CDM_TOP_TEST(top_2k_carrier_length)
+    `CDM_TOP_TEST(top_2k_stats_retune)
+    `CDM_TOP_TEST(top_2k_cover_carrier)
     return null;
   endfunction
 
