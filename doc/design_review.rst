@@ -221,10 +221,12 @@ recomputed from the specification and agree with it.
 The reviewer found no fault in the statistics and averaging windows lowered
 below the count already reached, the per-carrier length taken at the start
 of a measurement, the status and counter registers inside a held soft reset,
-or a statistics window cut by a retune. Tests for these cases were written
-from the specification and pass (``make test
-TESTS="top_2k_window_lower top_2k_flush_status top_2k_carrier_length
-top_2k_stats_retune"``). The cases below were shown.
+a statistics window cut by a retune, or the relock count after need_frame is
+set while locked without frame sync (restart 19.9 symbols after the write
+with TO_SYNC at 20). Tests for these cases were written from the
+specification and pass (``make test TESTS="top_2k_window_lower
+top_2k_flush_status top_2k_carrier_length top_2k_stats_retune
+top_2k_frame_timeout"``). The cases below were shown.
 
 .. table:: Findings on tracking, lock and measurement
 

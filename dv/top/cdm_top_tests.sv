@@ -88,6 +88,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_carrier_length/test.svh"
   `include "top_2k_stats_retune/test.svh"
   `include "top_2k_cover_carrier/test.svh"
+  `include "top_2k_frame_timeout/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -171,6 +172,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_carrier_length)
     `CDM_TOP_TEST(top_2k_stats_retune)
     `CDM_TOP_TEST(top_2k_cover_carrier)
+    `CDM_TOP_TEST(top_2k_frame_timeout)
     return null;
   endfunction
 
