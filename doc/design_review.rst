@@ -209,7 +209,9 @@ recomputed from the specification and agree with it.
   periods after a residual of twice the threshold begins (8K guard 1/32 at
   8 MHz), inside the 5.1 periods of the tracking datasheet and the six of the
   invariant. A residual that the loop itself reduces cannot stay above twice
-  the threshold for six periods without four errors above it.
+  the threshold for six periods without four errors above it. A step of 2.3
+  times the threshold residual in 8K guard 1/32 dropped o_lock after 3.58
+  periods (``make test TESTS=top_8k_carrier_step``).
 * Each step takes far less than its reset timeout. The correlator needs about
   58 ticks of ``TICK_CLOCKS`` in 8K guard 1/4 at 5 MHz with the reset average
   of four periods, and the integer search 4 windows. LOOP to LOCKED took 29
@@ -226,7 +228,9 @@ set while locked without frame sync (restart 19.9 symbols after the write
 with TO_SYNC at 20). Tests for these cases were written from the
 specification and pass (``make test TESTS="top_2k_window_lower
 top_2k_flush_status top_2k_carrier_length top_2k_stats_retune
-top_2k_frame_timeout"``). The cases below were shown.
+top_2k_frame_timeout"``). TPS frame and superframe sync were read against
+the frame reference, the phase mismatch and the lock conditions, and gave no
+case beyond T8. The cases below were shown.
 
 .. table:: Findings on tracking, lock and measurement
 

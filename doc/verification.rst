@@ -176,6 +176,8 @@ covers. Tests of units not in this release are kept in the plan.
                                   LOOP from the next cycle, relock without a flush (known failure)
    top_2k_frame_timeout           need_frame set while locked without frame sync, SYNC at once,        Lock states
                                   restart on the TO_SYNC-th window after the fall of o_lock, relock
+   top_8k_carrier_step            8K guard 1/32, carrier step of 2.3 times the residual of the reset   Lock invariant
+                                  threshold while locked, o_lock falls within 5.1 periods, relock
    =============================  ===================================================================  ===================
 
 4.1 Doppler at the grid bound

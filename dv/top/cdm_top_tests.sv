@@ -89,6 +89,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_stats_retune/test.svh"
   `include "top_2k_cover_carrier/test.svh"
   `include "top_2k_frame_timeout/test.svh"
+  `include "top_8k_carrier_step/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -173,6 +174,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_stats_retune)
     `CDM_TOP_TEST(top_2k_cover_carrier)
     `CDM_TOP_TEST(top_2k_frame_timeout)
+    `CDM_TOP_TEST(top_8k_carrier_step)
     return null;
   endfunction
 
