@@ -260,9 +260,9 @@ case beyond T8. The cases below were shown.
                    27 from a first profile at window 6).
    V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Open. Section 8.6 is to count the six periods from the    top_2k_cover_carrier (known failure: one
                    residual above its invariant threshold, firmware writes   later of the rise of the residual and the cycle in which  violation, lock falls one cycle after the
-                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   the loop becomes covered, and the checker is to follow    write, relock without a flush).
-                   in which the write acts and drops it in the next, but     it.
-                   section 8.6 counts the six periods from the rise of the
+                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   the loop becomes covered. The checker follows the         write, relock without a flush).
+                   in which the write acts and drops it in the next, but     present text and will restart the run when a loop
+                   section 8.6 counts the six periods from the rise of the   becomes covered once the text changes.
                    residual, so that cycle breaks the invariant whatever
                    the design does.
    ====  ========  ========================================================  ========================================================  ============================================
