@@ -218,7 +218,8 @@ recomputed from the specification and agree with it.
   windows in 2K in the tests below and needs about as many windows in 8K,
   because every count of the tracking and estimator steps is in windows. TPS
   frame sync needs at most about 152 symbols after the TPS cells begin,
-  inside the 205 of the register notes.
+  inside the (``frame_confirm`` + 1) × 68 = 204 symbols that the register
+  notes set as the floor of ``TO_SYNC``.
 
 The reviewer found no fault in the statistics and averaging windows lowered
 below the count already reached, the per-carrier length taken at the start
