@@ -238,10 +238,10 @@ case beyond T8. The cases below were shown.
    ====  ========  ========================================================  ========================================================  ============================================
    Row   Severity  Failing case                                              Fix                                                       Test
    ====  ========  ========================================================  ========================================================  ============================================
-   V1    Minor     TPS_SYNC written with 0. Section 4.4 of the interface     Open. Either TPS_SYNC 0 is made illegal in section 4.3    None yet.
-                   specification says that tps_sync_word resets to a value   and the field check, or the sentence of section 4.4 is
-                   no write may set, but section 4.3 does not list it, so    limited to the two seeds.
-                   by section 4.3 the write is legal. With 0, any 16 equal
+   V1    Minor     TPS_SYNC written with 0. Section 4.4 of the interface     Section 4.4 holds. TPS_SYNC.tps_sync_word 0 is now        ctrl_regs (0 with lane 0 strobed answers
+                   specification says that tps_sync_word resets to a value   illegal, checked like the seeds when lane 0 or 1 is       PSLVERR, 0 in lanes 2 and 3 only answers
+                   no write may set, but section 4.3 does not list it, so    strobed, in the field check, the register description     OKAY).
+                   by section 4.3 the write is legal. With 0, any 16 equal   and the illegal-value table.
                    TPS bits match as the sync word or its inverse, frame
                    sync can be taken at a wrong symbol and phase_mismatch
                    then takes LOCKED back to LOOP.
@@ -254,16 +254,24 @@ case beyond T8. The cases below were shown.
                    are unstable at ki 0 for every kp (poles 1.07 to 1.33)
                    and at guard 1/4 at kp 0 with ki up to 4, none of which
                    is illegal.
-   V3    Minor     Reset registers. TIM_LOCK.count is described as symbols   Open. The register description is to say profiles.        trk_timing (lock window against the model).
-                   under the threshold, but the timing detector is updated
-                   once per profile, one every second symbol, so the reset
+   V3    Minor     Reset registers. TIM_LOCK.count is described as symbols   The register description now reads profiles under the     trk_timing (lock window against the model).
+                   under the threshold, but the timing detector is updated   threshold. CAR_LOCK and SAM_LOCK keep symbols, because
+                   once per profile, one every second symbol, so the reset   their detectors update once per symbol.
                    count of 8 takes 16 symbols (trk_timing locks at window
                    27 from a first profile at window 6).
-   V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Open. Section 8.6 is to count the six periods from the    top_2k_cover_carrier (known failure: one
-                   residual above its invariant threshold, firmware writes   later of the rise of the residual and the cycle in which  violation, lock falls one cycle after the
-                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   the loop becomes covered. The checker follows the         write, relock without a flush).
-                   in which the write acts and drops it in the next, but     present text and will restart the run when a loop
-                   section 8.6 counts the six periods from the rise of the   becomes covered once the text changes.
+   V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Section 8.6 now counts the six periods, for a loop that   top_2k_cover_carrier (known failure: one
+                   residual above its invariant threshold, firmware writes   a loop_wait write brings under the invariant or whose     violation, lock falls one cycle after the
+                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   threshold a *_LOCK write moves below the residual, from   write, relock without a flush).
+                   in which the write acts and drops it in the next, but     the later of that write and the rise of the residual.
+                   section 8.6 counts the six periods from the rise of the   The checker is to follow.
                    residual, so that cycle breaks the invariant whatever
                    the design does.
+   V5    Minor     LOCK_CFG.need_frame 1 with the reset timeouts (TO_SYNC    Open. TO_LOOP and TO_FILL are to reset at least as high   top_2k_relock_timeout (TO_LOOP lowered to 10
+                   256, TO_LOOP and TO_FILL 200). SYNC may wait up to 204    as TO_SYNC, or a relock is to be judged against the       in SYNC: a carrier lock dropout at SYNC
+                   windows for frame sync. A single loop lock dropout at     largest of the tracking timeouts.                         window 17 restarted acquisition 0.13 symbols
+                   SYNC window 201 to 255 relocks into LOOP with the count                                                             after LOOP was entered).
+                   kept, and LOOP, entered above its own timeout, restarts
+                   acquisition through AGC on its first tick instead of
+                   relocking. With TO_SYNC at 200 the count could not pass
+                   TO_LOOP in SYNC.
    ====  ========  ========================================================  ========================================================  ============================================

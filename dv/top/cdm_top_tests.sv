@@ -90,6 +90,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_cover_carrier/test.svh"
   `include "top_2k_frame_timeout/test.svh"
   `include "top_8k_carrier_step/test.svh"
+  `include "top_2k_relock_timeout/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -175,6 +176,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_cover_carrier)
     `CDM_TOP_TEST(top_2k_frame_timeout)
     `CDM_TOP_TEST(top_8k_carrier_step)
+    `CDM_TOP_TEST(top_2k_relock_timeout)
     return null;
   endfunction
 
