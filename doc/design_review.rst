@@ -261,9 +261,9 @@ case beyond T8. The cases below were shown.
                    27 from a first profile at window 6).
    V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Section 8.6 now counts the six periods, for a loop that   top_2k_cover_carrier (known failure: one
                    residual above its invariant threshold, firmware writes   a loop_wait write brings under the invariant or whose     violation, lock falls one cycle after the
-                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   threshold a *_LOCK write moves below the residual, from   write, relock without a flush).
-                   in which the write acts and drops it in the next, but     the later of that write and the rise of the residual.
-                   section 8.6 counts the six periods from the rise of the   The checker is to follow.
+                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   threshold a CAR_LOCK or SAM_LOCK write moves below the    write, relock without a flush).
+                   in which the write acts and drops it in the next, but     residual, from the later of that write and the rise of
+                   section 8.6 counts the six periods from the rise of the   the residual. The checker is to follow.
                    residual, so that cycle breaks the invariant whatever
                    the design does.
    V5    Minor     LOCK_CFG.need_frame 1 with the reset timeouts (TO_SYNC    Open. TO_LOOP and TO_FILL are to reset at least as high   top_2k_relock_timeout (TO_LOOP lowered to 10
