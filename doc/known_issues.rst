@@ -273,4 +273,11 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
                                                symbol, so a short state can be missed, and "o_lock falls at
                                                once" is checked per poll.
+   Relock late in SYNC                         With need_frame 1 and the reset timeouts, a loop lock dropout
+                                               after SYNC window 200 relocks into LOOP with a count above
+                                               TO_LOOP, so acquisition restarts on the next window instead of
+                                               relocking (design review V5, top_2k_relock_timeout).
+   Loop gains                                  Legal gain settings outside the reset values can put a loop
+                                               pole outside the unit circle, such as timing ki at or below kp
+                                               and carrier or sampling ki 0 (design review V2).
    ==========================================  ==============================================================
