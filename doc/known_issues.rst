@@ -279,4 +279,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Loop gains                                  Legal gain settings outside the reset values can put a loop
                                                pole outside the unit circle, such as timing ki at or below kp
                                                and carrier or sampling ki 0 (design review V2).
+   IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
+                                               instants, so a sampling offset never moves the carrier. A
+                                               tuner with its own oscillator would add p·Nu·10^-6 spacings
+                                               for an ADC clock p ppm off (0.82 spacings in 8K at 100 ppm),
+                                               which no test exercises.
    ==========================================  ==============================================================
