@@ -54,10 +54,11 @@ The tests below fail in the latest full run of ``make test``.
                                                invariant holds.
    top_2k_cover_carrier                        The lock invariant checker counts the one cycle with o_lock
                                                high after LOCK_CFG.loop_wait adds an unlocked carrier loop,
-                                               which section 8.2 of the interface specification requires,
-                                               because section 8.6 runs the six periods from the rise of the
-                                               residual (design review V4). The state machine itself behaves
-                                               as specified.
+                                               which section 8.2 of the interface specification requires. It
+                                               still runs the six periods from the rise of the residual,
+                                               where section 8.6 now runs them from the later of the write
+                                               and the rise (design review V4). The state machine behaves as
+                                               specified.
    ==========================================  ==============================================================
 
 1.3 Targets
