@@ -33,7 +33,21 @@ The features below are built only in part.
 1.2 Failing tests
 -----------------
 
-No test listed in ``dv/known_failures.txt`` fails today.
+The tests below fail in the latest runs of ``make test``.
+
+.. table:: Failing tests
+
+   ==========================================  ==============================================================
+   Test                                        Reason
+   ==========================================  ==============================================================
+   top_2k_cover_carrier                        The lock invariant checker counts the one cycle with o_lock
+                                               high after LOCK_CFG.loop_wait adds an unlocked carrier loop,
+                                               which section 8.2 of the interface specification requires. It
+                                               still runs the six periods from the rise of the residual,
+                                               where section 8.6 now runs them from the later of the write
+                                               and the rise (design review V4). The state machine behaves as
+                                               specified.
+   ==========================================  ==============================================================
 
 1.3 Targets
 -----------
@@ -265,4 +279,16 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
                                                symbol, so a short state can be missed, and "o_lock falls at
                                                once" is checked per poll.
+   Relock late in SYNC                         With need_frame 1 and the reset timeouts, a loop lock dropout
+                                               after SYNC window 200 relocks into LOOP with a count above
+                                               TO_LOOP, so acquisition restarts on the next window instead of
+                                               relocking (design review V5, top_2k_relock_timeout).
+   Loop gains                                  Legal gain settings outside the reset values can put a loop
+                                               pole outside the unit circle, such as timing ki at or below kp
+                                               and carrier or sampling ki 0 (design review V2).
+   IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
+                                               instants, so a sampling offset never moves the carrier. A
+                                               tuner with its own oscillator would add p·Nu·10^-6 spacings
+                                               for an ADC clock p ppm off (0.82 spacings in 8K at 100 ppm),
+                                               which no test exercises.
    ==========================================  ==============================================================
