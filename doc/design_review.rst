@@ -199,12 +199,16 @@ recomputed from the specification and agree with it.
   1/4 and 0.0076 spacings and 29.6 ppm at guard 1/32, and the invariant
   thresholds are twice these.
 * With the correction of symbol s acting from the guard of s + 2 and the
-  error taken between window centres, the carrier and sampling loops have
-  their largest pole at 0.70 to 0.74 with the reset acquisition gains and
-  0.93 to 0.94 with the reset tracking gains over the four guards. A
-  frequency step settles to 1 % in 14 to 15 symbols, with an undershoot of
-  at most 1.6 % at guard 1/4. The timing loop has poles of magnitude 0.71 and
-  0.50 at the reset gains.
+  error taken between window centres, the sampling loop at its reset gains
+  (PI, ramp term off) has its largest pole at 0.70 to 0.74 when acquiring
+  and 0.93 to 0.94 when locked over the four guards, and settles a step to
+  1 % in 14 to 15 symbols. The carrier loop with the ramp term of its reset
+  gains has its largest root at 0.850 and 0.876 when acquiring and 0.968 and
+  0.974 when locked at guards 1/4 and 1/32, with overshoots of 24 % to 45 %
+  and settling to 1 % in 24 to 155 symbols. Both sets of figures were
+  recomputed from the loop equations and agree with section 7.7 of the
+  tracking datasheet. The timing loop has poles of magnitude 0.71 and 0.50
+  at the reset gains.
 * From a filter at the opposite threshold, lock falls at most 4.6 symbol
   periods after a residual of twice the threshold begins (8K guard 1/32 at
   8 MHz), inside the 5.1 periods of the tracking datasheet and the six of the
@@ -245,12 +249,12 @@ case beyond T8. The cases below were shown.
                    TPS bits match as the sync word or its inverse, frame
                    sync can be taken at a wrong symbol and phase_mismatch
                    then takes LOCKED back to LOOP.
-   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     Open. The stable region of each loop is to be stated in   None (worked out from the loop equations).
-                   legal. With the one-profile delay of the tracking         section 7.1 of the tracking datasheet, and the settings
-                   datasheet, section 7.1, the timing loop has a pole of     outside it made illegal or left to firmware in plain
-                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  words.
-                   window swings against the step limit as in T5, which
-                   made only kp 0 illegal. The carrier and sampling loops
+   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     Carrier and sampling loops: the stable region is now      None (worked out from the loop equations).
+                   legal. With the one-profile delay of the tracking         stated in section 7.7 of the tracking datasheet (kp 1 to
+                   datasheet, section 7.1, the timing loop has a pole of     15 with ki 1 to kr − 1, or ki 1 to 14 with the ramp term
+                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  off), the values stay legal and the range is left to
+                   window swings against the step limit as in T5, which      firmware. Timing loop with ki on: open, not yet analysed
+                   made only kp 0 illegal. The carrier and sampling loops    in the datasheet.
                    are unstable at ki 0 for every kp (poles 1.07 to 1.33)
                    and at guard 1/4 at kp 0 with ki up to 4, none of which
                    is illegal.
