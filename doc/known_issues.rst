@@ -283,9 +283,11 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                after SYNC window 200 relocks into LOOP with a count above
                                                TO_LOOP, so acquisition restarts on the next window instead of
                                                relocking (design review V5, top_2k_relock_timeout).
-   Loop gains                                  Legal gain settings outside the reset values can put a loop
-                                               pole outside the unit circle, such as timing ki at or below kp
-                                               and carrier or sampling ki 0 (design review V2).
+   Loop gains                                  Legal gain settings can put a loop pole outside the unit
+                                               circle. The stable range of the carrier and sampling loops is
+                                               stated and left to firmware. The timing loop with its integral
+                                               term on (ki at or below kp) is unstable and not yet stated
+                                               (design review V2).
    IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
                                                instants, so a sampling offset never moves the carrier. A
                                                tuner with its own oscillator would add p·Nu·10^-6 spacings
