@@ -231,9 +231,11 @@ of a measurement, the status and counter registers inside a held soft reset,
 a statistics window cut by a retune, or the relock count after need_frame is
 set while locked without frame sync (restart 19.9 symbols after the write
 with TO_SYNC at 20). Tests for these cases were written from the
-specification and pass (``make test TESTS="top_2k_window_lower
+specification and passed (``make test TESTS="top_2k_window_lower
 top_2k_flush_status top_2k_carrier_length top_2k_stats_retune
-top_2k_frame_timeout"``). TPS frame and superframe sync were read against
+top_2k_frame_timeout"``). Since the in-band gain steps were confined to the
+guard, top_2k_frame_timeout fails on the assertion of V6 alone, with every
+check of its own met. TPS frame and superframe sync were read against
 the frame reference, the phase mismatch and the lock conditions, and gave no
 case beyond T8. The cases below were shown.
 
@@ -278,4 +280,11 @@ case beyond T8. The cases below were shown.
                    acquisition through AGC on its first tick instead of
                    relocking. With TO_SYNC at 200 the count could not pass
                    TO_LOOP in SYNC.
+   V6    Medium    Acquisition restart by a step timeout under traffic,      Open.                                                     top_2k_frame_timeout and
+                   after in-band gain steps were confined to the guard. The                                                            top_2k_relock_timeout (known failures: every
+                   restart flush lasts one clock and falls anywhere in an                                                              packet correct, lock invariant quiet,
+                   FFT window, the in-band gain returns to unity as the                                                                assertion a_gain_outside_window at the
+                   front-end datasheet (section 4.5) requires, and the                                                                 restart).
+                   assertion that no gain changes inside a window fires, so
+                   two tests that passed before now fail on it alone.
    ====  ========  ========================================================  ========================================================  ============================================

@@ -47,6 +47,10 @@ The tests below fail in the latest runs of ``make test``.
                                                where section 8.6 now runs them from the later of the write
                                                and the rise (design review V4). The state machine behaves as
                                                specified.
+   top_2k_frame_timeout,                       The front-end assertion a_gain_outside_window fires at the
+   top_2k_relock_timeout                       acquisition restart, where the one-clock flush returns the
+                                               in-band gain to unity inside an FFT window (design review V6).
+                                               The restart, the packets and the lock invariant are correct.
    ==========================================  ==============================================================
 
 1.3 Targets
