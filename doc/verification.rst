@@ -398,7 +398,7 @@ at guard 1/32.
    top_2k_acq_m75_1_4   1/4    −7.5        −50      48.7          62.4        0.000015      0.17 ppm
    top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
    top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
-   top_2k_drift         1/4    +0.1 ramp   0        None awaited  47.0        0.001962      0.06 ppm
+   top_2k_drift         1/4    +0.1 ramp   0        None awaited  61.0        0.001681      0.06 ppm
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock

@@ -524,9 +524,21 @@ against the true 251 for long stretches and jumps between 150 and 592 as the
 images come and go.
 
 Phase noise acts the same way. With a Wiener phase of 20 Hz linewidth in 2K
-(``top_2k_phase_noise``) a probe of the loop updates read carrier errors of
-2,095 LSB RMS (11.5° per symbol), 78 % of them above the reset threshold,
-so the carrier detector does not hold lock there either.
+(``top_2k_phase_noise``) a probe of the 131 carrier loop updates read errors
+of 2,178 LSB RMS (12° per symbol), 77 % of them above the reset threshold of
+512. The detector filter read 794 LSB RMS and was above the threshold at
+52 % of the updates, so lock never set. The loop, on its acquisition gains,
+follows the phase, and its output has a standard deviation of 1,230 LSB
+(0.019 spacings), above the invariant threshold of 0.0125 spacings. A slower
+detector filter would not be a sound way to lock here. A filter of 1/16
+would be above the threshold at 2 % of these updates only, but it needs 11
+updates to pass the threshold after a residual of twice the threshold
+begins, against the 4 that the six symbol periods of the invariant leave
+after the two-symbol delay of the error. Lock held over this run would also
+breach the invariant directly, because the word itself strays from the
+signal by more than the invariant threshold. Lock under this phase noise
+needs a higher ``CAR_LOCK.threshold``, with the wider invariant that goes
+with it, or ``LOCK_CFG.loop_wait`` without the carrier loop.
 
 7.7 Carrier loop dynamics
 -------------------------
@@ -745,7 +757,7 @@ it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
    Sampling word against the model, worst window                   1 LSB        1 LSB        8 LSB
    Carrier lock window (model)                                     12 (12)      12 (12)      ±2 windows
    Sampling lock window (model)                                    12 (12)      17 (17)      ±2 windows
-   NCO word against the true offset, windows 40 to 79, mean        1.4 LSB      −11.8 LSB    16 LSB
+   NCO word against the true offset, windows 40 to 79, mean        1.3 LSB      −11.8 LSB    16 LSB
    NCO word against the true offset, windows 40 to 79, RMS         20.2 LSB     20.4 LSB     --
    Sampling word against the true offset, windows 40 to 79, mean   −0.7 LSB     −2.0 LSB     8 LSB
    Sampling word against the true offset, windows 40 to 79, RMS    13.5 LSB     2.7 LSB      --
@@ -807,7 +819,7 @@ the generator holds the loops as section 7.5 states. The words of every
 window stay within 1 LSB of the model. Both words keep one value from window
 51 to window 74, both lock bits fall at window 52 and set again at window 81,
 11 windows after the signal returns, as in the model. Over the last 30
-windows the NCO word lies 3.9 LSB and the sampling word 1.4 LSB from the true
+windows the NCO word lies 2.2 LSB and the sampling word 1.4 LSB from the true
 offsets on average.
 
 The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
@@ -865,13 +877,13 @@ estimator's coefficient set and centre.
 
 In ``top_2k_drift`` (2K QPSK 1/2, guard 1/4, no noise) the offset starts
 at 0.1 spacings and ramps by 0.0025 spacings per symbol from reset. The
-state reaches LOOP at symbol 18.3 and LOCKED at symbol 47.0, and lock holds
+state reaches LOOP at symbol 18.3 and LOCKED at symbol 61.0, and lock holds
 over the 60 symbols of the test while the offset moves by 0.15 spacings. The
-carrier residual against the applied NCO word stays within 0.0020 spacings
-while locked and ends at −0.0008, against the invariant threshold of
+carrier residual against the applied NCO word stays within 0.0017 spacings
+while locked and ends at −0.0009, against the invariant threshold of
 0.0125. The word changes once per symbol while the offset moves on, so the
 residual sampled every clock sweeps ±0.0013 spacings around its symbol
-mean. All 54 packets are correct.
+mean. All 67 packets are correct.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,
