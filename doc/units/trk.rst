@@ -883,7 +883,10 @@ carrier residual against the applied NCO word stays within 0.0017 spacings
 while locked and ends at −0.0009, against the invariant threshold of
 0.0125. The word changes once per symbol while the offset moves on, so the
 residual sampled every clock sweeps ±0.0013 spacings around its symbol
-mean. All 67 packets are correct.
+mean. A probe of the carrier loop updates in the same run read carrier lock
+at the 19th update (about symbol 39) and, while locked, errors of −13 LSB
+mean, 35 LSB RMS and 78 LSB at most (−0.00016, 0.0004 and 0.0010 spacings),
+against the threshold of 512. All 67 packets are correct.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,
