@@ -319,7 +319,9 @@ above its threshold, whether or not ``o_lock`` is high and whether or not its
 loop is covered. A violation is counted when ``o_lock`` is high, the loop is
 covered and that run has lasted more than ``LIMIT_PERIODS`` symbol periods,
 the count of section 8.6 of the interface specification. It is counted once
-per run.
+per run. Where a write of ``LOCK_CFG.loop_wait`` brings the loop under the
+invariant after the run began, the periods count from that write. A write
+that lowers a threshold below the residual starts the run itself.
 
 Rayleigh paths and phase noise declare no offset. Their Doppler spread is
 centred on the carrier and a Wiener phase has no mean frequency, so the

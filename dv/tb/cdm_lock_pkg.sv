@@ -31,6 +31,7 @@ package cdm_lock_pkg;
 
     longint               cycle;
     longint               above_since         [2];
+    longint               covered_since       [2];
     bit                   violating           [2];
     bit                   unsure;
     real                  largest             [2];
@@ -57,6 +58,7 @@ package cdm_lock_pkg;
       car_lock = CAR_LOCK_RESET;
       sam_lock = SAM_LOCK_RESET;
       lock_cfg = LOCK_CFG_RESET;
+      foreach (covered_since[i]) covered_since[i] = cycle;
     endfunction
 
     function void clear();
@@ -172,19 +174,21 @@ package cdm_lock_pkg;
       end else begin
         unsure = 1'b0;
       end
+      // A run counts from the later of its rise and the write that covered its loop
       for (int unsigned r = CARRIER; r <= SAMPLING; r++) begin
         if (locked && known && covered[r] && above_since[r] >= 0 &&
-            real'(cycle - above_since[r]) > LIMIT_PERIODS * period) begin
+            real'(cycle - max_cycle(above_since[r], covered_since[r])) > LIMIT_PERIODS * period) begin
           if (!violating[r]) begin
             violations++;
             label = (r == CARRIER) ? $sformatf("carrier residual %.4f spacings, threshold %.4f",
                                                residual[r], threshold[r]) :
                 $sformatf("sampling residual %.2f ppm, threshold %.2f", residual[r], threshold[r]);
             note($sformatf(
-                 "o_lock high at cycle %0d with the %s, above it since cycle %0d",
+                 "o_lock high at cycle %0d with the %s, above it since cycle %0d, counted from %0d",
                  cycle,
                  label,
-                 above_since[r]
+                 above_since[r],
+                 max_cycle(above_since[r], covered_since[r])
                  ));
           end
           violating[r] = 1'b1;
@@ -198,13 +202,25 @@ package cdm_lock_pkg;
 
     local function void apply_write(logic [17:0] address, logic [31:0] data, logic [3:0] strobe);
       logic [31:0] lanes;
+      logic [31:0] written;
       for (int b = 0; b < 4; b++) lanes[b*8+:8] = {8{strobe[b]}};
       case (int'(address[17:2]))
         CAR_LOCK >> 2: car_lock = (car_lock & ~lanes) | (data & lanes);
         SAM_LOCK >> 2: sam_lock = (sam_lock & ~lanes) | (data & lanes);
-        LOCK_CFG >> 2: lock_cfg = (lock_cfg & ~lanes) | (data & lanes);
+        LOCK_CFG >> 2: begin
+          written = (lock_cfg & ~lanes) | (data & lanes);
+          for (int unsigned r = CARRIER; r <= SAMPLING; r++) begin
+            if (!lock_cfg[LOCK_CFG_LOOP_WAIT_SHIFT+r] && written[LOCK_CFG_LOOP_WAIT_SHIFT+r])
+              covered_since[r] = cycle;
+          end
+          lock_cfg = written;
+        end
         default: ;
       endcase
+    endfunction
+
+    local function longint max_cycle(longint a, longint b);
+      return (a > b) ? a : b;
     endfunction
 
     // -------------------------------------------------------------------------

@@ -89,11 +89,13 @@ class tb_lock_invariant extends cdm_mode_test;
     step("sampling 100 ppm off", sampling_off, 8, 1, 0);
     step("true channel", truth, 2, 0, 0);
 
-    // The carrier loop left out of loop_wait, then put back
+    // The carrier loop left out of loop_wait, then put back. The run that
+    // started before the write counts from the write.
     env.apb.write(LOCK_CFG, LOCK_CFG_NO_CARRIER);
     step("carrier 0.05 off, loop_wait 6", carrier_off, 8, 0, 0);
     env.apb.write(LOCK_CFG, LOCK_CFG_RESET);
-    step("carrier 0.05 off, loop_wait 7", carrier_off, 1, 1, 0);
+    step("carrier 0.05 off, loop_wait 7, inside the limit", carrier_off, INSIDE, 0, 0);
+    step("carrier 0.05 off, loop_wait 7, past the limit", carrier_off, 3, 1, 0);
     step("true channel", truth, 2, 0, 0);
 
     // A carrier threshold of 4096 stands for 0.1 spacings at guard 1/4. The
