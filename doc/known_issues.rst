@@ -21,35 +21,32 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock through Doppler, phase noise and       With the reset loop_wait of 7, lock is withheld under two
-   drift                                       Rayleigh paths at 100 Hz (the timing detector follows a faded
-                                               path), under phase noise of 20 Hz linewidth in 2K (the carrier
-                                               word follows the phase) and under carrier ramps above about
-                                               32 NCO LSB a symbol (4.9·10^-4 spacings). The customer asks for
-                                               lock through Doppler and tuner drift (design review U1, U2).
-                                               Packets stay correct or flagged in all three.
+   Lock through Doppler and phase noise        Under two Rayleigh paths at 100 Hz lock is reached at symbol
+                                               61.3 and held over the 40 symbols of top_2k_rayleigh_100, but
+                                               the carrier detector clears it near symbol 114 of the same run,
+                                               because the carrier word follows the Doppler by more than the
+                                               invariant's residual. Under phase noise of 20 Hz linewidth in
+                                               2K lock is withheld for the same reason (tracking datasheet,
+                                               section 7.6). Packets stay correct or flagged in both.
    ==========================================  ==============================================================
 
 1.2 Failing tests
 -----------------
 
-The tests below fail in the latest full run of ``make test``.
+The tests below fail in the latest runs of ``make test``.
 
 .. table:: Failing tests
 
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_8k_budget_held                          Front end −56.3 dB against the floating-point receiver, limit
-                                               −59.9 dB, in 8K with the tuner word held by firmware. It read
-                                               −67.0 dB before the tuner AGC dead band and the 0xE0 level
-                                               target were merged, and has not been looked at since. The
-                                               equalized MER is 53.8 dB.
-   top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
-                                               0.0025 spacings a symbol by 0.0083 spacings, above the carrier
-                                               lock threshold of 0.0063 spacings, so the state stays in LOOP
-                                               with LOCK_CFG.loop_wait 7. Every packet is correct and the lock
-                                               invariant holds.
+   top_2k_cover_carrier                        The lock invariant checker counts the one cycle with o_lock
+                                               high after LOCK_CFG.loop_wait adds an unlocked carrier loop,
+                                               which section 8.2 of the interface specification requires. It
+                                               still runs the six periods from the rise of the residual,
+                                               where section 8.6 now runs them from the later of the write
+                                               and the rise (design review V4). The state machine behaves as
+                                               specified.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -62,7 +59,7 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 Met: 61.2 dB in 2K and 53.0 dB in 8K, 64-QAM through a 0 dB
+   Implementation MER of 45 dB                 Met: 61.2 dB in 2K and 55.2 dB in 8K, 64-QAM through a 0 dB
                                                echo at 0.9 Ng, measured at the equalizer against the
                                                transmitted cells (make test, top_2k_64qam_echo and
                                                top_8k_64qam_echo). At 40 dB C/N in AWGN the 2K equalizer MER
@@ -177,7 +174,11 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                needs 8 profiles after a fade, so top_2k_fade locks 23 symbols
                                                after the signal returns.
    Loop details                                The sampling lock threshold resets to about 24 ppm at guard
-                                               1/4. The carrier loop is type 1 and lags a frequency ramp. The
+                                               1/4. A carrier ramp that starts under lock faster than
+                                               9.6·10^-4 spacings a symbol at guard 1/4 drops lock until the
+                                               ramp term has taken it up, and lock can fall once when
+                                               acquisition leaves a residual of the opposite sign to a fast
+                                               ramp (tracking datasheet, section 7.7). The
                                                timing loop settles anywhere within ±1 sample of the middle.
                                                The first profile after a restart only records the peak.
    Integer search at half a spacing            The best-over-second ratio at +0.5 and −7.5 spacings is 2.35
@@ -185,10 +186,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                not been measured in noise. A failed search restarts through
                                                AGC and costs about 16 symbols. Skipping the first pre-pass
                                                adds about one symbol to every acquisition.
-   Tuner AGC dead band                         Once locked, errors inside agc_lock_band are not integrated,
-                                               so the level can sit up to the band (1 dB at reset) from the
-                                               target. The reset gain 0x800 is kept both in the AGC and in
-                                               the register reset.
+   Tuner AGC dead band                         Once locked, the level is held within half of agc_lock_band
+                                               (0.5 dB at reset) by the mean error of 16 windows. A
+                                               correction moves the word by that mean, 0.5 to 1 dB at reset,
+                                               in one step and inside an FFT window if one runs. The reset
+                                               gain 0x800 is kept both in the AGC and in the register reset.
+   In-band gain steps                          The block power of the in-band gain is noisy enough in 8K
+                                               through a 0 dB echo that a settled gain still steps by a few
+                                               hundredths of a dB every few blocks. Steps now fall between
+                                               FFT windows, but each biases the channel estimate of the
+                                               symbols around it. A window move beyond half the guard would
+                                               let a step fall at the start of a window.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
                                                because pilots received before it are not kept. Team set 3
                                                repeats set 2, because a set wider than Nu/4 misses the −50 dB
@@ -243,14 +251,12 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                waived as an equivalent bank mapping. Row 11 mutates the
                                                rewritten bank select of the APB slave, since its first line
                                                no longer exists.
-   Local types                                 cdm_fe_farrow, cdm_fe_gain, cdm_fe_mix, cdm_fe_nco,
-                                               cdm_fft_engine, cdm_fft_ir and cdm_fft_readout declare types
-                                               inside the module, where the house rule puts types in
-                                               packages.
    Repeated logic                              The split-coefficient multiply-accumulate of the channel
                                                filter repeats that of the Farrow and could be one shared
-                                               module. The single-port macro wrapper repeats one instance
-                                               per macro shape, because a module name cannot be a parameter.
+                                               module. Mutant rows 1 and 8 name lines in both copies, so such
+                                               a module would move their rows with it. The single-port macro
+                                               wrapper repeats one instance per macro shape, because a module
+                                               name cannot be a parameter.
    MER bias table                              The table assumes Gaussian noise on the equalized cell. 64-QAM
                                                through two paths at 20 dB C/N reads 0.32 dB high in eqm_mer.
                                                The per-carrier MER does not use the table and reads about
@@ -266,7 +272,7 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                own stage must declare its shift. The offset is read 32
                                                baseband samples ahead of the ADC instant, and the thresholds
                                                follow the transmitted mode and guard. Tests that never lock
-                                               (top_2k_drift, top_2k_phase_noise) do not exercise it.
+                                               (top_2k_phase_noise) do not exercise it.
    Sampling residual while locked              The sampling word stops 0.41 to 0.47 ppm short of a 50 ppm
                                                offset at guard 1/4 and 0.94 to 0.95 ppm short at guard 1/32
                                                in 2K (top_2k_acq_*), and the residual reaches 0.51 ppm in 8K
@@ -274,4 +280,16 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
                                                symbol, so a short state can be missed, and "o_lock falls at
                                                once" is checked per poll.
+   Relock late in SYNC                         With need_frame 1 and the reset timeouts, a loop lock dropout
+                                               after SYNC window 200 relocks into LOOP with a count above
+                                               TO_LOOP, so acquisition restarts on the next window instead of
+                                               relocking (design review V5, top_2k_relock_timeout).
+   Loop gains                                  Legal gain settings outside the reset values can put a loop
+                                               pole outside the unit circle, such as timing ki at or below kp
+                                               and carrier or sampling ki 0 (design review V2).
+   IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
+                                               instants, so a sampling offset never moves the carrier. A
+                                               tuner with its own oscillator would add p·Nu·10^-6 spacings
+                                               for an ADC clock p ppm off (0.82 spacings in 8K at 100 ppm),
+                                               which no test exercises.
    ==========================================  ==============================================================
