@@ -33,21 +33,7 @@ The features below are built only in part.
 1.2 Failing tests
 -----------------
 
-The tests below fail in the latest runs of ``make test``.
-
-.. table:: Failing tests
-
-   ==========================================  ==============================================================
-   Test                                        Reason
-   ==========================================  ==============================================================
-   top_2k_cover_carrier                        The lock invariant checker counts the one cycle with o_lock
-                                               high after LOCK_CFG.loop_wait adds an unlocked carrier loop,
-                                               which section 8.2 of the interface specification requires. It
-                                               still runs the six periods from the rise of the residual,
-                                               where section 8.6 now runs them from the later of the write
-                                               and the rise (design review V4). The state machine behaves as
-                                               specified.
-   ==========================================  ==============================================================
+No test fails in the latest runs of ``make test``, so ``dv/known_failures.txt`` lists none.
 
 1.3 Targets
 -----------
