@@ -40,13 +40,6 @@ The tests below fail in the latest runs of ``make test``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_cover_carrier                        The lock invariant checker counts the one cycle with o_lock
-                                               high after LOCK_CFG.loop_wait adds an unlocked carrier loop,
-                                               which section 8.2 of the interface specification requires. It
-                                               still runs the six periods from the rise of the residual,
-                                               where section 8.6 now runs them from the later of the write
-                                               and the rise (design review V4). The state machine behaves as
-                                               specified.
    top_2k_frame_timeout,                       The front-end assertion a_gain_outside_window fires at the
    top_2k_relock_timeout                       acquisition restart, where the one-clock flush returns the
                                                in-band gain to unity inside an FFT window (design review V6).
@@ -77,15 +70,16 @@ The customer targets and sign-off aims below are missed or not measured.
                                                interpolation now follows the estimator datasheet (section
                                                1.5, estimate noise).
    Sensitivity within 0.3 dB of the model      Met. At a post-Viterbi BER of 2·10^-4 in 2K 64-QAM 2/3 guard
-                                               1/4 the block crosses at 17.290 dB C/N and the reference model
-                                               at 17.289 dB on the same capture (make test,
+                                               1/4 the block crosses at 17.19 dB C/N and the reference model
+                                               at 17.20 dB on the same capture (make test,
                                                top_2k_sensitivity, verification plan, section 7.2). Both
                                                carry the noise of the specified frequency interpolator, which
-                                               costs about 0.4 dB of sensitivity on a flat channel against the
-                                               least-squares fit the model used before (16.91 dB on the same
+                                               costs about 0.3 dB of sensitivity on a flat channel against the
+                                               least-squares fit the model used before (16.85 dB on the same
                                                capture), so the agreement does not cover it (section 1.5,
                                                estimate noise). The test runs on one seed, and the points
-                                               either side of the crossing hold 145 and 41 block errors.
+                                               either side of the crossing hold 154 and 20 block errors, so
+                                               each crossing alone is known to about 0.1 dB.
    First packet within 140 symbols             Met: 48.1 to 49.3 symbols at +8.4, −8.4, +0.5 and −7.5
                                                spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
                                                three loops (make test, top_2k_acq_*, verification plan,
@@ -105,12 +99,20 @@ The customer targets and sign-off aims below are missed or not measured.
                                                make test took 45 minutes on 8 cores (117 top-level and unit
                                                tests passed, 7 known failures), and make mutants, formal and
                                                elab on the same clone another 5.3 minutes (19 killed, 12
-                                               equivalent, 1 waived, every proof passed). make coverage is
-                                               not in CI (section 1.4).
-   Cover points                                Bins at 0: sampling offset, FFT overrun, erased symbol,
-                                               retune, restart, RS corrections and most register writes were
-                                               not seen in the coverage runs, which did not include every
-                                               top-level test.
+                                               equivalent, 1 waived, every proof passed). make coverage has
+                                               joined CI since, and is estimated at 10 to 15 minutes on 8
+                                               cores from a run with two workers on the shared machine
+                                               (coverage datasheet, section 3.1). Starting the longest tests
+                                               first is estimated, from the same clean-clone test times, to
+                                               take make test from about 43 to 40 minutes. Neither estimate
+                                               has been checked in a clean-clone run.
+   Cover points                                Every cover point of the plan is collected, but the CI run of
+                                               make coverage has one top-level test and hits 62 of the 370
+                                               bins. 8K, every guard but 1/4, 16-QAM, 64-QAM, rates above
+                                               1/2, 5 to 7 MHz, ±100 ppm, FFT overrun, erased symbol, RS
+                                               corrections, restarts, relock, retune, FIFO full and drop and
+                                               the per-carrier MER bins are at 0 there. No run of make
+                                               coverage on every test has been made.
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete
@@ -143,16 +145,13 @@ The sign-off steps below have not been run in full.
    Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
                                                Its write mask is tied high on the reading that 1 enables a
                                                bit, which no layout run can confirm.
-   make coverage                               Runs outside CI. The top-level tests share one Verilator
-                                               build, but Verilator runs take 2 to 4 times the simulator's
-                                               time, and a full run did not finish on the shared machine. The
-                                               last run on every unit, with five top-level tests, measured
-                                               98.7% of lines and 97.7% of branches. A run on 8 unit and 4
-                                               top-level tests of the tracking, TPS and measurement units
-                                               (82 minutes) measured 85.3% and 71.7% in all, below the 90%
-                                               goal, with rtl/trk at 99.7% and 92.9%, rtl/tps at 100% and
-                                               98.9% and rtl/eqm at 94.5% and 89.6%. fft_ir and trk_timing
-                                               fail under Verilator only, on values their benches print.
+   make coverage                               In CI on the 41 unit tests and top_2k_qpsk_echo only, because
+                                               a top-level run takes about five times the simulator's time in
+                                               Verilator. That set measured 98.7% of lines and 97.1% of
+                                               branches, with rtl/eqm lowest at 95.4% and 90.0%, on the RTL
+                                               before the unit packages took the module-local types. The
+                                               other top-level tests are not measured, and the time in CI is
+                                               estimated, not measured.
    ==========================================  ==============================================================
 
 1.5 Weaknesses
