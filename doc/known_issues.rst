@@ -41,9 +41,9 @@ The tests below fail in the latest runs of ``make test``.
    Test                                        Reason
    ==========================================  ==============================================================
    top_2k_frame_timeout,                       The front-end assertion a_gain_outside_window fires at the
-   top_2k_relock_timeout                       acquisition restart, where the one-clock flush returns the
-                                               in-band gain to unity inside an FFT window (design review V6).
-                                               The restart, the packets and the lock invariant are correct.
+   top_2k_relock_timeout,                      restart or retune, where the one-clock flush returns the
+   top_2k_stats_retune                         in-band gain to unity inside an FFT window (design review V6).
+                                               Every other check of these tests is met.
    ==========================================  ==============================================================
 
 1.3 Targets
