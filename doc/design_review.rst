@@ -234,8 +234,8 @@ with TO_SYNC at 20). Tests for these cases were written from the
 specification and passed (``make test TESTS="top_2k_window_lower
 top_2k_flush_status top_2k_carrier_length top_2k_stats_retune
 top_2k_frame_timeout"``). Since the in-band gain steps were confined to the
-guard, top_2k_frame_timeout fails on the assertion of V6 alone, with every
-check of its own met. TPS frame and superframe sync were read against
+guard, top_2k_frame_timeout and top_2k_stats_retune fail on the assertion
+of V6 alone, with every check of their own met. TPS frame and superframe sync were read against
 the frame reference, the phase mismatch and the lock conditions, and gave no
 case beyond T8. The cases below were shown.
 
@@ -265,12 +265,12 @@ case beyond T8. The cases below were shown.
                    once per profile, one every second symbol, so the reset   their detectors update once per symbol.
                    count of 8 takes 16 symbols (trk_timing locks at window
                    27 from a first profile at window 6).
-   V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Section 8.6 now counts the six periods, for a loop that   top_2k_cover_carrier (known failure: one
-                   residual above its invariant threshold, firmware writes   a loop_wait write brings under the invariant or whose     violation, lock falls one cycle after the
-                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   threshold a CAR_LOCK or SAM_LOCK write moves below the    write, relock without a flush).
+   V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Section 8.6 now counts the six periods, for a loop that   top_2k_cover_carrier (lock falls one cycle
+                   residual above its invariant threshold, firmware writes   a loop_wait write brings under the invariant or whose     after the write, relock without a flush, no
+                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   threshold a CAR_LOCK or SAM_LOCK write moves below the    violation).
                    in which the write acts and drops it in the next, but     residual, from the later of that write and the rise of
-                   section 8.6 counts the six periods from the rise of the   the residual. The checker is to follow.
-                   residual, so that cycle breaks the invariant whatever
+                   section 8.6 counts the six periods from the rise of the   the residual, and the lock invariant checker does the
+                   residual, so that cycle breaks the invariant whatever     same.
                    the design does.
    V5    Minor     LOCK_CFG.need_frame 1 with the reset timeouts (TO_SYNC    Open. TO_LOOP and TO_FILL are to reset at least as high   top_2k_relock_timeout (TO_LOOP lowered to 10
                    256, TO_LOOP and TO_FILL 200). SYNC may wait up to 204    as TO_SYNC, or a relock is to be judged against the       in SYNC: a carrier lock dropout at SYNC
@@ -280,11 +280,11 @@ case beyond T8. The cases below were shown.
                    acquisition through AGC on its first tick instead of
                    relocking. With TO_SYNC at 200 the count could not pass
                    TO_LOOP in SYNC.
-   V6    Medium    Acquisition restart by a step timeout under traffic,      Open.                                                     top_2k_frame_timeout and
-                   after in-band gain steps were confined to the guard. The                                                            top_2k_relock_timeout (known failures: every
-                   restart flush lasts one clock and falls anywhere in an                                                              packet correct, lock invariant quiet,
-                   FFT window, the in-band gain returns to unity as the                                                                assertion a_gain_outside_window at the
-                   front-end datasheet (section 4.5) requires, and the                                                                 restart).
+   V6    Medium    Acquisition restart by a step timeout, or a retune,       Open.                                                     top_2k_frame_timeout, top_2k_relock_timeout
+                   under traffic, after in-band gain steps were confined to                                                            and top_2k_stats_retune (known failures:
+                   the guard. The flush lasts one clock and falls anywhere                                                             every packet correct, lock invariant quiet,
+                   in an FFT window, the in-band gain returns to unity as                                                              assertion a_gain_outside_window at the
+                   the front-end datasheet (section 4.5) requires, and the                                                             flush).
                    assertion that no gain changes inside a window fires, so
-                   two tests that passed before now fail on it alone.
+                   three tests that passed before now fail on it alone.
    ====  ========  ========================================================  ========================================================  ============================================

@@ -184,7 +184,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_stats_retune            Retune three symbols into a statistics window, window discarded,     Design review
                                   next stat_done at the eighth window start, STAT_* kept until then
    top_2k_cover_carrier           loop_wait raised to cover an unlocked carrier loop while locked,     Lock states
-                                  LOOP from the next cycle, relock without a flush (known failure)
+                                  LOOP from the next cycle, relock without a flush
    top_2k_frame_timeout           need_frame set while locked without frame sync, SYNC at once,        Lock states
                                   restart on the TO_SYNC-th window after the fall of o_lock, relock
    top_8k_carrier_step            8K guard 1/32, carrier step of 2.3 times the residual of the reset   Lock invariant
