@@ -776,12 +776,13 @@ estimator's coefficient set and centre.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,
-and ``o_lock`` falls at symbol 72.0. The words and the window keep their
+and ``o_lock`` falls at symbol 72.1. The words and the window keep their
 values through the fade, and ``o_lock`` returns at symbol 127.1, 23 symbols
 after the signal, with no restart. The timing lock, which needs 8 profiles
-at one profile every second symbol, sets last. Of the 223 packets, 220 are
-correct and 3 are flagged, and none is wrong. Without the hold the loops ran on
-the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
+at one profile every second symbol, sets last. With the extent hold of
+section 6.4 the first lock comes at symbol 59.1, and of the 231 packets 219
+are correct and 12 are flagged, and none is wrong. Without the fade hold the
+loops ran on the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
 to 0.56 spacings (seen with a probe of the loop updates in the same test),
 and the block never locked again.
 
