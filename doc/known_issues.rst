@@ -21,10 +21,13 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock through Doppler, phase noise and       With the reset loop_wait of 7, lock is withheld under two
-   drift                                       Rayleigh paths at 100 Hz (the timing detector follows a faded
-                                               path), under phase noise of 20 Hz linewidth in 2K (the carrier
-                                               word follows the phase) and under carrier ramps above about
+   Lock through Doppler, phase noise and       With the reset loop_wait of 7, two Rayleigh paths at 100 Hz
+   drift                                       lock at symbol 61.3 and hold over the 40 symbols of
+                                               top_2k_rayleigh_100, but the carrier detector falls near
+                                               symbol 114 of the same run when the carrier error reaches
+                                               1,728 LSB. Lock is withheld under phase noise of 20 Hz
+                                               linewidth in 2K (the carrier word follows the phase) and
+                                               under carrier ramps above about
                                                32 NCO LSB a symbol (4.9·10^-4 spacings). The customer asks for
                                                lock through Doppler and tuner drift (design review U1, U2).
                                                Packets stay correct or flagged in all three.
@@ -172,6 +175,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                1/4. The carrier loop is type 1 and lags a frequency ramp. The
                                                timing loop settles anywhere within ±1 sample of the middle.
                                                The first profile after a restart only records the peak.
+   Extent hold                                 The held edges also keep the aliased images of the profile
+                                               at the Doppler bound, where the span reads 592 samples against
+                                               the true 251 (top_2k_rayleigh_nyquist). Gathering edges over
+                                               TIM_CFG.hold profiles delays the first window move, and so the
+                                               first lock, by 14 symbols at the reset value. A path that is in
+                                               a fade through all of the gathering is still missed by the
+                                               first move, and the step limit of 4 samples a profile then
+                                               pulls the window in at 2 samples a symbol. For a 0 dB echo at
+                                               0.9·Ng in 8K guard 1/4 the window is 921 samples off, about
+                                               460 symbols of pull-in, beyond the TO_LOOP reset of 200
+                                               (reasoned, not simulated).
    Integer search at half a spacing            The best-over-second ratio at +0.5 and −7.5 spacings is 2.35
                                                to 2.67 against the limit of 2 in noiseless runs, and it has
                                                not been measured in noise. A failed search restarts through
