@@ -580,8 +580,8 @@ used before they are written again.
 Assertions report baseband strobes, bins or taps on consecutive clocks, a
 queue overflow, rotated carriers closer than 32 clocks, more than 255 pilots
 in a pass, a symbol position outside its period, a front-end update away
-from a window end, a window move beyond half the guard and a later move
-beyond the step limit. A queue overflow means that the carrier pass started
+from a window end, a window move beyond half the guard, a later move
+beyond the step limit and a held first edge after the held last edge. A queue overflow means that the carrier pass started
 long before the pre-pass ended, which the FFT never does.
 
 11. Memories
