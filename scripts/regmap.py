@@ -119,7 +119,7 @@ REGISTERS = [
         ("ed_seed", 14, 0, "RW", 0x0000, "Descrambler seed, loaded by firmware, 0 illegal"),
     ]),
     ("TPS_SYNC", 0x054, "TPS frame sync", [
-        ("tps_sync_word", 15, 0, "RW", 0x0000, "TPS sync word, its inverse also matches"),
+        ("tps_sync_word", 15, 0, "RW", 0x0000, "TPS sync word, its inverse also matches, 0 illegal"),
     ]),
     ("TPS_CFG", 0x058, "TPS frame sync", [
         ("frame_num_pos", 22, 16, "RW", 23, "First of the two frame-number bits, s1 to s66"),
@@ -217,8 +217,10 @@ REGISTERS = [
         ("count", 31, 0, "RO", 0, "Frames latched"),
     ]),
     ("CAR_GAIN", 0x100, "Carrier loop gains", [
+        ("trk_kr", 31, 28, "RW", 7, "Ramp gain when locked, 2^-n, 15 turns it off"),
         ("trk_ki", 27, 24, "RW", 4, "Integral gain when locked, 2^-n, 15 turns it off"),
         ("trk_kp", 19, 16, "RW", 3, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_kr", 15, 12, "RW", 5, "Ramp gain before lock, 2^-n, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 2, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
@@ -233,8 +235,10 @@ REGISTERS = [
         ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
     ]),
     ("SAM_GAIN", 0x110, "Sampling loop gains", [
+        ("trk_kr", 31, 28, "RW", 15, "Ramp gain when locked, 2^-n, 15 turns it off"),
         ("trk_ki", 27, 24, "RW", 4, "Integral gain when locked, 2^-n, 15 turns it off"),
         ("trk_kp", 19, 16, "RW", 3, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("acq_kr", 15, 12, "RW", 15, "Ramp gain before lock, 2^-n, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 2, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
@@ -249,13 +253,15 @@ REGISTERS = [
         ("integ", 31, 0, "RO", 0, "Integrator, two's complement"),
     ]),
     ("TIM_GAIN", 0x120, "Timing loop gains", [
+        ("trk_kr", 31, 28, "RW", 15, "Ramp gain when locked, 2^-n, 15 turns it off"),
         ("trk_ki", 27, 24, "RW", 15, "Integral gain when locked, 2^-n, 15 turns it off"),
         ("trk_kp", 19, 16, "RW", 2, "Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off"),
+        ("acq_kr", 15, 12, "RW", 15, "Ramp gain before lock, 2^-n, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 15, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 1, "Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off"),
     ]),
     ("TIM_LOCK", 0x124, "Timing loop lock detector", [
-        ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
+        ("count", 23, 16, "RW", 8, "Profiles under the threshold to lock, 0 illegal"),
         ("threshold", 15, 0, "RW", 16, "Filtered error magnitude for lock"),
     ]),
     ("TIM_ERROR", 0x128, "Timing loop error", [
@@ -368,6 +374,7 @@ ILLEGAL = [
     ("TX_CFG", "rate", "5 to 7", lambda v: v >= 5),
     ("CHEST_CFG", "pilot_seed", "0", lambda v: v == 0),
     ("ED_SEED", "ed_seed", "0", lambda v: v == 0),
+    ("TPS_SYNC", "tps_sync_word", "0", lambda v: v == 0),
     ("ACQ_CFG", "acq_edge_frac", "0 to 170", lambda v: v <= 170),
     ("TICK_CLOCKS", "clocks", "0", lambda v: v == 0),
     ("TPS_CFG", "frame_confirm", "0", lambda v: v == 0),

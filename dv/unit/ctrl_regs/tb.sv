@@ -245,6 +245,7 @@ module tb;
       // a seed is judged only when one of its lanes is written
       CHEST_CFG:   return (value & CHEST_CFG_PILOT_SEED_MASK) != 0 || strb[1:0] == 2'b00;
       ED_SEED:     return (value & ED_SEED_ED_SEED_MASK) != 0 || strb[1:0] == 2'b00;
+      TPS_SYNC:    return (value & TPS_SYNC_TPS_SYNC_WORD_MASK) != 0 || strb[1:0] == 2'b00;
       TICK_CLOCKS: return (value & TICK_CLOCKS_CLOCKS_MASK) != 0;
       TO_AGC, TO_CP, TO_INT, TO_LOOP, TO_FILL, TO_SYNC: begin
         return (value & TO_AGC_SYMBOLS_MASK) != 0;
@@ -414,8 +415,10 @@ module tb;
     loop_cfg_t expected;
     expected.acq_kp = field(gain, CAR_GAIN_ACQ_KP_MASK, CAR_GAIN_ACQ_KP_SHIFT);
     expected.acq_ki = field(gain, CAR_GAIN_ACQ_KI_MASK, CAR_GAIN_ACQ_KI_SHIFT);
+    expected.acq_kr = field(gain, CAR_GAIN_ACQ_KR_MASK, CAR_GAIN_ACQ_KR_SHIFT);
     expected.trk_kp = field(gain, CAR_GAIN_TRK_KP_MASK, CAR_GAIN_TRK_KP_SHIFT);
     expected.trk_ki = field(gain, CAR_GAIN_TRK_KI_MASK, CAR_GAIN_TRK_KI_SHIFT);
+    expected.trk_kr = field(gain, CAR_GAIN_TRK_KR_MASK, CAR_GAIN_TRK_KR_SHIFT);
     expected.lock_thr = field(lock, CAR_LOCK_THRESHOLD_MASK, CAR_LOCK_THRESHOLD_SHIFT);
     expected.lock_count = field(lock, CAR_LOCK_COUNT_MASK, CAR_LOCK_COUNT_SHIFT);
     return expected;
@@ -952,6 +955,8 @@ module tb;
     write_check(18'(CHEST_CFG), 32'h0000_0100, 4'h2, 1'b0);
     write_check(18'(ED_SEED), 32'h0000_0000, 4'hF, 1'b1);
     write_check(18'(ED_SEED), 32'hFFFF_0000, 4'hC, 1'b0);
+    write_check(18'(TPS_SYNC), 32'h0000_0000, 4'h1, 1'b1);
+    write_check(18'(TPS_SYNC), 32'h0000_0000, 4'hC, 1'b0);
     write_check(18'(TICK_CLOCKS), 32'h0000_0000, 4'hF, 1'b1);
     write_check(18'(TO_AGC), 32'h0000_0000, 4'hF, 1'b1);
     write_check(18'(TO_CP), 32'h0000_0000, 4'h3, 1'b1);
