@@ -391,6 +391,29 @@ detector needs ``lock_count`` more profiles.
 The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
 At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
 loop pole on the unit circle, and the window can cycle around the middle.
+A move acts on the profile after next, so the window position x follows
+x(n) = x(n−1) − u(n−2). With the integral term on, the characteristic
+polynomial is z³ − 2z² + (1 + Kp + Ki)·z − Kp with Kp = 2^-kp and
+Ki = 2^-ki, and the loop is stable only for Ki < Kp·(1 − Kp), which is
+ki ≥ 3 at kp = 1 and ki ≥ kp + 1 above it. This ignores the dead band and
+the rounding to whole samples. The largest root at some settings is listed
+below.
+
+.. table:: Largest root of the timing loop
+
+   ====  ======  ======  ======  ======  ======  ======
+   kp    ki off  ki 2    ki 3    ki 4    ki 5    ki 6
+   ====  ======  ======  ======  ======  ======  ======
+   1     0.707   1.000   0.846   0.858   0.933   0.968
+   2     0.500   1.047   0.945   0.876   0.827   0.918
+   3     0.854   1.083   1.010   0.969   0.947   0.936
+   ====  ======  ======  ======  ======  ======  ======
+
+Inside the dead band both terms are driven with 0, but the integrator keeps
+its value and goes on moving the window at its own rate, so the integral
+term suits only a window that drifts. These settings stay legal, keeping the
+timing gains inside the stable range is left to firmware, and the reset
+gains have ki off.
 The ramp term of the timing loop resets off and was not analysed. The
 stable gains of the carrier and sampling loops are given in section 7.7, and
 these loops were simulated at the reset gains only.
