@@ -22,10 +22,11 @@ The features below are built only in part.
    Feature                                     State
    ==========================================  ==============================================================
    Lock through Doppler and phase noise        Under two Rayleigh paths at 100 Hz lock is reached at symbol
-                                               61.3 and held over the 40 symbols of top_2k_rayleigh_100, but
-                                               the carrier detector clears it near symbol 114 of the same run,
+                                               70.0 and held over the 40 symbols of top_2k_rayleigh_100. Before
+                                               the carrier ramp term was merged the carrier detector cleared
+                                               it near symbol 114 of the same run, after the test's end,
                                                because the carrier word follows the Doppler by more than the
-                                               invariant's residual. Under phase noise of 20 Hz linewidth in
+                                               invariant's residual, and the run has not been taken further. Under phase noise of 20 Hz linewidth in
                                                2K lock is withheld for the same reason (tracking datasheet,
                                                section 7.6). Packets stay correct or flagged in both.
    ==========================================  ==============================================================

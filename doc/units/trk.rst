@@ -910,17 +910,20 @@ and the block never locked again.
 
 In ``top_2k_rayleigh_100`` (two 0 dB Rayleigh paths at 0 and 250 samples,
 100 Hz Doppler each, 2K 16-QAM 1/2 at 30 dB C/N) ``o_lock`` rises at symbol
-61.3 and holds over the 40 symbols of the test, with 122 packets correct,
-none flagged and a largest carrier residual of 0.0056 spacings while locked
+70.0 and holds over the 40 symbols of the test, with 138 packets correct,
+none flagged and a largest carrier residual of 0.0073 spacings while locked
 (``make test TESTS=top_2k_rayleigh_100``). A probe of the profile updates in
 the same test read the rest. The later path is below the level in the first
 five profiles. The first move is made on the profile of window seq 26 from
 the edges of eight profiles, with a span of 251 samples, and from then on
 the span stays at 251 or 252 samples and the middle within one sample of
-Ng/2. The timing detector sets at the profile of seq 46. With the extent of
+Ng/2. The timing detector sets at the profile of seq 46 and the carrier
+detector last, at the pass of seq 55. With the extent of
 each profile alone, the first move centred the one path that was seen, the
 window took 31 profiles to come back at the step limit, and each later fade
 of a path moved the middle by 125 samples and cleared the timing lock, so
-``o_lock`` never rose within 150 symbols. The carrier detector still falls
-in this run at seq 99, near symbol 114 and after the end of the test, when
-the carrier error reaches 1,728 LSB (section 7.6).
+``o_lock`` never rose within 150 symbols. Before the ramp term of section
+7.7 was added, the same run locked at symbol 61.3, and the carrier detector
+fell at seq 99, near symbol 114 and after the end of the test, when the
+carrier error reached 1,728 LSB (section 7.6). The present run ends at
+symbol 110 with all three detectors set, and later symbols were not run.
