@@ -203,7 +203,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Model extent level                          The reference model measures its extent at 15 dB below the
                                                peak, where TIM_CFG.level resets to 16/256 (12 dB), so near a
                                                threshold on multipath it can choose another set than the
-                                               block.
+                                               block. It always uses the reset thresholds and the team's
+                                               sets, because the capture's sidecar carries no register or
+                                               table writes. No top-level test writes them today.
    Impulse-response path                       The 8K read-back SQNR is 57.9 dB, below the 60 dB of the
                                                symbol transform (fft_ir limit 50 dB). A request that finds
                                                the memory busy is dropped with no counter.
