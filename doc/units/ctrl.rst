@@ -304,7 +304,7 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    ========================================  =============  ==========================================
    Figure                                    Test           Result
    ========================================  =============  ==========================================
-   APB transfers, bank transfers, partial    ``ctrl_regs``  6,846, 1,401, 188, 1,511
+   APB transfers, bank transfers, partial    ``ctrl_regs``  6,848, 1,401, 188, 1,517
    writes, PSLVERR answers
    Longest wait, silent bank                 ``ctrl_regs``  64 clocks
    Lock model mismatches over 405,187        ``ctrl_lock``  0, with 2,723 restarts
