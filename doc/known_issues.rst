@@ -226,6 +226,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
    Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols
                                                before acquisition restarts, as the interface specifies.
+                                               top_2k_need_frame left SYNC 110 symbols after entering it, so
+                                               it would also pass with the former TO_SYNC reset of 200.
    Statistics                                  Events count in the window in which their counter changes, so
                                                decoder latency moves packets into the next window. Reading
                                                the STAT registers across a window end mixes two windows. A
