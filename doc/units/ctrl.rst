@@ -317,7 +317,7 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    and ``STAT_*`` reads checked
    Seeds run, each also from a random        both           1, 2, 3, 4, 7, all pass
    start state of ``cdm_ctrl``
-   Line and branch coverage of ``rtl/ctrl``  both           605 of 606 lines, 244 of 245 branches
+   Line and branch coverage of ``rtl/ctrl``  both           606 of 607 lines, 245 of 246 branches
    (``make coverage``)                                      (the unreachable case default of the lock
                                                             state machine)
    ========================================  =============  ==========================================
