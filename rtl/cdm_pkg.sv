@@ -326,8 +326,10 @@ package cdm_pkg;
   typedef struct packed {
     logic [GAIN_SHIFT_W-1:0] acq_kp;
     logic [GAIN_SHIFT_W-1:0] acq_ki;
+    logic [GAIN_SHIFT_W-1:0] acq_kr;
     logic [GAIN_SHIFT_W-1:0] trk_kp;
     logic [GAIN_SHIFT_W-1:0] trk_ki;
+    logic [GAIN_SHIFT_W-1:0] trk_kr;
     logic [LOOP_THR_W-1:0]   lock_thr;
     logic [LOOP_COUNT_W-1:0] lock_count;
   } loop_cfg_t;
@@ -371,6 +373,7 @@ package cdm_pkg;
     loop_cfg_t               tim_cfg;
     logic [7:0]              tim_level;      // extent level, 1/256 of the peak tap power
     logic [3:0]              tim_max_step;   // largest window move per profile, samples
+    logic [3:0]              tim_hold;       // profiles an extent edge is held
 
     // channel estimator
     logic [PILOT_SEED_W-1:0] pilot_seed;

@@ -13,7 +13,8 @@ trims the NCO word, the sampling loop trims the Farrow rate, and the timing
 loop moves the FFT window by whole samples. The carrier and sampling errors
 come from the rotated pilots of the pre-pass, the timing error from the power
 profile of the channel impulse response. Each loop is a PI filter with an
-acquisition and a tracking gain set and its own lock detector.
+acquisition and a tracking gain set and its own lock detector. The carrier
+loop also has a ramp term, so that it follows tuner drift without a lag.
 
 The sub-modules are listed below.
 
@@ -65,6 +66,7 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_tim_cfg        in   ``loop_cfg_t``        Timing loop gains and lock detector
    i_tim_level      in   [7:0]                 Extent level, 1/256 of the peak tap power
    i_tim_max_step   in   [3:0]                 Largest window move per profile, samples
+   i_tim_hold       in   [3:0]                 Profiles an extent edge is held, 0 turns the hold off
    o_win_valid      out  logic                 Window beat, 1 clock after the sample's ``i_bb_valid``
    o_win            out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
    o_win_desc       out  ``desc_t``            Descriptor of the window, changes with ``first``
@@ -281,25 +283,84 @@ range, and acquisition places the first path within ±Nu/24 of its place, so
 the reading is unambiguous. A 0 dB echo at 0.9·Ng that also shows 0.108·Nu
 before the main path (the alias at Nu/3) falls outside the range.
 
+6.4 Extent hold
+---------------
+
+A path in a Rayleigh fade can drop below the level for a few profiles. An
+extent that lost it would move the middle by half the path spread and back,
+and the timing lock detector would fall at each fade. Each edge of the extent
+is therefore held over ``TIM_CFG.hold`` profiles (``i_tim_hold``) and then
+decays. The first and last positions found by the scan of section 6.3 are
+the profile's own edges. The held edges carry the W of the profile that last
+set them (W_h), and before the comparison they are moved into the frame of
+the new profile by 3·d thirds, where d = W − W_h is taken modulo Nu into the
+range −Nu/2 to Nu/2 − 1. The first edge of the extent is then chosen by the
+rule below, and the last edge by the same rule mirrored (later instead of
+earlier).
+
+.. table:: First edge of the extent
+
+   ======  ========================================================  ========================  =========
+   Case    Condition                                                 First edge                Age
+   ======  ========================================================  ========================  =========
+   Own     ``hold`` 0, no held edge, moved edge outside 0 to         Own edge                  0
+           Nu − 1, or own edge at most 6 thirds (2 samples) after
+           the moved edge
+   Held    Otherwise, with the age below ``hold``                    Moved edge                Age + 1
+   Decay   Otherwise                                                 own − ⌊(own − moved)/2⌋   Unchanged
+   ======  ========================================================  ========================  =========
+
+The margin of 2 samples is needed because the edge tap of a fading path
+wanders by a tap or two as its power changes against the level. Without it
+the edge that the path set would age while the path is present, and decay
+at its next fade. The error, the extent fields and the extent sent to the
+estimator are formed from the chosen edges, which become the held edges
+with the W of the profile. A path that stays below the level for up to
+``hold`` profiles in a row therefore leaves the extent as it was, and a path
+that has gone for good leaves it after ``hold`` profiles and a few halving
+steps. With the reset value of 8 the hold spans 16 symbols. Profiles that
+give no extent leave the held edges and their ages alone. These are the
+first one after a restart, those of a fade hold (section 7.5) and those that
+the loops do not take because their symbol was windowed before the integer
+word was applied or too soon after a fade hold (sections 7.3 and 7.5).
+
+Reset, flush, a timing report and an integer word clear the held edges.
+After such a restart the first hold − 1 profiles that give an extent only
+gather edges, and give neither an error nor an extent. The first move of
+section 7.1 therefore acts on the edges of ``hold`` profiles and also sees a
+path that was in a fade during part of them. This delays the first move by
+2·(hold − 1) symbols, 14 with the reset value.
+
 7. Loop filters and lock detectors
 ==================================
 
 7.1 PI filter
 -------------
 
-Every loop takes one error e per update and keeps an integrator I with 8
-fraction bits below the output LSB:
+Every loop takes one error e per update and keeps a ramp accumulator R and
+an integrator I, both with 8 fraction bits below the output LSB:
 
-   I ← I + e·2^(8−ki),  u = (I + e·2^(8−kp)) / 2^8,
+   R ← R + e·2^(8−kr),  I ← I + e·2^(8−ki) + R,  u = (I + e·2^(8−kp)) / 2^8,
 
-rounded towards minus infinity, where kp and ki are the shifts of the active
-gain set. A shift of 15 turns its term off. Each loop uses the acquisition
-gains (``acq_kp``, ``acq_ki``) until its own lock detector sets and the
-tracking gains (``trk_kp``, ``trk_ki``) while it is set. The integrator
-saturates at ±2^31 − 1. The timing loop drives both terms with 0 when its
-error is within one sample (\|e\| < 16), so a window that sits between two
-whole-sample positions stays put instead of toggling. Its lock detector still
-sees every error.
+where kp, ki and kr are the shifts of the active gain set. Each product
+e·2^(8−k) and the output are rounded towards minus infinity, and a shift of
+15 turns its term off. Each loop uses the acquisition gains (``acq_kp``,
+``acq_ki``, ``acq_kr``) until its own lock detector sets and the tracking
+gains (``trk_kp``, ``trk_ki``, ``trk_kr``) while it is set. R saturates at
+±(2^30 − 1) and I at ±(2^31 − 1). With kr = 15, R stays 0 and the filter is
+the plain PI filter. The reset values turn the ramp term on for the carrier
+loop only (section 7.4).
+
+R is left unchanged by the first three updates after a start (section 7.3).
+An error comes from the pilots of two windows, and the output of the first
+update acts from the window two symbols after its pass, so the first error
+that sees that output in both windows is the fourth. The errors before it
+carry the residual that acquisition left, which is a frequency step, and R
+would take it for a ramp.
+
+The timing loop drives all terms with 0 when its error is within one sample
+(\|e\| < 16), so a window that sits between two whole-sample positions stays
+put instead of toggling. Its lock detector still sees every error.
 
 The outputs are used as follows.
 
@@ -317,7 +378,8 @@ The window moves by m = round(R/16) samples, limited to
 ±``i_tim_max_step``. R then becomes R − 16·m, limited to −8 to +7, so a
 move cut short by the limit cannot wind up the residue.
 
-The first timing error after a restart is handled apart. Acquisition leaves
+The first timing error after a restart, which comes from the profile that
+ends the gathering of section 6.4, is handled apart. Acquisition leaves
 the window up to (1 − f)·Ng/2 early, and the step limit alone would take
 about a hundred symbols to pull it in. So the window moves at once by the
 whole error, round(e/16) samples limited to ±Ng/2, the residue is cleared
@@ -329,7 +391,9 @@ detector needs ``lock_count`` more profiles.
 The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
 At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
 loop pole on the unit circle, and the window can cycle around the middle.
-The carrier and sampling loops were simulated at the reset gains only.
+The ramp term of the timing loop resets off and was not analysed. The
+stable gains of the carrier and sampling loops are given in section 7.7, and
+these loops were simulated at the reset gains only.
 
 7.2 Lock detector
 -----------------
@@ -375,8 +439,9 @@ exactly at the first filtered update above the threshold (section 12).
 ---------------------
 
 Reset, flush, ``i_timing_valid`` and ``i_int_valid`` clear all three loops
-(integrators, residue, filtered errors, lock bits and outputs). The carrier
-and sampling loops stay idle until an integer word has arrived, because
+(ramp accumulators, integrators, residue, filtered errors, lock bits and
+outputs). The carrier and sampling loops stay idle until an integer word has
+arrived, because
 before the integer search the pilots sit on the wrong bins. After the
 integer word has been sent to the front end, an error is taken only from a
 pass whose previous symbol started its window after that send, and a
@@ -386,15 +451,16 @@ word has arrived as well.
 7.4 Reset gains
 ---------------
 
-The reset values of ``CAR_GAIN`` and ``SAM_GAIN`` are acquisition shifts of
-2 and 2 and tracking shifts of 3 and 4 (kp, ki). With the two-symbol delay
-between a pass and the window that sees its correction, these settle a
-frequency step to 1 % in about 20 symbols without overshoot, and the
-smaller tracking gains pass less of the error noise to the words. ``TIM_GAIN`` keeps
-the integral term off, so the window follows the error with a gain of 1/2
-while acquiring and 1/4 when locked. The timing lock threshold resets to 16
-(one sample), the width of the dead band, because a settled window can sit
-up to one sample from the ideal middle.
+The reset values of ``CAR_GAIN`` are acquisition shifts of 2, 2 and 5 and
+tracking shifts of 3, 4 and 7 (kp, ki, kr). The smaller tracking gains pass
+less of the error noise to the word. Section 7.7 gives the dynamics of the
+carrier loop at these values. ``SAM_GAIN`` resets to the same kp and ki with
+the ramp term off. Its lag on a clock ramp of 0.08 ppm per symbol is about
+1 ppm (``trk_loops``), far inside its threshold of 24 ppm. ``TIM_GAIN`` keeps
+the integral and ramp terms off, so the window follows the error with a gain
+of 1/2 while acquiring and 1/4 when locked. The timing lock threshold resets
+to 16 (one sample), the width of the dead band, because a settled window can
+sit up to one sample from the ideal middle.
 
 7.5 Fade hold
 -------------
@@ -419,8 +485,8 @@ A pass without signal gives no loop error. Two such passes in a row start a
 hold, because a single one also occurs when one path of a fast-fading
 channel passes through a deep fade. While the hold lasts:
 
-* the carrier and sampling loops take no error, so their integrators,
-  outputs and front-end words keep their values,
+* the carrier and sampling loops take no error, so their ramp
+  accumulators, integrators, outputs and front-end words keep their values,
 * profiles give neither a timing error nor an extent, and the scan keeps the
   peak of the last profile before the hold, so the window stays where it is
   and the first profile after the hold is read against the channel,
@@ -430,7 +496,7 @@ The hold ends after two clean passes in a row with signal, and the pass
 after them is the first update. Profiles count again from the symbol four
 after the pass that ended the hold, because the estimator builds each
 profile from the pilots of the six symbols before it. Each loop then
-resumes from its held integrator with the acquisition gains and sets lock
+resumes from its held R and I with the acquisition gains and sets lock
 again after ``lock_count`` updates under its threshold. Reset, flush, a
 timing report and the integer word end a hold. The common phase c_s is not
 held.
@@ -452,13 +518,83 @@ would miss the six symbol periods of the invariant. Lock at this Doppler
 needs a higher ``CAR_LOCK.threshold``, with the wider invariant that goes
 with it, or ``LOCK_CFG.loop_wait`` without the carrier loop. The timing
 detector does not set either, because the time-interpolated pilot grid of
-the profile carries aliased images of the paths at this Doppler, and the
-measured span jumps between the true 251 samples and 421 or 513.
+the profile carries aliased images of the paths at this Doppler. The extent
+hold keeps the images as well as the paths, so the span reads 592 samples
+against the true 251 for long stretches and jumps between 150 and 592 as the
+images come and go.
 
 Phase noise acts the same way. With a Wiener phase of 20 Hz linewidth in 2K
 (``top_2k_phase_noise``) a probe of the loop updates read carrier errors of
 2,095 LSB RMS (11.5° per symbol), 78 % of them above the reset threshold,
 so the carrier detector does not hold lock there either.
+
+7.7 Carrier loop dynamics
+-------------------------
+
+The carrier error measures frequency, not phase. The NCO word changes at
+the window end, so the increment of pass s spans the second half of window
+s − 1 at the residual ρ of that window and the guard and first half of
+window s at the residual of window s:
+
+   e_s = 2^16·(ρ_{s−1}·Nu/2 + ρ_s·(Ng + Nu/2))/Nu,  ρ_s = ε_s + w_s·2^-16,
+
+with ε the offset of the signal and w_s the NCO word of window s in
+spacings. The output u_s of pass s is subtracted from the word of window
+s + 2 (section 8).
+
+A PI filter on a frequency error makes a type-1 frequency loop. It removes a
+step of the offset in full, but a ramp of r spacings per symbol leaves a
+steady lag of r·Nu/((Nu + Ng)·2^-ki) spacings, which is 3.2·r with the
+acquisition gains and 12.8·r with the tracking gains at guard 1/4. Against
+the lock threshold of 0.0063 spacings that PI filter held lock through ramps
+of 4.9·10^-4 spacings per symbol only, and a ramp of 0.0025 kept it out of
+lock with a lag of 0.008 spacings. The ramp term is a second integrator in
+the loop and makes it type 2, so the steady lag on a ramp is zero and R
+settles at r·2^24. A PI filter driven by the accumulated phase c_s would be
+the same type-2 loop, because both of its terms would then act on the sum of
+the errors, but kp and ki would take new meanings and new values. The ramp
+term keeps the PI filter and its reset gains and adds one gain to each set.
+
+The roots of the closed loop at the reset gains are listed below. Damping is
+that of the root of largest magnitude, and the step and settling figures are
+for a step of the offset with that gain set alone.
+
+.. table:: Carrier loop at the reset gains
+
+   ================  =======  ========  =======  =========  ===============  ================
+   Gain set          Guard    Largest   Damping  Overshoot  Settling to 1 %  Lag on a ramp r
+                              root
+   ================  =======  ========  =======  =========  ===============  ================
+   Acquisition       1/4      0.850     0.76     24 %       24 symbols       0
+   Acquisition       1/32     0.876     0.67     28 %       38 symbols       0
+   Tracking          1/4      0.968     0.33     41 %       138 symbols      0
+   Tracking          1/32     0.974     0.30     45 %       155 symbols      0
+   PI, acquisition   1/4      0.701     1        2 %        14 symbols       3.2·r
+   PI, tracking      1/4      0.927     1        0          60 symbols       12.8·r
+   ================  =======  ========  =======  =========  ===============  ================
+
+The last two rows are the same gain sets with the ramp term off. The same
+equations hold for the sampling loop. Over the four guards both loops are
+stable for kp from 1 to 15 with ki from 1 to kr − 1, or ki from 1 to 14 with
+the ramp term off, and roots come close to the unit circle near the ends of
+these ranges. A kp or ki of 0, and a ki of kr or more with the ramp term on,
+make the loop unstable. These values are legal, and keeping the gains inside
+the stable range is left to firmware.
+
+A ramp that starts while the loop is locked raises the residual to a peak
+of 6.5·r at guard 1/4 and 7.4·r at guard 1/32, after which it returns to
+zero. The tracking gains therefore hold lock through a ramp that starts
+under lock up to 9.6·10^-4 spacings per symbol at guard 1/4 and 1.0·10^-3 at
+guard 1/32, twice the rate of the PI filter alone. A ramp that is already
+there during acquisition is taken up by the acquisition gains, and lock then
+holds with no lag whatever the rate. In ``top_2k_drift`` a ramp of 0.0025
+spacings per symbol is followed with lock held over 60 symbols (section 12).
+
+Lock can set before R has reached the ramp when acquisition leaves a
+residual of the opposite sign to a fast ramp, because the residual then
+passes through zero. The tracking gains take the rest of the ramp up more
+slowly, and lock can fall once before it sets for good. The step that the
+first updates see is kept out of R by the wait of section 7.1.
 
 8. Front-end words
 ==================
@@ -515,6 +651,8 @@ intercarrier interference below −100 dB. Both lie far inside the NCO line
    extent                     ``o_extent``
    nco_word, sfo_word         Words last sent to the front end
    =========================  =============================================================
+
+The ramp accumulators are not reported.
 
 10. Reset, flush and errors
 ===========================
@@ -607,20 +745,23 @@ it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
    Sampling word against the model, worst window                   1 LSB        1 LSB        8 LSB
    Carrier lock window (model)                                     12 (12)      12 (12)      ±2 windows
    Sampling lock window (model)                                    12 (12)      17 (17)      ±2 windows
-   NCO word against the true offset, windows 40 to 79, mean        1.8 LSB      0.5 LSB      16 LSB
-   NCO word against the true offset, windows 40 to 79, RMS         19.9 LSB     10.6 LSB     --
+   NCO word against the true offset, windows 40 to 79, mean        1.4 LSB      −11.8 LSB    16 LSB
+   NCO word against the true offset, windows 40 to 79, RMS         20.2 LSB     20.4 LSB     --
    Sampling word against the true offset, windows 40 to 79, mean   −0.7 LSB     −2.0 LSB     8 LSB
-   Sampling word against the true offset, windows 40 to 79, RMS    13.6 LSB     2.7 LSB      --
-   NCO lag on the ramp, last 20 windows                            163 LSB      172 LSB      --
+   Sampling word against the true offset, windows 40 to 79, RMS    13.5 LSB     2.7 LSB      --
+   NCO lag on the ramp, last 20 windows                            −19 LSB      48 LSB       --
    Sampling lag on the ramp, last 20 windows                       −18 LSB      −18 LSB      --
    ==============================================================  ===========  ===========  ===========
 
 An NCO error of 20 LSB is 3·10^-4 spacings, and a sampling error of 14 LSB
-is 0.8 ppm. The ramp lag of 163 LSB (0.0025 spacings) is the steady error of
-the type-1 carrier loop with the tracking gains.
+is 0.8 ppm. The carrier ramp lag was 163 LSB (0.0025 spacings) in 2K with the
+PI filter alone. With the ramp term it falls to the noise in 2K, while in 8K
+the ramp lasts 40 windows only and the tracking gains are still taking it
+up. The 8K mean of −11.8 LSB is the tail of the acquisition step (section
+7.7).
 
 The test ``trk_lock`` drives one loop filter with error sequences at the
-reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
+carrier loop's reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
 integrator and output of every update with a model of section 7 and checks
 that lock falls at, and only at, the first update whose filtered error is
 above the threshold. The updates from each step to the fall of lock are
@@ -690,16 +831,30 @@ last 40 windows and the loop locked. The scenarios and results are below.
    Paths at 90 and 551 (40 and 501 with the window 50    2K      −64 then −14  256.0   361
    samples early), second path moved to 450 at window
    200
-   0 dB echo at 0.9·Ng, first path at −80                2K      105           255.4   462
+   0 dB echo at 0.9·Ng, first path at −80                2K      106           256.4   462
    0 dB echo at 0.9·Ng, first path at 80                 2K      −54           256.4   462
    0 dB echo at Ng, first path at 40                     2K      −40           256.0   513
    0 dB echo at 0.9·Ng, first path at 200                8K      −98           1023.6  1845
+   Paths at 90 and 340, the later one absent from the    2K      41            256.0   251
+   profiles of windows 100 to 113 and the earlier one
+   from those of windows 140 to 143
+   As above, the later path absent from the profiles     2K      41            256.0   251
+   of windows 0 to 13 only
    ====================================================  ======  ============  ======  ======
 
-In the two-path case W holds at −64 for the 60 windows before the path
-moves. Every window of every scenario matches the model. In every scenario
-the first usable profile comes from window 6, its move acts from window 9,
-and the timing loop locks at window 27.
+The test runs with ``TIM_CFG.hold`` at 8. In the two-path case W holds at −64
+for the 60 windows before the path moves, and the extent keeps the old last
+edge up to window 218, then decays to the new one, and W settles at −14 from
+window 263. In the fade case W stays at 41 and the lock bit stays set from
+window 100 to window 161, both checked against the channel as well as
+against the model. With the hold off the same profiles move the window by
+up to 28 samples and clear the lock at the first fade. In the last case the
+first move already places the window at 41 and W never changes after it,
+where a first move on the profile of window 6 alone would put the window
+125 samples early and take 31 profiles to pull it back. Every window of every
+scenario matches the model. In every scenario the first profile with an
+extent comes from window 6, the first move is made on the profile of window
+20 and acts from window 23, and the timing loop locks at window 41.
 
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier
@@ -707,6 +862,16 @@ and sampling loops lock within a few symbols of the integer word on errors
 of a few LSB. In ``top_2k_qpsk`` the first profile puts the path 55 samples
 into the window, the acquisition's early placement. The extent drives the
 estimator's coefficient set and centre.
+
+In ``top_2k_drift`` (2K QPSK 1/2, guard 1/4, no noise) the offset starts
+at 0.1 spacings and ramps by 0.0025 spacings per symbol from reset. The
+state reaches LOOP at symbol 18.3 and LOCKED at symbol 47.0, and lock holds
+over the 60 symbols of the test while the offset moves by 0.15 spacings. The
+carrier residual against the applied NCO word stays within 0.0020 spacings
+while locked and ends at −0.0008, against the invariant threshold of
+0.0125. The word changes once per symbol while the offset moves on, so the
+residual sampled every clock sweeps ±0.0013 spacings around its symbol
+mean. All 54 packets are correct.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,
@@ -718,3 +883,20 @@ correct and 3 are flagged, and none is wrong. Without the hold the loops ran on
 the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
 to 0.56 spacings (seen with a probe of the loop updates in the same test),
 and the block never locked again.
+
+In ``top_2k_rayleigh_100`` (two 0 dB Rayleigh paths at 0 and 250 samples,
+100 Hz Doppler each, 2K 16-QAM 1/2 at 30 dB C/N) ``o_lock`` rises at symbol
+61.3 and holds over the 40 symbols of the test, with 122 packets correct,
+none flagged and a largest carrier residual of 0.0056 spacings while locked
+(``make test TESTS=top_2k_rayleigh_100``). A probe of the profile updates in
+the same test read the rest. The later path is below the level in the first
+five profiles. The first move is made on the profile of window seq 26 from
+the edges of eight profiles, with a span of 251 samples, and from then on
+the span stays at 251 or 252 samples and the middle within one sample of
+Ng/2. The timing detector sets at the profile of seq 46. With the extent of
+each profile alone, the first move centred the one path that was seen, the
+window took 31 profiles to come back at the step limit, and each later fade
+of a path moved the middle by 125 samples and cleared the timing lock, so
+``o_lock`` never rose within 150 symbols. The carrier detector still falls
+in this run at seq 99, near symbol 114 and after the end of the test, when
+the carrier error reaches 1,728 LSB (section 7.6).

@@ -83,13 +83,13 @@ module cdm_ctrl_regs
       32'h0000_FFFF,
       32'h0000_0071,
       32'h007F_0F0F,
-      32'h0F0F_0F0F,
+      32'hFF0F_FF0F,
       32'h00FF_FFFF,
-      32'h0F0F_0F0F,
+      32'hFF0F_FF0F,
       32'h00FF_FFFF,
-      32'h0F0F_0F0F,
+      32'hFF0F_FF0F,
       32'h00FF_FFFF,
-      32'h0000_0FFF,
+      32'h0000_FFFF,
       32'h1FFF_1FFF,
       32'h0000_1FFF,
       32'h0001_0F0F,
@@ -124,13 +124,13 @@ module cdm_ctrl_regs
       32'(SYNC_TIMEOUT_RESET),
       32'h0000_0070,
       32'h0017_0202,
-      32'h0403_0202,
+      32'h7403_5202,
       32'h0008_0200,
-      32'h0403_0202,
+      32'hF403_F202,
       32'h0008_0200,
-      32'h0F02_0F01,
+      32'hFF02_FF01,
       32'h0008_0010,
-      32'h0000_0410,
+      32'h0000_8410,
       32'h0100_0040,
       32'h0000_0200,
       32'h0001_0402,
@@ -315,8 +315,10 @@ module cdm_ctrl_regs
     loop_fields = '{
         acq_kp: word_r[gain][3:0],
         acq_ki: word_r[gain][11:8],
+        acq_kr: word_r[gain][15:12],
         trk_kp: word_r[gain][19:16],
         trk_ki: word_r[gain][27:24],
+        trk_kr: word_r[gain][31:28],
         lock_thr: word_r[lock][15:0],
         lock_count: word_r[lock][23:16]
     };
@@ -363,6 +365,7 @@ module cdm_ctrl_regs
     o_cfg.tim_cfg               = loop_fields(W_TIM_GAIN, W_TIM_LOCK);
     o_cfg.tim_level             = word_r[W_TIM_CFG][7:0];
     o_cfg.tim_max_step          = word_r[W_TIM_CFG][11:8];
+    o_cfg.tim_hold              = word_r[W_TIM_CFG][15:12];
     o_cfg.mer_avg_log2          = word_r[W_MER_CFG][3:0];
     o_cfg.mer_decision_corr     = word_r[W_MER_CFG][16];
     o_cfg.mer_carrier_log2      = word_r[W_MER_CFG][11:8];

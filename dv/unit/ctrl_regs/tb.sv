@@ -415,8 +415,10 @@ module tb;
     loop_cfg_t expected;
     expected.acq_kp = field(gain, CAR_GAIN_ACQ_KP_MASK, CAR_GAIN_ACQ_KP_SHIFT);
     expected.acq_ki = field(gain, CAR_GAIN_ACQ_KI_MASK, CAR_GAIN_ACQ_KI_SHIFT);
+    expected.acq_kr = field(gain, CAR_GAIN_ACQ_KR_MASK, CAR_GAIN_ACQ_KR_SHIFT);
     expected.trk_kp = field(gain, CAR_GAIN_TRK_KP_MASK, CAR_GAIN_TRK_KP_SHIFT);
     expected.trk_ki = field(gain, CAR_GAIN_TRK_KI_MASK, CAR_GAIN_TRK_KI_SHIFT);
+    expected.trk_kr = field(gain, CAR_GAIN_TRK_KR_MASK, CAR_GAIN_TRK_KR_SHIFT);
     expected.lock_thr = field(lock, CAR_LOCK_THRESHOLD_MASK, CAR_LOCK_THRESHOLD_SHIFT);
     expected.lock_count = field(lock, CAR_LOCK_COUNT_MASK, CAR_LOCK_COUNT_SHIFT);
     return expected;
@@ -471,6 +473,7 @@ module tb;
     expected.tim_cfg = loop_expected(TIM_GAIN, TIM_LOCK);
     expected.tim_level = field(TIM_CFG, TIM_CFG_LEVEL_MASK, TIM_CFG_LEVEL_SHIFT);
     expected.tim_max_step = field(TIM_CFG, TIM_CFG_MAX_STEP_MASK, TIM_CFG_MAX_STEP_SHIFT);
+    expected.tim_hold = field(TIM_CFG, TIM_CFG_HOLD_MASK, TIM_CFG_HOLD_SHIFT);
     expected.interp_force =
         field(CHEST_CFG, CHEST_CFG_INTERP_FORCE_MASK, CHEST_CFG_INTERP_FORCE_SHIFT);
     expected.interp_thr0 = field(INTERP_THR0, INTERP_THR0_THR0_MASK, INTERP_THR0_THR0_SHIFT);

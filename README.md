@@ -59,10 +59,11 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   `include/cdm_regs.h`.
 
 Every mode, guard, constellation, code rate and bandwidth delivers packets at
-the top level, and the implementation MER and acquisition targets are met.
+the top level, and the implementation MER, MER readout, sensitivity and
+acquisition targets are met.
 Lock is withheld under 100 Hz Rayleigh echoes, phase noise and fast carrier
-ramps because the loops follow the channel, synthesis keeps 116 ps of the 200
-ps aimed for layout, and the sensitivity target has not been measured.
+ramps because the loops follow the channel, and synthesis keeps 116 ps of the
+200 ps aimed for layout.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -101,10 +102,11 @@ Targets are the specification's limits.
 | 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 91.8 symbols, first lock 46.3 to 96.4 | 140 symbols | `make test` (top_2k_acq_*) |
 | Lock invariant in every top-level test: largest residual while o_lock is high | 0.000275 spacings, 0.95 ppm | 0.0125 spacings, 48.8 ppm (guard 1/4) | `make test` (every top-level test, tb_lock_invariant) |
-| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 53.0 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
-| Error at the unit boundaries, noiseless 64-QAM echo case | front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 55.2 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
+| Error at the unit boundaries, noiseless 64-QAM echo case | 2K: front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB; 8K with the tuner word held: front end −66.7 dB, FFT −67.7 dB, channel estimate −53.3 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K 0.00, 0.00, +0.02, 0.00 and −0.03 dB and 8K −0.13, 0.00, 0.00, 0.00 and −0.04 dB at 40, 35, 30, 25 and 20 dB; 16-QAM 0.00 dB at 30 dB; QPSK 0.00 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_8k_mer, top_2k_mer_16qam, top_2k_mer_qpsk) |
 | Channel estimate error over the cell noise, 2K AWGN 30 dB C/N | −8.64 dB, reference model −8.65 dB on the same capture | 0.5 dB from the model | `make test` (top_2k_chest_noise) |
+| C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM 2/3 guard 1/4, against the reference model on the same capture | 17.290 dB against 17.289 dB, +0.001 dB (five points from 16.2 to 17.8 dB, 48 symbols or 290,304 bits each, 145 and 41 block errors at the points either side of the crossing) | 0.3 dB | `make test` (top_2k_sensitivity) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
 | First packet with constellation and rate taken from TPS | 152.3 symbols | reported, no target | `make test` (top_2k_tps_acq) |
@@ -135,8 +137,8 @@ Targets are the specification's limits.
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +116.2 ps (Farrow trim), 18 endpoints within 200 ps, 299,844 cells, 65,391 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
-The sensitivity target has not been measured, and the coverage and layout
-figures predate the tracking, TPS and measurement units.
+The coverage and layout figures predate the tracking, TPS and measurement
+units.
 
 ## Documents
 
