@@ -199,12 +199,16 @@ recomputed from the specification and agree with it.
   1/4 and 0.0076 spacings and 29.6 ppm at guard 1/32, and the invariant
   thresholds are twice these.
 * With the correction of symbol s acting from the guard of s + 2 and the
-  error taken between window centres, the carrier and sampling loops have
-  their largest pole at 0.70 to 0.74 with the reset acquisition gains and
-  0.93 to 0.94 with the reset tracking gains over the four guards. A
-  frequency step settles to 1 % in 14 to 15 symbols, with an undershoot of
-  at most 1.6 % at guard 1/4. The timing loop has poles of magnitude 0.71 and
-  0.50 at the reset gains.
+  error taken between window centres, the sampling loop at its reset gains
+  (PI, ramp term off) has its largest pole at 0.70 to 0.74 when acquiring
+  and 0.93 to 0.94 when locked over the four guards, and settles a step to
+  1 % in 14 to 15 symbols. The carrier loop with the ramp term of its reset
+  gains has its largest root at 0.850 and 0.876 when acquiring and 0.968 and
+  0.974 when locked at guards 1/4 and 1/32, with overshoots of 24 % to 45 %
+  and settling to 1 % in 24 to 155 symbols. Both sets of figures were
+  recomputed from the loop equations and agree with section 7.7 of the
+  tracking datasheet. The timing loop has poles of magnitude 0.71 and 0.50
+  at the reset gains.
 * From a filter at the opposite threshold, lock falls at most 4.6 symbol
   periods after a residual of twice the threshold begins (8K guard 1/32 at
   8 MHz), inside the 5.1 periods of the tracking datasheet and the six of the
@@ -227,9 +231,11 @@ of a measurement, the status and counter registers inside a held soft reset,
 a statistics window cut by a retune, or the relock count after need_frame is
 set while locked without frame sync (restart 19.9 symbols after the write
 with TO_SYNC at 20). Tests for these cases were written from the
-specification and pass (``make test TESTS="top_2k_window_lower
+specification and passed (``make test TESTS="top_2k_window_lower
 top_2k_flush_status top_2k_carrier_length top_2k_stats_retune
-top_2k_frame_timeout"``). TPS frame and superframe sync were read against
+top_2k_frame_timeout"``). Since the in-band gain steps were confined to the
+guard, top_2k_frame_timeout fails on the assertion of V6 alone, with every
+check of its own met. TPS frame and superframe sync were read against
 the frame reference, the phase mismatch and the lock conditions, and gave no
 case beyond T8. The cases below were shown.
 
@@ -245,12 +251,12 @@ case beyond T8. The cases below were shown.
                    TPS bits match as the sync word or its inverse, frame
                    sync can be taken at a wrong symbol and phase_mismatch
                    then takes LOCKED back to LOOP.
-   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     Open. The stable region of each loop is to be stated in   None (worked out from the loop equations).
-                   legal. With the one-profile delay of the tracking         section 7.1 of the tracking datasheet, and the settings
-                   datasheet, section 7.1, the timing loop has a pole of     outside it made illegal or left to firmware in plain
-                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  words.
-                   window swings against the step limit as in T5, which
-                   made only kp 0 illegal. The carrier and sampling loops
+   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     Carrier and sampling loops: the stable region is now      None (worked out from the loop equations).
+                   legal. With the one-profile delay of the tracking         stated in section 7.7 of the tracking datasheet (kp 1 to
+                   datasheet, section 7.1, the timing loop has a pole of     15 with ki 1 to kr − 1, or ki 1 to 14 with the ramp term
+                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  off), the values stay legal and the range is left to
+                   window swings against the step limit as in T5, which      firmware. Timing loop with ki on: open, not yet analysed
+                   made only kp 0 illegal. The carrier and sampling loops    in the datasheet.
                    are unstable at ki 0 for every kp (poles 1.07 to 1.33)
                    and at guard 1/4 at kp 0 with ki up to 4, none of which
                    is illegal.
@@ -274,4 +280,11 @@ case beyond T8. The cases below were shown.
                    acquisition through AGC on its first tick instead of
                    relocking. With TO_SYNC at 200 the count could not pass
                    TO_LOOP in SYNC.
+   V6    Medium    Acquisition restart by a step timeout under traffic,      Open.                                                     top_2k_frame_timeout and
+                   after in-band gain steps were confined to the guard. The                                                            top_2k_relock_timeout (known failures: every
+                   restart flush lasts one clock and falls anywhere in an                                                              packet correct, lock invariant quiet,
+                   FFT window, the in-band gain returns to unity as the                                                                assertion a_gain_outside_window at the
+                   front-end datasheet (section 4.5) requires, and the                                                                 restart).
+                   assertion that no gain changes inside a window fires, so
+                   two tests that passed before now fail on it alone.
    ====  ========  ========================================================  ========================================================  ============================================

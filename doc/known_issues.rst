@@ -34,7 +34,18 @@ The features below are built only in part.
 1.2 Failing tests
 -----------------
 
-No test fails in the latest runs of ``make test``, so ``dv/known_failures.txt`` lists none.
+The tests below fail in the latest runs of ``make test``.
+
+.. table:: Failing tests
+
+   ==========================================  ==============================================================
+   Test                                        Reason
+   ==========================================  ==============================================================
+   top_2k_frame_timeout,                       The front-end assertion a_gain_outside_window fires at the
+   top_2k_relock_timeout                       acquisition restart, where the one-clock flush returns the
+                                               in-band gain to unity inside an FFT window (design review V6).
+                                               The restart, the packets and the lock invariant are correct.
+   ==========================================  ==============================================================
 
 1.3 Targets
 -----------
@@ -291,9 +302,11 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                after SYNC window 200 relocks into LOOP with a count above
                                                TO_LOOP, so acquisition restarts on the next window instead of
                                                relocking (design review V5, top_2k_relock_timeout).
-   Loop gains                                  Legal gain settings outside the reset values can put a loop
-                                               pole outside the unit circle, such as timing ki at or below kp
-                                               and carrier or sampling ki 0 (design review V2).
+   Loop gains                                  Legal gain settings can put a loop pole outside the unit
+                                               circle. The stable range of the carrier and sampling loops is
+                                               stated and left to firmware. The timing loop with its integral
+                                               term on (ki at or below kp) is unstable and not yet stated
+                                               (design review V2).
    IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
                                                instants, so a sampling offset never moves the carrier. A
                                                tuner with its own oscillator would add p·Nu·10^-6 spacings
