@@ -22,10 +22,11 @@ The features below are built only in part.
    Feature                                     State
    ==========================================  ==============================================================
    Lock through Doppler and phase noise        Under two Rayleigh paths at 100 Hz lock is reached at symbol
-                                               61.3 and held over the 40 symbols of top_2k_rayleigh_100, but
-                                               the carrier detector clears it near symbol 114 of the same run,
+                                               70.0 and held over the 40 symbols of top_2k_rayleigh_100. Before
+                                               the carrier ramp term was merged the carrier detector cleared
+                                               it near symbol 114 of the same run, after the test's end,
                                                because the carrier word follows the Doppler by more than the
-                                               invariant's residual. Under phase noise of 20 Hz linewidth in
+                                               invariant's residual, and the run has not been taken further. Under phase noise of 20 Hz linewidth in
                                                2K lock is withheld for the same reason (tracking datasheet,
                                                section 7.6). Packets stay correct or flagged in both.
    ==========================================  ==============================================================
@@ -183,6 +184,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                ramp (tracking datasheet, section 7.7). The
                                                timing loop settles anywhere within ±1 sample of the middle.
                                                The first profile after a restart only records the peak.
+   Extent hold                                 The held edges also keep the aliased images of the profile
+                                               at the Doppler bound, where the span reads 592 samples against
+                                               the true 251 (top_2k_rayleigh_nyquist). Gathering edges over
+                                               TIM_CFG.hold profiles delays the first window move, and so the
+                                               first lock, by 14 symbols at the reset value. A path that is in
+                                               a fade through all of the gathering is still missed by the
+                                               first move, and the step limit of 4 samples a profile then
+                                               pulls the window in at 2 samples a symbol. For a 0 dB echo at
+                                               0.9·Ng in 8K guard 1/4 the window is 921 samples off, about
+                                               460 symbols of pull-in, beyond the TO_LOOP reset of 200
+                                               (reasoned, not simulated).
    Integer search at half a spacing            The best-over-second ratio at +0.5 and −7.5 spacings is 2.35
                                                to 2.67 against the limit of 2 in noiseless runs, and it has
                                                not been measured in noise. A failed search restarts through
@@ -218,7 +230,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Model extent level                          The reference model measures its extent at 15 dB below the
                                                peak, where TIM_CFG.level resets to 16/256 (12 dB), so near a
                                                threshold on multipath it can choose another set than the
-                                               block.
+                                               block. It always uses the reset thresholds and the team's
+                                               sets, because the capture's sidecar carries no register or
+                                               table writes. No top-level test writes them today.
    Impulse-response path                       The 8K read-back SQNR is 57.9 dB, below the 60 dB of the
                                                symbol transform (fft_ir limit 50 dB). A request that finds
                                                the memory busy is dropped with no counter.
@@ -241,6 +255,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
    Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols
                                                before acquisition restarts, as the interface specifies.
+                                               top_2k_need_frame left SYNC 110 symbols after entering it, so
+                                               it would also pass with the former TO_SYNC reset of 200.
    Statistics                                  Events count in the window in which their counter changes, so
                                                decoder latency moves packets into the next window. Reading
                                                the STAT registers across a window end mixes two windows. A

@@ -391,6 +391,29 @@ detector needs ``lock_count`` more profiles.
 The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
 At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
 loop pole on the unit circle, and the window can cycle around the middle.
+A move acts on the profile after next, so the window position x follows
+x(n) = x(n−1) − u(n−2). With the integral term on, the characteristic
+polynomial is z³ − 2z² + (1 + Kp + Ki)·z − Kp with Kp = 2^-kp and
+Ki = 2^-ki, and the loop is stable only for Ki < Kp·(1 − Kp), which is
+ki ≥ 3 at kp = 1 and ki ≥ kp + 1 above it. This ignores the dead band and
+the rounding to whole samples. The largest root at some settings is listed
+below.
+
+.. table:: Largest root of the timing loop
+
+   ====  ======  ======  ======  ======  ======  ======
+   kp    ki off  ki 2    ki 3    ki 4    ki 5    ki 6
+   ====  ======  ======  ======  ======  ======  ======
+   1     0.707   1.000   0.846   0.858   0.933   0.968
+   2     0.500   1.047   0.945   0.876   0.827   0.918
+   3     0.854   1.083   1.010   0.969   0.947   0.936
+   ====  ======  ======  ======  ======  ======  ======
+
+Inside the dead band both terms are driven with 0, but the integrator keeps
+its value and goes on moving the window at its own rate, so the integral
+term suits only a window that drifts. These settings stay legal, keeping the
+timing gains inside the stable range is left to firmware, and the reset
+gains have ki off.
 The ramp term of the timing loop resets off and was not analysed. The
 stable gains of the carrier and sampling loops are given in section 7.7, and
 these loops were simulated at the reset gains only.
@@ -678,8 +701,8 @@ used before they are written again.
 Assertions report baseband strobes, bins or taps on consecutive clocks, a
 queue overflow, rotated carriers closer than 32 clocks, more than 255 pilots
 in a pass, a symbol position outside its period, a front-end update away
-from a window end, a window move beyond half the guard and a later move
-beyond the step limit. A queue overflow means that the carrier pass started
+from a window end, a window move beyond half the guard, a later move
+beyond the step limit and a held first edge after the held last edge. A queue overflow means that the carrier pass started
 long before the pre-pass ended, which the FFT never does.
 
 11. Memories
@@ -890,28 +913,32 @@ against the threshold of 512. All 67 packets are correct.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,
-and ``o_lock`` falls at symbol 72.0. The words and the window keep their
+and ``o_lock`` falls at symbol 72.1. The words and the window keep their
 values through the fade, and ``o_lock`` returns at symbol 127.1, 23 symbols
 after the signal, with no restart. The timing lock, which needs 8 profiles
-at one profile every second symbol, sets last. Of the 223 packets, 220 are
-correct and 3 are flagged, and none is wrong. Without the hold the loops ran on
-the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
+at one profile every second symbol, sets last. With the extent hold of
+section 6.4 the first lock comes at symbol 59.1, and of the 231 packets 219
+are correct and 12 are flagged, and none is wrong. Without the fade hold the
+loops ran on the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
 to 0.56 spacings (seen with a probe of the loop updates in the same test),
 and the block never locked again.
 
 In ``top_2k_rayleigh_100`` (two 0 dB Rayleigh paths at 0 and 250 samples,
 100 Hz Doppler each, 2K 16-QAM 1/2 at 30 dB C/N) ``o_lock`` rises at symbol
-61.3 and holds over the 40 symbols of the test, with 122 packets correct,
-none flagged and a largest carrier residual of 0.0056 spacings while locked
+70.0 and holds over the 40 symbols of the test, with 138 packets correct,
+none flagged and a largest carrier residual of 0.0073 spacings while locked
 (``make test TESTS=top_2k_rayleigh_100``). A probe of the profile updates in
 the same test read the rest. The later path is below the level in the first
 five profiles. The first move is made on the profile of window seq 26 from
 the edges of eight profiles, with a span of 251 samples, and from then on
 the span stays at 251 or 252 samples and the middle within one sample of
-Ng/2. The timing detector sets at the profile of seq 46. With the extent of
+Ng/2. The timing detector sets at the profile of seq 46 and the carrier
+detector last, at the pass of seq 55. With the extent of
 each profile alone, the first move centred the one path that was seen, the
 window took 31 profiles to come back at the step limit, and each later fade
 of a path moved the middle by 125 samples and cleared the timing lock, so
-``o_lock`` never rose within 150 symbols. The carrier detector still falls
-in this run at seq 99, near symbol 114 and after the end of the test, when
-the carrier error reaches 1,728 LSB (section 7.6).
+``o_lock`` never rose within 150 symbols. Before the ramp term of section
+7.7 was added, the same run locked at symbol 61.3, and the carrier detector
+fell at seq 99, near symbol 114 and after the end of the test, when the
+carrier error reached 1,728 LSB (section 7.6). The present run ends at
+symbol 110 with all three detectors set, and later symbols were not run.
