@@ -251,12 +251,12 @@ case beyond T8. The cases below were shown.
                    TPS bits match as the sync word or its inverse, frame
                    sync can be taken at a wrong symbol and phase_mismatch
                    then takes LOCKED back to LOOP.
-   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     Carrier and sampling loops: the stable region is now      None (worked out from the loop equations).
-                   legal. With the one-profile delay of the tracking         stated in section 7.7 of the tracking datasheet (kp 1 to
-                   datasheet, section 7.1, the timing loop has a pole of     15 with ki 1 to kr − 1, or ki 1 to 14 with the ramp term
-                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  off), the values stay legal and the range is left to
-                   window swings against the step limit as in T5, which      firmware. Timing loop with ki on: open, not yet analysed
-                   made only kp 0 illegal. The carrier and sampling loops    in the datasheet.
+   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     The stable ranges are now stated, for the timing loop in  None (worked out; the largest roots of both
+                   legal. With the one-profile delay of the tracking         section 7.1 of the tracking datasheet (0 < Ki < Kp·(1 −   datasheet tables agree with the review's).
+                   datasheet, section 7.1, the timing loop has a pole of     Kp), so ki of at least 3 at kp 1 and at least kp + 1
+                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  above) and for the carrier and sampling loops in section
+                   window swings against the step limit as in T5, which      7.7. The settings stay legal and the range is left to
+                   made only kp 0 illegal. The carrier and sampling loops    firmware.
                    are unstable at ki 0 for every kp (poles 1.07 to 1.33)
                    and at guard 1/4 at kp 0 with ki up to 4, none of which
                    is illegal.

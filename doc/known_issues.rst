@@ -303,9 +303,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                TO_LOOP, so acquisition restarts on the next window instead of
                                                relocking (design review V5, top_2k_relock_timeout).
    Loop gains                                  Legal gain settings can put a loop pole outside the unit
-                                               circle. The stable range of the carrier and sampling loops is
-                                               stated and left to firmware. The timing loop with its integral
-                                               term on (ki at or below kp) is unstable and not yet stated
+                                               circle. The stable ranges of all three loops are stated in the
+                                               tracking datasheet and left to firmware, with no PSLVERR
                                                (design review V2).
    IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
                                                instants, so a sampling offset never moves the carrier. A
