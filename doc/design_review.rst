@@ -280,11 +280,11 @@ case beyond T8. The cases below were shown.
                    acquisition through AGC on its first tick instead of
                    relocking. With TO_SYNC at 200 the count could not pass
                    TO_LOOP in SYNC.
-   V6    Medium    Acquisition restart by a step timeout, or a retune,       Open.                                                     top_2k_frame_timeout, top_2k_relock_timeout
-                   under traffic, after in-band gain steps were confined to                                                            and top_2k_stats_retune (known failures:
-                   the guard. The flush lasts one clock and falls anywhere                                                             every packet correct, lock invariant quiet,
-                   in an FFT window, the in-band gain returns to unity as                                                              assertion a_gain_outside_window at the
-                   the front-end datasheet (section 4.5) requires, and the                                                             flush).
+   V6    Medium    Acquisition restart by a step timeout, or a retune,       The gain is right by section 4.5. The assertion now       top_2k_frame_timeout, top_2k_relock_timeout
+                   under traffic, after in-band gain steps were confined to  leaves out changes made by reset and flush and requires   and top_2k_stats_retune (known failures:
+                   the guard. The flush lasts one clock and falls anywhere   every other change to come from a gain applied in the     every packet correct, lock invariant quiet,
+                   in an FFT window, the in-band gain returns to unity as    guard. The three tests leave the known failures once      assertion a_gain_outside_window at the
+                   the front-end datasheet (section 4.5) requires, and the   that change is merged and they pass.                      flush).
                    assertion that no gain changes inside a window fires, so
                    three tests that passed before now fail on it alone.
    ====  ========  ========================================================  ========================================================  ============================================
