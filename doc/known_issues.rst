@@ -42,9 +42,9 @@ The tests below fail in the latest runs of ``make test``.
    Test                                        Reason
    ==========================================  ==============================================================
    top_2k_frame_timeout,                       The front-end assertion a_gain_outside_window fires at the
-   top_2k_relock_timeout                       acquisition restart, where the one-clock flush returns the
-                                               in-band gain to unity inside an FFT window (design review V6).
-                                               The restart, the packets and the lock invariant are correct.
+   top_2k_relock_timeout,                      restart or retune, where the one-clock flush returns the
+   top_2k_stats_retune                         in-band gain to unity inside an FFT window (design review V6).
+                                               Every other check of these tests is met.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -303,9 +303,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                TO_LOOP, so acquisition restarts on the next window instead of
                                                relocking (design review V5, top_2k_relock_timeout).
    Loop gains                                  Legal gain settings can put a loop pole outside the unit
-                                               circle. The stable range of the carrier and sampling loops is
-                                               stated and left to firmware. The timing loop with its integral
-                                               term on (ki at or below kp) is unstable and not yet stated
+                                               circle. The stable ranges of all three loops are stated in the
+                                               tracking datasheet and left to firmware, with no PSLVERR
                                                (design review V2).
    IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
                                                instants, so a sampling offset never moves the carrier. A
