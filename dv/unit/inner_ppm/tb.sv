@@ -49,7 +49,7 @@ module tb;
   logic                         sfo_load;
   logic signed [SFO_WORD_W-1:0] sfo_word;
   logic                         sfo_update;
-  logic                         window_start;
+  logic                         fe_window_start;
 
   // The sampling loop is not in this release, so the testbench adds the word
   // a settled loop would give. The Farrow then runs off its nominal rate.
@@ -77,7 +77,7 @@ module tb;
       .i_nco_update     (nco_update),
       .i_sfo_word       (sfo_word),
       .i_sfo_update     (sfo_update),
-      .i_window_start   (window_start),
+      .i_window_start   (fe_window_start),
       .o_agc_gain       (agc_gain),
       .o_agc_update     (agc_update),
       .o_bb_valid       (bb_valid),
@@ -137,7 +137,7 @@ module tb;
   cell_beat_t rotated;
   desc_t      cell_desc;
 
-  assign window_start = win_valid && win.first;
+  assign fe_window_start = win_valid && win.first;
 
   cdm_trk u_trk (
       .i_clk          (clk),
