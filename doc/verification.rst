@@ -53,9 +53,11 @@ is also stopped after ``TEST_TIMEOUT`` seconds of wall time (1800 by
 default). A test that can't run, crashes or times out has failed. Tests listed in
 ``dv/known_failures.txt`` still run, and their failures are reported as known
 (see the known issues). The run ends with the line ``N passed, N failed``.
+The tests start longest first, by the wall times of ``dv/test_times.txt``,
+which ``make test RECORD_TIMES=1`` rewrites from the run logs.
 
 The same testbenches compile in Verilator, which measures line and branch
-coverage.
+coverage in ``make coverage``, the last step of ``make ci``.
 
 3. Test Inputs
 ==============
@@ -395,8 +397,8 @@ merged, unless the table says otherwise.
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
-   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 61.3 held    Lock held     top_2k_rayleigh_100
-   2K 16-QAM 1/2 at 30 dB C/N                          40 symbols, 122
+   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 70.0 held    Lock held     top_2k_rayleigh_100
+   2K 16-QAM 1/2 at 30 dB C/N                          40 symbols, 138
                                                        packets, none
                                                        flagged
    Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
@@ -410,9 +412,9 @@ merged, unless the table says otherwise.
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
-   C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM     17.290 against       0.3 dB        top_2k_sensitivity
-   2/3 guard 1/4, block against the reference model    17.289 dB, +0.001
-   on the same capture (section 7.2)                   dB
+   C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM     17.19 against 17.20  0.3 dB        top_2k_sensitivity
+   2/3 guard 1/4, block against the reference model    dB, −0.007 dB
+   on the same capture (section 7.2)
    ==================================================  ===================  ============  =======================
 
 The four MER readout rows were measured by ``make test`` with only those
@@ -447,7 +449,7 @@ at guard 1/32.
    top_2k_acq_m75_1_4   1/4    −7.5        −50      48.7          62.4        0.000015      0.17 ppm
    top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
    top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
-   top_2k_drift         1/4    +0.1 ramp   0        None awaited  47.0        0.001962      0.06 ppm
+   top_2k_drift         1/4    +0.1 ramp   0        None awaited  61.0        0.001681      0.06 ppm
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock
@@ -489,7 +491,7 @@ of the interface specification.
                                                               new multiplex delivered in LOOP,
                                                               before the scoreboard moves to it
    top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
-   top_2k_rayleigh_100  61.1        0.0056        0.83 ppm    Passes
+   top_2k_rayleigh_100  70.0        0.0073        0.89 ppm    Passes
    ===================  ==========  ============  ==========  =====================================
 
 Rayleigh paths and phase noise add no declared offset, so where they lock the
@@ -508,18 +510,21 @@ both weighted by \|H\|².
    ==========  =========  ==============  ==============  ===========  ===========
    C/N (dB)    Symbols    Block errors    Model errors    Block MER    Model MER
    ==========  =========  ==============  ==============  ===========  ===========
-   17.8        50–97      14              14              16.93 dB     16.93 dB
-   17.4        106–153    41              41              16.51 dB     16.51 dB
-   17.0        162–209    145             143             16.13 dB     16.13 dB
-   16.6        218–265    192             176             15.69 dB     15.70 dB
-   16.2        274–321    489             466             15.32 dB     15.32 dB
+   17.8        64–111     20              20              16.93 dB     16.93 dB
+   17.4        120–167    20              20              16.52 dB     16.52 dB
+   17.0        176–223    154             165             16.12 dB     16.12 dB
+   16.6        232–279    158             161             15.72 dB     15.72 dB
+   16.2        288–335    621             581             15.31 dB     15.31 dB
    ==========  =========  ==============  ==============  ===========  ===========
 
-The block reaches 2·10^-4 at 17.290 dB and the model at 17.289 dB, so the
-target is met with 0.001 dB between them. With soft metrics taken before the
-demapper's rounding and saturation the model crosses at 17.25 dB, which puts
-the cost of the 5-bit format at about 0.04 dB. Both curves carry the noise
-of the specified frequency interpolator. Before the model took it, its
-least-squares fit on the strongest taps gave equalized cells 0.43 dB cleaner
-and crossed at 16.91 dB on the same capture, so a narrower interpolator for
-flat channels would gain about 0.4 dB of sensitivity.
+The block reaches 2·10^-4 at 17.191 dB and the model at 17.198 dB, so the
+target is met with 0.007 dB between them. Error events come in bursts, so
+the counts scatter (16.6 and 17.0 dB hold nearly the same count) and each
+crossing is known to about 0.1 dB, while the block and the model, which
+decode the same samples, differ by far less. With soft metrics taken before
+the demapper's rounding and saturation the model crosses at 17.11 dB, which
+puts the cost of the 5-bit format at about 0.09 dB. Both curves carry the
+noise of the specified frequency interpolator. The model's earlier
+least-squares fit on the strongest taps, run on the same capture, crosses at
+16.85 dB, so a narrower interpolator for flat channels would gain about
+0.3 dB of sensitivity.

@@ -304,7 +304,7 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    ========================================  =============  ==========================================
    Figure                                    Test           Result
    ========================================  =============  ==========================================
-   APB transfers, bank transfers, partial    ``ctrl_regs``  6,846, 1,401, 188, 1,511
+   APB transfers, bank transfers, partial    ``ctrl_regs``  6,848, 1,401, 188, 1,517
    writes, PSLVERR answers
    Longest wait, silent bank                 ``ctrl_regs``  64 clocks
    Lock model mismatches over 405,187        ``ctrl_lock``  0, with 2,723 restarts
@@ -317,7 +317,7 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    and ``STAT_*`` reads checked
    Seeds run, each also from a random        both           1, 2, 3, 4, 7, all pass
    start state of ``cdm_ctrl``
-   Line and branch coverage of ``rtl/ctrl``  both           605 of 606 lines, 244 of 245 branches
+   Line and branch coverage of ``rtl/ctrl``  both           606 of 607 lines, 245 of 246 branches
    (``make coverage``)                                      (the unreachable case default of the lock
                                                             state machine)
    ========================================  =============  ==========================================

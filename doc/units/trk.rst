@@ -391,6 +391,29 @@ detector needs ``lock_count`` more profiles.
 The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
 At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
 loop pole on the unit circle, and the window can cycle around the middle.
+A move acts on the profile after next, so the window position x follows
+x(n) = x(n−1) − u(n−2). With the integral term on, the characteristic
+polynomial is z³ − 2z² + (1 + Kp + Ki)·z − Kp with Kp = 2^-kp and
+Ki = 2^-ki, and the loop is stable only for Ki < Kp·(1 − Kp), which is
+ki ≥ 3 at kp = 1 and ki ≥ kp + 1 above it. This ignores the dead band and
+the rounding to whole samples. The largest root at some settings is listed
+below.
+
+.. table:: Largest root of the timing loop
+
+   ====  ======  ======  ======  ======  ======  ======
+   kp    ki off  ki 2    ki 3    ki 4    ki 5    ki 6
+   ====  ======  ======  ======  ======  ======  ======
+   1     0.707   1.000   0.846   0.858   0.933   0.968
+   2     0.500   1.047   0.945   0.876   0.827   0.918
+   3     0.854   1.083   1.010   0.969   0.947   0.936
+   ====  ======  ======  ======  ======  ======  ======
+
+Inside the dead band both terms are driven with 0, but the integrator keeps
+its value and goes on moving the window at its own rate, so the integral
+term suits only a window that drifts. These settings stay legal, keeping the
+timing gains inside the stable range is left to firmware, and the reset
+gains have ki off.
 The ramp term of the timing loop resets off and was not analysed. The
 stable gains of the carrier and sampling loops are given in section 7.7, and
 these loops were simulated at the reset gains only.
@@ -524,9 +547,21 @@ against the true 251 for long stretches and jumps between 150 and 592 as the
 images come and go.
 
 Phase noise acts the same way. With a Wiener phase of 20 Hz linewidth in 2K
-(``top_2k_phase_noise``) a probe of the loop updates read carrier errors of
-2,095 LSB RMS (11.5° per symbol), 78 % of them above the reset threshold,
-so the carrier detector does not hold lock there either.
+(``top_2k_phase_noise``) a probe of the 131 carrier loop updates read errors
+of 2,178 LSB RMS (12° per symbol), 77 % of them above the reset threshold of
+512. The detector filter read 794 LSB RMS and was above the threshold at
+52 % of the updates, so lock never set. The loop, on its acquisition gains,
+follows the phase, and its output has a standard deviation of 1,230 LSB
+(0.019 spacings), above the invariant threshold of 0.0125 spacings. A slower
+detector filter would not be a sound way to lock here. A filter of 1/16
+would be above the threshold at 2 % of these updates only, but it needs 11
+updates to pass the threshold after a residual of twice the threshold
+begins, against the 4 that the six symbol periods of the invariant leave
+after the two-symbol delay of the error. Lock held over this run would also
+breach the invariant directly, because the word itself strays from the
+signal by more than the invariant threshold. Lock under this phase noise
+needs a higher ``CAR_LOCK.threshold``, with the wider invariant that goes
+with it, or ``LOCK_CFG.loop_wait`` without the carrier loop.
 
 7.7 Carrier loop dynamics
 -------------------------
@@ -666,8 +701,8 @@ used before they are written again.
 Assertions report baseband strobes, bins or taps on consecutive clocks, a
 queue overflow, rotated carriers closer than 32 clocks, more than 255 pilots
 in a pass, a symbol position outside its period, a front-end update away
-from a window end, a window move beyond half the guard and a later move
-beyond the step limit. A queue overflow means that the carrier pass started
+from a window end, a window move beyond half the guard, a later move
+beyond the step limit and a held first edge after the held last edge. A queue overflow means that the carrier pass started
 long before the pre-pass ended, which the FFT never does.
 
 11. Memories
@@ -745,7 +780,7 @@ it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
    Sampling word against the model, worst window                   1 LSB        1 LSB        8 LSB
    Carrier lock window (model)                                     12 (12)      12 (12)      ±2 windows
    Sampling lock window (model)                                    12 (12)      17 (17)      ±2 windows
-   NCO word against the true offset, windows 40 to 79, mean        1.4 LSB      −11.8 LSB    16 LSB
+   NCO word against the true offset, windows 40 to 79, mean        1.3 LSB      −11.8 LSB    16 LSB
    NCO word against the true offset, windows 40 to 79, RMS         20.2 LSB     20.4 LSB     --
    Sampling word against the true offset, windows 40 to 79, mean   −0.7 LSB     −2.0 LSB     8 LSB
    Sampling word against the true offset, windows 40 to 79, RMS    13.5 LSB     2.7 LSB      --
@@ -807,7 +842,7 @@ the generator holds the loops as section 7.5 states. The words of every
 window stay within 1 LSB of the model. Both words keep one value from window
 51 to window 74, both lock bits fall at window 52 and set again at window 81,
 11 windows after the signal returns, as in the model. Over the last 30
-windows the NCO word lies 3.9 LSB and the sampling word 1.4 LSB from the true
+windows the NCO word lies 2.2 LSB and the sampling word 1.4 LSB from the true
 offsets on average.
 
 The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
@@ -865,38 +900,45 @@ estimator's coefficient set and centre.
 
 In ``top_2k_drift`` (2K QPSK 1/2, guard 1/4, no noise) the offset starts
 at 0.1 spacings and ramps by 0.0025 spacings per symbol from reset. The
-state reaches LOOP at symbol 18.3 and LOCKED at symbol 47.0, and lock holds
+state reaches LOOP at symbol 18.3 and LOCKED at symbol 61.0, and lock holds
 over the 60 symbols of the test while the offset moves by 0.15 spacings. The
-carrier residual against the applied NCO word stays within 0.0020 spacings
-while locked and ends at −0.0008, against the invariant threshold of
+carrier residual against the applied NCO word stays within 0.0017 spacings
+while locked and ends at −0.0009, against the invariant threshold of
 0.0125. The word changes once per symbol while the offset moves on, so the
 residual sampled every clock sweeps ±0.0013 spacings around its symbol
-mean. All 54 packets are correct.
+mean. A probe of the carrier loop updates in the same run read carrier lock
+at the 19th update (about symbol 39) and, while locked, errors of −13 LSB
+mean, 35 LSB RMS and 78 LSB at most (−0.00016, 0.0004 and 0.0010 spacings),
+against the threshold of 512. All 67 packets are correct.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,
-and ``o_lock`` falls at symbol 72.0. The words and the window keep their
+and ``o_lock`` falls at symbol 72.1. The words and the window keep their
 values through the fade, and ``o_lock`` returns at symbol 127.1, 23 symbols
 after the signal, with no restart. The timing lock, which needs 8 profiles
-at one profile every second symbol, sets last. Of the 223 packets, 220 are
-correct and 3 are flagged, and none is wrong. Without the hold the loops ran on
-the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
+at one profile every second symbol, sets last. With the extent hold of
+section 6.4 the first lock comes at symbol 59.1, and of the 231 packets 219
+are correct and 12 are flagged, and none is wrong. Without the fade hold the
+loops ran on the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
 to 0.56 spacings (seen with a probe of the loop updates in the same test),
 and the block never locked again.
 
 In ``top_2k_rayleigh_100`` (two 0 dB Rayleigh paths at 0 and 250 samples,
 100 Hz Doppler each, 2K 16-QAM 1/2 at 30 dB C/N) ``o_lock`` rises at symbol
-61.3 and holds over the 40 symbols of the test, with 122 packets correct,
-none flagged and a largest carrier residual of 0.0056 spacings while locked
+70.0 and holds over the 40 symbols of the test, with 138 packets correct,
+none flagged and a largest carrier residual of 0.0073 spacings while locked
 (``make test TESTS=top_2k_rayleigh_100``). A probe of the profile updates in
 the same test read the rest. The later path is below the level in the first
 five profiles. The first move is made on the profile of window seq 26 from
 the edges of eight profiles, with a span of 251 samples, and from then on
 the span stays at 251 or 252 samples and the middle within one sample of
-Ng/2. The timing detector sets at the profile of seq 46. With the extent of
+Ng/2. The timing detector sets at the profile of seq 46 and the carrier
+detector last, at the pass of seq 55. With the extent of
 each profile alone, the first move centred the one path that was seen, the
 window took 31 profiles to come back at the step limit, and each later fade
 of a path moved the middle by 125 samples and cleared the timing lock, so
-``o_lock`` never rose within 150 symbols. The carrier detector still falls
-in this run at seq 99, near symbol 114 and after the end of the test, when
-the carrier error reaches 1,728 LSB (section 7.6).
+``o_lock`` never rose within 150 symbols. Before the ramp term of section
+7.7 was added, the same run locked at symbol 61.3, and the carrier detector
+fell at seq 99, near symbol 114 and after the end of the test, when the
+carrier error reached 1,728 LSB (section 7.6). The present run ends at
+symbol 110 with all three detectors set, and later symbols were not run.

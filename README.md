@@ -74,8 +74,8 @@ make test      # reference-model self-check, unit and top-level tests
 make elab      # no latch, loop, undriven or multiply driven net
 make mutants   # one-line faults of dv/mutants/table.csv against their tests
 make formal    # proofs under formal/
-make coverage  # line, branch and cover-point coverage in Verilator (outside CI)
-make ci        # lint, test, elab, mutants and formal, as CI runs them
+make coverage  # line, branch and cover-point coverage in Verilator
+make ci        # lint, test, elab, mutants, formal and coverage, as CI runs them
 make synth     # synthesis of the full design (outside CI)
 make pnr       # layout of one unit, UNIT=cdm_vit for example (outside CI)
 ```
@@ -106,7 +106,7 @@ Targets are the specification's limits.
 | Error at the unit boundaries, noiseless 64-QAM echo case | 2K: front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB; 8K with the tuner word held: front end −66.7 dB, FFT −67.7 dB, channel estimate −53.3 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K 0.00, 0.00, +0.02, 0.00 and −0.03 dB and 8K −0.13, 0.00, 0.00, 0.00 and −0.04 dB at 40, 35, 30, 25 and 20 dB; 16-QAM 0.00 dB at 30 dB; QPSK 0.00 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_8k_mer, top_2k_mer_16qam, top_2k_mer_qpsk) |
 | Channel estimate error over the cell noise, 2K AWGN 30 dB C/N | −8.64 dB, reference model −8.65 dB on the same capture | 0.5 dB from the model | `make test` (top_2k_chest_noise) |
-| C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM 2/3 guard 1/4, against the reference model on the same capture | 17.290 dB against 17.289 dB, +0.001 dB (five points from 16.2 to 17.8 dB, 48 symbols or 290,304 bits each, 145 and 41 block errors at the points either side of the crossing) | 0.3 dB | `make test` (top_2k_sensitivity) |
+| C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM 2/3 guard 1/4, against the reference model on the same capture | 17.19 dB against 17.20 dB, −0.007 dB (five points from 16.2 to 17.8 dB, 48 symbols or 290,304 bits each, 154 and 20 block errors at the points either side of the crossing) | 0.3 dB | `make test` (top_2k_sensitivity) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
 | First packet with constellation and rate taken from TPS | 152.3 symbols | reported, no target | `make test` (top_2k_tps_acq) |
@@ -130,15 +130,14 @@ Targets are the specification's limits.
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, 0.19 dB at 20, 30 and 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage, tracking, TPS and measurement tests in Verilator | 85.3% lines, 71.7% branches in all (8K twiddle ROM not reached); rtl/trk 99.7%/92.9%, rtl/tps 100%/98.9%, rtl/eqm 94.5%/89.6% | 90% | `make coverage` (outside CI) |
+| Line and branch coverage in Verilator, the 41 unit tests and top_2k_qpsk_echo | 98.7% lines, 97.1% branches; lowest unit rtl/eqm 95.4%/90.0%; 62 of 370 cover bins hit | 90% | `make coverage` |
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| CI in a clean clone on 8 cores | about 50 min: lint and make test 45 min, then mutants, formal and elab 5.3 min run separately on the same clone; coverage not included | half an hour | `bash .ci/run` |
+| CI in a clean clone on 8 cores | about 50 min: lint and make test 45 min, then mutants, formal and elab 5.3 min run separately on the same clone; coverage joined CI later and is estimated at 10 to 15 min more | half an hour | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +116.2 ps (Farrow trim), 18 endpoints within 200 ps, 299,844 cells, 65,391 registers | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
-The coverage and layout figures predate the tracking, TPS and measurement
-units.
+The layout figures predate the tracking, TPS and measurement units.
 
 ## Documents
 
