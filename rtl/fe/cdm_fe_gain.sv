@@ -307,14 +307,23 @@ module cdm_fe_gain
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_valid |-> step_r == GAIN_STEP_IDLE)
   else $error("cdm_fe_gain: input arrived during the sample sequence");
 
+  // A flush returns the gain to unity wherever it falls and abandons the
+  // window, so only a change outside reset and flush must come from a step
+  property p_gain_outside_window;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) ($changed(
+        mantissa_r
+    ) || $changed(
+        shift_r
+    )) && $past(
+        i_rst_n
+    ) && !$past(
+        i_flush
+    ) |-> $past(
+        apply
+    );
+  endproperty
   a_gain_outside_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $changed(
-      mantissa_r
-  ) || $changed(
-      shift_r
-  ) |-> $past(
-      gap
-  ))
+  assert property (p_gain_outside_window)
   else $error("cdm_fe_gain: gain changed inside an FFT window");
 `endif
 
