@@ -185,3 +185,106 @@ modules were not read in full by anyone but their designers.
                    sideband came from unreset FIFO words, and the tuner      is empty, and the tuner word resets to its constant.
                    word took an unreset register value in the first clock.
    ====  ========  ========================================================  ========================================================  ============================================
+
+5. Review of the Tracking, Lock and Measurement Specification
+=============================================================
+
+The tracking loops and their lock detectors, the lock state machine with its
+relocks and timeouts, the lock invariant, the measurement functions, TPS and
+frame sync, and the register map were reviewed again from the specification
+as it stands, by a reviewer who had no part in them. The figures below were
+recomputed from the specification and agree with it.
+
+* The reset lock thresholds stand for 0.0063 spacings and 24.4 ppm at guard
+  1/4 and 0.0076 spacings and 29.6 ppm at guard 1/32, and the invariant
+  thresholds are twice these.
+* With the correction of symbol s acting from the guard of s + 2 and the
+  error taken between window centres, the sampling loop at its reset gains
+  (PI, ramp term off) has its largest pole at 0.70 to 0.74 when acquiring
+  and 0.93 to 0.94 when locked over the four guards, and settles a step to
+  1 % in 14 to 15 symbols. The carrier loop with the ramp term of its reset
+  gains has its largest root at 0.850 and 0.876 when acquiring and 0.968 and
+  0.974 when locked at guards 1/4 and 1/32, with overshoots of 24 % to 45 %
+  and settling to 1 % in 24 to 155 symbols. Both sets of figures were
+  recomputed from the loop equations and agree with section 7.7 of the
+  tracking datasheet. The timing loop has poles of magnitude 0.71 and 0.50
+  at the reset gains.
+* From a filter at the opposite threshold, lock falls at most 4.6 symbol
+  periods after a residual of twice the threshold begins (8K guard 1/32 at
+  8 MHz), inside the 5.1 periods of the tracking datasheet and the six of the
+  invariant. A residual that the loop itself reduces cannot stay above twice
+  the threshold for six periods without four errors above it. A step of 2.3
+  times the threshold residual in 8K guard 1/32 dropped o_lock after 3.58
+  periods (``make test TESTS=top_8k_carrier_step``).
+* Each step takes far less than its reset timeout. The correlator needs about
+  58 ticks of ``TICK_CLOCKS`` in 8K guard 1/4 at 5 MHz with the reset average
+  of four periods, and the integer search 4 windows. LOOP to LOCKED took 29
+  windows in 2K in the tests below and needs about as many windows in 8K,
+  because every count of the tracking and estimator steps is in windows. TPS
+  frame sync needs at most about 152 symbols after the TPS cells begin,
+  inside the (``frame_confirm`` + 1) × 68 = 204 symbols that the register
+  notes set as the floor of ``TO_SYNC``.
+
+The reviewer found no fault in the statistics and averaging windows lowered
+below the count already reached, the per-carrier length taken at the start
+of a measurement, the status and counter registers inside a held soft reset,
+a statistics window cut by a retune, or the relock count after need_frame is
+set while locked without frame sync (restart 19.9 symbols after the write
+with TO_SYNC at 20). Tests for these cases were written from the
+specification and passed (``make test TESTS="top_2k_window_lower
+top_2k_flush_status top_2k_carrier_length top_2k_stats_retune
+top_2k_frame_timeout"``). Since the in-band gain steps were confined to the
+guard, top_2k_frame_timeout and top_2k_stats_retune fail on the assertion
+of V6 alone, with every check of their own met. TPS frame and superframe sync were read against
+the frame reference, the phase mismatch and the lock conditions, and gave no
+case beyond T8. The cases below were shown.
+
+.. table:: Findings on tracking, lock and measurement
+
+   ====  ========  ========================================================  ========================================================  ============================================
+   Row   Severity  Failing case                                              Fix                                                       Test
+   ====  ========  ========================================================  ========================================================  ============================================
+   V1    Minor     TPS_SYNC written with 0. Section 4.4 of the interface     Section 4.4 holds. TPS_SYNC.tps_sync_word 0 is now        ctrl_regs (0 with lane 0 strobed answers
+                   specification says that tps_sync_word resets to a value   illegal, checked like the seeds when lane 0 or 1 is       PSLVERR, 0 in lanes 2 and 3 only answers
+                   no write may set, but section 4.3 does not list it, so    strobed, in the field check, the register description     OKAY).
+                   by section 4.3 the write is legal. With 0, any 16 equal   and the illegal-value table.
+                   TPS bits match as the sync word or its inverse, frame
+                   sync can be taken at a wrong symbol and phase_mismatch
+                   then takes LOCKED back to LOOP.
+   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     The stable ranges are now stated, for the timing loop in  None (worked out; the largest roots of both
+                   legal. With the one-profile delay of the tracking         section 7.1 of the tracking datasheet (0 < Ki < Kp·(1 −   datasheet tables agree with the review's).
+                   datasheet, section 7.1, the timing loop has a pole of     Kp), so ki of at least 3 at kp 1 and at least kp + 1
+                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  above) and for the carrier and sampling loops in section
+                   window swings against the step limit as in T5, which      7.7. The settings stay legal and the range is left to
+                   made only kp 0 illegal. The carrier and sampling loops    firmware.
+                   are unstable at ki 0 for every kp (poles 1.07 to 1.33)
+                   and at guard 1/4 at kp 0 with ki up to 4, none of which
+                   is illegal.
+   V3    Minor     Reset registers. TIM_LOCK.count is described as symbols   The register description now reads profiles under the     trk_timing (lock window against the model).
+                   under the threshold, but the timing detector is updated   threshold. CAR_LOCK and SAM_LOCK keep symbols, because
+                   once per profile, one every second symbol, so the reset   their detectors update once per symbol.
+                   count of 8 takes 16 symbols (trk_timing locks at window
+                   27 from a first profile at window 6).
+   V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Section 8.6 now counts the six periods, for a loop that   top_2k_cover_carrier (lock falls one cycle
+                   residual above its invariant threshold, firmware writes   a loop_wait write brings under the invariant or whose     after the write, relock without a flush, no
+                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   threshold a CAR_LOCK or SAM_LOCK write moves below the    violation).
+                   in which the write acts and drops it in the next, but     residual, from the later of that write and the rise of
+                   section 8.6 counts the six periods from the rise of the   the residual, and the lock invariant checker does the
+                   residual, so that cycle breaks the invariant whatever     same.
+                   the design does.
+   V5    Minor     LOCK_CFG.need_frame 1 with the reset timeouts (TO_SYNC    Open. TO_LOOP and TO_FILL are to reset at least as high   top_2k_relock_timeout (TO_LOOP lowered to 10
+                   256, TO_LOOP and TO_FILL 200). SYNC may wait up to 204    as TO_SYNC, or a relock is to be judged against the       in SYNC: a carrier lock dropout at SYNC
+                   windows for frame sync. A single loop lock dropout at     largest of the tracking timeouts.                         window 17 restarted acquisition 0.13 symbols
+                   SYNC window 201 to 255 relocks into LOOP with the count                                                             after LOOP was entered).
+                   kept, and LOOP, entered above its own timeout, restarts
+                   acquisition through AGC on its first tick instead of
+                   relocking. With TO_SYNC at 200 the count could not pass
+                   TO_LOOP in SYNC.
+   V6    Medium    Acquisition restart by a step timeout, or a retune,       The gain is right by section 4.5. The assertion now       top_2k_frame_timeout, top_2k_relock_timeout
+                   under traffic, after in-band gain steps were confined to  leaves out changes made by reset and flush and requires   and top_2k_stats_retune (known failures:
+                   the guard. The flush lasts one clock and falls anywhere   every other change to come from a gain applied in the     every packet correct, lock invariant quiet,
+                   in an FFT window, the in-band gain returns to unity as    guard. The three tests leave the known failures once      assertion a_gain_outside_window at the
+                   the front-end datasheet (section 4.5) requires, and the   that change is merged and they pass.                      flush).
+                   assertion that no gain changes inside a window fires, so
+                   three tests that passed before now fail on it alone.
+   ====  ========  ========================================================  ========================================================  ============================================

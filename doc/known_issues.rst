@@ -21,32 +21,30 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock through Doppler, phase noise and       With the reset loop_wait of 7, lock is withheld under two
-   drift                                       Rayleigh paths at 100 Hz (the timing detector follows a faded
-                                               path), under phase noise of 20 Hz linewidth in 2K (the carrier
-                                               word follows the phase) and under carrier ramps above about
-                                               32 NCO LSB a symbol (4.9·10^-4 spacings). The customer asks for
-                                               lock through Doppler and tuner drift (design review U1, U2).
-                                               Packets stay correct or flagged in all three.
-   Sensitivity measurement                     No top-level BER sweep in 2K 64-QAM rate 2/3 against the
-                                               floating-point model exists.
+   Lock through Doppler and phase noise        Under two Rayleigh paths at 100 Hz lock is reached at symbol
+                                               70.0 and held over the 40 symbols of top_2k_rayleigh_100. Before
+                                               the carrier ramp term was merged the carrier detector cleared
+                                               it near symbol 114 of the same run, after the test's end,
+                                               because the carrier word follows the Doppler by more than the
+                                               invariant's residual, and the run has not been taken further. Under phase noise of 20 Hz linewidth in
+                                               2K lock is withheld for the same reason (tracking datasheet,
+                                               section 7.6). Packets stay correct or flagged in both.
    ==========================================  ==============================================================
 
 1.2 Failing tests
 -----------------
 
-The tests below fail in the latest full run of ``make test``.
+The tests below fail in the latest runs of ``make test``.
 
 .. table:: Failing tests
 
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_drift                                No lock within 150 symbols. The carrier loop lags the ramp of
-                                               0.0025 spacings a symbol by 0.0083 spacings, above the carrier
-                                               lock threshold of 0.0063 spacings, so the state stays in LOOP
-                                               with LOCK_CFG.loop_wait 7. Every packet is correct and the lock
-                                               invariant holds.
+   top_2k_frame_timeout,                       The front-end assertion a_gain_outside_window fires at the
+   top_2k_relock_timeout,                      restart or retune, where the one-clock flush returns the
+   top_2k_stats_retune                         in-band gain to unity inside an FFT window (design review V6).
+                                               Every other check of these tests is met.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -72,7 +70,17 @@ The customer targets and sign-off aims below are missed or not measured.
                                                (top_2k_mer_qpsk), all by make test. The model's frequency
                                                interpolation now follows the estimator datasheet (section
                                                1.5, estimate noise).
-   Sensitivity within 0.3 dB of the model      Not measured.
+   Sensitivity within 0.3 dB of the model      Met. At a post-Viterbi BER of 2·10^-4 in 2K 64-QAM 2/3 guard
+                                               1/4 the block crosses at 17.19 dB C/N and the reference model
+                                               at 17.20 dB on the same capture (make test,
+                                               top_2k_sensitivity, verification plan, section 7.2). Both
+                                               carry the noise of the specified frequency interpolator, which
+                                               costs about 0.3 dB of sensitivity on a flat channel against the
+                                               least-squares fit the model used before (16.85 dB on the same
+                                               capture), so the agreement does not cover it (section 1.5,
+                                               estimate noise). The test runs on one seed, and the points
+                                               either side of the crossing hold 154 and 20 block errors, so
+                                               each crossing alone is known to about 0.1 dB.
    First packet within 140 symbols             Met: 48.1 to 49.3 symbols at +8.4, −8.4, +0.5 and −7.5
                                                spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
                                                three loops (make test, top_2k_acq_*, verification plan,
@@ -169,9 +177,24 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                needs 8 profiles after a fade, so top_2k_fade locks 23 symbols
                                                after the signal returns.
    Loop details                                The sampling lock threshold resets to about 24 ppm at guard
-                                               1/4. The carrier loop is type 1 and lags a frequency ramp. The
+                                               1/4. A carrier ramp that starts under lock faster than
+                                               9.6·10^-4 spacings a symbol at guard 1/4 drops lock until the
+                                               ramp term has taken it up, and lock can fall once when
+                                               acquisition leaves a residual of the opposite sign to a fast
+                                               ramp (tracking datasheet, section 7.7). The
                                                timing loop settles anywhere within ±1 sample of the middle.
                                                The first profile after a restart only records the peak.
+   Extent hold                                 The held edges also keep the aliased images of the profile
+                                               at the Doppler bound, where the span reads 592 samples against
+                                               the true 251 (top_2k_rayleigh_nyquist). Gathering edges over
+                                               TIM_CFG.hold profiles delays the first window move, and so the
+                                               first lock, by 14 symbols at the reset value. A path that is in
+                                               a fade through all of the gathering is still missed by the
+                                               first move, and the step limit of 4 samples a profile then
+                                               pulls the window in at 2 samples a symbol. For a 0 dB echo at
+                                               0.9·Ng in 8K guard 1/4 the window is 921 samples off, about
+                                               460 symbols of pull-in, beyond the TO_LOOP reset of 200
+                                               (reasoned, not simulated).
    Integer search at half a spacing            The best-over-second ratio at +0.5 and −7.5 spacings is 2.35
                                                to 2.67 against the limit of 2 in noiseless runs, and it has
                                                not been measured in noise. A failed search restarts through
@@ -207,7 +230,9 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Model extent level                          The reference model measures its extent at 15 dB below the
                                                peak, where TIM_CFG.level resets to 16/256 (12 dB), so near a
                                                threshold on multipath it can choose another set than the
-                                               block.
+                                               block. It always uses the reset thresholds and the team's
+                                               sets, because the capture's sidecar carries no register or
+                                               table writes. No top-level test writes them today.
    Impulse-response path                       The 8K read-back SQNR is 57.9 dB, below the 60 dB of the
                                                symbol transform (fft_ir limit 50 dB). A request that finds
                                                the memory busy is dropped with no counter.
@@ -230,6 +255,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
    Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols
                                                before acquisition restarts, as the interface specifies.
+                                               top_2k_need_frame left SYNC 110 symbols after entering it, so
+                                               it would also pass with the former TO_SYNC reset of 200.
    Statistics                                  Events count in the window in which their counter changes, so
                                                decoder latency moves packets into the next window. Reading
                                                the STAT registers across a window end mixes two windows. A
@@ -263,7 +290,7 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                own stage must declare its shift. The offset is read 32
                                                baseband samples ahead of the ADC instant, and the thresholds
                                                follow the transmitted mode and guard. Tests that never lock
-                                               (top_2k_drift, top_2k_phase_noise) do not exercise it.
+                                               (top_2k_phase_noise) do not exercise it.
    Sampling residual while locked              The sampling word stops 0.41 to 0.47 ppm short of a 50 ppm
                                                offset at guard 1/4 and 0.94 to 0.95 ppm short at guard 1/32
                                                in 2K (top_2k_acq_*), and the residual reaches 0.51 ppm in 8K
@@ -271,4 +298,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
                                                symbol, so a short state can be missed, and "o_lock falls at
                                                once" is checked per poll.
+   Relock late in SYNC                         With need_frame 1 and the reset timeouts, a loop lock dropout
+                                               after SYNC window 200 relocks into LOOP with a count above
+                                               TO_LOOP, so acquisition restarts on the next window instead of
+                                               relocking (design review V5, top_2k_relock_timeout).
+   Loop gains                                  Legal gain settings can put a loop pole outside the unit
+                                               circle. The stable ranges of all three loops are stated in the
+                                               tracking datasheet and left to firmware, with no PSLVERR
+                                               (design review V2).
+   IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
+                                               instants, so a sampling offset never moves the carrier. A
+                                               tuner with its own oscillator would add p·Nu·10^-6 spacings
+                                               for an ADC clock p ppm off (0.82 spacings in 8K at 100 ppm),
+                                               which no test exercises.
    ==========================================  ==============================================================

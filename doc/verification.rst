@@ -149,6 +149,9 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
                                   against the frames sent, superframe boundary, frame sync time
    top_2k_mer                     MER_AVERAGE against the reference model at five C/N steps             MER readout
+   top_2k_sensitivity             Post-Viterbi BER at five C/N steps, at the decoder boundary and in    Sensitivity
+                                  the reference model on the same capture, crossings of 2·10^-4
+                                  within 0.3 dB (section 4.3)
    top_2k_64qam_echo,             Implementation MER at the equalizer, 0 dB echo at 0.9 Ng, readout     R3
    top_8k_64qam_echo              against the monitor
    top_2k_budget_echo, _flat,     Error power at each unit boundary against an ideal, 64-QAM, 0 dB      Numeric budget
@@ -172,6 +175,22 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_echo_guard, top_2k_r1   0 dB echo at the guard length, paths at 40 and 501 samples            Corner cases, R1
    top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
    top_2k_phase_noise                                                                                   noise
+   top_2k_window_lower            STAT_CFG.symbols and MER_CFG.avg_log2 lowered below the count        Design review
+                                  reached, window ends at once, next window of the new length
+   top_2k_flush_status            Every status and counter register at its reset value inside a held   Resets
+                                  soft reset, statistics and restart count kept, relock
+   top_2k_carrier_length          Per-carrier length raised while a measurement runs, result after     MER readout
+                                  the length taken at its start, carriers marked, re-arm discards
+   top_2k_stats_retune            Retune three symbols into a statistics window, window discarded,     Design review
+                                  next stat_done at the eighth window start, STAT_* kept until then
+   top_2k_cover_carrier           loop_wait raised to cover an unlocked carrier loop while locked,     Lock states
+                                  LOOP from the next cycle, relock without a flush
+   top_2k_frame_timeout           need_frame set while locked without frame sync, SYNC at once,        Lock states
+                                  restart on the TO_SYNC-th window after the fall of o_lock, relock
+   top_8k_carrier_step            8K guard 1/32, carrier step of 2.3 times the residual of the reset   Lock invariant
+                                  threshold while locked, o_lock falls within 5.1 periods, relock
+   top_2k_relock_timeout          Relock from SYNC into LOOP with the count above TO_LOOP, restart     Lock states
+                                  on the first window tick, then lock
    =============================  ===================================================================  ===================
 
 4.1 Doppler at the grid bound
@@ -208,6 +227,33 @@ freedom left by the specification are given in the testbench description
 the equalizer datasheet recommends (section 6.4). The readout follows the
 block's own equalized cells within 0.06 dB, and the gap to the model lies in
 the cells themselves.
+
+4.3 Sensitivity
+---------------
+
+``top_2k_sensitivity`` measures the sensitivity target in 2K 64-QAM rate 2/3
+at guard 1/4 and 8 MHz. The block locks at 30 dB C/N, and the AWGN stage then
+steps to 17.8, 17.4, 17.0, 16.6 and 16.2 dB with its noise sequence kept.
+Each point counts 48 whole transmitted symbols that carry its noise alone,
+290,304 information bits, which hold about 58 errors at a BER of 2·10^-4.
+The four symbols after a step and the three before the next are left out,
+because their channel estimates take pilots from the other level.
+
+The block's errors are counted on every information bit of those symbols by
+the decoded-bit checker on the Viterbi output nets (``dec_valid``, ``dec``,
+architecture description, section 5.1), and a point fails unless every bit
+was checked. ``check.py`` decodes the same ADC capture with the reference
+receiver and counts its errors on the same symbols. For each curve,
+log10(BER) is interpolated linearly in C/N between the highest point at or
+above 2·10^-4 and the point above it, and a point without errors counts as
+half an error. The test passes when both crossings lie inside the points and
+are within 0.3 dB of each other. It fails when a point is missing. The
+model's own soft metrics are the demapper's 5-bit values, so ``check.py``
+also reports, without a limit, the model's crossing with the metrics taken
+before rounding and saturation. The scoreboard checks every packet as in the
+other tests, and flagged packets are allowed. The run covers about 330
+symbols and takes about five minutes in the simulator and about a minute and
+a half in ``check.py``, which runs the model twice.
 
 5. Cover Points
 ===============
@@ -351,8 +397,8 @@ merged, unless the table says otherwise.
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
-   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 61.3 held    Lock held     top_2k_rayleigh_100
-   2K 16-QAM 1/2 at 30 dB C/N                          40 symbols, 122
+   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 70.0 held    Lock held     top_2k_rayleigh_100
+   2K 16-QAM 1/2 at 30 dB C/N                          40 symbols, 138
                                                        packets, none
                                                        flagged
    Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
@@ -366,6 +412,9 @@ merged, unless the table says otherwise.
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
+   C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM     17.19 against 17.20  0.3 dB        top_2k_sensitivity
+   2/3 guard 1/4, block against the reference model    dB, −0.007 dB
+   on the same capture (section 7.2)
    ==================================================  ===================  ============  =======================
 
 The four MER readout rows were measured by ``make test`` with only those
@@ -400,7 +449,7 @@ at guard 1/32.
    top_2k_acq_m75_1_4   1/4    −7.5        −50      48.7          62.4        0.000015      0.17 ppm
    top_8k_ppm_p100      1/32   0           +100     None awaited  42.1        0.000183      0.51 ppm
    top_8k_ppm_m100      1/32   0           −100     None awaited  42.2        0.000275      0.47 ppm
-   top_2k_drift         1/4    +0.1 ramp   0        None awaited  No lock     Not locked    Not locked
+   top_2k_drift         1/4    +0.1 ramp   0        None awaited  61.0        0.001681      0.06 ppm
    ===================  =====  ==========  =======  ============  ==========  ============  =========
 
 The ppm column gives the testbench's sampling offset s, which is an ADC clock
@@ -411,7 +460,8 @@ of the integer search top_2k_acq_p05 delivered no packet, because every
 integer search failed and restarted acquisition, and top_2k_acq_p84_1_32
 gave its first packet at 65.5 symbols.
 The reference receiver decoded the capture of every test above that passed
-without a wrong packet (``check.py``).
+without a wrong packet (``check.py``). The top_2k_drift row was measured with the
+ramp term of the carrier loop.
 
 The checker runs in every top-level test. A sample of other tests gave the
 results below (``make test`` with each name in ``TESTS``), with the largest
@@ -441,8 +491,40 @@ of the interface specification.
                                                               new multiplex delivered in LOOP,
                                                               before the scoreboard moves to it
    top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
-   top_2k_rayleigh_100  61.1        0.0056        0.83 ppm    Passes
+   top_2k_rayleigh_100  70.0        0.0073        0.89 ppm    Passes
    ===================  ==========  ============  ==========  =====================================
 
 Rayleigh paths and phase noise add no declared offset, so where they lock the
 carrier loop's following of the channel's common phase counts as residual.
+
+7.2 Sensitivity
+---------------
+
+``make test TESTS=top_2k_sensitivity`` gave the counts below (section 4.3),
+on seed 1. Each point holds 290,304 information bits. The equalizer MER is
+the block's at the equalizer boundary and the model's on the same symbols,
+both weighted by \|H\|².
+
+.. table:: Post-Viterbi bit errors at each point
+
+   ==========  =========  ==============  ==============  ===========  ===========
+   C/N (dB)    Symbols    Block errors    Model errors    Block MER    Model MER
+   ==========  =========  ==============  ==============  ===========  ===========
+   17.8        64–111     20              20              16.93 dB     16.93 dB
+   17.4        120–167    20              20              16.52 dB     16.52 dB
+   17.0        176–223    154             165             16.12 dB     16.12 dB
+   16.6        232–279    158             161             15.72 dB     15.72 dB
+   16.2        288–335    621             581             15.31 dB     15.31 dB
+   ==========  =========  ==============  ==============  ===========  ===========
+
+The block reaches 2·10^-4 at 17.191 dB and the model at 17.198 dB, so the
+target is met with 0.007 dB between them. Error events come in bursts, so
+the counts scatter (16.6 and 17.0 dB hold nearly the same count) and each
+crossing is known to about 0.1 dB, while the block and the model, which
+decode the same samples, differ by far less. With soft metrics taken before
+the demapper's rounding and saturation the model crosses at 17.11 dB, which
+puts the cost of the 5-bit format at about 0.09 dB. Both curves carry the
+noise of the specified frequency interpolator. The model's earlier
+least-squares fit on the strongest taps, run on the same capture, crosses at
+16.85 dB, so a narrower interpolator for flat channels would gain about
+0.3 dB of sensitivity.

@@ -84,7 +84,16 @@ package cdm_top_tests_pkg;
   `include "top_2k_fifo_overflow/test.svh"
   `include "top_2k_reset_apb/test.svh"
   `include "top_random/test.svh"
+  `include "top_2k_window_lower/test.svh"
+  `include "top_2k_flush_status/test.svh"
+  `include "top_2k_carrier_length/test.svh"
+  `include "top_2k_stats_retune/test.svh"
+  `include "top_2k_cover_carrier/test.svh"
+  `include "top_2k_frame_timeout/test.svh"
+  `include "top_8k_carrier_step/test.svh"
+  `include "top_2k_relock_timeout/test.svh"
   `include "top_2k_need_frame/test.svh"
+  `include "top_2k_sensitivity/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -164,7 +173,16 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_fifo_overflow)
     `CDM_TOP_TEST(top_2k_reset_apb)
     `CDM_TOP_TEST(top_random)
+    `CDM_TOP_TEST(top_2k_window_lower)
+    `CDM_TOP_TEST(top_2k_flush_status)
+    `CDM_TOP_TEST(top_2k_carrier_length)
+    `CDM_TOP_TEST(top_2k_stats_retune)
+    `CDM_TOP_TEST(top_2k_cover_carrier)
+    `CDM_TOP_TEST(top_2k_frame_timeout)
+    `CDM_TOP_TEST(top_8k_carrier_step)
+    `CDM_TOP_TEST(top_2k_relock_timeout)
     `CDM_TOP_TEST(top_2k_need_frame)
+    `CDM_TOP_TEST(top_2k_sensitivity)
     return null;
   endfunction
 
