@@ -63,9 +63,9 @@ The customer targets and sign-off aims below are missed or not measured.
                                                top_8k_64qam_echo). At 40 dB C/N in AWGN the 2K equalizer MER
                                                is 39.2 dB (top_2k_mer).
    MER readout within 0.3 dB of the model      Met. Readout minus the reference model on the same symbols at
-                                               40, 35, 30, 25 and 20 dB C/N: 64-QAM 0.00, 0.00, +0.02, 0.00
-                                               and −0.03 dB in 2K (top_2k_mer) and −0.13, 0.00, 0.00, 0.00
-                                               and −0.04 dB in 8K (top_8k_mer). 16-QAM 0.00 dB at 30 dB
+                                               40, 35, 30, 25 and 20 dB C/N: 64-QAM −0.01, −0.05, 0.00,
+                                               +0.01 and −0.04 dB in 2K (top_2k_mer) and −0.01, −0.01, 0.00,
+                                               0.00 and −0.05 dB in 8K (top_8k_mer). 16-QAM 0.00 dB at 30 dB
                                                (top_2k_mer_16qam) and QPSK 0.00 dB at 25 dB
                                                (top_2k_mer_qpsk), all by make test. The model's frequency
                                                interpolation now follows the estimator datasheet (section

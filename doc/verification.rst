@@ -344,16 +344,16 @@ merged, unless the table says otherwise.
    ==================================================  ===================  ============  =======================
    Figure                                              Measured             Limit         Test
    ==================================================  ===================  ============  =======================
-   MER readout minus the reference model, 2K 64-QAM    0.00, 0.00, +0.02,   ±0.3 dB       top_2k_mer
-   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.17,   0.00, −0.03 dB
-   34.24, 29.08, 24.05, 19.11 dB)
-   MER readout minus the reference model, 8K 64-QAM    −0.13, 0.00, 0.00,   ±0.3 dB       top_8k_mer
+   MER readout minus the reference model, 2K 64-QAM    −0.01, −0.05, 0.00,  ±0.3 dB       top_2k_mer
+   2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.07,   +0.01, −0.04 dB
+   34.03, 29.19, 24.17, 19.15 dB)
+   MER readout minus the reference model, 8K 64-QAM    −0.01, −0.01, 0.00,  ±0.3 dB       top_8k_mer
    2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      0.00, −0.04 dB
-   (model 39.13, 34.10, 29.17, 24.18, 19.16 dB)
-   MER readout against the reference model, 2K         29.16 against        ±0.3 dB       top_2k_mer_16qam
-   16-QAM 1/2 at 30 dB C/N                             29.16 dB
-   MER readout against the reference model, 2K QPSK    24.13 against        ±0.3 dB       top_2k_mer_qpsk
-   1/2 at 25 dB C/N                                    24.14 dB
+   (model 39.11, 34.18, 29.14, 24.18, 19.20 dB)
+   MER readout against the reference model, 2K         29.11 against        ±0.3 dB       top_2k_mer_16qam
+   16-QAM 1/2 at 30 dB C/N                             29.11 dB
+   MER readout against the reference model, 2K QPSK    24.16 against        ±0.3 dB       top_2k_mer_qpsk
+   1/2 at 25 dB C/N                                    24.16 dB
    Relock after 34 symbols lost without a flush, 2K    Fade from 69.1,      Relock, no    top_2k_fade
    64-QAM 2/3 at 35 dB C/N (S1)                        lost at 72.0,        restart
                                                        locked at 127.1, no
