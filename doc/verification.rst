@@ -348,7 +348,7 @@ merged, unless the table says otherwise.
    2/3 at 40, 35, 30, 25 and 20 dB C/N (model 39.07,   +0.01, −0.04 dB
    34.03, 29.19, 24.17, 19.15 dB)
    MER readout minus the reference model, 8K 64-QAM    −0.01, −0.01, 0.00,  ±0.3 dB       top_8k_mer
-   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      0.00, −0.04 dB
+   2/3 guard 1/32 at 40, 35, 30, 25 and 20 dB C/N      0.00, −0.05 dB
    (model 39.11, 34.18, 29.14, 24.18, 19.20 dB)
    MER readout against the reference model, 2K         29.11 against        ±0.3 dB       top_2k_mer_16qam
    16-QAM 1/2 at 30 dB C/N                             29.11 dB
