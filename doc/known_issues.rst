@@ -71,16 +71,16 @@ The customer targets and sign-off aims below are missed or not measured.
                                                interpolation now follows the estimator datasheet (section
                                                1.5, estimate noise).
    Sensitivity within 0.3 dB of the model      Met. At a post-Viterbi BER of 2·10^-4 in 2K 64-QAM 2/3 guard
-                                               1/4 the block crosses at 17.19 dB C/N and the reference model
-                                               at 17.20 dB on the same capture (make test,
+                                               1/4 the block and the reference model both cross at 17.20 dB
+                                               C/N on the same capture, 0.002 dB apart (make test,
                                                top_2k_sensitivity, verification plan, section 7.2). Both
                                                carry the noise of the specified frequency interpolator, which
                                                costs about 0.3 dB of sensitivity on a flat channel against the
-                                               least-squares fit the model used before (16.85 dB on the same
-                                               capture), so the agreement does not cover it (section 1.5,
-                                               estimate noise). The test runs on one seed, and the points
-                                               either side of the crossing hold 154 and 20 block errors, so
-                                               each crossing alone is known to about 0.1 dB.
+                                               least-squares fit the model used before (16.85 dB on a
+                                               capture of the same test), so the agreement does not cover it
+                                               (section 1.5, estimate noise). The test runs on one seed, and
+                                               the points either side of the crossing hold 162 and 20 block
+                                               errors, so each crossing alone is known to about 0.1 dB.
    First packet within 140 symbols             Met: 48.1 to 49.3 symbols at +8.4, −8.4, +0.5 and −7.5
                                                spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
                                                three loops (make test, top_2k_acq_*, verification plan,

@@ -412,8 +412,8 @@ merged, unless the table says otherwise.
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
    boundary streams
-   C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM     17.19 against 17.20  0.3 dB        top_2k_sensitivity
-   2/3 guard 1/4, block against the reference model    dB, −0.007 dB
+   C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM     17.20 against 17.20  0.3 dB        top_2k_sensitivity
+   2/3 guard 1/4, block against the reference model    dB, −0.002 dB
    on the same capture (section 7.2)
    ==================================================  ===================  ============  =======================
 
@@ -512,19 +512,19 @@ both weighted by \|H\|².
    ==========  =========  ==============  ==============  ===========  ===========
    17.8        64–111     20              20              16.93 dB     16.93 dB
    17.4        120–167    20              20              16.52 dB     16.52 dB
-   17.0        176–223    154             165             16.12 dB     16.12 dB
-   16.6        232–279    158             161             15.72 dB     15.72 dB
-   16.2        288–335    621             581             15.31 dB     15.31 dB
+   17.0        176–223    162             165             16.12 dB     16.12 dB
+   16.6        232–279    169             161             15.72 dB     15.72 dB
+   16.2        288–335    627             581             15.31 dB     15.31 dB
    ==========  =========  ==============  ==============  ===========  ===========
 
-The block reaches 2·10^-4 at 17.191 dB and the model at 17.198 dB, so the
-target is met with 0.007 dB between them. Error events come in bursts, so
+The block reaches 2·10^-4 at 17.196 dB and the model at 17.198 dB, so the
+target is met with 0.002 dB between them. Error events come in bursts, so
 the counts scatter (16.6 and 17.0 dB hold nearly the same count) and each
 crossing is known to about 0.1 dB, while the block and the model, which
 decode the same samples, differ by far less. With soft metrics taken before
 the demapper's rounding and saturation the model crosses at 17.11 dB, which
 puts the cost of the 5-bit format at about 0.09 dB. Both curves carry the
 noise of the specified frequency interpolator. The model's earlier
-least-squares fit on the strongest taps, run on the same capture, crosses at
-16.85 dB, so a narrower interpolator for flat channels would gain about
+least-squares fit on the strongest taps, run on a capture of the same test,
+crosses at 16.85 dB, so a narrower interpolator for flat channels would gain about
 0.3 dB of sensitivity.

@@ -106,7 +106,7 @@ Targets are the specification's limits.
 | Error at the unit boundaries, noiseless 64-QAM echo case | 2K: front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB; 8K with the tuner word held: front end −66.7 dB, FFT −67.7 dB, channel estimate −53.3 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K 0.00, 0.00, +0.02, 0.00 and −0.03 dB and 8K −0.13, 0.00, 0.00, 0.00 and −0.04 dB at 40, 35, 30, 25 and 20 dB; 16-QAM 0.00 dB at 30 dB; QPSK 0.00 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_8k_mer, top_2k_mer_16qam, top_2k_mer_qpsk) |
 | Channel estimate error over the cell noise, 2K AWGN 30 dB C/N | −8.64 dB, reference model −8.65 dB on the same capture | 0.5 dB from the model | `make test` (top_2k_chest_noise) |
-| C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM 2/3 guard 1/4, against the reference model on the same capture | 17.19 dB against 17.20 dB, −0.007 dB (five points from 16.2 to 17.8 dB, 48 symbols or 290,304 bits each, 154 and 20 block errors at the points either side of the crossing) | 0.3 dB | `make test` (top_2k_sensitivity) |
+| C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM 2/3 guard 1/4, against the reference model on the same capture | 17.196 dB against 17.198 dB, −0.002 dB (five points from 16.2 to 17.8 dB, 48 symbols or 290,304 bits each, 162 and 20 block errors at the points either side of the crossing) | 0.3 dB | `make test` (top_2k_sensitivity) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | scattered-pilot carriers 0.05 dB from the rest, carrier +819 0.7 dB below its neighbours | no comb | `make test` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary, frame sync 130.5 symbols after a valid estimate (2K) | no wrong bit | `make test` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
 | First packet with constellation and rate taken from TPS | 152.3 symbols | reported, no target | `make test` (top_2k_tps_acq) |
