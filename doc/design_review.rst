@@ -234,8 +234,8 @@ with TO_SYNC at 20). Tests for these cases were written from the
 specification and passed (``make test TESTS="top_2k_window_lower
 top_2k_flush_status top_2k_carrier_length top_2k_stats_retune
 top_2k_frame_timeout"``). Since the in-band gain steps were confined to the
-guard, top_2k_frame_timeout fails on the assertion of V6 alone, with every
-check of its own met. TPS frame and superframe sync were read against
+guard, top_2k_frame_timeout and top_2k_stats_retune fail on the assertion
+of V6 alone, with every check of their own met. TPS frame and superframe sync were read against
 the frame reference, the phase mismatch and the lock conditions, and gave no
 case beyond T8. The cases below were shown.
 
@@ -251,12 +251,12 @@ case beyond T8. The cases below were shown.
                    TPS bits match as the sync word or its inverse, frame
                    sync can be taken at a wrong symbol and phase_mismatch
                    then takes LOCKED back to LOOP.
-   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     Carrier and sampling loops: the stable region is now      None (worked out from the loop equations).
-                   legal. With the one-profile delay of the tracking         stated in section 7.7 of the tracking datasheet (kp 1 to
-                   datasheet, section 7.1, the timing loop has a pole of     15 with ki 1 to kr − 1, or ki 1 to 14 with the ramp term
-                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  off), the values stay legal and the range is left to
-                   window swings against the step limit as in T5, which      firmware. Timing loop with ki on: open, not yet analysed
-                   made only kp 0 illegal. The carrier and sampling loops    in the datasheet.
+   V2    Minor     TIM_GAIN 0x0F020101 (acq_kp 1, acq_ki 1), every field     The stable ranges are now stated, for the timing loop in  None (worked out; the largest roots of both
+                   legal. With the one-profile delay of the tracking         section 7.1 of the tracking datasheet (0 < Ki < Kp·(1 −   datasheet tables agree with the review's).
+                   datasheet, section 7.1, the timing loop has a pole of     Kp), so ki of at least 3 at kp 1 and at least kp + 1
+                   magnitude 1.19 per profile (1.05 at kp 2, ki 2), and the  above) and for the carrier and sampling loops in section
+                   window swings against the step limit as in T5, which      7.7. The settings stay legal and the range is left to
+                   made only kp 0 illegal. The carrier and sampling loops    firmware.
                    are unstable at ki 0 for every kp (poles 1.07 to 1.33)
                    and at guard 1/4 at kp 0 with ki up to 4, none of which
                    is illegal.
@@ -265,12 +265,12 @@ case beyond T8. The cases below were shown.
                    once per profile, one every second symbol, so the reset   their detectors update once per symbol.
                    count of 8 takes 16 symbols (trk_timing locks at window
                    27 from a first profile at window 6).
-   V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Section 8.6 now counts the six periods, for a loop that   top_2k_cover_carrier (known failure: one
-                   residual above its invariant threshold, firmware writes   a loop_wait write brings under the invariant or whose     violation, lock falls one cycle after the
-                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   threshold a CAR_LOCK or SAM_LOCK write moves below the    write, relock without a flush).
+   V4    Minor     Locked with LOCK_CFG.loop_wait 6 and the carrier          Section 8.6 now counts the six periods, for a loop that   top_2k_cover_carrier (lock falls one cycle
+                   residual above its invariant threshold, firmware writes   a loop_wait write brings under the invariant or whose     after the write, relock without a flush, no
+                   loop_wait 7. Section 8.2 keeps o_lock high in the cycle   threshold a CAR_LOCK or SAM_LOCK write moves below the    violation).
                    in which the write acts and drops it in the next, but     residual, from the later of that write and the rise of
-                   section 8.6 counts the six periods from the rise of the   the residual. The checker is to follow.
-                   residual, so that cycle breaks the invariant whatever
+                   section 8.6 counts the six periods from the rise of the   the residual, and the lock invariant checker does the
+                   residual, so that cycle breaks the invariant whatever     same.
                    the design does.
    V5    Minor     LOCK_CFG.need_frame 1 with the reset timeouts (TO_SYNC    Open. TO_LOOP and TO_FILL are to reset at least as high   top_2k_relock_timeout (TO_LOOP lowered to 10
                    256, TO_LOOP and TO_FILL 200). SYNC may wait up to 204    as TO_SYNC, or a relock is to be judged against the       in SYNC: a carrier lock dropout at SYNC
@@ -280,11 +280,11 @@ case beyond T8. The cases below were shown.
                    acquisition through AGC on its first tick instead of
                    relocking. With TO_SYNC at 200 the count could not pass
                    TO_LOOP in SYNC.
-   V6    Medium    Acquisition restart by a step timeout under traffic,      Open.                                                     top_2k_frame_timeout and
-                   after in-band gain steps were confined to the guard. The                                                            top_2k_relock_timeout (known failures: every
-                   restart flush lasts one clock and falls anywhere in an                                                              packet correct, lock invariant quiet,
-                   FFT window, the in-band gain returns to unity as the                                                                assertion a_gain_outside_window at the
-                   front-end datasheet (section 4.5) requires, and the                                                                 restart).
+   V6    Medium    Acquisition restart by a step timeout, or a retune,       The gain is right by section 4.5. The assertion now       top_2k_frame_timeout, top_2k_relock_timeout
+                   under traffic, after in-band gain steps were confined to  leaves out changes made by reset and flush and requires   and top_2k_stats_retune (known failures:
+                   the guard. The flush lasts one clock and falls anywhere   every other change to come from a gain applied in the     every packet correct, lock invariant quiet,
+                   in an FFT window, the in-band gain returns to unity as    guard. The three tests leave the known failures once      assertion a_gain_outside_window at the
+                   the front-end datasheet (section 4.5) requires, and the   that change is merged and they pass.                      flush).
                    assertion that no gain changes inside a window fires, so
-                   two tests that passed before now fail on it alone.
+                   three tests that passed before now fail on it alone.
    ====  ========  ========================================================  ========================================================  ============================================
