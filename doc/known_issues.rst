@@ -173,6 +173,15 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                ramp (tracking datasheet, section 7.7). The
                                                timing loop settles anywhere within ±1 sample of the middle.
                                                The first profile after a restart only records the peak.
+   Carrier ramp term                           The tracking gain set with the ramp term is lightly damped
+                                               (0.33 at guard 1/4) and settles in 138 to 155 symbols, so
+                                               trk_loops_8k keeps a mean NCO error of −11.8 LSB against its
+                                               16 LSB limit. The term raises the noise gain from error to
+                                               word from 0.22 to 0.31 in tracking and from 0.57 to 0.63 in
+                                               acquisition. Its accumulator is not readable, and the three
+                                               updates it ignores after a start are a fixed constant. The
+                                               roots and ramp rates of tracking datasheet section 7.7 come
+                                               from the loop equations, not from a make target.
    Extent hold                                 The held edges also keep the aliased images of the profile
                                                at the Doppler bound, where the span reads 592 samples against
                                                the true 251 (top_2k_rayleigh_nyquist). Gathering edges over
