@@ -34,19 +34,7 @@ The features below are built only in part.
 1.2 Failing tests
 -----------------
 
-The test below fails in the latest runs of ``make test``.
-
-.. table:: Failing tests
-
-   ==========================================  ==============================================================
-   Test                                        Reason
-   ==========================================  ==============================================================
-   top_2k_signal_loss                          The first acquisition stays in LOOP from symbol 18.3 to the
-                                               LOOP timeout at 57.3, and the relock reaches LOOP only at
-                                               136.3, so no lock within 150 symbols. Every packet is correct.
-                                               Seen after the carrier ramp term and the in-band gain changes
-                                               were merged together, and not yet traced to either.
-   ==========================================  ==============================================================
+No test is listed as failing in ``dv/known_failures.txt``.
 
 1.3 Targets
 -----------

@@ -388,12 +388,12 @@ merged, unless the table says otherwise.
    codes: scattered-pilot carriers against the         others 24.09 dB;     0.3 dB
    others, and carrier 1671 against its neighbours     23.45 against 24.14
    (S5)                                                dB
-   Loss of signal for 60 symbols with timeouts of 40,  Lock lost at 64.7,   Restart and   top_2k_signal_loss
-   2K QPSK 1/2 at 20 dB C/N                            restart at 107.2,    relock
-                                                       signal back at
-                                                       119.1, lock at
-                                                       165.1, 40 correct,
-                                                       3 flagged
+   Loss of signal for 100 symbols with timeouts of     Lock lost at 92.0,   Restart and   top_2k_signal_loss
+   40 (64 for LOOP), 2K QPSK 1/2 at 20 dB C/N          one restart in the   relock
+                                                       loss, signal back
+                                                       at 189.1, lock at
+                                                       259, 71 packets, 4
+                                                       flagged
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset

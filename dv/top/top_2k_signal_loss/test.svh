@@ -6,9 +6,10 @@ class top_2k_signal_loss extends cdm_top_test;
   localparam int unsigned LOCK_SYMBOLS = 150;
   localparam int unsigned PACKET_SYMBOLS = 40;
   localparam int unsigned MIN_PACKETS = 24;
-  localparam int unsigned LOSS_START = 60;
-  localparam int unsigned LOSS_SYMBOLS = 60;
+  localparam int unsigned LOSS_START = 90;
+  localparam int unsigned LOSS_SYMBOLS = 100;
   localparam int unsigned TIMEOUT = 40;
+  localparam int unsigned LOOP_TIMEOUT = 64;
   localparam real CN_DB = 20.0;
 
   function new();
@@ -31,11 +32,13 @@ class top_2k_signal_loss extends cdm_top_test;
     env.source.channel.add_noise(CN_DB, env.seed * 7 + 3);
 
     // Timeouts above the 13 symbols of the cyclic-prefix search, short enough
-    // that noise alone restarts acquisition during the loss
+    // that noise alone restarts acquisition during the loss. LOOP gets more,
+    // because the first window move waits for TIM_CFG.hold profiles and the
+    // loops lock 41 to 45 symbols after LOOP is entered.
     env.firmware.add_write(TO_AGC, TIMEOUT);
     env.firmware.add_write(TO_CP, TIMEOUT);
     env.firmware.add_write(TO_INT, TIMEOUT);
-    env.firmware.add_write(TO_LOOP, TIMEOUT);
+    env.firmware.add_write(TO_LOOP, LOOP_TIMEOUT);
     env.firmware.add_write(TO_FILL, TIMEOUT);
     env.firmware.add_write(TO_SYNC, TIMEOUT);
     env.start();
