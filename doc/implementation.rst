@@ -183,58 +183,57 @@ at each corner of the routed unit to ``reports/.../6_corners.rpt``.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on the RTL just before the
-control unit's relock and AGC restart changes were merged. The slacks below are taken with ideal clocks and wires estimated
-from fan-out, at the slow corner. Hold, the fast corner and routed wires are
-not covered by this run.
+The full design was synthesized by ``make synth`` on the RTL with the carrier
+ramp term, the timing extent hold and the in-band gain steps confined to the
+guard. The slacks below are taken with ideal clocks and wires estimated from
+fan-out, at the slow corner. Hold, the fast corner and routed wires are not
+covered by this run.
 
 .. table:: Full design after synthesis (make synth)
 
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              299,844
-   Registers                          65,391
-   Area, cells and macros             213,376 um2
-   Worst setup slack                  +116.2 ps
+   Cells                              303,683
+   Registers                          66,783
+   Area, cells and macros             214,085 um2
+   Worst setup slack                  +82.8 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            18
-   Run time                           259 s wall, 359 s CPU
+   Endpoints within 200 ps            9
+   Run time                           325 s wall, 195 s CPU
    =================================  ===============
 
 The run time was taken on a machine shared with other jobs. Synthesis trades
 all spare time for area and keeps no margin of its own, so the worst slack
 of a run lands near zero wherever the pipeline is cut, and the path that
-sets it moves from run to run. Three earlier runs of the same day, on RTL
-that differed from this one in a few units, gave +68.6 ps, +111.0 ps and
-+11.1 ps. The first and the last were set by the estimator's interpolator
-products (``cdm_chest_freq``, tap to product), which come within 200 ps only
-once here, so that path can lose nearly all the margin kept for layout. Its
-own estimate of the layout (wires, clock tree and port buffers) was not read
-for this run. The paths within 200 ps are listed below, grouped by the
-registers they start and end at.
+sets it moves from run to run. Earlier runs on RTL that differed in a few
+units gave +116.2 ps, +68.6 ps, +111.0 ps and +11.1 ps, the last set by the
+estimator's interpolator products (``cdm_chest_freq``, tap to product).
+Synthesis also reports its own estimate of the layout (wires, clock tree and
+port buffers). By that estimate the clock is met with only 6 ps to spare, on
+the path from the hypothesis register of the correlator read to its output
+(``cdm_acq_corr``, read_hyp_r to o_gamma_re), whose stage holds the guard
+length lookup, the history compare, two multiplexers and the window
+subtraction. The paths within 200 ps of the ideal-clock report are listed
+below, grouped by the registers they start and end at.
 
 .. table:: Paths within 200 ps of the clock (make synth)
 
    ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
    ==============================================  ==========  =================
-   Farrow nominal step to the trim                 2           +116.2 to +154.4
+   Farrow nominal step to the trim                 2           +82.8 to +149.3
    (cdm_fe_farrow)
-   MER decided value to its four products          7           +119.6 to +197.2
+   MER decided value to its products               4           +107.6 to +195.9
    (cdm_eqm_mer)
-   Equalizer reciprocal guess to the weight        2           +133.0 to +199.4
-   (cdm_eqm)
-   Farrow Horner step to its product               3           +140.7 to +181.1
-   Rotator pilot history to its partial products   2           +169.5 to +182.7
-   (cdm_trk_rot)
-   Profile centre to its widened copy              1           +189.9
+   MER reciprocal guess to its product             2           +148.1 to +172.7
+   (cdm_recip in cdm_eqm_mer)
+   Profile centre to its widened copy              1           +196.3
    (cdm_trk_profile)
-   Interpolator tap to product (cdm_chest_freq)    1           +198.6
    ==============================================  ==========  =================
 
-The ``cdm_recip`` stages now hold one operation each. Only the equalizer's
-use of the reciprocal's first guess comes within 200 ps.
+The ``cdm_recip`` stages hold one operation each. Only the first Newton
+product of the MER unit's reciprocal comes within 200 ps.
 
 The front end, the FFT rotation, the integer search and the RAM wrappers were
 pipelined so that each of their stages holds one add or one multiply. The

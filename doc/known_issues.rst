@@ -81,10 +81,13 @@ The customer targets and sign-off aims below are missed or not measured.
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   Synthesis with 200 ps kept for layout       make synth gives a worst slack of +116.2 ps with ideal clocks,
-                                               in the Farrow trim, and 18 endpoints within 200 ps. An earlier
-                                               run of the same day gave +11.1 ps in the estimator's
-                                               interpolator products. No negative slack remains.
+   Synthesis with 200 ps kept for layout       Missed. make synth gives a worst slack of +82.8 ps with ideal
+                                               clocks, in the Farrow trim, and 9 endpoints within 200 ps. By
+                                               its own estimate of the layout the clock is met with 6 ps to
+                                               spare, in the correlator read of acquisition
+                                               (implementation datasheet, section 5.1). An earlier run gave
+                                               +11.1 ps in the estimator's interpolator products. No negative
+                                               slack remains.
    CI within half an hour                      Missed. In the last clean-clone run of bash .ci/run, lint and
                                                make test took 45 minutes on 8 cores (117 top-level and unit
                                                tests passed, 7 known failures), and make mutants, formal and
@@ -115,15 +118,13 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make synth                                  Worst slack +116.2 ps, total negative slack 0 ps, 299,844
+   make synth                                  Worst slack +82.8 ps, total negative slack 0 ps, 303,683
                                                cells, with ideal clocks at the slow corner. Paths within 200
-                                               ps: the Farrow trim and Horner product (+116 to +181 ps), the
-                                               MER decided value into its products (+120 to +197 ps), the
-                                               equalizer's reciprocal guess into its weight (+133 ps), the
-                                               rotator pilot history into its products (+170 ps), the profile
-                                               centre (+190 ps) and the estimator's interpolator product
-                                               (+199 ps, but +11.1 ps in an earlier run of the same day).
-                                               Hold and the fast corner are checked only in unit layouts.
+                                               ps: the Farrow trim (+83 to +149 ps), the MER decided value
+                                               into its products (+108 to +196 ps), the MER reciprocal's
+                                               first product (+148 to +173 ps) and the profile centre (+196
+                                               ps). Hold and the fast corner are checked only in unit
+                                               layouts.
    make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
                                                memory grew to 1632 x 9 bits. The other units and the full
                                                design have not been laid out.
@@ -154,9 +155,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
    ==========================================  ==============================================================
    Item                                        Reason
    ==========================================  ==============================================================
-   Paths within 200 ps                         18 endpoints in the last make synth (section 1.4). The worst
+   Paths within 200 ps                         9 endpoints in the last make synth (section 1.4). The worst
                                                path moves from run to run by up to 100 ps, and the
                                                estimator's interpolator products came to +11.1 ps in one run.
+                                               The correlator read stage of acquisition holds a lookup, a
+                                               compare, two multiplexers and a subtraction, and is the latest
+                                               path by the synthesis layout estimate (6 ps to spare). It was
+                                               not re-timed.
    Fade hold                                   A pass is judged on the coherence of its pilot products
                                                against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
                                                sampling loop settles the ratio averages 0.61 at 5 dB pilot

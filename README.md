@@ -134,7 +134,7 @@ Targets are the specification's limits.
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
 | CI in a clean clone on 8 cores | about 50 min: lint and make test 45 min, then mutants, formal and elab 5.3 min run separately on the same clone; coverage joined CI later and is estimated at 10 to 15 min more | half an hour | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +116.2 ps (Farrow trim), 18 endpoints within 200 ps, 299,844 cells, 65,391 registers | no negative slack, 200 ps kept for layout | `make synth` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +82.8 ps (Farrow trim), 9 endpoints within 200 ps, 303,683 cells, 66,783 registers; 6 ps to spare by the synthesis layout estimate (acquisition correlator read) | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
 The layout figures predate the tracking, TPS and measurement units.
