@@ -5,37 +5,37 @@
 module cdm_demod
   import cdm_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // ADC and tuner
-    input  logic                  i_adc_valid,
-    input  logic signed [ADC_W-1:0] i_adc_data,
-    output logic [AGC_GAIN_W-1:0] o_agc_gain,
-    output logic                  o_agc_update,
+    input  logic                         i_adc_valid,
+    input  logic signed [     ADC_W-1:0] i_adc_data,
+    output logic        [AGC_GAIN_W-1:0] o_agc_gain,
+    output logic                         o_agc_update,
 
     // APB4 slave
-    input  logic                  i_psel,
-    input  logic                  i_penable,
-    input  logic                  i_pwrite,
-    input  logic [          17:0] i_paddr,
-    input  logic [          31:0] i_pwdata,
-    input  logic [           3:0] i_pstrb,
-    input  logic [           2:0] i_pprot,
-    output logic                  o_pready,
-    output logic [          31:0] o_prdata,
-    output logic                  o_pslverr,
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [17:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic        o_pready,
+    output logic [31:0] o_prdata,
+    output logic        o_pslverr,
 
     // status
-    output logic                  o_irq,
-    output logic                  o_lock,
+    output logic o_irq,
+    output logic o_lock,
 
     // transport stream
-    output logic                  o_ts_tvalid,
-    input  logic                  i_ts_tready,
-    output logic [           7:0] o_ts_tdata,
-    output logic                  o_ts_tlast,
-    output logic [           1:0] o_ts_tuser
+    output logic       o_ts_tvalid,
+    input  logic       i_ts_tready,
+    output logic [7:0] o_ts_tdata,
+    output logic       o_ts_tlast,
+    output logic [1:0] o_ts_tuser
 );
 
   // ---------------------------------------------------------------------------
@@ -43,34 +43,34 @@ module cdm_demod
   // ---------------------------------------------------------------------------
   // Tracking and measurement fields wait for their units
   // verilator lint_off UNUSEDSIGNAL
-  cfg_t                            cfg;
+  cfg_t                           cfg;
   // verilator lint_on UNUSEDSIGNAL
-  logic                            datapath_flush;
-  logic                            agc_restart;
-  logic                            acq_start;
-  logic                            int_start;
-  logic                            int_search;
-  logic                            symbol_tick;
-  cfg_req_t                        cfg_req;
-  cfg_rsp_t                        sdm_cfg_rsp;
-  cfg_rsp_t                        chest_cfg_rsp;
-  cfg_rsp_t                        eqm_cfg_rsp;
-  pos_rd_req_t                     pos_req         [POS_PORTS];
-  pos_rd_data_t                    pos_data        [POS_PORTS];
+  logic                           datapath_flush;
+  logic                           agc_restart;
+  logic                           acq_start;
+  logic                           int_start;
+  logic                           int_search;
+  logic                           symbol_tick;
+  cfg_req_t                       cfg_req;
+  cfg_rsp_t                       sdm_cfg_rsp;
+  cfg_rsp_t                       chest_cfg_rsp;
+  cfg_rsp_t                       eqm_cfg_rsp;
+  pos_rd_req_t                    pos_req        [POS_PORTS];
+  pos_rd_data_t                   pos_data       [POS_PORTS];
 
-  fe_status_t                      fe_status;
-  acq_status_t                     acq_status;
-  fft_status_t                     fft_status;
-  chest_status_t                   chest_status;
-  sdm_status_t                     sdm_status;
-  vit_status_t                     vit_status;
-  outer_status_t                   outer_status;
-  tps_status_t                     tps_status;
-  trk_status_t                     trk_status;
-  meas_status_t                    meas_status;
+  fe_status_t                     fe_status;
+  acq_status_t                    acq_status;
+  fft_status_t                    fft_status;
+  chest_status_t                  chest_status;
+  sdm_status_t                    sdm_status;
+  vit_status_t                    vit_status;
+  outer_status_t                  outer_status;
+  tps_status_t                    tps_status;
+  trk_status_t                    trk_status;
+  meas_status_t                   meas_status;
 
-  logic                            carrier_arm;
-  logic                            capture_start;
+  logic                           carrier_arm;
+  logic                           capture_start;
   // verilator lint_off UNUSEDSIGNAL
   // verilator lint_on UNUSEDSIGNAL
 
@@ -78,57 +78,57 @@ module cdm_demod
   // ---------------------------------------------------------------------------
   // Unit-boundary streams
   // ---------------------------------------------------------------------------
-  logic                            bb_valid;
-  cplx_t                           bb_data;
-  logic                            win_valid;
-  win_beat_t                       win;
-  desc_t                           win_desc;
-  logic                            bin_valid;
-  bin_beat_t                       bin;
-  desc_t                           bin_desc;
-  logic                            rot_valid;
-  cell_beat_t                      rot;
-  desc_t                           rot_desc;
-  logic                            est_valid;
-  est_beat_t                       est;
-  desc_t                           est_desc;
-  logic                            ir_req_valid;
-  ir_req_beat_t                    ir_req;
-  desc_t                           ir_req_desc;
-  extent_t                         extent;
-  logic                            ir_valid;
-  ir_beat_t                        ir;
-  desc_t                           ir_desc;
-  logic                            eq_valid;
-  eq_beat_t                        eq;
-  desc_t                           eq_desc;
-  logic                            pair_valid;
-  logic                            pair_ready;
-  pair_beat_t                      pair;
-  logic                            dec_valid;
-  bit_beat_t                       dec;
+  logic                           bb_valid;
+  cplx_t                          bb_data;
+  logic                           win_valid;
+  win_beat_t                      win;
+  desc_t                          win_desc;
+  logic                           bin_valid;
+  bin_beat_t                      bin;
+  desc_t                          bin_desc;
+  logic                           rot_valid;
+  cell_beat_t                     rot;
+  desc_t                          rot_desc;
+  logic                           est_valid;
+  est_beat_t                      est;
+  desc_t                          est_desc;
+  logic                           ir_req_valid;
+  ir_req_beat_t                   ir_req;
+  desc_t                          ir_req_desc;
+  extent_t                        extent;
+  logic                           ir_valid;
+  ir_beat_t                       ir;
+  desc_t                          ir_desc;
+  logic                           eq_valid;
+  eq_beat_t                       eq;
+  desc_t                          eq_desc;
+  logic                           pair_valid;
+  logic                           pair_ready;
+  pair_beat_t                     pair;
+  logic                           dec_valid;
+  bit_beat_t                      dec;
 
-  logic                            tps_valid;
-  tps_beat_t                       tps;
-  desc_t                           tps_desc;
+  logic                           tps_valid;
+  tps_beat_t                      tps;
+  desc_t                          tps_desc;
 
-  frame_ref_t                      frame_ref;
+  frame_ref_t                     frame_ref;
 
   // ---------------------------------------------------------------------------
   // Acquisition and tracking handover
   // ---------------------------------------------------------------------------
-  logic                            timing_valid;
-  logic        [   BB_COUNT_W-1:0] timing_count;
-  mode_e                           timing_mode;
-  guard_e                          timing_guard;
-  logic signed [   NCO_WORD_W-1:0] frac_word;
-  logic                            int_valid;
-  logic signed [   NCO_WORD_W-1:0] int_word;
-  mode_e                           nco_mode;
-  logic signed [   NCO_WORD_W-1:0] nco_word;
-  logic                            nco_update;
-  logic signed [   SFO_WORD_W-1:0] sfo_word;
-  logic                            sfo_update;
+  logic                           timing_valid;
+  logic          [BB_COUNT_W-1:0] timing_count;
+  mode_e                          timing_mode;
+  guard_e                         timing_guard;
+  logic signed   [NCO_WORD_W-1:0] frac_word;
+  logic                           int_valid;
+  logic signed   [NCO_WORD_W-1:0] int_word;
+  mode_e                          nco_mode;
+  logic signed   [NCO_WORD_W-1:0] nco_word;
+  logic                           nco_update;
+  logic signed   [SFO_WORD_W-1:0] sfo_word;
+  logic                           sfo_update;
 
   assign symbol_tick = win_valid && win.first;
 
@@ -432,9 +432,13 @@ module cdm_demod
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   property p_ts_hold;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_ts_tvalid && !i_ts_tready |=> o_ts_tvalid && $stable(o_ts_tdata)
-                                      && $stable(o_ts_tlast) && $stable(o_ts_tuser);
+    @(posedge i_clk) disable iff (!i_rst_n) o_ts_tvalid && !i_ts_tready |=> o_ts_tvalid && $stable(
+        o_ts_tdata
+    ) && $stable(
+        o_ts_tlast
+    ) && $stable(
+        o_ts_tuser
+    );
   endproperty
   a_ts_hold :
   assert property (p_ts_hold)
@@ -442,7 +446,9 @@ module cdm_demod
 
   property p_pair_hold;
     @(posedge i_clk) disable iff (!i_rst_n || datapath_flush)
-      pair_valid && !pair_ready |=> pair_valid && $stable(pair);
+      pair_valid && !pair_ready |=> pair_valid && $stable(
+        pair
+    );
   endproperty
   a_pair_hold :
   assert property (p_pair_hold)

@@ -10,73 +10,73 @@ package cdm_pkg;
   // ---------------------------------------------------------------------------
   // Clock and rates
   // ---------------------------------------------------------------------------
-  localparam int unsigned ADC_PERIOD      = 9;     // clocks per ADC sample
-  localparam int unsigned FARROW_SLOT     = 16;    // minimum clocks between Farrow outputs
-  localparam int unsigned BB_SLOT         = 32;    // minimum clocks between baseband samples
-  localparam int unsigned CARRIER_SLOT    = 32;    // clocks per carrier after the FFT
-  localparam int unsigned BANK_WAIT_MAX   = 16;    // longest wait for a table bank cycle
+  localparam int unsigned ADC_PERIOD = 9;  // clocks per ADC sample
+  localparam int unsigned FARROW_SLOT = 16;  // minimum clocks between Farrow outputs
+  localparam int unsigned BB_SLOT = 32;  // minimum clocks between baseband samples
+  localparam int unsigned CARRIER_SLOT = 32;  // clocks per carrier after the FFT
+  localparam int unsigned BANK_WAIT_MAX = 16;  // longest wait for a table bank cycle
 
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned ADC_W           = 12;
-  localparam int unsigned AGC_GAIN_W      = 12;
-  localparam int unsigned SAMPLE_W        = 16;    // baseband and FFT component
-  localparam int unsigned ACQ_SAMPLE_W    = 8;     // correlator component
-  localparam int unsigned CARRIER_W       = 13;    // carrier index 0 to 6816
-  localparam int unsigned BIN_W           = 14;    // signed bin index, -8 to 6824
-  localparam int unsigned FFT_ADDR_W      = 13;    // Nu up to 8192
-  localparam int unsigned CSI_W           = 8;     // unsigned, 64 is the running mean
-  localparam int unsigned SOFT_W          = 5;     // soft metric, -15 to +15
-  localparam int unsigned SYM_IDX_W       = 7;     // symbol index in the frame
-  localparam int unsigned SEQ_W           = 8;     // symbol sequence number
-  localparam int unsigned BB_COUNT_W      = 32;    // baseband sample counter
-  localparam int unsigned NCO_WORD_W      = 24;    // carrier spacings, Q8.16 signed
-  localparam int unsigned NCO_FRAC_W      = 16;
-  localparam int unsigned SFO_WORD_W      = 16;    // sampling offset, 2^-24 per LSB
-  localparam int unsigned SFO_FRAC_W      = 24;
-  localparam int unsigned COUNT_W         = 32;    // status counters
-  localparam int unsigned DATA_CELL_W     = 13;    // data-cell index q
+  localparam int unsigned ADC_W = 12;
+  localparam int unsigned AGC_GAIN_W = 12;
+  localparam int unsigned SAMPLE_W = 16;  // baseband and FFT component
+  localparam int unsigned ACQ_SAMPLE_W = 8;  // correlator component
+  localparam int unsigned CARRIER_W = 13;  // carrier index 0 to 6816
+  localparam int unsigned BIN_W = 14;  // signed bin index, -8 to 6824
+  localparam int unsigned FFT_ADDR_W = 13;  // Nu up to 8192
+  localparam int unsigned CSI_W = 8;  // unsigned, 64 is the running mean
+  localparam int unsigned SOFT_W = 5;  // soft metric, -15 to +15
+  localparam int unsigned SYM_IDX_W = 7;  // symbol index in the frame
+  localparam int unsigned SEQ_W = 8;  // symbol sequence number
+  localparam int unsigned BB_COUNT_W = 32;  // baseband sample counter
+  localparam int unsigned NCO_WORD_W = 24;  // carrier spacings, Q8.16 signed
+  localparam int unsigned NCO_FRAC_W = 16;
+  localparam int unsigned SFO_WORD_W = 16;  // sampling offset, 2^-24 per LSB
+  localparam int unsigned SFO_FRAC_W = 24;
+  localparam int unsigned COUNT_W = 32;  // status counters
+  localparam int unsigned DATA_CELL_W = 13;  // data-cell index q
 
   // ---------------------------------------------------------------------------
   // Fixed scales
   // ---------------------------------------------------------------------------
   // A unit-power data cell has RMS 2^-3 of full scale at the FFT output.
-  localparam int signed   CELL_UNIT       = 4096;  // unit cell, channel gain 1.0, z = 1.0
-  localparam int unsigned CELL_UNIT_LOG2  = 12;
-  localparam int unsigned CSI_UNIT        = 64;    // CSI of a carrier at the running mean
-  localparam int signed   SOFT_MAX        = 15;
-  localparam int unsigned SOFT_FRAC_W     = 2;     // soft LSB is 1/4 of an ASK unit
+  localparam int signed CELL_UNIT = 4096;  // unit cell, channel gain 1.0, z = 1.0
+  localparam int unsigned CELL_UNIT_LOG2 = 12;
+  localparam int unsigned CSI_UNIT = 64;  // CSI of a carrier at the running mean
+  localparam int signed SOFT_MAX = 15;
+  localparam int unsigned SOFT_FRAC_W = 2;  // soft LSB is 1/4 of an ASK unit
 
   // ---------------------------------------------------------------------------
   // OFDM parameters
   // ---------------------------------------------------------------------------
-  localparam int unsigned NU_2K           = 2048;
-  localparam int unsigned NU_8K           = 8192;
-  localparam int unsigned K_2K            = 1705;
-  localparam int unsigned K_8K            = 6817;
-  localparam int unsigned DATA_CELLS_2K   = 1512;
-  localparam int unsigned DATA_CELLS_8K   = 6048;
-  localparam int unsigned CP_COUNT_2K     = 45;
-  localparam int unsigned CP_COUNT_8K     = 177;
-  localparam int unsigned TPS_COUNT_2K    = 17;
-  localparam int unsigned TPS_COUNT_8K    = 68;
-  localparam int unsigned CP_COUNT_MAX    = CP_COUNT_8K;
-  localparam int unsigned TPS_COUNT_MAX   = TPS_COUNT_8K;
-  localparam int unsigned CP_IDX_W        = 8;
+  localparam int unsigned NU_2K = 2048;
+  localparam int unsigned NU_8K = 8192;
+  localparam int unsigned K_2K = 1705;
+  localparam int unsigned K_8K = 6817;
+  localparam int unsigned DATA_CELLS_2K = 1512;
+  localparam int unsigned DATA_CELLS_8K = 6048;
+  localparam int unsigned CP_COUNT_2K = 45;
+  localparam int unsigned CP_COUNT_8K = 177;
+  localparam int unsigned TPS_COUNT_2K = 17;
+  localparam int unsigned TPS_COUNT_8K = 68;
+  localparam int unsigned CP_COUNT_MAX = CP_COUNT_8K;
+  localparam int unsigned TPS_COUNT_MAX = TPS_COUNT_8K;
+  localparam int unsigned CP_IDX_W = 8;
   localparam int unsigned SYMBOLS_PER_FRAME = 68;
-  localparam int unsigned PILOT_SPACING   = 12;    // scattered pilots within one symbol
-  localparam int unsigned PILOT_GRID      = 3;     // Dk
-  localparam int unsigned PILOT_PERIOD    = 4;     // Ds
-  localparam int unsigned INT_SEARCH_SPAN = 8;     // integer search, -8 to +8 spacings
-  localparam int unsigned BLOCK_CELLS     = 126;   // bit interleaver block
-  localparam int unsigned PACKET_BYTES    = 188;
-  localparam int unsigned CODEWORD_BYTES  = 204;
+  localparam int unsigned PILOT_SPACING = 12;  // scattered pilots within one symbol
+  localparam int unsigned PILOT_GRID = 3;  // Dk
+  localparam int unsigned PILOT_PERIOD = 4;  // Ds
+  localparam int unsigned INT_SEARCH_SPAN = 8;  // integer search, -8 to +8 spacings
+  localparam int unsigned BLOCK_CELLS = 126;  // bit interleaver block
+  localparam int unsigned PACKET_BYTES = 188;
+  localparam int unsigned CODEWORD_BYTES = 204;
   localparam int unsigned PACKETS_PER_GROUP = 8;
-  localparam int unsigned PILOT_SEED_W    = 11;    // X^11 + X^2 + 1
-  localparam int unsigned ED_SEED_W       = 15;    // 1 + X^14 + X^15
-  localparam int unsigned TPS_SYNC_W      = 16;
-  localparam int unsigned TPS_BITS        = 67;
+  localparam int unsigned PILOT_SEED_W = 11;  // X^11 + X^2 + 1
+  localparam int unsigned ED_SEED_W = 15;  // 1 + X^14 + X^15
+  localparam int unsigned TPS_SYNC_W = 16;
+  localparam int unsigned TPS_BITS = 67;
 
   // ---------------------------------------------------------------------------
   // Transmission parameters
@@ -143,17 +143,17 @@ package cdm_pkg;
   // ---------------------------------------------------------------------------
   // Stamped by the window generator and carried beside every beat of a symbol.
   typedef struct packed {
-    mode_e                   mode;
-    guard_e                  guard;
-    const_e                  constellation;
-    rate_e                   rate;
-    logic [SYM_IDX_W-1:0]    sym_idx;        // modulo 68 with frame_sync, else modulo 4
-    logic                    frame_sync;
-    logic                    pilot_phase_ok; // sym_idx modulo 4 is known
-    logic [SEQ_W-1:0]        seq;            // one more than the previous window
-    logic                    seq_break;      // symbols were lost before this one
-    logic [FFT_ADDR_W-1:0]   win_shift;      // accumulated window shift W, modulo Nu
-    logic                    est_valid;      // channel estimate history is full
+    mode_e                 mode;
+    guard_e                guard;
+    const_e                constellation;
+    rate_e                 rate;
+    logic [SYM_IDX_W-1:0]  sym_idx;         // modulo 68 with frame_sync, else modulo 4
+    logic                  frame_sync;
+    logic                  pilot_phase_ok;  // sym_idx modulo 4 is known
+    logic [SEQ_W-1:0]      seq;             // one more than the previous window
+    logic                  seq_break;       // symbols were lost before this one
+    logic [FFT_ADDR_W-1:0] win_shift;       // accumulated window shift W, modulo Nu
+    logic                  est_valid;       // channel estimate history is full
   } desc_t;
 
   localparam int unsigned DESC_W = $bits(desc_t);
@@ -172,92 +172,92 @@ package cdm_pkg;
     pass_e                   pass;
     logic                    first;
     logic                    last;
-    logic signed [BIN_W-1:0] carrier;        // k, or p + m in the widened pre-pass
+    logic signed [BIN_W-1:0] carrier;  // k, or p + m in the widened pre-pass
     cplx_t                   data;
   } bin_beat_t;
 
   // Rotated carriers, tracking to channel estimator, K beats per symbol
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    logic [CARRIER_W-1:0]    carrier;
-    cplx_t                   data;
+    logic                 first;
+    logic                 last;
+    logic [CARRIER_W-1:0] carrier;
+    cplx_t                data;
   } cell_beat_t;
 
   // Channel estimator to equalizer, K beats per symbol
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    logic [CARRIER_W-1:0]    carrier;
-    cell_e                   cell_type;
-    cplx_t                   y;
-    cplx_t                   h;
+    logic                 first;
+    logic                 last;
+    logic [CARRIER_W-1:0] carrier;
+    cell_e                cell_type;
+    cplx_t                y;
+    cplx_t                h;
   } est_beat_t;
 
   // Equalizer to symbol deinterleaver, data cells only, in ascending carrier order
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    cplx_t                   z;
-    logic [CSI_W-1:0]        csi;
+    logic             first;
+    logic             last;
+    cplx_t            z;
+    logic [CSI_W-1:0] csi;
   } eq_beat_t;
 
   // Equalizer to TPS decoder
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    cplx_t                   y;
+    logic  first;
+    logic  last;
+    cplx_t y;
   } tps_beat_t;
 
   // Depunctured pairs, demapper to Viterbi, valid/ready
   typedef logic signed [SOFT_W-1:0] soft_t;
 
   typedef struct packed {
-    logic                    restart;        // first pair after a sequence break
-    soft_t                   soft_x;         // G1 = 171 branch
-    soft_t                   soft_y;         // G2 = 133 branch
-    logic                    erase_x;
-    logic                    erase_y;
+    logic  restart;  // first pair after a sequence break
+    soft_t soft_x;   // G1 = 171 branch
+    soft_t soft_y;   // G2 = 133 branch
+    logic  erase_x;
+    logic  erase_y;
   } pair_beat_t;
 
   // Impulse-response request, channel estimator to FFT, pilot-grid values in
   // ascending carrier order, every second symbol
-  localparam int unsigned IR_ADDR_W = 12;     // 4096-word impulse-response memory
+  localparam int unsigned IR_ADDR_W = 12;  // 4096-word impulse-response memory
 
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    logic [IR_ADDR_W-1:0]    addr;
-    cplx_t                   data;
+    logic                 first;
+    logic                 last;
+    logic [IR_ADDR_W-1:0] addr;
+    cplx_t                data;
   } ir_req_beat_t;
 
   // Impulse response, FFT to tracking and measurement, taps in ascending order
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    logic [IR_ADDR_W-1:0]    tap;
-    cplx_t                   data;
+    logic                 first;
+    logic                 last;
+    logic [IR_ADDR_W-1:0] tap;
+    cplx_t                data;
   } ir_beat_t;
 
   // Measured channel extent, tracking to channel estimator, baseband samples
   typedef struct packed {
-    logic                        valid;
-    logic signed [FFT_ADDR_W:0]  centre;         // middle of the extent, window frame
-    logic [FFT_ADDR_W-1:0]       span;           // last tap minus first tap
+    logic                       valid;
+    logic signed [FFT_ADDR_W:0] centre;  // middle of the extent, window frame
+    logic [FFT_ADDR_W-1:0]      span;    // last tap minus first tap
   } extent_t;
 
   // Frame position, TPS decoder to equalizer: the symbol with sequence number
   // seq is symbol idx of its frame
   typedef struct packed {
-    logic                    valid;          // frame sync held
-    logic [SEQ_W-1:0]        seq;
-    logic [SYM_IDX_W-1:0]    idx;
+    logic                 valid;  // frame sync held
+    logic [SEQ_W-1:0]     seq;
+    logic [SYM_IDX_W-1:0] idx;
   } frame_ref_t;
 
   // Decoded bits, Viterbi to outer decoder
   typedef struct packed {
-    logic                    restart;        // first bit after a sequence break or flush
-    logic                    bit_value;
+    logic restart;    // first bit after a sequence break or flush
+    logic bit_value;
   } bit_beat_t;
 
   // ---------------------------------------------------------------------------
@@ -286,8 +286,8 @@ package cdm_pkg;
   } cfg_req_t;
 
   typedef struct packed {
-    logic                    ready;          // one clock, completes the request
-    logic [31:0]             rdata;          // valid with ready on a read
+    logic        ready;  // one clock, completes the request
+    logic [31:0] rdata;  // valid with ready on a read
   } cfg_rsp_t;
 
   // ---------------------------------------------------------------------------
@@ -300,9 +300,9 @@ package cdm_pkg;
 
   // Read port into the position lists, data one clock after the request
   typedef struct packed {
-    mode_e                   mode;
-    pos_list_e               list;
-    logic [CP_IDX_W-1:0]     index;
+    mode_e               mode;
+    pos_list_e           list;
+    logic [CP_IDX_W-1:0] index;
   } pos_rd_req_t;
 
   typedef logic [CARRIER_W-1:0] pos_rd_data_t;
@@ -319,9 +319,9 @@ package cdm_pkg;
   // ---------------------------------------------------------------------------
   // Loop filter settings, one set per tracking loop
   // ---------------------------------------------------------------------------
-  localparam int unsigned GAIN_SHIFT_W   = 4;     // gain 2^-n, 15 turns the term off
-  localparam int unsigned LOOP_THR_W     = 16;
-  localparam int unsigned LOOP_COUNT_W   = 8;
+  localparam int unsigned GAIN_SHIFT_W = 4;  // gain 2^-n, 15 turns the term off
+  localparam int unsigned LOOP_THR_W = 16;
+  localparam int unsigned LOOP_COUNT_W = 8;
 
   typedef struct packed {
     logic [GAIN_SHIFT_W-1:0] acq_kp;
@@ -339,170 +339,168 @@ package cdm_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     // transmission
-    mode_e                   mode;
-    guard_e                  guard;
-    bandwidth_e              bandwidth;
-    const_e                  constellation;
-    rate_e                   rate;
-    logic                    auto_mode;      // mode and guard from the correlator
+    mode_e      mode;
+    guard_e     guard;
+    bandwidth_e bandwidth;
+    const_e     constellation;
+    rate_e      rate;
+    logic       auto_mode;      // mode and guard from the correlator
 
     // front end
-    logic [11:0]             agc_target;     // ADC power, 1/16 dB per LSB from full scale
-    logic [3:0]              agc_window_log2;
-    logic [3:0]              agc_gain_shift;
-    logic [7:0]              agc_lock_band;  // 1/16 dB per LSB
-    logic [AGC_GAIN_W-1:0]   agc_gain_init;
-    logic                    agc_hold;
-    logic [3:0]              dc_shift;       // DC removal time constant
-    logic [11:0]             bb_target;      // in-band RMS after the channel filter
+    logic [11:0]           agc_target;       // ADC power, 1/16 dB per LSB from full scale
+    logic [3:0]            agc_window_log2;
+    logic [3:0]            agc_gain_shift;
+    logic [7:0]            agc_lock_band;    // 1/16 dB per LSB
+    logic [AGC_GAIN_W-1:0] agc_gain_init;
+    logic                  agc_hold;
+    logic [3:0]            dc_shift;         // DC removal time constant
+    logic [11:0]           bb_target;        // in-band RMS after the channel filter
 
     // acquisition
-    logic [7:0]              acq_edge_frac;  // leading-edge level, 1/256 of the peak
-    logic [3:0]              acq_confirm;    // consistent periods to win
-    logic [7:0]              acq_margin;     // winner over runner-up, 1/16 per LSB
-    logic [3:0]              acq_avg_log2;   // phasor average length
-    logic [7:0]              int_ratio;      // integer search, best over second, 1/16 per LSB
+    logic [7:0] acq_edge_frac;  // leading-edge level, 1/256 of the peak
+    logic [3:0] acq_confirm;    // consistent periods to win
+    logic [7:0] acq_margin;     // winner over runner-up, 1/16 per LSB
+    logic [3:0] acq_avg_log2;   // phasor average length
+    logic [7:0] int_ratio;      // integer search, best over second, 1/16 per LSB
 
     // lock conditions
-    logic                    need_frame;     // SYNC also waits for TPS frame sync
-    logic [2:0]              loop_wait;      // loop lock detectors, bit 0 carrier, 1 sampling, 2 timing
+    logic       need_frame;  // SYNC also waits for TPS frame sync
+    logic [2:0] loop_wait;   // loop lock detectors, bit 0 carrier, 1 sampling, 2 timing
 
     // tracking loops and extent
-    loop_cfg_t               car_cfg;
-    loop_cfg_t               sam_cfg;
-    loop_cfg_t               tim_cfg;
-    logic [7:0]              tim_level;      // extent level, 1/256 of the peak tap power
-    logic [3:0]              tim_max_step;   // largest window move per profile, samples
-    logic [3:0]              tim_hold;       // profiles an extent edge is held
+    loop_cfg_t  car_cfg;
+    loop_cfg_t  sam_cfg;
+    loop_cfg_t  tim_cfg;
+    logic [7:0] tim_level;     // extent level, 1/256 of the peak tap power
+    logic [3:0] tim_max_step;  // largest window move per profile, samples
+    logic [3:0] tim_hold;      // profiles an extent edge is held
 
     // channel estimator
     logic [PILOT_SEED_W-1:0] pilot_seed;
     logic [1:0]              interp_set;
-    logic                    interp_force;   // interp_set instead of the measured extent
-    logic [CARRIER_W-1:0]    interp_thr0;    // extent thresholds, samples
+    logic                    interp_force;  // interp_set instead of the measured extent
+    logic [CARRIER_W-1:0]    interp_thr0;   // extent thresholds, samples
     logic [CARRIER_W-1:0]    interp_thr1;
     logic [CARRIER_W-1:0]    interp_thr2;
 
     // measurement and capture
-    logic [3:0]              mer_avg_log2;
-    logic [3:0]              mer_carrier_log2;
-    logic                    mer_decision_corr; // decision-bias removal
-    logic signed [15:0]      mer_corr_qpsk;  // 1/256 dB
-    logic signed [15:0]      mer_corr_16qam;
-    logic signed [15:0]      mer_corr_64qam;
-    logic [1:0]              capture_kind;
-    logic [7:0]              capture_stride;
-    logic [CARRIER_W-1:0]    capture_start_carrier;
+    logic [3:0]           mer_avg_log2;
+    logic [3:0]           mer_carrier_log2;
+    logic                 mer_decision_corr;      // decision-bias removal
+    logic signed [15:0]   mer_corr_qpsk;          // 1/256 dB
+    logic signed [15:0]   mer_corr_16qam;
+    logic signed [15:0]   mer_corr_64qam;
+    logic [1:0]           capture_kind;
+    logic [7:0]           capture_stride;
+    logic [CARRIER_W-1:0] capture_start_carrier;
 
     // Viterbi and outer decoder
-    logic [4:0]              ber_window_log2; // bits per BER window
-    logic [3:0]              sync_confirm;
-    logic [3:0]              sync_miss;
-    logic [ED_SEED_W-1:0]    ed_seed;
+    logic [4:0]           ber_window_log2;  // bits per BER window
+    logic [3:0]           sync_confirm;
+    logic [3:0]           sync_miss;
+    logic [ED_SEED_W-1:0] ed_seed;
 
     // TPS
-    logic [TPS_SYNC_W-1:0]   tps_sync_word;
-    logic [3:0]              tps_confirm;    // frames with a sync word match to gain sync
-    logic [3:0]              tps_miss;       // frames without a match to lose sync
-    logic [SYM_IDX_W-1:0]    tps_frame_num_pos;
+    logic [TPS_SYNC_W-1:0] tps_sync_word;
+    logic [3:0]            tps_confirm;        // frames with a sync word match to gain sync
+    logic [3:0]            tps_miss;           // frames without a match to lose sync
+    logic [SYM_IDX_W-1:0]  tps_frame_num_pos;
 
     // statistics
-    logic [15:0]             stat_symbols;   // window, FFT windows
+    logic [15:0] stat_symbols;  // window, FFT windows
   } cfg_t;
 
   // ---------------------------------------------------------------------------
   // Unit status
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                    agc_lock;
-    logic [AGC_GAIN_W-1:0]   agc_gain;
-    logic [COUNT_W-1:0]      clip_count;
-    logic [11:0]             adc_power;      // 1/16 dB per LSB below full scale
+    logic                  agc_lock;
+    logic [AGC_GAIN_W-1:0] agc_gain;
+    logic [COUNT_W-1:0]    clip_count;
+    logic [11:0]           adc_power;   // 1/16 dB per LSB below full scale
   } fe_status_t;
 
   typedef struct packed {
-    logic                    found;          // timing and mode decided
-    mode_e                   mode;
-    guard_e                  guard;
-    logic                    int_done;
-    logic signed [4:0]       int_offset;     // spacings
-    logic                    int_fail;       // ratio test failed
-    logic                    mode_change;    // monitor saw another mode or guard
+    logic              found;        // timing and mode decided
+    mode_e             mode;
+    guard_e            guard;
+    logic              int_done;
+    logic signed [4:0] int_offset;   // spacings
+    logic              int_fail;     // ratio test failed
+    logic              mode_change;  // monitor saw another mode or guard
   } acq_status_t;
 
-  typedef struct packed {
-    logic [COUNT_W-1:0]      overrun_count;
-  } fft_status_t;
+  typedef struct packed {logic [COUNT_W-1:0] overrun_count;} fft_status_t;
 
   typedef struct packed {
-    logic                    pilot_phase_ok;
-    logic                    pilot_phase_fail; // running check disagreed
-    logic                    est_valid;
+    logic pilot_phase_ok;
+    logic pilot_phase_fail;  // running check disagreed
+    logic est_valid;
   } chest_status_t;
 
   typedef struct packed {
-    logic [COUNT_W-1:0]      erased_count;   // symbols with the wrong data-cell count
+    logic [COUNT_W-1:0] erased_count;  // symbols with the wrong data-cell count
   } sdm_status_t;
 
   typedef struct packed {
-    logic [COUNT_W-1:0]      ber_errors;     // channel bit errors in the last window
-    logic [COUNT_W-1:0]      ber_bits;       // compared bits in the last window
-    logic                    ber_done;       // one-clock pulse, window complete
-    logic [COUNT_W-1:0]      total_errors;   // running channel bit errors since flush
-    logic [COUNT_W-1:0]      total_bits;     // running compared bits since flush
+    logic [COUNT_W-1:0] ber_errors;    // channel bit errors in the last window
+    logic [COUNT_W-1:0] ber_bits;      // compared bits in the last window
+    logic               ber_done;      // one-clock pulse, window complete
+    logic [COUNT_W-1:0] total_errors;  // running channel bit errors since flush
+    logic [COUNT_W-1:0] total_bits;    // running compared bits since flush
   } vit_status_t;
 
   typedef struct packed {
-    logic                    sync;
-    logic [COUNT_W-1:0]      packet_count;
-    logic [COUNT_W-1:0]      corrected_bytes;
-    logic [COUNT_W-1:0]      corrected_bits;
-    logic [COUNT_W-1:0]      uncorrectable;
-    logic [COUNT_W-1:0]      drop_count;     // packets dropped at the full FIFO
-    logic                    drop_pulse;
+    logic               sync;
+    logic [COUNT_W-1:0] packet_count;
+    logic [COUNT_W-1:0] corrected_bytes;
+    logic [COUNT_W-1:0] corrected_bits;
+    logic [COUNT_W-1:0] uncorrectable;
+    logic [COUNT_W-1:0] drop_count;       // packets dropped at the full FIFO
+    logic               drop_pulse;
   } outer_status_t;
 
   typedef struct packed {
-    logic                    frame_sync;
-    logic                    superframe_sync;
-    logic [1:0]              frame_number;
-    logic                    phase_mismatch;  // frame position against pilot phase
-    logic                    frame_pulse;     // one clock, bits latched
-    logic [TPS_BITS-1:0]     bits;            // s1 in bit 0
-    logic [COUNT_W-1:0]      frame_count;
+    logic                frame_sync;
+    logic                superframe_sync;
+    logic [1:0]          frame_number;
+    logic                phase_mismatch;   // frame position against pilot phase
+    logic                frame_pulse;      // one clock, bits latched
+    logic [TPS_BITS-1:0] bits;             // s1 in bit 0
+    logic [COUNT_W-1:0]  frame_count;
   } tps_status_t;
 
   typedef struct packed {
-    logic                    car_lock;
-    logic                    sam_lock;
-    logic                    tim_lock;
-    logic signed [31:0]      car_error;
-    logic signed [31:0]      car_integ;
-    logic signed [31:0]      sam_error;
-    logic signed [31:0]      sam_integ;
-    logic signed [31:0]      tim_error;
-    logic signed [31:0]      tim_integ;
-    logic [FFT_ADDR_W-1:0]   win_shift;
-    extent_t                 extent;
+    logic                         car_lock;
+    logic                         sam_lock;
+    logic                         tim_lock;
+    logic signed [31:0]           car_error;
+    logic signed [31:0]           car_integ;
+    logic signed [31:0]           sam_error;
+    logic signed [31:0]           sam_integ;
+    logic signed [31:0]           tim_error;
+    logic signed [31:0]           tim_integ;
+    logic [FFT_ADDR_W-1:0]        win_shift;
+    extent_t                      extent;
     logic signed [NCO_WORD_W-1:0] nco_word;   // applied
     logic signed [SFO_WORD_W-1:0] sfo_word;   // applied
   } trk_status_t;
 
-  localparam int unsigned MER_DB_W = 16;      // 1/256 dB
+  localparam int unsigned MER_DB_W = 16;  // 1/256 dB
 
   typedef struct packed {
-    logic                    symbol_valid;
-    logic [MER_DB_W-1:0]     symbol_db;
-    logic                    average_valid;
-    logic [MER_DB_W-1:0]     average_db;
-    logic [31:0]             signal_sum;
-    logic [31:0]             error_sum;
-    logic [31:0]             noise_var;
-    logic                    carrier_busy;
-    logic                    carrier_done;    // result held
-    logic                    carrier_pulse;   // one clock, result ready
-    logic                    capture_busy;
-    logic                    capture_pulse;   // one clock, buffer filled
+    logic                symbol_valid;
+    logic [MER_DB_W-1:0] symbol_db;
+    logic                average_valid;
+    logic [MER_DB_W-1:0] average_db;
+    logic [31:0]         signal_sum;
+    logic [31:0]         error_sum;
+    logic [31:0]         noise_var;
+    logic                carrier_busy;
+    logic                carrier_done;   // result held
+    logic                carrier_pulse;  // one clock, result ready
+    logic                capture_busy;
+    logic                capture_pulse;  // one clock, buffer filled
   } meas_status_t;
 
   // verilator lint_on UNUSEDPARAM
