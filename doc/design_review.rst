@@ -177,10 +177,10 @@ modules were not read in full by anyone but their designers.
    U3    Medium    Retune and mode change. The flush returned the tuner      A separate AGC restart from the control unit. A retune    top_2k_retune, top_2k_auto_mode.
                    gain to its initial value, so acquisition passed          or a mode change keeps the tuner gain and enters
                    through AGC.                                              CP_SEARCH (interface specification, section 8.3).
-   U4    Medium    Noiseless 64-QAM through the echo of the implementation   The tuner AGC stops integrating errors inside its lock    top_2k_budget_*, top_2k_64qam_echo,
-                   MER target. The tuner word and the in-band gain stepped   band once locked, the in-band gain measures long blocks   top_8k_64qam_echo. top_8k_budget_held
-                   inside FFT windows and the ADC clipped at 12 dB below     after settling, and AGC_CFG.agc_target resets to 0xE0.    fails its front-end line (known issues).
-                   full scale, which set the MER near 40 dB.
+   U4    Medium    Noiseless 64-QAM through the echo of the implementation   The tuner AGC stops integrating errors inside its lock    top_2k_budget_*, top_8k_budget_held,
+                   MER target. The tuner word and the in-band gain stepped   band once locked, the in-band gain measures long blocks   top_2k_64qam_echo, top_8k_64qam_echo.
+                   inside FFT windows and the ADC clipped at 12 dB below     after settling and applies its steps only in the guard
+                   full scale, which set the MER near 40 dB.                 after a window, and AGC_CFG.agc_target resets to 0xE0.
    U5    Minor     Reset from unknown state. The transport-stream data and   The stream outputs are held at 0 while the packet FIFO    reset_unknown (unit), make netlist-reset.
                    sideband came from unreset FIFO words, and the tuner      is empty, and the tuner word resets to its constant.
                    word took an unreset register value in the first clock.

@@ -61,9 +61,11 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 Every mode, guard, constellation, code rate and bandwidth delivers packets at
 the top level, and the implementation MER, MER readout, sensitivity and
 acquisition targets are met.
-Lock is withheld under 100 Hz Rayleigh echoes, phase noise and fast carrier
-ramps because the loops follow the channel, and synthesis keeps 116 ps of the
-200 ps aimed for layout.
+Lock holds through tuner drift and, over the test's 40 symbols, through
+Rayleigh echoes at 100 Hz. It is withheld under phase noise of 20 Hz
+linewidth and at the Doppler bound, because the carrier word follows the
+channel. Synthesis keeps 83 ps of the 200 ps aimed for layout, and only 6 ps
+by its own layout estimate.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -100,7 +102,7 @@ Targets are the specification's limits.
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_hard_reset, top_2k_soft_reset, top_2k_reset_apb) |
 | Sink stalls overflowing the packet FIFO | 14 packets dropped whole and counted by DROP_COUNT, 72 delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test` (top_2k_agc_step) |
-| First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 91.8 symbols, first lock 46.3 to 96.4 | 140 symbols | `make test` (top_2k_acq_*) |
+| First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_*) |
 | Lock invariant in every top-level test: largest residual while o_lock is high | 0.000275 spacings, 0.95 ppm | 0.0125 spacings, 48.8 ppm (guard 1/4) | `make test` (every top-level test, tb_lock_invariant) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 55.2 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM echo case | 2K: front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB; 8K with the tuner word held: front end −66.7 dB, FFT −67.7 dB, channel estimate −53.3 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat, top_2k_budget_held, top_8k_budget_held) |
@@ -113,7 +115,8 @@ Targets are the specification's limits.
 | Retune from 2K QPSK to 8K 16-QAM, and a mode change in auto mode | relock on the new multiplex, packet in flight completed | every packet correct or flagged | `make test` (top_2k_retune, top_2k_auto_mode) |
 | Lock waiting for the three loops and TPS frame sync, then a carrier step | LOOP, SYNC, LOCKED in order, relock from LOOP without a restart | every packet correct | `make test` (top_2k_lock_wait) |
 | Two paths at 40 and 501 samples | window shift settles and stays | unchanged | `make test` (top_2k_r1) |
-| Rayleigh echoes at 100 Hz, phase noise of 20 Hz linewidth | no lock with the loops awaited, every packet correct or flagged | lock held at 100 Hz | `make test` (top_2k_rayleigh_100, top_2k_phase_noise) |
+| Carrier ramp of 0.0025 spacings a symbol (tuner drift), 0.15 spacing over the locked interval | lock at symbol 61.0 held to the end, residual at most 0.0017 spacings, every packet correct | lock held | `make test` (top_2k_drift) |
+| Rayleigh echoes at 100 Hz, phase noise of 20 Hz linewidth | 100 Hz: lock at symbol 70.0 held over the 40 symbols of the test, every packet correct; phase noise: no lock with the loops awaited, every packet correct or flagged | lock held at 100 Hz | `make test` (top_2k_rayleigh_100, top_2k_phase_noise) |
 | Fade of 34 symbols without a flush, loss of signal with restart | relock 23 symbols after the signal returns, no restart; restart by timeout and relock | every packet correct or flagged | `make test` (top_2k_fade, top_2k_signal_loss) |
 | 8K guard 1/32 at ±100 ppm | first lock at symbol 42, residual 0.51 and 0.47 ppm | locks and holds | `make test` (top_8k_ppm_p100, top_8k_ppm_m100) |
 | Statistics windows against the re-encoded pairs and reedsolo | channel bit errors and RS counts exact in six windows | exact | `make test` (top_2k_stats) |
