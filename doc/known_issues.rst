@@ -22,13 +22,14 @@ The features below are built only in part.
    Feature                                     State
    ==========================================  ==============================================================
    Lock through Doppler and phase noise        Under two Rayleigh paths at 100 Hz lock is reached at symbol
-                                               70.0 and held over the 40 symbols of top_2k_rayleigh_100. Before
-                                               the carrier ramp term was merged the carrier detector cleared
-                                               it near symbol 114 of the same run, after the test's end,
+                                               70.0 and held over the 40 symbols of top_2k_rayleigh_100, to
+                                               the end of the run. Before the carrier ramp term was merged the
+                                               carrier detector cleared lock near symbol 114 of the same case,
                                                because the carrier word follows the Doppler by more than the
-                                               invariant's residual, and the run has not been taken further. Under phase noise of 20 Hz linewidth in
-                                               2K lock is withheld for the same reason (tracking datasheet,
-                                               section 7.6). Packets stay correct or flagged in both.
+                                               invariant's residual, and longer runs have not been simulated.
+                                               Under phase noise of 20 Hz linewidth in 2K lock is withheld for
+                                               the same reason (tracking datasheet, section 7.6). Packets stay
+                                               correct or flagged in both.
    ==========================================  ==============================================================
 
 1.2 Failing tests
