@@ -35,7 +35,22 @@ The features below are built only in part.
 1.2 Failing tests
 -----------------
 
-No test is listed as failing in ``dv/known_failures.txt``.
+The test below fails in the latest run of ``make test``.
+
+.. table:: Failing tests
+
+   ==========================================  ==============================================================
+   Test                                        Reason
+   ==========================================  ==============================================================
+   top_2k_budget_flat                          The ADC line reads −59.1 dB against its limit of −62.0 dB. The
+                                               tuner AGC word steps by 0.13 dB inside the FFT window of
+                                               symbol 59, the symbol of first lock, which reads −47.6 dB
+                                               while the other 19 symbols read −64.0 to −64.6 dB. The timing
+                                               extent hold moved first lock from symbol 47 to 59, so the last
+                                               AGC update before its locked dead band now falls inside the
+                                               measured symbols. Every other line passes and the equalized
+                                               MER is 55.1 dB. The test passed before that change.
+   ==========================================  ==============================================================
 
 1.3 Targets
 -----------
@@ -207,8 +222,12 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Tuner AGC dead band                         Once locked, the level is held within half of agc_lock_band
                                                (0.5 dB at reset) by the mean error of 16 windows. A
                                                correction moves the word by that mean, 0.5 to 1 dB at reset,
-                                               in one step and inside an FFT window if one runs. The reset
-                                               gain 0x800 is kept both in the AGC and in the register reset.
+                                               in one step and inside an FFT window if one runs. Before lock
+                                               the tuner word also steps wherever its update falls, and the
+                                               update at first lock spoils that symbol (top_2k_budget_flat).
+                                               Tuner word updates are not yet confined to the guard as the
+                                               in-band gain steps are. The reset gain 0x800 is kept both in
+                                               the AGC and in the register reset.
    In-band gain steps                          The block power of the in-band gain is noisy enough in 8K
                                                through a 0 dB echo that a settled gain still steps by a few
                                                hundredths of a dB every few blocks. Steps now fall between
