@@ -62,7 +62,7 @@ The customer targets and sign-off aims below are missed or not measured.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 Met: 61.2 dB in 2K and 55.2 dB in 8K, 64-QAM through a 0 dB
+   Implementation MER of 45 dB                 Met: 60.5 dB in 2K and 61.5 dB in 8K, 64-QAM through a 0 dB
                                                echo at 0.9 Ng, measured at the equalizer against the
                                                transmitted cells (make test, top_2k_64qam_echo and
                                                top_8k_64qam_echo). At 40 dB C/N in AWGN the 2K equalizer MER

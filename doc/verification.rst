@@ -359,11 +359,11 @@ merged, unless the table says otherwise.
                                                        locked at 127.1, no
                                                        restart, 220
                                                        correct, 3 flagged
-   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      61.2 dB (reference   45 dB         top_2k_64qam_echo
+   Equalizer MER, 2K 64-QAM 2/3, 0 dB echo at 461      60.5 dB (reference   45 dB         top_2k_64qam_echo
    samples                                             model 63.4 dB)
-   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     55.2 dB (reference   45 dB         top_8k_64qam_echo
-   samples                                             model 52.6 dB)
-   MER readout against the monitor, same 8K case       60.52 against 60.55  ±0.3 dB       top_8k_64qam_echo
+   Equalizer MER, 8K 64-QAM 2/3, 0 dB echo at 1843     61.5 dB (reference   45 dB         top_8k_64qam_echo
+   samples                                             model 53.3 dB)
+   MER readout against the monitor, same 8K case       56.89 against 57.00  ±0.3 dB       top_8k_64qam_echo
                                                        dB
    TPS frames in 2K read over APB against the frames   3 frames across      No wrong bit  top_2k_tps
    sent (the reference model decodes 5 frames of the   the boundary, 0

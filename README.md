@@ -97,14 +97,14 @@ Targets are the specification's limits.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests, latest full run | 117 passed, 7 listed as known failures | every test passes | `make test` |
+| Unit and top-level tests, latest full run | 134 passed, 1 listed as a known failure (top_2k_budget_flat) | every test passes | `make test` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, _7mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_hard_reset, top_2k_soft_reset, top_2k_reset_apb) |
 | Sink stalls overflowing the packet FIFO | 14 packets dropped whole and counted by DROP_COUNT, 72 delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_*) |
-| Lock invariant in every top-level test: largest residual while o_lock is high | 0.000275 spacings, 0.95 ppm | 0.0125 spacings, 48.8 ppm (guard 1/4) | `make test` (every top-level test, tb_lock_invariant) |
-| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 55.2 dB (8K), 61.2 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
+| Lock invariant in every top-level test | no violation in the 79 top-level runs | no residual above 0.0125 spacings or 48.8 ppm (guard 1/4) for more than six symbol periods while o_lock is high | `make test` (every top-level test, tb_lock_invariant) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.5 dB (8K), 60.5 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM echo case | 2K: front end −66.5 dB, FFT −68.5 dB, channel estimate −57.7 dB, equalizer −79.5 dB; 8K with the tuner word held: front end −66.7 dB, FFT −67.7 dB, channel estimate −53.3 dB, equalizer −79.5 dB | budget lines of the architecture | `make test` (top_2k_budget_echo, top_2k_budget_flat, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.05, 0.00, +0.01 and −0.04 dB and 8K −0.01, −0.01, 0.00, 0.00 and −0.05 dB at 40, 35, 30, 25 and 20 dB; 16-QAM 0.00 dB at 30 dB; QPSK 0.00 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_8k_mer, top_2k_mer_16qam, top_2k_mer_qpsk) |
 | Channel estimate error over the cell noise, 2K AWGN 30 dB C/N | −8.64 dB, reference model −8.65 dB on the same capture | 0.5 dB from the model | `make test` (top_2k_chest_noise) |
