@@ -104,17 +104,14 @@ The customer targets and sign-off aims below are missed or not measured.
                                                (implementation datasheet, section 5.1). An earlier run gave
                                                +11.1 ps in the estimator's interpolator products. No negative
                                                slack remains.
-   CI within half an hour                      Missed. In the last clean-clone run of bash .ci/run, lint and
-                                               make test took 45 minutes on 8 cores (117 top-level and unit
-                                               tests passed, 7 known failures), and make mutants, formal and
-                                               elab on the same clone another 5.3 minutes (19 killed, 12
-                                               equivalent, 1 waived, every proof passed). make coverage has
-                                               joined CI since, and is estimated at 10 to 15 minutes on 8
-                                               cores from a run with two workers on the shared machine
-                                               (coverage datasheet, section 3.1). Starting the longest tests
-                                               first is estimated, from the same clean-clone test times, to
-                                               take make test from about 43 to 40 minutes. Neither estimate
-                                               has been checked in a clean-clone run.
+   CI within half an hour                      Missed. In the last clean-clone run of bash .ci/run on 8
+                                               cores, lint and make test took 37.3 minutes with the longest
+                                               tests started first (134 tests passed, top_2k_budget_flat
+                                               failed and has been listed since). make lint, elab, mutants,
+                                               formal and coverage on a clean clone of the final tree took
+                                               18.3 minutes (19 killed, 12 equivalent, 1 waived, every proof
+                                               passed, 42 coverage tests passed), so the whole run takes
+                                               about 55 minutes.
    Cover points                                Every cover point of the plan is collected, but the CI run of
                                                make coverage has one top-level test and hits 62 of the 370
                                                bins. 8K, every guard but 1/4, 16-QAM, 64-QAM, rates above
@@ -154,11 +151,9 @@ The sign-off steps below have not been run in full.
                                                bit, which no layout run can confirm.
    make coverage                               In CI on the 41 unit tests and top_2k_qpsk_echo only, because
                                                a top-level run takes about five times the simulator's time in
-                                               Verilator. That set measured 98.7% of lines and 97.1% of
-                                               branches, with rtl/eqm lowest at 95.4% and 90.0%, on the RTL
-                                               before the unit packages took the module-local types. The
-                                               other top-level tests are not measured, and the time in CI is
-                                               estimated, not measured.
+                                               Verilator. On a clean clone of the final tree that set measured
+                                               98.9% of lines and 97.3% of branches. The other top-level
+                                               tests are not measured.
    ==========================================  ==============================================================
 
 1.5 Weaknesses

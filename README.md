@@ -133,10 +133,10 @@ Targets are the specification's limits.
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, 0.19 dB at 20, 30 and 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the 41 unit tests and top_2k_qpsk_echo | 98.9% lines, 97.4% branches; lowest unit rtl/eqm 95.4%/90.0%; 62 of 370 cover bins hit | 90% | `make coverage` |
+| Line and branch coverage in Verilator, the 41 unit tests and top_2k_qpsk_echo | 98.9% lines, 97.3% branches; 62 of 370 cover bins hit | 90% | `make coverage` |
 | Proofs (FIFO, packet FIFO, APB slave) | all pass | every property | `make formal` |
 | Mutants | 32 rows: 19 killed, 12 proved equivalent, 1 waived | at most 2 waived | `make mutants` |
-| CI in a clean clone on 8 cores | about 50 min: lint and make test 45 min, then mutants, formal and elab 5.3 min run separately on the same clone; coverage joined CI later and is estimated at 10 to 15 min more | half an hour | `bash .ci/run` |
+| CI in a clean clone on 8 cores | about 55 min: lint and make test 37.3 min (134 passed, the failing top_2k_budget_flat since listed), then lint, elab, mutants, formal and coverage 18.3 min on a clean clone of the final tree | half an hour | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +82.8 ps (Farrow trim), 9 endpoints within 200 ps, 303,683 cells, 66,783 registers; 6 ps to spare by the synthesis layout estimate (acquisition correlator read) | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of the Viterbi decoder and outer decoder | routed, 0 DRC, setup and hold met at both corners, equivalent to RTL | same | `make pnr UNIT=cdm_vit`, `make pnr UNIT=cdm_outer` |
 
