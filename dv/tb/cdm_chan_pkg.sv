@@ -30,21 +30,48 @@ package cdm_chan_pkg;
     endfunction
   endclass
 
-  // Static echoes beside a unit main path
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Static echoes beside a unit main path. Each echo is present from its
+  // on_sample up to its off_sample, counted in baseband samples from the
+  // first one sent.
   class cdm_echo_stage extends cdm_chan_stage;
     int unsigned       delays    [ $];
     real               gain_re   [ $];
     real               gain_im   [ $];
+    longint            on_sample [ $];
+    longint            off_sample[ $];
     real               main_gain = 1.0;
     local real         history_re[];
     local real         history_im[];
     local int unsigned head;
+    local longint      count     = 0;
 
     function void add(int unsigned delay, real amplitude, real phase_deg);
       delays.push_back(delay);
       gain_re.push_back(amplitude * $cos(phase_deg * PI / 180.0));
       gain_im.push_back(amplitude * $sin(phase_deg * PI / 180.0));
+      on_sample.push_back(0);
+      off_sample.push_back(NEVER);
       resize();
+    endfunction
+
+    // Switches echo `path` on or off at baseband sample `at`
+    function void switch_path(int unsigned path, bit on, longint at);
+      if (on) begin
+        on_sample[path]  = at;
+        off_sample[path] = NEVER;
+      end else begin
+        off_sample[path] = at;
+      end
+    endfunction
+
+    function bit present(int unsigned path);
+      return count >= on_sample[path] && count < off_sample[path];
+    endfunction
+
+    function longint samples_done();
+      return count;
     endfunction
 
     local function void resize();
@@ -67,18 +94,25 @@ package cdm_chan_pkg;
       history_re[head] = re;
       history_im[head] = im;
       foreach (delays[i]) begin
+        if (!present(i)) continue;
         slot = (head + size - delays[i]) % size;
         out_re += gain_re[i] * history_re[slot] - gain_im[i] * history_im[slot];
         out_im += gain_re[i] * history_im[slot] + gain_im[i] * history_re[slot];
       end
       head = (head + 1) % size;
+      count++;
       re   = out_re;
       im   = out_im;
     endfunction
 
+    // Power at the first sample, which sets the ADC level
     virtual function real output_power(real input_power);
       real total = main_gain * main_gain;
-      foreach (gain_re[i]) total += gain_re[i] * gain_re[i] + gain_im[i] * gain_im[i];
+      foreach (gain_re[i]) begin
+        if (on_sample[i] <= 0 && off_sample[i] > 0) begin
+          total += gain_re[i] * gain_re[i] + gain_im[i] * gain_im[i];
+        end
+      end
       return input_power * total;
     endfunction
 
@@ -218,13 +252,20 @@ package cdm_chan_pkg;
   endclass
 
   // Rayleigh paths, each a sum of sinusoids with its own maximum Doppler
-  // frequency, delay and mean power. No fixed main path is added.
+  // frequency, delay and mean power. No fixed main path is added. Path gain
+  // g(n) = sqrt(P/M)·sum over m of cos(w_m·n + a_m) + j·sin(w_m·n + b_m), with
+  // w_m = 2·pi·fd·cos(alpha_m)/fs, alpha_m = (2·pi·m - pi + theta)/(4·M) for
+  // m = 1 to M, theta uniform in [0, pi/2) once per path and a_m, b_m uniform
+  // in [0, 2·pi), all drawn from the stage's seed in that order. Its
+  // autocorrelation follows J0(2·pi·fd·tau) (testbench description, 2.2).
   class cdm_rayleigh_stage extends cdm_chan_stage;
     localparam int unsigned OSCILLATORS = 16;
 
     int unsigned       delays     [$];
     real               powers     [$];
     real               dopplers   [$];
+    longint            on_sample  [$];
+    longint            off_sample [$];
     local real         step       [$][OSCILLATORS];
     local real         start_i    [$][OSCILLATORS];
     local real         start_q    [$][OSCILLATORS];
@@ -250,6 +291,8 @@ package cdm_chan_pkg;
       delays.push_back(delay);
       powers.push_back(10.0 ** (power_db / 10.0));
       dopplers.push_back(doppler_hz);
+      on_sample.push_back(0);
+      off_sample.push_back(NEVER);
       for (int n = 0; n < OSCILLATORS; n++) begin
         alpha = (2.0 * PI * (n + 1) - PI + 2.0 * PI * rng.uniform() / 4.0) / (4.0 * OSCILLATORS);
         angles[n] = 2.0 * PI * doppler_hz * $cos(alpha) / sample_rate;
@@ -266,6 +309,16 @@ package cdm_chan_pkg;
         history_im[i] = 0.0;
       end
       head = 0;
+    endfunction
+
+    // Switches path `path` on or off at baseband sample `at`
+    function void switch_path(int unsigned path, bit on, longint at);
+      if (on) begin
+        on_sample[path]  = at;
+        off_sample[path] = NEVER;
+      end else begin
+        off_sample[path] = at;
+      end
     endfunction
 
     // Unit mean power per path before scaling
@@ -290,6 +343,7 @@ package cdm_chan_pkg;
       history_re[head] = re;
       history_im[head] = im;
       foreach (delays[i]) begin
+        if (count < on_sample[i] || count >= off_sample[i]) continue;
         slot = (head + size - delays[i]) % size;
         gain(i, count, g_re, g_im);
         out_re += g_re * history_re[slot] - g_im * history_im[slot];
@@ -303,7 +357,7 @@ package cdm_chan_pkg;
 
     virtual function real output_power(real input_power);
       real total = 0.0;
-      foreach (powers[i]) total += powers[i];
+      foreach (powers[i]) if (on_sample[i] <= 0 && off_sample[i] > 0) total += powers[i];
       return input_power * total;
     endfunction
 
@@ -415,6 +469,7 @@ package cdm_chan_pkg;
     cdm_awgn_stage           noise;
     longint unsigned         noise_seed     = 1;
     longint                  samples;
+    real                     tuner_offset   = 0.0;
 
     function new(cdm_ofdm_tx source);
       this.source = source;
@@ -433,6 +488,11 @@ package cdm_chan_pkg;
     function void add_carrier_offset(real offset);
       carrier = new(offset, source.config_h.nu());
       stages.push_back(carrier);
+    endfunction
+
+    // Echo `path` on or off from the start of transmitted symbol `symbol`
+    function void switch_echo(int unsigned path, bit on, int unsigned symbol);
+      echoes.switch_path(path, on, longint'(symbol) * longint'(source.symbol_samples()));
     endfunction
 
     cdm_fade_stage           fade;
@@ -473,10 +533,11 @@ package cdm_chan_pkg;
       stages.push_back(phase_noise);
     endfunction
 
-    // Sum of the stages' declared offsets, 0 when a stage declares none
+    // Sum of the stages' declared offsets and the tuner's, 0 when a stage
+    // declares none
     function bit declared_offset(output real spacings);
       real part;
-      spacings = 0.0;
+      spacings = tuner_offset;
       foreach (stages[i]) begin
         if (!stages[i].carrier_shift(part)) return 1'b0;
         spacings += part;
@@ -486,7 +547,7 @@ package cdm_chan_pkg;
 
     // True carrier offset in spacings at the present sample
     function real carrier_offset_now();
-      real total = 0.0;
+      real total = tuner_offset;
       if (carrier != null) total += carrier.offset;
       if (drift != null) total += drift.offset_now();
       return total;
@@ -526,6 +587,7 @@ package cdm_chan_pkg;
 
     cdm_channel   channel;
     real          sampling_offset_ppm;
+    bit           tuner_oscillator;
     local real    step;
     local real    kernel              [];
     local real    input_re            [$ ];
@@ -534,10 +596,11 @@ package cdm_chan_pkg;
     local longint input_count;
     longint       output_count;
 
-    function new(cdm_channel channel, real sampling_offset_ppm = 0.0);
+    function new(cdm_channel channel, real sampling_offset_ppm = 0.0, bit tuner_oscillator = 1'b0);
       bandwidth_e bandwidth = channel.source.config_h.bandwidth;
       this.channel = channel;
       this.sampling_offset_ppm = sampling_offset_ppm;
+      this.tuner_oscillator = tuner_oscillator;
       step = BASEBAND_RATE_MHZ * bandwidth_mhz(bandwidth) / 8.0 / ADC_RATE_MHZ *
           (1.0 + sampling_offset_ppm * 1.0e-6);
       build_kernel();
@@ -591,6 +654,16 @@ package cdm_chan_pkg;
       return kernel[index] + fraction * (kernel[index+1] - kernel[index]);
     endfunction
 
+    // With its own oscillator the tuner holds the IF at a quarter of the
+    // nominal ADC rate, so an ADC clock off by s ppm sees the carrier
+    // s·10^-6·f_IF away, in spacings of the nominal baseband rate
+    function real tuner_offset();
+      bandwidth_e bandwidth = channel.source.config_h.bandwidth;
+      if (!tuner_oscillator) return 0.0;
+      return sampling_offset_ppm * 1.0e-6 * real'(channel.source.config_h.nu()) * ADC_RATE_MHZ /
+          (4.0 * BASEBAND_RATE_MHZ * bandwidth_mhz(bandwidth) / 8.0);
+    endfunction
+
     // Baseband time of the next ADC sample, in baseband samples
     function real baseband_time();
       return real'(output_count) * step;
@@ -604,6 +677,8 @@ package cdm_chan_pkg;
       real    sample_re;
       real    sample_im;
       real    sum = 0.0;
+      real    sum_im = 0.0;
+      real    angle;
       bit     use_imag = output_count[0];
       bit     negate = output_count[1] ^ output_count[0];
 
@@ -617,6 +692,22 @@ package cdm_chan_pkg;
         void'(input_re.pop_front());
         void'(input_im.pop_front());
         input_base++;
+      end
+
+      // The tuner's IF phase runs on against the ADC's quarter-rate phase
+      // by (pi/2)·n·s·10^-6
+      if (tuner_oscillator) begin
+        for (longint i = first; i <= last; i++) begin
+          sum += kernel_at(tau - i) * input_re[i-input_base];
+          sum_im += kernel_at(tau - i) * input_im[i-input_base];
+        end
+        angle = PI / 2.0 * real'(output_count) * sampling_offset_ppm * 1.0e-6;
+        angle = angle - 2.0 * PI * $floor(angle / (2.0 * PI));
+        sample_re = sum * $cos(angle) - sum_im * $sin(angle);
+        sample_im = sum * $sin(angle) + sum_im * $cos(angle);
+        sum = use_imag ? sample_im : sample_re;
+        output_count++;
+        return negate ? -sum : sum;
       end
 
       // Re of u * j^n takes Re, -Im, -Re, Im in turn
@@ -709,6 +800,7 @@ package cdm_chan_pkg;
     cdm_adc          adc;
     cdm_capture      capture;
     real             sampling_offset_ppm = 0.0;
+    bit              tuner_oscillator    = 1'b0;
     longint          samples;
 
     function new(cdm_tx_config config_h);
@@ -721,7 +813,8 @@ package cdm_chan_pkg;
 
     // Call after the channel is set up and before the first sample
     function void start(string capture_prefix = "");
-      converter = new(channel, sampling_offset_ppm);
+      converter = new(channel, sampling_offset_ppm, tuner_oscillator);
+      channel.tuner_offset = converter.tuner_offset();
       adc.set_input_power(channel.output_power());
       if (capture_prefix != "") capture = new(capture_prefix);
     endfunction
@@ -759,7 +852,8 @@ package cdm_chan_pkg;
             "\"noise_seed\": %0d, ",
             "\"cn_db\": %s, \"lead_samples\": %0d, \"first_symbol\": 0, ",
             "\"echoes\": %s, \"carrier_offset\": %s, ",
-            "\"sampling_offset_ppm\": %.3f, \"dc_offset\": %.3f, \"track\": %s, ",
+            "\"sampling_offset_ppm\": %.3f, \"tuner_offset\": %.6f, ",
+            "\"dc_offset\": %.3f, \"track\": %s, ",
             "\"adc_rms\": %.3f, \"samples\": %0d}"
           },
           mode_name(
@@ -790,6 +884,7 @@ package cdm_chan_pkg;
           echoes,
           offset,
           sampling_offset_ppm,
+          channel.tuner_offset,
           adc.dc_offset,
           (sampling_offset_ppm != 0.0 || channel.drift != null) ? "true" : "false",
           adc.rms_target,

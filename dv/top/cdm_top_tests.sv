@@ -94,6 +94,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_relock_timeout/test.svh"
   `include "top_2k_need_frame/test.svh"
   `include "top_2k_sensitivity/test.svh"
+  `include "tb_channel/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -183,6 +184,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_relock_timeout)
     `CDM_TOP_TEST(top_2k_need_frame)
     `CDM_TOP_TEST(top_2k_sensitivity)
+    `CDM_TOP_TEST(tb_channel)
     return null;
   endfunction
 
