@@ -135,9 +135,12 @@ before the first sample. The stages and settings are listed below.
    Drift                  Carrier offset at the start and its change per symbol, start
                           phase from its own seed
    Rayleigh path          Delay, mean power and maximum Doppler frequency of each path, a
-                          sum of 16 sinusoids from the stage's own seed, no fixed main
-                          path
-   Phase noise            Wiener phase of a given linewidth in Hz, own seed
+                          sum of 16 sinusoids from the stage's own seed (section 2.4), no
+                          fixed main path
+   Switched path          An echo or Rayleigh path present only from one baseband sample
+                          to another, set from a transmitted symbol number, so that a path
+                          can appear or vanish while the block is locked
+   Phase noise            Wiener phase of a given linewidth in Hz, own seed (section 2.4)
    Echo main gain         The gain of the main path of the static echo stage, 0 for a
                           channel of echoes alone
    Start phase            Baseband samples of the transmission skipped before the first
@@ -146,6 +149,9 @@ before the first sample. The stages and settings are listed below.
    AWGN                   C/N in dB against the mean cell power on each FFT bin, can be
                           changed in mid-run with the noise sequence kept
    Sampling offset        ADC clock error in ppm, applied in the IF converter
+   Tuner oscillator       The IF held at a quarter of the nominal ADC rate by the tuner's
+                          own oscillator, so that the sampling offset also offsets the
+                          carrier (section 2.4)
    ADC RMS                400 codes at gain word 0x800 (the reference model's level)
    Tuner gain             (o_agc_gain − 0x800) / 16 dB, applied to the IF
    Level step             A change of the received level in 1/16 dB, added to the tuner
@@ -167,6 +173,16 @@ model. The real IF is Re{u(n)·j^n}.
 The interface specification gives ``o_agc_gain`` as dB-linear but no scale.
 The tuner model takes 1/16 dB per LSB, the unit of the AGC target.
 
+Without the tuner oscillator the IF follows the ADC clock, which leaves the
+carrier where it was sent whatever the sampling offset, as in the tests
+``top_8k_ppm_p100`` and ``top_8k_ppm_m100``. With it the IF stays at
+f_IF = 64/7 MHz, and an ADC clock s ppm slow sees the carrier
+s·10^-6·f_IF higher. The IF converter then takes Re{u(n)·j^n·e^(jπns·10^-6/2)}.
+In carrier spacings of the nominal baseband rate the offset is
+s·10^-6·Nu·f_IF/fb, where fb is the baseband rate, which gives 0.82 spacings
+in 8K at 100 ppm and 8 MHz. The channel adds it to the offset that its stages
+declare, so the lock invariant checker takes it into ε (section 4.1).
+
 2.3 Capture files
 -----------------
 
@@ -182,6 +198,48 @@ Each run leaves the files below in its output folder.
                    constellation, rate, tables folder, seeds, channel settings
    packets.hex     Every packet the transmitter coded, 376 hex digits a line
    ==============  ===============================================================
+
+2.4 Fading and phase noise models
+---------------------------------
+
+Each Rayleigh path k has the gain
+
+   g(n) = √(P/M) · Σ_m [cos(ω_m·n + a_m) + j·sin(ω_m·n + b_m)],  m = 1 … M
+
+with M = 16, ω_m = 2π·fd·cos(α_m)/fs and α_m = (2πm − π + θ)/(4M), where fd
+is the path's maximum Doppler frequency, fs the baseband rate and P its mean
+power. The stage draws θ uniform in [0, π/2) when the path is added, and then
+a_1 to a_M and b_1 to b_M uniform in [0, 2π), all from its own generator in
+that order. The frequencies lie on a quarter of the circle of arrival angles,
+and each oscillator contributes at +ω_m and −ω_m, so that the spectrum over
+realizations approximates the classical (Jakes) spectrum and the
+autocorrelation follows J0(2π·fd·τ).
+
+The phase noise stage adds a Wiener phase whose increment per baseband sample
+is Gaussian with variance 2π·Δf/fs. Its spectrum is Lorentzian with a full
+width Δf at half maximum, and far from the carrier its level is
+Δf/(2π·f²), −85 dBc/Hz at 10 kHz for Δf = 2 Hz.
+
+The test ``tb_channel`` checks the models against these laws, with the DUT
+held in reset. The checks and their tolerances are listed below.
+
+.. table:: Channel model checks
+
+   ==================  ===================================================================  ===============
+   Model               Check                                                                Tolerance
+   ==================  ===================================================================  ===============
+   Rayleigh path       Autocorrelation averaged over 128 seeds and 256 start samples drawn  0.05 at every
+                       over 1000/fd, at 31 lags from 0 to 3/fd, against J0(2π·fd·τ)          lag, real and
+                       computed by a 256-point midpoint rule. The imaginary part against 0  imaginary part
+   Wiener phase        Variance of the phase change over 10 samples at 10 Hz linewidth      ±5 %, and below
+                       and 1 kHz sampling, from 200,000 samples, against 2π·Δf·τ. Mean      3·10^-3 rad
+                       phase step against 0
+   Switched paths      An echo of 0.5 on from sample 100 to 200 and a Rayleigh path on      Exact
+                       from 50 to 150, on a constant input
+   Tuner oscillator    8K, 100 ppm, a constant baseband signal. The rotation of the IF      10^-3 spacings
+                       mixed down by e^(−jπn/2) against the declared offset of 0.8192
+                       spacings, and 0 with the IF locked to the ADC clock
+   ==================  ===================================================================  ===============
 
 3. Firmware
 ===========
@@ -299,7 +357,8 @@ checker takes its inputs as listed below.
    Input               Source
    ==================  =========================================================================
    ε                   Sum of the carrier offsets that the channel stages declare at the present
-                       sample, the drift ramp included
+                       sample, the drift ramp included, and the tuner oscillator's offset
+                       (section 2.2)
    p                   1/(1 + s·10^-6) − 1 in ppm, where s is the IF converter's sampling offset
    w_nco, w_sfo        ``nco_word`` (2^-16 spacing) and ``sfo_word`` (2^-24) of ``cdm_demod``
    thr                 ``CAR_LOCK.threshold`` and ``SAM_LOCK.threshold``, from the completed APB
@@ -443,6 +502,7 @@ none flagged, and the checks of section 4.
    tb_checkers           Soft-metric checker, scoreboard, sink and decoded-bit     Hand-worked metrics match, planted
                          checker on known inputs and planted faults                faults are caught, clean input passes
    tb_bad_tables         The team's table sets and bad_cp_2k.hex                   The sets pass and the bad set fails
+   tb_channel            Channel models alone, DUT in reset                        The checks of section 2.4
    tb_lock_invariant     2K at +0.3 spacings and +20 ppm. Once locked the checker  No violation while a wrong channel
                          alone is handed a channel 0.05 spacings off, then one     has lasted one period less than
                          100 ppm off, then the first again with loop_wait 6 and    allowed, one when it has lasted two
@@ -605,9 +665,8 @@ the lock invariant checker reports the first rise of ``o_lock`` (section 4.1).
    top_2k_r1                Paths of equal power at 40 and 501 samples, no path at   Lock held for 60 symbols,
                             0                                                        LOOP_STATUS.win_shift unchanged over
                                                                                      the last 30
-   top_2k_rayleigh_100      16-QAM, Rayleigh paths at 0 and 250 samples, 100 Hz      Lock held for 40 symbols, unflagged
-                            Doppler each, 30 dB C/N                                  packets correct
-   top_2k_rayleigh_nyquist  As above at 446 Hz, 1/(2·Ds·Ts)                          Gaps only at lock falls, decoder
+   top_2k_rayleigh_nyquist  16-QAM, Rayleigh paths at 0 and 250 samples, 446 Hz      Gaps only at lock falls, decoder
+                            Doppler each, 1/(2·Ds·Ts), 30 dB C/N
                                                                                      restarts and outer sync losses, each
                                                                                      lock period at least
                                                                                      floor(rate·L) − 2 packets, 12
@@ -619,6 +678,50 @@ the lock invariant checker reports the first rise of ``o_lock`` (section 4.1).
 
 The DUT tests also run the reference receiver on their capture (``check.py``)
 to show that the stimulus itself was clean.
+
+The tests below share the class ``cdm_hold_test`` of
+``dv/top/cdm_hold_test.svh``. Each waits for the first lock and then either
+holds it, watching ``o_lock`` every eighth of a symbol, or switches a 0 dB
+echo at 0.9·Ng on or off at the start of the second transmitted symbol after
+12 packets and samples ``o_lock`` every sixteenth of a symbol for 40 symbols
+(30 in 8K). The time to regain lock is the last rise of ``o_lock`` after the
+switch, 0 when it never fell, and ``o_lock`` must be high at the end. Every
+figure printed is compared with its limit in the test. Unless a row says
+otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N, and the Rayleigh
+paths are of equal mean power. In the hold tests no gap is allowed in the
+packet stream. In the switch tests a gap is allowed only where
+``cdm_lock_periods`` allows one (section 4.1 of the verification plan), and
+packets may be flagged.
+
+.. table:: Fading and lock-hold tests
+
+   ====================  ==================================================  ======================================
+   Test                  Stimulus                                            Passes when
+   ====================  ==================================================  ======================================
+   top_2k_rayleigh_100   2K 16-QAM, Rayleigh paths at 0 and 250 samples,     Lock held for 300 symbols from the
+                         100 Hz                                              first lock, at most 1% of the packets
+                                                                             flagged, 300 packets
+   top_2k_doppler_180    2K QPSK, Rayleigh paths at 0 and 250 samples,       Lock held for 300 symbols, at most 2%
+                         180 Hz (0.4 of 1/(2·Ds·Ts), 446 Hz)                 flagged, 150 packets
+   top_8k_doppler_45     8K 16-QAM, Rayleigh paths at 0 and 1000 samples,    Lock within 100 symbols, held for 150,
+                         45 Hz (0.4 of the 8K bound, 112 Hz)                 150 packets
+   top_2k_lorentz_2hz    2K 64-QAM 2/3, Wiener phase of 2 Hz linewidth       First correct packet within 140
+                         (−85 dBc/Hz at 10 kHz)                              symbols of reset, lock held for 300,
+                                                                             no packet flagged, 300 packets
+   top_8k_lorentz_2hz    8K 16-QAM 2/3 guard 1/32, the same phase noise      Lock within 100 symbols, held for 60,
+                                                                             no packet flagged, 100 packets
+   top_2k_sfn_on         2K 64-QAM 2/3, one path, then a second 0 dB static  Lock regained within 16 symbols of the
+                         path at 461 samples switched on while locked        switch and high 40 symbols after it,
+                                                                             24 packets
+   top_8k_sfn_on         8K 64-QAM 2/3, the same with the second path at     As above, high 30 symbols after it
+                         1843 samples
+   top_2k_sfn_off        2K 64-QAM 2/3, both paths, the second switched off  As top_2k_sfn_on
+                         while locked
+   top_8k_tuner_p100     8K guard 1/32, +100 ppm, tuner on its own           Lock within 80 symbols, held for 30,
+                         oscillator (+0.82 spacings), noiseless              no packet flagged, 24 packets, and
+                                                                             check.py
+   top_8k_tuner_m100     As above at −100 ppm (−0.82 spacings)               As above
+   ====================  ==================================================  ======================================
 
 6. Running
 ==========

@@ -18,6 +18,7 @@ package cdm_top_tests_pkg;
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  `include "cdm_hold_test.svh"
   `include "tb_bad_tables/test.svh"
   `include "tb_checkers/test.svh"
   `include "tb_lock_invariant/test.svh"
@@ -95,6 +96,15 @@ package cdm_top_tests_pkg;
   `include "top_2k_need_frame/test.svh"
   `include "top_2k_sensitivity/test.svh"
   `include "tb_channel/test.svh"
+  `include "top_2k_doppler_180/test.svh"
+  `include "top_8k_doppler_45/test.svh"
+  `include "top_2k_lorentz_2hz/test.svh"
+  `include "top_8k_lorentz_2hz/test.svh"
+  `include "top_8k_sfn_on/test.svh"
+  `include "top_2k_sfn_on/test.svh"
+  `include "top_2k_sfn_off/test.svh"
+  `include "top_8k_tuner_p100/test.svh"
+  `include "top_8k_tuner_m100/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -185,6 +195,15 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_need_frame)
     `CDM_TOP_TEST(top_2k_sensitivity)
     `CDM_TOP_TEST(tb_channel)
+    `CDM_TOP_TEST(top_2k_doppler_180)
+    `CDM_TOP_TEST(top_8k_doppler_45)
+    `CDM_TOP_TEST(top_2k_lorentz_2hz)
+    `CDM_TOP_TEST(top_8k_lorentz_2hz)
+    `CDM_TOP_TEST(top_8k_sfn_on)
+    `CDM_TOP_TEST(top_2k_sfn_on)
+    `CDM_TOP_TEST(top_2k_sfn_off)
+    `CDM_TOP_TEST(top_8k_tuner_p100)
+    `CDM_TOP_TEST(top_8k_tuner_m100)
     return null;
   endfunction
 

@@ -28,28 +28,28 @@ endclass
 // compared with the law it stands for.
 class tb_channel extends cdm_top_test;
   // Rayleigh autocorrelation
-  localparam real         RAYLEIGH_RATE    = 1000.0;
-  localparam real         RAYLEIGH_DOPPLER = 10.0;
-  localparam int unsigned RAYLEIGH_SEEDS   = 128;
-  localparam int unsigned RAYLEIGH_STARTS  = 256;
-  localparam real         RAYLEIGH_SPAN    = 1000.0;
-  localparam int unsigned LAGS             = 31;
-  localparam real         LAG_STEP         = 0.1;
-  localparam real         J0_TOLERANCE     = 0.05;
-  localparam int unsigned J0_POINTS        = 256;
+  localparam real RAYLEIGH_RATE = 1000.0;
+  localparam real RAYLEIGH_DOPPLER = 10.0;
+  localparam int unsigned RAYLEIGH_SEEDS = 128;
+  localparam int unsigned RAYLEIGH_STARTS = 256;
+  localparam real RAYLEIGH_SPAN = 1000.0;
+  localparam int unsigned LAGS = 31;
+  localparam real LAG_STEP = 0.1;
+  localparam real J0_TOLERANCE = 0.05;
+  localparam int unsigned J0_POINTS = 256;
 
   // Wiener phase
-  localparam real         NOISE_RATE       = 1000.0;
-  localparam real         LINEWIDTH        = 10.0;
-  localparam int unsigned NOISE_SAMPLES    = 200000;
-  localparam int unsigned NOISE_LAG        = 10;
-  localparam real         NOISE_TOLERANCE  = 0.05;
-  localparam real         DRIFT_LIMIT      = 3.0e-3;
+  localparam real NOISE_RATE = 1000.0;
+  localparam real LINEWIDTH = 10.0;
+  localparam int unsigned NOISE_SAMPLES = 200000;
+  localparam int unsigned NOISE_LAG = 10;
+  localparam real NOISE_TOLERANCE = 0.05;
+  localparam real DRIFT_LIMIT = 3.0e-3;
 
   // Tuner oscillator
-  localparam real         TUNER_PPM        = 100.0;
-  localparam int unsigned TUNER_SAMPLES    = 40000;
-  localparam real         TUNER_TOLERANCE  = 1.0e-3;
+  localparam real TUNER_PPM = 100.0;
+  localparam int unsigned TUNER_SAMPLES = 40000;
+  localparam real TUNER_TOLERANCE = 1.0e-3;
 
   int unsigned errors = 0;
 
@@ -80,8 +80,8 @@ class tb_channel extends cdm_top_test;
   local task automatic check_rayleigh();
     cdm_rayleigh_stage stage;
     cdm_rng            draw = new(77);
-    real               sum_re      [LAGS];
-    real               sum_im      [LAGS];
+    real               sum_re                                                    [LAGS];
+    real               sum_im                                                    [LAGS];
     real               lag_samples = RAYLEIGH_RATE / RAYLEIGH_DOPPLER * LAG_STEP;
     real               worst = 0.0;
     real               worst_im = 0.0;
@@ -125,10 +125,10 @@ class tb_channel extends cdm_top_test;
     end
     $display("METRIC %s rayleigh_j0_error %.4f at fd_tau %.1f imaginary %.4f tolerance %.2f", name,
              worst, worst_at, worst_im, J0_TOLERANCE);
-    check(worst <= J0_TOLERANCE, $sformatf("autocorrelation %.4f from J0 at fd·tau %.1f", worst,
-                                           worst_at));
-    check(worst_im <= J0_TOLERANCE, $sformatf("autocorrelation has an imaginary part of %.4f",
-                                              worst_im));
+    check(worst <= J0_TOLERANCE, $sformatf(
+          "autocorrelation %.4f from J0 at fd·tau %.1f", worst, worst_at));
+    check(worst_im <= J0_TOLERANCE, $sformatf(
+          "autocorrelation has an imaginary part of %.4f", worst_im));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -167,10 +167,10 @@ class tb_channel extends cdm_top_test;
     drift = phase / (NOISE_SAMPLES - 1);
     $display("METRIC %s phase_noise_variance_ratio %.4f tolerance %.2f mean_step %.2e limit %.1e",
              name, ratio, NOISE_TOLERANCE, drift, DRIFT_LIMIT);
-    check(ratio >= 1.0 - NOISE_TOLERANCE && ratio <= 1.0 + NOISE_TOLERANCE,
-          $sformatf("phase increment variance %.4f of 2·pi·linewidth·tau", ratio));
-    check((drift < 0.0 ? -drift : drift) <= DRIFT_LIMIT,
-          $sformatf("Wiener phase drifts by %.2e rad a sample", drift));
+    check(ratio >= 1.0 - NOISE_TOLERANCE && ratio <= 1.0 + NOISE_TOLERANCE, $sformatf(
+          "phase increment variance %.4f of 2·pi·linewidth·tau", ratio));
+    check((drift < 0.0 ? -drift : drift) <= DRIFT_LIMIT, $sformatf(
+          "Wiener phase drifts by %.2e rad a sample", drift));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -226,7 +226,7 @@ class tb_channel extends cdm_top_test;
     real                  x;
     real                  adc_per_baseband;
 
-    env.config_h.mode = MODE_8K;
+    env.config_h.mode  = MODE_8K;
     env.config_h.guard = GUARD_1_32;
     env.build();
     env.source.sampling_offset_ppm = TUNER_PPM;
@@ -256,10 +256,9 @@ class tb_channel extends cdm_top_test;
         block_im = 0.0;
       end
     end
-    adc_per_baseband = ADC_RATE_MHZ / (BASEBAND_RATE_MHZ * bandwidth_mhz(env.config_h.bandwidth) /
-                                       8.0);
-    measured = $atan2(turn_im, turn_re) / (2.0 * PI * 4.0) * adc_per_baseband *
-        env.config_h.nu();
+    adc_per_baseband = ADC_RATE_MHZ /
+        (BASEBAND_RATE_MHZ * bandwidth_mhz(env.config_h.bandwidth) / 8.0);
+    measured = $atan2(turn_im, turn_re) / (2.0 * PI * 4.0) * adc_per_baseband * env.config_h.nu();
   endtask
 
   local task automatic check_tuner();
@@ -271,16 +270,16 @@ class tb_channel extends cdm_top_test;
     error = measured - declared;
     $display("METRIC %s tuner_offset measured %.5f declared %.5f spacings at %.0f ppm, 8K", name,
              measured, declared, TUNER_PPM);
-    check((error < 0.0 ? -error : error) <= TUNER_TOLERANCE,
-          $sformatf("tuner offset %.5f spacings, %.5f declared", measured, declared));
+    check((error < 0.0 ? -error : error) <= TUNER_TOLERANCE, $sformatf(
+          "tuner offset %.5f spacings, %.5f declared", measured, declared));
     check(declared > 0.819 && declared < 0.820, $sformatf(
           "declared tuner offset %.5f spacings, 0.8192 for 100 ppm in 8K", declared));
 
     measure_tuner(1'b0, measured, declared);
     $display("METRIC %s tuner_offset measured %.5f declared %.5f spacings, IF locked to the ADC",
              name, measured, declared);
-    check((measured < 0.0 ? -measured : measured) <= TUNER_TOLERANCE && declared == 0.0,
-          $sformatf("offset %.5f spacings with the IF locked to the ADC clock", measured));
+    check((measured < 0.0 ? -measured : measured) <= TUNER_TOLERANCE && declared == 0.0, $sformatf(
+          "offset %.5f spacings with the IF locked to the ADC clock", measured));
   endtask
 
   task body();

@@ -2,8 +2,14 @@
 // test.svh : two Rayleigh paths at 100 Hz Doppler, 16-QAM
 // =============================================================================
 
-class top_2k_rayleigh_100 extends cdm_rayleigh_case;
+class top_2k_rayleigh_100 extends cdm_hold_test;
   function new();
-    super.new("top_2k_rayleigh_100", 100.0, 1'b1);
+    super.new("top_2k_rayleigh_100");
+    constellation = CONST_16QAM;
+    rayleigh_delays = '{0, 250};
+    rayleigh_dopplers = '{100.0, 100.0};
+    hold_symbols = 300;
+    flagged_limit = 0.01;
+    min_packets = 300;
   endfunction
 endclass
