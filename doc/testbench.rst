@@ -683,8 +683,8 @@ The tests below share the class ``cdm_hold_test`` of
 ``dv/top/cdm_hold_test.svh``. Each waits for the first lock and then either
 holds it, watching ``o_lock`` every eighth of a symbol, or switches a 0 dB
 echo at 0.9·Ng on or off at the start of the second transmitted symbol after
-12 packets and samples ``o_lock`` every sixteenth of a symbol for 40 symbols
-(30 in 8K). The time to regain lock is the last rise of ``o_lock`` after the
+12 packets and 8 symbols of lock, and samples ``o_lock`` every sixteenth of a
+symbol for 40 symbols (30 in 8K). The time to regain lock is the last rise of ``o_lock`` after the
 switch, 0 when it never fell, and ``o_lock`` must be high at the end. Every
 figure printed is compared with its limit in the test. Unless a row says
 otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N, and the Rayleigh

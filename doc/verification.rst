@@ -128,6 +128,8 @@ covers. Tests of units not in this release are kept in the plan.
                                   bad_cp_2k.hex
    tb_lock_invariant              The lock invariant checker on a locked DUT, handed wrong offsets,     Testbench
                                   an uncovered loop, a raised threshold and no offset at all
+   tb_channel                     Rayleigh autocorrelation against J0, Wiener phase against its         Testbench
+                                  linewidth, switched paths, tuner offset against the IF rotation
    top_2k_qpsk, _awgn, _echo      2K QPSK 1/2 guard 1/4 at 8 MHz, noiseless, 10 dB AWGN and a static    Main path
                                   echo, random backpressure, soft metrics against the recursion
    top_2k_hard_reset,             Hard and soft reset in mid-traffic, an APB access and a stream        Resets
@@ -173,8 +175,17 @@ covers. Tests of units not in this release are kept in the plan.
    Every top-level test           The lock invariant of the interface specification, section 8.6,      Lock invariant
                                   against the channel's true offsets
    top_2k_echo_guard, top_2k_r1   0 dB echo at the guard length, paths at 40 and 501 samples            Corner cases, R1
-   top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise              Doppler, phase
-   top_2k_phase_noise                                                                                   noise
+   top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise of 20 Hz     Doppler, phase
+   top_2k_phase_noise             linewidth                                                             noise
+   top_2k_rayleigh_100,           Lock held for 300 symbols (150 in 8K) through two Rayleigh paths at   Doppler
+   top_2k_doppler_180,            100 Hz and at 0.4 of the Doppler bound, flagged packets at most 1 %
+   top_8k_doppler_45              and 2 % in 2K (section 4.4)
+   top_2k_lorentz_2hz,            Tuner phase noise of 2 Hz Lorentzian linewidth: first packet within   Phase noise
+   top_8k_lorentz_2hz             140 symbols in 2K, lock held, every packet correct
+   top_2k_sfn_on, top_8k_sfn_on,  A 0 dB static path at 0.9 Ng switched on or off while locked, lock    SFN echoes
+   top_2k_sfn_off                 regained within 16 symbols, packets correct or flagged
+   top_8k_tuner_p100,             8K guard 1/32 at ±100 ppm with the tuner on its own oscillator, so    Tracking
+   top_8k_tuner_m100              the clock error also offsets the carrier by ±0.82 spacings
    top_2k_window_lower            STAT_CFG.symbols and MER_CFG.avg_log2 lowered below the count        Design review
                                   reached, window ends at once, next window of the new length
    top_2k_flush_status            Every status and counter register at its reset value inside a held   Resets
@@ -254,6 +265,32 @@ before rounding and saturation. The scoreboard checks every packet as in the
 other tests, and flagged packets are allowed. The run covers about 330
 symbols and takes about five minutes in the simulator and about a minute and
 a half in ``check.py``, which runs the model twice.
+
+4.4 Lock through fading channels
+--------------------------------
+
+The lock-hold tests measure how long lock lasts, not only whether it comes.
+Each counts the hold from the first rise of ``o_lock`` and stops at the
+first fall, and the lock invariant checker runs throughout. Rayleigh paths
+and phase noise declare no carrier offset, so the carrier loop's following
+of the channel's common phase counts against the invariant, as at the
+Doppler bound. The Doppler figures are fractions of the bound 1/(2·Ds·Ts) of
+the slanted pilot grid (Ds = 4), 446 Hz in 2K and 112 Hz in 8K at guard 1/4
+and 8 MHz, so that 180 Hz and 45 Hz stress both modes equally. The phase
+noise of 2 Hz linewidth stands for a tuner, about −85 dBc/Hz at 10 kHz. The
+20 Hz case and the bound stay reported only.
+
+The single-frequency-network tests switch a second 0 dB path at 0.9·Ng on
+or off at a symbol boundary while the block is locked. The channel extent
+then jumps, and the estimator's interpolator and the timing loop must follow
+within 16 symbols. A fall of ``o_lock`` and the relock are allowed, and so
+are flagged packets and the gaps that ``cdm_lock_periods`` allows, as in
+section 4.1.
+
+The tuner tests give the ADC clock an error of ±100 ppm while the tuner's
+own oscillator keeps the IF fixed, so the clock error also moves the
+carrier by ±0.82 spacings in 8K. The existing top_8k_ppm tests keep the IF
+locked to the ADC clock and so have no carrier offset.
 
 5. Cover Points
 ===============

@@ -22,6 +22,7 @@ class cdm_hold_test extends cdm_top_test;
   bit               switch_on               = 1'b1;
   real              echo_guard_fraction     = 0.9;
   int unsigned      settle_packets          = 12;
+  real              settle_symbols          = 8.0;
   real              regain_limit            = 16.0;
   real              observe_symbols         = 40.0;
 
@@ -70,7 +71,7 @@ class cdm_hold_test extends cdm_top_test;
     $display("METRIC %s hold %.1f symbols from first lock at %.1f, limit %0d%s", name, held,
              lock_at, hold_symbols, unlocked ? ", lock lost" : "");
     if (unlocked) begin
-      report_loss();
+      report_loops();
       env.fail($sformatf(
                "lock lost at symbol %.1f, %.1f symbols after first lock, %0d required",
                lost_at,
@@ -80,25 +81,26 @@ class cdm_hold_test extends cdm_top_test;
     end
   endtask
 
-  // The conditions of the relock, read once after o_lock fell
-  local task automatic report_loss();
+  // The lock conditions, read once after o_lock fell or when lock did not come
+  local task automatic report_loops();
     logic [31:0] loops;
     logic [31:0] chest;
     logic [31:0] tps;
     env.firmware.read_register(LOOP_STATUS, loops);
     env.firmware.read_register(CHEST_STATUS, chest);
     env.firmware.read_register(TPS_STATUS, tps);
-    $display({"%s: after the fall car_lock %0d sam_lock %0d tim_lock %0d ",
-              "pilot_phase_ok %0d fail %0d phase_mismatch %0d"}, name,
-               loops[LOOP_STATUS_CAR_LOCK_SHIFT], loops[LOOP_STATUS_SAM_LOCK_SHIFT],
-               loops[LOOP_STATUS_TIM_LOCK_SHIFT], chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT],
-               chest[CHEST_STATUS_PILOT_PHASE_FAIL_SHIFT], tps[TPS_STATUS_PHASE_MISMATCH_SHIFT]);
+    $display("%s: car_lock %0d sam_lock %0d tim_lock %0d at symbol %.1f", name,
+             loops[LOOP_STATUS_CAR_LOCK_SHIFT], loops[LOOP_STATUS_SAM_LOCK_SHIFT],
+             loops[LOOP_STATUS_TIM_LOCK_SHIFT], env.symbols_now());
+    $display("%s: pilot_phase_ok %0d pilot_phase_fail %0d phase_mismatch %0d", name,
+             chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT], chest[CHEST_STATUS_PILOT_PHASE_FAIL_SHIFT],
+             tps[TPS_STATUS_PHASE_MISMATCH_SHIFT]);
   endtask
 
   // ---------------------------------------------------------------------------
   // Echo switched after lock
   // ---------------------------------------------------------------------------
-  local task automatic switch_path();
+  local task automatic switch_path(real lock_at);
     longint       period = longint'(env.source.tx.symbol_samples());
     longint       at_symbol;
     real          switched_at;
@@ -111,6 +113,9 @@ class cdm_hold_test extends cdm_top_test;
     bit           lock;
 
     env.wait_packets(settle_packets, 80, done);
+    while (env.symbols_now() < lock_at + settle_symbols) begin
+      repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+    end
     at_symbol = env.source.channel.samples / period + 2;
     env.source.channel.switch_echo(0, switch_on, int'(at_symbol));
     while (env.source.channel.samples < at_symbol * period) @(posedge env.pins.clk);
@@ -127,16 +132,20 @@ class cdm_hold_test extends cdm_top_test;
         fell = 1'b1;
         $display("%s: o_lock low %.2f symbols after the switch", name,
                  env.symbols_now() - switched_at);
-        report_loss();
+        report_loops();
       end
       if (env.pins.lock === 1'b1 && !lock_seen) rise_at = env.symbols_now();
       lock_seen = (env.pins.lock === 1'b1);
     end
     env.poll_state(state, lock);
     regain = rise_at - switched_at;
-    $display("METRIC %s regain %.2f symbols after the switch, limit %.0f, lock %s%s", name, regain,
-             regain_limit, lock_seen ? "held at the end" : "low at the end",
-             fell ? ", lock fell" : ", lock never fell");
+    if (lock_seen) begin
+      $display("METRIC %s regain %.2f symbols after the switch, limit %.0f%s", name, regain,
+               regain_limit, fell ? ", lock fell" : ", lock never fell");
+    end else begin
+      $display("METRIC %s regain none, o_lock low %.0f symbols after the switch, limit %.0f", name,
+               observe_symbols, regain_limit);
+    end
     if (!lock_seen) env.fail($sformatf("no lock %.0f symbols after the switch", observe_symbols));
     else if (regain > regain_limit) begin
       env.fail($sformatf(
@@ -182,9 +191,10 @@ class cdm_hold_test extends cdm_top_test;
     end
     env.wait_lock(lock_symbols, locked);
     lock_at = env.symbols_now();
+    if (!locked) report_loops();
     if (locked) begin
       if (hold_symbols > 0) hold(lock_at);
-      if (switch_echo) switch_path();
+      if (switch_echo) switch_path(lock_at);
     end
     if (switch_echo) periods.check();
 
