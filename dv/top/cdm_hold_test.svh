@@ -43,7 +43,7 @@ class cdm_hold_test extends cdm_top_test;
   local function void add_channel();
     int unsigned echo_delay;
     if (switch_echo) begin
-      echo_delay = int'($floor(echo_guard_fraction * env.config_h.ng()));
+      echo_delay = int'(echo_guard_fraction * env.config_h.ng());
       env.source.channel.add_echo(echo_delay, 1.0, 0.0);
       if (switch_on) env.source.channel.echoes.switch_path(0, 1'b1, NEVER);
     end
