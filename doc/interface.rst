@@ -271,8 +271,8 @@ answer PSLVERR.
    0x138   EXTENT              Measured channel extent                    0x00000000
    0x13C   NCO_WORD            Applied NCO word                           0x00000000
    0x140   SFO_WORD            Applied sampling trim                      0x00000000
-   0x144   INTERP_THR0         Interpolator set thresholds                0x01000040
-   0x148   INTERP_THR1         Interpolator set threshold                 0x00000200
+   0x144   INTERP_THR0         Interpolator set thresholds                0x00400020
+   0x148   INTERP_THR1         Interpolator set threshold                 0x00000100
    0x180   MER_CFG             MER measurement                            0x00010402
    0x184   MEAS_CMD            Measurement commands                       0x00000000
    0x188   MER_CORR0           MER correction, QPSK and 16-QAM            0x00000000
@@ -283,7 +283,12 @@ answer PSLVERR.
    0x19C   MER_ERROR           MER error sum                              0x00000000
    0x1A0   NOISE_VAR           Noise variance                             0x00000000
    0x1A4   MEAS_STATUS         Measurement status                         0x00000000
+   0x1A8   EST_NOISE0          Estimate noise correction, set 0           0x80000000
+   0x1AC   EST_NOISE1          Estimate noise correction, set 1           0x80000000
    0x1B0   CAPTURE_CFG         Capture buffer                             0x00000100
+   0x1B4   EST_NOISE2          Estimate noise correction, set 2           0x80000000
+   0x1B8   EST_NOISE3          Estimate noise correction, set 3           0x80000000
+   0x1BC   IR_DROPS            Impulse-response requests dropped          0x00000000
    0x1C0   STAT_CFG            Statistics window                          0x00000044
    0x1C4   STAT_BER_ERRORS     Statistics, channel bit errors             0x00000000
    0x1C8   STAT_BER_BITS       Statistics, compared bits                  0x00000000
@@ -479,38 +484,47 @@ answer PSLVERR.
    EXTENT       13:0   centre     RO      0x0    Middle of the extent in the window frame, samples, two's complement
    NCO_WORD     31:0   word       RO      0x0    Carrier spacings, 16 fraction bits, sign-extended
    SFO_WORD     31:0   word       RO      0x0    Rate trim, 2^-24 per LSB, sign-extended
-   INTERP_THR0  28:16  thr1       RW      0x100  Extent above which set 2 or higher is used, samples
-   INTERP_THR0  12:0   thr0       RW      0x40   Extent above which set 1 or higher is used, samples
-   INTERP_THR1  12:0   thr2       RW      0x200  Extent above which set 3 is used, samples
+   INTERP_THR0  28:16  thr1       RW      0x40   Extent above which set 2 or higher is used, samples
+   INTERP_THR0  12:0   thr0       RW      0x20   Extent above which set 1 or higher is used, samples
+   INTERP_THR1  12:0   thr2       RW      0x100  Extent above which set 3 is used, samples
    ===========  =====  =========  ======  =====  ==================================================================================
 
 .. table:: Measurement registers
 
-   ===========  =====  =============  ======  =====  ==========================================================================
-   Register     Bits   Field          Access  Reset  Meaning
-   ===========  =====  =============  ======  =====  ==========================================================================
-   MER_CFG      16     decision_corr  RW      0x1    1 removes the decision bias of the raw MER before the correction registers
-   MER_CFG      11:8   carrier_log2   RW      0x4    Per-carrier MER over 2^n symbols, 11 to 15 illegal
-   MER_CFG      3:0    avg_log2       RW      0x2    Averaged MER over 2^n symbols, 9 to 15 illegal
-   MEAS_CMD     1      capture_start  WO      0x0    Write 1 to capture the next symbol
-   MEAS_CMD     0      carrier_arm    WO      0x0    Write 1 to start a per-carrier MER measurement
-   MER_CORR0    31:16  qam16          RW      0x0    16-QAM correction, 1/256 dB, two's complement
-   MER_CORR0    15:0   qpsk           RW      0x0    QPSK correction, 1/256 dB, two's complement
-   MER_CORR1    15:0   qam64          RW      0x0    64-QAM correction, 1/256 dB, two's complement
-   MER_SYMBOL   31     valid          RO      0x0    A symbol has been measured
-   MER_SYMBOL   15:0   db             RO      0x0    MER, 1/256 dB
-   MER_AVERAGE  31     valid          RO      0x0    An average is complete
-   MER_AVERAGE  15:0   db             RO      0x0    MER, 1/256 dB
-   MER_SIGNAL   31:0   sum            RO      0x0    Signal sum of the last symbol, scale in the datasheet
-   MER_ERROR    31:0   sum            RO      0x0    Error sum of the last symbol, same scale
-   NOISE_VAR    31:0   var            RO      0x0    Mean error power per data cell, scale in the datasheet
-   MEAS_STATUS  2      capture_busy   RO      0x0    Capture armed or filling
-   MEAS_STATUS  1      carrier_done   RO      0x0    Per-carrier MER result held
-   MEAS_STATUS  0      carrier_busy   RO      0x0    Per-carrier MER accumulating
-   CAPTURE_CFG  28:16  start          RW      0x0    First carrier, or first tap of the impulse response
-   CAPTURE_CFG  15:8   stride         RW      0x1    Carrier or tap step, 0 illegal
-   CAPTURE_CFG  1:0    kind           RW      0x0    0 equalized data cells, 1 channel estimates, 2 impulse response, 3 illegal
-   ===========  =====  =============  ======  =====  ==========================================================================
+   ===========  =====  =============  ======  ======  ==========================================================================
+   Register     Bits   Field          Access  Reset   Meaning
+   ===========  =====  =============  ======  ======  ==========================================================================
+   MER_CFG      16     decision_corr  RW      0x1     1 removes the decision bias of the raw MER before the correction registers
+   MER_CFG      11:8   carrier_log2   RW      0x4     Per-carrier MER over 2^n symbols, 11 to 15 illegal
+   MER_CFG      3:0    avg_log2       RW      0x2     Averaged MER over 2^n symbols, 9 to 15 illegal
+   MEAS_CMD     1      capture_start  WO      0x0     Write 1 to capture the next symbol
+   MEAS_CMD     0      carrier_arm    WO      0x0     Write 1 to start a per-carrier MER measurement
+   MER_CORR0    31:16  qam16          RW      0x0     16-QAM correction, 1/256 dB, two's complement
+   MER_CORR0    15:0   qpsk           RW      0x0     QPSK correction, 1/256 dB, two's complement
+   MER_CORR1    15:0   qam64          RW      0x0     64-QAM correction, 1/256 dB, two's complement
+   MER_SYMBOL   31     valid          RO      0x0     A symbol has been measured
+   MER_SYMBOL   15:0   db             RO      0x0     MER, 1/256 dB
+   MER_AVERAGE  31     valid          RO      0x0     An average is complete
+   MER_AVERAGE  15:0   db             RO      0x0     MER, 1/256 dB
+   MER_SIGNAL   31:0   sum            RO      0x0     Signal sum of the last symbol, scale in the datasheet
+   MER_ERROR    31:0   sum            RO      0x0     Error sum of the last symbol, same scale
+   NOISE_VAR    31:0   var            RO      0x0     Mean error power per data cell, scale in the datasheet
+   MEAS_STATUS  2      capture_busy   RO      0x0     Capture armed or filling
+   MEAS_STATUS  1      carrier_done   RO      0x0     Per-carrier MER result held
+   MEAS_STATUS  0      carrier_busy   RO      0x0     Per-carrier MER accumulating
+   EST_NOISE0   31:16  scale          RW      0x8000  NOISE_VAR factor for set 0, 2^-15 per LSB
+   EST_NOISE0   15:0   db             RW      0x0     MER correction for set 0, 1/256 dB, two's complement
+   EST_NOISE1   31:16  scale          RW      0x8000  NOISE_VAR factor for set 1, 2^-15 per LSB
+   EST_NOISE1   15:0   db             RW      0x0     MER correction for set 1, 1/256 dB, two's complement
+   CAPTURE_CFG  28:16  start          RW      0x0     First carrier, or first tap of the impulse response
+   CAPTURE_CFG  15:8   stride         RW      0x1     Carrier or tap step, 0 illegal
+   CAPTURE_CFG  1:0    kind           RW      0x0     0 equalized data cells, 1 channel estimates, 2 impulse response, 3 illegal
+   EST_NOISE2   31:16  scale          RW      0x8000  NOISE_VAR factor for set 2, 2^-15 per LSB
+   EST_NOISE2   15:0   db             RW      0x0     MER correction for set 2, 1/256 dB, two's complement
+   EST_NOISE3   31:16  scale          RW      0x8000  NOISE_VAR factor for set 3, 2^-15 per LSB
+   EST_NOISE3   15:0   db             RW      0x0     MER correction for set 3, 1/256 dB, two's complement
+   IR_DROPS     31:0   count          RO      0x0     Requests that found the impulse-response memory busy
+   ===========  =====  =============  ======  ======  ==========================================================================
 
 .. table:: Statistics registers
 
@@ -635,6 +649,20 @@ symbols to avoid a restart by timeout. Its reset value of 256 meets this at
 the reset ``frame_confirm`` of 2 (204 symbols), and firmware that raises
 ``frame_confirm`` must raise ``TO_SYNC`` with it.
 
+``EST_NOISE0`` to ``EST_NOISE3`` hold the estimate noise correction of the
+interpolator coefficient sets 0 to 3. Each readout takes the register of the
+set that estimated its symbol, or for the per-carrier MER the set of the
+measurement's first symbol. ``db`` is added to ``MER_SYMBOL``,
+``MER_AVERAGE`` and every per-carrier MER, and ``scale`` multiplies
+``NOISE_VAR``. Firmware computes both from the coefficients of the set and the
+programmed mode, by the rule of the equalizer datasheet (section 6.8), and
+writes them whenever it writes the set. The reset values (``db`` 0, ``scale``
+0x8000) leave the readouts uncorrected.
+
+``IR_DROPS`` counts the impulse-response requests of the channel estimator
+whose first beat found the impulse-response memory of the FFT busy. Such a
+request is dropped whole, and the tracking unit keeps its last profile.
+
 A write of 1 to ``MEAS_CMD.carrier_arm`` or ``MEAS_CMD.capture_start`` in
 cycle W gives a one-cycle pulse on the equalizer's ``i_carrier_arm`` or
 ``i_capture_start`` in W+1. Both bits may be written together, and a write of
@@ -723,7 +751,10 @@ the table must be a permutation.
 The interpolator coefficient table holds the frequency interpolator's
 coefficient sets. Its entry layout and the number of words that each set uses
 are given in the channel estimator's datasheet (section 5, Coefficient
-table). ``CHEST_CFG.interp_set`` selects the set in use.
+table). ``CHEST_CFG.interp_set`` selects the set in use. The estimate noise
+correction of each set is not held in the table but in the registers
+``EST_NOISE0`` to ``EST_NOISE3`` (section 4.4), which firmware writes
+together with the set.
 
 6. Interrupts
 =============

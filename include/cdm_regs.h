@@ -549,7 +549,7 @@
 
 // Interpolator set thresholds
 #define CDM_INTERP_THR0                              0x00144u
-#define CDM_INTERP_THR0_RESET                        0x01000040u
+#define CDM_INTERP_THR0_RESET                        0x00400020u
 #define CDM_INTERP_THR0_THR1_SHIFT                   16u
 #define CDM_INTERP_THR0_THR1_MASK                    0x1FFF0000u
 #define CDM_INTERP_THR0_THR0_SHIFT                   0u
@@ -557,7 +557,7 @@
 
 // Interpolator set threshold
 #define CDM_INTERP_THR1                              0x00148u
-#define CDM_INTERP_THR1_RESET                        0x00000200u
+#define CDM_INTERP_THR1_RESET                        0x00000100u
 #define CDM_INTERP_THR1_THR2_SHIFT                   0u
 #define CDM_INTERP_THR1_THR2_MASK                    0x00001FFFu
 
@@ -637,6 +637,22 @@
 #define CDM_MEAS_STATUS_CARRIER_BUSY_SHIFT           0u
 #define CDM_MEAS_STATUS_CARRIER_BUSY_MASK            0x00000001u
 
+// Estimate noise correction, set 0
+#define CDM_EST_NOISE0                               0x001A8u
+#define CDM_EST_NOISE0_RESET                         0x80000000u
+#define CDM_EST_NOISE0_SCALE_SHIFT                   16u
+#define CDM_EST_NOISE0_SCALE_MASK                    0xFFFF0000u
+#define CDM_EST_NOISE0_DB_SHIFT                      0u
+#define CDM_EST_NOISE0_DB_MASK                       0x0000FFFFu
+
+// Estimate noise correction, set 1
+#define CDM_EST_NOISE1                               0x001ACu
+#define CDM_EST_NOISE1_RESET                         0x80000000u
+#define CDM_EST_NOISE1_SCALE_SHIFT                   16u
+#define CDM_EST_NOISE1_SCALE_MASK                    0xFFFF0000u
+#define CDM_EST_NOISE1_DB_SHIFT                      0u
+#define CDM_EST_NOISE1_DB_MASK                       0x0000FFFFu
+
 // Capture buffer
 #define CDM_CAPTURE_CFG                              0x001B0u
 #define CDM_CAPTURE_CFG_RESET                        0x00000100u
@@ -646,6 +662,28 @@
 #define CDM_CAPTURE_CFG_STRIDE_MASK                  0x0000FF00u
 #define CDM_CAPTURE_CFG_KIND_SHIFT                   0u
 #define CDM_CAPTURE_CFG_KIND_MASK                    0x00000003u
+
+// Estimate noise correction, set 2
+#define CDM_EST_NOISE2                               0x001B4u
+#define CDM_EST_NOISE2_RESET                         0x80000000u
+#define CDM_EST_NOISE2_SCALE_SHIFT                   16u
+#define CDM_EST_NOISE2_SCALE_MASK                    0xFFFF0000u
+#define CDM_EST_NOISE2_DB_SHIFT                      0u
+#define CDM_EST_NOISE2_DB_MASK                       0x0000FFFFu
+
+// Estimate noise correction, set 3
+#define CDM_EST_NOISE3                               0x001B8u
+#define CDM_EST_NOISE3_RESET                         0x80000000u
+#define CDM_EST_NOISE3_SCALE_SHIFT                   16u
+#define CDM_EST_NOISE3_SCALE_MASK                    0xFFFF0000u
+#define CDM_EST_NOISE3_DB_SHIFT                      0u
+#define CDM_EST_NOISE3_DB_MASK                       0x0000FFFFu
+
+// Impulse-response requests dropped
+#define CDM_IR_DROPS                                 0x001BCu
+#define CDM_IR_DROPS_RESET                           0x00000000u
+#define CDM_IR_DROPS_COUNT_SHIFT                     0u
+#define CDM_IR_DROPS_COUNT_MASK                      0xFFFFFFFFu
 
 // Statistics window
 #define CDM_STAT_CFG                                 0x001C0u

@@ -293,11 +293,11 @@ REGISTERS = [
         ("word", 31, 0, "RO", 0, "Rate trim, 2^-24 per LSB, sign-extended"),
     ]),
     ("INTERP_THR0", 0x144, "Interpolator set thresholds", [
-        ("thr1", 28, 16, "RW", 0x100, "Extent above which set 2 or higher is used, samples"),
-        ("thr0", 12, 0, "RW", 0x40, "Extent above which set 1 or higher is used, samples"),
+        ("thr1", 28, 16, "RW", 0x40, "Extent above which set 2 or higher is used, samples"),
+        ("thr0", 12, 0, "RW", 0x20, "Extent above which set 1 or higher is used, samples"),
     ]),
     ("INTERP_THR1", 0x148, "Interpolator set threshold", [
-        ("thr2", 12, 0, "RW", 0x200, "Extent above which set 3 is used, samples"),
+        ("thr2", 12, 0, "RW", 0x100, "Extent above which set 3 is used, samples"),
     ]),
     ("MER_CFG", 0x180, "MER measurement", [
         ("decision_corr", 16, 16, "RW", 1, "1 removes the decision bias of the raw MER before the correction registers"),
@@ -337,10 +337,29 @@ REGISTERS = [
         ("carrier_done", 1, 1, "RO", 0, "Per-carrier MER result held"),
         ("carrier_busy", 0, 0, "RO", 0, "Per-carrier MER accumulating"),
     ]),
+    ("EST_NOISE0", 0x1A8, "Estimate noise correction, set 0", [
+        ("scale", 31, 16, "RW", 0x8000, "NOISE_VAR factor for set 0, 2^-15 per LSB"),
+        ("db", 15, 0, "RW", 0, "MER correction for set 0, 1/256 dB, two's complement"),
+    ]),
+    ("EST_NOISE1", 0x1AC, "Estimate noise correction, set 1", [
+        ("scale", 31, 16, "RW", 0x8000, "NOISE_VAR factor for set 1, 2^-15 per LSB"),
+        ("db", 15, 0, "RW", 0, "MER correction for set 1, 1/256 dB, two's complement"),
+    ]),
     ("CAPTURE_CFG", 0x1B0, "Capture buffer", [
         ("start", 28, 16, "RW", 0, "First carrier, or first tap of the impulse response"),
         ("stride", 15, 8, "RW", 1, "Carrier or tap step, 0 illegal"),
         ("kind", 1, 0, "RW", 0, "0 equalized data cells, 1 channel estimates, 2 impulse response, 3 illegal"),
+    ]),
+    ("EST_NOISE2", 0x1B4, "Estimate noise correction, set 2", [
+        ("scale", 31, 16, "RW", 0x8000, "NOISE_VAR factor for set 2, 2^-15 per LSB"),
+        ("db", 15, 0, "RW", 0, "MER correction for set 2, 1/256 dB, two's complement"),
+    ]),
+    ("EST_NOISE3", 0x1B8, "Estimate noise correction, set 3", [
+        ("scale", 31, 16, "RW", 0x8000, "NOISE_VAR factor for set 3, 2^-15 per LSB"),
+        ("db", 15, 0, "RW", 0, "MER correction for set 3, 1/256 dB, two's complement"),
+    ]),
+    ("IR_DROPS", 0x1BC, "Impulse-response requests dropped", [
+        ("count", 31, 0, "RO", 0, "Requests that found the impulse-response memory busy"),
     ]),
     ("STAT_CFG", 0x1C0, "Statistics window", [
         ("symbols", 15, 0, "RW", 68, "Window length, symbols, 0 illegal"),

@@ -62,7 +62,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_pos_tps_req   out  ``pos_rd_req_t``     TPS list read, ``LIST_TPS``
    i_pos_tps_data  in   ``pos_rd_data_t``    Position of the index requested one clock earlier
    o_est_valid     out  logic                Estimate strobe, at least 32 clocks apart
-   o_est           out  ``est_beat_t``       Carrier of symbol t with Y, H and the cell type
+   o_est           out  ``est_beat_t``       Carrier of symbol t with Y, H, the cell type and the
+                                             coefficient set
    o_est_desc      out  ``desc_t``           Descriptor of symbol t, valid with every beat
    o_ir_req_valid  out  logic                Request strobe, at least 32 clocks apart
    o_ir_req        out  ``ir_req_beat_t``    Grid value ``data`` at address ``addr``
@@ -227,7 +228,9 @@ Firmware forces ``i_interp_set`` by setting ``CHEST_CFG.interp_force``.
 Unforced, an extent that has not been measured counts as wider than every
 threshold, so set 3 serves from reset or flush until the tracking unit has
 measured a profile. This lets the reset values of the registers work with
-sets whose extents grow with the set number.
+sets whose extents grow with the set number. Every estimate of symbol t
+carries the set that formed it (``interp_set``), from which the equalizer
+takes the estimate noise correction of its readouts.
 
 While ``i_extent.valid`` is high the centre delay is the middle of the
 measured extent, moved from the window frame into the rotated frame. The
@@ -303,25 +306,43 @@ the carriers that read the changed words.
 
 The team's own sets are written by ``dv/tests/cases/gen_interp.py`` into
 ``dv/tests/cases/interp_sets.hex``. Each is a least-squares design, with a
-ridge of 10^-6, for delays spread uniformly over an extent centred on c.
+ridge of 10^-6, for delays spread uniformly over an extent centred on c. The
+ridge makes each set the solution of least noise gain for its extent, and the
+noise gain grows with the extent, so the narrowest set that holds the
+channel gives the best estimate. The sets and their use with the reset
+thresholds are listed below. The noise gain g_s is the estimate noise over
+the cell noise on the data cells in 2K, by the rule of the equalizer
+datasheet (section 6.8).
 
 .. table:: Team coefficient sets
 
-   ===  ===========  ===============  ============================================
-   Set  Extent       Centre c         Use with the reset thresholds (64, 256, 512)
-   ===  ===========  ===============  ============================================
-   0    Nu/16        Nu/32            Spans up to 64 samples
-   1    Nu/8         Nu/16            Spans up to 256 samples
-   2    Nu/4         Nu/8             Spans up to 512 samples, guard 1/4 in 2K
-   3    Nu/4         Nu/8             Longer spans, up to the guard 1/4 in 8K
-   ===  ===========  ===============  ============================================
+   ===  ======  ========  =======  ======================================================
+   Set  Extent  Centre c  g_s      Use with the reset thresholds (32, 64, 256)
+   ===  ======  ========  =======  ======================================================
+   0    Nu/32   Nu/64     0.0917   Spans up to 32 samples (Nu/64 in 2K)
+   1    Nu/16   Nu/32     0.1312   Spans up to 64 samples
+   2    Nu/8    Nu/16     0.2106   Spans up to 256 samples
+   3    Nu/4    Nu/8      0.3563   Longer spans, up to the guard 1/4 in 2K and 8K
+   ===  ======  ========  =======  ======================================================
 
 The extents grow with the set number, as the thresholds of section 4.6 choose
-it. Set 3 repeats set 2, because a set wider than Nu/4 falls short of the
-−50 dB interpolation budget (about −47 dB at 9Nu/32 for a 0 dB echo at 0.9
-of the 2K guard, in the floating-point model). Until the first profile is
-measured, set 3 applies with its own centre, which covers delays from 0 to
-the guard length at 1/4.
+it. No set is wider than Nu/4, because a wider one falls short of the −50 dB
+interpolation budget (about −47 dB at 9Nu/32 for a 0 dB echo at 0.9 of the
+2K guard, in the floating-point model). Until the first profile is measured,
+set 3 applies with its own centre, which covers delays from 0 to the guard
+length at 1/4.
+
+Set 0 serves spans up to Nu/64 in 2K. Its extent of Nu/32 leaves a margin of
+Nu/128 (16 samples in 2K) on either side of such a span for window moves and
+the level at which the extent is measured. In 8K the same thresholds in
+samples are four times narrower against Nu, so every set has four times the
+margin. Against the taps' own design, a single path up to 32 samples from
+the centre is interpolated with an error of at most −64.8 dB at the worst
+position of the window (−75.3 dB in mid-band), and one at 40 samples with
+−44.8 dB (−60.0 dB in mid-band), computed from the quantized taps. Set 0
+lowers the estimate noise from 0.131 to 0.092 of the cell noise against set
+1, and the equalized MER on a flat channel rises by 0.15 dB (from 0.535 to
+0.383 dB below the MER of the received signal).
 
 6. Latency and memories
 =======================
@@ -458,10 +479,13 @@ requests. ``chest_echo`` forces its sets.
 
 In AWGN the estimate carries part of the cell noise. Pilots scaled by 3/4
 give (3/4)^2, the linear time weights average 11/16 over the four values of
-d, and the set-0 taps of each carrier's window sum in square to 0.344 on
-average in 2K. The estimate error is therefore 0.133 of the cell noise
-(−8.8 dB) in 2K and 0.132 in 8K, which lowers the equalized MER on a flat
-channel by 0.54 dB.
+d, and the taps of the Nu/16 set (set 1) sum in square to 0.344 on average
+over the carriers of a 2K symbol. The estimate error is therefore 0.133 of
+the cell noise (−8.8 dB) in 2K and 0.132 in 8K, and 0.131 on the data cells
+alone, which lowers the equalized MER on a flat channel by 0.54 dB. With set
+0 (Nu/32) the error is 0.092 of the cell noise and the loss 0.38 dB. The
+equalizer removes this loss from its readouts (equalizer datasheet, section
+6.8).
 ``top_2k_chest_noise`` measures it on the whole receiver, 2K 64-QAM at 30 dB
 C/N with no echo, from the boundary streams of 23 symbols, against a gain and
 delay fitted to each symbol's own cells. It compares the result with the

@@ -18,7 +18,9 @@ equalized stream carries the symbol index modulo 68.
 
 Beside the equalizer the unit measures the signal quality. Every data cell is
 decided to the nearest point of its constellation, and the decision feeds the
-per-symbol MER, its average, the noise variance and the per-carrier MER. A
+per-symbol MER, its average, the noise variance and the per-carrier MER. Each
+readout is corrected for the decision bias and for the noise that the
+channel estimate adds, so that it reports the MER of the received signal. A
 capture buffer records one symbol of equalized cells, channel estimates or
 impulse-response taps for firmware. The per-carrier MER and the capture
 buffer are read over the configuration bus.
@@ -52,7 +54,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    Port                     Dir  Type               Function and timing
    =======================  ===  =================  =========================================================
    i_est_valid              in   logic              Estimate strobe, at least 32 clocks apart
-   i_est                    in   ``est_beat_t``     Cell with Y, H, carrier and type, carriers ascending
+   i_est                    in   ``est_beat_t``     Cell with Y, H, carrier, type and interpolator set,
+                                                    carriers ascending
    i_est_desc               in   ``desc_t``         Descriptor, valid with every beat
    i_ir_valid               in   logic              Impulse-response tap strobe, at least 2 clocks apart
    i_ir                     in   ``ir_beat_t``      Impulse-response tap, taps ascending
@@ -64,6 +67,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_mer_corr_qpsk          in   signed [15:0]      Correction, 1/256 dB
    i_mer_corr_16qam         in   signed [15:0]      Correction, 1/256 dB
    i_mer_corr_64qam         in   signed [15:0]      Correction, 1/256 dB
+   i_est_noise_db           in   signed [15:0] x 4  Estimate noise correction of sets 0 to 3, 1/256 dB
+   i_est_noise_scale        in   [15:0] x 4         Noise variance factor of sets 0 to 3, 2^-15 per LSB
    i_carrier_arm            in   logic              One clock, starts a per-carrier measurement
    i_capture_start          in   logic              One clock, captures the next symbol
    i_capture_kind           in   [1:0]              0 equalized cells, 1 channel estimates, 2 impulse response
@@ -193,25 +198,31 @@ H·(z − d), E weights every cell by \|H\|^2, so spectral nulls of an echo do n
 dominate the figure. The raw MER is 10·log10(S/E). At the last cell of the
 symbol the unit reports
 
-   MER_SYMBOL = sat16(raw − b + correction),
+   MER_SYMBOL = sat16(raw − b + correction + C_s),
 
-with the decision bias b of section 6.4 and the correction register of the
-symbol's constellation. The registers ``MER_SIGNAL`` and ``MER_ERROR`` give S
+with the decision bias b of section 6.4, the correction register of the
+symbol's constellation and the estimate noise correction C_s of the
+interpolator set s that estimated the symbol (section 6.8). The set is
+carried on every estimate and taken from the symbol's last cell. The registers ``MER_SIGNAL`` and ``MER_ERROR`` give S
 and E divided by 2^12, truncated and saturated to 32 bits, so a unit-power
 cell through a unit channel adds 4096 to ``MER_SIGNAL``.
 
 The averaged MER adds S, E and the data-cell count of 2^n measured symbols
 (n = ``i_mer_avg_log2``, compared live) in 56-bit sums. When the window is
 full ``MER_AVERAGE`` becomes 10·log10(ΣS/ΣE) less its decision bias plus the
-correction, both of the last symbol's constellation, and the next window
-starts. ``NOISE_VAR`` is updated at the same time with the mean error power
-per data cell of the window,
+correction and C_s, all three taken for the constellation and set of the
+window's last symbol, and the next window starts. ``NOISE_VAR`` is updated at
+the same time with the mean error power per data cell of the window, less the
+estimate noise,
 
-   NOISE_VAR = ΣE / cells,
+   NOISE_VAR = ΣE · V_s / (2^15 · cells),
 
-in units of Y^2, in which a unit-power cell reads 2^24, the square of ``CELL_UNIT``. It
-is formed from the reciprocal of the cell count and a 16-bit mantissa of ΣE,
-rounded, within 0.5 + 10^-4 of the value, and saturates at 2^32 − 1.
+in units of Y^2, in which a unit-power cell reads 2^24, the square of
+``CELL_UNIT``. V_s is the noise variance factor of the set of the window's
+last symbol (section 6.8). The value is formed from the reciprocal of the
+cell count and a 16-bit mantissa of ΣE, whose product is multiplied by V_s
+exactly and then rounded. It is within 0.5 + 10^-4 of the value and
+saturates at 2^32 − 1. With V_s at 0x8000 it is the mean error power itself.
 
 6.3 Logarithm and dB scale
 --------------------------
@@ -235,13 +246,16 @@ Deciding a noisy cell to the nearest point makes the raw MER read high,
 because a cell pushed past a threshold is measured against the wrong, closer
 point. In AWGN the excess depends only on the constellation and the MER, so
 the unit removes it with a constant table. With ``i_mer_decision_corr``
-(``MER_CFG.decision_corr``) high, the per-symbol and averaged readouts are
+(``MER_CFG.decision_corr``) high, the per-symbol, averaged and per-carrier
+readouts are
 
-   MER = sat16(raw − b(raw) + correction),
+   MER = sat16(raw − b(raw) + correction + C_s),
 
-where b is the bias of the constellation at the raw MER and correction is its
-``MER_CORR`` field. With ``i_mer_decision_corr`` low, b is 0. Both inputs are
-read when the result is formed.
+where b is the bias of the constellation at the raw MER, correction is its
+``MER_CORR`` field and C_s the estimate noise correction of section 6.8. The
+bias is looked up on the raw MER, which holds the estimate noise, because
+the decisions are taken on z with both noises. With ``i_mer_decision_corr``
+low, b is 0. The inputs are read when the result is formed.
 
 The table ``cdm_eqm_bias_pkg`` is generated by ``gen_bias_table.py``. For a
 raw MER x the generator finds by bisection the noise level at which the
@@ -271,16 +285,20 @@ The bias is 0 for QPSK from 11.25 dB raw, for 16-QAM from 18.5 dB and for
 are within 1.1 LSB of 2560·log10(S/E) − b, which is the 0.6 LSB of the dB path
 plus the rounding of b.
 
-The bin, the lookup, the subtraction, the correction and the limit take one
-register stage each, so a readout is updated five clocks after its dB value.
+For the per-symbol and averaged readouts the bin, the lookup, the
+subtraction, the correction and the limit take one register stage each, so
+a readout is updated five clocks after its dB value. The sum of the
+correction and C_s is formed beside the lookup.
 
-The per-carrier MER does not use the table. In AWGN its expected bias is the
-same b, but the bank already takes 14 of the ``BANK_WAIT_MAX`` (16) clocks to
-answer, and the table's three stages would exceed it. A carrier's sum also
-holds only 1 to 1024 cells, and at the reset length of 16 symbols one
-carrier's reading scatters by about 1.1 dB, more than the bias from 20 dB
-C/N up. A 64-QAM carrier measured over a long window at 20 dB C/N therefore
-reads about 0.36 dB high.
+The per-carrier MER takes b from the same table on each carrier's own raw
+MER. The bank forms the bin, the lookup and the raw value plus the
+correction and C_s in one register stage, and the subtraction and the limit
+on the way to the bus answer, so the per-carrier bank answers within 15
+clocks. A carrier's sum holds only 1 to 1024 cells, and at the reset length
+of 16 symbols one carrier's reading scatters by about 1.1 dB. Because b is
+not linear in the raw MER, the bias is removed exactly only from a reading
+over a long window. Over short windows in the steep part of the table the
+mean over the carriers keeps part of it.
 
 The recommended correction registers are listed below. They are the reset
 values.
@@ -321,6 +339,11 @@ are listed below against the MER of the model at the equalizer boundary.
    top_8k_mer        64-QAM         20        19.12       19.07         −0.05 dB
    ================  =============  ========  ==========  ============  ==========
 
+These figures were taken before the estimate noise correction of section
+6.8, with both the receiver and the model reading the raw MER less the bias.
+With ``EST_NOISE0`` to ``EST_NOISE3`` loaded, every readout rises by C_s of
+its set, and a model compared with it must add the same C_s.
+
 The table assumes Gaussian noise on z. The bias grows in a frequency-selective
 channel, because carriers in a fade decide at a lower local MER than the
 weighted mean (section 8). Noise in the channel estimate scales with the
@@ -338,8 +361,8 @@ depending on the MER after the channel estimate.
 Writing 1 to ``MEAS_CMD.carrier_arm`` (``i_carrier_arm``) arms a measurement
 over N = 2^L symbols, with L = ``i_mer_carrier_log2`` taken at the start. The
 measurement starts at the first cell of the next symbol with ``est_valid``
-high, and the mode and constellation of that symbol hold for the whole
-measurement. For every cell of carrier k the memory word of k is updated with
+high, and the mode, constellation and interpolator set of that symbol hold
+for the whole measurement. For every cell of carrier k the memory word of k is updated with
 the cell's term round(\|z − d\|^2 / 4), in which a unit-power cell reads 2^22.
 The word holds a data flag, a scattered-pilot flag and a 30-bit saturating
 sum. The first symbol writes every carrier, so no clearing pass is needed.
@@ -366,9 +389,10 @@ A carrier that held no data cell (continual pilots, TPS carriers, and with L =
 0 the carrier that held a scattered pilot) reads as not measured. The MER of
 carrier k is
 
-   MER_k = sat16(10·log10(n·2^22 / sum_k) + correction),
+   MER_k = sat16(raw_k − b(raw_k) + correction + C_s),  raw_k = 10·log10(n·2^22 / sum_k),
 
-in 1/256 dB, without the decision bias of section 6.4. A saturated sum reads low, which happens only for a mean MER
+in 1/256 dB, with the decision bias b of section 6.4 (0 while
+``decision_corr`` is low) and C_s of the measurement's set. A saturated sum reads low, which happens only for a mean MER
 below 10·log10(n/256) dB (6 dB for L = 10).
 
 6.6 Reading and commands
@@ -389,7 +413,7 @@ What firmware reads over each window is listed below.
 The per-carrier window reads 0x80000000 while a measurement is armed or
 running, after a flush, and before the first result, because the memory then
 holds partial sums. A word is converted on each read, and the bank answers
-within 14 clocks. The capture bank answers within 3 clocks. Writes to either
+within 15 clocks. The capture bank answers within 3 clocks. Writes to either
 window, and reads past its end, are answered on the clock after the request
 is taken. Writes are ignored.
 
@@ -432,6 +456,86 @@ earlier when that beat wrote no value. The bound is therefore 4,098 + r
 clocks. Cells and estimates reach the buffer when z is ready (section 5),
 taps on the clock of the tap. Impulse-response taps keep the fixed scale of
 the FFT datasheet, z and H keep ``CELL_UNIT``.
+
+6.8 Estimate noise correction
+-----------------------------
+
+The channel estimate H' = H + n_e carries part of the cell noise n, so a
+correctly decided cell leaves the error Y − H'·d = n − d·n_e. For a cell of
+unit power its mean power is σ^2·(1 + g), where σ^2 is the cell noise and g
+the noise gain of the estimate. The raw MER therefore reads 10·log10(1 + g)
+below the MER of the received signal at every C/N, as does the mean error
+power. The unit adds C_s to every MER readout and multiplies ``NOISE_VAR`` by
+V_s, both taken from ``EST_NOISE0`` to ``EST_NOISE3`` (fields ``db`` and
+``scale``) for the interpolator set s that estimated the symbol. The estimator
+stamps the set on every estimate (channel estimator datasheet, section 4.6).
+
+The noise gain follows from the coefficients. Carrier k of a symbol with
+pilot phase t (0 to 3) is estimated from grid values w0 to w0 + 15 with
+position p (channel estimator datasheet, section 4.4), and
+
+   g(k, t) = (9/16) · Σ_i c(s, p, i)^2 · v((t − w0 − i) mod 4),  i = 0 to 15,
+
+where c is the loaded tap (the Q2.13 word divided by 2^13), v(0) = 1,
+v(1) = v(3) = 5/8 and v(2) = 1/2. The factor 9/16 is the square of the 3/4
+that scales a boosted pilot. Grid value w carries a pilot in the symbols
+whose phase is w mod 4, and v(δ) is the sum of the squared time weights of
+section 4.3 of that datasheet for a symbol δ symbols after such a pilot. The
+gain of the set is the mean over the data cells of a symbol, averaged over
+the four phases,
+
+   g_s = (1/4) · Σ_t mean over k in D(t) of g(k, t),
+
+where D(t) holds the carriers of a symbol with phase t that are neither
+scattered pilots, continual pilots nor TPS carriers. Firmware computes g_s
+for the programmed mode from the coefficients it loads and writes
+
+   db = round(2560 · log10(1 + g_s)),  scale = round(2^15 / (1 + g_s)).
+
+The reset values, ``db`` 0 and ``scale`` 0x8000, leave every readout
+uncorrected. The values for the team's sets are listed below. They are
+written by ``dv/tests/cases/gen_interp.py`` into
+``dv/tests/cases/interp_noise.hex``, from which the firmware model of the
+testbench loads the registers of its mode.
+
+.. table:: Estimate noise correction of the team's sets
+
+   ===  ======  =======  ==============  ======  =======  ==============  ======
+   Set  Extent  g_s 2K   db 2K           scale   g_s 8K   db 8K           scale
+   ===  ======  =======  ==============  ======  =======  ==============  ======
+   0    Nu/32   0.0917   98 (0.383 dB)   0x7540  0.0912   97 (0.379 dB)   0x754F
+   1    Nu/16   0.1312   137 (0.535 dB)  0x7127  0.1306   136 (0.531 dB)  0x7138
+   2    Nu/8    0.2106   212 (0.828 dB)  0x69BC  0.2096   212 (0.828 dB)  0x69D2
+   3    Nu/4    0.3563   339 (1.324 dB)  0x5E60  0.3485   332 (1.297 dB)  0x5EEB
+   ===  ======  =======  ==============  ======  =======  ==============  ======
+
+Because the error is taken in the units of Y, the term d·n_e does not depend
+on H, and the correction holds in the mean for additive white noise on any
+static channel whose estimate is unbiased. It is not exact in the cases
+below.
+
+* Estimation bias is not noise and is not removed. The interpolation error
+  (at most −50 dB inside the set's extent, more for paths outside it), the
+  error of the linear time interpolation under Doppler, and gain or window
+  steps inside the pilot period stay in the error sum and lower every
+  readout.
+* g(k, t) varies with the carrier. The per-symbol and averaged readouts use
+  the mean g_s, which is what their sums hold. Each per-carrier MER is
+  corrected by the same C_s and reads 10·log10((1 + g_k)/(1 + g_s)) from its
+  own value, where g_k is the carrier's mean. In mid-band this is −0.004 to
+  +0.002 dB for set 0 and −0.097 to −0.011 dB for set 3 (2K). The one-sided
+  windows of the band edges have larger gains, so the first and last
+  carriers read low by up to 0.40 dB with sets 0 and 1, 1.04 dB with set 2
+  and 5.95 dB with set 3.
+* The estimate noise scales with \|d\|^2, so the noise on z is not one
+  Gaussian for 16-QAM and 64-QAM. The decision bias table assumes it is.
+* An averaging window whose set changes takes C_s and V_s of its last
+  symbol. A per-carrier measurement takes those of its first symbol.
+* g_s depends on the mode by up to 0.027 dB (set 3), so the registers are
+  rewritten after a change of mode.
+* The pilot noise must be independent from pilot to pilot and from symbol
+  to symbol. Thermal noise is, while phase noise and impulsive interference
+  are not.
 
 7. Resources
 ============

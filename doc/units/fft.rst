@@ -54,7 +54,7 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_ir_valid      out  logic              Tap strobe, every 2 clocks during a read-back
    o_ir            out  ``ir_beat_t``      Tap ``tap`` of the profile, ``first`` on 0, ``last`` on N − 1
    o_ir_desc       out  ``desc_t``         Descriptor of the request, valid with every tap
-   o_status        out  ``fft_status_t``   ``overrun_count``
+   o_status        out  ``fft_status_t``   ``overrun_count`` and ``ir_drop_count``
    ==============  ===  =================  ==========================================================
 
 A window is Nu beats (2048 or 8192, from ``i_win_desc.mode`` on the first
@@ -194,9 +194,11 @@ memory is cleared after reset and flush, and every read-back writes zero
 behind each tap it reads, so the next request finds its padding cleared.
 
 A first beat is accepted only while the memory is free, that is neither
-waiting for, in, nor read back from its transform, and the beats after it
-only while that request fills. The estimator writes a request on every second
-symbol, so this never drops a request in normal operation.
+being cleared, waiting for, in, nor read back from its transform, and the
+beats after it only while that request fills. A request whose first beat
+finds the memory busy is dropped whole, and that first beat adds one to
+``o_status.ir_drop_count``. The estimator writes a request on every second
+symbol, so no request is dropped in normal operation.
 
 6.2 Inverse transform
 ---------------------
@@ -263,16 +265,17 @@ ends a few clocks after the last carrier of symbol s and therefore at least
 --------------------
 
 The memory has one owner at a time: the clear after reset, the request, the
-engine during the inverse transform, or the read-back. Two assertions check
-the rule that it is never written while transformed or read.
+engine during the inverse transform, or the read-back. The assertions below
+check that it is never written while transformed or read, and that the
+beats of a dropped request are not taken.
 
 .. table:: Impulse-response assertions
 
    ======================  =================================================================
    Assertion               Condition
    ======================  =================================================================
-   a_request_when_free     A request beat arrives while the memory waits for, is in, or is
-                           read back from its transform
+   a_drop_whole            A beat after the first arrives outside the fill of its request,
+                           and its first beat was not dropped
    a_no_write_in_use       A request word is written while the memory is transformed or read
    a_request_in_range      A request does not start at address 0
    a_request_addr          A request address at or above N
@@ -311,10 +314,12 @@ first beat in the clock after reset or flush ends.
 
 Both also abandon a request, an inverse transform or a read-back, and clear
 the impulse-response memory, which takes 1,024 clocks. A request that starts
-during the clear is ignored.
+during the clear is dropped and counted.
 
 ``o_status.overrun_count`` counts dropped symbols since reset or flush, wraps
-at 2^32, and is read by the control unit as ``FFT_OVERRUN``. The unit reads no
+at 2^32, and is read by the control unit as ``FFT_OVERRUN``.
+``o_status.ir_drop_count`` counts dropped impulse-response requests in the
+same way and is read as ``IR_DROPS``. The unit reads no
 register field.
 
 9. Memories

@@ -484,14 +484,14 @@ package cdm_regs_pkg;
   localparam logic [31:0] SFO_WORD_WORD_MASK                       = 32'hFFFFFFFF;
 
   localparam int unsigned INTERP_THR0                              = 32'h00144;
-  localparam logic [31:0] INTERP_THR0_RESET                        = 32'h01000040;
+  localparam logic [31:0] INTERP_THR0_RESET                        = 32'h00400020;
   localparam int unsigned INTERP_THR0_THR1_SHIFT                   = 16;
   localparam logic [31:0] INTERP_THR0_THR1_MASK                    = 32'h1FFF0000;
   localparam int unsigned INTERP_THR0_THR0_SHIFT                   = 0;
   localparam logic [31:0] INTERP_THR0_THR0_MASK                    = 32'h00001FFF;
 
   localparam int unsigned INTERP_THR1                              = 32'h00148;
-  localparam logic [31:0] INTERP_THR1_RESET                        = 32'h00000200;
+  localparam logic [31:0] INTERP_THR1_RESET                        = 32'h00000100;
   localparam int unsigned INTERP_THR1_THR2_SHIFT                   = 0;
   localparam logic [31:0] INTERP_THR1_THR2_MASK                    = 32'h00001FFF;
 
@@ -561,6 +561,20 @@ package cdm_regs_pkg;
   localparam int unsigned MEAS_STATUS_CARRIER_BUSY_SHIFT           = 0;
   localparam logic [31:0] MEAS_STATUS_CARRIER_BUSY_MASK            = 32'h00000001;
 
+  localparam int unsigned EST_NOISE0                               = 32'h001A8;
+  localparam logic [31:0] EST_NOISE0_RESET                         = 32'h80000000;
+  localparam int unsigned EST_NOISE0_SCALE_SHIFT                   = 16;
+  localparam logic [31:0] EST_NOISE0_SCALE_MASK                    = 32'hFFFF0000;
+  localparam int unsigned EST_NOISE0_DB_SHIFT                      = 0;
+  localparam logic [31:0] EST_NOISE0_DB_MASK                       = 32'h0000FFFF;
+
+  localparam int unsigned EST_NOISE1                               = 32'h001AC;
+  localparam logic [31:0] EST_NOISE1_RESET                         = 32'h80000000;
+  localparam int unsigned EST_NOISE1_SCALE_SHIFT                   = 16;
+  localparam logic [31:0] EST_NOISE1_SCALE_MASK                    = 32'hFFFF0000;
+  localparam int unsigned EST_NOISE1_DB_SHIFT                      = 0;
+  localparam logic [31:0] EST_NOISE1_DB_MASK                       = 32'h0000FFFF;
+
   localparam int unsigned CAPTURE_CFG                              = 32'h001B0;
   localparam logic [31:0] CAPTURE_CFG_RESET                        = 32'h00000100;
   localparam int unsigned CAPTURE_CFG_START_SHIFT                  = 16;
@@ -569,6 +583,25 @@ package cdm_regs_pkg;
   localparam logic [31:0] CAPTURE_CFG_STRIDE_MASK                  = 32'h0000FF00;
   localparam int unsigned CAPTURE_CFG_KIND_SHIFT                   = 0;
   localparam logic [31:0] CAPTURE_CFG_KIND_MASK                    = 32'h00000003;
+
+  localparam int unsigned EST_NOISE2                               = 32'h001B4;
+  localparam logic [31:0] EST_NOISE2_RESET                         = 32'h80000000;
+  localparam int unsigned EST_NOISE2_SCALE_SHIFT                   = 16;
+  localparam logic [31:0] EST_NOISE2_SCALE_MASK                    = 32'hFFFF0000;
+  localparam int unsigned EST_NOISE2_DB_SHIFT                      = 0;
+  localparam logic [31:0] EST_NOISE2_DB_MASK                       = 32'h0000FFFF;
+
+  localparam int unsigned EST_NOISE3                               = 32'h001B8;
+  localparam logic [31:0] EST_NOISE3_RESET                         = 32'h80000000;
+  localparam int unsigned EST_NOISE3_SCALE_SHIFT                   = 16;
+  localparam logic [31:0] EST_NOISE3_SCALE_MASK                    = 32'hFFFF0000;
+  localparam int unsigned EST_NOISE3_DB_SHIFT                      = 0;
+  localparam logic [31:0] EST_NOISE3_DB_MASK                       = 32'h0000FFFF;
+
+  localparam int unsigned IR_DROPS                                 = 32'h001BC;
+  localparam logic [31:0] IR_DROPS_RESET                           = 32'h00000000;
+  localparam int unsigned IR_DROPS_COUNT_SHIFT                     = 0;
+  localparam logic [31:0] IR_DROPS_COUNT_MASK                      = 32'hFFFFFFFF;
 
   localparam int unsigned STAT_CFG                                 = 32'h001C0;
   localparam logic [31:0] STAT_CFG_RESET                           = 32'h00000044;
@@ -611,7 +644,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] STAT_DROPS_COUNT_MASK                    = 32'hFFFFFFFF;
 
   // Register list
-  localparam int unsigned REG_COUNT                                = 84;
+  localparam int unsigned REG_COUNT                                = 89;
   localparam logic [31:0] REG_OFFSET[REG_COUNT] = '{
       32'h00000000,
       32'h00000004,
@@ -688,7 +721,12 @@ package cdm_regs_pkg;
       32'h0000019C,
       32'h000001A0,
       32'h000001A4,
+      32'h000001A8,
+      32'h000001AC,
       32'h000001B0,
+      32'h000001B4,
+      32'h000001B8,
+      32'h000001BC,
       32'h000001C0,
       32'h000001C4,
       32'h000001C8,
@@ -762,8 +800,8 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h01000040,
-      32'h00000200,
+      32'h00400020,
+      32'h00000100,
       32'h00010402,
       32'h00000000,
       32'h00000000,
@@ -774,7 +812,12 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h80000000,
+      32'h80000000,
       32'h00000100,
+      32'h80000000,
+      32'h80000000,
+      32'h00000000,
       32'h00000044,
       32'h00000000,
       32'h00000000,
@@ -860,7 +903,12 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
       32'h1FFFFF03,
+      32'hFFFFFFFF,
+      32'hFFFFFFFF,
+      32'h00000000,
       32'h0000FFFF,
       32'h00000000,
       32'h00000000,
@@ -948,6 +996,11 @@ package cdm_regs_pkg;
       32'h00000007,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'hFFFFFFFF,
+      32'h00000000,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -963,6 +1016,11 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h000000FF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1110,6 +1168,11 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000003,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
