@@ -60,6 +60,7 @@ rtl/eqm/cdm_eqm_hold.sv
 rtl/eqm/cdm_eqm_stamp.sv
 rtl/eqm/cdm_eqm_log.sv
 rtl/eqm/cdm_eqm_db.sv
+rtl/eqm/cdm_eqm_bias.sv
 rtl/eqm/cdm_eqm_bank.sv
 rtl/eqm/cdm_eqm_mer.sv
 rtl/eqm/cdm_eqm_carrier.sv

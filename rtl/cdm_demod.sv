@@ -348,6 +348,8 @@ module cdm_demod
       .i_mer_corr_qpsk        (cfg.mer_corr_qpsk),
       .i_mer_corr_16qam       (cfg.mer_corr_16qam),
       .i_mer_corr_64qam       (cfg.mer_corr_64qam),
+      .i_est_noise_db         (cfg.est_noise_db),
+      .i_est_noise_scale      (cfg.est_noise_scale),
       .i_carrier_arm          (carrier_arm),
       .i_capture_start        (capture_start),
       .i_capture_kind         (cfg.capture_kind),

@@ -192,6 +192,7 @@ package cdm_pkg;
     cell_e                cell_type;
     cplx_t                y;
     cplx_t                h;
+    logic [1:0]           interp_set;  // coefficient set of h
   } est_beat_t;
 
   // Equalizer to symbol deinterleaver, data cells only, in ascending carrier order
@@ -390,6 +391,8 @@ package cdm_pkg;
     logic signed [15:0]   mer_corr_qpsk;          // 1/256 dB
     logic signed [15:0]   mer_corr_16qam;
     logic signed [15:0]   mer_corr_64qam;
+    logic [3:0][15:0]     est_noise_db;           // per interpolator set, 1/256 dB, signed
+    logic [3:0][15:0]     est_noise_scale;        // per set, 2^-15 per LSB
     logic [1:0]           capture_kind;
     logic [7:0]           capture_stride;
     logic [CARRIER_W-1:0] capture_start_carrier;
@@ -430,7 +433,10 @@ package cdm_pkg;
     logic              mode_change;  // monitor saw another mode or guard
   } acq_status_t;
 
-  typedef struct packed {logic [COUNT_W-1:0] overrun_count;} fft_status_t;
+  typedef struct packed {
+    logic [COUNT_W-1:0] overrun_count;
+    logic [COUNT_W-1:0] ir_drop_count;  // impulse-response requests dropped
+  } fft_status_t;
 
   typedef struct packed {
     logic pilot_phase_ok;

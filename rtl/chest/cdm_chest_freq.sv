@@ -27,7 +27,7 @@ module cdm_chest_freq
   localparam int unsigned PRODUCT_SHIFT = COEF_FRAC_W - H_FRAC_W;
   localparam int unsigned GAP_W = 6;
   localparam int unsigned DATA_PIPE = 5;
-  localparam int unsigned TAG_W = $bits(est_tag_t);
+  localparam int unsigned TAG_W = $bits(est_tag_t) + SET_W;
   localparam int unsigned GRID_BUF_W = $clog2(GRID_BUF_DEPTH);
   localparam logic [GRID_PTR_W-1:0] WINDOW = GRID_PTR_W'(TAPS);
 
@@ -470,6 +470,7 @@ module cdm_chest_freq
   logic signed [ROT_OUT_W-1:0] back_im;
   logic        [    TAG_W-1:0] back_tag_bits;
   est_tag_t                    back_tag;
+  logic        [    SET_W-1:0] back_set;
 
   // verilator lint_off PINCONNECTEMPTY
   // The angle output is not needed.
@@ -488,7 +489,7 @@ module cdm_chest_freq
       .i_x     (fir_sat_r.re),
       .i_y     (fir_sat_r.im),
       .i_angle (back_angle_r),
-      .i_tag   (carrier_tag_r),
+      .i_tag   ({mac_set_r, carrier_tag_r}),
       .o_valid (back_valid),
       .o_x     (back_re),
       .o_y     (back_im),
@@ -512,7 +513,9 @@ module cdm_chest_freq
     end
   end
 
-  assign back_tag = back_tag_bits;
+  // The set rides with the tag so that every estimate names its own set
+  assign back_tag = back_tag_bits[TAG_W-SET_W-1:0];
+  assign back_set = back_tag_bits[TAG_W-1-:SET_W];
 
   // The estimate reads zero until the pilot history is full
   always_ff @(posedge i_clk) begin
@@ -532,6 +535,7 @@ module cdm_chest_freq
       o_est.y         <= back_tag.y;
       o_est.h.re      <= back_tag.desc.est_valid ? round_to_sample(back_re) : '0;
       o_est.h.im      <= back_tag.desc.est_valid ? round_to_sample(back_im) : '0;
+      o_est.interp_set <= back_set;
       o_est_desc      <= back_tag.desc;
     end
   end

@@ -92,7 +92,12 @@ package cdm_ctrl_pkg;
   localparam logic [REG_OFFSET_W-1:0] OFS_MER_ERROR = 12'h19C;
   localparam logic [REG_OFFSET_W-1:0] OFS_NOISE_VAR = 12'h1A0;
   localparam logic [REG_OFFSET_W-1:0] OFS_MEAS_STATUS = 12'h1A4;
+  localparam logic [REG_OFFSET_W-1:0] OFS_EST_NOISE0 = 12'h1A8;
+  localparam logic [REG_OFFSET_W-1:0] OFS_EST_NOISE1 = 12'h1AC;
   localparam logic [REG_OFFSET_W-1:0] OFS_CAPTURE_CFG = 12'h1B0;
+  localparam logic [REG_OFFSET_W-1:0] OFS_EST_NOISE2 = 12'h1B4;
+  localparam logic [REG_OFFSET_W-1:0] OFS_EST_NOISE3 = 12'h1B8;
+  localparam logic [REG_OFFSET_W-1:0] OFS_IR_DROPS = 12'h1BC;
   localparam logic [REG_OFFSET_W-1:0] OFS_STAT_CFG = 12'h1C0;
   localparam logic [REG_OFFSET_W-1:0] OFS_STAT_BER_ERRORS = 12'h1C4;
   localparam logic [REG_OFFSET_W-1:0] OFS_STAT_BER_BITS = 12'h1C8;
@@ -105,7 +110,7 @@ package cdm_ctrl_pkg;
   // ---------------------------------------------------------------------------
   // Configuration words
   // ---------------------------------------------------------------------------
-  localparam int unsigned CFG_WORDS = 34;
+  localparam int unsigned CFG_WORDS = 38;
   localparam int unsigned CFG_INDEX_W = 6;
 
   typedef enum logic [CFG_INDEX_W-1:0] {
@@ -142,7 +147,11 @@ package cdm_ctrl_pkg;
     W_MER_CORR0   = 6'd30,
     W_MER_CORR1   = 6'd31,
     W_CAPTURE_CFG = 6'd32,
-    W_STAT_CFG    = 6'd33
+    W_STAT_CFG    = 6'd33,
+    W_EST_NOISE0  = 6'd34,
+    W_EST_NOISE1  = 6'd35,
+    W_EST_NOISE2  = 6'd36,
+    W_EST_NOISE3  = 6'd37
   } cfg_word_e;
 
   localparam logic [31:0] ID_VALUE = 32'h4344_0100;

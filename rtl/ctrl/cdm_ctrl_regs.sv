@@ -96,7 +96,11 @@ module cdm_ctrl_regs
       32'hFFFF_FFFF,
       32'h0000_FFFF,
       32'h1FFF_FF03,
-      32'h0000_FFFF
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
   };
 
   // 2K, guard 1/4, 8 MHz, QPSK, rate 1/2, AGC at -12 dBFS, timeouts of 200.
@@ -131,13 +135,17 @@ module cdm_ctrl_regs
       32'hFF02_FF01,
       32'h0008_0010,
       32'h0000_8410,
-      32'h0100_0040,
-      32'h0000_0200,
+      32'h0040_0020,
+      32'h0000_0100,
       32'h0001_0402,
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0100,
-      32'h0000_0044
+      32'h0000_0044,
+      32'h8000_0000,
+      32'h8000_0000,
+      32'h8000_0000,
+      32'h8000_0000
   };
 
   logic [31:0] word_r[CFG_WORDS];
@@ -181,6 +189,10 @@ module cdm_ctrl_regs
       OFS_MER_CORR1:   index = W_MER_CORR1;
       OFS_CAPTURE_CFG: index = W_CAPTURE_CFG;
       OFS_STAT_CFG:    index = W_STAT_CFG;
+      OFS_EST_NOISE0:  index = W_EST_NOISE0;
+      OFS_EST_NOISE1:  index = W_EST_NOISE1;
+      OFS_EST_NOISE2:  index = W_EST_NOISE2;
+      OFS_EST_NOISE3:  index = W_EST_NOISE3;
       default:         word_index = 1'b0;
     endcase
   endfunction
@@ -372,6 +384,14 @@ module cdm_ctrl_regs
     o_cfg.mer_corr_qpsk         = word_r[W_MER_CORR0][15:0];
     o_cfg.mer_corr_16qam        = word_r[W_MER_CORR0][31:16];
     o_cfg.mer_corr_64qam        = word_r[W_MER_CORR1][15:0];
+    o_cfg.est_noise_db[0]       = word_r[W_EST_NOISE0][15:0];
+    o_cfg.est_noise_db[1]       = word_r[W_EST_NOISE1][15:0];
+    o_cfg.est_noise_db[2]       = word_r[W_EST_NOISE2][15:0];
+    o_cfg.est_noise_db[3]       = word_r[W_EST_NOISE3][15:0];
+    o_cfg.est_noise_scale[0]    = word_r[W_EST_NOISE0][31:16];
+    o_cfg.est_noise_scale[1]    = word_r[W_EST_NOISE1][31:16];
+    o_cfg.est_noise_scale[2]    = word_r[W_EST_NOISE2][31:16];
+    o_cfg.est_noise_scale[3]    = word_r[W_EST_NOISE3][31:16];
     o_cfg.capture_kind          = word_r[W_CAPTURE_CFG][1:0];
     o_cfg.capture_stride        = word_r[W_CAPTURE_CFG][15:8];
     o_cfg.capture_start_carrier = word_r[W_CAPTURE_CFG][16+:CARRIER_W];
@@ -427,6 +447,7 @@ module cdm_ctrl_regs
           o_look_rdata[0]     = i_acq_status.found;
         end
         OFS_FFT_OVERRUN:        o_look_rdata = i_fft_status.overrun_count;
+        OFS_IR_DROPS:           o_look_rdata = i_fft_status.ir_drop_count;
         OFS_CHEST_STATUS: begin
           o_look_rdata[2] = i_chest_status.est_valid;
           o_look_rdata[1] = i_chest_status.pilot_phase_fail;

@@ -25,6 +25,8 @@ module cdm_eqm
     input  logic signed  [         15:0] i_mer_corr_qpsk,
     input  logic signed  [         15:0] i_mer_corr_16qam,
     input  logic signed  [         15:0] i_mer_corr_64qam,
+    input  logic         [     3:0][15:0] i_est_noise_db,
+    input  logic         [     3:0][15:0] i_est_noise_scale,
     input  logic                         i_carrier_arm,
     input  logic                         i_capture_start,
     input  logic         [          1:0] i_capture_kind,
@@ -150,6 +152,7 @@ module cdm_eqm
       beat_r.constellation <= i_est_desc.constellation;
       beat_r.est_valid     <= i_est_desc.est_valid;
       beat_r.seq_break     <= i_est_desc.seq_break;
+      beat_r.interp_set    <= i_est.interp_set;
     end
   end
 
@@ -419,6 +422,8 @@ module cdm_eqm
       .i_corr_qpsk    (i_mer_corr_qpsk),
       .i_corr_16qam   (i_mer_corr_16qam),
       .i_corr_64qam   (i_mer_corr_64qam),
+      .i_est_noise_db   (i_est_noise_db),
+      .i_est_noise_scale(i_est_noise_scale),
       .o_term_valid   (term_valid),
       .o_term_beat    (term_beat),
       .o_term         (term),
@@ -448,9 +453,11 @@ module cdm_eqm
       .i_beat        (term_beat),
       .i_arm         (i_carrier_arm),
       .i_carrier_log2(i_mer_carrier_log2),
+      .i_decision_corr(i_mer_decision_corr),
       .i_corr_qpsk   (i_mer_corr_qpsk),
       .i_corr_16qam  (i_mer_corr_16qam),
       .i_corr_64qam  (i_mer_corr_64qam),
+      .i_est_noise_db(i_est_noise_db),
       .i_cfg_req     (i_cfg_req),
       .o_cfg_rsp     (carrier_rsp),
       .o_db_req      (carrier_db_req),

@@ -5,6 +5,7 @@
 module cdm_eqm_carrier
   import cdm_pkg::*;
   import cdm_eqm_pkg::*;
+  import cdm_eqm_bias_pkg::*;
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -17,9 +18,11 @@ module cdm_eqm_carrier
     // verilator lint_on UNUSEDSIGNAL
     input  logic                        i_arm,
     input  logic        [          3:0] i_carrier_log2,
+    input  logic                        i_decision_corr,
     input  logic signed [         15:0] i_corr_qpsk,
     input  logic signed [         15:0] i_corr_16qam,
     input  logic signed [         15:0] i_corr_64qam,
+    input  logic        [     3:0][15:0] i_est_noise_db,
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_req_t                    i_cfg_req,
     // verilator lint_on UNUSEDSIGNAL
@@ -57,6 +60,7 @@ module cdm_eqm_carrier
   logic           [          3:0] length_nxt;
   mode_e                          mode_r;
   const_e                         const_r;
+  logic           [          1:0] set_r;
   logic                           finish;
   logic                           cell_measure;
   logic                           cell_overwrite;
@@ -141,6 +145,7 @@ module cdm_eqm_carrier
     if (i_term_valid && i_beat.first && state_r == CARRIER_ARMED && i_beat.est_valid) begin
       mode_r  <= i_beat.mode;
       const_r <= i_beat.constellation;
+      set_r   <= i_beat.interp_set;
     end
   end
 
@@ -224,12 +229,16 @@ module cdm_eqm_carrier
   logic                        bus_fetch_r;
   logic                        bus_convert_r;
   logic                        bus_measured_r;
+  logic                        bus_result_r;
   logic                        bus_done;
   logic        [         31:0] bus_word;
   logic        [AVG_SUM_W-1:0] cells_scaled;
   logic signed [         15:0] correction;
+  logic signed [   MER_DB_W:0] offset_r;
+  logic signed [ MER_DB_W+1:0] shifted_r;
+  logic        [   BIAS_W-1:0] bias;
   logic        [CARRIER_W-1:0] carrier_count;
-  logic signed [   MER_DB_W:0] corrected_sum;
+  logic signed [ MER_DB_W+1:0] corrected_sum;
 
   assign carrier_count = (mode_r == MODE_8K) ? CARRIER_W'(K_8K) : CARRIER_W'(K_2K);
 
@@ -255,25 +264,36 @@ module cdm_eqm_carrier
     endcase
   end
 
-  assign corrected_sum = $signed(
-      {i_db_value[MER_DB_W-1], i_db_value}
-  ) + $signed(
-      {correction[15], correction}
+  // The correction and the set's estimate noise correction are summed ahead,
+  // so the answer takes the lookup and one add beside it, then the bias.
+  always_ff @(posedge i_clk) begin
+    offset_r  <= (MER_DB_W + 1)'(correction) + (MER_DB_W + 1)'($signed(i_est_noise_db[set_r]));
+    shifted_r <= (MER_DB_W + 2)'($signed(i_db_value)) + (MER_DB_W + 2)'(offset_r);
+  end
+
+  cdm_eqm_bias u_bias (
+      .i_clk          (i_clk),
+      .i_enable       (i_decision_corr),
+      .i_constellation(const_r),
+      .i_raw          (i_db_value),
+      .o_bias         (bias)
   );
+
+  assign corrected_sum = (MER_DB_W + 2)'(shifted_r) - (MER_DB_W + 2)'($signed({1'b0, bias}));
 
   always_comb begin
     if (!bus_measured_r) begin
       bus_word = NOT_MEASURED;
-    end else if (corrected_sum > (MER_DB_W + 1)'(DB_MAX)) begin
+    end else if (corrected_sum > (MER_DB_W + 2)'(DB_MAX)) begin
       bus_word = {16'b0, MER_DB_W'(DB_MAX)};
-    end else if (corrected_sum < -(MER_DB_W + 1)'(DB_MAX)) begin
+    end else if (corrected_sum < -(MER_DB_W + 2)'(DB_MAX)) begin
       bus_word = {16'b0, MER_DB_W'(-DB_MAX)};
     end else begin
       bus_word = {16'b0, MER_DB_W'(corrected_sum)};
     end
   end
 
-  assign bus_done = bus_convert_r && i_db_valid && i_db_tag == DB_CARRIER;
+  assign bus_done = bus_result_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -281,13 +301,15 @@ module cdm_eqm_carrier
       bus_fetch_r    <= 1'b0;
       bus_convert_r  <= 1'b0;
       bus_measured_r <= 1'b0;
+      bus_result_r   <= 1'b0;
     end else begin
-      bus_read_r  <= bus_read;
-      bus_fetch_r <= bus_read_r;
+      bus_read_r   <= bus_read;
+      bus_fetch_r  <= bus_read_r;
+      bus_result_r <= bus_convert_r && i_db_valid && i_db_tag == DB_CARRIER;
       if (bus_fetch_r) begin
         bus_convert_r  <= 1'b1;
         bus_measured_r <= old_word_r.data;
-      end else if (bus_done) begin
+      end else if (bus_result_r) begin
         bus_convert_r <= 1'b0;
       end
     end

@@ -21,6 +21,8 @@ module cdm_eqm_mer
     input  logic signed [         15:0] i_corr_qpsk,
     input  logic signed [         15:0] i_corr_16qam,
     input  logic signed [         15:0] i_corr_64qam,
+    input  logic        [     3:0][15:0] i_est_noise_db,
+    input  logic        [     3:0][15:0] i_est_noise_scale,
     output logic                        o_term_valid,
     output meas_beat_t                  o_term_beat,
     output logic        [CAR_SUM_W-1:0] o_term,
@@ -46,12 +48,9 @@ module cdm_eqm_mer
   localparam int unsigned AVG_HALF_W = AVG_SUM_W / 2;
   localparam int unsigned READOUT_DROP = 12;
   localparam int unsigned POS_W = 6;
-
-  // Raw values outside the table take its first or last bin
-  localparam logic signed [MER_DB_W-1:0] BIAS_RAW_LOW = MER_DB_W'(BIAS_FIRST_BIN << BIAS_BIN_DROP);
-  localparam logic signed [MER_DB_W-1:0] BIAS_RAW_HIGH = MER_DB_W'(
-      ((BIAS_LAST_BIN + 1) << BIAS_BIN_DROP) - 1
-  );
+  localparam int unsigned LOW_W = 8;  // low part of d in the split products
+  localparam int unsigned PART_W = SAMPLE_W + LOW_W + 2;
+  localparam int unsigned HD_W = SAMPLE_W + 2 * LOW_W + 3;
 
   // verilog_format: off
   localparam int signed LEVEL_QPSK     = 2896;
@@ -61,22 +60,32 @@ module cdm_eqm_mer
   localparam int signed EDGE_64QAM[3]  = '{1265, 2529, 3793};
   // verilog_format: on
 
+  // The value is compared with the thresholds of both signs, so the decision
+  // is a set of constant compares and a choice of constants with no adder.
   function automatic sample_t decide(input sample_t value, input const_e constellation);
-    logic [SAMPLE_W:0] magnitude;
-    int                level;
-    magnitude = value[SAMPLE_W-1] ? -(SAMPLE_W + 1)'(value) : (SAMPLE_W + 1)'(value);
-    level = LEVEL_QPSK;
+    logic    negative;
+    sample_t level;
+    negative = value[SAMPLE_W-1];
+    level    = negative ? sample_t'(-LEVEL_QPSK) : sample_t'(LEVEL_QPSK);
     if (constellation == CONST_16QAM) begin
-      level = (int'(magnitude) >= EDGE_16QAM) ? LEVEL_16QAM[1] : LEVEL_16QAM[0];
+      if (negative) begin
+        level = (value <= sample_t'(-EDGE_16QAM)) ? sample_t'(-LEVEL_16QAM[1])
+                                                  : sample_t'(-LEVEL_16QAM[0]);
+      end else begin
+        level = (value >= sample_t'(EDGE_16QAM)) ? sample_t'(LEVEL_16QAM[1])
+                                                 : sample_t'(LEVEL_16QAM[0]);
+      end
     end else if (constellation == CONST_64QAM) begin
-      level = LEVEL_64QAM[0];
+      level = negative ? sample_t'(-LEVEL_64QAM[0]) : sample_t'(LEVEL_64QAM[0]);
       for (int step = 0; step < 3; step++) begin
-        if (int'(magnitude) >= EDGE_64QAM[step]) begin
-          level = LEVEL_64QAM[step+1];
+        if (negative && value <= sample_t'(-EDGE_64QAM[step])) begin
+          level = sample_t'(-LEVEL_64QAM[step+1]);
+        end else if (!negative && value >= sample_t'(EDGE_64QAM[step])) begin
+          level = sample_t'(LEVEL_64QAM[step+1]);
         end
       end
     end
-    return value[SAMPLE_W-1] ? sample_t'(-level) : sample_t'(level);
+    return level;
   endfunction
 
   function automatic sample_t saturate(input logic signed [SAMPLE_W+1:0] value);
@@ -102,24 +111,6 @@ module cdm_eqm_mer
       return MER_DB_W'(-DB_MAX);
     end
     return MER_DB_W'(value);
-  endfunction
-
-  function automatic logic [BIAS_BIN_W-1:0] bias_bin(input logic signed [MER_DB_W-1:0] raw);
-    if (raw < BIAS_RAW_LOW) begin
-      return BIAS_BIN_W'(BIAS_FIRST_BIN);
-    end else if (raw > BIAS_RAW_HIGH) begin
-      return BIAS_BIN_W'(BIAS_LAST_BIN);
-    end
-    return raw[BIAS_BIN_DROP+:BIAS_BIN_W];
-  endfunction
-
-  function automatic logic [BIAS_W-1:0] bias_of(input const_e constellation,
-                                                input logic [BIAS_BIN_W-1:0] bin);
-    case (constellation)
-      CONST_16QAM: return bias_16qam(bin);
-      CONST_64QAM: return bias_64qam(bin);
-      default:     return bias_qpsk(bin);
-    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -154,24 +145,44 @@ module cdm_eqm_mer
   // ---------------------------------------------------------------------------
   // Stages 1 to 5: decision, error of z, H times d
   // ---------------------------------------------------------------------------
-  cplx_t                       z_r;
-  cplx_t                       decided_r;
-  cplx_t                       error_z_r;
-  logic signed [         31:0] product_rr_r;
-  logic signed [         31:0] product_ii_r;
-  logic signed [         31:0] product_ri_r;
-  logic signed [         31:0] product_ir_r;
-  logic        [         31:0] square_re_r;
-  logic        [         31:0] square_im_r;
-  logic signed [         32:0] hd_re_r;
-  logic signed [         32:0] hd_im_r;
-  logic        [         31:0] power_z_r;
+  // Each product H d is split at bit 8 of d and put together in stage 4, so
+  // no stage holds a full 16 x 16 multiply. Stage 4 keeps one bit below the
+  // unit and stage 5 rounds it away.
+  cplx_t                    z_r;
+  cplx_t                    decided_r;
+  cplx_t                    error_z_r;
+  logic signed [PART_W-1:0] high_rr_r;
+  logic signed [PART_W-1:0] high_ii_r;
+  logic signed [PART_W-1:0] high_ri_r;
+  logic signed [PART_W-1:0] high_ir_r;
+  logic signed [PART_W-1:0] low_rr_r;
+  logic signed [PART_W-1:0] low_ii_r;
+  logic signed [PART_W-1:0] low_ri_r;
+  logic signed [PART_W-1:0] low_ir_r;
+  logic        [      31:0] square_re_r;
+  logic        [      31:0] square_im_r;
+  logic signed [  PART_W:0] high_re_r;
+  logic signed [  PART_W:0] high_im_r;
+  logic signed [  PART_W:0] low_re_r;
+  logic signed [  PART_W:0] low_im_r;
+  logic        [      31:0] power_z_r;
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [         32:0] hd_round_re_r;
-  logic signed [         32:0] hd_round_im_r;
+  // Only the bits above the rounding point are kept.
+  logic signed [  HD_W-1:0] hd_half_re_r;
+  logic signed [  HD_W-1:0] hd_half_im_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [CAR_SUM_W-1:0] term_r;
-  cplx_t                       reference_r;
+  logic     [CAR_SUM_W-1:0] term_r;
+  cplx_t                    reference_r;
+
+  function automatic logic signed [PART_W-1:0] high_part(
+      input sample_t h, input logic signed [SAMPLE_W-LOW_W-1:0] high);
+    return PART_W'(h * high);
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] low_part(input sample_t h,
+                                                        input logic [LOW_W-1:0] low);
+    return PART_W'(h * $signed({1'b0, low}));
+  endfunction
 
   always_ff @(posedge i_clk) begin
     z_r.re         <= i_z.re;
@@ -181,23 +192,29 @@ module cdm_eqm_mer
 
     error_z_r.re   <= saturate((SAMPLE_W + 2)'(z_r.re) - (SAMPLE_W + 2)'(decided_r.re));
     error_z_r.im   <= saturate((SAMPLE_W + 2)'(z_r.im) - (SAMPLE_W + 2)'(decided_r.im));
-    product_rr_r   <= cell_r.h.re * decided_r.re;
-    product_ii_r   <= cell_r.h.im * decided_r.im;
-    product_ri_r   <= cell_r.h.re * decided_r.im;
-    product_ir_r   <= cell_r.h.im * decided_r.re;
+    high_rr_r      <= high_part(cell_r.h.re, decided_r.re[SAMPLE_W-1:LOW_W]);
+    high_ii_r      <= high_part(cell_r.h.im, decided_r.im[SAMPLE_W-1:LOW_W]);
+    high_ri_r      <= high_part(cell_r.h.re, decided_r.im[SAMPLE_W-1:LOW_W]);
+    high_ir_r      <= high_part(cell_r.h.im, decided_r.re[SAMPLE_W-1:LOW_W]);
+    low_rr_r       <= low_part(cell_r.h.re, decided_r.re[LOW_W-1:0]);
+    low_ii_r       <= low_part(cell_r.h.im, decided_r.im[LOW_W-1:0]);
+    low_ri_r       <= low_part(cell_r.h.re, decided_r.im[LOW_W-1:0]);
+    low_ir_r       <= low_part(cell_r.h.im, decided_r.re[LOW_W-1:0]);
 
     square_re_r    <= 32'(error_z_r.re * error_z_r.re);
     square_im_r    <= 32'(error_z_r.im * error_z_r.im);
-    hd_re_r        <= 33'(product_rr_r) - 33'(product_ii_r);
-    hd_im_r        <= 33'(product_ri_r) + 33'(product_ir_r);
+    high_re_r      <= (PART_W + 1)'(high_rr_r) - (PART_W + 1)'(high_ii_r);
+    high_im_r      <= (PART_W + 1)'(high_ri_r) + (PART_W + 1)'(high_ir_r);
+    low_re_r       <= (PART_W + 1)'(low_rr_r) - (PART_W + 1)'(low_ii_r);
+    low_im_r       <= (PART_W + 1)'(low_ri_r) + (PART_W + 1)'(low_ir_r);
 
     power_z_r      <= square_re_r + square_im_r;
-    hd_round_re_r  <= (hd_re_r + 33'(CELL_UNIT / 2)) >>> CELL_UNIT_LOG2;
-    hd_round_im_r  <= (hd_im_r + 33'(CELL_UNIT / 2)) >>> CELL_UNIT_LOG2;
+    hd_half_re_r   <= ((HD_W'(high_re_r) <<< LOW_W) + HD_W'(low_re_r)) >>> (CELL_UNIT_LOG2 - 1);
+    hd_half_im_r   <= ((HD_W'(high_im_r) <<< LOW_W) + HD_W'(low_im_r)) >>> (CELL_UNIT_LOG2 - 1);
 
     term_r         <= CAR_SUM_W'((power_z_r + 32'd2) >> 2);
-    reference_r.re <= saturate((SAMPLE_W + 2)'(hd_round_re_r));
-    reference_r.im <= saturate((SAMPLE_W + 2)'(hd_round_im_r));
+    reference_r.re <= saturate((SAMPLE_W + 2)'((hd_half_re_r + HD_W'(1)) >>> 1));
+    reference_r.im <= saturate((SAMPLE_W + 2)'((hd_half_im_r + HD_W'(1)) >>> 1));
   end
 
   assign o_term_valid = valid_r[TERM_DELAY];
@@ -272,6 +289,7 @@ module cdm_eqm_mer
   logic   [  MER_SUM_W-1:0] symbol_error_r;
   logic   [    CELLS_W-1:0] symbol_cells_r;
   const_e                   symbol_const_r;
+  logic   [            1:0] symbol_set_r;
   logic   [ AVG_HALF_W-1:0] avg_signal_lo_r;
   logic   [ AVG_HALF_W-1:0] avg_signal_hi_r;
   logic   [ AVG_HALF_W-1:0] avg_error_lo_r;
@@ -284,6 +302,7 @@ module cdm_eqm_mer
   logic   [  AVG_SUM_W-1:0] window_error_r;
   logic   [AVG_CELLS_W-1:0] window_cells_r;
   const_e                   window_const_r;
+  logic   [            1:0] window_set_r;
   logic   [ AVG_MAX_LOG2:0] avg_target;
   logic                     window_full;
   logic                     symbol_pending_r;
@@ -348,12 +367,14 @@ module cdm_eqm_mer
       symbol_error_r  <= {error_hi_r, error_lo_r};
       symbol_cells_r  <= cells_r;
       symbol_const_r  <= cell_r.constellation;
+      symbol_set_r    <= cell_r.interp_set;
     end
     if (end_r[2] && window_full) begin
       window_signal_r <= {avg_signal_hi_r, avg_signal_lo_r};
       window_error_r  <= {avg_error_hi_r, avg_error_lo_r};
       window_cells_r  <= avg_cells_r;
       window_const_r  <= symbol_const_r;
+      window_set_r    <= symbol_set_r;
     end
   end
 
@@ -386,18 +407,21 @@ module cdm_eqm_mer
   end
 
   // ---------------------------------------------------------------------------
-  // Results: bin, decision bias, bias removed, correction added, limit
+  // Results: raw value, decision bias, bias removed, correction added, limit
   // ---------------------------------------------------------------------------
+  // The correction register and the estimate noise correction of the set are
+  // summed beside the lookup, so the correction stage holds one add.
   localparam int unsigned RESULT_STAGES = 4;
 
   logic        [RESULT_STAGES-1:0] result_valid_r;
   db_tag_e                         result_tag_r      [  RESULT_STAGES];
-  const_e                          result_const_r    [RESULT_STAGES-1];
+  const_e                          result_const_r;
+  logic        [              1:0] result_set_r;
   logic signed [     MER_DB_W-1:0] result_raw_r      [              2];
-  logic        [   BIAS_BIN_W-1:0] result_bin_r;
-  logic        [       BIAS_W-1:0] result_bias_r;
+  logic        [       BIAS_W-1:0] result_bias;
   logic signed [       MER_DB_W:0] result_debiased_r;
   logic signed [             15:0] result_correction;
+  logic signed [       MER_DB_W:0] result_offset_r   [              2];
   logic signed [     MER_DB_W+1:0] result_sum_r;
 
   always_ff @(posedge i_clk) begin
@@ -408,37 +432,42 @@ module cdm_eqm_mer
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    result_tag_r[0]   <= i_db_tag;
-    result_const_r[0] <= (i_db_tag == DB_SYMBOL) ? symbol_const_r : window_const_r;
-    for (int stage = 1; stage < RESULT_STAGES; stage++) begin
-      result_tag_r[stage] <= result_tag_r[stage-1];
-    end
-    for (int stage = 1; stage < RESULT_STAGES - 1; stage++) begin
-      result_const_r[stage] <= result_const_r[stage-1];
-    end
-
-    result_raw_r[0] <= i_db_value;
-    result_bin_r <= bias_bin(i_db_value);
-
-    result_raw_r[1] <= result_raw_r[0];
-    result_bias_r <= i_decision_corr ? bias_of(result_const_r[0], result_bin_r) : '0;
-
-    result_debiased_r <= (MER_DB_W + 1)'(result_raw_r[1]) - (MER_DB_W + 1)'($signed(
-        {1'b0, result_bias_r}
-    ));
-  end
-
   always_comb begin
-    case (result_const_r[RESULT_STAGES-2])
+    case (result_const_r)
       CONST_16QAM: result_correction = i_corr_16qam;
       CONST_64QAM: result_correction = i_corr_64qam;
       default:     result_correction = i_corr_qpsk;
     endcase
   end
 
+  cdm_eqm_bias u_bias (
+      .i_clk          (i_clk),
+      .i_enable       (i_decision_corr),
+      .i_constellation(result_const_r),
+      .i_raw          (result_raw_r[0]),
+      .o_bias         (result_bias)
+  );
+
   always_ff @(posedge i_clk) begin
-    result_sum_r <= (MER_DB_W + 2)'(result_debiased_r) + (MER_DB_W + 2)'(result_correction);
+    result_tag_r[0] <= i_db_tag;
+    result_const_r  <= (i_db_tag == DB_SYMBOL) ? symbol_const_r : window_const_r;
+    result_set_r    <= (i_db_tag == DB_SYMBOL) ? symbol_set_r : window_set_r;
+    for (int stage = 1; stage < RESULT_STAGES; stage++) begin
+      result_tag_r[stage] <= result_tag_r[stage-1];
+    end
+
+    result_raw_r[0] <= i_db_value;
+
+    result_raw_r[1] <= result_raw_r[0];
+    result_offset_r[0] <= (MER_DB_W + 1)'(result_correction)
+        + (MER_DB_W + 1)'($signed(i_est_noise_db[result_set_r]));
+
+    result_debiased_r <= (MER_DB_W + 1)'(result_raw_r[1]) - (MER_DB_W + 1)'($signed(
+        {1'b0, result_bias}
+    ));
+    result_offset_r[1] <= result_offset_r[0];
+
+    result_sum_r <= (MER_DB_W + 2)'(result_debiased_r) + (MER_DB_W + 2)'(result_offset_r[1]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -459,7 +488,8 @@ module cdm_eqm_mer
   end
 
   // ---------------------------------------------------------------------------
-  // Noise variance: error sum times the reciprocal of the cell count
+  // Noise variance: error sum times the reciprocal of the cell count and the
+  // factor of the window's set
   // ---------------------------------------------------------------------------
   logic                        recip_valid;
   logic        [         15:0] recip_mant;
@@ -471,12 +501,17 @@ module cdm_eqm_mer
   logic        [AVG_SUM_W-1:0] noise_normalized;
   // verilator lint_on UNUSEDSIGNAL
   logic        [         31:0] noise_product_r;
+  logic        [         15:0] noise_factor_r;
+  logic        [         31:0] noise_part_hi_r;
+  logic        [         15:0] noise_part_lo_r;
+  logic        [         31:0] noise_scaled_r;
   logic signed [          7:0] noise_right_r;
+  logic signed [          7:0] noise_right_d_r[2];
   logic        [         33:0] noise_rounded_r;
   logic        [          5:0] noise_drop_r;
   logic        [          4:0] noise_raise_r;
   logic        [         33:0] noise_half_r;
-  logic        [          2:0] noise_scale_r;
+  logic        [          4:0] noise_scale_r;
   // verilator lint_off UNUSEDSIGNAL
   logic        [         63:0] noise_wide;
   // verilator lint_on UNUSEDSIGNAL
@@ -520,22 +555,35 @@ module cdm_eqm_mer
     noise_right_r   <= $signed({2'b0, recip_shift}) + 8'sd15 - $signed({2'b0, noise_position_r});
   end
 
+  // The factor V multiplies both halves of the product, and the sum keeps
+  // floor(P V / 2^16). The product is at least 2^30, so the bits dropped stay
+  // below the rounding point of any shift that is not a raise.
+  always_ff @(posedge i_clk) begin
+    noise_factor_r     <= i_est_noise_scale[window_set_r];
+    noise_part_hi_r    <= noise_product_r[31:16] * noise_factor_r;
+    noise_part_lo_r    <= 16'((32'(noise_product_r[15:0]) * 32'(noise_factor_r)) >> 16);
+    noise_right_d_r[0] <= noise_right_r - 8'sd1;
+
+    noise_scaled_r     <= noise_part_hi_r + 32'(noise_part_lo_r);
+    noise_right_d_r[1] <= noise_right_d_r[0];
+  end
+
   // A right shift is rounded, and one past 33 bits leaves nothing of the product.
   always_ff @(posedge i_clk) begin
     noise_drop_r  <= '0;
     noise_raise_r <= '0;
-    if (noise_right_r > 8'sd33) begin
+    if (noise_right_d_r[1] > 8'sd33) begin
       noise_drop_r <= 6'd34;
-    end else if (noise_right_r > 8'sd0) begin
-      noise_drop_r <= 6'(noise_right_r);
+    end else if (noise_right_d_r[1] > 8'sd0) begin
+      noise_drop_r <= 6'(noise_right_d_r[1]);
     end else begin
-      noise_raise_r <= 5'(-noise_right_r);
+      noise_raise_r <= 5'(-noise_right_d_r[1]);
     end
     noise_half_r <= '0;
-    if (noise_right_r > 8'sd0 && noise_right_r <= 8'sd33) begin
-      noise_half_r <= 34'(1) << (noise_right_r - 8'sd1);
+    if (noise_right_d_r[1] > 8'sd0 && noise_right_d_r[1] <= 8'sd33) begin
+      noise_half_r <= 34'(1) << (noise_right_d_r[1] - 8'sd1);
     end
-    noise_rounded_r <= 34'(noise_product_r) + noise_half_r;
+    noise_rounded_r <= 34'(noise_scaled_r) + noise_half_r;
   end
 
   assign noise_wide = (64'(noise_rounded_r) >> noise_drop_r) << noise_raise_r;
@@ -545,8 +593,8 @@ module cdm_eqm_mer
       noise_scale_r <= '0;
       o_noise_var   <= '0;
     end else begin
-      noise_scale_r <= {noise_scale_r[1:0], recip_valid};
-      if (noise_scale_r[2]) begin
+      noise_scale_r <= {noise_scale_r[3:0], recip_valid};
+      if (noise_scale_r[4]) begin
         o_noise_var <= (noise_wide[63:32] != '0) ? 32'hFFFF_FFFF : noise_wide[31:0];
       end
     end

@@ -62,6 +62,7 @@ package cdm_eqm_pkg;
     const_e               constellation;
     logic                 est_valid;
     logic                 seq_break;
+    logic [1:0]           interp_set;
   } meas_beat_t;
 
   // Per-carrier memory word: data seen, scattered pilot seen, error sum

@@ -228,7 +228,8 @@ module cdm_fft
       .o_engine_rdata(ir_rdata),
       .o_ir_valid    (o_ir_valid),
       .o_ir          (o_ir),
-      .o_ir_desc     (o_ir_desc)
+      .o_ir_desc     (o_ir_desc),
+      .o_drop_count  (o_status.ir_drop_count)
   );
 
   // ---------------------------------------------------------------------------

@@ -26,7 +26,8 @@ module cdm_fft_ir
     output logic         [WORD_W-1:0] o_engine_rdata[BANKS],
     output logic                      o_ir_valid,
     output ir_beat_t                  o_ir,
-    output desc_t                     o_ir_desc
+    output desc_t                     o_ir_desc,
+    output logic         [COUNT_W-1:0] o_drop_count
 );
 
   // ---------------------------------------------------------------------------
@@ -50,6 +51,33 @@ module cdm_fft_ir
 
   assign accept = i_req_valid && (i_req.first ? (state_r == IR_IDLE || state_r == IR_FILL)
                                               : (state_r == IR_FILL));
+
+  // ---------------------------------------------------------------------------
+  // Dropped requests
+  // ---------------------------------------------------------------------------
+  // A request whose first beat finds the memory busy is dropped whole and
+  // counted once. Its later beats fail the accept test on their own.
+  logic               drop_first;
+  logic               dropping_r;
+  logic [COUNT_W-1:0] drop_count_r;
+
+  assign drop_first = i_req_valid && i_req.first && !accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      dropping_r   <= 1'b0;
+      drop_count_r <= '0;
+    end else begin
+      if (drop_first) begin
+        dropping_r   <= !i_req.last;
+        drop_count_r <= drop_count_r + 1'b1;
+      end else if (i_req_valid && (i_req.first || i_req.last)) begin
+        dropping_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_drop_count = drop_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -330,15 +358,15 @@ module cdm_fft_ir
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The estimator writes a request only while the memory is neither waiting
-  // for, nor in, its transform or read-back
-  property p_request_when_free;
+  // A beat after the first belongs to the request being filled or to one
+  // whose first beat was dropped
+  property p_drop_whole;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_req_valid |-> (state_r == IR_IDLE || state_r == IR_FILL);
+    i_req_valid && !i_req.first |-> (state_r == IR_FILL) || dropping_r;
   endproperty
-  a_request_when_free :
-  assert property (p_request_when_free)
-  else $error("cdm_fft_ir: request beat while the memory is transformed or read");
+  a_drop_whole :
+  assert property (p_drop_whole)
+  else $error("cdm_fft_ir: request beat outside its request");
 
   property p_no_write_in_use;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)

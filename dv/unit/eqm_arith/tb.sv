@@ -54,6 +54,8 @@ module tb;
       .i_mer_corr_qpsk        (16'sd0),
       .i_mer_corr_16qam       (16'sd0),
       .i_mer_corr_64qam       (16'sd0),
+      .i_est_noise_db         ('0),
+      .i_est_noise_scale      ({4{16'h8000}}),
       .i_carrier_arm          (1'b0),
       .i_capture_start        (1'b0),
       .i_capture_kind         (2'd0),

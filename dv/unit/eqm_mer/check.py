@@ -25,7 +25,8 @@ TARGET_CN = (20.0, 25.0, 30.0, 40.0)
 AXIS_LEVELS = {"qpsk": 2, "16qam": 4, "64qam": 8}
 TARGET_DB = 0.3              # customer's agreement with the model, 20 to 40 dB C/N
 NOISE_REL = 1e-4
-CARRIER_WAIT = 14
+CARRIER_WAIT = 15
+SCALE_ONE = 2 ** 15          # NOISE_VAR factor of 1, section 6.8
 CAPTURE_WAIT = 3
 CAPTURE_WORDS = 4096
 SYMBOLS_PER_FRAME = 68
@@ -208,13 +209,17 @@ def main():
             signal += cell[0]
             error += cell[1]
             terms[carrier] = cell[2]
-        # MER against the transmitted cells, weighted by |H|^2
+        # MER against the transmitted cells, weighted by |H|^2, after the
+        # estimate and of the received signal itself
         estimate = record["h"][data] / 4096.0
         reference = estimate * record["sent"][data]
         model_db = 10 * math.log10(np.sum(np.abs(reference) ** 2)
                                    / np.sum(np.abs(record["y"][data] / 4096.0 - reference) ** 2))
+        channel = record["response"][data] * record["sent"][data]
+        signal_db = 10 * math.log10(np.sum(np.abs(channel) ** 2)
+                                    / np.sum(np.abs(record["y"][data] / 4096.0 - channel) ** 2))
         per_symbol.append(dict(signal=signal, error=error, cells=len(data), terms=terms,
-                               model_db=model_db))
+                               model_db=model_db, signal_db=signal_db))
     if at != len(eq):
         fail(f"{len(eq) - at} equalized cells beyond the stimulus")
 
@@ -222,7 +227,10 @@ def main():
     # MER_SYMBOL, sums, average and noise variance
     # -------------------------------------------------------------------------
     log_worst = {"raw": 0.0, "bias": 0.0}
+    noise_db = [value for value in setup["noise_db"]]
+    noise_scale = [value for value in setup["noise_scale"]]
     target = {}
+    received = {}
     model_mer = {}
     window = []
     last_average = None
@@ -234,7 +242,7 @@ def main():
             window = []
             last_average = None
         seq, symbol_valid, symbol_db, average_valid, average_db, signal_sum, error_sum, noise_var = line[:8]
-        correction = record["corrections"][CONST_CODE[record["const"]]]
+        correction = record["corrections"][CONST_CODE[record["const"]]] + noise_db[record["est_set"]]
         name = f"symbol {record['index']}"
         if seq != record["seq"]:
             fail(f"{name}: status of seq {seq}")
@@ -266,12 +274,17 @@ def main():
         if abs(log_error) > limit:
             fail(f"{name}: MER_SYMBOL {symbol_db}, model {', '.join(f'{option:.2f}' for option in options)}"
                  f" (1/256 dB, decision bias {'on' if record['decision'] else 'off'})")
-        agreement = symbol_db / 256.0 - model["model_db"]
+        # the estimate noise correction is taken back for the agreement with
+        # the MER after the estimate, and kept for that of the received signal
+        agreement = (symbol_db - noise_db[record["est_set"]]) / 256.0 - model["model_db"]
         setting = "recommended" if tuple(record["corrections"]) == recommended else "other"
         setting += "" if record["decision"] else ", bias off"
+        setting += f", set {record['est_set']}"
         key = (record["const"], record["cn"], record.get("channel", "flat"), setting)
         target.setdefault(key, []).append(agreement)
         model_mer.setdefault(key, []).append(model["model_db"])
+        if record["est_set"] == 0:
+            received.setdefault(key, []).append(symbol_db / 256.0 - model["signal_db"])
 
         window.append((model["signal"], model["error"], model["cells"]))
         if len(window) == 2 ** setup["avg_log2"]:
@@ -284,7 +297,8 @@ def main():
                            for value in bias_candidates(bias, record["const"], exact)]
             else:
                 options = [clamp_db(exact + correction)]
-            last_average = (options, total_error / cells, limit)
+            last_average = (options, total_error * noise_scale[record["est_set"]] / (SCALE_ONE * cells),
+                            limit)
             window = []
         if last_average is not None:
             average_error = min((average_db - option for option in last_average[0]), key=abs)
@@ -300,16 +314,29 @@ def main():
     metrics.append(("eqm_bias_worst_lsb", log_worst["bias"]))
     for cn in TARGET_CN:
         worst = max((abs(value) for (const, level, channel, setting), values in target.items()
-                     if level == cn and channel == "flat" and setting == "recommended" for value in values),
+                     if level == cn and channel == "flat" and setting.startswith("recommended, set")
+                     for value in values),
                     default=float("nan"))
         metrics.append((f"eqm_mer_error_{int(cn)}db", worst))
         if not worst <= TARGET_DB:
             fail(f"MER at {cn:.0f} dB C/N differs from the model by {worst:.3f} dB")
+        # set 0 holds the stimulus' own estimate noise, so the readout is that
+        # of the received signal
+        worst = max((abs(value) for (const, level, channel, setting), values in received.items()
+                     if level == cn and channel == "flat" and setting == "recommended, set 0"
+                     for value in values),
+                    default=float("nan"))
+        metrics.append((f"eqm_mer_signal_error_{int(cn)}db", worst))
+        if not worst <= TARGET_DB:
+            fail(f"MER at {cn:.0f} dB C/N differs from that of the received signal by {worst:.3f} dB")
     for key, values in sorted(target.items()):
         const, cn, channel, setting = key
         print(f"  {const:6s} {cn:4.0f} dB {channel:5s}: model MER {np.mean(model_mer[key]):6.2f} dB,"
               f" readout minus model {np.mean(values):+.3f} dB (worst {max(values, key=abs):+.3f}), {setting}")
-    mild = target.get(("64qam", 20.0, "mild", "recommended"), [float("nan")])
+        if key in received:
+            print(f"  {'':6s} {'':4s}    {'':5s}  readout minus MER of the received signal"
+                  f" {np.mean(received[key]):+.3f} dB (worst {max(received[key], key=abs):+.3f})")
+    mild = target.get(("64qam", 20.0, "mild", "recommended, set 0"), [float("nan")])
     metrics.append(("eqm_mer_error_20db_two_path", max(abs(value) for value in mild)))
 
     # -------------------------------------------------------------------------
@@ -366,19 +393,28 @@ def main():
             sums = np.minimum(sums + np.where(data, model["terms"], 0), CAR_SUM_MAX)
             cells += data
         const = span[0]["const"]
-        correction = reader["corrections"][CONST_CODE[const]]
+        # correction and bias switch as read, estimate noise of the first symbol's set
+        correction = reader["corrections"][CONST_CODE[const]] + noise_db[span[0]["est_set"]]
+        limit = BIAS_LIMIT if reader["decision"] else LOG_LIMIT
         for address, value, waited in words:
             carrier_wait = max(carrier_wait, waited)
             if address >= count or cells[address] == 0:
                 if value != NOT_MEASURED:
                     fail(f"carrier {address} after symbol {last['index']}: {value:#x}, not measured expected")
                 continue
-            expected = clamp_db(db256(int(cells[address]) << 22, int(sums[address])) + correction)
+            exact = db256(int(cells[address]) << 22, int(sums[address]))
+            if reader["decision"]:
+                options = [clamp_db(exact - bias_value + correction)
+                           for bias_value in bias_candidates(bias, const, exact)]
+            else:
+                options = [clamp_db(exact + correction)]
             got = value & 0xFFFF
             got = got - 65536 if got >= 32768 else got
-            if value >> 16 != 0 or abs(got - expected) > LOG_LIMIT:
-                fail(f"carrier {address} after symbol {last['index']}: {value:#x}, model {expected:.2f}")
-            carrier_worst = max(carrier_worst, abs(got - expected))
+            error = min((got - option for option in options), key=abs)
+            if value >> 16 != 0 or abs(error) > limit:
+                fail(f"carrier {address} after symbol {last['index']}: {value:#x},"
+                     f" model {', '.join(f'{option:.2f}' for option in options)}")
+            carrier_worst = max(carrier_worst, abs(error))
             checked += 1
         pilot_cells = cells[(span[0]["types"] == CELL_SCATTERED)]
         print(f"  per-carrier L = {length} over symbols {span[0]['index']} to {last['index']}: "

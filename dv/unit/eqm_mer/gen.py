@@ -22,6 +22,12 @@ AVG_LOG2 = 1
 IR_TAPS = 1024
 FRAME_FROM = 10              # frame reference valid from this symbol on
 FRAME_IDX = 66               # index of symbol FRAME_FROM - 1
+# Estimate noise correction of sets 0 to 3 (db in 1/256 dB, scale in 2^-15).
+# Set 0 carries the stimulus' own estimate noise, g = 10^(-1.2), by the rule
+# of the datasheet, section 6.8. The others only test the set selection.
+ESTIMATE_GAIN = 10 ** (-ESTIMATE_MARGIN_DB / 10)
+NOISE_DB = (round(2560 * np.log10(1 + ESTIMATE_GAIN)), -50, 200, 1000)
+NOISE_SCALE = (round(2 ** 15 / (1 + ESTIMATE_GAIN)), 0x9000, 0x6000, 0x4000)
 
 
 def symbol_plan():
@@ -68,6 +74,17 @@ def symbol_plan():
              dict(mode="2k", const="qpsk", cn=30.0, valid=1, channel="echo", flush=1, read_carrier=1)]
     plan.append(dict(mode="8k", const="64qam", cn=30.0, valid=1))
     plan.append(dict(mode="8k", const="64qam", cn=30.0, valid=1))
+    # other sets on a few symbols: a whole averaging window, a window that
+    # changes set, and the first symbol of the L = 1 measurement
+    plan[9].update(est_set=2)
+    plan[10].update(est_set=2)
+    plan[11].update(est_set=1)
+    plan[12].update(est_set=3)
+    plan[33].update(est_set=1)
+    plan[36].update(est_set=3)
+    plan[41].update(est_set=1)
+    plan[42].update(est_set=3)
+    plan[46].update(est_set=2)
     return plan
 
 
@@ -118,7 +135,8 @@ def main():
                       entry.get("read_busy", 0), entry.get("read_carrier", 0),
                       entry.get("read_capture", 0), IR_TAPS if entry.get("ir") else 0,
                       entry.get("seq_break", 0), entry.get("flush", 0), entry.get("decision", 1),
-                      *entry.setdefault("corrections", CORRECTIONS), entry.get("fill_reads", 0)]
+                      *entry.setdefault("corrections", CORRECTIONS), entry.get("fill_reads", 0),
+                      entry.setdefault("est_set", 0)]
             entry.setdefault("decision", 1)
             handle.write(" ".join(str(value) for value in fields) + "\n")
             for carrier in range(count):
@@ -126,7 +144,8 @@ def main():
                 for value in (y[carrier].real, y[carrier].imag, h[carrier].real, h[carrier].imag):
                     word = (word << 16) | (int(value) & 0xFFFF)
                 words.append(word)
-            records.append(dict(entry, types=types, y=y, h=h, sent=sent, seq=seq, index=index))
+            records.append(dict(entry, types=types, y=y, h=h, sent=sent, seq=seq, index=index,
+                                response=response))
 
     taps = rng.integers(-32768, 32768, (IR_TAPS, 2))
     with open(os.path.join(outdir, "ir.hex"), "w") as handle:
@@ -137,8 +156,11 @@ def main():
             handle.write(f"{word:018x}\n")
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
         handle.write(f"{AVG_LOG2}\n")
+        for db, scale in zip(NOISE_DB, NOISE_SCALE):
+            handle.write(f"{db} {scale}\n")
     np.save(os.path.join(outdir, "expected.npy"),
             np.array([dict(records=records, taps=taps, recommended=CORRECTIONS, avg_log2=AVG_LOG2,
+                           noise_db=NOISE_DB, noise_scale=NOISE_SCALE,
                            frame_from=FRAME_FROM, frame_idx=FRAME_IDX)], dtype=object),
             allow_pickle=True)
 

@@ -11,7 +11,7 @@ module tb;
   localparam int unsigned SETTLE = 300;
   localparam int unsigned BUSY_READS = 4;
   localparam int unsigned EXTRA_WORDS = 5;
-  localparam int unsigned FIELDS = 24;
+  localparam int unsigned FIELDS = 25;
   localparam int unsigned FILL_READ_DELAY = 64;
 
   logic clk = 1'b0;
@@ -45,6 +45,8 @@ module tb;
   logic signed  [         15:0] corr_qpsk;
   logic signed  [         15:0] corr_16qam;
   logic signed  [         15:0] corr_64qam;
+  logic         [     3:0][15:0] noise_db;
+  logic         [     3:0][15:0] noise_scale;
   logic                         carrier_arm = 1'b0;
   logic                         capture_start = 1'b0;
   logic         [          1:0] capture_kind;
@@ -77,6 +79,8 @@ module tb;
       .i_mer_corr_qpsk        (corr_qpsk),
       .i_mer_corr_16qam       (corr_16qam),
       .i_mer_corr_64qam       (corr_64qam),
+      .i_est_noise_db         (noise_db),
+      .i_est_noise_scale      (noise_scale),
       .i_carrier_arm          (carrier_arm),
       .i_capture_start        (capture_start),
       .i_capture_kind         (capture_kind),
@@ -194,6 +198,15 @@ module tb;
       $fatal(1, "cannot parse config.txt");
     end
     avg_log2       = 4'(value_avg);
+    for (int set = 0; set < 4; set++) begin
+      int db;
+      int scale;
+      if ($fscanf(config_file, "%d %d", db, scale) != 2) begin
+        $fatal(1, "cannot parse the estimate noise correction in config.txt");
+      end
+      noise_db[set]    = 16'(db);
+      noise_scale[set] = 16'(scale);
+    end
     decision_corr  = 1'b1;
     corr_qpsk      = '0;
     corr_16qam     = '0;
@@ -292,6 +305,7 @@ module tb;
         est.y.im                <= word[47:32];
         est.h.re                <= word[31:16];
         est.h.im                <= word[15:0];
+        est.interp_set          <= 2'(fields[24]);
         est_desc                <= '0;
         est_desc.mode           <= mode_e'(fields[0]);
         est_desc.guard          <= GUARD_1_8;
