@@ -240,6 +240,24 @@ package cdm_fw_pkg;
         load_table("hq_8k", TABLE_HQ_8K_BASE, TABLE_HQ_8K_WORDS, tables.hq_8k);
       end
       load_table("interp_sets", TABLE_INTERP_BASE, TABLE_INTERP_WORDS, tables.interp);
+      load_estimate_noise();
+    endtask
+
+    // Estimate noise correction of the four sets, 2K words first, then 8K
+    task automatic load_estimate_noise();
+      int words[$];
+      int first;
+      config_h.tables.read_hex("interp_noise", words);
+      if (words.size() != 8) begin
+        $error("interp_noise: %0d words, expected 8", words.size());
+        errors++;
+        return;
+      end
+      first = (config_h.mode == MODE_8K) ? 4 : 0;
+      apb.write(EST_NOISE0, words[first]);
+      apb.write(EST_NOISE1, words[first+1]);
+      apb.write(EST_NOISE2, words[first+2]);
+      apb.write(EST_NOISE3, words[first+3]);
     endtask
 
     // Position lists live in flops and return to 0 on i_rst_n
