@@ -344,6 +344,15 @@ lowers the estimate noise from 0.131 to 0.092 of the cell noise against set
 1, and the equalized MER on a flat channel rises by 0.15 dB (from 0.535 to
 0.383 dB below the MER of the received signal).
 
+A narrow set relies on the extent level. A path below ``TIM_CFG.level``
+(12 dB below the peak at reset) adds nothing to the span, and outside set 0's
+extent it is interpolated badly. In 2K a path 12 dB down at 64 samples from
+the centre leaves −32 dB of interpolation error with set 0, against −77 dB
+with set 1, and one at 96 samples −16 dB against −34 dB (mid-band, computed
+from the quantized taps). Where such echoes are expected, firmware lowers
+``TIM_CFG.level`` or sets ``thr0`` to 0, which returns spans up to 64
+samples to set 1.
+
 6. Latency and memories
 =======================
 
@@ -421,9 +430,9 @@ symbol. The channels have three paths with gains 1, 0.8 and 0.6 spread over
    ==================  ==============================  ===============  ===========  ==========
    Test                Case                            Quantization     Interp.      Total
    ==================  ==============================  ===============  ===========  ==========
-   chest_echo          2K, guard 1/4, set 2            −74.1 dB         −71.1 dB     −69.3 dB
-   chest_echo          8K, guard 1/4, set 2            −74.6 dB         −70.5 dB     −68.7 dB
-   chest_echo          2K, guard 1/8, set 1            −74.1 dB         −77.5 dB     −72.3 dB
+   chest_echo          2K, guard 1/4, set 3            −74.1 dB         −71.1 dB     −69.3 dB
+   chest_echo          8K, guard 1/4, set 3            −74.6 dB         −70.5 dB     −68.7 dB
+   chest_echo          2K, guard 1/8, set 2            −74.1 dB         −77.5 dB     −72.3 dB
    ==================  ==============================  ===============  ===========  ==========
 
 The budgets are −60 dB for storage quantization and −50 dB for frequency
@@ -444,38 +453,44 @@ clear (11 symbols matched). With a sequence break on the same symbol the unit
 restarts and decides the new phase (10 symbols matched). In every case the
 flags of every output symbol equal those of a model of section 4.2.
 
-``chest_extent`` runs six 2K cases at guard 1/4 through a 0 dB echo at 0.9
-of the guard, centred on half the guard in the window frame, with a window
-shift W of 300 samples on every symbol, so the channel sits 300 samples off
-every set's own centre in the rotated frame. The extent is given as measured
-(centre 256, span 461) or not measured, and the thresholds and the force bit
-select each set in turn. Every case is compared with the floating-point
-estimator of the set and centre that section 4.6 prescribes, so a wrong set
-or centre shows as an error near 0 dB. The requests of every case are checked
-against a floating-point time interpolation for their symbols, addresses,
-flags and ``sym_idx``.
+``chest_extent`` runs eight 2K cases at guard 1/4 with a window shift W of
+300 samples on every symbol, so the channel sits 300 samples off every set's
+own centre in the rotated frame. Six cases pass a 0 dB echo at 0.9 of the
+guard, centred on half the guard in the window frame. The extent is given as
+measured (centre 256, span 461) or not measured, and the thresholds and the
+force bit select each set in turn. The last two cases pass a 0 dB echo of 30
+samples (Nu/64 less two samples) and give its extent as measured, with the
+centre on the paths (short) or 12 samples off them (short_offset), so that
+the reset thresholds choose set 0. Every case is compared with the
+floating-point estimator of the set and centre that section 4.6 prescribes,
+so a wrong set or centre shows as an error near 0 dB. The requests of every
+case are checked against a floating-point time interpolation for their
+symbols, addresses, flags and ``sym_idx``. ``make test TESTS=chest_extent``
+measured the figures below.
 
 .. table:: Results of chest_extent
 
    ============  =========  ===========  ====  ============  ===========  ==========
    Case          Measured   Thresholds   Set   Quantization  Interp.      Total
    ============  =========  ===========  ====  ============  ===========  ==========
-   centred       yes        64/256/512   2     −72.9 dB      −68.0 dB     −66.7 dB
-   unmeasured    no         64/256/512   3     −74.6 dB      ·            ·
-   set1          yes        100/–/–      1     −73.9 dB      ·            ·
-   set2          yes        100/200/–    2     −72.9 dB      −68.0 dB     −66.7 dB
-   set3          yes        100/200/300  3     −74.3 dB      ·            ·
-   forced        yes        100/200/300  1     −73.9 dB      ·            ·
+   centred       yes        32/64/256    3     −72.9 dB      −68.0 dB     −66.7 dB
+   unmeasured    no         32/64/256    3     −73.6 dB      ·            ·
+   set1          yes        100/–/–      1     −74.3 dB      ·            ·
+   set2          yes        100/200/–    2     −73.9 dB      ·            ·
+   set3          yes        100/200/300  3     −72.9 dB      −68.0 dB     −66.7 dB
+   forced        yes        100/200/300  1     −74.3 dB      ·            ·
+   short         yes        32/64/256    0     −74.8 dB      −76.4 dB     −72.5 dB
+   short_offset  yes        32/64/256    0     −74.4 dB      −74.2 dB     −71.5 dB
    ============  =========  ===========  ====  ============  ===========  ==========
 
 A dash stands for 8191. The unmeasured case has ``interp_set`` = 2 and the
-forced case 1. The test loads set 0 into set 3, so that choosing set 2 where
-set 3 is due shows, and the unmeasured case then runs on a narrow set at its
-own centre (−2.6 dB total error). The interpolation and total errors of the
-sets narrower than the echo are not meaningful and are left out. Centring on
-the measured extent keeps the centred case inside the −50 dB budget with the
-reset thresholds. Each case holds three valid output symbols and two
-requests. ``chest_echo`` forces its sets.
+forced case 1. The unmeasured case runs on set 3 at its own centre, 300
+samples off the channel, and its total error (0 dB) is not meaningful, nor
+are the interpolation and total errors of the sets narrower than the echo,
+which are left out. Centring on the measured extent keeps the centred case,
+and set 0 both short cases, inside the −50 dB budget with the reset
+thresholds. Each case holds three valid output symbols and two requests.
+``chest_echo`` forces its sets.
 
 In AWGN the estimate carries part of the cell noise. Pilots scaled by 3/4
 give (3/4)^2, the linear time weights average 11/16 over the four values of
@@ -490,15 +505,18 @@ equalizer removes this loss from its readouts (equalizer datasheet, section
 C/N with no echo, from the boundary streams of 23 symbols, against a gain and
 delay fitted to each symbol's own cells. It compares the result with the
 reference model on the same capture, whose frequency interpolation follows
-section 4.4 with the same sets and the set chosen by its own extent.
+section 4.4 with the same sets and the set chosen by its own extent. Both
+used the Nu/32 set 0, as the ratio shows (0.092 or −10.4 dB by the rule of
+section 5, against −8.8 dB for set 1). With the Nu/16 set the block measured
+−8.64 dB and the model −8.65 dB.
 
 .. table:: Estimate error in AWGN, top_2k_chest_noise
 
    ===============  ==========  ==============  ==========
    Receiver         Cell noise  Estimate error  Ratio
    ===============  ==========  ==============  ==========
-   Block            −29.66 dB   −38.31 dB       −8.64 dB
-   Reference model  −29.64 dB   −38.28 dB       −8.65 dB
+   Block            −29.67 dB   −39.88 dB       −10.21 dB
+   Reference model  −29.64 dB   −39.85 dB       −10.21 dB
    ===============  ==========  ==============  ==========
 
 The test passes when the two ratios agree within 0.5 dB.

@@ -195,7 +195,10 @@ For the data cells of a symbol with ``est_valid`` high the unit forms
 each component saturated to 16 bits, and sums \|P\|^2 into the signal sum S
 and \|e\|^2 into the error sum E, both 48 bits wide. Because Y − H·d equals
 H·(z − d), E weights every cell by \|H\|^2, so spectral nulls of an echo do not
-dominate the figure. The raw MER is 10·log10(S/E). At the last cell of the
+dominate the figure. Each product H·d is formed from the upper and lower
+bytes of d and put together two stages later, so no stage holds more than
+a 16 x 9 bit multiply, and the decision itself is a set of compares with
+constants. The raw MER is 10·log10(S/E). At the last cell of the
 symbol the unit reports
 
    MER_SYMBOL = sat16(raw − b + correction + C_s),
@@ -582,13 +585,22 @@ through, and that no stream has beats closer than 32 clocks.
 constellation through a flat channel with AWGN at 20, 25, 30 and 40 dB C/N,
 at lower C/N across the bias table and below it (3 to 16 dB), and through a
 two-path and a three-path channel, with channel estimates that carry their
-own noise 12 dB below the cell noise. Two symbols run with the decision bias
-off and non-zero corrections, two with the bias on and non-zero corrections.
+own noise 12 dB below the cell noise. The estimate noise registers of set 0
+hold the correction of that noise by the rule of section 6.8 (``db`` 68,
+``scale`` 30,823), and sets 1 to 3 hold other values (−50, 200 and 1000 in
+``db``, 0x9000, 0x6000 and 0x4000 in ``scale``), which ten symbols select to
+check the choice of set for the symbol, for an averaging window that changes
+set and for a per-carrier measurement whose later symbols change set. Two
+symbols run with the decision bias off and non-zero corrections, two with the
+bias on and non-zero corrections.
 An integer model decides the equalized cells, forms S, E and the per-carrier
 sums, and counts each carrier's data cells from the cell types. The bias
 model of the test takes the Gaussian moments of each decision region in
 closed form, independently of the generator's integration. A floating-point
-model gives the MER against the transmitted cells. The test runs five
+model gives the MER against the transmitted cells, once with the noisy
+estimate (the model of the readout less C_s) and once with the true channel
+(the MER of the received signal, against which the corrected readout of set
+0 is compared). The test runs five
 per-carrier measurements (L = 0, 1 and 2, one restarted by a symbol with
 ``est_valid`` low, one by ``seq_break``) and one cut by a flush, reads every
 word of both windows after each, reads the per-carrier window while a
@@ -607,15 +619,19 @@ constellations with the recommended correction values.
    ===============================================  ==========  =================================
    dB path with the bias off, worst error           0.376 LSB   0.6 LSB
    dB path with the bias on, worst error            0.810 LSB   1.1 LSB
-   Per-carrier MER, worst error                     0.532 LSB   0.6 LSB
-   MER_SYMBOL against the model, 20 dB C/N          0.063 dB    0.3 dB
-   MER_SYMBOL against the model, 25 dB C/N          0.004 dB    0.3 dB
-   MER_SYMBOL against the model, 30 dB C/N          0.002 dB    0.3 dB
-   MER_SYMBOL against the model, 40 dB C/N          0.001 dB    0.3 dB
+   Per-carrier MER with the bias, worst error       0.981 LSB   1.1 LSB
+   MER_SYMBOL less C_s against the model, 20 dB     0.063 dB    0.3 dB
+   MER_SYMBOL less C_s against the model, 25 dB     0.004 dB    0.3 dB
+   MER_SYMBOL less C_s against the model, 30 dB     0.002 dB    0.3 dB
+   MER_SYMBOL less C_s against the model, 40 dB     0.001 dB    0.3 dB
+   MER_SYMBOL against the received signal, 20 dB    0.085 dB    0.3 dB
+   MER_SYMBOL against the received signal, 25 dB    0.043 dB    0.3 dB
+   MER_SYMBOL against the received signal, 30 dB    0.070 dB    0.3 dB
+   MER_SYMBOL against the received signal, 40 dB    0.099 dB    0.3 dB
    64-QAM, 20 dB C/N, two-path channel              0.416 dB    None (not AWGN)
    MER_SIGNAL, MER_ERROR                            Exact       Integer model
-   NOISE_VAR                                        Passed      0.5 + 10^-4 of the value
-   Per-carrier bank, longest answer                 14 clocks   14 clocks
+   NOISE_VAR with V_s                               Passed      0.5 + 10^-4 of the value
+   Per-carrier bank, longest answer                 15 clocks   15 clocks
    Capture bank, longest answer                     3 clocks    3 clocks
    Capture words, three kinds                       Exact       Values, order and zero fill
    Capture pulse, three kinds, 8 reads in one fill  At bound    4,099 − n + r clocks, 6.7

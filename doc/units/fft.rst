@@ -383,7 +383,10 @@ time interpolation, compares the read-back with numpy's inverse FFT of that
 grid at the scale of section 6.3, and takes the schedule from the log. The
 assertions of section 6.5 are active, and the testbench also fails on a
 request beat during a transform or read-back, on a tap outside a carrier
-pass and on taps not 2 clocks apart.
+pass and on taps not 2 clocks apart. After each scenario it checks that no
+request was dropped, then flushes, sends a three-beat request while the
+memory is being cleared, and checks that ``ir_drop_count`` counted it once
+and that the next flush clears the count.
 
 .. table:: Results of fft_ir
 

@@ -114,18 +114,57 @@ package cdm_feature_pkg;
       $fflush(points_file);
     endtask
 
-    // Readout against the monitor on the present channel
+    // Estimate noise correction C_s of the set that the present extent and
+    // thresholds select (equalizer datasheet, section 6.8), in dB
+    task automatic estimate_correction(output real correction_db, output int unsigned set);
+      logic [31:0] chest_cfg;
+      logic [31:0] extent;
+      logic [31:0] thresholds;
+      logic [31:0] threshold2;
+      logic [31:0] noise;
+      int unsigned span;
+      env.firmware.read_register(CHEST_CFG, chest_cfg);
+      env.firmware.read_register(EXTENT, extent);
+      env.firmware.read_register(INTERP_THR0, thresholds);
+      env.firmware.read_register(INTERP_THR1, threshold2);
+      span = extent[EXTENT_SPAN_SHIFT+:13];
+      if (chest_cfg[CHEST_CFG_INTERP_FORCE_SHIFT]) begin
+        set = chest_cfg[CHEST_CFG_INTERP_SET_SHIFT+:2];
+      end else if (!extent[EXTENT_VALID_SHIFT]) begin
+        set = 3;
+      end else begin
+        set = int'(span > thresholds[INTERP_THR0_THR0_SHIFT+:13])
+            + int'(span > thresholds[INTERP_THR0_THR1_SHIFT+:13])
+            + int'(span > threshold2[INTERP_THR1_THR2_SHIFT+:13]);
+      end
+      case (set)
+        0: env.firmware.read_register(EST_NOISE0, noise);
+        1: env.firmware.read_register(EST_NOISE1, noise);
+        2: env.firmware.read_register(EST_NOISE2, noise);
+        default: env.firmware.read_register(EST_NOISE3, noise);
+      endcase
+      correction_db = real'($signed(noise[EST_NOISE0_DB_SHIFT+:16])) / 256.0;
+    endtask
+
+    // Readout against the monitor on the present channel. The monitor sees
+    // the equalized cells, which carry the estimate noise, so C_s is taken
+    // back from the readout before the two are compared.
     task automatic compare(string label);
       real         readout_db;
       real         monitor_db;
+      real         correction_db;
       bit          ok;
       int unsigned first_symbol;
       int unsigned last_symbol;
+      int unsigned set;
       next_average(readout_db, monitor_db, ok, first_symbol, last_symbol);
       next_average(readout_db, monitor_db, ok, first_symbol, last_symbol);
+      estimate_correction(correction_db, set);
       points++;
-      $display("METRIC %s mer_readout %s readout %.2f monitor %.2f difference %.2f", env.name,
-               label, readout_db, monitor_db, readout_db - monitor_db);
+      $display("METRIC %s mer_readout %s readout %.2f set %0d correction %.2f monitor %.2f difference %.2f",
+               env.name, label, readout_db, set, correction_db, monitor_db,
+               readout_db - correction_db - monitor_db);
+      readout_db = readout_db - correction_db;
       if (!ok) begin
         failures++;
         env.fail("no fresh MER_AVERAGE");

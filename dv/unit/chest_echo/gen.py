@@ -14,10 +14,10 @@ import chest_model as model  # noqa: E402
 # mode, guard, symbols, transmitter phase of the first symbol, set, first seq,
 # cells sent before a flush cuts the scenario (0 runs it to the end)
 SCENARIOS = (
-    ("2k", 4, 8, 0, 2, 120, 5 * 1705 + 700),
-    ("2k", 4, 15, 2, 2, 201, 0),
-    ("8k", 4, 14, 1, 2, 250, 0),
-    ("2k", 8, 14, 3, 1, 17, 0),
+    ("2k", 4, 8, 0, 3, 120, 5 * 1705 + 700),
+    ("2k", 4, 15, 2, 3, 201, 0),
+    ("8k", 4, 14, 1, 3, 250, 0),
+    ("2k", 8, 14, 3, 2, 17, 0),
 )
 GAINS = (1.0, 0.8 * np.exp(1.0j), 0.6 * np.exp(2.2j))
 

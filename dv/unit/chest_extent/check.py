@@ -97,7 +97,7 @@ def check_scenario(outdir, index, failures):
     print(f"METRIC {name}_total_err_db {max(total):.1f}")
     if max(quant) > QUANT_LIMIT_DB:
         failures.append(f"{name}: estimate {max(quant):.1f} dB from the model of set {set_index}")
-    if expected["name"] == "centred" and max(total) > INTERP_LIMIT_DB:
+    if str(expected["name"]) in ("centred", "short", "short_offset") and max(total) > INTERP_LIMIT_DB:
         failures.append(f"{name}: total error {max(total):.1f} dB")
 
     # requests on every second symbol from the first with a full history

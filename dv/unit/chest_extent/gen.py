@@ -19,15 +19,22 @@ FIRST_PHASE = 2
 WIN_SHIFT = 300
 # 0 dB echo at 0.9 of the guard, centred on Ng/2 of the window frame
 GAINS = (1.0, np.exp(1.0j))
+RESET_THRESHOLDS = (32, 64, 256)
+# 0 dB echo spanning Nu/64 less a sample, for set 0 of the reset thresholds
+SHORT_SPAN = model.NU[MODE] // 64 - 2
+# the measured centre of the last case lies this many samples off the paths'
+SHORT_OFFSET = 12
 
-# name, interp_set, force, thresholds, extent measured
+# name, interp_set, force, thresholds, extent measured, channel, centre offset
 SCENARIOS = (
-    ("centred", 0, 0, (64, 256, 512), True),
-    ("unmeasured", 2, 0, (64, 256, 512), False),
-    ("set1", 0, 0, (100, 8191, 8191), True),
-    ("set2", 0, 0, (100, 200, 8191), True),
-    ("set3", 0, 0, (100, 200, 300), True),
-    ("forced", 1, 1, (100, 200, 300), True),
+    ("centred", 0, 0, RESET_THRESHOLDS, True, "wide", 0),
+    ("unmeasured", 2, 0, RESET_THRESHOLDS, False, "wide", 0),
+    ("set1", 0, 0, (100, 8191, 8191), True, "wide", 0),
+    ("set2", 0, 0, (100, 200, 8191), True, "wide", 0),
+    ("set3", 0, 0, (100, 200, 300), True, "wide", 0),
+    ("forced", 1, 1, (100, 200, 300), True, "wide", 0),
+    ("short", 0, 0, RESET_THRESHOLDS, True, "short", 0),
+    ("short_offset", 0, 0, RESET_THRESHOLDS, True, "short", SHORT_OFFSET),
 )
 
 
@@ -35,19 +42,18 @@ def main():
     outdir = sys.argv[1]
     model.start_scenarios(outdir)
     rng = np.random.default_rng(23)
-    # Set 3 of the team table repeats set 2, so it takes set 0's words here
-    # to tell the two apart
     words = model.load_interp()
-    words[3 * model.SET_WORDS:4 * model.SET_WORDS] = words[:model.SET_WORDS]
     guard_len = model.NU[MODE] // GUARD
-    paths = model.echo_paths(MODE, GUARD, 0.9, GAINS)
-    span = int(round(paths[-1][1] - paths[0][1]))
-    centre = int(round((paths[0][1] + paths[-1][1]) / 2))
-    # the estimator sees the rotated frame, W samples before the window frame
-    rotated = [(gain, delay - WIN_SHIFT) for gain, delay in paths]
-    response = model.channel(MODE, rotated)
+    channels = {"wide": model.echo_paths(MODE, GUARD, 0.9, GAINS),
+                "short": model.echo_paths(MODE, GUARD, SHORT_SPAN / guard_len, GAINS)}
     cp, tps, seed = model.load_lists(MODE)
-    for index, (name, set_index, force, thresholds, measured) in enumerate(SCENARIOS):
+    for index, (name, set_index, force, thresholds, measured, kind, offset) in enumerate(SCENARIOS):
+        paths = channels[kind]
+        span = int(round(paths[-1][1] - paths[0][1]))
+        centre = int(round((paths[0][1] + paths[-1][1]) / 2)) + offset
+        # the estimator sees the rotated frame, W samples before the window frame
+        rotated = [(gain, delay - WIN_SHIFT) for gain, delay in paths]
+        response = model.channel(MODE, rotated)
         cells, types, _ = model.transmit(rng, MODE, SYMBOLS, FIRST_PHASE, response, cp, tps, seed)
         extent = (centre, span) if measured else None
         model.write_stimulus(outdir, index, MODE, GUARD, cells, set_index, cp, tps, seed, words,

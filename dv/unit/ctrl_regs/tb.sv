@@ -335,6 +335,7 @@ module tb;
                 (32'(acq_status.found) << ACQ_STATUS_FOUND_SHIFT);
       end
       FFT_OVERRUN:     value = fft_status.overrun_count;
+      IR_DROPS:        value = fft_status.ir_drop_count;
       CHEST_STATUS: begin
         value = (32'(chest_status.est_valid) << CHEST_STATUS_EST_VALID_SHIFT) |
                 (32'(chest_status.pilot_phase_fail) << CHEST_STATUS_PILOT_PHASE_FAIL_SHIFT) |
@@ -487,6 +488,14 @@ module tb;
     expected.mer_corr_qpsk = field(MER_CORR0, MER_CORR0_QPSK_MASK, MER_CORR0_QPSK_SHIFT);
     expected.mer_corr_16qam = field(MER_CORR0, MER_CORR0_QAM16_MASK, MER_CORR0_QAM16_SHIFT);
     expected.mer_corr_64qam = field(MER_CORR1, MER_CORR1_QAM64_MASK, MER_CORR1_QAM64_SHIFT);
+    expected.est_noise_db[0] = field(EST_NOISE0, EST_NOISE0_DB_MASK, EST_NOISE0_DB_SHIFT);
+    expected.est_noise_db[1] = field(EST_NOISE1, EST_NOISE1_DB_MASK, EST_NOISE1_DB_SHIFT);
+    expected.est_noise_db[2] = field(EST_NOISE2, EST_NOISE2_DB_MASK, EST_NOISE2_DB_SHIFT);
+    expected.est_noise_db[3] = field(EST_NOISE3, EST_NOISE3_DB_MASK, EST_NOISE3_DB_SHIFT);
+    expected.est_noise_scale[0] = field(EST_NOISE0, EST_NOISE0_SCALE_MASK, EST_NOISE0_SCALE_SHIFT);
+    expected.est_noise_scale[1] = field(EST_NOISE1, EST_NOISE1_SCALE_MASK, EST_NOISE1_SCALE_SHIFT);
+    expected.est_noise_scale[2] = field(EST_NOISE2, EST_NOISE2_SCALE_MASK, EST_NOISE2_SCALE_SHIFT);
+    expected.est_noise_scale[3] = field(EST_NOISE3, EST_NOISE3_SCALE_MASK, EST_NOISE3_SCALE_SHIFT);
     expected.capture_kind = field(CAPTURE_CFG, CAPTURE_CFG_KIND_MASK, CAPTURE_CFG_KIND_SHIFT);
     expected.capture_stride =
         field(CAPTURE_CFG, CAPTURE_CFG_STRIDE_MASK, CAPTURE_CFG_STRIDE_SHIFT);
@@ -780,7 +789,7 @@ module tb;
         acq_status.int_done          = 1'($urandom);
         acq_status.int_offset        = 5'($urandom);
         acq_status.int_fail          = 1'($urandom);
-        fft_status                   = $urandom;
+        fft_status                   = {$urandom, $urandom};
         chest_status                 = 3'($urandom);
         sdm_status                   = $urandom;
         vit_status.ber_errors        = $urandom;

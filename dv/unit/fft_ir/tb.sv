@@ -57,6 +57,8 @@ module tb;
   ir_beat_t      ir;
   desc_t         ir_desc;
   fft_status_t   fft_status;
+  logic          inject_valid = 1'b0;
+  ir_req_beat_t  inject_req;
   logic          cell_valid;
   cell_beat_t    rot_cell;
   cfg_req_t      cfg_req;
@@ -80,8 +82,8 @@ module tb;
       .i_int_search  (1'b0),
       .o_pos_req     (fft_pos_req),
       .i_pos_data    (fft_pos_data),
-      .i_ir_req_valid(ir_req_valid),
-      .i_ir_req      (ir_req),
+      .i_ir_req_valid(ir_req_valid || inject_valid),
+      .i_ir_req      (inject_valid ? inject_req : ir_req),
       .i_ir_req_desc (ir_req_desc),
       .o_bin_valid   (bin_valid),
       .o_bin         (bin),
@@ -265,6 +267,24 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // A three-beat request while the memory is still being cleared
+  // ---------------------------------------------------------------------------
+  task automatic inject_request();
+    for (int beat = 0; beat < 3; beat++) begin
+      inject_valid       <= 1'b1;
+      inject_req         <= '0;
+      inject_req.first   <= (beat == 0);
+      inject_req.last    <= (beat == 2);
+      inject_req.addr    <= IR_ADDR_W'(beat);
+      inject_req.data.re <= 16'sd1000;
+      @(posedge clk);
+      inject_valid <= 1'b0;
+      repeat (CARRIER_SLOT - 1) @(posedge clk);
+    end
+    @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -306,11 +326,25 @@ module tb;
       if (fft_status.overrun_count != 0) begin
         fail($sformatf("%0d symbols dropped", fft_status.overrun_count));
       end
+      if (fft_status.ir_drop_count != 0) begin
+        fail($sformatf("%0d impulse-response requests dropped", fft_status.ir_drop_count));
+      end
       $display("scenario %0d done at clock %0d", scenario, cycle);
 
       flush <= 1'b1;
       repeat (2) @(posedge clk);
       flush <= 1'b0;
+      repeat (8) @(posedge clk);
+      inject_request();
+      if (fft_status.ir_drop_count != 1) begin
+        fail($sformatf("a request during the clear counted %0d times", fft_status.ir_drop_count));
+      end
+      flush <= 1'b1;
+      repeat (2) @(posedge clk);
+      flush <= 1'b0;
+      if (fft_status.ir_drop_count != 0) begin
+        fail("the drop count survived a flush");
+      end
       repeat (1100) @(posedge clk);
       scenario++;
     end
