@@ -184,6 +184,10 @@ package cdm_pkg;
     cplx_t                data;
   } cell_beat_t;
 
+  // One 16-bit word for each frequency interpolator coefficient set
+  localparam int unsigned INTERP_SETS = 4;
+  typedef logic [INTERP_SETS-1:0][15:0] set_words_t;
+
   // Channel estimator to equalizer, K beats per symbol
   typedef struct packed {
     logic                 first;
@@ -391,8 +395,8 @@ package cdm_pkg;
     logic signed [15:0]   mer_corr_qpsk;          // 1/256 dB
     logic signed [15:0]   mer_corr_16qam;
     logic signed [15:0]   mer_corr_64qam;
-    logic [3:0][15:0]     est_noise_db;           // per interpolator set, 1/256 dB, signed
-    logic [3:0][15:0]     est_noise_scale;        // per set, 2^-15 per LSB
+    set_words_t           est_noise_db;           // 1/256 dB, signed
+    set_words_t           est_noise_scale;        // 2^-15 per LSB
     logic [1:0]           capture_kind;
     logic [7:0]           capture_stride;
     logic [CARRIER_W-1:0] capture_start_carrier;

@@ -528,15 +528,15 @@ module cdm_chest_freq
 
   always_ff @(posedge i_clk) begin
     if (back_valid) begin
-      o_est.first     <= back_tag.first;
-      o_est.last      <= back_tag.last;
-      o_est.carrier   <= back_tag.carrier;
-      o_est.cell_type <= back_tag.cell_type;
-      o_est.y         <= back_tag.y;
-      o_est.h.re      <= back_tag.desc.est_valid ? round_to_sample(back_re) : '0;
-      o_est.h.im      <= back_tag.desc.est_valid ? round_to_sample(back_im) : '0;
+      o_est.first      <= back_tag.first;
+      o_est.last       <= back_tag.last;
+      o_est.carrier    <= back_tag.carrier;
+      o_est.cell_type  <= back_tag.cell_type;
+      o_est.y          <= back_tag.y;
+      o_est.h.re       <= back_tag.desc.est_valid ? round_to_sample(back_re) : '0;
+      o_est.h.im       <= back_tag.desc.est_valid ? round_to_sample(back_im) : '0;
       o_est.interp_set <= back_set;
-      o_est_desc      <= back_tag.desc;
+      o_est_desc       <= back_tag.desc;
     end
   end
 

@@ -52,7 +52,9 @@ module cdm_eqm_bias
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   property p_bin_range;
-    @(posedge i_clk) !$isunknown(i_raw) |-> bin >= BIAS_BIN_W'(BIAS_FIRST_BIN);
+    @(posedge i_clk) !$isunknown(
+        i_raw
+    ) |-> bin >= BIAS_BIN_W'(BIAS_FIRST_BIN);
   endproperty
   a_bin_range :
   assert property (p_bin_range)

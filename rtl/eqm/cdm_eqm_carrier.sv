@@ -22,7 +22,7 @@ module cdm_eqm_carrier
     input  logic signed [         15:0] i_corr_qpsk,
     input  logic signed [         15:0] i_corr_16qam,
     input  logic signed [         15:0] i_corr_64qam,
-    input  logic        [     3:0][15:0] i_est_noise_db,
+    input  set_words_t                  i_est_noise_db,
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_req_t                    i_cfg_req,
     // verilator lint_on UNUSEDSIGNAL

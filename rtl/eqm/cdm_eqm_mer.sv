@@ -21,8 +21,8 @@ module cdm_eqm_mer
     input  logic signed [         15:0] i_corr_qpsk,
     input  logic signed [         15:0] i_corr_16qam,
     input  logic signed [         15:0] i_corr_64qam,
-    input  logic        [     3:0][15:0] i_est_noise_db,
-    input  logic        [     3:0][15:0] i_est_noise_scale,
+    input  set_words_t                  i_est_noise_db,
+    input  set_words_t                  i_est_noise_scale,
     output logic                        o_term_valid,
     output meas_beat_t                  o_term_beat,
     output logic        [CAR_SUM_W-1:0] o_term,
@@ -148,31 +148,31 @@ module cdm_eqm_mer
   // Each product H d is split at bit 8 of d and put together in stage 4, so
   // no stage holds a full 16 x 16 multiply. Stage 4 keeps one bit below the
   // unit and stage 5 rounds it away.
-  cplx_t                    z_r;
-  cplx_t                    decided_r;
-  cplx_t                    error_z_r;
-  logic signed [PART_W-1:0] high_rr_r;
-  logic signed [PART_W-1:0] high_ii_r;
-  logic signed [PART_W-1:0] high_ri_r;
-  logic signed [PART_W-1:0] high_ir_r;
-  logic signed [PART_W-1:0] low_rr_r;
-  logic signed [PART_W-1:0] low_ii_r;
-  logic signed [PART_W-1:0] low_ri_r;
-  logic signed [PART_W-1:0] low_ir_r;
-  logic        [      31:0] square_re_r;
-  logic        [      31:0] square_im_r;
-  logic signed [  PART_W:0] high_re_r;
-  logic signed [  PART_W:0] high_im_r;
-  logic signed [  PART_W:0] low_re_r;
-  logic signed [  PART_W:0] low_im_r;
-  logic        [      31:0] power_z_r;
+  cplx_t                       z_r;
+  cplx_t                       decided_r;
+  cplx_t                       error_z_r;
+  logic signed [   PART_W-1:0] high_rr_r;
+  logic signed [   PART_W-1:0] high_ii_r;
+  logic signed [   PART_W-1:0] high_ri_r;
+  logic signed [   PART_W-1:0] high_ir_r;
+  logic signed [   PART_W-1:0] low_rr_r;
+  logic signed [   PART_W-1:0] low_ii_r;
+  logic signed [   PART_W-1:0] low_ri_r;
+  logic signed [   PART_W-1:0] low_ir_r;
+  logic        [         31:0] square_re_r;
+  logic        [         31:0] square_im_r;
+  logic signed [     PART_W:0] high_re_r;
+  logic signed [     PART_W:0] high_im_r;
+  logic signed [     PART_W:0] low_re_r;
+  logic signed [     PART_W:0] low_im_r;
+  logic        [         31:0] power_z_r;
   // verilator lint_off UNUSEDSIGNAL
   // Only the bits above the rounding point are kept.
-  logic signed [  HD_W-1:0] hd_half_re_r;
-  logic signed [  HD_W-1:0] hd_half_im_r;
+  logic signed [     HD_W-1:0] hd_half_re_r;
+  logic signed [     HD_W-1:0] hd_half_im_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic     [CAR_SUM_W-1:0] term_r;
-  cplx_t                    reference_r;
+  logic        [CAR_SUM_W-1:0] term_r;
+  cplx_t                       reference_r;
 
   function automatic logic signed [PART_W-1:0] high_part(
       input sample_t h, input logic signed [SAMPLE_W-LOW_W-1:0] high);
@@ -414,14 +414,14 @@ module cdm_eqm_mer
   localparam int unsigned RESULT_STAGES = 4;
 
   logic        [RESULT_STAGES-1:0] result_valid_r;
-  db_tag_e                         result_tag_r      [  RESULT_STAGES];
+  db_tag_e                         result_tag_r      [RESULT_STAGES];
   const_e                          result_const_r;
   logic        [              1:0] result_set_r;
-  logic signed [     MER_DB_W-1:0] result_raw_r      [              2];
+  logic signed [     MER_DB_W-1:0] result_raw_r      [            2];
   logic        [       BIAS_W-1:0] result_bias;
   logic signed [       MER_DB_W:0] result_debiased_r;
   logic signed [             15:0] result_correction;
-  logic signed [       MER_DB_W:0] result_offset_r   [              2];
+  logic signed [       MER_DB_W:0] result_offset_r   [            2];
   logic signed [     MER_DB_W+1:0] result_sum_r;
 
   always_ff @(posedge i_clk) begin
@@ -459,8 +459,9 @@ module cdm_eqm_mer
     result_raw_r[0] <= i_db_value;
 
     result_raw_r[1] <= result_raw_r[0];
-    result_offset_r[0] <= (MER_DB_W + 1)'(result_correction)
-        + (MER_DB_W + 1)'($signed(i_est_noise_db[result_set_r]));
+    result_offset_r[0] <= (MER_DB_W + 1)'(result_correction) + (MER_DB_W + 1)'($signed(
+        i_est_noise_db[result_set_r]
+    ));
 
     result_debiased_r <= (MER_DB_W + 1)'(result_raw_r[1]) - (MER_DB_W + 1)'($signed(
         {1'b0, result_bias}
@@ -506,7 +507,7 @@ module cdm_eqm_mer
   logic        [         15:0] noise_part_lo_r;
   logic        [         31:0] noise_scaled_r;
   logic signed [          7:0] noise_right_r;
-  logic signed [          7:0] noise_right_d_r[2];
+  logic signed [          7:0] noise_right_d_r  [2];
   logic        [         33:0] noise_rounded_r;
   logic        [          5:0] noise_drop_r;
   logic        [          4:0] noise_raise_r;

@@ -45,8 +45,8 @@ module tb;
   logic signed  [         15:0] corr_qpsk;
   logic signed  [         15:0] corr_16qam;
   logic signed  [         15:0] corr_64qam;
-  logic         [     3:0][15:0] noise_db;
-  logic         [     3:0][15:0] noise_scale;
+  set_words_t                   noise_db;
+  set_words_t                   noise_scale;
   logic                         carrier_arm = 1'b0;
   logic                         capture_start = 1'b0;
   logic         [          1:0] capture_kind;
@@ -197,7 +197,7 @@ module tb;
     if ($fscanf(config_file, "%d", value_avg) != 1) begin
       $fatal(1, "cannot parse config.txt");
     end
-    avg_log2       = 4'(value_avg);
+    avg_log2 = 4'(value_avg);
     for (int set = 0; set < 4; set++) begin
       int db;
       int scale;
