@@ -39,7 +39,8 @@ The sub-modules are listed below.
    ``cdm_eqm_carrier``     Per-carrier MER memory and its conversion
    ``cdm_eqm_capture``     Capture buffer
    ``cdm_eqm_bank``        Bus answer of one window, one for each of the two above
-   ``cdm_eqm_db``          Ratio of two sums in 1/256 dB
+   ``cdm_eqm_db``          Ratio of two sums in 1/256 dB and its decision bias bin
+   ``cdm_eqm_bias``        Decision bias lookup, for the MER and per-carrier paths
    ``cdm_eqm_log``         Base-2 logarithm, one for each sum of the ratio
    ======================  ==========================================================
 
@@ -288,16 +289,17 @@ The bias is 0 for QPSK from 11.25 dB raw, for 16-QAM from 18.5 dB and for
 are within 1.1 LSB of 2560·log10(S/E) − b, which is the 0.6 LSB of the dB path
 plus the rounding of b.
 
-For the per-symbol and averaged readouts the bin, the lookup, the
-subtraction, the correction and the limit take one register stage each, so
-a readout is updated five clocks after its dB value. The sum of the
+For the per-symbol and averaged readouts the bin (taken from
+``cdm_eqm_db`` with the dB value), the lookup, the subtraction, the
+correction and the limit take one register stage each, so a readout is
+updated five clocks after its dB value. The sum of the
 correction and C_s is formed beside the lookup.
 
 The per-carrier MER takes b from the same table on each carrier's own raw
-MER. The bank forms the bin, the lookup and the raw value plus the
-correction and C_s in one register stage, and the subtraction and the limit
-on the way to the bus answer, so the per-carrier bank answers within 15
-clocks. A carrier's sum holds only 1 to 1024 cells, and at the reset length
+MER. ``cdm_eqm_db`` gives the bin of its limited result beside the result
+itself, so the bank forms the lookup and the raw value plus the correction
+and C_s in one register stage, and the subtraction and the limit on the way
+to the bus answer. The per-carrier bank therefore answers within 15 clocks. A carrier's sum holds only 1 to 1024 cells, and at the reset length
 of 16 symbols one carrier's reading scatters by about 1.1 dB. Because b is
 not linear in the raw MER, the bias is removed exactly only from a reading
 over a long window. Over short windows in the steep part of the table the

@@ -5,6 +5,7 @@
 module cdm_eqm
   import cdm_pkg::*;
   import cdm_eqm_pkg::*;
+  import cdm_eqm_bias_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -394,21 +395,22 @@ module cdm_eqm
   // ---------------------------------------------------------------------------
   // Measurement
   // ---------------------------------------------------------------------------
-  logic                       term_valid;
-  meas_beat_t                 term_beat;
-  logic       [CAR_SUM_W-1:0] term;
-  logic                       mer_db_req;
-  logic       [AVG_SUM_W-1:0] mer_db_num;
-  logic       [AVG_SUM_W-1:0] mer_db_den;
-  db_tag_e                    mer_db_tag;
-  logic                       carrier_db_req;
-  logic       [AVG_SUM_W-1:0] carrier_db_num;
-  logic       [AVG_SUM_W-1:0] carrier_db_den;
-  logic                       db_valid;
-  logic       [ MER_DB_W-1:0] db_value;
-  db_tag_e                    db_tag;
-  cfg_rsp_t                   carrier_rsp;
-  cfg_rsp_t                   capture_rsp;
+  logic                        term_valid;
+  meas_beat_t                  term_beat;
+  logic       [ CAR_SUM_W-1:0] term;
+  logic                        mer_db_req;
+  logic       [ AVG_SUM_W-1:0] mer_db_num;
+  logic       [ AVG_SUM_W-1:0] mer_db_den;
+  db_tag_e                     mer_db_tag;
+  logic                        carrier_db_req;
+  logic       [ AVG_SUM_W-1:0] carrier_db_num;
+  logic       [ AVG_SUM_W-1:0] carrier_db_den;
+  logic                        db_valid;
+  logic       [  MER_DB_W-1:0] db_value;
+  logic       [BIAS_BIN_W-1:0] db_bin;
+  db_tag_e                     db_tag;
+  cfg_rsp_t                    carrier_rsp;
+  cfg_rsp_t                    capture_rsp;
 
   cdm_eqm_mer u_mer (
       .i_clk            (i_clk),
@@ -435,6 +437,7 @@ module cdm_eqm
       .i_db_valid       (db_valid),
       .i_db_tag         (db_tag),
       .i_db_value       (db_value),
+      .i_db_bin         (db_bin),
       .o_symbol_valid   (o_status.symbol_valid),
       .o_symbol_db      (o_status.symbol_db),
       .o_average_valid  (o_status.average_valid),
@@ -466,6 +469,7 @@ module cdm_eqm
       .i_db_valid     (db_valid),
       .i_db_tag       (db_tag),
       .i_db_value     (db_value),
+      .i_db_bin       (db_bin),
       .o_busy         (o_status.carrier_busy),
       .o_done         (o_status.carrier_done),
       .o_pulse        (o_status.carrier_pulse)
@@ -482,6 +486,7 @@ module cdm_eqm
       .i_tag  (carrier_db_req ? DB_CARRIER : mer_db_tag),
       .o_valid(db_valid),
       .o_db   (db_value),
+      .o_bin  (db_bin),
       .o_tag  (db_tag)
   );
 

@@ -7,35 +7,36 @@ module cdm_eqm_carrier
   import cdm_eqm_pkg::*;
   import cdm_eqm_bias_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_flush,
-    input  logic                        i_term_valid,
-    input  logic        [CAR_SUM_W-1:0] i_term,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_term_valid,
+    input  logic        [ CAR_SUM_W-1:0] i_term,
     // verilator lint_off UNUSEDSIGNAL
     // Y, H and the write data of the bus are not needed here.
-    input  meas_beat_t                  i_beat,
+    input  meas_beat_t                   i_beat,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                        i_arm,
-    input  logic        [          3:0] i_carrier_log2,
-    input  logic                        i_decision_corr,
-    input  logic signed [         15:0] i_corr_qpsk,
-    input  logic signed [         15:0] i_corr_16qam,
-    input  logic signed [         15:0] i_corr_64qam,
-    input  set_words_t                  i_est_noise_db,
+    input  logic                         i_arm,
+    input  logic        [           3:0] i_carrier_log2,
+    input  logic                         i_decision_corr,
+    input  logic signed [          15:0] i_corr_qpsk,
+    input  logic signed [          15:0] i_corr_16qam,
+    input  logic signed [          15:0] i_corr_64qam,
+    input  set_words_t                   i_est_noise_db,
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_req_t                    i_cfg_req,
+    input  cfg_req_t                     i_cfg_req,
     // verilator lint_on UNUSEDSIGNAL
-    output cfg_rsp_t                    o_cfg_rsp,
-    output logic                        o_db_req,
-    output logic        [AVG_SUM_W-1:0] o_db_num,
-    output logic        [AVG_SUM_W-1:0] o_db_den,
-    input  logic                        i_db_valid,
-    input  db_tag_e                     i_db_tag,
-    input  logic        [ MER_DB_W-1:0] i_db_value,
-    output logic                        o_busy,
-    output logic                        o_done,
-    output logic                        o_pulse
+    output cfg_rsp_t                     o_cfg_rsp,
+    output logic                         o_db_req,
+    output logic        [ AVG_SUM_W-1:0] o_db_num,
+    output logic        [ AVG_SUM_W-1:0] o_db_den,
+    input  logic                         i_db_valid,
+    input  db_tag_e                      i_db_tag,
+    input  logic        [  MER_DB_W-1:0] i_db_value,
+    input  logic        [BIAS_BIN_W-1:0] i_db_bin,
+    output logic                         o_busy,
+    output logic                         o_done,
+    output logic                         o_pulse
 );
 
   localparam int unsigned WORD_W = CAR_SUM_W + 2;
@@ -275,7 +276,7 @@ module cdm_eqm_carrier
       .i_clk          (i_clk),
       .i_enable       (i_decision_corr),
       .i_constellation(const_r),
-      .i_raw          (i_db_value),
+      .i_bin          (i_db_bin),
       .o_bias         (bias)
   );
 

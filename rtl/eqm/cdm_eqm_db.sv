@@ -6,17 +6,19 @@ module cdm_eqm_db
   import cdm_pkg::*;
   import cdm_eqm_pkg::*;
   import cdm_eqm_log_pkg::*;
+  import cdm_eqm_bias_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_flush,
-    input  logic                    i_valid,
-    input  logic    [AVG_SUM_W-1:0] i_num,
-    input  logic    [AVG_SUM_W-1:0] i_den,
-    input  db_tag_e                 i_tag,
-    output logic                    o_valid,
-    output logic    [ MER_DB_W-1:0] o_db,
-    output db_tag_e                 o_tag
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_flush,
+    input  logic                     i_valid,
+    input  logic    [ AVG_SUM_W-1:0] i_num,
+    input  logic    [ AVG_SUM_W-1:0] i_den,
+    input  db_tag_e                  i_tag,
+    output logic                     o_valid,
+    output logic    [  MER_DB_W-1:0] o_db,
+    output logic    [BIAS_BIN_W-1:0] o_bin,
+    output db_tag_e                  o_tag
 );
 
   // 2560 log10(2) in the two scales of the difference: per unit of log2 in
@@ -110,6 +112,26 @@ module cdm_eqm_db
       o_db <= MER_DB_W'(-DB_MAX);
     end else begin
       o_db <= MER_DB_W'(rounded_r);
+    end
+  end
+
+  // Bin of the decision bias table for the limited value. Values outside the
+  // table take its first or last bin, so the bin needs no adder and the
+  // lookup can follow in the next stage.
+  localparam logic signed [ACC_W-1:0] BIN_LOW = ACC_W'(BIAS_FIRST_BIN << BIAS_BIN_DROP);
+  localparam logic signed [ACC_W-1:0] BIN_HIGH = ACC_W'(((BIAS_LAST_BIN + 1) << BIAS_BIN_DROP) - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (limit_r[3][1]) begin
+      o_bin <= BIAS_BIN_W'(BIAS_LAST_BIN);
+    end else if (limit_r[3][0]) begin
+      o_bin <= BIAS_BIN_W'(BIAS_FIRST_BIN);
+    end else if (rounded_r > BIN_HIGH) begin
+      o_bin <= BIAS_BIN_W'(BIAS_LAST_BIN);
+    end else if (rounded_r < BIN_LOW) begin
+      o_bin <= BIAS_BIN_W'(BIAS_FIRST_BIN);
+    end else begin
+      o_bin <= rounded_r[BIAS_BIN_DROP+:BIAS_BIN_W];
     end
   end
 

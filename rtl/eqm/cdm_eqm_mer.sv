@@ -7,40 +7,41 @@ module cdm_eqm_mer
   import cdm_eqm_pkg::*;
   import cdm_eqm_bias_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_flush,
-    input  logic                        i_valid,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_valid,
     // verilator lint_off UNUSEDSIGNAL
     // The carrier index and the mode are not needed here.
-    input  meas_beat_t                  i_beat,
+    input  meas_beat_t                   i_beat,
     // verilator lint_on UNUSEDSIGNAL
-    input  cplx_t                       i_z,
-    input  logic        [          3:0] i_avg_log2,
-    input  logic                        i_decision_corr,
-    input  logic signed [         15:0] i_corr_qpsk,
-    input  logic signed [         15:0] i_corr_16qam,
-    input  logic signed [         15:0] i_corr_64qam,
-    input  set_words_t                  i_est_noise_db,
-    input  set_words_t                  i_est_noise_scale,
-    output logic                        o_term_valid,
-    output meas_beat_t                  o_term_beat,
-    output logic        [CAR_SUM_W-1:0] o_term,
-    output logic                        o_db_req,
-    output logic        [AVG_SUM_W-1:0] o_db_num,
-    output logic        [AVG_SUM_W-1:0] o_db_den,
-    output db_tag_e                     o_db_tag,
-    input  logic                        i_db_grant,
-    input  logic                        i_db_valid,
-    input  db_tag_e                     i_db_tag,
-    input  logic        [ MER_DB_W-1:0] i_db_value,
-    output logic                        o_symbol_valid,
-    output logic        [ MER_DB_W-1:0] o_symbol_db,
-    output logic                        o_average_valid,
-    output logic        [ MER_DB_W-1:0] o_average_db,
-    output logic        [         31:0] o_signal_sum,
-    output logic        [         31:0] o_error_sum,
-    output logic        [         31:0] o_noise_var
+    input  cplx_t                        i_z,
+    input  logic        [           3:0] i_avg_log2,
+    input  logic                         i_decision_corr,
+    input  logic signed [          15:0] i_corr_qpsk,
+    input  logic signed [          15:0] i_corr_16qam,
+    input  logic signed [          15:0] i_corr_64qam,
+    input  set_words_t                   i_est_noise_db,
+    input  set_words_t                   i_est_noise_scale,
+    output logic                         o_term_valid,
+    output meas_beat_t                   o_term_beat,
+    output logic        [ CAR_SUM_W-1:0] o_term,
+    output logic                         o_db_req,
+    output logic        [ AVG_SUM_W-1:0] o_db_num,
+    output logic        [ AVG_SUM_W-1:0] o_db_den,
+    output db_tag_e                      o_db_tag,
+    input  logic                         i_db_grant,
+    input  logic                         i_db_valid,
+    input  db_tag_e                      i_db_tag,
+    input  logic        [  MER_DB_W-1:0] i_db_value,
+    input  logic        [BIAS_BIN_W-1:0] i_db_bin,
+    output logic                         o_symbol_valid,
+    output logic        [  MER_DB_W-1:0] o_symbol_db,
+    output logic                         o_average_valid,
+    output logic        [  MER_DB_W-1:0] o_average_db,
+    output logic        [          31:0] o_signal_sum,
+    output logic        [          31:0] o_error_sum,
+    output logic        [          31:0] o_noise_var
 );
 
   localparam int unsigned STAGES = 10;
@@ -418,6 +419,7 @@ module cdm_eqm_mer
   const_e                          result_const_r;
   logic        [              1:0] result_set_r;
   logic signed [     MER_DB_W-1:0] result_raw_r      [            2];
+  logic        [   BIAS_BIN_W-1:0] result_bin_r;
   logic        [       BIAS_W-1:0] result_bias;
   logic signed [       MER_DB_W:0] result_debiased_r;
   logic signed [             15:0] result_correction;
@@ -444,7 +446,7 @@ module cdm_eqm_mer
       .i_clk          (i_clk),
       .i_enable       (i_decision_corr),
       .i_constellation(result_const_r),
-      .i_raw          (result_raw_r[0]),
+      .i_bin          (result_bin_r),
       .o_bias         (result_bias)
   );
 
@@ -457,6 +459,7 @@ module cdm_eqm_mer
     end
 
     result_raw_r[0] <= i_db_value;
+    result_bin_r <= i_db_bin;
 
     result_raw_r[1] <= result_raw_r[0];
     result_offset_r[0] <= (MER_DB_W + 1)'(result_correction) + (MER_DB_W + 1)'($signed(
