@@ -265,8 +265,8 @@ module cdm_eqm_carrier
     endcase
   end
 
-  // The correction and the set's estimate noise correction are summed ahead,
-  // so the answer takes the lookup and one add beside it, then the bias.
+  // The correction and the estimate noise correction are summed ahead, so
+  // the stage of the bias lookup holds one add and the answer one subtract.
   always_ff @(posedge i_clk) begin
     offset_r  <= (MER_DB_W + 1)'(correction) + (MER_DB_W + 1)'($signed(i_est_noise_db[set_r]));
     shifted_r <= (MER_DB_W + 2)'($signed(i_db_value)) + (MER_DB_W + 2)'(offset_r);
