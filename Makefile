@@ -12,7 +12,7 @@ BUILDS   := $(basename $(notdir $(wildcard rtl/*.f)))
 VERILATOR_LINT := verilator --lint-only -Wall
 SLANG_LINT     := slang --quiet
 
-.PHONY: all ci lint test test-model elab mutants versions clean
+.PHONY: all ci lint test test-model elab mutants mutants-relocate versions clean
 
 all: ci
 
@@ -69,6 +69,10 @@ mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit listed"; exit 1; }
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(JOBS) \
 	  --sim '$(SIM_RUN)' --build-check '$(SIM_BUILD)'
+
+# Follows rows whose lines moved in a merge, and fails on a line gone
+mutants-relocate:
+	$(PYTHON) scripts/mutants.py relocate
 
 # -----------------------------------------------------------------------------
 # Formal proofs, every .sby under formal/

@@ -11,7 +11,9 @@ the rows to the table. Rows already in the table are never redrawn.
 run: applies each row to a copy of its file and runs the row's test against
 the copy. A row is killed when the test fails after the copy has built. A
 copy that does not build, or a row whose old text is no longer on its line,
-is an error of the table, not a kill. A row whose waiver column reads
+is an error of the table, not a kill. A row whose old text has moved is
+found as the one exact match within WINDOW lines of its recorded line, and
+relocate writes such moves back into the table. A row whose waiver column reads
 "eqy: <job>" is run as an equivalence proof of the copy instead, and passes
 only if the proof does. Any other waiver text excuses a survivor, at most two.
 """
@@ -29,6 +31,9 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# Lines either side of a row's recorded line searched for its moved text
+WINDOW = 200
 
 # Fault operators, tried in a fixed order after a seeded shuffle
 OPERATORS = [
@@ -183,6 +188,44 @@ def flatten(filelist):
     return entries
 
 
+def locate(row, lines):
+    """Index of the row's old text: on its recorded line, or else the one
+    exact match within WINDOW lines of it. None when absent or ambiguous."""
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    low = max(0, index - WINDOW)
+    high = min(len(lines), index + WINDOW + 1)
+    places = [i for i in range(low, high) if lines[i].strip() == row["old"]]
+    return places[0] if len(places) == 1 else None
+
+
+def relocate(args):
+    """Rewrites the line numbers of moved rows. A row whose text is gone or
+    ambiguous is reported and left as it is, and fails the command."""
+    table = pathlib.Path(args.table)
+    rows = read_table(table)
+    moved = gone = 0
+    cache = {}
+    for row in rows:
+        if args.units and row["unit"] not in args.units:
+            continue
+        source = ROOT / row["file"]
+        if row["file"] not in cache:
+            cache[row["file"]] = source.read_text().splitlines() if source.is_file() else []
+        index = locate(row, cache[row["file"]])
+        if index is None:
+            print(f"LINE GONE    {row['id']:>3} {row['file']}:{row['line']}")
+            gone += 1
+        elif index + 1 != int(row["line"]):
+            print(f"MOVED        {row['id']:>3} {row['file']}:{row['line']} -> {index + 1}")
+            row["line"] = str(index + 1)
+            moved += 1
+    write_table(table, rows)
+    print(f"{moved} rows moved, {gone} lines gone")
+    return 1 if gone else 0
+
+
 def run_row(row, args):
     build = ROOT / "build" / "mutants" / row["id"]
     if build.exists():
@@ -190,13 +233,9 @@ def run_row(row, args):
     build.mkdir(parents=True)
     source = ROOT / row["file"]
     lines = source.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it: follow the old text if it is unique.
-        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(places) != 1:
-            return "line gone"
-        index = places[0]
+    index = locate(row, lines)
+    if index is None:
+        return "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     copy = build / source.name
@@ -309,10 +348,13 @@ def main():
     p_run.add_argument("--seed", type=int, default=1)
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--timeout", type=int, default=1800)
-    for p in (p_draw, p_run):
+    p_relocate = sub.add_parser("relocate")
+    for p in (p_draw, p_run, p_relocate):
         p.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "table.csv"))
-        p.add_argument("--units", nargs="+", required=True)
+        p.add_argument("--units", nargs="+", required=p is not p_relocate)
     args = parser.parse_args()
+    if args.command == "relocate":
+        return relocate(args)
     if args.command == "draw":
         args.tests = dict(t.split("=", 1) for t in args.test)
         return draw(args)
