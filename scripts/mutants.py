@@ -4,8 +4,8 @@
 # =============================================================================
 """Mutation testing of the RTL.
 
-draw: picks lines with shuf across the units named, half of them control
-logic, picks each line's fault from a fixed list of operators, and appends
+draw: picks lines with shuf across the units named, or only their files
+named, half of them control logic, picks each line's fault from a fixed list of operators, and appends
 the rows to the table. Rows already in the table are never redrawn.
 
 run: applies each row to a copy of its file and runs the row's test against
@@ -147,6 +147,8 @@ def draw(args):
     for unit in args.units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             rel = path.relative_to(ROOT).as_posix()
+            if args.files and rel not in args.files:
+                continue
             for number, text in candidate_lines(path):
                 if (rel, str(number)) in taken:
                     continue
@@ -342,6 +344,8 @@ def main():
     p_draw.add_argument("--seed", type=int, default=1)
     p_draw.add_argument("--test", action="append", default=[],
                         help="unit=test or file=test that catches its faults")
+    p_draw.add_argument("--files", nargs="+", default=[],
+                        help="draw only from these files of the units")
     p_run = sub.add_parser("run")
     p_run.add_argument("--sim", required=True)
     p_run.add_argument("--build-check", required=True)
