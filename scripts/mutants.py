@@ -305,6 +305,8 @@ def run_row(row, args):
 def run(args):
     rows = read_table(pathlib.Path(args.table))
     rows = [r for r in rows if r["unit"] in args.units]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
     if not rows:
         print("no mutant rows for these units")
         print("0 passed, 1 failed")
@@ -352,6 +354,7 @@ def main():
     p_run.add_argument("--seed", type=int, default=1)
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--timeout", type=int, default=1800)
+    p_run.add_argument("--ids", nargs="+", default=[], help="run only these rows")
     p_relocate = sub.add_parser("relocate")
     for p in (p_draw, p_run, p_relocate):
         p.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "table.csv"))

@@ -373,4 +373,79 @@ module cdm_ctrl_lock
   else $error("cdm_ctrl_lock: integer search start outside its step");
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Step deadlines
+  // ---------------------------------------------------------------------------
+  // Every step but IDLE and LOCKED ends by the tick that reaches the largest
+  // timeout it has seen since it was entered, at least one tick. A relock that
+  // carries the count across steps only ends a step sooner.
+`ifndef SYNTHESIS
+  localparam int unsigned CHECK_TICKS_W = TIMEOUT_W + 1;
+
+  lock_state_e                     check_state_r;
+  logic                            check_entry;
+  logic                            check_clock_step;
+  logic                            check_symbol_step;
+  logic        [TICK_CLOCKS_W-1:0] check_clocks_r;
+  logic        [TICK_CLOCKS_W-1:0] check_clocks;
+  logic                            check_clock_tick;
+  logic                            check_tick;
+  logic        [CHECK_TICKS_W-1:0] check_ticks_r;
+  logic        [CHECK_TICKS_W-1:0] check_limit_now;
+  logic        [CHECK_TICKS_W-1:0] check_limit;
+  logic        [CHECK_TICKS_W-1:0] check_limit_r;
+
+  assign check_entry = (state_r != check_state_r) || flush_r;
+  assign check_clock_step = state_r inside {LOCK_AGC, LOCK_CP_SEARCH};
+  assign check_symbol_step = state_r inside {LOCK_INT_SEARCH, LOCK_LOOP, LOCK_FILL, LOCK_SYNC};
+  assign check_clocks = check_entry ? '0 : check_clocks_r;
+  assign check_clock_tick = (TICK_CLOCKS_W + 1)'(check_clocks) + 1'b1 >=
+      (TICK_CLOCKS_W + 1)'(i_tick_clocks);
+  assign check_tick = check_clock_step ? check_clock_tick : (check_symbol_step && i_symbol_tick);
+  assign check_limit_now = (timeout == '0) ? CHECK_TICKS_W'(1) : CHECK_TICKS_W'(timeout);
+  assign check_limit = (check_entry || (check_limit_now > check_limit_r)) ? check_limit_now
+                                                                          : check_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_state_r  <= LOCK_IDLE;
+      check_clocks_r <= '0;
+      check_ticks_r  <= '0;
+      check_limit_r  <= '0;
+    end else begin
+      check_state_r <= state_r;
+      check_limit_r <= check_limit;
+      check_ticks_r <= (check_entry ? '0 : check_ticks_r) + CHECK_TICKS_W'(check_tick);
+      if (check_clock_tick || !check_clock_step) begin
+        check_clocks_r <= '0;
+      end else begin
+        check_clocks_r <= check_clocks + 1'b1;
+      end
+    end
+  end
+
+  property p_step_deadline;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      ((check_clock_step || check_symbol_step) && !check_entry) |-> (check_ticks_r < check_limit_r);
+  endproperty
+  a_step_deadline :
+  assert property (p_step_deadline)
+  else $error("cdm_ctrl_lock: step held past its timeout");
+
+  property p_idle_leaves;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_acq_enable_nxt && !i_soft_reset_nxt) |=> (state_r != LOCK_IDLE);
+  endproperty
+  a_idle_leaves :
+  assert property (p_idle_leaves)
+  else $error("cdm_ctrl_lock: IDLE held with acquisition enabled");
+
+  property p_lock_in_locked;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == LOCK_LOCKED) |-> o_lock;
+  endproperty
+  a_lock_in_locked :
+  assert property (p_lock_in_locked)
+  else $error("cdm_ctrl_lock: LOCKED without o_lock");
+`endif
+
 endmodule
