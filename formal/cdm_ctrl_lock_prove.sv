@@ -6,39 +6,39 @@ module cdm_ctrl_lock_prove
   import cdm_pkg::*;
   import cdm_ctrl_pkg::*;
 (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic                         i_soft_reset_nxt,
-    input logic                         i_acq_enable_nxt,
-    input logic                         i_retune,
-    input logic                         i_auto_mode,
-    input logic          [         2:0] i_loop_wait,
-    input logic                         i_need_frame,
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic                              i_soft_reset_nxt,
+    input logic                              i_acq_enable_nxt,
+    input logic                              i_retune,
+    input logic                              i_auto_mode,
+    input logic          [              2:0] i_loop_wait,
+    input logic                              i_need_frame,
     input logic          [TICK_CLOCKS_W-1:0] i_tick_clocks,
     input logic          [    TIMEOUT_W-1:0] i_timeout       [TIMEOUT_STEPS],
-    input logic                         i_symbol_tick,
-    input fe_status_t                   i_fe_status,
-    input acq_status_t                  i_acq_status,
-    input chest_status_t                i_chest_status,
-    input outer_status_t                i_outer_status,
-    input logic          [         2:0] i_loop_lock,
-    input logic                         i_frame_sync,
-    input logic                         i_phase_mismatch
+    input logic                              i_symbol_tick,
+    input fe_status_t                        i_fe_status,
+    input acq_status_t                       i_acq_status,
+    input chest_status_t                     i_chest_status,
+    input outer_status_t                     i_outer_status,
+    input logic          [              2:0] i_loop_lock,
+    input logic                              i_frame_sync,
+    input logic                              i_phase_mismatch
 );
 
   // ---------------------------------------------------------------------------
   // Design under proof
   // ---------------------------------------------------------------------------
-  logic                       flush;
-  logic                       agc_restart;
-  logic                       acq_start;
-  logic                       int_start;
-  logic                       int_search;
-  logic                       lock;
-  lock_state_e                state;
-  logic                       lock_gained;
-  logic                       lock_lost;
-  logic        [ COUNT_W-1:0] restart_count;
+  logic                      flush;
+  logic                      agc_restart;
+  logic                      acq_start;
+  logic                      int_start;
+  logic                      int_search;
+  logic                      lock;
+  lock_state_e               state;
+  logic                      lock_gained;
+  logic                      lock_lost;
+  logic        [COUNT_W-1:0] restart_count;
 
   cdm_ctrl_lock dut (
       .i_clk           (i_clk),
@@ -81,21 +81,21 @@ module cdm_ctrl_lock_prove
   // the timeout below the ticks already spent.
   localparam int unsigned TICKS_W = TIMEOUT_W + 1;
 
-  logic                     init_r = 1'b1;
-  lock_state_e              last_state_r;
-  logic                     go_r;
-  logic                     entry;
-  logic                     clock_step;
-  logic                     symbol_step;
-  logic [TICK_CLOCKS_W-1:0] clocks_r;
-  logic [TICK_CLOCKS_W-1:0] clocks;
-  logic                     clock_tick;
-  logic                     step_tick;
-  logic [      TICKS_W-1:0] ticks_r;
-  logic [    TIMEOUT_W-1:0] step_timeout;
-  logic [      TICKS_W-1:0] limit_now;
-  logic [      TICKS_W-1:0] limit_r;
-  logic [      TICKS_W-1:0] limit;
+  logic                            init_r = 1'b1;
+  lock_state_e                     last_state_r;
+  logic                            go_r;
+  logic                            entry;
+  logic                            clock_step;
+  logic                            symbol_step;
+  logic        [TICK_CLOCKS_W-1:0] clocks_r;
+  logic        [TICK_CLOCKS_W-1:0] clocks;
+  logic                            clock_tick;
+  logic                            step_tick;
+  logic        [      TICKS_W-1:0] ticks_r;
+  logic        [    TIMEOUT_W-1:0] step_timeout;
+  logic        [      TICKS_W-1:0] limit_now;
+  logic        [      TICKS_W-1:0] limit_r;
+  logic        [      TICKS_W-1:0] limit;
 
   assign entry       = (state != last_state_r) || flush;
   assign clock_step  = state inside {LOCK_AGC, LOCK_CP_SEARCH};
@@ -160,7 +160,8 @@ module cdm_ctrl_lock_prove
       a_step_deadline : assert (!(clock_step || symbol_step) || entry || (ticks_r < limit_r));
       a_idle_leaves : assert (!(go_r && (state == LOCK_IDLE)));
       a_lock_locked : assert (lock == (state == LOCK_LOCKED));
-      a_locked_from_sync : assert (!((state == LOCK_LOCKED) && (last_state_r != LOCK_LOCKED)) ||
+      a_locked_from_sync :
+      assert (!((state == LOCK_LOCKED) && (last_state_r != LOCK_LOCKED)) ||
                                    (last_state_r == LOCK_SYNC));
     end
   end
@@ -171,9 +172,10 @@ module cdm_ctrl_lock_prove
   always_ff @(posedge i_clk) begin
     if (!init_r && i_rst_n) begin
       inv_clocks : assert (!clock_step || (dut.clock_count_r == clocks));
-      inv_ticks_below : assert (!(clock_step || symbol_step) || entry ||
-                                (ticks_r <= TICKS_W'(dut.tick_count_r)));
-      inv_count_limit : assert (!(clock_step || symbol_step) || entry || (ticks_r == '0) ||
+      inv_ticks_below :
+      assert (!(clock_step || symbol_step) || entry || (ticks_r <= TICKS_W'(dut.tick_count_r)));
+      inv_count_limit :
+      assert (!(clock_step || symbol_step) || entry || (ticks_r == '0) ||
                                 (TICKS_W'(dut.tick_count_r) < limit_r));
       inv_last_state : assert (dut.state_r == state);
     end
@@ -181,7 +183,8 @@ module cdm_ctrl_lock_prove
 
   always_comb begin
     if (!init_r) begin
-      c_sync_timeout : cover (i_rst_n && (state == LOCK_AGC) && flush && (last_state_r == LOCK_SYNC));
+      c_sync_timeout :
+      cover (i_rst_n && (state == LOCK_AGC) && flush && (last_state_r == LOCK_SYNC));
       c_locked : cover (i_rst_n && lock);
     end
   end

@@ -392,4 +392,22 @@ module cdm_sdm_symbol
   else $error("cdm_sdm_symbol: data cells closer than one carrier slot");
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Read before overwrite
+  // ---------------------------------------------------------------------------
+  // Each cell of the stored symbol is read at its address in the clock before
+  // the next symbol's cell is written there.
+`ifndef SYNTHESIS
+  property p_read_before_write;
+    @(posedge i_clk) disable iff (!i_rst_n) (ram_en && ram_we) |-> ($past(
+        ram_en && !ram_we
+    ) && ($past(
+        ram_addr
+    ) == ram_addr));
+  endproperty
+  a_read_before_write :
+  assert property (p_read_before_write)
+  else $error("cdm_sdm_symbol: cell overwritten before it was read");
+`endif
+
 endmodule
