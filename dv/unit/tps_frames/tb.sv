@@ -111,6 +111,14 @@ module tb;
   assert property (p_ref_with_sync)
   else $error("tb: frame reference valid differs from frame_sync");
 
+  // A frame position exists only under frame sync, and so does a mismatch
+  property p_mismatch_with_sync;
+    @(posedge clk) disable iff (!rst_n) status.phase_mismatch |-> status.frame_sync;
+  endproperty
+  a_mismatch_with_sync :
+  assert property (p_mismatch_with_sync)
+  else $error("tb: phase_mismatch without frame_sync");
+
   // ---------------------------------------------------------------------------
   // Cell feeder
   // ---------------------------------------------------------------------------
