@@ -54,6 +54,20 @@ module tb;
   int    fields[9];
   int    value;
   int    held;
+  int    inputs;
+  int    outputs;
+  int    errors;
+
+  // One filter output per error taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inputs  <= 0;
+      outputs <= 0;
+    end else begin
+      inputs  <= inputs + int'(valid);
+      outputs <= outputs + int'(out_valid);
+    end
+  end
 
   initial begin
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "tb: +outdir missing");
@@ -75,6 +89,7 @@ module tb;
     valid = 1'b0;
     hold = 1'b0;
     error = '0;
+    errors = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -88,10 +103,15 @@ module tb;
       valid <= 1'b0;
       repeat (UPDATE_CLOCKS - 1) @(posedge clk);
       $fwrite(result_file, "%0d %0d %0d\n", lock, integ, int'(out));
+      if (outputs != inputs) begin
+        $error("tb: %0d outputs after %0d errors", outputs, inputs);
+        errors++;
+      end
     end
     $fclose(file);
     $fclose(result_file);
-    $display("tb: %0d updates", count);
+    $display("tb: %0d updates, %0d outputs", count, outputs);
+    if (errors != 0) $fatal(1, "tb: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
   end
