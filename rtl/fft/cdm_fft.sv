@@ -348,4 +348,98 @@ module cdm_fft
   else $error("cdm_fft: descriptor changed within a symbol");
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Symbol hand-over
+  // ---------------------------------------------------------------------------
+  // A symbol is handed over whole, transformed once and read out once before
+  // the next, and its buffer is never written meanwhile.
+`ifndef SYNTHESIS
+  typedef enum logic [1:0] {
+    CHECK_IDLE,
+    CHECK_HANDED,
+    CHECK_TRANSFORMED
+  } check_stage_e;
+
+  check_stage_e                check_stage_r;
+  logic         [FFT_ADDR_W:0] check_beats_r;
+  logic         [FFT_ADDR_W:0] check_length;
+  logic                        check_dropped_r;
+
+  assign check_length = (fill_mode_r == MODE_8K) ? (FFT_ADDR_W + 1)'(NU_8K)
+                                                 : (FFT_ADDR_W + 1)'(NU_2K);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      check_stage_r   <= CHECK_IDLE;
+      check_beats_r   <= '0;
+      check_dropped_r <= 1'b1;
+    end else begin
+      if (hand_over) begin
+        check_stage_r   <= CHECK_HANDED;
+        check_dropped_r <= 1'b0;
+      end else if (symbol_done) begin
+        check_stage_r <= CHECK_TRANSFORMED;
+      end else if (readout_done) begin
+        check_stage_r <= CHECK_IDLE;
+      end
+      if (drop) begin
+        check_dropped_r <= 1'b1;
+      end
+      if (accept) begin
+        check_beats_r <= (i_win.first ? '0 : check_beats_r) + 1'b1;
+      end
+    end
+  end
+
+  property p_access_handed;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ((|engine_en && !ir_transform) || |readout_en) |->
+      (process_busy_r && (process_buffer_r != fill_buffer_r));
+  endproperty
+  a_access_handed :
+  assert property (p_access_handed)
+  else $error("cdm_fft: buffer read while it is written");
+
+  property p_hand_over_free;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      hand_over |->
+      ((check_stage_r == CHECK_IDLE) || ((check_stage_r == CHECK_TRANSFORMED) && readout_done));
+  endproperty
+  a_hand_over_free :
+  assert property (p_hand_over_free)
+  else $error("cdm_fft: symbol handed over before the last was read out");
+
+  property p_transform_once;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      symbol_done |-> (check_stage_r == CHECK_HANDED);
+  endproperty
+  a_transform_once :
+  assert property (p_transform_once)
+  else $error("cdm_fft: symbol transform without a hand-over");
+
+  property p_readout_once;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      readout_done |-> (check_stage_r == CHECK_TRANSFORMED);
+  endproperty
+  a_readout_once :
+  assert property (p_readout_once)
+  else $error("cdm_fft: read-out without a transformed symbol");
+
+  property p_window_whole;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      hand_over |-> (check_beats_r == check_length);
+  endproperty
+  a_window_whole :
+  assert property (p_window_whole)
+  else $error("cdm_fft: part window handed over");
+
+  property p_break_after_drop;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (hand_over && check_dropped_r) |=> o_bin_desc.seq_break;
+  endproperty
+  a_break_after_drop :
+  assert property (p_break_after_drop)
+  else $error("cdm_fft: symbol after a drop without seq_break");
+`endif
+
 endmodule
