@@ -5,10 +5,12 @@ Chertsey-DEMOD Formal Proofs
 1. Design of the Proofs
 =======================
 
-Three blocks carry properties that random simulation checks least well: the
+Six blocks carry properties that random simulation checks least well: the
 synchronous FIFO ``cdm_fifo``, the packet FIFO of the outer decoder
-(``cdm_outer_pfifo``) and the APB slave of the control unit
-(``cdm_ctrl_apb``). Each is proved by SymbiYosys with the Yosys SystemVerilog
+(``cdm_outer_pfifo``), the APB slave of the control unit (``cdm_ctrl_apb``),
+the symbol buffers of the FFT (``cdm_fft``), the buffer of the symbol
+deinterleaver (``cdm_sdm_symbol``) and the lock state machine
+(``cdm_ctrl_lock``). Each is proved by SymbiYosys with the Yosys SystemVerilog
 front end, through a small harness in ``formal/`` that instantiates the
 unchanged RTL. Every proof is unbounded. The harnesses are read with
 ``SYNTHESIS`` defined, so the RTL's own concurrent assertions take no part in
@@ -19,7 +21,9 @@ single expression, and no implication or sequence. A harness therefore keeps
 its own history registers (the previous cycle's handshake, a transfer's age, a
 tagged word's place) and states every property as one expression over the
 present cycle. The same properties are written as concurrent SVA, with
-implications and sequences, in a simulation test per block (section 5).
+implications and sequences, in a simulation test per block for the first
+three (section 5) and at the end of the RTL module itself for the last three,
+where they run in every test that contains the module.
 
 The proofs are listed below.
 
@@ -35,13 +39,22 @@ The proofs are listed below.
                                                                  of depth 8
    ``cdm_ctrl_apb`` bounded    Bank answers within 16 clocks     abc pdr                    Proved, unbounded   58
    ``cdm_ctrl_apb`` watchdog   Silent or late bank               abc pdr                    Proved, unbounded   107
+   ``cdm_fft`` prove           Full size, engine, read-out and   smtbmc yices, k-induction  Proved, unbounded   7
+                               impulse-response memory cut out   of depth 6
+   ``cdm_sdm_symbol`` prove    Full size, buffer array cut out   abc pdr                    Proved, unbounded   7
+   ``cdm_ctrl_lock`` prove     Full size                         smtbmc yices, k-induction  Proved, unbounded   2
+                                                                 of depth 4
    ==========================  ================================  =========================  ==================  ============
 
 Three cover tasks check that the harnesses reach their interesting states.
 The FIFO cover returns a tagged pair in step 3 and fills the FIFO with a
 tagged word inside in step 5. The APB covers complete a partial-strobe write
 after its read and write bank cycles in step 6, and a watchdog ending with
-PSLVERR in step 66.
+PSLVERR in step 66. The FFT covers write the second beat of a window and
+restart a window at a new first beat in step 3. The deinterleaver covers
+write a cell at an H(q) address after its read, and flush between a read and
+its write, in step 4. The lock covers reach LOCKED, and a restart from SYNC
+on its timeout.
 
 2. Running the Proofs
 =====================
@@ -49,8 +62,13 @@ PSLVERR in step 66.
 ``make formal`` runs every ``.sby`` file under ``formal/`` in parallel, with
 all of its tasks, in ``build/formal``. It fails when any task fails, errors,
 times out or ends undecided, when no ``.sby`` file is found and when ``sby``
-is missing. Each task has a time-out of 270 s or less. The last run took
-108 s of wall time on 8 cores that other jobs were also loading.
+is missing. Each task has a time-out of 270 s or less. The run times in
+section 1 are wall times. Those of the first three proofs were measured on 8
+cores that other jobs were also loading. Those of the last three come from a
+run of ``make formal JOBS=1`` at a load average of 28 on 8 cores, which took
+5 min 27 s in all. In that run the APB watchdog task reached its time-out
+after 34 s of processor time, so the run failed, while every other task
+passed.
 
 3. Properties
 =============
@@ -207,6 +225,117 @@ The APB properties are listed below.
    a_request_in_transfer   A bank request is only valid inside a transfer
    ======================  ================================================================
 
+3.4 FFT Symbol Buffers
+----------------------
+
+``cdm_fft`` has no size parameter, so it is proved at full size. The
+transform engine, the read-out and the impulse-response memory are cut out
+of the proof, and their outputs are free except for the contracts below,
+which the harness assumes. The symbol buffers drop out, because no property
+reads their data.
+
+.. table:: Sub-module contracts assumed by the FFT proof
+
+   ==========================  ======================================================================
+   Sub-module                  Contract
+   ==========================  ======================================================================
+   Engine                      Idle after reset and flush. A start while idle makes it busy in the
+                               next clock, and a start while busy is ignored. ``o_done`` is high
+                               exactly in the clock after busy falls. Bank enables only while busy.
+   Read-out                    Idle after reset and flush. Busy from the clock after a start while
+                               idle until the clock after ``o_done``, which comes only while busy.
+                               Bank enables only while busy.
+   Impulse-response memory     Starts only in the clock a symbol transform ends and never during
+                               its own transform. ``o_transform`` is high from the clock after
+                               the start until the clock after the engine's done.
+   Timing                      The inverse transform ends before the read-out of its symbol
+                               (``a_symbol_first`` checks this in simulation)
+   ==========================  ======================================================================
+
+The window source is free: valid, first flag, data and descriptor change in
+every cycle, and so do flush and reset after the first cycle of reset. The
+harness follows the handed symbol through three stages (handed, transformed,
+read out), counts the beats of the window being filled and keeps the
+descriptor of its first beat.
+
+.. table:: FFT symbol buffer properties
+
+   ===================  ==========================================================================
+   Property             Statement
+   ===================  ==========================================================================
+   a_access_handed      A symbol bank access of the engine, or any access of the read-out,
+                        happens only while a symbol is handed and in the buffer it was handed in
+   a_fill_apart         A window beat is never written into the buffer of a handed symbol
+   a_hand_over_free     A window is handed over only when no symbol is held, or in the clock the
+                        held symbol's read-out ends
+   a_engine_free        The engine is idle at every hand-over
+   a_transform_once     A symbol transform ends only for a handed symbol, once
+   a_readout_once       A read-out ends only for a transformed symbol, once
+   a_window_whole       A window is handed over only after exactly Nu beats (2048 or 8192 by its
+                        mode) since its first beat
+   a_window_end         A complete window is either handed over or dropped, never both
+   a_descriptor         The symbol's descriptor carries the sequence number, mode and symbol
+                        index of the first beat of its own window
+   a_break_after_drop   The first symbol after a drop, reset or flush carries ``seq_break``
+   ===================  ==========================================================================
+
+Together these say that the engine never reads a bank while it is written,
+and that every complete window is handed over once, in order, or counted as
+dropped and flagged. Invariants named ``inv_*`` tie the harness stage and
+beat count to the design's buffer, fill and break state.
+
+3.5 Deinterleaver Buffer
+------------------------
+
+``cdm_sdm_symbol`` keeps one symbol in a single buffer. Each arriving cell
+reads the stored cell at its address (arrival order for even symbols, H(q)
+for odd ones) and writes itself to the same address. The buffer array is
+cut out, since no property reads its data, and the H(q) data input is free.
+Cells arrive at least 2 clocks apart, which is weaker than the design's own
+rule of one cell per carrier slot (32 clocks). Data, descriptors, flush and
+reset are free in every cycle.
+
+.. table:: Deinterleaver buffer properties
+
+   =====================  ======================================================================
+   Property               Statement
+   =====================  ======================================================================
+   a_read_before_write    Every write to the buffer is to the address read in the clock before
+   a_write_in_reset       The buffer is never enabled during reset
+   =====================  ======================================================================
+
+A cell of the stored symbol is therefore always read before the next symbol
+overwrites it. With cells 1 clock apart the proof fails, because the read of
+a cell then meets the write of the one before.
+
+3.6 Lock State Machine
+----------------------
+
+``cdm_ctrl_lock`` is proved at full size, with every status input, command
+and register input free in every cycle, timeouts and tick period included.
+A step is entered when the state changes or a flush restarts it. Its ticks
+are periods of ``i_tick_clocks`` clocks (at least one) in AGC and CP_SEARCH,
+and symbol ticks in INT_SEARCH, LOOP, FILL and SYNC. Because a register write
+can change a timeout while a step runs, the limit of a step is the largest
+timeout seen since its entry, and at least one tick.
+
+.. table:: Lock state machine properties
+
+   =====================  ======================================================================
+   Property               Statement
+   =====================  ======================================================================
+   a_step_deadline        No step from AGC to SYNC stays entered for more ticks than its limit
+   a_idle_leaves          IDLE is left in the clock after acquisition is enabled without a
+                          soft reset
+   a_lock_locked          ``o_lock`` is high exactly in LOCKED
+   a_locked_from_sync     LOCKED is entered only from SYNC
+   =====================  ======================================================================
+
+A relock from SYNC or FILL back to an earlier tracking step keeps the design's
+count running, which only ends the step sooner than its own limit. The proof
+runs by induction, with invariants that tie the harness's clock and tick
+counts to the design's counters.
+
 4. Limits
 =========
 
@@ -227,11 +356,28 @@ The APB proof leaves the field checks of the register file out, since the
 register error is a free input. The address map of interface section 3 is
 typed into the harness, table lengths included.
 
+The FFT proof holds for the sub-module contracts above. The engine's and
+read-out's own sequencing, the transform's data and the bank mapping are
+outside it and are covered by ``fft_symbols`` and ``fft_ir``. Liveness (that a
+handed symbol is transformed at all) is not claimed, because the engine's
+length is free. The windows take 2048 or 8192 beats, far past the induction
+depth, so a fault shows as a failed induction step (status UNKNOWN, counted
+as a failure) and not as a trace.
+
+The deinterleaver proof covers the order of reads and writes only. That the
+H(q) table is a permutation, so that every cell is read exactly once, is
+checked by ``sdm_stream`` and the table checks, not by the proof.
+
+The lock proof claims that every step ends in time, not which step follows.
+The transitions on status, the relock rules and the flush guard are covered
+by ``ctrl_lock``.
+
 5. Simulation Tests
 ===================
 
-Each proof's properties run as concurrent SVA in a unit test of the normal
-suite, with the same models and tags driven by random stimulus. Each test
+The properties of the first three proofs run as concurrent SVA in a unit
+test of the normal suite, with the same models and tags driven by random
+stimulus. Each test
 prints ``TEST PASSED`` only when no assertion failed and the stimulus reached
 its targets, and ends a hung run with a cycle watchdog.
 
@@ -255,6 +401,13 @@ its targets, and ends a hung run with a cycle watchdog.
                       resets in mid-transfer. At least 100 errors, 50 merged writes and
                       20 watchdog endings.
    =================  ============================================================================
+
+The properties of the FFT, deinterleaver and lock proofs are written as
+concurrent SVA in blocks of their own at the end of ``cdm_fft``,
+``cdm_sdm_symbol`` and ``cdm_ctrl_lock``, with small checker registers in
+place of the harness models. They run in every test that contains those
+modules. ``fft_symbols``, ``fft_ir``, ``sdm_stream``, ``ctrl_lock`` and
+``top_2k_qpsk`` were run with them and passed.
 
 The design's own check that a bank answers within 16 clocks is switched off
 during the silent-bank phases of ``formal_apb``, because those phases break
@@ -289,4 +442,11 @@ The copy was run through its proof and its simulation test.
                                                                                inv_write_base                  a_error_constant
    P4    ``cdm_outer_pfifo.sv``  Output queue popped without ``i_ts_tready``   Induction fails on              Fails a_tvalid_held,
                                                                                inv_stored, inv_read_index      a_payload_held
+   B1    ``cdm_fft.sv``          Fill buffer not swapped at hand-over          Induction fails on inv_buffers  Not run
+   B2    ``cdm_fft.sv``          Hand-over when the transform ends, before     Induction fails on              Not run
+                                 the read-out                                  a_hand_over_free
+   D1    ``cdm_sdm_symbol.sv``   Write address taken from the arrival index    Fails a_read_before_write,      Not run
+                                 for odd symbols too                           step 5
+   L1    ``cdm_ctrl_lock.sv``    Step timeout one tick late                    Induction fails on              Not run
+                                                                               inv_count_limit
    ====  ======================  ============================================  ==============================  ==========================
