@@ -313,24 +313,87 @@ constant flips, applied right of the assignment). The table
 ``dv/mutants/table.csv`` holds the old text, the new text and the test that
 catches each fault. It was committed before any run, and later draws only
 add rows. Rows 31 and 32 were drawn the same way for the TPS decoder when it
-landed.
+landed. Rows 33 to 48 were drawn with seed 2 from the files of the logic
+that landed after the first draw: the TPS decoder, the tracking loop filter
+and channel profile, the impulse-response path of the FFT, the MER
+measurement and capture of the equalizer, the lock state machine and
+statistics of the control unit, and the set selection of the channel
+estimator. No line of the lock state machine or the capture was drawn.
 
 ``make mutants`` builds each copy, runs its test and counts a kill only when
 the test fails after the copy has built. A row whose waiver column names an
 equivalence job (``eqy: dv/mutants/eqy/<id>.eqy``) is instead proved
 equivalent to the product, and passes only if the proof does. At most two
-rows may be waived with a written reason.
+rows may be waived with a written reason. Every row names a unit test, the
+shortest that catches it, so no row needs a top-level test.
+
+A row's line moves when lines above it change. The runner then takes the
+one exact match of the old text within 200 lines of the recorded line, and
+``make mutants-relocate`` writes such moves back into the table. Old text
+that is absent there, or found twice, is reported as line gone and fails
+both.
+
+The rows of the second draw are listed below.
+
+.. table:: Mutant rows 33 to 48
+
+   ===  ===================  ========  ===============================================  ===================  ===========
+   Row  File                 Kind      Fault                                            Test                 Result
+   ===  ===================  ========  ===============================================  ===================  ===========
+   33   cdm_chest_input.sv   control   Continual-pilot test inverted in a count         chest_extent         Killed
+   34   cdm_trk_loop.sv      control   Ramp add valid reset to 1                        trk_lock             Killed
+   35   cdm_chest_input.sv   control   History-full test inverted                       chest_extent         Killed
+   36   cdm_fft_ir.sv        control   Request last flag reset to 1                     fft_ir               Equivalent
+   37   cdm_ctrl_stats.sv    control   Statistics window ends one symbol late           ctrl_lock            Killed
+   38   cdm_fft_ir.sv        control   Read-back set up in every transform clock        fft_ir               Waived
+   39   cdm_trk_profile.sv   control   Guard term of the first base shifted left        trk_timing           Killed
+   40   cdm_chest_input.sv   control   Symbol start on any valid cell                   chest_extent         Killed
+   41   cdm_eqm_mer.sv       datapath  Noise search one bit past the error sum          eqm_mer              Equivalent
+   42   cdm_tps_frame.sv     datapath  Sync word compare inverted                       tps_frames           Killed
+   43   cdm_trk_profile.sv   datapath  Centre rounding shift reversed                   trk_timing           Killed
+   44   cdm_tps_frame.sv     datapath  Phase mismatch reset to 1                        tps_frames           Killed
+   45   cdm_eqm_mer.sv       datapath  Rounding constant subtracted                     eqm_mer              Killed
+   46   cdm_trk_profile.sv   datapath  Span rounding constant subtracted                trk_timing           Killed
+   47   cdm_chest_input.sv   datapath  Pilot imaginary part cut by 2 bits               chest_echo           Killed
+   48   cdm_fft_ir.sv        datapath  Read-back tap count held                         fft_ir               Killed
+   ===  ===================  ========  ===============================================  ===================  ===========
+
+Ten rows survived the tests first named by the draw. Five were killed by a
+shorter or closer unit test that already existed (rows 37, 39, 43, 46 and 47).
+Two were killed by checks added to unit tests from the specification: row 34
+by the check in ``trk_lock`` that the loop filter gives one output per error
+(tracking datasheet section 7.1), row 44 by the check in ``tps_frames`` that
+``phase_mismatch`` is never set without ``frame_sync`` (interface
+specification, lock conditions). Row 36 is proved equivalent, because the
+last flag is read only with the write valid, which reset and flush clear.
+Row 41 is proved equivalent. Its extra loop pass reads the bit past the end
+of the error sum, which never sets the noise position. The job checks each
+register of the module with the equivalence checker's built-in solver, which
+takes the many small partitions of the MER block without a process start
+each.
+Row 38 is waived. Inside ``cdm_fft`` the impulse-response block sees the
+engine's done only while it transforms, so the fault acts only during a
+transform. There it sets the read-back tap counter and shifts early, and the
+same values are set again when the transform ends. Until the first tap is
+read, the early values reach only the bank address while the banks are
+disabled and the ``o_ir`` payload while ``o_ir_valid`` is low. No test can
+see this, and an equivalence proof would need the memories modelled with
+their enable and the payload compared only with valid, which no job does yet.
 
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
    Outcome                         Rows
    ==============================  ========
-   Killed by a test                17
+   Killed by a test                32
    Proved equivalent               14
-   Waived with a reason            1
+   Waived with a reason            2
    Surviving                       0
    ==============================  ========
+
+The waived rows are 27 (an equivalent bank mapping, reason in the table) and
+38. ``make mutants`` took MUTANT_TIME of wall time with ``JOBS=2`` on cores
+that other jobs were also loading.
 
 7. Feature Test Results
 =======================

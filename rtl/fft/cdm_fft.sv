@@ -354,16 +354,14 @@ module cdm_fft
   // A symbol is handed over whole, transformed once and read out once before
   // the next, and its buffer is never written meanwhile.
 `ifndef SYNTHESIS
-  typedef enum logic [1:0] {
-    CHECK_IDLE,
-    CHECK_HANDED,
-    CHECK_TRANSFORMED
-  } check_stage_e;
+  localparam logic [1:0] CHECK_IDLE = 2'd0;
+  localparam logic [1:0] CHECK_HANDED = 2'd1;
+  localparam logic [1:0] CHECK_TRANSFORMED = 2'd2;
 
-  check_stage_e                check_stage_r;
-  logic         [FFT_ADDR_W:0] check_beats_r;
-  logic         [FFT_ADDR_W:0] check_length;
-  logic                        check_dropped_r;
+  logic [         1:0] check_stage_r;
+  logic [FFT_ADDR_W:0] check_beats_r;
+  logic [FFT_ADDR_W:0] check_length;
+  logic                check_dropped_r;
 
   assign check_length = (fill_mode_r == MODE_8K) ? (FFT_ADDR_W + 1)'(NU_8K)
                                                  : (FFT_ADDR_W + 1)'(NU_2K);
