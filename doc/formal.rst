@@ -54,7 +54,7 @@ PSLVERR in step 66. The FFT covers write the second beat of a window and
 restart a window at a new first beat in step 3. The deinterleaver covers
 write a cell at an H(q) address after its read, and flush between a read and
 its write, in step 4. The lock covers reach LOCKED, and a restart from SYNC
-on its timeout.
+on its timeout, in step 8.
 
 2. Running the Proofs
 =====================
