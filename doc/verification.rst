@@ -397,7 +397,7 @@ passed, 0 failed, the two waived rows not counted) in 35 min 26 s of wall time
 and 20 min 44 s of processor time, at a load average near 26 on 8 cores
 shared with other jobs. The processor time alone is above the 10 minutes that
 a 2-core machine allows, and most of it goes to the equivalence proofs (row
-5 alone ran about 10 minutes of wall time).
+5 alone ran 15 minutes of wall time).
 
 7. Feature Test Results
 =======================
