@@ -39,10 +39,10 @@ The proofs are listed below.
                                                                  of depth 8
    ``cdm_ctrl_apb`` bounded    Bank answers within 16 clocks     abc pdr                    Proved, unbounded   58
    ``cdm_ctrl_apb`` watchdog   Silent or late bank               abc pdr                    Proved, unbounded   107
-   ``cdm_fft`` prove           Full size, engine, read-out and   smtbmc yices, k-induction  Proved, unbounded   7
+   ``cdm_fft`` prove           Full size, engine, read-out and   smtbmc yices, k-induction  Proved, unbounded   10
                                impulse-response memory cut out   of depth 6
-   ``cdm_sdm_symbol`` prove    Full size, buffer array cut out   abc pdr                    Proved, unbounded   7
-   ``cdm_ctrl_lock`` prove     Full size                         smtbmc yices, k-induction  Proved, unbounded   2
+   ``cdm_sdm_symbol`` prove    Full size, buffer array cut out   abc pdr                    Proved, unbounded   2
+   ``cdm_ctrl_lock`` prove     Full size                         smtbmc yices, k-induction  Proved, unbounded   6
                                                                  of depth 4
    ==========================  ================================  =========================  ==================  ============
 
@@ -64,11 +64,12 @@ all of its tasks, in ``build/formal``. It fails when any task fails, errors,
 times out or ends undecided, when no ``.sby`` file is found and when ``sby``
 is missing. Each task has a time-out of 270 s or less. The run times in
 section 1 are wall times. Those of the first three proofs were measured on 8
-cores that other jobs were also loading. Those of the last three come from a
-run of ``make formal JOBS=1`` at a load average of 28 on 8 cores, which took
-5 min 27 s in all. In that run the APB watchdog task reached its time-out
-after 34 s of processor time, so the run failed, while every other task
-passed.
+cores that other jobs were also loading. Those of the last three come from
+the last run of ``make formal JOBS=2``, which passed every task in 3 min 50 s
+of wall time (3 min 16 s of processor time) while the load average on the 8
+cores fell from 26 to 12. In that run the APB watchdog task took 228 s. An
+earlier run with ``JOBS=1`` at a load average of 28 failed, because that task
+reached its 270 s time-out.
 
 3. Properties
 =============
