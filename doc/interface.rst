@@ -76,6 +76,15 @@ previous one is outside this specification. Samples that arrive while
 through AGC, a soft reset or clearing ``acq_enable`` (section 8.3), which
 return it to ``AGC_INIT.agc_gain_init``.
 
+Once FFT windows run, a new word is given only at ADC instants whose samples
+reach the FFT in the guard after a window, so that a step of the tuner gain
+never falls inside an FFT window. The front-end datasheet (section 4.7) gives
+these instants. They assume a tuner that applies the word from the next ADC
+sample on. Before the first window after a reset or flush, and once no
+window has started for 16,383 baseband samples, a new word is given at once.
+A restart, a soft reset and clearing ``acq_enable`` give their word at once
+too.
+
 2.3 APB4 slave
 --------------
 

@@ -140,21 +140,24 @@ module cdm_fe
   // Tuner AGC
   // ---------------------------------------------------------------------------
   cdm_fe_agc u_agc (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_restart    (i_agc_restart),
-      .i_valid      (adc_valid),
-      .i_data       (i_adc_data),
-      .i_target     (i_agc_target),
-      .i_window_log2(i_agc_window_log2),
-      .i_gain_shift (i_agc_gain_shift),
-      .i_lock_band  (i_agc_lock_band),
-      .i_gain_init  (i_agc_gain_init),
-      .i_hold       (i_agc_hold),
-      .o_gain       (o_agc_gain),
-      .o_update     (o_agc_update),
-      .o_status     (o_status)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_restart     (i_agc_restart),
+      .i_valid       (adc_valid),
+      .i_data        (i_adc_data),
+      .i_target      (i_agc_target),
+      .i_window_log2 (i_agc_window_log2),
+      .i_gain_shift  (i_agc_gain_shift),
+      .i_lock_band   (i_agc_lock_band),
+      .i_gain_init   (i_agc_gain_init),
+      .i_hold        (i_agc_hold),
+      .i_bb_valid    (o_bb_valid),
+      .i_window_start(i_window_start),
+      .i_mode        (i_nco_mode),
+      .o_gain        (o_agc_gain),
+      .o_update      (o_agc_update),
+      .o_status      (o_status)
   );
 
   // ---------------------------------------------------------------------------

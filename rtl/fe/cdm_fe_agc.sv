@@ -20,6 +20,9 @@ module cdm_fe_agc
     input  logic        [           7:0] i_lock_band,
     input  logic        [AGC_GAIN_W-1:0] i_gain_init,
     input  logic                         i_hold,
+    input  logic                         i_bb_valid,
+    input  logic                         i_window_start,
+    input  mode_e                        i_mode,
     output logic        [AGC_GAIN_W-1:0] o_gain,
     output logic                         o_update,
     output fe_status_t                   o_status
@@ -40,68 +43,85 @@ module cdm_fe_agc
   localparam int unsigned ACC_W = AGC_GAIN_W + GAIN_FRAC_W + 1;
   localparam int unsigned LOCK_WINDOWS = 4;
   localparam int unsigned SPAN_LOG2 = 4;
-  localparam int unsigned SPAN_W = POWER_W + SPAN_LOG2 + 1;
+  localparam int unsigned ERROR_W = POWER_W + 2;
+  localparam int unsigned SPAN_W = ERROR_W + SPAN_LOG2;
   localparam int signed ADC_MAX = 2 ** (ADC_W - 1) - 1;
   localparam int signed ADC_MIN = -(2 ** (ADC_W - 1));
+  localparam int unsigned WINDOW_COUNT_W = FFT_ADDR_W + 1;
+  // ADC to output delay in output samples, and room for the filter spread
+  localparam int unsigned TUNER_LEAD = 19;
+  localparam int unsigned TUNER_SPREAD = 8;
 
-  logic        [  COUNT_W-1:0] clip_count_r;
-  logic        [ SQUARE_W-1:0] square_r;
-  logic                        square_valid_r;
-  logic        [         15:0] sample_count_r;
-  logic                        window_end;
-  logic                        square_first_r;
-  logic                        square_last_r;
-  logic        [    LOW_W-1:0] low_r;
-  logic                        carry_r;
-  logic                        clear_high_r;
-  logic        [   HIGH_W-1:0] high_r;
-  logic        [          1:0] end_delay_r;
-  logic        [  TOTAL_W-1:0] total_r;
-  logic                        total_valid_r;
-  logic        [    MSB_W-1:0] msb_r;
-  logic        [   MANT_W-1:0] mantissa_r;
-  logic                        zero_r;
-  logic                        log_valid_r;
-  logic signed [          6:0] octaves_r;
-  logic signed [         15:0] fraction_r;
-  logic                        zero_2_r;
-  logic                        octave_valid_r;
-  logic signed [QUARTER_W-1:0] scaled_r;
-  logic signed [         15:0] fraction_2_r;
-  logic                        zero_3_r;
-  logic                        scaled_valid_r;
-  logic signed [QUARTER_W-1:0] power_fine_r;
-  logic                        zero_4_r;
-  logic                        fine_valid_r;
-  logic signed [QUARTER_W-1:0] rounded_r;
-  logic                        zero_5_r;
-  logic                        rounded_valid_r;
-  logic        [  POWER_W-1:0] adc_power_r;
-  logic                        power_valid_r;
-  logic signed [    POWER_W:0] error_r;
-  logic                        error_valid_r;
-  logic signed [    ACC_W-1:0] gain_acc_r;
-  logic signed [    ACC_W-1:0] gain_sum_r;
-  logic                        gain_load_r;
-  logic        [  POWER_W-1:0] magnitude_r;
-  logic                        magnitude_valid_r;
-  logic        [          2:0] band_count_r;
-  logic                        lock_r;
-  logic signed [    ACC_W-1:0] init_acc;
-  logic                        dead_band;
-  logic signed [   SPAN_W-1:0] span_sum_r;
-  logic        [SPAN_LOG2-1:0] span_count_r;
-  logic                        span_end_r;
-  logic                        span_check_r;
-  logic        [   SPAN_W-1:0] span_magnitude_r;
-  logic signed [    ACC_W-1:0] span_step_r;
-  logic                        span_move_r;
-  logic signed [      ACC_W:0] span_gain_sum_r;
-  logic        [   SPAN_W-1:0] span_limit;
-  logic        [    MSB_W-1:0] msb_nxt;
+  logic        [       COUNT_W-1:0] clip_count_r;
+  logic        [      SQUARE_W-1:0] square_r;
+  logic                             square_valid_r;
+  logic        [              15:0] sample_count_r;
+  logic                             window_end;
+  logic                             square_first_r;
+  logic                             square_last_r;
+  logic        [         LOW_W-1:0] low_r;
+  logic                             carry_r;
+  logic                             clear_high_r;
+  logic        [        HIGH_W-1:0] high_r;
+  logic        [               1:0] end_delay_r;
+  logic        [       TOTAL_W-1:0] total_r;
+  logic                             total_valid_r;
+  logic        [         MSB_W-1:0] msb_r;
+  logic        [        MANT_W-1:0] mantissa_r;
+  logic                             zero_r;
+  logic                             log_valid_r;
+  logic signed [               6:0] octaves_r;
+  logic signed [              15:0] fraction_r;
+  logic                             zero_2_r;
+  logic                             octave_valid_r;
+  logic signed [     QUARTER_W-1:0] scaled_r;
+  logic signed [              15:0] fraction_2_r;
+  logic                             zero_3_r;
+  logic                             scaled_valid_r;
+  logic signed [     QUARTER_W-1:0] power_fine_r;
+  logic                             zero_4_r;
+  logic                             fine_valid_r;
+  logic signed [     QUARTER_W-1:0] rounded_r;
+  logic                             zero_5_r;
+  logic                             rounded_valid_r;
+  logic        [       POWER_W-1:0] adc_power_r;
+  logic                             power_valid_r;
+  logic signed [         POWER_W:0] raw_error_r;
+  logic                             raw_valid_r;
+  logic signed [      AGC_GAIN_W:0] waiting_step_r;
+  logic signed [       ERROR_W-1:0] error_r;
+  logic                             error_valid_r;
+  logic signed [         ACC_W-1:0] gain_acc_r;
+  logic signed [         ACC_W-1:0] gain_sum_r;
+  logic                             gain_load_r;
+  logic        [       ERROR_W-2:0] magnitude_r;
+  logic                             magnitude_valid_r;
+  logic        [               2:0] band_count_r;
+  logic                             lock_r;
+  logic signed [         ACC_W-1:0] init_acc;
+  logic                             dead_band;
+  logic signed [        SPAN_W-1:0] span_sum_r;
+  logic        [     SPAN_LOG2-1:0] span_count_r;
+  logic                             span_end_r;
+  logic                             span_check_r;
+  logic        [        SPAN_W-1:0] span_magnitude_r;
+  logic signed [         ACC_W-1:0] span_step_r;
+  logic                             span_move_r;
+  logic signed [           ACC_W:0] span_gain_sum_r;
+  logic        [        SPAN_W-1:0] span_limit;
+  logic        [         MSB_W-1:0] msb_nxt;
+  logic        [WINDOW_COUNT_W-1:0] window_count_r;
+  logic        [WINDOW_COUNT_W-1:0] useful;
+  logic        [WINDOW_COUNT_W-1:0] gap_first;
+  logic        [WINDOW_COUNT_W-1:0] gap_last;
+  logic                             tuner_gap;
+  logic                             restart_r;
+  logic        [    AGC_GAIN_W-1:0] gain_word;
+  logic                             word_waiting;
+  logic                             give_word;
   // verilator lint_off UNUSEDSIGNAL
   // The leading one and the bits below the mantissa fall away
-  logic        [  TOTAL_W-1:0] normal_nxt;
+  logic        [       TOTAL_W-1:0] normal_nxt;
   // verilator lint_on UNUSEDSIGNAL
 
   // A shorter window written mid-window ends the present one at once
@@ -247,9 +267,14 @@ module cdm_fe_agc
   // Gain loop and lock
   // ---------------------------------------------------------------------------
   // A positive error means the signal sits below target, so gain rises. The
-  // sum and its clamp take one clock each.
+  // sum and its clamp take one clock each. A window that ends while a word
+  // waits for the guard was measured at the old word, so the waiting step is
+  // taken off its error as the level at the new word would show it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      raw_error_r       <= '0;
+      raw_valid_r       <= 1'b0;
+      waiting_step_r    <= '0;
       error_r           <= '0;
       error_valid_r     <= 1'b0;
       gain_sum_r        <= '0;
@@ -259,20 +284,26 @@ module cdm_fe_agc
       band_count_r      <= '0;
       lock_r            <= 1'b0;
     end else begin
-      error_valid_r <= power_valid_r;
+      raw_valid_r <= power_valid_r;
       if (power_valid_r) begin
-        error_r <= $signed({1'b0, adc_power_r}) - $signed({1'b0, i_target});
+        raw_error_r <= $signed({1'b0, adc_power_r}) - $signed({1'b0, i_target});
+      end
+
+      waiting_step_r <= $signed({1'b0, gain_word}) - $signed({1'b0, o_gain});
+      error_valid_r  <= raw_valid_r;
+      if (raw_valid_r) begin
+        error_r <= ERROR_W'(raw_error_r) - ERROR_W'(waiting_step_r);
       end
 
       gain_load_r       <= error_valid_r && !i_hold;
       magnitude_valid_r <= error_valid_r;
       if (error_valid_r) begin
         gain_sum_r  <= gain_acc_r + ((ACC_W'(error_r) <<< GAIN_FRAC_W) >>> i_gain_shift);
-        magnitude_r <= error_r[POWER_W] ? POWER_W'(-error_r) : POWER_W'(error_r);
+        magnitude_r <= error_r[ERROR_W-1] ? (ERROR_W - 1)'(-error_r) : (ERROR_W - 1)'(error_r);
       end
 
       if (magnitude_valid_r) begin
-        if (magnitude_r <= POWER_W'(i_lock_band)) begin
+        if (magnitude_r <= (ERROR_W - 1)'(i_lock_band)) begin
           if (band_count_r != 3'(LOCK_WINDOWS)) begin
             band_count_r <= band_count_r + 3'd1;
           end
@@ -317,7 +348,7 @@ module cdm_fe_agc
       end
 
       // The last window must itself lie inside the band, or lock falls
-      span_check_r     <= span_end_r && magnitude_r <= POWER_W'(i_lock_band);
+      span_check_r     <= span_end_r && magnitude_r <= (ERROR_W - 1)'(i_lock_band);
       span_magnitude_r <= span_sum_r[SPAN_W-1] ? -span_sum_r : span_sum_r;
       span_step_r      <= ACC_W'(span_sum_r) <<< (GAIN_FRAC_W - SPAN_LOG2);
 
@@ -330,7 +361,7 @@ module cdm_fe_agc
   // window. The power of an OFDM window wanders by a few tenths of a dB, and
   // every step of the tuner word inside an FFT window spreads into all
   // carriers.
-  assign dead_band = lock_r && (magnitude_r <= POWER_W'(i_lock_band));
+  assign dead_band = lock_r && (magnitude_r <= (ERROR_W - 1)'(i_lock_band));
 
   // A flush alone keeps the integrator, so that the tuner stays where it is
   // while the datapath restarts. Only a restart returns it to the initial gain.
@@ -359,17 +390,51 @@ module cdm_fe_agc
   end
 
   // ---------------------------------------------------------------------------
+  // FFT window position
+  // ---------------------------------------------------------------------------
+  // Output samples since the first sample of the last FFT window, held at all
+  // ones while no window runs. A tuner step reaches the output TUNER_LEAD
+  // samples after it is given, so the word is given that much ahead of the
+  // guard after the window, with TUNER_SPREAD samples kept clear on either
+  // side. The gap ends as early as that of the in-band gain.
+  assign useful = (i_mode == MODE_8K) ? WINDOW_COUNT_W'(NU_8K) : WINDOW_COUNT_W'(NU_2K);
+  assign gap_first = useful + WINDOW_COUNT_W'(TUNER_SPREAD) - WINDOW_COUNT_W'(TUNER_LEAD);
+  assign gap_last = useful + (useful >> 6) - WINDOW_COUNT_W'(TUNER_SPREAD + TUNER_LEAD);
+  assign tuner_gap = (window_count_r >= gap_first && window_count_r <= gap_last)
+      || window_count_r == '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      window_count_r <= '1;
+    end else if (i_window_start) begin
+      window_count_r <= '0;
+    end else if (i_bb_valid && window_count_r != '1) begin
+      window_count_r <= window_count_r + WINDOW_COUNT_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tuner word
   // ---------------------------------------------------------------------------
+  // A new word waits for the gap, and for the release of a hold. A restart
+  // gives its word at once, under hold too.
+  assign gain_word    = AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W);
+  assign word_waiting = (gain_word != o_gain);
+  assign give_word    = restart_r || (tuner_gap && !i_hold);
+
   // Reset takes the register's reset value rather than i_gain_init, which is
   // itself only defined from the same edge on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_gain   <= GAIN_RESET;
-      o_update <= 1'b0;
+      o_gain    <= GAIN_RESET;
+      o_update  <= 1'b0;
+      restart_r <= 1'b0;
     end else begin
-      o_gain   <= AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W);
-      o_update <= (AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W) != o_gain);
+      restart_r <= i_restart;
+      o_update  <= give_word && word_waiting;
+      if (give_word) begin
+        o_gain <= gain_word;
+      end
     end
   end
 
@@ -407,6 +472,12 @@ module cdm_fe_agc
       gain_acc_r
   ))
   else $error("cdm_fe_agc: integrator moved in a flush without a restart");
+
+  a_update_in_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> $past(
+      tuner_gap || restart_r
+  ))
+  else $error("cdm_fe_agc: tuner word changed inside an FFT window");
 
   a_restart_loads_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |=> gain_acc_r == $past(
