@@ -272,12 +272,12 @@ case beyond T8. The cases below were shown.
                    section 8.6 counts the six periods from the rise of the   the residual, and the lock invariant checker does the
                    residual, so that cycle breaks the invariant whatever     same.
                    the design does.
-   V5    Minor     LOCK_CFG.need_frame 1 with the reset timeouts (TO_SYNC    Open. TO_LOOP and TO_FILL are to reset at least as high   top_2k_relock_timeout (TO_LOOP lowered to 10
-                   256, TO_LOOP and TO_FILL 200). SYNC may wait up to 204    as TO_SYNC, or a relock is to be judged against the       in SYNC: a carrier lock dropout at SYNC
-                   windows for frame sync. A single loop lock dropout at     largest of the tracking timeouts.                         window 17 restarted acquisition 0.13 symbols
-                   SYNC window 201 to 255 relocks into LOOP with the count                                                             after LOOP was entered).
-                   kept, and LOOP, entered above its own timeout, restarts
-                   acquisition through AGC on its first tick instead of
+   V5    Minor     LOCK_CFG.need_frame 1 with the reset timeouts (TO_SYNC    Closed. A relock that begins in SYNC now starts its       top_2k_relock_timeout (TO_LOOP lowered to 40
+                   256, TO_LOOP and TO_FILL 200). SYNC may wait up to 204    count at 0, as one from LOCKED does, so LOOP counts       in SYNC: a carrier lock dropout at SYNC
+                   windows for frame sync. A single loop lock dropout at     TO_LOOP afresh from the dropout (interface                window 50 must relock from LOOP into FILL
+                   SYNC window 201 to 255 relocks into LOOP with the count   specification, section 8.3). Later returns in the same    without a restart), ctrl_lock (model and
+                   kept, and LOOP, entered above its own timeout, restarts   relock keep that count, so a state that keeps cycling     directed dropout after SYNC passed TO_LOOP).
+                   acquisition through AGC on its first tick instead of      still restarts within the largest tracking timeout.
                    relocking. With TO_SYNC at 200 the count could not pass
                    TO_LOOP in SYNC.
    V6    Medium    Acquisition restart by a step timeout, or a retune,       The gain is right by section 4.5. The assertion now       top_2k_frame_timeout, top_2k_relock_timeout

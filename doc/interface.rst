@@ -968,13 +968,18 @@ a tick is the start of each FFT window. LOCKED and IDLE have no ticks.
 The count returns to 0 on every flush and every change of state, except
 during a relock. A relock begins with a transition of section 8.2 from FILL,
 SYNC or LOCKED to an earlier step and ends when LOCKED is entered or a flush
-takes place. The transition that begins it and every entry of LOOP, FILL or
-SYNC while it lasts keep the count. After a loss of lock the count is 0 when
-``o_lock`` falls, because LOCKED has no ticks, and from then on it counts
-every FFT window until LOCKED is regained or a restart. A relock that begins
-in FILL or SYNC before lock goes on from the ticks already counted in that
-step. A state that keeps moving between the tracking steps therefore
-restarts on the timeout of whichever step it is in. Because the count is
+takes place. Every entry of LOOP, FILL or SYNC while it lasts keeps the
+count. A relock that begins in SYNC or LOCKED starts from 0 at the
+transition that begins it, so the step it enters counts its own timeout
+afresh from the dropout. After a loss of lock the count is therefore 0 when
+``o_lock`` falls, and from then on it counts every FFT window until LOCKED
+is regained or a restart. A relock that begins in FILL goes on from the
+ticks already counted in FILL. A relock is only begun from a step that was
+not already relocking, so a later return to an earlier step keeps the count
+of the relock in progress. A state that keeps moving between the tracking
+steps therefore restarts on the timeout of whichever step it is in, at the
+latest once the largest of ``TO_LOOP``, ``TO_FILL`` and ``TO_SYNC`` windows
+have passed since the relock began. Because the count is
 compared with the present step's register, a step entered with a count
 already at or above its own timeout times out on its first tick, as it does
 when firmware lowers a timeout below the count already reached.

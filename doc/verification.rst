@@ -189,8 +189,8 @@ covers. Tests of units not in this release are kept in the plan.
                                   restart on the TO_SYNC-th window after the fall of o_lock, relock
    top_8k_carrier_step            8K guard 1/32, carrier step of 2.3 times the residual of the reset   Lock invariant
                                   threshold while locked, o_lock falls within 5.1 periods, relock
-   top_2k_relock_timeout          Relock from SYNC into LOOP with the count above TO_LOOP, restart     Lock states
-                                  on the first window tick, then lock
+   top_2k_relock_timeout          Relock from SYNC into LOOP with the SYNC count above TO_LOOP, LOOP   Lock states
+                                  left for FILL within TO_LOOP windows without a restart, then lock
    =============================  ===================================================================  ===================
 
 4.1 Doppler at the grid bound

@@ -173,7 +173,10 @@ following details.
   except while a relock flag is set. The flag is set by a transition from
   FILL, SYNC or LOCKED to an earlier step and stays set while the state is
   LOOP, FILL or SYNC without a flush, so it clears on entering LOCKED and on
-  any restart.
+  any restart. A transition that sets the flag from SYNC clears the tick
+  counter, so the relock counts from the dropout as it does from LOCKED. One
+  that sets it from FILL keeps the count, and so does every later return
+  while the flag is set.
 * A retune and a mode change enter CP_SEARCH with a flush but without
   ``o_agc_restart``. The correlator's start waits for the clock after the
   flush, because the flush would clear a start given with it.

@@ -57,6 +57,7 @@ module cdm_ctrl_lock
   logic                            relock;
   logic                            relocking_r;
   logic                            relock_hold;
+  logic                            relock_fresh;
   logic                            count_clear;
   logic                            acq_start_nxt;
   logic        [      GUARD_W-1:0] guard_r;
@@ -217,7 +218,11 @@ module cdm_ctrl_lock
   assign relock = !flush_nxt && (state_nxt < state_r) && (state_nxt >= LOCK_LOOP);
   assign relock_hold = (relock || relocking_r) && !flush_nxt &&
       (state_nxt inside {LOCK_LOOP, LOCK_FILL, LOCK_SYNC});
-  assign count_clear = flush_nxt || ((state_nxt != state_r) && !relock_hold);
+
+  // A relock that begins in SYNC counts afresh from the dropout, because SYNC
+  // may wait longer than TO_LOOP or TO_FILL for frame sync.
+  assign relock_fresh = relock && !relocking_r && (state_r == LOCK_SYNC);
+  assign count_clear = flush_nxt || relock_fresh || ((state_nxt != state_r) && !relock_hold);
 
   // The correlator starts once the flush that entered CP_SEARCH is over
   assign acq_start_nxt = (state_nxt == LOCK_CP_SEARCH) && !flush_nxt &&
@@ -356,6 +361,16 @@ module cdm_ctrl_lock
   a_relocking_steps :
   assert property (p_relocking_steps)
   else $error("cdm_ctrl_lock: relock count outside LOOP, FILL and SYNC");
+
+  // A relock from SYNC enters its step with the count at 0
+  property p_relock_fresh_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == LOCK_SYNC && !relocking_r) ##1 (relocking_r && state_r < LOCK_SYNC) |->
+      tick_count_r == '0;
+  endproperty
+  a_relock_fresh_count :
+  assert property (p_relock_fresh_count)
+  else $error("cdm_ctrl_lock: relock from SYNC kept the count of SYNC");
 
   // LOCKED is never held a clock past a selected loop losing lock
   property p_locked_with_loops;

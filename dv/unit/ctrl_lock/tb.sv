@@ -156,6 +156,7 @@ module tb;
   bit                m_relocking;
   int unsigned       relock_timeouts = 0;
   int unsigned       relock_entries = 0;
+  int unsigned       sync_relocks = 0;
   int unsigned       m_guard;
   int unsigned       m_clocks;
   int unsigned       m_ticks;
@@ -483,12 +484,17 @@ module tb;
       if (next != m_state || flush_next) begin
         seen[m_state][next][cause]++;
       end
-      // From a relock until LOCKED the tick count runs across LOOP, FILL and SYNC
+      // From a relock until LOCKED the tick count runs across LOOP, FILL and
+      // SYNC. A relock that begins in SYNC counts from 0 at the dropout.
       relock_next = !flush_next && next inside {S_LOOP, S_FILL, S_SYNC} &&
           (m_relocking || next < m_state);
       if (relock_next && !m_relocking) relock_entries++;
       entry = (next != m_state) || flush_next;
       if (entry && !relock_next) m_ticks = 0;
+      if (relock_next && !m_relocking && m_state == S_SYNC) begin
+        m_ticks = 0;
+        sync_relocks++;
+      end
       if (entry) m_clocks = 0;
       m_relocking   = relock_next;
       m_acq_start   = next == S_CP_SEARCH && !flush_next && (m_state != S_CP_SEARCH || m_flush);
@@ -729,6 +735,7 @@ module tb;
 
     loop_and_frame_walk();
     relock_cycle_walk();
+    sync_relock_walk();
     read_reg(RESTART_COUNT);
   endtask
 
@@ -843,6 +850,63 @@ module tb;
     end
     $display("METRIC ctrl_lock relock_restart_cycles=%0d", waited);
     write_reg(CTRL, 32'h0);
+    write_reg(TO_LOOP, 1000);
+    write_reg(TO_FILL, 1000);
+  endtask
+
+  // A dropout after SYNC has counted past TO_LOOP relocks from a count of 0,
+  // and a second dropout in the same relock keeps that count
+  task automatic sync_relock_walk();
+    int unsigned restarts_before;
+    int unsigned waited;
+    @(negedge clk);
+    drive_idle_status();
+    drive_loops_locked();
+    write_reg(TICK_CLOCKS, 50);
+    for (int step = 0; step < 6; step++) write_reg(TO_AGC + 4 * step, 1000);
+    write_reg(TO_LOOP, 6);
+    write_reg(TO_FILL, 6);
+    write_reg(LOCK_CFG, 32'h71);
+    fe_status.agc_lock = 1'b1;
+    acq_status.found = 1'b1;
+    acq_status.int_done = 1'b1;
+    chest_status.pilot_phase_ok = 1'b1;
+    chest_status.est_valid = 1'b1;
+    outer_status.sync = 1'b1;
+    write_reg(CTRL, 32'h4);
+    wait_state(S_SYNC, 100);
+    waited = 0;
+    while (dut.u_lock.tick_count_r < 10 && waited < 40 * tick_period) begin
+      @(negedge clk);
+      waited++;
+    end
+    restarts_before = dut.u_lock.o_restart_count;
+    trk_status.car_lock = 1'b0;
+    wait_state(S_LOOP, 20);
+    waited = 0;
+    while (dut.u_lock.tick_count_r < 4 && waited < 40 * tick_period) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (dut.u_lock.o_state !== 3'(S_LOOP) || dut.u_lock.o_restart_count != restarts_before) begin
+      $error("relock from SYNC left LOOP or restarted, state %0d", dut.u_lock.o_state);
+      errors++;
+    end
+    trk_status.car_lock = 1'b1;
+    wait_state(S_SYNC, 20);
+    @(negedge clk) trk_status.car_lock = 1'b0;
+    waited = 0;
+    while (dut.u_lock.o_restart_count == restarts_before && waited < 40 * tick_period) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (dut.u_lock.o_state !== 3'(S_AGC) || dut.u_lock.o_restart_count != restarts_before + 1) begin
+      $error("no restart on TO_LOOP after a second dropout, state %0d", dut.u_lock.o_state);
+      errors++;
+    end
+    $display("METRIC ctrl_lock sync_relock_restart_cycles=%0d", waited);
+    write_reg(CTRL, 32'h0);
+    write_reg(LOCK_CFG, 32'h0);
     write_reg(TO_LOOP, 1000);
     write_reg(TO_FILL, 1000);
   endtask
@@ -962,7 +1026,12 @@ module tb;
              m_restarts, apb.transfers, lock_collisions);
     $display("METRIC ctrl_lock stat_windows=%0d busy=%0d stat_reads=%0d", stat_windows,
              stat_busy_windows, stat_reads);
-    $display("METRIC ctrl_lock relocks=%0d relock_timeouts=%0d", relock_entries, relock_timeouts);
+    if (sync_relocks == 0) begin
+      $error("no relock began in SYNC");
+      errors++;
+    end
+    $display("METRIC ctrl_lock relocks=%0d relock_timeouts=%0d sync_relocks=%0d", relock_entries,
+             relock_timeouts, sync_relocks);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
