@@ -288,7 +288,9 @@ from the RTL.
                   lock_gained in the clock it is raised, retune, mode change, soft
                   reset and disable from LOCKED, a timeout in every step, a loop
                   lock detector that keeps dropping out after lock until the relock
-                  count restarts acquisition, then 400,000 clocks of random status and
+                  count restarts acquisition, a dropout after SYNC has counted past
+                  ``TO_LOOP`` that must relock without a restart and a second one
+                  that must restart on the count kept from the first, then 400,000 clocks of random status and
                   random firmware writes with a reset in the middle. LOOP is held
                   while a selected loop lock detector is low, SYNC while frame sync
                   is missing with ``need_frame`` 1, and each loss returns to its step.
@@ -310,17 +312,20 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    APB transfers, bank transfers, partial    ``ctrl_regs``  6,848, 1,401, 188, 1,517
    writes, PSLVERR answers
    Longest wait, silent bank                 ``ctrl_regs``  64 clocks
-   Lock model mismatches over 405,187        ``ctrl_lock``  0, with 2,723 restarts
+   Lock model mismatches over 405,692        ``ctrl_lock``  0, with 2,871 restarts
    clocks
-   Relocks, and timeouts taken during a      ``ctrl_lock``  80, 50
-   relock
+   Relocks, of them begun in SYNC, and       ``ctrl_lock``  89, 26, 52
+   timeouts taken during a relock
    Clocks from lock to the restart of the    ``ctrl_lock``  119 (TO_LOOP and TO_FILL 6, a tick
    relock walk                                              every 37 clocks on average)
-   Statistics windows, all with counts,      ``ctrl_lock``  288, 369
+   Clocks from the second dropout of the     ``ctrl_lock``  23, no restart after the first
+   SYNC relock walk to its restart
+   Statistics windows, all with counts,      ``ctrl_lock``  255, 360
    and ``STAT_*`` reads checked
-   Seeds run, each also from a random        both           1, 2, 3, 4, 7, all pass
-   start state of ``cdm_ctrl``
+   Seeds run, each also from a random        both           1 for ``ctrl_lock`` since the relock from
+   start state of ``cdm_ctrl``                              SYNC counts afresh, 1, 2, 3, 4, 7 before,
+                                                            all pass
    Line and branch coverage of ``rtl/ctrl``  both           606 of 607 lines, 245 of 246 branches
-   (``make coverage``)                                      (the unreachable case default of the lock
-                                                            state machine)
+   (``make coverage``), before the relock                   (the unreachable case default of the lock
+   from SYNC counted afresh                                 state machine)
    ========================================  =============  ==========================================
