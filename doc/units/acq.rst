@@ -95,7 +95,9 @@ so the window sums of all four guards are::
    Γ(n) = P_L(n) − P_L(n−Ng),  Φ(n) = E_L(n) − E_L(n−Ng)
 
 with Ng = Nu/32, Nu/16, Nu/8 and Nu/4. Delayed samples and sums that were
-never written after reset or flush read as zero.
+never written after reset or flush read as zero. The eight hypotheses read
+the sum lines in eight clocks of a sample's slot, and each read sum is
+registered before its subtraction, so every stage holds one operation.
 
 3.2 Metric
 ----------

@@ -137,7 +137,9 @@ the block shift, the shift and the saturation.
 ------------------------
 
 The magnitude of every stored word is estimated as max(\|re\|, \|im\|) +
-min(\|re\|, \|im\|)/2 and the largest estimate of each stage input is kept. A
+min(\|re\|, \|im\|)/2. Each stage input keeps the bitwise OR of its
+estimates, whose leading one is that of the largest estimate, so the
+thresholds below give the shift of the largest estimate without a compare. A
 radix-2 stage can at most double a magnitude and a radix-4 stage quadruple it.
 The stage shift is the smallest s of 0 to 3 with M·g < 2^(15+s), where M is
 that largest estimate and g is 2 (radix-2) or 4 (radix-4). The stage output

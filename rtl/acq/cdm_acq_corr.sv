@@ -235,10 +235,14 @@ module cdm_acq_corr
   // ---------------------------------------------------------------------------
   // Window sums
   // ---------------------------------------------------------------------------
-  sums_t current;
-  sums_t previous;
-  sums_t window;
-  logic  history_ok;
+  // The read data and the history check are registered before the
+  // subtraction. The totals hold from phase 4 to the next sample.
+  logic  [HYP_W-1:0] diff_hyp_r;
+  logic              diff_any_r;
+  logic              history_ok_r;
+  sums_t             current_r;
+  sums_t             previous_r;
+  sums_t             window;
 
   always_ff @(posedge i_clk) begin
     read_hyp_r <= read_hyp;
@@ -249,23 +253,31 @@ module cdm_acq_corr
     end
   end
 
-  assign history_ok = 32'(fill_r) >= 32'(guard_length(read_hyp_r));
-  assign current    = read_hyp_r[2] ? total_8k_r : total_2k_r;
-  assign previous   = !history_ok ? '0 : (read_hyp_r[2] ? old_8k : old_2k);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      diff_any_r <= 1'b0;
+    end else begin
+      diff_any_r <= read_any_r;
+    end
+    diff_hyp_r   <= read_hyp_r;
+    history_ok_r <= 32'(fill_r) >= 32'(guard_length(read_hyp_r));
+    current_r    <= read_hyp_r[2] ? total_8k_r : total_2k_r;
+    previous_r   <= read_hyp_r[2] ? old_8k : old_2k;
+  end
 
   always_comb begin
-    window.re     = current.re - previous.re;
-    window.im     = current.im - previous.im;
-    window.energy = current.energy - previous.energy;
+    window.re     = current_r.re - (history_ok_r ? previous_r.re : '0);
+    window.im     = current_r.im - (history_ok_r ? previous_r.im : '0);
+    window.energy = current_r.energy - (history_ok_r ? previous_r.energy : '0);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= read_any_r;
+      o_valid <= diff_any_r;
     end
-    o_hyp      <= read_hyp_r;
+    o_hyp      <= diff_hyp_r;
     o_gamma_re <= GAMMA_W'(window.re >>> GAMMA_SHIFT);
     o_gamma_im <= GAMMA_W'(window.im >>> GAMMA_SHIFT);
     o_energy   <= window.energy;

@@ -26,6 +26,7 @@ module cdm_fe_farrow
   localparam int unsigned ACC_W = 32;
   localparam int unsigned HALF_W = SAMPLE_W / 2;
   localparam int unsigned PART_W = SAMPLE_W + HALF_W + 1;
+  localparam int unsigned TRIM_PART_W = SFO_WORD_W + HALF_W + 1;
   localparam int unsigned POS_W = 32;
   localparam int unsigned POS_FRAC_W = 30;
   localparam int unsigned TRIM_SHIFT = 8;
@@ -36,63 +37,65 @@ module cdm_fe_farrow
   localparam int signed WORD_MAX = 2 ** (SAMPLE_W - 1) - 1;
   localparam logic [POS_W-1:0] ONE = POS_W'(2 ** POS_FRAC_W);
 
-  cplx_t                        line_r           [       TAPS];
+  cplx_t                         line_r           [       TAPS];
 
-  logic signed [SFO_WORD_W-1:0] sfo_r;
-  logic signed [  SAMPLE_W-1:0] nominal_q14_r;
-  logic signed [     POS_W-1:0] nominal_q30_r;
-  logic signed [     ACC_W-1:0] trim_r;
-  logic        [     POS_W-1:0] step_r;
-  logic        [     POS_W-1:0] position_r;
+  logic signed [ SFO_WORD_W-1:0] sfo_r;
+  logic signed [   SAMPLE_W-1:0] nominal_q14_r;
+  logic signed [      POS_W-1:0] nominal_q30_r;
+  logic signed [TRIM_PART_W-1:0] trim_high_r;
+  logic signed [TRIM_PART_W-1:0] trim_low_r;
+  logic signed [      ACC_W-1:0] trim_r;
+  logic        [      POS_W-1:0] step_r;
+  logic        [      POS_W-1:0] position_r;
 
-  logic        [    STEP_W-1:0] sub_step_r;
-  logic        [           1:0] sub_power;
-  logic        [           1:0] sub_pair;
-  logic        [           2:0] right_index;
-  logic        [           2:0] left_index;
-  cplx_t                        pre_r;
-  logic signed [  SAMPLE_W-1:0] coef_r;
-  logic                         pre_valid_r;
-  logic                         pre_first_r;
-  logic                         pre_last_r;
-  logic        [           1:0] pre_power_r;
-  logic signed [    PART_W-1:0] part_high_re_r;
-  logic signed [    PART_W-1:0] part_high_im_r;
-  logic signed [    PART_W-1:0] part_low_re_r;
-  logic signed [    PART_W-1:0] part_low_im_r;
-  logic                         part_valid_r;
-  logic                         part_first_r;
-  logic                         part_last_r;
-  logic        [           1:0] part_power_r;
-  logic signed [     ACC_W-1:0] product_re_r;
-  logic signed [     ACC_W-1:0] product_im_r;
-  logic                         product_valid_r;
-  logic                         product_first_r;
-  logic                         product_last_r;
-  logic        [           1:0] product_power_r;
-  logic signed [     ACC_W-1:0] acc_re_r;
-  logic signed [     ACC_W-1:0] acc_im_r;
-  logic                         acc_done_r;
-  logic        [           1:0] acc_power_r;
-  logic signed [   ROUND_W-1:0] round_re_r;
-  logic signed [   ROUND_W-1:0] round_im_r;
-  logic                         round_done_r;
-  logic        [           1:0] round_power_r;
-  cplx_t                        poly_next_r      [FARROW_POLY];
-  logic                         poly_done_r;
-  cplx_t                        poly_hold_r      [FARROW_POLY];
-  logic                         hold_full_r;
-  cplx_t                        poly_r           [FARROW_POLY];
+  logic        [     STEP_W-1:0] sub_step_r;
+  logic        [            1:0] sub_power;
+  logic        [            1:0] sub_pair;
+  logic        [            2:0] right_index;
+  logic        [            2:0] left_index;
+  cplx_t                         pre_r;
+  logic signed [   SAMPLE_W-1:0] coef_r;
+  logic                          pre_valid_r;
+  logic                          pre_first_r;
+  logic                          pre_last_r;
+  logic        [            1:0] pre_power_r;
+  logic signed [     PART_W-1:0] part_high_re_r;
+  logic signed [     PART_W-1:0] part_high_im_r;
+  logic signed [     PART_W-1:0] part_low_re_r;
+  logic signed [     PART_W-1:0] part_low_im_r;
+  logic                          part_valid_r;
+  logic                          part_first_r;
+  logic                          part_last_r;
+  logic        [            1:0] part_power_r;
+  logic signed [      ACC_W-1:0] product_re_r;
+  logic signed [      ACC_W-1:0] product_im_r;
+  logic                          product_valid_r;
+  logic                          product_first_r;
+  logic                          product_last_r;
+  logic        [            1:0] product_power_r;
+  logic signed [      ACC_W-1:0] acc_re_r;
+  logic signed [      ACC_W-1:0] acc_im_r;
+  logic                          acc_done_r;
+  logic        [            1:0] acc_power_r;
+  logic signed [    ROUND_W-1:0] round_re_r;
+  logic signed [    ROUND_W-1:0] round_im_r;
+  logic                          round_done_r;
+  logic        [            1:0] round_power_r;
+  cplx_t                         poly_next_r      [FARROW_POLY];
+  logic                          poly_done_r;
+  cplx_t                         poly_hold_r      [FARROW_POLY];
+  logic                          hold_full_r;
+  cplx_t                         poly_r           [FARROW_POLY];
 
-  horner_e                      horner_r;
-  logic                         result_r;
-  logic signed [  SAMPLE_W-1:0] offset_r;
-  logic                         horner_im;
-  logic signed [  SAMPLE_W-1:0] horner_operand;
-  logic signed [     ACC_W-1:0] horner_product_r;
-  logic signed [  SAMPLE_W-1:0] horner_add;
-  logic signed [TERM_SUM_W-1:0] term_sum_r;
-  cplx_t                        term_r;
+  horner_e                       horner_r;
+  logic                          result_r;
+  logic signed [   SAMPLE_W-1:0] offset_r;
+  logic                          horner_im;
+  logic signed [   SAMPLE_W-1:0] horner_operand;
+  logic signed [      ACC_W-1:0] horner_product_r;
+  logic signed [   SAMPLE_W-1:0] horner_add;
+  logic signed [ TERM_SUM_W-1:0] term_sum_r;
+  cplx_t                         term_r;
 
 
   // ---------------------------------------------------------------------------
@@ -101,12 +104,15 @@ module cdm_fe_farrow
   // step = nominal * (1 - sfo * 2^-24), with the trim product formed from a
   // 14-bit copy of the nominal step. The bandwidth comes straight from a
   // register of the control unit, so the nominal steps are registered before
-  // the multiply.
+  // the multiply. The trim product takes two clocks, partial products on the
+  // high and low bytes of the nominal step and then their sum.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       sfo_r         <= '0;
       nominal_q14_r <= STEP_Q14[0];
       nominal_q30_r <= STEP_Q30[0];
+      trim_high_r   <= '0;
+      trim_low_r    <= '0;
       trim_r        <= '0;
       step_r        <= STEP_Q30[0];
     end else begin
@@ -115,7 +121,9 @@ module cdm_fe_farrow
       end
       nominal_q14_r <= STEP_Q14[i_bandwidth];
       nominal_q30_r <= STEP_Q30[i_bandwidth];
-      trim_r        <= nominal_q14_r * sfo_r;
+      trim_high_r   <= $signed(nominal_q14_r[SAMPLE_W-1:HALF_W]) * sfo_r;
+      trim_low_r    <= $signed({1'b0, nominal_q14_r[HALF_W-1:0]}) * sfo_r;
+      trim_r        <= (ACC_W'(trim_high_r) <<< HALF_W) + ACC_W'(trim_low_r);
       step_r        <= POS_W'(nominal_q30_r) - POS_W'(trim_r >>> TRIM_SHIFT);
     end
   end

@@ -49,8 +49,8 @@ module cdm_fft
   pos_t  write_pos_r;
   cplx_t write_data_r;
   mag_t  write_mag_r;
-  mag_t  input_max_r;
-  mag_t  window_max;
+  mag_t  input_level_r;
+  mag_t  window_level;
 
   assign accept = i_win_valid && (i_win.first || filling_r);
   assign accept_pos = i_win.first ? '0 : fill_count_r;
@@ -70,7 +70,7 @@ module cdm_fft
       write_pos_r   <= '0;
       write_data_r  <= '0;
       write_mag_r   <= '0;
-      input_max_r   <= '0;
+      input_level_r <= '0;
     end else begin
       write_valid_r <= accept;
       if (accept) begin
@@ -87,19 +87,16 @@ module cdm_fft
         fill_desc_r <= i_win_desc;
       end
       if (write_valid_r) begin
-        input_max_r <= window_max;
+        input_level_r <= window_level;
       end
     end
   end
 
-  // The magnitude is registered beside the sample, because the window maximum
+  // The magnitude is registered beside the sample, because the window level
   // feeds the first block shift of the engine in the clock of the hand-over.
-  always_comb begin
-    window_max = write_mag_r;
-    if (!write_first_r && (input_max_r > write_mag_r)) begin
-      window_max = input_max_r;
-    end
-  end
+  // The shift compares with powers of two only, so the OR of the magnitudes,
+  // which has the leading one of the largest, stands for the maximum.
+  assign window_level = write_first_r ? write_mag_r : (input_level_r | write_mag_r);
 
   // ---------------------------------------------------------------------------
   // Buffer hand-over and overrun
@@ -193,7 +190,7 @@ module cdm_fft
       .i_start    (hand_over || ir_start),
       .i_half     (ir_start),
       .i_mode     (ir_start ? ir_mode : fill_mode_r),
-      .i_input_max(ir_start ? ir_input_max : window_max),
+      .i_input_max(ir_start ? ir_input_max : window_level),
       .o_busy     (engine_busy),
       .o_done     (engine_done),
       .o_exponent (engine_exponent),

@@ -52,7 +52,7 @@ module cdm_fft_engine
   logic                        last_group;
   logic                        last_stage;
   logic                        radix2;
-  mag_t                        stage_max_r;
+  mag_t                        stage_level_r;
 
   assign issue = (state_r == ENGINE_ISSUE) && !issue_phase_r;
 
@@ -116,8 +116,8 @@ module cdm_fft_engine
             stage_nxt       = stage_r + 1'b1;
             group_nxt       = '0;
             issue_phase_nxt = 1'b0;
-            shift_nxt       = block_shift(stage_max_r, 1'b0);
-            exponent_nxt    = exponent_r + EXP_W'(block_shift(stage_max_r, 1'b0));
+            shift_nxt       = block_shift(stage_level_r, 1'b0);
+            exponent_nxt    = exponent_r + EXP_W'(block_shift(stage_level_r, 1'b0));
           end
         end
       end
@@ -312,43 +312,45 @@ module cdm_fft_engine
   end
 
   // ---------------------------------------------------------------------------
-  // Stage maximum
+  // Stage level
   // ---------------------------------------------------------------------------
-  // The magnitudes are taken from the butterfly result beside the write
-  // register, and the group maximum gets a register of its own, so the
-  // running maximum holds only one compare in its loop.
-  logic max_valid_r;
-  mag_t word_max_r  [BANKS];
-  mag_t pair_max    [    2];
-  mag_t group_max_r;
+  // The stage shift compares the largest magnitude with powers of two only,
+  // so the OR of all magnitudes, which has the same leading one, serves in
+  // its place and needs no compare. The magnitude takes two clocks, the
+  // absolute values and then both ordered sums beside their compare.
+  logic                max_valid_r;
+  logic [SAMPLE_W-1:0] abs_re_r    [BANKS];
+  logic [SAMPLE_W-1:0] abs_im_r    [BANKS];
+  mag_t                word_mag_r  [BANKS];
+  mag_t                group_level;
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < BANKS; slot++) begin
-      word_max_r[slot] <= magnitude(result[slot]);
+      abs_re_r[slot] <= result[slot].re[SAMPLE_W-1] ? SAMPLE_W'(-result[slot].re)
+                                                    : SAMPLE_W'(result[slot].re);
+      abs_im_r[slot] <= result[slot].im[SAMPLE_W-1] ? SAMPLE_W'(-result[slot].im)
+                                                    : SAMPLE_W'(result[slot].im);
+      word_mag_r[slot] <= magnitude_of_abs(abs_re_r[slot], abs_im_r[slot]);
     end
   end
 
   always_comb begin
-    for (int pair = 0; pair < 2; pair++) begin
-      pair_max[pair] = (word_max_r[2*pair] > word_max_r[2*pair+1]) ? word_max_r[2*pair]
-                                                                    : word_max_r[2*pair+1];
+    group_level = '0;
+    for (int slot = 0; slot < BANKS; slot++) begin
+      group_level = group_level | word_mag_r[slot];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    group_max_r <= (pair_max[0] > pair_max[1]) ? pair_max[0] : pair_max[1];
-  end
-
-  always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      max_valid_r <= 1'b0;
-      stage_max_r <= '0;
+      max_valid_r   <= 1'b0;
+      stage_level_r <= '0;
     end else begin
       max_valid_r <= write_valid_r;
       if (state_r == ENGINE_DRAIN && drain_r == '0) begin
-        stage_max_r <= '0;
-      end else if (max_valid_r && (group_max_r > stage_max_r)) begin
-        stage_max_r <= group_max_r;
+        stage_level_r <= '0;
+      end else if (max_valid_r) begin
+        stage_level_r <= stage_level_r | group_level;
       end
     end
   end

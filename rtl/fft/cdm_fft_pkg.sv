@@ -141,6 +141,17 @@ package cdm_fft_pkg;
     return MAG_W'(larger) + MAG_W'(smaller >> 1);
   endfunction
 
+  // The same estimate from absolute values, both sums formed beside the
+  // compare so that only a select follows the adders
+  function automatic mag_t magnitude_of_abs(input logic [SAMPLE_W-1:0] abs_re,
+                                            input logic [SAMPLE_W-1:0] abs_im);
+    mag_t re_larger;
+    mag_t im_larger;
+    re_larger = MAG_W'(abs_re) + MAG_W'(abs_im >> 1);
+    im_larger = MAG_W'(abs_im) + MAG_W'(abs_re >> 1);
+    return (abs_re > abs_im) ? re_larger : im_larger;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Block shift of a stage
   // ---------------------------------------------------------------------------
