@@ -74,7 +74,9 @@ module cdm_recip
 
   always_ff @(posedge i_clk) begin
     user_r[0] <= i_user;
-    lz_r[0]   <= leading_zeros((i_value == '0) ? VALUE_W'(1) : i_value);
+    // Bit 0 never moves the leading one of a nonzero value, so the count
+    // needs no zero test
+    lz_r[0]   <= leading_zeros(i_value | VALUE_W'(1));
     for (int stage = 1; stage < STAGES; stage++) begin
       user_r[stage] <= user_r[stage-1];
       lz_r[stage]   <= lz_r[stage-1];
