@@ -52,8 +52,10 @@ read_rtl -top $top -define CDM_MACROS {*}$sources
 read_sdc $sdc
 
 # Address and data nets of tiled RAMs reach many macro pins of 5 fF each.
-# Buffering them here keeps the reported paths close to the layout's.
-set_layout_estimate -figures {pin_trees 4}
+# Buffering them here keeps the reported paths close to the layout's. The
+# build aims at 90% of the period by its layout estimate, because it trades
+# all spare time for area and would otherwise keep no time for layout.
+set_layout_estimate -figures {pin_trees 4 aim 0.90}
 
 # -----------------------------------------------------------------------------
 # Build and report
@@ -66,4 +68,5 @@ report_results
 report_design_area
 report_checks -path_count 10
 report_checks -path_count 100 -format end
+report_estimate -path_count 2
 report_cell_usage
