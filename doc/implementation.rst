@@ -183,61 +183,55 @@ at each corner of the routed unit to ``reports/.../6_corners.rpt``.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on the RTL with the carrier
-ramp term, the timing extent hold and the in-band gain steps confined to the
-guard. The slacks below are taken with ideal clocks and wires estimated from
-fan-out, at the slow corner. Hold, the fast corner and routed wires are not
-covered by this run.
+The full design was synthesized by ``make synth`` on the RTL with the tuner
+word given in the guard, the relock from SYNC counted afresh, and the
+correlator read, Farrow trim, FFT block shift and reciprocal count cut to one
+operation a stage. The slacks below are taken with ideal clocks and wires
+estimated from fan-out, at the slow corner, before any repair. Hold, the fast
+corner and routed wires are not covered by this run.
 
 .. table:: Full design after synthesis (make synth)
 
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              303,683
-   Registers                          66,783
-   Area, cells and macros             214,085 um2
-   Worst setup slack                  +82.8 ps
+   Cells                              305,935
+   Registers                          67,034
+   Area, cells and macros             214,249 um2
+   Worst setup slack                  +132.6 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            9
-   Run time                           325 s wall, 195 s CPU
+   Endpoints within 200 ps            7
+   Spare time by the layout estimate  312 ps
+   Run time                           195 s wall, 112 s CPU
    =================================  ===============
 
 The run time was taken on a machine shared with other jobs. Synthesis trades
-all spare time for area and keeps no margin of its own, so the worst slack
-of a run lands near zero wherever the pipeline is cut, and the path that
-sets it moves from run to run. Earlier runs on RTL that differed in a few
-units gave +116.2 ps, +68.6 ps, +111.0 ps and +11.1 ps, the last set by the
-estimator's interpolator products (``cdm_chest_freq``, tap to product).
-Synthesis also reports its own estimate of the layout (wires, clock tree and
-port buffers). By that estimate the clock is met with only 6 ps to spare, on
-the path from the hypothesis register of the correlator read to its output
-(``cdm_acq_corr``, read_hyp_r to o_gamma_re), whose stage holds the guard
-length lookup, the history compare, two multiplexers and the window
-subtraction. The paths within 200 ps of the ideal-clock report are listed
-below, grouped by the registers they start and end at.
+all spare time for area and keeps no margin of its own, so it is set to build
+for 90 % of the period by its own estimate of the layout (wires, clock tree
+and port buffers, ``tools/README.rst``). Without that aim the same RTL gave
+−29.6 ps with ideal clocks, on the estimator's interpolator products and the
+integer search products, and 51 ps to spare by the estimate. The run before
+the re-timing gave +82.8 ps with ideal clocks and 6 ps by the estimate, on
+the correlator read of acquisition. An aim of 87 % gave +126.4 ps and 406 ps,
+so a tighter aim no longer moves the ideal-clock figure. The paths left are
+single 16 x 16 products whose operand bits each load a whole multiplier array
+before repair. They are listed below, grouped by the registers they start and
+end at.
 
 .. table:: Paths within 200 ps of the clock (make synth)
 
    ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
    ==============================================  ==========  =================
-   Farrow nominal step to the trim                 2           +82.8 to +149.3
-   (cdm_fe_farrow)
-   MER decided value to its products               4           +107.6 to +195.9
-   (cdm_eqm_mer)
-   MER reciprocal guess to its product             2           +148.1 to +172.7
-   (cdm_recip in cdm_eqm_mer)
-   Profile centre to its widened copy              1           +196.3
-   (cdm_trk_profile)
+   Rotator pilot to its partial products           4           +132.6 to +174.8
+   (cdm_trk_rot)
+   Butterfly word to its twiddle products          3           +158.5 to +196.2
+   (cdm_fft_butterfly)
    ==============================================  ==========  =================
 
-The ``cdm_recip`` stages hold one operation each. Only the first Newton
-product of the MER unit's reciprocal comes within 200 ps.
-
-The front end, the FFT rotation, the integer search and the RAM wrappers were
-pipelined so that each of their stages holds one add or one multiply. The
-clock period was not changed.
+By the layout estimate the latest path runs from the estimator's
+interpolator taps to their products (``cdm_chest_freq``), 8.6 ps inside the
+aim. The clock period of the constraints was not changed.
 
 5.2 Layout of Units
 -------------------
