@@ -254,8 +254,8 @@ answer PSLVERR.
    0x0C8   TPS_BITS1           TPS bits s33 to s64                        0x00000000
    0x0CC   TPS_BITS2           TPS bits s65 to s67                        0x00000000
    0x0D0   TPS_FRAMES          TPS frames latched                         0x00000000
-   0x100   CAR_GAIN            Carrier loop gains                         0x74035202
-   0x104   CAR_LOCK            Carrier loop lock detector                 0x00080200
+   0x100   CAR_GAIN            Carrier loop gains                         0xA6045202
+   0x104   CAR_LOCK            Carrier loop lock detector                 0x00100400
    0x108   CAR_ERROR           Carrier loop error                         0x00000000
    0x10C   CAR_INTEG           Carrier loop integrator                    0x00000000
    0x110   SAM_GAIN            Sampling loop gains                        0xF403F202
@@ -437,14 +437,14 @@ answer PSLVERR.
    ===========  =====  =========  ======  =====  ==================================================================================
    Register     Bits   Field      Access  Reset  Meaning
    ===========  =====  =========  ======  =====  ==================================================================================
-   CAR_GAIN     31:28  trk_kr     RW      0x7    Ramp gain when locked, 2^-n, 15 turns it off
-   CAR_GAIN     27:24  trk_ki     RW      0x4    Integral gain when locked, 2^-n, 15 turns it off
-   CAR_GAIN     19:16  trk_kp     RW      0x3    Proportional gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     31:28  trk_kr     RW      0xA    Ramp gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     27:24  trk_ki     RW      0x6    Integral gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     19:16  trk_kp     RW      0x4    Proportional gain when locked, 2^-n, 15 turns it off
    CAR_GAIN     15:12  acq_kr     RW      0x5    Ramp gain before lock, 2^-n, 15 turns it off
    CAR_GAIN     11:8   acq_ki     RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
    CAR_GAIN     3:0    acq_kp     RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
-   CAR_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
-   CAR_LOCK     15:0   threshold  RW      0x200  Filtered error magnitude for lock
+   CAR_LOCK     23:16  count      RW      0x10   Symbols under the threshold to lock, 0 illegal
+   CAR_LOCK     15:0   threshold  RW      0x400  Filtered error magnitude for lock
    CAR_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    CAR_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
    SAM_GAIN     31:28  trk_kr     RW      0xF    Ramp gain when locked, 2^-n, 15 turns it off
@@ -1020,29 +1020,30 @@ unit datasheet, section 7.2).
 In the table thr is ``CAR_LOCK.threshold`` or ``SAM_LOCK.threshold``.
 
 While ``o_lock`` is high, neither residual stays above its threshold for
-more than six consecutive symbol periods of Nu + Ng samples at the nominal
-sample rate. The six periods allow for the two symbols between a window and
-its loop error and for the detector filter, whose output passes the lock
-threshold at the fourth update at the latest after the error reaches twice
-that threshold. It passes at the third when the filter starts from zero and
-needs the fourth only when it starts near the opposite threshold, which puts
-the fall of ``o_lock`` up to 5.1 periods after the residual begins.
-A residual that is above its threshold when ``o_lock`` rises therefore
-violates the invariant once it has lasted six periods. The invariant covers
+more than 20 consecutive symbol periods of Nu + Ng samples at the nominal
+sample rate. The 20 periods allow for the delay between a window and its
+loop error and for the locked detector filter of 1/16 (tracking unit
+datasheet, section 7.2), whose output passes the lock threshold at the 18th
+update at the latest after the error reaches twice that threshold. It passes
+at the 11th when the filter starts from zero and needs the 18th only when it
+starts near the opposite threshold, which puts the fall of ``o_lock`` up to
+19.1 periods after the residual begins. A residual that is above its
+threshold when ``o_lock`` rises therefore violates the invariant once it has
+lasted 20 periods. The invariant covers
 a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. For a loop that
 a write of ``loop_wait`` brings under the invariant, or whose threshold a
-write of its ``*_LOCK`` register moves below the residual, the six periods
+write of its ``*_LOCK`` register moves below the residual, the 20 periods
 count from the later of that write and the rise of the residual. The timing
 residual is not part of it, because the position of the window against the
 channel's paths is judged by the packet and MER checks of the echo tests.
 
 Path Doppler and phase noise are not frequency offsets of the signal, because
 a Doppler spread is centred on the carrier and a Wiener phase has no mean
-frequency. A carrier loop that follows them therefore leaves a residual, and
-lock is withheld once that residual passes the threshold. With the reset
-settings this happens under Doppler near the slanted grid's bound and under
-phase noise of 20 Hz linewidth in 2K, where the common phase of a symbol
-moves by 11° RMS or more (tracking unit datasheet, section 7.6).
+frequency. The residuals are therefore taken against the nominal frequency
+of the channel, and a carrier loop that follows the channel phase leaves a
+residual that the invariant counts. The tracking gains and the locked
+detector filter keep the loop on the mean frequency (tracking unit
+datasheet, section 7.6).
 
 9. Concurrent requests
 ======================

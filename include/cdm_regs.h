@@ -397,7 +397,7 @@
 
 // Carrier loop gains
 #define CDM_CAR_GAIN                                 0x00100u
-#define CDM_CAR_GAIN_RESET                           0x74035202u
+#define CDM_CAR_GAIN_RESET                           0xA6045202u
 #define CDM_CAR_GAIN_TRK_KR_SHIFT                    28u
 #define CDM_CAR_GAIN_TRK_KR_MASK                     0xF0000000u
 #define CDM_CAR_GAIN_TRK_KI_SHIFT                    24u
@@ -413,7 +413,7 @@
 
 // Carrier loop lock detector
 #define CDM_CAR_LOCK                                 0x00104u
-#define CDM_CAR_LOCK_RESET                           0x00080200u
+#define CDM_CAR_LOCK_RESET                           0x00100400u
 #define CDM_CAR_LOCK_COUNT_SHIFT                     16u
 #define CDM_CAR_LOCK_COUNT_MASK                      0x00FF0000u
 #define CDM_CAR_LOCK_THRESHOLD_SHIFT                 0u

@@ -217,16 +217,16 @@ REGISTERS = [
         ("count", 31, 0, "RO", 0, "Frames latched"),
     ]),
     ("CAR_GAIN", 0x100, "Carrier loop gains", [
-        ("trk_kr", 31, 28, "RW", 7, "Ramp gain when locked, 2^-n, 15 turns it off"),
-        ("trk_ki", 27, 24, "RW", 4, "Integral gain when locked, 2^-n, 15 turns it off"),
-        ("trk_kp", 19, 16, "RW", 3, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kr", 31, 28, "RW", 10, "Ramp gain when locked, 2^-n, 15 turns it off"),
+        ("trk_ki", 27, 24, "RW", 6, "Integral gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kp", 19, 16, "RW", 4, "Proportional gain when locked, 2^-n, 15 turns it off"),
         ("acq_kr", 15, 12, "RW", 5, "Ramp gain before lock, 2^-n, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 2, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
     ("CAR_LOCK", 0x104, "Carrier loop lock detector", [
-        ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
-        ("threshold", 15, 0, "RW", 512, "Filtered error magnitude for lock"),
+        ("count", 23, 16, "RW", 16, "Symbols under the threshold to lock, 0 illegal"),
+        ("threshold", 15, 0, "RW", 1024, "Filtered error magnitude for lock"),
     ]),
     ("CAR_ERROR", 0x108, "Carrier loop error", [
         ("error", 31, 0, "RO", 0, "Last loop error, two's complement"),

@@ -421,18 +421,25 @@ these loops were simulated at the reset gains only.
 7.2 Lock detector
 -----------------
 
-Each detector filters its error as f ← f + (e − f)/4 at every update. While
-unlocked it counts consecutive updates with \|f\| ≤ ``lock_thr`` and sets
-lock when the count reaches ``lock_count``. While locked it clears lock at
-the first update with \|f\| > ``lock_thr``. The units of the errors and
-thresholds are below.
+Each detector filters its error as f ← f + (e − f)·2^-m at every update,
+with m = 2 while the detector is unlocked. While locked, m is 4 for the
+carrier and sampling detectors and stays 2 for the timing detector. The
+shift is taken from the lock bit before the update, and the division is an
+arithmetic shift. While unlocked the detector counts consecutive updates with
+\|f\| ≤ ``lock_thr`` and sets lock when the count reaches ``lock_count``.
+While locked it clears lock at the first update with \|f\| > ``lock_thr``.
+
+The short filter decides lock, so the first lock comes as soon as the
+residual has settled. The long filter holds it, so that the phase changes
+of the channel itself (section 7.6), which average out over many symbols,
+do not clear it. The units of the errors and thresholds are below.
 
 .. table:: Error and threshold units
 
    ========  ====================================  ================  =========================
    Loop      Error and threshold unit              Reset threshold   Meaning of the reset value
    ========  ====================================  ================  =========================
-   Carrier   2^-16 turn per symbol                 512               About 0.006 spacings
+   Carrier   2^-16 turn per symbol                 1024              About 0.0125 spacings
    Sampling  2^-24 turn per carrier per symbol     512               About 24 ppm
    Timing    1/16 sample                           16                One sample
    ========  ====================================  ================  =========================
@@ -441,7 +448,7 @@ The filtered error relates to the residual offsets as follows. The carrier
 residual is ε + w_nco/2^16 spacings, where ε is the offset of the received
 signal (positive above its nominal frequency) and w_nco the NCO word, and an
 error e means a residual of e·2^-16·Nu/(Nu + Ng) spacings. The reset
-threshold is therefore 0.0063 spacings at guard 1/4 and 0.0076 at guard
+threshold is therefore 0.0125 spacings at guard 1/4 and 0.0152 at guard
 1/32. When the ADC clock runs p ppm fast, the sampling word settles at
 w_sfo = −p·10^-6·2^24, the residual is −(p·10^-6 + w_sfo·2^-24), and an error
 e means a residual of e·2^-24·Nu/(Nu + Ng). The reset threshold is therefore
@@ -449,14 +456,19 @@ e means a residual of e·2^-24·Nu/(Nu + Ng). The reset threshold is therefore
 the distance of the extent middle from Ng/2.
 
 An error that steps from near zero to twice the threshold and stays there
-takes the filter over the threshold at its third update. From a filter that
-sits at the opposite threshold it takes the fourth. An error of a carrier or
-sampling residual reaches the detector about 6,450 clocks after the end of
-its window in 2K and 29,200 in 8K (the FFT pre-pass latency and the pilot
-sums), so the lock bit falls at most 5.1 symbol periods after a residual of
-twice the threshold begins, and at most 4.1 from a filter at zero. The test
-``trk_lock`` drives the detector with such steps and checks that lock falls
-exactly at the first filtered update above the threshold (section 12).
+takes the locked filter of the carrier or sampling detector over the
+threshold at its 11th update. From a filter that sits at the opposite
+threshold it takes the 18th. These counts hold for any threshold of 512 or
+more, and the timing detector, with m = 2, takes the third and the fourth.
+An error of a carrier or sampling residual reaches the detector about 6,450
+clocks after the end of its window in 2K and 29,200 in 8K (the FFT pre-pass
+latency and the pilot sums), so the lock bit falls at most 19.1 symbol
+periods after a residual of twice the threshold begins, and at most 12.1
+from a filter at zero. The test ``trk_lock`` drives one detector with m = 2
+throughout and checks that lock falls exactly at the first filtered update
+above the threshold (section 12). The tests ``trk_loops`` and ``trk_fade``
+check both filters of the carrier and sampling detectors against their
+models.
 
 7.3 Start and restart
 ---------------------
@@ -475,10 +487,16 @@ word has arrived as well.
 ---------------
 
 The reset values of ``CAR_GAIN`` are acquisition shifts of 2, 2 and 5 and
-tracking shifts of 3, 4 and 7 (kp, ki, kr). The smaller tracking gains pass
-less of the error noise to the word. Section 7.7 gives the dynamics of the
-carrier loop at these values. ``SAM_GAIN`` resets to the same kp and ki with
-the ramp term off. Its lag on a clock ramp of 0.08 ppm per symbol is about
+tracking shifts of 4, 5 and 10 (kp, ki, kr). The narrow tracking set keeps
+the word on the mean frequency of the signal while the common phase of each
+symbol moves with the channel, which the accumulated phase of section 4.3
+removes (section 7.6). Section 7.7 gives the dynamics of the carrier loop at
+these values. ``CAR_LOCK`` resets to a threshold of 1024 and a count of 16.
+The count keeps the acquisition gains on until the ramp accumulator has
+taken up a drift that was present from the start, because the tracking set
+takes it up about five times more slowly. ``SAM_GAIN`` resets to
+acquisition shifts of 2 and 2 and tracking shifts of 3 and 4 with the ramp
+term off, and ``SAM_LOCK`` to a threshold of 512 and a count of 8. Its lag on a clock ramp of 0.08 ppm per symbol is about
 1 ppm (``trk_loops``), far inside its threshold of 24 ppm. ``TIM_GAIN`` keeps
 the integral and ramp terms off, so the window follows the error with a gain
 of 1/2 while acquiring and 1/4 when locked. The timing lock threshold resets
@@ -528,40 +546,43 @@ held.
 ---------------------
 
 The carrier error is the common phase increment of the pilots, so it also
-carries the phase change of the channel itself. With two Rayleigh paths at
-446 Hz, the Doppler bound of the slanted pilot grid in 2K guard 1/4 at
-8 MHz, the pilot sum turns by an RMS 5,650 error LSB (31°) per symbol, and
-93 % of the carrier errors lie above the reset threshold of 512
-(``top_2k_rayleigh_nyquist``). The carrier loop follows this with its
-acquisition gains, and its word swings from −0.26 to +0.10 spacings. The carrier
-detector therefore never holds lock, and this is the behaviour that section
-7.2 and the lock invariant ask for: the swing is a real offset of the NCO
-against the signal, and a detector slow enough to average the Doppler out
-would miss the six symbol periods of the invariant. Lock at this Doppler
-needs a higher ``CAR_LOCK.threshold``, with the wider invariant that goes
-with it, or ``LOCK_CFG.loop_wait`` without the carrier loop. The timing
-detector does not set either, because the time-interpolated pilot grid of
-the profile carries aliased images of the paths at this Doppler. The extent
-hold keeps the images as well as the paths, so the span reads 592 samples
-against the true 251 for long stretches and jumps between 150 and 592 as the
-images come and go.
+carries the phase change of the channel itself, from the Doppler of each
+path and from the phase noise of the transmitter and tuner oscillators.
+Neither is a frequency offset of the signal. A Doppler spread is centred on
+the carrier and a Wiener phase has no mean frequency, and the accumulated
+phase c_s of section 4.3 already removes the common phase of every symbol
+whatever its cause. The carrier loop is therefore meant to hold the mean
+frequency and to leave the symbol-to-symbol phase to c_s.
 
-Phase noise acts the same way. With a Wiener phase of 20 Hz linewidth in 2K
-(``top_2k_phase_noise``) a probe of the 131 carrier loop updates read errors
-of 2,178 LSB RMS (12° per symbol), 77 % of them above the reset threshold of
-512. The detector filter read 794 LSB RMS and was above the threshold at
-52 % of the updates, so lock never set. The loop, on its acquisition gains,
-follows the phase, and its output has a standard deviation of 1,230 LSB
-(0.019 spacings), above the invariant threshold of 0.0125 spacings. A slower
-detector filter would not be a sound way to lock here. A filter of 1/16
-would be above the threshold at 2 % of these updates only, but it needs 11
-updates to pass the threshold after a residual of twice the threshold
-begins, against the 4 that the six symbol periods of the invariant leave
-after the two-symbol delay of the error. Lock held over this run would also
-breach the invariant directly, because the word itself strays from the
-signal by more than the invariant threshold. Lock under this phase noise
-needs a higher ``CAR_LOCK.threshold``, with the wider invariant that goes
-with it, or ``LOCK_CFG.loop_wait`` without the carrier loop.
+Three measures serve this. The products z_p are summed over the pass before
+the angle is taken, so every pilot counts with its power and the pilots of
+a path in a fade add little to the error. The tracking gains of section 7.4
+average the error over a few tens of symbols, so the word moves little with
+the phase of the channel. The locked detector filter of section 7.2 averages
+over 16 updates, so the phase excursions of a few symbols do not clear lock.
+The first lock is still decided by the filter of 1/4, and the acquisition
+time is unchanged.
+
+What is left is the slow part of the channel phase. The power-weighted
+phase change of two Rayleigh paths, averaged over 16 to 64 symbols, is not
+zero but wanders with the fading, by up to some tenths of the Doppler
+frequency, and this wander looks to the loop and to the detector like a
+carrier offset that comes and goes. The detector cannot tell it from a real
+carrier step of the same size, which must clear lock. At 100 Hz in 2K the
+wander reaches the reset threshold for some channel draws, and at 180 Hz in
+2K and 45 Hz in 8K it reaches it in most, so lock at these Doppler
+frequencies can fall and set again (section 12). Phase noise of 2 Hz
+linewidth turns the common phase by 3.4° RMS per symbol in 2K and 6.8° in
+8K and stays well inside the threshold.
+
+At 446 Hz, the Doppler bound of the slanted pilot grid in 2K guard 1/4 at
+8 MHz, the pilot sum turns by an RMS 5,650 error LSB (31°) per symbol
+(``top_2k_rayleigh_nyquist``) and the carrier detector does not hold lock.
+The timing detector does not set either, because the time-interpolated
+pilot grid of the profile carries aliased images of the paths at this
+Doppler. The extent hold keeps the images as well as the paths, so the span
+reads 592 samples against the true 251 for long stretches and jumps between
+150 and 592 as the images come and go.
 
 7.7 Carrier loop dynamics
 -------------------------
@@ -580,10 +601,10 @@ s + 2 (section 8).
 A PI filter on a frequency error makes a type-1 frequency loop. It removes a
 step of the offset in full, but a ramp of r spacings per symbol leaves a
 steady lag of r·Nu/((Nu + Ng)·2^-ki) spacings, which is 3.2·r with the
-acquisition gains and 12.8·r with the tracking gains at guard 1/4. Against
-the lock threshold of 0.0063 spacings that PI filter held lock through ramps
-of 4.9·10^-4 spacings per symbol only, and a ramp of 0.0025 kept it out of
-lock with a lag of 0.008 spacings. The ramp term is a second integrator in
+acquisition gains and 25.6·r with the tracking gains at guard 1/4. Against
+the lock threshold of 0.0125 spacings that PI filter would hold lock through
+ramps of 4.9·10^-4 spacings per symbol only, and a ramp of 0.0025 would
+leave a lag of 0.008 spacings with the acquisition gains. The ramp term is a second integrator in
 the loop and makes it type 2, so the steady lag on a ramp is zero and R
 settles at r·2^24. A PI filter driven by the accumulated phase c_s would be
 the same type-2 loop, because both of its terms would then act on the sum of
@@ -602,10 +623,10 @@ for a step of the offset with that gain set alone.
    ================  =======  ========  =======  =========  ===============  ================
    Acquisition       1/4      0.850     0.76     24 %       24 symbols       0
    Acquisition       1/32     0.876     0.67     28 %       38 symbols       0
-   Tracking          1/4      0.968     0.33     41 %       138 symbols      0
-   Tracking          1/32     0.974     0.30     45 %       155 symbols      0
+   Tracking          1/4      0.982     0.53     28 %       226 symbols      0
+   Tracking          1/32     0.985     0.48     31 %       250 symbols      0
    PI, acquisition   1/4      0.701     1        2 %        14 symbols       3.2·r
-   PI, tracking      1/4      0.927     1        0          60 symbols       12.8·r
+   PI, tracking      1/4      0.962     1        0          118 symbols      25.6·r
    ================  =======  ========  =======  =========  ===============  ================
 
 The last two rows are the same gain sets with the ramp term off. The same
@@ -617,10 +638,12 @@ make the loop unstable. These values are legal, and keeping the gains inside
 the stable range is left to firmware.
 
 A ramp that starts while the loop is locked raises the residual to a peak
-of 6.5·r at guard 1/4 and 7.4·r at guard 1/32, after which it returns to
+of 15.1·r at guard 1/4 and 17.4·r at guard 1/32, after which it returns to
 zero. The tracking gains therefore hold lock through a ramp that starts
-under lock up to 9.6·10^-4 spacings per symbol at guard 1/4 and 1.0·10^-3 at
-guard 1/32, twice the rate of the PI filter alone. A ramp that is already
+under lock up to 8.3·10^-4 spacings per symbol at guard 1/4 and 8.7·10^-4 at
+guard 1/32, 1.7 times the rate of the PI filter alone. The tracking set is
+slower than the one it replaced (largest root 0.968), which is the price of
+a word that stays on the mean frequency under Doppler and phase noise. A ramp that is already
 there during acquisition is taken up by the acquisition gains, and lock then
 holds with no lag whatever the rate. In ``top_2k_drift`` a ramp of 0.0025
 spacings per symbol is followed with lock held over 60 symbols (section 12).

@@ -8,7 +8,7 @@ package cdm_lock_pkg;
   import cdm_tx_pkg::*;
   import cdm_chan_pkg::*;
 
-  localparam real LIMIT_PERIODS = 6.0;
+  localparam real LIMIT_PERIODS = 20.0;
   localparam real CLOCKS_8MHZ = 288.0;  // clocks per sample times the bandwidth in MHz
   localparam int unsigned MESSAGE_LIMIT = 8;
 

@@ -349,7 +349,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] TPS_FRAMES_COUNT_MASK                    = 32'hFFFFFFFF;
 
   localparam int unsigned CAR_GAIN                                 = 32'h00100;
-  localparam logic [31:0] CAR_GAIN_RESET                           = 32'h74035202;
+  localparam logic [31:0] CAR_GAIN_RESET                           = 32'hA6045202;
   localparam int unsigned CAR_GAIN_TRK_KR_SHIFT                    = 28;
   localparam logic [31:0] CAR_GAIN_TRK_KR_MASK                     = 32'hF0000000;
   localparam int unsigned CAR_GAIN_TRK_KI_SHIFT                    = 24;
@@ -364,7 +364,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] CAR_GAIN_ACQ_KP_MASK                     = 32'h0000000F;
 
   localparam int unsigned CAR_LOCK                                 = 32'h00104;
-  localparam logic [31:0] CAR_LOCK_RESET                           = 32'h00080200;
+  localparam logic [31:0] CAR_LOCK_RESET                           = 32'h00100400;
   localparam int unsigned CAR_LOCK_COUNT_SHIFT                     = 16;
   localparam logic [31:0] CAR_LOCK_COUNT_MASK                      = 32'h00FF0000;
   localparam int unsigned CAR_LOCK_THRESHOLD_SHIFT                 = 0;
@@ -745,8 +745,8 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
-      32'h74035202,
-      32'h00080200,
+      32'hA6045202,
+      32'h00100400,
       32'h00000000,
       32'h00000000,
       32'hF403F202,
