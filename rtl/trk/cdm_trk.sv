@@ -52,6 +52,7 @@ module cdm_trk
   localparam int unsigned RESIDUE_W = ERROR_W + 6;
   // One sample in the 1/16-sample unit of the timing error
   localparam int unsigned TIM_DEADBAND = 16;
+  localparam int unsigned LOCKED_FILTER_SHIFT = 4;  // carrier and sampling detectors
 
   // Acquisition words and the integer word restart every loop
   logic restart;
@@ -398,8 +399,9 @@ module cdm_trk
   logic                         tim_lock;
 
   cdm_trk_loop #(
-      .ERROR_W(ERROR_W),
-      .OUT_W  (NCO_WORD_W)
+      .ERROR_W            (ERROR_W),
+      .OUT_W              (NCO_WORD_W),
+      .LOCKED_FILTER_SHIFT(LOCKED_FILTER_SHIFT)
   ) u_car (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -418,8 +420,9 @@ module cdm_trk
   );
 
   cdm_trk_loop #(
-      .ERROR_W(ERROR_W),
-      .OUT_W  (NCO_WORD_W)
+      .ERROR_W            (ERROR_W),
+      .OUT_W              (NCO_WORD_W),
+      .LOCKED_FILTER_SHIFT(LOCKED_FILTER_SHIFT)
   ) u_sam (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -7,7 +7,8 @@ module cdm_trk_loop
 #(
     parameter int unsigned ERROR_W  = 20,
     parameter int unsigned OUT_W    = 24,
-    parameter int unsigned DEADBAND = 0
+    parameter int unsigned DEADBAND = 0,
+    parameter int unsigned LOCKED_FILTER_SHIFT = 2
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -33,6 +34,7 @@ module cdm_trk_loop
   localparam logic signed [ACC_W:0] RAMP_MIN = -RAMP_MAX;
   localparam int unsigned RAMP_WAIT = 3;
   localparam int unsigned RAMP_WAIT_W = $clog2(RAMP_WAIT + 1);
+  localparam int unsigned ACQ_FILTER_SHIFT = 2;
 
   function automatic logic signed [ACC_W-1:0] clamp(input logic signed [ACC_W:0] value);
     if (value > ACC_MAX) return ACC_W'(ACC_MAX);
@@ -201,6 +203,12 @@ module cdm_trk_loop
   logic                           under;
   logic        [LOOP_COUNT_W-1:0] count_r;
   logic        [  LOOP_COUNT_W:0] count_next;
+  logic signed [    FILTER_W-1:0] filter_step;
+
+  // The short filter decides lock and the long one holds it, so Doppler and
+  // phase noise average out without delaying the first lock.
+  assign filter_step = lock_r ? (filter_diff_r >>> LOCKED_FILTER_SHIFT) :
+      (filter_diff_r >>> ACQ_FILTER_SHIFT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -215,7 +223,7 @@ module cdm_trk_loop
         filter_diff_r <= FILTER_W'(error_r) - filter_r;
       end
       if (diff_valid_r) begin
-        filter_r <= filter_r + (filter_diff_r >>> 2);
+        filter_r <= filter_r + filter_step;
       end
     end
   end

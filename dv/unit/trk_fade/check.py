@@ -10,7 +10,7 @@ import numpy as np
 NCO_TOLERANCE = 16          # NCO LSB, model against device per window
 SFO_TOLERANCE = 8           # sampling word LSB
 LOCK_TOLERANCE = 1          # windows
-SETTLED_AFTER = 20          # windows after the fade before the words are judged
+SETTLED_AFTER = 60          # windows after the fade before the words are judged
 NCO_BIAS_LIMIT = 16
 SFO_BIAS_LIMIT = 8
 

@@ -8,7 +8,7 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "trk_loops"))
 import gen as loops  # noqa: E402
 
-loops.SYMBOLS = 120
+loops.SYMBOLS = 200
 loops.FADE = (50, 20)
 loops.RAMP_START = loops.SYMBOLS
 

@@ -10,7 +10,7 @@ import numpy as np
 NCO_TOLERANCE = 16          # NCO LSB, model against device per window
 SFO_TOLERANCE = 8           # sampling word LSB
 LOCK_TOLERANCE = 2          # windows
-SETTLED = (40, 80)          # windows of constant offsets after convergence
+SETTLED = (120, 160)         # windows of constant offsets after convergence
 NCO_BIAS_LIMIT = 16
 MIN_WINDOW_SHIFT = 50       # samples the timing loop must have moved the window         # mean NCO error against the true offset, LSB
 SFO_BIAS_LIMIT = 8

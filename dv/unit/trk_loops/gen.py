@@ -12,14 +12,14 @@ import ofdm  # noqa: E402
 
 MODE = 0
 GUARD = 3
-SYMBOLS = 150
+SYMBOLS = 230
 CELL_UNIT = 4096
 SNR_DB = 20.0
 # Offsets seen by the receiver. The carrier offset is in spacings, the
 # sampling offset a relative rate (receiver clock slow for a positive value).
 CARRIER_OFFSET = 3.0 + 0.0287
 SAMPLING_OFFSET = 37e-6
-RAMP_START = 80
+RAMP_START = 160
 CARRIER_RAMP = 2.0e-4          # spacings per symbol, tuner drift
 SAMPLING_RAMP = 0.08e-6        # per symbol
 # Acquisition leaves a fractional residual that the carrier loop must remove
@@ -27,7 +27,7 @@ FRAC_WORD = -int(round((CARRIER_OFFSET - 3.0 - 0.0093) * 65536))
 INT_WORD = -3 * 65536
 INT_WINDOW = 2
 # Gain shifts (acq kp, ki, kr, trk kp, ki, kr), threshold, count
-CAR_CFG = (2, 2, 5, 3, 4, 7, 512, 8)
+CAR_CFG = (2, 2, 5, 4, 5, 10, 1024, 16)
 SAM_CFG = (2, 2, 15, 3, 4, 15, 512, 8)
 # Timing gain shifts (acq kp, ki, trk kp, ki), threshold, count
 TIM_CFG = (1, 15, 2, 15, 16, 8)
@@ -52,6 +52,9 @@ class Loop:
     LIMIT = 2 ** 31 - 1
     RAMP_LIMIT = 2 ** 30 - 1
     RAMP_WAIT = 3
+    # Detector filter shifts before and after lock
+    ACQ_FILTER = 2
+    LOCKED_FILTER = 4
 
     def __init__(self, cfg):
         (self.acq_kp, self.acq_ki, self.acq_kr, self.trk_kp, self.trk_ki, self.trk_kr,
@@ -84,7 +87,7 @@ class Loop:
             self.ramp = self.clamp(self.ramp + self.scaled(error, kr), self.RAMP_LIMIT)
         self.integ = self.clamp(self.integ + self.scaled(error, ki) + self.ramp)
         self.out = self.clamp(self.integ + self.scaled(error, kp)) >> 8
-        self.filt += (error - self.filt) >> 2
+        self.filt += (error - self.filt) >> (self.LOCKED_FILTER if self.lock else self.ACQ_FILTER)
         under = abs(self.filt) <= self.thr
         if self.lock or not under:
             self.count = 0

@@ -10,7 +10,7 @@ import gen as loops  # noqa: E402
 
 loops.MODE = 1
 loops.GUARD = 0
-loops.SYMBOLS = 120
+loops.SYMBOLS = 200
 loops.SAMPLING_OFFSET = 90e-6
 loops.CARRIER_OFFSET = -5.0 - 0.0213
 loops.FRAC_WORD = -int(round((loops.CARRIER_OFFSET + 5.0 + 0.0071) * 65536))
