@@ -388,6 +388,10 @@ module cdm_trk_profile
   localparam logic [SCALE_W-1:0] ONE_SIXTH = SCALE_W'(10923);  // 2^16 / 6
   localparam logic [SCALE_W-1:0] ONE_THIRD = SCALE_W'(21845);  // 2^16 / 3
 
+  logic                       pair_go_r;
+  logic                       pair_usable_r;
+  logic        [   SUM_W-1:0] pair_sum_r;
+  logic signed [   SUM_W-1:0] centre_offset_r;
   logic                       scale_go_r;
   logic                       scale_usable_r;
   logic                       gathered;
@@ -409,8 +413,14 @@ module cdm_trk_profile
   assign guard_now  = guard_samples(mode_r, guard_r);
   assign useful_now = useful_samples(mode_r);
 
+  // One add a stage: the edge sum first, then the offsets, which depend on
+  // the mode and guard alone and are registered apart.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      pair_go_r       <= 1'b0;
+      pair_usable_r   <= 1'b0;
+      pair_sum_r      <= '0;
+      centre_offset_r <= '0;
       scale_go_r      <= 1'b0;
       scale_usable_r  <= 1'b0;
       error_sixths_r  <= '0;
@@ -421,14 +431,19 @@ module cdm_trk_profile
       centre_wide_r   <= '0;
       span_wide_r     <= '0;
     end else begin
-      scale_go_r  <= select_go_r;
-      result_go_r <= scale_go_r;
+      pair_go_r       <= select_go_r;
+      scale_go_r      <= pair_go_r;
+      result_go_r     <= scale_go_r;
+      centre_offset_r <= SUM_W'(3 * guard_now) - SUM_W'(useful_now);
       if (select_go_r) begin
-        scale_usable_r <= select_usable_r && gathered;
-        error_sixths_r <= SUM_W'(select_first_r) + SUM_W'(select_last_r) - SUM_W'(useful_now);
-        centre_sixths_r <= SUM_W'(select_first_r) + SUM_W'(select_last_r) +
-                           SUM_W'(3 * guard_now) - SUM_W'(useful_now);
+        pair_usable_r <= select_usable_r && gathered;
+        pair_sum_r    <= SUM_W'(select_first_r) + SUM_W'(select_last_r);
         span_thirds_r <= SUM_W'(select_last_r) - SUM_W'(select_first_r);
+      end
+      if (pair_go_r) begin
+        scale_usable_r  <= pair_usable_r;
+        error_sixths_r  <= $signed(pair_sum_r) - $signed(SUM_W'(useful_now));
+        centre_sixths_r <= $signed(pair_sum_r) + centre_offset_r;
       end
       if (scale_go_r) begin
         error_wide_r  <= error_sixths_r * $signed({1'b0, EIGHT_THIRDS});
