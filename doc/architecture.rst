@@ -176,7 +176,8 @@ streams. Each is a packed struct that holds its value until the next update.
                                                                            symbol ``idx`` of its frame, valid with frame
                                                                            sync
    Channel extent       ``extent_t``     ``cdm_trk``      ``cdm_chest``    Middle and span of the measured profile in
-                                                                           baseband samples, middle in the window frame
+                                                                           baseband samples, middle in the window frame,
+                                                                           and the W of that window
    ===================  ===============  ===============  ===============  ================================================
 
 The frame reference always names a symbol that the equalizer has already

@@ -232,15 +232,15 @@ sets whose extents grow with the set number.
 While ``i_extent.valid`` is high the centre delay is the middle of the
 measured extent, moved from the window frame into the rotated frame. The
 rotator turns carrier k by +2π·(k − (K−1)/2)·W/Nu, so a path lies W samples
-earlier in the rotated frame than in the window frame of the symbol, and with
-the window shift W of symbol t
+earlier in the rotated frame than in the window frame of its symbol, and with
+the window shift ``i_extent.shift`` of the window that produced the extent
 
-   c = ((i_extent.centre − W) mod Nu) / Nu,
+   c = ((i_extent.centre − i_extent.shift) mod Nu) / Nu,
 
-held to 16 bits. Otherwise c is the centre word of the set (section 5). A
-window move between the measured profile and symbol t leaves c off by the
-move, at most ``TIM_CFG.max_step`` samples per profile, which is small
-against the width of any set.
+held to 16 bits. Otherwise c is the centre word of the set (section 5).
+Because the rotated frame does not move with the window, c stays right
+through a window move or a jump of the tracking unit, and so do the pilots
+in the history, which were rotated into the same frame.
 
 4.7 Impulse-response request
 ----------------------------

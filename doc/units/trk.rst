@@ -276,6 +276,7 @@ extent is reported in samples, rounded to nearest, as listed below.
    centre   Middle of the extent in the frame of the producing window,
             (v_first + v_last)/6 + Ng/2 − Nu/6
    span     Last tap minus first tap, (v_last − v_first)/3
+   shift    W of the window that produced the profile, the frame of centre
    =======  ==================================================================
 
 Every path of a window free of intersymbol interference lies inside the
@@ -387,6 +388,37 @@ and the error does not enter the filter or the lock detector. Profiles of
 windows cut before that move took effect would read it a second time and
 are dropped. The window is on time from the next profile on, and the lock
 detector needs ``lock_count`` more profiles.
+
+A later profile makes a jump in the same way when its extent no longer fits
+the guard and the step limit would be too slow to bring it back. This
+happens when a path appears while the loop is locked, for instance an echo
+of a single-frequency network that is switched on, or when a path was in a
+fade through the whole gathering. The profile jumps when both conditions
+below hold for its chosen edges (section 6.4), in thirds of a sample:
+
+* the extent leaves the guard, v_first < Nu/2 − ⌊3Ng/2⌋ or
+  v_last > Nu/2 + ⌊3Ng/2⌋, which puts the first path before the window
+  start or the last one more than Ng after it,
+* the move is beyond the step limit, \|v_first + v_last − Nu\| >
+  6·``i_tim_max_step`` + 3.
+
+The window then moves by round(e/16) samples limited to ±Ng/2, the residue
+is cleared, the error enters neither the filter nor the lock detector, and
+the profiles of windows cut before the jump took effect are dropped. The
+timing lock bit is left as it was, so ``o_lock`` stays high through a jump.
+A jump acts from the third window after the last window of the profile that
+shows the new path, as a first move does, and every other move keeps the
+step limit. The rotator turns every carrier back to W = 0 (section 4.2), so
+the estimator's stored pilots and the carrier and sampling errors do not
+see the jump, and the estimator takes the centre of its frequency
+interpolator from the W of the profile's own window.
+
+Only paths inside the range of section 6.3 are seen where they are. With
+the window centred on one path, the range reaches Nu/6 past the middle,
+which is 0.67·Ng at guard 1/4, so a path switched on more than 0.67·Ng
+after a centred single path reads Nu/3 earlier, as a path before it, and
+the jump places the window on that reading. At guard 1/8 and shorter
+guards every path within Ng of the first is read where it is.
 
 The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
 At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
