@@ -145,7 +145,7 @@ module cdm_chest_input
   // Every second symbol with a full history carries an impulse-response request
   assign request_nxt = est_valid_nxt && (sym_count_r == 2'd3) && !request_r;
 
-  assign rotated_centre = FFT_ADDR_W'(extent_r.centre) - desc_hist_r[DELAY_SLOTS-1].win_shift;
+  assign rotated_centre = FFT_ADDR_W'(extent_r.centre) - extent_r.shift;
   assign centre_nxt = (i_cell_desc.mode == MODE_8K) ? CENTRE_W'(rotated_centre) << CENTRE_SHIFT_8K
                                                     : CENTRE_W'(rotated_centre) << CENTRE_SHIFT_2K;
 

@@ -184,6 +184,7 @@ module cdm_trk
   // ---------------------------------------------------------------------------
   logic                      profile_valid;
   logic                      profile_usable;
+  logic                      profile_jump;
   logic signed [ERROR_W-1:0] tim_error;
   logic        [  SEQ_W-1:0] profile_seq;
 
@@ -200,8 +201,10 @@ module cdm_trk
       .i_level     (i_tim_level),
       .i_hold_count(i_tim_hold),
       .i_accept    (profile_clean && profile_live),
+      .i_max_step  (i_tim_max_step),
       .o_valid     (profile_valid),
       .o_usable    (profile_usable),
+      .o_jump      (profile_jump),
       .o_error     (tim_error),
       .o_extent    (o_extent),
       .o_seq       (profile_seq)
@@ -267,6 +270,7 @@ module cdm_trk
   logic                      profile_take;
   logic                      profile_stale;
   logic                      first_update;
+  logic                      jump_update;
   logic                      first_r;
 
   assign pass_fire = car_ready_r && sam_ready_r && signal_ready_r;
@@ -274,8 +278,9 @@ module cdm_trk
   assign sam_update = car_update && sam_ok_r;
   assign profile_take = profile_valid && profile_usable && profile_clean && !profile_stale &&
                         profile_live;
-  assign tim_update = profile_take && !first_r;
+  assign tim_update = profile_take && !first_r && !profile_jump;
   assign first_update = profile_take && first_r;
+  assign jump_update = profile_take && !first_r && profile_jump;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart || pass_start) begin
@@ -485,7 +490,8 @@ module cdm_trk
   // The first move after a restart takes the whole error, up to half the
   // guard, because acquisition leaves the window up to (1 - f)*Ng/2 early
   // and the step limit alone would take a hundred symbols to pull it in.
-  // That error bypasses the filter, so the lock detector starts afresh.
+  // A jump, for an extent that no longer fits the guard, does the same.
+  // Neither error enters the filter or the lock detector.
   assign limit = step_first_r ? half_guard_r : RESIDUE_W'(i_tim_max_step);
   assign left  = residue_sum_r - (step_r <<< 4);
 
@@ -515,13 +521,13 @@ module cdm_trk
       move_valid_r  <= 1'b0;
       move_r        <= '0;
     end else begin
-      sum_go_r     <= tim_valid || first_update;
+      sum_go_r     <= tim_valid || first_update || jump_update;
       step_go_r    <= sum_go_r;
       left_go_r    <= step_go_r;
       move_valid_r <= left_go_r;
       step_first_r <= sum_first_r;
       left_first_r <= step_first_r;
-      if (first_update) begin
+      if (first_update || jump_update) begin
         sum_first_r   <= 1'b1;
         first_r       <= 1'b0;
         residue_sum_r <= RESIDUE_W'(tim_error);
@@ -547,8 +553,9 @@ module cdm_trk
     end
   end
 
-  // Profiles made before the first move reaches a window would read it a
-  // second time, so they are dropped until one from a later window arrives.
+  // Profiles made before the first move or a jump reaches a window would
+  // read it a second time, so they are dropped until one from a later window
+  // arrives.
   logic             jump_wait_r;
   logic             jump_armed_r;
   logic [SEQ_W-1:0] jump_seq_r;

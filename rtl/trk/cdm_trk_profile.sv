@@ -19,8 +19,10 @@ module cdm_trk_profile
     input  logic        [        7:0] i_level,
     input  logic        [        3:0] i_hold_count,
     input  logic                      i_accept,
+    input  logic        [        3:0] i_max_step,
     output logic                      o_valid,
     output logic                      o_usable,
+    output logic                      o_jump,
     output logic signed [ERROR_W-1:0] o_error,
     output extent_t                   o_extent,
     output logic        [  SEQ_W-1:0] o_seq
@@ -390,6 +392,12 @@ module cdm_trk_profile
 
   logic                       pair_go_r;
   logic                       pair_usable_r;
+  logic                       pair_misfit_r;
+  logic                       sixths_misfit_r;
+  logic                       scale_jump_r;
+  logic        [   POS_W-1:0] fit_low_r;
+  logic        [   POS_W-1:0] fit_high_r;
+  logic signed [   SUM_W-1:0] far_r;
   logic        [   SUM_W-1:0] pair_sum_r;
   logic signed [   SUM_W-1:0] centre_offset_r;
   logic                       scale_go_r;
@@ -419,6 +427,12 @@ module cdm_trk_profile
     if (!i_rst_n || i_clear) begin
       pair_go_r       <= 1'b0;
       pair_usable_r   <= 1'b0;
+      pair_misfit_r   <= 1'b0;
+      sixths_misfit_r <= 1'b0;
+      scale_jump_r    <= 1'b0;
+      fit_low_r       <= '0;
+      fit_high_r      <= '0;
+      far_r           <= '0;
       pair_sum_r      <= '0;
       centre_offset_r <= '0;
       scale_go_r      <= 1'b0;
@@ -435,17 +449,23 @@ module cdm_trk_profile
       scale_go_r      <= pair_go_r;
       result_go_r     <= scale_go_r;
       centre_offset_r <= SUM_W'(3 * guard_now) - SUM_W'(useful_now);
+      fit_low_r       <= POS_W'(useful_now >> 1) - POS_W'((3 * guard_now) >> 1);
+      fit_high_r      <= POS_W'(useful_now >> 1) + POS_W'((3 * guard_now) >> 1);
+      far_r           <= SUM_W'(6 * i_max_step + 3);
       if (select_go_r) begin
         pair_usable_r <= select_usable_r && gathered;
+        pair_misfit_r <= (select_first_r < fit_low_r) || (select_last_r > fit_high_r);
         pair_sum_r    <= SUM_W'(select_first_r) + SUM_W'(select_last_r);
         span_thirds_r <= SUM_W'(select_last_r) - SUM_W'(select_first_r);
       end
       if (pair_go_r) begin
         scale_usable_r  <= pair_usable_r;
+        sixths_misfit_r <= pair_misfit_r;
         error_sixths_r  <= $signed(pair_sum_r) - $signed(SUM_W'(useful_now));
         centre_sixths_r <= $signed(pair_sum_r) + centre_offset_r;
       end
       if (scale_go_r) begin
+        scale_jump_r  <= sixths_misfit_r && ((error_sixths_r > far_r) || (error_sixths_r < -far_r));
         error_wide_r  <= error_sixths_r * $signed({1'b0, EIGHT_THIRDS});
         centre_wide_r <= centre_sixths_r * $signed({1'b0, ONE_SIXTH});
         span_wide_r   <= $signed({1'b0, span_thirds_r}) * $signed({1'b0, ONE_THIRD});
@@ -467,17 +487,20 @@ module cdm_trk_profile
     if (!i_rst_n || i_clear) begin
       o_valid  <= 1'b0;
       o_usable <= 1'b0;
+      o_jump   <= 1'b0;
       o_error  <= '0;
       o_extent <= '0;
     end else begin
       o_valid <= result_go_r;
       if (result_go_r) begin
         o_usable <= scale_usable_r;
+        o_jump   <= scale_usable_r && scale_jump_r;
         if (scale_usable_r) begin
           o_error         <= ERROR_W'(error_rounded);
           o_extent.valid  <= 1'b1;
           o_extent.centre <= (FFT_ADDR_W + 1)'(centre_rounded);
           o_extent.span   <= FFT_ADDR_W'(span_rounded);
+          o_extent.shift  <= shift_r;
         end
       end
     end

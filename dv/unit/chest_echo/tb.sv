@@ -362,6 +362,7 @@ module tb;
       extent.valid  = 1'(extent_valid);
       extent.centre = (FFT_ADDR_W + 1)'(extent_centre);
       extent.span   = FFT_ADDR_W'(extent_span);
+      extent.shift  = FFT_ADDR_W'(win_shift);
 
       // an aborted scenario is cut by a flush in mid-symbol
       send_cells();

@@ -12,6 +12,7 @@ GUARD_DIV = {0: 32, 1: 16, 2: 8, 3: 4}
 HOLD_WINDOWS = 40           # W must stay put this long before the end
 SPAN_TOLERANCE = 2          # samples, extent against the path spread
 CENTRE_TOLERANCE = 1        # samples, extent middle against Ng/2
+JUMP_WINDOWS = 16           # windows from a switched-on path to a window that holds it
 
 
 def main():
@@ -69,6 +70,20 @@ def main():
             print(f"METRIC scenario{number}_shift_before_change {(before + nu // 2) % nu - nu // 2}")
             if not np.all(seen[scenario["change"] - 60:scenario["change"] + 1, 1] == before):
                 print(f"FAIL scenario {number}: W moved in the 60 windows before the change")
+                failed = True
+        if scenario.get("jump"):
+            # The jump takes the new path in within 16 windows, lock held
+            change = scenario["change"]
+            inside = [w for w in range(change, windows)
+                      if all(0 <= d + (seen[w, 1] + nu // 2) % nu - nu // 2 <= ng
+                             for d in delays)]
+            taken = inside[0] - change if inside else -1
+            kept = np.all(seen[change - 1:, 2] == 1)
+            print(f"METRIC scenario{number}_jump inside the guard {taken} windows after the "
+                  f"switch, lock held {int(kept)}")
+            if taken < 0 or taken > JUMP_WINDOWS or not kept:
+                print(f"FAIL scenario {number}: switched-on path not taken in within "
+                      f"{JUMP_WINDOWS} windows with lock held")
                 failed = True
         if "settled" in scenario:
             # The first move already places the window for good

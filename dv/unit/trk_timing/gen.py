@@ -48,6 +48,13 @@ SCENARIOS = [
     # which the first move must still see
     dict(mode=0, guard=3, windows=120, paths=[(90.0, 1.0), (340.0, 0.8j)],
          fades=[(0, 14, [(90.0, 1.0)])], settled=23),
+    # one path, then a 0 dB path switched on 0.6 Ng later, which leaves the
+    # guard of the centred window and must be taken in by a jump
+    dict(mode=0, guard=3, windows=180, paths=[(30.0, 1.0)],
+         change=100, paths2=[(30.0, 1.0), (30.0 + 307.2, 1.0)], jump=True),
+    # the same in guard 1/8 with the new path 0.9 Ng later
+    dict(mode=0, guard=2, windows=180, paths=[(30.0, 1.0)],
+         change=100, paths2=[(30.0, 1.0), (30.0 + 230.4, -1.0j)], jump=True),
 ]
 
 
@@ -148,11 +155,15 @@ def run_model(scenario, taps_by_window):
         centre = ((first + last + 3 * ng - nu) * 10923 + 2 ** 15) >> 16
         span = ((last - first) * 21845 + 2 ** 15) >> 16
         extent = (1, centre, span)
-        if first_move:
-            # The first move takes the whole error, up to half the guard,
-            # and bypasses the filter
+        # An extent that leaves the guard, with a move beyond the step limit
+        misfit = first < (nu >> 1) - (3 * ng >> 1) or last > (nu >> 1) + (3 * ng >> 1)
+        far = abs(first + last - nu) > 6 * MAX_STEP + 3
+        if first_move or (misfit and far):
+            # The first move and a jump take the whole error, up to half the
+            # guard, bypass the filter and clear the residue
             moves[s + 1] = max(-(ng // 2), min(ng // 2, (error + 8) >> 4))
             first_move = False
+            residue = 0
             jump = s + 1
             continue
         kp, ki = (trk_kp, trk_ki) if lock else (acq_kp, acq_ki)
