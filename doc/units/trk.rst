@@ -361,7 +361,9 @@ would take it for a ramp.
 
 The timing loop drives all terms with 0 when its error is within one sample
 (\|e\| < 16), so a window that sits between two whole-sample positions stays
-put instead of toggling. Its lock detector still sees every error.
+put instead of toggling. Its lock detector sees every error of an extent
+that leaves the guard (section 7.1) and an error of 0 for an extent that
+fits it.
 
 The outputs are used as follows.
 
@@ -485,7 +487,11 @@ threshold is therefore 0.0125 spacings at guard 1/4 and 0.0152 at guard
 w_sfo = −p·10^-6·2^24, the residual is −(p·10^-6 + w_sfo·2^-24), and an error
 e means a residual of e·2^-24·Nu/(Nu + Ng). The reset threshold is therefore
 24.4 ppm at guard 1/4 and 29.6 ppm at guard 1/32. The timing threshold is
-the distance of the extent middle from Ng/2.
+the distance of the extent middle from Ng/2, and it applies only while the
+extent leaves the guard. An extent that fits the guard feeds the timing
+detector with 0, so timing lock means that the window holds every measured
+path, and a window that is still moving towards the middle at the step
+limit, after an echo has gone, keeps its lock.
 
 An error that steps from near zero to twice the threshold and stays there
 takes the locked filter of the carrier or sampling detector over the
@@ -816,39 +822,40 @@ pre-pass bins in 2K guard 1/4. The testbench turns the pilots of every window
 by the carrier and sampling offsets left over by the words in effect at that
 window, through a random static channel and AWGN at 20 dB per cell, and
 rounds them to integers. The offsets are 3.0287 spacings and 37 ppm, with
-acquisition words that leave 0.0093 spacings, and from window 80 they ramp
-by 2·10^-4 spacings and 0.08 ppm per symbol. From window 32 the timing loop
+acquisition words that leave 0.0093 spacings, and from window 160 they ramp
+by 2·10^-4 spacings and 0.08 ppm per symbol, over 230 windows in all. From window 32 the timing loop
 receives profiles of a path 150 samples into the window and moves the window
 106 samples earlier in its first move, so the rotated pilots must keep the
 move out of the errors. The generator runs the same closed loop in floating point
 with the filters of section 7 and no window moves, and the check compares
 the words of every window, the lock windows and the settled words against
 it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
-90 ppm and a first move of 88 samples. The results are below.
+90 ppm and a first move of 88 samples, over 200 windows. Both run at the
+reset gains and lock settings of ``CAR_GAIN``, ``CAR_LOCK``, ``SAM_GAIN``
+and ``SAM_LOCK``. The results are below.
 
 .. table:: Results of trk_loops and trk_loops_8k
 
-   ==============================================================  ===========  ===========  ===========
-   Figure                                                          2K           8K           Limit
-   ==============================================================  ===========  ===========  ===========
-   NCO word against the model, worst window                        1 LSB        1 LSB        16 LSB
-   Sampling word against the model, worst window                   1 LSB        1 LSB        8 LSB
-   Carrier lock window (model)                                     12 (12)      12 (12)      ±2 windows
-   Sampling lock window (model)                                    12 (12)      17 (17)      ±2 windows
-   NCO word against the true offset, windows 40 to 79, mean        1.3 LSB      −11.8 LSB    16 LSB
-   NCO word against the true offset, windows 40 to 79, RMS         20.2 LSB     20.4 LSB     --
-   Sampling word against the true offset, windows 40 to 79, mean   −0.7 LSB     −2.0 LSB     8 LSB
-   Sampling word against the true offset, windows 40 to 79, RMS    13.5 LSB     2.7 LSB      --
-   NCO lag on the ramp, last 20 windows                            −19 LSB      48 LSB       --
-   Sampling lag on the ramp, last 20 windows                       −18 LSB      −18 LSB      --
-   ==============================================================  ===========  ===========  ===========
+   =================================================================  ===========  ===========  ===========
+   Figure                                                             2K           8K           Limit
+   =================================================================  ===========  ===========  ===========
+   NCO word against the model, worst window                           2 LSB        1 LSB        16 LSB
+   Sampling word against the model, worst window                      1 LSB        1 LSB        8 LSB
+   Carrier lock window (model)                                        20 (20)      20 (20)      ±2 windows
+   Sampling lock window (model)                                       12 (12)      17 (17)      ±2 windows
+   NCO word against the true offset, windows 120 to 159, mean         0.6 LSB      −1.2 LSB     16 LSB
+   NCO word against the true offset, windows 120 to 159, RMS          8.1 LSB      5.7 LSB      --
+   Sampling word against the true offset, windows 120 to 159, mean    −0.4 LSB     −0.1 LSB     8 LSB
+   Sampling word against the true offset, windows 120 to 159, RMS     12.3 LSB     1.3 LSB      --
+   NCO lag on the ramp, last 20 windows                               141 LSB      212 LSB      --
+   Sampling lag on the ramp, last 20 windows                          −19 LSB      −18 LSB      --
+   =================================================================  ===========  ===========  ===========
 
-An NCO error of 20 LSB is 3·10^-4 spacings, and a sampling error of 14 LSB
-is 0.8 ppm. The carrier ramp lag was 163 LSB (0.0025 spacings) in 2K with the
-PI filter alone. With the ramp term it falls to the noise in 2K, while in 8K
-the ramp lasts 40 windows only and the tracking gains are still taking it
-up. The 8K mean of −11.8 LSB is the tail of the acquisition step (section
-7.7).
+An NCO error of 8 LSB is 1.2·10^-4 spacings, and a sampling error of 12 LSB
+is 0.7 ppm. The ramp starts under lock, so the narrow tracking set takes it
+up over about 200 windows (section 7.7), and the ramp of 2·10^-4 spacings
+per symbol still leaves 141 LSB (0.0022 spacings) in 2K and 212 LSB in 8K
+at the end of the run, far inside the threshold.
 
 The test ``trk_lock`` drives one loop filter with error sequences at the
 carrier loop's reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
@@ -891,14 +898,15 @@ below.
    8K guard 1/4, 100 ppm, 5 dB                 100     0.61           0 (min ratio 0.54)   5 %
    ==========================================  ======  =============  ===================  =======
 
-The test ``trk_fade`` runs the ``trk_loops`` scenario in 2K guard 1/4
-without the ramp and with noise alone in windows 50 to 69, and the model of
-the generator holds the loops as section 7.5 states. The words of every
-window stay within 1 LSB of the model. Both words keep one value from window
-51 to window 74, both lock bits fall at window 52 and set again at window 81,
-11 windows after the signal returns, as in the model. Over the last 30
-windows the NCO word lies 2.2 LSB and the sampling word 1.4 LSB from the true
-offsets on average.
+The test ``trk_fade`` runs the ``trk_loops`` scenario in 2K guard 1/4 over
+200 windows without the ramp and with noise alone in windows 50 to 69, and
+the model of the generator holds the loops as section 7.5 states. The words
+of every window stay within 1 LSB of the model. Both words keep one value
+through the fade, both lock bits fall at window 52, and the sampling lock
+sets again at window 81 and the carrier lock, with its count of 16, at
+window 89, 11 and 19 windows after the signal returns, as in the model. From
+window 130 to the end the NCO word lies −5.3 LSB and the sampling word
+0.0 LSB from the true offsets on average.
 
 The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
 profile is the inverse transform of N points of the pilot grid of a static
@@ -912,7 +920,7 @@ the middle of the paths within 1.5 samples of Ng/2, the span within 2
 samples of the path spread, every path inside the guard, W unchanged over the
 last 40 windows and the loop locked. The scenarios and results are below.
 
-.. table:: Results of trk_timing (2K and 8K guard 1/4)
+.. table:: Results of trk_timing (guard 1/4 unless stated)
 
    ====================================================  ======  ============  ======  ======
    Channel (delays in the window frame at W = 0)         Mode    Final W       Middle  Span
@@ -930,6 +938,12 @@ last 40 windows and the loop locked. The scenarios and results are below.
    from those of windows 140 to 143
    As above, the later path absent from the profiles     2K      41            256.0   251
    of windows 0 to 13 only
+   One path at 30, a 0 dB path at 337.2 (0.6·Ng later)   2K      226 then 72   255.6   309
+   switched on at window 100
+   The same in guard 1/8 with the new path 0.9·Ng        2K      98 then −17   128.2   232
+   later, at 260.4
+   Paths at 30 and 490.8, the later one switched off at  2K      −4 then 226   256.0   1
+   window 100
    ====================================================  ======  ============  ======  ======
 
 The test runs with ``TIM_CFG.hold`` at 8. In the two-path case W holds at −64
@@ -945,6 +959,15 @@ where a first move on the profile of window 6 alone would put the window
 scenario matches the model. In every scenario the first profile with an
 extent comes from window 6, the first move is made on the profile of window
 20 and acts from window 23, and the timing loop locks at window 41.
+
+In both switch-on cases the extent leaves the guard with the profile of
+window 100, the window jumps from window 103, three windows after the
+switch, to a place that holds both paths, and the timing lock stays set
+throughout. The check asks for both paths inside the guard within 16 windows
+of the switch. When the echo is switched off, the held last edge decays
+after 8 profiles, the window walks back to the one path at the step limit
+and reaches 226 at window 239, and the timing lock stays set, because the
+extent fits the guard all along.
 
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier
