@@ -185,6 +185,7 @@ module cdm_trk
   logic                      profile_valid;
   logic                      profile_usable;
   logic                      profile_jump;
+  logic                      profile_fits;
   logic signed [ERROR_W-1:0] tim_error;
   logic        [  SEQ_W-1:0] profile_seq;
 
@@ -205,6 +206,7 @@ module cdm_trk
       .o_valid     (profile_valid),
       .o_usable    (profile_usable),
       .o_jump      (profile_jump),
+      .o_fits      (profile_fits),
       .o_error     (tim_error),
       .o_extent    (o_extent),
       .o_seq       (profile_seq)
@@ -408,20 +410,21 @@ module cdm_trk
       .OUT_W              (NCO_WORD_W),
       .LOCKED_FILTER_SHIFT(LOCKED_FILTER_SHIFT)
   ) u_car (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
-      .i_hold (hold_r),
-      .i_cfg  (i_car_cfg),
+      .i_hold(hold_r),
+      .i_cfg(i_car_cfg),
       .i_valid(car_update),
       .i_error(ERROR_W'(car_value_r)),
+      .i_detect(ERROR_W'(car_value_r)),
       // verilator lint_off PINCONNECTEMPTY
       .o_valid(),
       // verilator lint_on PINCONNECTEMPTY
-      .o_out  (car_out),
+      .o_out(car_out),
       .o_error(car_error_seen),
       .o_integ(car_integ),
-      .o_lock (car_lock)
+      .o_lock(car_lock)
   );
 
   cdm_trk_loop #(
@@ -429,20 +432,21 @@ module cdm_trk
       .OUT_W              (NCO_WORD_W),
       .LOCKED_FILTER_SHIFT(LOCKED_FILTER_SHIFT)
   ) u_sam (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
-      .i_hold (hold_r),
-      .i_cfg  (i_sam_cfg),
+      .i_hold(hold_r),
+      .i_cfg(i_sam_cfg),
       .i_valid(sam_update),
       .i_error(sam_value_r),
+      .i_detect(sam_value_r),
       // verilator lint_off PINCONNECTEMPTY
       .o_valid(),
       // verilator lint_on PINCONNECTEMPTY
-      .o_out  (sam_out),
+      .o_out(sam_out),
       .o_error(sam_error_seen),
       .o_integ(sam_integ),
-      .o_lock (sam_lock)
+      .o_lock(sam_lock)
   );
 
   cdm_trk_loop #(
@@ -450,18 +454,19 @@ module cdm_trk
       .OUT_W   (NCO_WORD_W),
       .DEADBAND(TIM_DEADBAND)
   ) u_tim (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
-      .i_hold (hold_r),
-      .i_cfg  (i_tim_cfg),
+      .i_hold(hold_r),
+      .i_cfg(i_tim_cfg),
       .i_valid(tim_update),
       .i_error(tim_error),
+      .i_detect(profile_fits ? '0 : tim_error),
       .o_valid(tim_valid),
-      .o_out  (tim_out),
+      .o_out(tim_out),
       .o_error(tim_error_seen),
       .o_integ(tim_integ),
-      .o_lock (tim_lock)
+      .o_lock(tim_lock)
   );
 
   // ---------------------------------------------------------------------------

@@ -17,6 +17,7 @@ module cdm_trk_loop
     input  loop_cfg_t                 i_cfg,
     input  logic                      i_valid,
     input  logic signed [ERROR_W-1:0] i_error,
+    input  logic signed [ERROR_W-1:0] i_detect,
     output logic                      o_valid,
     output logic signed [  OUT_W-1:0] o_out,
     output logic signed [       31:0] o_error,
@@ -70,6 +71,7 @@ module cdm_trk_loop
   logic signed [       ACC_W-1:0] step_r;
   logic signed [       ACC_W-1:0] ramp_step_r;
   logic signed [     ERROR_W-1:0] error_r;
+  logic signed [     ERROR_W-1:0] detect_r;
 
   logic signed [     ERROR_W-1:0] drive;
 
@@ -99,6 +101,7 @@ module cdm_trk_loop
       step_r       <= '0;
       ramp_step_r  <= '0;
       error_r      <= '0;
+      detect_r     <= '0;
     end else begin
       term_valid_r <= i_valid;
       if (i_valid) begin
@@ -106,6 +109,7 @@ module cdm_trk_loop
         step_r      <= scaled(drive, ki);
         ramp_step_r <= ramp_live ? scaled(drive, kr) : '0;
         error_r     <= i_error;
+        detect_r    <= i_detect;
         if (!ramp_live) begin
           wait_r <= wait_r + 1'b1;
         end
@@ -220,7 +224,7 @@ module cdm_trk_loop
       diff_valid_r   <= term_valid_r;
       filter_valid_r <= diff_valid_r;
       if (term_valid_r) begin
-        filter_diff_r <= FILTER_W'(error_r) - filter_r;
+        filter_diff_r <= FILTER_W'(detect_r) - filter_r;
       end
       if (diff_valid_r) begin
         filter_r <= filter_r + filter_step;

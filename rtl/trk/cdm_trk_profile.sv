@@ -23,6 +23,7 @@ module cdm_trk_profile
     output logic                      o_valid,
     output logic                      o_usable,
     output logic                      o_jump,
+    output logic                      o_fits,
     output logic signed [ERROR_W-1:0] o_error,
     output extent_t                   o_extent,
     output logic        [  SEQ_W-1:0] o_seq
@@ -395,6 +396,7 @@ module cdm_trk_profile
   logic                       pair_misfit_r;
   logic                       sixths_misfit_r;
   logic                       scale_jump_r;
+  logic                       scale_misfit_r;
   logic        [   POS_W-1:0] fit_low_r;
   logic        [   POS_W-1:0] fit_high_r;
   logic signed [   SUM_W-1:0] far_r;
@@ -430,6 +432,7 @@ module cdm_trk_profile
       pair_misfit_r   <= 1'b0;
       sixths_misfit_r <= 1'b0;
       scale_jump_r    <= 1'b0;
+      scale_misfit_r  <= 1'b0;
       fit_low_r       <= '0;
       fit_high_r      <= '0;
       far_r           <= '0;
@@ -465,10 +468,11 @@ module cdm_trk_profile
         centre_sixths_r <= $signed(pair_sum_r) + centre_offset_r;
       end
       if (scale_go_r) begin
-        scale_jump_r  <= sixths_misfit_r && ((error_sixths_r > far_r) || (error_sixths_r < -far_r));
-        error_wide_r  <= error_sixths_r * $signed({1'b0, EIGHT_THIRDS});
+        scale_jump_r <= sixths_misfit_r && ((error_sixths_r > far_r) || (error_sixths_r < -far_r));
+        scale_misfit_r <= sixths_misfit_r;
+        error_wide_r <= error_sixths_r * $signed({1'b0, EIGHT_THIRDS});
         centre_wide_r <= centre_sixths_r * $signed({1'b0, ONE_SIXTH});
-        span_wide_r   <= $signed({1'b0, span_thirds_r}) * $signed({1'b0, ONE_THIRD});
+        span_wide_r <= $signed({1'b0, span_thirds_r}) * $signed({1'b0, ONE_THIRD});
       end
     end
   end
@@ -488,6 +492,7 @@ module cdm_trk_profile
       o_valid  <= 1'b0;
       o_usable <= 1'b0;
       o_jump   <= 1'b0;
+      o_fits   <= 1'b0;
       o_error  <= '0;
       o_extent <= '0;
     end else begin
@@ -495,6 +500,7 @@ module cdm_trk_profile
       if (result_go_r) begin
         o_usable <= scale_usable_r;
         o_jump   <= scale_usable_r && scale_jump_r;
+        o_fits   <= !scale_misfit_r;
         if (scale_usable_r) begin
           o_error         <= ERROR_W'(error_rounded);
           o_extent.valid  <= 1'b1;

@@ -30,18 +30,19 @@ module tb;
       .ERROR_W(ERROR_W),
       .OUT_W  (OUT_W)
   ) u_dut (
-      .i_clk  (clk),
+      .i_clk(clk),
       .i_rst_n(rst_n),
       .i_clear(1'b0),
-      .i_hold (hold),
-      .i_cfg  (cfg),
+      .i_hold(hold),
+      .i_cfg(cfg),
       .i_valid(valid),
       .i_error(error),
+      .i_detect(error),
       .o_valid(out_valid),
-      .o_out  (out),
+      .o_out(out),
       .o_error(error_seen),
       .o_integ(integ),
-      .o_lock (lock)
+      .o_lock(lock)
   );
 
   // ---------------------------------------------------------------------------

@@ -55,6 +55,10 @@ SCENARIOS = [
     # the same in guard 1/8 with the new path 0.9 Ng later
     dict(mode=0, guard=2, windows=180, paths=[(30.0, 1.0)],
          change=100, paths2=[(30.0, 1.0), (30.0 + 230.4, -1.0j)], jump=True),
+    # a 0 dB echo at 0.9 Ng switched off, after which the window comes back
+    # to the one path at the step limit with the lock held
+    dict(mode=0, guard=3, windows=320, paths=[(30.0, 1.0), (30.0 + 460.8, 1.0)],
+         change=100, paths2=[(30.0, 1.0)], jump=True),
 ]
 
 
@@ -171,7 +175,8 @@ def run_model(scenario, taps_by_window):
         drive = 0 if abs(error) < DEADBAND else error
         integ += scaled(drive, ki)
         out = (integ + scaled(drive, kp)) >> 8
-        filt += (error - filt) >> 2
+        # The detector sees no error while the extent fits the guard
+        filt += ((error if misfit else 0) - filt) >> 2
         # Lock is gained after count_max updates in a row under the
         # threshold and lost at the first update above it
         under = abs(filt) <= thr

@@ -6,7 +6,7 @@ module tb;
   import cdm_pkg::*;
 
   localparam int unsigned SPACING = 2;
-  localparam int unsigned MAX_SCENARIOS = 10;
+  localparam int unsigned MAX_SCENARIOS = 12;
   localparam int unsigned MAX_WINDOWS = 512;
   localparam int unsigned MAX_TAPS = 2 * MAX_SCENARIOS * 4096;
   localparam int unsigned TIMING_COUNT = 600;
