@@ -27,7 +27,7 @@ The sub-modules are listed below.
    ``cdm_trk_rot``      Pilot selection, common phase, carrier rotator
    ``cdm_trk_err``      Sampling error from the half-band pilot sums
    ``cdm_trk_signal``   Pilot coherence test for the fade hold
-   ``cdm_trk_profile``  Impulse-response scan, channel extent, timing error
+   ``cdm_trk_profile``  Impulse-response scan, extent, timing error and jump
    ``cdm_trk_loop``     PI filter and lock detector, one per loop
    ``cdm_trk_pkg``      Types and sizes shared by the sub-modules
    ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
@@ -762,8 +762,9 @@ used before they are written again.
 Assertions report baseband strobes, bins or taps on consecutive clocks, a
 queue overflow, rotated carriers closer than 32 clocks, more than 255 pilots
 in a pass, a symbol position outside its period, a front-end update away
-from a window end, a window move beyond half the guard, a later move
-beyond the step limit and a held first edge after the held last edge. A queue overflow means that the carrier pass started
+from a window end, a window move beyond half the guard, a move other than
+the first or a jump beyond the step limit and a held first edge after the
+held last edge. A queue overflow means that the carrier pass started
 long before the pre-pass ended, which the FFT never does.
 
 11. Memories
