@@ -255,7 +255,7 @@ answer PSLVERR.
    0x0CC   TPS_BITS2           TPS bits s65 to s67                        0x00000000
    0x0D0   TPS_FRAMES          TPS frames latched                         0x00000000
    0x100   CAR_GAIN            Carrier loop gains                         0xA6045202
-   0x104   CAR_LOCK            Carrier loop lock detector                 0x00100400
+   0x104   CAR_LOCK            Carrier loop lock detector                 0x00180400
    0x108   CAR_ERROR           Carrier loop error                         0x00000000
    0x10C   CAR_INTEG           Carrier loop integrator                    0x00000000
    0x110   SAM_GAIN            Sampling loop gains                        0xF403F202
@@ -443,7 +443,7 @@ answer PSLVERR.
    CAR_GAIN     15:12  acq_kr     RW      0x5    Ramp gain before lock, 2^-n, 15 turns it off
    CAR_GAIN     11:8   acq_ki     RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
    CAR_GAIN     3:0    acq_kp     RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
-   CAR_LOCK     23:16  count      RW      0x10   Symbols under the threshold to lock, 0 illegal
+   CAR_LOCK     23:16  count      RW      0x18   Symbols under the threshold to lock, 0 illegal
    CAR_LOCK     15:0   threshold  RW      0x400  Filtered error magnitude for lock
    CAR_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
    CAR_INTEG    31:0   integ      RO      0x0    Integrator, two's complement

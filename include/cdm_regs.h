@@ -413,7 +413,7 @@
 
 // Carrier loop lock detector
 #define CDM_CAR_LOCK                                 0x00104u
-#define CDM_CAR_LOCK_RESET                           0x00100400u
+#define CDM_CAR_LOCK_RESET                           0x00180400u
 #define CDM_CAR_LOCK_COUNT_SHIFT                     16u
 #define CDM_CAR_LOCK_COUNT_MASK                      0x00FF0000u
 #define CDM_CAR_LOCK_THRESHOLD_SHIFT                 0u

@@ -225,7 +225,7 @@ REGISTERS = [
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
     ("CAR_LOCK", 0x104, "Carrier loop lock detector", [
-        ("count", 23, 16, "RW", 16, "Symbols under the threshold to lock, 0 illegal"),
+        ("count", 23, 16, "RW", 24, "Symbols under the threshold to lock, 0 illegal"),
         ("threshold", 15, 0, "RW", 1024, "Filtered error magnitude for lock"),
     ]),
     ("CAR_ERROR", 0x108, "Carrier loop error", [

@@ -352,12 +352,14 @@ gains (``trk_kp``, ``trk_ki``, ``trk_kr``) while it is set. R saturates at
 the plain PI filter. The reset values turn the ramp term on for the carrier
 loop only (section 7.4).
 
-R is left unchanged by the first three updates after a start (section 7.3).
-An error comes from the pilots of two windows, and the output of the first
-update acts from the window two symbols after its pass, so the first error
-that sees that output in both windows is the fourth. The errors before it
-carry the residual that acquisition left, which is a frequency step, and R
-would take it for a ramp.
+R is left unchanged by the first three updates after a start (section 7.3)
+and after every update at which the detector clears lock (section 7.2). A
+hold of section 7.5 does not count as such a fall. An error comes from the
+pilots of two windows, and the output of the first update acts from the
+window two symbols after its pass, so the first error that sees that output
+in both windows is the fourth. The errors before it carry the residual that
+acquisition left, or the frequency step that cleared lock, and R would take
+either for a ramp.
 
 The timing loop drives all terms with 0 when its error is within one sample
 (\|e\| < 16), so a window that sits between two whole-sample positions stays
@@ -529,10 +531,12 @@ tracking shifts of 4, 5 and 10 (kp, ki, kr). The narrow tracking set keeps
 the word on the mean frequency of the signal while the common phase of each
 symbol moves with the channel, which the accumulated phase of section 4.3
 removes (section 7.6). Section 7.7 gives the dynamics of the carrier loop at
-these values. ``CAR_LOCK`` resets to a threshold of 1024 and a count of 16.
-The count keeps the acquisition gains on until the ramp accumulator has
-taken up a drift that was present from the start, because the tracking set
-takes it up about five times more slowly. ``SAM_GAIN`` resets to
+these values. ``CAR_LOCK`` resets to a threshold of 1024 and a count of 24.
+The count keeps the acquisition gains on until they have settled (24
+symbols, section 7.7), so that the ramp accumulator holds the drift that was
+present from the start, or nothing after a carrier step, when the tracking
+set takes over. That set corrects the accumulator about thirty times more
+slowly. ``SAM_GAIN`` resets to
 acquisition shifts of 2 and 2 and tracking shifts of 3 and 4 with the ramp
 term off, and ``SAM_LOCK`` to a threshold of 512 and a count of 8. Its lag on a clock ramp of 0.08 ppm per symbol is about
 1 ppm (``trk_loops``), far inside its threshold of 24 ppm. ``TIM_GAIN`` keeps
@@ -842,27 +846,28 @@ and ``SAM_LOCK``. The results are below.
    =================================================================  ===========  ===========  ===========
    NCO word against the model, worst window                           2 LSB        1 LSB        16 LSB
    Sampling word against the model, worst window                      1 LSB        1 LSB        8 LSB
-   Carrier lock window (model)                                        20 (20)      20 (20)      ±2 windows
+   Carrier lock window (model)                                        28 (28)      28 (28)      ±2 windows
    Sampling lock window (model)                                       12 (12)      17 (17)      ±2 windows
-   NCO word against the true offset, windows 120 to 159, mean         0.6 LSB      −1.2 LSB     16 LSB
-   NCO word against the true offset, windows 120 to 159, RMS          8.1 LSB      5.7 LSB      --
+   NCO word against the true offset, windows 120 to 159, mean         0.5 LSB      0.0 LSB      16 LSB
+   NCO word against the true offset, windows 120 to 159, RMS          8.2 LSB      5.4 LSB      --
    Sampling word against the true offset, windows 120 to 159, mean    −0.4 LSB     −0.1 LSB     8 LSB
-   Sampling word against the true offset, windows 120 to 159, RMS     12.3 LSB     1.3 LSB      --
-   NCO lag on the ramp, last 20 windows                               141 LSB      212 LSB      --
+   Sampling word against the true offset, windows 120 to 159, RMS     12.1 LSB     1.3 LSB      --
+   NCO lag on the ramp, last 20 windows                               141 LSB      214 LSB      --
    Sampling lag on the ramp, last 20 windows                          −19 LSB      −18 LSB      --
    =================================================================  ===========  ===========  ===========
 
 An NCO error of 8 LSB is 1.2·10^-4 spacings, and a sampling error of 12 LSB
 is 0.7 ppm. The ramp starts under lock, so the narrow tracking set takes it
 up over about 200 windows (section 7.7), and the ramp of 2·10^-4 spacings
-per symbol still leaves 141 LSB (0.0022 spacings) in 2K and 212 LSB in 8K
+per symbol still leaves 141 LSB (0.0022 spacings) in 2K and 214 LSB in 8K
 at the end of the run, far inside the threshold.
 
-The test ``trk_lock`` drives one loop filter with error sequences at the
-carrier loop's reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
-integrator and output of every update with a model of section 7 and checks
-that lock falls at, and only at, the first update whose filtered error is
-above the threshold. The updates from each step to the fall of lock are
+The test ``trk_lock`` drives one loop filter, with the filter of 1/4 in both
+states, with error sequences at gain shifts of 2, 2 and 5 and 3, 4 and 7, a
+threshold of 512 and a count of 8. It compares the lock bit, integrator and
+output of every update with a model of section 7, including the ramp wait
+after each fall, and checks that lock falls at, and only at, the first
+update whose filtered error is above the threshold. The updates from each step to the fall of lock are
 below.
 
 .. table:: Results of trk_lock
@@ -904,10 +909,10 @@ The test ``trk_fade`` runs the ``trk_loops`` scenario in 2K guard 1/4 over
 the model of the generator holds the loops as section 7.5 states. The words
 of every window stay within 1 LSB of the model. Both words keep one value
 through the fade, both lock bits fall at window 52, and the sampling lock
-sets again at window 81 and the carrier lock, with its count of 16, at
-window 89, 11 and 19 windows after the signal returns, as in the model. From
-window 130 to the end the NCO word lies −5.3 LSB and the sampling word
-0.0 LSB from the true offsets on average.
+sets again at window 81 and the carrier lock, with its count of 24, at
+window 97, 11 and 27 windows after the signal returns, as in the model. From
+window 130 to the end the NCO word lies 11.4 LSB and the sampling word
+0.1 LSB from the true offsets on average.
 
 The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
 profile is the inverse transform of N points of the pilot grid of a static

@@ -364,7 +364,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] CAR_GAIN_ACQ_KP_MASK                     = 32'h0000000F;
 
   localparam int unsigned CAR_LOCK                                 = 32'h00104;
-  localparam logic [31:0] CAR_LOCK_RESET                           = 32'h00100400;
+  localparam logic [31:0] CAR_LOCK_RESET                           = 32'h00180400;
   localparam int unsigned CAR_LOCK_COUNT_SHIFT                     = 16;
   localparam logic [31:0] CAR_LOCK_COUNT_MASK                      = 32'h00FF0000;
   localparam int unsigned CAR_LOCK_THRESHOLD_SHIFT                 = 0;
@@ -746,7 +746,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'hA6045202,
-      32'h00100400,
+      32'h00180400,
       32'h00000000,
       32'h00000000,
       32'hF403F202,
