@@ -74,15 +74,16 @@ module cdm_trk_loop
   logic signed [     ERROR_W-1:0] detect_r;
 
   logic signed [     ERROR_W-1:0] drive;
+  logic                           lock_fall;
 
   assign kp = lock_r ? i_cfg.trk_kp : i_cfg.acq_kp;
   assign ki = lock_r ? i_cfg.trk_ki : i_cfg.acq_ki;
   assign kr = lock_r ? i_cfg.trk_kr : i_cfg.acq_kr;
 
-  // The ramp term skips the first RAMP_WAIT updates after a clear. Their
-  // errors come from windows that the loop's first output has not reached
-  // in full, so the residual left by acquisition, a frequency step, would
-  // read as a ramp.
+  // The ramp term skips the first RAMP_WAIT updates after a clear or a fall
+  // of lock. Their errors come from windows that the loop's output has not
+  // reached in full, so a frequency step, left by acquisition or the cause
+  // of the fall, would read as a ramp.
   assign ramp_live = wait_r == RAMP_WAIT_W'(RAMP_WAIT);
 
   // Errors inside the dead band drive no term, so a loop that sits between
@@ -113,6 +114,8 @@ module cdm_trk_loop
         if (!ramp_live) begin
           wait_r <= wait_r + 1'b1;
         end
+      end else if (lock_fall) begin
+        wait_r <= '0;
       end
     end
   end
@@ -235,6 +238,7 @@ module cdm_trk_loop
   assign magnitude  = filter_r[FILTER_W-1] ? FILTER_W'(-filter_r) : FILTER_W'(filter_r);
   assign under      = magnitude <= FILTER_W'(i_cfg.lock_thr);
   assign count_next = (LOOP_COUNT_W + 1)'(count_r) + 1'b1;
+  assign lock_fall  = filter_valid_r && lock_r && !under && !i_hold;
 
   // Lock needs lock_count updates in a row under the threshold and falls at
   // the first one above it. A hold clears it at once.

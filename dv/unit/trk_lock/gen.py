@@ -33,7 +33,7 @@ def model(errors, holds):
             rows.append((int(lock), filt, integ, out))
             continue
         kp, ki, kr = (trk_kp, trk_ki, trk_kr) if lock else (acq_kp, acq_ki, acq_kr)
-        # No ramp term for the first updates after a start
+        # No ramp term for the first updates after a start or a fall of lock
         if updates < RAMP_WAIT:
             updates += 1
         else:
@@ -42,6 +42,8 @@ def model(errors, holds):
         out = max(-LIMIT, min(LIMIT, integ + scaled(error, kp))) >> 8
         filt += (error - filt) >> 2
         if abs(filt) > thr:
+            if lock:
+                updates = 0
             lock = False
             count = 0
         elif not lock:

@@ -27,7 +27,7 @@ FRAC_WORD = -int(round((CARRIER_OFFSET - 3.0 - 0.0093) * 65536))
 INT_WORD = -3 * 65536
 INT_WINDOW = 2
 # Gain shifts (acq kp, ki, kr, trk kp, ki, kr), threshold, count
-CAR_CFG = (2, 2, 5, 4, 5, 10, 1024, 16)
+CAR_CFG = (2, 2, 5, 4, 5, 10, 1024, 24)
 SAM_CFG = (2, 2, 15, 3, 4, 15, 512, 8)
 # Timing gain shifts (acq kp, ki, trk kp, ki), threshold, count
 TIM_CFG = (1, 15, 2, 15, 16, 8)
@@ -89,6 +89,9 @@ class Loop:
         self.out = self.clamp(self.integ + self.scaled(error, kp)) >> 8
         self.filt += (error - self.filt) >> (self.LOCKED_FILTER if self.lock else self.ACQ_FILTER)
         under = abs(self.filt) <= self.thr
+        if self.lock and not under:
+            # The ramp term sits out the updates after a fall of lock too
+            self.updates = 0
         if self.lock or not under:
             self.count = 0
             self.lock = self.lock and under
