@@ -986,43 +986,44 @@ In ``top_2k_drift`` (2K QPSK 1/2, guard 1/4, no noise) the offset starts
 at 0.1 spacings and ramps by 0.0025 spacings per symbol from reset. The
 state reaches LOOP at symbol 18.3 and LOCKED at symbol 61.0, and lock holds
 over the 60 symbols of the test while the offset moves by 0.15 spacings. The
-carrier residual against the applied NCO word stays within 0.0017 spacings
-while locked and ends at −0.0009, against the invariant threshold of
-0.0125. The word changes once per symbol while the offset moves on, so the
+carrier residual against the applied NCO word stays within 0.0030 spacings
+while locked and ends at −0.0013, against the invariant threshold of
+0.025. The word changes once per symbol while the offset moves on, so the
 residual sampled every clock sweeps ±0.0013 spacings around its symbol
-mean. A probe of the carrier loop updates in the same run read carrier lock
-at the 19th update (about symbol 39) and, while locked, errors of −13 LSB
-mean, 35 LSB RMS and 78 LSB at most (−0.00016, 0.0004 and 0.0010 spacings),
-against the threshold of 512. All 67 packets are correct.
+mean. All 67 packets are correct.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,
 and ``o_lock`` falls at symbol 72.1. The words and the window keep their
-values through the fade, and ``o_lock`` returns at symbol 127.1, 23 symbols
-after the signal, with no restart. The timing lock, which needs 8 profiles
-at one profile every second symbol, sets last. With the extent hold of
-section 6.4 the first lock comes at symbol 59.1, and of the 231 packets 219
-are correct and 12 are flagged, and none is wrong. Without the fade hold the
+values through the fade, and ``o_lock`` returns at symbol 131, 27 symbols
+after the signal, with no restart. The carrier lock, which needs 24 updates,
+sets last. The first lock comes at symbol 59.0, and of the 232 packets 229
+are correct and 3 are flagged, and none is wrong. Without the fade hold the
 loops ran on the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
 to 0.56 spacings (seen with a probe of the loop updates in the same test),
 and the block never locked again.
 
 In ``top_2k_rayleigh_100`` (two 0 dB Rayleigh paths at 0 and 250 samples,
 100 Hz Doppler each, 2K 16-QAM 1/2 at 30 dB C/N) ``o_lock`` rises at symbol
-70.0 and holds over the 40 symbols of the test, with 138 packets correct,
-none flagged and a largest carrier residual of 0.0073 spacings while locked
-(``make test TESTS=top_2k_rayleigh_100``). A probe of the profile updates in
-the same test read the rest. The later path is below the level in the first
-five profiles. The first move is made on the profile of window seq 26 from
-the edges of eight profiles, with a span of 251 samples, and from then on
-the span stays at 251 or 252 samples and the middle within one sample of
-Ng/2. The timing detector sets at the profile of seq 46 and the carrier
-detector last, at the pass of seq 55. With the extent of
-each profile alone, the first move centred the one path that was seen, the
-window took 31 profiles to come back at the step limit, and each later fade
-of a path moved the middle by 125 samples and cleared the timing lock, so
-``o_lock`` never rose within 150 symbols. Before the ramp term of section
-7.7 was added, the same run locked at symbol 61.3, and the carrier detector
-fell at seq 99, near symbol 114 and after the end of the test, when the
-carrier error reached 1,728 LSB (section 7.6). The present run ends at
-symbol 110 with all three detectors set, and later symbols were not run.
+61.3 and falls at symbol 66.1, and the test fails. The carrier word was
+0.035 spacings from the nominal frequency while locked, on a stretch where
+the channel's own phase wandered (section 7.6): the acquisition gains had
+followed the wander, lock set when the error was small, and the tracking
+set, which does not follow the channel back, left an error that the locked
+filter passed within five updates. Lock returns at symbol 97.1, and all 122
+packets are correct. The earlier carrier loop, with tracking shifts of 3, 4
+and 7, a threshold of 512 and a filter of 1/4, locked this run at symbol
+70.0 and its carrier detector fell near symbol 114.
+
+A probe of the profile updates in an earlier run of this test read the
+first move on the profile of window seq 26, from the edges of eight
+profiles, with a span of 251 samples. With the extent of each profile
+alone, the first move centred the one path that was seen, the window took
+31 profiles to come back at the step limit, and each later fade of a path
+moved the middle by 125 samples and cleared the timing lock, so ``o_lock``
+never rose within 150 symbols.
+
+In ``top_2k_phase_noise`` (2K 16-QAM 1/2 at 30 dB C/N, a Wiener phase of
+20 Hz linewidth, 11° RMS per symbol) lock does not set within the 150
+symbols of the test, and all 214 packets are correct. The phase at this
+linewidth stays outside the targets, which ask for lock under 2 Hz.
