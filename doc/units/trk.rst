@@ -620,6 +620,8 @@ linewidth turns the common phase by 3.4° RMS per symbol in 2K and 6.8° in
 At 446 Hz, the Doppler bound of the slanted pilot grid in 2K guard 1/4 at
 8 MHz, the pilot sum turns by an RMS 5,650 error LSB (31°) per symbol
 (``top_2k_rayleigh_nyquist``) and the carrier detector does not hold lock.
+In that test ``o_lock`` does not rise within 150 symbols, the block does not
+hang, and of 61 packets 50 are flagged and none is wrong.
 The timing detector does not set either, because the time-interpolated
 pilot grid of the profile carries aliased images of the paths at this
 Doppler. The extent hold keeps the images as well as the paths, so the span
