@@ -27,7 +27,7 @@ The sub-modules are listed below.
    ``cdm_trk_rot``      Pilot selection, common phase, carrier rotator
    ``cdm_trk_err``      Sampling error from the half-band pilot sums
    ``cdm_trk_signal``   Pilot coherence test for the fade hold
-   ``cdm_trk_profile``  Impulse-response scan, channel extent, timing error
+   ``cdm_trk_profile``  Impulse-response scan, extent, timing error and jump
    ``cdm_trk_loop``     PI filter and lock detector, one per loop
    ``cdm_trk_pkg``      Types and sizes shared by the sub-modules
    ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
@@ -276,6 +276,7 @@ extent is reported in samples, rounded to nearest, as listed below.
    centre   Middle of the extent in the frame of the producing window,
             (v_first + v_last)/6 + Ng/2 − Nu/6
    span     Last tap minus first tap, (v_last − v_first)/3
+   shift    W of the window that produced the profile, the frame of centre
    =======  ==================================================================
 
 Every path of a window free of intersymbol interference lies inside the
@@ -351,16 +352,20 @@ gains (``trk_kp``, ``trk_ki``, ``trk_kr``) while it is set. R saturates at
 the plain PI filter. The reset values turn the ramp term on for the carrier
 loop only (section 7.4).
 
-R is left unchanged by the first three updates after a start (section 7.3).
-An error comes from the pilots of two windows, and the output of the first
-update acts from the window two symbols after its pass, so the first error
-that sees that output in both windows is the fourth. The errors before it
-carry the residual that acquisition left, which is a frequency step, and R
-would take it for a ramp.
+R is left unchanged by the first three updates after a start (section 7.3)
+and after every update at which the detector clears lock (section 7.2). A
+hold of section 7.5 does not count as such a fall. An error comes from the
+pilots of two windows, and the output of the first update acts from the
+window two symbols after its pass, so the first error that sees that output
+in both windows is the fourth. The errors before it carry the residual that
+acquisition left, or the frequency step that cleared lock, and R would take
+either for a ramp.
 
 The timing loop drives all terms with 0 when its error is within one sample
 (\|e\| < 16), so a window that sits between two whole-sample positions stays
-put instead of toggling. Its lock detector still sees every error.
+put instead of toggling. Its lock detector sees every error of an extent
+that leaves the guard (section 7.1) and an error of 0 for an extent that
+fits it.
 
 The outputs are used as follows.
 
@@ -387,6 +392,37 @@ and the error does not enter the filter or the lock detector. Profiles of
 windows cut before that move took effect would read it a second time and
 are dropped. The window is on time from the next profile on, and the lock
 detector needs ``lock_count`` more profiles.
+
+A later profile makes a jump in the same way when its extent no longer fits
+the guard and the step limit would be too slow to bring it back. This
+happens when a path appears while the loop is locked, for instance an echo
+of a single-frequency network that is switched on, or when a path was in a
+fade through the whole gathering. The profile jumps when both conditions
+below hold for its chosen edges (section 6.4), in thirds of a sample:
+
+* the extent leaves the guard, v_first < Nu/2 − ⌊3Ng/2⌋ or
+  v_last > Nu/2 + ⌊3Ng/2⌋, which puts the first path before the window
+  start or the last one more than Ng after it,
+* the move is beyond the step limit, \|v_first + v_last − Nu\| >
+  6·``i_tim_max_step`` + 3.
+
+The window then moves by round(e/16) samples limited to ±Ng/2, the residue
+is cleared, the error enters neither the filter nor the lock detector, and
+the profiles of windows cut before the jump took effect are dropped. The
+timing lock bit is left as it was, so ``o_lock`` stays high through a jump.
+A jump acts from the third window after the last window of the profile that
+shows the new path, as a first move does, and every other move keeps the
+step limit. The rotator turns every carrier back to W = 0 (section 4.2), so
+the estimator's stored pilots and the carrier and sampling errors do not
+see the jump, and the estimator takes the centre of its frequency
+interpolator from the W of the profile's own window.
+
+Only paths inside the range of section 6.3 are seen where they are. With
+the window centred on one path, the range reaches Nu/6 past the middle,
+which is 0.67·Ng at guard 1/4, so a path switched on more than 0.67·Ng
+after a centred single path reads Nu/3 earlier, as a path before it, and
+the jump places the window on that reading. At guard 1/8 and shorter
+guards every path within Ng of the first is read where it is.
 
 The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
 At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
@@ -453,7 +489,11 @@ threshold is therefore 0.0125 spacings at guard 1/4 and 0.0152 at guard
 w_sfo = −p·10^-6·2^24, the residual is −(p·10^-6 + w_sfo·2^-24), and an error
 e means a residual of e·2^-24·Nu/(Nu + Ng). The reset threshold is therefore
 24.4 ppm at guard 1/4 and 29.6 ppm at guard 1/32. The timing threshold is
-the distance of the extent middle from Ng/2.
+the distance of the extent middle from Ng/2, and it applies only while the
+extent leaves the guard. An extent that fits the guard feeds the timing
+detector with 0, so timing lock means that the window holds every measured
+path, and a window that is still moving towards the middle at the step
+limit, after an echo has gone, keeps its lock.
 
 An error that steps from near zero to twice the threshold and stays there
 takes the locked filter of the carrier or sampling detector over the
@@ -491,10 +531,12 @@ tracking shifts of 4, 5 and 10 (kp, ki, kr). The narrow tracking set keeps
 the word on the mean frequency of the signal while the common phase of each
 symbol moves with the channel, which the accumulated phase of section 4.3
 removes (section 7.6). Section 7.7 gives the dynamics of the carrier loop at
-these values. ``CAR_LOCK`` resets to a threshold of 1024 and a count of 16.
-The count keeps the acquisition gains on until the ramp accumulator has
-taken up a drift that was present from the start, because the tracking set
-takes it up about five times more slowly. ``SAM_GAIN`` resets to
+these values. ``CAR_LOCK`` resets to a threshold of 1024 and a count of 24.
+The count keeps the acquisition gains on until they have settled (24
+symbols, section 7.7), so that the ramp accumulator holds the drift that was
+present from the start, or nothing after a carrier step, when the tracking
+set takes over. That set corrects the accumulator about thirty times more
+slowly. ``SAM_GAIN`` resets to
 acquisition shifts of 2 and 2 and tracking shifts of 3 and 4 with the ramp
 term off, and ``SAM_LOCK`` to a threshold of 512 and a count of 8. Its lag on a clock ramp of 0.08 ppm per symbol is about
 1 ppm (``trk_loops``), far inside its threshold of 24 ppm. ``TIM_GAIN`` keeps
@@ -578,6 +620,8 @@ linewidth turns the common phase by 3.4° RMS per symbol in 2K and 6.8° in
 At 446 Hz, the Doppler bound of the slanted pilot grid in 2K guard 1/4 at
 8 MHz, the pilot sum turns by an RMS 5,650 error LSB (31°) per symbol
 (``top_2k_rayleigh_nyquist``) and the carrier detector does not hold lock.
+In that test ``o_lock`` does not rise within 150 symbols, the block does not
+hang, and of 61 packets 50 are flagged and none is wrong.
 The timing detector does not set either, because the time-interpolated
 pilot grid of the profile carries aliased images of the paths at this
 Doppler. The extent hold keeps the images as well as the paths, so the span
@@ -724,8 +768,9 @@ used before they are written again.
 Assertions report baseband strobes, bins or taps on consecutive clocks, a
 queue overflow, rotated carriers closer than 32 clocks, more than 255 pilots
 in a pass, a symbol position outside its period, a front-end update away
-from a window end, a window move beyond half the guard, a later move
-beyond the step limit and a held first edge after the held last edge. A queue overflow means that the carrier pass started
+from a window end, a window move beyond half the guard, a move other than
+the first or a jump beyond the step limit and a held first edge after the
+held last edge. A queue overflow means that the carrier pass started
 long before the pre-pass ended, which the FFT never does.
 
 11. Memories
@@ -784,45 +829,47 @@ pre-pass bins in 2K guard 1/4. The testbench turns the pilots of every window
 by the carrier and sampling offsets left over by the words in effect at that
 window, through a random static channel and AWGN at 20 dB per cell, and
 rounds them to integers. The offsets are 3.0287 spacings and 37 ppm, with
-acquisition words that leave 0.0093 spacings, and from window 80 they ramp
-by 2·10^-4 spacings and 0.08 ppm per symbol. From window 32 the timing loop
+acquisition words that leave 0.0093 spacings, and from window 160 they ramp
+by 2·10^-4 spacings and 0.08 ppm per symbol, over 230 windows in all. From window 32 the timing loop
 receives profiles of a path 150 samples into the window and moves the window
 106 samples earlier in its first move, so the rotated pilots must keep the
 move out of the errors. The generator runs the same closed loop in floating point
 with the filters of section 7 and no window moves, and the check compares
 the words of every window, the lock windows and the settled words against
 it. ``trk_loops_8k`` runs the same in 8K guard 1/32 with −5.0213 spacings,
-90 ppm and a first move of 88 samples. The results are below.
+90 ppm and a first move of 88 samples, over 200 windows. Both run at the
+reset gains and lock settings of ``CAR_GAIN``, ``CAR_LOCK``, ``SAM_GAIN``
+and ``SAM_LOCK``. The results are below.
 
 .. table:: Results of trk_loops and trk_loops_8k
 
-   ==============================================================  ===========  ===========  ===========
-   Figure                                                          2K           8K           Limit
-   ==============================================================  ===========  ===========  ===========
-   NCO word against the model, worst window                        1 LSB        1 LSB        16 LSB
-   Sampling word against the model, worst window                   1 LSB        1 LSB        8 LSB
-   Carrier lock window (model)                                     12 (12)      12 (12)      ±2 windows
-   Sampling lock window (model)                                    12 (12)      17 (17)      ±2 windows
-   NCO word against the true offset, windows 40 to 79, mean        1.3 LSB      −11.8 LSB    16 LSB
-   NCO word against the true offset, windows 40 to 79, RMS         20.2 LSB     20.4 LSB     --
-   Sampling word against the true offset, windows 40 to 79, mean   −0.7 LSB     −2.0 LSB     8 LSB
-   Sampling word against the true offset, windows 40 to 79, RMS    13.5 LSB     2.7 LSB      --
-   NCO lag on the ramp, last 20 windows                            −19 LSB      48 LSB       --
-   Sampling lag on the ramp, last 20 windows                       −18 LSB      −18 LSB      --
-   ==============================================================  ===========  ===========  ===========
+   =================================================================  ===========  ===========  ===========
+   Figure                                                             2K           8K           Limit
+   =================================================================  ===========  ===========  ===========
+   NCO word against the model, worst window                           2 LSB        1 LSB        16 LSB
+   Sampling word against the model, worst window                      1 LSB        1 LSB        8 LSB
+   Carrier lock window (model)                                        28 (28)      28 (28)      ±2 windows
+   Sampling lock window (model)                                       12 (12)      17 (17)      ±2 windows
+   NCO word against the true offset, windows 120 to 159, mean         0.5 LSB      0.0 LSB      16 LSB
+   NCO word against the true offset, windows 120 to 159, RMS          8.2 LSB      5.4 LSB      --
+   Sampling word against the true offset, windows 120 to 159, mean    −0.4 LSB     −0.1 LSB     8 LSB
+   Sampling word against the true offset, windows 120 to 159, RMS     12.1 LSB     1.3 LSB      --
+   NCO lag on the ramp, last 20 windows                               141 LSB      214 LSB      --
+   Sampling lag on the ramp, last 20 windows                          −19 LSB      −18 LSB      --
+   =================================================================  ===========  ===========  ===========
 
-An NCO error of 20 LSB is 3·10^-4 spacings, and a sampling error of 14 LSB
-is 0.8 ppm. The carrier ramp lag was 163 LSB (0.0025 spacings) in 2K with the
-PI filter alone. With the ramp term it falls to the noise in 2K, while in 8K
-the ramp lasts 40 windows only and the tracking gains are still taking it
-up. The 8K mean of −11.8 LSB is the tail of the acquisition step (section
-7.7).
+An NCO error of 8 LSB is 1.2·10^-4 spacings, and a sampling error of 12 LSB
+is 0.7 ppm. The ramp starts under lock, so the narrow tracking set takes it
+up over about 200 windows (section 7.7), and the ramp of 2·10^-4 spacings
+per symbol still leaves 141 LSB (0.0022 spacings) in 2K and 214 LSB in 8K
+at the end of the run, far inside the threshold.
 
-The test ``trk_lock`` drives one loop filter with error sequences at the
-carrier loop's reset gains, a threshold of 512 and a count of 8. It compares the lock bit,
-integrator and output of every update with a model of section 7 and checks
-that lock falls at, and only at, the first update whose filtered error is
-above the threshold. The updates from each step to the fall of lock are
+The test ``trk_lock`` drives one loop filter, with the filter of 1/4 in both
+states, with error sequences at gain shifts of 2, 2 and 5 and 3, 4 and 7, a
+threshold of 512 and a count of 8. It compares the lock bit, integrator and
+output of every update with a model of section 7, including the ramp wait
+after each fall, and checks that lock falls at, and only at, the first
+update whose filtered error is above the threshold. The updates from each step to the fall of lock are
 below.
 
 .. table:: Results of trk_lock
@@ -859,14 +906,15 @@ below.
    8K guard 1/4, 100 ppm, 5 dB                 100     0.61           0 (min ratio 0.54)   5 %
    ==========================================  ======  =============  ===================  =======
 
-The test ``trk_fade`` runs the ``trk_loops`` scenario in 2K guard 1/4
-without the ramp and with noise alone in windows 50 to 69, and the model of
-the generator holds the loops as section 7.5 states. The words of every
-window stay within 1 LSB of the model. Both words keep one value from window
-51 to window 74, both lock bits fall at window 52 and set again at window 81,
-11 windows after the signal returns, as in the model. Over the last 30
-windows the NCO word lies 2.2 LSB and the sampling word 1.4 LSB from the true
-offsets on average.
+The test ``trk_fade`` runs the ``trk_loops`` scenario in 2K guard 1/4 over
+200 windows without the ramp and with noise alone in windows 50 to 69, and
+the model of the generator holds the loops as section 7.5 states. The words
+of every window stay within 1 LSB of the model. Both words keep one value
+through the fade, both lock bits fall at window 52, and the sampling lock
+sets again at window 81 and the carrier lock, with its count of 24, at
+window 97, 11 and 27 windows after the signal returns, as in the model. From
+window 130 to the end the NCO word lies 11.4 LSB and the sampling word
+0.1 LSB from the true offsets on average.
 
 The test ``trk_timing`` closes the timing loop over synthetic profiles. Each
 profile is the inverse transform of N points of the pilot grid of a static
@@ -880,7 +928,7 @@ the middle of the paths within 1.5 samples of Ng/2, the span within 2
 samples of the path spread, every path inside the guard, W unchanged over the
 last 40 windows and the loop locked. The scenarios and results are below.
 
-.. table:: Results of trk_timing (2K and 8K guard 1/4)
+.. table:: Results of trk_timing (guard 1/4 unless stated)
 
    ====================================================  ======  ============  ======  ======
    Channel (delays in the window frame at W = 0)         Mode    Final W       Middle  Span
@@ -898,6 +946,12 @@ last 40 windows and the loop locked. The scenarios and results are below.
    from those of windows 140 to 143
    As above, the later path absent from the profiles     2K      41            256.0   251
    of windows 0 to 13 only
+   One path at 30, a 0 dB path at 337.2 (0.6·Ng later)   2K      226 then 72   255.6   309
+   switched on at window 100
+   The same in guard 1/8 with the new path 0.9·Ng        2K      98 then −17   128.2   232
+   later, at 260.4
+   Paths at 30 and 490.8, the later one switched off at  2K      −4 then 226   256.0   1
+   window 100
    ====================================================  ======  ============  ======  ======
 
 The test runs with ``TIM_CFG.hold`` at 8. In the two-path case W holds at −64
@@ -914,6 +968,15 @@ scenario matches the model. In every scenario the first profile with an
 extent comes from window 6, the first move is made on the profile of window
 20 and acts from window 23, and the timing loop locks at window 41.
 
+In both switch-on cases the extent leaves the guard with the profile of
+window 100, the window jumps from window 103, three windows after the
+switch, to a place that holds both paths, and the timing lock stays set
+throughout. The check asks for both paths inside the guard within 16 windows
+of the switch. When the echo is switched off, the held last edge decays
+after 8 profiles, the window walks back to the one path at the step limit
+and reaches 226 at window 239, and the timing lock stays set, because the
+extent fits the guard all along.
+
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier
 and sampling loops lock within a few symbols of the integer word on errors
@@ -925,43 +988,44 @@ In ``top_2k_drift`` (2K QPSK 1/2, guard 1/4, no noise) the offset starts
 at 0.1 spacings and ramps by 0.0025 spacings per symbol from reset. The
 state reaches LOOP at symbol 18.3 and LOCKED at symbol 61.0, and lock holds
 over the 60 symbols of the test while the offset moves by 0.15 spacings. The
-carrier residual against the applied NCO word stays within 0.0017 spacings
-while locked and ends at −0.0009, against the invariant threshold of
-0.0125. The word changes once per symbol while the offset moves on, so the
+carrier residual against the applied NCO word stays within 0.0030 spacings
+while locked and ends at −0.0013, against the invariant threshold of
+0.025. The word changes once per symbol while the offset moves on, so the
 residual sampled every clock sweeps ±0.0013 spacings around its symbol
-mean. A probe of the carrier loop updates in the same run read carrier lock
-at the 19th update (about symbol 39) and, while locked, errors of −13 LSB
-mean, 35 LSB RMS and 78 LSB at most (−0.00016, 0.0004 and 0.0010 spacings),
-against the threshold of 512. All 67 packets are correct.
+mean. All 67 packets are correct.
 
 In ``top_2k_fade`` (2K 64-QAM 2/3 at 35 dB C/N, noise alone for the 34
 symbols from symbol 70) the hold starts at the second pass without signal,
 and ``o_lock`` falls at symbol 72.1. The words and the window keep their
-values through the fade, and ``o_lock`` returns at symbol 127.1, 23 symbols
-after the signal, with no restart. The timing lock, which needs 8 profiles
-at one profile every second symbol, sets last. With the extent hold of
-section 6.4 the first lock comes at symbol 59.1, and of the 231 packets 219
-are correct and 12 are flagged, and none is wrong. Without the fade hold the
+values through the fade, and ``o_lock`` returns at symbol 131, 27 symbols
+after the signal, with no restart. The carrier lock, which needs 24 updates,
+sets last. The first lock comes at symbol 59.0, and of the 232 packets 229
+are correct and 3 are flagged, and none is wrong. Without the fade hold the
 loops ran on the noise, the sampling word walked beyond −1,300 ppm and the NCO word by up
 to 0.56 spacings (seen with a probe of the loop updates in the same test),
 and the block never locked again.
 
 In ``top_2k_rayleigh_100`` (two 0 dB Rayleigh paths at 0 and 250 samples,
 100 Hz Doppler each, 2K 16-QAM 1/2 at 30 dB C/N) ``o_lock`` rises at symbol
-70.0 and holds over the 40 symbols of the test, with 138 packets correct,
-none flagged and a largest carrier residual of 0.0073 spacings while locked
-(``make test TESTS=top_2k_rayleigh_100``). A probe of the profile updates in
-the same test read the rest. The later path is below the level in the first
-five profiles. The first move is made on the profile of window seq 26 from
-the edges of eight profiles, with a span of 251 samples, and from then on
-the span stays at 251 or 252 samples and the middle within one sample of
-Ng/2. The timing detector sets at the profile of seq 46 and the carrier
-detector last, at the pass of seq 55. With the extent of
-each profile alone, the first move centred the one path that was seen, the
-window took 31 profiles to come back at the step limit, and each later fade
-of a path moved the middle by 125 samples and cleared the timing lock, so
-``o_lock`` never rose within 150 symbols. Before the ramp term of section
-7.7 was added, the same run locked at symbol 61.3, and the carrier detector
-fell at seq 99, near symbol 114 and after the end of the test, when the
-carrier error reached 1,728 LSB (section 7.6). The present run ends at
-symbol 110 with all three detectors set, and later symbols were not run.
+61.3 and falls at symbol 66.1, and the test fails. The carrier word was
+0.035 spacings from the nominal frequency while locked, on a stretch where
+the channel's own phase wandered (section 7.6): the acquisition gains had
+followed the wander, lock set when the error was small, and the tracking
+set, which does not follow the channel back, left an error that the locked
+filter passed within five updates. Lock returns at symbol 97.1, and all 122
+packets are correct. The earlier carrier loop, with tracking shifts of 3, 4
+and 7, a threshold of 512 and a filter of 1/4, locked this run at symbol
+70.0 and its carrier detector fell near symbol 114.
+
+A probe of the profile updates in an earlier run of this test read the
+first move on the profile of window seq 26, from the edges of eight
+profiles, with a span of 251 samples. With the extent of each profile
+alone, the first move centred the one path that was seen, the window took
+31 profiles to come back at the step limit, and each later fade of a path
+moved the middle by 125 samples and cleared the timing lock, so ``o_lock``
+never rose within 150 symbols.
+
+In ``top_2k_phase_noise`` (2K 16-QAM 1/2 at 30 dB C/N, a Wiener phase of
+20 Hz linewidth, 11° RMS per symbol) lock does not set within the 150
+symbols of the test, and all 214 packets are correct. The phase at this
+linewidth stays outside the targets, which ask for lock under 2 Hz.

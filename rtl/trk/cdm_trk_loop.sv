@@ -7,7 +7,8 @@ module cdm_trk_loop
 #(
     parameter int unsigned ERROR_W  = 20,
     parameter int unsigned OUT_W    = 24,
-    parameter int unsigned DEADBAND = 0
+    parameter int unsigned DEADBAND = 0,
+    parameter int unsigned LOCKED_FILTER_SHIFT = 2
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -16,6 +17,7 @@ module cdm_trk_loop
     input  loop_cfg_t                 i_cfg,
     input  logic                      i_valid,
     input  logic signed [ERROR_W-1:0] i_error,
+    input  logic signed [ERROR_W-1:0] i_detect,
     output logic                      o_valid,
     output logic signed [  OUT_W-1:0] o_out,
     output logic signed [       31:0] o_error,
@@ -33,6 +35,7 @@ module cdm_trk_loop
   localparam logic signed [ACC_W:0] RAMP_MIN = -RAMP_MAX;
   localparam int unsigned RAMP_WAIT = 3;
   localparam int unsigned RAMP_WAIT_W = $clog2(RAMP_WAIT + 1);
+  localparam int unsigned ACQ_FILTER_SHIFT = 2;
 
   function automatic logic signed [ACC_W-1:0] clamp(input logic signed [ACC_W:0] value);
     if (value > ACC_MAX) return ACC_W'(ACC_MAX);
@@ -68,17 +71,19 @@ module cdm_trk_loop
   logic signed [       ACC_W-1:0] step_r;
   logic signed [       ACC_W-1:0] ramp_step_r;
   logic signed [     ERROR_W-1:0] error_r;
+  logic signed [     ERROR_W-1:0] detect_r;
 
   logic signed [     ERROR_W-1:0] drive;
+  logic                           lock_fall;
 
   assign kp = lock_r ? i_cfg.trk_kp : i_cfg.acq_kp;
   assign ki = lock_r ? i_cfg.trk_ki : i_cfg.acq_ki;
   assign kr = lock_r ? i_cfg.trk_kr : i_cfg.acq_kr;
 
-  // The ramp term skips the first RAMP_WAIT updates after a clear. Their
-  // errors come from windows that the loop's first output has not reached
-  // in full, so the residual left by acquisition, a frequency step, would
-  // read as a ramp.
+  // The ramp term skips the first RAMP_WAIT updates after a clear or a fall
+  // of lock. Their errors come from windows that the loop's output has not
+  // reached in full, so a frequency step, left by acquisition or the cause
+  // of the fall, would read as a ramp.
   assign ramp_live = wait_r == RAMP_WAIT_W'(RAMP_WAIT);
 
   // Errors inside the dead band drive no term, so a loop that sits between
@@ -97,6 +102,7 @@ module cdm_trk_loop
       step_r       <= '0;
       ramp_step_r  <= '0;
       error_r      <= '0;
+      detect_r     <= '0;
     end else begin
       term_valid_r <= i_valid;
       if (i_valid) begin
@@ -104,9 +110,12 @@ module cdm_trk_loop
         step_r      <= scaled(drive, ki);
         ramp_step_r <= ramp_live ? scaled(drive, kr) : '0;
         error_r     <= i_error;
+        detect_r    <= i_detect;
         if (!ramp_live) begin
           wait_r <= wait_r + 1'b1;
         end
+      end else if (lock_fall) begin
+        wait_r <= '0;
       end
     end
   end
@@ -201,6 +210,12 @@ module cdm_trk_loop
   logic                           under;
   logic        [LOOP_COUNT_W-1:0] count_r;
   logic        [  LOOP_COUNT_W:0] count_next;
+  logic signed [    FILTER_W-1:0] filter_step;
+
+  // The short filter decides lock and the long one holds it, so Doppler and
+  // phase noise average out without delaying the first lock.
+  assign filter_step = lock_r ? (filter_diff_r >>> LOCKED_FILTER_SHIFT) :
+      (filter_diff_r >>> ACQ_FILTER_SHIFT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -212,10 +227,10 @@ module cdm_trk_loop
       diff_valid_r   <= term_valid_r;
       filter_valid_r <= diff_valid_r;
       if (term_valid_r) begin
-        filter_diff_r <= FILTER_W'(error_r) - filter_r;
+        filter_diff_r <= FILTER_W'(detect_r) - filter_r;
       end
       if (diff_valid_r) begin
-        filter_r <= filter_r + (filter_diff_r >>> 2);
+        filter_r <= filter_r + filter_step;
       end
     end
   end
@@ -223,6 +238,7 @@ module cdm_trk_loop
   assign magnitude  = filter_r[FILTER_W-1] ? FILTER_W'(-filter_r) : FILTER_W'(filter_r);
   assign under      = magnitude <= FILTER_W'(i_cfg.lock_thr);
   assign count_next = (LOOP_COUNT_W + 1)'(count_r) + 1'b1;
+  assign lock_fall  = filter_valid_r && lock_r && !under && !i_hold;
 
   // Lock needs lock_count updates in a row under the threshold and falls at
   // the first one above it. A hold clears it at once.
