@@ -1058,7 +1058,7 @@ unit datasheet, section 7.2).
    ========  =======================================  ===================  ====================
    Residual  Threshold                                Reset, guard 1/4     Reset, guard 1/32
    ========  =======================================  ===================  ====================
-   Carrier   2·thr·2^-16·Nu/(Nu + Ng) spacings        0.0125 spacings      0.0152 spacings
+   Carrier   2·thr·2^-16·Nu/(Nu + Ng) spacings        0.0250 spacings      0.0303 spacings
    Sampling  2·thr·2^-24·Nu/(Nu + Ng)·10^6 ppm        48.8 ppm             59.2 ppm
    ========  =======================================  ===================  ====================
 
