@@ -86,7 +86,7 @@ class tb_lock_invariant extends cdm_mode_test;
     step("carrier 0.05 off, inside the limit", carrier_off, INSIDE, 0, 0);
     step("carrier 0.05 off, past the limit", carrier_off, 3, 1, 0);
     step("true channel", truth, 2, 0, 0);
-    step("sampling 100 ppm off", sampling_off, 8, 1, 0);
+    step("sampling 100 ppm off", sampling_off, INSIDE + 3, 1, 0);
     step("true channel", truth, 2, 0, 0);
 
     // The carrier loop left out of loop_wait, then put back. The run that
@@ -99,12 +99,12 @@ class tb_lock_invariant extends cdm_mode_test;
     step("true channel", truth, 2, 0, 0);
 
     // A carrier threshold of 4096 stands for 0.1 spacings at guard 1/4. The
-    // residual is under it, so the run above 512 starts again on the write back.
+    // residual is under it, so the run above 1024 starts again on the write back.
     env.apb.write(CAR_LOCK, CAR_LOCK_WIDE);
     step("carrier 0.05 off, threshold 4096", carrier_off, 8, 0, 0);
     env.apb.write(CAR_LOCK, CAR_LOCK_RESET);
-    step("carrier 0.05 off, threshold 512, inside the limit", carrier_off, INSIDE, 0, 0);
-    step("carrier 0.05 off, threshold 512, past the limit", carrier_off, 3, 1, 0);
+    step("carrier 0.05 off, threshold 1024, inside the limit", carrier_off, INSIDE, 0, 0);
+    step("carrier 0.05 off, threshold 1024, past the limit", carrier_off, 3, 1, 0);
 
     // Nothing to decide from
     step("no channel", null, 1, 0, 1);

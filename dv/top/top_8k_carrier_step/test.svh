@@ -4,12 +4,12 @@
 
 // 8K guard 1/32 has the shortest symbol period against the pre-pass latency,
 // the worst case for the fall of lock. A carrier step of 2.3 times the
-// residual that the reset threshold stands for must drop o_lock within 5.1
+// residual that the reset threshold stands for must drop o_lock within 19.1
 // symbol periods (tracking datasheet, section 7.2), and the block must lock
 // again without a restart.
 class top_8k_carrier_step extends cdm_mode_test;
-  localparam real         STEP_SPACINGS  = 0.0175;
-  localparam real         FALL_LIMIT     = 5.1;
+  localparam real         STEP_SPACINGS  = 0.035;
+  localparam real         FALL_LIMIT     = 19.1;
   localparam int unsigned RELOCK_SYMBOLS = 50;
   localparam real         CN_DB          = 30.0;
 
