@@ -687,8 +687,9 @@ echo at 0.9·Ng on or off at the start of the second transmitted symbol after
 symbol for 40 symbols (30 in 8K). The time to regain lock is the last rise of ``o_lock`` after the
 switch, 0 when it never fell, and ``o_lock`` must be high at the end. Every
 figure printed is compared with its limit in the test. Unless a row says
-otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N, and the Rayleigh
-paths are of equal mean power. In the hold tests no gap is allowed in the
+otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N, must lock within
+150 symbols of the end of the firmware set-up, and its Rayleigh paths are of
+equal mean power. In the hold tests no gap is allowed in the
 packet stream. In the switch tests a gap is allowed only where
 ``cdm_lock_periods`` allows one (section 4.1 of the verification plan), and
 packets may be flagged.
@@ -820,8 +821,9 @@ free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
 The reference model decodes a capture as one block. Its tracking loops run
 when the sidecar sets ``track`` (a sampling offset or a drift), so the
 acquisition, drift and 8K sampling-offset tests have a ``check.py``, but the
-tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
-multiplex have none. The lock invariant checker reads the channel's offset
+tests with Rayleigh paths, phase noise, a fade, a lost signal, a switched
+path or a change of multiplex have none. The tuner oscillator tests have one,
+because the model acquires the carrier offset blindly. The lock invariant checker reads the channel's offset
 at the sample that the channel produces last, which the IF converter's filter
 holds 32 baseband samples ahead of the ADC instant, and it does not allow for
 the front end's latency. At the drift of ``top_2k_drift`` that lead is worth
