@@ -564,3 +564,53 @@ noise of the specified frequency interpolator. The model's earlier
 least-squares fit on the strongest taps, run on a capture of the same test,
 crosses at 16.85 dB, so a narrower interpolator for flat channels would gain about
 0.3 dB of sensitivity.
+
+7.3 Lock through fading channels
+--------------------------------
+
+``make test TESTS=tb_channel`` gave the channel model figures below. Each is
+compared with its tolerance in the test (testbench description, section
+2.4).
+
+.. table:: Channel model checks
+
+   ===========================================  ==============================  ===============
+   Check                                        Measured                        Tolerance
+   ===========================================  ==============================  ===============
+   Rayleigh autocorrelation against J0          0.020 at fd·τ = 0.4, imaginary  0.05
+                                                part 0.034
+   Wiener phase variance over 10 samples        1.0023 of 2π·Δf·τ, mean step    ±5 %,
+                                                −4.1·10^-5 rad                  3·10^-3 rad
+   Tuner offset at 100 ppm in 8K, measured on   0.81920 against 0.81920         10^-3 spacings
+   the IF against declared                      spacings
+   The same with the IF locked to the ADC       0.00000 spacings                10^-3 spacings
+   ===========================================  ==============================  ===============
+
+The lock-hold tests gave the figures below, each from ``make test`` with the
+test's name in ``TESTS``, on seed 1 and with the tracking unit as it stood
+before the narrow tracking set and the locked detector filter of the tracking
+datasheet (sections 7.2 and 7.4) reached the RTL. Times are in symbols of the
+test's mode from the start of the run. The residuals are the largest that the
+lock invariant checker saw while ``o_lock`` was high, and no test broke the
+invariant.
+
+.. table:: Lock through Doppler, phase noise, SFN paths and the tuner oscillator
+
+   ====================  ============  ============  ==================  =================  =========  ======
+   Test                  First lock    Held          Loop locks at the   Packets            Carrier    Result
+                                                     fall                                   residual
+   ====================  ============  ============  ==================  =================  =========  ======
+   top_2k_rayleigh_100   70.1          44.0 of 300   Carrier clear       145, none flagged  0.0073     Fails
+   top_2k_doppler_180    None in 150   None          Carrier clear       3, all flagged     None       Fails
+   top_8k_doppler_45     None in 100   None          Carrier and timing  563, 14 flagged    None       Fails
+                                                     clear
+   top_2k_lorentz_2hz    59.2          1.9 of 300    Carrier clear       119, none flagged  0.0033     Fails
+   top_8k_lorentz_2hz    59.1          21.0 of 60    Carrier clear       557, none flagged  0.0076     Fails
+   top_8k_tuner_p100     56.3          30.0 of 30    None                221, none flagged  0.0017     Passes
+   top_8k_tuner_m100     56.3          30.0 of 30    None                221, none flagged  0.0011     Passes
+   ====================  ============  ============  ==================  =================  =========  ======
+
+The first correct packet of top_2k_lorentz_2hz came 29.2 symbols after
+reset, inside its limit of 140. The reference receiver decoded 294 packets
+of each tuner capture with none wrong. The sampling residual stayed below
+0.9 ppm in every test that locked.
