@@ -70,10 +70,6 @@ package cdm_chan_pkg;
       return count >= on_sample[path] && count < off_sample[path];
     endfunction
 
-    function longint samples_done();
-      return count;
-    endfunction
-
     local function void resize();
       int unsigned longest = 0;
       foreach (delays[i]) if (delays[i] > longest) longest = delays[i];
@@ -526,6 +522,11 @@ package cdm_chan_pkg;
         stages.push_back(rayleigh);
       end
       rayleigh.add(delay, power_db, doppler_hz);
+    endfunction
+
+    // Rayleigh path `path` on or off from the start of transmitted symbol `symbol`
+    function void switch_rayleigh(int unsigned path, bit on, int unsigned symbol);
+      rayleigh.switch_path(path, on, longint'(symbol) * longint'(source.symbol_samples()));
     endfunction
 
     function void add_phase_noise(real linewidth_hz, longint unsigned seed);
