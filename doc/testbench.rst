@@ -151,7 +151,7 @@ before the first sample. The stages and settings are listed below.
    Sampling offset        ADC clock error in ppm, applied in the IF converter
    Tuner oscillator       The IF held at a quarter of the nominal ADC rate by the tuner's
                           own oscillator, so that the sampling offset also offsets the
-                          carrier (section 2.4)
+                          carrier (below)
    ADC RMS                400 codes at gain word 0x800 (the reference model's level)
    Tuner gain             (o_agc_gain − 0x800) / 16 dB, applied to the IF
    Level step             A change of the received level in 1/16 dB, added to the tuner
@@ -202,7 +202,7 @@ Each run leaves the files below in its output folder.
 2.4 Fading and phase noise models
 ---------------------------------
 
-Each Rayleigh path k has the gain
+Each Rayleigh path has the gain
 
    g(n) = √(P/M) · Σ_m [cos(ω_m·n + a_m) + j·sin(ω_m·n + b_m)],  m = 1 … M
 
@@ -684,15 +684,15 @@ The tests below share the class ``cdm_hold_test`` of
 holds it, watching ``o_lock`` every eighth of a symbol, or switches a 0 dB
 echo at 0.9·Ng on or off at the start of the second transmitted symbol after
 12 packets and 8 symbols of lock, and samples ``o_lock`` every sixteenth of a
-symbol for 40 symbols (30 in 8K). The time to regain lock is the last rise of ``o_lock`` after the
-switch, 0 when it never fell, and ``o_lock`` must be high at the end. Every
-figure printed is compared with its limit in the test. Unless a row says
-otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N, must lock within
-150 symbols of the end of the firmware set-up, and its Rayleigh paths are of
-equal mean power. In the hold tests no gap is allowed in the
-packet stream. In the switch tests a gap is allowed only where
-``cdm_lock_periods`` allows one (section 4.1 of the verification plan), and
-packets may be flagged.
+symbol for 40 symbols (30 in 8K). The time to regain lock is the last rise of
+``o_lock`` after the switch, 0 when it never fell, and ``o_lock`` must be high
+at the end. Every figure printed is compared with its limit in the test.
+Unless a row says otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N,
+must lock within 150 symbols of the end of the firmware set-up, and its
+Rayleigh paths are of equal mean power. In the hold tests no gap is allowed in
+the packet stream. In the switch tests a gap is allowed only where
+``cdm_lock_periods`` allows one (verification plan, section 4.1), and packets
+may be flagged.
 
 .. table:: Fading and lock-hold tests
 
