@@ -614,8 +614,8 @@ invariant.
    ====================  ============  ============  ==================  =================  =========  ======
 
 In the SFN tests the echo was switched at symbol 69.0 in 2K and 66.0 in 8K,
-and ``o_lock`` fell 4.1 symbols later after the switch-on in 2K, 5.2 in 8K
-and 4.4 after the switch-off. Lock did not return within the 16 symbols
+and ``o_lock`` fell 4.1 symbols after the switch-on in 2K, 5.2 symbols after
+it in 8K and 4.4 symbols after the switch-off. Lock did not return within the 16 symbols
 allowed after either switch-on, and was low at the end of the 40 symbols
 watched in 2K and the 30 in 8K. A probe run of top_2k_sfn_on that watched
 150 symbols saw no packet after symbol 73 and the state in SYNC at the end.
