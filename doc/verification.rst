@@ -210,7 +210,8 @@ covers. Tests of units not in this release are kept in the plan.
 At 1/(2·Ds·Ts) the pilot history samples each carrier exactly at the Nyquist
 rate of its fastest Doppler component, so the channel estimate cannot follow
 the channel and the specification sets no lock, packet or BER figure there.
-Lock must hold only at 100 Hz. ``top_2k_rayleigh_nyquist`` therefore reports
+Lock must hold only at 0.4 of the bound and below (section 4.4).
+``top_2k_rayleigh_nyquist`` therefore reports
 lock, BER and flagged packets and no longer fails when lock does not come.
 It asserts three rules that still hold at the bound:
 
@@ -433,17 +434,17 @@ merged, unless the table says otherwise.
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
-   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 70.0 held    Lock held     top_2k_rayleigh_100
-   2K 16-QAM 1/2 at 30 dB C/N                          40 symbols, 138
-                                                       packets, none
-                                                       flagged
+   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 70.1 held    Lock held     top_2k_rayleigh_100
+   2K 16-QAM 1/2 at 30 dB C/N                          44.0 symbols, 145    300
+                                                       packets, none        symbols, 1 %
+                                                       flagged              flagged
    Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
    30 dB C/N                                           packets, none
                                                        flagged
    Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts), 2K       No lock in 150       Lock          top_2k_rayleigh_nyquist
-   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 86          reported,
-                                                       packets, 15          12 packets,
-                                                       correct, 71 flagged  none wrong
+   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 97          reported,
+                                                       packets, 12          12 packets,
+                                                       correct, 85 flagged  none wrong
    Window shift with paths at 40 and 501 samples (R1)  2016, unchanged      Unchanged     top_2k_r1
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
@@ -453,6 +454,12 @@ merged, unless the table says otherwise.
    on the same capture (section 7.2)
    ==================================================  ===================  ============  =======================
 
+The rows of top_2k_rayleigh_100 and top_2k_rayleigh_nyquist were measured
+by ``make test`` with only that test named, with the tests of section 7.3.
+The ADC samples of top_2k_rayleigh_nyquist were the same, over the first
+1,390,736, as those of the tree before the channel gained its switched paths
+and tuner oscillator, so the change of its figures does not come from the
+channel.
 The four MER readout rows were measured by ``make test`` with only those
 tests named, after the reference model took the frequency interpolator of
 the estimator datasheet, and not in the clean-clone run.
@@ -527,7 +534,8 @@ of the interface specification.
                                                               new multiplex delivered in LOOP,
                                                               before the scoreboard moves to it
    top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
-   top_2k_rayleigh_100  70.0        0.0073        0.89 ppm    Passes
+   top_2k_rayleigh_100  70.0        0.0073        0.89 ppm    No violation. Fails on the hold of
+                                                              300 symbols (section 7.3)
    ===================  ==========  ============  ==========  =====================================
 
 Rayleigh paths and phase noise add no declared offset, so where they lock the
