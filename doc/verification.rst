@@ -438,8 +438,9 @@ merged, unless the table says otherwise.
    2K 16-QAM 1/2 at 30 dB C/N                          44.0 symbols, 145    300
                                                        packets, none        symbols, 1 %
                                                        flagged              flagged
-   Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
-   30 dB C/N                                           packets, none
+   Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    No lock in 150       Reported      top_2k_phase_noise
+   30 dB C/N                                           symbols, 214
+                                                       packets, none
                                                        flagged
    Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts), 2K       No lock in 150       Lock          top_2k_rayleigh_nyquist
    16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 97          reported,
@@ -454,8 +455,9 @@ merged, unless the table says otherwise.
    on the same capture (section 7.2)
    ==================================================  ===================  ============  =======================
 
-The rows of top_2k_rayleigh_100 and top_2k_rayleigh_nyquist were measured
-by ``make test`` with only that test named, with the tests of section 7.3.
+The rows of top_2k_rayleigh_100, top_2k_phase_noise and
+top_2k_rayleigh_nyquist were measured by ``make test`` with only that test
+named, with the tests of section 7.3.
 The ADC samples of top_2k_rayleigh_nyquist were the same, over the first
 1,390,736, as those of the tree before the channel gained its switched paths
 and tuner oscillator, so the change of its figures does not come from the
