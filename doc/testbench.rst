@@ -35,9 +35,11 @@ The parts are listed below.
                                                          ``tps_layout.txt``
    cdm_chan_pkg.sv           ``cdm_channel``             Stages on complex baseband: static echoes, carrier
                                                          offset, drift, Rayleigh paths, phase noise, fade,
-                                                         AWGN
+                                                         AWGN, with echoes and Rayleigh paths switched on and
+                                                         off at a symbol
    cdm_chan_pkg.sv           ``cdm_if_converter``        Resampling to the ADC rate and mixing to a quarter of
-                                                         it, with an optional sampling offset
+                                                         it, with an optional sampling offset and the tuner's
+                                                         own oscillator
    cdm_chan_pkg.sv           ``cdm_adc``                 Tuner gain from ``o_agc_gain``, DC offset, rounding
                                                          and clipping to 12 bits
    cdm_chan_pkg.sv           ``cdm_adc_source``          The chain above and the capture files
