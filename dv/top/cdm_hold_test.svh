@@ -45,6 +45,7 @@ class cdm_hold_test extends cdm_top_test;
     if (switch_echo) begin
       echo_delay = int'(echo_guard_fraction * env.config_h.ng());
       env.source.channel.add_echo(echo_delay, 1.0, 0.0);
+      // Absent until the switch
       if (switch_on) env.source.channel.echoes.switch_path(0, 1'b1, NEVER);
     end
     foreach (rayleigh_delays[i]) begin
