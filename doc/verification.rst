@@ -633,7 +633,9 @@ After the switch-off lock returned at 76.2, 7.2 symbols after the switch,
 then fell again at 91.2 and was low at the end, and the period from 76.2 to
 91.2 delivered 38 packets against the 53 that a reported lock requires. With
 the echo delay at 460 samples in place of 461, top_2k_sfn_off never
-acquired, because every integer search failed over 150 symbols.
+acquired, because every integer search failed over 150 symbols. The two 2K
+SFN tests gave the same figures again after the estimator's narrower
+interpolator set and the estimate noise correction were merged.
 
 The first correct packet of top_2k_lorentz_2hz came 29.2 symbols after
 reset, inside its limit of 140. The reference receiver decoded 294 packets
