@@ -35,9 +35,11 @@ The parts are listed below.
                                                          ``tps_layout.txt``
    cdm_chan_pkg.sv           ``cdm_channel``             Stages on complex baseband: static echoes, carrier
                                                          offset, drift, Rayleigh paths, phase noise, fade,
-                                                         AWGN
+                                                         AWGN, with echoes and Rayleigh paths switched on and
+                                                         off at a symbol
    cdm_chan_pkg.sv           ``cdm_if_converter``        Resampling to the ADC rate and mixing to a quarter of
-                                                         it, with an optional sampling offset
+                                                         it, with an optional sampling offset and the tuner's
+                                                         own oscillator
    cdm_chan_pkg.sv           ``cdm_adc``                 Tuner gain from ``o_agc_gain``, DC offset, rounding
                                                          and clipping to 12 bits
    cdm_chan_pkg.sv           ``cdm_adc_source``          The chain above and the capture files
@@ -151,7 +153,7 @@ before the first sample. The stages and settings are listed below.
    Sampling offset        ADC clock error in ppm, applied in the IF converter
    Tuner oscillator       The IF held at a quarter of the nominal ADC rate by the tuner's
                           own oscillator, so that the sampling offset also offsets the
-                          carrier (section 2.4)
+                          carrier (below)
    ADC RMS                400 codes at gain word 0x800 (the reference model's level)
    Tuner gain             (o_agc_gain − 0x800) / 16 dB, applied to the IF
    Level step             A change of the received level in 1/16 dB, added to the tuner
@@ -202,7 +204,7 @@ Each run leaves the files below in its output folder.
 2.4 Fading and phase noise models
 ---------------------------------
 
-Each Rayleigh path k has the gain
+Each Rayleigh path has the gain
 
    g(n) = √(P/M) · Σ_m [cos(ω_m·n + a_m) + j·sin(ω_m·n + b_m)],  m = 1 … M
 
@@ -684,14 +686,15 @@ The tests below share the class ``cdm_hold_test`` of
 holds it, watching ``o_lock`` every eighth of a symbol, or switches a 0 dB
 echo at 0.9·Ng on or off at the start of the second transmitted symbol after
 12 packets and 8 symbols of lock, and samples ``o_lock`` every sixteenth of a
-symbol for 40 symbols (30 in 8K). The time to regain lock is the last rise of ``o_lock`` after the
-switch, 0 when it never fell, and ``o_lock`` must be high at the end. Every
-figure printed is compared with its limit in the test. Unless a row says
-otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N, and the Rayleigh
-paths are of equal mean power. In the hold tests no gap is allowed in the
-packet stream. In the switch tests a gap is allowed only where
-``cdm_lock_periods`` allows one (section 4.1 of the verification plan), and
-packets may be flagged.
+symbol for 40 symbols (30 in 8K). The time to regain lock is the last rise of
+``o_lock`` after the switch, 0 when it never fell, and ``o_lock`` must be high
+at the end. Every figure printed is compared with its limit in the test.
+Unless a row says otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N,
+must lock within 150 symbols of the end of the firmware set-up, and its
+Rayleigh paths are of equal mean power. In the hold tests no gap is allowed in
+the packet stream. In the switch tests a gap is allowed only where
+``cdm_lock_periods`` allows one (verification plan, section 4.1), and packets
+may be flagged.
 
 .. table:: Fading and lock-hold tests
 
@@ -820,8 +823,9 @@ free interfaces ``free_pins`` and ``free_ts``, which reach no DUT port.
 The reference model decodes a capture as one block. Its tracking loops run
 when the sidecar sets ``track`` (a sampling offset or a drift), so the
 acquisition, drift and 8K sampling-offset tests have a ``check.py``, but the
-tests with Rayleigh paths, phase noise, a fade, a lost signal or a change of
-multiplex have none. The lock invariant checker reads the channel's offset
+tests with Rayleigh paths, phase noise, a fade, a lost signal, a switched
+path or a change of multiplex have none. The tuner oscillator tests have one,
+because the model acquires the carrier offset blindly. The lock invariant checker reads the channel's offset
 at the sample that the channel produces last, which the IF converter's filter
 holds 32 baseband samples ahead of the ADC instant, and it does not allow for
 the front end's latency. At the drift of ``top_2k_drift`` that lead is worth

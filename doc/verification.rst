@@ -210,7 +210,8 @@ covers. Tests of units not in this release are kept in the plan.
 At 1/(2·Ds·Ts) the pilot history samples each carrier exactly at the Nyquist
 rate of its fastest Doppler component, so the channel estimate cannot follow
 the channel and the specification sets no lock, packet or BER figure there.
-Lock must hold only at 100 Hz. ``top_2k_rayleigh_nyquist`` therefore reports
+Lock must hold only at 0.4 of the bound and below (section 4.4).
+``top_2k_rayleigh_nyquist`` therefore reports
 lock, BER and flagged packets and no longer fails when lock does not come.
 It asserts three rules that still hold at the bound:
 
@@ -500,17 +501,18 @@ merged, unless the table says otherwise.
    TPS-driven acquisition, 2K 16-QAM 3/4 guard 1/8:    139.8 and 152.3      None (R13)    top_2k_tps_acq
    constellation and rate programmed from TPS, first   symbols after
    correct packet                                      reset
-   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 70.0 held    Lock held     top_2k_rayleigh_100
-   2K 16-QAM 1/2 at 30 dB C/N                          40 symbols, 138
+   Two Rayleigh paths at 0 and 250 samples, 100 Hz,    Lock at 70.1 held    Lock held     top_2k_rayleigh_100
+   2K 16-QAM 1/2 at 30 dB C/N                          44.0 symbols, 145    300
+                                                       packets, none        symbols, 1 %
+                                                       flagged              flagged
+   Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    No lock in 150       Reported      top_2k_phase_noise
+   30 dB C/N                                           symbols, 214
                                                        packets, none
                                                        flagged
-   Phase noise of 20 Hz linewidth, 2K 16-QAM 1/2 at    Lock held, 61        Reported      top_2k_phase_noise
-   30 dB C/N                                           packets, none
-                                                       flagged
    Two Rayleigh paths at 446 Hz, 1/(2·Ds·Ts), 2K       No lock in 150       Lock          top_2k_rayleigh_nyquist
-   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 86          reported,
-                                                       packets, 15          12 packets,
-                                                       correct, 71 flagged  none wrong
+   16-QAM 1/2 at 30 dB C/N (section 4.1)               symbols, 97          reported,
+                                                       packets, 12          12 packets,
+                                                       correct, 85 flagged  none wrong
    Window shift with paths at 40 and 501 samples (R1)  2016, unchanged      Unchanged     top_2k_r1
                                                        over 30 symbols
    Capture of kinds 0, 1 (twice) and 2 against the     Word for word        Equal         top_2k_capture
@@ -520,6 +522,13 @@ merged, unless the table says otherwise.
    on the same capture (section 7.2)
    ==================================================  ===================  ============  =======================
 
+The rows of top_2k_rayleigh_100, top_2k_phase_noise and
+top_2k_rayleigh_nyquist were measured by ``make test`` with only that test
+named, with the tests of section 7.3.
+The ADC samples of top_2k_rayleigh_nyquist were the same, over the first
+1,390,736, as those of the tree before the channel gained its switched paths
+and tuner oscillator, so the change of its figures does not come from the
+channel.
 The four MER readout rows were measured by ``make test`` with only those
 tests named, after the reference model took the frequency interpolator of
 the estimator datasheet, and not in the clean-clone run.
@@ -594,7 +603,8 @@ of the interface specification.
                                                               new multiplex delivered in LOOP,
                                                               before the scoreboard moves to it
    top_2k_phase_noise   No lock     Not locked    Not locked  Fails, no lock within 150 symbols
-   top_2k_rayleigh_100  70.0        0.0073        0.89 ppm    Passes
+   top_2k_rayleigh_100  70.0        0.0073        0.89 ppm    No violation. Fails on the hold of
+                                                              300 symbols (section 7.3)
    ===================  ==========  ============  ==========  =====================================
 
 Rayleigh paths and phase noise add no declared offset, so where they lock the
@@ -631,3 +641,70 @@ noise of the specified frequency interpolator. The model's earlier
 least-squares fit on the strongest taps, run on a capture of the same test,
 crosses at 16.85 dB, so a narrower interpolator for flat channels would gain about
 0.3 dB of sensitivity.
+
+7.3 Lock through fading channels
+--------------------------------
+
+``make test TESTS=tb_channel`` gave the channel model figures below. Each is
+compared with its tolerance in the test (testbench description, section
+2.4).
+
+.. table:: Channel model checks
+
+   ===========================================  ==============================  ===============
+   Check                                        Measured                        Tolerance
+   ===========================================  ==============================  ===============
+   Rayleigh autocorrelation against J0          0.020 at fd·τ = 0.4, imaginary  0.05
+                                                part 0.034
+   Wiener phase variance over 10 samples        1.0023 of 2π·Δf·τ, mean step    ±5 %,
+                                                −4.1·10^-5 rad                  3·10^-3 rad
+   Tuner offset at 100 ppm in 8K, measured on   0.81920 against 0.81920         10^-3 spacings
+   the IF against declared                      spacings
+   The same with the IF locked to the ADC       0.00000 spacings                10^-3 spacings
+   ===========================================  ==============================  ===============
+
+The lock-hold tests gave the figures below, each from ``make test`` with the
+test's name in ``TESTS``, on seed 1 and with the tracking unit as it stood
+before the narrow tracking set and the locked detector filter of the tracking
+datasheet (sections 7.2 and 7.4) reached the RTL. Times are in symbols of the
+test's mode from the start of the run. The residuals are the largest that the
+lock invariant checker saw while ``o_lock`` was high, and no test broke the
+invariant.
+
+.. table:: Lock through Doppler, phase noise, SFN paths and the tuner oscillator
+
+   ====================  ============  ============  ==================  =================  =========  ======
+   Test                  First lock    Held          Loop locks at the   Packets            Carrier    Result
+                                                     fall                                   residual
+   ====================  ============  ============  ==================  =================  =========  ======
+   top_2k_rayleigh_100   70.1          44.0 of 300   Carrier clear       145, none flagged  0.0073     Fails
+   top_2k_doppler_180    None in 150   None          Carrier clear       3, all flagged     None       Fails
+   top_8k_doppler_45     None in 100   None          Carrier and timing  563, 14 flagged    None       Fails
+                                                     clear
+   top_2k_lorentz_2hz    59.2          1.9 of 300    Carrier clear       119, none flagged  0.0033     Fails
+   top_8k_lorentz_2hz    59.1          21.0 of 60    Carrier clear       557, none flagged  0.0076     Fails
+   top_2k_sfn_on         59.1          See below     Timing clear        171, 3 flagged     0.0010     Fails
+   top_8k_sfn_on         56.0          See below     All set             710, 4 flagged     0.0020     Fails
+   top_2k_sfn_off        59.3          See below     All set             270, 4 flagged     0.0024     Fails
+   top_8k_tuner_p100     56.3          30.0 of 30    None                221, none flagged  0.0017     Passes
+   top_8k_tuner_m100     56.3          30.0 of 30    None                221, none flagged  0.0011     Passes
+   ====================  ============  ============  ==================  =================  =========  ======
+
+In the SFN tests the echo was switched at symbol 69.0 in 2K and 66.0 in 8K,
+and ``o_lock`` fell 4.1 symbols after the switch-on in 2K, 5.2 symbols after
+it in 8K and 4.4 symbols after the switch-off. Lock did not return within the 16 symbols
+allowed after either switch-on, and was low at the end of the 40 symbols
+watched in 2K and the 30 in 8K. A probe run of top_2k_sfn_on that watched
+150 symbols saw no packet after symbol 73 and the state in SYNC at the end.
+After the switch-off lock returned at 76.2, 7.2 symbols after the switch,
+then fell again at 91.2 and was low at the end, and the period from 76.2 to
+91.2 delivered 38 packets against the 53 that a reported lock requires. With
+the echo delay at 460 samples in place of 461, top_2k_sfn_off never
+acquired, because every integer search failed over 150 symbols. The two 2K
+SFN tests gave the same figures again after the estimator's narrower
+interpolator set and the estimate noise correction were merged.
+
+The first correct packet of top_2k_lorentz_2hz came 29.2 symbols after
+reset, inside its limit of 140. The reference receiver decoded 294 packets
+of each tuner capture with none wrong. The sampling residual stayed below
+0.9 ppm in every test that locked.
