@@ -14,7 +14,7 @@ if __name__ == "__main__" and not __package__:
 import numpy as np
 from scipy import signal
 
-from .common import (ASK_NORM, BITS_PER_CELL, BLOCK_CELLS, CELL_UNIT, CSI_UNIT, K,
+from .common import (ASK_NORM, BITS_PER_CELL, BLOCK_CELLS, CELL_UNIT, CSI_UNIT, K, NU,
                      PILOT_BOOST, SOFT_MAX, SYMBOLS_PER_FRAME, adc_over_baseband)
 from .outer import decode_stream, rs_decode  # noqa: F401
 from .tables import cell_types
@@ -511,6 +511,103 @@ def post_viterbi_ber(result, config, guard_bits=128):
     count = min(sent.size, decoded.size) - guard_bits
     errors = int(np.count_nonzero(decoded[:count] != sent[:count]))
     return errors / count, errors, count
+
+
+# -----------------------------------------------------------------------------
+# MER against the true channel
+# -----------------------------------------------------------------------------
+def echo_shape(mode, echoes):
+    # Response of a unit main path and the echoes, as (delay, gain) or as the
+    # sidecar's (delay, re, im), on carriers 0 to K - 1
+    frequencies = np.arange(K[mode]) - (K[mode] - 1) // 2
+    response = np.ones(K[mode], dtype=np.complex128)
+    for echo in echoes:
+        delay, gain = echo[0], echo[1] if len(echo) == 2 else echo[1] + 1j * echo[2]
+        response += gain * np.exp(-2j * np.pi * frequencies * delay / NU[mode])
+    return response
+
+
+def fit_channel(received, reference, mode):
+    # Complex gain and delay that best place reference on the received cells.
+    # Three parameters over a whole symbol take about 0.1 % of the noise.
+    frequencies = np.arange(K[mode]) - (K[mode] - 1) // 2
+    nu = NU[mode]
+    product = received * np.conj(reference)
+    pad = 16
+    spectrum = np.zeros(nu * pad, dtype=np.complex128)
+    np.add.at(spectrum, frequencies % (nu * pad), product)
+    delay = int(np.argmax(np.abs(np.fft.fft(spectrum)))) / pad
+    if delay > nu / 2:
+        delay -= nu
+    for step in (0.01, 0.001):
+        trial = delay + np.arange(-10, 11) * step
+        turns = np.exp(2j * np.pi * np.outer(trial, frequencies) / nu)
+        delay = trial[int(np.argmax(np.abs(turns.conj() @ product)))]
+
+    # Weighted phase slope for the last fraction of the grid step
+    for _ in range(2):
+        turned = product * np.exp(-2j * np.pi * frequencies * delay / nu)
+        phase = np.angle(turned * np.conj(np.sum(turned)))
+        weight = np.abs(turned)
+        centred = frequencies - np.sum(weight * frequencies) / np.sum(weight)
+        delay += (np.sum(weight * centred * phase) / np.sum(weight * centred ** 2)
+                  * nu / (2.0 * np.pi))
+    model = reference * np.exp(2j * np.pi * frequencies * delay / nu)
+    gain = np.vdot(model, received) / np.vdot(model, model)
+    return gain * np.exp(2j * np.pi * frequencies * delay / nu)
+
+
+def true_measurement(received, sent, types, shape, mode):
+    """Received cells Y against H·X, with H the echo shape after a gain and
+    delay fitted to each symbol. Rows are symbols, columns carriers 0 to K - 1.
+    Returns per symbol the |H|^2-weighted signal and error sums over the data
+    cells, the noise and channel power per cell, and per data cell the error
+    of Y/H against X, the quantity that the per-carrier MER averages."""
+    rows = received.shape[0]
+    sums = np.zeros((rows, 2))
+    noise = np.zeros((rows, 2))
+    cell_error = np.full(received.shape, np.nan)
+    for row in range(rows):
+        channel = shape * fit_channel(received[row], sent[row] * shape, mode)
+        data = types[row] == 0
+        wanted = channel[data] * sent[row, data]
+        error = np.abs(received[row, data] - wanted) ** 2
+        sums[row] = np.sum(np.abs(wanted) ** 2), np.sum(error)
+        noise[row] = np.mean(error), np.mean(np.abs(channel) ** 2)
+        cell_error[row, data] = error / np.abs(channel[data]) ** 2
+    return {"sums": sums, "noise": noise, "cell_error": cell_error}
+
+
+def true_mer(result, config, echoes=()):
+    # True MER of the model's received cells on the valid symbols of a run
+    index = result["frame_index"]
+    built = build_cells(config, int(index[-1]) + 1)
+    valid = np.flatnonzero(result["valid"])
+    measured = true_measurement(result["carriers"][valid] / CELL_UNIT, built["cells"][index[valid]],
+                                built["types"][index[valid]], echo_shape(config.mode, echoes),
+                                config.mode)
+    rows = result["valid"].size
+    out = {"sums": np.full((rows, 2), np.nan), "noise": np.full((rows, 2), np.nan),
+           "cell_error": np.full((rows, K[config.mode]), np.nan)}
+    for key in out:
+        out[key][valid] = measured[key]
+    return out
+
+
+def mer_db(sums):
+    # MER of summed signal and error powers, rows of (signal, error)
+    total = np.sum(np.atleast_2d(sums), axis=0)
+    return 10 * np.log10(total[0] / total[1])
+
+
+def carrier_mer_db(cell_error):
+    # Per-carrier MER as the block defines it: the data cells of each carrier
+    # over the sum of their errors, in units of a unit-power cell. Carriers
+    # with no data cell read NaN.
+    count = np.sum(~np.isnan(cell_error), axis=0)
+    total = np.nansum(cell_error, axis=0)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        return np.where(count > 0, 10 * np.log10(count / total), np.nan)
 
 
 def make_receiver(sidecar):

@@ -485,6 +485,74 @@ def test_loopback_2k_64qam_awgn_mer():
 
 
 @case
+def test_true_mer_synthetic():
+    # Cells through a known echo, gain and delay with noise of known power.
+    # The true MER must equal the MER of that noise on the weighted cells, and
+    # the per-carrier MER the noise seen through each carrier's channel.
+    config = tx.TxConfig(tables_dir=CASES, mode="2k", constellation="64qam", rate="2/3")
+    built = tx.build_cells(config, 48)
+    cells, types = built["cells"], built["types"]
+    echoes = [(461, 0.8, 0.3)]
+    shape = rx.echo_shape("2k", echoes)
+    frequencies = np.arange(common.K["2k"]) - (common.K["2k"] - 1) // 2
+    rng = np.random.default_rng(11)
+    noise = 0.01 * (rng.standard_normal(cells.shape) + 1j * rng.standard_normal(cells.shape))
+    gains = 1.3 * np.exp(1j * rng.uniform(-np.pi, np.pi, cells.shape[0]))
+    delays = rng.uniform(-3.0, 3.0, cells.shape[0])
+    channel = gains[:, None] * shape * np.exp(2j * np.pi * np.outer(delays, frequencies) / 2048)
+    received = channel * cells + noise
+    measured = rx.true_measurement(received, cells, types, shape, "2k")
+
+    data = types == 0
+    wanted = channel[data] * cells[data]
+    expected = 10 * np.log10(np.sum(np.abs(wanted) ** 2) / np.sum(np.abs(noise[data]) ** 2))
+    seen = rx.mer_db(measured["sums"])
+    print(f"    true MER {seen:.3f} dB, expected {expected:.3f} dB")
+    check(abs(seen - expected) < 0.02, f"true MER {seen:.3f} dB, expected {expected:.3f} dB")
+
+    ratio = np.where(data, np.abs(noise) ** 2 / np.abs(channel) ** 2, np.nan)
+    per_carrier = rx.carrier_mer_db(measured["cell_error"])
+    reference = rx.carrier_mer_db(ratio)
+    check(np.array_equal(np.isnan(per_carrier), np.isnan(reference)),
+          "per-carrier MER measured on other carriers")
+
+    # The fitted channel is off by about 10^-4, which moves a single carrier
+    # through its product with the noise but not the mean over carriers
+    difference = per_carrier - reference
+    bias, spread = np.nanmean(difference), np.sqrt(np.nanmean(difference ** 2))
+    print(f"    per-carrier MER against the known noise: mean {bias:+.4f} dB, rms {spread:.4f} dB")
+    check(abs(bias) < 0.01 and spread < 0.05,
+          f"per-carrier MER {bias:+.4f} dB mean, {spread:.4f} dB rms from the known noise")
+    noise_db = 10 * np.log10(np.mean(measured["noise"][:, 0] / measured["noise"][:, 1]))
+    known_db = 10 * np.log10(2e-4 / np.mean(np.abs(channel) ** 2))
+    check(abs(noise_db - known_db) < 0.05, f"noise {noise_db:.3f} dB against {known_db:.3f} dB")
+
+
+@case
+def test_true_mer_loopback():
+    # Transmitter and receiver through an echo at 25 dB C/N. The model's
+    # noise per bin is the mean cell power over C/N, so the true MER of the
+    # data cells, weighted by |H|^2, follows from the echo alone.
+    config = dict(mode="2k", guard="1/4", bandwidth=8, constellation="64qam", rate="2/3")
+    echoes = [(300, 0.5 + 0.2j)]
+    cn_db = 25.0
+    frame, result, _, _, good = _loopback(24, cn_db=cn_db, echoes=echoes, **config)
+    check(all(good), "packets lost through the echo")
+    model_config = tx.TxConfig(tables_dir=CASES, payload_seed=7, **config)
+    measured = rx.true_mer(result, model_config, echoes)
+    valid = result["valid"]
+    seen = rx.mer_db(measured["sums"][valid])
+    cells = frame["cells"]
+    data = frame["types"] == 0
+    shape = np.abs(rx.echo_shape("2k", echoes)) ** 2
+    signal = np.mean(np.where(data, np.abs(cells) ** 2 * shape, 0.0)) / np.mean(data)
+    expected = cn_db + 10 * np.log10(signal / np.mean(np.abs(cells) ** 2))
+    readout = result["mer_db"]
+    print(f"    true MER {seen:.2f} dB, expected {expected:.2f} dB, model readout {readout:.2f} dB")
+    check(abs(seen - expected) < 0.15, f"true MER {seen:.2f} dB, expected {expected:.2f} dB")
+
+
+@case
 def test_post_viterbi_ber_measure():
     config = dict(mode="2k", guard="1/4", bandwidth=8, constellation="64qam", rate="2/3")
     rates = []
