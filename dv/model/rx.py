@@ -277,7 +277,7 @@ class Receiver:
     def frequency_interpolate(self, estimate, first, last):
         # 16 grid values per carrier, rotated so that the middle of the extent
         # lies at zero delay, with the set that the span selects
-        coefficients = self.interp_taps()[sum(last - first > t for t in INTERP_THRESHOLDS)]
+        coefficients = self.interp_taps()[interp_set(first, last)]
         centre = 0.5 * (first + last) / self.nu
         count = estimate.shape[1]
         carriers = np.arange(K[self.mode])
@@ -586,9 +586,16 @@ def true_mer(result, config, echoes=()):
     measured = true_measurement(result["carriers"][valid] / CELL_UNIT, built["cells"][index[valid]],
                                 built["types"][index[valid]], echo_shape(config.mode, echoes),
                                 config.mode)
+    # The model's own equalized cells against the same transmitted cells
+    sent = built["cells"][index[valid]]
+    data = built["types"][index[valid]] == 0
+    measured["readout_cell_error"] = np.where(
+        data, np.abs(result["equalized"][valid] - sent) ** 2, np.nan)
+
     rows = result["valid"].size
     out = {"sums": np.full((rows, 2), np.nan), "noise": np.full((rows, 2), np.nan),
-           "cell_error": np.full((rows, K[config.mode]), np.nan)}
+           "cell_error": np.full((rows, K[config.mode]), np.nan),
+           "readout_cell_error": np.full((rows, K[config.mode]), np.nan)}
     for key in out:
         out[key][valid] = measured[key]
     return out
@@ -608,6 +615,61 @@ def carrier_mer_db(cell_error):
     total = np.nansum(cell_error, axis=0)
     with np.errstate(divide="ignore", invalid="ignore"):
         return np.where(count > 0, 10 * np.log10(count / total), np.nan)
+
+
+# -----------------------------------------------------------------------------
+# Estimate noise correction
+# -----------------------------------------------------------------------------
+# Sum of the squared time weights for a symbol 0 to 3 symbols after the pilot
+# of its grid value, with the linear interpolation over Ds = 4
+TIME_NOISE = np.array([1.0, 5.0 / 8.0, 0.5, 5.0 / 8.0])
+PILOT_NOISE = (3.0 / 4.0) ** 2
+
+
+def carrier_noise_gains(taps, mode):
+    # Estimate noise over cell noise of every carrier (rows: pilot phase t)
+    # for one coefficient set, taps as (position, tap)
+    carriers = np.arange(K[mode])
+    count = (K[mode] - 1) // INTERP_GRID + 1
+    start = np.clip(carriers // INTERP_GRID - 7, 0, count - INTERP_TAPS)
+    grid = start[:, None] + np.arange(INTERP_TAPS)[None, :]
+    squares = taps[carriers - INTERP_GRID * start] ** 2
+    return np.array([PILOT_NOISE * np.sum(squares * TIME_NOISE[(phase - grid) % 4], axis=1)
+                     for phase in range(4)])
+
+
+def set_noise_gain(taps, mode, continual, tps):
+    # Mean over the data cells of a symbol, averaged over the four phases
+    gains = carrier_noise_gains(taps, mode)
+    carriers = np.arange(K[mode])
+    means = []
+    for phase in range(4):
+        data = (carriers - 3 * phase) % 12 != 0
+        data[continual] = False
+        data[tps] = False
+        means.append(np.mean(gains[phase, data]))
+    return float(np.mean(means))
+
+
+def noise_correction(gain):
+    # EST_NOISE fields for a noise gain: db in 1/256 dB and scale in 2^-15
+    return int(np.round(2560 * np.log10(1 + gain))), int(np.round(2 ** 15 / (1 + gain)))
+
+
+def interp_set(first, last):
+    # Set that the reset thresholds choose for the model's extent
+    return sum(last - first > threshold for threshold in INTERP_THRESHOLDS)
+
+
+def corrected_readouts(result, receiver):
+    """The model's MER with the estimate noise correction of the equalizer
+    datasheet added, as the registers of its set would give it: the C_s in
+    dB that is added to each MER and the factor V_s of the noise variance."""
+    selected = interp_set(*result["extent"])
+    gain = set_noise_gain(receiver.interp_taps()[selected], receiver.mode, receiver.cp,
+                          receiver.tps)
+    db, scale = noise_correction(gain)
+    return {"set": selected, "gain": gain, "db": db / 256.0, "scale": scale / 2.0 ** 15}
 
 
 def make_receiver(sidecar):

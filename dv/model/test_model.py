@@ -553,6 +553,36 @@ def test_true_mer_loopback():
 
 
 @case
+def test_estimate_noise_gain():
+    # The closed form of the equalizer datasheet against the model's own
+    # estimator run on noise alone, for every set and both modes
+    rng = np.random.default_rng(3)
+    symbols = 128
+    for mode in ("2k", "8k"):
+        config = tx.TxConfig(tables_dir=CASES, mode=mode)
+        receiver = rx.Receiver(config)
+        taps = receiver.interp_taps()
+        carriers = np.arange(common.K[mode])
+        for selected, span in enumerate((0, 100, 300, 600)):
+            check(rx.interp_set(0, span) == selected, f"span {span} does not select set {selected}")
+            expected = rx.set_noise_gain(taps[selected], mode, receiver.cp, receiver.tps)
+            noise = (rng.standard_normal((symbols, carriers.size))
+                     + 1j * rng.standard_normal((symbols, carriers.size))) / np.sqrt(2)
+            _, grid_values, valid = receiver.time_interpolate(noise, 0)
+            estimate = receiver.frequency_interpolate(grid_values, 0, span)
+            power = []
+            for row in np.flatnonzero(valid):
+                data = (carriers - 3 * (row % 4)) % 12 != 0
+                data[receiver.cp] = False
+                data[receiver.tps] = False
+                power.append(np.mean(np.abs(estimate[row, data]) ** 2))
+            seen = float(np.mean(power))
+            print(f"    {mode} set {selected}: noise gain {seen:.4f}, closed form {expected:.4f}")
+            check(abs(seen / expected - 1) < 0.03,
+                  f"{mode} set {selected}: noise gain {seen:.4f} against {expected:.4f}")
+
+
+@case
 def test_post_viterbi_ber_measure():
     config = dict(mode="2k", guard="1/4", bandwidth=8, constellation="64qam", rate="2/3")
     rates = []
