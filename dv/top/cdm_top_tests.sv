@@ -94,6 +94,14 @@ package cdm_top_tests_pkg;
   `include "top_2k_relock_timeout/test.svh"
   `include "top_2k_need_frame/test.svh"
   `include "top_2k_sensitivity/test.svh"
+  `include "cdm_true_mer_test.svh"
+  `include "top_2k_true_mer/test.svh"
+  `include "top_8k_true_mer/test.svh"
+  `include "top_2k_true_mer_echo/test.svh"
+  `include "top_8k_true_mer_echo/test.svh"
+  `include "top_2k_true_mer_16qam/test.svh"
+  `include "top_2k_true_mer_qpsk/test.svh"
+  `include "top_2k_true_carrier_mer/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -183,6 +191,13 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_relock_timeout)
     `CDM_TOP_TEST(top_2k_need_frame)
     `CDM_TOP_TEST(top_2k_sensitivity)
+    `CDM_TOP_TEST(top_2k_true_mer)
+    `CDM_TOP_TEST(top_8k_true_mer)
+    `CDM_TOP_TEST(top_2k_true_mer_echo)
+    `CDM_TOP_TEST(top_8k_true_mer_echo)
+    `CDM_TOP_TEST(top_2k_true_mer_16qam)
+    `CDM_TOP_TEST(top_2k_true_mer_qpsk)
+    `CDM_TOP_TEST(top_2k_true_carrier_mer)
     return null;
   endfunction
 
