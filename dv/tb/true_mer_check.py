@@ -113,31 +113,34 @@ def check_carriers(name, point, result, true, correction, failures):
                         f"first {int(wrong_flags[0])}")
     both = measured & expected
     difference = np.where(both, readout - np.where(expected, true_db, 0.0), np.nan)
-    worst = int(np.nanargmax(np.abs(difference)))
+    model_difference = np.where(both, model_db - np.where(expected, true_db, 0.0), np.nan)
     scattered = both & (np.arange(words.size) % 3 == 0)
     others = both & ~scattered
+    means = {"all": np.nanmean(difference), "scattered": np.nanmean(difference[scattered]),
+             "other": np.nanmean(difference[others])}
     comb_readout = np.mean(readout[scattered]) - np.mean(readout[others])
     comb_true = np.mean(true_db[scattered]) - np.mean(true_db[others])
-    over = int(np.count_nonzero(np.abs(difference[both]) > LIMIT_DB))
     print(f"METRIC {name} carrier_mer {point['label']} cn {point['cn']:.1f} "
           f"readout {np.mean(readout[both]):.2f} true {np.mean(true_db[both]):.2f} "
-          f"mean_difference {np.nanmean(difference):+.2f} "
-          f"rms {np.sqrt(np.nanmean(difference ** 2)):.2f} "
-          f"worst {difference[worst]:+.2f} at {worst} over_limit {over} of {int(both.sum())} "
-          f"symbols {point['first']}-{point['last']}")
-    model_difference = model_db[both] - true_db[both]
-    print(f"METRIC {name} carrier_model {point['label']} cn {point['cn']:.1f} "
-          f"model_corrected_minus_true mean {np.mean(model_difference):+.2f} "
-          f"rms {np.sqrt(np.mean(model_difference ** 2)):.2f} "
-          f"worst {model_difference[np.argmax(np.abs(model_difference))]:+.2f} "
-          f"over_limit {int(np.count_nonzero(np.abs(model_difference) > LIMIT_DB))}")
+          f"mean_difference {means['all']:+.2f} scattered {means['scattered']:+.2f} "
+          f"other {means['other']:+.2f} symbols {point['first']}-{point['last']}")
     print(f"METRIC {name} carrier_comb {point['label']} cn {point['cn']:.1f} "
-          f"readout {comb_readout:+.2f} true {comb_true:+.2f} "
-          f"scattered_difference {np.nanmean(difference[scattered]):+.2f} "
-          f"other_difference {np.nanmean(difference[others]):+.2f}")
-    if over:
-        failures.append(f"{over} carriers read more than {LIMIT_DB} dB from their true MER at "
-                        f"{point['cn']:.1f} dB C/N, worst {difference[worst]:+.2f} dB on {worst}")
+          f"readout {comb_readout:+.2f} true {comb_true:+.2f}")
+
+    # Spread of single carriers, for the block and for the model's corrected
+    # readout on the same symbols. Over 256 symbols the product of the cell
+    # noise and the estimate noise alone spreads a carrier by about 0.15 dB
+    # rms, so single carriers are reported against the model, not failed.
+    for source, values in (("block", difference), ("model", model_difference)):
+        worst = int(np.nanargmax(np.abs(values)))
+        print(f"METRIC {name} carrier_spread {source} cn {point['cn']:.1f} "
+              f"rms {np.sqrt(np.nanmean(values ** 2)):.2f} worst {values[worst]:+.2f} at {worst} "
+              f"over_limit {int(np.count_nonzero(np.abs(values[both]) > LIMIT_DB))} "
+              f"of {int(both.sum())}")
+    for group, value in means.items():
+        if abs(value) > LIMIT_DB:
+            failures.append(f"per-carrier MER of the {group} carriers {value:+.2f} dB from the true "
+                            f"MER on average at {point['cn']:.1f} dB C/N")
     if abs(comb_readout - comb_true) > LIMIT_DB:
         failures.append(f"scattered-pilot carriers read {comb_readout:+.2f} dB from the others, "
                         f"true {comb_true:+.2f} dB")

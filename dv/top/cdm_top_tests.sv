@@ -102,6 +102,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_true_mer_16qam/test.svh"
   `include "top_2k_true_mer_qpsk/test.svh"
   `include "top_2k_true_carrier_mer/test.svh"
+  `include "top_8k_ir_drops/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -198,6 +199,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_true_mer_16qam)
     `CDM_TOP_TEST(top_2k_true_mer_qpsk)
     `CDM_TOP_TEST(top_2k_true_carrier_mer)
+    `CDM_TOP_TEST(top_8k_ir_drops)
     return null;
   endfunction
 
