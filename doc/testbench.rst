@@ -62,6 +62,10 @@ The parts are listed below.
                                                          checker (section 4.4)
    sensitivity_check.py      ``check``                   The reference receiver's errors on the same symbols
                                                          and the two BER crossings
+   cdm_true_mer_test.svh     ``cdm_true_mer_test``       MER_AVERAGE, NOISE_VAR and the per-carrier window at
+                                                         C/N steps for the true-MER check (in ``dv/top``)
+   true_mer_check.py         ``check``                   The readouts against the true MER of the capture
+                                                         (section 4.5)
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
    cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
@@ -481,6 +485,56 @@ and the test fails when lock is lost during the points.
 reference receiver, counts the model's errors on the same symbols and
 compares the crossings (verification plan, section 4.3).
 
+4.5 True MER
+------------
+
+The MER tests of section 4.3 compare the readout with a model that carries
+the same channel estimator, so a loss that both share does not show. The
+true-MER tests compare the readouts with the MER of the received signal
+itself. ``cdm_true_mer_test`` records, at each C/N step, ``MER_AVERAGE`` and
+its symbols as in section 4.3, ``NOISE_VAR`` read at once after it (both are
+updated together), and the mean \|H\|^2 of the estimated symbols that the
+boundary monitor keeps, in units of a unit channel. For a per-carrier step it
+writes ``MEAS_CMD.carrier_arm`` in the cycle after the equalizer monitor has
+measured a symbol, in the gap before the next symbol reaches the equalizer,
+so the window holds the next 2^n symbols that the monitor matches. The test
+fails when a symbol starts at the equalizer during the write, when a symbol
+of the window is not matched or when the window's symbols are not
+consecutive. It then reads every word of ``TABLE_CARRIER_MER``. Each step is
+written to ``true_mer_points.txt`` with the transmitted symbols it covers.
+
+``true_mer_check.py`` runs the reference receiver on the capture and forms
+the figures below on the same symbols. The true channel H is the response of
+the sidecar's echoes beside a unit main path, with one complex gain and one
+delay fitted to every cell of each symbol, which place it at the model's
+level and window. The fit takes three parameters from 1,705 or 6,817 cells,
+about 0.1 % of the noise, and no channel estimate enters the true figures.
+Every checked figure must lie within 0.3 dB of the true one.
+
+.. table:: Figures of the true-MER check
+
+   ========================  ======================================================================
+   Figure                    Definition on the data cells of the readout's symbols
+   ========================  ======================================================================
+   True MER                  Σ\|H·X\|^2 / Σ\|Y − H·X\|^2, with Y the model's received cell and X
+                             the transmitted one, the weighting of the block's own figure
+   True per-carrier MER      n_k / Σ\|Y/H − X\|^2 over the n_k data cells of carrier k, the
+                             definition of the equalizer datasheet (section 6.5)
+   True noise                Mean \|Y − H·X\|^2 over the mean \|H\|^2 of all carriers
+   Noise readout             ``NOISE_VAR`` / (2^24 · mean \|H\|^2 of the block's estimates)
+   Per-carrier readout       Bits 15:0 of each measured word, and bit 31 against the carriers
+                             that hold data cells
+   Model readout             The model's MER against the transmitted cells through its own
+                             estimate (section 4.3) plus C_s, the estimate noise correction of
+                             the equalizer datasheet (section 6.8) that the model computes from
+                             the coefficients of its own set. Reported, not checked
+   ========================  ======================================================================
+
+The per-carrier check also compares the mean over the scattered-pilot
+carriers less the mean over the others (the comb) with the same difference of
+the true figures. The model's packets must all be correct, as in the other
+checks.
+
 5. Tests
 ========
 
@@ -630,6 +684,43 @@ work. Each also checks every packet as above.
                                                                                    one restart, 24 packets of the new
                                                                                    multiplex
    ====================  ========================================================  =====================================
+
+The true-MER tests below share ``cdm_true_mer_test`` and its check (section
+4.5). Each also checks every packet as above. The MER steps use
+``MER_CFG.avg_log2`` 2, six symbols to settle after each step and the second
+fresh average after that, as in section 4.3.
+
+.. table:: True-MER and impulse-response tests
+
+   =======================  =======================================================  =====================================
+   Test                     Stimulus                                                 Passes when
+   =======================  =======================================================  =====================================
+   top_2k_true_mer          2K 64-QAM 2/3, flat, AWGN 40, 35, 30, 25 and 20 dB in    check.py: MER_AVERAGE and NOISE_VAR
+                            one run                                                  within 0.3 dB of the true MER and
+                                                                                     noise at each step
+   top_8k_true_mer          8K 64-QAM 2/3 guard 1/32, the same five steps            As above
+   top_2k_true_mer_echo     top_2k_true_mer through a 0 dB echo at 461 samples       As above
+                            (0.9 Ng)
+   top_8k_true_mer_echo     8K 64-QAM 2/3 guard 1/4, 0 dB echo at 1843 samples,      As above
+                            the same five steps
+   top_2k_true_mer_16qam    2K 16-QAM 1/2, flat, 30 dB                               As above
+   top_2k_true_mer_qpsk     2K QPSK 1/2, flat, 25 dB                                 As above
+   top_2k_true_carrier_mer  2K 64-QAM 2/3, flat, per-carrier MER over 256 symbols    check.py: every measured carrier
+                            (``carrier_log2`` 8) at 35 and then 20 dB                within 0.3 dB of its true MER, the
+                                                                                     flags right, the comb within 0.3 dB
+                                                                                     of the true comb
+   top_8k_ir_drops          8K QPSK 1/2 guard 1/32, ADC 100 ppm fast, a soft reset   IR_DROPS 0 after reset, while locked
+                            after lock                                               and after relock, at least 10
+                                                                                     profiles in 24 symbols before and
+                                                                                     after the soft reset
+   =======================  =======================================================  =====================================
+
+No case reachable from the ports makes a request find the impulse-response
+memory busy. By the FFT datasheet (section 6.4) a request at the tightest
+window rate finds the memory free with more than 200,000 clocks to spare in
+8K, and after a flush the estimator requests nothing until its estimate is
+valid again, long after the 1,024-clock clear. ``top_8k_ir_drops`` therefore
+expects a count of 0, and the counting itself is left to a unit test.
 
 The tracking and acquisition tests share one class, ``cdm_channel_test`` of
 ``cdm_feature_pkg``, whose fields set the channel and the limits. Each

@@ -151,6 +151,16 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
                                   against the frames sent, superframe boundary, frame sync time
    top_2k_mer                     MER_AVERAGE against the reference model at five C/N steps             MER readout
+   top_2k_true_mer,               MER_AVERAGE and NOISE_VAR against the true MER and noise of the       MER readout
+   top_8k_true_mer,               received signal at five C/N steps from 40 to 20 dB, 64-QAM flat and
+   top_2k_true_mer_echo,          through a 0 dB echo at 0.9 Ng, 16-QAM at 30 dB, QPSK at 25 dB
+   top_8k_true_mer_echo,
+   top_2k_true_mer_16qam,
+   top_2k_true_mer_qpsk
+   top_2k_true_carrier_mer        Per-carrier MER over 256 symbols against the true per-carrier MER     MER readout
+                                  at 35 and 20 dB C/N, not-measured flags, no scattered-pilot comb
+   top_8k_ir_drops                IR_DROPS stays 0 with requests at the tightest window rate, through   Impulse-response
+                                  lock, a soft reset and relock                                         path
    top_2k_sensitivity             Post-Viterbi BER at five C/N steps, at the decoder boundary and in    Sensitivity
                                   the reference model on the same capture, crossings of 2·10^-4
                                   within 0.3 dB (section 4.3)
@@ -291,6 +301,40 @@ The tuner tests give the ADC clock an error of ±100 ppm while the tuner's
 own oscillator keeps the IF fixed, so the clock error also moves the
 carrier by ±0.82 spacings in 8K. The existing top_8k_ppm tests keep the IF
 locked to the ADC clock and so have no carrier offset.
+
+4.5 MER against the received signal
+-----------------------------------
+
+The reference model gives two MER figures for every run. Its readout is the
+MER of its own equalized cells against the transmitted cells, through the
+channel estimator of the estimator datasheet, and it is what the
+readout-against-model tests (section 4.2) compare with. The model adds to it
+the estimate noise correction C_s of the equalizer datasheet (section 6.8),
+which it computes from the coefficients of the set its extent selects by the
+rule of that section. The true MER measures the model's received cells Y
+against H·X, where X is the transmitted cell and H the channel of the
+capture's echoes with one gain and one delay fitted to each symbol, so no
+estimate enters it. Both are given per carrier too (testbench description,
+section 4.5).
+
+``make test-model`` checks the true MER in two cases. Cells through a known
+echo, gain and delay with noise of known power give the true MER of that
+noise within 0.02 dB, the noise per cell within 0.05 dB, and the per-carrier
+MER within 0.01 dB on average and 0.05 dB rms over 48 symbols. A loopback
+through an echo at 25 dB C/N gives the MER that the noise level and the echo
+predict within 0.15 dB. A third case runs the model's estimator on noise
+alone and finds the noise gain of every set in both modes within 3 % of the
+closed form (1.6 % at most was measured).
+
+The true-MER tests take every limit as 0.3 dB against the true figure.
+Single per-carrier values are not held to it. Over 256 symbols the product
+of the cell noise and the estimate noise spreads one carrier by about 0.15
+dB rms, and the band-edge carriers keep the offset of the equalizer
+datasheet (section 6.8), so the model's own corrected readout misses 0.3 dB
+on about 5 % of the carriers. The limit applies to the mean over all
+measured carriers and over the scattered-pilot and other carriers
+separately, and the spread of single carriers is reported beside the
+model's. A per-carrier limit would need the longest window of 1024 symbols.
 
 5. Cover Points
 ===============
