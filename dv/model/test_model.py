@@ -563,7 +563,7 @@ def test_estimate_noise_gain():
         receiver = rx.Receiver(config)
         taps = receiver.interp_taps()
         carriers = np.arange(common.K[mode])
-        for selected, span in enumerate((0, 100, 300, 600)):
+        for selected, span in enumerate([0] + [limit + 1 for limit in rx.INTERP_THRESHOLDS]):
             check(rx.interp_set(0, span) == selected, f"span {span} does not select set {selected}")
             expected = rx.set_noise_gain(taps[selected], mode, receiver.cp, receiver.tps)
             noise = (rng.standard_normal((symbols, carriers.size))
