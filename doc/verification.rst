@@ -608,3 +608,75 @@ noise of the specified frequency interpolator. The model's earlier
 least-squares fit on the strongest taps, run on a capture of the same test,
 crosses at 16.85 dB, so a narrower interpolator for flat channels would gain about
 0.3 dB of sensitivity.
+
+7.3 MER readouts against the true MER
+-------------------------------------
+
+The true-MER tests were run once each with ``make test`` and the test's name
+in ``TESTS``, on the RTL before the estimate noise correction of the
+equalizer datasheet (section 6.8), with the ``EST_NOISE`` registers not
+written. The figures below are the readout less the true MER of the same
+symbols (section 4.5). The model's corrected readout is the model's MER plus
+its own C_s, which was 0.535 dB (2K) and 0.531 dB (8K) on the flat channels,
+where the extent selects the Nu/16 set, and 1.324 dB through the 2K echo,
+where it selects the Nu/4 set.
+
+.. table:: MER_AVERAGE and NOISE_VAR against the true figures
+
+   =======================  ======  =========  =========  ===========  ================  ==========
+   Test                     C/N     True MER   MER_AVG    MER_AVG      Model corrected   NOISE_VAR
+                            (dB)    (dB)       (dB)       minus true   minus true        minus true
+   =======================  ======  =========  =========  ===========  ================  ==========
+   top_2k_true_mer          40      39.64      39.06      −0.58        −0.03             +0.58
+   top_2k_true_mer          35      34.61      33.98      −0.62        −0.04             +0.62
+   top_2k_true_mer          30      29.69      29.19      −0.51        +0.03             +0.51
+   top_2k_true_mer          25      24.71      24.18      −0.53        −0.01             +0.51
+   top_2k_true_mer          20      19.67      19.11      −0.57        +0.01             −0.04
+   top_8k_true_mer          40      39.67      39.10      −0.57        −0.03             +0.57
+   top_8k_true_mer          35      34.68      34.18      −0.50        +0.04             +0.49
+   top_8k_true_mer          30      29.69      29.14      −0.55        −0.01             +0.55
+   top_8k_true_mer          25      24.71      24.18      −0.53        0.00              +0.52
+   top_8k_true_mer          20      19.73      19.15      −0.58        0.00              −0.01
+   top_2k_true_mer_echo     40      42.62      41.26      −1.36        −0.11             +1.35
+   top_2k_true_mer_echo     35      37.60      36.38      −1.23        −0.05             +1.23
+   top_2k_true_mer_echo     30      32.73      31.69      −1.04        −0.01             +1.04
+   top_2k_true_mer_echo     25      27.72      26.84      −0.88        −0.04             +0.88
+   top_2k_true_mer_echo     20      22.66      22.30      −0.36        −0.01             +0.29
+   top_2k_true_mer_16qam    30      29.68      29.11      −0.57        −0.04             +0.57
+   top_2k_true_mer_qpsk     25      24.68      24.16      −0.52        +0.01             +0.48
+   =======================  ======  =========  =========  ===========  ================  ==========
+
+NOISE_VAR is given as noise below the channel power, so a positive value is
+a noise read too high. Every readout misses the 0.3 dB limit by the
+estimate noise that the correction is to remove, and the five tests are
+listed in ``dv/known_failures.txt``. The model's corrected readout lies
+within 0.11 dB of the true MER at every point, which shows that the rule
+of section 6.8 of the equalizer datasheet removes the loss for the model's
+estimator. Adding C_s to the block's readouts would leave 2K and 8K on the
+flat channel within 0.09 dB, but through the echo +0.28, +0.44 and +0.96 dB
+at 30, 25 and 20 dB C/N, because the decision bias grows in a
+frequency-selective channel, and NOISE_VAR would read 0.57 dB (2K) and 0.54
+dB (8K) low at 20 dB C/N on the flat channel, because it carries no
+decision-bias correction. These three figures are reasoned from the table,
+not measured.
+
+``top_2k_true_carrier_mer`` gave the per-carrier figures below over 256
+symbols (symbols 62 to 317 at 35 dB and 325 to 580 at 20 dB), on the 1,643
+measured carriers. The flags matched the carriers that hold data cells.
+
+.. table:: Per-carrier MER against the true per-carrier MER
+
+   ==========  ===========  ===============  ===========  ===========  ==============  ==============
+   C/N (dB)    Mean true    Readout minus    Comb,        Comb, true   Spread, block   Spread, model
+               (dB)         true, mean       readout      (dB)         rms, worst      rms, worst
+   ==========  ===========  ===============  ===========  ===========  ==============  ==============
+   35          34.67        −0.57            +0.01        +0.01        0.59, −1.36     0.16, −0.83
+   20          19.68        0.00             −0.01        −0.01        0.21, +0.75     0.16, −0.95
+   ==========  ===========  ===============  ===========  ===========  ==============  ==============
+
+The readout's mean misses the limit at 35 dB by the estimate noise. At 20 dB
+the missing decision bias and estimate noise corrections happen to cancel.
+The scattered-pilot carriers read as the others at both points, so there is
+no comb. The worst single carriers of the model sit at the band edges
+(carriers 1701 and 1703), where the equalizer datasheet gives the offset of
+the one-sided windows.
