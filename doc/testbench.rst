@@ -530,10 +530,13 @@ Every checked figure must lie within 0.3 dB of the true one.
                              the coefficients of its own set. Reported, not checked
    ========================  ======================================================================
 
-The per-carrier check also compares the mean over the scattered-pilot
-carriers less the mean over the others (the comb) with the same difference of
-the true figures. The model's packets must all be correct, as in the other
-checks.
+The per-carrier limit applies to the mean difference over all measured
+carriers, over the scattered-pilot carriers and over the others, and the
+check also compares the comb (the mean over the scattered-pilot carriers less
+the mean over the others) with the same difference of the true figures. The
+spread of single carriers is reported beside that of the model's corrected
+readout (verification plan, section 4.5). The model's packets must all be
+correct, as in the other checks.
 
 5. Tests
 ========

@@ -334,7 +334,8 @@ datasheet (section 6.8), so the model's own corrected readout misses 0.3 dB
 on about 5 % of the carriers. The limit applies to the mean over all
 measured carriers and over the scattered-pilot and other carriers
 separately, and the spread of single carriers is reported beside the
-model's. A per-carrier limit would need the longest window of 1024 symbols.
+model's. A limit on single carriers needs the longest window of 1024
+symbols, which halves the spread.
 
 5. Cover Points
 ===============
