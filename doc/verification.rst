@@ -681,3 +681,10 @@ The scattered-pilot carriers read as the others at both points, so there is
 no comb. The worst single carriers of the model sit at the band edges
 (carriers 1701 and 1703), where the equalizer datasheet gives the offset of
 the one-sided windows.
+
+``top_8k_ir_drops`` locked at symbol 56.2, received 12 profiles in the 24
+symbols after lock and 12 in the 24 after the soft reset and relock at symbol
+138, one every second symbol as the estimator datasheet gives, and delivered
+399 correct packets. Its three reads of ``IR_DROPS`` answered PSLVERR,
+because the register is not yet in the RTL, so the test is listed in
+``dv/known_failures.txt``.
