@@ -619,8 +619,8 @@ equalizer datasheet (section 6.8), with the ``EST_NOISE`` registers not
 written. The figures below are the readout less the true MER of the same
 symbols (section 4.5). The model's corrected readout is the model's MER plus
 its own C_s, which was 0.535 dB (2K) and 0.531 dB (8K) on the flat channels,
-where the extent selects the Nu/16 set, and 1.324 dB through the 2K echo,
-where it selects the Nu/4 set.
+where the extent selects the Nu/16 set, and 1.324 dB (2K) and 1.297 dB (8K)
+through the echo, where it selects the Nu/4 set.
 
 .. table:: MER_AVERAGE and NOISE_VAR against the true figures
 
@@ -643,19 +643,24 @@ where it selects the Nu/4 set.
    top_2k_true_mer_echo     30      32.73      31.69      −1.04        −0.01             +1.04
    top_2k_true_mer_echo     25      27.72      26.84      −0.88        −0.04             +0.88
    top_2k_true_mer_echo     20      22.66      22.30      −0.36        −0.01             +0.29
+   top_8k_true_mer_echo     40      42.64      41.44      −1.20        +0.02             +1.20
+   top_8k_true_mer_echo     35      37.68      36.52      −1.16        0.00              +1.16
+   top_8k_true_mer_echo     30      32.72      31.67      −1.04        −0.01             +1.05
+   top_8k_true_mer_echo     25      27.70      26.90      −0.80        0.00              +0.80
+   top_8k_true_mer_echo     20      22.72      22.38      −0.34        +0.01             +0.28
    top_2k_true_mer_16qam    30      29.68      29.11      −0.57        −0.04             +0.57
    top_2k_true_mer_qpsk     25      24.68      24.16      −0.52        +0.01             +0.48
    =======================  ======  =========  =========  ===========  ================  ==========
 
 NOISE_VAR is given as noise below the channel power, so a positive value is
 a noise read too high. Every readout misses the 0.3 dB limit by the
-estimate noise that the correction is to remove, and the five tests are
+estimate noise that the correction is to remove, and the six tests are
 listed in ``dv/known_failures.txt``. The model's corrected readout lies
 within 0.11 dB of the true MER at every point, which shows that the rule
 of section 6.8 of the equalizer datasheet removes the loss for the model's
 estimator. Adding C_s to the block's readouts would leave 2K and 8K on the
 flat channel within 0.09 dB, but through the echo +0.28, +0.44 and +0.96 dB
-at 30, 25 and 20 dB C/N, because the decision bias grows in a
+(2K) and +0.26, +0.50 and +0.96 dB (8K) at 30, 25 and 20 dB C/N, because the decision bias grows in a
 frequency-selective channel, and NOISE_VAR would read 0.57 dB (2K) and 0.54
 dB (8K) low at 20 dB C/N on the flat channel, because it carries no
 decision-bias correction. These three figures are reasoned from the table,
