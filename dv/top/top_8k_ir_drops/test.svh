@@ -72,9 +72,15 @@ class top_8k_ir_drops extends cdm_top_test;
     end
   endtask
 
+  // A read answered with PSLVERR is failed by the APB driver
   local task automatic expect_no_drops(cdm_top_env env, string when);
     logic [31:0] value;
+    int unsigned errors = env.apb.errors;
     env.firmware.read_register(IR_DROPS_ADDRESS, value);
+    if (env.apb.errors != errors) begin
+      $display("METRIC %s ir_drops PSLVERR %s at symbol %.1f", name, when, env.symbols_now());
+      return;
+    end
     $display("METRIC %s ir_drops %0d %s at symbol %.1f", name, value, when, env.symbols_now());
     if (value != 0) env.fail($sformatf("IR_DROPS reads %0d %s, expected 0", value, when));
   endtask
