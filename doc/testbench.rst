@@ -509,7 +509,9 @@ the sidecar's echoes beside a unit main path, with one complex gain and one
 delay fitted to every cell of each symbol, which place it at the model's
 level and window. The fit takes three parameters from 1,705 or 6,817 cells,
 about 0.1 % of the noise, and no channel estimate enters the true figures.
-Every checked figure must lie within 0.3 dB of the true one.
+The sidecar does not record a main-path gain, switched paths or Rayleigh
+paths, so the true figures hold only for static echoes beside a unit main
+path. Every checked figure must lie within 0.3 dB of the true one.
 
 .. table:: Figures of the true-MER check
 
