@@ -217,16 +217,16 @@ REGISTERS = [
         ("count", 31, 0, "RO", 0, "Frames latched"),
     ]),
     ("CAR_GAIN", 0x100, "Carrier loop gains", [
-        ("trk_kr", 31, 28, "RW", 7, "Ramp gain when locked, 2^-n, 15 turns it off"),
-        ("trk_ki", 27, 24, "RW", 4, "Integral gain when locked, 2^-n, 15 turns it off"),
-        ("trk_kp", 19, 16, "RW", 3, "Proportional gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kr", 31, 28, "RW", 10, "Ramp gain when locked, 2^-n, 15 turns it off"),
+        ("trk_ki", 27, 24, "RW", 6, "Integral gain when locked, 2^-n, 15 turns it off"),
+        ("trk_kp", 19, 16, "RW", 4, "Proportional gain when locked, 2^-n, 15 turns it off"),
         ("acq_kr", 15, 12, "RW", 5, "Ramp gain before lock, 2^-n, 15 turns it off"),
         ("acq_ki", 11, 8, "RW", 2, "Integral gain before lock, 2^-n, 15 turns it off"),
         ("acq_kp", 3, 0, "RW", 2, "Proportional gain before lock, 2^-n, 15 turns it off"),
     ]),
     ("CAR_LOCK", 0x104, "Carrier loop lock detector", [
-        ("count", 23, 16, "RW", 8, "Symbols under the threshold to lock, 0 illegal"),
-        ("threshold", 15, 0, "RW", 512, "Filtered error magnitude for lock"),
+        ("count", 23, 16, "RW", 24, "Symbols under the threshold to lock, 0 illegal"),
+        ("threshold", 15, 0, "RW", 1024, "Filtered error magnitude for lock"),
     ]),
     ("CAR_ERROR", 0x108, "Carrier loop error", [
         ("error", 31, 0, "RO", 0, "Last loop error, two's complement"),
@@ -293,11 +293,11 @@ REGISTERS = [
         ("word", 31, 0, "RO", 0, "Rate trim, 2^-24 per LSB, sign-extended"),
     ]),
     ("INTERP_THR0", 0x144, "Interpolator set thresholds", [
-        ("thr1", 28, 16, "RW", 0x100, "Extent above which set 2 or higher is used, samples"),
-        ("thr0", 12, 0, "RW", 0x40, "Extent above which set 1 or higher is used, samples"),
+        ("thr1", 28, 16, "RW", 0x40, "Extent above which set 2 or higher is used, samples"),
+        ("thr0", 12, 0, "RW", 0x20, "Extent above which set 1 or higher is used, samples"),
     ]),
     ("INTERP_THR1", 0x148, "Interpolator set threshold", [
-        ("thr2", 12, 0, "RW", 0x200, "Extent above which set 3 is used, samples"),
+        ("thr2", 12, 0, "RW", 0x100, "Extent above which set 3 is used, samples"),
     ]),
     ("MER_CFG", 0x180, "MER measurement", [
         ("decision_corr", 16, 16, "RW", 1, "1 removes the decision bias of the raw MER before the correction registers"),
@@ -337,10 +337,29 @@ REGISTERS = [
         ("carrier_done", 1, 1, "RO", 0, "Per-carrier MER result held"),
         ("carrier_busy", 0, 0, "RO", 0, "Per-carrier MER accumulating"),
     ]),
+    ("EST_NOISE0", 0x1A8, "Estimate noise correction, set 0", [
+        ("scale", 31, 16, "RW", 0x8000, "NOISE_VAR factor for set 0, 2^-15 per LSB"),
+        ("db", 15, 0, "RW", 0, "MER correction for set 0, 1/256 dB, two's complement"),
+    ]),
+    ("EST_NOISE1", 0x1AC, "Estimate noise correction, set 1", [
+        ("scale", 31, 16, "RW", 0x8000, "NOISE_VAR factor for set 1, 2^-15 per LSB"),
+        ("db", 15, 0, "RW", 0, "MER correction for set 1, 1/256 dB, two's complement"),
+    ]),
     ("CAPTURE_CFG", 0x1B0, "Capture buffer", [
         ("start", 28, 16, "RW", 0, "First carrier, or first tap of the impulse response"),
         ("stride", 15, 8, "RW", 1, "Carrier or tap step, 0 illegal"),
         ("kind", 1, 0, "RW", 0, "0 equalized data cells, 1 channel estimates, 2 impulse response, 3 illegal"),
+    ]),
+    ("EST_NOISE2", 0x1B4, "Estimate noise correction, set 2", [
+        ("scale", 31, 16, "RW", 0x8000, "NOISE_VAR factor for set 2, 2^-15 per LSB"),
+        ("db", 15, 0, "RW", 0, "MER correction for set 2, 1/256 dB, two's complement"),
+    ]),
+    ("EST_NOISE3", 0x1B8, "Estimate noise correction, set 3", [
+        ("scale", 31, 16, "RW", 0x8000, "NOISE_VAR factor for set 3, 2^-15 per LSB"),
+        ("db", 15, 0, "RW", 0, "MER correction for set 3, 1/256 dB, two's complement"),
+    ]),
+    ("IR_DROPS", 0x1BC, "Impulse-response requests dropped", [
+        ("count", 31, 0, "RO", 0, "Requests that found the impulse-response memory busy"),
     ]),
     ("STAT_CFG", 0x1C0, "Statistics window", [
         ("symbols", 15, 0, "RW", 68, "Window length, symbols, 0 illegal"),

@@ -5,6 +5,7 @@
 module cdm_eqm
   import cdm_pkg::*;
   import cdm_eqm_pkg::*;
+  import cdm_eqm_bias_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -25,6 +26,8 @@ module cdm_eqm
     input  logic signed  [         15:0] i_mer_corr_qpsk,
     input  logic signed  [         15:0] i_mer_corr_16qam,
     input  logic signed  [         15:0] i_mer_corr_64qam,
+    input  set_words_t                   i_est_noise_db,
+    input  set_words_t                   i_est_noise_scale,
     input  logic                         i_carrier_arm,
     input  logic                         i_capture_start,
     input  logic         [          1:0] i_capture_kind,
@@ -150,6 +153,7 @@ module cdm_eqm
       beat_r.constellation <= i_est_desc.constellation;
       beat_r.est_valid     <= i_est_desc.est_valid;
       beat_r.seq_break     <= i_est_desc.seq_break;
+      beat_r.interp_set    <= i_est.interp_set;
     end
   end
 
@@ -391,77 +395,84 @@ module cdm_eqm
   // ---------------------------------------------------------------------------
   // Measurement
   // ---------------------------------------------------------------------------
-  logic                       term_valid;
-  meas_beat_t                 term_beat;
-  logic       [CAR_SUM_W-1:0] term;
-  logic                       mer_db_req;
-  logic       [AVG_SUM_W-1:0] mer_db_num;
-  logic       [AVG_SUM_W-1:0] mer_db_den;
-  db_tag_e                    mer_db_tag;
-  logic                       carrier_db_req;
-  logic       [AVG_SUM_W-1:0] carrier_db_num;
-  logic       [AVG_SUM_W-1:0] carrier_db_den;
-  logic                       db_valid;
-  logic       [ MER_DB_W-1:0] db_value;
-  db_tag_e                    db_tag;
-  cfg_rsp_t                   carrier_rsp;
-  cfg_rsp_t                   capture_rsp;
+  logic                        term_valid;
+  meas_beat_t                  term_beat;
+  logic       [ CAR_SUM_W-1:0] term;
+  logic                        mer_db_req;
+  logic       [ AVG_SUM_W-1:0] mer_db_num;
+  logic       [ AVG_SUM_W-1:0] mer_db_den;
+  db_tag_e                     mer_db_tag;
+  logic                        carrier_db_req;
+  logic       [ AVG_SUM_W-1:0] carrier_db_num;
+  logic       [ AVG_SUM_W-1:0] carrier_db_den;
+  logic                        db_valid;
+  logic       [  MER_DB_W-1:0] db_value;
+  logic       [BIAS_BIN_W-1:0] db_bin;
+  db_tag_e                     db_tag;
+  cfg_rsp_t                    carrier_rsp;
+  cfg_rsp_t                    capture_rsp;
 
   cdm_eqm_mer u_mer (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_valid          (valid_r[STAGE_Z]),
+      .i_beat           (beat_r),
+      .i_z              (z_value),
+      .i_avg_log2       (i_mer_avg_log2),
+      .i_decision_corr  (i_mer_decision_corr),
+      .i_corr_qpsk      (i_mer_corr_qpsk),
+      .i_corr_16qam     (i_mer_corr_16qam),
+      .i_corr_64qam     (i_mer_corr_64qam),
+      .i_est_noise_db   (i_est_noise_db),
+      .i_est_noise_scale(i_est_noise_scale),
+      .o_term_valid     (term_valid),
+      .o_term_beat      (term_beat),
+      .o_term           (term),
+      .o_db_req         (mer_db_req),
+      .o_db_num         (mer_db_num),
+      .o_db_den         (mer_db_den),
+      .o_db_tag         (mer_db_tag),
+      .i_db_grant       (mer_db_req && !carrier_db_req),
+      .i_db_valid       (db_valid),
+      .i_db_tag         (db_tag),
+      .i_db_value       (db_value),
+      .i_db_bin         (db_bin),
+      .o_symbol_valid   (o_status.symbol_valid),
+      .o_symbol_db      (o_status.symbol_db),
+      .o_average_valid  (o_status.average_valid),
+      .o_average_db     (o_status.average_db),
+      .o_signal_sum     (o_status.signal_sum),
+      .o_error_sum      (o_status.error_sum),
+      .o_noise_var      (o_status.noise_var)
+  );
+
+  cdm_eqm_carrier u_carrier (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
-      .i_valid        (valid_r[STAGE_Z]),
-      .i_beat         (beat_r),
-      .i_z            (z_value),
-      .i_avg_log2     (i_mer_avg_log2),
+      .i_term_valid   (term_valid),
+      .i_term         (term),
+      .i_beat         (term_beat),
+      .i_arm          (i_carrier_arm),
+      .i_carrier_log2 (i_mer_carrier_log2),
       .i_decision_corr(i_mer_decision_corr),
       .i_corr_qpsk    (i_mer_corr_qpsk),
       .i_corr_16qam   (i_mer_corr_16qam),
       .i_corr_64qam   (i_mer_corr_64qam),
-      .o_term_valid   (term_valid),
-      .o_term_beat    (term_beat),
-      .o_term         (term),
-      .o_db_req       (mer_db_req),
-      .o_db_num       (mer_db_num),
-      .o_db_den       (mer_db_den),
-      .o_db_tag       (mer_db_tag),
-      .i_db_grant     (mer_db_req && !carrier_db_req),
+      .i_est_noise_db (i_est_noise_db),
+      .i_cfg_req      (i_cfg_req),
+      .o_cfg_rsp      (carrier_rsp),
+      .o_db_req       (carrier_db_req),
+      .o_db_num       (carrier_db_num),
+      .o_db_den       (carrier_db_den),
       .i_db_valid     (db_valid),
       .i_db_tag       (db_tag),
       .i_db_value     (db_value),
-      .o_symbol_valid (o_status.symbol_valid),
-      .o_symbol_db    (o_status.symbol_db),
-      .o_average_valid(o_status.average_valid),
-      .o_average_db   (o_status.average_db),
-      .o_signal_sum   (o_status.signal_sum),
-      .o_error_sum    (o_status.error_sum),
-      .o_noise_var    (o_status.noise_var)
-  );
-
-  cdm_eqm_carrier u_carrier (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_term_valid  (term_valid),
-      .i_term        (term),
-      .i_beat        (term_beat),
-      .i_arm         (i_carrier_arm),
-      .i_carrier_log2(i_mer_carrier_log2),
-      .i_corr_qpsk   (i_mer_corr_qpsk),
-      .i_corr_16qam  (i_mer_corr_16qam),
-      .i_corr_64qam  (i_mer_corr_64qam),
-      .i_cfg_req     (i_cfg_req),
-      .o_cfg_rsp     (carrier_rsp),
-      .o_db_req      (carrier_db_req),
-      .o_db_num      (carrier_db_num),
-      .o_db_den      (carrier_db_den),
-      .i_db_valid    (db_valid),
-      .i_db_tag      (db_tag),
-      .i_db_value    (db_value),
-      .o_busy        (o_status.carrier_busy),
-      .o_done        (o_status.carrier_done),
-      .o_pulse       (o_status.carrier_pulse)
+      .i_db_bin       (db_bin),
+      .o_busy         (o_status.carrier_busy),
+      .o_done         (o_status.carrier_done),
+      .o_pulse        (o_status.carrier_pulse)
   );
 
   // Bus reads of the per-carrier window go first, symbol results can wait
@@ -475,6 +486,7 @@ module cdm_eqm
       .i_tag  (carrier_db_req ? DB_CARRIER : mer_db_tag),
       .o_valid(db_valid),
       .o_db   (db_value),
+      .o_bin  (db_bin),
       .o_tag  (db_tag)
   );
 

@@ -52,6 +52,7 @@ module cdm_trk
   localparam int unsigned RESIDUE_W = ERROR_W + 6;
   // One sample in the 1/16-sample unit of the timing error
   localparam int unsigned TIM_DEADBAND = 16;
+  localparam int unsigned LOCKED_FILTER_SHIFT = 4;  // carrier and sampling detectors
 
   // Acquisition words and the integer word restart every loop
   logic restart;
@@ -183,6 +184,8 @@ module cdm_trk
   // ---------------------------------------------------------------------------
   logic                      profile_valid;
   logic                      profile_usable;
+  logic                      profile_jump;
+  logic                      profile_fits;
   logic signed [ERROR_W-1:0] tim_error;
   logic        [  SEQ_W-1:0] profile_seq;
 
@@ -199,8 +202,11 @@ module cdm_trk
       .i_level     (i_tim_level),
       .i_hold_count(i_tim_hold),
       .i_accept    (profile_clean && profile_live),
+      .i_max_step  (i_tim_max_step),
       .o_valid     (profile_valid),
       .o_usable    (profile_usable),
+      .o_jump      (profile_jump),
+      .o_fits      (profile_fits),
       .o_error     (tim_error),
       .o_extent    (o_extent),
       .o_seq       (profile_seq)
@@ -266,6 +272,7 @@ module cdm_trk
   logic                      profile_take;
   logic                      profile_stale;
   logic                      first_update;
+  logic                      jump_update;
   logic                      first_r;
 
   assign pass_fire = car_ready_r && sam_ready_r && signal_ready_r;
@@ -273,8 +280,9 @@ module cdm_trk
   assign sam_update = car_update && sam_ok_r;
   assign profile_take = profile_valid && profile_usable && profile_clean && !profile_stale &&
                         profile_live;
-  assign tim_update = profile_take && !first_r;
+  assign tim_update = profile_take && !first_r && !profile_jump;
   assign first_update = profile_take && first_r;
+  assign jump_update = profile_take && !first_r && profile_jump;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart || pass_start) begin
@@ -398,43 +406,47 @@ module cdm_trk
   logic                         tim_lock;
 
   cdm_trk_loop #(
-      .ERROR_W(ERROR_W),
-      .OUT_W  (NCO_WORD_W)
+      .ERROR_W            (ERROR_W),
+      .OUT_W              (NCO_WORD_W),
+      .LOCKED_FILTER_SHIFT(LOCKED_FILTER_SHIFT)
   ) u_car (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
-      .i_hold (hold_r),
-      .i_cfg  (i_car_cfg),
+      .i_hold(hold_r),
+      .i_cfg(i_car_cfg),
       .i_valid(car_update),
       .i_error(ERROR_W'(car_value_r)),
+      .i_detect(ERROR_W'(car_value_r)),
       // verilator lint_off PINCONNECTEMPTY
       .o_valid(),
       // verilator lint_on PINCONNECTEMPTY
-      .o_out  (car_out),
+      .o_out(car_out),
       .o_error(car_error_seen),
       .o_integ(car_integ),
-      .o_lock (car_lock)
+      .o_lock(car_lock)
   );
 
   cdm_trk_loop #(
-      .ERROR_W(ERROR_W),
-      .OUT_W  (NCO_WORD_W)
+      .ERROR_W            (ERROR_W),
+      .OUT_W              (NCO_WORD_W),
+      .LOCKED_FILTER_SHIFT(LOCKED_FILTER_SHIFT)
   ) u_sam (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
-      .i_hold (hold_r),
-      .i_cfg  (i_sam_cfg),
+      .i_hold(hold_r),
+      .i_cfg(i_sam_cfg),
       .i_valid(sam_update),
       .i_error(sam_value_r),
+      .i_detect(sam_value_r),
       // verilator lint_off PINCONNECTEMPTY
       .o_valid(),
       // verilator lint_on PINCONNECTEMPTY
-      .o_out  (sam_out),
+      .o_out(sam_out),
       .o_error(sam_error_seen),
       .o_integ(sam_integ),
-      .o_lock (sam_lock)
+      .o_lock(sam_lock)
   );
 
   cdm_trk_loop #(
@@ -442,18 +454,19 @@ module cdm_trk
       .OUT_W   (NCO_WORD_W),
       .DEADBAND(TIM_DEADBAND)
   ) u_tim (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
-      .i_hold (hold_r),
-      .i_cfg  (i_tim_cfg),
+      .i_hold(hold_r),
+      .i_cfg(i_tim_cfg),
       .i_valid(tim_update),
       .i_error(tim_error),
+      .i_detect(profile_fits ? '0 : tim_error),
       .o_valid(tim_valid),
-      .o_out  (tim_out),
+      .o_out(tim_out),
       .o_error(tim_error_seen),
       .o_integ(tim_integ),
-      .o_lock (tim_lock)
+      .o_lock(tim_lock)
   );
 
   // ---------------------------------------------------------------------------
@@ -482,7 +495,8 @@ module cdm_trk
   // The first move after a restart takes the whole error, up to half the
   // guard, because acquisition leaves the window up to (1 - f)*Ng/2 early
   // and the step limit alone would take a hundred symbols to pull it in.
-  // That error bypasses the filter, so the lock detector starts afresh.
+  // A jump, for an extent that no longer fits the guard, does the same.
+  // Neither error enters the filter or the lock detector.
   assign limit = step_first_r ? half_guard_r : RESIDUE_W'(i_tim_max_step);
   assign left  = residue_sum_r - (step_r <<< 4);
 
@@ -512,13 +526,13 @@ module cdm_trk
       move_valid_r  <= 1'b0;
       move_r        <= '0;
     end else begin
-      sum_go_r     <= tim_valid || first_update;
+      sum_go_r     <= tim_valid || first_update || jump_update;
       step_go_r    <= sum_go_r;
       left_go_r    <= step_go_r;
       move_valid_r <= left_go_r;
       step_first_r <= sum_first_r;
       left_first_r <= step_first_r;
-      if (first_update) begin
+      if (first_update || jump_update) begin
         sum_first_r   <= 1'b1;
         first_r       <= 1'b0;
         residue_sum_r <= RESIDUE_W'(tim_error);
@@ -544,8 +558,9 @@ module cdm_trk
     end
   end
 
-  // Profiles made before the first move reaches a window would read it a
-  // second time, so they are dropped until one from a later window arrives.
+  // Profiles made before the first move or a jump reaches a window would
+  // read it a second time, so they are dropped until one from a later window
+  // arrives.
   logic             jump_wait_r;
   logic             jump_armed_r;
   logic [SEQ_W-1:0] jump_seq_r;
