@@ -583,6 +583,24 @@ def test_estimate_noise_gain():
 
 
 @case
+def test_estimate_noise_registers():
+    # The model's EST_NOISE fields against those that gen_interp.py writes
+    # for the firmware, mode by mode and set by set
+    with open(os.path.join(CASES, "interp_noise.hex")) as handle:
+        words = [int(line, 16) for line in handle if line.strip() and not line.startswith("//")]
+    check(len(words) == 8, f"interp_noise.hex holds {len(words)} words, expected 8")
+    for number, mode in enumerate(("2k", "8k")):
+        receiver = rx.Receiver(tx.TxConfig(tables_dir=CASES, mode=mode))
+        taps = receiver.interp_taps()
+        for selected in range(4):
+            gain = rx.set_noise_gain(taps[selected], mode, receiver.cp, receiver.tps)
+            db, scale = rx.noise_correction(gain)
+            word = words[4 * number + selected]
+            check((word >> 16, word & 0xFFFF) == (scale, db),
+                  f"{mode} set {selected}: model {scale:#06x} {db}, table {word:#010x}")
+
+
+@case
 def test_post_viterbi_ber_measure():
     config = dict(mode="2k", guard="1/4", bandwidth=8, constellation="64qam", rate="2/3")
     rates = []

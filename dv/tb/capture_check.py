@@ -41,8 +41,9 @@ def check_tps(result, config, name, minimum):
     return failures
 
 
-def check_mer_points(outdir, result, name, limit_db=0.3):
-    # Each MER_AVERAGE readout against the model's MER over the same symbols
+def check_mer_points(outdir, result, name, correction_db, limit_db=0.3):
+    # Each MER_AVERAGE readout against the model's MER over the same symbols,
+    # with the estimate noise correction of the model's own set added
     frame_index = np.asarray(result["frame_index"])
     sums = result["mer_sums"]
     valid = np.asarray(result["valid"])
@@ -60,7 +61,7 @@ def check_mer_points(outdir, result, name, limit_db=0.3):
             if rows.size != last - first + 1 or not valid[rows].all():
                 failures.append(f"model has no valid MER for symbols {first} to {last}")
                 continue
-            model_db = 10 * np.log10(sums[rows, 0].sum() / sums[rows, 1].sum())
+            model_db = 10 * np.log10(sums[rows, 0].sum() / sums[rows, 1].sum()) + correction_db
             error = readout - model_db
             print(f"METRIC {name} mer_model {label} cn {cn_db:.1f} readout {readout:.2f} "
                   f"model {model_db:.2f} error {error:+.2f} symbols {first}-{last}")
@@ -77,8 +78,9 @@ def check(outdir, name, minimum, mer_floor=None, tps_frames=0, mer_points=False)
     sent = read_packets(os.path.join(outdir, "packets.hex"))
     samples, sidecar = rx.read_capture(os.path.join(outdir, "adc.bin"))
     config = rx.config_from_sidecar(sidecar)
-    result = rx.make_receiver(sidecar).run(samples, sidecar.get("lead_samples", 0) or 0,
-                                     sidecar.get("first_symbol", 0) or 0)
+    receiver = rx.make_receiver(sidecar)
+    result = receiver.run(samples, sidecar.get("lead_samples", 0) or 0,
+                          sidecar.get("first_symbol", 0) or 0)
     packets = result["packets"]
     sequences = [int.from_bytes(bytes(p["data"][1:5]), "big") for p in packets]
     flagged = sum(1 for p in packets if p["error"])
@@ -98,7 +100,9 @@ def check(outdir, name, minimum, mer_floor=None, tps_frames=0, mer_points=False)
     if tps_frames:
         failures += check_tps(result, config, name, tps_frames)
     if mer_points:
-        failures += check_mer_points(outdir, result, name)
+        correction = rx.corrected_readouts(result, receiver)
+        print(f"METRIC {name} model_set {correction['set']} correction {correction['db']:.3f} dB")
+        failures += check_mer_points(outdir, result, name, correction["db"])
     for text in failures:
         print(f"FAIL {name}: {text}")
     return 1 if failures else 0
