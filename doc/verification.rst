@@ -680,8 +680,8 @@ crosses at 16.85 dB, so a narrower interpolator for flat channels would gain abo
 7.3 MER readouts against the true MER
 -------------------------------------
 
-The true-MER tests were run once each with ``make test`` and the test's name
-in ``TESTS``, on the RTL before the estimate noise correction of the
+The true-MER tests were first run with ``make test`` and the test's name in
+``TESTS``, on the RTL before the estimate noise correction of the
 equalizer datasheet (section 6.8), with the ``EST_NOISE`` registers not
 written. The figures below are the readout less the true MER of the same
 symbols (section 4.5). The model's corrected readout is the model's MER plus
@@ -733,6 +733,33 @@ decision bias grows in a frequency-selective channel, and NOISE_VAR would
 read 0.57 dB (2K) and 0.54 dB (8K) low at 20 dB C/N on the flat channel,
 because it carries no decision-bias correction. These three figures are
 reasoned from the table, not measured.
+
+After the estimate noise correction, the renumbered sets and the firmware's
+``EST_NOISE`` loading were merged, ``top_2k_true_mer`` and ``top_2k_mer`` were
+run again on the same seeds, with the model selecting its set by the new
+reset thresholds. The readout now carries C_s of set 0 (0.383 dB), and the
+readout-against-model check adds the model's own C_s. The figures are listed
+below.
+
+.. table:: Readouts after the estimate noise correction (2K 64-QAM 2/3, flat)
+
+   ========  ========  =========  ==========  ===============  ==========  ============
+   C/N (dB)  True MER  MER_AVG    MER_AVG     Model corrected  NOISE_VAR   MER_AVG
+             (dB)      (dB)       minus true  minus true       minus true  minus model
+   ========  ========  =========  ==========  ===============  ==========  ============
+   40        39.64     39.61      −0.02       −0.01            +0.02       −0.01
+   35        34.61     34.56      −0.05       0.00             +0.06       −0.04
+   30        29.69     29.72      +0.03       +0.03            −0.03       0.00
+   25        24.71     24.72      +0.01       0.00             −0.03       +0.01
+   20        19.67     19.62      −0.05       +0.02            −0.53       −0.07
+   ========  ========  =========  ==========  ===============  ==========  ============
+
+MER_AVERAGE meets the 0.3 dB limit against the true MER at every point, and
+``top_2k_mer`` passes against the corrected model. NOISE_VAR misses it at 20
+dB C/N by 0.53 dB, because the noise variance carries no decision-bias
+correction, so ``top_2k_true_mer`` stays listed. The other true-MER tests and
+``top_8k_ir_drops`` have not been run since the correction and ``IR_DROPS``
+were merged.
 
 ``top_2k_true_carrier_mer`` gave the per-carrier figures below over 256
 symbols (symbols 62 to 317 at 35 dB and 325 to 580 at 20 dB), on the 1,643
