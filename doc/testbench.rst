@@ -455,7 +455,9 @@ last 2^n symbols that the equalizer monitor has matched when the new readout
 is seen. ``check.py`` runs the reference receiver on the ADC capture of the
 same run and takes its MER against the transmitted cells over the same
 symbols, as Σ\|H\|²\|d\|² / Σ\|H\|²\|z − d\|², the weighting of the block's own
-figure. The readout must be within 0.3 dB of it at every step. The equalizer
+figure, plus the estimate noise correction C_s that the model computes for
+its own set (section 4.5). The readout must be within 0.3 dB of it at every
+step. The equalizer
 monitor's figure over the same symbols is printed beside it and is not
 checked, because the requirement compares the readout with the model.
 

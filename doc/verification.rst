@@ -736,7 +736,8 @@ reasoned from the table, not measured.
 
 After the estimate noise correction, the renumbered sets and the firmware's
 ``EST_NOISE`` loading were merged, ``top_2k_true_mer`` and ``top_2k_mer`` were
-run again on the same seeds, with the model selecting its set by the new
+run again on the same seeds, by the simulator command of ``make test`` and
+then each test's ``check.py``, with the model selecting its set by the new
 reset thresholds. The readout now carries C_s of set 0 (0.383 dB), and the
 readout-against-model check adds the model's own C_s. The figures are listed
 below.
