@@ -723,7 +723,7 @@ NOISE_VAR is given as noise below the channel power, so a positive value is
 a noise read too high. Every MER readout misses the 0.3 dB limit by the
 estimate noise that the correction is to remove, and so does NOISE_VAR
 except at 20 dB C/N, where the decision bias offsets it. The six tests are
-listed in ``dv/known_failures.txt``. The model's corrected readout lies
+listed in ``dv/known_failures.txt`` as measured then. The model's corrected readout lies
 within 0.11 dB of the true MER at every point, which shows that the rule of
 section 6.8 of the equalizer datasheet removes the loss for the model's
 estimator. Adding C_s to the block's readouts would leave 2K and 8K on the
@@ -758,9 +758,18 @@ below.
 MER_AVERAGE meets the 0.3 dB limit against the true MER at every point, and
 ``top_2k_mer`` passes against the corrected model. NOISE_VAR misses it at 20
 dB C/N by 0.53 dB, because the noise variance carries no decision-bias
-correction, so ``top_2k_true_mer`` stays listed. The other true-MER tests and
-``top_8k_ir_drops`` have not been run since the correction and ``IR_DROPS``
-were merged.
+correction, so ``top_2k_true_mer`` stays listed.
+
+``top_2k_true_mer_qpsk`` and ``top_2k_true_mer_echo`` were run again the same
+way. QPSK at 25 dB C/N now reads 24.70 dB against a true 24.68 dB (+0.02 dB),
+NOISE_VAR −0.06 dB, and passes. Through the 2K echo (Nu/4 set, C_s 1.324 dB)
+the readout lies −0.02, +0.11, +0.28, +0.44 and +0.97 dB from the true MER at
+40, 35, 30, 25 and 20 dB C/N, and NOISE_VAR +0.02, −0.11, −0.28, −0.44 and
+−1.03 dB, while the model's corrected readout stays within 0.11 dB. The
+misses at 25 and 20 dB are the decision bias of the frequency-selective
+channel, as reasoned above. The 8K, 16-QAM and per-carrier true-MER tests
+and ``top_8k_ir_drops`` have not been run since the correction and
+``IR_DROPS`` were merged.
 
 ``top_2k_true_carrier_mer`` gave the per-carrier figures below over 256
 symbols (symbols 62 to 317 at 35 dB and 325 to 580 at 20 dB), on the 1,643
