@@ -723,16 +723,16 @@ NOISE_VAR is given as noise below the channel power, so a positive value is
 a noise read too high. Every MER readout misses the 0.3 dB limit by the
 estimate noise that the correction is to remove, and so does NOISE_VAR
 except at 20 dB C/N, where the decision bias offsets it. The six tests are
-listed in ``dv/known_failures.txt`` as measured then. The model's corrected readout lies
-within 0.11 dB of the true MER at every point, which shows that the rule of
-section 6.8 of the equalizer datasheet removes the loss for the model's
-estimator. Adding C_s to the block's readouts would leave 2K and 8K on the
-flat channel within 0.09 dB, but through the echo +0.28, +0.44 and +0.96 dB
-(2K) and +0.26, +0.50 and +0.96 dB (8K) at 30, 25 and 20 dB C/N, because the
-decision bias grows in a frequency-selective channel, and NOISE_VAR would
-read 0.57 dB (2K) and 0.54 dB (8K) low at 20 dB C/N on the flat channel,
-because it carries no decision-bias correction. These three figures are
-reasoned from the table, not measured.
+listed in ``dv/known_failures.txt`` as measured then. The model's corrected
+readout lies within 0.11 dB of the true MER at every point, which shows that
+the rule of section 6.8 of the equalizer datasheet removes the loss for the
+model's estimator. Adding C_s to the block's readouts would leave 2K and 8K
+on the flat channel within 0.09 dB, but through the echo +0.28, +0.44 and
++0.96 dB (2K) and +0.26, +0.50 and +0.96 dB (8K) at 30, 25 and 20 dB C/N,
+because the decision bias grows in a frequency-selective channel, and
+NOISE_VAR would read 0.57 dB (2K) and 0.54 dB (8K) low at 20 dB C/N on the
+flat channel, because it carries no decision-bias correction. These three
+figures are reasoned from the table, not measured.
 
 After the estimate noise correction, the renumbered sets and the firmware's
 ``EST_NOISE`` loading were merged, ``top_2k_true_mer`` and ``top_2k_mer`` were
