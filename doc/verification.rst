@@ -151,6 +151,16 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_tps, top_8k_tps         Every latched TPS frame read by firmware, parity and all 67 bits      TPS and frame
                                   against the frames sent, superframe boundary, frame sync time
    top_2k_mer                     MER_AVERAGE against the reference model at five C/N steps             MER readout
+   top_2k_true_mer,               MER_AVERAGE and NOISE_VAR against the true MER and noise of the       MER readout
+   top_8k_true_mer,               received signal at five C/N steps from 40 to 20 dB, 64-QAM flat and
+   top_2k_true_mer_echo,          through a 0 dB echo at 0.9 Ng, 16-QAM at 30 dB, QPSK at 25 dB
+   top_8k_true_mer_echo,
+   top_2k_true_mer_16qam,
+   top_2k_true_mer_qpsk
+   top_2k_true_carrier_mer        Per-carrier MER over 256 symbols against the true per-carrier MER     MER readout
+                                  at 35 and 20 dB C/N, not-measured flags, no scattered-pilot comb
+   top_8k_ir_drops                IR_DROPS stays 0 with requests at the tightest window rate, through   Impulse-response
+                                  lock, a soft reset and relock                                         path
    top_2k_sensitivity             Post-Viterbi BER at five C/N steps, at the decoder boundary and in    Sensitivity
                                   the reference model on the same capture, crossings of 2·10^-4
                                   within 0.3 dB (section 4.3)
@@ -292,6 +302,41 @@ The tuner tests give the ADC clock an error of ±100 ppm while the tuner's
 own oscillator keeps the IF fixed, so the clock error also moves the
 carrier by ±0.82 spacings in 8K. The existing top_8k_ppm tests keep the IF
 locked to the ADC clock and so have no carrier offset.
+
+4.5 MER against the received signal
+-----------------------------------
+
+The reference model gives two MER figures for every run. Its readout is the
+MER of its own equalized cells against the transmitted cells, through the
+channel estimator of the estimator datasheet, and it is what the
+readout-against-model tests (section 4.2) compare with. The model adds to it
+the estimate noise correction C_s of the equalizer datasheet (section 6.8),
+which it computes from the coefficients of the set its extent selects by the
+rule of that section. The true MER measures the model's received cells Y
+against H·X, where X is the transmitted cell and H the channel of the
+capture's echoes with one gain and one delay fitted to each symbol, so no
+estimate enters it. Both are given per carrier too (testbench description,
+section 4.5).
+
+``make test-model`` checks the true MER in two cases. Cells through a known
+echo, gain and delay with noise of known power give the true MER of that
+noise within 0.02 dB, the noise per cell within 0.05 dB, and the per-carrier
+MER within 0.01 dB on average and 0.05 dB rms over 48 symbols. A loopback
+through an echo at 25 dB C/N gives the MER that the noise level and the echo
+predict within 0.15 dB. A third case runs the model's estimator on noise
+alone and finds the noise gain of every set in both modes within 3 % of the
+closed form (1.6 % at most was measured).
+
+The true-MER tests take every limit as 0.3 dB against the true figure.
+Single per-carrier values are not held to it. Over 256 symbols the product
+of the cell noise and the estimate noise spreads one carrier by about 0.15
+dB rms, and the band-edge carriers keep the offset of the equalizer
+datasheet (section 6.8), so the model's own corrected readout misses 0.3 dB
+on about 5 % of the carriers. The limit applies to the mean over all
+measured carriers and over the scattered-pilot and other carriers
+separately, and the spread of single carriers is reported beside the
+model's. A limit on single carriers needs the longest window of 1024
+symbols, which halves the spread.
 
 5. Cover Points
 ===============
@@ -708,3 +753,124 @@ The first correct packet of top_2k_lorentz_2hz came 29.2 symbols after
 reset, inside its limit of 140. The reference receiver decoded 294 packets
 of each tuner capture with none wrong. The sampling residual stayed below
 0.9 ppm in every test that locked.
+7.4 MER readouts against the true MER
+-------------------------------------
+
+The true-MER tests were first run with ``make test`` and the test's name in
+``TESTS``, on the RTL before the estimate noise correction of the
+equalizer datasheet (section 6.8), with the ``EST_NOISE`` registers not
+written. The figures below are the readout less the true MER of the same
+symbols (section 4.5). The model's corrected readout is the model's MER plus
+its own C_s, which was 0.535 dB (2K) and 0.531 dB (8K) on the flat channels,
+where the extent selects the Nu/16 set, and 1.324 dB (2K) and 1.297 dB (8K)
+through the echo, where it selects the Nu/4 set.
+
+.. table:: MER_AVERAGE and NOISE_VAR against the true figures
+
+   =======================  ======  =========  =========  ===========  ================  ==========
+   Test                     C/N     True MER   MER_AVG    MER_AVG      Model corrected   NOISE_VAR
+                            (dB)    (dB)       (dB)       minus true   minus true        minus true
+   =======================  ======  =========  =========  ===========  ================  ==========
+   top_2k_true_mer          40      39.64      39.06      −0.58        −0.03             +0.58
+   top_2k_true_mer          35      34.61      33.98      −0.62        −0.04             +0.62
+   top_2k_true_mer          30      29.69      29.19      −0.51        +0.03             +0.51
+   top_2k_true_mer          25      24.71      24.18      −0.53        −0.01             +0.51
+   top_2k_true_mer          20      19.67      19.11      −0.57        +0.01             −0.04
+   top_8k_true_mer          40      39.67      39.10      −0.57        −0.03             +0.57
+   top_8k_true_mer          35      34.68      34.18      −0.50        +0.04             +0.49
+   top_8k_true_mer          30      29.69      29.14      −0.55        −0.01             +0.55
+   top_8k_true_mer          25      24.71      24.18      −0.53        0.00              +0.52
+   top_8k_true_mer          20      19.73      19.15      −0.58        0.00              −0.01
+   top_2k_true_mer_echo     40      42.62      41.26      −1.36        −0.11             +1.35
+   top_2k_true_mer_echo     35      37.60      36.38      −1.23        −0.05             +1.23
+   top_2k_true_mer_echo     30      32.73      31.69      −1.04        −0.01             +1.04
+   top_2k_true_mer_echo     25      27.72      26.84      −0.88        −0.04             +0.88
+   top_2k_true_mer_echo     20      22.66      22.30      −0.36        −0.01             +0.29
+   top_8k_true_mer_echo     40      42.64      41.44      −1.20        +0.02             +1.20
+   top_8k_true_mer_echo     35      37.68      36.52      −1.16        0.00              +1.16
+   top_8k_true_mer_echo     30      32.72      31.67      −1.04        −0.01             +1.05
+   top_8k_true_mer_echo     25      27.70      26.90      −0.80        0.00              +0.80
+   top_8k_true_mer_echo     20      22.72      22.38      −0.34        +0.01             +0.28
+   top_2k_true_mer_16qam    30      29.68      29.11      −0.57        −0.04             +0.57
+   top_2k_true_mer_qpsk     25      24.68      24.16      −0.52        +0.01             +0.48
+   =======================  ======  =========  =========  ===========  ================  ==========
+
+NOISE_VAR is given as noise below the channel power, so a positive value is
+a noise read too high. Every MER readout misses the 0.3 dB limit by the
+estimate noise that the correction is to remove, and so does NOISE_VAR
+except at 20 dB C/N, where the decision bias offsets it. The six tests are
+listed in ``dv/known_failures.txt`` as measured then. The model's corrected
+readout lies within 0.11 dB of the true MER at every point, which shows that
+the rule of section 6.8 of the equalizer datasheet removes the loss for the
+model's estimator. Adding C_s to the block's readouts would leave 2K and 8K
+on the flat channel within 0.09 dB, but through the echo +0.28, +0.44 and
++0.96 dB (2K) and +0.26, +0.50 and +0.96 dB (8K) at 30, 25 and 20 dB C/N,
+because the decision bias grows in a frequency-selective channel, and
+NOISE_VAR would read 0.57 dB (2K) and 0.54 dB (8K) low at 20 dB C/N on the
+flat channel, because it carries no decision-bias correction. These three
+figures are reasoned from the table, not measured.
+
+After the estimate noise correction, the renumbered sets and the firmware's
+``EST_NOISE`` loading were merged, ``top_2k_true_mer`` and ``top_2k_mer`` were
+run again on the same seeds, by the simulator command of ``make test`` and
+then each test's ``check.py``, with the model selecting its set by the new
+reset thresholds. The readout now carries C_s of set 0 (0.383 dB), and the
+readout-against-model check adds the model's own C_s. The figures are listed
+below.
+
+.. table:: Readouts after the estimate noise correction (2K 64-QAM 2/3, flat)
+
+   ========  ========  =========  ==========  ===============  ==========  ============
+   C/N (dB)  True MER  MER_AVG    MER_AVG     Model corrected  NOISE_VAR   MER_AVG
+             (dB)      (dB)       minus true  minus true       minus true  minus model
+   ========  ========  =========  ==========  ===============  ==========  ============
+   40        39.64     39.61      −0.02       −0.01            +0.02       −0.01
+   35        34.61     34.56      −0.05       0.00             +0.06       −0.04
+   30        29.69     29.72      +0.03       +0.03            −0.03       0.00
+   25        24.71     24.72      +0.01       0.00             −0.03       +0.01
+   20        19.67     19.62      −0.05       +0.02            −0.53       −0.07
+   ========  ========  =========  ==========  ===============  ==========  ============
+
+MER_AVERAGE meets the 0.3 dB limit against the true MER at every point, and
+``top_2k_mer`` passes against the corrected model. NOISE_VAR misses it at 20
+dB C/N by 0.53 dB, because the noise variance carries no decision-bias
+correction, so ``top_2k_true_mer`` stays listed.
+
+``top_2k_true_mer_qpsk`` and ``top_2k_true_mer_echo`` were run again the same
+way. QPSK at 25 dB C/N now reads 24.70 dB against a true 24.68 dB (+0.02 dB),
+NOISE_VAR −0.06 dB, and passes. Through the 2K echo (Nu/4 set, C_s 1.324 dB)
+the readout lies −0.02, +0.11, +0.28, +0.44 and +0.97 dB from the true MER at
+40, 35, 30, 25 and 20 dB C/N, and NOISE_VAR +0.02, −0.11, −0.28, −0.44 and
+−1.03 dB, while the model's corrected readout stays within 0.11 dB. The
+misses at 25 and 20 dB are the decision bias of the frequency-selective
+channel, as reasoned above. The 8K, 16-QAM and per-carrier true-MER tests
+and ``top_8k_ir_drops`` have not been run since the correction and
+``IR_DROPS`` were merged.
+
+``top_2k_true_carrier_mer`` gave the per-carrier figures below over 256
+symbols (symbols 62 to 317 at 35 dB and 325 to 580 at 20 dB), on the 1,643
+measured carriers. The flags matched the carriers that hold data cells.
+
+.. table:: Per-carrier MER against the true per-carrier MER
+
+   ==========  ===========  ===============  ===========  ===========  ==============  ==============
+   C/N (dB)    Mean true    Readout minus    Comb,        Comb, true   Spread, block   Spread, model
+               (dB)         true, mean       readout      (dB)         rms, worst      rms, worst
+   ==========  ===========  ===============  ===========  ===========  ==============  ==============
+   35          34.67        −0.57            +0.01        +0.01        0.59, −1.36     0.16, −0.83
+   20          19.68        0.00             −0.01        −0.01        0.21, +0.75     0.16, −0.95
+   ==========  ===========  ===============  ===========  ===========  ==============  ==============
+
+The readout's mean misses the limit at 35 dB by the estimate noise. At 20 dB
+the missing decision bias and estimate noise corrections happen to cancel.
+The scattered-pilot carriers read as the others at both points, so there is
+no comb. The worst single carriers of the model sit at the band edges
+(carriers 1701 and 1703), where the equalizer datasheet gives the offset of
+the one-sided windows.
+
+``top_8k_ir_drops`` locked at symbol 56.2, received 12 profiles in the 24
+symbols after lock and 12 in the 24 after the soft reset and relock at symbol
+138, one every second symbol as the estimator datasheet gives, and delivered
+399 correct packets. Its three reads of ``IR_DROPS`` answered PSLVERR,
+because the register is not yet in the RTL, so the test is listed in
+``dv/known_failures.txt``.

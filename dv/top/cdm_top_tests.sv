@@ -105,6 +105,15 @@ package cdm_top_tests_pkg;
   `include "top_2k_sfn_off/test.svh"
   `include "top_8k_tuner_p100/test.svh"
   `include "top_8k_tuner_m100/test.svh"
+  `include "cdm_true_mer_test.svh"
+  `include "top_2k_true_mer/test.svh"
+  `include "top_8k_true_mer/test.svh"
+  `include "top_2k_true_mer_echo/test.svh"
+  `include "top_8k_true_mer_echo/test.svh"
+  `include "top_2k_true_mer_16qam/test.svh"
+  `include "top_2k_true_mer_qpsk/test.svh"
+  `include "top_2k_true_carrier_mer/test.svh"
+  `include "top_8k_ir_drops/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -204,6 +213,14 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_sfn_off)
     `CDM_TOP_TEST(top_8k_tuner_p100)
     `CDM_TOP_TEST(top_8k_tuner_m100)
+    `CDM_TOP_TEST(top_2k_true_mer)
+    `CDM_TOP_TEST(top_8k_true_mer)
+    `CDM_TOP_TEST(top_2k_true_mer_echo)
+    `CDM_TOP_TEST(top_8k_true_mer_echo)
+    `CDM_TOP_TEST(top_2k_true_mer_16qam)
+    `CDM_TOP_TEST(top_2k_true_mer_qpsk)
+    `CDM_TOP_TEST(top_2k_true_carrier_mer)
+    `CDM_TOP_TEST(top_8k_ir_drops)
     return null;
   endfunction
 
