@@ -40,12 +40,25 @@ TEST_TIMEOUT ?= 1800
 # which sets the order of the next runs.
 RECORD_TIMES ?=
 
-test: test-model
-	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+# make test runs the CI tier, every test but those of dv/long_tests.txt, and
+# make test-long runs only those. With TESTS, make test runs the matching
+# tests of both tiers.
+RUN_TESTS = $(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  $(if $(RECORD_TIMES),--record-times) \
 	  --build $(BUILD)/tests --sim '$(SIM_RUN)' --sim-random '$(SIM_RUN_RANDOM)' \
 	  --cache $(BUILD)/tests/top_cache --top-build '$(SIM_TOP_BUILD)' \
-	  --top-sim '$(SIM_TOP_RUN)' --top-sim-random '$(SIM_TOP_RUN_RANDOM)' $(TESTS)
+	  --top-sim '$(SIM_TOP_RUN)' --top-sim-random '$(SIM_TOP_RUN_RANDOM)'
+
+.PHONY: test-long test-all
+
+test: test-model
+	$(RUN_TESTS) --tier $(if $(TESTS),all,ci) $(TESTS)
+
+test-long:
+	$(RUN_TESTS) --tier long $(TESTS)
+
+test-all: test-model
+	$(RUN_TESTS) --tier all $(TESTS)
 
 test-model:
 	$(PYTHON) dv/model/test_model.py

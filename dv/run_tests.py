@@ -24,6 +24,12 @@ A test passes when every step exits 0 and the simulation printed TEST PASSED.
 Tests listed in dv/known_failures.txt still run; their failures are reported
 as known and do not change the exit code, while an unexpected pass is reported
 so that the list can be trimmed.
+
+Tests listed in dv/long_tests.txt form the long tier. --tier ci leaves them
+out, --tier long runs only them and --tier all runs every test. A line names a
+test folder, which takes every run of it, or one run such as name@random. A
+line that names no test fails the run, so that no test drops out of both
+tiers by a typing error.
 """
 
 import argparse
@@ -93,6 +99,28 @@ def registered(args, log):
     if not names:
         return None, "top-level build listed no test"
     return names, None
+
+
+def load_long(path):
+    """Names of the long tier and the lines that can't be read."""
+    names, errors = {}, []
+    if not path.is_file():
+        return names, [f"{os.path.relpath(path, ROOT)} missing"]
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(":")
+        if not name.strip() or " " in name.strip() or not reason.strip():
+            errors.append(f"{os.path.relpath(path, ROOT)} line {number}: needs a name, a colon and a reason")
+            continue
+        names[name.strip()] = number
+    return names, errors
+
+
+def in_tier(test, long_names, tier):
+    listed = test[1] in long_names or test[2].name in long_names
+    return tier == "all" or listed == (tier == "long")
 
 
 def load_known(path):
@@ -238,6 +266,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_failures.txt"))
+    parser.add_argument("--long", default=str(ROOT / "dv" / "long_tests.txt"),
+                        help="tests of the long tier")
+    parser.add_argument("--tier", choices=("ci", "long", "all"), default="all",
+                        help="ci leaves the long tier out, long runs only it")
     parser.add_argument("--times", default=str(ROOT / "dv" / "test_times.txt"),
                         help="wall times that set the order of the tests")
     parser.add_argument("--record-times", action="store_true",
@@ -248,6 +280,16 @@ def main():
     args = parser.parse_args()
 
     tests = discover(args.patterns)
+    long_names, long_errors = load_long(pathlib.Path(args.long))
+    every = {name for t in discover([]) for name in (t[1], t[2].name)}
+    long_errors += [f"{os.path.relpath(args.long, ROOT)} line {number}: {name} is no test"
+                    for name, number in long_names.items() if name not in every]
+    if long_errors:
+        for text in long_errors:
+            print(f"ERROR {text}")
+        print("0 passed, 1 failed")
+        return 1
+    tests = [t for t in tests if in_tier(t, long_names, args.tier)]
     if args.sim_random is None:
         tests = [t for t in tests if t[3] is None or t[0] != "unit"]
     if args.top_sim_random is None:
