@@ -104,16 +104,19 @@ formal:
 # Line and branch coverage of the RTL in Verilator
 # -----------------------------------------------------------------------------
 # The tests of dv/coverage_tests.txt, or those that TESTS names.
-# COVERAGE_LIST= runs every test.
+# COVERAGE_LIST= runs every test. COVERAGE_NO_RUN=1 runs nothing and merges
+# the tests that passed in earlier runs in the build folder.
 COVERAGE_BUILD   := $(BUILD)/cov
 COVERAGE_LIST    ?= dv/coverage_tests.txt
 COVERAGE_TIMEOUT ?= 2400
+COVERAGE_NO_RUN  ?=
 
 .PHONY: coverage
 
 coverage:
 	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build-jobs $(JOBS) \
-	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) --list '$(COVERAGE_LIST)' $(TESTS)
+	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) --list '$(COVERAGE_LIST)' \
+	  $(if $(COVERAGE_NO_RUN),--no-run) $(TESTS)
 
 # -----------------------------------------------------------------------------
 # Synthesis of the full design and layout of one unit on ASAP7

@@ -18,7 +18,11 @@ each with::
      --output-groups 32 -f <file list> -Mdir <build folder>/obj -j <JOBS>
 
 The split options let each build compile in parallel. Verilator's default
-compiler options are kept, and they contain no ``-march=native``.
+compiler options are kept, and they contain no ``-march=native``. The objects
+of Verilator's runtime library are compiled with the same command in every
+build, so ``scripts/objcache.py``, which the builds call as their ``OBJCACHE``,
+keeps the first build's copies in ``build/cov/runtime`` and hands them to the
+later builds. Any other compile runs unchanged.
 ``dv/coverage.vlt`` turns coverage off in the transmitter, channel, firmware,
 monitor and test files of the testbench, whose counters would slow every run
 for points that are never read. The cover groups and cover properties of
@@ -28,8 +32,14 @@ Each test then runs as in ``make test``: ``gen.py``, the model with
 ``+outdir``, ``+seed`` and ``+verilator+seed`` (from the run's seed, or once
 for each seed of a ``seeds.txt``), with ``+test=<name>`` for a top-level
 test, and ``check.py``. A test passes when every step exits with 0 and the
-model prints ``TEST PASSED``. Only passing tests contribute coverage. Their
-coverage files are merged by ``verilator_coverage --write`` into
+model prints ``TEST PASSED``. Only passing tests contribute coverage. A
+test listed in ``dv/known_failures.txt`` that fails is reported as known, as
+in ``make test``, and is left out of the merge without failing the run. The
+result of each test is kept in ``build/cov/<test>/result.txt``, and
+``make coverage COVERAGE_NO_RUN=1`` runs nothing but merges and reports the
+tests of the list that passed in earlier runs, so that a run split into
+parts can be merged. Tests without a pass fail such a merge. The
+coverage files of the passing tests are merged by ``verilator_coverage --write`` into
 ``build/cov/merged.dat``, and ``verilator_coverage --annotate`` writes the
 annotated sources to ``build/cov/annotate`` with ``--annotate-min 1``, so that
 one hit counts as covered there too. The figures and every cover bin with its

@@ -203,6 +203,8 @@ class Queue:
                 result = run_test(test, args)
             except Exception as error:
                 result = (test.name, f"script error {error!r}", 0.0)
+            (pathlib.Path(args.build) / test.name / "result.txt").write_text(
+                f"{result[1] or 'PASS'}\n")
             self.done.append(result)
             self.ready.release()
 
@@ -215,6 +217,20 @@ class Queue:
 # Tests with the same file list share the build of the first one
 BUILDS = {}
 BUILDS_LOCK = threading.Lock()
+
+
+def share_runtime(build):
+    """Lets every build take the Verilator runtime objects that the first one
+    compiled. Each build compiles them with the same command, and they took
+    about 18 s of the 23 s of CPU time that fe_chanfilt's build took."""
+    code = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], cwd=ROOT,
+                          stdout=subprocess.PIPE, text=True)
+    root = code.stdout.strip()
+    if code.returncode != 0 or not root:
+        return
+    os.environ["OBJCACHE"] = str(ROOT / "scripts" / "objcache.py")
+    os.environ["OBJCACHE_ROOT"] = os.path.join(root, "include")
+    os.environ["OBJCACHE_DIR"] = str(pathlib.Path(build).resolve() / "runtime")
 
 
 def build_once(test, rel, args, log):
@@ -243,6 +259,7 @@ def run_test(test, args):
     rel = os.path.relpath(outdir, ROOT)
     data = outdir / "coverage.dat"
     data.unlink(missing_ok=True)
+    (outdir / "result.txt").unlink(missing_ok=True)
     start = time.monotonic()
     with open(outdir / "run.log", "w") as log:
         code, build = build_once(test, rel, args, log)
@@ -545,6 +562,30 @@ def shortfall_listed(path):
 
 
 # -----------------------------------------------------------------------------
+# Earlier results
+# -----------------------------------------------------------------------------
+def load_known(path):
+    """Tests of dv/known_failures.txt, whose failure is reported but does not
+    fail the run, as in make test."""
+    known = set()
+    if path.is_file():
+        for text in path.read_text().splitlines():
+            name = text.partition(":")[0].strip()
+            if name and not text.startswith("#"):
+                known.add(name)
+    return known
+
+
+def earlier_results(tests, build):
+    """Results of tests that an earlier run left in the build folder, in the
+    form of the queue, with a reason for each test that has none."""
+    for test in tests:
+        result = pathlib.Path(build) / test.name / "result.txt"
+        text = result.read_text().strip() if result.is_file() else "not run"
+        yield test.name, None if text == "PASS" else text, 0.0
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
@@ -559,10 +600,14 @@ def main():
     parser.add_argument("--list", default=str(ROOT / "dv" / "coverage_tests.txt"),
                         help="tests of the run, when no pattern is given; empty for every test")
     parser.add_argument("--known-issues", default=str(ROOT / "doc" / "known_issues.rst"))
+    parser.add_argument("--known", default=str(ROOT / "dv" / "known_failures.txt"))
+    parser.add_argument("--no-run", action="store_true",
+                        help="merge the passing tests of earlier runs in the build folder")
     parser.add_argument("patterns", nargs="*")
     args = parser.parse_args()
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
+    share_runtime(build)
 
     waivers, errors = read_waivers(pathlib.Path(args.waivers))
     tests = discover(args.patterns)
@@ -573,23 +618,33 @@ def main():
     if not tests:
         errors.append("no test found")
 
-    # Build and run
-    failed = []
+    # Build and run, or take the results of earlier runs
+    failed, expected = [], []
+    known = load_known(pathlib.Path(args.known))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        queue = Queue(tests)
-        futures = [pool.submit(queue.work, args) for _ in range(args.jobs)]
-        for name, reason, seconds in queue.results():
-            if reason:
+        if args.no_run:
+            results, futures = earlier_results(tests, build), []
+        else:
+            queue = Queue(tests)
+            futures = [pool.submit(queue.work, args) for _ in range(args.jobs)]
+            results = queue.results()
+        for name, reason, seconds in results:
+            if reason and name.split("@")[0] in known:
+                expected.append(name)
+                print(f"KNOWN {name}  {reason}  (listed in {os.path.relpath(args.known, ROOT)})",
+                      flush=True)
+            elif reason:
                 failed.append(name)
                 print(f"FAIL  {name}  {reason}  (log {args.build}/{name}/run.log)", flush=True)
             else:
                 print(f"PASS  {name}  {seconds:.0f} s", flush=True)
         for future in futures:
             future.result()
+    failed_or_known = set(failed) | set(expected)
 
     # Merge
     inputs = [str(build / test.name / "coverage.dat") for test in tests
-              if test.name not in failed and (build / test.name / "coverage.dat").is_file()]
+              if test.name not in failed_or_known and (build / test.name / "coverage.dat").is_file()]
     merged = build / "merged.dat"
     merged.unlink(missing_ok=True)
     if inputs:
@@ -669,8 +724,10 @@ def main():
         errors.append(f"{len(failed)} of {len(tests)} tests failed: {' '.join(sorted(failed))}")
     for text in errors:
         print(f"ERROR {text}")
+    if expected:
+        print(f"{len(expected)} known failures left out of the merge: {' '.join(sorted(expected))}")
     print(figures)
-    print(f"{len(tests) - len(failed)} passed, {len(failed)} failed")
+    print(f"{len(tests) - len(failed) - len(expected)} passed, {len(failed)} failed")
     return 1 if errors else 0
 
 
