@@ -47,6 +47,7 @@ class Test:
         self.filelist = filelist
         self.plusargs = plusargs
         self.seed = seed
+        self.rank = 0
 
 
 def listed(path):
@@ -79,6 +80,7 @@ def choose(tests, entries):
                 if fnmatch.fnmatch(label, pattern) or fnmatch.fnmatch(label.split("@")[0], pattern)]
         used.update(number for _, number in hits)
         if hits and all(keep for keep, _ in hits):
+            test.rank = min(number for _, number in hits)
             chosen.append(test)
     unused = [f"test list line {number}: matches no test"
               for _, _, number in entries if number not in used]
@@ -177,10 +179,16 @@ def by_length(tests):
     return sorted(tests, key=lambda test: -times.get(test.name, 0.0))
 
 
+# A run that may be stopped early goes in the order of the test list, line by
+# line, so that the tests wanted first are done first.
 class Queue:
-    def __init__(self, tests):
+    def __init__(self, tests, in_order=False):
         self.top = by_length([test for test in tests if test.filelist == TOP_LIST])
         self.unit = by_length([test for test in tests if test.filelist != TOP_LIST])
+        self.ordered = []
+        if in_order:
+            self.ordered = sorted(by_length(tests), key=lambda test: test.rank)
+            self.top, self.unit = [], []
         self.count = len(tests)
         self.lock = threading.Lock()
         self.done = collections.deque()
@@ -189,6 +197,8 @@ class Queue:
 
     def next(self):
         with self.lock:
+            if self.ordered:
+                return self.ordered.pop(0)
             built = BUILDS.get("top") is not None and BUILDS["top"][1] is not None
             if self.top and (not self.top_started or built or not self.unit):
                 self.top_started = True
@@ -601,6 +611,8 @@ def main():
                         help="tests of the run, when no pattern is given; empty for every test")
     parser.add_argument("--known-issues", default=str(ROOT / "doc" / "known_issues.rst"))
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_failures.txt"))
+    parser.add_argument("--in-order", action="store_true",
+                        help="run the tests in the order of the lines of the test list")
     parser.add_argument("--no-run", action="store_true",
                         help="merge the passing tests of earlier runs in the build folder")
     parser.add_argument("patterns", nargs="*")
@@ -625,7 +637,7 @@ def main():
         if args.no_run:
             results, futures = earlier_results(tests, build), []
         else:
-            queue = Queue(tests)
+            queue = Queue(tests, args.in_order)
             futures = [pool.submit(queue.work, args) for _ in range(args.jobs)]
             results = queue.results()
         for name, reason, seconds in results:
