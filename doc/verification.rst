@@ -41,9 +41,10 @@ one is fixed.
 2. Running the Tests
 ====================
 
-``make test`` runs every unit test, a folder under ``dv/unit`` that holds a
+``make test-all`` runs every unit test, a folder under ``dv/unit`` that holds a
 ``test.f`` and is built on its own, and every top-level test, a folder under
-``dv/top`` that holds a ``test.svh``. The top-level tests share one build of
+``dv/top`` that holds a ``test.svh``. ``make test``, which CI runs, leaves out
+the long tier of section 2.1. The top-level tests share one build of
 the top-level testbench and are chosen at run time by ``+test=<name>``
 (``doc/testbench.rst``, section 6). Independent runs go side by side, ``JOBS``
 at a time. A test passes when its optional ``gen.py`` exits with 0, the
@@ -58,6 +59,67 @@ which ``make test RECORD_TIMES=1`` rewrites from the run logs.
 
 The same testbenches compile in Verilator, which measures line and branch
 coverage in ``make coverage``, the last step of ``make ci``.
+
+2.1 Test Tiers
+--------------
+
+CI must finish within 120 minutes on a machine of two cores, so the
+top-level tests are split into two tiers. ``make test`` runs the CI tier,
+which is the reference-model self-check, every unit test and the top-level
+tests that ``dv/long_tests.txt`` does not list. ``make test-long`` runs the
+listed tests alone, and ``make test-all`` runs both tiers. With ``TESTS``,
+``make test`` runs the matching tests of both tiers. ``dv/long_tests.txt``
+holds one line per test, ``name: reason``, where the name is a test folder
+(every run of it) or one run such as ``top_2k_qpsk@random``, and the reason
+names the CI tests that run the same units. A name that matches no test
+fails the run, so that a test can't drop out of both tiers.
+
+Every top-level test runs the whole block, so the long tier covers every
+unit. A change to any file under ``rtl/``, or to the testbench and model
+that the top-level tests use (``dv/tb``, ``dv/top`` and ``dv/model``), must
+pass ``make test-long`` on the tree that lands, in addition to CI, before it
+lands. A change elsewhere needs CI alone. A new top-level test joins the CI
+tier only where CI keeps its margin on two cores (section 2.2), and it is
+otherwise listed in ``dv/long_tests.txt``.
+
+The CI tier holds the top-level tests below. Each feature of the block has
+at least one of them, except those named in the last row, whose tests take
+too long for CI.
+
+.. table:: Top-level tests of make test (CI tier)
+
+   =====================  ===================================================================
+   Test                   Features it runs
+   =====================  ===================================================================
+   tb_bad_tables,         Testbench self-checks: table checks, checkers against planted
+   tb_checkers,           faults, transmitter captures decoded by the reference model
+   tx_model_loopback
+   top_2k_qpsk_echo       Main path through a static echo, extent-following interpolator,
+                          random sink backpressure (also the top-level test of
+                          ``make coverage``)
+   top_2k_reset_apb       Hard and soft reset, APB access in the first cycle after each
+   top_2k_acq_m84         Integer offset search at −8.4 spacings, −50 ppm, guard 1/32
+                          detected, first correct packet within 140 symbols
+   top_2k_guard_1_16      Guard 1/16
+   top_8k_guard_1_32      8K FFT, 8K pilot lists and deinterleavers
+   top_2k_7mhz            Resampler at 7 MHz
+   top_2k_16qam_2_3       16-QAM, rate 2/3
+   top_2k_64qam_7_8       64-QAM, rate 7/8
+   top_2k_tps_acq         TPS frame sync, constellation and rate taken from TPS, 16-QAM 3/4
+                          at guard 1/8
+   top_2k_mer_qpsk        MER readout against the reference model
+   top_2k_capture         Capture buffer, every kind
+   top_2k_fifo_overflow   Packet FIFO overflow, whole packets dropped and counted, fifo_drop
+                          interrupt, rate 7/8
+   top_2k_stats           Statistics windows, channel bit errors of the re-encoder, RS counts
+   top_2k_cover_carrier   Relock from LOOP without a flush
+   Long tier only         Retune and auto mode, Rayleigh fading, phase noise and drift, TPS
+                          frames read by firmware, per-carrier MER, implementation MER and
+                          budget lines, sensitivity
+   =====================  ===================================================================
+
+The long tier holds every other top-level test, ``tb_lock_invariant``
+included. ``dv/long_tests.txt`` gives the reason for each.
 
 3. Test Inputs
 ==============
