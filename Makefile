@@ -110,13 +110,19 @@ COVERAGE_BUILD   := $(BUILD)/cov
 COVERAGE_LIST    ?= dv/coverage_tests.txt
 COVERAGE_TIMEOUT ?= 2400
 COVERAGE_NO_RUN  ?=
+COVERAGE_ORDERED ?=
 
-.PHONY: coverage
+.PHONY: coverage coverage-full
 
 coverage:
 	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build-jobs $(JOBS) \
 	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) --list '$(COVERAGE_LIST)' \
-	  $(if $(COVERAGE_NO_RUN),--no-run) $(TESTS)
+	  $(if $(COVERAGE_NO_RUN),--no-run) $(if $(COVERAGE_ORDERED),--in-order) $(TESTS)
+
+# Every test, outside CI, in the order of dv/coverage_full.txt. The longest
+# top-level tests take over half an hour each in Verilator.
+coverage-full:
+	$(MAKE) coverage COVERAGE_LIST=dv/coverage_full.txt COVERAGE_ORDERED=1 COVERAGE_TIMEOUT=7200
 
 # -----------------------------------------------------------------------------
 # Synthesis of the full design and layout of one unit on ASAP7
