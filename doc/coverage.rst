@@ -108,12 +108,26 @@ takes every unit test and one top-level test, as listed below.
    ====================  ==================================================================
 
 The other top-level tests are left out because a top-level run in Verilator
-takes about five times the simulator's time (section 3.1), so that even the
-shortest of them takes over ten minutes. ``make coverage TESTS=<part of a
-name>`` runs chosen tests instead, and ``make coverage COVERAGE_LIST=`` runs
-every test.
+takes about three times the simulator's CPU time (section 3.1), so that even
+the shortest of them takes over six minutes of CPU. ``make coverage
+TESTS=<part of a name>`` runs chosen tests instead, and ``make coverage
+COVERAGE_LIST=`` runs every test.
 
-1.3 Pass Criteria
+1.3 Full Run
+------------
+
+``make coverage-full`` runs every unit and top-level test outside CI, with
+``COVERAGE_TIMEOUT`` raised to 7200 s. It takes the tests in the order of
+``dv/coverage_full.txt`` (``--in-order``): the CI tests first, then the
+top-level tests that add the most cover bins, then every other one, so that
+a run stopped early has done the tests wanted first. The top-level tests
+take about 18,000 s of CPU in the simulator and about three times that in
+Verilator, so a full run needs about 15 hours of CPU. A run stopped early
+is merged by ``make coverage COVERAGE_LIST=dv/coverage_full.txt
+COVERAGE_NO_RUN=1``, which reports the tests that did not pass and then
+fails.
+
+1.4 Pass Criteria
 -----------------
 
 ``make coverage`` fails when any of the following holds:
