@@ -225,37 +225,31 @@ default. The figures per file are written to ``build/cov/coverage.txt``.
 3.1 Run Time
 ------------
 
-The run of section 3 took 41.0 minutes of wall time and 54.1 minutes of CPU
-time on the shared 8-core machine, at a load average of 25 to 37. Each step
-logs both times, and the CPU time counts the compilers of a build. The parts
-are listed below.
+The CPU time of each part of the CI list was taken from the step logs of
+two runs on the shared 8-core machine at a load of about five runnable
+processes per core: a run of the CI list stopped after 18 of its 42 tests had passed,
+and the first part of the full run of section 3.2. Each step logs its CPU
+time, which counts the compilers of a build. The parts are listed below.
 
-.. table:: Run time of make coverage with two workers, load average 25 to 37
+.. table:: CPU time of make coverage on the CI list
 
-   ===================================  ==========  ==========
-   Part                                 Wall (min)  CPU (min)
-   ===================================  ==========  ==========
-   Top-level build, 3 compile jobs      9.2         5.5
-   top_2k_qpsk_echo                     10.6        7.7
-   41 unit builds                                   27.2
-   41 unit runs, gen.py and check.py                13.6
-   Whole run                            41.0        54.1
-   ===================================  ==========  ==========
+   ======================================  ==========  ===============================================
+   Part                                    CPU (s)     Source
+   ======================================  ==========  ===============================================
+   Top-level build                         233, 283    Both runs
+   top_2k_qpsk_echo                        469         Run of the CI list
+   Unit build, runtime objects compiled    23 to 55    15 builds, about 40 on average
+   Unit build, runtime objects shared      5 to 42     14 builds of the full run, about 26 on average
+   Unit runs, gen.py and check.py          850         Estimated from the 18 tests measured (640)
+   Whole run, runtime objects shared       about 2500  Sum of the parts, 37 builds
+   ======================================  ==========  ===============================================
 
-In the same load the simulator ran ``top_2k_qpsk_echo`` in 2.1 minutes of
-wall time, so a top-level run takes about five times as long in Verilator.
-
-In CI, ``make coverage`` runs with ``JOBS=8`` on 8 cores, so each run has
-about one core. Taking each step's CPU time as its wall time there, which
-overstates it because CPU time on a loaded machine includes the sharing of
-caches and cores, the 54.1 CPU minutes take 6.8 minutes on 8 workers. The
-longest path is the top-level build followed by ``top_2k_qpsk_echo``: 7.7
-minutes of run after 5.5 CPU minutes of compiling, which takes 1.4 minutes
-on four free cores and 5.5 minutes on one. An earlier run on the RTL before
-the move of the types took 6.7 and 8.0 CPU minutes for the same two steps.
-``make coverage`` is therefore expected to add 10 to 15 minutes to CI,
-inside the 20 minutes allowed to it. This is an estimate from the shared machine, not a clean-clone
-measurement.
+Sharing the runtime objects saved 10 to 20 s of CPU in each build (fe_chanfilt
+23 s to 5 s, sdm_stream 35 s to 20 s), about 500 s of a run. On two free
+cores the run takes about 21 minutes,
+and its longest path, the top-level build followed by ``top_2k_qpsk_echo``,
+about 12 minutes. This is an estimate from the parts, not a run of
+``make coverage`` on two free cores.
 
 4. Uncovered Areas
 ==================

@@ -232,7 +232,7 @@ BUILDS_LOCK = threading.Lock()
 def share_runtime(build):
     """Lets every build take the Verilator runtime objects that the first one
     compiled. Each build compiles them with the same command, and they took
-    about 18 s of the 23 s of CPU time that fe_chanfilt's build took."""
+    10 to 20 s of CPU time in each unit build."""
     code = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], cwd=ROOT,
                           stdout=subprocess.PIPE, text=True)
     root = code.stdout.strip()
