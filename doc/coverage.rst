@@ -185,35 +185,37 @@ or unreachable case defaults. Those stay in the figures below.
 3. Results
 ==========
 
-The figures below were measured by one run of ``make coverage`` on the tests
-of section 1.2, 41 unit tests and ``top_2k_qpsk_echo``, with two workers
-(``scripts/coverage.py --jobs 2 --build-jobs 3``), on the RTL after the
-module-local types moved into the unit packages. Every test passed in
-Verilator, so every test is in the merge, and the run exited with 0. Lines
-and branches are counted as in section 1.1 after the waivers of section 2.
+The figures below are those of the tests of section 1.2, 41 unit tests and
+``top_2k_qpsk_echo``, on the tree of the branch after the merge of the
+lock-hold tests (merge commit ``0c508d6``, whose RTL is that of the main
+branch at ``efc6b67``). They were run with three workers as the first part
+of ``make coverage-full JOBS=3`` and merged by ``make coverage
+COVERAGE_NO_RUN=1``, which takes the list of section 1.2 and exited with 0.
+Every test passed in Verilator, so every test is in the merge. Lines and
+branches are counted as in section 1.1 after the waivers of section 2.
 
-.. table:: Coverage per unit, measured by make coverage
+.. table:: Coverage per unit, CI list, measured by make coverage
 
-   ======  ================  ======  ================  ======  =============
-   Unit    Lines             %       Branches          %       Measured by
-   ======  ================  ======  ================  ======  =============
-   acq     541 / 541         100.0   213 / 219         97.3    make coverage
-   chest   479 / 493         97.2    216 / 227         95.2    make coverage
-   common  174 / 175         99.4    66 / 70           94.3    make coverage
-   ctrl    607 / 608         99.8    245 / 246         99.6    make coverage
-   eqm     718 / 753         95.4    252 / 280         90.0    make coverage
-   fe      855 / 871         98.2    316 / 325         97.2    make coverage
-   fft     1596 / 1601       99.7    1233 / 1239       99.5    make coverage
-   outer   537 / 543         98.9    212 / 219         96.8    make coverage
-   sdm     368 / 368         100.0   174 / 177         98.3    make coverage
-   tps     184 / 184         100.0   87 / 88           98.9    make coverage
-   trk     932 / 934         99.8    376 / 394         95.4    make coverage
-   vit     223 / 223         100.0   95 / 95           100.0   make coverage
-   Total   7214 / 7294       98.9    3485 / 3579       97.4    make coverage
-   ======  ================  ======  ================  ======  =============
+   ======  ================  ======  ================  ======
+   Unit    Lines             %       Branches          %
+   ======  ================  ======  ================  ======
+   acq     541 / 541         100.0   213 / 219         97.3
+   chest   479 / 493         97.2    216 / 227         95.2
+   common  174 / 175         99.4    66 / 70           94.3
+   ctrl    609 / 610         99.8    245 / 246         99.6
+   eqm     718 / 753         95.4    252 / 280         90.0
+   fe      855 / 871         98.2    316 / 325         97.2
+   fft     1596 / 1601       99.7    1233 / 1239       99.5
+   outer   537 / 543         98.9    212 / 219         96.8
+   sdm     368 / 368         100.0   174 / 177         98.3
+   tps     184 / 184         100.0   87 / 88           98.9
+   trk     959 / 961         99.8    390 / 410         95.1
+   vit     223 / 223         100.0   95 / 95           100.0
+   Total   7243 / 7323       98.9    3499 / 3595       97.3
+   ======  ================  ======  ================  ======
 
 Both totals meet the 90% goal. Before waivers the totals are 92.7% of lines
-(7246 / 7818) and 96.9% of branches (3498 / 3611), and most of that
+(7275 / 7851) and 96.8% of branches (3512 / 3627), and most of that
 difference is the named property declarations. ``cdm_demod.sv`` and
 ``cdm_fe.sv`` only connect units and hold no point once those declarations
 are waived. Continuous assignments and declarations carry no point in
