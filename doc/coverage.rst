@@ -253,6 +253,36 @@ and its longest path, the top-level build followed by ``top_2k_qpsk_echo``,
 about 12 minutes. This is an estimate from the parts, not a run of
 ``make coverage`` on two free cores.
 
+3.2 Full Run
+------------
+
+``make coverage-full JOBS=3`` was started on the same tree as section 3
+(merge commit ``0c508d6``) and stopped after 42 minutes of wall time at a
+load of about five runnable processes per core, because the time for it ran
+out. The tests that had ended were merged by ``make coverage
+COVERAGE_LIST=dv/coverage_full.txt COVERAGE_NO_RUN=1``, which failed as it
+must, since most tests had not run. The full run therefore has not been
+made. The results are listed below.
+
+.. table:: Stopped full run, merged by make coverage COVERAGE_NO_RUN=1
+
+   ==============================  ==============================================================
+   Item                            Result
+   ==============================  ==============================================================
+   Tests merged                    43 of 130: the 42 of the CI list and top_2k_fifo_overflow
+   Failed in Verilator             top_2k_stats: ``check.py`` found no run of consecutive windows
+                                   of the re-encoded pairs that gives the STAT_BER_ERRORS
+                                   readouts (block 8324, 8235, 8331, 11393, 12868, 12914 against
+                                   8367, 8234, 8298, 11386, 12793, 12895), while the RS counts
+                                   matched. The test passes in the simulator.
+   Not run                         85 top-level runs, stopped or not started
+   Known failure, not run          top_2k_budget_flat
+   Lines                           7244 / 7323, 98.9%
+   Branches                        3500 / 3595, 97.4%
+   Cover bins hit                  67 of 370 (CI list 62): 16-QAM and 64-QAM 7/8 rate bins,
+                                   one more outer sync phase, FIFO full and drop
+   ==============================  ==============================================================
+
 4. Uncovered Areas
 ==================
 
@@ -336,5 +366,6 @@ run of section 3 are listed below.
 
 In all 62 of the 370 bins are hit. The plan sets no goal for the bins, and
 most of the missed ones are reached by top-level tests that the CI run
-leaves out. ``make coverage COVERAGE_LIST=`` collects them from every test,
-but that run has not been made.
+leaves out. ``make coverage-full`` collects them from every test, but that
+run has not been completed (section 3.2), so no cover bin is yet listed with
+a reason for being missed.

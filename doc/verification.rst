@@ -92,7 +92,8 @@ too long for CI.
    Test                   Features it runs
    =====================  ===================================================================
    tb_bad_tables,         Testbench self-checks: table checks, checkers against planted
-   tb_checkers,           faults, transmitter captures decoded by the reference model
+   tb_channel,            faults, channel models against their statistics, transmitter
+   tb_checkers,           captures decoded by the reference model
    tx_model_loopback
    top_2k_qpsk_echo       Main path through a static echo, extent-following interpolator,
                           random sink backpressure (also the top-level test of
@@ -113,13 +114,60 @@ too long for CI.
                           interrupt, rate 7/8
    top_2k_stats           Statistics windows, channel bit errors of the re-encoder, RS counts
    top_2k_cover_carrier   Relock from LOOP without a flush
-   Long tier only         Retune and auto mode, Rayleigh fading, phase noise and drift, TPS
-                          frames read by firmware, per-carrier MER, implementation MER and
-                          budget lines, sensitivity
+   Long tier only         Retune and auto mode, lock held through Rayleigh fading, phase
+                          noise, drift, switched SFN paths and tuner offsets, TPS frames read
+                          by firmware, per-carrier MER, implementation MER and budget lines,
+                          sensitivity
    =====================  ===================================================================
 
 The long tier holds every other top-level test, ``tb_lock_invariant``
 included. ``dv/long_tests.txt`` gives the reason for each.
+
+2.2 CI Run Time
+---------------
+
+CI must pass within 120 minutes, and the CI tier is sized to take about 65
+minutes on two cores, so that new tests fit in the rest. ``JOBS`` defaults
+to ``nproc``, which counts only the cores that the run may use, so a CI run
+on two cores runs two jobs. ``.ci/run`` runs the steps of ``make ci`` one at
+a time and prints the wall and CPU time of each.
+
+The CI tier was measured by one run of ``bash .ci/run`` in a clean clone with
+an empty ``HOME``, held to two cores by ``taskset``, on the tree before the
+merge of the lock-hold tests. The two cores were shared with other work at a
+load of about five runnable processes per core, so the wall times below are
+far above those of two free cores. The CPU times count every process that a
+step waited for.
+
+.. table:: Steps of make ci on two shared cores (bash .ci/run)
+
+   ================  ==========  ==========  ====================================================
+   Step              Wall (s)    CPU (s)     Result
+   ================  ==========  ==========  ====================================================
+   Python packages   38                      Installed into ``build/venv``
+   make lint         11          7           Clean
+   make test         2706        1741        Model self-check 24 passed, then 71 passed and 0
+                                             failed: 54 unit runs and 17 top-level runs
+   make elab         1           0           Clean
+   make mutants      1111        965         19 killed, 12 proved equivalent, 1 waived
+   make formal       83          110         Every proof passes
+   make coverage     Not ended               Stopped with the run after 70 minutes of
+                                             wall time, see below
+   ================  ==========  ==========  ====================================================
+
+The run was stopped in ``make coverage`` when the time for the measurement
+ran out, so it has no total. The steps before it took 3,953 s of wall time
+and about 2,830 s of CPU.
+
+The times of ``dv/test_times.txt``, taken at eight jobs on eight cores, add
+up to 3,700 s for the CI tier, about twice the CPU time that ``make test``
+measured, so they are taken as an upper bound. On two free cores ``make
+test`` then takes 15 to 31 minutes. The parts of ``make coverage`` on the CI list,
+measured separately (section 3.1 of the coverage document), add up to about
+2,500 s of CPU, about 21 minutes on two cores. With the Python packages,
+lint, elaboration, 8 minutes of mutants and 1 minute of proofs, ``make ci``
+is expected to take 46 to 62 minutes on two free cores. That is an estimate
+from CPU times, not a measurement on free cores.
 
 3. Test Inputs
 ==============
