@@ -279,7 +279,7 @@ made. The results are listed below.
    Known failure, not run          top_2k_budget_flat
    Lines                           7244 / 7323, 98.9%
    Branches                        3500 / 3595, 97.4%
-   Cover bins hit                  67 of 370 (CI list 62): 16-QAM and 64-QAM 7/8 rate bins,
+   Cover bins hit                  67 of 370 (CI list 62): rate 7/8 and QPSK at 7/8,
                                    one more outer sync phase, FIFO full and drop
    ==============================  ==============================================================
 
