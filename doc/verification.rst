@@ -151,13 +151,15 @@ step waited for.
    make elab         1           0           Clean
    make mutants      1111        965         19 killed, 12 proved equivalent, 1 waived
    make formal       83          110         Every proof passes
-   make coverage     Not ended               Stopped with the run after 70 minutes of
-                                             wall time, see below
+   make coverage     Not ended               Stopped after 826 s, with 9 of the 42 tests
+                                             passed and the top-level build done (346 s
+                                             wall, 263 s CPU)
    ================  ==========  ==========  ====================================================
 
 The run was stopped in ``make coverage`` when the time for the measurement
 ran out, so it has no total. The steps before it took 3,953 s of wall time
-and about 2,830 s of CPU.
+and about 2,830 s of CPU, and the whole run up to the stop 4,780 s of wall
+time and 3,782 s of CPU.
 
 The times of ``dv/test_times.txt``, taken at eight jobs on eight cores, add
 up to 3,700 s for the CI tier, about twice the CPU time that ``make test``
