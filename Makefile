@@ -40,12 +40,25 @@ TEST_TIMEOUT ?= 1800
 # which sets the order of the next runs.
 RECORD_TIMES ?=
 
-test: test-model
-	$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+# make test runs the CI tier, every test but those of dv/long_tests.txt, and
+# make test-long runs only those. With TESTS, make test runs the matching
+# tests of both tiers.
+RUN_TESTS = $(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  $(if $(RECORD_TIMES),--record-times) \
 	  --build $(BUILD)/tests --sim '$(SIM_RUN)' --sim-random '$(SIM_RUN_RANDOM)' \
 	  --cache $(BUILD)/tests/top_cache --top-build '$(SIM_TOP_BUILD)' \
-	  --top-sim '$(SIM_TOP_RUN)' --top-sim-random '$(SIM_TOP_RUN_RANDOM)' $(TESTS)
+	  --top-sim '$(SIM_TOP_RUN)' --top-sim-random '$(SIM_TOP_RUN_RANDOM)'
+
+.PHONY: test-long test-all
+
+test: test-model
+	$(RUN_TESTS) --tier $(if $(TESTS),all,ci) $(TESTS)
+
+test-long:
+	$(RUN_TESTS) --tier long $(TESTS)
+
+test-all: test-model
+	$(RUN_TESTS) --tier all $(TESTS)
 
 test-model:
 	$(PYTHON) dv/model/test_model.py
@@ -95,16 +108,25 @@ formal:
 # Line and branch coverage of the RTL in Verilator
 # -----------------------------------------------------------------------------
 # The tests of dv/coverage_tests.txt, or those that TESTS names.
-# COVERAGE_LIST= runs every test.
+# COVERAGE_LIST= runs every test. COVERAGE_NO_RUN=1 runs nothing and merges
+# the tests that passed in earlier runs in the build folder.
 COVERAGE_BUILD   := $(BUILD)/cov
 COVERAGE_LIST    ?= dv/coverage_tests.txt
 COVERAGE_TIMEOUT ?= 2400
+COVERAGE_NO_RUN  ?=
+COVERAGE_ORDERED ?=
 
-.PHONY: coverage
+.PHONY: coverage coverage-full
 
 coverage:
 	$(PYTHON) scripts/coverage.py --seed $(SEED) --jobs $(JOBS) --build-jobs $(JOBS) \
-	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) --list '$(COVERAGE_LIST)' $(TESTS)
+	  --timeout $(COVERAGE_TIMEOUT) --build $(COVERAGE_BUILD) --list '$(COVERAGE_LIST)' \
+	  $(if $(COVERAGE_NO_RUN),--no-run) $(if $(COVERAGE_ORDERED),--in-order) $(TESTS)
+
+# Every test, outside CI, in the order of dv/coverage_full.txt. The longest
+# top-level tests take over half an hour each in Verilator.
+coverage-full:
+	$(MAKE) coverage COVERAGE_LIST=dv/coverage_full.txt COVERAGE_ORDERED=1 COVERAGE_TIMEOUT=7200
 
 # -----------------------------------------------------------------------------
 # Synthesis of the full design and layout of one unit on ASAP7

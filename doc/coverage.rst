@@ -18,7 +18,11 @@ each with::
      --output-groups 32 -f <file list> -Mdir <build folder>/obj -j <JOBS>
 
 The split options let each build compile in parallel. Verilator's default
-compiler options are kept, and they contain no ``-march=native``.
+compiler options are kept, and they contain no ``-march=native``. The objects
+of Verilator's runtime library are compiled with the same command in every
+build, so ``scripts/objcache.py``, which the builds call as their ``OBJCACHE``,
+keeps the first build's copies in ``build/cov/runtime`` and hands them to the
+later builds. Any other compile runs unchanged.
 ``dv/coverage.vlt`` turns coverage off in the transmitter, channel, firmware,
 monitor and test files of the testbench, whose counters would slow every run
 for points that are never read. The cover groups and cover properties of
@@ -28,8 +32,14 @@ Each test then runs as in ``make test``: ``gen.py``, the model with
 ``+outdir``, ``+seed`` and ``+verilator+seed`` (from the run's seed, or once
 for each seed of a ``seeds.txt``), with ``+test=<name>`` for a top-level
 test, and ``check.py``. A test passes when every step exits with 0 and the
-model prints ``TEST PASSED``. Only passing tests contribute coverage. Their
-coverage files are merged by ``verilator_coverage --write`` into
+model prints ``TEST PASSED``. Only passing tests contribute coverage. A
+test listed in ``dv/known_failures.txt`` that fails is reported as known, as
+in ``make test``, and is left out of the merge without failing the run. The
+result of each test is kept in ``build/cov/<test>/result.txt``, and
+``make coverage COVERAGE_NO_RUN=1`` runs nothing but merges and reports the
+tests of the list that passed in earlier runs, so that a run split into
+parts can be merged. Tests without a pass fail such a merge. The
+coverage files of the passing tests are merged by ``verilator_coverage --write`` into
 ``build/cov/merged.dat``, and ``verilator_coverage --annotate`` writes the
 annotated sources to ``build/cov/annotate`` with ``--annotate-min 1``, so that
 one hit counts as covered there too. The figures and every cover bin with its
@@ -98,12 +108,26 @@ takes every unit test and one top-level test, as listed below.
    ====================  ==================================================================
 
 The other top-level tests are left out because a top-level run in Verilator
-takes about five times the simulator's time (section 3.1), so that even the
-shortest of them takes over ten minutes. ``make coverage TESTS=<part of a
-name>`` runs chosen tests instead, and ``make coverage COVERAGE_LIST=`` runs
-every test.
+takes about three times the simulator's CPU time (section 3.1), so that even
+the shortest of them takes over six minutes of CPU. ``make coverage
+TESTS=<part of a name>`` runs chosen tests instead, and ``make coverage
+COVERAGE_LIST=`` runs every test.
 
-1.3 Pass Criteria
+1.3 Full Run
+------------
+
+``make coverage-full`` runs every unit and top-level test outside CI, with
+``COVERAGE_TIMEOUT`` raised to 7200 s. It takes the tests in the order of
+``dv/coverage_full.txt`` (``--in-order``): the CI tests first, then the
+top-level tests that add the most cover bins, then every other one, so that
+a run stopped early has done the tests wanted first. The top-level tests
+take about 18,000 s of CPU in the simulator and about three times that in
+Verilator, so a full run needs about 15 hours of CPU. A run stopped early
+is merged by ``make coverage COVERAGE_LIST=dv/coverage_full.txt
+COVERAGE_NO_RUN=1``, which reports the tests that did not pass and then
+fails.
+
+1.4 Pass Criteria
 -----------------
 
 ``make coverage`` fails when any of the following holds:
@@ -161,35 +185,37 @@ or unreachable case defaults. Those stay in the figures below.
 3. Results
 ==========
 
-The figures below were measured by one run of ``make coverage`` on the tests
-of section 1.2, 41 unit tests and ``top_2k_qpsk_echo``, with two workers
-(``scripts/coverage.py --jobs 2 --build-jobs 3``), on the RTL after the
-module-local types moved into the unit packages. Every test passed in
-Verilator, so every test is in the merge, and the run exited with 0. Lines
-and branches are counted as in section 1.1 after the waivers of section 2.
+The figures below are those of the tests of section 1.2, 41 unit tests and
+``top_2k_qpsk_echo``, on the tree of the branch after the merge of the
+lock-hold tests (merge commit ``0c508d6``, whose RTL is that of the main
+branch at ``efc6b67``). They were run with three workers as the first part
+of ``make coverage-full JOBS=3`` and merged by ``make coverage
+COVERAGE_NO_RUN=1``, which takes the list of section 1.2 and exited with 0.
+Every test passed in Verilator, so every test is in the merge. Lines and
+branches are counted as in section 1.1 after the waivers of section 2.
 
-.. table:: Coverage per unit, measured by make coverage
+.. table:: Coverage per unit, CI list, measured by make coverage
 
-   ======  ================  ======  ================  ======  =============
-   Unit    Lines             %       Branches          %       Measured by
-   ======  ================  ======  ================  ======  =============
-   acq     541 / 541         100.0   213 / 219         97.3    make coverage
-   chest   479 / 493         97.2    216 / 227         95.2    make coverage
-   common  174 / 175         99.4    66 / 70           94.3    make coverage
-   ctrl    607 / 608         99.8    245 / 246         99.6    make coverage
-   eqm     718 / 753         95.4    252 / 280         90.0    make coverage
-   fe      855 / 871         98.2    316 / 325         97.2    make coverage
-   fft     1596 / 1601       99.7    1233 / 1239       99.5    make coverage
-   outer   537 / 543         98.9    212 / 219         96.8    make coverage
-   sdm     368 / 368         100.0   174 / 177         98.3    make coverage
-   tps     184 / 184         100.0   87 / 88           98.9    make coverage
-   trk     932 / 934         99.8    376 / 394         95.4    make coverage
-   vit     223 / 223         100.0   95 / 95           100.0   make coverage
-   Total   7214 / 7294       98.9    3485 / 3579       97.4    make coverage
-   ======  ================  ======  ================  ======  =============
+   ======  ================  ======  ================  ======
+   Unit    Lines             %       Branches          %
+   ======  ================  ======  ================  ======
+   acq     541 / 541         100.0   213 / 219         97.3
+   chest   479 / 493         97.2    216 / 227         95.2
+   common  174 / 175         99.4    66 / 70           94.3
+   ctrl    609 / 610         99.8    245 / 246         99.6
+   eqm     718 / 753         95.4    252 / 280         90.0
+   fe      855 / 871         98.2    316 / 325         97.2
+   fft     1596 / 1601       99.7    1233 / 1239       99.5
+   outer   537 / 543         98.9    212 / 219         96.8
+   sdm     368 / 368         100.0   174 / 177         98.3
+   tps     184 / 184         100.0   87 / 88           98.9
+   trk     959 / 961         99.8    390 / 410         95.1
+   vit     223 / 223         100.0   95 / 95           100.0
+   Total   7243 / 7323       98.9    3499 / 3595       97.3
+   ======  ================  ======  ================  ======
 
 Both totals meet the 90% goal. Before waivers the totals are 92.7% of lines
-(7246 / 7818) and 96.9% of branches (3498 / 3611), and most of that
+(7275 / 7851) and 96.8% of branches (3512 / 3627), and most of that
 difference is the named property declarations. ``cdm_demod.sv`` and
 ``cdm_fe.sv`` only connect units and hold no point once those declarations
 are waived. Continuous assignments and declarations carry no point in
@@ -201,37 +227,61 @@ default. The figures per file are written to ``build/cov/coverage.txt``.
 3.1 Run Time
 ------------
 
-The run of section 3 took 41.0 minutes of wall time and 54.1 minutes of CPU
-time on the shared 8-core machine, at a load average of 25 to 37. Each step
-logs both times, and the CPU time counts the compilers of a build. The parts
-are listed below.
+The CPU time of each part of the CI list was taken from the step logs of
+two runs on the shared 8-core machine at a load of about five runnable
+processes per core: a run of the CI list stopped after 18 of its 42 tests had passed,
+and the first part of the full run of section 3.2. Each step logs its CPU
+time, which counts the compilers of a build. The parts are listed below.
 
-.. table:: Run time of make coverage with two workers, load average 25 to 37
+.. table:: CPU time of make coverage on the CI list
 
-   ===================================  ==========  ==========
-   Part                                 Wall (min)  CPU (min)
-   ===================================  ==========  ==========
-   Top-level build, 3 compile jobs      9.2         5.5
-   top_2k_qpsk_echo                     10.6        7.7
-   41 unit builds                                   27.2
-   41 unit runs, gen.py and check.py                13.6
-   Whole run                            41.0        54.1
-   ===================================  ==========  ==========
+   ======================================  ==========  ===============================================
+   Part                                    CPU (s)     Source
+   ======================================  ==========  ===============================================
+   Top-level build                         233, 283    Both runs
+   top_2k_qpsk_echo                        469         Run of the CI list
+   Unit build, runtime objects compiled    23 to 55    15 builds, about 40 on average
+   Unit build, runtime objects shared      5 to 42     14 builds of the full run, about 26 on average
+   Unit runs, gen.py and check.py          850         Estimated from the 18 tests measured (640)
+   Whole run, runtime objects shared       about 2500  Sum of the parts, 37 builds
+   ======================================  ==========  ===============================================
 
-In the same load the simulator ran ``top_2k_qpsk_echo`` in 2.1 minutes of
-wall time, so a top-level run takes about five times as long in Verilator.
+Sharing the runtime objects saved 10 to 20 s of CPU in each build (fe_chanfilt
+23 s to 5 s, sdm_stream 35 s to 20 s), about 500 s of a run. On two free
+cores the run takes about 21 minutes,
+and its longest path, the top-level build followed by ``top_2k_qpsk_echo``,
+about 12 minutes. This is an estimate from the parts, not a run of
+``make coverage`` on two free cores.
 
-In CI, ``make coverage`` runs with ``JOBS=8`` on 8 cores, so each run has
-about one core. Taking each step's CPU time as its wall time there, which
-overstates it because CPU time on a loaded machine includes the sharing of
-caches and cores, the 54.1 CPU minutes take 6.8 minutes on 8 workers. The
-longest path is the top-level build followed by ``top_2k_qpsk_echo``: 7.7
-minutes of run after 5.5 CPU minutes of compiling, which takes 1.4 minutes
-on four free cores and 5.5 minutes on one. An earlier run on the RTL before
-the move of the types took 6.7 and 8.0 CPU minutes for the same two steps.
-``make coverage`` is therefore expected to add 10 to 15 minutes to CI,
-inside the 20 minutes allowed to it. This is an estimate from the shared machine, not a clean-clone
-measurement.
+3.2 Full Run
+------------
+
+``make coverage-full JOBS=3`` was started on the same tree as section 3
+(merge commit ``0c508d6``) and stopped after 42 minutes of wall time at a
+load of about five runnable processes per core, because the time for it ran
+out. The tests that had ended were merged by ``make coverage
+COVERAGE_LIST=dv/coverage_full.txt COVERAGE_NO_RUN=1``, which failed as it
+must, since most tests had not run. The full run therefore has not been
+made. The results are listed below.
+
+.. table:: Stopped full run, merged by make coverage COVERAGE_NO_RUN=1
+
+   ==============================  ==============================================================
+   Item                            Result
+   ==============================  ==============================================================
+   Tests merged                    43 of 130: the 42 of the CI list and top_2k_fifo_overflow
+   Failed in Verilator             top_2k_stats: ``check.py`` found no run of consecutive windows
+                                   of the re-encoded pairs that gives the STAT_BER_ERRORS
+                                   readouts (block 8324, 8235, 8331, 11393, 12868, 12914 against
+                                   8367, 8234, 8298, 11386, 12793, 12895), while the RS counts
+                                   matched. The test passes in the simulator.
+   Not run                         85 top-level runs, stopped or not started
+   Known failure, not run          top_2k_budget_flat
+   Lines                           7244 / 7323, 98.9%
+   Branches                        3500 / 3595, 97.4%
+   Cover bins hit                  67 of 370 (CI list 62): rate 7/8 and QPSK at 7/8,
+                                   one more outer sync phase, FIFO full and drop
+   ==============================  ==============================================================
 
 4. Uncovered Areas
 ==================
@@ -316,5 +366,6 @@ run of section 3 are listed below.
 
 In all 62 of the 370 bins are hit. The plan sets no goal for the bins, and
 most of the missed ones are reached by top-level tests that the CI run
-leaves out. ``make coverage COVERAGE_LIST=`` collects them from every test,
-but that run has not been made.
+leaves out. ``make coverage-full`` collects them from every test, but that
+run has not been completed (section 3.2), so no cover bin is yet listed with
+a reason for being missed.

@@ -41,9 +41,10 @@ one is fixed.
 2. Running the Tests
 ====================
 
-``make test`` runs every unit test, a folder under ``dv/unit`` that holds a
+``make test-all`` runs every unit test, a folder under ``dv/unit`` that holds a
 ``test.f`` and is built on its own, and every top-level test, a folder under
-``dv/top`` that holds a ``test.svh``. The top-level tests share one build of
+``dv/top`` that holds a ``test.svh``. ``make test``, which CI runs, leaves out
+the long tier of section 2.1. The top-level tests share one build of
 the top-level testbench and are chosen at run time by ``+test=<name>``
 (``doc/testbench.rst``, section 6). Independent runs go side by side, ``JOBS``
 at a time. A test passes when its optional ``gen.py`` exits with 0, the
@@ -58,6 +59,117 @@ which ``make test RECORD_TIMES=1`` rewrites from the run logs.
 
 The same testbenches compile in Verilator, which measures line and branch
 coverage in ``make coverage``, the last step of ``make ci``.
+
+2.1 Test Tiers
+--------------
+
+CI must finish within 120 minutes on a machine of two cores, so the
+top-level tests are split into two tiers. ``make test`` runs the CI tier,
+which is the reference-model self-check, every unit test and the top-level
+tests that ``dv/long_tests.txt`` does not list. ``make test-long`` runs the
+listed tests alone, and ``make test-all`` runs both tiers. With ``TESTS``,
+``make test`` runs the matching tests of both tiers. ``dv/long_tests.txt``
+holds one line per test, ``name: reason``, where the name is a test folder
+(every run of it) or one run such as ``top_2k_qpsk@random``, and the reason
+names the CI tests that run the same units. A name that matches no test
+fails the run, so that a test can't drop out of both tiers.
+
+Every top-level test runs the whole block, so the long tier covers every
+unit. A change to any file under ``rtl/``, or to the testbench and model
+that the top-level tests use (``dv/tb``, ``dv/top`` and ``dv/model``), must
+pass ``make test-long`` on the tree that lands, in addition to CI, before it
+lands. A change elsewhere needs CI alone. A new top-level test joins the CI
+tier only where CI keeps its margin on two cores (section 2.2), and it is
+otherwise listed in ``dv/long_tests.txt``.
+
+The CI tier holds the top-level tests below. Each feature of the block has
+at least one of them, except those named in the last row, whose tests take
+too long for CI.
+
+.. table:: Top-level tests of make test (CI tier)
+
+   =====================  ===================================================================
+   Test                   Features it runs
+   =====================  ===================================================================
+   tb_bad_tables,         Testbench self-checks: table checks, checkers against planted
+   tb_channel,            faults, channel models against their statistics, transmitter
+   tb_checkers,           captures decoded by the reference model
+   tx_model_loopback
+   top_2k_qpsk_echo       Main path through a static echo, extent-following interpolator,
+                          random sink backpressure (also the top-level test of
+                          ``make coverage``)
+   top_2k_reset_apb       Hard and soft reset, APB access in the first cycle after each
+   top_2k_acq_m84         Integer offset search at −8.4 spacings, −50 ppm, guard 1/32
+                          detected, first correct packet within 140 symbols
+   top_2k_guard_1_16      Guard 1/16
+   top_8k_guard_1_32      8K FFT, 8K pilot lists and deinterleavers
+   top_2k_7mhz            Resampler at 7 MHz
+   top_2k_16qam_2_3       16-QAM, rate 2/3
+   top_2k_64qam_7_8       64-QAM, rate 7/8
+   top_2k_tps_acq         TPS frame sync, constellation and rate taken from TPS, 16-QAM 3/4
+                          at guard 1/8
+   top_2k_mer_qpsk        MER readout against the reference model
+   top_2k_capture         Capture buffer, every kind
+   top_2k_fifo_overflow   Packet FIFO overflow, whole packets dropped and counted, fifo_drop
+                          interrupt, rate 7/8
+   top_2k_stats           Statistics windows, channel bit errors of the re-encoder, RS counts
+   top_2k_cover_carrier   Relock from LOOP without a flush
+   Long tier only         Retune and auto mode, lock held through Rayleigh fading, phase
+                          noise, drift, switched SFN paths and tuner offsets, TPS frames read
+                          by firmware, per-carrier MER, implementation MER and budget lines,
+                          sensitivity
+   =====================  ===================================================================
+
+The long tier holds every other top-level test, ``tb_lock_invariant``
+included. ``dv/long_tests.txt`` gives the reason for each.
+
+2.2 CI Run Time
+---------------
+
+CI must pass within 120 minutes, and the CI tier is sized to take about 65
+minutes on two cores, so that new tests fit in the rest. ``JOBS`` defaults
+to ``nproc``, which counts only the cores that the run may use, so a CI run
+on two cores runs two jobs. ``.ci/run`` runs the steps of ``make ci`` one at
+a time and prints the wall and CPU time of each.
+
+The CI tier was measured by one run of ``bash .ci/run`` in a clean clone with
+an empty ``HOME``, held to two cores by ``taskset``, on the tree before the
+merge of the lock-hold tests. The two cores were shared with other work at a
+load of about five runnable processes per core, so the wall times below are
+far above those of two free cores. The CPU times count every process that a
+step waited for.
+
+.. table:: Steps of make ci on two shared cores (bash .ci/run)
+
+   ================  ==========  ==========  ====================================================
+   Step              Wall (s)    CPU (s)     Result
+   ================  ==========  ==========  ====================================================
+   Python packages   38                      Installed into ``build/venv``
+   make lint         11          7           Clean
+   make test         2706        1741        Model self-check 24 passed, then 71 passed and 0
+                                             failed: 54 unit runs and 17 top-level runs
+   make elab         1           0           Clean
+   make mutants      1111        965         19 killed, 12 proved equivalent, 1 waived
+   make formal       83          110         Every proof passes
+   make coverage     Not ended               Stopped after 826 s, with 9 of the 42 tests
+                                             passed and the top-level build done (346 s
+                                             wall, 263 s CPU)
+   ================  ==========  ==========  ====================================================
+
+The run was stopped in ``make coverage`` when the time for the measurement
+ran out, so it has no total. The steps before it took 3,953 s of wall time
+and about 2,830 s of CPU, and the whole run up to the stop 4,780 s of wall
+time and 3,782 s of CPU.
+
+The times of ``dv/test_times.txt``, taken at eight jobs on eight cores, add
+up to 3,700 s for the CI tier, about twice the CPU time that ``make test``
+measured, so they are taken as an upper bound. On two free cores ``make
+test`` then takes 15 to 31 minutes. The parts of ``make coverage`` on the CI list,
+measured separately (section 3.1 of the coverage document), add up to about
+2,500 s of CPU, about 21 minutes on two cores. With the Python packages,
+lint, elaboration, 8 minutes of mutants and 1 minute of proofs, ``make ci``
+is expected to take 46 to 62 minutes on two free cores. That is an estimate
+from CPU times, not a measurement on free cores.
 
 3. Test Inputs
 ==============
