@@ -108,7 +108,9 @@ too long for CI.
    top_2k_64qam_7_8       64-QAM, rate 7/8
    top_2k_tps_acq         TPS frame sync, constellation and rate taken from TPS, 16-QAM 3/4
                           at guard 1/8
-   top_2k_mer_qpsk        MER readout against the reference model
+   top_2k_mer_qpsk,       MER readout against the reference model, QPSK at 25 dB and 64-QAM
+   top_2k_mer             at five C/N steps from 40 to 20 dB
+   top_8k_64qam_echo      Implementation MER, 8K 64-QAM through a 0 dB echo at 0.9 Ng
    top_2k_capture         Capture buffer, every kind
    top_2k_fifo_overflow   Packet FIFO overflow, whole packets dropped and counted, fifo_drop
                           interrupt, rate 7/8
@@ -116,8 +118,8 @@ too long for CI.
    top_2k_cover_carrier   Relock from LOOP without a flush
    Long tier only         Retune and auto mode, lock held through Rayleigh fading, phase
                           noise, drift, switched SFN paths and tuner offsets, TPS frames read
-                          by firmware, per-carrier MER, implementation MER and budget lines,
-                          sensitivity
+                          by firmware, per-carrier MER, MER against the true MER, budget
+                          lines, sensitivity
    =====================  ===================================================================
 
 The long tier holds every other top-level test, ``tb_lock_invariant``
