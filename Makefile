@@ -162,7 +162,9 @@ $(GATE_NETLIST): $(RTL_SOURCES) $(SYN_SDC) tools/synth.tcl
 
 netlist-reset: $(GATE_NETLIST)
 	@test -n "$(GATE_CELLS)" || { echo "netlist-reset: no cell models under FLOW_HOME"; exit 1; }
-	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(BUILD)/gate/reset,$(GATE_ARGS))
+	mkdir -p $(BUILD)/gate/reset
+	$(PYTHON) dv/unit/reset_unknown/gen.py $(BUILD)/gate/reset
+	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(BUILD)/gate/reset,+outdir=$(BUILD)/gate/reset $(GATE_ARGS))
 
 versions:
 	@$(TOOL_VERSIONS)

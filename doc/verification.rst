@@ -102,8 +102,9 @@ covers. Tests of units not in this release are kept in the plan.
    reset_unknown                  Whole block from unknown state: control outputs known and every      Reset
                                   port at its reset value from the first reset edge, register reset
                                   values, position lists, bank and error answers, then control
-                                  outputs known through acquisition on random samples. The same
-                                  bench runs on the synthesized netlist (make netlist-reset)
+                                  outputs known through acquisition on a 2K OFDM signal at the AGC
+                                  target, and LOCK_STATE past AGC at the end. The same bench runs on
+                                  the synthesized netlist (make netlist-reset)
    fe_*                           Stage noise and images against the numeric budget at every           R7, S5
                                   bandwidth and ±100 ppm, DC offset at 5 MHz, AGC step, NCO SFDR
    acq_*                          Coarse timing within ±Nu/24, echo at the guard length, plateau        R3, R10, S2

@@ -15,6 +15,7 @@ module tb;
   localparam int unsigned SAMPLE_SPACING = 9;
   localparam int unsigned BANK_WAIT_MAX = 17;
   localparam int unsigned REPORT_LIMIT = 20;
+  localparam int unsigned SAMPLES_MAX = 1 << 16;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_RESET = AGC_GAIN_W'(AGC_INIT_RESET);
   localparam logic [17:0] UNMAPPED_ADDR = 18'h001E0;
 
@@ -50,6 +51,10 @@ module tb;
   int unsigned                  errors;
   logic                         in_reset;
   logic                         active;
+  string                        outdir;
+  logic        [     ADC_W-1:0] samples                                        [SAMPLES_MAX];
+  int unsigned                  sample_count;
+  int unsigned                  sample_index;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -286,6 +291,17 @@ module tb;
     if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = RESET_CLOCKS;
     if (!$value$plusargs("idle_clocks=%d", idle_clocks)) idle_clocks = IDLE_CLOCKS;
     if (!$value$plusargs("active_clocks=%d", active_clocks)) active_clocks = ACTIVE_CLOCKS;
+    if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "missing +outdir");
+    sample_count = 0;
+    samples = '{default: 'x};
+    $readmemh({outdir, "/adc.hex"}, samples);
+    for (int unsigned index = 0; index < SAMPLES_MAX; index++) begin
+      if (!$isunknown(samples[index])) sample_count = index + 1;
+    end
+    if (sample_count * SAMPLE_SPACING < active_clocks) begin
+      $fatal(1, "%0d samples in %s/adc.hex, fewer than %0d clocks need", sample_count, outdir,
+             active_clocks);
+    end
     cycle        = 0;
     errors       = 0;
     in_reset     = 1'b0;
@@ -326,24 +342,28 @@ module tb;
     check_unmapped();
     repeat (idle_clocks) @(posedge clk);
 
-    // Acquisition on noise, with only the control outputs checked
+    // Acquisition on the OFDM signal, with only the control outputs checked.
+    // The AGC must have locked and handed over to the correlator by the end.
     active = 1'b1;
     apb_write(18'(CTRL), CTRL_ACQ_ENABLE_MASK);
+    sample_index = 0;
     for (int unsigned clock = 0; clock < active_clocks; clock++) begin
       @(negedge clk);
       adc_valid = (clock % SAMPLE_SPACING == 0);
-      adc_data  = adc_valid ? ADC_W'($urandom) : '0;
+      adc_data  = adc_valid ? samples[sample_index] : '0;
+      if (adc_valid) sample_index++;
     end
     adc_valid = 1'b0;
     adc_data  = '0;
     apb_read(18'(LOCK_STATE), 0, data, error, done);
     if (!done || error !== 1'b0 || $isunknown(data)) begin
       fail($sformatf(
-           "LOCK_STATE after acquisition on noise: done %b, PSLVERR %b, read %h", done, error, data
-           ));
+           "LOCK_STATE after acquisition: done %b, PSLVERR %b, read %h", done, error, data));
+    end else if (data[LOCK_STATE_STATE_SHIFT+:3] <= 3'(LOCK_STATE_AGC)) begin
+      fail($sformatf("LOCK_STATE %h after acquisition: the AGC never handed over", data));
     end
-    $display("acquisition on noise: %0d clocks, %0d tuner updates, LOCK_STATE %h", active_clocks,
-             gain_updates, data);
+    $display("acquisition on OFDM: %0d clocks, %0d samples, %0d tuner updates, LOCK_STATE %h",
+             active_clocks, sample_index, gain_updates, data);
 
     @(negedge clk);
     foreach (seen[text]) $display("%0d times: %s", seen[text], text);
