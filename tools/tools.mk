@@ -54,7 +54,8 @@ PNR_EXE        = $(shell command -v laypnr)
 
 # Equivalence of the routed netlist $(2) of top $(1) with its RTL, the file
 # lists $(3) and Liberty files $(4), in folder $(5) with the synthesis stages $(6).
-# The checker takes its inputs from a folder below the one it runs in.
+# The checker takes its inputs from a folder below the one it runs in. Only
+# exit 0 counts as proved, and result.txt holds the outcome in plain words.
 define EQUIV_RUN
 rm -rf $(5) && mkdir -p $(5)/in && cp $(2) $(5)/in/net.v && cp -r $(6) $(5)/in/stages
 gatesyn ref --top $(1) -D CDM_MACROS $(addprefix --lib ,$(4)) -o $(5)/in/ref.v $(addprefix -f ,$(3)) > $(5)/ref.log 2>&1 || { tail -20 $(5)/ref.log; exit 1; }
@@ -73,7 +74,9 @@ printf '%s\n' \
   "report_json: 'report.json'" \
   "budget_wall_s: 3000" > $(5)/job.yaml
 cd $(5) && /usr/bin/time -f 'wall %e s' -o time.txt eqcheck --config job.yaml > eqcheck.log 2>&1; \
-  status=$$?; tail -5 eqcheck.log; cat time.txt; echo "eqcheck exit $$status"; test $$status -eq 0
+  status=$$?; tail -5 eqcheck.log; cat time.txt; echo "eqcheck exit $$status"; \
+  if test $$status -eq 0; then echo "equivalence proved" > result.txt; \
+  else echo "equivalence not proved, exit $$status" > result.txt; fi; test $$status -eq 0
 endef
 EQUIV_COMMA := ,
 EQUIV_EMPTY :=
