@@ -122,7 +122,11 @@ UNIT_SYN   := $(BUILD)/syn/$(UNIT)
 PNR_DIR    := $(BUILD)/pnr/$(UNIT)
 PNR_FINAL   = $(PNR_DIR)/results/asap7/$(UNIT)/base
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-report
+
+# Units laid out one by one, smallest first, and read back by pnr-report
+PNR_UNITS := cdm_sdm cdm_tps cdm_outer cdm_vit cdm_fft cdm_ctrl cdm_fe cdm_trk cdm_eqm cdm_chest \
+             cdm_acq
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -132,6 +136,8 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	$(call SYNTH_RUN,$(UNIT),$(SYN_LISTS),$(SYN_SDC),$(UNIT_SYN),$(SYN_LIBS))
 	mkdir -p $(PNR_DIR)
+	{ git rev-parse --short HEAD; git status --porcelain -- rtl syn tools | grep -q . && echo modified || echo clean; } \
+	  | paste -sd ' ' > $(PNR_DIR)/commit.txt
 	/usr/bin/time -f 'wall %e s' -o $(PNR_DIR)/time.txt \
 	  $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -142,6 +148,9 @@ pnr:
 	  NUM_CORES=$(JOBS) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)
 	$(call EQUIV_RUN,$(UNIT),$(PNR_FINAL)/6_final.v,$(SYN_LISTS),$(SYN_LIBS),$(PNR_DIR)/eq,$(UNIT_SYN)/stages)
+
+pnr-report:
+	$(PYTHON) scripts/layout_report.py --build $(BUILD) $(PNR_UNITS)
 
 # -----------------------------------------------------------------------------
 # Netlist of the full design from unknown state through reset
