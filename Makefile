@@ -175,6 +175,25 @@ netlist-reset: $(GATE_NETLIST)
 	$(PYTHON) dv/unit/reset_unknown/gen.py $(BUILD)/gate/reset
 	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(BUILD)/gate/reset,+outdir=$(BUILD)/gate/reset $(GATE_ARGS))
 
+# -----------------------------------------------------------------------------
+# One top-level test on the netlist of the full design
+# -----------------------------------------------------------------------------
+# The bench leaves out its monitors of inner nets. NETLIST_CYCLES, when not 0,
+# stops the run at that cycle as a failure, with its progress printed.
+NETLIST_TEST    ?= top_2k_qpsk
+NETLIST_CYCLES  ?= 0
+NETLIST_DIR      = $(BUILD)/gate/$(NETLIST_TEST)
+NETLIST_SOURCES  = -f dv/top/cdm_top_netlist.f $(GATE_CELLS) $(shell cat rtl/macros/models.f) \
+                   $(GATE_NETLIST)
+
+.PHONY: netlist-top
+
+netlist-top: $(GATE_NETLIST)
+	@test -n "$(GATE_CELLS)" || { echo "netlist-top: no cell models under FLOW_HOME"; exit 1; }
+	$(call GATE_SIM_RUN,tb,$(NETLIST_SOURCES),$(NETLIST_DIR),+test=$(NETLIST_TEST) +seed=$(SEED) \
+	  +outdir=$(NETLIST_DIR) +max_cycles=$(NETLIST_CYCLES))
+	$(PYTHON) dv/top/$(NETLIST_TEST)/check.py $(NETLIST_DIR)
+
 versions:
 	@$(TOOL_VERSIONS)
 

@@ -122,6 +122,20 @@ def read_corners(path):
     return slack, nets
 
 
+def read_macro_types(path, count):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing netlist {path}")
+    types = {}
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"\s*(fake\w+)\s+\S+\s*\(", line)
+            if match:
+                types[match.group(1)] = types.get(match.group(1), 0) + 1
+    if sum(types.values()) != count:
+        raise ReportError(f"{path}: {sum(types.values())} macro instances, the report gives {count}")
+    return ", ".join(f"{types[name]} {name}" for name in sorted(types)) or "none"
+
+
 def read_equivalence(path):
     lines = read_lines(path)
     if len(lines) != 1:
@@ -163,6 +177,8 @@ def unit_row(build, unit):
         "layout_wall": read_wall(os.path.join(pnr, "time.txt")),
         "eq_wall": read_wall(os.path.join(pnr, "eq", "time.txt")),
     }
+    row["macro_types"] = read_macro_types(
+        os.path.join(pnr, "results", PLATFORM, unit, "base", "6_final.v"), row["macros"])
     misses = []
     for corner in CORNERS:
         for check in CHECKS:
@@ -211,6 +227,8 @@ def main():
     widths = [max(len(line[index]) for line in cells) for index in range(len(COLUMNS))]
     for line in cells:
         print("  ".join(word.rjust(width) for word, width in zip(line, widths)))
+    for row in rows:
+        print(f"{row['unit']} macros: {row['macro_types']}")
     for problem in problems:
         print(f"FAIL {problem}")
     print(f"{len(rows)} of {len(args.units)} units read, {len(problems)} problems")

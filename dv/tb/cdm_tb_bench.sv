@@ -41,6 +41,8 @@ module cdm_tb_bench
       .o_ts_tuser  (ts.tuser)
   );
 
+  // The monitors read nets inside the device, which a netlist does not keep
+`ifndef CDM_NETLIST
   // ---------------------------------------------------------------------------
   // Boundary streams
   // ---------------------------------------------------------------------------
@@ -97,6 +99,7 @@ module cdm_tb_bench
       .i_cell_desc     (dut.rot_desc),
       .i_datapath_flush(dut.datapath_flush)
   );
+`endif
 
   // ---------------------------------------------------------------------------
   // Port assertions

@@ -23,6 +23,8 @@ module tb;
       .ts  (ts)
   );
 
+  // The monitors read nets inside the device, which a netlist does not keep
+`ifndef CDM_NETLIST
   cdm_tb_meas_mon u_meas (
       .i_clk           (clk),
       .i_rst_n         (u_bench.dut.i_rst_n),
@@ -76,6 +78,7 @@ module tb;
       .i_eq            (u_bench.dut.eq),
       .i_eq_desc       (u_bench.dut.eq_desc)
   );
+`endif
 
   // ---------------------------------------------------------------------------
   // Watchdog
@@ -90,6 +93,28 @@ module tb;
       $fatal(1, "watchdog: %0d cycles without an end of test", cycles);
     end
   end
+
+`ifdef CDM_NETLIST
+  // ---------------------------------------------------------------------------
+  // Netlist progress
+  // ---------------------------------------------------------------------------
+  // A netlist run is slow, so it prints its progress and can be cut short by
+  // +max_cycles=<n>, which ends it as a failure.
+  longint packets = 0;
+  longint max_cycles = 0;
+
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
+
+  always @(posedge clk) begin
+    if (ts.tvalid === 1'b1 && ts.tready === 1'b1 && ts.tlast === 1'b1) packets <= packets + 1;
+    if (cycles != 0 && cycles % 100_000 == 0) begin
+      $display("%0d cycles, o_lock %b, %0d packets", cycles, pins.lock, packets);
+    end
+    if (max_cycles > 0 && cycles == max_cycles) begin
+      $fatal(1, "stopped at +max_cycles=%0d, o_lock %b, %0d packets", cycles, pins.lock, packets);
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Test choice
