@@ -25,8 +25,12 @@ The steps are started from the repository root with the make targets below.
    ``make synth SYN_TOP=cdm_vit``              The same for one unit
    ``make pnr UNIT=cdm_vit``                   Unit synthesis, layout in ``build/pnr/cdm_vit``,
                                                equivalence of the routed netlist in ``eq/``
+   ``make pnr-report``                         Table of the layout figures of every unit from the
+                                               reports of ``make pnr``
    ``make netlist-reset``                      Netlist of ``make synth`` from unknown state through
                                                reset, log in ``build/gate/reset``
+   ``make netlist-top``                        ``top_2k_qpsk`` on the netlist of ``make synth``,
+                                               log in ``build/gate/top_2k_qpsk``
    ==========================================  ==================================================
 
 Synthesis and layout read ``rtl/cdm_demod.f`` and ``rtl/common/ram_macro.f``
@@ -141,6 +145,24 @@ cautious reading below, so that a wrapper that relies on it fails its test.
 The wrappers tie ``wmask_in`` high. If the mask were active low, the two-port
 macros would never be written.
 
+The polarity was looked for in the platform's Liberty file of the register
+file (``fakeregfile_128x64.lib``, the only Liberty view of the macro, in the
+NLDM library folder). ``wmask_in`` is declared there as a 64-bit input bus of
+the data bus type with a capacitance of 0.005, a ``memory_write`` group that
+names ``waddr_in`` as address and ``wclk`` as clock (the same group as
+``wdata_in``), setup and hold checks against ``wclk`` and an internal power
+group without a condition. No ``function`` attribute is given for any pin of
+the cell, and the only ``when`` conditions in the file belong to the internal
+power of ``wdata_in`` (``wen_in`` low and ``wen_in`` high). The ``memory``
+group states only a RAM of 7 address and 64 word bits. The Liberty file
+therefore does not state the polarity of the mask, and the LEF file gives
+only the pin shapes. The platform's Verilog file of the same name describes
+a single-port array with other pins (``addr_in``, ``we_in``, ``wd_in``,
+``clk``, ``ce_in``) and no mask, so it is not a model of this macro and was
+not used. The wrapper was left as it is, with a set mask bit taken as a
+written bit. The reading stays an assumption that only the macro's provider
+can settle.
+
 3.4 Test
 --------
 
@@ -175,7 +197,13 @@ channels of ``cdm_outer`` (51 macros) narrowed to 14.6 um and routing left
 at least 16 um wide.
 
 ``syn/corner_report.tcl`` writes the worst and total slack of setup and hold
-at each corner of the routed unit to ``reports/.../6_corners.rpt``.
+at each corner of the routed unit to ``reports/.../6_corners.rpt``, and the
+number of signal nets with two or more pins that carry no wire. ``make
+pnr-report`` (``scripts/layout_report.py``) reads that report, the flow's
+final and routing metrics, the synthesis summary, the equivalence result and
+the commit that ``make pnr`` records, and prints one row per unit. It fails
+on a missing report, a line it cannot parse, negative slack, a router DRC
+violation, an unrouted net or an equivalence that was not proved.
 
 5. Results
 ==========
@@ -293,11 +321,19 @@ clock that the control outputs (``o_lock``, ``o_irq``, ``o_ts_tvalid``,
 reset table (interface specification, section 7.3). After 5,000 idle clocks
 it reads all 84 registers, the first and last word of the four position
 lists, one word of three banks and one unmapped address, and then waits
-another 5,000 idle clocks. Last, it sets ``CTRL.acq_enable`` and feeds random
-12-bit samples every 9 clocks for 100,000 clocks, in which only the control
-outputs are checked, and reads ``LOCK_STATE``, which must be known. The
-results of the run on the netlist of an earlier revision, before the fix of
-the tuner word's reset, are listed below.
+another 5,000 idle clocks. Last, it sets ``CTRL.acq_enable`` and feeds a 2K
+guard 1/4 QPSK signal of an 8 MHz channel at 30 dB C/N every 9 clocks for
+100,000 clocks (11,112 samples), in which only the control outputs are
+checked. The signal is written by the reference model (``gen.py`` of the
+test) at the RMS level of the AGC target at its reset value, 14 dB below full
+scale. ``LOCK_STATE`` is read at the end, and it must be known and past AGC,
+so the tuner AGC must have locked and handed over to the correlator. On the
+RTL it reads CP_SEARCH. With only 5,000 active clocks the AGC has not yet
+locked, and the check fails as it must.
+
+Before the OFDM signal, the bench fed random 12-bit samples, which never
+take acquisition past AGC. The results of that run on the netlist of an
+earlier revision, before the fix of the tuner word's reset, are listed below.
 
 .. table:: Netlist from unknown state (make netlist-reset)
 
