@@ -368,6 +368,40 @@ passes on the RTL. The run on the netlist of section 5.1, which has that
 fix, passed every check of the table above with 0 errors in 110,315 clocks
 (1,588 s wall on the loaded machine).
 
+The run with the OFDM signal, on the netlist of ``make synth`` of the same
+RTL, is listed below.
+
+.. table:: Netlist from unknown state with the OFDM signal (make netlist-reset)
+
+   ================================================  ================================================
+   Check                                             Result
+   ================================================  ================================================
+   Control outputs                                   Known in every clock from the first reset edge
+                                                     (110,315 clocks)
+   Outputs at their reset values, idle clocks        No difference
+   Register reads (84), lists, banks, unmapped       No difference
+   OFDM samples                                      11,112 samples, 0 tuner updates,
+                                                     LOCK_STATE 0x2 (CP_SEARCH)
+   Errors                                            0, TEST PASSED
+   Run time                                          645 s wall, netlist build included
+   ================================================  ================================================
+
+The signal is on the AGC target, so the AGC locks without a tuner update, and
+the tuner word path is exercised only by the earlier run on random samples.
+
+5.4 Top-Level Test on the Netlist
+---------------------------------
+
+``make netlist-top`` runs ``top_2k_qpsk`` on the netlist of ``make synth``
+with the PDK's cell models and the macro models, paths and timing checks off,
+as in section 5.3. The bench is the top-level bench with the define
+``CDM_NETLIST`` (``dv/top/cdm_top_netlist.f``). The define leaves out the
+boundary, cover, measurement, lock and dump monitors, which read nets inside
+the device, and adds a progress line every 100,000 clocks and the plusarg
+``+max_cycles``. The test itself, its scoreboard, the port assertions and
+``check.py`` are those of the RTL run. The lock invariant and the boundary
+stream checks are therefore not applied to the netlist.
+
 6. Numeric Budget
 =================
 
