@@ -108,18 +108,18 @@ The single-port wrapper picks, from four fakeram shapes, the one whose tiles
 take the least area with the 2 um placement halo on every side. The two-port
 wrapper always uses ``fakeregfile_128x64``, which takes the least area of the
 three register files for every array of the design. The shapes in use are
-listed below with their count in the full design.
+listed below with their count in the netlist of ``make synth``.
 
-.. table:: Macros of the full design
+.. table:: Macros of the full design (make synth)
 
    =====================  ======  ==========  ======================================
    Macro                  Count   Area (um2)  Ports
    =====================  ======  ==========  ======================================
-   fakeram7_2048x39       19      63,723      one port, clk, ce_in, we_in
+   fakeram7_2048x39       21      70,431      one port, clk, ce_in, we_in
    fakeram_256x64         9       6,192       one port, clk, ce_in, we_in
    fakeram_512x8          96      16,511      one port, clk, ce_in, we_in
-   fakeram7_256x32        0       0           one port, clk, ce_in, we_in
-   fakeregfile_128x64     205     56,414      rclk, ren_in, wclk, wen_in, wmask_in
+   fakeram7_256x32        16      5,504       one port, clk, ce_in, we_in
+   fakeregfile_128x64     259     71,274      rclk, ren_in, wclk, wen_in, wmask_in
    =====================  ======  ==========  ======================================
 
 3.3 Simulation Models
