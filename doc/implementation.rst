@@ -270,38 +270,69 @@ clock period was not changed.
 5.2 Layout of Units
 -------------------
 
-Two units with macros were taken to GDS, each by ``make pnr UNIT=<unit>``.
-The Viterbi decoder holds four ``fakeregfile_128x64`` (survivor memory of
-512x64 bits), and the outer decoder holds 51 of them (codeword, Forney delay,
-sync hunt and packet RAMs). The figures below are those of the flow's final
-report, the corner report and the router's DRC report.
+Every unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
+configuration and SDC of section 4, one unit at a time, and ``make
+pnr-report`` reads the results. The units were run and are listed below in
+the order of their cell count after synthesis, with the commit that each run
+used. A commit marked +
+had an uncommitted change of ``syn/`` (the unrouted-net count of the corner
+report, committed in the next commit). The RTL is the same in every commit
+listed.
 
-.. table:: Units after layout (make pnr)
+.. table:: Unit size after layout (make pnr, make pnr-report)
 
-   =================================  ===============  ===============
-   Figure                             cdm_vit          cdm_outer
-   =================================  ===============  ===============
-   Cells after synthesis              19,166           11,677
-   Standard cells after routing       23,130           39,786
-   Area, standard cells               2,935 um2        2,875 um2
-   Area, macros                       1,124 um2        14,326 um2
-   Core area                          19,125 um2       79,487 um2
-   Setup WNS and TNS, WC              +1,723.7, 0 ps   +1,155.2, 0 ps
-   Hold WNS and TNS, WC               +72.8, 0 ps      +56.6, 0 ps
-   Setup WNS and TNS, BC              +2,103.2, 0 ps   +1,513.1, 0 ps
-   Hold WNS and TNS, BC               +18.0, 0 ps      +19.3, 0 ps
-   Router DRC violations              0                0
-   Slew, load and fan-out violations  0                0
-   Wiring faults (opens)              0                0
-   Equivalence of routed netlist      proved           proved
-   Run time, layout flow              129 s wall       208 s wall
-   Run time, equivalence              16 s wall        23 s wall
-   =================================  ===============  ===============
+   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
+   Unit       Commit    Synthesis cells  Routed cells  Cell area (um2)  Macros                                   Macro area (um2)  Core area (um2)
+   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
+   cdm_sdm    9a5db2a+  5,748            51,236        2,429            96 fakeram_512x8, 12 fakeregfile_128x64  20,224            104,889
+   cdm_tps    5100583   7,050            8,917         1,424            none                                     0                 6,543
+   cdm_outer  c67e270   11,416           39,427        2,870            51 fakeregfile_128x64                    14,326            79,487
+   cdm_vit    b775d31   19,438           23,354        2,964            4 fakeregfile_128x64                     1,124             19,290
+   cdm_fft    8f3e706   21,916           54,014        4,141            8 fakeram7_2048x39, 16 fakeram7_256x32   32,714            177,728
+   cdm_ctrl   8f3e706   28,731           37,019        4,600            none                                     0                 20,062
+   cdm_fe     5100583   34,211           39,928        5,364            none                                     0                 24,974
+   cdm_trk    5100583   37,067           45,529        6,149            2 fakeregfile_128x64                     562               30,829
+   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
 
-The standard cells after routing include tap and tie cells. The wiring
-faults were counted by a separate check of the final layout, outside the make
-target. The equivalence proofs treat the registers as free (not paired one
-to one) and compare the macros at their pins.
+The standard cells after routing include tap and tie cells and exclude fill
+cells. The single-port macros are placed in ``cdm_fft`` and ``cdm_sdm``, and
+the register file in ``cdm_sdm``, ``cdm_outer``, ``cdm_vit`` and ``cdm_trk``.
+
+The slacks, router DRC violations, unrouted nets and equivalence results of
+the same runs are listed below. Slacks are the worst of each corner in ps,
+and the run times are wall times on a machine shared with other jobs.
+
+.. table:: Unit timing and checks after layout (make pnr, make pnr-report)
+
+   =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
+   Unit       WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Layout (s)  Proof (s)
+   =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
+   cdm_sdm    +948.9    +70.7    +1,727.5  +23.8    0    0         proved       165         16
+   cdm_tps    +1,102.0  +61.5    +2,000.2  +23.6    0    0         proved       309         28
+   cdm_outer  +1,152.6  +67.8    +1,505.5  +28.6    0    0         proved       324         56
+   cdm_vit    +1,557.8  +73.1    +2,018.1  +21.9    0    0         proved       369         44
+   cdm_fft    +359.7    +53.0    +1,488.5  +19.4    0    0         proved       887         205
+   cdm_ctrl   +546.1    +49.9    +1,524.7  +27.6    0    0         proved       727         107
+   cdm_fe     +669.4    +57.0    +1,585.7  +26.5    0    0         proved       475         89
+   cdm_trk    +318.9    +43.0    +1,424.3  +8.6     0    0         proved       379         125
+   =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
+
+The unrouted count covers every signal net with two or more pins. The
+equivalence proofs treat the registers as free (not paired one to one) and
+compare the macros at their pins. The runs of ``cdm_sdm`` and ``cdm_outer``
+came before ``make pnr`` recorded its commit and equivalence result in files,
+so those two files were written afterwards from the run log, which records
+the commit at the start of each run and the checker's exit 0.
+
+The synthesis step of ``make pnr`` reported negative slack in two units,
+with ideal clocks and its own wire estimate. In ``cdm_fe`` the half-band
+filter's path from the pre-add register to the product missed by 35.4 ps. In
+``cdm_trk`` the path from the port ``i_timing_valid`` through the 32-bit
+subtraction into the window offset (``ahead_r``) missed by 132.7 ps, because a
+unit on its own starts its input paths at the SDC's input delay of 0.2 of the
+period, which the full design does not have at this boundary. Both meet the
+clock after layout. The half-band path has +718.4 ps in the flow's final
+report, and no path of ``cdm_trk`` has less than +318.9 ps at WC.
 
 5.3 Netlist from Unknown State
 ------------------------------
@@ -460,14 +491,11 @@ estimate of the symbols around them, which is why the 8K estimate reads
 7. Not Run
 ==========
 
-The full design was not laid out whole. Of the units only ``cdm_vit`` and
-``cdm_outer`` were routed and proved. ``cdm_sdm`` holds 108 macros, which do
-not fit the columns at this utilization, and was not tried. No top-level test
-has run on the netlist. The top-level bench reads internal nets of the RTL
-for its boundary monitors, so a netlist run needs a bench without them. Such
-a run of ``top_2k_qpsk`` was started and stopped after 4 minutes: it
-simulated about 23 ADC samples per second of wall time on the shared machine,
-while the test takes about 700,000 samples, so it would have needed several
-hours. No KLayout DRC or LVS was run on the GDS, and
-the fakeram macros have no layout in the platform, so the GDS holds them as
-empty cells.
+The full design was not laid out whole, because it is far above 40,000 cells.
+The units were laid out one by one instead, as in section 5.2. No KLayout DRC
+or LVS was run on the GDS, and the fakeram macros have no layout in the
+platform, so the GDS holds them as empty cells. The polarity of the register
+file's write mask is not stated by the PDK (section 3.3), so the routed units
+cannot confirm it either.
+
+``make netlist-top`` did not finish. @NETTOP@
