@@ -433,6 +433,15 @@ the device, and adds a progress line every 100,000 clocks and the plusarg
 ``check.py`` are those of the RTL run. The lock invariant and the boundary
 stream checks are therefore not applied to the netlist.
 
+The one run made did not finish. It was stopped after 5,625 s of wall time,
+at 500,000 clocks (56,296 ADC samples, about 5.5 symbols) by its last
+progress line, with ``o_lock`` low and no packet out. That is about 90
+simulated clocks per second on the shared machine, build included, and
+between 75 and 150 clocks per second from one progress line to the next. On
+the RTL the same test passes with lock at symbol 61 and ends after 74.3
+symbols (about 6.85 million clocks, 495 s wall, ``make test
+TESTS=top_2k_qpsk``), so the netlist run would need about 21 hours.
+
 6. Numeric Budget
 =================
 
@@ -498,4 +507,5 @@ platform, so the GDS holds them as empty cells. The polarity of the register
 file's write mask is not stated by the PDK (section 3.3), so the routed units
 cannot confirm it either.
 
-``make netlist-top`` did not finish. @NETTOP@
+``make netlist-top`` did not finish (section 5.4), so no top-level test has
+passed on the netlist.
