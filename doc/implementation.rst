@@ -292,11 +292,13 @@ listed.
    cdm_ctrl   8f3e706   28,731           37,019        4,600            none                                     0                 20,062
    cdm_fe     5100583   34,211           39,928        5,364            none                                     0                 24,974
    cdm_trk    5100583   37,067           45,529        6,149            2 fakeregfile_128x64                     562               30,829
+   cdm_chest  15f92ea   43,117           83,952        8,419            11 fakeram7_2048x39, 9 fakeram_256x64    43,577            251,013
    =========  ========  ===============  ============  ===============  =======================================  ================  ===============
 
 The standard cells after routing include tap and tie cells and exclude fill
-cells. The single-port macros are placed in ``cdm_fft`` and ``cdm_sdm``, and
-the register file in ``cdm_sdm``, ``cdm_outer``, ``cdm_vit`` and ``cdm_trk``.
+cells. The single-port macros are placed in ``cdm_sdm``, ``cdm_fft`` and
+``cdm_chest``, and the register file in ``cdm_sdm``, ``cdm_outer``, ``cdm_vit``
+and ``cdm_trk``.
 
 The slacks, router DRC violations, unrouted nets and equivalence results of
 the same runs are listed below. Slacks are the worst of each corner in ps,
@@ -315,6 +317,7 @@ and the run times are wall times on a machine shared with other jobs.
    cdm_ctrl   +546.1    +49.9    +1,524.7  +27.6    0    0         proved       727         107
    cdm_fe     +669.4    +57.0    +1,585.7  +26.5    0    0         proved       475         89
    cdm_trk    +318.9    +43.0    +1,424.3  +8.6     0    0         proved       379         125
+   cdm_chest  +1,010.0  +47.0    +1,809.1  +15.5    0    0         proved       207         55
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
 
 The unrouted count covers every signal net with two or more pins. The
@@ -323,6 +326,17 @@ compare the macros at their pins. The runs of ``cdm_sdm`` and ``cdm_outer``
 came before ``make pnr`` recorded its commit and equivalence result in files,
 so those two files were written afterwards from the run log, which records
 the commit at the start of each run and the checker's exit 0.
+
+``cdm_eqm`` (40,765 cells after synthesis, with 2 fakeram7_2048x39 and 54
+fakeregfile_128x64) has no routed layout. Its first run was placed, given a
+clock tree and globally routed, with a worst setup slack of +976.6 ps and a
+worst hold slack of +3.3 ps after global routing (the flow's metrics, worst
+over the corners). Detailed routing did not converge. It went from 10,119
+violations after the first iteration to 2,944 after the ninth and 3,904
+after the eleventh, and the run was stopped after 24 minutes so that the
+remaining units could run. Where the violations lie was not examined.
+``cdm_acq`` (46,147 cells after synthesis, with 136 fakeregfile_128x64) was
+still in layout when these figures were written.
 
 The synthesis step of ``make pnr`` reported negative slack in two units,
 with ideal clocks and its own wire estimate. In ``cdm_fe`` the half-band
@@ -439,8 +453,9 @@ progress line, with ``o_lock`` low and no packet out. That is about 90
 simulated clocks per second on the shared machine, build included, and
 between 75 and 150 clocks per second from one progress line to the next. On
 the RTL the same test passes with lock at symbol 61 and ends after 74.3
-symbols (about 6.85 million clocks, 495 s wall, ``make test
-TESTS=top_2k_qpsk``), so the netlist run would need about 21 hours.
+symbols (about 6.85 million clocks and 495 s wall, in the test runner of
+``make test`` with ``TESTS=top_2k_qpsk``, which runs the test from a random
+start state), so the netlist run would need about 21 hours.
 
 6. Numeric Budget
 =================
