@@ -52,7 +52,7 @@ module tb;
   logic                         in_reset;
   logic                         active;
   string                        outdir;
-  logic        [     ADC_W-1:0] samples                                        [SAMPLES_MAX];
+  logic        [     ADC_W-1:0] samples       [SAMPLES_MAX];
   int unsigned                  sample_count;
   int unsigned                  sample_index;
 
@@ -357,8 +357,8 @@ module tb;
     adc_data  = '0;
     apb_read(18'(LOCK_STATE), 0, data, error, done);
     if (!done || error !== 1'b0 || $isunknown(data)) begin
-      fail($sformatf(
-           "LOCK_STATE after acquisition: done %b, PSLVERR %b, read %h", done, error, data));
+      fail($sformatf("LOCK_STATE after acquisition: done %b, PSLVERR %b, read %h", done, error, data
+           ));
     end else if (data[LOCK_STATE_STATE_SHIFT+:3] <= 3'(LOCK_STATE_AGC)) begin
       fail($sformatf("LOCK_STATE %h after acquisition: the AGC never handed over", data));
     end
