@@ -293,12 +293,13 @@ listed.
    cdm_fe     5100583   34,211           39,928        5,364            none                                     0                 24,974
    cdm_trk    5100583   37,067           45,529        6,149            2 fakeregfile_128x64                     562               30,829
    cdm_chest  15f92ea   43,117           83,952        8,419            11 fakeram7_2048x39, 9 fakeram_256x64    43,577            251,013
+   cdm_acq    15f92ea   46,147           124,369       10,904           136 fakeregfile_128x64                   38,202            225,892
    =========  ========  ===============  ============  ===============  =======================================  ================  ===============
 
 The standard cells after routing include tap and tie cells and exclude fill
 cells. The single-port macros are placed in ``cdm_sdm``, ``cdm_fft`` and
-``cdm_chest``, and the register file in ``cdm_sdm``, ``cdm_outer``, ``cdm_vit``
-and ``cdm_trk``.
+``cdm_chest``, and the register file in ``cdm_sdm``, ``cdm_outer``, ``cdm_vit``,
+``cdm_trk`` and ``cdm_acq``.
 
 The slacks, router DRC violations, unrouted nets and equivalence results of
 the same runs are listed below. Slacks are the worst of each corner in ps,
@@ -318,6 +319,7 @@ and the run times are wall times on a machine shared with other jobs.
    cdm_fe     +669.4    +57.0    +1,585.7  +26.5    0    0         proved       475         89
    cdm_trk    +318.9    +43.0    +1,424.3  +8.6     0    0         proved       379         125
    cdm_chest  +1,010.0  +47.0    +1,809.1  +15.5    0    0         proved       207         55
+   cdm_acq    +426.0    +32.3    +1,526.7  +18.7    0    0         proved       479         102
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
 
 The unrouted count covers every signal net with two or more pins. The
@@ -335,8 +337,8 @@ over the corners). Detailed routing did not converge. It went from 10,119
 violations after the first iteration to 2,944 after the ninth and 3,904
 after the eleventh, and the run was stopped after 24 minutes so that the
 remaining units could run. Where the violations lie was not examined.
-``cdm_acq`` (46,147 cells after synthesis, with 136 fakeregfile_128x64) was
-still in layout when these figures were written.
+A second run of ``cdm_eqm``, on the same inputs, was started after the other
+units and had not ended when these figures were written.
 
 The synthesis step of ``make pnr`` reported negative slack in two units,
 with ideal clocks and its own wire estimate. In ``cdm_fe`` the half-band
