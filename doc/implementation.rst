@@ -270,14 +270,14 @@ clock period was not changed.
 5.2 Layout of Units
 -------------------
 
-Every unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
+Each unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
 configuration and SDC of section 4, one unit at a time, and ``make
-pnr-report`` reads the results. The units were run and are listed below in
-the order of their cell count after synthesis, with the commit that each run
-used. A commit marked +
+pnr-report`` reads the results. The units are listed below by their cell
+count after synthesis, with the commit that each run used. A commit marked +
 had an uncommitted change of ``syn/`` (the unrouted-net count of the corner
 report, committed in the next commit). The RTL is the same in every commit
-listed.
+listed. Ten of the eleven units were routed, and ``cdm_eqm`` is described
+after the tables.
 
 .. table:: Unit size after layout (make pnr, make pnr-report)
 
