@@ -518,7 +518,8 @@ estimate of the symbols around them, which is why the 8K estimate reads
 ==========
 
 The full design was not laid out whole, because it is far above 40,000 cells.
-The units were laid out one by one instead, as in section 5.2. No KLayout DRC
+The units were laid out one by one instead, as in section 5.2, and the
+detailed routing of ``cdm_eqm`` did not converge in its first run. No KLayout DRC
 or LVS was run on the GDS, and the fakeram macros have no layout in the
 platform, so the GDS holds them as empty cells. The polarity of the register
 file's write mask is not stated by the PDK (section 3.3), so the routed units
