@@ -453,7 +453,8 @@ The one run made did not finish. It was stopped after 5,625 s of wall time,
 at 500,000 clocks (56,296 ADC samples, about 5.5 symbols) by its last
 progress line, with ``o_lock`` low and no packet out. That is about 90
 simulated clocks per second on the shared machine, build included, and
-between 75 and 150 clocks per second from one progress line to the next. On
+between 92 and 147 clocks per second from one progress line to the next
+between 200,000 and 500,000 clocks. On
 the RTL the same test passes with lock at symbol 61 and ends after 74.3
 symbols (about 6.85 million clocks and 495 s wall, in the test runner of
 ``make test`` with ``TESTS=top_2k_qpsk``, which runs the test from a random
