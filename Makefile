@@ -148,7 +148,11 @@ UNIT_SYN   := $(BUILD)/syn/$(UNIT)
 PNR_DIR    := $(BUILD)/pnr/$(UNIT)
 PNR_FINAL   = $(PNR_DIR)/results/asap7/$(UNIT)/base
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-report
+
+# Units laid out one by one, smallest first, and read back by pnr-report
+PNR_UNITS := cdm_sdm cdm_tps cdm_outer cdm_vit cdm_fft cdm_ctrl cdm_fe cdm_trk cdm_eqm cdm_chest \
+             cdm_acq
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -158,6 +162,8 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	$(call SYNTH_RUN,$(UNIT),$(SYN_LISTS),$(SYN_SDC),$(UNIT_SYN),$(SYN_LIBS))
 	mkdir -p $(PNR_DIR)
+	{ git rev-parse --short HEAD; git status --porcelain -- rtl syn tools | grep -q . && echo modified || echo clean; } \
+	  | paste -sd ' ' > $(PNR_DIR)/commit.txt
 	/usr/bin/time -f 'wall %e s' -o $(PNR_DIR)/time.txt \
 	  $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -168,6 +174,9 @@ pnr:
 	  NUM_CORES=$(JOBS) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)
 	$(call EQUIV_RUN,$(UNIT),$(PNR_FINAL)/6_final.v,$(SYN_LISTS),$(SYN_LIBS),$(PNR_DIR)/eq,$(UNIT_SYN)/stages)
+
+pnr-report:
+	$(PYTHON) scripts/layout_report.py --build $(BUILD) $(PNR_UNITS)
 
 # -----------------------------------------------------------------------------
 # Netlist of the full design from unknown state through reset
@@ -188,7 +197,28 @@ $(GATE_NETLIST): $(RTL_SOURCES) $(SYN_SDC) tools/synth.tcl
 
 netlist-reset: $(GATE_NETLIST)
 	@test -n "$(GATE_CELLS)" || { echo "netlist-reset: no cell models under FLOW_HOME"; exit 1; }
-	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(BUILD)/gate/reset,$(GATE_ARGS))
+	mkdir -p $(BUILD)/gate/reset
+	$(PYTHON) dv/unit/reset_unknown/gen.py $(BUILD)/gate/reset
+	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(BUILD)/gate/reset,+outdir=$(BUILD)/gate/reset $(GATE_ARGS))
+
+# -----------------------------------------------------------------------------
+# One top-level test on the netlist of the full design
+# -----------------------------------------------------------------------------
+# The bench leaves out its monitors of inner nets. NETLIST_CYCLES, when not 0,
+# stops the run at that cycle as a failure, with its progress printed.
+NETLIST_TEST    ?= top_2k_qpsk
+NETLIST_CYCLES  ?= 0
+NETLIST_DIR      = $(BUILD)/gate/$(NETLIST_TEST)
+NETLIST_SOURCES  = -f dv/top/cdm_top_netlist.f $(GATE_CELLS) $(shell cat rtl/macros/models.f) \
+                   $(GATE_NETLIST)
+
+.PHONY: netlist-top
+
+netlist-top: $(GATE_NETLIST)
+	@test -n "$(GATE_CELLS)" || { echo "netlist-top: no cell models under FLOW_HOME"; exit 1; }
+	$(call GATE_SIM_RUN,tb,$(NETLIST_SOURCES),$(NETLIST_DIR),+test=$(NETLIST_TEST) +seed=$(SEED) \
+	  +outdir=$(NETLIST_DIR) +max_cycles=$(NETLIST_CYCLES))
+	$(PYTHON) dv/top/$(NETLIST_TEST)/check.py $(NETLIST_DIR)
 
 versions:
 	@$(TOOL_VERSIONS)

@@ -25,8 +25,12 @@ The steps are started from the repository root with the make targets below.
    ``make synth SYN_TOP=cdm_vit``              The same for one unit
    ``make pnr UNIT=cdm_vit``                   Unit synthesis, layout in ``build/pnr/cdm_vit``,
                                                equivalence of the routed netlist in ``eq/``
+   ``make pnr-report``                         Table of the layout figures of every unit from the
+                                               reports of ``make pnr``
    ``make netlist-reset``                      Netlist of ``make synth`` from unknown state through
                                                reset, log in ``build/gate/reset``
+   ``make netlist-top``                        ``top_2k_qpsk`` on the netlist of ``make synth``,
+                                               log in ``build/gate/top_2k_qpsk``
    ==========================================  ==================================================
 
 Synthesis and layout read ``rtl/cdm_demod.f`` and ``rtl/common/ram_macro.f``
@@ -104,18 +108,18 @@ The single-port wrapper picks, from four fakeram shapes, the one whose tiles
 take the least area with the 2 um placement halo on every side. The two-port
 wrapper always uses ``fakeregfile_128x64``, which takes the least area of the
 three register files for every array of the design. The shapes in use are
-listed below with their count in the full design.
+listed below with their count in the netlist of ``make synth``.
 
-.. table:: Macros of the full design
+.. table:: Macros of the full design (make synth)
 
    =====================  ======  ==========  ======================================
    Macro                  Count   Area (um2)  Ports
    =====================  ======  ==========  ======================================
-   fakeram7_2048x39       19      63,723      one port, clk, ce_in, we_in
+   fakeram7_2048x39       21      70,431      one port, clk, ce_in, we_in
    fakeram_256x64         9       6,192       one port, clk, ce_in, we_in
    fakeram_512x8          96      16,511      one port, clk, ce_in, we_in
-   fakeram7_256x32        0       0           one port, clk, ce_in, we_in
-   fakeregfile_128x64     205     56,414      rclk, ren_in, wclk, wen_in, wmask_in
+   fakeram7_256x32        16      5,504       one port, clk, ce_in, we_in
+   fakeregfile_128x64     259     71,274      rclk, ren_in, wclk, wen_in, wmask_in
    =====================  ======  ==========  ======================================
 
 3.3 Simulation Models
@@ -140,6 +144,24 @@ cautious reading below, so that a wrapper that relies on it fails its test.
 
 The wrappers tie ``wmask_in`` high. If the mask were active low, the two-port
 macros would never be written.
+
+The polarity was looked for in the platform's Liberty file of the register
+file (``fakeregfile_128x64.lib``, the only Liberty view of the macro, in the
+NLDM library folder). ``wmask_in`` is declared there as a 64-bit input bus of
+the data bus type with a capacitance of 0.005, a ``memory_write`` group that
+names ``waddr_in`` as address and ``wclk`` as clock (the same group as
+``wdata_in``), setup and hold checks against ``wclk`` and an internal power
+group without a condition. No ``function`` attribute is given for any pin of
+the cell, and the only ``when`` conditions in the file belong to the internal
+power of ``wdata_in`` (``wen_in`` low and ``wen_in`` high). The ``memory``
+group states only a RAM of 7 address and 64 word bits. The Liberty file
+therefore does not state the polarity of the mask, and the LEF file gives
+only the pin shapes. The platform's Verilog file of the same name describes
+a single-port array with other pins (``addr_in``, ``we_in``, ``wd_in``,
+``clk``, ``ce_in``) and no mask, so it is not a model of this macro and was
+not used. The wrapper was left as it is, with a set mask bit taken as a
+written bit. The reading stays an assumption that only the macro's provider
+can settle.
 
 3.4 Test
 --------
@@ -175,7 +197,13 @@ channels of ``cdm_outer`` (51 macros) narrowed to 14.6 um and routing left
 at least 16 um wide.
 
 ``syn/corner_report.tcl`` writes the worst and total slack of setup and hold
-at each corner of the routed unit to ``reports/.../6_corners.rpt``.
+at each corner of the routed unit to ``reports/.../6_corners.rpt``, and the
+number of signal nets with two or more pins that carry no wire. ``make
+pnr-report`` (``scripts/layout_report.py``) reads that report, the flow's
+final and routing metrics, the synthesis summary, the equivalence result and
+the commit that ``make pnr`` records, and prints one row per unit. It fails
+on a missing report, a line it cannot parse, negative slack, a router DRC
+violation, an unrouted net or an equivalence that was not proved.
 
 5. Results
 ==========
@@ -236,38 +264,85 @@ aim. The clock period of the constraints was not changed.
 5.2 Layout of Units
 -------------------
 
-Two units with macros were taken to GDS, each by ``make pnr UNIT=<unit>``.
-The Viterbi decoder holds four ``fakeregfile_128x64`` (survivor memory of
-512x64 bits), and the outer decoder holds 51 of them (codeword, Forney delay,
-sync hunt and packet RAMs). The figures below are those of the flow's final
-report, the corner report and the router's DRC report.
+Each unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
+configuration and SDC of section 4, one unit at a time, and ``make
+pnr-report`` reads the results. The units are listed below by their cell
+count after synthesis, with the commit that each run used. A commit marked +
+had an uncommitted change of ``syn/`` (the unrouted-net count of the corner
+report, committed in the next commit). The RTL is the same in every commit
+listed. Ten of the eleven units were routed, and ``cdm_eqm`` is described
+after the tables.
 
-.. table:: Units after layout (make pnr)
+.. table:: Unit size after layout (make pnr, make pnr-report)
 
-   =================================  ===============  ===============
-   Figure                             cdm_vit          cdm_outer
-   =================================  ===============  ===============
-   Cells after synthesis              19,166           11,677
-   Standard cells after routing       23,130           39,786
-   Area, standard cells               2,935 um2        2,875 um2
-   Area, macros                       1,124 um2        14,326 um2
-   Core area                          19,125 um2       79,487 um2
-   Setup WNS and TNS, WC              +1,723.7, 0 ps   +1,155.2, 0 ps
-   Hold WNS and TNS, WC               +72.8, 0 ps      +56.6, 0 ps
-   Setup WNS and TNS, BC              +2,103.2, 0 ps   +1,513.1, 0 ps
-   Hold WNS and TNS, BC               +18.0, 0 ps      +19.3, 0 ps
-   Router DRC violations              0                0
-   Slew, load and fan-out violations  0                0
-   Wiring faults (opens)              0                0
-   Equivalence of routed netlist      proved           proved
-   Run time, layout flow              129 s wall       208 s wall
-   Run time, equivalence              16 s wall        23 s wall
-   =================================  ===============  ===============
+   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
+   Unit       Commit    Synthesis cells  Routed cells  Cell area (um2)  Macros                                   Macro area (um2)  Core area (um2)
+   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
+   cdm_sdm    9a5db2a+  5,748            51,236        2,429            96 fakeram_512x8, 12 fakeregfile_128x64  20,224            104,889
+   cdm_tps    5100583   7,050            8,917         1,424            none                                     0                 6,543
+   cdm_outer  c67e270   11,416           39,427        2,870            51 fakeregfile_128x64                    14,326            79,487
+   cdm_vit    b775d31   19,438           23,354        2,964            4 fakeregfile_128x64                     1,124             19,290
+   cdm_fft    8f3e706   21,916           54,014        4,141            8 fakeram7_2048x39, 16 fakeram7_256x32   32,714            177,728
+   cdm_ctrl   8f3e706   28,731           37,019        4,600            none                                     0                 20,062
+   cdm_fe     5100583   34,211           39,928        5,364            none                                     0                 24,974
+   cdm_trk    5100583   37,067           45,529        6,149            2 fakeregfile_128x64                     562               30,829
+   cdm_chest  15f92ea   43,117           83,952        8,419            11 fakeram7_2048x39, 9 fakeram_256x64    43,577            251,013
+   cdm_acq    15f92ea   46,147           124,369       10,904           136 fakeregfile_128x64                   38,202            225,892
+   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
 
-The standard cells after routing include tap and tie cells. The wiring
-faults were counted by a separate check of the final layout, outside the make
-target. The equivalence proofs treat the registers as free (not paired one
-to one) and compare the macros at their pins.
+The standard cells after routing include tap and tie cells and exclude fill
+cells. The single-port macros are placed in ``cdm_sdm``, ``cdm_fft`` and
+``cdm_chest``, and the register file in ``cdm_sdm``, ``cdm_outer``, ``cdm_vit``,
+``cdm_trk`` and ``cdm_acq``.
+
+The slacks, router DRC violations, unrouted nets and equivalence results of
+the same runs are listed below. Slacks are the worst of each corner in ps,
+and the run times are wall times on a machine shared with other jobs.
+
+.. table:: Unit timing and checks after layout (make pnr, make pnr-report)
+
+   =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
+   Unit       WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Layout (s)  Proof (s)
+   =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
+   cdm_sdm    +948.9    +70.7    +1,727.5  +23.8    0    0         proved       165         16
+   cdm_tps    +1,102.0  +61.5    +2,000.2  +23.6    0    0         proved       309         28
+   cdm_outer  +1,152.6  +67.8    +1,505.5  +28.6    0    0         proved       324         56
+   cdm_vit    +1,557.8  +73.1    +2,018.1  +21.9    0    0         proved       369         44
+   cdm_fft    +359.7    +53.0    +1,488.5  +19.4    0    0         proved       887         205
+   cdm_ctrl   +546.1    +49.9    +1,524.7  +27.6    0    0         proved       727         107
+   cdm_fe     +669.4    +57.0    +1,585.7  +26.5    0    0         proved       475         89
+   cdm_trk    +318.9    +43.0    +1,424.3  +8.6     0    0         proved       379         125
+   cdm_chest  +1,010.0  +47.0    +1,809.1  +15.5    0    0         proved       207         55
+   cdm_acq    +426.0    +32.3    +1,526.7  +18.7    0    0         proved       479         102
+   =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
+
+The unrouted count covers every signal net with two or more pins. The
+equivalence proofs treat the registers as free (not paired one to one) and
+compare the macros at their pins. The runs of ``cdm_sdm`` and ``cdm_outer``
+came before ``make pnr`` recorded its commit and equivalence result in files,
+so those two files were written afterwards from the run log, which records
+the commit at the start of each run and the checker's exit 0.
+
+``cdm_eqm`` (40,765 cells after synthesis, with 2 fakeram7_2048x39 and 54
+fakeregfile_128x64) has no routed layout. Its first run was placed, given a
+clock tree and globally routed, with a worst setup slack of +976.6 ps and a
+worst hold slack of +3.3 ps after global routing (the flow's metrics, worst
+over the corners). Detailed routing did not converge. It went from 10,119
+violations after the first iteration to 2,944 after the ninth and 3,904
+after the eleventh, and the run was stopped after 24 minutes so that the
+remaining units could run. Where the violations lie was not examined.
+A second run of ``cdm_eqm``, on the same inputs, was started after the other
+units and had not ended when these figures were written.
+
+The synthesis step of ``make pnr`` reported negative slack in two units,
+with ideal clocks and its own wire estimate. In ``cdm_fe`` the half-band
+filter's path from the pre-add register to the product missed by 35.4 ps. In
+``cdm_trk`` the path from the port ``i_timing_valid`` through the 32-bit
+subtraction into the window offset (``ahead_r``) missed by 132.7 ps, because a
+unit on its own starts its input paths at the SDC's input delay of 0.2 of the
+period, which the full design does not have at this boundary. Both meet the
+clock after layout. The half-band path has +718.4 ps in the flow's final
+report, and no path of ``cdm_trk`` has less than +318.9 ps at WC.
 
 5.3 Netlist from Unknown State
 ------------------------------
@@ -287,11 +362,19 @@ clock that the control outputs (``o_lock``, ``o_irq``, ``o_ts_tvalid``,
 reset table (interface specification, section 7.3). After 5,000 idle clocks
 it reads all 84 registers, the first and last word of the four position
 lists, one word of three banks and one unmapped address, and then waits
-another 5,000 idle clocks. Last, it sets ``CTRL.acq_enable`` and feeds random
-12-bit samples every 9 clocks for 100,000 clocks, in which only the control
-outputs are checked, and reads ``LOCK_STATE``, which must be known. The
-results of the run on the netlist of an earlier revision, before the fix of
-the tuner word's reset, are listed below.
+another 5,000 idle clocks. Last, it sets ``CTRL.acq_enable`` and feeds a 2K
+guard 1/4 QPSK signal of an 8 MHz channel at 30 dB C/N every 9 clocks for
+100,000 clocks (11,112 samples), in which only the control outputs are
+checked. The signal is written by the reference model (``gen.py`` of the
+test) at the RMS level of the AGC target at its reset value, 14 dB below full
+scale. ``LOCK_STATE`` is read at the end, and it must be known and past AGC,
+so the tuner AGC must have locked and handed over to the correlator. On the
+RTL it reads CP_SEARCH. With only 5,000 active clocks the AGC has not yet
+locked, and the check fails as it must.
+
+Before the OFDM signal, the bench fed random 12-bit samples, which never
+take acquisition past AGC. The results of that run on the netlist of an
+earlier revision, before the fix of the tuner word's reset, are listed below.
 
 .. table:: Netlist from unknown state (make netlist-reset)
 
@@ -325,6 +408,51 @@ The tuner word has since been given its reset constant, and ``reset_unknown``
 passes on the RTL. The run on the netlist of section 5.1, which has that
 fix, passed every check of the table above with 0 errors in 110,315 clocks
 (1,588 s wall on the loaded machine).
+
+The run with the OFDM signal, on the netlist of ``make synth`` of the same
+RTL, is listed below.
+
+.. table:: Netlist from unknown state with the OFDM signal (make netlist-reset)
+
+   ================================================  ================================================
+   Check                                             Result
+   ================================================  ================================================
+   Control outputs                                   Known in every clock from the first reset edge
+                                                     (110,315 clocks)
+   Outputs at their reset values, idle clocks        No difference
+   Register reads (84), lists, banks, unmapped       No difference
+   OFDM samples                                      11,112 samples, 0 tuner updates,
+                                                     LOCK_STATE 0x2 (CP_SEARCH)
+   Errors                                            0, TEST PASSED
+   Run time                                          645 s wall, netlist build included
+   ================================================  ================================================
+
+The signal is on the AGC target, so the AGC locks without a tuner update, and
+the tuner word path is exercised only by the earlier run on random samples.
+
+5.4 Top-Level Test on the Netlist
+---------------------------------
+
+``make netlist-top`` runs ``top_2k_qpsk`` on the netlist of ``make synth``
+with the PDK's cell models and the macro models, paths and timing checks off,
+as in section 5.3. The bench is the top-level bench with the define
+``CDM_NETLIST`` (``dv/top/cdm_top_netlist.f``). The define leaves out the
+boundary, cover, measurement, lock and dump monitors, which read nets inside
+the device, and adds a progress line every 100,000 clocks and the plusarg
+``+max_cycles``. The test itself, its scoreboard, the port assertions and
+``check.py`` are those of the RTL run. The lock invariant and the boundary
+stream checks are therefore not applied to the netlist.
+
+The one run made did not finish. It was stopped after 5,625 s of wall time,
+at 500,000 clocks (56,296 ADC samples, about 5.5 symbols) by its last
+progress line, with ``o_lock`` low and no packet out. That is about 90
+simulated clocks per second on the shared machine, build included, and
+between 92 and 147 clocks per second from one progress line to the next
+between 200,000 and 500,000 clocks. On
+the RTL the same test passes with lock at symbol 61 and ends after 74.3
+symbols (about 6.85 million clocks and 495 s wall, in the test runner of
+``make test`` with ``TESTS=top_2k_qpsk``, which runs the test from a random
+start state), so the netlist run would need about 21 hours.
 
 6. Numeric Budget
 =================
@@ -384,14 +512,13 @@ estimate of the symbols around them, which is why the 8K estimate reads
 7. Not Run
 ==========
 
-The full design was not laid out whole. Of the units only ``cdm_vit`` and
-``cdm_outer`` were routed and proved. ``cdm_sdm`` holds 108 macros, which do
-not fit the columns at this utilization, and was not tried. No top-level test
-has run on the netlist. The top-level bench reads internal nets of the RTL
-for its boundary monitors, so a netlist run needs a bench without them. Such
-a run of ``top_2k_qpsk`` was started and stopped after 4 minutes: it
-simulated about 23 ADC samples per second of wall time on the shared machine,
-while the test takes about 700,000 samples, so it would have needed several
-hours. No KLayout DRC or LVS was run on the GDS, and
-the fakeram macros have no layout in the platform, so the GDS holds them as
-empty cells.
+The full design was not laid out whole, because it is far above 40,000 cells.
+The units were laid out one by one instead, as in section 5.2, and the
+detailed routing of ``cdm_eqm`` did not converge in its first run. No KLayout DRC
+or LVS was run on the GDS, and the fakeram macros have no layout in the
+platform, so the GDS holds them as empty cells. The polarity of the register
+file's write mask is not stated by the PDK (section 3.3), so the routed units
+cannot confirm it either.
+
+``make netlist-top`` did not finish (section 5.4), so no top-level test has
+passed on the netlist.
