@@ -276,8 +276,8 @@ pnr-report`` reads the results. The units are listed below by their cell
 count after synthesis, with the commit that each run used. A commit marked +
 had an uncommitted change of ``syn/`` (the unrouted-net count of the corner
 report, committed in the next commit). The RTL is the same in every commit
-listed. Ten of the eleven units were routed, and ``cdm_eqm`` is described
-after the tables.
+listed. Ten of the eleven units were routed clean, and ``cdm_eqm`` is
+described after the tables.
 
 .. table:: Unit size after layout (make pnr, make pnr-report)
 
@@ -337,8 +337,13 @@ over the corners). Detailed routing did not converge. It went from 10,119
 violations after the first iteration to 2,944 after the ninth and 3,904
 after the eleventh, and the run was stopped after 24 minutes so that the
 remaining units could run. Where the violations lie was not examined.
-A second run of ``cdm_eqm``, on the same inputs, was started after the other
-units and had not ended when these figures were written.
+A second run of ``cdm_eqm`` on the same inputs, started after the other units
+on a less loaded machine, repeated the same violation counts iteration by
+iteration and ended detailed routing after 19 iterations with 62 violations
+(30 end-of-line keep-out, 10 cut spacing, 9 end-of-line spacing, 7 metal
+spacing and 6 shorts). The first of them lie on V4 around x = 61 um. Its
+final report and equivalence run had not ended when these figures were
+written, and its layout is a miss on the router DRC count.
 
 The synthesis step of ``make pnr`` reported negative slack in two units,
 with ideal clocks and its own wire estimate. In ``cdm_fe`` the half-band
@@ -520,7 +525,7 @@ estimate of the symbols around them, which is why the 8K estimate reads
 
 The full design was not laid out whole, because it is far above 40,000 cells.
 The units were laid out one by one instead, as in section 5.2, and the
-detailed routing of ``cdm_eqm`` did not converge in its first run. No KLayout DRC
+detailed routing of ``cdm_eqm`` left 62 violations. No KLayout DRC
 or LVS was run on the GDS, and the fakeram macros have no layout in the
 platform, so the GDS holds them as empty cells. The polarity of the register
 file's write mask is not stated by the PDK (section 3.3), so the routed units
