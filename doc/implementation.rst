@@ -342,8 +342,9 @@ on a less loaded machine, repeated the same violation counts iteration by
 iteration and ended detailed routing after 19 iterations with 62 violations
 (30 end-of-line keep-out, 10 cut spacing, 9 end-of-line spacing, 7 metal
 spacing and 6 shorts). The first of them lie on V4 around x = 61 um. Its
-final report and equivalence run had not ended when these figures were
-written, and its layout is a miss on the router DRC count.
+final report then stopped, because parasitic extraction found 12 faults in
+the layout and kept no parasitics, so the run has no routed timing and no
+equivalence proof. The layout of ``cdm_eqm`` is a miss.
 
 The synthesis step of ``make pnr`` reported negative slack in two units,
 with ideal clocks and its own wire estimate. In ``cdm_fe`` the half-band
