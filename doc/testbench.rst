@@ -235,7 +235,7 @@ held in reset. The checks and their tolerances are listed below.
    Model               Check                                                                Tolerance
    ==================  ===================================================================  ===============
    Rayleigh path       Autocorrelation averaged over 128 seeds and 256 start samples drawn  0.05 at every
-                       over 1000/fd, at 31 lags from 0 to 3/fd, against J0(2π·fd·τ)          lag, real and
+                       over 1000/fd, at 31 lags from 0 to 3/fd, against J0(2π·fd·τ)         lag, real and
                        computed by a 256-point midpoint rule. The imaginary part against 0  imaginary part
    Wiener phase        Variance of the phase change over 10 samples at 10 Hz linewidth      ±5 %, and below
                        and 1 kHz sampling, from 200,000 samples, against 2π·Δf·τ. Mean      3·10^-3 rad

@@ -111,6 +111,10 @@ too long for CI.
    top_2k_mer_qpsk,       MER readout against the reference model, QPSK at 25 dB and 64-QAM
    top_2k_mer             at five C/N steps from 40 to 20 dB
    top_8k_64qam_echo      Implementation MER, 8K 64-QAM through a 0 dB echo at 0.9 Ng
+   top_2k_true_mer,       MER readout and noise variance against the true MER of the
+   top_2k_true_mer_echo,  received signal, 64-QAM flat and through an echo, 16-QAM and QPSK
+   top_2k_true_mer_qpsk,
+   top_2k_true_mer_16qam
    top_2k_capture         Capture buffer, every kind
    top_2k_fifo_overflow   Packet FIFO overflow, whole packets dropped and counted, fifo_drop
                           interrupt, rate 7/8

@@ -71,22 +71,43 @@ See [doc/known_issues.rst](doc/known_issues.rst).
 ## Build and test
 
 ```
-make lint      # Verilator -Wall and slang on rtl/cdm_demod.f
-make test      # reference-model self-check, unit and top-level tests
-make elab      # no latch, loop, undriven or multiply driven net
-make mutants   # one-line faults of dv/mutants/table.csv against their tests
-make formal    # proofs under formal/
-make coverage  # line, branch and cover-point coverage in Verilator
-make ci        # lint, test, elab, mutants, formal and coverage, as CI runs them
-make synth     # synthesis of the full design (outside CI)
-make pnr       # layout of one unit, UNIT=cdm_vit for example (outside CI)
+make lint          # Verilator -Wall and slang on rtl/cdm_demod.f
+make test          # reference-model self-check, unit tests and the CI tier of top-level tests
+make test-long     # the long tier of top-level tests (dv/long_tests.txt, outside CI)
+make test-all      # both tiers
+make elab          # no latch, loop, undriven or multiply driven net
+make mutants       # one-line faults of dv/mutants/table.csv against their tests
+make formal        # proofs under formal/
+make coverage      # line, branch and cover-point coverage in Verilator, CI list
+make coverage-full # the same over every test (outside CI)
+make ci            # lint, test, elab, mutants, formal and coverage, as CI runs them
+make synth         # synthesis of the full design (outside CI)
+make pnr           # layout of one unit, UNIT=cdm_vit for example (outside CI)
+make pnr-report    # layout figures of every laid-out unit (outside CI)
+make netlist-reset # synthesized netlist from unknown state through reset (outside CI)
+make netlist-top   # top_2k_qpsk on the synthesized netlist (outside CI)
 ```
 
 Every top-level test shares one simulator build and is chosen by
-`+test=<name>` (`make test TESTS=<part of a name>`). Tests listed in
-`dv/known_failures.txt` run but do not fail `make test`. CI runs
-`bash .ci/run`, which installs the Python packages of
-`dv/model/requirements.txt` into a private environment and calls `make ci`.
+`+test=<name>` (`make test TESTS=<part of a name>`, which takes matching
+tests of both tiers). Tests listed in `dv/known_failures.txt` run but do not
+fail `make test`. CI runs `bash .ci/run`, which installs the Python packages
+of `dv/model/requirements.txt` into a private environment and calls
+`make ci`, one step at a time with the time of each.
+
+The top-level tests are split into two tiers so that CI fits a machine of
+two cores. CI runs the unit tests and these top-level tests: tb_bad_tables,
+tb_channel, tb_checkers, tx_model_loopback, top_2k_qpsk_echo,
+top_2k_reset_apb, top_2k_acq_m84, top_2k_guard_1_16, top_8k_guard_1_32,
+top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
+top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
+top_2k_true_mer_echo, top_2k_true_mer_qpsk, top_8k_64qam_echo, top_2k_capture,
+top_2k_fifo_overflow, top_2k_stats and top_2k_cover_carrier. Every other
+top-level test is in the long tier, listed with its reason in
+`dv/long_tests.txt`. A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
+passes `make test-long` as well as CI before it lands (verification plan,
+section 2.1).
+
 The team's simulator, synthesis, router and equivalence tools are described
 in [tools/README.rst](tools/README.rst).
 
