@@ -211,55 +211,56 @@ violation, an unrouted net or an equivalence that was not proved.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on the RTL with the tuner
-word given in the guard, the relock from SYNC counted afresh, and the
-correlator read, Farrow trim, FFT block shift and reciprocal count cut to one
-operation a stage. The slacks below are taken with ideal clocks and wires
-estimated from fan-out, at the slow corner, before any repair. Hold, the fast
-corner and routed wires are not covered by this run.
+The full design was synthesized by ``make synth`` on the tree that carries
+the tuner word in the guard, the relock from SYNC, the re-timed correlator
+read, Farrow trim, FFT block shift, MER products and profile centre, the
+estimate noise correction and the narrow carrier tracking set. The slacks
+below are taken with ideal clocks and wires estimated from fan-out, at the
+slow corner, before any repair. Hold, the fast corner and routed wires are
+not covered by this run.
 
 .. table:: Full design after synthesis (make synth)
 
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              305,935
-   Registers                          67,034
-   Area, cells and macros             214,249 um2
-   Worst setup slack                  +132.6 ps
+   Cells                              310,743
+   Registers                          67,730
+   Area, cells and macros             214,867 um2
+   Worst setup slack                  +141.6 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            7
-   Spare time by the layout estimate  312 ps
-   Run time                           195 s wall, 112 s CPU
+   Endpoints within 200 ps            6
+   Spare time by the layout estimate  331 ps
+   Run time                           160 s wall, 128 s CPU
    =================================  ===============
 
 The run time was taken on a machine shared with other jobs. Synthesis trades
 all spare time for area and keeps no margin of its own, so it is set to build
 for 90 % of the period by its own estimate of the layout (wires, clock tree
-and port buffers, ``tools/README.rst``). Without that aim the same RTL gave
-−29.6 ps with ideal clocks, on the estimator's interpolator products and the
-integer search products, and 51 ps to spare by the estimate. The run before
-the re-timing gave +82.8 ps with ideal clocks and 6 ps by the estimate, on
-the correlator read of acquisition. An aim of 87 % gave +126.4 ps and 406 ps,
-so a tighter aim no longer moves the ideal-clock figure. The paths left are
-single 16 x 16 products whose operand bits each load a whole multiplier array
-before repair. They are listed below, grouped by the registers they start and
-end at.
+and port buffers, ``tools/README.rst``). Without that aim an earlier tree with
+the same re-timing gave −29.6 ps with ideal clocks, on the estimator's
+interpolator products and the integer search products, and 51 ps to spare by
+the estimate. The run before the re-timing gave +82.8 ps with ideal clocks
+and 6 ps by the estimate, on the correlator read of acquisition. An aim of
+87 % gave +126.4 ps and 406 ps on an earlier tree, so a tighter aim no longer
+moves the ideal-clock figure. The paths left are single 16 x 16 products
+whose operand bits each load a whole multiplier array before repair. They are
+listed below, grouped by the registers they start and end at.
 
 .. table:: Paths within 200 ps of the clock (make synth)
 
    ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
    ==============================================  ==========  =================
-   Rotator pilot to its partial products           4           +132.6 to +174.8
+   Rotator pilot to its partial products           4           +141.6 to +193.2
    (cdm_trk_rot)
-   Butterfly word to its twiddle products          3           +158.5 to +196.2
-   (cdm_fft_butterfly)
+   Noise factor to the noise variance partial      2           +150.0 to +174.7
+   products (cdm_eqm_mer)
    ==============================================  ==========  =================
 
-By the layout estimate the latest path runs from the estimator's
-interpolator taps to their products (``cdm_chest_freq``), 8.6 ps inside the
-aim. The clock period of the constraints was not changed.
+By the layout estimate the latest path runs within the per-carrier word
+update of the equalizer (``cdm_eqm_carrier``), with 331 ps to spare. The clock
+period of the constraints was not changed.
 
 5.2 Layout of Units
 -------------------
