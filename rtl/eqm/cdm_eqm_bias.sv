@@ -8,6 +8,7 @@ module cdm_eqm_bias
 (
     input  logic                    i_clk,
     input  logic                    i_enable,
+    input  logic                    i_valid,
     input  const_e                  i_constellation,
     input  logic   [BIAS_BIN_W-1:0] i_bin,
     output logic   [    BIAS_W-1:0] o_bias
@@ -32,10 +33,10 @@ module cdm_eqm_bias
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The bin register has no reset, so only bins that come with a result are
+  // checked
   property p_bin_range;
-    @(posedge i_clk) !$isunknown(
-        i_bin
-    ) |-> i_bin >= BIAS_BIN_W'(BIAS_FIRST_BIN);
+    @(posedge i_clk) i_valid |-> i_bin >= BIAS_BIN_W'(BIAS_FIRST_BIN);
   endproperty
   a_bin_range :
   assert property (p_bin_range)

@@ -275,6 +275,7 @@ module cdm_eqm_carrier
   cdm_eqm_bias u_bias (
       .i_clk          (i_clk),
       .i_enable       (i_decision_corr),
+      .i_valid        (i_db_valid),
       .i_constellation(const_r),
       .i_bin          (i_db_bin),
       .o_bias         (bias)

@@ -445,6 +445,7 @@ module cdm_eqm_mer
   cdm_eqm_bias u_bias (
       .i_clk          (i_clk),
       .i_enable       (i_decision_corr),
+      .i_valid        (result_valid_r[0]),
       .i_constellation(result_const_r),
       .i_bin          (result_bin_r),
       .o_bias         (result_bias)
