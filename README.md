@@ -26,8 +26,8 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 
 - Front end with DC removal, fs/4 mix, half-band decimation, 8-tap cubic Farrow
   resampler for 5, 6, 7 and 8 MHz with ±100 ppm trim, channel filter, in-band
-  gain, NCO shifter and tuner AGC, each rounding and saturation in a register
-  stage of its own.
+  gain, NCO shifter and tuner AGC whose words fall between FFT windows, each
+  rounding and saturation in a register stage of its own.
 - Cyclic-prefix acquisition of mode, guard, coarse timing (leading edge of the
   plateau, searched circularly) and fractional offset, and an integer offset
   search over ±8 spacings in sub-bands.
@@ -36,15 +36,18 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   memory whose inverse transform of 1024 or 4096 points runs between symbol
   transforms.
 - Tracking with the window generator, accumulated common phase correction and
-  three PI loops with lock detectors: carrier from the continual pilots,
-  sampling from the upper and lower pilot halves, and timing from the
-  impulse-response profile read in the frame of the window that produced it.
+  three PI loops with lock detectors that hold lock on a long filter: carrier
+  from the continual pilots, sampling from the upper and lower pilot halves,
+  and timing from the impulse-response profile read in the frame of the window
+  that produced it, with a window jump when the paths leave the guard.
 - Channel estimator with four-symbol scattered-pilot phase detection, linear
   time interpolation and a programmable frequency interpolator whose set and
   centre follow the measured channel extent.
 - One-tap equalizer with CSI, per-symbol and averaged MER in 1/256 dB,
-  per-carrier MER, noise variance and a 4096-word capture buffer for
-  equalized cells, channel estimates or the impulse response.
+  per-carrier MER and noise variance, each corrected for the estimate noise
+  of the active interpolator set and for decision bias, and a 4096-word
+  capture buffer for equalized cells, channel estimates or the impulse
+  response.
 - TPS decoder with differential decisions soft-combined over the TPS
   carriers, programmable frame sync, superframe sync and the 67 bits of every
   frame latched for firmware.
@@ -54,18 +57,21 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 - Outer decoder with programmable sync search, Forney deinterleaver,
   RS(204,188), descrambler and a 16-packet FIFO that drops whole packets.
 - APB4 control unit with register map, pilot position lists, configuration
-  bus to the table banks, lock state machine with relock and retune,
-  statistics windows and interrupts. The register header for software is
+  bus to the table banks, lock state machine with relock (also from SYNC)
+  and retune, statistics windows and interrupts. The register header for software is
   `include/cdm_regs.h`.
 
 Every mode, guard, constellation, code rate and bandwidth delivers packets at
 the top level, and the implementation MER, MER readout, sensitivity and
-acquisition targets are met.
-Lock holds through tuner drift and, over the test's 40 symbols, through
-Rayleigh echoes at 100 Hz. It is withheld under phase noise of 20 Hz
-linewidth and at the Doppler bound, because the carrier word follows the
-channel. Synthesis keeps 83 ps of the 200 ps aimed for layout, and only 6 ps
-by its own layout estimate.
+acquisition targets are met. The MER readout follows the true MER of the
+received signal within 0.3 dB on a flat channel, but reads up to 0.97 dB high
+through a 0 dB echo at low C/N. Lock holds through tuner drift, tuner phase
+noise of 2 Hz linewidth and ±100 ppm with the tuner on its own oscillator. It
+is not held through Rayleigh paths at 100 Hz and above, and the window does
+not follow a path switched on at 0.9 Ng in guard 1/4. Synthesis keeps
+141.6 ps of the 200 ps aimed for layout, ten of the eleven units pass layout,
+and the 8K implementation MER fell from 61.5 to 54.7 dB with the tuner word
+confined to the guard.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
