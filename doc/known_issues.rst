@@ -9,7 +9,7 @@ Each line below is a feature not complete, a failing test, a missed or
 unmeasured target or a weakness found by a test, a review or by reasoning.
 Work may land with them. A release has every feature and no known data
 corruption or hang. The failing tests are listed in ``dv/known_failures.txt``
-and do not fail ``make test``.
+and do not fail ``make test`` or ``make test-long``.
 
 1.1 Features not complete
 -------------------------
@@ -21,104 +21,191 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock through Doppler and phase noise        Under two Rayleigh paths at 100 Hz lock is reached at symbol
-                                               70.0 and held over the 40 symbols of top_2k_rayleigh_100, to
-                                               the end of the run. Before the carrier ramp term was merged the
-                                               carrier detector cleared lock near symbol 114 of the same case,
-                                               because the carrier word follows the Doppler by more than the
-                                               invariant's residual, and longer runs have not been simulated.
-                                               Under phase noise of 20 Hz linewidth in 2K lock is withheld for
-                                               the same reason (tracking datasheet, section 7.6). Packets stay
-                                               correct or flagged in both.
+   Lock through Doppler                        The carrier loop now runs a narrower tracking set (shifts 4, 5
+                                               and 10) and the carrier and sampling detectors a locked filter
+                                               of 1/16, so that lock is held on the mean frequency. That is
+                                               not enough under Rayleigh paths: in make test-long
+                                               top_2k_rayleigh_100 (2K 16-QAM, 100 Hz) locks at symbol 61.3
+                                               and loses carrier lock 4.8 symbols later, while the word sits
+                                               0.035 spacings from nominal, because the acquisition gains
+                                               followed the slow Doppler wander of the channel and the
+                                               tracking set did not follow it back. At 180 Hz in 2K and 45 Hz
+                                               in 8K no lock is held (failing tests below). The sum of the
+                                               pilot products already weights pilots by their power, and no
+                                               longer baseline was tried. A wider tracking set held Doppler
+                                               longer in a floating-point model of the loop (5 of 10 channel
+                                               draws held 300 symbols at 100 Hz, against 2 of 10 with the
+                                               present set) but would miss the 0.04 spacing step of
+                                               top_2k_lock_wait, and the detector cannot tell the two apart.
+                                               Packets stay correct or flagged in every run. Lock now holds
+                                               under phase noise of 2 Hz linewidth (top_2k_lorentz_2hz,
+                                               top_8k_lorentz_2hz) and is still withheld at 20 Hz
+                                               (top_2k_phase_noise, reported only).
+   Window jump for a new path                  A profile whose edges leave the guard now moves the window by
+                                               the whole error, up to Ng/2. The rotator turns every carrier
+                                               back to W = 0, so the estimator's stored pilots do not see the
+                                               jump, and the estimator takes the centre of its interpolator
+                                               from the W of the profile's own window (tracking datasheet,
+                                               section 7.1). In guard 1/4 the profile repeats every Nu/3, so
+                                               a path switched on more than 0.67·Ng after the path the window
+                                               is centred on reads as a path before it, and the specified
+                                               switch-on at +0.9·Ng cannot be followed (top_2k_sfn_on,
+                                               top_8k_sfn_on). The unit test trk_timing follows a switch-on
+                                               of +0.6·Ng at guard 1/4 and +0.9·Ng at guard 1/8 within 3
+                                               windows. A different placement rule or a wider extent range is
+                                               needed. After a path is switched off in 2K (top_2k_sfn_off)
+                                               lock returns 7.2 symbols later, but the locked period that
+                                               follows delivers 105 packets where 119 are expected.
+   MER readout against the true MER            The readouts now remove the estimate noise of the active set,
+                                               loaded by firmware into EST_NOISE0 to EST_NOISE3 (equalizer
+                                               datasheet, section 6.8). On a flat 2K channel MER_AVERAGE is
+                                               within −0.05 to +0.03 dB of the true MER of the received
+                                               signal from 40 to 20 dB C/N. Through the 0 dB echo at 0.9·Ng
+                                               it reads +0.44 and +0.97 dB high at 25 and 20 dB C/N, because
+                                               the decision-bias table assumes Gaussian noise and the bias is
+                                               larger on a frequency-selective channel, and NOISE_VAR reads
+                                               0.53 dB low at 20 dB C/N on the flat channel because it has no
+                                               decision-bias correction (top_2k_true_mer,
+                                               top_2k_true_mer_echo). The 8K cases are listed under failing
+                                               tests.
    ==========================================  ==============================================================
 
 1.2 Failing tests
 -----------------
 
-The test below fails in the latest run of ``make test``.
+The tests below fail in the latest runs of ``make test`` and ``make test-long``.
 
 .. table:: Failing tests
 
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_budget_flat                          The ADC line reads −59.1 dB against its limit of −62.0 dB. The
-                                               tuner AGC word steps by 0.13 dB inside the FFT window of
-                                               symbol 59, the symbol of first lock, which reads −47.6 dB
-                                               while the other 19 symbols read −64.0 to −64.6 dB. The timing
-                                               extent hold moved first lock from symbol 47 to 59, so the last
-                                               AGC update before its locked dead band now falls inside the
-                                               measured symbols. Every other line passes and the equalized
-                                               MER is 55.1 dB. The test passed before that change.
+   top_2k_true_mer                             NOISE_VAR reads 0.53 dB below the channel's noise at 20 dB C/N
+                                               on the flat channel, because the noise variance has no
+                                               decision-bias correction. MER_AVERAGE is within −0.05 to +0.03
+                                               dB of the true MER from 40 to 20 dB C/N. In the CI tier.
+   top_2k_true_mer_echo                        Through the 0 dB echo at 0.9·Ng MER_AVERAGE reads +0.44 and
+                                               +0.97 dB above the true MER at 25 and 20 dB C/N, and NOISE_VAR
+                                               0.44 and 1.03 dB below the channel's noise, because the
+                                               decision-bias table assumes Gaussian noise and the bias is
+                                               larger on a frequency-selective channel. The points from 40 to
+                                               30 dB pass. In the CI tier.
+   top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
+                                               C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
+                                               true MER.
+   top_8k_true_mer_echo                        MER_AVERAGE reads +0.50 and +0.95 dB above the true MER at 25
+                                               and 20 dB C/N and NOISE_VAR 0.52 and 1.01 dB below the
+                                               channel's noise, as in 2K.
+   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N. Carrier lock falls
+                                               4.8 symbols after first lock at symbol 61.3, against 300
+                                               symbols required (section 1.1). Every packet delivered is
+                                               correct. The test held lock over 40 symbols before it was
+                                               lengthened and before the tracking set was narrowed.
+   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz. Carrier lock falls 3.5 symbols
+                                               after first lock at symbol 65.3, against 300 required, and no
+                                               packet is delivered in the run.
+   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Lock falls 20.1 symbols after
+                                               first lock at symbol 60.0, against 150 required. Of 412
+                                               packets 22 are flagged and none is wrong.
+   top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
+                                               which does not return within 40 symbols, because the path
+                                               reads as one before the window's path (section 1.1).
+   top_8k_sfn_on                               The same in 8K at 1843 samples: o_lock does not return within
+                                               30 symbols of the switch.
+   top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
+                                               within the 16 required, but the locked period from symbol 76.2
+                                               to 109.0 delivers 105 packets where at least 119 are expected.
    ==========================================  ==============================================================
 
 1.3 Targets
 -----------
 
-The customer targets and sign-off aims below are missed or not measured.
+The customer targets and sign-off aims below are missed, or met only in part.
 
-.. table:: Targets missed or not measured
+.. table:: Targets
 
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 Met: 60.5 dB in 2K and 61.5 dB in 8K, 64-QAM through a 0 dB
-                                               echo at 0.9 Ng, measured at the equalizer against the
-                                               transmitted cells (make test, top_2k_64qam_echo and
-                                               top_8k_64qam_echo). At 40 dB C/N in AWGN the 2K equalizer MER
-                                               is 39.2 dB (top_2k_mer).
-   MER readout within 0.3 dB of the model      Met. Readout minus the reference model on the same symbols at
-                                               40, 35, 30, 25 and 20 dB C/N: 64-QAM −0.01, −0.05, 0.00,
-                                               +0.01 and −0.04 dB in 2K (top_2k_mer) and −0.01, −0.01, 0.00,
-                                               0.00 and −0.05 dB in 8K (top_8k_mer). 16-QAM 0.00 dB at 30 dB
-                                               (top_2k_mer_16qam) and QPSK 0.00 dB at 25 dB
-                                               (top_2k_mer_qpsk), all by make test. The model's frequency
-                                               interpolation now follows the estimator datasheet (section
-                                               1.5, estimate noise).
+   Implementation MER of 45 dB                 Met, with less margin in 8K than before. 8K 64-QAM through a 0
+                                               dB echo at 0.9 Ng, measured at the equalizer against the
+                                               transmitted cells, gives 54.7 dB (make test,
+                                               top_8k_64qam_echo, now in the CI tier; worst symbol 48.5 dB),
+                                               and 2K gives 60.9 dB (make test-long, top_2k_64qam_echo). The
+                                               8K figure was 61.5 dB before this round. Runs of the same test
+                                               on trees with one change taken out each showed that the tuner
+                                               word given only in the guard costs it: without that change the
+                                               merged tree gives 61.4 dB, and without the re-timed
+                                               correlator, Farrow or FFT block shift it stays at 54.7 dB. The
+                                               channel estimate line of top_8k_budget_held reads −50.5 dB
+                                               against its limit of −49.6 dB (it was −53.3 dB). The cause
+                                               inside the gating has not been found.
+   MER readout within 0.3 dB of the model      Met where run. The reference model carries the same estimate
+                                               noise correction. Readout minus model at 40, 35, 30, 25 and 20
+                                               dB C/N: 64-QAM −0.01, −0.04, 0.00, +0.01 and −0.07 dB in 2K
+                                               (top_2k_mer, make test). top_8k_mer, top_2k_mer_16qam and
+                                               top_2k_mer_qpsk pass in make test-all.
    Sensitivity within 0.3 dB of the model      Met. At a post-Viterbi BER of 2·10^-4 in 2K 64-QAM 2/3 guard
-                                               1/4 the block and the reference model both cross at 17.20 dB
-                                               C/N on the same capture, 0.002 dB apart (make test,
-                                               top_2k_sensitivity, verification plan, section 7.2). Both
-                                               carry the noise of the specified frequency interpolator, which
-                                               costs about 0.3 dB of sensitivity on a flat channel against the
-                                               least-squares fit the model used before (16.85 dB on a
-                                               capture of the same test), so the agreement does not cover it
-                                               (section 1.5, estimate noise). The test runs on one seed, and
-                                               the points either side of the crossing hold 162 and 20 block
-                                               errors, so each crossing alone is known to about 0.1 dB.
-   First packet within 140 symbols             Met: 48.1 to 49.3 symbols at +8.4, −8.4, +0.5 and −7.5
-                                               spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
-                                               three loops (make test, top_2k_acq_*, verification plan,
-                                               section 7.1).
+                                               1/4 the block crosses at 17.043 dB C/N and the reference model
+                                               at 17.028 dB on the same capture, +0.015 dB apart (make
+                                               test-long, top_2k_sensitivity, five points from 16.2 to 17.8
+                                               dB of 290,304 bits each, 75 and 7 block errors at the points
+                                               either side of the crossing). Both carry the estimate noise of
+                                               the Nu/32 set now chosen on a flat channel. The test runs on
+                                               one seed, so each crossing alone is known to about 0.1 dB.
+   First packet within 140 symbols             Met: 48.3 to 49.3 symbols at +8.4 and −7.5 spacings with ±50
+                                               ppm at guards 1/4 and 1/32, waiting for all three loops
+                                               (top_2k_acq_p84, top_2k_acq_p84_1_32 and top_2k_acq_m75_1_4 on
+                                               the tracking tree). top_2k_acq_m84 runs in CI and the others
+                                               in make test-long.
    Corner cases of the requirements            Echo at exactly the guard length passes. Half a spacing
                                                delivers every packet and meets the lock invariant. At the
-                                               Doppler bound no lock comes with all three loops awaited, and
-                                               15 of 86 packets are correct, the rest flagged
+                                               Doppler bound no lock comes with all three loops awaited, the
+                                               block does not hang and no packet is wrong
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   Synthesis with 200 ps kept for layout       Missed. make synth gives a worst slack of +82.8 ps with ideal
-                                               clocks, in the Farrow trim, and 9 endpoints within 200 ps. By
-                                               its own estimate of the layout the clock is met with 6 ps to
-                                               spare, in the correlator read of acquisition
-                                               (implementation datasheet, section 5.1). An earlier run gave
-                                               +11.1 ps in the estimator's interpolator products. No negative
-                                               slack remains.
-   CI within half an hour                      Missed. In the last clean-clone run of bash .ci/run on 8
-                                               cores, lint and make test took 37.3 minutes with the longest
-                                               tests started first (134 tests passed, top_2k_budget_flat
-                                               failed and has been listed since). make lint, elab, mutants,
-                                               formal and coverage on a clean clone of the final tree took
-                                               18.3 minutes (19 killed, 12 equivalent, 1 waived, every proof
-                                               passed, 42 coverage tests passed), so the whole run takes
-                                               about 55 minutes.
-   Cover points                                Every cover point of the plan is collected, but the CI run of
-                                               make coverage has one top-level test and hits 62 of the 370
-                                               bins. 8K, every guard but 1/4, 16-QAM, 64-QAM, rates above
-                                               1/2, 5 to 7 MHz, ±100 ppm, FFT overrun, erased symbol, RS
-                                               corrections, restarts, relock, retune, FIFO full and drop and
-                                               the per-carrier MER bins are at 0 there. No run of make
-                                               coverage on every test has been made.
+   Synthesis with 200 ps kept for layout       Missed. make synth gives a worst slack of +141.6 ps with ideal
+                                               clocks, with 6 endpoints within 200 ps: the tracking rotator's
+                                               pilot into its partial products (+141.6 to +193.2 ps) and the
+                                               noise factor into the noise variance partial products of the
+                                               equalizer (+150.0 to +174.7 ps). By its own layout estimate
+                                               the clock is met with 331 ps to spare. Synthesis now aims at
+                                               90 % of the period by that estimate (implementation datasheet,
+                                               section 5.1).
+   CI within half an hour on 8 cores and 100   Met on two cores by estimate from separate runs, not by one
+   minutes on 2                                whole run. In a clean clone with an empty HOME held to two
+                                               free cores, bash .ci/run took 6 s for make lint, 1206 s for
+                                               make test (76 passed, 2 known failures), 0 s for make elab and
+                                               about 460 s for make mutants, which stopped on row 41, whose
+                                               equivalence job did not read the new bias lookup module. After
+                                               that fix row 41 was proved on its own, and make formal (65 s)
+                                               and make coverage (867 s) were run in the same clone on the
+                                               same two cores, make coverage first with reset_unknown failing
+                                               on the bias check that has since been fixed. The steps add up
+                                               to about 45 minutes. No run was made on eight cores, where the
+                                               same CPU time (about 3,000 s of user time up to make mutants)
+                                               would take about half an hour by estimate. The long tier runs
+                                               outside CI by make test-long, which took 46 minutes with six
+                                               jobs on six shared cores.
+   Coverage of every test and every cover      Not met. make coverage on the CI list measured 98.9 % of lines
+   point                                       and 97.3 % of branches and hits 62 of the 370 cover bins. A
+                                               run of make coverage-full over every test needs about 15 hours
+                                               of CPU. The one run made was stopped after 43 of its 130
+                                               tests: 98.9 % of lines, 97.4 % of branches and 67 bins, the
+                                               extra bins being rate 7/8, QPSK at 7/8, one more outer sync
+                                               phase and FIFO full and drop. The bins still at 0 are not yet
+                                               listed one by one with their reasons (coverage document,
+                                               section 3.2). top_2k_stats fails its check under Verilator
+                                               (STAT_BER_ERRORS differs from the re-encoded pairs by up to 75
+                                               while the RS counts match), although it passes in the
+                                               simulator of make test.
+   Mutants                                     The table holds 48 rows: 32 killed, 14 proved equivalent and 2
+                                               waived (rows 27 and 38), so the waiver limit of two is used
+                                               up. make mutants took 35 minutes of wall time with two jobs on
+                                               a loaded machine, 21 minutes of CPU, most of it in the
+                                               equivalence jobs of the first draw (row 5 alone took 15
+                                               minutes there).
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete
@@ -131,29 +218,34 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make synth                                  Worst slack +82.8 ps, total negative slack 0 ps, 303,683
-                                               cells, with ideal clocks at the slow corner. Paths within 200
-                                               ps: the Farrow trim (+83 to +149 ps), the MER decided value
-                                               into its products (+108 to +196 ps), the MER reciprocal's
-                                               first product (+148 to +173 ps) and the profile centre (+196
-                                               ps). Hold and the fast corner are checked only in unit
-                                               layouts.
-   make pnr                                    Run for cdm_vit and cdm_outer only, before the outer sync
-                                               memory grew to 1632 x 9 bits. The other units and the full
-                                               design have not been laid out.
-   Netlist simulation                          make netlist-reset runs the start from unknown values on the
-                                               netlist (implementation datasheet, section 5.3). No
-                                               top-level test has run on the netlist. At about 23 ADC samples
-                                               per second of wall time, top_2k_qpsk (about 700,000 samples)
-                                               would take several hours.
-   Single-port memory macros in layout         Only the two-port register-file macro has been through layout.
-                                               Its write mask is tied high on the reading that 1 enables a
-                                               bit, which no layout run can confirm.
-   make coverage                               In CI on the 41 unit tests and top_2k_qpsk_echo only, because
-                                               a top-level run takes about five times the simulator's time in
-                                               Verilator. On a clean clone of the final tree that set measured
-                                               98.9% of lines and 97.3% of branches. The other top-level
-                                               tests are not measured.
+   make pnr                                    Ten of eleven units routed from the one configuration and SDC
+                                               with no router DRC violation, no unrouted net, no negative
+                                               setup or hold slack at either corner and the routed netlist
+                                               proved equal to its RTL: cdm_sdm, cdm_tps, cdm_outer, cdm_vit,
+                                               cdm_fft, cdm_ctrl, cdm_fe, cdm_trk, cdm_chest and cdm_acq
+                                               (implementation datasheet, section 5.2). cdm_eqm missed after
+                                               two runs: detailed routing ended with 62 violations, mostly
+                                               end-of-line and cut spacing on V4 near a macro column, and
+                                               extraction then stopped, so it has no routed timing and no
+                                               equivalence proof. Its best figures are +976.6 ps setup and
+                                               +3.3 ps hold after global routing. The units were laid out on
+                                               the RTL of their own commit, before the last merges of the
+                                               tracking and equalizer changes for some of them (the datasheet
+                                               names each commit). No KLayout DRC or LVS was run.
+   Netlist simulation                          make netlist-reset passes with a 2K QPSK signal: control
+                                               outputs known in every clock, all registers at their reset
+                                               values and the lock state past AGC (CP_SEARCH) after 110,315
+                                               clocks, 645 s of wall time. make netlist-top (top_2k_qpsk on
+                                               the netlist of make synth) did not finish: it was stopped
+                                               after 5,625 s at 500,000 clocks, about 90 clocks a second,
+                                               where the test needs about 6.85 million clocks (about 21
+                                               hours). The netlist bench leaves out the monitors that read
+                                               nets inside the block.
+   Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
+                                               PDK's Liberty file declares wmask_in with the same write group
+                                               as the data and no function attribute, and the LEF gives only
+                                               pin shapes, so no file settles the polarity (implementation
+                                               datasheet, section 3.3).
    ==========================================  ==============================================================
 
 1.5 Weaknesses
@@ -166,101 +258,134 @@ The weaknesses below were found by tests, the reviews or reasoning.
    ==========================================  ==============================================================
    Item                                        Reason
    ==========================================  ==============================================================
-   Paths within 200 ps                         9 endpoints in the last make synth (section 1.4). The worst
-                                               path moves from run to run by up to 100 ps, and the
-                                               estimator's interpolator products came to +11.1 ps in one run.
-                                               The correlator read stage of acquisition holds a lookup, a
-                                               compare, two multiplexers and a subtraction, and is the latest
-                                               path by the synthesis layout estimate (6 ps to spare). It was
-                                               not re-timed.
+   Lock threshold and invariant                The carrier lock threshold now resets to 1024, twice its
+                                               former value, and the lock invariant allows 20 symbol periods
+                                               where it allowed 6, to match the locked detector filter
+                                               (interface specification, section 8.6). At reset the carrier
+                                               invariant threshold is therefore 0.025 spacings at guard 1/4
+                                               where it was 0.0125, and a carrier step must be above about
+                                               0.031 spacings to clear lock in 8K guard 1/32
+                                               (top_8k_carrier_step now steps 0.035 spacings).
+   Mode tests end near first lock              Most mode, guard, rate and bandwidth tests stop once their
+                                               packet count is reached, within about half a symbol of the
+                                               rise of o_lock, because packets flow about 12 symbols before
+                                               lock when all three loops are awaited. The lock invariant can
+                                               hardly fail in them. A hold after lock in the shared test
+                                               class would fix it.
+   Paths within 200 ps                         6 endpoints in the last make synth (section 1.3). The FFT
+                                               window magnitude stage in cdm_fft still holds the absolute
+                                               values, a compare and an add. In unit synthesis i_timing_valid
+                                               of cdm_trk reaches the window generator's ahead_r through a
+                                               32-bit subtraction with no input register and missed by 132.7
+                                               ps against the port delay, though it met after layout. The
+                                               half-band product of cdm_fe missed by 35.4 ps in unit
+                                               synthesis and met after layout.
    Fade hold                                   A pass is judged on the coherence of its pilot products
                                                against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
                                                sampling loop settles the ratio averages 0.61 at 5 dB pilot
                                                SNR (trk_signal), and two Rayleigh paths at the Doppler bound
                                                give about one pair of incoherent passes in 1,500 at 30 dB.
-                                               Each pair holds the loops and drops o_lock. The timing lock
-                                               needs 8 profiles after a fade, so top_2k_fade locks 23 symbols
-                                               after the signal returns.
+                                               Each pair holds the loops and drops o_lock. top_2k_fade
+                                               relocks 27 symbols after the signal returns.
    Loop details                                The sampling lock threshold resets to about 24 ppm at guard
                                                1/4. A carrier ramp that starts under lock faster than
-                                               9.6·10^-4 spacings a symbol at guard 1/4 drops lock until the
-                                               ramp term has taken it up, and lock can fall once when
-                                               acquisition leaves a residual of the opposite sign to a fast
-                                               ramp (tracking datasheet, section 7.7). The
-                                               timing loop settles anywhere within ±1 sample of the middle.
-                                               The first profile after a restart only records the peak.
-   Carrier ramp term                           The tracking gain set with the ramp term is lightly damped
-                                               (0.33 at guard 1/4) and settles in 138 to 155 symbols, so
-                                               trk_loops_8k keeps a mean NCO error of −11.8 LSB against its
-                                               16 LSB limit. The term raises the noise gain from error to
-                                               word from 0.22 to 0.31 in tracking and from 0.57 to 0.63 in
-                                               acquisition. Its accumulator is not readable, and the three
-                                               updates it ignores after a start are a fixed constant. The
-                                               roots and ramp rates of tracking datasheet section 7.7 come
-                                               from the loop equations, not from a make target.
-   Extent hold                                 The held edges also keep the aliased images of the profile
-                                               at the Doppler bound, where the span reads 592 samples against
+                                               8.3·10^-4 spacings a symbol at guard 1/4 drops lock until the
+                                               ramp term has taken it up (tracking datasheet, section 7.7).
+                                               Under Doppler the first lock can come while the acquisition
+                                               gains are following the channel's wander. The timing lock now
+                                               means that the window holds every measured path, not that it
+                                               is centred within a sample. The first profile after a restart
+                                               only records the peak.
+   Carrier ramp term                           With the narrow tracking set the carrier loop has damping 0.53
+                                               and settles in about 226 symbols at guard 1/4, so trk_loops
+                                               and trk_fade run longer. The ramp term skips three updates
+                                               after a start and after the detector clears lock, a fixed
+                                               constant. Its accumulator is not readable. The CAR_LOCK
+                                               threshold and count are a compromise among top_2k_lock_wait,
+                                               drift and Doppler. The roots and ramp rates of tracking
+                                               datasheet section 7.7 come from the loop equations, not from a
+                                               make target.
+   Extent hold                                 The held edges also keep the aliased images of the profile at
+                                               the Doppler bound, where the span reads 592 samples against
                                                the true 251 (top_2k_rayleigh_nyquist). Gathering edges over
                                                TIM_CFG.hold profiles delays the first window move, and so the
-                                               first lock, by 14 symbols at the reset value. A path that is in
-                                               a fade through all of the gathering is still missed by the
-                                               first move, and the step limit of 4 samples a profile then
-                                               pulls the window in at 2 samples a symbol. For a 0 dB echo at
-                                               0.9·Ng in 8K guard 1/4 the window is 921 samples off, about
-                                               460 symbols of pull-in, beyond the TO_LOOP reset of 200
-                                               (reasoned, not simulated).
+                                               first lock, by 14 symbols at the reset value.
+   Acquisition through an echo at 460 samples  Found by a probe: 2K 64-QAM 2/3 at 30 dB C/N with a 0 dB echo
+                                               at 460 samples never acquires, every integer search failing (9
+                                               restarts in 150 symbols), where the echo tests at 461 samples
+                                               pass. Not investigated.
    Integer search at half a spacing            The best-over-second ratio at +0.5 and −7.5 spacings is 2.35
                                                to 2.67 against the limit of 2 in noiseless runs, and it has
                                                not been measured in noise. A failed search restarts through
                                                AGC and costs about 16 symbols. Skipping the first pre-pass
                                                adds about one symbol to every acquisition.
-   Tuner AGC dead band                         Once locked, the level is held within half of agc_lock_band
-                                               (0.5 dB at reset) by the mean error of 16 windows. A
-                                               correction moves the word by that mean, 0.5 to 1 dB at reset,
-                                               in one step and inside an FFT window if one runs. Before lock
-                                               the tuner word also steps wherever its update falls, and the
-                                               update at first lock spoils that symbol (top_2k_budget_flat).
-                                               Tuner word updates are not yet confined to the guard as the
-                                               in-band gain steps are. The reset gain 0x800 is kept both in
-                                               the AGC and in the register reset.
+   Tuner AGC word in the guard                 Once the window generator runs, tuner words are given only
+                                               between FFT windows. The gap assumes a fixed delay of 19
+                                               baseband samples from the word to the FFT input, that is a
+                                               tuner that applies a new word from the next ADC sample, and
+                                               the correction of the waiting step assumes exactly 1/16 dB per
+                                               LSB. The fe_agc unit test ties the window start low, so the
+                                               gated path is covered by the top-level tests and an assertion
+                                               only. Once locked, the level is held within half of
+                                               agc_lock_band (0.5 dB at reset).
    In-band gain steps                          The block power of the in-band gain is noisy enough in 8K
                                                through a 0 dB echo that a settled gain still steps by a few
-                                               hundredths of a dB every few blocks. Steps now fall between
-                                               FFT windows, but each biases the channel estimate of the
-                                               symbols around it. A window move beyond half the guard would
-                                               let a step fall at the start of a window.
+                                               hundredths of a dB every few blocks. Steps fall between FFT
+                                               windows, but each biases the channel estimate of the symbols
+                                               around it. A window move beyond half the guard would let a
+                                               step fall at the start of a window.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
-                                               because pilots received before it are not kept. Team set 3
-                                               repeats set 2, because a set wider than Nu/4 misses the −50 dB
-                                               budget. Before the first profile an unforced estimator uses
-                                               set 3. The centre uses W of the output symbol, so a window
-                                               move between profile and symbol offsets it by up to max_step.
-   Estimate noise                              With set 0 the estimate carries 0.133 of the cell noise by
-                                               the estimator datasheet (−8.76 dB), and make test measured
-                                               −8.64 dB (top_2k_chest_noise). On a flat channel the equalized
-                                               cells and the MER readout therefore sit 0.54 dB below the MER
-                                               of the received signal at every C/N. The reference model now
-                                               uses the same interpolator and carries the same loss, so the
-                                               0.3 dB agreement does not cover it. A narrower set for short
-                                               spans would lower the loss (about 0.25 dB for an extent of
-                                               Nu/64, computed for a least-squares design), but INTERP_THR0
-                                               resets to 64 samples, wider than Nu/64 in 2K.
+                                               because pilots received before it are not kept. The sets are
+                                               now Nu/32, Nu/16, Nu/8 and Nu/4. Set 0 depends on the extent
+                                               level: a path 12 dB down at 64 samples leaves −32 dB of
+                                               interpolation error with set 0, against −77 dB with set 1
+                                               (firmware can lower TIM_CFG.level or set thr0 to 0). The Nu/4
+                                               set gives the first carriers estimates with 4.3 times the cell
+                                               noise. Before the first profile an unforced estimator uses set
+                                               3.
+   Estimate noise correction                   The correction removes the estimate noise of the active set,
+                                               computed for the programmed mode (2K and 8K differ by up to
+                                               0.027 dB, and the testbench firmware loads only the configured
+                                               mode, so a retune to the other mode is off by that much). It
+                                               does not remove estimation bias (interpolation error, paths
+                                               outside the set's extent, Doppler, gain or window steps), and
+                                               a set change inside an averaging window is not handled
+                                               exactly. Band-edge carriers read up to 0.40 dB low with sets 0
+                                               and 1 and 5.95 dB with set 3. NOISE_VAR is updated two clocks
+                                               later than before, and the datasheet gives no figure for its
+                                               latency.
    Model extent level                          The reference model measures its extent at 15 dB below the
                                                peak, where TIM_CFG.level resets to 16/256 (12 dB), so near a
                                                threshold on multipath it can choose another set than the
-                                               block. It always uses the reset thresholds and the team's
-                                               sets, because the capture's sidecar carries no register or
-                                               table writes. No top-level test writes them today.
-   Impulse-response path                       The 8K read-back SQNR is 57.9 dB, below the 60 dB of the
-                                               symbol transform (fft_ir limit 50 dB). A request that finds
-                                               the memory busy is dropped with no counter.
+                                               block. It always uses the reset thresholds (now 32, 64 and
+                                               256) and the team's sets, because the capture's sidecar
+                                               carries no register or table writes.
+   True MER in the model                       The true MER assumes static echoes beside a unit main path.
+                                               The sidecar records no main-path gain, switched paths or
+                                               Rayleigh paths, so the lock-hold tests have no reference model
+                                               check. Through the echo the true MER sits about 2.6 dB above
+                                               the nominal C/N, because the testbench's C/N is not referred
+                                               to the power after the echo. The per-carrier limit of
+                                               top_2k_true_carrier_mer is checked on means over carrier
+                                               groups, not on each carrier, because over 256 symbols even the
+                                               model's readout misses 0.3 dB on about 5 % of carriers.
+   Impulse-response drops                      The 8K read-back SQNR is 57.9 dB, below the 60 dB of the
+                                               symbol transform (fft_ir limit 50 dB). IR_DROPS counts
+                                               requests that find the memory busy, but by the FFT schedule no
+                                               request at the tightest rate can find it busy, so
+                                               top_8k_ir_drops reads 0 and only the unit test fft_ir, with an
+                                               injected request, moves the counter.
    Measurement                                 The per-carrier window reads 0x80000000 while a measurement
                                                runs and after a flush. The per-carrier sum saturates below
                                                10·log10(n/256) dB. A capture of kind 2 stays armed until a
                                                profile arrives, and an 8K capture keeps the first 4096
-                                               values. The per-carrier MER has no decision-bias correction,
-                                               so a 64-QAM carrier measured over a long window at 20 dB C/N
-                                               reads about 0.36 dB high (equalizer datasheet, section 6.4).
+                                               values. Because the decision bias is not linear in the raw
+                                               MER, short per-carrier windows keep part of it.
+   MER bias table                              The table assumes Gaussian noise on the equalized cell, which
+                                               the estimate term does not give for 16-QAM and 64-QAM. 64-QAM
+                                               through two paths at 20 dB C/N reads 0.32 dB high in eqm_mer,
+                                               and 0.97 dB above the true MER through the 0 dB echo at 0.9 Ng
+                                               (top_2k_true_mer_echo).
    First symbol after a flush                  The demapper erases it, because it is stamped before the pilot
                                                phase is known (demapper datasheet).
    TPS                                         Losing 256 or more symbols without a flush leaves a wrong
@@ -271,10 +396,11 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Outer sync                                  Output waits for a second 0xB8 eight packets after the first,
                                                up to about 16 packets plus a group after lock. At low
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
-   Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols
-                                               before acquisition restarts, as the interface specifies.
-                                               top_2k_need_frame left SYNC 110 symbols after entering it, so
-                                               it would also pass with the former TO_SYNC reset of 200.
+   Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols before
+                                               acquisition restarts, as the interface specifies. A relock
+                                               that begins in SYNC now counts its step afresh, and a state
+                                               that keeps cycling restarts once the largest of TO_LOOP,
+                                               TO_FILL and TO_SYNC has passed. ctrl_lock ran on seed 1 only.
    Statistics                                  Events count in the window in which their counter changes, so
                                                decoder latency moves packets into the next window. Reading
                                                the STAT registers across a window end mixes two windows. A
@@ -284,28 +410,35 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                7/8.
    Mutant proofs                               Rows 1, 5 and 12 match memories whole, row 19 uses a RAM model
                                                that passes write data only with its enable, and row 27 is
-                                               waived as an equivalent bank mapping. Row 11 mutates the
-                                               rewritten bank select of the APB slave, since its first line
-                                               no longer exists.
+                                               waived as an equivalent bank mapping. Row 38 is waived because
+                                               it changes only the bank address while the banks are disabled
+                                               and the impulse-response payload while its valid is low. Row
+                                               11 mutates the rewritten bank select of the APB slave, since
+                                               its first line no longer exists. The new lock-state-machine
+                                               and capture lines were not drawn.
+   Proofs                                      The lock state machine proof reads state_r, clock_count_r and
+                                               tick_count_r by name. The FFT proof cuts out the engine,
+                                               read-out and impulse-response block and assumes their
+                                               contracts, and the deinterleaver proof assumes cells at least
+                                               2 clocks apart. No proof claims that a symbol is eventually
+                                               transformed, that every cell is read exactly once or which
+                                               lock state follows which. The APB watchdog task ran into its
+                                               270 s limit once on a loaded machine, after 34 s of CPU.
    Repeated logic                              The split-coefficient multiply-accumulate of the channel
                                                filter repeats that of the Farrow and could be one shared
-                                               module. Mutant rows 1 and 8 name lines in both copies, so such
-                                               a module would move their rows with it. The single-port macro
-                                               wrapper repeats one instance per macro shape, because a module
-                                               name cannot be a parameter.
-   MER bias table                              The table assumes Gaussian noise on the equalized cell. 64-QAM
-                                               through two paths at 20 dB C/N reads 0.32 dB high in eqm_mer.
-                                               The per-carrier MER does not use the table and reads about
-                                               0.36 dB high for 64-QAM at 20 dB C/N.
-   Estimator noise                             In the noiseless echo case the channel estimate adds about
-                                               −60 dB of its own error, the largest remaining numeric
-                                               contributor (implementation datasheet, section 6).
-   Netlist start from unknown state            The random samples of make netlist-reset never take
-                                               acquisition past AGC, so registers beyond it are checked only
-                                               for known control outputs.
-   Lock invariant checker                      It takes the channel's offset from what each stage declares, so
-                                               Rayleigh paths and phase noise count as no offset and a test's
-                                               own stage must declare its shift. The offset is read 32
+                                               module. The single-port macro wrapper repeats one instance per
+                                               macro shape, because a module name cannot be a parameter. The
+                                               echo and Rayleigh stages of the testbench channel each carry
+                                               the same switch_path function.
+   Estimator noise                             In the noiseless echo case the channel estimate adds about −60
+                                               dB of its own error, the largest remaining numeric contributor
+                                               (implementation datasheet, section 6).
+   Netlist start from unknown state            The signal of make netlist-reset sits on the AGC target, so no
+                                               tuner word is given and that path is not exercised, and the
+                                               run ends in CP_SEARCH.
+   Lock invariant checker                      It takes the channel's offset from what each stage declares,
+                                               so Rayleigh paths and phase noise count as no offset and a
+                                               test's own stage must declare its shift. The offset is read 32
                                                baseband samples ahead of the ADC instant, and the thresholds
                                                follow the transmitted mode and guard. Tests that never lock
                                                (top_2k_phase_noise) do not exercise it.
@@ -316,18 +449,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Top-level checks by polling                 The lock state and LOOP_STATUS are read over APB a few times a
                                                symbol, so a short state can be missed, and "o_lock falls at
                                                once" is checked per poll.
-   Relock late in SYNC                         With need_frame 1 and the reset timeouts, a loop lock dropout
-                                               after SYNC window 200 relocks into LOOP with a count above
-                                               TO_LOOP, so acquisition restarts on the next window instead of
-                                               relocking (design review V5, top_2k_relock_timeout).
    Loop gains                                  Legal gain settings can put a loop pole outside the unit
                                                circle. The stable range of the carrier and sampling loops is
                                                stated and left to firmware. The timing loop with its integral
                                                term on (ki at or below kp) is unstable and not yet stated
                                                (design review V2).
-   IF tied to the ADC clock                    The testbench forms the IF as Re{u(n)·j^n} at the ADC
-                                               instants, so a sampling offset never moves the carrier. A
-                                               tuner with its own oscillator would add p·Nu·10^-6 spacings
-                                               for an ADC clock p ppm off (0.82 spacings in 8K at 100 ppm),
-                                               which no test exercises.
+   IF tied to the ADC clock                    The testbench channel now has a tuner on its own oscillator
+                                               (top_8k_tuner_p100, top_8k_tuner_m100). Every other test still
+                                               forms the IF at the ADC instants, so a sampling offset never
+                                               moves the carrier there.
    ==========================================  ==============================================================

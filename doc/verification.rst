@@ -138,44 +138,35 @@ to ``nproc``, which counts only the cores that the run may use, so a CI run
 on two cores runs two jobs. ``.ci/run`` runs the steps of ``make ci`` one at
 a time and prints the wall and CPU time of each.
 
-The CI tier was measured by one run of ``bash .ci/run`` in a clean clone with
-an empty ``HOME``, held to two cores by ``taskset``, on the tree before the
-merge of the lock-hold tests. The two cores were shared with other work at a
-load of about five runnable processes per core, so the wall times below are
-far above those of two free cores. The CPU times count every process that a
-step waited for.
+The steps were timed in a clean clone with an empty ``HOME``, held to two
+free cores by ``taskset``, on the merged tree. The run of ``bash .ci/run``
+stopped in ``make mutants`` on row 41, whose equivalence job did not yet read
+the decision bias lookup. After that fix the row was proved on its own, and
+``make formal`` and ``make coverage`` were run in the same clone on the same
+two cores. In that coverage run ``reset_unknown`` failed on a bias-bin
+assertion that had no result qualifier, which has since been fixed. The
+steps are therefore timed one by one, not as one passing run.
 
-.. table:: Steps of make ci on two shared cores (bash .ci/run)
+.. table:: Steps of make ci on two free cores
 
    ================  ==========  ==========  ====================================================
    Step              Wall (s)    CPU (s)     Result
    ================  ==========  ==========  ====================================================
-   Python packages   38                      Installed into ``build/venv``
-   make lint         11          7           Clean
-   make test         2706        1741        Model self-check 24 passed, then 71 passed and 0
-                                             failed: 54 unit runs and 17 top-level runs
-   make elab         1           0           Clean
-   make mutants      1111        965         19 killed, 12 proved equivalent, 1 waived
-   make formal       83          110         Every proof passes
-   make coverage     Not ended               Stopped after 826 s, with 9 of the 42 tests
-                                             passed and the top-level build done (346 s
-                                             wall, 263 s CPU)
+   Python packages   about 40                Installed into ``build/venv``
+   make lint         6           6           Clean
+   make test         1206        2286        Model self-check 28 passed, then 76 passed and 2
+                                             known failures
+   make elab         0           0           Clean
+   make mutants      about 460               Every row but 41 as in the table, row 41 proved
+                                             alone after the fix
+   make formal       65                      Every proof passes
+   make coverage     867         1728        Lines 99.3 %, branches 97.8 % after the waivers,
+                                             without reset_unknown
    ================  ==========  ==========  ====================================================
 
-The run was stopped in ``make coverage`` when the time for the measurement
-ran out, so it has no total. The steps before it took 3,953 s of wall time
-and about 2,830 s of CPU, and the whole run up to the stop 4,780 s of wall
-time and 3,782 s of CPU.
-
-The times of ``dv/test_times.txt``, taken at eight jobs on eight cores, add
-up to 3,700 s for the CI tier, about twice the CPU time that ``make test``
-measured, so they are taken as an upper bound. On two free cores ``make
-test`` then takes 15 to 31 minutes. The parts of ``make coverage`` on the CI list,
-measured separately (section 3.1 of the coverage document), add up to about
-2,500 s of CPU, about 21 minutes on two cores. With the Python packages,
-lint, elaboration, 8 minutes of mutants and 1 minute of proofs, ``make ci``
-is expected to take 46 to 62 minutes on two free cores. That is an estimate
-from CPU times, not a measurement on free cores.
+The steps add up to about 45 minutes on two cores. No run was made on eight
+cores. The long tier took 46 minutes with six jobs on six cores shared with
+other work (``make test-long``, 67 passed and 8 known failures).
 
 3. Test Inputs
 ==============
