@@ -153,11 +153,10 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                either side of the crossing). Both carry the estimate noise of
                                                the Nu/32 set now chosen on a flat channel. The test runs on
                                                one seed, so each crossing alone is known to about 0.1 dB.
-   First packet within 140 symbols             Met: 48.3 to 49.3 symbols at +8.4 and −7.5 spacings with ±50
-                                               ppm at guards 1/4 and 1/32, waiting for all three loops
-                                               (top_2k_acq_p84, top_2k_acq_p84_1_32 and top_2k_acq_m75_1_4 on
-                                               the tracking tree). top_2k_acq_m84 runs in CI and the others
-                                               in make test-long.
+   First packet within 140 symbols             Met: 48.1 to 49.3 symbols at +8.4, −8.4, +0.5 and −7.5
+                                               spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
+                                               three loops (make test-long, top_2k_acq_*). top_2k_acq_m84
+                                               runs in CI.
    Corner cases of the requirements            Echo at exactly the guard length passes. Half a spacing
                                                delivers every packet and meets the lock invariant. At the
                                                Doppler bound no lock comes with all three loops awaited, the
@@ -181,13 +180,14 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                equivalence job did not read the new bias lookup module. After
                                                that fix row 41 was proved on its own, and make formal (65 s)
                                                and make coverage (867 s) were run in the same clone on the
-                                               same two cores, make coverage first with reset_unknown failing
-                                               on the bias check that has since been fixed. The steps add up
-                                               to about 45 minutes. No run was made on eight cores, where the
-                                               same CPU time (about 3,000 s of user time up to make mutants)
-                                               would take about half an hour by estimate. The long tier runs
-                                               outside CI by make test-long, which took 46 minutes with six
-                                               jobs on six shared cores.
+                                               same two cores, make coverage with eqm_arith, eqm_mer,
+                                               reset_unknown and top_2k_qpsk_echo failing on a bias check of
+                                               the equalizer that tripped in two-state simulation and has
+                                               since been fixed. The steps add up to about 45 minutes. No run
+                                               was made on eight cores, where the CPU time of the steps,
+                                               about 5,100 s, would take about 15 to 20 minutes by estimate.
+                                               The long tier runs outside CI by make test-long, which took 46
+                                               minutes with six jobs on six shared cores.
    Coverage of every test and every cover      Not met. make coverage on the CI list measured 98.9 % of lines
    point                                       and 97.3 % of branches and hits 62 of the 370 cover bins. A
                                                run of make coverage-full over every test needs about 15 hours

@@ -143,9 +143,10 @@ free cores by ``taskset``, on the merged tree. The run of ``bash .ci/run``
 stopped in ``make mutants`` on row 41, whose equivalence job did not yet read
 the decision bias lookup. After that fix the row was proved on its own, and
 ``make formal`` and ``make coverage`` were run in the same clone on the same
-two cores. In that coverage run ``reset_unknown`` failed on a bias-bin
-assertion that had no result qualifier, which has since been fixed. The
-steps are therefore timed one by one, not as one passing run.
+two cores. In that coverage run four tests failed on a bias-bin assertion
+of the equalizer that had no result qualifier and tripped in two-state
+simulation, which has since been fixed. The steps are therefore timed one by
+one, not as one passing run.
 
 .. table:: Steps of make ci on two free cores
 
@@ -160,8 +161,8 @@ steps are therefore timed one by one, not as one passing run.
    make mutants      about 460               Every row but 41 as in the table, row 41 proved
                                              alone after the fix
    make formal       65                      Every proof passes
-   make coverage     867         1728        Lines 99.3 %, branches 97.8 % after the waivers,
-                                             without reset_unknown
+   make coverage     867         1728        Failed: eqm_arith, eqm_mer, reset_unknown and
+                                             top_2k_qpsk_echo stopped on the bias check
    ================  ==========  ==========  ====================================================
 
 The steps add up to about 45 minutes on two cores. No run was made on eight
