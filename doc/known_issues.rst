@@ -188,14 +188,15 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                about 5,100 s, would take about 15 to 20 minutes by estimate.
                                                The long tier runs outside CI by make test-long, which took 46
                                                minutes with six jobs on six shared cores.
-   Coverage of every test and every cover      Not met. make coverage on the CI list measured 98.9 % of lines
-   point                                       and 97.3 % of branches and hits 62 of the 370 cover bins. A
-                                               run of make coverage-full over every test needs about 15 hours
-                                               of CPU. The one run made was stopped after 43 of its 130
-                                               tests: 98.9 % of lines, 97.4 % of branches and 67 bins, the
-                                               extra bins being rate 7/8, QPSK at 7/8, one more outer sync
-                                               phase and FIFO full and drop. The bins still at 0 are not yet
-                                               listed one by one with their reasons (coverage document,
+   Coverage of every test and every cover      Not met. make coverage on the CI list of the merged tree
+   point                                       measured 99.0 % of lines and 97.5 % of branches after the
+                                               waivers and hits 70 of the 385 cover bins. A run of make
+                                               coverage-full over every test needs about 15 hours of CPU. The
+                                               one run made, on an earlier tree, was stopped after 43 of its
+                                               130 tests: 98.9 % of lines, 97.4 % of branches and 67 bins,
+                                               the extra bins being rate 7/8, QPSK at 7/8, one more outer
+                                               sync phase and FIFO full and drop. The bins still at 0 are not
+                                               yet listed one by one with their reasons (coverage document,
                                                section 3.2). top_2k_stats fails its check under Verilator
                                                (STAT_BER_ERRORS differs from the re-encoded pairs by up to 75
                                                while the RS counts match), although it passes in the

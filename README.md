@@ -172,8 +172,8 @@ this round's re-timing, and their tests passed again in the latest
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, within 0.07 dB at 20 to 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput* | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo* | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the unit tests and top_2k_qpsk_echo | 98.9% lines, 97.3% branches; 62 of 370 cover bins hit | 90% | `make coverage` |
-| Coverage of every test | not complete: 43 of 130 tests, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
+| Line and branch coverage in Verilator, the unit tests and top_2k_qpsk_echo | 99.0% lines, 97.5% branches after the waivers; 70 of 385 cover bins hit | 90% | `make coverage` |
+| Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded | every property | `make formal` |
 | Mutants | 48 rows: 32 killed, 14 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
 | CI in a clean clone held to two cores | about 45 min, measured step by step: lint 6 s, make test 1206 s, elab 0 s, mutants about 460 s, formal 65 s, coverage 867 s; not measured on 8 cores | 100 minutes on 2 cores, half an hour on 8 | `bash .ci/run` |
