@@ -214,6 +214,11 @@ branches are counted as in section 1.1 after the waivers of section 2.
    Total   7243 / 7323       98.9    3499 / 3595       97.3
    ======  ================  ======  ================  ======
 
+On the merged tree that carries the estimate noise correction, the tracking
+changes and the re-timing, ``make coverage JOBS=4`` gave 7409 / 7487 lines
+(99.0%) and 3560 / 3653 branches (97.5%) after the waivers and hit 70 of the
+385 cover bins, in 593 s of wall time on an otherwise idle machine.
+
 Both totals meet the 90% goal. Before waivers the totals are 92.7% of lines
 (7275 / 7851) and 96.8% of branches (3512 / 3627), and most of that
 difference is the named property declarations. ``cdm_demod.sv`` and
