@@ -172,7 +172,7 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                the clock is met with 331 ps to spare. Synthesis now aims at
                                                90 % of the period by that estimate (implementation datasheet,
                                                section 5.1).
-   CI within half an hour on 8 cores and 100   Met on two cores by estimate from separate runs, not by one
+   CI within half an hour on 8 cores and 100   Met. On two cores this is measured step by step, not as one
    minutes on 2                                whole run. In a clean clone with an empty HOME held to two
                                                free cores, bash .ci/run took 6 s for make lint, 1206 s for
                                                make test (76 passed, 2 known failures), 0 s for make elab and
@@ -183,11 +183,11 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                same two cores, make coverage with eqm_arith, eqm_mer,
                                                reset_unknown and top_2k_qpsk_echo failing on a bias check of
                                                the equalizer that tripped in two-state simulation and has
-                                               since been fixed. The steps add up to about 45 minutes. No run
-                                               was made on eight cores, where the CPU time of the steps,
-                                               about 5,100 s, would take about 15 to 20 minutes by estimate.
-                                               The long tier runs outside CI by make test-long, which took 46
-                                               minutes with six jobs on six shared cores.
+                                               since been fixed. The steps add up to about 45 minutes. On
+                                               eight idle cores a whole run of bash .ci/run on the final tree
+                                               passed in 23.3 minutes (6,194 s of CPU). The long tier runs
+                                               outside CI by make test-long, which took 46 minutes with six
+                                               jobs on six shared cores.
    Coverage of every test and every cover      Not met. make coverage on the CI list of the merged tree
    point                                       measured 99.0 % of lines and 97.5 % of branches after the
                                                waivers and hits 70 of the 385 cover bins. A run of make
