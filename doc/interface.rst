@@ -214,99 +214,106 @@ answer PSLVERR.
 
 .. table:: Register offsets
 
-   ======  ==================  =========================================  ==========
-   Offset  Register            Function                                   Reset
-   ======  ==================  =========================================  ==========
-   0x000   ID                  Block identification                       0x43440100
-   0x004   CTRL                Datapath control                           0x00000000
-   0x008   LOCK_STATE          Lock state machine                         0x00000000
-   0x00C   RESTART_COUNT       Acquisition restarts                       0x00000000
-   0x010   IRQ_RAW             Interrupt events, unmasked                 0x00000000
-   0x014   IRQ_STATUS          Interrupt events, masked                   0x00000000
-   0x018   IRQ_ENABLE          Interrupt enables                          0x00000000
-   0x01C   LOCK_CFG            Lock conditions                            0x00000070
-   0x020   TX_CFG              Transmission parameters                    0x00000030
-   0x030   AGC_CFG             Tuner AGC loop                             0x040A00E0
-   0x034   AGC_LOCK            Tuner AGC lock and hold                    0x0C000010
-   0x038   AGC_INIT            Tuner AGC initial gain                     0x00000800
-   0x03C   BB_CFG              In-band digital gain                       0x00000157
-   0x040   ACQ_CFG             Cyclic-prefix correlator                   0x020214C0
-   0x044   INT_CFG             Integer offset search                      0x00000020
-   0x048   CHEST_CFG           Channel estimator                          0x00000000
-   0x04C   OUTER_CFG           Viterbi and outer decoder                  0x00040314
-   0x050   ED_SEED             Energy dispersal                           0x00000000
-   0x054   TPS_SYNC            TPS frame sync                             0x00000000
-   0x058   TPS_CFG             TPS frame sync                             0x00170202
-   0x060   TICK_CLOCKS         Timeout tick before FFT windows run        0x00016800
-   0x064   TO_AGC              Timeout, AGC settling                      0x000000C8
-   0x068   TO_CP               Timeout, cyclic-prefix search              0x000000C8
-   0x06C   TO_INT              Timeout, integer search                    0x000000C8
-   0x070   TO_LOOP             Timeout, loop convergence and pilot phase  0x000000C8
-   0x074   TO_FILL             Timeout, channel estimate fill             0x000000C8
-   0x078   TO_SYNC             Timeout, outer sync                        0x00000100
-   0x080   FE_STATUS           Front end status                           0x08000000
-   0x084   FE_CLIP_COUNT       ADC clips                                  0x00000000
-   0x088   ACQ_STATUS          Acquisition status                         0x00000000
-   0x08C   FFT_OVERRUN         FFT overruns                               0x00000000
-   0x090   CHEST_STATUS        Channel estimator status                   0x00000000
-   0x094   SDM_ERASED          Erased symbols                             0x00000000
-   0x098   BER_ERRORS          Pre-Viterbi errors                         0x00000000
-   0x09C   BER_BITS            Pre-Viterbi compared bits                  0x00000000
-   0x0A0   OUTER_STATUS        Outer decoder status                       0x00000000
-   0x0A4   PACKET_COUNT        Packets                                    0x00000000
-   0x0A8   CORRECTED_BYTES     RS corrected bytes                         0x00000000
-   0x0AC   CORRECTED_BITS      RS corrected bits                          0x00000000
-   0x0B0   UNCORRECTABLE       RS failures                                0x00000000
-   0x0B4   DROP_COUNT          FIFO drops                                 0x00000000
-   0x0C0   TPS_STATUS          TPS and frame status                       0x00000000
-   0x0C4   TPS_BITS0           TPS bits s1 to s32                         0x00000000
-   0x0C8   TPS_BITS1           TPS bits s33 to s64                        0x00000000
-   0x0CC   TPS_BITS2           TPS bits s65 to s67                        0x00000000
-   0x0D0   TPS_FRAMES          TPS frames latched                         0x00000000
-   0x100   CAR_GAIN            Carrier loop gains                         0xA6045202
-   0x104   CAR_LOCK            Carrier loop lock detector                 0x00180400
-   0x108   CAR_ERROR           Carrier loop error                         0x00000000
-   0x10C   CAR_INTEG           Carrier loop integrator                    0x00000000
-   0x110   SAM_GAIN            Sampling loop gains                        0xF403F202
-   0x114   SAM_LOCK            Sampling loop lock detector                0x00080200
-   0x118   SAM_ERROR           Sampling loop error                        0x00000000
-   0x11C   SAM_INTEG           Sampling loop integrator                   0x00000000
-   0x120   TIM_GAIN            Timing loop gains                          0xFF02FF01
-   0x124   TIM_LOCK            Timing loop lock detector                  0x00080010
-   0x128   TIM_ERROR           Timing loop error                          0x00000000
-   0x12C   TIM_INTEG           Timing loop integrator                     0x00000000
-   0x130   TIM_CFG             Timing loop and extent                     0x00008410
-   0x134   LOOP_STATUS         Tracking loop status                       0x00000000
-   0x138   EXTENT              Measured channel extent                    0x00000000
-   0x13C   NCO_WORD            Applied NCO word                           0x00000000
-   0x140   SFO_WORD            Applied sampling trim                      0x00000000
-   0x144   INTERP_THR0         Interpolator set thresholds                0x00400020
-   0x148   INTERP_THR1         Interpolator set threshold                 0x00000100
-   0x180   MER_CFG             MER measurement                            0x00010402
-   0x184   MEAS_CMD            Measurement commands                       0x00000000
-   0x188   MER_CORR0           MER correction, QPSK and 16-QAM            0x00000000
-   0x18C   MER_CORR1           MER correction, 64-QAM                     0x00000000
-   0x190   MER_SYMBOL          MER of the last symbol                     0x00000000
-   0x194   MER_AVERAGE         Averaged MER                               0x00000000
-   0x198   MER_SIGNAL          MER signal sum                             0x00000000
-   0x19C   MER_ERROR           MER error sum                              0x00000000
-   0x1A0   NOISE_VAR           Noise variance                             0x00000000
-   0x1A4   MEAS_STATUS         Measurement status                         0x00000000
-   0x1A8   EST_NOISE0          Estimate noise correction, set 0           0x80000000
-   0x1AC   EST_NOISE1          Estimate noise correction, set 1           0x80000000
-   0x1B0   CAPTURE_CFG         Capture buffer                             0x00000100
-   0x1B4   EST_NOISE2          Estimate noise correction, set 2           0x80000000
-   0x1B8   EST_NOISE3          Estimate noise correction, set 3           0x80000000
-   0x1BC   IR_DROPS            Impulse-response requests dropped          0x00000000
-   0x1C0   STAT_CFG            Statistics window                          0x00000044
-   0x1C4   STAT_BER_ERRORS     Statistics, channel bit errors             0x00000000
-   0x1C8   STAT_BER_BITS       Statistics, compared bits                  0x00000000
-   0x1CC   STAT_RS_BYTES       Statistics, corrected bytes                0x00000000
-   0x1D0   STAT_RS_BITS        Statistics, corrected bits                 0x00000000
-   0x1D4   STAT_UNCORRECTABLE  Statistics, uncorrectable packets          0x00000000
-   0x1D8   STAT_PACKETS        Statistics, packets                        0x00000000
-   0x1DC   STAT_DROPS          Statistics, dropped packets                0x00000000
-   ======  ==================  =========================================  ==========
+   ======  ==================  ===============================================  ==========
+   Offset  Register            Function                                         Reset
+   ======  ==================  ===============================================  ==========
+   0x000   ID                  Block identification                             0x43440100
+   0x004   CTRL                Datapath control                                 0x00000000
+   0x008   LOCK_STATE          Lock state machine                               0x00000000
+   0x00C   RESTART_COUNT       Acquisition restarts                             0x00000000
+   0x010   IRQ_RAW             Interrupt events, unmasked                       0x00000000
+   0x014   IRQ_STATUS          Interrupt events, masked                         0x00000000
+   0x018   IRQ_ENABLE          Interrupt enables                                0x00000000
+   0x01C   LOCK_CFG            Lock conditions                                  0x00000070
+   0x020   TX_CFG              Transmission parameters                          0x00000030
+   0x024   GAIN_HOLD           Gain hold after the estimate fill                0x00C00820
+   0x030   AGC_CFG             Tuner AGC loop                                   0x040A00E0
+   0x034   AGC_LOCK            Tuner AGC lock and hold                          0x0C000010
+   0x038   AGC_INIT            Tuner AGC initial gain                           0x00000800
+   0x03C   BB_CFG              In-band digital gain                             0x00000157
+   0x040   ACQ_CFG             Cyclic-prefix correlator                         0x020214C0
+   0x044   INT_CFG             Integer offset search                            0x00000020
+   0x048   CHEST_CFG           Channel estimator                                0x00000000
+   0x04C   OUTER_CFG           Viterbi and outer decoder                        0x00040314
+   0x050   ED_SEED             Energy dispersal                                 0x00000000
+   0x054   TPS_SYNC            TPS frame sync                                   0x00000000
+   0x058   TPS_CFG             TPS frame sync                                   0x00170202
+   0x060   TICK_CLOCKS         Timeout tick before FFT windows run              0x00016800
+   0x064   TO_AGC              Timeout, AGC settling                            0x000000C8
+   0x068   TO_CP               Timeout, cyclic-prefix search                    0x000000C8
+   0x06C   TO_INT              Timeout, integer search                          0x000000C8
+   0x070   TO_LOOP             Timeout, loop convergence and pilot phase        0x000000C8
+   0x074   TO_FILL             Timeout, channel estimate fill                   0x000000C8
+   0x078   TO_SYNC             Timeout, outer sync                              0x00000100
+   0x080   FE_STATUS           Front end status                                 0x08000000
+   0x084   FE_CLIP_COUNT       ADC clips                                        0x00000000
+   0x088   ACQ_STATUS          Acquisition status                               0x00000000
+   0x08C   FFT_OVERRUN         FFT overruns                                     0x00000000
+   0x090   CHEST_STATUS        Channel estimator status                         0x00000000
+   0x094   SDM_ERASED          Erased symbols                                   0x00000000
+   0x098   BER_ERRORS          Pre-Viterbi errors                               0x00000000
+   0x09C   BER_BITS            Pre-Viterbi compared bits                        0x00000000
+   0x0A0   OUTER_STATUS        Outer decoder status                             0x00000000
+   0x0A4   PACKET_COUNT        Packets                                          0x00000000
+   0x0A8   CORRECTED_BYTES     RS corrected bytes                               0x00000000
+   0x0AC   CORRECTED_BITS      RS corrected bits                                0x00000000
+   0x0B0   UNCORRECTABLE       RS failures                                      0x00000000
+   0x0B4   DROP_COUNT          FIFO drops                                       0x00000000
+   0x0B8   GAIN_CHANGES        Gain changes after the estimate fill             0x00000000
+   0x0C0   TPS_STATUS          TPS and frame status                             0x00000000
+   0x0C4   TPS_BITS0           TPS bits s1 to s32                               0x00000000
+   0x0C8   TPS_BITS1           TPS bits s33 to s64                              0x00000000
+   0x0CC   TPS_BITS2           TPS bits s65 to s67                              0x00000000
+   0x0D0   TPS_FRAMES          TPS frames latched                               0x00000000
+   0x100   CAR_GAIN            Carrier loop gains                               0xA6045202
+   0x104   CAR_LOCK            Carrier loop lock detector                       0x00180400
+   0x108   CAR_ERROR           Carrier loop error                               0x00000000
+   0x10C   CAR_INTEG           Carrier loop integrator                          0x00000000
+   0x110   SAM_GAIN            Sampling loop gains                              0xF403F202
+   0x114   SAM_LOCK            Sampling loop lock detector                      0x00080200
+   0x118   SAM_ERROR           Sampling loop error                              0x00000000
+   0x11C   SAM_INTEG           Sampling loop integrator                         0x00000000
+   0x120   TIM_GAIN            Timing loop gains                                0xFF02FF01
+   0x124   TIM_LOCK            Timing loop lock detector                        0x00080010
+   0x128   TIM_ERROR           Timing loop error                                0x00000000
+   0x12C   TIM_INTEG           Timing loop integrator                           0x00000000
+   0x130   TIM_CFG             Timing loop and extent                           0x00008410
+   0x134   LOOP_STATUS         Tracking loop status                             0x00000000
+   0x138   EXTENT              Measured channel extent                          0x00000000
+   0x13C   NCO_WORD            Applied NCO word                                 0x00000000
+   0x140   SFO_WORD            Applied sampling trim                            0x00000000
+   0x144   INTERP_THR0         Interpolator set thresholds                      0x00400020
+   0x148   INTERP_THR1         Interpolator set threshold                       0x00000100
+   0x150   CAR_DET             Carrier error accumulation and detector window   0x00000004
+   0x154   SAM_DET             Sampling error accumulation and detector window  0x00000004
+   0x158   DOPPLER             Measured Doppler spread                          0x00000000
+   0x15C   DOPPLER_CFG         Doppler measurement                              0x00000006
+   0x160   TIM_ANCHOR          Profile read-range anchor                        0x00000040
+   0x180   MER_CFG             MER measurement                                  0x00010402
+   0x184   MEAS_CMD            Measurement commands                             0x00000000
+   0x188   MER_CORR0           MER correction, QPSK and 16-QAM                  0x00000000
+   0x18C   MER_CORR1           MER correction, 64-QAM                           0x00000000
+   0x190   MER_SYMBOL          MER of the last symbol                           0x00000000
+   0x194   MER_AVERAGE         Averaged MER                                     0x00000000
+   0x198   MER_SIGNAL          MER signal sum                                   0x00000000
+   0x19C   MER_ERROR           MER error sum                                    0x00000000
+   0x1A0   NOISE_VAR           Noise variance                                   0x00000000
+   0x1A4   MEAS_STATUS         Measurement status                               0x00000000
+   0x1A8   EST_NOISE0          Estimate noise correction, set 0                 0x80000000
+   0x1AC   EST_NOISE1          Estimate noise correction, set 1                 0x80000000
+   0x1B0   CAPTURE_CFG         Capture buffer                                   0x00000100
+   0x1B4   EST_NOISE2          Estimate noise correction, set 2                 0x80000000
+   0x1B8   EST_NOISE3          Estimate noise correction, set 3                 0x80000000
+   0x1BC   IR_DROPS            Impulse-response requests dropped                0x00000000
+   0x1C0   STAT_CFG            Statistics window                                0x00000044
+   0x1C4   STAT_BER_ERRORS     Statistics, channel bit errors                   0x00000000
+   0x1C8   STAT_BER_BITS       Statistics, compared bits                        0x00000000
+   0x1CC   STAT_RS_BYTES       Statistics, corrected bytes                      0x00000000
+   0x1D0   STAT_RS_BITS        Statistics, corrected bits                       0x00000000
+   0x1D4   STAT_UNCORRECTABLE  Statistics, uncorrectable packets                0x00000000
+   0x1D8   STAT_PACKETS        Statistics, packets                              0x00000000
+   0x1DC   STAT_DROPS          Statistics, dropped packets                      0x00000000
+   ======  ==================  ===============================================  ==========
 
 .. table:: Control, lock state and interrupt registers
 
@@ -352,15 +359,18 @@ answer PSLVERR.
 
 .. table:: Configuration registers
 
-   =========  =====  ===============  ======  =====  ============================================================
+   =========  =====  ===============  ======  =====  ==================================================================
    Register   Bits   Field            Access  Reset  Meaning
-   =========  =====  ===============  ======  =====  ============================================================
+   =========  =====  ===============  ======  =====  ==================================================================
    TX_CFG     24     auto_mode        RW      0x0    1 takes mode and guard from the correlator
    TX_CFG     18:16  rate             RW      0x0    0 1/2, 1 2/3, 2 3/4, 3 5/6, 4 7/8, 5 to 7 illegal
    TX_CFG     13:12  constellation    RW      0x0    0 QPSK, 1 16-QAM, 2 64-QAM, 3 illegal
    TX_CFG     9:8    bandwidth        RW      0x0    0 8 MHz, 1 7 MHz, 2 6 MHz, 3 5 MHz
    TX_CFG     5:4    guard            RW      0x3    0 1/32, 1 1/16, 2 1/8, 3 1/4
    TX_CFG     0      mode             RW      0x0    0 2K, 1 8K
+   GAIN_HOLD  23:16  tuner_band       RW      0xC0   Level band beyond which the tuner word moves after fill, 1/64 dB
+   GAIN_HOLD  15:8   bb_hyst          RW      0x8    Hysteresis of the in-band hold band, 1/64 dB
+   GAIN_HOLD  7:0    bb_band          RW      0x20   Level band within which the in-band gain holds after fill, 1/64 dB
    AGC_CFG    27:24  agc_gain_shift   RW      0x4    Loop gain, 2^-n
    AGC_CFG    19:16  agc_window_log2  RW      0xA    Power window, 2^n ADC samples
    AGC_CFG    11:0   agc_target       RW      0xE0   ADC power target, 1/16 dB below full scale
@@ -385,7 +395,7 @@ answer PSLVERR.
    TPS_CFG    22:16  frame_num_pos    RW      0x17   First of the two frame-number bits, s1 to s66
    TPS_CFG    11:8   frame_miss       RW      0x2    Frames with no sync word match to lose frame sync, 0 illegal
    TPS_CFG    3:0    frame_confirm    RW      0x2    Frames with a sync word match to gain frame sync, 0 illegal
-   =========  =====  ===============  ======  =====  ============================================================
+   =========  =====  ===============  ======  =====  ==================================================================
 
 .. table:: Timeout registers
 
@@ -429,6 +439,8 @@ answer PSLVERR.
    CORRECTED_BITS   31:0   count             RO      0x0    Bits corrected
    UNCORRECTABLE    31:0   count             RO      0x0    Uncorrectable packets
    DROP_COUNT       31:0   count             RO      0x0    Packets dropped at the full FIFO
+   GAIN_CHANGES     31:16  tuner             RO      0x0    Tuner word changes, saturating
+   GAIN_CHANGES     15:0   in_band           RO      0x0    In-band gain steps, saturating
    ===============  =====  ================  ======  =====  ==========================================
 
 .. table:: TPS and frame registers
@@ -448,55 +460,63 @@ answer PSLVERR.
 
 .. table:: Tracking loop registers
 
-   ===========  =====  =========  ======  =====  ==================================================================================
-   Register     Bits   Field      Access  Reset  Meaning
-   ===========  =====  =========  ======  =====  ==================================================================================
-   CAR_GAIN     31:28  trk_kr     RW      0xA    Ramp gain when locked, 2^-n, 15 turns it off
-   CAR_GAIN     27:24  trk_ki     RW      0x6    Integral gain when locked, 2^-n, 15 turns it off
-   CAR_GAIN     19:16  trk_kp     RW      0x4    Proportional gain when locked, 2^-n, 15 turns it off
-   CAR_GAIN     15:12  acq_kr     RW      0x5    Ramp gain before lock, 2^-n, 15 turns it off
-   CAR_GAIN     11:8   acq_ki     RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
-   CAR_GAIN     3:0    acq_kp     RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
-   CAR_LOCK     23:16  count      RW      0x18   Symbols under the threshold to lock, 0 illegal
-   CAR_LOCK     15:0   threshold  RW      0x400  Filtered error magnitude for lock
-   CAR_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
-   CAR_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
-   SAM_GAIN     31:28  trk_kr     RW      0xF    Ramp gain when locked, 2^-n, 15 turns it off
-   SAM_GAIN     27:24  trk_ki     RW      0x4    Integral gain when locked, 2^-n, 15 turns it off
-   SAM_GAIN     19:16  trk_kp     RW      0x3    Proportional gain when locked, 2^-n, 15 turns it off
-   SAM_GAIN     15:12  acq_kr     RW      0xF    Ramp gain before lock, 2^-n, 15 turns it off
-   SAM_GAIN     11:8   acq_ki     RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
-   SAM_GAIN     3:0    acq_kp     RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
-   SAM_LOCK     23:16  count      RW      0x8    Symbols under the threshold to lock, 0 illegal
-   SAM_LOCK     15:0   threshold  RW      0x200  Filtered error magnitude for lock
-   SAM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
-   SAM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
-   TIM_GAIN     31:28  trk_kr     RW      0xF    Ramp gain when locked, 2^-n, 15 turns it off
-   TIM_GAIN     27:24  trk_ki     RW      0xF    Integral gain when locked, 2^-n, 15 turns it off
-   TIM_GAIN     19:16  trk_kp     RW      0x2    Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off
-   TIM_GAIN     15:12  acq_kr     RW      0xF    Ramp gain before lock, 2^-n, 15 turns it off
-   TIM_GAIN     11:8   acq_ki     RW      0xF    Integral gain before lock, 2^-n, 15 turns it off
-   TIM_GAIN     3:0    acq_kp     RW      0x1    Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off
-   TIM_LOCK     23:16  count      RW      0x8    Profiles under the threshold to lock, 0 illegal
-   TIM_LOCK     15:0   threshold  RW      0x10   Filtered error magnitude for lock
-   TIM_ERROR    31:0   error      RO      0x0    Last loop error, two's complement
-   TIM_INTEG    31:0   integ      RO      0x0    Integrator, two's complement
-   TIM_CFG      15:12  hold       RW      0x8    Profiles an extent edge is held after its path was last seen, 0 turns the hold off
-   TIM_CFG      11:8   max_step   RW      0x4    Largest window move per profile, samples, 0 illegal
-   TIM_CFG      7:0    level      RW      0x10   Extent level, 1/256 of the peak tap power
-   LOOP_STATUS  28:16  win_shift  RO      0x0    Accumulated window shift W, modulo Nu
-   LOOP_STATUS  2      tim_lock   RO      0x0    Timing loop locked
-   LOOP_STATUS  1      sam_lock   RO      0x0    Sampling loop locked
-   LOOP_STATUS  0      car_lock   RO      0x0    Carrier loop locked
-   EXTENT       31     valid      RO      0x0    A profile has been measured
-   EXTENT       28:16  span       RO      0x0    Extent, samples
-   EXTENT       13:0   centre     RO      0x0    Middle of the extent in the window frame, samples, two's complement
-   NCO_WORD     31:0   word       RO      0x0    Carrier spacings, 16 fraction bits, sign-extended
-   SFO_WORD     31:0   word       RO      0x0    Rate trim, 2^-24 per LSB, sign-extended
-   INTERP_THR0  28:16  thr1       RW      0x40   Extent above which set 2 or higher is used, samples
-   INTERP_THR0  12:0   thr0       RW      0x20   Extent above which set 1 or higher is used, samples
-   INTERP_THR1  12:0   thr2       RW      0x100  Extent above which set 3 is used, samples
-   ===========  =====  =========  ======  =====  ==================================================================================
+   ===========  =====  ===========  ======  =====  =======================================================================================
+   Register     Bits   Field        Access  Reset  Meaning
+   ===========  =====  ===========  ======  =====  =======================================================================================
+   CAR_GAIN     31:28  trk_kr       RW      0xA    Ramp gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     27:24  trk_ki       RW      0x6    Integral gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     19:16  trk_kp       RW      0x4    Proportional gain when locked, 2^-n, 15 turns it off
+   CAR_GAIN     15:12  acq_kr       RW      0x5    Ramp gain before lock, 2^-n, 15 turns it off
+   CAR_GAIN     11:8   acq_ki       RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
+   CAR_GAIN     3:0    acq_kp       RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
+   CAR_LOCK     23:16  count        RW      0x18   Symbols under the threshold to lock, 0 illegal
+   CAR_LOCK     15:0   threshold    RW      0x400  Filtered error magnitude for lock
+   CAR_ERROR    31:0   error        RO      0x0    Last loop error, two's complement
+   CAR_INTEG    31:0   integ        RO      0x0    Integrator, two's complement
+   SAM_GAIN     31:28  trk_kr       RW      0xF    Ramp gain when locked, 2^-n, 15 turns it off
+   SAM_GAIN     27:24  trk_ki       RW      0x4    Integral gain when locked, 2^-n, 15 turns it off
+   SAM_GAIN     19:16  trk_kp       RW      0x3    Proportional gain when locked, 2^-n, 15 turns it off
+   SAM_GAIN     15:12  acq_kr       RW      0xF    Ramp gain before lock, 2^-n, 15 turns it off
+   SAM_GAIN     11:8   acq_ki       RW      0x2    Integral gain before lock, 2^-n, 15 turns it off
+   SAM_GAIN     3:0    acq_kp       RW      0x2    Proportional gain before lock, 2^-n, 15 turns it off
+   SAM_LOCK     23:16  count        RW      0x8    Symbols under the threshold to lock, 0 illegal
+   SAM_LOCK     15:0   threshold    RW      0x200  Filtered error magnitude for lock
+   SAM_ERROR    31:0   error        RO      0x0    Last loop error, two's complement
+   SAM_INTEG    31:0   integ        RO      0x0    Integrator, two's complement
+   TIM_GAIN     31:28  trk_kr       RW      0xF    Ramp gain when locked, 2^-n, 15 turns it off
+   TIM_GAIN     27:24  trk_ki       RW      0xF    Integral gain when locked, 2^-n, 15 turns it off
+   TIM_GAIN     19:16  trk_kp       RW      0x2    Proportional gain when locked, 2^-n, 0 illegal, 15 turns it off
+   TIM_GAIN     15:12  acq_kr       RW      0xF    Ramp gain before lock, 2^-n, 15 turns it off
+   TIM_GAIN     11:8   acq_ki       RW      0xF    Integral gain before lock, 2^-n, 15 turns it off
+   TIM_GAIN     3:0    acq_kp       RW      0x1    Proportional gain before lock, 2^-n, 0 illegal, 15 turns it off
+   TIM_LOCK     23:16  count        RW      0x8    Profiles under the threshold to lock, 0 illegal
+   TIM_LOCK     15:0   threshold    RW      0x10   Filtered error magnitude for lock
+   TIM_ERROR    31:0   error        RO      0x0    Last loop error, two's complement
+   TIM_INTEG    31:0   integ        RO      0x0    Integrator, two's complement
+   TIM_CFG      15:12  hold         RW      0x8    Profiles an extent edge is held after its path was last seen, 0 turns the hold off
+   TIM_CFG      11:8   max_step     RW      0x4    Largest window move per profile, samples, 0 illegal
+   TIM_CFG      7:0    level        RW      0x10   Extent level, 1/256 of the peak tap power
+   LOOP_STATUS  28:16  win_shift    RO      0x0    Accumulated window shift W, modulo Nu
+   LOOP_STATUS  2      tim_lock     RO      0x0    Timing loop locked
+   LOOP_STATUS  1      sam_lock     RO      0x0    Sampling loop locked
+   LOOP_STATUS  0      car_lock     RO      0x0    Carrier loop locked
+   EXTENT       31     valid        RO      0x0    A profile has been measured
+   EXTENT       28:16  span         RO      0x0    Extent, samples
+   EXTENT       13:0   centre       RO      0x0    Middle of the extent in the window frame, samples, two's complement
+   NCO_WORD     31:0   word         RO      0x0    Carrier spacings, 16 fraction bits, sign-extended
+   SFO_WORD     31:0   word         RO      0x0    Rate trim, 2^-24 per LSB, sign-extended
+   INTERP_THR0  28:16  thr1         RW      0x40   Extent above which set 2 or higher is used, samples
+   INTERP_THR0  12:0   thr0         RW      0x20   Extent above which set 1 or higher is used, samples
+   INTERP_THR1  12:0   thr2         RW      0x100  Extent above which set 3 is used, samples
+   CAR_DET      11:8   acc_log2     RW      0x0    Leak of the accumulated pilot products when locked, 2^-n, 0 takes each symbol alone
+   CAR_DET      3:0    window_log2  RW      0x4    Locked detector filter, 2^-n, 4 to 8
+   SAM_DET      11:8   acc_log2     RW      0x0    Leak of the accumulated half-band products when locked, 2^-n, 0 takes each symbol alone
+   SAM_DET      3:0    window_log2  RW      0x4    Locked detector filter, 2^-n, 4 to 8
+   DOPPLER      31     valid        RO      0x0    The coherence sums have filled
+   DOPPLER      15:0   spread       RO      0x0    Doppler frequency times the symbol duration, 2^-16, saturating
+   DOPPLER_CFG  3:0    avg_log2     RW      0x6    Average of the pilot coherence sums, 2^n symbols
+   TIM_ANCHOR   7:0    forget       RW      0x40   Profiles the earliest path must be absent before the anchor moves later, 0 illegal
+   ===========  =====  ===========  ======  =====  =======================================================================================
 
 .. table:: Measurement registers
 
@@ -582,9 +602,9 @@ pole on the unit circle (tracking unit datasheet, section 7.1).
 
 .. table:: Illegal field values
 
-   ================================================  =============  ============
+   ================================================  =============  ===============
    Register                                          Field          Illegal
-   ================================================  =============  ============
+   ================================================  =============  ===============
    TX_CFG                                            constellation  3
    TX_CFG                                            rate           5 to 7
    CHEST_CFG                                         pilot_seed     0
@@ -600,12 +620,14 @@ pole on the unit circle (tracking unit datasheet, section 7.1).
    TIM_GAIN                                          acq_kp         0
    TIM_GAIN                                          trk_kp         0
    TIM_CFG                                           max_step       0
+   CAR_DET, SAM_DET                                  window_log2    0 to 3, 9 to 15
+   TIM_ANCHOR                                        forget         0
    MER_CFG                                           carrier_log2   11 to 15
    MER_CFG                                           avg_log2       9 to 15
    CAPTURE_CFG                                       stride         0
    CAPTURE_CFG                                       kind           3
    STAT_CFG                                          symbols        0
-   ================================================  =============  ============
+   ================================================  =============  ===============
 
 4.4 Field notes
 ---------------
@@ -667,6 +689,31 @@ measurement's first symbol. ``db`` is added to ``MER_SYMBOL``,
 programmed mode, by the rule of the equalizer datasheet (section 6.8), and
 writes them whenever it writes the set. The reset values (``db`` 0, ``scale``
 0x8000) leave the readouts uncorrected.
+
+``GAIN_HOLD`` sets the bands within which the front end holds its gains once
+the lock state machine has passed FILL (front-end datasheet). Inside
+``bb_band`` (with ``bb_hyst`` of hysteresis) neither gain moves. A level
+outside it moves the in-band gain in one step between FFT windows, and a level
+outside ``tuner_band`` also moves the tuner word. ``GAIN_CHANGES`` counts the
+in-band steps and tuner word changes made after FILL, so on a static channel
+both stay 0 for the whole locked period.
+
+``CAR_DET`` and ``SAM_DET`` set the tracking error accumulation and the
+locked detector filter of the carrier and sampling loops. ``acc_log2`` a
+gives the leak 2^-a of the complex sums of pilot products from which the
+locked error is taken, and ``window_log2`` m gives the locked detector filter
+f ← f + (e − f)·2^-m. Firmware programs both, with the thresholds of
+``CAR_LOCK`` and ``SAM_LOCK``, from the Doppler class that it chooses from
+``DOPPLER`` (section 8.7). ``DOPPLER.spread`` is the Doppler frequency f_D
+times the symbol duration Ts = (Nu + Ng)/f_bb in units of 2^-16, so the bound
+1/(2·Ds·Ts) of the scattered pilots reads 8192. It is measured from the
+continual pilots over the average set by ``DOPPLER_CFG`` (tracking unit
+datasheet).
+
+``TIM_ANCHOR.forget`` is the number of profiles for which the earliest held
+path must be absent before the read range of the impulse-response profile may
+move later than that path (tracking unit datasheet). A fade shorter than that
+never moves it.
 
 ``IR_DROPS`` counts the impulse-response requests of the channel estimator
 whose first beat found the impulse-response memory of the FFT busy. Such a
@@ -1065,20 +1112,37 @@ unit datasheet, section 7.2).
 In the table thr is ``CAR_LOCK.threshold`` or ``SAM_LOCK.threshold``.
 
 While ``o_lock`` is high, neither residual stays above its threshold for
-more than 20 consecutive symbol periods of Nu + Ng samples at the nominal
-sample rate. The 20 periods allow for the delay between a window and its
-loop error and for the locked detector filter of 1/16 (tracking unit
-datasheet, section 7.2), whose output passes the lock threshold at the 18th
-update at the latest after the error reaches twice that threshold. It passes
-at the 11th when the filter starts from zero and needs the 18th only when it
-starts near the opposite threshold, which puts the fall of ``o_lock`` up to
-19.1 periods after the residual begins. A residual that is above its
+more than N consecutive symbol periods of Nu + Ng samples at the nominal
+sample rate, where N depends on the loop's ``acc_log2`` a and
+``window_log2`` m (section 4.4):
+
+   N = n(m) + 2^a + 1,   n(m) = ⌈ln 3 / −ln(1 − 2^-m)⌉
+
+n(m) is the number of updates after which the locked detector filter, started
+at the opposite threshold, passes the lock threshold once the error sits at
+twice it. The term 2^a allows for the lag of the accumulated sums and the
+last period for the delay between a window and its loop error.
+
+.. table:: Invariant period count
+
+   ===  ======  ================
+   m    n(m)    N at a = 0
+   ===  ======  ================
+   4    18      20
+   5    35      37
+   6    70      72
+   7    141     143
+   8    281     283
+   ===  ======  ================
+
+At the reset values (a = 0, m = 4) N is 20. A residual that is above its
 threshold when ``o_lock`` rises therefore violates the invariant once it has
-lasted 20 periods. The invariant covers
+lasted N periods. The invariant covers
 a loop only while its bit of ``LOCK_CFG.loop_wait`` is set. For a loop that
-a write of ``loop_wait`` brings under the invariant, or whose threshold a
-write of its ``*_LOCK`` register moves below the residual, the 20 periods
-count from the later of that write and the rise of the residual. The timing
+a write of ``loop_wait`` brings under the invariant, or whose threshold or
+settings a write of its ``*_LOCK`` or ``*_DET`` register changes, the N
+periods of the new settings count from the later of that write and the rise
+of the residual. The timing
 residual is not part of it, because the position of the window against the
 channel's paths is judged by the packet and MER checks of the echo tests.
 

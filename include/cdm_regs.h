@@ -123,6 +123,16 @@
 #define CDM_TX_CFG_MODE_SHIFT                        0u
 #define CDM_TX_CFG_MODE_MASK                         0x00000001u
 
+// Gain hold after the estimate fill
+#define CDM_GAIN_HOLD                                0x00024u
+#define CDM_GAIN_HOLD_RESET                          0x00C00820u
+#define CDM_GAIN_HOLD_TUNER_BAND_SHIFT               16u
+#define CDM_GAIN_HOLD_TUNER_BAND_MASK                0x00FF0000u
+#define CDM_GAIN_HOLD_BB_HYST_SHIFT                  8u
+#define CDM_GAIN_HOLD_BB_HYST_MASK                   0x0000FF00u
+#define CDM_GAIN_HOLD_BB_BAND_SHIFT                  0u
+#define CDM_GAIN_HOLD_BB_BAND_MASK                   0x000000FFu
+
 // Tuner AGC loop
 #define CDM_AGC_CFG                                  0x00030u
 #define CDM_AGC_CFG_RESET                            0x040A00E0u
@@ -359,6 +369,14 @@
 #define CDM_DROP_COUNT_COUNT_SHIFT                   0u
 #define CDM_DROP_COUNT_COUNT_MASK                    0xFFFFFFFFu
 
+// Gain changes after the estimate fill
+#define CDM_GAIN_CHANGES                             0x000B8u
+#define CDM_GAIN_CHANGES_RESET                       0x00000000u
+#define CDM_GAIN_CHANGES_TUNER_SHIFT                 16u
+#define CDM_GAIN_CHANGES_TUNER_MASK                  0xFFFF0000u
+#define CDM_GAIN_CHANGES_IN_BAND_SHIFT               0u
+#define CDM_GAIN_CHANGES_IN_BAND_MASK                0x0000FFFFu
+
 // TPS and frame status
 #define CDM_TPS_STATUS                               0x000C0u
 #define CDM_TPS_STATUS_RESET                         0x00000000u
@@ -560,6 +578,42 @@
 #define CDM_INTERP_THR1_RESET                        0x00000100u
 #define CDM_INTERP_THR1_THR2_SHIFT                   0u
 #define CDM_INTERP_THR1_THR2_MASK                    0x00001FFFu
+
+// Carrier error accumulation and detector window
+#define CDM_CAR_DET                                  0x00150u
+#define CDM_CAR_DET_RESET                            0x00000004u
+#define CDM_CAR_DET_ACC_LOG2_SHIFT                   8u
+#define CDM_CAR_DET_ACC_LOG2_MASK                    0x00000F00u
+#define CDM_CAR_DET_WINDOW_LOG2_SHIFT                0u
+#define CDM_CAR_DET_WINDOW_LOG2_MASK                 0x0000000Fu
+
+// Sampling error accumulation and detector window
+#define CDM_SAM_DET                                  0x00154u
+#define CDM_SAM_DET_RESET                            0x00000004u
+#define CDM_SAM_DET_ACC_LOG2_SHIFT                   8u
+#define CDM_SAM_DET_ACC_LOG2_MASK                    0x00000F00u
+#define CDM_SAM_DET_WINDOW_LOG2_SHIFT                0u
+#define CDM_SAM_DET_WINDOW_LOG2_MASK                 0x0000000Fu
+
+// Measured Doppler spread
+#define CDM_DOPPLER                                  0x00158u
+#define CDM_DOPPLER_RESET                            0x00000000u
+#define CDM_DOPPLER_VALID_SHIFT                      31u
+#define CDM_DOPPLER_VALID_MASK                       0x80000000u
+#define CDM_DOPPLER_SPREAD_SHIFT                     0u
+#define CDM_DOPPLER_SPREAD_MASK                      0x0000FFFFu
+
+// Doppler measurement
+#define CDM_DOPPLER_CFG                              0x0015Cu
+#define CDM_DOPPLER_CFG_RESET                        0x00000006u
+#define CDM_DOPPLER_CFG_AVG_LOG2_SHIFT               0u
+#define CDM_DOPPLER_CFG_AVG_LOG2_MASK                0x0000000Fu
+
+// Profile read-range anchor
+#define CDM_TIM_ANCHOR                               0x00160u
+#define CDM_TIM_ANCHOR_RESET                         0x00000040u
+#define CDM_TIM_ANCHOR_FORGET_SHIFT                  0u
+#define CDM_TIM_ANCHOR_FORGET_MASK                   0x000000FFu
 
 // MER measurement
 #define CDM_MER_CFG                                  0x00180u

@@ -80,6 +80,11 @@ REGISTERS = [
         ("guard", 5, 4, "RW", 3, "0 1/32, 1 1/16, 2 1/8, 3 1/4"),
         ("mode", 0, 0, "RW", 0, "0 2K, 1 8K"),
     ]),
+    ("GAIN_HOLD", 0x024, "Gain hold after the estimate fill", [
+        ("tuner_band", 23, 16, "RW", 0xC0, "Level band beyond which the tuner word moves after fill, 1/64 dB"),
+        ("bb_hyst", 15, 8, "RW", 0x08, "Hysteresis of the in-band hold band, 1/64 dB"),
+        ("bb_band", 7, 0, "RW", 0x20, "Level band within which the in-band gain holds after fill, 1/64 dB"),
+    ]),
     ("AGC_CFG", 0x030, "Tuner AGC loop", [
         ("agc_gain_shift", 27, 24, "RW", 4, "Loop gain, 2^-n"),
         ("agc_window_log2", 19, 16, "RW", 10, "Power window, 2^n ADC samples"),
@@ -198,6 +203,10 @@ REGISTERS = [
     ("DROP_COUNT", 0x0B4, "FIFO drops", [
         ("count", 31, 0, "RO", 0, "Packets dropped at the full FIFO"),
     ]),
+    ("GAIN_CHANGES", 0x0B8, "Gain changes after the estimate fill", [
+        ("tuner", 31, 16, "RO", 0, "Tuner word changes, saturating"),
+        ("in_band", 15, 0, "RO", 0, "In-band gain steps, saturating"),
+    ]),
     ("TPS_STATUS", 0x0C0, "TPS and frame status", [
         ("phase_mismatch", 8, 8, "RO", 0, "Frame position disagrees with the scattered-pilot phase"),
         ("frame_number", 5, 4, "RO", 0, "Frame number of the last latched frame"),
@@ -298,6 +307,24 @@ REGISTERS = [
     ]),
     ("INTERP_THR1", 0x148, "Interpolator set threshold", [
         ("thr2", 12, 0, "RW", 0x100, "Extent above which set 3 is used, samples"),
+    ]),
+    ("CAR_DET", 0x150, "Carrier error accumulation and detector window", [
+        ("acc_log2", 11, 8, "RW", 0, "Leak of the accumulated pilot products when locked, 2^-n, 0 takes each symbol alone"),
+        ("window_log2", 3, 0, "RW", 4, "Locked detector filter, 2^-n, 4 to 8"),
+    ]),
+    ("SAM_DET", 0x154, "Sampling error accumulation and detector window", [
+        ("acc_log2", 11, 8, "RW", 0, "Leak of the accumulated half-band products when locked, 2^-n, 0 takes each symbol alone"),
+        ("window_log2", 3, 0, "RW", 4, "Locked detector filter, 2^-n, 4 to 8"),
+    ]),
+    ("DOPPLER", 0x158, "Measured Doppler spread", [
+        ("valid", 31, 31, "RO", 0, "The coherence sums have filled"),
+        ("spread", 15, 0, "RO", 0, "Doppler frequency times the symbol duration, 2^-16, saturating"),
+    ]),
+    ("DOPPLER_CFG", 0x15C, "Doppler measurement", [
+        ("avg_log2", 3, 0, "RW", 6, "Average of the pilot coherence sums, 2^n symbols"),
+    ]),
+    ("TIM_ANCHOR", 0x160, "Profile read-range anchor", [
+        ("forget", 7, 0, "RW", 64, "Profiles the earliest path must be absent before the anchor moves later, 0 illegal"),
     ]),
     ("MER_CFG", 0x180, "MER measurement", [
         ("decision_corr", 16, 16, "RW", 1, "1 removes the decision bias of the raw MER before the correction registers"),
@@ -407,6 +434,9 @@ ILLEGAL = [
     ("TIM_GAIN", "acq_kp", "0", lambda v: v == 0),
     ("TIM_GAIN", "trk_kp", "0", lambda v: v == 0),
     ("TIM_CFG", "max_step", "0", lambda v: v == 0),
+    ("CAR_DET", "window_log2", "0 to 3, 9 to 15", lambda v: v <= 3 or v >= 9),
+    ("SAM_DET", "window_log2", "0 to 3, 9 to 15", lambda v: v <= 3 or v >= 9),
+    ("TIM_ANCHOR", "forget", "0", lambda v: v == 0),
     ("MER_CFG", "carrier_log2", "11 to 15", lambda v: v >= 11),
     ("MER_CFG", "avg_log2", "9 to 15", lambda v: v >= 9),
     ("CAPTURE_CFG", "stride", "0", lambda v: v == 0),

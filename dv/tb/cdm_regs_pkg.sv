@@ -113,6 +113,15 @@ package cdm_regs_pkg;
   localparam int unsigned TX_CFG_MODE_SHIFT                        = 0;
   localparam logic [31:0] TX_CFG_MODE_MASK                         = 32'h00000001;
 
+  localparam int unsigned GAIN_HOLD                                = 32'h00024;
+  localparam logic [31:0] GAIN_HOLD_RESET                          = 32'h00C00820;
+  localparam int unsigned GAIN_HOLD_TUNER_BAND_SHIFT               = 16;
+  localparam logic [31:0] GAIN_HOLD_TUNER_BAND_MASK                = 32'h00FF0000;
+  localparam int unsigned GAIN_HOLD_BB_HYST_SHIFT                  = 8;
+  localparam logic [31:0] GAIN_HOLD_BB_HYST_MASK                   = 32'h0000FF00;
+  localparam int unsigned GAIN_HOLD_BB_BAND_SHIFT                  = 0;
+  localparam logic [31:0] GAIN_HOLD_BB_BAND_MASK                   = 32'h000000FF;
+
   localparam int unsigned AGC_CFG                                  = 32'h00030;
   localparam logic [31:0] AGC_CFG_RESET                            = 32'h040A00E0;
   localparam int unsigned AGC_CFG_AGC_GAIN_SHIFT_SHIFT             = 24;
@@ -317,6 +326,13 @@ package cdm_regs_pkg;
   localparam int unsigned DROP_COUNT_COUNT_SHIFT                   = 0;
   localparam logic [31:0] DROP_COUNT_COUNT_MASK                    = 32'hFFFFFFFF;
 
+  localparam int unsigned GAIN_CHANGES                             = 32'h000B8;
+  localparam logic [31:0] GAIN_CHANGES_RESET                       = 32'h00000000;
+  localparam int unsigned GAIN_CHANGES_TUNER_SHIFT                 = 16;
+  localparam logic [31:0] GAIN_CHANGES_TUNER_MASK                  = 32'hFFFF0000;
+  localparam int unsigned GAIN_CHANGES_IN_BAND_SHIFT               = 0;
+  localparam logic [31:0] GAIN_CHANGES_IN_BAND_MASK                = 32'h0000FFFF;
+
   localparam int unsigned TPS_STATUS                               = 32'h000C0;
   localparam logic [31:0] TPS_STATUS_RESET                         = 32'h00000000;
   localparam int unsigned TPS_STATUS_PHASE_MISMATCH_SHIFT          = 8;
@@ -495,6 +511,37 @@ package cdm_regs_pkg;
   localparam int unsigned INTERP_THR1_THR2_SHIFT                   = 0;
   localparam logic [31:0] INTERP_THR1_THR2_MASK                    = 32'h00001FFF;
 
+  localparam int unsigned CAR_DET                                  = 32'h00150;
+  localparam logic [31:0] CAR_DET_RESET                            = 32'h00000004;
+  localparam int unsigned CAR_DET_ACC_LOG2_SHIFT                   = 8;
+  localparam logic [31:0] CAR_DET_ACC_LOG2_MASK                    = 32'h00000F00;
+  localparam int unsigned CAR_DET_WINDOW_LOG2_SHIFT                = 0;
+  localparam logic [31:0] CAR_DET_WINDOW_LOG2_MASK                 = 32'h0000000F;
+
+  localparam int unsigned SAM_DET                                  = 32'h00154;
+  localparam logic [31:0] SAM_DET_RESET                            = 32'h00000004;
+  localparam int unsigned SAM_DET_ACC_LOG2_SHIFT                   = 8;
+  localparam logic [31:0] SAM_DET_ACC_LOG2_MASK                    = 32'h00000F00;
+  localparam int unsigned SAM_DET_WINDOW_LOG2_SHIFT                = 0;
+  localparam logic [31:0] SAM_DET_WINDOW_LOG2_MASK                 = 32'h0000000F;
+
+  localparam int unsigned DOPPLER                                  = 32'h00158;
+  localparam logic [31:0] DOPPLER_RESET                            = 32'h00000000;
+  localparam int unsigned DOPPLER_VALID_SHIFT                      = 31;
+  localparam logic [31:0] DOPPLER_VALID_MASK                       = 32'h80000000;
+  localparam int unsigned DOPPLER_SPREAD_SHIFT                     = 0;
+  localparam logic [31:0] DOPPLER_SPREAD_MASK                      = 32'h0000FFFF;
+
+  localparam int unsigned DOPPLER_CFG                              = 32'h0015C;
+  localparam logic [31:0] DOPPLER_CFG_RESET                        = 32'h00000006;
+  localparam int unsigned DOPPLER_CFG_AVG_LOG2_SHIFT               = 0;
+  localparam logic [31:0] DOPPLER_CFG_AVG_LOG2_MASK                = 32'h0000000F;
+
+  localparam int unsigned TIM_ANCHOR                               = 32'h00160;
+  localparam logic [31:0] TIM_ANCHOR_RESET                         = 32'h00000040;
+  localparam int unsigned TIM_ANCHOR_FORGET_SHIFT                  = 0;
+  localparam logic [31:0] TIM_ANCHOR_FORGET_MASK                   = 32'h000000FF;
+
   localparam int unsigned MER_CFG                                  = 32'h00180;
   localparam logic [31:0] MER_CFG_RESET                            = 32'h00010402;
   localparam int unsigned MER_CFG_DECISION_CORR_SHIFT              = 16;
@@ -644,7 +691,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] STAT_DROPS_COUNT_MASK                    = 32'hFFFFFFFF;
 
   // Register list
-  localparam int unsigned REG_COUNT                                = 89;
+  localparam int unsigned REG_COUNT                                = 96;
   localparam logic [31:0] REG_OFFSET[REG_COUNT] = '{
       32'h00000000,
       32'h00000004,
@@ -655,6 +702,7 @@ package cdm_regs_pkg;
       32'h00000018,
       32'h0000001C,
       32'h00000020,
+      32'h00000024,
       32'h00000030,
       32'h00000034,
       32'h00000038,
@@ -687,6 +735,7 @@ package cdm_regs_pkg;
       32'h000000AC,
       32'h000000B0,
       32'h000000B4,
+      32'h000000B8,
       32'h000000C0,
       32'h000000C4,
       32'h000000C8,
@@ -711,6 +760,11 @@ package cdm_regs_pkg;
       32'h00000140,
       32'h00000144,
       32'h00000148,
+      32'h00000150,
+      32'h00000154,
+      32'h00000158,
+      32'h0000015C,
+      32'h00000160,
       32'h00000180,
       32'h00000184,
       32'h00000188,
@@ -746,6 +800,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000070,
       32'h00000030,
+      32'h00C00820,
       32'h040A00E0,
       32'h0C000010,
       32'h00000800,
@@ -783,6 +838,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
       32'hA6045202,
       32'h00180400,
       32'h00000000,
@@ -802,6 +858,11 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00400020,
       32'h00000100,
+      32'h00000004,
+      32'h00000004,
+      32'h00000000,
+      32'h00000006,
+      32'h00000040,
       32'h00010402,
       32'h00000000,
       32'h00000000,
@@ -837,6 +898,7 @@ package cdm_regs_pkg;
       32'h000000FF,
       32'h00000071,
       32'h01073331,
+      32'h00FFFFFF,
       32'h0F0F0FFF,
       32'h0F0100FF,
       32'h00000FFF,
@@ -855,6 +917,7 @@ package cdm_regs_pkg;
       32'h0000FFFF,
       32'h0000FFFF,
       32'h0000FFFF,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -893,6 +956,11 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h1FFF1FFF,
       32'h00001FFF,
+      32'h00000F0F,
+      32'h00000F0F,
+      32'h00000000,
+      32'h0000000F,
+      32'h000000FF,
       32'h00010F0F,
       32'h00000000,
       32'hFFFFFFFF,
@@ -946,6 +1014,7 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
       32'h8FFF0FFF,
       32'hFFFFFFFF,
       32'h001F3311,
@@ -955,6 +1024,7 @@ package cdm_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h00000001,
+      32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -982,6 +1052,11 @@ package cdm_regs_pkg;
       32'h9FFF3FFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h8000FFFF,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1098,11 +1173,25 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] REG_WO_MASK[REG_COUNT] = '{
       32'h00000000,
       32'h00000002,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
