@@ -14,6 +14,7 @@
 # faults, while one whose edge lay 0.74 um before a strap routed clean. Every
 # pin edge is therefore moved right onto that place of the strap pitch.
 set channel_max   16.0
+set channel_step  0.2
 set strap_pitch   5.4
 set strap_offset  0.3
 set edge_to_strap 0.74
@@ -35,43 +36,59 @@ foreach inst [$block getInsts] {
   }
 }
 
-# Channel as wide as the core allows for the columns needed, up to channel_max
-set widest  0.0
-set tallest 0.0
-foreach entry $macros {
-  set master  [[lindex $entry 1] getMaster]
-  set widest  [expr {max($widest, [$master getWidth] / double($dbu))}]
-  set tallest [expr {max($tallest, [$master getHeight] / double($dbu))}]
+# -----------------------------------------------------------------------------
+# Columns
+# -----------------------------------------------------------------------------
+# Stacks the macros in columns from the bottom, with the given channel between
+# columns, and returns the macros that find no room. Only a macro that is
+# placed is moved.
+proc stack_columns {macros channel place} {
+  global left right bottom top halo_x halo_y dbu core_left
+  global strap_pitch strap_offset edge_to_strap
+  set x $left
+  set y $bottom
+  set column_width 0.0
+  set left_over {}
+  foreach entry $macros {
+    lassign $entry name inst
+    if {[llength $left_over] > 0} {
+      lappend left_over $name
+      continue
+    }
+    set width  [expr {[[$inst getMaster] getWidth] / double($dbu)}]
+    set height [expr {[[$inst getMaster] getHeight] / double($dbu)}]
+    if {$y + $height > $top && $y > $bottom} {
+      set x [expr {$x + $column_width + 2 * $halo_x + $channel}]
+      set y $bottom
+      set column_width 0.0
+    }
+    set edge  [expr {$x + $width - $core_left - $strap_offset + $edge_to_strap}]
+    set shift [expr {$strap_pitch - fmod($edge, $strap_pitch)}]
+    if {$shift >= $strap_pitch - 0.001} {
+      set shift 0.0
+    }
+    if {$x + $shift + $width > $right} {
+      lappend left_over $name
+      continue
+    }
+    if {$place} {
+      place_macro -macro_name $name -location [list [expr {$x + $shift}] $y] -orientation MY
+    }
+    set y [expr {$y + $height + 2 * $halo_y}]
+    set column_width [expr {max($column_width, $width + $shift)}]
+  }
+  return $left_over
 }
-set rows    [expr {max(1, int(($top - $bottom + 2 * $halo_y) / ($tallest + 2 * $halo_y)))}]
-set columns [expr {max(1, int(ceil(double([llength $macros]) / $rows)))}]
-set room    [expr {($right - $left + 2 * $halo_x) / $columns - $widest - 2 * $halo_x - $strap_pitch}]
-set channel [expr {min($channel_max, max(0.0, $room))}]
 
-# Columns, filled from the bottom. Macros that find no room are left to the
-# macro placer.
-set x $left
-set y $bottom
-set column_width 0.0
-foreach entry [lsort -dictionary -index 0 $macros] {
-  lassign $entry name inst
-  set width  [expr {[[$inst getMaster] getWidth] / double($dbu)}]
-  set height [expr {[[$inst getMaster] getHeight] / double($dbu)}]
-  if {$y + $height > $top && $y > $bottom} {
-    set x [expr {$x + $column_width + 2 * $halo_x + $channel}]
-    set y $bottom
-    set column_width 0.0
-  }
-  set edge  [expr {$x + $width - $core_left - $strap_offset + $edge_to_strap}]
-  set shift [expr {$strap_pitch - fmod($edge, $strap_pitch)}]
-  if {$shift >= $strap_pitch - 0.001} {
-    set shift 0.0
-  }
-  if {$x + $shift + $width > $right} {
-    puts "macro_place: no room left in the columns for $name"
-    break
-  }
-  place_macro -macro_name $name -location [list [expr {$x + $shift}] $y] -orientation MY
-  set y [expr {$y + $height + 2 * $halo_y}]
-  set column_width [expr {max($column_width, $width + $shift)}]
+# Widest channel up to channel_max with which every macro finds room. Units
+# with macros of two heights need the trial, because an estimate from the
+# tallest macro alone gives far too many columns.
+set macros  [lsort -dictionary -index 0 $macros]
+set channel $channel_max
+while {$channel > 0.0 && [llength [stack_columns $macros $channel 0]] > 0} {
+  set channel [expr {max(0.0, $channel - $channel_step)}]
+}
+
+foreach name [stack_columns $macros $channel 1] {
+  puts "macro_place: no room left in the columns for $name"
 }
