@@ -183,23 +183,35 @@ pnr-report:
 # -----------------------------------------------------------------------------
 # The netlist is synthesized again whenever a source or the SDC is newer. The
 # cell models of the typical corner serve, since only the function is used.
+# The signal lies on the AGC target in one case and 6 dB below it in the
+# other, where the tuner word must move. Each case keeps its own build.
 GATE_NETLIST  = $(BUILD)/syn/cdm_demod/cdm_demod.v
 GATE_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GATE_SOURCES  = rtl/cdm_pkg.sv dv/tb/cdm_regs_pkg.sv $(GATE_CELLS) \
                 $(shell cat rtl/macros/models.f) $(GATE_NETLIST) dv/unit/reset_unknown/tb.sv
 RTL_SOURCES  := $(shell find rtl -name '*.sv' -o -name '*.f')
 GATE_ARGS    ?=
+GATE_RESET   := $(BUILD)/gate/reset
+GATE_TUNER   := $(BUILD)/gate/reset_tuner
 
-.PHONY: netlist-reset
+.PHONY: netlist-reset netlist-reset-target netlist-reset-tuner
 
 $(GATE_NETLIST): $(RTL_SOURCES) $(SYN_SDC) tools/synth.tcl
 	$(MAKE) synth SYN_TOP=cdm_demod
 
-netlist-reset: $(GATE_NETLIST)
+netlist-reset: netlist-reset-target netlist-reset-tuner
+
+netlist-reset-target: $(GATE_NETLIST)
 	@test -n "$(GATE_CELLS)" || { echo "netlist-reset: no cell models under FLOW_HOME"; exit 1; }
-	mkdir -p $(BUILD)/gate/reset
-	$(PYTHON) dv/unit/reset_unknown/gen.py $(BUILD)/gate/reset
-	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(BUILD)/gate/reset,+outdir=$(BUILD)/gate/reset $(GATE_ARGS))
+	mkdir -p $(GATE_RESET)
+	$(PYTHON) dv/unit/reset_unknown/gen.py $(GATE_RESET)
+	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(GATE_RESET),+outdir=$(GATE_RESET) $(GATE_ARGS))
+
+netlist-reset-tuner: $(GATE_NETLIST)
+	@test -n "$(GATE_CELLS)" || { echo "netlist-reset: no cell models under FLOW_HOME"; exit 1; }
+	mkdir -p $(GATE_TUNER)
+	$(PYTHON) dv/unit/reset_unknown_tuner/gen.py $(GATE_TUNER)
+	$(call GATE_SIM_RUN,tb,$(GATE_SOURCES),$(GATE_TUNER),+outdir=$(GATE_TUNER) $(GATE_ARGS))
 
 # -----------------------------------------------------------------------------
 # One top-level test on the netlist of the full design

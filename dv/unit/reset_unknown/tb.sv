@@ -11,12 +11,16 @@ module tb;
 
   localparam int unsigned RESET_CLOCKS = 16;
   localparam int unsigned IDLE_CLOCKS = 5000;
-  localparam int unsigned ACTIVE_CLOCKS = 100000;
   localparam int unsigned SAMPLE_SPACING = 9;
   localparam int unsigned BANK_WAIT_MAX = 17;
   localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned SAMPLES_MAX = 1 << 16;
+  localparam int unsigned IF_W = 16;
+  localparam int unsigned IF_FRACTION_W = 4;
+  localparam real GAIN_DB_PER_LSB = 1.0 / 16.0;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_RESET = AGC_GAIN_W'(AGC_INIT_RESET);
+  localparam int unsigned LOCK_BAND_RESET = (AGC_LOCK_RESET & AGC_LOCK_AGC_LOCK_BAND_MASK)
+      >> AGC_LOCK_AGC_LOCK_BAND_SHIFT;
   localparam logic [17:0] UNMAPPED_ADDR = 18'h001E0;
 
   logic                         clk;
@@ -47,12 +51,18 @@ module tb;
   int unsigned                  idle_clocks;
   int unsigned                  active_clocks;
   int unsigned                  gain_updates;
+  int unsigned                  register_scans;
+  logic        [AGC_GAIN_W-1:0] settled_gain;
+  logic        [AGC_GAIN_W-1:0] tuner_gain;
+  logic        [AGC_GAIN_W-1:0] lowest_gain;
+  logic        [AGC_GAIN_W-1:0] highest_gain;
   int unsigned                  cycle;
   int unsigned                  errors;
   logic                         in_reset;
   logic                         active;
+  logic                         driving;
   string                        outdir;
-  logic        [     ADC_W-1:0] samples       [SAMPLES_MAX];
+  logic signed [      IF_W-1:0] samples        [SAMPLES_MAX];
   int unsigned                  sample_count;
   int unsigned                  sample_index;
 
@@ -107,10 +117,10 @@ module tb;
   // Port check
   // ---------------------------------------------------------------------------
   // Inputs change at the falling edge and outputs are sampled 1 ns before the
-  // rising edge. The control outputs must be 0 or 1 in every cycle from the
-  // first reset edge. With idle inputs every output must also keep its value
-  // of the reset table (interface specification, section 7.3), except the APB
-  // outputs while PSEL is high.
+  // rising edge. The control outputs, the tuner word among them, must be 0 or
+  // 1 in every cycle from the first reset edge. With idle inputs every output
+  // must also keep its value of the reset table (interface specification,
+  // section 7.3), except the APB outputs while PSEL is high.
   function automatic string control_unknown();
     string names;
     names = "";
@@ -122,6 +132,7 @@ module tb;
     if ($isunknown(pready)) names = {names, " o_pready"};
     if ($isunknown(pslverr)) names = {names, " o_pslverr"};
     if ($isunknown(agc_update)) names = {names, " o_agc_update"};
+    if ($isunknown(agc_gain)) names = {names, " o_agc_gain"};
     return names;
   endfunction
 
@@ -238,6 +249,24 @@ module tb;
     end
   endtask
 
+  // Every register must answer without wait states and read known while the
+  // tuner word moves
+  task automatic scan_registers();
+    logic [31:0] data;
+    logic        error;
+    logic        done;
+    for (int unsigned index = 0; index < REG_COUNT; index++) begin
+      apb_read(18'(REG_OFFSET[index]), 0, data, error, done);
+      if (!done || error !== 1'b0) begin
+        fail($sformatf(
+             "register 0x%05h while active: done %b, PSLVERR %b", REG_OFFSET[index], done, error));
+      end else if ($isunknown(data)) begin
+        fail($sformatf("register 0x%05h while active: unknown bits", REG_OFFSET[index]));
+      end
+    end
+    register_scans++;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Position lists and banks
   // ---------------------------------------------------------------------------
@@ -282,42 +311,92 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Tuner and ADC
+  // ---------------------------------------------------------------------------
+  // The IF words are given at the tuner word AGC_INIT. The present tuner word
+  // scales them before the ADC rounds and clips to 12 bits.
+  function automatic logic [ADC_W-1:0] adc_word(input logic signed [IF_W-1:0] value,
+                                                input logic [AGC_GAIN_W-1:0] gain);
+    real gain_db;
+    real level;
+    int  code;
+    gain_db = (real'(gain) - real'(AGC_GAIN_RESET)) * GAIN_DB_PER_LSB;
+    level   = real'(value) / real'(1 << IF_FRACTION_W) * 10.0 ** (gain_db / 20.0);
+    code    = $rtoi(level + (level < 0.0 ? -0.5 : 0.5));
+    if (code > 2 ** (ADC_W - 1) - 1) code = 2 ** (ADC_W - 1) - 1;
+    if (code < -(2 ** (ADC_W - 1))) code = -(2 ** (ADC_W - 1));
+    return ADC_W'(code);
+  endfunction
+
+  task automatic drive_samples();
+    for (int unsigned clock = 0; clock < active_clocks; clock++) begin
+      @(negedge clk);
+      adc_valid = (clock % SAMPLE_SPACING == 0);
+      if (adc_valid) begin
+        if (!$isunknown(agc_gain)) tuner_gain = agc_gain;
+        if (tuner_gain < lowest_gain) lowest_gain = tuner_gain;
+        if (tuner_gain > highest_gain) highest_gain = tuner_gain;
+        adc_data = adc_word(samples[sample_index], tuner_gain);
+        sample_index++;
+      end else begin
+        adc_data = '0;
+      end
+    end
+    adc_valid = 1'b0;
+    adc_data  = '0;
+    driving   = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
     logic [31:0] data;
     logic        error;
     logic        done;
+    int          file;
+    int          gain_error;
+    if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "missing +outdir");
+    file = $fopen({outdir, "/case.txt"}, "r");
+    if (file == 0) $fatal(1, "no %s/case.txt", outdir);
+    if ($fscanf(file, "%d %h", active_clocks, settled_gain) != 2) begin
+      $fatal(1, "unparsed %s/case.txt", outdir);
+    end
+    $fclose(file);
     if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = RESET_CLOCKS;
     if (!$value$plusargs("idle_clocks=%d", idle_clocks)) idle_clocks = IDLE_CLOCKS;
-    if (!$value$plusargs("active_clocks=%d", active_clocks)) active_clocks = ACTIVE_CLOCKS;
-    if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "missing +outdir");
+    void'($value$plusargs("active_clocks=%d", active_clocks));
     sample_count = 0;
     samples = '{default: 'x};
-    $readmemh({outdir, "/adc.hex"}, samples);
+    $readmemh({outdir, "/if.hex"}, samples);
     for (int unsigned index = 0; index < SAMPLES_MAX; index++) begin
       if (!$isunknown(samples[index])) sample_count = index + 1;
     end
     if (sample_count * SAMPLE_SPACING < active_clocks) begin
-      $fatal(1, "%0d samples in %s/adc.hex, fewer than %0d clocks need", sample_count, outdir,
+      $fatal(1, "%0d samples in %s/if.hex, fewer than %0d clocks need", sample_count, outdir,
              active_clocks);
     end
-    cycle        = 0;
-    errors       = 0;
-    in_reset     = 1'b0;
-    active       = 1'b0;
-    gain_updates = 0;
-    rst_n        = (reset_clocks == 0);
-    adc_valid    = 1'b0;
-    adc_data     = '0;
-    psel         = 1'b0;
-    penable      = 1'b0;
-    pwrite       = 1'b0;
-    paddr        = '0;
-    pwdata       = '0;
-    pstrb        = '0;
-    pprot        = '0;
-    ts_tready    = 1'b1;
+    cycle          = 0;
+    errors         = 0;
+    in_reset       = 1'b0;
+    active         = 1'b0;
+    gain_updates   = 0;
+    register_scans = 0;
+    tuner_gain     = AGC_GAIN_RESET;
+    lowest_gain    = AGC_GAIN_RESET;
+    highest_gain   = AGC_GAIN_RESET;
+    driving        = 1'b0;
+    rst_n          = (reset_clocks == 0);
+    adc_valid      = 1'b0;
+    adc_data       = '0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    pstrb          = '0;
+    pprot          = '0;
+    ts_tready      = 1'b1;
 
     // PREADY and TVALID are low before the first reset edge too
     #1;
@@ -342,19 +421,44 @@ module tb;
     check_unmapped();
     repeat (idle_clocks) @(posedge clk);
 
-    // Acquisition on the OFDM signal, with only the control outputs checked.
-    // The AGC must have locked and handed over to the correlator by the end.
+    // Acquisition on the OFDM signal, with the control outputs checked and the
+    // registers read over and over. The AGC must have locked and handed over
+    // to the correlator by the end.
     active = 1'b1;
     apb_write(18'(CTRL), CTRL_ACQ_ENABLE_MASK);
     sample_index = 0;
-    for (int unsigned clock = 0; clock < active_clocks; clock++) begin
-      @(negedge clk);
-      adc_valid = (clock % SAMPLE_SPACING == 0);
-      adc_data  = adc_valid ? samples[sample_index] : '0;
-      if (adc_valid) sample_index++;
+    driving = 1'b1;
+    fork
+      drive_samples();
+      while (driving) scan_registers();
+    join
+    scan_registers();
+
+    // Off the target the tuner word must have moved, and it must rest within
+    // the lock band of the word that brings the signal onto the target
+    apb_read(18'(FE_STATUS), 0, data, error, done);
+    if (!done || error !== 1'b0) begin
+      fail($sformatf("FE_STATUS after acquisition: done %b, PSLVERR %b", done, error));
+    end else if (data[FE_STATUS_AGC_GAIN_SHIFT+:AGC_GAIN_W] !== agc_gain) begin
+      fail($sformatf(
+           "FE_STATUS.agc_gain %h, o_agc_gain %h",
+           data[FE_STATUS_AGC_GAIN_SHIFT+:AGC_GAIN_W],
+           agc_gain
+           ));
     end
-    adc_valid = 1'b0;
-    adc_data  = '0;
+    if (settled_gain != AGC_GAIN_RESET) begin
+      gain_error = int'(agc_gain) - int'(settled_gain);
+      if (gain_updates == 0) fail("no tuner update off the AGC target");
+      if (gain_error > int'(LOCK_BAND_RESET) || gain_error < -int'(LOCK_BAND_RESET)) begin
+        fail(
+            $sformatf(
+            "tuner word %h at the end, %h brings the signal onto the target", agc_gain, settled_gain
+            ));
+      end
+    end
+    $display("tuner word %h at the end, %h to %h while active, %0d register scans", agc_gain,
+             lowest_gain, highest_gain, register_scans);
+
     apb_read(18'(LOCK_STATE), 0, data, error, done);
     if (!done || error !== 1'b0 || $isunknown(data)) begin
       fail($sformatf("LOCK_STATE after acquisition: done %b, PSLVERR %b, read %h", done, error, data

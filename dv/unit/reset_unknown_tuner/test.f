@@ -1,0 +1,3 @@
+-f rtl/cdm_demod.f
+dv/tb/cdm_regs_pkg.sv
+dv/unit/reset_unknown/tb.sv
