@@ -20,7 +20,7 @@ SIM_TOP_RUN_RANDOM = poppy sim --cache {cache} -f {filelist} --top {top} --seed 
 # register and macro word starts unknown.
 GATE_SIM_RUN   = mkdir -p $(3) && /usr/bin/time -f 'wall %e s' -o $(3)/time.txt \
                  poppy sim -nospecify --timescale 1ns/1ps --cache $(3)/cache --top $(1) $(2) $(4) \
-                 > $(3)/sim.log 2>&1; status=$$?; grep -E '^(ERROR|[0-9]+ times|reset low|acquisition|[0-9]+ cycles)' $(3)/sim.log; \
+                 > $(3)/sim.log 2>&1; status=$$?; grep -E '^(ERROR|[0-9]+ times|reset low|tuner word|acquisition|[0-9]+ cycles)' $(3)/sim.log; \
                  cat $(3)/time.txt; echo "simulator exit $$status"; \
                  test $$status -eq 0 && grep -qx 'TEST PASSED' $(3)/sim.log
 
