@@ -37,6 +37,13 @@ export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export MACRO_PLACEMENT_TCL = $(SYN_HOME)macro_place.tcl
 
+# The equalizer reads its 54 register files as one array, so the read and
+# write buses of every column cross the others. With 16 um channels the
+# router left thousands of via faults at the pin edges.
+ifeq ($(UNIT),cdm_eqm)
+export MACRO_CHANNEL_MAX = 32
+endif
+
 # -----------------------------------------------------------------------------
 # Reset timing
 # -----------------------------------------------------------------------------

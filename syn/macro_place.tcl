@@ -15,6 +15,9 @@
 # pin edge is therefore moved right onto that place of the strap pitch.
 set channel_max   16.0
 set channel_step  0.2
+if {[info exists ::env(MACRO_CHANNEL_MAX)]} {
+  set channel_max $::env(MACRO_CHANNEL_MAX)
+}
 set strap_pitch   5.4
 set strap_offset  0.3
 set edge_to_strap 0.74
