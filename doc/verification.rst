@@ -215,9 +215,13 @@ covers. Tests of units not in this release are kept in the plan.
    reset_unknown                  Whole block from unknown state: control outputs known and every      Reset
                                   port at its reset value from the first reset edge, register reset
                                   values, position lists, bank and error answers, then control
-                                  outputs known through acquisition on a 2K OFDM signal at the AGC
-                                  target, and LOCK_STATE past AGC at the end. The same bench runs on
-                                  the synthesized netlist (make netlist-reset)
+                                  outputs and every register known through acquisition on a 2K OFDM
+                                  signal at the AGC target, and LOCK_STATE past AGC at the end. The
+                                  same bench runs on the synthesized netlist (make netlist-reset)
+   reset_unknown_tuner            The same with the signal 6 dB below the AGC target, so that the      Reset
+                                  tuner word moves: at least one tuner update, and the final word
+                                  within the lock band of the word that brings the signal onto the
+                                  target
    fe_*                           Stage noise and images against the numeric budget at every           R7, S5
                                   bandwidth and ±100 ppm, DC offset at 5 MHz, AGC step, NCO SFDR
    acq_*                          Coarse timing within ±Nu/24, echo at the guard length, plateau        R3, R10, S2

@@ -356,10 +356,11 @@ module tb;
     logic        done;
     int          file;
     int          gain_error;
+    logic [31:0] agc_cfg;
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "missing +outdir");
     file = $fopen({outdir, "/case.txt"}, "r");
     if (file == 0) $fatal(1, "no %s/case.txt", outdir);
-    if ($fscanf(file, "%d %h", active_clocks, settled_gain) != 2) begin
+    if ($fscanf(file, "%d %h %h", active_clocks, settled_gain, agc_cfg) != 3) begin
       $fatal(1, "unparsed %s/case.txt", outdir);
     end
     $fclose(file);
@@ -425,6 +426,7 @@ module tb;
     // registers read over and over. The AGC must have locked and handed over
     // to the correlator by the end.
     active = 1'b1;
+    if (agc_cfg != AGC_CFG_RESET) apb_write(18'(AGC_CFG), agc_cfg);
     apb_write(18'(CTRL), CTRL_ACQ_ENABLE_MASK);
     sample_index = 0;
     driving = 1'b1;

@@ -5,8 +5,7 @@
 """Usage: gen.py OUTDIR
 
 The reset bench input of reset_unknown, 6 dB below the AGC target, so that
-the tuner word must move by about 96 steps before the AGC locks. At the reset
-loop gain the AGC hands over between 320,000 and 400,000 clocks.
+the tuner word must move by about 96 steps before the AGC locks.
 """
 
 import os
@@ -15,9 +14,15 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 LEVEL_DB = -6.0
-CLOCKS = 450000
+CLOCKS = 100000
+
+# With the reset window of 1,024 samples the AGC hands over only after some
+# 350,000 clocks, several hours on the netlist. A window of 256 samples
+# hands over within 80,000.
+WINDOW_LOG2 = 8
 
 if __name__ == "__main__":
     sys.exit(subprocess.call([
         sys.executable, os.path.join(HERE, "..", "reset_unknown", "gen.py"),
-        "--level", str(LEVEL_DB), "--clocks", str(CLOCKS), sys.argv[1]]))
+        "--level", str(LEVEL_DB), "--clocks", str(CLOCKS), "--window-log2", str(WINDOW_LOG2),
+        sys.argv[1]]))
