@@ -39,9 +39,11 @@ export MACRO_PLACEMENT_TCL = $(SYN_HOME)macro_place.tcl
 
 # The equalizer reads its 54 register files as one array, so the read and
 # write buses of every column cross the others. With 16 um channels the
-# router left thousands of via faults at the pin edges.
+# router left thousands of via faults at the pin edges. Pin edges half an M5
+# track off the grid of the others also failed (macro_place.tcl).
 ifeq ($(UNIT),cdm_eqm)
 export MACRO_CHANNEL_MAX = 32
+export MACRO_EDGE_PITCH  = 10.8
 endif
 
 # -----------------------------------------------------------------------------

@@ -13,14 +13,23 @@
 # the platform's grid (pitch 5.4 um, offset 0.3 um) still left about 800
 # faults, while one whose edge lay 0.74 um before a strap routed clean. Every
 # pin edge is therefore moved right onto that place of the strap pitch.
+#
+# The strap pitch is 112.5 M5 tracks, so the edges of alternate straps lie
+# half a track apart. On cdm_eqm only the columns whose edge lay a whole
+# number of 10.8 um from the first strap routed clean, and that unit places
+# its edges on the double pitch (MACRO_EDGE_PITCH).
 set channel_max   16.0
 set channel_step  0.2
-if {[info exists ::env(MACRO_CHANNEL_MAX)]} {
-  set channel_max $::env(MACRO_CHANNEL_MAX)
-}
 set strap_pitch   5.4
 set strap_offset  0.3
 set edge_to_strap 0.74
+set edge_pitch    $strap_pitch
+if {[info exists ::env(MACRO_CHANNEL_MAX)]} {
+  set channel_max $::env(MACRO_CHANNEL_MAX)
+}
+if {[info exists ::env(MACRO_EDGE_PITCH)]} {
+  set edge_pitch $::env(MACRO_EDGE_PITCH)
+}
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 
 set block [ord::get_db_block]
@@ -47,7 +56,7 @@ foreach inst [$block getInsts] {
 # placed is moved.
 proc stack_columns {macros channel place} {
   global left right bottom top halo_x halo_y dbu core_left
-  global strap_pitch strap_offset edge_to_strap
+  global edge_pitch strap_offset edge_to_strap
   set x $left
   set y $bottom
   set column_width 0.0
@@ -66,8 +75,8 @@ proc stack_columns {macros channel place} {
       set column_width 0.0
     }
     set edge  [expr {$x + $width - $core_left - $strap_offset + $edge_to_strap}]
-    set shift [expr {$strap_pitch - fmod($edge, $strap_pitch)}]
-    if {$shift >= $strap_pitch - 0.001} {
+    set shift [expr {$edge_pitch - fmod($edge, $edge_pitch)}]
+    if {$shift >= $edge_pitch - 0.001} {
       set shift 0.0
     }
     if {$x + $shift + $width > $right} {
