@@ -190,11 +190,34 @@ core edge, turned (MY) so that the pins face right, with a channel of up to
 16 um of standard cells before the next column. Each pin edge is also put
 0.74 um before an M5 supply strap of the platform's grid, because a column
 whose edge lay 0.3 um beside a strap still left 798 faults on ``cdm_vit``.
-The channel narrows where the core is short of room, and macros that find no
-room at all are left to the macro placer. At a core utilization of 25 % the
-channels of ``cdm_outer`` (51 macros) narrowed to 14.6 um and routing left
-1,246 faults at the pins, so the utilization is 20 %, where every channel is
-at least 16 um wide.
+The channel is the widest, in steps of 0.2 um up to its limit, with which
+every macro still finds room, and the script finds it by stacking the macros
+on trial. Macros that find no room even without a channel are left to the
+macro placer. At a core utilization of 25 % the channels of ``cdm_outer`` (51
+macros) narrowed to 14.6 um and routing left 1,246 faults at the pins, so the
+utilization is 20 %.
+
+An earlier form of the script took the number of columns from the tallest
+macro alone. In a unit with macros of two heights it counted far too many
+columns, so ``cdm_eqm`` got no channel at all, and ``cdm_sdm`` and ``cdm_fft``
+got narrower channels than their cores allow. The other units place their
+macros exactly as before, which was checked by placing the macros of every
+unit with both forms on the same floorplan. ``cdm_eqm`` reads its 54 register
+files as one array, so the buses of every column cross the others. With
+channels of 16 um its detailed routing still left 2,710 violations, nearly all
+V4 cut spacing and M5 end-of-line faults on the pin edges of the register-file
+columns, and the router stopped after four rounds. With channels of 32 um the
+violations fell to about 3,000 after the fifth iteration, all on M4 at the pin
+edges of the second, fourth and sixth column. The strap pitch of 5.4 um is
+112.5 M5 tracks, so the pin edges of alternate columns lay half a track apart,
+and only the columns whose edge lay a whole number of 10.8 um from the first
+strap were clean. Every register-file pin edge of ``cdm_vit``, ``cdm_trk``,
+``cdm_outer`` and ``cdm_acq`` lies on that grid of 10.8 um, while four of the
+twelve register files of the earlier ``cdm_sdm`` layout lay half a track off
+and still routed clean, so the rule is not shown to hold for every unit.
+``syn/config.mk`` therefore sets, for ``cdm_eqm`` alone, a channel
+limit of 32 um (``MACRO_CHANNEL_MAX``) and a pitch of 10.8 um for the pin
+edges (``MACRO_EDGE_PITCH``). The other units keep 16 um and 5.4 um.
 
 ``syn/corner_report.tcl`` writes the worst and total slack of setup and hold
 at each corner of the routed unit to ``reports/.../6_corners.rpt``, and the
@@ -357,33 +380,93 @@ report, and no path of ``cdm_trk`` has less than +318.9 ps at WC.
 ``make netlist-reset`` simulates the netlist of ``make synth`` with the
 PDK's cell models and the macro models of ``rtl/macros``, with paths and
 timing checks off. It synthesizes first when a source is newer than the
-netlist. The bench is that of the unit test ``reset_unknown``, which runs the
-same sequence on the RTL.
+netlist. It runs two cases, ``make netlist-reset-target`` and ``make
+netlist-reset-tuner``, each with a build of its own. The bench is that of the
+unit tests ``reset_unknown`` and ``reset_unknown_tuner``, which run the same
+cases on the RTL.
 
 Every flip-flop and macro word starts unknown. ``i_rst_n`` is held low for 16
 clocks and then released, and the inputs stay idle (no ADC strobe, PSEL low,
 ``i_ts_tready`` high). From the first reset edge on, the bench checks in every
 clock that the control outputs (``o_lock``, ``o_irq``, ``o_ts_tvalid``,
-``o_ts_tlast``, ``o_ts_tuser``, ``o_pready``, ``o_pslverr`` and
-``o_agc_update``) are 0 or 1, and that every output holds its value of the
-reset table (interface specification, section 7.3). After 5,000 idle clocks
-it reads all 84 registers, the first and last word of the four position
-lists, one word of three banks and one unmapped address, and then waits
-another 5,000 idle clocks. Last, it sets ``CTRL.acq_enable`` and feeds a 2K
-guard 1/4 QPSK signal of an 8 MHz channel at 30 dB C/N every 9 clocks for
-100,000 clocks (11,112 samples), in which only the control outputs are
-checked. The signal is written by the reference model (``gen.py`` of the
-test) at the RMS level of the AGC target at its reset value, 14 dB below full
-scale. ``LOCK_STATE`` is read at the end, and it must be known and past AGC,
-so the tuner AGC must have locked and handed over to the correlator. On the
-RTL it reads CP_SEARCH. With only 5,000 active clocks the AGC has not yet
-locked, and the check fails as it must.
+``o_ts_tlast``, ``o_ts_tuser``, ``o_pready``, ``o_pslverr``, ``o_agc_update``
+and the tuner word ``o_agc_gain``) carry no unknown bit, and that every output
+holds its value of the reset table (interface specification, section 7.3).
+After 5,000 idle clocks it reads every register of the map, the first and last
+word of the four position lists, one word of three banks and one unmapped
+address, and then waits another 5,000 idle clocks.
 
-Before the OFDM signal, the bench fed random 12-bit samples, which never
-take acquisition past AGC. The results of that run on the netlist of an
-earlier revision, before the fix of the tuner word's reset, are listed below.
+Last, it sets ``CTRL.acq_enable`` and feeds a 2K guard 1/4 QPSK signal of an
+8 MHz channel at 30 dB C/N every 9 clocks for 100,000 clocks (11,112
+samples). The reference model (``gen.py`` of the test) writes the IF as the
+tuner delivers it at the word ``AGC_INIT``, in 1/16 of an ADC code. The bench
+scales each sample by the present ``o_agc_gain`` (1/16 dB a step) and rounds
+and clips it to 12 bits, so a tuner update changes the level that the ADC
+sees. While the signal runs, the control outputs are checked in every clock,
+and the registers are read round after round. Each read must complete
+without wait states, with PSLVERR low and no unknown bit. One more round
+follows the signal, and ``LOCK_STATE`` must then be known and past AGC, so
+the tuner AGC must have locked and handed over to the correlator.
 
-.. table:: Netlist from unknown state (make netlist-reset)
+The two cases differ in the signal level and one register, as listed below.
+
+.. table:: Cases of the netlist run
+
+   ====================  =====================================  =====================================
+   Item                  Target case                            Tuner case
+   ====================  =====================================  =====================================
+   Make target           ``make netlist-reset-target``          ``make netlist-reset-tuner``
+   RTL test              ``reset_unknown``                      ``reset_unknown_tuner``
+   Signal RMS            AGC target, 14 dB below full scale     6 dB below the AGC target
+   ``AGC_CFG``           reset value (window of 1,024 samples)  ``agc_window_log2`` 8 (256 samples)
+   Tuner word check      none                                   at least one update, final word within
+                                                                ``agc_lock_band`` (16 steps) of 0x860,
+                                                                ``FE_STATUS.agc_gain`` equal to
+                                                                ``o_agc_gain``
+   ====================  =====================================  =====================================
+
+The tuner case writes the shorter window because at the reset window the AGC
+hands over only after about 350,000 clocks on the RTL, several hours on the
+netlist. With 256 samples it hands over within 80,000.
+
+Both cases were run on the netlist of section 5.1. Their results are listed
+below.
+
+.. table:: Netlist from unknown state in both cases (make netlist-reset)
+
+   ===========================================  ===============================  ===============================
+   Check                                        Target case                      Tuner case
+   ===========================================  ===============================  ===============================
+   Control outputs and ``o_agc_gain``           Known in every clock             Known in every clock
+                                                (110,866 clocks)                 (110,869 clocks)
+   Outputs at their reset values, idle clocks   No difference                    No difference
+   Register reads after reset (96)              89 at their reset values, no     As in the target case
+                                                wait state, OKAY. The seven
+                                                below answer PSLVERR
+   Lists, banks, unmapped address               No difference                    No difference
+   Register rounds while active                 349 rounds, every read known.    349 rounds, every read known.
+                                                The seven below answer PSLVERR   The seven below answer PSLVERR
+   Tuner word                                   0 updates, 0x800 throughout      36 updates, 0x800 to 0x859
+   ``LOCK_STATE`` at the end                    0x2 (CP_SEARCH)                  0x2 (CP_SEARCH)
+   Errors                                       2,450, all from the seven        2,450, all from the seven
+                                                registers                        registers
+   Run time                                     2,362 s wall, build included     1,415 s wall, build included
+   ===========================================  ===============================  ===============================
+
+The seven registers are ``GAIN_HOLD``, ``GAIN_CHANGES``, ``CAR_DET``,
+``SAM_DET``, ``DOPPLER``, ``DOPPLER_CFG`` and ``TIM_ANCHOR``. They are in the
+register map (interface specification, sections 4.1 and 4.3) but not yet in
+the RTL, which answers them as unmapped. Both cases therefore fail, on the RTL
+as on the netlist, until the RTL carries them. Every other check passes, and
+the RTL gives the same tuner words, register rounds and lock state.
+
+Earlier runs of the bench had no tuner, read the registers only before the
+signal and did not check ``o_agc_gain`` while it ran. Before the OFDM signal
+the bench fed random 12-bit samples, which never take acquisition past AGC.
+The results of that run on the netlist of an earlier revision, before the fix
+of the tuner word's reset, are listed below.
+
+.. table:: Netlist from unknown state, earlier run on random samples (make netlist-reset)
 
    ================================================  ================================================
    Check                                             Result
@@ -419,7 +502,7 @@ fix, passed every check of the table above with 0 errors in 110,315 clocks
 The run with the OFDM signal, on the netlist of ``make synth`` of the same
 RTL, is listed below.
 
-.. table:: Netlist from unknown state with the OFDM signal (make netlist-reset)
+.. table:: Netlist from unknown state, earlier run with the OFDM signal (make netlist-reset)
 
    ================================================  ================================================
    Check                                             Result
@@ -434,8 +517,7 @@ RTL, is listed below.
    Run time                                          645 s wall, netlist build included
    ================================================  ================================================
 
-The signal is on the AGC target, so the AGC locks without a tuner update, and
-the tuner word path is exercised only by the earlier run on random samples.
+That signal was on the AGC target, so the AGC locked without a tuner update.
 
 5.4 Top-Level Test on the Netlist
 ---------------------------------

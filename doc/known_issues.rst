@@ -115,6 +115,13 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
                                                within the 16 required, but the locked period from symbol 76.2
                                                to 109.0 delivers 105 packets where at least 119 are expected.
+   reset_unknown                               GAIN_HOLD, GAIN_CHANGES, CAR_DET, SAM_DET, DOPPLER, DOPPLER_CFG
+                                               and TIM_ANCHOR answer PSLVERR, because the register map holds
+                                               them and the RTL does not yet. Every other check passes. make
+                                               netlist-reset-target fails for the same reason. In the CI tier.
+   reset_unknown_tuner                         The same seven registers. The tuner word moves from 0x800 to
+                                               0x859 in 36 updates, and every other check passes. make
+                                               netlist-reset-tuner fails for the same reason. In the CI tier.
    ==========================================  ==============================================================
 
 1.3 Targets
