@@ -206,9 +206,10 @@ unit with both forms on the same floorplan. ``cdm_eqm`` reads its 54 register
 files as one array, so the buses of every column cross the others. With
 channels of 16 um its detailed routing still left 2,710 violations, nearly all
 V4 cut spacing and M5 end-of-line faults on the pin edges of the register-file
-columns, and the router stopped after four rounds. With channels of 32 um the
-violations fell to about 3,000 after the fifth iteration, all on M4 at the pin
-edges of the second, fourth and sixth column. The strap pitch of 5.4 um is
+columns, and the router stopped after four rounds. With channels of 32 um
+3,006 violations were left after the fifth iteration, when the run was
+stopped, and 2,979 of them lay on the pin edges of the second, fourth and
+sixth register-file column. The strap pitch of 5.4 um is
 112.5 M5 tracks, so the pin edges of alternate columns lay half a track apart,
 and only the columns whose edge lay a whole number of 10.8 um from the first
 strap were clean. Every register-file pin edge of ``cdm_vit``, ``cdm_trk``,
@@ -291,33 +292,34 @@ period of the constraints was not changed.
 Each unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
 configuration and SDC of section 4, one unit at a time, and ``make
 pnr-report`` reads the results. The units are listed below by their cell
-count after synthesis, with the commit that each run used. A commit marked +
-had an uncommitted change of ``syn/`` (the unrouted-net count of the corner
-report, committed in the next commit). The RTL is the same in every commit
-listed. Ten of the eleven units were routed clean, and ``cdm_eqm`` is
-described after the tables.
+count after synthesis, with the commit that each run used. ``cdm_sdm``,
+``cdm_vit``, ``cdm_fft`` and ``cdm_eqm`` were laid out on the present RTL
+after the change of the macro placement in section 4, and the other seven
+units on the RTL of their own commits, whose macro placement is unchanged.
+Every unit was routed clean.
 
 .. table:: Unit size after layout (make pnr, make pnr-report)
 
-   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
-   Unit       Commit    Synthesis cells  Routed cells  Cell area (um2)  Macros                                   Macro area (um2)  Core area (um2)
-   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
-   cdm_sdm    9a5db2a+  5,748            51,236        2,429            96 fakeram_512x8, 12 fakeregfile_128x64  20,224            104,889
-   cdm_tps    5100583   7,050            8,917         1,424            none                                     0                 6,543
-   cdm_outer  c67e270   11,416           39,427        2,870            51 fakeregfile_128x64                    14,326            79,487
-   cdm_vit    b775d31   19,438           23,354        2,964            4 fakeregfile_128x64                     1,124             19,290
-   cdm_fft    8f3e706   21,916           54,014        4,141            8 fakeram7_2048x39, 16 fakeram7_256x32   32,714            177,728
-   cdm_ctrl   8f3e706   28,731           37,019        4,600            none                                     0                 20,062
-   cdm_fe     5100583   34,211           39,928        5,364            none                                     0                 24,974
-   cdm_trk    5100583   37,067           45,529        6,149            2 fakeregfile_128x64                     562               30,829
-   cdm_chest  15f92ea   43,117           83,952        8,419            11 fakeram7_2048x39, 9 fakeram_256x64    43,577            251,013
-   cdm_acq    15f92ea   46,147           124,369       10,904           136 fakeregfile_128x64                   38,202            225,892
-   =========  ========  ===============  ============  ===============  =======================================  ================  ===============
+   =========  =======  ===============  ============  ===============  =========================================  ================  ===============
+   Unit       Commit   Synthesis cells  Routed cells  Cell area (um2)  Macros                                     Macro area (um2)  Core area (um2)
+   =========  =======  ===============  ============  ===============  =========================================  ================  ===============
+   cdm_sdm    40f8de0  5,810            49,402        2,373            96 fakeram_512x8, 12 fakeregfile_128x64    20,224            104,889
+   cdm_tps    5100583  7,050            8,917         1,424            none                                       0                 6,543
+   cdm_outer  c67e270  11,416           39,427        2,870            51 fakeregfile_128x64                      14,326            79,487
+   cdm_vit    9952478  19,393           23,421        2,971            4 fakeregfile_128x64                       1,124             19,282
+   cdm_fft    1c38d78  21,706           51,697        4,024            8 fakeram7_2048x39, 16 fakeram7_256x32     32,714            177,705
+   cdm_ctrl   8f3e706  28,731           37,019        4,600            none                                       0                 20,062
+   cdm_fe     5100583  34,211           39,928        5,364            none                                       0                 24,974
+   cdm_trk    5100583  37,067           45,529        6,149            2 fakeregfile_128x64                       562               30,829
+   cdm_chest  15f92ea  43,117           83,952        8,419            11 fakeram7_2048x39, 9 fakeram_256x64      43,577            251,013
+   cdm_eqm    1c38d78  43,619           89,064        8,837            2 fakeram7_2048x39, 54 fakeregfile_128x64  21,942            141,723
+   cdm_acq    15f92ea  46,147           124,369       10,904           136 fakeregfile_128x64                     38,202            225,892
+   =========  =======  ===============  ============  ===============  =========================================  ================  ===============
 
 The standard cells after routing include tap and tie cells and exclude fill
-cells. The single-port macros are placed in ``cdm_sdm``, ``cdm_fft`` and
-``cdm_chest``, and the register file in ``cdm_sdm``, ``cdm_outer``, ``cdm_vit``,
-``cdm_trk`` and ``cdm_acq``.
+cells. The single-port macros are placed in ``cdm_sdm``, ``cdm_fft``,
+``cdm_chest`` and ``cdm_eqm``, and the register file in ``cdm_sdm``,
+``cdm_outer``, ``cdm_vit``, ``cdm_trk``, ``cdm_eqm`` and ``cdm_acq``.
 
 The slacks, router DRC violations, unrouted nets and equivalence results of
 the same runs are listed below. Slacks are the worst of each corner in ps,
@@ -328,41 +330,45 @@ and the run times are wall times on a machine shared with other jobs.
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
    Unit       WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Layout (s)  Proof (s)
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
-   cdm_sdm    +948.9    +70.7    +1,727.5  +23.8    0    0         proved       165         16
+   cdm_sdm    +1,196.2  +74.1    +1,774.1  +15.5    0    0         proved       1,095       85
    cdm_tps    +1,102.0  +61.5    +2,000.2  +23.6    0    0         proved       309         28
    cdm_outer  +1,152.6  +67.8    +1,505.5  +28.6    0    0         proved       324         56
-   cdm_vit    +1,557.8  +73.1    +2,018.1  +21.9    0    0         proved       369         44
-   cdm_fft    +359.7    +53.0    +1,488.5  +19.4    0    0         proved       887         205
+   cdm_vit    +1,675.1  +70.0    +2,088.2  +21.6    0    0         proved       1,002       98
+   cdm_fft    +462.4    +56.4    +1,497.6  +25.5    0    0         proved       732         130
    cdm_ctrl   +546.1    +49.9    +1,524.7  +27.6    0    0         proved       727         107
    cdm_fe     +669.4    +57.0    +1,585.7  +26.5    0    0         proved       475         89
    cdm_trk    +318.9    +43.0    +1,424.3  +8.6     0    0         proved       379         125
    cdm_chest  +1,010.0  +47.0    +1,809.1  +15.5    0    0         proved       207         55
+   cdm_eqm    +423.4    +27.4    +1,541.8  +13.4    0    0         proved       961         145
    cdm_acq    +426.0    +32.3    +1,526.7  +18.7    0    0         proved       479         102
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
 
 The unrouted count covers every signal net with two or more pins. The
 equivalence proofs treat the registers as free (not paired one to one) and
-compare the macros at their pins. The runs of ``cdm_sdm`` and ``cdm_outer``
-came before ``make pnr`` recorded its commit and equivalence result in files,
-so those two files were written afterwards from the run log, which records
-the commit at the start of each run and the checker's exit 0.
+compare the macros at their pins. The run of ``cdm_outer`` came before
+``make pnr`` recorded its commit and equivalence result in files, so those
+files were written afterwards from the run log, which records the commit at
+the start of the run and the checker's exit 0.
 
-``cdm_eqm`` (40,765 cells after synthesis, with 2 fakeram7_2048x39 and 54
-fakeregfile_128x64) has no routed layout. Its first run was placed, given a
-clock tree and globally routed, with a worst setup slack of +976.6 ps and a
-worst hold slack of +3.3 ps after global routing (the flow's metrics, worst
-over the corners). Detailed routing did not converge. It went from 10,119
-violations after the first iteration to 2,944 after the ninth and 3,904
-after the eleventh, and the run was stopped after 24 minutes so that the
-remaining units could run. Where the violations lie was not examined.
-A second run of ``cdm_eqm`` on the same inputs, started after the other units
-on a less loaded machine, repeated the same violation counts iteration by
-iteration and ended detailed routing after 19 iterations with 62 violations
-(30 end-of-line keep-out, 10 cut spacing, 9 end-of-line spacing, 7 metal
-spacing and 6 shorts). The first of them lie on V4 around x = 61 um. Its
-final report then stopped, because parasitic extraction found 12 faults in
-the layout and kept no parasitics, so the run has no routed timing and no
-equivalence proof. The layout of ``cdm_eqm`` is a miss.
+``cdm_eqm`` needed three runs on the present RTL, listed below with the
+violation counts that detailed routing reported after each iteration. The
+channel is the limit of section 4, and the pitch is that of the pin edges.
+
+.. table:: Detailed routing of cdm_eqm (make pnr)
+
+   ===  ========  =======  =======  ==================================================  ========================
+   Run  Commit    Channel  Pitch    Violations                                          End
+   ===  ========  =======  =======  ==================================================  ========================
+   1    d8c7505   16 um    5.4 um   16,096, 9,926, 7,956, 9,816, 9,800, 2,710           Router stopped, unrouted
+   2    40f8de0   32 um    5.4 um   9,801, 5,103, 3,657, 4,336, 3,006                   Stopped by hand
+   3    1c38d78   32 um    10.8 um  4,751, 1,184, 280, 68, 22, 0                        Clean
+   ===  ========  =======  =======  ==================================================  ========================
+
+Two earlier runs, on an older RTL (40,765 cells) and with the column estimate
+that left no channel between the register files, ended detailed routing with
+62 violations after 19 iterations, the first of them on V4 around x = 61 um,
+and parasitic extraction then stopped. The equalizer RTL in the runs above is
+that of commit 30dee6f.
 
 The synthesis step of ``make pnr`` reported negative slack in two units,
 with ideal clocks and its own wire estimate. In ``cdm_fe`` the half-band
@@ -602,12 +608,15 @@ estimate of the symbols around them, which is why the 8K estimate reads
 ==========
 
 The full design was not laid out whole, because it is far above 40,000 cells.
-The units were laid out one by one instead, as in section 5.2, and the
-detailed routing of ``cdm_eqm`` left 62 violations. No KLayout DRC
-or LVS was run on the GDS, and the fakeram macros have no layout in the
-platform, so the GDS holds them as empty cells. The polarity of the register
-file's write mask is not stated by the PDK (section 3.3), so the routed units
-cannot confirm it either.
+The units were laid out one by one instead, as in section 5.2. ``cdm_tps``,
+``cdm_outer``, ``cdm_ctrl``, ``cdm_fe``, ``cdm_trk``, ``cdm_chest`` and
+``cdm_acq`` were not laid out again after the change of the macro placement.
+Three of them have no macros, and on floorplans of the present RTL the script
+places the macros of the other four exactly as its earlier form did. No
+KLayout DRC or LVS was run on the GDS, and the fakeram macros have no layout
+in the platform, so the GDS holds them as empty cells. The polarity of the
+register file's write mask is not stated by the PDK (section 3.3), so the
+routed units cannot confirm it either.
 
 ``make netlist-top`` did not finish (section 5.4), so no top-level test has
 passed on the netlist.

@@ -226,29 +226,30 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make pnr                                    Ten of eleven units routed from the one configuration and SDC
+   make pnr                                    All eleven units routed from the one configuration and SDC
                                                with no router DRC violation, no unrouted net, no negative
                                                setup or hold slack at either corner and the routed netlist
-                                               proved equal to its RTL: cdm_sdm, cdm_tps, cdm_outer, cdm_vit,
-                                               cdm_fft, cdm_ctrl, cdm_fe, cdm_trk, cdm_chest and cdm_acq
-                                               (implementation datasheet, section 5.2). cdm_eqm missed after
-                                               two runs: detailed routing ended with 62 violations, mostly
-                                               end-of-line and cut spacing on V4 near a macro column, and
-                                               extraction then stopped, so it has no routed timing and no
-                                               equivalence proof. Its best figures are +976.6 ps setup and
-                                               +3.3 ps hold after global routing. The units were laid out on
-                                               the RTL of their own commit, before the last merges of the
-                                               tracking and equalizer changes for some of them (the datasheet
-                                               names each commit). No KLayout DRC or LVS was run.
-   Netlist simulation                          make netlist-reset passes with a 2K QPSK signal: control
-                                               outputs known in every clock, all registers at their reset
-                                               values and the lock state past AGC (CP_SEARCH) after 110,315
-                                               clocks, 645 s of wall time. make netlist-top (top_2k_qpsk on
-                                               the netlist of make synth) did not finish: it was stopped
-                                               after 5,625 s at 500,000 clocks, about 90 clocks a second,
-                                               where the test needs about 6.85 million clocks (about 21
-                                               hours). The netlist bench leaves out the monitors that read
-                                               nets inside the block.
+                                               proved equal to its RTL (implementation datasheet, section
+                                               5.2). cdm_eqm needed channels of up to 32 um and pin edges on
+                                               every second M5 strap, set for that unit alone. After the
+                                               change of the macro placement script cdm_sdm, cdm_vit, cdm_fft
+                                               and cdm_eqm were laid out again on the present RTL, and
+                                               cdm_tps, cdm_outer, cdm_ctrl, cdm_fe, cdm_trk, cdm_chest and
+                                               cdm_acq were not (their macros are placed as before, or they
+                                               have none). No KLayout DRC or LVS was run.
+   Netlist simulation                          make netlist-reset runs two cases, with the 2K QPSK signal on
+                                               the AGC target and 6 dB below it. In both every control
+                                               output, the tuner word and every register read stay known
+                                               through about 110,870 clocks, and the lock state is past AGC
+                                               (CP_SEARCH) at the end. In the second case the tuner word
+                                               moves from 0x800 to 0x859 in 36 updates, with the AGC window
+                                               shortened to 256 samples. Both fail only on the seven
+                                               registers that the RTL does not yet carry (failing tests
+                                               above). make netlist-top (top_2k_qpsk on the netlist of make
+                                               synth) did not finish: it was stopped after 5,625 s at 500,000
+                                               clocks, about 90 clocks a second, where the test needs about
+                                               6.85 million clocks (about 21 hours). The netlist bench leaves
+                                               out the monitors that read nets inside the block.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only

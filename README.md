@@ -90,7 +90,7 @@ make ci            # lint, test, elab, mutants, formal and coverage, as CI runs 
 make synth         # synthesis of the full design (outside CI)
 make pnr           # layout of one unit, UNIT=cdm_vit for example (outside CI)
 make pnr-report    # layout figures of every laid-out unit (outside CI)
-make netlist-reset # synthesized netlist from unknown state through reset (outside CI)
+make netlist-reset # synthesized netlist from unknown state through reset, two cases (outside CI)
 make netlist-top   # top_2k_qpsk on the synthesized netlist (outside CI)
 ```
 
@@ -159,7 +159,7 @@ this round's re-timing, and their tests passed again in the latest
 | Fade of 34 symbols without a flush, loss of signal with restart | relock 27 symbols after the signal returns, no restart; restart by timeout and relock | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
 | Statistics windows against the re-encoded pairs and reedsolo | channel bit errors and RS counts exact in six windows | exact | `make test` (top_2k_stats) |
-| Netlist from unknown state through reset, with a 2K OFDM signal | every control output known, every register at its reset value, lock state past AGC | known outputs | `make netlist-reset` (outside CI) |
+| Netlist from unknown state through reset, with a 2K OFDM signal on the AGC target and 6 dB below it | every control output, the tuner word and every register read known, lock state past AGC, tuner word 0x800 to 0x859 in the second case; both cases fail on the seven registers not yet in the RTL | known outputs | `make netlist-reset` (outside CI) |
 | Tracking loops against an independent model | words within 2 LSB | exact to 2 LSB | `make test` (trk_loops, trk_loops_8k, trk_timing) |
 | Impulse-response read-back against numpy's inverse FFT* | 63.9 dB (2K), 57.9 dB (8K) | 50 dB | `make test` (fft_ir) |
 | Channel estimate centred on the measured extent, 0 dB echo at 0.9 Ng | −66.7 dB | −50 dB | `make test` (chest_extent) |
@@ -178,7 +178,7 @@ this round's re-timing, and their tests passed again in the latest
 | Mutants | 48 rows: 32 killed, 14 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
 | CI in a clean clone with an empty HOME | 8 cores: passed in 23.3 min (lint 3 s, make test 420 s, elab 0 s, mutants 205 s, formal 65 s, coverage 686 s, 6,194 s of CPU); 2 cores: about 45 min, measured step by step (make test 1206 s, mutants about 460 s, formal 65 s, coverage 867 s) | 100 minutes on 2 cores, half an hour on 8 | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +141.6 ps (tracking rotator), 6 endpoints within 200 ps, 310,743 cells, 67,730 registers; 331 ps to spare by the synthesis layout estimate | no negative slack, 200 ps kept for layout | `make synth` |
-| Layout of every unit from one configuration and SDC | ten units routed with 0 DRC, setup and hold met at both corners and the routed netlist equal to its RTL; cdm_eqm left 62 router violations | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
+| Layout of every unit from one configuration and SDC | all eleven units routed with 0 DRC, setup and hold met at both corners and the routed netlist equal to its RTL | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not finished: 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
 
 The layout figures of each unit, the commit it was laid out from and the
