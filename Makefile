@@ -12,7 +12,7 @@ BUILDS   := $(basename $(notdir $(wildcard rtl/*.f)))
 VERILATOR_LINT := verilator --lint-only -Wall
 SLANG_LINT     := slang --quiet
 
-.PHONY: all ci lint test test-model elab mutants mutants-relocate versions clean
+.PHONY: all ci lint test test-model doppler-model elab mutants mutants-relocate versions clean
 
 all: ci
 
@@ -62,6 +62,9 @@ test-all: test-model
 
 test-model:
 	$(PYTHON) dv/model/test_model.py
+
+doppler-model:
+	$(PYTHON) dv/model/doppler_loop.py
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -287,7 +287,7 @@ answer PSLVERR.
    0x150   CAR_DET             Carrier error accumulation and detector window   0x00000004
    0x154   SAM_DET             Sampling error accumulation and detector window  0x00000004
    0x158   DOPPLER             Measured Doppler spread                          0x00000000
-   0x15C   DOPPLER_CFG         Doppler measurement                              0x00000006
+   0x15C   DOPPLER_CFG         Doppler measurement                              0x00000008
    0x160   TIM_ANCHOR          Profile read-range anchor                        0x00000040
    0x180   MER_CFG             MER measurement                                  0x00010402
    0x184   MEAS_CMD            Measurement commands                             0x00000000
@@ -514,7 +514,7 @@ answer PSLVERR.
    SAM_DET      3:0    window_log2  RW      0x4    Locked detector filter, 2^-n, 4 to 8
    DOPPLER      31     valid        RO      0x0    The coherence sums have filled
    DOPPLER      15:0   spread       RO      0x0    Doppler frequency times the symbol duration, 2^-16, saturating
-   DOPPLER_CFG  3:0    avg_log2     RW      0x6    Average of the pilot coherence sums, 2^n symbols
+   DOPPLER_CFG  3:0    avg_log2     RW      0x8    Average of the pilot coherence sums, 2^n symbols
    TIM_ANCHOR   7:0    forget       RW      0x40   Profiles the earliest path must be absent before the anchor moves later, 0 illegal
    ===========  =====  ===========  ======  =====  =======================================================================================
 
@@ -1153,6 +1153,89 @@ of the channel, and a carrier loop that follows the channel phase leaves a
 residual that the invariant counts. The tracking gains and the locked
 detector filter keep the loop on the mean frequency (tracking unit
 datasheet, section 7.6).
+
+8.7 Lock settings by Doppler class
+----------------------------------
+
+Firmware sets the carrier and sampling lock detectors from the Doppler class
+of the channel. The class is chosen from ``DOPPLER.spread`` (section 4.4),
+which reads f_D·Ts·2^16 and therefore gives the same class for the same
+Doppler relative to the pilot bound in every mode and guard. The settings of
+each class are listed below. Fields not listed keep their reset values, and
+the first class is the reset state of the registers.
+
+.. table:: Settings by Doppler class
+
+   ==========================  ================  ================  ================
+   Setting                     Fixed             Moderate          High
+   ==========================  ================  ================  ================
+   DOPPLER.spread to enter     below 576         576 to 2047       2048 and above
+   DOPPLER.spread to leave     576 and above     below 432, or     below 1536
+                                                 2048 and above
+   CAR_LOCK.threshold          1024              1536              2048
+   CAR_LOCK.count              24                24                24
+   CAR_DET.acc_log2            0                 3                 3
+   CAR_DET.window_log2         4                 6                 7
+   CAR_GAIN.trk_kp             4                 6                 6
+   CAR_GAIN.trk_ki             6                 8                 8
+   CAR_GAIN.trk_kr             10                15                15
+   SAM_LOCK.threshold          512               512               512
+   SAM_LOCK.count              8                 8                 8
+   SAM_DET.acc_log2            0                 0                 0
+   SAM_DET.window_log2         4                 4                 4
+   CAR_GAIN word               0xA6045202        0xF8065202        0xF8065202
+   CAR_LOCK word               0x00180400        0x00180600        0x00180800
+   CAR_DET word                0x00000004        0x00000306        0x00000307
+   SAM_LOCK word               0x00080200        0x00080200        0x00080200
+   SAM_DET word                0x00000004        0x00000004        0x00000004
+   Invariant N, carrier        20                79                150
+   Invariant N, sampling       20                20                20
+   Doppler held, spread        up to 551         up to 3303        up to 3303
+   Doppler held, 2K guard 1/4  up to 30 Hz       up to 180 Hz      up to 180 Hz
+   Doppler held, 8K guard 1/4  up to 7.5 Hz      up to 45 Hz       up to 45 Hz
+   ==========================  ================  ================  ================
+
+Firmware starts in the fixed class. Each time ``DOPPLER.valid`` is set and
+``spread`` has a new value, firmware compares the reading with the leave
+range of the present class. A reading inside it selects the class whose
+enter range holds the reading, and firmware then writes ``CAR_GAIN``,
+``CAR_DET`` and ``CAR_LOCK`` in that order. The gap between the enter and
+leave ranges keeps a channel near a bound from switching class on every
+reading. Firmware may change the class while ``o_lock`` is high, and the
+invariant counts from each write as section 8.6 states. A flush, retune or
+restart leaves the registers as they are, so a receiver that moves to
+another channel keeps its class until the next reading.
+
+The invariant of section 8.6 takes N from the programmed ``acc_log2`` and
+``window_log2`` of each loop and its threshold from the programmed
+``threshold``. The carrier threshold of the high class stands for a residual
+of 0.025 spacings at guard 1/4, so the invariant allows 0.050 spacings. The
+sampling error under Doppler stays far below its threshold in every class,
+so the sampling rows keep their reset values.
+
+The held Doppler is that of two equal Rayleigh paths 250 samples apart at
+30 dB C/N in the loop model (``make doppler-model``), which runs the
+tracking set from a settled word over 24 channel draws of 700 symbols. The
+results that set the table are below.
+
+.. table:: Loop model results by class
+
+   ========  ===========================  ==========  ==============  ================
+   Class     Channel (spread)             Lost        Worst filter    Step caught
+   ========  ===========================  ==========  ==============  ================
+   Fixed     2K 30 Hz (551)               0 of 24     888 of 1024     --
+   Fixed     2K 40 Hz, 8K 10 Hz (734)     1 of 24     1084 of 1024    --
+   Moderate  2K 100 Hz (1835)             0 of 24     919 of 1536     16 to 43 of 79
+   Moderate  2K 180 Hz (3303)             0 of 24     1482 of 1536    14 to 40 of 79
+   High      2K 180 Hz, 8K 45 Hz (3303)   0 of 24     1133 of 2048    36 to 63 of 150
+   ========  ===========================  ==========  ==============  ================
+
+The worst filter is the largest filtered carrier error while locked. A step
+is a carrier step of twice the invariant threshold applied while locked,
+and the column gives the symbols it took the filtered error over the
+threshold against N. The moderate class holds the 0.4 bound only narrowly,
+so the high class is entered from 2048, where the moderate class still has
+a margin of a third of its threshold.
 
 9. Concurrent requests
 ======================

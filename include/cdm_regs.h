@@ -605,7 +605,7 @@
 
 // Doppler measurement
 #define CDM_DOPPLER_CFG                              0x0015Cu
-#define CDM_DOPPLER_CFG_RESET                        0x00000006u
+#define CDM_DOPPLER_CFG_RESET                        0x00000008u
 #define CDM_DOPPLER_CFG_AVG_LOG2_SHIFT               0u
 #define CDM_DOPPLER_CFG_AVG_LOG2_MASK                0x0000000Fu
 

@@ -321,7 +321,7 @@ REGISTERS = [
         ("spread", 15, 0, "RO", 0, "Doppler frequency times the symbol duration, 2^-16, saturating"),
     ]),
     ("DOPPLER_CFG", 0x15C, "Doppler measurement", [
-        ("avg_log2", 3, 0, "RW", 6, "Average of the pilot coherence sums, 2^n symbols"),
+        ("avg_log2", 3, 0, "RW", 8, "Average of the pilot coherence sums, 2^n symbols"),
     ]),
     ("TIM_ANCHOR", 0x160, "Profile read-range anchor", [
         ("forget", 7, 0, "RW", 64, "Profiles the earliest path must be absent before the anchor moves later, 0 illegal"),

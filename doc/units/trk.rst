@@ -617,6 +617,28 @@ frequencies can fall and set again (section 12). Phase noise of 2 Hz
 linewidth turns the common phase by 3.4° RMS per symbol in 2K and 6.8° in
 8K and stays well inside the threshold.
 
+The loop model (``make doppler-model``) draws two equal Rayleigh paths 250
+samples apart from the testbench's sum of sinusoids at 30 dB C/N, over 16
+draws of 1,500 symbols, and gives the RMS of the angles below in carrier
+spacings. Summing the complex products over W symbols before the angle is
+taken beats averaging the per-symbol angles, most of all at short W.
+
+.. table:: Wander of the carrier error under two Rayleigh paths
+
+   ==============  ==========  ===========  ===========  ============  ============
+   Channel         Per symbol  Sum of 16    Angles of    Sum of 256    Angles of
+                                            16                         256
+   ==============  ==========  ===========  ===========  ============  ============
+   2K, 100 Hz      0.0115      0.0073       0.0092       0.0034        0.0038
+   2K, 180 Hz      0.0215      0.0115       0.0146       0.0051        0.0056
+   8K, 45 Hz       0.0214      0.0115       0.0146       0.0050        0.0056
+   ==============  ==========  ===========  ===========  ============  ============
+
+Against the reset threshold of 0.0125 spacings no detector of 16 updates
+holds 100 Hz, and at 180 Hz the threshold must be wider. Section 7.8 gives
+the accumulated errors that the Doppler classes of the interface
+specification (section 8.7) use.
+
 At 446 Hz, the Doppler bound of the slanted pilot grid in 2K guard 1/4 at
 8 MHz, the pilot sum turns by an RMS 5,650 error LSB (31°) per symbol
 (``top_2k_rayleigh_nyquist``) and the carrier detector does not hold lock.

@@ -533,7 +533,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] DOPPLER_SPREAD_MASK                      = 32'h0000FFFF;
 
   localparam int unsigned DOPPLER_CFG                              = 32'h0015C;
-  localparam logic [31:0] DOPPLER_CFG_RESET                        = 32'h00000006;
+  localparam logic [31:0] DOPPLER_CFG_RESET                        = 32'h00000008;
   localparam int unsigned DOPPLER_CFG_AVG_LOG2_SHIFT               = 0;
   localparam logic [31:0] DOPPLER_CFG_AVG_LOG2_MASK                = 32'h0000000F;
 
@@ -861,7 +861,7 @@ package cdm_regs_pkg;
       32'h00000004,
       32'h00000004,
       32'h00000000,
-      32'h00000006,
+      32'h00000008,
       32'h00000040,
       32'h00010402,
       32'h00000000,
