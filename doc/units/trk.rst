@@ -15,6 +15,10 @@ come from the rotated pilots of the pre-pass, the timing error from the power
 profile of the channel impulse response. Each loop is a PI filter with an
 acquisition and a tracking gain set and its own lock detector. The carrier
 loop also has a ramp term, so that it follows tuner drift without a lag.
+Once locked, the carrier and sampling loops can take their errors from pilot
+products accumulated over symbols, which holds lock through path Doppler
+(section 7.8). The unit also measures the Doppler spread of the channel from
+the coherence of the continual pilots (section 6.5).
 
 The sub-modules are listed below.
 
@@ -29,6 +33,8 @@ The sub-modules are listed below.
    ``cdm_trk_signal``   Pilot coherence test for the fade hold
    ``cdm_trk_profile``  Impulse-response scan, extent, timing error and jump
    ``cdm_trk_loop``     PI filter and lock detector, one per loop
+   ``cdm_trk_dop``      Doppler spread from the lag-1 and lag-2 pilot coherences
+   ``cdm_trk_dop_pkg``  Square-root and coherence tables of the readout
    ``cdm_trk_pkg``      Types and sizes shared by the sub-modules
    ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
    ``cdm_recip``        Reciprocal of the pilot distance, see its datasheet
@@ -64,6 +70,9 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_car_cfg        in   ``loop_cfg_t``        Carrier loop gains and lock detector
    i_sam_cfg        in   ``loop_cfg_t``        Sampling loop gains and lock detector
    i_tim_cfg        in   ``loop_cfg_t``        Timing loop gains and lock detector
+   i_car_det        in   ``det_cfg_t``         Carrier error accumulation and locked detector filter
+   i_sam_det        in   ``det_cfg_t``         Sampling error accumulation and locked detector filter
+   i_dop_avg_log2   in   [3:0]                 Doppler readout over 2^n passes
    i_tim_level      in   [7:0]                 Extent level, 1/256 of the peak tap power
    i_tim_max_step   in   [3:0]                 Largest window move per profile, samples
    i_tim_hold       in   [3:0]                 Profiles an extent edge is held, 0 turns the hold off
@@ -212,7 +221,8 @@ with no pre-pass before it uses the last c_s.
 -----------------
 
 The carrier error of symbol s is the increment arg Σ_p z_p of section 4.3,
-in 2^-16 turn per symbol. A residual offset of Δf carrier spacings gives an
+in 2^-16 turn per symbol. A locked loop with accumulation on takes the angle
+of the accumulated sum instead (section 7.8). A residual offset of Δf carrier spacings gives an
 error of Δf·(Nu + Ng)/Nu·2^16, so one error LSB is close to one LSB of the
 NCO word.
 
@@ -233,7 +243,8 @@ pilot sets) and the angle difference is taken modulo one turn. A rate error η o
 sampling word (2^-24). The division uses ``cdm_recip`` on
 D·n_upper·n_lower = S_upper·n_lower + S_lower·n_upper, where S are the index
 sums (lower half negated) and n the counts. The error is skipped when a half
-holds no pilot. The angle difference stays inside half a turn up to 115 ppm
+holds no pilot. A locked loop with accumulation on takes the same quotient
+of the angles of the accumulated half-band sums (section 7.8). The angle difference stays inside half a turn up to 115 ppm
 in 8K guard 1/4 with the team's set.
 
 6.3 Timing error and extent
@@ -331,6 +342,62 @@ gather edges, and give neither an error nor an extent. The first move of
 section 7.1 therefore acts on the edges of ``hold`` profiles and also sees a
 path that was in a fade during part of them. This delays the first move by
 2·(hold − 1) symbols, 14 with the reset value.
+
+6.5 Doppler readout
+-------------------
+
+The readout measures the Doppler spread from two coherences of the
+continual pilots. For every pass that the carrier loop takes, and whose
+previous pass it also took, the unit adds
+
+   C1 = Σ_p ⌊Y_s(p)·conj(Y_{s−1}(p))·2^-8⌋·2^-8,  C2 = Σ_p ⌊Y_s(p)·conj(Y_{s−2}(p))·2^-8⌋·2^-8
+
+to two complex block sums, the inner floor per product and the outer per
+pass sum. The rotated pilots of two symbols back come from a second pilot
+memory. Noise adds to neither sum on average, because it is independent
+from symbol to symbol. After 2^n passes (n = ``i_dop_avg_log2``) the block
+gives
+
+   q = 1 − \|C2\|²/\|C1\|²
+
+and the readout is the f_D·Ts·2^16 at which a classical Doppler spectrum,
+with coherences J0(2π·f_D·Ts·m), gives the same q. The sums start again
+after each block, and reset, flush, a timing report and the integer word
+clear them and the valid bit. The readout keeps its value until the next
+block ends.
+
+The arithmetic uses one multiply per stage. Both block sums take the shift
+that brings the larger part of C1 to 15 bits, so \|C1\|² lies between
+2^28 and 2^31. The quotient q comes from the reciprocal of \|C1\|² (the
+reciprocal datasheet), and the readout from a square root over the
+normalized q and a correction to the exact coherence curve, both from the
+tables of ``cdm_trk_dop_pkg``. These are generated by
+``scripts/gen_doppler_table.py``. A lag-2 sum stronger than the lag-1 sum
+reads 0. The readout is listed below.
+
+.. table:: Doppler readout
+
+   ==============================  ==========================================================
+   Figure                          Value
+   ==============================  ==========================================================
+   Unit                            f_D·Ts in 2^-16, with Ts = (Nu + Ng)/f_bb
+   Range                           0 to 12,500 (J0(2x) at its first zero), so 16 bits
+   Resolution                      1 LSB, about 0.05 Hz in 2K guard 1/4
+   Block                           2^n passes taken by the carrier loop, reset 2^8
+   Accuracy against the model      1 % plus 32 LSB (``trk_doppler``)
+   Static channel, 15 dB C/N       Below 336 in 95 % of 2^8-pass blocks (loop model)
+   Two paths, 2K 45 Hz, 30 dB      339 to 1,011 for a true 826 (5 % and 95 % points)
+   Two paths, 2K 100 Hz, 30 dB     1,541 to 1,982 for a true 1,835
+   Two paths, 2K 180 Hz, 30 dB     2,995 to 3,421 for a true 3,303
+   Two paths, 8K 45 Hz, 30 dB      2,997 to 3,432 for a true 3,303
+   ==============================  ==========================================================
+
+The channel figures come from ``make doppler-model`` over 16 draws of two
+equal Rayleigh paths 250 samples apart. The spread of a reading comes from
+the channel itself, because a block of 2^8 symbols holds only a few cycles
+of a slow fade. A block of 2^6 symbols reads 45 Hz in 2K anywhere from 0 to
+1,592, which is why ``DOPPLER_CFG.avg_log2`` resets to 8. Firmware that
+needs a steadier class can average several readings.
 
 7. Loop filters and lock detectors
 ==================================
@@ -458,8 +525,11 @@ these loops were simulated at the reset gains only.
 -----------------
 
 Each detector filters its error as f ← f + (e − f)·2^-m at every update,
-with m = 2 while the detector is unlocked. While locked, m is 4 for the
-carrier and sampling detectors and stays 2 for the timing detector. The
+with m = 2 while the detector is unlocked. While locked, m is
+``window_log2`` of ``i_car_det`` and ``i_sam_det`` (4 at reset) for the
+carrier and sampling detectors and stays 2 for the timing detector. With
+accumulation on, the locked filter runs from the hand-over and takes the
+accumulated error (section 7.8). The
 shift is taken from the lock bit before the update, and the division is an
 arithmetic shift. While unlocked the detector counts consecutive updates with
 \|f\| ≤ ``lock_thr`` and sets lock when the count reaches ``lock_count``.
@@ -720,6 +790,67 @@ passes through zero. The tracking gains take the rest of the ramp up more
 slowly, and lock can fall once before it sets for good. The step that the
 first updates see is kept out of R by the wait of section 7.1.
 
+7.8 Accumulated errors and hand-over
+------------------------------------
+
+Under Doppler the per-symbol error follows the power-weighted frequency of
+the paths (section 7.6). With ``acc_log2`` a above 0, the carrier and
+sampling loops therefore take their tracking errors from sums accumulated
+over the passes that the loop takes:
+
+   A ← A + (S − A)·2^-a,
+
+where S is the sum of the pass. The carrier loop keeps one such sum of all
+products z_p, and the sampling loop one of each half-band sum of section
+6.2, with its own a. The locked carrier error is the angle of A, and the
+locked sampling error the quotient of section 6.2 on the angles of the two
+accumulated halves. Every pass forms the next A as a candidate, and the
+candidate is kept only when the loop takes the pass, so passes without
+signal or after a sequence break do not enter it. Reset, flush, a timing
+report and the integer word clear the sums. The leak has the angle of a
+plain sum over the last 2^a passes with an exponential weight, and a = 0
+gives S itself.
+
+The acquisition gains keep the per-symbol error, so acquisition time does
+not change. The detector is in one of three states, as listed below.
+
+.. table:: Detector states with accumulation
+
+   ===========  ========================  ===========================  ===================================
+   State        Gains and error           Detector filter              Leaves to
+   ===========  ========================  ===========================  ===================================
+   Acquire      Acquisition, per symbol   2^-2 on the per-symbol       Settle after ``lock_count`` updates
+                                          error                        under the threshold
+   Settle       Tracking, accumulated     2^-m on the accumulated      Locked after 2^(a+1) updates, or
+                                          error                        Acquire at the first over the
+                                                                       threshold
+   Locked       Tracking, accumulated     2^-m on the accumulated      Acquire at the first over the
+                                          error                        threshold
+   ===========  ========================  ===========================  ===================================
+
+Only the locked state sets the lock bit, so first lock waits for the
+settling updates. At the hand-over, the update that leaves Acquire, the
+integrator is loaded with
+
+   I ← Ī + e_A·2^8,
+
+where e_A is the accumulated error of that update and Ī the mean of the
+integrator, kept as Ī ← Ī + (I − Ī)·2^-a after every update. The
+proportional term of that update is dropped, because it came from the
+per-symbol error. The acquisition gains have made the word follow the
+channel, so Ī is the mean word over the window of the sums, and e_A the
+power-weighted residual that remains at that mean. The detector filter
+starts from e_A, so a residual that is already over the threshold sends
+the detector back to Acquire at the next update. The ramp accumulator is
+not touched. A fall from Settle or Locked restarts the ramp wait of section
+7.1, and a fade hold returns the detector to Acquire.
+
+With a = 0 the detector goes from Acquire straight to Locked, the errors
+stay per symbol, and the loop behaves as sections 7.1 and 7.2 describe.
+The settings that the interface specification gives for each Doppler class
+(section 8.7) were chosen with the loop model, which confirms the wander
+figures of section 7.6.
+
 8. Front-end words
 ==================
 
@@ -774,6 +905,8 @@ intercarrier interference below −100 dB. Both lie far inside the NCO line
    win_shift                  W of the next window
    extent                     ``o_extent``
    nco_word, sfo_word         Words last sent to the front end
+   doppler_valid              A Doppler block has ended since the last clear
+   doppler_spread             Doppler readout of the last block (section 6.5)
    =========================  =============================================================
 
 The ramp accumulators are not reported.
@@ -904,6 +1037,43 @@ below.
    Errors of 256, then one error of 2,064                1
    Filter at −448, then 1,024                            4
    ====================================================  ==================
+
+The test ``trk_handover`` drives one loop filter with a = 3, m = 6, a
+threshold of 1024, a count of 8 and tracking shifts of 6, 8 and 15, with a
+per-symbol error and an accumulated error of its own for every update. A
+model of sections 7.1, 7.2 and 7.8 in the generator gives the lock bit,
+integrator, output and the error taken for every update, and the device
+matches it in all 245 updates. The sequence acquires on a per-symbol error
+of ±300 with the accumulated error at 200, holds lock while the per-symbol
+error swings by ±3000, and steps the accumulated error to twice the
+threshold, which clears lock at the 41st update against n(6) = 70. While the
+accumulated error stays there, each hand-over goes back to Acquire at the
+next update. An accumulated error of 20 times the threshold during the
+settling updates aborts them, and a hold clears lock. First lock comes at
+update 23, the 16 settling updates after the hand-over at update 7.
+
+The test ``trk_doppler`` drives ``cdm_trk_dop`` with the rotated pilots of
+the loop model's channels, quantized to 16 bits at a unit cell of 4096, and
+compares every readout with an independent model of section 6.5 that uses
+the exact coherence curve instead of the tables. One pass of each channel
+is not taken, and one channel is cleared in the middle, so the model must
+follow which passes enter a block. The results are below.
+
+.. table:: Results of trk_doppler
+
+   ==============================  ========  ========  ============  ==========  ==========
+   Channel                         Blocks    2^n       Mean reading  Model mean  Worst diff
+   ==============================  ========  ========  ============  ==========  ==========
+   2K static, 15 dB C/N            3         6         86            84          6
+   2K two paths 45 Hz, 30 dB       3         6         771           773         3
+   2K two paths 100 Hz, 30 dB      3         6         1,313         1,311       5
+   2K two paths 180 Hz, 30 dB      5         5         3,016         3,013       6
+   8K two paths 45 Hz, 30 dB       3         4         2,518         2,512       19
+   ==============================  ========  ========  ============  ==========  ==========
+
+The limit is 1 % of the model reading plus 32 LSB. The short blocks keep the
+test fast, so their readings scatter about the true spread far more than the
+2^8-pass blocks of section 6.5.
 
 The test ``trk_signal`` feeds the coherence test with the scaled pilot
 products of 2K and 8K passes built in numpy from 16-bit pilots, and compares
