@@ -31,12 +31,14 @@ rtl/acq/cdm_acq_hyp.sv
 rtl/acq/cdm_acq_int.sv
 rtl/acq/cdm_acq.sv
 rtl/trk/cdm_trk_pkg.sv
+rtl/trk/cdm_trk_dop_pkg.sv
 rtl/trk/cdm_trk_win.sv
 rtl/trk/cdm_trk_rot.sv
 rtl/trk/cdm_trk_err.sv
 rtl/trk/cdm_trk_signal.sv
 rtl/trk/cdm_trk_profile.sv
 rtl/trk/cdm_trk_loop.sv
+rtl/trk/cdm_trk_dop.sv
 rtl/trk/cdm_trk.sv
 rtl/fft/cdm_fft_pkg.sv
 rtl/fft/cdm_fft_twiddle_rom.sv

@@ -340,6 +340,15 @@ package cdm_pkg;
     logic [LOOP_COUNT_W-1:0] lock_count;
   } loop_cfg_t;
 
+  // Tracking error accumulation and locked detector filter of one loop
+  localparam int unsigned DET_SHIFT_W = 4;
+  localparam int unsigned DOPPLER_W = 16;
+
+  typedef struct packed {
+    logic [DET_SHIFT_W-1:0] acc_log2;     // leak of the accumulated products, 2^-n
+    logic [DET_SHIFT_W-1:0] window_log2;  // locked detector filter, 2^-n
+  } det_cfg_t;
+
   // ---------------------------------------------------------------------------
   // Register fields seen by the units
   // ---------------------------------------------------------------------------
@@ -416,6 +425,11 @@ package cdm_pkg;
 
     // statistics
     logic [15:0] stat_symbols;  // window, FFT windows
+
+    // Doppler classes
+    det_cfg_t   car_det;
+    det_cfg_t   sam_det;
+    logic [3:0] doppler_avg_log2;  // coherence sums over 2^n symbols
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -495,6 +509,9 @@ package cdm_pkg;
     extent_t                      extent;
     logic signed [NCO_WORD_W-1:0] nco_word;   // applied
     logic signed [SFO_WORD_W-1:0] sfo_word;   // applied
+
+    logic                 doppler_valid;
+    logic [DOPPLER_W-1:0] doppler_spread;
   } trk_status_t;
 
   localparam int unsigned MER_DB_W = 16;  // 1/256 dB

@@ -297,6 +297,72 @@ module cdm_ctrl_regs
   assign o_irq_enable_wdata = i_wr_data[IRQ_W-1:0];
 
   // ---------------------------------------------------------------------------
+  // Doppler class registers
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] DET_MASK = 32'h0000_0F0F;
+  localparam logic [31:0] DET_RESET = 32'h0000_0004;
+  localparam logic [31:0] DOPPLER_CFG_MASK = 32'h0000_000F;
+  localparam logic [31:0] DOPPLER_CFG_RESET = 32'h0000_0008;
+  localparam logic [3:0] WINDOW_MIN = 4'd4;
+  localparam logic [3:0] WINDOW_MAX = 4'd8;
+
+  logic [31:0] car_det_r;
+  logic [31:0] sam_det_r;
+  logic [31:0] doppler_cfg_r;
+  logic [31:0] doppler_look;
+  logic        doppler_look_hit;
+  logic        doppler_look_legal;
+  logic [ 3:0] doppler_look_window;
+
+  function automatic logic window_legal(input logic [3:0] window_log2);
+    return (window_log2 >= WINDOW_MIN) && (window_log2 <= WINDOW_MAX);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      car_det_r     <= DET_RESET;
+      sam_det_r     <= DET_RESET;
+      doppler_cfg_r <= DOPPLER_CFG_RESET;
+    end else if (i_wr) begin
+      unique case (i_wr_offset)
+        OFS_CAR_DET: begin
+          car_det_r <= ((car_det_r & ~strobe_mask(i_wr_strb)) |
+                        (i_wr_data & strobe_mask(i_wr_strb))) & DET_MASK;
+        end
+        OFS_SAM_DET: begin
+          sam_det_r <= ((sam_det_r & ~strobe_mask(i_wr_strb)) |
+                        (i_wr_data & strobe_mask(i_wr_strb))) & DET_MASK;
+        end
+        OFS_DOPPLER_CFG: begin
+          doppler_cfg_r <= ((doppler_cfg_r & ~strobe_mask(i_wr_strb)) |
+                            (i_wr_data & strobe_mask(i_wr_strb))) & DOPPLER_CFG_MASK;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    doppler_look_hit = 1'b1;
+    doppler_look     = '0;
+    unique case (i_look_offset)
+      OFS_CAR_DET:     doppler_look = car_det_r;
+      OFS_SAM_DET:     doppler_look = sam_det_r;
+      OFS_DOPPLER_CFG: doppler_look = doppler_cfg_r;
+      OFS_DOPPLER: begin
+        doppler_look[31]            = i_trk_status.doppler_valid;
+        doppler_look[DOPPLER_W-1:0] = i_trk_status.doppler_spread;
+      end
+      default:         doppler_look_hit = 1'b0;
+    endcase
+    // window_log2 sits in lane 0
+    doppler_look_window = i_look_strb[0] ? i_look_wdata[3:0] : doppler_look[3:0];
+    doppler_look_legal = !i_look_write || !((i_look_offset == OFS_CAR_DET) ||
+                                             (i_look_offset == OFS_SAM_DET)) ||
+                         window_legal(doppler_look_window);
+  end
+
+  // ---------------------------------------------------------------------------
   // Configuration word writes
   // ---------------------------------------------------------------------------
   cfg_word_e        wr_index;
@@ -396,6 +462,9 @@ module cdm_ctrl_regs
     o_cfg.capture_stride        = word_r[W_CAPTURE_CFG][15:8];
     o_cfg.capture_start_carrier = word_r[W_CAPTURE_CFG][16+:CARRIER_W];
     o_cfg.stat_symbols          = word_r[W_STAT_CFG][15:0];
+    o_cfg.car_det               = '{acc_log2: car_det_r[11:8], window_log2: car_det_r[3:0]};
+    o_cfg.sam_det               = '{acc_log2: sam_det_r[11:8], window_log2: sam_det_r[3:0]};
+    o_cfg.doppler_avg_log2      = doppler_cfg_r[3:0];
   end
 
   assign o_tick_clocks = word_r[W_TICK_CLOCKS][TICK_CLOCKS_W-1:0];
@@ -423,6 +492,9 @@ module cdm_ctrl_regs
     if (look_hit) begin
       o_look_rdata = word_r[look_index];
       o_look_error = i_look_write && !word_legal(look_index, look_merged, i_look_strb[1:0]);
+    end else if (doppler_look_hit) begin
+      o_look_rdata = doppler_look;
+      o_look_error = !doppler_look_legal;
     end else begin
       unique case (i_look_offset)
         OFS_ID:                 o_look_rdata = ID_VALUE;
@@ -594,6 +666,17 @@ module cdm_ctrl_regs
   a_no_illegal_write :
   assert property (p_no_illegal_write)
   else $error("cdm_ctrl_regs: write of an illegal value reached the register");
+
+  property p_det_windows_legal;
+    @(posedge i_clk) disable iff (!i_rst_n) window_legal(
+        car_det_r[3:0]
+    ) && window_legal(
+        sam_det_r[3:0]
+    );
+  endproperty
+  a_det_windows_legal :
+  assert property (p_det_windows_legal)
+  else $error("cdm_ctrl_regs: detector window outside 4 to 8 held");
 `endif
 
 endmodule

@@ -28,6 +28,9 @@ module cdm_trk
     input  loop_cfg_t                    i_car_cfg,
     input  loop_cfg_t                    i_sam_cfg,
     input  loop_cfg_t                    i_tim_cfg,
+    input  det_cfg_t                     i_car_det,
+    input  det_cfg_t                     i_sam_det,
+    input  logic        [           3:0] i_dop_avg_log2,
     input  logic        [           7:0] i_tim_level,
     input  logic        [           3:0] i_tim_hold,
     input  logic        [           3:0] i_tim_max_step,
@@ -52,7 +55,9 @@ module cdm_trk
   localparam int unsigned RESIDUE_W = ERROR_W + 6;
   // One sample in the 1/16-sample unit of the timing error
   localparam int unsigned TIM_DEADBAND = 16;
-  localparam int unsigned LOCKED_FILTER_SHIFT = 4;  // carrier and sampling detectors
+  // The timing detector keeps the filter of 1/4 when locked and takes every
+  // profile alone.
+  localparam det_cfg_t TIM_DET = '{acc_log2: '0, window_log2: DET_SHIFT_W'(2)};
 
   // Acquisition words and the integer word restart every loop
   logic restart;
@@ -100,16 +105,21 @@ module cdm_trk
   // ---------------------------------------------------------------------------
   // Pilot phase and rotator
   // ---------------------------------------------------------------------------
-  logic                      pass_start;
-  logic                      pass_done;
-  logic                      product_valid;
-  logic signed [       31:0] product_re;
-  logic signed [       31:0] product_im;
-  logic signed [  BIN_W-1:0] product_centred;
-  logic                      increment_valid;
-  logic                      increment_ok;
-  logic signed [ANGLE_W-1:0] increment;
-  logic        [  SEQ_W-1:0] pass_seq;
+  logic                                   pass_start;
+  logic                                   pass_done;
+  logic                                   product_valid;
+  logic signed [                    31:0] product_re;
+  logic signed [                    31:0] product_im;
+  logic signed [               BIN_W-1:0] product_centred;
+  logic                                   increment_valid;
+  logic                                   increment_ok;
+  logic signed [             ANGLE_W-1:0] increment;
+  logic        [               SEQ_W-1:0] pass_seq;
+
+  logic                                   pilot_valid;
+  logic        [cdm_trk_pkg::PILOT_W-1:0] pilot_index;
+  cplx_t                                  pilot_new;
+  cplx_t                                  pilot_old;
 
   cdm_trk_rot #(
       .ANGLE_W(ANGLE_W)
@@ -129,6 +139,10 @@ module cdm_trk
       .o_product_re     (product_re),
       .o_product_im     (product_im),
       .o_product_centred(product_centred),
+      .o_pilot_valid    (pilot_valid),
+      .o_pilot_index    (pilot_index),
+      .o_pilot_new      (pilot_new),
+      .o_pilot_old      (pilot_old),
       .o_increment_valid(increment_valid),
       .o_increment_ok   (increment_ok),
       .o_increment      (increment),
@@ -141,13 +155,23 @@ module cdm_trk
   logic                      sam_error_valid;
   logic                      sam_error_ok;
   logic signed [ERROR_W-1:0] sam_error;
+  logic signed [ERROR_W-1:0] sam_error_acc;
+  logic signed [ANGLE_W-1:0] car_acc;
+  logic                      car_update;
+  logic                      sam_update;
 
   cdm_trk_err #(
-      .ERROR_W(ERROR_W)
+      .ERROR_W(ERROR_W),
+      .ANGLE_W(ANGLE_W)
   ) u_err (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (i_flush),
+      .i_clear          (restart),
+      .i_car_acc_log2   (i_car_det.acc_log2),
+      .i_sam_acc_log2   (i_sam_det.acc_log2),
+      .i_car_commit     (car_update),
+      .i_sam_commit     (sam_update),
       .i_pass_start     (pass_start),
       .i_product_valid  (product_valid),
       .i_product_re     (product_re),
@@ -156,7 +180,31 @@ module cdm_trk
       .i_pass_done      (pass_done),
       .o_valid          (sam_error_valid),
       .o_ok             (sam_error_ok),
-      .o_error          (sam_error)
+      .o_error          (sam_error),
+      .o_error_acc      (sam_error_acc),
+      .o_car_acc        (car_acc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Doppler readout
+  // ---------------------------------------------------------------------------
+  logic                 doppler_valid;
+  logic [DOPPLER_W-1:0] doppler_spread;
+
+  cdm_trk_dop u_dop (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_clear      (restart),
+      .i_avg_log2   (i_dop_avg_log2),
+      .i_pass_start (pass_start),
+      .i_pilot_valid(pilot_valid),
+      .i_pilot_index(pilot_index),
+      .i_pilot_new  (pilot_new),
+      .i_pilot_old  (pilot_old),
+      .i_commit     (car_update),
+      .o_valid      (doppler_valid),
+      .o_spread     (doppler_spread)
   );
 
   // ---------------------------------------------------------------------------
@@ -265,9 +313,9 @@ module cdm_trk
   logic                      sam_ready_r;
   logic                      sam_ok_r;
   logic signed [ERROR_W-1:0] sam_value_r;
+  logic signed [ERROR_W-1:0] sam_acc_r;
+  logic signed [ANGLE_W-1:0] car_acc_r;
   logic                      pass_fire;
-  logic                      car_update;
-  logic                      sam_update;
   logic                      tim_update;
   logic                      profile_take;
   logic                      profile_stale;
@@ -292,6 +340,8 @@ module cdm_trk
       sam_ready_r    <= 1'b0;
       sam_ok_r       <= 1'b0;
       sam_value_r    <= '0;
+      sam_acc_r      <= '0;
+      car_acc_r      <= '0;
       signal_ready_r <= 1'b0;
       signal_r       <= 1'b0;
     end else begin
@@ -304,6 +354,8 @@ module cdm_trk
         sam_ready_r <= 1'b1;
         sam_ok_r    <= sam_error_ok;
         sam_value_r <= sam_error;
+        sam_acc_r   <= sam_error_acc;
+        car_acc_r   <= car_acc;
       end
       if (signal_valid) begin
         signal_ready_r <= 1'b1;
@@ -406,18 +458,19 @@ module cdm_trk
   logic                         tim_lock;
 
   cdm_trk_loop #(
-      .ERROR_W            (ERROR_W),
-      .OUT_W              (NCO_WORD_W),
-      .LOCKED_FILTER_SHIFT(LOCKED_FILTER_SHIFT)
+      .ERROR_W(ERROR_W),
+      .OUT_W  (NCO_WORD_W)
   ) u_car (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
       .i_hold(hold_r),
       .i_cfg(i_car_cfg),
+      .i_det(i_car_det),
       .i_valid(car_update),
       .i_error(ERROR_W'(car_value_r)),
       .i_detect(ERROR_W'(car_value_r)),
+      .i_error_acc(ERROR_W'(car_acc_r)),
       // verilator lint_off PINCONNECTEMPTY
       .o_valid(),
       // verilator lint_on PINCONNECTEMPTY
@@ -428,18 +481,19 @@ module cdm_trk
   );
 
   cdm_trk_loop #(
-      .ERROR_W            (ERROR_W),
-      .OUT_W              (NCO_WORD_W),
-      .LOCKED_FILTER_SHIFT(LOCKED_FILTER_SHIFT)
+      .ERROR_W(ERROR_W),
+      .OUT_W  (NCO_WORD_W)
   ) u_sam (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(restart),
       .i_hold(hold_r),
       .i_cfg(i_sam_cfg),
+      .i_det(i_sam_det),
       .i_valid(sam_update),
       .i_error(sam_value_r),
       .i_detect(sam_value_r),
+      .i_error_acc(sam_acc_r),
       // verilator lint_off PINCONNECTEMPTY
       .o_valid(),
       // verilator lint_on PINCONNECTEMPTY
@@ -459,9 +513,11 @@ module cdm_trk
       .i_clear(restart),
       .i_hold(hold_r),
       .i_cfg(i_tim_cfg),
+      .i_det(TIM_DET),
       .i_valid(tim_update),
       .i_error(tim_error),
       .i_detect(profile_fits ? '0 : tim_error),
+      .i_error_acc(tim_error),
       .o_valid(tim_valid),
       .o_out(tim_out),
       .o_error(tim_error_seen),
@@ -649,20 +705,23 @@ module cdm_trk
   // Status
   // ---------------------------------------------------------------------------
   always_comb begin
-    o_status           = '0;
-    o_status.car_lock  = car_lock;
-    o_status.sam_lock  = sam_lock;
-    o_status.tim_lock  = tim_lock;
-    o_status.car_error = car_error_seen;
-    o_status.car_integ = car_integ;
-    o_status.sam_error = sam_error_seen;
-    o_status.sam_integ = sam_integ;
-    o_status.tim_error = tim_error_seen;
-    o_status.tim_integ = tim_integ;
-    o_status.win_shift = win_shift;
-    o_status.extent    = o_extent;
-    o_status.nco_word  = o_nco_word;
-    o_status.sfo_word  = o_sfo_word;
+    o_status                = '0;
+    o_status.car_lock       = car_lock;
+    o_status.sam_lock       = sam_lock;
+    o_status.tim_lock       = tim_lock;
+    o_status.car_error      = car_error_seen;
+    o_status.car_integ      = car_integ;
+    o_status.sam_error      = sam_error_seen;
+    o_status.sam_integ      = sam_integ;
+    o_status.tim_error      = tim_error_seen;
+    o_status.tim_integ      = tim_integ;
+    o_status.win_shift      = win_shift;
+    o_status.extent         = o_extent;
+    o_status.nco_word       = o_nco_word;
+    o_status.sfo_word       = o_sfo_word;
+
+    o_status.doppler_valid  = doppler_valid;
+    o_status.doppler_spread = doppler_spread;
   end
 
   // ---------------------------------------------------------------------------

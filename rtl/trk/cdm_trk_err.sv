@@ -6,23 +6,30 @@ module cdm_trk_err
   import cdm_pkg::*;
 #(
     parameter int unsigned SUM_W   = 32,
-    parameter int unsigned ERROR_W = 20
+    parameter int unsigned ERROR_W = 20,
+    parameter int unsigned ANGLE_W = 16
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_flush,
-    input  logic                      i_pass_start,
-    input  logic                      i_product_valid,
-    input  logic signed [  SUM_W-1:0] i_product_re,
-    input  logic signed [  SUM_W-1:0] i_product_im,
-    input  logic signed [  BIN_W-1:0] i_product_centred,
-    input  logic                      i_pass_done,
-    output logic                      o_valid,
-    output logic                      o_ok,
-    output logic signed [ERROR_W-1:0] o_error
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_flush,
+    input  logic                          i_clear,
+    input  logic        [DET_SHIFT_W-1:0] i_car_acc_log2,
+    input  logic        [DET_SHIFT_W-1:0] i_sam_acc_log2,
+    input  logic                          i_car_commit,
+    input  logic                          i_sam_commit,
+    input  logic                          i_pass_start,
+    input  logic                          i_product_valid,
+    input  logic signed [      SUM_W-1:0] i_product_re,
+    input  logic signed [      SUM_W-1:0] i_product_im,
+    input  logic signed [      BIN_W-1:0] i_product_centred,
+    input  logic                          i_pass_done,
+    output logic                          o_valid,
+    output logic                          o_ok,
+    output logic signed [    ERROR_W-1:0] o_error,
+    output logic signed [    ERROR_W-1:0] o_error_acc,
+    output logic signed [    ANGLE_W-1:0] o_car_acc
 );
 
-  localparam int unsigned ANGLE_W = 16;
   localparam int unsigned INDEX_W = 20;
   localparam int unsigned COUNT_W8 = 8;
   localparam int unsigned MANT_W = 16;
@@ -42,6 +49,8 @@ module cdm_trk_err
   logic        [ INDEX_W-1:0] lower_index_r;
   logic        [COUNT_W8-1:0] upper_count_r;
   logic        [COUNT_W8-1:0] lower_count_r;
+  logic signed [   SUM_W-1:0] full_re_r;
+  logic signed [   SUM_W-1:0] full_im_r;
   logic        [   BIN_W-1:0] centred_abs;
 
   assign centred_abs = i_product_centred[BIN_W-1] ? BIN_W'(-i_product_centred) :
@@ -57,7 +66,11 @@ module cdm_trk_err
       lower_index_r <= '0;
       upper_count_r <= '0;
       lower_count_r <= '0;
+      full_re_r     <= '0;
+      full_im_r     <= '0;
     end else if (i_product_valid) begin
+      full_re_r <= full_re_r + i_product_re;
+      full_im_r <= full_im_r + i_product_im;
       if (i_product_centred > 0) begin
         upper_re_r    <= upper_re_r + i_product_re;
         upper_im_r    <= upper_im_r + i_product_im;
@@ -68,6 +81,82 @@ module cdm_trk_err
         lower_im_r    <= lower_im_r + i_product_im;
         lower_index_r <= lower_index_r + INDEX_W'(centred_abs);
         lower_count_r <= lower_count_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulated sums
+  // ---------------------------------------------------------------------------
+  // Each sum keeps A <- A + (S - A)*2^-a over the passes that the loops take.
+  // The candidate of every pass is formed at its end and kept only when the
+  // loop commits the pass, which it decides after the errors have arrived.
+  typedef enum logic [1:0] {
+    SUM_UPPER,
+    SUM_LOWER,
+    SUM_FULL
+  } sum_e;
+
+  localparam int unsigned SUMS = 3;
+
+  logic                          acc_diff_go_r;
+  logic                          acc_ready_r;
+  logic signed [      SUM_W-1:0] pass_re       [SUMS];
+  logic signed [      SUM_W-1:0] pass_im       [SUMS];
+  logic signed [        SUM_W:0] acc_diff_re_r [SUMS];
+  logic signed [        SUM_W:0] acc_diff_im_r [SUMS];
+  logic signed [      SUM_W-1:0] acc_re_r      [SUMS];
+  logic signed [      SUM_W-1:0] acc_im_r      [SUMS];
+  logic signed [      SUM_W-1:0] candidate_re_r[SUMS];
+  logic signed [      SUM_W-1:0] candidate_im_r[SUMS];
+  logic        [DET_SHIFT_W-1:0] acc_shift     [SUMS];
+
+  assign pass_re[SUM_UPPER]   = upper_re_r;
+  assign pass_im[SUM_UPPER]   = upper_im_r;
+  assign pass_re[SUM_LOWER]   = lower_re_r;
+  assign pass_im[SUM_LOWER]   = lower_im_r;
+  assign pass_re[SUM_FULL]    = full_re_r;
+  assign pass_im[SUM_FULL]    = full_im_r;
+  assign acc_shift[SUM_UPPER] = i_sam_acc_log2;
+  assign acc_shift[SUM_LOWER] = i_sam_acc_log2;
+  assign acc_shift[SUM_FULL]  = i_car_acc_log2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_clear) begin
+      acc_diff_go_r <= 1'b0;
+      acc_ready_r   <= 1'b0;
+      for (int sum = 0; sum < SUMS; sum++) begin
+        acc_diff_re_r[sum]  <= '0;
+        acc_diff_im_r[sum]  <= '0;
+        acc_re_r[sum]       <= '0;
+        acc_im_r[sum]       <= '0;
+        candidate_re_r[sum] <= '0;
+        candidate_im_r[sum] <= '0;
+      end
+    end else begin
+      acc_diff_go_r <= i_pass_done;
+      acc_ready_r   <= acc_diff_go_r;
+      for (int sum = 0; sum < SUMS; sum++) begin
+        if (i_pass_done) begin
+          acc_diff_re_r[sum] <= (SUM_W + 1)'(pass_re[sum]) - (SUM_W + 1)'(acc_re_r[sum]);
+          acc_diff_im_r[sum] <= (SUM_W + 1)'(pass_im[sum]) - (SUM_W + 1)'(acc_im_r[sum]);
+        end
+        if (acc_diff_go_r) begin
+          candidate_re_r[sum] <= SUM_W'((SUM_W + 1)'(acc_re_r[sum]) +
+                                        (acc_diff_re_r[sum] >>> acc_shift[sum]));
+          candidate_im_r[sum] <= SUM_W'((SUM_W + 1)'(acc_im_r[sum]) +
+                                        (acc_diff_im_r[sum] >>> acc_shift[sum]));
+        end
+      end
+      if (i_sam_commit) begin
+        acc_re_r[SUM_UPPER] <= candidate_re_r[SUM_UPPER];
+        acc_im_r[SUM_UPPER] <= candidate_im_r[SUM_UPPER];
+        acc_re_r[SUM_LOWER] <= candidate_re_r[SUM_LOWER];
+        acc_im_r[SUM_LOWER] <= candidate_im_r[SUM_LOWER];
+      end
+      if (i_car_commit) begin
+        acc_re_r[SUM_FULL] <= candidate_re_r[SUM_FULL];
+        acc_im_r[SUM_FULL] <= candidate_im_r[SUM_FULL];
       end
     end
   end
@@ -85,19 +174,34 @@ module cdm_trk_err
     end
   endfunction
 
+  typedef enum logic [2:0] {
+    VECTOR_UPPER,
+    VECTOR_LOWER,
+    VECTOR_ACC_UPPER,
+    VECTOR_ACC_LOWER,
+    VECTOR_ACC_FULL
+  } vector_e;
+
   logic                      vector_go_r;
   logic                      vector_second_r;
   cplx_t                     upper_vector_r;
   cplx_t                     lower_vector_r;
+  logic        [        2:0] acc_issue_r;
+  cplx_t                     acc_vector_r      [SUMS];
   logic                      cordic_valid;
-  logic                      cordic_tag;
+  vector_e                   cordic_tag;
   cplx_t                     cordic_in;
   logic                      angle_valid;
-  logic        [        0:0] angle_tag;
+  logic        [        2:0] angle_tag;
   logic signed [ANGLE_W-1:0] angle;
   logic signed [ANGLE_W-1:0] upper_angle_r;
   logic signed [ANGLE_W-1:0] delta_r;
   logic                      delta_ready_r;
+  logic signed [ANGLE_W-1:0] acc_upper_angle_r;
+  logic signed [ANGLE_W-1:0] delta_acc_r;
+  logic                      delta_acc_ready_r;
+  logic signed [ANGLE_W-1:0] car_acc_r;
+  logic                      car_acc_ready_r;
   logic                      ok_r;
   logic        [        4:0] upper_shift;
   logic        [        4:0] lower_shift;
@@ -125,16 +229,54 @@ module cdm_trk_err
     end
   end
 
-  assign cordic_valid = vector_go_r || vector_second_r;
-  assign cordic_tag   = vector_second_r;
-  assign cordic_in    = vector_second_r ? lower_vector_r : upper_vector_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      acc_issue_r <= '0;
+      for (int sum = 0; sum < SUMS; sum++) begin
+        acc_vector_r[sum] <= '0;
+      end
+    end else begin
+      acc_issue_r <= {acc_issue_r[1:0], acc_ready_r};
+      if (acc_ready_r) begin
+        for (int sum = 0; sum < SUMS; sum++) begin
+          acc_vector_r[sum].re <= SAMPLE_W'(candidate_re_r[sum] >>> norm_shift(
+              candidate_re_r[sum], candidate_im_r[sum]
+          ));
+          acc_vector_r[sum].im <= SAMPLE_W'(candidate_im_r[sum] >>> norm_shift(
+              candidate_re_r[sum], candidate_im_r[sum]
+          ));
+        end
+      end
+    end
+  end
+
+  // The five vectors of a pass enter the CORDIC on five clocks in a row
+  assign cordic_valid = vector_go_r || vector_second_r || (acc_issue_r != '0);
+
+  always_comb begin
+    cordic_tag = VECTOR_UPPER;
+    cordic_in  = upper_vector_r;
+    if (vector_second_r) begin
+      cordic_tag = VECTOR_LOWER;
+      cordic_in  = lower_vector_r;
+    end else if (acc_issue_r[0]) begin
+      cordic_tag = VECTOR_ACC_UPPER;
+      cordic_in  = acc_vector_r[SUM_UPPER];
+    end else if (acc_issue_r[1]) begin
+      cordic_tag = VECTOR_ACC_LOWER;
+      cordic_in  = acc_vector_r[SUM_LOWER];
+    end else if (acc_issue_r[2]) begin
+      cordic_tag = VECTOR_ACC_FULL;
+      cordic_in  = acc_vector_r[SUM_FULL];
+    end
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   cdm_cordic #(
       .DATA_W (SAMPLE_W),
       .ANGLE_W(ANGLE_W),
       .ITER   (16),
-      .TAG_W  (1)
+      .TAG_W  (3)
   ) u_angle (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -144,7 +286,7 @@ module cdm_trk_err
       .i_x     (cordic_in.re),
       .i_y     (cordic_in.im),
       .i_angle ('0),
-      .i_tag   (cordic_tag),
+      .i_tag   (3'(cordic_tag)),
       .o_valid (angle_valid),
       .o_x     (),
       .o_y     (),
@@ -155,16 +297,31 @@ module cdm_trk_err
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_pass_start) begin
-      upper_angle_r <= '0;
-      delta_r       <= '0;
-      delta_ready_r <= 1'b0;
+      upper_angle_r     <= '0;
+      delta_r           <= '0;
+      delta_ready_r     <= 1'b0;
+      acc_upper_angle_r <= '0;
+      delta_acc_r       <= '0;
+      delta_acc_ready_r <= 1'b0;
+      car_acc_r         <= '0;
+      car_acc_ready_r   <= 1'b0;
     end else if (angle_valid) begin
-      if (angle_tag == 1'b0) begin
-        upper_angle_r <= angle;
-      end else begin
-        delta_r       <= upper_angle_r - angle;
-        delta_ready_r <= 1'b1;
-      end
+      unique case (vector_e'(angle_tag))
+        VECTOR_UPPER:     upper_angle_r <= angle;
+        VECTOR_LOWER: begin
+          delta_r       <= upper_angle_r - angle;
+          delta_ready_r <= 1'b1;
+        end
+        VECTOR_ACC_UPPER: acc_upper_angle_r <= angle;
+        VECTOR_ACC_LOWER: begin
+          delta_acc_r       <= acc_upper_angle_r - angle;
+          delta_acc_ready_r <= 1'b1;
+        end
+        default: begin
+          car_acc_r       <= angle;
+          car_acc_ready_r <= 1'b1;
+        end
+      endcase
     end
   end
 
@@ -291,37 +448,47 @@ module cdm_trk_err
   logic                            multiply_done_r;
   logic                            result_go_r;
   logic signed [ERR_PRODUCT_W-1:0] error_product_r;
+  logic signed [ERR_PRODUCT_W-1:0] acc_product_r;
   // verilator lint_off UNUSEDSIGNAL
   logic signed [ERR_PRODUCT_W-1:0] error_rounded;
+  logic signed [ERR_PRODUCT_W-1:0] acc_rounded;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign multiply_go   = delta_ready_r && inverse_ready_r && !multiply_done_r;
+  assign multiply_go = delta_ready_r && delta_acc_ready_r && car_acc_ready_r && inverse_ready_r &&
+                       !multiply_done_r;
   assign error_rounded = (error_product_r + ERR_PRODUCT_W'(2 ** 15)) >>> 16;
+  assign acc_rounded = (acc_product_r + ERR_PRODUCT_W'(2 ** 15)) >>> 16;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_pass_start) begin
       multiply_done_r <= 1'b0;
       result_go_r     <= 1'b0;
       error_product_r <= '0;
+      acc_product_r   <= '0;
     end else begin
       result_go_r <= multiply_go;
       if (multiply_go) begin
         multiply_done_r <= 1'b1;
         error_product_r <= ERR_PRODUCT_W'(delta_r) * $signed({1'b0, inverse_r});
+        acc_product_r   <= ERR_PRODUCT_W'(delta_acc_r) * $signed({1'b0, inverse_r});
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      o_valid <= 1'b0;
-      o_ok    <= 1'b0;
-      o_error <= '0;
+      o_valid     <= 1'b0;
+      o_ok        <= 1'b0;
+      o_error     <= '0;
+      o_error_acc <= '0;
+      o_car_acc   <= '0;
     end else begin
       o_valid <= result_go_r;
       if (result_go_r) begin
-        o_ok    <= ok_r;
-        o_error <= ERROR_W'(error_rounded);
+        o_ok        <= ok_r;
+        o_error     <= ERROR_W'(error_rounded);
+        o_error_acc <= ERROR_W'(acc_rounded);
+        o_car_acc   <= car_acc_r;
       end
     end
   end
@@ -336,6 +503,16 @@ module cdm_trk_err
   a_pass_done_spacing :
   assert property (p_pass_done_spacing)
   else $error("cdm_trk_err: pass ends closer than the error pipeline");
+
+  // A commit takes the candidate of the last pass, so it must not meet the
+  // clocks in which the next candidate is formed.
+  property p_commit_apart_from_candidate;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+      (i_car_commit || i_sam_commit) |-> !acc_diff_go_r;
+  endproperty
+  a_commit_apart_from_candidate :
+  assert property (p_commit_apart_from_candidate)
+  else $error("cdm_trk_err: commit while the next candidate is formed");
 `endif
 
 endmodule

@@ -4,20 +4,22 @@
 
 module cdm_trk_loop
   import cdm_pkg::*;
+  import cdm_trk_pkg::*;
 #(
     parameter int unsigned ERROR_W  = 20,
     parameter int unsigned OUT_W    = 24,
-    parameter int unsigned DEADBAND = 0,
-    parameter int unsigned LOCKED_FILTER_SHIFT = 2
+    parameter int unsigned DEADBAND = 0
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_clear,
     input  logic                      i_hold,
     input  loop_cfg_t                 i_cfg,
+    input  det_cfg_t                  i_det,
     input  logic                      i_valid,
     input  logic signed [ERROR_W-1:0] i_error,
     input  logic signed [ERROR_W-1:0] i_detect,
+    input  logic signed [ERROR_W-1:0] i_error_acc,
     output logic                      o_valid,
     output logic signed [  OUT_W-1:0] o_out,
     output logic signed [       31:0] o_error,
@@ -36,6 +38,7 @@ module cdm_trk_loop
   localparam int unsigned RAMP_WAIT = 3;
   localparam int unsigned RAMP_WAIT_W = $clog2(RAMP_WAIT + 1);
   localparam int unsigned ACQ_FILTER_SHIFT = 2;
+  localparam int unsigned SETTLE_W = 2 ** DET_SHIFT_W + 1;
 
   function automatic logic signed [ACC_W-1:0] clamp(input logic signed [ACC_W:0] value);
     if (value > ACC_MAX) return ACC_W'(ACC_MAX);
@@ -60,7 +63,11 @@ module cdm_trk_loop
   // ---------------------------------------------------------------------------
   // Gain set and terms
   // ---------------------------------------------------------------------------
-  logic                           lock_r;
+  det_state_e                     state_r;
+  logic                           track;
+  logic                           use_acc;
+  logic signed [     ERROR_W-1:0] error_in;
+  logic signed [     ERROR_W-1:0] detect_in;
   logic        [GAIN_SHIFT_W-1:0] kp;
   logic        [GAIN_SHIFT_W-1:0] ki;
   logic        [GAIN_SHIFT_W-1:0] kr;
@@ -72,13 +79,21 @@ module cdm_trk_loop
   logic signed [       ACC_W-1:0] ramp_step_r;
   logic signed [     ERROR_W-1:0] error_r;
   logic signed [     ERROR_W-1:0] detect_r;
+  logic signed [     ERROR_W-1:0] error_acc_r;
 
   logic signed [     ERROR_W-1:0] drive;
   logic                           lock_fall;
 
-  assign kp = lock_r ? i_cfg.trk_kp : i_cfg.acq_kp;
-  assign ki = lock_r ? i_cfg.trk_ki : i_cfg.acq_ki;
-  assign kr = lock_r ? i_cfg.trk_kr : i_cfg.acq_kr;
+  // The tracking set runs from the hand-over on, through the settling
+  // updates, and takes the accumulated error unless acc_log2 is 0.
+  assign track = state_r != DET_ACQUIRE;
+  assign use_acc = track && (i_det.acc_log2 != '0);
+  assign error_in = use_acc ? i_error_acc : i_error;
+  assign detect_in = use_acc ? i_error_acc : i_detect;
+
+  assign kp = track ? i_cfg.trk_kp : i_cfg.acq_kp;
+  assign ki = track ? i_cfg.trk_ki : i_cfg.acq_ki;
+  assign kr = track ? i_cfg.trk_kr : i_cfg.acq_kr;
 
   // The ramp term skips the first RAMP_WAIT updates after a clear or a fall
   // of lock. Their errors come from windows that the loop's output has not
@@ -88,11 +103,11 @@ module cdm_trk_loop
 
   // Errors inside the dead band drive no term, so a loop that sits between
   // two output steps holds still. The lock detector sees every error.
-  assign drive = ((i_error < $signed(
+  assign drive = ((error_in < $signed(
       ERROR_W'(DEADBAND)
-  )) && (i_error > -$signed(
+  )) && (error_in > -$signed(
       ERROR_W'(DEADBAND)
-  ))) ? '0 : i_error;
+  ))) ? '0 : error_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -103,14 +118,16 @@ module cdm_trk_loop
       ramp_step_r  <= '0;
       error_r      <= '0;
       detect_r     <= '0;
+      error_acc_r  <= '0;
     end else begin
       term_valid_r <= i_valid;
       if (i_valid) begin
         prop_r      <= scaled(drive, kp);
         step_r      <= scaled(drive, ki);
         ramp_step_r <= ramp_live ? scaled(drive, kr) : '0;
-        error_r     <= i_error;
-        detect_r    <= i_detect;
+        error_r     <= error_in;
+        detect_r    <= detect_in;
+        error_acc_r <= i_error_acc;
         if (!ramp_live) begin
           wait_r <= wait_r + 1'b1;
         end
@@ -140,6 +157,11 @@ module cdm_trk_loop
   logic signed [ACC_W-1:0] prop_hold_r;
   logic                    sum_valid_r;
   logic signed [  ACC_W:0] sum_r;
+  logic                    handover;
+  logic                    load_go_r;
+  logic                    load_r;
+  logic signed [  ACC_W:0] load_sum_r;
+  logic signed [ACC_W-1:0] mean_r;
   // verilator lint_off UNUSEDSIGNAL
   logic signed [ACC_W-1:0] out_wide;
   // verilator lint_on UNUSEDSIGNAL
@@ -184,8 +206,11 @@ module cdm_trk_loop
       if (push_valid_r) begin
         integ_sum_r <= (ACC_W + 1)'(integ_r) + (ACC_W + 1)'(push_r);
       end
+      if (load_go_r) begin
+        prop_hold_r <= '0;
+      end
       if (add_valid_r) begin
-        integ_r <= clamp(integ_sum_r);
+        integ_r <= load_r ? clamp(load_sum_r) : clamp(integ_sum_r);
       end
       if (integ_valid_r) begin
         sum_r <= (ACC_W + 1)'(integ_r) + (ACC_W + 1)'(prop_hold_r);
@@ -200,6 +225,41 @@ module cdm_trk_loop
   assign out_wide = clamp(sum_r) >>> FRAC_W;
 
   // ---------------------------------------------------------------------------
+  // Hand-over
+  // ---------------------------------------------------------------------------
+  // The integrator is replaced by its mean over the accumulation window plus
+  // the accumulated error, so the tracking set starts from the mean frequency
+  // and not from a word that followed the channel. The load lands in the
+  // integrator stage of the update that made the decision, and that update
+  // drops its proportional term, which came from the per-symbol error.
+  logic signed [ACC_W:0] mean_diff_r;
+  logic                  mean_go_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      load_go_r   <= 1'b0;
+      load_r      <= 1'b0;
+      load_sum_r  <= '0;
+      mean_go_r   <= 1'b0;
+      mean_diff_r <= '0;
+      mean_r      <= '0;
+    end else begin
+      load_go_r <= handover;
+      load_r    <= load_go_r;
+      if (load_go_r) begin
+        load_sum_r <= (ACC_W + 1)'(mean_r) + ((ACC_W + 1)'(error_acc_r) <<< FRAC_W);
+      end
+      mean_go_r <= integ_valid_r;
+      if (integ_valid_r) begin
+        mean_diff_r <= (ACC_W + 1)'(integ_r) - (ACC_W + 1)'(mean_r);
+      end
+      if (mean_go_r) begin
+        mean_r <= ACC_W'((ACC_W + 1)'(mean_r) + (mean_diff_r >>> i_det.acc_log2));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Lock detector
   // ---------------------------------------------------------------------------
   logic                           filter_valid_r;
@@ -211,10 +271,13 @@ module cdm_trk_loop
   logic        [LOOP_COUNT_W-1:0] count_r;
   logic        [  LOOP_COUNT_W:0] count_next;
   logic signed [    FILTER_W-1:0] filter_step;
+  logic        [    SETTLE_W-1:0] settle_r;
+  logic        [    SETTLE_W-1:0] settle_next;
+  logic        [    SETTLE_W-1:0] settle_length;
 
   // The short filter decides lock and the long one holds it, so Doppler and
   // phase noise average out without delaying the first lock.
-  assign filter_step = lock_r ? (filter_diff_r >>> LOCKED_FILTER_SHIFT) :
+  assign filter_step = track ? (filter_diff_r >>> i_det.window_log2) :
       (filter_diff_r >>> ACQ_FILTER_SHIFT);
 
   always_ff @(posedge i_clk) begin
@@ -229,37 +292,70 @@ module cdm_trk_loop
       if (term_valid_r) begin
         filter_diff_r <= FILTER_W'(detect_r) - filter_r;
       end
+      // The hand-over starts the locked filter from the accumulated error, so
+      // a residual that is already there keeps the first lock back.
       if (diff_valid_r) begin
         filter_r <= filter_r + filter_step;
+      end else if (handover) begin
+        filter_r <= FILTER_W'(error_acc_r);
       end
     end
   end
 
-  assign magnitude  = filter_r[FILTER_W-1] ? FILTER_W'(-filter_r) : FILTER_W'(filter_r);
-  assign under      = magnitude <= FILTER_W'(i_cfg.lock_thr);
+  assign magnitude = filter_r[FILTER_W-1] ? FILTER_W'(-filter_r) : FILTER_W'(filter_r);
+  assign under = magnitude <= FILTER_W'(i_cfg.lock_thr);
   assign count_next = (LOOP_COUNT_W + 1)'(count_r) + 1'b1;
-  assign lock_fall  = filter_valid_r && lock_r && !under && !i_hold;
+  assign settle_next = settle_r + 1'b1;
+  assign settle_length = SETTLE_W'(2) << i_det.acc_log2;
+  assign lock_fall = filter_valid_r && track && !under && !i_hold;
+  assign handover      = filter_valid_r && !i_hold && (state_r == DET_ACQUIRE) && under &&
+                         (count_next >= (LOOP_COUNT_W + 1)'(i_cfg.lock_count)) &&
+                         (i_det.acc_log2 != '0);
 
   // Lock needs lock_count updates in a row under the threshold and falls at
-  // the first one above it. A hold clears it at once.
+  // the first one above it. With accumulation on, the hand-over to the
+  // tracking set comes first, and lock waits 2^(a+1) more updates for the
+  // word and the sums to settle on the loaded integrator. A hold clears it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_hold) begin
-      lock_r  <= 1'b0;
-      count_r <= '0;
+      state_r  <= DET_ACQUIRE;
+      count_r  <= '0;
+      settle_r <= '0;
     end else if (filter_valid_r) begin
-      if (lock_r || !under) begin
-        count_r <= '0;
-        lock_r  <= lock_r && under;
-      end else if (count_next >= (LOOP_COUNT_W + 1)'(i_cfg.lock_count)) begin
-        count_r <= '0;
-        lock_r  <= 1'b1;
-      end else begin
-        count_r <= LOOP_COUNT_W'(count_next);
-      end
+      unique case (state_r)
+        DET_ACQUIRE: begin
+          settle_r <= '0;
+          if (!under) begin
+            count_r <= '0;
+          end else if (count_next >= (LOOP_COUNT_W + 1)'(i_cfg.lock_count)) begin
+            count_r <= '0;
+            state_r <= (i_det.acc_log2 == '0) ? DET_LOCKED : DET_SETTLE;
+          end else begin
+            count_r <= LOOP_COUNT_W'(count_next);
+          end
+        end
+        DET_SETTLE: begin
+          count_r <= '0;
+          if (!under) begin
+            state_r <= DET_ACQUIRE;
+          end else if (settle_next >= settle_length) begin
+            state_r <= DET_LOCKED;
+          end else begin
+            settle_r <= settle_next;
+          end
+        end
+        default: begin
+          count_r  <= '0;
+          settle_r <= '0;
+          if (!under) begin
+            state_r <= DET_ACQUIRE;
+          end
+        end
+      endcase
     end
   end
 
-  assign o_lock  = lock_r;
+  assign o_lock  = state_r == DET_LOCKED;
   assign o_error = 32'(error_r);
   assign o_integ = integ_r;
 
@@ -273,6 +369,20 @@ module cdm_trk_loop
   a_update_spacing :
   assert property (p_update_spacing)
   else $error("cdm_trk_loop: errors closer than the filter pipeline");
+
+  property p_load_in_integrator_stage;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) load_r |-> add_valid_r;
+  endproperty
+  a_load_in_integrator_stage :
+  assert property (p_load_in_integrator_stage)
+  else $error("cdm_trk_loop: hand-over load missed the integrator stage");
+
+  property p_handover_settles;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear || i_hold) handover |=> state_r == DET_SETTLE;
+  endproperty
+  a_handover_settles :
+  assert property (p_handover_settles)
+  else $error("cdm_trk_loop: hand-over without the settling updates");
 `endif
 
 endmodule

@@ -44,4 +44,13 @@ package cdm_trk_pkg;
     cplx_t                   data;
   } queued_t;
 
+  // ---------------------------------------------------------------------------
+  // Lock detector
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    DET_ACQUIRE,
+    DET_SETTLE,
+    DET_LOCKED
+  } det_state_e;
+
 endpackage

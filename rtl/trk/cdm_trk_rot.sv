@@ -23,6 +23,10 @@ module cdm_trk_rot
     output logic signed [       31:0] o_product_re,
     output logic signed [       31:0] o_product_im,
     output logic signed [  BIN_W-1:0] o_product_centred,
+    output logic                      o_pilot_valid,
+    output logic        [PILOT_W-1:0] o_pilot_index,
+    output cplx_t                     o_pilot_new,
+    output cplx_t                     o_pilot_old,
     output logic                      o_increment_valid,
     output logic                      o_increment_ok,
     output logic signed [ANGLE_W-1:0] o_increment,
@@ -348,6 +352,8 @@ module cdm_trk_rot
   logic signed [ CARRIER_W-1:0] centred_read_r;
   logic signed [ CARRIER_W-1:0] centred_part_r;
   logic signed [ CARRIER_W-1:0] centred_cross_r;
+  logic        [   PILOT_W-1:0] index_product_r;
+  logic        [   PILOT_W-1:0] index_read_r;
 
   assign pilot_result     = result_valid && (result_tag.kind == KIND_PILOT);
   assign pilot_rotated.re = saturate(result_x);
@@ -389,6 +395,8 @@ module cdm_trk_rot
     centred_read_r    <= centred_product_r;
     centred_part_r    <= centred_read_r;
     centred_cross_r   <= centred_part_r;
+    index_product_r   <= result_tag.pilot;
+    index_read_r      <= index_product_r;
     part_rr_r         <= pilot_new_hold_r.re * pilot_old_r.re;
     part_ii_r         <= pilot_new_hold_r.im * pilot_old_r.im;
     part_ir_r         <= pilot_new_hold_r.im * pilot_old_r.re;
@@ -487,6 +495,10 @@ module cdm_trk_rot
   assign o_product_re      = cross_re_r;
   assign o_product_im      = cross_im_r;
   assign o_product_centred = BIN_W'(centred_cross_r);
+  assign o_pilot_valid     = read_go_r;
+  assign o_pilot_index     = index_read_r;
+  assign o_pilot_new       = pilot_new_hold_r;
+  assign o_pilot_old       = pilot_old_r;
   assign o_increment_valid = result_valid && (result_tag.kind == KIND_VECTOR);
   assign o_increment_ok    = increment_ok;
   assign o_increment       = result_angle;

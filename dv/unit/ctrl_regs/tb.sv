@@ -275,6 +275,9 @@ module tb;
                ((value & CAPTURE_CFG_KIND_MASK) >> CAPTURE_CFG_KIND_SHIFT) != 3;
       end
       STAT_CFG:    return (value & STAT_CFG_SYMBOLS_MASK) != 0;
+      CAR_DET, SAM_DET: begin
+        return ((value & CAR_DET_WINDOW_LOG2_MASK) >> CAR_DET_WINDOW_LOG2_SHIFT) inside {[4 : 8]};
+      end
       default:     return 1'b1;
     endcase
   endfunction
@@ -376,6 +379,10 @@ module tb;
         value = (32'(trk_status.extent.valid) << EXTENT_VALID_SHIFT) |
                 (32'(trk_status.extent.span) << EXTENT_SPAN_SHIFT) |
                 ((32'(trk_status.extent.centre) << EXTENT_CENTRE_SHIFT) & EXTENT_CENTRE_MASK);
+      end
+      DOPPLER: begin
+        value = (32'(trk_status.doppler_valid) << DOPPLER_VALID_SHIFT) |
+                (32'(trk_status.doppler_spread) << DOPPLER_SPREAD_SHIFT);
       end
       NCO_WORD:        value = 32'(signed'(trk_status.nco_word));
       SFO_WORD:        value = 32'(signed'(trk_status.sfo_word));
@@ -502,6 +509,14 @@ module tb;
     expected.capture_start_carrier =
         field(CAPTURE_CFG, CAPTURE_CFG_START_MASK, CAPTURE_CFG_START_SHIFT);
     expected.stat_symbols = field(STAT_CFG, STAT_CFG_SYMBOLS_MASK, STAT_CFG_SYMBOLS_SHIFT);
+    expected.car_det.acc_log2 = field(CAR_DET, CAR_DET_ACC_LOG2_MASK, CAR_DET_ACC_LOG2_SHIFT);
+    expected.car_det.window_log2 =
+        field(CAR_DET, CAR_DET_WINDOW_LOG2_MASK, CAR_DET_WINDOW_LOG2_SHIFT);
+    expected.sam_det.acc_log2 = field(SAM_DET, SAM_DET_ACC_LOG2_MASK, SAM_DET_ACC_LOG2_SHIFT);
+    expected.sam_det.window_log2 =
+        field(SAM_DET, SAM_DET_WINDOW_LOG2_MASK, SAM_DET_WINDOW_LOG2_SHIFT);
+    expected.doppler_avg_log2 =
+        field(DOPPLER_CFG, DOPPLER_CFG_AVG_LOG2_MASK, DOPPLER_CFG_AVG_LOG2_SHIFT);
     if (cfg !== expected) begin
       $error("o_cfg %h, expected %h", cfg, expected);
       errors++;

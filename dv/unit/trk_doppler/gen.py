@@ -1,0 +1,53 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : pilot passes of fading channels for the Doppler readout
+# =============================================================================
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+import doppler_loop  # noqa: E402
+
+CELL_UNIT = 4096
+SAMPLE_MAX = 2 ** 15 - 1
+# name, mode, Doppler in Hz, C/N in dB, avg_log2, passes, skipped passes,
+# pass after which the block is cleared
+CASES = (
+    ("static_2k_15db", "2k", 0.0, 15.0, 6, 200, (), None),
+    ("rayleigh_2k_45hz", "2k", 45.0, 30.0, 6, 200, (), None),
+    ("rayleigh_2k_100hz", "2k", 100.0, 30.0, 6, 200, (70,), None),
+    ("rayleigh_2k_180hz", "2k", 180.0, 30.0, 5, 200, (), 90),
+    ("rayleigh_8k_45hz", "8k", 45.0, 30.0, 4, 60, (), None),
+)
+
+
+def passes(name, mode, doppler, cn_db, count, seed):
+    channel = doppler_loop.Channel(mode, 0.25, doppler, cn_db, (0, 250), count, 1, seed)
+    pilots = channel.y[0] * CELL_UNIT
+    re = np.clip(np.round(pilots.real), -SAMPLE_MAX, SAMPLE_MAX).astype(np.int64)
+    im = np.clip(np.round(pilots.imag), -SAMPLE_MAX, SAMPLE_MAX).astype(np.int64)
+    return re, im
+
+
+def main():
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+    with open(os.path.join(outdir, "cases.txt"), "w") as handle:
+        handle.write(f"{len(CASES)}\n")
+        for index, (name, mode, doppler, cn_db, avg_log2, count, skipped, clear) in \
+                enumerate(CASES):
+            re, im = passes(name, mode, doppler, cn_db, count, 11 + index)
+            handle.write(f"{name} {avg_log2} {count} {re.shape[1]} "
+                         f"{-1 if clear is None else clear}\n")
+            for symbol in range(count):
+                # The first pass has no previous symbol, as after a restart
+                commit = 0 if symbol == 0 or symbol in skipped else 1
+                values = " ".join(f"{r} {i}" for r, i in zip(re[symbol], im[symbol]))
+                handle.write(f"{commit} {values}\n")
+
+
+if __name__ == "__main__":
+    main()

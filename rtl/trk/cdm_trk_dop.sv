@@ -1,0 +1,503 @@
+// =============================================================================
+// cdm_trk_dop.sv : Doppler spread from the pilot coherences
+// =============================================================================
+
+module cdm_trk_dop
+  import cdm_pkg::*;
+  import cdm_trk_pkg::*;
+  import cdm_trk_dop_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_flush,
+    input  logic                  i_clear,
+    input  logic  [          3:0] i_avg_log2,
+    input  logic                  i_pass_start,
+    input  logic                  i_pilot_valid,
+    input  logic  [  PILOT_W-1:0] i_pilot_index,
+    input  cplx_t                 i_pilot_new,
+    input  cplx_t                 i_pilot_old,
+    input  logic                  i_commit,
+    output logic                  o_valid,
+    output logic  [DOPPLER_W-1:0] o_spread
+);
+
+  localparam int unsigned PILOT_DEPTH = 256;
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned PROD_SHIFT = 8;
+  // Pass sums enter the block sums with this shift, so that 2^8 passes of
+  // 177 pilots at full scale still fit 32 bits.
+  localparam int unsigned PASS_SHIFT = 8;
+  localparam int unsigned BLOCK_COUNT_W = 16;
+  localparam int unsigned NORM_W = 6;
+  localparam int unsigned SQUARE_W = 2 * SAMPLE_W;
+  localparam int unsigned WIDE_W = SQUARE_W + 16;
+  localparam int unsigned ESTIMATE_W = 16;
+  localparam logic signed [SUM_W:0] SUM_MAX = (SUM_W + 1)'(2 ** (SUM_W - 1) - 1);
+
+  function automatic logic signed [SUM_W-1:0] sum_clamp(input logic signed [SUM_W:0] value);
+    if (value > SUM_MAX) return SUM_W'(SUM_MAX);
+    if (value < -SUM_MAX) return SUM_W'(-SUM_MAX);
+    return SUM_W'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pilot two symbols back
+  // ---------------------------------------------------------------------------
+  // Every pass writes the pilots of the previous symbol, so a pass reads those
+  // of the symbol before that at the same index.
+  cplx_t pilot_back2;
+  logic  pilot_go_r;
+  logic  read_go_r;
+  logic  part_go_r;
+  logic  cross_go_r;
+  cplx_t new_r;
+  cplx_t old_r;
+  cplx_t new_hold_r;
+  cplx_t old_hold_r;
+  cplx_t back2_r;
+
+  cdm_ram_1r1w #(
+      .DEPTH(PILOT_DEPTH),
+      .WIDTH(2 * SAMPLE_W)
+  ) u_back2 (
+      .i_clk  (i_clk),
+      .i_we   (i_pilot_valid),
+      .i_waddr(i_pilot_index),
+      .i_wdata(i_pilot_old),
+      .i_re   (i_pilot_valid),
+      .i_raddr(i_pilot_index),
+      .o_rdata(pilot_back2)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lag-1 and lag-2 products
+  // ---------------------------------------------------------------------------
+  logic signed [SQUARE_W-1:0] lag1_rr_r;
+  logic signed [SQUARE_W-1:0] lag1_ii_r;
+  logic signed [SQUARE_W-1:0] lag1_ir_r;
+  logic signed [SQUARE_W-1:0] lag1_ri_r;
+  logic signed [SQUARE_W-1:0] lag2_rr_r;
+  logic signed [SQUARE_W-1:0] lag2_ii_r;
+  logic signed [SQUARE_W-1:0] lag2_ir_r;
+  logic signed [SQUARE_W-1:0] lag2_ri_r;
+  logic signed [  SQUARE_W:0] lag1_re;
+  logic signed [  SQUARE_W:0] lag1_im;
+  logic signed [  SQUARE_W:0] lag2_re;
+  logic signed [  SQUARE_W:0] lag2_im;
+  logic signed [   SUM_W-1:0] lag1_re_r;
+  logic signed [   SUM_W-1:0] lag1_im_r;
+  logic signed [   SUM_W-1:0] lag2_re_r;
+  logic signed [   SUM_W-1:0] lag2_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pilot_go_r <= 1'b0;
+      read_go_r  <= 1'b0;
+      part_go_r  <= 1'b0;
+      cross_go_r <= 1'b0;
+    end else begin
+      pilot_go_r <= i_pilot_valid;
+      read_go_r  <= pilot_go_r;
+      part_go_r  <= read_go_r;
+      cross_go_r <= part_go_r;
+    end
+    new_r      <= i_pilot_new;
+    old_r      <= i_pilot_old;
+    new_hold_r <= new_r;
+    old_hold_r <= old_r;
+    back2_r    <= pilot_back2;
+    lag1_rr_r  <= new_hold_r.re * old_hold_r.re;
+    lag1_ii_r  <= new_hold_r.im * old_hold_r.im;
+    lag1_ir_r  <= new_hold_r.im * old_hold_r.re;
+    lag1_ri_r  <= new_hold_r.re * old_hold_r.im;
+    lag2_rr_r  <= new_hold_r.re * back2_r.re;
+    lag2_ii_r  <= new_hold_r.im * back2_r.im;
+    lag2_ir_r  <= new_hold_r.im * back2_r.re;
+    lag2_ri_r  <= new_hold_r.re * back2_r.im;
+    lag1_re_r  <= SUM_W'(lag1_re >>> PROD_SHIFT);
+    lag1_im_r  <= SUM_W'(lag1_im >>> PROD_SHIFT);
+    lag2_re_r  <= SUM_W'(lag2_re >>> PROD_SHIFT);
+    lag2_im_r  <= SUM_W'(lag2_im >>> PROD_SHIFT);
+  end
+
+  assign lag1_re = (SQUARE_W + 1)'(lag1_rr_r) + (SQUARE_W + 1)'(lag1_ii_r);
+  assign lag1_im = (SQUARE_W + 1)'(lag1_ir_r) - (SQUARE_W + 1)'(lag1_ri_r);
+  assign lag2_re = (SQUARE_W + 1)'(lag2_rr_r) + (SQUARE_W + 1)'(lag2_ii_r);
+  assign lag2_im = (SQUARE_W + 1)'(lag2_ir_r) - (SQUARE_W + 1)'(lag2_ri_r);
+
+  // ---------------------------------------------------------------------------
+  // Pass sums
+  // ---------------------------------------------------------------------------
+  logic signed [SUM_W-1:0] pass1_re_r;
+  logic signed [SUM_W-1:0] pass1_im_r;
+  logic signed [SUM_W-1:0] pass2_re_r;
+  logic signed [SUM_W-1:0] pass2_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_pass_start) begin
+      pass1_re_r <= '0;
+      pass1_im_r <= '0;
+      pass2_re_r <= '0;
+      pass2_im_r <= '0;
+    end else if (cross_go_r) begin
+      pass1_re_r <= pass1_re_r + lag1_re_r;
+      pass1_im_r <= pass1_im_r + lag1_im_r;
+      pass2_re_r <= pass2_re_r + lag2_re_r;
+      pass2_im_r <= pass2_im_r + lag2_im_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block sums
+  // ---------------------------------------------------------------------------
+  // A pass enters the block only when the loops took it and the one before
+  // it, so that the lag-2 pilots come from two clean steps.
+  logic                            taken_r;
+  logic                            prev_taken_r;
+  logic                            add_go_r;
+  logic                            clamp_go_r;
+  logic signed [          SUM_W:0] block1_re_sum_r;
+  logic signed [          SUM_W:0] block1_im_sum_r;
+  logic signed [          SUM_W:0] block2_re_sum_r;
+  logic signed [          SUM_W:0] block2_im_sum_r;
+  logic signed [        SUM_W-1:0] block1_re_r;
+  logic signed [        SUM_W-1:0] block1_im_r;
+  logic signed [        SUM_W-1:0] block2_re_r;
+  logic signed [        SUM_W-1:0] block2_im_r;
+  logic        [BLOCK_COUNT_W-1:0] count_r;
+  logic        [  BLOCK_COUNT_W:0] count_next;
+  logic                            block_done;
+  logic                            compute_go_r;
+  logic signed [        SUM_W-1:0] held1_re_r;
+  logic signed [        SUM_W-1:0] held1_im_r;
+  logic signed [        SUM_W-1:0] held2_re_r;
+  logic signed [        SUM_W-1:0] held2_im_r;
+
+  assign count_next = (BLOCK_COUNT_W + 1)'(count_r) + 1'b1;
+  assign block_done = clamp_go_r && (count_next >= ((BLOCK_COUNT_W + 1)'(1) << i_avg_log2));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_clear) begin
+      taken_r         <= 1'b0;
+      prev_taken_r    <= 1'b0;
+      add_go_r        <= 1'b0;
+      clamp_go_r      <= 1'b0;
+      block1_re_sum_r <= '0;
+      block1_im_sum_r <= '0;
+      block2_re_sum_r <= '0;
+      block2_im_sum_r <= '0;
+      block1_re_r     <= '0;
+      block1_im_r     <= '0;
+      block2_re_r     <= '0;
+      block2_im_r     <= '0;
+      count_r         <= '0;
+      compute_go_r    <= 1'b0;
+      held1_re_r      <= '0;
+      held1_im_r      <= '0;
+      held2_re_r      <= '0;
+      held2_im_r      <= '0;
+    end else begin
+      if (i_pass_start) begin
+        prev_taken_r <= taken_r;
+        taken_r      <= 1'b0;
+      end else if (i_commit) begin
+        taken_r <= 1'b1;
+      end
+      add_go_r     <= i_commit && prev_taken_r && !i_pass_start;
+      clamp_go_r   <= add_go_r;
+      compute_go_r <= block_done;
+      if (add_go_r) begin
+        block1_re_sum_r <= (SUM_W + 1)'(block1_re_r) + (SUM_W + 1)'(pass1_re_r >>> PASS_SHIFT);
+        block1_im_sum_r <= (SUM_W + 1)'(block1_im_r) + (SUM_W + 1)'(pass1_im_r >>> PASS_SHIFT);
+        block2_re_sum_r <= (SUM_W + 1)'(block2_re_r) + (SUM_W + 1)'(pass2_re_r >>> PASS_SHIFT);
+        block2_im_sum_r <= (SUM_W + 1)'(block2_im_r) + (SUM_W + 1)'(pass2_im_r >>> PASS_SHIFT);
+      end
+      if (block_done) begin
+        held1_re_r  <= sum_clamp(block1_re_sum_r);
+        held1_im_r  <= sum_clamp(block1_im_sum_r);
+        held2_re_r  <= sum_clamp(block2_re_sum_r);
+        held2_im_r  <= sum_clamp(block2_im_sum_r);
+        block1_re_r <= '0;
+        block1_im_r <= '0;
+        block2_re_r <= '0;
+        block2_im_r <= '0;
+        count_r     <= '0;
+      end else if (clamp_go_r) begin
+        block1_re_r <= sum_clamp(block1_re_sum_r);
+        block1_im_r <= sum_clamp(block1_im_sum_r);
+        block2_re_r <= sum_clamp(block2_re_sum_r);
+        block2_im_r <= sum_clamp(block2_im_sum_r);
+        count_r     <= BLOCK_COUNT_W'(count_next);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coherence ratio
+  // ---------------------------------------------------------------------------
+  // Both lags take the shift that brings the larger part of the lag-1 sum to
+  // 2^14 up to 2^15 - 1, so |C1|^2 lies in 2^28 to 2^31 and the lag-2 parts
+  // saturate only when lag 2 is the stronger, where q is 0 anyway.
+  function automatic logic signed [NORM_W-1:0] norm_shift(input logic signed [SUM_W-1:0] re,
+                                                          input logic signed [SUM_W-1:0] im);
+    logic [SUM_W-1:0] bits;
+    bits = (re[SUM_W-1] ? ~re : re) | (im[SUM_W-1] ? ~im : im);
+    norm_shift = NORM_W'(-(SAMPLE_W - 2));
+    for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
+      if (bits[bit_index]) norm_shift = NORM_W'(bit_index - (SAMPLE_W - 2));
+    end
+  endfunction
+
+  localparam int unsigned NORM_WIDE_W = SUM_W + SAMPLE_W;
+  localparam logic signed [NORM_WIDE_W-1:0] UNIT_MAX = NORM_WIDE_W'(2 ** (SAMPLE_W - 1) - 1);
+
+  function automatic logic signed [SAMPLE_W-1:0] normalized(input logic signed [SUM_W-1:0] value,
+                                                            input logic signed [NORM_W-1:0] shift);
+    logic signed [NORM_WIDE_W-1:0] wide;
+    if (shift < 0) wide = NORM_WIDE_W'(value) <<< (-shift);
+    else wide = NORM_WIDE_W'(value) >>> shift;
+    if (wide > UNIT_MAX) return SAMPLE_W'(UNIT_MAX);
+    if (wide < -UNIT_MAX) return SAMPLE_W'(-UNIT_MAX);
+    return SAMPLE_W'(wide);
+  endfunction
+
+  logic signed [  NORM_W-1:0] shift_r;
+  logic                       norm_go_r;
+  logic                       zero_r;
+  cplx_t                      unit1_r;
+  cplx_t                      unit2_r;
+  logic                       square_go_r;
+  logic signed [SQUARE_W-1:0] square1_re_r;
+  logic signed [SQUARE_W-1:0] square1_im_r;
+  logic signed [SQUARE_W-1:0] square2_re_r;
+  logic signed [SQUARE_W-1:0] square2_im_r;
+  logic                       power_go_r;
+  logic        [SQUARE_W-1:0] power1_r;
+  logic        [SQUARE_W-1:0] power2_r;
+  logic                       loss_go_r;
+  logic        [SQUARE_W-1:0] loss_r;
+  logic                       recip_valid;
+  logic        [        15:0] recip_mant;
+  logic        [         5:0] recip_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_clear) begin
+      shift_r      <= '0;
+      norm_go_r    <= 1'b0;
+      zero_r       <= 1'b0;
+      unit1_r      <= '0;
+      unit2_r      <= '0;
+      square_go_r  <= 1'b0;
+      square1_re_r <= '0;
+      square1_im_r <= '0;
+      square2_re_r <= '0;
+      square2_im_r <= '0;
+      power_go_r   <= 1'b0;
+      power1_r     <= '0;
+      power2_r     <= '0;
+      loss_go_r    <= 1'b0;
+      loss_r       <= '0;
+    end else begin
+      norm_go_r   <= compute_go_r;
+      square_go_r <= norm_go_r;
+      power_go_r  <= square_go_r;
+      loss_go_r   <= power_go_r;
+      if (compute_go_r) begin
+        shift_r <= norm_shift(held1_re_r, held1_im_r);
+        zero_r  <= (held1_re_r == '0) && (held1_im_r == '0);
+      end
+      if (norm_go_r) begin
+        unit1_r.re <= normalized(held1_re_r, shift_r);
+        unit1_r.im <= normalized(held1_im_r, shift_r);
+        unit2_r.re <= normalized(held2_re_r, shift_r);
+        unit2_r.im <= normalized(held2_im_r, shift_r);
+      end
+      if (square_go_r) begin
+        square1_re_r <= unit1_r.re * unit1_r.re;
+        square1_im_r <= unit1_r.im * unit1_r.im;
+        square2_re_r <= unit2_r.re * unit2_r.re;
+        square2_im_r <= unit2_r.im * unit2_r.im;
+      end
+      if (power_go_r) begin
+        power1_r <= SQUARE_W'(square1_re_r) + SQUARE_W'(square1_im_r);
+        power2_r <= SQUARE_W'(square2_re_r) + SQUARE_W'(square2_im_r);
+      end
+      if (loss_go_r) begin
+        loss_r <= (power1_r > power2_r && !zero_r) ? power1_r - power2_r : '0;
+      end
+    end
+  end
+
+  // loss_r holds for the reciprocal latency, because a block spans at least
+  // one symbol.
+  cdm_recip #(
+      .USER_W(1)
+  ) u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(loss_go_r),
+      .i_value(power1_r),
+      .i_user (1'b0),
+      .o_valid(recip_valid),
+      .o_mant (recip_mant),
+      .o_shift(recip_shift),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_user ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // ---------------------------------------------------------------------------
+  // Square root and coherence correction
+  // ---------------------------------------------------------------------------
+  // q = loss/|C1|^2 in 2^-32, from the 16-bit halves of the loss times the
+  // reciprocal. |C1|^2 >= 2^28 keeps the shift e - 32 between 11 and 15.
+  localparam int unsigned ROOT_INDEX_W = ROOT_BITS;
+  localparam int unsigned PAIRS_W = 5;
+  localparam int unsigned CORR_INDEX_W = $clog2(CORR_ENTRIES);
+
+  logic                    product_go_r;
+  logic [            31:0] product_high_r;
+  logic [            31:0] product_low_r;
+  logic [             5:0] product_shift_r;
+  logic                    quotient_go_r;
+  logic [      WIDE_W-1:0] quotient_wide_r;
+  logic [             5:0] quotient_shift_r;
+  logic                    ratio_go_r;
+  logic [            31:0] ratio_r;
+  logic                    root_go_r;
+  logic [     PAIRS_W-1:0] pairs_r;
+  logic [ROOT_INDEX_W-1:0] root_index_r;
+  logic                    root_zero_r;
+  logic                    scale_go_r;
+  logic [            15:0] root_r;
+  logic [     PAIRS_W-1:0] root_pairs_r;
+  logic                    estimate_go_r;
+  logic [            31:0] scaled_r;
+  logic [     PAIRS_W-1:0] scaled_pairs_r;
+  logic                    corr_go_r;
+  logic [  ESTIMATE_W-1:0] estimate_r;
+  logic                    spread_go_r;
+  logic [            31:0] corrected_r;
+  logic [   DOPPLER_W-1:0] corrected;
+  logic [     PAIRS_W-1:0] pairs;
+  logic [ROOT_INDEX_W-1:0] ratio_top;
+  logic [  ESTIMATE_W-1:0] estimate;
+  logic [CORR_INDEX_W-1:0] corr_index;
+
+  // Leading pairs of zero bits, so that the normalized ratio keeps an even
+  // shift and its square root a whole one.
+  always_comb begin
+    pairs = PAIRS_W'(16);
+    for (int pair = 0; pair < 16; pair++) begin
+      if (ratio_r[2*pair+:2] != 2'b00) pairs = PAIRS_W'(15 - pair);
+    end
+  end
+
+  assign ratio_top = ROOT_INDEX_W'((ratio_r << (2 * pairs)) >> (32 - ROOT_INDEX_W));
+  assign estimate = (scaled_r >> (16 + scaled_pairs_r)) > 32'(2 ** ESTIMATE_W - 1) ?
+      '1 : ESTIMATE_W'(scaled_r >> (16 + scaled_pairs_r));
+  assign corr_index = ((estimate_r >> CORR_SHIFT) > ESTIMATE_W'(CORR_ENTRIES - 1)) ?
+      '1 : CORR_INDEX_W'(estimate_r >> CORR_SHIFT);
+  assign corrected = ((corrected_r >> CORR_FRAC) > 32'(2 ** DOPPLER_W - 1)) ?
+      '1 : DOPPLER_W'(corrected_r >> CORR_FRAC);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_clear) begin
+      product_go_r     <= 1'b0;
+      product_high_r   <= '0;
+      product_low_r    <= '0;
+      product_shift_r  <= '0;
+      quotient_go_r    <= 1'b0;
+      quotient_wide_r  <= '0;
+      quotient_shift_r <= '0;
+      ratio_go_r       <= 1'b0;
+      ratio_r          <= '0;
+      root_go_r        <= 1'b0;
+      pairs_r          <= '0;
+      root_index_r     <= '0;
+      root_zero_r      <= 1'b0;
+      scale_go_r       <= 1'b0;
+      root_r           <= '0;
+      root_pairs_r     <= '0;
+      estimate_go_r    <= 1'b0;
+      scaled_r         <= '0;
+      scaled_pairs_r   <= '0;
+      corr_go_r        <= 1'b0;
+      estimate_r       <= '0;
+      spread_go_r      <= 1'b0;
+      corrected_r      <= '0;
+      o_valid          <= 1'b0;
+      o_spread         <= '0;
+    end else begin
+      product_go_r  <= recip_valid;
+      quotient_go_r <= product_go_r;
+      ratio_go_r    <= quotient_go_r;
+      root_go_r     <= ratio_go_r;
+      scale_go_r    <= root_go_r;
+      estimate_go_r <= scale_go_r;
+      corr_go_r     <= estimate_go_r;
+      spread_go_r   <= corr_go_r;
+      if (recip_valid) begin
+        product_high_r  <= 32'(loss_r[31:16]) * 32'(recip_mant);
+        product_low_r   <= 32'(loss_r[15:0]) * 32'(recip_mant);
+        product_shift_r <= recip_shift;
+      end
+      if (product_go_r) begin
+        quotient_wide_r  <= {product_high_r + 32'(product_low_r[31:16]), product_low_r[15:0]};
+        quotient_shift_r <= product_shift_r;
+      end
+      if (quotient_go_r) begin
+        ratio_r <= (quotient_shift_r < 6'd32) ? '1 :
+            ((quotient_wide_r >> (quotient_shift_r - 6'd32)) > WIDE_W'(32'hFFFF_FFFF)) ? '1 :
+            32'(quotient_wide_r >> (quotient_shift_r - 6'd32));
+      end
+      if (ratio_go_r) begin
+        pairs_r      <= pairs;
+        root_index_r <= ratio_top;
+        root_zero_r  <= ratio_r == '0;
+      end
+      if (root_go_r) begin
+        root_r       <= root_zero_r ? '0 : ROOT[root_index_r-ROOT_INDEX_W'(ROOT_FIRST)];
+        root_pairs_r <= pairs_r;
+      end
+      if (scale_go_r) begin
+        scaled_r       <= 32'(root_r) * 32'(SPREAD_SCALE);
+        scaled_pairs_r <= root_pairs_r;
+      end
+      if (estimate_go_r) begin
+        estimate_r <= estimate;
+      end
+      if (corr_go_r) begin
+        corrected_r <= 32'(estimate_r) * 32'(CORR[corr_index]);
+      end
+      if (spread_go_r) begin
+        o_valid  <= 1'b1;
+        o_spread <= corrected;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_root_index_range;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+      root_go_r && !root_zero_r |-> root_index_r >= ROOT_INDEX_W'(ROOT_FIRST);
+  endproperty
+  a_root_index_range :
+  assert property (p_root_index_range)
+  else $error("cdm_trk_dop: root table index below the normalized range");
+
+  property p_block_apart;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+      compute_go_r |=> !compute_go_r [* 40];
+  endproperty
+  a_block_apart :
+  assert property (p_block_apart)
+  else $error("cdm_trk_dop: blocks closer than the ratio pipeline");
+`endif
+
+endmodule
