@@ -98,6 +98,12 @@ same columns.
    S5    Serious   5 MHz channel. ADC DC moves to −64/7 MHz, the half-band   DC is removed from the ADC samples before the fs/4 mix.   fe_chain. top_5mhz_carrier_mer (carrier +819
                    passes it at −6 dB, and the Farrow output rate of 80/7                                                              against its neighbours at 5 MHz with an ADC
                    MHz aliases it to +2.29 MHz, inside the band.                                                                       DC offset).
+   W3    Medium    Static 2K channel at 20 dB C/N. The lag-1 pilot           DOPPLER.spread comes from the ratio of the lag-2 and      trk_doppler (static channel at 15 dB C/N
+                   coherence normalized by power drops by 0.0056, which      lag-1 pilot coherences, in which noise cancels (tracking  against the model). top_2k_doppler_static
+                   reads as 85 Hz (150 Hz at 15 dB). A block that chose its  datasheet, section 6.5). Firmware chooses the Doppler     (static channel at 15 dB C/N reads below the
+                   own lock settings from it would loosen lock on noise,     class from it (interface specification, section 8.7),     moderate class).
+                   and a checker that read the block's choice would check    and the lock invariant checker takes the settings from
+                   the block against itself.                                 the firmware's register writes.
    ====  ========  ========================================================  ========================================================  ============================================
 
 3. Review of the Later Work

@@ -1057,7 +1057,8 @@ the loop model's channels, quantized to 16 bits at a unit cell of 4096, and
 compares every readout with an independent model of section 6.5 that uses
 the exact coherence curve instead of the tables. One pass of each channel
 is not taken, and one channel is cleared in the middle, so the model must
-follow which passes enter a block. The results are below.
+follow which passes enter a block. The last case has real pilots, so both
+sums have no imaginary part. The results are below.
 
 .. table:: Results of trk_doppler
 
@@ -1069,6 +1070,8 @@ follow which passes enter a block. The results are below.
    2K two paths 100 Hz, 30 dB      3         6         1,313         1,311       5
    2K two paths 180 Hz, 30 dB      5         5         3,016         3,013       6
    8K two paths 45 Hz, 30 dB       3         4         2,518         2,512       19
+   2K real pilots, amplitude       2         4         1,790         1,790       3
+   swing of 0.4 over 9 symbols
    ==============================  ========  ========  ============  ==========  ==========
 
 The limit is 1 % of the model reading plus 32 LSB. The short blocks keep the

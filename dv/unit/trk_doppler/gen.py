@@ -21,10 +21,21 @@ CASES = (
     ("rayleigh_2k_100hz", "2k", 100.0, 30.0, 6, 200, (70,), None),
     ("rayleigh_2k_180hz", "2k", 180.0, 30.0, 5, 200, (), 90),
     ("rayleigh_8k_45hz", "8k", 45.0, 30.0, 4, 60, (), None),
+    ("amplitude_2k", "2k", None, None, 4, 40, (), None),
 )
+# Real pilots whose common amplitude swings over AMPLITUDE_PERIOD symbols,
+# so that both coherence sums have no imaginary part
+AMPLITUDE_PERIOD = 9.0
+AMPLITUDE_DEPTH = 0.4
 
 
 def passes(name, mode, doppler, cn_db, count, seed):
+    if doppler is None:
+        pilots = doppler_loop.pilots(mode)
+        signs = np.where(np.random.default_rng(seed).random(len(pilots)) < 0.5, -1, 1)
+        swing = 1 + AMPLITUDE_DEPTH * np.cos(2 * np.pi * np.arange(count) / AMPLITUDE_PERIOD)
+        re = np.round(np.outer(swing, signs) * CELL_UNIT * 4 / 3).astype(np.int64)
+        return re, np.zeros_like(re)
     channel = doppler_loop.Channel(mode, 0.25, doppler, cn_db, (0, 250), count, 1, seed)
     pilots = channel.y[0] * CELL_UNIT
     re = np.clip(np.round(pilots.real), -SAMPLE_MAX, SAMPLE_MAX).astype(np.int64)
