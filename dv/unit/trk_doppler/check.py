@@ -43,6 +43,11 @@ def model(cases_path):
             filled = 0
             previous = False
             for symbol in range(passes):
+                # The clear comes before the commit of its pass
+                if symbol == clear_after:
+                    block[:] = 0
+                    filled = 0
+                    previous = False
                 if taken[symbol] and previous and symbol >= 2:
                     one = lag_sum(re[symbol], im[symbol], re[symbol - 1], im[symbol - 1])
                     two = lag_sum(re[symbol], im[symbol], re[symbol - 2], im[symbol - 2])
@@ -57,10 +62,6 @@ def model(cases_path):
                         block[:] = 0
                         filled = 0
                 previous = bool(taken[symbol])
-                if symbol == clear_after:
-                    block[:] = 0
-                    filled = 0
-                    previous = False
     return expected
 
 

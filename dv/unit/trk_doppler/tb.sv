@@ -83,7 +83,9 @@ module tb;
   int    value_im;
   cplx_t history     [MAX_PILOTS];
 
-  task automatic run_pass(input int symbol);
+  // A clear lands between the pilots and the commit of its pass, as a restart
+  // can, so that pass must not enter the new block.
+  task automatic run_pass(input int symbol, input bit clear_first);
     if ($fscanf(file, "%d", taken) != 1) $fatal(1, "tb: short cases.txt");
     pass_number = symbol;
     pass_start <= 1'b1;
@@ -103,6 +105,16 @@ module tb;
       repeat (PILOT_GAP - 1) @(posedge clk);
     end
     repeat (COMMIT_WAIT) @(posedge clk);
+    if (clear_first) begin
+      clear <= 1'b1;
+      @(posedge clk);
+      clear <= 1'b0;
+      @(posedge clk);
+      if (spread_valid) begin
+        $error("tb: readout still valid after a clear");
+        errors++;
+      end
+    end
     if (taken != 0) begin
       commit <= 1'b1;
       @(posedge clk);
@@ -143,17 +155,7 @@ module tb;
         errors++;
       end
       for (int symbol = 0; symbol < passes; symbol++) begin
-        run_pass(symbol);
-        if (symbol == clear_after) begin
-          clear <= 1'b1;
-          @(posedge clk);
-          clear <= 1'b0;
-          @(posedge clk);
-          if (spread_valid) begin
-            $error("tb: readout still valid after a clear");
-            errors++;
-          end
-        end
+        run_pass(symbol, symbol == clear_after);
       end
     end
     $fclose(file);
