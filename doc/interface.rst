@@ -1206,6 +1206,12 @@ invariant counts from each write as section 8.6 states. A flush, retune or
 restart leaves the registers as they are, so a receiver that moves to
 another channel keeps its class until the next reading.
 
+With ``acc_log2`` above 0 a loop reaches its tracking set through settling
+updates, and its lock bit sets only after them (tracking unit datasheet,
+section 7.8). LOOP therefore waits 2^(a+1) symbols longer for the carrier
+lock in the moderate and high classes, 16 symbols at a = 3, and the
+transitions of section 8.2 are otherwise unchanged.
+
 The invariant of section 8.6 takes N from the programmed ``acc_log2`` and
 ``window_log2`` of each loop and its threshold from the programmed
 ``threshold``. The carrier threshold of the high class stands for a residual
