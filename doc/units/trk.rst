@@ -841,9 +841,18 @@ per-symbol error. The acquisition gains have made the word follow the
 channel, so Ī is the mean word over the window of the sums, and e_A the
 power-weighted residual that remains at that mean. The detector filter
 starts from e_A, so a residual that is already over the threshold sends
-the detector back to Acquire at the next update. The ramp accumulator is
-not touched. A fall from Settle or Locked restarts the ramp wait of section
-7.1, and a fade hold returns the detector to Acquire.
+the detector back to Acquire at the next update. The hand-over also clears
+the ramp accumulator R. Under Doppler the acquisition gains fill R with the
+rate of the wander, and a tracking set with its ramp term off would keep
+adding that rate, which in the loop model walked the word 0.1 spacings off
+within a few tens of symbols. A fall from Settle or Locked restarts the ramp
+wait of section 7.1, and a fade hold returns the detector to Acquire.
+
+A tracking set with the ramp term off is a type-1 loop, so a carrier ramp
+of r spacings per symbol that persists after the hand-over leaves a lag of
+r·Nu/((Nu + Ng)·2^-ki) spacings, 205·r at ki = 8 and guard 1/4. Against the
+moderate threshold of 0.019 spacings this holds drift up to about 9·10^-5
+spacings per symbol (0.4 Hz per symbol in 2K at 8 MHz).
 
 With a = 0 the detector goes from Acquire straight to Locked, the errors
 stay per symbol, and the loop behaves as sections 7.1 and 7.2 describe.
