@@ -197,8 +197,13 @@ module cdm_trk_loop
         step_hold_r <= step_r;
         prop_hold_r <= prop_r;
       end
+      // The hand-over clears the ramp accumulator, because under Doppler the
+      // acquisition gains fill it with the rate of the wander, and a tracking
+      // set without a ramp term would keep that rate for good.
       if (ramp_add_valid_r) begin
         ramp_r <= ramp_clamp(ramp_sum_r);
+      end else if (load_go_r) begin
+        ramp_r <= '0;
       end
       if (ramp_valid_r) begin
         push_r <= step_hold_r + ramp_r;

@@ -79,6 +79,7 @@ def model(rows):
                 updates = 0
         if handover:
             filt = accumulated
+            ramp = 0
             integ = clamp(mean + (accumulated << 8), LIMIT)
             proportional = 0
         else:
