@@ -1220,28 +1220,33 @@ sampling error under Doppler stays far below its threshold in every class,
 so the sampling rows keep their reset values.
 
 The held Doppler is that of two equal Rayleigh paths 250 samples apart at
-30 dB C/N in the loop model (``make doppler-model``), which runs the
-tracking set from a settled word over 24 channel draws of 700 symbols. The
-results that set the table are below.
+30 dB C/N in the loop model (``make doppler-model``). The model acquires
+with the reset acquisition set, hands over as the tracking unit datasheet
+(section 7.8) describes, and tracks over 24 channel draws of 700 symbols.
+The results that set the table are below.
 
 .. table:: Loop model results by class
 
-   ========  ===========================  ==========  ==============  ================
+   ========  ===========================  ==========  ==============  ===================
    Class     Channel (spread)             Lost        Worst filter    Step caught
-   ========  ===========================  ==========  ==============  ================
-   Fixed     2K 30 Hz (551)               0 of 24     888 of 1024     --
-   Fixed     2K 40 Hz, 8K 10 Hz (734)     1 of 24     1084 of 1024    --
-   Moderate  2K 100 Hz (1835)             0 of 24     919 of 1536     16 to 43 of 79
-   Moderate  2K 180 Hz (3303)             0 of 24     1482 of 1536    14 to 40 of 79
-   High      2K 180 Hz, 8K 45 Hz (3303)   0 of 24     1133 of 2048    36 to 63 of 150
-   ========  ===========================  ==========  ==============  ================
+   ========  ===========================  ==========  ==============  ===================
+   Fixed     2K 30 Hz (551)               0 of 24     954 of 1024     --
+   Fixed     2K 40 Hz, 8K 10 Hz (734)     4 of 24     1023 of 1024    --
+   Moderate  2K 100 Hz (1835)             0 of 24     1051 of 1536    12 to 45 of 79
+   Moderate  2K 180 Hz (3303)             0 of 24     1421 of 1536    --
+   High      2K 100 Hz (1835)             0 of 24     869 of 2048     34 to 70 of 150
+   High      2K 180 Hz (3303)             0 of 24     1290 of 2048    24 to 87 of 150
+   High      8K 45 Hz (3303)              0 of 24     1516 of 2048    25 to 86 of 150
+   ========  ===========================  ==========  ==============  ===================
 
-The worst filter is the largest filtered carrier error while locked. A step
-is a carrier step of twice the invariant threshold applied while locked,
-and the column gives the symbols it took the filtered error over the
-threshold against N. The moderate class holds the 0.4 bound only narrowly,
-so the high class is entered from 2048, where the moderate class still has
-a margin of a third of its threshold.
+Lost counts the draws whose lock fell after the first lock, and the worst
+filter is the largest filtered carrier error while locked. A step is a
+carrier step of twice the invariant threshold applied while locked, over 16
+draws, and the column gives the symbols it took to clear lock against N.
+In the fixed class at 734 the draws that lost lock kept the residual above
+the invariant threshold for at most 10 symbols, inside N. The moderate class
+holds the 0.4 bound only narrowly, so the high class is entered from 2048,
+where the moderate class still has a margin of a quarter of its threshold.
 
 9. Concurrent requests
 ======================

@@ -81,53 +81,91 @@ def wander(channel, windows):
 
 
 # -----------------------------------------------------------------------------
-# Closed carrier loop at the tracking gains
+# Closed carrier loop from acquisition through the hand-over
 # -----------------------------------------------------------------------------
-def hold(channel, acc_log2, window_log2, threshold, gains, settle, step=0.0, step_at=None):
-    """Runs the tracking set from a zero residual, returns the detector and word figures.
+ACQ_GAINS = (2, 2, 5)
+ACQ_WINDOW = 2
+LOCK_COUNT = 24
+RAMP_WAIT = 3
+OFF = 15
 
-    A carrier step of `step` spacings from symbol `step_at` also returns the first
-    symbol at which the detector filter passed the threshold."""
-    kp, ki, kr = gains
+
+def hold(channel, acc_log2, window_log2, threshold, gains, step=0.0, step_at=None):
+    """Acquires with the reset acquisition set, hands over and tracks, as the
+    tracking datasheet (sections 7.1, 7.2 and 7.8) describes, in floating point.
+
+    Returns the first lock per draw (-1 without), whether lock fell after it,
+    the residual word in spacings per symbol and the largest locked filter.
+    A carrier step of `step` spacings from symbol `step_at` also returns the
+    symbols from the step to the first fall of lock."""
     nu, ng = channel.nu, channel.ng
-    leak = 1.0 - 2.0 ** -acc_log2
     draws, symbols = channel.draws, channel.symbols
+    leak = 2.0 ** -acc_log2
     words = np.zeros((draws, symbols + 3))
+    offset = np.zeros(symbols + 3)
+    if step_at is not None:
+        offset[step_at:] = step
     accumulated = np.zeros(draws, complex)
-    ramp = np.zeros(draws)
-    integ = np.zeros(draws)
-    detect = np.zeros(draws)
+    ramp, integ, mean, detect = (np.zeros(draws) for _ in range(4))
+    state = np.zeros(draws, int)  # 0 acquire, 1 settle, 2 locked
+    count, settle, updates = (np.zeros(draws, int) for _ in range(3))
+    first_lock = np.full(draws, -1)
+    fell = np.zeros(draws, bool)
+    fall = np.full(draws, -1)
     peak = np.zeros(draws)
     residual = np.zeros((draws, symbols))
     phase = np.zeros(draws)
     old = channel.y[:, 0]
-    offset = np.zeros(symbols + 3)
-    if step_at is not None:
-        offset[step_at:] = step
-    fall = np.full(draws, -1)
     for s in range(1, symbols):
         rho_prev, rho = words[:, s - 1] + offset[s - 1], words[:, s] + offset[s]
         residual[:, s] = rho
-        turn = (rho_prev * nu / 2 + rho * (ng + nu / 2)) / nu
-        phase += turn
+        phase += (rho_prev * nu / 2 + rho * (ng + nu / 2)) / nu
         new = channel.y[:, s] * np.exp(2j * np.pi * phase)[:, None]
         product = (new * np.conj(old)).sum(1)
         old = new
-        accumulated = accumulated * leak + product if acc_log2 else product
-        error = angle_turns(accumulated) * 2 ** 16
-        ramp += error * 2.0 ** -kr
-        integ += error * 2.0 ** -ki + ramp
-        out = integ + error * 2.0 ** -kp
-        words[:, s + 2] = -out * 2.0 ** -16
-        detect += (error - detect) * 2.0 ** -window_log2
-        if s > settle:
-            peak = np.maximum(peak, np.abs(detect))
+        accumulated += (product - accumulated) * leak
+        error_symbol = angle_turns(product) * 2 ** 16
+        error_acc = angle_turns(accumulated) * 2 ** 16
+        track = state > 0
+        error = np.where(track & (acc_log2 > 0), error_acc, error_symbol)
+        kp, ki, kr = (np.where(track, t, a) for t, a in zip(gains, ACQ_GAINS))
+        live = updates >= RAMP_WAIT
+        ramp += np.where(live & (kr < OFF), error * 2.0 ** -kr, 0.0)
+        updates = np.where(live, updates, updates + 1)
+        integ_next = integ + error * 2.0 ** -ki + ramp
+        proportional = error * 2.0 ** -kp
+        detect += (error - detect) * 2.0 ** -np.where(track, window_log2, ACQ_WINDOW)
+        under = np.abs(detect) <= threshold
+
+        acquire, settling, locked = state == 0, state == 1, state == 2
+        handover = acquire & under & (count + 1 >= LOCK_COUNT)
+        count = np.where(acquire & under & ~handover, count + 1, 0)
+        next_state = state.copy()
+        next_state[handover] = 1 if acc_log2 else 2
+        back = (settling | locked) & ~under
+        next_state[back] = 0
+        updates[back] = 0
+        done = settling & under & (settle + 1 >= 2 << acc_log2)
+        next_state[done] = 2
+        settle = np.where(settling & under & ~done, settle + 1, 0)
+        fell |= locked & ~under
         if step_at is not None and s >= step_at:
-            fall[(fall < 0) & (np.abs(detect) > threshold)] = s - step_at
-    lost = (peak > threshold).mean()
+            fall[(fall < 0) & locked & ~under] = s - step_at
+        if acc_log2:
+            integ = np.where(handover, mean + error_acc, integ_next)
+            detect = np.where(handover, error_acc, detect)
+            ramp = np.where(handover, 0.0, ramp)
+            proportional = np.where(handover, 0.0, proportional)
+        else:
+            integ = integ_next
+        first_lock = np.where((next_state == 2) & (first_lock < 0), s, first_lock)
+        state = next_state
+        peak = np.where(state == 2, np.maximum(peak, np.abs(detect)), peak)
+        words[:, s + 2] = -(integ + proportional) * 2.0 ** -16
+        mean += (integ - mean) * leak
     if step_at is not None:
-        return fall, residual
-    return lost, peak, residual[:, settle:]
+        return fall
+    return first_lock, fell, residual, peak
 
 
 def periods_over(residual, limit):
@@ -215,8 +253,9 @@ def main():
                       f"  mean {spread.mean():6.0f}  5% {low:6.0f}  95% {high:6.0f}")
 
     if args.part in ("all", "hold"):
-        print("Tracking hold over the draws: lost fraction, worst |f|, longest run over the"
-              " invariant threshold, word RMS in spacings")
+        print("Acquisition, hand-over and hold over the draws: draws that lost lock after the"
+              " first, median first lock, worst locked |f|, worst locked residual in spacings"
+              " against the invariant threshold and the longest run over it")
         cases = ((0, "2k", 551), (0, "2k", 734), (0, "8k", 734),
                  (1, "2k", 1835), (1, "2k", 2048), (1, "8k", 2048), (1, "2k", 3303),
                  (2, "2k", 1835), (2, "2k", 3303), (2, "8k", 3303))
@@ -224,20 +263,25 @@ def main():
             name, a, m, thr, gains = CLASSES[index]
             doppler = hertz(mode, spread)
             channel = Channel(mode, 0.25, doppler, 30.0, (0, 250), args.symbols, args.draws, 3)
-            lost, peak, residual = hold(channel, a, m, thr, gains, 2 ** a + 40)
+            first, fell, residual, peak = hold(channel, a, m, thr, gains)
             limit = 2 * thr * 2.0 ** -16 * channel.nu / channel.period
-            runs = periods_over(residual, limit)
-            print(f"  {name:8s} {mode} spread {spread:4d} ({doppler:5.1f} Hz): lost {lost:5.1%}"
-                  f" worst {peak.max():5.0f} of {thr} run {runs.max():3d} of N {invariant_count(m, a)}"
-                  f" word RMS {residual.std():.4f}")
+            held = np.concatenate([residual[d, first[d]:] for d in range(channel.draws)
+                                   if first[d] >= 0] or [np.zeros(1)])
+            runs = max(periods_over(residual[d:d + 1, first[d]:], limit)[0]
+                       for d in range(channel.draws) if first[d] >= 0)
+            print(f"  {name:8s} {mode} spread {spread:4d} ({doppler:5.1f} Hz): lost {fell.sum():2d}"
+                  f" of {channel.draws}, no lock {(first < 0).sum()}, first lock"
+                  f" {int(np.median(first))}, worst {peak.max():5.0f} of {thr}, residual"
+                  f" {np.abs(held).max():.4f} of {limit:.4f} run {runs} of N"
+                  f" {invariant_count(m, a)}")
 
     if args.part in ("all", "step"):
-        print("Carrier step of twice the invariant threshold at symbol 200: updates to the fall")
+        print("Carrier step of twice the invariant threshold at symbol 200: symbols to the fall")
         for mode, doppler in (("2k", 0.0), ("2k", 100.0), ("2k", 180.0), ("8k", 45.0)):
             channel = Channel(mode, 0.25, doppler, 30.0, (0, 250), 500, 16, 4)
             for name, a, m, thr, gains in CLASSES[1:]:
                 step = 4 * thr * 2.0 ** -16 * channel.nu / channel.period
-                fall, _ = hold(channel, a, m, thr, gains, 40, step=step, step_at=200)
+                fall = hold(channel, a, m, thr, gains, step=step, step_at=200)
                 print(f"  {name:8s} {mode} {doppler:5.0f} Hz: fall after {fall.min()} to {fall.max()}"
                       f" symbols, N {invariant_count(m, a)}")
 
