@@ -19,7 +19,9 @@ from scipy.special import j0
 
 ROOT_BITS = 8
 ROOT_FIRST = 2 ** (ROOT_BITS - 2)
-ROOT_ENTRIES = 2 ** ROOT_BITS - ROOT_FIRST
+# The whole 8-bit range is tabled, so that no index can leave the table,
+# although normalization reaches only ROOT_FIRST and above.
+ROOT_ENTRIES = 2 ** ROOT_BITS
 CORR_SHIFT = 7
 CORR_FRAC = 14
 CORR_ENTRIES = 128
@@ -47,9 +49,9 @@ def spread_of_loss(q):
 
 
 def root_table():
-    # mantissa m in [2^6, 2^8) stands for m/2^8 of a value normalized to [1/4, 1)
+    # mantissa m stands for m/2^8 of a value normalized to [1/4, 1)
     return [min(2 ** 16 - 1, round(math.sqrt((m + 0.5) / 2 ** ROOT_BITS) * 2 ** 16))
-            for m in range(ROOT_FIRST, 2 ** ROOT_BITS)]
+            for m in range(ROOT_ENTRIES)]
 
 
 def corr_table():
@@ -80,7 +82,7 @@ def package(roots, corrections):
         f"  localparam int unsigned CORR_ENTRIES = {CORR_ENTRIES};",
         f"  localparam int unsigned SPREAD_SCALE = {SPREAD_SCALE};",
         "",
-        "  // sqrt((m + 1/2)/2^8)*2^16 for m from ROOT_FIRST",
+        "  // sqrt((m + 1/2)/2^8)*2^16",
         "  localparam logic [15:0] ROOT[ROOT_ENTRIES] = '{",
     ]
     lines += [f"      16'd{v}" + ("," if i < len(roots) - 1 else "") for i, v in enumerate(roots)]

@@ -459,7 +459,7 @@ module cdm_trk_dop
         root_zero_r  <= ratio_r == '0;
       end
       if (root_go_r) begin
-        root_r       <= root_zero_r ? '0 : ROOT[root_index_r-ROOT_INDEX_W'(ROOT_FIRST)];
+        root_r       <= root_zero_r ? '0 : ROOT[root_index_r];
         root_pairs_r <= pairs_r;
       end
       if (scale_go_r) begin
