@@ -21,24 +21,32 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock through Doppler                        The carrier loop now runs a narrower tracking set (shifts 4, 5
-                                               and 10) and the carrier and sampling detectors a locked filter
-                                               of 1/16, so that lock is held on the mean frequency. That is
-                                               not enough under Rayleigh paths: in make test-long
-                                               top_2k_rayleigh_100 (2K 16-QAM, 100 Hz) locks at symbol 61.3
-                                               and loses carrier lock 4.8 symbols later, while the word sits
-                                               0.035 spacings from nominal, because the acquisition gains
-                                               followed the slow Doppler wander of the channel and the
-                                               tracking set did not follow it back. At 180 Hz in 2K and 45 Hz
-                                               in 8K no lock is held (failing tests below). The sum of the
-                                               pilot products already weights pilots by their power, and no
-                                               longer baseline was tried. A wider tracking set held Doppler
-                                               longer in a floating-point model of the loop (5 of 10 channel
-                                               draws held 300 symbols at 100 Hz, against 2 of 10 with the
-                                               present set) but would miss the 0.04 spacing step of
-                                               top_2k_lock_wait, and the detector cannot tell the two apart.
-                                               Packets stay correct or flagged in every run. Lock now holds
-                                               under phase noise of 2 Hz linewidth (top_2k_lorentz_2hz,
+   Lock through Doppler                        The carrier and sampling loops can now take their locked
+                                               errors from accumulated pilot sums, hand over to the tracking
+                                               set through settling updates, and the block reads the Doppler
+                                               spread from the pilot coherences (tracking datasheet, sections
+                                               6.5 and 7.8). Firmware chooses the lock settings by Doppler
+                                               class (interface specification, section 8.7). The three
+                                               Doppler tests in this tree still run at the reset settings,
+                                               which are those of the fixed class, so they fail as before
+                                               until the firmware model of the testbench programs the class.
+                                               With the moderate class programmed in a copy of
+                                               top_2k_rayleigh_100 (make test), lock held 300.1 symbols from
+                                               first lock at symbol 61.3, all 604 packets were correct and
+                                               the carrier residual stayed within 0.0028 spacings. With the
+                                               high class programmed in a copy of top_2k_doppler_180, in a
+                                               run made before the hand-over cleared the ramp accumulator,
+                                               the outer decoder lost sync 1.5 symbols after first lock while
+                                               all three loops stayed locked, and no packet was delivered, so
+                                               at 180 Hz the failure lies beyond the loops, in the estimate
+                                               or the decoding of the data carriers. A copy of
+                                               top_8k_doppler_45 with the high class was started and stopped
+                                               for machine time, so the 8K class settings rest on the loop
+                                               model alone. The tracking set of the moderate and high classes
+                                               has no ramp term, so it holds a carrier drift of at most about
+                                               9·10^-5 spacings per symbol (tracking datasheet, section 7.8).
+                                               Packets stay correct or flagged in every run. Lock holds under
+                                               phase noise of 2 Hz linewidth (top_2k_lorentz_2hz,
                                                top_8k_lorentz_2hz) and is still withheld at 20 Hz
                                                (top_2k_phase_noise, reported only).
    Window jump for a new path                  A profile whose edges leave the guard now moves the window by
@@ -96,17 +104,27 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_8k_true_mer_echo                        MER_AVERAGE reads +0.50 and +0.95 dB above the true MER at 25
                                                and 20 dB C/N and NOISE_VAR 0.52 and 1.01 dB below the
                                                channel's noise, as in 2K.
-   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N. Carrier lock falls
-                                               4.8 symbols after first lock at symbol 61.3, against 300
-                                               symbols required (section 1.1). Every packet delivered is
-                                               correct. The test held lock over 40 symbols before it was
-                                               lengthened and before the tracking set was narrowed.
-   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz. Carrier lock falls 3.5 symbols
-                                               after first lock at symbol 65.3, against 300 required, and no
-                                               packet is delivered in the run.
-   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Lock falls 20.1 symbols after
-                                               first lock at symbol 60.0, against 150 required. Of 412
-                                               packets 22 are flagged and none is wrong.
+   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N, at the reset
+                                               settings. Carrier lock falls 4.8 symbols after first lock at
+                                               symbol 61.3, against 300 symbols required, as measured before
+                                               the accumulated errors were added, which leave the reset
+                                               behaviour unchanged. Every packet delivered is correct. With
+                                               the moderate class of the interface specification (section
+                                               8.7) programmed, lock held 300.1 symbols and all 604 packets
+                                               were correct (section 1.1), so the test passes once the
+                                               testbench firmware programs the class.
+   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz, at the reset settings. Carrier
+                                               lock falls 3.5 symbols after first lock at symbol 65.3,
+                                               against 300 required, and no packet is delivered in the run
+                                               (measured before the accumulated errors were added). With the
+                                               high class programmed, carrier lock held but the outer decoder
+                                               lost sync 1.5 symbols after first lock at symbol 67.3, and
+                                               again no packet was delivered.
+   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz, at the reset settings. Lock
+                                               falls 20.1 symbols after first lock at symbol 60.0, against
+                                               150 required (measured before the accumulated errors were
+                                               added). Of 412 packets 22 are flagged and none is wrong. Not
+                                               run with the high class programmed.
    top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
                                                which does not return within 40 symbols, because the path
                                                reads as one before the window's path (section 1.1).

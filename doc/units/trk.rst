@@ -683,7 +683,9 @@ carrier offset that comes and goes. The detector cannot tell it from a real
 carrier step of the same size, which must clear lock. At 100 Hz in 2K the
 wander reaches the reset threshold for some channel draws, and at 180 Hz in
 2K and 45 Hz in 8K it reaches it in most, so lock at these Doppler
-frequencies can fall and set again (section 12). Phase noise of 2 Hz
+frequencies can fall and set again at the reset settings (section 12). The
+accumulated errors of section 7.8, with the settings of the Doppler classes
+of the interface specification (section 8.7), hold lock there. Phase noise of 2 Hz
 linewidth turns the common phase by 3.4° RMS per symbol in 2K and 6.8° in
 8K and stays well inside the threshold.
 
@@ -1220,6 +1222,16 @@ filter passed within five updates. Lock returns at symbol 97.1, and all 122
 packets are correct. The earlier carrier loop, with tracking shifts of 3, 4
 and 7, a threshold of 512 and a filter of 1/4, locked this run at symbol
 70.0 and its carrier detector fell near symbol 114.
+
+These figures are at the reset settings. A copy of the test that programs
+the moderate class of the interface specification (section 8.7), which the
+readout of this channel selects, was run with ``make test``. There ``o_lock``
+rose at symbol 61.3 and held for 300.1 symbols to the end of the run, all
+604 packets were correct, and the carrier residual against the applied word
+stayed within 0.0028 spacings, against the invariant threshold of 0.0375.
+The hand-over of section 7.8 without the clearing of the ramp accumulator
+had walked the word to 0.089 spacings in the same run, and lock fell at
+symbol 99.1.
 
 A probe of the profile updates in an earlier run of this test read the
 first move on the profile of window seq 26, from the edges of eight
