@@ -685,7 +685,8 @@ wander reaches the reset threshold for some channel draws, and at 180 Hz in
 2K and 45 Hz in 8K it reaches it in most, so lock at these Doppler
 frequencies can fall and set again at the reset settings (section 12). The
 accumulated errors of section 7.8, with the settings of the Doppler classes
-of the interface specification (section 8.7), hold lock there. Phase noise of 2 Hz
+of the interface specification (section 8.7), hold lock there in the loop
+model, and at 100 Hz in 2K in the run of section 12. Phase noise of 2 Hz
 linewidth turns the common phase by 3.4° RMS per symbol in 2K and 6.8° in
 8K and stays well inside the threshold.
 
