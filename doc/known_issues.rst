@@ -133,6 +133,11 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
                                                within the 16 required, but the locked period from symbol 76.2
                                                to 109.0 delivers 105 packets where at least 119 are expected.
+   ctrl_regs                                   GAIN_HOLD (0x024), GAIN_CHANGES (0x0B8) and TIM_ANCHOR (0x160)
+                                               are in the register map but not yet in the register file, so
+                                               every access to them answers PSLVERR (1,557 errors, all at
+                                               those addresses). The Doppler class registers CAR_DET,
+                                               SAM_DET, DOPPLER and DOPPLER_CFG pass.
    ==========================================  ==============================================================
 
 1.3 Targets
