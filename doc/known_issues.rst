@@ -34,12 +34,12 @@ The features below are built only in part.
                                                top_2k_rayleigh_100 (make test), lock held 300.1 symbols from
                                                first lock at symbol 61.3, all 604 packets were correct and
                                                the carrier residual stayed within 0.0028 spacings. With the
-                                               high class programmed in a copy of top_2k_doppler_180, in a
-                                               run made before the hand-over cleared the ramp accumulator,
-                                               the outer decoder lost sync 1.5 symbols after first lock while
-                                               all three loops stayed locked, and no packet was delivered, so
-                                               at 180 Hz the failure lies beyond the loops, in the estimate
-                                               or the decoding of the data carriers. A copy of
+                                               high class programmed in a copy of top_2k_doppler_180, the
+                                               outer decoder lost sync 1.5 symbols after first lock at symbol
+                                               67.3 while all three loops stayed locked and the carrier
+                                               residual stayed within 0.0046 spacings, and no packet was
+                                               delivered, so at 180 Hz the failure lies beyond the loops, in
+                                               the estimate or the decoding of the data carriers. A copy of
                                                top_8k_doppler_45 with the high class was started and stopped
                                                for machine time, so the 8K class settings rest on the loop
                                                model alone. The tracking set of the moderate and high classes
@@ -117,9 +117,10 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                lock falls 3.5 symbols after first lock at symbol 65.3,
                                                against 300 required, and no packet is delivered in the run
                                                (measured before the accumulated errors were added). With the
-                                               high class programmed, carrier lock held but the outer decoder
-                                               lost sync 1.5 symbols after first lock at symbol 67.3, and
-                                               again no packet was delivered.
+                                               high class programmed, all three loops stayed locked (carrier
+                                               residual within 0.0046 spacings) but the outer decoder lost
+                                               sync 1.5 symbols after first lock at symbol 67.3, and again no
+                                               packet was delivered.
    top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz, at the reset settings. Lock
                                                falls 20.1 symbols after first lock at symbol 60.0, against
                                                150 required (measured before the accumulated errors were
