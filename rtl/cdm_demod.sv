@@ -264,6 +264,7 @@ module cdm_demod
       .i_tim_cfg      (cfg.tim_cfg),
       .i_tim_level    (cfg.tim_level),
       .i_tim_hold     (cfg.tim_hold),
+      .i_tim_forget   (cfg.tim_forget),
       .i_tim_max_step (cfg.tim_max_step),
       .o_win_valid    (win_valid),
       .o_win          (win),

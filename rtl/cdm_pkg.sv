@@ -380,6 +380,7 @@ package cdm_pkg;
     logic [7:0] tim_level;     // extent level, 1/256 of the peak tap power
     logic [3:0] tim_max_step;  // largest window move per profile, samples
     logic [3:0] tim_hold;      // profiles an extent edge is held
+    logic [7:0] tim_forget;    // profiles without the first path before the anchor moves later
 
     // channel estimator
     logic [PILOT_SEED_W-1:0] pilot_seed;

@@ -28,6 +28,7 @@ The sub-modules are listed below.
    ``cdm_trk_err``      Sampling error from the half-band pilot sums
    ``cdm_trk_signal``   Pilot coherence test for the fade hold
    ``cdm_trk_profile``  Impulse-response scan, extent, timing error and jump
+   ``cdm_trk_anchor``   Read-range anchor of the profile
    ``cdm_trk_loop``     PI filter and lock detector, one per loop
    ``cdm_trk_pkg``      Types and sizes shared by the sub-modules
    ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
@@ -67,6 +68,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_tim_level      in   [7:0]                 Extent level, 1/256 of the peak tap power
    i_tim_max_step   in   [3:0]                 Largest window move per profile, samples
    i_tim_hold       in   [3:0]                 Profiles an extent edge is held, 0 turns the hold off
+   i_tim_forget     in   [7:0]                 ``TIM_ANCHOR.forget``, profiles without the first path
+                                               before the anchor moves later, 0 illegal
    o_win_valid      out  logic                 Window beat, 1 clock after the sample's ``i_bb_valid``
    o_win            out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
    o_win_desc       out  ``desc_t``            Descriptor of the window, changes with ``first``
@@ -243,11 +246,20 @@ Tap t of an impulse response of N points (1024 in 2K, 4096 in 8K) lies at
 t·Nu/(3N) = 2t/3 samples in the frame of the rotated carriers, which the
 ramp has turned back to W = 0. In the frame of the window that produced the
 profile it lies at 2t/3 + W, where W is the ``win_shift`` of ``i_ir_desc``.
-The profile repeats every Nu/3 samples, so each tap is placed in the range
-Ng/2 − Nu/6 to Ng/2 + Nu/6 of that window frame, working in thirds of a
-sample:
+The profile repeats every P = Nu/3 samples, so each tap is placed in a read
+range of length P in that window frame. Positions are kept in thirds of a
+sample. The centred position of tap t is
 
-   v(t) = (2t + 3W − 3Ng/2 + Nu/2) modulo Nu,  delay(t) = Ng/2 − Nu/6 + v(t)/3.
+   v₀(t) = (2t + 3W − 3Ng/2 + Nu/2) modulo Nu,  delay = Ng/2 − Nu/6 + v/3,
+
+and the tap is placed at
+
+   v(t) = ((v₀(t) − a) modulo Nu) + a,
+
+where a is the start of the read range of the profile (section 6.5). Without
+an anchor a is 0 and the range is the centred one, Ng/2 − P/2 to Ng/2 + P/2.
+With an anchor on a path at v = g, a = g − (Nu/2 − ⌊3Ng/2⌋), so the range runs
+from (P − Ng)/2 before that path to Ng + (P − Ng)/2 after it.
 
 The tap power is re² + im². A tap belongs to the extent when its power is at
 least ``i_tim_level``/256 of the peak power of the previous profile, and the
@@ -280,9 +292,10 @@ extent is reported in samples, rounded to nearest, as listed below.
    =======  ==================================================================
 
 Every path of a window free of intersymbol interference lies inside the
-range, and acquisition places the first path within ±Nu/24 of its place, so
-the reading is unambiguous. A 0 dB echo at 0.9·Ng that also shows 0.108·Nu
-before the main path (the alias at Nu/3) falls outside the range.
+centred range, and acquisition places the first path within ±Nu/24 of its
+place, so the first reading is unambiguous. A 0 dB echo at 0.9·Ng that also
+shows 0.108·Nu before the main path (the alias at P) falls outside the range,
+centred or anchored.
 
 6.4 Extent hold
 ---------------
@@ -331,6 +344,64 @@ gather edges, and give neither an error nor an extent. The first move of
 section 7.1 therefore acts on the edges of ``hold`` profiles and also sees a
 path that was in a fade during part of them. This delays the first move by
 2·(hold − 1) symbols, 14 with the reset value.
+
+6.5 Read-range anchor
+---------------------
+
+The centred range reaches only P/2 − Ng/2 past the middle of the guard, which
+is 0.67·Ng at guard 1/4. A path switched on later than that after a path
+centred in the guard would read P earlier, as a path before it. The range is
+therefore anchored on the earliest held path once an extent is held. A new
+path up to Ng after it then reads as a post-echo, and the wrap point of the
+range lies in the middle of the spare part of P, (P − Ng)/2 from the anchor
+path on one side and from the guard end on the other (Nu/24 at guard 1/4).
+The main lobe of a 0 dB echo at exactly Ng spans a few taps and stays clear
+of the wrap.
+
+The anchor is held as a range start a, in the frame of the held edges, and is
+moved into the frame of each new profile by 3·d thirds as the edges are
+(section 6.4). It is decided after the edges of a profile that gives an
+extent have been chosen, from the chosen first and last edges e_f and e_l,
+the profile's own first edge o_f and the anchor path g = a + Nu/2 − ⌊3Ng/2⌋.
+An edge is clear of the wrap when it lies at least 6 thirds (2 samples) inside
+either end of the range, a + 6 ≤ e ≤ a + Nu − 7. The first profile after
+a restart has no anchor and is read over the centred range. The rules are
+listed below in order of priority.
+
+.. table:: Anchor rules
+
+   ========  ==============================================  ==============================
+   Rule      Condition                                       New range start
+   ========  ==============================================  ==============================
+   Set       No anchor yet, e_f clear of the wrap            e_f − (Nu/2 − ⌊3Ng/2⌋)
+   Earlier   e_f < g, e_f clear of the wrap                  e_f − (Nu/2 − ⌊3Ng/2⌋)
+   Forget    o_f > g + 6 on ``forget`` profiles in a row,    e_f − (Nu/2 − ⌊3Ng/2⌋)
+             e_f clear of the wrap
+   Drift     e_l > a + Nu − 7                                e_l − (Nu − 7)
+   Keep      Otherwise                                       a
+   ========  ==============================================  ==============================
+
+The absence count rises by one at each profile with o_f > g + 6 (saturating
+at 255) and returns to 0 at any other profile that gives an extent and when
+the anchor moves earlier or is forgotten. ``forget`` is ``i_tim_forget``.
+Without an anchor, a first edge that is not clear of the wrap leaves the
+range centred.
+
+A path held inside the pre-range therefore moves the anchor earlier at once,
+and the window follows by the timing loop or a jump (section 7.1). A fade of
+the first path, however long the extent hold lets it go, leaves the anchor
+where it is for ``forget`` profiles (128 symbols at the reset value of 64),
+so that a first path that returns reads where it is and not as a post-echo
+beyond the guard. A path that drifts towards the end of the range pushes the
+anchor later only as far as needed to keep it 2 samples inside the end. A
+tap in the first or last 2 samples of the range, where a path just beyond the
+range would show its main lobe, never becomes the anchor. Profiles that give
+no extent leave the anchor and the absence count alone. Reset, flush, a
+timing report and an integer word clear the anchor with the held edges.
+
+The taps of a profile reach the scan four clocks later than they would on
+the centred range, because the range start is formed from the ``win_shift``
+of the profile's descriptor, which arrives with its first tap.
 
 7. Loop filters and lock detectors
 ==================================
@@ -417,12 +488,12 @@ the estimator's stored pilots and the carrier and sampling errors do not
 see the jump, and the estimator takes the centre of its frequency
 interpolator from the W of the profile's own window.
 
-Only paths inside the range of section 6.3 are seen where they are. With
-the window centred on one path, the range reaches Nu/6 past the middle,
-which is 0.67·Ng at guard 1/4, so a path switched on more than 0.67·Ng
-after a centred single path reads Nu/3 earlier, as a path before it, and
-the jump places the window on that reading. At guard 1/8 and shorter
-guards every path within Ng of the first is read where it is.
+Only paths inside the read range are seen where they are. Once the anchor
+is set (section 6.5), a path switched on up to Ng after the first path reads
+as a post-echo at every guard, and the jump centres both. A path switched on
+before the first path is seen where it is up to (P − Ng)/2 before it.
+Earlier paths, beyond both the pre-range and the guard, alias to the end of
+the range.
 
 The timing loop is stable for kp ≥ 1 (a gain of 1/2 or less) with ki off.
 At kp = 0 (a gain of 1) the one-profile delay of the profile stream puts the
@@ -769,8 +840,8 @@ Assertions report baseband strobes, bins or taps on consecutive clocks, a
 queue overflow, rotated carriers closer than 32 clocks, more than 255 pilots
 in a pass, a symbol position outside its period, a front-end update away
 from a window end, a window move beyond half the guard, a move other than
-the first or a jump beyond the step limit and a held first edge after the
-held last edge. A queue overflow means that the carrier pass started
+the first or a jump beyond the step limit, a held first edge after the
+held last edge, and an anchor lost without a restart. A queue overflow means that the carrier pass started
 long before the pre-pass ended, which the FFT never does.
 
 11. Memories
@@ -950,6 +1021,8 @@ last 40 windows and the loop locked. The scenarios and results are below.
    switched on at window 100
    The same in guard 1/8 with the new path 0.9·Ng        2K      98 then −17   128.2   232
    later, at 260.4
+   One path at 30, a 0 dB path at 490.8 (0.9·Ng later)   2K      226 then −4   256.4   462
+   switched on at window 100
    Paths at 30 and 490.8, the later one switched off at  2K      −4 then 226   256.0   1
    window 100
    ====================================================  ======  ============  ======  ======
@@ -968,14 +1041,57 @@ scenario matches the model. In every scenario the first profile with an
 extent comes from window 6, the first move is made on the profile of window
 20 and acts from window 23, and the timing loop locks at window 41.
 
-In both switch-on cases the extent leaves the guard with the profile of
+In the three switch-on cases the extent leaves the guard with the profile of
 window 100, the window jumps from window 103, three windows after the
 switch, to a place that holds both paths, and the timing lock stays set
-throughout. The check asks for both paths inside the guard within 16 windows
+throughout. The path at 0.9·Ng in guard 1/4 lies beyond the centred range
+and is read where it is only because the range is anchored on the first
+path. The check asks for both paths inside the guard within 16 windows
 of the switch. When the echo is switched off, the held last edge decays
 after 8 profiles, the window walks back to the one path at the step limit
 and reaches 226 at window 239, and the timing lock stays set, because the
 extent fits the guard all along.
+
+The test ``trk_profile`` drives ``cdm_trk_profile`` alone with synthetic
+profiles made as for ``trk_timing`` (level 16, hold 8, step limit 4), one
+tap every 2 clocks. A model written from sections 6.3 to 6.5 and the jump
+test of section 7.1 gives, for every profile, the range start, the usable
+flag and, where usable, the jump and fit flags, the error, the extent and the
+chosen edges, and the check compares each with the unit. In the scenarios
+marked as following, W moves after each profile as a timing loop without a
+filter would, by the whole error on the first move and on a jump and
+otherwise by at most 4 samples. The check then holds each scenario against
+the channel itself, as listed below.
+
+.. table:: Results of trk_profile
+
+   ===============================================  ========  ========================================================
+   Scenario                                         Profiles  Result against the channel
+   ===============================================  ========  ========================================================
+   2K guard 1/4, one path, a 0 dB path 0.9·Ng       50        Jump on the first profile after the switch, then span
+   later switched on after 30 profiles, following             462 around 256 (paths 460.8 apart)
+   8K guard 1/4, the same at 1843.2                 50        Jump on the first profile, span 1845 around 1024
+   2K guard 1/4, 0 dB path at exactly Ng            50        Jump on the first profile, span 513 around 256
+   switched on, following
+   8K guard 1/4, 0 dB path at exactly Ng            50        Jump on the first profile, span 2049 around 1024
+   2K guard 1/4, two paths 0.8·Ng apart, the first  80        Anchor unchanged in the frame of the taps, jump back
+   absent for 25 profiles, following                          on the first profile after the return, span 411
+   The same with the first path off for good and    80        Anchor moved 1224 thirds later on the 16th profile
+   ``forget`` 16                                              without it (paths 409.6 samples apart)
+   2K guard 1/4, a path 6 dB down switched on       50        Anchor moved 102 thirds earlier on the second profile
+   0.4·(P − Ng)/2 before the main path, following             after the switch, span 35
+   2K guard 1/32, one path drifting 1.5 samples     260       Path inside the range on every profile, anchor pushed
+   later per profile, W held, ``forget`` 255                  later from profile 249 and forgotten on profile 258
+   2K guard 1/4, one path on the wrap point of the  32        No anchor for 20 profiles, anchor set once the path
+   centred range, then 45 samples later, W held               moved
+   Restart after 24 profiles, 6 profiles not        60        Centred range on the first profile after the restart
+   accepted and 6 in a fade hold before it
+   2K guard 1/8, 0 dB path 0.9·Ng later             50        Jump on the first profile, span 232 around 128
+   8K guard 1/32, 0 dB path 0.9·Ng later            50        Jump on the first profile, span 232 around 128
+   ===============================================  ========  ========================================================
+
+Every profile of every scenario matches the model, and the test runs in 9
+seconds in the simulator.
 
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier

@@ -82,6 +82,7 @@ package cdm_ctrl_pkg;
   localparam logic [REG_OFFSET_W-1:0] OFS_SFO_WORD = 12'h140;
   localparam logic [REG_OFFSET_W-1:0] OFS_INTERP_THR0 = 12'h144;
   localparam logic [REG_OFFSET_W-1:0] OFS_INTERP_THR1 = 12'h148;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TIM_ANCHOR = 12'h160;
   localparam logic [REG_OFFSET_W-1:0] OFS_MER_CFG = 12'h180;
   localparam logic [REG_OFFSET_W-1:0] OFS_MEAS_CMD = 12'h184;
   localparam logic [REG_OFFSET_W-1:0] OFS_MER_CORR0 = 12'h188;

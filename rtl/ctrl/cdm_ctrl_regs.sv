@@ -321,6 +321,24 @@ module cdm_ctrl_regs
   end
 
   // ---------------------------------------------------------------------------
+  // Profile read-range anchor
+  // ---------------------------------------------------------------------------
+  localparam logic [7:0] ANCHOR_FORGET_RESET = 8'h40;
+
+  logic [7:0] tim_anchor_r;
+  logic       tim_anchor_wr;
+
+  assign tim_anchor_wr = i_wr && (i_wr_offset == OFS_TIM_ANCHOR) && i_wr_strb[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tim_anchor_r <= ANCHOR_FORGET_RESET;
+    end else if (tim_anchor_wr) begin
+      tim_anchor_r <= i_wr_data[7:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Field outputs
   // ---------------------------------------------------------------------------
   function automatic loop_cfg_t loop_fields(input cfg_word_e gain, input cfg_word_e lock);
@@ -378,6 +396,7 @@ module cdm_ctrl_regs
     o_cfg.tim_level             = word_r[W_TIM_CFG][7:0];
     o_cfg.tim_max_step          = word_r[W_TIM_CFG][11:8];
     o_cfg.tim_hold              = word_r[W_TIM_CFG][15:12];
+    o_cfg.tim_forget            = tim_anchor_r;
     o_cfg.mer_avg_log2          = word_r[W_MER_CFG][3:0];
     o_cfg.mer_decision_corr     = word_r[W_MER_CFG][16];
     o_cfg.mer_carrier_log2      = word_r[W_MER_CFG][11:8];
@@ -484,6 +503,10 @@ module cdm_ctrl_regs
           o_look_rdata[1]     = i_trk_status.sam_lock;
           o_look_rdata[0]     = i_trk_status.car_lock;
         end
+        OFS_TIM_ANCHOR: begin
+          o_look_rdata[7:0] = tim_anchor_r;
+          o_look_error      = i_look_write && i_look_strb[0] && (i_look_wdata[7:0] == '0);
+        end
         OFS_EXTENT: begin
           o_look_rdata[31]    = i_trk_status.extent.valid;
           o_look_rdata[28:16] = i_trk_status.extent.span;
@@ -565,6 +588,13 @@ module cdm_ctrl_regs
     $error(
         "cdm_ctrl_regs: illegal value held in an acquisition, TPS, loop, measurement or window field"
     );
+
+  property p_anchor_forget_legal;
+    @(posedge i_clk) disable iff (!i_rst_n) tim_anchor_r != '0;
+  endproperty
+  a_anchor_forget_legal :
+  assert property (p_anchor_forget_legal)
+  else $error("cdm_ctrl_regs: TIM_ANCHOR.forget held at 0");
 
   // seeds reset to 0 until loaded, and no write can return them to 0
   property p_seeds_kept;

@@ -20,6 +20,7 @@ module cdm_trk_profile
     input  logic        [        3:0] i_hold_count,
     input  logic                      i_accept,
     input  logic        [        3:0] i_max_step,
+    input  logic        [        7:0] i_forget,
     output logic                      o_valid,
     output logic                      o_usable,
     output logic                      o_jump,
@@ -32,12 +33,14 @@ module cdm_trk_profile
   localparam int unsigned POWER_W = 32;
   localparam int unsigned POS_W = FFT_ADDR_W;
   localparam int unsigned THIRDS_W = FFT_ADDR_W + 3;
+  localparam int unsigned PLACE_W = POS_W + 4;
 
   // ---------------------------------------------------------------------------
   // Profile frame
   // ---------------------------------------------------------------------------
   // Positions are in thirds of a sample, v = (2t + 3W - 3Ng/2 + Nu/2) mod Nu,
-  // so the scan range Ng/2 - Nu/6 to Ng/2 + Nu/6 maps onto v = 0 to Nu - 1.
+  // so the centred range Ng/2 - Nu/6 to Ng/2 + Nu/6 maps onto v = 0 to Nu - 1.
+  // The anchor later moves the range to start at a, taking v - a mod Nu.
   function automatic logic [THIRDS_W-1:0] guard_samples(input mode_e mode, input guard_e guard);
     logic [THIRDS_W-1:0] useful;
     useful = (mode == MODE_8K) ? THIRDS_W'(NU_8K) : THIRDS_W'(NU_2K);
@@ -132,30 +135,77 @@ module cdm_trk_profile
   end
 
   // ---------------------------------------------------------------------------
+  // Range placement
+  // ---------------------------------------------------------------------------
+  // The range start of a profile is ready five clocks after its first tap,
+  // from the window shift in its descriptor, so every tap waits four clocks.
+  localparam int unsigned WAIT = 4;
+
+  logic                      wait_valid_r [WAIT];
+  logic                      wait_last_r  [WAIT];
+  logic        [POWER_W-1:0] wait_power_r [WAIT];
+  logic        [  POS_W-1:0] wait_pos_r   [   2];
+  logic        [  POS_W-1:0] offset_pos_r;
+  logic signed [PLACE_W-1:0] place_pos_r;
+  logic signed [PLACE_W-1:0] range_start;
+  logic signed [PLACE_W-1:0] range_end_r;
+  logic                      scan_valid;
+  logic                      scan_last;
+  logic        [POWER_W-1:0] scan_power;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int stage = 0; stage < WAIT; stage++) begin
+        wait_valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      wait_valid_r[0] <= power_valid_r;
+      for (int stage = 1; stage < WAIT; stage++) begin
+        wait_valid_r[stage] <= wait_valid_r[stage-1];
+      end
+    end
+    wait_last_r[0]  <= power_last_r;
+    wait_power_r[0] <= power_r;
+    for (int stage = 1; stage < WAIT; stage++) begin
+      wait_last_r[stage]  <= wait_last_r[stage-1];
+      wait_power_r[stage] <= wait_power_r[stage-1];
+    end
+    wait_pos_r[0] <= power_pos_r;
+    wait_pos_r[1] <= wait_pos_r[0];
+    offset_pos_r  <= (wait_pos_r[1] - POS_W'(range_start)) & mask_r;
+    place_pos_r   <= range_start + $signed(PLACE_W'(offset_pos_r));
+    range_end_r   <= range_start + $signed(PLACE_W'(mask_r));
+  end
+
+  assign scan_valid = wait_valid_r[WAIT-1];
+  assign scan_last  = wait_last_r[WAIT-1];
+  assign scan_power = wait_power_r[WAIT-1];
+
+  // ---------------------------------------------------------------------------
   // Extent scan
   // ---------------------------------------------------------------------------
   // The level applies to the peak of the previous profile, because the
   // profile is read once and not stored.
-  logic               peak_known_r;
-  logic [POWER_W-1:0] last_peak_r;
-  logic [POWER_W-1:0] peak_r;
-  logic [POWER_W-1:0] threshold_r;
-  logic               found_r;
-  logic [  POS_W-1:0] first_pos_r;
-  logic [  POS_W-1:0] last_pos_r;
-  logic               scan_done_r;
-  logic               scan_usable_r;
-  logic [POWER_W+7:0] threshold_wide;
-  logic [        7:0] level_r;
-  logic [       23:0] part_high_r;
-  logic [       23:0] part_low_r;
-  logic               above;
+  logic                      peak_known_r;
+  logic        [POWER_W-1:0] last_peak_r;
+  logic        [POWER_W-1:0] peak_r;
+  logic        [POWER_W-1:0] threshold_r;
+  logic                      found_r;
+  logic signed [PLACE_W-1:0] first_pos_r;
+  logic signed [PLACE_W-1:0] last_pos_r;
+  logic                      scan_done_r;
+  logic                      scan_usable_r;
+  logic        [POWER_W+7:0] threshold_wide;
+  logic        [        7:0] level_r;
+  logic        [       23:0] part_high_r;
+  logic        [       23:0] part_low_r;
+  logic                      above;
 
   // The peak changes at the end of a profile and the level only by a
   // register write, so the split product is ready long before the next
   // profile's first tap.
   assign threshold_wide = {part_high_r, 16'b0} + (POWER_W + 8)'(part_low_r);
-  assign above          = power_r >= threshold_r;
+  assign above          = scan_power >= threshold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -183,28 +233,28 @@ module cdm_trk_profile
         peak_r      <= '0;
         found_r     <= 1'b0;
       end
-      if (power_valid_r) begin
-        if (power_r > peak_r) begin
-          peak_r <= power_r;
+      if (scan_valid) begin
+        if (scan_power > peak_r) begin
+          peak_r <= scan_power;
         end
         if (above && peak_known_r) begin
           found_r <= 1'b1;
-          if (!found_r || power_pos_r < first_pos_r) begin
-            first_pos_r <= power_pos_r;
+          if (!found_r || place_pos_r < first_pos_r) begin
+            first_pos_r <= place_pos_r;
           end
-          if (!found_r || power_pos_r > last_pos_r) begin
-            last_pos_r <= power_pos_r;
+          if (!found_r || place_pos_r > last_pos_r) begin
+            last_pos_r <= place_pos_r;
           end
         end
         // A profile made during a fade leaves the peak of the last one
         // before it, so the first profile after the fade is read against
         // the channel and not against noise.
-        if (power_last_r) begin
+        if (scan_last) begin
           scan_done_r   <= 1'b1;
           scan_usable_r <= peak_known_r && (found_r || above) && !i_hold;
           if (!i_hold) begin
-            peak_known_r <= (power_r > peak_r) || (peak_r != '0);
-            last_peak_r  <= (power_r > peak_r) ? power_r : peak_r;
+            peak_known_r <= (scan_power > peak_r) || (peak_r != '0);
+            last_peak_r  <= (scan_power > peak_r) ? scan_power : peak_r;
           end
         end
       end
@@ -218,7 +268,7 @@ module cdm_trk_profile
   // first tap of a profile they are moved by 3 thirds per sample of window
   // shift into the new frame, and an edge that leaves the range is dropped.
   localparam int unsigned DELTA_W = POS_W + 1;
-  localparam int unsigned MOVED_W = POS_W + 4;
+  localparam int unsigned MOVED_W = PLACE_W;
   // Two samples in thirds
   localparam logic signed [MOVED_W-1:0] NEAR = MOVED_W'(6);
 
@@ -231,8 +281,8 @@ module cdm_trk_profile
   logic signed [MOVED_W-1:0] moved_first_r;
   logic signed [MOVED_W-1:0] moved_last_r;
   logic                      held_valid_r;
-  logic        [  POS_W-1:0] held_first_r;
-  logic        [  POS_W-1:0] held_last_r;
+  logic signed [MOVED_W-1:0] held_first_r;
+  logic signed [MOVED_W-1:0] held_last_r;
   logic        [  POS_W-1:0] held_shift_r;
   logic        [        3:0] first_age_r;
   logic        [        3:0] last_age_r;
@@ -265,8 +315,8 @@ module cdm_trk_profile
       if (thirds_go_r) begin
         delta_thirds_r <= MOVED_W'(delta_r) + MOVED_W'(delta_r <<< 1);
       end
-      moved_first_r <= $signed(MOVED_W'(held_first_r)) + delta_thirds_r;
-      moved_last_r  <= $signed(MOVED_W'(held_last_r)) + delta_thirds_r;
+      moved_first_r <= held_first_r + delta_thirds_r;
+      moved_last_r  <= held_last_r + delta_thirds_r;
     end
   end
 
@@ -277,26 +327,26 @@ module cdm_trk_profile
   // fading from ageing the edge it set.
   logic                      edge_go_r;
   logic                      edge_usable_r;
-  logic        [  POS_W-1:0] edge_first_r;
-  logic        [  POS_W-1:0] edge_last_r;
+  logic signed [MOVED_W-1:0] edge_first_r;
+  logic signed [MOVED_W-1:0] edge_last_r;
   logic                      first_kept_r;
   logic                      last_kept_r;
   logic        [  POS_W-1:0] first_gap_r;
   logic        [  POS_W-1:0] last_gap_r;
   logic                      select_go_r;
   logic                      select_usable_r;
-  logic        [  POS_W-1:0] select_first_r;
-  logic        [  POS_W-1:0] select_last_r;
+  logic signed [MOVED_W-1:0] select_first_r;
+  logic signed [MOVED_W-1:0] select_last_r;
   logic signed [MOVED_W-1:0] first_gap_wide;
   logic signed [MOVED_W-1:0] last_gap_wide;
   logic                      first_in_range;
   logic                      last_in_range;
   logic                      hold_on;
 
-  assign first_gap_wide = $signed(MOVED_W'(first_pos_r)) - moved_first_r;
-  assign last_gap_wide  = moved_last_r - $signed(MOVED_W'(last_pos_r));
-  assign first_in_range = (moved_first_r >= 0) && (moved_first_r <= $signed(MOVED_W'(mask_r)));
-  assign last_in_range  = (moved_last_r >= 0) && (moved_last_r <= $signed(MOVED_W'(mask_r)));
+  assign first_gap_wide = first_pos_r - moved_first_r;
+  assign last_gap_wide  = moved_last_r - last_pos_r;
+  assign first_in_range = (moved_first_r >= range_start) && (moved_first_r <= range_end_r);
+  assign last_in_range  = (moved_last_r >= range_start) && (moved_last_r <= range_end_r);
   assign hold_on        = held_valid_r && (hold_count_r != '0);
 
   always_ff @(posedge i_clk) begin
@@ -341,16 +391,16 @@ module cdm_trk_profile
         if (!first_kept_r) begin
           select_first_r <= edge_first_r;
         end else if (first_age_r < hold_count_r) begin
-          select_first_r <= edge_first_r - first_gap_r;
+          select_first_r <= edge_first_r - $signed(MOVED_W'(first_gap_r));
         end else begin
-          select_first_r <= edge_first_r - (first_gap_r >> 1);
+          select_first_r <= edge_first_r - $signed(MOVED_W'(first_gap_r >> 1));
         end
         if (!last_kept_r) begin
           select_last_r <= edge_last_r;
         end else if (last_age_r < hold_count_r) begin
-          select_last_r <= edge_last_r + last_gap_r;
+          select_last_r <= edge_last_r + $signed(MOVED_W'(last_gap_r));
         end else begin
-          select_last_r <= edge_last_r + (last_gap_r >> 1);
+          select_last_r <= edge_last_r + $signed(MOVED_W'(last_gap_r >> 1));
         end
       end
 
@@ -384,7 +434,7 @@ module cdm_trk_profile
   // e = (v_first + v_last - Nu)*8/3 in 1/16 sample, centre in samples
   // (v_first + v_last + 3Ng - Nu)/6 and span (v_last - v_first)/3, each
   // rounded to nearest with a constant reciprocal.
-  localparam int unsigned SUM_W = POS_W + 2;
+  localparam int unsigned SUM_W = PLACE_W + 1;
   localparam int unsigned SCALE_W = 18;
   localparam int unsigned WIDE_W = SUM_W + SCALE_W + 1;
   localparam logic [SCALE_W-1:0] EIGHT_THIRDS = SCALE_W'(43691);  // 2^14 * 8/3
@@ -400,7 +450,7 @@ module cdm_trk_profile
   logic        [   POS_W-1:0] fit_low_r;
   logic        [   POS_W-1:0] fit_high_r;
   logic signed [   SUM_W-1:0] far_r;
-  logic        [   SUM_W-1:0] pair_sum_r;
+  logic signed [   SUM_W-1:0] pair_sum_r;
   logic signed [   SUM_W-1:0] centre_offset_r;
   logic                       scale_go_r;
   logic                       scale_usable_r;
@@ -457,9 +507,13 @@ module cdm_trk_profile
       far_r           <= SUM_W'(6 * i_max_step + 3);
       if (select_go_r) begin
         pair_usable_r <= select_usable_r && gathered;
-        pair_misfit_r <= (select_first_r < fit_low_r) || (select_last_r > fit_high_r);
-        pair_sum_r    <= SUM_W'(select_first_r) + SUM_W'(select_last_r);
-        span_thirds_r <= SUM_W'(select_last_r) - SUM_W'(select_first_r);
+        pair_misfit_r <= (select_first_r < $signed(
+            PLACE_W'(fit_low_r)
+        )) || (select_last_r > $signed(
+            PLACE_W'(fit_high_r)
+        ));
+        pair_sum_r <= SUM_W'(select_first_r) + SUM_W'(select_last_r);
+        span_thirds_r <= SUM_W'(select_last_r - select_first_r);
       end
       if (pair_go_r) begin
         scale_usable_r  <= pair_usable_r;
@@ -476,6 +530,33 @@ module cdm_trk_profile
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Read-range anchor
+  // ---------------------------------------------------------------------------
+  // fit_low_r is Nu/2 - 3Ng/2, the part of the range before the anchor path.
+  // verilator lint_off UNUSEDSIGNAL
+  logic anchor_valid;
+  // verilator lint_on UNUSEDSIGNAL
+
+  cdm_trk_anchor #(
+      .POS_W  (POS_W),
+      .PLACE_W(PLACE_W)
+  ) u_anchor (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_forget   (i_forget),
+      .i_pre      (fit_low_r),
+      .i_mask     (mask_r),
+      .i_delta    (delta_thirds_r),
+      .i_update   (select_go_r && select_usable_r),
+      .i_first    (select_first_r),
+      .i_last     (select_last_r),
+      .i_own_first(edge_first_r),
+      .o_valid    (anchor_valid),
+      .o_start    (range_start)
+  );
 
   // verilator lint_off UNUSEDSIGNAL
   logic signed [WIDE_W-1:0] error_rounded;

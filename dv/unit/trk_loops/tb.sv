@@ -76,6 +76,7 @@ module tb;
       .i_tim_level    (8'h10),
       .i_tim_max_step (4'h4),
       .i_tim_hold     (4'h8),
+      .i_tim_forget   (8'd64),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),

@@ -62,6 +62,7 @@ module tb;
       .i_tim_level    ('0),
       .i_tim_max_step ('0),
       .i_tim_hold     ('0),
+      .i_tim_forget   (8'd64),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),

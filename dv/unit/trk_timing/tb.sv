@@ -73,6 +73,7 @@ module tb;
       .i_tim_level    (level),
       .i_tim_max_step (max_step),
       .i_tim_hold     (hold),
+      .i_tim_forget   (8'd64),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),
