@@ -7,6 +7,9 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "trk_profile"))
+from profile_model import ProfileModel  # noqa: E402
+
 NU = {0: 2048, 1: 8192}
 K = {0: 1705, 1: 6817}
 POINTS = {0: 1024, 1: 4096}
@@ -21,7 +24,7 @@ DEADBAND = 16
 LEVEL = 16
 MAX_STEP = 4
 HOLD = 8
-NEAR = 6                    # thirds of a sample
+FORGET = 64
 
 # Paths as (delay in samples in the W = 0 window frame, complex gain). Each
 # scenario may switch to a second channel at a given window.
@@ -55,6 +58,10 @@ SCENARIOS = [
     # the same in guard 1/8 with the new path 0.9 Ng later
     dict(mode=0, guard=2, windows=180, paths=[(30.0, 1.0)],
          change=100, paths2=[(30.0, 1.0), (30.0 + 230.4, -1.0j)], jump=True),
+    # a 0 dB path 0.9 Ng later switched on in guard 1/4, which only the
+    # anchored read range shows as a post-echo
+    dict(mode=0, guard=3, windows=180, paths=[(30.0, 1.0)],
+         change=100, paths2=[(30.0, 1.0), (30.0 + 460.8, 1.0)], jump=True),
     # a 0 dB echo at 0.9 Ng switched off, after which the window comes back
     # to the one path at the step limit with the lock held
     dict(mode=0, guard=3, windows=320, paths=[(30.0, 1.0), (30.0 + 460.8, 1.0)],
@@ -77,32 +84,6 @@ def profile(mode, paths, rng):
     return np.round(taps.real).astype(int), np.round(taps.imag).astype(int)
 
 
-def hold_edges(held, ages, first, last, shift, nu):
-    """Extent hold of the datasheet: an edge that the profile falls more than
-    two samples short of is kept for HOLD profiles, then moves halfway to the
-    profile's edge at every profile. The held edges are moved into the
-    profile's frame first."""
-    if held is None or HOLD == 0:
-        ages[:] = [0, 0]
-        return first, last
-    delta = (shift - held[2]) % nu
-    if delta >= nu // 2:
-        delta -= nu
-    edges = []
-    for index, (own, kept) in enumerate(((first, held[0] + 3 * delta),
-                                         (last, held[1] + 3 * delta))):
-        sign = 1 if index == 0 else -1   # the first edge holds earlier taps
-        if not 0 <= kept < nu or sign * (own - kept) <= NEAR:
-            ages[index] = 0
-            edges.append(own)
-        elif ages[index] < HOLD:
-            ages[index] += 1
-            edges.append(kept)
-        else:
-            edges.append(own - sign * ((sign * (own - kept)) // 2))
-    return edges[0], edges[1]
-
-
 def run_model(scenario, taps_by_window):
     """Windows s carry W_s. The profile of every second symbol from
     FIRST_PROFILE arrives in window s + 2 and its move acts from s + 3."""
@@ -112,13 +93,10 @@ def run_model(scenario, taps_by_window):
     acq_kp, acq_ki, trk_kp, trk_ki, thr, count_max = TIM_CFG
     shift = 0
     shifts = []
-    peak = None
     integ = filt = count = residue = 0
     lock = False
     extent = (0, 0, 0)
-    held = None             # first, last, W of the held edges
-    gathered = 0
-    ages = [0, 0]
+    profiles = ProfileModel(mode, scenario["guard"], LEVEL, HOLD, MAX_STEP, FORGET)
     moves = {}
     rows = []
     first_move = True
@@ -134,35 +112,16 @@ def run_model(scenario, taps_by_window):
         # Profiles of windows before the first move took effect are dropped
         stale = jump is not None and source < jump
         re, im = taps_by_window(source)
-        power = np.minimum(re.astype(np.int64) ** 2 + im.astype(np.int64) ** 2, 2 ** 32 - 1)
-        base = (3 * shifts[source] - (3 * ng >> 1) + (nu >> 1)) % 65536
-        position = (2 * np.arange(len(power)) + base) & (nu - 1)
-        usable = False
-        if peak:
-            threshold = (peak * LEVEL) >> 8
-            above = power >= threshold
-            if np.any(above):
-                usable = True
-                first = int(position[above].min())
-                last = int(position[above].max())
-        peak = int(power.max())
-        if not usable:
-            continue
-        first, last = hold_edges(held, ages, first, last, shifts[source], nu)
-        held = (first, last, shifts[source])
-        # After a restart the first HOLD - 1 extents only gather edges
-        gathered += 1
-        if gathered < HOLD or stale:
+        # Scan, extent hold and anchor. After a restart the first HOLD - 1
+        # extents only gather edges.
+        result = profiles.profile(re, im, shifts[source])
+        if not result["usable"] or stale:
             continue
         jump = None
-        error = ((first + last - nu) * 43691 + 2 ** 13) >> 14
-        centre = ((first + last + 3 * ng - nu) * 10923 + 2 ** 15) >> 16
-        span = ((last - first) * 21845 + 2 ** 15) >> 16
-        extent = (1, centre, span)
-        # An extent that leaves the guard, with a move beyond the step limit
-        misfit = first < (nu >> 1) - (3 * ng >> 1) or last > (nu >> 1) + (3 * ng >> 1)
-        far = abs(first + last - nu) > 6 * MAX_STEP + 3
-        if first_move or (misfit and far):
+        error = result["error"]
+        extent = (1, result["centre"], result["span"])
+        misfit = not result["fits"]
+        if first_move or result["jump"]:
             # The first move and a jump take the whole error, up to half the
             # guard, bypass the filter and clear the residue
             moves[s + 1] = max(-(ng // 2), min(ng // 2, (error + 8) >> 4))

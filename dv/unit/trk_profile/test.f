@@ -1,0 +1,4 @@
+rtl/cdm_pkg.sv
+rtl/trk/cdm_trk_anchor.sv
+rtl/trk/cdm_trk_profile.sv
+dv/unit/trk_profile/tb.sv
