@@ -222,19 +222,53 @@ The pass must be widened, 17 bins per continual pilot for m = −8 to +8 in
 that order, as the FFT emits it during the search. The unit takes m from the
 arrival order and p as ``carrier`` − m. For each bin it forms
 Y_s(p+m)·conj(Y_{s−1}(p+m)), scaled by 2^-12, and adds it to a coherent sum
-for m. The pilots are grouped into 14 sub-bands of 128 carriers (2K) or 512
-carriers (8K), from p. When p enters a new sub-band the magnitude of each
-coherent sum is added to the total of its m and the sum restarts. The
-magnitudes tolerate a phase ramp across the band, as a sampling offset
-causes.
+for m. The pilots are grouped by p into sub-bands of 1024 carriers in 2K (2
+sub-bands) and 512 carriers in 8K (14 sub-bands). When p enters a new
+sub-band the magnitude of each coherent sum is added to the total of its m
+and the sum restarts. The magnitudes tolerate a phase ramp across the band,
+as a sampling offset causes. At 100 ppm the pilots at the two ends of a
+sub-band turn against each other between symbols by 0.8 rad in 2K and 0.4 rad
+in 8K, which costs about 3% and 1% of the coherent sum.
 
 The m with the largest total wins when 16·total(m) > ratio·second, with
-ratio = ``i_int_ratio``. The unit then pulses ``o_int_valid`` with
+ratio = ``i_int_ratio``. The sub-band width sets the margin of this test
+(section 6.1). The unit then pulses ``o_int_valid`` with
 ``o_int_word`` = −m·2^16 and sets ``int_offset`` = m and ``int_done``. When
 the test fails it sets ``int_done`` and ``int_fail`` and gives no pulse. A
 carrier offset of +m spacings moves carrier k to bin k + m and reads as
 ``int_offset`` = +m. The result comes about 80 clocks after the last bin of
 the second pass. ``int_done`` and ``int_fail`` clear at the next start.
+
+6.1 Margin behind a strong echo
+-------------------------------
+
+Every m other than the true offset sums products of data cells, which add
+with random phases, while the true m sums the continual pilots coherently
+within each sub-band. The lead of the winner over the largest of the other
+16 totals therefore grows with the number of pilots in a sub-band. With the
+earlier sub-bands of 128 carriers in 2K, which held about three continual
+pilots each, the winner's total was only about 2.5 times the mean of the
+others on a flat channel, and the largest of them lay near half the winner,
+so the reset ratio of 2 had almost no margin.
+
+A 0 dB echo turns that margin negative at some delays. The continual pilots
+sample \|H\|² = 2 + 2·cos(2π·k·τ/Nu) at fixed carriers, while the data cells
+see its mean of 2. At τ = 460 samples in 2K guard 1/4 the team's pilots see
+a mean \|H\|² of 1.72, and the winner fell below the ratio test in every
+search. Each failure restarted acquisition, so the block never locked. At
+461 samples the pilots see 2.09, and the search passed. A top-level run at
+460 samples read the winner at 1.69 to 1.82 times the runner-up over four
+searches. A floating-point model of the search over random data, written
+from this section, also fails at 410 samples (0.8·Ng) and passes at 461 for
+most draws.
+
+The 2K sub-bands are therefore 1024 carriers wide, with about 22 continual
+pilots each. Over 60 draws at each point the model then gives a median ratio
+of 3.4 at 460 samples and 4.7 on a flat channel, and every draw passes at
+0.5, 0.6, 0.7, 0.8, 0.9 and 0.95 of Ng and at 460 samples, with and without
+a sampling offset of 100 ppm. Sub-bands of 512 carriers in 2K still failed 2
+of 60 draws at 460 samples. The 8K sub-bands hold about 13 pilots each and
+keep a wide margin.
 
 7. Registers
 ============

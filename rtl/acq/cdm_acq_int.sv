@@ -171,12 +171,14 @@ module cdm_acq_int
       .o_rdata(old_bin)
   );
 
-  // Sub-bands are 128 carriers wide in 2K and 512 in 8K, 14 in all.
+  // 2K sub-bands are 1024 carriers wide and 8K ones 512. A narrower 2K band
+  // holds too few pilots to lift the winner over the data carriers behind a
+  // 0 dB echo.
   logic signed [BIN_W-1:0] pilot_carrier;
   logic        [      3:0] band;
 
   assign pilot_carrier = i_bin.carrier - BIN_W'(offset_r) + BIN_W'(INT_SEARCH_SPAN);
-  assign band = (i_bin_desc.mode == MODE_8K) ? 4'(pilot_carrier >>> 9) : 4'(pilot_carrier >>> 7);
+  assign band = (i_bin_desc.mode == MODE_8K) ? 4'(pilot_carrier >>> 9) : 4'(pilot_carrier >>> 10);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin

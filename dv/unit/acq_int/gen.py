@@ -12,7 +12,7 @@ import ofdm  # noqa: E402
 
 SPAN = 8
 CELL_UNIT = 4096
-BAND_SHIFT = {0: 7, 1: 9}
+BAND_SHIFT = {0: 10, 1: 9}
 RATIO = 32
 
 
