@@ -577,6 +577,31 @@ disabled and the ``o_ir`` payload while ``o_ir_valid`` is low. No test can
 see this, and an equivalence proof would need the memories modelled with
 their enable and the payload compared only with valid, which no job does yet.
 
+Rows 57 to 62 were drawn with seed 57 from ``cdm_trk_anchor.sv``, the read-range
+anchor of the tracking unit, and committed before they were run. They are
+listed below.
+
+.. table:: Mutant rows 57 to 62
+
+   ===  ===================  ========  ===============================================  ===================  ===========
+   Row  File                 Kind      Fault                                            Test                 Result
+   ===  ===================  ========  ===============================================  ===================  ===========
+   57   cdm_trk_anchor.sv    control   Anchor valid after reset or a restart            trk_profile          Killed
+   58   cdm_trk_anchor.sv    control   Lower wrap lobe below the range start            trk_profile          Killed
+   59   cdm_trk_anchor.sv    control   Absence test with the pre-range added            trk_profile          Killed
+   60   cdm_trk_anchor.sv    datapath  Forget on any absence                            trk_profile          Killed
+   61   cdm_trk_anchor.sv    datapath  Decision strobe reset to 1                       trk_profile          Equivalent
+   62   cdm_trk_anchor.sv    datapath  Range tail past the end of the range             trk_profile          Killed
+   ===  ===================  ========  ===============================================  ===================  ===========
+
+Row 61 is proved equivalent. The stray decision after reset finds the
+candidate registers at their reset values, which leave the anchor unset. The
+job starts both sides from their own state after reset and compares the
+outputs over one partition that holds every register, and the same job
+fails on the fault of row 57. The six rows were run on their own with
+``scripts/mutants.py run --ids 57 58 59 60 61 62``, and the totals below do
+not include them.
+
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
