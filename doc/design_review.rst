@@ -287,4 +287,16 @@ case beyond T8. The cases below were shown.
                    the front-end datasheet (section 4.5) requires, and the   that change is merged and they pass.                      flush).
                    assertion that no gain changes inside a window fires, so
                    three tests that passed before now fail on it alone.
+   W4    Serious   2K guard 1/4, paths 0.9·Ng apart. With an anchor that     The anchor moves later only as far as the latest held     top_2k_sfn_first_fade (two Rayleigh paths
+                   follows the earliest held path, a first path absent for   path needs to stay 2 samples inside the range, or after   0.8·Ng apart at 20 Hz, lock held 300
+                   a whole hold moves the anchor to the second path, whose   the first path has been absent for TIM_ANCHOR.forget      symbols, no wrong packet) and trk_profile
+                   pre-range is Nu/12. The first path then returns 0.9·Ng    profiles (64 at reset, 128 symbols). A fade leaves it in  (first path absent for 25 profiles, then
+                   before it, reads as a post-echo beyond the guard, and     place (tracking datasheet, section 6.5).                  switched off for good with a forget time of
+                   the window leaves it 315 samples outside the guard until                                                            16).
+                   relock.
+   W5    Serious   2K guard 1/4 with the range run from f − (P − Ng) to f +  The range runs from f − (P − Ng)/2 to f + Ng + (P −       top_2k_echo_ng_on and top_8k_echo_ng_on (0
+                   Ng. A 0 dB echo at f + Ng and a path at f − 256 fall on   Ng)/2, so the echo at exactly Ng lies (P − Ng)/2 from     dB echo at exactly Ng switched on while
+                   the same tap, the main lobe spans about ±2 taps, and      the wrap point, and a tap within 2 samples of either end  locked, lock regained within 16 symbols) and
+                   part of it reads as an earlier path, which the anchor     of the range never becomes the anchor (tracking           trk_profile (the same echo in 2K and 8K, and
+                   then takes.                                               datasheet, section 6.5).                                  a first path on the wrap point).
    ====  ========  ========================================================  ========================================================  ============================================
