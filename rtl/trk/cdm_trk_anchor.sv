@@ -132,7 +132,7 @@ module cdm_trk_anchor
   else $error("cdm_trk_anchor: updates closer than 3 clocks");
 
   property p_anchor_kept;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) anchor_valid_r |=> anchor_valid_r;
+    @(posedge i_clk) i_rst_n && !i_clear && anchor_valid_r |=> anchor_valid_r;
   endproperty
   a_anchor_kept :
   assert property (p_anchor_kept)
