@@ -41,21 +41,26 @@ The features below are built only in part.
                                                under phase noise of 2 Hz linewidth (top_2k_lorentz_2hz,
                                                top_8k_lorentz_2hz) and is still withheld at 20 Hz
                                                (top_2k_phase_noise, reported only).
-   Window jump for a new path                  A profile whose edges leave the guard now moves the window by
-                                               the whole error, up to Ng/2. The rotator turns every carrier
-                                               back to W = 0, so the estimator's stored pilots do not see the
-                                               jump, and the estimator takes the centre of its interpolator
-                                               from the W of the profile's own window (tracking datasheet,
-                                               section 7.1). In guard 1/4 the profile repeats every Nu/3, so
-                                               a path switched on more than 0.67·Ng after the path the window
-                                               is centred on reads as a path before it, and the specified
-                                               switch-on at +0.9·Ng cannot be followed (top_2k_sfn_on,
-                                               top_8k_sfn_on). The unit test trk_timing follows a switch-on
-                                               of +0.6·Ng at guard 1/4 and +0.9·Ng at guard 1/8 within 3
-                                               windows. A different placement rule or a wider extent range is
-                                               needed. After a path is switched off in 2K (top_2k_sfn_off)
-                                               lock returns 7.2 symbols later, but the locked period that
-                                               follows delivers 105 packets where 119 are expected.
+   Window jump for a new path                  A profile whose edges leave the guard moves the window by the
+                                               whole error, up to Ng/2, and the read range of the profile is
+                                               now anchored on the earliest held path (tracking datasheet,
+                                               section 6.5), so a path switched on up to Ng after it reads as
+                                               a post-echo. In top_2k_sfn_on (make test with the test named
+                                               in TESTS) o_lock falls 5.6 symbols after a 0 dB echo at 0.9·Ng
+                                               is switched on and returns 10.6 symbols after the switch,
+                                               within the 16 required, with no wrong packet. The test still
+                                               fails, because the locked period that follows delivers 97
+                                               packets where 106 are expected, and top_2k_sfn_off likewise
+                                               delivers 105 where 119 are expected after lock returns 7.2
+                                               symbols after the switch-off. The three loop locks and the
+                                               pilot phase stayed set when o_lock fell, which points to a
+                                               loss of outer sync in the symbols decoded with the estimate of
+                                               the old channel. The lock state machine returns to LOCKED as
+                                               soon as sync is found again, while the Forney deinterleaver
+                                               needs 11 to 22 more packets before output resumes (outer
+                                               decoder datasheet, section 4), and the shortfall of 9 and 14
+                                               packets below the minimum fits that fill. The timing of each
+                                               packet was not traced.
    MER readout against the true MER            The readouts now remove the estimate noise of the active set,
                                                loaded by firmware into EST_NOISE0 to EST_NOISE3 (equalizer
                                                datasheet, section 6.8). On a flat 2K channel MER_AVERAGE is
@@ -107,14 +112,19 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Lock falls 20.1 symbols after
                                                first lock at symbol 60.0, against 150 required. Of 412
                                                packets 22 are flagged and none is wrong.
-   top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
-                                               which does not return within 40 symbols, because the path
-                                               reads as one before the window's path (section 1.1).
+   top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock
+                                               5.6 symbols later, and lock returns 10.6 symbols after the
+                                               switch, within the 16 required. The locked period from symbol
+                                               79.6 to 109.0 delivers 97 packets where at least 106 are
+                                               expected, because o_lock rises before the Forney fill that
+                                               follows the loss of outer sync has ended (section 1.1). Every
+                                               packet is correct or flagged.
    top_8k_sfn_on                               The same in 8K at 1843 samples: o_lock does not return within
                                                30 symbols of the switch.
    top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
                                                within the 16 required, but the locked period from symbol 76.2
-                                               to 109.0 delivers 105 packets where at least 119 are expected.
+                                               to 109.0 delivers 105 packets where at least 119 are expected,
+                                               for the reason given for top_2k_sfn_on.
    ==========================================  ==============================================================
 
 1.3 Targets

@@ -1141,6 +1141,17 @@ alone, the first move centred the one path that was seen, the window took
 moved the middle by 125 samples and cleared the timing lock, so ``o_lock``
 never rose within 150 symbols.
 
+In ``top_2k_sfn_on`` (2K 64-QAM 2/3 at 30 dB C/N, a 0 dB echo at 461
+samples switched on at symbol 69.0 while locked, run with ``make test`` and
+the test named in ``TESTS``) the anchored range reads the new path as a
+post-echo and the window jumps to hold both paths. ``o_lock`` falls 5.6
+symbols after the switch with the three loop locks set, returns 10.6 symbols
+after it, and every packet is correct or flagged. The test fails on the
+packets of the locked period that follows (97 where 106 are expected), for
+the reason given in the known issues (section 1.1). Before the anchor the
+same switch-on read as a path before the window's path and lock did not
+return within 40 symbols.
+
 In ``top_2k_phase_noise`` (2K 16-QAM 1/2 at 30 dB C/N, a Wiener phase of
 20 Hz linewidth, 11° RMS per symbol) lock does not set within the 150
 symbols of the test, and all 214 packets are correct. The phase at this
