@@ -393,7 +393,11 @@ the first path, however long the extent hold lets it go, leaves the anchor
 where it is for ``forget`` profiles (128 symbols at the reset value of 64),
 so that a first path that returns reads where it is and not as a post-echo
 beyond the guard. A path that drifts towards the end of the range pushes the
-anchor later only as far as needed to keep it 2 samples inside the end. A
+anchor later only as far as needed to keep it 2 samples inside the end, so
+the rule follows a path that moves by less than 2 samples per profile. A
+sampling offset of 100 ppm moves the paths of 8K by about that much against
+the taps, but at the reset ``forget`` the first path is forgotten and taken
+again long before a later path nears the end of the range. A
 tap in the first or last 2 samples of the range, where a path just beyond the
 range would show its main lobe, never becomes the anchor. Profiles that give
 no extent leave the anchor and the absence count alone. Reset, flush, a
