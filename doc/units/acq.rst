@@ -403,3 +403,23 @@ pass, and the +3.5 case with the estimate +0.5 and the top sub-band case
 failed the ratio test.
 
 All three tests pass in the simulator, each in under 40 seconds.
+
+At the top level the echo acquisition tests run 2K 64-QAM 2/3 at guard 1/4
+and 30 dB C/N through a 0 dB static echo. Copies of two of them were run with
+``make test`` and the test named in ``TESTS`` after the sub-bands were
+widened, with the results below. The other points of the sweep (0.5, 0.6,
+0.7, 0.9 and 0.95 of Ng in 2K and all of 8K) were not run with this change.
+
+.. table:: Acquisition through a 0 dB echo, 2K guard 1/4
+
+   =============  ================  ==========  ===========  ================
+   Echo delay     First correct     First lock  Lock held    Packets
+                  packet (symbol)   (symbol)    (symbols)
+   =============  ================  ==========  ===========  ================
+   460 samples    46.3              75.1        30.2         219, all correct
+   410 (0.8·Ng)   29.2              59.1        30.1         223, all correct
+   =============  ================  ==========  ===========  ================
+
+Lock was held to the end of both runs. The limit on the first correct packet
+is 140 symbols. Before the change a run at 460 samples never locked, and
+acquisition restarted six times in 150 symbols.
