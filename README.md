@@ -39,7 +39,8 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   three PI loops with lock detectors that hold lock on a long filter: carrier
   from the continual pilots, sampling from the upper and lower pilot halves,
   and timing from the impulse-response profile read in the frame of the window
-  that produced it, with a window jump when the paths leave the guard.
+  that produced it over a range anchored on the earliest held path, with a
+  window jump when the paths leave the guard.
 - Channel estimator with four-symbol scattered-pilot phase detection, linear
   time interpolation and a programmable frequency interpolator whose set and
   centre follow the measured channel extent.
@@ -67,8 +68,9 @@ acquisition targets are met. The MER readout follows the true MER of the
 received signal within 0.3 dB on a flat channel, but reads up to 0.97 dB high
 through a 0 dB echo at low C/N. Lock holds through tuner drift, tuner phase
 noise of 2 Hz linewidth and ±100 ppm with the tuner on its own oscillator. It
-is not held through Rayleigh paths at 100 Hz and above, and the window does
-not follow a path switched on at 0.9 Ng in guard 1/4. Synthesis keeps
+is not held through Rayleigh paths at 100 Hz and above. The window now follows
+a 0 dB path switched on at 0.9 Ng in 2K guard 1/4, but the locked period after
+the switch loses about 11 packets to the Forney fill. Synthesis keeps
 141.6 ps of the 200 ps aimed for layout, ten of the eleven units pass layout,
 and the 8K implementation MER fell from 61.5 to 54.7 dB with the tuner word
 confined to the guard.
@@ -154,7 +156,7 @@ this round's re-timing, and their tests passed again in the latest
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
 | Rayleigh paths at 100 Hz (2K), 180 Hz (2K) and 45 Hz (8K) | lock held 4.8, 3.5 and 20.1 symbols after first lock; no packet wrong | held 300, 300 and 150 symbols | `make test-long` (top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45), failing |
-| 0 dB SFN path switched on at 0.9 Ng while locked, and switched off | switch-on: lock not regained in 40 (2K) and 30 (8K) symbols; switch-off: lock back after 7.2 symbols | regained within 16 symbols | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off), failing |
+| 0 dB SFN path switched on at 0.9 Ng while locked, and switched off | 2K switch-on: lock back after 10.6 symbols with the anchored read range, 97 packets in the locked period where 106 are expected; 8K switch-on (before the anchor): lock not regained in 30 symbols; switch-off: lock back after 7.2 symbols, 105 packets where 119 are expected | regained within 16 symbols, every packet of the locked period | `make test` with TESTS (top_2k_sfn_on, top_2k_sfn_off), `make test-long` (top_8k_sfn_on), failing |
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
 | Fade of 34 symbols without a flush, loss of signal with restart | relock 27 symbols after the signal returns, no restart; restart by timeout and relock | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
