@@ -867,26 +867,30 @@ invariant.
                                                      clear
    top_2k_lorentz_2hz    59.2          1.9 of 300    Carrier clear       119, none flagged  0.0033     Fails
    top_8k_lorentz_2hz    59.1          21.0 of 60    Carrier clear       557, none flagged  0.0076     Fails
-   top_2k_sfn_on         59.1          See below     Timing clear        171, 3 flagged     0.0010     Fails
+   top_2k_sfn_on         59.0          See below     All set             268, 3 flagged     0.0005     Fails
    top_8k_sfn_on         56.0          See below     All set             710, 4 flagged     0.0020     Fails
    top_2k_sfn_off        59.3          See below     All set             270, 4 flagged     0.0024     Fails
    top_8k_tuner_p100     56.3          30.0 of 30    None                221, none flagged  0.0017     Passes
    top_8k_tuner_m100     56.3          30.0 of 30    None                221, none flagged  0.0011     Passes
    ====================  ============  ============  ==================  =================  =========  ======
 
-In the SFN tests the echo was switched at symbol 69.0 in 2K and 66.0 in 8K,
-and ``o_lock`` fell 4.1 symbols after the switch-on in 2K, 5.2 symbols after
-it in 8K and 4.4 symbols after the switch-off. Lock did not return within the 16 symbols
-allowed after either switch-on, and was low at the end of the 40 symbols
-watched in 2K and the 30 in 8K. A probe run of top_2k_sfn_on that watched
-150 symbols saw no packet after symbol 73 and the state in SYNC at the end.
-After the switch-off lock returned at 76.2, 7.2 symbols after the switch,
-then fell again at 91.2 and was low at the end, and the period from 76.2 to
-91.2 delivered 38 packets against the 53 that a reported lock requires. With
-the echo delay at 460 samples in place of 461, top_2k_sfn_off never
-acquired, because every integer search failed over 150 symbols. The two 2K
-SFN tests gave the same figures again after the estimator's narrower
-interpolator set and the estimate noise correction were merged.
+In the SFN tests the echo was switched at symbol 69.0 in 2K and 66.0 in 8K.
+With the read range anchored on the earliest held path (tracking datasheet,
+section 6.5), ``o_lock`` fell 5.6 symbols after the 2K switch-on and returned
+10.6 symbols after it, and the locked period from symbol 79.6 to 109.0
+delivered 97 packets against the 106 required (``make test`` with
+top_2k_sfn_on and top_2k_sfn_off in ``TESTS``). Before the anchor ``o_lock``
+fell 4.1 symbols after the switch-on in 2K and 5.2 symbols after it in 8K,
+and did not return within the 40 symbols watched in 2K and the 30 in 8K, and
+a probe run of top_2k_sfn_on that watched 150 symbols saw no packet after
+symbol 73. The 8K test has not been run with the anchor. After the
+switch-off ``o_lock`` fell 4.4 symbols after the switch and returned at
+symbol 76.2, and the period from 76.2 to the end at 109.0 delivered 105
+packets against the 119 required, with and without the anchor. The shortfall
+in both 2K tests fits the Forney fill after the outer decoder lost sync
+(known issues, section 1.1). With the echo delay at 460 samples in place of
+461, top_2k_sfn_off never acquired before the 2K sub-bands of the integer
+search were widened (acquisition datasheet, section 6.1).
 
 The first correct packet of top_2k_lorentz_2hz came 29.2 symbols after
 reset, inside its limit of 140. The reference receiver decoded 294 packets
