@@ -125,6 +125,10 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                within the 16 required, but the locked period from symbol 76.2
                                                to 109.0 delivers 105 packets where at least 119 are expected,
                                                for the reason given for top_2k_sfn_on.
+   ctrl_regs                                   GAIN_HOLD, GAIN_CHANGES, CAR_DET, SAM_DET, DOPPLER and
+                                               DOPPLER_CFG are defined in the register map but not yet built
+                                               in the control unit, so their accesses answer PSLVERR.
+                                               TIM_ANCHOR and every older register match the model.
    ==========================================  ==============================================================
 
 1.3 Targets

@@ -275,6 +275,7 @@ module tb;
                ((value & CAPTURE_CFG_KIND_MASK) >> CAPTURE_CFG_KIND_SHIFT) != 3;
       end
       STAT_CFG:    return (value & STAT_CFG_SYMBOLS_MASK) != 0;
+      TIM_ANCHOR:  return (value & TIM_ANCHOR_FORGET_MASK) != 0;
       default:     return 1'b1;
     endcase
   endfunction
@@ -475,6 +476,7 @@ module tb;
     expected.tim_level = field(TIM_CFG, TIM_CFG_LEVEL_MASK, TIM_CFG_LEVEL_SHIFT);
     expected.tim_max_step = field(TIM_CFG, TIM_CFG_MAX_STEP_MASK, TIM_CFG_MAX_STEP_SHIFT);
     expected.tim_hold = field(TIM_CFG, TIM_CFG_HOLD_MASK, TIM_CFG_HOLD_SHIFT);
+    expected.tim_forget = field(TIM_ANCHOR, TIM_ANCHOR_FORGET_MASK, TIM_ANCHOR_FORGET_SHIFT);
     expected.interp_force =
         field(CHEST_CFG, CHEST_CFG_INTERP_FORCE_MASK, CHEST_CFG_INTERP_FORCE_SHIFT);
     expected.interp_thr0 = field(INTERP_THR0, INTERP_THR0_THR0_MASK, INTERP_THR0_THR0_SHIFT);
