@@ -23,7 +23,7 @@ module cdm_trk_anchor
     output logic signed [PLACE_W-1:0] o_start
 );
 
-  // Both two samples in thirds
+  // Wrap lobe and presence margin, 2 samples in thirds
   localparam logic signed [PLACE_W-1:0] LOBE = PLACE_W'(6);
   localparam logic signed [PLACE_W-1:0] NEAR = PLACE_W'(6);
 
