@@ -267,6 +267,7 @@ module cdm_demod
       .i_dop_avg_log2 (cfg.doppler_avg_log2),
       .i_tim_level    (cfg.tim_level),
       .i_tim_hold     (cfg.tim_hold),
+      .i_tim_forget   (cfg.tim_forget),
       .i_tim_max_step (cfg.tim_max_step),
       .o_win_valid    (win_valid),
       .o_win          (win),

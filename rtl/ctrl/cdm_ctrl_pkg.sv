@@ -86,6 +86,7 @@ package cdm_ctrl_pkg;
   localparam logic [REG_OFFSET_W-1:0] OFS_SAM_DET = 12'h154;
   localparam logic [REG_OFFSET_W-1:0] OFS_DOPPLER = 12'h158;
   localparam logic [REG_OFFSET_W-1:0] OFS_DOPPLER_CFG = 12'h15C;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TIM_ANCHOR = 12'h160;
   localparam logic [REG_OFFSET_W-1:0] OFS_MER_CFG = 12'h180;
   localparam logic [REG_OFFSET_W-1:0] OFS_MEAS_CMD = 12'h184;
   localparam logic [REG_OFFSET_W-1:0] OFS_MER_CORR0 = 12'h188;
