@@ -113,6 +113,20 @@ package cdm_top_tests_pkg;
   `include "top_2k_true_mer_16qam/test.svh"
   `include "top_2k_true_mer_qpsk/test.svh"
   `include "top_2k_true_carrier_mer/test.svh"
+  `include "cdm_echo_acq_test.svh"
+  `include "top_2k_acq_echo_050/test.svh"
+  `include "top_2k_acq_echo_060/test.svh"
+  `include "top_2k_acq_echo_070/test.svh"
+  `include "top_2k_acq_echo_080/test.svh"
+  `include "top_2k_acq_echo_090/test.svh"
+  `include "top_2k_acq_echo_095/test.svh"
+  `include "top_2k_acq_echo_460/test.svh"
+  `include "top_8k_acq_echo_050/test.svh"
+  `include "top_8k_acq_echo_060/test.svh"
+  `include "top_8k_acq_echo_070/test.svh"
+  `include "top_8k_acq_echo_080/test.svh"
+  `include "top_8k_acq_echo_090/test.svh"
+  `include "top_8k_acq_echo_095/test.svh"
   `include "top_8k_ir_drops/test.svh"
 
   // ---------------------------------------------------------------------------
@@ -220,6 +234,19 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_true_mer_16qam)
     `CDM_TOP_TEST(top_2k_true_mer_qpsk)
     `CDM_TOP_TEST(top_2k_true_carrier_mer)
+    `CDM_TOP_TEST(top_2k_acq_echo_050)
+    `CDM_TOP_TEST(top_2k_acq_echo_060)
+    `CDM_TOP_TEST(top_2k_acq_echo_070)
+    `CDM_TOP_TEST(top_2k_acq_echo_080)
+    `CDM_TOP_TEST(top_2k_acq_echo_090)
+    `CDM_TOP_TEST(top_2k_acq_echo_095)
+    `CDM_TOP_TEST(top_2k_acq_echo_460)
+    `CDM_TOP_TEST(top_8k_acq_echo_050)
+    `CDM_TOP_TEST(top_8k_acq_echo_060)
+    `CDM_TOP_TEST(top_8k_acq_echo_070)
+    `CDM_TOP_TEST(top_8k_acq_echo_080)
+    `CDM_TOP_TEST(top_8k_acq_echo_090)
+    `CDM_TOP_TEST(top_8k_acq_echo_095)
     `CDM_TOP_TEST(top_8k_ir_drops)
     return null;
   endfunction
