@@ -127,6 +127,8 @@ package cdm_top_tests_pkg;
   `include "top_8k_acq_echo_080/test.svh"
   `include "top_8k_acq_echo_090/test.svh"
   `include "top_8k_acq_echo_095/test.svh"
+  `include "top_2k_gain_static/test.svh"
+  `include "top_8k_gain_static_echo/test.svh"
   `include "top_8k_ir_drops/test.svh"
 
   // ---------------------------------------------------------------------------
@@ -247,6 +249,8 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_8k_acq_echo_080)
     `CDM_TOP_TEST(top_8k_acq_echo_090)
     `CDM_TOP_TEST(top_8k_acq_echo_095)
+    `CDM_TOP_TEST(top_2k_gain_static)
+    `CDM_TOP_TEST(top_8k_gain_static_echo)
     `CDM_TOP_TEST(top_8k_ir_drops)
     return null;
   endfunction
