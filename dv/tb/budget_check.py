@@ -23,6 +23,16 @@ FFT_LIMIT_DB = -60.0
 ESTIMATE_LIMIT_DB = 10 * np.log10(10 ** -6.0 + 10 ** -5.0)
 EQUALIZER_LIMIT_DB = -60.0
 MER_FLOOR_DB = 45.0
+
+# Channel-estimate lines given in the implementation report, the 8K one from
+# before the tuner word was confined to the guard. A floor test fails above
+# the line of its base test.
+EARLIER_ESTIMATE_DB = {
+    "top_2k_budget_echo": -57.7,
+    "top_2k_budget_flat": -61.7,
+    "top_2k_budget_held": -57.7,
+    "top_8k_budget_held": -53.3,
+}
 MIN_SYMBOLS = 8
 LOCATE_SPAN = 64
 
@@ -126,8 +136,12 @@ def locate(reference, window, guess):
     return first + int(np.argmax(score))
 
 
-def main(name, outdir):
+def main(name, outdir, estimate_floor=False):
     failures = []
+    earlier = EARLIER_ESTIMATE_DB.get(name.removesuffix("_floor"))
+    if estimate_floor and earlier is None:
+        print(f"{name}: no earlier channel-estimate figure")
+        return 1
     sidecar_samples, sidecar = rx.read_capture(os.path.join(outdir, "adc.bin"))
     config = rx.config_from_sidecar(sidecar)
     nu = NU[config.mode]
@@ -253,6 +267,12 @@ def main(name, outdir):
         print(f"METRIC {name} budget_{key}_db {value:.2f}{limit_text} ({label})")
         if limit is not None and value > limit:
             failures.append(f"{label}: {value:.2f} dB above {limit:.1f} dB")
+    if earlier is not None:
+        estimate = db(figures["estimate"])
+        print(f"METRIC {name} budget_estimate_earlier_db {estimate:.2f} earlier {earlier:.1f} "
+              f"limit {ESTIMATE_LIMIT_DB:.1f}{' floor' if estimate_floor else ''}")
+        if estimate_floor and estimate > earlier:
+            failures.append(f"channel estimate {estimate:.2f} dB above the earlier {earlier:.1f} dB")
     print(f"METRIC {name} budget_equalized_mer_db {mer:.2f} floor {MER_FLOOR_DB:.1f}")
     if mer < MER_FLOOR_DB:
         failures.append(f"equalized MER {mer:.2f} dB under {MER_FLOOR_DB:.1f} dB")

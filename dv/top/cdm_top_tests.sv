@@ -129,6 +129,9 @@ package cdm_top_tests_pkg;
   `include "top_8k_acq_echo_095/test.svh"
   `include "top_2k_gain_static/test.svh"
   `include "top_8k_gain_static_echo/test.svh"
+  `include "top_2k_64qam_echo_floor/test.svh"
+  `include "top_8k_64qam_echo_floor/test.svh"
+  `include "top_8k_budget_held_floor/test.svh"
   `include "top_8k_ir_drops/test.svh"
 
   // ---------------------------------------------------------------------------
@@ -251,6 +254,9 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_8k_acq_echo_095)
     `CDM_TOP_TEST(top_2k_gain_static)
     `CDM_TOP_TEST(top_8k_gain_static_echo)
+    `CDM_TOP_TEST(top_2k_64qam_echo_floor)
+    `CDM_TOP_TEST(top_8k_64qam_echo_floor)
+    `CDM_TOP_TEST(top_8k_budget_held_floor)
     `CDM_TOP_TEST(top_8k_ir_drops)
     return null;
   endfunction
