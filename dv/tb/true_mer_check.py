@@ -18,6 +18,7 @@ from model import rx  # noqa: E402
 from model.common import CELL_UNIT  # noqa: E402
 
 LIMIT_DB = 0.3
+FLOOR_CN_DB = 40.0
 NOT_MEASURED = 1 << 31
 
 
@@ -84,6 +85,12 @@ def check_average(name, point, result, true, correction, failures):
     print(f"METRIC {name} noise_var {point['label']} cn {point['cn']:.1f} "
           f"readout {noise_db:.2f} true {true_noise_db:.2f} difference {noise_difference:+.2f} "
           f"dB below the channel power")
+    # The block's own noise floor shows most at the highest C/N
+    if point["cn"] >= FLOOR_CN_DB:
+        block = 10 ** (-point["readout"] / 10) - 10 ** (-true_db / 10)
+        floor_text = f"{-10 * np.log10(block):.2f}" if block > 0 else "none"
+        print(f"METRIC {name} block_floor {point['label']} cn {point['cn']:.1f} "
+              f"difference {difference:+.2f} limit {LIMIT_DB:.1f} implied_floor_db {floor_text}")
     if abs(difference) > LIMIT_DB:
         failures.append(f"MER readout {point['readout']:.2f} dB against the true "
                         f"{true_db:.2f} dB at {point['cn']:.1f} dB C/N")

@@ -132,6 +132,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_64qam_echo_floor/test.svh"
   `include "top_8k_64qam_echo_floor/test.svh"
   `include "top_8k_budget_held_floor/test.svh"
+  `include "top_2k_true_mer_echo6/test.svh"
   `include "top_8k_ir_drops/test.svh"
 
   // ---------------------------------------------------------------------------
@@ -257,6 +258,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_64qam_echo_floor)
     `CDM_TOP_TEST(top_8k_64qam_echo_floor)
     `CDM_TOP_TEST(top_8k_budget_held_floor)
+    `CDM_TOP_TEST(top_2k_true_mer_echo6)
     `CDM_TOP_TEST(top_8k_ir_drops)
     return null;
   endfunction
