@@ -544,6 +544,39 @@ spread of single carriers is reported beside that of the model's corrected
 readout (verification plan, section 4.5). The model's packets must all be
 correct, as in the other checks.
 
+At every point of 40 dB C/N or more the check also prints a ``block_floor``
+line with the readout less the true MER beside the 0.3 dB limit, and the
+noise floor of the block that the difference implies, 10·log10 of the error
+power that the readout holds beyond the true error. The line is reported,
+not checked.
+
+4.6 Gain changes
+----------------
+
+A gain-change test watches ``o_agc_gain`` at every clock from reset and keeps
+the cycle of each change. It reads ``LOCK_STATE`` 32 times a symbol until a
+read returns a state after FILL, and counts the changes from the end of that
+read on. A change between the start of the last read that returned FILL or an
+earlier state and the end of the first read past FILL may lie on either side
+of the transition, and is counted as unsure. At the end of the run it reads
+``GAIN_CHANGES``. The test passes when no change is counted, ``in_band`` is 0
+and ``tuner`` lies between the changes counted and the changes counted plus
+the unsure ones.
+
+4.7 MER after a level step
+--------------------------
+
+The level step of ``top_2k_agc_step`` is applied at the ADC sample in the
+middle of transmitted symbol S. ``MER_SYMBOL`` is read 8 times a symbol, and
+each new value is taken as the MER of the last symbol that the equalizer
+monitor has matched at that read. The reference level is the mean of the dB
+values of symbols S−8 to S−1. Every symbol from S+8 to S+23 must then lie
+within 1 dB of it, and the same rule is applied to the monitor's own MER of
+those symbols (section 4). A symbol whose cells are all erased has no MER
+and is left out of the rule and counted. The test fails when a symbol before
+the step has no value, when ``MER_SYMBOL`` has no value for a symbol that the
+monitor measured after S+7, or when no symbol after S+7 is measured.
+
 5. Tests
 ========
 
@@ -587,9 +620,12 @@ none flagged, and the checks of section 4.
    top_2k_64qam_7_8      64-QAM rate 7/8                                           As above
    top_2k_5mhz, _6mhz,   5, 6 and 7 MHz channels                                   Lock within 150 symbols, 24 packets
    _7mhz
-   top_2k_agc_step       The received level falls by 6 dB in the middle of a       24 packets after lock and 24 after
-                         symbol while locked, and rises again in the middle of     each step, lock held, o_agc_gain
-                         a later symbol                                            moved by the step within 32 LSB
+   top_2k_agc_step       30 dB C/N. The received level falls by 6 dB in the        24 packets after lock and 24 after
+                         middle of transmitted symbol S while locked, and rises    each step, correct or flagged, lock
+                         again in the middle of a later symbol                     held, o_agc_gain moved by the step
+                                                                                   within 32 LSB, and the MER of every
+                                                                                   symbol from S+8 to S+23 within 1 dB
+                                                                                   of the mean over S−8 to S−1
    top_2k_lock_wait      LOCK_CFG.loop_wait 7 and need_frame 1,                    The states climb to LOCKED, LOOP is
                          TPS_CFG.frame_confirm 3 and TO_SYNC 280. After 12         left only with the three loop locks
                          packets the carrier offset steps to 0.04 spacings in the  and LOCKED only with frame sync.
@@ -718,6 +754,8 @@ fresh average after that, as in section 4.3.
                             (``carrier_log2`` 8) at 35 and then 20 dB                within 0.3 dB of its true MER, the
                                                                                      flags right, the comb within 0.3 dB
                                                                                      of the true comb
+   top_2k_true_mer_echo6    2K 64-QAM 2/3, 6 dB echo (amplitude 0.5012) at 154       As top_2k_true_mer
+                            samples (0.3 Ng), AWGN 30, 25 and 20 dB in one run
    top_8k_ir_drops          8K QPSK 1/2 guard 1/32, ADC 100 ppm fast, a soft reset   IR_DROPS 0 after reset, while locked
                             after lock                                               and after relock, at least 10
                                                                                      profiles in 24 symbols before and
@@ -775,6 +813,61 @@ the lock invariant checker reports the first rise of ``o_lock`` (section 4.1).
    top_2k_phase_noise       16-QAM, Wiener phase noise of 20 Hz linewidth, 30 dB     As above
                             C/N
    =======================  =======================================================  =====================================
+
+The tests below run a static 0 dB echo beside the main path at 30 dB C/N,
+with guard 1/4 and rate 2/3 programmed, 64-QAM in 2K and 16-QAM in 8K. The
+name gives the echo delay in hundredths of Ng, rounded to a whole sample, or
+in samples for ``top_2k_acq_echo_460``. Each must deliver its first correct
+packet within 140 symbols of reset, lock within 40 symbols after that packet
+and keep ``o_lock`` high for 30 symbols more, with 24 packets, correct or
+flagged, none wrong, missing or repeated.
+
+.. table:: Acquisition through strong echoes
+
+   ========================  ==========  =======================  ======================
+   Test                      Mode        Echo delay (samples)     Fraction of Ng
+   ========================  ==========  =======================  ======================
+   top_2k_acq_echo_050       2K          256                      0.5
+   top_2k_acq_echo_060       2K          307                      0.6
+   top_2k_acq_echo_070       2K          358                      0.7
+   top_2k_acq_echo_080       2K          410                      0.8
+   top_2k_acq_echo_090       2K          461                      0.9
+   top_2k_acq_echo_095       2K          486                      0.95
+   top_2k_acq_echo_460       2K          460                      0.898
+   top_8k_acq_echo_050       8K          1024                     0.5
+   top_8k_acq_echo_060       8K          1229                     0.6
+   top_8k_acq_echo_070       8K          1434                     0.7
+   top_8k_acq_echo_080       8K          1638                     0.8
+   top_8k_acq_echo_090       8K          1843                     0.9
+   top_8k_acq_echo_095       8K          1946                     0.95
+   ========================  ==========  =======================  ======================
+
+The tests below hold the restored figures of the implementation MER and of
+the channel estimate, and count the gain changes after lock. The figures of
+the first three are those measured before the tuner word was confined to the
+guard between FFT windows. ``top_2k_64qam_echo`` and ``top_8k_64qam_echo``
+print their figure beside the same earlier figure, and every budget test
+prints its channel-estimate line beside the figure of the implementation
+report.
+
+.. table:: Restoration and gain-change tests
+
+   ========================  ======================================  ======================================
+   Test                      Stimulus                                Passes when
+   ========================  ======================================  ======================================
+   top_2k_64qam_echo_floor   As top_2k_64qam_echo                    As top_2k_64qam_echo, and the
+                                                                     equalizer MER at least 60.9 dB
+   top_8k_64qam_echo_floor   As top_8k_64qam_echo                    As top_8k_64qam_echo, and the
+                                                                     equalizer MER at least 61.5 dB
+   top_8k_budget_held_floor  As top_8k_budget_held                   As top_8k_budget_held, and the
+                                                                     channel estimate line at most
+                                                                     −53.3 dB
+   top_2k_gain_static        2K 64-QAM 2/3, flat, 30 dB C/N, lock,   The rule of section 4.6, lock held,
+                             60 packets and 64 more symbols          every packet correct
+   top_8k_gain_static_echo   8K 64-QAM 2/3, 0 dB echo at 1843        As above
+                             samples, 30 dB C/N, lock, 60 packets
+                             and 24 more symbols
+   ========================  ======================================  ======================================
 
 The DUT tests also run the reference receiver on their capture (``check.py``)
 to show that the stimulus itself was clean.

@@ -101,6 +101,7 @@ too long for CI.
    top_2k_reset_apb       Hard and soft reset, APB access in the first cycle after each
    top_2k_acq_m84         Integer offset search at −8.4 spacings, −50 ppm, guard 1/32
                           detected, first correct packet within 140 symbols
+   top_2k_acq_echo_460    Acquisition through a 0 dB echo at 460 samples, 64-QAM 2/3
    top_2k_guard_1_16      Guard 1/16
    top_8k_guard_1_32      8K FFT, 8K pilot lists and deinterleavers
    top_2k_7mhz            Resampler at 7 MHz
@@ -253,7 +254,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_16qam_*,                16-QAM and 64-QAM at rates 2/3 to 7/8, every packet correct           Modes
    top_2k_64qam_*
    top_2k_5mhz, _6mhz, _7mhz      5, 6 and 7 MHz channels, every packet correct                         Modes
-   top_2k_agc_step                Received level step of 6 dB in mid-symbol while locked, both ways     Corner case
+   top_2k_agc_step                Received level step of 6 dB in mid-symbol while locked, both ways,   Corner case
+                                  packets correct or flagged, MER back within 1 dB in 8 symbols
    top_2k_lock_wait               Lock waiting for the three loop locks and TPS frame sync, then a     Lock states
                                   carrier offset step that drops the carrier lock, relock from LOOP
    top_2k_fifo_overflow           Sink stalls that overflow the packet FIFO, whole packets dropped      R6
@@ -295,6 +297,15 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_acq_*                   First correct packet within 140 symbols at +8.4, −8.4, +0.5 and       R12
                                   −7.5 spacings, each at guards 1/4 and 1/32 detected and at +50
                                   and −50 ppm, several start phases
+   top_2k_acq_echo_*,             First correct packet within 140 symbols and lock held through a 0     R12, R3
+   top_8k_acq_echo_*              dB static echo at 0.5 to 0.95 Ng and at 460 samples, 30 dB C/N
+   top_2k_gain_static,            No gain change after FILL on a static channel, counted at            Numeric budget
+   top_8k_gain_static_echo        o_agc_gain and against GAIN_CHANGES
+   top_2k_64qam_echo_floor,       Implementation MER and the 8K channel-estimate line at their         Numeric budget
+   top_8k_64qam_echo_floor,       figures before the tuner word was confined to the guard
+   top_8k_budget_held_floor
+   top_2k_true_mer_echo6          MER_AVERAGE and NOISE_VAR against the true MER through a 6 dB echo   MER readout
+                                  at 0.3 Ng, 30 to 20 dB C/N
    top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, lock held                    Tracking
    Every top-level test           The lock invariant of the interface specification, section 8.6,      Lock invariant
                                   against the channel's true offsets
