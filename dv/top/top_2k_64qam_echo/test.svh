@@ -41,7 +41,7 @@ class top_2k_64qam_echo extends cdm_top_test;
       if (mer_monitor_h != null) first = mer_monitor_h.measured() + SKIP_SYMBOLS;
       check_implementation_mer(env, MER_SYMBOLS, SKIP_SYMBOLS, floor_db);
       if (mer_monitor_h != null) begin
-        $display("METRIC %s implementation_mer %.2f requirement %.1f earlier %.1f limit %.1f", name,
+        $display("METRIC %s implementation_mer %.3f requirement %.1f earlier %.1f limit %.1f", name,
                  mer_monitor_h.mer_db(first, first + MER_SYMBOLS - 1), REQUIRED_DB, earlier_db,
                  floor_db);
       end

@@ -76,6 +76,7 @@ class top_2k_agc_step extends cdm_mode_test;
     int unsigned count[2];
     int unsigned erased = 0;
     string       source[2] = '{"MER_SYMBOL", "monitor"};
+    string       series;
 
     while ((mer_monitor_h.measured() == 0 ||
             mer_monitor_h.sent_symbol[mer_monitor_h.measured()-1] <= last + 1) &&
@@ -119,6 +120,13 @@ class top_2k_agc_step extends cdm_mode_test;
       count[0]++;
       if (magnitude(readout[s] - level[0]) > magnitude(worst[0])) worst[0] = readout[s] - level[0];
     end
+    series = "";
+    for (int unsigned s = step_symbol - BEFORE_SYMBOLS; s <= last; s++) begin
+      series = {series, $sformatf(" %0d:%s/%s", s,
+                                  readout.exists(s) ? $sformatf("%.2f", readout[s]) : "-",
+                                  monitor_mer(s, mer) ? $sformatf("%.2f", mer) : "-")};
+    end
+    $display("%s: MER_SYMBOL/monitor by symbol around the %s step:%s", name, label, series);
     $display("METRIC %s mer_return %s step_symbol %0d readout_before %.2f worst_after %.2f monitor_before %.2f worst_after %.2f symbols %0d/%0d not_measured %0d",
              name, label, step_symbol, level[0], worst[0], level[1], worst[1], count[0], count[1],
              erased);
