@@ -570,7 +570,9 @@ The level step of ``top_2k_agc_step`` is applied at the ADC sample in the
 middle of transmitted symbol S. ``MER_SYMBOL`` is read 8 times a symbol, and
 each new value is taken as the MER of the last symbol that the equalizer
 monitor has matched at that read. The reference level is the mean of the dB
-values of symbols S−8 to S−1. Every symbol from S+8 to S+23 must then lie
+values of symbols S−11 to S−4. It stops at S−4 because time interpolation
+takes pilots from up to three symbols ahead, so the estimates of S−3 to S−1
+already hold pilots taken after the step. Every symbol from S+8 to S+23 must then lie
 within 1 dB of it, and the same rule is applied to the monitor's own MER of
 those symbols (section 4). A symbol whose cells are all erased has no MER
 and is left out of the rule and counted. The test fails when a symbol before
@@ -625,7 +627,8 @@ none flagged, and the checks of section 4.
                          again in the middle of a later symbol                     held, o_agc_gain moved by the step
                                                                                    within 32 LSB, and the MER of every
                                                                                    symbol from S+8 to S+23 within 1 dB
-                                                                                   of the mean over S−8 to S−1
+                                                                                   of the mean over S−11 to S−4
+                                                                                   (section 4.7)
    top_2k_lock_wait      LOCK_CFG.loop_wait 7 and need_frame 1,                    The states climb to LOCKED, LOOP is
                          TPS_CFG.frame_confirm 3 and TO_SYNC 280. After 12         left only with the three loop locks
                          packets the carrier offset steps to 0.04 spacings in the  and LOCKED only with frame sync.

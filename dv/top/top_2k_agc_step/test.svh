@@ -6,8 +6,10 @@
 // back in the middle of a later one. The tuner word must follow each step to
 // within twice its lock band, packets may be flagged but never wrong or
 // missing, and the MER of every symbol from S+8 to S+23 must lie within 1 dB
-// of the mean over S-8 to S-1. The rule holds for MER_SYMBOL and for the
-// monitor's MER of the same symbols. The channel has 30 dB C/N so that the
+// of the mean over S-11 to S-4. The rule holds for MER_SYMBOL and for the
+// monitor's MER of the same symbols. The reference ends at S-4 because time
+// interpolation takes pilots from up to three symbols ahead, so the estimates
+// of S-3 to S-1 already hold pilots taken after the step. The channel has 30 dB C/N so that the
 // MER is set by the noise and not by the level-dependent ADC floor.
 class top_2k_agc_step extends cdm_mode_test;
   localparam int LEVEL_STEP = -96;
@@ -16,6 +18,7 @@ class top_2k_agc_step extends cdm_mode_test;
   localparam int GAIN_TOLERANCE = 2 * 16;
   localparam real CN_DB = 30.0;
   localparam int unsigned BEFORE_SYMBOLS = 8;
+  localparam int unsigned LOOKAHEAD_SYMBOLS = 3;
   localparam int unsigned RETURN_SYMBOLS = 8;
   localparam int unsigned AFTER_SYMBOLS = 16;
   localparam real MER_TOLERANCE_DB = 1.0;
@@ -87,7 +90,8 @@ class top_2k_agc_step extends cdm_mode_test;
     // Level before the step
     level = '{0.0, 0.0};
     count = '{0, 0};
-    for (int unsigned s = step_symbol - BEFORE_SYMBOLS; s < step_symbol; s++) begin
+    for (int unsigned s = step_symbol - LOOKAHEAD_SYMBOLS - BEFORE_SYMBOLS;
+         s < step_symbol - LOOKAHEAD_SYMBOLS; s++) begin
       if (readout.exists(s)) begin
         level[0] += readout[s];
         count[0]++;
@@ -121,7 +125,7 @@ class top_2k_agc_step extends cdm_mode_test;
       if (magnitude(readout[s] - level[0]) > magnitude(worst[0])) worst[0] = readout[s] - level[0];
     end
     series = "";
-    for (int unsigned s = step_symbol - BEFORE_SYMBOLS; s <= last; s++) begin
+    for (int unsigned s = step_symbol - LOOKAHEAD_SYMBOLS - BEFORE_SYMBOLS; s <= last; s++) begin
       series = {series, $sformatf(" %0d:%s/%s", s,
                                   readout.exists(s) ? $sformatf("%.2f", readout[s]) : "-",
                                   monitor_mer(s, mer) ? $sformatf("%.2f", mer) : "-")};
