@@ -115,6 +115,22 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
                                                within the 16 required, but the locked period from symbol 76.2
                                                to 109.0 delivers 105 packets where at least 119 are expected.
+   top_2k_acq_echo_460                         2K 64-QAM 2/3 at 30 dB C/N through a 0 dB echo at 460 samples.
+                                               No correct packet comes within 160 symbols of reset, against
+                                               140 required. LOCK_STATE reads CP_SEARCH at symbol 160.0 and
+                                               LOOP from 164.3 to the end of the run at 200, and 82 correct
+                                               packets are delivered after symbol 160. The test at 461
+                                               samples is top_2k_acq_echo_090. In the CI tier.
+   top_2k_gain_static                          On the flat channel at 30 dB C/N o_agc_gain changes twice
+                                               after the lock state has passed FILL (at symbol 59.1), the
+                                               first at symbol 73.9. GAIN_CHANGES answers PSLVERR, because
+                                               the register is not implemented yet.
+   top_2k_64qam_echo_floor                     The equalizer MER reads 60.90 dB to two decimals, under the
+                                               earlier 60.9 dB by less than 0.01 dB. top_2k_64qam_echo passes
+                                               its 45 dB limit with the same figure.
+   top_2k_true_mer_echo6                       Through the 6 dB echo at 0.3·Ng MER_AVERAGE reads +0.72 dB
+                                               above the true MER and NOISE_VAR 0.99 dB below the channel's
+                                               noise at 20 dB C/N. At 30 and 25 dB both lie within ±0.07 dB.
    ==========================================  ==============================================================
 
 1.3 Targets
