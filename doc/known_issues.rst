@@ -115,6 +115,13 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
                                                within the 16 required, but the locked period from symbol 76.2
                                                to 109.0 delivers 105 packets where at least 119 are expected.
+   top_2k_agc_step                             At 30 dB C/N every packet is correct, but after the falling 6
+                                               dB step in symbol 74 the MER of symbols 82 to 97 dips to 2.57
+                                               dB below its level before the step (27.08 against 29.65 dB at
+                                               symbol 84), and after the rising step in symbol 104 to 1.50 dB
+                                               below it, against 1 dB allowed (testbench description, section
+                                               4.7). Symbols S−3 to S+1 fall to about 10 dB, because time
+                                               interpolation mixes pilots taken at both levels.
    top_2k_acq_echo_460                         2K 64-QAM 2/3 at 30 dB C/N through a 0 dB echo at 460 samples.
                                                No correct packet comes within 160 symbols of reset, against
                                                140 required. LOCK_STATE reads CP_SEARCH at symbol 160.0 and
