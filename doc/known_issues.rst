@@ -320,6 +320,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                means that the window holds every measured path, not that it
                                                is centred within a sample. The first profile after a restart
                                                only records the peak.
+   True-MER noise level                        cdm_true_mer_test converts NOISE_VAR with the mean \|H\|^2 of
+                                               the last eight estimated symbols that the boundary monitor
+                                               keeps, not of the four symbols of the readout itself. A gain
+                                               step between them misreads the noise by the step. On a trial
+                                               merge of the gain hold change top_2k_true_mer_echo6 read that
+                                               mean as 0.25, 0.62 and 0.063 of a unit channel at 30, 25 and
+                                               20 dB C/N, and NOISE_VAR 3.97 dB low at 25 dB, while
+                                               MER_AVERAGE was within 0.05 dB of the true MER at every point.
    Carrier ramp term                           With the narrow tracking set the carrier loop has damping 0.53
                                                and settles in about 226 symbols at guard 1/4, so trk_loops
                                                and trk_fade run longer. The ramp term skips three updates
