@@ -122,6 +122,12 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                below it, against 1 dB allowed (testbench description, section
                                                4.7). Symbols S−3 to S+1 fall to about 10 dB, because time
                                                interpolation mixes pilots taken at both levels.
+   top_8k_64qam_echo_floor                     Not run as its own test. top_8k_64qam_echo, with the same
+                                               stimulus and seed, gives an equalizer MER of 54.73 dB against
+                                               the earlier 61.5 dB (section 1.3).
+   top_8k_budget_held_floor                    Not run as its own test. The channel-estimate line of
+                                               top_8k_budget_held reads −50.5 dB in its last recorded run,
+                                               above the earlier −53.3 dB (section 1.3).
    top_2k_acq_echo_460                         2K 64-QAM 2/3 at 30 dB C/N through a 0 dB echo at 460 samples.
                                                No correct packet comes within 160 symbols of reset, against
                                                140 required. LOCK_STATE reads CP_SEARCH at symbol 160.0 and
