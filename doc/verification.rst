@@ -781,15 +781,15 @@ Rayleigh paths and phase noise add no declared offset, so where they lock the
 carrier loop's following of the channel's common phase counts as residual.
 
 The acquisition tests through a 0 dB static echo gave the figures below
-(``make test`` with each name in ``TESTS``), in symbols from the start of the
-run. Every packet delivered was correct and none was flagged, and the
+(``make test`` with each name in ``TESTS``), with the echo delay in samples
+and the times in symbols from the start of the run. Every packet delivered was correct and none was flagged, and the
 reference receiver decoded every capture of a test that passed. The 8K points
 other than 0.9 Ng were not run.
 
 .. table:: Acquisition through a 0 dB echo, 30 dB C/N
 
    ===================  ==========  ============  ==========  ========================================
-   Test                 Echo        First packet  First lock  Result
+   Test                 Delay       First packet  First lock  Result
    ===================  ==========  ============  ==========  ========================================
    top_2k_acq_echo_050  256         31.3          59.1        Passes
    top_2k_acq_echo_060  307         31.3          59.1        Passes
