@@ -138,9 +138,9 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                after the lock state has passed FILL (at symbol 59.1), the
                                                first at symbol 73.9. GAIN_CHANGES answers PSLVERR, because
                                                the register is not implemented yet.
-   top_2k_64qam_echo_floor                     The equalizer MER reads 60.90 dB to two decimals, under the
-                                               earlier 60.9 dB by less than 0.01 dB. top_2k_64qam_echo passes
-                                               its 45 dB limit with the same figure.
+   top_2k_64qam_echo_floor                     The equalizer MER reads 60.898 dB, 0.002 dB under the earlier
+                                               60.9 dB. top_2k_64qam_echo passes its 45 dB limit with the
+                                               same figure.
    top_2k_true_mer_echo6                       Through the 6 dB echo at 0.3·Ng MER_AVERAGE reads +0.72 dB
                                                above the true MER and NOISE_VAR 0.99 dB below the channel's
                                                noise at 20 dB C/N. At 30 and 25 dB both lie within ±0.07 dB.
