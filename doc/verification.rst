@@ -1015,6 +1015,15 @@ no comb. The worst single carriers of the model sit at the band edges
 (carriers 1701 and 1703), where the equalizer datasheet gives the offset of
 the one-sided windows.
 
+The block's own noise floor shows at the 40 dB point of
+``top_8k_true_mer_echo`` (``make test-long``), where the check prints it on
+its ``block_floor`` line. MER_AVERAGE read 42.50 dB against a true MER of
+42.64 dB, 0.14 dB low against the 0.3 dB limit, which puts the block's floor
+at 57.4 dB. At 25 and 20 dB C/N the same run read +0.50 and +0.95 dB above the
+true MER, as ``dv/known_failures.txt`` gives. ``top_2k_true_mer_echo6``
+(``make test-long``) read within −0.05 to +0.07 dB of the true MER at 30 and
+25 dB C/N and +0.72 dB above it at 20 dB, with NOISE_VAR 0.99 dB low there.
+
 ``top_8k_ir_drops`` locked at symbol 56.2, received 12 profiles in the 24
 symbols after lock and 12 in the 24 after the soft reset and relock at symbol
 138, one every second symbol as the estimator datasheet gives, and delivered
