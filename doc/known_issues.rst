@@ -175,6 +175,35 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                DOPPLER_CFG are defined in the register map but not yet built
                                                in the control unit, so their accesses answer PSLVERR.
                                                TIM_ANCHOR and every older register match the model.
+   top_2k_agc_step                             At 30 dB C/N every packet is correct, but after the falling 6
+                                               dB step in symbol 74 the MER of symbols 82 to 97 dips to 2.57
+                                               dB below its level before the step (27.08 against 29.65 dB at
+                                               symbol 84), and after the rising step in symbol 104 to 1.50 dB
+                                               below it, against 1 dB allowed (testbench description, section
+                                               4.7). Symbols S−3 to S+1 fall to about 10 dB, because time
+                                               interpolation mixes pilots taken at both levels.
+   top_8k_64qam_echo_floor                     Not run as its own test. top_8k_64qam_echo, with the same
+                                               stimulus and seed, gives an equalizer MER of 54.73 dB against
+                                               the earlier 61.5 dB (section 1.3).
+   top_8k_budget_held_floor                    Not run as its own test. The channel-estimate line of
+                                               top_8k_budget_held reads −50.5 dB in its last recorded run,
+                                               above the earlier −53.3 dB (section 1.3).
+   top_2k_acq_echo_460                         2K 64-QAM 2/3 at 30 dB C/N through a 0 dB echo at 460 samples.
+                                               No correct packet comes within 160 symbols of reset, against
+                                               140 required. LOCK_STATE reads CP_SEARCH at symbol 160.0 and
+                                               LOOP from 164.3 to the end of the run at 200, and 82 correct
+                                               packets are delivered after symbol 160. The test at 461
+                                               samples is top_2k_acq_echo_090. In the CI tier.
+   top_2k_gain_static                          On the flat channel at 30 dB C/N o_agc_gain changes twice
+                                               after the lock state has passed FILL (at symbol 59.1), the
+                                               first at symbol 73.9. GAIN_CHANGES answers PSLVERR, because
+                                               the register is not implemented yet.
+   top_2k_64qam_echo_floor                     The equalizer MER reads 60.898 dB, 0.002 dB under the earlier
+                                               60.9 dB. top_2k_64qam_echo passes its 45 dB limit with the
+                                               same figure.
+   top_2k_true_mer_echo6                       Through the 6 dB echo at 0.3·Ng MER_AVERAGE reads +0.72 dB
+                                               above the true MER and NOISE_VAR 0.99 dB below the channel's
+                                               noise at 20 dB C/N. At 30 and 25 dB both lie within ±0.07 dB.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -358,6 +387,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                means that the window holds every measured path, not that it
                                                is centred within a sample. The first profile after a restart
                                                only records the peak.
+   True-MER noise level                        cdm_true_mer_test converts NOISE_VAR with the mean \|H\|^2 of
+                                               the last eight estimated symbols that the boundary monitor
+                                               keeps, not of the four symbols of the readout itself. A gain
+                                               step between them misreads the noise by the step. On a trial
+                                               merge of the gain hold change top_2k_true_mer_echo6 read that
+                                               mean as 0.25, 0.62 and 0.063 of a unit channel at 30, 25 and
+                                               20 dB C/N, and NOISE_VAR 3.97 dB low at 25 dB, while
+                                               MER_AVERAGE was within 0.05 dB of the true MER at every point.
    Carrier ramp term                           With the narrow tracking set the carrier loop has damping 0.53
                                                and settles in about 226 symbols at guard 1/4, so trk_loops
                                                and trk_fade run longer. The ramp term skips three updates

@@ -101,6 +101,7 @@ too long for CI.
    top_2k_reset_apb       Hard and soft reset, APB access in the first cycle after each
    top_2k_acq_m84         Integer offset search at −8.4 spacings, −50 ppm, guard 1/32
                           detected, first correct packet within 140 symbols
+   top_2k_acq_echo_460    Acquisition through a 0 dB echo at 460 samples, 64-QAM 2/3
    top_2k_guard_1_16      Guard 1/16
    top_8k_guard_1_32      8K FFT, 8K pilot lists and deinterleavers
    top_2k_7mhz            Resampler at 7 MHz
@@ -257,7 +258,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_16qam_*,                16-QAM and 64-QAM at rates 2/3 to 7/8, every packet correct           Modes
    top_2k_64qam_*
    top_2k_5mhz, _6mhz, _7mhz      5, 6 and 7 MHz channels, every packet correct                         Modes
-   top_2k_agc_step                Received level step of 6 dB in mid-symbol while locked, both ways     Corner case
+   top_2k_agc_step                Received level step of 6 dB in mid-symbol while locked, both ways,   Corner case
+                                  packets correct or flagged, MER back within 1 dB in 8 symbols
    top_2k_lock_wait               Lock waiting for the three loop locks and TPS frame sync, then a     Lock states
                                   carrier offset step that drops the carrier lock, relock from LOOP
    top_2k_fifo_overflow           Sink stalls that overflow the packet FIFO, whole packets dropped      R6
@@ -299,6 +301,15 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_acq_*                   First correct packet within 140 symbols at +8.4, −8.4, +0.5 and       R12
                                   −7.5 spacings, each at guards 1/4 and 1/32 detected and at +50
                                   and −50 ppm, several start phases
+   top_2k_acq_echo_*,             First correct packet within 140 symbols and lock held through a 0     R12, R3
+   top_8k_acq_echo_*              dB static echo at 0.5 to 0.95 Ng and at 460 samples, 30 dB C/N
+   top_2k_gain_static,            No gain change after FILL on a static channel, counted at            Numeric budget
+   top_8k_gain_static_echo        o_agc_gain and against GAIN_CHANGES
+   top_2k_64qam_echo_floor,       Implementation MER and the 8K channel-estimate line at their         Numeric budget
+   top_8k_64qam_echo_floor,       figures before the tuner word was confined to the guard
+   top_8k_budget_held_floor
+   top_2k_true_mer_echo6          MER_AVERAGE and NOISE_VAR against the true MER through a 6 dB echo   MER readout
+                                  at 0.3 Ng, 30 to 20 dB C/N
    top_2k_drift, top_8k_ppm_*     Tuner drift, 8K guard 1/32 at ±100 ppm, lock held                    Tracking
    Every top-level test           The lock invariant of the interface specification, section 8.6,      Lock invariant
                                   against the channel's true offsets
@@ -798,6 +809,28 @@ of the interface specification.
 Rayleigh paths and phase noise add no declared offset, so where they lock the
 carrier loop's following of the channel's common phase counts as residual.
 
+The acquisition tests through a 0 dB static echo gave the figures below
+(``make test`` with each name in ``TESTS``), with the echo delay in samples
+and the times in symbols from the start of the run. Every packet delivered was correct and none was flagged, and the
+reference receiver decoded every capture of a test that passed. The 8K points
+other than 0.9 Ng were not run.
+
+.. table:: Acquisition through a 0 dB echo, 30 dB C/N
+
+   ===================  ==========  ============  ==========  ========================================
+   Test                 Delay       First packet  First lock  Result
+   ===================  ==========  ============  ==========  ========================================
+   top_2k_acq_echo_050  256         31.3          59.1        Passes
+   top_2k_acq_echo_060  307         31.3          59.1        Passes
+   top_2k_acq_echo_070  358         29.2          59.1        Passes
+   top_2k_acq_echo_080  410         29.2          59.1        Passes
+   top_2k_acq_echo_090  461         29.2          59.1        Passes
+   top_2k_acq_echo_095  486         39.7          69.1        Passes
+   top_2k_acq_echo_460  460         None          None        Fails, LOOP at symbol 200, 82 correct
+                                                              packets after symbol 160
+   top_8k_acq_echo_090  1843        23.5          56.1        Passes
+   ===================  ==========  ============  ==========  ========================================
+
 7.2 Sensitivity
 ---------------
 
@@ -1014,6 +1047,15 @@ The scattered-pilot carriers read as the others at both points, so there is
 no comb. The worst single carriers of the model sit at the band edges
 (carriers 1701 and 1703), where the equalizer datasheet gives the offset of
 the one-sided windows.
+
+The block's own noise floor shows at the 40 dB point of
+``top_8k_true_mer_echo`` (``make test-long``), where the check prints it on
+its ``block_floor`` line. MER_AVERAGE read 42.50 dB against a true MER of
+42.64 dB, 0.14 dB low against the 0.3 dB limit, which puts the block's floor
+at 57.4 dB. At 25 and 20 dB C/N the same run read +0.50 and +0.95 dB above the
+true MER, as ``dv/known_failures.txt`` gives. ``top_2k_true_mer_echo6``
+(``make test-long``) read within −0.05 to +0.07 dB of the true MER at 30 and
+25 dB C/N and +0.72 dB above it at 20 dB, with NOISE_VAR 0.99 dB low there.
 
 ``top_8k_ir_drops`` locked at symbol 56.2, received 12 profiles in the 24
 symbols after lock and 12 in the 24 after the soft reset and relock at symbol
