@@ -184,6 +184,13 @@ modules were not read in full by anyone but their designers.
    U5    Minor     Reset from unknown state. The transport-stream data and   The stream outputs are held at 0 while the packet FIFO    reset_unknown (unit), make netlist-reset.
                    sideband came from unreset FIFO words, and the tuner      is empty, and the tuner word resets to its constant.
                    word took an unreset register value in the first clock.
+   U6    Minor     top_2k_stats in Verilator. STAT_BER_ERRORS differed from  No fault in the design, which counts the same in both     top_2k_stats, in make test and make coverage.
+                   the re-encoded pairs by up to 75 a window while the RS    simulators. The testbench wrote the soft values of the
+                   counts matched. Verilator 5.052 formats a signed member   depunctured pairs straight from the struct port, and
+                   of a packed struct, read straight from a port, with the   now copies them into variables of their own type first.
+                   bits of the member above it when its sign bit is 0, so    No race or unset register was involved.
+                   every soft Y of 0 in the pair file read as soft X times
+                   32 and its hard decision as 1.
    ====  ========  ========================================================  ========================================================  ============================================
 
 5. Review of the Tracking, Lock and Measurement Specification

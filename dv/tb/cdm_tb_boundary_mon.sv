@@ -273,6 +273,13 @@ module cdm_tb_boundary_mon
     end
   end
 
+  // The soft values are copied out of the struct before they are written,
+  // because release 5.052 of Verilator formats a signed struct member taken
+  // straight from the port with the bits of the field above it when its sign
+  // bit is 0, and a soft Y of 0 was written as soft X times 32.
+  soft_t file_x;
+  soft_t file_y;
+
   always @(posedge i_clk) begin
     if (!active) begin
       soft_checker.flush();
@@ -281,8 +288,10 @@ module cdm_tb_boundary_mon
       if (pair_taken) soft_checker.pair_beat(i_pair);
     end
     if (pairs_file != 0 && pair_taken) begin
-      $fwrite(pairs_file, "%0d %0d %0d %0d %0d\n", i_pair.restart, $signed(i_pair.soft_x),
-              $signed(i_pair.soft_y), i_pair.erase_x, i_pair.erase_y);
+      file_x = i_pair.soft_x;
+      file_y = i_pair.soft_y;
+      $fwrite(pairs_file, "%0d %0d %0d %0d %0d\n", i_pair.restart, file_x, file_y, i_pair.erase_x,
+              i_pair.erase_y);
     end
   end
 
