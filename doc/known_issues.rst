@@ -267,12 +267,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                where it was 0.0125, and a carrier step must be above about
                                                0.031 spacings to clear lock in 8K guard 1/32
                                                (top_8k_carrier_step now steps 0.035 spacings).
-   Mode tests end near first lock              Most mode, guard, rate and bandwidth tests stop once their
-                                               packet count is reached, within about half a symbol of the
-                                               rise of o_lock, because packets flow about 12 symbols before
-                                               lock when all three loops are awaited. The lock invariant can
-                                               hardly fail in them. A hold after lock in the shared test
-                                               class would fix it.
+   Hold after lock                             Every test now runs N + 4 symbol periods after each rise of
+                                               o_lock (testbench, section 4.6). The packet rate in the hold
+                                               is counted from the first packet inside it, because the outer
+                                               decoder may start its output after the Forney fill, so a
+                                               stream that starts late after lock is not bounded by the
+                                               hold. N is taken at the rise, and a later write of CAR_DET or
+                                               SAM_DET does not change the hold in progress.
    Paths within 200 ps                         6 endpoints in the last make synth (section 1.3). The FFT
                                                window magnitude stage in cdm_fft still holds the absolute
                                                values, a compare and an add. In unit synthesis i_timing_valid

@@ -331,6 +331,9 @@ when all counts are zero.
    Lock invariant                  While o_lock is high, no residual offset that ``LOCK_CFG.loop_wait``
                                    covers has been above its threshold for longer than the interface
                                    specification allows (section 4.1)
+   Hold after lock                 After every rise of o_lock the test runs on for N + 4 symbol
+                                   periods, and o_lock must stay high and the stream keep the packet
+                                   rate unless the test declared a cause (section 4.6)
    Watchdog                        A run that passes its cycle limit ends with ``$fatal``
    ==============================  ====================================================================
 
@@ -543,6 +546,60 @@ the mean over the others) with the same difference of the true figures. The
 spread of single carriers is reported beside that of the model's corrected
 readout (verification plan, section 4.5). The model's packets must all be
 correct, as in the other checks.
+
+4.6 Hold after lock
+-------------------
+
+Every rise of ``o_lock`` opens a hold of N + 4 symbol periods, where N is the
+invariant period count of the interface specification (section 8.6). N is
+taken at the rise as the larger count of the carrier and sampling loops,
+from the ``CAR_DET`` and ``SAM_DET`` words that the firmware has written with
+their byte strobes, or their reset values where it has written none or after
+``i_rst_n``. At the reset values N is 20 and the hold lasts 24 symbol
+periods. A test that calls ``env.finish()`` while a hold is open runs on to
+its end with the scoreboard, the sink, the lock invariant checker and every
+monitor at work, and reads ``LOCK_STATE`` every quarter symbol. The watchdog
+is moved out to the end of the hold plus eight symbols.
+
+A fall of ``o_lock`` inside a hold fails the test, unless the test declared
+a cause before it. When a hold runs to its end, the packets delivered or
+dropped in it must number at least floor(r·L) − 2, where r is the packet
+rate of the multiplex in packets per symbol and L the hold in symbols. The
+two packets allow for those cut by the ends of the hold. The count is not
+checked where the test stalled the sink (``sink.force_stall``) or declared a
+cause during the hold.
+
+A test declares a cause with ``env.allow_lock_loss(<cause>)`` before it
+applies it. The declaration covers every fall of ``o_lock`` until ``o_lock``
+rises again. With its second argument set it covers the whole run, and no
+hold is waited for. The environment declares its own hard reset, soft reset
+and retune, and ``change_multiplex`` declares the change. The tests declare
+the causes below.
+
+.. table:: Causes of a loss of lock declared by the tests
+
+   ==================================================  ==================================================
+   Test                                                Cause
+   ==================================================  ==================================================
+   top_2k_reset_apb, top_2k_hard_reset,                Hard reset, soft reset or retune through the
+   top_2k_soft_reset, top_2k_flush_status,             environment
+   top_8k_ir_drops, top_2k_stats_retune
+   top_2k_retune, top_2k_auto_mode                     Change of multiplex
+   top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off        Echo switched on or off
+   top_2k_fade, top_2k_signal_loss                     Fade or loss of the signal
+   top_8k_carrier_step, top_2k_lock_wait,              Carrier step
+   top_2k_relock_timeout
+   top_2k_cover_carrier                                Carrier loop brought under ``loop_wait`` with a
+                                                       threshold of 0
+   top_2k_frame_timeout                                ``need_frame`` set without frame sync
+   top_2k_stats                                        C/N lowered below the decoder threshold after the
+                                                       third window
+   top_2k_phase_noise, top_2k_rayleigh_nyquist         The whole run, because lock is only reported
+   ==================================================  ==================================================
+
+Each hold that ends prints a ``METRIC`` line with its start, length, N and
+packet count, and ``env.finish()`` prints the number of holds completed and
+of those cut by a fall.
 
 5. Tests
 ========
@@ -903,6 +960,9 @@ ends with ``env.finish(<least packets>)``, which applies the checks of section
 4 and prints ``TEST PASSED`` only when every count is zero. A test that
 returns without printing it has failed. ``tb`` stops a run that passes
 ``watchdog_cycles`` clock cycles (24,000,000 by default) with ``$fatal``.
+A test that applies a change which may take lock away (a channel switch, a
+reset, a lock setting) calls ``env.allow_lock_loss()`` before it, so that
+the hold after lock of section 4.6 lets ``o_lock`` fall.
 
 Every test must also build in Verilator, because ``make coverage`` builds the
 same file list there, and one test that does not build stops every

@@ -15,6 +15,19 @@ package cdm_env_pkg;
 
   localparam string TABLES_DIR = "dv/tests/cases";
 
+  // Symbols held after every rise of o_lock beyond the invariant's period count
+  localparam int unsigned HOLD_EXTRA_SYMBOLS = 4;
+
+  typedef class cdm_top_test;
+
+  // Invariant period count N = n(m) + 2^a + 1 of one loop's detector register
+  function automatic int unsigned invariant_periods(logic [31:0] detector);
+    int unsigned window = detector[CAR_DET_WINDOW_LOG2_SHIFT+:4];
+    int unsigned leak = detector[CAR_DET_ACC_LOG2_SHIFT+:4];
+    real         updates = $ln(3.0) / -$ln(1.0 - 1.0 / real'(1 << window));
+    return int'($ceil(updates)) + (1 << leak) + 1;
+  endfunction
+
   function automatic string state_name(logic [2:0] state);
     case (state)
       3'd0:    return "IDLE";
@@ -102,6 +115,22 @@ package cdm_env_pkg;
     int unsigned             lock_symbol;
     bit                      expect_drops;
     bit                      retune_pending;
+    cdm_top_test             owner;
+
+    // Hold after each rise of o_lock
+    bit                      hold_open;
+    bit                      hold_excused;
+    bit                      lock_not_expected;
+    bit                      hold_stalled;
+    string                   hold_cause;
+    longint                  hold_start;
+    longint                  hold_end;
+    int unsigned             hold_periods;
+    int unsigned             hold_first_packet;
+    longint                  hold_stream_start;
+    int unsigned             holds_done;
+    int unsigned             holds_cut;
+    bit                      lock_seen;
 
     function new(string name, virtual cdm_pin_if pins, virtual cdm_apb_if apb_vif,
                  virtual cdm_ts_if ts_vif);
@@ -121,6 +150,14 @@ package cdm_env_pkg;
       lock_symbol = 0;
       expect_drops = 1'b0;
       retune_pending = 1'b0;
+      hold_open = 1'b0;
+      hold_excused = 1'b0;
+      lock_not_expected = 1'b0;
+      hold_stalled = 1'b0;
+      hold_cause = "";
+      holds_done = 0;
+      holds_cut = 0;
+      lock_seen = 1'b0;
     endfunction
 
     // After the test has set config_h, before channel stages are added
@@ -178,6 +215,7 @@ package cdm_env_pkg;
         sink.drive();
         sink.monitor();
         count_cycles();
+        watch_lock();
       join_none
       repeat (20) @(negedge pins.clk);
       release_reset();
@@ -204,6 +242,126 @@ package cdm_env_pkg;
         apb.read_expect(IRQ_ENABLE, IRQ_ENABLE_LOCK_LOST_MASK);
       end else begin
         apb.read_expect_at_edge(ID, ID_RESET);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Hold after lock
+    // -------------------------------------------------------------------------
+    // The larger period count of the carrier and sampling loops, from the
+    // detector words that firmware has written
+    function int unsigned hold_period_count();
+      int unsigned carrier = invariant_periods(apb.programmed(CAR_DET, CAR_DET_RESET));
+      int unsigned sampling = invariant_periods(apb.programmed(SAM_DET, SAM_DET_RESET));
+      return (carrier > sampling) ? carrier : sampling;
+    endfunction
+
+    // A test calls this before it applies a change that may take lock away
+    // (a channel switch, a fade, a lock setting). The cause covers every fall
+    // of o_lock until lock rises again, or to the end with whole_run set, for
+    // a channel on which lock is only reported.
+    function void allow_lock_loss(string cause, bit whole_run = 1'b0);
+      hold_excused = 1'b1;
+      hold_cause = cause;
+      if (whole_run) lock_not_expected = 1'b1;
+      $display("%s: loss of lock allowed from symbol %.1f%s, %s", name, symbols_now(),
+               whole_run ? " to the end" : "", cause);
+    endfunction
+
+    local task automatic watch_lock();
+      bit lock;
+      forever begin
+        @(posedge pins.clk);
+        lock = (pins.lock === 1'b1);
+        if (lock && !lock_seen) open_hold();
+        else if (!lock && lock_seen) lock_fell();
+        else if (hold_open) begin
+          if (sink.force_stall) hold_stalled = 1'b1;
+          if (hold_stream_start < 0 && packets_seen() != hold_first_packet) begin
+            hold_stream_start = cycle;
+            hold_first_packet = packets_seen();
+          end
+          if (cycle >= hold_end) close_hold();
+        end
+        lock_seen = lock;
+      end
+    endtask
+
+    local function int unsigned packets_seen();
+      return scoreboard.delivered + scoreboard.missing;
+    endfunction
+
+    local function void open_hold();
+      hold_periods = hold_period_count();
+      hold_start = cycle;
+      hold_end = cycle + longint'(hold_periods + HOLD_EXTRA_SYMBOLS) * symbol_clocks();
+      hold_first_packet = packets_seen();
+      hold_stream_start = -1;
+      hold_open = 1'b1;
+      hold_excused = lock_not_expected;
+      hold_stalled = 1'b0;
+      if (!lock_not_expected) hold_cause = "";
+    endfunction
+
+    local function void lock_fell();
+      real held = real'(cycle - hold_start) / symbol_clocks();
+      if (!hold_open) return;
+      hold_open = 1'b0;
+      holds_cut++;
+      if (hold_excused) begin
+        $display("%s: o_lock fell %.2f symbols into the hold from symbol %.1f, allowed (%s)", name,
+                 held, real'(hold_start) / symbol_clocks(), hold_cause);
+      end else begin
+        fail($sformatf("o_lock fell %.2f symbols after it rose at symbol %.1f, hold %0d symbols",
+                       held, real'(hold_start) / symbol_clocks(), hold_periods + HOLD_EXTRA_SYMBOLS));
+      end
+    endfunction
+
+    // From its first packet in the hold the stream runs at the multiplex's
+    // packet rate. The first packet may come well after the rise, because
+    // the outer decoder starts its output at a group start after the Forney
+    // fill. Two packets are allowed for those cut by the ends.
+    local function void close_hold();
+      real         length = real'(hold_end - hold_start) / symbol_clocks();
+      real         rate = real'(config_h.info_bits_per_symbol()) / real'(CODEWORD_BYTES * 8);
+      real         streaming;
+      int unsigned packets;
+      int          minimum;
+      bit          checked = !hold_stalled && !hold_excused;
+      hold_open = 1'b0;
+      holds_done++;
+      streaming = (hold_stream_start < 0) ? 0.0 : real'(hold_end - hold_stream_start) / symbol_clocks();
+      packets = (hold_stream_start < 0) ? 0 : packets_seen() - hold_first_packet + 1;
+      minimum = int'($floor(rate * streaming)) - 2;
+      $display("METRIC %s hold from %.1f for %.1f symbols, N %0d, first packet after %.1f, packets %0d minimum %0d%s",
+               name, real'(hold_start) / symbol_clocks(), length, hold_periods, length - streaming,
+               packets, minimum, hold_stalled ? ", sink stalled" : (hold_excused ? ", cause applied" : ""));
+      if (checked && hold_stream_start < 0) begin
+        fail($sformatf("no packet in the hold from symbol %.1f", real'(hold_start) / symbol_clocks()));
+      end else if (checked && int'(packets) < minimum) begin
+        fail($sformatf("%0d packets in the hold from symbol %.1f, at least %0d expected", packets,
+                       real'(hold_start) / symbol_clocks(), minimum));
+      end
+    endfunction
+
+    // Runs a hold still open to its end, with every checker on. The watchdog
+    // moves out with it, by the hold and eight symbols for the final reads.
+    task automatic finish_hold();
+      longint     needed;
+      logic [2:0] state;
+      bit         lock;
+      if (!hold_open || lock_not_expected) return;
+      $display("%s: holding lock from symbol %.1f to %.1f", name, symbols_now(),
+               real'(hold_end) / symbol_clocks());
+      needed = hold_end + 8 * longint'(symbol_clocks());
+      if (owner != null && owner.watchdog_cycles > 0 && owner.watchdog_cycles < needed)
+        owner.watchdog_cycles = needed;
+      while (hold_open) begin
+        repeat (symbol_clocks() / 4) begin
+          @(posedge pins.clk);
+          if (!hold_open) break;
+        end
+        if (hold_open) poll_state(state, lock);
       end
     endtask
 
@@ -253,6 +411,7 @@ package cdm_env_pkg;
       coverage().lock_change(LOCK_EVENT_RETUNE);
       if (sink.in_packet()) coverage().fifo(FIFO_EVENT_FLUSH_IN_PACKET);
       retune_pending = 1'b1;
+      allow_lock_loss("retune");
       scoreboard.allow_gap();
       apb.write(CTRL, CTRL_ACQ_ENABLE_MASK | CTRL_RETUNE_MASK);
     endtask
@@ -346,8 +505,10 @@ package cdm_env_pkg;
       if (under_packet) wait_packet_on_stream(8);
       $display("%s: i_rst_n low at symbol %.1f, %0d bytes into a packet", name, symbols_now(),
                sink.bytes_held());
+      allow_lock_loss("hard reset");
       @(negedge pins.clk);
       pins.rst_n = 1'b0;
+      apb.forget_writes();
       repeat (hold_cycles) @(negedge pins.clk);
       scoreboard.allow_gap();
       release_reset(write_first);
@@ -371,6 +532,7 @@ package cdm_env_pkg;
       $display("%s: soft reset at symbol %.1f%s", name, symbols_now(),
                sink.in_packet() ? ", inside a packet" : "");
       if (sink.in_packet()) coverage().fifo(FIFO_EVENT_FLUSH_IN_PACKET);
+      allow_lock_loss("soft reset");
       apb.write(CTRL, CTRL_ACQ_ENABLE_MASK | CTRL_SOFT_RESET_MASK);
       poll_state(state, lock);
       if (int'(state) != LOCK_STATE_IDLE || lock)
@@ -428,6 +590,8 @@ package cdm_env_pkg;
       int unsigned total;
       bit          overrun;
 
+      finish_hold();
+      $display("METRIC %s holds %0d completed %0d cut", name, holds_done, holds_cut);
       firmware.read_register(FFT_OVERRUN, value);
       overrun = (value != 0);
       firmware.read_register(SDM_ERASED, value);
@@ -510,6 +674,7 @@ package cdm_env_pkg;
     // An environment on the DUT's interfaces
     function cdm_top_env new_env();
       cdm_top_env env = new(name, pins, apb_vif, ts_vif);
+      env.owner = this;
       return env;
     endfunction
 

@@ -341,6 +341,7 @@ package cdm_feature_pkg;
     logic   [31:0] value;
 
     source.start();
+    env.allow_lock_loss(retune ? "change of multiplex with a retune" : "change of multiplex");
     env.firmware.config_h = next;
     if (retune) env.firmware.load_tables();
     env.firmware.read_register(RESTART_COUNT, restarts_before);
@@ -561,6 +562,7 @@ package cdm_feature_pkg;
       if (phase_noise_hz > 0.0) env.source.channel.add_phase_noise(phase_noise_hz, env.seed * 17 + 9);
       if (cn_db > 0.0) env.source.channel.add_noise(cn_db, env.seed * 7 + 3);
       periods = new(env);
+      if (!lock_required || !lock_must_hold) env.allow_lock_loss("lock only reported", 1'b1);
       env.start();
       if (check_lock_periods) begin
         fork

@@ -24,6 +24,11 @@ package cdm_fw_pkg;
     return '0;
   endfunction
 
+  function automatic logic [31:0] reset_value(int unsigned offset);
+    foreach (REG_OFFSET[i]) if (REG_OFFSET[i] == offset) return REG_RESET[i];
+    return '0;
+  endfunction
+
   // ===========================================================================
   // APB4 master
   // ===========================================================================
@@ -36,6 +41,9 @@ package cdm_fw_pkg;
     cdm_rng            rng;
     std::semaphore     bus;
 
+    // Register words as the completed writes left them, by byte lane
+    logic        [31:0] written[int unsigned];
+
     function new(virtual cdm_apb_if vif, longint unsigned seed);
       this.vif = vif;
       rng = new(seed);
@@ -43,6 +51,22 @@ package cdm_fw_pkg;
       errors = 0;
       transfers = 0;
       max_waits = 0;
+    endfunction
+
+    // i_rst_n returns every register to its reset value
+    function void forget_writes();
+      written.delete();
+    endfunction
+
+    function logic [31:0] programmed(int unsigned address, logic [31:0] reset_value);
+      return written.exists(address) ? written[address] : reset_value;
+    endfunction
+
+    local function void keep_write(int unsigned address, logic [31:0] data, logic [3:0] strobe,
+                                   logic [31:0] reset_value);
+      logic [31:0] word = programmed(address, reset_value);
+      for (int b = 0; b < 4; b++) if (strobe[b]) word[b*8+:8] = data[b*8+:8];
+      written[address] = word;
     endfunction
 
     // Bus idle, driven before reset is released
@@ -120,6 +144,7 @@ package cdm_fw_pkg;
       bit          error;
       transfer(1'b1, address, data, strobe, unused, error, at_edge);
       check_response("write", address, error, expect_response);
+      if (!error) keep_write(address, data, strobe, reset_value(address));
     endtask
 
     task automatic read(input int unsigned address, output logic [31:0] data,

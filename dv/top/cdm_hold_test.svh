@@ -118,6 +118,7 @@ class cdm_hold_test extends cdm_top_test;
       repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
     end
     at_symbol = env.source.channel.samples / period + 2;
+    env.allow_lock_loss($sformatf("echo switched %s", switch_on ? "on" : "off"));
     env.source.channel.switch_echo(0, switch_on, int'(at_symbol));
     while (env.source.channel.samples < at_symbol * period) @(posedge env.pins.clk);
     switched_at = env.symbols_now();

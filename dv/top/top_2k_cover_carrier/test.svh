@@ -68,6 +68,7 @@ class top_2k_cover_carrier extends cdm_top_test;
     fork
       watch_fall(env);
     join_none
+    env.allow_lock_loss("carrier loop covered with a threshold of 0");
     env.apb.write(LOCK_CFG, lock_config(WAIT_COVERED));
     written = env.cycle;
     repeat (FALL_CYCLES + 1) @(posedge env.pins.clk);

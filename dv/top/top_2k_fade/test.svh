@@ -36,6 +36,7 @@ class top_2k_fade extends cdm_top_test;
     env.wait_lock(LOCK_SYMBOLS, locked);
     if (locked) begin
       wait_sent(env, FADE_START);
+      env.allow_lock_loss("fade");
       $display("%s: fade from symbol %.1f, %0d packets before it", name, env.symbols_now(),
                env.scoreboard.delivered);
       if (env.scoreboard.delivered == 0) env.fail("no packet before the fade");

@@ -49,6 +49,7 @@ class top_2k_frame_timeout extends cdm_top_test;
 
     // Frame sync required while locked
     env.apb.write(TO_SYNC, TIMEOUT_WINDOWS);
+    env.allow_lock_loss("need_frame set without frame sync");
     env.apb.write(LOCK_CFG, LOCK_CFG_RESET | LOCK_CFG_NEED_FRAME_MASK);
     written = env.symbols_now();
     env.scoreboard.allow_gap();

@@ -287,6 +287,7 @@ class top_2k_lock_wait extends cdm_top_test;
       watch_lock_fall();
     join_none
     env.wait_mid_symbol();
+    env.allow_lock_loss("carrier step");
     step.offset = OFFSET_STEP;
     step_cycle = env.cycle;
     $display("%s: carrier offset steps to %.3f spacings at symbol %.2f", name, OFFSET_STEP,

@@ -78,6 +78,7 @@ class top_2k_relock_timeout extends cdm_top_test;
     if (int'(state) != LOCK_STATE_SYNC) begin
       env.fail($sformatf("state %s before the carrier step", state_name(state)));
     end
+    env.allow_lock_loss("carrier step");
     step.offset = OFFSET_STEP;
     env.scoreboard.allow_gap();
     $display("%s: carrier step %.2f spacings %.2f symbols after SYNC was entered", name,

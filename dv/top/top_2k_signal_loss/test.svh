@@ -45,6 +45,7 @@ class top_2k_signal_loss extends cdm_top_test;
     env.wait_lock(LOCK_SYMBOLS, locked);
     if (locked) begin
       wait_sent(env, LOSS_START);
+      env.allow_lock_loss("signal loss");
       env.scoreboard.allow_gap();
       wait_unlock(env, env.symbols_now() + LOSS_SYMBOLS, unlocked, lost_at);
       if (!unlocked) env.fail("lock held with the signal gone");

@@ -75,7 +75,10 @@ class top_2k_stats extends cdm_top_test;
         previous = now;
 
         // Later windows below the decoder's threshold, so that RS gives up on some codewords
-        if (windows == CLEAN_WINDOWS) env.source.channel.noise.set_cn(LOW_CN_DB);
+        if (windows == CLEAN_WINDOWS) begin
+          env.allow_lock_loss("C/N below the decoder threshold");
+          env.source.channel.noise.set_cn(LOW_CN_DB);
+        end
       end
       if (windows < WINDOWS) env.fail($sformatf("%0d statistics windows of %0d", windows, WINDOWS));
     end

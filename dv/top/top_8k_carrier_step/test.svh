@@ -50,6 +50,7 @@ class top_8k_carrier_step extends cdm_mode_test;
       watch_fall();
     join_none
     env.wait_mid_symbol();
+    env.allow_lock_loss("carrier step");
     step.offset = STEP_SPACINGS;
     step_cycle = env.cycle;
     $display("%s: carrier offset steps to %.4f spacings at symbol %.2f", name, STEP_SPACINGS,
