@@ -89,7 +89,8 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                0.44 and 1.03 dB below the channel's noise, because the
                                                decision-bias table assumes Gaussian noise and the bias is
                                                larger on a frequency-selective channel. The points from 40 to
-                                               30 dB pass. In the CI tier.
+                                               30 dB pass. In the long tier since every test holds
+                                               lock after it rises.
    top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
                                                C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
                                                true MER.
@@ -130,7 +131,8 @@ The customer targets and sign-off aims below are missed, or met only in part.
    Implementation MER of 45 dB                 Met, with less margin in 8K than before. 8K 64-QAM through a 0
                                                dB echo at 0.9 Ng, measured at the equalizer against the
                                                transmitted cells, gives 54.7 dB (make test,
-                                               top_8k_64qam_echo, now in the CI tier; worst symbol 48.5 dB),
+                                               top_8k_64qam_echo, since moved to the long tier; worst
+                                               symbol 48.5 dB),
                                                and 2K gives 60.9 dB (make test-long, top_2k_64qam_echo). The
                                                8K figure was 61.5 dB before this round. Runs of the same test
                                                on trees with one change taken out each showed that the tuner

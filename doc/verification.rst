@@ -58,13 +58,17 @@ The tests start longest first, by the wall times of ``dv/test_times.txt``,
 which ``make test RECORD_TIMES=1`` rewrites from the run logs.
 
 The same testbenches compile in Verilator, which measures line and branch
-coverage in ``make coverage``, the last step of ``make ci``.
+coverage in ``make coverage``, the last step of ``make ci``. The tests of
+``dv/coverage_tests.txt`` must pass there as in the simulator, so a count
+that differs between the two is found in CI. ``make coverage
+COVERAGE_LIST=<file>`` with a list of one line, such as
+``top/top_2k_stats: reason``, runs one test in Verilator.
 
 2.1 Test Tiers
 --------------
 
-CI must finish within 120 minutes on a machine of two cores, so the
-top-level tests are split into two tiers. ``make test`` runs the CI tier,
+CI must finish within 30 minutes on eight cores and 100 minutes on two, so
+the top-level tests are split into two tiers. ``make test`` runs the CI tier,
 which is the reference-model self-check, every unit test and the top-level
 tests that ``dv/long_tests.txt`` does not list. ``make test-long`` runs the
 listed tests alone, and ``make test-all`` runs both tiers. With ``TESTS``,
@@ -110,20 +114,19 @@ too long for CI.
                           at guard 1/8
    top_2k_mer_qpsk,       MER readout against the reference model, QPSK at 25 dB and 64-QAM
    top_2k_mer             at five C/N steps from 40 to 20 dB
-   top_8k_64qam_echo      Implementation MER, 8K 64-QAM through a 0 dB echo at 0.9 Ng
    top_2k_true_mer,       MER readout and noise variance against the true MER of the
-   top_2k_true_mer_echo,  received signal, 64-QAM flat and through an echo, 16-QAM and QPSK
-   top_2k_true_mer_qpsk,
+   top_2k_true_mer_qpsk,  received signal, 64-QAM, 16-QAM and QPSK on a flat channel
    top_2k_true_mer_16qam
    top_2k_capture         Capture buffer, every kind
    top_2k_fifo_overflow   Packet FIFO overflow, whole packets dropped and counted, fifo_drop
                           interrupt, rate 7/8
    top_2k_stats           Statistics windows, channel bit errors of the re-encoder, RS counts
+                          (also in ``make coverage``, so in Verilator as well)
    top_2k_cover_carrier   Relock from LOOP without a flush
    Long tier only         Retune and auto mode, lock held through Rayleigh fading, phase
                           noise, drift, switched SFN paths and tuner offsets, TPS frames read
                           by firmware, per-carrier MER, MER against the true MER, budget
-                          lines, sensitivity
+                          lines, sensitivity, implementation MER, true MER through an echo
    =====================  ===================================================================
 
 The long tier holds every other top-level test, ``tb_lock_invariant``
@@ -132,8 +135,10 @@ included. ``dv/long_tests.txt`` gives the reason for each.
 2.2 CI Run Time
 ---------------
 
-CI must pass within 120 minutes, and the CI tier is sized to take about 65
-minutes on two cores, so that new tests fit in the rest. ``JOBS`` defaults
+CI must pass within 30 minutes on eight cores and 100 minutes on two. On
+eight cores the limit is the tighter one, because the longest top-level
+test of ``make test`` and the longest test of ``make coverage`` each run on
+one core while the others finish early. ``JOBS`` defaults
 to ``nproc``, which counts only the cores that the run may use, so a CI run
 on two cores runs two jobs. ``.ci/run`` runs the steps of ``make ci`` one at
 a time and prints the wall and CPU time of each.

@@ -107,10 +107,11 @@ tb_channel, tb_checkers, tx_model_loopback, top_2k_qpsk_echo,
 top_2k_reset_apb, top_2k_acq_m84, top_2k_guard_1_16, top_8k_guard_1_32,
 top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
 top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
-top_2k_true_mer_echo, top_2k_true_mer_qpsk, top_8k_64qam_echo, top_2k_capture,
-top_2k_fifo_overflow, top_2k_stats and top_2k_cover_carrier. Every other
-top-level test is in the long tier, listed with its reason in
-`dv/long_tests.txt`. A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
+top_2k_true_mer_qpsk, top_2k_capture, top_2k_fifo_overflow, top_2k_stats and
+top_2k_cover_carrier. Every other top-level test is in the long tier, listed
+with its reason in `dv/long_tests.txt`. Every test that expects lock runs on
+for the invariant's period count plus four symbols after each rise of o_lock
+(testbench datasheet, section 4.6). A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
 passes `make test-long` as well as CI before it lands (verification plan,
 section 2.1).
 
@@ -135,10 +136,10 @@ this round's re-timing, and their tests passed again in the latest
 | 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than 20 symbol periods while o_lock is high | `make test`, `make test-long` (every top-level test, tb_lock_invariant) |
-| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 54.7 dB (8K, 61.5 dB before the tuner word was confined to the guard), 60.9 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo), `make test-long` (top_2k_64qam_echo) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 54.7 dB (8K, 61.5 dB before the tuner word was confined to the guard), 60.9 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, since moved to the long tier), `make test-long` (top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the tuner word held: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −50.5 dB, equalizer −79.5 dB, equalized MER 53.0 dB | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.04, 0.00, +0.01 and −0.07 dB; 8K −0.03 to 0.00 dB; 16-QAM 0.00 dB at 30 dB; QPSK within 0.3 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_2k_mer_qpsk), `make test-long` (top_8k_mer, top_2k_mer_16qam) |
-| MER readout against the true MER of the received signal, 40 to 20 dB C/N | flat 64-QAM: 2K −0.05 to +0.03 dB, 8K −0.04 to +0.03 dB; 16-QAM and QPSK within 0.3 dB; through the 0 dB echo at 0.9 Ng within 0.3 dB from 40 to 30 dB, +0.44 and +0.97 dB (2K) at 25 and 20 dB | 0.3 dB | `make test` (top_2k_true_mer, top_2k_true_mer_16qam, top_2k_true_mer_qpsk, top_2k_true_mer_echo), `make test-long` (top_8k_true_mer, top_8k_true_mer_echo) |
+| MER readout against the true MER of the received signal, 40 to 20 dB C/N | flat 64-QAM: 2K −0.05 to +0.03 dB, 8K −0.04 to +0.03 dB; 16-QAM and QPSK within 0.3 dB; through the 0 dB echo at 0.9 Ng within 0.3 dB from 40 to 30 dB, +0.44 and +0.97 dB (2K) at 25 and 20 dB | 0.3 dB | `make test` (top_2k_true_mer, top_2k_true_mer_16qam, top_2k_true_mer_qpsk, and top_2k_true_mer_echo, since moved to the long tier), `make test-long` (top_8k_true_mer, top_8k_true_mer_echo) |
 | Noise variance against the channel's noise, 40 to 20 dB C/N | flat: within 0.06 dB from 40 to 25 dB, −0.53 dB (2K) and −0.52 dB (8K) at 20 dB; echo: −0.44 and −1.03 dB at 25 and 20 dB | 0.3 dB | same tests |
 | Per-carrier MER over 256 symbols against the true per-carrier MER, 64-QAM | mean −0.03 dB at 35 dB and −0.07 dB at 20 dB C/N, scattered-pilot carriers the same as the rest | 0.3 dB, no comb | `make test-long` (top_2k_true_carrier_mer) |
 | Impulse-response requests that find the memory busy | 0 through lock, soft reset and relock at the tightest rate; 1 for an injected request | counted | `make test-long` (top_8k_ir_drops), `make test` (fft_ir) |
@@ -158,7 +159,7 @@ this round's re-timing, and their tests passed again in the latest
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
 | Fade of 34 symbols without a flush, loss of signal with restart | relock 27 symbols after the signal returns, no restart; restart by timeout and relock | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
-| Statistics windows against the re-encoded pairs and reedsolo | channel bit errors and RS counts exact in six windows | exact | `make test` (top_2k_stats) |
+| Statistics windows against the re-encoded pairs and reedsolo | channel bit errors and RS counts exact in six windows, in the simulator and in Verilator | exact | `make test`, `make coverage` (top_2k_stats) |
 | Netlist from unknown state through reset, with a 2K OFDM signal | every control output known, every register at its reset value, lock state past AGC | known outputs | `make netlist-reset` (outside CI) |
 | Tracking loops against an independent model | words within 2 LSB | exact to 2 LSB | `make test` (trk_loops, trk_loops_8k, trk_timing) |
 | Impulse-response read-back against numpy's inverse FFT* | 63.9 dB (2K), 57.9 dB (8K) | 50 dB | `make test` (fft_ir) |
