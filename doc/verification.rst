@@ -83,7 +83,8 @@ unit. A change to any file under ``rtl/``, or to the testbench and model
 that the top-level tests use (``dv/tb``, ``dv/top`` and ``dv/model``), must
 pass ``make test-long`` on the tree that lands, in addition to CI, before it
 lands. A change elsewhere needs CI alone. A new top-level test joins the CI
-tier only where CI keeps its margin on two cores (section 2.2), and it is
+tier only where CI keeps its margin on eight and on two cores (sections 2.2
+and 2.3), and it is
 otherwise listed in ``dv/long_tests.txt``.
 
 The CI tier holds the top-level tests below. Each feature of the block has
@@ -176,6 +177,63 @@ on eight idle cores, passed in 1,397 s (23.3 minutes): make lint 3 s, make
 test 420 s (76 passed, 2 known failures), make elab 0 s, make mutants 205 s,
 make formal 65 s and make coverage 686 s, with 6,194 s of CPU in all. The long tier took 46 minutes with six jobs on six cores shared with
 other work (``make test-long``, 67 passed and 8 known failures).
+
+2.3 Run Time with the Hold after Lock
+-------------------------------------
+
+The hold after lock (testbench datasheet, section 4.6) lengthens every test
+that ended within N + 4 symbols of a rise of ``o_lock``, and
+``make coverage`` now runs top_2k_stats in Verilator beside
+top_2k_qpsk_echo. The whole CI was not run again. The CI top-level tests
+were run one at a time in each of two processes (``make test TESTS=...
+JOBS=1``) on eight cores shared with other work, and the new run time was
+estimated from them as follows.
+
+* The length of each test in symbols before and after the change is read
+  from its log. The hold prints the symbol at which ``env.finish()`` was
+  called and the symbol to which it held, and the run ends at the latter.
+  The ratio of the two lengths scales the test's time in
+  ``dv/test_times.txt`` as it stood before the change, and tests with no
+  new run keep their time. The file now holds the times of the loaded runs,
+  which only set the order of the tests.
+* Times in that file are about 1.46 times those of the clean run on eight
+  cores, because its longest CI test, top_8k_64qam_echo at 615 s, set the
+  420 s of ``make test`` there. On eight cores ``make test`` takes the
+  longer of its longest test and an eighth of its CPU time (2,286 s in the
+  two-core run, scaled with the sum of the test times), and on two cores it
+  scales with the sum of the test times.
+* In ``make coverage`` on eight cores the top-level build and the longest
+  top-level test run one after the other. top_2k_stats took 5.1 times as
+  long in Verilator as in the simulator in runs on the same loaded machine,
+  and top_2k_qpsk_echo is taken to scale the same way, which leaves about
+  146 s of the 686 s of the clean run for the build and the merge.
+
+The figures are listed below. The other steps keep their times of
+section 2.2.
+
+.. table:: Estimated CI time with the hold after lock
+
+   ================  ================  ================  ================  ================
+   Step              Eight cores, was  Eight cores, now  Two cores, was    Two cores, now
+   ================  ================  ================  ================  ================
+   make test         420 s             about 285 s       1206 s            about 1200 s
+   make coverage     686 s             about 1230 s      867 s             about 1500 s
+   Whole CI          1397 s            about 1800 s      about 45 min      about 55 min
+   ================  ================  ================  ================  ================
+
+The figures for ``make test`` are those with top_8k_64qam_echo and
+top_2k_true_mer_echo moved to the long tier. Without the move its longest
+test would still set 420 s. On eight cores the estimate is 30 minutes, at
+the limit and not under it. Its largest new term is top_2k_stats in
+Verilator, about 1,080 s after the top-level build. Moving further tests out
+of ``make test`` gains little, because that step is then bound by
+top_8k_guard_1_32 and by its CPU time. The loaded run of top_2k_stats in Verilator used 1,200 s of CPU,
+so on an idle machine it should take between about 750 and 1,200 s, and the
+whole CI between about 25 and 32 minutes. A timed run of ``bash .ci/run``
+on eight idle cores must confirm the limit before the change lands. On two
+cores the coverage step takes the CPU time of top_2k_stats on one of its two
+workers, and CI stays far inside 100 minutes. The long tier grows by about
+the same share as the CI tier and was not timed.
 
 3. Test Inputs
 ==============

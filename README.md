@@ -101,8 +101,8 @@ fail `make test`. CI runs `bash .ci/run`, which installs the Python packages
 of `dv/model/requirements.txt` into a private environment and calls
 `make ci`, one step at a time with the time of each.
 
-The top-level tests are split into two tiers so that CI fits a machine of
-two cores. CI runs the unit tests and these top-level tests: tb_bad_tables,
+The top-level tests are split into two tiers so that CI fits half an hour
+on eight cores and 100 minutes on two. CI runs the unit tests and these top-level tests: tb_bad_tables,
 tb_channel, tb_checkers, tx_model_loopback, top_2k_qpsk_echo,
 top_2k_reset_apb, top_2k_acq_m84, top_2k_guard_1_16, top_8k_guard_1_32,
 top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
@@ -136,6 +136,7 @@ this round's re-timing, and their tests passed again in the latest
 | 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than 20 symbol periods while o_lock is high | `make test`, `make test-long` (every top-level test, tb_lock_invariant) |
+| Hold after lock, N + 4 symbol periods after each rise of o_lock (24 at reset) | every CI top-level test that locks held lock through each hold, with the stream at the multiplex's packet rate from its first packet; the long tier not yet run with the hold | no fall without a cause the test applies, every packet checked | `make test` (the CI top-level tests, run with `TESTS`) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 54.7 dB (8K, 61.5 dB before the tuner word was confined to the guard), 60.9 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, since moved to the long tier), `make test-long` (top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the tuner word held: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −50.5 dB, equalizer −79.5 dB, equalized MER 53.0 dB | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.04, 0.00, +0.01 and −0.07 dB; 8K −0.03 to 0.00 dB; 16-QAM 0.00 dB at 30 dB; QPSK within 0.3 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_2k_mer_qpsk), `make test-long` (top_8k_mer, top_2k_mer_16qam) |
@@ -173,11 +174,11 @@ this round's re-timing, and their tests passed again in the latest
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, within 0.07 dB at 20 to 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput* | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo* | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the unit tests and top_2k_qpsk_echo | 99.0% lines, 97.5% branches after the waivers; 70 of 385 cover bins hit | 90% | `make coverage` |
+| Line and branch coverage in Verilator, the unit tests and top_2k_qpsk_echo (top_2k_stats joined the list later and is not in these figures) | 99.0% lines, 97.5% branches after the waivers; 70 of 385 cover bins hit | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded | every property | `make formal` |
 | Mutants | 48 rows: 32 killed, 14 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| CI in a clean clone with an empty HOME | 8 cores: passed in 23.3 min (lint 3 s, make test 420 s, elab 0 s, mutants 205 s, formal 65 s, coverage 686 s, 6,194 s of CPU); 2 cores: about 45 min, measured step by step (make test 1206 s, mutants about 460 s, formal 65 s, coverage 867 s) | 100 minutes on 2 cores, half an hour on 8 | `bash .ci/run` |
+| CI in a clean clone with an empty HOME | 8 cores: passed in 23.3 min (lint 3 s, make test 420 s, elab 0 s, mutants 205 s, formal 65 s, coverage 686 s, 6,194 s of CPU); 2 cores: about 45 min, measured step by step (make test 1206 s, mutants about 460 s, formal 65 s, coverage 867 s) ; with the hold after lock and top_2k_stats in coverage, estimated at about 30 min on 8 cores and 55 min on 2, not yet timed (verification plan, section 2.3) | 100 minutes on 2 cores, half an hour on 8 | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +141.6 ps (tracking rotator), 6 endpoints within 200 ps, 310,743 cells, 67,730 registers; 331 ps to spare by the synthesis layout estimate | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of every unit from one configuration and SDC | ten units routed with 0 DRC, setup and hold met at both corners and the routed netlist equal to its RTL; cdm_eqm left 62 router violations | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not finished: 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
