@@ -42,7 +42,7 @@ package cdm_fw_pkg;
     std::semaphore     bus;
 
     // Register words as the completed writes left them, by byte lane
-    logic        [31:0] written[int unsigned];
+    logic [31:0]       written   [int unsigned];
 
     function new(virtual cdm_apb_if vif, longint unsigned seed);
       this.vif = vif;
@@ -58,13 +58,13 @@ package cdm_fw_pkg;
       written.delete();
     endfunction
 
-    function logic [31:0] programmed(int unsigned address, logic [31:0] reset_value);
-      return written.exists(address) ? written[address] : reset_value;
+    function logic [31:0] programmed(int unsigned address, logic [31:0] reset_word);
+      return written.exists(address) ? written[address] : reset_word;
     endfunction
 
     local function void keep_write(int unsigned address, logic [31:0] data, logic [3:0] strobe,
-                                   logic [31:0] reset_value);
-      logic [31:0] word = programmed(address, reset_value);
+                                   logic [31:0] reset_word);
+      logic [31:0] word = programmed(address, reset_word);
       for (int b = 0; b < 4; b++) if (strobe[b]) word[b*8+:8] = data[b*8+:8];
       written[address] = word;
     endfunction
