@@ -244,6 +244,18 @@ The sign-off steps below have not been run in full.
                                                where the test needs about 6.85 million clocks (about 21
                                                hours). The netlist bench leaves out the monitors that read
                                                nets inside the block.
+   Long tier with the hold after lock          The hold after lock was run in every CI top-level test that
+                                               locks and in the long-tier tests top_2k_fade,
+                                               top_2k_hard_reset, top_2k_agc_step, top_2k_frame_timeout,
+                                               top_2k_signal_loss, top_2k_mer_16qam, top_2k_acq_m84_1_4 and
+                                               top_2k_true_mer_echo (make test TESTS=...), and no hold
+                                               failed. The rest of the long tier, top_8k_64qam_echo
+                                               included, has not been run with it, so a test there may now
+                                               fail on a fall of o_lock inside a hold.
+   CI time on eight cores                      Estimated at about 30 minutes with the hold and top_2k_stats in
+                                               make coverage, between about 25 and 32, from runs on a loaded
+                                               machine (verification plan, section 2.3). No timed run of
+                                               bash .ci/run was made.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only
