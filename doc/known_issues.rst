@@ -247,9 +247,9 @@ The sign-off steps below have not been run in full.
    Long tier with the hold after lock          The hold after lock was run in every CI top-level test that
                                                locks and in the long-tier tests top_2k_fade,
                                                top_2k_hard_reset, top_2k_agc_step, top_2k_frame_timeout,
-                                               top_2k_signal_loss, top_2k_mer_16qam, top_2k_acq_m84_1_4 and
-                                               top_2k_true_mer_echo (make test TESTS=...), and no hold
-                                               failed. The rest of the long tier, top_8k_64qam_echo
+                                               top_2k_signal_loss, top_2k_lock_wait, top_2k_stats_retune,
+                                               top_2k_mer_16qam, top_2k_acq_m84_1_4 and top_2k_true_mer_echo
+                                               (make test TESTS=...), and no hold failed. The rest of the long tier, top_8k_64qam_echo
                                                included, has not been run with it, so a test there may now
                                                fail on a fall of o_lock inside a hold.
    CI time on eight cores                      Estimated at about 30 minutes with the hold and top_2k_stats in
