@@ -102,7 +102,8 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                0.44 and 1.03 dB below the channel's noise, because the
                                                decision-bias table assumes Gaussian noise and the bias is
                                                larger on a frequency-selective channel. The points from 40 to
-                                               30 dB pass. In the CI tier.
+                                               30 dB pass. In the long tier since every test holds
+                                               lock after it rises.
    top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
                                                C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
                                                true MER.
@@ -219,7 +220,8 @@ The customer targets and sign-off aims below are missed, or met only in part.
    Implementation MER of 45 dB                 Met, with less margin in 8K than before. 8K 64-QAM through a 0
                                                dB echo at 0.9 Ng, measured at the equalizer against the
                                                transmitted cells, gives 54.7 dB (make test,
-                                               top_8k_64qam_echo, now in the CI tier; worst symbol 48.5 dB),
+                                               top_8k_64qam_echo, since moved to the long tier; worst
+                                               symbol 48.5 dB),
                                                and 2K gives 60.9 dB (make test-long, top_2k_64qam_echo). The
                                                8K figure was 61.5 dB before this round. Runs of the same test
                                                on trees with one change taken out each showed that the tuner
@@ -332,6 +334,38 @@ The sign-off steps below have not been run in full.
                                                clocks, about 90 clocks a second, where the test needs about
                                                6.85 million clocks (about 21 hours). The netlist bench leaves
                                                out the monitors that read nets inside the block.
+                                               proved equal to its RTL: cdm_sdm, cdm_tps, cdm_outer, cdm_vit,
+                                               cdm_fft, cdm_ctrl, cdm_fe, cdm_trk, cdm_chest and cdm_acq
+                                               (implementation datasheet, section 5.2). cdm_eqm missed after
+                                               two runs: detailed routing ended with 62 violations, mostly
+                                               end-of-line and cut spacing on V4 near a macro column, and
+                                               extraction then stopped, so it has no routed timing and no
+                                               equivalence proof. Its best figures are +976.6 ps setup and
+                                               +3.3 ps hold after global routing. The units were laid out on
+                                               the RTL of their own commit, before the last merges of the
+                                               tracking and equalizer changes for some of them (the datasheet
+                                               names each commit). No KLayout DRC or LVS was run.
+   Netlist simulation                          make netlist-reset passes with a 2K QPSK signal: control
+                                               outputs known in every clock, all registers at their reset
+                                               values and the lock state past AGC (CP_SEARCH) after 110,315
+                                               clocks, 645 s of wall time. make netlist-top (top_2k_qpsk on
+                                               the netlist of make synth) did not finish: it was stopped
+                                               after 5,625 s at 500,000 clocks, about 90 clocks a second,
+                                               where the test needs about 6.85 million clocks (about 21
+                                               hours). The netlist bench leaves out the monitors that read
+                                               nets inside the block.
+   Long tier with the hold after lock          The hold after lock was run in every CI top-level test that
+                                               locks and in the long-tier tests top_2k_fade,
+                                               top_2k_hard_reset, top_2k_agc_step, top_2k_frame_timeout,
+                                               top_2k_signal_loss, top_2k_lock_wait, top_2k_stats_retune,
+                                               top_2k_mer_16qam, top_2k_acq_m84_1_4 and top_2k_true_mer_echo
+                                               (make test TESTS=...), and no hold failed. The rest of the long tier, top_8k_64qam_echo
+                                               included, has not been run with it, so a test there may now
+                                               fail on a fall of o_lock inside a hold.
+   CI time on eight cores                      Estimated at about 30 minutes with the hold and top_2k_stats in
+                                               make coverage, between about 25 and 32, from runs on a loaded
+                                               machine (verification plan, section 2.3). No timed run of
+                                               bash .ci/run was made.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only
@@ -357,12 +391,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                where it was 0.0125, and a carrier step must be above about
                                                0.031 spacings to clear lock in 8K guard 1/32
                                                (top_8k_carrier_step now steps 0.035 spacings).
-   Mode tests end near first lock              Most mode, guard, rate and bandwidth tests stop once their
-                                               packet count is reached, within about half a symbol of the
-                                               rise of o_lock, because packets flow about 12 symbols before
-                                               lock when all three loops are awaited. The lock invariant can
-                                               hardly fail in them. A hold after lock in the shared test
-                                               class would fix it.
+   Hold after lock                             Every test now runs N + 4 symbol periods after each rise of
+                                               o_lock (testbench, section 4.8). The packet rate in the hold
+                                               is counted from the first packet inside it, because the outer
+                                               decoder may start its output after the Forney fill, so a
+                                               stream that starts late after lock is not bounded by the
+                                               hold. N is taken at the rise, and a later write of CAR_DET or
+                                               SAM_DET does not change the hold in progress.
    Paths within 200 ps                         6 endpoints in the last make synth (section 1.3). The FFT
                                                window magnitude stage in cdm_fft still holds the absolute
                                                values, a compare and an add. In unit synthesis i_timing_valid
