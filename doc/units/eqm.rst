@@ -199,32 +199,36 @@ H·(z − d), E weights every cell by \|H\|^2, so spectral nulls of an echo do n
 dominate the figure. Each product H·d is formed from the upper and lower
 bytes of d and put together two stages later, so no stage holds more than
 a 16 x 9 bit multiply, and the decision itself is a set of compares with
-constants. The raw MER is 10·log10(S/E). At the last cell of the
-symbol the unit reports
+constants. The raw MER is 10·log10(S/E). Beside S and E the unit keeps the same two
+sums for each CSI class of section 6.9. At the last cell of the symbol the
+unit reports
 
-   MER_SYMBOL = sat16(raw − b + correction + C_s),
+   MER_SYMBOL = sat16(10·log10(S'/E') + correction + C_s),
 
-with the decision bias b of section 6.4, the correction register of the
-symbol's constellation and the estimate noise correction C_s of the
-interpolator set s that estimated the symbol (section 6.8). The set is
+where S' and E' are the class sums with the decision bias of each class
+removed (section 6.9), correction is the register of the symbol's
+constellation and C_s the estimate noise correction of the interpolator set
+s that estimated the symbol (section 6.8). The set is
 carried on every estimate and taken from the symbol's last cell. The registers ``MER_SIGNAL`` and ``MER_ERROR`` give S
 and E divided by 2^12, truncated and saturated to 32 bits, so a unit-power
 cell through a unit channel adds 4096 to ``MER_SIGNAL``.
 
 The averaged MER adds S, E and the data-cell count of 2^n measured symbols
-(n = ``i_mer_avg_log2``, compared live) in 56-bit sums. When the window is
-full ``MER_AVERAGE`` becomes 10·log10(ΣS/ΣE) less its decision bias plus the
-correction and C_s, all three taken for the constellation and set of the
-window's last symbol, and the next window starts. ``NOISE_VAR`` is updated at
-the same time with the mean error power per data cell of the window, less the
-estimate noise,
+(n = ``i_mer_avg_log2``, compared live) in 56-bit sums. The class sums are added
+over the window in the same way. When the window is full ``MER_AVERAGE``
+becomes 10·log10(ΣS'/ΣE') plus the correction and C_s, all taken for the
+constellation and set of the window's last symbol, and the next window
+starts. ``NOISE_VAR`` is updated at the same time with the mean error power
+per data cell of the window, with the decision bias and the estimate noise
+removed,
 
-   NOISE_VAR = ΣE · V_s / (2^15 · cells),
+   NOISE_VAR = ΣE' · V_s / (2^15 · cells),
 
 in units of Y^2, in which a unit-power cell reads 2^24, the square of
 ``CELL_UNIT``. V_s is the noise variance factor of the set of the window's
-last symbol (section 6.8). The value is formed from the reciprocal of the
-cell count and a 16-bit mantissa of ΣE, whose product is multiplied by V_s
+last symbol (section 6.8). With ``i_mer_decision_corr`` low, ΣS' and
+ΣE' are the totals ΣS and ΣE. The value is formed from the reciprocal of the
+cell count and a 16-bit mantissa of ΣE', whose product is multiplied by V_s
 exactly and then rounded. It is within 0.5 + 10^-4 of the value and
 saturates at 2^32 − 1. With V_s at 0x8000 it is the mean error power itself.
 
@@ -249,9 +253,10 @@ saturated to ±32767 (±128 dB). The dB path is specified within 0.6 LSB of
 Deciding a noisy cell to the nearest point makes the raw MER read high,
 because a cell pushed past a threshold is measured against the wrong, closer
 point. In AWGN the excess depends only on the constellation and the MER, so
-the unit removes it with a constant table. With ``i_mer_decision_corr``
-(``MER_CFG.decision_corr``) high, the per-symbol, averaged and per-carrier
-readouts are
+the unit removes it with constant tables. With ``i_mer_decision_corr``
+(``MER_CFG.decision_corr``) high, the per-symbol and averaged readouts remove
+the bias of each CSI class from its sums (section 6.9), and the per-carrier
+readout is
 
    MER = sat16(raw − b(raw) + correction + C_s),
 
@@ -289,11 +294,10 @@ The bias is 0 for QPSK from 11.25 dB raw, for 16-QAM from 18.5 dB and for
 are within 1.1 LSB of 2560·log10(S/E) − b, which is the 0.6 LSB of the dB path
 plus the rounding of b.
 
-For the per-symbol and averaged readouts the bin (taken from
-``cdm_eqm_db`` with the dB value), the lookup, the subtraction, the
-correction and the limit take one register stage each, so a readout is
-updated five clocks after its dB value. The sum of the
-correction and C_s is formed beside the lookup.
+For the per-symbol and averaged readouts the dB value of the corrected
+sums, the addition of the correction and C_s, and the limit take one
+register stage each, so a readout is updated three clocks after its dB
+value. The sum of the correction and C_s is formed beside the dB value.
 
 The per-carrier MER takes b from the same table on each carrier's own raw
 MER. ``cdm_eqm_db`` gives the bin of its limited result beside the result
@@ -349,9 +353,10 @@ These figures were taken before the estimate noise correction of section
 With ``EST_NOISE0`` to ``EST_NOISE3`` loaded, every readout rises by C_s of
 its set, and a model compared with it must add the same C_s.
 
-The table assumes Gaussian noise on z. The bias grows in a frequency-selective
-channel, because carriers in a fade decide at a lower local MER than the
-weighted mean (section 8). Noise in the channel estimate scales with the
+The table assumes Gaussian noise on z. On a frequency-selective channel the
+carriers in a fade decide at a lower local MER than the weighted mean, which
+the classes of section 6.9 take into account for the per-symbol and averaged
+readouts. Noise in the channel estimate scales with the
 transmitted point, so the outer points of 64-QAM see more noise than the
 inner ones. The registers remain for such a receiver or channel.
 
@@ -541,6 +546,134 @@ below.
 * The pilot noise must be independent from pilot to pilot and from symbol
   to symbol. Thermal noise is, while phase noise and impulsive interference
   are not.
+
+6.9 CSI classes
+---------------
+
+The decision bias depends on the SNR of each cell, which is \|H\|^2 times
+the SNR of the channel. On a frequency-selective channel one correction taken
+at the mean MER is therefore wrong (about +1 dB through a 0 dB echo at
+20 dB C/N). The unit sorts the data cells into 14 classes by their CSI and
+removes the bias of each class at its own raw MER.
+
+The class of a cell is the number of class edges at or below its CSI, found
+by 13 compares with constants. Because the CSI is \|H\| against the running
+mean of \|H\| (section 4), each class spans about 2 dB of \|H\|^2 against the
+square of that mean. Class 0 holds the deep notches and class 13 the peaks.
+The edges are listed below.
+
+.. table:: CSI class edges
+
+   =====  ========  ================
+   Class  CSI from  \|H\|^2 from (dB)
+   =====  ========  ================
+   0      0         --
+   1      6         −20.6
+   2      8         −18.1
+   3      10        −16.1
+   4      12        −14.5
+   5      15        −12.6
+   6      19        −10.5
+   7      23        −8.9
+   8      29        −6.9
+   9      36        −5.0
+   10     46        −2.9
+   11     58        −0.9
+   12     72        +1.0
+   13     91        +3.1
+   =====  ========  ================
+
+Every class c keeps its signal sum S_c and error sum E_c over the data cells
+of the symbol (48 bits each), formed as in section 6.2, and adds them over
+the averaging window (56 bits each). At the end of a symbol and of a window
+each sum is cut to a 16-bit mantissa below the leading one of its total,
+
+   s_c = floor(S_c · 2^(15 − p_S)),  e_c = floor(E_c · 2^(15 − p_E)),
+
+where p_S and p_E are the bit positions of the leading ones of S and E (or
+of ΣS and ΣE). A class with a small share of the total keeps few bits, but
+its error then weighs little in the result. The truncation lowers S' and E'
+by at most 14 LSB of 2^15 each.
+
+The classes are then taken one by one. ``cdm_eqm_db`` gives the raw MER of
+the class, r_c = 10·log10(S_c/E_c), from s_c, e_c and p_S − p_E. Its factor
+bin is r_c in 1/256 dB shifted right by 4 bits and limited to 0 to 511 (0 to
+32 dB), and the bin selects two 16-bit gains from ``cdm_eqm_bias_pkg``, G_S
+for the signal and G_E for the error, in which 8192 is 1. The corrected sums
+are
+
+   S' = Σ_c floor(s_c · G_S / 8) · 2^(p_S − 25),  E' = Σ_c floor(e_c · G_E / 8) · 2^(p_E − 25),
+
+and the readout takes 10·log10(S'/E') from ``cdm_eqm_db`` once more. The
+exponent difference p_S − p_E is kept up to 24 bits in this ratio, which
+limits the corrected readout only above 72 dB. With ``i_mer_decision_corr``
+low both gains are 8192, and the readouts use the totals S and E themselves,
+so that they keep the precision of section 6.3.
+
+For a bin centre x, ``gen_bias_table.py`` finds the noise level at which the
+decision-directed MER in AWGN equals x (section 6.4) and stores
+
+   G_S = round(8192 · E[a^2] / E[d^2]),  G_E = round(8192 · E[(r − a)^2] / E[(r − d)^2]),
+
+with a the sent, d the decided and r the received level on one axis. The
+bias b of section 6.4 is 10·log10(G_E/G_S). Both gains are needed, because in a deep notch the
+decided points lie further out than the sent ones while the error of a cell
+tends to the noise itself. Correcting only the error by b would count the
+notches up to four times. G_E reaches 4.98 for 64-QAM, 2.90 for 16-QAM and 1.63 for QPSK. Selected gains of
+64-QAM are listed below.
+
+.. table:: Class gains of 64-QAM against the raw MER of the class
+
+   ========  ======  ======  ======  ======  ======  =====  =====
+   Bin from  0 dB    6 dB    12 dB   16 dB   19 dB   22 dB  25 dB
+   ========  ======  ======  ======  ======  ======  =====  =====
+   G_S       5,273   6,615   7,787   8,161   8,192   8,192  8,192
+   G_E       22,052  33,070  40,730  28,401  10,234  8,344  8,195
+   ========  ======  ======  ======  ======  ======  =====  =====
+
+The resources of the class scheme are listed below.
+
+.. table:: Class scheme cost
+
+   ======================================  =====================================
+   Item                                    Cost
+   ======================================  =====================================
+   Symbol class sums, 14 x 2 x 48 bits     1344 flops
+   Window class sums, 14 x 2 x 56 bits     1568 flops
+   Mantissas of a symbol and a window      896 flops
+   Corrected sums and their operands       about 400 flops
+   Class of a cell                         13 compares, 4 bits along 8 stages
+   Class loop of one readout               14 requests of the dB unit, one per
+                                           clock when the per-carrier bank is
+                                           idle, and the corrected sums about
+                                           28 clocks after the first grant
+   Multiplies                              two 16 x 16 per class, one stage
+   ======================================  =====================================
+
+The symbol loop runs first and the window loop after it, so a readout that
+ends a window is updated about 100 clocks after the last cell of the
+symbol.
+Every loop ends long before the next symbol ends.
+
+The correction is exact in the mean when the noise on z is Gaussian within
+a class. It is not exact in the cases below.
+
+* A class spans 2 dB, and the bias is not linear in the MER. The bias of a
+  class is taken at its mean, which leaves a few hundredths of a dB through a
+  0 dB echo.
+* Class 0 holds every cell more than 20.6 dB below the mean, whose MER
+  spreads widely, and class 13 every peak above +3.1 dB.
+* A class with few cells in a symbol has a scattered raw MER, and where the
+  gains are steep its correction is wrong by more. The averaged readout,
+  whose classes hold 2^n symbols of cells, is the one to use on a selective
+  channel.
+* Estimation bias (interpolation error, linear time interpolation under
+  Doppler, gain steps inside the pilot period) is not Gaussian noise. It
+  raises the error of every class and shifts its bin.
+* The CSI uses the mean of the previous symbol, so a fast change of the
+  channel moves cells between classes.
+* The estimate noise scales with \|d\|^2 and is not Gaussian for 16-QAM and
+  64-QAM (section 6.8).
 
 7. Resources
 ============
