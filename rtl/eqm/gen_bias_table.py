@@ -14,6 +14,8 @@ BIN_W = 9
 FIRST_BIN = 96               # 6 dB
 LAST_BIN = 511               # 31.9375 dB, the last bin below 32 dB
 BIAS_W = 12
+GAIN_W = 16                  # class gains in Q3.13
+GAIN_FRAC = 13
 NODES = 96                   # Gauss-Legendre nodes per decision region
 SPAN = 14.0                  # integration limit in noise deviations
 SIDES = (("qpsk", 2), ("16qam", 4), ("64qam", 8))
@@ -31,6 +33,12 @@ def axis_levels(side):
 def decided_mer_db(side, sigma):
     """Decision-directed MER, 10 log10(E|d|^2 / E|r - d|^2), for noise of
     deviation sigma per axis, by quadrature over every decision region."""
+    signal, error = decided_moments(side, sigma)
+    return 10 * np.log10(signal / error)
+
+
+def decided_moments(side, sigma):
+    """E[d^2] and E[(r - d)^2] on one axis for noise of deviation sigma."""
     levels = axis_levels(side)
     edges = [-math.inf] + [(levels[k] + levels[k + 1]) / 2 for k in range(side - 1)] + [math.inf]
     nodes, weights = np.polynomial.legendre.leggauss(NODES)
@@ -51,7 +59,7 @@ def decided_mer_db(side, sigma):
             power = scale * np.sum(weights * density * offset * offset, axis=1)
             signal += probability * level * level / side
             error += power / side
-    return 10 * np.log10(signal / error)
+    return signal, error
 
 
 def true_mer_db(sigma):
@@ -79,6 +87,19 @@ def table(side):
     return [int(round(256 * value)) for value in bias]
 
 
+def gains(side):
+    """Signal and error gains of the CSI classes at the centre of every bin
+    from 0 dB, as Q3.13 words: E[x^2] / E[d^2] and sigma^2 / E[(r - d)^2]."""
+    bins = np.arange(0, LAST_BIN + 1)
+    centre = (bins + 0.5) * 2 ** BIN_DROP / 256
+    sigma = sigma_for(side, centre)
+    signal, error = decided_moments(side, sigma)
+    sent = np.mean(np.square(axis_levels(side)))
+    scale = 2 ** GAIN_FRAC
+    return ([int(round(scale * value)) for value in sent / signal],
+            [int(round(scale * value)) for value in sigma ** 2 / error])
+
+
 def check_monotonic(side):
     grid = np.exp(np.linspace(math.log(1e-3), math.log(3.0), 4000))
     mer = decided_mer_db(side, grid)
@@ -100,8 +121,21 @@ def function_text(name, values):
     return lines
 
 
+def gain_text(name, values):
+    unity = 2 ** GAIN_FRAC
+    lines = [f"  function automatic logic [GAIN_W-1:0] {name}(input logic [BIAS_BIN_W-1:0] bin);",
+             "    case (bin)"]
+    for bin_index, value in enumerate(values):
+        if value != unity:
+            label = f"{BIN_W}'d{bin_index}:"
+            lines.append(f"      {label:<8s} return {GAIN_W}'d{value};")
+    lines += [f"      default: return {GAIN_W}'d{unity};", "    endcase", "  endfunction", ""]
+    return lines
+
+
 def main():
     tables = {}
+    class_gains = {}
     for name, side in SIDES:
         check_monotonic(side)
         values = table(side)
@@ -110,6 +144,12 @@ def main():
         if values[-1] != 0:
             raise SystemExit(f"{name}: bias not zero at the top bin")
         tables[name] = values
+        class_gains[name] = gains(side)
+        for kind, words in zip(("signal", "error"), class_gains[name]):
+            if min(words) < 1 or max(words) >= 2 ** GAIN_W:
+                raise SystemExit(f"{name}: {kind} gain outside the Q3.13 word")
+            print(f"{name}: {kind} gain {min(words) / 2 ** GAIN_FRAC:.4f} to "
+                  f"{max(words) / 2 ** GAIN_FRAC:.4f}")
         nonzero = [FIRST_BIN + index for index, value in enumerate(values) if value != 0]
         step = 2 ** BIN_DROP / 256
         print(f"{name}: {values[0] / 256:.3f} dB at {FIRST_BIN * step:.3f} dB raw, "
@@ -129,6 +169,8 @@ def main():
         f"  localparam int unsigned BIAS_FIRST_BIN = {FIRST_BIN};       // 6 dB",
         f"  localparam int unsigned BIAS_LAST_BIN  = {LAST_BIN};      // 31.9375 dB",
         f"  localparam int unsigned BIAS_W         = {BIAS_W};",
+        f"  localparam int unsigned GAIN_W         = {GAIN_W};",
+        f"  localparam int unsigned GAIN_FRAC      = {GAIN_FRAC};",
         "  // verilog_format: on",
         "",
         "  // Excess of the decision-directed MER over the true MER in AWGN at the",
@@ -136,6 +178,11 @@ def main():
     ]
     for name, _ in SIDES:
         lines += function_text(f"bias_{name}", tables[name])
+    lines += ["  // Gains of the signal and error sums of a CSI class against its raw MER,",
+              "  // bins from 0 dB, Q3.13"]
+    for name, _ in SIDES:
+        lines += gain_text(f"signal_gain_{name}", class_gains[name][0])
+        lines += gain_text(f"error_gain_{name}", class_gains[name][1])
     lines += ["endpackage", ""]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
