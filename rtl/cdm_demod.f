@@ -62,6 +62,7 @@ rtl/eqm/cdm_eqm_log.sv
 rtl/eqm/cdm_eqm_db.sv
 rtl/eqm/cdm_eqm_bias.sv
 rtl/eqm/cdm_eqm_bank.sv
+rtl/eqm/cdm_eqm_class.sv
 rtl/eqm/cdm_eqm_mer.sv
 rtl/eqm/cdm_eqm_carrier.sv
 rtl/eqm/cdm_eqm_capture.sv

@@ -5,43 +5,42 @@
 module cdm_eqm_mer
   import cdm_pkg::*;
   import cdm_eqm_pkg::*;
-  import cdm_eqm_bias_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_flush,
-    input  logic                         i_valid,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_flush,
+    input  logic                        i_valid,
     // verilator lint_off UNUSEDSIGNAL
     // The carrier index and the mode are not needed here.
-    input  meas_beat_t                   i_beat,
+    input  meas_beat_t                  i_beat,
     // verilator lint_on UNUSEDSIGNAL
-    input  cplx_t                        i_z,
-    input  logic        [           3:0] i_avg_log2,
-    input  logic                         i_decision_corr,
-    input  logic signed [          15:0] i_corr_qpsk,
-    input  logic signed [          15:0] i_corr_16qam,
-    input  logic signed [          15:0] i_corr_64qam,
-    input  set_words_t                   i_est_noise_db,
-    input  set_words_t                   i_est_noise_scale,
-    output logic                         o_term_valid,
-    output meas_beat_t                   o_term_beat,
-    output logic        [ CAR_SUM_W-1:0] o_term,
-    output logic                         o_db_req,
-    output logic        [ AVG_SUM_W-1:0] o_db_num,
-    output logic        [ AVG_SUM_W-1:0] o_db_den,
-    output db_tag_e                      o_db_tag,
-    input  logic                         i_db_grant,
-    input  logic                         i_db_valid,
-    input  db_tag_e                      i_db_tag,
-    input  logic        [  MER_DB_W-1:0] i_db_value,
-    input  logic        [BIAS_BIN_W-1:0] i_db_bin,
-    output logic                         o_symbol_valid,
-    output logic        [  MER_DB_W-1:0] o_symbol_db,
-    output logic                         o_average_valid,
-    output logic        [  MER_DB_W-1:0] o_average_db,
-    output logic        [          31:0] o_signal_sum,
-    output logic        [          31:0] o_error_sum,
-    output logic        [          31:0] o_noise_var
+    input  cplx_t                       i_z,
+    input  logic        [    CSI_W-1:0] i_csi,
+    input  logic        [          3:0] i_avg_log2,
+    input  logic                        i_decision_corr,
+    input  logic signed [         15:0] i_corr_qpsk,
+    input  logic signed [         15:0] i_corr_16qam,
+    input  logic signed [         15:0] i_corr_64qam,
+    input  set_words_t                  i_est_noise_db,
+    input  set_words_t                  i_est_noise_scale,
+    output logic                        o_term_valid,
+    output meas_beat_t                  o_term_beat,
+    output logic        [CAR_SUM_W-1:0] o_term,
+    output logic                        o_db_req,
+    output logic        [AVG_SUM_W-1:0] o_db_num,
+    output logic        [AVG_SUM_W-1:0] o_db_den,
+    output db_tag_e                     o_db_tag,
+    input  logic                        i_db_grant,
+    input  logic                        i_db_valid,
+    input  db_tag_e                     i_db_tag,
+    input  logic        [ MER_DB_W-1:0] i_db_value,
+    output logic                        o_symbol_valid,
+    output logic        [ MER_DB_W-1:0] o_symbol_db,
+    output logic                        o_average_valid,
+    output logic        [ MER_DB_W-1:0] o_average_db,
+    output logic        [         31:0] o_signal_sum,
+    output logic        [         31:0] o_error_sum,
+    output logic        [         31:0] o_noise_var
 );
 
   localparam int unsigned STAGES = 10;
@@ -120,11 +119,22 @@ module cdm_eqm_mer
   // Stage s holds the cell s clocks after z. The beat is copied at z and the
   // copy serves the later stages, so the next estimate may arrive at any time
   // after z.
-  meas_beat_t            cell_r;
-  logic       [STAGES:1] valid_r;
-  logic       [     9:1] first_r;
-  logic       [STAGES:1] last_r;
-  logic       [     8:1] count_r;
+  meas_beat_t               cell_r;
+  logic       [   STAGES:1] valid_r;
+  logic       [        9:1] first_r;
+  logic       [   STAGES:1] last_r;
+  logic       [        8:1] count_r;
+  logic       [CLASS_W-1:0] class_r    [8:1];
+  logic       [CLASS_W-1:0] cell_class;
+
+  always_comb begin
+    cell_class = '0;
+    for (int edge_index = 0; edge_index < CLASSES - 1; edge_index++) begin
+      if (i_csi >= CLASS_EDGE[edge_index]) begin
+        cell_class = CLASS_W'(edge_index + 1);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -139,8 +149,12 @@ module cdm_eqm_mer
       cell_r <= i_beat;
     end
     first_r <= {first_r[8:1], i_beat.first};
-    last_r  <= {last_r[STAGES-1:1], i_beat.last};
+    last_r <= {last_r[STAGES-1:1], i_beat.last};
     count_r <= {count_r[7:1], i_beat.cell_type == CELL_DATA && i_beat.est_valid};
+    class_r[1] <= cell_class;
+    for (int stage = 2; stage <= 8; stage++) begin
+      class_r[stage] <= class_r[stage-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -285,34 +299,47 @@ module cdm_eqm_mer
   // ---------------------------------------------------------------------------
   // Symbol end and averaging window
   // ---------------------------------------------------------------------------
-  logic   [            2:0] end_r;
-  logic   [  MER_SUM_W-1:0] symbol_signal_r;
-  logic   [  MER_SUM_W-1:0] symbol_error_r;
-  logic   [    CELLS_W-1:0] symbol_cells_r;
-  const_e                   symbol_const_r;
-  logic   [            1:0] symbol_set_r;
-  logic   [ AVG_HALF_W-1:0] avg_signal_lo_r;
-  logic   [ AVG_HALF_W-1:0] avg_signal_hi_r;
-  logic   [ AVG_HALF_W-1:0] avg_error_lo_r;
-  logic   [ AVG_HALF_W-1:0] avg_error_hi_r;
-  logic                     avg_signal_carry_r;
-  logic                     avg_error_carry_r;
-  logic   [AVG_CELLS_W-1:0] avg_cells_r;
-  logic   [ AVG_MAX_LOG2:0] avg_symbols_r;
-  logic   [  AVG_SUM_W-1:0] window_signal_r;
-  logic   [  AVG_SUM_W-1:0] window_error_r;
-  logic   [AVG_CELLS_W-1:0] window_cells_r;
-  const_e                   window_const_r;
-  logic   [            1:0] window_set_r;
-  logic   [ AVG_MAX_LOG2:0] avg_target;
-  logic                     window_full;
-  logic                     symbol_pending_r;
-  logic                     average_pending_r;
-  logic                     noise_go_r;
+  logic        [            2:0] end_r;
+  logic        [  MER_SUM_W-1:0] symbol_signal_r;
+  logic        [  MER_SUM_W-1:0] symbol_error_r;
+  logic        [    CELLS_W-1:0] symbol_cells_r;
+  const_e                        symbol_const_r;
+  logic        [            1:0] symbol_set_r;
+  logic        [ AVG_HALF_W-1:0] avg_signal_lo_r;
+  logic        [ AVG_HALF_W-1:0] avg_signal_hi_r;
+  logic        [ AVG_HALF_W-1:0] avg_error_lo_r;
+  logic        [ AVG_HALF_W-1:0] avg_error_hi_r;
+  logic                          avg_signal_carry_r;
+  logic                          avg_error_carry_r;
+  logic        [AVG_CELLS_W-1:0] avg_cells_r;
+  logic        [ AVG_MAX_LOG2:0] avg_symbols_r;
+  logic        [  AVG_SUM_W-1:0] window_signal_r;
+  logic        [  AVG_SUM_W-1:0] window_error_r;
+  logic        [AVG_CELLS_W-1:0] window_cells_r;
+  const_e                        window_const_r;
+  logic        [            1:0] window_set_r;
+  logic        [ AVG_MAX_LOG2:0] avg_target;
+  logic                          window_full;
+  logic                          symbol_pending_r;
+  logic                          average_pending_r;
+  logic                          noise_go_r;
+  logic                          class_req;
+  logic        [  AVG_SUM_W-1:0] class_num;
+  logic        [  AVG_SUM_W-1:0] class_den;
+  logic                          class_symbol_done;
+  logic        [  AVG_SUM_W-1:0] class_symbol_num;
+  logic        [  AVG_SUM_W-1:0] class_symbol_den;
+  logic                          class_window_done;
+  logic        [  AVG_SUM_W-1:0] class_window_num;
+  logic        [  AVG_SUM_W-1:0] class_window_den;
+  logic        [CLASS_ACC_W-1:0] class_window_error;
+  logic signed [            7:0] class_window_error_exp;
+  logic                          window_end;
 
   assign avg_target  = (i_avg_log2 > 4'(AVG_MAX_LOG2)) ? (AVG_MAX_LOG2 + 1)'(2 ** AVG_MAX_LOG2)
                                                        : (AVG_MAX_LOG2 + 1)'(1) << i_avg_log2;
   assign window_full = avg_symbols_r >= avg_target;
+  assign window_end = end_r[2] && window_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -349,14 +376,16 @@ module cdm_eqm_mer
             + AVG_HALF_W'(avg_error_carry_r);
         avg_symbols_r <= avg_symbols_r + 1'b1;
       end
-      if (end_r[2] && window_full) begin
+      if (window_end) begin
         avg_signal_lo_r <= '0;
         avg_signal_hi_r <= '0;
         avg_error_lo_r  <= '0;
         avg_error_hi_r  <= '0;
         avg_cells_r     <= '0;
         avg_symbols_r   <= '0;
-        noise_go_r      <= 1'b1;
+      end
+      if (class_window_done) begin
+        noise_go_r <= 1'b1;
       end
     end
   end
@@ -370,7 +399,7 @@ module cdm_eqm_mer
       symbol_const_r  <= cell_r.constellation;
       symbol_set_r    <= cell_r.interp_set;
     end
-    if (end_r[2] && window_full) begin
+    if (window_end) begin
       window_signal_r <= {avg_signal_hi_r, avg_signal_lo_r};
       window_error_r  <= {avg_error_hi_r, avg_error_lo_r};
       window_cells_r  <= avg_cells_r;
@@ -380,13 +409,61 @@ module cdm_eqm_mer
   end
 
   // ---------------------------------------------------------------------------
+  // CSI classes
+  // ---------------------------------------------------------------------------
+  cdm_eqm_class u_class (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_add             (valid_r[8]),
+      .i_first           (first_r[8]),
+      .i_counted         (count_r[8]),
+      .i_class           (class_r[8]),
+      .i_signal          (signal_r),
+      .i_error           (error_r),
+      .i_symbol_end      (end_r[0]),
+      .i_symbol_signal   (symbol_signal_r),
+      .i_symbol_error    (symbol_error_r),
+      .i_symbol_const    (symbol_const_r),
+      .i_window_end      (window_end),
+      .i_window_signal   ({avg_signal_hi_r, avg_signal_lo_r}),
+      .i_window_error    ({avg_error_hi_r, avg_error_lo_r}),
+      .i_decision_corr   (i_decision_corr),
+      .o_db_req          (class_req),
+      .o_db_num          (class_num),
+      .o_db_den          (class_den),
+      .i_db_grant        (i_db_grant && !symbol_pending_r && !average_pending_r),
+      .i_db_valid        (i_db_valid && i_db_tag == DB_CLASS),
+      .i_db_value        (i_db_value),
+      .o_symbol_done     (class_symbol_done),
+      .o_symbol_num      (class_symbol_num),
+      .o_symbol_den      (class_symbol_den),
+      .o_window_done     (class_window_done),
+      .o_window_num      (class_window_num),
+      .o_window_den      (class_window_den),
+      .o_window_error    (class_window_error),
+      .o_window_error_exp(class_window_error_exp)
+  );
+
+  // ---------------------------------------------------------------------------
   // dB requests
   // ---------------------------------------------------------------------------
+  // With the decision bias off the readouts take the totals, which keep the
+  // full precision of the dB path.
   always_comb begin
-    o_db_req = symbol_pending_r || average_pending_r;
-    o_db_tag = symbol_pending_r ? DB_SYMBOL : DB_AVERAGE;
-    o_db_num = symbol_pending_r ? AVG_SUM_W'(symbol_signal_r) : window_signal_r;
-    o_db_den = symbol_pending_r ? AVG_SUM_W'(symbol_error_r) : window_error_r;
+    o_db_req = symbol_pending_r || average_pending_r || class_req;
+    o_db_tag = DB_CLASS;
+    o_db_num = class_num;
+    o_db_den = class_den;
+    if (symbol_pending_r) begin
+      o_db_tag = DB_SYMBOL;
+      o_db_num = i_decision_corr ? class_symbol_num : AVG_SUM_W'(symbol_signal_r);
+      o_db_den = i_decision_corr ? class_symbol_den : AVG_SUM_W'(symbol_error_r);
+    end else if (average_pending_r) begin
+      o_db_tag = DB_AVERAGE;
+      o_db_num = i_decision_corr ? class_window_num : window_signal_r;
+      o_db_den = i_decision_corr ? class_window_den : window_error_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -394,12 +471,12 @@ module cdm_eqm_mer
       symbol_pending_r  <= 1'b0;
       average_pending_r <= 1'b0;
     end else begin
-      if (end_r[0]) begin
+      if (class_symbol_done) begin
         symbol_pending_r <= 1'b1;
       end else if (i_db_grant && symbol_pending_r) begin
         symbol_pending_r <= 1'b0;
       end
-      if (end_r[2] && window_full) begin
+      if (class_window_done) begin
         average_pending_r <= 1'b1;
       end else if (i_db_grant && !symbol_pending_r) begin
         average_pending_r <= 1'b0;
@@ -408,71 +485,52 @@ module cdm_eqm_mer
   end
 
   // ---------------------------------------------------------------------------
-  // Results: raw value, decision bias, bias removed, correction added, limit
+  // Results: dB value, correction added, limit
   // ---------------------------------------------------------------------------
   // The correction register and the estimate noise correction of the set are
-  // summed beside the lookup, so the correction stage holds one add.
-  localparam int unsigned RESULT_STAGES = 4;
+  // summed beside the dB value, so the correction stage holds one add.
+  localparam int unsigned RESULT_STAGES = 2;
 
   logic        [RESULT_STAGES-1:0] result_valid_r;
   db_tag_e                         result_tag_r      [RESULT_STAGES];
-  const_e                          result_const_r;
-  logic        [              1:0] result_set_r;
-  logic signed [     MER_DB_W-1:0] result_raw_r      [            2];
-  logic        [   BIAS_BIN_W-1:0] result_bin_r;
-  logic        [       BIAS_W-1:0] result_bias;
-  logic signed [       MER_DB_W:0] result_debiased_r;
+  const_e                          result_const;
+  logic        [              1:0] result_set;
+  logic signed [     MER_DB_W-1:0] result_raw_r;
   logic signed [             15:0] result_correction;
-  logic signed [       MER_DB_W:0] result_offset_r   [            2];
+  logic signed [       MER_DB_W:0] result_offset_r;
   logic signed [     MER_DB_W+1:0] result_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       result_valid_r <= '0;
     end else begin
-      result_valid_r <= {result_valid_r[RESULT_STAGES-2:0], i_db_valid && i_db_tag != DB_CARRIER};
+      result_valid_r <= {
+        result_valid_r[RESULT_STAGES-2:0],
+        i_db_valid && (i_db_tag == DB_SYMBOL || i_db_tag == DB_AVERAGE)
+      };
     end
   end
 
+  assign result_const = (i_db_tag == DB_SYMBOL) ? symbol_const_r : window_const_r;
+  assign result_set   = (i_db_tag == DB_SYMBOL) ? symbol_set_r : window_set_r;
+
   always_comb begin
-    case (result_const_r)
+    case (result_const)
       CONST_16QAM: result_correction = i_corr_16qam;
       CONST_64QAM: result_correction = i_corr_64qam;
       default:     result_correction = i_corr_qpsk;
     endcase
   end
 
-  cdm_eqm_bias u_bias (
-      .i_clk          (i_clk),
-      .i_enable       (i_decision_corr),
-      .i_valid        (result_valid_r[0]),
-      .i_constellation(result_const_r),
-      .i_bin          (result_bin_r),
-      .o_bias         (result_bias)
-  );
-
   always_ff @(posedge i_clk) begin
     result_tag_r[0] <= i_db_tag;
-    result_const_r  <= (i_db_tag == DB_SYMBOL) ? symbol_const_r : window_const_r;
-    result_set_r    <= (i_db_tag == DB_SYMBOL) ? symbol_set_r : window_set_r;
-    for (int stage = 1; stage < RESULT_STAGES; stage++) begin
-      result_tag_r[stage] <= result_tag_r[stage-1];
-    end
-
-    result_raw_r[0] <= i_db_value;
-    result_bin_r <= i_db_bin;
-
-    result_raw_r[1] <= result_raw_r[0];
-    result_offset_r[0] <= (MER_DB_W + 1)'(result_correction) + (MER_DB_W + 1)'($signed(
-        i_est_noise_db[result_set_r]
+    result_tag_r[1] <= result_tag_r[0];
+    result_raw_r <= i_db_value;
+    result_offset_r <= (MER_DB_W + 1)'(result_correction) + (MER_DB_W + 1)'($signed(
+        i_est_noise_db[result_set]
     ));
 
-    result_debiased_r <= (MER_DB_W + 1)'(result_raw_r[1]) - (MER_DB_W + 1)'($signed(
-        {1'b0, result_bias}
-    ));
-    result_offset_r[1] <= result_offset_r[0];
-
-    result_sum_r <= (MER_DB_W + 2)'(result_debiased_r) + (MER_DB_W + 2)'(result_offset_r[1]);
+    result_sum_r <= (MER_DB_W + 2)'(result_raw_r) + (MER_DB_W + 2)'(result_offset_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -521,16 +579,27 @@ module cdm_eqm_mer
   logic        [         63:0] noise_wide;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The corrected error sum is acc 2^exp, the raw one the window sum itself
+  logic        [AVG_SUM_W-1:0] noise_source_r;
+  logic signed [          7:0] noise_exp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (class_window_done) begin
+      noise_source_r <= i_decision_corr ? AVG_SUM_W'(class_window_error) : window_error_r;
+      noise_exp_r    <= i_decision_corr ? class_window_error_exp : 8'sd0;
+    end
+  end
+
   always_comb begin
     noise_position = '0;
     for (int bit_index = 0; bit_index < AVG_SUM_W; bit_index++) begin
-      if (window_error_r[bit_index]) begin
+      if (noise_source_r[bit_index]) begin
         noise_position = POS_W'(bit_index);
       end
     end
   end
 
-  assign noise_normalized = window_error_r << (POS_W'(AVG_SUM_W - 1) - noise_position_r);
+  assign noise_normalized = noise_source_r << (POS_W'(AVG_SUM_W - 1) - noise_position_r);
 
   always_ff @(posedge i_clk) begin
     noise_position_r <= noise_position;
@@ -557,7 +626,11 @@ module cdm_eqm_mer
   // The product is E_m * m with E = E_m 2^(p - 15) and 1/cells = m 2^-e
   always_ff @(posedge i_clk) begin
     noise_product_r <= noise_mant_r * recip_mant;
-    noise_right_r   <= $signed({2'b0, recip_shift}) + 8'sd15 - $signed({2'b0, noise_position_r});
+    noise_right_r <= $signed(
+        {2'b0, recip_shift}
+    ) + 8'sd15 - $signed(
+        {2'b0, noise_position_r}
+    ) - noise_exp_r;
   end
 
   // The factor V multiplies both halves of the product, and the sum keeps

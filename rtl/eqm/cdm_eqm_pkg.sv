@@ -32,14 +32,35 @@ package cdm_eqm_pkg;
   localparam int unsigned CAPTURE_WORDS  = 4096;
   localparam int unsigned CAPTURE_ADDR_W = 12;
   localparam int signed   DB_MAX         = 32767;
+  localparam int unsigned CLASSES        = 14;        // CSI classes of the MER sums
+  localparam int unsigned CLASS_W        = 4;
+  localparam int unsigned CLASS_ACC_W    = 32;        // corrected sum of the class mantissas
   // verilog_format: on
 
   // Ratio requests of the dB unit
   typedef enum logic [1:0] {
     DB_SYMBOL  = 2'd0,
     DB_AVERAGE = 2'd1,
-    DB_CARRIER = 2'd2
+    DB_CARRIER = 2'd2,
+    DB_CLASS   = 2'd3
   } db_tag_e;
+
+  // Lowest CSI of classes 1 to 13, about 2 dB of |H|^2 apart
+  localparam logic [CSI_W-1:0] CLASS_EDGE[CLASSES-1] = '{
+      8'd6,
+      8'd8,
+      8'd10,
+      8'd12,
+      8'd15,
+      8'd19,
+      8'd23,
+      8'd29,
+      8'd36,
+      8'd46,
+      8'd58,
+      8'd72,
+      8'd91
+  };
 
   // Beat fields carried beside the arithmetic
   typedef struct packed {
