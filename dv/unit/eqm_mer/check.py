@@ -10,6 +10,9 @@ import sys
 import numpy as np
 from scipy.special import ndtr
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "eqm_class"))
+import scheme  # noqa: E402
+
 CELL_DATA, CELL_SCATTERED = 0, 1
 CONST_CODE = {"qpsk": 0, "16qam": 1, "64qam": 2}
 LEVELS = {"qpsk": (2896,), "16qam": (1295, 3886), "64qam": (632, 1896, 3160, 4424)}
@@ -19,6 +22,7 @@ NOT_MEASURED = 0x80000000
 CAR_SUM_MAX = 2 ** 30 - 1
 LOG_LIMIT = 0.6              # LSB of 1/256 dB, datasheet section 6.3
 BIAS_LIMIT = LOG_LIMIT + 0.5  # and the rounding of the bias table, section 6.4
+CLASS_LIMIT = LOG_LIMIT      # class readouts against the range of their model, section 6.9
 BIAS_BIN = 16                # 1/16 dB bins of the raw MER
 BIAS_BINS = (96, 511)        # first and last bin, 6 to 32 dB
 TARGET_CN = (20.0, 25.0, 30.0, 40.0)
@@ -150,6 +154,7 @@ def main():
     records = setup["records"]
     recommended = tuple(setup["recommended"])
     bias = bias_table()
+    gains = scheme.gain_tables()
     eq = read_tagged(os.path.join(outdir, "eq.txt"), ("Q",))["Q"]
     status = read_tagged(os.path.join(outdir, "status.txt"), ("S",))["S"]
     reads = read_tagged(os.path.join(outdir, "reads.txt"), ("B", "C", "P", "F", "E"))
@@ -204,11 +209,18 @@ def main():
         h = np.stack([record["h"].real, record["h"].imag], axis=1).astype(np.int64)
         signal = error = 0
         terms = np.zeros(len(types), dtype=np.int64)
+        class_signal = [0] * scheme.CLASSES
+        class_error = [0] * scheme.CLASSES
+        csi = dict(zip(data.tolist(), (row[7] for row in rows)))
         for carrier in data:
             cell = cell_terms(tuple(z[carrier]), tuple(y[carrier]), tuple(h[carrier]), record["const"])
             signal += cell[0]
             error += cell[1]
             terms[carrier] = cell[2]
+            if record["valid"]:
+                index = scheme.cell_class(csi[carrier])
+                class_signal[index] += cell[0]
+                class_error[index] += cell[1]
         # MER against the transmitted cells, weighted by |H|^2, after the
         # estimate and of the received signal itself
         estimate = record["h"][data] / 4096.0
@@ -219,6 +231,7 @@ def main():
         signal_db = 10 * math.log10(np.sum(np.abs(channel) ** 2)
                                     / np.sum(np.abs(record["y"][data] / 4096.0 - channel) ** 2))
         per_symbol.append(dict(signal=signal, error=error, cells=len(data), terms=terms,
+                               class_signal=class_signal, class_error=class_error,
                                model_db=model_db, signal_db=signal_db))
     if at != len(eq):
         fail(f"{len(eq) - at} equalized cells beyond the stimulus")
@@ -263,8 +276,12 @@ def main():
             fail(f"{name}: MER_ERROR {error_sum}, model {model['error'] >> 12}")
         exact = db256(model["signal"], model["error"])
         if record["decision"]:
-            options = [clamp_db(exact - value + correction) for value in bias_candidates(bias, record["const"], exact)]
-            limit = BIAS_LIMIT
+            classes = scheme.readout(model["class_signal"], model["class_error"], record["const"],
+                                     True, gains, LOG_LIMIT)
+            options = [clamp_db(classes["low"] + correction), clamp_db(classes["high"] + correction)]
+            if options[0] <= symbol_db <= options[1]:
+                options = [float(symbol_db)]
+            limit = CLASS_LIMIT
         else:
             options = [clamp_db(exact + correction)]
             limit = LOG_LIMIT
@@ -286,27 +303,32 @@ def main():
         if record["est_set"] == 0:
             received.setdefault(key, []).append(symbol_db / 256.0 - model["signal_db"])
 
-        window.append((model["signal"], model["error"], model["cells"]))
+        window.append(model)
         if len(window) == 2 ** setup["avg_log2"]:
-            total_signal = sum(entry[0] for entry in window)
-            total_error = sum(entry[1] for entry in window)
-            cells = sum(entry[2] for entry in window)
-            exact = db256(total_signal, total_error)
-            if record["decision"]:
-                options = [clamp_db(exact - value + correction)
-                           for value in bias_candidates(bias, record["const"], exact)]
-            else:
-                options = [clamp_db(exact + correction)]
-            last_average = (options, total_error * noise_scale[record["est_set"]] / (SCALE_ONE * cells),
-                            limit)
+            total_signal = sum(entry["signal"] for entry in window)
+            total_error = sum(entry["error"] for entry in window)
+            cells = sum(entry["cells"] for entry in window)
+            class_signal = [sum(entry["class_signal"][index] for entry in window)
+                            for index in range(scheme.CLASSES)]
+            class_error = [sum(entry["class_error"][index] for entry in window)
+                           for index in range(scheme.CLASSES)]
+            classes = scheme.readout(class_signal, class_error, record["const"],
+                                     bool(record["decision"]), gains, LOG_LIMIT)
+            options = [clamp_db(classes["low"] + correction), clamp_db(classes["high"] + correction)]
+            factor = noise_scale[record["est_set"]] / (SCALE_ONE * cells)
+            noise_range = (classes["error_low"] * factor, classes["error_high"] * factor)
+            last_average = (options, noise_range, limit)
             window = []
         if last_average is not None:
-            average_error = min((average_db - option for option in last_average[0]), key=abs)
+            low, high = last_average[0]
+            average_error = 0.0 if low <= average_db <= high else min(average_db - low, average_db - high,
+                                                                      key=abs)
             if not average_valid or abs(average_error) > last_average[2]:
                 fail(f"{name}: MER_AVERAGE {average_db} valid {average_valid},"
-                     f" model {', '.join(f'{option:.2f}' for option in last_average[0])}")
-            if abs(noise_var - last_average[1]) > 0.5 + NOISE_REL * last_average[1]:
-                fail(f"{name}: NOISE_VAR {noise_var}, model {last_average[1]:.1f}")
+                     f" model {low:.2f} to {high:.2f}")
+            low, high = last_average[1]
+            if not low - 0.5 - NOISE_REL * low <= noise_var <= high + 0.5 + NOISE_REL * high:
+                fail(f"{name}: NOISE_VAR {noise_var}, model {low:.1f} to {high:.1f}")
         elif average_valid:
             fail(f"{name}: MER_AVERAGE valid before a window completed")
 

@@ -107,8 +107,8 @@ module tb;
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && eq_valid) begin
-      $fwrite(eq_file, "Q %0d %0d %0d %0d %0d %0d %0d\n", eq_desc.seq, eq.first, eq.last,
-              int'(eq.z.re), int'(eq.z.im), eq_desc.sym_idx, eq_desc.frame_sync);
+      $fwrite(eq_file, "Q %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_desc.seq, eq.first, eq.last,
+              int'(eq.z.re), int'(eq.z.im), eq_desc.sym_idx, eq_desc.frame_sync, eq.csi);
     end
     if (rst_n && status.carrier_pulse) begin
       carrier_pulses <= carrier_pulses + 1;
