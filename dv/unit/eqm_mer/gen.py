@@ -28,6 +28,10 @@ FRAME_IDX = 66               # index of symbol FRAME_FROM - 1
 ESTIMATE_GAIN = 10 ** (-ESTIMATE_MARGIN_DB / 10)
 NOISE_DB = (round(2560 * np.log10(1 + ESTIMATE_GAIN)), -50, 200, 1000)
 NOISE_SCALE = (round(2 ** 15 / (1 + ESTIMATE_GAIN)), 0x9000, 0x6000, 0x4000)
+# Paths of each channel as (gain, delay in samples)
+PATHS = {"flat": [(0.9 * np.exp(0.7j), 0.0)],
+         "mild": [(0.9, 0.0), (0.3 * np.exp(0.7j), 3.0)],
+         "echo": [(0.8, 0.0), (0.55 * np.exp(2.1j), 70.0), (0.2 * np.exp(-1.0j), 150.0)]}
 
 
 def symbol_plan():
@@ -94,15 +98,13 @@ def cells_of(rng, const, count):
     return (rng.choice(levels, count) + 1j * rng.choice(levels, count)) / np.sqrt(NORM[const])
 
 
-def main():
+def main(plan_of=None):
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(47)
-    plan = symbol_plan()
+    plan = (plan_of or symbol_plan)()
     lists = {mode: model.load_lists(mode) for mode in ("2k", "8k")}
-    paths = {"flat": [(0.9 * np.exp(0.7j), 0.0)],
-             "mild": [(0.9, 0.0), (0.3 * np.exp(0.7j), 3.0)],
-             "echo": [(0.8, 0.0), (0.55 * np.exp(2.1j), 70.0), (0.2 * np.exp(-1.0j), 150.0)]}
+    paths = PATHS
 
     words = []
     records = []

@@ -26,6 +26,7 @@ module tb;
   logic         [         31:0] taps                 [     4096];
   int                           eq_file;
   int                           status_file;
+  int                           class_file;
   int                           read_file;
   int                           capture_file;
   int                           capture_requests = 0;
@@ -109,6 +110,21 @@ module tb;
     if (rst_n && eq_valid) begin
       $fwrite(eq_file, "Q %0d %0d %0d %0d %0d %0d %0d %0d\n", eq_desc.seq, eq.first, eq.last,
               int'(eq.z.re), int'(eq.z.im), eq_desc.sym_idx, eq_desc.frame_sync, eq.csi);
+    end
+    // Class sums of the symbol and of the window as they are taken
+    if (rst_n && u_dut.u_mer.u_class.i_symbol_end) begin
+      for (int index = 0; index < cdm_eqm_pkg::CLASSES; index++) begin
+        $fwrite(class_file, "A %0d %0d %0d\n", index,
+                {u_dut.u_mer.u_class.signal_hi_r[index], u_dut.u_mer.u_class.signal_lo_r[index]},
+                {u_dut.u_mer.u_class.error_hi_r[index], u_dut.u_mer.u_class.error_lo_r[index]});
+      end
+    end
+    if (rst_n && u_dut.u_mer.u_class.window_end_r[0]) begin
+      for (int index = 0; index < cdm_eqm_pkg::CLASSES; index++) begin
+        $fwrite(class_file, "W %0d %0d %0d\n", index,
+                u_dut.u_mer.u_class.window_signal_wide[index],
+                u_dut.u_mer.u_class.window_error_wide[index]);
+      end
     end
     if (rst_n && status.carrier_pulse) begin
       carrier_pulses <= carrier_pulses + 1;
@@ -220,6 +236,7 @@ module tb;
     ir             = '0;
     eq_file        = $fopen({outdir, "/eq.txt"}, "w");
     status_file    = $fopen({outdir, "/status.txt"}, "w");
+    class_file     = $fopen({outdir, "/classes.txt"}, "w");
     read_file      = $fopen({outdir, "/reads.txt"}, "w");
     capture_file   = $fopen({outdir, "/capture.txt"}, "w");
 
@@ -370,6 +387,7 @@ module tb;
     repeat (200) @(posedge clk);
     $fclose(eq_file);
     $fclose(status_file);
+    $fclose(class_file);
     $fclose(read_file);
     $fclose(capture_file);
     $display("symbols %0d", symbols);
