@@ -13,6 +13,7 @@ if __name__ == "__main__" and not __package__:
 
 import numpy as np
 from scipy import signal
+from scipy.special import ndtr
 
 from .common import (ASK_NORM, BITS_PER_CELL, BLOCK_CELLS, CELL_UNIT, CSI_UNIT, K, NU,
                      PILOT_BOOST, SOFT_MAX, SYMBOLS_PER_FRAME, adc_over_baseband)
@@ -376,6 +377,18 @@ class Receiver:
             mer_sums[row] = sums[:2]
             totals += sums
 
+        # Readout as the equalizer forms it: decided cells, sums per CSI class
+        readout_sums = np.zeros((symbols, CSI_CLASSES, 2))
+        for row in range(symbols):
+            if not valid[row]:
+                continue
+            data = data_cells[row]
+            decided = decide_cells(equalized[row, data], config.constellation)
+            reference = channel[row, data] * decided
+            classes = csi_class(csi[row, data])
+            np.add.at(readout_sums[row, :, 0], classes, np.abs(reference) ** 2)
+            np.add.at(readout_sums[row, :, 1], classes, np.abs(carriers[row, data] - reference) ** 2)
+
         tps_bits = self.tps_bits(carriers)
         return {
             "packets": packets,
@@ -384,6 +397,8 @@ class Receiver:
             "mer_unweighted_db": 10 * np.log10(totals[2] / max(totals[3], 1e-30)),
             "mer_symbol_db": mer_symbol,
             "mer_sums": mer_sums,
+            "readout_sums": readout_sums,
+            "data_cells": np.array([cells.size for cells in data_cells]),
             "frame_index": frame_index,
             "window_start": int(start),
             "fractional_offset": float(fractional),
@@ -511,6 +526,104 @@ def post_viterbi_ber(result, config, guard_bits=128):
     count = min(sent.size, decoded.size) - guard_bits
     errors = int(np.count_nonzero(decoded[:count] != sent[:count]))
     return errors / count, errors, count
+
+
+# -----------------------------------------------------------------------------
+# Readout of the equalizer: decisions and CSI classes
+# -----------------------------------------------------------------------------
+CSI_CLASS_EDGES = (6, 8, 10, 12, 15, 19, 23, 29, 36, 46, 58, 72, 91)
+CSI_CLASSES = len(CSI_CLASS_EDGES) + 1
+GAIN_BIN_DB = 1.0 / 16.0
+GAIN_BINS = 512
+
+
+def axis_levels(constellation):
+    side = 2 ** (BITS_PER_CELL[constellation] // 2)
+    return (2 * np.arange(side) - (side - 1)) / np.sqrt(ASK_NORM[constellation])
+
+
+def decide_cells(z, constellation):
+    # Nearest point of the constellation, component by component, unit cells
+    levels = axis_levels(constellation)
+    parts = []
+    for component in (z.real, z.imag):
+        index = np.argmin(np.abs(component[:, None] - levels[None, :]), axis=1)
+        parts.append(levels[index])
+    return parts[0] + 1j * parts[1]
+
+
+def csi_class(csi):
+    return np.searchsorted(np.asarray(CSI_CLASS_EDGES), csi, side="right")
+
+
+def decided_moments(constellation, sigma):
+    # E[d^2] and E[(r - d)^2] on one axis for Gaussian noise of deviation sigma
+    levels = axis_levels(constellation)
+    edges = np.concatenate(([-np.inf], (levels[1:] + levels[:-1]) / 2, [np.inf]))
+    sigma = np.asarray(sigma, dtype=np.float64)
+    signal_power = np.zeros_like(sigma)
+    error_power = np.zeros_like(sigma)
+
+    def density(t):
+        return np.where(np.isfinite(t), np.exp(-np.minimum(t * t, 1e4) / 2) / np.sqrt(2 * np.pi), 0.0)
+
+    for sent in levels:
+        for region, level in enumerate(levels):
+            low = (edges[region] - sent) / sigma
+            high = (edges[region + 1] - sent) / sigma
+            mass = ndtr(high) - ndtr(low)
+            first = density(low) - density(high)
+            second = mass - (np.where(np.isfinite(high), np.nan_to_num(high) * density(high), 0.0)
+                             - np.where(np.isfinite(low), np.nan_to_num(low) * density(low), 0.0))
+            offset = sent - level
+            error_power += (sigma ** 2 * second + 2 * offset * sigma * first + offset ** 2 * mass)
+            signal_power += level ** 2 * mass
+    return signal_power / levels.size, error_power / levels.size
+
+
+_GAINS = {}
+
+
+def class_gains(constellation):
+    """Signal and error gains of a class against the bin of its raw MER,
+    1/16 dB from 0 dB, for Gaussian noise on the decided axis."""
+    if constellation not in _GAINS:
+        centre = (np.arange(GAIN_BINS) + 0.5) * GAIN_BIN_DB
+        low, high = np.full(GAIN_BINS, -12.0), np.full(GAIN_BINS, 3.0)
+        for _ in range(70):
+            middle = (low + high) / 2
+            signal_power, error_power = decided_moments(constellation, np.exp(middle))
+            above = 10 * np.log10(signal_power / error_power) > centre
+            low, high = np.where(above, middle, low), np.where(above, high, middle)
+        sigma = np.exp((low + high) / 2)
+        signal_power, error_power = decided_moments(constellation, sigma)
+        sent = np.mean(axis_levels(constellation) ** 2)
+        _GAINS[constellation] = (sent / signal_power, sigma ** 2 / error_power)
+    return _GAINS[constellation]
+
+
+def class_readout(sums, constellation):
+    """Corrected signal and error sums of rows of class sums (symbols,
+    classes, 2), each class taken at its own raw MER."""
+    total = np.sum(np.reshape(sums, (-1, CSI_CLASSES, 2)), axis=0)
+    signal_gain, error_gain = class_gains(constellation)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        raw = 10 * np.log10(total[:, 0] / total[:, 1])
+    raw = np.where(total[:, 1] > 0, np.nan_to_num(raw, nan=0.0, neginf=0.0, posinf=32.0), 32.0)
+    bins = np.clip(np.floor(raw / GAIN_BIN_DB).astype(int), 0, GAIN_BINS - 1)
+    return np.sum(total[:, 0] * signal_gain[bins]), np.sum(total[:, 1] * error_gain[bins])
+
+
+def readout_mer_db(result, rows, constellation):
+    # MER_AVERAGE of the model before the estimate noise correction
+    signal_sum, error_sum = class_readout(result["readout_sums"][rows], constellation)
+    return 10 * np.log10(signal_sum / error_sum)
+
+
+def readout_noise(result, rows, constellation):
+    # NOISE_VAR of the model per data cell in units of a unit cell, before V_s
+    _, error_sum = class_readout(result["readout_sums"][rows], constellation)
+    return error_sum / np.sum(result["data_cells"][rows])
 
 
 # -----------------------------------------------------------------------------

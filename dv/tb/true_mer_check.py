@@ -81,6 +81,13 @@ def check_average(name, point, result, true, correction, failures):
           f"model {model_db:.2f} model_corrected {corrected_db:.2f} "
           f"model_corrected_minus_true {corrected_db - true_db:+.2f} "
           f"symbols {point['first']}-{point['last']}")
+    constellation = point["label"]
+    readout_db = rx.readout_mer_db(result, rows, constellation) + correction["db"]
+    readout_noise_db = 10 * np.log10(rx.readout_noise(result, rows, constellation) * correction["scale"]
+                                     / np.mean(true["noise"][rows, 1]))
+    print(f"METRIC {name} model_readout {point['label']} cn {point['cn']:.1f} "
+          f"mer {readout_db:.2f} minus_true {readout_db - true_db:+.2f} "
+          f"noise_var {readout_noise_db:.2f} minus_true {readout_noise_db - true_noise_db:+.2f}")
     print(f"METRIC {name} noise_var {point['label']} cn {point['cn']:.1f} "
           f"readout {noise_db:.2f} true {true_noise_db:.2f} difference {noise_difference:+.2f} "
           f"dB below the channel power")
