@@ -56,18 +56,16 @@ The features below are built only in part.
                                                needed. After a path is switched off in 2K (top_2k_sfn_off)
                                                lock returns 7.2 symbols later, but the locked period that
                                                follows delivers 105 packets where 119 are expected.
-   MER readout against the true MER            The readouts now remove the estimate noise of the active set,
-                                               loaded by firmware into EST_NOISE0 to EST_NOISE3 (equalizer
-                                               datasheet, section 6.8). On a flat 2K channel MER_AVERAGE is
-                                               within −0.05 to +0.03 dB of the true MER of the received
-                                               signal from 40 to 20 dB C/N. Through the 0 dB echo at 0.9·Ng
-                                               it reads +0.44 and +0.97 dB high at 25 and 20 dB C/N, because
-                                               the decision-bias table assumes Gaussian noise and the bias is
-                                               larger on a frequency-selective channel, and NOISE_VAR reads
-                                               0.53 dB low at 20 dB C/N on the flat channel because it has no
-                                               decision-bias correction (top_2k_true_mer,
-                                               top_2k_true_mer_echo). The 8K cases are listed under failing
-                                               tests.
+   MER readout against the true MER            The readouts remove the decision bias of each CSI class and the
+                                               estimate noise of the active set (equalizer datasheet,
+                                               sections 6.8 and 6.9). Through the 0 dB echo at 0.9·Ng in 2K
+                                               MER_AVERAGE reads 0.06 to 0.20 dB below the true MER from 40
+                                               to 20 dB C/N and NOISE_VAR as much above the channel's noise
+                                               (top_2k_true_mer_echo). The model's readout of the same scheme
+                                               lies within 0.06 dB of the block at every point, so the
+                                               residual belongs to the scheme. Its largest part comes from
+                                               class 0, whose cells span a wide range of SNR. On the flat
+                                               channel the readouts are within 0.06 dB (top_2k_true_mer).
    ==========================================  ==============================================================
 
 1.2 Failing tests
@@ -80,16 +78,6 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_true_mer                             NOISE_VAR reads 0.53 dB below the channel's noise at 20 dB C/N
-                                               on the flat channel, because the noise variance has no
-                                               decision-bias correction. MER_AVERAGE is within −0.05 to +0.03
-                                               dB of the true MER from 40 to 20 dB C/N. In the CI tier.
-   top_2k_true_mer_echo                        Through the 0 dB echo at 0.9·Ng MER_AVERAGE reads +0.44 and
-                                               +0.97 dB above the true MER at 25 and 20 dB C/N, and NOISE_VAR
-                                               0.44 and 1.03 dB below the channel's noise, because the
-                                               decision-bias table assumes Gaussian noise and the bias is
-                                               larger on a frequency-selective channel. The points from 40 to
-                                               30 dB pass. In the CI tier.
    top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
                                                C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
                                                true MER.
@@ -382,11 +370,12 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                profile arrives, and an 8K capture keeps the first 4096
                                                values. Because the decision bias is not linear in the raw
                                                MER, short per-carrier windows keep part of it.
-   MER bias table                              The table assumes Gaussian noise on the equalized cell, which
-                                               the estimate term does not give for 16-QAM and 64-QAM. 64-QAM
-                                               through two paths at 20 dB C/N reads 0.32 dB high in eqm_mer,
-                                               and 0.97 dB above the true MER through the 0 dB echo at 0.9 Ng
-                                               (top_2k_true_mer_echo).
+   MER bias table                              The class gains assume Gaussian noise on the equalized cells of
+                                               a class, which the estimate term does not give for 16-QAM and
+                                               64-QAM, and class 0 holds every cell more than 20.6 dB below
+                                               the mean. Through a notched channel the averaged readout is
+                                               about 0.15 dB low from 25 to 40 dB C/N (eqm_class). The
+                                               per-carrier MER keeps the single table at its own raw MER.
    First symbol after a flush                  The demapper erases it, because it is stamped before the pilot
                                                phase is known (demapper datasheet).
    TPS                                         Losing 256 or more symbols without a flush leaves a wrong

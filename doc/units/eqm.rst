@@ -778,3 +778,54 @@ dB C/N (9.7 dB model MER, more than 5 dB of bias) it is 0.20 dB low on average a
 the bias is steep. QPSK at 3 dB C/N lies below the table and reads 0.59 dB
 high. The per-symbol check of the dB path with the bias off covers only the
 symbols and windows that run with it off.
+
+``eqm_class`` sends one symbol with ``est_valid`` low and then four 2K
+symbols of each condition below, so that every averaging window (n = 2)
+holds one condition. The channels are a pair of equal paths 461 samples
+apart, which puts a notch every 4.4 carriers and fills every class, a 6 dB
+echo 154 samples after the main path, and a flat channel. The estimates carry
+noise 12 dB below the cell noise, and set 0 holds its correction. The test
+takes the CSI of every equalized cell, checks it against \|H\| and the mean of
+the symbol before, forms the class sums with the integer model of section
+6.2 and compares them with the sums of ``cdm_eqm_class`` at every symbol and
+window end. It then checks ``MER_SYMBOL``, ``MER_AVERAGE`` and ``NOISE_VAR``
+against a model of section 6.9 written apart from the generator, which
+gives the range that the dB path may take, and the averaged readouts against
+the MER and noise of the received signal. ``make test TESTS=eqm_class``
+measured the figures below.
+
+.. table:: Class results
+
+   ==============================================  ==================  ==========================
+   Figure                                          Measured            Limit
+   ==============================================  ==================  ==========================
+   Class sums, symbols and windows                 Exact               Integer model
+   Cells in the emptiest class, notched channel    454                 At least 1
+   CSI, worst deviation                            0.54 of the limit   1 + 1 % of the value
+   MER_SYMBOL and MER_AVERAGE outside the model    0 LSB               0.6 LSB
+   NOISE_VAR                                       Passed              0.5 + 10^-4 of the value
+   ==============================================  ==================  ==========================
+
+The averaged readouts against the received signal are listed below. They are
+reported for every condition and limited for 64-QAM from 20 to 40 dB C/N.
+
+.. table:: Class readouts against the received signal
+
+   =============  ========  =========  ============  ==============  ==========
+   Constellation  C/N (dB)  Channel    Readout (dB)  Difference      NOISE_VAR
+   =============  ========  =========  ============  ==============  ==========
+   64-QAM         20        Notched    20.07         −0.06 dB        +0.06 dB
+   64-QAM         25        Notched    24.85         −0.16 dB        +0.16 dB
+   64-QAM         30        Notched    29.82         −0.12 dB        +0.12 dB
+   64-QAM         40        Notched    39.89         −0.16 dB        +0.15 dB
+   16-QAM         16        Notched    15.90         +0.03 dB        −0.03 dB
+   QPSK           8         Notched    8.06          +0.05 dB        −0.01 dB
+   64-QAM         20        6 dB echo  19.97         −0.08 dB        +0.08 dB
+   64-QAM         25        6 dB echo  25.03         +0.01 dB        −0.02 dB
+   64-QAM         20        Flat       19.88         −0.09 dB        +0.08 dB
+   =============  ========  =========  ============  ==============  ==========
+
+Through the notched channel the readout is low by about 0.15 dB from 25 dB
+C/N up. Class 0 then holds cells from far below the noise up to about 20 dB
+local SNR, and its raw MER (16 dB at 40 dB C/N) selects a gain of the steep
+part of the table that fits none of them.
