@@ -829,3 +829,30 @@ Through the notched channel the readout is low by about 0.15 dB from 25 dB
 C/N up. Class 0 then holds cells from far below the noise up to about 20 dB
 local SNR, and its raw MER (16 dB at 40 dB C/N) selects a gain of the steep
 part of the table that fits none of them.
+
+The whole receiver was measured with the classes by ``make test
+TESTS=<name>`` for the top-level tests below, with ``decision_corr`` at 1, the recommended registers and
+``EST_NOISE0`` to ``EST_NOISE3`` loaded. Each figure is MER_AVERAGE (or
+NOISE_VAR) less the reference, over four symbols. For the true-MER tests the
+reference is the MER of the received signal against the transmitted cells.
+For top_2k_mer and top_2k_mer_qpsk it is the MER of the model against the
+transmitted cells with its own estimate noise correction added.
+
+.. table:: Receiver readout with the CSI classes
+
+   ======================  =============  =========  ======================  ===================
+   Test                    Constellation  Channel    MER_AVERAGE, 40 to 20   NOISE_VAR, 40 to 20
+                                                     dB C/N (dB)             dB C/N (dB)
+   ======================  =============  =========  ======================  ===================
+   top_2k_true_mer         64-QAM         Flat       −0.02, −0.05, +0.03,    +0.02, +0.06, −0.03,
+                                                     +0.01, −0.04            −0.03, +0.02
+   top_2k_true_mer_echo    64-QAM         0 dB echo  −0.18, −0.13, −0.06,    +0.18, +0.13, +0.06,
+                                                     −0.20, −0.06            +0.20, +0.05
+   top_2k_true_mer_16qam   16-QAM         Flat       −0.04 at 30 dB          +0.05 at 30 dB
+   top_2k_mer              64-QAM         Flat       −0.01, −0.04, +0.00,    --
+                                                     +0.01, −0.07
+   top_2k_mer_qpsk         QPSK           Flat       −0.00 at 25 dB          --
+   ======================  =============  =========  ======================  ===================
+
+Through the echo the model's readout of section 6.9, formed in floating point
+on the model's own cells, reads within 0.06 dB of MER_AVERAGE at every point.
