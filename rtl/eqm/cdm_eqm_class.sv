@@ -298,6 +298,9 @@ module cdm_eqm_class
         if (last_result) begin
           running_r <= 1'b0;
         end
+        if (last_result) begin
+          window_loop_r <= 1'b0;
+        end
       end
     end
   end
@@ -506,6 +509,22 @@ module cdm_eqm_class
   a_results_in_loop :
   assert property (p_results_in_loop)
   else $error("cdm_eqm_class: class result outside a loop");
+
+  property p_idle_kind;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) !running_r |-> !window_loop_r;
+  endproperty
+  a_idle_kind :
+  assert property (p_idle_kind)
+  else $error("cdm_eqm_class: window loop flagged with no loop running");
+
+  property p_known_control;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) !$isunknown(
+        {o_db_req, o_symbol_done, o_window_done, done_r}
+    );
+  endproperty
+  a_known_control :
+  assert property (p_known_control)
+  else $error("cdm_eqm_class: loop control unknown");
 
   property p_class_range;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_add |-> i_class < CLASS_W'(CLASSES);
