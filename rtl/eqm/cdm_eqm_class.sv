@@ -526,6 +526,14 @@ module cdm_eqm_class
   assert property (p_known_control)
   else $error("cdm_eqm_class: loop control unknown");
 
+  property p_results_in_flight;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      gain_valid_r || product_valid_r || accumulate_valid_r |-> running_r;
+  endproperty
+  a_results_in_flight :
+  assert property (p_results_in_flight)
+  else $error("cdm_eqm_class: class result in flight outside a loop");
+
   property p_class_range;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_add |-> i_class < CLASS_W'(CLASSES);
   endproperty
