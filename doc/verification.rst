@@ -577,6 +577,33 @@ disabled and the ``o_ir`` payload while ``o_ir_valid`` is low. No test can
 see this, and an equivalence proof would need the memories modelled with
 their enable and the payload compared only with valid, which no job does yet.
 
+Rows 69 to 74 were drawn with seed 24 from ``cdm_eqm_class.sv`` when the CSI
+classes of the MER readout landed. They are listed below.
+
+.. table:: Mutant rows 69 to 74
+
+   ===  ==================  ========  ===============================================  ========  ==========
+   Row  File                Kind      Fault                                            Test      Result
+   ===  ==================  ========  ===============================================  ========  ==========
+   69   cdm_eqm_class.sv    control   Zero of a class sum two bits narrower            eqm_mer   Equivalent
+   70   cdm_eqm_class.sv    control   Product valid reset to 1                         eqm_mer   Killed
+   71   cdm_eqm_class.sv    control   Symbol done on any clock outside a window loop   eqm_mer   Killed
+   72   cdm_eqm_class.sv    datapath  Window loop flag reset to 1                      eqm_mer   Killed
+   73   cdm_eqm_class.sv    datapath  Operand shift test of zero made strict           eqm_mer   Equivalent
+   74   cdm_eqm_class.sv    datapath  Loop kept running after its last result          eqm_mer   Killed
+   ===  ==================  ========  ===============================================  ========  ==========
+
+Rows 70 and 72 survived the first run, because neither fault reaches a port.
+Both were killed by assertions added to the module, that no class result is
+in flight and the window flag is clear while no loop runs (the flag is now
+cleared when a loop ends). Rows 69 and 73 are proved equivalent. The zero of
+row 69 is widened to the sum it is added to, and a difference of zero gives
+a shift of zero on either branch of row 73. Their jobs use the property
+checker of the equivalence flow with structural hashing, because the
+built-in solver took more than ten minutes over one of the unchanged adders.
+The runner of ``make mutants`` was run on rows 41, 45 and 69 to 74, and on
+rows 70, 71, 72 and 74 again after the assertions were added.
+
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
