@@ -66,6 +66,9 @@ The features below are built only in part.
                                                residual belongs to the scheme. Its largest part comes from
                                                class 0, whose cells span a wide range of SNR. On the flat
                                                channel the readouts are within 0.06 dB (top_2k_true_mer).
+                                               In 8K through the echo the points from 35 to 20 dB C/N read
+                                               −0.22 to +0.01 dB, and the 40 dB point is listed under
+                                               failing tests.
    ==========================================  ==============================================================
 
 1.2 Failing tests
@@ -81,9 +84,13 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
                                                C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
                                                true MER.
-   top_8k_true_mer_echo                        MER_AVERAGE reads +0.50 and +0.95 dB above the true MER at 25
-                                               and 20 dB C/N and NOISE_VAR 0.52 and 1.01 dB below the
-                                               channel's noise, as in 2K.
+   top_8k_true_mer_echo                        At 40 dB C/N MER_AVERAGE reads 0.31 dB below the true MER
+                                               against the 0.3 dB limit (42.33 against 42.64 dB). The
+                                               block's own noise floor shows there (design review W1), about
+                                               53.9 dB implied by the two figures, while the model's readout
+                                               of the same scheme is +0.06 dB. The points from 35 to 20 dB C/N
+                                               (−0.22 to +0.01 dB) and NOISE_VAR at every point (within
+                                               0.28 dB) pass.
    top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N. Carrier lock falls
                                                4.8 symbols after first lock at symbol 61.3, against 300
                                                symbols required (section 1.1). Every packet delivered is
