@@ -65,7 +65,8 @@ The features below are built only in part.
                                                lies within 0.06 dB of the block at every point, so the
                                                residual belongs to the scheme. Its largest part comes from
                                                class 0, whose cells span a wide range of SNR. On the flat
-                                               channel the readouts are within 0.06 dB (top_2k_true_mer).
+                                               channel the readouts are within 0.06 dB in 2K and 0.04 dB in
+                                               8K (top_2k_true_mer, top_8k_true_mer).
                                                In 8K through the echo the points from 35 to 20 dB C/N read
                                                −0.22 to +0.01 dB, and the 40 dB point is listed under
                                                failing tests.
@@ -81,9 +82,6 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
-                                               C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
-                                               true MER.
    top_8k_true_mer_echo                        At 40 dB C/N MER_AVERAGE reads 0.31 dB below the true MER
                                                against the 0.3 dB limit (42.33 against 42.64 dB). The
                                                block's own noise floor shows there (design review W1), about

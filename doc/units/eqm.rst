@@ -835,7 +835,7 @@ TESTS=<name>`` for the top-level tests below, with ``decision_corr`` at 1, the r
 ``EST_NOISE0`` to ``EST_NOISE3`` loaded. Each figure is MER_AVERAGE (or
 NOISE_VAR) less the reference, over four symbols. For the true-MER tests the
 reference is the MER of the received signal against the transmitted cells.
-For top_2k_mer and top_2k_mer_qpsk it is the MER of the model against the
+For the top_2k_mer tests it is the MER of the model against the
 transmitted cells with its own estimate noise correction added.
 
 .. table:: Receiver readout with the CSI classes
@@ -849,10 +849,21 @@ transmitted cells with its own estimate noise correction added.
    top_2k_true_mer_echo    64-QAM         0 dB echo  −0.18, −0.13, −0.06,    +0.18, +0.13, +0.06,
                                                      −0.20, −0.06            +0.20, +0.05
    top_2k_true_mer_16qam   16-QAM         Flat       −0.04 at 30 dB          +0.05 at 30 dB
+   top_8k_true_mer         64-QAM         Flat       −0.03, +0.03, −0.02,    +0.03, −0.04, +0.02,
+                                                     +0.03, −0.03            −0.04, +0.03
+   top_8k_true_mer_echo    64-QAM         0 dB echo  −0.31, −0.22, −0.07,    +0.28, +0.23, +0.07,
+                                                     −0.05, +0.01            +0.04, −0.01
    top_2k_mer              64-QAM         Flat       −0.01, −0.04, +0.00,    --
                                                      +0.01, −0.07
+   top_2k_mer_16qam        16-QAM         Flat       +0.00 at 30 dB          --
    top_2k_mer_qpsk         QPSK           Flat       −0.00 at 25 dB          --
    ======================  =============  =========  ======================  ===================
 
 Through the echo the model's readout of section 6.9, formed in floating point
-on the model's own cells, reads within 0.06 dB of MER_AVERAGE at every point.
+on the model's own cells, reads within 0.06 dB of MER_AVERAGE at every 2K
+point. In 8K it does so from 35 to 20 dB C/N, and at 40 dB it reads 0.37 dB
+above MER_AVERAGE, which misses the 0.3 dB limit by 0.01 dB. That point is
+where the block's own noise floor shows, about 53.9 dB implied by the
+readout and the true MER. The two 8K tests ran the same simulation and check
+commands as ``make test`` outside its 1800 s wall-clock limit, which the
+loaded machine exceeded.
