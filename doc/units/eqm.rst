@@ -861,9 +861,9 @@ transmitted cells with its own estimate noise correction added.
 
 Through the echo the model's readout of section 6.9, formed in floating point
 on the model's own cells, reads within 0.06 dB of MER_AVERAGE at every 2K
-point. In 8K it does so from 35 to 20 dB C/N, and at 40 dB it reads 0.37 dB
-above MER_AVERAGE, which misses the 0.3 dB limit by 0.01 dB. That point is
-where the block's own noise floor shows, about 53.9 dB implied by the
-readout and the true MER. The two 8K tests ran the same simulation and check
+point. In 8K it does so from 35 to 20 dB C/N. At 40 dB MER_AVERAGE reads
+0.37 dB below the model and 0.31 dB below the true MER, 0.01 dB past the
+limit. That point is where the block's own noise floor shows, about 53.9 dB
+implied by the readout and the true MER. The two 8K tests ran the same simulation and check
 commands as ``make test`` outside its 1800 s wall-clock limit, which the
 loaded machine exceeded.
