@@ -849,6 +849,7 @@ transmitted cells with its own estimate noise correction added.
    top_2k_true_mer_echo    64-QAM         0 dB echo  −0.18, −0.13, −0.06,    +0.18, +0.13, +0.06,
                                                      −0.20, −0.06            +0.20, +0.05
    top_2k_true_mer_16qam   16-QAM         Flat       −0.04 at 30 dB          +0.05 at 30 dB
+   top_2k_true_mer_qpsk    QPSK           Flat       +0.02 at 25 dB          −0.06 at 25 dB
    top_8k_true_mer         64-QAM         Flat       −0.03, +0.03, −0.02,    +0.03, −0.04, +0.02,
                                                      +0.03, −0.03            −0.04, +0.03
    top_8k_true_mer_echo    64-QAM         0 dB echo  −0.31, −0.22, −0.07,    +0.28, +0.23, +0.07,
