@@ -857,6 +857,8 @@ transmitted cells with its own estimate noise correction added.
    top_2k_mer              64-QAM         Flat       −0.01, −0.04, +0.00,    --
                                                      +0.01, −0.07
    top_2k_mer_16qam        16-QAM         Flat       +0.00 at 30 dB          --
+   top_8k_mer              64-QAM         Flat       −0.01, −0.00, −0.00,    --
+                                                     +0.00, −0.02
    top_2k_mer_qpsk         QPSK           Flat       −0.00 at 25 dB          --
    ======================  =============  =========  ======================  ===================
 
@@ -867,4 +869,4 @@ point. In 8K it does so from 35 to 20 dB C/N. At 40 dB MER_AVERAGE reads
 limit. That point is where the block's own noise floor shows, about 53.9 dB
 implied by the readout and the true MER. The two 8K tests ran the same simulation and check
 commands as ``make test`` outside its 1800 s wall-clock limit, which the
-loaded machine exceeded.
+loaded machine exceeded, and so did top_8k_mer.
