@@ -69,18 +69,20 @@ The features below are built only in part.
                                                decoder datasheet, section 4), and the shortfall of 9 and 14
                                                packets below the minimum fits that fill. The timing of each
                                                packet was not traced.
-   MER readout against the true MER            The readouts now remove the estimate noise of the active set,
-                                               loaded by firmware into EST_NOISE0 to EST_NOISE3 (equalizer
-                                               datasheet, section 6.8). On a flat 2K channel MER_AVERAGE is
-                                               within −0.05 to +0.03 dB of the true MER of the received
-                                               signal from 40 to 20 dB C/N. Through the 0 dB echo at 0.9·Ng
-                                               it reads +0.44 and +0.97 dB high at 25 and 20 dB C/N, because
-                                               the decision-bias table assumes Gaussian noise and the bias is
-                                               larger on a frequency-selective channel, and NOISE_VAR reads
-                                               0.53 dB low at 20 dB C/N on the flat channel because it has no
-                                               decision-bias correction (top_2k_true_mer,
-                                               top_2k_true_mer_echo). The 8K cases are listed under failing
-                                               tests.
+   MER readout against the true MER            The readouts remove the decision bias of each CSI class and the
+                                               estimate noise of the active set (equalizer datasheet,
+                                               sections 6.8 and 6.9). Through the 0 dB echo at 0.9·Ng in 2K
+                                               MER_AVERAGE reads 0.06 to 0.20 dB below the true MER from 40
+                                               to 20 dB C/N and NOISE_VAR as much above the channel's noise
+                                               (top_2k_true_mer_echo). The model's readout of the same scheme
+                                               lies within 0.06 dB of the block at every point, so the
+                                               residual belongs to the scheme. Its largest part comes from
+                                               class 0, whose cells span a wide range of SNR. On the flat
+                                               channel the readouts are within 0.06 dB in 2K and 0.04 dB in
+                                               8K (top_2k_true_mer, top_8k_true_mer).
+                                               In 8K through the echo the points from 35 to 20 dB C/N read
+                                               −0.22 to +0.01 dB, and the 40 dB point is listed under
+                                               failing tests.
    ==========================================  ==============================================================
 
 1.2 Failing tests
@@ -93,23 +95,13 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_true_mer                             NOISE_VAR reads 0.53 dB below the channel's noise at 20 dB C/N
-                                               on the flat channel, because the noise variance has no
-                                               decision-bias correction. MER_AVERAGE is within −0.05 to +0.03
-                                               dB of the true MER from 40 to 20 dB C/N. In the CI tier.
-   top_2k_true_mer_echo                        Through the 0 dB echo at 0.9·Ng MER_AVERAGE reads +0.44 and
-                                               +0.97 dB above the true MER at 25 and 20 dB C/N, and NOISE_VAR
-                                               0.44 and 1.03 dB below the channel's noise, because the
-                                               decision-bias table assumes Gaussian noise and the bias is
-                                               larger on a frequency-selective channel. The points from 40 to
-                                               30 dB pass. In the long tier since every test holds
-                                               lock after it rises.
-   top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
-                                               C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
-                                               true MER.
-   top_8k_true_mer_echo                        MER_AVERAGE reads +0.50 and +0.95 dB above the true MER at 25
-                                               and 20 dB C/N and NOISE_VAR 0.52 and 1.01 dB below the
-                                               channel's noise, as in 2K.
+   top_8k_true_mer_echo                        At 40 dB C/N MER_AVERAGE reads 0.31 dB below the true MER
+                                               against the 0.3 dB limit (42.33 against 42.64 dB). The
+                                               block's own noise floor shows there (design review W1), about
+                                               53.9 dB implied by the two figures, while the model's readout
+                                               of the same scheme is +0.06 dB. The points from 35 to 20 dB C/N
+                                               (−0.22 to +0.01 dB) and NOISE_VAR at every point (within
+                                               0.28 dB) pass.
    top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N, at the reset
                                                settings. Carrier lock falls 4.8 symbols after first lock at
                                                symbol 61.3, against 300 symbols required, as measured before
@@ -515,11 +507,12 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                profile arrives, and an 8K capture keeps the first 4096
                                                values. Because the decision bias is not linear in the raw
                                                MER, short per-carrier windows keep part of it.
-   MER bias table                              The table assumes Gaussian noise on the equalized cell, which
-                                               the estimate term does not give for 16-QAM and 64-QAM. 64-QAM
-                                               through two paths at 20 dB C/N reads 0.32 dB high in eqm_mer,
-                                               and 0.97 dB above the true MER through the 0 dB echo at 0.9 Ng
-                                               (top_2k_true_mer_echo).
+   MER bias table                              The class gains assume Gaussian noise on the equalized cells of
+                                               a class, which the estimate term does not give for 16-QAM and
+                                               64-QAM, and class 0 holds every cell more than 20.6 dB below
+                                               the mean. Through a notched channel the averaged readout is
+                                               about 0.15 dB low from 25 to 40 dB C/N (eqm_class). The
+                                               per-carrier MER keeps the single table at its own raw MER.
    First symbol after a flush                  The demapper erases it, because it is stamped before the pilot
                                                phase is known (demapper datasheet).
    TPS                                         Losing 256 or more symbols without a flush leaves a wrong

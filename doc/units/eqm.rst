@@ -199,32 +199,36 @@ H·(z − d), E weights every cell by \|H\|^2, so spectral nulls of an echo do n
 dominate the figure. Each product H·d is formed from the upper and lower
 bytes of d and put together two stages later, so no stage holds more than
 a 16 x 9 bit multiply, and the decision itself is a set of compares with
-constants. The raw MER is 10·log10(S/E). At the last cell of the
-symbol the unit reports
+constants. The raw MER is 10·log10(S/E). Beside S and E the unit keeps the same two
+sums for each CSI class of section 6.9. At the last cell of the symbol the
+unit reports
 
-   MER_SYMBOL = sat16(raw − b + correction + C_s),
+   MER_SYMBOL = sat16(10·log10(S'/E') + correction + C_s),
 
-with the decision bias b of section 6.4, the correction register of the
-symbol's constellation and the estimate noise correction C_s of the
-interpolator set s that estimated the symbol (section 6.8). The set is
+where S' and E' are the class sums with the decision bias of each class
+removed (section 6.9), correction is the register of the symbol's
+constellation and C_s the estimate noise correction of the interpolator set
+s that estimated the symbol (section 6.8). The set is
 carried on every estimate and taken from the symbol's last cell. The registers ``MER_SIGNAL`` and ``MER_ERROR`` give S
 and E divided by 2^12, truncated and saturated to 32 bits, so a unit-power
 cell through a unit channel adds 4096 to ``MER_SIGNAL``.
 
 The averaged MER adds S, E and the data-cell count of 2^n measured symbols
-(n = ``i_mer_avg_log2``, compared live) in 56-bit sums. When the window is
-full ``MER_AVERAGE`` becomes 10·log10(ΣS/ΣE) less its decision bias plus the
-correction and C_s, all three taken for the constellation and set of the
-window's last symbol, and the next window starts. ``NOISE_VAR`` is updated at
-the same time with the mean error power per data cell of the window, less the
-estimate noise,
+(n = ``i_mer_avg_log2``, compared live) in 56-bit sums. The class sums are added
+over the window in the same way. When the window is full ``MER_AVERAGE``
+becomes 10·log10(ΣS'/ΣE') plus the correction and C_s, all taken for the
+constellation and set of the window's last symbol, and the next window
+starts. ``NOISE_VAR`` is updated at the same time with the mean error power
+per data cell of the window, with the decision bias and the estimate noise
+removed,
 
-   NOISE_VAR = ΣE · V_s / (2^15 · cells),
+   NOISE_VAR = ΣE' · V_s / (2^15 · cells),
 
 in units of Y^2, in which a unit-power cell reads 2^24, the square of
 ``CELL_UNIT``. V_s is the noise variance factor of the set of the window's
-last symbol (section 6.8). The value is formed from the reciprocal of the
-cell count and a 16-bit mantissa of ΣE, whose product is multiplied by V_s
+last symbol (section 6.8). With ``i_mer_decision_corr`` low, ΣS' and
+ΣE' are the totals ΣS and ΣE. The value is formed from the reciprocal of the
+cell count and a 16-bit mantissa of ΣE', whose product is multiplied by V_s
 exactly and then rounded. It is within 0.5 + 10^-4 of the value and
 saturates at 2^32 − 1. With V_s at 0x8000 it is the mean error power itself.
 
@@ -249,9 +253,10 @@ saturated to ±32767 (±128 dB). The dB path is specified within 0.6 LSB of
 Deciding a noisy cell to the nearest point makes the raw MER read high,
 because a cell pushed past a threshold is measured against the wrong, closer
 point. In AWGN the excess depends only on the constellation and the MER, so
-the unit removes it with a constant table. With ``i_mer_decision_corr``
-(``MER_CFG.decision_corr``) high, the per-symbol, averaged and per-carrier
-readouts are
+the unit removes it with constant tables. With ``i_mer_decision_corr``
+(``MER_CFG.decision_corr``) high, the per-symbol and averaged readouts remove
+the bias of each CSI class from its sums (section 6.9), and the per-carrier
+readout is
 
    MER = sat16(raw − b(raw) + correction + C_s),
 
@@ -289,11 +294,10 @@ The bias is 0 for QPSK from 11.25 dB raw, for 16-QAM from 18.5 dB and for
 are within 1.1 LSB of 2560·log10(S/E) − b, which is the 0.6 LSB of the dB path
 plus the rounding of b.
 
-For the per-symbol and averaged readouts the bin (taken from
-``cdm_eqm_db`` with the dB value), the lookup, the subtraction, the
-correction and the limit take one register stage each, so a readout is
-updated five clocks after its dB value. The sum of the
-correction and C_s is formed beside the lookup.
+For the per-symbol and averaged readouts the dB value of the corrected
+sums, the addition of the correction and C_s, and the limit take one
+register stage each, so a readout is updated three clocks after its dB
+value. The sum of the correction and C_s is formed beside the dB value.
 
 The per-carrier MER takes b from the same table on each carrier's own raw
 MER. ``cdm_eqm_db`` gives the bin of its limited result beside the result
@@ -349,9 +353,10 @@ These figures were taken before the estimate noise correction of section
 With ``EST_NOISE0`` to ``EST_NOISE3`` loaded, every readout rises by C_s of
 its set, and a model compared with it must add the same C_s.
 
-The table assumes Gaussian noise on z. The bias grows in a frequency-selective
-channel, because carriers in a fade decide at a lower local MER than the
-weighted mean (section 8). Noise in the channel estimate scales with the
+The table assumes Gaussian noise on z. On a frequency-selective channel the
+carriers in a fade decide at a lower local MER than the weighted mean, which
+the classes of section 6.9 take into account for the per-symbol and averaged
+readouts. Noise in the channel estimate scales with the
 transmitted point, so the outer points of 64-QAM see more noise than the
 inner ones. The registers remain for such a receiver or channel.
 
@@ -542,6 +547,134 @@ below.
   to symbol. Thermal noise is, while phase noise and impulsive interference
   are not.
 
+6.9 CSI classes
+---------------
+
+The decision bias depends on the SNR of each cell, which is \|H\|^2 times
+the SNR of the channel. On a frequency-selective channel one correction taken
+at the mean MER is therefore wrong (about +1 dB through a 0 dB echo at
+20 dB C/N). The unit sorts the data cells into 14 classes by their CSI and
+removes the bias of each class at its own raw MER.
+
+The class of a cell is the number of class edges at or below its CSI, found
+by 13 compares with constants. Because the CSI is \|H\| against the running
+mean of \|H\| (section 4), each class spans about 2 dB of \|H\|^2 against the
+square of that mean. Class 0 holds the deep notches and class 13 the peaks.
+The edges are listed below.
+
+.. table:: CSI class edges
+
+   =====  ========  ================
+   Class  CSI from  \|H\|^2 from (dB)
+   =====  ========  ================
+   0      0         --
+   1      6         −20.6
+   2      8         −18.1
+   3      10        −16.1
+   4      12        −14.5
+   5      15        −12.6
+   6      19        −10.5
+   7      23        −8.9
+   8      29        −6.9
+   9      36        −5.0
+   10     46        −2.9
+   11     58        −0.9
+   12     72        +1.0
+   13     91        +3.1
+   =====  ========  ================
+
+Every class c keeps its signal sum S_c and error sum E_c over the data cells
+of the symbol (48 bits each), formed as in section 6.2, and adds them over
+the averaging window (56 bits each). At the end of a symbol and of a window
+each sum is cut to a 16-bit mantissa below the leading one of its total,
+
+   s_c = floor(S_c · 2^(15 − p_S)),  e_c = floor(E_c · 2^(15 − p_E)),
+
+where p_S and p_E are the bit positions of the leading ones of S and E (or
+of ΣS and ΣE). A class with a small share of the total keeps few bits, but
+its error then weighs little in the result. The truncation lowers S' and E'
+by at most 14 LSB of 2^15 each.
+
+The classes are then taken one by one. ``cdm_eqm_db`` gives the raw MER of
+the class, r_c = 10·log10(S_c/E_c), from s_c, e_c and p_S − p_E. Its factor
+bin is r_c in 1/256 dB shifted right by 4 bits and limited to 0 to 511 (0 to
+32 dB), and the bin selects two 16-bit gains from ``cdm_eqm_bias_pkg``, G_S
+for the signal and G_E for the error, in which 8192 is 1. The corrected sums
+are
+
+   S' = Σ_c floor(s_c · G_S / 8) · 2^(p_S − 25),  E' = Σ_c floor(e_c · G_E / 8) · 2^(p_E − 25),
+
+and the readout takes 10·log10(S'/E') from ``cdm_eqm_db`` once more. The
+exponent difference p_S − p_E is kept up to 24 bits in this ratio, which
+limits the corrected readout only above 72 dB. With ``i_mer_decision_corr``
+low both gains are 8192, and the readouts use the totals S and E themselves,
+so that they keep the precision of section 6.3.
+
+For a bin centre x, ``gen_bias_table.py`` finds the noise level at which the
+decision-directed MER in AWGN equals x (section 6.4) and stores
+
+   G_S = round(8192 · E[a^2] / E[d^2]),  G_E = round(8192 · E[(r − a)^2] / E[(r − d)^2]),
+
+with a the sent, d the decided and r the received level on one axis. The
+bias b of section 6.4 is 10·log10(G_E/G_S). Both gains are needed, because in a deep notch the
+decided points lie further out than the sent ones while the error of a cell
+tends to the noise itself. Correcting only the error by b would count the
+notches up to four times. G_E reaches 4.98 for 64-QAM, 2.90 for 16-QAM and 1.63 for QPSK. Selected gains of
+64-QAM are listed below.
+
+.. table:: Class gains of 64-QAM against the raw MER of the class
+
+   ========  ======  ======  ======  ======  ======  =====  =====
+   Bin from  0 dB    6 dB    12 dB   16 dB   19 dB   22 dB  25 dB
+   ========  ======  ======  ======  ======  ======  =====  =====
+   G_S       5,273   6,615   7,787   8,161   8,192   8,192  8,192
+   G_E       22,052  33,070  40,730  28,401  10,234  8,344  8,195
+   ========  ======  ======  ======  ======  ======  =====  =====
+
+The resources of the class scheme are listed below.
+
+.. table:: Class scheme cost
+
+   ======================================  =====================================
+   Item                                    Cost
+   ======================================  =====================================
+   Symbol class sums, 14 x 2 x 48 bits     1344 flops
+   Window class sums, 14 x 2 x 56 bits     1568 flops
+   Mantissas of a symbol and a window      896 flops
+   Corrected sums and their operands       about 400 flops
+   Class of a cell                         13 compares, 4 bits along 8 stages
+   Class loop of one readout               14 requests of the dB unit, one per
+                                           clock when the per-carrier bank is
+                                           idle, and the corrected sums about
+                                           28 clocks after the first grant
+   Multiplies                              two 16 x 16 per class, one stage
+   ======================================  =====================================
+
+The symbol loop runs first and the window loop after it, so a readout that
+ends a window is updated about 100 clocks after the last cell of the
+symbol.
+Every loop ends long before the next symbol ends.
+
+The correction is exact in the mean when the noise on z is Gaussian within
+a class. It is not exact in the cases below.
+
+* A class spans 2 dB, and the bias is not linear in the MER. The bias of a
+  class is taken at its mean, which leaves a few hundredths of a dB through a
+  0 dB echo.
+* Class 0 holds every cell more than 20.6 dB below the mean, whose MER
+  spreads widely, and class 13 every peak above +3.1 dB.
+* A class with few cells in a symbol has a scattered raw MER, and where the
+  gains are steep its correction is wrong by more. The averaged readout,
+  whose classes hold 2^n symbols of cells, is the one to use on a selective
+  channel.
+* Estimation bias (interpolation error, linear time interpolation under
+  Doppler, gain steps inside the pilot period) is not Gaussian noise. It
+  raises the error of every class and shifts its bin.
+* The CSI uses the mean of the previous symbol, so a fast change of the
+  channel moves cells between classes.
+* The estimate noise scales with \|d\|^2 and is not Gaussian for 16-QAM and
+  64-QAM (section 6.8).
+
 7. Resources
 ============
 
@@ -645,3 +778,95 @@ dB C/N (9.7 dB model MER, more than 5 dB of bias) it is 0.20 dB low on average a
 the bias is steep. QPSK at 3 dB C/N lies below the table and reads 0.59 dB
 high. The per-symbol check of the dB path with the bias off covers only the
 symbols and windows that run with it off.
+
+``eqm_class`` sends one symbol with ``est_valid`` low and then four 2K
+symbols of each condition below, so that every averaging window (n = 2)
+holds one condition. The channels are a pair of equal paths 461 samples
+apart, which puts a notch every 4.4 carriers and fills every class, a 6 dB
+echo 154 samples after the main path, and a flat channel. The estimates carry
+noise 12 dB below the cell noise, and set 0 holds its correction. The test
+takes the CSI of every equalized cell, checks it against \|H\| and the mean of
+the symbol before, forms the class sums with the integer model of section
+6.2 and compares them with the sums of ``cdm_eqm_class`` at every symbol and
+window end. It then checks ``MER_SYMBOL``, ``MER_AVERAGE`` and ``NOISE_VAR``
+against a model of section 6.9 written apart from the generator, which
+gives the range that the dB path may take, and the averaged readouts against
+the MER and noise of the received signal. ``make test TESTS=eqm_class``
+measured the figures below.
+
+.. table:: Class results
+
+   ==============================================  ==================  ==========================
+   Figure                                          Measured            Limit
+   ==============================================  ==================  ==========================
+   Class sums, symbols and windows                 Exact               Integer model
+   Cells in the emptiest class, notched channel    454                 At least 1
+   CSI, worst deviation                            0.54 of the limit   1 + 1 % of the value
+   MER_SYMBOL and MER_AVERAGE outside the model    0 LSB               0.6 LSB
+   NOISE_VAR                                       Passed              0.5 + 10^-4 of the value
+   ==============================================  ==================  ==========================
+
+The averaged readouts against the received signal are listed below. They are
+reported for every condition and limited for 64-QAM from 20 to 40 dB C/N.
+
+.. table:: Class readouts against the received signal
+
+   =============  ========  =========  ============  ==============  ==========
+   Constellation  C/N (dB)  Channel    Readout (dB)  Difference      NOISE_VAR
+   =============  ========  =========  ============  ==============  ==========
+   64-QAM         20        Notched    20.07         −0.06 dB        +0.06 dB
+   64-QAM         25        Notched    24.85         −0.16 dB        +0.16 dB
+   64-QAM         30        Notched    29.82         −0.12 dB        +0.12 dB
+   64-QAM         40        Notched    39.89         −0.16 dB        +0.15 dB
+   16-QAM         16        Notched    15.90         +0.03 dB        −0.03 dB
+   QPSK           8         Notched    8.06          +0.05 dB        −0.01 dB
+   64-QAM         20        6 dB echo  19.97         −0.08 dB        +0.08 dB
+   64-QAM         25        6 dB echo  25.03         +0.01 dB        −0.02 dB
+   64-QAM         20        Flat       19.88         −0.09 dB        +0.08 dB
+   =============  ========  =========  ============  ==============  ==========
+
+Through the notched channel the readout is low by about 0.15 dB from 25 dB
+C/N up. Class 0 then holds cells from far below the noise up to about 20 dB
+local SNR, and its raw MER (16 dB at 40 dB C/N) selects a gain of the steep
+part of the table that fits none of them.
+
+The whole receiver was measured with the classes by ``make test
+TESTS=<name>`` for the top-level tests below, with ``decision_corr`` at 1, the recommended registers and
+``EST_NOISE0`` to ``EST_NOISE3`` loaded. Each figure is MER_AVERAGE (or
+NOISE_VAR) less the reference, over four symbols. For the true-MER tests the
+reference is the MER of the received signal against the transmitted cells.
+For the top_2k_mer tests it is the MER of the model against the
+transmitted cells with its own estimate noise correction added.
+
+.. table:: Receiver readout with the CSI classes
+
+   ======================  =============  =========  ======================  ===================
+   Test                    Constellation  Channel    MER_AVERAGE, 40 to 20   NOISE_VAR, 40 to 20
+                                                     dB C/N (dB)             dB C/N (dB)
+   ======================  =============  =========  ======================  ===================
+   top_2k_true_mer         64-QAM         Flat       −0.02, −0.05, +0.03,    +0.02, +0.06, −0.03,
+                                                     +0.01, −0.04            −0.03, +0.02
+   top_2k_true_mer_echo    64-QAM         0 dB echo  −0.18, −0.13, −0.06,    +0.18, +0.13, +0.06,
+                                                     −0.20, −0.06            +0.20, +0.05
+   top_2k_true_mer_16qam   16-QAM         Flat       −0.04 at 30 dB          +0.05 at 30 dB
+   top_2k_true_mer_qpsk    QPSK           Flat       +0.02 at 25 dB          −0.06 at 25 dB
+   top_8k_true_mer         64-QAM         Flat       −0.03, +0.03, −0.02,    +0.03, −0.04, +0.02,
+                                                     +0.03, −0.03            −0.04, +0.03
+   top_8k_true_mer_echo    64-QAM         0 dB echo  −0.31, −0.22, −0.07,    +0.28, +0.23, +0.07,
+                                                     −0.05, +0.01            +0.04, −0.01
+   top_2k_mer              64-QAM         Flat       −0.01, −0.04, +0.00,    --
+                                                     +0.01, −0.07
+   top_2k_mer_16qam        16-QAM         Flat       +0.00 at 30 dB          --
+   top_8k_mer              64-QAM         Flat       −0.01, −0.00, −0.00,    --
+                                                     +0.00, −0.02
+   top_2k_mer_qpsk         QPSK           Flat       −0.00 at 25 dB          --
+   ======================  =============  =========  ======================  ===================
+
+Through the echo the model's readout of section 6.9, formed in floating point
+on the model's own cells, reads within 0.06 dB of MER_AVERAGE at every 2K
+point. In 8K it does so from 35 to 20 dB C/N. At 40 dB MER_AVERAGE reads
+0.37 dB below the model and 0.31 dB below the true MER, 0.01 dB past the
+limit. That point is where the block's own noise floor shows, about 53.9 dB
+implied by the readout and the true MER. The two 8K tests ran the same simulation and check
+commands as ``make test`` outside its 1800 s wall-clock limit, which the
+loaded machine exceeded, and so did top_8k_mer.
