@@ -696,7 +696,9 @@ the lock state machine has passed FILL (front-end datasheet). Inside
 outside it moves the in-band gain in one step between FFT windows, and a level
 outside ``tuner_band`` also moves the tuner word. ``GAIN_CHANGES`` counts the
 in-band steps and tuner word changes made after FILL, so on a static channel
-both stay 0 for the whole locked period.
+both stay 0 for the whole locked period. After FILL means in SYNC or LOCKED.
+Both counts saturate, return to 0 only on ``i_rst_n`` and keep their value
+through a flush.
 
 ``CAR_DET`` and ``SAM_DET`` set the tracking error accumulation and the
 locked detector filter of the carrier and sampling loops. ``acc_log2`` a

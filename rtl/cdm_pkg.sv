@@ -37,6 +37,8 @@ package cdm_pkg;
   localparam int unsigned SFO_FRAC_W = 24;
   localparam int unsigned COUNT_W = 32;  // status counters
   localparam int unsigned DATA_CELL_W = 13;  // data-cell index q
+  localparam int unsigned GAIN_RATIO_W = 16;  // in-band gain ratio, Q2.14
+  localparam int unsigned GAIN_RATIO_FRAC_W = 14;
 
   // ---------------------------------------------------------------------------
   // Fixed scales
@@ -154,6 +156,10 @@ package cdm_pkg;
     logic                  seq_break;       // symbols were lost before this one
     logic [FFT_ADDR_W-1:0] win_shift;       // accumulated window shift W, modulo Nu
     logic                  est_valid;       // channel estimate history is full
+    logic                  gain_step;       // first symbol at a new in-band gain
+    logic [GAIN_RATIO_W-1:0] gain_ratio;    // new over old gain, 2^-14 per LSB
+    logic [GAIN_RATIO_W-1:0] gain_inverse;  // old over new gain, 2^-14 per LSB
+    logic                  gain_erase;      // a tuner word change may reach the symbol
   } desc_t;
 
   localparam int unsigned DESC_W = $bits(desc_t);

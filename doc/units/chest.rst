@@ -164,6 +164,22 @@ writes its raw estimate to A. The value of symbol t = s − 3 is
 
 kept with two fraction bits, so only shifts and adds are used.
 
+A gain step of the front end travels in the descriptor of the first symbol
+q taken at the new gain (``gain_step``, with ``gain_ratio`` k and
+``gain_inverse`` 1/k, both 2^-14 per LSB). The data cell of t was taken at
+the gain of t, so each pilot is brought to that gain before it is weighted.
+A pilot of symbol u is multiplied by k when u < q ≤ t, by 1/k when
+t < q ≤ u, and passes unchanged otherwise:
+
+   G = (d·f_A·A + (4 − d)·f_B·B) / 4.
+
+The factors follow from the steps of symbols s − 6 to s, which the unit keeps
+from their descriptors. The front end spaces its steps by at least 8 windows,
+so at most one of these symbols carries a step and each factor is 1, k or
+1/k. Each product is rounded to an integer and saturated to ±32767 in a
+stage of its own. A factor of 1 is 2^14 exactly, so a symbol with no step
+nearby is interpolated bit for bit as without the scaling.
+
 4.4 Frequency interpolation
 ---------------------------
 
@@ -202,6 +218,9 @@ below.
    pilot_phase_ok      Phase known and not failed when symbol t + 3 started
    est_valid           pilot_phase_ok and at least 7 classified symbols up to t + 3
    ==================  ============================================================================
+
+The gain fields of symbol t pass through unchanged, so the demapper sees
+``gain_erase`` on the symbol it marks.
 
 With a sequence starting after a flush, the phase is decided after symbol 3,
 so outputs from t = 1 carry ``pilot_phase_ok`` and outputs from t = 7 carry
@@ -252,8 +271,8 @@ From the first symbol s whose output symbol t has ``est_valid``, every second
 symbol carries a request, during its own input: the time-interpolated grid
 values of symbol t, rounded to integers and saturated to ±32767, at
 addresses 0 to M in ascending order, ``first`` on 0 and ``last`` on M. A beat
-follows its grid carrier's cell by 7 clocks, so beats are at least 32 clocks
-apart and the last leaves 7 clocks after the last cell of s. The request
+follows its grid carrier's cell by 10 clocks, so beats are at least 32 clocks
+apart and the last leaves 10 clocks after the last cell of s. The request
 descriptor is that of symbol s with ``sym_idx`` set to the phase of s and
 ``pilot_phase_ok`` and ``est_valid`` set. A sequence break or a flush
 restarts the alternation with the history.
@@ -356,11 +375,11 @@ samples to set 1.
 6. Latency and memories
 =======================
 
-Output carrier k of symbol t leaves 1,514 clocks after input carrier k of
+Output carrier k of symbol t leaves 1,517 clocks after input carrier k of
 symbol t + 3 when cells arrive every 32 clocks. This is the 1,512 clocks
 measured in ``chest_echo`` before the FIR product was split into a multiply
-stage and a rounding stage, plus those two stages, and has not been measured
-again. Most of this is the wait for the 16 grid values at the low band edge, which
+stage and a rounding stage, plus those two stages and the three stages of the
+gain-step scaling, and has not been measured again. Most of this is the wait for the 16 grid values at the low band edge, which
 then holds the output 47 carriers behind the input. The delayed cells wait in
 a FIFO of 64 entries, of which at most 46 were seen in use.
 

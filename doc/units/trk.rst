@@ -66,6 +66,10 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_tim_cfg        in   ``loop_cfg_t``        Timing loop gains and lock detector
    i_tim_level      in   [7:0]                 Extent level, 1/256 of the peak tap power
    i_tim_max_step   in   [3:0]                 Largest window move per profile, samples
+   i_gain_step      in   logic                 Held in-band step applied by the front end, one clock
+   i_gain_ratio     in   [15:0]                Its ratio, new over old, Q2.14, with ``i_gain_step``
+   i_gain_inverse   in   [15:0]                Its inverse, old over new, Q2.14, with ``i_gain_step``
+   i_tuner_step     in   logic                 Tuner word change after FILL, one clock
    i_tim_hold       in   [3:0]                 Profiles an extent edge is held, 0 turns the hold off
    o_win_valid      out  logic                 Window beat, 1 clock after the sample's ``i_bb_valid``
    o_win            out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
@@ -135,7 +139,14 @@ The descriptor is stamped at each window start as listed below.
    seq_break         1 on the first window after reset, flush or a timing report
    win_shift         W of the window
    est_valid         0
+   gain_step         1 on the first window after an ``i_gain_step`` pulse
+   gain_ratio        ``i_gain_ratio`` of that pulse, with gain_step
+   gain_inverse      ``i_gain_inverse`` of that pulse, with gain_step
+   gain_erase        1 on the first window after an ``i_tuner_step`` pulse
    ================  ========================================================
+
+The gain fields are 0 on every other window. A pulse in the clock of a
+window start applies to the next window.
 
 4. Common phase
 ===============
