@@ -12,6 +12,7 @@ rtl/ctrl/cdm_ctrl_pos.sv
 rtl/ctrl/cdm_ctrl_lock.sv
 rtl/ctrl/cdm_ctrl_irq.sv
 rtl/ctrl/cdm_ctrl_stats.sv
+rtl/ctrl/cdm_ctrl_gain.sv
 rtl/ctrl/cdm_ctrl.sv
 rtl/fe/cdm_fe_coef_pkg.sv
 rtl/fe/cdm_fe_pkg.sv

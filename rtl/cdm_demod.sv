@@ -133,6 +133,18 @@ module cdm_demod
   assign symbol_tick = win_valid && win.first;
 
   // ---------------------------------------------------------------------------
+  // Gain hold
+  // ---------------------------------------------------------------------------
+  logic                    gain_hold;
+  logic [             7:0] bb_band;
+  logic [             7:0] bb_hyst;
+  logic [             7:0] tuner_band;
+  logic                    gain_step;
+  logic [GAIN_RATIO_W-1:0] gain_ratio;
+  logic [GAIN_RATIO_W-1:0] gain_inverse;
+  logic                    tuner_step;
+
+  // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
   cdm_ctrl u_ctrl (
@@ -159,6 +171,12 @@ module cdm_demod
       .o_carrier_arm  (carrier_arm),
       .o_capture_start(capture_start),
       .i_symbol_tick  (symbol_tick),
+      .o_gain_hold    (gain_hold),
+      .o_bb_band      (bb_band),
+      .o_bb_hyst      (bb_hyst),
+      .o_tuner_band   (tuner_band),
+      .i_gain_step    (gain_step),
+      .i_tuner_step   (tuner_step),
       .o_cfg_req      (cfg_req),
       .i_sdm_cfg_rsp  (sdm_cfg_rsp),
       .i_chest_cfg_rsp(chest_cfg_rsp),
@@ -202,11 +220,19 @@ module cdm_demod
       .i_sfo_word       (sfo_word),
       .i_sfo_update     (sfo_update),
       .i_window_start   (symbol_tick),
+      .i_gain_hold      (gain_hold),
+      .i_bb_band        (bb_band),
+      .i_bb_hyst        (bb_hyst),
+      .i_tuner_band     (tuner_band),
       .o_agc_gain       (o_agc_gain),
       .o_agc_update     (o_agc_update),
       .o_bb_valid       (bb_valid),
       .o_bb_data        (bb_data),
-      .o_status         (fe_status)
+      .o_status         (fe_status),
+      .o_gain_step      (gain_step),
+      .o_gain_ratio     (gain_ratio),
+      .o_gain_inverse   (gain_inverse),
+      .o_tuner_step     (tuner_step)
   );
 
   cdm_acq u_acq (
@@ -265,6 +291,10 @@ module cdm_demod
       .i_tim_level    (cfg.tim_level),
       .i_tim_hold     (cfg.tim_hold),
       .i_tim_max_step (cfg.tim_max_step),
+      .i_gain_step    (gain_step),
+      .i_gain_ratio   (gain_ratio),
+      .i_gain_inverse (gain_inverse),
+      .i_tuner_step   (tuner_step),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),

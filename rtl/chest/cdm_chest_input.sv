@@ -45,6 +45,9 @@ module cdm_chest_input
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned MOD12_W = 4;
   localparam int unsigned CLASS_COUNT_W = 4;
+  localparam int unsigned GAIN_HISTORY = 6;
+  localparam int unsigned SCALED_W = 2 * SAMPLE_W;
+  localparam int unsigned ROUNDED_W = SAMPLE_W + 2;
 
   // ---------------------------------------------------------------------------
   // Mode constants
@@ -211,6 +214,78 @@ module cdm_chest_input
   end
 
   assign o_est_valid = est_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Gain steps of symbols s - 6 to s
+  // ---------------------------------------------------------------------------
+  // Pilot A of symbol s - r and B of s - r - 4 are brought to the gain of
+  // t = s - 3. A step at symbol s - j lies between A and t for r <= j <= 2
+  // (factor 1/k) and between B and t for 3 <= j <= 3 + r (factor k). The
+  // front end spaces its steps so that at most one of the seven is set.
+  typedef struct packed {
+    logic                    step;
+    logic [GAIN_RATIO_W-1:0] ratio;
+    logic [GAIN_RATIO_W-1:0] inverse;
+  } gain_mark_t;
+
+  localparam logic [GAIN_RATIO_W-1:0] UNITY = GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
+
+  gain_mark_t                    gain_hist_r   [  GAIN_HISTORY];
+  gain_mark_t                    gain_now      [GAIN_HISTORY+1];
+  logic       [GAIN_RATIO_W-1:0] found_ratio;
+  logic       [GAIN_RATIO_W-1:0] found_inverse;
+  logic       [GAIN_RATIO_W-1:0] factor_a_r    [  PILOT_PERIOD];
+  logic       [GAIN_RATIO_W-1:0] factor_b_r    [  PILOT_PERIOD];
+
+  always_comb begin
+    gain_now[0] = '{
+        step: i_cell_desc.gain_step,
+        ratio: i_cell_desc.gain_ratio,
+        inverse: i_cell_desc.gain_inverse
+    };
+    for (int j = 1; j <= GAIN_HISTORY; j++) begin
+      gain_now[j] = gain_hist_r[j-1];
+    end
+    found_ratio   = UNITY;
+    found_inverse = UNITY;
+    for (int j = GAIN_HISTORY; j >= 0; j--) begin
+      if (gain_now[j].step) begin
+        found_ratio   = gain_now[j].ratio;
+        found_inverse = gain_now[j].inverse;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      for (int j = 0; j < GAIN_HISTORY; j++) begin
+        gain_hist_r[j] <= '{step: 1'b0, ratio: UNITY, inverse: UNITY};
+      end
+      for (int r = 0; r < PILOT_PERIOD; r++) begin
+        factor_a_r[r] <= UNITY;
+        factor_b_r[r] <= UNITY;
+      end
+    end else if (start) begin
+      gain_hist_r[0] <= gain_now[0];
+      for (int j = 1; j < GAIN_HISTORY; j++) begin
+        gain_hist_r[j] <= gain_hist_r[j-1];
+      end
+      for (int r = 0; r < PILOT_PERIOD; r++) begin
+        factor_a_r[r] <= UNITY;
+        factor_b_r[r] <= UNITY;
+        for (int j = r; j <= 2; j++) begin
+          if (gain_now[j].step) begin
+            factor_a_r[r] <= found_inverse;
+          end
+        end
+        for (int j = 3; j <= 3 + r; j++) begin
+          if (gain_now[j].step) begin
+            factor_b_r[r] <= found_ratio;
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 0: capture, carrier counters, reference sequence
@@ -515,23 +590,89 @@ module cdm_chest_input
     endcase
   endfunction
 
+  // Gain scaling: product, rounding and saturation one stage each
+  logic                           valid_s1_r;
+  logic                           valid_s2_r;
+  logic                           valid_s3_r;
+  logic                           grid_s_r      [3];
+  logic        [   CARRIER_W-1:0] carrier_s_r   [3];
+  logic        [GRID_INDEX_W-1:0] grid_index_s_r[3];
+  logic        [             1:0] distance_s_r  [3];
+  logic signed [    SCALED_W-1:0] scaled_s1_r   [4];
+  logic signed [   ROUNDED_W-1:0] rounded_s2_r  [4];
+  cplx_t                          latest_s3_r;
+  cplx_t                          previous_s3_r;
+  logic signed [    SAMPLE_W-1:0] factor_a;
+  logic signed [    SAMPLE_W-1:0] factor_b;
+
+  assign factor_a = $signed(factor_a_r[distance]);
+  assign factor_b = $signed(factor_b_r[distance]);
+
+  function automatic sample_t limit_sample(input logic signed [ROUNDED_W-1:0] value);
+    if (value > ROUNDED_W'(2 ** (SAMPLE_W - 1) - 1)) begin
+      return sample_t'(2 ** (SAMPLE_W - 1) - 1);
+    end else if (value < -ROUNDED_W'(2 ** (SAMPLE_W - 1))) begin
+      return sample_t'(-(2 ** (SAMPLE_W - 1)));
+    end
+    return sample_t'(value);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      valid4_r <= 1'b0;
+      valid_s1_r <= 1'b0;
+      valid_s2_r <= 1'b0;
+      valid_s3_r <= 1'b0;
+      valid4_r   <= 1'b0;
     end else begin
-      valid4_r <= valid3_r;
+      valid_s1_r <= valid3_r;
+      valid_s2_r <= valid_s1_r;
+      valid_s3_r <= valid_s2_r;
+      valid4_r   <= valid_s3_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (valid3_r) begin
-      grid4_r       <= grid3_r;
-      carrier4_r    <= carrier3_r;
-      grid_index4_r <= grid_index3_r;
-      term_a4_r.re  <= times(latest_new.re, 3'(distance) + 3'd1);
-      term_a4_r.im  <= times(latest_new.im, 3'(distance) + 3'd1);
-      term_b4_r.re  <= times(previous_new.re, 3'd3 - 3'(distance));
-      term_b4_r.im  <= times(previous_new.im, 3'd3 - 3'(distance));
+      grid_s_r[0]       <= grid3_r;
+      carrier_s_r[0]    <= carrier3_r;
+      grid_index_s_r[0] <= grid_index3_r;
+      distance_s_r[0]   <= distance;
+      scaled_s1_r[0]    <= latest_new.re * factor_a;
+      scaled_s1_r[1]    <= latest_new.im * factor_a;
+      scaled_s1_r[2]    <= previous_new.re * factor_b;
+      scaled_s1_r[3]    <= previous_new.im * factor_b;
+    end
+    if (valid_s1_r) begin
+      grid_s_r[1]       <= grid_s_r[0];
+      carrier_s_r[1]    <= carrier_s_r[0];
+      grid_index_s_r[1] <= grid_index_s_r[0];
+      distance_s_r[1]   <= distance_s_r[0];
+      for (int part = 0; part < 4; part++) begin
+        rounded_s2_r[part] <= ROUNDED_W'((scaled_s1_r[part]
+            + SCALED_W'(2 ** (GAIN_RATIO_FRAC_W - 1))) >>> GAIN_RATIO_FRAC_W);
+      end
+    end
+    if (valid_s2_r) begin
+      grid_s_r[2]       <= grid_s_r[1];
+      carrier_s_r[2]    <= carrier_s_r[1];
+      grid_index_s_r[2] <= grid_index_s_r[1];
+      distance_s_r[2]   <= distance_s_r[1];
+      latest_s3_r.re    <= limit_sample(rounded_s2_r[0]);
+      latest_s3_r.im    <= limit_sample(rounded_s2_r[1]);
+      previous_s3_r.re  <= limit_sample(rounded_s2_r[2]);
+      previous_s3_r.im  <= limit_sample(rounded_s2_r[3]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_s3_r) begin
+      grid4_r       <= grid_s_r[2];
+      carrier4_r    <= carrier_s_r[2];
+      grid_index4_r <= grid_index_s_r[2];
+      term_a4_r.re  <= times(latest_s3_r.re, 3'(distance_s_r[2]) + 3'd1);
+      term_a4_r.im  <= times(latest_s3_r.im, 3'(distance_s_r[2]) + 3'd1);
+      term_b4_r.re  <= times(previous_s3_r.re, 3'd3 - 3'(distance_s_r[2]));
+      term_b4_r.im  <= times(previous_s3_r.im, 3'd3 - 3'(distance_s_r[2]));
     end
   end
 

@@ -34,6 +34,14 @@ module cdm_ctrl
     output logic o_capture_start,
     input  logic i_symbol_tick,
 
+    // gain hold
+    output logic       o_gain_hold,
+    output logic [7:0] o_bb_band,
+    output logic [7:0] o_bb_hyst,
+    output logic [7:0] o_tuner_band,
+    input  logic       i_gain_step,
+    input  logic       i_tuner_step,
+
     // configuration bus
     output cfg_req_t o_cfg_req,
     input  cfg_rsp_t i_sdm_cfg_rsp,
@@ -76,6 +84,8 @@ module cdm_ctrl
   logic      [ POS_INDEX_W-1:0] wr_index;
   logic      [  APB_DATA_W-1:0] wr_data;
   logic      [  APB_STRB_W-1:0] wr_strb;
+  logic      [  APB_DATA_W-1:0] look_rdata;
+  logic                         look_error;
 
   cdm_ctrl_apb u_apb (
       .i_clk          (i_clk),
@@ -93,8 +103,8 @@ module cdm_ctrl
       .o_look_write   (look_write),
       .o_look_wdata   (look_wdata),
       .o_look_strb    (look_strb),
-      .i_reg_rdata    (reg_rdata),
-      .i_reg_error    (reg_error),
+      .i_reg_rdata    (look_rdata),
+      .i_reg_error    (look_error),
       .o_look_list    (look_list),
       .o_look_index   (look_index),
       .i_pos_rdata    (pos_rdata),
@@ -265,6 +275,34 @@ module cdm_ctrl
   logic unused_prot;
 
   assign unused_prot = ^i_pprot;
+
+  // ---------------------------------------------------------------------------
+  // Gain hold registers
+  // ---------------------------------------------------------------------------
+  logic                  gain_hit;
+  logic [APB_DATA_W-1:0] gain_rdata;
+
+  cdm_ctrl_gain u_gain (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_look_offset(look_offset),
+      .o_look_hit   (gain_hit),
+      .o_look_rdata (gain_rdata),
+      .i_wr         (reg_wr),
+      .i_wr_offset  (wr_offset),
+      .i_wr_data    (wr_data),
+      .i_wr_strb    (wr_strb),
+      .i_lock_state (lock_state),
+      .i_gain_step  (i_gain_step),
+      .i_tuner_step (i_tuner_step),
+      .o_gain_hold  (o_gain_hold),
+      .o_bb_band    (o_bb_band),
+      .o_bb_hyst    (o_bb_hyst),
+      .o_tuner_band (o_tuner_band)
+  );
+
+  assign look_rdata = gain_hit ? gain_rdata : reg_rdata;
+  assign look_error = gain_hit ? 1'b0 : reg_error;
 
   // ---------------------------------------------------------------------------
   // Assertions

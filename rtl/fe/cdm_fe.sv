@@ -5,32 +5,40 @@
 module cdm_fe
   import cdm_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_flush,
-    input  logic                         i_adc_valid,
-    input  logic signed [     ADC_W-1:0] i_adc_data,
-    input  bandwidth_e                   i_bandwidth,
-    input  logic        [          11:0] i_agc_target,
-    input  logic        [           3:0] i_agc_window_log2,
-    input  logic        [           3:0] i_agc_gain_shift,
-    input  logic        [           7:0] i_agc_lock_band,
-    input  logic        [AGC_GAIN_W-1:0] i_agc_gain_init,
-    input  logic                         i_agc_hold,
-    input  logic                         i_agc_restart,
-    input  logic        [           3:0] i_dc_shift,
-    input  logic        [          11:0] i_bb_target,
-    input  mode_e                        i_nco_mode,
-    input  logic signed [NCO_WORD_W-1:0] i_nco_word,
-    input  logic                         i_nco_update,
-    input  logic signed [SFO_WORD_W-1:0] i_sfo_word,
-    input  logic                         i_sfo_update,
-    input  logic                         i_window_start,
-    output logic        [AGC_GAIN_W-1:0] o_agc_gain,
-    output logic                         o_agc_update,
-    output logic                         o_bb_valid,
-    output cplx_t                        o_bb_data,
-    output fe_status_t                   o_status
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_flush,
+    input  logic                           i_adc_valid,
+    input  logic signed [       ADC_W-1:0] i_adc_data,
+    input  bandwidth_e                     i_bandwidth,
+    input  logic        [            11:0] i_agc_target,
+    input  logic        [             3:0] i_agc_window_log2,
+    input  logic        [             3:0] i_agc_gain_shift,
+    input  logic        [             7:0] i_agc_lock_band,
+    input  logic        [  AGC_GAIN_W-1:0] i_agc_gain_init,
+    input  logic                           i_agc_hold,
+    input  logic                           i_agc_restart,
+    input  logic        [             3:0] i_dc_shift,
+    input  logic        [            11:0] i_bb_target,
+    input  mode_e                          i_nco_mode,
+    input  logic signed [  NCO_WORD_W-1:0] i_nco_word,
+    input  logic                           i_nco_update,
+    input  logic signed [  SFO_WORD_W-1:0] i_sfo_word,
+    input  logic                           i_sfo_update,
+    input  logic                           i_window_start,
+    input  logic                           i_gain_hold,
+    input  logic        [             7:0] i_bb_band,
+    input  logic        [             7:0] i_bb_hyst,
+    input  logic        [             7:0] i_tuner_band,
+    output logic        [  AGC_GAIN_W-1:0] o_agc_gain,
+    output logic                           o_agc_update,
+    output logic                           o_bb_valid,
+    output cplx_t                          o_bb_data,
+    output fe_status_t                     o_status,
+    output logic                           o_gain_step,
+    output logic        [GAIN_RATIO_W-1:0] o_gain_ratio,
+    output logic        [GAIN_RATIO_W-1:0] o_gain_inverse,
+    output logic                           o_tuner_step
 );
 
   logic                       adc_valid;
@@ -119,8 +127,15 @@ module cdm_fe
       .i_target      (i_bb_target),
       .i_mode        (i_nco_mode),
       .i_window_start(i_window_start),
+      .i_hold        (i_gain_hold),
+      .i_band        (i_bb_band),
+      .i_hyst        (i_bb_hyst),
+      .i_tuner_step  (o_tuner_step),
       .o_valid       (gain_valid),
-      .o_data        (gain_data)
+      .o_data        (gain_data),
+      .o_step        (o_gain_step),
+      .o_ratio       (o_gain_ratio),
+      .o_inverse     (o_gain_inverse)
   );
 
   cdm_fe_nco u_nco (
@@ -155,8 +170,11 @@ module cdm_fe
       .i_bb_valid    (o_bb_valid),
       .i_window_start(i_window_start),
       .i_mode        (i_nco_mode),
+      .i_gain_hold   (i_gain_hold),
+      .i_tuner_band  (i_tuner_band),
       .o_gain        (o_agc_gain),
       .o_update      (o_agc_update),
+      .o_tuner_step  (o_tuner_step),
       .o_status      (o_status)
   );
 

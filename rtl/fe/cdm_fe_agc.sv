@@ -23,8 +23,11 @@ module cdm_fe_agc
     input  logic                         i_bb_valid,
     input  logic                         i_window_start,
     input  mode_e                        i_mode,
+    input  logic                         i_gain_hold,
+    input  logic        [           7:0] i_tuner_band,
     output logic        [AGC_GAIN_W-1:0] o_gain,
     output logic                         o_update,
+    output logic                         o_tuner_step,
     output fe_status_t                   o_status
 );
 
@@ -315,7 +318,7 @@ module cdm_fe_agc
     end
   end
 
-  assign init_acc   = ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
+  assign init_acc = ACC_W'({i_gain_init, GAIN_FRAC_W'(0)});
 
   // ---------------------------------------------------------------------------
   // Locked span
@@ -323,8 +326,10 @@ module cdm_fe_agc
   // Once locked, the window errors are summed over spans of 16 windows. When
   // the mean error of a span lies outside half the lock band, the word moves
   // once by that mean, whatever the loop gain. The mean of 16 windows is about
-  // four times steadier than one window.
-  assign span_limit = SPAN_W'(i_lock_band >> 1) << SPAN_LOG2;
+  // four times steadier than one window. After fill the spans run whether or
+  // not lock is set, and the limit is the tuner band in 1/64 dB.
+  assign span_limit = i_gain_hold ? SPAN_W'(i_tuner_band) << (SPAN_LOG2 - 2)
+      : SPAN_W'(i_lock_band >> 1) << SPAN_LOG2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -337,9 +342,9 @@ module cdm_fe_agc
       span_move_r      <= 1'b0;
       span_gain_sum_r  <= '0;
     end else begin
-      span_end_r <= error_valid_r && lock_r && span_count_r == '1;
+      span_end_r <= error_valid_r && (lock_r || i_gain_hold) && span_count_r == '1;
       if (error_valid_r) begin
-        if (lock_r) begin
+        if (lock_r || i_gain_hold) begin
           span_sum_r   <= ((span_count_r == '0) ? '0 : span_sum_r) + SPAN_W'(error_r);
           span_count_r <= span_count_r + SPAN_LOG2'(1);
         end else begin
@@ -348,7 +353,7 @@ module cdm_fe_agc
       end
 
       // The last window must itself lie inside the band, or lock falls
-      span_check_r     <= span_end_r && magnitude_r <= (ERROR_W - 1)'(i_lock_band);
+      span_check_r     <= span_end_r && (i_gain_hold || magnitude_r <= (ERROR_W - 1)'(i_lock_band));
       span_magnitude_r <= span_sum_r[SPAN_W-1] ? -span_sum_r : span_sum_r;
       span_step_r      <= ACC_W'(span_sum_r) <<< (GAIN_FRAC_W - SPAN_LOG2);
 
@@ -361,7 +366,7 @@ module cdm_fe_agc
   // window. The power of an OFDM window wanders by a few tenths of a dB, and
   // every step of the tuner word inside an FFT window spreads into all
   // carriers.
-  assign dead_band = lock_r && (magnitude_r <= (ERROR_W - 1)'(i_lock_band));
+  assign dead_band = i_gain_hold || (lock_r && (magnitude_r <= (ERROR_W - 1)'(i_lock_band)));
 
   // A flush alone keeps the integrator, so that the tuner stays where it is
   // while the datapath restarts. Only a restart returns it to the initial gain.
@@ -426,12 +431,14 @@ module cdm_fe_agc
   // itself only defined from the same edge on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_gain    <= GAIN_RESET;
-      o_update  <= 1'b0;
-      restart_r <= 1'b0;
+      o_gain       <= GAIN_RESET;
+      o_update     <= 1'b0;
+      o_tuner_step <= 1'b0;
+      restart_r    <= 1'b0;
     end else begin
-      restart_r <= i_restart;
-      o_update  <= give_word && word_waiting;
+      restart_r    <= i_restart;
+      o_update     <= give_word && word_waiting;
+      o_tuner_step <= give_word && word_waiting && i_gain_hold && !restart_r;
       if (give_word) begin
         o_gain <= gain_word;
       end

@@ -5,17 +5,25 @@
 module cdm_fe_gain
   import cdm_pkg::*;
   import cdm_fe_pkg::*;
+  import cdm_fe_coef_pkg::*;
 (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  logic         i_flush,
-    input  logic         i_valid,
-    input  cplx_t        i_data,
-    input  logic  [11:0] i_target,
-    input  mode_e        i_mode,
-    input  logic         i_window_start,
-    output logic         o_valid,
-    output cplx_t        o_data
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_flush,
+    input  logic                     i_valid,
+    input  cplx_t                    i_data,
+    input  logic  [            11:0] i_target,
+    input  mode_e                    i_mode,
+    input  logic                     i_window_start,
+    input  logic                     i_hold,
+    input  logic  [             7:0] i_band,
+    input  logic  [             7:0] i_hyst,
+    input  logic                     i_tuner_step,
+    output logic                     o_valid,
+    output cplx_t                    o_data,
+    output logic                     o_step,
+    output logic  [GAIN_RATIO_W-1:0] o_ratio,
+    output logic  [GAIN_RATIO_W-1:0] o_inverse
 );
 
   // Gain as a base-2 logarithm, 4 integer and 12 fraction bits
@@ -37,6 +45,18 @@ module cdm_fe_gain
   localparam int unsigned WINDOW_COUNT_W = FFT_ADDR_W + 1;
   localparam int unsigned GAP_FIRST = 1;
   localparam int unsigned GAP_MARGIN = 4;
+  // Held steps: 1/64 dB to 2^-12 octave of power is 5443/256, an error of
+  // 2^-12 octave to 1/16 dB is 3083/2^18, and 1/16 dB to 2^-12 octave of
+  // amplitude is 10885/256
+  localparam int signed BAND_SCALE = 5443;
+  localparam int signed LEVEL_SCALE = 3083;
+  localparam int signed LEVEL_SHIFT = 18;
+  localparam int signed LOG_STEP_SCALE = 10885;
+  localparam int unsigned STEP_SPACING = 8;
+  localparam int unsigned LEVEL_W = 8;
+  localparam int unsigned INDEX_W = 8;
+  localparam int unsigned LEVEL_ROUND_W = 16;
+  localparam int unsigned MANT_NORM = 2 ** (MANT_W - 2);
 
   gain_step_e                        step_r;
   sample_t                           sample_im_r;
@@ -71,6 +91,26 @@ module cdm_fe_gain
   logic        [ WINDOW_COUNT_W-1:0] useful;
   logic                              gap;
   logic                              apply;
+  logic        [               12:0] inner_limit_r;
+  logic        [               13:0] outer_limit_r;
+  logic                              outside_inner;
+  logic                              outside_outer;
+  logic                              hold_move;
+  logic                              holding_r;
+  logic                              follow_wait_r;
+  logic                              follow_r;
+  logic signed [  LOG_W+LEVEL_W+6:0] level_product_r;
+  logic signed [  LEVEL_ROUND_W-1:0] level_rounded_r;
+  logic signed [        LEVEL_W-1:0] level_r;
+  logic        [        INDEX_W-1:0] ratio_index_r;
+  logic        [        INDEX_W-1:0] inverse_index_r;
+  logic        [   GAIN_RATIO_W-1:0] ratio_r;
+  logic        [   GAIN_RATIO_W-1:0] inverse_r;
+  logic signed [       LEVEL_W+14:0] log_delta_r;
+  logic        [           MANT_W:0] held_mantissa_r;
+  logic                              hold_pending_r;
+  logic        [                3:0] windows_since_r;
+  logic                              spaced;
 
   // Integer log2 with the next fraction bits read straight from the mantissa
   function automatic logic [LOG_W-1:0] log2_approx(input logic [31:0] value);
@@ -115,6 +155,10 @@ module cdm_fe_gain
           operand_a_r <= scaled_r.im;
           operand_b_r <= scaled_r.im;
         end
+        GAIN_STEP_HOLD_OPERANDS: begin
+          operand_a_r <= $signed(mantissa_r);
+          operand_b_r <= $signed(ratio_r);
+        end
         default: begin
           operand_a_r <= operand_a_r;
           operand_b_r <= operand_b_r;
@@ -140,6 +184,18 @@ module cdm_fe_gain
     log_target_r    <= target_log_r + LOG_W'(TARGET_OCTAVES << GAIN_FRAC_W);
   end
 
+  // Hold band limits
+  always_ff @(posedge i_clk) begin
+    inner_limit_r <= 13'((21'(i_band) * 21'(BAND_SCALE)) >> 8);
+    outer_limit_r <= 14'((22'({1'b0, i_band} + {1'b0, i_hyst}) * 22'(BAND_SCALE)) >> 8);
+  end
+
+  assign outside_inner = error_r > (LOG_W + 1)'(inner_limit_r)
+      || error_r < -(LOG_W + 1)'(inner_limit_r);
+  assign outside_outer = error_r > (LOG_W + 1)'(outer_limit_r)
+      || error_r < -(LOG_W + 1)'(outer_limit_r);
+  assign hold_move = !pending_r && (follow_r || (holding_r ? outside_outer : outside_inner));
+
   // ---------------------------------------------------------------------------
   // FFT window position
   // ---------------------------------------------------------------------------
@@ -152,7 +208,21 @@ module cdm_fe_gain
   assign gap = (window_count_r >= useful + WINDOW_COUNT_W'(GAP_FIRST)
       && window_count_r < useful + (useful >> 6) - WINDOW_COUNT_W'(GAP_MARGIN))
       || window_count_r == '1;
-  assign apply = step_r == GAIN_STEP_IDLE && !i_valid && pending_r && gap;
+  assign spaced = windows_since_r >= 4'(STEP_SPACING);
+  assign apply = step_r == GAIN_STEP_IDLE && !i_valid && pending_r && gap
+      && (!hold_pending_r || spaced);
+
+  // Held steps keep STEP_SPACING windows apart, so that the channel estimator
+  // never has two steps among the seven symbols it interpolates over
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      windows_since_r <= 4'(STEP_SPACING);
+    end else if (apply && hold_pending_r) begin
+      windows_since_r <= '0;
+    end else if (i_window_start && !spaced) begin
+      windows_since_r <= windows_since_r + 4'd1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -179,29 +249,46 @@ module cdm_fe_gain
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      step_r         <= GAIN_STEP_IDLE;
-      sample_im_r    <= '0;
-      scaled_r       <= '0;
-      shifted_re_r   <= '0;
-      shifted_im_r   <= '0;
-      power_r        <= '0;
-      block_power_r  <= '0;
-      block_count_r  <= '0;
-      fast_count_r   <= 3'(FAST_BLOCKS);
-      log_measured_r <= '0;
-      error_r        <= '0;
-      gain_log_r     <= '0;
-      gain_sum_r     <= '0;
-      gain_move_r    <= 1'b0;
-      mantissa_r     <= MANT_W'(2 ** (MANT_W - 2));
-      shift_r        <= 5'd14;
-      new_mantissa_r <= MANT_W'(2 ** (MANT_W - 2));
-      new_shift_r    <= 5'd14;
-      pending_r      <= 1'b0;
-      o_valid        <= 1'b0;
-      o_data         <= '0;
+      step_r          <= GAIN_STEP_IDLE;
+      sample_im_r     <= '0;
+      scaled_r        <= '0;
+      shifted_re_r    <= '0;
+      shifted_im_r    <= '0;
+      power_r         <= '0;
+      block_power_r   <= '0;
+      block_count_r   <= '0;
+      fast_count_r    <= 3'(FAST_BLOCKS);
+      log_measured_r  <= '0;
+      error_r         <= '0;
+      gain_log_r      <= '0;
+      gain_sum_r      <= '0;
+      gain_move_r     <= 1'b0;
+      mantissa_r      <= MANT_W'(2 ** (MANT_W - 2));
+      shift_r         <= 5'd14;
+      new_mantissa_r  <= MANT_W'(2 ** (MANT_W - 2));
+      new_shift_r     <= 5'd14;
+      pending_r       <= 1'b0;
+      o_valid         <= 1'b0;
+      o_data          <= '0;
+      holding_r       <= 1'b0;
+      follow_wait_r   <= 1'b0;
+      follow_r        <= 1'b0;
+      level_product_r <= '0;
+      level_rounded_r <= '0;
+      level_r         <= '0;
+      ratio_index_r   <= '0;
+      inverse_index_r <= '0;
+      ratio_r         <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
+      inverse_r       <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
+      log_delta_r     <= '0;
+      held_mantissa_r <= '0;
+      hold_pending_r  <= 1'b0;
+      o_step          <= 1'b0;
+      o_ratio         <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
+      o_inverse       <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
     end else begin
       o_valid <= 1'b0;
+      o_step  <= 1'b0;
       unique case (step_r)
         GAIN_STEP_IDLE: begin
           if (i_valid) begin
@@ -212,10 +299,14 @@ module cdm_fe_gain
           // The block restarts with the new gain, so that samples taken at
           // the old one do not move the gain a second time
           if (apply) begin
-            mantissa_r    <= new_mantissa_r;
-            shift_r       <= new_shift_r;
-            pending_r     <= 1'b0;
-            block_count_r <= '0;
+            mantissa_r     <= new_mantissa_r;
+            shift_r        <= new_shift_r;
+            pending_r      <= 1'b0;
+            hold_pending_r <= 1'b0;
+            block_count_r  <= '0;
+            o_step         <= hold_pending_r;
+            o_ratio        <= ratio_r;
+            o_inverse      <= inverse_r;
           end
         end
         GAIN_STEP_SCALE_RE: step_r <= GAIN_STEP_SCALE_IM;
@@ -273,7 +364,7 @@ module cdm_fe_gain
           if (fast_count_r != '0) begin
             fast_count_r <= fast_count_r - 3'd1;
           end
-          step_r <= GAIN_STEP_LIMIT;
+          step_r <= i_hold ? GAIN_STEP_HOLD_SIZE : GAIN_STEP_LIMIT;
         end
         GAIN_STEP_LIMIT: begin
           if (gain_move_r) begin
@@ -294,8 +385,83 @@ module cdm_fe_gain
           pending_r      <= pending_r || gain_move_r;
           step_r         <= GAIN_STEP_IDLE;
         end
-        default:            step_r <= GAIN_STEP_IDLE;
+
+        // Held step of n/16 dB, n the level error rounded and limited
+        GAIN_STEP_HOLD_SIZE: begin
+          level_product_r <= (LOG_W + LEVEL_W + 7)'(error_r) * -(LOG_W + LEVEL_W + 7)'(LEVEL_SCALE);
+          holding_r <= !hold_move && !outside_inner;
+          follow_r <= 1'b0;
+          step_r <= hold_move ? GAIN_STEP_HOLD_ROUND : GAIN_STEP_IDLE;
+        end
+        GAIN_STEP_HOLD_ROUND: begin
+          level_rounded_r <= LEVEL_ROUND_W'((level_product_r
+              + (LOG_W + LEVEL_W + 7)'(2 ** (LEVEL_SHIFT - 1))) >>> LEVEL_SHIFT);
+          step_r <= GAIN_STEP_HOLD_LIMIT;
+        end
+        GAIN_STEP_HOLD_LIMIT: begin
+          if (level_rounded_r > LEVEL_ROUND_W'(HOLD_STEPS)) begin
+            level_r <= LEVEL_W'(HOLD_STEPS);
+          end else if (level_rounded_r < -LEVEL_ROUND_W'(HOLD_STEPS)) begin
+            level_r <= -LEVEL_W'(HOLD_STEPS);
+          end else begin
+            level_r <= LEVEL_W'(level_rounded_r);
+          end
+          step_r <= GAIN_STEP_HOLD_INDEX;
+        end
+        GAIN_STEP_HOLD_INDEX: begin
+          ratio_index_r   <= INDEX_W'(HOLD_STEPS) + INDEX_W'(level_r);
+          inverse_index_r <= INDEX_W'(HOLD_STEPS) - INDEX_W'(level_r);
+          log_delta_r     <= (LEVEL_W + 15)'(level_r) * (LEVEL_W + 15)'(LOG_STEP_SCALE);
+          step_r          <= GAIN_STEP_HOLD_TABLE;
+        end
+        GAIN_STEP_HOLD_TABLE: begin
+          ratio_r   <= GAIN_RATIO_W'(HOLD_RATIO[ratio_index_r]);
+          inverse_r <= GAIN_RATIO_W'(HOLD_RATIO[inverse_index_r]);
+          step_r    <= GAIN_STEP_HOLD_OPERANDS;
+        end
+        GAIN_STEP_HOLD_OPERANDS: step_r <= GAIN_STEP_HOLD_MULTIPLY;
+        GAIN_STEP_HOLD_MULTIPLY: step_r <= GAIN_STEP_HOLD_SCALE;
+        GAIN_STEP_HOLD_SCALE: begin
+          held_mantissa_r <= (MANT_W + 1)'((product_r
+              + PRODUCT_W'(2 ** (GAIN_RATIO_FRAC_W - 1))) >>> GAIN_RATIO_FRAC_W);
+          gain_log_r <= gain_log_r + GAIN_W'(log_delta_r >>> 8);
+          step_r <= GAIN_STEP_HOLD_NORM;
+        end
+        GAIN_STEP_HOLD_NORM: begin
+          // The mantissa stays in [2^14, 2^15), so it is positive on the
+          // signed multiplier port
+          if (held_mantissa_r >= (MANT_W + 1)'(2 * MANT_NORM)) begin
+            new_mantissa_r <= (held_mantissa_r >= (MANT_W + 1)'(4 * MANT_NORM - 1)) ?
+                MANT_W'(2 * MANT_NORM - 1) : MANT_W'((held_mantissa_r + 1'b1) >> 1);
+            new_shift_r <= shift_r - 5'd1;
+          end else if (held_mantissa_r < (MANT_W + 1)'(MANT_NORM)) begin
+            new_mantissa_r <= MANT_W'(held_mantissa_r << 1);
+            new_shift_r    <= shift_r + 5'd1;
+          end else begin
+            new_mantissa_r <= MANT_W'(held_mantissa_r);
+            new_shift_r    <= shift_r;
+          end
+          pending_r      <= 1'b1;
+          hold_pending_r <= 1'b1;
+          step_r         <= GAIN_STEP_IDLE;
+        end
+        default:                 step_r <= GAIN_STEP_IDLE;
       endcase
+
+      // A tuner step restarts the block at the next window as one short
+      // block, whose error is then taken out whatever the band
+      if (!i_hold) begin
+        holding_r     <= 1'b0;
+        follow_wait_r <= 1'b0;
+        follow_r      <= 1'b0;
+      end else if (i_tuner_step) begin
+        follow_wait_r <= 1'b1;
+      end else if (i_window_start && follow_wait_r) begin
+        follow_wait_r <= 1'b0;
+        follow_r      <= 1'b1;
+        fast_count_r  <= 3'd1;
+        block_count_r <= '0;
+      end
     end
   end
 

@@ -41,23 +41,32 @@ package cdm_fe_pkg;
   // ---------------------------------------------------------------------------
   // In-band gain sample sequence and block loop
   // ---------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    GAIN_STEP_IDLE       = 4'd0,
-    GAIN_STEP_SCALE_RE   = 4'd1,
-    GAIN_STEP_SCALE_IM   = 4'd2,
-    GAIN_STEP_ROUND_RE   = 4'd3,
-    GAIN_STEP_ROUND_IM   = 4'd4,
-    GAIN_STEP_LIMIT_IM   = 4'd5,
-    GAIN_STEP_SQUARE_RE  = 4'd6,
-    GAIN_STEP_SQUARE_IM  = 4'd7,
-    GAIN_STEP_POWER_RE   = 4'd8,
-    GAIN_STEP_POWER_IM   = 4'd9,
-    GAIN_STEP_ACCUMULATE = 4'd10,
-    GAIN_STEP_LOG        = 4'd11,
-    GAIN_STEP_ERROR      = 4'd12,
-    GAIN_STEP_UPDATE     = 4'd13,
-    GAIN_STEP_LIMIT      = 4'd14,
-    GAIN_STEP_EXPAND     = 4'd15
+  typedef enum logic [4:0] {
+    GAIN_STEP_IDLE          = 5'd0,
+    GAIN_STEP_SCALE_RE      = 5'd1,
+    GAIN_STEP_SCALE_IM      = 5'd2,
+    GAIN_STEP_ROUND_RE      = 5'd3,
+    GAIN_STEP_ROUND_IM      = 5'd4,
+    GAIN_STEP_LIMIT_IM      = 5'd5,
+    GAIN_STEP_SQUARE_RE     = 5'd6,
+    GAIN_STEP_SQUARE_IM     = 5'd7,
+    GAIN_STEP_POWER_RE      = 5'd8,
+    GAIN_STEP_POWER_IM      = 5'd9,
+    GAIN_STEP_ACCUMULATE    = 5'd10,
+    GAIN_STEP_LOG           = 5'd11,
+    GAIN_STEP_ERROR         = 5'd12,
+    GAIN_STEP_UPDATE        = 5'd13,
+    GAIN_STEP_LIMIT         = 5'd14,
+    GAIN_STEP_EXPAND        = 5'd15,
+    GAIN_STEP_HOLD_SIZE     = 5'd16,
+    GAIN_STEP_HOLD_ROUND    = 5'd17,
+    GAIN_STEP_HOLD_LIMIT    = 5'd18,
+    GAIN_STEP_HOLD_INDEX    = 5'd19,
+    GAIN_STEP_HOLD_TABLE    = 5'd20,
+    GAIN_STEP_HOLD_OPERANDS = 5'd21,
+    GAIN_STEP_HOLD_MULTIPLY = 5'd22,
+    GAIN_STEP_HOLD_SCALE    = 5'd23,
+    GAIN_STEP_HOLD_NORM     = 5'd24
   } gain_step_e;
 
   // ---------------------------------------------------------------------------

@@ -36,6 +36,9 @@ NCO_AMPLITUDE = 32767
 LOG_ENTRIES = 128                 # mantissa bits after the leading one: 7
 LOG_SCALE = 256 * 16              # 1/256 of a 1/16 dB step
 
+HOLD_STEPS = 96                   # held in-band steps of 1/16 dB, up to +-6 dB
+HOLD_SCALE = 2**14
+
 # Farrow input samples per output sample, by bandwidth code 8, 7, 6, 5 MHz
 STEP_NOMINAL = [1.0, 8 / 7, 8 / 6, 8 / 5]
 
@@ -96,6 +99,11 @@ def log_table():
     return [int(round(LOG_SCALE * 10 * np.log10(1 + (i + 0.5) / LOG_ENTRIES))) for i in index]
 
 
+def hold_ratio():
+    steps = np.arange(-HOLD_STEPS, HOLD_STEPS + 1)
+    return [int(round(HOLD_SCALE * 10**(n / 320))) for n in steps]
+
+
 # -----------------------------------------------------------------------------
 # Output
 # -----------------------------------------------------------------------------
@@ -131,6 +139,7 @@ def main():
     text.append(f"  localparam int unsigned CHAN_HALF    = {(CHAN_TAPS + 1) // 2};")
     text.append(f"  localparam int unsigned NCO_QUARTER  = {NCO_QUARTER};")
     text.append(f"  localparam int unsigned LOG_ENTRIES  = {LOG_ENTRIES};")
+    text.append(f"  localparam int unsigned HOLD_STEPS   = {HOLD_STEPS};")
     text.append("")
     text.append("  // Half-band, odd-offset taps from the outside in, 2^-16")
     text.append(array("HB_COEF", 16, hb))
@@ -148,6 +157,8 @@ def main():
     text.append("  // Farrow step per bandwidth code, 2^-30 and 2^-14")
     text.append(array("STEP_Q30", 32, step30))
     text.append(array("STEP_Q14", 16, step14))
+    text.append("  // Gain ratio of a held step of n/16 dB, n from -HOLD_STEPS up, 2^-14")
+    text.append(array("HOLD_RATIO", 17, hold_ratio()))
     text.append("endpackage")
     text.append("// verilog_format: on")
     with open(os.path.join(here, "cdm_fe_coef_pkg.sv"), "w", encoding="ascii") as out:

@@ -8,26 +8,30 @@ module cdm_trk_win
 #(
     parameter int unsigned MOVE_W = 5
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_flush,
-    input  logic                         i_bb_valid,
-    input  cplx_t                        i_bb_data,
-    input  logic                         i_timing_valid,
-    input  logic        [BB_COUNT_W-1:0] i_timing_count,
-    input  mode_e                        i_timing_mode,
-    input  guard_e                       i_timing_guard,
-    input  const_e                       i_constellation,
-    input  rate_e                        i_rate,
-    input  logic                         i_move_valid,
-    input  logic signed [    MOVE_W-1:0] i_move,
-    output logic                         o_win_valid,
-    output win_beat_t                    o_win,
-    output desc_t                        o_win_desc,
-    output logic                         o_win_end,
-    output logic        [FFT_ADDR_W-1:0] o_shift,
-    output logic        [     SEQ_W-1:0] o_next_seq,
-    output mode_e                        o_mode
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_flush,
+    input  logic                           i_bb_valid,
+    input  cplx_t                          i_bb_data,
+    input  logic                           i_timing_valid,
+    input  logic        [  BB_COUNT_W-1:0] i_timing_count,
+    input  mode_e                          i_timing_mode,
+    input  guard_e                         i_timing_guard,
+    input  const_e                         i_constellation,
+    input  rate_e                          i_rate,
+    input  logic                           i_move_valid,
+    input  logic signed [      MOVE_W-1:0] i_move,
+    input  logic                           i_gain_step,
+    input  logic        [GAIN_RATIO_W-1:0] i_gain_ratio,
+    input  logic        [GAIN_RATIO_W-1:0] i_gain_inverse,
+    input  logic                           i_tuner_step,
+    output logic                           o_win_valid,
+    output win_beat_t                      o_win,
+    output desc_t                          o_win_desc,
+    output logic                           o_win_end,
+    output logic        [  FFT_ADDR_W-1:0] o_shift,
+    output logic        [       SEQ_W-1:0] o_next_seq,
+    output mode_e                          o_mode
 );
 
   localparam int unsigned POS_W = FFT_ADDR_W + 1;
@@ -152,8 +156,35 @@ module cdm_trk_win
   // ---------------------------------------------------------------------------
   // Descriptor
   // ---------------------------------------------------------------------------
-  logic [SEQ_W-1:0] seq_r;
-  logic             break_r;
+  logic [       SEQ_W-1:0] seq_r;
+  logic                    break_r;
+  logic                    step_pending_r;
+  logic [GAIN_RATIO_W-1:0] ratio_pending_r;
+  logic [GAIN_RATIO_W-1:0] inverse_pending_r;
+  logic                    erase_pending_r;
+
+  // Gain events wait for the next window start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      step_pending_r    <= 1'b0;
+      ratio_pending_r   <= '0;
+      inverse_pending_r <= '0;
+      erase_pending_r   <= 1'b0;
+    end else begin
+      if (i_gain_step) begin
+        step_pending_r    <= 1'b1;
+        ratio_pending_r   <= i_gain_ratio;
+        inverse_pending_r <= i_gain_inverse;
+      end else if (window_start) begin
+        step_pending_r <= 1'b0;
+      end
+      if (i_tuner_step) begin
+        erase_pending_r <= 1'b1;
+      end else if (window_start) begin
+        erase_pending_r <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -179,6 +210,10 @@ module cdm_trk_win
         o_win_desc.seq_break      <= break_r;
         o_win_desc.win_shift      <= shift_r;
         o_win_desc.est_valid      <= 1'b0;
+        o_win_desc.gain_step      <= step_pending_r;
+        o_win_desc.gain_ratio     <= step_pending_r ? ratio_pending_r : '0;
+        o_win_desc.gain_inverse   <= step_pending_r ? inverse_pending_r : '0;
+        o_win_desc.gain_erase     <= erase_pending_r;
       end
     end
   end
