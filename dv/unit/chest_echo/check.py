@@ -49,7 +49,10 @@ def check_scenario(outdir, index, failures):
     signs = model.reference_signs(seed, count)
     taps, centre = model.interp_set(model.load_interp(), int(expected["set_index"]))
     valid = [t for t in range(len(output)) if output[t]["est_valid"]]
-    model_h = model.estimate(cells, mode, first_phase, signs, taps, centre, valid)
+    step = tuple(int(v) for v in expected["step"]) if "step" in expected else (0, 0, 0)
+    step = step if step[0] else None
+    gains = expected["gains"] if "gains" in expected else np.ones(symbols)
+    model_h = model.estimate(cells, mode, first_phase, signs, taps, centre, valid, step)
 
     quant = []
     interp = []
@@ -78,8 +81,8 @@ def check_scenario(outdir, index, failures):
                 failures.append(f"{where}: {bad} wrong cell types")
         if symbol["est_valid"]:
             quant.append(model.error_db(symbol["h"], model_h[t]))
-            interp.append(model.error_db(model_h[t], response))
-            total.append(model.error_db(symbol["h"], response))
+            interp.append(model.error_db(model_h[t], response * gains[t]))
+            total.append(model.error_db(symbol["h"], response * gains[t]))
         elif np.any(symbol["h"] != 0):
             failures.append(f"{where}: estimate not zero while invalid")
 
@@ -90,6 +93,11 @@ def check_scenario(outdir, index, failures):
     print(f"METRIC {name}_interp_err_db {max(interp):.1f}")
     print(f"METRIC {name}_total_err_db {max(total):.1f}")
     print(f"METRIC {name}_valid_symbols {len(quant)}")
+    if step is not None:
+        around = [t for t in valid if t < len(output) and abs(t - step[0]) <= 3]
+        print(f"METRIC {name}_step_symbols {len(around)}")
+        if len(around) < 6:
+            failures.append(f"{name}: {len(around)} valid symbols near the gain step")
     if max(quant) > QUANT_LIMIT_DB:
         failures.append(f"{name}: quantization error {max(quant):.1f} dB")
     if max(interp) > INTERP_LIMIT_DB:

@@ -99,8 +99,9 @@ def channel(mode, paths):
     return response
 
 
-def transmit(rng, mode, symbols, first_phase, response, cp, tps, seed, jump_at=0):
-    """jump_at: the transmitter skips one symbol before this one (0 for none)."""
+def transmit(rng, mode, symbols, first_phase, response, cp, tps, seed, jump_at=0, gains=None):
+    """jump_at: the transmitter skips one symbol before this one (0 for none).
+    gains: amplitude of each symbol at the receiver, 1 for all if None."""
     count = K[mode]
     signs = reference_signs(seed, count)
     levels = np.array([-7, -5, -3, -1, 1, 3, 5, 7]) / np.sqrt(42.0)
@@ -115,7 +116,7 @@ def transmit(rng, mode, symbols, first_phase, response, cp, tps, seed, jump_at=0
         data[kinds == CELL_CONTINUAL] = 4.0 / 3.0 * signs[kinds == CELL_CONTINUAL]
         tps_sign *= rng.choice([-1.0, 1.0])
         data[kinds == CELL_TPS] = tps_sign * signs[kinds == CELL_TPS]
-        received = response * data * CELL_UNIT
+        received = response * data * CELL_UNIT * (1.0 if gains is None else gains[symbol])
         cells[0][symbol] = np.clip(np.round(received.real), -32768, 32767)
         cells[1][symbol] = np.clip(np.round(received.imag), -32768, 32767)
         types[symbol] = kinds
@@ -182,7 +183,20 @@ def pilot_energy(cells, types):
                      for s in range(cells.shape[0])])
 
 
-def estimate(cells, mode, first_phase, signs, taps, centre, outputs):
+def step_factor(step, symbol, t):
+    """Factor that brings a pilot of symbol to the gain of output t, for one
+    step (first symbol, ratio, inverse in 2^-14) or None."""
+    if step is None:
+        return 1.0
+    first, ratio, inverse = step
+    if symbol < first <= t:
+        return ratio / 2**14
+    if t < first <= symbol:
+        return inverse / 2**14
+    return 1.0
+
+
+def estimate(cells, mode, first_phase, signs, taps, centre, outputs, step=None):
     """Channel estimate of output symbols t (list), cells as complex array."""
     count = K[mode]
     last_grid = (count - 1) // 3
@@ -198,8 +212,9 @@ def estimate(cells, mode, first_phase, signs, taps, centre, outputs):
             back = (phase_s - offsets[m]) % 4
             latest = s - back
             previous = latest - 4
-            raw_a = cells[latest][carrier] * 0.75 * signs[carrier]
-            raw_b = cells[previous][carrier] * 0.75 * signs[carrier]
+            raw_a = cells[latest][carrier] * 0.75 * signs[carrier] * step_factor(step, latest, t)
+            raw_b = (cells[previous][carrier] * 0.75 * signs[carrier]
+                     * step_factor(step, previous, t))
             d = t - previous
             values[m] = ((4 - d) * raw_b + d * raw_a) / 4
         rotated = values * np.exp(2j * np.pi * grid_carriers * centre)
@@ -238,6 +253,12 @@ def write_stimulus(outdir, index, mode, guard, cells, interp_set_index, cp, tps,
         handle.writelines(f"{value:04x}\n" for value in tps)
     with open(os.path.join(outdir, "interp.hex"), "w") as handle:
         handle.writelines(f"{value:08x}\n" for value in words)
+
+
+def write_gain_step(outdir, index, step):
+    """step: first symbol at the new gain, ratio and inverse in 2^-14."""
+    with open(os.path.join(outdir, f"gain_{index}.txt"), "w") as handle:
+        handle.write(f"{step[0]} {step[1]} {step[2]}\n")
 
 
 def read_output(outdir, index):

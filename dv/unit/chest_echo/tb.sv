@@ -32,6 +32,9 @@ module tb;
   int                               seq_start;
   int                               abort_cells;
   int                               break_at;
+  int                               step_at;
+  int                               step_ratio;
+  int                               step_inverse;
   int                               force_set;
   int                               thresholds          [         3];
   int                               extent_valid;
@@ -311,6 +314,10 @@ module tb;
         cell_desc.seq_break      <= (symbol == 0) || (symbol == break_at);
         cell_desc.win_shift      <= FFT_ADDR_W'(win_shift);
         cell_desc.est_valid      <= 1'b0;
+        cell_desc.gain_step      <= (step_at != 0) && (symbol == step_at);
+        cell_desc.gain_ratio     <= (symbol == step_at) ? GAIN_RATIO_W'(step_ratio) : '0;
+        cell_desc.gain_inverse   <= (symbol == step_at) ? GAIN_RATIO_W'(step_inverse) : '0;
+        cell_desc.gain_erase     <= 1'b0;
         @(posedge clk);
         cell_valid <= 1'b0;
         repeat (CARRIER_SLOT - 1) @(posedge clk);
@@ -347,10 +354,21 @@ module tb;
         win_shift
     ) == 19) begin
       int status_file;
+      int gain_file;
       int symbols_before = out_symbols;
       $readmemh($sformatf("%s/cells_%0d.hex", outdir, scenario), cells, 0, symbols * carriers - 1);
       $readmemh($sformatf("%s/cp_%0d.hex", outdir, scenario), cp_list, 0, cp_count - 1);
       $readmemh($sformatf("%s/tps_%0d.hex", outdir, scenario), tps_list, 0, tps_count - 1);
+      // Optional gain step: first symbol at the new gain, ratio and inverse
+      step_at = 0;
+      gain_file = $fopen($sformatf("%s/gain_%0d.txt", outdir, scenario), "r");
+      if (gain_file != 0) begin
+        if ($fscanf(gain_file, "%d %d %d", step_at, step_ratio, step_inverse) != 3) begin
+          $error("unreadable gain_%0d.txt", scenario);
+          errors++;
+        end
+        $fclose(gain_file);
+      end
       est_file = $fopen($sformatf("%s/est_%0d.txt", outdir, scenario), "w");
       req_file = $fopen($sformatf("%s/req_%0d.txt", outdir, scenario), "w");
       pilot_seed = PILOT_SEED_W'(seed);
