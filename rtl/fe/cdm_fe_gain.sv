@@ -45,12 +45,14 @@ module cdm_fe_gain
   localparam int unsigned WINDOW_COUNT_W = FFT_ADDR_W + 1;
   localparam int unsigned GAP_FIRST = 1;
   localparam int unsigned GAP_MARGIN = 4;
-  // Held steps: 1/64 dB to 2^-12 octave of power is 5443/256, an error of
-  // 2^-12 octave to 1/16 dB is 3083/2^18, and 1/16 dB to 2^-12 octave of
-  // amplitude is 10885/256
-  localparam int signed BAND_SCALE = 5443;
-  localparam int signed LEVEL_SCALE = 3083;
-  localparam int signed LEVEL_SHIFT = 18;
+  // Held steps measure the level in 1/4096 dB. An octave of power is 12331
+  // such units, and the target is 64 times the squared field. A step of
+  // 1/16 dB is 10885/256 of the 2^-12 octaves of amplitude in gain_log_r.
+  localparam int unsigned DB_W = 20;
+  localparam int signed DB_OCTAVE = 12331;
+  localparam int signed DB_TARGET_OFFSET = 6 * 12331;
+  localparam int unsigned DB_PER_LEVEL_LOG2 = 8;
+  localparam int unsigned DB_PER_BAND_LOG2 = 6;
   localparam int signed LOG_STEP_SCALE = 10885;
   localparam int unsigned STEP_SPACING = 8;
   localparam int unsigned LEVEL_W = 8;
@@ -91,15 +93,25 @@ module cdm_fe_gain
   logic        [ WINDOW_COUNT_W-1:0] useful;
   logic                              gap;
   logic                              apply;
-  logic        [               12:0] inner_limit_r;
-  logic        [               13:0] outer_limit_r;
+  logic signed [           DB_W-1:0] inner_limit_r;
+  logic signed [           DB_W-1:0] outer_limit_r;
+  logic        [                4:0] db_msb_r;
+  logic        [                6:0] db_mantissa_r;
+  logic signed [           DB_W-1:0] db_octaves_r;
+  logic signed [           DB_W-1:0] db_fraction_r;
+  logic signed [           DB_W-1:0] db_sum_r;
+  logic signed [           DB_W-1:0] hold_error_r;
+  logic signed [           DB_W-1:0] target_db_r;
+  logic signed [           DB_W-1:0] target_octaves_r;
+  logic signed [           DB_W-1:0] target_fraction_r;
+  logic        [                4:0] target_msb_r;
+  logic        [                6:0] target_mantissa_r;
   logic                              outside_inner;
   logic                              outside_outer;
   logic                              hold_move;
   logic                              holding_r;
   logic                              follow_wait_r;
   logic                              follow_r;
-  logic signed [  LOG_W+LEVEL_W+6:0] level_product_r;
   logic signed [  LEVEL_ROUND_W-1:0] level_rounded_r;
   logic signed [        LEVEL_W-1:0] level_r;
   logic        [        INDEX_W-1:0] ratio_index_r;
@@ -127,6 +139,24 @@ module cdm_fe_gain
     end
     normal = value << (5'd31 - msb);
     return {1'b0, msb, normal[30-:GAIN_FRAC_W]};
+  endfunction
+
+  function automatic logic [4:0] leading_one(input logic [31:0] value);
+    leading_one = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (value[i]) begin
+        leading_one = 5'(i);
+      end
+    end
+  endfunction
+
+  // Seven bits below the leading one, which index the logarithm table
+  function automatic logic [6:0] mantissa_bits(input logic [31:0] value, input logic [4:0] msb);
+    // verilator lint_off UNUSEDSIGNAL
+    logic [31:0] normal;
+    // verilator lint_on UNUSEDSIGNAL
+    normal = value << (5'd31 - msb);
+    return normal[30-:7];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -184,16 +214,21 @@ module cdm_fe_gain
     log_target_r    <= target_log_r + LOG_W'(TARGET_OCTAVES << GAIN_FRAC_W);
   end
 
-  // Hold band limits
+  // Hold band limits and the target level in 1/4096 dB
   always_ff @(posedge i_clk) begin
-    inner_limit_r <= 13'((21'(i_band) * 21'(BAND_SCALE)) >> 8);
-    outer_limit_r <= 14'((22'({1'b0, i_band} + {1'b0, i_hyst}) * 22'(BAND_SCALE)) >> 8);
+    inner_limit_r <= DB_W'(i_band) <<< DB_PER_BAND_LOG2;
+    outer_limit_r <= (DB_W'(i_band) + DB_W'(i_hyst)) <<< DB_PER_BAND_LOG2;
+    target_msb_r <= leading_one({8'd0, target_square_r});
+    target_mantissa_r <= mantissa_bits(
+        {8'd0, target_square_r}, leading_one({8'd0, target_square_r})
+    );
+    target_octaves_r <= $signed({15'd0, target_msb_r}) * DB_W'(DB_OCTAVE);
+    target_fraction_r <= DB_W'(AGC_LOG[target_mantissa_r]) + DB_W'(DB_TARGET_OFFSET);
+    target_db_r <= target_octaves_r + target_fraction_r;
   end
 
-  assign outside_inner = error_r > (LOG_W + 1)'(inner_limit_r)
-      || error_r < -(LOG_W + 1)'(inner_limit_r);
-  assign outside_outer = error_r > (LOG_W + 1)'(outer_limit_r)
-      || error_r < -(LOG_W + 1)'(outer_limit_r);
+  assign outside_inner = hold_error_r > inner_limit_r || hold_error_r < -inner_limit_r;
+  assign outside_outer = hold_error_r > outer_limit_r || hold_error_r < -outer_limit_r;
   assign hold_move = !pending_r && (follow_r || (holding_r ? outside_outer : outside_inner));
 
   // ---------------------------------------------------------------------------
@@ -273,7 +308,12 @@ module cdm_fe_gain
       holding_r       <= 1'b0;
       follow_wait_r   <= 1'b0;
       follow_r        <= 1'b0;
-      level_product_r <= '0;
+      db_msb_r        <= '0;
+      db_mantissa_r   <= '0;
+      db_octaves_r    <= '0;
+      db_fraction_r   <= '0;
+      db_sum_r        <= '0;
+      hold_error_r    <= '0;
       level_rounded_r <= '0;
       level_r         <= '0;
       ratio_index_r   <= '0;
@@ -349,11 +389,15 @@ module cdm_fe_gain
         end
         GAIN_STEP_LOG: begin
           log_measured_r <= log2_approx(block_power_r);
+          db_msb_r       <= leading_one(block_power_r);
+          db_mantissa_r  <= mantissa_bits(block_power_r, leading_one(block_power_r));
           step_r         <= GAIN_STEP_ERROR;
         end
         GAIN_STEP_ERROR: begin
-          error_r <= $signed({1'b0, log_measured_r}) - $signed({1'b0, log_target_r});
-          step_r  <= GAIN_STEP_UPDATE;
+          error_r       <= $signed({1'b0, log_measured_r}) - $signed({1'b0, log_target_r});
+          db_octaves_r  <= $signed({15'd0, db_msb_r}) * DB_W'(DB_OCTAVE);
+          db_fraction_r <= DB_W'(AGC_LOG[db_mantissa_r]);
+          step_r        <= GAIN_STEP_UPDATE;
         end
         GAIN_STEP_UPDATE: begin
           // Hold inside the dead band once settled, so the FFT block exponent
@@ -364,7 +408,7 @@ module cdm_fe_gain
           if (fast_count_r != '0) begin
             fast_count_r <= fast_count_r - 3'd1;
           end
-          step_r <= i_hold ? GAIN_STEP_HOLD_SIZE : GAIN_STEP_LIMIT;
+          step_r <= i_hold ? GAIN_STEP_HOLD_SUM : GAIN_STEP_LIMIT;
         end
         GAIN_STEP_LIMIT: begin
           if (gain_move_r) begin
@@ -387,21 +431,25 @@ module cdm_fe_gain
         end
 
         // Held step of n/16 dB, n the level error rounded and limited
+        GAIN_STEP_HOLD_SUM: begin
+          db_sum_r <= db_octaves_r + db_fraction_r;
+          step_r   <= GAIN_STEP_HOLD_SIZE;
+        end
         GAIN_STEP_HOLD_SIZE: begin
-          level_product_r <= (LOG_W + LEVEL_W + 7)'(error_r) * -(LOG_W + LEVEL_W + 7)'(LEVEL_SCALE);
+          hold_error_r <= db_sum_r - target_db_r;
+          step_r       <= GAIN_STEP_HOLD_DECIDE;
+        end
+        GAIN_STEP_HOLD_DECIDE: begin
+          level_rounded_r <= LEVEL_ROUND_W'((DB_W'(2 ** (DB_PER_LEVEL_LOG2 - 1)) - hold_error_r)
+              >>> DB_PER_LEVEL_LOG2);
           holding_r <= !hold_move && !outside_inner;
           follow_r <= 1'b0;
-          step_r <= hold_move ? GAIN_STEP_HOLD_ROUND : GAIN_STEP_IDLE;
-        end
-        GAIN_STEP_HOLD_ROUND: begin
-          level_rounded_r <= LEVEL_ROUND_W'((level_product_r
-              + (LOG_W + LEVEL_W + 7)'(2 ** (LEVEL_SHIFT - 1))) >>> LEVEL_SHIFT);
-          step_r <= GAIN_STEP_HOLD_LIMIT;
+          step_r <= hold_move ? GAIN_STEP_HOLD_LIMIT : GAIN_STEP_IDLE;
         end
         GAIN_STEP_HOLD_LIMIT: begin
-          if (level_rounded_r > LEVEL_ROUND_W'(HOLD_STEPS)) begin
+          if (level_rounded_r > $signed(LEVEL_ROUND_W'(HOLD_STEPS))) begin
             level_r <= LEVEL_W'(HOLD_STEPS);
-          end else if (level_rounded_r < -LEVEL_ROUND_W'(HOLD_STEPS)) begin
+          end else if (level_rounded_r < -$signed(LEVEL_ROUND_W'(HOLD_STEPS))) begin
             level_r <= -LEVEL_W'(HOLD_STEPS);
           end else begin
             level_r <= LEVEL_W'(level_rounded_r);

@@ -58,15 +58,16 @@ package cdm_fe_pkg;
     GAIN_STEP_UPDATE        = 5'd13,
     GAIN_STEP_LIMIT         = 5'd14,
     GAIN_STEP_EXPAND        = 5'd15,
-    GAIN_STEP_HOLD_SIZE     = 5'd16,
-    GAIN_STEP_HOLD_ROUND    = 5'd17,
-    GAIN_STEP_HOLD_LIMIT    = 5'd18,
-    GAIN_STEP_HOLD_INDEX    = 5'd19,
-    GAIN_STEP_HOLD_TABLE    = 5'd20,
-    GAIN_STEP_HOLD_OPERANDS = 5'd21,
-    GAIN_STEP_HOLD_MULTIPLY = 5'd22,
-    GAIN_STEP_HOLD_SCALE    = 5'd23,
-    GAIN_STEP_HOLD_NORM     = 5'd24
+    GAIN_STEP_HOLD_SUM      = 5'd16,
+    GAIN_STEP_HOLD_SIZE     = 5'd17,
+    GAIN_STEP_HOLD_DECIDE   = 5'd18,
+    GAIN_STEP_HOLD_LIMIT    = 5'd19,
+    GAIN_STEP_HOLD_INDEX    = 5'd20,
+    GAIN_STEP_HOLD_TABLE    = 5'd21,
+    GAIN_STEP_HOLD_OPERANDS = 5'd22,
+    GAIN_STEP_HOLD_MULTIPLY = 5'd23,
+    GAIN_STEP_HOLD_SCALE    = 5'd24,
+    GAIN_STEP_HOLD_NORM     = 5'd25
   } gain_step_e;
 
   // ---------------------------------------------------------------------------
