@@ -452,10 +452,18 @@ symbol. The channels have three paths with gains 1, 0.8 and 0.6 spread over
    chest_echo          2K, guard 1/4, set 3            −74.1 dB         −71.1 dB     −69.3 dB
    chest_echo          8K, guard 1/4, set 3            −74.6 dB         −70.5 dB     −68.7 dB
    chest_echo          2K, guard 1/8, set 2            −74.1 dB         −77.5 dB     −72.3 dB
+   chest_echo          2K, guard 1/4, set 3, gain      −73.4 dB         −70.6 dB     −68.4 dB
+                       step of 0.5 dB at symbol 10
    ==================  ==============================  ===============  ===========  ==========
 
 The budgets are −60 dB for storage quantization and −50 dB for frequency
-interpolation inside the extent. ``chest_echo`` also checks the three-symbol
+interpolation inside the extent. In the gain-step case every symbol from 10
+on is received 0.5 dB louder, symbol 10 carries the step (ratio 17355 and
+inverse 15467), and the error of each output symbol is taken against the
+channel at its own gain. The seven valid outputs, t = 7 to 13, all lie within
+three symbols of the step. The floating-point model with the pilots left
+unscaled gives −42.7, −35.7, −31.2, −31.2, −35.6 and −42.6 dB on outputs 7
+to 12 of the same capture, against −71.1 to −70.6 dB with the scaling. ``chest_echo`` also checks the three-symbol
 delay, the descriptor fields of section 4.5, every cell type, zero estimates
 while ``est_valid`` is low, a flush in mid-symbol, and the bank under random
 reads and writes while the datapath runs.
