@@ -286,8 +286,9 @@ as individual ports named after the ``cfg_t`` field (``i_<field>``).
    ``cdm_fe``       i_adc_valid, i_adc_data, i_bandwidth, i_agc_target, i_agc_window_log2,
                     i_agc_gain_shift, i_agc_lock_band, i_agc_gain_init, i_agc_hold, i_dc_shift,
                     i_bb_target, i_nco_mode, i_nco_word, i_nco_update, i_sfo_word, i_sfo_update,
-                    i_window_start, i_agc_restart, o_agc_gain, o_agc_update, o_bb_valid, o_bb_data,
-                    o_status
+                    i_window_start, i_agc_restart, i_gain_hold, i_bb_band, i_bb_hyst, i_tuner_band,
+                    o_agc_gain, o_agc_update, o_bb_valid, o_bb_data, o_status, o_gain_step,
+                    o_gain_ratio, o_gain_inverse, o_tuner_step
    ``cdm_acq``      i_bb_valid, i_bb_data, i_start, i_mode, i_guard, i_auto_mode, i_acq_edge_frac,
                     i_acq_confirm, i_acq_margin, i_acq_avg_log2, i_int_ratio, i_int_start, i_bin_valid,
                     i_bin, i_bin_desc, o_timing_valid, o_timing_count, o_timing_mode, o_timing_guard,
@@ -295,7 +296,8 @@ as individual ports named after the ``cfg_t`` field (``i_<field>``).
    ``cdm_trk``      i_bb_valid, i_bb_data, i_timing_valid, i_timing_count, i_timing_mode,
                     i_timing_guard, i_frac_word, i_int_valid, i_int_word, i_constellation, i_rate,
                     i_bin_valid, i_bin, i_bin_desc, i_ir_valid, i_ir, i_ir_desc, i_car_cfg, i_sam_cfg,
-                    i_tim_cfg, i_tim_level, i_tim_max_step, o_win_valid, o_win, o_win_desc,
+                    i_tim_cfg, i_tim_level, i_tim_max_step, i_gain_step, i_gain_ratio,
+                    i_gain_inverse, i_tuner_step, o_win_valid, o_win, o_win_desc,
                     o_cell_valid, o_cell, o_cell_desc, o_nco_mode, o_nco_word, o_nco_update, o_sfo_word,
                     o_sfo_update, o_extent, o_status
    ``cdm_fft``      i_win_valid, i_win, i_win_desc, i_int_search, o_pos_req, i_pos_data, i_ir_req_valid,

@@ -28,6 +28,7 @@ The unit is split into the sub-modules below.
    ``cdm_ctrl_lock``     Lock state machine, step timeouts, flush and start commands
    ``cdm_ctrl_irq``      Interrupt raw bits, enables and the registered ``o_irq``
    ``cdm_ctrl_stats``    Statistics window over the decoder's running counters
+   ``cdm_ctrl_gain``     ``GAIN_HOLD``, the gain hold after FILL and ``GAIN_CHANGES``
    ``cdm_ctrl_pkg``      Register offsets, lock states, address map constants
    ====================  ==============================================================
 
@@ -75,6 +76,15 @@ The unit has the ports below besides ``i_clk`` and ``i_rst_n``. It has no
    o_capture_start  out  logic                     One clock, the clock after a ``MEAS_CMD``
                                                    write of ``capture_start`` 1
    i_symbol_tick    in   logic                     One clock per FFT window, counts timeouts
+   o_gain_hold      out  logic                     High in SYNC and LOCKED, holds the front-end
+                                                   gains
+   o_bb_band        out  [7:0]                     ``GAIN_HOLD.bb_band``
+   o_bb_hyst        out  [7:0]                     ``GAIN_HOLD.bb_hyst``
+   o_tuner_band     out  [7:0]                     ``GAIN_HOLD.tuner_band``
+   i_gain_step      in   logic                     Held in-band step, counted in
+                                                   ``GAIN_CHANGES.in_band`` while held
+   i_tuner_step     in   logic                     Tuner word change after FILL, counted in
+                                                   ``GAIN_CHANGES.tuner`` while held
    o_cfg_req        out  ``cfg_req_t``             Table request, broadcast to every bank
    i_sdm_cfg_rsp    in   ``cfg_rsp_t``             Answer of the ``cdm_sdm`` bank
    i_chest_cfg_rsp  in   ``cfg_rsp_t``             Answer of the ``cdm_chest`` bank
@@ -256,6 +266,8 @@ Each sub-module ends with concurrent assertions, which are listed below.
    ``cdm_ctrl_irq``      ``o_irq`` equal to the OR of raw and enable, no event lost
    ``cdm_ctrl_stats``    No window end during a flush or its guard, counts change only at
                          a window end
+   ``cdm_ctrl_gain``     Gain change counts never fall, no bit held outside the
+                         ``GAIN_HOLD`` fields
    ``cdm_ctrl``          Control outputs known after reset
    ====================  ===================================================================
 
