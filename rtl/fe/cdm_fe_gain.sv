@@ -442,7 +442,7 @@ module cdm_fe_gain
         GAIN_STEP_HOLD_DECIDE: begin
           level_rounded_r <= LEVEL_ROUND_W'((DB_W'(2 ** (DB_PER_LEVEL_LOG2 - 1)) - hold_error_r)
               >>> DB_PER_LEVEL_LOG2);
-          holding_r <= !hold_move && !outside_inner;
+          holding_r <= !hold_move && (holding_r || !outside_inner);
           follow_r <= 1'b0;
           step_r <= hold_move ? GAIN_STEP_HOLD_LIMIT : GAIN_STEP_IDLE;
         end
