@@ -577,6 +577,31 @@ disabled and the ``o_ir`` payload while ``o_ir_valid`` is low. No test can
 see this, and an equivalence proof would need the memories modelled with
 their enable and the payload compared only with valid, which no job does yet.
 
+Rows 63 to 68 were written by hand over the held gain steps and the pilot
+scaling, and committed before they were run. Each names the unit test that
+runs that logic.
+
+.. table:: Mutant rows 63 to 68
+
+   ===  ===================  ========  ===============================================  ===================  ===========
+   Row  File                 Kind      Fault                                            Test                 Result
+   ===  ===================  ========  ===============================================  ===================  ===========
+   63   cdm_fe_gain.sv       control   Held steps spaced by 6 windows, not 8            fe_hold              Killed
+   64   cdm_fe_gain.sv       control   Outer hold limit never left                      fe_hold              Killed
+   65   cdm_fe_gain.sv       datapath  Inverse read from the ratio's table entry        fe_hold              Killed
+   66   cdm_chest_input.sv   control   Step two symbols after t left out of pilot A     chest_echo           Killed
+   67   cdm_chest_input.sv   datapath  Pilot B scaled by the inverse                    chest_echo           Killed
+   68   cdm_fe_agc.sv        control   Window integration of the tuner AGC kept         fe_hold              Killed
+                                       after fill
+   ===  ===================  ========  ===============================================  ===================  ===========
+
+Row 64 first survived, because a block inside the hysteresis cleared the
+hold and the next block stepped. The hold now keeps the wider limit until a
+block leaves it, as the front-end datasheet (section 4.5) gives, and the
+row is killed. The results above are from ``scripts/mutants.py run --ids
+63 64 65 66 67 68`` alone, and the totals below are those of the earlier
+full run, which did not include these rows.
+
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
