@@ -98,6 +98,19 @@ same columns.
    S5    Serious   5 MHz channel. ADC DC moves to −64/7 MHz, the half-band   DC is removed from the ADC samples before the fs/4 mix.   fe_chain. top_5mhz_carrier_mer (carrier +819
                    passes it at −6 dB, and the Farrow output rate of 80/7                                                              against its neighbours at 5 MHz with an ADC
                    MHz aliases it to +2.29 MHz, inside the band.                                                                       DC offset).
+   W1    Serious   8K 64-QAM through a 0 dB echo at 0.9 Ng, 40 dB C/N. The   Both gains are held once the lock state machine has       top_8k_true_mer_echo (readout against the
+                   block's own error sums to about −48.3 dB, so the MER      passed FILL while the level stays inside GAIN_HOLD. A     true MER at 40 dB C/N through the echo).
+                   readout runs about 0.6 dB low, and a block that just      settled in-band gain that steps by a few hundredths of a  top_8k_64qam_echo (implementation MER back
+                   meets 45 dB reads 1.2 dB low.                             dB between windows no longer biases the time              to its figure before the tuner word was
+                                                                             interpolation.                                            confined to the guard).
+   W2    Serious   A 0.5 dB in-band step between input symbols s − 1 and s.  A held step travels in the descriptor of the first        chest_echo (0.5 dB step, every pilot scaled
+                   Output symbols s − 3 to s − 1 sit in the data delay at    symbol at the new gain, with its ratio and inverse. The   by its side). fe_hold (held steps, tuner
+                   the old gain, and pilots scaled once for all give them    estimator scales each pilot by the side of the step it    band, measured step after a tuner change).
+                   the new one (about 25 dB MER on three symbols). A tuner   and the output symbol lie on. After FILL the tuner word   top_2k_agc_step (packets after the steps
+                   step lands inside a window after the tuner's own delay.   moves only outside tuner_band, the in-band gain takes     correct or flagged, MER back within 8
+                                                                             out the measured step at the next window, and the symbol  symbols). top_2k_gain_static (no gain change
+                                                                             after the change is erased by the demapper.               past FILL on a static channel, GAIN_CHANGES
+                                                                                                                                       against the port).
    ====  ========  ========================================================  ========================================================  ============================================
 
 3. Review of the Later Work
