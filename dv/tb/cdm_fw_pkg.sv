@@ -300,7 +300,7 @@ package cdm_fw_pkg;
       apb.read_expect(TPS_SYNC, 32'(config_h.tps_sync), TPS_SYNC_TPS_SYNC_WORD_MASK);
 
       // Unassigned offsets, the read-only windows and a word past a table
-      apb.write('h24, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
+      apb.write('h28, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
       apb.write('h2C, 32'hFFFF_FFFF, 4'hF, APB_ERROR);
       apb.read_expect(TX_CFG, tx_cfg, rw_mask(TX_CFG));
       apb.write(TABLE_CARRIER_MER_BASE, 32'h0, 4'hF, APB_ERROR);
