@@ -325,16 +325,30 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                baseband samples from the word to the FFT input, that is a
                                                tuner that applies a new word from the next ADC sample, and
                                                the correction of the waiting step assumes exactly 1/16 dB per
-                                               LSB. The fe_agc unit test ties the window start low, so the
-                                               gated path is covered by the top-level tests and an assertion
-                                               only. Once locked, the level is held within half of
-                                               agc_lock_band (0.5 dB at reset).
-   In-band gain steps                          The block power of the in-band gain is noisy enough in 8K
-                                               through a 0 dB echo that a settled gain still steps by a few
-                                               hundredths of a dB every few blocks. Steps fall between FFT
-                                               windows, but each biases the channel estimate of the symbols
-                                               around it. A window move beyond half the guard would let a
+                                               LSB. The fe_agc unit test ties the window start low. fe_hold
+                                               runs the gated word with window starts, but only after fill.
+                                               Once locked, the level is held within half of agc_lock_band
+                                               (0.5 dB at reset), and after fill within GAIN_HOLD.tuner_band.
+   In-band gain steps                          After FILL the in-band gain steps only outside
+                                               GAIN_HOLD.bb_band, and each held step travels in the
+                                               descriptor so that the estimator scales the pilots around it.
+                                               Steps made before FILL, while the loop still settles, are not
+                                               described, so the first estimates may carry their bias until
+                                               FILL has passed. Held steps keep 8 windows apart, so a
+                                               correction can wait up to 8 symbols. A level change inside a
+                                               block is partly measured by it, and a second step can follow
+                                               (fe_hold). A window move beyond half the guard would let a
                                                step fall at the start of a window.
+   Tuner word after fill                       The tuner step itself is not described in the descriptor,
+                                               because its true size is only known once the in-band gain has
+                                               measured it. The symbol after the change is erased, but the
+                                               estimates of up to three symbols on either side of it mix
+                                               pilots taken at the two levels until the in-band gain takes
+                                               the step out at the next window, measured over 1,024 samples
+                                               (about ±0.13 dB of block noise). The erasure by gain_erase is
+                                               run by top-level tests only, and no unit test of the demapper
+                                               sets it. The MER readouts of the equalizer count an erased
+                                               symbol like any other.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
                                                because pilots received before it are not kept. The sets are
                                                now Nu/32, Nu/16, Nu/8 and Nu/4. Set 0 depends on the extent
