@@ -46,6 +46,7 @@ module cdm_fe_agc
   localparam int unsigned ACC_W = AGC_GAIN_W + GAIN_FRAC_W + 1;
   localparam int unsigned LOCK_WINDOWS = 4;
   localparam int unsigned SPAN_LOG2 = 4;
+  localparam int unsigned LATE_FIRST = 8;
   localparam int unsigned ERROR_W = POWER_W + 2;
   localparam int unsigned SPAN_W = ERROR_W + SPAN_LOG2;
   localparam int signed ADC_MAX = 2 ** (ADC_W - 1) - 1;
@@ -104,6 +105,7 @@ module cdm_fe_agc
   logic signed [         ACC_W-1:0] init_acc;
   logic                             dead_band;
   logic signed [        SPAN_W-1:0] span_sum_r;
+  logic signed [        SPAN_W-1:0] late_sum_r;
   logic        [     SPAN_LOG2-1:0] span_count_r;
   logic                             span_end_r;
   logic                             span_check_r;
@@ -327,13 +329,17 @@ module cdm_fe_agc
   // the mean error of a span lies outside half the lock band, the word moves
   // once by that mean, whatever the loop gain. The mean of 16 windows is about
   // four times steadier than one window. After fill the spans run whether or
-  // not lock is set, and the limit is the tuner band in 1/64 dB.
+  // not lock is set, the limit is the tuner band in 1/64 dB, and the word
+  // moves by the mean of the last 8 windows. A level step in the first half of
+  // a span is then taken in full, and one in the second half waits for the
+  // next span.
   assign span_limit = i_gain_hold ? SPAN_W'(i_tuner_band) << (SPAN_LOG2 - 2)
       : SPAN_W'(i_lock_band >> 1) << SPAN_LOG2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       span_sum_r       <= '0;
+      late_sum_r       <= '0;
       span_count_r     <= '0;
       span_end_r       <= 1'b0;
       span_check_r     <= 1'b0;
@@ -345,7 +351,9 @@ module cdm_fe_agc
       span_end_r <= error_valid_r && (lock_r || i_gain_hold) && span_count_r == '1;
       if (error_valid_r) begin
         if (lock_r || i_gain_hold) begin
-          span_sum_r   <= ((span_count_r == '0) ? '0 : span_sum_r) + SPAN_W'(error_r);
+          span_sum_r <= ((span_count_r == '0) ? '0 : span_sum_r) + SPAN_W'(error_r);
+          late_sum_r   <= ((span_count_r == SPAN_LOG2'(LATE_FIRST)) ? '0 : late_sum_r)
+              + SPAN_W'(error_r);
           span_count_r <= span_count_r + SPAN_LOG2'(1);
         end else begin
           span_count_r <= '0;
@@ -353,12 +361,13 @@ module cdm_fe_agc
       end
 
       // The last window must itself lie inside the band, or lock falls
-      span_check_r     <= span_end_r && (i_gain_hold || magnitude_r <= (ERROR_W - 1)'(i_lock_band));
+      span_check_r <= span_end_r && (i_gain_hold || magnitude_r <= (ERROR_W - 1)'(i_lock_band));
       span_magnitude_r <= span_sum_r[SPAN_W-1] ? -span_sum_r : span_sum_r;
-      span_step_r      <= ACC_W'(span_sum_r) <<< (GAIN_FRAC_W - SPAN_LOG2);
+      span_step_r      <= i_gain_hold ? ACC_W'(late_sum_r) <<< (GAIN_FRAC_W - SPAN_LOG2 + 1)
+          : ACC_W'(span_sum_r) <<< (GAIN_FRAC_W - SPAN_LOG2);
 
-      span_move_r      <= span_check_r && span_magnitude_r > span_limit;
-      span_gain_sum_r  <= (ACC_W + 1)'(gain_acc_r) + (ACC_W + 1)'(span_step_r);
+      span_move_r <= span_check_r && span_magnitude_r > span_limit;
+      span_gain_sum_r <= (ACC_W + 1)'(gain_acc_r) + (ACC_W + 1)'(span_step_r);
     end
   end
 

@@ -536,6 +536,13 @@ module cdm_fe_gain
         apply
     );
   endproperty
+  // The level is limited to +-HOLD_STEPS, so both reads stay inside the table
+  a_table_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      step_r == GAIN_STEP_HOLD_TABLE |-> ratio_index_r <= INDEX_W'(2 * HOLD_STEPS)
+      && inverse_index_r <= INDEX_W'(2 * HOLD_STEPS))
+  else $error("cdm_fe_gain: held step outside the ratio table");
+
   a_gain_outside_window :
   assert property (p_gain_outside_window)
   else $error("cdm_fe_gain: gain changed inside an FFT window");
