@@ -155,7 +155,7 @@ module cdm_fe_gain
     // verilator lint_off UNUSEDSIGNAL
     logic [31:0] normal;
     // verilator lint_on UNUSEDSIGNAL
-    normal = value << (5'd31 - msb);
+    normal = value << (~msb);
     return normal[30-:7];
   endfunction
 
@@ -282,50 +282,68 @@ module cdm_fe_gain
   assign gain_step = (fast_count_r != '0) ? error_r >>> FAST_SHIFT : error_r >>> SLOW_SHIFT;
   assign gain_nxt = (LOG_W + 2)'(gain_log_r) - (LOG_W + 2)'(gain_step);
 
+  // Held step datapath
+  always_ff @(posedge i_clk) begin
+    unique case (step_r)
+      GAIN_STEP_HOLD_DECIDE: begin
+        level_rounded_r <= LEVEL_ROUND_W'((DB_W'(2 ** (DB_PER_LEVEL_LOG2 - 1)) - hold_error_r)
+                >>> DB_PER_LEVEL_LOG2);
+      end
+      GAIN_STEP_HOLD_INDEX: begin
+        ratio_index_r   <= INDEX_W'(HOLD_STEPS) + INDEX_W'(level_r);
+        inverse_index_r <= INDEX_W'(HOLD_STEPS) - INDEX_W'(level_r);
+        log_delta_r     <= (LEVEL_W + 15)'(level_r) * (LEVEL_W + 15)'(LOG_STEP_SCALE);
+      end
+      GAIN_STEP_HOLD_SCALE: begin
+        held_mantissa_r <= (MANT_W + 1)'((product_r
+                + PRODUCT_W'(2 ** (GAIN_RATIO_FRAC_W - 1))) >>> GAIN_RATIO_FRAC_W);
+      end
+      default: begin
+      end
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      step_r          <= GAIN_STEP_IDLE;
-      sample_im_r     <= '0;
-      scaled_r        <= '0;
-      shifted_re_r    <= '0;
-      shifted_im_r    <= '0;
-      power_r         <= '0;
-      block_power_r   <= '0;
-      block_count_r   <= '0;
-      fast_count_r    <= 3'(FAST_BLOCKS);
-      log_measured_r  <= '0;
-      error_r         <= '0;
-      gain_log_r      <= '0;
-      gain_sum_r      <= '0;
-      gain_move_r     <= 1'b0;
-      mantissa_r      <= MANT_W'(2 ** (MANT_W - 2));
-      shift_r         <= 5'd14;
-      new_mantissa_r  <= MANT_W'(2 ** (MANT_W - 2));
-      new_shift_r     <= 5'd14;
-      pending_r       <= 1'b0;
-      o_valid         <= 1'b0;
-      o_data          <= '0;
-      holding_r       <= 1'b0;
-      follow_wait_r   <= 1'b0;
-      follow_r        <= 1'b0;
-      db_msb_r        <= '0;
-      db_mantissa_r   <= '0;
-      db_octaves_r    <= '0;
-      db_fraction_r   <= '0;
-      db_sum_r        <= '0;
-      hold_error_r    <= '0;
-      level_rounded_r <= '0;
-      level_r         <= '0;
-      ratio_index_r   <= '0;
-      inverse_index_r <= '0;
-      ratio_r         <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
-      inverse_r       <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
-      log_delta_r     <= '0;
-      held_mantissa_r <= '0;
-      hold_pending_r  <= 1'b0;
-      o_step          <= 1'b0;
-      o_ratio         <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
-      o_inverse       <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
+      step_r         <= GAIN_STEP_IDLE;
+      sample_im_r    <= '0;
+      scaled_r       <= '0;
+      shifted_re_r   <= '0;
+      shifted_im_r   <= '0;
+      power_r        <= '0;
+      block_power_r  <= '0;
+      block_count_r  <= '0;
+      fast_count_r   <= 3'(FAST_BLOCKS);
+      log_measured_r <= '0;
+      error_r        <= '0;
+      gain_log_r     <= '0;
+      gain_sum_r     <= '0;
+      gain_move_r    <= 1'b0;
+      mantissa_r     <= MANT_W'(2 ** (MANT_W - 2));
+      shift_r        <= 5'd14;
+      new_mantissa_r <= MANT_W'(2 ** (MANT_W - 2));
+      new_shift_r    <= 5'd14;
+      pending_r      <= 1'b0;
+      o_valid        <= 1'b0;
+      o_data         <= '0;
+
+      // Held steps
+      holding_r      <= 1'b0;
+      follow_wait_r  <= 1'b0;
+      follow_r       <= 1'b0;
+      db_msb_r       <= '0;
+      db_mantissa_r  <= '0;
+      db_octaves_r   <= '0;
+      db_fraction_r  <= '0;
+      db_sum_r       <= '0;
+      hold_error_r   <= '0;
+      level_r        <= '0;
+      ratio_r        <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
+      inverse_r      <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
+      hold_pending_r <= 1'b0;
+      o_step         <= 1'b0;
+      o_ratio        <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
+      o_inverse      <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
     end else begin
       o_valid <= 1'b0;
       o_step  <= 1'b0;
@@ -440,8 +458,6 @@ module cdm_fe_gain
           step_r       <= GAIN_STEP_HOLD_DECIDE;
         end
         GAIN_STEP_HOLD_DECIDE: begin
-          level_rounded_r <= LEVEL_ROUND_W'((DB_W'(2 ** (DB_PER_LEVEL_LOG2 - 1)) - hold_error_r)
-              >>> DB_PER_LEVEL_LOG2);
           holding_r <= !hold_move && (holding_r || !outside_inner);
           follow_r <= 1'b0;
           step_r <= hold_move ? GAIN_STEP_HOLD_LIMIT : GAIN_STEP_IDLE;
@@ -457,10 +473,7 @@ module cdm_fe_gain
           step_r <= GAIN_STEP_HOLD_INDEX;
         end
         GAIN_STEP_HOLD_INDEX: begin
-          ratio_index_r   <= INDEX_W'(HOLD_STEPS) + INDEX_W'(level_r);
-          inverse_index_r <= INDEX_W'(HOLD_STEPS) - INDEX_W'(level_r);
-          log_delta_r     <= (LEVEL_W + 15)'(level_r) * (LEVEL_W + 15)'(LOG_STEP_SCALE);
-          step_r          <= GAIN_STEP_HOLD_TABLE;
+          step_r <= GAIN_STEP_HOLD_TABLE;
         end
         GAIN_STEP_HOLD_TABLE: begin
           ratio_r   <= GAIN_RATIO_W'(HOLD_RATIO[ratio_index_r]);
@@ -470,8 +483,6 @@ module cdm_fe_gain
         GAIN_STEP_HOLD_OPERANDS: step_r <= GAIN_STEP_HOLD_MULTIPLY;
         GAIN_STEP_HOLD_MULTIPLY: step_r <= GAIN_STEP_HOLD_SCALE;
         GAIN_STEP_HOLD_SCALE: begin
-          held_mantissa_r <= (MANT_W + 1)'((product_r
-              + PRODUCT_W'(2 ** (GAIN_RATIO_FRAC_W - 1))) >>> GAIN_RATIO_FRAC_W);
           gain_log_r <= gain_log_r + GAIN_W'(log_delta_r >>> 8);
           step_r <= GAIN_STEP_HOLD_NORM;
         end
