@@ -143,7 +143,7 @@ module cdm_demod
   logic [GAIN_RATIO_W-1:0] gain_ratio;
   logic [GAIN_RATIO_W-1:0] gain_inverse;
   logic                    tuner_step;
-
+  logic                    bb_step;
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
@@ -175,7 +175,7 @@ module cdm_demod
       .o_bb_band      (bb_band),
       .o_bb_hyst      (bb_hyst),
       .o_tuner_band   (tuner_band),
-      .i_gain_step    (gain_step),
+      .i_gain_step    (bb_step),
       .i_tuner_step   (tuner_step),
       .o_cfg_req      (cfg_req),
       .i_sdm_cfg_rsp  (sdm_cfg_rsp),
@@ -232,7 +232,8 @@ module cdm_demod
       .o_gain_step      (gain_step),
       .o_gain_ratio     (gain_ratio),
       .o_gain_inverse   (gain_inverse),
-      .o_tuner_step     (tuner_step)
+      .o_tuner_step     (tuner_step),
+      .o_bb_step        (bb_step)
   );
 
   cdm_acq u_acq (

@@ -38,7 +38,8 @@ module cdm_fe
     output logic                           o_gain_step,
     output logic        [GAIN_RATIO_W-1:0] o_gain_ratio,
     output logic        [GAIN_RATIO_W-1:0] o_gain_inverse,
-    output logic                           o_tuner_step
+    output logic                           o_tuner_step,
+    output logic                           o_bb_step
 );
 
   logic                       adc_valid;
@@ -55,7 +56,9 @@ module cdm_fe
   cplx_t                      channel_data;
   logic                       gain_valid;
   cplx_t                      gain_data;
-
+  logic signed [AGC_GAIN_W:0] tuner_delta;
+  logic                       tuner_busy;
+  logic                       tuner_allow;
   // Samples in reset or flush are dropped here
   assign adc_valid = i_adc_valid && i_rst_n && !i_flush;
 
@@ -131,6 +134,10 @@ module cdm_fe
       .i_band        (i_bb_band),
       .i_hyst        (i_bb_hyst),
       .i_tuner_step  (o_tuner_step),
+      .i_tuner_delta (tuner_delta),
+      .i_tuner_busy  (tuner_busy),
+      .o_tuner_allow (tuner_allow),
+      .o_bb_step     (o_bb_step),
       .o_valid       (gain_valid),
       .o_data        (gain_data),
       .o_step        (o_gain_step),
@@ -172,9 +179,12 @@ module cdm_fe
       .i_mode        (i_nco_mode),
       .i_gain_hold   (i_gain_hold),
       .i_tuner_band  (i_tuner_band),
+      .i_tuner_allow (tuner_allow),
       .o_gain        (o_agc_gain),
       .o_update      (o_agc_update),
       .o_tuner_step  (o_tuner_step),
+      .o_tuner_delta (tuner_delta),
+      .o_tuner_busy  (tuner_busy),
       .o_status      (o_status)
   );
 

@@ -25,9 +25,12 @@ module cdm_fe_agc
     input  mode_e                        i_mode,
     input  logic                         i_gain_hold,
     input  logic        [           7:0] i_tuner_band,
+    input  logic                         i_tuner_allow,
     output logic        [AGC_GAIN_W-1:0] o_gain,
     output logic                         o_update,
     output logic                         o_tuner_step,
+    output logic signed [  AGC_GAIN_W:0] o_tuner_delta,
+    output logic                         o_tuner_busy,
     output fe_status_t                   o_status
 );
 
@@ -47,6 +50,8 @@ module cdm_fe_agc
   localparam int unsigned LOCK_WINDOWS = 4;
   localparam int unsigned SPAN_LOG2 = 4;
   localparam int unsigned LATE_FIRST = 8;
+  // A word after fill moves by at most 6 dB, the range of the step table
+  localparam int signed LATE_LIMIT = 96 * 8;
   localparam int unsigned ERROR_W = POWER_W + 2;
   localparam int unsigned SPAN_W = ERROR_W + SPAN_LOG2;
   localparam int signed ADC_MAX = 2 ** (ADC_W - 1) - 1;
@@ -106,6 +111,8 @@ module cdm_fe_agc
   logic                             dead_band;
   logic signed [        SPAN_W-1:0] span_sum_r;
   logic signed [        SPAN_W-1:0] late_sum_r;
+  logic signed [        SPAN_W-1:0] late_limited;
+  logic                             outside_r;
   logic        [     SPAN_LOG2-1:0] span_count_r;
   logic                             span_end_r;
   logic                             span_check_r;
@@ -363,13 +370,30 @@ module cdm_fe_agc
       // The last window must itself lie inside the band, or lock falls
       span_check_r <= span_end_r && (i_gain_hold || magnitude_r <= (ERROR_W - 1)'(i_lock_band));
       span_magnitude_r <= span_sum_r[SPAN_W-1] ? -span_sum_r : span_sum_r;
-      span_step_r      <= i_gain_hold ? ACC_W'(late_sum_r) <<< (GAIN_FRAC_W - SPAN_LOG2 + 1)
+      span_step_r      <= i_gain_hold ? ACC_W'(late_limited) <<< (GAIN_FRAC_W - SPAN_LOG2 + 1)
           : ACC_W'(span_sum_r) <<< (GAIN_FRAC_W - SPAN_LOG2);
 
       span_move_r <= span_check_r && span_magnitude_r > span_limit;
       span_gain_sum_r <= (ACC_W + 1)'(gain_acc_r) + (ACC_W + 1)'(span_step_r);
     end
   end
+
+  assign late_limited = (late_sum_r > SPAN_W'(LATE_LIMIT)) ? SPAN_W'(LATE_LIMIT)
+      : (late_sum_r < -SPAN_W'(LATE_LIMIT)) ? -SPAN_W'(LATE_LIMIT) : late_sum_r;
+
+  // A window beyond the tuner band after fill marks the level as the tuner's
+  // to correct, so that the in-band gain does not step on it meanwhile
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      outside_r <= 1'b0;
+    end else if (!i_gain_hold) begin
+      outside_r <= 1'b0;
+    end else if (magnitude_valid_r) begin
+      outside_r <= magnitude_r > (ERROR_W - 1)'(i_tuner_band >> 2);
+    end
+  end
+
+  assign o_tuner_busy = i_gain_hold && (outside_r || word_waiting);
 
   // Once locked, an error inside the lock band is not integrated window by
   // window. The power of an OFDM window wanders by a few tenths of a dB, and
@@ -434,20 +458,22 @@ module cdm_fe_agc
   // gives its word at once, under hold too.
   assign gain_word    = AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W);
   assign word_waiting = (gain_word != o_gain);
-  assign give_word    = restart_r || (tuner_gap && !i_hold);
+  assign give_word    = restart_r || (tuner_gap && !i_hold && (!i_gain_hold || i_tuner_allow));
 
   // Reset takes the register's reset value rather than i_gain_init, which is
   // itself only defined from the same edge on.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_gain       <= GAIN_RESET;
-      o_update     <= 1'b0;
-      o_tuner_step <= 1'b0;
-      restart_r    <= 1'b0;
+      o_gain        <= GAIN_RESET;
+      o_update      <= 1'b0;
+      o_tuner_step  <= 1'b0;
+      o_tuner_delta <= '0;
+      restart_r     <= 1'b0;
     end else begin
-      restart_r    <= i_restart;
-      o_update     <= give_word && word_waiting;
-      o_tuner_step <= give_word && word_waiting && i_gain_hold && !restart_r;
+      restart_r     <= i_restart;
+      o_update      <= give_word && word_waiting;
+      o_tuner_step  <= give_word && word_waiting && i_gain_hold && !restart_r;
+      o_tuner_delta <= $signed({1'b0, gain_word}) - $signed({1'b0, o_gain});
       if (give_word) begin
         o_gain <= gain_word;
       end

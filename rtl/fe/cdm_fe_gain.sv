@@ -7,23 +7,27 @@ module cdm_fe_gain
   import cdm_fe_pkg::*;
   import cdm_fe_coef_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_flush,
-    input  logic                     i_valid,
-    input  cplx_t                    i_data,
-    input  logic  [            11:0] i_target,
-    input  mode_e                    i_mode,
-    input  logic                     i_window_start,
-    input  logic                     i_hold,
-    input  logic  [             7:0] i_band,
-    input  logic  [             7:0] i_hyst,
-    input  logic                     i_tuner_step,
-    output logic                     o_valid,
-    output cplx_t                    o_data,
-    output logic                     o_step,
-    output logic  [GAIN_RATIO_W-1:0] o_ratio,
-    output logic  [GAIN_RATIO_W-1:0] o_inverse
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_flush,
+    input  logic                           i_valid,
+    input  cplx_t                          i_data,
+    input  logic        [            11:0] i_target,
+    input  mode_e                          i_mode,
+    input  logic                           i_window_start,
+    input  logic                           i_hold,
+    input  logic        [             7:0] i_band,
+    input  logic        [             7:0] i_hyst,
+    input  logic                           i_tuner_step,
+    input  logic signed [    AGC_GAIN_W:0] i_tuner_delta,
+    input  logic                           i_tuner_busy,
+    output logic                           o_tuner_allow,
+    output logic                           o_bb_step,
+    output logic                           o_valid,
+    output cplx_t                          o_data,
+    output logic                           o_step,
+    output logic        [GAIN_RATIO_W-1:0] o_ratio,
+    output logic        [GAIN_RATIO_W-1:0] o_inverse
 );
 
   // Gain as a base-2 logarithm, 4 integer and 12 fraction bits
@@ -123,7 +127,9 @@ module cdm_fe_gain
   logic                              hold_pending_r;
   logic        [                3:0] windows_since_r;
   logic                              spaced;
-
+  logic                              tuner_step_r;
+  logic        [        INDEX_W-1:0] tuner_index_r;
+  logic        [        INDEX_W-1:0] tuner_inverse_index_r;
   // Integer log2 with the next fraction bits read straight from the mantissa
   function automatic logic [LOG_W-1:0] log2_approx(input logic [31:0] value);
     logic [ 4:0] msb;
@@ -229,7 +235,8 @@ module cdm_fe_gain
 
   assign outside_inner = hold_error_r > inner_limit_r || hold_error_r < -inner_limit_r;
   assign outside_outer = hold_error_r > outer_limit_r || hold_error_r < -outer_limit_r;
-  assign hold_move = !pending_r && (follow_r || (holding_r ? outside_outer : outside_inner));
+  assign hold_move = !pending_r && !i_tuner_busy
+      && (follow_r || (holding_r ? outside_outer : outside_inner));
 
   // ---------------------------------------------------------------------------
   // FFT window position
@@ -246,13 +253,37 @@ module cdm_fe_gain
   assign spaced = windows_since_r >= 4'(STEP_SPACING);
   assign apply = step_r == GAIN_STEP_IDLE && !i_valid && pending_r && gap
       && (!hold_pending_r || spaced);
+  assign o_tuner_allow = spaced && !pending_r;
 
+  // A tuner word change after fill is described at its nominal size, which
+  // the step table holds for up to 6 dB
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      tuner_step_r          <= 1'b0;
+      tuner_index_r         <= INDEX_W'(HOLD_STEPS);
+      tuner_inverse_index_r <= INDEX_W'(HOLD_STEPS);
+    end else begin
+      tuner_step_r <= i_tuner_step;
+      if (i_tuner_step) begin
+        if (i_tuner_delta > $signed((AGC_GAIN_W + 1)'(HOLD_STEPS))) begin
+          tuner_index_r         <= INDEX_W'(2 * HOLD_STEPS);
+          tuner_inverse_index_r <= '0;
+        end else if (i_tuner_delta < -$signed((AGC_GAIN_W + 1)'(HOLD_STEPS))) begin
+          tuner_index_r         <= '0;
+          tuner_inverse_index_r <= INDEX_W'(2 * HOLD_STEPS);
+        end else begin
+          tuner_index_r         <= INDEX_W'(HOLD_STEPS) + INDEX_W'(i_tuner_delta);
+          tuner_inverse_index_r <= INDEX_W'(HOLD_STEPS) - INDEX_W'(i_tuner_delta);
+        end
+      end
+    end
+  end
   // Held steps keep STEP_SPACING windows apart, so that the channel estimator
   // never has two steps among the seven symbols it interpolates over
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       windows_since_r <= 4'(STEP_SPACING);
-    end else if (apply && hold_pending_r) begin
+    end else if ((apply && hold_pending_r) || i_tuner_step) begin
       windows_since_r <= '0;
     end else if (i_window_start && !spaced) begin
       windows_since_r <= windows_since_r + 4'd1;
@@ -342,11 +373,17 @@ module cdm_fe_gain
       inverse_r      <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
       hold_pending_r <= 1'b0;
       o_step         <= 1'b0;
+      o_bb_step      <= 1'b0;
       o_ratio        <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
       o_inverse      <= GAIN_RATIO_W'(2 ** GAIN_RATIO_FRAC_W);
     end else begin
-      o_valid <= 1'b0;
-      o_step  <= 1'b0;
+      o_valid   <= 1'b0;
+      o_step    <= tuner_step_r;
+      o_bb_step <= 1'b0;
+      if (tuner_step_r) begin
+        o_ratio   <= GAIN_RATIO_W'(HOLD_RATIO[tuner_index_r]);
+        o_inverse <= GAIN_RATIO_W'(HOLD_RATIO[tuner_inverse_index_r]);
+      end
       unique case (step_r)
         GAIN_STEP_IDLE: begin
           if (i_valid) begin
@@ -363,6 +400,7 @@ module cdm_fe_gain
             hold_pending_r <= 1'b0;
             block_count_r  <= '0;
             o_step         <= hold_pending_r;
+            o_bb_step      <= hold_pending_r;
             o_ratio        <= ratio_r;
             o_inverse      <= inverse_r;
           end

@@ -14,7 +14,7 @@ module tb;
   localparam real TARGET_RMS = 8.0 * 343.0;
   localparam int unsigned ADC_SLOT = 9;
   localparam int unsigned ADC_PER_BB = 4;
-
+  localparam logic signed [AGC_GAIN_W:0] TUNER_DELTA = -13'sd32;
   logic clk = 1'b0;
   logic rst_n;
   always #1 clk = !clk;
@@ -55,7 +55,9 @@ module tb;
   logic                     step;
   logic  [GAIN_RATIO_W-1:0] ratio;
   logic  [GAIN_RATIO_W-1:0] inverse;
-
+  logic                     bb_step;
+  int                       tuner_steps = 0;
+  int                       tuner_window = -100;
   cdm_fe_gain u_gain (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -69,6 +71,10 @@ module tb;
       .i_band        (8'h20),
       .i_hyst        (8'h08),
       .i_tuner_step  (tuner_step),
+      .i_tuner_delta (TUNER_DELTA),
+      .i_tuner_busy  (1'b0),
+      .o_tuner_allow (),
+      .o_bb_step     (bb_step),
       .o_valid       (out_valid),
       .o_data        (out_data),
       .o_step        (step),
@@ -120,8 +126,25 @@ module tb;
 
   always @(posedge clk) begin
     real found;
-    int  level;
-    if (rst_n && step) begin
+    int  level;  // A tuner change is described at its nominal size and moves no gain here
+    if (rst_n && step && !bb_step) begin
+      $display("tuner step: ratio %0d, inverse %0d, window %0d", ratio, inverse, windows);
+      if (int'(ratio) != table_ratio(
+              int'(TUNER_DELTA)
+          ) || int'(inverse) != table_ratio(
+              -int'(TUNER_DELTA)
+          )) begin
+        $error("tuner step described as %0d and %0d", ratio, inverse);
+        failures++;
+      end
+      tuner_steps  <= tuner_steps + 1;
+      tuner_window <= windows;
+    end
+    if (rst_n && bb_step) begin
+      if (windows - tuner_window < STEP_SPACING) begin
+        $error("held step %0d windows after a tuner step", windows - tuner_window);
+        failures++;
+      end
       level = 999;
       for (int n = -96; n <= 96; n++) begin
         if (table_ratio(n) == int'(ratio)) level = n;
@@ -147,7 +170,7 @@ module tb;
     end
     if (rst_n && !gain_hold) begin
       gain_before <= applied_gain();
-    end else if (rst_n && step) begin
+    end else if (rst_n && bb_step) begin
       gain_before <= applied_gain();
     end
   end
@@ -229,13 +252,18 @@ module tb;
     measure(16384, 5.0, error_db);
     check_phase("second 1 dB up", steps_before + 1, steps_before + 2, error_db, 0.625);
 
-    // A tuner step of 2 dB down one window after a held step is taken out in
-    // one step whatever the band, but only eight windows after that step
+    // A tuner step of 2 dB down one window after a held step is described at
+    // once, and the level it leaves is taken out in one step whatever the
+    // band, eight windows after the tuner step
     steps_before = steps;
     while (windows - last_step_window < 1) send_samples(1, 5.0);
     send_samples(12 * PERIOD, 3.0, 0);
     measure(4 * PERIOD, 3.0, error_db);
     check_phase("tuner step", steps_before + 1, steps_before + 1, error_db, 0.3);
+    if (tuner_steps != 1) begin
+      $error("%0d tuner steps described, expected 1", tuner_steps);
+      failures++;
+    end
 
     gain_hold = 1'b0;
     send_samples(2 * PERIOD, 3.0);
@@ -275,9 +303,12 @@ module tb;
       .i_mode        (MODE_2K),
       .i_gain_hold   (agc_hold),
       .i_tuner_band  (8'hC0),
+      .i_tuner_allow (1'b1),
       .o_gain        (agc_gain),
       .o_update      (agc_update),
       .o_tuner_step  (agc_tuner_step),
+      .o_tuner_delta (),
+      .o_tuner_busy  (),
       .o_status      (agc_status)
   );
 
