@@ -339,16 +339,15 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                block is partly measured by it, and a second step can follow
                                                (fe_hold). A window move beyond half the guard would let a
                                                step fall at the start of a window.
-   Tuner word after fill                       The tuner step itself is not described in the descriptor,
-                                               because its true size is only known once the in-band gain has
-                                               measured it. The symbol after the change is erased, but the
-                                               estimates of up to three symbols on either side of it mix
-                                               pilots taken at the two levels until the in-band gain takes
-                                               the step out at the next window, measured over 1,024 samples
-                                               (about ±0.13 dB of block noise). The erasure by gain_erase is
-                                               run by top-level tests only, and no unit test of the demapper
-                                               sets it. The MER readouts of the equalizer count an erased
-                                               symbol like any other.
+   Tuner word after fill                       A tuner change is described at its nominal size, and the in-
+                                               band gain takes out what it leaves 8 windows later, so a tuner
+                                               whose true step differs from the word leaves that difference
+                                               undescribed for up to 8 symbols. The symbol after the change
+                                               is erased. A level change larger than 6 dB needs two tuner
+                                               moves 8 windows apart. The erasure by gain_erase is run by
+                                               top-level tests only, and no unit test of the demapper sets
+                                               it. The MER readouts of the equalizer count an erased symbol
+                                               like any other.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
                                                because pilots received before it are not kept. The sets are
                                                now Nu/32, Nu/16, Nu/8 and Nu/4. Set 0 depends on the extent
