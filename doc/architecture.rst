@@ -111,7 +111,9 @@ A unit may register it on the first beat.
    seq                 8       Window sequence number, one more than the previous window
    seq_break           1       One or more symbols were lost before this one
    win_shift           13      Accumulated window shift W, modulo Nu
-   est_valid           1       The channel estimate history is full   gain_step           1       First symbol after a held in-band step or a tuner change   gain_ratio          16      New over old gain, 2^-14 per LSB, with gain_step
+   est_valid           1       The channel estimate history is full
+   gain_step           1       First symbol after a held in-band step or a tuner change
+   gain_ratio          16      New over old gain, 2^-14 per LSB, with gain_step
    gain_inverse        16      Old over new gain, 2^-14 per LSB, with gain_step
    gain_erase          1       A tuner word change may reach this symbol, cells erased
    ==================  ======  ===============================================================
@@ -285,7 +287,8 @@ as individual ports named after the ``cfg_t`` field (``i_<field>``).
                     i_agc_gain_shift, i_agc_lock_band, i_agc_gain_init, i_agc_hold, i_dc_shift,
                     i_bb_target, i_nco_mode, i_nco_word, i_nco_update, i_sfo_word, i_sfo_update,
                     i_window_start, i_agc_restart, i_gain_hold, i_bb_band, i_bb_hyst, i_tuner_band,
-                    o_agc_gain, o_agc_update, o_bb_valid, o_bb_data, o_status, o_gain_step,                    o_gain_ratio, o_gain_inverse, o_tuner_step, o_bb_step
+                    o_agc_gain, o_agc_update, o_bb_valid, o_bb_data, o_status, o_gain_step,
+                    o_gain_ratio, o_gain_inverse, o_tuner_step, o_bb_step
    ``cdm_acq``      i_bb_valid, i_bb_data, i_start, i_mode, i_guard, i_auto_mode, i_acq_edge_frac,
                     i_acq_confirm, i_acq_margin, i_acq_avg_log2, i_int_ratio, i_int_start, i_bin_valid,
                     i_bin, i_bin_desc, o_timing_valid, o_timing_count, o_timing_mode, o_timing_guard,

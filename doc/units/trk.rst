@@ -65,7 +65,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_sam_cfg        in   ``loop_cfg_t``        Sampling loop gains and lock detector
    i_tim_cfg        in   ``loop_cfg_t``        Timing loop gains and lock detector
    i_tim_level      in   [7:0]                 Extent level, 1/256 of the peak tap power
-   i_tim_max_step   in   [3:0]                 Largest window move per profile, samples   i_gain_step      in   logic                 Described gain step of the front end, one clock
+   i_tim_max_step   in   [3:0]                 Largest window move per profile, samples
+   i_gain_step      in   logic                 Described gain step of the front end, one clock
    i_gain_ratio     in   [15:0]                Its ratio, new over old, Q2.14, with ``i_gain_step``
    i_gain_inverse   in   [15:0]                Its inverse, old over new, Q2.14, with ``i_gain_step``
    i_tuner_step     in   logic                 Tuner word change after FILL, one clock
