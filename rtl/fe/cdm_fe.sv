@@ -59,6 +59,7 @@ module cdm_fe
   logic signed [AGC_GAIN_W:0] tuner_delta;
   logic                       tuner_busy;
   logic                       tuner_allow;
+
   // Samples in reset or flush are dropped here
   assign adc_valid = i_adc_valid && i_rst_n && !i_flush;
 

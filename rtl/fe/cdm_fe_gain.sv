@@ -130,6 +130,7 @@ module cdm_fe_gain
   logic                              tuner_step_r;
   logic        [        INDEX_W-1:0] tuner_index_r;
   logic        [        INDEX_W-1:0] tuner_inverse_index_r;
+
   // Integer log2 with the next fraction bits read straight from the mantissa
   function automatic logic [LOG_W-1:0] log2_approx(input logic [31:0] value);
     logic [ 4:0] msb;
