@@ -127,19 +127,21 @@ The customer targets and sign-off aims below are missed, or met only in part.
    ==========================================  ==============================================================
    Target                                      Measured
    ==========================================  ==============================================================
-   Implementation MER of 45 dB                 Met, with less margin in 8K than before. 8K 64-QAM through a 0
-                                               dB echo at 0.9 Ng, measured at the equalizer against the
-                                               transmitted cells, gives 54.7 dB (make test,
-                                               top_8k_64qam_echo, now in the CI tier; worst symbol 48.5 dB),
-                                               and 2K gives 60.9 dB (make test-long, top_2k_64qam_echo). The
-                                               8K figure was 61.5 dB before this round. Runs of the same test
-                                               on trees with one change taken out each showed that the tuner
-                                               word given only in the guard costs it: without that change the
-                                               merged tree gives 61.4 dB, and without the re-timed
-                                               correlator, Farrow or FFT block shift it stays at 54.7 dB. The
-                                               channel estimate line of top_8k_budget_held reads −50.5 dB
-                                               against its limit of −49.6 dB (it was −53.3 dB). The cause
-                                               inside the gating has not been found.
+   Implementation MER of 45 dB                 Met. 8K 64-QAM through a 0 dB echo at 0.9 Ng, measured at the
+                                               equalizer against the transmitted cells, gives 61.24 dB with
+                                               the gains held after fill (make test, top_8k_64qam_echo; worst
+                                               symbol 59.78 dB), against 54.73 dB before and 61.5 dB before
+                                               the tuner word was confined to the guard, so the earlier
+                                               figure is missed by 0.26 dB. Only this one attempt was run. In
+                                               the measured 16 symbols of the run before the hold, the in-
+                                               band gain stepped three times by about 0.065 dB (block errors
+                                               of +147, −142 and +156 against a dead band of 128, in 2^-12
+                                               octave of power) and the tuner word not at all, so the settled
+                                               in-band gain sat at the edge of its dead band and each step
+                                               biased the time interpolation of the symbols around it. Why
+                                               the level settled there only with the tuner word in the guard
+                                               was not found. The channel estimate line of top_8k_budget_held
+                                               is given in the README.
    MER readout within 0.3 dB of the model      Met where run. The reference model carries the same estimate
                                                noise correction. Readout minus model at 40, 35, 30, 25 and 20
                                                dB C/N: 64-QAM −0.01, −0.04, 0.00, +0.01 and −0.07 dB in 2K

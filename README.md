@@ -26,8 +26,10 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 
 - Front end with DC removal, fs/4 mix, half-band decimation, 8-tap cubic Farrow
   resampler for 5, 6, 7 and 8 MHz with ±100 ppm trim, channel filter, in-band
-  gain, NCO shifter and tuner AGC whose words fall between FFT windows, each
-  rounding and saturation in a register stage of its own.
+  gain, NCO shifter and tuner AGC whose words fall between FFT windows, both
+  gains held after the estimate fill inside a programmable band, with each
+  later step carried in the symbol descriptor, and each rounding and
+  saturation in a register stage of its own.
 - Cyclic-prefix acquisition of mode, guard, coarse timing (leading edge of the
   plateau, searched circularly) and fractional offset, and an integer offset
   search over ±8 spacings in sub-bands.
@@ -41,7 +43,7 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   and timing from the impulse-response profile read in the frame of the window
   that produced it, with a window jump when the paths leave the guard.
 - Channel estimator with four-symbol scattered-pilot phase detection, linear
-  time interpolation and a programmable frequency interpolator whose set and
+  time interpolation of pilots brought to the gain of the output symbol, and a programmable frequency interpolator whose set and
   centre follow the measured channel extent.
 - One-tap equalizer with CSI, per-symbol and averaged MER in 1/256 dB,
   per-carrier MER and noise variance, each corrected for the estimate noise
@@ -70,8 +72,8 @@ noise of 2 Hz linewidth and ±100 ppm with the tuner on its own oscillator. It
 is not held through Rayleigh paths at 100 Hz and above, and the window does
 not follow a path switched on at 0.9 Ng in guard 1/4. Synthesis keeps
 141.6 ps of the 200 ps aimed for layout, ten of the eleven units pass layout,
-and the 8K implementation MER fell from 61.5 to 54.7 dB with the tuner word
-confined to the guard.
+and with the gains held after the estimate fill the 8K implementation MER is
+61.2 dB, against 61.5 dB before the tuner word was confined to the guard.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -135,7 +137,7 @@ this round's re-timing, and their tests passed again in the latest
 | 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than 20 symbol periods while o_lock is high | `make test`, `make test-long` (every top-level test, tb_lock_invariant) |
-| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 54.7 dB (8K, 61.5 dB before the tuner word was confined to the guard), 60.9 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo), `make test-long` (top_2k_64qam_echo) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.90 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo), `make test-long` (top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the tuner word held: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −50.5 dB, equalizer −79.5 dB, equalized MER 53.0 dB | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.04, 0.00, +0.01 and −0.07 dB; 8K −0.03 to 0.00 dB; 16-QAM 0.00 dB at 30 dB; QPSK within 0.3 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_2k_mer_qpsk), `make test-long` (top_8k_mer, top_2k_mer_16qam) |
 | MER readout against the true MER of the received signal, 40 to 20 dB C/N | flat 64-QAM: 2K −0.05 to +0.03 dB, 8K −0.04 to +0.03 dB; 16-QAM and QPSK within 0.3 dB; through the 0 dB echo at 0.9 Ng within 0.3 dB from 40 to 30 dB, +0.44 and +0.97 dB (2K) at 25 and 20 dB | 0.3 dB | `make test` (top_2k_true_mer, top_2k_true_mer_16qam, top_2k_true_mer_qpsk, top_2k_true_mer_echo), `make test-long` (top_8k_true_mer, top_8k_true_mer_echo) |
