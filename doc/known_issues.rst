@@ -350,6 +350,18 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                top-level tests only, and no unit test of the demapper sets
                                                it. The MER readouts of the equalizer count an erased symbol
                                                like any other.
+   Level steps after fill                      Level steps of 6 dB after fill. With the level-step test of
+                                               the verification branch run against this design (2K QPSK 1/2,
+                                               30 dB C/N, the level 6 dB down in symbol 74 and back up in
+                                               symbol 104), the tuner word follows each step in one move
+                                               (0x804 to 0x863 and back to 0x803), no packet is wrong or
+                                               missing and the soft metrics match, but each tuner change
+                                               erases one symbol, which leaves 24 of 79 packets flagged. The
+                                               MER of the symbols 8 to 23 after each step dips 3.07 and 4.04
+                                               dB below its level before the step, against 1 dB allowed. The
+                                               same check on the design without the hold dips 2.57 and 1.50
+                                               dB, so the dip is not caused by the hold, and its cause was
+                                               not found.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
                                                because pilots received before it are not kept. The sets are
                                                now Nu/32, Nu/16, Nu/8 and Nu/4. Set 0 depends on the extent
