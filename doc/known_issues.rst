@@ -359,9 +359,10 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                erases one symbol, which leaves 24 of 79 packets flagged. The
                                                MER of the symbols 8 to 23 after each step dips 3.07 and 4.04
                                                dB below its level before the step, against 1 dB allowed. The
-                                               same check on the design without the hold dips 2.57 and 1.50
-                                               dB, so the dip is not caused by the hold, and its cause was
-                                               not found.
+                                               log of that test's own run on the design without the hold
+                                               (read, not repeated here, and at another MER before the step)
+                                               shows dips of 2.57 and 1.50 dB, so the dip does not come from
+                                               the hold alone. Its cause was not found.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
                                                because pilots received before it are not kept. The sets are
                                                now Nu/32, Nu/16, Nu/8 and Nu/4. Set 0 depends on the extent
