@@ -115,6 +115,14 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
                                                within the 16 required, but the locked period from symbol 76.2
                                                to 109.0 delivers 105 packets where at least 119 are expected.
+   top_2k_agc_step                             2K QPSK 1/2 with a 6 dB level step down and back up while
+                                               locked. The tuner word follows both steps (0x804 to 0x863 and
+                                               back to 0x805) and no packet is wrong or missing, but 24 of 72
+                                               packets are flagged, because the symbol after each tuner word
+                                               change after fill is now erased (front-end datasheet, section
+                                               4.7) and one erased QPSK symbol spreads more bytes into twelve
+                                               packets than RS can correct. The test still asks for every
+                                               packet correct. In make test-long.
    ==========================================  ==============================================================
 
 1.3 Targets
