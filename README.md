@@ -134,7 +134,7 @@ this round's re-timing, and their tests passed again in the latest
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
-| 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test-long` (top_2k_agc_step) |
+| 6 dB level step in mid-symbol while locked | lock held, none wrong or missing, 24 of 72 packets flagged by the symbol erased after each tuner change (known failure) | every packet correct | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than 20 symbol periods while o_lock is high | `make test`, `make test-long` (every top-level test, tb_lock_invariant) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.90 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo), `make test-long` (top_2k_64qam_echo) |
