@@ -149,7 +149,9 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                biased the time interpolation of the symbols around it. Why
                                                the level settled there only with the tuner word in the guard
                                                was not found. The channel estimate line of top_8k_budget_held
-                                               is given in the README.
+                                               reads −59.44 dB against its limit of −49.6 dB (−50.5 dB before
+                                               the hold, −53.3 dB before the gating), with an equalized MER
+                                               of 61.22 dB (make test-long).
    MER readout within 0.3 dB of the model      Met where run. The reference model carries the same estimate
                                                noise correction. Readout minus model at 40, 35, 30, 25 and 20
                                                dB C/N: 64-QAM −0.01, −0.04, 0.00, +0.01 and −0.07 dB in 2K

@@ -138,7 +138,7 @@ this round's re-timing, and their tests passed again in the latest
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than 20 symbol periods while o_lock is high | `make test`, `make test-long` (every top-level test, tb_lock_invariant) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.90 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo), `make test-long` (top_2k_64qam_echo) |
-| Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the tuner word held: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −50.5 dB, equalizer −79.5 dB, equalized MER 53.0 dB | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
+| Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the gains held after fill: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −59.4 dB (−50.5 dB before the hold), equalizer −79.5 dB, equalized MER 61.2 dB; channel estimate −61.8 dB (2K flat) and −58.9 dB (2K echo held) | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.04, 0.00, +0.01 and −0.07 dB; 8K −0.03 to 0.00 dB; 16-QAM 0.00 dB at 30 dB; QPSK within 0.3 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_2k_mer_qpsk), `make test-long` (top_8k_mer, top_2k_mer_16qam) |
 | MER readout against the true MER of the received signal, 40 to 20 dB C/N | flat 64-QAM: 2K −0.05 to +0.03 dB, 8K −0.04 to +0.03 dB; 16-QAM and QPSK within 0.3 dB; through the 0 dB echo at 0.9 Ng within 0.3 dB from 40 to 30 dB, +0.44 and +0.97 dB (2K) at 25 and 20 dB | 0.3 dB | `make test` (top_2k_true_mer, top_2k_true_mer_16qam, top_2k_true_mer_qpsk, top_2k_true_mer_echo), `make test-long` (top_8k_true_mer, top_8k_true_mer_echo) |
 | Noise variance against the channel's noise, 40 to 20 dB C/N | flat: within 0.06 dB from 40 to 25 dB, −0.53 dB (2K) and −0.52 dB (8K) at 20 dB; echo: −0.44 and −1.03 dB at 25 and 20 dB | 0.3 dB | same tests |
