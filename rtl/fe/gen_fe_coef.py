@@ -100,8 +100,11 @@ def log_table():
 
 
 def hold_ratio():
+    # Padded to a power of two with the last entry, so that no index reads
+    # past the table
     steps = np.arange(-HOLD_STEPS, HOLD_STEPS + 1)
-    return [int(round(HOLD_SCALE * 10**(n / 320))) for n in steps]
+    table = [int(round(HOLD_SCALE * 10**(n / 320))) for n in steps]
+    return table + [table[-1]] * (256 - len(table))
 
 
 # -----------------------------------------------------------------------------
