@@ -26,8 +26,10 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 
 - Front end with DC removal, fs/4 mix, half-band decimation, 8-tap cubic Farrow
   resampler for 5, 6, 7 and 8 MHz with ±100 ppm trim, channel filter, in-band
-  gain, NCO shifter and tuner AGC whose words fall between FFT windows, each
-  rounding and saturation in a register stage of its own.
+  gain, NCO shifter and tuner AGC whose words fall between FFT windows, both
+  gains held after the estimate fill inside a programmable band, with each
+  later step carried in the symbol descriptor, and each rounding and
+  saturation in a register stage of its own.
 - Cyclic-prefix acquisition of mode, guard, coarse timing (leading edge of the
   plateau, searched circularly) and fractional offset, and an integer offset
   search over ±8 spacings in sub-bands.
@@ -42,7 +44,7 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   that produced it over a range anchored on the earliest held path, with a
   window jump when the paths leave the guard.
 - Channel estimator with four-symbol scattered-pilot phase detection, linear
-  time interpolation and a programmable frequency interpolator whose set and
+  time interpolation of pilots brought to the gain of the output symbol, and a programmable frequency interpolator whose set and
   centre follow the measured channel extent.
 - One-tap equalizer with CSI, per-symbol and averaged MER in 1/256 dB,
   per-carrier MER and noise variance, each corrected for the estimate noise
@@ -72,8 +74,8 @@ is not held through Rayleigh paths at 100 Hz and above. The window now follows
 a 0 dB path switched on at 0.9 Ng in 2K guard 1/4, but the locked period after
 the switch loses about 11 packets to the Forney fill. Synthesis keeps
 141.6 ps of the 200 ps aimed for layout, ten of the eleven units pass layout,
-and the 8K implementation MER fell from 61.5 to 54.7 dB with the tuner word
-confined to the guard.
+and with the gains held after the estimate fill the 8K implementation MER is
+61.2 dB, against 61.5 dB before the tuner word was confined to the guard.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -135,12 +137,12 @@ this round's re-timing, and their tests passed again in the latest
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
-| 6 dB level step in mid-symbol while locked | lock held, every packet correct | every packet correct | `make test-long` (top_2k_agc_step) |
+| 6 dB level step in mid-symbol while locked | lock held, none wrong or missing, 24 of 72 packets flagged by the symbol erased after each tuner change (known failure) | every packet correct | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than 20 symbol periods while o_lock is high | `make test`, `make test-long` (every top-level test, tb_lock_invariant) |
 | Hold after lock, N + 4 symbol periods after each rise of o_lock (24 at reset) | every CI top-level test that locks held lock through each hold, with the stream at the multiplex's packet rate from its first packet, and so did ten long-tier tests; the rest of the long tier not yet run with the hold (known issues) | no fall without a cause the test applies, every packet checked | `make test` (the CI top-level tests, run with `TESTS`) |
-| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 54.7 dB (8K, 61.5 dB before the tuner word was confined to the guard), 60.9 dB (2K) | 45 dB | `make test` (top_8k_64qam_echo, since moved to the long tier), `make test-long` (top_2k_64qam_echo) |
-| Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the tuner word held: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −50.5 dB, equalizer −79.5 dB, equalized MER 53.0 dB | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.90 dB (2K) | 45 dB | `make test-long` (top_8k_64qam_echo, top_2k_64qam_echo) |
+| Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the gains held after fill: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −59.4 dB (−50.5 dB before the hold), equalizer −79.5 dB, equalized MER 61.2 dB; channel estimate −61.8 dB (2K flat) and −58.9 dB (2K echo held) | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.04, 0.00, +0.01 and −0.07 dB; 8K −0.03 to 0.00 dB; 16-QAM 0.00 dB at 30 dB; QPSK within 0.3 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_2k_mer_qpsk), `make test-long` (top_8k_mer, top_2k_mer_16qam) |
 | MER readout against the true MER of the received signal, 40 to 20 dB C/N | flat 64-QAM: 2K −0.05 to +0.03 dB, 8K −0.04 to +0.03 dB; 16-QAM and QPSK within 0.3 dB; through the 0 dB echo at 0.9 Ng within 0.3 dB from 40 to 30 dB, +0.44 and +0.97 dB (2K) at 25 and 20 dB | 0.3 dB | `make test` (top_2k_true_mer, top_2k_true_mer_16qam, top_2k_true_mer_qpsk, and top_2k_true_mer_echo, since moved to the long tier), `make test-long` (top_8k_true_mer, top_8k_true_mer_echo) |
 | Noise variance against the channel's noise, 40 to 20 dB C/N | flat: within 0.06 dB from 40 to 25 dB, −0.53 dB (2K) and −0.52 dB (8K) at 20 dB; echo: −0.44 and −1.03 dB at 25 and 20 dB | 0.3 dB | same tests |
