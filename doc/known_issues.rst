@@ -80,6 +80,10 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
+   tb_lock_invariant_det                       The RTL does not yet implement CAR_DET and SAM_DET. Their
+                                               writes answer PSLVERR, so the checker keeps N = 20, and each
+                                               changed setting shows its violation in the step before the one
+                                               expected.
    top_2k_true_mer                             NOISE_VAR reads 0.53 dB below the channel's noise at 20 dB C/N
                                                on the flat channel, because the noise variance has no
                                                decision-bias correction. MER_AVERAGE is within −0.05 to +0.03

@@ -370,6 +370,8 @@ checker takes its inputs as listed below.
    thr                 ``CAR_LOCK.threshold`` and ``SAM_LOCK.threshold``, from the completed APB
                        writes without PSLVERR, with their byte strobes, and the reset values
                        after ``i_rst_n``
+   a, m                ``acc_log2`` and ``window_log2`` of ``CAR_DET`` and ``SAM_DET``, taken the
+                       same way
    Covered loops       ``LOCK_CFG.loop_wait`` bits 0 and 1, taken the same way
    Nu, Ng, bandwidth   The transmitted mode, guard and channel bandwidth of the attached source
    ==================  =========================================================================
@@ -382,11 +384,16 @@ specification, section 8.6. The symbol period is (Nu + Ng)·288/B clock cycles
 for a channel of B MHz. Each residual keeps the cycle at which it last rose
 above its threshold, whether or not ``o_lock`` is high and whether or not its
 loop is covered. A violation is counted when ``o_lock`` is high, the loop is
-covered and that run has lasted more than ``LIMIT_PERIODS`` symbol periods,
-the count of section 8.6 of the interface specification. It is counted once
-per run. Where a write of ``LOCK_CFG.loop_wait`` brings the loop under the
-invariant after the run began, the periods count from that write. A write
-that lowers a threshold below the residual starts the run itself.
+covered and that run has lasted more than N = n(m) + 2^a + 1 symbol periods,
+the count of section 8.6 of the interface specification for the loop's own a
+and m. It is counted once per run. Where a write of ``LOCK_CFG.loop_wait``
+brings the loop under the invariant after the run began, the periods count
+from that write, and so they do from a write of ``*_LOCK`` or ``*_DET`` that
+changes the loop's threshold, a or m. A write of the value already held
+changes nothing. A write that lowers a threshold below the residual starts
+the run itself. The settings are never read back from the block, so a write
+that the block refuses with PSLVERR leaves the checker's settings as they
+were.
 
 Rayleigh paths and phase noise declare no offset. Their Doppler spread is
 centred on the carrier and a Wiener phase has no mean frequency, so the
@@ -399,8 +406,15 @@ cannot decide counts as one failure.
 At the end of a test the checker prints the largest carrier and sampling
 residual seen while ``o_lock`` was high, with the threshold in force at that
 moment, the symbol of the first rise of ``o_lock``, the symbols with
-``o_lock`` high, and its violation and undecided counts, on a ``METRIC``
-line. The test ``tb_lock_invariant`` shows that it can fail (section 5).
+``o_lock`` high, its violation and undecided counts and the period count N of
+each loop in force at the end, on a ``METRIC`` line. The test
+``tb_lock_invariant`` shows that it can fail (section 5). The test
+``tb_lock_invariant_det`` runs the same bench with programmed settings. While
+a wrong channel runs it writes ``CAR_DET`` 0x105 (N = 38), ``SAM_DET`` 0x204
+(N = 23), both back to their reset values, and ``CAR_DET`` again with the
+value it holds. It passes when the checker finds no violation after one
+period less than the new N from each write, one after two periods more, and
+no restart of the count on the repeated write.
 
 4.2 Statistics windows
 ----------------------
@@ -573,7 +587,8 @@ none flagged, and the checks of section 4.
                          a stage that declares no offset                           or the threshold raised, one
                                                                                    undecided per step without an
                                                                                    offset, none on the true channel,
-                                                                                   lock held throughout
+                                                                                   lock held throughout, and the period
+                                                                                   counts of section 8.6 for m = 4 to 8
    top_2k_qpsk           Noiseless                                                 Lock within 150 symbols, 24 packets
    top_2k_qpsk_awgn      10 dB C/N                                                 As above
    top_2k_qpsk_echo      Echo of 0.7 at 307 samples and 40°, inside the guard      As above

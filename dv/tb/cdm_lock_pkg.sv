@@ -8,12 +8,21 @@ package cdm_lock_pkg;
   import cdm_tx_pkg::*;
   import cdm_chan_pkg::*;
 
-  localparam real LIMIT_PERIODS = 20.0;
   localparam real CLOCKS_8MHZ = 288.0;  // clocks per sample times the bandwidth in MHz
   localparam int unsigned MESSAGE_LIMIT = 8;
 
   localparam int unsigned CARRIER = 0;
   localparam int unsigned SAMPLING = 1;
+
+  // ===========================================================================
+  // Period count
+  // ===========================================================================
+  // N = n(m) + 2^a + 1 symbol periods for leak 2^-a and detector filter 2^-m,
+  // where n(m) = ceil(ln 3 / -ln(1 - 2^-m))
+  function automatic int unsigned period_count(int unsigned acc_log2, int unsigned window_log2);
+    real updates = $ln(3.0) / -$ln(1.0 - 2.0 ** -real'(window_log2));
+    return int'($ceil(updates)) + (1 << acc_log2) + 1;
+  endfunction
 
   // ===========================================================================
   // Checker
@@ -28,10 +37,12 @@ package cdm_lock_pkg;
     logic          [31:0] car_lock;
     logic          [31:0] sam_lock;
     logic          [31:0] lock_cfg;
+    logic          [31:0] car_det;
+    logic          [31:0] sam_det;
 
     longint               cycle;
     longint               above_since         [2];
-    longint               covered_since       [2];
+    longint               counted_since       [2];
     bit                   violating           [2];
     bit                   unsure;
     real                  largest             [2];
@@ -58,7 +69,9 @@ package cdm_lock_pkg;
       car_lock = CAR_LOCK_RESET;
       sam_lock = SAM_LOCK_RESET;
       lock_cfg = LOCK_CFG_RESET;
-      foreach (covered_since[i]) covered_since[i] = cycle;
+      car_det = CAR_DET_RESET;
+      sam_det = SAM_DET_RESET;
+      foreach (counted_since[i]) counted_since[i] = cycle;
     endfunction
 
     function void clear();
@@ -125,6 +138,15 @@ package cdm_lock_pkg;
       return 1'b1;
     endfunction
 
+    // Periods allowed above the threshold under the settings written last
+    function int unsigned limit_periods(int unsigned loop);
+      if (loop == CARRIER) begin
+        return period_count(car_det[CAR_DET_ACC_LOG2_SHIFT+:4],
+                            car_det[CAR_DET_WINDOW_LOG2_SHIFT+:4]);
+      end
+      return period_count(sam_det[SAM_DET_ACC_LOG2_SHIFT+:4], sam_det[SAM_DET_WINDOW_LOG2_SHIFT+:4]);
+    endfunction
+
     local function void note(string message);
       messages++;
       if (messages > MESSAGE_LIMIT) return;
@@ -174,21 +196,24 @@ package cdm_lock_pkg;
       end else begin
         unsure = 1'b0;
       end
-      // A run counts from the later of its rise and the write that covered its loop
+      // A run counts from the later of its rise and the last write that
+      // covered its loop or changed its settings
       for (int unsigned r = CARRIER; r <= SAMPLING; r++) begin
         if (locked && known && covered[r] && above_since[r] >= 0 &&
-            real'(cycle - max_cycle(above_since[r], covered_since[r])) > LIMIT_PERIODS * period) begin
+            real'(cycle - max_cycle(above_since[r], counted_since[r])) >
+            real'(limit_periods(r)) * period) begin
           if (!violating[r]) begin
             violations++;
             label = (r == CARRIER) ? $sformatf("carrier residual %.4f spacings, threshold %.4f",
                                                residual[r], threshold[r]) :
                 $sformatf("sampling residual %.2f ppm, threshold %.2f", residual[r], threshold[r]);
             note($sformatf(
-                 "o_lock high at cycle %0d with the %s, above it since cycle %0d, counted from %0d",
+                 "o_lock high at cycle %0d with the %s, above it since cycle %0d, counted from %0d, limit %0d periods",
                  cycle,
                  label,
                  above_since[r],
-                 max_cycle(above_since[r], covered_since[r])
+                 max_cycle(above_since[r], counted_since[r]),
+                 limit_periods(r)
                  ));
           end
           violating[r] = 1'b1;
@@ -205,13 +230,35 @@ package cdm_lock_pkg;
       logic [31:0] written;
       for (int b = 0; b < 4; b++) lanes[b*8+:8] = {8{strobe[b]}};
       case (int'(address[17:2]))
-        CAR_LOCK >> 2: car_lock = (car_lock & ~lanes) | (data & lanes);
-        SAM_LOCK >> 2: sam_lock = (sam_lock & ~lanes) | (data & lanes);
+        CAR_LOCK >> 2: begin
+          written = (car_lock & ~lanes) | (data & lanes);
+          if (written[CAR_LOCK_THRESHOLD_SHIFT+:16] != car_lock[CAR_LOCK_THRESHOLD_SHIFT+:16])
+            counted_since[CARRIER] = cycle;
+          car_lock = written;
+        end
+        SAM_LOCK >> 2: begin
+          written = (sam_lock & ~lanes) | (data & lanes);
+          if (written[SAM_LOCK_THRESHOLD_SHIFT+:16] != sam_lock[SAM_LOCK_THRESHOLD_SHIFT+:16])
+            counted_since[SAMPLING] = cycle;
+          sam_lock = written;
+        end
+        CAR_DET >> 2: begin
+          written = (car_det & ~lanes) | (data & lanes);
+          if ((written ^ car_det) & (CAR_DET_ACC_LOG2_MASK | CAR_DET_WINDOW_LOG2_MASK))
+            counted_since[CARRIER] = cycle;
+          car_det = written;
+        end
+        SAM_DET >> 2: begin
+          written = (sam_det & ~lanes) | (data & lanes);
+          if ((written ^ sam_det) & (SAM_DET_ACC_LOG2_MASK | SAM_DET_WINDOW_LOG2_MASK))
+            counted_since[SAMPLING] = cycle;
+          sam_det = written;
+        end
         LOCK_CFG >> 2: begin
           written = (lock_cfg & ~lanes) | (data & lanes);
           for (int unsigned r = CARRIER; r <= SAMPLING; r++) begin
             if (!lock_cfg[LOCK_CFG_LOOP_WAIT_SHIFT+r] && written[LOCK_CFG_LOOP_WAIT_SHIFT+r])
-              covered_since[r] = cycle;
+              counted_since[r] = cycle;
           end
           lock_cfg = written;
         end
@@ -254,6 +301,8 @@ package cdm_lock_pkg;
                            threshold_at_largest[SAMPLING]);
       counts = $sformatf("locked_symbols %.1f violations %0d undecided %0d", locked, violations,
                          undecided);
+      counts = {counts, $sformatf(" carrier_periods %0d sampling_periods %0d",
+                                  limit_periods(CARRIER), limit_periods(SAMPLING))};
       last =
           $sformatf("carrier_last %.6f sampling_last %.3f", residual[CARRIER], residual[SAMPLING]);
       $display("METRIC %s lock_invariant %s %s first_lock %s %s %s", name, carrier, sampling,

@@ -103,6 +103,7 @@ package cdm_top_tests_pkg;
   `include "top_8k_sfn_on/test.svh"
   `include "top_2k_sfn_on/test.svh"
   `include "top_2k_sfn_off/test.svh"
+  `include "tb_lock_invariant_det/test.svh"
   `include "top_8k_tuner_p100/test.svh"
   `include "top_8k_tuner_m100/test.svh"
   `include "cdm_true_mer_test.svh"
@@ -211,6 +212,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_8k_sfn_on)
     `CDM_TOP_TEST(top_2k_sfn_on)
     `CDM_TOP_TEST(top_2k_sfn_off)
+    `CDM_TOP_TEST(tb_lock_invariant_det)
     `CDM_TOP_TEST(top_8k_tuner_p100)
     `CDM_TOP_TEST(top_8k_tuner_m100)
     `CDM_TOP_TEST(top_2k_true_mer)

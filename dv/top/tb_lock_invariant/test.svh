@@ -26,9 +26,10 @@ class tb_lock_invariant extends cdm_mode_test;
   localparam real SAMPLING_ERROR = 100.0;
   localparam logic [31:0] LOCK_CFG_NO_CARRIER = 32'h0000_0060;
   localparam logic [31:0] CAR_LOCK_WIDE = 32'h0008_1000;
-  localparam int unsigned INSIDE = int'(LIMIT_PERIODS) - 1;
 
   cdm_adc_source truth;
+  cdm_adc_source carrier_off;
+  cdm_adc_source sampling_off;
 
   function new();
     super.new("tb_lock_invariant");
@@ -41,7 +42,7 @@ class tb_lock_invariant extends cdm_mode_test;
     truth = env.source;
   endfunction
 
-  local function cdm_adc_source wrong_source(real offset, real ppm, bit undeclared = 1'b0);
+  protected function cdm_adc_source wrong_source(real offset, real ppm, bit undeclared = 1'b0);
     cdm_adc_source   source = new(env.config_h);
     undeclared_stage stage;
     source.channel.add_carrier_offset(offset);
@@ -56,7 +57,7 @@ class tb_lock_invariant extends cdm_mode_test;
 
   // Hands the checker one source for a number of symbols and compares the
   // failures it found with those expected
-  local task automatic step(string label, cdm_adc_source source, int unsigned symbols,
+  protected task automatic step(string label, cdm_adc_source source, int unsigned symbols,
                             int unsigned violations, int unsigned undecided);
     int unsigned seen_violations;
     int unsigned seen_undecided;
@@ -73,20 +74,41 @@ class tb_lock_invariant extends cdm_mode_test;
     end
   endtask
 
+  // Period counts of the interface specification, section 8.6, at a = 0
+  // for m = 4 to 8, and one with a leak
+  protected function void check_period_counts();
+    int unsigned expected[5] = '{20, 37, 72, 143, 283};
+    foreach (expected[i]) begin
+      if (period_count(0, 4 + i) != expected[i]) begin
+        env.fail($sformatf("period count %0d for m = %0d, expected %0d", period_count(0, 4 + i),
+                           4 + i, expected[i]));
+      end
+    end
+    if (period_count(3, 4) != 27) env.fail($sformatf("period count %0d for a = 3, m = 4, expected 27",
+                                                     period_count(3, 4)));
+  endfunction
+
   virtual task stimulus();
-    cdm_adc_source carrier_off = wrong_source(OFFSET + CARRIER_ERROR, PPM);
-    cdm_adc_source sampling_off = wrong_source(OFFSET, PPM + SAMPLING_ERROR);
     cdm_adc_source unknown = wrong_source(OFFSET, PPM, 1'b1);
     cdm_lock_invariant invariant = lock_invariant();
+    int unsigned within_limit = invariant.limit_periods(CARRIER) - 1;
+
+    carrier_off = wrong_source(OFFSET + CARRIER_ERROR, PPM);
+    sampling_off = wrong_source(OFFSET, PPM + SAMPLING_ERROR);
+    check_period_counts();
+    if (invariant.limit_periods(CARRIER) != 20 || invariant.limit_periods(SAMPLING) != 20) begin
+      env.fail($sformatf("period counts %0d and %0d at the reset settings, expected 20",
+                         invariant.limit_periods(CARRIER), invariant.limit_periods(SAMPLING)));
+    end
 
     invariant.expect_failures = 1'b1;
     step("true channel", truth, 4, 0, 0);
 
-    // LIMIT_PERIODS symbol periods are allowed, the next one is not
-    step("carrier 0.05 off, inside the limit", carrier_off, INSIDE, 0, 0);
+    // N symbol periods are allowed, the next one is not
+    step("carrier 0.05 off, inside the limit", carrier_off, within_limit, 0, 0);
     step("carrier 0.05 off, past the limit", carrier_off, 3, 1, 0);
     step("true channel", truth, 2, 0, 0);
-    step("sampling 100 ppm off", sampling_off, INSIDE + 3, 1, 0);
+    step("sampling 100 ppm off", sampling_off, within_limit + 3, 1, 0);
     step("true channel", truth, 2, 0, 0);
 
     // The carrier loop left out of loop_wait, then put back. The run that
@@ -94,7 +116,7 @@ class tb_lock_invariant extends cdm_mode_test;
     env.apb.write(LOCK_CFG, LOCK_CFG_NO_CARRIER);
     step("carrier 0.05 off, loop_wait 6", carrier_off, 8, 0, 0);
     env.apb.write(LOCK_CFG, LOCK_CFG_RESET);
-    step("carrier 0.05 off, loop_wait 7, inside the limit", carrier_off, INSIDE, 0, 0);
+    step("carrier 0.05 off, loop_wait 7, inside the limit", carrier_off, within_limit, 0, 0);
     step("carrier 0.05 off, loop_wait 7, past the limit", carrier_off, 3, 1, 0);
     step("true channel", truth, 2, 0, 0);
 
@@ -103,7 +125,7 @@ class tb_lock_invariant extends cdm_mode_test;
     env.apb.write(CAR_LOCK, CAR_LOCK_WIDE);
     step("carrier 0.05 off, threshold 4096", carrier_off, 8, 0, 0);
     env.apb.write(CAR_LOCK, CAR_LOCK_RESET);
-    step("carrier 0.05 off, threshold 1024, inside the limit", carrier_off, INSIDE, 0, 0);
+    step("carrier 0.05 off, threshold 1024, inside the limit", carrier_off, within_limit, 0, 0);
     step("carrier 0.05 off, threshold 1024, past the limit", carrier_off, 3, 1, 0);
 
     // Nothing to decide from
