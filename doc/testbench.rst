@@ -266,6 +266,16 @@ permutations and later takes the constellation and rate from the first TPS
 frame with good parity. With ``auto_mode`` it sets ``TX_CFG.auto_mode``,
 writes the wrong mode and guard beside it and loads both H(q) tables.
 
+A test on a fading channel can have the firmware follow the Doppler class,
+as the interface specification (section 8.7) asks of a receiver. The
+firmware then reads ``DOPPLER`` every four symbols from the end of its
+set-up. It starts in the fixed class, and each valid reading with a new
+value that lies outside the keep range of the present class selects the
+class whose enter range holds it. It then writes that class's ``CAR_GAIN``,
+``CAR_DET`` and ``CAR_LOCK`` words in that order. The class table sits in
+one place in ``cdm_firmware``. A test that runs under one class throughout
+writes the same three words with the register set-up instead.
+
 The TPS reader runs beside the other firmware threads, which share the APB
 driver through a semaphore. Twice a symbol it reads ``TPS_FRAMES``. When the
 count moves it reads ``TPS_STATUS`` and ``TPS_BITS0`` to ``TPS_BITS2`` (again

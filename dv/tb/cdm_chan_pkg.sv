@@ -529,6 +529,18 @@ package cdm_chan_pkg;
       rayleigh.switch_path(path, on, longint'(symbol) * longint'(source.symbol_samples()));
     endfunction
 
+    // Largest maximum Doppler frequency of the Rayleigh paths present now, 0
+    // on a static channel
+    function real declared_doppler_hz();
+      real largest = 0.0;
+      if (rayleigh == null) return 0.0;
+      foreach (rayleigh.dopplers[i]) begin
+        if (samples < rayleigh.on_sample[i] || samples >= rayleigh.off_sample[i]) continue;
+        if (rayleigh.dopplers[i] > largest) largest = rayleigh.dopplers[i];
+      end
+      return largest;
+    endfunction
+
     function void add_phase_noise(real linewidth_hz, longint unsigned seed);
       phase_noise = new(linewidth_hz, sample_rate(), seed);
       stages.push_back(phase_noise);

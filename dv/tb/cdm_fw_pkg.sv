@@ -343,6 +343,123 @@ package cdm_fw_pkg;
     task automatic read_register(input int unsigned address, output logic [31:0] data);
       apb.read(address, data);
     endtask
+
+    // -------------------------------------------------------------------------
+    // Doppler class
+    // -------------------------------------------------------------------------
+    // A class is entered on a reading in [enter_low, enter_high) and kept
+    // while readings stay in [keep_low, keep_high). The gap between the two
+    // ranges stops a channel near a bound from changing class at every reading.
+    typedef struct packed {
+      logic [16:0] enter_low;
+      logic [16:0] enter_high;
+      logic [16:0] keep_low;
+      logic [16:0] keep_high;
+      logic [31:0] car_gain;
+      logic [31:0] car_det;
+      logic [31:0] car_lock;
+    } doppler_class_t;
+
+    localparam int unsigned DOPPLER_CLASS_COUNT = 3;
+    localparam int unsigned DOPPLER_FIXED = 0;
+    localparam int unsigned DOPPLER_MODERATE = 1;
+    localparam int unsigned DOPPLER_HIGH = 2;
+    localparam logic [16:0] SPREAD_END = 17'h1_0000;
+
+    localparam doppler_class_t DOPPLER_CLASS[DOPPLER_CLASS_COUNT] = '{
+        '{17'd0,    17'd576,    17'd0,    17'd576,    32'hA604_5202, 32'h0000_0004, 32'h0018_0400},
+        '{17'd576,  17'd2048,   17'd432,  17'd2048,   32'hF806_5202, 32'h0000_0306, 32'h0018_0600},
+        '{17'd2048, SPREAD_END, 17'd1536, SPREAD_END, 32'hF806_5202, 32'h0000_0307, 32'h0018_0800}
+    };
+
+    static function string doppler_class_name(int unsigned index);
+      case (index)
+        DOPPLER_FIXED:    return "fixed";
+        DOPPLER_MODERATE: return "moderate";
+        default:          return "high";
+      endcase
+    endfunction
+
+    // The class whose enter range holds the reading
+    static function int unsigned doppler_class_of(int unsigned spread);
+      foreach (DOPPLER_CLASS[index]) begin
+        if (spread >= DOPPLER_CLASS[index].enter_low && spread < DOPPLER_CLASS[index].enter_high)
+          return index;
+      end
+      return DOPPLER_HIGH;
+    endfunction
+
+    // The class after a reading, kept while the reading stays in its keep range
+    static function int unsigned doppler_class_after(int unsigned present, int unsigned spread);
+      if (spread >= DOPPLER_CLASS[present].keep_low && spread < DOPPLER_CLASS[present].keep_high)
+        return present;
+      return doppler_class_of(spread);
+    endfunction
+
+    // Firmware starts in the fixed class, the reset state of the registers
+    int unsigned doppler_class         = DOPPLER_FIXED;
+    int unsigned doppler_spread        = 0;
+    bit          doppler_valid         = 1'b0;
+    int unsigned doppler_polls         = 0;
+    int unsigned doppler_class_changes = 0;
+    bit          doppler_stop          = 1'b0;
+
+    // CAR_GAIN, CAR_DET and CAR_LOCK of a class, in the order they are written
+    static function void doppler_class_writes(int unsigned index, output int unsigned address[3],
+                                              output logic [31:0] value[3]);
+      address  = '{CAR_GAIN, CAR_DET, CAR_LOCK};
+      value[0] = DOPPLER_CLASS[index].car_gain;
+      value[1] = DOPPLER_CLASS[index].car_det;
+      value[2] = DOPPLER_CLASS[index].car_lock;
+    endfunction
+
+    // One class for the whole run, written with the register set-up
+    function void add_doppler_class(int unsigned index);
+      int unsigned address[3];
+      logic [31:0] value  [3];
+      doppler_class_writes(index, address, value);
+      foreach (address[i]) add_write(address[i], value[i]);
+      doppler_class = index;
+    endfunction
+
+    task automatic program_doppler_class(int unsigned index);
+      int unsigned address[3];
+      logic [31:0] value  [3];
+      doppler_class_writes(index, address, value);
+      foreach (address[i]) apb.write(address[i], value[i]);
+      doppler_class = index;
+    endtask
+
+    task automatic read_doppler(output bit valid, output int unsigned spread);
+      logic [31:0] value;
+      apb.read(DOPPLER, value);
+      valid  = value[DOPPLER_VALID_SHIFT];
+      spread = value[DOPPLER_SPREAD_SHIFT+:16];
+    endtask
+
+    // Reads DOPPLER every few symbols. A valid reading with a new value is
+    // held against the present class, and a reading outside its keep range
+    // programs the class whose enter range holds it.
+    task automatic follow_doppler(int unsigned symbol_clocks, int unsigned poll_symbols = 4);
+      bit          valid;
+      int unsigned spread;
+      int unsigned index;
+      while (!doppler_stop) begin
+        repeat (poll_symbols * symbol_clocks) @(posedge apb.vif.clk);
+        if (doppler_stop) break;
+        doppler_polls++;
+        read_doppler(valid, spread);
+        if (!valid || (doppler_valid && spread == doppler_spread)) continue;
+        doppler_valid  = 1'b1;
+        doppler_spread = spread;
+        index = doppler_class_after(doppler_class, spread);
+        if (index == doppler_class) continue;
+        $display("firmware: DOPPLER.spread %0d, %s class from symbol %0d after enable", spread,
+                 doppler_class_name(index), doppler_polls * poll_symbols);
+        program_doppler_class(index);
+        doppler_class_changes++;
+      end
+    endtask
   endclass
 
   // ===========================================================================
