@@ -100,17 +100,47 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_8k_true_mer_echo                        MER_AVERAGE reads +0.50 and +0.95 dB above the true MER at 25
                                                and 20 dB C/N and NOISE_VAR 0.52 and 1.01 dB below the
                                                channel's noise, as in 2K.
-   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N. Carrier lock falls
-                                               4.8 symbols after first lock at symbol 61.3, against 300
-                                               symbols required (section 1.1). Every packet delivered is
-                                               correct. The test held lock over 40 symbols before it was
-                                               lengthened and before the tracking set was narrowed.
-   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz. Carrier lock falls 3.5 symbols
-                                               after first lock at symbol 65.3, against 300 required, and no
-                                               packet is delivered in the run.
-   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Lock falls 20.1 symbols after
-                                               first lock at symbol 60.0, against 150 required. Of 412
-                                               packets 22 are flagged and none is wrong.
+   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N, class from DOPPLER.
+                                               The RTL does not yet implement DOPPLER, whose reads answer
+                                               PSLVERR (top_2k_doppler_readout_0), so the firmware keeps the
+                                               fixed class and the APB check fails. Not run in this form. On
+                                               the same stimulus at the reset settings carrier lock fell 4.8
+                                               symbols after first lock at symbol 61.3, against 300 symbols
+                                               required (section 1.1), and every packet was correct.
+   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz. Fails on the DOPPLER reads as
+                                               top_2k_rayleigh_100. Not run in this form. At the reset
+                                               settings carrier lock fell 3.5 symbols after first lock at
+                                               symbol 65.3, against 300 required, and no packet was
+                                               delivered.
+   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Fails on the DOPPLER reads as
+                                               top_2k_rayleigh_100. Not run in this form. At the reset
+                                               settings lock fell 20.1 symbols after first lock at symbol
+                                               60.0, against 150 required. Of 412 packets 22 were flagged and
+                                               none was wrong.
+   top_2k_doppler_readout_0                    Every read of DOPPLER answers PSLVERR, because the RTL does
+                                               not yet implement it, and DOPPLER.valid is not seen by symbol
+                                               190.3. Lock came at symbol 62.3, and all 131 packets were
+                                               correct with no invariant violation.
+   top_2k_doppler_readout_45, _100, _180,      Not run. They fail on the DOPPLER reads as
+   top_8k_doppler_readout,                     top_2k_doppler_readout_0.
+   top_2k_doppler_static,
+   top_2k_sfn_first_fade,
+   top_2k_rayleigh_nyquist
+   top_2k_detector_moderate                    The RTL does not yet implement CAR_DET, so its write answers
+                                               PSLVERR. With the moderate CAR_GAIN and CAR_LOCK taken, o_lock
+                                               fell 5.48 symbol periods after the carrier step of 0.075
+                                               spacings and lock returned at symbol 97.0 with no packet
+                                               wrong.
+   top_2k_detector_fast                        Not run. It fails on the CAR_DET write as
+                                               top_2k_detector_moderate.
+   top_2k_echo_ng_on                           A 0 dB echo at exactly Ng (512 samples) switched on at symbol
+                                               69.0 drops o_lock 5.62 symbols later, and it does not return
+                                               within 40 symbols, because the RTL still reads the profile over
+                                               the fixed range Ng/2 ± P/2 (section 1.1). Of 171 packets 3
+                                               were flagged and none was wrong.
+   top_8k_echo_ng_on                           Not run. The cause of top_2k_echo_ng_on applies in 8K.
+   top_2k_rayleigh_30_hold,                    Not run to the end on this RTL, so no result is known for the
+   top_8k_rayleigh_10_hold                     reset settings at 30 Hz in 2K and 10 Hz in 8K.
    top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
                                                which does not return within 40 symbols, because the path
                                                reads as one before the window's path (section 1.1).

@@ -790,13 +790,6 @@ the lock invariant checker reports the first rise of ``o_lock`` (section 4.1).
    top_2k_r1                Paths of equal power at 40 and 501 samples, no path at   Lock held for 60 symbols,
                             0                                                        LOOP_STATUS.win_shift unchanged over
                                                                                      the last 30
-   top_2k_rayleigh_nyquist  16-QAM, Rayleigh paths at 0 and 250 samples, 446 Hz      Gaps only at lock falls, decoder
-                            Doppler each, 1/(2·Ds·Ts), 30 dB C/N
-                                                                                     restarts and outer sync losses, each
-                                                                                     lock period at least
-                                                                                     floor(rate·L) − 2 packets, 12
-                                                                                     packets correct or flagged, lock
-                                                                                     only reported
    top_2k_phase_noise       16-QAM, Wiener phase noise of 20 Hz linewidth, 30 dB     As above
                             C/N
    =======================  =======================================================  =====================================
@@ -824,30 +817,85 @@ may be flagged.
    ====================  ==================================================  ======================================
    Test                  Stimulus                                            Passes when
    ====================  ==================================================  ======================================
-   top_2k_rayleigh_100   2K 16-QAM, Rayleigh paths at 0 and 250 samples,     Lock held for 300 symbols from the
-                         100 Hz                                              first lock, at most 1% of the packets
-                                                                             flagged, 300 packets
-   top_2k_doppler_180    2K QPSK, Rayleigh paths at 0 and 250 samples,       Lock held for 300 symbols, at most 2%
-                         180 Hz (0.4 of 1/(2·Ds·Ts), 446 Hz)                 flagged, 150 packets
-   top_8k_doppler_45     8K 16-QAM, Rayleigh paths at 0 and 1000 samples,    Lock within 100 symbols, held for 150,
-                         45 Hz (0.4 of the 8K bound, 112 Hz)                 150 packets
    top_2k_lorentz_2hz    2K 64-QAM 2/3, Wiener phase of 2 Hz linewidth       First correct packet within 140
                          (−85 dBc/Hz at 10 kHz)                              symbols of reset, lock held for 300,
                                                                              no packet flagged, 300 packets
    top_8k_lorentz_2hz    8K 16-QAM 2/3 guard 1/32, the same phase noise      Lock within 100 symbols, held for 60,
                                                                              no packet flagged, 100 packets
-   top_2k_sfn_on         2K 64-QAM 2/3, one path, then a second 0 dB static  Lock regained within 16 symbols of the
-                         path at 461 samples switched on while locked        switch and high 40 symbols after it,
-                                                                             24 packets
-   top_8k_sfn_on         8K 64-QAM 2/3, the same with the second path at     As above, high 30 symbols after it
-                         1843 samples
-   top_2k_sfn_off        2K 64-QAM 2/3, both paths, the second switched off  As top_2k_sfn_on
-                         while locked
    top_8k_tuner_p100     8K guard 1/32, +100 ppm, tuner on its own           Lock within 80 symbols, held for 30,
                          oscillator (+0.82 spacings), noiseless              no packet flagged, 24 packets, and
                                                                              check.py
    top_8k_tuner_m100     As above at −100 ppm (−0.82 spacings)               As above
    ====================  ==================================================  ======================================
+
+The Doppler, detector and profile tests share the class ``cdm_doppler_test``
+of ``dv/top/cdm_doppler_test.svh``. The firmware follows the Doppler class
+from ``DOPPLER`` (section 3) unless a row names the reset settings, one class
+or a static channel, which keeps the reset settings. A readout test waits for
+``DOPPLER.valid`` for 2^avg_log2 + 64 symbols at the reset ``DOPPLER_CFG``,
+then reads it four times 16 symbols apart. Each reading is converted to Hz by
+Ts = (Nu + Ng)/f_bb of the transmitted mode, guard and bandwidth, and must
+lie within 20 % or 10 Hz of the largest Doppler that the channel's Rayleigh
+paths declare, whichever is larger. A detector test writes the words of one
+class with the register set-up, and after lock and 12 packets steps the
+carrier in the middle of a symbol by twice the invariant threshold of the ``CAR_LOCK`` that
+the firmware wrote. ``o_lock`` must fall within the period count N of the
+``CAR_DET`` that it wrote (interface specification, section 8.6). A switch
+test switches a path on or off at the start of the second transmitted symbol
+after 12 packets and 8 symbols of lock, and times the last rise of
+``o_lock`` as ``cdm_hold_test`` does. It also prints every rise and fall of
+``o_lock``, decoder restart, first packet after a rise and gap in the packet
+numbers over the 40 symbols (30 in 8K) after the switch, so that lost packets
+can be placed. The hold tests hold from the first lock as ``cdm_hold_test``
+does. Unless a row says otherwise, a test uses 2K, guard 1/4, QPSK 1/2, 30 dB
+C/N and two Rayleigh paths of equal mean power, every packet must be correct
+or flagged, and the lock invariant runs with the settings the firmware wrote.
+
+.. table:: Doppler, detector and profile anchor tests
+
+   ==========================  ===============================================  ==================================
+   Test                        Stimulus                                         Passes when
+   ==========================  ===============================================  ==================================
+   top_2k_doppler_readout_0,   Rayleigh paths at 0 and 250 samples, 0, 45,      Lock within 150 symbols, four
+   _45, _100, _180             100 and 180 Hz                                   readings within 20 % or 10 Hz
+   top_8k_doppler_readout      8K, Rayleigh paths at 0 and 1000 samples, 45 Hz  Lock within 100 symbols, as above
+   top_2k_doppler_static       Static channel, 15 dB C/N                        Four readings below 576, the
+                                                                                moderate class
+   top_2k_rayleigh_30_hold     64-QAM 2/3, paths at 0 and 250 samples, 30 Hz,   Lock held for 300 symbols from the
+                               reset settings                                   first lock, 300 packets
+   top_8k_rayleigh_10_hold     8K 64-QAM 2/3, paths at 0 and 1000 samples,      Lock within 100 symbols, held for
+                               10 Hz, reset settings                            150, 150 packets
+   top_2k_rayleigh_100         16-QAM, paths at 0 and 250 samples, 100 Hz       Lock held for 300 symbols, at most
+                                                                                1 % flagged, 300 packets
+   top_2k_doppler_180          Paths at 0 and 250 samples, 180 Hz (0.4 of       Lock held for 300 symbols, at most
+                               1/(2·Ds·Ts), 446 Hz)                             2 % flagged, 150 packets
+   top_8k_doppler_45           8K 16-QAM, paths at 0 and 1000 samples, 45 Hz    Lock within 100 symbols, held for
+                               (0.4 of the 8K bound, 112 Hz)                    150, 150 packets
+   top_2k_detector_moderate    Static channel, moderate class, carrier step of  o_lock falls within N = 79 periods
+                               0.075 spacings
+   top_2k_detector_fast        Static channel, high class, carrier step of 0.1  o_lock falls within N = 150
+                               spacings                                         periods
+   top_2k_rayleigh_nyquist     16-QAM, paths at 0 and 250 samples, 446 Hz       Lock only reported. Gaps only
+                               (1/(2·Ds·Ts)), 150 symbols after lock or after   where ``cdm_lock_periods`` allows,
+                               150 symbols without it                           each lock period at least
+                                                                                floor(rate·L) − 2 packets, 12
+                                                                                packets
+   top_2k_sfn_on               64-QAM 2/3, a 0 dB static path at 461 samples    Lock regained within 16 symbols
+                               (0.9·Ng) switched on                             and high 40 symbols after the
+                                                                                switch, 24 packets
+   top_8k_sfn_on               8K 64-QAM 2/3, the same at 1843 samples          As above, high 30 symbols after it
+   top_2k_sfn_off              64-QAM 2/3, the path at 461 samples present      As top_2k_sfn_on, and each lock
+                               from the start and switched off                  period at least floor(rate·L) − 2
+                                                                                packets
+   top_2k_sfn_first_fade       16-QAM, paths at 0 and 410 samples (0.8·Ng),     Lock held for 300 symbols from the
+                               20 Hz                                            first lock, 300 packets
+   top_2k_echo_ng_on,          64-QAM 2/3, a 0 dB static path at exactly Ng     Lock regained within 16 symbols
+   top_8k_echo_ng_on           (512 or 2048 samples) switched on, 2K and 8K     and high 40 (8K 30) symbols after
+                                                                                the switch, 24 packets
+   top_2k_pre_echo_on          64-QAM 2/3, main path delayed by 34 samples, a   As top_2k_echo_ng_on
+                               path 6 dB weaker at 0 switched on, 34 being
+                               0.4·(P − Ng)/2 with P = Nu/3
+   ==========================  ===============================================  ==================================
 
 6. Running
 ==========

@@ -240,8 +240,9 @@ covers. Tests of units not in this release are kept in the plan.
    tb_checkers                    The testbench checkers against hand-worked cases and planted faults   Testbench
    tb_bad_tables                  The testbench's table checks pass the team's sets and reject          R4
                                   bad_cp_2k.hex
-   tb_lock_invariant              The lock invariant checker on a locked DUT, handed wrong offsets,     Testbench
-                                  an uncovered loop, a raised threshold and no offset at all
+   tb_lock_invariant,             The lock invariant checker on a locked DUT, handed wrong offsets,     Testbench
+   tb_lock_invariant_det          an uncovered loop, a raised threshold, changed detector settings
+                                  and no offset at all
    tb_channel                     Rayleigh autocorrelation against J0, Wiener phase against its         Testbench
                                   linewidth, switched paths, tuner offset against the IF rotation
    top_2k_qpsk, _awgn, _echo      2K QPSK 1/2 guard 1/4 at 8 MHz, noiseless, 10 dB AWGN and a static    Main path
@@ -303,11 +304,23 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_phase_noise             linewidth                                                             noise
    top_2k_rayleigh_100,           Lock held for 300 symbols (150 in 8K) through two Rayleigh paths at   Doppler
    top_2k_doppler_180,            100 Hz and at 0.4 of the Doppler bound, flagged packets at most 1 %
-   top_8k_doppler_45              and 2 % in 2K (section 4.4)
+   top_8k_doppler_45              and 2 % in 2K (section 4.4), class chosen by firmware from DOPPLER
+   top_2k_rayleigh_30_hold,       Lock held for 300 symbols at 30 Hz in 2K and 150 at 10 Hz in 8K at    Doppler
+   top_8k_rayleigh_10_hold        the reset settings
+   top_2k_doppler_readout_*,      DOPPLER within 20 % or 10 Hz of the channel's Doppler at 0 to 180     Doppler, W3
+   top_8k_doppler_readout,        Hz, and below the moderate class on a static channel at 15 dB C/N
+   top_2k_doppler_static
+   top_2k_detector_moderate,      A carrier step of twice the invariant threshold drops o_lock within   Lock invariant
+   top_2k_detector_fast           N periods under the moderate and high classes
    top_2k_lorentz_2hz,            Tuner phase noise of 2 Hz Lorentzian linewidth: first packet within   Phase noise
    top_8k_lorentz_2hz             140 symbols in 2K, lock held, every packet correct
    top_2k_sfn_on, top_8k_sfn_on,  A 0 dB static path at 0.9 Ng switched on or off while locked, lock    SFN echoes
    top_2k_sfn_off                 regained within 16 symbols, packets correct or flagged
+   top_2k_sfn_first_fade          Two Rayleigh paths 0.8·Ng apart at 20 Hz, lock held 300 symbols       W4
+   top_2k_echo_ng_on,             A 0 dB path at exactly Ng switched on while locked, 2K and 8K, lock   W5
+   top_8k_echo_ng_on              regained within 16 symbols
+   top_2k_pre_echo_on             A path 6 dB weaker switched on 0.4·(P − Ng)/2 before the main path,   SFN echoes
+                                  lock kept or regained within 16 symbols
    top_8k_tuner_p100,             8K guard 1/32 at ±100 ppm with the tuner on its own oscillator, so    Tracking
    top_8k_tuner_m100              the clock error also offsets the carrier by ±0.82 spacings
    top_2k_window_lower            STAT_CFG.symbols and MER_CFG.avg_log2 lowered below the count        Design review

@@ -55,8 +55,6 @@ package cdm_top_tests_pkg;
   `include "top_8k_ppm_m100/test.svh"
   `include "top_2k_echo_guard/test.svh"
   `include "top_2k_r1/test.svh"
-  `include "top_2k_rayleigh_100/test.svh"
-  `include "top_2k_rayleigh_nyquist/test.svh"
   `include "top_2k_phase_noise/test.svh"
   `include "top_5mhz_carrier_mer/test.svh"
   `include "top_2k_auto_mode/test.svh"
@@ -96,14 +94,31 @@ package cdm_top_tests_pkg;
   `include "top_2k_need_frame/test.svh"
   `include "top_2k_sensitivity/test.svh"
   `include "tb_channel/test.svh"
-  `include "top_2k_doppler_180/test.svh"
-  `include "top_8k_doppler_45/test.svh"
   `include "top_2k_lorentz_2hz/test.svh"
   `include "top_8k_lorentz_2hz/test.svh"
+  `include "cdm_doppler_test.svh"
+  `include "top_2k_rayleigh_100/test.svh"
+  `include "top_2k_rayleigh_nyquist/test.svh"
+  `include "top_2k_doppler_180/test.svh"
+  `include "top_8k_doppler_45/test.svh"
   `include "top_8k_sfn_on/test.svh"
   `include "top_2k_sfn_on/test.svh"
   `include "top_2k_sfn_off/test.svh"
   `include "tb_lock_invariant_det/test.svh"
+  `include "top_2k_doppler_readout_0/test.svh"
+  `include "top_2k_doppler_readout_45/test.svh"
+  `include "top_2k_doppler_readout_100/test.svh"
+  `include "top_2k_doppler_readout_180/test.svh"
+  `include "top_8k_doppler_readout/test.svh"
+  `include "top_2k_doppler_static/test.svh"
+  `include "top_2k_rayleigh_30_hold/test.svh"
+  `include "top_8k_rayleigh_10_hold/test.svh"
+  `include "top_2k_detector_moderate/test.svh"
+  `include "top_2k_detector_fast/test.svh"
+  `include "top_2k_sfn_first_fade/test.svh"
+  `include "top_2k_echo_ng_on/test.svh"
+  `include "top_8k_echo_ng_on/test.svh"
+  `include "top_2k_pre_echo_on/test.svh"
   `include "top_8k_tuner_p100/test.svh"
   `include "top_8k_tuner_m100/test.svh"
   `include "cdm_true_mer_test.svh"
@@ -213,6 +228,20 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_sfn_on)
     `CDM_TOP_TEST(top_2k_sfn_off)
     `CDM_TOP_TEST(tb_lock_invariant_det)
+    `CDM_TOP_TEST(top_2k_doppler_readout_0)
+    `CDM_TOP_TEST(top_2k_doppler_readout_45)
+    `CDM_TOP_TEST(top_2k_doppler_readout_100)
+    `CDM_TOP_TEST(top_2k_doppler_readout_180)
+    `CDM_TOP_TEST(top_8k_doppler_readout)
+    `CDM_TOP_TEST(top_2k_doppler_static)
+    `CDM_TOP_TEST(top_2k_rayleigh_30_hold)
+    `CDM_TOP_TEST(top_8k_rayleigh_10_hold)
+    `CDM_TOP_TEST(top_2k_detector_moderate)
+    `CDM_TOP_TEST(top_2k_detector_fast)
+    `CDM_TOP_TEST(top_2k_sfn_first_fade)
+    `CDM_TOP_TEST(top_2k_echo_ng_on)
+    `CDM_TOP_TEST(top_8k_echo_ng_on)
+    `CDM_TOP_TEST(top_2k_pre_echo_on)
     `CDM_TOP_TEST(top_8k_tuner_p100)
     `CDM_TOP_TEST(top_8k_tuner_m100)
     `CDM_TOP_TEST(top_2k_true_mer)

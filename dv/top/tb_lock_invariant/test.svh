@@ -74,8 +74,7 @@ class tb_lock_invariant extends cdm_mode_test;
     end
   endtask
 
-  // Period counts of the interface specification, section 8.6, at a = 0
-  // for m = 4 to 8, and one with a leak
+  // Period counts at a = 0 for m = 4 to 8, and one with a leak
   protected function void check_period_counts();
     int unsigned expected[5] = '{20, 37, 72, 143, 283};
     foreach (expected[i]) begin

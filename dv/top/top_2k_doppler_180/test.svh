@@ -2,7 +2,7 @@
 // test.svh : two Rayleigh paths at 180 Hz, 0.4 of the Doppler bound, QPSK
 // =============================================================================
 
-class top_2k_doppler_180 extends cdm_hold_test;
+class top_2k_doppler_180 extends cdm_doppler_test;
   function new();
     super.new("top_2k_doppler_180");
     rayleigh_delays = '{0, 250};

@@ -2,7 +2,7 @@
 // test.svh : two Rayleigh paths at 100 Hz Doppler, 16-QAM
 // =============================================================================
 
-class top_2k_rayleigh_100 extends cdm_hold_test;
+class top_2k_rayleigh_100 extends cdm_doppler_test;
   function new();
     super.new("top_2k_rayleigh_100");
     constellation = CONST_16QAM;

@@ -2,7 +2,7 @@
 // test.svh : 8K 16-QAM, two Rayleigh paths at 45 Hz, 0.4 of the Doppler bound
 // =============================================================================
 
-class top_8k_doppler_45 extends cdm_hold_test;
+class top_8k_doppler_45 extends cdm_doppler_test;
   function new();
     super.new("top_8k_doppler_45");
     mode = MODE_8K;

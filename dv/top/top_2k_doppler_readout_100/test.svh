@@ -1,0 +1,12 @@
+// =============================================================================
+// test.svh : Doppler readout, two Rayleigh paths at 100 Hz, 2K
+// =============================================================================
+
+class top_2k_doppler_readout_100 extends cdm_doppler_test;
+  function new();
+    super.new("top_2k_doppler_readout_100");
+    rayleigh_delays = '{0, 250};
+    rayleigh_dopplers = '{100.0, 100.0};
+    check_readout = 1'b1;
+  endfunction
+endclass
