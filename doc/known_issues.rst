@@ -83,7 +83,8 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    tb_lock_invariant_det                       The RTL does not yet implement CAR_DET and SAM_DET. Their
                                                writes answer PSLVERR, so the checker keeps N = 20, and each
                                                changed setting shows its violation in the step before the one
-                                               expected.
+                                               expected. The test passes on a tree merged with the tracking
+                                               and profile anchor work.
    top_2k_true_mer                             NOISE_VAR reads 0.53 dB below the channel's noise at 20 dB C/N
                                                on the flat channel, because the noise variance has no
                                                decision-bias correction. MER_AVERAGE is within −0.05 to +0.03
@@ -146,9 +147,19 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                reads as one before the window's path (section 1.1).
    top_8k_sfn_on                               The same in 8K at 1843 samples: o_lock does not return within
                                                30 symbols of the switch.
-   top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
-                                               within the 16 required, but the locked period from symbol 76.2
-                                               to 109.0 delivers 105 packets where at least 119 are expected.
+   top_2k_sfn_off                              The echo switched off at symbol 69.0 drops o_lock at 73.36
+                                               with the three loop locks and the pilot phase held, and o_lock
+                                               is back at 76.17, within the 16 symbols required. The first
+                                               packet after the rise is packet 280, 4.5 symbols later, and
+                                               packets 253 to 279 are never delivered. The 14 packets missing
+                                               from the locked period from 76.2 to 109.0 (105 where 119 are
+                                               expected) are those of its first 4.5 symbols, which deliver
+                                               nothing. No decoder restart was seen at the decoder boundary.
+                                               By reasoning, LOCKED is entered on outer sync, and the outer
+                                               decoder then still refills its Forney deinterleaver (2244
+                                               bytes) and waits for a group start, about 12 to 20 packets,
+                                               before its first output. The lock-period rule counts packets
+                                               from the rise of o_lock and so misses them.
    ==========================================  ==============================================================
 
 1.3 Targets
