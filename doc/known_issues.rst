@@ -312,6 +312,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                where it was 0.0125, and a carrier step must be above about
                                                0.031 spacings to clear lock in 8K guard 1/32
                                                (top_8k_carrier_step now steps 0.035 spacings).
+   Doppler class after first lock              At the reset DOPPLER_CFG.avg_log2 of 8 the readout is valid
+                                               only after 256 symbols of pilot sums, so firmware that follows
+                                               the class (interface specification, section 8.7) runs the
+                                               first 200 or more symbols after first lock in the fixed class,
+                                               which holds up to 30 Hz in 2K and 7.5 Hz in 8K. The holds of
+                                               300 symbols from first lock at 100 and 180 Hz in 2K and 150
+                                               symbols at 45 Hz in 8K (top_2k_rayleigh_100,
+                                               top_2k_doppler_180, top_8k_doppler_45) then depend on the
+                                               fixed class holding well past its range, and the class
+                                               followed in top_2k_rayleigh_nyquist never changes within its
+                                               run. Found by reasoning.
    Mode tests end near first lock              Most mode, guard, rate and bandwidth tests stop once their
                                                packet count is reached, within about half a symbol of the
                                                rise of o_lock, because packets flow about 12 symbols before
