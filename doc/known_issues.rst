@@ -131,14 +131,20 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                PSLVERR. With the moderate CAR_GAIN and CAR_LOCK taken, o_lock
                                                fell 5.48 symbol periods after the carrier step of 0.075
                                                spacings and lock returned at symbol 97.0 with no packet
-                                               wrong.
+                                               wrong. The test passes on a tree merged with the tracking and
+                                               profile anchor work, where o_lock falls 27.48 periods after the
+                                               step against N = 79.
    top_2k_detector_fast                        Not run. It fails on the CAR_DET write as
                                                top_2k_detector_moderate.
    top_2k_echo_ng_on                           A 0 dB echo at exactly Ng (512 samples) switched on at symbol
                                                69.0 drops o_lock 5.62 symbols later, and it does not return
                                                within 40 symbols, because the RTL still reads the profile over
                                                the fixed range Ng/2 ± P/2 (section 1.1). Of 171 packets 3
-                                               were flagged and none was wrong.
+                                               were flagged and none was wrong. On a tree merged with the
+                                               tracking and profile anchor work lock returns 10.63 symbols
+                                               after the switch, but each of the 100 packets after it is
+                                               flagged, so the lock period delivers 97 where 106 are
+                                               expected.
    top_8k_echo_ng_on                           Not run. The cause of top_2k_echo_ng_on applies in 8K.
    top_2k_rayleigh_30_hold,                    Not run to the end on this RTL, so no result is known for the
    top_8k_rayleigh_10_hold                     reset settings at 30 Hz in 2K and 10 Hz in 8K.
