@@ -107,7 +107,11 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                fixed class and the APB check fails. Not run in this form. On
                                                the same stimulus at the reset settings carrier lock fell 4.8
                                                symbols after first lock at symbol 61.3, against 300 symbols
-                                               required (section 1.1), and every packet was correct.
+                                               required (section 1.1), and every packet was correct. On a
+                                               tree merged with the tracking and profile anchor work first
+                                               lock comes at symbol 102.8 and is lost 8.0 symbols later in
+                                               the fixed class, before DOPPLER is valid (section 1.5), with 8
+                                               of 26 packets flagged and none wrong.
    top_2k_doppler_180                          2K QPSK, two paths at 180 Hz. Fails on the DOPPLER reads as
                                                top_2k_rayleigh_100. Not run in this form. At the reset
                                                settings carrier lock fell 3.5 symbols after first lock at
@@ -122,7 +126,13 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                not yet implement it, and DOPPLER.valid is not seen by symbol
                                                190.3. Lock came at symbol 62.3, and all 131 packets were
                                                correct with no invariant violation.
-   top_2k_doppler_readout_45, _100, _180,      Not run. They fail on the DOPPLER reads as
+   top_2k_doppler_readout_100                  Fails on the DOPPLER reads as top_2k_doppler_readout_0. On a
+                                               tree merged with the tracking and profile anchor work
+                                               DOPPLER.valid is first seen at symbol 277.5, and all four
+                                               readings are 2208 (120.3 Hz) against 100 Hz within 20 Hz. That
+                                               reading selects the high class where the moderate class is
+                                               due.
+   top_2k_doppler_readout_45, _180,            Not run. They fail on the DOPPLER reads as
    top_8k_doppler_readout,                     top_2k_doppler_readout_0.
    top_2k_doppler_static,
    top_2k_sfn_first_fade,
@@ -165,7 +175,9 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                decoder then still refills its Forney deinterleaver (2244
                                                bytes) and waits for a group start, about 12 to 20 packets,
                                                before its first output. The lock-period rule counts packets
-                                               from the rise of o_lock and so misses them.
+                                               from the rise of o_lock and so misses them. The tree merged
+                                               with the tracking and profile anchor work gives the same
+                                               figures.
    ==========================================  ==============================================================
 
 1.3 Targets
