@@ -144,8 +144,10 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                wrong. The test passes on a tree merged with the tracking and
                                                profile anchor work, where o_lock falls 27.48 periods after the
                                                step against N = 79.
-   top_2k_detector_fast                        Not run. It fails on the CAR_DET write as
-                                               top_2k_detector_moderate.
+   top_2k_detector_fast                        Fails on the CAR_DET write as top_2k_detector_moderate. It
+                                               passes on a tree merged with the tracking and profile anchor
+                                               work, where o_lock falls 49.48 periods after the step of 0.1
+                                               spacings against N = 150.
    top_2k_echo_ng_on                           A 0 dB echo at exactly Ng (512 samples) switched on at symbol
                                                69.0 drops o_lock 5.62 symbols later, and it does not return
                                                within 40 symbols, because the RTL still reads the profile over
