@@ -132,9 +132,12 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                readings are 2208 (120.3 Hz) against 100 Hz within 20 Hz. That
                                                reading selects the high class where the moderate class is
                                                due.
+   top_2k_doppler_static                       Not run on this RTL. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. It passes on a tree merged with the
+                                               tracking and profile anchor work, where all four readings are
+                                               78 (4.3 Hz), the fixed class.
    top_2k_doppler_readout_45, _180,            Not run. They fail on the DOPPLER reads as
    top_8k_doppler_readout,                     top_2k_doppler_readout_0.
-   top_2k_doppler_static,
    top_2k_sfn_first_fade,
    top_2k_rayleigh_nyquist
    top_2k_detector_moderate                    The RTL does not yet implement CAR_DET, so its write answers
@@ -162,7 +165,12 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_8k_rayleigh_10_hold                     reset settings at 30 Hz in 2K and 10 Hz in 8K.
    top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
                                                which does not return within 40 symbols, because the path
-                                               reads as one before the window's path (section 1.1).
+                                               reads as one before the window's path (section 1.1). On a
+                                               tree merged with the tracking and profile anchor work lock
+                                               returns 10.63 symbols after the switch, within the 16
+                                               required, but the lock period from 79.6 to 109.0 delivers 97
+                                               packets where 106 are expected, because the first packet
+                                               comes 3.62 symbols after the rise (section 1.5).
    top_8k_sfn_on                               The same in 8K at 1843 samples: o_lock does not return within
                                                30 symbols of the switch.
    top_2k_sfn_off                              The echo switched off at symbol 69.0 drops o_lock at 73.36
@@ -343,6 +351,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                fixed class holding well past its range, and the class
                                                followed in top_2k_rayleigh_nyquist never changes within its
                                                run. Found by reasoning.
+   Packets after a relock                      After a loss of lock with a path switched, o_lock rises 3.6 to
+                                               4.5 symbols before the first packet (top_2k_sfn_on,
+                                               top_2k_sfn_off, on the tree merged with the tracking and
+                                               profile anchor work as well). The packets of those symbols are
+                                               never delivered, so a locked period falls short of the
+                                               multiplex's packet rate by 13 to 17 packets. By reasoning,
+                                               LOCKED is entered on outer sync, before the outer decoder has
+                                               refilled its Forney deinterleaver and reached a group start.
    Mode tests end near first lock              Most mode, guard, rate and bandwidth tests stop once their
                                                packet count is reached, within about half a symbol of the
                                                rise of o_lock, because packets flow about 12 symbols before
