@@ -138,8 +138,11 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                78 (4.3 Hz), the fixed class.
    top_2k_doppler_readout_45, _180,            Not run. They fail on the DOPPLER reads as
    top_8k_doppler_readout,                     top_2k_doppler_readout_0.
-   top_2k_sfn_first_fade,
    top_2k_rayleigh_nyquist
+   top_2k_sfn_first_fade                       Not run on this RTL. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. It passes on a tree merged with the
+                                               tracking and profile anchor work, with lock held 300.1 symbols
+                                               from first lock at 62.3 and 606 packets, none flagged.
    top_2k_detector_moderate                    The RTL does not yet implement CAR_DET, so its write answers
                                                PSLVERR. With the moderate CAR_GAIN and CAR_LOCK taken, o_lock
                                                fell 5.48 symbol periods after the carrier step of 0.075
