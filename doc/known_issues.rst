@@ -137,8 +137,14 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                tracking and profile anchor work, where all four readings are
                                                78 (4.3 Hz), the fixed class.
    top_2k_doppler_readout_45, _180,            Not run. They fail on the DOPPLER reads as
-   top_8k_doppler_readout,                     top_2k_doppler_readout_0.
-   top_2k_rayleigh_nyquist
+   top_8k_doppler_readout                      top_2k_doppler_readout_0.
+   top_2k_rayleigh_nyquist                     Not run on this RTL, where it fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. It passed before with the reset
+                                               settings. On a tree merged with the tracking and profile
+                                               anchor work no lock comes in 300 symbols, a restart follows at
+                                               symbol 225.3 and only 10 packets emerge, all flagged, against
+                                               12 required. The assertion of cdm_trk_anchor that the anchor
+                                               is never lost without a restart fires in that run.
    top_2k_sfn_first_fade                       Not run on this RTL. It fails on the DOPPLER reads as
                                                top_2k_doppler_readout_0. It passes on a tree merged with the
                                                tracking and profile anchor work, with lock held 300.1 symbols
@@ -163,7 +169,11 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                after the switch, but each of the 100 packets after it is
                                                flagged, so the lock period delivers 97 where 106 are
                                                expected.
-   top_8k_echo_ng_on                           Not run. The cause of top_2k_echo_ng_on applies in 8K.
+   top_8k_echo_ng_on                           Not run on this RTL, where the cause of top_2k_echo_ng_on
+                                               applies in 8K. On a tree merged with the tracking and profile
+                                               anchor work o_lock falls 1.62 symbols after the switch with
+                                               pilot_phase_ok 0 and returns 19.25 symbols after it, against
+                                               16. Of 820 packets 114 are flagged and none is wrong.
    top_2k_rayleigh_30_hold,                    Not run to the end on this RTL, so no result is known for the
    top_8k_rayleigh_10_hold                     reset settings at 30 Hz in 2K and 10 Hz in 8K.
    top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
