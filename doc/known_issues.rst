@@ -136,7 +136,11 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                top_2k_doppler_readout_0. It passes on a tree merged with the
                                                tracking and profile anchor work, where all four readings are
                                                78 (4.3 Hz), the fixed class.
-   top_2k_doppler_readout_45, _180,            Not run. They fail on the DOPPLER reads as
+   top_2k_doppler_readout_45                   Not run on this RTL. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. It passes on a tree merged with the
+                                               tracking and profile anchor work, where all four readings are
+                                               979 (53.4 Hz) against 45 Hz.
+   top_2k_doppler_readout_180,                 Not run. They fail on the DOPPLER reads as
    top_8k_doppler_readout                      top_2k_doppler_readout_0.
    top_2k_rayleigh_nyquist                     Not run on this RTL, where it fails on the DOPPLER reads as
                                                top_2k_doppler_readout_0. It passed before with the reset
@@ -174,8 +178,12 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                anchor work o_lock falls 1.62 symbols after the switch with
                                                pilot_phase_ok 0 and returns 19.25 symbols after it, against
                                                16. Of 820 packets 114 are flagged and none is wrong.
-   top_2k_rayleigh_30_hold,                    Not run to the end on this RTL, so no result is known for the
-   top_8k_rayleigh_10_hold                     reset settings at 30 Hz in 2K and 10 Hz in 8K.
+   top_2k_rayleigh_30_hold                     Not run to the end on this RTL. It passes on a tree merged
+                                               with the tracking and profile anchor work, with lock held
+                                               300.1 symbols from first lock and 1223 packets, 42 flagged and
+                                               none wrong.
+   top_8k_rayleigh_10_hold                     Not run, so no result is known for the reset settings at 10 Hz
+                                               in 8K.
    top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
                                                which does not return within 40 symbols, because the path
                                                reads as one before the window's path (section 1.1). On a
