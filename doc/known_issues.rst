@@ -116,7 +116,9 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                top_2k_rayleigh_100. Not run in this form. At the reset
                                                settings carrier lock fell 3.5 symbols after first lock at
                                                symbol 65.3, against 300 required, and no packet was
-                                               delivered.
+                                               delivered. The tree merged with the tracking and profile
+                                               anchor work gives the same, in the fixed class before DOPPLER
+                                               is valid.
    top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Fails on the DOPPLER reads as
                                                top_2k_rayleigh_100. Not run in this form. At the reset
                                                settings lock fell 20.1 symbols after first lock at symbol
@@ -140,8 +142,14 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                top_2k_doppler_readout_0. It passes on a tree merged with the
                                                tracking and profile anchor work, where all four readings are
                                                979 (53.4 Hz) against 45 Hz.
-   top_2k_doppler_readout_180,                 Not run. They fail on the DOPPLER reads as
-   top_8k_doppler_readout                      top_2k_doppler_readout_0.
+   top_2k_doppler_readout_180                  Not run on this RTL. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. On a tree merged with the tracking
+                                               and profile anchor work all four readings are 3567 (194.4 Hz)
+                                               against 180 Hz. That run failed on a gap in the packets after
+                                               a fall of o_lock, which the test did not allow then and allows
+                                               now, and it has not been run since.
+   top_8k_doppler_readout                      Not run. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0.
    top_2k_rayleigh_nyquist                     Not run on this RTL, where it fails on the DOPPLER reads as
                                                top_2k_doppler_readout_0. It passed before with the reset
                                                settings. On a tree merged with the tracking and profile

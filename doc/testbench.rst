@@ -849,7 +849,9 @@ numbers over the 40 symbols (30 in 8K) after the switch, so that lost packets
 can be placed. The hold tests hold from the first lock as ``cdm_hold_test``
 does. Unless a row says otherwise, a test uses 2K, guard 1/4, QPSK 1/2, 30 dB
 C/N and two Rayleigh paths of equal mean power, every packet must be correct
-or flagged, and the lock invariant runs with the settings the firmware wrote.
+or flagged, a gap in the packet stream is allowed only where
+``cdm_lock_periods`` allows one, and the lock invariant runs with the
+settings the firmware wrote.
 
 .. table:: Doppler, detector and profile anchor tests
 

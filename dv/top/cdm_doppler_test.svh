@@ -369,11 +369,11 @@ class cdm_doppler_test extends cdm_top_test;
         env.firmware.follow_doppler(env.symbol_clocks());
       join_none
     end
-    if (check_lock_periods || path_switch != SWITCH_NONE) begin
-      fork
-        periods.run();
-      join_none
-    end
+    // Every test allows the gaps of a lock fall or decoder restart, and only
+    // some check the packets of each lock period
+    fork
+      periods.run();
+    join_none
 
     if (lock_required) env.wait_lock(lock_symbols, locked);
     else wait_lock_reported(env, lock_symbols, locked);
@@ -389,6 +389,7 @@ class cdm_doppler_test extends cdm_top_test;
     end
     env.firmware.doppler_stop = 1'b1;
     if (check_lock_periods || path_switch != SWITCH_NONE) periods.check();
+    else periods.stop = 1'b1;
 
     $display("METRIC %s doppler_class %s, %0d class changes, last DOPPLER.spread %0d", name,
              cdm_firmware::doppler_class_name(env.firmware.doppler_class),
