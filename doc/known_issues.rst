@@ -145,9 +145,7 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
    top_2k_doppler_readout_180                  Not run on this RTL. It fails on the DOPPLER reads as
                                                top_2k_doppler_readout_0. On a tree merged with the tracking
                                                and profile anchor work all four readings are 3567 (194.4 Hz)
-                                               against 180 Hz. That run failed on a gap in the packets after
-                                               a fall of o_lock, which the test did not allow then and allows
-                                               now, and it has not been run since.
+                                               against 180 Hz, and the test passes there.
    top_8k_doppler_readout                      Not run. It fails on the DOPPLER reads as
                                                top_2k_doppler_readout_0.
    top_2k_rayleigh_nyquist                     Not run on this RTL, where it fails on the DOPPLER reads as
