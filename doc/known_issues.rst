@@ -198,6 +198,141 @@ The tests below fail in the latest runs of ``make test`` and ``make test-long``.
                                                4.7) and one erased QPSK symbol spreads more bytes into twelve
                                                packets than RS can correct. The test still asks for every
                                                packet correct. In make test-long.
+   tb_lock_invariant_det                       The RTL does not yet implement CAR_DET and SAM_DET. Their
+                                               writes answer PSLVERR, so the checker keeps N = 20, and each
+                                               changed setting shows its violation in the step before the one
+                                               expected. The test passes on a tree merged with the tracking
+                                               and profile anchor work.
+   top_2k_true_mer                             NOISE_VAR reads 0.53 dB below the channel's noise at 20 dB C/N
+                                               on the flat channel, because the noise variance has no
+                                               decision-bias correction. MER_AVERAGE is within −0.05 to +0.03
+                                               dB of the true MER from 40 to 20 dB C/N. In the CI tier.
+   top_2k_true_mer_echo                        Through the 0 dB echo at 0.9·Ng MER_AVERAGE reads +0.44 and
+                                               +0.97 dB above the true MER at 25 and 20 dB C/N, and NOISE_VAR
+                                               0.44 and 1.03 dB below the channel's noise, because the
+                                               decision-bias table assumes Gaussian noise and the bias is
+                                               larger on a frequency-selective channel. The points from 40 to
+                                               30 dB pass. In the CI tier.
+   top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
+                                               C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
+                                               true MER.
+   top_8k_true_mer_echo                        MER_AVERAGE reads +0.50 and +0.95 dB above the true MER at 25
+                                               and 20 dB C/N and NOISE_VAR 0.52 and 1.01 dB below the
+                                               channel's noise, as in 2K.
+   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N, class from DOPPLER.
+                                               The RTL does not yet implement DOPPLER, whose reads answer
+                                               PSLVERR (top_2k_doppler_readout_0), so the firmware keeps the
+                                               fixed class and the APB check fails. Not run in this form. On
+                                               the same stimulus at the reset settings carrier lock fell 4.8
+                                               symbols after first lock at symbol 61.3, against 300 symbols
+                                               required (section 1.1), and every packet was correct. On a
+                                               tree merged with the tracking and profile anchor work first
+                                               lock comes at symbol 102.8 and is lost 8.0 symbols later in
+                                               the fixed class, before DOPPLER is valid (section 1.5), with 8
+                                               of 26 packets flagged and none wrong.
+   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz. Fails on the DOPPLER reads as
+                                               top_2k_rayleigh_100. Not run in this form. At the reset
+                                               settings carrier lock fell 3.5 symbols after first lock at
+                                               symbol 65.3, against 300 required, and no packet was
+                                               delivered. The tree merged with the tracking and profile
+                                               anchor work gives the same, in the fixed class before DOPPLER
+                                               is valid.
+   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Fails on the DOPPLER reads as
+                                               top_2k_rayleigh_100. Not run in this form. At the reset
+                                               settings lock fell 20.1 symbols after first lock at symbol
+                                               60.0, against 150 required. Of 412 packets 22 were flagged and
+                                               none was wrong.
+   top_2k_doppler_readout_0                    Every read of DOPPLER answers PSLVERR, because the RTL does
+                                               not yet implement it, and DOPPLER.valid is not seen by symbol
+                                               190.3. Lock came at symbol 62.3, and all 131 packets were
+                                               correct with no invariant violation.
+   top_2k_doppler_readout_100                  Fails on the DOPPLER reads as top_2k_doppler_readout_0. On a
+                                               tree merged with the tracking and profile anchor work
+                                               DOPPLER.valid is first seen at symbol 277.5, and all four
+                                               readings are 2208 (120.3 Hz) against 100 Hz within 20 Hz. That
+                                               reading selects the high class where the moderate class is
+                                               due.
+   top_2k_doppler_static                       Not run on this RTL. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. It passes on a tree merged with the
+                                               tracking and profile anchor work, where all four readings are
+                                               78 (4.3 Hz), the fixed class.
+   top_2k_doppler_readout_45                   Not run on this RTL. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. It passes on a tree merged with the
+                                               tracking and profile anchor work, where all four readings are
+                                               979 (53.4 Hz) against 45 Hz.
+   top_2k_doppler_readout_180                  Not run on this RTL. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. On a tree merged with the tracking
+                                               and profile anchor work all four readings are 3567 (194.4 Hz)
+                                               against 180 Hz, and the test passes there.
+   top_8k_doppler_readout                      Not run. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0.
+   top_2k_rayleigh_nyquist                     Not run on this RTL, where it fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. It passed before with the reset
+                                               settings. On a tree merged with the tracking and profile
+                                               anchor work no lock comes in 300 symbols, a restart follows at
+                                               symbol 225.3 and only 10 packets emerge, all flagged, against
+                                               12 required. The assertion of cdm_trk_anchor that the anchor
+                                               is never lost without a restart fires in that run.
+   top_2k_sfn_first_fade                       Not run on this RTL. It fails on the DOPPLER reads as
+                                               top_2k_doppler_readout_0. It passes on a tree merged with the
+                                               tracking and profile anchor work, with lock held 300.1 symbols
+                                               from first lock at 62.3 and 606 packets, none flagged.
+   top_2k_detector_moderate                    The RTL does not yet implement CAR_DET, so its write answers
+                                               PSLVERR. With the moderate CAR_GAIN and CAR_LOCK taken, o_lock
+                                               fell 5.48 symbol periods after the carrier step of 0.075
+                                               spacings and lock returned at symbol 97.0 with no packet
+                                               wrong. The test passes on a tree merged with the tracking and
+                                               profile anchor work, where o_lock falls 27.48 periods after the
+                                               step against N = 79.
+   top_2k_detector_fast                        Fails on the CAR_DET write as top_2k_detector_moderate. It
+                                               passes on a tree merged with the tracking and profile anchor
+                                               work, where o_lock falls 49.48 periods after the step of 0.1
+                                               spacings against N = 150.
+   top_2k_echo_ng_on                           A 0 dB echo at exactly Ng (512 samples) switched on at symbol
+                                               69.0 drops o_lock 5.62 symbols later, and it does not return
+                                               within 40 symbols, because the RTL still reads the profile over
+                                               the fixed range Ng/2 ± P/2 (section 1.1). Of 171 packets 3
+                                               were flagged and none was wrong. On a tree merged with the
+                                               tracking and profile anchor work lock returns 10.63 symbols
+                                               after the switch, but each of the 100 packets after it is
+                                               flagged, so the lock period delivers 97 where 106 are
+                                               expected.
+   top_8k_echo_ng_on                           Not run on this RTL, where the cause of top_2k_echo_ng_on
+                                               applies in 8K. On a tree merged with the tracking and profile
+                                               anchor work o_lock falls 1.62 symbols after the switch with
+                                               pilot_phase_ok 0 and returns 19.25 symbols after it, against
+                                               16. Of 820 packets 114 are flagged and none is wrong.
+   top_2k_rayleigh_30_hold                     Not run to the end on this RTL. It passes on a tree merged
+                                               with the tracking and profile anchor work, with lock held
+                                               300.1 symbols from first lock and 1223 packets, 42 flagged and
+                                               none wrong.
+   top_8k_rayleigh_10_hold                     Not run, so no result is known for the reset settings at 10 Hz
+                                               in 8K.
+   top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
+                                               which does not return within 40 symbols, because the path
+                                               reads as one before the window's path (section 1.1). On a
+                                               tree merged with the tracking and profile anchor work lock
+                                               returns 10.63 symbols after the switch, within the 16
+                                               required, but the lock period from 79.6 to 109.0 delivers 97
+                                               packets where 106 are expected, because the first packet
+                                               comes 3.62 symbols after the rise (section 1.5).
+   top_8k_sfn_on                               The same in 8K at 1843 samples: o_lock does not return within
+                                               30 symbols of the switch.
+   top_2k_sfn_off                              The echo switched off at symbol 69.0 drops o_lock at 73.36
+                                               with the three loop locks and the pilot phase held, and o_lock
+                                               is back at 76.17, within the 16 symbols required. The first
+                                               packet after the rise is packet 280, 4.5 symbols later, and
+                                               packets 253 to 279 are never delivered. The 14 packets missing
+                                               from the locked period from 76.2 to 109.0 (105 where 119 are
+                                               expected) are those of its first 4.5 symbols, which deliver
+                                               nothing. No decoder restart was seen at the decoder boundary.
+                                               By reasoning, LOCKED is entered on outer sync, and the outer
+                                               decoder then still refills its Forney deinterleaver (2244
+                                               bytes) and waits for a group start, about 12 to 20 packets,
+                                               before its first output. The lock-period rule counts packets
+                                               from the rise of o_lock and so misses them. The tree merged
+                                               with the tracking and profile anchor work gives the same
+                                               figures.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -394,6 +529,31 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                stream that starts late after lock is not bounded by the
                                                hold. N is taken at the rise, and a later write of CAR_DET or
                                                SAM_DET does not change the hold in progress.
+   Doppler class after first lock              At the reset DOPPLER_CFG.avg_log2 of 8 the readout is valid
+                                               only after 256 symbols of pilot sums, so firmware that follows
+                                               the class (interface specification, section 8.7) runs the
+                                               first 200 or more symbols after first lock in the fixed class,
+                                               which holds up to 30 Hz in 2K and 7.5 Hz in 8K. The holds of
+                                               300 symbols from first lock at 100 and 180 Hz in 2K and 150
+                                               symbols at 45 Hz in 8K (top_2k_rayleigh_100,
+                                               top_2k_doppler_180, top_8k_doppler_45) then depend on the
+                                               fixed class holding well past its range, and the class
+                                               followed in top_2k_rayleigh_nyquist never changes within its
+                                               run. Found by reasoning.
+   Packets after a relock                      After a loss of lock with a path switched, o_lock rises 3.6 to
+                                               4.5 symbols before the first packet (top_2k_sfn_on,
+                                               top_2k_sfn_off, on the tree merged with the tracking and
+                                               profile anchor work as well). The packets of those symbols are
+                                               never delivered, so a locked period falls short of the
+                                               multiplex's packet rate by 13 to 17 packets. By reasoning,
+                                               LOCKED is entered on outer sync, before the outer decoder has
+                                               refilled its Forney deinterleaver and reached a group start.
+   Mode tests end near first lock              Most mode, guard, rate and bandwidth tests stop once their
+                                               packet count is reached, within about half a symbol of the
+                                               rise of o_lock, because packets flow about 12 symbols before
+                                               lock when all three loops are awaited. The lock invariant can
+                                               hardly fail in them. A hold after lock in the shared test
+                                               class would fix it.
    Paths within 200 ps                         6 endpoints in the last make synth (section 1.3). The FFT
                                                window magnitude stage in cdm_fft still holds the absolute
                                                values, a compare and an add. In unit synthesis i_timing_valid
