@@ -1197,7 +1197,14 @@ the first class is the reset state of the registers.
    Doppler held, 8K guard 1/4  up to 7.5 Hz      up to 45 Hz       up to 45 Hz
    ==========================  ================  ================  ================
 
-Firmware starts in the fixed class. Each time ``DOPPLER.valid`` is set and
+The registers reset to the fixed class, which firmware keeps for fixed
+reception. Firmware that follows the readout writes the moderate class with
+the rest of the set-up, because the first reading comes only after 2^8
+passes at the reset ``DOPPLER_CFG.avg_log2`` (about symbol 280 after a
+retune), long after first lock, and the fixed class holds only up to 30 Hz
+in 2K guard 1/4. On a static channel the moderate class then stays in use,
+with its wider threshold, until the first reading selects the fixed class.
+Each time ``DOPPLER.valid`` is set and
 ``spread`` has a new value, firmware compares the reading with the leave
 range of the present class. A reading inside it selects the class whose
 enter range holds the reading, and firmware then writes ``CAR_GAIN``,

@@ -421,7 +421,8 @@ package cdm_fw_pkg;
       return doppler_class_of(spread);
     endfunction
 
-    // Firmware starts in the fixed class, the reset state of the registers
+    // The reset state of the registers is the fixed class. A firmware that
+    // follows the readout starts in the moderate class (add_doppler_class).
     int unsigned doppler_class         = DOPPLER_FIXED;
     int unsigned doppler_spread        = 0;
     bit          doppler_valid         = 1'b0;

@@ -206,6 +206,7 @@ class cdm_doppler_test extends cdm_top_test;
     env.wait_packets(settle_packets, 80, done);
     if (!done) return;
     env.wait_mid_symbol();
+    env.allow_lock_loss("carrier step");
     step.offset = 2.0 * threshold;
     step_cycle = env.cycle;
     $display("%s: carrier steps by %.4f spacings, twice the invariant threshold, at symbol %.2f",
@@ -295,6 +296,7 @@ class cdm_doppler_test extends cdm_top_test;
       repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
     end
     at_symbol = env.source.channel.samples / period + 2;
+    env.allow_lock_loss($sformatf("path switched %s", on ? "on" : "off"));
     env.source.channel.switch_echo(switched_path, on, int'(at_symbol));
     while (env.source.channel.samples < at_symbol * period) @(posedge env.pins.clk);
     switched_at = env.symbols_now();
@@ -353,7 +355,12 @@ class cdm_doppler_test extends cdm_top_test;
     env.config_h.rate = rate;
     env.build();
     add_channel();
-    if (fixed_class >= 0) env.firmware.add_doppler_class(fixed_class);
+    if (!lock_required) env.allow_lock_loss("lock only reported", 1'b1);
+    if (fixed_class >= 0) begin
+      env.firmware.add_doppler_class(fixed_class);
+    end else if (follow_doppler) begin
+      env.firmware.add_doppler_class(cdm_firmware::DOPPLER_MODERATE);
+    end
     symbols = lock_symbols + hold_symbols + run_symbols + 40;
     if (check_readout || readout_below_class >= 0) begin
       symbols += readout_wait() + READOUTS * READOUT_SPACING;
