@@ -288,6 +288,36 @@ made. The results are listed below.
                                    one more outer sync phase, FIFO full and drop
    ==============================  ==============================================================
 
+A second run of ``make coverage-full JOBS=2`` was made on the tree of commit
+``380f5bb``, at a lower priority than the other work on the machine, and
+stopped after 2 hours 40 minutes of wall time. It ran the list in order, so
+every unit test and the first nine top-level tests ended. The merge by
+``make coverage COVERAGE_LIST=dv/coverage_full.txt COVERAGE_NO_RUN=1`` failed
+as it must, and its figures are listed below.
+
+.. table:: Second stopped full run, merged by make coverage COVERAGE_NO_RUN=1
+
+   ==============================  ==============================================================
+   Item                            Result
+   ==============================  ==============================================================
+   Tests merged                    50 of 138: every unit test and top_2k_qpsk_echo,
+                                   top_2k_fifo_overflow, top_8k_guard_1_32, top_2k_tps_acq,
+                                   top_2k_64qam_7_8, top_5mhz_carrier_mer, top_2k_reset_apb,
+                                   top_2k_signal_loss and top_8k_ppm_p100
+   Failed in Verilator             top_2k_stats, because of the pair file of the testbench (design review,
+                                   U6), fixed after this tree
+   Not run                         77 top-level runs
+   Known failures, not merged      10
+   Lines                           7412 / 7487, 99.0%
+   Branches                        3563 / 3653, 97.5%
+   Cover bins hit                  146 of 385
+   ==============================  ==============================================================
+
+Neither run covers every test, so the full figures required of
+``make coverage-full`` have not been measured, and no cover bin is yet listed
+with a reason for being missed. The full run needs about 15 hours of CPU on
+an otherwise idle machine.
+
 4. Uncovered Areas
 ==================
 
