@@ -235,10 +235,10 @@ violation, an unrouted net or an equivalence that was not proved.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on the tree that carries
-the tuner word in the guard, the relock from SYNC, the re-timed correlator
-read, Farrow trim, FFT block shift, MER products and profile centre, the
-estimate noise correction and the narrow carrier tracking set. The slacks
+The full design was synthesized by ``make synth`` on the merged tree that
+carries the gain hold after the estimate fill, the accumulated tracking
+errors and the Doppler readout, the read-range anchor of the profile and the
+CSI classes of the MER readout. The slacks
 below are taken with ideal clocks and wires estimated from fan-out, at the
 slow corner, before any repair. Hold, the fast corner and routed wires are
 not covered by this run.
@@ -248,14 +248,14 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              310,743
-   Registers                          67,730
-   Area, cells and macros             214,867 um2
-   Worst setup slack                  +141.6 ps
+   Cells                              375,410
+   Registers                          77,532
+   Area, cells and macros             224,366 um2
+   Worst setup slack                  +157.0 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            6
-   Spare time by the layout estimate  331 ps
-   Run time                           160 s wall, 128 s CPU
+   Endpoints within 200 ps            5
+   Spare time by the layout estimate  398 ps
+   Run time                           161 s wall, 246 s CPU
    =================================  ===============
 
 The run time was taken on a machine shared with other jobs. Synthesis trades
@@ -276,15 +276,18 @@ listed below, grouped by the registers they start and end at.
    ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
    ==============================================  ==========  =================
-   Rotator pilot to its partial products           4           +141.6 to +193.2
-   (cdm_trk_rot)
-   Noise factor to the noise variance partial      2           +150.0 to +174.7
-   products (cdm_eqm_mer)
+   Class gain index to the error gain of a CSI     4           +157.0 to +186.0
+   class (cdm_eqm_class)
+   Held pilot product to the lag-1 coherence sum   1           +181.0
+   (cdm_trk_dop)
    ==============================================  ==========  =================
 
-By the layout estimate the latest path runs within the per-carrier word
-update of the equalizer (``cdm_eqm_carrier``), with 331 ps to spare. The clock
-period of the constraints was not changed.
+The earlier tree, before these changes, gave +141.6 ps on the rotator partial products, which now have more than
+200 ps. By the layout estimate the latest path runs from the class gain index
+to the error gain of ``cdm_eqm_class``, with 398 ps to spare. The run warns
+that four reads of the class sum arrays in ``cdm_eqm_class`` can pass the end
+of their 14 entries (the index has 4 bits), which the known issues list. The
+clock period of the constraints was not changed.
 
 5.2 Layout of Units
 -------------------

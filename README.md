@@ -183,7 +183,7 @@ this round's re-timing, and their tests passed again in the latest
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded | every property | `make formal` |
 | Mutants | 48 rows: 32 killed, 14 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
 | CI in a clean clone with an empty HOME | 8 cores: passed in 23.3 min (lint 3 s, make test 420 s, elab 0 s, mutants 205 s, formal 65 s, coverage 686 s, 6,194 s of CPU); 2 cores: about 45 min, measured step by step (make test 1206 s, mutants about 460 s, formal 65 s, coverage 867 s) ; with the hold after lock and top_2k_stats in coverage, estimated at about 30 min on 8 cores and 55 min on 2, not yet timed (verification plan, section 2.3) | 100 minutes on 2 cores, half an hour on 8 | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +141.6 ps (tracking rotator), 6 endpoints within 200 ps, 310,743 cells, 67,730 registers; 331 ps to spare by the synthesis layout estimate | no negative slack, 200 ps kept for layout | `make synth` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +157.0 ps (CSI class gains of the equalizer), 5 endpoints within 200 ps, 375,410 cells, 77,532 registers; 398 ps to spare by the synthesis layout estimate | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of every unit from one configuration and SDC | all eleven units routed with 0 DRC, setup and hold met at both corners and the routed netlist equal to its RTL | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not finished: 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
 
