@@ -88,251 +88,70 @@ The features below are built only in part.
 1.2 Failing tests
 -----------------
 
-The tests below fail in the latest runs of ``make test`` and ``make test-long``.
+The tests below fail, or were not run, on the merged tree. ``make test`` was run whole
+and ``make test-long`` only in part (section 1.4).
 
 .. table:: Failing tests
 
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_8k_true_mer_echo                        At 40 dB C/N MER_AVERAGE reads 0.31 dB below the true MER
-                                               against the 0.3 dB limit (42.33 against 42.64 dB). The
-                                               block's own noise floor shows there (design review W1), about
-                                               53.9 dB implied by the two figures, while the model's readout
-                                               of the same scheme is +0.06 dB. The points from 35 to 20 dB C/N
-                                               (−0.22 to +0.01 dB) and NOISE_VAR at every point (within
-                                               0.28 dB) pass.
-   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N, at the reset
-                                               settings. Carrier lock falls 4.8 symbols after first lock at
-                                               symbol 61.3, against 300 symbols required, as measured before
-                                               the accumulated errors were added, which leave the reset
-                                               behaviour unchanged. Every packet delivered is correct. With
-                                               the moderate class of the interface specification (section
-                                               8.7) programmed, lock held 300.1 symbols and all 604 packets
-                                               were correct (section 1.1), so the test passes once the
-                                               testbench firmware programs the class.
-   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz, at the reset settings. Carrier
-                                               lock falls 3.5 symbols after first lock at symbol 65.3,
-                                               against 300 required, and no packet is delivered in the run
-                                               (measured before the accumulated errors were added). With the
-                                               high class programmed, all three loops stayed locked (carrier
-                                               residual within 0.0046 spacings) but the outer decoder lost
-                                               sync 1.5 symbols after first lock at symbol 67.3, and again no
-                                               packet was delivered.
-   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz, at the reset settings. Lock
-                                               falls 20.1 symbols after first lock at symbol 60.0, against
-                                               150 required (measured before the accumulated errors were
-                                               added). Of 412 packets 22 are flagged and none is wrong. Not
-                                               run with the high class programmed.
-   top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
-                                               which does not return within 40 symbols, because the path
-                                               reads as one before the window's path (section 1.1).
-   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N. Carrier lock falls
-                                               4.8 symbols after first lock at symbol 61.3, against 300
-                                               symbols required (section 1.1). Every packet delivered is
-                                               correct. The test held lock over 40 symbols before it was
-                                               lengthened and before the tracking set was narrowed.
-   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz. Carrier lock falls 3.5 symbols
-                                               after first lock at symbol 65.3, against 300 required, and no
-                                               packet is delivered in the run.
-   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Lock falls 20.1 symbols after
-                                               first lock at symbol 60.0, against 150 required. Of 412
-                                               packets 22 are flagged and none is wrong.
-   top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock
-                                               5.6 symbols later, and lock returns 10.6 symbols after the
-                                               switch, within the 16 required. The locked period from symbol
-                                               79.6 to 109.0 delivers 97 packets where at least 106 are
-                                               expected, because o_lock rises before the Forney fill that
-                                               follows the loss of outer sync has ended (section 1.1). Every
-                                               packet is correct or flagged.
-   top_8k_sfn_on                               The same in 8K at 1843 samples: o_lock does not return within
-                                               30 symbols of the switch.
-   top_2k_sfn_off                              After the echo is switched off lock returns 7.2 symbols later,
-                                               within the 16 required, but the locked period from symbol 76.2
-                                               to 109.0 delivers 105 packets where at least 119 are expected.
-   reset_unknown                               GAIN_HOLD, GAIN_CHANGES, CAR_DET, SAM_DET, DOPPLER, DOPPLER_CFG
-                                               and TIM_ANCHOR answer PSLVERR, because the register map holds
-                                               them and the RTL does not yet. Every other check passes. make
-                                               netlist-reset-target fails for the same reason. In the CI tier.
-   reset_unknown_tuner                         The same seven registers. The tuner word moves from 0x800 to
-                                               0x859 in 36 updates, and every other check passes. make
-                                               netlist-reset-tuner fails for the same reason. In the CI tier.
-   ctrl_regs                                   GAIN_HOLD (0x024), GAIN_CHANGES (0x0B8) and TIM_ANCHOR (0x160)
-                                               are in the register map but not yet in the register file, so
-                                               every access to them answers PSLVERR (1,557 errors, all at
-                                               those addresses). The Doppler class registers CAR_DET,
-                                               SAM_DET, DOPPLER and DOPPLER_CFG pass.
-                                               to 109.0 delivers 105 packets where at least 119 are expected,
-                                               for the reason given for top_2k_sfn_on.
-   ctrl_regs                                   GAIN_HOLD, GAIN_CHANGES, CAR_DET, SAM_DET, DOPPLER and
-                                               DOPPLER_CFG are defined in the register map but not yet built
-                                               in the control unit, so their accesses answer PSLVERR.
-                                               TIM_ANCHOR and every older register match the model.
-   top_8k_64qam_echo_floor                     Not run as its own test. top_8k_64qam_echo, with the same
-                                               stimulus and seed, gives an equalizer MER of 54.73 dB against
-                                               the earlier 61.5 dB (section 1.3).
-   top_8k_budget_held_floor                    Not run as its own test. The channel-estimate line of
-                                               top_8k_budget_held reads −50.5 dB in its last recorded run,
-                                               above the earlier −53.3 dB (section 1.3).
-   top_2k_acq_echo_460                         2K 64-QAM 2/3 at 30 dB C/N through a 0 dB echo at 460 samples.
-                                               No correct packet comes within 160 symbols of reset, against
-                                               140 required. LOCK_STATE reads CP_SEARCH at symbol 160.0 and
-                                               LOOP from 164.3 to the end of the run at 200, and 82 correct
-                                               packets are delivered after symbol 160. The test at 461
-                                               samples is top_2k_acq_echo_090. In the CI tier.
-   top_2k_gain_static                          On the flat channel at 30 dB C/N o_agc_gain changes twice
-                                               after the lock state has passed FILL (at symbol 59.1), the
-                                               first at symbol 73.9. GAIN_CHANGES answers PSLVERR, because
-                                               the register is not implemented yet.
-   top_2k_64qam_echo_floor                     The equalizer MER reads 60.898 dB, 0.002 dB under the earlier
-                                               60.9 dB. top_2k_64qam_echo passes its 45 dB limit with the
-                                               same figure.
-   top_2k_true_mer_echo6                       Through the 6 dB echo at 0.3·Ng MER_AVERAGE reads +0.72 dB
-                                               above the true MER and NOISE_VAR 0.99 dB below the channel's
-                                               noise at 20 dB C/N. At 30 and 25 dB both lie within ±0.07 dB.
-   top_2k_agc_step                             2K QPSK 1/2 with a 6 dB level step down and back up while
-                                               locked. The tuner word follows both steps (0x804 to 0x863 and
-                                               back to 0x805) and no packet is wrong or missing, but 24 of 72
-                                               packets are flagged, because the symbol after each tuner word
-                                               change after fill is now erased (front-end datasheet, section
-                                               4.7) and one erased QPSK symbol spreads more bytes into twelve
-                                               packets than RS can correct. The test still asks for every
-                                               packet correct. In make test-long.
-   tb_lock_invariant_det                       The RTL does not yet implement CAR_DET and SAM_DET. Their
-                                               writes answer PSLVERR, so the checker keeps N = 20, and each
-                                               changed setting shows its violation in the step before the one
-                                               expected. The test passes on a tree merged with the tracking
-                                               and profile anchor work.
-   top_2k_true_mer                             NOISE_VAR reads 0.53 dB below the channel's noise at 20 dB C/N
-                                               on the flat channel, because the noise variance has no
-                                               decision-bias correction. MER_AVERAGE is within −0.05 to +0.03
-                                               dB of the true MER from 40 to 20 dB C/N. In the CI tier.
-   top_2k_true_mer_echo                        Through the 0 dB echo at 0.9·Ng MER_AVERAGE reads +0.44 and
-                                               +0.97 dB above the true MER at 25 and 20 dB C/N, and NOISE_VAR
-                                               0.44 and 1.03 dB below the channel's noise, because the
-                                               decision-bias table assumes Gaussian noise and the bias is
-                                               larger on a frequency-selective channel. The points from 40 to
-                                               30 dB pass. In the CI tier.
-   top_8k_true_mer                             NOISE_VAR reads 0.52 dB below the channel's noise at 20 dB
-                                               C/N, as in 2K. MER_AVERAGE is within −0.04 to +0.03 dB of the
-                                               true MER.
-   top_8k_true_mer_echo                        MER_AVERAGE reads +0.50 and +0.95 dB above the true MER at 25
-                                               and 20 dB C/N and NOISE_VAR 0.52 and 1.01 dB below the
-                                               channel's noise, as in 2K.
-   top_2k_rayleigh_100                         2K 16-QAM, two paths at 100 Hz, 30 dB C/N, class from DOPPLER.
-                                               The RTL does not yet implement DOPPLER, whose reads answer
-                                               PSLVERR (top_2k_doppler_readout_0), so the firmware keeps the
-                                               fixed class and the APB check fails. Not run in this form. On
-                                               the same stimulus at the reset settings carrier lock fell 4.8
-                                               symbols after first lock at symbol 61.3, against 300 symbols
-                                               required (section 1.1), and every packet was correct. On a
-                                               tree merged with the tracking and profile anchor work first
-                                               lock comes at symbol 102.8 and is lost 8.0 symbols later in
-                                               the fixed class, before DOPPLER is valid (section 1.5), with 8
-                                               of 26 packets flagged and none wrong.
-   top_2k_doppler_180                          2K QPSK, two paths at 180 Hz. Fails on the DOPPLER reads as
-                                               top_2k_rayleigh_100. Not run in this form. At the reset
-                                               settings carrier lock fell 3.5 symbols after first lock at
-                                               symbol 65.3, against 300 required, and no packet was
-                                               delivered. The tree merged with the tracking and profile
-                                               anchor work gives the same, in the fixed class before DOPPLER
-                                               is valid.
-   top_8k_doppler_45                           8K 16-QAM, two paths at 45 Hz. Fails on the DOPPLER reads as
-                                               top_2k_rayleigh_100. Not run in this form. At the reset
-                                               settings lock fell 20.1 symbols after first lock at symbol
-                                               60.0, against 150 required. Of 412 packets 22 were flagged and
-                                               none was wrong.
-   top_2k_doppler_readout_0                    Every read of DOPPLER answers PSLVERR, because the RTL does
-                                               not yet implement it, and DOPPLER.valid is not seen by symbol
-                                               190.3. Lock came at symbol 62.3, and all 131 packets were
-                                               correct with no invariant violation.
-   top_2k_doppler_readout_100                  Fails on the DOPPLER reads as top_2k_doppler_readout_0. On a
-                                               tree merged with the tracking and profile anchor work
-                                               DOPPLER.valid is first seen at symbol 277.5, and all four
-                                               readings are 2208 (120.3 Hz) against 100 Hz within 20 Hz. That
-                                               reading selects the high class where the moderate class is
-                                               due.
-   top_2k_doppler_static                       Not run on this RTL. It fails on the DOPPLER reads as
-                                               top_2k_doppler_readout_0. It passes on a tree merged with the
-                                               tracking and profile anchor work, where all four readings are
-                                               78 (4.3 Hz), the fixed class.
-   top_2k_doppler_readout_45                   Not run on this RTL. It fails on the DOPPLER reads as
-                                               top_2k_doppler_readout_0. It passes on a tree merged with the
-                                               tracking and profile anchor work, where all four readings are
-                                               979 (53.4 Hz) against 45 Hz.
-   top_2k_doppler_readout_180                  Not run on this RTL. It fails on the DOPPLER reads as
-                                               top_2k_doppler_readout_0. On a tree merged with the tracking
-                                               and profile anchor work all four readings are 3567 (194.4 Hz)
-                                               against 180 Hz, and the test passes there.
-   top_8k_doppler_readout                      Not run. It fails on the DOPPLER reads as
-                                               top_2k_doppler_readout_0.
-   top_2k_rayleigh_nyquist                     Not run on this RTL, where it fails on the DOPPLER reads as
-                                               top_2k_doppler_readout_0. It passed before with the reset
-                                               settings. On a tree merged with the tracking and profile
-                                               anchor work no lock comes in 300 symbols, a restart follows at
-                                               symbol 225.3 and only 10 packets emerge, all flagged, against
-                                               12 required. The assertion of cdm_trk_anchor that the anchor
-                                               is never lost without a restart fires in that run.
-   top_2k_sfn_first_fade                       Not run on this RTL. It fails on the DOPPLER reads as
-                                               top_2k_doppler_readout_0. It passes on a tree merged with the
-                                               tracking and profile anchor work, with lock held 300.1 symbols
-                                               from first lock at 62.3 and 606 packets, none flagged.
-   top_2k_detector_moderate                    The RTL does not yet implement CAR_DET, so its write answers
-                                               PSLVERR. With the moderate CAR_GAIN and CAR_LOCK taken, o_lock
-                                               fell 5.48 symbol periods after the carrier step of 0.075
-                                               spacings and lock returned at symbol 97.0 with no packet
-                                               wrong. The test passes on a tree merged with the tracking and
-                                               profile anchor work, where o_lock falls 27.48 periods after the
-                                               step against N = 79.
-   top_2k_detector_fast                        Fails on the CAR_DET write as top_2k_detector_moderate. It
-                                               passes on a tree merged with the tracking and profile anchor
-                                               work, where o_lock falls 49.48 periods after the step of 0.1
-                                               spacings against N = 150.
-   top_2k_echo_ng_on                           A 0 dB echo at exactly Ng (512 samples) switched on at symbol
-                                               69.0 drops o_lock 5.62 symbols later, and it does not return
-                                               within 40 symbols, because the RTL still reads the profile over
-                                               the fixed range Ng/2 ± P/2 (section 1.1). Of 171 packets 3
-                                               were flagged and none was wrong. On a tree merged with the
-                                               tracking and profile anchor work lock returns 10.63 symbols
-                                               after the switch, but each of the 100 packets after it is
-                                               flagged, so the lock period delivers 97 where 106 are
-                                               expected.
-   top_8k_echo_ng_on                           Not run on this RTL, where the cause of top_2k_echo_ng_on
-                                               applies in 8K. On a tree merged with the tracking and profile
-                                               anchor work o_lock falls 1.62 symbols after the switch with
-                                               pilot_phase_ok 0 and returns 19.25 symbols after it, against
-                                               16. Of 820 packets 114 are flagged and none is wrong.
-   top_2k_rayleigh_30_hold                     Not run to the end on this RTL. It passes on a tree merged
-                                               with the tracking and profile anchor work, with lock held
-                                               300.1 symbols from first lock and 1223 packets, 42 flagged and
-                                               none wrong.
-   top_8k_rayleigh_10_hold                     Not run, so no result is known for the reset settings at 10 Hz
-                                               in 8K.
-   top_2k_sfn_on                               A 0 dB echo at 0.9·Ng switched on at symbol 69.0 drops o_lock,
-                                               which does not return within 40 symbols, because the path
-                                               reads as one before the window's path (section 1.1). On a
-                                               tree merged with the tracking and profile anchor work lock
-                                               returns 10.63 symbols after the switch, within the 16
-                                               required, but the lock period from 79.6 to 109.0 delivers 97
-                                               packets where 106 are expected, because the first packet
-                                               comes 3.62 symbols after the rise (section 1.5).
-   top_8k_sfn_on                               The same in 8K at 1843 samples: o_lock does not return within
-                                               30 symbols of the switch.
-   top_2k_sfn_off                              The echo switched off at symbol 69.0 drops o_lock at 73.36
-                                               with the three loop locks and the pilot phase held, and o_lock
-                                               is back at 76.17, within the 16 symbols required. The first
-                                               packet after the rise is packet 280, 4.5 symbols later, and
-                                               packets 253 to 279 are never delivered. The 14 packets missing
-                                               from the locked period from 76.2 to 109.0 (105 where 119 are
-                                               expected) are those of its first 4.5 symbols, which deliver
-                                               nothing. No decoder restart was seen at the decoder boundary.
-                                               By reasoning, LOCKED is entered on outer sync, and the outer
-                                               decoder then still refills its Forney deinterleaver (2244
-                                               bytes) and waits for a group start, about 12 to 20 packets,
-                                               before its first output. The lock-period rule counts packets
-                                               from the rise of o_lock and so misses them. The tree merged
-                                               with the tracking and profile anchor work gives the same
-                                               figures.
+   top_2k_rayleigh_100                         With the firmware in the moderate Doppler class from the
+                                               set-up, lock at symbol 102.8 is lost 9.0 symbols later against
+                                               300 required, 10 of 28 packets flagged, none wrong; on the
+                                               tree of the tracking work alone a scratch run with the moderate class
+                                               held 300 symbols, so the loss comes with the merge of the gain
+                                               hold, the anchor or the hold after lock, and its cause has not
+                                               been found.
+   top_2k_doppler_180                          Moderate class from the set-up; lock at symbol 78.5 is lost
+                                               16.1 symbols later against 300 required, 2 packets delivered,
+                                               both flagged, none wrong.
+   top_8k_doppler_45                           Moderate class from the set-up; lock at symbol 56.3 is lost
+                                               17.1 symbols later against 150 required, 363 packets, 20
+                                               flagged, none wrong.
+   top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at symbol 277.5 against 100 Hz,
+                                               within the limit, but o_lock falls inside seven holds after
+                                               lock, as in top_2k_rayleigh_100.
+   top_2k_doppler_readout_0                    Not run on the merged tree; before the Doppler registers were
+                                               built every read of DOPPLER answered PSLVERR.
+   top_8k_doppler_readout                      Not run on the merged tree.
+   top_8k_rayleigh_10_hold                     Not run on the merged tree.
+   top_2k_rayleigh_30_hold                     Reset settings, two Rayleigh paths at 30 Hz: lock at symbol
+                                               61.1 is lost 6.6 symbols later against 300 required, 137
+                                               packets, 3 flagged, none wrong; it held 300.1 symbols on a
+                                               tree of the tracking and anchor work without the gain hold, so
+                                               the loss comes with the merge and its cause has not been
+                                               found.
+   top_2k_rayleigh_nyquist                     Reported-only test, not run on the merged tree; on the tree of
+                                               the tracking and anchor work it gave 10 packets, all flagged,
+                                               and the assertion of cdm_trk_anchor that the anchor is kept
+                                               without a restart fired.
+   top_2k_sfn_on                               Lock returns 10.63 symbols after the 0 dB echo at 0.9 Ng is
+                                               switched on, within the 16 required, but the locked period
+                                               from symbol 79.6 to 109.0 delivers 97 packets where at least
+                                               106 are expected, because o_lock rises with outer sync before
+                                               the Forney fill after the sync loss has ended (first packet
+                                               3.6 symbols after the rise).
+   top_8k_sfn_on                               Not run on the merged tree; on the tree of the tracking and
+                                               anchor work it was not run either, and before the anchor lock
+                                               did not return within 30 symbols.
+   top_2k_sfn_off                              Lock returns 7.63 symbols after the echo is switched off, but
+                                               the locked period from symbol 76.7 to 109.0 delivers 105
+                                               packets where at least 117 are expected, for the reason given
+                                               for top_2k_sfn_on (first packet 4.0 symbols after the rise).
+   top_2k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked: lock
+                                               returns 18.69 symbols after the switch against 16, and the
+                                               locked period from symbol 87.7 delivers 65 packets where at
+                                               least 77 are expected; 76 of 242 packets flagged, none wrong.
+   top_8k_echo_ng_on                           Not run on the merged tree; on the tree of the tracking and
+                                               anchor work lock returned 19.25 symbols after the switch
+                                               against 16, 114 of 820 packets flagged, none wrong.
+   top_2k_64qam_echo_floor                     Equalizer MER 60.898 dB, 0.002 dB below the earlier 60.9 dB;
+                                               top_2k_64qam_echo passes its 45 dB requirement with the same
+                                               figure.
+   top_8k_64qam_echo_floor                     Stopped, not run to its end on the merged tree;
+                                               top_8k_64qam_echo on the same stimulus and seed gives 61.239
+                                               dB against the earlier 61.5 dB.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -458,45 +277,41 @@ The sign-off steps below have not been run in full.
                                                through about 110,870 clocks, and the lock state is past AGC
                                                (CP_SEARCH) at the end. In the second case the tuner word
                                                moves from 0x800 to 0x859 in 36 updates, with the AGC window
-                                               shortened to 256 samples. Both fail only on the seven
-                                               registers that the RTL does not yet carry (failing tests
-                                               above). make netlist-top (top_2k_qpsk on the netlist of make
+                                               shortened to 256 samples. Both were run before the seven
+                                               new registers were in the RTL and failed only on them; the
+                                               RTL runs of the same benches (reset_unknown,
+                                               reset_unknown_tuner, make test) pass on the merged tree, and
+                                               the netlist runs were not repeated. make netlist-top (top_2k_qpsk on the netlist of make
                                                synth) did not finish: it was stopped after 5,625 s at 500,000
                                                clocks, about 90 clocks a second, where the test needs about
                                                6.85 million clocks (about 21 hours). The netlist bench leaves
                                                out the monitors that read nets inside the block.
-                                               proved equal to its RTL: cdm_sdm, cdm_tps, cdm_outer, cdm_vit,
-                                               cdm_fft, cdm_ctrl, cdm_fe, cdm_trk, cdm_chest and cdm_acq
-                                               (implementation datasheet, section 5.2). cdm_eqm missed after
-                                               two runs: detailed routing ended with 62 violations, mostly
-                                               end-of-line and cut spacing on V4 near a macro column, and
-                                               extraction then stopped, so it has no routed timing and no
-                                               equivalence proof. Its best figures are +976.6 ps setup and
-                                               +3.3 ps hold after global routing. The units were laid out on
-                                               the RTL of their own commit, before the last merges of the
-                                               tracking and equalizer changes for some of them (the datasheet
-                                               names each commit). No KLayout DRC or LVS was run.
-   Netlist simulation                          make netlist-reset passes with a 2K QPSK signal: control
-                                               outputs known in every clock, all registers at their reset
-                                               values and the lock state past AGC (CP_SEARCH) after 110,315
-                                               clocks, 645 s of wall time. make netlist-top (top_2k_qpsk on
-                                               the netlist of make synth) did not finish: it was stopped
-                                               after 5,625 s at 500,000 clocks, about 90 clocks a second,
-                                               where the test needs about 6.85 million clocks (about 21
-                                               hours). The netlist bench leaves out the monitors that read
-                                               nets inside the block.
-   Long tier with the hold after lock          The hold after lock was run in every CI top-level test that
-                                               locks and in the long-tier tests top_2k_fade,
-                                               top_2k_hard_reset, top_2k_agc_step, top_2k_frame_timeout,
-                                               top_2k_signal_loss, top_2k_lock_wait, top_2k_stats_retune,
-                                               top_2k_mer_16qam, top_2k_acq_m84_1_4 and top_2k_true_mer_echo
-                                               (make test TESTS=...), and no hold failed. The rest of the long tier, top_8k_64qam_echo
-                                               included, has not been run with it, so a test there may now
-                                               fail on a fall of o_lock inside a hold.
-   CI time on eight cores                      Estimated at about 30 minutes with the hold and top_2k_stats in
-                                               make coverage, between about 25 and 32, from runs on a loaded
-                                               machine (verification plan, section 2.3). No timed run of
-                                               bash .ci/run was made.
+   Long tier on the merged tree                make test passed whole on the merged tree (84 passed). Of make
+                                               test-long only 26 tests were run on it (make test-long
+                                               TESTS=...): top_2k_rayleigh_100, top_2k_doppler_180,
+                                               top_8k_doppler_45, top_2k_doppler_readout_100,
+                                               top_2k_doppler_static, top_2k_rayleigh_30_hold,
+                                               top_2k_detector_moderate, top_2k_sfn_on, top_2k_sfn_off,
+                                               top_2k_echo_ng_on, top_2k_sfn_first_fade, top_2k_agc_step,
+                                               top_2k_gain_static, top_8k_64qam_echo,
+                                               top_2k_64qam_echo_floor, top_8k_budget_held,
+                                               top_2k_true_mer_echo, top_8k_true_mer_echo,
+                                               top_2k_true_mer_echo6, top_2k_acq_echo_095,
+                                               top_8k_acq_echo_050, top_2k_fade, top_2k_lock_wait and
+                                               top_8k_carrier_step passed or failed as section 1.2 gives, and
+                                               top_8k_64qam_echo_floor and top_8k_budget_held_floor were
+                                               stopped. The rest of the long tier, among them the phase-noise,
+                                               drift, tuner-oscillator, ppm, retune, TPS, sensitivity and
+                                               the other echo acquisition tests, has not been run on the
+                                               merged tree, so a test there may now fail. The verification
+                                               plan asks for the whole long tier before a change lands.
+   CI time                                     A clean-clone bash .ci/run of the merged tree with an empty
+                                               HOME passed in 45.4 minutes on 8 cores that were shared with a
+                                               run of four long-tier tests, using 10,267 s of CPU (make test
+                                               527 s, mutants 464 s, formal 85 s, coverage 1614 s). It was not
+                                               timed on idle cores, so the 30-minute target on 8 cores is not
+                                               shown. By its CPU time a run on 2 cores takes about 86
+                                               minutes, under the 100 allowed but not measured.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only
@@ -775,4 +590,20 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                (top_8k_tuner_p100, top_8k_tuner_m100). Every other test still
                                                forms the IF at the ADC instants, so a sampling offset never
                                                moves the carrier there.
+   Class arrays read past their end            Synthesis warns that four reads of the class sum arrays in
+                                               cdm_eqm_class can pass the end of their 14 entries, because
+                                               the index has 4 bits. Simulation gives X there and a netlist
+                                               any value. Whether the index can reach 14 or 15 in operation
+                                               was not checked; the arrays or the index should be made safe.
+   Lock under Rayleigh fading                  On the merged tree lock falls within 6.6 to 17.1 symbols of
+                                               first lock on every Rayleigh channel run, even at 30 Hz with
+                                               the reset settings, where the tree of the tracking and anchor
+                                               work alone held 300 symbols. The gain hold after the estimate
+                                               fill, whose tuner changes erase a symbol each, is the first
+                                               suspect, but the cause was not found.
+   Anchor assertion under Doppler              On the tree of the tracking and anchor work, two Rayleigh
+                                               paths at the Doppler bound fired the assertion of
+                                               cdm_trk_anchor that the anchor is not lost without a restart
+                                               (top_2k_rayleigh_nyquist). Not rerun on the merged tree and
+                                               not analysed.
    ==========================================  ==============================================================
