@@ -188,7 +188,7 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                top_2k_mer_qpsk pass in make test-all.
    Sensitivity within 0.3 dB of the model      Met. At a post-Viterbi BER of 2·10^-4 in 2K 64-QAM 2/3 guard
                                                1/4 the block crosses at 17.043 dB C/N and the reference model
-                                               at 17.028 dB on the same capture, +0.015 dB apart (make
+                                               at 17.056 dB on the same capture, −0.013 dB apart (make
                                                test-long, top_2k_sensitivity, five points from 16.2 to 17.8
                                                dB of 290,304 bits each, 75 and 7 block errors at the points
                                                either side of the crossing). Both carry the estimate noise of
@@ -300,8 +300,9 @@ The sign-off steps below have not been run in full.
                                                top_8k_acq_echo_050, top_2k_fade, top_2k_lock_wait and
                                                top_8k_carrier_step passed or failed as section 1.2 gives, and
                                                top_8k_64qam_echo_floor and top_8k_budget_held_floor were
-                                               stopped. The rest of the long tier, among them the phase-noise,
-                                               drift, tuner-oscillator, ppm, retune, TPS, sensitivity and
+                                               stopped. The later runs of the verification plan, section
+                                               2.4, passed. The rest of the long tier, among them the 8K
+                                               phase-noise, drift, tuner-oscillator, ppm, retune, TPS and
                                                the other echo acquisition tests, has not been run on the
                                                merged tree, so a test there may now fail. The verification
                                                plan asks for the whole long tier before a change lands.

@@ -176,8 +176,10 @@ The steps add up to about 45 minutes on two cores. A later run of
 ``bash .ci/run`` on the final tree, in a clean clone with an empty ``HOME``
 on eight idle cores, passed in 1,397 s (23.3 minutes): make lint 3 s, make
 test 420 s (76 passed, 2 known failures), make elab 0 s, make mutants 205 s,
-make formal 65 s and make coverage 686 s, with 6,194 s of CPU in all. The long tier took 46 minutes with six jobs on six cores shared with
-other work (``make test-long``, 67 passed and 8 known failures).
+make formal 65 s and make coverage 686 s, with 6,194 s of CPU in all. On an
+earlier tree, whose long tier held 75 runs, ``make test-long`` took 46
+minutes with six jobs on six cores shared with other work (67 passed and 8
+known failures).
 
 2.3 Run Time with the Hold after Lock
 -------------------------------------
@@ -233,8 +235,53 @@ so on an idle machine it should take between about 750 and 1,200 s, and the
 whole CI between about 25 and 32 minutes. A timed run of ``bash .ci/run``
 on eight idle cores must confirm the limit before the change lands. On two
 cores the coverage step takes the CPU time of top_2k_stats on one of its two
-workers, and CI stays far inside 100 minutes. The long tier grows by about
-the same share as the CI tier and was not timed.
+workers, and CI stays far inside 100 minutes. The long tier is estimated in
+section 2.4.
+
+2.4 Long Tier on the Merged Tree
+--------------------------------
+
+``make test-long`` has not been run whole on the merged tree. Its tests were
+run there in parts with ``make -o test-model test-long TESTS=<name>``, two
+simulations at a time on eight cores shared with other work at a load
+average of 18 to 27. The runs below came after those of known issues,
+section 1.4. Their wall times are 1.6 to 2.2 times their CPU times, and
+``dv/run_tests.py --no-run --record-times`` wrote them into
+``dv/test_times.txt``, where they set only the order of later runs.
+
+The runs, their results and their times are listed below. The CPU time is
+that of the run's simulator and Python processes, and it was not sampled for
+two runs.
+
+.. table:: Long-tier runs on the merged tree, loaded machine
+
+   =========================  ========  ========  ========
+   Test                       Result    Wall (s)  CPU (s)
+   =========================  ========  ========  ========
+   tb_lock_invariant_det      Passed    624       371
+   top_2k_relock_timeout      Passed    504       326
+   top_2k_lorentz_2hz         Passed    846       493
+   top_2k_true_carrier_mer    Passed    1676      888
+   top_2k_sensitivity         Passed    1314      596
+   top_2k_chest_noise         Passed    337       202
+   top_2k_flush_status        Passed    559       284
+   top_2k_need_frame          Passed    665       not taken
+   top_2k_window_lower        Passed    329       not taken
+   =========================  ========  ========  ========
+
+The whole long tier of 110 runs is estimated at about 61 minutes on eight
+idle cores. Each run is given its CPU time where the table has one, because
+a simulation on an idle core runs for about its CPU time. A run timed only in
+``dv/test_times.txt`` before these runs is given that time divided by 1.46
+(section 2.3), and a run timed on the merged tree without its CPU time is
+given its wall time divided by 1.86, the ratio of the runs above. The 34
+runs with no time at all are given the mean of the timed runs of their mode
+(239 s in 2K, 333 s in 8K). The runs are then placed longest first on eight
+jobs, as ``dv/run_tests.py`` starts them, and the busiest job sets the
+figure. The untimed runs include the longest lock holds and most 8K tests,
+and older times in ``dv/test_times.txt`` do not all include the hold after
+lock, so the figure is more likely low than high. A run of
+``make test-long`` on eight idle cores must confirm it.
 
 3. Test Inputs
 ==============

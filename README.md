@@ -119,7 +119,10 @@ top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
 top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
 top_2k_true_mer_qpsk, top_2k_capture, top_2k_fifo_overflow, top_2k_stats and
 top_2k_cover_carrier. Every other top-level test is in the long tier, listed
-with its reason in `dv/long_tests.txt`. Every test that expects lock runs on
+with its reason in `dv/long_tests.txt`. The whole long tier is estimated at about 61
+minutes on eight idle cores, from the CPU times of runs on the merged tree
+and the loaded times of the others, placed longest first on eight jobs
+(verification plan, section 2.4). Every test that expects lock runs on
 for the invariant's period count plus four symbols after each rise of o_lock
 (testbench datasheet, section 4.8). A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
 passes `make test-long` as well as CI before it lands (verification plan,
@@ -132,14 +135,17 @@ in [tools/README.rst](tools/README.rst).
 
 Each figure names the make target that measured it and the test inside it.
 Targets are the specification's limits. The top-level figures come from the
-latest runs of `make test` and `make test-long` on the merged tree. Unit-test
+latest run of `make test` on the merged tree and from the latest run of each
+long-tier test. `make test-long` has not been run whole on the merged tree,
+and a long-tier figure that none of its runs there gave comes from an earlier
+tree (known issues, section 1.4, and verification plan, section 2.4). Unit-test
 rows marked with an asterisk keep the figures of their last reading, before
 this round's re-timing, and their tests passed again in the latest
 `make test`.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests, latest runs | `make test`: 76 passed, 2 listed as known failures (top_2k_true_mer, top_2k_true_mer_echo); `make test-long`: 67 passed, 8 listed as known failures | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests, latest runs | `make test`: 84 passed on the merged tree; `make test-long`: not run whole on the merged tree, its tests run there in parts with `TESTS` (known issues, sections 1.2 and 1.4, verification plan, section 2.4); 67 passed and 8 listed as known failures on an earlier tree of 75 long-tier runs | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
@@ -153,10 +159,10 @@ this round's re-timing, and their tests passed again in the latest
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.04, 0.00, +0.01 and −0.07 dB; 8K −0.03 to 0.00 dB; 16-QAM 0.00 dB at 30 dB; QPSK within 0.3 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_2k_mer_qpsk), `make test-long` (top_8k_mer, top_2k_mer_16qam) |
 | MER readout against the true MER of the received signal, 40 to 20 dB C/N, with the sums kept per CSI class | flat 64-QAM 2K and 8K within 0.06 dB; 16-QAM and QPSK within 0.3 dB; through the 0 dB echo at 0.9 Ng −0.20 to −0.06 dB (2K) and −0.06 to +0.03 dB (8K); through a 6 dB echo at 0.3 Ng within 0.3 dB at 20, 25 and 30 dB | 0.3 dB | `make test` (top_2k_true_mer, top_2k_true_mer_16qam, top_2k_true_mer_qpsk), `make test-long` (top_2k_true_mer_echo, top_8k_true_mer_echo, top_2k_true_mer_echo6) |
 | Noise variance against the channel's noise, 40 to 20 dB C/N | within 0.3 dB at every point of the same tests, within 0.06 dB through the 8K echo | 0.3 dB | same tests |
-| Per-carrier MER over 256 symbols against the true per-carrier MER, 64-QAM | mean −0.03 dB at 35 dB and −0.07 dB at 20 dB C/N, scattered-pilot carriers the same as the rest | 0.3 dB, no comb | `make test-long` (top_2k_true_carrier_mer) |
+| Per-carrier MER over 256 symbols against the true per-carrier MER, 64-QAM | mean −0.02 dB at 35 dB and −0.07 dB at 20 dB C/N, scattered-pilot carriers within 0.01 dB of the rest | 0.3 dB, no comb | `make test-long` (top_2k_true_carrier_mer) |
 | Impulse-response requests that find the memory busy | 0 through lock, soft reset and relock at the tightest rate; 1 for an injected request | counted | `make test-long` (top_8k_ir_drops), `make test` (fft_ir) |
-| Channel estimate error over the cell noise, 2K AWGN 30 dB C/N, Nu/32 set | −10.21 dB, the reference model the same | 0.5 dB from the model | `make test-long` (top_2k_chest_noise) |
-| C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM 2/3 guard 1/4, against the reference model on the same capture | 17.043 dB against 17.028 dB, +0.015 dB (five points from 16.2 to 17.8 dB, 290,304 bits each) | 0.3 dB | `make test-long` (top_2k_sensitivity) |
+| Channel estimate error over the cell noise, 2K AWGN 30 dB C/N, Nu/32 set | −10.26 dB against −10.22 dB in the reference model | 0.5 dB from the model | `make test-long` (top_2k_chest_noise) |
+| C/N at a post-Viterbi BER of 2·10^-4, 2K 64-QAM 2/3 guard 1/4, against the reference model on the same capture | 17.043 dB against 17.056 dB, −0.013 dB (five points from 16.2 to 17.8 dB, 290,304 bits each) | 0.3 dB | `make test-long` (top_2k_sensitivity) |
 | Per-carrier MER in flat AWGN, 5 MHz with ADC offset | no comb at the scattered-pilot carriers | no comb | `make test-long` (top_5mhz_carrier_mer) |
 | TPS bits read by firmware, 2K and 8K, and 8K through a 0 dB echo at 0.9 Ng | every bit right across a superframe boundary | no wrong bit | `make test-long` (top_2k_tps, top_8k_tps, top_8k_tps_echo) |
 | First packet with constellation and rate taken from TPS | passes | reported, no target | `make test` (top_2k_tps_acq) |
