@@ -997,8 +997,8 @@ lie within 20 % or 10 Hz of the largest Doppler that the channel's Rayleigh
 paths declare, whichever is larger. A detector test writes the words of one
 class with the register set-up, and after lock and 12 packets steps the
 carrier in the middle of a symbol by twice the invariant threshold of the ``CAR_LOCK`` that
-the firmware wrote. ``o_lock`` must fall within the period count N of the
-``CAR_DET`` that it wrote (interface specification, section 8.6). A switch
+the firmware wrote. ``o_lock`` must be high at the step and fall within the
+period count N of the ``CAR_DET`` that it wrote (interface specification, section 8.6). A switch
 test switches a path on or off at the start of the second transmitted symbol
 after 12 packets and 8 symbols of lock, and times the last rise of
 ``o_lock`` as ``cdm_hold_test`` does. It also prints every rise and fall of

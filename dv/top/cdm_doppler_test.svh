@@ -206,6 +206,12 @@ class cdm_doppler_test extends cdm_top_test;
     env.wait_packets(settle_packets, 80, done);
     if (!done) return;
     env.wait_mid_symbol();
+
+    // A fall before the step would time as zero periods and pass
+    if (env.pins.lock !== 1'b1) begin
+      env.fail($sformatf("o_lock low at symbol %.2f, before the carrier step", env.symbols_now()));
+      return;
+    end
     env.allow_lock_loss("carrier step");
     step.offset = 2.0 * threshold;
     step_cycle = env.cycle;
