@@ -112,8 +112,6 @@ and ``make test-long`` only in part (section 1.4).
    top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at symbol 277.5 against 100 Hz,
                                                within the limit, but o_lock falls inside seven holds after
                                                lock, as in top_2k_rayleigh_100.
-   top_2k_doppler_readout_0                    Not run on the merged tree; before the Doppler registers were
-                                               built every read of DOPPLER answered PSLVERR.
    top_8k_doppler_readout                      Not run on the merged tree.
    top_8k_rayleigh_10_hold                     Not run on the merged tree.
    top_2k_rayleigh_30_hold                     Reset settings, two Rayleigh paths at 30 Hz: lock at symbol
