@@ -112,6 +112,12 @@ and ``make test-long`` only in part (section 1.4).
    top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at symbol 277.5 against 100 Hz,
                                                within the limit, but o_lock falls inside seven holds after
                                                lock, as in top_2k_rayleigh_100.
+   top_2k_doppler_readout_180                  DOPPLER reads 3411 (185.9 Hz) from symbol 281.5 against 180 Hz,
+                                               within the limit, and the firmware moves to the high class.
+                                               The test fails because o_lock falls inside all eight holds from
+                                               the first lock at symbol 78.5, 4.2 to 36.9 symbols after each
+                                               rise, while the carrier residual stays within 0.0043 spacings.
+                                               All 25 packets are flagged and none is wrong (make test-long).
    top_8k_doppler_readout                      Not run on the merged tree.
    top_8k_rayleigh_10_hold                     Not run on the merged tree.
    top_2k_rayleigh_30_hold                     Reset settings, two Rayleigh paths at 30 Hz: lock at symbol
