@@ -112,6 +112,10 @@ and ``make test-long`` only in part (section 1.4).
    top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at symbol 277.5 against 100 Hz,
                                                within the limit, but o_lock falls inside seven holds after
                                                lock, as in top_2k_rayleigh_100.
+   top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at each of the four readings from
+                                               symbol 277.3, 21 Hz above the channel's 45 Hz against a limit
+                                               of 10 Hz. Lock from symbol 61.1 holds, and 71 of 256 packets
+                                               are flagged, none wrong (make test-long).
    top_2k_doppler_readout_180                  DOPPLER reads 3411 (185.9 Hz) from symbol 281.5 against 180 Hz,
                                                within the limit, and the firmware moves to the high class.
                                                The test fails because o_lock falls inside all eight holds from
