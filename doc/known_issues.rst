@@ -122,8 +122,18 @@ and ``make test-long`` only in part (section 1.4).
                                                the first lock at symbol 78.5, 4.2 to 36.9 symbols after each
                                                rise, while the carrier residual stays within 0.0043 spacings.
                                                All 25 packets are flagged and none is wrong (make test-long).
-   top_8k_doppler_readout                      Not run on the merged tree.
-   top_8k_rayleigh_10_hold                     Not run on the merged tree.
+   top_8k_doppler_readout                      DOPPLER reads 3338 (45.5 Hz) from symbol 272.3 against 45 Hz,
+                                               within the limit, and the firmware moves to the high class.
+                                               The test fails because o_lock falls inside all twelve holds
+                                               from the first lock at symbol 56.1, 15.1 to 31.6 symbols after
+                                               each rise, while the carrier residual stays within 0.0041
+                                               spacings. Of 937 packets 96 are flagged and none is wrong
+                                               (make test-long).
+   top_8k_rayleigh_10_hold                     Not run to its end on the merged tree. A run started after
+                                               top_8k_doppler_readout was stopped for machine time. Note that
+                                               the fixed class is given to hold 7.5 Hz in 8K, and the loop
+                                               model lost 4 of 24 draws at the spread of 10 Hz (interface
+                                               specification, section 8.7).
    top_2k_rayleigh_30_hold                     Reset settings, two Rayleigh paths at 30 Hz: lock at symbol
                                                61.1 is lost 6.6 symbols later against 300 required, 137
                                                packets, 3 flagged, none wrong; it held 300.1 symbols on a
