@@ -649,7 +649,9 @@ the causes below.
    top_2k_soft_reset, top_2k_flush_status,             environment
    top_8k_ir_drops, top_2k_stats_retune
    top_2k_retune, top_2k_auto_mode                     Change of multiplex
-   top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off        Echo switched on or off
+   top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off,       Path switched on or off
+   top_2k_echo_ng_on, top_8k_echo_ng_on,
+   top_2k_pre_echo_on
    top_2k_fade, top_2k_signal_loss                     Fade or loss of the signal
    top_8k_carrier_step, top_2k_lock_wait,              Carrier step
    top_2k_relock_timeout
@@ -1004,7 +1006,10 @@ after 12 packets and 8 symbols of lock, and times the last rise of
 ``o_lock`` as ``cdm_hold_test`` does. It also prints every rise and fall of
 ``o_lock``, decoder restart, first packet after a rise and gap in the packet
 numbers over the 40 symbols (30 in 8K) after the switch, so that lost packets
-can be placed. The hold tests hold from the first lock as ``cdm_hold_test``
+can be placed. Each lock period of a switch test, from a rise of ``o_lock`` to
+its fall or to the end of the run, must deliver at least floor(rate·L) − 2
+packets, L being its length in symbols and rate the packet rate of the
+multiplex in packets per symbol. The hold tests hold from the first lock as ``cdm_hold_test``
 does. Unless a row says otherwise, a test uses 2K, guard 1/4, QPSK 1/2, 30 dB
 C/N and two Rayleigh paths of equal mean power, every packet must be correct
 or flagged, a gap in the packet stream is allowed only where
@@ -1044,9 +1049,8 @@ settings the firmware wrote.
                                (0.9·Ng) switched on                             and high 40 symbols after the
                                                                                 switch, 24 packets
    top_8k_sfn_on               8K 64-QAM 2/3, the same at 1843 samples          As above, high 30 symbols after it
-   top_2k_sfn_off              64-QAM 2/3, the path at 461 samples present      As top_2k_sfn_on, and each lock
-                               from the start and switched off                  period at least floor(rate·L) − 2
-                                                                                packets
+   top_2k_sfn_off              64-QAM 2/3, the path at 461 samples present      As top_2k_sfn_on
+                               from the start and switched off
    top_2k_sfn_first_fade       16-QAM, paths at 0 and 410 samples (0.8·Ng),     Lock held for 300 symbols from the
                                20 Hz                                            first lock, 300 packets
    top_2k_echo_ng_on,          64-QAM 2/3, a 0 dB static path at exactly Ng     Lock regained within 16 symbols
