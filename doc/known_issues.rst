@@ -132,9 +132,14 @@ and ``make test-long`` only in part (section 1.4).
                                                106 are expected, because o_lock rises with outer sync before
                                                the Forney fill after the sync loss has ended (first packet
                                                3.6 symbols after the rise).
-   top_8k_sfn_on                               Not run on the merged tree; on the tree of the tracking and
-                                               anchor work it was not run either, and before the anchor lock
-                                               did not return within 30 symbols.
+   top_8k_sfn_on                               o_lock falls 5.19 symbols after the 0 dB echo at 0.9 Ng is
+                                               switched on and rises 10.25 symbols after the switch. It falls
+                                               again 7.05 symbols into its hold with the three loop locks
+                                               set, and last rises 18.25 symbols after the switch against 16.
+                                               The two lock periods after the switch deliver 88 and 156
+                                               packets where at least 102 and 172 are expected, because the
+                                               first packet comes 1.1 and 1.2 symbols after each rise. 8 of
+                                               1135 packets are flagged and none is wrong.
    top_2k_sfn_off                              Lock returns 7.63 symbols after the echo is switched off, but
                                                the locked period from symbol 76.7 to 109.0 delivers 105
                                                packets where at least 117 are expected, for the reason given
@@ -303,8 +308,12 @@ The sign-off steps below have not been run in full.
                                                stopped. The rest of the long tier, among them the phase-noise,
                                                drift, tuner-oscillator, ppm, retune, TPS, sensitivity and
                                                the other echo acquisition tests, has not been run on the
-                                               merged tree, so a test there may now fail. The verification
-                                               plan asks for the whole long tier before a change lands.
+                                               merged tree, so a test there may now fail. Later single runs
+                                               on the merged tree (make test-long TESTS=...) passed
+                                               top_2k_acq_echo_050, _060, _070, _080 and _090,
+                                               top_8k_acq_echo_060 and top_2k_pre_echo_on, and top_8k_sfn_on
+                                               failed as section 1.2 gives. The verification plan asks for
+                                               the whole long tier before a change lands.
    CI time                                     A clean-clone bash .ci/run of the merged tree with an empty
                                                HOME passed in 45.4 minutes on 8 cores that were shared with a
                                                run of four long-tier tests, using 10,267 s of CPU (make test
