@@ -295,11 +295,16 @@ clock period of the constraints was not changed.
 Each unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
 configuration and SDC of section 4, one unit at a time, and ``make
 pnr-report`` reads the results. The units are listed below by their cell
-count after synthesis, with the commit that each run used. ``cdm_sdm``,
-``cdm_vit``, ``cdm_fft`` and ``cdm_eqm`` were laid out on the present RTL
-after the change of the macro placement in section 4, and the other seven
-units on the RTL of their own commits, whose macro placement is unchanged.
-Every unit was routed clean.
+count after synthesis, with the commit that each run used. The RTL of
+``cdm_trk``, ``cdm_fe``, ``cdm_ctrl``, ``cdm_chest``, ``cdm_eqm`` and
+``cdm_acq`` grew with the gain hold, the accumulated tracking errors, the
+Doppler readout, the read-range anchor, the CSI classes and the integer search
+sub-bands. The first five were laid out again on commit 666be02, which
+carries these changes. ``cdm_acq`` was not laid out again for lack of time,
+so its rows are still those of commit 15f92ea, before the integer search
+sub-bands. The other five units keep the runs on the RTL of their own
+commits, which differs from 666be02 in assertions and packages only. Every
+unit listed was routed clean.
 
 .. table:: Unit size after layout (make pnr, make pnr-report)
 
@@ -311,12 +316,12 @@ Every unit was routed clean.
    cdm_outer  c67e270  11,416           39,427        2,870            51 fakeregfile_128x64                      14,326            79,487
    cdm_vit    9952478  19,393           23,421        2,971            4 fakeregfile_128x64                       1,124             19,282
    cdm_fft    1c38d78  21,706           51,697        4,024            8 fakeram7_2048x39, 16 fakeram7_256x32     32,714            177,705
-   cdm_ctrl   8f3e706  28,731           37,019        4,600            none                                       0                 20,062
-   cdm_fe     5100583  34,211           39,928        5,364            none                                       0                 24,974
-   cdm_trk    5100583  37,067           45,529        6,149            2 fakeregfile_128x64                       562               30,829
-   cdm_chest  15f92ea  43,117           83,952        8,419            11 fakeram7_2048x39, 9 fakeram_256x64      43,577            251,013
-   cdm_eqm    1c38d78  43,619           89,064        8,837            2 fakeram7_2048x39, 54 fakeregfile_128x64  21,942            141,723
+   cdm_ctrl   666be02  29,807           38,666        4,779            none                                       0                 20,749
+   cdm_fe     666be02  38,093           44,327        5,851            none                                       0                 27,251
    cdm_acq    15f92ea  46,147           124,369       10,904           136 fakeregfile_128x64                     38,202            225,892
+   cdm_chest  666be02  49,961           94,717        9,814            11 fakeram7_2048x39, 9 fakeram_256x64      43,577            256,125
+   cdm_trk    666be02  62,989           77,380        10,286           4 fakeregfile_128x64                       1,124             51,966
+   cdm_eqm    666be02  75,722           127,794       13,709           2 fakeram7_2048x39, 54 fakeregfile_128x64  21,942            163,675
    =========  =======  ===============  ============  ===============  =========================================  ================  ===============
 
 The standard cells after routing include tap and tie cells and exclude fill
@@ -338,13 +343,16 @@ and the run times are wall times on a machine shared with other jobs.
    cdm_outer  +1,152.6  +67.8    +1,505.5  +28.6    0    0         proved       324         56
    cdm_vit    +1,675.1  +70.0    +2,088.2  +21.6    0    0         proved       1,002       98
    cdm_fft    +462.4    +56.4    +1,497.6  +25.5    0    0         proved       732         130
-   cdm_ctrl   +546.1    +49.9    +1,524.7  +27.6    0    0         proved       727         107
-   cdm_fe     +669.4    +57.0    +1,585.7  +26.5    0    0         proved       475         89
-   cdm_trk    +318.9    +43.0    +1,424.3  +8.6     0    0         proved       379         125
-   cdm_chest  +1,010.0  +47.0    +1,809.1  +15.5    0    0         proved       207         55
-   cdm_eqm    +423.4    +27.4    +1,541.8  +13.4    0    0         proved       961         145
+   cdm_ctrl   +501.4    +63.7    +1,512.2  +26.7    0    0         proved       323         70
+   cdm_fe     +466.2    +62.9    +1,475.3  +27.5    0    0         proved       333         85
    cdm_acq    +426.0    +32.3    +1,526.7  +18.7    0    0         proved       479         102
+   cdm_chest  +704.1    +39.5    +1,626.3  +15.8    0    0         proved       394         84
+   cdm_trk    +328.2    +40.0    +1,446.9  +6.8     0    0         proved       464         135
+   cdm_eqm    +495.1    +12.3    +1,555.7  +4.2     0    0         running      769         ·
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
+
+The proof of ``cdm_eqm`` on commit 666be02 had not ended when this table was
+written, so that unit does not yet pass ``make pnr``.
 
 The unrouted count covers every signal net with two or more pins. The
 equivalence proofs treat the registers as free (not paired one to one) and
@@ -353,9 +361,10 @@ compare the macros at their pins. The run of ``cdm_outer`` came before
 files were written afterwards from the run log, which records the commit at
 the start of the run and the checker's exit 0.
 
-``cdm_eqm`` needed three runs on the present RTL, listed below with the
-violation counts that detailed routing reported after each iteration. The
-channel is the limit of section 4, and the pitch is that of the pin edges.
+``cdm_eqm`` needed three runs on the RTL before the CSI classes. They are
+listed below with the run on commit 666be02 and the violation counts that
+detailed routing reported after each iteration. The channel is the limit of
+section 4, and the pitch is that of the pin edges.
 
 .. table:: Detailed routing of cdm_eqm (make pnr)
 
@@ -365,23 +374,29 @@ channel is the limit of section 4, and the pitch is that of the pin edges.
    1    d8c7505   16 um    5.4 um   16,096, 9,926, 7,956, 9,816, 9,800, 2,710           Router stopped, unrouted
    2    40f8de0   32 um    5.4 um   9,801, 5,103, 3,657, 4,336, 3,006                   Stopped by hand
    3    1c38d78   32 um    10.8 um  4,751, 1,184, 280, 68, 22, 0                        Clean
+   4    666be02   32 um    10.8 um  9,192, 2,315, 705, 318, 155, 1, 2, 2, 0             Clean
    ===  ========  =======  =======  ==================================================  ========================
 
 Two earlier runs, on an older RTL (40,765 cells) and with the column estimate
 that left no channel between the register files, ended detailed routing with
 62 violations after 19 iterations, the first of them on V4 around x = 61 um,
-and parasitic extraction then stopped. The equalizer RTL in the runs above is
-that of commit 30dee6f.
+and parasitic extraction then stopped. The equalizer RTL of runs 1 to 3 is
+that of commit 30dee6f. Run 4 is the layout of the equalizer with the CSI
+classes, on the same settings, and closed without a change to them.
 
-The synthesis step of ``make pnr`` reported negative slack in two units,
-with ideal clocks and its own wire estimate. In ``cdm_fe`` the half-band
-filter's path from the pre-add register to the product missed by 35.4 ps. In
-``cdm_trk`` the path from the port ``i_timing_valid`` through the 32-bit
-subtraction into the window offset (``ahead_r``) missed by 132.7 ps, because a
-unit on its own starts its input paths at the SDC's input delay of 0.2 of the
-period, which the full design does not have at this boundary. Both meet the
-clock after layout. The half-band path has +718.4 ps in the flow's final
-report, and no path of ``cdm_trk`` has less than +318.9 ps at WC.
+The synthesis step of ``make pnr`` on commit 666be02 reported negative
+slack in ``cdm_trk`` alone, with ideal clocks and its own wire estimate. The
+path runs from the port ``i_sam_det`` through the selection and the 32-bit
+sum into the candidate error of the accumulated tracking errors
+(``u_err.candidate_re_r``) and missed by 101.9 ps, because a unit on its own
+starts its input paths at the SDC's input delay of 0.2 of the period. In the
+full design that port is the register field ``SAM_DET`` of the control
+unit. The routed unit meets the clock, and its worst path at WC (+328.2 ps)
+is again an input path, from ``i_bb_valid`` into the window offset
+(``u_win.ahead_r``). In
+``cdm_fe``, whose half-band path missed by 35.4 ps in the earlier run, no
+path has less than +85.6 ps in synthesis (the channel filter's partial
+products).
 
 5.3 Netlist from Unknown State
 ------------------------------
@@ -611,13 +626,16 @@ estimate of the symbols around them, which is why the 8K estimate reads
 ==========
 
 The full design was not laid out whole, because it is far above 40,000 cells.
-The units were laid out one by one instead, as in section 5.2. ``cdm_tps``,
-``cdm_outer``, ``cdm_ctrl``, ``cdm_fe``, ``cdm_trk``, ``cdm_chest`` and
-``cdm_acq`` were not laid out again after the change of the macro placement.
-Three of them have no macros, and on floorplans of the present RTL the script
-places the macros of the other four exactly as its earlier form did. No
-KLayout DRC or LVS was run on the GDS, and the fakeram macros have no layout
-in the platform, so the GDS holds them as empty cells. The polarity of the
+The units were laid out one by one instead, as in section 5.2. ``cdm_sdm``,
+``cdm_tps``, ``cdm_outer``, ``cdm_vit`` and ``cdm_fft`` were not laid out
+again on commit 666be02, whose RTL differs from theirs only in assertions and
+packages. ``cdm_acq`` was not laid out on the RTL with the integer search
+sub-bands. ``cdm_tps``, ``cdm_outer`` and ``cdm_acq`` were also not laid out
+again after the change of the macro placement. ``cdm_tps`` has no macros,
+and on floorplans of the RTL of that time the script placed the macros of
+the other two exactly as its earlier form did. No KLayout DRC or LVS was
+run on the GDS, and the fakeram macros have no layout in the platform, so the
+GDS holds them as empty cells. The polarity of the
 register file's write mask is not stated by the PDK (section 3.3), so the
 routed units cannot confirm it either.
 
