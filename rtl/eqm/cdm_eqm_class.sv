@@ -46,6 +46,7 @@ module cdm_eqm_class
   localparam int unsigned CLASS_SHIFT_MAX = AVG_SUM_W - MANT_W;
   localparam int unsigned FINAL_SHIFT_MAX = AVG_SUM_W - CLASS_ACC_W;
   localparam int unsigned PRODUCT_DROP = 3;
+  localparam int unsigned CLASS_SLOTS = 2 ** CLASS_W;
   localparam int unsigned ACC_EXP_BASE = MANT_W - 1 + GAIN_FRAC - PRODUCT_DROP;
 
   function automatic logic [SYM_POS_W-1:0] leading_one(input logic [AVG_SUM_W-1:0] value);
@@ -199,6 +200,29 @@ module cdm_eqm_class
     end
   end
 
+  // The loop reads the mantissas with a full CLASS_W index, so they are seen
+  // through views of 2^CLASS_W entries whose spare entries read zero.
+  logic [MANT_W-1:0] symbol_signal_view[CLASS_SLOTS];
+  logic [MANT_W-1:0] symbol_error_view [CLASS_SLOTS];
+  logic [MANT_W-1:0] window_signal_view[CLASS_SLOTS];
+  logic [MANT_W-1:0] window_error_view [CLASS_SLOTS];
+
+  always_comb begin
+    for (int index = 0; index < CLASS_SLOTS; index++) begin
+      if (index < CLASSES) begin
+        symbol_signal_view[index] = symbol_signal_mant_r[index];
+        symbol_error_view[index]  = symbol_error_mant_r[index];
+        window_signal_view[index] = window_signal_mant_r[index];
+        window_error_view[index]  = window_error_mant_r[index];
+      end else begin
+        symbol_signal_view[index] = '0;
+        symbol_error_view[index]  = '0;
+        window_signal_view[index] = '0;
+        window_error_view[index]  = '0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_symbol_end) begin
       symbol_signal_pos_r <= leading_one(AVG_SUM_W'(i_symbol_signal));
@@ -249,12 +273,12 @@ module cdm_eqm_class
   assign o_db_req = requesting_r;
 
   always_comb begin
-    next_index = start ? '0 : request_index_r + 1'b1;
-    next_signal = window_loop_r ? window_signal_mant_r[next_index] : symbol_signal_mant_r[next_index];
-    next_error = window_loop_r ? window_error_mant_r[next_index] : symbol_error_mant_r[next_index];
+    next_index  = start ? '0 : request_index_r + 1'b1;
+    next_signal = window_loop_r ? window_signal_view[next_index] : symbol_signal_view[next_index];
+    next_error  = window_loop_r ? window_error_view[next_index] : symbol_error_view[next_index];
     if (start) begin
-      next_signal = symbol_pending_r ? symbol_signal_mant_r[0] : window_signal_mant_r[0];
-      next_error  = symbol_pending_r ? symbol_error_mant_r[0] : window_error_mant_r[0];
+      next_signal = symbol_pending_r ? symbol_signal_view[0] : window_signal_view[0];
+      next_error  = symbol_pending_r ? symbol_error_view[0] : window_error_view[0];
     end
   end
 
@@ -402,10 +426,10 @@ module cdm_eqm_class
     end else begin
       gain_bin_r <= i_db_value[BIAS_BIN_DROP+:BIAS_BIN_W];
     end
-    result_signal_r  <= window_loop_r ? window_signal_mant_r[result_index_r]
-                                      : symbol_signal_mant_r[result_index_r];
-    result_error_r   <= window_loop_r ? window_error_mant_r[result_index_r]
-                                      : symbol_error_mant_r[result_index_r];
+    result_signal_r  <= window_loop_r ? window_signal_view[result_index_r]
+                                      : symbol_signal_view[result_index_r];
+    result_error_r   <= window_loop_r ? window_error_view[result_index_r]
+                                      : symbol_error_view[result_index_r];
     first_class_r[0] <= result_index_r == '0;
     last_class_r[0] <= result_index_r == CLASS_W'(CLASSES - 1);
 
@@ -540,6 +564,22 @@ module cdm_eqm_class
   a_class_range :
   assert property (p_class_range)
   else $error("cdm_eqm_class: class out of range");
+
+  property p_request_index_range;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      requesting_r |-> request_index_r < CLASS_W'(CLASSES);
+  endproperty
+  a_request_index_range :
+  assert property (p_request_index_range)
+  else $error("cdm_eqm_class: class request index out of range");
+
+  property p_result_index_range;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_db_valid |-> result_index_r < CLASS_W'(CLASSES);
+  endproperty
+  a_result_index_range :
+  assert property (p_result_index_range)
+  else $error("cdm_eqm_class: class result index out of range");
 `endif
 
 endmodule
