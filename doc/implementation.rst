@@ -284,10 +284,15 @@ listed below, grouped by the registers they start and end at.
 
 The earlier tree, before these changes, gave +141.6 ps on the rotator partial products, which now have more than
 200 ps. By the layout estimate the latest path runs from the class gain index
-to the error gain of ``cdm_eqm_class``, with 398 ps to spare. The run warns
-that four reads of the class sum arrays in ``cdm_eqm_class`` can pass the end
-of their 14 entries (the index has 4 bits), which the known issues list. The
-clock period of the constraints was not changed.
+to the error gain of ``cdm_eqm_class``, with 398 ps to spare. The clock
+period of the constraints was not changed.
+
+That run warned that four reads of the class sum arrays in ``cdm_eqm_class``
+could pass the end of their 14 entries, because the index has 4 bits. The
+arrays are now read through views of 16 entries whose last two read zero, and
+the next ``make synth`` gave no warning. It gave +110.9 ps on the same class
+gain path, whose logic did not change, with 3 endpoints within 200 ps (+110.9,
++165.9 and +187.4 ps) and 372 ps to spare by the layout estimate.
 
 5.2 Layout of Units
 -------------------

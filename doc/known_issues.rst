@@ -590,11 +590,21 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                (top_8k_tuner_p100, top_8k_tuner_m100). Every other test still
                                                forms the IF at the ADC instants, so a sampling offset never
                                                moves the carrier there.
-   Class arrays read past their end            Synthesis warns that four reads of the class sum arrays in
-                                               cdm_eqm_class can pass the end of their 14 entries, because
-                                               the index has 4 bits. Simulation gives X there and a netlist
-                                               any value. Whether the index can reach 14 or 15 in operation
-                                               was not checked; the arrays or the index should be made safe.
+   Estimate at the band edges                  The 16 taps of a carrier near either band edge all lie on one
+                                               side of it, and with the Nu/4 set the interpolation is poor
+                                               there. In top_8k_budget_held (0 dB echo at 0.9 Ng) the static
+                                               estimate error of the outer 24 carriers on each side is −49.3
+                                               dB against the channel that the cells carry, and −37.7 and
+                                               −37.4 dB on carriers 1 and 6815, whose taps have a noise gain
+                                               of 11 and sum to 1.013. The interpolation of the quantized
+                                               taps on the measured channel predicts −50.2 dB over those
+                                               carriers. The data cells of the outer 30 carriers on each side
+                                               hold 7.5 % of the equalized error of the run, and the MER of
+                                               the other cells is 61.52 dB against 61.22 dB for all. Designs
+                                               with ridges from 10^-10 to 10^-3 leave the edge error within
+                                               0.5 dB or make it worse, so a remedy needs more taps or
+                                               another rule at the edges. The split was made off-line from
+                                               the boundary dump of make test-long.
    Lock under Rayleigh fading                  On the merged tree lock falls within 6.6 to 17.1 symbols of
                                                first lock on every Rayleigh channel run, even at 30 Hz with
                                                the reset settings, where the tree of the tracking and anchor
