@@ -595,8 +595,9 @@ of ΣS and ΣE). A class with a small share of the total keeps few bits, but
 its error then weighs little in the result. The truncation lowers S' and E'
 by at most 14 LSB of 2^15 each.
 
-The classes are then taken one by one. ``cdm_eqm_db`` gives the raw MER of
-the class, r_c = 10·log10(S_c/E_c), from s_c, e_c and p_S − p_E. Its factor
+The classes are then taken one by one, with a 4-bit class index. Its two
+codes above 13 read mantissas of zero, so no read can fall outside the 14
+classes. ``cdm_eqm_db`` gives the raw MER of the class, r_c = 10·log10(S_c/E_c), from s_c, e_c and p_S − p_E. Its factor
 bin is r_c in 1/256 dB shifted right by 4 bits and limited to 0 to 511 (0 to
 32 dB), and the bin selects two 16-bit gains from ``cdm_eqm_bias_pkg``, G_S
 for the signal and G_E for the error, in which 8192 is 1. The corrected sums
