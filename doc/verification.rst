@@ -245,13 +245,13 @@ section 2.4.
 run there in parts with ``make -o test-model test-long TESTS=<name>``, two
 simulations at a time on eight cores shared with other work at a load
 average of up to 27. The runs below came after those of known issues,
-section 1.4. Their wall times are 0.9 to 2.2 times their CPU times, as the
+section 1.4. Their wall times are 0.6 to 2.2 times their CPU times, as the
 load changed, and ``dv/run_tests.py --no-run --record-times`` wrote them
 into ``dv/test_times.txt``, where they set only the order of later runs.
 
 The runs, their results and their times are listed below. The CPU time is
 that of the run's simulator and Python processes for the first seven runs,
-that of the simulator alone for the last six, and it was not sampled for
+that of the simulator alone for the last eight, and it was not sampled for
 two runs.
 
 .. table:: Long-tier runs on the merged tree, loaded machine
@@ -274,16 +274,20 @@ two runs.
    top_2k_acq_p84_1_32        Passed    241       172
    top_2k_acq_m75_1_4         Passed    174       185
    top_2k_guard_1_8           Passed    157       168
+   top_2k_acq_p05_1_32        Passed    77        126
+   top_2k_echo_guard          Passed    85        145
    =========================  ========  ========  ========
 
-The whole long tier of 110 runs is estimated at about 63 minutes on eight
+The whole long tier of 110 runs is estimated at about 64 minutes on eight
 idle cores. Each run is given its CPU time where the table has one, because
-a simulation on an idle core runs for about its CPU time. A run timed only in
+eight runs on eight cores get about one core each. The simulator can use
+more than one thread, so a run on a lightly loaded machine can end sooner
+(top_2k_acq_p05_1_32 took 77 s of wall for 126 s of CPU). A run timed only in
 ``dv/test_times.txt`` before these runs is given that time divided by 1.46
 (section 2.3), and a run timed on the merged tree without its CPU time is
-given its wall time divided by 1.74, the ratio of the runs above. The 33
+given its wall time divided by 1.67, the ratio of the runs above. The 33
 runs with no time at all are given the mean of the timed runs of their mode
-(245 s in 2K, 340 s in 8K). The runs are then placed longest first on eight
+(247 s in 2K, 345 s in 8K). The runs are then placed longest first on eight
 jobs, as ``dv/run_tests.py`` starts them, and the busiest job sets the
 figure. The untimed runs include the longest lock holds and most 8K tests,
 and older times in ``dv/test_times.txt`` do not all include the hold after

@@ -119,7 +119,7 @@ top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
 top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
 top_2k_true_mer_qpsk, top_2k_capture, top_2k_fifo_overflow, top_2k_stats and
 top_2k_cover_carrier. Every other top-level test is in the long tier, listed
-with its reason in `dv/long_tests.txt`. The whole long tier is estimated at about 63
+with its reason in `dv/long_tests.txt`. The whole long tier is estimated at about 64
 minutes on eight idle cores, from the CPU times of runs on the merged tree
 and the loaded times of the others, placed longest first on eight jobs
 (verification plan, section 2.4). Every test that expects lock runs on
