@@ -140,10 +140,12 @@ and ``make test-long`` only in part (section 1.4).
                                                tree of the tracking and anchor work without the gain hold, so
                                                the loss comes with the merge and its cause has not been
                                                found.
-   top_2k_rayleigh_nyquist                     Reported-only test, not run on the merged tree; on the tree of
-                                               the tracking and anchor work it gave 10 packets, all flagged,
-                                               and the assertion of cdm_trk_anchor that the anchor is kept
-                                               without a restart fired.
+   top_2k_rayleigh_nyquist                     Reported-only test. No lock comes in 300.6 symbols. The block
+                                               waits in LOOP from symbol 26.1, restarts at symbol 225.3 and
+                                               is in LOOP again from symbol 246.3. The run ends on time, with
+                                               no violation of the lock invariant and no assertion, but it
+                                               delivers 10 packets where 12 are required, all flagged and
+                                               none wrong (make test-long).
    top_2k_sfn_on                               Lock returns 10.63 symbols after the 0 dB echo at 0.9 Ng is
                                                switched on, within the 16 required, but the locked period
                                                from symbol 79.6 to 109.0 delivers 97 packets where at least
