@@ -320,6 +320,10 @@ The sign-off steps below have not been run in full.
                                                top_8k_acq_echo_050, top_2k_fade, top_2k_lock_wait and
                                                top_8k_carrier_step passed or failed as section 1.2 gives, and
                                                top_8k_64qam_echo_floor and top_8k_budget_held_floor were
+                                               stopped. In later runs top_2k_doppler_readout_0 and
+                                               top_2k_detector_fast passed, top_2k_doppler_readout_45 and
+                                               _180, top_8k_doppler_readout and top_2k_rayleigh_nyquist
+                                               failed as section 1.2 gives, and top_8k_rayleigh_10_hold was
                                                stopped. The rest of the long tier, among them the phase-noise,
                                                drift, tuner-oscillator, ppm, retune, TPS, sensitivity and
                                                the other echo acquisition tests, has not been run on the
