@@ -114,8 +114,13 @@ and ``make test-long`` only in part (section 1.4).
                                                lock, as in top_2k_rayleigh_100.
    top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at each of the four readings from
                                                symbol 277.3, 21 Hz above the channel's 45 Hz against a limit
-                                               of 10 Hz. Lock from symbol 61.1 holds, and 71 of 256 packets
-                                               are flagged, none wrong (make test-long).
+                                               of 10 Hz. The reading also lies above the 95 % point of the
+                                               loop model for this channel (339 to 1,011 for a true 826,
+                                               tracking datasheet, section 6.5). Lock from symbol 61.1 holds,
+                                               and 71 of 256 packets are flagged, none wrong (make
+                                               test-long). Note that the four readings of every readout test
+                                               fall in one block of 2^8 passes, so each test judges a single
+                                               block.
    top_2k_doppler_readout_180                  DOPPLER reads 3411 (185.9 Hz) from symbol 281.5 against 180 Hz,
                                                within the limit, and the firmware moves to the high class.
                                                The test fails because o_lock falls inside all eight holds from
