@@ -114,8 +114,13 @@ and ``make test-long`` only in part (section 1.4).
                                                lock, as in top_2k_rayleigh_100.
    top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at each of the four readings from
                                                symbol 277.3, 21 Hz above the channel's 45 Hz against a limit
-                                               of 10 Hz. Lock from symbol 61.1 holds, and 71 of 256 packets
-                                               are flagged, none wrong (make test-long).
+                                               of 10 Hz. The reading also lies above the 95 % point of the
+                                               loop model for this channel (339 to 1,011 for a true 826,
+                                               tracking datasheet, section 6.5). Lock from symbol 61.1 holds,
+                                               and 71 of 256 packets are flagged, none wrong (make
+                                               test-long). Note that the four readings of every readout test
+                                               fall in one block of 2^8 passes, so each test judges a single
+                                               block.
    top_2k_doppler_readout_180                  DOPPLER reads 3411 (185.9 Hz) from symbol 281.5 against 180 Hz,
                                                within the limit, and the firmware moves to the high class.
                                                The test fails because o_lock falls inside all eight holds from
@@ -140,10 +145,12 @@ and ``make test-long`` only in part (section 1.4).
                                                tree of the tracking and anchor work without the gain hold, so
                                                the loss comes with the merge and its cause has not been
                                                found.
-   top_2k_rayleigh_nyquist                     Reported-only test, not run on the merged tree; on the tree of
-                                               the tracking and anchor work it gave 10 packets, all flagged,
-                                               and the assertion of cdm_trk_anchor that the anchor is kept
-                                               without a restart fired.
+   top_2k_rayleigh_nyquist                     Reported-only test. No lock comes in 300.6 symbols. The block
+                                               waits in LOOP from symbol 26.1, restarts at symbol 225.3 and
+                                               is in LOOP again from symbol 246.3. The run ends on time, with
+                                               no violation of the lock invariant and no assertion, but it
+                                               delivers 10 packets where 12 are required, all flagged and
+                                               none wrong (make test-long).
    top_2k_sfn_on                               Lock returns 10.63 symbols after the 0 dB echo at 0.9 Ng is
                                                switched on, within the 16 required, but the locked period
                                                from symbol 79.6 to 109.0 delivers 97 packets where at least
