@@ -148,9 +148,13 @@ and ``make test-long`` only in part (section 1.4).
                                                returns 18.69 symbols after the switch against 16, and the
                                                locked period from symbol 87.7 delivers 65 packets where at
                                                least 77 are expected; 76 of 242 packets flagged, none wrong.
-   top_8k_echo_ng_on                           Not run on the merged tree; on the tree of the tracking and
-                                               anchor work lock returned 19.25 symbols after the switch
-                                               against 16, 114 of 820 packets flagged, none wrong.
+   top_8k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked. o_lock
+                                               falls 1.62 symbols after the switch with the pilot phase lost
+                                               and the three loop locks set, and returns 18.50 symbols after
+                                               it against 16. The lock period from symbol 84.5 to 96.0
+                                               delivers 140 packets where at least 168 are expected, because
+                                               the first packet comes 2.0 symbols after the rise. 259 of 1007
+                                               packets are flagged and none is wrong.
    top_2k_64qam_echo_floor                     Equalizer MER 60.898 dB, 0.002 dB below the earlier 60.9 dB;
                                                top_2k_64qam_echo passes its 45 dB requirement with the same
                                                figure.
@@ -312,7 +316,9 @@ The sign-off steps below have not been run in full.
                                                on the merged tree (make test-long TESTS=...) passed
                                                top_2k_acq_echo_050, _060, _070, _080 and _090,
                                                top_8k_acq_echo_060 and top_2k_pre_echo_on, and top_8k_sfn_on
-                                               failed as section 1.2 gives. The verification plan asks for
+                                               and top_8k_echo_ng_on failed as section 1.2 gives.
+                                               top_8k_acq_echo_070 to _095 and top_2k_sfn_first_fade were
+                                               not run again. The verification plan asks for
                                                the whole long tier before a change lands.
    CI time                                     A clean-clone bash .ci/run of the merged tree with an empty
                                                HOME passed in 45.4 minutes on 8 cores that were shared with a
