@@ -128,6 +128,8 @@ module cdm_fe_agc
   logic        [WINDOW_COUNT_W-1:0] gap_last;
   logic                             tuner_gap;
   logic                             restart_r;
+  logic                             gain_hold_r;
+  logic                             hold_rise;
   logic        [    AGC_GAIN_W-1:0] gain_word;
   logic                             word_waiting;
   logic                             give_word;
@@ -401,6 +403,19 @@ module cdm_fe_agc
   // carriers.
   assign dead_band = i_gain_hold || (lock_r && (magnitude_r <= (ERROR_W - 1)'(i_lock_band)));
 
+  // The integrator drops a word still waiting from the loop when the hold
+  // rises, because a word given after fill counts as a tuner step and its
+  // symbol is erased. The in-band gain takes that level change instead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_hold_r <= 1'b0;
+    end else begin
+      gain_hold_r <= i_gain_hold;
+    end
+  end
+
+  assign hold_rise = i_gain_hold && !gain_hold_r;
+
   // A flush alone keeps the integrator, so that the tuner stays where it is
   // while the datapath restarts. Only a restart returns it to the initial gain.
   always_ff @(posedge i_clk) begin
@@ -408,6 +423,8 @@ module cdm_fe_agc
       gain_acc_r <= ACC_W'({GAIN_RESET, GAIN_FRAC_W'(0)});
     end else if (i_restart) begin
       gain_acc_r <= init_acc;
+    end else if (hold_rise && !i_hold) begin
+      gain_acc_r <= ACC_W'({o_gain, GAIN_FRAC_W'(0)});
     end else if (gain_load_r && !i_flush && !dead_band) begin
       if (gain_sum_r < 0) begin
         gain_acc_r <= '0;
@@ -456,9 +473,10 @@ module cdm_fe_agc
   // ---------------------------------------------------------------------------
   // A new word waits for the gap, and for the release of a hold. A restart
   // gives its word at once, under hold too.
-  assign gain_word    = AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W);
+  assign gain_word = AGC_GAIN_W'(gain_acc_r >>> GAIN_FRAC_W);
   assign word_waiting = (gain_word != o_gain);
-  assign give_word    = restart_r || (tuner_gap && !i_hold && (!i_gain_hold || i_tuner_allow));
+  assign give_word    = restart_r
+      || (tuner_gap && !i_hold && !hold_rise && (!i_gain_hold || i_tuner_allow));
 
   // Reset takes the register's reset value rather than i_gain_init, which is
   // itself only defined from the same edge on.
@@ -520,6 +538,11 @@ module cdm_fe_agc
       tuner_gap || restart_r
   ))
   else $error("cdm_fe_agc: tuner word changed inside an FFT window");
+
+  a_hold_rise_drops_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_rise && !i_hold && !i_restart && !restart_r
+      |=> gain_word == o_gain)
+  else $error("cdm_fe_agc: a word from before the gain hold was kept");
 
   a_restart_loads_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |=> gain_acc_r == $past(

@@ -284,6 +284,7 @@ module tb;
   int                           tuner_updates = 0;
   int                           tuner_pulses = 0;
   int                           gain_at_hold;
+  int                           adc_sample = 0;
 
   cdm_fe_agc u_agc (
       .i_clk         (clk),
@@ -328,8 +329,6 @@ module tb;
   task automatic send_adc(input int count, input real level_db);
     real scale;
     int  code;
-    int  adc_index;
-    adc_index = 0;
     for (int n = 0; n < count; n++) begin
       scale = 2048.0 * $pow(10.0, (level_db - 12.0) / 20.0) *
           $pow(10.0, (real'(agc_gain) - 2048.0) / 320.0);
@@ -339,8 +338,9 @@ module tb;
       @(negedge clk);
       adc_valid = 1'b1;
       adc_data = ADC_W'(code);
-      agc_bb_valid = (n % ADC_PER_BB) == 0;
-      agc_window = agc_bb_valid && ((n / ADC_PER_BB) % PERIOD) == 0;
+      agc_bb_valid = (adc_sample % ADC_PER_BB) == 0;
+      agc_window = agc_bb_valid && ((adc_sample / ADC_PER_BB) % PERIOD) == 0;
+      adc_sample++;
       @(negedge clk);
       adc_valid = 1'b0;
       agc_bb_valid = 1'b0;
@@ -357,9 +357,22 @@ module tb;
       failures++;
     end
 
-    // 1.5 dB up stays inside the 3 dB tuner band
+    // Hold rising while a word waits for its gap
+    send_adc(1024, 1.0);
+    for (int n = 0; n < 16 * 1024 && u_agc.gain_word == agc_gain; n++) send_adc(1, 1.0);
+    if (u_agc.gain_word == agc_gain) begin
+      $error("no tuner word waiting before the hold");
+      failures++;
+    end
     agc_hold = 1'b1;
     gain_at_hold = int'(agc_gain);
+    send_adc(4, 1.0);
+    if (u_agc.gain_word != agc_gain || int'(agc_gain) != gain_at_hold) begin
+      $error("tuner word %0d waiting from before the hold, %0d given", u_agc.gain_word, agc_gain);
+      failures++;
+    end
+
+    // 1.5 dB up stays inside the 3 dB tuner band
     send_adc(64 * 1024, 1.5);
     if (tuner_updates != 0) begin
       $error("tuner word moved %0d times inside its band", tuner_updates);
