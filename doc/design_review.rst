@@ -191,6 +191,15 @@ modules were not read in full by anyone but their designers.
                    bits of the member above it when its sign bit is 0, so    No race or unset register was involved.
                    every soft Y of 0 in the pair file read as soft X times
                    32 and its hard decision as 1.
+   U7    Serious   Reset registers, 2K 64-QAM 2/3, two Rayleigh paths at 30  A rise of the gain hold loads the AGC integrator with     fe_hold (the hold rises while a word waits,
+                   Hz. Until FILL the tuner AGC integrates window by         the applied word and gives no word in that clock, so the  no word given). top_2k_rayleigh_30_hold and
+                   window, and the fade moved its word by one LSB a symbol.  waiting word is dropped and the in-band gain takes the    top_8k_rayleigh_10_hold (known failures,
+                   The word still waiting when the gain hold rose was given  level change (front-end datasheet, section 4.7). A tuner  300 and 150 symbols of lock required).
+                   in the next gap as a tuner step, the demapper erased the  step taken outside tuner_band still erases its symbol
+                   symbol after it, and that symbol spans the four sync      and loses outer sync the same way (known issues).
+                   bytes in a row that end outer sync at the reset
+                   OUTER_CFG.sync_miss, so o_lock fell 6.6 symbols after
+                   first lock.
    ====  ========  ========================================================  ========================================================  ============================================
 
 5. Review of the Tracking, Lock and Measurement Specification
