@@ -115,13 +115,22 @@ and ``make test-long`` only in part (section 1.4).
    top_2k_doppler_readout_0                    Not run on the merged tree; before the Doppler registers were
                                                built every read of DOPPLER answered PSLVERR.
    top_8k_doppler_readout                      Not run on the merged tree.
-   top_8k_rayleigh_10_hold                     Not run on the merged tree.
-   top_2k_rayleigh_30_hold                     Reset settings, two Rayleigh paths at 30 Hz: lock at symbol
-                                               61.1 is lost 6.6 symbols later against 300 required, 137
-                                               packets, 3 flagged, none wrong; it held 300.1 symbols on a
-                                               tree of the tracking and anchor work without the gain hold, so
-                                               the loss comes with the merge and its cause has not been
-                                               found.
+   top_8k_rayleigh_10_hold                     Reset settings, 8K 64-QAM 2/3, two Rayleigh paths at 10 Hz:
+                                               lock at symbol 56.3 is lost 55.0 symbols later against 150
+                                               required, when outer sync falls with the loops and pilot phase
+                                               still locked, 1303 packets, 73 flagged, none wrong. The run
+                                               gives the same figures with and without the drop of the
+                                               waiting tuner word (design review U7), and its cause was not
+                                               traced.
+   top_2k_rayleigh_30_hold                     Reset settings, two Rayleigh paths at 30 Hz. With the tuner
+                                               word that waited at the rise of the gain hold now dropped
+                                               (design review U7), lock at symbol 61.1 is lost 66.1 symbols
+                                               later against 300 required, 356 packets, 46 flagged, none
+                                               wrong. The level rose by 3.9 dB in ten symbols of the fade,
+                                               the tuner word moved outside its band at symbol 121.0, and
+                                               outer sync fell 6.1 symbols after the erased symbol that
+                                               followed. The 46 flagged packets, from symbol 114.6 while the
+                                               level rose, were not traced.
    top_2k_rayleigh_nyquist                     Reported-only test, not run on the merged tree; on the tree of
                                                the tracking and anchor work it gave 10 packets, all flagged,
                                                and the assertion of cdm_trk_anchor that the anchor is kept
@@ -595,12 +604,20 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                the index has 4 bits. Simulation gives X there and a netlist
                                                any value. Whether the index can reach 14 or 15 in operation
                                                was not checked; the arrays or the index should be made safe.
-   Lock under Rayleigh fading                  On the merged tree lock falls within 6.6 to 17.1 symbols of
-                                               first lock on every Rayleigh channel run, even at 30 Hz with
-                                               the reset settings, where the tree of the tracking and anchor
-                                               work alone held 300 symbols. The gain hold after the estimate
-                                               fill, whose tuner changes erase a symbol each, is the first
-                                               suspect, but the cause was not found.
+   Lock under Rayleigh fading                  A tuner word change after FILL erases the symbol that follows
+                                               it. At 64-QAM rate 2/3 in 2K one erased symbol spans four sync
+                                               bytes in a row, so outer sync falls at the reset
+                                               OUTER_CFG.sync_miss and o_lock with it, about six symbols
+                                               after the change. Two Rayleigh paths at 30 Hz change the level
+                                               by more than the 3 dB of GAIN_HOLD.tuner_band within 60
+                                               symbols, so lock is lost at the reset settings
+                                               (top_2k_rayleigh_30_hold), where the tree of the tracking and
+                                               anchor work alone, whose gains followed the level, held 300
+                                               symbols. A wider tuner band, an erasure kept to the cells that
+                                               the step can reach, or a sync check that passes over erased
+                                               symbols could remove the loss. None was tried. Whether the
+                                               lock losses of the Doppler tests have the same cause was not
+                                               checked.
    Anchor assertion under Doppler              On the tree of the tracking and anchor work, two Rayleigh
                                                paths at the Doppler bound fired the assertion of
                                                cdm_trk_anchor that the anchor is not lost without a restart
