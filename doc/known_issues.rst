@@ -98,17 +98,34 @@ and ``make test-long`` only in part (section 1.4).
    ==========================================  ==============================================================
    top_2k_rayleigh_100                         With the firmware in the moderate Doppler class from the
                                                set-up, lock at symbol 102.8 is lost 9.0 symbols later against
-                                               300 required, 10 of 28 packets flagged, none wrong; on the
-                                               tree of the tracking work alone a scratch run with the moderate class
-                                               held 300 symbols, so the loss comes with the merge of the gain
-                                               hold, the anchor or the hold after lock, and its cause has not
-                                               been found.
-   top_2k_doppler_180                          Moderate class from the set-up; lock at symbol 78.5 is lost
+                                               300 required, 10 of 28 packets flagged, none wrong. The state
+                                               falls from LOCKED to SYNC on a loss of outer sync while
+                                               car_lock, sam_lock, tim_lock, pilot_phase_ok and est_valid all
+                                               stay set and the carrier residual stays within 0.0024
+                                               spacings, and 87,384 of 256,000 decoded bits are wrong. A copy
+                                               with GAIN_HOLD widened to 0x00FF08FF gave the same figures. A
+                                               copy of the test programming the moderate class held 300.1
+                                               symbols from first lock at symbol 61.3 on the tree of the
+                                               tracking work alone (604 packets correct, 5 of 1,010,499
+                                               decoded bits wrong), but lost lock 8.0 symbols after first
+                                               lock at symbol 102.8 on the tree merged with the read-range
+                                               anchor and the integer search sub-bands, before the gain hold
+                                               (85,970 of 252,928 bits wrong). The loops set lock at symbol
+                                               61.3 on both trees, so the loss comes with that merge and lies
+                                               outside the tracking loops and detectors.
+   top_2k_doppler_180                          Moderate class from the set-up. Lock at symbol 78.5 is lost
                                                16.1 symbols later against 300 required, 2 packets delivered,
-                                               both flagged, none wrong.
-   top_8k_doppler_45                           Moderate class from the set-up; lock at symbol 56.3 is lost
+                                               both flagged, none wrong. As in top_2k_rayleigh_100 the state
+                                               falls to SYNC on a loss of outer sync with all three loops
+                                               locked and the carrier residual within 0.0043 spacings, and
+                                               23,140 of 84,736 decoded bits are wrong. The copy with
+                                               GAIN_HOLD widened gave the same figures.
+   top_8k_doppler_45                           Moderate class from the set-up. Lock at symbol 56.3 is lost
                                                17.1 symbols later against 150 required, 363 packets, 20
-                                               flagged, none wrong.
+                                               flagged, none wrong. The state falls to SYNC on a loss of
+                                               outer sync with all three loops locked and the carrier
+                                               residual within 0.0003 spacings, and 6,276 of 623,552 decoded
+                                               bits are wrong.
    top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at symbol 277.5 against 100 Hz,
                                                within the limit, but o_lock falls inside seven holds after
                                                lock, as in top_2k_rayleigh_100.
@@ -597,10 +614,20 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                was not checked; the arrays or the index should be made safe.
    Lock under Rayleigh fading                  On the merged tree lock falls within 6.6 to 17.1 symbols of
                                                first lock on every Rayleigh channel run, even at 30 Hz with
-                                               the reset settings, where the tree of the tracking and anchor
-                                               work alone held 300 symbols. The gain hold after the estimate
-                                               fill, whose tuner changes erase a symbol each, is the first
-                                               suspect, but the cause was not found.
+                                               the reset settings. At 100 and 180 Hz in 2K and 45 Hz in 8K
+                                               the state falls to SYNC on a loss of outer sync while the
+                                               three loops, the pilot phase and the estimate stay valid, and
+                                               in 2K about a third of the decoded bits are wrong. Widening
+                                               GAIN_HOLD changed none of the 2K figures. At 100 Hz the tree
+                                               of the tracking work alone held lock, and the tree merged with
+                                               the read-range anchor and the integer search sub-bands, before
+                                               the gain hold, lost it after 8.0 symbols, with the loops
+                                               locking at the same symbol on both (top_2k_rayleigh_100 in
+                                               section 1.2). By reasoning, the read range of the profile,
+                                               which places the window and the centre of the estimator's
+                                               frequency interpolator, is the first suspect, because the
+                                               integer search gave the same lock time on both trees. The
+                                               cause was not found.
    Anchor assertion under Doppler              On the tree of the tracking and anchor work, two Rayleigh
                                                paths at the Doppler bound fired the assertion of
                                                cdm_trk_anchor that the anchor is not lost without a restart

@@ -1362,7 +1362,10 @@ rose at symbol 61.3 and held for 300.1 symbols to the end of the run, all
 stayed within 0.0028 spacings, against the invariant threshold of 0.0375.
 The hand-over of section 7.8 without the clearing of the ramp accumulator
 had walked the word to 0.089 spacings in the same run, and lock fell at
-symbol 99.1.
+symbol 99.1. On the tree merged with the read-range anchor the same copy
+lost ``o_lock`` 8.0 symbols after it rose at symbol 102.8. The three loops
+set lock at symbol 61.3 as before and stayed locked, and the state fell to
+SYNC on a loss of outer sync (known issues, section 1.2).
 
 A probe of the profile updates in an earlier run of this test read the
 first move on the profile of window seq 26, from the edges of eight
