@@ -126,9 +126,13 @@ and ``make test-long`` only in part (section 1.4).
                                                outer sync with all three loops locked and the carrier
                                                residual within 0.0003 spacings, and 6,276 of 623,552 decoded
                                                bits are wrong.
-   top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at symbol 277.5 against 100 Hz,
-                                               within the limit, but o_lock falls inside seven holds after
-                                               lock, as in top_2k_rayleigh_100.
+   top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at all four reads from symbol
+                                               277.5 against 100 Hz, within the limit, but o_lock falls
+                                               inside seven holds after lock, the first 9.9 symbols after it
+                                               rose at symbol 65.5. Only 7 packets are delivered, all
+                                               flagged, and 147,913 of 450,176 decoded bits are wrong, as in
+                                               top_2k_rayleigh_100. The carrier residual stays within 0.0029
+                                               spacings. The state after each fall was not traced.
    top_2k_doppler_readout_0                    Not run on the merged tree; before the Doppler registers were
                                                built every read of DOPPLER answered PSLVERR.
    top_8k_doppler_readout                      Not run on the merged tree.
