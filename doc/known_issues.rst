@@ -98,20 +98,41 @@ and ``make test-long`` only in part (section 1.4).
    ==========================================  ==============================================================
    top_2k_rayleigh_100                         With the firmware in the moderate Doppler class from the
                                                set-up, lock at symbol 102.8 is lost 9.0 symbols later against
-                                               300 required, 10 of 28 packets flagged, none wrong; on the
-                                               tree of the tracking work alone a scratch run with the moderate class
-                                               held 300 symbols, so the loss comes with the merge of the gain
-                                               hold, the anchor or the hold after lock, and its cause has not
-                                               been found.
-   top_2k_doppler_180                          Moderate class from the set-up; lock at symbol 78.5 is lost
+                                               300 required, 10 of 28 packets flagged, none wrong. The state
+                                               falls from LOCKED to SYNC on a loss of outer sync while
+                                               car_lock, sam_lock, tim_lock, pilot_phase_ok and est_valid all
+                                               stay set and the carrier residual stays within 0.0024
+                                               spacings, and 87,384 of 256,000 decoded bits are wrong. A copy
+                                               with GAIN_HOLD widened to 0x00FF08FF gave the same figures. A
+                                               copy of the test programming the moderate class held 300.1
+                                               symbols from first lock at symbol 61.3 on the tree of the
+                                               tracking work alone (604 packets correct, 5 of 1,010,499
+                                               decoded bits wrong), but lost lock 8.0 symbols after first
+                                               lock at symbol 102.8 on the tree merged with the read-range
+                                               anchor and the integer search sub-bands, before the gain hold
+                                               (85,970 of 252,928 bits wrong). The loops set lock at symbol
+                                               61.3 on both trees, so the loss comes with that merge and lies
+                                               outside the tracking loops and detectors.
+   top_2k_doppler_180                          Moderate class from the set-up. Lock at symbol 78.5 is lost
                                                16.1 symbols later against 300 required, 2 packets delivered,
-                                               both flagged, none wrong.
-   top_8k_doppler_45                           Moderate class from the set-up; lock at symbol 56.3 is lost
+                                               both flagged, none wrong. As in top_2k_rayleigh_100 the state
+                                               falls to SYNC on a loss of outer sync with all three loops
+                                               locked and the carrier residual within 0.0043 spacings, and
+                                               23,140 of 84,736 decoded bits are wrong. The copy with
+                                               GAIN_HOLD widened gave the same figures.
+   top_8k_doppler_45                           Moderate class from the set-up. Lock at symbol 56.3 is lost
                                                17.1 symbols later against 150 required, 363 packets, 20
-                                               flagged, none wrong.
-   top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at symbol 277.5 against 100 Hz,
-                                               within the limit, but o_lock falls inside seven holds after
-                                               lock, as in top_2k_rayleigh_100.
+                                               flagged, none wrong. The state falls to SYNC on a loss of
+                                               outer sync with all three loops locked and the carrier
+                                               residual within 0.0003 spacings, and 6,276 of 623,552 decoded
+                                               bits are wrong.
+   top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at all four reads from symbol
+                                               277.5 against 100 Hz, within the limit, but o_lock falls
+                                               inside seven holds after lock, the first 9.9 symbols after it
+                                               rose at symbol 65.5. Only 7 packets are delivered, all
+                                               flagged, and 147,913 of 450,176 decoded bits are wrong, as in
+                                               top_2k_rayleigh_100. The carrier residual stays within 0.0029
+                                               spacings. The state after each fall was not traced.
    top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at each of the four readings from
                                                symbol 277.3, 21 Hz above the channel's 45 Hz against a limit
                                                of 10 Hz. The reading also lies above the 95 % point of the
@@ -669,20 +690,28 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                0.5 dB or make it worse, so a remedy needs more taps or
                                                another rule at the edges. The split was made off-line from
                                                the boundary dump of make test-long.
-   Lock under Rayleigh fading                  A tuner word change after FILL erases the symbol that follows
-                                               it. At 64-QAM rate 2/3 in 2K one erased symbol spans four sync
-                                               bytes in a row, so outer sync falls at the reset
-                                               OUTER_CFG.sync_miss and o_lock with it, about six symbols
-                                               after the change. Two Rayleigh paths at 30 Hz change the level
-                                               by more than the 3 dB of GAIN_HOLD.tuner_band within 60
-                                               symbols, so lock is lost at the reset settings
-                                               (top_2k_rayleigh_30_hold), where the tree of the tracking and
-                                               anchor work alone, whose gains followed the level, held 300
-                                               symbols. A wider tuner band, an erasure kept to the cells that
-                                               the step can reach, or a sync check that passes over erased
-                                               symbols could remove the loss. None was tried. Whether the
-                                               lock losses of the Doppler tests have the same cause was not
-                                               checked.
+   Lock under Rayleigh fading                  Every Rayleigh hold loses lock on a loss of outer sync while
+                                               the three loops, the pilot phase and the estimate stay valid.
+                                               Two causes are known. First, a tuner word change after FILL
+                                               erases the symbol that follows it, and at 64-QAM rate 2/3 in
+                                               2K one erased symbol spans four sync bytes in a row, so outer
+                                               sync falls at the reset OUTER_CFG.sync_miss about six symbols
+                                               after the change. Two Rayleigh paths at 30 Hz move the level
+                                               past the 3 dB of GAIN_HOLD.tuner_band within 60 symbols
+                                               (top_2k_rayleigh_30_hold). A wider tuner band, an erasure kept
+                                               to the cells that the step can reach, or a sync check that
+                                               passes over erased symbols could remove this loss, and none
+                                               was tried. Second, at 100 and 180 Hz in 2K about a third of
+                                               the decoded bits are wrong from first lock, and widening
+                                               GAIN_HOLD changed none of the figures. At 100 Hz the tree of
+                                               the tracking work alone held lock, and the tree merged with
+                                               the read-range anchor and the integer search sub-bands, before
+                                               the gain hold, lost it 8.0 symbols after first lock, with the
+                                               loops locking at the same symbol on both (top_2k_rayleigh_100
+                                               in section 1.2). By reasoning, the read range of the profile,
+                                               which places the window and the centre of the estimator's
+                                               frequency interpolator, is the first suspect. The cause was
+                                               not found.
    Anchor assertion under Doppler              On the tree of the tracking and anchor work, two Rayleigh
                                                paths at the Doppler bound fired the assertion of
                                                cdm_trk_anchor that the anchor is not lost without a restart
