@@ -964,6 +964,8 @@ the status registers (section 4.1). Three derived conditions are used.
    phase         ``pilot_phase_ok`` is 1, ``pilot_phase_fail`` is 0, and ``phase_mismatch`` is 0
                  or ``frame_sync`` is 0
    frame         ``LOCK_CFG.need_frame`` is 0 or ``frame_sync`` is 1
+   output        The outer decoder delivers: ``sync`` is 1 and the first packet after the present
+                 outer lock has left the decoder (outer decoder datasheet, section 9)
    ============  ===================================================================================
 
 A frame position that disagrees with the scattered-pilot phase while TPS frame
@@ -987,11 +989,16 @@ persists, LOOP times out and acquisition restarts.
    FILL        est_valid                                     SYNC
    SYNC        not loops or not phase                        LOOP        Relock, no flush
    SYNC        not est_valid                                 FILL        Relock, no flush
-   SYNC        sync and frame                                LOCKED      lock_gained
+   SYNC        output and frame                              LOCKED      lock_gained
    LOCKED      not loops or not phase                        LOOP        Relock, no flush, lock_lost
    LOCKED      not est_valid                                 FILL        Relock, no flush, lock_lost
-   LOCKED      not sync or not frame                         SYNC        Relock, no flush, lock_lost
+   LOCKED      not output or not frame                       SYNC        Relock, no flush, lock_lost
    ==========  ============================================  ==========  ============================================
+
+SYNC therefore lasts through the outer sync search, the Forney fill, the wait
+for a group start and the decoding of the first codeword. Because the output
+condition is set by a packet that leaves the decoder, packets flow from the
+cycle in which LOCKED is entered.
 
 Where several rows of one state hold, the first listed wins. Loss of
 ``agc_lock`` or ``found`` after their step has passed has no effect. A status
@@ -1076,6 +1083,12 @@ those cycles.
 which the state becomes LOCKED and falls in the cycle in which the state
 leaves it, whether by relock, restart, retune, soft reset or clearing
 ``acq_enable``.
+
+The first packet of a lock period is written into the packet FIFO before
+``o_lock`` rises, so the stream runs at the packet rate of the multiplex,
+each packet correct or flagged, for as long as ``o_lock`` is high. A packet
+whose codeword was already complete in the decoder when ``o_lock`` fell can
+still leave after the fall.
 
 8.5 Symbol sequence breaks
 --------------------------

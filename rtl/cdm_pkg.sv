@@ -484,6 +484,7 @@ package cdm_pkg;
 
   typedef struct packed {
     logic               sync;
+    logic               delivering;       // a packet has left since sync was gained
     logic [COUNT_W-1:0] packet_count;
     logic [COUNT_W-1:0] corrected_bytes;
     logic [COUNT_W-1:0] corrected_bits;

@@ -123,7 +123,15 @@ starts a group and whose bytes all arrived after lock, once the packet
 counter is confirmed. Because every codeword is delayed by 11 packets, this
 is decided at the sync byte of packet n + 11 for codeword n. From then on
 every codeword leaves, correct or flagged, until sync is lost or a restart
-arrives. A lock on data bytes that happen to match a sync value is never
+arrives.
+
+The ``delivering`` status is set in the cycle after the first byte of the
+first codeword after lock leaves the descrambler for the packet FIFO, and it
+is cleared with ``sync`` (loss of sync, a restart bit or a flush). The lock
+state machine enters LOCKED on it, so a receiver that reports lock is always
+delivering packets. The time from lock to ``delivering`` is the Forney fill
+of 11 packets, the wait for the next group start (up to 7 packets, and until
+the counter is confirmed) and the decoder latency of section 8. A lock on data bytes that happen to match a sync value is never
 confirmed and produces no output.
 
 5. Reed-Solomon decoder
@@ -233,6 +241,8 @@ and restart at reset and flush.
    Field             Meaning
    ================  ==============================================================
    sync              Sync search locked
+   delivering        Sync is held and a packet has left the decoder since it was
+                     gained
    packet_count      Codewords decoded, correct or not
    corrected_bytes   Byte errors corrected, parity bytes included
    corrected_bits    Bit errors corrected, parity bytes included

@@ -177,7 +177,7 @@ module cdm_ctrl_lock
               state_nxt = LOCK_LOOP;
             end else if (!i_chest_status.est_valid) begin
               state_nxt = LOCK_FILL;
-            end else if (i_outer_status.sync && !frame_lost) begin
+            end else if (i_outer_status.delivering && !frame_lost) begin
               state_nxt = LOCK_LOCKED;
             end
           end
@@ -186,7 +186,7 @@ module cdm_ctrl_lock
               state_nxt = LOCK_LOOP;
             end else if (!i_chest_status.est_valid) begin
               state_nxt = LOCK_FILL;
-            end else if (!i_outer_status.sync || frame_lost) begin
+            end else if (!i_outer_status.delivering || frame_lost) begin
               state_nxt = LOCK_SYNC;
             end
           end
@@ -290,7 +290,8 @@ module cdm_ctrl_lock
 
   assign unused_status = ^{i_fe_status.agc_gain, i_fe_status.clip_count, i_fe_status.adc_power,
                            i_acq_status.mode, i_acq_status.guard, i_acq_status.int_offset,
-                           i_outer_status.packet_count, i_outer_status.corrected_bytes,
+                           i_outer_status.sync, i_outer_status.packet_count,
+                           i_outer_status.corrected_bytes,
                            i_outer_status.corrected_bits, i_outer_status.uncorrectable,
                            i_outer_status.drop_count, i_outer_status.drop_pulse};
 
@@ -323,6 +324,17 @@ module cdm_ctrl_lock
   a_locked_via_sync :
   assert property (p_locked_via_sync)
   else $error("cdm_ctrl_lock: LOCKED entered from a step other than SYNC");
+
+  // Lock is reported only while the outer decoder delivers packets
+  property p_locked_delivering;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != LOCK_LOCKED) ##1 (state_r == LOCK_LOCKED) |-> $past(
+        i_outer_status.delivering
+    );
+  endproperty
+  a_locked_delivering :
+  assert property (p_locked_delivering)
+  else $error("cdm_ctrl_lock: LOCKED entered before the outer decoder delivered");
 
   property p_idle_in_soft_reset;
     @(posedge i_clk) disable iff (!i_rst_n) i_soft_reset_nxt |=> (state_r == LOCK_IDLE && o_flush);

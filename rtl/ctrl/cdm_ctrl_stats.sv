@@ -89,7 +89,8 @@ module cdm_ctrl_stats
   logic unused_status;
 
   assign unused_status = ^{i_vit_status.ber_errors, i_vit_status.ber_bits, i_vit_status.ber_done,
-                           i_outer_status.sync, i_outer_status.drop_pulse};
+                           i_outer_status.sync, i_outer_status.delivering,
+                           i_outer_status.drop_pulse};
 
   // ---------------------------------------------------------------------------
   // Assertions

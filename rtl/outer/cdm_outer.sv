@@ -239,7 +239,30 @@ module cdm_outer
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Delivery
+  // ---------------------------------------------------------------------------
+  // Only a codeword that the deinterleaver passed after the present lock may
+  // set delivering, never one still draining from before a loss of sync.
+  logic started_r;
+  logic delivering_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || !lock) begin
+      started_r    <= 1'b0;
+      delivering_r <= 1'b0;
+    end else begin
+      if (forney_valid) begin
+        started_r <= 1'b1;
+      end
+      if (started_r && ts_valid && ts_first) begin
+        delivering_r <= 1'b1;
+      end
+    end
+  end
+
   assign o_status.sync            = lock;
+  assign o_status.delivering      = delivering_r;
   assign o_status.packet_count    = packet_count_r;
   assign o_status.corrected_bytes = corrected_bytes_r;
   assign o_status.corrected_bits  = corrected_bits_r;
@@ -257,6 +280,13 @@ module cdm_outer
   a_tlast_closes_packet :
   assert property (p_tlast_closes_packet)
   else $error("cdm_outer: tlast on a first byte");
+
+  property p_delivering_with_sync;
+    @(posedge i_clk) disable iff (!i_rst_n) delivering_r |-> lock;
+  endproperty
+  a_delivering_with_sync :
+  assert property (p_delivering_with_sync)
+  else $error("cdm_outer: delivering without sync");
 `endif
 
 endmodule

@@ -422,12 +422,12 @@ module tb;
             S_SYNC: begin
               if (track_lost()) next = S_LOOP;
               else if (!chest_status.est_valid) next = S_FILL;
-              else if (outer_status.sync && !frame_lost()) next = S_LOCKED;
+              else if (outer_status.delivering && !frame_lost()) next = S_LOCKED;
             end
             S_LOCKED: begin
               if (track_lost()) next = S_LOOP;
               else if (!chest_status.est_valid) next = S_FILL;
-              else if (!outer_status.sync || frame_lost()) next = S_SYNC;
+              else if (!outer_status.delivering || frame_lost()) next = S_SYNC;
             end
             default:     ;
           endcase
@@ -437,7 +437,7 @@ module tb;
             else if (next == S_LOOP && mismatch() && chest_status.pilot_phase_ok &&
                      !chest_status.pilot_phase_fail) begin
               cause = C_MISMATCH;
-            end else if (next == S_SYNC && outer_status.sync) cause = C_FRAME_LOST;
+            end else if (next == S_SYNC && outer_status.delivering) cause = C_FRAME_LOST;
           end
         end
         if (next == m_state && !flush_next && !restart && timed_out) begin
@@ -601,6 +601,7 @@ module tb;
           chest_status.pilot_phase_fail = !chest_status.pilot_phase_fail;
         end
         if ($urandom_range(flip_range, 0) == 0) chest_status.est_valid = !chest_status.est_valid;
+        if ($urandom_range(flip_range, 0) == 0) outer_status.delivering = !outer_status.delivering;
         if ($urandom_range(flip_range, 0) == 0) outer_status.sync = !outer_status.sync;
         acq_status.mode_change = ($urandom_range(20 * flip_range, 0) == 0);
         if ($urandom_range(2 * flip_range, 0) == 0) trk_status.car_lock = !trk_status.car_lock;
@@ -680,6 +681,7 @@ module tb;
       begin
         @(posedge clk iff (psel && !penable));
         @(negedge clk) outer_status.sync = 1'b1;
+        outer_status.delivering = 1'b1;
       end
     join
     wait_state(S_LOCKED, 20);
@@ -687,8 +689,10 @@ module tb;
 
     // relock to each step and back
     @(negedge clk) outer_status.sync = 1'b0;
+    outer_status.delivering = 1'b0;
     wait_state(S_SYNC, 20);
     @(negedge clk) outer_status.sync = 1'b1;
+    outer_status.delivering = 1'b1;
     wait_state(S_LOCKED, 20);
     @(negedge clk) chest_status.est_valid = 1'b0;
     wait_state(S_FILL, 20);
@@ -758,6 +762,7 @@ module tb;
     chest_status.pilot_phase_ok = 1'b1;
     chest_status.est_valid = 1'b1;
     outer_status.sync = 1'b1;
+    outer_status.delivering = 1'b1;
     write_reg(CTRL, 32'h4);
     wait_state(S_LOOP, 40);
     for (int loop = 0; loop < 3; loop++) begin
@@ -829,6 +834,7 @@ module tb;
     acq_status.int_done = 1'b1;
     chest_status.pilot_phase_ok = 1'b1;
     outer_status.sync = 1'b1;
+    outer_status.delivering = 1'b1;
     write_reg(CTRL, 32'h4);
     wait_state(S_FILL, 100);
     @(negedge clk) chest_status.est_valid = 1'b1;
@@ -879,6 +885,7 @@ module tb;
     chest_status.pilot_phase_ok = 1'b1;
     chest_status.est_valid = 1'b1;
     outer_status.sync = 1'b1;
+    outer_status.delivering = 1'b1;
     write_reg(CTRL, 32'h4);
     wait_state(S_SYNC, 100);
     waited = 0;

@@ -292,6 +292,25 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Delivery status
+  // ---------------------------------------------------------------------------
+  int unsigned delivery_starts = 0;
+  logic        delivering_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delivering_before <= 1'b0;
+    end else begin
+      if (status.delivering && !status.sync) begin
+        $error("tb: delivering reported without sync");
+        errors++;
+      end
+      if (status.delivering && !delivering_before) delivery_starts <= delivery_starts + 1;
+      delivering_before <= status.delivering;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------
   initial begin
@@ -314,6 +333,11 @@ module tb;
       $error("tb: sync still reported after the noise");
       errors++;
     end
+    if (packets_done > 0 && delivery_starts == 0) begin
+      $error("tb: %0d packets out and delivering never set", packets_done);
+      errors++;
+    end
+    $display("METRIC delivery_starts %0d", delivery_starts);
     if (status.drop_count != 0) begin
       $error("tb: %0d packets dropped with a fast sink", status.drop_count);
       errors++;
