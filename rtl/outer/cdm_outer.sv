@@ -262,7 +262,7 @@ module cdm_outer
   end
 
   assign o_status.sync            = lock;
-  assign o_status.delivering      = delivering_r;
+  assign o_status.delivering      = delivering_r && lock;
   assign o_status.packet_count    = packet_count_r;
   assign o_status.corrected_bytes = corrected_bytes_r;
   assign o_status.corrected_bits  = corrected_bits_r;
@@ -282,7 +282,7 @@ module cdm_outer
   else $error("cdm_outer: tlast on a first byte");
 
   property p_delivering_with_sync;
-    @(posedge i_clk) disable iff (!i_rst_n) delivering_r |-> lock;
+    @(posedge i_clk) disable iff (!i_rst_n) o_status.delivering |-> o_status.sync;
   endproperty
   a_delivering_with_sync :
   assert property (p_delivering_with_sync)
