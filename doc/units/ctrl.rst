@@ -197,6 +197,10 @@ following details.
 * ``mode_change`` is taken as a pulse or a level. It restarts acquisition
   from CP_SEARCH only while ``auto_mode`` is 1 and the state is INT_SEARCH or
   later.
+* SYNC waits for the ``delivering`` flag of the outer decoder status, not
+  for its ``sync`` flag, and LOCKED returns to SYNC when ``delivering``
+  falls. The flag follows ``sync`` down in the same clock, so a loss of outer
+  sync leaves LOCKED as it did before.
 * A phase mismatch with frame sync held counts as a loss of the pilot phase.
   A relock flushes neither the estimator's phase decision nor the TPS frame
   position, so a mismatch that lasts holds LOOP until ``TO_LOOP`` restarts
@@ -258,7 +262,7 @@ Each sub-module ends with concurrent assertions, which are listed below.
                          value reaches a word
    ``cdm_ctrl_pos``      No write past the end of a list
    ``cdm_ctrl_lock``     State known, ``o_lock`` only in LOCKED, LOCKED entered only from
-                         SYNC, soft reset gives IDLE with flush, flush only in IDLE, AGC or
+                         SYNC and with the outer decoder delivering, soft reset gives IDLE with flush, flush only in IDLE, AGC or
                          CP_SEARCH, ``o_agc_restart`` only with a flush into IDLE or AGC,
                          no correlator start during a flush, relock flag only in LOOP,
                          FILL and SYNC, ``o_int_start`` only in INT_SEARCH, LOCKED left
@@ -324,15 +328,15 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    APB transfers, bank transfers, partial    ``ctrl_regs``  6,848, 1,401, 188, 1,517
    writes, PSLVERR answers
    Longest wait, silent bank                 ``ctrl_regs``  64 clocks
-   Lock model mismatches over 405,692        ``ctrl_lock``  0, with 2,871 restarts
+   Lock model mismatches over 405,692        ``ctrl_lock``  0, with 2,277 restarts
    clocks
-   Relocks, of them begun in SYNC, and       ``ctrl_lock``  89, 26, 52
+   Relocks, of them begun in SYNC, and       ``ctrl_lock``  82, 26, 45
    timeouts taken during a relock
    Clocks from lock to the restart of the    ``ctrl_lock``  119 (TO_LOOP and TO_FILL 6, a tick
    relock walk                                              every 37 clocks on average)
    Clocks from the second dropout of the     ``ctrl_lock``  23, no restart after the first
    SYNC relock walk to its restart
-   Statistics windows, all with counts,      ``ctrl_lock``  255, 360
+   Statistics windows, all with counts,      ``ctrl_lock``  282, 360
    and ``STAT_*`` reads checked
    Seeds run, each also from a random        both           1 for ``ctrl_lock`` since the relock from
    start state of ``cdm_ctrl``                              SYNC counts afresh, 1, 2, 3, 4, 7 before,

@@ -305,7 +305,8 @@ AXI4-Stream hold rules, the output queue and packet count bounds, whole-packet
 admission, the FIFO state after a flush, the sync byte on branch 0, lock on a
 sync byte, a confirmed packet counter that only advances, output starting at a
 group start, a stage receiving a codeword only when idle, a
-constant error flag within a packet and a 0x47 output sync byte.
+constant error flag within a packet, a 0x47 output sync byte and
+``delivering`` only with ``sync``.
 
 13. Verification
 ================
@@ -337,7 +338,8 @@ and in Verilator.
                        missed sync bytes, flush with a packet on the bus and two stored, reset
                        with a packet on the bus, loss of sync in noise. The model runs the
                        hunt on every bit position by the rules of section 3. Every packet is
-                       compared with the model.
+                       compared with the model. ``delivering`` must never be high without
+                       ``sync`` and must have risen once a packet has left.
    ==================  =========================================================================
 
 The results are listed below.
@@ -358,4 +360,6 @@ The results are listed below.
                                                              packets delivered
    ``outer_stream``    Packets lost at the reset             3, the bus packet included
    ``outer_stream``    Counters after the flush              Equal to the model
+   ``outer_stream``    Rises of ``delivering``, clocks with  12, 0
+                       it high without ``sync``
    ==================  ====================================  ===================================
