@@ -53,22 +53,24 @@ The features below are built only in part.
                                                whole error, up to Ng/2, and the read range of the profile is
                                                now anchored on the earliest held path (tracking datasheet,
                                                section 6.6), so a path switched on up to Ng after it reads as
-                                               a post-echo. In top_2k_sfn_on (make test with the test named
-                                               in TESTS) o_lock falls 5.6 symbols after a 0 dB echo at 0.9·Ng
-                                               is switched on and returns 10.6 symbols after the switch,
-                                               within the 16 required, with no wrong packet. The test still
-                                               fails, because the locked period that follows delivers 97
-                                               packets where 106 are expected, and top_2k_sfn_off likewise
-                                               delivers 105 where 119 are expected after lock returns 7.2
-                                               symbols after the switch-off. The three loop locks and the
-                                               pilot phase stayed set when o_lock fell, which points to a
-                                               loss of outer sync in the symbols decoded with the estimate of
-                                               the old channel. The lock state machine returns to LOCKED as
-                                               soon as sync is found again, while the Forney deinterleaver
-                                               needs 11 to 22 more packets before output resumes (outer
-                                               decoder datasheet, section 4), and the shortfall of 9 and 14
-                                               packets below the minimum fits that fill. The timing of each
-                                               packet was not traced.
+                                               a post-echo. LOCKED is now entered only once the outer decoder
+                                               delivers its first packet after sync (interface specification,
+                                               section 8.2), so every locked period carries the packet rate.
+                                               In top_2k_sfn_on (make test with the test named in TESTS)
+                                               o_lock falls 5.62 symbols after a 0 dB echo at 0.9·Ng is
+                                               switched on, with the three loop locks and the pilot phase
+                                               set, because outer sync is lost in the symbols decoded with
+                                               the estimate of the old channel. It returns 14.19 symbols
+                                               after the switch, within the 16 required, and the first packet
+                                               follows 0.06 symbols after the rise. Of the 8.6 symbols with
+                                               o_lock low, 29 packets (7.8 symbols of the stream) are not
+                                               delivered. The sync hunt, the confirmation of the packet
+                                               counter, the Forney fill of 11 packets and the wait for a
+                                               group start take about 5 of them (by reasoning) once the bits
+                                               are good again, and all of it is repeated although no bit was
+                                               lost. An outer decoder that keeps its byte phase, packet
+                                               counter and fill through a loss of sync without a restart bit
+                                               would remove most of that time. It is not built.
    MER readout against the true MER            The readouts remove the decision bias of each CSI class and the
                                                estimate noise of the active set (equalizer datasheet,
                                                sections 6.8 and 6.9). Through the 0 dB echo at 0.9·Ng in 2K
@@ -126,12 +128,6 @@ and ``make test-long`` only in part (section 1.4).
                                                the tracking and anchor work it gave 10 packets, all flagged,
                                                and the assertion of cdm_trk_anchor that the anchor is kept
                                                without a restart fired.
-   top_2k_sfn_on                               Lock returns 10.63 symbols after the 0 dB echo at 0.9 Ng is
-                                               switched on, within the 16 required, but the locked period
-                                               from symbol 79.6 to 109.0 delivers 97 packets where at least
-                                               106 are expected, because o_lock rises with outer sync before
-                                               the Forney fill after the sync loss has ended (first packet
-                                               3.6 symbols after the rise).
    top_8k_sfn_on                               Not run on the merged tree; on the tree of the tracking and
                                                anchor work it was not run either, and before the anchor lock
                                                did not return within 30 symbols.
@@ -139,10 +135,17 @@ and ``make test-long`` only in part (section 1.4).
                                                the locked period from symbol 76.7 to 109.0 delivers 105
                                                packets where at least 117 are expected, for the reason given
                                                for top_2k_sfn_on (first packet 4.0 symbols after the rise).
-   top_2k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked: lock
-                                               returns 18.69 symbols after the switch against 16, and the
-                                               locked period from symbol 87.7 delivers 65 packets where at
-                                               least 77 are expected; 76 of 242 packets flagged, none wrong.
+   top_2k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked: o_lock
+                                               falls 2.62 symbols after the switch with the pilot phase of
+                                               the estimator lost (pilot_phase_ok 0, the three loop locks
+                                               set) and returns 22.56 symbols after it against 16. LOCKED now
+                                               waits for the first packet, which comes 0.00 symbols after the
+                                               rise, so the locked period from symbol 91.5 delivers 65
+                                               packets against the 62 required. 90 of 256 packets flagged,
+                                               none wrong. The pilot phase decision and the estimate fill
+                                               that follows it take most of the time, and the outer decoder's
+                                               sync hunt and Forney fill about 4 symbols (by reasoning, the
+                                               states were not traced).
    top_8k_echo_ng_on                           Not run on the merged tree; on the tree of the tracking and
                                                anchor work lock returned 19.25 symbols after the switch
                                                against 16, 114 of 820 packets flagged, none wrong.
@@ -355,14 +358,6 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                fixed class holding well past its range, and the class
                                                followed in top_2k_rayleigh_nyquist never changes within its
                                                run. Found by reasoning.
-   Packets after a relock                      After a loss of lock with a path switched, o_lock rises 3.6 to
-                                               4.5 symbols before the first packet (top_2k_sfn_on,
-                                               top_2k_sfn_off, on the tree merged with the tracking and
-                                               profile anchor work as well). The packets of those symbols are
-                                               never delivered, so a locked period falls short of the
-                                               multiplex's packet rate by 13 to 17 packets. By reasoning,
-                                               LOCKED is entered on outer sync, before the outer decoder has
-                                               refilled its Forney deinterleaver and reached a group start.
    Mode tests end near first lock              Most mode, guard, rate and bandwidth tests stop once their
                                                packet count is reached, within about half a symbol of the
                                                rise of o_lock, because packets flow about 12 symbols before
