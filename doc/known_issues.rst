@@ -124,10 +124,12 @@ and ``make test-long`` only in part (section 1.4).
                                                tree of the tracking and anchor work without the gain hold, so
                                                the loss comes with the merge and its cause has not been
                                                found.
-   top_2k_rayleigh_nyquist                     Reported-only test, not run on the merged tree; on the tree of
-                                               the tracking and anchor work it gave 10 packets, all flagged,
-                                               and the assertion of cdm_trk_anchor that the anchor is kept
-                                               without a restart fired.
+   top_2k_rayleigh_nyquist                     Reported-only test. With o_lock high only while packets flow,
+                                               the run at seed 1 never locks: LOOP waits for car_lock until
+                                               TO_LOOP restarts acquisition at symbol 225.3, and 10 packets
+                                               leave, all flagged, none wrong, against the 12 that every top-
+                                               level test requires. The assertion of cdm_trk_anchor did not
+                                               fire.
    top_8k_sfn_on                               Not run on the merged tree; on the tree of the tracking and
                                                anchor work it was not run either, and before the anchor lock
                                                did not return within 30 symbols.
@@ -596,9 +598,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                work alone held 300 symbols. The gain hold after the estimate
                                                fill, whose tuner changes erase a symbol each, is the first
                                                suspect, but the cause was not found.
-   Anchor assertion under Doppler              On the tree of the tracking and anchor work, two Rayleigh
-                                               paths at the Doppler bound fired the assertion of
-                                               cdm_trk_anchor that the anchor is not lost without a restart
-                                               (top_2k_rayleigh_nyquist). Not rerun on the merged tree and
-                                               not analysed.
+   Anchor assertion under Doppler              The assertion of cdm_trk_anchor that the anchor is kept
+                                               without a restart fired at the Doppler bound on an earlier
+                                               tree. Its form then was disabled by the reset or the clear,
+                                               which is not sampled, so the clock after a restart that had
+                                               emptied the anchor was still checked and the restart read as a
+                                               loss. The assertion was wrong and the anchor logic right (by
+                                               reasoning, the old form was not rerun). The present form
+                                               checks only clocks without a reset or clear, and
+                                               top_2k_rayleigh_nyquist no longer fires it (make test with the
+                                               test named in TESTS).
    ==========================================  ==============================================================
