@@ -71,6 +71,10 @@ The features below are built only in part.
                                                lost. An outer decoder that keeps its byte phase, packet
                                                counter and fill through a loss of sync without a restart bit
                                                would remove most of that time. It is not built.
+                                               top_2k_sfn_off regains lock 11.69 symbols after the
+                                               switch-off, and its locked period from symbol 80.7 delivers
+                                               104 packets against the 103 required, from packet 280 on
+                                               with none missing.
    MER readout against the true MER            The readouts remove the decision bias of each CSI class and the
                                                estimate noise of the active set (equalizer datasheet,
                                                sections 6.8 and 6.9). Through the 0 dB echo at 0.9·Ng in 2K
@@ -133,10 +137,6 @@ and ``make test-long`` only in part (section 1.4).
    top_8k_sfn_on                               Not run on the merged tree; on the tree of the tracking and
                                                anchor work it was not run either, and before the anchor lock
                                                did not return within 30 symbols.
-   top_2k_sfn_off                              Lock returns 7.63 symbols after the echo is switched off, but
-                                               the locked period from symbol 76.7 to 109.0 delivers 105
-                                               packets where at least 117 are expected, for the reason given
-                                               for top_2k_sfn_on (first packet 4.0 symbols after the rise).
    top_2k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked: o_lock
                                                falls 2.62 symbols after the switch with the pilot phase of
                                                the estimator lost (pilot_phase_ok 0, the three loop locks
