@@ -134,9 +134,14 @@ and ``make test-long`` only in part (section 1.4).
                                                leave, all flagged, none wrong, against the 12 that every top-
                                                level test requires. The assertion of cdm_trk_anchor did not
                                                fire.
-   top_8k_sfn_on                               Not run on the merged tree; on the tree of the tracking and
-                                               anchor work it was not run either, and before the anchor lock
-                                               did not return within 30 symbols.
+   top_8k_sfn_on                               o_lock falls 5.19 symbols after the echo is switched on, with
+                                               the loop locks and the pilot phase set, and rises 11.38
+                                               symbols after the switch, but falls again 5.92 symbols later
+                                               inside the hold and returns 19.44 symbols after the switch
+                                               against 16. Each of the three locked periods meets its packet
+                                               minimum (225, 87 and 155 packets against 222, 86 and 154), 8
+                                               of 1154 packets flagged, none wrong. The cause of the second
+                                               fall was not traced.
    top_2k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked: o_lock
                                                falls 2.62 symbols after the switch with the pilot phase of
                                                the estimator lost (pilot_phase_ok 0, the three loop locks
