@@ -53,22 +53,28 @@ The features below are built only in part.
                                                whole error, up to Ng/2, and the read range of the profile is
                                                now anchored on the earliest held path (tracking datasheet,
                                                section 6.6), so a path switched on up to Ng after it reads as
-                                               a post-echo. In top_2k_sfn_on (make test with the test named
-                                               in TESTS) o_lock falls 5.6 symbols after a 0 dB echo at 0.9·Ng
-                                               is switched on and returns 10.6 symbols after the switch,
-                                               within the 16 required, with no wrong packet. The test still
-                                               fails, because the locked period that follows delivers 97
-                                               packets where 106 are expected, and top_2k_sfn_off likewise
-                                               delivers 105 where 119 are expected after lock returns 7.2
-                                               symbols after the switch-off. The three loop locks and the
-                                               pilot phase stayed set when o_lock fell, which points to a
-                                               loss of outer sync in the symbols decoded with the estimate of
-                                               the old channel. The lock state machine returns to LOCKED as
-                                               soon as sync is found again, while the Forney deinterleaver
-                                               needs 11 to 22 more packets before output resumes (outer
-                                               decoder datasheet, section 4), and the shortfall of 9 and 14
-                                               packets below the minimum fits that fill. The timing of each
-                                               packet was not traced.
+                                               a post-echo. LOCKED is now entered only once the outer decoder
+                                               delivers its first packet after sync (interface specification,
+                                               section 8.2), so every locked period carries the packet rate.
+                                               In top_2k_sfn_on (make test with the test named in TESTS)
+                                               o_lock falls 5.62 symbols after a 0 dB echo at 0.9·Ng is
+                                               switched on, with the three loop locks and the pilot phase
+                                               set, because outer sync is lost in the symbols decoded with
+                                               the estimate of the old channel. It returns 14.19 symbols
+                                               after the switch, within the 16 required, and the first packet
+                                               follows 0.06 symbols after the rise. Of the 8.6 symbols with
+                                               o_lock low, 29 packets (7.8 symbols of the stream) are not
+                                               delivered. The sync hunt, the confirmation of the packet
+                                               counter, the Forney fill of 11 packets and the wait for a
+                                               group start take about 5 of them (by reasoning) once the bits
+                                               are good again, and all of it is repeated although no bit was
+                                               lost. An outer decoder that keeps its byte phase, packet
+                                               counter and fill through a loss of sync without a restart bit
+                                               would remove most of that time. It is not built.
+                                               top_2k_sfn_off regains lock 11.69 symbols after the
+                                               switch-off, and its locked period from symbol 80.7 delivers
+                                               104 packets against the 103 required, from packet 280 on
+                                               with none missing.
    MER readout against the true MER            The readouts remove the decision bias of each CSI class and the
                                                estimate noise of the active set (equalizer datasheet,
                                                sections 6.8 and 6.9). Through the 0 dB echo at 0.9·Ng in 2K
@@ -171,34 +177,31 @@ and ``make test-long`` only in part (section 1.4).
                                                outer sync fell 6.1 symbols after the erased symbol that
                                                followed. The 46 flagged packets, from symbol 114.6 while the
                                                level rose, were not traced.
-   top_2k_rayleigh_nyquist                     Reported-only test. No lock comes in 300.6 symbols. The block
-                                               waits in LOOP from symbol 26.1, restarts at symbol 225.3 and
-                                               is in LOOP again from symbol 246.3. The run ends on time, with
-                                               no violation of the lock invariant and no assertion, but it
-                                               delivers 10 packets where 12 are required, all flagged and
-                                               none wrong (make test-long).
-   top_2k_sfn_on                               Lock returns 10.63 symbols after the 0 dB echo at 0.9 Ng is
-                                               switched on, within the 16 required, but the locked period
-                                               from symbol 79.6 to 109.0 delivers 97 packets where at least
-                                               106 are expected, because o_lock rises with outer sync before
-                                               the Forney fill after the sync loss has ended (first packet
-                                               3.6 symbols after the rise).
-   top_8k_sfn_on                               o_lock falls 5.19 symbols after the 0 dB echo at 0.9 Ng is
-                                               switched on and rises 10.25 symbols after the switch. It falls
-                                               again 7.05 symbols into its hold with the three loop locks
-                                               set, and last rises 18.25 symbols after the switch against 16.
-                                               The two lock periods after the switch deliver 88 and 156
-                                               packets where at least 102 and 172 are expected, because the
-                                               first packet comes 1.1 and 1.2 symbols after each rise. 8 of
-                                               1135 packets are flagged and none is wrong.
-   top_2k_sfn_off                              Lock returns 7.63 symbols after the echo is switched off, but
-                                               the locked period from symbol 76.7 to 109.0 delivers 105
-                                               packets where at least 117 are expected, for the reason given
-                                               for top_2k_sfn_on (first packet 4.0 symbols after the rise).
-   top_2k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked: lock
-                                               returns 18.69 symbols after the switch against 16, and the
-                                               locked period from symbol 87.7 delivers 65 packets where at
-                                               least 77 are expected; 76 of 242 packets flagged, none wrong.
+   top_2k_rayleigh_nyquist                     Reported-only test. With o_lock high only while packets flow,
+                                               the run at seed 1 never locks: LOOP waits for car_lock until
+                                               TO_LOOP restarts acquisition at symbol 225.3, and 10 packets
+                                               leave, all flagged, none wrong, against the 12 that every top-
+                                               level test requires. The assertion of cdm_trk_anchor did not
+                                               fire.
+   top_8k_sfn_on                               o_lock falls 5.19 symbols after the echo is switched on, with
+                                               the loop locks and the pilot phase set, and rises 11.38
+                                               symbols after the switch, but falls again 5.92 symbols later
+                                               inside the hold and returns 19.44 symbols after the switch
+                                               against 16. Each of the three locked periods meets its packet
+                                               minimum (225, 87 and 155 packets against 222, 86 and 154), 8
+                                               of 1154 packets flagged, none wrong. The cause of the second
+                                               fall was not traced.
+   top_2k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked: o_lock
+                                               falls 2.62 symbols after the switch with the pilot phase of
+                                               the estimator lost (pilot_phase_ok 0, the three loop locks
+                                               set) and returns 22.56 symbols after it against 16. LOCKED now
+                                               waits for the first packet, which comes 0.00 symbols after the
+                                               rise, so the locked period from symbol 91.5 delivers 65
+                                               packets against the 62 required. 90 of 256 packets flagged,
+                                               none wrong. The pilot phase decision and the estimate fill
+                                               that follows it take most of the time, and the outer decoder's
+                                               sync hunt and Forney fill about 4 symbols (by reasoning, the
+                                               states were not traced).
    top_8k_echo_ng_on                           A 0 dB echo at exactly Ng switched on while locked. o_lock
                                                falls 1.62 symbols after the switch with the pilot phase lost
                                                and the three loop locks set, and returns 18.50 symbols after
@@ -440,14 +443,6 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                fixed class holding well past its range, and the class
                                                followed in top_2k_rayleigh_nyquist never changes within its
                                                run. Found by reasoning.
-   Packets after a relock                      After a loss of lock with a path switched, o_lock rises 3.6 to
-                                               4.5 symbols before the first packet (top_2k_sfn_on,
-                                               top_2k_sfn_off, on the tree merged with the tracking and
-                                               profile anchor work as well). The packets of those symbols are
-                                               never delivered, so a locked period falls short of the
-                                               multiplex's packet rate by 13 to 17 packets. By reasoning,
-                                               LOCKED is entered on outer sync, before the outer decoder has
-                                               refilled its Forney deinterleaver and reached a group start.
    Mode tests end near first lock              Most mode, guard, rate and bandwidth tests stop once their
                                                packet count is reached, within about half a symbol of the
                                                rise of o_lock, because packets flow about 12 symbols before
@@ -712,9 +707,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                which places the window and the centre of the estimator's
                                                frequency interpolator, is the first suspect. The cause was
                                                not found.
-   Anchor assertion under Doppler              On the tree of the tracking and anchor work, two Rayleigh
-                                               paths at the Doppler bound fired the assertion of
-                                               cdm_trk_anchor that the anchor is not lost without a restart
-                                               (top_2k_rayleigh_nyquist). Not rerun on the merged tree and
-                                               not analysed.
+   Anchor assertion under Doppler              The assertion of cdm_trk_anchor that the anchor is kept
+                                               without a restart fired at the Doppler bound on an earlier
+                                               tree. Its form then was disabled by the reset or the clear,
+                                               which is not sampled, so the clock after a restart that had
+                                               emptied the anchor was still checked and the restart read as a
+                                               loss. The assertion was wrong and the anchor logic right (by
+                                               reasoning, the old form was not rerun). The present form
+                                               checks only clocks without a reset or clear, and
+                                               top_2k_rayleigh_nyquist no longer fires it (make test with the
+                                               test named in TESTS).
    ==========================================  ==============================================================

@@ -123,7 +123,15 @@ starts a group and whose bytes all arrived after lock, once the packet
 counter is confirmed. Because every codeword is delayed by 11 packets, this
 is decided at the sync byte of packet n + 11 for codeword n. From then on
 every codeword leaves, correct or flagged, until sync is lost or a restart
-arrives. A lock on data bytes that happen to match a sync value is never
+arrives.
+
+The ``delivering`` status is set in the cycle after the first byte of the
+first codeword after lock leaves the descrambler for the packet FIFO, and it
+is cleared with ``sync`` (loss of sync, a restart bit or a flush). The lock
+state machine enters LOCKED on it, so a receiver that reports lock is always
+delivering packets. The time from lock to ``delivering`` is the Forney fill
+of 11 packets, the wait for the next group start (up to 7 packets, and until
+the counter is confirmed) and the decoder latency of section 8. A lock on data bytes that happen to match a sync value is never
 confirmed and produces no output.
 
 5. Reed-Solomon decoder
@@ -233,6 +241,8 @@ and restart at reset and flush.
    Field             Meaning
    ================  ==============================================================
    sync              Sync search locked
+   delivering        Sync is held and a packet has left the decoder since it was
+                     gained
    packet_count      Codewords decoded, correct or not
    corrected_bytes   Byte errors corrected, parity bytes included
    corrected_bits    Bit errors corrected, parity bytes included
@@ -295,7 +305,8 @@ AXI4-Stream hold rules, the output queue and packet count bounds, whole-packet
 admission, the FIFO state after a flush, the sync byte on branch 0, lock on a
 sync byte, a confirmed packet counter that only advances, output starting at a
 group start, a stage receiving a codeword only when idle, a
-constant error flag within a packet and a 0x47 output sync byte.
+constant error flag within a packet, a 0x47 output sync byte and
+``delivering`` only with ``sync``.
 
 13. Verification
 ================
@@ -327,7 +338,8 @@ and in Verilator.
                        missed sync bytes, flush with a packet on the bus and two stored, reset
                        with a packet on the bus, loss of sync in noise. The model runs the
                        hunt on every bit position by the rules of section 3. Every packet is
-                       compared with the model.
+                       compared with the model. ``delivering`` must never be high without
+                       ``sync`` and must have risen once a packet has left.
    ==================  =========================================================================
 
 The results are listed below.
@@ -348,4 +360,6 @@ The results are listed below.
                                                              packets delivered
    ``outer_stream``    Packets lost at the reset             3, the bus packet included
    ``outer_stream``    Counters after the flush              Equal to the model
+   ``outer_stream``    Rises of ``delivering``, clocks with  12, 0
+                       it high without ``sync``
    ==================  ====================================  ===================================
