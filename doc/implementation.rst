@@ -348,11 +348,14 @@ and the run times are wall times on a machine shared with other jobs.
    cdm_acq    +426.0    +32.3    +1,526.7  +18.7    0    0         proved       479         102
    cdm_chest  +704.1    +39.5    +1,626.3  +15.8    0    0         proved       394         84
    cdm_trk    +328.2    +40.0    +1,446.9  +6.8     0    0         proved       464         135
-   cdm_eqm    +495.1    +12.3    +1,555.7  +4.2     0    0         running      769         ·
+   cdm_eqm    +495.1    +12.3    +1,555.7  +4.2     0    0         not proved   769         1,931
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
 
-The proof of ``cdm_eqm`` on commit 666be02 had not ended when this table was
-written, so that unit does not yet pass ``make pnr``.
+The proof of ``cdm_eqm`` on commit 666be02 ended after 1,931 s with exit 2
+and no answer, because the checker found no relation between the registers of
+the RTL and those of the routed netlist. The earlier run of the same unit was
+proved in 145 s. The unit therefore does not pass ``make pnr``. The cause was
+not found, and a run with the reset named to the checker was not made.
 
 The unrouted count covers every signal net with two or more pins. The
 equivalence proofs treat the registers as free (not paired one to one) and
