@@ -625,10 +625,9 @@ A fall of ``o_lock`` inside a hold fails the test, unless the test declared
 a cause before it. When a hold runs to its end, the packets delivered or
 dropped from the first packet inside it to its end must number at least
 floor(r·L) − 2, where r is the packet rate of the multiplex in packets per
-symbol and L that time in symbols. The first packet may come some symbols
-after the rise, because the outer decoder starts its output at a group
-start after the Forney fill (top_2k_tps_acq, which takes its rate from TPS,
-sees it 6.1 symbols after the rise). The two packets allow for those cut by
+symbol and L that time in symbols. The lock state machine enters LOCKED only
+once the outer decoder delivers (interface specification, section 8.2), so
+the first packet comes with the rise. The two packets allow for those cut by
 the ends. A hold with no packet fails. The count is not checked where the
 test stalled the sink (``sink.force_stall``) or declared a cause during the
 hold.
