@@ -341,17 +341,24 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make pnr                                    All eleven units routed from the one configuration and SDC
-                                               with no router DRC violation, no unrouted net, no negative
-                                               setup or hold slack at either corner and the routed netlist
-                                               proved equal to its RTL (implementation datasheet, section
-                                               5.2). cdm_eqm needed channels of up to 32 um and pin edges on
-                                               every second M5 strap, set for that unit alone. After the
-                                               change of the macro placement script cdm_sdm, cdm_vit, cdm_fft
-                                               and cdm_eqm were laid out again on the present RTL, and
-                                               cdm_tps, cdm_outer, cdm_ctrl, cdm_fe, cdm_trk, cdm_chest and
-                                               cdm_acq were not (their macros are placed as before, or they
-                                               have none). No KLayout DRC or LVS was run.
+   make pnr                                    The units whose RTL had changed most were laid out again on
+                                               one commit (implementation datasheet, section 5.2). cdm_trk,
+                                               cdm_fe, cdm_ctrl and cdm_chest routed with no router DRC
+                                               violation, no unrouted net and no negative slack at either
+                                               corner, and each routed netlist was proved equal to its RTL.
+                                               cdm_eqm routed clean with positive slack at both corners, but
+                                               its equivalence proof ended without an answer after 1,931 s,
+                                               so that unit fails make pnr and make pnr-report. cdm_acq
+                                               keeps its layout of an older commit. cdm_sdm, cdm_tps,
+                                               cdm_outer, cdm_vit and cdm_fft keep theirs, which changed
+                                               since only in assertions and packages. The lock on delivery,
+                                               the outer decoder's delivery status, the tuner word dropped at
+                                               the rise of the gain hold and the class views of cdm_eqm_class
+                                               came after those layouts. In the synthesis step of make pnr
+                                               for cdm_trk alone, the path from the port i_sam_det into the
+                                               error candidates missed by 101.9 ps against the SDC's input
+                                               delay of 0.2 of the period; the routed unit meets timing with
+                                               +328.2 ps. No KLayout DRC or LVS was run.
    Netlist simulation                          make netlist-reset runs two cases, with the 2K QPSK signal on
                                                the AGC target and 6 dB below it. In both every control
                                                output, the tuner word and every register read stay known
@@ -707,6 +714,22 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                which places the window and the centre of the estimator's
                                                frequency interpolator, is the first suspect. The cause was
                                                not found.
+   House rules in recent units                 A read of cdm_ctrl_gain, cdm_fe_gain and cdm_trk_anchor
+                                               against the house rules found bare widths and bit-slice
+                                               fields where named widths and a packed struct belong, the
+                                               GAIN_HOLD offsets kept in cdm_ctrl_gain instead of the control
+                                               package, an unnamed unity shift of 14 in cdm_fe_gain, which at
+                                               601 lines has reached the split limit (its held-step datapath
+                                               would form a module of its own), and an o_valid of
+                                               cdm_trk_anchor that rises one clock before o_start carries the
+                                               anchor and is left unconnected. None changes behaviour, and
+                                               none was fixed.
+   Shared arithmetic                           The split-byte complex multiply-accumulate of cdm_fe_chanfilt
+                                               and cdm_fe_farrow, the normalize shifts of cdm_trk_dop and
+                                               cdm_trk_err, and the leading-one search of cdm_eqm_class and
+                                               cdm_fe_gain are written twice each, and the four macro models
+                                               share their first 30 lines. Each could become one module or
+                                               package function.
    Anchor assertion under Doppler              The assertion of cdm_trk_anchor that the anchor is kept
                                                without a restart fired at the Doppler bound on an earlier
                                                tree. Its form then was disabled by the reset or the clear,
