@@ -40,14 +40,20 @@ module cdm_eqm_class
     output logic signed [            7:0] o_window_error_exp
 );
 
-  localparam int unsigned HALF_W = MER_SUM_W / 2;
-  localparam int unsigned AVG_LO_W = AVG_SUM_W / 2;
-  localparam int unsigned SYM_POS_W = 6;
+  // verilog_format: off
+  localparam int unsigned HALF_W          = MER_SUM_W / 2;
+  localparam int unsigned AVG_LO_W        = AVG_SUM_W / 2;
+  localparam int unsigned SYM_POS_W       = 6;
   localparam int unsigned CLASS_SHIFT_MAX = AVG_SUM_W - MANT_W;
   localparam int unsigned FINAL_SHIFT_MAX = AVG_SUM_W - CLASS_ACC_W;
-  localparam int unsigned PRODUCT_DROP = 3;
-  localparam int unsigned CLASS_SLOTS = 2 ** CLASS_W;
-  localparam int unsigned ACC_EXP_BASE = MANT_W - 1 + GAIN_FRAC - PRODUCT_DROP;
+  localparam int unsigned PRODUCT_DROP    = 3;
+  localparam int unsigned PRODUCT_W       = MANT_W + GAIN_W;
+  localparam int unsigned CLASS_SLOTS     = 2 ** CLASS_W;
+  localparam int unsigned ACC_EXP_BASE    = MANT_W - 1 + GAIN_FRAC - PRODUCT_DROP;
+  localparam int unsigned EXP_W           = $bits(o_window_error_exp);
+  localparam int unsigned END_STAGES      = 2;
+  localparam int unsigned RESULT_STAGES   = 3;
+  // verilog_format: on
 
   function automatic logic [SYM_POS_W-1:0] leading_one(input logic [AVG_SUM_W-1:0] value);
     logic [SYM_POS_W-1:0] position;
@@ -126,16 +132,16 @@ module cdm_eqm_class
   // ---------------------------------------------------------------------------
   // A window that ends leaves its sums in place for the mantissas, and the
   // next symbol overwrites them.
-  logic [AVG_LO_W-1:0] window_lo_signal_r   [CLASSES];
-  logic [AVG_LO_W-1:0] window_hi_signal_r   [CLASSES];
-  logic [AVG_LO_W-1:0] window_lo_error_r    [CLASSES];
-  logic [AVG_LO_W-1:0] window_hi_error_r    [CLASSES];
-  logic                window_carry_signal_r[CLASSES];
-  logic                window_carry_error_r [CLASSES];
-  logic [         1:0] symbol_end_r;
-  logic [         1:0] window_end_r;
-  logic                restart_r;
-  logic                restart_hi_r;
+  logic [  AVG_LO_W-1:0] window_lo_signal_r   [CLASSES];
+  logic [  AVG_LO_W-1:0] window_hi_signal_r   [CLASSES];
+  logic [  AVG_LO_W-1:0] window_lo_error_r    [CLASSES];
+  logic [  AVG_LO_W-1:0] window_hi_error_r    [CLASSES];
+  logic                  window_carry_signal_r[CLASSES];
+  logic                  window_carry_error_r [CLASSES];
+  logic [END_STAGES-1:0] symbol_end_r;
+  logic [END_STAGES-1:0] window_end_r;
+  logic                  restart_r;
+  logic                  restart_hi_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -252,22 +258,26 @@ module cdm_eqm_class
   // ---------------------------------------------------------------------------
   // Class loop: one dB request per class
   // ---------------------------------------------------------------------------
-  logic                      symbol_pending_r;
-  logic                      window_pending_r;
-  logic                      running_r;
-  logic                      window_loop_r;
-  logic        [CLASS_W-1:0] request_index_r;
-  logic                      requesting_r;
-  logic        [CLASS_W-1:0] result_index_r;
-  logic signed [SYM_POS_W:0] exponent_r;
-  const_e                    loop_const_r;
-  logic        [CLASS_W-1:0] next_index;
-  logic        [ MANT_W-1:0] next_signal;
-  logic        [ MANT_W-1:0] next_error;
-  logic        [        5:0] class_num_shift_r;
-  logic        [        5:0] class_den_shift_r;
-  logic                      start;
-  logic                      last_result;
+  logic                        symbol_pending_r;
+  logic                        window_pending_r;
+  logic                        running_r;
+  logic                        window_loop_r;
+  logic        [  CLASS_W-1:0] request_index_r;
+  logic                        requesting_r;
+  logic        [  CLASS_W-1:0] result_index_r;
+  logic signed [  SYM_POS_W:0] exponent_r;
+  const_e                      loop_const_r;
+  logic        [  CLASS_W-1:0] next_index;
+  logic        [   MANT_W-1:0] next_signal;
+  logic        [   MANT_W-1:0] next_error;
+  logic        [  SHIFT_W-1:0] class_num_shift_r;
+  logic        [  SHIFT_W-1:0] class_den_shift_r;
+  logic        [  SHIFT_W-1:0] class_num_shift;
+  logic        [  SHIFT_W-1:0] class_den_shift;
+  logic        [SYM_POS_W-1:0] start_signal_pos;
+  logic        [SYM_POS_W-1:0] start_error_pos;
+  logic                        start;
+  logic                        last_result;
 
   assign start    = !running_r && (symbol_pending_r || window_pending_r);
   assign o_db_req = requesting_r;
@@ -320,63 +330,61 @@ module cdm_eqm_class
           result_index_r <= result_index_r + 1'b1;
         end
         if (last_result) begin
-          running_r <= 1'b0;
-        end
-        if (last_result) begin
+          running_r     <= 1'b0;
           window_loop_r <= 1'b0;
         end
       end
     end
   end
 
-  // Exponent difference of the two totals, and the operand shifts of a class
+  // Constellation, exponent and shifts of the loop
   always_ff @(posedge i_clk) begin
-    if (start) begin
-      loop_const_r <= symbol_pending_r ? symbol_const_r : loop_const_r;
-      exponent_r <= symbol_pending_r ? $signed(
-          {1'b0, symbol_signal_pos_r}
-      ) - $signed(
-          {1'b0, symbol_error_pos_r}
-      ) : $signed(
-          {1'b0, window_signal_pos_r}
-      ) - $signed(
-          {1'b0, window_error_pos_r}
-      );
+    if (!i_rst_n || i_flush) begin
+      loop_const_r      <= CONST_QPSK;
+      exponent_r        <= '0;
+      class_num_shift_r <= '0;
+      class_den_shift_r <= '0;
+    end else begin
+      if (start) begin
+        loop_const_r <= symbol_pending_r ? symbol_const_r : loop_const_r;
+        exponent_r   <= $signed({1'b0, start_signal_pos}) - $signed({1'b0, start_error_pos});
+      end
+      class_num_shift_r <= class_num_shift;
+      class_den_shift_r <= class_den_shift;
     end
-    if (start || (requesting_r && i_db_grant && request_index_r != CLASS_W'(CLASSES - 1))) begin
-      o_db_num <= AVG_SUM_W'(next_signal) << class_num_shift(start, symbol_pending_r);
-      o_db_den <= AVG_SUM_W'(next_error) << class_den_shift(start, symbol_pending_r);
-    end
-    class_num_shift_r <= class_num_shift(start, symbol_pending_r);
-    class_den_shift_r <= class_den_shift(start, symbol_pending_r);
   end
 
-  // The shifts follow the totals of the loop being started or in progress
-  function automatic logic [5:0] class_num_shift(input logic starting, input logic symbol);
+  // Operand shifts of a class
+  function automatic logic [SHIFT_W-1:0] class_shift(input logic [SYM_POS_W-1:0] upper,
+                                                     input logic [SYM_POS_W-1:0] lower);
     logic signed [SYM_POS_W:0] difference;
-    if (!starting) begin
-      return class_num_shift_r;
-    end
-    difference = symbol ? $signed({1'b0, symbol_signal_pos_r}) - $signed({1'b0, symbol_error_pos_r})
-        : $signed({1'b0, window_signal_pos_r}) - $signed({1'b0, window_error_pos_r});
+    difference = $signed({1'b0, upper}) - $signed({1'b0, lower});
     if (difference <= 0) begin
       return '0;
     end
-    return (difference > (SYM_POS_W + 1)'(CLASS_SHIFT_MAX)) ? 6'(CLASS_SHIFT_MAX) : 6'(difference);
+    return (difference > (SYM_POS_W + 1)'(CLASS_SHIFT_MAX)) ? SHIFT_W'(CLASS_SHIFT_MAX)
+        : SHIFT_W'(difference);
   endfunction
 
-  function automatic logic [5:0] class_den_shift(input logic starting, input logic symbol);
-    logic signed [SYM_POS_W:0] difference;
-    if (!starting) begin
-      return class_den_shift_r;
+  // The shifts follow the totals of the loop being started, and hold through it
+  assign start_signal_pos = symbol_pending_r ? symbol_signal_pos_r : window_signal_pos_r;
+  assign start_error_pos  = symbol_pending_r ? symbol_error_pos_r : window_error_pos_r;
+
+  always_comb begin
+    class_num_shift = class_num_shift_r;
+    class_den_shift = class_den_shift_r;
+    if (start) begin
+      class_num_shift = class_shift(start_signal_pos, start_error_pos);
+      class_den_shift = class_shift(start_error_pos, start_signal_pos);
     end
-    difference = symbol ? $signed({1'b0, symbol_error_pos_r}) - $signed({1'b0, symbol_signal_pos_r})
-        : $signed({1'b0, window_error_pos_r}) - $signed({1'b0, window_signal_pos_r});
-    if (difference <= 0) begin
-      return '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start || (requesting_r && i_db_grant && request_index_r != CLASS_W'(CLASSES - 1))) begin
+      o_db_num <= AVG_SUM_W'(next_signal) << class_num_shift;
+      o_db_den <= AVG_SUM_W'(next_error) << class_den_shift;
     end
-    return (difference > (SYM_POS_W + 1)'(CLASS_SHIFT_MAX)) ? 6'(CLASS_SHIFT_MAX) : 6'(difference);
-  endfunction
+  end
 
   // ---------------------------------------------------------------------------
   // Gains, products and the corrected sums
@@ -384,8 +392,8 @@ module cdm_eqm_class
   logic                   gain_valid_r;
   logic                   product_valid_r;
   logic                   accumulate_valid_r;
-  logic                   first_class_r        [3];
-  logic                   last_class_r         [3];
+  logic                   first_class_r        [RESULT_STAGES];
+  logic                   last_class_r         [RESULT_STAGES];
   logic [ BIAS_BIN_W-1:0] gain_bin_r;
   logic [     MANT_W-1:0] result_signal_r;
   logic [     MANT_W-1:0] result_error_r;
@@ -393,8 +401,8 @@ module cdm_eqm_class
   logic [     GAIN_W-1:0] error_gain_r;
   logic [     MANT_W-1:0] gained_signal_mant_r;
   logic [     MANT_W-1:0] gained_error_mant_r;
-  logic [           31:0] signal_product_r;
-  logic [           31:0] error_product_r;
+  logic [  PRODUCT_W-1:0] signal_product_r;
+  logic [  PRODUCT_W-1:0] error_product_r;
   logic [CLASS_ACC_W-1:0] signal_acc_r;
   logic [CLASS_ACC_W-1:0] error_acc_r;
   logic                   done_r;
@@ -475,20 +483,20 @@ module cdm_eqm_class
   // ---------------------------------------------------------------------------
   // The ratio keeps the exponent difference of the totals up to 24 bits,
   // which is only reached above 72 dB.
-  logic [5:0] final_num_shift;
-  logic [5:0] final_den_shift;
+  logic [SHIFT_W-1:0] final_num_shift;
+  logic [SHIFT_W-1:0] final_den_shift;
 
   always_comb begin
     final_num_shift = '0;
     final_den_shift = '0;
     if (exponent_r > (SYM_POS_W + 1)'(FINAL_SHIFT_MAX)) begin
-      final_num_shift = 6'(FINAL_SHIFT_MAX);
+      final_num_shift = SHIFT_W'(FINAL_SHIFT_MAX);
     end else if (exponent_r > 0) begin
-      final_num_shift = 6'(exponent_r);
+      final_num_shift = SHIFT_W'(exponent_r);
     end else if (exponent_r < -(SYM_POS_W + 1)'(FINAL_SHIFT_MAX)) begin
-      final_den_shift = 6'(FINAL_SHIFT_MAX);
+      final_den_shift = SHIFT_W'(FINAL_SHIFT_MAX);
     end else if (exponent_r < 0) begin
-      final_den_shift = 6'(-exponent_r);
+      final_den_shift = SHIFT_W'(-exponent_r);
     end
   end
 
@@ -511,7 +519,7 @@ module cdm_eqm_class
       o_window_num       <= AVG_SUM_W'(signal_acc_r) << final_num_shift;
       o_window_den       <= AVG_SUM_W'(error_acc_r) << final_den_shift;
       o_window_error     <= error_acc_r;
-      o_window_error_exp <= 8'($signed({1'b0, window_error_pos_r})) - 8'(ACC_EXP_BASE);
+      o_window_error_exp <= EXP_W'($signed({1'b0, window_error_pos_r})) - EXP_W'(ACC_EXP_BASE);
     end
   end
 
@@ -580,6 +588,18 @@ module cdm_eqm_class
   a_result_index_range :
   assert property (p_result_index_range)
   else $error("cdm_eqm_class: class result index out of range");
+
+  property p_db_request_held;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_db_req && !i_db_grant |=> o_db_req && $stable(
+        o_db_num
+    ) && $stable(
+        o_db_den
+    );
+  endproperty
+  a_db_request_held :
+  assert property (p_db_request_held)
+  else $error("cdm_eqm_class: dB request dropped or changed before its grant");
 `endif
 
 endmodule
