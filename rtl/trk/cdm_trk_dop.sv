@@ -22,18 +22,30 @@ module cdm_trk_dop
     output logic  [DOPPLER_W-1:0] o_spread
 );
 
-  localparam int unsigned PILOT_DEPTH = 256;
-  localparam int unsigned SUM_W = 32;
-  localparam int unsigned PROD_SHIFT = 8;
-  // Pass sums enter the block sums with this shift, so that 2^8 passes of
+  // Pass sums enter the block sums with PASS_SHIFT, so that 2^8 passes of
   // 177 pilots at full scale still fit 32 bits.
-  localparam int unsigned PASS_SHIFT = 8;
+  // verilog_format: off
+  localparam int unsigned PILOT_DEPTH   = 256;
+  localparam int unsigned SUM_W         = 32;
+  localparam int unsigned PROD_SHIFT    = 8;
+  localparam int unsigned PASS_SHIFT    = 8;
   localparam int unsigned BLOCK_COUNT_W = 16;
-  localparam int unsigned NORM_W = 6;
-  localparam int unsigned SQUARE_W = 2 * SAMPLE_W;
-  localparam int unsigned WIDE_W = SQUARE_W + 16;
-  localparam int unsigned ESTIMATE_W = 16;
+  localparam int unsigned NORM_W        = 6;
+  localparam int unsigned SQUARE_W      = 2 * SAMPLE_W;
+  localparam int unsigned HALF_W        = SQUARE_W / 2;
+  localparam int unsigned MANT_W        = cdm_recip_pkg::RECIP_MANT_W;
+  localparam int unsigned SHIFT_W       = cdm_recip_pkg::RECIP_SHIFT_W;
+  localparam int unsigned PRODUCT_W     = HALF_W + MANT_W;
+  localparam int unsigned WIDE_W        = SQUARE_W + MANT_W;
+  localparam int unsigned RATIO_W       = 32;
+  localparam int unsigned RATIO_PAIRS   = RATIO_W / 2;
+  localparam int unsigned ROOT_W        = $bits(ROOT[0]);
+  localparam int unsigned CORR_W        = $bits(CORR[0]);
+  localparam int unsigned SCALED_W      = 32;
+  localparam int unsigned ESTIMATE_W    = 16;
+  localparam int unsigned CORRECTED_W   = 32;
   localparam logic signed [SUM_W:0] SUM_MAX = (SUM_W + 1)'(2 ** (SUM_W - 1) - 1);
+  // verilog_format: on
 
   function automatic logic signed [SUM_W-1:0] sum_clamp(input logic signed [SUM_W:0] value);
     if (value > SUM_MAX) return SUM_W'(SUM_MAX);
@@ -278,8 +290,8 @@ module cdm_trk_dop
   logic                       loss_go_r;
   logic        [SQUARE_W-1:0] loss_r;
   logic                       recip_valid;
-  logic        [        15:0] recip_mant;
-  logic        [         5:0] recip_shift;
+  logic        [  MANT_W-1:0] recip_mant;
+  logic        [ SHIFT_W-1:0] recip_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_clear) begin
@@ -358,49 +370,57 @@ module cdm_trk_dop
   localparam int unsigned CORR_INDEX_W = $clog2(CORR_ENTRIES);
 
   logic                    product_go_r;
-  logic [            31:0] product_high_r;
-  logic [            31:0] product_low_r;
-  logic [             5:0] product_shift_r;
+  logic [   PRODUCT_W-1:0] product_high_r;
+  logic [   PRODUCT_W-1:0] product_low_r;
+  logic [     SHIFT_W-1:0] product_shift_r;
   logic                    quotient_go_r;
   logic [      WIDE_W-1:0] quotient_wide_r;
-  logic [             5:0] quotient_shift_r;
+  logic [     SHIFT_W-1:0] quotient_shift_r;
   logic                    ratio_go_r;
-  logic [            31:0] ratio_r;
+  logic [     RATIO_W-1:0] ratio_r;
   logic                    root_go_r;
   logic [     PAIRS_W-1:0] pairs_r;
   logic [ROOT_INDEX_W-1:0] root_index_r;
   logic                    root_zero_r;
   logic                    scale_go_r;
-  logic [            15:0] root_r;
+  logic [      ROOT_W-1:0] root_r;
   logic [     PAIRS_W-1:0] root_pairs_r;
   logic                    estimate_go_r;
-  logic [            31:0] scaled_r;
+  logic [    SCALED_W-1:0] scaled_r;
   logic [     PAIRS_W-1:0] scaled_pairs_r;
   logic                    corr_go_r;
   logic [  ESTIMATE_W-1:0] estimate_r;
+  logic                    multiply_go_r;
+  logic [      CORR_W-1:0] corr_word_r;
   logic                    spread_go_r;
-  logic [            31:0] corrected_r;
+  logic [ CORRECTED_W-1:0] corrected_r;
   logic [   DOPPLER_W-1:0] corrected;
   logic [     PAIRS_W-1:0] pairs;
   logic [ROOT_INDEX_W-1:0] ratio_top;
   logic [  ESTIMATE_W-1:0] estimate;
   logic [CORR_INDEX_W-1:0] corr_index;
+  logic [   PRODUCT_W-1:0] quotient_high;
+  logic [     SHIFT_W-1:0] estimate_shift;
+  logic [      WIDE_W-1:0] ratio_wide;
 
   // Leading pairs of zero bits, so that the normalized ratio keeps an even
   // shift and its square root a whole one.
   always_comb begin
-    pairs = PAIRS_W'(16);
-    for (int pair = 0; pair < 16; pair++) begin
-      if (ratio_r[2*pair+:2] != 2'b00) pairs = PAIRS_W'(15 - pair);
+    pairs = PAIRS_W'(RATIO_PAIRS);
+    for (int pair = 0; pair < RATIO_PAIRS; pair++) begin
+      if (ratio_r[2*pair+:2] != 2'b00) pairs = PAIRS_W'(RATIO_PAIRS - 1 - pair);
     end
   end
 
-  assign ratio_top = ROOT_INDEX_W'((ratio_r << (2 * pairs)) >> (32 - ROOT_INDEX_W));
-  assign estimate = (scaled_r >> (16 + scaled_pairs_r)) > 32'(2 ** ESTIMATE_W - 1) ?
-      '1 : ESTIMATE_W'(scaled_r >> (16 + scaled_pairs_r));
+  assign ratio_top = ROOT_INDEX_W'((ratio_r << (2 * pairs)) >> (RATIO_W - ROOT_INDEX_W));
+  assign quotient_high = product_high_r + PRODUCT_W'(product_low_r[PRODUCT_W-1:HALF_W]);
+  assign ratio_wide = quotient_wide_r >> (quotient_shift_r - SHIFT_W'(RATIO_W));
+  assign estimate_shift = SHIFT_W'(ROOT_W) + SHIFT_W'(scaled_pairs_r);
+  assign estimate = (scaled_r >> estimate_shift) > SCALED_W'(2 ** ESTIMATE_W - 1) ?
+      '1 : ESTIMATE_W'(scaled_r >> estimate_shift);
   assign corr_index = ((estimate_r >> CORR_SHIFT) > ESTIMATE_W'(CORR_ENTRIES - 1)) ?
       '1 : CORR_INDEX_W'(estimate_r >> CORR_SHIFT);
-  assign corrected = ((corrected_r >> CORR_FRAC) > 32'(2 ** DOPPLER_W - 1)) ?
+  assign corrected = ((corrected_r >> CORR_FRAC) > CORRECTED_W'(2 ** DOPPLER_W - 1)) ?
       '1 : DOPPLER_W'(corrected_r >> CORR_FRAC);
 
   always_ff @(posedge i_clk) begin
@@ -426,6 +446,8 @@ module cdm_trk_dop
       scaled_pairs_r   <= '0;
       corr_go_r        <= 1'b0;
       estimate_r       <= '0;
+      multiply_go_r    <= 1'b0;
+      corr_word_r      <= '0;
       spread_go_r      <= 1'b0;
       corrected_r      <= '0;
       o_valid          <= 1'b0;
@@ -438,20 +460,20 @@ module cdm_trk_dop
       scale_go_r    <= root_go_r;
       estimate_go_r <= scale_go_r;
       corr_go_r     <= estimate_go_r;
-      spread_go_r   <= corr_go_r;
+      multiply_go_r <= corr_go_r;
+      spread_go_r   <= multiply_go_r;
       if (recip_valid) begin
-        product_high_r  <= 32'(loss_r[31:16]) * 32'(recip_mant);
-        product_low_r   <= 32'(loss_r[15:0]) * 32'(recip_mant);
+        product_high_r  <= PRODUCT_W'(loss_r[SQUARE_W-1:HALF_W]) * PRODUCT_W'(recip_mant);
+        product_low_r   <= PRODUCT_W'(loss_r[HALF_W-1:0]) * PRODUCT_W'(recip_mant);
         product_shift_r <= recip_shift;
       end
       if (product_go_r) begin
-        quotient_wide_r  <= {product_high_r + 32'(product_low_r[31:16]), product_low_r[15:0]};
+        quotient_wide_r  <= {quotient_high, product_low_r[HALF_W-1:0]};
         quotient_shift_r <= product_shift_r;
       end
       if (quotient_go_r) begin
-        ratio_r <= (quotient_shift_r < 6'd32) ? '1 :
-            ((quotient_wide_r >> (quotient_shift_r - 6'd32)) > WIDE_W'(32'hFFFF_FFFF)) ? '1 :
-            32'(quotient_wide_r >> (quotient_shift_r - 6'd32));
+        ratio_r <= (quotient_shift_r < SHIFT_W'(RATIO_W)) ? '1 :
+            (ratio_wide > WIDE_W'({RATIO_W{1'b1}})) ? '1 : RATIO_W'(ratio_wide);
       end
       if (ratio_go_r) begin
         pairs_r      <= pairs;
@@ -463,14 +485,18 @@ module cdm_trk_dop
         root_pairs_r <= pairs_r;
       end
       if (scale_go_r) begin
-        scaled_r       <= 32'(root_r) * 32'(SPREAD_SCALE);
+        scaled_r       <= SCALED_W'(root_r) * SCALED_W'(SPREAD_SCALE);
         scaled_pairs_r <= root_pairs_r;
       end
       if (estimate_go_r) begin
         estimate_r <= estimate;
       end
+      // estimate_r holds until the next block, so the multiply takes it unstaged
       if (corr_go_r) begin
-        corrected_r <= 32'(estimate_r) * 32'(CORR[corr_index]);
+        corr_word_r <= CORR[corr_index];
+      end
+      if (multiply_go_r) begin
+        corrected_r <= CORRECTED_W'(estimate_r) * CORRECTED_W'(corr_word_r);
       end
       if (spread_go_r) begin
         o_valid  <= 1'b1;
