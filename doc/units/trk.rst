@@ -441,16 +441,21 @@ moved into the frame of each new profile by 3·d thirds as the edges are
 extent have been chosen, from the chosen first and last edges e_f and e_l,
 the profile's own first edge o_f and the anchor path g = a + Nu/2 − ⌊3Ng/2⌋.
 An edge is clear of the wrap when it lies at least 6 thirds (2 samples) inside
-either end of the range, a + 6 ≤ e ≤ a + Nu − 7. The first profile after
-a restart has no anchor and is read over the centred range. The rules are
-listed below in order of priority.
+either end of the range, a + 6 ≤ e ≤ a + Nu − 7. After a restart the
+anchor is first decided on the profile that ends the gathering of section
+6.4, and the profiles before it are read over the centred range. A first
+path that is in a fade on some of those profiles is then among the held edges.
+Anchored on a later path instead, it would read P later than its place, as a
+post-echo inside the guard, and no profile tells the two readings apart. The
+rules are listed below in order of priority.
 
 .. table:: Anchor rules
 
    ========  ==============================================  ==============================
    Rule      Condition                                       New range start
    ========  ==============================================  ==============================
-   Set       No anchor yet, e_f clear of the wrap            e_f − (Nu/2 − ⌊3Ng/2⌋)
+   Set       No anchor yet, gathering done, e_f clear of     e_f − (Nu/2 − ⌊3Ng/2⌋)
+             the wrap
    Earlier   e_f < g, e_f clear of the wrap                  e_f − (Nu/2 − ⌊3Ng/2⌋)
    Forget    o_f > g + 6 on ``forget`` profiles in a row,    e_f − (Nu/2 − ⌊3Ng/2⌋)
              e_f clear of the wrap
