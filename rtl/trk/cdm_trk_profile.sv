@@ -550,7 +550,7 @@ module cdm_trk_profile
       .i_pre      (fit_low_r),
       .i_mask     (mask_r),
       .i_delta    (delta_thirds_r),
-      .i_update   (select_go_r && select_usable_r),
+      .i_update   (select_go_r && select_usable_r && gathered),
       .i_first    (select_first_r),
       .i_last     (select_last_r),
       .i_own_first(edge_first_r),

@@ -77,6 +77,14 @@ def against_channel(number, scenario, seen, shifts):
             faults.append(f"anchor moved from {before} to {after} thirds through a fade")
         if abs(spans[-1] - spread(phases[0][1])) > SPAN_TOLERANCE:
             faults.append(f"final span {spans[-1]} after the first path returned")
+    elif name == "first_late":
+        target = spread(phases[1][1])
+        for i in range(len(seen) - SETTLED, len(seen)):
+            if not usable[i] or abs(spans[i] - target) > SPAN_TOLERANCE or \
+                    abs(centres[i] - ng / 2) > CENTRE_TOLERANCE:
+                faults.append(f"profile {i}: span {spans[i]} centre {centres[i]}, paths "
+                              f"{target:.1f} apart around Ng/2 {ng // 2}")
+                break
     elif name == "first_off":
         before = physical(shifts[switch - 1], starts[switch - 1], nu)
         after = physical(shifts[-1], starts[-1], nu)

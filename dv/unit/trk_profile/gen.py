@@ -59,6 +59,10 @@ SCENARIOS = [
          phases=[(30, [(10.0, 1.0)]), (20, [(10.0, 1.0), (10.0 + 230.4, -1.0j)])]),
     dict(name="sfn_on_8k_32", mode=1, guard=0, forget=64, follow=True,
          phases=[(30, [(50.0, 1.0)]), (20, [(50.0, 1.0), (50.0 + 230.4, 1.0)])]),
+    # first of two paths 250 samples apart in a fade for the first profiles
+    # after a restart, so that only the held edges show it
+    dict(name="first_late", mode=0, guard=3, forget=64, follow=True,
+         phases=[(4, [(250.0, 0.8j)]), (30, [(0.0, 1.0), (250.0, 0.8j)])]),
 ]
 
 

@@ -108,9 +108,10 @@ class ProfileModel:
         own_first = int(place[above].min())
         own_last = int(place[above].max())
         first, last = self.hold_edges(own_first, own_last, shift, start)
-        self.decide_anchor(first, last, own_first, start)
-        self.held = (first, last, shift)
         self.gathered += 1
+        if self.gathered >= self.hold:
+            self.decide_anchor(first, last, own_first, start)
+        self.held = (first, last, shift)
         misfit = first < self.pre or last > (self.nu >> 1) + ((3 * self.ng) >> 1)
         result["fits"] = int(not misfit)
         result["first"] = first
