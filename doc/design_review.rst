@@ -200,6 +200,15 @@ modules were not read in full by anyone but their designers.
                    bytes in a row that end outer sync at the reset
                    OUTER_CFG.sync_miss, so o_lock fell 6.6 symbols after
                    first lock.
+   U8    Serious   Two Rayleigh paths at 0 and 250 samples, 100 Hz, 2K       The anchor is first decided on the profile that ends the  trk_profile (scenario first_late),
+                   guard 1/4, firmware in the moderate class. The            gathering of the extent hold, so a first path faded on    top_2k_rayleigh_100 (lock held 300.1
+                   read-range anchor was set on the first profile after the  some of those profiles is among the held edges (tracking  symbols, known failure for its flagged
+                   integer word, on which the first path was in a fade, so   datasheet, section 6.6). A first path faded on all of     packets).
+                   the range started 85 samples before the second path. The  them is still read as a post-echo (known issues).
+                   first path then read 433 samples after it, as a
+                   post-echo inside the guard. The window moved about 240
+                   samples later to centre that extent, and a third of the
+                   decoded bits were wrong from first lock.
    ====  ========  ========================================================  ========================================================  ============================================
 
 5. Review of the Tracking, Lock and Measurement Specification

@@ -103,29 +103,32 @@ and ``make test-long`` only in part (section 1.4).
    Test                                        Reason
    ==========================================  ==============================================================
    top_2k_rayleigh_100                         With the firmware in the moderate Doppler class from the
-                                               set-up, lock at symbol 102.8 is lost 9.0 symbols later against
-                                               300 required, 10 of 28 packets flagged, none wrong. The state
-                                               falls from LOCKED to SYNC on a loss of outer sync while
-                                               car_lock, sam_lock, tim_lock, pilot_phase_ok and est_valid all
-                                               stay set and the carrier residual stays within 0.0024
-                                               spacings, and 87,384 of 256,000 decoded bits are wrong. A copy
-                                               with GAIN_HOLD widened to 0x00FF08FF gave the same figures. A
-                                               copy of the test programming the moderate class held 300.1
-                                               symbols from first lock at symbol 61.3 on the tree of the
-                                               tracking work alone (604 packets correct, 5 of 1,010,499
-                                               decoded bits wrong), but lost lock 8.0 symbols after first
-                                               lock at symbol 102.8 on the tree merged with the read-range
-                                               anchor and the integer search sub-bands, before the gain hold
-                                               (85,970 of 252,928 bits wrong). The loops set lock at symbol
-                                               61.3 on both trees, so the loss comes with that merge and lies
-                                               outside the tracking loops and detectors.
-   top_2k_doppler_180                          Moderate class from the set-up. Lock at symbol 78.5 is lost
-                                               16.1 symbols later against 300 required, 2 packets delivered,
-                                               both flagged, none wrong. As in top_2k_rayleigh_100 the state
-                                               falls to SYNC on a loss of outer sync with all three loops
-                                               locked and the carrier residual within 0.0043 spacings, and
-                                               23,140 of 84,736 decoded bits are wrong. The copy with
-                                               GAIN_HOLD widened gave the same figures.
+                                               set-up, lock holds 300.1 symbols from first lock at symbol
+                                               61.3 and 604 packets are delivered, but 178 are flagged
+                                               against a limit of 1 % and 21,285 of 1,010,505 decoded bits
+                                               are wrong. The flagged packets come in bursts from symbol 114
+                                               to the end of the run, before and after the firmware takes the
+                                               high class at symbol 280, and no symbol is erased. The read
+                                               range holds both paths on every profile (span 250.7 samples),
+                                               and a copy that keeps the range centred gave the same figures,
+                                               so this loss lies outside the read range and was not traced.
+                                               Before the anchor was held back until the extent hold has
+                                               gathered (design review, finding U8), lock was lost 9.0
+                                               symbols after first lock at symbol 102.8 with a third of the
+                                               decoded bits wrong. On the tree of the tracking work alone a
+                                               copy programming the moderate class held 300.1 symbols with
+                                               all 604 packets correct.
+   top_2k_doppler_180                          Moderate class from the set-up. No lock comes within 150
+                                               symbols, no packet is delivered, and 54,885 of 169,152 decoded
+                                               bits are wrong while all three loops and the pilot phase are
+                                               locked. Acquisition placed the window with the second path 81
+                                               samples into the guard and the first path 169 samples ahead of
+                                               the guard, so the first path reads 434 samples after the
+                                               second, as a post-echo inside the guard, and the timing loop
+                                               keeps the window there (known weaknesses, section 1.5). Before
+                                               the anchor was held back until the extent hold has gathered,
+                                               lock came at symbol 78.5 and was lost 16.1 symbols later, with
+                                               23,140 of 84,736 decoded bits wrong.
    top_8k_doppler_45                           Moderate class from the set-up. Lock at symbol 56.3 is lost
                                                17.1 symbols later against 150 required, 363 packets, 20
                                                flagged, none wrong. The state falls to SYNC on a loss of
@@ -685,28 +688,38 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                0.5 dB or make it worse, so a remedy needs more taps or
                                                another rule at the edges. The split was made off-line from
                                                the boundary dump of make test-long.
-   Lock under Rayleigh fading                  Every Rayleigh hold loses lock on a loss of outer sync while
-                                               the three loops, the pilot phase and the estimate stay valid.
-                                               Two causes are known. First, a tuner word change after FILL
-                                               erases the symbol that follows it, and at 64-QAM rate 2/3 in
-                                               2K one erased symbol spans four sync bytes in a row, so outer
-                                               sync falls at the reset OUTER_CFG.sync_miss about six symbols
-                                               after the change. Two Rayleigh paths at 30 Hz move the level
-                                               past the 3 dB of GAIN_HOLD.tuner_band within 60 symbols
+   Lock under Rayleigh fading                  Rayleigh holds other than top_2k_rayleigh_100 lose lock on a
+                                               loss of outer sync while the three loops, the pilot phase and
+                                               the estimate stay valid. Two causes are known. First, a tuner
+                                               word change after FILL erases the symbol that follows it, and
+                                               at 64-QAM rate 2/3 in 2K one erased symbol spans four sync
+                                               bytes in a row, so outer sync falls at the reset
+                                               OUTER_CFG.sync_miss about six symbols after the change. Two
+                                               Rayleigh paths at 30 Hz move the level past the 3 dB of
+                                               GAIN_HOLD.tuner_band within 60 symbols
                                                (top_2k_rayleigh_30_hold). A wider tuner band, an erasure kept
                                                to the cells that the step can reach, or a sync check that
                                                passes over erased symbols could remove this loss, and none
-                                               was tried. Second, at 100 and 180 Hz in 2K about a third of
-                                               the decoded bits are wrong from first lock, and widening
-                                               GAIN_HOLD changed none of the figures. At 100 Hz the tree of
-                                               the tracking work alone held lock, and the tree merged with
-                                               the read-range anchor and the integer search sub-bands, before
-                                               the gain hold, lost it 8.0 symbols after first lock, with the
-                                               loops locking at the same symbol on both (top_2k_rayleigh_100
-                                               in section 1.2). By reasoning, the read range of the profile,
-                                               which places the window and the centre of the estimator's
-                                               frequency interpolator, is the first suspect. The cause was
-                                               not found.
+                                               was tried. Second, at 100 and 180 Hz in 2K the read range took
+                                               the first path for a post-echo of the second, and about a
+                                               third of the decoded bits were wrong from first lock (design
+                                               review, finding U8). The anchor now waits for the extent hold
+                                               to gather, and at 100 Hz lock holds 300.1 symbols, but 178 of
+                                               604 packets are still flagged for a reason not traced
+                                               (top_2k_rayleigh_100 in section 1.2). At 180 Hz the first path
+                                               is still misread, because acquisition places it ahead of the
+                                               guard (First path read as a post-echo, below).
+   First path read as a post-echo              The read range cannot tell a first path from a post-echo P
+                                               later than it when the first path is below the level on every
+                                               profile that the extent hold gathers after a restart, or when
+                                               acquisition has placed the window with the first path ahead of
+                                               the guard. The window is then placed on the later path and the
+                                               first path adds intersymbol interference at its full power. At
+                                               180 Hz in 2K acquisition placed the window so and no lock came
+                                               (top_2k_doppler_180). Acquisition timing that finds the
+                                               earliest path through a fade, or a restart when the extent
+                                               reads longer than the spread of the paths at acquisition,
+                                               could remove this, and neither was tried.
    Anchor assertion under Doppler              The assertion of cdm_trk_anchor that the anchor is kept
                                                without a restart fired at the Doppler bound on an earlier
                                                tree. Its form then was disabled by the reset or the clear,

@@ -1314,6 +1314,9 @@ the channel itself, as listed below.
    accepted and 6 in a fade hold before it
    2K guard 1/8, 0 dB path 0.9·Ng later             50        Jump on the first profile, span 232 around 128
    8K guard 1/32, 0 dB path 0.9·Ng later            50        Jump on the first profile, span 232 around 128
+   2K guard 1/4, paths at 0 and 250 samples, the    34        Anchor set on the first path, span 251 around 256
+   first absent for the first 4 profiles after a
+   restart, following
    ===============================================  ========  ========================================================
 
 Every profile of every scenario matches the model, and the test runs in 9
@@ -1370,7 +1373,13 @@ had walked the word to 0.089 spacings in the same run, and lock fell at
 symbol 99.1. On the tree merged with the read-range anchor the same copy
 lost ``o_lock`` 8.0 symbols after it rose at symbol 102.8. The three loops
 set lock at symbol 61.3 as before and stayed locked, and the state fell to
-SYNC on a loss of outer sync (known issues, section 1.2).
+SYNC on a loss of outer sync (known issues, section 1.2). A probe of the
+anchor showed it set on the first profile after the integer word, which held
+only the second path, so the first path read 433 samples after it. With the
+anchor decided at the end of the gathering (section 6.6), the test as it
+stands, with the firmware starting in the moderate class, holds ``o_lock``
+for 300.1 symbols from symbol 61.3. It still fails on 178 flagged packets of
+604, with the same figures when a copy keeps the range centred.
 
 A probe of the profile updates in an earlier run of this test read the
 first move on the profile of window seq 26, from the edges of eight
