@@ -441,16 +441,21 @@ moved into the frame of each new profile by 3·d thirds as the edges are
 extent have been chosen, from the chosen first and last edges e_f and e_l,
 the profile's own first edge o_f and the anchor path g = a + Nu/2 − ⌊3Ng/2⌋.
 An edge is clear of the wrap when it lies at least 6 thirds (2 samples) inside
-either end of the range, a + 6 ≤ e ≤ a + Nu − 7. The first profile after
-a restart has no anchor and is read over the centred range. The rules are
-listed below in order of priority.
+either end of the range, a + 6 ≤ e ≤ a + Nu − 7. After a restart the
+anchor is first decided on the profile that ends the gathering of section
+6.4, and the profiles before it are read over the centred range. A first
+path that is in a fade on some of those profiles is then among the held edges.
+Anchored on a later path instead, it would read P later than its place, as a
+post-echo inside the guard, and no profile tells the two readings apart. The
+rules are listed below in order of priority.
 
 .. table:: Anchor rules
 
    ========  ==============================================  ==============================
    Rule      Condition                                       New range start
    ========  ==============================================  ==============================
-   Set       No anchor yet, e_f clear of the wrap            e_f − (Nu/2 − ⌊3Ng/2⌋)
+   Set       No anchor yet, gathering done, e_f clear of     e_f − (Nu/2 − ⌊3Ng/2⌋)
+             the wrap
    Earlier   e_f < g, e_f clear of the wrap                  e_f − (Nu/2 − ⌊3Ng/2⌋)
    Forget    o_f > g + 6 on ``forget`` profiles in a row,    e_f − (Nu/2 − ⌊3Ng/2⌋)
              e_f clear of the wrap
@@ -1309,6 +1314,9 @@ the channel itself, as listed below.
    accepted and 6 in a fade hold before it
    2K guard 1/8, 0 dB path 0.9·Ng later             50        Jump on the first profile, span 232 around 128
    8K guard 1/32, 0 dB path 0.9·Ng later            50        Jump on the first profile, span 232 around 128
+   2K guard 1/4, paths at 0 and 250 samples, the    34        Anchor set on the first path, span 251 around 256
+   first absent for the first 4 profiles after a
+   restart, following
    ===============================================  ========  ========================================================
 
 Every profile of every scenario matches the model, and the test runs in 9
@@ -1365,7 +1373,13 @@ had walked the word to 0.089 spacings in the same run, and lock fell at
 symbol 99.1. On the tree merged with the read-range anchor the same copy
 lost ``o_lock`` 8.0 symbols after it rose at symbol 102.8. The three loops
 set lock at symbol 61.3 as before and stayed locked, and the state fell to
-SYNC on a loss of outer sync (known issues, section 1.2).
+SYNC on a loss of outer sync (known issues, section 1.2). A probe of the
+anchor showed it set on the first profile after the integer word, which held
+only the second path, so the first path read 433 samples after it. With the
+anchor decided at the end of the gathering (section 6.6), the test as it
+stands, with the firmware starting in the moderate class, holds ``o_lock``
+for 300.1 symbols from symbol 61.3. It still fails on 178 flagged packets of
+604, with the same figures when a copy keeps the range centred.
 
 A probe of the profile updates in an earlier run of this test read the
 first move on the profile of window seq 26, from the edges of eight
