@@ -134,7 +134,8 @@ and ``make test-long`` only in part (section 1.4).
                                                flagged, none wrong. The state falls to SYNC on a loss of
                                                outer sync with all three loops locked and the carrier
                                                residual within 0.0003 spacings, and 6,276 of 623,552 decoded
-                                               bits are wrong.
+                                               bits are wrong. The run with the anchor held back until the
+                                               extent hold has gathered gave the same figures.
    top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at all four reads from symbol
                                                277.5 against 100 Hz, within the limit, but o_lock falls
                                                inside seven holds after lock, the first 9.9 symbols after it
