@@ -45,8 +45,9 @@ backpressure and carries at most one bit every 4 clocks.
    i_rst_n              in     1                   Synchronous active-low reset
    i_flush              in     1                   Synchronous flush, one or more clocks
    i_bit_valid          in     1                   Decoded bit strobe, at least 4 clocks apart
-   i_bit                in     ``bit_beat_t``      ``bit_value``, and ``restart`` on the first bit
-                                                   after a sequence break or a flush
+   i_bit                in     ``bit_beat_t``      ``bit_value``, ``restart`` on the first bit
+                                                   after a sequence break or a flush, and
+                                                   ``near_erase`` next to erased pairs
    i_sync_confirm       in     4                   Sync bytes needed before lock (section 3)
    i_sync_miss          in     4                   Consecutive misses that lose sync, 0 acts as 1
    i_ed_seed            in     15                  Descrambler seed, bit i loads stage i + 1
@@ -102,6 +103,16 @@ neither sync value is a miss, and a sync byte of either value clears the miss
 count. The packet whose sync byte brings the miss count to ``i_sync_miss``
 is not passed on and sync is lost, so output stops at a codeword boundary.
 Hunting then restarts on the next bit.
+
+A miss whose last bit carries ``near_erase`` is excused and leaves the miss
+count as it is. The Viterbi decoder sets the flag on bits decoded from
+erased pairs and on 64 bits either side of them (Viterbi decoder datasheet,
+section 5), which covers the symbol that a tuner step erases. Packets whose
+sync byte is excused keep their place, and RS corrects them or flags them.
+At most 24 misses in a row are excused, which is one 8K symbol at 64-QAM
+rate 7/8 with its margins. A further miss counts as usual, so sync is still
+lost after ``i_sync_miss`` misses when the signal goes while erasures
+continue. A sync byte of either value clears the excused count.
 
 A bit with ``restart`` set drops lock at once, restarts the hunt with that bit
 at position 0 and discards a partly received codeword. Entries are treated as
@@ -286,6 +297,8 @@ The unit handles the following cases.
    0x47 corrupted into 0xB8 before confirmation  Counter phased again by the next 0xB8, output
                                                  waits for its confirmation
    Fewer than ``i_sync_miss`` missed sync bytes  Packets continue, sync byte corrected by RS
+   Missed sync byte with ``near_erase``          Not counted as a miss, up to 24 in a row,
+                                                 packets continue and RS flags them
    ``i_sync_miss`` consecutive misses            Sync lost at a codeword boundary
    ``restart`` on a bit                          Lock, counter and fill restart, partial codeword
                                                  discarded

@@ -40,7 +40,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_pair             in   ``pair_beat_t``   Soft X and Y, erase flags, ``restart``
    i_ber_window_log2  in   [4:0]             BER window of 2^n compared bits
    o_bit_valid        out  logic             Decoded bit strobe, at least 4 clocks apart
-   o_bit              out  ``bit_beat_t``    Decoded bit, ``restart`` on the first of a run
+   o_bit              out  ``bit_beat_t``    Decoded bit, ``restart`` on the first of a run,
+                                              ``near_erase`` next to erased pairs
    o_status           out  ``vit_status_t``  BER window result, ``ber_done``, running totals
    =================  ===  ================  ==================================================
 
@@ -91,6 +92,17 @@ Decoding starts again 248 steps into the new run.
 A flush clears every state. The first run after reset or flush starts with
 its first pair and carries ``restart`` on its first bit whether or not the
 pair had it.
+
+A pair with both ``erase_x`` and ``erase_y`` set carries no information,
+and the symbol demapper gives such pairs for every cell of a symbol with
+``gain_erase`` and for an erased readout. The decoder notes the first step of
+each run of such pairs and the first clean step after it. A decoded bit
+carries ``near_erase`` from 64 steps (``ERASE_MARGIN``) before the run to 64
+steps after it, because a trace through an erased run can also misplace
+those bits. Only one run start is held at a time, so a second run that
+starts before the output reaches the first is merged with it, with the gap
+between them marked too. A restart clears the marks of the old run.
+Punctured bits set only one of the two flags and never start a run.
 
 6. Re-encoder
 =============
