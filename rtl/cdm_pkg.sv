@@ -268,7 +268,8 @@ package cdm_pkg;
 
   // Decoded bits, Viterbi to outer decoder
   typedef struct packed {
-    logic restart;    // first bit after a sequence break or flush
+    logic restart;     // first bit after a sequence break or flush
+    logic near_erase;  // within ERASE_MARGIN bits of a fully erased pair
     logic bit_value;
   } bit_beat_t;
 

@@ -341,7 +341,7 @@ and in Verilator.
                        the bus, four stored and one partial, flush of a partial packet alone,
                        long flush of a full FIFO, random flushes of 1 to 4 clocks, reset in
                        mid-traffic
-   ``outer_stream``    Full unit on 1,083,782 bits in 12 segments: lock at all 8 group phases
+   ``outer_stream``    Full unit on 1,447,425 bits in 14 segments: lock at all 8 group phases
                        with ``i_sync_confirm`` of 1, 3 and 8 in turn, restarts after gaps that
                        are not multiples of 8 (once 126 packets with sync bytes still in
                        step), 150 packets hunted from a random bit with ``i_sync_confirm`` 1
@@ -349,7 +349,9 @@ and in Verilator.
                        uncorrectable codewords, 0xB8 of a group destroyed, 0x47 turned into
                        0xB8 before lock, after the first 0xB8 and after confirmation, two
                        missed sync bytes, flush with a packet on the bus and two stored, reset
-                       with a packet on the bus, loss of sync in noise. The model runs the
+                       with a packet on the bus, loss of sync in noise, seven flagged missed
+                       sync bytes kept through, 40 flagged and then 6 unflagged noisy packets
+                       that each lose sync. The model runs the
                        hunt on every bit position by the rules of section 3. Every packet is
                        compared with the model. ``delivering`` must never be high without
                        ``sync`` and must have risen once a packet has left.

@@ -97,12 +97,14 @@ A pair with both ``erase_x`` and ``erase_y`` set carries no information,
 and the symbol demapper gives such pairs for every cell of a symbol with
 ``gain_erase`` and for an erased readout. The decoder notes the first step of
 each run of such pairs and the first clean step after it. A decoded bit
-carries ``near_erase`` from 64 steps (``ERASE_MARGIN``) before the run to 64
-steps after it, because a trace through an erased run can also misplace
-those bits. Only one run start is held at a time, so a second run that
+carries ``near_erase`` from 64 steps (``ERASE_MARGIN``) before the first
+erased step through 64 steps after the first clean step, because a trace
+through an erased run can also misplace those bits. Only one run start is held at a time, so a second run that
 starts before the output reaches the first is merged with it, with the gap
 between them marked too. A restart clears the marks of the old run.
 Punctured bits set only one of the two flags and never start a run.
+The test ``vit_stream`` checks the flag on every bit of a noiseless rate 2/3
+run with 414 erased steps.
 
 6. Re-encoder
 =============

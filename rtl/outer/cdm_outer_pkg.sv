@@ -18,6 +18,11 @@ package cdm_outer_pkg;
   localparam int unsigned MISS_W = 4;
   localparam int unsigned RUN_MAX = 15;
 
+  // Missed sync bytes excused in a row near an erasure, one 8K symbol at
+  // 64-QAM rate 7/8 and its margins
+  localparam int unsigned EXCUSE_LIMIT = 24;
+  localparam int unsigned EXCUSE_W = $clog2(EXCUSE_LIMIT + 1);
+
   // Packet counter, modulo 8, phased by a 0xB8 and confirmed by the next one
   typedef struct packed {
     logic               phased;

@@ -185,6 +185,9 @@ module cdm_outer_sync
   group_state_t                    group_r;
   group_state_t                    group_nxt;
   logic         [      MISS_W-1:0] miss_limit;
+  logic         [    EXCUSE_W-1:0] excused_r;
+  logic         [    EXCUSE_W-1:0] excused_nxt;
+  logic                            excuse;
   logic                            track;
   logic                            sync_slot;
   logic                            byte_done;
@@ -207,11 +210,16 @@ module cdm_outer_sync
 
   assign sync_slot = (packet_bit_nxt == PACKET_BIT_W'(7));
   assign byte_done = (packet_bit_nxt[2:0] == 3'd7);
-  assign lose_lock = track && sync_slot && !is_sync && (miss_r + 1'b1 >= miss_limit);
+
+  // A miss next to an erased stretch is not counted, up to EXCUSE_LIMIT in a
+  // row, so that a real loss under continuous erasure still drops sync.
+  assign excuse    = i_bit.near_erase && (32'(excused_r) < EXCUSE_LIMIT);
+  assign lose_lock = track && sync_slot && !is_sync && !excuse && (miss_r + 1'b1 >= miss_limit);
 
   always_comb begin
     locked_nxt     = locked_r;
     miss_nxt       = miss_r;
+    excused_nxt    = excused_r;
     group_nxt      = group_r;
     byte_valid_nxt = 1'b0;
     byte_first_nxt = 1'b0;
@@ -222,7 +230,10 @@ module cdm_outer_sync
       if (sync_slot) begin
         group_nxt = group_step(group_r, is_inverted);
         if (is_sync) begin
-          miss_nxt = '0;
+          miss_nxt    = '0;
+          excused_nxt = '0;
+        end else if (excuse) begin
+          excused_nxt = excused_r + 1'b1;
         end else begin
           miss_nxt = miss_r + 1'b1;
         end
@@ -235,6 +246,7 @@ module cdm_outer_sync
     if (gain_lock) begin
       locked_nxt     = 1'b1;
       miss_nxt       = '0;
+      excused_nxt    = '0;
       group_nxt      = entry_new.group;
       byte_valid_nxt = 1'b1;
       byte_first_nxt = 1'b1;
@@ -252,6 +264,7 @@ module cdm_outer_sync
       locked_r     <= 1'b0;
       packet_bit_r <= '0;
       miss_r       <= '0;
+      excused_r    <= '0;
       group_r      <= '0;
       o_byte_valid <= 1'b0;
       o_byte_first <= 1'b0;
@@ -260,6 +273,7 @@ module cdm_outer_sync
     end else begin
       locked_r     <= locked_nxt;
       miss_r       <= miss_nxt;
+      excused_r    <= excused_nxt;
       group_r      <= group_nxt;
       o_byte_valid <= byte_valid_nxt;
       o_byte_first <= byte_first_nxt;
@@ -314,6 +328,13 @@ module cdm_outer_sync
   a_confirmed_counter_runs :
   assert property (p_confirmed_counter_runs)
   else $error("cdm_outer_sync: confirmed packet counter moved");
+
+  property p_excuse_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) 32'(excused_r) <= EXCUSE_LIMIT;
+  endproperty
+  a_excuse_bounded :
+  assert property (p_excuse_bounded)
+  else $error("cdm_outer_sync: excused misses past the limit");
 `endif
 
 endmodule

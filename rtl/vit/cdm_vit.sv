@@ -188,8 +188,90 @@ module cdm_vit
       .o_bit_warmup(bit_warmup)
   );
 
+  // ---------------------------------------------------------------------------
+  // Erasure marks
+  // ---------------------------------------------------------------------------
+  // A run of fully erased pairs is noted by its first step and by the first
+  // clean step after it. Output bits from ERASE_MARGIN before the run to
+  // ERASE_MARGIN after it carry near_erase. Only one run start is held, so a
+  // second run that starts before the output reaches the first is merged into
+  // it through the end register.
+  localparam int unsigned TAIL_W = $clog2(ERASE_MARGIN + 1);
+
+  logic              pair_erased;
+  logic              erased_last_r;
+  logic              start_pending_r;
+  logic [STEP_W-1:0] start_step_r;
+  logic              end_pending_r;
+  logic [STEP_W-1:0] end_step_r;
+  logic              in_run_r;
+  logic [TAIL_W-1:0] tail_r;
+  logic [STEP_W-1:0] start_ahead;
+  logic              reach_start;
+  logic              reach_end;
+  logic              near_erase;
+
+  assign pair_erased = i_pair.erase_x && i_pair.erase_y;
+  assign start_ahead = start_step_r - bit_step;
+  assign reach_start = start_pending_r && (bit_step == start_step_r);
+  assign reach_end = end_pending_r && (bit_step == end_step_r);
+  assign near_erase  = in_run_r || (tail_r != '0)
+                    || (start_pending_r && (32'(start_ahead) <= ERASE_MARGIN));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      erased_last_r   <= 1'b0;
+      start_pending_r <= 1'b0;
+      start_step_r    <= '0;
+      end_pending_r   <= 1'b0;
+      end_step_r      <= '0;
+      in_run_r        <= 1'b0;
+      tail_r          <= '0;
+    end else begin
+
+      // output side
+      if (bit_valid) begin
+        if (bit_data.restart) begin
+          in_run_r <= 1'b0;
+          tail_r   <= '0;
+        end else if (tail_r != '0) begin
+          tail_r <= tail_r - 1'b1;
+        end
+        if (reach_start) begin
+          in_run_r        <= 1'b1;
+          start_pending_r <= 1'b0;
+        end
+        if (reach_end) begin
+          in_run_r      <= 1'b0;
+          end_pending_r <= 1'b0;
+          tail_r        <= TAIL_W'(ERASE_MARGIN);
+        end
+      end
+
+      // input side, after the output side so that a new mark wins
+      if (accept) begin
+        erased_last_r <= pair_erased;
+        if (i_pair.restart) begin
+          start_pending_r <= pair_erased;
+          start_step_r    <= accept_step_r;
+          end_pending_r   <= 1'b0;
+        end else if (pair_erased && !erased_last_r && !start_pending_r) begin
+          start_pending_r <= 1'b1;
+          start_step_r    <= accept_step_r;
+        end else if (!pair_erased && erased_last_r) begin
+          end_pending_r <= 1'b1;
+          end_step_r    <= accept_step_r;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_bit            = bit_data;
+    o_bit.near_erase = near_erase;
+  end
+
   assign o_bit_valid = bit_valid;
-  assign o_bit       = bit_data;
 
   // ---------------------------------------------------------------------------
   // Re-encoder

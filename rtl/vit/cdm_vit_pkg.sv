@@ -42,6 +42,9 @@ package cdm_vit_pkg;
   localparam int unsigned TRACE_INDEX_W = $clog2(TRACE_LENGTH);
   localparam int unsigned TRACE_PHASE = (TRACE_LENGTH - 1) % DECODE_LENGTH;
 
+  // Decoded bits this close to a fully erased pair may be wrong
+  localparam int unsigned ERASE_MARGIN = 64;
+
   // Hard decisions of one received pair
   typedef struct packed {
     logic hard_x;

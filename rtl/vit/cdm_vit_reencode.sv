@@ -10,7 +10,9 @@ module cdm_vit_reencode
     input  logic                       i_rst_n,
     input  logic                       i_flush,
     input  logic                       i_bit_valid,
+    // verilator lint_off UNUSEDSIGNAL
     input  bit_beat_t                  i_bit,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic          [STEP_W-1:0] i_bit_step,
     input  logic                       i_bit_warmup,
     output logic                       o_received_rd,

@@ -147,10 +147,11 @@ module cdm_vit_traceback
 
   always_ff @(posedge i_clk) begin
     if (emit) begin
-      o_bit.bit_value <= buffer_r[read_buffer_r][read_index_r];
-      o_bit.restart   <= run_first_r[read_buffer_r] && (read_index_r == '0);
-      o_bit_warmup    <= run_first_r[read_buffer_r] && (32'(read_index_r) < WARMUP_BITS);
-      o_bit_step      <= base_step_r[read_buffer_r] + STEP_W'(read_index_r);
+      o_bit.bit_value  <= buffer_r[read_buffer_r][read_index_r];
+      o_bit.restart    <= run_first_r[read_buffer_r] && (read_index_r == '0);
+      o_bit.near_erase <= 1'b0;
+      o_bit_warmup     <= run_first_r[read_buffer_r] && (32'(read_index_r) < WARMUP_BITS);
+      o_bit_step       <= base_step_r[read_buffer_r] + STEP_W'(read_index_r);
     end
   end
 

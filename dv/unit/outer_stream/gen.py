@@ -22,6 +22,7 @@ FLAG_RESTART = 2
 FLAG_FLUSH = 4
 FLAG_STALL = 8
 FLAG_RESET = 16
+FLAG_ERASE = 32
 
 PHASE_ORDER = [3, 0, 5, 1, 6, 2, 7, 4]
 CONFIRM_ORDER = [1, 3, 8]
@@ -82,6 +83,22 @@ def main():
                      "seed": STANDARD_SEED, "kind": "hunt through data"})
     packet = end // ref.PACKET_BITS + 3
     hunt_segments = len(plan) + 1
+
+    # Erased stretches replace the received bits with noise. Flagged, seven
+    # sync bytes in a row are excused and sync is kept. In the second segment
+    # 40 flagged packets outlast the excuse limit, and later 6 unflagged
+    # missed sync bytes lose sync at the miss count.
+    for kind, spans in (("erased sync bytes", [(20, 27, True)]),
+                        ("loss under erasure", [(20, 60, True), (80, 86, False)])):
+        start = packet * ref.PACKET_BITS - int(rng.integers(1, ref.PACKET_BITS))
+        end = (packet + 110) * ref.PACKET_BITS + int(rng.integers(8, 1600))
+        offset = packet * ref.PACKET_BITS - start
+        segments.append({"start": start, "end": end, "confirm": 3, "miss": 4,
+                         "seed": STANDARD_SEED, "kind": kind,
+                         "spans": [(offset + first * ref.PACKET_BITS - 100,
+                                    offset + last * ref.PACKET_BITS + 100, flagged)
+                                   for first, last, flagged in spans]})
+        packet = end // ref.PACKET_BITS + 5
 
     # One phase segment ends in a reset instead of a restart alone
     segments[6]["reset"] = True
@@ -161,9 +178,13 @@ def main():
         bits = tx_bits[segment["start"]:segment["end"]].copy()
         if segment.get("noise"):
             bits = np.concatenate([bits, rng.integers(0, 2, NOISE_PACKETS * ref.PACKET_BITS)])
+        near = np.zeros(len(bits), dtype=bool)
+        for first, last, flagged in segment.get("spans", []):
+            bits[first:last] = rng.integers(0, 2, last - first)
+            near[first:last] = flagged
         emitted, status, lock = ref.segment_output(bits, segment["start"], segment["confirm"],
-                                                   segment["miss"], segment["seed"])
-        segment_flags = [int(b) * FLAG_VALUE for b in bits]
+                                                   segment["miss"], segment["seed"], near)
+        segment_flags = [int(b) * FLAG_VALUE + int(e) * FLAG_ERASE for b, e in zip(bits, near)]
         segment_flags[0] |= FLAG_RESTART
         config.append(f"{len(flags):x} {segment['confirm']:x} {segment['miss']:x} "
                       f"{segment['seed']:x}\n")
@@ -179,8 +200,11 @@ def main():
         for index, fail, data in emitted:
             if not fail:
                 assert data == transport[index], f"model lost packet {index}"
+        episodes = ref.find_locks(bits, segment["confirm"], segment["miss"], near)
         expected.append({
             "kind": segment["kind"],
+            "episodes": len(episodes),
+            "lost": [lost for _, _, lost in episodes],
             "lock": lock,
             "flushed": bool(segment.get("flushed")),
             "reset": bool(segment.get("reset")),
@@ -196,6 +220,11 @@ def main():
     assert {s["confirm"] for s in segments} >= set(CONFIRM_ORDER)
     hunt = expected[len(plan)]
     assert hunt["lock"] == -1 and hunt["packets"], "the hunt segment never locked on data"
+
+    erased = [e for e in expected if e["kind"] == "erased sync bytes"][0]
+    assert erased["lost"] == [False], "erased sync bytes lost sync"
+    loss = [e for e in expected if e["kind"] == "loss under erasure"][0]
+    assert loss["lost"] == [True, True, False], "loss under erasure did not lose sync twice"
 
     (outdir / "stim.hex").write_text("".join(f"{f:02x}\n" for f in flags))
     (outdir / "stim_count.txt").write_text(f"{len(flags)} {len(config)}\n")

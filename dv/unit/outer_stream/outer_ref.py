@@ -18,6 +18,7 @@ SYNC = 0x47
 SYNC_INVERTED = 0xB8
 TEI = 0x80
 RUN_MAX = 15
+EXCUSE_LIMIT = 24
 
 CODEC = reedsolo.RSCodec(PARITY_BYTES, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
 
@@ -129,13 +130,16 @@ def group_step(state, inverted):
 EMPTY_GROUP = (False, False, 0)
 
 
-def find_locks(bits, confirm, miss):
+def find_locks(bits, confirm, miss, near=None):
     # Runs the bit-position hunt and the locked check over one segment that
     # starts with a restart. Returns one (lock bit, packet states, lost) per
     # lock: lock bit is the segment offset of the last bit of the locking
     # sync byte, packet states the counter state after each checked sync byte
-    # (entry 0 is the locking byte) and lost whether sync was lost.
+    # (entry 0 is the locking byte) and lost whether sync was lost. near marks
+    # the bits that carry near_erase.
     length = len(bits)
+    if near is None:
+        near = np.zeros(length, dtype=bool)
     values = np.zeros(length, dtype=np.int32)
     for shift in range(8):
         values[7:] |= bits[7 - shift:length - shift].astype(np.int32) << shift
@@ -169,11 +173,15 @@ def find_locks(bits, confirm, miss):
         lock_bit = n
         states = [new[1]]
         misses = 0
+        excused = 0
         lost = False
         slot = lock_bit + PACKET_BITS
         while slot < length:
             if sync[slot]:
                 misses = 0
+                excused = 0
+            elif near[slot] and excused < EXCUSE_LIMIT:
+                excused += 1
             else:
                 misses += 1
             states.append(group_step(states[-1], values[slot] == SYNC_INVERTED))
@@ -192,7 +200,7 @@ def find_locks(bits, confirm, miss):
 # -----------------------------------------------------------------------------
 # Expected receiver output for one segment
 # -----------------------------------------------------------------------------
-def segment_output(bits, start, confirm, miss, seed):
+def segment_output(bits, start, confirm, miss, seed, near=None):
     # bits: the segment's received bits, which begin at transmitted bit start.
     # Returns the emitted packets as (transmitted packet index, flagged,
     # bytes), the status sums and the transmitted index of the packet whose
@@ -203,7 +211,7 @@ def segment_output(bits, start, confirm, miss, seed):
     sequence = group_sequence(seed)
     first_lock = None
 
-    for lock_bit, states, lost in find_locks(bits, confirm, miss):
+    for lock_bit, states, lost in find_locks(bits, confirm, miss, near):
         base = lock_bit - 7
         aligned = (start + base) % PACKET_BITS == 0
         if first_lock is None:

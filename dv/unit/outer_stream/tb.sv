@@ -18,6 +18,7 @@ module tb;
   localparam logic [7:0] FLAG_FLUSH = 8'h04;
   localparam logic [7:0] FLAG_STALL = 8'h08;
   localparam logic [7:0] FLAG_RESET = 8'h10;
+  localparam logic [7:0] FLAG_ERASE = 8'h20;
 
   logic clk;
   logic rst_n;
@@ -278,9 +279,10 @@ module tb;
         ed_seed      <= 15'(config_seed[next_config]);
         next_config++;
       end
-      bit_valid          <= 1'b1;
-      bit_beat.bit_value <= (stim[i] & FLAG_VALUE) != 0;
-      bit_beat.restart   <= (stim[i] & FLAG_RESTART) != 0;
+      bit_valid           <= 1'b1;
+      bit_beat.bit_value  <= (stim[i] & FLAG_VALUE) != 0;
+      bit_beat.restart    <= (stim[i] & FLAG_RESTART) != 0;
+      bit_beat.near_erase <= (stim[i] & FLAG_ERASE) != 0;
       @(posedge clk);
       bit_valid <= 1'b0;
       repeat (BIT_SPACING - 1) @(posedge clk);

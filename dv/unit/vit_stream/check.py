@@ -15,6 +15,7 @@ BER_RATIO = 1.25
 BER_SLACK = 8
 WINDOW_RATIO = 0.1
 WINDOW_SLACK = 5
+ERASE_MARGIN = 64
 
 
 def encode(bits):
@@ -62,14 +63,19 @@ def main():
             close_windows()
         source = np.array(segment["bits"][:run.size])
         own = np.array(segment["own_bits"][:run.size])
-        hardware_errors = int(np.sum(run != source))
-        own_errors = int(np.sum(own != source))
+        team = np.array(segment["team_bits"][:run.size])
+        # Bits flagged near_erase may be wrong and are left out
+        counted = np.ones(run.size, dtype=bool)
+        if segment.get("erased"):
+            first, last = segment["erased"]
+            counted[max(first - ERASE_MARGIN, 0):last + ERASE_MARGIN + 1] = False
+        hardware_errors = int(np.sum((run != source) & counted))
+        own_errors = int(np.sum((own != source) & counted))
         label = f"{number}_{segment['rate'].replace('/', '_')}_{'noisy' if segment['noisy'] else 'clean'}"
         print(f"METRIC bits_{label} {run.size}")
         print(f"METRIC errors_{label} {hardware_errors}")
         print(f"METRIC own_model_errors_{label} {own_errors}")
-        team = np.array(segment["team_bits"][:run.size])
-        team_errors = int(np.sum(team != source))
+        team_errors = int(np.sum((team != source) & counted))
         print(f"METRIC team_model_errors_{label} {team_errors}")
         if not segment["noisy"] and hardware_errors:
             print(f"FAIL: noiseless segment {number} has {hardware_errors} errors")

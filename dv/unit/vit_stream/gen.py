@@ -39,6 +39,11 @@ SEGMENTS = [
     ("7/8", 12000, 0.47),
 ]
 
+# Noiseless segment with a run of fully erased pairs, as a tuner step gives
+ERASED_SEGMENT = ("2/3", 3000, None)
+ERASED_STEPS = (1203, 1617)
+ERASE_MARGIN = 64
+
 # Sent after a flush, with no restart flag on its first pair
 FLUSH_SEGMENT = ("3/4", 1500, None)
 
@@ -112,11 +117,17 @@ def main():
 
     records = []
     with open(os.path.join(outdir, "pairs.txt"), "w") as handle:
-        for number, (rate, count, sigma) in enumerate(SEGMENTS + [FLUSH_SEGMENT]):
-            after_flush = number == len(SEGMENTS)
+        plan = SEGMENTS + [ERASED_SEGMENT, FLUSH_SEGMENT]
+        for number, (rate, count, sigma) in enumerate(plan):
+            after_flush = number == len(plan) - 1
+            erased = np.zeros(count, dtype=bool)
+            if (rate, count, sigma) == ERASED_SEGMENT and not after_flush:
+                erased[ERASED_STEPS[0]:ERASED_STEPS[1]] = True
             bits = rng.integers(0, 2, count)
             x, y = encode(bits)
             keep_x, keep_y = puncture_mask(rate, count)
+            keep_x &= ~erased
+            keep_y &= ~erased
             soft_x = np.where(keep_x, quantize(x, sigma, rng), 0)
             soft_y = np.where(keep_y, quantize(y, sigma, rng), 0)
             for step in range(count):
@@ -132,6 +143,7 @@ def main():
             record = {
                 "rate": rate, "steps": count, "noisy": sigma is not None,
                 "after_flush": after_flush,
+                "erased": ERASED_STEPS if erased.any() else None,
                 "bits": bits.tolist(),
                 "own_errors": int(np.sum(own != bits)),
                 "own_bits": own.tolist(),
@@ -157,7 +169,12 @@ def main():
         for record in records:
             traces = (record["steps"] - 248) // 64 + 1 if record["steps"] >= 248 else 0
             for index in range(64 * traces):
-                handle.write(f"{int(index == 0)} {record['bits'][index]} {int(record['noisy'])}\n")
+                near = 0
+                if record["erased"]:
+                    first, last = record["erased"]
+                    near = int(first - ERASE_MARGIN <= index <= last + ERASE_MARGIN)
+                noisy = int(record["noisy"]) or near
+                handle.write(f"{int(index == 0)} {record['bits'][index]} {noisy} {near}\n")
                 expected += 1
     with open(os.path.join(outdir, "summary.txt"), "w") as handle:
         handle.write(f"{sum(r['steps'] for r in records)} {expected} 10\n")

@@ -103,19 +103,24 @@ module tb;
   int clean_errors = 0;
   int noisy_errors = 0;
   int restart_errors = 0;
+  int near_errors = 0;
 
   longint unsigned first_bit = 0;
 
   always @(posedge clk) begin
-    int restart, value, noisy;
+    int restart, value, noisy, near;
     if (rst_n && bit_valid && bit_count == 0) first_bit <= cycle;
     if (rst_n && bit_valid) begin
-      $fdisplay(fd_bits, "%0d %0d", bit_out.restart, bit_out.bit_value);
-      if ($fscanf(fd_expected, "%d %d %d", restart, value, noisy) != 3) begin
+      $fdisplay(fd_bits, "%0d %0d %0d", bit_out.restart, bit_out.bit_value, bit_out.near_erase);
+      if ($fscanf(fd_expected, "%d %d %d %d", restart, value, noisy, near) != 4) begin
         $error("tb: bit %0d beyond the expected stream", bit_count);
         errors++;
       end else begin
         if (bit_out.restart != restart[0]) restart_errors++;
+        if (bit_out.near_erase != near[0]) begin
+          if (near_errors == 0) $error("tb: bit %0d near_erase %0d", bit_count, bit_out.near_erase);
+          near_errors++;
+        end
         if (bit_out.bit_value != value[0]) begin
           if (noisy != 0) begin
             noisy_errors++;
@@ -178,6 +183,7 @@ module tb;
     $display("tb: first bit %0d clocks after the first pair was taken", first_bit - first_accept);
     $display("tb: %0d bits, %0d noiseless errors, %0d noisy errors, %0d restart flag errors",
              bit_count, clean_errors, noisy_errors, restart_errors);
+    $display("tb: %0d near_erase flag errors", near_errors);
     if (!flushed || bad_spacing != 0 || (last_accept - first_accept) != 4 * (longint'(measured) - 1)) begin
       $error("tb: the decoder did not take a pair every four clocks");
       errors++;
@@ -186,8 +192,9 @@ module tb;
       $error("tb: %0d bits, expected %0d", bit_count, expected_bits);
       errors++;
     end
-    if (clean_errors != 0 || restart_errors != 0) begin
-      $error("tb: noiseless errors %0d, restart errors %0d", clean_errors, restart_errors);
+    if (clean_errors != 0 || restart_errors != 0 || near_errors != 0) begin
+      $error("tb: noiseless errors %0d, restart errors %0d, near_erase errors %0d", clean_errors,
+             restart_errors, near_errors);
       errors++;
     end
     $fclose(fd_bits);
