@@ -168,15 +168,6 @@ and ``make test-long`` only in part (section 1.4).
                                                gives the same figures with and without the drop of the
                                                waiting tuner word (design review U7), and its cause was not
                                                traced.
-   top_2k_rayleigh_30_hold                     Reset settings, two Rayleigh paths at 30 Hz. With the tuner
-                                               word that waited at the rise of the gain hold now dropped
-                                               (design review U7), lock at symbol 61.1 is lost 66.1 symbols
-                                               later against 300 required, 356 packets, 46 flagged, none
-                                               wrong. The level rose by 3.9 dB in ten symbols of the fade,
-                                               the tuner word moved outside its band at symbol 121.0, and
-                                               outer sync fell 6.1 symbols after the erased symbol that
-                                               followed. The 46 flagged packets, from symbol 114.6 while the
-                                               level rose, were not traced.
    top_2k_rayleigh_nyquist                     Reported-only test. With o_lock high only while packets flow,
                                                the run at seed 1 never locks: LOOP waits for car_lock until
                                                TO_LOOP restarts acquisition at symbol 225.3, and 10 packets
@@ -685,18 +676,19 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                0.5 dB or make it worse, so a remedy needs more taps or
                                                another rule at the edges. The split was made off-line from
                                                the boundary dump of make test-long.
-   Lock under Rayleigh fading                  Every Rayleigh hold loses lock on a loss of outer sync while
-                                               the three loops, the pilot phase and the estimate stay valid.
-                                               Two causes are known. First, a tuner word change after FILL
-                                               erases the symbol that follows it, and at 64-QAM rate 2/3 in
-                                               2K one erased symbol spans four sync bytes in a row, so outer
-                                               sync falls at the reset OUTER_CFG.sync_miss about six symbols
-                                               after the change. Two Rayleigh paths at 30 Hz move the level
-                                               past the 3 dB of GAIN_HOLD.tuner_band within 60 symbols
-                                               (top_2k_rayleigh_30_hold). A wider tuner band, an erasure kept
-                                               to the cells that the step can reach, or a sync check that
-                                               passes over erased symbols could remove this loss, and none
-                                               was tried. Second, at 100 and 180 Hz in 2K about a third of
+   Lock under Rayleigh fading                  The Rayleigh holds at 100 and 180 Hz lose lock on a loss of
+                                               outer sync while the three loops, the pilot phase and the
+                                               estimate stay valid. A tuner word change after FILL erases the
+                                               symbol that follows it, and at 64-QAM rate 2/3 in 2K that
+                                               symbol spans four sync bytes in a row. The outer decoder now
+                                               excuses missed sync bytes that carry near_erase (outer decoder
+                                               datasheet, section 3), and top_2k_rayleigh_30_hold holds 300.1
+                                               symbols from first lock at symbol 61.1, 1223 packets, 101
+                                               flagged, none wrong (make test with the test named in TESTS).
+                                               Up to 24 misses in a row are excused, so a real loss of the
+                                               signal during erasures drops sync up to 24 packets later than
+                                               OUTER_CFG.sync_miss alone gives. At 100 and 180 Hz in 2K about
+                                               a third of
                                                the decoded bits are wrong from first lock, and widening
                                                GAIN_HOLD changed none of the figures. At 100 Hz the tree of
                                                the tracking work alone held lock, and the tree merged with
