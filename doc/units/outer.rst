@@ -174,6 +174,13 @@ differs from the locator degree, or when an error value is zero. An
 uncorrectable codeword leaves uncorrected. These rules decide exactly as a
 bounded-distance decoder of radius 8 does.
 
+Each byte carries the ``near_erase`` flag of its last bit through the
+deinterleaver. A codeword with more than 8 such bytes is uncorrectable
+whatever its syndromes, because erased pairs decode to a constant bit
+pattern and a codeword made wholly of zero bytes is valid. In 8K one erased
+64-QAM symbol covers 16 packets, which is more than the 12 that a
+deinterleaved codeword spans.
+
 6. Descrambler
 ==============
 
@@ -275,7 +282,7 @@ on.
    Memory                Size           Use
    ====================  =============  ========================================
    Hunting memory        1632 x 9       One entry per bit position
-   Deinterleaver         1122 x 8       Eleven delay lines
+   Deinterleaver         1122 x 9       Eleven delay lines, byte and flag
    Codeword memory       612 x 8        Three codeword slots
    Packet FIFO           3008 x 10      16 packets
    ====================  =============  ========================================
@@ -298,7 +305,8 @@ The unit handles the following cases.
                                                  waits for its confirmation
    Fewer than ``i_sync_miss`` missed sync bytes  Packets continue, sync byte corrected by RS
    Missed sync byte with ``near_erase``          Not counted as a miss, up to 24 in a row,
-                                                 packets continue and RS flags them
+                                                 packets continue, codewords with more
+                                                 than 8 flagged bytes are flagged
    ``i_sync_miss`` consecutive misses            Sync lost at a codeword boundary
    ``restart`` on a bit                          Lock, counter and fill restart, partial codeword
                                                  discarded
@@ -349,9 +357,9 @@ and in Verilator.
                        uncorrectable codewords, 0xB8 of a group destroyed, 0x47 turned into
                        0xB8 before lock, after the first 0xB8 and after confirmation, two
                        missed sync bytes, flush with a packet on the bus and two stored, reset
-                       with a packet on the bus, loss of sync in noise, seven flagged missed
-                       sync bytes kept through, 40 flagged and then 6 unflagged noisy packets
-                       that each lose sync. The model runs the
+                       with a packet on the bus, loss of sync in noise, 20 flagged packets
+                       of zero bits kept in sync with their codewords flagged, 40 flagged
+                       and then 6 unflagged noisy packets that each lose sync. The model runs the
                        hunt on every bit position by the rules of section 3. Every packet is
                        compared with the model. ``delivering`` must never be high without
                        ``sync`` and must have risen once a packet has left.
