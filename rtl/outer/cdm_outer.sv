@@ -28,6 +28,7 @@ module cdm_outer
   logic               sync_valid;
   logic [        7:0] sync_byte;
   logic               sync_first;
+  logic               sync_erase;
   logic               lock_start;
   logic [GROUP_W-1:0] group;
   logic               group_valid;
@@ -44,6 +45,7 @@ module cdm_outer
       .o_byte_valid  (sync_valid),
       .o_byte        (sync_byte),
       .o_byte_first  (sync_first),
+      .o_byte_erase  (sync_erase),
       .o_lock_start  (lock_start),
       .o_group       (group),
       .o_group_valid (group_valid),
@@ -56,6 +58,7 @@ module cdm_outer
   logic       forney_valid;
   logic [7:0] forney_byte;
   logic       forney_first;
+  logic       forney_erase;
   logic       forney_group_start;
   logic       forney_abort;
 
@@ -67,11 +70,13 @@ module cdm_outer
       .i_byte_valid (sync_valid),
       .i_byte       (sync_byte),
       .i_byte_first (sync_first),
+      .i_byte_erase (sync_erase),
       .i_lock_start (lock_start),
       .i_group      (group),
       .i_group_valid(group_valid),
       .o_valid      (forney_valid),
       .o_byte       (forney_byte),
+      .o_byte_erase (forney_erase),
       .o_first      (forney_first),
       .o_group_start(forney_group_start),
       .o_abort      (forney_abort)
@@ -106,6 +111,7 @@ module cdm_outer
       .i_valid      (forney_valid),
       .i_byte       (forney_byte),
       .i_first      (forney_first),
+      .i_byte_erase (forney_erase),
       .i_group_start(forney_group_start),
       .i_abort      (forney_abort),
       .o_ram_we     (ram_we),

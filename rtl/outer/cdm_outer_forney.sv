@@ -13,11 +13,13 @@ module cdm_outer_forney
     input  logic               i_byte_valid,
     input  logic [        7:0] i_byte,
     input  logic               i_byte_first,
+    input  logic               i_byte_erase,
     input  logic               i_lock_start,
     input  logic [GROUP_W-1:0] i_group,
     input  logic               i_group_valid,
     output logic               o_valid,
     output logic [        7:0] o_byte,
+    output logic               o_byte_erase,
     output logic               o_first,
     output logic               o_group_start,
     output logic               o_abort
@@ -120,17 +122,19 @@ module cdm_outer_forney
   // ---------------------------------------------------------------------------
   // Reading and writing one address in the same clock returns the old byte,
   // which is the byte that has waited its full delay.
-  logic [7:0] delayed;
+  localparam int unsigned DELAY_W = 9;  // byte and its erase flag
+
+  logic [DELAY_W-1:0] delayed;
 
   // enables held off in reset, whatever the start state
   cdm_ram_1r1w #(
       .DEPTH(FORNEY_BYTES),
-      .WIDTH(8)
+      .WIDTH(DELAY_W)
   ) u_delay_ram (
       .i_clk  (i_clk),
       .i_we   (i_byte_valid && stored && i_rst_n),
       .i_waddr(address),
-      .i_wdata(i_byte),
+      .i_wdata({i_byte_erase, i_byte}),
       .i_re   (i_byte_valid && stored && i_rst_n),
       .i_raddr(address),
       .o_rdata(delayed)
@@ -142,30 +146,34 @@ module cdm_outer_forney
   logic       out_valid_r;
   logic       out_stored_r;
   logic [7:0] out_direct_r;
+  logic       out_direct_erase_r;
   logic       out_first_r;
   logic       out_group_start_r;
   logic       abort_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      out_valid_r       <= 1'b0;
-      out_stored_r      <= 1'b0;
-      out_direct_r      <= '0;
-      out_first_r       <= 1'b0;
-      out_group_start_r <= 1'b0;
-      abort_r           <= 1'b0;
+      out_valid_r        <= 1'b0;
+      out_stored_r       <= 1'b0;
+      out_direct_r       <= '0;
+      out_direct_erase_r <= 1'b0;
+      out_first_r        <= 1'b0;
+      out_group_start_r  <= 1'b0;
+      abort_r            <= 1'b0;
     end else begin
-      out_valid_r       <= i_byte_valid && i_lock && emit;
-      out_stored_r      <= stored;
-      out_direct_r      <= i_byte;
-      out_first_r       <= i_byte_first;
-      out_group_start_r <= i_byte_first && (out_group == '0);
-      abort_r           <= emit_r && !i_lock;
+      out_valid_r        <= i_byte_valid && i_lock && emit;
+      out_stored_r       <= stored;
+      out_direct_r       <= i_byte;
+      out_direct_erase_r <= i_byte_erase;
+      out_first_r        <= i_byte_first;
+      out_group_start_r  <= i_byte_first && (out_group == '0);
+      abort_r            <= emit_r && !i_lock;
     end
   end
 
   assign o_valid       = out_valid_r;
-  assign o_byte        = out_stored_r ? delayed : out_direct_r;
+  assign o_byte        = out_stored_r ? delayed[7:0] : out_direct_r;
+  assign o_byte_erase  = out_stored_r ? delayed[DELAY_W-1] : out_direct_erase_r;
   assign o_first       = out_first_r;
   assign o_group_start = out_group_start_r;
   assign o_abort       = abort_r;

@@ -86,6 +86,7 @@ package cdm_outer_pkg;
   // Syndromes of one codeword, syndrome stage to key equation
   typedef struct packed {
     gf_t [RS_PARITY-1:0]  syndrome;
+    logic                 erased;       // more than RS_T bytes from erased bits
     logic [RS_SLOT_W-1:0] slot;
     logic                 group_start;
   } rs_syn_t;

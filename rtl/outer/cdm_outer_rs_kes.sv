@@ -174,7 +174,7 @@ module cdm_outer_rs_kes
         o_key.lambda      <= lambda_r;
         o_key.omega       <= omega_nxt;
         o_key.degree      <= degree_r;
-        o_key.fail        <= (32'(degree_r) > RS_T);
+        o_key.fail        <= (32'(degree_r) > RS_T) || syn_r.erased;
         o_key.slot        <= syn_r.slot;
         o_key.group_start <= syn_r.group_start;
       end

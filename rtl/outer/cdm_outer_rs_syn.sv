@@ -12,6 +12,7 @@ module cdm_outer_rs_syn
     input  logic                        i_valid,
     input  logic    [              7:0] i_byte,
     input  logic                        i_first,
+    input  logic                        i_byte_erase,
     input  logic                        i_group_start,
     input  logic                        i_abort,
     output logic                        o_ram_we,
@@ -104,6 +105,25 @@ module cdm_outer_rs_syn
   end
 
   // ---------------------------------------------------------------------------
+  // Erased bytes
+  // ---------------------------------------------------------------------------
+  // An erased stretch decodes to a constant bit pattern, and a codeword made
+  // wholly of it can pass the syndrome check. A codeword with more than RS_T
+  // erased bytes is therefore failed whatever its syndromes.
+  logic [BYTE_IDX_W-1:0] erased_r;
+  logic [BYTE_IDX_W-1:0] erased_nxt;
+
+  assign erased_nxt = (i_first ? '0 : erased_r) + BYTE_IDX_W'(i_byte_erase);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      erased_r <= '0;
+    end else if (accept) begin
+      erased_r <= erased_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Handoff
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -114,6 +134,7 @@ module cdm_outer_rs_syn
       o_valid <= complete;
       if (complete) begin
         o_syn.syndrome    <= syndrome_nxt;
+        o_syn.erased      <= (32'(erased_nxt) > RS_T);
         o_syn.slot        <= slot_r;
         o_syn.group_start <= i_first ? i_group_start : group_start_r;
       end

@@ -16,6 +16,7 @@ module cdm_outer_sync
     output logic                    o_byte_valid,
     output logic      [        7:0] o_byte,
     output logic                    o_byte_first,
+    output logic                    o_byte_erase,
     output logic                    o_lock_start,
     output logic      [GROUP_W-1:0] o_group,
     output logic                    o_group_valid,
@@ -193,6 +194,7 @@ module cdm_outer_sync
   logic                            byte_done;
   logic                            byte_valid_nxt;
   logic                            byte_first_nxt;
+  logic                            byte_erase_nxt;
   logic                            lock_start_nxt;
   logic         [             7:0] byte_nxt;
 
@@ -223,6 +225,7 @@ module cdm_outer_sync
     group_nxt      = group_r;
     byte_valid_nxt = 1'b0;
     byte_first_nxt = 1'b0;
+    byte_erase_nxt = i_bit.near_erase;
     lock_start_nxt = 1'b0;
     byte_nxt       = window_nxt;
 
@@ -250,6 +253,7 @@ module cdm_outer_sync
       group_nxt      = entry_new.group;
       byte_valid_nxt = 1'b1;
       byte_first_nxt = 1'b1;
+      byte_erase_nxt = 1'b0;
       lock_start_nxt = 1'b1;
       byte_nxt       = visit_inverted_r ? SYNC_BYTE_INVERTED : SYNC_BYTE;
     end
@@ -268,6 +272,7 @@ module cdm_outer_sync
       group_r      <= '0;
       o_byte_valid <= 1'b0;
       o_byte_first <= 1'b0;
+      o_byte_erase <= 1'b0;
       o_lock_start <= 1'b0;
       o_byte       <= '0;
     end else begin
@@ -277,6 +282,7 @@ module cdm_outer_sync
       group_r      <= group_nxt;
       o_byte_valid <= byte_valid_nxt;
       o_byte_first <= byte_first_nxt;
+      o_byte_erase <= byte_erase_nxt;
       o_lock_start <= lock_start_nxt;
       o_byte       <= byte_nxt;
       if (gain_lock) begin

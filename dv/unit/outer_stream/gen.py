@@ -84,20 +84,23 @@ def main():
     packet = end // ref.PACKET_BITS + 3
     hunt_segments = len(plan) + 1
 
-    # Erased stretches replace the received bits with noise. Flagged, seven
-    # sync bytes in a row are excused and sync is kept. In the second segment
-    # 40 flagged packets outlast the excuse limit, and later 6 unflagged
-    # missed sync bytes lose sync at the miss count.
-    for kind, spans in (("erased sync bytes", [(20, 27, True)]),
-                        ("loss under erasure", [(20, 60, True), (80, 86, False)])):
+    # Erased stretches replace the received bits with zeros, as the Viterbi
+    # decoder gives for erased pairs, or with noise. Flagged, 20 sync bytes in
+    # a row are excused and sync is kept, and the codewords made wholly of
+    # zeros must leave flagged. In the second segment 40 flagged packets
+    # outlast the excuse limit, and later 6 unflagged missed sync bytes lose
+    # sync at the miss count.
+    for kind, spans in (("erased sync bytes", [(20, 40, True, "zeros")]),
+                        ("loss under erasure", [(20, 60, True, "noise"),
+                                                (80, 86, False, "noise")])):
         start = packet * ref.PACKET_BITS - int(rng.integers(1, ref.PACKET_BITS))
         end = (packet + 110) * ref.PACKET_BITS + int(rng.integers(8, 1600))
         offset = packet * ref.PACKET_BITS - start
         segments.append({"start": start, "end": end, "confirm": 3, "miss": 4,
                          "seed": STANDARD_SEED, "kind": kind,
                          "spans": [(offset + first * ref.PACKET_BITS - 100,
-                                    offset + last * ref.PACKET_BITS + 100, flagged)
-                                   for first, last, flagged in spans]})
+                                    offset + last * ref.PACKET_BITS + 100, flagged, fill)
+                                   for first, last, flagged, fill in spans]})
         packet = end // ref.PACKET_BITS + 5
 
     # One phase segment ends in a reset instead of a restart alone
@@ -179,8 +182,8 @@ def main():
         if segment.get("noise"):
             bits = np.concatenate([bits, rng.integers(0, 2, NOISE_PACKETS * ref.PACKET_BITS)])
         near = np.zeros(len(bits), dtype=bool)
-        for first, last, flagged in segment.get("spans", []):
-            bits[first:last] = rng.integers(0, 2, last - first)
+        for first, last, flagged, fill in segment.get("spans", []):
+            bits[first:last] = rng.integers(0, 2, last - first) if fill == "noise" else 0
             near[first:last] = flagged
         emitted, status, lock = ref.segment_output(bits, segment["start"], segment["confirm"],
                                                    segment["miss"], segment["seed"], near)

@@ -206,6 +206,8 @@ def segment_output(bits, start, confirm, miss, seed, near=None):
     # bytes), the status sums and the transmitted index of the packet whose
     # sync byte locked, or None. A lock off the packet grid gives index -1.
     length = len(bits)
+    if near is None:
+        near = np.zeros(length, dtype=bool)
     emitted = []
     status = {"packets": 0, "bytes": 0, "bits": 0, "uncorrectable": 0}
     sequence = group_sequence(seed)
@@ -246,6 +248,12 @@ def segment_output(bits, start, confirm, miss, seed, near=None):
                 byte_at(CODEWORD_BYTES * codeword + k + CODEWORD_BYTES * (k % BRANCHES))
                 for k in range(CODEWORD_BYTES))
             fail, data, count, flipped = rs_decode(received)
+            # A codeword with more than T bytes from flagged bits is failed
+            erased = sum(
+                1 for k in range(CODEWORD_BYTES)
+                if near[base + 8 * (CODEWORD_BYTES * codeword + k + CODEWORD_BYTES * (k % BRANCHES)) + 7])
+            if erased > T:
+                fail, data, count, flipped = True, bytes(received[:PACKET_BYTES]), 0, 0
             phase = (codeword - first_out) % GROUP
             packet = bytearray(data)
             packet[0] = SYNC

@@ -50,6 +50,7 @@ module tb;
       .i_valid      (in_valid),
       .i_byte       (in_byte),
       .i_first      (in_first),
+      .i_byte_erase (1'b0),
       .i_group_start(in_group_start),
       .i_abort      (1'b0),
       .o_ram_we     (ram_we),
