@@ -161,13 +161,6 @@ and ``make test-long`` only in part (section 1.4).
                                                each rise, while the carrier residual stays within 0.0041
                                                spacings. Of 937 packets 96 are flagged and none is wrong
                                                (make test-long).
-   top_8k_rayleigh_10_hold                     Reset settings, 8K 64-QAM 2/3, two Rayleigh paths at 10 Hz:
-                                               lock at symbol 56.3 is lost 55.0 symbols later against 150
-                                               required, when outer sync falls with the loops and pilot phase
-                                               still locked, 1303 packets, 73 flagged, none wrong. The run
-                                               gives the same figures with and without the drop of the
-                                               waiting tuner word (design review U7), and its cause was not
-                                               traced.
    top_2k_rayleigh_nyquist                     Reported-only test. With o_lock high only while packets flow,
                                                the run at seed 1 never locks: LOOP waits for car_lock until
                                                TO_LOOP restarts acquisition at symbol 225.3, and 10 packets
@@ -681,14 +674,20 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                estimate stay valid. A tuner word change after FILL erases the
                                                symbol that follows it, and at 64-QAM rate 2/3 in 2K that
                                                symbol spans four sync bytes in a row. The outer decoder now
-                                               excuses missed sync bytes that carry near_erase (outer decoder
-                                               datasheet, section 3), and top_2k_rayleigh_30_hold holds 300.1
-                                               symbols from first lock at symbol 61.1, 1223 packets, 101
-                                               flagged, none wrong (make test with the test named in TESTS).
-                                               Up to 24 misses in a row are excused, so a real loss of the
-                                               signal during erasures drops sync up to 24 packets later than
-                                               OUTER_CFG.sync_miss alone gives. At 100 and 180 Hz in 2K about
-                                               a third of
+                                               excuses missed sync bytes that carry near_erase and fails a
+                                               codeword with more than 8 such bytes (outer decoder datasheet,
+                                               sections 3 and 5). top_2k_rayleigh_30_hold holds 300.1 symbols
+                                               from first lock at symbol 61.1, 1223 packets, 101 flagged,
+                                               none wrong, and top_8k_rayleigh_10_hold holds 150.0 symbols
+                                               from first lock at symbol 56.3, 2713 packets, 95 flagged, none
+                                               wrong (make test with the tests named in TESTS). Without the
+                                               codeword rule the 8K hold also held, but delivered four
+                                               packets decoded from an erased symbol as correct, because
+                                               erased pairs decode to zero bytes and an all-zero codeword is
+                                               valid. Up to 24 misses in a row are excused, so a real loss of
+                                               the signal during erasures drops sync up to 24 packets later
+                                               than OUTER_CFG.sync_miss alone gives. At 100 and 180 Hz in 2K
+                                               about a third of
                                                the decoded bits are wrong from first lock, and widening
                                                GAIN_HOLD changed none of the figures. At 100 Hz the tree of
                                                the tracking work alone held lock, and the tree merged with
