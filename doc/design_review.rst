@@ -209,6 +209,13 @@ modules were not read in full by anyone but their designers.
                    post-echo inside the guard. The window moved about 240
                    samples later to centre that extent, and a third of the
                    decoded bits were wrong from first lock.
+   U9    Serious   Reset registers, 2K 64-QAM 2/3, two Rayleigh paths at 30  The Viterbi decoder marks decoded bits near erased pairs  outer_stream, vit_stream (erased symbol,
+                   Hz, after the fix of U7. A tuner step outside tuner_band  (near_erase). The outer decoder excuses missed sync       real loss). top_2k_rayleigh_30_hold (300.1
+                   erased the symbol after it, whose four sync bytes missed  bytes so marked, up to 24 in a row, and fails a codeword  symbols), top_8k_rayleigh_10_hold (150.0).
+                   in a row, so outer sync and o_lock fell. With the misses  with more than 8 marked bytes (outer decoder datasheet,
+                   excused, an 8K hold delivered four packets from an        sections 3 and 5).
+                   erased symbol as correct, because erased pairs decode to
+                   zero bytes and an all-zero codeword is valid.
    ====  ========  ========================================================  ========================================================  ============================================
 
 5. Review of the Tracking, Lock and Measurement Specification

@@ -165,22 +165,6 @@ and ``make test-long`` only in part (section 1.4).
                                                each rise, while the carrier residual stays within 0.0041
                                                spacings. Of 937 packets 96 are flagged and none is wrong
                                                (make test-long).
-   top_8k_rayleigh_10_hold                     Reset settings, 8K 64-QAM 2/3, two Rayleigh paths at 10 Hz:
-                                               lock at symbol 56.3 is lost 55.0 symbols later against 150
-                                               required, when outer sync falls with the loops and pilot phase
-                                               still locked, 1303 packets, 73 flagged, none wrong. The run
-                                               gives the same figures with and without the drop of the
-                                               waiting tuner word (design review U7), and its cause was not
-                                               traced.
-   top_2k_rayleigh_30_hold                     Reset settings, two Rayleigh paths at 30 Hz. With the tuner
-                                               word that waited at the rise of the gain hold now dropped
-                                               (design review U7), lock at symbol 61.1 is lost 66.1 symbols
-                                               later against 300 required, 356 packets, 46 flagged, none
-                                               wrong. The level rose by 3.9 dB in ten symbols of the fade,
-                                               the tuner word moved outside its band at symbol 121.0, and
-                                               outer sync fell 6.1 symbols after the erased symbol that
-                                               followed. The 46 flagged packets, from symbol 114.6 while the
-                                               level rose, were not traced.
    top_2k_rayleigh_nyquist                     Reported-only test. With o_lock high only while packets flow,
                                                the run at seed 1 never locks: LOOP waits for car_lock until
                                                TO_LOOP restarts acquisition at symbol 225.3, and 10 packets
@@ -696,27 +680,27 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                0.5 dB or make it worse, so a remedy needs more taps or
                                                another rule at the edges. The split was made off-line from
                                                the boundary dump of make test-long.
-   Lock under Rayleigh fading                  Rayleigh holds other than top_2k_rayleigh_100 lose lock on a
-                                               loss of outer sync while the three loops, the pilot phase and
-                                               the estimate stay valid. Two causes are known. First, a tuner
-                                               word change after FILL erases the symbol that follows it, and
-                                               at 64-QAM rate 2/3 in 2K one erased symbol spans four sync
-                                               bytes in a row, so outer sync falls at the reset
-                                               OUTER_CFG.sync_miss about six symbols after the change. Two
-                                               Rayleigh paths at 30 Hz move the level past the 3 dB of
-                                               GAIN_HOLD.tuner_band within 60 symbols
-                                               (top_2k_rayleigh_30_hold). A wider tuner band, an erasure kept
-                                               to the cells that the step can reach, or a sync check that
-                                               passes over erased symbols could remove this loss, and none
-                                               was tried. Second, at 100 and 180 Hz in 2K the read range took
-                                               the first path for a post-echo of the second, and about a
-                                               third of the decoded bits were wrong from first lock (design
-                                               review, finding U8). The anchor now waits for the extent hold
-                                               to gather, and at 100 Hz lock holds 300.1 symbols, but 178 of
-                                               604 packets are still flagged for a reason not traced
-                                               (top_2k_rayleigh_100 in section 1.2). At 180 Hz the first path
-                                               is still misread, because acquisition places it ahead of the
-                                               guard (First path read as a post-echo, below).
+   Lock under Rayleigh fading                  Two causes of lost lock under Rayleigh fading were found and
+                                               removed. A tuner word change after FILL erases the symbol that
+                                               follows it, and at 64-QAM rate 2/3 in 2K that symbol spans
+                                               four sync bytes in a row, so outer sync fell. The outer
+                                               decoder now excuses missed sync bytes that carry near_erase
+                                               and fails a codeword with more than 8 such bytes (outer
+                                               decoder datasheet, sections 3 and 5, design review U9).
+                                               Without the codeword rule an 8K hold delivered four packets
+                                               decoded from an erased symbol as correct, because erased pairs
+                                               decode to zero bytes and an all-zero codeword is valid. Up to
+                                               24 misses in a row are excused, so a real loss of the signal
+                                               during erasures drops sync up to 24 packets later than
+                                               OUTER_CFG.sync_miss alone gives. Second, at 100 and 180 Hz in
+                                               2K the read range took the first path for a post-echo of the
+                                               second, and about a third of the decoded bits were wrong from
+                                               first lock (design review, finding U8). The anchor now waits
+                                               for the extent hold to gather. At 100 Hz lock then holds 300.1
+                                               symbols, but 178 of 604 packets are still flagged for a reason
+                                               not traced (top_2k_rayleigh_100 in section 1.2). At 180 Hz the
+                                               first path is still misread, because acquisition places it
+                                               ahead of the guard (First path read as a post-echo, below).
    First path read as a post-echo              The read range cannot tell a first path from a post-echo P
                                                later than it when the first path is below the level on every
                                                profile that the extent hold gathers after a restart, or when

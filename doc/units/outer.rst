@@ -45,8 +45,9 @@ backpressure and carries at most one bit every 4 clocks.
    i_rst_n              in     1                   Synchronous active-low reset
    i_flush              in     1                   Synchronous flush, one or more clocks
    i_bit_valid          in     1                   Decoded bit strobe, at least 4 clocks apart
-   i_bit                in     ``bit_beat_t``      ``bit_value``, and ``restart`` on the first bit
-                                                   after a sequence break or a flush
+   i_bit                in     ``bit_beat_t``      ``bit_value``, ``restart`` on the first bit
+                                                   after a sequence break or a flush, and
+                                                   ``near_erase`` next to erased pairs
    i_sync_confirm       in     4                   Sync bytes needed before lock (section 3)
    i_sync_miss          in     4                   Consecutive misses that lose sync, 0 acts as 1
    i_ed_seed            in     15                  Descrambler seed, bit i loads stage i + 1
@@ -102,6 +103,16 @@ neither sync value is a miss, and a sync byte of either value clears the miss
 count. The packet whose sync byte brings the miss count to ``i_sync_miss``
 is not passed on and sync is lost, so output stops at a codeword boundary.
 Hunting then restarts on the next bit.
+
+A miss whose last bit carries ``near_erase`` is excused and leaves the miss
+count as it is. The Viterbi decoder sets the flag on bits decoded from
+erased pairs and on 64 bits either side of them (Viterbi decoder datasheet,
+section 5), which covers the symbol that a tuner step erases. Packets whose
+sync byte is excused keep their place, and RS corrects them or flags them.
+At most 24 misses in a row are excused, which is one 8K symbol at 64-QAM
+rate 7/8 with its margins. A further miss counts as usual, so sync is still
+lost after ``i_sync_miss`` misses when the signal goes while erasures
+continue. A sync byte of either value clears the excused count.
 
 A bit with ``restart`` set drops lock at once, restarts the hunt with that bit
 at position 0 and discards a partly received codeword. Entries are treated as
@@ -162,6 +173,13 @@ locator degree exceeds 8, when the number of roots in the 204 positions
 differs from the locator degree, or when an error value is zero. An
 uncorrectable codeword leaves uncorrected. These rules decide exactly as a
 bounded-distance decoder of radius 8 does.
+
+Each byte carries the ``near_erase`` flag of its last bit through the
+deinterleaver. A codeword with more than 8 such bytes is uncorrectable
+whatever its syndromes, because erased pairs decode to a constant bit
+pattern and a codeword made wholly of zero bytes is valid. In 8K one erased
+64-QAM symbol covers 16 packets, which is more than the 12 that a
+deinterleaved codeword spans.
 
 6. Descrambler
 ==============
@@ -264,7 +282,7 @@ on.
    Memory                Size           Use
    ====================  =============  ========================================
    Hunting memory        1632 x 9       One entry per bit position
-   Deinterleaver         1122 x 8       Eleven delay lines
+   Deinterleaver         1122 x 9       Eleven delay lines, byte and flag
    Codeword memory       612 x 8        Three codeword slots
    Packet FIFO           3008 x 10      16 packets
    ====================  =============  ========================================
@@ -286,6 +304,9 @@ The unit handles the following cases.
    0x47 corrupted into 0xB8 before confirmation  Counter phased again by the next 0xB8, output
                                                  waits for its confirmation
    Fewer than ``i_sync_miss`` missed sync bytes  Packets continue, sync byte corrected by RS
+   Missed sync byte with ``near_erase``          Not counted as a miss, up to 24 in a row,
+                                                 packets continue, codewords with more
+                                                 than 8 flagged bytes are flagged
    ``i_sync_miss`` consecutive misses            Sync lost at a codeword boundary
    ``restart`` on a bit                          Lock, counter and fill restart, partial codeword
                                                  discarded
@@ -328,7 +349,7 @@ and in Verilator.
                        the bus, four stored and one partial, flush of a partial packet alone,
                        long flush of a full FIFO, random flushes of 1 to 4 clocks, reset in
                        mid-traffic
-   ``outer_stream``    Full unit on 1,083,782 bits in 12 segments: lock at all 8 group phases
+   ``outer_stream``    Full unit on 1,447,425 bits in 14 segments: lock at all 8 group phases
                        with ``i_sync_confirm`` of 1, 3 and 8 in turn, restarts after gaps that
                        are not multiples of 8 (once 126 packets with sync bytes still in
                        step), 150 packets hunted from a random bit with ``i_sync_confirm`` 1
@@ -336,7 +357,9 @@ and in Verilator.
                        uncorrectable codewords, 0xB8 of a group destroyed, 0x47 turned into
                        0xB8 before lock, after the first 0xB8 and after confirmation, two
                        missed sync bytes, flush with a packet on the bus and two stored, reset
-                       with a packet on the bus, loss of sync in noise. The model runs the
+                       with a packet on the bus, loss of sync in noise, 20 flagged packets
+                       of zero bits kept in sync with their codewords flagged, 40 flagged
+                       and then 6 unflagged noisy packets that each lose sync. The model runs the
                        hunt on every bit position by the rules of section 3. Every packet is
                        compared with the model. ``delivering`` must never be high without
                        ``sync`` and must have risen once a packet has left.
