@@ -172,11 +172,12 @@ this round's re-timing, and their tests passed again in the latest
 | Carrier step of 0.035 spacings in 8K guard 1/32 | o_lock falls 11.6 symbol periods after the step, relock without a restart | within 19.1 periods | `make test-long` (top_8k_carrier_step) |
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
-| Rayleigh paths at 30 Hz (2K, reset settings), 100 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | lock held 6.6, 9.0, 16.1 and 17.1 symbols after first lock; no packet wrong | held 300, 300, 300 and 150 symbols | `make test-long` (top_2k_rayleigh_30_hold, top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45), failing |
-| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 110.2 Hz for 100 Hz (2K); the static channel reads 0, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_100, top_2k_doppler_static) |
+| Rayleigh paths at 30 Hz (2K 64-QAM, reset settings) and 10 Hz (8K 64-QAM, reset settings) | lock held 300.1 and 150.0 symbols after first lock, 101 of 1223 and 95 of 2713 packets flagged by the symbols erased after tuner changes, none wrong | held 300 and 150 symbols, every packet correct or flagged | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
+| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz for 0 Hz, 66.0 Hz for 45 Hz (failing), 110.2 Hz for 100 Hz, 185.9 Hz for 180 Hz; 8K: 45.5 Hz for 45 Hz; the static channel reads 0, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
+| Rayleigh paths at 100 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz: lock held 300.1 symbols but 178 of 604 packets flagged; 180 Hz: no lock (acquisition places the first path ahead of the guard); 8K 45 Hz: lock lost 17.1 symbols after first lock; no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45), failing |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
 | Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | lock held 300 symbols | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
-| 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, and switched off | 2K at 0.9 Ng: lock back after 10.6 symbols, 97 packets in the locked period where 106 are expected; 2K at Ng: lock back after 18.7 symbols; switch-off: lock back after 7.6 symbols, 105 packets where 117 are expected (o_lock rises before the Forney fill ends) | regained within 16 symbols, every packet of the locked period | `make test-long` (top_2k_sfn_on, top_2k_echo_ng_on, top_2k_sfn_off), failing |
+| 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, and switched off, with lock entered only once the outer decoder delivers | 2K at 0.9 Ng: lock back after 14.2 symbols, every locked period at the packet rate; switch-off: lock back after 11.7 symbols, the same; 2K at Ng: lock back after 22.6 symbols (failing); 8K at 0.9 Ng: 19.4 symbols (failing); 8K at Ng: 18.5 symbols (failing); a 6 dB pre-echo: lock kept | regained within 16 symbols, every packet of the locked period | `make test-long` (top_2k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_sfn_on, top_8k_echo_ng_on, top_2k_pre_echo_on) |
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
 | Fade of 34 symbols without a flush, loss of signal with restart | relock 27 symbols after the signal returns, no restart; restart by timeout and relock | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
