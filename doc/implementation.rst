@@ -294,6 +294,34 @@ the next ``make synth`` gave no warning. It gave +110.9 ps on the same class
 gain path, whose logic did not change, with 3 endpoints within 200 ps (+110.9,
 +165.9 and +187.4 ps) and 372 ps to spare by the layout estimate.
 
+The merged tree that also carries the lock on delivery, the erased-byte flags
+of the Viterbi and outer decoders, the anchor's gathering condition, the
+class loop operands under reset and the correction word of ``cdm_trk_dop``
+read a stage ahead of its multiply was synthesized by ``make synth`` once
+more, on a machine loaded with other jobs. The results are listed below.
+
+.. table:: Merged tree after synthesis (make synth)
+
+   =================================  ===============
+   Figure                             Value
+   =================================  ===============
+   Cells                              375,558
+   Registers                          77,603
+   Area, cells and macros             224,445 um2
+   Worst setup slack                  +224.4 ps
+   Total negative slack               0 ps
+   Endpoints within 200 ps            0
+   Spare time by the layout estimate  440 ps
+   Run time                           607 s wall, 228 s CPU
+   =================================  ===============
+
+The worst path runs from the held pilot product to the lag-1 coherence sum of
+``cdm_trk_dop`` (+224.4 ps), followed by the accumulated product of the
+carrier error (+236.1 ps) and the Farrow coefficient product of the front
+end (+240.9 ps). The class gain path of ``cdm_eqm_class`` now has more than
+200 ps. By the layout estimate the latest path runs from ``CAR_DET`` into the
+carrier detector mean of ``cdm_trk``. No warning was given.
+
 5.2 Layout of Units
 -------------------
 

@@ -274,14 +274,6 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   Synthesis with 200 ps kept for layout       Missed. The latest make synth, on the tree with the class
-                                               views of the equalizer, gives a worst slack of +110.9 ps with
-                                               ideal clocks and 3 endpoints within 200 ps, on the class gain
-                                               index into the error gain of a CSI class in cdm_eqm_class. By
-                                               its own layout estimate the clock is met with 372 ps to spare
-                                               (implementation datasheet, section 5.1). The lock on delivery,
-                                               the erased-byte flags of the outer decoder and the later
-                                               changes were not synthesized whole.
    CI within half an hour on 8 cores and 100   Met. On two cores this is measured step by step, not as one
    minutes on 2                                whole run. In a clean clone with an empty HOME held to two
                                                free cores, bash .ci/run took 6 s for make lint, 1206 s for
