@@ -334,11 +334,7 @@ The sign-off steps below have not been run in full.
                                                since only in assertions and packages. The lock on delivery,
                                                the outer decoder's delivery status, the tuner word dropped at
                                                the rise of the gain hold and the class views of cdm_eqm_class
-                                               came after those layouts. In the synthesis step of make pnr
-                                               for cdm_trk alone, the path from the port i_sam_det into the
-                                               error candidates missed by 101.9 ps against the SDC's input
-                                               delay of 0.2 of the period; the routed unit meets timing with
-                                               +328.2 ps. No KLayout DRC or LVS was run.
+                                               came after those layouts. No KLayout DRC or LVS was run.
    Netlist simulation                          make netlist-reset runs two cases, with the 2K QPSK signal on
                                                the AGC target and 6 dB below it. In both every control
                                                output, the tuner word and every register read stay known
@@ -436,14 +432,15 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                lock when all three loops are awaited. The lock invariant can
                                                hardly fail in them. A hold after lock in the shared test
                                                class would fix it.
-   Paths within 200 ps                         6 endpoints in the last make synth (section 1.3). The FFT
-                                               window magnitude stage in cdm_fft still holds the absolute
-                                               values, a compare and an add. In unit synthesis i_timing_valid
-                                               of cdm_trk reaches the window generator's ahead_r through a
-                                               32-bit subtraction with no input register and missed by 132.7
-                                               ps against the port delay, though it met after layout. The
-                                               half-band product of cdm_fe missed by 35.4 ps in unit
-                                               synthesis and met after layout.
+   Unit synthesis paths from ports             The FFT window magnitude stage in cdm_fft still holds the
+                                               absolute values, a compare and an add. In unit synthesis
+                                               i_timing_valid of cdm_trk reaches the window generator's
+                                               ahead_r through a 32-bit subtraction with no input register
+                                               and missed by 132.7 ps against the port delay, and i_sam_det
+                                               reaches the error candidates of cdm_trk and missed by 101.9
+                                               ps, though both met after layout. The half-band product of
+                                               cdm_fe missed by 35.4 ps in unit synthesis and met after
+                                               layout. The full design has no endpoint within 200 ps.
    Fade hold                                   A pass is judged on the coherence of its pilot products
                                                against a ratio of 0.5. In 8K guard 1/4 at 100 ppm before the
                                                sampling loop settles the ratio averages 0.61 at 5 dB pilot
