@@ -296,19 +296,36 @@ module tb;
   // ---------------------------------------------------------------------------
   // Delivery status
   // ---------------------------------------------------------------------------
+  // A packet decoded after the present lock needs at least its own bits
+  // after the rise of sync, so delivering can never rise sooner.
+  localparam longint MIN_DELIVERY_CLOCKS = 188 * 8 * BIT_SPACING;
+
   int unsigned delivery_starts = 0;
   logic        delivering_before = 1'b0;
+  logic        sync_before = 1'b0;
+  longint      clocks_since_sync = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       delivering_before <= 1'b0;
+      sync_before       <= 1'b0;
+      clocks_since_sync <= 0;
     end else begin
       if (status.delivering && !status.sync) begin
         $error("tb: delivering reported without sync");
         errors++;
       end
-      if (status.delivering && !delivering_before) delivery_starts <= delivery_starts + 1;
+      if (status.delivering && !delivering_before) begin
+        delivery_starts <= delivery_starts + 1;
+        if ((status.sync && !sync_before) || clocks_since_sync < MIN_DELIVERY_CLOCKS) begin
+          $error("tb: delivering rose %0d clocks after sync, before a packet of the lock",
+                 (status.sync && !sync_before) ? 0 : clocks_since_sync);
+          errors++;
+        end
+      end
+      clocks_since_sync <= (status.sync && !sync_before) ? 1 : clocks_since_sync + 1;
       delivering_before <= status.delivering;
+      sync_before       <= status.sync;
     end
   end
 
