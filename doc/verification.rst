@@ -804,24 +804,59 @@ built-in solver took more than ten minutes over one of the unchanged adders.
 The runner of ``make mutants`` was run on rows 41, 45 and 69 to 74, and on
 rows 70, 71, 72 and 74 again after the assertions were added.
 
+Rows 75 to 87 were written over the logic of the class views, the lock on
+delivery, the anchor's gathering condition and the excuse of erased sync
+bytes, and committed before any run. They are listed below.
+
+.. table:: Mutant rows 75 to 87
+
+   ===  ======================  ========  ===============================================  ============  ==========
+   Row  File                    Kind      Fault                                            Test          Result
+   ===  ======================  ========  ===============================================  ============  ==========
+   75   cdm_eqm_class.sv        datapath  Last class left out of the view                  eqm_class     Killed
+   76   cdm_eqm_class.sv        datapath  Window result read from the symbol view          eqm_class     Killed
+   77   cdm_ctrl_lock.sv        control   LOCKED entered on outer sync alone               ctrl_lock     Killed
+   78   cdm_ctrl_lock.sv        control   LOCKED left on loss of outer sync alone          ctrl_lock     Killed
+   79   cdm_outer.sv            control   Delivery start never set                         outer_stream  Killed
+   80   cdm_outer.sv            control   Delivery status kept through a loss of sync      outer_stream  Killed
+   81   cdm_trk_profile.sv      control   Anchor decided before the extent hold gathers    trk_profile   Killed
+   82   cdm_outer_sync.sv       control   No missed sync byte excused                      outer_stream  Killed
+   83   cdm_outer_sync.sv       control   Excuse without its limit                         outer_stream  Killed
+   84   cdm_vit.sv              control   Pair counted as erased with one erased bit       vit_stream    Killed
+   85   cdm_vit.sv              control   Erase margin after a run set to zero             vit_stream    Killed
+   86   cdm_outer_rs_syn.sv     control   Codeword with erased bytes never failed          outer_stream  Killed
+   87   cdm_outer_forney.sv     datapath  Byte flag taken around the deinterleaver         outer_stream  Killed
+   ===  ======================  ========  ===============================================  ============  ==========
+
+Rows 75, 76 and 81 to 87 were run with ``scripts/mutants.py run --ids``
+when they were written, and rows 49 to 52 and 69 to 76 again after the
+named widths and the corr_index stage were put into ``cdm_trk_dop.sv`` and
+``cdm_eqm_class.sv``, with the same results as before. Rows 77 to 80 were
+first run by ``make mutants`` in a clean-clone run of ``bash .ci/run`` on the
+merged tree. Row 80 survived there, because ``outer_stream`` checked only
+that the delivery status never stands without sync. The test now also checks
+that it rises no sooner than one packet of input after the rise of sync, and
+``scripts/mutants.py run --ids 79 80`` killed both rows.
+
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
    Outcome                         Rows
    ==============================  ========
-   Killed by a test                32
-   Proved equivalent               14
+   Killed by a test                68
+   Proved equivalent               17
    Waived with a reason            2
    Surviving                       0
    ==============================  ========
 
 The waived rows are 27 (an equivalent bank mapping, reason in the table) and
-38. A full run of ``make mutants`` with ``JOBS=2`` passed all 48 rows (46
-passed, 0 failed, the two waived rows not counted) in 35 min 26 s of wall time
-and 20 min 44 s of processor time, at a load average near 26 on 8 cores
-shared with other jobs. The processor time alone is above the 10 minutes that
-a 2-core machine allows, and most of it goes to the equivalence proofs (row
-5 alone ran 15 minutes of wall time).
+38. In the clean-clone run of the merged tree ``make mutants`` with 8 jobs
+killed 67 rows, proved 16 equivalent and waived 2, on 8 cores shared with a
+run of the long tier at a load near 27. Row 80 survived and is killed since
+(above). The equivalence job of row 8 ran into the runner's time-out of 1800
+s under that load, which the runner counts as a failure. Run again alone
+with ``scripts/mutants.py run --ids 8`` on the same tree, it was proved
+equivalent within the time-out, and the table above counts that run.
 
 7. Feature Test Results
 =======================
