@@ -274,22 +274,17 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   CI within half an hour on 8 cores and 100   Met. On two cores this is measured step by step, not as one
-   minutes on 2                                whole run. In a clean clone with an empty HOME held to two
-                                               free cores, bash .ci/run took 6 s for make lint, 1206 s for
-                                               make test (76 passed, 2 known failures), 0 s for make elab and
-                                               about 460 s for make mutants, which stopped on row 41, whose
-                                               equivalence job did not read the new bias lookup module. After
-                                               that fix row 41 was proved on its own, and make formal (65 s)
-                                               and make coverage (867 s) were run in the same clone on the
-                                               same two cores, make coverage with eqm_arith, eqm_mer,
-                                               reset_unknown and top_2k_qpsk_echo failing on a bias check of
-                                               the equalizer that tripped in two-state simulation and has
-                                               since been fixed. The steps add up to about 45 minutes. On
-                                               eight idle cores a whole run of bash .ci/run on the final tree
-                                               passed in 23.3 minutes (6,194 s of CPU). The long tier runs
-                                               outside CI by make test-long, which took 46 minutes with six
-                                               jobs on six shared cores.
+   CI within half an hour on 8 cores and 100   Not shown on the merged tree. A clean-clone bash .ci/run with
+   minutes on 2                                an empty HOME, on 8 cores shared with the long tier at a load
+                                               near 27, took 7 s for make lint, 749 s for make test (84
+                                               passed), 0 s for make elab and about 1,780 s for make
+                                               mutants, which failed on row 80 (a surviving mutant, since
+                                               killed by a check added to outer_stream) and on row 8, whose
+                                               equivalence job ran into the time-out of 1800 s under that
+                                               load and was proved when run again alone. The run stopped
+                                               there after 2,576 s. make formal and make coverage were then
+                                               run in the merged tree on the same shared cores (section 1.4).
+                                               No whole run was timed on idle cores or on 2 cores.
    Coverage of every test and every cover      Not met. make coverage on the CI list of the merged tree
    point                                       measured 99.0 % of lines and 97.5 % of branches after the
                                                waivers and hits 70 of the 385 cover bins. A run of make
@@ -303,12 +298,11 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                (STAT_BER_ERRORS differs from the re-encoded pairs by up to 75
                                                while the RS counts match), although it passes in the
                                                simulator of make test.
-   Mutants                                     The table holds 48 rows: 32 killed, 14 proved equivalent and 2
+   Mutants                                     The table holds 87 rows: 68 killed, 17 proved equivalent and 2
                                                waived (rows 27 and 38), so the waiver limit of two is used
-                                               up. make mutants took 35 minutes of wall time with two jobs on
-                                               a loaded machine, 21 minutes of CPU, most of it in the
-                                               equivalence jobs of the first draw (row 5 alone took 15
-                                               minutes there).
+                                               up (verification plan, section 6). Most of the time of make
+                                               mutants goes to the equivalence jobs, and row 8 alone can
+                                               reach the runner's time-out of 1800 s on a loaded machine.
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete

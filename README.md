@@ -198,8 +198,8 @@ this round's re-timing, and their tests passed again in the latest
 | Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list), merged tree | 98.7% lines, 96.8% branches after the waivers; 99 of 406 cover bins hit | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded | every property | `make formal` |
-| Mutants | 48 rows: 32 killed, 14 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| CI in a clean clone with an empty HOME, merged tree | 8 cores shared with a run of four long-tier tests: passed in 45.4 min (lint 8 s, make test 527 s with 84 passed, elab 0 s, mutants 464 s, formal 85 s, coverage 1614 s; 10,267 s of CPU). Not measured on idle cores or on 2 cores; by the CPU time about 86 min on 2 cores | 30 min on 8 cores, 100 min on 2 | `bash .ci/run` |
+| Mutants | 87 rows: 68 killed, 17 proved equivalent, 2 waived (verification plan, section 6) | at most 2 waived | `make mutants`, `scripts/mutants.py run --ids` for rows 8, 79 and 80 |
+| CI in a clean clone with an empty HOME, merged tree | on 8 cores shared with the long tier: lint 7 s, make test 749 s (84 passed), elab 0 s, then make mutants failed on row 80 (since killed by a new check of outer_stream) and on the time-out of row 8 (proved when run alone), so the run stopped after 2,576 s; make formal and make coverage were run apart in the merged tree (known issues, section 1.4). Not timed whole on idle cores or on 2 cores | 30 min on 8 cores, 100 min on 2 | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +224.4 ps (held pilot product to the lag-1 coherence sum of the Doppler readout), no endpoint within 200 ps, 375,558 cells, 77,603 registers; 440 ps to spare by the synthesis layout estimate, no warning | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of every unit from one configuration and SDC | cdm_trk, cdm_fe, cdm_ctrl and cdm_chest laid out again on one commit: 0 DRC, setup and hold met at both corners, routed netlist proved equal to its RTL; cdm_eqm routed clean but its equivalence proof ended without an answer after 1,931 s; cdm_acq and the other five units keep layouts of older commits (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not finished: 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
