@@ -286,18 +286,13 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                run in the merged tree on the same shared cores (section 1.4).
                                                No whole run was timed on idle cores or on 2 cores.
    Coverage of every test and every cover      Not met. make coverage on the CI list of the merged tree
-   point                                       measured 99.0 % of lines and 97.5 % of branches after the
-                                               waivers and hits 70 of the 385 cover bins. A run of make
+   point                                       measured 98.7 % of lines and 97.0 % of branches after the
+                                               waivers and hits 99 of the 406 cover bins. A run of make
                                                coverage-full over every test needs about 15 hours of CPU. The
-                                               one run made, on an earlier tree, was stopped after 43 of its
-                                               130 tests: 98.9 % of lines, 97.4 % of branches and 67 bins,
-                                               the extra bins being rate 7/8, QPSK at 7/8, one more outer
-                                               sync phase and FIFO full and drop. The bins still at 0 are not
-                                               yet listed one by one with their reasons (coverage document,
-                                               section 3.2). top_2k_stats fails its check under Verilator
-                                               (STAT_BER_ERRORS differs from the re-encoded pairs by up to 75
-                                               while the RS counts match), although it passes in the
-                                               simulator of make test.
+                                               last run made, on an earlier tree, was stopped after 50 of its
+                                               138 tests (99.0 % of lines, 97.5 % of branches, 146 of 385
+                                               bins). The bins still at 0 are not yet listed one by one with
+                                               their reasons (coverage document, section 3.2).
    Mutants                                     The table holds 87 rows: 68 killed, 17 proved equivalent and 2
                                                waived (rows 27 and 38), so the waiver limit of two is used
                                                up (verification plan, section 6). Most of the time of make
@@ -344,39 +339,36 @@ The sign-off steps below have not been run in full.
                                                clocks, about 90 clocks a second, where the test needs about
                                                6.85 million clocks (about 21 hours). The netlist bench leaves
                                                out the monitors that read nets inside the block.
-   Long tier on the merged tree                make test passed whole on the merged tree (84 passed). Of make
-                                               test-long only 26 tests were run on it (make test-long
-                                               TESTS=...): top_2k_rayleigh_100, top_2k_doppler_180,
-                                               top_8k_doppler_45, top_2k_doppler_readout_100,
-                                               top_2k_doppler_static, top_2k_rayleigh_30_hold,
-                                               top_2k_detector_moderate, top_2k_sfn_on, top_2k_sfn_off,
-                                               top_2k_echo_ng_on, top_2k_sfn_first_fade, top_2k_agc_step,
-                                               top_2k_gain_static, top_8k_64qam_echo,
-                                               top_2k_64qam_echo_floor, top_8k_budget_held,
-                                               top_2k_true_mer_echo, top_8k_true_mer_echo,
-                                               top_2k_true_mer_echo6, top_2k_acq_echo_095,
-                                               top_8k_acq_echo_050, top_2k_fade, top_2k_lock_wait and
-                                               top_8k_carrier_step passed or failed as section 1.2 gives, and
-                                               top_8k_64qam_echo_floor and top_8k_budget_held_floor were
-                                               stopped. The later runs of the verification plan, section
-                                               2.4, passed. The rest of the long tier, among them the 8K
-                                               phase-noise, drift, tuner-oscillator, ppm, retune, TPS and
-                                               the other echo acquisition tests, has not been run on the
-                                               merged tree, so a test there may now fail. Later single runs
-                                               on the merged tree (make test-long TESTS=...) passed
-                                               top_2k_acq_echo_050, _060, _070, _080 and _090,
-                                               top_8k_acq_echo_060 and top_2k_pre_echo_on, and top_8k_sfn_on
-                                               and top_8k_echo_ng_on failed as section 1.2 gives.
-                                               top_8k_acq_echo_070 to _095 and top_2k_sfn_first_fade were
-                                               not run again. The verification plan asks for
-                                               the whole long tier before a change lands.
-   CI time                                     A clean-clone bash .ci/run of the merged tree with an empty
-                                               HOME passed in 45.4 minutes on 8 cores that were shared with a
-                                               run of four long-tier tests, using 10,267 s of CPU (make test
-                                               527 s, mutants 464 s, formal 85 s, coverage 1614 s). It was not
-                                               timed on idle cores, so the 30-minute target on 8 cores is not
-                                               shown. By its CPU time a run on 2 cores takes about 86
-                                               minutes, under the 100 allowed but not measured.
+   Long tier on the merged tree                make test passed whole on the merged tree (84 passed), and
+                                               make formal passed. make test-long was started whole on the
+                                               merged tree (JOBS=8, on cores shared with the CI steps) and
+                                               stopped unfinished when this tree landed: 48 of its 105 tests
+                                               passed, 6 failed as listed in section 1.2
+                                               (top_2k_64qam_echo_floor, top_2k_rayleigh_100,
+                                               top_2k_doppler_180, top_2k_doppler_readout_45,
+                                               top_2k_doppler_readout_180, top_2k_echo_ng_on), none failed
+                                               outside that list, and 51 were not reached (top_2k_qpsk,
+                                               top_2k_qpsk_awgn, top_2k_guard_1_8, top_2k_guard_1_32,
+                                               top_8k_guard_1_4, top_8k_guard_1_8, top_8k_guard_1_16,
+                                               top_2k_16qam_5_6, top_2k_64qam_3_4, top_2k_6mhz, top_random,
+                                               top_2k_acq_p84, top_2k_acq_p84_1_32, top_2k_acq_p05,
+                                               top_2k_acq_p05_1_32, top_2k_acq_m75, top_2k_acq_m75_1_4,
+                                               top_2k_drift, top_8k_ppm_p100, top_8k_ppm_m100,
+                                               top_2k_echo_guard, top_2k_r1, top_8k_carrier_step,
+                                               top_8k_acq_echo_050, top_8k_acq_echo_060, top_8k_acq_echo_070,
+                                               top_8k_acq_echo_080, top_8k_acq_echo_090, top_8k_acq_echo_095,
+                                               top_2k_64qam_echo, top_2k_budget_echo, top_2k_budget_flat,
+                                               top_2k_budget_held, top_8k_budget_held_floor,
+                                               top_8k_64qam_echo_floor, top_8k_gain_static_echo,
+                                               top_2k_carrier_length, top_2k_stats_retune, top_2k_soft_reset,
+                                               top_8k_doppler_45, top_8k_lorentz_2hz, top_8k_sfn_on,
+                                               top_8k_tuner_p100, top_8k_tuner_m100, top_8k_true_mer,
+                                               top_8k_true_mer_echo, top_8k_ir_drops, top_8k_doppler_readout,
+                                               top_8k_rayleigh_10_hold, top_2k_sfn_first_fade,
+                                               top_8k_echo_ng_on). Among those not reached,
+                                               top_8k_rayleigh_10_hold passed on the branch of its
+                                               change before the merge. The verification plan asks for the
+                                               whole long tier before a change lands.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only

@@ -145,13 +145,13 @@ this round's re-timing, and their tests passed again in the latest
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests, latest runs | `make test`: 84 passed on the merged tree; `make test-long`: not run whole on the merged tree, its tests run there in parts with `TESTS` (known issues, sections 1.2 and 1.4, verification plan, section 2.4); 67 passed and 8 listed as known failures on an earlier tree of 75 long-tier runs | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests, latest runs | `make test`: 84 passed on the merged tree; `make test-long` on the merged tree, stopped unfinished: 48 of 105 passed, 6 failed as listed in `dv/known_failures.txt`, 51 not reached (known issues, section 1.4) | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked, gains held after the estimate fill | lock held, no packet wrong or missing, 24 of 79 flagged by the symbol erased after each tuner change, MER within 0.30 dB of its level before each step from 8 symbols after it | every packet correct or flagged, MER back within 8 symbols | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
-| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples) and 8K 16-QAM (0.5 and 0.9 Ng) | 2K within 29.2 to 46.3 symbols, lock held; 8K 23.5 symbols at 0.9 Ng; the 2K points from 0.5 to 0.9 Ng and the 8K point at 0.9 Ng were run before the merge, the other 8K points not at all | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
+| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples) and 8K 16-QAM (0.5 to 0.95 Ng) | 2K: every point passed on the merged tree, lock held; 8K: 0.6 Ng passed (first correct packet at 23.5 symbols) on the tree before this merge, 0.5 and 0.9 Ng earlier, 0.7 to 0.95 Ng not yet run | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than N symbol periods while o_lock is high (20 at the reset settings, interface specification section 8.6) | `make test`, `make test-long` (every top-level test, tb_lock_invariant, tb_lock_invariant_det) |
 | Hold after lock, N + 4 symbol periods after each rise of o_lock (24 at reset) | every CI top-level test that locks held lock through each hold, with the stream at the multiplex's packet rate from its first packet, and so did the long-tier tests run on the merged tree other than the Rayleigh holds (failing tests); most of the long tier not yet run with the hold (known issues) | no fall without a cause the test applies, every packet checked | `make test` (the CI top-level tests, run with `TESTS`) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.90 dB (2K) | 45 dB | `make test-long` (top_8k_64qam_echo, top_2k_64qam_echo) |
@@ -195,7 +195,7 @@ this round's re-timing, and their tests passed again in the latest
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, within 0.07 dB at 20 to 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput* | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo* | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list), merged tree | 98.7% lines, 96.8% branches after the waivers; 99 of 406 cover bins hit | 90% | `make coverage` |
+| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list), merged tree | 98.7% lines, 97.0% branches after the waivers; 99 of 406 cover bins hit | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded | every property | `make formal` |
 | Mutants | 87 rows: 68 killed, 17 proved equivalent, 2 waived (verification plan, section 6) | at most 2 waived | `make mutants`, `scripts/mutants.py run --ids` for rows 8, 79 and 80 |
