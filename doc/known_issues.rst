@@ -342,33 +342,28 @@ The sign-off steps below have not been run in full.
    Long tier on the merged tree                make test passed whole on the merged tree (84 passed), and
                                                make formal passed. make test-long was started whole on the
                                                merged tree (JOBS=8, on cores shared with the CI steps) and
-                                               stopped unfinished when this tree landed: 48 of its 105 tests
-                                               passed, 6 failed as listed in section 1.2
-                                               (top_2k_64qam_echo_floor, top_2k_rayleigh_100,
-                                               top_2k_doppler_180, top_2k_doppler_readout_45,
-                                               top_2k_doppler_readout_180, top_2k_echo_ng_on), none failed
-                                               outside that list, and 51 were not reached (top_2k_qpsk,
-                                               top_2k_qpsk_awgn, top_2k_guard_1_8, top_2k_guard_1_32,
-                                               top_8k_guard_1_4, top_8k_guard_1_8, top_8k_guard_1_16,
-                                               top_2k_16qam_5_6, top_2k_64qam_3_4, top_2k_6mhz, top_random,
-                                               top_2k_acq_p84, top_2k_acq_p84_1_32, top_2k_acq_p05,
-                                               top_2k_acq_p05_1_32, top_2k_acq_m75, top_2k_acq_m75_1_4,
-                                               top_2k_drift, top_8k_ppm_p100, top_8k_ppm_m100,
-                                               top_2k_echo_guard, top_2k_r1, top_8k_carrier_step,
-                                               top_8k_acq_echo_050, top_8k_acq_echo_060, top_8k_acq_echo_070,
-                                               top_8k_acq_echo_080, top_8k_acq_echo_090, top_8k_acq_echo_095,
-                                               top_2k_64qam_echo, top_2k_budget_echo, top_2k_budget_flat,
-                                               top_2k_budget_held, top_8k_budget_held_floor,
-                                               top_8k_64qam_echo_floor, top_8k_gain_static_echo,
+                                               stopped unfinished when this tree landed: 56 of its 105 tests
+                                               passed, 7 failed as listed in section 1.2
+                                               (top_2k_64qam_echo_floor, top_8k_64qam_echo_floor,
+                                               top_2k_rayleigh_100, top_2k_doppler_180,
+                                               top_2k_doppler_readout_45, top_2k_doppler_readout_180,
+                                               top_2k_echo_ng_on), none failed outside that list, and 42 were
+                                               not reached (top_2k_qpsk, top_2k_qpsk_awgn, top_2k_guard_1_8,
+                                               top_2k_guard_1_32, top_8k_guard_1_4, top_8k_guard_1_8,
+                                               top_8k_guard_1_16, top_2k_16qam_5_6, top_2k_64qam_3_4,
+                                               top_2k_6mhz, top_random, top_2k_acq_p84, top_2k_acq_p84_1_32,
+                                               top_2k_acq_p05, top_2k_acq_p05_1_32, top_2k_acq_m75,
+                                               top_2k_acq_m75_1_4, top_2k_drift, top_8k_ppm_p100,
+                                               top_8k_ppm_m100, top_2k_echo_guard, top_2k_r1,
+                                               top_8k_carrier_step, top_2k_64qam_echo, top_2k_budget_echo,
+                                               top_2k_budget_flat, top_2k_budget_held,
+                                               top_8k_budget_held_floor, top_8k_gain_static_echo,
                                                top_2k_carrier_length, top_2k_stats_retune, top_2k_soft_reset,
                                                top_8k_doppler_45, top_8k_lorentz_2hz, top_8k_sfn_on,
                                                top_8k_tuner_p100, top_8k_tuner_m100, top_8k_true_mer,
                                                top_8k_true_mer_echo, top_8k_ir_drops, top_8k_doppler_readout,
-                                               top_8k_rayleigh_10_hold, top_2k_sfn_first_fade,
-                                               top_8k_echo_ng_on). Among those not reached,
-                                               top_8k_rayleigh_10_hold passed on the branch of its
-                                               change before the merge. The verification plan asks for the
-                                               whole long tier before a change lands.
+                                               top_8k_echo_ng_on). The verification plan asks for the whole
+                                               long tier before a change lands.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only

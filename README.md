@@ -145,7 +145,7 @@ this round's re-timing, and their tests passed again in the latest
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests, latest runs | `make test`: 84 passed on the merged tree; `make test-long` on the merged tree, stopped unfinished: 48 of 105 passed, 6 failed as listed in `dv/known_failures.txt`, 51 not reached (known issues, section 1.4) | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests, latest runs | `make test`: 84 passed on the merged tree; `make test-long` on the merged tree, stopped unfinished: 56 of 105 passed, 7 failed as listed in `dv/known_failures.txt`, 42 not reached (known issues, section 1.4) | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
