@@ -136,13 +136,6 @@ and ``make test-long`` only in part (section 1.4).
                                                residual within 0.0003 spacings, and 6,276 of 623,552 decoded
                                                bits are wrong. The run with the anchor held back until the
                                                extent hold has gathered gave the same figures.
-   top_2k_doppler_readout_100                  DOPPLER reads 2022 (110.2 Hz) at all four reads from symbol
-                                               277.5 against 100 Hz, within the limit, but o_lock falls
-                                               inside seven holds after lock, the first 9.9 symbols after it
-                                               rose at symbol 65.5. Only 7 packets are delivered, all
-                                               flagged, and 147,913 of 450,176 decoded bits are wrong, as in
-                                               top_2k_rayleigh_100. The carrier residual stays within 0.0029
-                                               spacings. The state after each fall was not traced.
    top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at each of the four readings from
                                                symbol 277.3, 21 Hz above the channel's 45 Hz against a limit
                                                of 10 Hz. The reading also lies above the 95 % point of the
@@ -165,12 +158,6 @@ and ``make test-long`` only in part (section 1.4).
                                                each rise, while the carrier residual stays within 0.0041
                                                spacings. Of 937 packets 96 are flagged and none is wrong
                                                (make test-long).
-   top_2k_rayleigh_nyquist                     Reported-only test. With o_lock high only while packets flow,
-                                               the run at seed 1 never locks: LOOP waits for car_lock until
-                                               TO_LOOP restarts acquisition at symbol 225.3, and 10 packets
-                                               leave, all flagged, none wrong, against the 12 that every top-
-                                               level test requires. The assertion of cdm_trk_anchor did not
-                                               fire.
    top_8k_sfn_on                               o_lock falls 5.19 symbols after the echo is switched on, with
                                                the loop locks and the pilot phase set, and rises 11.38
                                                symbols after the switch, but falls again 5.92 symbols later

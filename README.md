@@ -173,7 +173,7 @@ this round's re-timing, and their tests passed again in the latest
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
 | Rayleigh paths at 30 Hz (2K 64-QAM, reset settings) and 10 Hz (8K 64-QAM, reset settings) | lock held 300.1 and 150.0 symbols after first lock, 101 of 1223 and 95 of 2713 packets flagged by the symbols erased after tuner changes, none wrong | held 300 and 150 symbols, every packet correct or flagged | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
-| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz for 0 Hz, 66.0 Hz for 45 Hz (failing), 110.2 Hz for 100 Hz, 185.9 Hz for 180 Hz; 8K: 45.5 Hz for 45 Hz; the static channel reads 0, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
+| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz for 0 Hz, 66.0 Hz for 45 Hz (failing), 111.9 Hz for 100 Hz with lock held through every hold, 185.9 Hz for 180 Hz (lock falls in its holds, failing); 8K: 45.5 Hz for 45 Hz; the static channel reads 0, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
 | Rayleigh paths at 100 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz: lock held 300.1 symbols but 178 of 604 packets flagged; 180 Hz: no lock (acquisition places the first path ahead of the guard); 8K 45 Hz: lock lost 17.1 symbols after first lock; no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45), failing |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
 | Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | lock held 300 symbols | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
