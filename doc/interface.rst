@@ -233,11 +233,12 @@ answer PSLVERR.
    0x03C   BB_CFG              In-band digital gain                             0x00000157
    0x040   ACQ_CFG             Cyclic-prefix correlator                         0x020214C0
    0x044   INT_CFG             Integer offset search                            0x00000020
-   0x048   CHEST_CFG           Channel estimator                                0x00000000
-   0x04C   OUTER_CFG           Viterbi and outer decoder                        0x00040314
+   0x048   CHEST_CFG           Channel estimator                                0x04000000
+   0x04C   OUTER_CFG           Viterbi and outer decoder                        0x00000314
    0x050   ED_SEED             Energy dispersal                                 0x00000000
    0x054   TPS_SYNC            TPS frame sync                                   0x00000000
    0x058   TPS_CFG             TPS frame sync                                   0x00170202
+   0x05C   OUTER_SYNC          Outer sync hold                                  0x00000380
    0x060   TICK_CLOCKS         Timeout tick before FFT windows run              0x00016800
    0x064   TO_AGC              Timeout, AGC settling                            0x000000C8
    0x068   TO_CP               Timeout, cyclic-prefix search                    0x000000C8
@@ -288,7 +289,8 @@ answer PSLVERR.
    0x154   SAM_DET             Sampling error accumulation and detector window  0x00000004
    0x158   DOPPLER             Measured Doppler spread                          0x00000000
    0x15C   DOPPLER_CFG         Doppler measurement                              0x00000008
-   0x160   TIM_ANCHOR          Profile read-range anchor                        0x00000040
+   0x160   TIM_ANCHOR          Profile read-range anchor                        0x00100540
+   0x164   TIM_READING         Profile reading by the correlator centroid       0x00000000
    0x180   MER_CFG             MER measurement                                  0x00010402
    0x184   MEAS_CMD            Measurement commands                             0x00000000
    0x188   MER_CORR0           MER correction, QPSK and 16-QAM                  0x00000000
@@ -359,43 +361,45 @@ answer PSLVERR.
 
 .. table:: Configuration registers
 
-   =========  =====  ===============  ======  =====  ==================================================================
-   Register   Bits   Field            Access  Reset  Meaning
-   =========  =====  ===============  ======  =====  ==================================================================
-   TX_CFG     24     auto_mode        RW      0x0    1 takes mode and guard from the correlator
-   TX_CFG     18:16  rate             RW      0x0    0 1/2, 1 2/3, 2 3/4, 3 5/6, 4 7/8, 5 to 7 illegal
-   TX_CFG     13:12  constellation    RW      0x0    0 QPSK, 1 16-QAM, 2 64-QAM, 3 illegal
-   TX_CFG     9:8    bandwidth        RW      0x0    0 8 MHz, 1 7 MHz, 2 6 MHz, 3 5 MHz
-   TX_CFG     5:4    guard            RW      0x3    0 1/32, 1 1/16, 2 1/8, 3 1/4
-   TX_CFG     0      mode             RW      0x0    0 2K, 1 8K
-   GAIN_HOLD  23:16  tuner_band       RW      0xC0   Level band beyond which the tuner word moves after fill, 1/64 dB
-   GAIN_HOLD  15:8   bb_hyst          RW      0x8    Hysteresis of the in-band hold band, 1/64 dB
-   GAIN_HOLD  7:0    bb_band          RW      0x20   Level band within which the in-band gain holds after fill, 1/64 dB
-   AGC_CFG    27:24  agc_gain_shift   RW      0x4    Loop gain, 2^-n
-   AGC_CFG    19:16  agc_window_log2  RW      0xA    Power window, 2^n ADC samples
-   AGC_CFG    11:0   agc_target       RW      0xE0   ADC power target, 1/16 dB below full scale
-   AGC_LOCK   27:24  dc_shift         RW      0xC    DC removal time constant, 2^n ADC samples
-   AGC_LOCK   16     agc_hold         RW      0x0    1 freezes o_agc_gain
-   AGC_LOCK   7:0    agc_lock_band    RW      0x10   Lock band around the target, 1/16 dB
-   AGC_INIT   11:0   agc_gain_init    RW      0x800  o_agc_gain after reset and after a restart through AGC
-   BB_CFG     11:0   bb_target        RW      0x157  In-band RMS target after the channel filter
-   ACQ_CFG    27:24  acq_avg_log2     RW      0x2    Fractional offset average, 2^n symbols
-   ACQ_CFG    19:16  acq_confirm      RW      0x2    Consistent periods to win
-   ACQ_CFG    15:8   acq_margin       RW      0x14   Winner over runner-up, 1/16 per LSB
-   ACQ_CFG    7:0    acq_edge_frac    RW      0xC0   Leading-edge level, 1/256 of the peak, below 171 illegal
-   INT_CFG    7:0    int_ratio        RW      0x20   Best over second, 1/16 per LSB
-   CHEST_CFG  20     interp_force     RW      0x0    1 uses interp_set, 0 follows the measured extent
-   CHEST_CFG  17:16  interp_set       RW      0x0    Frequency interpolator coefficient set
-   CHEST_CFG  10:0   pilot_seed       RW      0x0    Pilot PRBS seed, loaded by firmware, 0 illegal
-   OUTER_CFG  19:16  sync_miss        RW      0x4    Missed sync bytes to lose sync
-   OUTER_CFG  11:8   sync_confirm     RW      0x3    Confirmed sync bytes to gain sync
-   OUTER_CFG  4:0    ber_window_log2  RW      0x14   BER window, 2^n compared bits
-   ED_SEED    14:0   ed_seed          RW      0x0    Descrambler seed, loaded by firmware, 0 illegal
-   TPS_SYNC   15:0   tps_sync_word    RW      0x0    TPS sync word, its inverse also matches, 0 illegal
-   TPS_CFG    22:16  frame_num_pos    RW      0x17   First of the two frame-number bits, s1 to s66
-   TPS_CFG    11:8   frame_miss       RW      0x2    Frames with no sync word match to lose frame sync, 0 illegal
-   TPS_CFG    3:0    frame_confirm    RW      0x2    Frames with a sync word match to gain frame sync, 0 illegal
-   =========  =====  ===============  ======  =====  ==================================================================
+   ==========  =====  ===============  ======  =====  ================================================================================
+   Register    Bits   Field            Access  Reset  Meaning
+   ==========  =====  ===============  ======  =====  ================================================================================
+   TX_CFG      24     auto_mode        RW      0x0    1 takes mode and guard from the correlator
+   TX_CFG      18:16  rate             RW      0x0    0 1/2, 1 2/3, 2 3/4, 3 5/6, 4 7/8, 5 to 7 illegal
+   TX_CFG      13:12  constellation    RW      0x0    0 QPSK, 1 16-QAM, 2 64-QAM, 3 illegal
+   TX_CFG      9:8    bandwidth        RW      0x0    0 8 MHz, 1 7 MHz, 2 6 MHz, 3 5 MHz
+   TX_CFG      5:4    guard            RW      0x3    0 1/32, 1 1/16, 2 1/8, 3 1/4
+   TX_CFG      0      mode             RW      0x0    0 2K, 1 8K
+   GAIN_HOLD   23:16  tuner_band       RW      0xC0   Level band beyond which the tuner word moves after fill, 1/64 dB
+   GAIN_HOLD   15:8   bb_hyst          RW      0x8    Hysteresis of the in-band hold band, 1/64 dB
+   GAIN_HOLD   7:0    bb_band          RW      0x20   Level band within which the in-band gain holds after fill, 1/64 dB
+   AGC_CFG     27:24  agc_gain_shift   RW      0x4    Loop gain, 2^-n
+   AGC_CFG     19:16  agc_window_log2  RW      0xA    Power window, 2^n ADC samples
+   AGC_CFG     11:0   agc_target       RW      0xE0   ADC power target, 1/16 dB below full scale
+   AGC_LOCK    27:24  dc_shift         RW      0xC    DC removal time constant, 2^n ADC samples
+   AGC_LOCK    16     agc_hold         RW      0x0    1 freezes o_agc_gain
+   AGC_LOCK    7:0    agc_lock_band    RW      0x10   Lock band around the target, 1/16 dB
+   AGC_INIT    11:0   agc_gain_init    RW      0x800  o_agc_gain after reset and after a restart through AGC
+   BB_CFG      11:0   bb_target        RW      0x157  In-band RMS target after the channel filter
+   ACQ_CFG     27:24  acq_avg_log2     RW      0x2    Fractional offset average, 2^n symbols
+   ACQ_CFG     19:16  acq_confirm      RW      0x2    Consistent periods to win
+   ACQ_CFG     15:8   acq_margin       RW      0x14   Winner over runner-up, 1/16 per LSB
+   ACQ_CFG     7:0    acq_edge_frac    RW      0xC0   Leading-edge level, 1/256 of the peak, below 171 illegal
+   INT_CFG     7:0    int_ratio        RW      0x20   Best over second, 1/16 per LSB
+   CHEST_CFG   27:24  phase_run        RW      0x4    Disagreeing symbols in a row that drop the pilot phase, 0 illegal
+   CHEST_CFG   20     interp_force     RW      0x0    1 uses interp_set, 0 follows the measured extent
+   CHEST_CFG   17:16  interp_set       RW      0x0    Frequency interpolator coefficient set
+   CHEST_CFG   10:0   pilot_seed       RW      0x0    Pilot PRBS seed, loaded by firmware, 0 illegal
+   OUTER_CFG   11:8   sync_confirm     RW      0x3    Confirmed sync bytes to gain sync
+   OUTER_CFG   4:0    ber_window_log2  RW      0x14   BER window, 2^n compared bits
+   ED_SEED     14:0   ed_seed          RW      0x0    Descrambler seed, loaded by firmware, 0 illegal
+   TPS_SYNC    15:0   tps_sync_word    RW      0x0    TPS sync word, its inverse also matches, 0 illegal
+   TPS_CFG     22:16  frame_num_pos    RW      0x17   First of the two frame-number bits, s1 to s66
+   TPS_CFG     11:8   frame_miss       RW      0x2    Frames with no sync word match to lose frame sync, 0 illegal
+   TPS_CFG     3:0    frame_confirm    RW      0x2    Frames with a sync word match to gain frame sync, 0 illegal
+   OUTER_SYNC  11:8   sync_other       RW      0x3    Confirmations of another phase that lose sync while it is held, 0 illegal
+   OUTER_SYNC  7:0    sync_hold        RW      0x80   Packets with no sync byte at the kept phase that lose sync, 4 per LSB, 0 illegal
+   ==========  =====  ===============  ======  =====  ================================================================================
 
 .. table:: Timeout registers
 
@@ -497,6 +501,7 @@ answer PSLVERR.
    TIM_CFG      11:8   max_step     RW      0x4    Largest window move per profile, samples, 0 illegal
    TIM_CFG      7:0    level        RW      0x10   Extent level, 1/256 of the peak tap power
    LOOP_STATUS  28:16  win_shift    RO      0x0    Accumulated window shift W, modulo Nu
+   LOOP_STATUS  3      tim_fit      RO      0x0    Every tap above the hold level of the latest profile lies inside the guard span
    LOOP_STATUS  2      tim_lock     RO      0x0    Timing loop locked
    LOOP_STATUS  1      sam_lock     RO      0x0    Sampling loop locked
    LOOP_STATUS  0      car_lock     RO      0x0    Carrier loop locked
@@ -515,7 +520,12 @@ answer PSLVERR.
    DOPPLER      31     valid        RO      0x0    The coherence sums have filled
    DOPPLER      15:0   spread       RO      0x0    Doppler frequency times the symbol duration, 2^-16, saturating
    DOPPLER_CFG  3:0    avg_log2     RW      0x8    Average of the pilot coherence sums, 2^n symbols
+   TIM_ANCHOR   23:16  read_margin  RW      0x10   Lead in mean delay that moves the anchor to another reading, samples at the 2K scale
+   TIM_ANCHOR   11:8   read_log2    RW      0x5    Centroid reading over 2^n symbols, 0 turns the reading check off, 9 to 15 illegal
    TIM_ANCHOR   7:0    forget       RW      0x40   Profiles the earliest path must be absent before the anchor moves later, 0 illegal
+   TIM_READING  31     valid        RO      0x0    A centroid has been gathered
+   TIM_READING  23:16  moves        RO      0x0    Anchor moves made by the reading check, saturating
+   TIM_READING  13:0   centroid     RO      0x0    Centroid of the correlator metric in the window frame, samples, two's complement
    ===========  =====  ===========  ======  =====  =======================================================================================
 
 .. table:: Measurement registers
@@ -622,6 +632,10 @@ pole on the unit circle (tracking unit datasheet, section 7.1).
    TIM_CFG                                           max_step       0
    CAR_DET, SAM_DET                                  window_log2    0 to 3, 9 to 15
    TIM_ANCHOR                                        forget         0
+   TIM_ANCHOR                                        read_log2      9 to 15
+   CHEST_CFG                                         phase_run      0
+   OUTER_SYNC                                        sync_other     0
+   OUTER_SYNC                                        sync_hold      0
    MER_CFG                                           carrier_log2   11 to 15
    MER_CFG                                           avg_log2       9 to 15
    CAPTURE_CFG                                       stride         0

@@ -185,7 +185,9 @@
 
 // Channel estimator
 #define CDM_CHEST_CFG                                0x00048u
-#define CDM_CHEST_CFG_RESET                          0x00000000u
+#define CDM_CHEST_CFG_RESET                          0x04000000u
+#define CDM_CHEST_CFG_PHASE_RUN_SHIFT                24u
+#define CDM_CHEST_CFG_PHASE_RUN_MASK                 0x0F000000u
 #define CDM_CHEST_CFG_INTERP_FORCE_SHIFT             20u
 #define CDM_CHEST_CFG_INTERP_FORCE_MASK              0x00100000u
 #define CDM_CHEST_CFG_INTERP_SET_SHIFT               16u
@@ -195,9 +197,7 @@
 
 // Viterbi and outer decoder
 #define CDM_OUTER_CFG                                0x0004Cu
-#define CDM_OUTER_CFG_RESET                          0x00040314u
-#define CDM_OUTER_CFG_SYNC_MISS_SHIFT                16u
-#define CDM_OUTER_CFG_SYNC_MISS_MASK                 0x000F0000u
+#define CDM_OUTER_CFG_RESET                          0x00000314u
 #define CDM_OUTER_CFG_SYNC_CONFIRM_SHIFT             8u
 #define CDM_OUTER_CFG_SYNC_CONFIRM_MASK              0x00000F00u
 #define CDM_OUTER_CFG_BER_WINDOW_LOG2_SHIFT          0u
@@ -224,6 +224,14 @@
 #define CDM_TPS_CFG_FRAME_MISS_MASK                  0x00000F00u
 #define CDM_TPS_CFG_FRAME_CONFIRM_SHIFT              0u
 #define CDM_TPS_CFG_FRAME_CONFIRM_MASK               0x0000000Fu
+
+// Outer sync hold
+#define CDM_OUTER_SYNC                               0x0005Cu
+#define CDM_OUTER_SYNC_RESET                         0x00000380u
+#define CDM_OUTER_SYNC_SYNC_OTHER_SHIFT              8u
+#define CDM_OUTER_SYNC_SYNC_OTHER_MASK               0x00000F00u
+#define CDM_OUTER_SYNC_SYNC_HOLD_SHIFT               0u
+#define CDM_OUTER_SYNC_SYNC_HOLD_MASK                0x000000FFu
 
 // Timeout tick before FFT windows run
 #define CDM_TICK_CLOCKS                              0x00060u
@@ -536,6 +544,8 @@
 #define CDM_LOOP_STATUS_RESET                        0x00000000u
 #define CDM_LOOP_STATUS_WIN_SHIFT_SHIFT              16u
 #define CDM_LOOP_STATUS_WIN_SHIFT_MASK               0x1FFF0000u
+#define CDM_LOOP_STATUS_TIM_FIT_SHIFT                3u
+#define CDM_LOOP_STATUS_TIM_FIT_MASK                 0x00000008u
 #define CDM_LOOP_STATUS_TIM_LOCK_SHIFT               2u
 #define CDM_LOOP_STATUS_TIM_LOCK_MASK                0x00000004u
 #define CDM_LOOP_STATUS_SAM_LOCK_SHIFT               1u
@@ -611,9 +621,23 @@
 
 // Profile read-range anchor
 #define CDM_TIM_ANCHOR                               0x00160u
-#define CDM_TIM_ANCHOR_RESET                         0x00000040u
+#define CDM_TIM_ANCHOR_RESET                         0x00100540u
+#define CDM_TIM_ANCHOR_READ_MARGIN_SHIFT             16u
+#define CDM_TIM_ANCHOR_READ_MARGIN_MASK              0x00FF0000u
+#define CDM_TIM_ANCHOR_READ_LOG2_SHIFT               8u
+#define CDM_TIM_ANCHOR_READ_LOG2_MASK                0x00000F00u
 #define CDM_TIM_ANCHOR_FORGET_SHIFT                  0u
 #define CDM_TIM_ANCHOR_FORGET_MASK                   0x000000FFu
+
+// Profile reading by the correlator centroid
+#define CDM_TIM_READING                              0x00164u
+#define CDM_TIM_READING_RESET                        0x00000000u
+#define CDM_TIM_READING_VALID_SHIFT                  31u
+#define CDM_TIM_READING_VALID_MASK                   0x80000000u
+#define CDM_TIM_READING_MOVES_SHIFT                  16u
+#define CDM_TIM_READING_MOVES_MASK                   0x00FF0000u
+#define CDM_TIM_READING_CENTROID_SHIFT               0u
+#define CDM_TIM_READING_CENTROID_MASK                0x00003FFFu
 
 // MER measurement
 #define CDM_MER_CFG                                  0x00180u

@@ -455,7 +455,7 @@ module cdm_demod
       .i_bit_valid   (dec_valid),
       .i_bit         (dec),
       .i_sync_confirm(cfg.sync_confirm),
-      .i_sync_miss   (cfg.sync_miss),
+      .i_sync_miss   (cfg.sync_other),
       .i_ed_seed     (cfg.ed_seed),
       .o_ts_tvalid   (o_ts_tvalid),
       .i_ts_tready   (i_ts_tready),

@@ -397,11 +397,14 @@ package cdm_pkg;
     logic [3:0] tim_max_step;  // largest window move per profile, samples
     logic [3:0] tim_hold;      // profiles an extent edge is held
     logic [7:0] tim_forget;    // profiles without the first path before the anchor moves later
+    logic [3:0] tim_read_log2;    // centroid reading over 2^n symbols, 0 off
+    logic [7:0] tim_read_margin;  // samples at the 2K scale
 
     // channel estimator
     logic [PILOT_SEED_W-1:0] pilot_seed;
     logic [1:0]              interp_set;
     logic                    interp_force;  // interp_set instead of the measured extent
+    logic [3:0]              phase_run;     // disagreeing symbols that drop the pilot phase
     logic [CARRIER_W-1:0]    interp_thr0;   // extent thresholds, samples
     logic [CARRIER_W-1:0]    interp_thr1;
     logic [CARRIER_W-1:0]    interp_thr2;
@@ -422,7 +425,8 @@ package cdm_pkg;
     // Viterbi and outer decoder
     logic [4:0]           ber_window_log2;  // bits per BER window
     logic [3:0]           sync_confirm;
-    logic [3:0]           sync_miss;
+    logic [3:0]           sync_other;  // confirmations of another phase that lose sync
+    logic [7:0]           sync_hold;   // packets without a sync byte that lose sync, 4 per LSB
     logic [ED_SEED_W-1:0] ed_seed;
 
     // TPS
@@ -508,6 +512,7 @@ package cdm_pkg;
     logic                         car_lock;
     logic                         sam_lock;
     logic                         tim_lock;
+    logic                         tim_fit;    // latest profile inside the guard span
     logic signed [31:0]           car_error;
     logic signed [31:0]           car_integ;
     logic signed [31:0]           sam_error;
@@ -521,6 +526,10 @@ package cdm_pkg;
 
     logic                 doppler_valid;
     logic [DOPPLER_W-1:0] doppler_spread;
+
+    logic                         read_valid;     // a centroid has been gathered
+    logic [7:0]                   read_moves;     // anchor moves by the reading check
+    logic signed [FFT_ADDR_W:0]   read_centroid;  // window frame, samples
   } trk_status_t;
 
   localparam int unsigned MER_DB_W = 16;  // 1/256 dB

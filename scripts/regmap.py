@@ -111,12 +111,12 @@ REGISTERS = [
         ("int_ratio", 7, 0, "RW", 0x20, "Best over second, 1/16 per LSB"),
     ]),
     ("CHEST_CFG", 0x048, "Channel estimator", [
+        ("phase_run", 27, 24, "RW", 4, "Disagreeing symbols in a row that drop the pilot phase, 0 illegal"),
         ("interp_force", 20, 20, "RW", 0, "1 uses interp_set, 0 follows the measured extent"),
         ("interp_set", 17, 16, "RW", 0, "Frequency interpolator coefficient set"),
         ("pilot_seed", 10, 0, "RW", 0x000, "Pilot PRBS seed, loaded by firmware, 0 illegal"),
     ]),
     ("OUTER_CFG", 0x04C, "Viterbi and outer decoder", [
-        ("sync_miss", 19, 16, "RW", 4, "Missed sync bytes to lose sync"),
         ("sync_confirm", 11, 8, "RW", 3, "Confirmed sync bytes to gain sync"),
         ("ber_window_log2", 4, 0, "RW", 20, "BER window, 2^n compared bits"),
     ]),
@@ -130,6 +130,10 @@ REGISTERS = [
         ("frame_num_pos", 22, 16, "RW", 23, "First of the two frame-number bits, s1 to s66"),
         ("frame_miss", 11, 8, "RW", 2, "Frames with no sync word match to lose frame sync, 0 illegal"),
         ("frame_confirm", 3, 0, "RW", 2, "Frames with a sync word match to gain frame sync, 0 illegal"),
+    ]),
+    ("OUTER_SYNC", 0x05C, "Outer sync hold", [
+        ("sync_other", 11, 8, "RW", 3, "Confirmations of another phase that lose sync while it is held, 0 illegal"),
+        ("sync_hold", 7, 0, "RW", 0x80, "Packets with no sync byte at the kept phase that lose sync, 4 per LSB, 0 illegal"),
     ]),
     ("TICK_CLOCKS", 0x060, "Timeout tick before FFT windows run", [
         ("clocks", 19, 0, "RW", 92160, "Clocks per tick in AGC and CP search, 0 illegal"),
@@ -286,6 +290,7 @@ REGISTERS = [
     ]),
     ("LOOP_STATUS", 0x134, "Tracking loop status", [
         ("win_shift", 28, 16, "RO", 0, "Accumulated window shift W, modulo Nu"),
+        ("tim_fit", 3, 3, "RO", 0, "Every tap above the hold level of the latest profile lies inside the guard span"),
         ("tim_lock", 2, 2, "RO", 0, "Timing loop locked"),
         ("sam_lock", 1, 1, "RO", 0, "Sampling loop locked"),
         ("car_lock", 0, 0, "RO", 0, "Carrier loop locked"),
@@ -324,7 +329,14 @@ REGISTERS = [
         ("avg_log2", 3, 0, "RW", 8, "Average of the pilot coherence sums, 2^n symbols"),
     ]),
     ("TIM_ANCHOR", 0x160, "Profile read-range anchor", [
+        ("read_margin", 23, 16, "RW", 0x10, "Lead in mean delay that moves the anchor to another reading, samples at the 2K scale"),
+        ("read_log2", 11, 8, "RW", 5, "Centroid reading over 2^n symbols, 0 turns the reading check off, 9 to 15 illegal"),
         ("forget", 7, 0, "RW", 64, "Profiles the earliest path must be absent before the anchor moves later, 0 illegal"),
+    ]),
+    ("TIM_READING", 0x164, "Profile reading by the correlator centroid", [
+        ("valid", 31, 31, "RO", 0, "A centroid has been gathered"),
+        ("moves", 23, 16, "RO", 0, "Anchor moves made by the reading check, saturating"),
+        ("centroid", 13, 0, "RO", 0, "Centroid of the correlator metric in the window frame, samples, two's complement"),
     ]),
     ("MER_CFG", 0x180, "MER measurement", [
         ("decision_corr", 16, 16, "RW", 1, "1 removes the decision bias of the raw MER before the correction registers"),
@@ -437,6 +449,10 @@ ILLEGAL = [
     ("CAR_DET", "window_log2", "0 to 3, 9 to 15", lambda v: v <= 3 or v >= 9),
     ("SAM_DET", "window_log2", "0 to 3, 9 to 15", lambda v: v <= 3 or v >= 9),
     ("TIM_ANCHOR", "forget", "0", lambda v: v == 0),
+    ("TIM_ANCHOR", "read_log2", "9 to 15", lambda v: v >= 9),
+    ("CHEST_CFG", "phase_run", "0", lambda v: v == 0),
+    ("OUTER_SYNC", "sync_other", "0", lambda v: v == 0),
+    ("OUTER_SYNC", "sync_hold", "0", lambda v: v == 0),
     ("MER_CFG", "carrier_log2", "11 to 15", lambda v: v >= 11),
     ("MER_CFG", "avg_log2", "9 to 15", lambda v: v >= 9),
     ("CAPTURE_CFG", "stride", "0", lambda v: v == 0),

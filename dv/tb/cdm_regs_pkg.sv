@@ -167,7 +167,9 @@ package cdm_regs_pkg;
   localparam logic [31:0] INT_CFG_INT_RATIO_MASK                   = 32'h000000FF;
 
   localparam int unsigned CHEST_CFG                                = 32'h00048;
-  localparam logic [31:0] CHEST_CFG_RESET                          = 32'h00000000;
+  localparam logic [31:0] CHEST_CFG_RESET                          = 32'h04000000;
+  localparam int unsigned CHEST_CFG_PHASE_RUN_SHIFT                = 24;
+  localparam logic [31:0] CHEST_CFG_PHASE_RUN_MASK                 = 32'h0F000000;
   localparam int unsigned CHEST_CFG_INTERP_FORCE_SHIFT             = 20;
   localparam logic [31:0] CHEST_CFG_INTERP_FORCE_MASK              = 32'h00100000;
   localparam int unsigned CHEST_CFG_INTERP_SET_SHIFT               = 16;
@@ -176,9 +178,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] CHEST_CFG_PILOT_SEED_MASK                = 32'h000007FF;
 
   localparam int unsigned OUTER_CFG                                = 32'h0004C;
-  localparam logic [31:0] OUTER_CFG_RESET                          = 32'h00040314;
-  localparam int unsigned OUTER_CFG_SYNC_MISS_SHIFT                = 16;
-  localparam logic [31:0] OUTER_CFG_SYNC_MISS_MASK                 = 32'h000F0000;
+  localparam logic [31:0] OUTER_CFG_RESET                          = 32'h00000314;
   localparam int unsigned OUTER_CFG_SYNC_CONFIRM_SHIFT             = 8;
   localparam logic [31:0] OUTER_CFG_SYNC_CONFIRM_MASK              = 32'h00000F00;
   localparam int unsigned OUTER_CFG_BER_WINDOW_LOG2_SHIFT          = 0;
@@ -202,6 +202,13 @@ package cdm_regs_pkg;
   localparam logic [31:0] TPS_CFG_FRAME_MISS_MASK                  = 32'h00000F00;
   localparam int unsigned TPS_CFG_FRAME_CONFIRM_SHIFT              = 0;
   localparam logic [31:0] TPS_CFG_FRAME_CONFIRM_MASK               = 32'h0000000F;
+
+  localparam int unsigned OUTER_SYNC                               = 32'h0005C;
+  localparam logic [31:0] OUTER_SYNC_RESET                         = 32'h00000380;
+  localparam int unsigned OUTER_SYNC_SYNC_OTHER_SHIFT              = 8;
+  localparam logic [31:0] OUTER_SYNC_SYNC_OTHER_MASK               = 32'h00000F00;
+  localparam int unsigned OUTER_SYNC_SYNC_HOLD_SHIFT               = 0;
+  localparam logic [31:0] OUTER_SYNC_SYNC_HOLD_MASK                = 32'h000000FF;
 
   localparam int unsigned TICK_CLOCKS                              = 32'h00060;
   localparam logic [31:0] TICK_CLOCKS_RESET                        = 32'h00016800;
@@ -473,6 +480,8 @@ package cdm_regs_pkg;
   localparam logic [31:0] LOOP_STATUS_RESET                        = 32'h00000000;
   localparam int unsigned LOOP_STATUS_WIN_SHIFT_SHIFT              = 16;
   localparam logic [31:0] LOOP_STATUS_WIN_SHIFT_MASK               = 32'h1FFF0000;
+  localparam int unsigned LOOP_STATUS_TIM_FIT_SHIFT                = 3;
+  localparam logic [31:0] LOOP_STATUS_TIM_FIT_MASK                 = 32'h00000008;
   localparam int unsigned LOOP_STATUS_TIM_LOCK_SHIFT               = 2;
   localparam logic [31:0] LOOP_STATUS_TIM_LOCK_MASK                = 32'h00000004;
   localparam int unsigned LOOP_STATUS_SAM_LOCK_SHIFT               = 1;
@@ -538,9 +547,22 @@ package cdm_regs_pkg;
   localparam logic [31:0] DOPPLER_CFG_AVG_LOG2_MASK                = 32'h0000000F;
 
   localparam int unsigned TIM_ANCHOR                               = 32'h00160;
-  localparam logic [31:0] TIM_ANCHOR_RESET                         = 32'h00000040;
+  localparam logic [31:0] TIM_ANCHOR_RESET                         = 32'h00100540;
+  localparam int unsigned TIM_ANCHOR_READ_MARGIN_SHIFT             = 16;
+  localparam logic [31:0] TIM_ANCHOR_READ_MARGIN_MASK              = 32'h00FF0000;
+  localparam int unsigned TIM_ANCHOR_READ_LOG2_SHIFT               = 8;
+  localparam logic [31:0] TIM_ANCHOR_READ_LOG2_MASK                = 32'h00000F00;
   localparam int unsigned TIM_ANCHOR_FORGET_SHIFT                  = 0;
   localparam logic [31:0] TIM_ANCHOR_FORGET_MASK                   = 32'h000000FF;
+
+  localparam int unsigned TIM_READING                              = 32'h00164;
+  localparam logic [31:0] TIM_READING_RESET                        = 32'h00000000;
+  localparam int unsigned TIM_READING_VALID_SHIFT                  = 31;
+  localparam logic [31:0] TIM_READING_VALID_MASK                   = 32'h80000000;
+  localparam int unsigned TIM_READING_MOVES_SHIFT                  = 16;
+  localparam logic [31:0] TIM_READING_MOVES_MASK                   = 32'h00FF0000;
+  localparam int unsigned TIM_READING_CENTROID_SHIFT               = 0;
+  localparam logic [31:0] TIM_READING_CENTROID_MASK                = 32'h00003FFF;
 
   localparam int unsigned MER_CFG                                  = 32'h00180;
   localparam logic [31:0] MER_CFG_RESET                            = 32'h00010402;
@@ -691,7 +713,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] STAT_DROPS_COUNT_MASK                    = 32'hFFFFFFFF;
 
   // Register list
-  localparam int unsigned REG_COUNT                                = 96;
+  localparam int unsigned REG_COUNT                                = 98;
   localparam logic [31:0] REG_OFFSET[REG_COUNT] = '{
       32'h00000000,
       32'h00000004,
@@ -714,6 +736,7 @@ package cdm_regs_pkg;
       32'h00000050,
       32'h00000054,
       32'h00000058,
+      32'h0000005C,
       32'h00000060,
       32'h00000064,
       32'h00000068,
@@ -765,6 +788,7 @@ package cdm_regs_pkg;
       32'h00000158,
       32'h0000015C,
       32'h00000160,
+      32'h00000164,
       32'h00000180,
       32'h00000184,
       32'h00000188,
@@ -807,11 +831,12 @@ package cdm_regs_pkg;
       32'h00000157,
       32'h020214C0,
       32'h00000020,
-      32'h00000000,
-      32'h00040314,
+      32'h04000000,
+      32'h00000314,
       32'h00000000,
       32'h00000000,
       32'h00170202,
+      32'h00000380,
       32'h00016800,
       32'h000000C8,
       32'h000000C8,
@@ -862,7 +887,8 @@ package cdm_regs_pkg;
       32'h00000004,
       32'h00000000,
       32'h00000008,
-      32'h00000040,
+      32'h00100540,
+      32'h00000000,
       32'h00010402,
       32'h00000000,
       32'h00000000,
@@ -905,11 +931,12 @@ package cdm_regs_pkg;
       32'h00000FFF,
       32'h0F0FFFFF,
       32'h000000FF,
-      32'h001307FF,
-      32'h000F0F1F,
+      32'h0F1307FF,
+      32'h00000F1F,
       32'h00007FFF,
       32'h0000FFFF,
       32'h007F0F0F,
+      32'h00000FFF,
       32'h000FFFFF,
       32'h0000FFFF,
       32'h0000FFFF,
@@ -960,7 +987,8 @@ package cdm_regs_pkg;
       32'h00000F0F,
       32'h00000000,
       32'h0000000F,
-      32'h000000FF,
+      32'h00FF0FFF,
+      32'h00000000,
       32'h00010F0F,
       32'h00000000,
       32'hFFFFFFFF,
@@ -992,6 +1020,7 @@ package cdm_regs_pkg;
       32'h00000107,
       32'hFFFFFFFF,
       32'h000000FF,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1048,7 +1077,7 @@ package cdm_regs_pkg;
       32'hFFFFFFFF,
       32'hFFFFFFFF,
       32'h00000000,
-      32'h1FFF0007,
+      32'h1FFF000F,
       32'h9FFF3FFF,
       32'hFFFFFFFF,
       32'hFFFFFFFF,
@@ -1059,6 +1088,7 @@ package cdm_regs_pkg;
       32'h8000FFFF,
       32'h00000000,
       32'h00000000,
+      32'h80FF3FFF,
       32'h00000000,
       32'h00000000,
       32'h00000000,
@@ -1180,11 +1210,15 @@ package cdm_regs_pkg;
       32'h00000000,
       32'h00000000,
       32'h00000000,
+      32'h00000000,
+      32'h00000000,
       32'h00000000
   };
   localparam logic [31:0] REG_WO_MASK[REG_COUNT] = '{
       32'h00000000,
       32'h00000002,
+      32'h00000000,
+      32'h00000000,
       32'h00000000,
       32'h00000000,
       32'h00000000,

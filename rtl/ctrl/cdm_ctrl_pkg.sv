@@ -37,6 +37,7 @@ package cdm_ctrl_pkg;
   localparam logic [REG_OFFSET_W-1:0] OFS_ED_SEED = 12'h050;
   localparam logic [REG_OFFSET_W-1:0] OFS_TPS_SYNC = 12'h054;
   localparam logic [REG_OFFSET_W-1:0] OFS_TPS_CFG = 12'h058;
+  localparam logic [REG_OFFSET_W-1:0] OFS_OUTER_SYNC = 12'h05C;
   localparam logic [REG_OFFSET_W-1:0] OFS_TICK_CLOCKS = 12'h060;
   localparam logic [REG_OFFSET_W-1:0] OFS_TO_AGC = 12'h064;
   localparam logic [REG_OFFSET_W-1:0] OFS_TO_CP = 12'h068;
@@ -87,6 +88,7 @@ package cdm_ctrl_pkg;
   localparam logic [REG_OFFSET_W-1:0] OFS_DOPPLER = 12'h158;
   localparam logic [REG_OFFSET_W-1:0] OFS_DOPPLER_CFG = 12'h15C;
   localparam logic [REG_OFFSET_W-1:0] OFS_TIM_ANCHOR = 12'h160;
+  localparam logic [REG_OFFSET_W-1:0] OFS_TIM_READING = 12'h164;
   localparam logic [REG_OFFSET_W-1:0] OFS_MER_CFG = 12'h180;
   localparam logic [REG_OFFSET_W-1:0] OFS_MEAS_CMD = 12'h184;
   localparam logic [REG_OFFSET_W-1:0] OFS_MER_CORR0 = 12'h188;
@@ -115,7 +117,7 @@ package cdm_ctrl_pkg;
   // ---------------------------------------------------------------------------
   // Configuration words
   // ---------------------------------------------------------------------------
-  localparam int unsigned CFG_WORDS = 38;
+  localparam int unsigned CFG_WORDS = 39;
   localparam int unsigned CFG_INDEX_W = 6;
 
   typedef enum logic [CFG_INDEX_W-1:0] {
@@ -156,7 +158,8 @@ package cdm_ctrl_pkg;
     W_EST_NOISE0  = 6'd34,
     W_EST_NOISE1  = 6'd35,
     W_EST_NOISE2  = 6'd36,
-    W_EST_NOISE3  = 6'd37
+    W_EST_NOISE3  = 6'd37,
+    W_OUTER_SYNC  = 6'd38
   } cfg_word_e;
 
   localparam logic [31:0] ID_VALUE = 32'h4344_0100;

@@ -70,8 +70,8 @@ module cdm_ctrl_regs
       32'h0000_0FFF,
       32'h0F0F_FFFF,
       32'h0000_00FF,
-      32'h0013_07FF,
-      32'h000F_0F1F,
+      32'h0F13_07FF,
+      32'h0000_0F1F,
       32'h0000_7FFF,
       32'h0000_FFFF,
       32'h000F_FFFF,
@@ -100,7 +100,8 @@ module cdm_ctrl_regs
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'hFFFF_FFFF
+      32'hFFFF_FFFF,
+      32'h0000_0FFF
   };
 
   // 2K, guard 1/4, 8 MHz, QPSK, rate 1/2, AGC at -12 dBFS, timeouts of 200.
@@ -115,8 +116,8 @@ module cdm_ctrl_regs
       32'h0000_0157,
       32'h0202_14C0,
       32'h0000_0020,
-      32'h0000_0000,
-      32'h0004_0314,
+      32'h0400_0000,
+      32'h0000_0314,
       32'h0000_0000,
       32'h0000_0000,
       32'(TICK_RESET),
@@ -145,7 +146,8 @@ module cdm_ctrl_regs
       32'h8000_0000,
       32'h8000_0000,
       32'h8000_0000,
-      32'h8000_0000
+      32'h8000_0000,
+      32'h0000_0380
   };
 
   logic [31:0] word_r[CFG_WORDS];
@@ -193,6 +195,7 @@ module cdm_ctrl_regs
       OFS_EST_NOISE1:  index = W_EST_NOISE1;
       OFS_EST_NOISE2:  index = W_EST_NOISE2;
       OFS_EST_NOISE3:  index = W_EST_NOISE3;
+      OFS_OUTER_SYNC:  index = W_OUTER_SYNC;
       default:         word_index = 1'b0;
     endcase
   endfunction
@@ -200,12 +203,13 @@ module cdm_ctrl_regs
   // Illegal values answer PSLVERR. A seed or the TPS sync word is checked only
   // when a strobe of its lanes is high, because it resets to 0 and another
   // field may be written first.
-  function automatic logic word_legal(input cfg_word_e index, input logic [23:0] word,
+  function automatic logic word_legal(input cfg_word_e index, input logic [27:0] word,
                                       input logic [1:0] strb);
     word_legal = 1'b1;
     unique case (index)
       W_TX_CFG: word_legal = (word[13:12] != 2'd3) && (word[18:16] <= 3'd4);
-      W_CHEST_CFG: word_legal = (word[10:0] != '0) || (strb[1:0] == '0);
+      W_CHEST_CFG: word_legal = ((word[10:0] != '0) || (strb[1:0] == '0)) && (word[27:24] != '0);
+      W_OUTER_SYNC: word_legal = (word[11:8] != '0) && (word[7:0] != '0);
       W_ED_SEED: word_legal = (word[14:0] != '0) || (strb[1:0] == '0);
       W_TPS_SYNC: word_legal = (word[15:0] != '0) || (strb[1:0] == '0);
       W_ACQ_CFG: word_legal = (word[7:0] >= EDGE_FRAC_MIN);
@@ -390,17 +394,32 @@ module cdm_ctrl_regs
   // Profile read-range anchor
   // ---------------------------------------------------------------------------
   localparam logic [7:0] ANCHOR_FORGET_RESET = 8'h40;
+  localparam logic [3:0] READ_LOG2_RESET = 4'h5;
+  localparam logic [3:0] READ_LOG2_MAX = 4'h8;
+  localparam logic [7:0] READ_MARGIN_RESET = 8'h10;
 
   logic [7:0] tim_anchor_r;
-  logic       tim_anchor_wr;
+  logic [3:0] read_log2_r;
+  logic [7:0] read_margin_r;
+  logic       tim_anchor_hit;
 
-  assign tim_anchor_wr = i_wr && (i_wr_offset == OFS_TIM_ANCHOR) && i_wr_strb[0];
+  assign tim_anchor_hit = i_wr && (i_wr_offset == OFS_TIM_ANCHOR);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tim_anchor_r <= ANCHOR_FORGET_RESET;
-    end else if (tim_anchor_wr) begin
-      tim_anchor_r <= i_wr_data[7:0];
+      tim_anchor_r  <= ANCHOR_FORGET_RESET;
+      read_log2_r   <= READ_LOG2_RESET;
+      read_margin_r <= READ_MARGIN_RESET;
+    end else if (tim_anchor_hit) begin
+      if (i_wr_strb[0]) begin
+        tim_anchor_r <= i_wr_data[7:0];
+      end
+      if (i_wr_strb[1]) begin
+        read_log2_r <= i_wr_data[11:8];
+      end
+      if (i_wr_strb[2]) begin
+        read_margin_r <= i_wr_data[23:16];
+      end
     end
   end
 
@@ -444,7 +463,9 @@ module cdm_ctrl_regs
     o_cfg.interp_set            = word_r[W_CHEST_CFG][17:16];
     o_cfg.ber_window_log2       = word_r[W_OUTER_CFG][4:0];
     o_cfg.sync_confirm          = word_r[W_OUTER_CFG][11:8];
-    o_cfg.sync_miss             = word_r[W_OUTER_CFG][19:16];
+    o_cfg.sync_other            = word_r[W_OUTER_SYNC][11:8];
+    o_cfg.sync_hold             = word_r[W_OUTER_SYNC][7:0];
+    o_cfg.phase_run             = word_r[W_CHEST_CFG][27:24];
     o_cfg.ed_seed               = word_r[W_ED_SEED][ED_SEED_W-1:0];
     o_cfg.tps_sync_word         = word_r[W_TPS_SYNC][TPS_SYNC_W-1:0];
     o_cfg.interp_force          = word_r[W_CHEST_CFG][20];
@@ -463,6 +484,8 @@ module cdm_ctrl_regs
     o_cfg.tim_max_step          = word_r[W_TIM_CFG][11:8];
     o_cfg.tim_hold              = word_r[W_TIM_CFG][15:12];
     o_cfg.tim_forget            = tim_anchor_r;
+    o_cfg.tim_read_log2         = read_log2_r;
+    o_cfg.tim_read_margin       = read_margin_r;
     o_cfg.mer_avg_log2          = word_r[W_MER_CFG][3:0];
     o_cfg.mer_decision_corr     = word_r[W_MER_CFG][16];
     o_cfg.mer_carrier_log2      = word_r[W_MER_CFG][11:8];
@@ -499,11 +522,11 @@ module cdm_ctrl_regs
   // ---------------------------------------------------------------------------
   cfg_word_e        look_index;
   logic             look_hit;
-  logic      [23:0] look_merged;
+  logic      [27:0] look_merged;
 
   always_comb begin
     look_hit = word_index(i_look_offset, look_index);
-    look_merged = 24'(((word_r[look_index] & ~strobe_mask(i_look_strb)) |
+    look_merged = 28'(((word_r[look_index] & ~strobe_mask(i_look_strb)) |
                        (i_look_wdata & strobe_mask(i_look_strb))) & WORD_MASK[look_index]);
     o_look_rdata = '0;
     o_look_error = 1'b0;
@@ -571,13 +594,23 @@ module cdm_ctrl_regs
         OFS_TIM_INTEG:          o_look_rdata = i_trk_status.tim_integ;
         OFS_LOOP_STATUS: begin
           o_look_rdata[28:16] = i_trk_status.win_shift;
+          o_look_rdata[3]     = i_trk_status.tim_fit;
           o_look_rdata[2]     = i_trk_status.tim_lock;
           o_look_rdata[1]     = i_trk_status.sam_lock;
           o_look_rdata[0]     = i_trk_status.car_lock;
         end
         OFS_TIM_ANCHOR: begin
-          o_look_rdata[7:0] = tim_anchor_r;
-          o_look_error      = i_look_write && i_look_strb[0] && (i_look_wdata[7:0] == '0);
+          o_look_rdata[23:16] = read_margin_r;
+          o_look_rdata[11:8]  = read_log2_r;
+          o_look_rdata[7:0]   = tim_anchor_r;
+          o_look_error        = i_look_write &&
+              ((i_look_strb[0] && (i_look_wdata[7:0] == '0)) ||
+               (i_look_strb[1] && (i_look_wdata[11:8] > READ_LOG2_MAX)));
+        end
+        OFS_TIM_READING: begin
+          o_look_rdata[31]   = i_trk_status.read_valid;
+          o_look_rdata[23:16] = i_trk_status.read_moves;
+          o_look_rdata[13:0] = i_trk_status.read_centroid;
         end
         OFS_EXTENT: begin
           o_look_rdata[31]    = i_trk_status.extent.valid;
@@ -669,6 +702,15 @@ module cdm_ctrl_regs
   assert property (p_anchor_forget_legal)
   else $error("cdm_ctrl_regs: TIM_ANCHOR.forget held at 0");
 
+  property p_hold_fields_legal;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (read_log2_r <= READ_LOG2_MAX) && (o_cfg.phase_run != '0) && (o_cfg.sync_other != '0) &&
+      (o_cfg.sync_hold != '0);
+  endproperty
+  a_hold_fields_legal :
+  assert property (p_hold_fields_legal)
+  else $error("cdm_ctrl_regs: illegal value held in a reading, pilot phase or outer sync field");
+
   // seeds reset to 0 until loaded, and no write can return them to 0
   property p_seeds_kept;
     @(posedge i_clk) disable iff (!i_rst_n) (($past(
@@ -691,7 +733,7 @@ module cdm_ctrl_regs
 
   property p_no_illegal_write;
     @(posedge i_clk) disable iff (!i_rst_n) (i_wr && wr_hit) |-> word_legal(
-        wr_index, wr_merged[23:0], i_wr_strb[1:0]
+        wr_index, wr_merged[27:0], i_wr_strb[1:0]
     );
   endproperty
   a_no_illegal_write :

@@ -249,7 +249,10 @@ module tb;
                ((value & TX_CFG_RATE_MASK) >> TX_CFG_RATE_SHIFT) < 5;
       end
       // a seed is judged only when one of its lanes is written
-      CHEST_CFG:   return (value & CHEST_CFG_PILOT_SEED_MASK) != 0 || strb[1:0] == 2'b00;
+      CHEST_CFG: begin
+        return ((value & CHEST_CFG_PILOT_SEED_MASK) != 0 || strb[1:0] == 2'b00) &&
+               (value & CHEST_CFG_PHASE_RUN_MASK) != 0;
+      end
       ED_SEED:     return (value & ED_SEED_ED_SEED_MASK) != 0 || strb[1:0] == 2'b00;
       TPS_SYNC:    return (value & TPS_SYNC_TPS_SYNC_WORD_MASK) != 0 || strb[1:0] == 2'b00;
       TICK_CLOCKS: return (value & TICK_CLOCKS_CLOCKS_MASK) != 0;
@@ -284,7 +287,13 @@ module tb;
       CAR_DET, SAM_DET: begin
         return ((value & CAR_DET_WINDOW_LOG2_MASK) >> CAR_DET_WINDOW_LOG2_SHIFT) inside {[4 : 8]};
       end
-      TIM_ANCHOR:  return (value & TIM_ANCHOR_FORGET_MASK) != 0;
+      TIM_ANCHOR: begin
+        return (value & TIM_ANCHOR_FORGET_MASK) != 0 &&
+               ((value & TIM_ANCHOR_READ_LOG2_MASK) >> TIM_ANCHOR_READ_LOG2_SHIFT) <= 8;
+      end
+      OUTER_SYNC: begin
+        return (value & OUTER_SYNC_SYNC_OTHER_MASK) != 0 && (value & OUTER_SYNC_SYNC_HOLD_MASK) != 0;
+      end
       default:     return 1'b1;
     endcase
   endfunction
@@ -473,7 +482,10 @@ module tb;
         field(OUTER_CFG, OUTER_CFG_BER_WINDOW_LOG2_MASK, OUTER_CFG_BER_WINDOW_LOG2_SHIFT);
     expected.sync_confirm =
         field(OUTER_CFG, OUTER_CFG_SYNC_CONFIRM_MASK, OUTER_CFG_SYNC_CONFIRM_SHIFT);
-    expected.sync_miss = field(OUTER_CFG, OUTER_CFG_SYNC_MISS_MASK, OUTER_CFG_SYNC_MISS_SHIFT);
+    expected.sync_other =
+        field(OUTER_SYNC, OUTER_SYNC_SYNC_OTHER_MASK, OUTER_SYNC_SYNC_OTHER_SHIFT);
+    expected.sync_hold = field(OUTER_SYNC, OUTER_SYNC_SYNC_HOLD_MASK, OUTER_SYNC_SYNC_HOLD_SHIFT);
+    expected.phase_run = field(CHEST_CFG, CHEST_CFG_PHASE_RUN_MASK, CHEST_CFG_PHASE_RUN_SHIFT);
     expected.ed_seed = field(ED_SEED, ED_SEED_ED_SEED_MASK, ED_SEED_ED_SEED_SHIFT);
     expected.tps_sync_word =
         field(TPS_SYNC, TPS_SYNC_TPS_SYNC_WORD_MASK, TPS_SYNC_TPS_SYNC_WORD_SHIFT);
@@ -490,6 +502,10 @@ module tb;
     expected.tim_max_step = field(TIM_CFG, TIM_CFG_MAX_STEP_MASK, TIM_CFG_MAX_STEP_SHIFT);
     expected.tim_hold = field(TIM_CFG, TIM_CFG_HOLD_MASK, TIM_CFG_HOLD_SHIFT);
     expected.tim_forget = field(TIM_ANCHOR, TIM_ANCHOR_FORGET_MASK, TIM_ANCHOR_FORGET_SHIFT);
+    expected.tim_read_log2 =
+        field(TIM_ANCHOR, TIM_ANCHOR_READ_LOG2_MASK, TIM_ANCHOR_READ_LOG2_SHIFT);
+    expected.tim_read_margin =
+        field(TIM_ANCHOR, TIM_ANCHOR_READ_MARGIN_MASK, TIM_ANCHOR_READ_MARGIN_SHIFT);
     expected.interp_force =
         field(CHEST_CFG, CHEST_CFG_INTERP_FORCE_MASK, CHEST_CFG_INTERP_FORCE_SHIFT);
     expected.interp_thr0 = field(INTERP_THR0, INTERP_THR0_THR0_MASK, INTERP_THR0_THR0_SHIFT);
