@@ -674,6 +674,17 @@ settling and cyclic-prefix search). Its reset value, 92,160 cycles, is one 2K
 symbol with guard 1/4 in an 8 MHz channel. The other timeouts count FFT
 windows.
 
+``OUTER_SYNC`` sets how long the outer decoder holds sync without sync
+bytes (outer decoder datasheet, section 3.3). ``sync_hold`` counts misses in
+a row at the kept position, 4 packets per LSB. Its reset value of 0x80 (512
+packets) covers about 26 symbols in 8K 64-QAM rate 7/8 (19.46 packets a
+symbol), twice the transient of about 12 symbols after a path is switched on
+inside the guard, and more symbols in every other mode. ``sync_other`` counts
+confirmations of another phase and sets how quickly a slip of the bit
+stream without a restart mark is found, at most 34 packets at the reset
+values. ``OUTER_CFG.sync_confirm`` reaches the outer decoder as
+``sync_confirm``.
+
 ``BER_ERRORS`` and ``BER_BITS`` hold the figures of the last completed window
 and change together when a window ends, which also raises ``ber_done``.
 
@@ -1107,15 +1118,42 @@ still leave after the fall.
 8.5 Symbol sequence breaks
 --------------------------
 
-Every FFT window carries a sequence number. A unit that discards a symbol,
-for instance while a relock waits for the pilot phase, marks the next symbol
-that it passes on as following a break (the ``seq_break`` descriptor field of
-the architecture description, section 3). The first symbol after a flush also
-carries the mark. The outer decoder restarts its sync search, its packet
-counter and its Forney fill count on a marked symbol, because a gap shifts the
-group phase of the packet stream. It then drops sync, so the lock state
-machine returns from LOCKED to SYNC, and no packet assembled across the gap
-is delivered.
+Every FFT window carries a sequence number. A symbol that does not follow
+its predecessor in the received signal is marked as following a break (the
+``seq_break`` descriptor field of the architecture description, section 3).
+The mark travels with the symbol to the demapper, becomes the ``restart`` bit
+of its first soft pair and of its first decoded bit, and reaches the outer
+decoder. The marks are set in the places below.
+
+.. table:: Sequence break marks
+
+   ===================================  ===========================================================
+   Cause                                Symbol marked
+   ===================================  ===========================================================
+   Reset or flush, which covers every   First window of the window generator and first symbol
+   restart of acquisition, retune,      that the FFT hands over
+   mode change and soft reset
+   Timing from the correlator, which    First window after it, and the window it cuts short is
+   re-phases the window                 discarded by the FFT
+   Window dropped by the FFT (overrun)  Next symbol that the FFT hands over
+   Sequence number not one above the    That symbol, at the FFT
+   last handed over
+   ===================================  ===========================================================
+
+The correlator gives timing only once after each flush, so every re-phasing
+of the window follows a flush. A relock (section 8.2) changes neither the
+window phase nor the number of symbols, because window moves of the tracking
+loop stay inside the period and a symbol that the equalizer or the demapper
+cannot use is passed on as erased cells, never dropped. A relock is
+therefore not marked.
+
+The outer decoder drops sync at a marked bit and restarts its sync search,
+its packet counter and its Forney fill count, because a gap shifts the byte
+and group phase of the packet stream. The lock state machine then returns
+from LOCKED to SYNC, and no packet assembled across the gap is delivered.
+Without a mark the outer decoder holds sync through missed sync bytes (outer
+decoder datasheet, section 3.3), so its ``sync`` and ``delivering`` status
+stay 1 and the lock state machine stays in LOCKED while it flywheels.
 
 8.6 Lock invariant
 ------------------

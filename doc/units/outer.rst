@@ -48,8 +48,12 @@ backpressure and carries at most one bit every 4 clocks.
    i_bit                in     ``bit_beat_t``      ``bit_value``, ``restart`` on the first bit
                                                    after a sequence break or a flush, and
                                                    ``near_erase`` next to erased pairs
+                                                   (section 5)
    i_sync_confirm       in     4                   Sync bytes needed before lock (section 3)
-   i_sync_miss          in     4                   Consecutive misses that lose sync, 0 acts as 1
+   i_sync_other         in     4                   Confirmations of another phase that lose sync
+                                                   (section 3.3)
+   i_sync_hold          in     8                   Packets with no sync byte that lose sync,
+                                                   4 per LSB (section 3.3)
    i_ed_seed            in     15                  Descrambler seed, bit i loads stage i + 1
    o_ts_tvalid          out    1                   AXI4-Stream valid
    i_ts_tready          in     1                   AXI4-Stream ready
@@ -63,6 +67,9 @@ backpressure and carries at most one bit every 4 clocks.
 3. Sync search
 ==============
 
+3.1 Hunting memory
+------------------
+
 Every bit position of the 1632-bit packet period has one entry in a hunting
 memory of 1632 x 9 bits. On each bit the last eight bits, MSB first, are
 compared with 0x47 and 0xB8 and the entry of the current position is read and
@@ -70,14 +77,16 @@ written back. An entry holds the number of consecutive sync bytes at that
 position (saturating at 15) and the state of a packet counter for that
 position. A byte that is neither sync value clears the entry.
 
-Lock is declared on the sync byte, of either value, that brings the count of
-consecutive sync bytes at one position to ``i_sync_confirm`` (0 acts as 1).
-The locking byte starts a packet, and the packet counter of its entry is
-carried into lock.
+The search runs on every bit, whether sync is held or not. Its position
+counter is set only by a restart, so the entries stay current across a gain
+or a loss of sync. Entries are treated as empty during the first 1632 bits
+after a restart, a flush or a reset, and a window is examined only once it
+holds 8 bits of the new sequence.
 
 The packet counter counts packets modulo 8 and holds two flags, phased and
-confirmed. It is stepped on every sync byte of its position, before lock in
-the hunting entry and after lock at every sync position, by the rules below.
+confirmed. It is stepped on every sync byte of its position, in the hunting
+entry and, while sync is held, in the kept counter at the kept position, by
+the rules below.
 
 .. table:: Packet counter step
 
@@ -98,27 +107,118 @@ counts on every packet and is never corrected by a received byte, so a lost
 confirmation a 0xB8 at any other count phases the counter again, so a single
 0x47 corrupted into 0xB8 never reaches the output.
 
-While locked, the byte at each sync position is checked. A byte that is
-neither sync value is a miss, and a sync byte of either value clears the miss
-count. The packet whose sync byte brings the miss count to ``i_sync_miss``
-is not passed on and sync is lost, so output stops at a codeword boundary.
-Hunting then restarts on the next bit.
+3.2 Gaining sync
+----------------
 
-A miss whose last bit carries ``near_erase`` is excused and leaves the miss
-count as it is. The Viterbi decoder sets the flag on bits decoded from
-erased pairs and on 64 bits either side of them (Viterbi decoder datasheet,
-section 5), which covers the symbol that a tuner step erases. Packets whose
-sync byte is excused keep their place, and RS corrects them or flags them.
-At most 24 misses in a row are excused, which is one 8K symbol at 64-QAM
-rate 7/8 with its margins. A further miss counts as usual, so sync is still
-lost after ``i_sync_miss`` misses when the signal goes while erasures
-continue. A sync byte of either value clears the excused count.
+While sync is not held, sync is gained on the sync byte, of either value,
+that brings the count of consecutive sync bytes at one position to
+``i_sync_confirm`` or above (0 acts as 1). The position of that byte becomes
+the kept position, the locking byte starts a packet, and the packet counter
+of its entry becomes the kept counter. A bit on which sync is lost never
+gains it.
 
-A bit with ``restart`` set drops lock at once, restarts the hunt with that bit
-at position 0 and discards a partly received codeword. Entries are treated as
-empty during the first 1632 bits after a restart, a flush, a reset or a loss
-of sync, and a window is examined only once it holds 8 bits of the new
-sequence.
+3.3 Holding and losing sync
+---------------------------
+
+While sync is held, the byte phase, the kept counter and the deinterleaver
+contents are kept, and every packet is passed on, correct or not, until sync
+is lost. At the kept position only the expected byte counts as a sync byte.
+The expected byte is 0xB8 at a packet that the confirmed kept counter marks
+as a group start (count 0 after the step) and 0x47 at every other packet.
+While the kept counter is not yet confirmed, either sync value is expected.
+A byte at the kept position that is not the expected byte is a miss. A random
+byte equal to the other sync value is therefore a miss too.
+
+Sync is lost in the cases below, with H = 4 · ``i_sync_hold`` (0 acts as 1)
+and O = ``i_sync_other`` (0 acts as 1).
+
+.. table:: Loss of sync
+
+   ====================================  ===============================================================
+   Cause                                 Loss
+   ====================================  ===============================================================
+   H misses in a row at the kept         At the sync byte of the H-th miss, which is not passed on.
+   position                              An expected byte clears the count of misses
+   O confirmations of another phase      At the next sync byte of the kept position, which is not
+                                         passed on, so the packet in progress completes
+   A bit with ``restart``                At once, a partly received codeword is discarded
+   Flush or reset                        At once
+   ====================================  ===============================================================
+
+A confirmation of another phase is a sync byte, of either value, at a
+position other than the kept one, whose hunting entry after the step has a
+run of at least ``i_sync_confirm`` (0 acts as 1) and a confirmed packet
+counter. Every such sync byte while sync is held counts once, whatever its
+position. The count of confirmations and the count of misses restart at zero
+when sync is gained. Sync bytes at the kept position never count as
+confirmations, and confirmations never clear the count of misses.
+
+A bit with ``restart`` drops sync at once, restarts the search with that bit
+at position 0 and discards a partly received codeword. Because the search
+runs on while sync is held, the sync byte of another phase that follows a
+loss gains sync at once when its entry already holds the required run.
+
+3.4 Slip without a restart mark
+-------------------------------
+
+When the decoded stream loses or gains bits with no ``restart`` mark (for
+instance a symbol missing from the ADC stream), the kept phase is dead and the
+new phase is found by the search. Let packet 0 be the first packet of the new
+phase whose sync byte arrives whole after the slip, let g (0 to 7) be the
+index of the first group start among packets 0 to 7, and let C be
+``i_sync_confirm`` (0 acts as 1). With every sync byte of the new phase
+received without error from packet 0 on, the events fall at the following
+packets of the new phase, each counted at its sync byte.
+
+.. table:: Events after a slip
+
+   ======================================  ===========================================================
+   Event                                   Packet, at the latest
+   ======================================  ===========================================================
+   First confirmation of the new phase     k0 = max(g + 8, C − 1)
+   Confirmation O                          k0 + O − 1
+   Sync lost at the kept position          Within the next packet
+   Sync gained at the new phase            k0 + O
+   First codeword passed on                n = g + 8 · ⌈(k0 + O − g) / 8⌉, the first group start
+                                           at or after the gain
+   First byte of codeword n leaves the     At the sync byte of packet n + 11, plus the latency of
+   decoder                                 section 8
+   ======================================  ===========================================================
+
+Over every group phase g the first packet of the new phase therefore leaves
+the decoder once packet D has arrived, where
+
+   D = 26 + 8 · ⌈(O + max(0, C − 9)) / 8⌉
+
+At the reset values (C = 3, O = 3) D is 34 packets, about 1.8 symbols in 8K
+64-QAM rate 7/8 (19.46 packets a symbol) and about 37 symbols in 2K QPSK rate
+1/2 (0.93 packets a symbol). A stale entry at the new position can only bring
+the confirmation earlier, because a confirmed counter needs 0xB8 bytes
+exactly eight packets apart.
+
+Between the slip and the loss of sync the kept phase goes on passing packets.
+Their codewords are assembled from bytes of both sides of the slip, so RS
+flags them uncorrectable (a random word is decoded as correct with a
+probability below 10^-5). Codewords whose bytes were all received before the
+slip are delivered correct, and codewords 0 to n − 1 of the new phase never
+leave. Packets leave in order and none twice, because every packet of the new
+phase follows every packet of the kept phase in the transmitted stream when
+bits are lost.
+
+A slip by a whole number of packets that is not a multiple of 8 keeps the
+bit position and moves only the group phase. The kept counter then sees the
+other sync value at two packets of eight, the entry of the kept position
+stays confirmed with the old count, and sync is neither lost nor
+re-phased, so the descrambler runs at the wrong group phase. A whole
+symbol never gives such a slip, because no mode, constellation and rate
+carries a multiple of 17 bits in one symbol, and 1632 is a multiple of 17.
+
+3.5 Erased pairs
+----------------
+
+A missed sync byte next to erased pairs (``near_erase``) is a miss like any
+other. The hold of H packets covers the erasures that a tuner step or a fade
+causes, and the flag acts only on codeword decisions (section 5).
 
 4. Forney deinterleaver
 =======================
@@ -134,16 +234,17 @@ starts a group and whose bytes all arrived after lock, once the packet
 counter is confirmed. Because every codeword is delayed by 11 packets, this
 is decided at the sync byte of packet n + 11 for codeword n. From then on
 every codeword leaves, correct or flagged, until sync is lost or a restart
-arrives.
+arrives. A missed sync byte while sync is held changes neither the fill
+count nor the branch of any byte.
 
 The ``delivering`` status is set in the cycle after the first byte of the
 first codeword after lock leaves the descrambler for the packet FIFO, and it
-is cleared with ``sync`` (loss of sync, a restart bit or a flush). The lock
-state machine enters LOCKED on it, so a receiver that reports lock is always
-delivering packets. The time from lock to ``delivering`` is the Forney fill
+is cleared with ``sync`` (loss of sync, a restart bit or a flush). It stays
+set while sync is held through misses. The lock state machine enters LOCKED
+on it, so a receiver that reports lock is always delivering packets. The time from lock to ``delivering`` is the Forney fill
 of 11 packets, the wait for the next group start (up to 7 packets, and until
-the counter is confirmed) and the decoder latency of section 8. A lock on data bytes that happen to match a sync value is never
-confirmed and produces no output.
+the counter is confirmed) and the decoder latency of section 8. A lock on data bytes that happen to match
+a sync value is never confirmed and produces no output.
 
 5. Reed-Solomon decoder
 =======================
@@ -246,7 +347,9 @@ The unit reads the following register fields.
    Field           Bits    Use
    ==============  ======  ===========================================================
    sync_confirm    4       Consecutive sync bytes at one position for lock, 0 acts as 1
-   sync_miss       4       Consecutive missed sync bytes that lose sync, 0 acts as 1
+   sync_other      4       Confirmations of another phase that lose sync, 0 acts as 1
+   sync_hold       8       Misses in a row at the kept position that lose sync, 4 packets
+                           per LSB, 0 acts as 1
    ed_seed         15      Descrambler seed, sampled at every group start
    ==============  ======  ===========================================================
 
@@ -258,7 +361,7 @@ and restart at reset and flush.
    ================  ==============================================================
    Field             Meaning
    ================  ==============================================================
-   sync              Sync search locked
+   sync              Sync held, also while it is held through misses
    delivering        Sync is held and a packet has left the decoder since it was
                      gained
    packet_count      Codewords decoded, correct or not
@@ -303,16 +406,20 @@ The unit handles the following cases.
    0xB8 byte of a group start destroyed          Counter runs on, the group is descrambled right
    0x47 corrupted into 0xB8 before confirmation  Counter phased again by the next 0xB8, output
                                                  waits for its confirmation
-   Fewer than ``i_sync_miss`` missed sync bytes  Packets continue, sync byte corrected by RS
-   Missed sync byte with ``near_erase``          Not counted as a miss, up to 24 in a row,
-                                                 packets continue, codewords with more
-                                                 than 8 flagged bytes are flagged
-   ``i_sync_miss`` consecutive misses            Sync lost at a codeword boundary
-   ``restart`` on a bit                          Lock, counter and fill restart, partial codeword
-                                                 discarded
+   Fewer than H misses in a row                  Phase, counter and deinterleaver kept, every
+                                                 packet passed on, correct or flagged
+   Sync value at the kept position that is not   A miss
+   the expected one
+   H misses in a row                             Sync lost at a codeword boundary
+   Misses next to erased pairs                   Misses as any other, codewords with more than
+                                                 8 flagged bytes are flagged
+   Slip of the bit stream with no ``restart``    Sync lost after O confirmations of the new
+                                                 phase and gained on it (section 3.4)
+   ``restart`` on a bit                          Sync lost at once, counter and fill restart,
+                                                 partial codeword discarded
    Data bytes matching a sync value              With a low ``i_sync_confirm`` lock may be
                                                  declared on data, never confirmed, and lost
-                                                 after ``i_sync_miss`` misses
+                                                 after H misses or O confirmations elsewhere
    FIFO full at a first byte                     Whole packet dropped and counted
    Flush during output                           Packet on the bus completes, stored packets are
                                                  delivered, a partly written packet is discarded
@@ -326,8 +433,9 @@ AXI4-Stream hold rules, the output queue and packet count bounds, whole-packet
 admission, the FIFO state after a flush, the sync byte on branch 0, lock on a
 sync byte, a confirmed packet counter that only advances, output starting at a
 group start, a stage receiving a codeword only when idle, a
-constant error flag within a packet, a 0x47 output sync byte and
-``delivering`` only with ``sync``.
+constant error flag within a packet, a 0x47 output sync byte,
+``delivering`` only with ``sync``, bounded counts of misses and
+confirmations, and a kept position that moves only while sync is not held.
 
 13. Verification
 ================
