@@ -6,20 +6,21 @@ module cdm_outer
   import cdm_pkg::*;
   import cdm_outer_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_flush,
-    input  logic                          i_bit_valid,
-    input  bit_beat_t                     i_bit,
-    input  logic          [          3:0] i_sync_confirm,
-    input  logic          [          3:0] i_sync_miss,
-    input  logic          [ED_SEED_W-1:0] i_ed_seed,
-    output logic                          o_ts_tvalid,
-    input  logic                          i_ts_tready,
-    output logic          [          7:0] o_ts_tdata,
-    output logic                          o_ts_tlast,
-    output logic          [          1:0] o_ts_tuser,
-    output outer_status_t                 o_status
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_flush,
+    input  logic                           i_bit_valid,
+    input  bit_beat_t                      i_bit,
+    input  logic          [           3:0] i_sync_confirm,
+    input  logic          [   OTHER_W-1:0] i_sync_other,
+    input  logic          [HOLD_REG_W-1:0] i_sync_hold,
+    input  logic          [ ED_SEED_W-1:0] i_ed_seed,
+    output logic                           o_ts_tvalid,
+    input  logic                           i_ts_tready,
+    output logic          [           7:0] o_ts_tdata,
+    output logic                           o_ts_tlast,
+    output logic          [           1:0] o_ts_tuser,
+    output outer_status_t                  o_status
 );
 
   // ---------------------------------------------------------------------------
@@ -41,7 +42,8 @@ module cdm_outer
       .i_bit_valid   (i_bit_valid),
       .i_bit         (i_bit),
       .i_sync_confirm(i_sync_confirm),
-      .i_sync_miss   (i_sync_miss),
+      .i_sync_other  (i_sync_other),
+      .i_sync_hold   (i_sync_hold),
       .o_byte_valid  (sync_valid),
       .o_byte        (sync_byte),
       .o_byte_first  (sync_first),

@@ -15,13 +15,13 @@ package cdm_outer_pkg;
   localparam int unsigned GROUP_W = 3;
   localparam logic [7:0] SYNC_BYTE = 8'h47;
   localparam logic [7:0] SYNC_BYTE_INVERTED = 8'hB8;
-  localparam int unsigned MISS_W = 4;
   localparam int unsigned RUN_MAX = 15;
 
-  // Missed sync bytes excused in a row near an erasure, one 8K symbol at
-  // 64-QAM rate 7/8 and its margins
-  localparam int unsigned EXCUSE_LIMIT = 24;
-  localparam int unsigned EXCUSE_W = $clog2(EXCUSE_LIMIT + 1);
+  // Sync hold, misses counted in packets, 4 per LSB of the register
+  localparam int unsigned HOLD_REG_W = 8;
+  localparam int unsigned HOLD_LSB_W = 2;
+  localparam int unsigned HOLD_W = HOLD_REG_W + HOLD_LSB_W;
+  localparam int unsigned OTHER_W = 4;
 
   // Packet counter, modulo 8, phased by a 0xB8 and confirmed by the next one
   typedef struct packed {

@@ -6,21 +6,22 @@ module cdm_outer_sync
   import cdm_pkg::*;
   import cdm_outer_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_flush,
-    input  logic                    i_bit_valid,
-    input  bit_beat_t               i_bit,
-    input  logic      [        3:0] i_sync_confirm,
-    input  logic      [        3:0] i_sync_miss,
-    output logic                    o_byte_valid,
-    output logic      [        7:0] o_byte,
-    output logic                    o_byte_first,
-    output logic                    o_byte_erase,
-    output logic                    o_lock_start,
-    output logic      [GROUP_W-1:0] o_group,
-    output logic                    o_group_valid,
-    output logic                    o_lock
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_flush,
+    input  logic                       i_bit_valid,
+    input  bit_beat_t                  i_bit,
+    input  logic      [           3:0] i_sync_confirm,
+    input  logic      [   OTHER_W-1:0] i_sync_other,
+    input  logic      [HOLD_REG_W-1:0] i_sync_hold,
+    output logic                       o_byte_valid,
+    output logic      [           7:0] o_byte,
+    output logic                       o_byte_first,
+    output logic                       o_byte_erase,
+    output logic                       o_lock_start,
+    output logic      [   GROUP_W-1:0] o_group,
+    output logic                       o_group_valid,
+    output logic                       o_lock
 );
 
   localparam int unsigned HUNT_W = $bits(hunt_entry_t);
@@ -64,8 +65,9 @@ module cdm_outer_sync
   // ---------------------------------------------------------------------------
   // Hunting position
   // ---------------------------------------------------------------------------
-  // The first pass after a restart reads stale entries, so they count as
-  // empty until the position counter wraps once.
+  // The search runs on every bit, also while sync is held. The first pass
+  // after a restart reads stale entries, so they count as empty until the
+  // position counter wraps once.
   logic                    locked_r;
   logic                    locked_nxt;
   logic [PACKET_BIT_W-1:0] position_r;
@@ -76,9 +78,11 @@ module cdm_outer_sync
   logic                    hunting;
   logic                    lose_lock;
   logic                    gain_lock;
+  logic                    track;
+  logic                    sync_slot;
 
-  assign hunting      = i_bit_valid && (i_bit.restart || !locked_r);
-  assign hunt_restart = (i_bit_valid && i_bit.restart) || lose_lock;
+  assign hunting      = i_bit_valid;
+  assign hunt_restart = i_bit_valid && i_bit.restart;
 
   always_comb begin
     position_nxt   = position_r;
@@ -92,11 +96,8 @@ module cdm_outer_sync
       end
     end
     if (hunt_restart) begin
-      position_nxt   = '0;
+      position_nxt   = PACKET_BIT_W'(1);
       first_pass_nxt = 1'b1;
-    end
-    if (i_bit_valid && i_bit.restart) begin
-      position_nxt = PACKET_BIT_W'(1);
     end
   end
 
@@ -118,6 +119,8 @@ module cdm_outer_sync
   logic                           visit_sync_r;
   logic                           visit_inverted_r;
   logic                           visit_fresh_r;
+  logic                           visit_free_r;
+  logic                           visit_other_r;
   logic        [PACKET_BIT_W-1:0] visit_addr;
   logic                           visit_fresh;
   hunt_entry_t                    entry_read;
@@ -136,12 +139,16 @@ module cdm_outer_sync
       visit_sync_r     <= 1'b0;
       visit_inverted_r <= 1'b0;
       visit_fresh_r    <= 1'b0;
+      visit_free_r     <= 1'b0;
+      visit_other_r    <= 1'b0;
     end else begin
       visit_r          <= hunting;
       visit_addr_r     <= visit_addr;
       visit_sync_r     <= is_sync && !(visit_fresh && visit_addr < PACKET_BIT_W'(7));
       visit_inverted_r <= is_inverted;
       visit_fresh_r    <= visit_fresh;
+      visit_free_r     <= !locked_r || i_bit.restart;
+      visit_other_r    <= track && !sync_slot;
     end
   end
 
@@ -170,36 +177,43 @@ module cdm_outer_sync
     end
   end
 
-  // Lock on the sync byte that completes the confirmation run
+  // Lock on the sync byte that completes the confirmation run, and count the
+  // same event at any other position while sync is held
   logic [3:0] confirm_limit;
+  logic       confirmed_run;
+  logic       other_confirm;
 
   assign confirm_limit = (i_sync_confirm == '0) ? 4'd1 : i_sync_confirm;
-  assign gain_lock     = visit_r && visit_sync_r && (entry_new.run >= confirm_limit);
+  assign confirmed_run = visit_r && visit_sync_r && (entry_new.run >= confirm_limit);
+  assign gain_lock     = confirmed_run && visit_free_r;
+  assign other_confirm = confirmed_run && visit_other_r && entry_new.group.confirmed;
 
   // ---------------------------------------------------------------------------
-  // Locked tracking
+  // Held sync
   // ---------------------------------------------------------------------------
   logic         [PACKET_BIT_W-1:0] packet_bit_r;
   logic         [PACKET_BIT_W-1:0] packet_bit_nxt;
-  logic         [      MISS_W-1:0] miss_r;
-  logic         [      MISS_W-1:0] miss_nxt;
+  logic         [      HOLD_W-1:0] miss_r;
+  logic         [      HOLD_W-1:0] miss_nxt;
+  logic         [      HOLD_W-1:0] hold_limit;
+  logic         [     OTHER_W-1:0] other_r;
+  logic         [     OTHER_W-1:0] other_limit;
   group_state_t                    group_r;
   group_state_t                    group_nxt;
-  logic         [      MISS_W-1:0] miss_limit;
-  logic         [    EXCUSE_W-1:0] excused_r;
-  logic         [    EXCUSE_W-1:0] excused_nxt;
-  logic                            excuse;
-  logic                            track;
-  logic                            sync_slot;
   logic                            byte_done;
+  logic                            expect_inverted;
+  logic                            expected;
+  logic                            hold_lost;
+  logic                            other_lost;
   logic                            byte_valid_nxt;
   logic                            byte_first_nxt;
   logic                            byte_erase_nxt;
   logic                            lock_start_nxt;
   logic         [             7:0] byte_nxt;
 
-  assign miss_limit = (i_sync_miss == '0) ? MISS_W'(1) : i_sync_miss;
-  assign track      = i_bit_valid && !i_bit.restart && locked_r;
+  assign hold_limit  = (i_sync_hold == '0) ? HOLD_W'(1 << HOLD_LSB_W) : {i_sync_hold, HOLD_LSB_W'(0)};
+  assign other_limit = (i_sync_other == '0) ? OTHER_W'(1) : i_sync_other;
+  assign track = i_bit_valid && !i_bit.restart && locked_r;
 
   always_comb begin
     packet_bit_nxt = packet_bit_r;
@@ -213,15 +227,19 @@ module cdm_outer_sync
   assign sync_slot = (packet_bit_nxt == PACKET_BIT_W'(7));
   assign byte_done = (packet_bit_nxt[2:0] == 3'd7);
 
-  // A miss next to an erased stretch is not counted, up to EXCUSE_LIMIT in a
-  // row, so that a real loss under continuous erasure still drops sync.
-  assign excuse    = i_bit.near_erase && (32'(excused_r) < EXCUSE_LIMIT);
-  assign lose_lock = track && sync_slot && !is_sync && !excuse && (miss_r + 1'b1 >= miss_limit);
+  // At the kept position only the byte the confirmed counter expects is a
+  // sync byte, so a random 0x47 or 0xB8 in a dead phase keeps no sync.
+  assign expect_inverted = group_r.count == GROUP_W'(7);
+  assign expected = group_r.confirmed ? (window_nxt == (expect_inverted ? SYNC_BYTE_INVERTED : SYNC_BYTE))
+                                      : is_sync;
+
+  assign hold_lost = !expected && (miss_r + 1'b1 >= hold_limit);
+  assign other_lost = other_r >= other_limit;
+  assign lose_lock = track && sync_slot && (hold_lost || other_lost);
 
   always_comb begin
     locked_nxt     = locked_r;
     miss_nxt       = miss_r;
-    excused_nxt    = excused_r;
     group_nxt      = group_r;
     byte_valid_nxt = 1'b0;
     byte_first_nxt = 1'b0;
@@ -231,15 +249,8 @@ module cdm_outer_sync
 
     if (track) begin
       if (sync_slot) begin
-        group_nxt = group_step(group_r, is_inverted);
-        if (is_sync) begin
-          miss_nxt    = '0;
-          excused_nxt = '0;
-        end else if (excuse) begin
-          excused_nxt = excused_r + 1'b1;
-        end else begin
-          miss_nxt = miss_r + 1'b1;
-        end
+        group_nxt      = group_step(group_r, is_inverted);
+        miss_nxt       = expected ? '0 : miss_r + 1'b1;
         byte_first_nxt = 1'b1;
       end
       byte_valid_nxt = byte_done && !lose_lock;
@@ -249,7 +260,6 @@ module cdm_outer_sync
     if (gain_lock) begin
       locked_nxt     = 1'b1;
       miss_nxt       = '0;
-      excused_nxt    = '0;
       group_nxt      = entry_new.group;
       byte_valid_nxt = 1'b1;
       byte_first_nxt = 1'b1;
@@ -263,12 +273,20 @@ module cdm_outer_sync
     end
   end
 
+  // Confirmations of other phases, saturating
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || gain_lock || hunt_restart) begin
+      other_r <= '0;
+    end else if (other_confirm && (other_r != '1)) begin
+      other_r <= other_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       locked_r     <= 1'b0;
       packet_bit_r <= '0;
       miss_r       <= '0;
-      excused_r    <= '0;
       group_r      <= '0;
       o_byte_valid <= 1'b0;
       o_byte_first <= 1'b0;
@@ -278,7 +296,6 @@ module cdm_outer_sync
     end else begin
       locked_r     <= locked_nxt;
       miss_r       <= miss_nxt;
-      excused_r    <= excused_nxt;
       group_r      <= group_nxt;
       o_byte_valid <= byte_valid_nxt;
       o_byte_first <= byte_first_nxt;
@@ -335,12 +352,44 @@ module cdm_outer_sync
   assert property (p_confirmed_counter_runs)
   else $error("cdm_outer_sync: confirmed packet counter moved");
 
-  property p_excuse_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) 32'(excused_r) <= EXCUSE_LIMIT;
+  property p_miss_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) 32'(miss_r) <= (1 << HOLD_W) - (1 << HOLD_LSB_W);
   endproperty
-  a_excuse_bounded :
-  assert property (p_excuse_bounded)
-  else $error("cdm_outer_sync: excused misses past the limit");
+  a_miss_bounded :
+  assert property (p_miss_bounded)
+  else $error("cdm_outer_sync: miss count past the largest hold");
+
+  property p_other_saturates;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) other_r == '1 && !gain_lock && !hunt_restart
+        |=> other_r == '1;
+  endproperty
+  a_other_saturates :
+  assert property (p_other_saturates)
+  else $error("cdm_outer_sync: confirmation count wrapped");
+
+  property p_no_confirm_at_kept;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) track && sync_slot |=> !visit_other_r;
+  endproperty
+  a_no_confirm_at_kept :
+  assert property (p_no_confirm_at_kept)
+  else $error("cdm_outer_sync: kept position counted as another phase");
+
+  // The kept position keeps its distance to the search position while held
+  logic [PACKET_BIT_W-1:0] kept_offset;
+
+  assign kept_offset = (position_r >= packet_bit_r) ? position_r - packet_bit_r
+                                                    : PACKET_BIT_W'(32'(position_r) + PACKET_BITS - 32'(packet_bit_r));
+
+  property p_kept_position;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) locked_r && $past(
+        locked_r
+    ) |-> kept_offset == $past(
+        kept_offset
+    );
+  endproperty
+  a_kept_position :
+  assert property (p_kept_position)
+  else $error("cdm_outer_sync: kept position moved while sync is held");
 `endif
 
 endmodule

@@ -86,6 +86,23 @@ def main():
             print(f"METRIC reset_lost {len(packets) - count}")
             packets = packets[:count]
             reset_seen = True
+        if "slip" in segment:
+            # The new phase against the bound, on the received packets
+            slip = segment["slip"]
+            own = received[position:position + len(packets)]
+            after = [int(d[2:10], 16) for f, d in own if not f and int(d[2:10], 16) >= slip["packet_zero"]]
+            before = [int(d[2:10], 16) for f, d in own if not f and int(d[2:10], 16) < slip["packet_zero"]]
+            if not after or not before:
+                print(f"segment {number} ({segment['kind']}): no packet before or after the slip")
+                mismatches += 1
+            else:
+                first = after[0] - slip["packet_zero"]
+                print(f"METRIC {segment['kind'].replace(' ', '_')}_first_packet {first}")
+                print(f"METRIC {segment['kind'].replace(' ', '_')}_missing {after[0] - before[-1] - 1}")
+                if first > slip["first_bound"]:
+                    print(f"segment {number}: first packet of the new phase is packet {first}, "
+                          f"bound {slip['first_bound']}")
+                    mismatches += 1
         for offset, packet in enumerate(packets):
             if position >= len(received):
                 print(f"segment {number}: packet {packet['index']} missing")

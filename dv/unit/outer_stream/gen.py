@@ -31,6 +31,10 @@ HUNT_PACKETS = 150
 ERROR_PACKETS = 64
 FLUSH_PACKETS = 54
 NOISE_PACKETS = 10
+HOLD_RESET = 0x80
+OTHER_RESET = 3
+# Bits of one symbol in 8K 64-QAM rate 7/8 and in 2K QPSK rate 1/2
+SLIP_BITS = (31752, 1512)
 
 
 def random_errors(rng, count):
@@ -68,8 +72,8 @@ def main():
             lead = int(rng.integers(8, 40)) if confirm == 1 else int(rng.integers(1, ref.PACKET_BITS))
             start = packet * ref.PACKET_BITS - lead
         end = (packet + PHASE_SEGMENT_PACKETS) * ref.PACKET_BITS + int(rng.integers(8, 1600))
-        segments.append({"start": start, "end": end, "confirm": confirm, "miss": 4,
-                         "seed": STANDARD_SEED,
+        segments.append({"start": start, "end": end, "confirm": confirm,
+                         "other": OTHER_RESET, "hold": HOLD_RESET, "seed": STANDARD_SEED,
                          "kind": "gap of 126" if phase is None else f"phase {phase}"})
         packet = end // ref.PACKET_BITS + int(rng.integers(3, 7))
         if (packet - end // ref.PACKET_BITS) % ref.GROUP == 0:
@@ -79,28 +83,46 @@ def main():
     # before the sync bytes are found
     start = packet * ref.PACKET_BITS + int(rng.integers(0, ref.PACKET_BITS))
     end = start + HUNT_PACKETS * ref.PACKET_BITS
-    segments.append({"start": start, "end": end, "confirm": 1, "miss": 2,
+    segments.append({"start": start, "end": end, "confirm": 1, "other": 1, "hold": 1,
                      "seed": STANDARD_SEED, "kind": "hunt through data"})
     packet = end // ref.PACKET_BITS + 3
     hunt_segments = len(plan) + 1
 
-    # Erased stretches replace the received bits with zeros, as the Viterbi
-    # decoder gives for erased pairs, or with noise. Flagged, 20 sync bytes in
-    # a row are excused and sync is kept, and the codewords made wholly of
-    # zeros must leave flagged. In the second segment 40 flagged packets
-    # outlast the excuse limit, and later 6 unflagged missed sync bytes lose
-    # sync at the miss count.
-    for kind, spans in (("erased sync bytes", [(20, 40, True, "zeros")]),
-                        ("loss under erasure", [(20, 60, True, "noise"),
-                                                (80, 86, False, "noise")])):
-        start = packet * ref.PACKET_BITS - int(rng.integers(1, ref.PACKET_BITS))
-        end = (packet + 110) * ref.PACKET_BITS + int(rng.integers(8, 1600))
+    # Held sync. Erased stretches replace the received bits with zeros, as the
+    # Viterbi decoder gives for erased pairs, or with noise. 20 flagged
+    # packets of zeros and 40 unflagged packets of noise keep sync, and the
+    # codewords made wholly of zeros must leave flagged. The next segment
+    # follows the noise burst without a gap, so only its restart mark can
+    # lose sync. At a hold of 12 packets a burst of 20 loses sync, although
+    # two of its kept-position bytes are the sync value not expected there.
+    # A symbol is then removed from the stream with no restart mark.
+    wrong_sync = (2, 8)
+    for kind, spans, hold, removed, confirm, other in (
+            ("erased sync bytes", [(20, 40, True, "zeros")], HOLD_RESET, 0, 3, OTHER_RESET),
+            ("noise burst kept", [(20, 60, False, "noise")], HOLD_RESET, 0, 3, OTHER_RESET),
+            ("restart in step", [], HOLD_RESET, 0, 3, OTHER_RESET),
+            ("hold lost", [(30, 50, False, "noise")], 3, 0, 3, OTHER_RESET),
+            ("slip 8K", [], HOLD_RESET, SLIP_BITS[0], 3, OTHER_RESET),
+            ("slip 2K", [], HOLD_RESET, SLIP_BITS[1], 10, 5)):
+        if kind == "restart in step":
+            start = segments[-1]["end"]
+            packet = -(-start // ref.PACKET_BITS)
+        else:
+            start = packet * ref.PACKET_BITS - int(rng.integers(1, ref.PACKET_BITS))
         offset = packet * ref.PACKET_BITS - start
-        segments.append({"start": start, "end": end, "confirm": 3, "miss": 4,
-                         "seed": STANDARD_SEED, "kind": kind,
-                         "spans": [(offset + first * ref.PACKET_BITS - 100,
-                                    offset + last * ref.PACKET_BITS + 100, flagged, fill)
-                                   for first, last, flagged, fill in spans]})
+        length = 110 if kind != "restart in step" else 60
+        end = (packet + length) * ref.PACKET_BITS + int(rng.integers(8, 1600)) + removed
+        segment = {"start": start, "end": end, "confirm": confirm, "other": other,
+                   "hold": hold, "seed": STANDARD_SEED, "kind": kind,
+                   "spans": [(offset + first * ref.PACKET_BITS - 100,
+                              offset + last * ref.PACKET_BITS + 100, flagged, fill)
+                             for first, last, flagged, fill in spans]}
+        if kind == "hold lost":
+            segment["wrong_sync"] = [offset + (30 + k) * ref.PACKET_BITS for k in wrong_sync]
+        if removed:
+            cut = offset + 40 * ref.PACKET_BITS + int(rng.integers(0, ref.PACKET_BITS))
+            segment["removed"] = (cut, removed)
+        segments.append(segment)
         packet = end // ref.PACKET_BITS + 5
 
     # One phase segment ends in a reset instead of a restart alone
@@ -114,14 +136,17 @@ def main():
     error_first = packet
     error_start = packet * ref.PACKET_BITS - 40
     error_end = (packet + ERROR_PACKETS) * ref.PACKET_BITS + 800
-    segments.append({"start": error_start, "end": error_end, "confirm": 10, "miss": 3,
-                     "seed": error_seed, "kind": "errors", "flushed": True})
+    segments.append({"start": error_start, "end": error_end, "confirm": 10,
+                     "other": OTHER_RESET, "hold": HOLD_RESET, "seed": error_seed,
+                     "kind": "errors", "flushed": True})
 
     # After the flush the stream continues without a gap, then turns to noise
+    # that loses sync at a hold of 4 packets
     flush_start = error_end
     flush_end = (error_end // ref.PACKET_BITS + FLUSH_PACKETS) * ref.PACKET_BITS
-    segments.append({"start": flush_start, "end": flush_end, "confirm": 3, "miss": 3,
-                     "seed": STANDARD_SEED, "kind": "after flush", "noise": True})
+    segments.append({"start": flush_start, "end": flush_end, "confirm": 3,
+                     "other": OTHER_RESET, "hold": 1, "seed": STANDARD_SEED,
+                     "kind": "after flush", "noise": True})
 
     total_packets = flush_end // ref.PACKET_BITS + 2
 
@@ -152,7 +177,7 @@ def main():
                                        for p in rng.choice(np.arange(1, 204), 11, replace=False)]
     # 0x47 turned into 0xB8 after lock
     errors[group_hit + 10] = [(0, ref.SYNC ^ ref.SYNC_INVERTED)]
-    # Two missed sync bytes in a row, below the loss count of 3
+    # Two missed sync bytes in a row, held
     errors[group_hit + 12] = [(0, 0x01), (40, 0x11)]
     errors[group_hit + 13] = [(0, 0x10)]
     # Correctable and uncorrectable codewords around them
@@ -179,18 +204,28 @@ def main():
     expected = []
     for number, segment in enumerate(segments):
         bits = tx_bits[segment["start"]:segment["end"]].copy()
+        removed = segment.get("removed")
+        if removed:
+            cut, count = removed
+            bits = np.concatenate([bits[:cut], bits[cut + count:]])
         if segment.get("noise"):
             bits = np.concatenate([bits, rng.integers(0, 2, NOISE_PACKETS * ref.PACKET_BITS)])
         near = np.zeros(len(bits), dtype=bool)
         for first, last, flagged, fill in segment.get("spans", []):
             bits[first:last] = rng.integers(0, 2, last - first) if fill == "noise" else 0
             near[first:last] = flagged
+        for offset in segment.get("wrong_sync", []):
+            # The sync value the kept counter does not expect at this packet
+            group_start = (segment["start"] + offset) // ref.PACKET_BITS % ref.GROUP == 0
+            value = ref.SYNC if group_start else ref.SYNC_INVERTED
+            bits[offset:offset + 8] = np.unpackbits(np.array([value], dtype=np.uint8))
         emitted, status, lock = ref.segment_output(bits, segment["start"], segment["confirm"],
-                                                   segment["miss"], segment["seed"], near)
+                                                   segment["other"], segment["hold"],
+                                                   segment["seed"], near, removed)
         segment_flags = [int(b) * FLAG_VALUE + int(e) * FLAG_ERASE for b, e in zip(bits, near)]
         segment_flags[0] |= FLAG_RESTART
-        config.append(f"{len(flags):x} {segment['confirm']:x} {segment['miss']:x} "
-                      f"{segment['seed']:x}\n")
+        config.append(f"{len(flags):x} {segment['confirm']:x} {segment['other']:x} "
+                      f"{segment['hold']:x} {segment['seed']:x}\n")
         if segment.get("flushed") or segment.get("reset"):
             # Stall the sink three packets before the end, flush at the end
             segment_flags[-3 * ref.PACKET_BITS] |= FLAG_STALL
@@ -203,8 +238,8 @@ def main():
         for index, fail, data in emitted:
             if not fail:
                 assert data == transport[index], f"model lost packet {index}"
-        episodes = ref.find_locks(bits, segment["confirm"], segment["miss"], near)
-        expected.append({
+        episodes = ref.find_locks(bits, segment["confirm"], segment["other"], segment["hold"])
+        entry = {
             "kind": segment["kind"],
             "episodes": len(episodes),
             "lost": [lost for _, _, lost in episodes],
@@ -213,9 +248,21 @@ def main():
             "reset": bool(segment.get("reset")),
             "status": status,
             "packets": [{"index": i, "fail": f, "data": d.hex()} for i, f, d in emitted],
-        })
+        }
+        if removed:
+            # Packet 0 of the new phase is the first whose sync byte follows
+            # the slip whole, and the bound is that of the outer decoder
+            # datasheet, section 3.4, on the first packet passed on
+            cut, count = removed
+            packet_zero = -(-(segment["start"] + cut + count) // ref.PACKET_BITS)
+            confirm_limit = max(segment["confirm"], 1)
+            other_limit = max(segment["other"], 1)
+            first_bound = 15 + 8 * -(-(other_limit + max(0, confirm_limit - 9)) // ref.GROUP)
+            entry["slip"] = {"packet_zero": packet_zero, "first_bound": first_bound}
+        expected.append(entry)
         print(f"segment {number} ({segment['kind']}): lock at packet {lock}, "
-              f"{len(emitted)} packets, {status['uncorrectable']} uncorrectable")
+              f"{len(emitted)} packets, {status['uncorrectable']} uncorrectable, "
+              f"lost {entry['lost']}")
 
     assert all(len(e["packets"]) >= ref.GROUP for e in expected)
     phases = {-(-s["start"] // ref.PACKET_BITS) % ref.GROUP for s in segments[:len(plan)]}
@@ -224,10 +271,15 @@ def main():
     hunt = expected[len(plan)]
     assert hunt["lock"] == -1 and hunt["packets"], "the hunt segment never locked on data"
 
-    erased = [e for e in expected if e["kind"] == "erased sync bytes"][0]
-    assert erased["lost"] == [False], "erased sync bytes lost sync"
-    loss = [e for e in expected if e["kind"] == "loss under erasure"][0]
-    assert loss["lost"] == [True, True, False], "loss under erasure did not lose sync twice"
+    by_kind = {e["kind"]: e for e in expected}
+    assert by_kind["erased sync bytes"]["lost"] == [False], "erased sync bytes lost sync"
+    assert by_kind["noise burst kept"]["lost"] == [False], "the noise burst lost sync"
+    burst = by_kind["noise burst kept"]["packets"]
+    assert [p["index"] for p in burst] == list(range(burst[0]["index"], burst[-1]["index"] + 1))
+    assert any(p["fail"] for p in burst), "the noise burst flagged no packet"
+    assert by_kind["hold lost"]["lost"][0], "the hold did not lose sync"
+    for kind in ("slip 8K", "slip 2K"):
+        assert by_kind[kind]["lost"] == [True, False], f"{kind}: {by_kind[kind]['lost']}"
 
     (outdir / "stim.hex").write_text("".join(f"{f:02x}\n" for f in flags))
     (outdir / "stim_count.txt").write_text(f"{len(flags)} {len(config)}\n")

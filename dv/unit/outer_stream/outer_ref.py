@@ -18,7 +18,8 @@ SYNC = 0x47
 SYNC_INVERTED = 0xB8
 TEI = 0x80
 RUN_MAX = 15
-EXCUSE_LIMIT = 24
+OTHER_MAX = 15
+HOLD_PACKETS_PER_LSB = 4
 
 CODEC = reedsolo.RSCodec(PARITY_BYTES, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
 
@@ -130,81 +131,87 @@ def group_step(state, inverted):
 EMPTY_GROUP = (False, False, 0)
 
 
-def find_locks(bits, confirm, miss, near=None):
-    # Runs the bit-position hunt and the locked check over one segment that
+def find_locks(bits, confirm, other, hold):
+    # Runs the bit-position search and the held sync over one segment that
     # starts with a restart. Returns one (lock bit, packet states, lost) per
     # lock: lock bit is the segment offset of the last bit of the locking
     # sync byte, packet states the counter state after each checked sync byte
-    # (entry 0 is the locking byte) and lost whether sync was lost. near marks
-    # the bits that carry near_erase.
+    # (entry 0 is the locking byte) and lost whether sync was lost, in which
+    # case the last checked sync byte is not passed on. The search runs on
+    # every bit whether sync is held or not.
     length = len(bits)
-    if near is None:
-        near = np.zeros(length, dtype=bool)
     values = np.zeros(length, dtype=np.int32)
     for shift in range(8):
         values[7:] |= bits[7 - shift:length - shift].astype(np.int32) << shift
     sync = (values == SYNC) | (values == SYNC_INVERTED)
     sync[:7] = False
     confirm_limit = max(confirm, 1)
-    miss_limit = max(miss, 1)
+    other_limit = max(other, 1)
+    hold_limit = HOLD_PACKETS_PER_LSB * max(hold, 1)
 
     episodes = []
     entries = [(0, EMPTY_GROUP)] * PACKET_BITS
-    position, first_pass = 0, True
-    n = 0
-    while n < length:
-        fresh = first_pass
-        hit = bool(sync[n]) and not (fresh and position < 7)
-        old = (0, EMPTY_GROUP) if fresh else entries[position]
+    held = False
+    kept_slot = 0
+    states = []
+    lock_bit = 0
+    misses = 0
+    others = 0
+    for n in range(length):
+        position = n % PACKET_BITS
+        held_before = held
+        at_kept = held and n == kept_slot
+
+        # Kept position: only the byte the counter expects is a sync byte
+        if at_kept:
+            state = states[-1]
+            if state[1]:
+                wanted = SYNC_INVERTED if state[2] == GROUP - 1 else SYNC
+                expected = values[n] == wanted
+            else:
+                expected = bool(sync[n])
+            states.append(group_step(state, values[n] == SYNC_INVERTED))
+            misses = 0 if expected else misses + 1
+            if misses >= hold_limit or others >= other_limit:
+                episodes.append((lock_bit, states, True))
+                held = False
+            else:
+                kept_slot += PACKET_BITS
+
+        # Search entry of this position
+        hit = bool(sync[n]) and not (n < PACKET_BITS and position < 7)
+        old = (0, EMPTY_GROUP) if n < PACKET_BITS else entries[position]
         if hit:
             new = (min(old[0] + 1, RUN_MAX), group_step(old[1], values[n] == SYNC_INVERTED))
         else:
             new = (0, EMPTY_GROUP)
         entries[position] = new
-        if position == PACKET_BITS - 1:
-            position, first_pass = 0, False
-        else:
-            position += 1
-        if not (hit and new[0] >= confirm_limit):
-            n += 1
-            continue
+        run_reached = hit and new[0] >= confirm_limit
 
-        # Locked: the sync byte of every following packet is checked
-        lock_bit = n
-        states = [new[1]]
-        misses = 0
-        excused = 0
-        lost = False
-        slot = lock_bit + PACKET_BITS
-        while slot < length:
-            if sync[slot]:
-                misses = 0
-                excused = 0
-            elif near[slot] and excused < EXCUSE_LIMIT:
-                excused += 1
-            else:
-                misses += 1
-            states.append(group_step(states[-1], values[slot] == SYNC_INVERTED))
-            if misses >= miss_limit:
-                lost = True
-                break
-            slot += PACKET_BITS
-        episodes.append((lock_bit, states, lost))
-        if not lost:
-            break
-        n = slot + 1
-        position, first_pass = 0, True
+        if run_reached and not held_before:
+            held = True
+            lock_bit = n
+            kept_slot = n + PACKET_BITS
+            states = [new[1]]
+            misses = 0
+            others = 0
+        elif run_reached and held_before and not at_kept and new[1][1]:
+            others = min(others + 1, OTHER_MAX)
+    if held:
+        episodes.append((lock_bit, states, False))
     return episodes
 
 
 # -----------------------------------------------------------------------------
 # Expected receiver output for one segment
 # -----------------------------------------------------------------------------
-def segment_output(bits, start, confirm, miss, seed, near=None):
+def segment_output(bits, start, confirm, other, hold, seed, near=None, removed=None):
     # bits: the segment's received bits, which begin at transmitted bit start.
     # Returns the emitted packets as (transmitted packet index, flagged,
     # bytes), the status sums and the transmitted index of the packet whose
     # sync byte locked, or None. A lock off the packet grid gives index -1.
+    # removed is (received offset, bit count) of a slip with no restart mark,
+    # so that received offsets from there on stand for later transmitted bits.
     length = len(bits)
     if near is None:
         near = np.zeros(length, dtype=bool)
@@ -213,11 +220,16 @@ def segment_output(bits, start, confirm, miss, seed, near=None):
     sequence = group_sequence(seed)
     first_lock = None
 
-    for lock_bit, states, lost in find_locks(bits, confirm, miss, near):
+    def transmitted(offset):
+        if removed is not None and offset >= removed[0]:
+            return start + offset + removed[1]
+        return start + offset
+
+    for lock_bit, states, lost in find_locks(bits, confirm, other, hold):
         base = lock_bit - 7
-        aligned = (start + base) % PACKET_BITS == 0
+        aligned = transmitted(base) % PACKET_BITS == 0
         if first_lock is None:
-            first_lock = (start + base) // PACKET_BITS if aligned else -1
+            first_lock = transmitted(base) // PACKET_BITS if aligned else -1
 
         def byte_at(index, base=base):
             offset = base + 8 * index
@@ -261,7 +273,7 @@ def segment_output(bits, start, confirm, miss, seed, near=None):
                 packet[index] ^= prbs_for_byte(sequence, phase, index)
             if fail:
                 packet[1] |= TEI
-            index = (start + base) // PACKET_BITS + codeword if aligned else -1
+            index = transmitted(base) // PACKET_BITS + codeword if aligned else -1
             emitted.append((index, fail, bytes(packet)))
             status["packets"] += 1
             if fail:

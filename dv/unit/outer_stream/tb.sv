@@ -6,12 +6,12 @@ module tb;
 
   import cdm_pkg::*;
 
-  localparam int unsigned MAX_BITS = 2_000_000;
+  localparam int unsigned MAX_BITS = 2_400_000;
   localparam int unsigned MAX_SEGMENTS = 32;
   localparam int unsigned BIT_SPACING = 4;
   localparam int unsigned FLUSH_BYTES = 20;
   localparam int unsigned DRAIN_CLOCKS = 40_000;
-  localparam longint WATCHDOG = 12_000_000;
+  localparam longint WATCHDOG = 16_000_000;
 
   localparam logic [7:0] FLAG_VALUE = 8'h01;
   localparam logic [7:0] FLAG_RESTART = 8'h02;
@@ -33,7 +33,8 @@ module tb;
   logic                          bit_valid;
   bit_beat_t                     bit_beat;
   logic          [          3:0] sync_confirm;
-  logic          [          3:0] sync_miss;
+  logic          [          3:0] sync_other;
+  logic          [          7:0] sync_hold;
   logic          [ED_SEED_W-1:0] ed_seed;
   logic                          tvalid;
   logic                          tready;
@@ -49,7 +50,8 @@ module tb;
       .i_bit_valid   (bit_valid),
       .i_bit         (bit_beat),
       .i_sync_confirm(sync_confirm),
-      .i_sync_miss   (sync_miss),
+      .i_sync_other  (sync_other),
+      .i_sync_hold   (sync_hold),
       .i_ed_seed     (ed_seed),
       .o_ts_tvalid   (tvalid),
       .i_ts_tready   (tready),
@@ -67,7 +69,8 @@ module tb;
   int          segment_count;
   int          config_bit    [MAX_SEGMENTS];
   int          config_confirm[MAX_SEGMENTS];
-  int          config_miss   [MAX_SEGMENTS];
+  int          config_other  [MAX_SEGMENTS];
+  int          config_hold   [MAX_SEGMENTS];
   int          config_seed   [MAX_SEGMENTS];
   string       outdir;
   int          packets_fd;
@@ -97,8 +100,14 @@ module tb;
     end
     for (int s = 0; s < segment_count; s++) begin
       if ($fscanf(
-              fd, "%h %h %h %h", config_bit[s], config_confirm[s], config_miss[s], config_seed[s]
-          ) != 4) begin
+              fd,
+              "%h %h %h %h %h",
+              config_bit[s],
+              config_confirm[s],
+              config_other[s],
+              config_hold[s],
+              config_seed[s]
+          ) != 5) begin
         $fatal(1, "tb: config.txt line %0d unreadable", s);
       end
     end
@@ -212,7 +221,8 @@ module tb;
     bit_valid    = 1'b0;
     bit_beat     = '0;
     sync_confirm = 4'd3;
-    sync_miss    = 4'd4;
+    sync_other   = 4'd3;
+    sync_hold    = 8'h80;
     ed_seed      = 15'h00A9;
     next_config  = 0;
     repeat (10) @(posedge clk);
@@ -275,7 +285,8 @@ module tb;
       end
       if (next_config < segment_count && config_bit[next_config] == i) begin
         sync_confirm <= 4'(config_confirm[next_config]);
-        sync_miss    <= 4'(config_miss[next_config]);
+        sync_other   <= 4'(config_other[next_config]);
+        sync_hold    <= 8'(config_hold[next_config]);
         ed_seed      <= 15'(config_seed[next_config]);
         next_config++;
       end
