@@ -317,8 +317,8 @@ as individual ports named after the ``cfg_t`` field (``i_<field>``).
    ``cdm_sdm``      i_eq_valid, i_eq, i_eq_desc, i_cfg_req, o_cfg_rsp, o_pair_valid, i_pair_ready,
                     o_pair, o_status
    ``cdm_vit``      i_pair_valid, o_pair_ready, i_pair, i_ber_window_log2, o_bit_valid, o_bit, o_status
-   ``cdm_outer``    i_bit_valid, i_bit, i_sync_confirm, i_sync_miss, i_ed_seed, o_ts_tvalid,
-                    i_ts_tready, o_ts_tdata, o_ts_tlast, o_ts_tuser, o_status
+   ``cdm_outer``    i_bit_valid, i_bit, i_sync_confirm, i_sync_other, i_sync_hold, i_ed_seed,
+                    o_ts_tvalid, i_ts_tready, o_ts_tdata, o_ts_tlast, o_ts_tuser, o_status
    ===============  =====================================================================================
 
 The acquisition reports timing as ``o_timing_count``, the baseband sample

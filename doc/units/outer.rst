@@ -457,7 +457,7 @@ and in Verilator.
                        the bus, four stored and one partial, flush of a partial packet alone,
                        long flush of a full FIFO, random flushes of 1 to 4 clocks, reset in
                        mid-traffic
-   ``outer_stream``    Full unit on 1,447,425 bits in 14 segments: lock at all 8 group phases
+   ``outer_stream``    Full unit on 2,090,729 bits in 18 segments: lock at all 8 group phases
                        with ``i_sync_confirm`` of 1, 3 and 8 in turn, restarts after gaps that
                        are not multiples of 8 (once 126 packets with sync bytes still in
                        step), 150 packets hunted from a random bit with ``i_sync_confirm`` 1
@@ -465,15 +465,24 @@ and in Verilator.
                        uncorrectable codewords, 0xB8 of a group destroyed, 0x47 turned into
                        0xB8 before lock, after the first 0xB8 and after confirmation, two
                        missed sync bytes, flush with a packet on the bus and two stored, reset
-                       with a packet on the bus, loss of sync in noise, 20 flagged packets
-                       of zero bits kept in sync with their codewords flagged, 40 flagged
-                       and then 6 unflagged noisy packets that each lose sync. The model runs the
-                       hunt on every bit position by the rules of section 3. Every packet is
-                       compared with the model. ``delivering`` must never be high without
-                       ``sync`` and must have risen once a packet has left.
+                       with a packet on the bus, loss of sync in noise at a hold of 4 packets.
+                       Held sync: 20 flagged packets of zero bits and 40 unflagged packets of
+                       noise ridden through with every packet passed on, a restart mark on a
+                       stream that continues in step (sync lost at once), a burst of 21
+                       packets at a hold of 12 with the unexpected sync value at two kept
+                       sync bytes (sync lost at the twelfth miss), and one symbol removed
+                       with no restart mark, 31,752 bits (8K 64-QAM rate 7/8) at
+                       ``i_sync_confirm`` 3 and ``i_sync_other`` 3, and 1,512 bits (2K QPSK
+                       rate 1/2) at 10 and 5. The model runs the search on every bit
+                       position by the rules of section 3. Every packet is compared with the
+                       model, and after each slip the first packet of the new phase is checked
+                       against the bound of section 3.4. ``delivering`` must never be high
+                       without ``sync`` and must have risen once a packet has left.
    ==================  =========================================================================
 
-The results are listed below.
+The results are listed below. The ``outer_stream`` figures were measured by
+``make test TESTS=outer_stream`` (seed 1) in the simulator, with and without
+random initial values, which gave the same figures.
 
 .. table:: Measured results
 
@@ -485,12 +494,16 @@ The results are listed below.
                                                              stopped sink, 1 of 1 at a full FIFO
    ``outer_pfifo``     Packets equal to the flush model      347 delivered (seed 1), 61 partial
                                                              packets lost in 728 flush clocks
-   ``outer_stream``    Packets equal to the model            406 received, 0 mismatches,
+   ``outer_stream``    Packets equal to the model            839 received, 0 mismatches,
                                                              0 unflagged wrong
+   ``outer_stream``    First packet of the new phase after   18 (8K, bound 23), 22 (2K, bound 23)
+                       a slip, counted from packet 0
+   ``outer_stream``    Transmitted packets missing around    49 (8K, 19.5 in the symbol),
+                       a slip                                35 (2K, 0.9 in the symbol)
    ``outer_stream``    Packets lost at the flush             0, the bus packet and 2 stored
                                                              packets delivered
    ``outer_stream``    Packets lost at the reset             3, the bus packet included
    ``outer_stream``    Counters after the flush              Equal to the model
-   ``outer_stream``    Rises of ``delivering``, clocks with  12, 0
+   ``outer_stream``    Rises of ``delivering``, clocks with  21, 0
                        it high without ``sync``
    ==================  ====================================  ===================================
