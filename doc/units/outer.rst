@@ -209,9 +209,10 @@ A slip by a whole number of packets that is not a multiple of 8 keeps the
 bit position and moves only the group phase. The kept counter then sees the
 other sync value at two packets of eight, the entry of the kept position
 stays confirmed with the old count, and sync is neither lost nor
-re-phased, so the descrambler runs at the wrong group phase. A whole
-symbol never gives such a slip, because no mode, constellation and rate
-carries a multiple of 17 bits in one symbol, and 1632 is a multiple of 17.
+re-phased, so the descrambler runs at the wrong group phase. A loss of
+fewer than 17 whole symbols never gives such a slip, because 1632 is a
+multiple of 17 and the bit count of one symbol is not, in every mode,
+constellation and rate.
 
 3.5 Erased pairs
 ----------------
