@@ -352,6 +352,7 @@ module cdm_demod
       .i_interp_thr1 (cfg.interp_thr1),
       .i_interp_thr2 (cfg.interp_thr2),
       .i_extent      (extent),
+      .i_phase_run   (cfg.phase_run),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (chest_cfg_rsp),
       .o_pos_cp_req  (pos_req[POS_PORT_CHEST_CP]),
@@ -413,6 +414,7 @@ module cdm_demod
       .i_tps_confirm      (cfg.tps_confirm),
       .i_tps_miss         (cfg.tps_miss),
       .i_tps_frame_num_pos(cfg.tps_frame_num_pos),
+      .i_phase_run        (cfg.phase_run),
       .o_frame_ref        (frame_ref),
       .o_status           (tps_status)
   );

@@ -12,6 +12,7 @@ module cdm_chest_phase
     input  logic          i_restart,
     input  logic          i_energy_valid,
     input  energy_t       i_energy      [PILOT_PERIOD],
+    input  logic    [3:0] i_phase_run,
     output logic          o_decided,
     output logic          o_ok,
     output logic          o_fail,
@@ -85,19 +86,28 @@ module cdm_chest_phase
   assign winner = (best_high_r > best_low_r) ? index_high_r : index_low_r;
 
   // ---------------------------------------------------------------------------
-  // Decision and running check
+  // Decision and flywheel
   // ---------------------------------------------------------------------------
-  // The first full history decides. Every later symbol must agree with the
-  // phase carried forward. A disagreement fails the check and takes the new
-  // winner, and the next agreement restores the phase, so the unit relocks
-  // after a fade without a flush.
+  // The first full history decides, and the phase is then counted forward.
+  // A winner other than the counted phase is a disagreement. The held phase
+  // is kept through a run of disagreements shorter than i_phase_run, because
+  // an echo switched on or off inside the history can outvote the right phase
+  // for two symbols in a row. The last symbol of the run drops the phase and
+  // takes the winner, and the next agreement restores it.
   logic       decided_r;
   logic       ok_r;
   logic       fail_r;
   logic [1:0] phase_r;
+  logic [3:0] run_r;
+  logic [3:0] run_limit;
   logic [1:0] predicted;
+  logic       disagree;
+  logic       run_end;
 
+  assign run_limit = (i_phase_run == '0) ? 4'd1 : i_phase_run;
   assign predicted = phase_r + 2'd1;
+  assign disagree  = (winner != predicted);
+  assign run_end   = (5'(run_r) + 5'd1 >= 5'(run_limit));
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -105,21 +115,24 @@ module cdm_chest_phase
       ok_r      <= 1'b0;
       fail_r    <= 1'b0;
       phase_r   <= '0;
+      run_r     <= '0;
     end else if (step_r[STEPS-1] && filled_r == 3'(PILOT_PERIOD)) begin
+      run_r <= '0;
       if (!decided_r) begin
         decided_r <= 1'b1;
         ok_r      <= 1'b1;
         phase_r   <= winner;
+      end else if (!disagree) begin
+        phase_r <= predicted;
+        ok_r    <= 1'b1;
+        fail_r  <= 1'b0;
+      end else if (!ok_r || run_end) begin
+        ok_r    <= 1'b0;
+        fail_r  <= 1'b1;
+        phase_r <= winner;
       end else begin
         phase_r <= predicted;
-        if (winner != predicted) begin
-          ok_r    <= 1'b0;
-          fail_r  <= 1'b1;
-          phase_r <= winner;
-        end else if (!ok_r) begin
-          ok_r   <= 1'b1;
-          fail_r <= 1'b0;
-        end
+        run_r   <= run_r + 1'b1;
       end
     end
   end
@@ -147,6 +160,13 @@ module cdm_chest_phase
   a_energy_spacing :
   assert property (p_energy_spacing)
   else $error("cdm_chest_phase: symbol energy while a decision is running");
+
+  property p_run_while_held;
+    @(posedge i_clk) disable iff (!i_rst_n) run_r != '0 |-> o_ok;
+  endproperty
+  a_run_while_held :
+  assert property (p_run_while_held)
+  else $error("cdm_chest_phase: disagreement run counted without a held phase");
 `endif
 
 endmodule

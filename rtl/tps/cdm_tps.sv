@@ -16,6 +16,7 @@ module cdm_tps
     input  logic        [           3:0] i_tps_confirm,
     input  logic        [           3:0] i_tps_miss,
     input  logic        [ SYM_IDX_W-1:0] i_tps_frame_num_pos,
+    input  logic        [           3:0] i_phase_run,
     output frame_ref_t                   o_frame_ref,
     output tps_status_t                  o_status
 );
@@ -44,6 +45,7 @@ module cdm_tps
       .i_confirm      (i_tps_confirm),
       .i_miss         (i_tps_miss),
       .i_frame_num_pos(i_tps_frame_num_pos),
+      .i_phase_run    (i_phase_run),
       .o_frame_ref    (o_frame_ref),
       .o_status       (o_status)
   );

@@ -15,6 +15,7 @@ module cdm_tps_frame
     input  logic        [           3:0] i_confirm,
     input  logic        [           3:0] i_miss,
     input  logic        [ SYM_IDX_W-1:0] i_frame_num_pos,
+    input  logic        [           3:0] i_phase_run,
     output frame_ref_t                   o_frame_ref,
     output tps_status_t                  o_status
 );
@@ -122,10 +123,12 @@ module cdm_tps_frame
   logic        [SYM_IDX_W-1:0] index_nxt;
   logic        [          3:0] confirm_limit;
   logic        [          3:0] miss_limit;
+  logic        [          3:0] run_limit;
   logic                        check_slot;
 
   assign confirm_limit = (i_confirm == '0) ? 4'd1 : i_confirm;
   assign miss_limit    = (i_miss == '0) ? 4'd1 : i_miss;
+  assign run_limit     = (i_phase_run == '0) ? 4'd1 : i_phase_run;
   assign check_slot    = (sum_r == SUM_W'(SYNC_LAST)) && sync_whole;
 
   // count_r holds matches while checking and misses while held
@@ -196,12 +199,19 @@ module cdm_tps_frame
   logic       [TPS_BITS-1:0] latched_r;
   logic                      pulse_r;
   logic                      mismatch_r;
+  logic       [         3:0] mismatch_run_r;
+  logic                      disagree;
+  logic                      run_end;
   logic       [ COUNT_W-1:0] frames_r;
   frame_ref_t                frame_ref_r;
 
   assign held      = (sync_nxt == SYNC_HELD);
   assign frame_end = held && (index_nxt == SYM_IDX_W'(FRAME_LAST));
   assign latch     = frame_end && frame_whole;
+
+  // Frame index against the pilot phase, in runs as the estimator counts them
+  assign disagree  = held && symbol_r.pilot_phase_ok && (index_nxt[1:0] != symbol_r.pilot_phase);
+  assign run_end   = (5'(mismatch_run_r) + 5'd1 >= 5'(run_limit));
 
   // Frame number s(p) s(p+1), s(p) first, from bits s1 to s67
   always_comb begin
@@ -221,6 +231,7 @@ module cdm_tps_frame
       latched_r      <= '0;
       pulse_r        <= 1'b0;
       mismatch_r     <= 1'b0;
+      mismatch_run_r <= '0;
       frames_r       <= '0;
       frame_ref_r    <= '0;
     end else begin
@@ -229,7 +240,12 @@ module cdm_tps_frame
         frame_ref_r.valid <= held;
         frame_ref_r.seq <= symbol_r.seq;
         frame_ref_r.idx <= index_nxt;
-        mismatch_r <= held && symbol_r.pilot_phase_ok && (index_nxt[1:0] != symbol_r.pilot_phase);
+        mismatch_r <= disagree && run_end;
+        if (!disagree) begin
+          mismatch_run_r <= '0;
+        end else if (!run_end) begin
+          mismatch_run_r <= mismatch_run_r + 1'b1;
+        end
 
         if (latch) begin
           latched_last_r <= 1'b1;

@@ -130,28 +130,39 @@ def transmitter_phase(first_phase, symbol, jump_at=0):
     return (first_phase + symbol + (1 if 0 < jump_at <= symbol else 0)) % 4
 
 
-def expected_flags(energy, breaks):
+def expected_flags(energy, breaks, phase_run=4):
     """Pilot phase state per output symbol t = s - 3, from per-symbol offset
-    powers and the symbols that carry a sequence break. Returns lists of
-    (pilot_phase_ok, est_valid, phase of t), the final (ok, fail) and whether
-    any check failed."""
+    powers and the symbols that carry a sequence break. phase_run is the
+    number of disagreeing symbols in a row that drops the phase. Returns a
+    dictionary: flags per output symbol (pilot_phase_ok, est_valid, phase of
+    t, whether symbol s was classified inside a run), the status (ok, fail)
+    seen at the start of every symbol, the final (ok, fail), whether the phase
+    was ever dropped, the symbols whose decision dropped it, and the longest
+    run of disagreeing decisions."""
+    limit = max(phase_run, 1)
     history = []
     decided = ok = fail = failed = False
     phase = 0
     count = 0
+    run = 0
+    longest = 0
     flags = []
+    status = []
+    drops = []
     for s in range(len(energy)):
+        status.append((ok, fail))
         if s in breaks:
             history = []
             decided = ok = fail = False
             phase = 0
             count = 0
+            run = 0
         classify = decided
         phase_now = (phase + 1) % 4
         count = min(count + 1, HISTORY_FULL) if classify and ok else 0
         if s >= 3:
             flags.append((classify and ok, classify and ok and count == HISTORY_FULL,
-                          (phase_now + 1) % 4 if classify else None))
+                          (phase_now + 1) % 4 if classify else None, run > 0))
         history = [energy[s]] + history[:3]
         if len(history) == 4:
             metric = [sum(history[j][(h - j) % 4] for j in range(4)) for h in range(4)]
@@ -159,16 +170,24 @@ def expected_flags(energy, breaks):
             if not decided:
                 decided = ok = True
                 phase = winner
+            elif winner == (phase + 1) % 4:
+                phase = winner
+                ok = True
+                fail = False
+                run = 0
+            elif not ok or run + 1 >= limit:
+                longest = max(longest, run + 1)
+                ok = False
+                fail = failed = True
+                phase = winner
+                run = 0
+                drops.append(s)
             else:
                 phase = (phase + 1) % 4
-                if winner != phase:
-                    ok = False
-                    fail = failed = True
-                    phase = winner
-                elif not ok:
-                    ok = True
-                    fail = False
-    return flags, (ok, fail), failed
+                run += 1
+                longest = max(longest, run)
+    return {"flags": flags, "status": status, "final": (ok, fail), "failed": failed,
+            "drops": drops, "longest": longest}
 
 
 def pilot_energy(cells, types):

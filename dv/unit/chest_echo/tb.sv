@@ -41,6 +41,8 @@ module tb;
   int                               extent_centre;
   int                               extent_span;
   int                               win_shift;
+  int                               phase_run;
+  int                               phase_file = 0;
   logic          [            31:0] cells               [ MAX_CELLS];
   logic          [            15:0] cp_list             [       256];
   logic          [            15:0] tps_list            [       256];
@@ -62,6 +64,7 @@ module tb;
   logic                             interp_force;
   logic          [            12:0] interp_thr          [         3];
   extent_t                          extent;
+  logic          [             3:0] phase_run_cfg;
   logic                             ir_req_valid;
   ir_req_beat_t                     ir_req;
   desc_t                            ir_req_desc;
@@ -90,6 +93,7 @@ module tb;
       .i_interp_thr1 (interp_thr[1]),
       .i_interp_thr2 (interp_thr[2]),
       .i_extent      (extent),
+      .i_phase_run   (phase_run_cfg),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (cfg_rsp),
       .o_pos_cp_req  (pos_cp_req),
@@ -298,6 +302,11 @@ module tb;
         if (abort_cells != 0 && symbol * carriers + carrier == abort_cells) begin
           return;
         end
+        // Phase state after the decision of the symbol before
+        if (carrier == 0 && phase_file != 0) begin
+          $fwrite(phase_file, "P %0d %0d %0d\n", symbol, status.pilot_phase_ok,
+                  status.pilot_phase_fail);
+        end
         cell_valid               <= 1'b1;
         cell_in.first            <= (carrier == 0);
         cell_in.last             <= (carrier == carriers - 1);
@@ -355,12 +364,13 @@ module tb;
     ) == 19) begin
       int status_file;
       int gain_file;
+      int run_file;
       int symbols_before = out_symbols;
       $readmemh($sformatf("%s/cells_%0d.hex", outdir, scenario), cells, 0, symbols * carriers - 1);
       $readmemh($sformatf("%s/cp_%0d.hex", outdir, scenario), cp_list, 0, cp_count - 1);
       $readmemh($sformatf("%s/tps_%0d.hex", outdir, scenario), tps_list, 0, tps_count - 1);
       // Optional gain step: first symbol at the new gain, ratio and inverse
-      step_at = 0;
+      step_at   = 0;
       gain_file = $fopen($sformatf("%s/gain_%0d.txt", outdir, scenario), "r");
       if (gain_file != 0) begin
         if ($fscanf(gain_file, "%d %d %d", step_at, step_ratio, step_inverse) != 3) begin
@@ -369,7 +379,19 @@ module tb;
         end
         $fclose(gain_file);
       end
+      // Optional disagreement run, the reset value otherwise
+      phase_run = 4;
+      run_file  = $fopen($sformatf("%s/phase_run_%0d.txt", outdir, scenario), "r");
+      if (run_file != 0) begin
+        if ($fscanf(run_file, "%d", phase_run) != 1) begin
+          $error("unreadable phase_run_%0d.txt", scenario);
+          errors++;
+        end
+        $fclose(run_file);
+      end
+      phase_run_cfg = 4'(phase_run);
       est_file = $fopen($sformatf("%s/est_%0d.txt", outdir, scenario), "w");
+      phase_file = $fopen($sformatf("%s/phase_%0d.txt", outdir, scenario), "w");
       req_file = $fopen($sformatf("%s/req_%0d.txt", outdir, scenario), "w");
       pilot_seed = PILOT_SEED_W'(seed);
       interp_set = 2'(set_index);
@@ -389,6 +411,8 @@ module tb;
       end
       $fclose(est_file);
       $fclose(req_file);
+      $fclose(phase_file);
+      phase_file = 0;
       req_file = 0;
 
       status_file = $fopen($sformatf("%s/status_%0d.txt", outdir, scenario), "w");
@@ -438,6 +462,7 @@ module tb;
     interp_force = 1'b0;
     interp_thr = '{default: '0};
     extent = '0;
+    phase_run_cfg = 4'd4;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);

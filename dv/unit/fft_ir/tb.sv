@@ -115,6 +115,7 @@ module tb;
       .i_interp_thr1 (13'd0),
       .i_interp_thr2 (13'd0),
       .i_extent      ('0),
+      .i_phase_run   (4'd4),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (cfg_rsp),
       .o_pos_cp_req  (cp_req),

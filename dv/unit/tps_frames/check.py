@@ -99,6 +99,7 @@ def main():
     pulses = iter(frames_out)
     frames_seen = 0
     mismatch_checked = 0
+    held_off = 0
     for number, segment in enumerate(expected):
         count = len(segment["symbols"])
         rows = status[base:base + count]
@@ -115,10 +116,17 @@ def main():
         exact = int(sync_rtl == sync_model)
         print(f"METRIC segment{number}_sync_timing_exact {exact}")
 
-        # Frame reference and pilot-phase comparison on every symbol in sync
+        # Frame reference and pilot-phase comparison on every symbol in sync.
+        # A symbol in sync whose pilot phase is known and differs from the
+        # frame index disagrees, and phase_mismatch needs a run of phase_run.
+        limit = max(segment["phase_run"], 1)
+        run = 0
         for row, symbol in zip(rows, segment["symbols"]):
             if not symbol["closes"]:
                 continue
+            disagree = bool(row[1] and symbol["pilot_ok"]
+                            and symbol["pilot_phase"] != symbol["index"] % 4)
+            run = run + 1 if disagree else 0
             if not row[1]:
                 if row[4]:
                     print(f"symbol {row[0]}: phase_mismatch without frame sync")
@@ -128,11 +136,13 @@ def main():
                 print(f"symbol {row[0]}: frame reference seq {row[2]} idx {row[3]}, "
                       f"expected seq {symbol['seq']} idx {symbol['index']}")
                 errors += 1
-            want = int(symbol["pilot_ok"] and symbol["pilot_phase"] != symbol["index"] % 4)
+            want = int(run >= limit)
             if row[4] != want:
-                print(f"symbol {row[0]}: phase_mismatch {row[4]}, expected {want}")
+                print(f"symbol {row[0]}: phase_mismatch {row[4]}, expected {want} "
+                      f"(run {run} of {limit})")
                 errors += 1
             mismatch_checked += want
+            held_off += int(disagree and not want)
 
         # Latched frames: every whole frame whose last symbol the unit saw in
         # sync, with its bits and number
@@ -195,8 +205,12 @@ def main():
     if mismatch_checked == 0:
         print("no symbol with a wrong pilot phase was checked in sync")
         errors += 1
+    if held_off == 0:
+        print("no disagreeing symbol was checked inside a run shorter than phase_run")
+        errors += 1
     print(f"METRIC frames_latched {frames_seen}")
     print(f"METRIC phase_mismatch_symbols {mismatch_checked}")
+    print(f"METRIC phase_disagree_held_symbols {held_off}")
     if errors:
         fail(f"{errors} errors")
     print("PASS")

@@ -19,19 +19,25 @@ PHASE_DRIFT = 0.04  # common phase step per symbol, radians
 
 # Segments: mode, carriers, frames, sync word, confirm, miss, frame number
 # position, first frame number, frames sent with a foreign sync word at the
-# end, and how the segment starts. A flush or reset comes in the middle of the
-# previous segment's last symbol, and the first cell after a reset comes in
-# the first clock out of it.
+# end, how the segment starts, and the disagreeing symbols in a row that raise
+# phase_mismatch. A flush or reset comes in the middle of the previous
+# segment's last symbol, and the first cell after a reset comes in the first
+# clock out of it.
 START_FLUSH = 1
 START_RESET = 2
 SEGMENTS = [
     {"mode": 0, "carriers": 17, "frames": 9, "word": 0x35EE, "confirm": 2, "miss": 2,
-     "position": 23, "first_number": 2, "foreign": 3, "start": 0},
+     "position": 23, "first_number": 2, "foreign": 3, "start": 0, "phase_run": 4},
     {"mode": 1, "carriers": 68, "frames": 7, "word": 0xA1C6, "confirm": 3, "miss": 3,
-     "position": 40, "first_number": 1, "foreign": 0, "start": START_FLUSH},
+     "position": 40, "first_number": 1, "foreign": 0, "start": START_FLUSH, "phase_run": 2},
     {"mode": 0, "carriers": 17, "frames": 4, "word": 0x5C3A, "confirm": 1, "miss": 1,
-     "position": 60, "first_number": 0, "foreign": 0, "start": START_RESET},
+     "position": 60, "first_number": 0, "foreign": 0, "start": START_RESET, "phase_run": 1},
 ]
+
+# Short stretches of a wrong pilot phase in one frame of every segment, as
+# (first index, length), around every run limit of the segments
+SHORT_RUN_FRAME = 5
+SHORT_RUNS = ((2, 1), (8, 2), (15, 3), (23, 4), (32, 5), (44, 7))
 
 
 def frame_bits(rng, number, word, position, foreign):
@@ -82,6 +88,10 @@ def main():
         lost = {4 * SYMBOLS_PER_FRAME + 30} if frames > 4 else {2 * SYMBOLS_PER_FRAME + 5}
         short = {6 * SYMBOLS_PER_FRAME + 50} if segment["mode"] == 0 and frames > 6 else set()
         wrong_phase = set(range(7 * SYMBOLS_PER_FRAME, 7 * SYMBOLS_PER_FRAME + 34))
+        short_frame = SHORT_RUN_FRAME if frames > SHORT_RUN_FRAME else frames - 1
+        for offset, length in SHORT_RUNS:
+            first_wrong = short_frame * SYMBOLS_PER_FRAME + offset
+            wrong_phase |= set(range(first_wrong, first_wrong + length))
         phase_unknown = set(range(start_symbol, start_symbol + 12))
 
         value = np.zeros(carriers)
@@ -116,7 +126,8 @@ def main():
             headers.append(f"{segment['mode']} {seq_now:x} {int(pending_break)} {pilot_phase} "
                            f"{int(pilot_ok)} {count} {segment['start'] if first else 0} "
                            f"{int(not cut)} {segment['word']:x} {segment['confirm']:x} "
-                           f"{segment['miss']:x} {segment['position']:x}\n")
+                           f"{segment['miss']:x} {segment['position']:x} "
+                           f"{segment['phase_run']}\n")
             for k in range(count):
                 cells.append(f"{(re[k] & 0xFFFF):04x}{(im[k] & 0xFFFF):04x}\n")
             segment_symbols.append({"number": symbol_number, "frame": frame, "index": index,
@@ -129,6 +140,7 @@ def main():
             first = False
         expected.append({
             "mode": segment["mode"], "confirm": segment["confirm"], "miss": segment["miss"],
+            "phase_run": segment["phase_run"],
             "word": segment["word"], "position": segment["position"],
             "frames": [{"number": f["number"], "foreign": f["foreign"],
                         "bits": "".join(str(b) for b in f["bits"])} for f in frame_list],

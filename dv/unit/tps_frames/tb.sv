@@ -30,6 +30,7 @@ module tb;
   logic        [           3:0] confirm;
   logic        [           3:0] miss;
   logic        [ SYM_IDX_W-1:0] frame_num_pos;
+  logic        [           3:0] phase_run;
   frame_ref_t                   frame_ref;
   tps_status_t                  status;
 
@@ -44,6 +45,7 @@ module tb;
       .i_tps_confirm      (confirm),
       .i_tps_miss         (miss),
       .i_tps_frame_num_pos(frame_num_pos),
+      .i_phase_run        (phase_run),
       .o_frame_ref        (frame_ref),
       .o_status           (status)
   );
@@ -136,6 +138,7 @@ module tb;
     int confirm_value;
     int miss_value;
     int position;
+    int run_value;
 
     rst_n         = 1'b0;
     flush         = 1'b0;
@@ -146,6 +149,7 @@ module tb;
     confirm       = 4'd2;
     miss          = 4'd2;
     frame_num_pos = 7'd23;
+    phase_run     = 4'd4;
     symbols_done  = 0;
     cell_index    = 0;
     repeat (10) @(posedge clk);
@@ -155,7 +159,7 @@ module tb;
     for (int s = 0; s < symbol_count; s++) begin
       if ($fscanf(
               header_fd,
-              "%d %h %d %d %d %d %d %d %h %h %h %h",
+              "%d %h %d %d %d %d %d %d %h %h %h %h %d",
               mode,
               seq,
               seq_break,
@@ -167,14 +171,16 @@ module tb;
               word,
               confirm_value,
               miss_value,
-              position
-          ) != 12) begin
+              position,
+              run_value
+          ) != 13) begin
         $fatal(1, "tb: symbols.txt line %0d unreadable", s + 1);
       end
       sync_word     <= TPS_SYNC_W'(word);
       confirm       <= 4'(confirm_value);
       miss          <= 4'(miss_value);
       frame_num_pos <= SYM_IDX_W'(position);
+      phase_run     <= 4'(run_value);
       if (start == START_FLUSH) begin
         flush <= 1'b1;
         repeat (2) @(posedge clk);
