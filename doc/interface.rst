@@ -731,6 +731,17 @@ path must be absent before the read range of the impulse-response profile may
 move later than that path (tracking unit datasheet). A fade shorter than that
 never moves it.
 
+``CHEST_CFG.phase_run`` is the number of disagreeing symbols in a row at
+which the channel estimator drops its scattered-pilot phase and raises
+``pilot_phase_fail`` (channel estimator datasheet, section 4.2). The TPS
+decoder applies the same number to ``phase_mismatch`` while frame sync holds
+(TPS datasheet, section 4.4). The reset value of 4 holds the phase through
+the two disagreeing symbols that a 0 dB echo at Nu/4 switched on or off can
+cause. A true change of the phase, such as a lost symbol that carries no
+sequence break, is dropped only at the end of the run, and until then the
+descriptors carry the held phase, so a larger value keeps wrong cells longer.
+A write takes effect at the next symbol.
+
 ``IR_DROPS`` counts the impulse-response requests of the channel estimator
 whose first beat found the impulse-response memory of the FFT busy. Such a
 request is dropped whole, and the tracking unit keeps its last profile.
@@ -976,7 +987,8 @@ the status registers (section 4.1). Three derived conditions are used.
                  selects ``car_lock``, bit 1 ``sam_lock`` and bit 2 ``tim_lock``. With
                  ``loop_wait`` 0 the condition always holds.
    phase         ``pilot_phase_ok`` is 1, ``pilot_phase_fail`` is 0, and ``phase_mismatch`` is 0
-                 or ``frame_sync`` is 0
+                 or ``frame_sync`` is 0. Both ``pilot_phase_fail`` and ``phase_mismatch`` rise
+                 only at the end of ``CHEST_CFG.phase_run`` disagreeing symbols in a row
    frame         ``LOCK_CFG.need_frame`` is 0 or ``frame_sync`` is 1
    output        The outer decoder delivers: ``sync`` is 1 and the first packet after the present
                  outer lock has left the decoder (outer decoder datasheet, section 9)

@@ -55,6 +55,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_interp_thr1   in   13 bits              Span above which set 2 or higher is used, samples
    i_interp_thr2   in   13 bits              Span above which set 3 is used, samples
    i_extent        in   ``extent_t``         Measured extent, held value, sampled with ``first``
+   i_phase_run     in   4 bits               Disagreeing symbols in a row that drop the pilot
+                                             phase, 0 acts as 1
    i_cfg_req       in   ``cfg_req_t``        Configuration bus request
    o_cfg_rsp       out  ``cfg_rsp_t``        Answer to ``TABLE_INTERP`` requests only
    o_pos_cp_req    out  ``pos_rd_req_t``     Continual-pilot list read, ``LIST_CONTINUAL``
@@ -71,8 +73,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_status        out  ``chest_status_t``   Pilot phase state and history fill
    ==============  ===  ===================  ======================================================
 
-``i_pilot_seed``, ``i_interp_set`` and ``i_interp_force`` carry the register
-fields of ``CHEST_CFG``, and the thresholds those of ``INTERP_THR0`` and
+``i_pilot_seed``, ``i_interp_set``, ``i_interp_force`` and ``i_phase_run``
+carry the register fields of ``CHEST_CFG``, and the thresholds those of ``INTERP_THR0`` and
 ``INTERP_THR1``. ``i_extent`` comes from the tracking unit.
 
 The position list requests are held from the clock after a cell is captured
@@ -137,16 +139,47 @@ h).
 
 The first time four symbols are available, the winner is taken as the phase
 of the newest symbol, and ``pilot_phase_ok`` is set. After every later symbol
-the phase is advanced by one and compared with the new winner. A mismatch
-clears ``pilot_phase_ok``, sets ``pilot_phase_fail`` and takes the new winner
-as the phase of the newest symbol. The next check that agrees sets
-``pilot_phase_ok`` again and clears ``pilot_phase_fail``, so the unit relocks
-after a fade or a lost symbol without a flush. The history count restarts
-with every symbol that starts while ``pilot_phase_ok`` is low, so
-``est_valid`` returns seven symbols after the phase. Summing
-over four symbols is what holds the decision under a 0 dB echo at Nu/4,
-where \|H\|^2 is 4, 2, 0 and 2 on the four offsets and a one-symbol test picks
-the wrong phase on three symbols of four.
+the held phase is advanced by one and compared with the new winner. The
+symbol disagrees when the winner of the raw sums over its window differs from
+the advanced held phase. The rules below follow, with R the value of
+``i_phase_run`` (``CHEST_CFG.phase_run``, 4 at reset, 0 acting as 1).
+
+.. table:: Phase decision after each symbol
+
+   ==================  ==========================  ==========================================
+   Phase state         Symbol                      Result
+   ==================  ==========================  ==========================================
+   Held                Agrees                      Phase advanced, run count cleared
+   Held                Disagrees, run below R − 1  Phase advanced, run count raised by one
+   Held                Disagrees, run at R − 1     Phase dropped and the winner taken,
+                                                   ``pilot_phase_ok`` cleared,
+                                                   ``pilot_phase_fail`` set, run count cleared
+   Dropped             Agrees                      Phase advanced, ``pilot_phase_ok`` set,
+                                                   ``pilot_phase_fail`` cleared
+   Dropped             Disagrees                   The winner is taken
+   ==================  ==========================  ==========================================
+
+During a run shorter than R the held phase goes on being used. ``pilot_phase_ok``
+stays set, the descriptors and the classification carry the held phase, and
+the history count is not restarted. Only the last symbol of a run of R sets
+``pilot_phase_fail``, which is what the lock state machine reads. The unit
+relocks after a fade or a lost symbol without a flush. The history count
+restarts with every symbol that starts while ``pilot_phase_ok`` is low, so
+``est_valid`` returns seven symbols after the phase. A true change of the
+transmitter's phase, such as a lost symbol that carries no sequence break, is
+dropped at the R-th disagreeing symbol, and the symbols classified before
+that carry the held phase.
+
+Summing over four symbols is what holds the decision under a steady 0 dB echo
+at Nu/4, where \|H\|^2 is 4, 2, 0 and 2 on the four offsets and a one-symbol
+test picks the wrong phase on three symbols of four. A change that is flat
+across the offsets, such as a gain step on a flat channel, scales every
+hypothesis alike and cannot change the winner. The same echo switched on or
+off inside the history can make a wrong phase win for up to two symbols in a
+row. A history of two symbols before a switch-on and two after it gives 7.1
+for the right phase against 8 for a wrong one, in units of the power of one
+offset of one symbol without the echo. The reset value of R holds the phase
+through such a run with one symbol to spare.
 
 The decision for symbol s − 1 is ready 10 clocks after its last cell, before
 the first cell of symbol s. Classification of scattered pilots starts with
@@ -404,12 +437,17 @@ with the new cell in the next clock, at slot (s mod 3) · 6,817 + k.
 7. Flush, breaks and errors
 ===========================
 
-A flush clears every state, the phase decision and the history count, but
-not the coefficient bank. The memories are not cleared; their contents are
-overwritten before they are used again. A descriptor with ``seq_break`` on
-``first`` restarts the phase search and the history count as a flush does,
-while the delayed cells keep flowing, so a gap in the symbol sequence gives
-``est_valid`` low until the history has refilled.
+A flush clears every state, the phase decision, the disagreement run and the
+history count, but not the coefficient bank. The memories are not cleared;
+their contents are overwritten before they are used again. A descriptor with
+``seq_break`` on ``first`` restarts the phase search, the disagreement run and
+the history count as a flush does, while the delayed cells keep flowing, so a
+gap in the symbol sequence gives ``est_valid`` low until the history has
+refilled.
+
+``i_phase_run`` is compared at every decision, so a new value applies from the
+next symbol. A value at or below the run already counted drops the phase at
+the next disagreeing symbol.
 
 A change of mode between symbols needs a flush, because the three symbols
 in the delay memory were stored for the other carrier count.
@@ -468,17 +506,52 @@ delay, the descriptor fields of section 4.5, every cell type, zero estimates
 while ``est_valid`` is low, a flush in mid-symbol, and the bank under random
 reads and writes while the datapath runs.
 
-``chest_pilot_phase`` uses guard 1/4 with a 0 dB echo at exactly the guard
-length. A one-symbol decision on the same cells is wrong on 75 % (2K) and
-70 % (8K) of the symbols. The unit finds the transmitter's phase, keeps
-``pilot_phase_ok`` on every symbol after the decision and never raises
-``pilot_phase_fail`` (8 and 6 symbols checked in 2K and 8K). Two more cases
-have the transmitter skip a symbol. Without a sequence break the running
-check raises ``pilot_phase_fail`` and clears ``pilot_phase_ok``, then takes
-the new phase and ends with ``pilot_phase_ok`` set and ``pilot_phase_fail``
-clear (11 symbols matched). With a sequence break on the same symbol the unit
-restarts and decides the new phase (10 symbols matched). In every case the
-flags of every output symbol equal those of a model of section 4.2.
+``chest_pilot_phase`` feeds cells built the same way and compares every
+output descriptor (``pilot_phase_ok``, ``est_valid``, ``sym_idx``) and the
+status at the start of every symbol with a model of section 4.2 driven by the
+offset powers of the same cells. The expected phase is the transmitter's
+own. It runs the cases below at guard 1/4, where the echo at the guard length
+is the echo at Nu/4.
+
+.. table:: Cases of chest_pilot_phase
+
+   =====================  ================================================  ===
+   Case                   Channel and transmitter                           R
+   =====================  ================================================  ===
+   echo (2K and 8K)       Steady 0 dB echo at Nu/4                          4
+   switch on, off         2K, 0 dB echo at Nu/4 switched on or off before   4
+                          symbol 6, with the switch at each of the four
+                          transmitter phases (8 cases)
+   gain up, down, dip     2K, flat channel, 20 dB step up or down at        4
+                          symbol 6, or symbol 6 alone 20 dB down
+   jump                   2K, echo at Nu/4, transmitter skips one symbol    2, 4, 6
+                          before symbol 7, no sequence break
+   break                  2K, echo at half the guard, skip and sequence     4
+                          break on symbol 7
+   =====================  ================================================  ===
+
+``make test TESTS=chest_pilot_phase`` gave the results below. In every case
+the flags and ``sym_idx`` of every output symbol and the status of every
+symbol equal the model's.
+
+.. table:: Results of chest_pilot_phase
+
+   =====================  ==============================================================
+   Case                   Result
+   =====================  ==============================================================
+   echo                   A one-symbol decision is wrong on 75 % (2K) and 70 % (8K) of
+                          the symbols. The phase is never dropped, and every output
+                          symbol after the first carries the transmitter's phase.
+   switch on, off         The winner disagrees for two symbols in a row in four of the
+                          eight cases. The phase is never dropped, and every output
+                          symbol after the first carries the transmitter's phase.
+   gain up, down, dip     No disagreeing symbol, the phase is never dropped
+   jump                   Dropped after exactly R disagreeing symbols (2, 4 and 6),
+                          with the held phase on 1, 2 and 5 output symbols before it,
+                          then decided again with ``pilot_phase_ok`` set and
+                          ``pilot_phase_fail`` clear
+   break                  Restart at the break and the new phase decided
+   =====================  ==============================================================
 
 ``chest_extent`` runs eight 2K cases at guard 1/4 with a window shift W of
 300 samples on every symbol, so the channel sits 300 samples off every set's

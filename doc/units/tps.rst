@@ -48,6 +48,7 @@ backpressure and carries at most one cell every 32 clocks.
    i_tps_confirm          in   4                 ``TPS_CFG.frame_confirm``, 0 acts as 1
    i_tps_miss             in   4                 ``TPS_CFG.frame_miss``, 0 acts as 1
    i_tps_frame_num_pos    in   7                 ``TPS_CFG.frame_num_pos``, 1 to 66
+   i_phase_run            in   4                 ``CHEST_CFG.phase_run``, 0 acts as 1
    o_frame_ref            out  ``frame_ref_t``   Frame reference, held
    o_status               out  ``tps_status_t``  Sync flags, latched bits and counters
    =====================  ===  ================  ====================================================
@@ -164,10 +165,16 @@ At every closed symbol ``o_frame_ref`` takes that symbol's ``seq`` and frame
 index, with ``valid`` equal to ``frame_sync``. The reference therefore names a
 symbol whose TPS cells the equalizer has already sent.
 
-``phase_mismatch`` is updated at every closed symbol. It is high when frame
-sync is held, the symbol's ``pilot_phase_ok`` is set and its frame index
-modulo 4 differs from ``sym_idx`` bits 1:0 of its descriptor. It is low
-otherwise. The lock state machine reads it as ``TPS_STATUS.phase_mismatch``.
+A closed symbol disagrees when frame sync is held, its ``pilot_phase_ok`` is
+set and its frame index modulo 4 differs from ``sym_idx`` bits 1:0 of its
+descriptor. ``phase_mismatch`` is updated at every closed symbol. It rises at
+the symbol that completes a run of ``i_phase_run`` disagreeing closed symbols
+in a row and stays high while the following symbols disagree. Any closed
+symbol that does not disagree ends the run and clears the flag, and a reset
+or flush clears both. The channel estimator counts its own disagreements by
+the same rule (channel estimator datasheet, section 4.2), so a short run
+reaches neither flag. The lock state machine reads the flag as
+``TPS_STATUS.phase_mismatch``.
 
 4.5 Timing
 ----------
@@ -191,7 +198,8 @@ every field.
    frame_sync        State HELD
    superframe_sync   Frame numbers of the last two latched frames follow each other
    frame_number      Frame number of the last latched frame
-   phase_mismatch    Frame index disagrees with the scattered-pilot phase
+   phase_mismatch    Frame index disagrees with the scattered-pilot phase on
+                     ``i_phase_run`` closed symbols in a row
    frame_pulse       One clock per latched frame
    bits              s1 to s67 of the last latched frame, s1 in bit 0
    frame_count       Frames latched, 32 bits, wrapping
@@ -220,15 +228,17 @@ segment (confirm 3, miss 3, frame number at s40), and a reset in the middle
 of that segment's last symbol starts a short 2K segment (confirm 1, miss 1,
 frame number at s60) whose first cell comes in the first clock after the
 reset. Each segment loses one symbol, the next carrying ``seq_break``, the
-first 2K segment has one symbol one cell short, and 34 symbols carry a wrong
-pilot phase. The cells are 32 to 40 clocks apart.
+first 2K segment has one symbol one cell short, and 34 symbols in a row carry
+a wrong pilot phase. Every segment also carries runs of 1, 2, 3, 4, 5 and 7
+symbols with a wrong pilot phase in one frame. The segments use
+``i_phase_run`` 4, 2 and 1. The cells are 32 to 40 clocks apart.
 
 The check compares every latched frame's 67 bits and frame number with the
 transmitted ones, requires exactly the whole frames that end in frame sync to
 be latched, checks ``superframe_sync`` and ``frame_count`` at each latch,
 checks ``o_frame_ref`` and ``phase_mismatch`` after every symbol in frame
-sync, and requires every rise and fall of ``frame_sync`` within two frames of
-a model of the rules of section 4.
+sync against the run rule of section 4.4, and requires every rise and fall of
+``frame_sync`` within two frames of a model of the rules of section 4.
 
 .. table:: Measured results
 
@@ -238,5 +248,7 @@ a model of the rules of section 4.
    ``tps_frames``    Frames latched, bits and numbers equal to    10 of 10 (6 and 2 in 2K, 2 in 8K)
                      the transmitted ones
    ``tps_frames``    Frame sync rise and fall against the model   Same symbol, 4 edges of 4
-   ``tps_frames``    Symbols with a wrong pilot phase flagged     34 of 34
+   ``tps_frames``    Disagreeing symbols flagged, at the end of   76 of 76
+                     a run or later in it
+   ``tps_frames``    Disagreeing symbols held inside a run        24 of 24
    ================  ===========================================  ==================================
