@@ -471,7 +471,7 @@ package cdm_pkg;
 
   typedef struct packed {
     logic pilot_phase_ok;
-    logic pilot_phase_fail;  // running check disagreed
+    logic pilot_phase_fail;  // a run of disagreeing symbols dropped the phase
     logic est_valid;
   } chest_status_t;
 
@@ -502,7 +502,7 @@ package cdm_pkg;
     logic                frame_sync;
     logic                superframe_sync;
     logic [1:0]          frame_number;
-    logic                phase_mismatch;   // frame position against pilot phase
+    logic                phase_mismatch;   // a run of frame positions against pilot phase
     logic                frame_pulse;      // one clock, bits latched
     logic [TPS_BITS-1:0] bits;             // s1 in bit 0
     logic [COUNT_W-1:0]  frame_count;
