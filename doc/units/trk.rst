@@ -566,7 +566,9 @@ below hold for its chosen edges (section 6.4), in thirds of a sample:
 The window then moves by round(e/16) samples limited to ±Ng/2, the residue
 is cleared, the error enters neither the filter nor the lock detector, and
 the profiles of windows cut before the jump took effect are dropped. The
-timing lock bit is left as it was, so ``o_lock`` stays high through a jump.
+timing lock bit is left as it was. The profile that shows the new path clears
+the guard fit of section 7.2, which lowers ``o_lock`` until a profile of the
+moved window fits again.
 A jump acts from the third window after the last window of the profile that
 shows the new path, as a first move does, and every other move keeps the
 step limit. The rotator turns every carrier back to W = 0 (section 4.2), so
@@ -660,6 +662,41 @@ takes the locked filter of the carrier or sampling detector over the
 threshold at its 11th update. From a filter that sits at the opposite
 threshold it takes the 18th. These counts hold for any threshold of 512 or
 more, and the timing detector, with m = 2, takes the third and the fourth.
+The timing detector measures the distance of the extent middle from Ng/2,
+not whether the window is free of intersymbol interference. A separate guard
+fit flag (``tim_fit`` of section 9) does that, and the lock state machine
+gates ``o_lock`` with it (interface specification, sections 8.2 and 8.4). A
+path causes no intersymbol interference while its delay in the frame of its
+window lies from 0 to Ng. In the positions of section 6.3 that is v from
+Nu/2 − ⌊3Ng/2⌋ to Nu/2 + ⌊3Ng/2⌋ thirds, the bounds of the jump test of
+section 7.1. The fit is set when the profile's own first and last edges
+(section 6.4), the smallest and largest v of its taps at or above the extent
+level, lie inside these bounds widened by 6 thirds (2 samples):
+
+   Nu/2 − ⌊3Ng/2⌋ − 6 ≤ v_first,  v_last ≤ Nu/2 + ⌊3Ng/2⌋ + 6.
+
+The margin holds the main lobe of a path that sits exactly on an end of the
+span, whose edge tap lies 2 thirds beyond it, and the dead band of section
+7.1, which lets a settled window sit up to one sample from the middle. A 0 dB
+echo at exactly Ng therefore fits once the window is centred.
+
+The held edges are not used. A held edge stands for a path that may have
+gone, and the window moves away from a path that has gone, so a held edge
+would clear the fit after a switch-off, when the window is free of
+interference. A path that fades below the level drops out of the judgement
+until it returns, and it adds little interference meanwhile. The latest
+profile is the last one whose own edges the loops take, that is a profile
+with a tap at or above the level, outside a fade hold and accepted (sections
+6.3, 7.3 and 7.5). The gathering profiles after a restart count. Any other
+profile leaves the fit alone, and reset, flush, a timing report and an
+integer word clear it. The fit changes a few clocks before the profile's
+error and extent are output.
+
+A path switched on outside the span clears the fit on the first profile that
+shows it. The jump of section 7.1 moves the window, the profiles of windows
+cut before the jump are dropped and leave the fit clear, and the first
+profile of the moved window sets it again.
+
 An error of a carrier or sampling residual reaches the detector about 6,450
 clocks after the end of its window in 2K and 29,200 in 8K (the FFT pre-pass
 latency and the pilot sums), so the lock bit falls at most 19.1 symbol
@@ -1000,6 +1037,7 @@ intercarrier interference below −100 dB. Both lie far inside the NCO line
    =========================  =============================================================
    car_lock, sam_lock,        Lock bits of the three detectors
    tim_lock
+   tim_fit                    Guard fit of the latest profile (section 7.2)
    car_error, sam_error,      Last error of each loop, in the units of section 7.2
    tim_error
    car_integ, sam_integ,      Integrators, with 8 fraction bits below the output LSB
@@ -1280,10 +1318,11 @@ extent fits the guard all along.
 
 The test ``trk_profile`` drives ``cdm_trk_profile`` alone with synthetic
 profiles made as for ``trk_timing`` (level 16, hold 8, step limit 4), one
-tap every 2 clocks. A model written from sections 6.3, 6.4 and 6.6 and the jump
-test of section 7.1 gives, for every profile, the range start, the usable
-flag and, where usable, the jump and fit flags, the error, the extent and the
-chosen edges, and the check compares each with the unit. In the scenarios
+tap every 2 clocks. A model written from sections 6.3, 6.4 and 6.6, the jump
+test of section 7.1 and the guard fit of section 7.2 gives, for every
+profile, the range start, the usable flag, the guard fit and, where usable,
+the jump and fit flags, the error, the extent and the chosen edges, and the
+check compares each with the unit. In the scenarios
 marked as following, W moves after each profile as a timing loop without a
 filter would, by the whole error on the first move and on a jump and
 otherwise by at most 4 samples. The check then holds each scenario against
@@ -1317,10 +1356,22 @@ the channel itself, as listed below.
    2K guard 1/4, paths at 0 and 250 samples, the    34        Anchor set on the first path, span 251 around 256
    first absent for the first 4 profiles after a
    restart, following
+   2K guard 1/4, a 0 dB path 0.4·Ng after a         50        Guard fit set on every usable profile
+   centred path switched on, following
+   2K guard 1/4, the later of two paths 0.9·Ng      50        Guard fit set on every usable profile
+   apart switched off, following
    ===============================================  ========  ========================================================
 
-Every profile of every scenario matches the model, and the test runs in 9
-seconds in the simulator.
+The guard fit of every usable profile is also held against the stimulus.
+The delay of each path in the frame of the profile's window is its delay at
+W = 0 plus W, and the fit must be set when every path lies from 0 to Ng and
+clear when a path lies more than 4 samples outside that span. Paths between
+the two are not judged, because their edge taps depend on the main lobe. Over
+all scenarios 602 usable profiles have every path inside and 252 have a path
+outside, and the check fails with fewer than 100 and 6.
+
+Every profile of every scenario matches the model, and the simulation runs
+in 13 seconds.
 
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier

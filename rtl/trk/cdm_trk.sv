@@ -243,6 +243,7 @@ module cdm_trk
   logic                      profile_usable;
   logic                      profile_jump;
   logic                      profile_fits;
+  logic                      guard_fit;
   logic signed [ERROR_W-1:0] tim_error;
   logic        [  SEQ_W-1:0] profile_seq;
 
@@ -265,6 +266,7 @@ module cdm_trk
       .o_usable    (profile_usable),
       .o_jump      (profile_jump),
       .o_fits      (profile_fits),
+      .o_guard_fit (guard_fit),
       .o_error     (tim_error),
       .o_extent    (o_extent),
       .o_seq       (profile_seq)
@@ -719,6 +721,7 @@ module cdm_trk
     o_status.car_lock       = car_lock;
     o_status.sam_lock       = sam_lock;
     o_status.tim_lock       = tim_lock;
+    o_status.tim_fit        = guard_fit;
     o_status.car_error      = car_error_seen;
     o_status.car_integ      = car_integ;
     o_status.sam_error      = sam_error_seen;

@@ -25,6 +25,7 @@ module cdm_trk_profile
     output logic                      o_usable,
     output logic                      o_jump,
     output logic                      o_fits,
+    output logic                      o_guard_fit,
     output logic signed [ERROR_W-1:0] o_error,
     output extent_t                   o_extent,
     output logic        [  SEQ_W-1:0] o_seq
@@ -271,6 +272,7 @@ module cdm_trk_profile
   localparam int unsigned MOVED_W = PLACE_W;
   // Two samples in thirds
   localparam logic signed [MOVED_W-1:0] NEAR = MOVED_W'(6);
+  localparam logic signed [PLACE_W-1:0] FIT_MARGIN = PLACE_W'(6);
 
   logic                      frame_go_r;
   logic                      delta_go_r;
@@ -462,6 +464,8 @@ module cdm_trk_profile
   logic signed [  WIDE_W-1:0] centre_wide_r;
   logic signed [  WIDE_W-1:0] span_wide_r;
   logic                       result_go_r;
+  logic signed [ PLACE_W-1:0] span_low_r;
+  logic signed [ PLACE_W-1:0] span_high_r;
   logic        [THIRDS_W-1:0] guard_now;
   // verilator lint_off UNUSEDSIGNAL
   logic        [THIRDS_W-1:0] useful_now;
@@ -479,6 +483,8 @@ module cdm_trk_profile
     if (!i_rst_n || i_clear) begin
       pair_go_r       <= 1'b0;
       pair_usable_r   <= 1'b0;
+      span_low_r      <= '0;
+      span_high_r     <= '0;
       pair_misfit_r   <= 1'b0;
       sixths_misfit_r <= 1'b0;
       scale_jump_r    <= 1'b0;
@@ -504,6 +510,8 @@ module cdm_trk_profile
       centre_offset_r <= SUM_W'(3 * guard_now) - SUM_W'(useful_now);
       fit_low_r       <= POS_W'(useful_now >> 1) - POS_W'((3 * guard_now) >> 1);
       fit_high_r      <= POS_W'(useful_now >> 1) + POS_W'((3 * guard_now) >> 1);
+      span_low_r      <= $signed(PLACE_W'(fit_low_r)) - FIT_MARGIN;
+      span_high_r     <= $signed(PLACE_W'(fit_high_r)) + FIT_MARGIN;
       far_r           <= SUM_W'(6 * i_max_step + 3);
       if (select_go_r) begin
         pair_usable_r <= select_usable_r && gathered;
@@ -528,6 +536,21 @@ module cdm_trk_profile
         centre_wide_r <= centre_sixths_r * $signed({1'b0, ONE_SIXTH});
         span_wide_r <= $signed({1'b0, span_thirds_r}) * $signed({1'b0, ONE_THIRD});
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Guard span fit
+  // ---------------------------------------------------------------------------
+  // The fit is judged on the profile's own edges, not on the held ones. A held
+  // edge is a path that may have gone, and after a switch-off the window
+  // moves away from it. The margin takes the main lobe of a path that sits
+  // exactly on the guard edge, plus the one-sample dead band of the loop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      o_guard_fit <= 1'b0;
+    end else if (edge_go_r && edge_usable_r) begin
+      o_guard_fit <= (edge_first_r >= span_low_r) && (edge_last_r <= span_high_r);
     end
   end
 

@@ -16,6 +16,8 @@ CENTRE_TOLERANCE = 2        # samples, against Ng/2 once the window has followed
 SWITCH_PROFILES = 4         # profiles from a switch to an extent holding both paths
 ANCHOR_TOLERANCE = 9        # thirds, anchor against the path it should sit on
 SETTLED = 10                # last profiles of a scenario checked against the channel
+FIT_INSIDE = 0.0            # samples outside the guard span that still must fit
+FIT_OUTSIDE = 4.0           # samples outside the guard span that must not fit
 
 
 def signed(value, bits):
@@ -28,7 +30,7 @@ def compare(number, expected, seen):
     if len(seen) != len(expected):
         return [f"{len(seen)} profiles recorded for {len(expected)}"]
     for index, (model, row) in enumerate(zip(expected, seen)):
-        values = [row[1], row[2]]
+        values = [row[1], row[2], row[10]]
         if model[1]:
             values += [row[3], row[4], signed(row[5], 20), signed(row[6], 14), row[7] & 0x1FFF,
                        signed(row[8], 17), signed(row[9], 17)]
@@ -40,6 +42,33 @@ def compare(number, expected, seen):
 def physical(shift, start, nu):
     """Range start in the frame of the taps, independent of W"""
     return (start - 3 * shift) % nu
+
+
+def guard_fit_against_channel(scenario, seen, shifts, tally):
+    """Fit flag of every usable profile against the path delays in the
+    frame of its window, taken from the stimulus alone"""
+    nu = NU[scenario["mode"]]
+    ng = nu // GUARD_DIV[scenario["guard"]]
+    faults = []
+    for index, (row, shift, profile) in enumerate(zip(seen, shifts,
+                                                      gen.profiles_of(scenario))):
+        if row[2] != 1:
+            continue
+        window = shift - nu if shift >= nu // 2 else shift
+        outside = max(max(-(delay + window), delay + window - ng, 0.0)
+                      for delay, _ in profile["paths"])
+        if outside <= FIT_INSIDE:
+            expected = 1
+        elif outside > FIT_OUTSIDE:
+            expected = 0
+        else:
+            continue
+        tally[expected] += 1
+        if row[10] != expected:
+            faults.append(f"profile {index}: guard fit {row[10]} with a path {outside:.1f} "
+                          f"samples outside the guard span")
+            break
+    return faults
 
 
 def against_channel(number, scenario, seen, shifts):
@@ -128,6 +157,7 @@ def main():
     result = [[int(v) for v in line.split()] for line in open(os.path.join(outdir, "result.txt"))]
     failed = False
     offset = 0
+    tally = [0, 0]
     for number, scenario in enumerate(gen.SCENARIOS):
         expected = [row[1:] for row in model if row[0] == number]
         scenario_shifts = [row[1] for row in shifts if row[0] == number]
@@ -136,6 +166,8 @@ def main():
         faults = compare(number, expected, seen)
         if not faults:
             faults = against_channel(number, scenario, seen, scenario_shifts)
+        if not faults:
+            faults = guard_fit_against_channel(scenario, seen, scenario_shifts, tally)
         for fault in faults:
             print(f"FAIL scenario {number} {scenario['name']}: {fault}")
             failed = True
@@ -143,6 +175,10 @@ def main():
             print(f"scenario {number} {scenario['name']}: {len(seen)} profiles match")
     if offset != len(result):
         print(f"FAIL {len(result)} results for {offset} profiles")
+        failed = True
+    print(f"guard fit against the channel: {tally[1]} profiles inside, {tally[0]} outside")
+    if tally[0] < 6 or tally[1] < 100:
+        print("FAIL too few profiles with the paths clearly inside or outside the guard span")
         failed = True
     sys.exit(1 if failed else 0)
 

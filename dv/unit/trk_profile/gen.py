@@ -63,6 +63,12 @@ SCENARIOS = [
     # after a restart, so that only the held edges show it
     dict(name="first_late", mode=0, guard=3, forget=64, follow=True,
          phases=[(4, [(250.0, 0.8j)]), (30, [(0.0, 1.0), (250.0, 0.8j)])]),
+    # 0 dB echo switched on 0.4 Ng after a path, inside the remaining span
+    dict(name="inside_on_2k", mode=0, guard=3, forget=64, follow=True,
+         phases=[(30, [(30.0, 1.0)]), (20, [(30.0, 1.0), (30.0 + 204.8, -1.0)])]),
+    # the later of two paths 0.9 Ng apart switched off
+    dict(name="sfn_off_2k", mode=0, guard=3, forget=64, follow=True,
+         phases=[(30, [(30.0, 1.0), (30.0 + 460.8, 1.0j)]), (20, [(30.0, 1.0)])]),
 ]
 
 
@@ -134,7 +140,7 @@ def main():
             for row, shift, re, im, result in rows:
                 spec.write(f"{shift} {row['clear']} {row['hold']} {row['accept']}\n")
                 spec.write(" ".join(f"{a} {b}" for a, b in zip(re, im)) + "\n")
-                values = [result["start"], result["usable"]]
+                values = [result["start"], result["usable"], result["guard_fit"]]
                 if result["usable"]:
                     values += [result["jump"], result["fits"], result["error"], result["centre"],
                                result["span"], result["first"], result["last"]]

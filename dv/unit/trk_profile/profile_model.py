@@ -10,6 +10,7 @@ NU = {0: 2048, 1: 8192}
 GUARD_DIV = {0: 32, 1: 16, 2: 8, 3: 4}
 NEAR = 6
 LOBE = 6
+FIT_MARGIN = 6
 MAX_COUNT = 255
 
 
@@ -31,6 +32,7 @@ class ProfileModel:
         self.gathered = 0
         self.anchor = None          # range start, in the frame of the held edges
         self.absent = 0
+        self.guard_fit = 0
 
     def moved(self, value, shift):
         delta = (shift - self.held[2]) % self.nu
@@ -99,7 +101,7 @@ class ProfileModel:
         if not hold_in:
             self.peak = int(power.max())
         result = dict(usable=0, jump=0, fits=None, error=None, centre=None, span=None,
-                      start=start)
+                      start=start, guard_fit=self.guard_fit)
         if not (usable and accept):
             # The fit flag of an unusable profile follows the last edges
             # chosen, which the datapath keeps
@@ -107,6 +109,10 @@ class ProfileModel:
             return result
         own_first = int(place[above].min())
         own_last = int(place[above].max())
+        # guard span fit of the profile's own edges, gathering profiles included
+        self.guard_fit = int(own_first >= self.pre - FIT_MARGIN and
+                             own_last <= (self.nu >> 1) + ((3 * self.ng) >> 1) + FIT_MARGIN)
+        result["guard_fit"] = self.guard_fit
         first, last = self.hold_edges(own_first, own_last, shift, start)
         self.gathered += 1
         if self.gathered >= self.hold:

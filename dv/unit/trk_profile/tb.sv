@@ -30,6 +30,7 @@ module tb;
   logic                      usable;
   logic                      jump;
   logic                      fits;
+  logic                      guard_fit;
   logic signed [ERROR_W-1:0] error;
   extent_t                   extent;
   logic        [  SEQ_W-1:0] seq;
@@ -53,6 +54,7 @@ module tb;
       .o_usable    (usable),
       .o_jump      (jump),
       .o_fits      (fits),
+      .o_guard_fit (guard_fit),
       .o_error     (error),
       .o_extent    (extent),
       .o_seq       (seq)
@@ -102,9 +104,9 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
-      $fwrite(result_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", results, range_start,
+      $fwrite(result_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", results, range_start,
               usable, jump, fits, int'(error), int'(extent.centre), int'(extent.span),
-              int'(u_dut.select_first_r), int'(u_dut.select_last_r));
+              int'(u_dut.select_first_r), int'(u_dut.select_last_r), guard_fit);
       results++;
     end
   end
