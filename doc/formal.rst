@@ -54,7 +54,8 @@ PSLVERR in step 66. The FFT covers write the second beat of a window and
 restart a window at a new first beat in step 3. The deinterleaver covers
 write a cell at an H(q) address after its read, and flush between a read and
 its write, in step 4. The lock covers reach LOCKED, and a restart from SYNC
-on its timeout, in step 8.
+on its timeout, in step 8, and a fall of ``o_lock`` on the fit with the state
+kept in LOCKED in step 9.
 
 2. Running the Proofs
 =====================
@@ -328,8 +329,16 @@ timeout seen since its entry, and at least one tick.
    a_step_deadline        No step from AGC to SYNC stays entered for more ticks than its limit
    a_idle_leaves          IDLE is left in the clock after acquisition is enabled without a
                           soft reset
-   a_lock_locked          ``o_lock`` is high exactly in LOCKED
+   a_lock_locked          ``o_lock`` is high exactly in LOCKED after a clock with the fit
+                          condition held (``loop_wait`` bit 2 clear or ``tim_fit`` 1)
    a_locked_from_sync     LOCKED is entered only from SYNC
+   a_gained_on_rise       ``lock_gained`` is raised exactly in the clock before ``o_lock``
+                          rises
+   a_lost_on_fall         ``lock_lost`` is raised exactly in the clock before ``o_lock``
+                          falls
+   a_relock_cause         A return from FILL, SYNC or LOCKED to an earlier tracking step
+                          follows a clock with a lost carrier or sampling loop, phase,
+                          estimate or output, never the timing detector or the fit alone
    =====================  ======================================================================
 
 A relock from SYNC or FILL back to an earlier tracking step keeps the design's
@@ -369,9 +378,10 @@ The deinterleaver proof covers the order of reads and writes only. That the
 H(q) table is a permutation, so that every cell is read exactly once, is
 checked by ``sdm_stream`` and the table checks, not by the proof.
 
-The lock proof claims that every step ends in time, not which step follows.
-The transitions on status, the relock rules and the flush guard are covered
-by ``ctrl_lock``.
+The lock proof claims that every step ends in time and that no relock rests
+on the timing detector or the fit alone, not which step follows. The
+transitions on status, the relock rules and the flush guard are covered by
+``ctrl_lock``.
 
 5. Simulation Tests
 ===================

@@ -161,9 +161,9 @@ to 16 whole packets, and a packet that finds no room is dropped whole
 
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` is 1 (section 6). It is a
 registered output and changes in the cycle after the event or the write that
-changes ``IRQ_STATUS``. ``o_lock`` is high exactly while the lock state
-machine is in LOCKED (section 8). It is a registered output and equals
-``LOCK_STATE.lock``.
+changes ``IRQ_STATUS``. ``o_lock`` is high while the lock state machine is
+in LOCKED and the latest profile fits the guard span (section 8.4). It is a
+registered output and equals ``LOCK_STATE.lock``.
 
 3. Address map
 ==============
@@ -844,8 +844,8 @@ The sources are listed below.
    ===  ============  =============================================================================
    Bit  Source        Event
    ===  ============  =============================================================================
-   0    lock_gained   The lock state machine enters LOCKED (o_lock rises)
-   1    lock_lost     The lock state machine leaves LOCKED for any reason (o_lock falls)
+   0    lock_gained   o_lock rises (section 8.4)
+   1    lock_lost     o_lock falls, for any reason (section 8.4)
    2    fifo_drop     A packet is dropped at the full packet FIFO
    3    ber_done      A pre-Viterbi BER window completes
    4    tps_frame     The TPS decoder latches the bits of a frame (``frame_pulse``)
@@ -965,7 +965,7 @@ set. ``LOCK_STATE.state`` shows the present state.
 ---------------
 
 The conditions are taken from the status of the units, with the field names of
-the status registers (section 4.1). Three derived conditions are used.
+the status registers (section 4.1). The derived conditions below are used.
 
 .. table:: Derived lock conditions
 
@@ -975,12 +975,25 @@ the status registers (section 4.1). Three derived conditions are used.
    loops         Every loop lock detector selected by ``LOCK_CFG.loop_wait`` is locked: bit 0
                  selects ``car_lock``, bit 1 ``sam_lock`` and bit 2 ``tim_lock``. With
                  ``loop_wait`` 0 the condition always holds.
+   offsets       As loops, over bits 0 and 1 of ``loop_wait`` alone (``car_lock`` and
+                 ``sam_lock``)
+   fit           ``loop_wait`` bit 2 is 0 or ``tim_fit`` is 1
    phase         ``pilot_phase_ok`` is 1, ``pilot_phase_fail`` is 0, and ``phase_mismatch`` is 0
                  or ``frame_sync`` is 0
    frame         ``LOCK_CFG.need_frame`` is 0 or ``frame_sync`` is 1
    output        The outer decoder delivers: ``sync`` is 1 and the first packet after the present
                  outer lock has left the decoder (outer decoder datasheet, section 9)
    ============  ===================================================================================
+
+The timing loop's own detector (``tim_lock``) is waited for in LOOP only.
+From FILL on, the window is judged by ``tim_fit``, which holds while every
+tap of the latest profile at or above the extent level lies inside the guard
+span of the window that produced the profile (tracking unit datasheet,
+section 7.2). A fall of ``tim_lock`` or of ``tim_fit`` alone therefore
+causes no relock, so neither the channel estimator nor the outer decoder
+restarts. The timing loop is then already moving the window, and a relock
+would discard packets of a multiplex that the outer code can still correct.
+``tim_fit`` acts on ``o_lock`` alone (section 8.4).
 
 A frame position that disagrees with the scattered-pilot phase while TPS frame
 sync is held (``phase_mismatch``) means that the pilot phase decision was
@@ -999,25 +1012,29 @@ persists, LOOP times out and acquisition restarts.
    INT_SEARCH  int_fail                                      AGC         Restart (flush)
    INT_SEARCH  int_done and not int_fail                     LOOP
    LOOP        loops and phase                               FILL
-   FILL        not loops or not phase                        LOOP        Relock, no flush
+   FILL        not offsets or not phase                      LOOP        Relock, no flush
    FILL        est_valid                                     SYNC
-   SYNC        not loops or not phase                        LOOP        Relock, no flush
+   SYNC        not offsets or not phase                      LOOP        Relock, no flush
    SYNC        not est_valid                                 FILL        Relock, no flush
-   SYNC        output and frame                              LOCKED      lock_gained
-   LOCKED      not loops or not phase                        LOOP        Relock, no flush, lock_lost
-   LOCKED      not est_valid                                 FILL        Relock, no flush, lock_lost
-   LOCKED      not output or not frame                       SYNC        Relock, no flush, lock_lost
+   SYNC        output and frame                              LOCKED
+   LOCKED      not offsets or not phase                      LOOP        Relock, no flush
+   LOCKED      not est_valid                                 FILL        Relock, no flush
+   LOCKED      not output or not frame                       SYNC        Relock, no flush
    ==========  ============================================  ==========  ============================================
 
 SYNC therefore lasts through the outer sync search, the Forney fill, the wait
 for a group start and the decoding of the first codeword. Because the output
 condition is set by a packet that leaves the decoder, packets flow from the
-cycle in which LOCKED is entered.
+cycle in which LOCKED is entered. The outer decoder keeps ``sync`` at 1 while
+it flywheels through missed sync bytes at its kept phase (outer decoder
+datasheet), so the output condition holds and the state stays in LOCKED
+through a flywheel. Only a loss of outer sync returns it to SYNC.
 
 Where several rows of one state hold, the first listed wins. Loss of
 ``agc_lock`` or ``found`` after their step has passed has no effect. A status
 change seen in cycle E moves the state at the end of E, so ``o_lock`` falls in
-E+1 when a selected loop lock detector falls in E. ``LOCK_CFG`` acts from the
+E+1 when a selected carrier or sampling lock detector falls in E, and it
+moves in E+1 when ``tim_fit`` changes in E. ``LOCK_CFG`` acts from the
 cycle after the write, and a change of ``loop_wait`` or ``need_frame`` in
 LOCKED is judged like a status change.
 
@@ -1090,19 +1107,41 @@ transition on unit status (priority 5 and 6), so that no decision rests on
 status from before the flush. Control events and timeouts act as usual in
 those cycles.
 
+``tim_fit`` has no timeout of its own, because LOCKED has no ticks and FILL
+and SYNC time out on their own registers whatever the fit. A channel whose
+paths stay outside the guard span holds the state in LOCKED with ``o_lock``
+low for as long as the outer decoder keeps sync. Firmware sees it as
+``LOCK_STATE.state`` 7 with ``LOCK_STATE.lock`` 0 and ``LOOP_STATUS.tim_fit``
+0. Intersymbol interference strong enough to break the outer code drops
+outer sync, which moves LOCKED to SYNC, and ``TO_SYNC`` then restarts
+acquisition unless the output condition returns first.
+
 8.4 Lock output
 ---------------
 
-``o_lock`` is high exactly while the state is LOCKED. It rises in the cycle in
-which the state becomes LOCKED and falls in the cycle in which the state
-leaves it, whether by relock, restart, retune, soft reset or clearing
-``acq_enable``.
+``o_lock`` is a register. It is set at the end of cycle E when the state
+after E is LOCKED and the fit condition (section 8.2) holds in E, and it is
+cleared at the end of every other cycle. It therefore falls in the cycle in
+which the state leaves LOCKED, whether by relock, restart, retune, soft reset
+or clearing ``acq_enable``. In LOCKED it falls in E+1 when ``tim_fit`` falls
+in E with ``loop_wait`` bit 2 set, which happens on the profile that first
+shows a path outside the guard span, and it rises in E+1 when a later profile
+fits again. LOCKED may be entered with the fit lost, and ``o_lock`` then
+rises with the first fitting profile. ``LOCK_STATE.lock`` copies ``o_lock``.
+
+The interrupts follow ``o_lock`` and not the state. ``lock_gained`` is set in
+the cycle in which ``o_lock`` rises and ``lock_lost`` in the cycle in which it
+falls. A relock or restart that begins while ``o_lock`` is already low raises
+no ``lock_lost``, and a fall and a rise of the fit in LOCKED raise one of
+each.
 
 The first packet of a lock period is written into the packet FIFO before
 ``o_lock`` rises, so the stream runs at the packet rate of the multiplex,
 each packet correct or flagged, for as long as ``o_lock`` is high. A packet
 whose codeword was already complete in the decoder when ``o_lock`` fell can
-still leave after the fall.
+still leave after the fall. While ``o_lock`` is low in LOCKED the stream goes
+on, and packets hit by the intersymbol interference are corrected or
+flagged.
 
 8.5 Symbol sequence breaks
 --------------------------
@@ -1172,8 +1211,11 @@ a write of ``loop_wait`` brings under the invariant, or whose threshold or
 settings a write of its ``*_LOCK`` or ``*_DET`` register changes, the N
 periods of the new settings count from the later of that write and the rise
 of the residual. The timing
-residual is not part of it, because the position of the window against the
-channel's paths is judged by the packet and MER checks of the echo tests.
+residual is not part of it. The position of the window against the
+channel's paths is covered instead by the fit condition. With
+``loop_wait`` bit 2 set, ``o_lock`` is high only while the latest profile
+fits the guard span (section 8.4). The fit only lowers ``o_lock``, so it
+never breaks the frequency invariant.
 
 Path Doppler and phase noise are not frequency offsets of the signal, because
 a Doppler spread is centred on the carrier and a Wiener phase has no mean

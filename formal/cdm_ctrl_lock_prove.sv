@@ -22,6 +22,7 @@ module cdm_ctrl_lock_prove
     input chest_status_t                     i_chest_status,
     input outer_status_t                     i_outer_status,
     input logic          [              2:0] i_loop_lock,
+    input logic                              i_tim_fit,
     input logic                              i_frame_sync,
     input logic                              i_phase_mismatch
 );
@@ -57,6 +58,7 @@ module cdm_ctrl_lock_prove
       .i_chest_status  (i_chest_status),
       .i_outer_status  (i_outer_status),
       .i_loop_lock     (i_loop_lock),
+      .i_tim_fit       (i_tim_fit),
       .i_frame_sync    (i_frame_sync),
       .i_phase_mismatch(i_phase_mismatch),
       .o_flush         (flush),
@@ -142,6 +144,33 @@ module cdm_ctrl_lock_prove
   end
 
   // ---------------------------------------------------------------------------
+  // Lock output model
+  // ---------------------------------------------------------------------------
+  // o_lock is LOCKED gated by the fit seen in the clock before. A relock
+  // needs a lost carrier or sampling loop, phase, estimate or output, never
+  // the timing detector or the fit alone.
+  logic run_r;
+  logic fit_r;
+  logic last_lock_r;
+  logic gained_r;
+  logic lost_r;
+  logic cause_r;
+  logic cause;
+
+  assign cause = !i_chest_status.pilot_phase_ok || i_chest_status.pilot_phase_fail ||
+      (i_frame_sync && i_phase_mismatch) || |(i_loop_wait[1:0] & ~i_loop_lock[1:0]) ||
+      !i_chest_status.est_valid || !i_outer_status.delivering || (i_need_frame && !i_frame_sync);
+
+  always_ff @(posedge i_clk) begin
+    run_r       <= i_rst_n;
+    fit_r       <= !i_loop_wait[2] || i_tim_fit;
+    last_lock_r <= lock;
+    gained_r    <= lock_gained;
+    lost_r      <= lock_lost;
+    cause_r     <= cause;
+  end
+
+  // ---------------------------------------------------------------------------
   // Assumptions
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -159,7 +188,7 @@ module cdm_ctrl_lock_prove
     if (!init_r && i_rst_n) begin
       a_step_deadline : assert (!(clock_step || symbol_step) || entry || (ticks_r < limit_r));
       a_idle_leaves : assert (!(go_r && (state == LOCK_IDLE)));
-      a_lock_locked : assert (lock == (state == LOCK_LOCKED));
+      a_lock_locked : assert (lock == ((state == LOCK_LOCKED) && fit_r));
       a_locked_from_sync :
       assert (!((state == LOCK_LOCKED) && (last_state_r != LOCK_LOCKED)) ||
                                    (last_state_r == LOCK_SYNC));
@@ -181,11 +210,22 @@ module cdm_ctrl_lock_prove
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!init_r && i_rst_n && run_r) begin
+      a_gained_on_rise : assert (gained_r == (lock && !last_lock_r));
+      a_lost_on_fall : assert (lost_r == (!lock && last_lock_r));
+      a_relock_cause :
+      assert (!((last_state_r >= LOCK_FILL) && (state < last_state_r) &&
+                (state >= LOCK_LOOP) && !flush) || cause_r);
+    end
+  end
+
   always_comb begin
     if (!init_r) begin
       c_sync_timeout :
       cover (i_rst_n && (state == LOCK_AGC) && flush && (last_state_r == LOCK_SYNC));
       c_locked : cover (i_rst_n && lock);
+      c_locked_misfit : cover (i_rst_n && (state == LOCK_LOCKED) && !lock && last_lock_r);
     end
   end
 

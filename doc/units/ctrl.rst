@@ -205,13 +205,16 @@ following details.
   A relock flushes neither the estimator's phase decision nor the TPS frame
   position, so a mismatch that lasts holds LOOP until ``TO_LOOP`` restarts
   acquisition, whose flush clears both.
-* The loop, phase and frame conditions are decoded from the status inputs and
-  ``LOCK_CFG`` in the same clock. ``i_loop_lock`` carries ``tim_lock``,
-  ``sam_lock`` and ``car_lock`` (bits 2 to 0), and a bit counts only where
-  ``loop_wait`` selects it.
-* ``o_lock`` is decoded from the state register, and the lock events for the
-  interrupts are decoded from the next state, so ``IRQ_RAW`` and ``o_irq``
-  change in the same clock as ``o_lock``.
+* The loop, phase, frame and fit conditions are decoded from the status
+  inputs and ``LOCK_CFG`` in the same clock. ``i_loop_lock`` carries
+  ``tim_lock``, ``sam_lock`` and ``car_lock`` (bits 2 to 0), ``i_tim_fit``
+  carries ``tim_fit``, and a bit counts only where ``loop_wait`` selects it.
+  LOOP waits for all three detectors, the relocks from FILL, SYNC and LOCKED
+  look at bits 0 and 1 only, and the fit reaches ``o_lock`` alone.
+* ``o_lock`` is a register of its own, loaded with LOCKED as the next state
+  and the fit condition. The lock events for the interrupts are decoded from
+  its next value, so ``IRQ_RAW`` and ``o_irq`` change in the same clock as
+  ``o_lock``.
 
 7. Interrupts
 =============
@@ -266,7 +269,11 @@ Each sub-module ends with concurrent assertions, which are listed below.
                          CP_SEARCH, ``o_agc_restart`` only with a flush into IDLE or AGC,
                          no correlator start during a flush, relock flag only in LOOP,
                          FILL and SYNC, ``o_int_start`` only in INT_SEARCH, LOCKED left
-                         the clock after a selected loop lock detector falls
+                         the clock after a selected carrier or sampling detector falls,
+                         ``o_lock`` low the clock after the fit is lost and high the clock
+                         after LOCKED is kept or entered with the fit held, no relock from
+                         FILL or later without a lost carrier or sampling loop, phase,
+                         estimate or output
    ``cdm_ctrl_irq``      ``o_irq`` equal to the OR of raw and enable, no event lost
    ``cdm_ctrl_stats``    No window end during a flush or its guard, counts change only at
                          a window end
@@ -309,7 +316,18 @@ from the RTL.
                   that must restart on the count kept from the first, then 400,000 clocks of random status and
                   random firmware writes with a reset in the middle. LOOP is held
                   while a selected loop lock detector is low, SYNC while frame sync
-                  is missing with ``need_frame`` 1, and each loss returns to its step.
+                  is missing with ``need_frame`` 1, and each carrier or sampling loss
+                  and each frame loss returns to its step. A fit walk drops
+                  ``tim_lock`` and ``tim_fit`` in FILL and SYNC without a relock,
+                  enters LOCKED with ``o_lock`` low, checks ``o_lock``, the state and
+                  the raw lock interrupts one clock after each fall and rise of the
+                  fit, lets ``tim_lock`` fall in LOCKED with no effect, clears
+                  ``loop_wait`` bit 2, runs 3,000 clocks of random fit, timing lock,
+                  estimate and outer sync against the model, and holds a misfit in
+                  LOCKED for 20 mean tick periods without a restart until outer sync
+                  falls and ``TO_SYNC`` restarts acquisition. At least 5 falls and 5
+                  rises of ``o_lock`` on the fit in LOCKED and 5 entries of LOCKED
+                  with the fit lost must have been seen.
                   Every transition of the specification's table must have been seen,
                   including returns to LOOP on a loop loss and on a phase mismatch and
                   to SYNC on a frame loss, retunes and mode changes into CP_SEARCH,
@@ -328,15 +346,20 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    APB transfers, bank transfers, partial    ``ctrl_regs``  6,848, 1,401, 188, 1,517
    writes, PSLVERR answers
    Longest wait, silent bank                 ``ctrl_regs``  64 clocks
-   Lock model mismatches over 405,692        ``ctrl_lock``  0, with 2,277 restarts
+   Lock model mismatches over 411,097        ``ctrl_lock``  0, with 3,184 restarts
    clocks
-   Relocks, of them begun in SYNC, and       ``ctrl_lock``  82, 26, 45
+   Relocks, of them begun in SYNC, and       ``ctrl_lock``  103, 30, 57
    timeouts taken during a relock
-   Clocks from lock to the restart of the    ``ctrl_lock``  119 (TO_LOOP and TO_FILL 6, a tick
+   Clocks from lock to the restart of the    ``ctrl_lock``  376 (TO_LOOP and TO_FILL 6, a tick
    relock walk                                              every 37 clocks on average)
-   Clocks from the second dropout of the     ``ctrl_lock``  23, no restart after the first
+   Clocks from the second dropout of the     ``ctrl_lock``  84, no restart after the first
    SYNC relock walk to its restart
-   Statistics windows, all with counts,      ``ctrl_lock``  282, 360
+   Falls and rises of ``o_lock`` on the fit  ``ctrl_lock``  26, 27, 6
+   in LOCKED, entries of LOCKED with the
+   fit lost
+   Clocks from the loss of outer sync to     ``ctrl_lock``  150 (TO_SYNC 5)
+   the restart after a long misfit
+   Statistics windows, all with counts,      ``ctrl_lock``  288, 370
    and ``STAT_*`` reads checked
    Seeds run, each also from a random        both           1 for ``ctrl_lock`` since the relock from
    start state of ``cdm_ctrl``                              SYNC counts afresh, 1, 2, 3, 4, 7 before,

@@ -26,6 +26,7 @@ module cdm_ctrl_lock
     input chest_status_t       i_chest_status,
     input outer_status_t       i_outer_status,
     input logic          [2:0] i_loop_lock,      // timing, sampling, carrier
+    input logic                i_tim_fit,
     input logic                i_frame_sync,
     input logic                i_phase_mismatch,
 
@@ -45,6 +46,7 @@ module cdm_ctrl_lock
 );
 
   localparam int unsigned GUARD_W = $clog2(FLUSH_GUARD + 1);
+  localparam int unsigned TIMING_LOOP = 2;
 
   lock_state_e                     state_r;
   lock_state_e                     state_nxt;
@@ -69,6 +71,10 @@ module cdm_ctrl_lock
   logic                            status_usable;
   logic                            phase_lost;
   logic                            loops_lost;
+  logic                            offsets_lost;
+  logic                            fit_lost;
+  logic                            lock_r;
+  logic                            lock_nxt;
   logic                            frame_lost;
   logic                            track_lost;
   logic                            step_clear;
@@ -113,7 +119,14 @@ module cdm_ctrl_lock
       (i_frame_sync && i_phase_mismatch);
   assign loops_lost = |(i_loop_wait & ~i_loop_lock);
   assign frame_lost = i_need_frame && !i_frame_sync;
-  assign track_lost = phase_lost || loops_lost;
+
+  // From FILL on the timing loop's detector no longer relocks. A path
+  // outside the guard span only holds o_lock low, because a relock would
+  // restart the estimator and the outer decoder for a window that the loop
+  // is already moving.
+  assign offsets_lost = |(i_loop_wait[TIMING_LOOP-1:0] & ~i_loop_lock[TIMING_LOOP-1:0]);
+  assign fit_lost = i_loop_wait[TIMING_LOOP] && !i_tim_fit;
+  assign track_lost = phase_lost || offsets_lost;
 
   always_comb begin
     state_nxt       = state_r;
@@ -161,7 +174,7 @@ module cdm_ctrl_lock
             end
           end
           LOCK_LOOP: begin
-            if (!track_lost) begin
+            if (!phase_lost && !loops_lost) begin
               state_nxt = LOCK_FILL;
             end
           end
@@ -210,6 +223,9 @@ module cdm_ctrl_lock
 
   assign step_clear = (state_nxt != state_r) || flush_nxt;
 
+  // o_lock waits in LOCKED for a profile that fits the guard span
+  assign lock_nxt = (state_nxt == LOCK_LOCKED) && !fit_lost;
+
   // ---------------------------------------------------------------------------
   // Relock count
   // ---------------------------------------------------------------------------
@@ -234,6 +250,7 @@ module cdm_ctrl_lock
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= LOCK_IDLE;
+      lock_r          <= 1'b0;
       flush_r         <= 1'b0;
       agc_restart_r   <= 1'b0;
       relocking_r     <= 1'b0;
@@ -245,6 +262,7 @@ module cdm_ctrl_lock
       restart_count_r <= '0;
     end else begin
       state_r       <= state_nxt;
+      lock_r        <= lock_nxt;
       flush_r       <= flush_nxt;
       agc_restart_r <= agc_restart_nxt;
       relocking_r   <= relock_hold;
@@ -280,10 +298,10 @@ module cdm_ctrl_lock
   assign o_acq_start     = acq_start_r;
   assign o_int_start     = int_start_r;
   assign o_int_search    = (state_r == LOCK_INT_SEARCH);
-  assign o_lock          = (state_r == LOCK_LOCKED);
+  assign o_lock          = lock_r;
   assign o_state         = state_r;
-  assign o_lock_gained   = (state_nxt == LOCK_LOCKED) && (state_r != LOCK_LOCKED);
-  assign o_lock_lost     = (state_r == LOCK_LOCKED) && (state_nxt != LOCK_LOCKED);
+  assign o_lock_gained   = lock_nxt && !lock_r;
+  assign o_lock_lost     = lock_r && !lock_nxt;
   assign o_restart_count = restart_count_r;
 
   logic unused_status;
@@ -384,13 +402,37 @@ module cdm_ctrl_lock
   assert property (p_relock_fresh_count)
   else $error("cdm_ctrl_lock: relock from SYNC kept the count of SYNC");
 
-  // LOCKED is never held a clock past a selected loop losing lock
+  // LOCKED is never held a clock past a selected carrier or sampling loop
+  // losing lock
   property p_locked_with_loops;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_lock && status_usable && loops_lost) |=> !o_lock;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_lock && status_usable && offsets_lost) |=> (state_r != LOCK_LOCKED);
   endproperty
   a_locked_with_loops :
   assert property (p_locked_with_loops)
   else $error("cdm_ctrl_lock: LOCKED held after a loop lost lock");
+
+  property p_lock_needs_fit;
+    @(posedge i_clk) disable iff (!i_rst_n) fit_lost |=> !o_lock;
+  endproperty
+  a_lock_needs_fit :
+  assert property (p_lock_needs_fit)
+  else $error("cdm_ctrl_lock: o_lock high after a profile outside the guard span");
+
+  // A misfit alone never moves the state
+  property p_fit_no_relock;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r >= LOCK_FILL) && status_usable && !phase_lost && !offsets_lost &&
+      i_chest_status.est_valid && (state_r != LOCK_LOCKED || (i_outer_status.delivering &&
+      !frame_lost)) && !i_retune && i_acq_enable_nxt && !i_soft_reset_nxt &&
+      !(i_auto_mode && i_acq_status.mode_change) && !timed_out |=>
+      (state_r >= $past(
+        state_r
+    ));
+  endproperty
+  a_fit_no_relock :
+  assert property (p_fit_no_relock)
+  else $error("cdm_ctrl_lock: relock without a lost loop, phase, estimate or output");
 
   property p_int_search_state;
     @(posedge i_clk) disable iff (!i_rst_n) o_int_start |-> o_int_search;
@@ -468,11 +510,11 @@ module cdm_ctrl_lock
   else $error("cdm_ctrl_lock: IDLE held with acquisition enabled");
 
   property p_lock_in_locked;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_r == LOCK_LOCKED) |-> o_lock;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_nxt == LOCK_LOCKED) && !fit_lost |=> o_lock;
   endproperty
   a_lock_in_locked :
   assert property (p_lock_in_locked)
-  else $error("cdm_ctrl_lock: LOCKED without o_lock");
+  else $error("cdm_ctrl_lock: LOCKED without o_lock on a fitting profile");
 `endif
 
 endmodule

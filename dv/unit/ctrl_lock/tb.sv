@@ -155,6 +155,10 @@ module tb;
   } cause_e;
 
   state_e            m_state;
+  bit                m_lock;
+  int unsigned       fit_falls = 0;
+  int unsigned       fit_rises = 0;
+  int unsigned       fit_entries = 0;
   state_e            m_previous;
   bit                m_flush;
   bit                m_agc_restart;
@@ -191,6 +195,7 @@ module tb;
 
   function automatic void model_reset();
     m_state       = S_IDLE;
+    m_lock        = 1'b0;
     m_previous    = S_IDLE;
     m_flush       = 1'b0;
     m_agc_restart = 1'b0;
@@ -236,12 +241,21 @@ module tb;
         (m_loop_wait[2] && !trk_status.tim_lock);
   endfunction
 
+  // from FILL on only the carrier and sampling detectors relock
+  function automatic bit offsets_lost();
+    return (m_loop_wait[0] && !trk_status.car_lock) || (m_loop_wait[1] && !trk_status.sam_lock);
+  endfunction
+
+  function automatic bit fit_lost();
+    return m_loop_wait[2] && !trk_status.tim_fit;
+  endfunction
+
   function automatic bit frame_lost();
     return m_need_frame && !tps_status.frame_sync;
   endfunction
 
   function automatic bit track_lost();
-    return phase_lost() || loops_lost();
+    return phase_lost() || offsets_lost();
   endfunction
 
   // running totals in the order of the STAT_* registers
@@ -262,7 +276,7 @@ module tb;
     unique case (int'({
       addr[17:2], 2'b00
     }))
-      LOCK_STATE:    return (32'(m_state == S_LOCKED) << LOCK_STATE_LOCK_SHIFT) | 32'(m_state);
+      LOCK_STATE:    return (32'(m_lock) << LOCK_STATE_LOCK_SHIFT) | 32'(m_state);
       RESTART_COUNT: return m_restarts;
       IRQ_RAW:       return 32'(m_raw);
       IRQ_STATUS:    return 32'(m_raw) & 32'(m_enable);
@@ -289,6 +303,7 @@ module tb;
     bit                 flush_next;
     bit                 agc_restart_next;
     bit                 relock_next;
+    bit                 lock_next;
     bit                 restart;
     bit                 retune;
     bit                 usable;
@@ -310,7 +325,7 @@ module tb;
     end else begin
       // outputs in this cycle
       if (dut.u_lock.o_state !== 3'(m_state) || flush !== m_flush ||
-          agc_restart !== m_agc_restart || lock !== (m_state == S_LOCKED) ||
+          agc_restart !== m_agc_restart || lock !== m_lock ||
           int_search !== (m_state == S_INT_SEARCH) || acq_start !== m_acq_start ||
           int_start !== (m_state == S_INT_SEARCH && m_previous != S_INT_SEARCH) ||
           irq !== |(m_raw & m_enable)) begin
@@ -414,7 +429,7 @@ module tb;
                 next = S_LOOP;
               end
             end
-            S_LOOP:      if (!track_lost()) next = S_FILL;
+            S_LOOP:      if (!phase_lost() && !loops_lost()) next = S_FILL;
             S_FILL: begin
               if (track_lost()) next = S_LOOP;
               else if (chest_status.est_valid) next = S_SYNC;
@@ -433,7 +448,7 @@ module tb;
           endcase
           if (next < m_state) begin
             cause = C_RELOCK;
-            if (next == S_LOOP && loops_lost()) cause = C_LOOP_LOST;
+            if (next == S_LOOP && offsets_lost()) cause = C_LOOP_LOST;
             else if (next == S_LOOP && mismatch() && chest_status.pilot_phase_ok &&
                      !chest_status.pilot_phase_fail) begin
               cause = C_MISMATCH;
@@ -473,14 +488,22 @@ module tb;
         for (int count = 0; count < 7; count++) m_stat_base[count] = stat_total(count);
       end
 
+      // o_lock follows LOCKED and the fit of the latest profile
+      lock_next = (next == S_LOCKED) && !fit_lost();
+      if (m_state == S_LOCKED && next == S_LOCKED) begin
+        if (m_lock && !lock_next) fit_falls++;
+        if (!m_lock && lock_next) fit_rises++;
+      end
+      if (m_state != S_LOCKED && next == S_LOCKED && !lock_next) fit_entries++;
+
       // interrupts, an event in the clearing cycle wins
       events = {
         stat_end,
         3'b000,
         vit_status.ber_done,
         outer_status.drop_pulse,
-        m_state == S_LOCKED && next != S_LOCKED,
-        m_state != S_LOCKED && next == S_LOCKED
+        m_lock && !lock_next,
+        !m_lock && lock_next
       };
       for (int bit_index = 0; bit_index < 2; bit_index++) begin
         if (events[bit_index] && clear[bit_index]) lock_collisions++;
@@ -510,6 +533,7 @@ module tb;
       m_guard = m_flush ? GUARD_CYCLES : (m_guard > 0 ? m_guard - 1 : 0);
       m_flush = flush_next;
       m_state = next;
+      m_lock  = lock_next;
 
       if (write_pending) begin
         unique case (write_offset)
@@ -607,6 +631,7 @@ module tb;
         if ($urandom_range(2 * flip_range, 0) == 0) trk_status.car_lock = !trk_status.car_lock;
         if ($urandom_range(2 * flip_range, 0) == 0) trk_status.sam_lock = !trk_status.sam_lock;
         if ($urandom_range(2 * flip_range, 0) == 0) trk_status.tim_lock = !trk_status.tim_lock;
+        if ($urandom_range(flip_range / 4, 0) == 0) trk_status.tim_fit = !trk_status.tim_fit;
         if ($urandom_range(2 * flip_range, 0) == 0) tps_status.frame_sync = !tps_status.frame_sync;
         if ($urandom_range(6 * flip_range, 0) == 0) begin
           tps_status.phase_mismatch = !tps_status.phase_mismatch;
@@ -620,6 +645,7 @@ module tb;
     trk_status.car_lock = 1'b1;
     trk_status.sam_lock = 1'b1;
     trk_status.tim_lock = 1'b1;
+    trk_status.tim_fit  = 1'b1;
   endtask
 
   task automatic write_reg(input int unsigned offset, input logic [31:0] data);
@@ -744,6 +770,7 @@ module tb;
     read_reg(RESTART_COUNT);
 
     loop_and_frame_walk();
+    timing_fit_walk();
     relock_cycle_walk();
     sync_relock_walk();
     read_reg(RESTART_COUNT);
@@ -763,6 +790,7 @@ module tb;
     chest_status.est_valid = 1'b1;
     outer_status.sync = 1'b1;
     outer_status.delivering = 1'b1;
+    trk_status.tim_fit = 1'b1;
     write_reg(CTRL, 32'h4);
     wait_state(S_LOOP, 40);
     for (int loop = 0; loop < 3; loop++) begin
@@ -781,12 +809,11 @@ module tb;
     tps_status.frame_sync = 1'b1;
     wait_state(S_LOCKED, 40);
 
-    // each loss returns to its own step
-    for (int loop = 0; loop < 3; loop++) begin
+    // each loss of the carrier or sampling loop returns to LOOP
+    for (int loop = 0; loop < 2; loop++) begin
       @(negedge clk);
       if (loop == 0) trk_status.car_lock = 1'b0;
-      else if (loop == 1) trk_status.sam_lock = 1'b0;
-      else trk_status.tim_lock = 1'b0;
+      else trk_status.sam_lock = 1'b0;
       wait_state(S_LOOP, 20);
       @(negedge clk);
       trk_status.car_lock = 1'b1;
@@ -814,6 +841,154 @@ module tb;
     end
     write_reg(CTRL, 32'h0);
     write_reg(LOCK_CFG, 32'h0);
+  endtask
+
+  task automatic read_value(input int unsigned offset, output logic [31:0] data);
+    logic error;
+    apb.read(18'(offset), data, error);
+  endtask
+
+  // Checks o_lock, the state and the raw lock interrupts one clock after a
+  // status change, apart from the model.
+  task automatic expect_after_clock(input bit lock_expected, input state_e state_expected,
+                                    input string what);
+    @(posedge clk);
+    #1;
+    if (lock !== lock_expected || dut.u_lock.o_state !== 3'(state_expected)) begin
+      $error("%s: o_lock %b state %0d, expected %b and %0d", what, lock, dut.u_lock.o_state,
+             lock_expected, state_expected);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_raw(input logic [1:0] raw_expected, input string what);
+    logic [31:0] data;
+    read_value(IRQ_RAW, data);
+    if (data[1:0] !== raw_expected) begin
+      $error("%s: lock interrupts %b, expected %b", what, data[1:0], raw_expected);
+      errors++;
+    end
+    write_reg(IRQ_STATUS, 32'h3);
+  endtask
+
+  task automatic expect_stay(input state_e state_expected, input bit lock_expected,
+                             input int unsigned cycles, input string what);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (dut.u_lock.o_state !== 3'(state_expected) || lock !== lock_expected) begin
+        $error("%s: state %0d o_lock %b, expected %0d and %b", what, dut.u_lock.o_state, lock,
+               state_expected, lock_expected);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // The fit of the latest profile gates o_lock in LOCKED and relocks nothing.
+  // Timing lock and fit fall in FILL and SYNC without a relock, LOCKED is
+  // entered with o_lock low, and o_lock and its interrupts follow the fit.
+  task automatic timing_fit_walk();
+    int unsigned restarts_before;
+    int unsigned waited;
+    @(negedge clk);
+    drive_idle_status();
+    drive_loops_locked();
+    write_reg(TICK_CLOCKS, 50);
+    for (int step = 0; step < 6; step++) write_reg(TO_AGC + 4 * step, 1000);
+    write_reg(LOCK_CFG, 32'h70);
+    write_reg(IRQ_ENABLE, 32'h3);
+    fe_status.agc_lock = 1'b1;
+    acq_status.found = 1'b1;
+    acq_status.int_done = 1'b1;
+    chest_status.pilot_phase_ok = 1'b1;
+    write_reg(CTRL, 32'h4);
+    wait_state(S_FILL, 100);
+    @(negedge clk);
+    trk_status.tim_fit  = 1'b0;
+    trk_status.tim_lock = 1'b0;
+    expect_stay(S_FILL, 1'b0, 8 * tick_period, "timing lost in FILL");
+    chest_status.est_valid = 1'b1;
+    wait_state(S_SYNC, 20);
+    expect_stay(S_SYNC, 1'b0, 8 * tick_period, "timing lost in SYNC");
+    write_reg(IRQ_STATUS, 32'h3);
+    @(negedge clk);
+    outer_status.sync = 1'b1;
+    outer_status.delivering = 1'b1;
+    expect_after_clock(1'b0, S_LOCKED, "LOCKED entered on a misfit");
+    expect_stay(S_LOCKED, 1'b0, 4 * tick_period, "misfit in LOCKED");
+    expect_raw(2'b00, "LOCKED entered on a misfit");
+
+    // the fit alone moves o_lock, one clock after the status
+    @(negedge clk) trk_status.tim_fit = 1'b1;
+    expect_after_clock(1'b1, S_LOCKED, "fit regained");
+    expect_raw(2'b01, "fit regained");
+    @(negedge clk) trk_status.tim_fit = 1'b0;
+    expect_after_clock(1'b0, S_LOCKED, "fit lost");
+    expect_stay(S_LOCKED, 1'b0, 2 * tick_period, "fit lost");
+    expect_raw(2'b10, "fit lost");
+    @(negedge clk) trk_status.tim_fit = 1'b1;
+    expect_after_clock(1'b1, S_LOCKED, "fit back");
+    expect_raw(2'b01, "fit back");
+
+    // timing lock alone leaves LOCKED and o_lock alone
+    @(negedge clk) trk_status.tim_lock = 1'b1;
+    repeat (2 * tick_period) @(negedge clk);
+    trk_status.tim_lock = 1'b0;
+    expect_stay(S_LOCKED, 1'b1, 4 * tick_period, "timing lock lost with the fit held");
+
+    // loop_wait bit 2 clear ignores the fit
+    @(negedge clk) trk_status.tim_fit = 1'b0;
+    expect_after_clock(1'b0, S_LOCKED, "fit lost before loop_wait cleared");
+    write_reg(LOCK_CFG, 32'h30);
+    expect_stay(S_LOCKED, 1'b1, 2 * tick_period, "fit ignored with loop_wait bit 2 clear");
+    write_reg(LOCK_CFG, 32'h70);
+    expect_stay(S_LOCKED, 1'b0, 2 * tick_period, "fit judged again");
+    write_reg(IRQ_STATUS, 32'h3);
+
+    // fit, timing lock, the estimate and the outer decoder at random, against
+    // the model, with loop_wait bit 2 written now and then
+    for (int step = 0; step < 3000; step++) begin
+      @(negedge clk);
+      if ($urandom_range(15, 0) == 0) trk_status.tim_fit = !trk_status.tim_fit;
+      if ($urandom_range(30, 0) == 0) trk_status.tim_lock = !trk_status.tim_lock;
+      if ($urandom_range(200, 0) == 0) chest_status.est_valid = !chest_status.est_valid;
+      if ($urandom_range(200, 0) == 0) begin
+        outer_status.sync = !outer_status.sync;
+        outer_status.delivering = outer_status.sync;
+      end
+      if ($urandom_range(500, 0) == 0) write_reg(LOCK_CFG, $urandom_range(1, 0) ? 32'h70 : 32'h30);
+    end
+    @(negedge clk);
+    chest_status.est_valid = 1'b1;
+    outer_status.sync = 1'b1;
+    outer_status.delivering = 1'b1;
+    trk_status.tim_fit = 1'b0;
+    write_reg(LOCK_CFG, 32'h70);
+    wait_state(S_LOCKED, 20);
+    write_reg(IRQ_STATUS, 32'h3);
+
+    // a fit lost for good holds LOCKED with o_lock low until the outer
+    // decoder loses sync, and then SYNC times out
+    write_reg(TO_SYNC, 5);
+    expect_stay(S_LOCKED, 1'b0, 20 * tick_period, "long misfit");
+    restarts_before = dut.u_lock.o_restart_count;
+    @(negedge clk);
+    outer_status.sync = 1'b0;
+    outer_status.delivering = 1'b0;
+    expect_after_clock(1'b0, S_SYNC, "outer sync lost during a misfit");
+    expect_raw(2'b00, "outer sync lost during a misfit");
+    waited = 0;
+    while (dut.u_lock.o_restart_count == restarts_before && waited < 40 * tick_period) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (dut.u_lock.o_state !== 3'(S_AGC) || dut.u_lock.o_restart_count != restarts_before + 1) begin
+      $error("no restart on TO_SYNC after a long misfit, state %0d", dut.u_lock.o_state);
+      errors++;
+    end
+    $display("METRIC ctrl_lock misfit_sync_restart_cycles=%0d", waited);
+    write_reg(CTRL, 32'h0);
+    write_reg(TO_SYNC, 1000);
   endtask
 
   // A detector that keeps dropping out cycles LOOP and FILL, and the relock
@@ -1043,6 +1218,13 @@ module tb;
       $error("no relock began in SYNC");
       errors++;
     end
+    if (fit_falls < 5 || fit_rises < 5 || fit_entries < 5) begin
+      $error("fit stimulus weak: %0d falls and %0d rises in LOCKED, %0d entries on a misfit",
+             fit_falls, fit_rises, fit_entries);
+      errors++;
+    end
+    $display("METRIC ctrl_lock fit_falls=%0d fit_rises=%0d fit_entries=%0d", fit_falls, fit_rises,
+             fit_entries);
     $display("METRIC ctrl_lock relocks=%0d relock_timeouts=%0d sync_relocks=%0d", relock_entries,
              relock_timeouts, sync_relocks);
     if (errors == 0) $display("TEST PASSED");
