@@ -731,6 +731,18 @@ path must be absent before the read range of the impulse-response profile may
 move later than that path (tracking unit datasheet). A fade shorter than that
 never moves it.
 
+``TIM_ANCHOR.read_log2`` sets the length of the reading check to 2^n symbols.
+Over that many symbols the acquisition correlator gathers its centroid and
+tracking gathers the held taps of its profiles, and the anchor then moves to
+the reading of the period whose power-weighted mean delay lies nearest the
+centroid (tracking unit datasheet). A value of 0 turns the check off, and 9
+to 15 are illegal. ``TIM_ANCHOR.read_margin`` is the lead in mean delay by
+which another reading must be nearer the centroid than the anchored one
+before the anchor moves, in samples in 2K and in units of 4 samples in 8K.
+``TIM_READING`` reports the last centroid in the window frame, in samples,
+whether one has arrived, and the number of anchor moves made by the check,
+which saturates at 255 and is cleared by a flush.
+
 ``IR_DROPS`` counts the impulse-response requests of the channel estimator
 whose first beat found the impulse-response memory of the FFT busy. Such a
 request is dropped whole, and the tracking unit keeps its last profile.

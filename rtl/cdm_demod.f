@@ -29,6 +29,7 @@ rtl/acq/cdm_acq_pkg.sv
 rtl/acq/cdm_acq_log2.sv
 rtl/acq/cdm_acq_corr.sv
 rtl/acq/cdm_acq_hyp.sv
+rtl/acq/cdm_acq_read.sv
 rtl/acq/cdm_acq_int.sv
 rtl/acq/cdm_acq.sv
 rtl/trk/cdm_trk_pkg.sv
@@ -37,6 +38,7 @@ rtl/trk/cdm_trk_win.sv
 rtl/trk/cdm_trk_rot.sv
 rtl/trk/cdm_trk_err.sv
 rtl/trk/cdm_trk_signal.sv
+rtl/trk/cdm_trk_read.sv
 rtl/trk/cdm_trk_anchor.sv
 rtl/trk/cdm_trk_profile.sv
 rtl/trk/cdm_trk_loop.sv

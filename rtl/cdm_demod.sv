@@ -60,6 +60,7 @@ module cdm_demod
 
   fe_status_t                     fe_status;
   acq_status_t                    acq_status;
+  centroid_t                      centroid;
   fft_status_t                    fft_status;
   chest_status_t                  chest_status;
   sdm_status_t                    sdm_status;
@@ -252,6 +253,8 @@ module cdm_demod
       .i_acq_margin   (cfg.acq_margin),
       .i_acq_avg_log2 (cfg.acq_avg_log2),
       .i_int_ratio    (cfg.int_ratio),
+      .i_read_log2    (cfg.tim_read_log2),
+      .i_win_shift    (trk_status.win_shift),
       .i_int_start    (int_start),
       .i_bin_valid    (bin_valid),
       .i_bin          (bin),
@@ -263,7 +266,8 @@ module cdm_demod
       .o_frac_word    (frac_word),
       .o_int_valid    (int_valid),
       .o_int_word     (int_word),
-      .o_status       (acq_status)
+      .o_status       (acq_status),
+      .o_centroid     (centroid)
   );
 
   cdm_trk u_trk (
@@ -296,6 +300,9 @@ module cdm_demod
       .i_tim_level    (cfg.tim_level),
       .i_tim_hold     (cfg.tim_hold),
       .i_tim_forget   (cfg.tim_forget),
+      .i_tim_read_log2(cfg.tim_read_log2),
+      .i_tim_read_margin(cfg.tim_read_margin),
+      .i_centroid     (centroid),
       .i_tim_max_step (cfg.tim_max_step),
       .i_gain_step    (gain_step),
       .i_gain_ratio   (gain_ratio),

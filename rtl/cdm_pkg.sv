@@ -508,6 +508,19 @@ package cdm_pkg;
     logic [COUNT_W-1:0]  frame_count;
   } tps_status_t;
 
+  // Correlator centroid, one clock per gathered reading, samples in the
+  // window frame
+  typedef struct packed {
+    logic                       valid;
+    logic signed [FFT_ADDR_W:0] value;
+  } centroid_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [7:0]                 moves;
+    logic signed [FFT_ADDR_W:0] centroid;
+  } reading_t;
+
   typedef struct packed {
     logic                         car_lock;
     logic                         sam_lock;

@@ -55,6 +55,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_acq_avg_log2   in   [3:0]                 Offset average over 2^n periods, 0 to 15
    i_int_ratio      in   [7:0]                 Integer search, best over second, 1/16 per LSB
    i_int_start      in   logic                 A rising edge starts the integer search
+   i_read_log2      in   [3:0]                 Centroid gathered over 2^n symbols, 0 off, 1 to 8
+   i_win_shift      in   [12:0]                Window shift W of tracking, modulo Nu
    i_bin_valid      in   logic                 FFT bin strobe, at least 2 clocks apart
    i_bin            in   ``bin_beat_t``        FFT bin, only ``PASS_PILOT`` beats are read
    i_bin_desc       in   ``desc_t``            Descriptor of the bin, ``mode``, ``seq`` and ``seq_break`` read
@@ -66,6 +68,7 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_int_valid      out  logic                 One-clock pulse when the integer search passes
    o_int_word       out  signed [23:0]         Integer offset correction, NCO word units
    o_status         out  ``acq_status_t``      Decision and search status, see section 8
+   o_centroid       out  ``centroid_t``        One-clock centroid report, see section 5.1
    ===============  ===  ====================  ===============================================================
 
 The baseband sample count starts at 0 with the first ``i_bb_valid`` after
@@ -195,6 +198,53 @@ before its end, which keeps it free of intersymbol interference for every
 echo shorter than the rest of the guard. A 0 dB echo at exactly Ng leaves
 no free position, and the window then starts about (1 − f/256)·Ng/2 samples
 early. The count is taken from the period on which the decision was made.
+
+5.1 Centroid
+------------
+
+The correlator keeps running after the timing report, and the window sums of
+the reported mode and guard are also gathered into a centroid. For each
+symbol k the frame origin is the last sample of window k as acquisition
+placed it, o_k = ``o_timing_count`` + k·(Nu + Ng) + Nu − 1, and a window sum
+ending at sample count x lies at x − o_k. A path whose useful part starts d
+samples after that window start peaks at d. The frame of one symbol runs from
+Ng/2 − (Nu + Ng)/2 to Ng/2 + (Nu + Ng)/2 − 1 about its origin, which holds
+the whole correlation triangle of every path between −P/2 and Ng + P/2. The
+origin does not follow the window moves of tracking, so a move during a
+gather does not disturb the sums. At the end of the gather the centroid is
+taken into the frame of the window by adding W, the ``i_win_shift`` at the
+start of the last frame read as a signed value between −Nu/2 and Nu/2. The
+result is the frame of the tracking profile (tracking datasheet, section
+6.3).
+
+The weight of a window sum is the real part of Γ, scaled by 2^-2 and
+saturated to 16 bits. The real part is used rather than the magnitude
+because the carrier loop has turned Γ onto the real axis by then, and the
+noise and the cross terms between data samples then average to zero in both
+sums. The magnitude would add a floor that pulls the centroid to the middle
+of the frame. Each path contributes a symmetric triangle of base 2Ng weighted
+by its power, so the centroid c = Σ d·Re Γ / Σ Re Γ is the power-weighted mean
+delay of the channel. The sums are listed below.
+
+.. table:: Centroid sums
+
+   ======  =====  ==================================================
+   Sum     Bits   Content
+   ======  =====  ==================================================
+   moment  56     Σ (x − o_k)·Re Γ over the frames, signed 16-bit delay
+   weight  40     Σ Re Γ over the frames
+   ======  =====  ==================================================
+
+Each sum is added in two halves on consecutive clocks. A gather starts at the
+first whole frame after the timing report and ends after 2^n frames
+(n = ``i_read_log2``). The weight is then shifted down to 16 bits and the
+moment with it, the quotient is formed one bit a clock over 13 clocks and
+rounded to nearest. With W added, ``o_centroid`` carries it for one clock in
+samples, two's complement (14 bits). No report is made when the weight is not
+positive or the centroid lies outside ±8191 samples. The next gather starts
+with the next frame, so reports come every 2^n symbols. With
+``i_read_log2`` at 0 nothing is gathered. A flush or a new timing report
+restarts the gather.
 
 6. Integer search
 =================

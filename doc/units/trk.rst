@@ -48,55 +48,58 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
 
 .. table:: Ports
 
-   ===============  ===  ====================  ==============================================================
-   Port             Dir  Type                  Function and timing
-   ===============  ===  ====================  ==============================================================
-   i_bb_valid       in   logic                 Baseband strobe, at least 2 clocks apart (32 at the boundary)
-   i_bb_data        in   ``cplx_t``            Baseband sample
-   i_timing_valid   in   logic                 Loads the window phase, mode, guard and fractional word
-   i_timing_count   in   [31:0]                Sample count of the first sample of an FFT window
-   i_timing_mode    in   ``mode_e``            Mode of the windows
-   i_timing_guard   in   ``guard_e``           Guard of the windows
-   i_frac_word      in   signed [23:0]         Fractional offset word, loaded with ``i_timing_valid``
-   i_int_valid      in   logic                 Loads ``i_int_word`` and starts the loops
-   i_int_word       in   signed [23:0]         Integer offset word
-   i_constellation  in   ``const_e``           Stamped into the descriptor at each window start
-   i_rate           in   ``rate_e``            Stamped into the descriptor at each window start
-   i_bin_valid      in   logic                 FFT bin strobe, at least 2 clocks apart
-   i_bin            in   ``bin_beat_t``        FFT bin of either pass
-   i_bin_desc       in   ``desc_t``            Descriptor of the bin
-   i_ir_valid       in   logic                 Impulse-response tap strobe, at least 2 clocks apart
-   i_ir             in   ``ir_beat_t``         Tap of the profile, ``first`` on tap 0, ``last`` on tap N − 1
-   i_ir_desc        in   ``desc_t``            Descriptor of the symbol whose pilots made the request
-   i_car_cfg        in   ``loop_cfg_t``        Carrier loop gains and lock detector
-   i_sam_cfg        in   ``loop_cfg_t``        Sampling loop gains and lock detector
-   i_tim_cfg        in   ``loop_cfg_t``        Timing loop gains and lock detector
-   i_car_det        in   ``det_cfg_t``         Carrier error accumulation and locked detector filter
-   i_sam_det        in   ``det_cfg_t``         Sampling error accumulation and locked detector filter
-   i_dop_avg_log2   in   [3:0]                 Doppler readout over 2^n passes
-   i_tim_level      in   [7:0]                 Extent level, 1/256 of the peak tap power
-   i_tim_max_step   in   [3:0]                 Largest window move per profile, samples
-   i_gain_step      in   logic                 Described gain step of the front end, one clock
-   i_gain_ratio     in   [15:0]                Its ratio, new over old, Q2.14, with ``i_gain_step``
-   i_gain_inverse   in   [15:0]                Its inverse, old over new, Q2.14, with ``i_gain_step``
-   i_tuner_step     in   logic                 Tuner word change after FILL, one clock
-   i_tim_hold       in   [3:0]                 Profiles an extent edge is held, 0 turns the hold off
-   i_tim_forget     in   [7:0]                 ``TIM_ANCHOR.forget``, profiles without the first path
-                                               before the anchor moves later, 0 illegal
-   o_win_valid      out  logic                 Window beat, 1 clock after the sample's ``i_bb_valid``
-   o_win            out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
-   o_win_desc       out  ``desc_t``            Descriptor of the window, changes with ``first``
-   o_cell_valid     out  logic                 Rotated carrier strobe, at least 32 clocks apart
-   o_cell           out  ``cell_beat_t``       Rotated carrier, ``first`` on k = 0, ``last`` on k = K−1
-   o_cell_desc      out  ``desc_t``            Descriptor of the carrier pass, changes with ``first``
-   o_nco_mode       out  ``mode_e``            Mode of the last timing report
-   o_nco_word       out  signed [23:0]         NCO word, carrier spacings with 16 fraction bits
-   o_nco_update     out  logic                 One clock when ``o_nco_word`` changes
-   o_sfo_word       out  signed [15:0]         Farrow rate trim, 2^-24 per LSB
-   o_sfo_update     out  logic                 One clock when ``o_sfo_word`` changes, and after reset or flush
-   o_extent         out  ``extent_t``          Channel extent of the last profile
-   o_status         out  ``trk_status_t``      Loop errors, integrators, locks, W and the applied words
-   ===============  ===  ====================  ==============================================================
+   =================  ===  ====================  ==============================================================
+   Port               Dir  Type                  Function and timing
+   =================  ===  ====================  ==============================================================
+   i_bb_valid         in   logic                 Baseband strobe, at least 2 clocks apart (32 at the boundary)
+   i_bb_data          in   ``cplx_t``            Baseband sample
+   i_timing_valid     in   logic                 Loads the window phase, mode, guard and fractional word
+   i_timing_count     in   [31:0]                Sample count of the first sample of an FFT window
+   i_timing_mode      in   ``mode_e``            Mode of the windows
+   i_timing_guard     in   ``guard_e``           Guard of the windows
+   i_frac_word        in   signed [23:0]         Fractional offset word, loaded with ``i_timing_valid``
+   i_int_valid        in   logic                 Loads ``i_int_word`` and starts the loops
+   i_int_word         in   signed [23:0]         Integer offset word
+   i_constellation    in   ``const_e``           Stamped into the descriptor at each window start
+   i_rate             in   ``rate_e``            Stamped into the descriptor at each window start
+   i_bin_valid        in   logic                 FFT bin strobe, at least 2 clocks apart
+   i_bin              in   ``bin_beat_t``        FFT bin of either pass
+   i_bin_desc         in   ``desc_t``            Descriptor of the bin
+   i_ir_valid         in   logic                 Impulse-response tap strobe, at least 2 clocks apart
+   i_ir               in   ``ir_beat_t``         Tap of the profile, ``first`` on tap 0, ``last`` on tap N − 1
+   i_ir_desc          in   ``desc_t``            Descriptor of the symbol whose pilots made the request
+   i_car_cfg          in   ``loop_cfg_t``        Carrier loop gains and lock detector
+   i_sam_cfg          in   ``loop_cfg_t``        Sampling loop gains and lock detector
+   i_tim_cfg          in   ``loop_cfg_t``        Timing loop gains and lock detector
+   i_car_det          in   ``det_cfg_t``         Carrier error accumulation and locked detector filter
+   i_sam_det          in   ``det_cfg_t``         Sampling error accumulation and locked detector filter
+   i_dop_avg_log2     in   [3:0]                 Doppler readout over 2^n passes
+   i_tim_level        in   [7:0]                 Extent level, 1/256 of the peak tap power
+   i_tim_max_step     in   [3:0]                 Largest window move per profile, samples
+   i_gain_step        in   logic                 Described gain step of the front end, one clock
+   i_gain_ratio       in   [15:0]                Its ratio, new over old, Q2.14, with ``i_gain_step``
+   i_gain_inverse     in   [15:0]                Its inverse, old over new, Q2.14, with ``i_gain_step``
+   i_tuner_step       in   logic                 Tuner word change after FILL, one clock
+   i_tim_hold         in   [3:0]                 Profiles an extent edge is held, 0 turns the hold off
+   i_tim_forget       in   [7:0]                 ``TIM_ANCHOR.forget``, profiles without the first path
+                                                 before the anchor moves later, 0 illegal
+   i_tim_read_log2    in   [3:0]                 ``TIM_ANCHOR.read_log2``, reading check over 2^n profiles
+   i_tim_read_margin  in   [7:0]                 ``TIM_ANCHOR.read_margin``, samples at the 2K scale
+   i_centroid         in   ``centroid_t``        Correlator centroid, section 6.7
+   o_win_valid        out  logic                 Window beat, 1 clock after the sample's ``i_bb_valid``
+   o_win              out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
+   o_win_desc         out  ``desc_t``            Descriptor of the window, changes with ``first``
+   o_cell_valid       out  logic                 Rotated carrier strobe, at least 32 clocks apart
+   o_cell             out  ``cell_beat_t``       Rotated carrier, ``first`` on k = 0, ``last`` on k = K−1
+   o_cell_desc        out  ``desc_t``            Descriptor of the carrier pass, changes with ``first``
+   o_nco_mode         out  ``mode_e``            Mode of the last timing report
+   o_nco_word         out  signed [23:0]         NCO word, carrier spacings with 16 fraction bits
+   o_nco_update       out  logic                 One clock when ``o_nco_word`` changes
+   o_sfo_word         out  signed [15:0]         Farrow rate trim, 2^-24 per LSB
+   o_sfo_update       out  logic                 One clock when ``o_sfo_word`` changes, and after reset or flush
+   o_extent           out  ``extent_t``          Channel extent of the last profile
+   o_status           out  ``trk_status_t``      Loop errors, integrators, locks, W and the applied words
+   =================  ===  ====================  ==============================================================
 
 3. Window generator
 ===================
@@ -488,6 +491,87 @@ timing report and an integer word clear the anchor with the held edges.
 The taps of a profile reach the scan four clocks later than they would on
 the centred range, because the range start is formed from the ``win_shift``
 of the profile's descriptor, which arrives with its first tap.
+
+6.7 Reading check
+-----------------
+
+A profile of period P allows more than one reading whenever the spread lies
+between P − Ng and Ng. Two paths 250 samples apart in 2K guard 1/4 read
+equally well as paths 432.7 samples apart in reverse order, and a first path
+that was in a fade while the anchor was set leaves it on the wrong one. The
+readings differ in their power-weighted mean delay by P times the share of
+the power that crosses the wrap, and the correlator centroid of the
+acquisition unit (acquisition datasheet, section 5.1) gives that mean delay
+independently of the period. The anchor therefore moves to the reading
+whose mean delay lies nearest the centroid.
+
+While an anchor is held, every tap above the hold level of a profile that is
+not held for a fade is gathered. Its weight w is its power scaled so that the
+peak of the previous profile lies at 1023, saturating at 1023. The gather
+holds the sums listed below, with u the tap position from the range start,
+(p − a) mod Nu in thirds. A window move shifts p and a alike and leaves u
+alone.
+
+.. table:: Reading sums
+
+   ======  =====  ===========================================================
+   Sum     Bits   Content
+   ======  =====  ===========================================================
+   bins    25     Σ w in each of 64 bins of u, Nu/64 thirds wide
+   total   31     Σ w
+   moment  48     Σ w·u, added in two halves
+   ======  =====  ===========================================================
+
+A centroid c from the acquisition unit waits for the end of the next
+gathered profile. If at least 2^(n−1) profiles have been gathered
+(n = ``i_tim_read_log2``), the candidates are then compared in one pass over
+the bins, one bin a clock, and the gather restarts. The gather also restarts
+when it reaches 2^(n+1) profiles without a centroid, after every rule move of
+section 6.6 other than Keep, and after every move of this check, so that no
+gather mixes two readings. A range start that steps by more than 12 thirds
+between two profiles (the first move or a jump of the window) restarts it
+too and drops a waiting centroid, because the centroid follows the window
+several symbols sooner than the profiles do.
+
+A candidate is a bin b ≥ 1 that holds power after an empty bin b − 1, with
+power in some bin before it. Its reading wraps the bins before b to the end
+of the range. It fits the guard when the bins from b to the last occupied bin
+before it, counted around the wrap, number at most 3Ng·64/Nu + 2. With B_b
+the total of the bins before b, M the moment and S the total, the mean offset
+of the candidate in thirds is (M + Nu·B_b)/S and that of the anchored reading
+(bin 0) is M/S. The centroid in the same frame is
+C = (3c + Nu/2 − ⌊3Ng/2⌋ − a) mod Nu. The profile places the channel as a
+whole only modulo P, so each distance is taken modulo Nu into
+[−Nu/2, Nu/2). The distances are compared multiplied by S, so no divider is
+needed:
+
+   D_b = \|(M + Nu·B_b − S·C) mod Nu·S\|,  D_0 = \|(M − S·C) mod Nu·S\|.
+
+S is first shifted down to 15 bits, and M and every B_b with it, so that each
+product is at most 16 by 16 bits. The true reading lies at a distance near 0
+and a wrong one at min(s, 1 − s)·P, where s is the share of the power that
+crosses the wrap between them. The nearest fitting candidate moves the
+anchor when D_b + S·m < D_0, where m is ``i_tim_read_margin`` in thirds,
+3 per sample in 2K and 12 per sample in 8K. The range start then moves by
+(b + 1)·Nu/64 − (Nu/2 − ⌊3Ng/2⌋), which places the first tap of the chosen
+path inside the pre-range, and the Earlier rule of section 6.6 takes the
+anchor exactly to it at the next profile. Where no candidate fits, the held
+taps allow a single reading and the check leaves the anchor alone.
+
+The status below is reported in ``trk_status_t``.
+
+.. table:: Reading status
+
+   =============  ======  ===========================================================
+   Field          Bits    Content
+   =============  ======  ===========================================================
+   read_valid     1       A centroid has arrived since the last restart
+   read_moves     8       Anchor moves of this check, saturating at 255
+   read_centroid  14      Last centroid, samples in the window frame
+   =============  ======  ===========================================================
+
+Reset, flush, a timing report and an integer word clear the gather, the
+status and the waiting centroid.
 
 7. Loop filters and lock detectors
 ==================================

@@ -22,6 +22,8 @@ module cdm_acq
     input  logic        [           7:0] i_acq_margin,
     input  logic        [           3:0] i_acq_avg_log2,
     input  logic        [           7:0] i_int_ratio,
+    input  logic        [           3:0] i_read_log2,
+    input  logic        [FFT_ADDR_W-1:0] i_win_shift,
     input  logic                         i_int_start,
     input  logic                         i_bin_valid,
     input  bin_beat_t                    i_bin,
@@ -33,7 +35,8 @@ module cdm_acq
     output logic signed [NCO_WORD_W-1:0] o_frac_word,
     output logic                         o_int_valid,
     output logic signed [NCO_WORD_W-1:0] o_int_word,
-    output acq_status_t                  o_status
+    output acq_status_t                  o_status,
+    output centroid_t                    o_centroid
 );
 
   // ---------------------------------------------------------------------------
@@ -238,6 +241,26 @@ module cdm_acq
       .o_frac_word    (o_frac_word),
       .o_found        (found),
       .o_mode_change  (mode_change)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Centroid of the locked hypothesis
+  // ---------------------------------------------------------------------------
+  cdm_acq_read u_read (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_log2        (i_read_log2),
+      .i_timing_valid(o_timing_valid),
+      .i_timing_count(o_timing_count),
+      .i_timing_mode (o_timing_mode),
+      .i_timing_guard(o_timing_guard),
+      .i_win_shift   (i_win_shift),
+      .i_valid       (corr_valid && corr_live),
+      .i_hyp         (corr_hyp),
+      .i_re          (corr_re),
+      .i_count       (corr_count),
+      .o_centroid    (o_centroid)
   );
 
   // ---------------------------------------------------------------------------

@@ -35,6 +35,9 @@ module cdm_trk
     input  logic        [             3:0] i_tim_hold,
     input  logic        [             3:0] i_tim_max_step,
     input  logic        [             7:0] i_tim_forget,
+    input  logic        [             3:0] i_tim_read_log2,
+    input  logic        [             7:0] i_tim_read_margin,
+    input  centroid_t                      i_centroid,
     input  logic                           i_gain_step,
     input  logic        [GAIN_RATIO_W-1:0] i_gain_ratio,
     input  logic        [GAIN_RATIO_W-1:0] i_gain_inverse,
@@ -245,6 +248,7 @@ module cdm_trk
   logic                      profile_fits;
   logic signed [ERROR_W-1:0] tim_error;
   logic        [  SEQ_W-1:0] profile_seq;
+  reading_t                  reading;
 
   cdm_trk_profile #(
       .ERROR_W(ERROR_W)
@@ -261,6 +265,10 @@ module cdm_trk
       .i_accept    (profile_clean && profile_live),
       .i_max_step  (i_tim_max_step),
       .i_forget    (i_tim_forget),
+      .i_read_log2 (i_tim_read_log2),
+      .i_read_margin(i_tim_read_margin),
+      .i_centroid  (i_centroid),
+      .o_reading   (reading),
       .o_valid     (profile_valid),
       .o_usable    (profile_usable),
       .o_jump      (profile_jump),
@@ -732,6 +740,9 @@ module cdm_trk
 
     o_status.doppler_valid  = doppler_valid;
     o_status.doppler_spread = doppler_spread;
+    o_status.read_valid     = reading.valid;
+    o_status.read_moves     = reading.moves;
+    o_status.read_centroid  = reading.centroid;
   end
 
   // ---------------------------------------------------------------------------

@@ -19,8 +19,17 @@ module cdm_trk_anchor
     input  logic signed [PLACE_W-1:0] i_first,
     input  logic signed [PLACE_W-1:0] i_last,
     input  logic signed [PLACE_W-1:0] i_own_first,
+    input  logic        [        3:0] i_read_log2,
+    input  logic        [        7:0] i_read_margin,
+    input  logic                      i_tap_valid,
+    input  logic                      i_tap_last,
+    input  logic                      i_tap_above,
+    input  logic        [       31:0] i_tap_power,
+    input  logic signed [PLACE_W-1:0] i_tap_place,
+    input  centroid_t                 i_centroid,
     output logic                      o_valid,
-    output logic signed [PLACE_W-1:0] o_start
+    output logic signed [PLACE_W-1:0] o_start,
+    output reading_t                  o_reading
 );
 
   // Wrap lobe and presence margin, 2 samples in thirds
@@ -96,11 +105,50 @@ module cdm_trk_anchor
   assign forget_due = absent && lobe_clear_r && (9'(absent_r) + 9'd1 >= 9'(i_forget));
   assign drift      = last_start_r > o_start;
 
+  // ---------------------------------------------------------------------------
+  // Reading check
+  // ---------------------------------------------------------------------------
+  // A rule move other than the window's own shift starts a new gather, because
+  // it can carry taps across the wrap.
+  logic                      rule_move;
+  logic                      read_move;
+  logic signed [PLACE_W-1:0] read_offset;
+
+  assign rule_move = decide_r && anchor_valid_r && (earlier || forget_due || drift);
+
+  cdm_trk_read #(
+      .POS_W  (POS_W),
+      .PLACE_W(PLACE_W)
+  ) u_read (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_restart  (rule_move || read_move),
+      .i_enable   (anchor_valid_r),
+      .i_log2     (i_read_log2),
+      .i_margin   (i_read_margin),
+      .i_mask     (i_mask),
+      .i_pre      (i_pre),
+      .i_start    (o_start),
+      .i_tap_valid(i_tap_valid),
+      .i_tap_last (i_tap_last),
+      .i_tap_above(i_tap_above),
+      .i_tap_power(i_tap_power),
+      .i_tap_place(i_tap_place),
+      .i_centroid (i_centroid),
+      .o_move     (read_move),
+      .o_offset   (read_offset),
+      .o_reading  (o_reading)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       anchor_valid_r <= 1'b0;
       anchor_r       <= '0;
       absent_r       <= '0;
+    end else if (read_move && !decide_r) begin
+      anchor_r <= anchor_r + read_offset;
+      absent_r <= '0;
     end else if (decide_r) begin
       if (!anchor_valid_r) begin
         anchor_valid_r <= lobe_clear_r;
@@ -130,6 +178,13 @@ module cdm_trk_anchor
   a_update_spacing :
   assert property (p_update_spacing)
   else $error("cdm_trk_anchor: updates closer than 3 clocks");
+
+  property p_read_move_apart;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) read_move |-> !decide_r;
+  endproperty
+  a_read_move_apart :
+  assert property (p_read_move_apart)
+  else $error("cdm_trk_anchor: reading move on a profile decision");
 
   property p_anchor_kept;
     @(posedge i_clk) i_rst_n && !i_clear && anchor_valid_r |=> anchor_valid_r;

@@ -21,6 +21,10 @@ module cdm_trk_profile
     input  logic                      i_accept,
     input  logic        [        3:0] i_max_step,
     input  logic        [        7:0] i_forget,
+    input  logic        [        3:0] i_read_log2,
+    input  logic        [        7:0] i_read_margin,
+    input  centroid_t                 i_centroid,
+    output reading_t                  o_reading,
     output logic                      o_valid,
     output logic                      o_usable,
     output logic                      o_jump,
@@ -554,8 +558,17 @@ module cdm_trk_profile
       .i_first    (select_first_r),
       .i_last     (select_last_r),
       .i_own_first(edge_first_r),
+      .i_read_log2(i_read_log2),
+      .i_read_margin(i_read_margin),
+      .i_tap_valid(scan_valid && !i_hold),
+      .i_tap_last(scan_last),
+      .i_tap_above(above && peak_known_r),
+      .i_tap_power(scan_power),
+      .i_tap_place(place_pos_r),
+      .i_centroid(i_centroid),
       .o_valid    (anchor_valid),
-      .o_start    (range_start)
+      .o_start    (range_start),
+      .o_reading(o_reading)
   );
 
   // verilator lint_off UNUSEDSIGNAL

@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : profiles and centroids for the reading check
+# =============================================================================
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "trk_profile"))
+from gen import taps  # noqa: E402
+from profile_model import GUARD_DIV, NU  # noqa: E402
+
+LEVEL = 16
+HOLD = 4
+MAX_STEP = 4
+READ_LOG2 = 3
+MARGIN = 16
+BEFORE = 16     # profiles before the first path is switched on
+AFTER = 48      # profiles after it
+
+
+def two_paths(name, mode, first, spread, first_db):
+    gain = 10 ** (first_db / 20)
+    return dict(name=name, mode=mode, guard=3,
+                before=[(first + spread, 1.0)],
+                after=[(first, gain), (first + spread, 1.0j)])
+
+
+# Each case holds the paths before and after the switch-on, as (delay in the
+# window frame in samples, gain). The window is held still (W = 0).
+CASES = []
+for spread, label in ((250.0, "250"), (460.8, "0.9ng"), (512.0, "ng")):
+    for first_db in (-6, -3, 0, 3, 6):
+        CASES.append(two_paths(f"spread_{label}_{first_db:+d}dB", 0, 40.0, spread, first_db))
+CASES.append(dict(name="three_equal", mode=0, guard=3,
+                  before=[(290.0, 1.0), (540.0, 1.0j)],
+                  after=[(40.0, 1.0), (290.0, 1.0j), (540.0, -1.0)]))
+CASES.append(two_paths("spread_0.9ng_8k", 1, 160.0, 1843.2, 0))
+# Control: both paths present from the start, so the anchor is right at once
+CASES.append(dict(name="kept_250", mode=0, guard=3,
+                  before=[(40.0, 0.5), (290.0, 1.0j)],
+                  after=[(40.0, 0.5), (290.0, 1.0j)]))
+
+
+def centroid(paths):
+    """Power-weighted mean delay in the window frame, in samples"""
+    power = np.array([abs(gain) ** 2 for _, gain in paths])
+    delay = np.array([d for d, _ in paths])
+    return int(np.rint(np.sum(power * delay) / np.sum(power)))
+
+
+def main():
+    outdir = sys.argv[1]
+    os.makedirs(outdir, exist_ok=True)
+    rng = np.random.default_rng(41)
+    period = 1 << READ_LOG2
+    with open(os.path.join(outdir, "profiles.txt"), "w") as spec, \
+            open(os.path.join(outdir, "expect.txt"), "w") as expect:
+        spec.write(f"{len(CASES)} {LEVEL} {HOLD} {MAX_STEP} {READ_LOG2} {MARGIN}\n")
+        for case in CASES:
+            mode, guard = case["mode"], case["guard"]
+            nu = NU[mode]
+            ng = nu // GUARD_DIV[guard]
+            pre = nu // 2 - 3 * ng // 2
+            count = BEFORE + AFTER
+            spec.write(f"{mode} {guard} 64 {count}\n")
+            for profile in range(count):
+                paths = case["before"] if profile < BEFORE else case["after"]
+                # A centroid closes every period profiles, over the paths then on
+                flag = int(profile % period == 0 and profile >= period)
+                spec.write(f"0 0 0 1 {flag} {centroid(paths) if flag else 0}\n")
+                re, im = taps(mode, paths, rng)
+                spec.write(" ".join(f"{a} {b}" for a, b in zip(re, im)) + "\n")
+            delays = sorted(d for d, _ in case["after"])
+            first = 3 * delays[0] + pre
+            span = 3 * (delays[-1] - delays[0])
+            moves = int(sorted(d for d, _ in case["before"])[0] != delays[0])
+            expect.write(f"{case['name']} {mode} {count} {first:.1f} {span:.1f} {moves}\n")
+            print(f"{case['name']}: {count} profiles")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,557 @@
+// =============================================================================
+// cdm_trk_read.sv : profile reading chosen by the correlator centroid
+// =============================================================================
+
+module cdm_trk_read
+  import cdm_pkg::*;
+#(
+    parameter int unsigned POS_W   = FFT_ADDR_W,
+    parameter int unsigned PLACE_W = FFT_ADDR_W + 4
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  logic                      i_restart,
+    input  logic                      i_enable,
+    input  logic        [        3:0] i_log2,
+    input  logic        [        7:0] i_margin,
+    input  logic        [  POS_W-1:0] i_mask,
+    input  logic        [  POS_W-1:0] i_pre,
+    input  logic signed [PLACE_W-1:0] i_start,
+    input  logic                      i_tap_valid,
+    input  logic                      i_tap_last,
+    input  logic                      i_tap_above,
+    input  logic        [       31:0] i_tap_power,
+    input  logic signed [PLACE_W-1:0] i_tap_place,
+    input  centroid_t                 i_centroid,
+    output logic                      o_move,
+    output logic signed [PLACE_W-1:0] o_offset,
+    output reading_t                  o_reading
+);
+
+  localparam int unsigned BINS = 64;
+  localparam int unsigned BIN_INDEX_W = 6;
+  localparam int unsigned WEIGHT_W = 10;
+  localparam int unsigned BIN_SUM_W = 25;
+  localparam int unsigned TOTAL_W = 31;
+  localparam int unsigned MOMENT_W = 48;
+  localparam int unsigned MOMENT_LOW_W = 24;
+  localparam int unsigned PRODUCT_W = WEIGHT_W + POS_W;
+  localparam int unsigned NORM_W = 15;
+  localparam int unsigned CROSS_W = 32;
+  localparam int unsigned PROFILE_COUNT_W = 10;
+
+  // ---------------------------------------------------------------------------
+  // Mode geometry
+  // ---------------------------------------------------------------------------
+  logic       mode_8k;
+  logic [3:0] useful_log2;
+  logic [3:0] bin_log2;
+
+  assign mode_8k     = i_mask[POS_W-1];
+  assign useful_log2 = mode_8k ? 4'd13 : 4'd11;
+  assign bin_log2    = useful_log2 - 4'(BIN_INDEX_W);
+
+  function automatic logic [5:0] leading_one(input logic [31:0] value);
+    logic [5:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      if (value[bit_index]) position = 6'(bit_index);
+    end
+    return position;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Gather state
+  // ---------------------------------------------------------------------------
+  logic                       gather_clear;
+  logic                       eval_done;
+  logic                       eval_busy_r;
+  logic [PROFILE_COUNT_W-1:0] profiles_r;
+  logic [PROFILE_COUNT_W-1:0] profile_limit;
+  logic [      BIN_SUM_W-1:0] bins_r        [BINS];
+  logic [        TOTAL_W-1:0] total_r;
+  logic [       MOMENT_W-1:0] moment_r;
+
+  assign profile_limit = PROFILE_COUNT_W'(2) << i_log2;
+
+  // ---------------------------------------------------------------------------
+  // Tap weight
+  // ---------------------------------------------------------------------------
+  // Every tap power is scaled so that the peak of the previous profile sits
+  // at the top of a 10-bit weight, and a stronger tap saturates.
+  logic               peak_done_r;
+  logic               scale_known_r;
+  logic        [31:0] peak_r;
+  logic        [31:0] peak_final_r;
+  logic signed [ 6:0] scale_r;
+  logic        [31:0] peak_next;
+
+  assign peak_next = (i_tap_power > peak_r) ? i_tap_power : peak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      peak_done_r   <= 1'b0;
+      scale_known_r <= 1'b0;
+      peak_r        <= '0;
+      peak_final_r  <= '0;
+      scale_r       <= '0;
+    end else begin
+      peak_done_r <= i_tap_valid && i_tap_last;
+      if (i_tap_valid) begin
+        peak_r <= i_tap_last ? '0 : peak_next;
+        if (i_tap_last) begin
+          peak_final_r <= peak_next;
+        end
+      end
+      if (peak_done_r && peak_final_r != '0) begin
+        scale_known_r <= 1'b1;
+        scale_r       <= $signed({1'b0, leading_one(peak_final_r)}) - 7'sd9;
+      end
+    end
+  end
+
+  logic                   weigh_valid_r;
+  logic                   weigh_last_r;
+  logic [   WEIGHT_W-1:0] weight_r;
+  logic [      POS_W-1:0] weigh_offset_r;
+  logic [BIN_INDEX_W-1:0] weigh_bin_r;
+  logic [           47:0] scaled;
+  logic [      POS_W-1:0] offset;
+
+  always_comb begin
+    if (scale_r >= 0) begin
+      scaled = 48'(i_tap_power) >> scale_r;
+    end else begin
+      scaled = 48'(i_tap_power) << (-scale_r);
+    end
+  end
+
+  assign offset = POS_W'(i_tap_place - i_start) & i_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      weigh_valid_r  <= 1'b0;
+      weigh_last_r   <= 1'b0;
+      weight_r       <= '0;
+      weigh_offset_r <= '0;
+      weigh_bin_r    <= '0;
+    end else begin
+      weigh_valid_r <= i_tap_valid && i_enable && scale_known_r && !eval_busy_r;
+      weigh_last_r  <= i_tap_valid && i_tap_last;
+      if (!i_tap_above) begin
+        weight_r <= '0;
+      end else if (scaled >= 48'(2 ** WEIGHT_W)) begin
+        weight_r <= '1;
+      end else begin
+        weight_r <= WEIGHT_W'(scaled);
+      end
+      weigh_offset_r <= offset;
+      weigh_bin_r    <= BIN_INDEX_W'(offset >> bin_log2);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bins, total and moment
+  // ---------------------------------------------------------------------------
+  // The moment is taken over the offset from the range start, which a window
+  // move leaves alone. It is added in two halves on consecutive clocks.
+  logic                             sum_valid_r;
+  logic                             sum_last_r;
+  logic [            PRODUCT_W-1:0] product_r;
+  logic [         MOMENT_LOW_W-1:0] moment_low_r;
+  logic                             carry_r;
+  logic                             high_valid_r;
+  logic                             high_last_r;
+  logic [MOMENT_W-MOMENT_LOW_W-1:0] moment_high_r;
+  logic [           MOMENT_LOW_W:0] low_sum;
+
+  assign low_sum  = {1'b0, moment_low_r} + (MOMENT_LOW_W + 1)'(product_r);
+  assign moment_r = {moment_high_r, moment_low_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || gather_clear) begin
+      for (int bin = 0; bin < BINS; bin++) begin
+        bins_r[bin] <= '0;
+      end
+      total_r       <= '0;
+      sum_valid_r   <= 1'b0;
+      sum_last_r    <= 1'b0;
+      product_r     <= '0;
+      moment_low_r  <= '0;
+      carry_r       <= 1'b0;
+      high_valid_r  <= 1'b0;
+      high_last_r   <= 1'b0;
+      moment_high_r <= '0;
+    end else begin
+      sum_valid_r <= weigh_valid_r;
+      sum_last_r  <= weigh_valid_r && weigh_last_r;
+      if (weigh_valid_r) begin
+        bins_r[weigh_bin_r] <= bins_r[weigh_bin_r] + BIN_SUM_W'(weight_r);
+        total_r             <= total_r + TOTAL_W'(weight_r);
+        product_r           <= weight_r * weigh_offset_r;
+      end
+      high_valid_r <= sum_valid_r;
+      high_last_r  <= sum_last_r;
+      if (sum_valid_r) begin
+        moment_low_r <= low_sum[MOMENT_LOW_W-1:0];
+        carry_r      <= low_sum[MOMENT_LOW_W];
+      end
+      if (high_valid_r) begin
+        moment_high_r <= moment_high_r + (MOMENT_W - MOMENT_LOW_W)'(carry_r);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gather control
+  // ---------------------------------------------------------------------------
+  // A centroid waits for the end of the next gathered profile. It is compared
+  // when at least half the programmed number of profiles has been gathered,
+  // and the gather restarts after every comparison and every anchor move. A
+  // range start that steps by more than JUMP thirds between profiles (a first
+  // move or a jump of the window) also restarts it and drops the centroid,
+  // because the centroid follows the window sooner than the profiles do.
+  localparam logic signed [PLACE_W-1:0] JUMP = PLACE_W'(12);
+
+  logic                       profile_end_r;
+  logic                       pending_r;
+  logic signed [FFT_ADDR_W:0] centroid_r;
+  logic                       eval_start;
+  logic                       overrun;
+  logic signed [ PLACE_W-1:0] last_start_r;
+  logic signed [ PLACE_W-1:0] start_step;
+  logic                       start_jump;
+
+  assign start_step = i_start - last_start_r;
+  assign start_jump = profile_end_r && ((start_step > JUMP) || (start_step < -JUMP));
+  assign eval_start = profile_end_r && !start_jump && pending_r && (i_log2 != '0) &&
+                      !eval_busy_r && (profiles_r >= (profile_limit >> 2));
+  assign overrun = profile_end_r && (profiles_r >= profile_limit);
+  assign gather_clear = i_restart || eval_done || overrun || start_jump || (i_log2 == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      profile_end_r <= 1'b0;
+      profiles_r    <= '0;
+      last_start_r  <= '0;
+    end else begin
+      profile_end_r <= high_valid_r && high_last_r;
+      if (profile_end_r) begin
+        last_start_r <= i_start;
+      end
+      if (gather_clear) begin
+        profiles_r <= '0;
+      end else if (profile_end_r && profiles_r != '1) begin
+        profiles_r <= profiles_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pending_r  <= 1'b0;
+      centroid_r <= '0;
+    end else if (i_centroid.valid) begin
+      pending_r  <= 1'b1;
+      centroid_r <= i_centroid.value;
+    end else if (eval_start || start_jump) begin
+      pending_r <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalized operands
+  // ---------------------------------------------------------------------------
+  // The total is shifted to 15 bits and the moment with it, so that every
+  // product below is at most 16 by 16 bits. The centroid is taken into the
+  // offset frame modulo Nu, 3c + Nu/2 - 3Ng/2 - a.
+  localparam int unsigned PREP_STEPS = 4;
+
+  logic        [PREP_STEPS-1:0] prep_r;
+  logic        [           5:0] norm_shift_r;
+  logic signed [          15:0] thirds_r;
+  logic signed [          15:0] centre_r;
+  logic        [     POS_W-1:0] centre_offset_r;
+  logic        [          11:0] margin_r;
+  logic        [           6:0] guard_bins_r;
+  logic        [    NORM_W-1:0] total_norm_r;
+  logic signed [   CROSS_W-1:0] moment_norm_r;
+  logic signed [   CROSS_W-1:0] centre_cross_r;
+  logic        [   CROSS_W-1:0] margin_cross_r;
+  logic signed [   CROSS_W-1:0] period_cross_r;
+  logic signed [   CROSS_W-1:0] half_cross_r;
+  logic        [           5:0] total_top;
+
+  assign total_top = leading_one(32'(total_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_restart) begin
+      prep_r          <= '0;
+      norm_shift_r    <= '0;
+      thirds_r        <= '0;
+      centre_r        <= '0;
+      centre_offset_r <= '0;
+      margin_r        <= '0;
+      guard_bins_r    <= '0;
+      total_norm_r    <= '0;
+      moment_norm_r   <= '0;
+      centre_cross_r  <= '0;
+      margin_cross_r  <= '0;
+      period_cross_r  <= '0;
+      half_cross_r    <= '0;
+    end else begin
+      prep_r <= {prep_r[PREP_STEPS-2:0], eval_start};
+      if (eval_start) begin
+        norm_shift_r <= (total_top > 6'(NORM_W - 1)) ? total_top - 6'(NORM_W - 1) : '0;
+        thirds_r     <= 16'(centroid_r) + (16'(centroid_r) <<< 1);
+        margin_r     <= (12'(i_margin) + (12'(i_margin) << 1)) << (mode_8k ? 2 : 0);
+        guard_bins_r <= 7'((POS_W'(i_mask) + 1'b1 - POS_W'(i_pre << 1)) >> bin_log2);
+      end
+      if (prep_r[0]) begin
+        total_norm_r  <= NORM_W'(total_r >> norm_shift_r);
+        moment_norm_r <= CROSS_W'(moment_r >> norm_shift_r);
+        centre_r      <= thirds_r + $signed(16'(i_pre));
+      end
+      if (prep_r[1]) begin
+        centre_offset_r <= POS_W'(PLACE_W'(centre_r) - i_start) & i_mask;
+        period_cross_r  <= CROSS_W'(total_norm_r) << useful_log2;
+        half_cross_r    <= CROSS_W'(total_norm_r) << (useful_log2 - 1'b1);
+      end
+      if (prep_r[2]) begin
+        centre_cross_r <= CROSS_W'(total_norm_r * centre_offset_r);
+        margin_cross_r <= CROSS_W'(total_norm_r * margin_r);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidate pass
+  // ---------------------------------------------------------------------------
+  // One bin a clock. Bin 0 gives the anchored reading. A candidate is a bin
+  // that holds power after an empty one, with power before it, whose reading
+  // spans no more than the guard. Its mean offset is (moment + Nu * power
+  // before the bin) / total. The distance to the centroid is compared times
+  // the total and is taken modulo Nu, because the profile places the channel
+  // as a whole only modulo P.
+  logic                   pass_r;
+  logic [BIN_INDEX_W-1:0] index_r;
+  logic [    TOTAL_W-1:0] before_r;
+  logic                   occupied_r;
+  logic [BIN_INDEX_W-1:0] last_occupied_r;
+  logic                   previous_empty_r;
+  logic [  BIN_SUM_W-1:0] bin_now;
+  logic [            6:0] candidate_span;
+
+  assign bin_now        = bins_r[index_r];
+  assign candidate_span = 7'(last_occupied_r) + 7'(BINS) - 7'(index_r);
+
+  logic                          cand_valid_r;
+  logic                          cand_ok_r;
+  logic        [BIN_INDEX_W-1:0] cand_index_r;
+  logic        [    TOTAL_W-1:0] cand_before_r;
+  logic                          shift_valid_r;
+  logic                          shift_ok_r;
+  logic        [BIN_INDEX_W-1:0] shift_index_r;
+  logic signed [    CROSS_W-1:0] shift_sum_r;
+  logic                          diff_valid_r;
+  logic                          diff_ok_r;
+  logic        [BIN_INDEX_W-1:0] diff_index_r;
+  logic signed [    CROSS_W-1:0] diff_r;
+  logic                          fold_valid_r;
+  logic                          fold_ok_r;
+  logic        [BIN_INDEX_W-1:0] fold_index_r;
+  logic signed [    CROSS_W-1:0] fold_r;
+  logic                          wrap_valid_r;
+  logic                          wrap_ok_r;
+  logic        [BIN_INDEX_W-1:0] wrap_index_r;
+  logic signed [    CROSS_W-1:0] wrap_r;
+  logic                          dist_valid_r;
+  logic                          dist_ok_r;
+  logic        [BIN_INDEX_W-1:0] dist_index_r;
+  logic        [    CROSS_W-1:0] dist_r;
+  logic                          best_found_r;
+  logic        [BIN_INDEX_W-1:0] best_index_r;
+  logic        [    CROSS_W-1:0] best_r;
+  logic        [    CROSS_W-1:0] anchored_r;
+  logic                          pass_end_r;
+  logic        [    TOTAL_W-1:0] before_norm;
+
+  assign before_norm = cand_before_r >> norm_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_restart) begin
+      pass_r           <= 1'b0;
+      index_r          <= '0;
+      before_r         <= '0;
+      occupied_r       <= 1'b0;
+      last_occupied_r  <= '0;
+      previous_empty_r <= 1'b0;
+      cand_valid_r     <= 1'b0;
+      cand_ok_r        <= 1'b0;
+      cand_index_r     <= '0;
+      cand_before_r    <= '0;
+      shift_valid_r    <= 1'b0;
+      shift_ok_r       <= 1'b0;
+      shift_index_r    <= '0;
+      shift_sum_r      <= '0;
+      diff_valid_r     <= 1'b0;
+      diff_ok_r        <= 1'b0;
+      diff_index_r     <= '0;
+      diff_r           <= '0;
+      fold_valid_r     <= 1'b0;
+      fold_ok_r        <= 1'b0;
+      fold_index_r     <= '0;
+      fold_r           <= '0;
+      wrap_valid_r     <= 1'b0;
+      wrap_ok_r        <= 1'b0;
+      wrap_index_r     <= '0;
+      wrap_r           <= '0;
+      dist_valid_r     <= 1'b0;
+      dist_ok_r        <= 1'b0;
+      dist_index_r     <= '0;
+      dist_r           <= '0;
+      best_found_r     <= 1'b0;
+      best_index_r     <= '0;
+      best_r           <= '0;
+      anchored_r       <= '0;
+      pass_end_r       <= 1'b0;
+    end else begin
+      // Bin walk
+      if (prep_r[PREP_STEPS-1]) begin
+        pass_r           <= 1'b1;
+        index_r          <= '0;
+        before_r         <= '0;
+        occupied_r       <= 1'b0;
+        previous_empty_r <= 1'b0;
+        best_found_r     <= 1'b0;
+      end else if (pass_r) begin
+        index_r          <= index_r + 1'b1;
+        before_r         <= before_r + TOTAL_W'(bin_now);
+        previous_empty_r <= bin_now == '0;
+        if (bin_now != '0) begin
+          occupied_r      <= 1'b1;
+          last_occupied_r <= index_r;
+        end
+        if (index_r == BIN_INDEX_W'(BINS - 1)) begin
+          pass_r <= 1'b0;
+        end
+      end
+      cand_valid_r <= pass_r;
+      cand_ok_r     <= previous_empty_r && occupied_r && (bin_now != '0) &&
+                       (candidate_span <= guard_bins_r + 1'b1);
+      cand_index_r <= index_r;
+      cand_before_r <= before_r;
+
+      // Mean offset against the centroid, both times the total
+      shift_valid_r <= cand_valid_r;
+      shift_ok_r <= cand_ok_r;
+      shift_index_r <= cand_index_r;
+      shift_sum_r <= moment_norm_r + (CROSS_W'(before_norm) << useful_log2);
+      diff_valid_r <= shift_valid_r;
+      diff_ok_r <= shift_ok_r;
+      diff_index_r <= shift_index_r;
+      diff_r <= shift_sum_r - centre_cross_r;
+
+      // Modulo Nu, from (-Nu, 2Nu) into [-Nu/2, Nu/2)
+      fold_valid_r <= diff_valid_r;
+      fold_ok_r <= diff_ok_r;
+      fold_index_r <= diff_index_r;
+      fold_r <= (diff_r >= half_cross_r) ? diff_r - period_cross_r : diff_r;
+      wrap_valid_r <= fold_valid_r;
+      wrap_ok_r <= fold_ok_r;
+      wrap_index_r <= fold_index_r;
+      if (fold_r >= half_cross_r) begin
+        wrap_r <= fold_r - period_cross_r;
+      end else if (fold_r < -half_cross_r) begin
+        wrap_r <= fold_r + period_cross_r;
+      end else begin
+        wrap_r <= fold_r;
+      end
+      dist_valid_r <= wrap_valid_r;
+      dist_ok_r    <= wrap_ok_r;
+      dist_index_r <= wrap_index_r;
+      dist_r       <= wrap_r[CROSS_W-1] ? CROSS_W'(-wrap_r) : CROSS_W'(wrap_r);
+
+      // Anchored reading and nearest candidate
+      if (dist_valid_r && dist_index_r == '0) begin
+        anchored_r <= dist_r;
+      end
+      if (dist_valid_r && dist_ok_r && (!best_found_r || dist_r < best_r)) begin
+        best_found_r <= 1'b1;
+        best_index_r <= dist_index_r;
+        best_r       <= dist_r;
+      end
+      pass_end_r <= dist_valid_r && (dist_index_r == BIN_INDEX_W'(BINS - 1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+  // The range moves so that the chosen path lies just inside its pre-range,
+  // where the Earlier rule of the anchor then takes its first tap.
+  logic [CROSS_W:0] best_margin;
+  logic             wins;
+
+  assign best_margin = {1'b0, best_r} + {1'b0, margin_cross_r};
+  assign wins        = best_found_r && (best_margin < {1'b0, anchored_r});
+  assign eval_done   = pass_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_restart) begin
+      eval_busy_r <= 1'b0;
+    end else if (eval_start) begin
+      eval_busy_r <= 1'b1;
+    end else if (pass_end_r) begin
+      eval_busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      o_move             <= 1'b0;
+      o_offset           <= '0;
+      o_reading.valid    <= 1'b0;
+      o_reading.moves    <= '0;
+      o_reading.centroid <= '0;
+    end else begin
+      o_move   <= pass_end_r && wins && !i_restart;
+      o_offset <= $signed(PLACE_W'(32'(best_index_r) + 1) << bin_log2) - $signed(PLACE_W'(i_pre));
+      if (i_centroid.valid) begin
+        o_reading.valid    <= 1'b1;
+        o_reading.centroid <= i_centroid.value;
+      end
+      if (pass_end_r && wins && !i_restart && o_reading.moves != '1) begin
+        o_reading.moves <= o_reading.moves + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_no_taps_in_pass;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) eval_busy_r && i_enable |-> !i_tap_valid;
+  endproperty
+  a_no_taps_in_pass :
+  assert property (p_no_taps_in_pass)
+  else $error("cdm_trk_read: profile taps during a candidate pass");
+
+  property p_legal_log2;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) eval_start |-> i_log2 <= 4'd8;
+  endproperty
+  a_legal_log2 :
+  assert property (p_legal_log2)
+  else $error("cdm_trk_read: gather length beyond 2^8 profiles");
+
+  property p_wrapped;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) dist_valid_r |-> dist_r <= CROSS_W'(half_cross_r);
+  endproperty
+  a_wrapped :
+  assert property (p_wrapped)
+  else $error("cdm_trk_read: distance not folded into half a period");
+`endif
+
+endmodule
