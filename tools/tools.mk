@@ -38,6 +38,9 @@ TOOL_VERSIONS  = poppy --version; gatesyn --version; eqcheck --version; laypnr -
 # Build without running, to tell a fault that does not compile from a kill
 SIM_BUILD      = poppy sim --lint-only -f {filelist} --top {top}
 
+# Mutant run, ended by the first error since that already fails the test
+SIM_RUN_MUTANT = poppy sim --stop-after-errors 1 -f {filelist} --top {top} --seed {seed} +outdir={outdir}
+
 # -----------------------------------------------------------------------------
 # Synthesis, layout and equivalence
 # -----------------------------------------------------------------------------
