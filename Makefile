@@ -84,7 +84,7 @@ MUTANT_UNITS ?= $(shell cat dv/mutants/units.txt)
 mutants:
 	@test -n "$(MUTANT_UNITS)" || { echo "mutants: no unit listed"; exit 1; }
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(JOBS) \
-	  --sim '$(SIM_RUN)' --build-check '$(SIM_BUILD)'
+	  --sim '$(SIM_RUN_MUTANT)' --build-check '$(SIM_BUILD)'
 
 # Follows rows whose lines moved in a merge, and fails on a line gone
 mutants-relocate:

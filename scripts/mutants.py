@@ -16,6 +16,9 @@ found as the one exact match within WINDOW lines of its recorded line, and
 relocate writes such moves back into the table. A row whose waiver column reads
 "eqy: <job>" is run as an equivalence proof of the copy instead, and passes
 only if the proof does. Any other waiver text excuses a survivor, at most two.
+Each test's gen.py runs once, and its inputs are copied to every row of the
+test. The simulator template of the Makefile ends a run at its first error,
+which already fails the test, so a killed row stops there.
 """
 
 import argparse
@@ -28,6 +31,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
@@ -228,6 +232,31 @@ def relocate(args):
     return 1 if gone else 0
 
 
+# Inputs of each test, written once by its gen.py and copied into the output
+# folder of every row of that test. gen.py takes no seed and writes the same
+# files whatever folder it is given.
+GENERATED = {}
+GENERATED_LOCK = threading.Lock()
+
+
+def generated(folder, args, step):
+    """Folder of the inputs that gen.py wrote for the test, or None when it
+    failed. The first row of a test runs it and later rows wait for it."""
+    with GENERATED_LOCK:
+        entry = GENERATED.setdefault(folder.name, [threading.Lock(), None, False])
+    with entry[0]:
+        if not entry[2]:
+            entry[2] = True
+            inputs = ROOT / "build" / "mutants" / "inputs" / folder.name
+            if inputs.exists():
+                shutil.rmtree(inputs)
+            inputs.mkdir(parents=True)
+            code, _ = step([sys.executable, str(folder / "gen.py"),
+                            os.path.relpath(inputs, ROOT)])
+            entry[1] = inputs if code == 0 else None
+    return entry[1]
+
+
 def run_row(row, args):
     build = ROOT / "build" / "mutants" / row["id"]
     if build.exists():
@@ -284,9 +313,11 @@ def run_row(row, args):
     if code != 0:
         return "does not build"
     if (folder / "gen.py").is_file():
-        code, _ = step([sys.executable, str(folder / "gen.py"), outdir])
-        if code != 0:
+        inputs = generated(folder, args, step)
+        if inputs is None:
             return "gen failed"
+        shutil.copytree(inputs, ROOT / outdir, dirs_exist_ok=True)
+        log.write(f"inputs of {row['test']} copied from {os.path.relpath(inputs, ROOT)}\n")
     code, out = step(shlex.split(args.sim.format(filelist=rel_list, top="tb",
                                                  seed=args.seed, outdir=outdir)))
     if code is None:
@@ -302,6 +333,28 @@ def run_row(row, args):
     return "survived"
 
 
+# Proofs take the longest, then the rows of the longest tests, so that no
+# long row starts near the end. A killed row ends at its first error.
+TIMES = ROOT / "dv" / "test_times.txt"
+PROOF_SECONDS = 1000.0
+
+
+def test_times():
+    times = {}
+    if TIMES.is_file():
+        for line in TIMES.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2 and not line.startswith("#"):
+                times[words[0]] = float(words[1])
+    return times
+
+
+def expected_seconds(row, times):
+    if row["waiver"].startswith("eqy:"):
+        return PROOF_SECONDS
+    return times.get(row["test"], 0.0)
+
+
 def run(args):
     rows = read_table(pathlib.Path(args.table))
     rows = [r for r in rows if r["unit"] in args.units]
@@ -312,8 +365,11 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
     import concurrent.futures
+    times = test_times()
+    order = sorted(rows, key=lambda row: -expected_seconds(row, times))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda r: (r, run_row(r, args)), rows))
+        done = dict(zip((r["id"] for r in order), pool.map(lambda r: run_row(r, args), order)))
+    results = [(row, done[row["id"]]) for row in rows]
     killed = bad = 0
     waivers = 0
     failures = []
