@@ -204,7 +204,12 @@ class Queue:
                 self.top_started = True
                 return self.top.pop(0)
             if self.unit:
-                return self.unit.pop(0)
+                # A test whose build another worker is making waits last
+                index = next((index for index, test in enumerate(self.unit)
+                              if not building(test)), 0)
+                test = self.unit.pop(index)
+                claim(test)
+                return test
             return None
 
     def work(self, args):
@@ -243,13 +248,46 @@ def share_runtime(build):
     os.environ["OBJCACHE_DIR"] = str(pathlib.Path(build).resolve() / "runtime")
 
 
-def build_once(test, rel, args, log):
+def build_key(test):
+    """Top-level tests share one build, and unit tests share theirs when
+    their file lists expand to the same words, as do those that include
+    another test's list."""
     if test.filelist == TOP_LIST:
-        key, place = "top", os.path.relpath(pathlib.Path(args.build) / "top", ROOT)
-    else:
-        key, place = test.filelist.read_text(), rel
+        return "top"
+    return "\n".join(expanded(test.filelist))
+
+
+def expanded(test_f):
+    words = []
+    items = iter(test_f.read_text().split())
+    for word in items:
+        words += expanded(ROOT / next(items)) if word == "-f" else [word]
+    return words
+
+
+def claim(test):
+    """Enters the build of a unit test that a worker has taken, so that
+    other workers see it as under way before it starts."""
     with BUILDS_LOCK:
-        entry = BUILDS.setdefault(key, [threading.Lock(), None, place])
+        BUILDS.setdefault(build_key(test), [threading.Lock(), None, None])
+
+
+def building(test):
+    with BUILDS_LOCK:
+        entry = BUILDS.get(build_key(test))
+    return entry is not None and entry[1] is None
+
+
+def build_once(test, rel, args, log):
+    key = build_key(test)
+    if test.filelist == TOP_LIST:
+        place = os.path.relpath(pathlib.Path(args.build) / "top", ROOT)
+    else:
+        place = rel
+    with BUILDS_LOCK:
+        entry = BUILDS.setdefault(key, [threading.Lock(), None, None])
+        if entry[2] is None:
+            entry[2] = place
     with entry[0]:
         if entry[1] is None:
             (ROOT / entry[2]).mkdir(parents=True, exist_ok=True)
