@@ -124,7 +124,7 @@ def sources(test_f):
     return files
 
 
-def step(cmd, log, timeout):
+def step(cmd, log, timeout, env=None):
     """Runs cmd in a session of its own and logs its wall and CPU time. The
     CPU time counts every process of the step that was waited for, such as
     the compilers of a build."""
@@ -133,7 +133,7 @@ def step(cmd, log, timeout):
     start = time.monotonic()
     proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, errors="replace",
-                            start_new_session=True)
+                            start_new_session=True, env=env)
     expired = threading.Event()
 
     def stop():
@@ -246,6 +246,14 @@ def share_runtime(build):
     os.environ["OBJCACHE"] = str(ROOT / "scripts" / "objcache.py")
     os.environ["OBJCACHE_ROOT"] = os.path.join(root, "include")
     os.environ["OBJCACHE_DIR"] = str(pathlib.Path(build).resolve() / "runtime")
+    # Unit builds also share the runtime headers precompiled, which took half
+    # of a unit build. The top-level build keeps its own, since its model
+    # header is too large to read as text in every file.
+    global UNIT_ENV
+    UNIT_ENV = dict(os.environ, OBJCACHE_PCH=str(pathlib.Path(build).resolve() / "pch"))
+
+
+UNIT_ENV = None
 
 
 def build_key(test):
@@ -294,7 +302,7 @@ def build_once(test, rel, args, log):
             entry[1], _ = step(VERILATOR + [
                 "-f", os.path.relpath(test.filelist, ROOT),
                 "-Mdir", f"{entry[2]}/obj", "-j", str(args.build_jobs)],
-                log, args.timeout)
+                log, args.timeout, env=None if key == "top" else UNIT_ENV)
         else:
             log.write(f"build shared with {entry[2]}\n")
     return entry[1], entry[2]

@@ -6,14 +6,24 @@
 a file of the Verilator runtime library (-c -o NAME.o SOURCE, with SOURCE
 under OBJCACHE_ROOT), the object is taken from OBJCACHE_DIR if the same
 command on the same source built it before, and stored there otherwise.
-Every other command runs unchanged."""
 
+With OBJCACHE_PCH naming a folder, the runtime headers are precompiled once
+in that folder for each set of compile flags and shared by every build. The
+model's own precompiled header is then not made: its command writes an empty
+file, and each model file includes the shared header and then the model's
+header as text. Every other command runs unchanged."""
+
+import fcntl
 import hashlib
 import os
 import pathlib
 import shutil
 import subprocess
 import sys
+
+# Runtime headers that every coverage model includes
+RUNTIME_HEADERS = ("verilated.h", "verilated_cov.h", "verilated_covergroup.h",
+                   "verilated_timing.h")
 
 
 def cached_object(command):
@@ -30,8 +40,71 @@ def cached_object(command):
     return output, source
 
 
+# -----------------------------------------------------------------------------
+# Shared precompiled header
+# -----------------------------------------------------------------------------
+def model_header(command):
+    """Index of '-include <prefix>__pch.h.fast' (or .slow) in a model
+    compile, or None."""
+    for index, word in enumerate(command[:-1]):
+        following = command[index + 1]
+        if word == "-include" and following.endswith(("__pch.h.fast", "__pch.h.slow")):
+            return index
+    return None
+
+
+def shared_header(folder, flags):
+    """Path of the shared header, whose precompiled form for these flags is
+    made first if missing, or None when that compile fails. GCC takes the
+    variant that matches the flags from the folder <header>.gch."""
+    header = pathlib.Path(folder).resolve() / "runtime.h"
+    variants = header.with_name(header.name + ".gch")
+    variants.mkdir(parents=True, exist_ok=True)
+    key = hashlib.sha256("\0".join(flags).encode()).hexdigest()[:24]
+    variant = variants / key
+    with open(header.with_name("lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not header.is_file():
+            header.write_text("".join(f'#include "{name}"\n' for name in RUNTIME_HEADERS))
+        if variant.is_file():
+            return header
+        partial = header.with_name(f"{key}.{os.getpid()}.tmp")
+        code = subprocess.call(flags + ["-c", "-x", "c++-header", str(header),
+                                        "-o", str(partial)])
+        if code != 0:
+            partial.unlink(missing_ok=True)
+            return None
+        os.replace(partial, variant)
+    return header
+
+
+def without_model_pch(command, folder):
+    """The command of a model file with the shared header in place of the
+    model's precompiled one. The model header is read as text after it."""
+    index = model_header(command)
+    model = command[index + 1].rsplit(".", 1)[0]
+    rest = command[:index] + command[index + 2:]
+    flags = [word for word in rest[:-1] if word not in ("-c", "-MMD", "-MP")]
+    header = shared_header(folder, flags)
+    first = ["-include", str(header)] if header else []
+    return command[:index] + first + ["-include", model] + command[index + 2:]
+
+
+def is_model_pch(command):
+    """True for the compile of a model's own precompiled header."""
+    return "c++-header" in command and "-o" in command and \
+        command[command.index("-o") + 1].endswith(".gch")
+
+
 def main():
     command = sys.argv[1:]
+    pch = os.environ.get("OBJCACHE_PCH")
+    if pch and is_model_pch(command):
+        pathlib.Path(command[command.index("-o") + 1]).write_bytes(b"")
+        return 0
+    if pch and model_header(command) is not None:
+        return subprocess.call(without_model_pch(command, pch))
+
     folder = os.environ.get("OBJCACHE_DIR")
     found = cached_object(command) if folder else None
     if found is None:
