@@ -22,7 +22,17 @@ compiler options are kept, and they contain no ``-march=native``. The objects
 of Verilator's runtime library are compiled with the same command in every
 build, so ``scripts/objcache.py``, which the builds call as their ``OBJCACHE``,
 keeps the first build's copies in ``build/cov/runtime`` and hands them to the
-later builds. Any other compile runs unchanged.
+later builds. The unit builds also share the precompiled runtime headers
+(``verilated.h``, ``verilated_cov.h``, ``verilated_covergroup.h`` and
+``verilated_timing.h``), which ``scripts/objcache.py`` compiles once in
+``build/cov/pch`` for each set of compiler flags. Each model file then reads
+its own model header as text after them, and the model's own precompiled
+header is not made. The two precompiled headers of a model took about half
+of a unit build (13.6 s of 25.6 s for ``fe_chain``). The top-level build keeps
+its own precompiled header, because its model header is too large to read
+in every file. Tests whose file lists expand to the same words, such as
+``trk_fade``, which includes the list of ``trk_loops``, share one build.
+Any other compile runs unchanged.
 ``dv/coverage.vlt`` turns coverage off in the transmitter, channel, firmware,
 monitor and test files of the testbench, whose counters would slow every run
 for points that are never read. The cover groups and cover properties of
@@ -48,7 +58,8 @@ count are written to ``build/cov/coverage.txt``.
 The first top-level test takes the shared build while the unit tests fill
 the other workers. The top-level tests start as soon as that build is done,
 and within each kind the longest tests start first, by the simulator's times
-in ``dv/test_times.txt``.
+in ``dv/test_times.txt``. A worker passes over a unit test whose build
+another worker is making and takes the next one, so that it does not wait.
 
 Only files under ``rtl/`` are counted. The counts of every instance and every
 test are added per source position before a point is judged, and a point with

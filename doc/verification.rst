@@ -674,6 +674,15 @@ equivalent to the product, and passes only if the proof does. At most two
 rows may be waived with a written reason. Every row names a unit test, the
 shortest that catches it, so no row needs a top-level test.
 
+Each row runs against its own test only. A test's ``gen.py`` runs once, in
+``build/mutants/inputs/<test>``, and its files are copied to the output folder
+of every row of that test, since ``gen.py`` takes no seed. The simulator stops
+a row's run at its first error, which already fails the test, so a killed row
+ends there and a surviving row runs whole. A copy that does not build is
+still found by the build check before the run, and a wall-clock time-out is
+still no kill. The proofs start first and the rows of the longest tests next,
+so that no long row starts at the end of the run.
+
 A row's line moves when lines above it change. The runner then takes the
 one exact match of the old text within 200 lines of the recorded line, and
 ``make mutants-relocate`` writes such moves back into the table. Old text
