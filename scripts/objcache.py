@@ -11,7 +11,8 @@ With OBJCACHE_PCH naming a folder, the runtime headers are precompiled once
 in that folder for each set of compile flags and shared by every build. The
 model's own precompiled header is then not made: its command writes an empty
 file, and each model file includes the shared header and then the model's
-header as text. Every other command runs unchanged."""
+header as text. A model whose headers exceed MODEL_TEXT_LIMIT keeps its own
+precompiled header. Every other command runs unchanged."""
 
 import fcntl
 import hashlib
@@ -24,6 +25,11 @@ import sys
 # Runtime headers that every coverage model includes
 RUNTIME_HEADERS = ("verilated.h", "verilated_cov.h", "verilated_covergroup.h",
                    "verilated_timing.h")
+
+# Bytes of model headers above which a build keeps its own precompiled
+# header. Read as text, the 1.7 MB of the top-level model's headers added
+# about 1.9 s to every file against 0.15 s for a unit model's 65 kB.
+MODEL_TEXT_LIMIT = 250_000
 
 
 def cached_object(command):
@@ -96,13 +102,23 @@ def is_model_pch(command):
         command[command.index("-o") + 1].endswith(".gch")
 
 
+def small_model(name):
+    """True when the headers of the model whose precompiled header is
+    <prefix>__pch.h... are small enough to read as text in every file."""
+    prefix = pathlib.Path(name).name.split("__pch.h")[0]
+    size = sum(path.stat().st_size for path in pathlib.Path(".").glob(f"{prefix}*.h")
+               if "__pch.h" not in path.name)
+    return size <= MODEL_TEXT_LIMIT
+
+
 def main():
     command = sys.argv[1:]
     pch = os.environ.get("OBJCACHE_PCH")
-    if pch and is_model_pch(command):
+    if pch and is_model_pch(command) and small_model(command[command.index("-o") + 1]):
         pathlib.Path(command[command.index("-o") + 1]).write_bytes(b"")
         return 0
-    if pch and model_header(command) is not None:
+    index = model_header(command) if pch else None
+    if index is not None and small_model(command[index + 1]):
         return subprocess.call(without_model_pch(command, pch))
 
     folder = os.environ.get("OBJCACHE_DIR")
