@@ -124,7 +124,7 @@ def sources(test_f):
     return files
 
 
-def step(cmd, log, timeout):
+def step(cmd, log, timeout, env=None):
     """Runs cmd in a session of its own and logs its wall and CPU time. The
     CPU time counts every process of the step that was waited for, such as
     the compilers of a build."""
@@ -133,7 +133,7 @@ def step(cmd, log, timeout):
     start = time.monotonic()
     proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, errors="replace",
-                            start_new_session=True)
+                            start_new_session=True, env=env)
     expired = threading.Event()
 
     def stop():
@@ -204,7 +204,12 @@ class Queue:
                 self.top_started = True
                 return self.top.pop(0)
             if self.unit:
-                return self.unit.pop(0)
+                # A test whose build another worker is making waits last
+                index = next((index for index, test in enumerate(self.unit)
+                              if not building(test)), 0)
+                test = self.unit.pop(index)
+                claim(test)
+                return test
             return None
 
     def work(self, args):
@@ -241,22 +246,63 @@ def share_runtime(build):
     os.environ["OBJCACHE"] = str(ROOT / "scripts" / "objcache.py")
     os.environ["OBJCACHE_ROOT"] = os.path.join(root, "include")
     os.environ["OBJCACHE_DIR"] = str(pathlib.Path(build).resolve() / "runtime")
+    # Unit builds also share the runtime headers precompiled, which took half
+    # of a unit build. The top-level build keeps its own, since its model
+    # header is too large to read as text in every file.
+    global UNIT_ENV
+    UNIT_ENV = dict(os.environ, OBJCACHE_PCH=str(pathlib.Path(build).resolve() / "pch"))
+
+
+UNIT_ENV = None
+
+
+def build_key(test):
+    """Top-level tests share one build, and unit tests share theirs when
+    their file lists expand to the same words, as do those that include
+    another test's list."""
+    if test.filelist == TOP_LIST:
+        return "top"
+    return "\n".join(expanded(test.filelist))
+
+
+def expanded(test_f):
+    words = []
+    items = iter(test_f.read_text().split())
+    for word in items:
+        words += expanded(ROOT / next(items)) if word == "-f" else [word]
+    return words
+
+
+def claim(test):
+    """Enters the build of a unit test that a worker has taken, so that
+    other workers see it as under way before it starts."""
+    with BUILDS_LOCK:
+        BUILDS.setdefault(build_key(test), [threading.Lock(), None, None])
+
+
+def building(test):
+    with BUILDS_LOCK:
+        entry = BUILDS.get(build_key(test))
+    return entry is not None and entry[1] is None
 
 
 def build_once(test, rel, args, log):
+    key = build_key(test)
     if test.filelist == TOP_LIST:
-        key, place = "top", os.path.relpath(pathlib.Path(args.build) / "top", ROOT)
+        place = os.path.relpath(pathlib.Path(args.build) / "top", ROOT)
     else:
-        key, place = test.filelist.read_text(), rel
+        place = rel
     with BUILDS_LOCK:
-        entry = BUILDS.setdefault(key, [threading.Lock(), None, place])
+        entry = BUILDS.setdefault(key, [threading.Lock(), None, None])
+        if entry[2] is None:
+            entry[2] = place
     with entry[0]:
         if entry[1] is None:
             (ROOT / entry[2]).mkdir(parents=True, exist_ok=True)
             entry[1], _ = step(VERILATOR + [
                 "-f", os.path.relpath(test.filelist, ROOT),
                 "-Mdir", f"{entry[2]}/obj", "-j", str(args.build_jobs)],
-                log, args.timeout)
+                log, args.timeout, env=None if key == "top" else UNIT_ENV)
         else:
             log.write(f"build shared with {entry[2]}\n")
     return entry[1], entry[2]
