@@ -68,6 +68,8 @@ The parts are listed below.
                                                          C/N steps for the true-MER check (in ``dv/top``)
    true_mer_check.py         ``check``                   The readouts against the true MER of the capture
                                                          (section 4.5)
+   fading_check.py           ``check``                   Lock periods of a Rayleigh test against the model's
+                                                         decode at the block's windows (section 4.9)
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
    cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
@@ -666,6 +668,62 @@ Each hold that ends prints a ``METRIC`` line with its start, length, N and
 packet count, and ``env.finish()`` prints the number of holds completed and
 of those cut by a fall.
 
+4.9 Fading decode
+-----------------
+
+A Rayleigh test of ``cdm_doppler_test`` with ``record_fading`` set writes the
+unit-boundary streams to ``boundary.txt`` and a record of the run to
+``fading.txt`` in the output folder. The record holds one line at each rise
+and fall of ``o_lock`` (sampled 16 times a symbol) and one at the end, each
+with the symbol, the packets delivered and flagged, the bits checked and
+wrong at the decoded-bit checker (section 4.4), and the checker's alignment
+and position. The checker's spans and wrong bits, and the ADC samples
+clipped, follow at the end.
+
+``fading_check.py`` locates every whole window of the W stream in the
+model's baseband of the ADC capture (the first by the whole window, the
+others by their first 256 samples within 64 samples of one period after the
+last), and takes the transmitted symbol from its start. It then decodes the
+capture with the model's own receiver at those windows, as listed below.
+
+.. table:: Model decode at the block's windows
+
+   ======================  ===================================================================
+   Step                    Model
+   ======================  ===================================================================
+   Carrier offset          Cyclic-prefix phase, integer search and continual-pilot rotation
+                           over the whole capture
+   Windows                 The block's start for each symbol it windowed, otherwise the
+                           offset of the next windowed symbol. Each symbol is turned back to
+                           its nominal frame, the window that starts at the end of its guard
+   Pilot phase             From the transmitted symbol number
+   Time interpolation      Linear over Ds = 4 on every third carrier, symbols with pilots on
+                           both sides only
+   Extent and set          Shortest arc of the mean delay profile of the time-interpolated
+                           grid within 15 dB of its peak, the set by the reset thresholds
+   Frequency interpolation The team's coefficient set, rotated to the centre of the extent
+   Equalizer and metrics   Y/H, CSI against the mean \|H\| of the capture, the demapper's
+                           5-bit soft metrics
+   Decoding                Viterbi over every valid symbol and the model's outer decoder
+   ======================  ===================================================================
+
+A lock period runs from a rise to the next fall or to the end. For each
+period the check counts the block's packets and bits from the record and the
+model's wrong bits at exactly the information bits that the block's checker
+compared, and places the model's packets in the period by their sequence
+numbers. It prints one ``METRIC`` line per period, the totals as the test's
+baseline, and one line per burst of the block's bit errors (symbols with
+errors, gaps of up to two symbols joined) with the model's errors and the
+worst CSI-weighted MER of the block's equalized cells and of the model's on
+those symbols, so that a designer can find the symbols where the block
+departs. The limits are those of the verification plan (section 4.6) and
+apply to the bits that both decoded. The model leaves out the last three
+symbols and 128 bits of the capture, so a period fails when more than 5 %
+of its checked bits lie outside the model's decode. A period whose bit count
+disagrees with the spans, or fewer than eight windows located, also fails
+the check. A test with a record leaves its whole-run flagged-packet limit
+to the check, so that the model's figures are printed when it fails.
+
 5. Tests
 ========
 
@@ -992,7 +1050,9 @@ of ``dv/top/cdm_doppler_test.svh``. The firmware follows the Doppler class
 from ``DOPPLER`` (section 3) unless a row names the reset settings, one class
 or a static channel, which keeps the reset settings. A readout test waits for
 ``DOPPLER.valid`` for 2^avg_log2 + 64 symbols at the reset ``DOPPLER_CFG``,
-then reads it four times 16 symbols apart. Each reading is converted to Hz by
+then reads it four times, ceil(2·2^avg_log2 / 3) symbols apart (171 symbols at
+the reset value), so that the readings span two fills of the coherence sums.
+The test fails when they span fewer than 2·2^avg_log2 symbols. Each reading is converted to Hz by
 Ts = (Nu + Ng)/f_bb of the transmitted mode, guard and bandwidth, and must
 lie within 20 % or 10 Hz of the largest Doppler that the channel's Rayleigh
 paths declare, whichever is larger. A detector test writes the words of one
@@ -1014,6 +1074,10 @@ C/N and two Rayleigh paths of equal mean power, every packet must be correct
 or flagged, a gap in the packet stream is allowed only where
 ``cdm_lock_periods`` allows one, and the lock invariant runs with the
 settings the firmware wrote.
+Every test of the table with Rayleigh paths also records its run and passes
+the fading check of section 4.9, with the packet and bit-error limits of
+the verification plan (section 4.6). top_2k_rayleigh_nyquist only reports
+the check's figures.
 
 .. table:: Doppler, detector and profile anchor tests
 

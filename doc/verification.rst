@@ -441,7 +441,7 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_phase_noise             linewidth                                                             noise
    top_2k_rayleigh_100,           Lock held for 300 symbols (150 in 8K) through two Rayleigh paths at   Doppler
    top_2k_doppler_180,            100 Hz and at 0.4 of the Doppler bound, flagged packets at most 1 %
-   top_8k_doppler_45              and 2 % in 2K (section 4.4), class chosen by firmware from DOPPLER
+   top_8k_doppler_45              and 2 % in 2K (section 4.6), class chosen by firmware from DOPPLER
    top_2k_rayleigh_30_hold,       Lock held for 300 symbols at 30 Hz in 2K and 150 at 10 Hz in 8K at    Doppler
    top_8k_rayleigh_10_hold        the reset settings
    top_2k_doppler_readout_*,      DOPPLER within 20 % or 10 Hz of the channel's Doppler at 0 to 180     Doppler, W3
@@ -601,6 +601,40 @@ measured carriers and over the scattered-pilot and other carriers
 separately, and the spread of single carriers is reported beside the
 model's. A limit on single carriers needs the longest window of 1024
 symbols, which halves the spread.
+
+4.6 Packets and bit errors through fading
+-----------------------------------------
+
+At 30 dB C/N the Rayleigh channels of the Doppler tests lie far above what
+their modes need in Rayleigh fading, so a receiver that works delivers them
+with almost no flagged packet. The loss of the block is judged against the
+floating-point model decoding the same ADC capture with its own estimator
+(time, then frequency interpolation) at the block's window positions
+(testbench description, section 4.9). The model's flagged packets and bit
+errors are each test's baseline, and the test prints them.
+
+Every period of ``o_lock`` high of a Rayleigh or Doppler test must meet the
+limits below. Decoded bits are the information bits that the decoded-bit
+checker compares at the Viterbi output.
+
+.. table:: Limits in each lock period through Rayleigh fading
+
+   ===========================================  ==============================================
+   Figure                                       Limit
+   ===========================================  ==============================================
+   Flagged packets, QPSK and 16-QAM             1 % of the packets delivered
+   Flagged packets, 64-QAM or 180 Hz Doppler    2 % of the packets delivered
+   Wrong decoded bits                           2 × the model's on the same bits, plus 10^-5
+                                                of the bits checked
+   ===========================================  ==============================================
+
+The limits apply to top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold,
+top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45, every
+top_*_doppler_readout_* test and top_2k_sfn_first_fade. top_2k_rayleigh_nyquist
+stays reported only for lock (section 4.1) and prints the same figures
+without limits, while its packets must still be correct or flagged.
+top_2k_rayleigh_100 and top_2k_doppler_180 also keep their limit on the
+packets flagged over the whole run.
 
 5. Cover Points
 ===============

@@ -20,7 +20,7 @@ from .common import (ASK_NORM, BITS_PER_CELL, BLOCK_CELLS, CELL_UNIT, CSI_UNIT, 
 from .outer import decode_stream, rs_decode  # noqa: F401
 from .tables import cell_types
 from .tx import TxConfig, build_cells, carrier_bins, pilot_reference, resampling_filter
-from .viterbi import depuncture, viterbi_decode  # noqa: F401
+from .viterbi import PREDECESSOR, SIGN, STATES, depuncture, viterbi_decode  # noqa: F401
 
 LEADING_EDGE_FRACTION = 0.9
 EXTENT_LEVEL_DB = 15.0
@@ -39,6 +39,11 @@ INTERP_SETS = 4
 INTERP_SET_WORDS = 512
 INTERP_FRAC_BITS = 13
 INTERP_THRESHOLDS = (32, 64, 256)
+
+# Segmented Viterbi of the fading decode
+VITERBI_SEGMENT = 2048
+VITERBI_OVERLAP = 256
+VITERBI_GROUP = 1024
 
 
 def sinc_interpolate(samples, times, half=TRACK_TAPS):
@@ -497,6 +502,167 @@ class Receiver:
             if np.array_equal(window, word) or np.array_equal(window, 1 - word):
                 starts.append(row)
         return starts
+
+
+# -----------------------------------------------------------------------------
+# Decode at given windows
+# -----------------------------------------------------------------------------
+def circular_extent(profile, level_db=EXTENT_LEVEL_DB):
+    """First and last tap of the shortest arc holding every tap within
+    level_db of the peak, first in (-Nu/2, Nu/2]."""
+    size = profile.size
+    taps = np.flatnonzero(profile >= profile.max() * 10 ** (-level_db / 10))
+    gaps = np.diff(np.concatenate([taps, [taps[0] + size]]))
+    widest = int(np.argmax(gaps))
+    first = int(taps[(widest + 1) % taps.size])
+    last = int(taps[widest])
+    if last < first:
+        last += size
+    if first > size // 2:
+        first -= size
+        last -= size
+    return first, last
+
+
+def viterbi_segments(pairs, erasures):
+    """Viterbi decoding of a long stream in segments run side by side, each
+    started from every state VITERBI_OVERLAP steps before it and traced back
+    from the best state as many steps after it, so that a segment's bits
+    equal those of one pass over the stream except near an ambiguous end."""
+    pairs = np.where(np.asarray(erasures, dtype=bool), 0.0, np.asarray(pairs, dtype=np.float64))
+    steps = pairs.shape[0]
+    count = -(-steps // VITERBI_SEGMENT)
+    length = VITERBI_SEGMENT + 2 * VITERBI_OVERLAP
+    padded = np.zeros((count * VITERBI_SEGMENT + 2 * VITERBI_OVERLAP, 2))
+    padded[VITERBI_OVERLAP:VITERBI_OVERLAP + steps] = pairs
+    decoded = np.zeros(count * VITERBI_SEGMENT, dtype=np.uint8)
+    source0, source1 = PREDECESSOR[:, 0], PREDECESSOR[:, 1]
+
+    for group in range(0, count, VITERBI_GROUP):
+        segments = np.arange(group, min(group + VITERBI_GROUP, count))
+        index = segments[:, None] * VITERBI_SEGMENT + np.arange(length)[None, :]
+        block = padded[index]
+        metric = np.zeros((segments.size, STATES))
+        decisions = np.zeros((length, segments.size, STATES), dtype=np.uint8)
+        for step in range(length):
+            x, y = block[:, step, 0, None], block[:, step, 1, None]
+            candidate0 = metric[:, source0] + x * SIGN[0, :, 0] + y * SIGN[1, :, 0]
+            candidate1 = metric[:, source1] + x * SIGN[0, :, 1] + y * SIGN[1, :, 1]
+            choose = candidate1 > candidate0
+            metric = np.where(choose, candidate1, candidate0)
+            metric -= metric.max(axis=1, keepdims=True)
+            decisions[step] = choose
+
+        rows = np.arange(segments.size)
+        state = np.argmax(metric, axis=1)
+        bits = np.zeros((segments.size, length), dtype=np.uint8)
+        for step in range(length - 1, -1, -1):
+            bits[:, step] = state >> 5
+            state = ((state & 31) << 1) | decisions[step, rows, state]
+        kept = bits[:, VITERBI_OVERLAP:VITERBI_OVERLAP + VITERBI_SEGMENT]
+        decoded[segments[0] * VITERBI_SEGMENT:(segments[-1] + 1) * VITERBI_SEGMENT] = kept.reshape(-1)
+    return decoded[:steps]
+
+
+def decode_at_windows(receiver, samples, starts, lead_samples=0):
+    """Decodes the capture with the model's own estimator at the FFT window
+    starts given per transmitted symbol (baseband samples). Symbols with no
+    start take the offset of the nearest given one. Each symbol is turned
+    back to the frame of its nominal window, the one starting at the end of
+    its guard, so that a window move does not enter time interpolation."""
+    config = receiver.config
+    nu, ng, period = receiver.nu, receiver.ng, receiver.period
+    baseband = if_to_baseband(samples, config.bandwidth)
+
+    # Carrier offset from the cyclic prefix and the continual pilots
+    coarse, fractional, _ = coarse_timing(baseband, nu, ng)
+    ramp = np.arange(baseband.size) / nu
+    baseband = baseband * np.exp(-2j * np.pi * fractional * ramp)
+    full, _, _ = receiver.spectra(baseband, coarse)
+    shift = receiver.integer_offset(full)
+    baseband = baseband * np.exp(-2j * np.pi * shift * ramp)
+    for _ in range(2):
+        _, carriers, _ = receiver.spectra(baseband, coarse)
+        residual = receiver.residual_offset(carriers)
+        baseband = baseband * np.exp(-2j * np.pi * residual * ramp)
+        fractional += residual
+
+    # Windows of every symbol between the first and last given one, a gap
+    # taking the offset of the next given window
+    given = np.array(sorted(starts))
+    symbols = np.arange(given[0], given[-1] + 1)
+    nominal = lead_samples + symbols * period + ng
+    offsets = np.array([starts[s] for s in given]) - (lead_samples + given * period + ng)
+    moved = offsets[np.searchsorted(given, symbols)]
+    keep = (nominal + moved >= 0) & (nominal + moved + nu <= baseband.size)
+    symbols, nominal, moved = symbols[keep], nominal[keep], moved[keep]
+    index = (nominal + moved)[:, None] + np.arange(nu)[None, :]
+    frequency = np.arange(K[receiver.mode]) - receiver.kc
+    carriers = np.fft.fft(baseband[index], axis=1)[:, carrier_bins(receiver.mode)] / np.sqrt(nu)
+    carriers *= np.exp(-2j * np.pi * frequency[None, :] * moved[:, None] / nu)
+
+    # Level so that a unit channel reads 1.0
+    types = np.array([cell_types(receiver.mode, s, receiver.cp, receiver.tps) for s in symbols])
+    expected = np.mean(np.where(types == 0, 1.0, np.where(types == 3, 1.0, PILOT_BOOST ** 2)))
+    carriers = carriers / np.sqrt(np.mean(np.abs(carriers) ** 2) / expected)
+
+    # Time interpolation over Ds = 4 from the transmitter's pilot phase
+    grid = np.arange(0, K[receiver.mode], 3)
+    estimate = np.zeros((symbols.size, grid.size), dtype=np.complex128)
+    for column, carrier in enumerate(grid):
+        owners = np.flatnonzero((carrier - 3 * (symbols % 4)) % 12 == 0)
+        values = carriers[owners, carrier] / receiver.reference[carrier]
+        estimate[:, column] = (np.interp(np.arange(symbols.size), owners, values.real)
+                               + 1j * np.interp(np.arange(symbols.size), owners, values.imag))
+    valid = np.zeros(symbols.size, dtype=bool)
+    valid[3:symbols.size - 3] = True
+
+    # Extent from the mean delay profile, then frequency interpolation. The
+    # profile is taken over the grid, whose delays repeat every Nu/3 samples
+    size = nu // 2
+    profile = np.mean(np.abs(np.fft.ifft(estimate[valid], size, axis=1)) ** 2, axis=0)
+    first, last = circular_extent(profile)
+    scale = nu / (INTERP_GRID * size)
+    first, last = int(np.floor(first * scale)), int(np.ceil(last * scale))
+    channel = receiver.frequency_interpolate(estimate, first, last)
+    magnitude = np.abs(channel)
+    equalized = carriers / np.where(magnitude > 0, channel, 1.0)
+    csi = np.clip(np.round(CSI_UNIT * magnitude / magnitude[valid].mean()), 0, 255)
+
+    # Inner decoding of the valid symbols
+    rows = np.flatnonzero(valid)
+    serial = []
+    for row in rows:
+        data = types[row] == 0
+        soft = soft_metrics(equalized[row, data], csi[row, data], config.constellation,
+                            unit=1.0, exact=receiver.exact_metrics)
+        serial.append(deinterleave(config, soft, symbols[row] % SYMBOLS_PER_FRAME))
+    pairs, erasures = depuncture(np.concatenate(serial), config.rate)
+    decoded = viterbi_segments(pairs, erasures)
+    packets = decode_stream(decoded, config.dispersal_seed, receiver.sync_confirm,
+                            receiver.sync_miss)
+
+    # Equalized error against the transmitted cells, |H|^2 weighted
+    sent = build_cells(config, int(symbols[-1]) + 1)["cells"][symbols]
+    mer_symbol = np.full(symbols.size, np.nan)
+    for row in rows:
+        data = types[row] == 0
+        weight = magnitude[row, data] ** 2
+        error = np.sum(weight * np.abs(equalized[row, data] - sent[row, data]) ** 2)
+        mer_symbol[row] = 10 * np.log10(np.sum(weight * np.abs(sent[row, data]) ** 2)
+                                        / max(error, 1e-30))
+    return {
+        "packets": packets,
+        "decoded_bits": decoded,
+        "first_bit": int(symbols[rows[0]]) * config.info_bits_per_symbol,
+        "symbols": symbols,
+        "moved": moved,
+        "valid": valid,
+        "mer_symbol_db": mer_symbol,
+        "extent": (first, last),
+        "interp_set": interp_set(first, last),
+        "carrier_offset": float(fractional + shift),
+    }
 
 
 def tps_frames(result, config):

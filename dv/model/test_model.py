@@ -666,6 +666,38 @@ def test_capture_files_round_trip():
     check(len(packets) >= 20 and all(good), "capture round trip lost packets")
 
 
+@case
+def test_decode_at_windows():
+    # Windows that move by 60 samples inside the guard every ten symbols,
+    # through a 0 dB echo at 250 samples, and segmented Viterbi against one pass
+    config = tx.TxConfig(mode="2k", guard="1/4", bandwidth=8, constellation="16qam", rate="1/2",
+                         tables_dir=CASES, payload_seed=7)
+    period = config.nu + config.ng
+    frame = tx.transmit(config, 60, cn_db=30.0, echoes=[(250, 1.0)], carrier_offset=0.3,
+                        lead_samples=900)
+    starts = {s: 900 + s * period + config.ng - (100 if (s // 10) % 2 else 40)
+              for s in range(2, 58)}
+    result = rx.decode_at_windows(rx.Receiver(config), frame["samples"], starts, 900)
+    sent = tx.build_cells(config, 60)["bits"]
+    decoded = result["decoded_bits"][:-128]
+    first = result["first_bit"]
+    errors = int(np.count_nonzero(decoded != sent[first:first + decoded.size]))
+    flagged = sum(p["error"] for p in result["packets"])
+    print(f"    {decoded.size} bits, {errors} wrong, {len(result['packets'])} packets, "
+          f"{flagged} flagged, extent {result['extent']}, set {result['interp_set']}")
+    check(errors == 0 and flagged == 0 and len(result["packets"]) >= 60, "decode lost bits")
+    check(result["extent"][0] <= 0 <= 250 <= result["extent"][1] <= 260, "extent misses the echo")
+
+    rng = np.random.default_rng(3)
+    bits = rng.integers(0, 2, 30000)
+    x, y = tx.conv_encode(bits)
+    pairs = np.stack([2.0 * x - 1.0, 2.0 * y - 1.0], axis=1) + rng.normal(0, 0.9, (bits.size, 2))
+    erasures = np.zeros_like(pairs, dtype=bool)
+    segmented = rx.viterbi_segments(pairs, erasures)
+    single = viterbi.viterbi_decode(pairs, erasures, start_state=None)
+    check(np.array_equal(segmented[:-64], single[:-64]), "segmented Viterbi differs")
+
+
 def main():
     started = time.time()
     for name, function in list(globals().items()):

@@ -13,7 +13,7 @@ class cdm_doppler_test extends cdm_top_test;
   localparam real         READOUT_TOLERANCE  = 0.2;
   localparam real         READOUT_FLOOR_HZ   = 10.0;
   localparam int unsigned READOUTS           = 4;
-  localparam int unsigned READOUT_SPACING    = 16;
+  localparam int unsigned READOUT_BLOCKS     = 2;
   localparam int unsigned READOUT_MARGIN     = 64;
   localparam real         PRE_ECHO_AMPLITUDE = 0.501187;  // 6 dB below the main path
   localparam real         RELOCK_SYMBOLS     = 80.0;
@@ -52,10 +52,14 @@ class cdm_doppler_test extends cdm_top_test;
   real                    flagged_limit       = -1.0;
   int unsigned            min_packets         = 12;
 
+  // Fading record for check.py: boundary streams, lock periods and decoded bits
+  bit                     record_fading       = 1'b0;
+
   local cdm_top_env        env;
   local cdm_lock_periods   periods;
   local carrier_step_stage step;
   local int unsigned       switched_path;
+  local int                fading_file;
 
   function new(string name);
     super.new(name);
@@ -115,6 +119,13 @@ class cdm_doppler_test extends cdm_top_test;
     return (1 << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4]) + READOUT_MARGIN;
   endfunction
 
+  // The readings span READOUT_BLOCKS averages, so that they come from
+  // different fills of the sums
+  local function int unsigned readout_spacing();
+    int unsigned span = READOUT_BLOCKS << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4];
+    return (span + READOUTS - 2) / (READOUTS - 1);
+  endfunction
+
   local task automatic check_doppler_readout();
     real         expected = env.source.channel.declared_doppler_hz();
     real         tolerance = (READOUT_TOLERANCE * expected > READOUT_FLOOR_HZ) ?
@@ -124,6 +135,8 @@ class cdm_doppler_test extends cdm_top_test;
     bit          valid = 1'b0;
     int unsigned spread;
     int unsigned index;
+    real         first_read = 0.0;
+    real         span;
 
     while (!valid && env.symbols_now() < limit) begin
       repeat (env.symbol_clocks()) @(posedge env.pins.clk);
@@ -135,7 +148,8 @@ class cdm_doppler_test extends cdm_top_test;
     end
 
     for (int unsigned read = 0; read < READOUTS; read++) begin
-      if (read > 0) repeat (READOUT_SPACING * env.symbol_clocks()) @(posedge env.pins.clk);
+      if (read > 0) repeat (readout_spacing() * env.symbol_clocks()) @(posedge env.pins.clk);
+      else first_read = env.symbols_now();
       env.firmware.read_doppler(valid, spread);
       seen = spread_hz(spread);
       index = cdm_firmware::doppler_class_of(spread);
@@ -152,6 +166,13 @@ class cdm_doppler_test extends cdm_top_test;
                            cdm_firmware::doppler_class_name(index),
                            cdm_firmware::doppler_class_name(readout_below_class)));
       end
+    end
+    span = env.symbols_now() - first_read;
+    $display("METRIC %s doppler_readout_span %.1f symbols, limit %0d", name, span,
+             READOUT_BLOCKS << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4]);
+    if (span < real'(READOUT_BLOCKS << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4])) begin
+      env.fail($sformatf("DOPPLER readings span %.1f symbols, under %0d averages", span,
+                         READOUT_BLOCKS));
     end
   endtask
 
@@ -344,6 +365,59 @@ class cdm_doppler_test extends cdm_top_test;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Fading record
+  // ---------------------------------------------------------------------------
+  // Each rise and fall of o_lock is written with the packet and bit counts so
+  // far, and the alignment and position of the bit checker, so that check.py
+  // can split the run into lock periods and count the model's bit errors over
+  // exactly the bits that the block's were counted on.
+  local function void write_mark(string label);
+    longint checked = (bit_checker_h == null) ? 0 : bit_checker_h.bits_checked;
+    longint errors = (bit_checker_h == null) ? 0 : bit_checker_h.bit_errors;
+    int     span = (bit_checker_h == null) ? -1 : int'(bit_checker_h.span_end.size()) - 1;
+    longint position = (span < 0) ? -1 : bit_checker_h.span_end[span];
+    $fwrite(fading_file, "%s %.3f %0d %0d %0d %0d %0d %0d\n", label, env.symbols_now(),
+            env.scoreboard.delivered, env.scoreboard.flagged, checked, errors, span, position);
+  endfunction
+
+  local task automatic watch_fading();
+    bit lock_before = 1'b0;
+    bit lock_now;
+    forever begin
+      repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+      lock_now = (env.pins.lock === 1'b1);
+      if (lock_now != lock_before) write_mark(lock_now ? "rise" : "fall");
+      lock_before = lock_now;
+    end
+  endtask
+
+  local function void open_fading();
+    boundary_file = $fopen({env.outdir, "/boundary.txt"}, "w");
+    fading_file = $fopen({env.outdir, "/fading.txt"}, "w");
+    if (boundary_file == 0 || fading_file == 0) env.fail("cannot open the fading record");
+  endfunction
+
+  // Spans and wrong bits are positions in the transmitted information bits
+  local function void close_fading();
+    if (fading_file == 0) return;
+    write_mark("end");
+    if (bit_checker_h != null) begin
+      foreach (bit_checker_h.span_start[i]) begin
+        $fwrite(fading_file, "span %0d %0d\n", bit_checker_h.span_start[i],
+                bit_checker_h.span_end[i]);
+      end
+      foreach (bit_checker_h.error_positions[i]) begin
+        $fwrite(fading_file, "error %0d\n", bit_checker_h.error_positions[i]);
+      end
+    end
+    $fwrite(fading_file, "clipped %0d\n", env.source.adc.clip_count);
+    $fclose(fading_file);
+    fading_file = 0;
+    if (boundary_file != 0) $fclose(boundary_file);
+    boundary_file = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   task body();
@@ -369,14 +443,20 @@ class cdm_doppler_test extends cdm_top_test;
     end
     symbols = lock_symbols + hold_symbols + run_symbols + 40;
     if (check_readout || readout_below_class >= 0) begin
-      symbols += readout_wait() + READOUTS * READOUT_SPACING;
+      symbols += readout_wait() + READOUTS * readout_spacing();
     end
     if (path_switch != SWITCH_NONE) symbols += 80 + int'(observe_symbols);
     if (carrier_step) symbols += 120;
     watchdog_cycles = longint'(symbols) * longint'(env.symbol_clocks());
     periods = new(env);
 
+    if (record_fading) open_fading();
     env.start();
+    if (record_fading) begin
+      fork
+        watch_fading();
+      join_none
+    end
     if (follow_doppler && fixed_class < 0) begin
       fork
         env.firmware.follow_doppler(env.symbol_clocks());
@@ -409,14 +489,17 @@ class cdm_doppler_test extends cdm_top_test;
              env.firmware.doppler_class_changes, env.firmware.doppler_spread);
     fraction = (env.scoreboard.delivered == 0) ? 1.0 :
         real'(env.scoreboard.flagged) / real'(env.scoreboard.delivered);
+    // A recorded test leaves the packet verdict to check.py, which also
+    // prints the model's figures on the same capture
     if (flagged_limit >= 0.0) begin
       $display("METRIC %s flagged_fraction %.4f of %0d packets, limit %.2f", name, fraction,
                env.scoreboard.delivered, flagged_limit);
-      if (fraction > flagged_limit) begin
+      if (!record_fading && fraction > flagged_limit) begin
         env.fail($sformatf("%0d of %0d packets flagged, limit %.2f", env.scoreboard.flagged,
                            env.scoreboard.delivered, flagged_limit));
       end
     end
+    close_fading();
     env.finish(min_packets, 1'b0);
   endtask
 endclass

@@ -5,6 +5,7 @@
 class top_2k_doppler_readout_100 extends cdm_doppler_test;
   function new();
     super.new("top_2k_doppler_readout_100");
+    record_fading = 1'b1;
     rayleigh_delays = '{0, 250};
     rayleigh_dopplers = '{100.0, 100.0};
     check_readout = 1'b1;

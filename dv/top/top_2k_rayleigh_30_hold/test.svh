@@ -5,6 +5,7 @@
 class top_2k_rayleigh_30_hold extends cdm_doppler_test;
   function new();
     super.new("top_2k_rayleigh_30_hold");
+    record_fading = 1'b1;
     constellation = CONST_64QAM;
     rate = RATE_2_3;
     rayleigh_delays = '{0, 250};

@@ -10,6 +10,7 @@ class top_2k_rayleigh_nyquist extends cdm_doppler_test;
 
   function new();
     super.new("top_2k_rayleigh_nyquist");
+    record_fading = 1'b1;
     constellation = CONST_16QAM;
     rayleigh_delays = '{0, 250};
     rayleigh_dopplers = '{BOUND_HZ, BOUND_HZ};

@@ -5,6 +5,7 @@
 class top_2k_sfn_first_fade extends cdm_doppler_test;
   function new();
     super.new("top_2k_sfn_first_fade");
+    record_fading = 1'b1;
     constellation = CONST_16QAM;
     rayleigh_delays = '{0, 410};
     rayleigh_dopplers = '{20.0, 20.0};

@@ -5,6 +5,7 @@
 class top_8k_doppler_45 extends cdm_doppler_test;
   function new();
     super.new("top_8k_doppler_45");
+    record_fading = 1'b1;
     mode = MODE_8K;
     constellation = CONST_16QAM;
     rayleigh_delays = '{0, 1000};

@@ -5,6 +5,7 @@
 class top_8k_doppler_readout extends cdm_doppler_test;
   function new();
     super.new("top_8k_doppler_readout");
+    record_fading = 1'b1;
     mode = MODE_8K;
     lock_symbols = 100;
     rayleigh_delays = '{0, 1000};

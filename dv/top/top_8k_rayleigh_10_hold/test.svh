@@ -5,6 +5,7 @@
 class top_8k_rayleigh_10_hold extends cdm_doppler_test;
   function new();
     super.new("top_8k_rayleigh_10_hold");
+    record_fading = 1'b1;
     mode = MODE_8K;
     constellation = CONST_64QAM;
     rate = RATE_2_3;
