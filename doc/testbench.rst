@@ -688,24 +688,25 @@ capture with the model's own receiver at those windows, as listed below.
 
 .. table:: Model decode at the block's windows
 
-   ======================  ===================================================================
-   Step                    Model
-   ======================  ===================================================================
-   Carrier offset          Cyclic-prefix phase, integer search and continual-pilot rotation
-                           over the whole capture
-   Windows                 The block's start for each symbol it windowed, otherwise the
-                           offset of the next windowed symbol. Each symbol is turned back to
-                           its nominal frame, the window that starts at the end of its guard
-   Pilot phase             From the transmitted symbol number
-   Time interpolation      Linear over Ds = 4 on every third carrier, symbols with pilots on
-                           both sides only
-   Extent and set          Shortest arc of the mean delay profile of the time-interpolated
-                           grid within 15 dB of its peak, the set by the reset thresholds
-   Frequency interpolation The team's coefficient set, rotated to the centre of the extent
-   Equalizer and metrics   Y/H, CSI against the mean \|H\| of the capture, the demapper's
-                           5-bit soft metrics
-   Decoding                Viterbi over every valid symbol and the model's outer decoder
-   ======================  ===================================================================
+   ========================  ===================================================================
+   Step                      Model
+   ========================  ===================================================================
+   Carrier offset            Cyclic-prefix phase, integer search and continual-pilot rotation
+                             over the whole capture
+   Windows                   The block's start for each symbol it windowed, otherwise the
+                             offset of the next windowed symbol. Each symbol is turned back to
+                             its nominal frame, the window that starts at the end of its guard
+   Pilot phase               From the transmitted symbol number
+   Time interpolation        Linear over Ds = 4 on every third carrier, symbols with pilots on
+                             both sides only
+   Extent and set            Shortest arc of the mean delay profile of the time-interpolated
+                             grid within 15 dB of its peak, the set by the reset thresholds
+   Frequency interpolation   The team's coefficient set, rotated to the centre of the extent
+   Equalizer and metrics     Y/H, CSI against the mean \|H\| of the capture, the demapper's
+                             5-bit soft metrics
+   Decoding                  Viterbi over every valid symbol, in segments of 2,048 steps with
+                             256 steps of the stream on each side, and the model's outer decoder
+   ========================  ===================================================================
 
 A lock period runs from a rise to the next fall or to the end. For each
 period the check counts the block's packets and bits from the record and the

@@ -443,17 +443,19 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_doppler_180,            100 Hz and at 0.4 of the Doppler bound, flagged packets at most 1 %
    top_8k_doppler_45              and 2 % in 2K (section 4.6), class chosen by firmware from DOPPLER
    top_2k_rayleigh_30_hold,       Lock held for 300 symbols at 30 Hz in 2K and 150 at 10 Hz in 8K at    Doppler
-   top_8k_rayleigh_10_hold        the reset settings
+   top_8k_rayleigh_10_hold        the reset settings, packets and bit errors as in section 4.6
    top_2k_doppler_readout_*,      DOPPLER within 20 % or 10 Hz of the channel's Doppler at 0 to 180     Doppler, W3
-   top_8k_doppler_readout,        Hz, and below the moderate class on a static channel at 15 dB C/N
-   top_2k_doppler_static
+   top_8k_doppler_readout,        Hz, and below the moderate class on a static channel at 15 dB C/N,
+   top_2k_doppler_static          four readings over two averages of the sums, packets and bit errors
+                                  of the Rayleigh runs as in section 4.6
    top_2k_detector_moderate,      A carrier step of twice the invariant threshold drops o_lock within   Lock invariant
    top_2k_detector_fast           N periods under the moderate and high classes
    top_2k_lorentz_2hz,            Tuner phase noise of 2 Hz Lorentzian linewidth: first packet within   Phase noise
    top_8k_lorentz_2hz             140 symbols in 2K, lock held, every packet correct
    top_2k_sfn_on, top_8k_sfn_on,  A 0 dB static path at 0.9 Ng switched on or off while locked, lock    SFN echoes
    top_2k_sfn_off                 regained within 16 symbols, packets correct or flagged
-   top_2k_sfn_first_fade          Two Rayleigh paths 0.8·Ng apart at 20 Hz, lock held 300 symbols       W4
+   top_2k_sfn_first_fade          Two Rayleigh paths 0.8·Ng apart at 20 Hz, lock held 300 symbols,      W4
+                                  packets and bit errors as in section 4.6
    top_2k_echo_ng_on,             A 0 dB path at exactly Ng switched on while locked, 2K and 8K, lock   W5
    top_8k_echo_ng_on              regained within 16 symbols
    top_2k_pre_echo_on             A path 6 dB weaker switched on 0.4·(P − Ng)/2 before the main path,   SFN echoes
