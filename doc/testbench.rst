@@ -716,8 +716,10 @@ numbers. It prints one ``METRIC`` line per period, the totals as the test's
 baseline, and one line per burst of the block's bit errors (symbols with
 errors, gaps of up to two symbols joined) with the model's errors and the
 worst CSI-weighted MER of the block's equalized cells and of the model's on
-those symbols, so that a designer can find the symbols where the block
-departs. The limits are those of the verification plan (section 4.6) and
+those symbols. For every 16 symbols it also prints the MER of both and the
+error of both channel estimates on the data cells against the channel that
+the cells themselves carry (the received cell over the cell sent), so that a
+designer can find the symbols where the block departs. The limits are those of the verification plan (section 4.6) and
 apply to the bits that both decoded. The model leaves out the last three
 symbols and 128 bits of the capture, so a period fails when more than 5 %
 of its checked bits lie outside the model's decode. A period whose bit count

@@ -662,6 +662,8 @@ def decode_at_windows(receiver, samples, starts, lead_samples=0):
         "extent": (first, last),
         "interp_set": interp_set(first, last),
         "carrier_offset": float(fractional + shift),
+        "channel": channel,
+        "equalized": equalized,
     }
 
 

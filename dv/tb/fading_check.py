@@ -29,6 +29,7 @@ TAIL_BITS = 128
 UNCOVERED_FRACTION = 0.05
 BURST_GAP = 2
 BURSTS_SHOWN = 40
+MER_GROUP = 16
 PACKET_BITS = CODEWORD_BYTES * 8
 
 
@@ -36,17 +37,27 @@ PACKET_BITS = CODEWORD_BYTES * 8
 # Records of the run
 # -----------------------------------------------------------------------------
 def read_boundary(path, nu):
-    """Windows of the W stream in order, each (seq, samples), and the
+    """Windows of the W stream in order, each (seq, samples), the estimated
+    symbols of the E stream, each (window, y, h, est_valid), and the
     equalized symbols of the Q stream, each (window, z, csi), window being
     the index of the latest window of the same seq."""
-    windows, equalized = [], []
+    windows, estimated, equalized = [], [], []
     latest = {}
-    window = cells = None
+    window = cells = estimate = None
     with open(path) as handle:
         for line in handle:
             tag = line[0]
             if tag == "F":
-                window = cells = None
+                window = cells = estimate = None
+                continue
+            if tag == "E":
+                fields = line.split()
+                if fields[1] == "1":
+                    estimate = [latest.get(int(fields[7])), [], [], int(fields[8])]
+                    estimated.append(estimate)
+                if estimate is not None:
+                    estimate[1].append(complex(int(fields[3]), int(fields[4])))
+                    estimate[2].append(complex(int(fields[5]), int(fields[6])))
                 continue
             if tag == "W":
                 fields = line.split()
@@ -66,7 +77,7 @@ def read_boundary(path, nu):
                     cells[2].append(int(fields[4]))
     windows = [(seq, np.array(samples)) if len(samples) == nu else (seq, None)
                for seq, samples in windows]
-    return windows, equalized
+    return windows, estimated, equalized
 
 
 def read_fading(path):
@@ -194,7 +205,7 @@ def check(outdir, name, doppler_hz, reported, run_limit=None):
     nu, ng, period = receiver.nu, receiver.ng, receiver.period
     lead = sidecar.get("lead_samples", 0) or 0
     marks, spans, block_errors, clipped = read_fading(os.path.join(outdir, "fading.txt"))
-    windows, equalized = read_boundary(os.path.join(outdir, "boundary.txt"), nu)
+    windows, estimated, equalized = read_boundary(os.path.join(outdir, "boundary.txt"), nu)
 
     # The block's windows in the model's baseband
     baseband = rx.if_to_baseband(samples, config.bandwidth)
@@ -223,7 +234,8 @@ def check(outdir, name, doppler_hz, reported, run_limit=None):
     # Model packets, placed in the stream by sequence number
     placed = place_packets(result["packets"])
     model_flagged = sum(1 for _, error in placed if error)
-    print(f"METRIC {name} model_packets {len(placed)} flagged {model_flagged}")
+    print(f"METRIC {name} model_packets {len(placed)} flagged {model_flagged}, bit_errors "
+          f"{int(np.count_nonzero(wrong))} of {decoded_length} over its own decode")
 
     # Every lock period against its limits
     info_bits = config.info_bits_per_symbol
@@ -301,6 +313,24 @@ def check(outdir, name, doppler_hz, reported, run_limit=None):
         print(f"METRIC {name} burst symbols {first} to {last} block_bit_errors {block} "
               f"model {model} worst_mer block {seen_text} model {model_mer:.1f} dB")
 
+    # Equalized MER and estimate error of both in groups of symbols, where
+    # both have a value
+    model_mer = dict(zip(symbols.tolist(), result["mer_symbol_db"]))
+    block_estimate = block_estimate_error(config, estimated, symbol_of)
+    model_estimate = model_estimate_error(config, result)
+    shared = [s for s in sorted(block_mer) if np.isfinite(model_mer.get(s, np.nan))]
+    for group in range(0, len(shared), MER_GROUP):
+        rows = shared[group:group + MER_GROUP]
+        block = np.array([block_mer[s] for s in rows])
+        model = np.array([model_mer[s] for s in rows])
+        block_error = np.array([block_estimate.get(s, np.nan) for s in rows])
+        model_error = np.array([model_estimate.get(s, np.nan) for s in rows])
+        print(f"METRIC {name} symbols {rows[0]} to {rows[-1]} mer block mean {block.mean():.1f} "
+              f"worst {block.min():.1f} model mean {model.mean():.1f} worst {model.min():.1f} dB, "
+              f"estimate error block mean {np.nanmean(block_error):.1f} worst "
+              f"{np.nanmax(block_error):.1f} model mean {np.nanmean(model_error):.1f} worst "
+              f"{np.nanmax(model_error):.1f} dB")
+
     for text in failures:
         print(f"FAIL {name}: {text}")
     return 1 if failures else 0
@@ -326,6 +356,40 @@ def place_packets(packets):
         else:
             placed.append((i, True))
     return placed
+
+
+def block_estimate_error(config, estimated, symbol_of):
+    """Error of the block's estimate on the data cells against the channel
+    that its own cells carry, y over the cell sent, in dB of that channel."""
+    error = {}
+    last = max(symbol_of.values(), default=0) + 1
+    built = tx.build_cells(config, last)
+    for window, y, h, valid in estimated:
+        symbol = symbol_of.get(window)
+        if symbol is None or symbol >= last or not valid:
+            continue
+        data = built["types"][symbol] == 0
+        if len(y) != data.size:
+            continue
+        truth = np.array(y)[data] / built["cells"][symbol][data]
+        difference = np.sum(np.abs(np.array(h)[data] - truth) ** 2)
+        error[symbol] = 10 * np.log10(max(difference, 1e-30) / np.sum(np.abs(truth) ** 2))
+    return error
+
+
+def model_estimate_error(config, result):
+    """The same figure for the model's estimate against its own cells."""
+    error = {}
+    symbols = result["symbols"]
+    built = tx.build_cells(config, int(symbols[-1]) + 1)
+    for row in np.flatnonzero(result["valid"]):
+        symbol = symbols[row]
+        data = built["types"][symbol] == 0
+        truth = result["equalized"][row, data] * result["channel"][row, data] / \
+            built["cells"][symbol][data]
+        difference = np.sum(np.abs(result["channel"][row, data] - truth) ** 2)
+        error[int(symbol)] = 10 * np.log10(max(difference, 1e-30) / np.sum(np.abs(truth) ** 2))
+    return error
 
 
 def block_symbol_mer(config, equalized, symbol_of):
