@@ -15,10 +15,16 @@ channel, the ADC and tuner, a firmware model on APB and a packet sink with
 random backpressure. The reference model in ``dv/model`` is a NumPy and SciPy
 floating-point receiver with a bit-true outer decoder. It reads the ADC
 samples that the testbench writes, so both see the same seeds. Its outer
-decoder follows the sync rules of ``OUTER_CFG`` (lock after ``sync_confirm``
-sync bytes, loss after ``sync_miss`` misses, output from the first group
-start after the Forney fill once the packet counter is confirmed), with the
-reset values unless the capture's sidecar names others. Its channel estimate
+decoder follows the sync rules of ``OUTER_CFG`` and ``OUTER_SYNC``, with the
+reset values unless the capture's sidecar names others. Lock comes after
+``sync_confirm`` sync bytes at one bit position. The kept phase then
+flywheels through missed sync bytes with its packet counter and Forney
+contents, and once the counter is confirmed only the byte that it expects
+counts as a sync byte there. The hunt runs on at every other position, and
+sync is lost on the sync byte that confirms another position for the
+``sync_other``-th time, or on the packet that brings the run of packets with
+no sync byte to 4·``sync_hold``. Output starts at the first group start after
+the Forney fill once the packet counter is confirmed. Its channel estimate
 follows the channel estimator datasheet, with linear time interpolation over
 four symbols and then the 16-tap interpolator of the team's coefficient
 sets, chosen by the reset thresholds and centred on the model's own extent,
@@ -451,13 +457,21 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_detector_fast           N periods under the moderate and high classes
    top_2k_lorentz_2hz,            Tuner phase noise of 2 Hz Lorentzian linewidth: first packet within   Phase noise
    top_8k_lorentz_2hz             140 symbols in 2K, lock held, every packet correct
-   top_2k_sfn_on, top_8k_sfn_on,  A 0 dB static path at 0.9 Ng switched on or off while locked, lock    SFN echoes
-   top_2k_sfn_off                 regained within 16 symbols, packets correct or flagged
+   top_2k_sfn_on, top_8k_sfn_on,  A 0 dB static path at 0.9 Ng switched on or off while locked,         SFN echoes
+   top_2k_sfn_off                 o_lock low only while a path lies outside the window's guard span
+                                  and for at most 8 symbols, no packet missing, flagged packets only
+                                  within 12 symbols, pilot phase never lost
    top_2k_sfn_first_fade          Two Rayleigh paths 0.8·Ng apart at 20 Hz, lock held 300 symbols       W4
-   top_2k_echo_ng_on,             A 0 dB path at exactly Ng switched on while locked, 2K and 8K, lock   W5
-   top_8k_echo_ng_on              regained within 16 symbols
+   top_2k_echo_ng_on,             A 0 dB path at exactly Ng switched on while locked, 2K and 8K, the    W5
+   top_8k_echo_ng_on              path switch checks above
    top_2k_pre_echo_on             A path 6 dB weaker switched on 0.4·(P − Ng)/2 before the main path,   SFN echoes
-                                  lock kept or regained within 16 symbols
+                                  the path switch checks above
+   top_2k_symbol_removed,         One whole symbol removed from the ADC stream while locked, 2K QPSK    Outer sync
+   top_8k_symbol_removed          1/2 and 8K 64-QAM 7/8: packets in order and none repeated, only
+                                  codewords of the removed symbol missing, the new byte phase within
+                                  sync_confirm + sync_other + 1 codewords
+   top_2k_flat_fade               A 20 dB flat fade of 10 symbols at 30 dB C/N while locked, no packet  Outer sync
+                                  missing, no restart
    top_8k_tuner_p100,             8K guard 1/32 at ±100 ppm with the tuner on its own oscillator, so    Tracking
    top_8k_tuner_m100              the clock error also offsets the carrier by ±0.82 spacings
    top_2k_window_lower            STAT_CFG.symbols and MER_CFG.avg_log2 lowered below the count        Design review

@@ -40,10 +40,24 @@ def rs_decode(codeword):
 # -----------------------------------------------------------------------------
 # Sync search
 # -----------------------------------------------------------------------------
-# The rules follow OUTER_CFG: lock after sync_confirm sync bytes one packet
-# apart, loss after sync_miss missed ones, a packet counter phased by the first
-# 0xB8 and confirmed by the next one a group later, and output from the first
-# group start after the Forney deinterleaver has filled.
+# Lock comes after sync_confirm sync bytes one packet apart at one bit
+# position. The kept phase then flywheels: a missed sync byte keeps the phase,
+# the packet counter and the Forney contents, and every packet leaves. Once the
+# packet counter is confirmed, only the byte that it expects (0xB8 at a group
+# start, 0x47 elsewhere) counts as a sync byte at the kept phase. The hunt runs
+# on at every other bit position, and sync is lost on the sync byte that
+# confirms one of them for the sync_other-th time (a run of
+# sync_confirm + sync_other - 1 sync bytes), or on the packet that brings the
+# count of packets with no sync byte to 4·sync_hold. The packet counter is
+# phased by the first 0xB8 and confirmed by the next one a group later, and
+# output begins at the first group start after the Forney deinterleaver has
+# filled.
+SYNC_CONFIRM = 3
+SYNC_OTHER = 3
+SYNC_HOLD = 0x80
+HOLD_UNIT = 4
+
+
 def bytes_at_every_bit(bits):
     bits = np.asarray(bits, dtype=np.int64)
     count = bits.size - 7
@@ -71,6 +85,12 @@ class PacketCounter:
             self.phased = True
             self.count = 0
 
+    def expected(self, value):
+        # Sync byte at the kept phase, after the counter has stepped on it
+        if not self.confirmed:
+            return bool(is_sync(value))
+        return value == (SYNC_BYTE_INVERTED if self.count == 0 else SYNC_BYTE)
+
 
 def find_lock(values, start, confirm):
     # First byte start position, at or after start, that ends a run of
@@ -87,44 +107,65 @@ def find_lock(values, start, confirm):
     return None
 
 
-def lock_segments(values, confirm=3, miss=4):
-    # Each lock as (lock position, packets held, first output codeword or None)
+def lock_segments(values, confirm=SYNC_CONFIRM, other=SYNC_OTHER, hold=SYNC_HOLD):
+    # Each lock as (lock position, packets held, first output codeword or None).
+    # The packets held count the packet of a loss, which is not passed on.
     segments = []
     start = 0
-    need_miss = max(miss, 1)
+    need = max(confirm, 1)
+    other_run = need + max(other, 1) - 1
+    hold_packets = max(hold, 1) * HOLD_UNIT
     while True:
         lock = find_lock(values, start, confirm)
         if lock is None:
             return segments
         counter = PacketCounter()
-        for run in range(max(confirm, 1) - 1, -1, -1):
+        for run in range(need - 1, -1, -1):
             counter.step(values[lock - run * PACKET_BITS])
 
-        misses = 0
+        # Hunt at the other positions, with the runs that led to the lock
+        run = np.zeros(PACKET_BITS, dtype=np.int64)
+        for back in range(need - 1, -1, -1):
+            base = lock - back * PACKET_BITS - PACKET_BITS + 1
+            row = values[max(base, 0):base + PACKET_BITS]
+            if row.size == PACKET_BITS:
+                run = np.where(is_sync(row), np.minimum(run + 1, 15), 0)
+        run[-1] = 0
+
+        since_sync = 0
         first = None
         packet = 1
-        lost = False
+        loss = None
         while lock + packet * PACKET_BITS < values.size:
+            base = lock + (packet - 1) * PACKET_BITS + 1
+            row = values[base:base + PACKET_BITS]
+            run = np.where(is_sync(row), np.minimum(run + 1, 15), 0)
+            run[-1] = 0
+            hits = np.flatnonzero(run[:-1] >= other_run)
+            if hits.size:
+                loss = base + int(hits[0])
+                break
+
             value = values[lock + packet * PACKET_BITS]
             counter.step(value)
-            if is_sync(value):
-                misses = 0
+            if counter.expected(value):
+                since_sync = 0
             else:
-                misses += 1
-                if misses >= need_miss:
-                    lost = True
+                since_sync += 1
+                if since_sync >= hold_packets:
+                    loss = lock + packet * PACKET_BITS
                     break
             if first is None and packet >= FORNEY_BRANCHES - 1 and counter.confirmed and \
                     (counter.count - (FORNEY_BRANCHES - 1)) % PACKETS_PER_GROUP == 0:
                 first = packet - (FORNEY_BRANCHES - 1)
             packet += 1
 
-        # Codeword n leaves at the sync byte of packet n + 11, the packet of a
-        # loss included in the count but not passed on
+        # Codeword n leaves at the sync byte of packet n + 11. A loss inside
+        # packet k stops the output before that packet's sync byte.
         segments.append((lock, packet, first))
-        if not lost:
+        if loss is None:
             return segments
-        start = lock + packet * PACKET_BITS + 8
+        start = loss + 8
 
 
 # -----------------------------------------------------------------------------
@@ -152,12 +193,13 @@ def descramble(packet, phase, mask):
 # -----------------------------------------------------------------------------
 # Whole decoder
 # -----------------------------------------------------------------------------
-def decode_stream(bits, dispersal_seed, sync_confirm=3, sync_miss=4):
+def decode_stream(bits, dispersal_seed, sync_confirm=SYNC_CONFIRM, sync_other=SYNC_OTHER,
+                  sync_hold=SYNC_HOLD):
     # Returns a list of dicts: data (188 bytes), error flag, corrected bytes
     values = bytes_at_every_bit(bits)
     mask = dispersal_sequence(dispersal_seed)
     packets = []
-    for lock, held, first in lock_segments(values, sync_confirm, sync_miss):
+    for lock, held, first in lock_segments(values, sync_confirm, sync_other, sync_hold):
         if first is None:
             continue
         stream = np.packbits(np.asarray(bits[lock:lock + held * PACKET_BITS], dtype=np.uint8))

@@ -184,9 +184,11 @@ class Receiver:
         self.cp = config.tables.cp[self.mode]
         self.tps = config.tables.tps[self.mode]
 
-        # OUTER_CFG reset values, or the sidecar's when a test programs others
+        # OUTER_CFG and OUTER_SYNC reset values, or the sidecar's when a test
+        # programs others
         self.sync_confirm = 3
-        self.sync_miss = 4
+        self.sync_other = 3
+        self.sync_hold = 0x80
 
         # Tracking loops, off for captures with no drift or sampling offset
         self.track = False
@@ -357,7 +359,8 @@ class Receiver:
             serial.append(deinterleave(config, soft, index))
         pairs, erasures = depuncture(np.concatenate(serial), config.rate)
         decoded = viterbi_decode(pairs, erasures, start_state=0 if frame_index[0] == 0 else None)
-        packets = decode_stream(decoded, config.dispersal_seed, self.sync_confirm, self.sync_miss)
+        packets = decode_stream(decoded, config.dispersal_seed, self.sync_confirm, self.sync_other,
+                                self.sync_hold)
 
         # MER against the transmitted cells, weighted by |H|^2 so nulls do not dominate
         sent = build_cells(config, int(frame_index[-1]) + 1)["cells"][frame_index]
@@ -788,7 +791,8 @@ def corrected_readouts(result, receiver):
 def make_receiver(sidecar):
     receiver = Receiver(config_from_sidecar(sidecar))
     receiver.sync_confirm = sidecar.get("sync_confirm", receiver.sync_confirm)
-    receiver.sync_miss = sidecar.get("sync_miss", receiver.sync_miss)
+    receiver.sync_other = sidecar.get("sync_other", receiver.sync_other)
+    receiver.sync_hold = sidecar.get("sync_hold", receiver.sync_hold)
     receiver.track = bool(sidecar.get("track", False))
     return receiver
 

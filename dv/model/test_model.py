@@ -274,15 +274,23 @@ def test_forney_round_trip():
 # -----------------------------------------------------------------------------
 # Inner code
 # -----------------------------------------------------------------------------
-def _outer_bits(packets, prefix_bits, corrupt=()):
-    # Transmitted outer stream from interleaver byte 2244 on, as the air carries it
+def _outer_bits(packets, prefix_bits, corrupt=(), flip=(), cut=None):
+    # Transmitted outer stream from interleaver byte 2244 on, as the air carries it.
+    # Sync bytes of the packets in corrupt become 0x57, those in flip are
+    # inverted, and cut = (packet, bits) removes bits from the middle of a packet.
     seed = tables.load_tables(CASES).dispersal_seed
     sent = tx.make_packets(packets, 5)
     coded = np.concatenate([tx.rs_encode(p) for p in tx.energy_dispersal(sent, seed)])
     stream = tx.forney_interleave(coded)[tx.PREROLL_BYTES:].copy()
     for packet in corrupt:
         stream[packet * common.CODEWORD_BYTES] ^= 0x10
-    bits = np.concatenate([np.zeros(prefix_bits, dtype=np.uint8), common.bytes_to_bits(stream)])
+    for packet in flip:
+        stream[packet * common.CODEWORD_BYTES] ^= 0xFF
+    bits = common.bytes_to_bits(stream)
+    if cut is not None:
+        middle = cut[0] * outer.PACKET_BITS + outer.PACKET_BITS // 2
+        bits = np.concatenate([bits[:middle], bits[middle + cut[1]:]])
+    bits = np.concatenate([np.zeros(prefix_bits, dtype=np.uint8), bits])
     return sent, bits, seed
 
 
@@ -305,7 +313,7 @@ def test_outer_sync_rules():
     # group start at or after both the fill and the confirmation.
     for confirm in (1, 3, 8):
         sent, bits, seed = _outer_bits(64, 1000)
-        sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, confirm, 4))
+        sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, confirm))
         lock = max(confirm, 1) - 1
         first = -(-max(lock + 11, 13) // 8) * 8
         check(sequences and sequences[0] == first,
@@ -313,22 +321,52 @@ def test_outer_sync_rules():
         check(sequences == list(range(first, first + len(sequences))), "gap in the output")
         check(sequences[-1] == 52, f"confirm {confirm}: output stops at {sequences[-1]}")
 
-    # Three missed sync bytes in a row keep sync at sync_miss 4, four lose it
-    sent, bits, seed = _outer_bits(96, 0, corrupt=(40, 41, 42))
-    sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, 3, 4))
-    check(sequences == list(range(16, 85)), "three misses broke the output")
+    # Missed sync bytes keep the phase, and every packet leaves, RS correcting
+    # the sync byte
+    sent, bits, seed = _outer_bits(96, 0, corrupt=range(40, 60))
+    sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, 3, 3, 0x80))
+    check(sequences == list(range(16, 85)), f"missed sync bytes broke the output: {sequences}")
+
+    # sync_hold 1 loses sync on the fourth packet with no sync byte. Lock came
+    # on air packet 2, so the fourth miss on air packet 43 is packet 41 of it.
     sent, bits, seed = _outer_bits(96, 0, corrupt=(40, 41, 42, 43))
-    segments = outer.lock_segments(outer.bytes_at_every_bit(bits), 3, 4)
-    # Lost on air packet 43, relocked on 46 and confirmed on 53
+    segments = outer.lock_segments(outer.bytes_at_every_bit(bits), 3, 3, 1)
     check(len(segments) == 2 and segments[0][1] == 41, f"loss and relock wrong: {segments}")
-    sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, 3, 4))
+    sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, 3, 3, 1))
     check(sequences == list(range(16, 43)) + list(range(64, 85)),
           f"packets around the loss wrong: {sequences}")
+
+    # Once the counter is confirmed, a 0xB8 where 0x47 is due is a miss, so
+    # three misses and an unexpected 0xB8 on air packet 43 (not a group
+    # start) lose sync at sync_hold 1 as four misses do
+    sent, bits, seed = _outer_bits(96, 0, corrupt=(40, 41, 42), flip=(43,))
+    segments = outer.lock_segments(outer.bytes_at_every_bit(bits), 3, 3, 1)
+    check(len(segments) == 2 and segments[0][1] == 41,
+          f"an unexpected 0xB8 counted as a sync byte: {segments}")
+
+    # 600 bits cut from air packet 40 move the phase. The kept phase finds no
+    # sync byte, the hunt sees the new phase on every packet from 41 on, and
+    # sync is lost on its fifth sync byte (sync_confirm 3, sync_other 3), so
+    # inside air packet 45, packet 43 of the lock. Every packet that leaves
+    # at the old phase after the cut is flagged, five with sync_other 3 and
+    # ten with sync_other 8.
+    sent, bits, seed = _outer_bits(96, 0, cut=(40, 600))
+    for other, held, flagged in ((3, 43, 5), (8, 48, 10)):
+        segments = outer.lock_segments(outer.bytes_at_every_bit(bits), 3, other, 0x80)
+        check(len(segments) == 2 and segments[0][1] == held,
+              f"sync_other {other}: phase change not found when due: {segments}")
+        decoded = outer.decode_stream(bits, seed, 3, other, 0x80)
+        good = [packet for packet in decoded if not packet["error"]]
+        sequences = _outer_sequences(sent, good)
+        check(len(decoded) - len(good) == flagged,
+              f"sync_other {other}: {len(decoded) - len(good)} flagged, expected {flagged}")
+        check(sequences == list(range(16, 40)) + list(range(64, 85)),
+              f"sync_other {other}: packets around the phase change wrong: {sequences}")
 
     # A lock on data bytes is never confirmed, so nothing leaves
     rng = np.random.default_rng(3)
     noise = rng.integers(0, 2, 40 * outer.PACKET_BITS).astype(np.uint8)
-    check(outer.decode_stream(noise, seed, 1, 4) == [], "packets from a lock on noise")
+    check(outer.decode_stream(noise, seed, 1) == [], "packets from a lock on noise")
 
 
 @case
