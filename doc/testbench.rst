@@ -68,6 +68,11 @@ The parts are listed below.
                                                          C/N steps for the true-MER check (in ``dv/top``)
    true_mer_check.py         ``check``                   The readouts against the true MER of the capture
                                                          (section 4.5)
+   cdm_switch_test.svh       ``cdm_window_locator``      Each FFT window placed in the channel's output by its
+                                                         content, and its paths against the guard span (in
+                                                         ``dv/top``)
+   cdm_switch_test.svh       ``cdm_switch_test``         Path switch, removed symbol and flat fade while locked
+                                                         (in ``dv/top``)
    cdm_env_pkg.sv            ``cdm_top_env``             Start-up, resets, progress and verdict
    cdm_tb_bench.sv           ``cdm_tb_bench``            DUT instance ``dut``, port assertions, watchdog
    cdm_tb_boundary_mon.sv    ``cdm_tb_boundary_mon``     Checkers on the unit-boundary nets
@@ -151,7 +156,12 @@ before the first sample. The stages and settings are listed below.
                           channel of echoes alone
    Start phase            Baseband samples of the transmission skipped before the first
                           one sent
-   Fade                   Signal set to 0 over whole symbols, stages after it still run
+   Fade                   Signal set to 0, or scaled by a flat fade depth, over whole
+                          symbols, stages after it still run
+   Removed symbol         The samples of one whole transmitted symbol thrown away
+                          before the first stage
+   Output record          The last samples of the channel's output, kept for the window
+                          locator
    AWGN                   C/N in dB against the mean cell power on each FFT bin, can be
                           changed in mid-run with the noise sequence kept
    Sampling offset        ADC clock error in ppm, applied in the IF converter
@@ -957,19 +967,13 @@ The DUT tests also run the reference receiver on their capture (``check.py``)
 to show that the stimulus itself was clean.
 
 The tests below share the class ``cdm_hold_test`` of
-``dv/top/cdm_hold_test.svh``. Each waits for the first lock and then either
-holds it, watching ``o_lock`` every eighth of a symbol, or switches a 0 dB
-echo at 0.9·Ng on or off at the start of the second transmitted symbol after
-12 packets and 8 symbols of lock, and samples ``o_lock`` every sixteenth of a
-symbol for 40 symbols (30 in 8K). The time to regain lock is the last rise of
-``o_lock`` after the switch, 0 when it never fell, and ``o_lock`` must be high
-at the end. Every figure printed is compared with its limit in the test.
-Unless a row says otherwise, a test uses guard 1/4, rate 1/2 and 30 dB C/N,
-must lock within 150 symbols of the end of the firmware set-up, and its
-Rayleigh paths are of equal mean power. In the hold tests no gap is allowed in
-the packet stream. In the switch tests a gap is allowed only where
-``cdm_lock_periods`` allows one (verification plan, section 4.1), and packets
-may be flagged.
+``dv/top/cdm_hold_test.svh``. Each waits for the first lock and then holds
+it, watching ``o_lock`` every eighth of a symbol. Every figure printed is
+compared with its limit in the test. Unless a row says otherwise, a test uses
+guard 1/4, rate 1/2 and 30 dB C/N, must lock within 150 symbols of the end of
+the firmware set-up, and its Rayleigh paths are of equal mean power. No gap
+is allowed in the packet stream. The path switch tests have a class of their
+own (below).
 
 .. table:: Fading and lock-hold tests
 
@@ -1044,20 +1048,112 @@ settings the firmware wrote.
                                150 symbols without it                           each lock period at least
                                                                                 floor(rate·L) − 2 packets, 12
                                                                                 packets
-   top_2k_sfn_on               64-QAM 2/3, a 0 dB static path at 461 samples    Lock regained within 16 symbols
-                               (0.9·Ng) switched on                             and high 40 symbols after the
-                                                                                switch, 24 packets
-   top_8k_sfn_on               8K 64-QAM 2/3, the same at 1843 samples          As above, high 30 symbols after it
-   top_2k_sfn_off              64-QAM 2/3, the path at 461 samples present      As top_2k_sfn_on
-                               from the start and switched off
    top_2k_sfn_first_fade       16-QAM, paths at 0 and 410 samples (0.8·Ng),     Lock held for 300 symbols from the
                                20 Hz                                            first lock, 300 packets
-   top_2k_echo_ng_on,          64-QAM 2/3, a 0 dB static path at exactly Ng     Lock regained within 16 symbols
-   top_8k_echo_ng_on           (512 or 2048 samples) switched on, 2K and 8K     and high 40 (8K 30) symbols after
-                                                                                the switch, 24 packets
-   top_2k_pre_echo_on          64-QAM 2/3, main path delayed by 34 samples, a   As top_2k_echo_ng_on
-                               path 6 dB weaker at 0 switched on, 34 being
+   ==========================  ===============================================  ==================================
+
+The path switch, removed symbol, flat fade and reading sweep tests share the class
+``cdm_switch_test`` of ``dv/top/cdm_switch_test.svh``. Each locks on a static
+channel, waits for 12 packets and 8 symbols of lock, and then changes the
+channel once, at the start of the second transmitted symbol after that. It
+watches the block for 40 symbols after the change (30 in 8K, 20 for the 8K
+removed symbol), sampling ``o_lock`` and ``CHEST_STATUS`` every sixteenth of a
+symbol, and it takes every packet in the clock in which the scoreboard takes
+it. The scoreboard allows no gap, except after a removed symbol, where each
+gap is counted (section 4). Unless a row says otherwise, a test runs 2K guard
+1/4 64-QAM 2/3 at 30 dB C/N, locks within 150 symbols (100 in 8K) and ends
+with at least 24 packets.
+
+A window locator places every FFT window in the channel's output. The
+channel keeps its last six symbols of output, and the first and last 64
+samples of each window on the window-generator boundary are correlated with
+it, 24 samples either side of the place that the previous window predicts, or
+over the last four symbols when there is no prediction. A window is placed
+when the mean of the two normalized correlations reaches 0.5, to a fraction
+of a sample from the neighbours of the peak. A path of delay d then lies at
+x = d + Ng − o in the frame of a window that starts o samples into its
+symbol. The window fits when every path present for any sample that the
+window or the guard before it reads lies at −1 ≤ x ≤ Ng + 1. The sample of
+margin covers the fraction left by the front end's filters.
+
+The checks of the path switch tests are listed below.
+
+.. table:: Path switch checks
+
+   ===========================  =====================================================================
+   Check                        Rule
+   ===========================  =====================================================================
+   Lock time                    ``o_lock`` is low for at most 8 symbols in all after the switch, and
+                                high at the end
+   Lock cause                   Each sample of ``o_lock`` low follows, by at most 4 symbols, a placed
+                                window that does not fit. The 4 symbols cover the profile that
+                                decides ``tim_fit`` (interface specification, section 8).
+   Packets                      No gap in the stream, and from the switch on at least
+                                floor(rate·L) − 2 packets in L symbols, rate being packets per
+                                symbol
+   Flagged packets              Only codewords with a byte in the 12 symbols from the switch on.
+                                Byte j of codeword n is air byte 204·n + j + (j mod 12)·204 − 2244,
+                                and air byte a lies in symbol ⌊8·a / B⌋ for B information bits per
+                                symbol.
+   Pilot phase                  ``pilot_phase_ok`` 1 and ``pilot_phase_fail`` 0 in every sample
+   ===========================  =====================================================================
+
+The removed symbol tests take the samples of one whole transmitted symbol
+from the transmitter and throw them away before the channel. Each gap in the
+stream may lack only codewords with a byte in the removed symbol, counted
+among the numbers between the correct packets on either side of it, because a
+flagged packet carries no trusted number. Past the last such codeword, at
+most sync_confirm + sync_other + 1 codewords (7 at the reset values) may fail
+to leave correct, which bounds the packets taken to find the new byte phase.
+A correct packet past the last such codeword must arrive. ``o_lock`` and the
+pilot phase are reported, not checked.
+
+The flat fade test scales the signal ahead of the noise by −20 dB for 10
+symbols, so C/N is 10 dB while it lasts. It passes with no gap in the
+stream, at least floor(rate·L) − 2 packets from the fade on,
+``RESTART_COUNT`` unchanged and no restart bit on the decoded stream.
+``o_lock`` and the pilot phase are reported, not checked.
+
+The reading sweep switches on a first path at delay 0 after lock, ahead of
+one or two unit paths. It waits 2^read_log2 symbols of ``TIM_ANCHOR`` at its
+reset value (32) and 16 more, so that the centroid sums have gathered, and
+then watches 24 symbols. It passes when ``EXTENT`` is valid and its span lies
+within 8 samples of the true spread, which tells the true reading from the
+one modulo the profile period P = Nu/3, when every window placed in those 24
+symbols fits, and when ``o_lock`` stays high and every packet is correct and
+in sequence. Before that a gap in the stream is counted, not failed.
+
+The tests are listed below.
+
+.. table:: Path switch, removed symbol, flat fade and reading sweep tests
+
+   ==========================  ===============================================  ==================================
+   Test                        Change                                           Passes when
+   ==========================  ===============================================  ==================================
+   top_2k_sfn_on               A 0 dB static path at 461 samples (0.9·Ng)       Path switch checks
+                               switched on
+   top_8k_sfn_on               8K, the same at 1843 samples                     Path switch checks
+   top_2k_sfn_off              The path at 461 samples present from the start   Path switch checks
+                               and switched off
+   top_2k_echo_ng_on,          A 0 dB static path at exactly Ng (512 or 2048    Path switch checks
+   top_8k_echo_ng_on           samples) switched on, 2K and 8K
+   top_2k_pre_echo_on          Main path delayed by 34 samples, a path 6 dB     Path switch checks
+                               weaker at 0 switched on, 34 being
                                0.4·(P − Ng)/2 with P = Nu/3
+   top_2k_symbol_removed       QPSK 1/2, one symbol removed                     Removed symbol checks
+   top_8k_symbol_removed       8K 64-QAM 7/8, one symbol removed                Removed symbol checks
+   top_2k_flat_fade            Flat fade of 20 dB for 10 symbols                Flat fade checks
+   top_2k_reading_250_m6,      QPSK 1/2, a first path at −6, 0 or +6 dB         Reading sweep checks
+   top_2k_reading_250_0,       switched on 250 samples ahead of a unit path
+   top_2k_reading_250_p6
+   top_2k_reading_461_m6,      As above, 461 samples (0.9·Ng) ahead             Reading sweep checks
+   top_2k_reading_461_0,
+   top_2k_reading_461_p6
+   top_2k_reading_512_m6,      As above, 512 samples (Ng) ahead                 Reading sweep checks
+   top_2k_reading_512_0,
+   top_2k_reading_512_p6
+   top_2k_reading_three        QPSK 1/2, the first of three equal paths at 0,   Reading sweep checks
+                               250 and 500 samples switched on
    ==========================  ===============================================  ==================================
 
 6. Running

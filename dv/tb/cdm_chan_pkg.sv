@@ -164,23 +164,25 @@ package cdm_chan_pkg;
     endfunction
   endclass
 
-  // Signal switched off between two baseband sample counts, as a deep fade
-  // or a lost signal. Stages after it (noise) still run.
+  // Signal scaled by a gain between two baseband sample counts, 0 for a deep
+  // fade or a lost signal. Stages after it (noise) still run.
   class cdm_fade_stage extends cdm_chan_stage;
     longint       start_sample;
     longint       end_sample;
+    real          gain;
     local longint count;
 
-    function new(longint start_sample, longint end_sample);
+    function new(longint start_sample, longint end_sample, real gain = 0.0);
       this.start_sample = start_sample;
       this.end_sample = end_sample;
+      this.gain = gain;
       count = 0;
     endfunction
 
     virtual function void process(ref real re, ref real im);
       if (count >= start_sample && count < end_sample) begin
-        re = 0.0;
-        im = 0.0;
+        re = gain * re;
+        im = gain * im;
       end
       count++;
     endfunction
@@ -500,6 +502,64 @@ package cdm_chan_pkg;
       stages.push_back(fade);
     endfunction
 
+    // Flat fade of depth_db over whole symbols. Added before the noise, it
+    // lowers C/N by the depth while it lasts.
+    function void add_flat_fade(int unsigned first, int unsigned symbols, real depth_db);
+      longint period = longint'(source.symbol_samples());
+      fade = new(first * period, (first + symbols) * period, 10.0 ** (-depth_db / 20.0));
+      stages.push_back(fade);
+    endfunction
+
+    // Moves a flat fade already added to start at symbol `first`
+    function void move_fade(int unsigned first, int unsigned symbols);
+      longint period = longint'(source.symbol_samples());
+      fade.start_sample = first * period;
+      fade.end_sample = (first + symbols) * period;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Removed symbol
+    // -------------------------------------------------------------------------
+    // The samples of one whole transmitted symbol are taken from the
+    // transmitter and thrown away before the first stage, so the ADC stream
+    // lacks exactly one symbol period and nothing else changes.
+    longint                  sent           = 0;
+    longint                  remove_at      = NEVER;
+    longint                  remove_length  = 0;
+
+    function void remove_symbol(int unsigned symbol);
+      remove_length = longint'(source.symbol_samples());
+      remove_at = longint'(symbol) * remove_length;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Output record
+    // -------------------------------------------------------------------------
+    // The last record_size channel outputs, for a monitor that places the
+    // FFT window by its content
+    int unsigned             record_size    = 0;
+    local real               record_re[];
+    local real               record_im[];
+
+    function void record_output(int unsigned size);
+      record_size = size;
+      record_re = new[size];
+      record_im = new[size];
+    endfunction
+
+    // Output sample `index`, counted from the first, if still held
+    function bit recorded(longint index, output real re, output real im);
+      re = 0.0;
+      im = 0.0;
+      if (record_size == 0 || index < 0 || index >= samples ||
+          index < samples - longint'(record_size)) begin
+        return 1'b0;
+      end
+      re = record_re[index%record_size];
+      im = record_im[index%record_size];
+      return 1'b1;
+    endfunction
+
     cdm_drift_stage          drift;
     cdm_rayleigh_stage       rayleigh;
     cdm_phase_noise_stage    phase_noise;
@@ -580,8 +640,17 @@ package cdm_chan_pkg;
     endfunction
 
     function void next_sample(output real re, output real im);
+      if (sent == remove_at) begin
+        for (longint i = 0; i < remove_length; i++) source.next_sample(re, im);
+        sent += remove_length;
+      end
       source.next_sample(re, im);
+      sent++;
       foreach (stages[i]) stages[i].process(re, im);
+      if (record_size != 0) begin
+        record_re[samples%record_size] = re;
+        record_im[samples%record_size] = im;
+      end
       samples++;
     endfunction
   endclass

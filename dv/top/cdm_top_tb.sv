@@ -58,6 +58,15 @@ module tb;
       .i_pstrb   (apb.pstrb)
   );
 
+  // FFT windows to the window locator of the switch tests
+  always @(posedge clk) begin
+    if (window_locator_h != null) begin
+      window_locator_h.beat(u_bench.dut.i_rst_n, u_bench.dut.datapath_flush, u_bench.dut.win_valid,
+                            u_bench.dut.win.first, u_bench.dut.win.data.re,
+                            u_bench.dut.win.data.im, u_bench.dut.win_desc);
+    end
+  end
+
   cdm_tb_dump u_dump (
       .i_clk           (clk),
       .i_rst_n         (u_bench.dut.i_rst_n),

@@ -101,9 +101,6 @@ package cdm_top_tests_pkg;
   `include "top_2k_rayleigh_nyquist/test.svh"
   `include "top_2k_doppler_180/test.svh"
   `include "top_8k_doppler_45/test.svh"
-  `include "top_8k_sfn_on/test.svh"
-  `include "top_2k_sfn_on/test.svh"
-  `include "top_2k_sfn_off/test.svh"
   `include "tb_lock_invariant_det/test.svh"
   `include "top_2k_doppler_readout_0/test.svh"
   `include "top_2k_doppler_readout_45/test.svh"
@@ -116,9 +113,26 @@ package cdm_top_tests_pkg;
   `include "top_2k_detector_moderate/test.svh"
   `include "top_2k_detector_fast/test.svh"
   `include "top_2k_sfn_first_fade/test.svh"
+  `include "cdm_switch_test.svh"
+  `include "top_2k_sfn_on/test.svh"
+  `include "top_8k_sfn_on/test.svh"
+  `include "top_2k_sfn_off/test.svh"
   `include "top_2k_echo_ng_on/test.svh"
   `include "top_8k_echo_ng_on/test.svh"
   `include "top_2k_pre_echo_on/test.svh"
+  `include "top_2k_symbol_removed/test.svh"
+  `include "top_8k_symbol_removed/test.svh"
+  `include "top_2k_flat_fade/test.svh"
+  `include "top_2k_reading_250_m6/test.svh"
+  `include "top_2k_reading_250_0/test.svh"
+  `include "top_2k_reading_250_p6/test.svh"
+  `include "top_2k_reading_461_m6/test.svh"
+  `include "top_2k_reading_461_0/test.svh"
+  `include "top_2k_reading_461_p6/test.svh"
+  `include "top_2k_reading_512_m6/test.svh"
+  `include "top_2k_reading_512_0/test.svh"
+  `include "top_2k_reading_512_p6/test.svh"
+  `include "top_2k_reading_three/test.svh"
   `include "top_8k_tuner_p100/test.svh"
   `include "top_8k_tuner_m100/test.svh"
   `include "cdm_true_mer_test.svh"
@@ -291,6 +305,19 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_8k_budget_held_floor)
     `CDM_TOP_TEST(top_2k_true_mer_echo6)
     `CDM_TOP_TEST(top_8k_ir_drops)
+    `CDM_TOP_TEST(top_2k_symbol_removed)
+    `CDM_TOP_TEST(top_8k_symbol_removed)
+    `CDM_TOP_TEST(top_2k_flat_fade)
+    `CDM_TOP_TEST(top_2k_reading_250_m6)
+    `CDM_TOP_TEST(top_2k_reading_250_0)
+    `CDM_TOP_TEST(top_2k_reading_250_p6)
+    `CDM_TOP_TEST(top_2k_reading_461_m6)
+    `CDM_TOP_TEST(top_2k_reading_461_0)
+    `CDM_TOP_TEST(top_2k_reading_461_p6)
+    `CDM_TOP_TEST(top_2k_reading_512_m6)
+    `CDM_TOP_TEST(top_2k_reading_512_0)
+    `CDM_TOP_TEST(top_2k_reading_512_p6)
+    `CDM_TOP_TEST(top_2k_reading_three)
     return null;
   endfunction
 

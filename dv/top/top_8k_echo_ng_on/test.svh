@@ -2,17 +2,13 @@
 // test.svh : 0 dB echo at exactly the guard length switched on while locked, 8K
 // =============================================================================
 
-class top_8k_echo_ng_on extends cdm_doppler_test;
+class top_8k_echo_ng_on extends cdm_switch_test;
   function new();
     super.new("top_8k_echo_ng_on");
     mode = MODE_8K;
     lock_symbols = 100;
     observe_symbols = 30.0;
-    constellation = CONST_64QAM;
-    rate = RATE_2_3;
-    follow_doppler = 1'b0;
     path_switch = SWITCH_ECHO_ON;
     echo_guard_fraction = 1.0;
-    min_packets = 24;
   endfunction
 endclass

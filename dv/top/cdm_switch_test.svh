@@ -1,0 +1,818 @@
+// =============================================================================
+// cdm_switch_test.svh : staying locked through path switches, lost symbols, fades
+// =============================================================================
+
+// =============================================================================
+// Window locator
+// =============================================================================
+// Places every FFT window in the channel's output by its content. The first
+// and last BLOCK beats of a window are correlated with the recorded channel
+// output, so that a window start in the guard interval is not confused with
+// its copy Nu samples later. A window is placed when the normalized
+// correlation reaches MATCH, to a fraction of a sample from the two
+// neighbours of the peak.
+class cdm_window_locator;
+  localparam int unsigned BLOCK = 64;
+  localparam int unsigned TRACK = 24;
+  localparam real         MATCH = 0.5;
+  localparam int unsigned RECORD_SYMBOLS = 6;
+  localparam int unsigned SEARCH_SYMBOLS = 4;
+  localparam real         TOLERANCE = 1.0;
+
+  cdm_channel               channel;
+  cdm_top_env               env;
+  int unsigned              nu;
+  int unsigned              ng;
+  int unsigned              length;
+  int unsigned              skip;
+  bit                       enabled;
+
+  // One entry per window seen
+  longint                   cycles       [$];
+  real                      starts       [$];
+  real                      qualities    [$];
+  bit                       placed       [$];
+  bit                       fits         [$];
+  real                      earliest     [$];
+  real                      latest       [$];
+  bit                       phase_ok     [$];
+  int unsigned              unplaced;
+
+  local real                head_re      [BLOCK];
+  local real                head_im      [BLOCK];
+  local real                tail_re      [BLOCK];
+  local real                tail_im      [BLOCK];
+  local int unsigned        beats;
+  local bit                 open;
+  local longint             open_cycle;
+  local int unsigned        open_seq;
+  local bit                 open_phase;
+  local real                last_start;
+  local int unsigned        last_seq;
+
+  function new(cdm_top_env env);
+    this.env = env;
+    channel = env.source.channel;
+    nu = env.config_h.nu();
+    ng = env.config_h.ng();
+    length = nu + ng;
+    skip = env.config_h.skip_samples;
+    enabled = 1'b0;
+    unplaced = 0;
+    open = 1'b0;
+    last_start = -1.0;
+    channel.record_output(RECORD_SYMBOLS * length);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Beats
+  // ---------------------------------------------------------------------------
+  function void beat(logic rst_n, logic flush, logic valid, logic first, sample_t re, sample_t im,
+                     desc_t desc);
+    if (rst_n !== 1'b1 || flush === 1'b1) begin
+      open = 1'b0;
+      last_start = -1.0;
+      return;
+    end
+    if (valid !== 1'b1 || !enabled) return;
+    if (first === 1'b1) begin
+      open = 1'b1;
+      beats = 0;
+      open_cycle = env.cycle;
+      open_seq = int'(desc.seq);
+      open_phase = (desc.pilot_phase_ok === 1'b1);
+    end
+    if (!open) return;
+    if (beats < BLOCK) begin
+      head_re[beats] = real'(re);
+      head_im[beats] = real'(im);
+    end else if (beats >= nu - BLOCK) begin
+      tail_re[beats-(nu-BLOCK)] = real'(re);
+      tail_im[beats-(nu-BLOCK)] = real'(im);
+    end
+    beats++;
+    if (beats == nu) begin
+      open = 1'b0;
+      place();
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Correlation
+  // ---------------------------------------------------------------------------
+  // Mean of the normalized correlations of the two blocks with the output
+  // from sample `start`. The blocks are taken apart, so that a rotation
+  // between them costs nothing.
+  local function real score(longint start);
+    real head = block_score(start, head_re, head_im);
+    real tail = block_score(start + nu - BLOCK, tail_re, tail_im);
+    return (head + tail) / 2.0;
+  endfunction
+
+  local function real block_score(longint start, const ref real beat_re[BLOCK],
+                                  const ref real beat_im[BLOCK]);
+    real sum_re = 0.0;
+    real sum_im = 0.0;
+    real window_power = 0.0;
+    real channel_power = 0.0;
+    real re;
+    real im;
+    for (int unsigned n = 0; n < BLOCK; n++) begin
+      if (!channel.recorded(start + n, re, im)) return 0.0;
+      sum_re += beat_re[n] * re + beat_im[n] * im;
+      sum_im += beat_im[n] * re - beat_re[n] * im;
+      window_power += beat_re[n] * beat_re[n] + beat_im[n] * beat_im[n];
+      channel_power += re * re + im * im;
+    end
+    if (window_power <= 0.0 || channel_power <= 0.0) return 0.0;
+    return (sum_re * sum_re + sum_im * sum_im) / (window_power * channel_power);
+  endfunction
+
+  local function void search(longint low, longint high, output longint best, output real quality);
+    real value;
+    best = low;
+    quality = -1.0;
+    for (longint start = low; start <= high; start++) begin
+      value = score(start);
+      if (value > quality) begin
+        quality = value;
+        best = start;
+      end
+    end
+  endfunction
+
+  local function void place();
+    longint last_output = channel.samples - 1;
+    longint oldest = channel.samples - longint'(SEARCH_SYMBOLS * length);
+    longint steps;
+    longint best;
+    longint predicted;
+    real    quality = -1.0;
+    real    earlier_score;
+    real    later_score;
+    real    curve;
+    real    start;
+
+    if (last_start >= 0.0) begin
+      steps = longint'((open_seq - last_seq) % (1 << SEQ_W));
+      predicted = longint'(last_start) + steps * longint'(length);
+      search(predicted - TRACK, predicted + TRACK, best, quality);
+    end
+    if (quality < MATCH) search(oldest, last_output - nu, best, quality);
+
+    cycles.push_back(open_cycle);
+    qualities.push_back(quality);
+    phase_ok.push_back(open_phase);
+    if (quality < MATCH) begin
+      unplaced++;
+      placed.push_back(1'b0);
+      starts.push_back(-1.0);
+      fits.push_back(1'b1);
+      earliest.push_back(0.0);
+      latest.push_back(0.0);
+      last_start = -1.0;
+      return;
+    end
+
+    earlier_score = score(best - 1);
+    later_score = score(best + 1);
+    curve = earlier_score - 2.0 * quality + later_score;
+    start = real'(best);
+    if (curve < 0.0) start += 0.5 * (earlier_score - later_score) / curve;
+    placed.push_back(1'b1);
+    starts.push_back(start);
+    judge(start);
+    last_start = real'(best);
+    last_seq = open_seq;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Paths against the guard span
+  // ---------------------------------------------------------------------------
+  // A path of delay d lies at x = d + Ng − (o − s·L) in the frame of a window
+  // that starts o samples into symbol s, and it is free of intersymbol
+  // interference for 0 ≤ x ≤ Ng. A path counts while it is present for any
+  // sample that the window or the guard before it reads.
+  local function void judge(real start);
+    cdm_echo_stage echoes = channel.echoes;
+    real           offset;
+    real           first = 1.0e9;
+    real           last = -1.0e9;
+    real           position;
+    real           symbol;
+    real           delays[$];
+
+    if (echoes == null || echoes.main_gain != 0.0) delays.push_back(0.0);
+    if (echoes != null) begin
+      foreach (echoes.delays[i]) begin
+        if (echoes.on_sample[i] < longint'(start) + nu && echoes.off_sample[i] > longint'(start) - ng)
+          delays.push_back(real'(echoes.delays[i]));
+      end
+    end
+    symbol = $floor((start + real'(skip) - real'(delays.min()[0]) - real'(ng) / 2.0) /
+                    real'(length) + 0.5);
+    offset = start + real'(skip) - symbol * real'(length);
+    foreach (delays[i]) begin
+      position = delays[i] + real'(ng) - offset;
+      if (position < first) first = position;
+      if (position > last) last = position;
+    end
+    earliest.push_back(first);
+    latest.push_back(last);
+    fits.push_back(first >= -TOLERANCE && last <= real'(ng) + TOLERANCE);
+  endfunction
+
+  // Index of the last window opened at or before cycle `at`, or -1
+  function int last_before(longint at);
+    for (int i = cycles.size() - 1; i >= 0; i--) if (cycles[i] <= at) return i;
+    return -1;
+  endfunction
+endclass
+
+cdm_window_locator window_locator_h;
+
+// =============================================================================
+// Switch test
+// =============================================================================
+// Locks on a static channel and then changes it once at a transmitted symbol:
+// a path switched on or off, one whole symbol removed from the ADC stream, or
+// a flat fade. The checks follow the change for observe_symbols.
+class cdm_switch_test extends cdm_top_test;
+  localparam real         PRE_ECHO_AMPLITUDE = 0.501187;  // 6 dB below the main path
+  localparam int unsigned LOCK_SYMBOLS       = 150;
+  localparam int unsigned SETTLE_PACKETS     = 12;
+  localparam real         SETTLE_SYMBOLS     = 8.0;
+
+  // Limits of the path switch (testbench description, section 5)
+  localparam real         LOW_LIMIT_SYMBOLS  = 8.0;
+  localparam real         FLAG_LIMIT_SYMBOLS = 12.0;
+  localparam real         FIT_LAG_SYMBOLS    = 4.0;
+
+  // Transmission and channel
+  mode_e                  mode                = MODE_2K;
+  guard_e                 guard               = GUARD_1_4;
+  const_e                 constellation       = CONST_64QAM;
+  rate_e                  rate                = RATE_2_3;
+  real                    cn_db               = 30.0;
+  int unsigned            lock_symbols        = LOCK_SYMBOLS;
+  real                    observe_symbols     = 40.0;
+  int unsigned            min_packets         = 24;
+
+  // Change while locked
+  path_switch_e           path_switch         = SWITCH_NONE;
+  real                    echo_guard_fraction = 1.0;
+  real                    pre_echo_fraction   = 0.4;
+  bit                     remove              = 1'b0;
+  bit                     reading             = 1'b0;
+  real                    first_db            = 0.0;
+  int unsigned            later_delays[$];
+  real                    fade_db             = 0.0;
+  int unsigned            fade_symbols        = 10;
+
+  protected cdm_top_env   env;
+  protected int unsigned  switched_path;
+  protected longint       event_symbol;
+  protected real          event_at;
+  protected int unsigned  outer_restarts;
+
+  // Flagged packets after the change, by their place in the sequence
+  protected longint       flagged_numbers[$];
+  protected real          flagged_times  [$];
+  protected bit           correct_numbers[longint];
+  protected longint       gap_first      [$];
+  protected longint       gap_last       [$];
+  protected int unsigned  gap_missing    [$];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Channel
+  // ---------------------------------------------------------------------------
+  protected function void add_channel();
+    cdm_channel  channel = env.source.channel;
+    int unsigned ng = env.config_h.ng();
+    int unsigned period = env.config_h.nu() / 3;
+    int unsigned lead;
+
+    case (path_switch)
+      SWITCH_ECHO_ON, SWITCH_ECHO_OFF: begin
+        channel.add_echo(int'($floor(echo_guard_fraction * ng + 0.5)), 1.0, 0.0);
+        switched_path = 0;
+        if (path_switch == SWITCH_ECHO_ON) channel.echoes.switch_path(0, 1'b1, NEVER);
+      end
+
+      // The main path is delayed by the lead, so that the weaker path can
+      // come before it
+      SWITCH_PRE_ECHO_ON: begin
+        lead = int'($floor(pre_echo_fraction * (real'(period) - real'(ng)) / 2.0 + 0.5));
+        channel.add_echo(lead, 1.0, 0.0);
+        channel.add_echo(0, PRE_ECHO_AMPLITUDE, 0.0);
+        channel.echoes.main_gain = 0.0;
+        switched_path = 1;
+        channel.echoes.switch_path(1, 1'b1, NEVER);
+      end
+      default: ;
+    endcase
+
+    // Reading sweep: the first path at delay 0 comes on after lock, ahead of
+    // unit paths at later_delays
+    if (reading) begin
+      channel.add_echo(0, 10.0 ** (first_db / 20.0), 0.0);
+      foreach (later_delays[i]) channel.add_echo(later_delays[i], 1.0, 0.0);
+      channel.echoes.main_gain = 0.0;
+      switched_path = 0;
+      channel.echoes.switch_path(0, 1'b1, NEVER);
+    end
+
+    // The fade is placed when the change is due
+    if (fade_db > 0.0) channel.add_flat_fade(0, 0, fade_db);
+    if (cn_db > 0.0) channel.add_noise(cn_db, env.seed * 7 + 3);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packet positions
+  // ---------------------------------------------------------------------------
+  // Byte j of codeword n is sent as air byte 204·n + j + (j mod 12)·204 − 2244
+  // (testbench description, section 2.1), and air byte a lies in transmitted
+  // symbol ⌊8·a / B⌋ for B information bits per symbol.
+  protected function longint air_symbol(longint air_byte);
+    longint bits = longint'(env.config_h.info_bits_per_symbol());
+    return (air_byte * 8 >= 0) ? (air_byte * 8) / bits : -1;
+  endfunction
+
+  protected function void codeword_symbols(longint codeword, output longint first,
+                                           output longint last);
+    longint air;
+    first = -1;
+    last = -1;
+    for (int j = 0; j < CODEWORD_BYTES; j++) begin
+      air = 204 * codeword + j + (j % FORNEY_BRANCHES) * 204 - longint'(PREROLL_BYTES);
+      if (air < 0) continue;
+      if (first < 0 || air_symbol(air) < first) first = air_symbol(air);
+      if (air_symbol(air) > last) last = air_symbol(air);
+    end
+  endfunction
+
+  // A codeword with any byte in symbols first to last
+  protected function bit codeword_touches(longint codeword, longint first, longint last);
+    longint air;
+    longint symbol;
+    for (int j = 0; j < CODEWORD_BYTES; j++) begin
+      air = 204 * codeword + j + (j % FORNEY_BRANCHES) * 204 - longint'(PREROLL_BYTES);
+      if (air < 0) continue;
+      symbol = air_symbol(air);
+      if (symbol >= first && symbol <= last) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Watches after the change
+  // ---------------------------------------------------------------------------
+  // Every packet is seen in the clock in which the scoreboard takes it. The
+  // scoreboard numbers a flagged packet as the next one, so a gap found at a
+  // correct packet may hold the flagged packets since the last correct one.
+  protected task automatic watch_packets();
+    int unsigned delivered = env.scoreboard.delivered;
+    int unsigned flagged = env.scoreboard.flagged;
+    int unsigned missing = env.scoreboard.missing;
+    longint      last_correct = env.scoreboard.last_sequence;
+    forever begin
+      @(posedge env.pins.clk);
+      if (env.scoreboard.delivered == delivered) continue;
+      if (env.scoreboard.flagged != flagged) begin
+        flagged_numbers.push_back(env.scoreboard.last_sequence);
+        flagged_times.push_back(env.symbols_now());
+      end else begin
+        if (env.scoreboard.missing != missing) begin
+          gap_first.push_back(last_correct + 1);
+          gap_last.push_back(env.scoreboard.last_sequence - 1);
+          gap_missing.push_back(env.scoreboard.missing - missing);
+        end
+        last_correct = env.scoreboard.last_sequence;
+        correct_numbers[last_correct] = 1'b1;
+      end
+      delivered = env.scoreboard.delivered;
+      flagged = env.scoreboard.flagged;
+      missing = env.scoreboard.missing;
+    end
+  endtask
+
+  protected task automatic watch_restarts();
+    longint seen = decoder_restarts;
+    forever begin
+      @(posedge env.pins.clk);
+      if (decoder_restarts != seen) begin
+        outer_restarts++;
+        $display("%s: outer decoder restart at symbol %.2f, o_lock %b", name, env.symbols_now(),
+                 env.pins.lock);
+      end
+      seen = decoder_restarts;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Change
+  // ---------------------------------------------------------------------------
+  protected task automatic apply_change();
+    cdm_channel channel = env.source.channel;
+    longint     period = longint'(env.source.tx.symbol_samples());
+    bit         done;
+    string      what;
+
+    env.wait_packets(SETTLE_PACKETS, 80, done);
+    while (env.symbols_now() < real'(env.lock_symbol) + SETTLE_SYMBOLS) begin
+      repeat (env.symbol_clocks() / 8) @(posedge env.pins.clk);
+    end
+    window_locator_h.enabled = 1'b1;
+    event_symbol = channel.samples / period + 2;
+    if (path_switch != SWITCH_NONE) begin
+      what = $sformatf("path switched %s", (path_switch == SWITCH_ECHO_OFF) ? "off" : "on");
+      channel.switch_echo(switched_path, path_switch != SWITCH_ECHO_OFF, int'(event_symbol));
+    end else if (reading) begin
+      what = $sformatf("first path at %.1f dB switched on", first_db);
+      channel.switch_echo(switched_path, 1'b1, int'(event_symbol));
+      env.scoreboard.drops_allowed = 1'b1;
+    end else if (remove) begin
+      what = "symbol removed";
+      channel.remove_symbol(int'(event_symbol));
+      env.scoreboard.drops_allowed = 1'b1;
+    end else begin
+      what = $sformatf("flat fade of %.0f dB for %0d symbols", fade_db, fade_symbols);
+      channel.move_fade(int'(event_symbol), fade_symbols);
+    end
+    env.allow_lock_loss(what);
+    while (channel.samples < event_symbol * period) @(posedge env.pins.clk);
+    event_at = env.symbols_now();
+    $display("%s: %s at transmitted symbol %0d, symbol %.2f, channel %s", name, what,
+             event_symbol, event_at,
+             (channel.echoes == null) ? "flat" : channel.echoes.describe());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lock and pilot phase
+  // ---------------------------------------------------------------------------
+  // o_lock and the pilot phase are sampled every 1/16 symbol. A low o_lock
+  // must follow a window with a path outside its guard span by no more than
+  // FIT_LAG_SYMBOLS, which covers the profile that decides the fit.
+  protected task automatic watch_lock(real until_symbol, bit check_fit, output real low_symbols,
+                                      output int unsigned unexcused, output int unsigned phase_lost);
+    logic [31:0] chest;
+    real         step = 1.0 / 16.0;
+    bit          lock;
+    bit          lock_before = 1'b1;
+    int          window;
+    bit          excused;
+    longint      lag = longint'(FIT_LAG_SYMBOLS * real'(env.symbol_clocks()));
+
+    low_symbols = 0.0;
+    unexcused = 0;
+    phase_lost = 0;
+    while (env.symbols_now() < until_symbol) begin
+      repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+      lock = (env.pins.lock === 1'b1);
+      env.firmware.read_register(CHEST_STATUS, chest);
+      if (!chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT] || chest[CHEST_STATUS_PILOT_PHASE_FAIL_SHIFT]) begin
+        if (phase_lost == 0) begin
+          $display("%s: pilot phase lost at symbol %.2f, CHEST_STATUS 0x%08h", name,
+                   env.symbols_now(), chest);
+        end
+        phase_lost++;
+      end
+      if (lock != lock_before) begin
+        $display("%s: o_lock %s at symbol %.2f, %.2f after the change", name,
+                 lock ? "rises" : "falls", env.symbols_now(), env.symbols_now() - event_at);
+        if (!lock) report_loops();
+      end
+      lock_before = lock;
+      if (lock) continue;
+      low_symbols += step;
+      if (!check_fit) continue;
+
+      // Some window of the last FIT_LAG_SYMBOLS must have a path outside
+      excused = 1'b0;
+      window = window_locator_h.last_before(env.cycle);
+      while (window >= 0 && window_locator_h.cycles[window] >= env.cycle - lag) begin
+        if (window_locator_h.placed[window] && !window_locator_h.fits[window]) excused = 1'b1;
+        window--;
+      end
+      if (!excused) begin
+        if (unexcused == 0) begin
+          $display("%s: o_lock low at symbol %.2f with every path inside the guard span since %.1f symbols",
+                   name, env.symbols_now(), FIT_LAG_SYMBOLS);
+        end
+        unexcused++;
+      end
+    end
+  endtask
+
+  protected task automatic report_loops();
+    logic [31:0] loops;
+    logic [31:0] chest;
+    logic [31:0] outer;
+    env.firmware.read_register(LOOP_STATUS, loops);
+    env.firmware.read_register(CHEST_STATUS, chest);
+    env.firmware.read_register(OUTER_STATUS, outer);
+    $display("%s: car_lock %0d sam_lock %0d tim_lock %0d tim_fit %0d pilot_phase_ok %0d sync %0d at symbol %.2f",
+             name, loops[LOOP_STATUS_CAR_LOCK_SHIFT], loops[LOOP_STATUS_SAM_LOCK_SHIFT],
+             loops[LOOP_STATUS_TIM_LOCK_SHIFT], loops[LOOP_STATUS_TIM_FIT_SHIFT],
+             chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT], outer[OUTER_STATUS_SYNC_SHIFT],
+             env.symbols_now());
+  endtask
+
+  // Windows after the change whose paths fall outside the guard span
+  protected function void report_windows();
+    int unsigned outside = 0;
+    int unsigned placed = 0;
+    int unsigned unplaced = 0;
+    real         first = 1.0e9;
+    real         last = -1.0e9;
+    foreach (window_locator_h.cycles[i]) begin
+      if (real'(window_locator_h.cycles[i]) / real'(env.symbol_clocks()) < event_at) continue;
+      if (!window_locator_h.placed[i]) begin
+        unplaced++;
+        continue;
+      end
+      placed++;
+      if (!window_locator_h.fits[i]) outside++;
+      if (window_locator_h.earliest[i] < first) first = window_locator_h.earliest[i];
+      if (window_locator_h.latest[i] > last) last = window_locator_h.latest[i];
+    end
+    $display("METRIC %s windows %0d placed %0d unplaced %0d outside, paths from %.1f to %.1f in the window frame, guard %0d",
+             name, placed, unplaced, outside, first, last, env.config_h.ng());
+    if (placed == 0) env.fail("no FFT window placed after the change");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Verdicts
+  // ---------------------------------------------------------------------------
+  // Path switch: o_lock low only with a path outside and for at most
+  // LOW_LIMIT_SYMBOLS, no packet missing, flagged packets only from codewords
+  // with a byte in the first FLAG_LIMIT_SYMBOLS symbols after the switch, and
+  // the pilot phase never lost.
+  protected task automatic check_switch(int unsigned delivered_before);
+    real         low_symbols;
+    int unsigned unexcused;
+    int unsigned phase_lost;
+    int unsigned late_flags = 0;
+    longint      last_symbol = event_symbol + longint'(FLAG_LIMIT_SYMBOLS) - 1;
+
+    watch_lock(event_at + observe_symbols, 1'b1, low_symbols, unexcused, phase_lost);
+    report_windows();
+    $display("METRIC %s lock_low %.2f symbols after the change, limit %.0f, %0d samples unexcused",
+             name, low_symbols, LOW_LIMIT_SYMBOLS, unexcused);
+    if (low_symbols > LOW_LIMIT_SYMBOLS) begin
+      env.fail($sformatf("o_lock low %.2f symbols after the switch, limit %.0f", low_symbols,
+                         LOW_LIMIT_SYMBOLS));
+    end
+    if (unexcused != 0) begin
+      env.fail($sformatf("o_lock low for %.2f symbols with every path inside the guard span",
+                         real'(unexcused) / 16.0));
+    end
+    if (env.pins.lock !== 1'b1) env.fail("o_lock low at the end of the observation");
+    if (phase_lost != 0) begin
+      env.fail($sformatf("pilot phase lost in %0d of the samples after the switch", phase_lost));
+    end
+    foreach (flagged_numbers[i]) begin
+      if (!codeword_touches(flagged_numbers[i], event_symbol, last_symbol)) begin
+        if (late_flags == 0) begin
+          $display("%s: packet %0d flagged at symbol %.2f, outside symbols %0d to %0d", name,
+                   flagged_numbers[i], flagged_times[i], event_symbol, last_symbol);
+        end
+        late_flags++;
+      end
+    end
+    $display("METRIC %s flagged %0d after the change, %0d outside the %.0f symbols, outer restarts %0d",
+             name, flagged_numbers.size(), late_flags, FLAG_LIMIT_SYMBOLS, outer_restarts);
+    if (late_flags != 0) begin
+      env.fail($sformatf("%0d flagged packets outside the %.0f symbols after the switch",
+                         late_flags, FLAG_LIMIT_SYMBOLS));
+    end
+    check_flow(delivered_before);
+  endtask
+
+  // Packets keep the multiplex's rate from the change to the end, two
+  // allowed for those cut by the ends. Together with the scoreboard, which
+  // takes a flagged packet as the next in sequence and fails on a gap, this
+  // leaves no packet missing.
+  protected function void check_flow(int unsigned delivered_before);
+    real rate = real'(env.config_h.info_bits_per_symbol()) / real'(CODEWORD_BYTES * 8);
+    int  minimum = int'($floor(rate * (env.symbols_now() - event_at))) - 2;
+    int  delivered = int'(env.scoreboard.delivered - delivered_before);
+    $display("METRIC %s packets %0d after the change, minimum %0d", name, delivered, minimum);
+    if (delivered < minimum) begin
+      env.fail($sformatf("%0d packets in the %.1f symbols after the change, at least %0d expected",
+                         delivered, env.symbols_now() - event_at, minimum));
+    end
+  endfunction
+
+  // Removed symbol: packets in order and none repeated (the scoreboard), only
+  // codewords with a byte in the removed symbol missing, and no more than
+  // phase_limit() codewords after them that fail to leave correct.
+  protected task automatic check_removal(int unsigned delivered_before);
+    real         low_symbols;
+    int unsigned unexcused;
+    int unsigned phase_lost;
+    longint      first_carried = -1;
+    longint      last_carried = -1;
+    int unsigned missing = 0;
+    int unsigned carried = 0;
+    int unsigned beyond;
+    int unsigned limit = phase_limit();
+    longint      bits = longint'(env.config_h.info_bits_per_symbol());
+    longint      low = (event_symbol * bits / 8 - 204) / 204;
+    longint      high = ((event_symbol + 1) * bits / 8 + longint'(PREROLL_BYTES)) / 204 + 1;
+    int unsigned bad_gaps = 0;
+    int unsigned in_gap;
+
+    watch_lock(event_at + observe_symbols, 1'b0, low_symbols, unexcused, phase_lost);
+    for (longint n = (low < 0) ? 0 : low; n <= high; n++) begin
+      if (!codeword_touches(n, event_symbol, event_symbol)) continue;
+      if (first_carried < 0) first_carried = n;
+      last_carried = n;
+    end
+
+    // Each gap may lack only codewords of the removed symbol
+    foreach (gap_missing[i]) begin
+      in_gap = 0;
+      for (longint n = gap_first[i]; n <= gap_last[i]; n++) begin
+        if (n >= first_carried && n <= last_carried) in_gap++;
+      end
+      $display("%s: %0d missing among packets %0d to %0d, %0d of which the removed symbol carries",
+               name, gap_missing[i], gap_first[i], gap_last[i], in_gap);
+      missing += gap_missing[i];
+      carried += in_gap;
+      if (gap_missing[i] > in_gap) bad_gaps++;
+    end
+    // Codewords past the carried ones that did not leave correct, up to the
+    // last correct one
+    beyond = 0;
+    for (longint n = last_carried + 1; n < env.scoreboard.last_sequence; n++) begin
+      if (!correct_numbers.exists(n)) beyond++;
+    end
+    $display("METRIC %s removed symbol %0d carries codewords %0d to %0d, %0d missing (%0d of them carried), %0d not correct past them, limit %0d, o_lock low %.2f symbols, pilot phase lost %0d samples, outer restarts %0d",
+             name, event_symbol, first_carried, last_carried, missing, carried, beyond, limit,
+             low_symbols, phase_lost, outer_restarts);
+    if (bad_gaps != 0) begin
+      env.fail($sformatf("%0d packets missing in %0d gaps, more than the removed symbol carries in %0d of them",
+                         missing, gap_missing.size(), bad_gaps));
+    end
+    if (beyond > limit) begin
+      env.fail($sformatf("%0d codewords after those of the removed symbol not correct, limit %0d",
+                         beyond, limit));
+    end
+    if (env.scoreboard.last_sequence <= last_carried) begin
+      env.fail($sformatf("no correct packet after codeword %0d, the last of the removed symbol",
+                         last_carried));
+    end
+    check_flow(delivered_before);
+  endtask
+
+  // The outer decoder loses the kept phase after sync_other confirmations of
+  // another phase, each of which takes a packet at that phase once the hunt
+  // has seen sync_confirm sync bytes there. The packet of the removed
+  // symbol's end adds one.
+  protected function int unsigned phase_limit();
+    int unsigned confirm = OUTER_CFG_RESET[OUTER_CFG_SYNC_CONFIRM_SHIFT+:4];
+    int unsigned other = OUTER_SYNC_RESET[OUTER_SYNC_SYNC_OTHER_SHIFT+:4];
+    return confirm + other + 1;
+  endfunction
+
+  // Flat fade: no packet missing (the scoreboard and the flow), and no
+  // restart of acquisition or of the outer decoder
+  protected task automatic check_fade(int unsigned delivered_before, logic [31:0] restarts_before);
+    real         low_symbols;
+    int unsigned unexcused;
+    int unsigned phase_lost;
+    logic [31:0] restarts;
+
+    watch_lock(event_at + observe_symbols, 1'b0, low_symbols, unexcused, phase_lost);
+    env.firmware.read_register(RESTART_COUNT, restarts);
+    $display("METRIC %s fade ridden with o_lock low %.2f symbols, %0d flagged, pilot phase lost %0d samples, %0d restarts, outer restarts %0d",
+             name, low_symbols, flagged_numbers.size(), phase_lost, restarts - restarts_before,
+             outer_restarts);
+    if (restarts != restarts_before) begin
+      env.fail($sformatf("RESTART_COUNT rose by %0d during the fade", restarts - restarts_before));
+    end
+    if (outer_restarts != 0) begin
+      env.fail($sformatf("%0d outer decoder restarts during the fade", outer_restarts));
+    end
+    check_flow(delivered_before);
+  endtask
+
+  // Reading sweep: once the centroid sums have gathered over 2^read_log2
+  // symbols and READ_MARGIN_SYMBOLS more have passed, the extent spans the
+  // true paths and not their reading modulo the profile period, every
+  // placed window fits, and for READ_CHECK_SYMBOLS o_lock stays high and
+  // every packet is correct and in sequence.
+  localparam real         READ_MARGIN_SYMBOLS = 16.0;
+  localparam real         READ_CHECK_SYMBOLS  = 24.0;
+  localparam int unsigned SPAN_TOLERANCE      = 8;
+
+  protected task automatic check_reading();
+    logic [31:0] extent;
+    logic [31:0] reading_value;
+    int unsigned read_log2 = TIM_ANCHOR_RESET[TIM_ANCHOR_READ_LOG2_SHIFT+:4];
+    real         settled = event_at + real'(1 << read_log2) + READ_MARGIN_SYMBOLS;
+    real         low_symbols;
+    int unsigned unexcused;
+    int unsigned phase_lost;
+    int unsigned flagged_before;
+    int unsigned missing_before;
+    int unsigned delivered_before;
+    int unsigned spread = 0;
+    int unsigned span;
+    int unsigned outside = 0;
+    int unsigned placed = 0;
+    real         middle_seen = 0.0;
+    real         check_from;
+
+    foreach (later_delays[i]) if (later_delays[i] > spread) spread = later_delays[i];
+    watch_lock(settled, 1'b0, low_symbols, unexcused, phase_lost);
+    $display("%s: settled at symbol %.2f, o_lock low %.2f symbols before", name,
+             env.symbols_now(), low_symbols);
+    flagged_before = env.scoreboard.flagged;
+    missing_before = env.scoreboard.missing;
+    delivered_before = env.scoreboard.delivered;
+    check_from = env.symbols_now();
+    event_at = check_from;
+    watch_lock(check_from + READ_CHECK_SYMBOLS, 1'b0, low_symbols, unexcused, phase_lost);
+
+    env.firmware.read_register(EXTENT, extent);
+    env.firmware.read_register(TIM_READING, reading_value);
+    span = extent[EXTENT_SPAN_SHIFT+:13];
+    foreach (window_locator_h.cycles[i]) begin
+      if (real'(window_locator_h.cycles[i]) / real'(env.symbol_clocks()) < check_from) continue;
+      if (!window_locator_h.placed[i]) continue;
+      placed++;
+      if (!window_locator_h.fits[i]) outside++;
+      middle_seen = (window_locator_h.earliest[i] + window_locator_h.latest[i]) / 2.0;
+    end
+    $display("METRIC %s reading span %0d (valid %0d) for paths %0d apart, centre %0d, true middle %.1f, TIM_READING valid %0d moves %0d centroid %0d, windows %0d placed %0d outside, o_lock low %.2f, flagged %0d, missing %0d",
+             name, span, extent[EXTENT_VALID_SHIFT], spread,
+             $signed(extent[EXTENT_CENTRE_SHIFT+:14]), middle_seen,
+             reading_value[TIM_READING_VALID_SHIFT], reading_value[TIM_READING_MOVES_SHIFT+:8],
+             $signed(reading_value[TIM_READING_CENTROID_SHIFT+:14]), placed, outside, low_symbols,
+             env.scoreboard.flagged - flagged_before, env.scoreboard.missing - missing_before);
+    if (!extent[EXTENT_VALID_SHIFT] || span > spread + SPAN_TOLERANCE ||
+        span + SPAN_TOLERANCE < spread) begin
+      env.fail($sformatf("EXTENT.span %0d for paths %0d apart, tolerance %0d", span, spread,
+                         SPAN_TOLERANCE));
+    end
+    if (placed == 0) env.fail("no FFT window placed after the averages gathered");
+    if (outside != 0) begin
+      env.fail($sformatf("%0d of %0d windows with a path outside the guard span after the averages gathered",
+                         outside, placed));
+    end
+    if (low_symbols > 0.0) begin
+      env.fail($sformatf("o_lock low %.2f symbols after the averages gathered", low_symbols));
+    end
+    if (env.scoreboard.flagged != flagged_before || env.scoreboard.missing != missing_before) begin
+      env.fail($sformatf("%0d flagged and %0d missing packets after the averages gathered",
+                         env.scoreboard.flagged - flagged_before,
+                         env.scoreboard.missing - missing_before));
+    end
+    check_flow(delivered_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  task body();
+    bit          locked;
+    int unsigned delivered_before;
+    logic [31:0] restarts_before;
+
+    env = new_env();
+    env.config_h.mode = mode;
+    env.config_h.guard = guard;
+    env.config_h.constellation = constellation;
+    env.config_h.rate = rate;
+    env.build();
+    add_channel();
+    window_locator_h = new(env);
+    watchdog_cycles = longint'(lock_symbols + 200 + int'(observe_symbols)) *
+        longint'(env.symbol_clocks());
+    outer_restarts = 0;
+
+    env.start();
+    env.wait_lock(lock_symbols, locked);
+    if (locked) begin
+      apply_change();
+      delivered_before = env.scoreboard.delivered;
+      env.firmware.read_register(RESTART_COUNT, restarts_before);
+      fork
+        watch_packets();
+        watch_restarts();
+      join_none
+      if (path_switch != SWITCH_NONE) check_switch(delivered_before);
+      else if (reading) check_reading();
+      else if (remove) check_removal(delivered_before);
+      else check_fade(delivered_before, restarts_before);
+    end
+    window_locator_h.enabled = 1'b0;
+    env.finish(min_packets, 1'b0);
+  endtask
+endclass
