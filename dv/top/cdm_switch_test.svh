@@ -261,6 +261,7 @@ class cdm_switch_test extends cdm_top_test;
   // Change while locked
   path_switch_e           path_switch         = SWITCH_NONE;
   real                    echo_guard_fraction = 1.0;
+  real                    echo_db             = 0.0;
   real                    pre_echo_fraction   = 0.4;
   bit                     remove              = 1'b0;
   bit                     reading             = 1'b0;
@@ -298,7 +299,8 @@ class cdm_switch_test extends cdm_top_test;
 
     case (path_switch)
       SWITCH_ECHO_ON, SWITCH_ECHO_OFF: begin
-        channel.add_echo(int'($floor(echo_guard_fraction * ng + 0.5)), 1.0, 0.0);
+        channel.add_echo(int'($floor(echo_guard_fraction * ng + 0.5)), 10.0 ** (echo_db / 20.0),
+                         0.0);
         switched_path = 0;
         if (path_switch == SWITCH_ECHO_ON) channel.echoes.switch_path(0, 1'b1, NEVER);
       end
