@@ -1140,6 +1140,8 @@ The tests are listed below.
    top_2k_pre_echo_on          Main path delayed by 34 samples, a path 6 dB     Path switch checks
                                weaker at 0 switched on, 34 being
                                0.4·(P − Ng)/2 with P = Nu/3
+   top_2k_weak_echo_on         A path 20 dB down at 51 samples (0.1·Ng)         Path switch checks
+                               switched on, which leaves every window fitting
    top_2k_symbol_removed       QPSK 1/2, one symbol removed                     Removed symbol checks
    top_8k_symbol_removed       8K 64-QAM 7/8, one symbol removed                Removed symbol checks
    top_2k_flat_fade            Flat fade of 20 dB for 10 symbols                Flat fade checks

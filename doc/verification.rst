@@ -466,6 +466,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_8k_echo_ng_on              path switch checks above
    top_2k_pre_echo_on             A path 6 dB weaker switched on 0.4·(P − Ng)/2 before the main path,   SFN echoes
                                   the path switch checks above
+   top_2k_weak_echo_on            A path 20 dB down at 0.1·Ng switched on while locked, the path        SFN echoes
+                                  switch checks above on a change that needs no window move
    top_2k_symbol_removed,         One whole symbol removed from the ADC stream while locked, 2K QPSK    Outer sync
    top_8k_symbol_removed          1/2 and 8K 64-QAM 7/8: packets in order and none repeated, only
                                   codewords of the removed symbol missing, the new byte phase within

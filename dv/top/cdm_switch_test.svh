@@ -14,41 +14,41 @@
 class cdm_window_locator;
   localparam int unsigned BLOCK = 64;
   localparam int unsigned TRACK = 24;
-  localparam real         MATCH = 0.5;
+  localparam real MATCH = 0.5;
   localparam int unsigned RECORD_SYMBOLS = 6;
   localparam int unsigned SEARCH_SYMBOLS = 4;
-  localparam real         TOLERANCE = 1.0;
+  localparam real TOLERANCE = 1.0;
 
-  cdm_channel               channel;
-  cdm_top_env               env;
-  int unsigned              nu;
-  int unsigned              ng;
-  int unsigned              length;
-  int unsigned              skip;
-  bit                       enabled;
+  cdm_channel        channel;
+  cdm_top_env        env;
+  int unsigned       nu;
+  int unsigned       ng;
+  int unsigned       length;
+  int unsigned       skip;
+  bit                enabled;
 
   // One entry per window seen
-  longint                   cycles       [$];
-  real                      starts       [$];
-  real                      qualities    [$];
-  bit                       placed       [$];
-  bit                       fits         [$];
-  real                      earliest     [$];
-  real                      latest       [$];
-  bit                       phase_ok     [$];
-  int unsigned              unplaced;
+  longint            cycles     [    $];
+  real               starts     [    $];
+  real               qualities  [    $];
+  bit                placed     [    $];
+  bit                fits       [    $];
+  real               earliest   [    $];
+  real               latest     [    $];
+  bit                phase_ok   [    $];
+  int unsigned       unplaced;
 
-  local real                head_re      [BLOCK];
-  local real                head_im      [BLOCK];
-  local real                tail_re      [BLOCK];
-  local real                tail_im      [BLOCK];
-  local int unsigned        beats;
-  local bit                 open;
-  local longint             open_cycle;
-  local int unsigned        open_seq;
-  local bit                 open_phase;
-  local real                last_start;
-  local int unsigned        last_seq;
+  local real         head_re    [BLOCK];
+  local real         head_im    [BLOCK];
+  local real         tail_re    [BLOCK];
+  local real         tail_im    [BLOCK];
+  local int unsigned beats;
+  local bit          open;
+  local longint      open_cycle;
+  local int unsigned open_seq;
+  local bit          open_phase;
+  local real         last_start;
+  local int unsigned last_seq;
 
   function new(cdm_top_env env);
     this.env = env;
@@ -183,7 +183,7 @@ class cdm_window_locator;
     starts.push_back(start);
     judge(start);
     last_start = real'(best);
-    last_seq = open_seq;
+    last_seq   = open_seq;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -200,7 +200,7 @@ class cdm_window_locator;
     real           last = -1.0e9;
     real           position;
     real           symbol;
-    real           delays[$];
+    real           delays                  [$];
 
     if (echoes == null || echoes.main_gain != 0.0) delays.push_back(0.0);
     if (echoes != null) begin
@@ -209,7 +209,7 @@ class cdm_window_locator;
           delays.push_back(real'(echoes.delays[i]));
       end
     end
-    symbol = $floor((start + real'(skip) - real'(delays.min()[0]) - real'(ng) / 2.0) /
+    symbol = $floor((start + real'(skip) - real'(delays.min() [0]) - real'(ng) / 2.0) /
                     real'(length) + 0.5);
     offset = start + real'(skip) - symbol * real'(length);
     foreach (delays[i]) begin
@@ -238,51 +238,51 @@ cdm_window_locator window_locator_h;
 // a path switched on or off, one whole symbol removed from the ADC stream, or
 // a flat fade. The checks follow the change for observe_symbols.
 class cdm_switch_test extends cdm_top_test;
-  localparam real         PRE_ECHO_AMPLITUDE = 0.501187;  // 6 dB below the main path
-  localparam int unsigned LOCK_SYMBOLS       = 150;
-  localparam int unsigned SETTLE_PACKETS     = 12;
-  localparam real         SETTLE_SYMBOLS     = 8.0;
+  localparam real PRE_ECHO_AMPLITUDE = 0.501187;  // 6 dB below the main path
+  localparam int unsigned LOCK_SYMBOLS = 150;
+  localparam int unsigned SETTLE_PACKETS = 12;
+  localparam real SETTLE_SYMBOLS = 8.0;
 
   // Limits of the path switch (testbench description, section 5)
-  localparam real         LOW_LIMIT_SYMBOLS  = 8.0;
-  localparam real         FLAG_LIMIT_SYMBOLS = 12.0;
-  localparam real         FIT_LAG_SYMBOLS    = 4.0;
+  localparam real LOW_LIMIT_SYMBOLS = 8.0;
+  localparam real FLAG_LIMIT_SYMBOLS = 12.0;
+  localparam real FIT_LAG_SYMBOLS = 4.0;
 
   // Transmission and channel
-  mode_e                  mode                = MODE_2K;
-  guard_e                 guard               = GUARD_1_4;
-  const_e                 constellation       = CONST_64QAM;
-  rate_e                  rate                = RATE_2_3;
-  real                    cn_db               = 30.0;
-  int unsigned            lock_symbols        = LOCK_SYMBOLS;
-  real                    observe_symbols     = 40.0;
-  int unsigned            min_packets         = 24;
+  mode_e                 mode                          = MODE_2K;
+  guard_e                guard                         = GUARD_1_4;
+  const_e                constellation                 = CONST_64QAM;
+  rate_e                 rate                          = RATE_2_3;
+  real                   cn_db                         = 30.0;
+  int unsigned           lock_symbols                  = LOCK_SYMBOLS;
+  real                   observe_symbols               = 40.0;
+  int unsigned           min_packets                   = 24;
 
   // Change while locked
-  path_switch_e           path_switch         = SWITCH_NONE;
-  real                    echo_guard_fraction = 1.0;
-  real                    echo_db             = 0.0;
-  real                    pre_echo_fraction   = 0.4;
-  bit                     remove              = 1'b0;
-  bit                     reading             = 1'b0;
-  real                    first_db            = 0.0;
-  int unsigned            later_delays[$];
-  real                    fade_db             = 0.0;
-  int unsigned            fade_symbols        = 10;
+  path_switch_e          path_switch                   = SWITCH_NONE;
+  real                   echo_guard_fraction           = 1.0;
+  real                   echo_db                       = 0.0;
+  real                   pre_echo_fraction             = 0.4;
+  bit                    remove                        = 1'b0;
+  bit                    reading                       = 1'b0;
+  real                   first_db                      = 0.0;
+  int unsigned           later_delays             [$];
+  real                   fade_db                       = 0.0;
+  int unsigned           fade_symbols                  = 10;
 
-  protected cdm_top_env   env;
-  protected int unsigned  switched_path;
-  protected longint       event_symbol;
-  protected real          event_at;
-  protected int unsigned  outer_restarts;
+  protected cdm_top_env  env;
+  protected int unsigned switched_path;
+  protected longint      event_symbol;
+  protected real         event_at;
+  protected int unsigned outer_restarts;
 
   // Flagged packets after the change, by their place in the sequence
-  protected longint       flagged_numbers[$];
-  protected real          flagged_times  [$];
-  protected bit           correct_numbers[longint];
-  protected longint       gap_first      [$];
-  protected longint       gap_last       [$];
-  protected int unsigned  gap_missing    [$];
+  protected longint      flagged_numbers          [$];
+  protected real         flagged_times            [$];
+  protected bit          correct_numbers[longint];
+  protected longint      gap_first                [$];
+  protected longint      gap_last                 [$];
+  protected int unsigned gap_missing              [$];
 
   function new(string name);
     super.new(name);
@@ -348,7 +348,7 @@ class cdm_switch_test extends cdm_top_test;
                                            output longint last);
     longint air;
     first = -1;
-    last = -1;
+    last  = -1;
     for (int j = 0; j < CODEWORD_BYTES; j++) begin
       air = 204 * codeword + j + (j % FORNEY_BRANCHES) * 204 - longint'(PREROLL_BYTES);
       if (air < 0) continue;
@@ -397,8 +397,8 @@ class cdm_switch_test extends cdm_top_test;
         correct_numbers[last_correct] = 1'b1;
       end
       delivered = env.scoreboard.delivered;
-      flagged = env.scoreboard.flagged;
-      missing = env.scoreboard.missing;
+      flagged   = env.scoreboard.flagged;
+      missing   = env.scoreboard.missing;
     end
   endtask
 
@@ -448,9 +448,8 @@ class cdm_switch_test extends cdm_top_test;
     env.allow_lock_loss(what);
     while (channel.samples < event_symbol * period) @(posedge env.pins.clk);
     event_at = env.symbols_now();
-    $display("%s: %s at transmitted symbol %0d, symbol %.2f, channel %s", name, what,
-             event_symbol, event_at,
-             (channel.echoes == null) ? "flat" : channel.echoes.describe());
+    $display("%s: %s at transmitted symbol %0d, symbol %.2f, channel %s", name, what, event_symbol,
+             event_at, (channel.echoes == null) ? "flat" : channel.echoes.describe());
   endtask
 
   // ---------------------------------------------------------------------------
@@ -460,18 +459,19 @@ class cdm_switch_test extends cdm_top_test;
   // must follow a window with a path outside its guard span by no more than
   // FIT_LAG_SYMBOLS, which covers the profile that decides the fit.
   protected task automatic watch_lock(real until_symbol, bit check_fit, output real low_symbols,
-                                      output int unsigned unexcused, output int unsigned phase_lost);
-    logic [31:0] chest;
-    real         step = 1.0 / 16.0;
-    bit          lock;
-    bit          lock_before = 1'b1;
-    int          window;
-    bit          excused;
-    longint      lag = longint'(FIT_LAG_SYMBOLS * real'(env.symbol_clocks()));
+                                      output int unsigned unexcused,
+                                      output int unsigned phase_lost);
+    logic   [31:0] chest;
+    real           step = 1.0 / 16.0;
+    bit            lock;
+    bit            lock_before = 1'b1;
+    int            window;
+    bit            excused;
+    longint        lag = longint'(FIT_LAG_SYMBOLS * real'(env.symbol_clocks()));
 
     low_symbols = 0.0;
-    unexcused = 0;
-    phase_lost = 0;
+    unexcused   = 0;
+    phase_lost  = 0;
     while (env.symbols_now() < until_symbol) begin
       repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
       lock = (env.pins.lock === 1'b1);
@@ -495,15 +495,16 @@ class cdm_switch_test extends cdm_top_test;
 
       // Some window of the last FIT_LAG_SYMBOLS must have a path outside
       excused = 1'b0;
-      window = window_locator_h.last_before(env.cycle);
+      window  = window_locator_h.last_before(env.cycle);
       while (window >= 0 && window_locator_h.cycles[window] >= env.cycle - lag) begin
         if (window_locator_h.placed[window] && !window_locator_h.fits[window]) excused = 1'b1;
         window--;
       end
       if (!excused) begin
         if (unexcused == 0) begin
-          $display("%s: o_lock low at symbol %.2f with every path inside the guard span since %.1f symbols",
-                   name, env.symbols_now(), FIT_LAG_SYMBOLS);
+          $display(
+              "%s: o_lock low at symbol %.2f with every path inside the guard span since %.1f symbols",
+              name, env.symbols_now(), FIT_LAG_SYMBOLS);
         end
         unexcused++;
       end
@@ -517,11 +518,12 @@ class cdm_switch_test extends cdm_top_test;
     env.firmware.read_register(LOOP_STATUS, loops);
     env.firmware.read_register(CHEST_STATUS, chest);
     env.firmware.read_register(OUTER_STATUS, outer);
-    $display("%s: car_lock %0d sam_lock %0d tim_lock %0d tim_fit %0d pilot_phase_ok %0d sync %0d at symbol %.2f",
-             name, loops[LOOP_STATUS_CAR_LOCK_SHIFT], loops[LOOP_STATUS_SAM_LOCK_SHIFT],
-             loops[LOOP_STATUS_TIM_LOCK_SHIFT], loops[LOOP_STATUS_TIM_FIT_SHIFT],
-             chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT], outer[OUTER_STATUS_SYNC_SHIFT],
-             env.symbols_now());
+    $display(
+        "%s: car_lock %0d sam_lock %0d tim_lock %0d tim_fit %0d pilot_phase_ok %0d sync %0d at symbol %.2f",
+        name, loops[LOOP_STATUS_CAR_LOCK_SHIFT], loops[LOOP_STATUS_SAM_LOCK_SHIFT],
+        loops[LOOP_STATUS_TIM_LOCK_SHIFT], loops[LOOP_STATUS_TIM_FIT_SHIFT],
+        chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT], outer[OUTER_STATUS_SYNC_SHIFT],
+        env.symbols_now());
   endtask
 
   // Windows after the change whose paths fall outside the guard span
@@ -542,8 +544,9 @@ class cdm_switch_test extends cdm_top_test;
       if (window_locator_h.earliest[i] < first) first = window_locator_h.earliest[i];
       if (window_locator_h.latest[i] > last) last = window_locator_h.latest[i];
     end
-    $display("METRIC %s windows %0d placed %0d unplaced %0d outside, paths from %.1f to %.1f in the window frame, guard %0d",
-             name, placed, unplaced, outside, first, last, env.config_h.ng());
+    $display(
+        "METRIC %s windows %0d placed %0d unplaced %0d outside, paths from %.1f to %.1f in the window frame, guard %0d",
+        name, placed, unplaced, outside, first, last, env.config_h.ng());
     if (placed == 0) env.fail("no FFT window placed after the change");
   endfunction
 
@@ -566,12 +569,15 @@ class cdm_switch_test extends cdm_top_test;
     $display("METRIC %s lock_low %.2f symbols after the change, limit %.0f, %0d samples unexcused",
              name, low_symbols, LOW_LIMIT_SYMBOLS, unexcused);
     if (low_symbols > LOW_LIMIT_SYMBOLS) begin
-      env.fail($sformatf("o_lock low %.2f symbols after the switch, limit %.0f", low_symbols,
-                         LOW_LIMIT_SYMBOLS));
+      env.fail(
+          $sformatf(
+          "o_lock low %.2f symbols after the switch, limit %.0f", low_symbols, LOW_LIMIT_SYMBOLS));
     end
     if (unexcused != 0) begin
-      env.fail($sformatf("o_lock low for %.2f symbols with every path inside the guard span",
-                         real'(unexcused) / 16.0));
+      env.fail($sformatf(
+               "o_lock low for %.2f symbols with every path inside the guard span",
+               real'(unexcused) / 16.0
+               ));
     end
     if (env.pins.lock !== 1'b1) env.fail("o_lock low at the end of the observation");
     if (phase_lost != 0) begin
@@ -586,11 +592,15 @@ class cdm_switch_test extends cdm_top_test;
         late_flags++;
       end
     end
-    $display("METRIC %s flagged %0d after the change, %0d outside the %.0f symbols, outer restarts %0d",
-             name, flagged_numbers.size(), late_flags, FLAG_LIMIT_SYMBOLS, outer_restarts);
+    $display(
+        "METRIC %s flagged %0d after the change, %0d outside the %.0f symbols, outer restarts %0d",
+        name, flagged_numbers.size(), late_flags, FLAG_LIMIT_SYMBOLS, outer_restarts);
     if (late_flags != 0) begin
-      env.fail($sformatf("%0d flagged packets outside the %.0f symbols after the switch",
-                         late_flags, FLAG_LIMIT_SYMBOLS));
+      env.fail($sformatf(
+               "%0d flagged packets outside the %.0f symbols after the switch",
+               late_flags,
+               FLAG_LIMIT_SYMBOLS
+               ));
     end
     check_flow(delivered_before);
   endtask
@@ -605,8 +615,12 @@ class cdm_switch_test extends cdm_top_test;
     int  delivered = int'(env.scoreboard.delivered - delivered_before);
     $display("METRIC %s packets %0d after the change, minimum %0d", name, delivered, minimum);
     if (delivered < minimum) begin
-      env.fail($sformatf("%0d packets in the %.1f symbols after the change, at least %0d expected",
-                         delivered, env.symbols_now() - event_at, minimum));
+      env.fail($sformatf(
+               "%0d packets in the %.1f symbols after the change, at least %0d expected",
+               delivered,
+               env.symbols_now() - event_at,
+               minimum
+               ));
     end
   endfunction
 
@@ -654,20 +668,27 @@ class cdm_switch_test extends cdm_top_test;
     for (longint n = last_carried + 1; n < env.scoreboard.last_sequence; n++) begin
       if (!correct_numbers.exists(n)) beyond++;
     end
-    $display("METRIC %s removed symbol %0d carries codewords %0d to %0d, %0d missing (%0d of them carried), %0d not correct past them, limit %0d, o_lock low %.2f symbols, pilot phase lost %0d samples, outer restarts %0d",
-             name, event_symbol, first_carried, last_carried, missing, carried, beyond, limit,
-             low_symbols, phase_lost, outer_restarts);
+    $display(
+        "METRIC %s removed symbol %0d carries codewords %0d to %0d, %0d missing (%0d of them carried), %0d not correct past them, limit %0d, o_lock low %.2f symbols, pilot phase lost %0d samples, outer restarts %0d",
+        name, event_symbol, first_carried, last_carried, missing, carried, beyond, limit,
+        low_symbols, phase_lost, outer_restarts);
     if (bad_gaps != 0) begin
-      env.fail($sformatf("%0d packets missing in %0d gaps, more than the removed symbol carries in %0d of them",
-                         missing, gap_missing.size(), bad_gaps));
+      env.fail($sformatf(
+               "%0d packets missing in %0d gaps, more than the removed symbol carries in %0d of them",
+               missing,
+               gap_missing.size(),
+               bad_gaps
+               ));
     end
     if (beyond > limit) begin
-      env.fail($sformatf("%0d codewords after those of the removed symbol not correct, limit %0d",
-                         beyond, limit));
+      env.fail(
+          $sformatf(
+          "%0d codewords after those of the removed symbol not correct, limit %0d", beyond, limit));
     end
     if (env.scoreboard.last_sequence <= last_carried) begin
-      env.fail($sformatf("no correct packet after codeword %0d, the last of the removed symbol",
-                         last_carried));
+      env.fail($sformatf(
+               "no correct packet after codeword %0d, the last of the removed symbol", last_carried
+               ));
     end
     check_flow(delivered_before);
   endtask
@@ -685,16 +706,17 @@ class cdm_switch_test extends cdm_top_test;
   // Flat fade: no packet missing (the scoreboard and the flow), and no
   // restart of acquisition or of the outer decoder
   protected task automatic check_fade(int unsigned delivered_before, logic [31:0] restarts_before);
-    real         low_symbols;
-    int unsigned unexcused;
-    int unsigned phase_lost;
-    logic [31:0] restarts;
+    real                low_symbols;
+    int unsigned        unexcused;
+    int unsigned        phase_lost;
+    logic        [31:0] restarts;
 
     watch_lock(event_at + observe_symbols, 1'b0, low_symbols, unexcused, phase_lost);
     env.firmware.read_register(RESTART_COUNT, restarts);
-    $display("METRIC %s fade ridden with o_lock low %.2f symbols, %0d flagged, pilot phase lost %0d samples, %0d restarts, outer restarts %0d",
-             name, low_symbols, flagged_numbers.size(), phase_lost, restarts - restarts_before,
-             outer_restarts);
+    $display(
+        "METRIC %s fade ridden with o_lock low %.2f symbols, %0d flagged, pilot phase lost %0d samples, %0d restarts, outer restarts %0d",
+        name, low_symbols, flagged_numbers.size(), phase_lost, restarts - restarts_before,
+        outer_restarts);
     if (restarts != restarts_before) begin
       env.fail($sformatf("RESTART_COUNT rose by %0d during the fade", restarts - restarts_before));
     end
@@ -709,32 +731,32 @@ class cdm_switch_test extends cdm_top_test;
   // true paths and not their reading modulo the profile period, every
   // placed window fits, and for READ_CHECK_SYMBOLS o_lock stays high and
   // every packet is correct and in sequence.
-  localparam real         READ_MARGIN_SYMBOLS = 16.0;
-  localparam real         READ_CHECK_SYMBOLS  = 24.0;
-  localparam int unsigned SPAN_TOLERANCE      = 8;
+  localparam real READ_MARGIN_SYMBOLS = 16.0;
+  localparam real READ_CHECK_SYMBOLS = 24.0;
+  localparam int unsigned SPAN_TOLERANCE = 8;
 
   protected task automatic check_reading();
-    logic [31:0] extent;
-    logic [31:0] reading_value;
-    int unsigned read_log2 = TIM_ANCHOR_RESET[TIM_ANCHOR_READ_LOG2_SHIFT+:4];
-    real         settled = event_at + real'(1 << read_log2) + READ_MARGIN_SYMBOLS;
-    real         low_symbols;
-    int unsigned unexcused;
-    int unsigned phase_lost;
-    int unsigned flagged_before;
-    int unsigned missing_before;
-    int unsigned delivered_before;
-    int unsigned spread = 0;
-    int unsigned span;
-    int unsigned outside = 0;
-    int unsigned placed = 0;
-    real         middle_seen = 0.0;
-    real         check_from;
+    logic        [31:0] extent;
+    logic        [31:0] reading_value;
+    int unsigned        read_log2 = TIM_ANCHOR_RESET[TIM_ANCHOR_READ_LOG2_SHIFT+:4];
+    real                settled = event_at + real'(1 << read_log2) + READ_MARGIN_SYMBOLS;
+    real                low_symbols;
+    int unsigned        unexcused;
+    int unsigned        phase_lost;
+    int unsigned        flagged_before;
+    int unsigned        missing_before;
+    int unsigned        delivered_before;
+    int unsigned        spread = 0;
+    int unsigned        span;
+    int unsigned        outside = 0;
+    int unsigned        placed = 0;
+    real                middle_seen = 0.0;
+    real                check_from;
 
     foreach (later_delays[i]) if (later_delays[i] > spread) spread = later_delays[i];
     watch_lock(settled, 1'b0, low_symbols, unexcused, phase_lost);
-    $display("%s: settled at symbol %.2f, o_lock low %.2f symbols before", name,
-             env.symbols_now(), low_symbols);
+    $display("%s: settled at symbol %.2f, o_lock low %.2f symbols before", name, env.symbols_now(),
+             low_symbols);
     flagged_before = env.scoreboard.flagged;
     missing_before = env.scoreboard.missing;
     delivered_before = env.scoreboard.delivered;
@@ -752,29 +774,35 @@ class cdm_switch_test extends cdm_top_test;
       if (!window_locator_h.fits[i]) outside++;
       middle_seen = (window_locator_h.earliest[i] + window_locator_h.latest[i]) / 2.0;
     end
-    $display("METRIC %s reading span %0d (valid %0d) for paths %0d apart, centre %0d, true middle %.1f, TIM_READING valid %0d moves %0d centroid %0d, windows %0d placed %0d outside, o_lock low %.2f, flagged %0d, missing %0d",
-             name, span, extent[EXTENT_VALID_SHIFT], spread,
-             $signed(extent[EXTENT_CENTRE_SHIFT+:14]), middle_seen,
-             reading_value[TIM_READING_VALID_SHIFT], reading_value[TIM_READING_MOVES_SHIFT+:8],
-             $signed(reading_value[TIM_READING_CENTROID_SHIFT+:14]), placed, outside, low_symbols,
-             env.scoreboard.flagged - flagged_before, env.scoreboard.missing - missing_before);
+    $display(
+        "METRIC %s reading span %0d (valid %0d) for paths %0d apart, centre %0d, true middle %.1f, TIM_READING valid %0d moves %0d centroid %0d, windows %0d placed %0d outside, o_lock low %.2f, flagged %0d, missing %0d",
+        name, span, extent[EXTENT_VALID_SHIFT], spread, $signed(extent[EXTENT_CENTRE_SHIFT+:14]),
+        middle_seen, reading_value[TIM_READING_VALID_SHIFT],
+        reading_value[TIM_READING_MOVES_SHIFT+:8],
+        $signed(reading_value[TIM_READING_CENTROID_SHIFT+:14]), placed, outside, low_symbols,
+        env.scoreboard.flagged - flagged_before, env.scoreboard.missing - missing_before);
     if (!extent[EXTENT_VALID_SHIFT] || span > spread + SPAN_TOLERANCE ||
         span + SPAN_TOLERANCE < spread) begin
-      env.fail($sformatf("EXTENT.span %0d for paths %0d apart, tolerance %0d", span, spread,
-                         SPAN_TOLERANCE));
+      env.fail($sformatf(
+               "EXTENT.span %0d for paths %0d apart, tolerance %0d", span, spread, SPAN_TOLERANCE));
     end
     if (placed == 0) env.fail("no FFT window placed after the averages gathered");
     if (outside != 0) begin
-      env.fail($sformatf("%0d of %0d windows with a path outside the guard span after the averages gathered",
-                         outside, placed));
+      env.fail($sformatf(
+               "%0d of %0d windows with a path outside the guard span after the averages gathered",
+               outside,
+               placed
+               ));
     end
     if (low_symbols > 0.0) begin
       env.fail($sformatf("o_lock low %.2f symbols after the averages gathered", low_symbols));
     end
     if (env.scoreboard.flagged != flagged_before || env.scoreboard.missing != missing_before) begin
-      env.fail($sformatf("%0d flagged and %0d missing packets after the averages gathered",
-                         env.scoreboard.flagged - flagged_before,
-                         env.scoreboard.missing - missing_before));
+      env.fail($sformatf(
+               "%0d flagged and %0d missing packets after the averages gathered",
+               env.scoreboard.flagged - flagged_before,
+               env.scoreboard.missing - missing_before
+               ));
     end
     check_flow(delivered_before);
   endtask
@@ -783,9 +811,9 @@ class cdm_switch_test extends cdm_top_test;
   // Run
   // ---------------------------------------------------------------------------
   task body();
-    bit          locked;
-    int unsigned delivered_before;
-    logic [31:0] restarts_before;
+    bit                 locked;
+    int unsigned        delivered_before;
+    logic        [31:0] restarts_before;
 
     env = new_env();
     env.config_h.mode = mode;

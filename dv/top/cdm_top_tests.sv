@@ -123,6 +123,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_symbol_removed/test.svh"
   `include "top_8k_symbol_removed/test.svh"
   `include "top_2k_flat_fade/test.svh"
+  `include "top_2k_weak_echo_on/test.svh"
   `include "top_2k_reading_250_m6/test.svh"
   `include "top_2k_reading_250_0/test.svh"
   `include "top_2k_reading_250_p6/test.svh"
@@ -308,6 +309,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_symbol_removed)
     `CDM_TOP_TEST(top_8k_symbol_removed)
     `CDM_TOP_TEST(top_2k_flat_fade)
+    `CDM_TOP_TEST(top_2k_weak_echo_on)
     `CDM_TOP_TEST(top_2k_reading_250_m6)
     `CDM_TOP_TEST(top_2k_reading_250_0)
     `CDM_TOP_TEST(top_2k_reading_250_p6)
