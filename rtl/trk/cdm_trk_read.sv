@@ -30,6 +30,8 @@ module cdm_trk_read
 );
 
   localparam int unsigned BINS = 64;
+  // A candidate path holds at least 1/32 of the gathered power
+  localparam int unsigned SHARE_LOG2 = 5;
   localparam int unsigned BIN_INDEX_W = 6;
   localparam int unsigned WEIGHT_W = 10;
   localparam int unsigned BIN_SUM_W = 25;
@@ -267,12 +269,14 @@ module cdm_trk_read
   // product below is at most 16 by 16 bits. The centroid is taken into the
   // offset frame modulo Nu, 3c + Nu/2 - 3Ng/2 - a.
   localparam int unsigned PREP_STEPS = 4;
+  localparam int unsigned PERIOD_W = 8;
 
   logic        [PREP_STEPS-1:0] prep_r;
   logic        [           5:0] norm_shift_r;
   logic signed [          15:0] thirds_r;
   logic signed [          15:0] centre_r;
   logic        [     POS_W-1:0] centre_offset_r;
+  logic signed [  PERIOD_W-1:0] centre_periods_r;
   logic        [          11:0] margin_r;
   logic        [           6:0] guard_bins_r;
   logic        [    NORM_W-1:0] total_norm_r;
@@ -287,19 +291,20 @@ module cdm_trk_read
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_restart) begin
-      prep_r          <= '0;
-      norm_shift_r    <= '0;
-      thirds_r        <= '0;
-      centre_r        <= '0;
-      centre_offset_r <= '0;
-      margin_r        <= '0;
-      guard_bins_r    <= '0;
-      total_norm_r    <= '0;
-      moment_norm_r   <= '0;
-      centre_cross_r  <= '0;
-      margin_cross_r  <= '0;
-      period_cross_r  <= '0;
-      half_cross_r    <= '0;
+      prep_r           <= '0;
+      norm_shift_r     <= '0;
+      thirds_r         <= '0;
+      centre_r         <= '0;
+      centre_offset_r  <= '0;
+      centre_periods_r <= '0;
+      margin_r         <= '0;
+      guard_bins_r     <= '0;
+      total_norm_r     <= '0;
+      moment_norm_r    <= '0;
+      centre_cross_r   <= '0;
+      margin_cross_r   <= '0;
+      period_cross_r   <= '0;
+      half_cross_r     <= '0;
     end else begin
       prep_r <= {prep_r[PREP_STEPS-2:0], eval_start};
       if (eval_start) begin
@@ -315,6 +320,7 @@ module cdm_trk_read
       end
       if (prep_r[1]) begin
         centre_offset_r <= POS_W'(PLACE_W'(centre_r) - i_start) & i_mask;
+        centre_periods_r <= PERIOD_W'((PLACE_W'(centre_r) - i_start) >>> useful_log2);
         period_cross_r  <= CROSS_W'(total_norm_r) << useful_log2;
         half_cross_r    <= CROSS_W'(total_norm_r) << (useful_log2 - 1'b1);
       end
@@ -362,6 +368,10 @@ module cdm_trk_read
   logic                          fold_ok_r;
   logic        [BIN_INDEX_W-1:0] fold_index_r;
   logic signed [    CROSS_W-1:0] fold_r;
+  logic                          fold_count_r;
+  logic signed [            2:0] wrap_count_r;
+  logic signed [   PERIOD_W-1:0] dist_shift_r;
+  logic signed [   PERIOD_W-1:0] best_shift_r;
   logic                          wrap_valid_r;
   logic                          wrap_ok_r;
   logic        [BIN_INDEX_W-1:0] wrap_index_r;
@@ -403,6 +413,10 @@ module cdm_trk_read
       fold_ok_r        <= 1'b0;
       fold_index_r     <= '0;
       fold_r           <= '0;
+      fold_count_r     <= 1'b0;
+      wrap_count_r     <= '0;
+      dist_shift_r     <= '0;
+      best_shift_r     <= '0;
       wrap_valid_r     <= 1'b0;
       wrap_ok_r        <= 1'b0;
       wrap_index_r     <= '0;
@@ -438,8 +452,9 @@ module cdm_trk_read
         end
       end
       cand_valid_r <= pass_r;
-      cand_ok_r     <= previous_empty_r && occupied_r && (bin_now != '0) &&
-                       (candidate_span <= guard_bins_r + 1'b1);
+      cand_ok_r <= previous_empty_r && occupied_r &&
+          ((TOTAL_W + SHARE_LOG2)'(bin_now) << SHARE_LOG2 >= (TOTAL_W + SHARE_LOG2)'(total_r)) &&
+          (candidate_span <= guard_bins_r + 1'b1);
       cand_index_r <= index_r;
       cand_before_r <= before_r;
 
@@ -458,29 +473,36 @@ module cdm_trk_read
       fold_ok_r <= diff_ok_r;
       fold_index_r <= diff_index_r;
       fold_r <= (diff_r >= half_cross_r) ? diff_r - period_cross_r : diff_r;
+      fold_count_r <= diff_r >= half_cross_r;
       wrap_valid_r <= fold_valid_r;
       wrap_ok_r <= fold_ok_r;
       wrap_index_r <= fold_index_r;
       if (fold_r >= half_cross_r) begin
-        wrap_r <= fold_r - period_cross_r;
+        wrap_r       <= fold_r - period_cross_r;
+        wrap_count_r <= $signed({2'b00, fold_count_r}) + 3'sd1;
       end else if (fold_r < -half_cross_r) begin
-        wrap_r <= fold_r + period_cross_r;
+        wrap_r       <= fold_r + period_cross_r;
+        wrap_count_r <= $signed({2'b00, fold_count_r}) - 3'sd1;
       end else begin
-        wrap_r <= fold_r;
+        wrap_r       <= fold_r;
+        wrap_count_r <= $signed({2'b00, fold_count_r});
       end
       dist_valid_r <= wrap_valid_r;
       dist_ok_r    <= wrap_ok_r;
       dist_index_r <= wrap_index_r;
       dist_r       <= wrap_r[CROSS_W-1] ? CROSS_W'(-wrap_r) : CROSS_W'(wrap_r);
+      dist_shift_r <= centre_periods_r - PERIOD_W'(wrap_count_r);
 
       // Anchored reading and nearest candidate
       if (dist_valid_r && dist_index_r == '0) begin
-        anchored_r <= dist_r;
+        anchored_r <= (dist_shift_r == '0) ? dist_r : '1;
       end
-      if (dist_valid_r && dist_ok_r && (!best_found_r || dist_r < best_r)) begin
+      if (dist_valid_r && (dist_ok_r || (dist_index_r == '0 && dist_shift_r != '0)) &&
+          (!best_found_r || dist_r < best_r)) begin
         best_found_r <= 1'b1;
         best_index_r <= dist_index_r;
         best_r       <= dist_r;
+        best_shift_r <= dist_shift_r;
       end
       pass_end_r <= dist_valid_r && (dist_index_r == BIN_INDEX_W'(BINS - 1));
     end
@@ -516,8 +538,12 @@ module cdm_trk_read
       o_reading.moves    <= '0;
       o_reading.centroid <= '0;
     end else begin
-      o_move   <= pass_end_r && wins && !i_restart;
-      o_offset <= $signed(PLACE_W'(32'(best_index_r) + 1) << bin_log2) - $signed(PLACE_W'(i_pre));
+      o_move <= pass_end_r && wins && !i_restart;
+      o_offset <= ((best_index_r == '0) ? '0 : $signed(
+          PLACE_W'(32'(best_index_r) + 1) << bin_log2
+      ) - $signed(
+          PLACE_W'(i_pre)
+      )) + (PLACE_W'(best_shift_r) <<< useful_log2);
       if (i_centroid.valid) begin
         o_reading.valid    <= 1'b1;
         o_reading.centroid <= i_centroid.value;
