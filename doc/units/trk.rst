@@ -533,19 +533,27 @@ between two profiles (the first move or a jump of the window) restarts it
 too and drops a waiting centroid, because the centroid follows the window
 several symbols sooner than the profiles do.
 
-A candidate is a bin b ≥ 1 that holds power after an empty bin b − 1, with
-power in some bin before it. Its reading wraps the bins before b to the end
-of the range. It fits the guard when the bins from b to the last occupied bin
+A candidate is a bin b ≥ 1 that holds at least 1/32 of the gathered power
+after an empty bin b − 1, with power in some bin before it. The share keeps
+a weak tap that the level lets through now and then from taking the anchor.
+Its reading wraps the bins before b to the end of the range. It fits the guard when the bins from b to the last occupied bin
 before it, counted around the wrap, number at most 3Ng·64/Nu + 2. With B_b
 the total of the bins before b, M the moment and S the total, the mean offset
 of the candidate in thirds is (M + Nu·B_b)/S and that of the anchored reading
-(bin 0) is M/S. The centroid in the same frame is
-C = (3c + Nu/2 − ⌊3Ng/2⌋ − a) mod Nu. The profile places the channel as a
-whole only modulo P, so each distance is taken modulo Nu into
-[−Nu/2, Nu/2). The distances are compared multiplied by S, so no divider is
-needed:
+(bin 0) is M/S. The centroid lies at 3c + Nu/2 − ⌊3Ng/2⌋ − a = q·Nu + C
+from the range start, with 0 ≤ C < Nu. The profile places the channel as a
+whole only modulo P, while the centroid places it absolutely, so each
+distance is taken modulo Nu into [−Nu/2, Nu/2) and the count of periods k_b
+that this removes is kept. The distances are compared multiplied by S, so no
+divider is needed:
 
-   D_b = \|(M + Nu·B_b − S·C) mod Nu·S\|,  D_0 = \|(M − S·C) mod Nu·S\|.
+   D_b = \|(M + Nu·B_b − S·C) mod Nu·S\|.
+
+The reading of bin b lies nearest the centroid when it is shifted by
+(q − k_b) whole periods. The anchored reading keeps its distance D_0 only
+when q − k_0 is 0. Otherwise it is itself a candidate, the whole channel
+being a period away from where the window has put it, and the anchored
+distance counts as infinite.
 
 S is first shifted down to 15 bits, and M and every B_b with it, so that each
 product is at most 16 by 16 bits. The true reading lies at a distance near 0
@@ -553,9 +561,11 @@ and a wrong one at min(s, 1 − s)·P, where s is the share of the power that
 crosses the wrap between them. The nearest fitting candidate moves the
 anchor when D_b + S·m < D_0, where m is ``i_tim_read_margin`` in thirds,
 3 per sample in 2K and 12 per sample in 8K. The range start then moves by
-(b + 1)·Nu/64 − (Nu/2 − ⌊3Ng/2⌋), which places the first tap of the chosen
-path inside the pre-range, and the Earlier rule of section 6.6 takes the
-anchor exactly to it at the next profile. Where no candidate fits, the held
+(b + 1)·Nu/64 − (Nu/2 − ⌊3Ng/2⌋) + (q − k_b)·Nu, which places the first
+tap of the chosen path inside the pre-range at its absolute delay, and the
+Earlier rule of section 6.6 takes the anchor exactly to it at the next
+profile. For bin 0 the range start moves by (q − k_0)·Nu alone. The timing
+loop then jumps the window onto the new extent (section 7.1). Where no candidate fits, the held
 taps allow a single reading and the check leaves the anchor alone.
 
 The status below is reported in ``trk_status_t``.
