@@ -22,6 +22,8 @@ FAST_DOPPLER_HZ = 180.0
 BIT_ERROR_FACTOR = 2.0
 BIT_ERROR_FLOOR = 1.0e-5
 
+TUNER_CENTRE = 0x800
+TUNER_DB_PER_LSB = 1.0 / 16.0
 LOCATE_SPAN = 64
 LOCATE_PIECE = 256
 MATCH_LEVEL = 0.5
@@ -81,13 +83,16 @@ def read_boundary(path, nu):
 
 
 def read_fading(path):
-    marks, spans, errors, clipped = [], [], [], None
+    marks, spans, errors, gains, clipped = [], [], [], [], None
     with open(path) as handle:
         for line in handle:
             fields = line.split()
             if not fields:
                 continue
-            if fields[0] in ("rise", "fall", "end"):
+            if fields[0] == "gain":
+                if fields[2].isdigit():
+                    gains.append((int(fields[1]), int(fields[2])))
+            elif fields[0] in ("rise", "fall", "end"):
                 marks.append((fields[0], float(fields[1])) + tuple(int(x) for x in fields[2:]))
             elif fields[0] == "span":
                 spans.append((int(fields[1]), int(fields[2])))
@@ -97,7 +102,18 @@ def read_fading(path):
                 clipped = int(fields[1])
     if not marks or marks[-1][0] != "end":
         raise RuntimeError("fading.txt holds no end mark")
-    return marks, spans, np.array(errors, dtype=np.int64), clipped
+    return marks, spans, np.array(errors, dtype=np.int64), gains, clipped
+
+
+def undo_tuner(samples, gains):
+    """ADC words divided by the tuner gain in use at each, the gain word
+    giving 1/16 dB per LSB about its centre. Sample n takes the word of the
+    last change recorded after n + 1 samples or fewer."""
+    level = np.ones(samples.size)
+    for (start, word), (end, _) in zip(gains, gains[1:] + [(samples.size + 1, 0)]):
+        gain = 10 ** ((word - TUNER_CENTRE) * TUNER_DB_PER_LSB / 20)
+        level[max(start - 1, 0):max(end - 1, 0)] = gain
+    return (samples - samples.mean()) / level + samples.mean()
 
 
 def lock_periods(marks):
@@ -204,7 +220,7 @@ def check(outdir, name, doppler_hz, reported, run_limit=None):
     receiver = rx.make_receiver(sidecar)
     nu, ng, period = receiver.nu, receiver.ng, receiver.period
     lead = sidecar.get("lead_samples", 0) or 0
-    marks, spans, block_errors, clipped = read_fading(os.path.join(outdir, "fading.txt"))
+    marks, spans, block_errors, gains, clipped = read_fading(os.path.join(outdir, "fading.txt"))
     windows, estimated, equalized = read_boundary(os.path.join(outdir, "boundary.txt"), nu)
 
     # The block's windows in the model's baseband
@@ -217,8 +233,9 @@ def check(outdir, name, doppler_hz, reported, run_limit=None):
     print(f"METRIC {name} model_windows {len(starts)} of {whole} located, offsets "
           f"{moves.min()} to {moves.max()} samples, {np.count_nonzero(np.diff(moves))} moves")
 
-    # Model decode at those windows
-    result = rx.decode_at_windows(receiver, samples, starts, lead)
+    # Model decode at those windows, with the tuner's steps undone
+    print(f"METRIC {name} tuner_steps {max(len(gains) - 1, 0)}")
+    result = rx.decode_at_windows(receiver, undo_tuner(samples, gains), starts, lead)
     decoded = result["decoded_bits"]
     first_bit = result["first_bit"]
     sent = tx.build_cells(config, int(result["symbols"][-1]) + 1)["bits"]

@@ -391,6 +391,19 @@ class cdm_doppler_test extends cdm_top_test;
     end
   endtask
 
+  // Every change of the tuner word that the ADC applies, with the number of
+  // samples converted so far, so that the model can undo the tuner's steps
+  local task automatic watch_gain();
+    logic [AGC_GAIN_W-1:0] word = 'x;
+    forever begin
+      @(posedge env.pins.clk);
+      if (env.adc_driver.tuner_word() !== word) begin
+        word = env.adc_driver.tuner_word();
+        $fwrite(fading_file, "gain %0d %0d\n", env.source.samples, word);
+      end
+    end
+  endtask
+
   local function void open_fading();
     boundary_file = $fopen({env.outdir, "/boundary.txt"}, "w");
     fading_file = $fopen({env.outdir, "/fading.txt"}, "w");
@@ -455,6 +468,7 @@ class cdm_doppler_test extends cdm_top_test;
     if (record_fading) begin
       fork
         watch_fading();
+        watch_gain();
       join_none
     end
     if (follow_doppler && fixed_class < 0) begin
