@@ -20,10 +20,12 @@ reset values unless the capture's sidecar names others. Lock comes after
 ``sync_confirm`` sync bytes at one bit position. The kept phase then
 flywheels through missed sync bytes with its packet counter and Forney
 contents, and once the counter is confirmed only the byte that it expects
-counts as a sync byte there. The hunt runs on at every other position, and
-sync is lost on the sync byte that confirms another position for the
-``sync_other``-th time, or on the packet that brings the run of packets with
-no sync byte to 4·``sync_hold``. Output starts at the first group start after
+counts as a sync byte there. The hunt runs on at every position, and sync
+is lost at the next kept byte after ``sync_other`` confirmations of another
+phase (sync bytes elsewhere whose entry has a run of ``sync_confirm`` and a
+confirmed counter), or on the 4·``sync_hold``-th miss in a row. A sync byte
+whose entry already holds the run gains sync again at once (outer decoder
+datasheet, section 3). Output starts at the first group start after
 the Forney fill once the packet counter is confirmed. Its channel estimate
 follows the channel estimator datasheet, with linear time interpolation over
 four symbols and then the 16-tap interpolator of the team's coefficient

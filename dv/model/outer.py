@@ -40,18 +40,18 @@ def rs_decode(codeword):
 # -----------------------------------------------------------------------------
 # Sync search
 # -----------------------------------------------------------------------------
-# Lock comes after sync_confirm sync bytes one packet apart at one bit
-# position. The kept phase then flywheels: a missed sync byte keeps the phase,
-# the packet counter and the Forney contents, and every packet leaves. Once the
-# packet counter is confirmed, only the byte that it expects (0xB8 at a group
-# start, 0x47 elsewhere) counts as a sync byte at the kept phase. The hunt runs
-# on at every other bit position, and sync is lost on the sync byte that
-# confirms one of them for the sync_other-th time (a run of
-# sync_confirm + sync_other - 1 sync bytes), or on the packet that brings the
-# count of packets with no sync byte to 4·sync_hold. The packet counter is
-# phased by the first 0xB8 and confirmed by the next one a group later, and
-# output begins at the first group start after the Forney deinterleaver has
-# filled.
+# The rules follow the outer decoder datasheet, section 3. The hunting entry of
+# each of the 1632 bit positions holds a run of consecutive sync bytes and a
+# packet counter, and it is stepped on every bit whether sync is held or not.
+# Sync is gained on the sync byte whose entry reaches a run of sync_confirm.
+# While it is held, the kept phase flywheels: only the byte that the kept
+# counter expects counts as a sync byte there, and sync is lost on 4·sync_hold
+# misses in a row, or at the next kept byte after sync_other confirmations of
+# another phase (a sync byte elsewhere whose entry has a run of sync_confirm
+# and a confirmed counter). The lost byte is not passed on, and a sync byte
+# whose entry already holds the run gains sync again at once. Output begins at
+# the first group start after the Forney fill once the kept counter is
+# confirmed.
 SYNC_CONFIRM = 3
 SYNC_OTHER = 3
 SYNC_HOLD = 0x80
@@ -72,10 +72,10 @@ def is_sync(value):
 
 
 class PacketCounter:
-    def __init__(self):
-        self.count = 0
-        self.phased = False
-        self.confirmed = False
+    def __init__(self, count=0, phased=False, confirmed=False):
+        self.count = count
+        self.phased = phased
+        self.confirmed = confirmed
 
     def step(self, value):
         if self.phased:
@@ -92,80 +92,89 @@ class PacketCounter:
         return value == (SYNC_BYTE_INVERTED if self.count == 0 else SYNC_BYTE)
 
 
-def find_lock(values, start, confirm):
-    # First byte start position, at or after start, that ends a run of
-    # max(confirm, 1) sync bytes one packet apart, all inside this pass
-    need = max(confirm, 1)
-    rows = (values.size - start) // PACKET_BITS
-    run = np.zeros(PACKET_BITS, dtype=np.int64)
-    for row in range(rows):
-        base = start + row * PACKET_BITS
-        run = np.where(is_sync(values[base:base + PACKET_BITS]), np.minimum(run + 1, 15), 0)
-        hits = np.flatnonzero(run == need)
-        if hits.size:
-            return base + int(hits[0])
-    return None
+class HuntingEntries:
+    # Run and packet counter of every bit position, stepped one packet row of
+    # 1632 positions at a time
+    def __init__(self):
+        self.run = np.zeros(PACKET_BITS, dtype=np.int64)
+        self.count = np.zeros(PACKET_BITS, dtype=np.int64)
+        self.phased = np.zeros(PACKET_BITS, dtype=bool)
+        self.confirmed = np.zeros(PACKET_BITS, dtype=bool)
+
+    def step(self, row):
+        sync = is_sync(row)
+        inverted = row == SYNC_BYTE_INVERTED
+        count = np.where(self.phased, (self.count + 1) % PACKETS_PER_GROUP, self.count)
+        rephase = inverted & ~self.confirmed
+        confirmed = np.where(rephase, self.phased & (count == 0), self.confirmed)
+        phased = self.phased | rephase
+        count = np.where(rephase, 0, count)
+        self.run = np.where(sync, np.minimum(self.run + 1, 15), 0)
+        self.count = np.where(sync, count, 0)
+        self.phased = sync & phased
+        self.confirmed = sync & confirmed
+        return sync
+
+    def counter(self, index):
+        return PacketCounter(int(self.count[index]), bool(self.phased[index]),
+                             bool(self.confirmed[index]))
 
 
 def lock_segments(values, confirm=SYNC_CONFIRM, other=SYNC_OTHER, hold=SYNC_HOLD):
     # Each lock as (lock position, packets held, first output codeword or None).
     # The packets held count the packet of a loss, which is not passed on.
     segments = []
-    start = 0
     need = max(confirm, 1)
-    other_run = need + max(other, 1) - 1
+    need_other = max(other, 1)
     hold_packets = max(hold, 1) * HOLD_UNIT
-    while True:
-        lock = find_lock(values, start, confirm)
-        if lock is None:
-            return segments
-        counter = PacketCounter()
-        for run in range(need - 1, -1, -1):
-            counter.step(values[lock - run * PACKET_BITS])
+    entries = HuntingEntries()
+    held = False
+    indices = np.arange(PACKET_BITS)
+    # The last row is padded with bytes that are no sync value
+    padded = np.concatenate([values, np.full(-values.size % PACKET_BITS, -1, dtype=np.int64)])
+    for row_start in range(0, padded.size, PACKET_BITS):
+        row = padded[row_start:row_start + PACKET_BITS]
+        sync = entries.step(row)
+        gains = sync & (entries.run >= need)
+        confirms = gains & entries.confirmed
+        search_from = 0
+        if held and row_start + kept >= values.size:
+            break
 
-        # Hunt at the other positions, with the runs that led to the lock
-        run = np.zeros(PACKET_BITS, dtype=np.int64)
-        for back in range(need - 1, -1, -1):
-            base = lock - back * PACKET_BITS - PACKET_BITS + 1
-            row = values[max(base, 0):base + PACKET_BITS]
-            if row.size == PACKET_BITS:
-                run = np.where(is_sync(row), np.minimum(run + 1, 15), 0)
-        run[-1] = 0
-
-        since_sync = 0
-        first = None
-        packet = 1
-        loss = None
-        while lock + packet * PACKET_BITS < values.size:
-            base = lock + (packet - 1) * PACKET_BITS + 1
-            row = values[base:base + PACKET_BITS]
-            run = np.where(is_sync(row), np.minimum(run + 1, 15), 0)
-            run[-1] = 0
-            hits = np.flatnonzero(run[:-1] >= other_run)
-            if hits.size:
-                loss = base + int(hits[0])
-                break
-
-            value = values[lock + packet * PACKET_BITS]
-            counter.step(value)
-            if counter.expected(value):
-                since_sync = 0
+        if held:
+            value = row[kept]
+            others += int(np.count_nonzero(confirms[:kept]))
+            lost = others >= need_other
+            if not lost:
+                counter.step(value)
+                misses = 0 if counter.expected(value) else misses + 1
+                lost = misses >= hold_packets
+            if lost:
+                segments.append((lock, packet, first))
+                held = False
+                search_from = kept + 1
             else:
-                since_sync += 1
-                if since_sync >= hold_packets:
-                    loss = lock + packet * PACKET_BITS
-                    break
-            if first is None and packet >= FORNEY_BRANCHES - 1 and counter.confirmed and \
-                    (counter.count - (FORNEY_BRANCHES - 1)) % PACKETS_PER_GROUP == 0:
-                first = packet - (FORNEY_BRANCHES - 1)
-            packet += 1
+                if first is None and packet >= FORNEY_BRANCHES - 1 and counter.confirmed and \
+                        (counter.count - (FORNEY_BRANCHES - 1)) % PACKETS_PER_GROUP == 0:
+                    first = packet - (FORNEY_BRANCHES - 1)
+                others += int(np.count_nonzero(confirms[kept + 1:]))
+                packet += 1
 
-        # Codeword n leaves at the sync byte of packet n + 11. A loss inside
-        # packet k stops the output before that packet's sync byte.
+        if not held:
+            hits = np.flatnonzero(gains & (indices >= search_from) &
+                                  (row_start + indices < values.size))
+            if hits.size:
+                kept = int(hits[0])
+                lock = row_start + kept
+                counter = entries.counter(kept)
+                held = True
+                others = int(np.count_nonzero(confirms[kept + 1:]))
+                misses = 0
+                first = None
+                packet = 1
+    if held:
         segments.append((lock, packet, first))
-        if loss is None:
-            return segments
-        start = loss + 8
+    return segments
 
 
 # -----------------------------------------------------------------------------

@@ -344,24 +344,42 @@ def test_outer_sync_rules():
     check(len(segments) == 2 and segments[0][1] == 41,
           f"an unexpected 0xB8 counted as a sync byte: {segments}")
 
-    # 600 bits cut from air packet 40 move the phase. The kept phase finds no
-    # sync byte, the hunt sees the new phase on every packet from 41 on, and
-    # sync is lost on its fifth sync byte (sync_confirm 3, sync_other 3), so
-    # inside air packet 45, packet 43 of the lock. Every packet that leaves
-    # at the old phase after the cut is flagged, five with sync_other 3 and
-    # ten with sync_other 8.
+    # 600 bits cut from the middle of air packet 40 move the phase. Packet 0
+    # of the new phase is air packet 41, and its first group start is air
+    # packet 45 (g = 4). By the events of the datasheet (section 3.4) the new
+    # phase is confirmed for the first time on packet k0 = max(g + 8, C - 1),
+    # for the O-th time on k0 + O - 1, sync is lost at the next kept byte and
+    # gained on packet k0 + O, and output resumes with the codeword of the
+    # group start n = g + 8 * ceil((k0 + O - g) / 8), whose sync byte is that
+    # of codeword 41 + n + 11.
     sent, bits, seed = _outer_bits(96, 0, cut=(40, 600))
-    for other, held, flagged in ((3, 43, 5), (8, 48, 10)):
-        segments = outer.lock_segments(outer.bytes_at_every_bit(bits), 3, other, 0x80)
-        check(len(segments) == 2 and segments[0][1] == held,
-              f"sync_other {other}: phase change not found when due: {segments}")
-        decoded = outer.decode_stream(bits, seed, 3, other, 0x80)
+    first_new, g, confirm = 41, 4, 3
+    for other in (3, 8):
+        k0 = max(g + 8, confirm - 1)
+        gain = k0 + other
+        n = g + 8 * -(-(gain - g) // 8)
+        # The new phase runs 600 bits ahead, so the kept byte that follows
+        # the O-th confirmation is in the same air packet
+        loss_packet = first_new + k0 + other - 1
+        segments = outer.lock_segments(outer.bytes_at_every_bit(bits), confirm, other, 0x80)
+        expected_lock = (first_new + gain) * outer.PACKET_BITS - 600
+        check(len(segments) == 2 and segments[0][1] == loss_packet - 2 and
+              segments[1][0] == expected_lock,
+              f"sync_other {other}: loss and gain not where due: {segments}, expected loss on "
+              f"air packet {loss_packet} and gain at bit {expected_lock}")
+        decoded = outer.decode_stream(bits, seed, confirm, other, 0x80)
         good = [packet for packet in decoded if not packet["error"]]
         sequences = _outer_sequences(sent, good)
+        # Codeword c lies in air packets c - 11 to c, so codewords 40 (cut in
+        # its last packet) up to the one completed before the lost kept byte
+        # leave flagged
+        flagged = loss_packet - 40
         check(len(decoded) - len(good) == flagged,
               f"sync_other {other}: {len(decoded) - len(good)} flagged, expected {flagged}")
-        check(sequences == list(range(16, 40)) + list(range(64, 85)),
-              f"sync_other {other}: packets around the phase change wrong: {sequences}")
+        resume = first_new + n + 11
+        check(sequences == list(range(16, 40)) + list(range(resume, 85)),
+              f"sync_other {other}: packets around the phase change wrong: {sequences}, "
+              f"expected a return at {resume}")
 
     # A lock on data bytes is never confirmed, so nothing leaves
     rng = np.random.default_rng(3)
