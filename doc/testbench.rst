@@ -1103,8 +1103,11 @@ from the transmitter and throw them away before the channel. Each gap in the
 stream may lack only codewords with a byte in the removed symbol, counted
 among the numbers between the correct packets on either side of it, because a
 flagged packet carries no trusted number. Past the last such codeword, at
-most sync_confirm + sync_other + 1 codewords (7 at the reset values) may fail
-to leave correct, which bounds the packets taken to find the new byte phase.
+most D − 11 codewords may fail to leave correct, where
+D = 26 + 8·⌈(O + max(0, C − 9)) / 8⌉ is the packet of the new phase by which
+its first codeword leaves (outer decoder datasheet, section 3.4), C being
+sync_confirm and O sync_other. This bounds the packets taken to find the new
+byte phase, 23 codewords at the reset values.
 A correct packet past the last such codeword must arrive. ``o_lock`` and the
 pilot phase are reported, not checked.
 

@@ -693,14 +693,19 @@ class cdm_switch_test extends cdm_top_test;
     check_flow(delivered_before);
   endtask
 
-  // The outer decoder loses the kept phase after sync_other confirmations of
-  // another phase, each of which takes a packet at that phase once the hunt
-  // has seen sync_confirm sync bytes there. The packet of the removed
-  // symbol's end adds one.
+  // After a slip the first codeword of the new phase that leaves correct
+  // leaves once packet D = 26 + 8·⌈(O + max(0, C − 9)) / 8⌉ of the new phase
+  // has arrived (outer decoder datasheet, section 3.4), and it is the
+  // codeword whose sync byte is packet n = D − 11 of the new phase at the
+  // latest. The codewords before it and past those of the removed symbol
+  // number at most n.
   protected function int unsigned phase_limit();
     int unsigned confirm = OUTER_CFG_RESET[OUTER_CFG_SYNC_CONFIRM_SHIFT+:4];
     int unsigned other = OUTER_SYNC_RESET[OUTER_SYNC_SYNC_OTHER_SHIFT+:4];
-    return confirm + other + 1;
+    int unsigned late = (confirm > 9) ? confirm - 9 : 0;
+    if (confirm == 0) confirm = 1;
+    if (other == 0) other = 1;
+    return 26 + 8 * ((other + late + 7) / 8) - 11;
   endfunction
 
   // Flat fade: no packet missing (the scoreboard and the flow), and no
