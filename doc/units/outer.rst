@@ -107,6 +107,11 @@ counts on every packet and is never corrected by a received byte, so a lost
 confirmation a 0xB8 at any other count phases the counter again, so a single
 0x47 corrupted into 0xB8 never reaches the output.
 
+While sync is held, a 0xB8 at the kept position that is not the expected byte
+(section 3.3) steps the hunting entry of that position as if its counter
+were not confirmed. A group phase that has moved while the bit position was
+kept is therefore phased and confirmed again in that entry.
+
 3.2 Gaining sync
 ----------------
 
@@ -145,13 +150,14 @@ and O = ``i_sync_other`` (0 acts as 1).
    Flush or reset                        At once
    ====================================  ===============================================================
 
-A confirmation of another phase is a sync byte, of either value, at a
-position other than the kept one, whose hunting entry after the step has a
-run of at least ``i_sync_confirm`` (0 acts as 1) and a confirmed packet
-counter. Every such sync byte while sync is held counts once, whatever its
-position. The count of confirmations and the count of misses restart at zero
-when sync is gained. Sync bytes at the kept position never count as
-confirmations, and confirmations never clear the count of misses.
+A confirmation of another phase is a sync byte, of either value, whose
+hunting entry after the step has a run of at least ``i_sync_confirm`` (0 acts
+as 1) and a confirmed packet counter, at a position other than the kept one,
+or at the kept position with a count that differs from the kept counter's
+after the step. Every such sync byte while sync is held counts once,
+whatever its position. The count of confirmations and the count of misses
+restart at zero when sync is gained, and confirmations never clear the
+count of misses.
 
 A bit with ``restart`` drops sync at once, restarts the search with that bit
 at position 0 and discards a partly received codeword. Because the search
@@ -206,13 +212,20 @@ phase follows every packet of the kept phase in the transmitted stream when
 bits are lost.
 
 A slip by a whole number of packets that is not a multiple of 8 keeps the
-bit position and moves only the group phase. The kept counter then sees the
-other sync value at two packets of eight, the entry of the kept position
-stays confirmed with the old count, and sync is neither lost nor
-re-phased, so the descrambler runs at the wrong group phase. A loss of
-fewer than 17 whole symbols never gives such a slip, because 1632 is a
-multiple of 17 and the bit count of one symbol is not, in every mode,
-constellation and rate.
+bit position and moves only the group phase. The entry of the kept position
+is then confirmed again with the new count (section 3.1), and the events of
+the table above fall at the same packets, except that sync is lost at the
+kept position itself and so is gained one packet later, at k0 + O + 1. For
+such a slip the bound is
+
+   D = 26 + 8 · ⌈(O + 1 + max(0, C − 9)) / 8⌉
+
+which is also 34 packets at the reset values. Codewords of the new phase
+that leave before the loss (those below k0 + O − 11) are correct for RS but
+descrambled at the old group phase, so they leave unflagged with a wrong
+payload. A loss of fewer than 17 whole symbols never gives such a slip,
+because 1632 is a multiple of 17 and the bit count of one symbol is not, in
+every mode, constellation and rate.
 
 3.5 Erased pairs
 ----------------
@@ -436,7 +449,8 @@ sync byte, a confirmed packet counter that only advances, output starting at a
 group start, a stage receiving a codeword only when idle, a
 constant error flag within a packet, a 0x47 output sync byte,
 ``delivering`` only with ``sync``, bounded counts of misses and
-confirmations, and a kept position that moves only while sync is not held.
+confirmations, no kept sync byte counted as another position, and a kept
+position that moves only while sync is not held.
 
 13. Verification
 ================
@@ -458,7 +472,7 @@ and in Verilator.
                        the bus, four stored and one partial, flush of a partial packet alone,
                        long flush of a full FIFO, random flushes of 1 to 4 clocks, reset in
                        mid-traffic
-   ``outer_stream``    Full unit on 2,090,729 bits in 18 segments: lock at all 8 group phases
+   ``outer_stream``    Full unit on 2,272,497 bits in 19 segments: lock at all 8 group phases
                        with ``i_sync_confirm`` of 1, 3 and 8 in turn, restarts after gaps that
                        are not multiples of 8 (once 126 packets with sync bytes still in
                        step), 150 packets hunted from a random bit with ``i_sync_confirm`` 1
@@ -474,7 +488,8 @@ and in Verilator.
                        sync bytes (sync lost at the twelfth miss), and one symbol removed
                        with no restart mark, 31,752 bits (8K 64-QAM rate 7/8) at
                        ``i_sync_confirm`` 3 and ``i_sync_other`` 3, and 1,512 bits (2K QPSK
-                       rate 1/2) at 10 and 5. The model runs the search on every bit
+                       rate 1/2) at 10 and 5, and three whole packets (group phase moved,
+                       bit position kept) at 3 and 3. The model runs the search on every bit
                        position by the rules of section 3. Every packet is compared with the
                        model, and after each slip the first packet of the new phase is checked
                        against the bound of section 3.4. ``delivering`` must never be high
@@ -495,16 +510,17 @@ random initial values, which gave the same figures.
                                                              stopped sink, 1 of 1 at a full FIFO
    ``outer_pfifo``     Packets equal to the flush model      347 delivered (seed 1), 61 partial
                                                              packets lost in 728 flush clocks
-   ``outer_stream``    Packets equal to the model            839 received, 0 mismatches,
+   ``outer_stream``    Packets equal to the model            918 received, 0 mismatches,
                                                              0 unflagged wrong
-   ``outer_stream``    First packet of the new phase after   18 (8K, bound 23), 22 (2K, bound 23)
-                       a slip, counted from packet 0
+   ``outer_stream``    First packet of the new phase after   18 (8K, bound 23), 22 (2K, bound 23),
+                       a slip, counted from packet 0         16 (3 packets, bound 23)
    ``outer_stream``    Transmitted packets missing around    49 (8K, 19.5 in the symbol),
-                       a slip                                35 (2K, 0.9 in the symbol)
+                       a slip                                35 (2K, 0.9 in the symbol),
+                                                             30 (3 packets)
    ``outer_stream``    Packets lost at the flush             0, the bus packet and 2 stored
                                                              packets delivered
    ``outer_stream``    Packets lost at the reset             3, the bus packet included
    ``outer_stream``    Counters after the flush              Equal to the model
-   ``outer_stream``    Rises of ``delivering``, clocks with  21, 0
+   ``outer_stream``    Rises of ``delivering``, clocks with  23, 0
                        it high without ``sync``
    ==================  ====================================  ===================================

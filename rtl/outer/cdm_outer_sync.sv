@@ -68,18 +68,21 @@ module cdm_outer_sync
   // The search runs on every bit, also while sync is held. The first pass
   // after a restart reads stale entries, so they count as empty until the
   // position counter wraps once.
-  logic                    locked_r;
-  logic                    locked_nxt;
-  logic [PACKET_BIT_W-1:0] position_r;
-  logic [PACKET_BIT_W-1:0] position_nxt;
-  logic                    first_pass_r;
-  logic                    first_pass_nxt;
-  logic                    hunt_restart;
-  logic                    hunting;
-  logic                    lose_lock;
-  logic                    gain_lock;
-  logic                    track;
-  logic                    sync_slot;
+  logic                            locked_r;
+  logic                            locked_nxt;
+  logic         [PACKET_BIT_W-1:0] position_r;
+  logic         [PACKET_BIT_W-1:0] position_nxt;
+  logic                            first_pass_r;
+  logic                            first_pass_nxt;
+  logic                            hunt_restart;
+  logic                            hunting;
+  logic                            lose_lock;
+  logic                            gain_lock;
+  logic                            track;
+  logic                            sync_slot;
+  logic                            expected;
+  group_state_t                    group_r;
+  group_state_t                    group_nxt;
 
   assign hunting      = i_bit_valid;
   assign hunt_restart = i_bit_valid && i_bit.restart;
@@ -121,6 +124,8 @@ module cdm_outer_sync
   logic                           visit_fresh_r;
   logic                           visit_free_r;
   logic                           visit_other_r;
+  logic                           visit_kept_r;
+  logic                           visit_misplaced_r;
   logic        [PACKET_BIT_W-1:0] visit_addr;
   logic                           visit_fresh;
   hunt_entry_t                    entry_read;
@@ -134,21 +139,25 @@ module cdm_outer_sync
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      visit_r          <= 1'b0;
-      visit_addr_r     <= '0;
-      visit_sync_r     <= 1'b0;
-      visit_inverted_r <= 1'b0;
-      visit_fresh_r    <= 1'b0;
-      visit_free_r     <= 1'b0;
-      visit_other_r    <= 1'b0;
+      visit_r           <= 1'b0;
+      visit_addr_r      <= '0;
+      visit_sync_r      <= 1'b0;
+      visit_inverted_r  <= 1'b0;
+      visit_fresh_r     <= 1'b0;
+      visit_free_r      <= 1'b0;
+      visit_other_r     <= 1'b0;
+      visit_kept_r      <= 1'b0;
+      visit_misplaced_r <= 1'b0;
     end else begin
-      visit_r          <= hunting;
-      visit_addr_r     <= visit_addr;
-      visit_sync_r     <= is_sync && !(visit_fresh && visit_addr < PACKET_BIT_W'(7));
-      visit_inverted_r <= is_inverted;
-      visit_fresh_r    <= visit_fresh;
-      visit_free_r     <= !locked_r || i_bit.restart;
-      visit_other_r    <= track && !sync_slot;
+      visit_r           <= hunting;
+      visit_addr_r      <= visit_addr;
+      visit_sync_r      <= is_sync && !(visit_fresh && visit_addr < PACKET_BIT_W'(7));
+      visit_inverted_r  <= is_inverted;
+      visit_fresh_r     <= visit_fresh;
+      visit_free_r      <= !locked_r || i_bit.restart;
+      visit_other_r     <= track && !sync_slot;
+      visit_kept_r      <= track && sync_slot;
+      visit_misplaced_r <= track && sync_slot && is_inverted && !expected;
     end
   end
 
@@ -169,47 +178,56 @@ module cdm_outer_sync
   assign entry_read = hunt_entry_t'(entry_rdata);
   assign entry_old  = visit_fresh_r ? '0 : entry_read;
 
+  // A 0xB8 off the kept group start steps the kept position's entry as if
+  // it were not confirmed, so a group phase that has moved is found again.
+  group_state_t entry_group;
+
+  always_comb begin
+    entry_group = entry_old.group;
+    if (visit_misplaced_r) begin
+      entry_group.confirmed = 1'b0;
+    end
+  end
+
   always_comb begin
     entry_new = '0;
     if (visit_sync_r) begin
       entry_new.run   = (32'(entry_old.run) == RUN_MAX) ? entry_old.run : entry_old.run + 1'b1;
-      entry_new.group = group_step(entry_old.group, visit_inverted_r);
+      entry_new.group = group_step(entry_group, visit_inverted_r);
     end
   end
 
   // Lock on the sync byte that completes the confirmation run, and count the
-  // same event at any other position while sync is held
+  // same event at any other phase while sync is held
   logic [3:0] confirm_limit;
   logic       confirmed_run;
   logic       other_confirm;
 
   assign confirm_limit = (i_sync_confirm == '0) ? 4'd1 : i_sync_confirm;
   assign confirmed_run = visit_r && visit_sync_r && (entry_new.run >= confirm_limit);
-  assign gain_lock     = confirmed_run && visit_free_r;
-  assign other_confirm = confirmed_run && visit_other_r && entry_new.group.confirmed;
+  assign gain_lock = confirmed_run && visit_free_r;
+  assign other_confirm = confirmed_run && entry_new.group.confirmed
+      && (visit_other_r || (visit_kept_r && (entry_new.group.count != group_r.count)));
 
   // ---------------------------------------------------------------------------
   // Held sync
   // ---------------------------------------------------------------------------
-  logic         [PACKET_BIT_W-1:0] packet_bit_r;
-  logic         [PACKET_BIT_W-1:0] packet_bit_nxt;
-  logic         [      HOLD_W-1:0] miss_r;
-  logic         [      HOLD_W-1:0] miss_nxt;
-  logic         [      HOLD_W-1:0] hold_limit;
-  logic         [     OTHER_W-1:0] other_r;
-  logic         [     OTHER_W-1:0] other_limit;
-  group_state_t                    group_r;
-  group_state_t                    group_nxt;
-  logic                            byte_done;
-  logic                            expect_inverted;
-  logic                            expected;
-  logic                            hold_lost;
-  logic                            other_lost;
-  logic                            byte_valid_nxt;
-  logic                            byte_first_nxt;
-  logic                            byte_erase_nxt;
-  logic                            lock_start_nxt;
-  logic         [             7:0] byte_nxt;
+  logic [PACKET_BIT_W-1:0] packet_bit_r;
+  logic [PACKET_BIT_W-1:0] packet_bit_nxt;
+  logic [      HOLD_W-1:0] miss_r;
+  logic [      HOLD_W-1:0] miss_nxt;
+  logic [      HOLD_W-1:0] hold_limit;
+  logic [     OTHER_W-1:0] other_r;
+  logic [     OTHER_W-1:0] other_limit;
+  logic                    byte_done;
+  logic                    expect_inverted;
+  logic                    hold_lost;
+  logic                    other_lost;
+  logic                    byte_valid_nxt;
+  logic                    byte_first_nxt;
+  logic                    byte_erase_nxt;
+  logic                    lock_start_nxt;
+  logic [             7:0] byte_nxt;
 
   assign hold_limit  = (i_sync_hold == '0) ? HOLD_W'(1 << HOLD_LSB_W) : {i_sync_hold, HOLD_LSB_W'(0)};
   assign other_limit = (i_sync_other == '0) ? OTHER_W'(1) : i_sync_other;

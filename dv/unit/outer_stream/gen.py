@@ -95,7 +95,8 @@ def main():
     # follows the noise burst without a gap, so only its restart mark can
     # lose sync. At a hold of 12 packets a burst of 20 loses sync, although
     # two of its kept-position bytes are the sync value not expected there.
-    # A symbol is then removed from the stream with no restart mark.
+    # A symbol is then removed from the stream with no restart mark, and then
+    # three whole packets, which keeps the bit position and moves the group.
     wrong_sync = (2, 8)
     for kind, spans, hold, removed, confirm, other in (
             ("erased sync bytes", [(20, 40, True, "zeros")], HOLD_RESET, 0, 3, OTHER_RESET),
@@ -103,7 +104,8 @@ def main():
             ("restart in step", [], HOLD_RESET, 0, 3, OTHER_RESET),
             ("hold lost", [(30, 50, False, "noise")], 3, 0, 3, OTHER_RESET),
             ("slip 8K", [], HOLD_RESET, SLIP_BITS[0], 3, OTHER_RESET),
-            ("slip 2K", [], HOLD_RESET, SLIP_BITS[1], 10, 5)):
+            ("slip 2K", [], HOLD_RESET, SLIP_BITS[1], 10, 5),
+            ("slip of 3 packets", [], HOLD_RESET, 3 * ref.PACKET_BITS, 3, OTHER_RESET)):
         if kind == "restart in step":
             start = segments[-1]["end"]
             packet = -(-start // ref.PACKET_BITS)
@@ -257,7 +259,9 @@ def main():
             packet_zero = -(-(segment["start"] + cut + count) // ref.PACKET_BITS)
             confirm_limit = max(segment["confirm"], 1)
             other_limit = max(segment["other"], 1)
-            first_bound = 15 + 8 * -(-(other_limit + max(0, confirm_limit - 9)) // ref.GROUP)
+            # A slip of whole packets gains sync one packet later
+            whole = 1 if count % ref.PACKET_BITS == 0 else 0
+            first_bound = 15 + 8 * -(-(other_limit + whole + max(0, confirm_limit - 9)) // ref.GROUP)
             entry["slip"] = {"packet_zero": packet_zero, "first_bound": first_bound}
         expected.append(entry)
         print(f"segment {number} ({segment['kind']}): lock at packet {lock}, "
@@ -278,7 +282,7 @@ def main():
     assert [p["index"] for p in burst] == list(range(burst[0]["index"], burst[-1]["index"] + 1))
     assert any(p["fail"] for p in burst), "the noise burst flagged no packet"
     assert by_kind["hold lost"]["lost"][0], "the hold did not lose sync"
-    for kind in ("slip 8K", "slip 2K"):
+    for kind in ("slip 8K", "slip 2K", "slip of 3 packets"):
         assert by_kind[kind]["lost"] == [True, False], f"{kind}: {by_kind[kind]['lost']}"
 
     (outdir / "stim.hex").write_text("".join(f"{f:02x}\n" for f in flags))

@@ -163,11 +163,13 @@ def find_locks(bits, confirm, other, hold):
         at_kept = held and n == kept_slot
 
         # Kept position: only the byte the counter expects is a sync byte
+        misplaced = False
         if at_kept:
             state = states[-1]
             if state[1]:
                 wanted = SYNC_INVERTED if state[2] == GROUP - 1 else SYNC
                 expected = values[n] == wanted
+                misplaced = values[n] == SYNC_INVERTED and not expected
             else:
                 expected = bool(sync[n])
             states.append(group_step(state, values[n] == SYNC_INVERTED))
@@ -181,6 +183,9 @@ def find_locks(bits, confirm, other, hold):
         # Search entry of this position
         hit = bool(sync[n]) and not (n < PACKET_BITS and position < 7)
         old = (0, EMPTY_GROUP) if n < PACKET_BITS else entries[position]
+        if misplaced:
+            # A 0xB8 off the kept group start meets the entry as unconfirmed
+            old = (old[0], (old[1][0], False, old[1][2]))
         if hit:
             new = (min(old[0] + 1, RUN_MAX), group_step(old[1], values[n] == SYNC_INVERTED))
         else:
@@ -195,7 +200,8 @@ def find_locks(bits, confirm, other, hold):
             states = [new[1]]
             misses = 0
             others = 0
-        elif run_reached and held_before and not at_kept and new[1][1]:
+        elif run_reached and held_before and new[1][1] and (
+                not at_kept or new[1][2] != states[-1][2]):
             others = min(others + 1, OTHER_MAX)
     if held:
         episodes.append((lock_bit, states, False))
