@@ -115,7 +115,6 @@ A unit may register it on the first beat.
    gain_step           1       First symbol after a held in-band step or a tuner change
    gain_ratio          16      New over old gain, 2^-14 per LSB, with gain_step
    gain_inverse        16      Old over new gain, 2^-14 per LSB, with gain_step
-   gain_erase          1       A tuner word change may reach this symbol, cells erased
    ==================  ======  ===============================================================
 
 The window generator sets ``sym_idx`` to ``seq`` modulo 4 with
@@ -128,10 +127,11 @@ TPS decoder can compare its frame position with the scattered-pilot phase.
 Because 68 is a multiple of 4, symbol parity is right from the pilot phase
 alone.
 
-The window generator sets the four gain fields from the front end. The channel
+The window generator sets the three gain fields from the front end. The channel
 estimator scales the pilots of the symbols on either side of a step by
-``gain_ratio`` or ``gain_inverse``, and the symbol demapper erases every data
-cell of a symbol with ``gain_erase``. A zero descriptor carries no step.
+``gain_ratio`` or ``gain_inverse``. A tuner word change reaches the FFT input
+in the guard, so the symbol after it is decoded like any other. A zero
+descriptor carries no step.
 
 Any unit that discards a symbol sets ``seq_break`` on the next symbol it
 passes on. A unit that receives a symbol whose ``seq`` is not one more than

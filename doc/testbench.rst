@@ -354,9 +354,7 @@ passes on (before its first full symbol) are skipped and counted, not failed.
 It aligns only on a symbol whose cells are not all zero, because the symbols
 before a valid estimate give one and the same pattern, and it expects a whole
 erased readout when the next symbol repeats the parity or changes the mode,
-as the demapper's readout rules give. Every pair of a symbol whose descriptor
-carries ``gain_erase`` is expected erased, and such a symbol is not used to
-align.
+as the demapper's readout rules give.
 
 When a test stops early it reports the beats and symbols seen on each
 boundary stream, the first silent one, and the status registers.

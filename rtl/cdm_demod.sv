@@ -300,7 +300,6 @@ module cdm_demod
       .i_gain_step    (gain_step),
       .i_gain_ratio   (gain_ratio),
       .i_gain_inverse (gain_inverse),
-      .i_tuner_step   (tuner_step),
       .o_win_valid    (win_valid),
       .o_win          (win),
       .o_win_desc     (win_desc),

@@ -159,7 +159,6 @@ package cdm_pkg;
     logic                  gain_step;       // first symbol at a new in-band gain
     logic [GAIN_RATIO_W-1:0] gain_ratio;    // new over old gain, 2^-14 per LSB
     logic [GAIN_RATIO_W-1:0] gain_inverse;  // old over new gain, 2^-14 per LSB
-    logic                  gain_erase;      // a tuner word change may reach the symbol
   } desc_t;
 
   localparam int unsigned DESC_W = $bits(desc_t);

@@ -219,8 +219,7 @@ below.
    est_valid           pilot_phase_ok and at least 7 classified symbols up to t + 3
    ==================  ============================================================================
 
-The gain fields of symbol t pass through unchanged, so the demapper sees
-``gain_erase`` on the symbol it marks.
+The gain fields of symbol t pass through unchanged.
 
 With a sequence starting after a flush, the phase is decided after symbol 3,
 so outputs from t = 1 carry ``pilot_phase_ok`` and outputs from t = 7 carry

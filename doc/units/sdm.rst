@@ -155,10 +155,7 @@ so D is within 1.23·10^-3 of the exact value, and 4·D·csi/64 within 0.020
 LSB for csi up to 255. The result equals the rounded exact value except where
 that value lies within 0.020 LSB of a half, and halves are rounded up. The
 worst error at the unit boundary is therefore one LSB. An erased cell gives
-soft 0 with the erase flag on every bit. Every cell of a symbol whose
-descriptor carries ``gain_erase`` is erased in the same way, because a tuner
-word change may have reached its window. Such symbols are not counted in
-``erased_count``.
+soft 0 with the erase flag on every bit.
 
 5. Bit deinterleaver
 ====================

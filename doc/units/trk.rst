@@ -79,7 +79,6 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_gain_step      in   logic                 Described gain step of the front end, one clock
    i_gain_ratio     in   [15:0]                Its ratio, new over old, Q2.14, with ``i_gain_step``
    i_gain_inverse   in   [15:0]                Its inverse, old over new, Q2.14, with ``i_gain_step``
-   i_tuner_step     in   logic                 Tuner word change after FILL, one clock
    i_tim_hold       in   [3:0]                 Profiles an extent edge is held, 0 turns the hold off
    i_tim_forget     in   [7:0]                 ``TIM_ANCHOR.forget``, profiles without the first path
                                                before the anchor moves later, 0 illegal
@@ -154,7 +153,6 @@ The descriptor is stamped at each window start as listed below.
    gain_step         1 on the first window after an ``i_gain_step`` pulse
    gain_ratio        ``i_gain_ratio`` of that pulse, with gain_step
    gain_inverse      ``i_gain_inverse`` of that pulse, with gain_step
-   gain_erase        1 on the first window after an ``i_tuner_step`` pulse
    ================  ========================================================
 
 The gain fields are 0 on every other window. A pulse in the clock of a

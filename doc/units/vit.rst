@@ -94,8 +94,7 @@ its first pair and carries ``restart`` on its first bit whether or not the
 pair had it.
 
 A pair with both ``erase_x`` and ``erase_y`` set carries no information,
-and the symbol demapper gives such pairs for every cell of a symbol with
-``gain_erase`` and for an erased readout. The decoder notes the first step of
+and the symbol demapper gives such pairs for an erased readout. The decoder notes the first step of
 each run of such pairs and the first clean step after it. A decoded bit
 carries ``near_erase`` from 64 steps (``ERASE_MARGIN``) before the first
 erased step through 64 steps after the first clean step, because a trace

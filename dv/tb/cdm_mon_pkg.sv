@@ -280,14 +280,6 @@ package cdm_mon_pkg;
         end else begin
           pair.erase_y = 1'b1;
         end
-        // A symbol that a tuner word change may have reached is erased whole
-        if (desc.gain_erase) begin
-          pair.blank   = 1'b1;
-          pair.erase_x = 1'b1;
-          pair.erase_y = 1'b1;
-          pair.soft_x  = '0;
-          pair.soft_y  = '0;
-        end
         expected.push_back(pair);
       end
       last_desc = desc;

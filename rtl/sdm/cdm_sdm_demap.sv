@@ -162,7 +162,7 @@ module cdm_sdm_demap
 
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
-      cell_erase_r        <= head_cell.erase || head_desc.gain_erase;
+      cell_erase_r        <= head_cell.erase;
       cell_symbol_first_r <= head_cell.first;
       cell_desc_r         <= head_desc;
       cell_z_r            <= head_cell.z;

@@ -24,7 +24,6 @@ module cdm_trk_win
     input  logic                           i_gain_step,
     input  logic        [GAIN_RATIO_W-1:0] i_gain_ratio,
     input  logic        [GAIN_RATIO_W-1:0] i_gain_inverse,
-    input  logic                           i_tuner_step,
     output logic                           o_win_valid,
     output win_beat_t                      o_win,
     output desc_t                          o_win_desc,
@@ -161,7 +160,6 @@ module cdm_trk_win
   logic                    step_pending_r;
   logic [GAIN_RATIO_W-1:0] ratio_pending_r;
   logic [GAIN_RATIO_W-1:0] inverse_pending_r;
-  logic                    erase_pending_r;
 
   // Gain events wait for the next window start
   always_ff @(posedge i_clk) begin
@@ -169,7 +167,6 @@ module cdm_trk_win
       step_pending_r    <= 1'b0;
       ratio_pending_r   <= '0;
       inverse_pending_r <= '0;
-      erase_pending_r   <= 1'b0;
     end else begin
       if (i_gain_step) begin
         step_pending_r    <= 1'b1;
@@ -177,11 +174,6 @@ module cdm_trk_win
         inverse_pending_r <= i_gain_inverse;
       end else if (window_start) begin
         step_pending_r <= 1'b0;
-      end
-      if (i_tuner_step) begin
-        erase_pending_r <= 1'b1;
-      end else if (window_start) begin
-        erase_pending_r <= 1'b0;
       end
     end
   end
@@ -213,7 +205,6 @@ module cdm_trk_win
         o_win_desc.gain_step      <= step_pending_r;
         o_win_desc.gain_ratio     <= step_pending_r ? ratio_pending_r : '0;
         o_win_desc.gain_inverse   <= step_pending_r ? inverse_pending_r : '0;
-        o_win_desc.gain_erase     <= erase_pending_r;
       end
     end
   end

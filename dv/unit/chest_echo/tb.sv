@@ -317,7 +317,6 @@ module tb;
         cell_desc.gain_step      <= (step_at != 0) && (symbol == step_at);
         cell_desc.gain_ratio     <= (symbol == step_at) ? GAIN_RATIO_W'(step_ratio) : '0;
         cell_desc.gain_inverse   <= (symbol == step_at) ? GAIN_RATIO_W'(step_inverse) : '0;
-        cell_desc.gain_erase     <= 1'b0;
         @(posedge clk);
         cell_valid <= 1'b0;
         repeat (CARRIER_SLOT - 1) @(posedge clk);

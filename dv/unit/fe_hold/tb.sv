@@ -10,6 +10,8 @@ module tb;
   localparam int unsigned PERIOD = NU + NU / 4;
   localparam int unsigned GAP_FIRST = NU + 1;
   localparam int unsigned GAP_END = NU + NU / 64 - 4;
+  localparam int TUNER_GAP_FIRST = NU - 11;
+  localparam int TUNER_GAP_LAST = NU + NU / 64 - 27;
   localparam int unsigned STEP_SPACING = 8;
   localparam real TARGET_RMS = 8.0 * 343.0;
   localparam int unsigned ADC_SLOT = 9;
@@ -312,6 +314,30 @@ module tb;
       .o_tuner_busy  (),
       .o_status      (agc_status)
   );
+
+  // Baseband samples since the last window start of the tuner AGC
+  int agc_since_window = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && agc_window) begin
+      agc_since_window <= 0;
+    end else if (rst_n && agc_bb_valid && agc_since_window >= 0) begin
+      agc_since_window <= agc_since_window + 1;
+    end
+  end
+
+  // A word after fill is given only in the gap after a window, so that its
+  // step reaches the FFT input in the guard and the next symbol is whole
+  always @(posedge clk) begin
+    if (rst_n && agc_update && agc_hold) begin
+      $display("tuner word given %0d samples after a window start", agc_since_window);
+      if (agc_since_window < TUNER_GAP_FIRST || agc_since_window > TUNER_GAP_LAST) begin
+        $error("tuner word given %0d samples after a window start, gap %0d to %0d",
+               agc_since_window, TUNER_GAP_FIRST, TUNER_GAP_LAST);
+        failures++;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && agc_update && agc_hold) tuner_updates <= tuner_updates + 1;

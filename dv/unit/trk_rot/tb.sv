@@ -67,7 +67,6 @@ module tb;
       .i_gain_step    (1'b0),
       .i_gain_ratio   ('0),
       .i_gain_inverse ('0),
-      .i_tuner_step   (1'b0),
       .i_tim_hold     ('0),
       .i_tim_forget   (8'd64),
       .o_win_valid    (win_valid),
