@@ -316,7 +316,8 @@ package cdm_fw_pkg;
       apb.write(TX_CFG, illegal, 4'hF, APB_ERROR);
       apb.read_expect(TX_CFG, tx_cfg, rw_mask(TX_CFG));
 
-      apb.write(CHEST_CFG, 32'(config_h.pilot_seed) << CHEST_CFG_PILOT_SEED_SHIFT);
+      apb.write(CHEST_CFG, (CHEST_CFG_RESET & ~CHEST_CFG_PILOT_SEED_MASK) |
+                           (32'(config_h.pilot_seed) << CHEST_CFG_PILOT_SEED_SHIFT));
       apb.write(ED_SEED, 32'(config_h.dispersal_seed) << ED_SEED_ED_SEED_SHIFT);
       apb.write(TPS_SYNC, 32'(config_h.tps_sync) << TPS_SYNC_TPS_SYNC_WORD_SHIFT);
       apb.write(ED_SEED, 32'h0, 4'hF, APB_ERROR);
