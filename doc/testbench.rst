@@ -677,8 +677,9 @@ unit-boundary streams to ``boundary.txt`` and a record of the run to
 and fall of ``o_lock`` (sampled 16 times a symbol) and one at the end, each
 with the symbol, the packets delivered and flagged, the bits checked and
 wrong at the decoded-bit checker (section 4.4), and the checker's alignment
-and position. The checker's spans and wrong bits, and the ADC samples
-clipped, follow at the end.
+and position. Each change of the tuner word that the ADC applies is written
+with the number of samples converted before it. The checker's spans and
+wrong bits, and the ADC samples clipped, follow at the end.
 
 ``fading_check.py`` locates every whole window of the W stream in the
 model's baseband of the ADC capture (the first by the whole window, the
@@ -691,6 +692,8 @@ capture with the model's own receiver at those windows, as listed below.
    ========================  ===================================================================
    Step                      Model
    ========================  ===================================================================
+   Tuner                     Each ADC word divided by the gain of the tuner word in use, 1/16 dB
+                             per LSB about 0x800, so that the tuner's steps are undone
    Carrier offset            Cyclic-prefix phase, integer search and continual-pilot rotation
                              over the whole capture
    Windows                   The block's start for each symbol it windowed, otherwise the
