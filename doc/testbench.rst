@@ -702,8 +702,9 @@ capture with the model's own receiver at those windows, as listed below.
    Pilot phase               From the transmitted symbol number
    Time interpolation        Linear over Ds = 4 on every third carrier, symbols with pilots on
                              both sides only
-   Extent and set            Shortest arc of the mean delay profile of the time-interpolated
-                             grid within 15 dB of its peak, the set by the reset thresholds
+   Extent and set            Taps of the mean delay profile of the time-interpolated grid within
+                             15 dB of its peak, read over Ng/2 ± Nu/6 of the nominal frame, the
+                             set by the reset thresholds
    Frequency interpolation   The team's coefficient set, rotated to the centre of the extent
    Equalizer and metrics     Y/H, CSI against the mean \|H\| of the capture, the demapper's
                              5-bit soft metrics

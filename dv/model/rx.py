@@ -507,23 +507,6 @@ class Receiver:
 # -----------------------------------------------------------------------------
 # Decode at given windows
 # -----------------------------------------------------------------------------
-def circular_extent(profile, level_db=EXTENT_LEVEL_DB):
-    """First and last tap of the shortest arc holding every tap within
-    level_db of the peak, first in (-Nu/2, Nu/2]."""
-    size = profile.size
-    taps = np.flatnonzero(profile >= profile.max() * 10 ** (-level_db / 10))
-    gaps = np.diff(np.concatenate([taps, [taps[0] + size]]))
-    widest = int(np.argmax(gaps))
-    first = int(taps[(widest + 1) % taps.size])
-    last = int(taps[widest])
-    if last < first:
-        last += size
-    if first > size // 2:
-        first -= size
-        last -= size
-    return first, last
-
-
 def viterbi_segments(pairs, erasures):
     """Viterbi decoding of a long stream in segments run side by side, each
     started from every state VITERBI_OVERLAP steps before it and traced back
@@ -618,12 +601,16 @@ def decode_at_windows(receiver, samples, starts, lead_samples=0):
     valid[3:symbols.size - 3] = True
 
     # Extent from the mean delay profile, then frequency interpolation. The
-    # profile is taken over the grid, whose delays repeat every Nu/3 samples
+    # profile is taken over the grid, whose delays repeat every Nu/3 samples,
+    # so it is read over Ng/2 +- Nu/6 of the nominal frame, where every path
+    # fits
     size = nu // 2
     profile = np.mean(np.abs(np.fft.ifft(estimate[valid], size, axis=1)) ** 2, axis=0)
-    first, last = circular_extent(profile)
     scale = nu / (INTERP_GRID * size)
-    first, last = int(np.floor(first * scale)), int(np.ceil(last * scale))
+    delays = np.arange(int(np.ceil((ng / 2 - nu / 6) / scale)), int((ng / 2 + nu / 6) / scale))
+    values = profile[delays % size]
+    above = delays[values >= values.max() * 10 ** (-EXTENT_LEVEL_DB / 10)]
+    first, last = int(np.floor(above[0] * scale)), int(np.ceil(above[-1] * scale))
     channel = receiver.frequency_interpolate(estimate, first, last)
     magnitude = np.abs(channel)
     equalized = carriers / np.where(magnitude > 0, channel, 1.0)
