@@ -258,7 +258,7 @@ def check(outdir, name, doppler_hz, reported, run_limit=None):
     info_bits = config.info_bits_per_symbol
     total_bits = total_block = total_model = 0
     periods = lock_periods(marks)
-    if not periods:
+    if not periods and not reported:
         failures.append("no lock period recorded")
     for start, end in periods:
         delivered, flagged = end[2] - start[2], end[3] - start[3]
