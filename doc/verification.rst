@@ -474,8 +474,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_8k_symbol_removed          1/2 and 8K 64-QAM 7/8: packets in order and none repeated, only
                                   codewords of the removed symbol missing, the new byte phase within
                                   the bound of the outer decoder datasheet, section 3.4
-   top_2k_flat_fade               A 20 dB flat fade of 10 symbols at 30 dB C/N while locked, no packet  Outer sync
-                                  missing, no restart
+   top_2k_flat_fade               A 20 dB flat fade of 10 symbols at 30 dB C/N while locked, no         Outer sync
+                                  packet missing, no restart
    top_2k_reading_*               A first path at −6, 0 and +6 dB switched on after lock 250, 461     X1
                                   and 512 samples ahead of another, and the first of three equal
                                   paths at 0, 250 and 500: EXTENT spans the true spread once the
@@ -1172,6 +1172,45 @@ in both 2K tests fits the Forney fill after the outer decoder lost sync
 (known issues, section 1.1). With the echo delay at 460 samples in place of
 461, top_2k_sfn_off never acquired before the 2K sub-bands of the integer
 search were widened (acquisition datasheet, section 6.1).
+
+The checks of the path switch class (testbench description, section 5) were
+then run on the tree that carried the registers of the centroid reading, the
+profile fit, the pilot phase run and the outer sync hold, but none of the
+designs behind them, with the firmware model writing the reset
+``phase_run`` beside the pilot seed. Each test ran alone through the runner
+of ``make test`` (``dv/run_tests.py`` with the test's name), seed 1, on a
+loaded machine. Times are wall times of the simulator. The removed symbol
+tests ran with a bound of 7 codewords past those of the removed symbol, before
+it was taken from the outer decoder datasheet (23).
+
+.. table:: Switch, removed symbol, fade and reading tests before the designs
+
+   =====================  ====================================================================  ======  ======
+   Test                   Figures                                                               Time s  Result
+   =====================  ====================================================================  ======  ======
+   top_2k_sfn_on          o_lock low 8.75 symbols, 6.06 of them with every window fitting, 5    424     Fails
+                          windows with the path outside, 29 packets lost, 118 packets in 40
+                          symbols against 146
+   top_2k_sfn_off         o_lock low 7.50 symbols with every window fitting, 29 packets lost,   285     Fails
+                          3 flagged outside the 12 symbols
+   top_2k_echo_ng_on      o_lock low 19.94 symbols, 6.44 of them with every window fitting,     469     Fails
+                          pilot phase lost, 36 flagged outside the 12 symbols, 66 packets lost
+   top_2k_pre_echo_on     Every window fits, o_lock high, no packet flagged or lost             384     Passes
+   top_2k_weak_echo_on    Every window fits, o_lock high, no packet flagged or lost             379     Passes
+   top_2k_symbol_removed  20 packets missing where the removed symbol carries 13 codewords,     424     Fails
+                          10 not correct past them, pilot phase lost, o_lock low 25.6 symbols
+   top_8k_symbol_removed  173 packets missing where the removed symbol carries 31 codewords,    1650    Fails
+                          125 not correct past them, pilot phase lost, o_lock low 9.4 symbols
+   top_2k_flat_fade       90 packets lost, o_lock low 24.9 symbols, no restart of acquisition   516     Fails
+                          or of the outer decoder
+   top_2k_reading_250_0   EXTENT.span 433 for paths 250 apart (P − 250 is 432), every window    561     Fails
+                          with a path outside, no packet after the switch
+   top_2k_reading_three   EXTENT.span 434 for paths 500 apart, every window with a path         359     Fails
+                          outside, no packet after the switch
+   =====================  ====================================================================  ======  ======
+
+The failures are those that the four design changes address. Neither 8K path
+switch test nor the other reading points were run with these checks.
 
 The first correct packet of top_2k_lorentz_2hz came 29.2 symbols after
 reset, inside its limit of 140. The reference receiver decoded 294 packets
