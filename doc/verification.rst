@@ -476,7 +476,7 @@ covers. Tests of units not in this release are kept in the plan.
                                   the bound of the outer decoder datasheet, section 3.4
    top_2k_flat_fade               A 20 dB flat fade of 10 symbols at 30 dB C/N while locked, no         Outer sync
                                   packet missing, no restart
-   top_2k_reading_*               A first path at −6, 0 and +6 dB switched on after lock 250, 461     X1
+   top_2k_reading_*               A first path at −6, 0 and +6 dB switched on after lock 250, 461      X1
                                   and 512 samples ahead of another, and the first of three equal
                                   paths at 0, 250 and 500: EXTENT spans the true spread once the
                                   centroid sums have gathered, every window fits, packets correct
