@@ -1207,6 +1207,9 @@ it was taken from the outer decoder datasheet (23).
                           with a path outside, no packet after the switch
    top_2k_reading_three   EXTENT.span 434 for paths 500 apart, every window with a path         359     Fails
                           outside, no packet after the switch
+   top_2k_reading_250_m6  EXTENT.span 433 for paths 250 apart and every window with the first   155     Fails
+                          path outside, while o_lock stays high and no packet is flagged, the
+                          path being 6 dB down at QPSK 1/2
    top_2k_reading_250_p6  EXTENT.span 435 for paths 250 apart, every window with a path         189     Fails
                           outside, no packet after the switch
    top_2k_reading_512_0   EXTENT.span 172 for paths 512 apart (P − 512 is 170), every window    253     Fails
@@ -1214,9 +1217,9 @@ it was taken from the outer decoder datasheet (23).
    =====================  ====================================================================  ======  ======
 
 The failures are those that the four design changes address. Neither 8K path
-switch test, nor top_2k_reading_250_m6, top_2k_reading_461_m6,
-top_2k_reading_461_0, top_2k_reading_461_p6, top_2k_reading_512_m6 and
-top_2k_reading_512_p6 were run with these checks. With the outer decoder
+switch test, nor top_2k_reading_461_m6, top_2k_reading_461_0,
+top_2k_reading_461_p6, top_2k_reading_512_m6 and top_2k_reading_512_p6 were
+run with these checks. With the outer decoder
 model of the outer decoder datasheet, section 3, ``make test-model`` passes,
 and tx_model_loopback and top_2k_stats, which decode their captures with it,
 pass too.
