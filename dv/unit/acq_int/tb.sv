@@ -43,6 +43,8 @@ module tb;
       .i_acq_margin   (8'd24),
       .i_acq_avg_log2 (4'd2),
       .i_int_ratio    (8'd32),
+      .i_read_log2    (4'd0),
+      .i_win_shift    ('0),
       .i_int_start    (int_start),
       .i_bin_valid    (bin_valid),
       .i_bin          (bin),
@@ -54,7 +56,10 @@ module tb;
       .o_frac_word    (frac_word),
       .o_int_valid    (int_valid),
       .o_int_word     (int_word),
-      .o_status       (status)
+      .o_status       (status),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_centroid     ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // ---------------------------------------------------------------------------

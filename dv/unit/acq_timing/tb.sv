@@ -52,6 +52,8 @@ module tb;
       .i_acq_margin   (margin),
       .i_acq_avg_log2 (avg_log2),
       .i_int_ratio    (8'd32),
+      .i_read_log2    (4'd0),
+      .i_win_shift    ('0),
       .i_int_start    (1'b0),
       .i_bin_valid    (1'b0),
       .i_bin          ('0),
@@ -63,7 +65,10 @@ module tb;
       .o_frac_word    (frac_word),
       .o_int_valid    (int_valid),
       .o_int_word     (int_word),
-      .o_status       (status)
+      .o_status       (status),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_centroid     ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // ---------------------------------------------------------------------------
