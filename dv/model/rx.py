@@ -630,7 +630,7 @@ def decode_at_windows(receiver, samples, starts, lead_samples=0):
     pairs, erasures = depuncture(np.concatenate(serial), config.rate)
     decoded = viterbi_segments(pairs, erasures)
     packets = decode_stream(decoded, config.dispersal_seed, receiver.sync_confirm,
-                            receiver.sync_miss)
+                            receiver.sync_other, receiver.sync_hold)
 
     # Equalized error against the transmitted cells, |H|^2 weighted
     sent = build_cells(config, int(symbols[-1]) + 1)["cells"][symbols]
