@@ -351,3 +351,93 @@ case beyond T8. The cases below were shown.
                    part of it reads as an earlier path, which the anchor     of the range never becomes the anchor (tracking           trk_profile (the same echo in 2K and 8K, and
                    then takes.                                               datasheet, section 6.6).                                  a first path on the wrap point).
    ====  ========  ========================================================  ========================================================  ============================================
+
+6. Review of the Profile Reading, Lock Meaning and Outer Sync
+============================================================
+
+The reading of the profile period, the meaning of timing lock and o_lock,
+the pilot phase decision and the outer sync rules were reviewed from the
+requirements and the changed plan by a reviewer who had no part in them.
+Each finding was checked by recomputing its case.
+
+.. table:: Findings on the profile reading, lock meaning and outer sync
+
+   ====  ========  ========================================================  ========================================================  ============================================
+   Row   Severity  Failing case                                              Fix                                                       Test
+   ====  ========  ========================================================  ========================================================  ============================================
+   X1    Serious   Three equal static paths at 0, 250 and 500 samples, 2K    The reading is chosen by centroid. The correlator         acq_reading and trk_reading (unit, spreads
+                   guard 1/4 (P = 682.7). Three readings of the profile fit  gathers the real part of its complex metric for the       of 250 samples, 0.9·Ng and Ng with the first
+                   the guard. The averaged correlator metric peaks at 250    locked mode and guard over 2^TIM_ANCHOR.read_log2         path from −6 to +6 dB, three equal paths,
+                   and its leading edge at 0.9 of the peak lies at 146, so   symbols and reports its centroid in the window frame.     one 8K case). top_2k_reading_* (top level,
+                   a check by the edge keeps the anchor on the middle path,  Tracking gathers the held taps over the same symbols,     first path switched on after lock).
+                   the first path sits 210 samples outside the span free of  compares the power-weighted mean delay of each candidate  top_2k_doppler_180.
+                   intersymbol interference and the interpolator rebuilds    reading with the centroid by cross products, and moves
+                   it a whole P away. Two Rayleigh paths 250 samples apart   the anchor when another reading is nearer by
+                   make the edge flip whenever the first path's average is   TIM_ANCHOR.read_margin (acquisition datasheet, section
+                   2.1 dB weaker.                                            5.1, tracking datasheet, section 6.7).
+   X2    Serious   2K guard 1/4, one path centred at 256, a 0 dB path        Timing lock from FILL on means that every tap above the   trk_profile (fit against the channel),
+                   switched on at +0.9·Ng arrives at 716.8, 205 samples      extent level of the latest profile lies inside the guard  ctrl_lock (fit in FILL, SYNC and LOCKED),
+                   past the guard. Until the window moves there is           span of its window (LOOP_STATUS.tim_fit). A fall of the   the lock state machine proof. top_2k_sfn_on,
+                   intersymbol interference, so lock must not be reported,   fit lowers o_lock in LOCKED until a profile fits again    top_8k_sfn_on, top_2k_sfn_off,
+                   yet a restart of the estimator and the outer decoder on   and restarts neither the estimator nor the outer decoder  top_2k_echo_ng_on, top_8k_echo_ng_on,
+                   that event loses packets that the outer code could still  (interface specification, sections 8.2 and 8.4, tracking  top_2k_pre_echo_on and top_2k_weak_echo_on
+                   deliver.                                                  datasheet, section 7.2).                                  (o_lock low only while a window does not
+                                                                                                                                       fit, and for at most 8 symbols).
+   X3    Serious   After a loss of signal a timeout re-phases the window     While no restart is marked, missed sync bytes keep the    outer_stream (unit, bursts, slips of a 2K
+                   with no restart mark and the kept byte phase is dead. A   byte phase, the packet counter and the Forney contents,   and an 8K symbol and of three packets, the
+                   random byte matches 0x47 or 0xB8 twice in 256, so a rule  and only the byte that the counter expects counts at the  hold, a restart). top_2k_symbol_removed,
+                   of clean misses holds the dead phase for about 850        kept phase. The search runs on while sync is held, and    top_8k_symbol_removed, top_2k_flat_fade.
+                   symbols in 8K 64-QAM 7/8, while a short rule drops sync   sync is lost on OUTER_SYNC.sync_other confirmations of
+                   in a long fade that the loops ride through and loses the  another phase, at a restart, or after
+                   packets of the new hunt and fill.                         4·OUTER_SYNC.sync_hold packets with no sync byte (outer
+                                                                             decoder datasheet, section 3).
+   X4    Serious   A 0 dB echo at Nu/4 switched on while locked gives |H|²   Raw sums are kept, and the decided phase is held through  chest_pilot_phase (unit, switch-on and
+                   of 4, 2, 0 and 2 on the four pilot offsets. With two      CHEST_CFG.phase_run disagreeing symbols in a row (4 at    switch-off at all four phases, a steady echo
+                   symbols of history from before the switch and two from    reset). Only the end of such a run raises                 at Nu/4, 20 dB gain steps, a true phase jump
+                   after it, the raw sums give 7.1 for the right phase and   pilot_phase_fail. The TPS frame position is checked       dropped after exactly phase_run symbols).
+                   8 for a wrong one, and a check that drops the phase on    against the phase by the same rule (channel estimator     tps_frames. top_2k_echo_ng_on,
+                   its first disagreement restarts the estimator.            datasheet, section 4.2, TPS datasheet).                   top_8k_echo_ng_on.
+   ====  ========  ========================================================  ========================================================  ============================================
+
+7. Findings of the Reception Work
+=================================
+
+The losses under Rayleigh fading were traced on the unit boundaries of the
+block against the floating-point model's decode of the same captures at the
+block's window positions (verification plan, section 4.6). The findings below
+came from those runs.
+
+.. table:: Findings of the reception work
+
+   ====  ========  ========================================================  ========================================================  ============================================
+   Row   Severity  Failing case                                              Fix                                                       Test
+   ====  ========  ========================================================  ========================================================  ============================================
+   Y1    Serious   top_2k_rayleigh_100, reset settings, seed 1. After the    The tuner word is given only in the gap after a window,   fe_hold (every tuner word after the fill
+                   estimate fill every tuner word change set an erase mark   so its step reaches the FFT input in the guard, and the   falls in the gap). top_2k_rayleigh_100 (604
+                   on the next window, and the demapper erased every cell    in-band gain takes out the measured step at the next      packets, none flagged, no decoded bit
+                   of that symbol. At 100 Hz the word moved every 8 to 32    window. The erase mark is removed from the descriptor     wrong), top_2k_agc_step.
+                   symbols and each erased symbol flagged 10 to 14 packets   and the demapper, and the symbol is decoded (front-end
+                   (182 of 604 in all), although the erased symbols had the  datasheet, section 4.7).
+                   MER of their neighbours.
+   Y2    Serious   top_2k_rayleigh_30_hold, seed 1, after Y1. The first      Not fixed. The proposed fix widens the set and its        top_2k_rayleigh_30_hold (known failure).
+                   path faded for longer than the extent hold (8 profiles),  centre at once but narrows them only after the narrower
+                   the extent fell from 250 to 1 to 3 samples and set 0 was  extent has been read for about 32 profiles in a row.
+                   centred on the second path. The 42 flagged packets of     Listed in the known issues.
+                   the run fall while the first path returned under the
+                   narrow set.
+   Y3    Serious   top_2k_rayleigh_30_hold. The window walks by +4 samples   Not traced. The suspect is the time interpolation across  top_2k_rayleigh_30_hold and its fading check
+                   every second symbol from symbol 90 to 120 and back by     a window move. Listed in the known issues.                (known failure).
+                   symbol 160. Over symbols 98 to 113 the block's equalized
+                   MER averages 14.3 dB and its estimate error −14.1 dB,
+                   while the model on the same windows gives 25 to 27 dB
+                   and −21 to −23 dB.
+   Y4    Medium    top_2k_doppler_180 after X1. The reading moves once to    Not traced. Listed in the known issues.                   top_2k_doppler_180 (known failure).
+                   the true first path and stays, lock is held 300 symbols,
+                   but 230 of 279 packets are flagged. Starts of the read
+                   range jump by about 85 samples while locked.
+   Y5    Minor     The outer flywheel after a removed symbol. Codewords      Not changed. The bound of the new phase is stated in the  outer_stream. top_2k_symbol_removed and
+                   that straddle the slip leave flagged, and the codewords   outer decoder datasheet, section 3.4. Keeping the Forney  top_8k_symbol_removed (known failures).
+                   of the new phase before the first group start after the   contents across the re-phasing would remove the loss and
+                   new phase is gained never leave, so an 8K symbol of 19.5  is not built.
+                   packets costs 49 packets in the unit test.
+   ====  ========  ========================================================  ========================================================  ============================================

@@ -343,7 +343,7 @@ The results below were measured with ``make test TESTS=ctrl_``, seed 1.
    ========================================  =============  ==========================================
    Figure                                    Test           Result
    ========================================  =============  ==========================================
-   APB transfers, bank transfers, partial    ``ctrl_regs``  6,848, 1,401, 188, 1,517
+   APB transfers, bank transfers, partial    ``ctrl_regs``  6,974, 1,423, 177, 1,546
    writes, PSLVERR answers
    Longest wait, silent bank                 ``ctrl_regs``  64 clocks
    Lock model mismatches over 411,097        ``ctrl_lock``  0, with 3,184 restarts
