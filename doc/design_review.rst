@@ -417,8 +417,10 @@ came from those runs.
                    on the next window, and the demapper erased every cell    in-band gain takes out the measured step at the next      packets, none flagged, no decoded bit
                    of that symbol. At 100 Hz the word moved every 8 to 32    window. The erase mark is removed from the descriptor     wrong), top_2k_agc_step.
                    symbols and each erased symbol flagged 10 to 14 packets   and the demapper, and the symbol is decoded (front-end
-                   (182 of 604 in all), although the erased symbols had the  datasheet, section 4.7).
-                   MER of their neighbours.
+                   (182 of 604 in all), although the erased symbols had the  datasheet, section 4.7). This replaces the erasure that
+                   MER of their neighbours.                                  U7 and U9 describe, and the outer sync flywheel of X3
+                                                                             replaces the excuse of U9, whose rule that fails a
+                                                                             codeword with more than 8 marked bytes stays.
    Y2    Serious   top_2k_rayleigh_30_hold, seed 1, after Y1. The first      Not fixed. The proposed fix widens the set and its        top_2k_rayleigh_30_hold (known failure).
                    path faded for longer than the extent hold (8 profiles),  centre at once but narrows them only after the narrower
                    the extent fell from 250 to 1 to 3 samples and set 0 was  extent has been read for about 32 profiles in a row.
