@@ -63,6 +63,22 @@ module tb;
   );
 
   // ---------------------------------------------------------------------------
+  // Gathered delays
+  // ---------------------------------------------------------------------------
+  // Every window sum added to the centroid sums lies in the frame of its symbol,
+  // Ng/2 - (Nu + Ng)/2 to Ng/2 + (Nu + Ng)/2 - 1 about the origin (2K, guard 1/4)
+  localparam int FRAME_LOW = 256 - 1280;
+  localparam int FRAME_HIGH = 256 + 1280 - 1;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_read.pos_valid_r &&
+        ((int'(u_dut.u_read.pos_r) < FRAME_LOW) || (int'(u_dut.u_read.pos_r) > FRAME_HIGH))) begin
+      $error("tb: delay %0d gathered outside the frame %0d to %0d", int'(u_dut.u_read.pos_r),
+             FRAME_LOW, FRAME_HIGH);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reports
   // ---------------------------------------------------------------------------
   string       outdir;
