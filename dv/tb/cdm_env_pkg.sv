@@ -370,8 +370,21 @@ package cdm_env_pkg;
     // -------------------------------------------------------------------------
     task automatic poll_state(output logic [2:0] state, output bit lock);
       firmware.lock_state(state, lock);
-      if (lock != (int'(state) == LOCK_STATE_LOCKED)) begin
+      if (lock && (int'(state) != LOCK_STATE_LOCKED)) begin
         fail($sformatf("LOCK_STATE.lock %0d in state %0d", lock, state));
+      end
+
+      // LOCKED keeps o_lock low only while the latest profile does not fit
+      if (!lock && (int'(state) == LOCK_STATE_LOCKED)) begin
+        logic [31:0] loop_status;
+        logic [ 2:0] state_again;
+        bit          lock_again;
+        firmware.read_register(LOOP_STATUS, loop_status);
+        firmware.lock_state(state_again, lock_again);
+        if (loop_status[LOOP_STATUS_TIM_FIT_SHIFT] && !lock_again &&
+            (int'(state_again) == LOCK_STATE_LOCKED)) begin
+          fail($sformatf("LOCK_STATE.lock 0 in state %0d with LOOP_STATUS.tim_fit 1", state));
+        end
       end
       if (pins.lock !== lock && state == last_state) begin
         fail($sformatf("o_lock %b while LOCK_STATE.lock reads %0d", pins.lock, lock));

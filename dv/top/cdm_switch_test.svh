@@ -736,6 +736,7 @@ class cdm_switch_test extends cdm_top_test;
   // true paths and not their reading modulo the profile period, every
   // placed window fits, and for READ_CHECK_SYMBOLS o_lock stays high and
   // every packet is correct and in sequence.
+  localparam int unsigned READ_LOG2 = 5;
   localparam real READ_MARGIN_SYMBOLS = 16.0;
   localparam real READ_CHECK_SYMBOLS = 24.0;
   localparam int unsigned SPAN_TOLERANCE = 8;
@@ -743,7 +744,7 @@ class cdm_switch_test extends cdm_top_test;
   protected task automatic check_reading();
     logic        [31:0] extent;
     logic        [31:0] reading_value;
-    int unsigned        read_log2 = TIM_ANCHOR_RESET[TIM_ANCHOR_READ_LOG2_SHIFT+:4];
+    int unsigned        read_log2 = READ_LOG2;
     real                settled = event_at + real'(1 << read_log2) + READ_MARGIN_SYMBOLS;
     real                low_symbols;
     int unsigned        unexcused;
@@ -833,6 +834,12 @@ class cdm_switch_test extends cdm_top_test;
     outer_restarts = 0;
 
     env.start();
+
+    // The reading check is off at reset, so the sweep turns it on
+    if (reading) begin
+      env.firmware.apb.write(TIM_ANCHOR, TIM_ANCHOR_RESET |
+                                         (32'(READ_LOG2) << TIM_ANCHOR_READ_LOG2_SHIFT));
+    end
     env.wait_lock(lock_symbols, locked);
     if (locked) begin
       apply_change();
