@@ -758,7 +758,10 @@ Over that many symbols the acquisition correlator gathers its centroid and
 tracking gathers the held taps of its profiles, and the anchor then moves to
 the reading of the period whose power-weighted mean delay lies nearest the
 centroid (tracking unit datasheet). A value of 0 turns the check off, and 9
-to 15 are illegal. ``TIM_ANCHOR.read_margin`` is the lead in mean delay by
+to 15 are illegal. The check is off at reset, because with it on at 2^5
+symbols a static 0 dB echo at 0.5 to 0.8 of the guard in 8K lost lock about
+22 symbols after first lock (known issues). Firmware turns it on by writing
+the field. ``TIM_ANCHOR.read_margin`` is the lead in mean delay by
 which another reading must be nearer the centroid than the anchored one
 before the anchor moves, in samples in 2K and in units of 4 samples in 8K.
 ``TIM_READING`` reports the last centroid in the window frame, in samples,

@@ -1188,8 +1188,9 @@ stream, at least floor(rate·L) − 2 packets from the fade on,
 ``o_lock`` and the pilot phase are reported, not checked.
 
 The reading sweep switches on a first path at delay 0 after lock, ahead of
-one or two unit paths. It waits 2^read_log2 symbols of ``TIM_ANCHOR`` at its
-reset value (32) and 16 more, so that the centroid sums have gathered, and
+one or two unit paths. The check is off at reset, so the test writes
+``TIM_ANCHOR.read_log2`` 5 once the firmware set-up is done. It waits those
+32 symbols and 16 more, so that the centroid sums have gathered, and
 then watches 24 symbols. It passes when ``EXTENT`` is valid and its span lies
 within 8 samples of the true spread, which tells the true reading from the
 one modulo the profile period P = Nu/3, when every window placed in those 24
