@@ -42,8 +42,13 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   from the continual pilots, sampling from the upper and lower pilot halves,
   and timing from the impulse-response profile read in the frame of the window
   that produced it over a range anchored on the earliest held path, with a
-  window jump when the paths leave the guard.
-- Channel estimator with four-symbol scattered-pilot phase detection, linear
+  window jump when the paths leave the guard. Timing lock from the estimate
+  fill on means that every path of the latest profile lies inside the guard
+  span, and its fall lowers o_lock without restarting the estimator or the
+  outer decoder. A check that chooses the reading of the profile period by the
+  correlator's centroid is built and off at reset.
+- Channel estimator with four-symbol scattered-pilot phase detection held
+  through a programmable run of disagreeing symbols, linear
   time interpolation of pilots brought to the gain of the output symbol, and a programmable frequency interpolator whose set and
   centre follow the measured channel extent.
 - One-tap equalizer with CSI, per-symbol and averaged MER in 1/256 dB,
@@ -57,8 +62,11 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
 - Symbol and bit deinterleavers, recursive soft metrics, depuncturer for
   rates 1/2 to 7/8 and a 64-state Viterbi decoder with a re-encoder for the
   channel bit error count.
-- Outer decoder with programmable sync search, Forney deinterleaver,
-  RS(204,188), descrambler and a 16-packet FIFO that drops whole packets.
+- Outer decoder with programmable sync search that keeps the byte phase, the
+  packet counter and the Forney contents through missed sync bytes until a
+  restart, another confirmed phase or a programmable run of packets,
+  Forney deinterleaver, RS(204,188), descrambler and a 16-packet FIFO that
+  drops whole packets.
 - APB4 control unit with register map, pilot position lists, configuration
   bus to the table banks, lock state machine with relock (also from SYNC)
   and retune, statistics windows and interrupts. The register header for software is
