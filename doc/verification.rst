@@ -681,7 +681,9 @@ a row's run at its first error, which already fails the test, so a killed row
 ends there and a surviving row runs whole. A copy that does not build is
 still found by the build check before the run, and a wall-clock time-out is
 still no kill. The proofs start first and the rows of the longest tests next,
-so that no long row starts at the end of the run.
+so that no long row starts at the end of the run. Each proof runs two of its
+partitions at a time (``eqy -j 2``), because one proof of many partitions,
+such as row 5, otherwise holds one core for the length of the whole step.
 
 A row's line moves when lines above it change. The runner then takes the
 one exact match of the old text within 200 lines of the recorded line, and

@@ -305,7 +305,9 @@ def run_row(row, args):
             return "no proof job"
         work = build / "eqy.eqy"
         work.write_text(job.read_text().replace("MUTANT_COPY", str(copy)))
-        code, out = step(["eqy", "-f", str(work), "-d", str(build / "eqy")])
+        # The partitions of a proof run two at a time, so that one long
+        # proof does not hold the end of the run on one core
+        code, out = step(["eqy", "-j", str(PROOF_JOBS), "-f", str(work), "-d", str(build / "eqy")])
         return "equivalent" if code == 0 else "not proved"
 
     rel_list = os.path.relpath(filelist, ROOT)
@@ -337,6 +339,7 @@ def run_row(row, args):
 # long row starts near the end. A killed row ends at its first error.
 TIMES = ROOT / "dv" / "test_times.txt"
 PROOF_SECONDS = 1000.0
+PROOF_JOBS = 2
 
 
 def test_times():
