@@ -295,6 +295,82 @@ lock (top_2k_guard_1_32 took 142 s of CPU against 109 s from its older
 time), so the figure is more likely low than high. A run of
 ``make test-long`` on eight idle cores must confirm it.
 
+2.5 Two-Core Run Time with Shared Builds
+----------------------------------------
+
+CI is to take 80 minutes or less on two cores, well inside the 100 minutes
+of section 2.1, so that the tests and mutant rows still to land fit. On the tree
+before the changes below, a clean-clone ``bash .ci/run`` with an empty
+``HOME`` held to two cores passed in 96.0 minutes: make test 32.6, make
+mutants 20.0, make formal 2.2 and make coverage 40.6 minutes. Four parts of
+that time bought no check:
+
+* ``make mutants`` ran the simulation of a killed row to its end after the
+  first error had already failed the test. Row 4 ran 10 s in the simulator,
+  and it now ends at its first error after 0.3 s.
+* ``make mutants`` ran a test's ``gen.py`` again for every row of the test.
+  It takes 16 s for ``fe_chain`` and 14 s for ``outer_stream``, which 11
+  simulated rows run.
+* ``make mutants`` ran the partitions of each proof one at a time, so the
+  proof of row 5, whose partitions took up to 8 minutes each, held one core
+  while the other ran out of rows.
+* ``make coverage`` made the two precompiled headers of every unit model,
+  13.6 s of the 25.6 s of CPU that the ``fe_chain`` model took to compile.
+
+The changes are given in section 6 and in the coverage datasheet, section 1.
+Every test, check, coverage figure and mutant row stays as it was.
+
+The steps were timed after the changes in clean clones of the tree with an
+empty ``HOME``, each held to two cores by ``taskset``. ``bash .ci/run`` ran
+make lint to make formal on one pair of cores. Its make coverage had not
+ended when the time for the measurement ran out, so make coverage was timed
+alone in a second clone on another pair of cores. Every top-level test
+stops on commit ``431ce66``, whose new check of ``CHEST_CFG`` answers the
+firmware's write of that register with PSLVERR, so the clones carried that
+commit reverted and nothing else. The machine was shared with other test
+runs at a load average of 45 to 64 on eight cores during make test and make
+coverage and of 6 to 22 during make mutants and make formal, so the wall
+times are upper bounds. Each step keeps both workers busy until its last
+test, so half its CPU time is a closer estimate of the run on two free
+cores. The results are listed below.
+
+.. table:: Steps of make ci on two cores before and after the changes
+
+   ================  ===========  ==========  ==========  ==========  ==============================================
+   Step              Before (min) After,      After,      Half the    Result after
+                                  wall (s)    CPU (s)     CPU (min)
+   ================  ===========  ==========  ==========  ==========  ==============================================
+   make lint         not given    16          9           0.1         Clean
+   make test         32.6         4295        3890        32.4        Model self-check 28 passed, then 84 passed
+   make elab         not given    0           0           0.0         Clean
+   make mutants      20.0         1272        2456        20.5        68 killed, 17 proved equivalent, 2 waived
+   make formal       2.2          95          161         1.3         Every proof passes
+   make coverage     40.6         2828        4798        40.0        49 passed, lines 8479 / 8588 (98.7 %),
+                                                                      branches 3960 / 4083 (97.0 %)
+   Sum of the steps  96.0         8506        11314       94.3
+   ================  ===========  ==========  ==========  ==========  ==============================================
+
+The 80 minutes are therefore not shown. By CPU time the run needs about 94
+minutes of two cores, against 96.0 minutes of wall time before, and CPU time
+taken on a loaded machine can be higher than on a free one. No CPU time of
+the run before the changes was recorded. The parts below were measured one
+by one.
+
+* Row 4 of ``fe_chain`` took 16.4 s of CPU alone before the change. After
+  it, eleven rows of ``fe_chain`` and ``outer_stream`` took 75.5 s together,
+  about 7 s each. 70 of the 87 rows are simulated, so the saving is at most
+  about 650 s. The equivalence proofs took 2,089 s of the 2,456 s of make
+  mutants, and row 73 alone 362 s, so the proofs now set that step.
+* The shared headers save about 13 s of CPU in each of the 25 unit builds
+  that use them, about 325 s. Four builds keep their own precompiled
+  header, and the ten smallest make none. The unit builds took 1,608 s of make coverage in
+  all, and the runs 3,070 s, of which top_2k_stats took 1,215 s,
+  top_2k_qpsk_echo 723 s and inner_ppm 501 s in Verilator. Compiling the
+  models at ``-O2`` in place of ``-Os`` did not shorten the run of
+  ``trk_timing`` (83.8 s of CPU with either).
+* make test took 3,890 s of CPU for its 84 runs. It is unchanged and is now
+  the largest step.
+
 3. Test Inputs
 ==============
 
