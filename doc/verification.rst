@@ -362,8 +362,9 @@ by one.
   about 650 s. The equivalence proofs took 2,089 s of the 2,456 s of make
   mutants, and row 73 alone 362 s, so the proofs now set that step.
 * The shared headers save about 13 s of CPU in each of the 25 unit builds
-  that use them, about 325 s. Four builds keep their own precompiled
-  header, and the ten smallest make none. The unit builds took 1,608 s of make coverage in
+  that use them, about 325 s. Three unit builds and the top-level build
+  keep their own precompiled header, and twelve small unit builds make
+  none. The unit builds took 1,608 s of make coverage in
   all, and the runs 3,070 s, of which top_2k_stats took 1,215 s,
   top_2k_qpsk_echo 723 s and inner_ppm 501 s in Verilator. Compiling the
   models at ``-O2`` in place of ``-Os`` did not shorten the run of
