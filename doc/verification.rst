@@ -324,12 +324,16 @@ The steps were timed after the changes in clean clones of the tree with an
 empty ``HOME``, each held to two cores by ``taskset``. ``bash .ci/run`` ran
 make lint to make formal on one pair of cores. Its make coverage had not
 ended when the time for the measurement ran out, so make coverage was timed
-alone in a second clone on another pair of cores. Every top-level test
+alone in two further clones on another pair of cores. The table gives the
+second of these runs, at a load average of 12 to 22. The first, at a load
+average of 45 to 64, took 2828 s of wall time and 4798 s of CPU with the
+same results. Every top-level test
 stops on commit ``431ce66``, whose new check of ``CHEST_CFG`` answers the
 firmware's write of that register with PSLVERR, so the clones carried that
 commit reverted and nothing else. The machine was shared with other test
 runs at a load average of 45 to 64 on eight cores during make test and make
-coverage and of 6 to 22 during make mutants and make formal, so the wall
+coverage and of 6 to 22 during make mutants, make formal and the second
+make coverage, so the wall
 times are upper bounds. Each step keeps both workers busy until its last
 test, so half its CPU time is a closer estimate of the run on two free
 cores. The results are listed below.
@@ -345,12 +349,12 @@ cores. The results are listed below.
    make elab         not given    0           0           0.0         Clean
    make mutants      20.0         1272        2456        20.5        68 killed, 17 proved equivalent, 2 waived
    make formal       2.2          95          161         1.3         Every proof passes
-   make coverage     40.6         2828        4798        40.0        49 passed, lines 8479 / 8588 (98.7 %),
+   make coverage     40.6         2334        4616        38.5        49 passed, lines 8479 / 8588 (98.7 %),
                                                                       branches 3960 / 4083 (97.0 %)
-   Sum of the steps  96.0         8506        11314       94.3
+   Sum of the steps  96.0         8012        11132       92.8
    ================  ===========  ==========  ==========  ==========  ==============================================
 
-The 80 minutes are therefore not shown. By CPU time the run needs about 94
+The 80 minutes are therefore not shown. By CPU time the run needs about 93
 minutes of two cores, against 96.0 minutes of wall time before, and CPU time
 taken on a loaded machine can be higher than on a free one. No CPU time of
 the run before the changes was recorded. The parts below were measured one
