@@ -327,14 +327,12 @@ ended when the time for the measurement ran out, so make coverage was timed
 alone in two further clones on another pair of cores. The table gives the
 second of these runs, at a load average of 12 to 22. The first, at a load
 average of 45 to 64, took 2828 s of wall time and 4798 s of CPU with the
-same results. Every top-level test
-stops on commit ``431ce66``, whose new check of ``CHEST_CFG`` answers the
-firmware's write of that register with PSLVERR, so the clones carried that
-commit reverted and nothing else. The machine was shared with other test
-runs at a load average of 45 to 64 on eight cores during make test and make
-coverage and of 6 to 22 during make mutants, make formal and the second
-make coverage, so the wall
-times are upper bounds. Each step keeps both workers busy until its last
+same results. Every top-level test stops on commit ``431ce66``, whose new
+check of ``CHEST_CFG`` answers the firmware's write of that register with
+PSLVERR, so the clones carried that commit reverted and nothing else. The
+machine was shared with other test runs at a load average of 45 to 64 on
+eight cores during make test and of 6 to 22 during make mutants and make
+formal, so the wall times are upper bounds. Each step keeps both workers busy until its last
 test, so half its CPU time is a closer estimate of the run on two free
 cores. The results are listed below.
 
@@ -368,7 +366,7 @@ by one.
 * The shared headers save about 13 s of CPU in each of the 25 unit builds
   that use them, about 325 s. Three unit builds and the top-level build
   keep their own precompiled header, and twelve small unit builds make
-  none. The unit builds took 1,608 s of make coverage in
+  none. In the first make coverage the unit builds took 1,608 s of CPU in
   all, and the runs 3,070 s, of which top_2k_stats took 1,215 s,
   top_2k_qpsk_echo 723 s and inner_ppm 501 s in Verilator. Compiling the
   models at ``-O2`` in place of ``-Os`` did not shorten the run of
