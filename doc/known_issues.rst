@@ -479,24 +479,24 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                band gain takes out what it leaves 8 windows later, so a tuner
                                                whose true step differs from the word leaves that difference
                                                undescribed for up to 8 symbols. The symbol after the change
-                                               is erased. A level change larger than 6 dB needs two tuner
-                                               moves 8 windows apart. The erasure by gain_erase is run by
-                                               top-level tests only, and no unit test of the demapper sets
-                                               it. The MER readouts of the equalizer count an erased symbol
-                                               like any other.
-   Level steps after fill                      Level steps of 6 dB after fill. With the level-step test of
-                                               the verification branch run against this design (2K QPSK 1/2,
+                                               is now decoded, not erased (design review, finding Y1), which
+                                               relies on the tuner applying a new word by the next ADC
+                                               sample, so that its step falls in the guard. A tuner that
+                                               applies the word later puts its step inside a window, and no
+                                               check would see it. The fe_hold check that every tuner word
+                                               after the fill falls in the gap sees only one tuner change, at
+                                               the first sample of the gap. A level change larger than 6 dB
+                                               needs two tuner moves 8 windows apart.
+   Level steps after fill                      Level steps of 6 dB after fill (top_2k_agc_step, 2K QPSK 1/2,
                                                30 dB C/N, the level 6 dB down in symbol 74 and back up in
-                                               symbol 104), the tuner word follows each step in one move
-                                               (0x804 to 0x863 and back to 0x803), no packet is wrong or
-                                               missing and the soft metrics match, but each tuner change
-                                               erases one symbol, which leaves 24 of 79 packets flagged. The
-                                               MER of the symbols 8 to 23 after each step dips 3.07 and 4.04
-                                               dB below its level before the step, against 1 dB allowed. The
-                                               log of that test's own run on the design without the hold
-                                               (read, not repeated here, and at another MER before the step)
-                                               shows dips of 2.57 and 1.50 dB, so the dip does not come from
-                                               the hold alone. Its cause was not found.
+                                               symbol 104). Before the symbol after a tuner change was
+                                               decoded, each change erased one symbol and left 24 of 79
+                                               packets flagged, and the MER of the symbols 8 to 23 after each
+                                               step dipped 3.07 and 4.04 dB below its level before the step,
+                                               against 1 dB allowed. In a copy of this tree with a per-symbol
+                                               monitor added, 79 packets were delivered with none flagged and
+                                               the MER stayed within 0.3 dB after both steps. The dip seen
+                                               earlier was not traced.
    Estimator                                   est_valid rises 7 symbols after the pilot-phase decision,
                                                because pilots received before it are not kept. The sets are
                                                now Nu/32, Nu/16, Nu/8 and Nu/4. Set 0 depends on the extent
@@ -560,11 +560,29 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Outer sync                                  Output waits for a second 0xB8 eight packets after the first,
                                                up to about 16 packets plus a group after lock. At low
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
+                                               While sync is held through missed sync bytes, a slip of whole
+                                               packets with no restart mark can let up to sync_other + 4
+                                               codewords (7 at reset) leave unflagged with the wrong
+                                               descrambling before sync is lost, because the packet counter
+                                               keeps its old phase (found by reasoning, not by a test). The
+                                               hold counts misses in a row, so a random expected byte, one in
+                                               256, restarts it and a dead phase lasts about 1,640 packets on
+                                               average rather than 4·sync_hold. Confirmations of another
+                                               phase are cleared only when sync is gained. The restart marks
+                                               were checked by reading the RTL, not by a test of each cause.
+                                               After a removed symbol the codewords of the new phase before
+                                               its first group start never leave, so more packets are missing
+                                               than the symbol carried (outer decoder datasheet, section 3.4,
+                                               design review Y5).
    Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols before
                                                acquisition restarts, as the interface specifies. A relock
-                                               that begins in SYNC now counts its step afresh, and a state
-                                               that keeps cycling restarts once the largest of TO_LOOP,
-                                               TO_FILL and TO_SYNC has passed. ctrl_lock ran on seed 1 only.
+                                               that begins in SYNC counts its step afresh, and a state that
+                                               keeps cycling restarts once the largest of TO_LOOP, TO_FILL
+                                               and TO_SYNC has passed. LOCKED now keeps o_lock low while the
+                                               latest profile does not fit the guard span and has no timeout
+                                               of its own, so a channel wider than the guard whose outer code
+                                               still holds stays in LOCKED with o_lock low until outer sync
+                                               is lost. ctrl_lock ran on seed 1 only.
    Statistics                                  Events count in the window in which their counter changes, so
                                                decoder latency moves packets into the next window. Reading
                                                the STAT registers across a window end mixes two windows. A
@@ -637,38 +655,29 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                0.5 dB or make it worse, so a remedy needs more taps or
                                                another rule at the edges. The split was made off-line from
                                                the boundary dump of make test-long.
-   Lock under Rayleigh fading                  Two causes of lost lock under Rayleigh fading were found and
-                                               removed. A tuner word change after FILL erases the symbol that
-                                               follows it, and at 64-QAM rate 2/3 in 2K that symbol spans
-                                               four sync bytes in a row, so outer sync fell. The outer
-                                               decoder now excuses missed sync bytes that carry near_erase
-                                               and fails a codeword with more than 8 such bytes (outer
-                                               decoder datasheet, sections 3 and 5, design review U9).
-                                               Without the codeword rule an 8K hold delivered four packets
-                                               decoded from an erased symbol as correct, because erased pairs
-                                               decode to zero bytes and an all-zero codeword is valid. Up to
-                                               24 misses in a row are excused, so a real loss of the signal
-                                               during erasures drops sync up to 24 packets later than
-                                               OUTER_CFG.sync_miss alone gives. Second, at 100 and 180 Hz in
-                                               2K the read range took the first path for a post-echo of the
-                                               second, and about a third of the decoded bits were wrong from
-                                               first lock (design review, finding U8). The anchor now waits
-                                               for the extent hold to gather. At 100 Hz lock then holds 300.1
-                                               symbols, but 178 of 604 packets are still flagged for a reason
-                                               not traced (top_2k_rayleigh_100 in section 1.2). At 180 Hz the
-                                               first path is still misread, because acquisition places it
-                                               ahead of the guard (First path read as a post-echo, below).
+   Lock under Rayleigh fading                  The erasure of the symbol after each tuner change caused the
+                                               flagged bursts of top_2k_rayleigh_100 and is removed (design
+                                               review Y1): 604 packets with none flagged and no decoded bit
+                                               wrong in the run of that change. Two further causes were found
+                                               and are not fixed. When the first path fades for longer than
+                                               the extent hold, the extent shrinks to one path and the
+                                               narrowest interpolator set is centred on the other, and the
+                                               packets of the symbols in which the first path returns are
+                                               flagged (Y2, top_2k_rayleigh_30_hold, 42 of 1,223 flagged). A
+                                               walk of the window by 4 samples every second symbol spoils the
+                                               estimate against the model on the same windows (Y3). The outer
+                                               decoder no longer excuses misses next to erased pairs, because
+                                               sync is kept through misses (design review X3), and it still
+                                               fails a codeword with more than 8 bytes from erased bits.
    First path read as a post-echo              The read range cannot tell a first path from a post-echo P
                                                later than it when the first path is below the level on every
                                                profile that the extent hold gathers after a restart, or when
                                                acquisition has placed the window with the first path ahead of
-                                               the guard. The window is then placed on the later path and the
-                                               first path adds intersymbol interference at its full power. At
-                                               180 Hz in 2K acquisition placed the window so and no lock came
-                                               (top_2k_doppler_180). Acquisition timing that finds the
-                                               earliest path through a fade, or a restart when the extent
-                                               reads longer than the spread of the paths at acquisition,
-                                               could remove this, and neither was tried.
+                                               the guard. The reading check by the correlator's centroid
+                                               (tracking datasheet, section 6.7) is built for this and moved
+                                               the anchor to the true first path in top_2k_doppler_180 and in
+                                               the trk_reading sweep, but it is off at reset (Reading check,
+                                               below).
    House rules in recent units                 A read of cdm_ctrl_gain, cdm_fe_gain and cdm_trk_anchor
                                                against the house rules found bare widths and bit-slice
                                                fields where named widths and a packed struct belong, the
@@ -695,4 +704,58 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                checks only clocks without a reset or clear, and
                                                top_2k_rayleigh_nyquist no longer fires it (make test with the
                                                test named in TESTS).
+   Reading check                               TIM_ANCHOR.read_log2 resets to 0, so the check is off. With it
+                                               at 5, top_8k_acq_echo_050 to _080 (a static 0 dB echo at 0.5
+                                               to 0.8 Ng in 8K) dropped o_lock 22 symbols after first lock
+                                               with 10,752 decoded bits wrong, and the same test passed with
+                                               the check off; the cause was not traced. The centroid carries
+                                               about 72 samples of data self-noise a symbol in 2K guard 1/4
+                                               (estimated, 20 samples measured over 32 symbols), tracking
+                                               compares at the first profile end after a centroid arrives, so
+                                               the two gathers line up only roughly, and tap weights are
+                                               scaled per profile to the previous peak, which skews the power
+                                               shares across a fade. Tap bins are 10.7 samples wide in 2K and
+                                               candidates need 1/32 of the gathered power. The sums stay
+                                               within 32 bits only while range positions stay within ±2·Nu/3,
+                                               and an 8K centroid plus W is not clipped. TIM_READING.moves
+                                               also clears at a timing report or integer word. The bit-serial
+                                               quotient of cdm_acq_read holds the worst synthesis path
+                                               (section 1.4).
+   Centroid frame                              cdm_acq_read skips the first position of every frame after the
+                                               first, because the sample that ends a frame starts the next
+                                               one and is taken by neither, where the acquisition datasheet
+                                               (section 5.1) gives each frame every position from Ng/2 − (Nu
+                                               + Ng)/2 to Ng/2 + (Nu + Ng)/2 − 1. It was found by reading
+                                               while drawing mutant row 98 and is not fixed. The sample lies
+                                               half a period from the paths, so its weight is small.
+   Profile fit                                 LOOP_STATUS.tim_fit comes from the edges of each profile, so
+                                               o_lock stays high about 4 symbols (2K) after a path appears
+                                               outside the guard span. A path up to 2 samples past the guard
+                                               counts as fitting. A path faded below the level in the latest
+                                               profile is not judged. A path more than (P − Ng)/2 past the
+                                               guard end wraps round the read range and can read as inside
+                                               the span (later work on the read range).
+   Pilot phase run                             The raw sums are immune to a gain change only on a flat
+                                               channel. Under a 0 dB echo at Nu/4, a 20 dB step up gave runs
+                                               of up to 3 disagreeing symbols and a one-symbol 20 dB dip gave
+                                               4, which drops the phase at the reset phase_run (a one-off
+                                               run, not in the suite). A larger phase_run keeps a wrong phase
+                                               on the descriptors longer after a true phase change.
+   Fading check                                The model's decode takes the channel extent and the CSI mean
+                                               from the whole capture, assigns its packets to lock periods by
+                                               sequence number and does not undo ADC clipping. Its check.py
+                                               runs only after the simulation passes, so a failed simulation
+                                               prints no baseline.
+   Path switch checks                          The allowance of 4 symbols after the last window that does not
+                                               fit, for the profile latency, is the testbench's own figure,
+                                               because the specification gives none. A flagged packet is
+                                               numbered as the next in sequence, so the check that flagged
+                                               packets lie within 12 symbols of the switch is exact only when
+                                               no packet is missing. The reading sweep judges EXTENT.span
+                                               only, and prints EXTENT.centre and TIM_READING. The flat fade
+                                               test reports o_lock and the pilot phase without checking them.
+   New units read by their designers only      cdm_acq_read, cdm_trk_read and the changed cdm_outer_sync,
+                                               cdm_chest_phase, cdm_tps_frame, cdm_trk_profile and
+                                               cdm_ctrl_lock were read in full only by their designers, and
+                                               none was laid out.
    ==========================================  ==============================================================
