@@ -707,20 +707,20 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Reading check                               TIM_ANCHOR.read_log2 resets to 0, so the check is off. With it
                                                at 5, top_8k_acq_echo_050 to _080 (a static 0 dB echo at 0.5
                                                to 0.8 Ng in 8K) dropped o_lock 22 symbols after first lock
-                                               with 10,752 decoded bits wrong, and the same test passed with
-                                               the check off; the cause was not traced. The centroid carries
-                                               about 72 samples of data self-noise a symbol in 2K guard 1/4
-                                               (estimated, 20 samples measured over 32 symbols), tracking
-                                               compares at the first profile end after a centroid arrives, so
-                                               the two gathers line up only roughly, and tap weights are
-                                               scaled per profile to the previous peak, which skews the power
-                                               shares across a fade. Tap bins are 10.7 samples wide in 2K and
-                                               candidates need 1/32 of the gathered power. The sums stay
-                                               within 32 bits only while range positions stay within ±2·Nu/3,
-                                               and an 8K centroid plus W is not clipped. TIM_READING.moves
-                                               also clears at a timing report or integer word. The bit-serial
-                                               quotient of cdm_acq_read holds the worst synthesis path
-                                               (section 1.4).
+                                               (10,752 decoded bits wrong in _050), and top_8k_acq_echo_050
+                                               passed with the check off. The cause was not traced. The
+                                               centroid carries about 72 samples of data self-noise a symbol
+                                               in 2K guard 1/4 (estimated, 20 samples measured over 32
+                                               symbols), tracking compares at the first profile end after a
+                                               centroid arrives, so the two gathers line up only roughly, and
+                                               tap weights are scaled per profile to the previous peak, which
+                                               skews the power shares across a fade. Tap bins are 10.7
+                                               samples wide in 2K and candidates need 1/32 of the gathered
+                                               power. The sums stay within 32 bits only while range positions
+                                               stay within ±2·Nu/3, and an 8K centroid plus W is not clipped.
+                                               TIM_READING.moves also clears at a timing report or integer
+                                               word. The bit-serial quotient of cdm_acq_read holds the worst
+                                               synthesis path (section 1.4).
    Centroid frame                              cdm_acq_read skips the first position of every frame after the
                                                first, because the sample that ends a frame starts the next
                                                one and is taken by neither, where the acquisition datasheet
