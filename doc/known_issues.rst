@@ -49,32 +49,27 @@ The features below are built only in part.
                                                phase noise of 2 Hz linewidth (top_2k_lorentz_2hz,
                                                top_8k_lorentz_2hz) and is still withheld at 20 Hz
                                                (top_2k_phase_noise, reported only).
-   Window jump for a new path                  A profile whose edges leave the guard moves the window by the
-                                               whole error, up to Ng/2, and the read range of the profile is
-                                               now anchored on the earliest held path (tracking datasheet,
-                                               section 6.6), so a path switched on up to Ng after it reads as
-                                               a post-echo. LOCKED is now entered only once the outer decoder
-                                               delivers its first packet after sync (interface specification,
-                                               section 8.2), so every locked period carries the packet rate.
-                                               In top_2k_sfn_on (make test with the test named in TESTS)
-                                               o_lock falls 5.62 symbols after a 0 dB echo at 0.9·Ng is
-                                               switched on, with the three loop locks and the pilot phase
-                                               set, because outer sync is lost in the symbols decoded with
-                                               the estimate of the old channel. It returns 14.19 symbols
-                                               after the switch, within the 16 required, and the first packet
-                                               follows 0.06 symbols after the rise. Of the 8.6 symbols with
-                                               o_lock low, 29 packets (7.8 symbols of the stream) are not
-                                               delivered. The sync hunt, the confirmation of the packet
-                                               counter, the Forney fill of 11 packets and the wait for a
-                                               group start take about 5 of them (by reasoning) once the bits
-                                               are good again, and all of it is repeated although no bit was
-                                               lost. An outer decoder that keeps its byte phase, packet
-                                               counter and fill through a loss of sync without a restart bit
-                                               would remove most of that time. It is not built.
-                                               top_2k_sfn_off regains lock 11.69 symbols after the
-                                               switch-off, and its locked period from symbol 80.7 delivers
-                                               104 packets against the 103 required, from packet 280 on
-                                               with none missing.
+   Staying locked through a new path           The outer decoder now keeps its byte phase, packet counter and
+                                               Forney contents through missed sync bytes (outer decoder
+                                               datasheet, section 3), timing lock from FILL on means that
+                                               every path of the latest profile fits the guard span, whose
+                                               fall lowers o_lock without a restart (interface specification,
+                                               sections 8.2 and 8.4), and the pilot phase is held through
+                                               CHEST_CFG.phase_run disagreeing symbols (channel estimator
+                                               datasheet, section 4.2). In the run of make test-all on this
+                                               tree (section 1.4) top_2k_sfn_on lost no packet and flagged
+                                               its 29 only within 12 symbols of the switch, with o_lock low
+                                               4.12 symbols, and top_2k_flat_fade, top_2k_pre_echo_on and
+                                               top_2k_weak_echo_on passed. The path switch checks still fail
+                                               on the points listed in section 1.2: o_lock stays low about
+                                               0.06 symbols after the last window with a path outside the
+                                               guard span, some flagged packets fall later than 12 symbols
+                                               after the switch (6 in top_2k_sfn_off, 71 in
+                                               top_2k_echo_ng_on), and a removed symbol still costs packets
+                                               and, in 8K 64-QAM 7/8, let 8 packets leave unflagged and wrong
+                                               (known data corruption, section 1.5). The reading of the
+                                               profile period by the correlator's centroid is built (tracking
+                                               datasheet, section 6.7) and off at reset (section 1.5).
    MER readout against the true MER            The readouts remove the decision bias of each CSI class and the
                                                estimate noise of the active set (equalizer datasheet,
                                                sections 6.8 and 6.9). Through the 0 dB echo at 0.9·Ng in 2K
