@@ -552,23 +552,28 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                any sequence break. A payload that repeats the sync word in
                                                place can give frame sync 24 symbols off with no phase
                                                mismatch (review T8).
-   Outer sync                                  Output waits for a second 0xB8 eight packets after the first,
+   Outer sync                                  Known data corruption. While sync is held through missed sync
+                                               bytes, a slip of the decoded stream with no restart mark can
+                                               let packets leave unflagged with the wrong descrambling before
+                                               the new phase is taken, because the packet counter keeps its
+                                               old phase: top_8k_symbol_removed (one 8K 64-QAM 7/8 symbol
+                                               removed from the ADC stream while locked) delivered 8 such
+                                               packets, and the outer decoder datasheet's reasoning allows up
+                                               to sync_other + 4 codewords (7 at reset) for a slip of whole
+                                               packets. Flagging the packets of a kept position whose search
+                                               entry is being re-phased would remove it and is not built.
+                                               Output waits for a second 0xB8 eight packets after the first,
                                                up to about 16 packets plus a group after lock. At low
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
-                                               While sync is held through missed sync bytes, a slip of whole
-                                               packets with no restart mark can let up to sync_other + 4
-                                               codewords (7 at reset) leave unflagged with the wrong
-                                               descrambling before sync is lost, because the packet counter
-                                               keeps its old phase (found by reasoning, not by a test). The
-                                               hold counts misses in a row, so a random expected byte, one in
-                                               256, restarts it and a dead phase lasts about 1,640 packets on
-                                               average rather than 4·sync_hold. Confirmations of another
-                                               phase are cleared only when sync is gained. The restart marks
-                                               were checked by reading the RTL, not by a test of each cause.
-                                               After a removed symbol the codewords of the new phase before
-                                               its first group start never leave, so more packets are missing
-                                               than the symbol carried (outer decoder datasheet, section 3.4,
-                                               design review Y5).
+                                               The hold counts misses in a row, so a random expected byte,
+                                               one in 256, restarts it and a dead phase lasts about 1,640
+                                               packets on average rather than 4·sync_hold. Confirmations of
+                                               another phase are cleared only when sync is gained. The
+                                               restart marks were checked by reading the RTL, not by a test
+                                               of each cause. After a removed symbol the codewords of the new
+                                               phase before its first group start never leave, so more
+                                               packets are missing than the symbol carried (outer decoder
+                                               datasheet, section 3.4, design review Y5).
    Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols before
                                                acquisition restarts, as the interface specifies. A relock
                                                that begins in SYNC counts its step afresh, and a state that
