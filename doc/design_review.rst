@@ -442,4 +442,18 @@ came from those runs.
                    of the new phase before the first group start after the   contents across the re-phasing would remove the loss and
                    new phase is gained never leave, so an 8K symbol of 19.5  is not built.
                    packets costs 49 packets in the unit test.
+   Y6    Critical  top_8k_symbol_removed. One 8K 64-QAM 7/8 symbol is        Not fixed. Packets of a kept position whose search entry  top_8k_symbol_removed (known failure).
+                   removed from the ADC stream while locked, with no         is being re-phased should leave flagged. Listed in the
+                   restart mark. The outer decoder keeps its packet counter  known issues as data corruption.
+                   through the slip and delivers 8 packets unflagged with
+                   the wrong descrambling before the new phase is taken.
+   Y7    Serious   top_8k_acq_echo_050 to _080 with TIM_ANCHOR.read_log2 at  Not traced. TIM_ANCHOR.read_log2 resets to 0, so the      top_8k_acq_echo_050 (passes with the check
+                   5. A static 0 dB echo at 0.5 to 0.8 Ng in 8K: o_lock      reading check of X1 is off until firmware turns it on.    off), top_2k_reading_* (check turned on by
+                   falls 22 symbols after first lock in LOCKED and 10,752    Listed in the known issues.                               the test).
+                   decoded bits are wrong, while the same test passes with
+                   the check off.
+   Y8    Serious   Testbench. CHEST_CFG.phase_run 0 is illegal, and the      The firmware model keeps the reset value of the other     Every top-level test.
+                   firmware model wrote CHEST_CFG with the pilot seed        CHEST_CFG fields when it loads the pilot seed.
+                   alone, so the write answered PSLVERR, the seed stayed 0
+                   and no top-level test locked.
    ====  ========  ========================================================  ========================================================  ============================================
