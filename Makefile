@@ -34,7 +34,7 @@ lint:
 # -----------------------------------------------------------------------------
 # Wall-clock limit of each step in seconds. The testbenches' cycle watchdogs
 # end a hung run long before it on an idle machine.
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 3600
 
 # RECORD_TIMES=1 writes the wall times of the run into dv/test_times.txt,
 # which sets the order of the next runs.

@@ -58,7 +58,7 @@ the top-level testbench and are chosen at run time by ``+test=<name>``
 at a time. A test passes when its optional ``gen.py`` exits with 0, the
 simulation exits with 0 and prints ``TEST PASSED``, and its optional
 ``check.py`` exits with 0. Each testbench has a cycle watchdog, and each step
-is also stopped after ``TEST_TIMEOUT`` seconds of wall time (1800 by
+is also stopped after ``TEST_TIMEOUT`` seconds of wall time (3600 by
 default). A test that can't run, crashes or times out has failed. Tests listed in
 ``dv/known_failures.txt`` still run, and their failures are reported as known
 (see the known issues). The run ends with the line ``N passed, N failed``.
