@@ -335,9 +335,10 @@ ended when the time for the measurement ran out, so make coverage was timed
 alone in two further clones on another pair of cores. The table gives the
 second of these runs, at a load average of 12 to 22. The first, at a load
 average of 45 to 64, took 2828 s of wall time and 4798 s of CPU with the
-same results. Every top-level test stops on commit ``431ce66``, whose new
-check of ``CHEST_CFG`` answers the firmware's write of that register with
-PSLVERR, so the clones carried that commit reverted and nothing else. The
+same results. On the tree of the measurement every top-level test stopped, because the
+firmware model's write of ``CHEST_CFG`` left the new ``phase_run`` field at
+0 and was answered with PSLVERR (since fixed in the firmware model), so the
+clones carried the register change reverted and nothing else. The
 machine was shared with other test runs at a load average of 45 to 64 on
 eight cores during make test and of 6 to 22 during make mutants and make
 formal, so the wall times are upper bounds. Each step keeps both workers busy until its last
