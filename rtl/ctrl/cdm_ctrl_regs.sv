@@ -601,14 +601,14 @@ module cdm_ctrl_regs
         end
         OFS_TIM_ANCHOR: begin
           o_look_rdata[23:16] = read_margin_r;
-          o_look_rdata[11:8]  = read_log2_r;
-          o_look_rdata[7:0]   = tim_anchor_r;
+          o_look_rdata[11:8] = read_log2_r;
+          o_look_rdata[7:0] = tim_anchor_r;
           o_look_error        = i_look_write &&
               ((i_look_strb[0] && (i_look_wdata[7:0] == '0)) ||
                (i_look_strb[1] && (i_look_wdata[11:8] > READ_LOG2_MAX)));
         end
         OFS_TIM_READING: begin
-          o_look_rdata[31]   = i_trk_status.read_valid;
+          o_look_rdata[31] = i_trk_status.read_valid;
           o_look_rdata[23:16] = i_trk_status.read_moves;
           o_look_rdata[13:0] = i_trk_status.read_centroid;
         end
