@@ -270,8 +270,15 @@ package cdm_env_pkg;
 
     local task automatic watch_lock();
       bit lock;
+      bit released = 1'b0;
       forever begin
         @(posedge pins.clk);
+
+        // o_lock is unknown until the first reset has acted
+        if (!released) begin
+          if (pins.rst_n !== 1'b1) continue;
+          released = 1'b1;
+        end
         lock = (pins.lock === 1'b1);
         if (lock && !lock_seen) open_hold();
         else if (!lock && lock_seen) lock_fell();
