@@ -84,12 +84,16 @@ gain change after lock. Acquisition passes through 0 dB echoes from 0.5 to
 and ±100 ppm with the tuner on its own oscillator (runs before this round).
 The tracking errors come from accumulated pilot products, lock settings
 follow a Doppler class chosen by firmware from the block's Doppler readout,
-and the profile read range is anchored on the earliest path. Lock is still
-not held through two Rayleigh paths, even at 30 Hz with the reset settings,
-on the merged tree, and after an SFN path switch the locked period loses the
-packets of the Forney fill. All eleven units pass layout, and synthesis keeps
-157.0 ps of the 200 ps aimed for layout. Only part of the long test tier was
-run on the merged tree.
+and the profile read range is anchored on the earliest path. The outer
+decoder keeps its phase through missed sync bytes, so a 0 dB SFN path
+switched on or off, a 20 dB flat fade and two Rayleigh paths at 100 Hz lose
+no packet. A symbol removed from the ADC stream in 8K 64-QAM 7/8 lets 8
+packets through unflagged and wrong, which is known data corruption, and
+Rayleigh fading at 30 and 180 Hz still flags more packets than allowed. The
+reading check by the correlator's centroid is off at reset, because with it
+on lock fails through static echoes in 8K. Layout was not run on this tree,
+and synthesis keeps 118.0 ps of the 200 ps aimed for layout. Only part of
+the long test tier was run on this tree.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -127,10 +131,9 @@ top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
 top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
 top_2k_true_mer_qpsk, top_2k_capture, top_2k_fifo_overflow, top_2k_stats and
 top_2k_cover_carrier. Every other top-level test is in the long tier, listed
-with its reason in `dv/long_tests.txt`. The whole long tier is estimated at about 64
-minutes on eight idle cores, from the CPU times of runs on the merged tree
-and the loaded times of the others, placed longest first on eight jobs
-(verification plan, section 2.4). Every test that expects lock runs on
+with its reason in `dv/long_tests.txt`. The long tier now holds 119 tests. In the run on
+this tree 37 of them ran in about 80 minutes on eight shared cores, so the
+whole tier takes several hours. Every test that expects lock runs on
 for the invariant's period count plus four symbols after each rise of o_lock
 (testbench datasheet, section 4.8). A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
 passes `make test-long` as well as CI before it lands (verification plan,
@@ -142,22 +145,20 @@ in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Each figure names the make target that measured it and the test inside it.
-Targets are the specification's limits. The top-level figures come from the
-latest run of `make test` on the merged tree and from the latest run of each
-long-tier test. `make test-long` has not been run whole on the merged tree,
-and a long-tier figure that none of its runs there gave comes from an earlier
-tree (known issues, section 1.4, and verification plan, section 2.4). Unit-test
-rows marked with an asterisk keep the figures of their last reading, before
-this round's re-timing, and their tests passed again in the latest
-`make test`.
+Targets are the specification's limits. The top-level figures come from a
+run of `make test-all` on this tree that was stopped before most of the long
+tier had run, and a long-tier figure that this run did not give comes from an
+earlier tree (known issues, section 1.4). Unit-test rows marked with an
+asterisk keep the figures of their last reading, and their tests passed
+again on this tree.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests, latest runs | `make test`: 84 passed on the merged tree; `make test-long` on the merged tree, stopped unfinished: 56 of 105 passed, 7 failed as listed in `dv/known_failures.txt`, 42 not reached (known issues, section 1.4) | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests on this tree | test-model 29 and all 63 unit tests passed; make test-all stopped unfinished: of the CI tier 21 of 23 top-level tests ran and passed, of the long tier 37 of 119 ran, 21 passed and 16 failed (14 listed in `dv/known_failures.txt`, 2 passed again after a testbench fix) (known issues, section 1.4) | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
-| 6 dB level step in mid-symbol while locked, gains held after the estimate fill | lock held, no packet wrong or missing, 24 of 79 flagged by the symbol erased after each tuner change, MER within 0.30 dB of its level before each step from 8 symbols after it | every packet correct or flagged, MER back within 8 symbols | `make test-long` (top_2k_agc_step) |
+| 6 dB level step in mid-symbol while locked, gains held after the estimate fill | 79 packets, none wrong, missing or flagged, MER within 0.3 dB of its level before each step, in a copy of this tree with a per-symbol monitor added (24 of 79 flagged before the symbol after a tuner change was decoded) | every packet correct or flagged, MER back within 8 symbols | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
 | First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples) and 8K 16-QAM (0.5 to 0.95 Ng) | 2K: every point passed on the merged tree, lock held; 8K: 0.6 Ng passed (first correct packet at 23.5 symbols) on the tree before this merge, 0.5 and 0.9 Ng earlier, 0.7 to 0.95 Ng not yet run | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than N symbol periods while o_lock is high (20 at the reset settings, interface specification section 8.6) | `make test`, `make test-long` (every top-level test, tb_lock_invariant, tb_lock_invariant_det) |
@@ -180,12 +181,14 @@ this round's re-timing, and their tests passed again in the latest
 | Carrier step of 0.035 spacings in 8K guard 1/32 | o_lock falls 11.6 symbol periods after the step, relock without a restart | within 19.1 periods | `make test-long` (top_8k_carrier_step) |
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
-| Rayleigh paths at 30 Hz (2K 64-QAM, reset settings) and 10 Hz (8K 64-QAM, reset settings) | lock held 300.1 and 150.0 symbols after first lock, 101 of 1223 and 95 of 2713 packets flagged by the symbols erased after tuner changes, none wrong | held 300 and 150 symbols, every packet correct or flagged | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
+| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 42 of 1,112 packets of the locked period flagged (3.78 %) and 9,500 of 1,815,424 decoded bits wrong, where the model on the same capture and windows flags none and has no bit wrong (failing); 10 Hz: not reached on this tree (150.0 symbols and 95 of 2,713 flagged on the tree before, with the symbols after tuner changes erased) | held 300 and 150 symbols, flagged at most 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
 | Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz for 0 Hz, 66.0 Hz for 45 Hz (failing), 111.9 Hz for 100 Hz with lock held through every hold, 185.9 Hz for 180 Hz (lock falls in its holds, failing); 8K: 45.5 Hz for 45 Hz; the static channel reads 0, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
-| Rayleigh paths at 100 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz: lock held 300.1 symbols but 178 of 604 packets flagged; 180 Hz: no lock (acquisition places the first path ahead of the guard); 8K 45 Hz: lock lost 17.1 symbols after first lock; no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45), failing |
+| Rayleigh paths at 100 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz: lock held 300 symbols, 604 packets with none flagged and no decoded bit wrong; 180 Hz: lock at symbol 83.8, o_lock fell 233.4 symbols later, 203 of 216 packets flagged (failing); 8K 45 Hz: lock held 150.0 symbols, 27 of 1,114 packets of the locked period flagged (2.42 %) where the model flags none (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45) |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
-| Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | lock held 300 symbols | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
-| 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, and switched off, with lock entered only once the outer decoder delivers | 2K at 0.9 Ng: lock back after 14.2 symbols, every locked period at the packet rate; switch-off: lock back after 11.7 symbols, the same; 2K at Ng: lock back after 22.6 symbols (failing); 8K at 0.9 Ng: 19.4 symbols (failing); 8K at Ng: 18.5 symbols (failing); a 6 dB pre-echo: lock kept | regained within 16 symbols, every packet of the locked period | `make test-long` (top_2k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_sfn_on, top_8k_echo_ng_on, top_2k_pre_echo_on) |
+| Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | o_lock fell in LOCKED 115.9 symbols after first lock, when a profile did not fit the guard span, 264 packets, none flagged (failing) | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
+| 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.12 symbols after a switch-on (2K and 8K) and not at all after the switch-off, the pre-echo and the weak echo; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6) and at Ng (71 in 2K, 142 in 8K); o_lock stays low 0.06 symbols past the last window that does not fit (every switch-on test fails on it); the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
+| One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | 2K QPSK 1/2: no packet missing, but o_lock fell and 26 packets came in the 40 symbols after the removal against 35 (failing); 8K 64-QAM 7/8: 44 packets missing, none of them carried by the removed symbol, and 8 packets delivered unflagged and wrong (failing, known data corruption); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
+| First path switched on after lock 250 samples ahead of another, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | the extent spans the true spread (251 for 250, 501 for 500) after one anchor move, but windows or o_lock fail the check and 10 to 13 packets are flagged after the averages gathered (failing), and the other seven points of the sweep were not reached | extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
 | Fade of 34 symbols without a flush, loss of signal with restart | relock 27 symbols after the signal returns, no restart; restart by timeout and relock | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
@@ -203,13 +206,13 @@ this round's re-timing, and their tests passed again in the latest
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, within 0.07 dB at 20 to 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput* | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo* | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list), merged tree | 98.7% lines, 97.0% branches after the waivers; 99 of 406 cover bins hit | 90% | `make coverage` |
+| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7% lines, 97.0% branches after the waivers on the tree of the CI measurement, before the reception changes; not run on this tree | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
-| Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded | every property | `make formal` |
-| Mutants | 87 rows: 68 killed, 17 proved equivalent, 2 waived (verification plan, section 6) | at most 2 waived | `make mutants`, `scripts/mutants.py run --ids` for rows 8, 79 and 80 |
-| CI in a clean clone with an empty HOME, merged tree | on 8 cores shared with the long tier: lint 7 s, make test 749 s (84 passed), elab 0 s, then make mutants failed on row 80 (since killed by a new check of outer_stream) and on the time-out of row 8 (proved when run alone), so the run stopped after 2,576 s; make formal and make coverage were run apart in the merged tree (known issues, section 1.4). Not timed whole on idle cores or on 2 cores | 30 min on 8 cores, 100 min on 2 | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +224.4 ps (held pilot product to the lag-1 coherence sum of the Doppler readout), no endpoint within 200 ps, 375,558 cells, 77,603 registers; 440 ps to spare by the synthesis layout estimate, no warning | no negative slack, 200 ps kept for layout | `make synth` |
-| Layout of every unit from one configuration and SDC | cdm_trk, cdm_fe, cdm_ctrl and cdm_chest laid out again on one commit: 0 DRC, setup and hold met at both corners, routed netlist proved equal to its RTL; cdm_eqm routed clean but its equivalence proof ended without an answer after 1,931 s; cdm_acq and the other five units keep layouts of older commits (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
+| Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
+| Mutants | 96 rows: the 12 drawn over the held outer sync, the pilot phase run, the profile fit, the lock gating, the centroid reading and the window generator were run on this tree, 11 killed (row 98 after a check of the gathered delays was added to acq_reading) and row 95 proved equivalent; rows 31, 82 and 83 left the table because their lines are gone; the other rows were run on the tree of the CI measurement (68 killed, 17 proved equivalent, 2 waived), not on this tree | at most 2 waived | `scripts/mutants.py run --ids 88 to 99`, `make mutants` |
+| CI in a clean clone with an empty HOME, held to two cores | steps timed apart on the tree before this merge, with the shared coverage builds and the faster mutant runs: lint 0.1, test 32.4, elab 0.0, mutants 20.5, formal 1.3 and coverage 38.5 minutes by half the CPU time, about 93 minutes in all against 96.0 before (verification plan, section 2.5); no whole run on this tree | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.0 ps (the class gain of the equalizer's MER classes), two endpoints within 200 ps (the other the quotient of the centroid reading, +191.1 ps), 391,147 cells, 80,635 registers; a run of the tree before the reading check was turned off at reset gave +145.9 ps on the centroid quotient, so the figure moves by tens of ps between runs | no negative slack, 200 ps kept for layout | `make synth` |
+| Layout of every unit from one configuration and SDC | not run on this tree: cdm_acq, cdm_trk, cdm_outer, cdm_chest, cdm_ctrl, cdm_tps, cdm_sdm and cdm_fe changed since their layouts (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not finished: 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
 
 The layout figures of each unit, the commit it was laid out from and the
