@@ -3,11 +3,14 @@
 # =============================================================================
 
 # Both sides start from their own state after reset, the copy with the
-# decision strobe set, and the outputs are compared over one partition that
+# decision strobe set and the registers of the reading check at 0, which is
+# their reset value, and the outputs are compared over one partition that
 # holds every register and decision term.
 [gold]
-read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/trk/cdm_trk_anchor.sv --top cdm_trk_anchor
+read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/trk/cdm_trk_read.sv rtl/trk/cdm_trk_anchor.sv --top cdm_trk_anchor
 prep -top cdm_trk_anchor
+flatten
+memory_map
 setattr -set init 17'd0 w:o_start
 setattr -set init 17'd0 w:pre_near_r
 setattr -set init 17'd0 w:tail_r
@@ -22,10 +25,13 @@ setattr -set init 1'd0 w:anchor_valid_r
 setattr -set init 1'd0 w:o_valid
 setattr -set init 17'd0 w:anchor_r
 setattr -set init 8'd0 w:absent_r
+setundef -init -zero
 
 [gate]
-read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv MUTANT_COPY --top cdm_trk_anchor
+read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/trk/cdm_trk_read.sv MUTANT_COPY --top cdm_trk_anchor
 prep -top cdm_trk_anchor
+flatten
+memory_map
 setattr -set init 17'd0 w:o_start
 setattr -set init 17'd0 w:pre_near_r
 setattr -set init 17'd0 w:tail_r
@@ -40,10 +46,21 @@ setattr -set init 1'd0 w:anchor_valid_r
 setattr -set init 1'd0 w:o_valid
 setattr -set init 17'd0 w:anchor_r
 setattr -set init 8'd0 w:absent_r
+setundef -init -zero
 
 # The stray decision after reset or a restart finds the candidate registers
 # at their reset values, which leave the anchor unset.
 [match cdm_trk_anchor]
+gold-nomatch rule_move
+gate-nomatch rule_move
+gold-nomatch o_valid
+gate-nomatch o_valid
+gold-nomatch u_read.*
+gate-nomatch u_read.*
+gold-nomatch read_move
+gate-nomatch read_move
+gold-nomatch read_offset
+gate-nomatch read_offset
 gold-nomatch o_start
 gate-nomatch o_start
 gold-nomatch pre_near_r
