@@ -272,17 +272,13 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                check of the gathered delays against the frame of the
                                                acquisition datasheet, section 5.1) and row 95 is proved
                                                equivalent. make mutants on this tree killed 76 rows, proved
-                                               17 equivalent and waived 2. Row 61 (the anchor's decision
-                                               strobe reset to 1) had been proved on the anchor alone, and
-                                               the anchor now holds the reading check, so its proof job was
-                                               widened to take the check in from its reset state; the widened
-                                               proof had passed its base cases and was still running its
-                                               unbounded step when this tree landed, so row 61 is not shown
-                                               to pass make mutants, and it is equivalent by reasoning only
-                                               (the strobe after a reset or clear finds every candidate
-                                               register and the check at reset). Rows 27 and 38 are waived,
-                                               so the waiver limit of two is used up (verification plan,
-                                               section 6).
+                                               17 equivalent and waived 2 before row 61's proof was changed.
+                                               Row 61 (the anchor's decision strobe reset to 1) is proved
+                                               equivalent with the reading check taken out of the anchor and
+                                               its outputs shared by both sides (verification plan, section
+                                               6), in 103 s alone with scripts/mutants.py run --ids 61. Rows
+                                               27 and 38 are waived, so the waiver limit of two is used up
+                                               (verification plan, section 6).
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete

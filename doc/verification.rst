@@ -896,8 +896,12 @@ listed below.
 Row 61 is proved equivalent. The stray decision after reset finds the
 candidate registers at their reset values, which leave the anchor unset. The
 job starts both sides from their own state after reset and compares the
-outputs over one partition that holds every register, and the same job
-fails on the fault of row 57. The six rows were run on their own with
+outputs over one partition that holds every register of the anchor. The
+reading check is taken out of both sides, its move and offset become inputs
+that both sides share, and its restart is compared as an output, so the
+proof holds for every sequence that the check can give. The same job fails
+on the fault of row 57 and on a copy whose reading move subtracts its
+offset. The six rows were run on their own with
 ``scripts/mutants.py run --ids 57 58 59 60 61 62``, and the totals below do
 not include them.
 

@@ -3,14 +3,20 @@
 # =============================================================================
 
 # Both sides start from their own state after reset, the copy with the
-# decision strobe set and the registers of the reading check at 0, which is
-# their reset value, and the outputs are compared over one partition that
-# holds every register and decision term.
+# decision strobe set. The reading check is taken out of both sides and its
+# move and offset become inputs that both share, so the proof holds for every
+# sequence the check can give. Every input of the check (its restart, the
+# range start and the valid flag) is compared as an output, which makes the
+# check's own outputs equal in the whole unit, and the outputs are compared
+# over one partition that holds every register and decision term.
 [gold]
 read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/trk/cdm_trk_read.sv rtl/trk/cdm_trk_anchor.sv --top cdm_trk_anchor
 prep -top cdm_trk_anchor
-flatten
-memory_map
+delete cdm_trk_anchor/u_read
+hierarchy -top cdm_trk_anchor
+expose -input w:read_move w:read_offset
+expose w:rule_move
+setundef -undriven -zero
 setattr -set init 17'd0 w:o_start
 setattr -set init 17'd0 w:pre_near_r
 setattr -set init 17'd0 w:tail_r
@@ -30,8 +36,11 @@ setundef -init -zero
 [gate]
 read_slang --keep-hierarchy -D SYNTHESIS rtl/cdm_pkg.sv rtl/trk/cdm_trk_read.sv MUTANT_COPY --top cdm_trk_anchor
 prep -top cdm_trk_anchor
-flatten
-memory_map
+delete cdm_trk_anchor/u_read
+hierarchy -top cdm_trk_anchor
+expose -input w:read_move w:read_offset
+expose w:rule_move
+setundef -undriven -zero
 setattr -set init 17'd0 w:o_start
 setattr -set init 17'd0 w:pre_near_r
 setattr -set init 17'd0 w:tail_r
@@ -51,18 +60,6 @@ setundef -init -zero
 # The stray decision after reset or a restart finds the candidate registers
 # at their reset values, which leave the anchor unset.
 [match cdm_trk_anchor]
-gold-nomatch rule_move
-gate-nomatch rule_move
-gold-nomatch o_valid
-gate-nomatch o_valid
-gold-nomatch u_read.*
-gate-nomatch u_read.*
-gold-nomatch read_move
-gate-nomatch read_move
-gold-nomatch read_offset
-gate-nomatch read_offset
-gold-nomatch o_start
-gate-nomatch o_start
 gold-nomatch pre_near_r
 gate-nomatch pre_near_r
 gold-nomatch tail_r
@@ -83,8 +80,6 @@ gold-nomatch own_start_r
 gate-nomatch own_start_r
 gold-nomatch anchor_valid_r
 gate-nomatch anchor_valid_r
-gold-nomatch o_valid
-gate-nomatch o_valid
 gold-nomatch anchor_r
 gate-nomatch anchor_r
 gold-nomatch absent_r
@@ -99,7 +94,7 @@ gold-nomatch drift
 gate-nomatch drift
 
 [collect cdm_trk_anchor]
-join *
+group *
 
 [strategy induction]
 use sby

@@ -209,7 +209,7 @@ again on this tree.
 | Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7% lines, 97.0% branches after the waivers on the tree of the CI measurement, before the reception changes; not run on this tree | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
-| Mutants | 96 rows on this tree: 76 killed, 17 proved equivalent, 2 waived; row 61, whose proof now takes in the reading check, was still running when the tree landed (known issues, section 1.3); rows 88 to 99 were drawn over the changed logic and committed before they ran, and rows 31, 82 and 83 left the table because their lines are gone | at most 2 waived | `make mutants` |
+| Mutants | 96 rows on this tree: 76 killed, 18 proved equivalent, 2 waived, with row 61 proved alone after its proof took the reading check out of both sides (verification plan, section 6); rows 88 to 99 were drawn over the changed logic and committed before they ran, and rows 31, 82 and 83 left the table because their lines are gone | at most 2 waived | `make mutants` |
 | CI in a clean clone with an empty HOME, held to two cores | steps timed apart on the tree before this merge, with the shared coverage builds and the faster mutant runs: lint 0.1, test 32.4, elab 0.0, mutants 20.5, formal 1.3 and coverage 38.5 minutes by half the CPU time, about 93 minutes in all against 96.0 before (verification plan, section 2.5); no whole run on this tree | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.0 ps (the class gain of the equalizer's MER classes), two endpoints within 200 ps (the other the quotient of the centroid reading, +191.1 ps), 391,147 cells, 80,635 registers; a run of the tree before the reading check was turned off at reset gave +145.9 ps on the centroid quotient, so the figure moves by tens of ps between runs | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of every unit from one configuration and SDC | not run on this tree: cdm_acq, cdm_trk, cdm_outer, cdm_chest, cdm_ctrl, cdm_tps, cdm_sdm and cdm_fe changed since their layouts (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
