@@ -353,7 +353,7 @@ case beyond T8. The cases below were shown.
    ====  ========  ========================================================  ========================================================  ============================================
 
 6. Review of the Profile Reading, Lock Meaning and Outer Sync
-============================================================
+=============================================================
 
 The reading of the profile period, the meaning of timing lock and o_lock,
 the pilot phase decision and the outer sync rules were reviewed from the

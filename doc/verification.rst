@@ -347,19 +347,19 @@ cores. The results are listed below.
 
 .. table:: Steps of make ci on two cores before and after the changes
 
-   ================  ===========  ==========  ==========  ==========  ==============================================
-   Step              Before (min) After,      After,      Half the    Result after
-                                  wall (s)    CPU (s)     CPU (min)
-   ================  ===========  ==========  ==========  ==========  ==============================================
-   make lint         not given    16          9           0.1         Clean
-   make test         32.6         4295        3890        32.4        Model self-check 28 passed, then 84 passed
-   make elab         not given    0           0           0.0         Clean
-   make mutants      20.0         1272        2456        20.5        68 killed, 17 proved equivalent, 2 waived
-   make formal       2.2          95          161         1.3         Every proof passes
-   make coverage     40.6         2334        4616        38.5        49 passed, lines 8479 / 8588 (98.7 %),
-                                                                      branches 3960 / 4083 (97.0 %)
-   Sum of the steps  96.0         8012        11132       92.8
-   ================  ===========  ==========  ==========  ==========  ==============================================
+   ================  ============  ==========  ==========  ==========  ==============================================
+   Step              Before (min)  After,      After,      Half the    Result after
+                                   wall (s)    CPU (s)     CPU (min)
+   ================  ============  ==========  ==========  ==========  ==============================================
+   make lint         not given     16          9           0.1         Clean
+   make test         32.6          4295        3890        32.4        Model self-check 28 passed, then 84 passed
+   make elab         not given     0           0           0.0         Clean
+   make mutants      20.0          1272        2456        20.5        68 killed, 17 proved equivalent, 2 waived
+   make formal       2.2           95          161         1.3         Every proof passes
+   make coverage     40.6          2334        4616        38.5        49 passed, lines 8479 / 8588 (98.7 %),
+                                                                       branches 3960 / 4083 (97.0 %)
+   Sum of the steps  96.0          8012        11132       92.8
+   ================  ============  ==========  ==========  ==========  ==============================================
 
 The 80 minutes are therefore not shown. By CPU time the run needs about 93
 minutes of two cores, against 96.0 minutes of wall time before, and CPU time
