@@ -17,7 +17,7 @@ sys.path.insert(0, os.path.dirname(HERE))
 
 import numpy as np  # noqa: E402
 
-from model import common, outer, rx, tables, tx, viterbi  # noqa: E402
+from model import common, doppler_readout, outer, rx, tables, tx, viterbi  # noqa: E402
 
 CASES = os.path.normpath(os.path.join(HERE, "..", "tests", "cases"))
 RESULTS = []
@@ -752,6 +752,45 @@ def test_decode_at_windows():
     segmented = rx.viterbi_segments(pairs, erasures)
     single = viterbi.viterbi_decode(pairs, erasures, start_state=None)
     check(np.array_equal(segmented[:-64], single[:-64]), "segmented Viterbi differs")
+
+
+# -----------------------------------------------------------------------------
+# Doppler readout
+# -----------------------------------------------------------------------------
+@case
+def test_doppler_readout_curve():
+    spreads = np.linspace(0, 12400, 125)
+    back = doppler_readout.spread_of_loss(doppler_readout.loss_of_spread(spreads))
+    check(np.max(np.abs(back - spreads)) < 0.01, "inverse of q misses the spread")
+    x = 2 * np.pi * 100 / 2 ** 16
+    first_order = 1.5 * x ** 2 / doppler_readout.loss_of_spread(100)
+    check(abs(first_order - 1) < 0.01, f"q at small spread is {first_order:.4f} of 3/2·(2πx)^2")
+    check(12500 <= doppler_readout.SPREAD_TOP < 12600, "range does not end near 12,500")
+    check(doppler_readout.spread_of_loss(-0.01)[0] == 0, "a stronger lag-2 sum does not read 0")
+
+    # Readout table of the tracking datasheet, section 6.5, 5 % and 95 % points
+    table = {("2k", 0.0): (0, 336), ("2k", 45.0): (339, 1011), ("2k", 100.0): (1541, 1982),
+             ("2k", 180.0): (2995, 3421), ("8k", 45.0): (2997, 3432)}
+    found = doppler_readout.spec_figures()
+    for key, points in table.items():
+        check(np.allclose(found[key], points, atol=2), f"{key} reads {found[key]}, table {points}")
+
+
+@case
+def test_doppler_readout_jakes():
+    # Sums of 32 draws of two equal paths, so that the channel's own scatter
+    # stays well inside the limit of a single reading
+    for mode, hertz, cn_db in (("2k", 0.0, 15.0), ("2k", 45.0, 30.0), ("2k", 100.0, 30.0),
+                               ("2k", 180.0, 30.0), ("8k", 0.0, 30.0), ("8k", 45.0, 30.0)):
+        channels = [doppler_readout.synthetic_pilots(mode, hertz, cn_db, 258, seed)
+                    for seed in range(100, 132)]
+        spread = doppler_readout.pooled_readout(channels, 8)
+        seen = doppler_readout.hertz_of_spread(mode, spread)
+        print(f"    {mode} {hertz:5.1f} Hz {cn_db:4.1f} dB reads {spread:6.0f} ({seen:5.1f} Hz)")
+        check(abs(seen - hertz) <= doppler_readout.reading_limit(hertz),
+              f"{mode} {hertz} Hz reads {seen:.1f} Hz")
+        if hertz == 0.0:
+            check(spread < doppler_readout.MODERATE_ENTER, f"{mode} static reads {spread:.0f}")
 
 
 def main():
