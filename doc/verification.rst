@@ -740,6 +740,116 @@ without limits, while its packets must still be correct or flagged.
 top_2k_rayleigh_100 and top_2k_doppler_180 also keep their limit on the
 packets flagged over the whole run.
 
+4.7 Doppler readout against the model
+-------------------------------------
+
+``dv/model/doppler_readout.py`` is a floating-point reference of the readout
+of the tracking unit datasheet (section 6.5). It sums the lag-1 and lag-2
+products of the rotated continual pilots over every pass that adds, forms
+q = 1 − \|C2\|²/\|C1\|² over each block of 2^n passes, and finds the spread
+whose classical spectrum gives the same q by bisection over the first lobe
+of J0(4π·f_D·Ts). It uses neither the tables nor the floors of the block.
+
+``make test-model`` checks the reference in two cases. The first inverts q
+over 0 to 12,400 LSB, checks the first-order law q = 3/2·(2π·f_D·Ts)² and
+the end of the range, and reproduces the 5 % and 95 % points of the readout
+table of the tracking unit datasheet on the loop model's channels within
+2 LSB (it reproduces them exactly). The second sums 32 draws of 258 symbols
+of two equal paths at 0 and 250 samples, drawn with the testbench's sum of
+sinusoids, into one reading, so that the scatter of a single fade pattern
+stays far inside the limit of a reading (20 % or 10 Hz of the path Doppler,
+and below 576 on a static channel). Its results are listed below.
+
+.. table:: Pooled readings of test_doppler_readout_jakes
+
+   ======  ========  ======  =========  ==========
+   Mode    Doppler   C/N     Reading    In Hz
+   ======  ========  ======  =========  ==========
+   2K      0 Hz      15 dB   8          0.4
+   2K      45 Hz     30 dB   851        46.4
+   2K      100 Hz    30 dB   1,836      100.0
+   2K      180 Hz    30 dB   3,313      180.5
+   8K      0 Hz      30 dB   18         0.2
+   8K      45 Hz     30 dB   3,313      45.1
+   ======  ========  ======  =========  ==========
+
+Given the output folder of a readout test, the script feeds the reference
+the pilots of every carrier pass of the capture from four sources:
+
+* the true channel, from path gains regenerated from the Rayleigh stage's
+  seed with the testbench's own generator and averaged over each FFT window,
+* the model's pilots at the block's windows with the tuner's steps undone,
+  as the fading check decodes them (testbench description, section 4.9),
+* the block's carrier-pass bins at the continual pilots, turned by the
+  window ramp that the rotated cells show, which are the pilots that the
+  readout takes,
+* the block's channel estimates at the continual pilots.
+
+The regenerated channel is confirmed by a least-squares fit of both path
+gains to the capture. Blocks start at the first pass that adds after the
+integer word (tracking unit datasheet, section 7.3), taken from the lock
+states of the run. Each block is printed beside the register readings that
+fall on it. The command is
+``python dv/model/doppler_readout.py build/tests/top_2k_doppler_readout_45 --hertz 45``,
+and ``--spec`` or ``--level`` prints the loop model's table instead.
+
+The results on top_2k_doppler_readout_45 (seed 1) are listed below. The
+regenerated path ratio lies within 0.16 % (median) of the fit, and the
+first pass that adds is that of symbol 21.
+
+.. table:: Readout of top_2k_doppler_readout_45 by pilot source
+
+   ==========================  ===============  ===============  ===============
+   Source                      To symbol 276    To symbol 532    To symbol 788
+   ==========================  ===============  ===============  ===============
+   True channel                938 (51.1 Hz)    844 (46.0 Hz)    680 (37.1 Hz)
+   Model pilots                934 (50.9 Hz)    847 (46.2 Hz)    681 (37.1 Hz)
+   Block pilots                1,211 (66.0 Hz)  1,211 (66.0 Hz)  1,319 (71.9 Hz)
+   Block estimates             1,329 (72.4 Hz)  1,149 (62.6 Hz)  1,190 (64.9 Hz)
+   Block pilots, gain undone   933 (50.9 Hz)    840 (45.8 Hz)    678 (37.0 Hz)
+   Model pilots, block gain    1,225 (66.8 Hz)  1,218 (66.4 Hz)  1,325 (72.2 Hz)
+   DOPPLER register            1,211            1,211            1,317
+   ==========================  ===============  ===============  ===============
+
+The block computes the specified readout of its own pilots within 2 LSB.
+The channel of the run reads within the limit of a reading in every block,
+so the excess does not come from the channel, the noise or inter-carrier
+interference. The block's pilots differ from the model's by a real gain per
+symbol, which the tuner AGC and the in-band gain of the front end set
+(front-end datasheet, sections 4.5 and 4.7). Over the run it spans −6.9 to
++9.2 dB about its median, 3.3 dB rms, and moves against the pilot level
+(correlation −0.77 between the two in dB). Taken out of the block's pilots,
+it gives the model's readings, and put on the model's pilots, it gives the
+register's. The readout of section 6.5 therefore reads high wherever the
+gain moves within a block, and the block does not depart from it.
+
+The loop model has no level control. ``--level`` puts on its pilots the
+inverse RMS of the last 16,384 samples, in steps of 1/16 dB at most every 8
+windows, which stands for the level control but does not follow its law
+exactly. The readings over blocks of 2^8 passes are listed below, with the
+share of blocks within the limit of a reading.
+
+.. table:: Loop model readout with and without level steps
+
+   ====================  ==========  ==================  ======  ======  ============
+   Channel               True        Pilots              Mean    95 %    Within limit
+   ====================  ==========  ==================  ======  ======  ============
+   2K static, 15 dB      0           As received         97      336     100 %
+                                     With level steps    105     377     100 %
+   2K 45 Hz, 30 dB       826         As received         763     1,011   75 %
+                                     With level steps    1,133   1,479   33 %
+   2K 100 Hz, 30 dB      1,835       As received         1,772   1,982   98 %
+                                     With level steps    2,200   2,532   50 %
+   2K 180 Hz, 30 dB      3,303       As received         3,205   3,421   100 %
+                                     With level steps    3,411   3,651   100 %
+   8K 45 Hz, 30 dB       3,303       As received         3,207   3,432   100 %
+                                     With level steps    3,671   4,051   95 %
+   ====================  ==========  ==================  ======  ======  ============
+
+Note that even without level steps a single block of 2^8 passes reads 45 Hz
+in 2K within its limit in only 75 % of the loop model's blocks, because a
+block holds only about three cycles of the fade.
+
 5. Cover Points
 ===============
 

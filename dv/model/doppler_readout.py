@@ -540,8 +540,11 @@ def main():
     print(f"{report['located']} windows located, {len(passes)} passes, "
           f"{passes[-1, 0] - passes[0, 0]} flushes, regenerated path ratio off the capture by "
           f"{100 * report['path_mismatch']:.2f} % (median)")
+    level = np.sqrt(np.mean(np.abs(report["rows"]["model pilots"]) ** 2, axis=1))
+    following = np.corrcoef(gain_db, np.log10(level))[0, 1]
     print(f"block gain over the model {gain_db.min():+.1f} to {gain_db.max():+.1f} dB about its "
-          f"median, {np.std(gain_db):.1f} dB rms")
+          f"median, {np.std(gain_db):.1f} dB rms, correlation with the pilot level in dB "
+          f"{following:+.2f}")
     print(f"first adding passes at symbols {[int(passes[f, 2]) for f in firsts]}")
 
     table = block_table(report, firsts, args.avg_log2)
