@@ -34,6 +34,10 @@ READING_TOLERANCE = 0.2
 READING_FLOOR_HZ = 10.0
 MODERATE_ENTER = 576
 
+# Accuracy of the block against the model, tracking datasheet table
+ACCURACY_SHARE = 0.01
+ACCURACY_LSB = 32
+
 
 def symbol_seconds(mode, guard=0.25, bandwidth_mhz=8):
     return NU[mode] * (1 + guard) / (BASEBAND_RATE * bandwidth_mhz / 8)
@@ -477,12 +481,12 @@ def level_steps(pilots, period, block=16384, spacing=8, resolution_db=1 / 16):
     return gain
 
 
-def spec_figures(level=False):
+def spec_figures(level=False, avg_log2=8):
     """The loop model's channels of the readout table through this reference,
     and with level steps on the pilots when asked."""
     from . import doppler_loop
-    print("Readout of the loop model's channels over 2^8 passes, mean, 5 % and 95 % points,"
-          " and the blocks within the limit of a reading (below 576 when static)")
+    print(f"Readout of the loop model's channels over 2^{avg_log2} passes, mean, 5 % and 95 %"
+          " points, and the blocks within the limit of a reading (below 576 when static)")
     cases = (("2k", 0.0, 15.0), ("2k", 45.0, 30.0), ("2k", 100.0, 30.0), ("2k", 180.0, 30.0),
              ("8k", 45.0, 30.0))
     results = {}
@@ -494,7 +498,8 @@ def spec_figures(level=False):
                 pilots = channel.y[draw]
                 if stepped:
                     pilots = pilots * level_steps(pilots, channel.period)[:, None]
-                spreads += [spread for _, spread, _ in readouts(pilots, np.ones(len(pilots)), 8)]
+                spreads += [spread for _, spread, _ in readouts(pilots, np.ones(len(pilots)),
+                                                                avg_log2)]
             low, high = np.percentile(spreads, (5, 95))
             true = spread_of_hertz(mode, hertz)
             if hertz:
@@ -522,7 +527,7 @@ def main():
     parser.add_argument("--level", action="store_true", help="the same with level steps")
     args = parser.parse_args()
     if args.spec or args.level:
-        spec_figures(args.level)
+        spec_figures(args.level, args.avg_log2)
     if args.outdir is None:
         return 0
 
@@ -550,14 +555,30 @@ def main():
     table = block_table(report, firsts, args.avg_log2)
     names = list(report["rows"])
     print("block to   " + "  ".join(f"{name:>26s}" for name in names) + "  register")
+    compared, departures = 0, []
     for last, spreads in table:
         done = (passes[last, 3] + NU[mode]) / report["period"]
-        seen = [f"{spread} at {time}" for spread, time in readings
+        seen = [(spread, time) for spread, time in readings
                 if done <= time < done + (1 << args.avg_log2)]
         cells = "  ".join(f"{spreads[name]:8.0f} ({hertz_of_spread(mode, spreads[name]):5.1f} Hz)"
                           .rjust(26) for name in names)
-        print(f"{int(passes[last, 2]):8d}   {cells}  {', '.join(seen) or '-'}")
-    return 0
+        text = ", ".join(f"{spread} at {time}" for spread, time in seen)
+        print(f"{int(passes[last, 2]):8d}   {cells}  {text or '-'}")
+
+        # Register against the reference on the block's own pilots
+        expected = spreads["block pilots"]
+        for spread, time in seen:
+            compared += 1
+            if abs(spread - expected) > ACCURACY_SHARE * expected + ACCURACY_LSB:
+                departures.append(f"register {spread} at symbol {time}, reference {expected:.0f}")
+    for text in departures:
+        print(f"FAIL {text}")
+    if not compared:
+        print("FAIL no register reading falls on a block of the reference")
+        return 1
+    print(f"{compared - len(departures)} of {compared} readings within 1 % plus 32 LSB of the "
+          f"reference on the block's pilots")
+    return 1 if departures else 0
 
 
 if __name__ == "__main__":
