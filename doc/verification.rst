@@ -825,6 +825,13 @@ it gives the model's readings, and put on the model's pilots, it gives the
 register's. The readout of section 6.5 therefore reads high wherever the
 gain moves within a block, and the block does not depart from it.
 
+The capture of top_8k_doppler_45 (paths at 0 and 1000 samples) holds no
+register reading in its 206 symbols, so the script was run on it with
+``--avg-log2 7``. There the gain spans −4.6 to +6.1 dB, 2.5 dB rms, with a
+correlation of −0.31 to the pilot level, and one block of 2^7 passes reads
+3,368 (45.9 Hz) on the block's pilots against 3,337 (45.5 Hz) on the true
+channel and 3,325 (45.3 Hz) with the gain undone.
+
 The loop model has no level control. ``--level`` puts on its pilots the
 inverse RMS of the last 16,384 samples, in steps of 1/16 dB at most every 8
 windows, which stands for the level control but does not follow its law
