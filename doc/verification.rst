@@ -753,8 +753,8 @@ of J0(4π·f_D·Ts). It uses neither the tables nor the floors of the block.
 ``make test-model`` checks the reference in two cases. The first inverts q
 over 0 to 12,400 LSB, checks the first-order law q = 3/2·(2π·f_D·Ts)² and
 the end of the range, and reproduces the 5 % and 95 % points of the readout
-table of the tracking unit datasheet on the loop model's channels within
-2 LSB (it reproduces them exactly). The second sums 32 draws of 258 symbols
+table of the tracking unit datasheet on the loop model's channels. It
+allows 2 LSB and finds them exactly. The second sums 32 draws of 258 symbols
 of two equal paths at 0 and 250 samples, drawn with the testbench's sum of
 sinusoids, into one reading, so that the scatter of a single fade pattern
 stays far inside the limit of a reading (20 % or 10 Hz of the path Doppler,
@@ -815,8 +815,9 @@ first pass that adds is that of symbol 21.
 
 The block computes the specified readout of its own pilots within 2 LSB.
 The channel of the run reads within the limit of a reading in every block,
-so the excess does not come from the channel, the noise or inter-carrier
-interference. The block's pilots differ from the model's by a real gain per
+and the model's pilots, which carry the noise and the inter-carrier
+interference of the capture, read within 8 LSB of it. The excess therefore
+comes from none of these. The block's pilots differ from the model's by a real gain per
 symbol, which the tuner AGC and the in-band gain of the front end set
 (front-end datasheet, sections 4.5 and 4.7). Over the run it spans −6.9 to
 +9.2 dB about its median, 3.3 dB rms, and moves against the pilot level
