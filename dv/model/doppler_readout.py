@@ -342,7 +342,8 @@ def tuner_steps(path):
 
 
 def read_log(path):
-    """DOPPLER readings and lock-state changes printed by the test."""
+    """DOPPLER readings and lock-state changes printed by the test, the
+    readings of a test that follows the class included."""
     readings, states = [], []
     if not os.path.isfile(path):
         return readings, states
@@ -351,6 +352,9 @@ def read_log(path):
             found = re.search(r"doppler_readout (\d+) \(([\d.]+) Hz\) at symbol ([\d.]+)", line)
             if found:
                 readings.append((int(found.group(1)), float(found.group(3))))
+            found = re.search(r"firmware: DOPPLER.spread (\d+), .* from symbol ([\d.]+)", line)
+            if found:
+                readings.append((int(found.group(1)), float(found.group(2))))
             found = re.search(r"lock state (\w+) at symbol ([\d.]+)", line)
             if found:
                 states.append((found.group(1), float(found.group(2))))
