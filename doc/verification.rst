@@ -826,12 +826,31 @@ it gives the model's readings, and put on the model's pilots, it gives the
 register's. The readout of section 6.5 therefore reads high wherever the
 gain moves within a block, and the block does not depart from it.
 
-The capture of top_8k_doppler_45 (paths at 0 and 1000 samples) holds no
-register reading in its 206 symbols, so the script was run on it with
-``--avg-log2 7``. There the gain spans −4.6 to +6.1 dB, 2.5 dB rms, with a
-correlation of −0.31 to the pilot level, and one block of 2^7 passes reads
-3,368 (45.9 Hz) on the block's pilots against 3,337 (45.5 Hz) on the true
-channel and 3,325 (45.3 Hz) with the gain undone.
+The script was also run on the captures of top_2k_doppler_readout_100 and
+top_2k_doppler_readout_180 from a long-tier run of the merged tree, and on
+that of top_8k_doppler_45 (paths at 0 and 1000 samples), which holds no
+register reading in its 206 symbols and was read with ``--avg-log2 7``.
+The first block of each is listed below with the rms of the block's gain
+over the model.
+
+.. table:: First readout block of other captures
+
+   ==========================  ========  ========  ================  ================  ================
+   Test                        Gain rms  Register  Block pilots      True channel      Gain undone
+   ==========================  ========  ========  ================  ================  ================
+   top_2k_doppler_readout_100  3.5 dB    2,053     2,056 (112.1 Hz)  1,911 (104.1 Hz)  1,898 (103.4 Hz)
+   top_2k_doppler_readout_180  3.6 dB    3,338     3,343 (182.2 Hz)  3,168 (172.7 Hz)  3,245 (176.9 Hz)
+   top_8k_doppler_45           2.5 dB    none      3,368 (45.9 Hz)   3,337 (45.5 Hz)   3,325 (45.3 Hz)
+   ==========================  ========  ========  ================  ================  ================
+
+The second block of top_2k_doppler_readout_100 reads 2,320 (126.4 Hz)
+against a limit of 120 Hz, and the reference gives 2,326 on the block's
+pilots and 1,844 (100.5 Hz) with the gain undone. Later blocks of the 100 Hz
+and 180 Hz runs do not line up with the reference, because it takes every
+pass after the integer word while the loops leave out the passes of a fade
+hold (tracking unit datasheet, section 7.5), which the dump does not show.
+The script therefore reports one of five readings at 100 Hz and two of five
+at 180 Hz as departures, and these have not been traced.
 
 The loop model has no level control. ``--level`` puts on its pilots the
 inverse RMS of the last 16,384 samples, in steps of 1/16 dB at most every 8
