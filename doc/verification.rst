@@ -852,6 +852,10 @@ hold (tracking unit datasheet, section 7.5), which the dump does not show.
 The script therefore reports one of five readings at 100 Hz and two of five
 at 180 Hz as departures, and these have not been traced.
 
+On top_2k_doppler_readout_0 the gain stays within 0.1 dB rms, and every
+reading is 0 as the reference gives on the block's pilots.
+top_2k_doppler_static records no capture, so the script cannot run on it.
+
 The loop model has no level control. ``--level`` puts on its pilots the
 inverse RMS of the last 16,384 samples, in steps of 1/16 dB at most every 8
 windows, which stands for the level control but does not follow its law
