@@ -391,7 +391,7 @@ Each finding was checked by recomputing its case.
                    in a long fade that the loops ride through and loses the  another phase, at a restart, or after
                    packets of the new hunt and fill.                         4·OUTER_SYNC.sync_hold packets with no sync byte (outer
                                                                              decoder datasheet, section 3).
-   X4    Serious   A 0 dB echo at Nu/4 switched on while locked gives |H|²   Raw sums are kept, and the decided phase is held through  chest_pilot_phase (unit, switch-on and
+   X4    Serious   A 0 dB echo at Nu/4 switched on while locked gives power  Raw sums are kept, and the decided phase is held through  chest_pilot_phase (unit, switch-on and
                    of 4, 2, 0 and 2 on the four pilot offsets. With two      CHEST_CFG.phase_run disagreeing symbols in a row (4 at    switch-off at all four phases, a steady echo
                    symbols of history from before the switch and two from    reset). Only the end of such a run raises                 at Nu/4, 20 dB gain steps, a true phase jump
                    after it, the raw sums give 7.1 for the right phase and   pilot_phase_fail. The TPS frame position is checked       dropped after exactly phase_run symbols).
@@ -456,4 +456,44 @@ came from those runs.
                    firmware model wrote CHEST_CFG with the pilot seed        CHEST_CFG fields when it loads the pilot seed.
                    alone, so the write answered PSLVERR, the seed stayed 0
                    and no top-level test locked.
+   Y9    Critical  top_2k_signal_loss, seed 1. The signal is cut while       Not fixed. The suspect, found by reasoning and not        top_2k_signal_loss (known failure).
+                   locked. The lock state machine goes to LOOP at symbol 92  traced, is a codeword that the RS decoder takes as
+                   and restarts at 155.2, and until then the outer decoder   correct, such as the all-zero word of a silent input,
+                   holds its byte phase through the missed sync bytes. Near  whose first byte is not the sync byte that the packet
+                   symbol 152 it delivers 3 packets unflagged that were      counter expects. The proposed fix flags such a codeword
+                   never transmitted. The test passed before the outer       and the codewords after it until a correct 0xB8 falls on
+                   flywheel (X3).                                            a group start. Listed in the known issues as data
+                                                                             corruption.
+   Y10   Serious   top_2k_sfn_first_fade, two Rayleigh paths 410 samples     Not fixed. Proposed: the estimator's extent hold of Y2,   top_2k_sfn_first_fade (known failure).
+                   apart at 20 Hz in 2K guard 1/4. The first path stays      or a window that does not move while its held extent
+                   below the extent level for longer than the extent hold,   fits the guard span.
+                   the window moves later by 4 samples a profile, 116
+                   samples by symbol 177, and the first path returns 61
+                   samples ahead of the guard span, so the fit is right and
+                   o_lock falls 115.9 symbols after first lock. A run
+                   before timing lock meant the fit held lock but flagged
+                   39 of 557 packets.
+   Y11   Medium    top_2k_doppler_readout_45 reads 66.0 Hz for 45 Hz and     Not fixed. Proposed for the specification first: bring    top_2k_doppler_readout_45 and _100 (known
+                   top_2k_doppler_readout_100 reads 126.4 Hz for 100 Hz.     every pilot product to the gain of the first pass of its  failures), doppler_readout.py on their
+                   The floating-point reference of the readout gives the     block with the running product of the descriptor's        captures (verification plan, section 4.7).
+                   register's values within 2 LSB on the block's own         gain_inverse fields. On the 45 Hz capture this gives
+                   pilots, and the limit on the true channel and on the      933, 840 and 678 (50.9 to 37.0 Hz), within the limit.
+                   model's pilots. The block's pilots carry the front end's
+                   gain, which moves by −6.9 to +9.2 dB between symbols,
+                   and the readout of the tracking datasheet (section 6.5)
+                   does not take it out.
+   Y12   Serious   top_2k_echo_ng_on and top_8k_echo_ng_on switch on a 0 dB  Not changed. The test channel or the judgement of late    top_2k_echo_ng_on, top_8k_echo_ng_on (known
+                   echo of phase 0 at exactly Ng = Nu/4, which nulls every   flags against the model's decode of the same capture is   failures).
+                   fourth carrier. The floating-point model decoding the     a decision for the test plan. Listed in the known
+                   capture at windows free of ISI flags 126 of 126 packets   issues.
+                   in 2K 64-QAM 2/3 and 142 of 185 in 8K, so the flagged
+                   packets after 12 symbols are the channel's, not the
+                   block's. With the echo at 1 rad, at 508 samples or at
+                   0.9 amplitude the model flags none.
+   Y13   Medium    top_2k_sfn_off. The 6 flagged packets counted as late     Not changed. The check window of the switch tests could   top_2k_sfn_off (known failure).
+                   are codewords lying wholly in symbols 64 to 68, before    open 3 symbols before the switch. Listed in the known
+                   the switch-off at symbol 69, because time interpolation   issues.
+                   takes pilots of up to 3 symbols after the switch. The
+                   model on a synthetic switch-off flags 7 codewords wholly
+                   before the switch.
    ====  ========  ========================================================  ========================================================  ============================================

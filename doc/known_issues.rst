@@ -56,7 +56,7 @@ The features below are built only in part.
                                                fall lowers o_lock without a restart (interface specification,
                                                sections 8.2 and 8.4), and the pilot phase is held through
                                                CHEST_CFG.phase_run disagreeing symbols (channel estimator
-                                               datasheet, section 4.2). In the run of make test-all on this
+                                               datasheet, section 4.2). In the run of make test-long on this
                                                tree (section 1.4) top_2k_sfn_on lost no packet and flagged
                                                its 29 only within 12 symbols of the switch, with o_lock low
                                                4.12 symbols, and top_2k_flat_fade, top_2k_pre_echo_on and
@@ -89,33 +89,34 @@ The features below are built only in part.
 1.2 Failing tests
 -----------------
 
-The tests below failed in the run of make test-all on this tree, which was
-stopped before every long-tier test had run (section 1.4). The Doppler readout
-tests were not reached and keep their figures of the last tree on which they ran.
+The tests below failed in the run of make test-long on this tree, which ran
+every long-tier test (section 1.4).
 
 .. table:: Failing tests
 
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_doppler_180                          Moderate class from the set-up. lock at symbol 83.8 held 233.4
+   top_2k_doppler_180                          Moderate class from the set-up. Lock at symbol 83.8 held 233.4
                                                symbols against 300, 203 of 216 packets flagged against 2 %,
                                                122,677 of 420,800 decoded bits wrong, with the reading check
                                                off at reset.
-   top_8k_doppler_45                           Moderate class from the set-up. lock held 150.0 symbols, but
+   top_8k_doppler_45                           Moderate class from the set-up. Lock held 150.0 symbols, but
                                                27 of 1,114 packets of the locked period are flagged (2.42 %,
                                                limit 1 % in 16-QAM) and 3,641 decoded bits are wrong where
                                                the model on the same capture has 2.
-   top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at each of the four readings from
-                                               symbol 277.3 against 45 Hz and a limit of 10 Hz, above the
-                                               loop model's 95 % point of 1011 for this channel. lock from
-                                               symbol 61.1 holds, 71 of 256 packets flagged, none wrong.
-   top_2k_doppler_readout_180                  DOPPLER reads 3411 (185.9 Hz) from symbol 281.5 against 180
-                                               Hz, within the limit, and the firmware moves to the high
-                                               class, but o_lock falls inside all eight holds from the first
-                                               lock at symbol 78.5 (4.2 to 36.9 symbols after each rise)
-                                               while the carrier residual stays within 0.0043 spacings. 25
-                                               packets, all flagged, none wrong.
+   top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at the first three readings from
+                                               symbol 277.3 and 1317 (71.8 Hz) at symbol 790.3 against 45 Hz
+                                               and a limit of 10 Hz. The model on the block's own pilots
+                                               gives the same values and with the front end's gain steps
+                                               undone reads 933 to 678 (verification plan, section 4.7). Lock
+                                               from symbol 61.1 holds, 687 packets, none flagged or wrong.
+                                               Design review Y11.
+   top_2k_doppler_readout_180                  DOPPLER reads 3338 (181.9 Hz), 3338, 3769 (205.4 Hz) and 3109
+                                               (169.4 Hz) from symbol 281.8 against 180 Hz, the third outside
+                                               the limit, and o_lock falls inside three holds of the high
+                                               class (17.95, 16.00 and 70.01 symbols after rises at 321.2,
+                                               343.2 and 361.2). 659 packets, 627 flagged, none wrong.
    top_8k_doppler_readout                      DOPPLER reads 3338 (45.5 Hz) from symbol 272.3 against 45 Hz,
                                                within the limit, and the firmware moves to the high class,
                                                but o_lock falls inside all twelve holds from the first lock
@@ -129,16 +130,19 @@ tests were not reached and keep their figures of the last tree on which they ran
    top_2k_echo_ng_on                           No packet missing and o_lock low 4.12 symbols, but 71 of 127
                                                flagged packets fall later than 12 symbols after the switch
                                                and o_lock stays low 0.06 symbols past the last window that
-                                               does not fit.
+                                               does not fit. The model decoding the capture at windows free
+                                               of ISI flags 126 of 126 packets, because the echo at exactly
+                                               Nu/4 nulls every fourth carrier (design review Y12).
    top_8k_echo_ng_on                           No packet missing and o_lock low 4.12 symbols, but 142 of 316
                                                flagged packets fall later than 12 symbols after the switch
                                                and o_lock stays low 0.06 symbols past the last window that
-                                               does not fit.
+                                               does not fit. The model decoding the capture at windows free
+                                               of ISI flags 142 of 185 packets (design review Y12).
    top_2k_64qam_echo_floor                     Equalizer MER 60.898 dB, 0.002 dB below the earlier 60.9 dB.
-                                               top_2k_64qam_echo passes its 45 dB requirement with the same
+                                               Top_2k_64qam_echo passes its 45 dB requirement with the same
                                                figure.
    top_8k_64qam_echo_floor                     Equalizer MER 61.239 dB against the earlier 61.5 dB after two
-                                               attempts, worst symbol 59.78 dB. the estimate error of
+                                               attempts, worst symbol 59.78 dB. The estimate error of
                                                top_8k_budget_held on the same channel is what its
                                                interpolator sets give, with no gain step left in it, and the
                                                rest of the 0.26 dB was not found.
@@ -148,14 +152,19 @@ tests were not reached and keep their figures of the last tree on which they ran
                                                outside the guard span.
    top_2k_sfn_off                              O_lock stays high and no packet is missing, but 6 of the 25
                                                flagged packets fall later than 12 symbols after the switch-
-                                               off.
-   top_2k_symbol_removed                       No packet missing, but the pilot phase is lost, o_lock falls
-                                               14.07 symbols after it rose, and 26 packets come in the 40
-                                               symbols after the removal against 35.
+                                               off. They are codewords lying wholly in the 5 symbols before
+                                               the switch, whose time interpolation takes pilots from after
+                                               it (design review Y13).
+   top_2k_symbol_removed                       No packet missing, but the pilot phase is lost 6.63 symbols
+                                               after the removal, o_lock falls 14.07 symbols after it rose
+                                               when the outer decoder takes the new byte phase, and 26
+                                               packets come in the 40 symbols after the removal against 35.
    top_8k_symbol_removed                       44 packets missing where the removed symbol carries none of
                                                them, 196 codewords after it not correct against a limit of
-                                               23, and 8 packets delivered unflagged and wrong (known data
-                                               corruption of the held outer sync).
+                                               23, 373 packets in the 20 symbols after the removal against
+                                               387, o_lock falls 1.53 symbols after its relock, and 8 packets
+                                               delivered unflagged and wrong (known data corruption of the
+                                               held outer sync).
    top_2k_reading_250_0                        With the reading check turned on the extent spans 251 samples
                                                for paths 250 apart after one anchor move, but 1 of 24 windows
                                                does not fit, o_lock is low 3.88 symbols and 13 packets are
@@ -166,12 +175,54 @@ tests were not reached and keep their figures of the last tree on which they ran
                                                gathered.
    top_2k_sfn_first_fade                       O_lock falls in LOCKED 115.9 symbols after first lock, when a
                                                profile does not fit the guard span, against 300 required. 264
-                                               packets, none flagged.
+                                               packets, none flagged. The fit is right, because the window
+                                               moved 116 samples later while the first path faded and that
+                                               path returned 61 samples ahead of the guard span (design
+                                               review Y10).
    top_2k_rayleigh_30_hold                     Lock held 300.1 symbols, but 42 of 1,112 packets of the locked
                                                period are flagged (3.78 %, limit 2 %) and 9,500 decoded bits
-                                               are wrong where the model on the same capture has none. the
+                                               are wrong where the model on the same capture has none. The
                                                interpolator narrows to one path while the other fades (design
                                                review Y2).
+   top_2k_signal_loss                          3 packets delivered unflagged and wrong near symbol 152 while
+                                               the signal is lost (LOOP from symbol 92, restart at 155.2),
+                                               with the outer decoder holding its byte phase. 131 packets, 52
+                                               flagged (known data corruption of the held outer sync, passed
+                                               before the flywheel). Design review Y9.
+   top_2k_doppler_readout_100                  DOPPLER reads 2053 (111.9 Hz) at symbols 277.3 and 448.3 and
+                                               2320 (126.4 Hz) at 619.3 and 790.3 against 100 Hz and a limit
+                                               of 20 Hz, with the same gain bias as the 45 Hz readout (the
+                                               model gives 1844 with the gain undone), and o_lock falls 2.00
+                                               symbols after a rise at symbol 559.1 in the high class. Design
+                                               review Y11.
+   top_8k_rayleigh_10_hold                     Lock held 150.2 symbols, but 69 of 2,228 packets of the locked
+                                               period are flagged (3.10 %, limit 2 %) and 8,882 of 3,636,888
+                                               decoded bits are wrong where the model on the same capture has
+                                               none.
+   top_2k_reading_250_m6                       With the reading check turned on the extent spans 251 samples
+                                               for paths 250 apart after one anchor move, but 5 of 24 windows
+                                               do not fit and o_lock is low 3.88 symbols after the averages
+                                               gathered. No packet flagged.
+   top_2k_reading_250_p6                       With the reading check turned on the extent spans 433 samples
+                                               for paths 250 apart after one anchor move, 23 of 24 windows do
+                                               not fit, o_lock is low 7.88 symbols and 12 packets are flagged
+                                               after the averages gathered.
+   top_2k_reading_461_m6                       With the reading check turned on the extent spans 462 samples
+                                               for paths 461 apart after one anchor move, but 3 of 24 windows
+                                               do not fit and o_lock is low 6.06 symbols after the averages
+                                               gathered. No packet flagged.
+   top_2k_reading_461_p6                       With the reading check turned on the extent spans 462 samples
+                                               for paths 461 apart after one anchor move, but 1 of 24 windows
+                                               does not fit, o_lock is low 4.06 symbols and 10 packets are
+                                               flagged after the averages gathered.
+   top_2k_reading_512_m6                       With the reading check turned on the extent spans 513 samples
+                                               for paths 512 apart after one anchor move, but 3 of 24 windows
+                                               do not fit and o_lock is low 6.06 symbols after the averages
+                                               gathered. No packet flagged.
+   top_2k_reading_512_p6                       With the reading check turned on the extent spans 513 samples
+                                               for paths 512 apart after one anchor move, but 1 of 24 windows
+                                               does not fit, o_lock is low 4.06 symbols and 11 packets are
+                                               flagged after the averages gathered.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -223,7 +274,7 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                noise correction. Readout minus model at 40, 35, 30, 25 and 20
                                                dB C/N: 64-QAM −0.01, −0.04, 0.00, +0.01 and −0.07 dB in 2K
                                                (top_2k_mer, make test). top_8k_mer, top_2k_mer_16qam and
-                                               top_2k_mer_qpsk pass in make test-all.
+                                               top_2k_mer_qpsk pass in make test-long and make test.
    Sensitivity within 0.3 dB of the model      Met. At a post-Viterbi BER of 2·10^-4 in 2K 64-QAM 2/3 guard
                                                1/4 the block crosses at 17.043 dB C/N and the reference model
                                                at 17.056 dB on the same capture, −0.013 dB apart (make
@@ -318,52 +369,25 @@ The sign-off steps below have not been run in full.
                                                clocks, about 90 clocks a second, where the test needs about
                                                6.85 million clocks (about 21 hours). The netlist bench leaves
                                                out the monitors that read nets inside the block.
-   Long tier on this tree                      make test-all (both tiers, JOBS=8, the tests of the reception
-                                               work first, then the longest) was started on this tree and
-                                               stopped unfinished when it landed. 37 of the 119 long-tier
-                                               tests ran: 21 passed, and the others failed as listed in
-                                               section 1.2, except top_2k_soft_reset@random and
-                                               top_2k_qpsk@random, which failed because the lock watch of the
-                                               testbench sampled o_lock before the first reset had acted.
-                                               With that fixed both passed when run again alone. Not reached:
-                                               tb_lock_invariant, tb_lock_invariant_det, top_2k_qpsk_awgn,
-                                               top_2k_guard_1_8, top_2k_guard_1_32, top_8k_guard_1_4,
-                                               top_8k_guard_1_8, top_8k_guard_1_16, top_2k_16qam_5_6,
-                                               top_2k_64qam_3_4, top_2k_5mhz, top_2k_6mhz, top_random,
-                                               top_2k_acq_p84, top_2k_acq_p84_1_32, top_2k_acq_p05,
-                                               top_2k_acq_p05_1_32, top_2k_acq_m84_1_4, top_2k_acq_m75,
-                                               top_2k_acq_m75_1_4, top_2k_drift, top_8k_ppm_p100,
-                                               top_8k_ppm_m100, top_2k_echo_guard, top_2k_r1,
-                                               top_2k_rayleigh_nyquist, top_2k_phase_noise, top_2k_fade,
-                                               top_2k_signal_loss, top_2k_acq_echo_050, top_2k_acq_echo_060,
-                                               top_2k_acq_echo_070, top_2k_acq_echo_080, top_2k_64qam_echo,
-                                               top_8k_64qam_echo, top_2k_budget_echo, top_2k_budget_flat,
-                                               top_2k_budget_held, top_8k_budget_held,
-                                               top_2k_64qam_echo_floor, top_2k_true_mer_echo6,
-                                               top_2k_gain_static, top_2k_chest_noise, top_2k_true_mer_echo,
-                                               top_2k_mer_16qam, top_8k_mer, top_5mhz_carrier_mer,
-                                               top_2k_carrier_length, top_2k_sensitivity, top_2k_tps,
-                                               top_8k_tps, top_8k_tps_echo, top_2k_need_frame,
-                                               top_2k_frame_timeout, top_2k_relock_timeout, top_2k_lock_wait,
-                                               top_2k_retune, top_2k_auto_mode, top_2k_stats_retune,
-                                               top_2k_window_lower, top_2k_flush_status, top_2k_hard_reset,
-                                               top_2k_agc_step, top_2k_lorentz_2hz, top_8k_true_mer_echo,
-                                               top_2k_doppler_readout_0, top_2k_doppler_readout_45,
-                                               top_2k_doppler_readout_100, top_2k_doppler_readout_180,
-                                               top_8k_doppler_readout, top_2k_doppler_static,
-                                               top_8k_rayleigh_10_hold, top_2k_detector_moderate,
-                                               top_2k_detector_fast, top_2k_reading_250_m6,
-                                               top_2k_reading_250_p6, top_2k_reading_461_m6,
-                                               top_2k_reading_461_0, top_2k_reading_461_p6,
-                                               top_2k_reading_512_m6, top_2k_reading_512_0,
-                                               top_2k_reading_512_p6. Of the CI tier every top-level test ran
-                                               and passed except tb_channel and top_2k_acq_echo_460, which
-                                               were not reached. test-model (29 passed) and all 63 unit tests
-                                               passed in a run of their own on this tree, and make formal and
-                                               make elab passed. The run came before the testbench's lock
-                                               watch fix and the Verible formatting of four RTL files, which
-                                               changes white space only. The verification plan asks for the
-                                               whole long tier before a change lands.
+   Long tier on this tree                      make test-long (JOBS=6, seed 1) ran every one of the 119 long-
+                                               tier tests on the RTL and testbench of this tree, 124 runs
+                                               with the seeds and random starts, on a machine shared with
+                                               other work. 97 passed. 17 failed as listed in section 1.2
+                                               before the run, and 9 failed that were not listed:
+                                               top_2k_signal_loss, which passed on earlier trees and now
+                                               delivers 3 wrong packets unflagged (design review Y9), the six
+                                               points of the reading sweep that had not run before,
+                                               top_2k_doppler_readout_100, which now spans two averages of
+                                               the readout, and top_8k_rayleigh_10_hold under the fading
+                                               limits that it had not met before. All 26 are in section 1.2
+                                               and in dv/known_failures.txt. The CI tier (test-model, 63 unit
+                                               tests and 23 top-level tests) passed in the run of make test
+                                               by CI on the commit before this one, which carries the same
+                                               RTL and tests, and make coverage (51 tests, 98.7 % of lines
+                                               and 97.0 % of branches) passed on this tree. The mutant proof
+                                               of row 61 and the documents changed after that run, and the
+                                               Doppler readout reference added two model cases (verification
+                                               plan, section 4.7), which make test-model ran on its own.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only
@@ -570,16 +594,23 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                any sequence break. A payload that repeats the sync word in
                                                place can give frame sync 24 symbols off with no phase
                                                mismatch (review T8).
-   Outer sync                                  Known data corruption. While sync is held through missed sync
-                                               bytes, a slip of the decoded stream with no restart mark can
-                                               let packets leave unflagged with the wrong descrambling before
-                                               the new phase is taken, because the packet counter keeps its
-                                               old phase: top_8k_symbol_removed (one 8K 64-QAM 7/8 symbol
-                                               removed from the ADC stream while locked) delivered 8 such
-                                               packets, and the outer decoder datasheet's reasoning allows up
-                                               to sync_other + 4 codewords (7 at reset) for a slip of whole
-                                               packets. Flagging the packets of a kept position whose search
-                                               entry is being re-phased would remove it and is not built.
+   Outer sync                                  Known data corruption, in two cases. While sync is held
+                                               through missed sync bytes, a slip of the decoded stream with
+                                               no restart mark can let packets leave unflagged with the wrong
+                                               descrambling before the new phase is taken, because the packet
+                                               counter keeps its old phase. top_8k_symbol_removed (one 8K
+                                               64-QAM 7/8 symbol removed from the ADC stream while locked)
+                                               delivered 8 such packets, and the outer decoder datasheet's
+                                               reasoning allows up to sync_other + 4 codewords (7 at reset)
+                                               for a slip of whole packets (design review Y6). In
+                                               top_2k_signal_loss the decoder held its phase through a loss
+                                               of signal and delivered 3 packets unflagged that were never
+                                               sent, a regression of the flywheel (design review Y9). A rule
+                                               that flags every codeword of a kept position once another
+                                               phase has been confirmed, and every codeword that the RS
+                                               decoder takes as correct but whose first byte is not the sync
+                                               byte the counter expects, until a correct 0xB8 falls on a
+                                               group start, would remove both by reasoning, and is not built.
                                                Output waits for a second 0xB8 eight packets after the first,
                                                up to about 16 packets plus a group after lock. At low
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.
@@ -763,17 +794,65 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                from the whole capture, assigns its packets to lock periods by
                                                sequence number and does not undo ADC clipping. Its check.py
                                                runs only after the simulation passes, so a failed simulation
-                                               prints no baseline.
-   Path switch checks                          The allowance of 4 symbols after the last window that does not
-                                               fit, for the profile latency, is the testbench's own figure,
-                                               because the specification gives none. A flagged packet is
-                                               numbered as the next in sequence, so the check that flagged
-                                               packets lie within 12 symbols of the switch is exact only when
-                                               no packet is missing. The reading sweep judges EXTENT.span
-                                               only, and prints EXTENT.centre and TIM_READING. The flat fade
-                                               test reports o_lock and the pilot phase without checking them.
+                                               prints no baseline. A lock period in which no packet is
+                                               delivered counts 0 % flagged, the block's bit errors in the
+                                               bits that the model did not decode (up to 5 % of a period) are
+                                               not compared, and top_2k_rayleigh_nyquist is reported only.
+   Path switch checks                          The allowance of 4 symbols after the start of the last window
+                                               that does not fit is the testbench's own figure, and the
+                                               specification gives no latency of the fit. By reasoning from
+                                               the RTL, o_lock rises on the profile of the window after the
+                                               first fitting one, because the estimator requests a profile on
+                                               every second window, so the rise can come later than the
+                                               allowance by the length of the window's jump, which is the
+                                               0.06 symbols that every switch-on test reports. The bound
+                                               should be stated in the interface specification (section 8.4)
+                                               and the check aligned with it. A flagged packet is numbered as
+                                               the next in sequence, so the check that flagged packets lie
+                                               within 12 symbols of the switch is exact only when no packet
+                                               is missing, and it starts at the switch although time
+                                               interpolation takes pilots of up to 3 symbols after it (design
+                                               review Y13). The echo at exactly Ng of top_2k_echo_ng_on and
+                                               top_8k_echo_ng_on has phase 0 and nulls every fourth carrier,
+                                               which the model cannot decode either (design review Y12). The
+                                               pilot phase is polled every 1/16 symbol from CHEST_STATUS and
+                                               TPS_STATUS.phase_mismatch is not read. The removed-symbol
+                                               tests count the packets of the 40 (2K) or 20 (8K) symbols
+                                               after the removal against the packet rate less 2, with no
+                                               allowance for the codewords that the removed symbol carried or
+                                               for those that the outer decoder datasheet (section 3.4) lets
+                                               go before the first group start of the new phase, so a block
+                                               that meets the datasheet can fail them, and their gap check
+                                               compares counts rather than the numbers of the missing
+                                               codewords. The reading sweep judges EXTENT.span only, and
+                                               prints EXTENT.centre and TIM_READING. The flat fade test
+                                               reports o_lock and the pilot phase without checking them.
    New units read by their designers only      cdm_acq_read, cdm_trk_read and the changed cdm_outer_sync,
                                                cdm_chest_phase, cdm_tps_frame, cdm_trk_profile and
                                                cdm_ctrl_lock were read in full only by their designers, and
                                                none was laid out.
+   Doppler readout under gain steps            The readout of the tracking datasheet (section 6.5) sums pilot
+                                               products that carry the front end's gain, which moves by up to
+                                               about 9 dB between symbols under Rayleigh fading, so it reads
+                                               high: 66.0 Hz for 45 Hz and 126.4 Hz for 100 Hz, where the
+                                               floating-point reference on the true channel and on the
+                                               model's pilots reads within the limit (verification plan,
+                                               section 4.7, design review Y11). Even without the gain one
+                                               block of 2^8 passes reads 45 Hz in 2K within its limit in only
+                                               75 % of the loop model's blocks, 92 % with 2^9 and 100 % with
+                                               2^10, so the test passes or fails with the channel draw. The
+                                               third reading of top_2k_doppler_readout_180 (3769) is not
+                                               explained by any block of the reference on the block's pilots,
+                                               and later blocks of the 100 and 180 Hz runs cannot be placed
+                                               because the dump does not show the passes that a fade hold
+                                               leaves out.
+   Window walk through a long fade             When the first of two paths stays below the extent level for
+                                               longer than the extent hold, the profile shows one path, the
+                                               window moves later by 4 samples a profile and the faded path
+                                               can return ahead of the guard span, which lowers o_lock
+                                               through the fit (top_2k_sfn_first_fade, design review Y10).
+                                               The estimator's interpolator set follows the same extent,
+                                               which is the cause given for the flagged packets of
+                                               top_2k_rayleigh_30_hold and top_8k_rayleigh_10_hold (design
+                                               review Y2).
    ==========================================  ==============================================================

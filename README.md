@@ -131,9 +131,9 @@ top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
 top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
 top_2k_true_mer_qpsk, top_2k_capture, top_2k_fifo_overflow, top_2k_stats and
 top_2k_cover_carrier. Every other top-level test is in the long tier, listed
-with its reason in `dv/long_tests.txt`. The long tier now holds 119 tests. In the run on
-this tree 37 of them ran in about 80 minutes on eight shared cores, so the
-whole tier takes several hours. Every test that expects lock runs on
+with its reason in `dv/long_tests.txt`. The long tier now holds 119 tests, and
+its whole run on this tree took about three and a quarter hours with six jobs
+on eight cores shared with other work. Every test that expects lock runs on
 for the invariant's period count plus four symbols after each rise of o_lock
 (testbench datasheet, section 4.8). A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
 passes `make test-long` as well as CI before it lands (verification plan,
@@ -145,24 +145,23 @@ in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Each figure names the make target that measured it and the test inside it.
-Targets are the specification's limits. The top-level figures come from a
-run of `make test-all` on this tree that was stopped before most of the long
-tier had run, and a long-tier figure that this run did not give comes from an
-earlier tree (known issues, section 1.4). Unit-test rows marked with an
-asterisk keep the figures of their last reading, and their tests passed
-again on this tree.
+Targets are the specification's limits. The long-tier figures come from one
+run of `make test-long` on the RTL and testbench of this tree, and the CI
+figures from CI's run of the same RTL and tests (known issues, section 1.4).
+Unit-test rows marked with an asterisk keep the figures of their last
+reading, and their tests passed again on this tree.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests on this tree | test-model 29 and all 63 unit tests passed; make test-all stopped unfinished: of the CI tier 21 of 23 top-level tests ran and passed, of the long tier 37 of 119 ran, 21 passed and 16 failed (14 listed in `dv/known_failures.txt`, 2 passed again after a testbench fix) (known issues, section 1.4) | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests on this tree | make test-long ran all 119 long-tier tests (124 runs with seeds and random starts): 97 passed, 17 failed as listed before the run and 9 more failed, all 26 now in `dv/known_failures.txt` (known issues, sections 1.2 and 1.4); the CI tier (test-model, 63 unit tests, 23 top-level tests) passed in CI's run of the same RTL and tests | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked, gains held after the estimate fill | 79 packets, none wrong, missing or flagged, MER within 0.3 dB of its level before each step, in a copy of this tree with a per-symbol monitor added (24 of 79 flagged before the symbol after a tuner change was decoded) | every packet correct or flagged, MER back within 8 symbols | `make test-long` (top_2k_agc_step) |
-| First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.1 to 49.3 symbols | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
-| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples) and 8K 16-QAM (0.5 to 0.95 Ng) | 2K: every point passed on the merged tree, lock held; 8K: 0.6 Ng passed (first correct packet at 23.5 symbols) on the tree before this merge, 0.5 and 0.9 Ng earlier, 0.7 to 0.95 Ng not yet run | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
+| First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.2 to 49.4 symbols in the long tier; top_2k_acq_m84 passes in CI | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
+| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples) and 8K 16-QAM (0.5 to 0.95 Ng) | 2K: 29.2 to 39.7 symbols from 0.5 to 0.95 Ng, 460 samples passes in CI; 8K: 23.5 to 24.4 symbols from 0.5 to 0.95 Ng, lock held in every case (reading check off) | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than N symbol periods while o_lock is high (20 at the reset settings, interface specification section 8.6) | `make test`, `make test-long` (every top-level test, tb_lock_invariant, tb_lock_invariant_det) |
-| Hold after lock, N + 4 symbol periods after each rise of o_lock (24 at reset) | every CI top-level test that locks held lock through each hold, with the stream at the multiplex's packet rate from its first packet, and so did the long-tier tests run on the merged tree other than the Rayleigh holds (failing tests); most of the long tier not yet run with the hold (known issues) | no fall without a cause the test applies, every packet checked | `make test` (the CI top-level tests, run with `TESTS`) |
+| Hold after lock, N + 4 symbol periods after each rise of o_lock (24 at reset) | every CI top-level test that locks held lock through each hold, with the stream at the multiplex's packet rate from its first packet, and so did every long-tier test that passed; the falls inside a hold are those of the failing tests (known issues, section 1.2) | no fall without a cause the test applies, every packet checked | `make test` (the CI top-level tests, run with `TESTS`) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.90 dB (2K) | 45 dB | `make test-long` (top_8k_64qam_echo, top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the gains held after fill: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −59.4 dB (−50.5 dB before the hold), equalizer −79.5 dB, equalized MER 61.2 dB; channel estimate −61.8 dB (2K flat) and −58.9 dB (2K echo held) | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.04, 0.00, +0.01 and −0.07 dB; 8K −0.03 to 0.00 dB; 16-QAM 0.00 dB at 30 dB; QPSK within 0.3 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_2k_mer_qpsk), `make test-long` (top_8k_mer, top_2k_mer_16qam) |
@@ -181,16 +180,16 @@ again on this tree.
 | Carrier step of 0.035 spacings in 8K guard 1/32 | o_lock falls 11.6 symbol periods after the step, relock without a restart | within 19.1 periods | `make test-long` (top_8k_carrier_step) |
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
-| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 42 of 1,112 packets of the locked period flagged (3.78 %) and 9,500 of 1,815,424 decoded bits wrong, where the model on the same capture and windows flags none and has no bit wrong (failing); 10 Hz: not reached on this tree (150.0 symbols and 95 of 2,713 flagged on the tree before, with the symbols after tuner changes erased) | held 300 and 150 symbols, flagged at most 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
+| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 42 of 1,112 packets of the locked period flagged (3.78 %) and 9,500 of 1,815,424 decoded bits wrong, where the model on the same capture and windows flags none and has no bit wrong (failing); 10 Hz: lock held 150.2 symbols, 69 of 2,228 flagged (3.10 %) and 8,882 of 3,636,888 bits wrong where the model has none (failing) | held 300 and 150 symbols, flagged at most 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
 | Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz for 0 Hz, 66.0 Hz for 45 Hz (failing), 111.9 Hz for 100 Hz with lock held through every hold, 185.9 Hz for 180 Hz (lock falls in its holds, failing); 8K: 45.5 Hz for 45 Hz; the static channel reads 0, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
 | Rayleigh paths at 100 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz: lock held 300 symbols, 604 packets with none flagged and no decoded bit wrong; 180 Hz: lock at symbol 83.8, o_lock fell 233.4 symbols later, 203 of 216 packets flagged (failing); 8K 45 Hz: lock held 150.0 symbols, 27 of 1,114 packets of the locked period flagged (2.42 %) where the model flags none (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45) |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
-| Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | o_lock fell in LOCKED 115.9 symbols after first lock, when a profile did not fit the guard span, 264 packets, none flagged (failing) | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
-| 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.12 symbols after a switch-on (2K and 8K) and not at all after the switch-off, the pre-echo and the weak echo; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6) and at Ng (71 in 2K, 142 in 8K); o_lock stays low 0.06 symbols past the last window that does not fit (every switch-on test fails on it); the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
+| Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | o_lock fell in LOCKED 115.9 symbols after first lock, when the window had moved 116 samples while the first path faded and that path returned 61 samples ahead of the guard span (design review Y10), 264 packets, none flagged (failing) | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
+| 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.12 symbols after a switch-on (2K and 8K) and not at all after the switch-off, the pre-echo and the weak echo; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6, codewords wholly before the switch, design review Y13) and at Ng (71 in 2K, 142 in 8K, where the model on the same capture flags 126 of 126 and 142 of 185 because the echo nulls every fourth carrier, design review Y12); o_lock stays low 0.06 symbols past the last window that does not fit (every switch-on test fails on it); the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
 | One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | 2K QPSK 1/2: no packet missing, but o_lock fell and 26 packets came in the 40 symbols after the removal against 35 (failing); 8K 64-QAM 7/8: 44 packets missing, none of them carried by the removed symbol, and 8 packets delivered unflagged and wrong (failing, known data corruption); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
-| First path switched on after lock 250 samples ahead of another, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | the extent spans the true spread (251 for 250, 501 for 500) after one anchor move, but windows or o_lock fail the check and 10 to 13 packets are flagged after the averages gathered (failing), and the other seven points of the sweep were not reached | extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
+| First path switched on after lock 250, 461 and 512 samples ahead of another at −6, 0 and +6 dB, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | 461 and 512 samples at 0 dB pass; in the other eight the extent spans the true spread within 1 sample after one anchor move (433 for 250 at +6 dB excepted), but 1 to 23 of the 24 checked windows do not fit or o_lock stays low 0.06 to 7.88 symbols, and up to 13 packets are flagged after the averages gathered (failing, known issues, section 1.2) | extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
-| Fade of 34 symbols without a flush, loss of signal with restart | relock 27 symbols after the signal returns, no restart; restart by timeout and relock | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
+| Fade of 34 symbols without a flush, loss of signal with restart | fade: relock 28 symbols after the signal returns, no restart; loss of signal: restart by timeout and relock, but 3 packets delivered unflagged and wrong while the outer decoder held its phase through the loss (failing, known data corruption, design review Y9) | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
 | Statistics windows against the re-encoded pairs and reedsolo | channel bit errors and RS counts exact in six windows, in the simulator and in Verilator | exact | `make test`, `make coverage` (top_2k_stats) |
 | Netlist from unknown state through reset, with a 2K OFDM signal on the AGC target and 6 dB below it | every control output, the tuner word and every register read known, lock state past AGC, tuner word 0x800 to 0x859 in the second case; both cases fail on the seven registers not yet in the RTL | known outputs | `make netlist-reset` (outside CI) |
@@ -206,7 +205,7 @@ again on this tree.
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, within 0.07 dB at 20 to 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput* | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo* | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7% lines, 97.0% branches after the waivers on the tree of the CI measurement, before the reception changes; not run on this tree | 90% | `make coverage` |
+| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7 % lines (8,921 of 9,037), 97.0 % branches (4,110 of 4,239) after the waivers, 51 tests passed | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
 | Mutants | 96 rows on this tree: 76 killed, 18 proved equivalent, 2 waived, with row 61 proved alone after its proof took the reading check out of both sides (verification plan, section 6); rows 88 to 99 were drawn over the changed logic and committed before they ran, and rows 31, 82 and 83 left the table because their lines are gone | at most 2 waived | `make mutants` |
