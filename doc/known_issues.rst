@@ -117,12 +117,12 @@ every long-tier test (section 1.4).
                                                the limit, and o_lock falls inside three holds of the high
                                                class (17.95, 16.00 and 70.01 symbols after rises at 321.2,
                                                343.2 and 361.2). 659 packets, 627 flagged, none wrong.
-   top_8k_doppler_readout                      DOPPLER reads 3338 (45.5 Hz) from symbol 272.3 against 45 Hz,
-                                               within the limit, and the firmware moves to the high class,
-                                               but o_lock falls inside all twelve holds from the first lock
-                                               at symbol 56.1 (15.1 to 31.6 symbols after each rise) while
-                                               the carrier residual stays within 0.0041 spacings. 937
-                                               packets, 96 flagged, none wrong.
+   top_8k_doppler_readout                      Stopped by the run's time-out of 3,600 s on a loaded machine
+                                               after symbol 614.3. DOPPLER read 3327 (45.3 Hz) at symbols
+                                               272.3 and 443.3 and 3671 (50.0 Hz) at 614.3 against 45 Hz,
+                                               within the limit, the firmware moved to the high class, and
+                                               o_lock fell inside two holds (2.00 and 67.96 symbols after
+                                               rises at 360.1 and 364.1).
    top_8k_sfn_on                               No packet missing and the 86 flagged packets fall within 12
                                                symbols of the switch, with o_lock low 4.12 symbols, but
                                                o_lock stays low 0.06 symbols past the last window with a path
@@ -372,14 +372,15 @@ The sign-off steps below have not been run in full.
    Long tier on this tree                      make test-long (JOBS=6, seed 1) ran every one of the 119 long-
                                                tier tests on the RTL and testbench of this tree, 124 runs
                                                with the seeds and random starts, on a machine shared with
-                                               other work. 97 passed. 17 failed as listed in section 1.2
-                                               before the run, and 9 failed that were not listed:
-                                               top_2k_signal_loss, which passed on earlier trees and now
-                                               delivers 3 wrong packets unflagged (design review Y9), the six
-                                               points of the reading sweep that had not run before,
+                                               other work. 97 passed. 18 failed as listed in section 1.2
+                                               before the run, top_8k_doppler_readout among them by the run's
+                                               time-out of 3,600 s after symbol 614.3, and 9 failed that were
+                                               not listed: top_2k_signal_loss, which passed on earlier trees
+                                               and now delivers 3 wrong packets unflagged (design review Y9),
+                                               the six points of the reading sweep that had not run before,
                                                top_2k_doppler_readout_100, which now spans two averages of
                                                the readout, and top_8k_rayleigh_10_hold under the fading
-                                               limits that it had not met before. All 26 are in section 1.2
+                                               limits that it had not met before. All 27 are in section 1.2
                                                and in dv/known_failures.txt. The CI tier (test-model, 63 unit
                                                tests and 23 top-level tests) passed in the run of make test
                                                by CI on the commit before this one, which carries the same

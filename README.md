@@ -132,7 +132,7 @@ top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
 top_2k_true_mer_qpsk, top_2k_capture, top_2k_fifo_overflow, top_2k_stats and
 top_2k_cover_carrier. Every other top-level test is in the long tier, listed
 with its reason in `dv/long_tests.txt`. The long tier now holds 119 tests, and
-its whole run on this tree took about three and a quarter hours with six jobs
+its whole run on this tree took about three hours with six jobs
 on eight cores shared with other work. Every test that expects lock runs on
 for the invariant's period count plus four symbols after each rise of o_lock
 (testbench datasheet, section 4.8). A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
@@ -153,7 +153,7 @@ reading, and their tests passed again on this tree.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests on this tree | make test-long ran all 119 long-tier tests (124 runs with seeds and random starts): 97 passed, 17 failed as listed before the run and 9 more failed, all 26 now in `dv/known_failures.txt` (known issues, sections 1.2 and 1.4); the CI tier (test-model, 63 unit tests, 23 top-level tests) passed in CI's run of the same RTL and tests | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests on this tree | make test-long ran all 119 long-tier tests (124 runs with seeds and random starts): 97 passed, 18 failed as listed before the run (one by the run's time-out) and 9 more failed, all 27 now in `dv/known_failures.txt` (known issues, sections 1.2 and 1.4); the CI tier (test-model, 63 unit tests, 23 top-level tests) passed in CI's run of the same RTL and tests | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
@@ -181,7 +181,7 @@ reading, and their tests passed again on this tree.
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
 | Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 42 of 1,112 packets of the locked period flagged (3.78 %) and 9,500 of 1,815,424 decoded bits wrong, where the model on the same capture and windows flags none and has no bit wrong (failing); 10 Hz: lock held 150.2 symbols, 69 of 2,228 flagged (3.10 %) and 8,882 of 3,636,888 bits wrong where the model has none (failing) | held 300 and 150 symbols, flagged at most 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
-| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz for 0 Hz, 66.0 Hz for 45 Hz (failing), 111.9 Hz for 100 Hz with lock held through every hold, 185.9 Hz for 180 Hz (lock falls in its holds, failing); 8K: 45.5 Hz for 45 Hz; the static channel reads 0, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
+| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz at every reading for 0 Hz; 66.0 to 71.8 Hz for 45 Hz (failing); 111.9 Hz, then 126.4 Hz for 100 Hz (failing, and o_lock falls in one hold); 169.4 to 205.4 Hz for 180 Hz (failing, o_lock falls in three holds); the front end's gain steps raise the readings, and the floating-point reference with them undone reads within the limit (design review Y11); 8K: 45.3 to 50.0 Hz for 45 Hz, stopped by the run's time-out with o_lock falling in two holds (failing); the static channel reads 0, 0, 6.5 and 0 Hz, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
 | Rayleigh paths at 100 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz: lock held 300 symbols, 604 packets with none flagged and no decoded bit wrong; 180 Hz: lock at symbol 83.8, o_lock fell 233.4 symbols later, 203 of 216 packets flagged (failing); 8K 45 Hz: lock held 150.0 symbols, 27 of 1,114 packets of the locked period flagged (2.42 %) where the model flags none (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45) |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
 | Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | o_lock fell in LOCKED 115.9 symbols after first lock, when the window had moved 116 samples while the first path faded and that path returned 61 samples ahead of the guard span (design review Y10), 264 packets, none flagged (failing) | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
