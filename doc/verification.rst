@@ -61,7 +61,7 @@ simulation exits with 0 and prints ``TEST PASSED``, and its optional
 is also stopped after ``TEST_TIMEOUT`` seconds of wall time (3600 by
 default). A test that can't run, crashes or times out has failed. Tests listed in
 ``dv/known_failures.txt`` still run, and their failures are reported as known
-(see the known issues). The run ends with the line ``N passed, N failed``.
+(see the known issues), except a time-out, which fails a listed test too. The run ends with the line ``N passed, N failed``.
 The tests start longest first, by the wall times of ``dv/test_times.txt``,
 which ``make test RECORD_TIMES=1`` rewrites from the run logs.
 

@@ -23,7 +23,7 @@ writes the wall times of the run logs in the build folder into that file.
 A test passes when every step exits 0 and the simulation printed TEST PASSED.
 Tests listed in dv/known_failures.txt still run; their failures are reported
 as known and do not change the exit code, while an unexpected pass is reported
-so that the list can be trimmed.
+so that the list can be trimmed. A listed test that runs out of time fails.
 
 Tests listed in dv/long_tests.txt form the long tier. --tier ci leaves them
 out, --tier long runs only them and --tier all runs every test. A line names a
@@ -44,6 +44,8 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_LINE = "TEST PASSED"
+# A listed test that runs out of time is a failure, never a known one
+TIMED_OUT = "timed out after"
 TOP_LIST = "dv/top/cdm_top.f"
 TOP_REGISTRY = "dv/top/cdm_top_tests.sv"
 
@@ -183,6 +185,12 @@ def longest_first(tests, times):
     return sorted(tests, key=lambda t: -times.get(t[1], medians[t[0]]))
 
 
+def step_reason(step, code, timeout):
+    if code is None:
+        return f"{step} {TIMED_OUT} {timeout} s"
+    return f"{step} exit {code}"
+
+
 def run_step(cmd, log, timeout):
     start = time.monotonic()
     try:
@@ -195,9 +203,9 @@ def run_step(cmd, log, timeout):
         out = (exc.stdout or b"").decode(errors="replace") if isinstance(
             exc.stdout, bytes) else (exc.stdout or "")
         out += f"\nTIMEOUT after {timeout} s\n"
-        code = -1
+        code = None
     log.write(f"$ {' '.join(shlex.quote(c) for c in cmd)}\n{out}\n"
-              f"[exit {code}, {time.monotonic() - start:.1f} s]\n")
+              f"[exit {-1 if code is None else code}, {time.monotonic() - start:.1f} s]\n")
     return code, out
 
 
@@ -229,12 +237,12 @@ def run_test(test, args, blocked):
             code, _ = run_step([sys.executable, str(gen), rel_out], log,
                                args.timeout)
             if code != 0:
-                reason = f"gen.py exit {code}"
+                reason = step_reason("gen.py", code, args.timeout)
         if reason is None:
             code, out = run_step(sim_command(test, args, rel_out), log, args.timeout)
             metrics += [l for l in out.splitlines() if l.startswith("METRIC")]
             if code != 0:
-                reason = f"simulation exit {code}"
+                reason = step_reason("simulation", code, args.timeout)
             elif not any(l.strip() == PASS_LINE for l in out.splitlines()):
                 reason = "simulation did not print TEST PASSED"
         check = folder / "check.py"
@@ -243,7 +251,7 @@ def run_test(test, args, blocked):
                                  args.timeout)
             metrics += [l for l in out.splitlines() if l.startswith("METRIC")]
             if code != 0:
-                reason = f"check.py exit {code}"
+                reason = step_reason("check.py", code, args.timeout)
     return name, reason, metrics, time.monotonic() - start
 
 
@@ -347,7 +355,7 @@ def main():
                 passed += 1
                 note = " (listed as a known failure: remove it)" if name in known else ""
                 print(f"PASS  {name}  {seconds:.0f} s{note}")
-            elif name in known:
+            elif name in known and TIMED_OUT not in reason:
                 expected += 1
                 print(f"KNOWN {name}  {reason}  [{known[name]}]")
             else:
