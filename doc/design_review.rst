@@ -496,4 +496,27 @@ came from those runs.
                    takes pilots of up to 3 symbols after the switch. The
                    model on a synthetic switch-off flags 7 codewords wholly
                    before the switch.
+   Y14   Serious   top_8k_symbol_removed. After the relock at symbol 79.00   Not fixed. The relock on the pilot phase neither flushed  top_8k_symbol_removed (known failure).
+                   that follows the loss of the pilot phase, o_lock falls    nor marked the stream, so the kept phase outlived it.
+                   again 1.53 symbols later with every loop, the pilot       Whether a loss of the pilot phase must mark the stream
+                   phase and outer sync up, when the outer decoder leaves    is open.
+                   the dead byte phase about 14.6 symbols (some 280
+                   packets) after the slip, where the outer decoder
+                   datasheet (section 3.4) bounds the loss at about 1.4
+                   symbols.
+   Y15   Medium    top_2k_reading_250_p6, first path switched on at +6 dB    Not fixed. The candidate choice of the tracking           top_2k_reading_250_p6 (known failure).
+                   250 samples ahead of the second, reading check on. The    datasheet (section 6.7) against the centroid is the
+                   reading moves once and ends on the wrong reading,         suspect.
+                   EXTENT.span 433 for paths 250 apart, with the centroid
+                   at 527 near the 522 that the true reading gives, so 23
+                   of 24 windows hold a path outside the guard span and 12
+                   packets are flagged.
+   Y16   Medium    Reading sweep, testbench. In top_2k_reading_250_m6,       Not changed. The test should wait for TIM_READING.moves   The reading sweep tests (known failures).
+                   _461_m6, _461_p6, _512_m6, _512_p6 and _250_0 the single  or for 2^(n+1) symbols after the jump, and judge packets
+                   anchor move comes 44 to 48 symbols after the switch,      by the position of their codewords.
+                   while the test judges windows and o_lock from 2^n + 16
+                   symbols on, so 1 to 5 windows with a path outside fall
+                   into the checked span. The tracking and acquisition
+                   datasheets (sections 6.7 and 5.1) let the move come up
+                   to about 2^(n+1) symbols after the last window jump.
    ====  ========  ========================================================  ========================================================  ============================================

@@ -159,16 +159,25 @@ every long-tier test (section 1.4).
                                                after the removal, o_lock falls 14.07 symbols after it rose
                                                when the outer decoder takes the new byte phase, and 26
                                                packets come in the 40 symbols after the removal against 35.
+                                               The packet count after the removal makes no allowance for the
+                                               codewords that the outer decoder datasheet (section 3.4) lets
+                                               go, so a block that meets it cannot deliver 35.
    top_8k_symbol_removed                       44 packets missing where the removed symbol carries none of
                                                them, 196 codewords after it not correct against a limit of
                                                23, 373 packets in the 20 symbols after the removal against
                                                387, o_lock falls 1.53 symbols after its relock, and 8 packets
                                                delivered unflagged and wrong (known data corruption of the
-                                               held outer sync).
+                                               held outer sync) (design review Y6). The dead byte phase is
+                                               left about 14.6 symbols after the slip against about 1.4 in
+                                               the outer decoder datasheet (design review Y14), and the
+                                               packet count after the removal makes no allowance for the
+                                               codewords the datasheet lets go.
    top_2k_reading_250_0                        With the reading check turned on the extent spans 251 samples
                                                for paths 250 apart after one anchor move, but 1 of 24 windows
                                                does not fit, o_lock is low 3.88 symbols and 13 packets are
-                                               flagged after the averages gathered.
+                                               flagged after the averages gathered. The anchor move comes
+                                               after the point from which the test judges (design review
+                                               Y16).
    top_2k_reading_three                        With the reading check turned on the extent spans 501 samples
                                                for paths 500 apart after one anchor move, but o_lock is low
                                                0.06 symbols and 10 packets are flagged after the averages
@@ -202,27 +211,34 @@ every long-tier test (section 1.4).
    top_2k_reading_250_m6                       With the reading check turned on the extent spans 251 samples
                                                for paths 250 apart after one anchor move, but 5 of 24 windows
                                                do not fit and o_lock is low 3.88 symbols after the averages
-                                               gathered. No packet flagged.
+                                               gathered. No packet flagged. The anchor move comes after the
+                                               point from which the test judges (design review Y16).
    top_2k_reading_250_p6                       With the reading check turned on the extent spans 433 samples
                                                for paths 250 apart after one anchor move, 23 of 24 windows do
                                                not fit, o_lock is low 7.88 symbols and 12 packets are flagged
-                                               after the averages gathered.
+                                               after the averages gathered (design review Y15).
    top_2k_reading_461_m6                       With the reading check turned on the extent spans 462 samples
                                                for paths 461 apart after one anchor move, but 3 of 24 windows
                                                do not fit and o_lock is low 6.06 symbols after the averages
-                                               gathered. No packet flagged.
+                                               gathered. No packet flagged. The anchor move comes after the
+                                               point from which the test judges (design review Y16).
    top_2k_reading_461_p6                       With the reading check turned on the extent spans 462 samples
                                                for paths 461 apart after one anchor move, but 1 of 24 windows
                                                does not fit, o_lock is low 4.06 symbols and 10 packets are
-                                               flagged after the averages gathered.
+                                               flagged after the averages gathered. The anchor move comes
+                                               after the point from which the test judges (design review
+                                               Y16).
    top_2k_reading_512_m6                       With the reading check turned on the extent spans 513 samples
                                                for paths 512 apart after one anchor move, but 3 of 24 windows
                                                do not fit and o_lock is low 6.06 symbols after the averages
-                                               gathered. No packet flagged.
+                                               gathered. No packet flagged. The anchor move comes after the
+                                               point from which the test judges (design review Y16).
    top_2k_reading_512_p6                       With the reading check turned on the extent spans 513 samples
                                                for paths 512 apart after one anchor move, but 1 of 24 windows
                                                does not fit, o_lock is low 4.06 symbols and 11 packets are
-                                               flagged after the averages gathered.
+                                               flagged after the averages gathered. The anchor move comes
+                                               after the point from which the test judges (design review
+                                               Y16).
    ==========================================  ==============================================================
 
 1.3 Targets
