@@ -1167,6 +1167,55 @@ shows a path outside the guard span, and it rises in E+1 when a later profile
 fits again. LOCKED may be entered with the fit lost, and ``o_lock`` then
 rises with the first fitting profile. ``LOCK_STATE.lock`` copies ``o_lock``.
 
+The fit of a window is known only once its profile has been made. The
+channel estimator sends the pilot grid of every second window to the FFT as
+an impulse-response request, and the FFT transforms a request after the next
+window has completed (FFT datasheet, section 6.4). The taps of the profile of
+window R come from the time-interpolated pilots of the symbols up to R and
+are placed in the frame of R (channel estimator datasheet, section 4.7), so
+a static path shows where window R sees it. ``tim_fit`` is set from the last
+tap of the profile. The steps below follow for the request of window R, in
+clocks after the last of the Nu beats of window R + 1. They do not depend on
+the guard, the bandwidth or the window rate.
+
+.. table:: Fit timing, clocks after the last beat of window R + 1
+
+   =========================================  ========  ========
+   Event                                      2K        8K
+   =========================================  ========  ========
+   Last tap of the profile of window R        10,912    49,340
+   ``tim_fit`` changes                        10,922    49,350
+   ``o_lock`` changes                         10,923    49,351
+   =========================================  ========  ========
+
+``o_lock`` falls by these steps on the first profile that shows a path
+outside the guard span at or above the extent level. For the rise, let F be
+the first window in which every path lies inside the guard span (delays 0 to
+Ng in the window frame) after one in which a path did not. In LOCKED, with
+``loop_wait`` bit 2 set and every other condition of section 8.2 held,
+``o_lock`` rises on the profile of F when F carries a request, and otherwise
+on the profile of F + 1. This holds while every path stays inside the guard
+span from F on and the tracking unit takes the profile (tracking unit
+datasheet, section 7.2). ``o_lock`` therefore rises at most L clocks after
+the last beat of window F + 2, where L is 10,923 in 2K and 49,351 in 8K.
+Counted from the last sample of F, the bound is
+
+   2·(Nu + Ng) + m samples plus L clocks,
+
+where m is the window move made at the end of F or of F + 1, in samples and
+positive when the window moves later. Moves follow profiles, so at most one
+of the two window ends carries one, of at most ``TIM_CFG.max_step`` samples
+or, for a jump, Ng/2.
+
+After a jump m is 0 and F carries no request. The profile that calls for the
+jump comes from a request window R, and the jump acts from window R + 3
+(tracking unit datasheet, section 7.1), so F is R + 3. The request of R + 2
+is made in a window before the jump and still shows the path outside, and
+the next one is that of R + 4. ``o_lock`` therefore rises exactly
+2·(Nu + Ng) samples plus L clocks after the last sample of F. In 2K guard
+1/4 at 8 MHz, with 36 clocks a sample, that is 195,243 clocks (2.12 symbol
+periods), and in 8K guard 1/4 it is 786,631 clocks (2.13 symbol periods).
+
 The interrupts follow ``o_lock`` and not the state. ``lock_gained`` is set in
 the cycle in which ``o_lock`` rises and ``lock_lost`` in the cycle in which it
 falls. A relock or restart that begins while ``o_lock`` is already low raises

@@ -781,8 +781,10 @@ profile is the last one whose own edges the loops take, that is a profile
 with a tap at or above the level, outside a fade hold and accepted (sections
 6.3, 7.3 and 7.5). The gathering profiles after a restart count. Any other
 profile leaves the fit alone, and reset, flush, a timing report and an
-integer word clear it. The fit changes a few clocks before the profile's
-error and extent are output.
+integer word clear it. The fit changes 10 clocks after the last tap of the
+profile, a few clocks before its error and extent are output, and the timing
+of the lock output that follows it is given in the interface specification,
+section 8.4.
 
 A path switched on outside the span clears the fit on the first profile that
 shows it. The jump of section 7.1 moves the window, the profiles of windows
