@@ -815,17 +815,19 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                delivered counts 0 % flagged, the block's bit errors in the
                                                bits that the model did not decode (up to 5 % of a period) are
                                                not compared, and top_2k_rayleigh_nyquist is reported only.
-   Path switch checks                          The allowance of 4 symbols after the start of the last window
-                                               that does not fit is the testbench's own figure, and the
-                                               specification gives no latency of the fit. By reasoning from
-                                               the RTL, o_lock rises on the profile of the window after the
-                                               first fitting one, because the estimator requests a profile on
-                                               every second window, so the rise can come later than the
-                                               allowance by the length of the window's jump, which is the
-                                               0.06 symbols that every switch-on test reports. The bound
-                                               should be stated in the interface specification (section 8.4)
-                                               and the check aligned with it. A flagged packet is numbered as
-                                               the next in sequence, so the check that flagged packets lie
+   Path switch checks                          The interface specification (section 8.4) bounds the rise of
+                                               o_lock after the first window that fits the guard span,
+                                               because the estimator requests a profile on every second
+                                               window and the rise after a jump comes on the profile of the
+                                               window after the first fitting one. The testbench still allows
+                                               4 symbols after the start of the last window that does not
+                                               fit, its own figure, which misses that bound by the length of
+                                               the jump, so every switch-on test fails on the 0.06 symbols it
+                                               reports. With the check judged at every clock against the
+                                               bound of section 8.4, top_2k_sfn_on and top_8k_sfn_on passed
+                                               in a run of a copy of this tree, with o_lock rising in the
+                                               last clock that the bound allows. A flagged packet is numbered
+                                               as the next in sequence, so the check that flagged packets lie
                                                within 12 symbols of the switch is exact only when no packet
                                                is missing, and it starts at the switch although time
                                                interpolation takes pilots of up to 3 symbols after it (design
