@@ -774,19 +774,27 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                at 5, top_8k_acq_echo_050 to _080 (a static 0 dB echo at 0.5
                                                to 0.8 Ng in 8K) dropped o_lock 22 symbols after first lock
                                                (10,752 decoded bits wrong in _050), and top_8k_acq_echo_050
-                                               passed with the check off. The cause was not traced. The
-                                               centroid carries about 72 samples of data self-noise a symbol
-                                               in 2K guard 1/4 (estimated, 20 samples measured over 32
-                                               symbols), tracking compares at the first profile end after a
-                                               centroid arrives, so the two gathers line up only roughly, and
-                                               tap weights are scaled per profile to the previous peak, which
-                                               skews the power shares across a fade. Tap bins are 10.7
-                                               samples wide in 2K and candidates need 1/32 of the gathered
-                                               power. The sums stay within 32 bits only while range positions
-                                               stay within ±2·Nu/3, and an 8K centroid plus W is not clipped.
-                                               TIM_READING.moves also clears at a timing report or integer
-                                               word. The bit-serial quotient of cdm_acq_read holds the worst
-                                               synthesis path (section 1.4).
+                                               passed with the check off. The cause, reproduced in the unit
+                                               benches, is the 8K shift threshold of cdm_acq_read, which
+                                               reads every positive window shift as one 8192 samples earlier
+                                               (design review Y7), and it is not fixed on this tree. In the
+                                               reading sweep the decision comes 42 to 46 symbols after the
+                                               switch, because a window jump restarts the gather and drops
+                                               the first centroid, and a centroid that arrives within the
+                                               profile latency after a jump is compared with a profile in the
+                                               old frame (by reasoning). The centroid carries about 72
+                                               samples of data self-noise a symbol in 2K guard 1/4
+                                               (estimated, 20 samples measured over 32 symbols), tracking
+                                               compares at the first profile end after a centroid arrives, so
+                                               the two gathers line up only roughly, and tap weights are
+                                               scaled per profile to the previous peak, which skews the power
+                                               shares across a fade. Tap bins are 10.7 samples wide in 2K and
+                                               candidates need 1/32 of the gathered power. The sums stay
+                                               within 32 bits only while range positions stay within ±2·Nu/3,
+                                               and an 8K centroid plus W is not clipped. TIM_READING.moves
+                                               also clears at a timing report or integer word. The bit-serial
+                                               quotient of cdm_acq_read holds the worst synthesis path
+                                               (section 1.4).
    Centroid frame                              cdm_acq_read skips the first position of every frame after the
                                                first, because the sample that ends a frame starts the next
                                                one and is taken by neither, where the acquisition datasheet
