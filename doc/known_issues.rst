@@ -310,20 +310,20 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   CI within half an hour on 8 cores and 100   Not shown whole on this tree. The CI steps were timed apart in
-   minutes on 2                                clean clones with an empty HOME, each held to two cores, on
-                                               the tree before the reception changes merged and with the
-                                               shared coverage builds and faster mutant runs: half the CPU
-                                               time of lint, test, elab, mutants, formal and coverage gives
-                                               0.1, 32.4, 0.0, 20.5, 1.3 and 38.5 minutes, about 93 minutes
-                                               in all against 96.0 before and the 80 minutes aimed for
-                                               (verification plan, section 2.5). The wall times were longer
-                                               on the shared machine. This tree adds two unit tests
-                                               (acq_reading, trk_reading) and twelve mutant rows to CI and
-                                               nothing else, because every new top-level test is in the long
-                                               tier. On this tree make test's unit tests and test-model
-                                               passed, and the CI top-level tests passed in the run of
-                                               section 1.4. make coverage was not run on this tree.
+   CI within half an hour on 8 cores and 100   Not met on two cores by estimate. bash .ci/run passed in a
+   minutes on 2                                clean clone of this tree with an empty HOME on eight cores
+                                               shared with other work (load 1 to 30), in 52.6 minutes of wall
+                                               time: lint 0.2, test 14.6, elab 0.0, mutants 7.4, formal 1.9
+                                               and coverage 28.5 minutes, the last held up by top_2k_stats
+                                               alone in Verilator for its final 16 minutes. Half the CPU time
+                                               of each step gives 0.1, 41.0, 0.0, 23.3, 1.6 and 42.2 minutes,
+                                               about 108 minutes on two cores, over the 100 minutes of the
+                                               requirement and the 80 aimed for, and under the limit of 120.
+                                               The run was not held to two cores. Against the tree of the
+                                               last two-core measurement (verification plan, section 2.5) it
+                                               adds the reception work's unit tests and mutant rows and the
+                                               two model cases of the Doppler readout, and every new top-
+                                               level test is in the long tier.
    Coverage of every test and every cover      Not met. make coverage on the CI list of the merged tree
    point                                       measured 98.7 % of lines and 97.0 % of branches after the
                                                waivers and hits 99 of the 406 cover bins. A run of make
@@ -338,14 +338,14 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                twelve, eleven are killed (row 98 after acq_reading gained a
                                                check of the gathered delays against the frame of the
                                                acquisition datasheet, section 5.1) and row 95 is proved
-                                               equivalent. make mutants on this tree killed 76 rows, proved
-                                               17 equivalent and waived 2 before row 61's proof was changed.
-                                               Row 61 (the anchor's decision strobe reset to 1) is proved
-                                               equivalent with the reading check taken out of the anchor and
-                                               its outputs shared by both sides (verification plan, section
-                                               6), in 103 s alone with scripts/mutants.py run --ids 61. Rows
-                                               27 and 38 are waived, so the waiver limit of two is used up
-                                               (verification plan, section 6).
+                                               equivalent. make mutants in a clean-clone run of bash .ci/run
+                                               on this tree killed 76 rows, proved 18 equivalent and waived
+                                               2. Row 61 (the anchor's decision strobe reset to 1) is among
+                                               the equivalent ones, proved with the reading check taken out
+                                               of the anchor and its outputs shared by both sides
+                                               (verification plan, section 6). Rows 27 and 38 are waived, so
+                                               the waiver limit of two is used up (verification plan, section
+                                               6).
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete
@@ -397,14 +397,12 @@ The sign-off steps below have not been run in full.
                                                top_2k_doppler_readout_100, which now spans two averages of
                                                the readout, and top_8k_rayleigh_10_hold under the fading
                                                limits that it had not met before. All 27 are in section 1.2
-                                               and in dv/known_failures.txt. The CI tier (test-model, 63 unit
-                                               tests and 23 top-level tests) passed in the run of make test
-                                               by CI on the commit before this one, which carries the same
-                                               RTL and tests, and make coverage (51 tests, 98.7 % of lines
-                                               and 97.0 % of branches) passed on this tree. The mutant proof
-                                               of row 61 and the documents changed after that run, and the
-                                               Doppler readout reference added two model cases (verification
-                                               plan, section 4.7), which make test-model ran on its own.
+                                               and in dv/known_failures.txt. The CI tier (test-model 31, 63
+                                               unit tests and 23 top-level tests), make mutants (with row
+                                               61), make formal and make coverage (51 tests, 98.7 % of lines
+                                               and 97.0 % of branches) passed in a clean-clone run of bash
+                                               .ci/run on this tree, and the known failures, the documents
+                                               and the test runner's handling of a time-out changed after it.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only

@@ -147,13 +147,13 @@ in [tools/README.rst](tools/README.rst).
 Each figure names the make target that measured it and the test inside it.
 Targets are the specification's limits. The long-tier figures come from one
 run of `make test-long` on the RTL and testbench of this tree, and the CI
-figures from CI's run of the same RTL and tests (known issues, section 1.4).
+figures from a clean-clone run of `bash .ci/run` on this tree (known issues, section 1.4).
 Unit-test rows marked with an asterisk keep the figures of their last
 reading, and their tests passed again on this tree.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests on this tree | make test-long ran all 119 long-tier tests (124 runs with seeds and random starts): 97 passed, 18 failed as listed before the run (one by the run's time-out) and 9 more failed, all 27 now in `dv/known_failures.txt` (known issues, sections 1.2 and 1.4); the CI tier (test-model, 63 unit tests, 23 top-level tests) passed in CI's run of the same RTL and tests | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests on this tree | make test-long ran all 119 long-tier tests (124 runs with seeds and random starts): 97 passed, 18 failed as listed before the run (one by the run's time-out) and 9 more failed, all 27 now in `dv/known_failures.txt` (known issues, sections 1.2 and 1.4); the CI tier (test-model 31, 63 unit tests, 23 top-level tests) passed in a clean-clone `bash .ci/run` of this tree | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
@@ -208,8 +208,8 @@ reading, and their tests passed again on this tree.
 | Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7 % lines (8,921 of 9,037), 97.0 % branches (4,110 of 4,239) after the waivers, 51 tests passed | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
-| Mutants | 96 rows on this tree: 76 killed, 18 proved equivalent, 2 waived, with row 61 proved alone after its proof took the reading check out of both sides (verification plan, section 6); rows 88 to 99 were drawn over the changed logic and committed before they ran, and rows 31, 82 and 83 left the table because their lines are gone | at most 2 waived | `make mutants` |
-| CI in a clean clone with an empty HOME, held to two cores | steps timed apart on the tree before this merge, with the shared coverage builds and the faster mutant runs: lint 0.1, test 32.4, elab 0.0, mutants 20.5, formal 1.3 and coverage 38.5 minutes by half the CPU time, about 93 minutes in all against 96.0 before (verification plan, section 2.5); no whole run on this tree | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
+| Mutants | 96 rows on this tree: 76 killed, 18 proved equivalent, 2 waived in a clean-clone `bash .ci/run`, row 61 proved after its proof took the reading check out of both sides (verification plan, section 6); rows 88 to 99 were drawn over the changed logic and committed before they ran, and rows 31, 82 and 83 left the table because their lines are gone | at most 2 waived | `make mutants` |
+| CI in a clean clone with an empty HOME | passed on this tree on eight shared cores in 52.6 minutes (lint 0.2, test 14.6, elab 0.0, mutants 7.4, formal 1.9, coverage 28.5); about 108 minutes on two cores by half the CPU time of each step, not run held to two cores (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.0 ps (the class gain of the equalizer's MER classes), two endpoints within 200 ps (the other the quotient of the centroid reading, +191.1 ps), 391,147 cells, 80,635 registers; a run of the tree before the reading check was turned off at reset gave +145.9 ps on the centroid quotient, so the figure moves by tens of ps between runs | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of every unit from one configuration and SDC | not run on this tree: cdm_acq, cdm_trk, cdm_outer, cdm_chest, cdm_ctrl, cdm_tps, cdm_sdm and cdm_fe changed since their layouts (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not finished: 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
