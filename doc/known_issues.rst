@@ -757,7 +757,11 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                cdm_trk_err, and the leading-one search of cdm_eqm_class and
                                                cdm_fe_gain are written twice each, and the four macro models
                                                share their first 30 lines. Each could become one module or
-                                               package function.
+                                               package function. In the model, the carrier offset correction
+                                               of the capture is written twice, in dv/model/rx.py and in the
+                                               Doppler readout reference (dv/model/doppler_readout.py),
+                                               because rx.py feeds the long-tier checks and was left
+                                               unchanged.
    Anchor assertion under Doppler              The assertion of cdm_trk_anchor that the anchor is kept
                                                without a restart fired at the Doppler bound on an earlier
                                                tree. Its form then was disabled by the reset or the clear,
