@@ -80,20 +80,23 @@ readout and the noise variance follow the true MER within 0.3 dB from 40 to
 estimate fill, which brings the 8K implementation MER back to 61.2 dB (61.5 dB
 before the tuner word was confined to the guard) and a static channel to no
 gain change after lock. Acquisition passes through 0 dB echoes from 0.5 to
-0.95 Ng in 2K and at 0.5 and 0.9 Ng in 8K. Lock holds through tuner drift, tuner phase noise of 2 Hz linewidth
-and ±100 ppm with the tuner on its own oscillator (runs before this round).
+0.95 Ng in 2K and in 8K. Lock holds through tuner drift, tuner phase noise of
+2 Hz linewidth and ±100 ppm with the tuner on its own oscillator.
 The tracking errors come from accumulated pilot products, lock settings
 follow a Doppler class chosen by firmware from the block's Doppler readout,
 and the profile read range is anchored on the earliest path. The outer
 decoder keeps its phase through missed sync bytes, so a 0 dB SFN path
 switched on or off, a 20 dB flat fade and two Rayleigh paths at 100 Hz lose
-no packet. A symbol removed from the ADC stream in 8K 64-QAM 7/8 lets 8
-packets through unflagged and wrong, which is known data corruption, and
-Rayleigh fading at 30 and 180 Hz still flags more packets than allowed. The
-reading check by the correlator's centroid is off at reset, because with it
-on lock fails through static echoes in 8K. Layout was not run on this tree,
-and synthesis keeps 118.0 ps of the 200 ps aimed for layout. Only part of
-the long test tier was run on this tree.
+no packet. Two cases of known data corruption remain: a symbol removed from
+the ADC stream in 8K 64-QAM 7/8 lets 8 packets through unflagged and wrong,
+and so does a loss of signal in 2K for 3 packets. Rayleigh fading at 30 Hz
+in 2K, 10 Hz and 45 Hz in 8K and 180 Hz in 2K still flags more packets than
+allowed, and the Doppler readout reads high when the front end's gain moves.
+The reading check by the correlator's centroid is off at reset, because with
+it on lock fails through static echoes in 8K. The whole long tier ran on
+this tree, with 27 tests failing as listed in `dv/known_failures.txt`.
+Layout was not run on this tree, and synthesis keeps 118.0 ps of the 200 ps
+aimed for layout.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
