@@ -224,10 +224,9 @@ The axis value of the equalized cell is scaled to ASK units, r = z/4096
 times √2, √10 or √42 for QPSK, 16-QAM and 64-QAM, so points fall on odd
 integers. The metric follows the recursion of the reference chapter (section
 3.3.2), D(M−1) = r and D(m) = 2^(m+1) − \|D(m+1)\|, with a positive D for bit
-one. The output is round(4·D·csi/64) saturated to ±15. Bits y0, y2 and y4 of a
-cell word drive the real axis (y0 most significant), and y1, y3 and y5 the
-imaginary axis, with the Gray ASK mapping of the reference chapter (Figure
-3.3b).
+one. The output is round(4·D·csi/64) saturated to ±15. The bits of a cell
+word take the axes and signs of the constellation mapping (interface
+specification, section 5.3).
 
 4.4 Bit permutation tables
 --------------------------

@@ -650,7 +650,9 @@ The configuration fields drive the units directly, each as the unit input of
 the same name. Firmware loads every field before it sets
 ``CTRL.acq_enable``, the seeds and the TPS sync word included. The reset
 values are a usable starting point for 2K, guard 1/4, 8 MHz, QPSK at rate
-1/2. The seeds and ``tps_sync_word`` reset to 0, a value no write may set, so the
+1/2. For 16-QAM and 64-QAM firmware sets ``TIM_CFG.level`` to 2, so that
+echoes down to about 21 dB below the peak enter the estimate.
+The seeds and ``tps_sync_word`` reset to 0, a value no write may set, so the
 block holds no seed of its own and firmware must load them. The reset value of
 ``bb_target`` (0x157, a complex RMS of 2,744) gives a unit data cell an RMS of
 4096 at the FFT output.
@@ -660,6 +662,8 @@ acquisition when it starts, and the front end follows ``bandwidth`` at once.
 Firmware therefore changes them only together with a retune (write them, then
 write ``CTRL.retune``). ``constellation`` and ``rate`` are stamped on each
 symbol when its FFT window starts, so a change applies to whole symbols only.
+Firmware changes them together with a retune. A write without one applies
+from the next FFT window start, whichever transmitted symbol that is.
 When ``auto_mode`` is 1, mode and guard come from the correlator and
 ``TX_CFG.mode`` and ``guard`` are not used.
 
@@ -687,6 +691,8 @@ values. ``OUTER_CFG.sync_confirm`` reaches the outer decoder as
 
 ``BER_ERRORS`` and ``BER_BITS`` hold the figures of the last completed window
 and change together when a window ends, which also raises ``ber_done``.
+If firmware lowers ``ber_window_log2`` below the bits already compared, the
+window ends at the next compared bit, and ``BER_BITS`` holds the bits compared.
 
 The ``*_GAIN`` and ``*_LOCK`` registers of each tracking loop reach the
 tracking unit as one ``loop_cfg_t`` (``car_cfg``, ``sam_cfg``, ``tim_cfg``),
@@ -736,6 +742,9 @@ times the symbol duration Ts = (Nu + Ng)/f_bb in units of 2^-16, so the bound
 1/(2·Ds·Ts) of the scattered pilots reads 8192. It is measured from the
 continual pilots over the average set by ``DOPPLER_CFG`` (tracking unit
 datasheet).
+
+A length in ``DOPPLER_CFG`` or ``TIM_ANCHOR.read_log2`` set to or below the
+passes or symbols already gathered ends the block at the next pass or symbol.
 
 ``TIM_ANCHOR.forget`` is the number of profiles for which the earliest held
 path must be absent before the read range of the impulse-response profile may
@@ -801,9 +810,9 @@ ends therefore reads one consistent window. The sources are listed below.
 The window ends in the cycle E of its N-th FFT window start, where N is the
 value of ``STAT_CFG.symbols`` in E. The counts take the source counters as
 seen in E, the ``STAT_*`` registers and ``IRQ_RAW.stat_done`` change in E+1,
-and the next window counts FFT window starts from E+1. If firmware lowers
-``symbols`` below the count already reached, the window ends at the next FFT
-window start. An event is counted in the window in which its counter
+and the next window counts FFT window starts from E+1. If firmware sets
+``symbols`` to or below the count already reached, the window ends at the next
+FFT window start. An event is counted in the window in which its counter
 changes, so the decoder latency moves the last packets of one window's
 symbols into the next window.
 
@@ -849,6 +858,11 @@ Bit permutation entry j = c·v + i (cell c of the 126-cell block, bit i of a
 cell word of v bits) holds n, the position within the block of the coded bit
 that the transmitter placed there, from 0 to 126·v − 1. One table per
 constellation covers the demultiplexing and the bit interleaving together.
+
+Cell words map onto the constellation with the Gray mapping of the reference
+chapter (OFDM for Digital Broadcasting Applications, section 3.2.1, Figure
+3.3b): y0, y2 and y4 on the real axis and y1, y3 and y5 on the imaginary
+axis, y0 most significant, bit 1 on the positive side.
 
 Symbol interleaver entry q holds H(q), from 0 to 1511 (2K) or 6047 (8K). Even
 symbols are written at q and read at H(q), odd symbols the other way round, so
@@ -911,8 +925,9 @@ hold 0, and every unit is in its reset state. Bytes and packets held in the
 block are lost. While ``i_rst_n`` is low no port accepts a transfer.
 ``o_pready`` and ``o_ts_tvalid`` are low in every cycle in which ``i_rst_n``
 is low, the cycle before the first edge included, and ADC samples are
-discarded in those cycles. A transfer that a master started
-while ``i_rst_n`` was low completes after the reset as a new transfer.
+discarded in those cycles. A transfer that a master started before or
+while ``i_rst_n`` was low, and holds through the reset, completes after the
+reset as a new transfer.
 
 An APB setup cycle in the first cycle after ``i_rst_n`` rises is accepted, and
 so is an ADC sample in that cycle. ``o_ts_tvalid`` stays low after a reset
@@ -969,7 +984,8 @@ The effect of each reset on each port and register is given below.
    IRQ_RAW, IRQ_STATUS,          0                                   Kept, lock_lost may be set
    IRQ_ENABLE
    STAT_* count registers        0                                   Kept, the window in progress is discarded
-   Status and counter registers  Reset values of section 4.1         Return to their reset values
+   Status and counter registers  Reset values of section 4.1         Return to their reset values, except
+                                                                     FE_STATUS.agc_gain, which follows o_agc_gain
    Position lists                0                                   Kept
    Bank tables                   Unchanged                           Unchanged
    ============================  ==================================  ==============================================
@@ -1037,7 +1053,8 @@ A frame position that disagrees with the scattered-pilot phase while TPS frame
 sync is held (``phase_mismatch``) means that the pilot phase decision was
 wrong, so it counts as a loss of the pilot phase. Without frame sync the flag
 is ignored, because the frame position is then unknown. If the mismatch
-persists, LOOP times out and acquisition restarts.
+persists, LOOP times out and acquisition restarts. Packets of the symbols
+decided under the wrong phase may be flagged, and none is delivered wrong.
 
 .. table:: State transitions
 
@@ -1337,7 +1354,10 @@ frequency. The residuals are therefore taken against the nominal frequency
 of the channel, and a carrier loop that follows the channel phase leaves a
 residual that the invariant counts. The tracking gains and the locked
 detector filter keep the loop on the mean frequency (tracking unit
-datasheet, section 7.6).
+datasheet, section 7.6). At the reset settings lock holds through tuner phase
+noise of up to 2 Hz Lorentzian linewidth at 30 dB C/N. Above it the carrier
+loop follows a phase wander whose frequency can pass the lock threshold, and
+``o_lock`` can fall for a few symbols without a restart.
 
 8.7 Lock settings by Doppler class
 ----------------------------------

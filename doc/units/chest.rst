@@ -401,8 +401,9 @@ extent it is interpolated badly. In 2K a path 12 dB down at 64 samples from
 the centre leaves −32 dB of interpolation error with set 0, against −77 dB
 with set 1, and one at 96 samples −16 dB against −34 dB (mid-band, computed
 from the quantized taps). Where such echoes are expected, firmware lowers
-``TIM_CFG.level`` or sets ``thr0`` to 0, which returns spans up to 64
-samples to set 1.
+``TIM_CFG.level`` (for 16-QAM and 64-QAM to the value given in the interface
+specification, section 4.4) or sets ``thr0`` to 0, which returns spans up to
+64 samples to set 1.
 
 6. Latency and memories
 =======================
