@@ -447,10 +447,14 @@ every second symbol, and only a flush ends it earlier.
    Kind  Source                      Values written
    ====  ==========================  ==================================================
    0     Equalized cells (z)         Data cells on carriers start + j·stride
-   1     Channel estimates (H)       Every cell on carriers start + j·stride
+   1     Channel estimates (H)       Every cell on carriers start + j·stride. H is the
+                                     channel that the cells of the FFT window carry, so
+                                     it holds the linear phase of the window's position
+                                     and the front end's passband response
    2     Impulse response            Taps start + j·stride of the next profile
    ====  ==========================  ==================================================
 
+A carrier or tap index past the last one gives no value.
 Values are written from word 0 upwards and stop when the buffer is full.
 Once the symbol or profile has ended, the words after the last value are
 written with 0, one word per clock, then ``capture_busy`` falls and

@@ -325,8 +325,8 @@ completes.
 
 The output follows AXI4-Stream. Once ``o_ts_tvalid`` is high it stays high,
 and ``o_ts_tdata``, ``o_ts_tlast`` and ``o_ts_tuser`` stay stable, until
-``i_ts_tready`` is high. Reads do not cross a packet boundary ahead of the sink,
-so packets are separated by at least 3 clocks without valid.
+``i_ts_tready`` is high. A packet can follow the one before it with no idle
+clock.
 
 A flush returns every state of the unit to its reset value except the
 whole packets in the FIFO. A packet already on the bus completes, and the

@@ -389,7 +389,7 @@ and the readout is the f_D·Ts·2^16 at which a classical Doppler spectrum,
 with coherences J0(2π·f_D·Ts·m), gives the same q. The sums start again
 after each block, and reset, flush, a timing report and the integer word
 clear them and the valid bit. The readout keeps its value until the next
-block ends.
+block ends. A block can give the value of the block before it.
 
 The arithmetic uses one multiply per stage. Both block sums take the shift
 that brings the larger part of C1 to 15 bits, so \|C1\|² lies between
@@ -407,7 +407,9 @@ reads 0. The readout is listed below.
    ==============================  ==========================================================
    Unit                            f_D·Ts in 2^-16, with Ts = (Nu + Ng)/f_bb
    Range                           0 to 12,500 (J0(2x) at its first zero), so 16 bits
-   Resolution                      1 LSB, about 0.05 Hz in 2K guard 1/4
+   Resolution                      Steps of 1/128 to 1/512 of the value (about 14 LSB
+                                   near 2,535), from a square-root table over the top
+                                   8 bits of the normalized q
    Block                           2^n passes taken by the carrier loop, reset 2^8
    Accuracy against the model      1 % plus 32 LSB (``trk_doppler``)
    Static channel, 15 dB C/N       Below 336 in 95 % of 2^8-pass blocks (loop model)
