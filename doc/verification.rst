@@ -633,7 +633,14 @@ The block's errors are counted on every information bit of those symbols by
 the decoded-bit checker on the Viterbi output nets (``dec_valid``, ``dec``,
 architecture description, section 5.1), and a point fails unless every bit
 was checked. ``check.py`` decodes the same ADC capture with the reference
-receiver and counts its errors on the same symbols. For each curve,
+receiver and counts its errors on the same symbols.
+The reference receiver estimates the channel by linear time interpolation
+of the pilots over Ds = 4 and frequency interpolation with the set of the
+loaded coefficient table that the reset thresholds choose for its measured
+extent, equalizes each cell with one tap, weights the soft metrics of the
+architecture description (section 4.3) by the CSI (\|H\| over its mean) and
+decodes the whole capture with a Viterbi decoder that traces back once from
+its best final state, with no limit of depth. For each curve,
 log10(BER) is interpolated linearly in C/N between the highest point at or
 above 2·10^-4 and the point above it, and a point without errors counts as
 half an error. The test passes when both crossings lie inside the points and
