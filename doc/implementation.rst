@@ -45,9 +45,9 @@ but the clock, with separate minimum and maximum values.
 
 .. table:: Timing constraints
 
-   ==========================  ==============================================
+   ==========================  ==================================================
    Item                        Value
-   ==========================  ==============================================
+   ==========================  ==================================================
    Clock ``i_clk``             3038 ps
    Input delay, maximum        607.6 ps (0.2 of the period)
    Input delay, minimum        50 ps
@@ -55,8 +55,11 @@ but the clock, with separate minimum and maximum values.
    Output delay, minimum       -20 ps
    Input driver                BUFx2_ASAP7_75t_R
    Output load                 2 fF
-   Corners in layout           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
-   ==========================  ==============================================
+   Corners in layout           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 0 C),
+                               the temperature of the FF cell libraries. The RAM
+                               macros keep their single typical timing (TT,
+                               0.7 V, 25 C) at both corners.
+   ==========================  ==================================================
 
 The only exception is a false path from ``i_rst_n``. The reset net stays one
 unbuffered net of several thousand loads until placement buffers it, so
@@ -64,6 +67,12 @@ synthesis and floorplanning time data paths only. From the resize step on,
 the hook ``syn/time_reset.tcl`` takes the exception back, and the clock tree
 step writes the SDC that routing and the final report read. The routed units
 are therefore timed on every reset path.
+
+The constraints set no clock uncertainty, latency or derate, so the slacks of
+every layout carry no margin for jitter or on-chip variation. The fast-corner
+hold slack of ``cdm_eqm`` is +4.2 ps and that of ``cdm_trk`` +6.8 ps (section
+5.2). Because the units are laid out one by one, the paths between units are
+timed only in ``make synth``, with ideal clocks.
 
 3. RAM Macro Mapping
 ====================
@@ -235,10 +244,7 @@ violation, an unrouted net or an equivalence that was not proved.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on the merged tree that
-carries the gain hold after the estimate fill, the accumulated tracking
-errors and the Doppler readout, the read-range anchor of the profile and the
-CSI classes of the MER readout. The slacks
+The full design was synthesized by ``make synth`` on this tree. The slacks
 below are taken with ideal clocks and wires estimated from fan-out, at the
 slow corner, before any repair. Hold, the fast corner and routed wires are
 not covered by this run.
@@ -248,79 +254,34 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              375,410
-   Registers                          77,532
-   Area, cells and macros             224,366 um2
-   Worst setup slack                  +157.0 ps
+   Cells                              391,147
+   Registers                          80,635
+   Worst setup slack                  +118.0 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            5
-   Spare time by the layout estimate  398 ps
-   Run time                           161 s wall, 246 s CPU
+   Endpoints within 200 ps            2
    =================================  ===============
 
-The run time was taken on a machine shared with other jobs. Synthesis trades
-all spare time for area and keeps no margin of its own, so it is set to build
-for 90 % of the period by its own estimate of the layout (wires, clock tree
-and port buffers, ``tools/README.rst``). Without that aim an earlier tree with
-the same re-timing gave −29.6 ps with ideal clocks, on the estimator's
-interpolator products and the integer search products, and 51 ps to spare by
-the estimate. The run before the re-timing gave +82.8 ps with ideal clocks
-and 6 ps by the estimate, on the correlator read of acquisition. An aim of
-87 % gave +126.4 ps and 406 ps on an earlier tree, so a tighter aim no longer
-moves the ideal-clock figure. The paths left are single 16 x 16 products
-whose operand bits each load a whole multiplier array before repair. They are
-listed below, grouped by the registers they start and end at.
+Synthesis trades all spare time for area and keeps no margin of its own, so
+it is set to build for 90 % of the period by its own estimate of the layout
+(wires, clock tree and port buffers, ``tools/README.rst``). The clock period
+of the constraints is not changed. The paths left within 200 ps of the clock
+are listed below.
 
 .. table:: Paths within 200 ps of the clock (make synth)
 
-   ==============================================  ==========  =================
+   ==============================================  ==========  ==========
    Path                                            Endpoints   Slack (ps)
-   ==============================================  ==========  =================
-   Class gain index to the error gain of a CSI     4           +157.0 to +186.0
-   class (cdm_eqm_class)
-   Held pilot product to the lag-1 coherence sum   1           +181.0
-   (cdm_trk_dop)
-   ==============================================  ==========  =================
+   ==============================================  ==========  ==========
+   Class gain of the MER classes (cdm_eqm_class)   1           +118.0
+   Quotient of the centroid reading                1           +191.1
+   (cdm_acq_read)
+   ==============================================  ==========  ==========
 
-The earlier tree, before these changes, gave +141.6 ps on the rotator partial products, which now have more than
-200 ps. By the layout estimate the latest path runs from the class gain index
-to the error gain of ``cdm_eqm_class``, with 398 ps to spare. The clock
-period of the constraints was not changed.
-
-That run warned that four reads of the class sum arrays in ``cdm_eqm_class``
-could pass the end of their 14 entries, because the index has 4 bits. The
-arrays are now read through views of 16 entries whose last two read zero, and
-the next ``make synth`` gave no warning. It gave +110.9 ps on the same class
-gain path, whose logic did not change, with 3 endpoints within 200 ps (+110.9,
-+165.9 and +187.4 ps) and 372 ps to spare by the layout estimate.
-
-The merged tree that also carries the lock on delivery, the erased-byte flags
-of the Viterbi and outer decoders, the anchor's gathering condition, the
-class loop operands under reset and the correction word of ``cdm_trk_dop``
-read a stage ahead of its multiply was synthesized by ``make synth`` once
-more, on a machine loaded with other jobs. The results are listed below.
-
-.. table:: Merged tree after synthesis (make synth)
-
-   =================================  ===============
-   Figure                             Value
-   =================================  ===============
-   Cells                              375,558
-   Registers                          77,603
-   Area, cells and macros             224,445 um2
-   Worst setup slack                  +224.4 ps
-   Total negative slack               0 ps
-   Endpoints within 200 ps            0
-   Spare time by the layout estimate  440 ps
-   Run time                           607 s wall, 228 s CPU
-   =================================  ===============
-
-The worst path runs from the held pilot product to the lag-1 coherence sum of
-``cdm_trk_dop`` (+224.4 ps), followed by the accumulated product of the
-carrier error (+236.1 ps) and the Farrow coefficient product of the front
-end (+240.9 ps). The class gain path of ``cdm_eqm_class`` now has more than
-200 ps. By the layout estimate the latest path runs from ``CAR_DET`` into the
-carrier detector mean of ``cdm_trk``. No warning was given.
+A run of the tree before the reading check was turned off at reset gave
++145.9 ps on the quotient of the centroid reading, so the worst slack moves
+by tens of ps between runs. The class sum arrays of ``cdm_eqm_class`` are
+read through views of 16 entries whose last two read zero, because their
+4-bit index could otherwise pass the end of their 14 entries.
 
 5.2 Layout of Units
 -------------------
