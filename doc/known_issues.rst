@@ -368,8 +368,9 @@ The sign-off steps below have not been run in full.
                                                class gain of cdm_eqm_class and the quotient of cdm_acq_read
                                                at +191.1 ps), and another run of the same RTL before the
                                                reading check was turned off at reset gave +145.9 ps on the
-                                               quotient, so the figure moves by tens of ps between runs. No
-                                               KLayout DRC or LVS was run.
+                                               quotient, so the figure moves by tens of ps between runs
+                                               (implementation datasheet, section 5.1). No KLayout DRC or LVS
+                                               was run.
    Netlist simulation                          make netlist-reset runs two cases, with the 2K QPSK signal on
                                                the AGC target and 6 dB below it. In both every control
                                                output, the tuner word and every register read stay known

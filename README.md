@@ -213,7 +213,7 @@ reading, and their tests passed again on this tree.
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
 | Mutants | 96 rows on this tree: 76 killed, 18 proved equivalent, 2 waived in a clean-clone `bash .ci/run`, row 61 proved after its proof took the reading check out of both sides (verification plan, section 6); rows 88 to 99 were drawn over the changed logic and committed before they ran, and rows 31, 82 and 83 left the table because their lines are gone | at most 2 waived | `make mutants` |
 | CI in a clean clone with an empty HOME | passed on this tree on eight shared cores in 52.6 minutes (lint 0.2, test 14.6, elab 0.0, mutants 7.4, formal 1.9, coverage 28.5); about 108 minutes on two cores by half the CPU time of each step, not run held to two cores (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.0 ps (the class gain of the equalizer's MER classes), two endpoints within 200 ps (the other the quotient of the centroid reading, +191.1 ps), 391,147 cells, 80,635 registers; a run of the tree before the reading check was turned off at reset gave +145.9 ps on the centroid quotient, so the figure moves by tens of ps between runs | no negative slack, 200 ps kept for layout | `make synth` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.0 ps (the class gain of the equalizer's MER classes), two endpoints within 200 ps (the other the quotient of the centroid reading, +191.1 ps), 391,147 cells, 80,635 registers; a run of the tree before the reading check was turned off at reset gave +145.9 ps on the centroid quotient, so the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of every unit from one configuration and SDC | not run on this tree: cdm_acq, cdm_trk, cdm_outer, cdm_chest, cdm_ctrl, cdm_tps, cdm_sdm and cdm_fe changed since their layouts (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not finished: 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
 
