@@ -662,8 +662,8 @@ acquisition when it starts, and the front end follows ``bandwidth`` at once.
 Firmware therefore changes them only together with a retune (write them, then
 write ``CTRL.retune``). ``constellation`` and ``rate`` are stamped on each
 symbol when its FFT window starts, so a change applies to whole symbols only.
-Firmware changes them together with a retune. A write without one applies
-from the next FFT window start, whichever transmitted symbol that is.
+A write without a retune applies from the next FFT window start, whichever
+transmitted symbol that is.
 When ``auto_mode`` is 1, mode and guard come from the correlator and
 ``TX_CFG.mode`` and ``guard`` are not used.
 
