@@ -145,6 +145,56 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Ends of the gain range
+  // ---------------------------------------------------------------------------
+  // A constant ADC code after a restart from init_value, checked at every
+  // window end against G = G + e*2^(16 - shift) clamped to 0 to 4095.99, with
+  // the window power computed from the code. The tuner model is bypassed.
+  function automatic int power_of(input int code);
+    real mean;
+    int  power;
+    if (code == 0) begin
+      return 4095;
+    end
+    mean  = real'(code) * real'(code);
+    power = $rtoi($floor(160.0 * $log10(real'(1 << 22) / mean) + 0.5));
+    return (power < 0) ? 0 : (power > 4095) ? 4095 : power;
+  endfunction
+
+  task automatic range_case(input string name, input int code, input int target_value,
+                            input int shift_value, input int init_value, input int windows);
+    longint model;
+    longint top;
+    int     window;
+    int     error;
+    window     = 1 << window_log2;
+    target     = 12'(target_value);
+    gain_shift = 4'(shift_value);
+    gain_init  = AGC_GAIN_W'(init_value);
+    hold       = 1'b0;
+    flush_gain(1'b1);
+    top   = (longint'(1) << (AGC_GAIN_W + 16)) - 1;
+    model = longint'(init_value) << 16;
+    error = power_of(code) - target_value;
+    for (int k = 0; k <= windows * window + 2; k++) begin
+      if (k % window == 2 && k > window) begin
+        model = model + ((longint'(error) << 16) >>> shift_value);
+        model = (model < 0) ? 0 : (model > top) ? top : model;
+        if (int'(agc_gain) != int'(model >>> 16) || status.adc_power != 12'(power_of(code))) begin
+          $error("%s window %0d: gain %h power %0d, expected %h and %0d", name, k / window - 1,
+                 agc_gain, status.adc_power, int'(model >>> 16), power_of(code));
+          failures++;
+        end
+      end
+      adc_valid = 1'b1;
+      adc_data  = ADC_W'(code);
+      @(negedge clk);
+      adc_valid = 1'b0;
+      repeat (ADC_PERIOD - 1) @(negedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   initial begin
@@ -251,6 +301,16 @@ module tb;
       $error("clip count %0d, expected %0d", status.clip_count, clipped);
       failures++;
     end
+
+    // no signal at the top of the range and full scale at the bottom, at the
+    // reset loop gain and at 2^0
+    window_log2 = 4'd10;
+    lock_band   = 8'd8;
+    range_case("top", 0, 224, 4, 'hF00, 4);
+    range_case("top at 2^0", 0, 224, 0, 'hF00, 3);
+    range_case("bottom", -2048, 224, 4, 'h00F, 4);
+    range_case("bottom at 2^0", -2048, 224, 0, 'h0F0, 3);
+    range_case("bottom at 2^0, full error", -2048, 4095, 0, 'hF00, 3);
     $fclose(adc_log);
     $fclose(window_log);
     $display("updates %0d", updates);
