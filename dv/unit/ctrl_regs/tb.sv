@@ -964,6 +964,10 @@ module tb;
   initial begin
     logic [31:0] data;
     logic        error;
+    logic [31:0] seed_regs [3];
+    logic [31:0] seed_masks[3];
+    seed_regs = '{CHEST_CFG, ED_SEED, TPS_SYNC};
+    seed_masks = '{CHEST_CFG_PILOT_SEED_MASK, ED_SEED_ED_SEED_MASK, TPS_SYNC_TPS_SYNC_WORD_MASK};
 
     rst_n = 1'b0;
     agc_lock_low = 1'b1;
@@ -991,6 +995,31 @@ module tb;
 
     // reset values
     read_all();
+
+    // one-cycle reset after loading a seed or the sync word, with an access
+    // in the first cycle after it
+    foreach (seed_regs[which]) begin
+      apb.read(18'(seed_regs[which]), data, error);
+      data = (data & ~seed_masks[which]) | (32'h0000_5A5A & seed_masks[which]);
+      write_check(18'(seed_regs[which]), data, 4'hF, 1'b0);
+      apb.idle_max = 0;
+      fork
+        apb.transfer(1'b0, 18'(seed_regs[which]), '0, '0, data, error, setup_waits);
+        begin
+          @(negedge clk);
+          rst_n = 1'b0;
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      apb.idle_max = 2;
+      apb.read(18'(seed_regs[which]), data, error);
+      if ((data & seed_masks[which]) != 0 || error) begin
+        $error("register %h reads %h after a one-cycle reset, expected a zero seed",
+               seed_regs[which], data);
+        errors++;
+      end
+    end
 
     // every legal field value path and every illegal value
     write_check(18'(TX_CFG), 32'h0000_3000, 4'hF, 1'b1);
