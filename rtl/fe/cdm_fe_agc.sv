@@ -54,6 +54,9 @@ module cdm_fe_agc
   localparam int signed LATE_LIMIT = 96 * 8;
   localparam int unsigned ERROR_W = POWER_W + 2;
   localparam int unsigned SPAN_W = ERROR_W + SPAN_LOG2;
+  // A full integrator plus the largest error at loop gain 2^0 must not wrap
+  // before the clamp, so the sum is one bit wider than the shifted error
+  localparam int unsigned SUM_W = ERROR_W + GAIN_FRAC_W + 1;
   localparam int signed ADC_MAX = 2 ** (ADC_W - 1) - 1;
   localparam int signed ADC_MIN = -(2 ** (ADC_W - 1));
   localparam int unsigned WINDOW_COUNT_W = FFT_ADDR_W + 1;
@@ -101,7 +104,7 @@ module cdm_fe_agc
   logic signed [       ERROR_W-1:0] error_r;
   logic                             error_valid_r;
   logic signed [         ACC_W-1:0] gain_acc_r;
-  logic signed [         ACC_W-1:0] gain_sum_r;
+  logic signed [         SUM_W-1:0] gain_sum_r;
   logic                             gain_load_r;
   logic        [       ERROR_W-2:0] magnitude_r;
   logic                             magnitude_valid_r;
@@ -312,7 +315,7 @@ module cdm_fe_agc
       gain_load_r       <= error_valid_r && !i_hold;
       magnitude_valid_r <= error_valid_r;
       if (error_valid_r) begin
-        gain_sum_r  <= gain_acc_r + ((ACC_W'(error_r) <<< GAIN_FRAC_W) >>> i_gain_shift);
+        gain_sum_r  <= SUM_W'(gain_acc_r) + ((SUM_W'(error_r) <<< GAIN_FRAC_W) >>> i_gain_shift);
         magnitude_r <= error_r[ERROR_W-1] ? (ERROR_W - 1)'(-error_r) : (ERROR_W - 1)'(error_r);
       end
 
@@ -428,10 +431,10 @@ module cdm_fe_agc
     end else if (gain_load_r && !i_flush && !dead_band) begin
       if (gain_sum_r < 0) begin
         gain_acc_r <= '0;
-      end else if (gain_sum_r > ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin
+      end else if (gain_sum_r > SUM_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin
         gain_acc_r <= ACC_W'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)});
       end else begin
-        gain_acc_r <= gain_sum_r;
+        gain_acc_r <= ACC_W'(gain_sum_r);
       end
     end else if (span_move_r && !i_hold && !i_flush) begin
       if (span_gain_sum_r < 0) begin
