@@ -311,6 +311,17 @@ module tb;
     range_case("bottom", -2048, 224, 4, 'h00F, 4);
     range_case("bottom at 2^0", -2048, 224, 0, 'h0F0, 3);
     range_case("bottom at 2^0, full error", -2048, 4095, 0, 'hF00, 3);
+
+    // a reset of one cycle returns the word to its reset value
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    if (agc_gain != GAIN_RESET) begin
+      $error("gain %0d after a one-cycle reset, expected %0d", agc_gain, GAIN_RESET);
+      failures++;
+    end
     $fclose(adc_log);
     $fclose(window_log);
     $display("updates %0d", updates);
