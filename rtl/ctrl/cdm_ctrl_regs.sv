@@ -711,9 +711,13 @@ module cdm_ctrl_regs
   assert property (p_hold_fields_legal)
   else $error("cdm_ctrl_regs: illegal value held in a reading, pilot phase or outer sync field");
 
-  // seeds reset to 0 until loaded, and no write can return them to 0
+  // Seeds reset to 0 until loaded, and no write can return them to 0. The
+  // first edge after a reset is left out, because a reset of one cycle leaves
+  // $past with the seed loaded before it.
   property p_seeds_kept;
-    @(posedge i_clk) disable iff (!i_rst_n) (($past(
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (($past(
         o_cfg.pilot_seed
     ) == '0) || (o_cfg.pilot_seed != '0)) && (($past(
         o_cfg.ed_seed
