@@ -511,7 +511,11 @@ module cdm_fe_agc
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_update_on_change :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(o_gain) |-> o_update)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
+      o_gain
+  ) |-> o_update)
   else $error("cdm_fe_agc: gain changed without an update pulse");
 
   a_update_only_on_change :
