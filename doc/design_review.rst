@@ -524,4 +524,18 @@ came from those runs.
                    into the checked span. The tracking and acquisition
                    datasheets (sections 6.7 and 5.1) let the move come up
                    to about 2^(n+1) symbols after the last window jump.
+   Y17   Serious   fe_agc, loop settings at reset, AGC_INIT 0xF00 loaded by  The sum is widened to hold a full integrator plus the     fe_agc (both ends of the range at loop gains
+                   a restart, no signal, so every window reads adc_power     largest error (the waiting step taken off) at loop gain   2^-4 and 2^0, expected words from the rule
+                   4095. The tuner word went 0xF00, 0xFF1, 0x000, 0x0F1,     2^0, so the clamp of the front-end datasheet (section     of section 4.7).
+                   0x1E3, and at loop gain 2^0 one window took 0xF00 to      4.7) holds and the word stays at 0xFFF.
+                   0x000. The integrator's sum had the integrator's width
+                   and wrapped negative above 4095.99, so the lower clamp
+                   set the gain to 0.
+   Y18   Medium    ctrl_regs. A legal CHEST_CFG.pilot_seed, ED_SEED or       Both assertions hold only where the reset was high in     ctrl_regs (one-cycle reset after each seed
+                   TPS_SYNC followed by a reset of exactly one cycle fired   the cycle before. Every other assertion under rtl/ that   and the sync word, with a read in the first
+                   a_seeds_kept, which compared each seed in the first       takes $past, $stable, $changed, $rose or $fell was read,  cycle after it), fe_agc (one-cycle reset).
+                   cycle out of reset with its value before the reset edge,  and none of the others can fire on a reset of one cycle.
+                   and stopped the simulation. a_update_on_change of the
+                   tuner AGC fired the same way when the word differed from
+                   its reset value.
    ====  ========  ========================================================  ========================================================  ============================================
