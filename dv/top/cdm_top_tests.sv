@@ -165,6 +165,9 @@ package cdm_top_tests_pkg;
   `include "top_8k_budget_held_floor/test.svh"
   `include "top_2k_true_mer_echo6/test.svh"
   `include "top_8k_ir_drops/test.svh"
+  `include "top_2k_signal_loss_64qam/test.svh"
+  `include "top_2k_agc_top_range/test.svh"
+  `include "top_2k_reset_one_cycle/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -320,6 +323,9 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_reading_512_0)
     `CDM_TOP_TEST(top_2k_reading_512_p6)
     `CDM_TOP_TEST(top_2k_reading_three)
+    `CDM_TOP_TEST(top_2k_signal_loss_64qam)
+    `CDM_TOP_TEST(top_2k_agc_top_range)
+    `CDM_TOP_TEST(top_2k_reset_one_cycle)
     return null;
   endfunction
 
