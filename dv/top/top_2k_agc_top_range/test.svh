@@ -193,7 +193,7 @@ class top_2k_agc_top_range extends cdm_top_test;
       end
     end
     if (seen_words.size() > expected_words.size()) begin
-      fail($sformatf("%s: %0d updates where the integrator gives %0d, the word left 0x%03h",
+      fail($sformatf("%s: %0d updates where the integrator gives %0d, ending at 0x%03h",
                      label, seen_words.size(), expected_words.size(),
                      expected_words.size() ? expected_words[$] : GAIN_INIT));
     end
