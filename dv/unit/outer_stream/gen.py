@@ -97,6 +97,10 @@ def main():
     # two of its kept-position bytes are the sync value not expected there.
     # A symbol is then removed from the stream with no restart mark, and then
     # three whole packets, which keeps the bit position and moves the group.
+    # Zeros with no erasure mark while sync is held decode to all-zero
+    # codewords that RS finds correct, and a slip of five whole packets
+    # passes codewords of the new phase descrambled at the old group phase:
+    # both must leave flagged (datasheet section 3.6).
     wrong_sync = (2, 8)
     for kind, spans, hold, removed, confirm, other in (
             ("erased sync bytes", [(20, 40, True, "zeros")], HOLD_RESET, 0, 3, OTHER_RESET),
@@ -105,7 +109,9 @@ def main():
             ("hold lost", [(30, 50, False, "noise")], 3, 0, 3, OTHER_RESET),
             ("slip 8K", [], HOLD_RESET, SLIP_BITS[0], 3, OTHER_RESET),
             ("slip 2K", [], HOLD_RESET, SLIP_BITS[1], 10, 5),
-            ("slip of 3 packets", [], HOLD_RESET, 3 * ref.PACKET_BITS, 3, OTHER_RESET)):
+            ("slip of 3 packets", [], HOLD_RESET, 3 * ref.PACKET_BITS, 3, OTHER_RESET),
+            ("zeros unmarked", [(20, 40, False, "zeros")], HOLD_RESET, 0, 3, OTHER_RESET),
+            ("slip of 5 packets", [], HOLD_RESET, 5 * ref.PACKET_BITS, 3, OTHER_RESET)):
         if kind == "restart in step":
             start = segments[-1]["end"]
             packet = -(-start // ref.PACKET_BITS)
@@ -244,7 +250,7 @@ def main():
         entry = {
             "kind": segment["kind"],
             "episodes": len(episodes),
-            "lost": [lost for _, _, lost in episodes],
+            "lost": [episode[2] for episode in episodes],
             "lock": lock,
             "flushed": bool(segment.get("flushed")),
             "reset": bool(segment.get("reset")),
@@ -282,7 +288,8 @@ def main():
     assert [p["index"] for p in burst] == list(range(burst[0]["index"], burst[-1]["index"] + 1))
     assert any(p["fail"] for p in burst), "the noise burst flagged no packet"
     assert by_kind["hold lost"]["lost"][0], "the hold did not lose sync"
-    for kind in ("slip 8K", "slip 2K", "slip of 3 packets"):
+    assert by_kind["zeros unmarked"]["lost"] == [False], "unmarked zeros lost sync"
+    for kind in ("slip 8K", "slip 2K", "slip of 3 packets", "slip of 5 packets"):
         assert by_kind[kind]["lost"] == [True, False], f"{kind}: {by_kind[kind]['lost']}"
 
     (outdir / "stim.hex").write_text("".join(f"{f:02x}\n" for f in flags))

@@ -154,6 +154,7 @@ def find_locks(bits, confirm, other, hold):
     held = False
     kept_slot = 0
     states = []
+    doubts = []
     lock_bit = 0
     misses = 0
     others = 0
@@ -173,9 +174,18 @@ def find_locks(bits, confirm, other, hold):
             else:
                 expected = bool(sync[n])
             states.append(group_step(state, values[n] == SYNC_INVERTED))
+            # Doubtful group phase (datasheet 3.6): set by a 0xB8 the
+            # confirmed counter does not expect, cleared by the expected 0xB8
+            # of a group start
+            if misplaced:
+                doubts.append(True)
+            elif state[1] and expected and wanted == SYNC_INVERTED:
+                doubts.append(False)
+            else:
+                doubts.append(doubts[-1])
             misses = 0 if expected else misses + 1
             if misses >= hold_limit or others >= other_limit:
-                episodes.append((lock_bit, states, True))
+                episodes.append((lock_bit, states, True, doubts))
                 held = False
             else:
                 kept_slot += PACKET_BITS
@@ -198,13 +208,14 @@ def find_locks(bits, confirm, other, hold):
             lock_bit = n
             kept_slot = n + PACKET_BITS
             states = [new[1]]
+            doubts = [False]
             misses = 0
             others = 0
         elif run_reached and held_before and new[1][1] and (
                 not at_kept or new[1][2] != states[-1][2]):
             others = min(others + 1, OTHER_MAX)
     if held:
-        episodes.append((lock_bit, states, False))
+        episodes.append((lock_bit, states, False, doubts))
     return episodes
 
 
@@ -231,7 +242,7 @@ def segment_output(bits, start, confirm, other, hold, seed, near=None, removed=N
             return start + offset + removed[1]
         return start + offset
 
-    for lock_bit, states, lost in find_locks(bits, confirm, other, hold):
+    for lock_bit, states, lost, doubts in find_locks(bits, confirm, other, hold):
         base = lock_bit - 7
         aligned = transmitted(base) % PACKET_BITS == 0
         if first_lock is None:
@@ -261,6 +272,8 @@ def segment_output(bits, start, confirm, other, hold, seed, near=None, removed=N
         if first_out is None:
             continue
 
+        # Codewords of doubtful group phase (datasheet 3.6) leave flagged
+        doubt = False
         for codeword in range(first_out, whole - DEINTERLEAVER_PACKETS):
             received = bytes(
                 byte_at(CODEWORD_BYTES * codeword + k + CODEWORD_BYTES * (k % BRANCHES))
@@ -273,14 +286,19 @@ def segment_output(bits, start, confirm, other, hold, seed, near=None, removed=N
             if erased > T:
                 fail, data, count, flipped = True, bytes(received[:PACKET_BYTES]), 0, 0
             phase = (codeword - first_out) % GROUP
+            wanted = SYNC_INVERTED if phase == 0 else SYNC
+            mismatch = not fail and data[0] != wanted
+            good_start = not fail and phase == 0 and data[0] == SYNC_INVERTED
+            doubt = mismatch or (doubt and not good_start)
+            flagged = fail or doubt or doubts[codeword + DEINTERLEAVER_PACKETS]
             packet = bytearray(data)
             packet[0] = SYNC
             for index in range(1, PACKET_BYTES):
                 packet[index] ^= prbs_for_byte(sequence, phase, index)
-            if fail:
+            if flagged:
                 packet[1] |= TEI
             index = transmitted(base) // PACKET_BITS + codeword if aligned else -1
-            emitted.append((index, fail, bytes(packet)))
+            emitted.append((index, flagged, bytes(packet)))
             status["packets"] += 1
             if fail:
                 status["uncorrectable"] += 1
