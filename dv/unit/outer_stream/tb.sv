@@ -6,7 +6,7 @@ module tb;
 
   import cdm_pkg::*;
 
-  localparam int unsigned MAX_BITS = 2_400_000;
+  localparam int unsigned MAX_BITS = 2_800_000;
   localparam int unsigned MAX_SEGMENTS = 32;
   localparam int unsigned BIT_SPACING = 4;
   localparam int unsigned FLUSH_BYTES = 20;
