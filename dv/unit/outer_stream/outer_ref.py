@@ -174,15 +174,16 @@ def find_locks(bits, confirm, other, hold):
             else:
                 expected = bool(sync[n])
             states.append(group_step(state, values[n] == SYNC_INVERTED))
-            # Doubtful group phase (datasheet 3.6): set by a 0xB8 the
-            # confirmed counter does not expect, cleared by the expected 0xB8
-            # of a group start
-            if misplaced:
-                doubts.append(True)
-            elif state[1] and expected and wanted == SYNC_INVERTED:
-                doubts.append(False)
-            else:
-                doubts.append(doubts[-1])
+            # Doubtful group phase (datasheet 3.6): both a 0xB8 that the
+            # confirmed counter does not expect and a 0x47 at a group start,
+            # with no expected 0xB8 of a group start since either
+            if state[1] and wanted == SYNC_INVERTED:
+                if expected:
+                    seen_misplaced = seen_wrong_start = False
+                elif values[n] == SYNC:
+                    seen_wrong_start = True
+            seen_misplaced = seen_misplaced or misplaced
+            doubts.append(seen_misplaced and seen_wrong_start)
             misses = 0 if expected else misses + 1
             if misses >= hold_limit or others >= other_limit:
                 episodes.append((lock_bit, states, True, doubts))
@@ -209,6 +210,7 @@ def find_locks(bits, confirm, other, hold):
             kept_slot = n + PACKET_BITS
             states = [new[1]]
             doubts = [False]
+            seen_misplaced = seen_wrong_start = False
             misses = 0
             others = 0
         elif run_reached and held_before and new[1][1] and (
@@ -290,7 +292,7 @@ def segment_output(bits, start, confirm, other, hold, seed, near=None, removed=N
             mismatch = not fail and data[0] != wanted
             good_start = not fail and phase == 0 and data[0] == SYNC_INVERTED
             doubt = mismatch or (doubt and not good_start)
-            flagged = fail or doubt or doubts[codeword + DEINTERLEAVER_PACKETS]
+            flagged = bool(fail or doubt or doubts[codeword + DEINTERLEAVER_PACKETS])
             packet = bytearray(data)
             packet[0] = SYNC
             for index in range(1, PACKET_BYTES):
