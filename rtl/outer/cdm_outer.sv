@@ -33,6 +33,7 @@ module cdm_outer
   logic               lock_start;
   logic [GROUP_W-1:0] group;
   logic               group_valid;
+  logic               doubt;
   logic               lock;
 
   cdm_outer_sync u_sync (
@@ -51,6 +52,7 @@ module cdm_outer
       .o_lock_start  (lock_start),
       .o_group       (group),
       .o_group_valid (group_valid),
+      .o_doubt       (doubt),
       .o_lock        (lock)
   );
 
@@ -167,6 +169,51 @@ module cdm_outer
   );
 
   // ---------------------------------------------------------------------------
+  // Doubt tags (datasheet section 3.6)
+  // ---------------------------------------------------------------------------
+  // Each codeword is tagged with the doubt of the group phase as its first
+  // byte leaves the deinterleaver. The tag joins a queue when the codeword is
+  // complete, so a codeword cut short by a loss of sync leaves no tag, and
+  // codewords leave the decoder stages in order, at most three at a time.
+  localparam int unsigned TAGS = 4;
+
+  logic                       tag_in_r;
+  logic [           TAGS-1:0] tag_queue_r;
+  logic [$clog2(TAGS+1)-1:0] tag_count_r;
+  logic                       tag_pop;
+  logic                       rs_doubt;
+
+  assign tag_pop  = rs_valid && rs_first;
+  assign rs_doubt = tag_queue_r[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      tag_in_r    <= 1'b0;
+      tag_queue_r <= '0;
+      tag_count_r <= '0;
+    end else begin
+      if (forney_valid && forney_first) begin
+        tag_in_r <= doubt;
+      end
+      unique case ({syn_valid, tag_pop})
+        2'b10: begin
+          tag_queue_r[tag_count_r[$clog2(TAGS)-1:0]] <= tag_in_r;
+          tag_count_r                               <= tag_count_r + 1'b1;
+        end
+        2'b01: begin
+          tag_queue_r <= tag_queue_r >> 1;
+          tag_count_r <= tag_count_r - 1'b1;
+        end
+        2'b11: begin
+          tag_queue_r                                    <= tag_queue_r >> 1;
+          tag_queue_r[tag_count_r[$clog2(TAGS)-1:0]-1'b1] <= tag_in_r;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Descrambler
   // ---------------------------------------------------------------------------
   logic       ts_valid;
@@ -186,6 +233,8 @@ module cdm_outer
       .i_last       (rs_last),
       .i_error      (rs_error),
       .i_group_start(rs_group_start),
+      .i_doubt      (rs_doubt),
+      .i_lock_start (lock_start),
       .o_valid      (ts_valid),
       .o_byte       (ts_byte),
       .o_first      (ts_first),
@@ -288,6 +337,14 @@ module cdm_outer
   a_tlast_closes_packet :
   assert property (p_tlast_closes_packet)
   else $error("cdm_outer: tlast on a first byte");
+
+  property p_tag_queue_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) (32'(tag_count_r) < TAGS || !syn_valid || tag_pop)
+        && (tag_count_r != '0 || !tag_pop);
+  endproperty
+  a_tag_queue_bounded :
+  assert property (p_tag_queue_bounded)
+  else $error("cdm_outer: doubt tag queue overrun or underrun");
 
   property p_delivering_with_sync;
     @(posedge i_clk) disable iff (!i_rst_n) o_status.delivering |-> o_status.sync;

@@ -16,6 +16,8 @@ module cdm_outer_descr
     input  logic                 i_last,
     input  logic                 i_error,
     input  logic                 i_group_start,
+    input  logic                 i_doubt,
+    input  logic                 i_lock_start,
     output logic                 o_valid,
     output logic [          7:0] o_byte,
     output logic                 o_first,
@@ -44,6 +46,39 @@ module cdm_outer_descr
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Codewords of doubtful group phase (datasheet section 3.6)
+  // ---------------------------------------------------------------------------
+  // A correct codeword whose first byte is not the sync byte that the packet
+  // counter expects comes from a dead or slipped stream. It is flagged, and
+  // so is every codeword after it until a correct codeword starts a group
+  // with 0xB8, or sync is gained again. A codeword tagged doubtful at the
+  // deinterleaver output (i_doubt) is flagged too. The flag is decided on
+  // the first byte and held over the packet.
+  logic [7:0] sync_wanted;
+  logic       sync_mismatch;
+  logic       good_start;
+  logic       doubt_now;
+  logic       flag_first;
+  logic       doubt_r;
+  logic       flag_r;
+
+  assign sync_wanted   = i_group_start ? SYNC_BYTE_INVERTED : SYNC_BYTE;
+  assign sync_mismatch = !i_error && (i_byte != sync_wanted);
+  assign good_start    = !i_error && i_group_start && (i_byte == SYNC_BYTE_INVERTED);
+  assign doubt_now     = sync_mismatch || (doubt_r && !good_start);
+  assign flag_first    = i_error || i_doubt || doubt_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_lock_start) begin
+      doubt_r <= 1'b0;
+      flag_r  <= 1'b0;
+    end else if (i_valid && i_first) begin
+      doubt_r <= doubt_now;
+      flag_r  <= flag_first;
+    end
+  end
+
   // The group's first sync byte reloads the seed without stepping. The other
   // sync bytes step the generator but are replaced by 0x47.
   always_ff @(posedge i_clk) begin
@@ -61,7 +96,7 @@ module cdm_outer_descr
         second_r <= i_first;
         o_first  <= i_first;
         o_last   <= i_last;
-        o_error  <= i_error;
+        o_error  <= i_first ? flag_first : flag_r;
         if (i_first && i_group_start) begin
           prbs_r <= i_ed_seed;
         end else begin
@@ -69,7 +104,7 @@ module cdm_outer_descr
         end
         if (i_first) begin
           o_byte <= SYNC_BYTE;
-        end else if (second_r && i_error) begin
+        end else if (second_r && flag_r) begin
           o_byte <= (i_byte ^ prbs_byte) | TEI_MASK;
         end else begin
           o_byte <= i_byte ^ prbs_byte;

@@ -21,6 +21,7 @@ module cdm_outer_sync
     output logic                       o_lock_start,
     output logic      [   GROUP_W-1:0] o_group,
     output logic                       o_group_valid,
+    output logic                       o_doubt,
     output logic                       o_lock
 );
 
@@ -291,6 +292,38 @@ module cdm_outer_sync
     end
   end
 
+  // Doubtful group phase (datasheet section 3.6). A 0xB8 that the confirmed
+  // counter does not expect and a 0x47 at a group start, with no expected
+  // 0xB8 of a group start since either, mean the group phase has moved under
+  // a kept bit position. Codewords leave flagged while this holds.
+  logic kept_confirmed;
+  logic good_start;
+  logic wrong_start;
+  logic misplaced;
+  logic seen_misplaced_r;
+  logic seen_wrong_start_r;
+
+  assign kept_confirmed = track && sync_slot && group_r.confirmed;
+  assign good_start     = kept_confirmed && expect_inverted && expected;
+  assign wrong_start    = kept_confirmed && expect_inverted && (window_nxt == SYNC_BYTE);
+  assign misplaced      = kept_confirmed && is_inverted && !expected;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || gain_lock || !locked_nxt || good_start) begin
+      seen_misplaced_r   <= 1'b0;
+      seen_wrong_start_r <= 1'b0;
+    end else begin
+      if (misplaced) begin
+        seen_misplaced_r <= 1'b1;
+      end
+      if (wrong_start) begin
+        seen_wrong_start_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_doubt = seen_misplaced_r && seen_wrong_start_r;
+
   // Confirmations of other phases, saturating
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || gain_lock || hunt_restart) begin
@@ -399,7 +432,7 @@ module cdm_outer_sync
                                                     : PACKET_BIT_W'(32'(position_r) + PACKET_BITS - 32'(packet_bit_r));
 
   property p_kept_position;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) locked_r && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(i_rst_n) && locked_r && $past(
         locked_r
     ) |-> kept_offset == $past(
         kept_offset
