@@ -442,11 +442,17 @@ came from those runs.
                    of the new phase before the first group start after the   contents across the re-phasing would remove the loss and
                    new phase is gained never leave, so an 8K symbol of 19.5  is not built.
                    packets costs 49 packets in the unit test.
-   Y6    Critical  top_8k_symbol_removed. One 8K 64-QAM 7/8 symbol is        Not fixed. Packets of a kept position whose search entry  top_8k_symbol_removed (known failure).
-                   removed from the ADC stream while locked, with no         is being re-phased should leave flagged. Listed in the
-                   restart mark. The outer decoder keeps its packet counter  known issues as data corruption.
-                   through the slip and delivers 8 packets unflagged with
-                   the wrong descrambling before the new phase is taken.
+   Y6    Critical  top_8k_symbol_removed. One 8K 64-QAM 7/8 symbol is        Fixed. Codewords of doubtful group phase leave flagged    outer_stream (slip of 5 whole packets,
+                   removed from the ADC stream while locked, with no         (outer decoder datasheet, section 3.6): once a 0xB8 off   failed with 5 unflagged wrong packets on the
+                   restart mark. The outer decoder keeps its packet counter  the kept group start and a 0x47 on it show a moved group  earlier RTL). top_8k_symbol_removed (known
+                   through the slip and delivers 8 packets unflagged with    phase, every codeword leaving the deinterleaver is        failure for the other listed reasons, 0
+                   the wrong descrambling before the new phase is taken.     tagged, and the tag travels with it through the RS        unflagged and wrong).
+                                                                             stages to the descrambler. A correct codeword whose
+                                                                             first byte is not the expected sync byte is flagged with
+                                                                             those after it until a correct 0xB8 starts a group.
+                                                                             top_8k_symbol_removed delivers no packet unflagged and
+                                                                             wrong (was 8) and still fails on the listed packet
+                                                                             counts and o_lock.
    Y7    Serious   top_8k_acq_echo_050 to _080 with TIM_ANCHOR.read_log2 at  Not fixed on this tree. Cause, reproduced in the          top_8k_acq_echo_050 (passes with the check
                    5. A static 0 dB echo at 0.5 to 0.8 Ng in 8K: o_lock      acq_reading and trk_reading unit benches: cdm_acq_read    off), top_2k_reading_* (check turned on by
                    falls 22 symbols after first lock in LOCKED and 10,752    compares the window shift with Nu/2 at the width of an    the test).
@@ -461,14 +467,14 @@ came from those runs.
                    firmware model wrote CHEST_CFG with the pilot seed        CHEST_CFG fields when it loads the pilot seed.
                    alone, so the write answered PSLVERR, the seed stayed 0
                    and no top-level test locked.
-   Y9    Critical  top_2k_signal_loss, seed 1. The signal is cut while       Not fixed. The suspect, found by reasoning and not        top_2k_signal_loss (known failure).
-                   locked. The lock state machine goes to LOOP at symbol 92  traced, is a codeword that the RS decoder takes as
-                   and restarts at 155.2, and until then the outer decoder   correct, such as the all-zero word of a silent input,
-                   holds its byte phase through the missed sync bytes. Near  whose first byte is not the sync byte that the packet
-                   symbol 152 it delivers 3 packets unflagged that were      counter expects. The proposed fix flags such a codeword
-                   never transmitted. The test passed before the outer       and the codewords after it until a correct 0xB8 falls on
-                   flywheel (X3).                                            a group start. Listed in the known issues as data
-                                                                             corruption.
+   Y9    Critical  top_2k_signal_loss, seed 1. The signal is cut while       Fixed. A codeword that RS takes as correct whose first    outer_stream (zeros with no erasure mark
+                   locked. The lock state machine goes to LOOP at symbol 92  byte is not the sync byte that the packet counter         while sync is held, failed with 9 unflagged
+                   and restarts at 155.2, and until then the outer decoder   expects, such as the all-zero word of a silent input, is  wrong packets on the earlier RTL).
+                   holds its byte phase through the missed sync bytes. Near  flagged, and so are the codewords after it until a        top_2k_signal_loss (passes, removed from the
+                   symbol 152 it delivers 3 packets unflagged that were      correct 0xB8 starts a group or sync is gained (outer      known failures).
+                   never transmitted. The test passed before the outer       decoder datasheet, section 3.6). top_2k_signal_loss
+                   flywheel (X3).                                            passes: 131 packets, 55 flagged, none missing, none
+                                                                             unflagged and wrong.
    Y10   Serious   top_2k_sfn_first_fade, two Rayleigh paths 410 samples     Not fixed. Proposed: the estimator's extent hold of Y2,   top_2k_sfn_first_fade (known failure).
                    apart at 20 Hz in 2K guard 1/4. The first path stays      or a window that does not move while its held extent
                    below the extent level for longer than the extent hold,   fits the guard span.

@@ -162,16 +162,17 @@ every long-tier test (section 1.4).
                                                The packet count after the removal makes no allowance for the
                                                codewords that the outer decoder datasheet (section 3.4) lets
                                                go, so a block that meets it cannot deliver 35.
-   top_8k_symbol_removed                       44 packets missing where the removed symbol carries none of
-                                               them, 196 codewords after it not correct against a limit of
-                                               23, 373 packets in the 20 symbols after the removal against
-                                               387, o_lock falls 1.53 symbols after its relock, and 8 packets
-                                               delivered unflagged and wrong (known data corruption of the
-                                               held outer sync) (design review Y6). The dead byte phase is
-                                               left about 14.6 symbols after the slip against about 1.4 in
-                                               the outer decoder datasheet (design review Y14), and the
-                                               packet count after the removal makes no allowance for the
-                                               codewords the datasheet lets go.
+   top_8k_symbol_removed                       36 packets missing among packets 1245 to 1511, 31 of them
+                                               carried by the removed symbol, 197 codewords after them not
+                                               correct against a limit of 23, 373 packets in the 20 symbols
+                                               after the removal against 387, and o_lock falls 1.53 symbols
+                                               after its relock. No packet leaves unflagged and wrong since
+                                               the flags of doubtful group phase (outer decoder datasheet,
+                                               section 3.6, design review Y6). The dead byte phase is left
+                                               about 14.6 symbols after the slip against about 1.4 in the
+                                               outer decoder datasheet (design review Y14), and the packet
+                                               count after the removal makes no allowance for the codewords
+                                               the datasheet lets go.
    top_2k_reading_250_0                        With the reading check turned on the extent spans 251 samples
                                                for paths 250 apart after one anchor move, but 1 of 24 windows
                                                does not fit, o_lock is low 3.88 symbols and 13 packets are
@@ -193,11 +194,6 @@ every long-tier test (section 1.4).
                                                are wrong where the model on the same capture has none. The
                                                interpolator narrows to one path while the other fades (design
                                                review Y2).
-   top_2k_signal_loss                          3 packets delivered unflagged and wrong near symbol 152 while
-                                               the signal is lost (LOOP from symbol 92, restart at 155.2),
-                                               with the outer decoder holding its byte phase. 131 packets, 52
-                                               flagged (known data corruption of the held outer sync, passed
-                                               before the flywheel). Design review Y9.
    top_2k_doppler_readout_100                  DOPPLER reads 2053 (111.9 Hz) at symbols 277.3 and 448.3 and
                                                2320 (126.4 Hz) at 619.3 and 790.3 against 100 Hz and a limit
                                                of 20 Hz, with the same gain bias as the 45 Hz readout (the
@@ -609,23 +605,22 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                any sequence break. A payload that repeats the sync word in
                                                place can give frame sync 24 symbols off with no phase
                                                mismatch (review T8).
-   Outer sync                                  Known data corruption, in two cases. While sync is held
-                                               through missed sync bytes, a slip of the decoded stream with
-                                               no restart mark can let packets leave unflagged with the wrong
-                                               descrambling before the new phase is taken, because the packet
-                                               counter keeps its old phase. top_8k_symbol_removed (one 8K
-                                               64-QAM 7/8 symbol removed from the ADC stream while locked)
-                                               delivered 8 such packets, and the outer decoder datasheet's
-                                               reasoning allows up to sync_other + 4 codewords (7 at reset)
-                                               for a slip of whole packets (design review Y6). In
-                                               top_2k_signal_loss the decoder held its phase through a loss
-                                               of signal and delivered 3 packets unflagged that were never
-                                               sent, a regression of the flywheel (design review Y9). A rule
-                                               that flags every codeword of a kept position once another
-                                               phase has been confirmed, and every codeword that the RS
-                                               decoder takes as correct but whose first byte is not the sync
-                                               byte the counter expects, until a correct 0xB8 falls on a
-                                               group start, would remove both by reasoning, and is not built.
+   Outer sync                                  Codewords of doubtful group phase leave flagged (outer decoder
+                                               datasheet, section 3.6). While sync is held through missed
+                                               sync bytes, a codeword that the RS decoder takes as correct
+                                               but whose first byte is not the sync byte the counter expects
+                                               is flagged, and so are the codewords after it until a correct
+                                               0xB8 starts a group; and codewords leave flagged once a 0xB8
+                                               off the kept group start and a 0x47 on it show that the group
+                                               phase has moved under the kept bit position. This removed the
+                                               known data corruption of the held outer sync:
+                                               top_2k_signal_loss, whose 3 RS-correct codewords of the lost
+                                               signal left unflagged (design review Y9), now passes with 55
+                                               of 131 packets flagged, and top_8k_symbol_removed, which let 8
+                                               packets of a slip leave unflagged and wrong (design review
+                                               Y6), delivers none. After a loss of signal that keeps the bit
+                                               position, up to 7 correct codewords before the first group
+                                               start also leave flagged.
                                                Output waits for a second 0xB8 eight packets after the first,
                                                up to about 16 packets plus a group after lock. At low
                                                sync_confirm OUTER_STATUS.sync can rise briefly on data bytes.

@@ -222,8 +222,8 @@ such a slip the bound is
 
 which is also 34 packets at the reset values. Codewords of the new phase
 that leave before the loss (those below k0 + O − 11) are correct for RS but
-descrambled at the old group phase, so they leave unflagged with a wrong
-payload. A loss of fewer than 17 whole symbols never gives such a slip,
+descrambled at the old group phase, so they leave flagged by the rules of
+section 3.6. A loss of fewer than 17 whole symbols never gives such a slip,
 because 1632 is a multiple of 17 and the bit count of one symbol is not, in
 every mode, constellation and rate.
 
@@ -233,6 +233,67 @@ every mode, constellation and rate.
 A missed sync byte next to erased pairs (``near_erase``) is a miss like any
 other. The hold of H packets covers the erasures that a tuner step or a fade
 causes, and the flag acts only on codeword decisions (section 5).
+
+3.6 Codewords of doubtful group phase
+-------------------------------------
+
+While sync is held through misses, the kept byte phase, counter and
+deinterleaver contents go on passing codewords of a stream that may be dead
+(a loss of signal whose decoded bits carry no erasure mark, decoded to a
+constant pattern, of which the all-zero codeword is valid for RS) or
+slipped by whole packets (section 3.4, correct for RS but descrambled at
+the old group phase). Such codewords must never leave unflagged. Two rules
+flag them, and a flagged codeword leaves as an uncorrectable one does:
+``o_ts_tuser[1]`` high on all its bytes and the transport error indicator
+set, with its payload as decoded. Neither rule changes the RS decision or
+the status counters (section 9).
+
+.. table:: Flag rules of doubtful group phase
+
+   ====================================  ===============================================================
+   Rule                                  Codewords flagged
+   ====================================  ===============================================================
+   Wrong first byte                      A codeword that RS finds correct whose corrected first byte
+                                         is not the sync byte that the kept counter expects for it
+                                         (0xB8 at a group start, 0x47 at any other packet), and every
+                                         codeword after it up to, not including, the first codeword
+                                         that RS finds correct and that starts a group with 0xB8.
+                                         Gaining sync ends the rule
+   Moved group phase                     Every codeword whose first byte leaves the deinterleaver
+                                         while the moved-phase state holds
+   ====================================  ===============================================================
+
+The moved-phase state is set once both of the following bytes have arrived
+at the kept position, in either order, while the kept counter is confirmed:
+a 0xB8 where the counter expects 0x47, and a 0x47 where it expects 0xB8 (a
+group start). The expected 0xB8 of a group start clears both, and so do a
+loss and a gain of sync. A slip by whole packets that are not a multiple of
+8 brings both within 8 packets of the slip: the first 0xB8 of the new phase
+falls off the kept group start, and the new phase puts 0x47 on the kept
+group start. The first codeword of the new phase, whose sync byte is the
+first to arrive after the slip, leaves the deinterleaver 11 packets after
+that byte, so it and every later codeword of the new phase carry the state.
+The state travels with each codeword from the deinterleaver output through
+the decoder stages, so a codeword decoded before the state is set is not
+flagged by it. A single sync byte corrupted into the other value, as the
+error cases of section 11 list, never sets the state on its own, and the
+expected 0xB8 of the next kept group start clears what it left.
+
+The first rule needs no sync byte at all: it acts on the decoded codeword,
+whose first byte RS has corrected, so noise on a sync byte never triggers
+it. A codeword that RS finds correct with the wrong first byte comes only
+from a dead or slipped stream, or from a decoding error, whose probability
+is below 10^-5 for a random word. Its span covers the all-zero codewords of
+a dead stream, which begin with 0x00, and the codewords of a slip that reach
+a kept group start. The flag ends at the first correct group start, so after
+a loss of signal that keeps the bit position, up to 7 correct codewords
+before that group start also leave flagged.
+
+A flat fade or an SFN switch that the loops ride through brings neither
+rule into play: its codewords are either flagged by RS (erased pairs,
+section 5) or correct with the right first byte, and the sync bytes at the
+kept position are the expected ones or misses. Every codeword that decodes
+correctly then leaves unflagged.
 
 4. Forney deinterleaver
 =======================
@@ -292,7 +353,9 @@ bounded-distance decoder of radius 8 does.
 Each byte carries the ``near_erase`` flag of its last bit through the
 deinterleaver. A codeword with more than 8 such bytes is uncorrectable
 whatever its syndromes, because erased pairs decode to a constant bit
-pattern and a codeword made wholly of zero bytes is valid. In 8K one erased
+pattern and a codeword made wholly of zero bytes is valid. A codeword of
+zero bytes with no such marks is flagged by the first byte rule of section
+3.6. In 8K one erased
 64-QAM symbol covers 16 packets, which is more than the 12 that a
 deinterleaved codeword spans.
 
