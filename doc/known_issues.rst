@@ -245,21 +245,6 @@ every long-tier test (section 1.4).
                                                TO_FILL, TO_SYNC) windows and 140 symbols. 961 packets, 503
                                                flagged, and none flagged and no decoded bit wrong in the 48
                                                packets after the relock. Run alone, not in the long-tier run.
-   top_2k_agc_top_range                        With ADC zeros (adc_power 4095, e = 3871) from AGC_INIT 0xF00
-                                               at the reset loop gain of 2^-4, o_agc_gain goes 0xF00, 0xFF1,
-                                               0x000, 0x0F1, 0x1E3 and wraps every 18 windows, 256 updates in
-                                               256 windows where the integrator of the front-end datasheet
-                                               (section 4.7) stops at 0xFFF after 2. At a loop gain of 2^0
-                                               one window gives 0x000 against 0xFFF, and the word then
-                                               alternates between 0xF1F and 0x000. Run alone, not in the
-                                               long-tier run.
-   top_2k_reset_one_cycle                      The assertions a_seeds_kept of cdm_ctrl_regs and
-                                               a_update_on_change of cdm_fe_agc fire at both one-cycle resets
-                                               (symbols 0.53 and 75.22), so the simulator exits 1. ED_SEED
-                                               reads 0 in the first cycle after each, every RW field reads
-                                               its reset value, and the block locks at 60.1 and 134.3 with 61
-                                               packets correct and none flagged. Run alone, not in the
-                                               long-tier run.
    ==========================================  ==============================================================
 
 1.3 Targets

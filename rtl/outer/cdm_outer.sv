@@ -169,7 +169,7 @@ module cdm_outer
   );
 
   // ---------------------------------------------------------------------------
-  // Doubt tags (datasheet section 3.6)
+  // Doubt tags
   // ---------------------------------------------------------------------------
   // Each codeword is tagged with the doubt of the group phase as its first
   // byte leaves the deinterleaver. The tag joins a queue when the codeword is
@@ -177,11 +177,11 @@ module cdm_outer
   // codewords leave the decoder stages in order, at most three at a time.
   localparam int unsigned TAGS = 4;
 
-  logic                       tag_in_r;
-  logic [           TAGS-1:0] tag_queue_r;
+  logic                      tag_in_r;
+  logic [          TAGS-1:0] tag_queue_r;
   logic [$clog2(TAGS+1)-1:0] tag_count_r;
-  logic                       tag_pop;
-  logic                       rs_doubt;
+  logic                      tag_pop;
+  logic                      rs_doubt;
 
   assign tag_pop  = rs_valid && rs_first;
   assign rs_doubt = tag_queue_r[0];
@@ -195,17 +195,19 @@ module cdm_outer
       if (forney_valid && forney_first) begin
         tag_in_r <= doubt;
       end
-      unique case ({syn_valid, tag_pop})
+      unique case ({
+        syn_valid, tag_pop
+      })
         2'b10: begin
           tag_queue_r[tag_count_r[$clog2(TAGS)-1:0]] <= tag_in_r;
-          tag_count_r                               <= tag_count_r + 1'b1;
+          tag_count_r                                <= tag_count_r + 1'b1;
         end
         2'b01: begin
           tag_queue_r <= tag_queue_r >> 1;
           tag_count_r <= tag_count_r - 1'b1;
         end
         2'b11: begin
-          tag_queue_r                                    <= tag_queue_r >> 1;
+          tag_queue_r                                     <= tag_queue_r >> 1;
           tag_queue_r[tag_count_r[$clog2(TAGS)-1:0]-1'b1] <= tag_in_r;
         end
         default: ;

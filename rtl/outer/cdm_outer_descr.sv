@@ -47,7 +47,7 @@ module cdm_outer_descr
   end
 
   // ---------------------------------------------------------------------------
-  // Codewords of doubtful group phase (datasheet section 3.6)
+  // Codewords of doubtful group phase
   // ---------------------------------------------------------------------------
   // A correct codeword whose first byte is not the sync byte that the packet
   // counter expects comes from a dead or slipped stream. It is flagged, and

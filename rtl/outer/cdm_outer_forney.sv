@@ -197,7 +197,9 @@ module cdm_outer_forney
   else $error("cdm_outer_forney: sync byte off branch 0");
 
   property p_output_starts_at_group;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(i_rst_n) && $rose(
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(
+        i_rst_n
+    ) && $rose(
         emit_r
     ) |-> $past(
         i_byte_first && out_group == '0

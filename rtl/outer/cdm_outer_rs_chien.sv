@@ -307,7 +307,9 @@ module cdm_outer_rs_chien
   else $error("cdm_outer_rs_chien: codeword arrived while busy");
 
   property p_error_constant;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(i_rst_n) && o_valid && !o_first |-> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(
+        i_rst_n
+    ) && o_valid && !o_first |-> $stable(
         o_error
     );
   endproperty

@@ -292,10 +292,10 @@ module cdm_outer_sync
     end
   end
 
-  // Doubtful group phase (datasheet section 3.6). A 0xB8 that the confirmed
-  // counter does not expect and a 0x47 at a group start, with no expected
-  // 0xB8 of a group start since either, mean the group phase has moved under
-  // a kept bit position. Codewords leave flagged while this holds.
+  // A 0xB8 that the confirmed counter does not expect and a 0x47 at a group
+  // start, with no expected 0xB8 of a group start since either, mean that the
+  // group phase has moved under a kept bit position. Codewords leave flagged
+  // while both are seen.
   logic kept_confirmed;
   logic good_start;
   logic wrong_start;
@@ -432,7 +432,9 @@ module cdm_outer_sync
                                                     : PACKET_BIT_W'(32'(position_r) + PACKET_BITS - 32'(packet_bit_r));
 
   property p_kept_position;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(i_rst_n) && locked_r && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(
+        i_rst_n
+    ) && locked_r && $past(
         locked_r
     ) |-> kept_offset == $past(
         kept_offset
