@@ -235,16 +235,6 @@ every long-tier test (section 1.4).
                                                flagged after the averages gathered. The anchor move comes
                                                after the point from which the test judges (design review
                                                Y16).
-   top_2k_signal_loss_64qam                    13 packets delivered unflagged and never transmitted between
-                                               symbols 73.5 and 75.8, while the ADC is at 0 for transmitted
-                                               symbols 63 to 74 and the state is in LOOP from 64.1 with the
-                                               outer decoder holding its byte phase (known data corruption
-                                               of the held outer sync, design review Y9). With the signal
-                                               back at 76.1 the state stays in LOOP until the TO_LOOP restart
-                                               at 264.0 and locks at 324.2, within the bound of max(TO_LOOP,
-                                               TO_FILL, TO_SYNC) windows and 140 symbols. 961 packets, 503
-                                               flagged, and none flagged and no decoded bit wrong in the 48
-                                               packets after the relock. Run alone, not in the long-tier run.
    ==========================================  ==============================================================
 
 1.3 Targets
