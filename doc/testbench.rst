@@ -145,12 +145,17 @@ before the first sample. The stages and settings are listed below.
    =====================  ===============================================================
    Echo                   Delay in baseband samples, amplitude and phase, beside a unit
                           main path
+   Fractional echo        Delay in fractions of a baseband sample (at least 32), amplitude
+                          and phase in radians, beside a unit main path, read through the
+                          IF converter's windowed sinc
    Carrier offset         Offset in carrier spacings
    Drift                  Carrier offset at the start and its change per symbol, start
                           phase from its own seed
    Rayleigh path          Delay, mean power and maximum Doppler frequency of each path, a
-                          sum of 16 sinusoids from the stage's own seed (section 2.4), no
+                          sum of M sinusoids from the stage's own seed (section 2.4), no
                           fixed main path
+   Held path              A Rayleigh path that stops fading at a transmitted symbol and
+                          keeps a given gain from then on
    Switched path          An echo or Rayleigh path present only from one baseband sample
                           to another, set from a transmitted symbol number, so that a path
                           can appear or vanish while the block is locked
@@ -159,6 +164,8 @@ before the first sample. The stages and settings are listed below.
                           channel of echoes alone
    Start phase            Baseband samples of the transmission skipped before the first
                           one sent
+   Start time             Baseband time of the first ADC instant after the first channel
+                          output, which may hold a fraction of a sample (``lead_time``)
    Fade                   Signal set to 0, or scaled by a flat fade depth, over whole
                           symbols, stages after it still run
    Removed symbol         The samples of one whole transmitted symbol thrown away
@@ -225,7 +232,7 @@ Each Rayleigh path has the gain
 
    g(n) = √(P/M) · Σ_m [cos(ω_m·n + a_m) + j·sin(ω_m·n + b_m)],  m = 1 … M
 
-with M = 16, ω_m = 2π·fd·cos(α_m)/fs and α_m = (2πm − π + θ)/(4M), where fd
+with M = 16 unless a test sets another count, ω_m = 2π·fd·cos(α_m)/fs and α_m = (2πm − π + θ)/(4M), where fd
 is the path's maximum Doppler frequency, fs the baseband rate and P its mean
 power. The stage draws θ uniform in [0, π/2) when the path is added, and then
 a_1 to a_M and b_1 to b_M uniform in [0, 2π), all from its own generator in
@@ -1000,6 +1007,42 @@ flagged, none wrong, missing or repeated.
    top_8k_acq_echo_095       8K          1946                     0.95
    ========================  ==========  =======================  ======================
 
+The tests below run 64-QAM 2/3 at guard 1/4 with no noise through a 0 dB
+echo at a fractional delay, from a chosen transmitted symbol and a first ADC
+instant a fraction of a sample into the signal. They share the class
+``cdm_echo_start_test``. Each must lock within its limit of reset, hold
+``o_lock`` for 30 symbols, deliver 24 packets, none wrong, missing or
+repeated, and flag no packet after lock. The state, ``EXTENT`` and the first
+correct packet are printed whether or not lock comes.
+
+.. table:: Acquisition at echo start timings
+
+   ============================  ====  ===========  ==========  ============  ============  ======================
+   Test                          Mode  Echo delay   Echo phase  First symbol  First ADC     Limits from reset
+                                       (samples)    (rad)                     sample
+   ============================  ====  ===========  ==========  ============  ============  ======================
+   top_2k_acq_echo_461_start     2K    460.8        0.67        51            1294.25       Lock and first correct
+                                                                                            packet within 140
+   top_8k_acq_echo_1843_start_a  8K    1843.2       2.76        0             5201.25       Lock within 80
+   top_8k_acq_echo_1843_start_b  8K    1843.2       −1.26       0             5422.25       Lock within 80
+   ============================  ====  ===========  ==========  ============  ============  ======================
+
+``top_2k_acq_echo_461_start`` writes the registers below after the set-up,
+and the 8K tests keep every register but the tables, the seeds and
+``TX_CFG`` at reset.
+
+.. table:: Registers of top_2k_acq_echo_461_start
+
+   ==========  ============
+   Register    Value
+   ==========  ============
+   ACQ_CFG     0x000114C0
+   CAR_LOCK    0x00040400
+   SAM_LOCK    0x00020200
+   TIM_LOCK    0x00020010
+   TIM_CFG     0x00001410
+   ==========  ============
+
 The tests below hold the restored figures of the implementation MER and of
 the channel estimate, and count the gain changes after lock. The figures of
 the first three are those measured before the tuner word was confined to the
@@ -1091,36 +1134,44 @@ the check's figures.
 
 .. table:: Doppler, detector and profile anchor tests
 
-   ==========================  ===============================================  ==================================
-   Test                        Stimulus                                         Passes when
-   ==========================  ===============================================  ==================================
-   top_2k_doppler_readout_0,   Rayleigh paths at 0 and 250 samples, 0, 45,      Lock within 150 symbols, four
-   _45, _100, _180             100 and 180 Hz                                   readings within 20 % or 10 Hz
-   top_8k_doppler_readout      8K, Rayleigh paths at 0 and 1000 samples, 45 Hz  Lock within 100 symbols, as above
-   top_2k_doppler_static       Static channel, 15 dB C/N                        Four readings below 576, the
-                                                                                moderate class
-   top_2k_rayleigh_30_hold     64-QAM 2/3, paths at 0 and 250 samples, 30 Hz,   Lock held for 300 symbols from the
-                               reset settings                                   first lock, 300 packets
-   top_8k_rayleigh_10_hold     8K 64-QAM 2/3, paths at 0 and 1000 samples,      Lock within 100 symbols, held for
-                               10 Hz, reset settings                            150, 150 packets
-   top_2k_rayleigh_100         16-QAM, paths at 0 and 250 samples, 100 Hz       Lock held for 300 symbols, at most
-                                                                                1 % flagged, 300 packets
-   top_2k_doppler_180          Paths at 0 and 250 samples, 180 Hz (0.4 of       Lock held for 300 symbols, at most
-                               1/(2·Ds·Ts), 446 Hz)                             2 % flagged, 150 packets
-   top_8k_doppler_45           8K 16-QAM, paths at 0 and 1000 samples, 45 Hz    Lock within 100 symbols, held for
-                               (0.4 of the 8K bound, 112 Hz)                    150, 150 packets
-   top_2k_detector_moderate    Static channel, moderate class, carrier step of  o_lock falls within N = 79 periods
-                               0.075 spacings
-   top_2k_detector_fast        Static channel, high class, carrier step of 0.1  o_lock falls within N = 150
-                               spacings                                         periods
-   top_2k_rayleigh_nyquist     16-QAM, paths at 0 and 250 samples, 446 Hz       Lock only reported. Gaps only
-                               (1/(2·Ds·Ts)), 150 symbols after lock or after   where ``cdm_lock_periods`` allows,
-                               150 symbols without it                           each lock period at least
-                                                                                floor(rate·L) − 2 packets, 12
-                                                                                packets
-   top_2k_sfn_first_fade       16-QAM, paths at 0 and 410 samples (0.8·Ng),     Lock held for 300 symbols from the
-                               20 Hz                                            first lock, 300 packets
-   ==========================  ===============================================  ==================================
+   ===========================  ===============================================  ==================================
+   Test                         Stimulus                                         Passes when
+   ===========================  ===============================================  ==================================
+   top_2k_doppler_readout_0,    Rayleigh paths at 0 and 250 samples, 0, 45,      Lock within 150 symbols, four
+   _45, _100, _180              100 and 180 Hz                                   readings within 20 % or 10 Hz
+   top_8k_doppler_readout       8K, Rayleigh paths at 0 and 1000 samples, 45 Hz  Lock within 100 symbols, as above
+   top_2k_doppler_static        Static channel, 15 dB C/N                        Four readings below 576, the
+                                                                                 moderate class
+   top_2k_rayleigh_30_hold      64-QAM 2/3, paths at 0 and 250 samples, 30 Hz,   Lock held for 300 symbols from the
+                                reset settings                                   first lock, 300 packets
+   top_8k_rayleigh_10_hold      8K 64-QAM 2/3, paths at 0 and 1000 samples,      Lock within 100 symbols, held for
+                                10 Hz, reset settings                            150, 150 packets
+   top_2k_rayleigh_100          16-QAM, paths at 0 and 250 samples, 100 Hz       Lock held for 300 symbols, at most
+                                                                                 1 % flagged, 300 packets
+   top_2k_doppler_180           Paths at 0 and 250 samples, 180 Hz (0.4 of       Lock held for 300 symbols, at most
+                                1/(2·Ds·Ts), 446 Hz)                             2 % flagged, 150 packets
+   top_8k_doppler_45            8K 16-QAM, paths at 0 and 1000 samples, 45 Hz    Lock within 100 symbols, held for
+                                (0.4 of the 8K bound, 112 Hz)                    150, 150 packets
+   top_2k_detector_moderate     Static channel, moderate class, carrier step of  o_lock falls within N = 79 periods
+                                0.075 spacings
+   top_2k_detector_fast         Static channel, high class, carrier step of 0.1  o_lock falls within N = 150
+                                spacings                                         periods
+   top_2k_rayleigh_nyquist      16-QAM, paths at 0 and 250 samples, 446 Hz       Lock only reported. Gaps only
+                                (1/(2·Ds·Ts)), 150 symbols after lock or after   where ``cdm_lock_periods`` allows,
+                                150 symbols without it                           each lock period at least
+                                                                                 floor(rate·L) − 2 packets, 12
+                                                                                 packets
+   top_2k_sfn_first_fade        16-QAM, paths at 0 and 410 samples (0.8·Ng),     Lock held for 300 symbols from the
+                                20 Hz                                            first lock, 300 packets
+   top_2k_nyquist_then_static   Paths of 1/√2 at 0 and 250 samples fading at     Lock within 140 symbols, no packet
+                                446 Hz for the first 16 transmitted symbols,     flagged after it, 100 packets
+                                then static with equal phase, high class, seeds
+                                of ``seeds.txt``
+   top_2k_rayleigh_99_moderate  64-QAM 2/3, paths of 24 sinusoids at 0 and 250   Lock held for 300 symbols, at most
+                                samples, 99 Hz, moderate class, TIM_CFG          2 % flagged, 300 packets
+                                0x00008402, ACQ_CFG 0x000114C0, SAM_LOCK
+                                0x00020200, TIM_LOCK 0x00020010
+   ===========================  ===============================================  ==================================
 
 The path switch, removed symbol, flat fade and reading sweep tests share the class
 ``cdm_switch_test`` of ``dv/top/cdm_switch_test.svh``. Each locks on a static
