@@ -90,7 +90,9 @@ The features below are built only in part.
 -----------------
 
 The tests below failed in the run of make test-long on this tree, which ran
-every long-tier test (section 1.4).
+every long-tier test (section 1.4). top_2k_acq_echo_461_start and
+top_2k_rayleigh_99_moderate came after that run and failed when run alone
+with make test.
 
 .. table:: Failing tests
 
@@ -239,6 +241,19 @@ every long-tier test (section 1.4).
                                                flagged after the averages gathered. The anchor move comes
                                                after the point from which the test judges (design review
                                                Y16).
+   top_2k_acq_echo_461_start                   No lock and no packet within 140 symbols of reset through a
+                                               noiseless 0 dB echo at 460.8 samples, transmission from symbol
+                                               51 and the first ADC sample 1294.25 samples in. LOOP from
+                                               symbol 10.84 and SYNC from 27.85 to the end, with EXTENT.span
+                                               223 from symbol 24.6 (Nu/3 − 460.8 = 221.9, the image of the
+                                               echo on the profile period). The model decodes the same
+                                               capture with 499 packets, none flagged or wrong.
+   top_2k_rayleigh_99_moderate                 Lock at symbol 55.1 held 167.0 symbols against 300, o_lock
+                                               falling at 222.1 with the three loop locks set. 33 of 619
+                                               packets of the locked period are flagged (5.33 %, limit 2 %)
+                                               where the model flags 2, and 9,489 of 1,009,984 decoded bits
+                                               are wrong where the model has 1,061 (limit 2,132.1). 57 of 724
+                                               packets are flagged over the run.
    ==========================================  ==============================================================
 
 1.3 Targets
