@@ -168,6 +168,12 @@ package cdm_top_tests_pkg;
   `include "top_2k_signal_loss_64qam/test.svh"
   `include "top_2k_agc_top_range/test.svh"
   `include "top_2k_reset_one_cycle/test.svh"
+  `include "cdm_echo_start_test.svh"
+  `include "top_2k_acq_echo_461_start/test.svh"
+  `include "top_8k_acq_echo_1843_start_a/test.svh"
+  `include "top_8k_acq_echo_1843_start_b/test.svh"
+  `include "top_2k_nyquist_then_static/test.svh"
+  `include "top_2k_rayleigh_99_moderate/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -326,6 +332,11 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_signal_loss_64qam)
     `CDM_TOP_TEST(top_2k_agc_top_range)
     `CDM_TOP_TEST(top_2k_reset_one_cycle)
+    `CDM_TOP_TEST(top_2k_acq_echo_461_start)
+    `CDM_TOP_TEST(top_8k_acq_echo_1843_start_a)
+    `CDM_TOP_TEST(top_8k_acq_echo_1843_start_b)
+    `CDM_TOP_TEST(top_2k_nyquist_then_static)
+    `CDM_TOP_TEST(top_2k_rayleigh_99_moderate)
     return null;
   endfunction
 
