@@ -36,6 +36,18 @@ def main():
                   f"{expected:.1f} error {error:.1f}")
             if abs(error) > TOLERANCE:
                 errors.append(f"{name}: centroid {number} {value} against {expected:.1f}")
+    # Single taps in 8K, at least one centroid each and every one exact
+    with open(os.path.join(outdir, "direct_expect.txt")) as handle:
+        direct = [line.split() for line in handle if line.strip()]
+    for index, (shift, delay, expected) in enumerate(direct):
+        seen = [int(r[2]) for r in rows if r[0] == "direct" and int(r[1]) == index]
+        if not seen:
+            errors.append(f"8k shift {shift}: no centroid")
+        for number, value in enumerate(seen):
+            print(f"METRIC acq_reading 8k_shift_{shift} centroid {number} {value} "
+                  f"expected {expected}")
+            if value != int(expected):
+                errors.append(f"8k shift {shift} delay {delay}: centroid {value} against {expected}")
     for line in errors:
         print(line)
     print("check: " + ("FAIL" if errors else "PASS"))

@@ -22,6 +22,17 @@ CASES = [
     dict(name="spread_ng", start=2000, paths=[(0, 1.0), (512, np.exp(1j))]),
 ]
 
+# Single taps through the centroid unit alone, 8K guard 1/4, as (window shift
+# modulo Nu, delay after the origin). A shift above Nu/2 is a move earlier.
+NU_8K = 8192
+DIRECT_SYMBOLS = 8
+DIRECT = [(100, 618), (8000, 618), (4000, 40)]
+
+
+def direct_expected(shift, delay):
+    signed_shift = shift - NU_8K if shift > NU_8K // 2 else shift
+    return signed_shift + delay
+
 
 def main():
     outdir = sys.argv[1]
@@ -57,6 +68,13 @@ def main():
     with open(os.path.join(outdir, "expect.txt"), "w") as handle:
         for index, length, true_start, mean, name in rows:
             handle.write(f"{name} {true_start} {mean:.3f} {period} {ng} {REPORTS}\n")
+    with open(os.path.join(outdir, "direct.txt"), "w") as handle:
+        handle.write(f"{len(DIRECT)}\n")
+        for shift, delay in DIRECT:
+            handle.write(f"{shift} {delay} {DIRECT_SYMBOLS}\n")
+    with open(os.path.join(outdir, "direct_expect.txt"), "w") as handle:
+        for shift, delay in DIRECT:
+            handle.write(f"{shift} {delay} {direct_expected(shift, delay)}\n")
 
 
 if __name__ == "__main__":

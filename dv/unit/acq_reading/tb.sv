@@ -79,6 +79,41 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Centroid unit alone, 8K
+  // ---------------------------------------------------------------------------
+  // A single tap of known delay after a window moved by a known shift, so the
+  // centroid must read the shift taken modulo Nu into (-Nu/2, Nu/2] plus the
+  // delay.
+  localparam logic [2:0] HYP_8K_1_4 = 3'b111;
+  localparam int unsigned DIRECT_LEVEL = 4096;
+
+  logic                         direct_flush;
+  logic                         direct_timing_valid;
+  logic        [FFT_ADDR_W-1:0] direct_shift;
+  logic                         direct_valid;
+  logic signed [          19:0] direct_re;
+  logic        [BB_COUNT_W-1:0] direct_count;
+  centroid_t                    direct_centroid;
+  int                           direct_index;
+
+  cdm_acq_read u_direct (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (direct_flush),
+      .i_log2        (4'd2),
+      .i_timing_valid(direct_timing_valid),
+      .i_timing_count('0),
+      .i_timing_mode (MODE_8K),
+      .i_timing_guard(GUARD_1_4),
+      .i_win_shift   (direct_shift),
+      .i_valid       (direct_valid),
+      .i_hyp         (HYP_8K_1_4),
+      .i_re          (direct_re),
+      .i_count       (direct_count),
+      .o_centroid    (direct_centroid)
+  );
+
+  // ---------------------------------------------------------------------------
   // Reports
   // ---------------------------------------------------------------------------
   string       outdir;
@@ -93,6 +128,9 @@ module tb;
     if (rst_n && centroid.valid) begin
       $fwrite(result_file, "centroid %0d %0d\n", case_index, int'(centroid.value));
     end
+    if (rst_n && direct_centroid.valid) begin
+      $fwrite(result_file, "direct %0d %0d\n", direct_index, int'(direct_centroid.value));
+    end
   end
 
   initial begin
@@ -102,6 +140,11 @@ module tb;
     int log2_field;
     int number;
     int length;
+    int direct_file;
+    int direct_cases;
+    int shift_field;
+    int delay_field;
+    int symbols_field;
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "tb: +outdir missing");
     case_file = $fopen({outdir, "/cases.txt"}, "r");
     if (case_file == 0) $fatal(1, "tb: cases.txt missing");
@@ -113,6 +156,13 @@ module tb;
     bb_data    = '0;
     start      = 1'b0;
     case_index = 0;
+    direct_flush = 1'b0;
+    direct_timing_valid = 1'b0;
+    direct_shift = '0;
+    direct_valid = 1'b0;
+    direct_re = '0;
+    direct_count = '0;
+    direct_index = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -141,6 +191,34 @@ module tb;
       end
       repeat (64) @(posedge clk);
     end
+
+    // Single taps through the centroid unit alone
+    direct_file = $fopen({outdir, "/direct.txt"}, "r");
+    if (direct_file == 0) $fatal(1, "tb: direct.txt missing");
+    if ($fscanf(direct_file, "%d", direct_cases) != 1) $fatal(1, "tb: short direct header");
+    for (int index = 0; index < direct_cases; index++) begin
+      if ($fscanf(direct_file, "%d %d %d", shift_field, delay_field, symbols_field) != 3) begin
+        $fatal(1, "tb: short direct line");
+      end
+      direct_index = index;
+      direct_shift <= FFT_ADDR_W'(shift_field);
+      direct_flush <= 1'b1;
+      @(posedge clk);
+      direct_flush <= 1'b0;
+      direct_timing_valid <= 1'b1;
+      @(posedge clk);
+      direct_timing_valid <= 1'b0;
+      for (int sample = 1; sample < symbols_field * 10240; sample++) begin
+        direct_valid <= 1'b1;
+        direct_count <= BB_COUNT_W'(sample);
+        direct_re <= ((sample - (8192 - 1)) % 10240 == delay_field) ? 20'(DIRECT_LEVEL) : '0;
+        @(posedge clk);
+        direct_valid <= 1'b0;
+        @(posedge clk);
+      end
+      repeat (64) @(posedge clk);
+    end
+    $fclose(direct_file);
 
     $fclose(case_file);
     $fclose(result_file);
