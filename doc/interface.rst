@@ -289,7 +289,7 @@ answer PSLVERR.
    0x154   SAM_DET             Sampling error accumulation and detector window  0x00000004
    0x158   DOPPLER             Measured Doppler spread                          0x00000000
    0x15C   DOPPLER_CFG         Doppler measurement                              0x00000008
-   0x160   TIM_ANCHOR          Profile read-range anchor                        0x00100040
+   0x160   TIM_ANCHOR          Profile read-range anchor                        0x00100540
    0x164   TIM_READING         Profile reading by the correlator centroid       0x00000000
    0x180   MER_CFG             MER measurement                                  0x00010402
    0x184   MEAS_CMD            Measurement commands                             0x00000000
@@ -521,7 +521,7 @@ answer PSLVERR.
    DOPPLER      15:0   spread       RO      0x0    Doppler frequency times the symbol duration, 2^-16, saturating
    DOPPLER_CFG  3:0    avg_log2     RW      0x8    Average of the pilot coherence sums, 2^n symbols
    TIM_ANCHOR   23:16  read_margin  RW      0x10   Lead in mean delay that moves the anchor to another reading, samples at the 2K scale
-   TIM_ANCHOR   11:8   read_log2    RW      0x0    Centroid reading over 2^n symbols, 0 turns the reading check off, 9 to 15 illegal
+   TIM_ANCHOR   11:8   read_log2    RW      0x5    Centroid reading over 2^n symbols, 0 turns the reading check off, 9 to 15 illegal
    TIM_ANCHOR   7:0    forget       RW      0x40   Profiles the earliest path must be absent before the anchor moves later, 0 illegal
    TIM_READING  31     valid        RO      0x0    A centroid has been gathered
    TIM_READING  23:16  moves        RO      0x0    Anchor moves made by the reading check, saturating
@@ -758,10 +758,9 @@ Over that many symbols the acquisition correlator gathers its centroid and
 tracking gathers the held taps of its profiles, and the anchor then moves to
 the reading of the period whose power-weighted mean delay lies nearest the
 centroid (tracking unit datasheet). A value of 0 turns the check off, and 9
-to 15 are illegal. The check is off at reset, because with it on at 2^5
-symbols a static 0 dB echo at 0.5 to 0.8 of the guard in 8K lost lock about
-22 symbols after first lock (known issues). Firmware turns it on by writing
-the field. ``TIM_ANCHOR.read_margin`` is the lead in mean delay by
+to 15 are illegal. The check is on at reset over 2^5 symbols, so that a
+static echo that acquisition leaves ahead of the guard is read right without
+firmware. ``TIM_ANCHOR.read_margin`` is the lead in mean delay by
 which another reading must be nearer the centroid than the anchored one
 before the anchor moves, in samples in 2K and in units of 4 samples in 8K.
 ``TIM_READING`` reports the last centroid in the window frame, in samples,
