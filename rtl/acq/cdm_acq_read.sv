@@ -74,7 +74,8 @@ module cdm_acq_read
   logic                         gather_end;
   logic                         behind;
 
-  assign shift_now = (i_win_shift > (FFT_ADDR_W'(useful) >> 1)) ? $signed(
+  // Half of 8K's Nu does not fit an FFT address, so compare at POS_W
+  assign shift_now = (POS_W'(i_win_shift) > (useful >> 1)) ? $signed(
       REL_W'(i_win_shift)
   ) - $signed(
       REL_W'(useful)
