@@ -621,7 +621,7 @@
 
 // Profile read-range anchor
 #define CDM_TIM_ANCHOR                               0x00160u
-#define CDM_TIM_ANCHOR_RESET                         0x00100040u
+#define CDM_TIM_ANCHOR_RESET                         0x00100540u
 #define CDM_TIM_ANCHOR_READ_MARGIN_SHIFT             16u
 #define CDM_TIM_ANCHOR_READ_MARGIN_MASK              0x00FF0000u
 #define CDM_TIM_ANCHOR_READ_LOG2_SHIFT               8u

@@ -330,7 +330,7 @@ REGISTERS = [
     ]),
     ("TIM_ANCHOR", 0x160, "Profile read-range anchor", [
         ("read_margin", 23, 16, "RW", 0x10, "Lead in mean delay that moves the anchor to another reading, samples at the 2K scale"),
-        ("read_log2", 11, 8, "RW", 0, "Centroid reading over 2^n symbols, 0 turns the reading check off, 9 to 15 illegal"),
+        ("read_log2", 11, 8, "RW", 5, "Centroid reading over 2^n symbols, 0 turns the reading check off, 9 to 15 illegal"),
         ("forget", 7, 0, "RW", 64, "Profiles the earliest path must be absent before the anchor moves later, 0 illegal"),
     ]),
     ("TIM_READING", 0x164, "Profile reading by the correlator centroid", [

@@ -547,7 +547,7 @@ package cdm_regs_pkg;
   localparam logic [31:0] DOPPLER_CFG_AVG_LOG2_MASK                = 32'h0000000F;
 
   localparam int unsigned TIM_ANCHOR                               = 32'h00160;
-  localparam logic [31:0] TIM_ANCHOR_RESET                         = 32'h00100040;
+  localparam logic [31:0] TIM_ANCHOR_RESET                         = 32'h00100540;
   localparam int unsigned TIM_ANCHOR_READ_MARGIN_SHIFT             = 16;
   localparam logic [31:0] TIM_ANCHOR_READ_MARGIN_MASK              = 32'h00FF0000;
   localparam int unsigned TIM_ANCHOR_READ_LOG2_SHIFT               = 8;
@@ -887,7 +887,7 @@ package cdm_regs_pkg;
       32'h00000004,
       32'h00000000,
       32'h00000008,
-      32'h00100040,
+      32'h00100540,
       32'h00000000,
       32'h00010402,
       32'h00000000,

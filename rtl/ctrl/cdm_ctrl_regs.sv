@@ -394,7 +394,7 @@ module cdm_ctrl_regs
   // Profile read-range anchor
   // ---------------------------------------------------------------------------
   localparam logic [7:0] ANCHOR_FORGET_RESET = 8'h40;
-  localparam logic [3:0] READ_LOG2_RESET = 4'h0;
+  localparam logic [3:0] READ_LOG2_RESET = 4'h5;
   localparam logic [3:0] READ_LOG2_MAX = 4'h8;
   localparam logic [7:0] READ_MARGIN_RESET = 8'h10;
 
