@@ -750,8 +750,12 @@ module cdm_trk
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The first clock after a reset sees the values from before it in $past,
+  // so these properties start one clock later.
   property p_nco_update_on_window_end;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) o_nco_update |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(
+        i_rst_n
+    ) && o_nco_update |-> $past(
         win_end
     );
   endproperty
@@ -760,7 +764,9 @@ module cdm_trk
   else $error("cdm_trk: NCO update away from a window end");
 
   property p_sfo_update_on_window_end;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) o_sfo_update && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) $past(
+        i_rst_n
+    ) && o_sfo_update && $past(
         sfo_sent_r
     ) |-> $past(
         win_end
