@@ -38,6 +38,12 @@ def main():
             elif abs(offset) > TOLERANCE:
                 errors.append(f"{name}: profile {number} first edge {edge_first}, "
                               f"true first path at {first:.1f} modulo {nu}")
+            elif abs(edge_first - first) > TOLERANCE:
+                # Right reading placed a whole profile period away, which moves
+                # the extent centre and the window by P
+                errors.append(f"{name}: profile {number} first edge {edge_first}, "
+                              f"true first path at {first:.1f}, {round((edge_first - first) / nu)} "
+                              f"periods away")
             elif abs(edge_last - edge_first - span) > TOLERANCE:
                 errors.append(f"{name}: profile {number} span {edge_last - edge_first}, "
                               f"channel {span:.1f}")

@@ -38,6 +38,12 @@ CASES.append(dict(name="three_equal", mode=0, guard=3,
                   before=[(290.0, 1.0), (540.0, 1.0j)],
                   after=[(40.0, 1.0), (290.0, 1.0j), (540.0, -1.0)]))
 CASES.append(two_paths("spread_0.9ng_8k", 1, 160.0, 1843.2, 0))
+# Acquisition left the first path 315 samples ahead of the window and the
+# echo at 0.9 Ng, so the anchor first takes the echo and the reading check must
+# move the range to the period that holds the first path
+CASES.append(dict(name="ahead_0.9ng", mode=0, guard=3,
+                  before=[(-315.0, 1.0), (145.8, np.exp(0.67j))],
+                  after=[(-315.0, 1.0), (145.8, np.exp(0.67j))], moves=1))
 # Control: both paths present from the start, so the anchor is right at once
 CASES.append(dict(name="kept_250", mode=0, guard=3,
                   before=[(40.0, 0.5), (290.0, 1.0j)],
@@ -76,7 +82,7 @@ def main():
             delays = sorted(d for d, _ in case["after"])
             first = 3 * delays[0] + pre
             span = 3 * (delays[-1] - delays[0])
-            moves = int(sorted(d for d, _ in case["before"])[0] != delays[0])
+            moves = case.get("moves", int(sorted(d for d, _ in case["before"])[0] != delays[0]))
             expect.write(f"{case['name']} {mode} {count} {first:.1f} {span:.1f} {moves}\n")
             print(f"{case['name']}: {count} profiles")
 
