@@ -129,6 +129,112 @@ package cdm_chan_pkg;
     endfunction
   endclass
 
+  // Static echoes at delays in fractions of a baseband sample, beside a unit
+  // main path. Each echo is read from the history through a Kaiser-windowed
+  // sinc (beta 9, 64 taps) centred on its delay, the kernel of the IF
+  // converter, so a delay must be at least half the taps.
+  class cdm_fractional_echo_stage extends cdm_chan_stage;
+    localparam int HALF_TAPS = 32;
+    localparam real KAISER_BETA = 9.0;
+
+    real               delays [$];
+    real               gain_re[$];
+    real               gain_im[$];
+    local int          whole  [$];
+    local real         taps   [$][2*HALF_TAPS];
+    local real         history_re[];
+    local real         history_im[];
+    local int unsigned head;
+
+    local function real bessel_i0(real x);
+      real sum = 1.0;
+      real term = 1.0;
+      for (int k = 1; k < 40; k++) begin
+        term = term * (x / (2.0 * k)) * (x / (2.0 * k));
+        sum += term;
+      end
+      return sum;
+    endfunction
+
+    // Tap j weighs the input sample whole + j - HALF_TAPS + 1 samples back
+    function void add(real delay, real amplitude, real phase_rad);
+      real kernel[2*HALF_TAPS];
+      int  base = int'($floor(delay));
+      real fraction = delay - real'(base);
+      real t;
+      real ratio;
+      int  longest = 0;
+      if (base < HALF_TAPS) $fatal(1, "echo delay %.3f under %0d samples", delay, HALF_TAPS);
+      foreach (kernel[j]) begin
+        t = real'(j - HALF_TAPS + 1) - fraction;
+        ratio = t / HALF_TAPS;
+        kernel[j] = (ratio * ratio >= 1.0) ? 0.0 :
+            ((t == 0.0) ? 1.0 : $sin(PI * t) / (PI * t)) *
+            bessel_i0(KAISER_BETA * $sqrt(1.0 - ratio * ratio)) / bessel_i0(KAISER_BETA);
+      end
+      delays.push_back(delay);
+      gain_re.push_back(amplitude * $cos(phase_rad));
+      gain_im.push_back(amplitude * $sin(phase_rad));
+      whole.push_back(base);
+      taps.push_back(kernel);
+      foreach (whole[i]) if (whole[i] + HALF_TAPS > longest) longest = whole[i] + HALF_TAPS;
+      history_re = new[longest + 1];
+      history_im = new[longest + 1];
+      foreach (history_re[i]) begin
+        history_re[i] = 0.0;
+        history_im[i] = 0.0;
+      end
+      head = 0;
+    endfunction
+
+    virtual function void process(ref real re, ref real im);
+      int unsigned size = history_re.size();
+      real         out_re = re;
+      real         out_im = im;
+      real         echo_re;
+      real         echo_im;
+      int unsigned slot;
+      history_re[head] = re;
+      history_im[head] = im;
+      foreach (delays[i]) begin
+        echo_re = 0.0;
+        echo_im = 0.0;
+        for (int j = 0; j < 2 * HALF_TAPS; j++) begin
+          slot = (head + size - (whole[i] + j - HALF_TAPS + 1)) % size;
+          echo_re += taps[i][j] * history_re[slot];
+          echo_im += taps[i][j] * history_im[slot];
+        end
+        out_re += gain_re[i] * echo_re - gain_im[i] * echo_im;
+        out_im += gain_re[i] * echo_im + gain_im[i] * echo_re;
+      end
+      head = (head + 1) % size;
+      re = out_re;
+      im = out_im;
+    endfunction
+
+    virtual function real output_power(real input_power);
+      real total = 1.0;
+      foreach (gain_re[i]) total += gain_re[i] * gain_re[i] + gain_im[i] * gain_im[i];
+      return input_power * total;
+    endfunction
+
+    virtual function string describe();
+      string text = "[";
+      foreach (delays[i]) begin
+        text = {
+          text,
+          $sformatf("%s[%.3f, %.6f, %.6f]", (i == 0) ? "" : ", ", delays[i], gain_re[i], gain_im[i])
+        };
+      end
+      return {text, "]"};
+    endfunction
+
+    virtual function bit carrier_shift(output real spacings);
+      spacings = 0.0;
+      return 1'b1;
+    endfunction
+  endclass
+
   // Carrier offset in carrier spacings
   class cdm_carrier_offset_stage extends cdm_chan_stage;
     real          offset;
@@ -256,17 +362,24 @@ package cdm_chan_pkg;
   // m = 1 to M, theta uniform in [0, pi/2) once per path and a_m, b_m uniform
   // in [0, 2·pi), all drawn from the stage's seed in that order. Its
   // autocorrelation follows J0(2·pi·fd·tau) (testbench description, 2.2).
+  // M is 16 unless the stage is built with another count. A held path keeps
+  // a fixed gain from its held_sample on.
   class cdm_rayleigh_stage extends cdm_chan_stage;
     localparam int unsigned OSCILLATORS = 16;
+    localparam int unsigned MAX_OSCILLATORS = 32;
 
+    int unsigned       oscillators;
     int unsigned       delays     [$];
     real               powers     [$];
     real               dopplers   [$];
     longint            on_sample  [$];
     longint            off_sample [$];
-    local real         step       [$][OSCILLATORS];
-    local real         start_i    [$][OSCILLATORS];
-    local real         start_q    [$][OSCILLATORS];
+    longint            held_sample[$];
+    real               held_re    [$];
+    real               held_im    [$];
+    local real         step       [$][MAX_OSCILLATORS];
+    local real         start_i    [$][MAX_OSCILLATORS];
+    local real         start_q    [$][MAX_OSCILLATORS];
     local real         history_re [];
     local real         history_im [];
     local int unsigned head;
@@ -274,25 +387,38 @@ package cdm_chan_pkg;
     local cdm_rng      rng;
     local longint      count;
 
-    function new(real sample_rate, longint unsigned seed);
+    function new(real sample_rate, longint unsigned seed,
+                 int unsigned oscillators = OSCILLATORS);
+      if (oscillators == 0 || oscillators > MAX_OSCILLATORS)
+        $fatal(1, "%0d oscillators per Rayleigh path, 1 to %0d allowed", oscillators,
+               MAX_OSCILLATORS);
       this.sample_rate = sample_rate;
+      this.oscillators = oscillators;
       rng = new(seed);
       count = 0;
       head = 0;
     endfunction
 
     function void add(int unsigned delay, real power_db, real doppler_hz);
-      real angles[OSCILLATORS];
-      real phases_i[OSCILLATORS];
-      real phases_q[OSCILLATORS];
+      real angles[MAX_OSCILLATORS];
+      real phases_i[MAX_OSCILLATORS];
+      real phases_q[MAX_OSCILLATORS];
       real alpha;
       delays.push_back(delay);
       powers.push_back(10.0 ** (power_db / 10.0));
       dopplers.push_back(doppler_hz);
       on_sample.push_back(0);
       off_sample.push_back(NEVER);
-      for (int n = 0; n < OSCILLATORS; n++) begin
-        alpha = (2.0 * PI * (n + 1) - PI + 2.0 * PI * rng.uniform() / 4.0) / (4.0 * OSCILLATORS);
+      held_sample.push_back(NEVER);
+      held_re.push_back(0.0);
+      held_im.push_back(0.0);
+      foreach (angles[n]) begin
+        angles[n] = 0.0;
+        phases_i[n] = 0.0;
+        phases_q[n] = 0.0;
+      end
+      for (int n = 0; n < oscillators; n++) begin
+        alpha = (2.0 * PI * (n + 1) - PI + 2.0 * PI * rng.uniform() / 4.0) / (4.0 * oscillators);
         angles[n] = 2.0 * PI * doppler_hz * $cos(alpha) / sample_rate;
         phases_i[n] = 2.0 * PI * rng.uniform();
         phases_q[n] = 2.0 * PI * rng.uniform();
@@ -319,16 +445,28 @@ package cdm_chan_pkg;
       end
     endfunction
 
+    // Path `path` stops fading at baseband sample `at` and keeps the gain given
+    function void hold_path(int unsigned path, longint at, real g_re, real g_im);
+      held_sample[path] = at;
+      held_re[path] = g_re;
+      held_im[path] = g_im;
+    endfunction
+
     // Unit mean power per path before scaling
     function void gain(int unsigned path, longint at, output real g_re, output real g_im);
       g_re = 0.0;
       g_im = 0.0;
-      for (int n = 0; n < OSCILLATORS; n++) begin
+      if (at >= held_sample[path]) begin
+        g_re = held_re[path];
+        g_im = held_im[path];
+        return;
+      end
+      for (int n = 0; n < oscillators; n++) begin
         g_re += $cos(step[path][n] * real'(at) + start_i[path][n]);
         g_im += $sin(step[path][n] * real'(at) + start_q[path][n]);
       end
-      g_re = g_re * $sqrt(powers[path] / OSCILLATORS);
-      g_im = g_im * $sqrt(powers[path] / OSCILLATORS);
+      g_re = g_re * $sqrt(powers[path] / oscillators);
+      g_im = g_im * $sqrt(powers[path] / oscillators);
     endfunction
 
     virtual function void process(ref real re, ref real im);
@@ -575,13 +713,30 @@ package cdm_chan_pkg;
       stages.push_back(drift);
     endfunction
 
+    // The first path sets the stage's seed and its sinusoids per path
     function void add_rayleigh(int unsigned delay, real power_db, real doppler_hz,
-                               longint unsigned seed);
+                               longint unsigned seed,
+                               int unsigned oscillators = cdm_rayleigh_stage::OSCILLATORS);
       if (rayleigh == null) begin
-        rayleigh = new(sample_rate(), seed);
+        rayleigh = new(sample_rate(), seed, oscillators);
         stages.push_back(rayleigh);
       end
       rayleigh.add(delay, power_db, doppler_hz);
+    endfunction
+
+    // Rayleigh path `path` static at gain g from the start of transmitted symbol `symbol`
+    function void hold_rayleigh(int unsigned path, int unsigned symbol, real g_re, real g_im);
+      rayleigh.hold_path(path, longint'(symbol) * longint'(source.symbol_samples()), g_re, g_im);
+    endfunction
+
+    cdm_fractional_echo_stage fractional;
+
+    function void add_fractional_echo(real delay, real amplitude, real phase_rad);
+      if (fractional == null) begin
+        fractional = new();
+        stages.push_back(fractional);
+      end
+      fractional.add(delay, amplitude, phase_rad);
     endfunction
 
     // Rayleigh path `path` on or off from the start of transmitted symbol `symbol`
@@ -596,6 +751,7 @@ package cdm_chan_pkg;
       if (rayleigh == null) return 0.0;
       foreach (rayleigh.dopplers[i]) begin
         if (samples < rayleigh.on_sample[i] || samples >= rayleigh.off_sample[i]) continue;
+        if (samples >= rayleigh.held_sample[i]) continue;
         if (rayleigh.dopplers[i] > largest) largest = rayleigh.dopplers[i];
       end
       return largest;
@@ -670,6 +826,7 @@ package cdm_chan_pkg;
     cdm_channel   channel;
     real          sampling_offset_ppm;
     bit           tuner_oscillator;
+    real          start_time;
     local real    step;
     local real    kernel              [];
     local real    input_re            [$ ];
@@ -678,11 +835,15 @@ package cdm_chan_pkg;
     local longint input_count;
     longint       output_count;
 
-    function new(cdm_channel channel, real sampling_offset_ppm = 0.0, bit tuner_oscillator = 1'b0);
+    // The first ADC instant lies start_time baseband samples after the first
+    // channel output
+    function new(cdm_channel channel, real sampling_offset_ppm = 0.0, bit tuner_oscillator = 1'b0,
+                 real start_time = 0.0);
       bandwidth_e bandwidth = channel.source.config_h.bandwidth;
       this.channel = channel;
       this.sampling_offset_ppm = sampling_offset_ppm;
       this.tuner_oscillator = tuner_oscillator;
+      this.start_time = start_time;
       step = BASEBAND_RATE_MHZ * bandwidth_mhz(bandwidth) / 8.0 / ADC_RATE_MHZ *
           (1.0 + sampling_offset_ppm * 1.0e-6);
       build_kernel();
@@ -748,7 +909,7 @@ package cdm_chan_pkg;
 
     // Baseband time of the next ADC sample, in baseband samples
     function real baseband_time();
-      return real'(output_count) * step;
+      return start_time + real'(output_count) * step;
     endfunction
 
     // Next real IF sample, at unit scale
@@ -883,6 +1044,7 @@ package cdm_chan_pkg;
     cdm_capture      capture;
     real             sampling_offset_ppm = 0.0;
     bit              tuner_oscillator    = 1'b0;
+    real             lead_time           = 0.0;
     longint          samples;
 
     function new(cdm_tx_config config_h);
@@ -895,7 +1057,7 @@ package cdm_chan_pkg;
 
     // Call after the channel is set up and before the first sample
     function void start(string capture_prefix = "");
-      converter = new(channel, sampling_offset_ppm, tuner_oscillator);
+      converter = new(channel, sampling_offset_ppm, tuner_oscillator, lead_time);
       channel.tuner_offset = converter.tuner_offset();
       adc.set_input_power(channel.output_power());
       if (capture_prefix != "") capture = new(capture_prefix);
@@ -923,7 +1085,8 @@ package cdm_chan_pkg;
 
     function string sidecar();
       string cn_db = (channel.noise == null) ? "null" : $sformatf("%.6f", channel.noise.cn_db);
-      string echoes = (channel.echoes == null) ? "[]" : channel.echoes.describe();
+      string echoes = (channel.echoes != null) ? channel.echoes.describe() :
+          ((channel.fractional != null) ? channel.fractional.describe() : "[]");
       string offset = (channel.carrier == null) ? "0.0" : channel.carrier.describe();
       return $sformatf(
           {
@@ -962,7 +1125,7 @@ package cdm_chan_pkg;
           whole_symbols(),
           channel.noise_seed,
           cn_db,
-          -int'(config_h.skip_samples),
+          -longint'(config_h.skip_samples) - longint'($floor(lead_time + 0.5)),
           echoes,
           offset,
           sampling_offset_ppm,

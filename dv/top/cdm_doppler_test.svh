@@ -26,6 +26,16 @@ class cdm_doppler_test extends cdm_top_test;
   real                    cn_db               = 30.0;
   int unsigned            rayleigh_delays[$];
   real                    rayleigh_dopplers[$];
+  real                    rayleigh_power_db   = 0.0;
+  int unsigned            rayleigh_oscillators = cdm_rayleigh_stage::OSCILLATORS;
+
+  // Fading stops at this transmitted symbol, every path then static at its
+  // mean amplitude and phase 0
+  int                     static_from_symbol  = -1;
+
+  // Register writes after the class, in order
+  int unsigned            extra_address[$];
+  logic [31:0]            extra_value[$];
 
   // Lock settings, followed from DOPPLER by the firmware or one class throughout
   bit                     follow_doppler      = 1'b1;
@@ -50,7 +60,13 @@ class cdm_doppler_test extends cdm_top_test;
   int unsigned            hold_symbols        = 0;
   int unsigned            run_symbols         = 0;
   real                    flagged_limit       = -1.0;
+  bit                     clean_after_lock    = 1'b0;
   int unsigned            min_packets         = 12;
+
+  // EXTENT and the lock state printed every extent_interval symbols from
+  // symbol extent_first
+  int unsigned            extent_interval     = 0;
+  real                    extent_first        = 0.0;
 
   // Fading record for check.py: boundary streams, lock periods and decoded bits
   bit                     record_fading       = 1'b0;
@@ -95,7 +111,11 @@ class cdm_doppler_test extends cdm_top_test;
     endcase
 
     foreach (rayleigh_delays[i]) begin
-      channel.add_rayleigh(rayleigh_delays[i], 0.0, rayleigh_dopplers[i], env.seed * 11 + 5);
+      channel.add_rayleigh(rayleigh_delays[i], rayleigh_power_db, rayleigh_dopplers[i],
+                           env.seed * 11 + 5, rayleigh_oscillators);
+      if (static_from_symbol >= 0) begin
+        channel.hold_rayleigh(i, static_from_symbol, 10.0 ** (rayleigh_power_db / 20.0), 0.0);
+      end
     end
     if (carrier_step) begin
       step = new(env.config_h.nu());
@@ -431,6 +451,25 @@ class cdm_doppler_test extends cdm_top_test;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Profile extent
+  // ---------------------------------------------------------------------------
+  local task automatic watch_extent();
+    logic [31:0] extent;
+    logic  [2:0] state;
+    bit          lock;
+    real         next = extent_first;
+    forever begin
+      while (env.symbols_now() < next) repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
+      next += extent_interval;
+      env.firmware.read_register(EXTENT, extent);
+      env.firmware.lock_state(state, lock);
+      $display("%s: symbol %.1f EXTENT valid %0d span %0d centre %0d, %s, o_lock %0d", name,
+               env.symbols_now(), extent[EXTENT_VALID_SHIFT], extent[EXTENT_SPAN_SHIFT+:13],
+               extent[EXTENT_CENTRE_SHIFT+:14], state_name(state), lock);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   task body();
@@ -440,6 +479,8 @@ class cdm_doppler_test extends cdm_top_test;
     int unsigned symbols;
     logic  [2:0] state;
     bit          lock;
+    int unsigned flagged_at_lock;
+    logic [31:0] extent;
 
     env = new_env();
     env.config_h.mode = mode;
@@ -454,6 +495,7 @@ class cdm_doppler_test extends cdm_top_test;
     end else if (follow_doppler) begin
       env.firmware.add_doppler_class(cdm_firmware::DOPPLER_MODERATE);
     end
+    foreach (extra_address[i]) env.firmware.add_write(extra_address[i], extra_value[i]);
     symbols = lock_symbols + hold_symbols + run_symbols + 40;
     if (check_readout || readout_below_class >= 0) begin
       symbols += readout_wait() + READOUTS * readout_spacing();
@@ -481,11 +523,24 @@ class cdm_doppler_test extends cdm_top_test;
     fork
       periods.run();
     join_none
+    if (extent_interval > 0) begin
+      fork
+        watch_extent();
+      join_none
+    end
 
     if (lock_required) env.wait_lock(lock_symbols, locked);
     else wait_lock_reported(env, lock_symbols, locked);
     lock_at = env.symbols_now();
-    if (!locked) report_loops();
+    flagged_at_lock = env.scoreboard.flagged;
+    if (!locked) begin
+      report_loops();
+      env.firmware.read_register(EXTENT, extent);
+      env.firmware.lock_state(state, lock);
+      $display("METRIC %s no lock at symbol %.1f, %s, EXTENT.span %0d valid %0d, %0d packets %0d flagged",
+               name, env.symbols_now(), state_name(state), extent[EXTENT_SPAN_SHIFT+:13],
+               extent[EXTENT_VALID_SHIFT], env.scoreboard.delivered, env.scoreboard.flagged);
+    end
     if (locked && hold_symbols > 0) hold(lock_at);
     if (check_readout || readout_below_class >= 0) check_doppler_readout();
     if (locked && carrier_step) step_carrier();
@@ -511,6 +566,15 @@ class cdm_doppler_test extends cdm_top_test;
       if (!record_fading && fraction > flagged_limit) begin
         env.fail($sformatf("%0d of %0d packets flagged, limit %.2f", env.scoreboard.flagged,
                            env.scoreboard.delivered, flagged_limit));
+      end
+    end
+    if (clean_after_lock && locked) begin
+      env.finish_hold();
+      $display("METRIC %s flagged_after_lock %0d of %0d packets after lock at symbol %.1f", name,
+               env.scoreboard.flagged - flagged_at_lock, env.scoreboard.delivered, lock_at);
+      if (env.scoreboard.flagged != flagged_at_lock) begin
+        env.fail($sformatf("%0d packets flagged after lock at symbol %.1f",
+                           env.scoreboard.flagged - flagged_at_lock, lock_at));
       end
     end
     close_fading();

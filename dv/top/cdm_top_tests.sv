@@ -165,6 +165,12 @@ package cdm_top_tests_pkg;
   `include "top_8k_budget_held_floor/test.svh"
   `include "top_2k_true_mer_echo6/test.svh"
   `include "top_8k_ir_drops/test.svh"
+  `include "cdm_echo_start_test.svh"
+  `include "top_2k_acq_echo_461_start/test.svh"
+  `include "top_8k_acq_echo_1843_start_a/test.svh"
+  `include "top_8k_acq_echo_1843_start_b/test.svh"
+  `include "top_2k_nyquist_then_static/test.svh"
+  `include "top_2k_rayleigh_99_moderate/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -320,6 +326,11 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_reading_512_0)
     `CDM_TOP_TEST(top_2k_reading_512_p6)
     `CDM_TOP_TEST(top_2k_reading_three)
+    `CDM_TOP_TEST(top_2k_acq_echo_461_start)
+    `CDM_TOP_TEST(top_8k_acq_echo_1843_start_a)
+    `CDM_TOP_TEST(top_8k_acq_echo_1843_start_b)
+    `CDM_TOP_TEST(top_2k_nyquist_then_static)
+    `CDM_TOP_TEST(top_2k_rayleigh_99_moderate)
     return null;
   endfunction
 
