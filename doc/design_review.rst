@@ -447,16 +447,13 @@ came from those runs.
                    restart mark. The outer decoder keeps its packet counter  known issues as data corruption.
                    through the slip and delivers 8 packets unflagged with
                    the wrong descrambling before the new phase is taken.
-   Y7    Serious   top_8k_acq_echo_050 to _080 with TIM_ANCHOR.read_log2 at  Not fixed on this tree. Cause, reproduced in the          top_8k_acq_echo_050 (passes with the check
-                   5. A static 0 dB echo at 0.5 to 0.8 Ng in 8K: o_lock      acq_reading and trk_reading unit benches: cdm_acq_read    off), top_2k_reading_* (check turned on by
-                   falls 22 symbols after first lock in LOCKED and 10,752    compares the window shift with Nu/2 at the width of an    the test).
-                   decoded bits are wrong, while the same test passes with   FFT address, where 8K's Nu of 8192 does not fit, so the
-                   the check off.                                            threshold is 0 and every positive shift reads as shift −
-                                                                             8192. The centroid then lies 8192 samples early (−7550
-                                                                             against 618 in the 8K bench), and tracking moves the
-                                                                             range start by a whole useful part. 2K is not affected.
-                                                                             TIM_ANCHOR.read_log2 resets to 0, so the check is off
-                                                                             until firmware turns it on. Listed in the known issues.
+   Y7    Serious   top_8k_acq_echo_050 to _080 with TIM_ANCHOR.read_log2 at  Fixed. cdm_acq_read compared the window shift with Nu/2   acq_reading (8K single taps after shifts of
+                   5. A static 0 dB echo at 0.5 to 0.8 Ng in 8K: o_lock      at the width of an FFT address, where 8K's Nu of 8192     100, 4000 and 8000 samples, exact centroid,
+                   falls 22 symbols after first lock in LOCKED and 10,752    does not fit, so the threshold was 0 and every positive   failing before the fix). top_8k_acq_echo_090
+                   decoded bits are wrong, while the same test passes with   shift read as shift − 8192. The comparison is now made    with the check on at reset.
+                   the check off.                                            at the position width of the acquisition package, and     top_8k_acq_echo_050 to _080 were not rerun.
+                                                                             TIM_ANCHOR.read_log2 resets to 5, so the check is on
+                                                                             from acquisition.
    Y8    Serious   Testbench. CHEST_CFG.phase_run 0 is illegal, and the      The firmware model keeps the reset value of the other     Every top-level test.
                    firmware model wrote CHEST_CFG with the pilot seed        CHEST_CFG fields when it loads the pilot seed.
                    alone, so the write answered PSLVERR, the seed stayed 0
