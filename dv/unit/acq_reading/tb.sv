@@ -116,10 +116,10 @@ module tb;
   // ---------------------------------------------------------------------------
   // Reports
   // ---------------------------------------------------------------------------
-  string       outdir;
-  int          result_file;
-  int          case_index;
-  logic [31:0] samples     [MAX_SAMPLES];
+  string        outdir;
+  int           result_file;
+  int           case_index;
+  logic  [31:0] samples     [MAX_SAMPLES];
 
   always @(posedge clk) begin
     if (rst_n && timing_valid) begin
@@ -150,19 +150,19 @@ module tb;
     if (case_file == 0) $fatal(1, "tb: cases.txt missing");
     result_file = $fopen({outdir, "/result.txt"}, "w");
     if ($fscanf(case_file, "%d %d", case_count, log2_field) != 2) $fatal(1, "tb: short header");
-    read_log2  = 4'(log2_field);
-    flush      = 1'b0;
-    bb_valid   = 1'b0;
-    bb_data    = '0;
-    start      = 1'b0;
-    case_index = 0;
-    direct_flush = 1'b0;
+    read_log2           = 4'(log2_field);
+    flush               = 1'b0;
+    bb_valid            = 1'b0;
+    bb_data             = '0;
+    start               = 1'b0;
+    case_index          = 0;
+    direct_flush        = 1'b0;
     direct_timing_valid = 1'b0;
-    direct_shift = '0;
-    direct_valid = 1'b0;
-    direct_re = '0;
-    direct_count = '0;
-    direct_index = 0;
+    direct_shift        = '0;
+    direct_valid        = 1'b0;
+    direct_re           = '0;
+    direct_count        = '0;
+    direct_index        = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -171,7 +171,7 @@ module tb;
       if (length > MAX_SAMPLES) $fatal(1, "tb: case %0d too long", number);
       sample_file = $fopen($sformatf("%s/case%0d.hex", outdir, number), "r");
       if (sample_file == 0) $fatal(1, "tb: sample file missing");
-      for (int sample = 0; sample < length; sample++) begin
+      for (int sample = 0; sample < length; sample ++) begin
         if ($fscanf(sample_file, "%h", samples[sample]) != 1) $fatal(1, "tb: short sample file");
       end
       $fclose(sample_file);
@@ -182,7 +182,7 @@ module tb;
       start <= 1'b1;
       @(posedge clk);
       start <= 1'b0;
-      for (int sample = 0; sample < length; sample++) begin
+      for (int sample = 0; sample < length; sample ++) begin
         bb_valid <= 1'b1;
         bb_data  <= samples[sample];
         @(posedge clk);
@@ -208,7 +208,7 @@ module tb;
       direct_timing_valid <= 1'b1;
       @(posedge clk);
       direct_timing_valid <= 1'b0;
-      for (int sample = 1; sample < symbols_field * 10240; sample++) begin
+      for (int sample = 1; sample < symbols_field * 10240; sample ++) begin
         direct_valid <= 1'b1;
         direct_count <= BB_COUNT_W'(sample);
         direct_re <= ((sample - (8192 - 1)) % 10240 == delay_field) ? 20'(DIRECT_LEVEL) : '0;
