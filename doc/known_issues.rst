@@ -738,10 +738,15 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                profile that the extent hold gathers after a restart, or when
                                                acquisition has placed the window with the first path ahead of
                                                the guard. The reading check by the correlator's centroid
-                                               (tracking datasheet, section 6.7) is built for this and moved
-                                               the anchor to the true first path in top_2k_doppler_180 and in
-                                               the trk_reading sweep, but it is off at reset (Reading check,
-                                               below).
+                                               (tracking datasheet, section 6.7) is built for this and is on
+                                               at reset. With it, top_2k_acq_echo_461_start reads the right
+                                               spread from symbol 64.6 (EXTENT.span 462 after 223) and locks
+                                               at symbol 74.8 with no packet flagged,
+                                               top_8k_acq_echo_1843_start_a locks at 8K symbol 55.7 with
+                                               EXTENT.span 1844, and top_2k_nyquist_then_static locks at
+                                               symbol 64.3 to 70.3 in all four draws with EXTENT.span 251.
+                                               The check also moved the anchor in top_2k_doppler_180 and the
+                                               trk_reading sweep.
    House rules in recent units                 A read of cdm_ctrl_gain, cdm_fe_gain and cdm_trk_anchor
                                                against the house rules found bare widths and bit-slice
                                                fields where named widths and a packed struct belong, the
@@ -772,31 +777,35 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                checks only clocks without a reset or clear, and
                                                top_2k_rayleigh_nyquist no longer fires it (make test with the
                                                test named in TESTS).
-   Reading check                               TIM_ANCHOR.read_log2 resets to 0, so the check is off. With it
-                                               at 5, top_8k_acq_echo_050 to _080 (a static 0 dB echo at 0.5
-                                               to 0.8 Ng in 8K) dropped o_lock 22 symbols after first lock
-                                               (10,752 decoded bits wrong in _050), and top_8k_acq_echo_050
-                                               passed with the check off. The cause, reproduced in the unit
-                                               benches, is the 8K shift threshold of cdm_acq_read, which
-                                               reads every positive window shift as one 8192 samples earlier
-                                               (design review Y7), and it is not fixed on this tree. In the
-                                               reading sweep the decision comes 42 to 46 symbols after the
-                                               switch, because a window jump restarts the gather and drops
-                                               the first centroid, and a centroid that arrives within the
-                                               profile latency after a jump is compared with a profile in the
-                                               old frame (by reasoning). The centroid carries about 72
-                                               samples of data self-noise a symbol in 2K guard 1/4
-                                               (estimated, 20 samples measured over 32 symbols), tracking
-                                               compares at the first profile end after a centroid arrives, so
-                                               the two gathers line up only roughly, and tap weights are
-                                               scaled per profile to the previous peak, which skews the power
-                                               shares across a fade. Tap bins are 10.7 samples wide in 2K and
-                                               candidates need 1/32 of the gathered power. The sums stay
-                                               within 32 bits only while range positions stay within ±2·Nu/3,
-                                               and an 8K centroid plus W is not clipped. TIM_READING.moves
-                                               also clears at a timing report or integer word. The bit-serial
-                                               quotient of cdm_acq_read holds the worst synthesis path
-                                               (section 1.4).
+   Reading check                               TIM_ANCHOR.read_log2 resets to 5, so the check is on from
+                                               acquisition. The 8K shift threshold of cdm_acq_read, which
+                                               read every positive window shift as one 8192 samples earlier
+                                               (design review Y7), is fixed. Of the 8K echo sweep only
+                                               top_8k_acq_echo_090 was rerun with the check on at reset, and
+                                               the tests whose figures are given above with the check off
+                                               were not rerun. The window shift W is added to the centroid as
+                                               a value between −Nu/2 and Nu/2, while the range start of
+                                               tracking follows every window move without a wrap, so a window
+                                               that has moved more than Nu/2 in all since the timing report
+                                               would put the centroid Nu samples, three profile periods, away
+                                               from its profiles, and the check would move the anchor by as
+                                               much (by reasoning, not run). In the reading sweep the
+                                               decision comes 42 to 46 symbols after the switch, because a
+                                               window jump restarts the gather and drops the first centroid,
+                                               and a centroid that arrives within the profile latency after a
+                                               jump is compared with a profile in the old frame (by
+                                               reasoning). The centroid carries about 72 samples of data
+                                               self-noise a symbol in 2K guard 1/4 (estimated, 20 samples
+                                               measured over 32 symbols), tracking compares at the first
+                                               profile end after a centroid arrives, so the two gathers line
+                                               up only roughly, and tap weights are scaled per profile to the
+                                               previous peak, which skews the power shares across a fade. Tap
+                                               bins are 10.7 samples wide in 2K and candidates need 1/32 of
+                                               the gathered power. The sums stay within 32 bits only while
+                                               range positions stay within ±2·Nu/3, and an 8K centroid plus W
+                                               is not clipped. TIM_READING.moves also clears at a timing
+                                               report or integer word. The bit-serial quotient of
+                                               cdm_acq_read holds the worst synthesis path (section 1.4).
    Centroid frame                              cdm_acq_read skips the first position of every frame after the
                                                first, because the sample that ends a frame starts the next
                                                one and is taken by neither, where the acquisition datasheet
