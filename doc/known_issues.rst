@@ -146,10 +146,6 @@ every long-tier test (section 1.4).
                                                top_8k_budget_held on the same channel is what its
                                                interpolator sets give, with no gain step left in it, and the
                                                rest of the 0.26 dB was not found.
-   top_2k_sfn_on                               No packet missing and the 29 flagged packets fall within 12
-                                               symbols of the switch, with o_lock low 4.12 symbols, but
-                                               o_lock stays low 0.06 symbols past the last window with a path
-                                               outside the guard span.
    top_2k_sfn_off                              O_lock stays high and no packet is missing, but 6 of the 25
                                                flagged packets fall later than 12 symbols after the switch-
                                                off. They are codewords lying wholly in the 5 symbols before

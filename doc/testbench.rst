@@ -1127,9 +1127,9 @@ The path switch, removed symbol, flat fade and reading sweep tests share the cla
 channel, waits for 12 packets and 8 symbols of lock, and then changes the
 channel once, at the start of the second transmitted symbol after that. It
 watches the block for 40 symbols after the change (30 in 8K, 20 for the 8K
-removed symbol), sampling ``o_lock`` and ``CHEST_STATUS`` every sixteenth of a
-symbol, and it takes every packet in the clock in which the scoreboard takes
-it. The scoreboard allows no gap, except after a removed symbol, where each
+removed symbol), judging ``o_lock`` in every clock and sampling
+``CHEST_STATUS`` every sixteenth of a symbol, and it takes every packet in the
+clock in which the scoreboard takes it. The scoreboard allows no gap, except after a removed symbol, where each
 gap is counted (section 4). Unless a row says otherwise, a test runs 2K guard
 1/4 64-QAM 2/3 at 30 dB C/N, locks within 150 symbols (100 in 8K) and ends
 with at least 24 packets.
@@ -1155,9 +1155,11 @@ The checks of the path switch tests are listed below.
    ===========================  =====================================================================
    Lock time                    ``o_lock`` is low for at most 8 symbols in all after the switch, and
                                 high at the end
-   Lock cause                   Each sample of ``o_lock`` low follows, by at most 4 symbols, a placed
-                                window that does not fit. The 4 symbols cover the profile that
-                                decides ``tim_fit`` (interface specification, section 8).
+   Lock cause                   ``o_lock`` is low in a clock only while the last window opened holds
+                                a path outside its guard span, or from the first window F that fits
+                                after one that does not until L clocks after the last beat of window
+                                F + 2, L being 10,923 in 2K and 49,351 in 8K (interface
+                                specification, section 8.4). An unplaced window counts as fitting.
    Packets                      No gap in the stream, and from the switch on at least
                                 floor(rate·L) − 2 packets in L symbols, rate being packets per
                                 symbol
@@ -1188,14 +1190,29 @@ stream, at least floor(rate·L) − 2 packets from the fade on,
 ``o_lock`` and the pilot phase are reported, not checked.
 
 The reading sweep switches on a first path at delay 0 after lock, ahead of
-one or two unit paths. The check is off at reset, so the test writes
-``TIM_ANCHOR.read_log2`` 5 once the firmware set-up is done. It waits those
-32 symbols and 16 more, so that the centroid sums have gathered, and
-then watches 24 symbols. It passes when ``EXTENT`` is valid and its span lies
-within 8 samples of the true spread, which tells the true reading from the
-one modulo the profile period P = Nu/3, when every window placed in those 24
-symbols fits, and when ``o_lock`` stays high and every packet is correct and
-in sequence. Before that a gap in the stream is counted, not failed.
+one or two unit paths. The test writes ``TIM_ANCHOR.read_log2`` 5 itself once
+the firmware set-up is done, whatever its reset value. It then reads
+``TIM_READING.moves`` every 1/64 symbol and waits for it to change. The move
+must come by 2^(n+1) + 2 symbols after the last window jump since the switch,
+or after the switch itself when there is none. A jump is a window move of more
+than 4.5 samples, which restarts the reading gather (tracking unit datasheet,
+section 6.7). A centroid comes every 2^n symbols (acquisition unit datasheet,
+section 5.1), and the second one after the jump finds 2^(n−1) gathered
+profiles once the next profile has ended. The test fails when no move comes
+by then while a window since the last jump holds a path outside its guard
+span. The move made at the profile of request window R takes effect at
+window F = R + 5, because the anchor follows at the next profile and the jump
+acts three windows later. R + 1 is taken as the last window whose last beat
+came 10,912 clocks before the move was read. Without a move, F is the first
+window after the wait. The test then watches 24 symbols from F. It passes
+when ``EXTENT`` is valid and its span lies within 8 samples of the true
+spread, which tells the true reading from the one modulo the profile period
+P = Nu/3, when every window placed in those 24 symbols fits, when ``o_lock``
+is high from L clocks after the last beat of window F + 2 on (section 8.4 of
+the interface specification, no allowance without a move), and when every
+codeword lying wholly in the symbols of those windows and delivered by the end
+leaves correct. At least one such codeword must leave correct. Other gaps in
+the stream are counted, not failed.
 
 The tests are listed below.
 

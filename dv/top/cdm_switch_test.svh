@@ -18,6 +18,7 @@ class cdm_window_locator;
   localparam int unsigned RECORD_SYMBOLS = 6;
   localparam int unsigned SEARCH_SYMBOLS = 4;
   localparam real TOLERANCE = 1.0;
+  localparam real JUMP_SAMPLES = 4.5;
 
   cdm_channel        channel;
   cdm_top_env        env;
@@ -29,6 +30,9 @@ class cdm_window_locator;
 
   // One entry per window seen
   longint            cycles     [    $];
+  longint            closes     [    $];
+  longint            symbols    [    $];
+  bit                jumped     [    $];
   real               starts     [    $];
   real               qualities  [    $];
   bit                placed     [    $];
@@ -48,6 +52,7 @@ class cdm_window_locator;
   local int unsigned open_seq;
   local bit          open_phase;
   local real         last_start;
+  local real         last_fine;
   local int unsigned last_seq;
 
   function new(cdm_top_env env);
@@ -161,6 +166,7 @@ class cdm_window_locator;
     if (quality < MATCH) search(oldest, last_output - nu, best, quality);
 
     cycles.push_back(open_cycle);
+    closes.push_back(env.cycle);
     qualities.push_back(quality);
     phase_ok.push_back(open_phase);
     if (quality < MATCH) begin
@@ -170,6 +176,8 @@ class cdm_window_locator;
       fits.push_back(1'b1);
       earliest.push_back(0.0);
       latest.push_back(0.0);
+      symbols.push_back(-1);
+      jumped.push_back(1'b0);
       last_start = -1.0;
       return;
     end
@@ -182,7 +190,13 @@ class cdm_window_locator;
     placed.push_back(1'b1);
     starts.push_back(start);
     judge(start);
+
+    // A move of more than 12 thirds of a sample restarts the reading gather
+    jumped.push_back(last_start >= 0.0 &&
+                     (start - last_fine - real'(steps * longint'(length)) > JUMP_SAMPLES ||
+                      start - last_fine - real'(steps * longint'(length)) < -JUMP_SAMPLES));
     last_start = real'(best);
+    last_fine  = start;
     last_seq   = open_seq;
   endfunction
 
@@ -219,6 +233,7 @@ class cdm_window_locator;
     end
     earliest.push_back(first);
     latest.push_back(last);
+    symbols.push_back(longint'(symbol));
     fits.push_back(first >= -TOLERANCE && last <= real'(ng) + TOLERANCE);
   endfunction
 
@@ -226,6 +241,20 @@ class cdm_window_locator;
   function int last_before(longint at);
     for (int i = cycles.size() - 1; i >= 0; i--) if (cycles[i] <= at) return i;
     return -1;
+  endfunction
+
+  // Index of the last window closed at or before cycle `at`, or -1
+  function int last_closed(longint at);
+    for (int i = closes.size() - 1; i >= 0; i--) if (closes[i] <= at) return i;
+    return -1;
+  endfunction
+
+  // First window that fits after one that does not, up to window `last`.
+  // Unplaced windows count as fitting, which can only pull it earlier.
+  function int first_fit(int last);
+    int index = last;
+    while (index >= 0 && (!placed[index] || fits[index])) index--;
+    return (index < 0) ? -1 : index + 1;
   endfunction
 endclass
 
@@ -246,7 +275,6 @@ class cdm_switch_test extends cdm_top_test;
   // Limits of the path switch (testbench description, section 5)
   localparam real LOW_LIMIT_SYMBOLS = 8.0;
   localparam real FLAG_LIMIT_SYMBOLS = 12.0;
-  localparam real FIT_LAG_SYMBOLS = 4.0;
 
   // Transmission and channel
   mode_e                 mode                          = MODE_2K;
@@ -275,6 +303,7 @@ class cdm_switch_test extends cdm_top_test;
   protected longint      event_symbol;
   protected real         event_at;
   protected int unsigned outer_restarts;
+  protected longint      lock_allowed_until = -1;
 
   // Flagged packets after the change, by their place in the sequence
   protected longint      flagged_numbers          [$];
@@ -455,26 +484,49 @@ class cdm_switch_test extends cdm_top_test;
   // ---------------------------------------------------------------------------
   // Lock and pilot phase
   // ---------------------------------------------------------------------------
-  // o_lock and the pilot phase are sampled every 1/16 symbol. A low o_lock
-  // must follow a window with a path outside its guard span by no more than
-  // FIT_LAG_SYMBOLS, which covers the profile that decides the fit.
+  // o_lock is judged at every clock and the pilot phase every 1/16 symbol.
+  // With check_fit, o_lock may be low only while the last window opened holds
+  // a path outside its guard span, or from the first window F that fits after
+  // one that does not until lock_clocks() after the last beat of window F + 2
+  // (interface specification, section 8.4). Otherwise a low after
+  // lock_allowed_until counts as unexcused, unless it is negative.
   protected task automatic watch_lock(real until_symbol, bit check_fit, output real low_symbols,
                                       output int unsigned unexcused,
                                       output int unsigned phase_lost);
-    logic   [31:0] chest;
-    real           step = 1.0 / 16.0;
-    bit            lock;
-    bit            lock_before = 1'b1;
-    int            window;
-    bit            excused;
-    longint        lag = longint'(FIT_LAG_SYMBOLS * real'(env.symbol_clocks()));
+    longint low_clocks = 0;
+    longint late_clocks = 0;
+    int     late_fit = -2;
+    bit     was_low = 1'b0;
 
-    low_symbols = 0.0;
-    unexcused   = 0;
-    phase_lost  = 0;
+    phase_lost = 0;
+    fork
+      watch_phase(until_symbol, phase_lost);
+
+      while (env.symbols_now() < until_symbol) begin
+        @(posedge env.pins.clk);
+        if (env.pins.lock === 1'b1) begin
+          if (was_low && check_fit) report_rise();
+          was_low = 1'b0;
+          continue;
+        end
+        was_low = 1'b1;
+        low_clocks++;
+        if (check_fit ? lock_excused(late_fit) :
+            (lock_allowed_until < 0 || env.cycle <= lock_allowed_until))
+          continue;
+        late_clocks++;
+      end
+    join
+    low_symbols = real'(low_clocks) / real'(env.symbol_clocks());
+    unexcused   = int'(late_clocks);
+  endtask
+
+  protected task automatic watch_phase(real until_symbol, inout int unsigned phase_lost);
+    logic [31:0] chest;
+    bit          lock_before = 1'b1;
+    bit          lock;
     while (env.symbols_now() < until_symbol) begin
       repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
-      lock = (env.pins.lock === 1'b1);
       env.firmware.read_register(CHEST_STATUS, chest);
       if (!chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT] || chest[CHEST_STATUS_PILOT_PHASE_FAIL_SHIFT]) begin
         if (phase_lost == 0) begin
@@ -483,33 +535,70 @@ class cdm_switch_test extends cdm_top_test;
         end
         phase_lost++;
       end
+      lock = (env.pins.lock === 1'b1);
       if (lock != lock_before) begin
-        $display("%s: o_lock %s at symbol %.2f, %.2f after the change", name,
-                 lock ? "rises" : "falls", env.symbols_now(), env.symbols_now() - event_at);
+        $display("%s: o_lock %s by symbol %.2f, %.2f after the change", name,
+                 lock ? "rose" : "fell", env.symbols_now(), env.symbols_now() - event_at);
         if (!lock) report_loops();
       end
       lock_before = lock;
-      if (lock) continue;
-      low_symbols += step;
-      if (!check_fit) continue;
-
-      // Some window of the last FIT_LAG_SYMBOLS must have a path outside
-      excused = 1'b0;
-      window  = window_locator_h.last_before(env.cycle);
-      while (window >= 0 && window_locator_h.cycles[window] >= env.cycle - lag) begin
-        if (window_locator_h.placed[window] && !window_locator_h.fits[window]) excused = 1'b1;
-        window--;
-      end
-      if (!excused) begin
-        if (unexcused == 0) begin
-          $display(
-              "%s: o_lock low at symbol %.2f with every path inside the guard span since %.1f symbols",
-              name, env.symbols_now(), FIT_LAG_SYMBOLS);
-        end
-        unexcused++;
-      end
     end
   endtask
+
+  // Clocks from the last beat of window R + 1 to the change of o_lock that
+  // the profile of window R makes, and to the end of that profile
+  protected function longint lock_clocks();
+    return (mode == MODE_8K) ? 49351 : 10923;
+  endfunction
+
+  protected function longint profile_clocks();
+    return (mode == MODE_8K) ? 49340 : 10912;
+  endfunction
+
+  // Margin of a rise of o_lock to the bound after the first fitting window
+  protected function void report_rise();
+    int window = window_locator_h.last_before(env.cycle);
+    int first = (window < 0) ? -1 : window_locator_h.first_fit(window);
+    if (first < 0 || first + 2 >= window_locator_h.closes.size()) begin
+      $display("%s: o_lock rises at symbol %.2f before window F + 2 has closed", name,
+               env.symbols_now());
+      return;
+    end
+    $display("%s: o_lock rises at symbol %.2f, %0d clocks before the bound after window %0d", name,
+             env.symbols_now(), window_locator_h.closes[first+2] + lock_clocks() - env.cycle,
+             first);
+  endfunction
+
+  // A low o_lock in this clock under the rule of watch_lock. The first
+  // unexcused clock of each first fitting window is reported.
+  protected function bit lock_excused(inout int reported);
+    int     window = window_locator_h.last_before(env.cycle);
+    int     first;
+    longint bound;
+
+    if (window < 0) return 1'b0;
+    if (window_locator_h.placed[window] && !window_locator_h.fits[window]) return 1'b1;
+    first = window_locator_h.first_fit(window);
+    if (first < 0) begin
+      if (reported != -1) begin
+        $display("%s: o_lock low at symbol %.2f with every window seen fitting",
+                 name, env.symbols_now());
+      end
+      reported = -1;
+      return 1'b0;
+    end
+    if (first + 2 >= window_locator_h.closes.size()) return 1'b1;
+    bound = window_locator_h.closes[first+2] + lock_clocks();
+    if (env.cycle <= bound) return 1'b1;
+    if (reported != first) begin
+      $display(
+          "%s: o_lock low at symbol %.2f, %0d clocks past the bound after window %0d, the first that fits, opened at symbol %.2f",
+          name, env.symbols_now(), env.cycle - bound, first,
+          real'(window_locator_h.cycles[first]) / real'(env.symbol_clocks()));
+    end
+    reported = first;
+    return 1'b0;
+  endfunction
 
   protected task automatic report_loops();
     logic [31:0] loops;
@@ -553,7 +642,7 @@ class cdm_switch_test extends cdm_top_test;
   // ---------------------------------------------------------------------------
   // Verdicts
   // ---------------------------------------------------------------------------
-  // Path switch: o_lock low only with a path outside and for at most
+  // Path switch: o_lock low only as watch_lock allows and for at most
   // LOW_LIMIT_SYMBOLS, no packet missing, flagged packets only from codewords
   // with a byte in the first FLAG_LIMIT_SYMBOLS symbols after the switch, and
   // the pilot phase never lost.
@@ -566,8 +655,9 @@ class cdm_switch_test extends cdm_top_test;
 
     watch_lock(event_at + observe_symbols, 1'b1, low_symbols, unexcused, phase_lost);
     report_windows();
-    $display("METRIC %s lock_low %.2f symbols after the change, limit %.0f, %0d samples unexcused",
-             name, low_symbols, LOW_LIMIT_SYMBOLS, unexcused);
+    $display(
+        "METRIC %s lock_low %.2f symbols after the change, limit %.0f, %0d clocks past the lock output bound",
+        name, low_symbols, LOW_LIMIT_SYMBOLS, unexcused);
     if (low_symbols > LOW_LIMIT_SYMBOLS) begin
       env.fail(
           $sformatf(
@@ -575,8 +665,8 @@ class cdm_switch_test extends cdm_top_test;
     end
     if (unexcused != 0) begin
       env.fail($sformatf(
-               "o_lock low for %.2f symbols with every path inside the guard span",
-               real'(unexcused) / 16.0
+               "o_lock low for %.4f symbols outside a window with a path outside the guard span and past the bound of the lock output",
+               real'(unexcused) / real'(env.symbol_clocks())
                ));
     end
     if (env.pins.lock !== 1'b1) env.fail("o_lock low at the end of the observation");
@@ -731,83 +821,182 @@ class cdm_switch_test extends cdm_top_test;
     check_flow(delivered_before);
   endtask
 
-  // Reading sweep: once the centroid sums have gathered over 2^read_log2
-  // symbols and READ_MARGIN_SYMBOLS more have passed, the extent spans the
-  // true paths and not their reading modulo the profile period, every
-  // placed window fits, and for READ_CHECK_SYMBOLS o_lock stays high and
-  // every packet is correct and in sequence.
+  // Reading sweep: the anchor move of the reading check must come by
+  // READ_WAIT_SYMBOLS after the last window jump since the switch, or after
+  // the switch itself. A centroid comes every 2^n symbols, a jump drops the
+  // waiting one and restarts the gather, and a centroid that finds fewer than
+  // 2^(n-1) gathered profiles moves nothing, so the second centroid after the
+  // jump decides it once the next profile has ended. No move is expected when
+  // every window since the last jump fits. The move takes effect at window
+  // R + 5 for the profile of request window R that made it, because the
+  // anchor follows at the next profile and the jump acts three windows
+  // later. From that window on, for READ_CHECK_SYMBOLS, the extent spans the
+  // true paths, every placed window fits, o_lock is low only up to the bound
+  // of the lock output, and every codeword lying wholly in the symbols of
+  // these windows leaves correct.
   localparam int unsigned READ_LOG2 = 5;
-  localparam real READ_MARGIN_SYMBOLS = 16.0;
+  localparam real READ_PROFILE_SYMBOLS = 2.0;
   localparam real READ_CHECK_SYMBOLS = 24.0;
   localparam int unsigned SPAN_TOLERANCE = 8;
 
   protected task automatic check_reading();
     logic        [31:0] extent;
     logic        [31:0] reading_value;
-    int unsigned        read_log2 = READ_LOG2;
-    real                settled = event_at + real'(1 << read_log2) + READ_MARGIN_SYMBOLS;
+    longint             poll = longint'(env.symbol_clocks() / 64);
+    longint             switch_cycle = env.cycle;
+    real                wait_symbols = real'(2 << READ_LOG2) + READ_PROFILE_SYMBOLS;
+    real                last_jump = event_at;
+    real                deadline;
+    int unsigned        moves_before;
+    int unsigned        moves;
+    bit                 moved = 1'b0;
+    bit                 wrong = 1'b0;
+    longint             moved_cycle;
+    int                 first = -1;
+    longint             first_symbol;
+    real                check_end;
+    longint             last_symbol;
+    longint             codeword_first;
+    longint             codeword_last;
     real                low_symbols;
-    int unsigned        unexcused;
+    int unsigned        late_clocks;
     int unsigned        phase_lost;
-    int unsigned        flagged_before;
-    int unsigned        missing_before;
     int unsigned        delivered_before;
     int unsigned        spread = 0;
     int unsigned        span;
     int unsigned        outside = 0;
     int unsigned        placed = 0;
+    int unsigned        judged_flagged = 0;
+    int unsigned        judged_missing = 0;
+    int unsigned        judged_correct = 0;
     real                middle_seen = 0.0;
-    real                check_from;
 
     foreach (later_delays[i]) if (later_delays[i] > spread) spread = later_delays[i];
-    watch_lock(settled, 1'b0, low_symbols, unexcused, phase_lost);
-    $display("%s: settled at symbol %.2f, o_lock low %.2f symbols before", name, env.symbols_now(),
-             low_symbols);
-    flagged_before = env.scoreboard.flagged;
-    missing_before = env.scoreboard.missing;
+    env.firmware.read_register(TIM_READING, reading_value);
+    moves_before = reading_value[TIM_READING_MOVES_SHIFT+:8];
+
+    // Anchor move or the end of the wait
+    forever begin
+      repeat (poll) @(posedge env.pins.clk);
+      env.firmware.read_register(TIM_READING, reading_value);
+      moves = reading_value[TIM_READING_MOVES_SHIFT+:8];
+      if (moves != moves_before) begin
+        moved = 1'b1;
+        moved_cycle = env.cycle;
+        break;
+      end
+      foreach (window_locator_h.jumped[i]) begin
+        if (window_locator_h.jumped[i] && window_locator_h.cycles[i] >= switch_cycle)
+          last_jump = real'(window_locator_h.cycles[i]) / real'(env.symbol_clocks());
+      end
+      deadline = last_jump + wait_symbols;
+      if (env.symbols_now() > deadline) break;
+    end
+
+    if (moved) begin
+      first = window_locator_h.last_closed(moved_cycle - profile_clocks()) + 4;
+      $display("%s: anchor move %0d at symbol %.2f, %.2f after the last jump, wait %.0f; judged from window %0d",
+               name, moves, real'(moved_cycle) / real'(env.symbol_clocks()),
+               real'(moved_cycle) / real'(env.symbol_clocks()) - last_jump, wait_symbols, first);
+    end else begin
+      foreach (window_locator_h.cycles[i]) begin
+        if (real'(window_locator_h.cycles[i]) / real'(env.symbol_clocks()) < last_jump) continue;
+        if (window_locator_h.placed[i] && !window_locator_h.fits[i]) wrong = 1'b1;
+      end
+      first = window_locator_h.cycles.size();
+      $display("%s: no anchor move by symbol %.2f, %.0f symbols after the last jump at %.2f", name,
+               env.symbols_now(), wait_symbols, last_jump);
+      if (wrong) begin
+        env.fail($sformatf(
+                 "no anchor move by symbol %.2f, %.0f symbols after the last jump, with windows since the jump holding a path outside the guard span",
+                 env.symbols_now(), wait_symbols));
+      end
+    end
+    while (window_locator_h.cycles.size() <= first) @(posedge env.pins.clk);
+
+    // Window F and the bound of the lock output after it
+    event_at = real'(window_locator_h.cycles[first]) / real'(env.symbol_clocks());
+    check_end = event_at + READ_CHECK_SYMBOLS;
     delivered_before = env.scoreboard.delivered;
-    check_from = env.symbols_now();
-    event_at = check_from;
-    watch_lock(check_from + READ_CHECK_SYMBOLS, 1'b0, low_symbols, unexcused, phase_lost);
+    lock_allowed_until = longint'(check_end * real'(env.symbol_clocks()));
+    fork
+      begin
+        while (window_locator_h.closes.size() <= first + 2) @(posedge env.pins.clk);
+        lock_allowed_until = moved ? window_locator_h.closes[first+2] + lock_clocks() :
+            window_locator_h.cycles[first];
+      end
+    join_none
+    watch_lock(check_end, 1'b0, low_symbols, late_clocks, phase_lost);
+    lock_allowed_until = -1;
 
     env.firmware.read_register(EXTENT, extent);
     env.firmware.read_register(TIM_READING, reading_value);
     span = extent[EXTENT_SPAN_SHIFT+:13];
-    foreach (window_locator_h.cycles[i]) begin
-      if (real'(window_locator_h.cycles[i]) / real'(env.symbol_clocks()) < check_from) continue;
+    first_symbol = -1;
+    last_symbol = -1;
+    for (int i = first; i < window_locator_h.cycles.size(); i++) begin
+      if (real'(window_locator_h.cycles[i]) / real'(env.symbol_clocks()) >= check_end) break;
       if (!window_locator_h.placed[i]) continue;
+      if (first_symbol < 0) first_symbol = window_locator_h.symbols[i] - longint'(i - first);
+      last_symbol = window_locator_h.symbols[i];
       placed++;
       if (!window_locator_h.fits[i]) outside++;
       middle_seen = (window_locator_h.earliest[i] + window_locator_h.latest[i]) / 2.0;
     end
+
+    // Codewords wholly in the judged symbols
+    foreach (flagged_numbers[i]) begin
+      codeword_symbols(flagged_numbers[i], codeword_first, codeword_last);
+      if (codeword_first >= first_symbol && codeword_last <= last_symbol) judged_flagged++;
+    end
+    foreach (gap_missing[i]) begin
+      for (longint n = gap_first[i]; n <= gap_last[i]; n++) begin
+        codeword_symbols(n, codeword_first, codeword_last);
+        if (codeword_first >= first_symbol && codeword_last <= last_symbol) judged_missing++;
+      end
+    end
+    foreach (correct_numbers[n]) begin
+      codeword_symbols(n, codeword_first, codeword_last);
+      if (codeword_first >= first_symbol && codeword_last <= last_symbol) judged_correct++;
+    end
+
     $display(
-        "METRIC %s reading span %0d (valid %0d) for paths %0d apart, centre %0d, true middle %.1f, TIM_READING valid %0d moves %0d centroid %0d, windows %0d placed %0d outside, o_lock low %.2f, flagged %0d, missing %0d",
+        "METRIC %s reading span %0d (valid %0d) for paths %0d apart, centre %0d, true middle %.1f, TIM_READING valid %0d moves %0d centroid %0d, from symbol %.2f windows %0d placed %0d outside, o_lock low %.2f, %.4f past the bound, codewords in symbols %0d to %0d correct %0d flagged %0d missing %0d",
         name, span, extent[EXTENT_VALID_SHIFT], spread, $signed(extent[EXTENT_CENTRE_SHIFT+:14]),
         middle_seen, reading_value[TIM_READING_VALID_SHIFT],
         reading_value[TIM_READING_MOVES_SHIFT+:8],
-        $signed(reading_value[TIM_READING_CENTROID_SHIFT+:14]), placed, outside, low_symbols,
-        env.scoreboard.flagged - flagged_before, env.scoreboard.missing - missing_before);
+        $signed(reading_value[TIM_READING_CENTROID_SHIFT+:14]), event_at, placed, outside,
+        low_symbols, real'(late_clocks) / real'(env.symbol_clocks()), first_symbol, last_symbol,
+        judged_correct, judged_flagged, judged_missing);
     if (!extent[EXTENT_VALID_SHIFT] || span > spread + SPAN_TOLERANCE ||
         span + SPAN_TOLERANCE < spread) begin
       env.fail($sformatf(
                "EXTENT.span %0d for paths %0d apart, tolerance %0d", span, spread, SPAN_TOLERANCE));
     end
-    if (placed == 0) env.fail("no FFT window placed after the averages gathered");
+    if (placed == 0) env.fail("no FFT window placed after the anchor move");
     if (outside != 0) begin
       env.fail($sformatf(
-               "%0d of %0d windows with a path outside the guard span after the averages gathered",
+               "%0d of %0d windows with a path outside the guard span after the anchor move",
                outside,
                placed
                ));
     end
-    if (low_symbols > 0.0) begin
-      env.fail($sformatf("o_lock low %.2f symbols after the averages gathered", low_symbols));
+    if (late_clocks != 0) begin
+      env.fail($sformatf("o_lock low %.4f symbols past the bound of the lock output",
+                         real'(late_clocks) / real'(env.symbol_clocks())));
     end
-    if (env.scoreboard.flagged != flagged_before || env.scoreboard.missing != missing_before) begin
+    if (env.pins.lock !== 1'b1) env.fail("o_lock low at the end of the observation");
+    if (judged_correct == 0) begin
+      env.fail($sformatf("no correct codeword lying wholly in symbols %0d to %0d", first_symbol,
+                         last_symbol));
+    end
+    if (judged_flagged != 0 || judged_missing != 0) begin
       env.fail($sformatf(
-               "%0d flagged and %0d missing packets after the averages gathered",
-               env.scoreboard.flagged - flagged_before,
-               env.scoreboard.missing - missing_before
+               "%0d flagged and %0d missing codewords lying wholly in symbols %0d to %0d",
+               judged_flagged,
+               judged_missing,
+               first_symbol,
+               last_symbol
                ));
     end
     check_flow(delivered_before);
