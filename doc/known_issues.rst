@@ -56,15 +56,12 @@ The features below are built only in part.
                                                fall lowers o_lock without a restart (interface specification,
                                                sections 8.2 and 8.4), and the pilot phase is held through
                                                CHEST_CFG.phase_run disagreeing symbols (channel estimator
-                                               datasheet, section 4.2). In the run of make test-long on this
-                                               tree (section 1.4) top_2k_sfn_on lost no packet and flagged
-                                               its 29 only within 12 symbols of the switch, with o_lock low
-                                               4.12 symbols, and top_2k_flat_fade, top_2k_pre_echo_on and
-                                               top_2k_weak_echo_on passed. The path switch checks still fail
-                                               on the points listed in section 1.2: o_lock stays low about
-                                               0.06 symbols after the last window with a path outside the
-                                               guard span, some flagged packets fall later than 12 symbols
-                                               after the switch (6 in top_2k_sfn_off, 71 in
+                                               datasheet, section 4.2). Top_2k_sfn_on loses no packet, flags
+                                               its 29 only within 12 symbols of the switch and raises o_lock
+                                               within the bound of the interface specification (section
+                                               8.4), 4.09 symbols after it fell. The path switch checks
+                                               still fail on the points listed in section 1.2: some flagged
+                                               packets fall later than 12 symbols after the switch (71 in
                                                top_2k_echo_ng_on), and a removed symbol still costs packets
                                                and, in 8K 64-QAM 7/8, let 8 packets leave unflagged and wrong
                                                (known data corruption, section 1.5). The reading of the
@@ -127,12 +124,12 @@ every long-tier test (section 1.4).
                                                symbols of the switch, with o_lock low 4.12 symbols, but
                                                o_lock stays low 0.06 symbols past the last window with a path
                                                outside the guard span.
-   top_2k_echo_ng_on                           No packet missing and o_lock low 4.12 symbols, but 71 of 127
-                                               flagged packets fall later than 12 symbols after the switch
-                                               and o_lock stays low 0.06 symbols past the last window that
-                                               does not fit. The model decoding the capture at windows free
-                                               of ISI flags 126 of 126 packets, because the echo at exactly
-                                               Nu/4 nulls every fourth carrier (design review Y12).
+   top_2k_echo_ng_on                           No packet missing and o_lock low 4.10 symbols, rising in the
+                                               last clock that the bound of the lock output allows, but 71
+                                               of 127 flagged packets fall later than 12 symbols after the
+                                               switch. The model decoding the capture at windows free of ISI
+                                               flags 126 of 126 packets, because the echo at exactly Nu/4
+                                               nulls every fourth carrier (design review Y12).
    top_8k_echo_ng_on                           No packet missing and o_lock low 4.12 symbols, but 142 of 316
                                                flagged packets fall later than 12 symbols after the switch
                                                and o_lock stays low 0.06 symbols past the last window that
@@ -821,19 +818,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                delivered counts 0 % flagged, the block's bit errors in the
                                                bits that the model did not decode (up to 5 % of a period) are
                                                not compared, and top_2k_rayleigh_nyquist is reported only.
-   Path switch checks                          The interface specification (section 8.4) bounds the rise of
-                                               o_lock after the first window that fits the guard span,
-                                               because the estimator requests a profile on every second
-                                               window and the rise after a jump comes on the profile of the
-                                               window after the first fitting one. The testbench still allows
-                                               4 symbols after the start of the last window that does not
-                                               fit, its own figure, which misses that bound by the length of
-                                               the jump, so every switch-on test fails on the 0.06 symbols it
-                                               reports. With the check judged at every clock against the
-                                               bound of section 8.4, top_2k_sfn_on and top_8k_sfn_on passed
-                                               in a run of a copy of this tree, with o_lock rising in the
-                                               last clock that the bound allows. A flagged packet is numbered
-                                               as the next in sequence, so the check that flagged packets lie
+   Path switch checks                          O_lock is judged at every clock against the bound of the
+                                               interface specification (section 8.4) after the first window
+                                               that fits, taken from the last beat of each window as the
+                                               window locator sees it. An unplaced window counts as fitting,
+                                               and the clock in which the testbench samples a beat and
+                                               o_lock may differ from the design's by one. A flagged packet
+                                               is numbered as the next in sequence, so the check that flagged packets lie
                                                within 12 symbols of the switch is exact only when no packet
                                                is missing, and it starts at the switch although time
                                                interpolation takes pilots of up to 3 symbols after it (design
@@ -850,7 +841,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                that meets the datasheet can fail them, and their gap check
                                                compares counts rather than the numbers of the missing
                                                codewords. The reading sweep judges EXTENT.span only, and
-                                               prints EXTENT.centre and TIM_READING. The flat fade test
+                                               prints EXTENT.centre and TIM_READING. It reads
+                                               TIM_READING.moves every 1/64 symbol, takes the move's request
+                                               window from the clock of that read, and judges from window
+                                               R + 5, the datasheets leaving open whether the profile of R
+                                               or of R + 2 calls for the jump. Its wait of 2^(n+1) + 2
+                                               symbols after the last jump is derived from the tracking and
+                                               acquisition datasheets (sections 6.7 and 5.1), which give no
+                                               figure. The flat fade test
                                                reports o_lock and the pilot phase without checking them.
    New units read by their designers only      cdm_acq_read, cdm_trk_read and the changed cdm_outer_sync,
                                                cdm_chest_phase, cdm_tps_frame, cdm_trk_profile and

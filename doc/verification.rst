@@ -560,8 +560,9 @@ covers. Tests of units not in this release are kept in the plan.
                                   packet missing, no restart
    top_2k_reading_*               A first path at −6, 0 and +6 dB switched on after lock 250, 461      X1
                                   and 512 samples ahead of another, and the first of three equal
-                                  paths at 0, 250 and 500: EXTENT spans the true spread once the
-                                  centroid sums have gathered, every window fits, packets correct
+                                  paths at 0, 250 and 500: the anchor move within the wait that the
+                                  datasheets allow, then EXTENT spans the true spread, every window
+                                  fits, packets correct
    top_8k_tuner_p100,             8K guard 1/32 at ±100 ppm with the tuner on its own oscillator, so    Tracking
    top_8k_tuner_m100              the clock error also offsets the carrier by ±0.82 spacings
    top_2k_window_lower            STAT_CFG.symbols and MER_CFG.avg_log2 lowered below the count        Design review
