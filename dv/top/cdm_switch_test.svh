@@ -918,14 +918,17 @@ class cdm_switch_test extends cdm_top_test;
     event_at = real'(window_locator_h.cycles[first]) / real'(env.symbol_clocks());
     check_end = event_at + READ_CHECK_SYMBOLS;
     delivered_before = env.scoreboard.delivered;
-    lock_allowed_until = longint'(check_end * real'(env.symbol_clocks()));
-    fork
-      begin
-        while (window_locator_h.closes.size() <= first + 2) @(posedge env.pins.clk);
-        lock_allowed_until = moved ? window_locator_h.closes[first+2] + lock_clocks() :
-            window_locator_h.cycles[first];
-      end
-    join_none
+    if (moved) begin
+      lock_allowed_until = longint'(check_end * real'(env.symbol_clocks()));
+      fork
+        begin
+          while (window_locator_h.closes.size() <= first + 2) @(posedge env.pins.clk);
+          lock_allowed_until = window_locator_h.closes[first+2] + lock_clocks();
+        end
+      join_none
+    end else begin
+      lock_allowed_until = window_locator_h.cycles[first];
+    end
     watch_lock(check_end, 1'b0, low_symbols, late_clocks, phase_lost);
     lock_allowed_until = -1;
 
