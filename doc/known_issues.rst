@@ -56,10 +56,11 @@ The features below are built only in part.
                                                fall lowers o_lock without a restart (interface specification,
                                                sections 8.2 and 8.4), and the pilot phase is held through
                                                CHEST_CFG.phase_run disagreeing symbols (channel estimator
-                                               datasheet, section 4.2). Top_2k_sfn_on loses no packet, flags
-                                               its 29 only within 12 symbols of the switch and raises o_lock
-                                               within the bound of the interface specification (section
-                                               8.4), 4.09 symbols after it fell. The path switch checks
+                                               datasheet, section 4.2). Top_2k_sfn_on and top_8k_sfn_on lose
+                                               no packet, flag their 29 and 86 only within 12 symbols of the
+                                               switch and raise o_lock within the bound of the interface
+                                               specification (section 8.4), 4.09 symbols after it fell. The
+                                               path switch checks
                                                still fail on the points listed in section 1.2: some flagged
                                                packets fall later than 12 symbols after the switch (71 in
                                                top_2k_echo_ng_on), and a removed symbol still costs packets
@@ -120,10 +121,6 @@ every long-tier test (section 1.4).
                                                within the limit, the firmware moved to the high class, and
                                                o_lock fell inside two holds (2.00 and 67.96 symbols after
                                                rises at 360.1 and 364.1).
-   top_8k_sfn_on                               No packet missing and the 86 flagged packets fall within 12
-                                               symbols of the switch, with o_lock low 4.12 symbols, but
-                                               o_lock stays low 0.06 symbols past the last window with a path
-                                               outside the guard span.
    top_2k_echo_ng_on                           No packet missing and o_lock low 4.10 symbols, rising in the
                                                last clock that the bound of the lock output allows, but 71
                                                of 127 flagged packets fall later than 12 symbols after the

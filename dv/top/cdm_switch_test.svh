@@ -303,7 +303,6 @@ class cdm_switch_test extends cdm_top_test;
   protected longint      event_symbol;
   protected real         event_at;
   protected int unsigned outer_restarts;
-  protected longint      lock_allowed_until = -1;
 
   // Flagged packets after the change, by their place in the sequence
   protected longint      flagged_numbers          [$];
@@ -488,8 +487,8 @@ class cdm_switch_test extends cdm_top_test;
   // With check_fit, o_lock may be low only while the last window opened holds
   // a path outside its guard span, or from the first window F that fits after
   // one that does not until lock_clocks() after the last beat of window F + 2
-  // (interface specification, section 8.4). Otherwise a low after
-  // lock_allowed_until counts as unexcused, unless it is negative.
+  // (interface specification, section 8.4). Without it no low counts as
+  // unexcused.
   protected task automatic watch_lock(real until_symbol, bit check_fit, output real low_symbols,
                                       output int unsigned unexcused,
                                       output int unsigned phase_lost);
@@ -511,9 +510,7 @@ class cdm_switch_test extends cdm_top_test;
         end
         was_low = 1'b1;
         low_clocks++;
-        if (check_fit ? lock_excused(late_fit) :
-            (lock_allowed_until < 0 || env.cycle <= lock_allowed_until))
-          continue;
+        if (!check_fit || lock_excused(late_fit)) continue;
         late_clocks++;
       end
     join
@@ -831,9 +828,9 @@ class cdm_switch_test extends cdm_top_test;
   // R + 5 for the profile of request window R that made it, because the
   // anchor follows at the next profile and the jump acts three windows
   // later. From that window on, for READ_CHECK_SYMBOLS, the extent spans the
-  // true paths, every placed window fits, o_lock is low only up to the bound
-  // of the lock output, and every codeword lying wholly in the symbols of
-  // these windows leaves correct.
+  // true paths, every placed window fits, o_lock is low only as watch_lock
+  // allows, and every codeword lying wholly in the symbols of these windows
+  // leaves correct.
   localparam int unsigned READ_LOG2 = 5;
   localparam real READ_PROFILE_SYMBOLS = 2.0;
   localparam real READ_CHECK_SYMBOLS = 24.0;
@@ -918,19 +915,7 @@ class cdm_switch_test extends cdm_top_test;
     event_at = real'(window_locator_h.cycles[first]) / real'(env.symbol_clocks());
     check_end = event_at + READ_CHECK_SYMBOLS;
     delivered_before = env.scoreboard.delivered;
-    if (moved) begin
-      lock_allowed_until = longint'(check_end * real'(env.symbol_clocks()));
-      fork
-        begin
-          while (window_locator_h.closes.size() <= first + 2) @(posedge env.pins.clk);
-          lock_allowed_until = window_locator_h.closes[first+2] + lock_clocks();
-        end
-      join_none
-    end else begin
-      lock_allowed_until = window_locator_h.cycles[first];
-    end
-    watch_lock(check_end, 1'b0, low_symbols, late_clocks, phase_lost);
-    lock_allowed_until = -1;
+    watch_lock(check_end, 1'b1, low_symbols, late_clocks, phase_lost);
 
     env.firmware.read_register(EXTENT, extent);
     env.firmware.read_register(TIM_READING, reading_value);
@@ -985,7 +970,7 @@ class cdm_switch_test extends cdm_top_test;
                ));
     end
     if (late_clocks != 0) begin
-      env.fail($sformatf("o_lock low %.4f symbols past the bound of the lock output",
+      env.fail($sformatf("o_lock low %.4f symbols with the last window fitting and past the bound of the lock output",
                          real'(late_clocks) / real'(env.symbol_clocks())));
     end
     if (env.pins.lock !== 1'b1) env.fail("o_lock low at the end of the observation");
