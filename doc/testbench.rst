@@ -1200,9 +1200,9 @@ section 6.7). A centroid comes every 2^n symbols (acquisition unit datasheet,
 section 5.1), and the second one after the jump finds 2^(n−1) gathered
 profiles once the next profile has ended. The test fails when no move comes by
 then while a window since the last jump holds a path outside its guard span.
-The move made at the profile of request window R takes effect at window F = R
-+ 5, because the anchor follows at the next profile and the jump acts three
-windows later. R + 1 is taken as the last window whose last beat came 10,912
+The move made at the profile of request window R takes effect at window
+F = R + 5, because the anchor follows at the next profile and the jump acts
+three windows later. R + 1 is taken as the last window whose last beat came 10,912
 clocks before the move was read. Without a move, F is the first window after
 the wait. The test then watches 24 symbols from F. It passes when ``EXTENT``
 is valid and its span lies within 8 samples of the true spread, which tells
