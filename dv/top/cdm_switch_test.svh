@@ -243,12 +243,6 @@ class cdm_window_locator;
     return -1;
   endfunction
 
-  // Index of the last window closed at or before cycle `at`, or -1
-  function int last_closed(longint at);
-    for (int i = closes.size() - 1; i >= 0; i--) if (closes[i] <= at) return i;
-    return -1;
-  endfunction
-
   // First window that fits after one that does not, up to window `last`.
   // Unplaced windows count as fitting, which can only pull it earlier.
   function int first_fit(int last);
@@ -543,13 +537,9 @@ class cdm_switch_test extends cdm_top_test;
   endtask
 
   // Clocks from the last beat of window R + 1 to the change of o_lock that
-  // the profile of window R makes, and to the end of that profile
+  // the profile of window R makes
   protected function longint lock_clocks();
     return (mode == MODE_8K) ? 49351 : 10923;
-  endfunction
-
-  protected function longint profile_clocks();
-    return (mode == MODE_8K) ? 49340 : 10912;
   endfunction
 
   // Margin of a rise of o_lock to the bound after the first fitting window
@@ -818,19 +808,19 @@ class cdm_switch_test extends cdm_top_test;
     check_flow(delivered_before);
   endtask
 
-  // Reading sweep: the anchor move of the reading check must come by
-  // READ_WAIT_SYMBOLS after the last window jump since the switch, or after
-  // the switch itself. A centroid comes every 2^n symbols, a jump drops the
-  // waiting one and restarts the gather, and a centroid that finds fewer than
-  // 2^(n-1) gathered profiles moves nothing, so the second centroid after the
-  // jump decides it once the next profile has ended. No move is expected when
-  // every window since the last jump fits. The move takes effect at window
-  // R + 5 for the profile of request window R that made it, because the
-  // anchor follows at the next profile and the jump acts three windows
-  // later. From that window on, for READ_CHECK_SYMBOLS, the extent spans the
-  // true paths, every placed window fits, o_lock is low only as watch_lock
-  // allows, and every codeword lying wholly in the symbols of these windows
-  // leaves correct.
+  // Reading sweep: the anchor move of the reading check must come within
+  // 2^(n+1) symbols and one profile after the last window jump since the
+  // switch, or after the switch itself. A centroid comes every 2^n symbols, a
+  // jump drops the waiting one and restarts the gather, and a centroid that
+  // finds fewer than 2^(n-1) gathered profiles moves nothing, so the second
+  // centroid after the jump decides once the next profile has ended. No move
+  // is expected when every window since the last jump fits. Judging starts at
+  // the first window placed after that wait, whenever the move came, because
+  // no bound is given on the window jump and the held extent that follow a
+  // move. From there, for READ_CHECK_SYMBOLS, the extent spans the true
+  // paths, every placed window fits, o_lock is low only as watch_lock allows,
+  // and every codeword lying wholly in the symbols of these windows leaves
+  // correct.
   localparam int unsigned READ_LOG2 = 5;
   localparam real READ_PROFILE_SYMBOLS = 2.0;
   localparam real READ_CHECK_SYMBOLS = 24.0;
@@ -871,6 +861,7 @@ class cdm_switch_test extends cdm_top_test;
     foreach (later_delays[i]) if (later_delays[i] > spread) spread = later_delays[i];
     env.firmware.read_register(TIM_READING, reading_value);
     moves_before = reading_value[TIM_READING_MOVES_SHIFT+:8];
+    deadline = last_jump + wait_symbols;
 
     // Anchor move or the end of the wait
     forever begin
@@ -891,16 +882,16 @@ class cdm_switch_test extends cdm_top_test;
     end
 
     if (moved) begin
-      first = window_locator_h.last_closed(moved_cycle - profile_clocks()) + 4;
-      $display("%s: anchor move %0d at symbol %.2f, %.2f after the last jump, wait %.0f; judged from window %0d",
+      $display("%s: anchor move %0d at symbol %.2f, %.2f after the last jump at %.2f, wait %.0f",
                name, moves, real'(moved_cycle) / real'(env.symbol_clocks()),
-               real'(moved_cycle) / real'(env.symbol_clocks()) - last_jump, wait_symbols, first);
+               real'(moved_cycle) / real'(env.symbol_clocks()) - last_jump, last_jump,
+               wait_symbols);
+      while (env.symbols_now() < deadline) @(posedge env.pins.clk);
     end else begin
       foreach (window_locator_h.cycles[i]) begin
         if (real'(window_locator_h.cycles[i]) / real'(env.symbol_clocks()) < last_jump) continue;
         if (window_locator_h.placed[i] && !window_locator_h.fits[i]) wrong = 1'b1;
       end
-      first = window_locator_h.cycles.size();
       $display("%s: no anchor move by symbol %.2f, %.0f symbols after the last jump at %.2f", name,
                env.symbols_now(), wait_symbols, last_jump);
       if (wrong) begin
@@ -909,9 +900,10 @@ class cdm_switch_test extends cdm_top_test;
                  env.symbols_now(), wait_symbols));
       end
     end
+    first = window_locator_h.cycles.size();
     while (window_locator_h.cycles.size() <= first) @(posedge env.pins.clk);
 
-    // Window F and the bound of the lock output after it
+    // Judged span
     event_at = real'(window_locator_h.cycles[first]) / real'(env.symbol_clocks());
     check_end = event_at + READ_CHECK_SYMBOLS;
     delivered_before = env.scoreboard.delivered;
