@@ -838,14 +838,12 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                that meets the datasheet can fail them, and their gap check
                                                compares counts rather than the numbers of the missing
                                                codewords. The reading sweep judges EXTENT.span only, and
-                                               prints EXTENT.centre and TIM_READING. It reads
-                                               TIM_READING.moves every 1/64 symbol, takes the move's request
-                                               window from the clock of that read, and judges from window
-                                               R + 5, the datasheets leaving open whether the profile of R
-                                               or of R + 2 calls for the jump. Its wait of 2^(n+1) + 2
-                                               symbols after the last jump is derived from the tracking and
-                                               acquisition datasheets (sections 6.7 and 5.1), which give no
-                                               figure. The flat fade test
+                                               prints EXTENT.centre and TIM_READING. Its wait of
+                                               2^(n+1) + 2 symbols after the last window jump is derived
+                                               from the tracking and acquisition datasheets (sections 6.7
+                                               and 5.1), which give no figure, and it judges only from the
+                                               end of that wait, so the window jump and the o_lock low that
+                                               follow an earlier move are not judged. The flat fade test
                                                reports o_lock and the pilot phase without checking them.
    New units read by their designers only      cdm_acq_read, cdm_trk_read and the changed cdm_outer_sync,
                                                cdm_chest_phase, cdm_tps_frame, cdm_trk_profile and

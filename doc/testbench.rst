@@ -1189,29 +1189,27 @@ stream, at least floor(rate·L) − 2 packets from the fade on,
 ``RESTART_COUNT`` unchanged and no restart bit on the decoded stream.
 ``o_lock`` and the pilot phase are reported, not checked.
 
-The reading sweep switches on a first path at delay 0 after lock, ahead of one
-or two unit paths. The test writes ``TIM_ANCHOR.read_log2`` 5 itself once the
-firmware set-up is done, whatever its reset value. It then reads
-``TIM_READING.moves`` every 1/64 symbol and waits for it to change. The move
-must come by 2^(n+1) + 2 symbols after the last window jump since the switch,
-or after the switch itself when there is none. A jump is a window move of more
-than 4.5 samples, which restarts the reading gather (tracking unit datasheet,
-section 6.7). A centroid comes every 2^n symbols (acquisition unit datasheet,
-section 5.1), and the second one after the jump finds 2^(n−1) gathered
-profiles once the next profile has ended. The test fails when no move comes by
-then while a window since the last jump holds a path outside its guard span.
-The move made at the profile of request window R takes effect at window
-F = R + 5, because the anchor follows at the next profile and the jump acts
-three windows later. R + 1 is taken as the last window whose last beat came 10,912
-clocks before the move was read. Without a move, F is the first window after
-the wait. The test then watches 24 symbols from F. It passes when ``EXTENT``
-is valid and its span lies within 8 samples of the true spread, which tells
-the true reading from the one modulo the profile period P = Nu/3, when every
-window placed in those 24 symbols fits, when ``o_lock`` is low only as the
-lock cause check of the path switch tests allows, and when every codeword
-lying wholly in the symbols of those windows and delivered by the end leaves
-correct. At least one such codeword must leave correct. Other gaps in the
-stream are counted, not failed.
+The reading sweep switches on a first path at delay 0 after lock, ahead of
+one or two unit paths. The test writes ``TIM_ANCHOR.read_log2`` 5 itself once
+the firmware set-up is done, whatever its reset value. It then reads
+``TIM_READING.moves`` every 1/64 symbol. The anchor move must come within
+2^(n+1) + 2 symbols of the last window jump since the switch, or of the switch
+itself when there is none. A jump is a window move of more than 4.5 samples,
+which restarts the reading gather (tracking unit datasheet, section 6.7). A
+centroid comes every 2^n symbols (acquisition unit datasheet, section 5.1),
+and the second one after the jump finds 2^(n−1) gathered profiles once the
+next profile has ended, at most 2 symbols later. The test fails when no move
+comes within that wait while a window since the last jump holds a path outside
+its guard span. It judges from the first window placed after the wait,
+whenever the move came, because the datasheets give no bound on when the
+window fits again after a move. It then watches 24 symbols. It passes when
+``EXTENT`` is valid and its span lies within 8 samples of the true spread,
+which tells the true reading from the one modulo the profile period P = Nu/3,
+when every window placed in those 24 symbols fits, when ``o_lock`` is low
+only as the lock cause check of the path switch tests allows, and when every
+codeword lying wholly in the symbols of those windows and delivered by the
+end leaves correct. At least one such codeword must leave correct. Other gaps
+in the stream are counted, not failed.
 
 The tests are listed below.
 
