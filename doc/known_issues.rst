@@ -127,11 +127,11 @@ every long-tier test (section 1.4).
                                                switch. The model decoding the capture at windows free of ISI
                                                flags 126 of 126 packets, because the echo at exactly Nu/4
                                                nulls every fourth carrier (design review Y12).
-   top_8k_echo_ng_on                           No packet missing and o_lock low 4.12 symbols, but 142 of 316
-                                               flagged packets fall later than 12 symbols after the switch
-                                               and o_lock stays low 0.06 symbols past the last window that
-                                               does not fit. The model decoding the capture at windows free
-                                               of ISI flags 142 of 185 packets (design review Y12).
+   top_8k_echo_ng_on                           No packet missing and o_lock low 4.10 symbols, rising in the
+                                               last clock that the bound of the lock output allows, but 142
+                                               of 316 flagged packets fall later than 12 symbols after the
+                                               switch. The model decoding the capture at windows free of ISI
+                                               flags 142 of 185 packets (design review Y12).
    top_2k_64qam_echo_floor                     Equalizer MER 60.898 dB, 0.002 dB below the earlier 60.9 dB.
                                                Top_2k_64qam_echo passes its 45 dB requirement with the same
                                                figure.
@@ -207,17 +207,6 @@ every long-tier test (section 1.4).
                                                for paths 250 apart after one anchor move, 23 of 24 windows do
                                                not fit, o_lock is low 7.88 symbols and 12 packets are flagged
                                                after the averages gathered (design review Y15).
-   top_2k_reading_461_m6                       With the reading check turned on the extent spans 462 samples
-                                               for paths 461 apart after one anchor move, but 3 of 24 windows
-                                               do not fit and o_lock is low 6.06 symbols after the averages
-                                               gathered. No packet flagged. The anchor move comes after the
-                                               point from which the test judges (design review Y16).
-   top_2k_reading_461_p6                       With the reading check turned on the extent spans 462 samples
-                                               for paths 461 apart after one anchor move, but 1 of 24 windows
-                                               does not fit, o_lock is low 4.06 symbols and 10 packets are
-                                               flagged after the averages gathered. The anchor move comes
-                                               after the point from which the test judges (design review
-                                               Y16).
    top_2k_reading_512_m6                       With the reading check turned on the extent spans 513 samples
                                                for paths 512 apart after one anchor move, but 3 of 24 windows
                                                do not fit and o_lock is low 6.06 symbols after the averages
