@@ -198,20 +198,10 @@ every long-tier test (section 1.4).
                                                period are flagged (3.10 %, limit 2 %) and 8,882 of 3,636,888
                                                decoded bits are wrong where the model on the same capture has
                                                none.
-   top_2k_reading_250_m6                       With the reading check turned on the extent spans 251 samples
-                                               for paths 250 apart after one anchor move, but 5 of 24 windows
-                                               do not fit and o_lock is low 3.88 symbols after the averages
-                                               gathered. No packet flagged. The anchor move comes after the
-                                               point from which the test judges (design review Y16).
    top_2k_reading_250_p6                       With the reading check turned on the extent spans 433 samples
                                                for paths 250 apart after one anchor move, 23 of 24 windows do
                                                not fit, o_lock is low 7.88 symbols and 12 packets are flagged
                                                after the averages gathered (design review Y15).
-   top_2k_reading_512_m6                       With the reading check turned on the extent spans 513 samples
-                                               for paths 512 apart after one anchor move, but 3 of 24 windows
-                                               do not fit and o_lock is low 6.06 symbols after the averages
-                                               gathered. No packet flagged. The anchor move comes after the
-                                               point from which the test judges (design review Y16).
    top_2k_reading_512_p6                       With the reading check turned on the extent spans 513 samples
                                                for paths 512 apart after one anchor move, but 1 of 24 windows
                                                does not fit, o_lock is low 4.06 symbols and 11 packets are
