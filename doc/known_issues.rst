@@ -162,12 +162,6 @@ every long-tier test (section 1.4).
                                                the outer decoder datasheet (design review Y14), and the
                                                packet count after the removal makes no allowance for the
                                                codewords the datasheet lets go.
-   top_2k_reading_250_0                        With the reading check turned on the extent spans 251 samples
-                                               for paths 250 apart after one anchor move, but 1 of 24 windows
-                                               does not fit, o_lock is low 3.88 symbols and 13 packets are
-                                               flagged after the averages gathered. The anchor move comes
-                                               after the point from which the test judges (design review
-                                               Y16).
    top_2k_reading_three                        With the reading check turned on the extent spans 501 samples
                                                for paths 500 apart after one anchor move, but o_lock is low
                                                0.06 symbols and 10 packets are flagged after the averages
@@ -198,10 +192,13 @@ every long-tier test (section 1.4).
                                                period are flagged (3.10 %, limit 2 %) and 8,882 of 3,636,888
                                                decoded bits are wrong where the model on the same capture has
                                                none.
-   top_2k_reading_250_p6                       With the reading check turned on the extent spans 433 samples
-                                               for paths 250 apart after one anchor move, 23 of 24 windows do
-                                               not fit, o_lock is low 7.88 symbols and 12 packets are flagged
-                                               after the averages gathered (design review Y15).
+   top_2k_reading_250_p6                       With the reading check turned on the anchor move comes 36.94
+                                               symbols after the last window jump, within the wait of 66, but
+                                               from the end of the wait the extent spans 433 samples for
+                                               paths 250 apart and 24 of 24 windows hold a path outside the
+                                               guard span, while o_lock stays high and the 6 codewords lying
+                                               wholly in the judged symbols leave correct (design review
+                                               Y15).
    top_2k_reading_512_p6                       With the reading check turned on the extent spans 513 samples
                                                for paths 512 apart after one anchor move, but 1 of 24 windows
                                                does not fit, o_lock is low 4.06 symbols and 11 packets are
