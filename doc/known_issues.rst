@@ -60,11 +60,11 @@ The features below are built only in part.
                                                no packet, flag their 29 and 86 only within 12 symbols of the
                                                switch and raise o_lock within the bound of the interface
                                                specification (section 8.4), 4.09 symbols after it fell. The
-                                               path switch checks
-                                               still fail on the points listed in section 1.2: some flagged
-                                               packets fall later than 12 symbols after the switch (71 in
-                                               top_2k_echo_ng_on), and a removed symbol still costs packets
-                                               and, in 8K 64-QAM 7/8, let 8 packets leave unflagged and wrong
+                                               path switch checks still fail on the points listed in section
+                                               1.2: some flagged packets fall later than 12 symbols after the
+                                               switch (6 in top_2k_sfn_off, 71 in top_2k_echo_ng_on), and a
+                                               removed symbol still costs packets and, in 8K 64-QAM 7/8, let
+                                               8 packets leave unflagged and wrong
                                                (known data corruption, section 1.5). The reading of the
                                                profile period by the correlator's centroid is built (tracking
                                                datasheet, section 6.7) and off at reset (section 1.5).
