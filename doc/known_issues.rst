@@ -162,10 +162,6 @@ every long-tier test (section 1.4).
                                                the outer decoder datasheet (design review Y14), and the
                                                packet count after the removal makes no allowance for the
                                                codewords the datasheet lets go.
-   top_2k_reading_three                        With the reading check turned on the extent spans 501 samples
-                                               for paths 500 apart after one anchor move, but o_lock is low
-                                               0.06 symbols and 10 packets are flagged after the averages
-                                               gathered.
    top_2k_sfn_first_fade                       O_lock falls in LOCKED 115.9 symbols after first lock, when a
                                                profile does not fit the guard span, against 300 required. 264
                                                packets, none flagged. The fit is right, because the window
