@@ -517,10 +517,10 @@ came from those runs.
                    of 24 windows hold a path outside the guard span and 12
                    packets are flagged.
    Y16   Medium    Reading sweep, testbench. In top_2k_reading_250_m6,       Fixed in the testbench. The test waits for                The reading sweep tests. _250_m6, _250_0,
-                   _461_m6, _461_p6, _512_m6, _512_p6 and _250_0 the single  TIM_READING.moves to change within 2^(n+1) + 2 symbols    _461_m6, _461_p6, _512_m6 and _512_p6 now
-                   anchor move comes 44 to 48 symbols after the switch,      of the last window jump, fails when none comes while a    pass, the move 36.9 to 44.3 symbols after
-                   while the test judges windows and o_lock from 2^n + 16    window since the jump holds a path outside, and judges    the last jump. _250_p6 still fails (Y15).
-                   symbols on, so 1 to 5 windows with a path outside fall    windows, o_lock and the packets whose codewords lie
+                   _461_m6, _461_p6, _512_m6, _512_p6 and _250_0 the single  TIM_READING.moves to change within 2^(n+1) + 2 symbols    _461_m6, _461_p6, _512_m6, _512_p6 and
+                   anchor move comes 44 to 48 symbols after the switch,      of the last window jump, fails when none comes while a    _three now pass, the move 36.9 to 44.3
+                   while the test judges windows and o_lock from 2^n + 16    window since the jump holds a path outside, and judges    symbols after the last jump against a wait
+                   symbols on, so 1 to 5 windows with a path outside fall    windows, o_lock and the packets whose codewords lie       of 66. _250_p6 still fails (Y15).
                    into the checked span. The tracking and acquisition       wholly in the judged symbols from the end of that wait.
                    datasheets (sections 6.7 and 5.1) let the move come up
                    to about 2^(n+1) symbols after the last window jump.

@@ -195,12 +195,6 @@ every long-tier test (section 1.4).
                                                guard span, while o_lock stays high and the 6 codewords lying
                                                wholly in the judged symbols leave correct (design review
                                                Y15).
-   top_2k_reading_512_p6                       With the reading check turned on the extent spans 513 samples
-                                               for paths 512 apart after one anchor move, but 1 of 24 windows
-                                               does not fit, o_lock is low 4.06 symbols and 11 packets are
-                                               flagged after the averages gathered. The anchor move comes
-                                               after the point from which the test judges (design review
-                                               Y16).
    ==========================================  ==============================================================
 
 1.3 Targets
