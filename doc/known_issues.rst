@@ -710,8 +710,12 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                spread from symbol 64.6 (EXTENT.span 462 after 223) and locks
                                                at symbol 74.8 with no packet flagged,
                                                top_8k_acq_echo_1843_start_a locks at 8K symbol 55.7 with
-                                               EXTENT.span 1844, and top_2k_nyquist_then_static locks at
-                                               symbol 64.3 to 70.3 in all four draws with EXTENT.span 251.
+                                               EXTENT.span 1844, and top_2k_nyquist_then_static locks with
+                                               EXTENT.span 251 on its fading draws 1 and 6. Draw 6 is the one
+                                               of 16 with which the block did not lock with the check off
+                                               (SYNC at symbol 140.5, EXTENT.span 433). The 8K start tests
+                                               passed with the check off too, so they do not show the 8K
+                                               fault of a span of 889.
                                                The check also moved the anchor in top_2k_doppler_180 and the
                                                trk_reading sweep.
    House rules in recent units                 A read of cdm_ctrl_gain, cdm_fe_gain and cdm_trk_anchor

@@ -1165,7 +1165,8 @@ the check's figures.
                                 20 Hz                                            first lock, 300 packets
    top_2k_nyquist_then_static   Paths of 1/√2 at 0 and 250 samples fading at     Lock within 140 symbols, no packet
                                 446 Hz for the first 16 transmitted symbols,     flagged after it, 100 packets
-                                then static with equal phase, high class, seed 1
+                                then static with equal phase, high class, seeds
+                                1 and 6
    top_2k_rayleigh_99_moderate  64-QAM 2/3, paths of 24 sinusoids at 0 and 250   Lock held for 300 symbols, at most
                                 samples, 99 Hz, moderate class, TIM_CFG          2 % flagged, 300 packets
                                 0x00008402, ACQ_CFG 0x000114C0, SAM_LOCK
