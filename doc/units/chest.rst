@@ -270,8 +270,10 @@ leaves while symbol 10 enters, seven symbols after the decision.
 ------------------------------
 
 The set and the centre delay are chosen when symbol s starts and apply to
-output symbol t. While ``i_extent.valid`` is high and ``i_interp_force`` is
-low, the set is the number of thresholds that ``i_extent.span`` exceeds:
+output symbol t. They follow the held extent of section 4.8, which widens
+at once but narrows only after a run of narrower measurements. While
+``i_extent.valid`` is high and ``i_interp_force`` is low, the set is the
+number of thresholds that the held span exceeds:
 
    set = [span > thr0] + [span > thr1] + [span > thr2].
 
@@ -284,17 +286,7 @@ carries the set that formed it (``interp_set``), from which the equalizer
 takes the estimate noise correction of its readouts.
 
 While ``i_extent.valid`` is high the centre delay is the middle of the
-measured extent, moved from the window frame into the rotated frame. The
-rotator turns carrier k by +2π·(k − (K−1)/2)·W/Nu, so a path lies W samples
-earlier in the rotated frame than in the window frame of its symbol, and with
-the window shift ``i_extent.shift`` of the window that produced the extent
-
-   c = ((i_extent.centre − i_extent.shift) mod Nu) / Nu,
-
-held to 16 bits. Otherwise c is the centre word of the set (section 5).
-Because the rotated frame does not move with the window, c stays right
-through a window move or a jump of the tracking unit, and so do the pilots
-in the history, which were rotated into the same frame.
+held extent. Otherwise c is the centre word of the set (section 5).
 
 4.7 Impulse-response request
 ----------------------------
@@ -320,6 +312,61 @@ The status port gives the state after the latest decision.
    pilot_phase_fail  A check disagreed and no check has agreed since
    est_valid         Output symbol t = s − 3 of the symbol s now entering has est_valid
    ================  ===============================================================
+
+4.8 Extent hold
+---------------
+
+A path in a Rayleigh fade can stay below the extent level for longer than
+the tracking unit holds its edges. The measured extent then shrinks to the
+other paths, and a set narrowed onto them interpolates the faded path badly
+when it returns. The unit therefore keeps its own held extent, which takes a
+wider measurement at once and a narrower one only after ``NARROW_RUN``
+symbols in a row (64, which is 32 profiles at one profile every second
+symbol).
+
+The measured extent is moved from the window frame into the rotated frame.
+The rotator turns carrier k by +2π·(k − (K−1)/2)·W/Nu, so a path lies W
+samples earlier in the rotated frame than in the window frame of its symbol.
+With the window shift ``i_extent.shift`` of the window that produced the
+extent, the measured centre and width in units of 2^-16·Nu are
+
+   c_m = ((i_extent.centre − i_extent.shift) mod Nu)·2^16/Nu,
+   w_m = i_extent.span·2^16/Nu,
+
+and the measured first edge is f_m = (c_m − w_m/2) mod 2^16. The held extent
+has a first edge f_h, a width w_h and a run count n. Its span in samples is
+w_h·Nu/2^16, and its centre c = (f_h + ⌊w_h/2⌋) mod 2^16 is the centre delay
+of section 4.6. Because the rotated frame does not move with the window, the
+held extent stays right through a window move or a jump of the tracking
+unit, and so do the pilots in the history, which were rotated into the same
+frame.
+
+The held extent is updated when a symbol starts that has an output symbol,
+so from the fourth symbol after a flush. S_m is the set of the measured span
+and S_h that of the held span, both by the unforced rule of section 4.6. The
+rules below apply in order.
+
+.. table:: Held extent update
+
+   ==========================================  ====================================================
+   Condition                                   Held extent and run count
+   ==========================================  ====================================================
+   ``i_extent.valid`` low                      Cleared, n = 0
+   No held extent, or S_m ≥ S_h                Measured extent, n = 0
+   S_m < S_h and n = NARROW_RUN − 1            Measured extent, n = 0
+   S_m < S_h and the union reaches Nu/2        Measured extent, n = 0
+   S_m < S_h otherwise                         Union, n + 1
+   ==========================================  ====================================================
+
+The union is the shortest arc that covers both extents. With
+a = f_m − f_h taken modulo 2^16 into −2^15 to 2^15 − 1, it runs from
+f_h + min(0, a) to f_h + max(w_h, a + w_m), and it reaches Nu/2 when its
+width is 2^15 or more. While a narrower extent is held off, the held set
+therefore also covers a narrow extent that lies outside it, such as a path
+that has moved. A measurement of the held set or a wider one ends the run.
+A reset, a flush or a low ``i_extent.valid`` clears the held extent, so set 3
+serves again until the next profile. ``i_interp_force`` selects the set
+only, and the hold and the centre run as without it.
 
 5. Coefficient table
 ====================
