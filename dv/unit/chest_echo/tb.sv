@@ -8,9 +8,10 @@ module tb;
 
   localparam int unsigned MAX_CELLS = 131072;
   localparam int unsigned DRAIN = 4000;
-  localparam int unsigned WATCHDOG = 20_000_000;
+  localparam int unsigned WATCHDOG = 40_000_000;
   localparam int unsigned TABLE_SIZE = 2048;
   localparam int unsigned BUS_WAIT = 20;
+  localparam int unsigned MAX_STEPS = 256;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -42,6 +43,10 @@ module tb;
   int                               extent_span;
   int                               win_shift;
   int                               phase_run;
+  int                               extent_steps;
+  int                               step_valid          [ MAX_STEPS];
+  int                               step_centre         [ MAX_STEPS];
+  int                               step_span           [ MAX_STEPS];
   int                               phase_file = 0;
   logic          [            31:0] cells               [ MAX_CELLS];
   logic          [            15:0] cp_list             [       256];
@@ -296,6 +301,12 @@ module tb;
   // ---------------------------------------------------------------------------
   // Cell stream
   // ---------------------------------------------------------------------------
+  task automatic load_extent(input int symbol);
+    extent.valid  <= 1'(step_valid[symbol]);
+    extent.centre <= (FFT_ADDR_W + 1)'(step_centre[symbol]);
+    extent.span   <= FFT_ADDR_W'(step_span[symbol]);
+  endtask
+
   task automatic send_cells();
     for (int symbol = 0; symbol < symbols; symbol++) begin
       for (int carrier = 0; carrier < carriers; carrier++) begin
@@ -328,6 +339,10 @@ module tb;
         cell_desc.gain_inverse   <= (symbol == step_at) ? GAIN_RATIO_W'(step_inverse) : '0;
         @(posedge clk);
         cell_valid <= 1'b0;
+        // next symbol's extent, well before its first cell
+        if (carrier == carriers - 1 && symbol + 1 < extent_steps) begin
+          load_extent(symbol + 1);
+        end
         repeat (CARRIER_SLOT - 1) @(posedge clk);
       end
     end
@@ -389,6 +404,25 @@ module tb;
         $fclose(run_file);
       end
       phase_run_cfg = 4'(phase_run);
+      // Optional extent per symbol, valid, centre and span on each line
+      extent_steps = 0;
+      run_file = $fopen($sformatf("%s/extent_%0d.txt", outdir, scenario), "r");
+      if (run_file != 0) begin
+        while (extent_steps < MAX_STEPS && $fscanf(
+            run_file,
+            "%d %d %d",
+            step_valid[extent_steps],
+            step_centre[extent_steps],
+            step_span[extent_steps]
+        ) == 3) begin
+          extent_steps++;
+        end
+        $fclose(run_file);
+        if (extent_steps != symbols) begin
+          $error("extent_%0d.txt holds %0d symbols of %0d", scenario, extent_steps, symbols);
+          errors++;
+        end
+      end
       est_file = $fopen($sformatf("%s/est_%0d.txt", outdir, scenario), "w");
       phase_file = $fopen($sformatf("%s/phase_%0d.txt", outdir, scenario), "w");
       req_file = $fopen($sformatf("%s/req_%0d.txt", outdir, scenario), "w");
@@ -398,10 +432,13 @@ module tb;
       for (int index = 0; index < 3; index++) begin
         interp_thr[index] = 13'(thresholds[index]);
       end
-      extent.valid  = 1'(extent_valid);
-      extent.centre = (FFT_ADDR_W + 1)'(extent_centre);
-      extent.span   = FFT_ADDR_W'(extent_span);
-      extent.shift  = FFT_ADDR_W'(win_shift);
+      extent.valid  <= 1'(extent_valid);
+      extent.centre <= (FFT_ADDR_W + 1)'(extent_centre);
+      extent.span   <= FFT_ADDR_W'(extent_span);
+      extent.shift  <= FFT_ADDR_W'(win_shift);
+      if (extent_steps > 0) begin
+        load_extent(0);
+      end
 
       // an aborted scenario is cut by a flush in mid-symbol
       send_cells();
@@ -460,7 +497,7 @@ module tb;
     interp_set = '0;
     interp_force = 1'b0;
     interp_thr = '{default: '0};
-    extent = '0;
+    extent <= '0;
     phase_run_cfg = 4'd4;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

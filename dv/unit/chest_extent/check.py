@@ -16,15 +16,60 @@ QUANT_LIMIT_DB = -60.0       # storage quantization in the channel estimator
 INTERP_LIMIT_DB = -50.0      # frequency interpolation inside the extent
 FIRST_VALID = 7              # 4 symbols to decide, then 7 classified symbols
 REQUEST_TOLERANCE = 1.0      # raw estimate and final rounding, half an LSB each
-CENTRE_STEP = 2.0 ** -16
 
 
-def expected_set(expected):
-    if int(expected["force"]):
-        return int(expected["set_index"])
-    if not bool(expected["measured"]):
-        return 3
-    return int(sum(int(expected["span"]) > int(thr) for thr in expected["thresholds"]))
+NARROW_RUN = 64              # narrower measurements in a row before the set narrows
+FIRST_HELD = 3               # first symbol with an output symbol
+UNITS = 2 ** 16              # centre and width in 2^-16 Nu
+
+
+def count_above(width, thresholds, scale):
+    return int(sum(width > int(thr) * scale for thr in thresholds))
+
+
+def held_schedule(expected):
+    """Set and centre (None for the table's) of every output symbol, by the
+    extent hold of the datasheet."""
+    nu = model.NU[str(expected["mode"])]
+    scale = UNITS // nu
+    thresholds = expected["thresholds"]
+    shift = int(expected["win_shift"])
+    held = None
+    run = 0
+    schedule = []
+    for s, (valid, centre, span) in enumerate(expected["extents"]):
+        if s < FIRST_HELD:
+            continue
+        if not valid:
+            held = None
+            run = 0
+        else:
+            centre_m = ((int(centre) - shift) % nu) * scale
+            width_m = int(span) * scale
+            measured = ((centre_m - width_m // 2) % UNITS, width_m)
+            narrower = held is not None and (count_above(width_m, thresholds, scale)
+                                             < count_above(held[1], thresholds, scale))
+            if not narrower or run == NARROW_RUN - 1:
+                held = measured
+                run = 0
+            else:
+                offset = (measured[0] - held[0] + UNITS // 2) % UNITS - UNITS // 2
+                low = min(0, offset)
+                width = max(held[1], offset + measured[1]) - low
+                if width >= UNITS // 2:
+                    held = measured
+                    run = 0
+                else:
+                    held = ((held[0] + low) % UNITS, width)
+                    run += 1
+        if held is None:
+            unforced, centre_h = 3, None
+        else:
+            unforced = count_above(held[1], thresholds, scale)
+            centre_h = ((held[0] + held[1] // 2) % UNITS) / UNITS
+        set_index = int(expected["set_index"]) if int(expected["force"]) else unforced
+        schedule.append((set_index, centre_h))
+    return schedule
 
 
 def read_requests(outdir, index):
@@ -70,15 +115,9 @@ def check_scenario(outdir, index, failures):
     cp, tps, seed = model.load_lists(mode)
     signs = model.reference_signs(seed, count)
 
-    set_index = expected_set(expected)
+    schedule = held_schedule(expected)
     words = model.read_hex(os.path.join(outdir, "interp.hex"))
-    taps, table_centre = model.interp_set(words, set_index)
-    if bool(expected["measured"]):
-        rotated = (int(expected["centre"]) - int(expected["win_shift"])) % nu
-        centre = (rotated * 65536 // nu) * CENTRE_STEP
-    else:
-        centre = table_centre
-    print(f"METRIC {name}_set {set_index}")
+    print(f"METRIC {name}_set {schedule[-1][0]}")
 
     output = model.read_output(outdir, index)
     if len(output) != symbols - 3:
@@ -88,16 +127,28 @@ def check_scenario(outdir, index, failures):
     if valid != list(range(FIRST_VALID, symbols - 3)):
         failures.append(f"{name}: est_valid on outputs {valid}")
         return
-    model_h = model.estimate(cells, mode, first_phase, signs, taps, centre, valid)
+    model_h = {}
+    for setting in sorted(set(schedule[t] for t in valid), key=str):
+        taps, table_centre = model.interp_set(words, setting[0])
+        centre = table_centre if setting[1] is None else setting[1]
+        outputs = [t for t in valid if schedule[t] == setting]
+        model_h.update(model.estimate(cells, mode, first_phase, signs, taps, centre, outputs))
+    changes = [t for t in valid if schedule[t][0] != schedule[valid[0]][0]]
+    if changes:
+        print(f"METRIC {name}_set_from_output {changes[0]}")
     quant = [model.error_db(output[t]["h"], model_h[t]) for t in valid]
     interp = [model.error_db(model_h[t], response) for t in valid]
     total = [model.error_db(output[t]["h"], response) for t in valid]
     print(f"METRIC {name}_quant_err_db {max(quant):.1f}")
     print(f"METRIC {name}_interp_err_db {max(interp):.1f}")
     print(f"METRIC {name}_total_err_db {max(total):.1f}")
-    if max(quant) > QUANT_LIMIT_DB:
-        failures.append(f"{name}: estimate {max(quant):.1f} dB from the model of set {set_index}")
-    if str(expected["name"]) in ("centred", "short", "short_offset") and max(total) > INTERP_LIMIT_DB:
+    for t, error in zip(valid, quant):
+        if error > QUANT_LIMIT_DB:
+            failures.append(f"{name}: output {t} {error:.1f} dB from the model of set "
+                            f"{schedule[t][0]}")
+            break
+    if (str(expected["name"]) in ("centred", "short", "short_offset", "hold")
+            and max(total) > INTERP_LIMIT_DB):
         failures.append(f"{name}: total error {max(total):.1f} dB")
 
     # requests on every second symbol from the first with a full history

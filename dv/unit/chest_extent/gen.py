@@ -25,16 +25,27 @@ SHORT_SPAN = model.NU[MODE] // 64 - 2
 # the measured centre of the last case lies this many samples off the paths'
 SHORT_OFFSET = 12
 
-# name, interp_set, force, thresholds, extent measured, channel, centre offset
+# Extent hold cases on the wide channel: the extent reads the last path
+# alone (span 2) over runs of symbols, as when the first path fades
+NARROW_SPAN = 2
+HOLD_SYMBOLS = 74
+HOLD_RUNS = ((5, 61), (64, 74))      # 56 then 10 narrow symbols, 66 in all
+NARROW_SYMBOLS = 76
+NARROW_RUNS = ((5, 76),)             # narrows at the 64th
+
+# name, interp_set, force, thresholds, extent measured, channel, centre offset,
+# symbols, runs of narrow extents
 SCENARIOS = (
-    ("centred", 0, 0, RESET_THRESHOLDS, True, "wide", 0),
-    ("unmeasured", 2, 0, RESET_THRESHOLDS, False, "wide", 0),
-    ("set1", 0, 0, (100, 8191, 8191), True, "wide", 0),
-    ("set2", 0, 0, (100, 200, 8191), True, "wide", 0),
-    ("set3", 0, 0, (100, 200, 300), True, "wide", 0),
-    ("forced", 1, 1, (100, 200, 300), True, "wide", 0),
-    ("short", 0, 0, RESET_THRESHOLDS, True, "short", 0),
-    ("short_offset", 0, 0, RESET_THRESHOLDS, True, "short", SHORT_OFFSET),
+    ("centred", 0, 0, RESET_THRESHOLDS, True, "wide", 0, SYMBOLS, ()),
+    ("unmeasured", 2, 0, RESET_THRESHOLDS, False, "wide", 0, SYMBOLS, ()),
+    ("set1", 0, 0, (100, 8191, 8191), True, "wide", 0, SYMBOLS, ()),
+    ("set2", 0, 0, (100, 200, 8191), True, "wide", 0, SYMBOLS, ()),
+    ("set3", 0, 0, (100, 200, 300), True, "wide", 0, SYMBOLS, ()),
+    ("forced", 1, 1, (100, 200, 300), True, "wide", 0, SYMBOLS, ()),
+    ("short", 0, 0, RESET_THRESHOLDS, True, "short", 0, SYMBOLS, ()),
+    ("short_offset", 0, 0, RESET_THRESHOLDS, True, "short", SHORT_OFFSET, SYMBOLS, ()),
+    ("hold", 0, 0, RESET_THRESHOLDS, True, "wide", 0, HOLD_SYMBOLS, HOLD_RUNS),
+    ("narrow", 0, 0, RESET_THRESHOLDS, True, "wide", 0, NARROW_SYMBOLS, NARROW_RUNS),
 )
 
 
@@ -47,23 +58,30 @@ def main():
     channels = {"wide": model.echo_paths(MODE, GUARD, 0.9, GAINS),
                 "short": model.echo_paths(MODE, GUARD, SHORT_SPAN / guard_len, GAINS)}
     cp, tps, seed = model.load_lists(MODE)
-    for index, (name, set_index, force, thresholds, measured, kind, offset) in enumerate(SCENARIOS):
+    for index, scenario in enumerate(SCENARIOS):
+        name, set_index, force, thresholds, measured, kind, offset, symbols, runs = scenario
         paths = channels[kind]
         span = int(round(paths[-1][1] - paths[0][1]))
         centre = int(round((paths[0][1] + paths[-1][1]) / 2)) + offset
         # the estimator sees the rotated frame, W samples before the window frame
         rotated = [(gain, delay - WIN_SHIFT) for gain, delay in paths]
         response = model.channel(MODE, rotated)
-        cells, types, _ = model.transmit(rng, MODE, SYMBOLS, FIRST_PHASE, response, cp, tps, seed)
+        cells, types, _ = model.transmit(rng, MODE, symbols, FIRST_PHASE, response, cp, tps, seed)
         extent = (centre, span) if measured else None
+        extents = np.array([(int(measured), centre, span)] * symbols)
+        for first, end in runs:
+            extents[first:end] = (1, int(round(paths[-1][1])), NARROW_SPAN)
+        if runs:
+            with open(os.path.join(outdir, f"extent_{index}.txt"), "w") as handle:
+                handle.writelines(f"{v} {c} {w}\n" for v, c, w in extents)
         model.write_stimulus(outdir, index, MODE, GUARD, cells, set_index, cp, tps, seed, words,
                              seq_start=40 * index, force=force, thresholds=thresholds,
                              extent=extent, win_shift=WIN_SHIFT)
         np.savez(os.path.join(outdir, f"expected_{index}.npz"), name=name, response=response,
-                 types=types, first_phase=FIRST_PHASE, symbols=SYMBOLS, cells=cells, mode=MODE,
+                 types=types, first_phase=FIRST_PHASE, symbols=symbols, cells=cells, mode=MODE,
                  guard=GUARD, guard_len=guard_len, set_index=set_index, force=force,
                  thresholds=np.array(thresholds), measured=measured, centre=centre, span=span,
-                 win_shift=WIN_SHIFT, seq_start=40 * index)
+                 win_shift=WIN_SHIFT, seq_start=40 * index, extents=extents)
 
 
 if __name__ == "__main__":
