@@ -69,40 +69,34 @@ module cdm_chest_input
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Coefficient set and centre from the measured extent
+  // Coefficient set and centre from the held extent
   // ---------------------------------------------------------------------------
-  // The set is the number of thresholds that the span exceeds. The centre is
-  // the middle of the extent moved into the rotated frame, which lies W
-  // samples before the window frame of the output symbol, as a fraction of Nu.
-  extent_t                  extent_r;
-  logic    [     SET_W-1:0] extent_set_r;
-  logic    [     SET_W-1:0] set_nxt;
-  logic    [FFT_ADDR_W-1:0] rotated_centre;
-  logic    [  CENTRE_W-1:0] centre_nxt;
+  logic                 update;
+  logic                 extent_valid;
+  logic  [   SET_W-1:0] extent_set;
+  logic  [CENTRE_W-1:0] extent_centre;
+  logic  [   SET_W-1:0] set_nxt;
+  logic  [         1:0] sym_count_r;
+  mode_e                mode_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      extent_r     <= '0;
-      extent_set_r <= '0;
-    end else begin
-      extent_r <= i_extent;
-      extent_set_r <= SET_W'(THR_W'(extent_r.span) > i_interp_thr0)
-                      + SET_W'(THR_W'(extent_r.span) > i_interp_thr1)
-                      + SET_W'(THR_W'(extent_r.span) > i_interp_thr2);
-    end
-  end
+  assign update = i_cell_valid && i_cell.first && (sym_count_r == 2'd3);
 
-  // An extent not yet measured counts as wider than every threshold, so the
-  // widest set serves until the first profile
-  always_comb begin
-    if (i_interp_force) begin
-      set_nxt = i_interp_set;
-    end else if (extent_r.valid) begin
-      set_nxt = extent_set_r;
-    end else begin
-      set_nxt = '1;
-    end
-  end
+  cdm_chest_extent u_extent (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_update     (update),
+      .i_mode       (mode_r),
+      .i_extent     (i_extent),
+      .i_interp_thr0(i_interp_thr0),
+      .i_interp_thr1(i_interp_thr1),
+      .i_interp_thr2(i_interp_thr2),
+      .o_valid      (extent_valid),
+      .o_set        (extent_set),
+      .o_centre     (extent_centre)
+  );
+
+  assign set_nxt = i_interp_force ? i_interp_set : extent_set;
 
   // ---------------------------------------------------------------------------
   // Symbol state
@@ -111,7 +105,6 @@ module cdm_chest_input
   logic                      restart;
   logic  [       SLOT_W-1:0] slot_r;
   logic  [       SLOT_W-1:0] slot_nxt;
-  logic  [              1:0] sym_count_r;
   logic                      out_exists_r;
   logic                      classify_r;
   logic                      classify_nxt;
@@ -121,7 +114,6 @@ module cdm_chest_input
   logic  [CLASS_COUNT_W-1:0] class_count_nxt;
   logic                      est_valid_r;
   logic                      est_valid_nxt;
-  mode_e                     mode_r;
   desc_t                     desc_hist_r     [DELAY_SLOTS];
   logic                      request_r;
   logic                      request_nxt;
@@ -147,10 +139,6 @@ module cdm_chest_input
 
   // Every second symbol with a full history carries an impulse-response request
   assign request_nxt = est_valid_nxt && (sym_count_r == 2'd3) && !request_r;
-
-  assign rotated_centre = FFT_ADDR_W'(extent_r.centre) - extent_r.shift;
-  assign centre_nxt = (i_cell_desc.mode == MODE_8K) ? CENTRE_W'(rotated_centre) << CENTRE_SHIFT_8K
-                                                    : CENTRE_W'(rotated_centre) << CENTRE_SHIFT_2K;
 
   // Output symbol t = s - 3 is stamped from its own descriptor
   assign out_phase = classify_nxt ? phase_nxt + 2'd1 : desc_hist_r[DELAY_SLOTS-1].sym_idx[1:0];
@@ -200,8 +188,8 @@ module cdm_chest_input
       o_sym_info.desc               <= out_desc;
       o_sym_info.phase              <= out_phase;
       o_sym_info.set                <= set_nxt;
-      o_sym_info.measured           <= extent_r.valid;
-      o_sym_info.centre             <= centre_nxt;
+      o_sym_info.measured           <= extent_valid;
+      o_sym_info.centre             <= extent_centre;
       desc_hist_r[0]                <= i_cell_desc;
       request_desc_r                <= i_cell_desc;
       request_desc_r.sym_idx        <= SYM_IDX_W'(phase_nxt);

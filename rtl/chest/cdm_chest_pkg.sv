@@ -51,6 +51,7 @@ package cdm_chest_pkg;
   localparam int unsigned CENTRE_W       = 16;                                    // fraction of Nu, 2^-16 per LSB
   localparam int unsigned CENTRE_SHIFT_2K = 5;                                    // samples to fractions of Nu
   localparam int unsigned CENTRE_SHIFT_8K = 3;
+  localparam int unsigned NARROW_RUN     = 64;                                    // narrower extents in a row, symbols
   localparam int unsigned ANGLE_W        = 16;
   localparam int unsigned ACC_W          = 24;
   localparam int unsigned GRID_BUF_DEPTH = 64;
