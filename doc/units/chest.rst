@@ -514,6 +514,7 @@ The assertions below flag inputs that break the rules of section 2.
    a_bus_held                    A request changed before ``ready``
    a_ready_to_held_request       ``ready`` with no request held
    a_output_spacing              Estimates closer than 32 clocks
+   a_union_covers                A held union of a lower set than the measured extent
    ============================  =======================================================
 
 8. Measured results
@@ -608,11 +609,25 @@ force bit select each set in turn. The last two cases pass a 0 dB echo of 30
 samples (Nu/64 less two samples) and give its extent as measured, with the
 centre on the paths (short) or 12 samples off them (short_offset), so that
 the reset thresholds choose set 0. Every case is compared with the
-floating-point estimator of the set and centre that section 4.6 prescribes,
-so a wrong set or centre shows as an error near 0 dB. The requests of every
-case are checked against a floating-point time interpolation for their
-symbols, addresses, flags and ``sym_idx``. ``make test TESTS=chest_extent``
-measured the figures below.
+floating-point estimator of the set and centre that sections 4.6 and 4.8
+prescribe, so a wrong set or centre shows as an error near 0 dB. The requests
+of every case are checked against a floating-point time interpolation for
+their symbols, addresses, flags and ``sym_idx``.
+
+Three more cases give the extent symbol by symbol and test the hold of
+section 4.8 on the same echo at 0.9 of the guard, with the reset thresholds.
+The bench works out the held extent of every symbol by the rules of that
+section and compares every valid output symbol with the estimator of its own
+set and centre. In hold the extent reads the last path alone (span 2) from
+symbol 5 to 60, both paths for symbols 61 to 63 and the last path again from
+64 to 73. Neither run reaches ``NARROW_RUN``, although the two together
+would, so set 3 must serve every output. In narrow the last path alone is
+read from symbol 5 on, and set 0 on that path must take over at output 65,
+the 64th such symbol. In union a span of 40 samples at 256 (set 1) is
+followed by extents of 30 samples centred at 491 from symbol 5 and at 21
+from symbol 21. Both are set 0, and each union crosses the set-2 threshold,
+so set 3 must serve from output 2 on, centred on the union.
+``make test TESTS=chest_extent`` measured the figures below.
 
 .. table:: Results of chest_extent
 
@@ -627,16 +642,22 @@ measured the figures below.
    forced        yes        100/200/300  1     −74.3 dB      ·            ·
    short         yes        32/64/256    0     −74.8 dB      −76.4 dB     −72.5 dB
    short_offset  yes        32/64/256    0     −74.4 dB      −74.2 dB     −71.5 dB
+   hold          yes        32/64/256    3     −72.9 dB      −68.0 dB     −66.7 dB
+   narrow        yes        32/64/256    3, 0  −73.0 dB      ·            ·
+   union         yes        32/64/256    3     −72.9 dB      ·            ·
    ============  =========  ===========  ====  ============  ===========  ==========
 
 A dash stands for 8191. The unmeasured case has ``interp_set`` = 2 and the
 forced case 1. The unmeasured case runs on set 3 at its own centre, 300
 samples off the channel, and its total error (0 dB) is not meaningful, nor
 are the interpolation and total errors of the sets narrower than the echo,
-which are left out. Centring on the measured extent keeps the centred case,
-and set 0 both short cases, inside the −50 dB budget with the reset
-thresholds. Each case holds three valid output symbols and two requests.
-``chest_echo`` forces its sets.
+which are left out, and so are those of narrow, whose set 0 from output 65
+holds only the last path. Centring on the measured extent keeps the centred
+case, and set 0 both short cases, inside the −50 dB budget with the reset
+thresholds, and the hold keeps the hold case there. The first eight cases
+hold three valid output symbols and two requests each, and hold, narrow and
+union hold 64, 66 and 30 valid output symbols. ``chest_echo`` forces its
+sets.
 
 In AWGN the estimate carries part of the cell noise. Pilots scaled by 3/4
 give (3/4)^2, the linear time weights average 11/16 over the four values of

@@ -101,7 +101,7 @@ module cdm_chest_extent
   logic signed [ REACH_W-1:0] low_5;
   logic        [ REACH_W-1:0] union_width_6;
   logic        [CENTRE_W-1:0] union_first_6;
-  logic        [ REACH_W-1:0] union_width_7;
+  logic        [ WIDTH_W-1:0] union_width_7;
   logic        [CENTRE_W-1:0] union_first_7;
   logic        [CENTRE_W-1:0] union_centre_7;
   logic        [   SET_W-1:0] union_set_7;
@@ -124,7 +124,7 @@ module cdm_chest_extent
     union_first_6 <= held_first_r + CENTRE_W'(low_5);
 
     measured_7 <= measured_6;
-    union_width_7 <= union_width_6;
+    union_width_7 <= WIDTH_W'(union_width_6);
     union_first_7 <= union_first_6;
     union_centre_7 <= union_first_6 + CENTRE_W'(union_width_6 >> 1);
     union_set_7 <= set_of(union_width_6, i_interp_thr0, i_interp_thr1, i_interp_thr2, i_mode);
@@ -157,7 +157,7 @@ module cdm_chest_extent
   always_ff @(posedge i_clk) begin
     if (i_update) begin
       held_first_r <= take_union ? union_first_7 : measured_7.first;
-      held_width_r <= take_union ? WIDTH_W'(union_width_7) : measured_7.width;
+      held_width_r <= take_union ? union_width_7 : measured_7.width;
     end
     held_set_r <= set_of(
         REACH_W'(held_width_r), i_interp_thr0, i_interp_thr1, i_interp_thr2, i_mode
@@ -168,13 +168,13 @@ module cdm_chest_extent
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  property p_union_in_half;
+  property p_union_covers;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (i_update && measured_7.valid && take_union) |-> (union_width_7 < HALF_NU);
+      (i_update && measured_7.valid && take_union) |-> (union_set_7 >= measured_7.set);
   endproperty
-  a_union_in_half :
-  assert property (p_union_in_half)
-  else $error("cdm_chest_extent: held union of half Nu or more");
+  a_union_covers :
+  assert property (p_union_covers)
+  else $error("cdm_chest_extent: held union narrower than the measured extent");
 `endif
 
 endmodule

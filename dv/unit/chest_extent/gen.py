@@ -25,16 +25,23 @@ SHORT_SPAN = model.NU[MODE] // 64 - 2
 # the measured centre of the last case lies this many samples off the paths'
 SHORT_OFFSET = 12
 
-# Extent hold cases on the wide channel: the extent reads the last path
-# alone (span 2) over runs of symbols, as when the first path fades
+# Extent hold cases on the wide channel. Each run gives its symbols another
+# extent (centre, span), None for the last path alone as when the first
+# fades. Hold reads it for 56 then 10 symbols, 66 in all, narrow for good.
+LAST_PATH = None
 NARROW_SPAN = 2
 HOLD_SYMBOLS = 74
-HOLD_RUNS = ((5, 61), (64, 74))      # 56 then 10 narrow symbols, 66 in all
+HOLD_RUNS = ((5, 61, LAST_PATH), (64, 74, LAST_PATH))
 NARROW_SYMBOLS = 76
-NARROW_RUNS = ((5, 76),)             # narrows at the 64th
+NARROW_RUNS = ((5, 76, LAST_PATH),)
+# Union: a held span of 40 samples at 256 (set 1), then set-0 extents of 30
+# samples that lie after it and later before it, so that each union crosses
+# the set-2 threshold (256) by 14 samples
+UNION_SYMBOLS = 40
+UNION_RUNS = ((0, 40, (256, 40)), (5, 21, (491, 30)), (21, 40, (21, 30)))
 
 # name, interp_set, force, thresholds, extent measured, channel, centre offset,
-# symbols, runs of narrow extents
+# symbols, runs of other extents
 SCENARIOS = (
     ("centred", 0, 0, RESET_THRESHOLDS, True, "wide", 0, SYMBOLS, ()),
     ("unmeasured", 2, 0, RESET_THRESHOLDS, False, "wide", 0, SYMBOLS, ()),
@@ -46,6 +53,7 @@ SCENARIOS = (
     ("short_offset", 0, 0, RESET_THRESHOLDS, True, "short", SHORT_OFFSET, SYMBOLS, ()),
     ("hold", 0, 0, RESET_THRESHOLDS, True, "wide", 0, HOLD_SYMBOLS, HOLD_RUNS),
     ("narrow", 0, 0, RESET_THRESHOLDS, True, "wide", 0, NARROW_SYMBOLS, NARROW_RUNS),
+    ("union", 0, 0, RESET_THRESHOLDS, True, "wide", 0, UNION_SYMBOLS, UNION_RUNS),
 )
 
 
@@ -69,8 +77,10 @@ def main():
         cells, types, _ = model.transmit(rng, MODE, symbols, FIRST_PHASE, response, cp, tps, seed)
         extent = (centre, span) if measured else None
         extents = np.array([(int(measured), centre, span)] * symbols)
-        for first, end in runs:
-            extents[first:end] = (1, int(round(paths[-1][1])), NARROW_SPAN)
+        for first, end, run_extent in runs:
+            if run_extent is LAST_PATH:
+                run_extent = (int(round(paths[-1][1])), NARROW_SPAN)
+            extents[first:end] = (1, *run_extent)
         if runs:
             with open(os.path.join(outdir, f"extent_{index}.txt"), "w") as handle:
                 handle.writelines(f"{v} {c} {w}\n" for v, c, w in extents)
