@@ -270,8 +270,10 @@ leaves while symbol 10 enters, seven symbols after the decision.
 ------------------------------
 
 The set and the centre delay are chosen when symbol s starts and apply to
-output symbol t. While ``i_extent.valid`` is high and ``i_interp_force`` is
-low, the set is the number of thresholds that ``i_extent.span`` exceeds:
+output symbol t. They follow the held extent of section 4.8, which widens
+at once but narrows only after a run of narrower measurements. While
+``i_extent.valid`` is high and ``i_interp_force`` is low, the set is the
+number of thresholds that the held span exceeds:
 
    set = [span > thr0] + [span > thr1] + [span > thr2].
 
@@ -284,17 +286,7 @@ carries the set that formed it (``interp_set``), from which the equalizer
 takes the estimate noise correction of its readouts.
 
 While ``i_extent.valid`` is high the centre delay is the middle of the
-measured extent, moved from the window frame into the rotated frame. The
-rotator turns carrier k by +2π·(k − (K−1)/2)·W/Nu, so a path lies W samples
-earlier in the rotated frame than in the window frame of its symbol, and with
-the window shift ``i_extent.shift`` of the window that produced the extent
-
-   c = ((i_extent.centre − i_extent.shift) mod Nu) / Nu,
-
-held to 16 bits. Otherwise c is the centre word of the set (section 5).
-Because the rotated frame does not move with the window, c stays right
-through a window move or a jump of the tracking unit, and so do the pilots
-in the history, which were rotated into the same frame.
+held extent. Otherwise c is the centre word of the set (section 5).
 
 4.7 Impulse-response request
 ----------------------------
@@ -320,6 +312,61 @@ The status port gives the state after the latest decision.
    pilot_phase_fail  A check disagreed and no check has agreed since
    est_valid         Output symbol t = s − 3 of the symbol s now entering has est_valid
    ================  ===============================================================
+
+4.8 Extent hold
+---------------
+
+A path in a Rayleigh fade can stay below the extent level for longer than
+the tracking unit holds its edges. The measured extent then shrinks to the
+other paths, and a set narrowed onto them interpolates the faded path badly
+when it returns. The unit therefore keeps its own held extent, which takes a
+wider measurement at once and a narrower one only after ``NARROW_RUN``
+symbols in a row (64, which is 32 profiles at one profile every second
+symbol).
+
+The measured extent is moved from the window frame into the rotated frame.
+The rotator turns carrier k by +2π·(k − (K−1)/2)·W/Nu, so a path lies W
+samples earlier in the rotated frame than in the window frame of its symbol.
+With the window shift ``i_extent.shift`` of the window that produced the
+extent, the measured centre and width in units of 2^-16·Nu are
+
+   c_m = ((i_extent.centre − i_extent.shift) mod Nu)·2^16/Nu,
+   w_m = i_extent.span·2^16/Nu,
+
+and the measured first edge is f_m = (c_m − w_m/2) mod 2^16. The held extent
+has a first edge f_h, a width w_h and a run count n. Its span in samples is
+w_h·Nu/2^16, and its centre c = (f_h + ⌊w_h/2⌋) mod 2^16 is the centre delay
+of section 4.6. Because the rotated frame does not move with the window, the
+held extent stays right through a window move or a jump of the tracking
+unit, and so do the pilots in the history, which were rotated into the same
+frame.
+
+The held extent is updated when a symbol starts that has an output symbol,
+so from the fourth symbol after a flush. S_m is the set of the measured span
+and S_h that of the held span, both by the unforced rule of section 4.6. The
+rules below apply in order.
+
+.. table:: Held extent update
+
+   ==========================================  ====================================================
+   Condition                                   Held extent and run count
+   ==========================================  ====================================================
+   ``i_extent.valid`` low                      Cleared, n = 0
+   No held extent, or S_m ≥ S_h                Measured extent, n = 0
+   S_m < S_h and n = NARROW_RUN − 1            Measured extent, n = 0
+   S_m < S_h and the union reaches Nu/2        Measured extent, n = 0
+   S_m < S_h otherwise                         Union, n + 1
+   ==========================================  ====================================================
+
+The union is the shortest arc that covers both extents. With
+a = f_m − f_h taken modulo 2^16 into −2^15 to 2^15 − 1, it runs from
+f_h + min(0, a) to f_h + max(w_h, a + w_m), and it reaches Nu/2 when its
+width is 2^15 or more. While a narrower extent is held off, the held set
+therefore also covers a narrow extent that lies outside it, such as a path
+that has moved. A measurement of the held set or a wider one ends the run.
+A reset, a flush or a low ``i_extent.valid`` clears the held extent, so set 3
+serves again until the next profile. ``i_interp_force`` selects the set
+only, and the hold and the centre run as without it.
 
 5. Coefficient table
 ====================
@@ -468,6 +515,7 @@ The assertions below flag inputs that break the rules of section 2.
    a_bus_held                    A request changed before ``ready``
    a_ready_to_held_request       ``ready`` with no request held
    a_output_spacing              Estimates closer than 32 clocks
+   a_union_covers                A held union of a lower set than the measured extent
    ============================  =======================================================
 
 8. Measured results
@@ -562,11 +610,25 @@ force bit select each set in turn. The last two cases pass a 0 dB echo of 30
 samples (Nu/64 less two samples) and give its extent as measured, with the
 centre on the paths (short) or 12 samples off them (short_offset), so that
 the reset thresholds choose set 0. Every case is compared with the
-floating-point estimator of the set and centre that section 4.6 prescribes,
-so a wrong set or centre shows as an error near 0 dB. The requests of every
-case are checked against a floating-point time interpolation for their
-symbols, addresses, flags and ``sym_idx``. ``make test TESTS=chest_extent``
-measured the figures below.
+floating-point estimator of the set and centre that sections 4.6 and 4.8
+prescribe, so a wrong set or centre shows as an error near 0 dB. The requests
+of every case are checked against a floating-point time interpolation for
+their symbols, addresses, flags and ``sym_idx``.
+
+Three more cases give the extent symbol by symbol and test the hold of
+section 4.8 on the same echo at 0.9 of the guard, with the reset thresholds.
+The bench works out the held extent of every symbol by the rules of that
+section and compares every valid output symbol with the estimator of its own
+set and centre. In hold the extent reads the last path alone (span 2) from
+symbol 5 to 60, both paths for symbols 61 to 63 and the last path again from
+64 to 73. Neither run reaches ``NARROW_RUN``, although the two together
+would, so set 3 must serve every output. In narrow the last path alone is
+read from symbol 5 on, and set 0 on that path must take over at output 65,
+the 64th such symbol. In union a span of 40 samples at 256 (set 1) is
+followed by extents of 30 samples centred at 491 from symbol 5 and at 21
+from symbol 21. Both are set 0, and each union crosses the set-2 threshold,
+so set 3 must serve from output 2 on, centred on the union.
+``make test TESTS=chest_extent`` measured the figures below.
 
 .. table:: Results of chest_extent
 
@@ -581,16 +643,22 @@ measured the figures below.
    forced        yes        100/200/300  1     −74.3 dB      ·            ·
    short         yes        32/64/256    0     −74.8 dB      −76.4 dB     −72.5 dB
    short_offset  yes        32/64/256    0     −74.4 dB      −74.2 dB     −71.5 dB
+   hold          yes        32/64/256    3     −72.9 dB      −68.0 dB     −66.7 dB
+   narrow        yes        32/64/256    3, 0  −73.0 dB      ·            ·
+   union         yes        32/64/256    3     −72.9 dB      ·            ·
    ============  =========  ===========  ====  ============  ===========  ==========
 
 A dash stands for 8191. The unmeasured case has ``interp_set`` = 2 and the
 forced case 1. The unmeasured case runs on set 3 at its own centre, 300
 samples off the channel, and its total error (0 dB) is not meaningful, nor
 are the interpolation and total errors of the sets narrower than the echo,
-which are left out. Centring on the measured extent keeps the centred case,
-and set 0 both short cases, inside the −50 dB budget with the reset
-thresholds. Each case holds three valid output symbols and two requests.
-``chest_echo`` forces its sets.
+which are left out, and so are those of narrow, whose set 0 from output 65
+holds only the last path. Centring on the measured extent keeps the centred
+case, and set 0 both short cases, inside the −50 dB budget with the reset
+thresholds, and the hold keeps the hold case there. The first eight cases
+hold three valid output symbols and two requests each, and hold, narrow and
+union hold 64, 66 and 30 valid output symbols. ``chest_echo`` forces its
+sets.
 
 In AWGN the estimate carries part of the cell noise. Pilots scaled by 3/4
 give (3/4)^2, the linear time weights average 11/16 over the four values of
