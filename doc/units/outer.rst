@@ -371,9 +371,9 @@ step during that byte. It steps eight times during each of the other seven
 sync bytes without being applied, and its output is XORed onto every other
 byte, first bit on the MSB.
 
-Every output sync byte is 0x47. An uncorrectable packet leaves with bit 7 of
-byte 1 (the transport error indicator) set and ``o_ts_tuser[1]`` high on all
-its bytes.
+Every output sync byte is 0x47. An uncorrectable packet, and a packet of
+doubtful group phase (section 3.6), leaves with bit 7 of byte 1 (the
+transport error indicator) set and ``o_ts_tuser[1]`` high on all its bytes.
 
 7. Packet FIFO and output
 =========================
@@ -491,7 +491,11 @@ The unit handles the following cases.
    Misses next to erased pairs                   Misses as any other, codewords with more than
                                                  8 flagged bytes are flagged
    Slip of the bit stream with no ``restart``    Sync lost after O confirmations of the new
-                                                 phase and gained on it (section 3.4)
+                                                 phase and gained on it (section 3.4), codewords
+                                                 of the moved group phase flagged (section 3.6)
+   Dead stream while sync is held                Correct codewords with the wrong first byte
+                                                 flagged up to the next correct group start
+                                                 (section 3.6)
    ``restart`` on a bit                          Sync lost at once, counter and fill restart,
                                                  partial codeword discarded
    Data bytes matching a sync value              With a low ``i_sync_confirm`` lock may be
@@ -511,7 +515,8 @@ admission, the FIFO state after a flush, the sync byte on branch 0, lock on a
 sync byte, a confirmed packet counter that only advances, output starting at a
 group start, a stage receiving a codeword only when idle, a
 constant error flag within a packet, a 0x47 output sync byte,
-``delivering`` only with ``sync``, bounded counts of misses and
+``delivering`` only with ``sync``, a doubt tag queue that neither overruns
+nor underruns, bounded counts of misses and
 confirmations, no kept sync byte counted as another position, and a kept
 position that moves only while sync is not held.
 
