@@ -46,11 +46,12 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   fill on means that every path of the latest profile lies inside the guard
   span, and its fall lowers o_lock without restarting the estimator or the
   outer decoder. A check that chooses the reading of the profile period by the
-  correlator's centroid is built and off at reset.
+  correlator's centroid is on from acquisition.
 - Channel estimator with four-symbol scattered-pilot phase detection held
   through a programmable run of disagreeing symbols, linear
   time interpolation of pilots brought to the gain of the output symbol, and a programmable frequency interpolator whose set and
-  centre follow the measured channel extent.
+  centre follow the measured channel extent, widened at once and narrowed
+  only after 64 symbols in a row.
 - One-tap equalizer with CSI, per-symbol and averaged MER in 1/256 dB,
   per-carrier MER and noise variance, each corrected for the estimate noise
   of the active interpolator set and for decision bias, and a 4096-word
@@ -64,8 +65,9 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   channel bit error count.
 - Outer decoder with programmable sync search that keeps the byte phase, the
   packet counter and the Forney contents through missed sync bytes until a
-  restart, another confirmed phase or a programmable run of packets,
-  Forney deinterleaver, RS(204,188), descrambler and a 16-packet FIFO that
+  restart, another confirmed phase or a programmable run of packets, and
+  flags every codeword of a dead or slipped stream that the kept phase
+  delivers, Forney deinterleaver, RS(204,188), descrambler and a 16-packet FIFO that
   drops whole packets.
 - APB4 control unit with register map, pilot position lists, configuration
   bus to the table banks, lock state machine with relock (also from SYNC)
