@@ -421,12 +421,16 @@ came from those runs.
                    MER of their neighbours.                                  U7 and U9 describe, and the outer sync flywheel of X3
                                                                              replaces the excuse of U9, whose rule that fails a
                                                                              codeword with more than 8 marked bytes stays.
-   Y2    Serious   top_2k_rayleigh_30_hold, seed 1, after Y1. The first      Not fixed. The proposed fix widens the set and its        top_2k_rayleigh_30_hold (known failure).
-                   path faded for longer than the extent hold (8 profiles),  centre at once but narrows them only after the narrower
-                   the extent fell from 250 to 1 to 3 samples and set 0 was  extent has been read for about 32 profiles in a row.
-                   centred on the second path. The 42 flagged packets of     Listed in the known issues.
-                   the run fall while the first path returned under the
-                   narrow set.
+   Y2    Serious   top_2k_rayleigh_30_hold, seed 1, after Y1. The first      The estimator holds its own extent (channel estimator     chest_extent (hold, narrow and union).
+                   path faded for longer than the extent hold (8 profiles),  datasheet, section 4.8). A measurement of the held set    top_2k_rayleigh_30_hold (0 of 1,112 packets
+                   the extent fell from 250 to 1 to 3 samples and set 0 was  or a wider one is taken at once, and a narrower one only  flagged, no decoded bit wrong),
+                   centred on the second path. The 42 flagged packets of     at the 64th symbol in a row (32 profiles), while the      top_8k_rayleigh_10_hold (0 of 2,228, no bit
+                   the run fall while the first path returned under the      held extent covers it as well. The interface is           wrong).
+                   narrow set.                                               unchanged. Row Y3 is not fixed by this, and the gap of
+                                                                             the block's MER to the model over symbols 98 to 113 is
+                                                                             now 4.0 dB (22.4 against 26.4 dB). Y10 is not affected,
+                                                                             because the window follows the tracking unit's extent,
+                                                                             not the estimator's.
    Y3    Serious   top_2k_rayleigh_30_hold. The window walks by +4 samples   Not traced. The suspect is the time interpolation across  top_2k_rayleigh_30_hold and its fading check
                    every second symbol from symbol 90 to 120 and back by     a window move. Listed in the known issues.                (known failure).
                    symbol 160. Over symbols 98 to 113 the block's equalized

@@ -188,11 +188,6 @@ every long-tier test (section 1.4).
                                                moved 116 samples later while the first path faded and that
                                                path returned 61 samples ahead of the guard span (design
                                                review Y10).
-   top_2k_rayleigh_30_hold                     Lock held 300.1 symbols, but 42 of 1,112 packets of the locked
-                                               period are flagged (3.78 %, limit 2 %) and 9,500 decoded bits
-                                               are wrong where the model on the same capture has none. The
-                                               interpolator narrows to one path while the other fades (design
-                                               review Y2).
    top_2k_signal_loss                          3 packets delivered unflagged and wrong near symbol 152 while
                                                the signal is lost (LOOP from symbol 92, restart at 155.2),
                                                with the outer decoder holding its byte phase. 131 packets, 52
@@ -204,10 +199,6 @@ every long-tier test (section 1.4).
                                                model gives 1844 with the gain undone), and o_lock falls 2.00
                                                symbols after a rise at symbol 559.1 in the high class. Design
                                                review Y11.
-   top_8k_rayleigh_10_hold                     Lock held 150.2 symbols, but 69 of 2,228 packets of the locked
-                                               period are flagged (3.10 %, limit 2 %) and 8,882 of 3,636,888
-                                               decoded bits are wrong where the model on the same capture has
-                                               none.
    top_2k_reading_250_m6                       With the reading check turned on the extent spans 251 samples
                                                for paths 250 apart after one anchor move, but 5 of 24 windows
                                                do not fit and o_lock is low 3.88 symbols after the averages
@@ -722,17 +713,19 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Lock under Rayleigh fading                  The erasure of the symbol after each tuner change caused the
                                                flagged bursts of top_2k_rayleigh_100 and is removed (design
                                                review Y1): 604 packets with none flagged and no decoded bit
-                                               wrong in the run of that change. Two further causes were found
-                                               and are not fixed. When the first path fades for longer than
-                                               the extent hold, the extent shrinks to one path and the
-                                               narrowest interpolator set is centred on the other, and the
-                                               packets of the symbols in which the first path returns are
-                                               flagged (Y2, top_2k_rayleigh_30_hold, 42 of 1,223 flagged). A
-                                               walk of the window by 4 samples every second symbol spoils the
-                                               estimate against the model on the same windows (Y3). The outer
-                                               decoder no longer excuses misses next to erased pairs, because
-                                               sync is kept through misses (design review X3), and it still
-                                               fails a codeword with more than 8 bytes from erased bits.
+                                               wrong in the run of that change. The estimator holds its
+                                               extent, so its interpolator set does not narrow onto the
+                                               second path while the first fades (Y2, channel estimator
+                                               datasheet, section 4.8). top_2k_rayleigh_30_hold flags none of
+                                               1,112 packets of the locked period and top_8k_rayleigh_10_hold
+                                               none of 2,228, with no decoded bit wrong in either. The walk
+                                               of the window by 4 samples every second symbol (Y3) is not
+                                               traced, and over symbols 98 to 113 of top_2k_rayleigh_30_hold
+                                               the block's equalized MER averages 22.4 dB against the model's
+                                               26.4 dB on the same windows. The outer decoder no longer
+                                               excuses misses next to erased pairs, because sync is kept
+                                               through misses (design review X3), and it still fails a
+                                               codeword with more than 8 bytes from erased bits.
    First path read as a post-echo              The read range cannot tell a first path from a post-echo P
                                                later than it when the first path is below the level on every
                                                profile that the extent hold gathers after a restart, or when
