@@ -873,8 +873,7 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                window moves later by 4 samples a profile and the faded path
                                                can return ahead of the guard span, which lowers o_lock
                                                through the fit (top_2k_sfn_first_fade, design review Y10).
-                                               The estimator's interpolator set follows the same extent,
-                                               which is the cause given for the flagged packets of
-                                               top_2k_rayleigh_30_hold and top_8k_rayleigh_10_hold (design
-                                               review Y2).
+                                               The estimator's own extent hold (design review Y2) keeps its
+                                               interpolator set wide, but the window follows the tracking
+                                               unit's extent, so it does not stop the walk.
    ==========================================  ==============================================================
