@@ -171,21 +171,13 @@ with make test.
                                                moved 116 samples later while the first path faded and that
                                                path returned 61 samples ahead of the guard span (design
                                                review Y10).
-   top_2k_rayleigh_30_hold                     Lock held 300.1 symbols, but 42 of 1,112 packets of the locked
-                                               period are flagged (3.78 %, limit 2 %) and 9,500 decoded bits
-                                               are wrong where the model on the same capture has none. The
-                                               interpolator narrows to one path while the other fades (design
-                                               review Y2).
+
    top_2k_doppler_readout_100                  DOPPLER reads 2053 (111.9 Hz) at symbols 277.3 and 448.3 and
                                                2320 (126.4 Hz) at 619.3 and 790.3 against 100 Hz and a limit
                                                of 20 Hz, with the same gain bias as the 45 Hz readout (the
                                                model gives 1844 with the gain undone), and o_lock falls 2.00
                                                symbols after a rise at symbol 559.1 in the high class. Design
                                                review Y11.
-   top_8k_rayleigh_10_hold                     Lock held 150.2 symbols, but 69 of 2,228 packets of the locked
-                                               period are flagged (3.10 %, limit 2 %) and 8,882 of 3,636,888
-                                               decoded bits are wrong where the model on the same capture has
-                                               none.
    top_2k_reading_250_p6                       With the reading check turned on the anchor move comes 36.94
                                                symbols after the last window jump, within the wait of 66, but
                                                from the end of the wait the extent spans 433 samples for
@@ -689,17 +681,19 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Lock under Rayleigh fading                  The erasure of the symbol after each tuner change caused the
                                                flagged bursts of top_2k_rayleigh_100 and is removed (design
                                                review Y1): 604 packets with none flagged and no decoded bit
-                                               wrong in the run of that change. Two further causes were found
-                                               and are not fixed. When the first path fades for longer than
-                                               the extent hold, the extent shrinks to one path and the
-                                               narrowest interpolator set is centred on the other, and the
-                                               packets of the symbols in which the first path returns are
-                                               flagged (Y2, top_2k_rayleigh_30_hold, 42 of 1,223 flagged). A
-                                               walk of the window by 4 samples every second symbol spoils the
-                                               estimate against the model on the same windows (Y3). The outer
-                                               decoder no longer excuses misses next to erased pairs, because
-                                               sync is kept through misses (design review X3), and it still
-                                               fails a codeword with more than 8 bytes from erased bits.
+                                               wrong in the run of that change. The estimator holds its
+                                               extent, so its interpolator set does not narrow onto the
+                                               second path while the first fades (Y2, channel estimator
+                                               datasheet, section 4.8). top_2k_rayleigh_30_hold flags none of
+                                               1,112 packets of the locked period and top_8k_rayleigh_10_hold
+                                               none of 2,228, with no decoded bit wrong in either. The walk
+                                               of the window by 4 samples every second symbol (Y3) is not
+                                               traced, and over symbols 98 to 113 of top_2k_rayleigh_30_hold
+                                               the block's equalized MER averages 22.4 dB against the model's
+                                               26.4 dB on the same windows. The outer decoder no longer
+                                               excuses misses next to erased pairs, because sync is kept
+                                               through misses (design review X3), and it still fails a
+                                               codeword with more than 8 bytes from erased bits.
    First path read as a post-echo              The read range cannot tell a first path from a post-echo P
                                                later than it when the first path is below the level on every
                                                profile that the extent hold gathers after a restart, or when
@@ -859,8 +853,7 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                window moves later by 4 samples a profile and the faded path
                                                can return ahead of the guard span, which lowers o_lock
                                                through the fit (top_2k_sfn_first_fade, design review Y10).
-                                               The estimator's interpolator set follows the same extent,
-                                               which is the cause given for the flagged packets of
-                                               top_2k_rayleigh_30_hold and top_8k_rayleigh_10_hold (design
-                                               review Y2).
+                                               The estimator's own extent hold (design review Y2) keeps its
+                                               interpolator set wide, but the window follows the tracking
+                                               unit's extent, so it does not stop the walk.
    ==========================================  ==============================================================
