@@ -1142,6 +1142,21 @@ that the delivery status never stands without sync. The test now also checks
 that it rises no sooner than one packet of input after the rise of sync, and
 ``scripts/mutants.py run --ids 79 80`` killed both rows.
 
+Rows 100 to 102 were drawn from ``cdm_chest_extent.sv``, the extent hold of
+the channel estimator, and committed before they were run. Each was run
+alone with ``scripts/mutants.py run --ids`` and killed. They are listed
+below.
+
+.. table:: Mutant rows 100 to 102
+
+   ===  ======================  ========  ===============================================  ============  ==========
+   Row  File                    Kind      Fault                                            Test          Result
+   ===  ======================  ========  ===============================================  ============  ==========
+   100  cdm_chest_extent.sv     control   Union's first edge moved the wrong way           chest_extent  Killed
+   101  cdm_chest_extent.sv     datapath  2K and 8K centre scaling swapped                 chest_extent  Killed
+   102  cdm_chest_extent.sv     datapath  Measured reach taken as offset minus width       chest_extent  Killed
+   ===  ======================  ========  ===============================================  ============  ==========
+
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
