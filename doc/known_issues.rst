@@ -856,4 +856,31 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                The estimator's own extent hold (design review Y2) keeps its
                                                interpolator set wide, but the window follows the tracking
                                                unit's extent, so it does not stop the walk.
+   Relock after a loss of signal               In top_2k_signal_loss_64qam the signal returns at symbol 76.1
+                                               on a clean channel, but the lock state stays in LOOP until the
+                                               TO_LOOP restart at symbol 264.0 and locks at 324.2. The test
+                                               passes, because the specification gives no relock time after a
+                                               loss of signal and the test bounds it only by the time-outs
+                                               and the acquisition target. The cause was not traced.
+   Flags after a loss of signal                A codeword that RS finds correct with the wrong first byte is
+                                               flagged with every codeword up to the next correct group
+                                               start (outer decoder datasheet, section 3.6), so up to 7
+                                               correct codewords after the signal returns also leave
+                                               flagged.
+   AGC span step width                         The span step of cdm_fe_agc keeps the width of the
+                                               integrator. A span sum at full error shifted by 12 bits would
+                                               not fit it. By reading, a span that moves the gain holds only
+                                               errors within the lock band or the late sum (at most 768), so
+                                               it cannot overflow, but no test drives it there. The bench of
+                                               fe_agc ties the FFT window start low, so a tuner word never
+                                               waits there, and the width of the sum with a waiting step is
+                                               shown by reasoning only.
+   Extent hold across a mode change            The estimator's held extent updates only on symbols that
+                                               produce an output, with the mode of the symbol before. This
+                                               is safe only because a change of mode needs a flush, which
+                                               clears the hold.
+   Packets before LOCKED in 8K                 In top_8k_acq_echo_1843_start_a and _b the first correct
+                                               packet leaves at 8K symbol 22.9 while the lock state is LOOP
+                                               until symbol 55.7. Whether that agrees with the interface
+                                               specification (section 8.2) was not checked.
    ==========================================  ==============================================================
