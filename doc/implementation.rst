@@ -70,7 +70,7 @@ are therefore timed on every reset path.
 
 The constraints set no clock uncertainty, latency or derate, so the slacks of
 every layout carry no margin for jitter or on-chip variation. The fast-corner
-hold slack of ``cdm_eqm`` is +4.2 ps and that of ``cdm_trk`` +6.8 ps (section
+hold slack of ``cdm_trk`` is +7.4 ps and that of ``cdm_sdm`` +19.1 ps (section
 5.2). Because the units are laid out one by one, the paths between units are
 timed only in ``make synth``, with ideal clocks.
 
@@ -254,11 +254,13 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              391,147
-   Registers                          80,635
-   Worst setup slack                  +118.0 ps
+   Cells                              393,875
+   Registers                          81,318
+   Area, cells and macros             227,028 um2
+   Worst setup slack                  +118.9 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            2
+   Endpoints within 200 ps            5
+   Run time                           143 s wall, 138 s CPU
    =================================  ===============
 
 Synthesis trades all spare time for area and keeps no margin of its own, so
@@ -269,19 +271,22 @@ are listed below.
 
 .. table:: Paths within 200 ps of the clock (make synth)
 
-   ==============================================  ==========  ==========
+   ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
-   ==============================================  ==========  ==========
-   Class gain of the MER classes (cdm_eqm_class)   1           +118.0
-   Quotient of the centroid reading                1           +191.1
-   (cdm_acq_read)
-   ==============================================  ==========  ==========
+   ==============================================  ==========  =================
+   Normalization shift to the remainder of the     3           +118.9 to +167.0
+   centroid quotient (cdm_acq_read)
+   Interpolator tap to the frequency product       2           +178.1 to +192.5
+   (cdm_chest_freq)
+   ==============================================  ==========  =================
 
-A run of the tree before the reading check was turned off at reset gave
-+145.9 ps on the quotient of the centroid reading, so the worst slack moves
-by tens of ps between runs. The class sum arrays of ``cdm_eqm_class`` are
-read through views of 16 entries whose last two read zero, because their
-4-bit index could otherwise pass the end of their 14 entries.
+The shift register of the quotient drives 128 loads before repair, which
+sets the path. Earlier runs of the tree before the reading check was turned
+on at reset gave +118.0 ps (the class gain of ``cdm_eqm_class``) and +145.9
+ps, so the worst slack moves by tens of ps between runs. The class sum
+arrays of ``cdm_eqm_class`` are read through views of 16 entries whose last
+two read zero, because their 4-bit index could otherwise pass the end of
+their 14 entries.
 
 5.2 Layout of Units
 -------------------
@@ -289,33 +294,27 @@ read through views of 16 entries whose last two read zero, because their
 Each unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
 configuration and SDC of section 4, one unit at a time, and ``make
 pnr-report`` reads the results. The units are listed below by their cell
-count after synthesis, with the commit that each run used. The RTL of
-``cdm_trk``, ``cdm_fe``, ``cdm_ctrl``, ``cdm_chest``, ``cdm_eqm`` and
-``cdm_acq`` grew with the gain hold, the accumulated tracking errors, the
-Doppler readout, the read-range anchor, the CSI classes and the integer search
-sub-bands. The first five were laid out again on commit 666be02, which
-carries these changes. ``cdm_acq`` was not laid out again for lack of time,
-so its rows are still those of commit 15f92ea, before the integer search
-sub-bands. The other five units keep the runs on the RTL of their own
-commits, which differs from 666be02 in assertions and packages only. Every
-unit listed was routed clean.
+count after synthesis. Every unit was laid out on commit ca2945e, which
+carries the flags of doubtful group phase in the outer decoder, the wider
+sum of the tuner AGC, the reading check on at reset and the extent hold of
+the channel estimator. Every unit listed was routed clean.
 
 .. table:: Unit size after layout (make pnr, make pnr-report)
 
    =========  =======  ===============  ============  ===============  =========================================  ================  ===============
    Unit       Commit   Synthesis cells  Routed cells  Cell area (um2)  Macros                                     Macro area (um2)  Core area (um2)
    =========  =======  ===============  ============  ===============  =========================================  ================  ===============
-   cdm_sdm    40f8de0  5,810            49,402        2,373            96 fakeram_512x8, 12 fakeregfile_128x64    20,224            104,889
-   cdm_tps    5100583  7,050            8,917         1,424            none                                       0                 6,543
-   cdm_outer  c67e270  11,416           39,427        2,870            51 fakeregfile_128x64                      14,326            79,487
-   cdm_vit    9952478  19,393           23,421        2,971            4 fakeregfile_128x64                       1,124             19,282
-   cdm_fft    1c38d78  21,706           51,697        4,024            8 fakeram7_2048x39, 16 fakeram7_256x32     32,714            177,705
-   cdm_ctrl   666be02  29,807           38,666        4,779            none                                       0                 20,749
-   cdm_fe     666be02  38,093           44,327        5,851            none                                       0                 27,251
-   cdm_acq    15f92ea  46,147           124,369       10,904           136 fakeregfile_128x64                     38,202            225,892
-   cdm_chest  666be02  49,961           94,717        9,814            11 fakeram7_2048x39, 9 fakeram_256x64      43,577            256,125
-   cdm_trk    666be02  62,989           77,380        10,286           4 fakeregfile_128x64                       1,124             51,966
-   cdm_eqm    666be02  75,722           127,794       13,709           2 fakeram7_2048x39, 54 fakeregfile_128x64  21,942            163,675
+   cdm_sdm    ca2945e  5,814            50,004        2,418            96 fakeram_512x8, 12 fakeregfile_128x64    20,225            104,889
+   cdm_tps    ca2945e  7,093            8,865         1,424            none                                       0                 6,574
+   cdm_outer  ca2945e  11,797           43,658        3,231            51 fakeregfile_128x64                      14,326            79,654
+   cdm_vit    ca2945e  19,666           23,705        3,002            4 fakeregfile_128x64                       1,124             19,425
+   cdm_fft    ca2945e  22,015           52,766        4,150            8 fakeram7_2048x39, 16 fakeram7_256x32     32,714            177,933
+   cdm_ctrl   ca2945e  29,929           38,535        4,772            none                                       0                 20,811
+   cdm_fe     ca2945e  38,081           43,977        5,839            none                                       0                 27,251
+   cdm_acq    ca2945e  50,201           130,968       11,604           136 fakeregfile_128x64                     38,202            228,543
+   cdm_chest  ca2945e  51,310           95,447        9,952            11 fakeram7_2048x39, 9 fakeram_256x64      43,577            257,192
+   cdm_trk    ca2945e  74,605           91,015        12,134           4 fakeregfile_128x64                       1,124             60,302
+   cdm_eqm    ca2945e  77,343           127,312       13,672           2 fakeram7_2048x39, 54 fakeregfile_128x64  21,942            164,528
    =========  =======  ===============  ============  ===============  =========================================  ================  ===============
 
 The standard cells after routing include tap and tie cells and exclude fill
@@ -332,34 +331,31 @@ and the run times are wall times on a machine shared with other jobs.
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
    Unit       WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Layout (s)  Proof (s)
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
-   cdm_sdm    +1,196.2  +74.1    +1,774.1  +15.5    0    0         proved       1,095       85
-   cdm_tps    +1,102.0  +61.5    +2,000.2  +23.6    0    0         proved       309         28
-   cdm_outer  +1,152.6  +67.8    +1,505.5  +28.6    0    0         proved       324         56
-   cdm_vit    +1,675.1  +70.0    +2,088.2  +21.6    0    0         proved       1,002       98
-   cdm_fft    +462.4    +56.4    +1,497.6  +25.5    0    0         proved       732         130
-   cdm_ctrl   +501.4    +63.7    +1,512.2  +26.7    0    0         proved       323         70
-   cdm_fe     +466.2    +62.9    +1,475.3  +27.5    0    0         proved       333         85
-   cdm_acq    +426.0    +32.3    +1,526.7  +18.7    0    0         proved       479         102
-   cdm_chest  +704.1    +39.5    +1,626.3  +15.8    0    0         proved       394         84
-   cdm_trk    +328.2    +40.0    +1,446.9  +6.8     0    0         proved       464         135
-   cdm_eqm    +495.1    +12.3    +1,555.7  +4.2     0    0         not proved   769         1,931
+   cdm_sdm    +1,209.0  +74.7    +1,799.1  +19.1    0    0         proved       130         12
+   cdm_tps    +1,115.2  +52.5    +2,043.7  +26.9    0    0         proved       97          7
+   cdm_outer  +925.1    +74.5    +1,440.4  +33.8    0    0         proved       605         38
+   cdm_vit    +1,570.5  +72.9    +2,023.3  +20.7    0    0         proved       123         12
+   cdm_fft    +497.4    +54.0    +1,536.1  +23.0    0    0         proved       224         29
+   cdm_ctrl   +550.8    +64.8    +1,471.0  +34.9    0    0         proved       289         37
+   cdm_fe     +654.1    +61.0    +1,581.7  +23.3    0    0         proved       311         50
+   cdm_acq    +564.9    +37.6    +1,581.4  +17.5    0    0         proved       605         38
+   cdm_chest  +706.5    +44.2    +1,659.5  +17.8    0    0         proved       330         158
+   cdm_trk    +221.9    +46.9    +1,387.6  +7.4     0    0         proved       307         73
+   cdm_eqm    +509.6    +35.3    +1,588.4  +18.2    0    0         proved       419         67
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
 
-The proof of ``cdm_eqm`` on commit 666be02 ended after 1,931 s with exit 2
-and no answer, because the checker found no relation between the registers of
-the RTL and those of the routed netlist. The earlier run of the same unit was
-proved in 145 s. The unit therefore does not pass ``make pnr``. The cause was
-not found, and a run with the reset named to the checker was not made.
+Every unit therefore passes ``make pnr``: every net routed, no router DRC
+violation, no negative setup or hold slack at either corner and the routed
+netlist proved equal to its RTL. The runs shared the machine with a run of
+the long tier of tests and a CI run, so their times are wall times under
+load.
 
 The unrouted count covers every signal net with two or more pins. The
 equivalence proofs treat the registers as free (not paired one to one) and
-compare the macros at their pins. The run of ``cdm_outer`` came before
-``make pnr`` recorded its commit and equivalence result in files, so those
-files were written afterwards from the run log, which records the commit at
-the start of the run and the checker's exit 0.
+compare the macros at their pins.
 
 ``cdm_eqm`` needed three runs on the RTL before the CSI classes. They are
-listed below with the run on commit 666be02 and the violation counts that
+listed below with the runs on commits 666be02 and ca2945e and the violation counts that
 detailed routing reported after each iteration. The channel is the limit of
 section 4, and the pitch is that of the pin edges.
 
@@ -372,6 +368,7 @@ section 4, and the pitch is that of the pin edges.
    2    40f8de0   32 um    5.4 um   9,801, 5,103, 3,657, 4,336, 3,006                   Stopped by hand
    3    1c38d78   32 um    10.8 um  4,751, 1,184, 280, 68, 22, 0                        Clean
    4    666be02   32 um    10.8 um  9,192, 2,315, 705, 318, 155, 1, 2, 2, 0             Clean
+   5    ca2945e   32 um    10.8 um  8,929, 2,182, 649, 244, 120, 0                      Clean
    ===  ========  =======  =======  ==================================================  ========================
 
 Two earlier runs, on an older RTL (40,765 cells) and with the column estimate
@@ -381,19 +378,14 @@ and parasitic extraction then stopped. The equalizer RTL of runs 1 to 3 is
 that of commit 30dee6f. Run 4 is the layout of the equalizer with the CSI
 classes, on the same settings, and closed without a change to them.
 
-The synthesis step of ``make pnr`` on commit 666be02 reported negative
-slack in ``cdm_trk`` alone, with ideal clocks and its own wire estimate. The
-path runs from the port ``i_sam_det`` through the selection and the 32-bit
-sum into the candidate error of the accumulated tracking errors
-(``u_err.candidate_re_r``) and missed by 101.9 ps, because a unit on its own
-starts its input paths at the SDC's input delay of 0.2 of the period. In the
-full design that port is the register field ``SAM_DET`` of the control
-unit. The routed unit meets the clock, and its worst path at WC (+328.2 ps)
-is again an input path, from ``i_bb_valid`` into the window offset
-(``u_win.ahead_r``). In
-``cdm_fe``, whose half-band path missed by 35.4 ps in the earlier run, no
-path has less than +85.6 ps in synthesis (the channel filter's partial
-products).
+The synthesis step of ``make pnr`` on commit ca2945e reported negative
+slack in ``cdm_acq`` alone, with ideal clocks and its own wire estimate. The
+path runs from the normalization shift of the centroid quotient in
+``cdm_acq_read`` to its remainder and missed by 23.5 ps, the path that the
+full design keeps at +118.9 ps (section 5.1). The routed unit meets the
+clock with +564.9 ps at WC. The lowest routed setup slack of all units is
+that of ``cdm_trk`` (+221.9 ps at WC) and the lowest hold slack that of
+``cdm_trk`` at BC (+7.4 ps).
 
 5.3 Netlist from Unknown State
 ------------------------------
@@ -623,18 +615,11 @@ estimate of the symbols around them, which is why the 8K estimate reads
 ==========
 
 The full design was not laid out whole, because it is far above 40,000 cells.
-The units were laid out one by one instead, as in section 5.2. ``cdm_sdm``,
-``cdm_tps``, ``cdm_outer``, ``cdm_vit`` and ``cdm_fft`` were not laid out
-again on commit 666be02, whose RTL differs from theirs only in assertions and
-packages. ``cdm_acq`` was not laid out on the RTL with the integer search
-sub-bands. ``cdm_tps``, ``cdm_outer`` and ``cdm_acq`` were also not laid out
-again after the change of the macro placement. ``cdm_tps`` has no macros,
-and on floorplans of the RTL of that time the script placed the macros of
-the other two exactly as its earlier form did. No KLayout DRC or LVS was
-run on the GDS, and the fakeram macros have no layout in the platform, so the
-GDS holds them as empty cells. The polarity of the
-register file's write mask is not stated by the PDK (section 3.3), so the
-routed units cannot confirm it either.
+The units were laid out one by one instead, as in section 5.2. No KLayout
+DRC or LVS was run on the GDS, and the fakeram macros have no layout in the
+platform, so the GDS holds them as empty cells. The polarity of the register
+file's write mask is not stated by the PDK (section 3.3), so the routed units
+cannot confirm it either.
 
 ``make netlist-top`` did not finish (section 5.4), so no top-level test has
 passed on the netlist.

@@ -317,19 +317,12 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make pnr                                    Not run on this tree. The last layouts (implementation
-                                               datasheet, section 5.2) are of older commits, and cdm_acq,
-                                               cdm_trk, cdm_outer, cdm_chest, cdm_ctrl, cdm_tps, cdm_sdm and
-                                               cdm_fe changed since. cdm_eqm's equivalence proof ended
-                                               without an answer after 1,931 s on its last layout. make synth
-                                               on this tree gives +118.0 ps worst slack at the slow corner
-                                               with two endpoints within the 200 ps kept for layout (the
-                                               class gain of cdm_eqm_class and the quotient of cdm_acq_read
-                                               at +191.1 ps), and another run of the same RTL before the
-                                               reading check was turned off at reset gave +145.9 ps on the
-                                               quotient, so the figure moves by tens of ps between runs
-                                               (implementation datasheet, section 5.1). No KLayout DRC or LVS
-                                               was run.
+   make pnr                                    Passed on this tree's RTL for every unit (implementation
+                                               datasheet, section 5.2). The full design is laid out only
+                                               unit by unit, so paths between units are timed by make synth
+                                               alone, with ideal clocks (+118.9 ps worst slack, five
+                                               endpoints within the 200 ps kept for layout, implementation
+                                               datasheet, section 5.1). No KLayout DRC or LVS was run.
    Netlist simulation                          make netlist-reset runs two cases, with the 2K QPSK signal on
                                                the AGC target and 6 dB below it. In both every control
                                                output, the tuner word and every register read stay known
