@@ -451,27 +451,19 @@ below.
    Check                                        Target case                      Tuner case
    ===========================================  ===============================  ===============================
    Control outputs and ``o_agc_gain``           Known in every clock             Known in every clock
-                                                (110,866 clocks)                 (110,869 clocks)
+                                                (110,908 clocks)                 (110,911 clocks)
    Outputs at their reset values, idle clocks   No difference                    No difference
-   Register reads after reset (96)              89 at their reset values, no     As in the target case
-                                                wait state, OKAY. The seven
-                                                below answer PSLVERR
+   Register reads after reset                   At their reset values, no wait   As in the target case
+                                                state, OKAY
    Lists, banks, unmapped address               No difference                    No difference
-   Register rounds while active                 349 rounds, every read known.    349 rounds, every read known.
-                                                The seven below answer PSLVERR   The seven below answer PSLVERR
+   Register rounds while active                 342 rounds, every read known     342 rounds, every read known
    Tuner word                                   0 updates, 0x800 throughout      36 updates, 0x800 to 0x859
    ``LOCK_STATE`` at the end                    0x2 (CP_SEARCH)                  0x2 (CP_SEARCH)
-   Errors                                       2,450, all from the seven        2,450, all from the seven
-                                                registers                        registers
-   Run time                                     2,362 s wall, build included     1,415 s wall, build included
+   Errors                                       0                                0
+   Run time                                     501 s wall, build included       358 s wall, build included
    ===========================================  ===============================  ===============================
 
-The seven registers are ``GAIN_HOLD``, ``GAIN_CHANGES``, ``CAR_DET``,
-``SAM_DET``, ``DOPPLER``, ``DOPPLER_CFG`` and ``TIM_ANCHOR``. They are in the
-register map (interface specification, sections 4.1 and 4.3) but not yet in
-the RTL, which answers them as unmapped. Both cases therefore fail, on the RTL
-as on the netlist, until the RTL carries them. Every other check passes, and
-the RTL gives the same tuner words, register rounds and lock state.
+Both cases pass on the netlist of commit ca2945e.
 
 Earlier runs of the bench had no tuner, read the registers only before the
 signal and did not check ``o_agc_gain`` while it ran. Before the OFDM signal

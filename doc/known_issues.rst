@@ -323,21 +323,13 @@ The sign-off steps below have not been run in full.
                                                alone, with ideal clocks (+118.9 ps worst slack, five
                                                endpoints within the 200 ps kept for layout, implementation
                                                datasheet, section 5.1). No KLayout DRC or LVS was run.
-   Netlist simulation                          make netlist-reset runs two cases, with the 2K QPSK signal on
-                                               the AGC target and 6 dB below it. In both every control
-                                               output, the tuner word and every register read stay known
-                                               through about 110,870 clocks, and the lock state is past AGC
-                                               (CP_SEARCH) at the end. In the second case the tuner word
-                                               moves from 0x800 to 0x859 in 36 updates, with the AGC window
-                                               shortened to 256 samples. Both were run before the seven
-                                               new registers were in the RTL and failed only on them; the
-                                               RTL runs of the same benches (reset_unknown,
-                                               reset_unknown_tuner, make test) pass on the merged tree, and
-                                               the netlist runs were not repeated. make netlist-top (top_2k_qpsk on the netlist of make
-                                               synth) did not finish: it was stopped after 5,625 s at 500,000
-                                               clocks, about 90 clocks a second, where the test needs about
-                                               6.85 million clocks (about 21 hours). The netlist bench leaves
-                                               out the monitors that read nets inside the block.
+   Netlist simulation                          make netlist-reset passed both cases on the netlist of this
+                                               tree's RTL (implementation datasheet, section 5.3). make
+                                               netlist-top (top_2k_qpsk on the netlist of make synth) was not
+                                               run on this tree. Its last run was stopped after 5,625 s at
+                                               500,000 clocks, about 90 clocks a second, where the test needs
+                                               about 6.85 million clocks (about 21 hours). The netlist bench
+                                               leaves out the monitors that read nets inside the block.
    Long tier on this tree                      make test-long (JOBS=6, seed 1) ran every one of the 119 long-
                                                tier tests on the RTL and testbench of this tree, 124 runs
                                                with the seeds and random starts, on a machine shared with
