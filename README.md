@@ -197,7 +197,7 @@ reading, and their tests passed again on this tree.
 | Fade of 34 symbols without a flush, loss of signal with restart | fade: relock 28 symbols after the signal returns, no restart; loss of signal: restart by timeout and relock, but 3 packets delivered unflagged and wrong while the outer decoder held its phase through the loss (failing, known data corruption, design review Y9) | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
 | Statistics windows against the re-encoded pairs and reedsolo | channel bit errors and RS counts exact in six windows, in the simulator and in Verilator | exact | `make test`, `make coverage` (top_2k_stats) |
-| Netlist from unknown state through reset, with a 2K OFDM signal on the AGC target and 6 dB below it | every control output, the tuner word and every register read known, lock state past AGC, tuner word 0x800 to 0x859 in the second case; both cases fail on the seven registers not yet in the RTL | known outputs | `make netlist-reset` (outside CI) |
+| Netlist from unknown state through reset, with a 2K OFDM signal on the AGC target and 6 dB below it | every control output, the tuner word and every register read known in both cases, lock state past AGC, tuner word 0x800 to 0x859 in the second case, no error | known outputs | `make netlist-reset` (outside CI) |
 | Tracking loops against an independent model | words within 2 LSB | exact to 2 LSB | `make test` (trk_loops, trk_loops_8k, trk_timing) |
 | Impulse-response read-back against numpy's inverse FFT* | 63.9 dB (2K), 57.9 dB (8K) | 50 dB | `make test` (fft_ir) |
 | Channel estimate centred on the measured extent, 0 dB echo at 0.9 Ng | −66.7 dB | −50 dB | `make test` (chest_extent) |
@@ -215,9 +215,9 @@ reading, and their tests passed again on this tree.
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
 | Mutants | 96 rows on this tree: 76 killed, 18 proved equivalent, 2 waived in a clean-clone `bash .ci/run`, row 61 proved after its proof took the reading check out of both sides (verification plan, section 6); rows 88 to 99 were drawn over the changed logic and committed before they ran, and rows 31, 82 and 83 left the table because their lines are gone | at most 2 waived | `make mutants` |
 | CI in a clean clone with an empty HOME | passed on this tree on eight shared cores in 52.6 minutes (lint 0.2, test 14.6, elab 0.0, mutants 7.4, formal 1.9, coverage 28.5); about 108 minutes on two cores by half the CPU time of each step, not run held to two cores (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.0 ps (the class gain of the equalizer's MER classes), two endpoints within 200 ps (the other the quotient of the centroid reading, +191.1 ps), 391,147 cells, 80,635 registers; a run of the tree before the reading check was turned off at reset gave +145.9 ps on the centroid quotient, so the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
-| Layout of every unit from one configuration and SDC | not run on this tree: cdm_acq, cdm_trk, cdm_outer, cdm_chest, cdm_ctrl, cdm_tps, cdm_sdm and cdm_fe changed since their layouts (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
-| Top-level test on the synthesized netlist | not finished: 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.9 ps (the remainder of the centroid quotient), five endpoints within 200 ps (three on that quotient, two on the estimator's frequency products), 393,875 cells, 81,318 registers; earlier runs gave +118.0 and +145.9 ps, so the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
+| Layout of every unit from one configuration and SDC | all eleven units laid out on this tree's RTL: every net routed, no router DRC violation, worst setup slack +221.9 ps (cdm_trk, WC) and hold +7.4 ps (cdm_trk, BC), every routed netlist proved equal to its RTL (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
+| Top-level test on the synthesized netlist | not run on this tree; its last run did 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
 
 The layout figures of each unit, the commit it was laid out from and the
 netlist runs are in the implementation datasheet, section 5.
