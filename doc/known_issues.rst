@@ -63,11 +63,10 @@ The features below are built only in part.
                                                path switch checks still fail on the points listed in section
                                                1.2: some flagged packets fall later than 12 symbols after the
                                                switch (6 in top_2k_sfn_off, 71 in top_2k_echo_ng_on), and a
-                                               removed symbol still costs packets and, in 8K 64-QAM 7/8, let
-                                               8 packets leave unflagged and wrong
-                                               (known data corruption, section 1.5). The reading of the
-                                               profile period by the correlator's centroid is built (tracking
-                                               datasheet, section 6.7) and off at reset (section 1.5).
+                                               removed symbol still costs packets, though none leaves
+                                               unflagged and wrong. The reading of the profile period by the
+                                               correlator's centroid (tracking datasheet, section 6.7) is on
+                                               at reset (section 1.5).
    MER readout against the true MER            The readouts remove the decision bias of each CSI class and the
                                                estimate noise of the active set (equalizer datasheet,
                                                sections 6.8 and 6.9). Through the 0 dB echo at 0.9·Ng in 2K
