@@ -87,19 +87,18 @@ The features below are built only in part.
 -----------------
 
 The tests below failed in the run of make test-long on this tree, which ran
-every long-tier test (section 1.4). top_2k_acq_echo_461_start and
-top_2k_rayleigh_99_moderate came after that run and failed when run alone
-with make test.
+every long-tier test (section 1.4).
 
 .. table:: Failing tests
 
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_doppler_180                          Moderate class from the set-up. Lock at symbol 83.8 held 233.4
-                                               symbols against 300, 203 of 216 packets flagged against 2 %,
-                                               122,677 of 420,800 decoded bits wrong, with the reading check
-                                               off at reset.
+   top_2k_doppler_180                          Moderate class from the set-up, reading check on at reset.
+                                               Lock at symbol 83.8 falls 9.43 symbols later against 300
+                                               held, with 9 packets of which 6 flagged against 2 %. The run
+                                               with the check off held lock 233.4 symbols and flagged 203 of
+                                               216 packets.
    top_8k_doppler_45                           Moderate class from the set-up. Lock held 150.0 symbols, but
                                                27 of 1,114 packets of the locked period are flagged (2.42 %,
                                                limit 1 % in 16-QAM) and 3,641 decoded bits are wrong where
@@ -117,9 +116,9 @@ with make test.
                                                class (17.95, 16.00 and 70.01 symbols after rises at 321.2,
                                                343.2 and 361.2). 659 packets, 627 flagged, none wrong.
    top_8k_doppler_readout                      Stopped by the run's time-out of 3,600 s on a loaded machine
-                                               after symbol 614.3. DOPPLER read 3327 (45.3 Hz) at symbols
-                                               272.3 and 443.3 and 3671 (50.0 Hz) at 614.3 against 45 Hz,
-                                               within the limit, the firmware moved to the high class, and
+                                               after its reading at symbol 443.3. DOPPLER read 3327 (45.3
+                                               Hz) at symbols 272.3 and 443.3 against 45 Hz, within the
+                                               limit, the firmware moved to the high class, and
                                                o_lock fell inside two holds (2.00 and 67.96 symbols after
                                                rises at 360.1 and 364.1).
    top_2k_echo_ng_on                           No packet missing and o_lock low 4.10 symbols, rising in the
@@ -184,13 +183,6 @@ with make test.
                                                guard span, while o_lock stays high and the 6 codewords lying
                                                wholly in the judged symbols leave correct (design review
                                                Y15).
-   top_2k_acq_echo_461_start                   No lock and no packet within 140 symbols of reset through a
-                                               noiseless 0 dB echo at 460.8 samples, transmission from symbol
-                                               51 and the first ADC sample 1294.25 samples in. LOOP from
-                                               symbol 10.84 and SYNC from 27.85 to the end, with EXTENT.span
-                                               223 from symbol 24.6 (Nu/3 − 460.8 = 221.9, the image of the
-                                               echo on the profile period). The model decodes the same
-                                               capture with 499 packets, none flagged or wrong.
    top_2k_rayleigh_99_moderate                 Lock at symbol 55.1 held 167.0 symbols against 300, o_lock
                                                falling at 222.1 with the three loop locks set. 33 of 619
                                                packets of the locked period are flagged (5.33 %, limit 2 %)
@@ -268,42 +260,34 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   CI within half an hour on 8 cores and 100   Not met on two cores by estimate. bash .ci/run passed in a
-   minutes on 2                                clean clone of this tree with an empty HOME on eight cores
-                                               shared with other work (load 1 to 30), in 52.6 minutes of wall
-                                               time: lint 0.2, test 14.6, elab 0.0, mutants 7.4, formal 1.9
-                                               and coverage 28.5 minutes, the last held up by top_2k_stats
-                                               alone in Verilator for its final 16 minutes. Half the CPU time
-                                               of each step gives 0.1, 41.0, 0.0, 23.3, 1.6 and 42.2 minutes,
-                                               about 108 minutes on two cores, over the 100 minutes of the
-                                               requirement and the 80 aimed for, and under the limit of 120.
-                                               The run was not held to two cores. Against the tree of the
-                                               last two-core measurement (verification plan, section 2.5) it
-                                               adds the reception work's unit tests and mutant rows and the
-                                               two model cases of the Doppler readout, and every new top-
-                                               level test is in the long tier.
+   CI within half an hour on 8 cores and 100   Not measured on two cores. bash .ci/run passed in a clean
+   minutes on 2                                clone of this tree with an empty HOME on eight cores shared
+                                               with the long tier and the layouts, in 51.8 minutes of wall
+                                               time: lint 0.7, test 16.5, elab 0.0, mutants 6.3, formal 1.4
+                                               and coverage 24.7 minutes. The last run held to two cores
+                                               took 96 minutes, and this tree adds only longer unit tests
+                                               (outer_stream, chest_extent, acq_reading, fe_agc, ctrl_regs,
+                                               about half a minute of CPU in all) and three mutant rows, so
+                                               it is expected near 97 minutes, within the 100 required and
+                                               over the 80 aimed for, but this was not measured. Every new
+                                               top-level test is in the long tier.
    Coverage of every test and every cover      Not met. make coverage on the CI list of the merged tree
-   point                                       measured 98.7 % of lines and 97.0 % of branches after the
-                                               waivers and hits 99 of the 406 cover bins. A run of make
+   point                                       measured 98.8 % of lines and 97.1 % of branches after the
+                                               waivers and hits 99 of the 412 cover bins. A run of make
                                                coverage-full over every test needs about 15 hours of CPU. The
                                                last run made, on an earlier tree, was stopped after 50 of its
                                                138 tests (99.0 % of lines, 97.5 % of branches, 146 of 385
                                                bins). The bins still at 0 are not yet listed one by one with
                                                their reasons (coverage document, section 3.2).
-   Mutants                                     The table holds 96 rows. Rows 31, 82 and 83 left it because
-                                               their lines are gone, and rows 88 to 99 were drawn over the
-                                               changed logic and committed before they were run. Of those
-                                               twelve, eleven are killed (row 98 after acq_reading gained a
-                                               check of the gathered delays against the frame of the
-                                               acquisition datasheet, section 5.1) and row 95 is proved
-                                               equivalent. make mutants in a clean-clone run of bash .ci/run
-                                               on this tree killed 76 rows, proved 18 equivalent and waived
-                                               2. Row 61 (the anchor's decision strobe reset to 1) is among
-                                               the equivalent ones, proved with the reading check taken out
-                                               of the anchor and its outputs shared by both sides
-                                               (verification plan, section 6). Rows 27 and 38 are waived, so
-                                               the waiver limit of two is used up (verification plan, section
-                                               6).
+   Mutants                                     The table holds 99 rows. Rows 31, 82 and 83 left it because
+                                               their lines are gone. Rows 100 to 102 were drawn over the
+                                               estimator's extent hold and committed before they were run.
+                                               make mutants in a clean-clone run of bash .ci/run on this
+                                               tree killed 79 rows, proved 18 equivalent and waived 2. Rows
+                                               27 and 38 are waived, so the waiver limit of two is used up
+                                               (verification plan, section 6). No rows were drawn over the
+                                               changed lines of the outer decoder, the tuner AGC or the
+                                               correlator centroid.
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete
@@ -329,24 +313,20 @@ The sign-off steps below have not been run in full.
                                                500,000 clocks, about 90 clocks a second, where the test needs
                                                about 6.85 million clocks (about 21 hours). The netlist bench
                                                leaves out the monitors that read nets inside the block.
-   Long tier on this tree                      make test-long (JOBS=6, seed 1) ran every one of the 119 long-
-                                               tier tests on the RTL and testbench of this tree, 124 runs
-                                               with the seeds and random starts, on a machine shared with
-                                               other work. 97 passed. 18 failed as listed in section 1.2
-                                               before the run, top_8k_doppler_readout among them by the run's
-                                               time-out of 3,600 s after symbol 614.3, and 9 failed that were
-                                               not listed: top_2k_signal_loss, which passed on earlier trees
-                                               and now delivers 3 wrong packets unflagged (design review Y9),
-                                               the six points of the reading sweep that had not run before,
-                                               top_2k_doppler_readout_100, which now spans two averages of
-                                               the readout, and top_8k_rayleigh_10_hold under the fading
-                                               limits that it had not met before. All 27 are in section 1.2
-                                               and in dv/known_failures.txt. The CI tier (test-model 31, 63
-                                               unit tests and 23 top-level tests), make mutants (with row
-                                               61), make formal and make coverage (51 tests, 98.7 % of lines
-                                               and 97.0 % of branches) passed in a clean-clone run of bash
-                                               .ci/run on this tree, and the known failures, the documents
-                                               and the test runner's handling of a time-out changed after it.
+   Long tier on this tree                      make test-long (seed 1) ran every one of the 127 long-tier
+                                               tests on the RTL and testbench of this tree, 133 runs with the
+                                               seeds and random starts, as three runner processes that shared
+                                               the list (6, 2 and 2 jobs, each run once) on a machine shared
+                                               with the CI run and the layouts. 117 passed and 16 failed,
+                                               every one listed in section 1.2 before the run,
+                                               top_8k_doppler_readout among them by the run's time-out of
+                                               3,600 s. top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold,
+                                               top_2k_signal_loss, top_2k_sfn_on, top_8k_sfn_on, nine points
+                                               of the reading sweep and the new loss-of-signal, AGC, reset
+                                               and echo start tests passed. The CI tier, make mutants, make
+                                               formal and make coverage passed in a clean-clone run of bash
+                                               .ci/run on this tree, and only documents and the known
+                                               failures changed after it.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only

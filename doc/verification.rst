@@ -1162,20 +1162,15 @@ below.
    ==============================  ========
    Outcome                         Rows
    ==============================  ========
-   Killed by a test                68
-   Proved equivalent               17
+   Killed by a test                79
+   Proved equivalent               18
    Waived with a reason            2
    Surviving                       0
    ==============================  ========
 
 The waived rows are 27 (an equivalent bank mapping, reason in the table) and
-38. In the clean-clone run of the merged tree ``make mutants`` with 8 jobs
-killed 67 rows, proved 16 equivalent and waived 2, on 8 cores shared with a
-run of the long tier at a load near 27. Row 80 survived and is killed since
-(above). The equivalence job of row 8 ran into the runner's time-out of 1800
-s under that load, which the runner counts as a failure. Run again alone
-with ``scripts/mutants.py run --ids 8`` on the same tree, it was proved
-equivalent within the time-out, and the table above counts that run.
+38. The table above counts the run of ``make mutants`` with 8 jobs in a
+clean-clone run of ``bash .ci/run`` on this tree.
 
 7. Feature Test Results
 =======================

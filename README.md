@@ -82,22 +82,22 @@ readout and the noise variance follow the true MER within 0.3 dB from 40 to
 estimate fill, which brings the 8K implementation MER back to 61.2 dB (61.5 dB
 before the tuner word was confined to the guard) and a static channel to no
 gain change after lock. Acquisition passes through 0 dB echoes from 0.5 to
-0.95 Ng in 2K and in 8K. Lock holds through tuner drift, tuner phase noise of
-2 Hz linewidth and ±100 ppm with the tuner on its own oscillator.
-The tracking errors come from accumulated pilot products, lock settings
-follow a Doppler class chosen by firmware from the block's Doppler readout,
-and the profile read range is anchored on the earliest path. The outer
-decoder keeps its phase through missed sync bytes, so a 0 dB SFN path
+0.95 Ng in 2K and in 8K, with the reading of the profile period by the
+correlator's centroid on from reset. Lock holds through tuner drift, tuner
+phase noise of 2 Hz linewidth and ±100 ppm with the tuner on its own
+oscillator. The tracking errors come from accumulated pilot products, lock
+settings follow a Doppler class chosen by firmware from the block's Doppler
+readout, and the profile read range is anchored on the earliest path. The
+outer decoder keeps its phase through missed sync bytes, so a 0 dB SFN path
 switched on or off, a 20 dB flat fade and two Rayleigh paths at 100 Hz lose
-no packet. Two cases of known data corruption remain: a symbol removed from
-the ADC stream in 8K 64-QAM 7/8 lets 8 packets through unflagged and wrong,
-and so does a loss of signal in 2K for 3 packets. Rayleigh fading at 30 Hz
-in 2K, 10 Hz and 45 Hz in 8K and 180 Hz in 2K still flags more packets than
-allowed, and the Doppler readout reads high when the front end's gain moves.
-The reading check by the correlator's centroid is off at reset, because with
-it on lock fails through static echoes in 8K. The whole long tier ran on
-this tree, with 27 tests failing as listed in `dv/known_failures.txt`.
-Layout was not run on this tree, and synthesis keeps 118.0 ps of the 200 ps
+no packet, and it flags every codeword of a dead or slipped stream, so no
+known case of data corruption remains. With the estimator's extent held
+wide through fades, Rayleigh fading at 30 Hz in 2K and 10 Hz in 8K flags no
+packet. Fading at 99 Hz and 180 Hz in 2K and 45 Hz in 8K still flags more
+packets than allowed, and the Doppler readout reads high when the front
+end's gain moves. The whole long tier ran on this tree, with 16 tests
+failing as listed in `dv/known_failures.txt`. Every unit was laid out on
+this tree's RTL and signed off, and synthesis keeps 118.9 ps of the 200 ps
 aimed for layout.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -136,9 +136,9 @@ top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
 top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
 top_2k_true_mer_qpsk, top_2k_capture, top_2k_fifo_overflow, top_2k_stats and
 top_2k_cover_carrier. Every other top-level test is in the long tier, listed
-with its reason in `dv/long_tests.txt`. The long tier now holds 119 tests, and
-its whole run on this tree took about three hours with six jobs
-on eight cores shared with other work. Every test that expects lock runs on
+with its reason in `dv/long_tests.txt`. The long tier now holds 127 tests, and
+its whole run on this tree took 111 minutes as three runner processes
+sharing the list (6, 2 and 2 jobs) on eight cores shared with other work. Every test that expects lock runs on
 for the invariant's period count plus four symbols after each rise of o_lock
 (testbench datasheet, section 4.8). A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
 passes `make test-long` as well as CI before it lands (verification plan,
@@ -158,13 +158,13 @@ reading, and their tests passed again on this tree.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests on this tree | make test-long ran all 119 long-tier tests (124 runs with seeds and random starts): 97 passed, 18 failed as listed before the run (one by the run's time-out) and 9 more failed, all 27 now in `dv/known_failures.txt` (known issues, sections 1.2 and 1.4); the CI tier (test-model 31, 63 unit tests, 23 top-level tests) passed in a clean-clone `bash .ci/run` of this tree | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests on this tree | make test-long ran all 127 long-tier tests (133 runs with seeds and random starts): 117 passed and 16 failed, every one listed in `dv/known_failures.txt` before the run (top_8k_doppler_readout by the run's time-out); the CI tier (test-model 31, the unit tests and 23 top-level tests, 86 runs) passed in a clean-clone `bash .ci/run` of this tree | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked, gains held after the estimate fill | 79 packets, none wrong, missing or flagged, MER within 0.3 dB of its level before each step, in a copy of this tree with a per-symbol monitor added (24 of 79 flagged before the symbol after a tuner change was decoded) | every packet correct or flagged, MER back within 8 symbols | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.2 to 49.4 symbols in the long tier; top_2k_acq_m84 passes in CI | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
-| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples) and 8K 16-QAM (0.5 to 0.95 Ng) | 2K: 29.2 to 39.7 symbols from 0.5 to 0.95 Ng, 460 samples passes in CI; 8K: 23.5 to 24.4 symbols from 0.5 to 0.95 Ng, lock held in every case (reading check off) | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
+| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples), 8K 16-QAM (0.5 to 0.95 Ng), and noiseless starts that read the echo as a post-echo without the reading check (2K at 460.8 samples, 8K at 0.9 Ng) | 2K: lock and packets correct from 0.5 to 0.95 Ng, 460 samples passes in CI, the start at 460.8 samples gives its first correct packet at symbol 74.8 (none within 140 symbols with the check off); 8K: lock held in every case; all with the reading check on at reset | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than N symbol periods while o_lock is high (20 at the reset settings, interface specification section 8.6) | `make test`, `make test-long` (every top-level test, tb_lock_invariant, tb_lock_invariant_det) |
 | Hold after lock, N + 4 symbol periods after each rise of o_lock (24 at reset) | every CI top-level test that locks held lock through each hold, with the stream at the multiplex's packet rate from its first packet, and so did every long-tier test that passed; the falls inside a hold are those of the failing tests (known issues, section 1.2) | no fall without a cause the test applies, every packet checked | `make test` (the CI top-level tests, run with `TESTS`) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.90 dB (2K) | 45 dB | `make test-long` (top_8k_64qam_echo, top_2k_64qam_echo) |
@@ -185,16 +185,16 @@ reading, and their tests passed again on this tree.
 | Carrier step of 0.035 spacings in 8K guard 1/32 | o_lock falls 11.6 symbol periods after the step, relock without a restart | within 19.1 periods | `make test-long` (top_8k_carrier_step) |
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
-| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 42 of 1,112 packets of the locked period flagged (3.78 %) and 9,500 of 1,815,424 decoded bits wrong, where the model on the same capture and windows flags none and has no bit wrong (failing); 10 Hz: lock held 150.2 symbols, 69 of 2,228 flagged (3.10 %) and 8,882 of 3,636,888 bits wrong where the model has none (failing) | held 300 and 150 symbols, flagged at most 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
+| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 1,223 packets with none flagged; 10 Hz: lock held 150.0 symbols, 2,713 packets with none flagged; no decoded bit wrong in either locked period, as in the model on the same capture | held 300 and 150 symbols, flagged at most 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
 | Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz at every reading for 0 Hz; 66.0 to 71.8 Hz for 45 Hz (failing); 111.9 Hz, then 126.4 Hz for 100 Hz (failing, and o_lock falls in one hold); 169.4 to 205.4 Hz for 180 Hz (failing, o_lock falls in three holds); the front end's gain steps raise the readings, and the floating-point reference with them undone reads within the limit (design review Y11); 8K: 45.3 to 50.0 Hz for 45 Hz, stopped by the run's time-out with o_lock falling in two holds (failing); the static channel reads 0, 0, 6.5 and 0 Hz, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
-| Rayleigh paths at 100 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz: lock held 300 symbols, 604 packets with none flagged and no decoded bit wrong; 180 Hz: lock at symbol 83.8, o_lock fell 233.4 symbols later, 203 of 216 packets flagged (failing); 8K 45 Hz: lock held 150.0 symbols, 27 of 1,114 packets of the locked period flagged (2.42 %) where the model flags none (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45) |
+| Rayleigh paths at 100 Hz, 99 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz (16-QAM 1/2): lock held 300 symbols, 604 packets with none flagged; 99 Hz (64-QAM 2/3, extent level 2/256): o_lock fell 167.0 symbols after first lock and 33 of 619 packets of the locked period were flagged (failing); 180 Hz: o_lock fell 9.4 symbols after first lock at symbol 83.8 (failing); 8K 45 Hz: lock held 150.0 symbols, 27 of 1,348 packets flagged where the model flags none (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_rayleigh_99_moderate, top_2k_doppler_180, top_8k_doppler_45) |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
 | Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | o_lock fell in LOCKED 115.9 symbols after first lock, when the window had moved 116 samples while the first path faded and that path returned 61 samples ahead of the guard span (design review Y10), 264 packets, none flagged (failing) | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
 | 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.09 to 4.10 symbols after a switch-on (2K and 8K), rising within the bound of the interface specification (section 8.4), and not at all after the switch-off, the pre-echo and the weak echo; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6, codewords wholly before the switch, design review Y13) and at Ng (71 in 2K, 142 in 8K, where the model on the same capture flags 126 of 126 and 142 of 185 because the echo nulls every fourth carrier, design review Y12); the switch-on at 0.9 Ng, the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
-| One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | 2K QPSK 1/2: no packet missing, but o_lock fell and 26 packets came in the 40 symbols after the removal against 35 (failing); 8K 64-QAM 7/8: 44 packets missing, none of them carried by the removed symbol, and 8 packets delivered unflagged and wrong (failing, known data corruption); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
+| One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | 2K QPSK 1/2: no packet missing, but o_lock fell and 26 packets came in the 40 symbols after the removal against 35 (failing); 8K 64-QAM 7/8: 36 packets missing, 31 of them carried by the removed symbol, none delivered unflagged and wrong (failing on the packet counts); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
 | First path switched on after lock 250, 461 and 512 samples ahead of another at −6, 0 and +6 dB, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | one anchor move in each, 10.2 to 44.3 symbols after the last window jump against a wait of 66; nine pass, judged from the end of the wait, with the extent within 1 sample of the true spread, every window fitting and o_lock high; 250 samples at +6 dB spans 433 with every window outside the guard span (failing, design review Y15) | move within 2^(n+1) + 2 symbols of the last jump, then extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
-| Fade of 34 symbols without a flush, loss of signal with restart | fade: relock 28 symbols after the signal returns, no restart; loss of signal: restart by timeout and relock, but 3 packets delivered unflagged and wrong while the outer decoder held its phase through the loss (failing, known data corruption, design review Y9) | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss) |
+| Fade of 34 symbols without a flush, loss of signal with restart (2K QPSK 1/2 and 2K 64-QAM 7/8 guard 1/32) | fade: relock 28 symbols after the signal returns, no restart; loss of signal: every packet correct or flagged, none unflagged and wrong, relock after the restart (the 64-QAM case relocks only after the TO_LOOP restart, 248 symbols after the signal returns) | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss, top_2k_signal_loss_64qam) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
 | Statistics windows against the re-encoded pairs and reedsolo | channel bit errors and RS counts exact in six windows, in the simulator and in Verilator | exact | `make test`, `make coverage` (top_2k_stats) |
 | Netlist from unknown state through reset, with a 2K OFDM signal on the AGC target and 6 dB below it | every control output, the tuner word and every register read known in both cases, lock state past AGC, tuner word 0x800 to 0x859 in the second case, no error | known outputs | `make netlist-reset` (outside CI) |
@@ -210,11 +210,11 @@ reading, and their tests passed again on this tree.
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, within 0.07 dB at 20 to 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput* | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo* | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7 % lines (8,921 of 9,037), 97.0 % branches (4,110 of 4,239) after the waivers, 51 tests passed | 90% | `make coverage` |
+| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.8 % lines (9,002 of 9,113), 97.1 % branches (4,160 of 4,286) after the waivers, 51 tests passed | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
-| Mutants | 96 rows on this tree: 76 killed, 18 proved equivalent, 2 waived in a clean-clone `bash .ci/run`, row 61 proved after its proof took the reading check out of both sides (verification plan, section 6); rows 88 to 99 were drawn over the changed logic and committed before they ran, and rows 31, 82 and 83 left the table because their lines are gone | at most 2 waived | `make mutants` |
-| CI in a clean clone with an empty HOME | passed on this tree on eight shared cores in 52.6 minutes (lint 0.2, test 14.6, elab 0.0, mutants 7.4, formal 1.9, coverage 28.5); about 108 minutes on two cores by half the CPU time of each step, not run held to two cores (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
+| Mutants | 99 rows on this tree: 79 killed, 18 proved equivalent, 2 waived in a clean-clone `bash .ci/run`; rows 100 to 102 were drawn over the extent hold and committed before they ran (verification plan, section 6) | at most 2 waived | `make mutants` |
+| CI in a clean clone with an empty HOME | passed on this tree on eight cores shared with the long tier and the layouts in 51.8 minutes (lint 0.7, test 16.5, elab 0.0, mutants 6.3, formal 1.4, coverage 24.7); not run held to two cores, where the last measured run took 96 minutes (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.9 ps (the remainder of the centroid quotient), five endpoints within 200 ps (three on that quotient, two on the estimator's frequency products), 393,875 cells, 81,318 registers; earlier runs gave +118.0 and +145.9 ps, so the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of every unit from one configuration and SDC | all eleven units laid out on this tree's RTL: every net routed, no router DRC violation, worst setup slack +221.9 ps (cdm_trk, WC) and hold +7.4 ps (cdm_trk, BC), every routed netlist proved equal to its RTL (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not run on this tree; its last run did 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
