@@ -420,7 +420,10 @@ answer PSLVERR.
    ===============  =====  ================  ======  =====  ==========================================
    Register         Bits   Field             Access  Reset  Meaning
    ===============  =====  ================  ======  =====  ==========================================
-   FE_STATUS        31     agc_lock          RO      0x0    Tuner AGC locked
+   FE_STATUS        31     agc_lock          RO      0x0    Tuner AGC locked, set after four windows
+                                                            in a row within agc_lock_band and cleared
+                                                            by any window outside it, also while the
+                                                            gains are held
    FE_STATUS        27:16  agc_gain          RO      0x800  Present tuner gain word
    FE_STATUS        11:0   adc_power         RO      0x0    ADC power, 1/16 dB below full scale
    FE_CLIP_COUNT    31:0   count             RO      0x0    Clipped ADC samples
