@@ -70,6 +70,8 @@ The parts are listed below.
                                                          (section 4.5)
    fading_check.py           ``check``                   Lock periods of a Rayleigh test against the model's
                                                          decode at the block's windows (section 4.9)
+   fading_trace.py           ``trace``                   Each unit boundary of a recorded run against the
+                                                         model, symbol by symbol (section 4.9)
 
    cdm_switch_test.svh       ``cdm_window_locator``      Each FFT window placed in the channel's output by its
                                                          content, and its paths against the guard span (in
@@ -746,6 +748,36 @@ of its checked bits lie outside the model's decode. A period whose bit count
 disagrees with the spans, or fewer than eight windows located, also fails
 the check. A test with a record leaves its whole-run flagged-packet limit
 to the check, so that the model's figures are printed when it fails.
+
+``fading_trace.py`` takes the output folder of a recorded run and prints one
+row per windowed symbol, with the columns listed below, so that the first
+boundary at which the block leaves the model can be read off. It runs the
+same model decode as the check and judges nothing.
+
+.. table:: Columns of the fading trace
+
+   ==============  ================================================================
+   Column          Content
+   ==============  ================================================================
+   off             Window start against the end of the symbol's guard, samples
+   steps, Wrms     Tuner word changes inside the symbol and rms of the W stream
+   Wfull, match    W samples at full scale and normalized match to the baseband
+   fft_dB          N stream against a float FFT of the same window
+   R_dB, Rdelay    R stream against the model's cells after one gain and one
+                   delay, and that delay (the frame of the rotator)
+   y=R             Whether the estimator's cells equal the R stream
+   Eerr            Estimate error of the block and of the model against the
+                   channel that their own cells carry, dB
+   paths           The two strongest taps of the block's estimate, of the
+                   channel its cells carry and of the model's estimate, samples
+   MER             CSI-weighted MER of the Q stream and of the model
+   ==============  ================================================================
+
+Each ``cdm_doppler_test`` prints the window shift, ``EXTENT``, the guard fit,
+``TIM_READING`` and the lock state every ``extent_interval`` symbols, and
+once when it reports the loops at a loss of lock. A trace run sets the
+interval with the plusargs ``+profile_interval`` and ``+profile_first``
+where the test leaves it 0.
 
 5. Tests
 ========

@@ -63,8 +63,9 @@ class cdm_doppler_test extends cdm_top_test;
   bit                     clean_after_lock    = 1'b0;
   int unsigned            min_packets         = 12;
 
-  // EXTENT and the lock state printed every extent_interval symbols from
-  // symbol extent_first
+  // Window, extent, reading check and lock state printed every
+  // extent_interval symbols from symbol extent_first, or as the plusargs
+  // +profile_interval and +profile_first ask
   int unsigned            extent_interval     = 0;
   real                    extent_first        = 0.0;
 
@@ -218,12 +219,36 @@ class cdm_doppler_test extends cdm_top_test;
   local task automatic report_loops();
     logic [31:0] loops;
     logic [31:0] chest;
+    logic  [2:0] state;
+    bit          lock;
     env.firmware.read_register(LOOP_STATUS, loops);
     env.firmware.read_register(CHEST_STATUS, chest);
-    $display("%s: car_lock %0d sam_lock %0d tim_lock %0d pilot_phase_ok %0d at symbol %.1f", name,
-             loops[LOOP_STATUS_CAR_LOCK_SHIFT], loops[LOOP_STATUS_SAM_LOCK_SHIFT],
-             loops[LOOP_STATUS_TIM_LOCK_SHIFT], chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT],
-             env.symbols_now());
+    env.firmware.lock_state(state, lock);
+    $display("%s: car_lock %0d sam_lock %0d tim_lock %0d tim_fit %0d pilot_phase_ok %0d, %s, at symbol %.1f",
+             name, loops[LOOP_STATUS_CAR_LOCK_SHIFT], loops[LOOP_STATUS_SAM_LOCK_SHIFT],
+             loops[LOOP_STATUS_TIM_LOCK_SHIFT], loops[LOOP_STATUS_TIM_FIT_SHIFT],
+             chest[CHEST_STATUS_PILOT_PHASE_OK_SHIFT], state_name(state), env.symbols_now());
+    report_profile();
+  endtask
+
+  // Window, extent and reading check as firmware sees them
+  local task automatic report_profile();
+    logic [31:0] loops;
+    logic [31:0] extent;
+    logic [31:0] reading;
+    logic  [2:0] state;
+    bit          lock;
+    env.firmware.read_register(LOOP_STATUS, loops);
+    env.firmware.read_register(EXTENT, extent);
+    env.firmware.read_register(TIM_READING, reading);
+    env.firmware.lock_state(state, lock);
+    $display("%s: symbol %.2f win_shift %0d EXTENT valid %0d span %0d centre %0d, tim_fit %0d tim_lock %0d, TIM_READING valid %0d moves %0d centroid %0d, %s, o_lock %0d",
+             name, env.symbols_now(), loops[LOOP_STATUS_WIN_SHIFT_SHIFT+:13],
+             extent[EXTENT_VALID_SHIFT], extent[EXTENT_SPAN_SHIFT+:13],
+             $signed(extent[EXTENT_CENTRE_SHIFT+:14]), loops[LOOP_STATUS_TIM_FIT_SHIFT],
+             loops[LOOP_STATUS_TIM_LOCK_SHIFT], reading[TIM_READING_VALID_SHIFT],
+             reading[TIM_READING_MOVES_SHIFT+:8], $signed(reading[TIM_READING_CENTROID_SHIFT+:14]),
+             state_name(state), lock);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -454,18 +479,11 @@ class cdm_doppler_test extends cdm_top_test;
   // Profile extent
   // ---------------------------------------------------------------------------
   local task automatic watch_extent();
-    logic [31:0] extent;
-    logic  [2:0] state;
-    bit          lock;
-    real         next = extent_first;
+    real next = extent_first;
     forever begin
       while (env.symbols_now() < next) repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
       next += extent_interval;
-      env.firmware.read_register(EXTENT, extent);
-      env.firmware.lock_state(state, lock);
-      $display("%s: symbol %.1f EXTENT valid %0d span %0d centre %0d, %s, o_lock %0d", name,
-               env.symbols_now(), extent[EXTENT_VALID_SHIFT], extent[EXTENT_SPAN_SHIFT+:13],
-               extent[EXTENT_CENTRE_SHIFT+:14], state_name(state), lock);
+      report_profile();
     end
   endtask
 
@@ -481,6 +499,12 @@ class cdm_doppler_test extends cdm_top_test;
     bit          lock;
     int unsigned flagged_at_lock;
     logic [31:0] extent;
+
+    // A trace run can ask for the profile every few symbols
+    if (extent_interval == 0) begin
+      void'($value$plusargs("profile_interval=%d", extent_interval));
+      void'($value$plusargs("profile_first=%f", extent_first));
+    end
 
     env = new_env();
     env.config_h.mode = mode;
