@@ -699,6 +699,25 @@ and position. Each change of the tuner word that the ADC applies is written
 with the number of samples converted before it. The checker's spans and
 wrong bits, and the ADC samples clipped, follow at the end.
 
+``boundary.txt`` holds one line per beat of each stream of the table below,
+and an F line in every clock of a reset or flush.
+
+.. table:: Lines of the boundary dump
+
+   ===  ==================================  =========================================
+   Tag  Nets                                Fields after the tag
+   ===  ==================================  =========================================
+   W    ``win``                             first, re, im, seq
+   N    ``bin``, carrier pass               first, carrier, re, im, seq
+   R    ``rot``                             first, carrier, re, im, seq
+   E    ``est``                             first, carrier, y re, y im, h re, h im,
+                                            seq, est_valid
+   Q    ``eq``                              first, z re, z im, csi, seq, sym_idx
+   I    ``ir_req``                          first, address, re, im, seq
+   P    ``ir``                              first, tap, re, im, seq
+   X    ``extent``, at each change          valid, centre, span, shift
+   ===  ==================================  =========================================
+
 ``fading_check.py`` locates every whole window of the W stream in the
 model's baseband of the ADC capture (the first by the whole window, the
 others by their first 256 samples within 64 samples of one period after the
@@ -763,8 +782,9 @@ same model decode as the check and judges nothing.
    steps, Wrms     Tuner word changes inside the symbol and rms of the W stream
    Wfull, match    W samples at full scale and normalized match to the baseband
    fft_dB          N stream against a float FFT of the same window
-   R_dB, Rdelay    R stream against the model's cells after one gain and one
-                   delay, and that delay (the frame of the rotator)
+   R_dB, Rdelay,   R stream against the model's cells after one gain and one
+   Rgain           delay, that delay (the frame of the rotator) and that gain
+                   in dB, which the model's level and tuner steps leave out
    y=R             Whether the estimator's cells equal the R stream
    Eerr            Estimate error of the block and of the model against the
                    channel that their own cells carry, dB
@@ -772,6 +792,15 @@ same model decode as the check and judges nothing.
                    channel its cells carry and of the model's estimate, samples
    MER             CSI-weighted MER of the Q stream and of the model
    ==============  ================================================================
+
+With ``--profiles`` the trace prints instead one row per impulse response:
+the estimator's request (the time-interpolated grid of symbol t = s − 3)
+against the model's linear time interpolation after one gain and one delay,
+the peak tap power and its rise over the previous response, and the taps at
+or above ``TIM_CFG.level`` (``--level``, reset 16) of the previous peak,
+which is the rule of the tracking datasheet (section 6.3), and of the
+response's own peak, each as delay in the rotated frame and level against
+the peak. The changes of the extent are listed first.
 
 Each ``cdm_doppler_test`` prints the window shift, ``EXTENT``, the guard fit,
 ``TIM_READING`` and the lock state every ``extent_interval`` symbols, and

@@ -58,6 +58,8 @@ def read_streams(path):
             if tag == "F":
                 current = {key: None for key in SEQ_FIELD}
                 continue
+            if tag not in SEQ_FIELD:
+                continue
             values = [int(x) for x in fields[1:]]
             if values[0]:
                 current[tag] = []

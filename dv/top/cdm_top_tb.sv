@@ -85,7 +85,14 @@ module tb;
       .i_est_desc      (u_bench.dut.est_desc),
       .i_eq_valid      (u_bench.dut.eq_valid),
       .i_eq            (u_bench.dut.eq),
-      .i_eq_desc       (u_bench.dut.eq_desc)
+      .i_eq_desc       (u_bench.dut.eq_desc),
+      .i_ir_req_valid  (u_bench.dut.ir_req_valid),
+      .i_ir_req        (u_bench.dut.ir_req),
+      .i_ir_req_desc   (u_bench.dut.ir_req_desc),
+      .i_ir_valid      (u_bench.dut.ir_valid),
+      .i_ir            (u_bench.dut.ir),
+      .i_ir_desc       (u_bench.dut.ir_desc),
+      .i_extent        (u_bench.dut.extent)
   );
 `endif
 
