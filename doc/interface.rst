@@ -397,7 +397,7 @@ answer PSLVERR.
    TPS_CFG     22:16  frame_num_pos    RW      0x17   First of the two frame-number bits, s1 to s66
    TPS_CFG     11:8   frame_miss       RW      0x2    Frames with no sync word match to lose frame sync, 0 illegal
    TPS_CFG     3:0    frame_confirm    RW      0x2    Frames with a sync word match to gain frame sync, 0 illegal
-   OUTER_SYNC  11:8   sync_other       RW      0x3    Confirmations of another phase that lose sync while it is held, 0 illegal
+   OUTER_SYNC  11:8   sync_other       RW      0x3    Confirmations of another phase that move sync to it while it is held, 0 illegal
    OUTER_SYNC  7:0    sync_hold        RW      0x80   Packets with no sync byte at the kept phase that lose sync, 4 per LSB, 0 illegal
    ==========  =====  ===============  ======  =====  ================================================================================
 
@@ -685,7 +685,7 @@ packets) covers about 26 symbols in 8K 64-QAM rate 7/8 (19.46 packets a
 symbol), twice the transient of about 12 symbols after a path is switched on
 inside the guard, and more symbols in every other mode. ``sync_other`` counts
 confirmations of another phase and sets how quickly a slip of the bit
-stream without a restart mark is found, at most 34 packets at the reset
+stream without a restart mark is found, at most 28 packets at the reset
 values. ``OUTER_CFG.sync_confirm`` reaches the outer decoder as
 ``sync_confirm``.
 

@@ -132,7 +132,7 @@ REGISTERS = [
         ("frame_confirm", 3, 0, "RW", 2, "Frames with a sync word match to gain frame sync, 0 illegal"),
     ]),
     ("OUTER_SYNC", 0x05C, "Outer sync hold", [
-        ("sync_other", 11, 8, "RW", 3, "Confirmations of another phase that lose sync while it is held, 0 illegal"),
+        ("sync_other", 11, 8, "RW", 3, "Confirmations of another phase that move sync to it while it is held, 0 illegal"),
         ("sync_hold", 7, 0, "RW", 0x80, "Packets with no sync byte at the kept phase that lose sync, 4 per LSB, 0 illegal"),
     ]),
     ("TICK_CLOCKS", 0x060, "Timeout tick before FFT windows run", [

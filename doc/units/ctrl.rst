@@ -200,11 +200,16 @@ following details.
 * SYNC waits for the ``delivering`` flag of the outer decoder status, not
   for its ``sync`` flag, and LOCKED returns to SYNC when ``delivering``
   falls. The flag follows ``sync`` down in the same clock, so a loss of outer
-  sync leaves LOCKED as it did before.
+  sync leaves LOCKED as it did before. The outer decoder keeps both flags
+  through a move to another phase (outer decoder datasheet, section 3.3), so
+  LOCKED is kept while it finds the new phase of a stream that slipped.
 * A phase mismatch with frame sync held counts as a loss of the pilot phase.
   A relock flushes neither the estimator's phase decision nor the TPS frame
   position, so a mismatch that lasts holds LOOP until ``TO_LOOP`` restarts
-  acquisition, whose flush clears both.
+  acquisition, whose flush clears both. A relock puts no restart mark on the
+  decoded stream either, so the outer decoder keeps its phase and
+  deinterleaver contents through it and moves to the new phase once the
+  decoded bits are right again.
 * The loop, phase, frame and fit conditions are decoded from the status
   inputs and ``LOCK_CFG`` in the same clock. ``i_loop_lock`` carries
   ``tim_lock``, ``sam_lock`` and ``car_lock`` (bits 2 to 0), ``i_tim_fit``

@@ -50,8 +50,8 @@ backpressure and carries at most one bit every 4 clocks.
                                                    ``near_erase`` next to erased pairs
                                                    (section 5)
    i_sync_confirm       in     4                   Sync bytes needed before lock (section 3)
-   i_sync_other         in     4                   Confirmations of another phase that lose sync
-                                                   (section 3.3)
+   i_sync_other         in     4                   Confirmations of another phase that move sync
+                                                   to it (section 3.3)
    i_sync_hold          in     8                   Packets with no sync byte that lose sync,
                                                    4 per LSB (section 3.3)
    i_ed_seed            in     15                  Descrambler seed, bit i loads stage i + 1
@@ -127,15 +127,14 @@ gains it.
 
 While sync is held, the byte phase, the kept counter and the deinterleaver
 contents are kept, and every packet is passed on, correct or not, until sync
-is lost. At the kept position only the expected byte counts as a sync byte.
+is lost or moved. At the kept position only the expected byte counts as a sync byte.
 The expected byte is 0xB8 at a packet that the confirmed kept counter marks
 as a group start (count 0 after the step) and 0x47 at every other packet.
 While the kept counter is not yet confirmed, either sync value is expected.
 A byte at the kept position that is not the expected byte is a miss. A random
 byte equal to the other sync value is therefore a miss too.
 
-Sync is lost in the cases below, with H = 4 · ``i_sync_hold`` (0 acts as 1)
-and O = ``i_sync_other`` (0 acts as 1).
+Sync is lost in the cases below, with H = 4 · ``i_sync_hold`` (0 acts as 1).
 
 .. table:: Loss of sync
 
@@ -144,8 +143,6 @@ and O = ``i_sync_other`` (0 acts as 1).
    ====================================  ===============================================================
    H misses in a row at the kept         At the sync byte of the H-th miss, which is not passed on.
    position                              An expected byte clears the count of misses
-   O confirmations of another phase      At the next sync byte of the kept position, which is not
-                                         passed on, so the packet in progress completes
    A bit with ``restart``                At once, a partly received codeword is discarded
    Flush or reset                        At once
    ====================================  ===============================================================
@@ -156,8 +153,20 @@ as 1) and a confirmed packet counter, at a position other than the kept one,
 or at the kept position with a count that differs from the kept counter's
 after the step. Every such sync byte while sync is held counts once,
 whatever its position. The count of confirmations and the count of misses
-restart at zero when sync is gained, and confirmations never clear the
-count of misses.
+restart at zero when sync is gained or moved, and confirmations never clear
+the count of misses.
+
+The confirmation that brings the count to O = ``i_sync_other`` (0 acts as 1)
+moves sync to the phase of its sync byte. That position becomes the kept
+position and the packet counter of its entry becomes the kept counter. Sync
+stays held, and the fill count, the deinterleaver contents and the output
+go on, so neither ``sync`` nor ``delivering`` falls and the lock state
+machine stays in LOCKED. At another position the confirming byte is passed
+on as the first byte of a packet, which cuts short the packet in progress at
+the old phase. The deinterleaver output codeword that this shortens is
+discarded by the syndrome stage (section 4). At the kept position the sync
+byte has already been passed on with the old counter, so only the counter is
+replaced.
 
 A bit with ``restart`` drops sync at once, restarts the search with that bit
 at position 0 and discards a partly received codeword. Because the search
@@ -182,50 +191,55 @@ packets of the new phase, each counted at its sync byte.
    Event                                   Packet, at the latest
    ======================================  ===========================================================
    First confirmation of the new phase     k0 = max(g + 8, C − 1)
-   Confirmation O                          k0 + O − 1
-   Sync lost at the kept position          Within the next packet
-   Sync gained at the new phase            k0 + O
-   First codeword passed on                n = g + 8 · ⌈(k0 + O − g) / 8⌉, the first group start
-                                           at or after the gain
-   First byte of codeword n leaves the     At the sync byte of packet n + 11, plus the latency of
+   Confirmation O, sync moved to the new   m = k0 + O − 1
+   phase
+   First codeword whose bytes all arrive   m, the codeword of the sync byte of the move
+   at the new phase
+   First byte of codeword m leaves the     At the sync byte of packet m + 11, plus the latency of
    decoder                                 section 8
    ======================================  ===========================================================
 
-Over every group phase g the first packet of the new phase therefore leaves
-the decoder once packet D has arrived, where
+Over every group phase g the first correct codeword of the new phase is
+therefore codeword n = max(15, C − 1) + O − 1 at the latest, and it leaves
+the decoder once packet D = n + 11 has arrived. At the reset values (C = 3,
+O = 3) n is 17 and D is 28 packets, about 1.4 symbols in 8K 64-QAM rate 7/8
+(19.46 packets a symbol) and about 30 symbols in 2K QPSK rate 1/2 (0.93
+packets a symbol). A stale entry at the new position can only bring the
+confirmation earlier, because a confirmed counter needs 0xB8 bytes exactly
+eight packets apart.
 
-   D = 26 + 8 · ⌈(O + max(0, C − 9)) / 8⌉
+The kept phase passes one packet for every 1632 bits received up to the
+move, and the new phase goes on from the move, so the transmitted packets
+that never leave are those whose bits the slip removed and the one packet
+cut at the move. For a loss of S bits that is at most ⌈S / 1632⌉ + 1
+packets. Codewords that straddle the slip or the move, and those of the new
+phase before codeword m, hold bytes taken at the dead alignment, so RS flags
+them uncorrectable (a random word is decoded as correct with a probability
+below 10^-5). Codewords whose bytes were all received before the slip are
+delivered correct. Packets leave in order and none twice, because every
+packet of the new phase follows every packet of the kept phase in the
+transmitted stream when bits are lost.
 
-At the reset values (C = 3, O = 3) D is 34 packets, about 1.8 symbols in 8K
-64-QAM rate 7/8 (19.46 packets a symbol) and about 37 symbols in 2K QPSK rate
-1/2 (0.93 packets a symbol). A stale entry at the new position can only bring
-the confirmation earlier, because a confirmed counter needs 0xB8 bytes
-exactly eight packets apart.
-
-Between the slip and the loss of sync the kept phase goes on passing packets.
-Their codewords are assembled from bytes of both sides of the slip, so RS
-flags them uncorrectable (a random word is decoded as correct with a
-probability below 10^-5). Codewords whose bytes were all received before the
-slip are delivered correct, and codewords 0 to n − 1 of the new phase never
-leave. Packets leave in order and none twice, because every packet of the new
-phase follows every packet of the kept phase in the transmitted stream when
-bits are lost.
+These figures count from the first packet of the new phase whose bits are
+decoded without error. A whole symbol missing from the ADC stream also moves
+the scattered-pilot phase, so the decoded bits stay wrong until the channel
+estimator has taken the new pilot phase and the lock state machine has
+relocked through LOOP and FILL, and the move follows that relock by the
+packets above. Neither a loss of the pilot phase nor a relock marks the
+stream, because a mark would drop sync and discard the deinterleaver
+contents that the move keeps.
 
 A slip by a whole number of packets that is not a multiple of 8 keeps the
 bit position and moves only the group phase. The entry of the kept position
-is then confirmed again with the new count (section 3.1), and the events of
-the table above fall at the same packets, except that sync is lost at the
-kept position itself and so is gained one packet later, at k0 + O + 1. For
-such a slip the bound is
-
-   D = 26 + 8 · ⌈(O + 1 + max(0, C − 9)) / 8⌉
-
-which is also 34 packets at the reset values. Codewords of the new phase
-that leave before the loss (those below k0 + O − 11) are correct for RS but
-descrambled at the old group phase, so they leave flagged by the rules of
-section 3.6. A loss of fewer than 17 whole symbols never gives such a slip,
-because 1632 is a multiple of 17 and the bit count of one symbol is not, in
-every mode, constellation and rate.
+is then confirmed again with the new count (section 3.1), the events of the
+table above fall at the same packets, and the move is made at the kept
+position. The deinterleaver contents stay aligned, so only the codewords
+that straddle the slip fail. Codewords of the new phase that leave before
+the move are correct for RS but descrambled at the old group phase, so they
+leave flagged by the rules of section 3.6, and those that leave before the
+next expected 0xB8 after the move can leave flagged too. A loss of fewer than 17 whole
+symbols never gives such a slip, because 1632 is a multiple of 17 and the
+bit count of one symbol is not, in every mode, constellation and rate.
 
 3.5 Erased pairs
 ----------------
@@ -258,7 +272,7 @@ the status counters (section 9).
                                          (0xB8 at a group start, 0x47 at any other packet), and every
                                          codeword after it up to, not including, the first codeword
                                          that RS finds correct and that starts a group with 0xB8.
-                                         Gaining sync ends the rule
+                                         Gaining sync ends the rule, a move does not
    Moved group phase                     Every codeword whose first byte leaves the deinterleaver
                                          while the moved-phase state holds
    ====================================  ===============================================================
@@ -267,7 +281,9 @@ The moved-phase state is set once both of the following bytes have arrived
 at the kept position, in either order, while the kept counter is confirmed:
 a 0xB8 where the counter expects 0x47, and a 0x47 where it expects 0xB8 (a
 group start). The expected 0xB8 of a group start clears both, and so do a
-loss and a gain of sync. A slip by whole packets that are not a multiple of
+loss and a gain of sync and a move to another position. A move at the kept
+position leaves them, because its sync byte has already left with the old
+counter (section 3.3). A slip by whole packets that are not a multiple of
 8 brings both within 8 packets of the slip: the first 0xB8 of the new phase
 falls off the kept group start, and the new phase puts 0x47 on the kept
 group start. The first codeword of the new phase, whose sync byte is the
@@ -312,10 +328,17 @@ every codeword leaves, correct or flagged, until sync is lost or a restart
 arrives. A missed sync byte while sync is held changes neither the fill
 count nor the branch of any byte.
 
+A move to another phase (section 3.3) keeps the fill count and the output,
+and its sync byte starts branch 0, so the packet that it cuts short gives
+fewer bytes to its later branches. Every branch is a delay line counted in
+its own bytes, so a codeword whose bytes all arrive after the move leaves
+aligned. The output codeword that the cut shortens is discarded by the
+syndrome stage when the next first byte arrives, and leaves no doubt tag.
+
 The ``delivering`` status is set in the cycle after the first byte of the
 first codeword after lock leaves the descrambler for the packet FIFO, and it
 is cleared with ``sync`` (loss of sync, a restart bit or a flush). It stays
-set while sync is held through misses. The lock state machine enters LOCKED
+set while sync is held through misses and across a move. The lock state machine enters LOCKED
 on it, so a receiver that reports lock is always delivering packets. The time from lock to ``delivering`` is the Forney fill
 of 11 packets, the wait for the next group start (up to 7 packets, and until
 the counter is confirmed) and the decoder latency of section 8. A lock on data bytes that happen to match
@@ -424,7 +447,8 @@ The unit reads the following register fields.
    Field           Bits    Use
    ==============  ======  ===========================================================
    sync_confirm    4       Consecutive sync bytes at one position for lock, 0 acts as 1
-   sync_other      4       Confirmations of another phase that lose sync, 0 acts as 1
+   sync_other      4       Confirmations of another phase that move sync to it, 0 acts
+                           as 1
    sync_hold       8       Misses in a row at the kept position that lose sync, 4 packets
                            per LSB, 0 acts as 1
    ed_seed         15      Descrambler seed, sampled at every group start
@@ -490,9 +514,10 @@ The unit handles the following cases.
    H misses in a row                             Sync lost at a codeword boundary
    Misses next to erased pairs                   Misses as any other, codewords with more than
                                                  8 flagged bytes are flagged
-   Slip of the bit stream with no ``restart``    Sync lost after O confirmations of the new
-                                                 phase and gained on it (section 3.4), codewords
-                                                 of the moved group phase flagged (section 3.6)
+   Slip of the bit stream with no ``restart``    Sync moved after O confirmations of the new
+                                                 phase with the deinterleaver contents kept
+                                                 (section 3.4), codewords of the moved group
+                                                 phase flagged (section 3.6)
    Dead stream while sync is held                Correct codewords with the wrong first byte
                                                  flagged up to the next correct group start
                                                  (section 3.6)
@@ -500,7 +525,8 @@ The unit handles the following cases.
                                                  partial codeword discarded
    Data bytes matching a sync value              With a low ``i_sync_confirm`` lock may be
                                                  declared on data, never confirmed, and lost
-                                                 after H misses or O confirmations elsewhere
+                                                 after H misses or moved after O confirmations
+                                                 elsewhere
    FIFO full at a first byte                     Whole packet dropped and counted
    Flush during output                           Packet on the bus completes, stored packets are
                                                  delivered, a partly written packet is discarded
@@ -511,14 +537,16 @@ The unit handles the following cases.
 
 The RTL carries concurrent assertions for the bit spacing of 4 clocks, the
 AXI4-Stream hold rules, the output queue and packet count bounds, whole-packet
-admission, the FIFO state after a flush, the sync byte on branch 0, lock on a
+admission, the FIFO state after a flush, the sync byte on branch 0 except at
+a move, lock on a
 sync byte, a confirmed packet counter that only advances, output starting at a
 group start, a stage receiving a codeword only when idle, a
 constant error flag within a packet, a 0x47 output sync byte,
 ``delivering`` only with ``sync``, a doubt tag queue that neither overruns
 nor underruns, bounded counts of misses and
-confirmations, no kept sync byte counted as another position, and a kept
-position that moves only while sync is not held.
+confirmations, no kept sync byte counted as another position, a move only
+while sync is held and never with a bit, a gain or a loss, and a kept
+position that moves only while sync is not held or at a move.
 
 13. Verification
 ================
@@ -540,7 +568,7 @@ and in Verilator.
                        the bus, four stored and one partial, flush of a partial packet alone,
                        long flush of a full FIFO, random flushes of 1 to 4 clocks, reset in
                        mid-traffic
-   ``outer_stream``    Full unit on 2,272,497 bits in 19 segments: lock at all 8 group phases
+   ``outer_stream``    Full unit on 2,633,055 bits in 21 segments: lock at all 8 group phases
                        with ``i_sync_confirm`` of 1, 3 and 8 in turn, restarts after gaps that
                        are not multiples of 8 (once 126 packets with sync bytes still in
                        step), 150 packets hunted from a random bit with ``i_sync_confirm`` 1
@@ -556,12 +584,15 @@ and in Verilator.
                        sync bytes (sync lost at the twelfth miss), and one symbol removed
                        with no restart mark, 31,752 bits (8K 64-QAM rate 7/8) at
                        ``i_sync_confirm`` 3 and ``i_sync_other`` 3, and 1,512 bits (2K QPSK
-                       rate 1/2) at 10 and 5, and three whole packets (group phase moved,
-                       bit position kept) at 3 and 3. The model runs the search on every bit
-                       position by the rules of section 3. Every packet is compared with the
-                       model, and after each slip the first packet of the new phase is checked
-                       against the bound of section 3.4. ``delivering`` must never be high
-                       without ``sync`` and must have risen once a packet has left.
+                       rate 1/2) at 10 and 5, and three and five whole packets (group phase
+                       moved, bit position kept) at 3 and 3. The model runs the search on
+                       every bit position by the rules of section 3 and the deinterleaver on
+                       the bytes passed on, so the codewords cut or straddling a move are
+                       compared byte for byte. Every packet is compared with the model, and
+                       after each slip the first correct packet of the new phase and the
+                       transmitted packets that never left are checked against the bounds of
+                       section 3.4. ``delivering`` must never be high without ``sync`` and
+                       must have risen once a packet has left.
    ==================  =========================================================================
 
 The results are listed below. The ``outer_stream`` figures were measured by
@@ -578,17 +609,18 @@ random initial values, which gave the same figures.
                                                              stopped sink, 1 of 1 at a full FIFO
    ``outer_pfifo``     Packets equal to the flush model      347 delivered (seed 1), 61 partial
                                                              packets lost in 728 flush clocks
-   ``outer_stream``    Packets equal to the model            918 received, 0 mismatches,
-                                                             0 unflagged wrong
-   ``outer_stream``    First packet of the new phase after   18 (8K, bound 23), 22 (2K, bound 23),
-                       a slip, counted from packet 0         16 (3 packets, bound 23)
-   ``outer_stream``    Transmitted packets missing around    49 (8K, 19.5 in the symbol),
-                       a slip                                35 (2K, 0.9 in the symbol),
-                                                             30 (3 packets)
+   ``outer_stream``    Packets equal to the model            1,162 received, 235 flagged,
+                                                             0 mismatches, 0 unflagged wrong
+   ``outer_stream``    First correct packet of the new       12 (8K, bound 17), 18 (2K, bound 19),
+                       phase after a slip, counted from      5 (3 packets, bound 17),
+                       packet 0                              10 (5 packets, bound 17)
+   ``outer_stream``    Transmitted packets that never left   20 (8K, bound 21), 1 (2K, bound 2),
+                       around a slip                         3 (3 packets, bound 4),
+                                                             5 (5 packets, bound 6)
    ``outer_stream``    Packets lost at the flush             0, the bus packet and 2 stored
                                                              packets delivered
    ``outer_stream``    Packets lost at the reset             3, the bus packet included
    ``outer_stream``    Counters after the flush              Equal to the model
-   ``outer_stream``    Rises of ``delivering``, clocks with  23, 0
+   ``outer_stream``    Rises of ``delivering``, clocks with  22, 0
                        it high without ``sync``
    ==================  ====================================  ===================================
