@@ -31,6 +31,7 @@ module cdm_outer
   logic               sync_first;
   logic               sync_erase;
   logic               lock_start;
+  logic               move_start;
   logic [GROUP_W-1:0] group;
   logic               group_valid;
   logic               doubt;
@@ -50,6 +51,7 @@ module cdm_outer
       .o_byte_first  (sync_first),
       .o_byte_erase  (sync_erase),
       .o_lock_start  (lock_start),
+      .o_move_start  (move_start),
       .o_group       (group),
       .o_group_valid (group_valid),
       .o_doubt       (doubt),
@@ -76,6 +78,7 @@ module cdm_outer
       .i_byte_first (sync_first),
       .i_byte_erase (sync_erase),
       .i_lock_start (lock_start),
+      .i_move_start (move_start),
       .i_group      (group),
       .i_group_valid(group_valid),
       .o_valid      (forney_valid),

@@ -15,6 +15,7 @@ module cdm_outer_forney
     input  logic               i_byte_first,
     input  logic               i_byte_erase,
     input  logic               i_lock_start,
+    input  logic               i_move_start,
     input  logic [GROUP_W-1:0] i_group,
     input  logic               i_group_valid,
     output logic               o_valid,
@@ -187,10 +188,11 @@ module cdm_outer_forney
     else $error("cdm_outer_forney: branch lengths do not add up to the memory");
   end
 
-  // 204 is a multiple of 12, so every sync byte after the first meets branch 0
+  // 204 is a multiple of 12, so every sync byte after the first meets branch
+  // 0, except where a move to another phase cuts a packet short
   property p_sync_on_branch_zero;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_byte_valid && i_byte_first && !i_lock_start
-        |-> (branch_r == '0);
+        && !i_move_start |-> (branch_r == '0);
   endproperty
   a_sync_on_branch_zero :
   assert property (p_sync_on_branch_zero)

@@ -19,6 +19,7 @@ module cdm_outer_sync
     output logic                       o_byte_first,
     output logic                       o_byte_erase,
     output logic                       o_lock_start,
+    output logic                       o_move_start,
     output logic      [   GROUP_W-1:0] o_group,
     output logic                       o_group_valid,
     output logic                       o_doubt,
@@ -203,6 +204,8 @@ module cdm_outer_sync
   logic [3:0] confirm_limit;
   logic       confirmed_run;
   logic       other_confirm;
+  logic       move_phase;
+  logic       move_byte;
 
   assign confirm_limit = (i_sync_confirm == '0) ? 4'd1 : i_sync_confirm;
   assign confirmed_run = visit_r && visit_sync_r && (entry_new.run >= confirm_limit);
@@ -223,15 +226,23 @@ module cdm_outer_sync
   logic                    byte_done;
   logic                    expect_inverted;
   logic                    hold_lost;
-  logic                    other_lost;
   logic                    byte_valid_nxt;
   logic                    byte_first_nxt;
   logic                    byte_erase_nxt;
   logic                    lock_start_nxt;
+  logic                    move_start_nxt;
   logic [             7:0] byte_nxt;
 
   assign hold_limit  = (i_sync_hold == '0) ? HOLD_W'(1 << HOLD_LSB_W) : {i_sync_hold, HOLD_LSB_W'(0)};
   assign other_limit = (i_sync_other == '0) ? OTHER_W'(1) : i_sync_other;
+
+  // The confirmation that reaches the limit moves sync to its phase at once.
+  // The kept position's own sync byte has already been passed on, so only a
+  // move elsewhere passes the new sync byte and cuts the packet in progress.
+  assign move_phase = other_confirm && locked_r
+      && ((OTHER_W + 1)'(other_r) + 1'b1 >= (OTHER_W + 1)'(other_limit));
+  assign move_byte = move_phase && !visit_kept_r;
+
   assign track = i_bit_valid && !i_bit.restart && locked_r;
 
   always_comb begin
@@ -253,8 +264,7 @@ module cdm_outer_sync
                                       : is_sync;
 
   assign hold_lost = !expected && (miss_r + 1'b1 >= hold_limit);
-  assign other_lost = other_r >= other_limit;
-  assign lose_lock = track && sync_slot && (hold_lost || other_lost);
+  assign lose_lock = track && sync_slot && hold_lost;
 
   always_comb begin
     locked_nxt     = locked_r;
@@ -264,6 +274,7 @@ module cdm_outer_sync
     byte_first_nxt = 1'b0;
     byte_erase_nxt = i_bit.near_erase;
     lock_start_nxt = 1'b0;
+    move_start_nxt = 1'b0;
     byte_nxt       = window_nxt;
 
     if (track) begin
@@ -287,6 +298,19 @@ module cdm_outer_sync
       byte_nxt       = visit_inverted_r ? SYNC_BYTE_INVERTED : SYNC_BYTE;
     end
 
+    // A move keeps sync, the fill and the deinterleaver contents
+    if (move_phase) begin
+      miss_nxt  = '0;
+      group_nxt = entry_new.group;
+    end
+    if (move_byte) begin
+      byte_valid_nxt = 1'b1;
+      byte_first_nxt = 1'b1;
+      byte_erase_nxt = 1'b0;
+      move_start_nxt = 1'b1;
+      byte_nxt       = visit_inverted_r ? SYNC_BYTE_INVERTED : SYNC_BYTE;
+    end
+
     if (lose_lock || (i_bit_valid && i_bit.restart)) begin
       locked_nxt = 1'b0;
     end
@@ -295,7 +319,9 @@ module cdm_outer_sync
   // A 0xB8 that the confirmed counter does not expect and a 0x47 at a group
   // start, with no expected 0xB8 of a group start since either, mean that the
   // group phase has moved under a kept bit position. Codewords leave flagged
-  // while both are seen.
+  // while both are seen. A move at the kept position leaves them set, because
+  // its sync byte has already left with the old counter, and the next
+  // expected 0xB8 clears them.
   logic kept_confirmed;
   logic good_start;
   logic wrong_start;
@@ -309,7 +335,7 @@ module cdm_outer_sync
   assign misplaced      = kept_confirmed && is_inverted && !expected;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || gain_lock || !locked_nxt || good_start) begin
+    if (!i_rst_n || i_flush || gain_lock || move_byte || !locked_nxt || good_start) begin
       seen_misplaced_r   <= 1'b0;
       seen_wrong_start_r <= 1'b0;
     end else begin
@@ -326,7 +352,7 @@ module cdm_outer_sync
 
   // Confirmations of other phases, saturating
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || gain_lock || hunt_restart) begin
+    if (!i_rst_n || i_flush || gain_lock || move_phase || hunt_restart) begin
       other_r <= '0;
     end else if (other_confirm && (other_r != '1)) begin
       other_r <= other_r + 1'b1;
@@ -343,6 +369,7 @@ module cdm_outer_sync
       o_byte_first <= 1'b0;
       o_byte_erase <= 1'b0;
       o_lock_start <= 1'b0;
+      o_move_start <= 1'b0;
       o_byte       <= '0;
     end else begin
       locked_r     <= locked_nxt;
@@ -352,8 +379,9 @@ module cdm_outer_sync
       o_byte_first <= byte_first_nxt;
       o_byte_erase <= byte_erase_nxt;
       o_lock_start <= lock_start_nxt;
+      o_move_start <= move_start_nxt;
       o_byte       <= byte_nxt;
-      if (gain_lock) begin
+      if (gain_lock || move_byte) begin
         packet_bit_r <= PACKET_BIT_W'(7);
       end else if (track) begin
         packet_bit_r <= packet_bit_nxt;
@@ -411,8 +439,8 @@ module cdm_outer_sync
   else $error("cdm_outer_sync: miss count past the largest hold");
 
   property p_other_saturates;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) other_r == '1 && !gain_lock && !hunt_restart
-        |=> other_r == '1;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) other_r == '1 && !gain_lock && !move_phase
+        && !hunt_restart |=> other_r == '1;
   endproperty
   a_other_saturates :
   assert property (p_other_saturates)
@@ -425,7 +453,17 @@ module cdm_outer_sync
   assert property (p_no_confirm_at_kept)
   else $error("cdm_outer_sync: kept position counted as another phase");
 
-  // The kept position keeps its distance to the search position while held
+  // A move never meets a bit, a gain or a loss of sync
+  property p_move_while_held;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) move_phase |-> locked_r && !i_bit_valid
+        && !gain_lock && !lose_lock;
+  endproperty
+  a_move_while_held :
+  assert property (p_move_while_held)
+  else $error("cdm_outer_sync: phase moved outside held sync");
+
+  // The kept position keeps its distance to the search position while held,
+  // except at a move
   logic [PACKET_BIT_W-1:0] kept_offset;
 
   assign kept_offset = (position_r >= packet_bit_r) ? position_r - packet_bit_r
@@ -436,6 +474,8 @@ module cdm_outer_sync
         i_rst_n
     ) && locked_r && $past(
         locked_r
+    ) && !$past(
+        move_byte
     ) |-> kept_offset == $past(
         kept_offset
     );

@@ -90,18 +90,30 @@ def main():
             # The new phase against the bound, on the received packets
             slip = segment["slip"]
             own = received[position:position + len(packets)]
-            after = [int(d[2:10], 16) for f, d in own if not f and int(d[2:10], 16) >= slip["packet_zero"]]
-            before = [int(d[2:10], 16) for f, d in own if not f and int(d[2:10], 16) < slip["packet_zero"]]
+            indices = [int(d[2:10], 16) if not f else None for f, d in own]
+            after = [i for i in indices if i is not None and i >= slip["packet_zero"]]
+            before = [i for i in indices if i is not None and i < slip["packet_zero"]]
             if not after or not before:
                 print(f"segment {number} ({segment['kind']}): no packet before or after the slip")
                 mismatches += 1
             else:
+                # Packets that never left: the span between the last correct
+                # packet before the slip and the first after it, less the
+                # flagged packets delivered in between
+                kind = segment["kind"].replace(" ", "_")
                 first = after[0] - slip["packet_zero"]
-                print(f"METRIC {segment['kind'].replace(' ', '_')}_first_packet {first}")
-                print(f"METRIC {segment['kind'].replace(' ', '_')}_missing {after[0] - before[-1] - 1}")
+                between = indices[indices.index(before[-1]) + 1:indices.index(after[0])]
+                missing = after[0] - before[-1] - 1 - len(between)
+                print(f"METRIC {kind}_first_packet {first}")
+                print(f"METRIC {kind}_flagged_between {len(between)}")
+                print(f"METRIC {kind}_missing {missing}")
                 if first > slip["first_bound"]:
                     print(f"segment {number}: first packet of the new phase is packet {first}, "
                           f"bound {slip['first_bound']}")
+                    mismatches += 1
+                if missing > slip["missing_bound"]:
+                    print(f"segment {number}: {missing} packets never left, "
+                          f"bound {slip['missing_bound']}")
                     mismatches += 1
         for offset, packet in enumerate(packets):
             if position >= len(received):

@@ -251,6 +251,7 @@ def main():
             "kind": segment["kind"],
             "episodes": len(episodes),
             "lost": [episode[2] for episode in episodes],
+            "moves": [episode[3] for episode in episodes],
             "lock": lock,
             "flushed": bool(segment.get("flushed")),
             "reset": bool(segment.get("reset")),
@@ -265,14 +266,18 @@ def main():
             packet_zero = -(-(segment["start"] + cut + count) // ref.PACKET_BITS)
             confirm_limit = max(segment["confirm"], 1)
             other_limit = max(segment["other"], 1)
-            # A slip of whole packets gains sync one packet later
-            whole = 1 if count % ref.PACKET_BITS == 0 else 0
-            first_bound = 15 + 8 * -(-(other_limit + whole + max(0, confirm_limit - 9)) // ref.GROUP)
-            entry["slip"] = {"packet_zero": packet_zero, "first_bound": first_bound}
+            # Sync moves at confirmation O of the new phase, and the codeword
+            # of that sync byte is the first whose bytes all follow the move.
+            # The packet cut at the move may be lost beside those the slip
+            # carried.
+            first_bound = max(15, confirm_limit - 1) + other_limit - 1
+            missing_bound = -(-count // ref.PACKET_BITS) + 1
+            entry["slip"] = {"packet_zero": packet_zero, "first_bound": first_bound,
+                             "missing_bound": missing_bound}
         expected.append(entry)
         print(f"segment {number} ({segment['kind']}): lock at packet {lock}, "
               f"{len(emitted)} packets, {status['uncorrectable']} uncorrectable, "
-              f"lost {entry['lost']}")
+              f"lost {entry['lost']}, moves {entry['moves']}")
 
     assert all(len(e["packets"]) >= ref.GROUP for e in expected)
     phases = {-(-s["start"] // ref.PACKET_BITS) % ref.GROUP for s in segments[:len(plan)]}
@@ -290,7 +295,8 @@ def main():
     assert by_kind["hold lost"]["lost"][0], "the hold did not lose sync"
     assert by_kind["zeros unmarked"]["lost"] == [False], "unmarked zeros lost sync"
     for kind in ("slip 8K", "slip 2K", "slip of 3 packets", "slip of 5 packets"):
-        assert by_kind[kind]["lost"] == [True, False], f"{kind}: {by_kind[kind]['lost']}"
+        assert by_kind[kind]["lost"] == [False], f"{kind}: {by_kind[kind]['lost']}"
+        assert by_kind[kind]["moves"] == [1], f"{kind}: {by_kind[kind]['moves']} moves"
 
     (outdir / "stim.hex").write_text("".join(f"{f:02x}\n" for f in flags))
     (outdir / "stim_count.txt").write_text(f"{len(flags)} {len(config)}\n")

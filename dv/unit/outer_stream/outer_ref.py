@@ -14,6 +14,7 @@ GROUP = 8
 BRANCHES = 12
 BRANCH_DEPTH = 17
 DEINTERLEAVER_PACKETS = (BRANCHES - 1) * BRANCH_DEPTH * BRANCHES // CODEWORD_BYTES  # 11
+FORNEY_DELAY = DEINTERLEAVER_PACKETS * CODEWORD_BYTES
 SYNC = 0x47
 SYNC_INVERTED = 0xB8
 TEI = 0x80
@@ -129,15 +130,18 @@ def group_step(state, inverted):
 
 
 EMPTY_GROUP = (False, False, 0)
+GROUP_SHIFT = GROUP - DEINTERLEAVER_PACKETS % GROUP  # 5
 
 
 def find_locks(bits, confirm, other, hold):
     # Runs the bit-position search and the held sync over one segment that
-    # starts with a restart. Returns one (lock bit, packet states, lost) per
-    # lock: lock bit is the segment offset of the last bit of the locking
-    # sync byte, packet states the counter state after each checked sync byte
-    # (entry 0 is the locking byte) and lost whether sync was lost, in which
-    # case the last checked sync byte is not passed on. The search runs on
+    # starts with a restart. Returns one (lock bit, packets, lost, moves) per
+    # lock. packets lists every packet passed on, as [first bit of its sync
+    # byte, counter state seen with its sync byte, doubt tag, last bit taken,
+    # sync byte passed without its erase flag], the first being the locking
+    # byte. lost tells whether sync was lost, in
+    # which case the sync byte of the loss is not passed on, and moves counts
+    # the moves to another phase (datasheet section 3.3). The search runs on
     # every bit whether sync is held or not.
     length = len(bits)
     values = np.zeros(length, dtype=np.int32)
@@ -153,27 +157,31 @@ def find_locks(bits, confirm, other, hold):
     entries = [(0, EMPTY_GROUP)] * PACKET_BITS
     held = False
     kept_slot = 0
-    states = []
-    doubts = []
+    counter = EMPTY_GROUP
+    packets = []
     lock_bit = 0
     misses = 0
     others = 0
+    moves = 0
+    seen_misplaced = seen_wrong_start = False
     for n in range(length):
         position = n % PACKET_BITS
         held_before = held
         at_kept = held and n == kept_slot
+        if held:
+            packets[-1][3] = n
 
         # Kept position: only the byte the counter expects is a sync byte
         misplaced = False
         if at_kept:
-            state = states[-1]
+            state = counter
             if state[1]:
                 wanted = SYNC_INVERTED if state[2] == GROUP - 1 else SYNC
                 expected = values[n] == wanted
                 misplaced = values[n] == SYNC_INVERTED and not expected
             else:
                 expected = bool(sync[n])
-            states.append(group_step(state, values[n] == SYNC_INVERTED))
+            counter = group_step(state, values[n] == SYNC_INVERTED)
             # Doubtful group phase (datasheet 3.6): both a 0xB8 that the
             # confirmed counter does not expect and a 0x47 at a group start,
             # with no expected 0xB8 of a group start since either
@@ -183,12 +191,14 @@ def find_locks(bits, confirm, other, hold):
                 elif values[n] == SYNC:
                     seen_wrong_start = True
             seen_misplaced = seen_misplaced or misplaced
-            doubts.append(seen_misplaced and seen_wrong_start)
             misses = 0 if expected else misses + 1
-            if misses >= hold_limit or others >= other_limit:
-                episodes.append((lock_bit, states, True, doubts))
+            if misses >= hold_limit:
+                packets[-1][3] = n - 8
+                episodes.append((lock_bit, packets, True, moves))
                 held = False
             else:
+                packets[-1][3] = n - 8
+                packets.append([n - 7, counter, seen_misplaced and seen_wrong_start, n, False])
                 kept_slot += PACKET_BITS
 
         # Search entry of this position
@@ -208,17 +218,59 @@ def find_locks(bits, confirm, other, hold):
             held = True
             lock_bit = n
             kept_slot = n + PACKET_BITS
-            states = [new[1]]
-            doubts = [False]
+            counter = new[1]
+            packets = [[n - 7, counter, False, n, True]]
             seen_misplaced = seen_wrong_start = False
             misses = 0
             others = 0
-        elif run_reached and held_before and new[1][1] and (
-                not at_kept or new[1][2] != states[-1][2]):
+            moves = 0
+        elif run_reached and held_before and new[1][1] and (not at_kept or new[1][2] != counter[2]):
             others = min(others + 1, OTHER_MAX)
+            if held and others >= other_limit:
+                # Move: sync, the fill and the deinterleaver contents are
+                # kept. A move elsewhere passes the new sync byte and cuts
+                # the packet in progress, and clears the doubt, whose sync
+                # byte at the kept position has already left.
+                counter = new[1]
+                misses = 0
+                others = 0
+                moves += 1
+                if not at_kept:
+                    kept_slot = n + PACKET_BITS
+                    seen_misplaced = seen_wrong_start = False
+                    packets.append([n - 7, counter, False, n, True])
     if held:
-        episodes.append((lock_bit, states, False, doubts))
+        episodes.append((lock_bit, packets, False, moves))
     return episodes
+
+
+def deinterleave(bits, near, packets):
+    # Forney deinterleaver over the packets of one lock, branch j delayed by
+    # 17 x (11 - j) of its own bytes. Returns, per packet, its output bytes
+    # and erase flags, or None where the packet is not whole. A byte never
+    # written reads None, so a codeword made from it shows a model fault.
+    lines = [[None] * (BRANCH_DEPTH * (BRANCHES - 1 - j)) for j in range(BRANCHES - 1)]
+    heads = [0] * (BRANCHES - 1)
+    out = []
+    for start, _, _, last, fresh in packets:
+        count = min(CODEWORD_BYTES, max(0, (last - start - 7) // 8 + 1))
+        if start + 8 * count > len(bits):
+            count = (len(bits) - start) // 8
+        data = []
+        for k in range(count):
+            offset = start + 8 * k
+            value = 0
+            for bit in bits[offset:offset + 8]:
+                value = (value << 1) | int(bit)
+            item = (value, bool(near[offset + 7]) and not (fresh and k == 0))
+            branch = k % BRANCHES
+            if branch < BRANCHES - 1:
+                line = lines[branch]
+                item, line[heads[branch]] = line[heads[branch]], item
+                heads[branch] = (heads[branch] + 1) % len(line)
+            data.append(item)
+        out.append((data, count) if count == CODEWORD_BYTES else (None, count))
+    return out
 
 
 # -----------------------------------------------------------------------------
@@ -236,7 +288,9 @@ def segment_output(bits, start, confirm, other, hold, seed, near=None, removed=N
         near = np.zeros(length, dtype=bool)
     emitted = []
     status = {"packets": 0, "bytes": 0, "bits": 0, "uncorrectable": 0}
-    sequence = group_sequence(seed)
+    # The generator runs on from one group start to the next, so after a
+    # move it may pass the length of one group before it is reloaded
+    sequence = dispersal_bytes(seed, 2 * GROUP * PACKET_BYTES)
     first_lock = None
 
     def transmitted(offset):
@@ -244,67 +298,57 @@ def segment_output(bits, start, confirm, other, hold, seed, near=None, removed=N
             return start + offset + removed[1]
         return start + offset
 
-    for lock_bit, states, lost, doubts in find_locks(bits, confirm, other, hold):
-        base = lock_bit - 7
-        aligned = transmitted(base) % PACKET_BITS == 0
+    def index_of(offset):
+        place = transmitted(offset)
+        return place // PACKET_BITS if place % PACKET_BITS == 0 else -1
+
+    for lock_bit, packets, lost, moves in find_locks(bits, confirm, other, hold):
         if first_lock is None:
-            first_lock = transmitted(base) // PACKET_BITS if aligned else -1
+            first_lock = index_of(lock_bit - 7)
+        lines = deinterleave(bits, near, packets)
 
-        def byte_at(index, base=base):
-            offset = base + 8 * index
-            value = 0
-            for bit in bits[offset:offset + 8]:
-                value = (value << 1) | int(bit)
-            return value
-
-        # Packets passed on: a lost packet's sync byte is not passed
-        passed = len(states) - 1 if lost else len(states)
-        whole = 0
-        while whole < passed and base + PACKET_BITS * (whole + 1) <= length:
-            whole += 1
-
-        # Output from the first group start, all of whose bytes arrived after
-        # lock, once the counter is confirmed
-        first_out = None
-        for packet in range(DEINTERLEAVER_PACKETS, passed):
-            _, confirmed, count = states[packet]
-            if confirmed and (count - DEINTERLEAVER_PACKETS) % GROUP == 0:
-                first_out = packet - DEINTERLEAVER_PACKETS
-                break
-        if first_out is None:
-            continue
-
-        # Codewords of doubtful group phase (datasheet 3.6) leave flagged
+        # Output from the first group start whose bytes all arrived after
+        # lock, once the counter is confirmed, then every whole packet
+        fill = 0
+        emitting = False
         doubt = False
-        for codeword in range(first_out, whole - DEINTERLEAVER_PACKETS):
-            received = bytes(
-                byte_at(CODEWORD_BYTES * codeword + k + CODEWORD_BYTES * (k % BRANCHES))
-                for k in range(CODEWORD_BYTES))
-            fail, data, count, flipped = rs_decode(received)
+        generator = 0
+        for number, (_, state, tag, _, _) in enumerate(packets):
+            _, confirmed, count = state
+            phase = (count + GROUP_SHIFT) % GROUP
+            if confirmed and fill == FORNEY_DELAY and phase == 0:
+                emitting = True
+            data, written = lines[number]
+            fill = min(FORNEY_DELAY, fill + written)
+            if not emitting or data is None:
+                continue
+            received = bytes(value for value, _ in data)
+            assert None not in [value for value, _ in data], "codeword of unwritten bytes"
+            fail, decoded, corrected, flipped = rs_decode(received)
             # A codeword with more than T bytes from flagged bits is failed
-            erased = sum(
-                1 for k in range(CODEWORD_BYTES)
-                if near[base + 8 * (CODEWORD_BYTES * codeword + k + CODEWORD_BYTES * (k % BRANCHES)) + 7])
-            if erased > T:
-                fail, data, count, flipped = True, bytes(received[:PACKET_BYTES]), 0, 0
-            phase = (codeword - first_out) % GROUP
+            if sum(1 for _, erase in data if erase) > T:
+                fail, decoded, corrected, flipped = True, bytes(received[:PACKET_BYTES]), 0, 0
             wanted = SYNC_INVERTED if phase == 0 else SYNC
-            mismatch = not fail and data[0] != wanted
-            good_start = not fail and phase == 0 and data[0] == SYNC_INVERTED
+            mismatch = not fail and decoded[0] != wanted
+            good_start = not fail and phase == 0 and decoded[0] == SYNC_INVERTED
             doubt = mismatch or (doubt and not good_start)
-            flagged = bool(fail or doubt or doubts[codeword + DEINTERLEAVER_PACKETS])
-            packet = bytearray(data)
+            flagged = bool(fail or doubt or tag)
+            packet = bytearray(decoded)
             packet[0] = SYNC
+            if phase == 0:
+                generator = -1
             for index in range(1, PACKET_BYTES):
-                packet[index] ^= prbs_for_byte(sequence, phase, index)
+                packet[index] ^= sequence[generator + index]
+            generator += PACKET_BYTES
             if flagged:
                 packet[1] |= TEI
-            index = transmitted(base) // PACKET_BITS + codeword if aligned else -1
+            source = number - DEINTERLEAVER_PACKETS
+            index = index_of(packets[source][0]) if source >= 0 else -1
             emitted.append((index, flagged, bytes(packet)))
             status["packets"] += 1
             if fail:
                 status["uncorrectable"] += 1
             else:
-                status["bytes"] += count
+                status["bytes"] += corrected
                 status["bits"] += flipped
     return emitted, status, first_lock
