@@ -384,12 +384,13 @@ Each finding was checked by recomputing its case.
                    deliver.                                                  datasheet, section 7.2).                                  (o_lock low only while a window does not
                                                                                                                                        fit, and for at most 8 symbols).
    X3    Serious   After a loss of signal a timeout re-phases the window     While no restart is marked, missed sync bytes keep the    outer_stream (unit, bursts, slips of a 2K
-                   with no restart mark and the kept byte phase is dead. A   byte phase, the packet counter and the Forney contents,   and an 8K symbol and of three packets, the
-                   random byte matches 0x47 or 0xB8 twice in 256, so a rule  and only the byte that the counter expects counts at the  hold, a restart). top_2k_symbol_removed,
-                   of clean misses holds the dead phase for about 850        kept phase. The search runs on while sync is held, and    top_8k_symbol_removed, top_2k_flat_fade.
-                   symbols in 8K 64-QAM 7/8, while a short rule drops sync   sync is lost on OUTER_SYNC.sync_other confirmations of
-                   in a long fade that the loops ride through and loses the  another phase, at a restart, or after
-                   packets of the new hunt and fill.                         4·OUTER_SYNC.sync_hold packets with no sync byte (outer
+                   with no restart mark and the kept byte phase is dead. A   byte phase, the packet counter and the Forney contents,   and an 8K symbol and of three and five
+                   random byte matches 0x47 or 0xB8 twice in 256, so a rule  and only the byte that the counter expects counts at the  packets, the hold, a restart).
+                   of clean misses holds the dead phase for about 850        kept phase. The search runs on while sync is held.        top_2k_symbol_removed,
+                   symbols in 8K 64-QAM 7/8, while a short rule drops sync   OUTER_SYNC.sync_other confirmations of another phase      top_8k_symbol_removed, top_2k_flat_fade.
+                   in a long fade that the loops ride through and loses the  move sync to it with the fill and the Forney contents
+                   packets of the new hunt and fill.                         kept, and sync is lost at a restart or after
+                                                                             4·OUTER_SYNC.sync_hold packets with no sync byte (outer
                                                                              decoder datasheet, section 3).
    X4    Serious   A 0 dB echo at Nu/4 switched on while locked gives power  Raw sums are kept, and the decided phase is held through  chest_pilot_phase (unit, switch-on and
                    of 4, 2, 0 and 2 on the four pilot offsets. With two      CHEST_CFG.phase_run disagreeing symbols in a row (4 at    switch-off at all four phases, a steady echo
@@ -441,11 +442,14 @@ came from those runs.
                    the true first path and stays, lock is held 300 symbols,
                    but 230 of 279 packets are flagged. Starts of the read
                    range jump by about 85 samples while locked.
-   Y5    Minor     The outer flywheel after a removed symbol. Codewords      Not changed. The bound of the new phase is stated in the  outer_stream. top_2k_symbol_removed and
-                   that straddle the slip leave flagged, and the codewords   outer decoder datasheet, section 3.4. Keeping the Forney  top_8k_symbol_removed (known failures).
-                   of the new phase before the first group start after the   contents across the re-phasing would remove the loss and
-                   new phase is gained never leave, so an 8K symbol of 19.5  is not built.
-                   packets costs 49 packets in the unit test.
+   Y5    Minor     The outer flywheel after a removed symbol. Codewords      Fixed. The confirmation that reaches                      outer_stream (8K slip 20 packets never left
+                   that straddle the slip leave flagged, and the codewords   OUTER_SYNC.sync_other moves sync to the new phase with    against a bound of 21, was 36, first correct
+                   of the new phase before the first group start after the   the fill, the Forney contents and the output kept (outer  packet 12; 2K slip 1 and 18; failing on the
+                   new phase is gained never leave, so an 8K symbol of 19.5  decoder datasheet, sections 3.3 and 3.4), so only the     earlier RTL). top_2k_symbol_removed (passes:
+                   packets costs 49 packets in the unit test.                packets of the removed bits and the one cut at the move   1 missing of 12 carried, 37 packets against
+                                                                             are lost and delivering never falls. The first correct    35). top_8k_symbol_removed (20 missing of 31
+                                                                             codeword of the new phase is at most packet 17 at the     carried).
+                                                                             reset values (was 23).
    Y6    Critical  top_8k_symbol_removed. One 8K 64-QAM 7/8 symbol is        Fixed. Codewords of doubtful group phase leave flagged    outer_stream (slip of 5 whole packets,
                    removed from the ADC stream while locked, with no         (outer decoder datasheet, section 3.6): once a 0xB8 off   failed with 5 unflagged wrong packets on the
                    restart mark. The outer decoder keeps its packet counter  the kept group start and a 0x47 on it show a moved group  earlier RTL). top_8k_symbol_removed (known
@@ -508,14 +512,15 @@ came from those runs.
                    takes pilots of up to 3 symbols after the switch. The
                    model on a synthetic switch-off flags 7 codewords wholly
                    before the switch.
-   Y14   Serious   top_8k_symbol_removed. After the relock at symbol 79.00   Not fixed. The relock on the pilot phase neither flushed  top_8k_symbol_removed (known failure).
-                   that follows the loss of the pilot phase, o_lock falls    nor marked the stream, so the kept phase outlived it.
-                   again 1.53 symbols later with every loop, the pilot       Whether a loss of the pilot phase must mark the stream
-                   phase and outer sync up, when the outer decoder leaves    is open.
-                   the dead byte phase about 14.6 symbols (some 280
-                   packets) after the slip, where the outer decoder
-                   datasheet (section 3.4) bounds the loss at about 1.4
-                   symbols.
+   Y14   Serious   top_8k_symbol_removed. After the relock at symbol 79.00   Decided. Neither a loss of the pilot phase nor a relock   top_8k_symbol_removed (known failure, on the
+                   that follows the loss of the pilot phase, o_lock falls    marks the stream, because a mark would drop sync and      estimator's relock time).
+                   again 1.53 symbols later with every loop, the pilot       discard the Forney contents that the move of Y5 keeps
+                   phase and outer sync up, when the outer decoder leaves    (outer decoder datasheet, section 3.4, control unit
+                   the dead byte phase about 14.6 symbols (some 280          datasheet, section 6). With the move o_lock no longer
+                   packets) after the slip, where the outer decoder          falls after the relock. The decoded bits stay wrong from
+                   datasheet (section 3.4) bounds the loss at about 1.4      the removal at symbol 66.0 until the relock at 79.0, so
+                   symbols.                                                  197 codewords past the removed symbol's are still not
+                                                                             correct. The bound counts from the first correct bits.
    Y15   Medium    top_2k_reading_250_p6, first path switched on at +6 dB    Not fixed. The candidate choice of the tracking           top_2k_reading_250_p6 (known failure).
                    250 samples ahead of the second, reading check on. The    datasheet (section 6.7) against the centroid is the
                    reading moves once and ends on the wrong reading,         suspect.

@@ -145,24 +145,17 @@ every long-tier test (section 1.4).
                                                off. They are codewords lying wholly in the 5 symbols before
                                                the switch, whose time interpolation takes pilots from after
                                                it (design review Y13).
-   top_2k_symbol_removed                       No packet missing, but the pilot phase is lost 6.63 symbols
-                                               after the removal, o_lock falls 14.07 symbols after it rose
-                                               when the outer decoder takes the new byte phase, and 26
-                                               packets come in the 40 symbols after the removal against 35.
-                                               The packet count after the removal makes no allowance for the
-                                               codewords that the outer decoder datasheet (section 3.4) lets
-                                               go, so a block that meets it cannot deliver 35.
-   top_8k_symbol_removed                       36 packets missing among packets 1245 to 1511, 31 of them
-                                               carried by the removed symbol, 197 codewords after them not
-                                               correct against a limit of 23, 373 packets in the 20 symbols
-                                               after the removal against 387, and o_lock falls 1.53 symbols
-                                               after its relock. No packet leaves unflagged and wrong since
-                                               the flags of doubtful group phase (outer decoder datasheet,
-                                               section 3.6, design review Y6). The dead byte phase is left
-                                               about 14.6 symbols after the slip against about 1.4 in the
-                                               outer decoder datasheet (design review Y14), and the packet
-                                               count after the removal makes no allowance for the codewords
-                                               the datasheet lets go.
+   top_8k_symbol_removed                       197 codewords after those of the removed symbol are not
+                                               correct against a limit of 23. The decoded bits stay wrong
+                                               from the removal at symbol 66.0 until the relock at 79.0
+                                               that follows the loss of the pilot phase at 71.62, and the
+                                               outer decoder datasheet (section 3.4) counts its bound from
+                                               the first correct bits (design review Y14). The outer decoder
+                                               keeps sync through the slip and moves to the new phase, so 20
+                                               packets are missing, all carried by the removed symbol, 389
+                                               packets come in the 20 symbols after the removal against 387,
+                                               o_lock stays high from the relock and none leaves unflagged
+                                               and wrong.
    top_2k_sfn_first_fade                       O_lock falls in LOCKED 115.9 symbols after first lock, when a
                                                profile does not fit the guard span, against 300 required. 264
                                                packets, none flagged. The fit is right, because the window
@@ -555,12 +548,12 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                The hold counts misses in a row, so a random expected byte,
                                                one in 256, restarts it and a dead phase lasts about 1,640
                                                packets on average rather than 4·sync_hold. Confirmations of
-                                               another phase are cleared only when sync is gained. The
-                                               restart marks were checked by reading the RTL, not by a test
-                                               of each cause. After a removed symbol the codewords of the new
-                                               phase before its first group start never leave, so more
-                                               packets are missing than the symbol carried (outer decoder
-                                               datasheet, section 3.4, design review Y5).
+                                               another phase are cleared only when sync is gained or moved.
+                                               The restart marks were checked by reading the RTL, not by a
+                                               test of each cause. After a slip the codewords that straddle
+                                               it or the move to the new phase, and those of the new phase
+                                               before the move, leave flagged (outer decoder datasheet,
+                                               section 3.4).
    Lock state machine                          A lasting phase mismatch holds LOOP for TO_LOOP symbols before
                                                acquisition restarts, as the interface specifies. A relock
                                                that begins in SYNC counts its step afresh, and a state that
