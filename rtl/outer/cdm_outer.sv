@@ -176,8 +176,9 @@ module cdm_outer
   // ---------------------------------------------------------------------------
   // Each codeword is tagged with the doubt of the group phase as its first
   // byte leaves the deinterleaver. The tag joins a queue when the codeword is
-  // complete, so a codeword cut short by a loss of sync leaves no tag, and
-  // codewords leave the decoder stages in order, at most three at a time.
+  // complete, so a codeword cut short by a loss of sync or a move leaves no
+  // tag, and codewords leave the decoder stages in order, at most three at a
+  // time.
   localparam int unsigned TAGS = 4;
 
   logic                      tag_in_r;
