@@ -1157,6 +1157,22 @@ below.
    102  cdm_chest_extent.sv     datapath  Measured reach taken as offset minus width       chest_extent  Killed
    ===  ======================  ========  ===============================================  ============  ==========
 
+Rows 103 and 104 were written by hand over the move of outer sync to
+another phase in ``cdm_outer_sync.sv`` and committed before they were run.
+Each was run alone with ``scripts/mutants.py run --ids`` and killed. They
+are listed below.
+
+.. table:: Mutant rows 103 and 104
+
+   ===  ======================  ========  ===============================================  ============  ==========
+   Row  File                    Kind      Fault                                            Test          Result
+   ===  ======================  ========  ===============================================  ============  ==========
+   103  cdm_outer_sync.sv       control   Sync byte passed again at a move at the kept     outer_stream  Killed
+                                          position
+   104  cdm_outer_sync.sv       control   Moved-phase doubt cleared by a move at the kept  outer_stream  Killed
+                                          position
+   ===  ======================  ========  ===============================================  ============  ==========
+
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
