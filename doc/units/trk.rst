@@ -522,30 +522,37 @@ alone.
    moment  48     Σ w·u, added in two halves
    ======  =====  ===========================================================
 
-A centroid c from the acquisition unit waits for the end of the next
-gathered profile. If at least 2^(n−1) profiles have been gathered
+A centroid c from the acquisition unit waits for the end of the next gathered
+profile. If at least 2^(n−1) profiles have been gathered
 (n = ``i_tim_read_log2``), the candidates are then compared in one pass over
-the bins, one bin a clock, and the gather restarts. The gather also restarts
-when it reaches 2^(n+1) profiles without a centroid, after every rule move of
-section 6.6 other than Keep, and after every move of this check, so that no
-gather mixes two readings. A range start that steps by more than 12 thirds
-between two profiles (the first move or a jump of the window) restarts it
-too and drops a waiting centroid, because the centroid follows the window
-several symbols sooner than the profiles do.
+the bins, one bin a clock and one clock more, and the gather restarts. The
+gather also restarts when it reaches 2^(n+1) profiles without a centroid,
+after every rule move of section 6.6 other than Keep, and after every move of
+this check, so that no gather mixes two readings. A range start that steps by
+more than 12 thirds between two profiles (the first move or a jump of the
+window) restarts it too and drops a waiting centroid, because the centroid
+follows the window several symbols sooner than the profiles do.
 
-A candidate is a bin b ≥ 1 that holds at least 1/32 of the gathered power
-after an empty bin b − 1, with power in some bin before it. The share keeps
-a weak tap that the level lets through now and then from taking the anchor.
-Its reading wraps the bins before b to the end of the range. It fits the guard when the bins from b to the last occupied bin
-before it, counted around the wrap, number at most 3Ng·64/Nu + 2. With B_b
-the total of the bins before b, M the moment and S the total, the mean offset
-of the candidate in thirds is (M + Nu·B_b)/S and that of the anchored reading
-(bin 0) is M/S. The centroid lies at 3c + Nu/2 − ⌊3Ng/2⌋ − a = q·Nu + C
-from the range start, with 0 ≤ C < Nu. The profile places the channel as a
-whole only modulo P, while the centroid places it absolutely, so each
-distance is taken modulo Nu into [−Nu/2, Nu/2) and the count of periods k_b
-that this removes is kept. The distances are compared multiplied by S, so no
-divider is needed:
+A candidate is a bin b ≥ 1 that follows an empty bin b − 1, with power in some
+bin before it, and whose run holds at least 1/32 of the gathered power. The
+run of b is b and the occupied bins that follow it up to the next empty bin.
+The share keeps a weak tap that the level lets through now and then from
+taking the anchor. The share is taken over the run and not over bin b alone,
+because the main lobe of a strong path can leave a weak tap in the bin before
+its peak, and that tap would then bar the path from being a candidate. A
+candidate is compared when its run ends, at the next empty bin or after the
+last bin.
+
+The reading of a candidate wraps the bins before b to the end of the range. It
+fits the guard when the bins from b to the last occupied bin before it,
+counted around the wrap, number at most 3Ng·64/Nu + 2. With B_b the total of
+the bins before b, M the moment and S the total, the mean offset of the
+candidate in thirds is (M + Nu·B_b)/S and that of the anchored reading (bin 0)
+is M/S. The centroid lies at 3c + Nu/2 − ⌊3Ng/2⌋ − a = q·Nu + C from the range
+start, with 0 ≤ C < Nu. The profile places the channel as a whole only modulo
+P, while the centroid places it absolutely, so each distance is taken modulo
+Nu into [−Nu/2, Nu/2) and the count of periods k_b that this removes is kept.
+The distances are compared multiplied by S, so no divider is needed:
 
    D_b = \|(M + Nu·B_b − S·C) mod Nu·S\|.
 
