@@ -334,38 +334,64 @@ module cdm_trk_read
   // ---------------------------------------------------------------------------
   // Candidate pass
   // ---------------------------------------------------------------------------
-  // One bin a clock. Bin 0 gives the anchored reading. A candidate is a bin
-  // that holds power after an empty one, with power before it, whose reading
-  // spans no more than the guard. Its mean offset is (moment + Nu * power
-  // before the bin) / total. The distance to the centroid is compared times
-  // the total and is taken modulo Nu, because the profile places the channel
-  // as a whole only modulo P.
+  // One bin a clock, and one clock more to close a run that reaches the last
+  // bin. Bin 0 gives the anchored reading. A candidate is the first bin of a
+  // run of occupied bins that follows an empty one, with power before it,
+  // whose run holds the share and whose reading spans no more than the guard.
+  // The share is taken over the whole run, because the lobe of a strong path
+  // often leaves a weak tap in the bin before its peak. The candidate is sent
+  // down the pipeline when its run closes. Its mean offset is (moment + Nu *
+  // power before the run) / total. The distance to the centroid is compared
+  // times the total and is taken modulo Nu, because the profile places the
+  // channel as a whole only modulo P.
   logic                   pass_r;
+  logic                   tail_r;
   logic [BIN_INDEX_W-1:0] index_r;
   logic [    TOTAL_W-1:0] before_r;
   logic                   occupied_r;
   logic [BIN_INDEX_W-1:0] last_occupied_r;
   logic                   previous_empty_r;
   logic [  BIN_SUM_W-1:0] bin_now;
+  logic [  BIN_SUM_W-1:0] bin_walk;
   logic [            6:0] candidate_span;
+  logic                   run_start;
+  logic                   run_close;
 
   assign bin_now        = bins_r[index_r];
+  assign bin_walk       = pass_r ? bin_now : '0;
   assign candidate_span = 7'(last_occupied_r) + 7'(BINS) - 7'(index_r);
+  assign run_start      = pass_r && previous_empty_r && occupied_r && (bin_now != '0);
+
+  logic                   run_open_r;
+  logic                   run_fits_r;
+  logic [BIN_INDEX_W-1:0] run_index_r;
+  logic [    TOTAL_W-1:0] run_before_r;
+  logic [    TOTAL_W-1:0] run_power_r;
+
+  assign run_close = run_open_r && (bin_walk == '0);
 
   logic                          cand_valid_r;
   logic                          cand_ok_r;
+  logic                          cand_anchor_r;
+  logic                          cand_last_r;
   logic        [BIN_INDEX_W-1:0] cand_index_r;
   logic        [    TOTAL_W-1:0] cand_before_r;
   logic                          shift_valid_r;
   logic                          shift_ok_r;
+  logic                          shift_anchor_r;
+  logic                          shift_last_r;
   logic        [BIN_INDEX_W-1:0] shift_index_r;
   logic signed [    CROSS_W-1:0] shift_sum_r;
   logic                          diff_valid_r;
   logic                          diff_ok_r;
+  logic                          diff_anchor_r;
+  logic                          diff_last_r;
   logic        [BIN_INDEX_W-1:0] diff_index_r;
   logic signed [    CROSS_W-1:0] diff_r;
   logic                          fold_valid_r;
   logic                          fold_ok_r;
+  logic                          fold_anchor_r;
+  logic                          fold_last_r;
   logic        [BIN_INDEX_W-1:0] fold_index_r;
   logic signed [    CROSS_W-1:0] fold_r;
   logic                          fold_count_r;
@@ -374,10 +400,14 @@ module cdm_trk_read
   logic signed [   PERIOD_W-1:0] best_shift_r;
   logic                          wrap_valid_r;
   logic                          wrap_ok_r;
+  logic                          wrap_anchor_r;
+  logic                          wrap_last_r;
   logic        [BIN_INDEX_W-1:0] wrap_index_r;
   logic signed [    CROSS_W-1:0] wrap_r;
   logic                          dist_valid_r;
   logic                          dist_ok_r;
+  logic                          dist_anchor_r;
+  logic                          dist_last_r;
   logic        [BIN_INDEX_W-1:0] dist_index_r;
   logic        [    CROSS_W-1:0] dist_r;
   logic                          best_found_r;
@@ -392,25 +422,39 @@ module cdm_trk_read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_restart) begin
       pass_r           <= 1'b0;
+      tail_r           <= 1'b0;
       index_r          <= '0;
       before_r         <= '0;
       occupied_r       <= 1'b0;
       last_occupied_r  <= '0;
       previous_empty_r <= 1'b0;
+      run_open_r       <= 1'b0;
+      run_fits_r       <= 1'b0;
+      run_index_r      <= '0;
+      run_before_r     <= '0;
+      run_power_r      <= '0;
       cand_valid_r     <= 1'b0;
       cand_ok_r        <= 1'b0;
+      cand_anchor_r    <= 1'b0;
+      cand_last_r      <= 1'b0;
       cand_index_r     <= '0;
       cand_before_r    <= '0;
       shift_valid_r    <= 1'b0;
       shift_ok_r       <= 1'b0;
+      shift_anchor_r   <= 1'b0;
+      shift_last_r     <= 1'b0;
       shift_index_r    <= '0;
       shift_sum_r      <= '0;
       diff_valid_r     <= 1'b0;
       diff_ok_r        <= 1'b0;
+      diff_anchor_r    <= 1'b0;
+      diff_last_r      <= 1'b0;
       diff_index_r     <= '0;
       diff_r           <= '0;
       fold_valid_r     <= 1'b0;
       fold_ok_r        <= 1'b0;
+      fold_anchor_r    <= 1'b0;
+      fold_last_r      <= 1'b0;
       fold_index_r     <= '0;
       fold_r           <= '0;
       fold_count_r     <= 1'b0;
@@ -419,10 +463,14 @@ module cdm_trk_read
       best_shift_r     <= '0;
       wrap_valid_r     <= 1'b0;
       wrap_ok_r        <= 1'b0;
+      wrap_anchor_r    <= 1'b0;
+      wrap_last_r      <= 1'b0;
       wrap_index_r     <= '0;
       wrap_r           <= '0;
       dist_valid_r     <= 1'b0;
       dist_ok_r        <= 1'b0;
+      dist_anchor_r    <= 1'b0;
+      dist_last_r      <= 1'b0;
       dist_index_r     <= '0;
       dist_r           <= '0;
       best_found_r     <= 1'b0;
@@ -432,12 +480,14 @@ module cdm_trk_read
       pass_end_r       <= 1'b0;
     end else begin
       // Bin walk
+      tail_r <= pass_r && (index_r == BIN_INDEX_W'(BINS - 1));
       if (prep_r[PREP_STEPS-1]) begin
         pass_r           <= 1'b1;
         index_r          <= '0;
         before_r         <= '0;
         occupied_r       <= 1'b0;
         previous_empty_r <= 1'b0;
+        run_open_r       <= 1'b0;
         best_found_r     <= 1'b0;
       end else if (pass_r) begin
         index_r          <= index_r + 1'b1;
@@ -451,31 +501,55 @@ module cdm_trk_read
           pass_r <= 1'b0;
         end
       end
-      cand_valid_r <= pass_r;
-      cand_ok_r <= previous_empty_r && occupied_r &&
-          ((TOTAL_W + SHARE_LOG2)'(bin_now) << SHARE_LOG2 >= (TOTAL_W + SHARE_LOG2)'(total_r)) &&
-          (candidate_span <= guard_bins_r + 1'b1);
-      cand_index_r <= index_r;
-      cand_before_r <= before_r;
+
+      // Runs of occupied bins
+      if (run_start) begin
+        run_open_r   <= 1'b1;
+        run_fits_r   <= candidate_span <= guard_bins_r + 1'b1;
+        run_index_r  <= index_r;
+        run_before_r <= before_r;
+        run_power_r  <= TOTAL_W'(bin_now);
+      end else if (run_close) begin
+        run_open_r <= 1'b0;
+      end else if (run_open_r) begin
+        run_power_r <= run_power_r + TOTAL_W'(bin_walk);
+      end
+
+      // Anchored reading at bin 0, candidates as their runs close
+      cand_valid_r <= (pass_r && index_r == '0) || run_close;
+      cand_anchor_r <= pass_r && index_r == '0;
+      cand_last_r <= tail_r;
+      cand_ok_r <= run_close && run_fits_r &&
+          ((TOTAL_W + SHARE_LOG2)'(run_power_r) << SHARE_LOG2 >= (TOTAL_W + SHARE_LOG2)'(total_r));
+      cand_index_r <= run_close ? run_index_r : '0;
+      cand_before_r <= run_close ? run_before_r : '0;
 
       // Mean offset against the centroid, both times the total
       shift_valid_r <= cand_valid_r;
       shift_ok_r <= cand_ok_r;
+      shift_anchor_r <= cand_anchor_r;
+      shift_last_r <= cand_last_r;
       shift_index_r <= cand_index_r;
       shift_sum_r <= moment_norm_r + (CROSS_W'(before_norm) << useful_log2);
       diff_valid_r <= shift_valid_r;
       diff_ok_r <= shift_ok_r;
+      diff_anchor_r <= shift_anchor_r;
+      diff_last_r <= shift_last_r;
       diff_index_r <= shift_index_r;
       diff_r <= shift_sum_r - centre_cross_r;
 
       // Modulo Nu, from (-Nu, 2Nu) into [-Nu/2, Nu/2)
       fold_valid_r <= diff_valid_r;
       fold_ok_r <= diff_ok_r;
+      fold_anchor_r <= diff_anchor_r;
+      fold_last_r <= diff_last_r;
       fold_index_r <= diff_index_r;
       fold_r <= (diff_r >= half_cross_r) ? diff_r - period_cross_r : diff_r;
       fold_count_r <= diff_r >= half_cross_r;
       wrap_valid_r <= fold_valid_r;
       wrap_ok_r <= fold_ok_r;
+      wrap_anchor_r <= fold_anchor_r;
+      wrap_last_r <= fold_last_r;
       wrap_index_r <= fold_index_r;
       if (fold_r >= half_cross_r) begin
         wrap_r       <= fold_r - period_cross_r;
@@ -487,24 +561,26 @@ module cdm_trk_read
         wrap_r       <= fold_r;
         wrap_count_r <= $signed({2'b00, fold_count_r});
       end
-      dist_valid_r <= wrap_valid_r;
-      dist_ok_r    <= wrap_ok_r;
-      dist_index_r <= wrap_index_r;
-      dist_r       <= wrap_r[CROSS_W-1] ? CROSS_W'(-wrap_r) : CROSS_W'(wrap_r);
-      dist_shift_r <= centre_periods_r - PERIOD_W'(wrap_count_r);
+      dist_valid_r  <= wrap_valid_r;
+      dist_ok_r     <= wrap_ok_r;
+      dist_anchor_r <= wrap_anchor_r;
+      dist_last_r   <= wrap_last_r;
+      dist_index_r  <= wrap_index_r;
+      dist_r        <= wrap_r[CROSS_W-1] ? CROSS_W'(-wrap_r) : CROSS_W'(wrap_r);
+      dist_shift_r  <= centre_periods_r - PERIOD_W'(wrap_count_r);
 
       // Anchored reading and nearest candidate
-      if (dist_valid_r && dist_index_r == '0) begin
+      if (dist_valid_r && dist_anchor_r) begin
         anchored_r <= (dist_shift_r == '0) ? dist_r : '1;
       end
-      if (dist_valid_r && (dist_ok_r || (dist_index_r == '0 && dist_shift_r != '0)) &&
+      if (dist_valid_r && (dist_ok_r || (dist_anchor_r && dist_shift_r != '0)) &&
           (!best_found_r || dist_r < best_r)) begin
         best_found_r <= 1'b1;
         best_index_r <= dist_index_r;
         best_r       <= dist_r;
         best_shift_r <= dist_shift_r;
       end
-      pass_end_r <= dist_valid_r && (dist_index_r == BIN_INDEX_W'(BINS - 1));
+      pass_end_r <= dist_last_r;
     end
   end
 
