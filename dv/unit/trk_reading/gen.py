@@ -44,6 +44,13 @@ CASES.append(two_paths("spread_0.9ng_8k", 1, 160.0, 1843.2, 0))
 CASES.append(dict(name="ahead_0.9ng", mode=0, guard=3,
                   before=[(-315.0, 1.0), (145.8, np.exp(0.67j))],
                   after=[(-315.0, 1.0), (145.8, np.exp(0.67j))], moves=1))
+# As ahead_0.9ng with the first path at +6 dB and its peak just inside a bin.
+# A weak path 4 thirds ahead of it, present on every fourth profile, leaves
+# power below the candidate share in the bin before the peak bin
+CASES.append(dict(name="ahead_lobe_6dB", mode=0, guard=3,
+                  before=[(-944 / 3, 2.0), (-208 / 3, 1.0j)],
+                  after=[(-944 / 3, 2.0), (-208 / 3, 1.0j)], moves=1,
+                  flicker=(-948 / 3, 0.8, 4)))
 # Control: both paths present from the start, so the anchor is right at once
 CASES.append(dict(name="kept_250", mode=0, guard=3,
                   before=[(40.0, 0.5), (290.0, 1.0j)],
@@ -77,6 +84,10 @@ def main():
                 # A centroid closes every period profiles, over the paths then on
                 flag = int(profile % period == 0 and profile >= period)
                 spec.write(f"0 0 0 1 {flag} {centroid(paths) if flag else 0}\n")
+                if "flicker" in case:
+                    delay, gain, every = case["flicker"]
+                    if profile % every == 0:
+                        paths = paths + [(delay, gain)]
                 re, im = taps(mode, paths, rng)
                 spec.write(" ".join(f"{a} {b}" for a, b in zip(re, im)) + "\n")
             delays = sorted(d for d, _ in case["after"])
