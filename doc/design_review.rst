@@ -516,13 +516,18 @@ came from those runs.
                    packets) after the slip, where the outer decoder
                    datasheet (section 3.4) bounds the loss at about 1.4
                    symbols.
-   Y15   Medium    top_2k_reading_250_p6, first path switched on at +6 dB    Not fixed. The candidate choice of the tracking           top_2k_reading_250_p6 (known failure).
-                   250 samples ahead of the second, reading check on. The    datasheet (section 6.7) against the centroid is the
-                   reading moves once and ends on the wrong reading,         suspect.
-                   EXTENT.span 433 for paths 250 apart, with the centroid
-                   at 527 near the 522 that the true reading gives, so 23
-                   of 24 windows hold a path outside the guard span and 12
-                   packets are flagged.
+   Y15   Medium    top_2k_reading_250_p6, first path switched on at +6 dB    Fixed in part. The candidate share was taken from bin b   trk_reading (ahead_lobe_6dB, failed before
+                   250 samples ahead of the second, reading check on. The    alone, and the lobe of the +6 dB path left 216 of 31,206  the fix with the first edge a period away).
+                   reading moves once and ends on the wrong reading,         in the bin before its peak bin, so that path was no       top_2k_reading_250_p6 (known failure).
+                   EXTENT.span 433 for paths 250 apart, with the centroid    candidate and the check moved the anchored reading a
+                   at 527 near the 522 that the true reading gives, so 23    whole period. The share is now taken over the run of
+                   of 24 windows hold a path outside the guard span and 12   occupied bins that starts at b (tracking datasheet,
+                   packets are flagged.                                      section 6.7), and EXTENT.span reads 251 with no window
+                                                                             outside. The codewords stay flagged because the
+                                                                             estimator's extent hold, which is not changed, keeps the
+                                                                             union of the two readings, one profile period wide, on
+                                                                             set 3 for 64 symbols (channel estimator datasheet,
+                                                                             section 4.8).
    Y16   Medium    Reading sweep, testbench. In top_2k_reading_250_m6,       Fixed in the testbench. The test waits for                The reading sweep tests. _250_m6, _250_0,
                    _461_m6, _461_p6, _512_m6, _512_p6 and _250_0 the single  TIM_READING.moves to change within 2^(n+1) + 2 symbols    _461_m6, _461_p6, _512_m6, _512_p6 and
                    anchor move comes 44 to 48 symbols after the switch,      of the last window jump, fails when none comes while a    _three now pass, the move 36.9 to 44.3

@@ -176,13 +176,15 @@ every long-tier test (section 1.4).
                                                model gives 1844 with the gain undone), and o_lock falls 2.00
                                                symbols after a rise at symbol 559.1 in the high class. Design
                                                review Y11.
-   top_2k_reading_250_p6                       With the reading check turned on the anchor move comes 36.94
-                                               symbols after the last window jump, within the wait of 66, but
-                                               from the end of the wait the extent spans 433 samples for
-                                               paths 250 apart and 24 of 24 windows hold a path outside the
-                                               guard span, while o_lock stays high and the 6 codewords lying
-                                               wholly in the judged symbols leave correct (design review
-                                               Y15).
+   top_2k_reading_250_p6                       The anchor move comes 36.94 symbols after the last window
+                                               jump, within the wait of 66, and from the end of the wait
+                                               EXTENT.span reads 251 for paths 250 apart with no window
+                                               holding a path outside the guard span. The 6 codewords lying
+                                               wholly in the judged symbols leave flagged, and 83 of 109
+                                               packets are flagged over the run, because the estimator's
+                                               extent hold keeps the union of the two readings, one profile
+                                               period wide, on set 3 for 64 symbols after the move (design
+                                               review Y15).
    top_2k_rayleigh_99_moderate                 Lock at symbol 55.1 held 167.0 symbols against 300, o_lock
                                                falling at 222.1 with the three loop locks set. 33 of 619
                                                packets of the locked period are flagged (5.33 %, limit 2 %)
@@ -729,12 +731,13 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                profile end after a centroid arrives, so the two gathers line
                                                up only roughly, and tap weights are scaled per profile to the
                                                previous peak, which skews the power shares across a fade. Tap
-                                               bins are 10.7 samples wide in 2K and candidates need 1/32 of
-                                               the gathered power. The sums stay within 32 bits only while
-                                               range positions stay within ±2·Nu/3, and an 8K centroid plus W
-                                               is not clipped. TIM_READING.moves also clears at a timing
-                                               report or integer word. The bit-serial quotient of
-                                               cdm_acq_read holds the worst synthesis path (section 1.4).
+                                               bins are 10.7 samples wide in 2K, and the run of bins that
+                                               starts a candidate needs 1/32 of the gathered power. The sums
+                                               stay within 32 bits only while range positions stay within
+                                               ±2·Nu/3, and an 8K centroid plus W is not clipped.
+                                               TIM_READING.moves also clears at a timing report or integer
+                                               word. The bit-serial quotient of cdm_acq_read holds the worst
+                                               synthesis path (section 1.4).
    Centroid frame                              cdm_acq_read skips the first position of every frame after the
                                                first, because the sample that ends a frame starts the next
                                                one and is taken by neither, where the acquisition datasheet
