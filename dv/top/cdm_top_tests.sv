@@ -174,6 +174,7 @@ package cdm_top_tests_pkg;
   `include "top_8k_acq_echo_1843_start_b/test.svh"
   `include "top_2k_nyquist_then_static/test.svh"
   `include "top_2k_rayleigh_99_moderate/test.svh"
+  `include "top_2k_rayleigh_28_fixed/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -337,6 +338,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_8k_acq_echo_1843_start_b)
     `CDM_TOP_TEST(top_2k_nyquist_then_static)
     `CDM_TOP_TEST(top_2k_rayleigh_99_moderate)
+    `CDM_TOP_TEST(top_2k_rayleigh_28_fixed)
     return null;
   endfunction
 
