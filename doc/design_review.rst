@@ -437,10 +437,16 @@ came from those runs.
                    MER averages 14.3 dB and its estimate error −14.1 dB,
                    while the model on the same windows gives 25 to 27 dB
                    and −21 to −23 dB.
-   Y4    Medium    top_2k_doppler_180 after X1. The reading moves once to    Not traced. Listed in the known issues.                   top_2k_doppler_180 (known failure).
-                   the true first path and stays, lock is held 300 symbols,
-                   but 230 of 279 packets are flagged. Starts of the read
-                   range jump by about 85 samples while locked.
+   Y4    Medium    top_2k_doppler_180 after X1. The reading moves once to    Traced, not fixed. With the check on at reset, o_lock     top_2k_doppler_180 (known failure).
+                   the true first path and stays, lock is held 300 symbols,  rises at symbol 83.8 on the reading that acquisition
+                   but 230 of 279 packets are flagged. Starts of the read    gave. The first centroid (symbol 49.7) is dropped by a
+                   range jump by about 85 samples while locked.              window jump, the gather restarts at the Earlier move of
+                                                                             symbol 57.2, and the first comparison, at symbol 91.2,
+                                                                             moves the anchor to the true reading (span 252). The
+                                                                             window then holds the first path outside its guard span,
+                                                                             so the fit and o_lock fall at symbol 93.2. Lock is not
+                                                                             held back until the reading has been checked once.
+                                                                             Listed in the known issues.
    Y5    Minor     The outer flywheel after a removed symbol. Codewords      Not changed. The bound of the new phase is stated in the  outer_stream. top_2k_symbol_removed and
                    that straddle the slip leave flagged, and the codewords   outer decoder datasheet, section 3.4. Keeping the Forney  top_8k_symbol_removed (known failures).
                    of the new phase before the first group start after the   contents across the re-phasing would remove the loss and

@@ -192,7 +192,7 @@ reading, and their tests passed again on this tree.
 | Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | o_lock fell in LOCKED 115.9 symbols after first lock, when the window had moved 116 samples while the first path faded and that path returned 61 samples ahead of the guard span (design review Y10), 264 packets, none flagged (failing) | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
 | 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.09 to 4.10 symbols after a switch-on (2K and 8K), rising within the bound of the interface specification (section 8.4), and not at all after the switch-off, the pre-echo and the weak echo; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6, codewords wholly before the switch, design review Y13) and at Ng (71 in 2K, 142 in 8K, where the model on the same capture flags 126 of 126 and 142 of 185 because the echo nulls every fourth carrier, design review Y12); the switch-on at 0.9 Ng, the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
 | One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | 2K QPSK 1/2: no packet missing, but o_lock fell and 26 packets came in the 40 symbols after the removal against 35 (failing); 8K 64-QAM 7/8: 36 packets missing, 31 of them carried by the removed symbol, none delivered unflagged and wrong (failing on the packet counts); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
-| First path switched on after lock 250, 461 and 512 samples ahead of another at −6, 0 and +6 dB, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | one anchor move in each, 10.2 to 44.3 symbols after the last window jump against a wait of 66; nine pass, judged from the end of the wait, with the extent within 1 sample of the true spread, every window fitting and o_lock high; 250 samples at +6 dB spans 433 with every window outside the guard span (failing, design review Y15) | move within 2^(n+1) + 2 symbols of the last jump, then extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
+| First path switched on after lock 250, 461 and 512 samples ahead of another at −6, 0 and +6 dB, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | one anchor move in each, 10.2 to 44.3 symbols after the last window jump against a wait of 66; nine pass, judged from the end of the wait, with the extent within 1 sample of the true spread, every window fitting and o_lock high; 250 samples at +6 dB reads 251 with every window fitting, but its 6 judged codewords leave flagged while the estimator holds the union of the two readings (failing, design review Y15) | move within 2^(n+1) + 2 symbols of the last jump, then extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
 | Fade of 34 symbols without a flush, loss of signal with restart (2K QPSK 1/2 and 2K 64-QAM 7/8 guard 1/32) | fade: relock 28 symbols after the signal returns, no restart; loss of signal: every packet correct or flagged, none unflagged and wrong, relock after the restart (the 64-QAM case relocks only after the TO_LOOP restart, 248 symbols after the signal returns) | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss, top_2k_signal_loss_64qam) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
