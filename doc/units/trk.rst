@@ -598,7 +598,8 @@ where kp, ki and kr are the shifts of the active gain set. Each product
 e·2^(8−k) and the output are rounded towards minus infinity, and a shift of
 15 turns its term off. Each loop uses the acquisition gains (``acq_kp``,
 ``acq_ki``, ``acq_kr``) until its own lock detector sets and the tracking
-gains (``trk_kp``, ``trk_ki``, ``trk_kr``) while it is set. R saturates at
+gains (``trk_kp``, ``trk_ki``, ``trk_kr``) while it is set, apart from the
+re-acquisition of section 7.9. R saturates at
 ±(2^30 − 1) and I at ±(2^31 − 1). With kr = 15, R stays 0 and the filter is
 the plain PI filter. The reset values turn the ramp term on for the carrier
 loop only (section 7.4).
@@ -1085,6 +1086,34 @@ stay per symbol, and the loop behaves as sections 7.1 and 7.2 describe.
 The settings that the interface specification gives for each Doppler class
 (section 8.7) were chosen with the loop model, which confirms the wander
 figures of section 7.6.
+
+7.9 Re-acquisition after a reading move
+---------------------------------------
+
+A move of the reading check (section 6.7) means that the windows before it
+were placed on the wrong reading. A path then lay outside the window, so the
+carrier and sampling errors of those windows carried intersymbol
+interference, and a locked loop has followed them on its tracking gains for
+as long as the wrong reading lasted. On a start that acquisition reads on the
+Nu/3 image this is every window from the first move of section 7.1 to the
+check, and the tracking gains would take many tens of symbols to remove the
+offset that the word and R have taken up.
+
+After a move the carrier and sampling loops therefore wait until the guard
+fit of section 7.2 has fallen and risen again, which shows that a profile of
+a window placed on the new reading holds every path. Each loop then clears R
+and takes its next ``lock_count`` updates with the acquisition kp and ki.
+The tracking kr is kept, so R does not take up the wander of a fading
+channel. The lock bit and the detector are left alone, so a held lock stays
+up, and with accumulation on these updates take the per-symbol error while
+the detector keeps the accumulated one. A further move starts the wait again,
+and a move that does not lower the fit leaves the loops alone until the fit
+next falls and rises. Reset, flush, a timing report and an integer word
+cancel the wait. The timing loop is not affected, because the jump of
+section 7.1 already places the window. The test ``trk_loops_reacquire``
+checks the lock bit, integrator and output of the filter against the loop
+model through re-acquisitions given with an error, while an update is under
+way, while locked and while a step clears lock.
 
 8. Front-end words
 ==================
