@@ -248,6 +248,7 @@ module cdm_trk
   logic signed [ERROR_W-1:0] tim_error;
   logic        [  SEQ_W-1:0] profile_seq;
   reading_t                  reading;
+  logic                      read_move;
 
   cdm_trk_profile #(
       .ERROR_W(ERROR_W)
@@ -268,6 +269,7 @@ module cdm_trk
       .i_read_margin(i_tim_read_margin),
       .i_centroid   (i_centroid),
       .o_reading    (reading),
+      .o_read_move  (read_move),
       .o_valid      (profile_valid),
       .o_usable     (profile_usable),
       .o_jump       (profile_jump),
@@ -277,6 +279,33 @@ module cdm_trk
       .o_extent     (o_extent),
       .o_seq        (profile_seq)
   );
+
+  // ---------------------------------------------------------------------------
+  // Re-acquisition after a reading move
+  // ---------------------------------------------------------------------------
+  // The carrier and sampling errors are clean again once a profile of a window
+  // placed on the new reading fits the guard, so the re-acquisition waits for
+  // the guard fit to fall and rise after the move.
+  logic reread_r;
+  logic reread_low_r;
+  logic reacquire;
+
+  assign reacquire = reread_r && reread_low_r && guard_fit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart) begin
+      reread_r     <= 1'b0;
+      reread_low_r <= 1'b0;
+    end else if (read_move) begin
+      reread_r     <= 1'b1;
+      reread_low_r <= 1'b0;
+    end else if (reacquire) begin
+      reread_r     <= 1'b0;
+      reread_low_r <= 1'b0;
+    end else if (reread_r && !guard_fit) begin
+      reread_low_r <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Loop start
@@ -483,6 +512,7 @@ module cdm_trk
       .i_rst_n(i_rst_n),
       .i_clear(restart),
       .i_hold(hold_r),
+      .i_reacquire(reacquire),
       .i_cfg(i_car_cfg),
       .i_det(i_car_det),
       .i_valid(car_update),
@@ -506,6 +536,7 @@ module cdm_trk
       .i_rst_n(i_rst_n),
       .i_clear(restart),
       .i_hold(hold_r),
+      .i_reacquire(reacquire),
       .i_cfg(i_sam_cfg),
       .i_det(i_sam_det),
       .i_valid(sam_update),
@@ -530,6 +561,7 @@ module cdm_trk
       .i_rst_n(i_rst_n),
       .i_clear(restart),
       .i_hold(hold_r),
+      .i_reacquire(1'b0),
       .i_cfg(i_tim_cfg),
       .i_det(TIM_DET),
       .i_valid(tim_update),

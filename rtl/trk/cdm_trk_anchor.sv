@@ -29,6 +29,7 @@ module cdm_trk_anchor
     input  centroid_t                 i_centroid,
     output logic                      o_valid,
     output logic signed [PLACE_W-1:0] o_start,
+    output logic                      o_read_move,
     output reading_t                  o_reading
 );
 
@@ -114,7 +115,8 @@ module cdm_trk_anchor
   logic                      read_move;
   logic signed [PLACE_W-1:0] read_offset;
 
-  assign rule_move = decide_r && anchor_valid_r && (earlier || forget_due || drift);
+  assign rule_move   = decide_r && anchor_valid_r && (earlier || forget_due || drift);
+  assign o_read_move = read_move;
 
   cdm_trk_read #(
       .POS_W  (POS_W),

@@ -14,6 +14,7 @@ module cdm_trk_loop
     input  logic                      i_rst_n,
     input  logic                      i_clear,
     input  logic                      i_hold,
+    input  logic                      i_reacquire,
     input  loop_cfg_t                 i_cfg,
     input  det_cfg_t                  i_det,
     input  logic                      i_valid,
@@ -65,7 +66,10 @@ module cdm_trk_loop
   // ---------------------------------------------------------------------------
   det_state_e                     state_r;
   logic                           track;
+  logic        [LOOP_COUNT_W-1:0] reacquire_r;
+  logic                           track_gains;
   logic                           use_acc;
+  logic                           detect_acc;
   logic signed [     ERROR_W-1:0] error_in;
   logic signed [     ERROR_W-1:0] detect_in;
   logic        [GAIN_SHIFT_W-1:0] kp;
@@ -87,13 +91,31 @@ module cdm_trk_loop
   // The tracking set runs from the hand-over on, through the settling
   // updates, and takes the accumulated error unless acc_log2 is 0.
   assign track = state_r != DET_ACQUIRE;
-  assign use_acc = track && (i_det.acc_log2 != '0);
+  assign track_gains = track && (reacquire_r == '0);
+  assign use_acc = track_gains && (i_det.acc_log2 != '0);
+  assign detect_acc = track && (i_det.acc_log2 != '0);
   assign error_in = use_acc ? i_error_acc : i_error;
-  assign detect_in = use_acc ? i_error_acc : i_detect;
+  assign detect_in = detect_acc ? i_error_acc : i_detect;
 
-  assign kp = track ? i_cfg.trk_kp : i_cfg.acq_kp;
-  assign ki = track ? i_cfg.trk_ki : i_cfg.acq_ki;
+  assign kp = track_gains ? i_cfg.trk_kp : i_cfg.acq_kp;
+  assign ki = track_gains ? i_cfg.trk_ki : i_cfg.acq_ki;
   assign kr = track ? i_cfg.trk_kr : i_cfg.acq_kr;
+
+  // A re-acquisition clears the ramp accumulator and takes lock_count
+  // updates on the acquisition kp and ki, because the word and the ramp have
+  // followed errors of windows placed on a wrong reading, and the tracking
+  // gains would take many tens of symbols to remove them. The ramp gain, lock
+  // bit and detector are left alone, so a held lock stays up and the ramp
+  // does not take up the wander of a fading channel.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      reacquire_r <= '0;
+    end else if (i_reacquire) begin
+      reacquire_r <= i_cfg.lock_count;
+    end else if (i_valid && reacquire_r != '0) begin
+      reacquire_r <= reacquire_r - 1'b1;
+    end
+  end
 
   // The ramp term skips the first RAMP_WAIT updates after a clear or a fall
   // of lock. Their errors come from windows that the loop's output has not
@@ -158,6 +180,9 @@ module cdm_trk_loop
   logic                    sum_valid_r;
   logic signed [  ACC_W:0] sum_r;
   logic                    handover;
+  logic                    ramp_busy;
+  logic                    ramp_clear;
+  logic                    ramp_clear_r;
   logic                    load_go_r;
   logic                    load_r;
   logic signed [  ACC_W:0] load_sum_r;
@@ -170,6 +195,7 @@ module cdm_trk_loop
     if (!i_rst_n || i_clear) begin
       ramp_add_valid_r <= 1'b0;
       ramp_sum_r       <= '0;
+      ramp_clear_r     <= 1'b0;
       ramp_valid_r     <= 1'b0;
       ramp_r           <= '0;
       push_valid_r     <= 1'b0;
@@ -186,6 +212,7 @@ module cdm_trk_loop
       o_out            <= '0;
     end else begin
       ramp_add_valid_r <= term_valid_r;
+      ramp_clear_r     <= (i_reacquire || ramp_clear_r) && ramp_busy;
       ramp_valid_r     <= ramp_add_valid_r;
       push_valid_r     <= ramp_valid_r;
       add_valid_r      <= push_valid_r;
@@ -202,7 +229,7 @@ module cdm_trk_loop
       // set without a ramp term would keep that rate for good.
       if (ramp_add_valid_r) begin
         ramp_r <= ramp_clamp(ramp_sum_r);
-      end else if (load_go_r) begin
+      end else if (load_go_r || ramp_clear) begin
         ramp_r <= '0;
       end
       if (ramp_valid_r) begin
@@ -226,8 +253,12 @@ module cdm_trk_loop
     end
   end
 
+  // A clear waits for an update whose ramp sum is already under way
+  assign ramp_busy  = i_valid || term_valid_r || ramp_add_valid_r;
+  assign ramp_clear = (i_reacquire || ramp_clear_r) && !ramp_busy;
+
   // The sum is at most 2^23 output LSB, so a 24-bit output never wraps.
-  assign out_wide = clamp(sum_r) >>> FRAC_W;
+  assign out_wide   = clamp(sum_r) >>> FRAC_W;
 
   // ---------------------------------------------------------------------------
   // Hand-over
@@ -381,6 +412,15 @@ module cdm_trk_loop
   a_load_in_integrator_stage :
   assert property (p_load_in_integrator_stage)
   else $error("cdm_trk_loop: hand-over load missed the integrator stage");
+
+  property p_reacquire_counts_updates;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) !i_reacquire && !i_valid |=> $stable(
+        reacquire_r
+    );
+  endproperty
+  a_reacquire_counts_updates :
+  assert property (p_reacquire_counts_updates)
+  else $error("cdm_trk_loop: acquisition gains after a reading move changed without an update");
 
   property p_handover_settles;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear || i_hold) handover |=> state_r == DET_SETTLE;

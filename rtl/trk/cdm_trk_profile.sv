@@ -25,6 +25,7 @@ module cdm_trk_profile
     input  logic        [        7:0] i_read_margin,
     input  centroid_t                 i_centroid,
     output reading_t                  o_reading,
+    output logic                      o_read_move,
     output logic                      o_valid,
     output logic                      o_usable,
     output logic                      o_jump,
@@ -591,6 +592,7 @@ module cdm_trk_profile
       .i_centroid   (i_centroid),
       .o_valid      (anchor_valid),
       .o_start      (range_start),
+      .o_read_move  (o_read_move),
       .o_reading    (o_reading)
   );
 

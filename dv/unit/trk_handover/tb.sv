@@ -37,6 +37,7 @@ module tb;
       .i_rst_n(rst_n),
       .i_clear(1'b0),
       .i_hold(hold),
+      .i_reacquire(1'b0),
       .i_cfg(cfg),
       .i_det(det),
       .i_valid(valid),

@@ -34,6 +34,7 @@ module tb;
       .i_rst_n(rst_n),
       .i_clear(1'b0),
       .i_hold(hold),
+      .i_reacquire(1'b0),
       .i_cfg(cfg),
       .i_det('{acc_log2: 4'd0, window_log2: 4'd2}),
       .i_valid(valid),

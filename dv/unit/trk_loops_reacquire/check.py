@@ -1,0 +1,39 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check.py : re-acquisition against the loop model
+# =============================================================================
+import os
+import sys
+
+import numpy as np
+
+
+def main():
+    outdir = sys.argv[1]
+    model = np.loadtxt(os.path.join(outdir, "model.txt"), dtype=np.int64, ndmin=2)
+    result = np.loadtxt(os.path.join(outdir, "result.txt"), dtype=np.int64, ndmin=2)
+    if result.shape[0] != model.shape[0]:
+        print(f"FAIL {result.shape[0]} updates recorded for {model.shape[0]}")
+        sys.exit(1)
+    failed = False
+    for column, name in ((0, "lock"), (1, "integrator"), (2, "output")):
+        mismatch = np.nonzero(result[:, column] != model[:, column])[0]
+        if len(mismatch):
+            update = int(mismatch[0])
+            print(f"FAIL {name} {result[update, column]} against model {model[update, column]} "
+                  f"at update {update}")
+            failed = True
+
+    # Rows must include acquisition gains under a held lock, or they prove
+    # nothing about the re-acquisition
+    held = int(np.count_nonzero((model[:, 0] == 1) & (model[:, 3] == 1)))
+    falls = int(np.count_nonzero(np.diff(model[:, 0]) < 0))
+    print(f"METRIC updates {len(model)} locked_on_acquisition_gains {held} lock_falls {falls}")
+    if held == 0 or falls == 0:
+        print("FAIL rows without a re-acquisition under lock or without a fall")
+        failed = True
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

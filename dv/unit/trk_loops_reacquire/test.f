@@ -1,0 +1,4 @@
+rtl/cdm_pkg.sv
+rtl/trk/cdm_trk_pkg.sv
+rtl/trk/cdm_trk_loop.sv
+dv/unit/trk_loops_reacquire/tb.sv
