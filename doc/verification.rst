@@ -20,13 +20,19 @@ reset values unless the capture's sidecar names others. Lock comes after
 ``sync_confirm`` sync bytes at one bit position. The kept phase then
 flywheels through missed sync bytes with its packet counter and Forney
 contents, and once the counter is confirmed only the byte that it expects
-counts as a sync byte there. The hunt runs on at every position, and sync
-is lost at the next kept byte after ``sync_other`` confirmations of another
-phase (sync bytes elsewhere whose entry has a run of ``sync_confirm`` and a
-confirmed counter), or on the 4·``sync_hold``-th miss in a row. A sync byte
-whose entry already holds the run gains sync again at once (outer decoder
-datasheet, section 3). Output starts at the first group start after
-the Forney fill once the packet counter is confirmed. Its channel estimate
+counts as a sync byte there. Sync is lost on the 4·``sync_hold``-th miss in
+a row. The hunt runs on at every position, and ``sync_other`` confirmations
+of another phase move sync to it without a loss. A confirmation is a sync
+byte whose entry has a run of ``sync_confirm`` and a confirmed counter,
+elsewhere or at the kept position with a count other than the kept one. A
+move elsewhere starts a packet at its sync byte and discards the codeword
+that the cut packet shortens, and a move at the kept position replaces only
+the counter. The Forney contents, the fill and the output go on across a
+move, and the descrambler runs on to the next group start of the new counter
+(outer decoder datasheet, section 3). Output starts at the first group start
+after the Forney fill once the packet counter is confirmed. The model leaves
+out the doubt flags of that datasheet, section 3.6, so it flags a codeword
+only when RS finds it uncorrectable. Its channel estimate
 follows the channel estimator datasheet, with linear time interpolation over
 four symbols and then the 16-tap interpolator of the team's coefficient
 sets, chosen by the reset thresholds and centred on the model's own extent,
@@ -450,7 +456,8 @@ covers. Tests of units not in this release are kept in the plan.
    outer_*, rs_*                  RS against reedsolo, FIFO under backpressure and overflow, group      R6, S1
                                   phases, errors on the 0xB8 byte, restart on a sequence break
    formal_*                       The proved properties of doc/formal.rst as concurrent assertions      Proofs
-   make test-model                Table checks, transmitter to receiver loopback in the model           R4
+   make test-model                Table checks, transmitter to receiver loopback in the model, move     R4
+                                  of outer sync after slips of 600 bits and of 3 and 5 packets
    tx_model_loopback              The testbench transmitter's captures decoded by the reference model   Testbench
    tb_checkers                    The testbench checkers against hand-worked cases and planted faults   Testbench
    tb_bad_tables                  The testbench's table checks pass the team's sets and reject          R4

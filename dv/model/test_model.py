@@ -331,7 +331,8 @@ def test_outer_sync_rules():
     # on air packet 2, so the fourth miss on air packet 43 is packet 41 of it.
     sent, bits, seed = _outer_bits(96, 0, corrupt=(40, 41, 42, 43))
     segments = outer.lock_segments(outer.bytes_at_every_bit(bits), 3, 3, 1)
-    check(len(segments) == 2 and segments[0][1] == 41, f"loss and relock wrong: {segments}")
+    check(len(segments) == 2 and len(segments[0].starts) == 41,
+          f"loss and relock wrong: {[len(segment.starts) for segment in segments]}")
     sequences = _outer_sequences(sent, outer.decode_stream(bits, seed, 3, 3, 1))
     check(sequences == list(range(16, 43)) + list(range(64, 85)),
           f"packets around the loss wrong: {sequences}")
@@ -341,50 +342,111 @@ def test_outer_sync_rules():
     # start) lose sync at sync_hold 1 as four misses do
     sent, bits, seed = _outer_bits(96, 0, corrupt=(40, 41, 42), flip=(43,))
     segments = outer.lock_segments(outer.bytes_at_every_bit(bits), 3, 3, 1)
-    check(len(segments) == 2 and segments[0][1] == 41,
-          f"an unexpected 0xB8 counted as a sync byte: {segments}")
-
-    # 600 bits cut from the middle of air packet 40 move the phase. Packet 0
-    # of the new phase is air packet 41, and its first group start is air
-    # packet 45 (g = 4). By the events of the datasheet (section 3.4) the new
-    # phase is confirmed for the first time on packet k0 = max(g + 8, C - 1),
-    # for the O-th time on k0 + O - 1, sync is lost at the next kept byte and
-    # gained on packet k0 + O, and output resumes with the codeword of the
-    # group start n = g + 8 * ceil((k0 + O - g) / 8), whose sync byte is that
-    # of codeword 41 + n + 11.
-    sent, bits, seed = _outer_bits(96, 0, cut=(40, 600))
-    first_new, g, confirm = 41, 4, 3
-    for other in (3, 8):
-        k0 = max(g + 8, confirm - 1)
-        gain = k0 + other
-        n = g + 8 * -(-(gain - g) // 8)
-        # The new phase runs 600 bits ahead, so the kept byte that follows
-        # the O-th confirmation is in the same air packet
-        loss_packet = first_new + k0 + other - 1
-        segments = outer.lock_segments(outer.bytes_at_every_bit(bits), confirm, other, 0x80)
-        expected_lock = (first_new + gain) * outer.PACKET_BITS - 600
-        check(len(segments) == 2 and segments[0][1] == loss_packet - 2 and
-              segments[1][0] == expected_lock,
-              f"sync_other {other}: loss and gain not where due: {segments}, expected loss on "
-              f"air packet {loss_packet} and gain at bit {expected_lock}")
-        decoded = outer.decode_stream(bits, seed, confirm, other, 0x80)
-        good = [packet for packet in decoded if not packet["error"]]
-        sequences = _outer_sequences(sent, good)
-        # Codeword c lies in air packets c - 11 to c, so codewords 40 (cut in
-        # its last packet) up to the one completed before the lost kept byte
-        # leave flagged
-        flagged = loss_packet - 40
-        check(len(decoded) - len(good) == flagged,
-              f"sync_other {other}: {len(decoded) - len(good)} flagged, expected {flagged}")
-        resume = first_new + n + 11
-        check(sequences == list(range(16, 40)) + list(range(resume, 85)),
-              f"sync_other {other}: packets around the phase change wrong: {sequences}, "
-              f"expected a return at {resume}")
+    check(len(segments) == 2 and len(segments[0].starts) == 41,
+          f"an unexpected 0xB8 counted as a sync byte: "
+          f"{[len(segment.starts) for segment in segments]}")
 
     # A lock on data bytes is never confirmed, so nothing leaves
     rng = np.random.default_rng(3)
     noise = rng.integers(0, 2, 40 * outer.PACKET_BITS).astype(np.uint8)
     check(outer.decode_stream(noise, seed, 1) == [], "packets from a lock on noise")
+
+
+@case
+def test_outer_move():
+    # Slips with no restart mark, taken from the middle of air packet 40. Air
+    # packet q carries the sync byte of codeword q + 11, 0xB8 on q = 5 mod 8,
+    # and lock comes on air packet 2, so the output codeword at the kept byte
+    # of air packet q is codeword q. Packet 0 of the new phase is the first air
+    # packet after the slip, g the index of its first group start. By section
+    # 3.4 of the outer decoder datasheet the new phase is confirmed on packet
+    # k0 = max(g + 8, C - 1) and sync moves on packet m = k0 + O - 1, at most
+    # n = max(15, C - 1) + O - 1.
+    confirm = 3
+    hold = 0x80
+
+    def segments_of(bits, other):
+        return outer.lock_segments(outer.bytes_at_every_bit(bits), confirm, other, hold)
+
+    # 600 bits put the new phase 600 bits ahead, so its sync bytes fall 1032
+    # bits after the kept ones. The kept packet in progress at the move is cut
+    # to 129 bytes and its codeword discarded. Codewords 40 (cut in its last
+    # air packet) up to move + 10 hold bytes of the dead alignment and are
+    # flagged, codeword move + 11 is the first one wholly of the new phase,
+    # and codeword move - 1 (the cut one) alone never leaves.
+    sent, bits, seed = _outer_bits(96, 0, cut=(40, 600))
+    first_new, g = 41, 4
+    for other in (3, 8):
+        k0 = max(g + 8, confirm - 1)
+        m = k0 + other - 1
+        bound = max(15, confirm - 1) + other - 1
+        move = first_new + m
+        segments = segments_of(bits, other)
+        check(len(segments) == 1, f"fraction, sync_other {other}: sync not kept, "
+              f"{len(segments)} locks")
+        segment = segments[0]
+        check(segment.moves == [(move - 2, False)] and
+              segment.starts[move - 2] == move * outer.PACKET_BITS - 600 and
+              segment.lengths[move - 3] == 129,
+              f"fraction, sync_other {other}: move {segment.moves}, expected on air packet "
+              f"{move} with the packet before it cut to 129 bytes")
+        decoded = outer.decode_stream(bits, seed, confirm, other, hold)
+        good = [packet for packet in decoded if not packet["error"]]
+        sequences = _outer_sequences(sent, good)
+        resume = move + 11
+        check(sequences == list(range(16, 40)) + list(range(resume, 85)),
+              f"fraction, sync_other {other}: correct packets {sequences}, expected a "
+              f"return at {resume}")
+        flagged = len(decoded) - len(good)
+        check(flagged == (move - 1 - 40) + 11,
+              f"fraction, sync_other {other}: {flagged} flagged, expected {move - 30}")
+        never_left = resume - 40 - flagged
+        check(m <= bound and never_left == 1 and never_left <= -(-600 // outer.PACKET_BITS) + 1,
+              f"fraction, sync_other {other}: first correct codeword on packet {m} "
+              f"(bound {bound}), {never_left} packets never left")
+
+    # Whole packets keep the bit position. The first 0xB8 of the new phase
+    # off the kept group start rephases the kept entry and the next one eight
+    # packets later confirms it, so sync moves at the kept position on packet
+    # m. Codewords 40 to 51 straddle the slip and are flagged, except that
+    # codeword 51, whose sync byte is the last before the slip, holds 9 bytes
+    # of its own on branch 0 and the rest of codeword 51 + slipped. With equal
+    # sync bytes that is 8 errors, so RS decodes it as the later codeword.
+    # That codeword and those of the new phase up to the one that leaves at
+    # the move are correct for RS but descrambled at the old group phase. The
+    # model leaves out the doubt flags of section 3.6 that mark them, so they
+    # leave unflagged and wrong. The generator is reloaded at the next group
+    # start of the new counter, and from there every packet is correct.
+    for slipped in (3, 5):
+        sent, bits, seed = _outer_bits(96, 0, cut=(40, slipped * outer.PACKET_BITS))
+        first_new = 41 + slipped
+        g = (5 - first_new) % 8
+        k0 = max(g + 8, confirm - 1)
+        m = k0 + 3 - 1
+        bound = max(15, confirm - 1) + 3 - 1
+        move = first_new + m
+        segments = segments_of(bits, 3)
+        check(len(segments) == 1 and segments[0].moves == [(move - slipped - 2, True)],
+              f"{slipped} packets: move {[segment.moves for segment in segments]}, expected "
+              f"at the kept byte of air packet {move}")
+        decoded = outer.decode_stream(bits, seed, confirm, 3, hold)
+        numbers = [int.from_bytes(bytes(packet["data"][1:5]), "big") for packet in decoded]
+        correct = [number for number, packet in zip(numbers, decoded) if not packet["error"]
+                   and number < len(sent) and np.array_equal(packet["data"], sent[number])]
+        resume = 8 * -(-(move + 1) // 8)
+        check(correct == list(range(16, 40)) + list(range(resume, 85)),
+              f"{slipped} packets: correct packets {correct}, expected a return at {resume}")
+        decoded_later = int((51 + slipped) % 8 != 0)
+        flagged = sum(packet["error"] for packet in decoded)
+        wrong = len(decoded) - flagged - len(correct)
+        expected_wrong = resume - (first_new + 11) + decoded_later
+        check(flagged == 12 - decoded_later and wrong == expected_wrong,
+              f"{slipped} packets: {flagged} flagged and {wrong} wrong, expected "
+              f"{12 - decoded_later} and {expected_wrong}")
+        never_left = (first_new + 11) - 40 - 12
+        check(m <= bound and never_left == slipped and never_left <= slipped + 1,
+              f"{slipped} packets: move on packet {m} (bound {bound}), {never_left} packets "
+              f"never left")
 
 
 @case
