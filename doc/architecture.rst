@@ -186,7 +186,8 @@ streams. Each is a packed struct that holds its value until the next update.
                                                                            sync
    Channel extent       ``extent_t``     ``cdm_trk``      ``cdm_chest``    Middle and span of the measured profile in
                                                                            baseband samples, middle in the window frame,
-                                                                           and the W of that window
+                                                                           the W of that window, and a flag on the first
+                                                                           extent after a move of the reading check
    ===================  ===============  ===============  ===============  ================================================
 
 The frame reference always names a symbol that the equalizer has already

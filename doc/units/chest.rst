@@ -271,7 +271,8 @@ leaves while symbol 10 enters, seven symbols after the decision.
 
 The set and the centre delay are chosen when symbol s starts and apply to
 output symbol t. They follow the held extent of section 4.8, which widens
-at once but narrows only after a run of narrower measurements. While
+at once but narrows only after a run of narrower measurements or after a
+move of the reading. While
 ``i_extent.valid`` is high and ``i_interp_force`` is low, the set is the
 number of thresholds that the held span exceeds:
 
@@ -352,6 +353,7 @@ rules below apply in order.
    Condition                                   Held extent and run count
    ==========================================  ====================================================
    ``i_extent.valid`` low                      Cleared, n = 0
+   ``i_extent.reread`` high                    Measured extent, n = 0
    No held extent, or S_m ≥ S_h                Measured extent, n = 0
    S_m < S_h and n = NARROW_RUN − 1            Measured extent, n = 0
    S_m < S_h and the union reaches Nu/2        Measured extent, n = 0
@@ -364,9 +366,18 @@ f_h + min(0, a) to f_h + max(w_h, a + w_m), and it reaches Nu/2 when its
 width is 2^15 or more. While a narrower extent is held off, the held set
 therefore also covers a narrow extent that lies outside it, such as a path
 that has moved. A measurement of the held set or a wider one ends the run.
-A reset, a flush or a low ``i_extent.valid`` clears the held extent, so set 3
+A reset, a flush or a low ``i_extent.valid`` clears the held extent, and set 3
 serves again until the next profile. ``i_interp_force`` selects the set
 only, and the hold and the centre run as without it.
+
+The hold is meant for paths that fade, not for a new reading of the profile.
+When the reading check of the tracking unit moves its anchor (tracking
+datasheet, section 6.7), paths of the new reading can lie a whole profile
+period from where the old reading placed them. A union of the two readings
+would then keep a set and a centre that fit neither for ``NARROW_RUN``
+symbols. The first extent after such a move carries ``i_extent.reread``, and
+the held extent takes the measurement at once with n = 0. The set and the
+centre then follow the new reading from the next symbol that starts.
 
 5. Coefficient table
 ====================

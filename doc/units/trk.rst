@@ -312,6 +312,8 @@ extent is reported in samples, rounded to nearest, as listed below.
             (v_first + v_last)/6 + Ng/2 − Nu/6
    span     Last tap minus first tap, (v_last − v_first)/3
    shift    W of the window that produced the profile, the frame of centre
+   reread   First extent after a move of the reading check (section 6.7),
+            whose paths can lie a profile period from the previous extent
    =======  ==================================================================
 
 Every path of a window free of intersymbol interference lies inside the
