@@ -255,6 +255,7 @@ package cdm_pkg;
     logic signed [FFT_ADDR_W:0] centre;  // middle of the extent, window frame
     logic [FFT_ADDR_W-1:0]      span;    // last tap minus first tap
     logic [FFT_ADDR_W-1:0]      shift;   // W of the window of that frame
+    logic                       reread;  // first extent after a reading move
   } extent_t;
 
   // Frame position, TPS decoder to equalizer: the symbol with sequence number

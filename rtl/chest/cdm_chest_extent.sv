@@ -41,6 +41,7 @@ module cdm_chest_extent
 
   typedef struct packed {
     logic                valid;
+    logic                reread;
     logic [SET_W-1:0]    set;
     logic [CENTRE_W-1:0] centre;
     logic [CENTRE_W-1:0] first;
@@ -78,6 +79,7 @@ module cdm_chest_extent
 
   always_ff @(posedge i_clk) begin
     measured_1.valid <= i_extent.valid;
+    measured_1.reread <= i_extent.reread;
     measured_1.set    <= SET_W'(THR_W'(i_extent.span) > i_interp_thr0)
                          + SET_W'(THR_W'(i_extent.span) > i_interp_thr1)
                          + SET_W'(THR_W'(i_extent.span) > i_interp_thr2);
@@ -137,7 +139,9 @@ module cdm_chest_extent
   logic narrower;
   logic take_union;
 
-  assign narrower   = held_valid_r && (measured_7.set < held_set_r);
+  // The held extent of an old reading is dropped at once, because a reading
+  // move places some paths a whole profile period away.
+  assign narrower   = held_valid_r && !measured_7.reread && (measured_7.set < held_set_r);
   assign take_union = narrower && (run_r != RUN_W'(NARROW_RUN - 1)) && !union_wide_7;
 
   assign o_valid    = measured_7.valid;

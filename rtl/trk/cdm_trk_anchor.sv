@@ -29,6 +29,7 @@ module cdm_trk_anchor
     input  centroid_t                 i_centroid,
     output logic                      o_valid,
     output logic signed [PLACE_W-1:0] o_start,
+    output logic                      o_reread,
     output reading_t                  o_reading
 );
 
@@ -140,6 +141,8 @@ module cdm_trk_anchor
       .o_offset   (read_offset),
       .o_reading  (o_reading)
   );
+
+  assign o_reread = read_move;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

@@ -565,6 +565,8 @@ module cdm_trk_profile
   // verilator lint_off UNUSEDSIGNAL
   logic anchor_valid;
   // verilator lint_on UNUSEDSIGNAL
+  logic reread;
+  logic reread_r;
 
   cdm_trk_anchor #(
       .POS_W  (POS_W),
@@ -591,8 +593,20 @@ module cdm_trk_profile
       .i_centroid   (i_centroid),
       .o_valid      (anchor_valid),
       .o_start      (range_start),
+      .o_reread     (reread),
       .o_reading    (o_reading)
   );
+
+  // Reading move, flagged on the next extent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      reread_r <= 1'b0;
+    end else if (reread) begin
+      reread_r <= 1'b1;
+    end else if (result_go_r && scale_usable_r) begin
+      reread_r <= 1'b0;
+    end
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   logic signed [WIDE_W-1:0] error_rounded;
@@ -624,6 +638,7 @@ module cdm_trk_profile
           o_extent.centre <= (FFT_ADDR_W + 1)'(centre_rounded);
           o_extent.span   <= FFT_ADDR_W'(span_rounded);
           o_extent.shift  <= shift_r;
+          o_extent.reread <= reread_r;
         end
       end
     end

@@ -47,6 +47,7 @@ module tb;
   int                               step_valid          [ MAX_STEPS];
   int                               step_centre         [ MAX_STEPS];
   int                               step_span           [ MAX_STEPS];
+  int                               step_reread         [ MAX_STEPS];
   int                               phase_file = 0;
   logic          [            31:0] cells               [ MAX_CELLS];
   logic          [            15:0] cp_list             [       256];
@@ -305,6 +306,7 @@ module tb;
     extent.valid  <= 1'(step_valid[symbol]);
     extent.centre <= (FFT_ADDR_W + 1)'(step_centre[symbol]);
     extent.span   <= FFT_ADDR_W'(step_span[symbol]);
+    extent.reread <= 1'(step_reread[symbol]);
   endtask
 
   task automatic send_cells();
@@ -404,17 +406,18 @@ module tb;
         $fclose(run_file);
       end
       phase_run_cfg = 4'(phase_run);
-      // Optional extent per symbol, valid, centre and span on each line
+      // Optional extent per symbol, valid, centre, span and reread on each line
       extent_steps = 0;
       run_file = $fopen($sformatf("%s/extent_%0d.txt", outdir, scenario), "r");
       if (run_file != 0) begin
         while (extent_steps < MAX_STEPS && $fscanf(
             run_file,
-            "%d %d %d",
+            "%d %d %d %d",
             step_valid[extent_steps],
             step_centre[extent_steps],
-            step_span[extent_steps]
-        ) == 3) begin
+            step_span[extent_steps],
+            step_reread[extent_steps]
+        ) == 4) begin
           extent_steps++;
         end
         $fclose(run_file);
@@ -436,6 +439,7 @@ module tb;
       extent.centre <= (FFT_ADDR_W + 1)'(extent_centre);
       extent.span   <= FFT_ADDR_W'(extent_span);
       extent.shift  <= FFT_ADDR_W'(win_shift);
+      extent.reread <= 1'b0;
       if (extent_steps > 0) begin
         load_extent(0);
       end

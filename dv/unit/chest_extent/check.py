@@ -27,6 +27,14 @@ def count_above(width, thresholds, scale):
     return int(sum(width > int(thr) * scale for thr in thresholds))
 
 
+def measured_extent(centre, span, shift, nu):
+    """First edge and width of a measured extent in the rotated frame."""
+    scale = UNITS // nu
+    centre_m = ((int(centre) - shift) % nu) * scale
+    width_m = int(span) * scale
+    return ((centre_m - width_m // 2) % UNITS, width_m)
+
+
 def held_schedule(expected):
     """Set and centre (None for the table's) of every output symbol, by the
     extent hold of the datasheet."""
@@ -37,16 +45,18 @@ def held_schedule(expected):
     held = None
     run = 0
     schedule = []
-    for s, (valid, centre, span) in enumerate(expected["extents"]):
+    for s, (valid, centre, span, reread) in enumerate(expected["extents"]):
         if s < FIRST_HELD:
             continue
         if not valid:
             held = None
             run = 0
+        elif reread:
+            held = measured_extent(centre, span, shift, nu)
+            run = 0
         else:
-            centre_m = ((int(centre) - shift) % nu) * scale
-            width_m = int(span) * scale
-            measured = ((centre_m - width_m // 2) % UNITS, width_m)
+            measured = measured_extent(centre, span, shift, nu)
+            width_m = measured[1]
             narrower = held is not None and (count_above(width_m, thresholds, scale)
                                              < count_above(held[1], thresholds, scale))
             if not narrower or run == NARROW_RUN - 1:
@@ -150,6 +160,14 @@ def check_scenario(outdir, index, failures):
     if (str(expected["name"]) in ("centred", "short", "short_offset", "hold")
             and max(total) > INTERP_LIMIT_DB):
         failures.append(f"{name}: total error {max(total):.1f} dB")
+
+    # after a reading move the estimate follows the true reading at once
+    rereads = [s - FIRST_HELD for s, row in enumerate(expected["extents"]) if row[3]]
+    if rereads:
+        after = [error for t, error in zip(valid, total) if t >= rereads[0]]
+        print(f"METRIC {name}_total_after_move_err_db {max(after):.1f}")
+        if max(after) > INTERP_LIMIT_DB:
+            failures.append(f"{name}: total error {max(after):.1f} dB after the reading move")
 
     # requests on every second symbol from the first with a full history
     requests = read_requests(outdir, index)

@@ -39,6 +39,15 @@ NARROW_RUNS = ((5, 76, LAST_PATH),)
 # the set-2 threshold (256) by 14 samples
 UNION_SYMBOLS = 40
 UNION_RUNS = ((0, 40, (256, 40)), (5, 21, (491, 30)), (21, 40, (21, 30)))
+# Reading move: two 0 dB paths 250 samples apart, first read as the alias at
+# the profile period (433 samples, set 3), then over the true reading (set 2),
+# flagged on the two symbols of the first profile after the move
+ALIAS = "alias"
+TRUE_READING = "true"
+PERIOD = model.NU[MODE] / 3
+SPREAD_SPAN = 250
+REREAD_SYMBOLS = 30
+REREAD_RUNS = ((0, 14, ALIAS), (14, 16, TRUE_READING, 1), (16, 30, TRUE_READING))
 
 # name, interp_set, force, thresholds, extent measured, channel, centre offset,
 # symbols, runs of other extents
@@ -54,6 +63,7 @@ SCENARIOS = (
     ("hold", 0, 0, RESET_THRESHOLDS, True, "wide", 0, HOLD_SYMBOLS, HOLD_RUNS),
     ("narrow", 0, 0, RESET_THRESHOLDS, True, "wide", 0, NARROW_SYMBOLS, NARROW_RUNS),
     ("union", 0, 0, RESET_THRESHOLDS, True, "wide", 0, UNION_SYMBOLS, UNION_RUNS),
+    ("reread", 0, 0, RESET_THRESHOLDS, True, "spread", 0, REREAD_SYMBOLS, REREAD_RUNS),
 )
 
 
@@ -64,7 +74,8 @@ def main():
     words = model.load_interp()
     guard_len = model.NU[MODE] // GUARD
     channels = {"wide": model.echo_paths(MODE, GUARD, 0.9, GAINS),
-                "short": model.echo_paths(MODE, GUARD, SHORT_SPAN / guard_len, GAINS)}
+                "short": model.echo_paths(MODE, GUARD, SHORT_SPAN / guard_len, GAINS),
+            "spread": model.echo_paths(MODE, GUARD, SPREAD_SPAN / guard_len, GAINS)}
     cp, tps, seed = model.load_lists(MODE)
     for index, scenario in enumerate(SCENARIOS):
         name, set_index, force, thresholds, measured, kind, offset, symbols, runs = scenario
@@ -76,14 +87,18 @@ def main():
         response = model.channel(MODE, rotated)
         cells, types, _ = model.transmit(rng, MODE, symbols, FIRST_PHASE, response, cp, tps, seed)
         extent = (centre, span) if measured else None
-        extents = np.array([(int(measured), centre, span)] * symbols)
-        for first, end, run_extent in runs:
+        extents = np.array([(int(measured), centre, span, 0)] * symbols)
+        for first, end, run_extent, *reread in runs:
             if run_extent is LAST_PATH:
                 run_extent = (int(round(paths[-1][1])), NARROW_SPAN)
-            extents[first:end] = (1, *run_extent)
+            elif run_extent == ALIAS:
+                run_extent = (int(round(centre - PERIOD / 2)), int(round(PERIOD - span)))
+            elif run_extent == TRUE_READING:
+                run_extent = (centre, span)
+            extents[first:end] = (1, *run_extent, *(reread or [0]))
         if runs:
             with open(os.path.join(outdir, f"extent_{index}.txt"), "w") as handle:
-                handle.writelines(f"{v} {c} {w}\n" for v, c, w in extents)
+                handle.writelines(f"{v} {c} {w} {r}\n" for v, c, w, r in extents)
         model.write_stimulus(outdir, index, MODE, GUARD, cells, set_index, cp, tps, seed, words,
                              seq_start=40 * index, force=force, thresholds=thresholds,
                              extent=extent, win_shift=WIN_SHIFT)
