@@ -30,7 +30,18 @@ def main():
             errors.append(f"{name}: {len(block)} profiles recorded for {count}")
             continue
         seen_moves = block[-1][5]
-        for number, (_, start, usable, edge_first, edge_last, _) in \
+        # the first extent after each reading move is flagged, and no other
+        flagged = 0
+        previous = 0
+        for number, (_, _, usable, _, _, moves_now, reread) in enumerate(block):
+            if not usable:
+                continue
+            if reread != int(moves_now != previous):
+                errors.append(f"{name}: profile {number} reread {reread} with moves "
+                              f"{previous} then {moves_now}")
+            flagged += reread
+            previous = moves_now
+        for number, (_, start, usable, edge_first, edge_last, _, _) in \
                 enumerate(block[-SETTLED:], count - SETTLED):
             offset = (edge_first - first + nu / 2) % nu - nu / 2
             if not usable:
@@ -51,7 +62,7 @@ def main():
             errors.append(f"{name}: the reading check never moved the anchor")
         if not moves and seen_moves != 0:
             errors.append(f"{name}: {seen_moves} reading moves on a right anchor")
-        print(f"METRIC trk_reading {name} moves {seen_moves}")
+        print(f"METRIC trk_reading {name} moves {seen_moves} reread_extents {flagged}")
     if index != len(rows):
         errors.append(f"{len(rows)} profiles recorded for {index}")
     for line in errors:

@@ -110,8 +110,9 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && out_valid) begin
-      $fwrite(result_file, "%0d %0d %0d %0d %0d %0d\n", results, range_start, usable,
-              int'(u_dut.select_first_r), int'(u_dut.select_last_r), int'(reading.moves));
+      $fwrite(result_file, "%0d %0d %0d %0d %0d %0d %0d\n", results, range_start, usable,
+              int'(u_dut.select_first_r), int'(u_dut.select_last_r), int'(reading.moves),
+              int'(extent.reread));
       results++;
     end
   end
