@@ -626,8 +626,9 @@ prescribe, so a wrong set or centre shows as an error near 0 dB. The requests
 of every case are checked against a floating-point time interpolation for
 their symbols, addresses, flags and ``sym_idx``.
 
-Three more cases give the extent symbol by symbol and test the hold of
-section 4.8 on the same echo at 0.9 of the guard, with the reset thresholds.
+Four more cases give the extent symbol by symbol and test the hold of
+section 4.8 with the reset thresholds, the first three on the same echo at
+0.9 of the guard.
 The bench works out the held extent of every symbol by the rules of that
 section and compares every valid output symbol with the estimator of its own
 set and centre. In hold the extent reads the last path alone (span 2) from
@@ -638,7 +639,12 @@ read from symbol 5 on, and set 0 on that path must take over at output 65,
 the 64th such symbol. In union a span of 40 samples at 256 (set 1) is
 followed by extents of 30 samples centred at 491 from symbol 5 and at 21
 from symbol 21. Both are set 0, and each union crosses the set-2 threshold,
-so set 3 must serve from output 2 on, centred on the union.
+so set 3 must serve from output 2 on, centred on the union. In reread two
+0 dB paths 250 samples apart are read first as the alias at the profile
+period (span 433 and centre 341 samples early, set 3) and from symbol 14 on
+as they are (span 250, set 2), with ``reread`` set on symbols 14 and 15.
+Set 2 on the true reading must serve from output 11 on, and the total error
+of those outputs must stay inside the −50 dB budget.
 ``make test TESTS=chest_extent`` measured the figures below.
 
 .. table:: Results of chest_extent
@@ -657,6 +663,7 @@ so set 3 must serve from output 2 on, centred on the union.
    hold          yes        32/64/256    3     −72.9 dB      −68.0 dB     −66.7 dB
    narrow        yes        32/64/256    3, 0  −73.0 dB      ·            ·
    union         yes        32/64/256    3     −72.9 dB      ·            ·
+   reread        yes        32/64/256    3, 2  −73.5 dB      ·            −71.4 dB
    ============  =========  ===========  ====  ============  ===========  ==========
 
 A dash stands for 8191. The unmeasured case has ``interp_set`` = 2 and the
@@ -664,11 +671,13 @@ forced case 1. The unmeasured case runs on set 3 at its own centre, 300
 samples off the channel, and its total error (0 dB) is not meaningful, nor
 are the interpolation and total errors of the sets narrower than the echo,
 which are left out, and so are those of narrow, whose set 0 from output 65
-holds only the last path. Centring on the measured extent keeps the centred
+holds only the last path. The total error of reread is taken over the outputs
+from 11 on, because the alias reading before them centres set 3 away from
+the paths. Centring on the measured extent keeps the centred
 case, and set 0 both short cases, inside the −50 dB budget with the reset
 thresholds, and the hold keeps the hold case there. The first eight cases
-hold three valid output symbols and two requests each, and hold, narrow and
-union hold 64, 66 and 30 valid output symbols. ``chest_echo`` forces its
+hold three valid output symbols and two requests each, and hold, narrow,
+union and reread hold 64, 66, 30 and 20 valid output symbols. ``chest_echo`` forces its
 sets.
 
 In AWGN the estimate carries part of the cell noise. Pilots scaled by 3/4
