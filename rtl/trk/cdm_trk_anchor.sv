@@ -143,6 +143,7 @@ module cdm_trk_anchor
       .o_reading  (o_reading)
   );
 
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       anchor_valid_r <= 1'b0;
