@@ -391,6 +391,24 @@ after each block, and reset, flush, a timing report and the integer word
 clear them and the valid bit. The readout keeps its value until the next
 block ends. A block can give the value of the block before it.
 
+The pilots carry the in-band and tuner gain of their own symbol, and a step
+between symbols would weight the two lags apart. Each pass sum is therefore
+brought to one gain for the whole block. The unit keeps a factor a_s for
+each of the last three passes. A pass whose descriptor has ``gain_step`` set
+takes a_s = a_{s−1}·g·2^-14, with g its ``gain_inverse``, and any other
+pass takes a_s = a_{s−1}. The lag-1 pass sum is multiplied by a_s·a_{s−1}
+and the lag-2 pass sum by a_s·a_{s−2}, after the shift by 2^-8, with a
+floor, and saturated to 32 bits before it enters the block sum. A
+``gain_inverse`` of 0 counts as no step. The factors are kept as a 15-bit
+mantissa from 1 to 2 with a signed exponent, and all three return to 1 after
+reset and flush. At the first pass after the end of a block or a clear, the
+exponent of the newest factor is taken from all three. The block is then
+scaled to within a factor of 2 of the gain of the pass before it, so the
+block sums keep their headroom, and q does not depend on that constant.
+Without a step every factor is exactly 1 and the sums are bit for bit those
+of the unscaled rule. Gain moves that the front end makes while its gain is
+not held carry no descriptor and stay in the sums.
+
 The arithmetic uses one multiply per stage. Both block sums take the shift
 that brings the larger part of C1 to 15 bits, so \|C1\|² lies between
 2^28 and 2^31. The quotient q comes from the reciprocal of \|C1\|² (the
