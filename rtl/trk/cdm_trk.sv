@@ -202,19 +202,21 @@ module cdm_trk
   logic [DOPPLER_W-1:0] doppler_spread;
 
   cdm_trk_dop u_dop (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_clear      (restart),
-      .i_avg_log2   (i_dop_avg_log2),
-      .i_pass_start (pass_start),
-      .i_pilot_valid(pilot_valid),
-      .i_pilot_index(pilot_index),
-      .i_pilot_new  (pilot_new),
-      .i_pilot_old  (pilot_old),
-      .i_commit     (car_update),
-      .o_valid      (doppler_valid),
-      .o_spread     (doppler_spread)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_clear       (restart),
+      .i_avg_log2    (i_dop_avg_log2),
+      .i_pass_start  (pass_start),
+      .i_gain_step   (i_bin_desc.gain_step),
+      .i_gain_inverse(i_bin_desc.gain_inverse),
+      .i_pilot_valid (pilot_valid),
+      .i_pilot_index (pilot_index),
+      .i_pilot_new   (pilot_new),
+      .i_pilot_old   (pilot_old),
+      .i_commit      (car_update),
+      .o_valid       (doppler_valid),
+      .o_spread      (doppler_spread)
   );
 
   // ---------------------------------------------------------------------------

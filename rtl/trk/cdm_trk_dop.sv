@@ -7,19 +7,21 @@ module cdm_trk_dop
   import cdm_trk_pkg::*;
   import cdm_trk_dop_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_flush,
-    input  logic                  i_clear,
-    input  logic  [          3:0] i_avg_log2,
-    input  logic                  i_pass_start,
-    input  logic                  i_pilot_valid,
-    input  logic  [  PILOT_W-1:0] i_pilot_index,
-    input  cplx_t                 i_pilot_new,
-    input  cplx_t                 i_pilot_old,
-    input  logic                  i_commit,
-    output logic                  o_valid,
-    output logic  [DOPPLER_W-1:0] o_spread
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_flush,
+    input  logic                     i_clear,
+    input  logic  [             3:0] i_avg_log2,
+    input  logic                     i_pass_start,
+    input  logic                     i_gain_step,
+    input  logic  [GAIN_RATIO_W-1:0] i_gain_inverse,
+    input  logic                     i_pilot_valid,
+    input  logic  [     PILOT_W-1:0] i_pilot_index,
+    input  cplx_t                    i_pilot_new,
+    input  cplx_t                    i_pilot_old,
+    input  logic                     i_commit,
+    output logic                     o_valid,
+    output logic  [   DOPPLER_W-1:0] o_spread
 );
 
   // Pass sums enter the block sums with PASS_SHIFT, so that 2^8 passes of
@@ -45,6 +47,21 @@ module cdm_trk_dop
   localparam int unsigned ESTIMATE_W    = 16;
   localparam int unsigned CORRECTED_W   = 32;
   localparam logic signed [SUM_W:0] SUM_MAX = (SUM_W + 1)'(2 ** (SUM_W - 1) - 1);
+  localparam int unsigned FACTOR_W      = 15;
+  localparam int unsigned FACTOR_FRAC   = FACTOR_W - 1;
+  localparam int unsigned EXP_W         = 8;
+  localparam int unsigned STEP_W        = FACTOR_W + GAIN_RATIO_W;
+  localparam int unsigned LAG_PRODUCT_W = 2 * FACTOR_W;
+  localparam int unsigned PART_W        = 16;
+  localparam int unsigned LOW_W         = PART_W - 1;
+  localparam int unsigned CONTRIB_W     = SUM_W - PASS_SHIFT;
+  localparam int unsigned PART_PRODUCT_W = PART_W + FACTOR_W + 1;
+  localparam int unsigned FULL_W        = PART_PRODUCT_W + LOW_W;
+  localparam int unsigned SCALED_SUM_W  = FULL_W + SUM_W;
+  localparam int unsigned LEFT_MAX      = SUM_W;
+  localparam int unsigned RIGHT_MAX     = FULL_W;
+  localparam logic [FACTOR_W-1:0] FACTOR_ONE = FACTOR_W'(2 ** FACTOR_FRAC);
+  localparam logic signed [EXP_W-1:0] EXP_LIMIT = EXP_W'(2 ** (EXP_W - 2));
   // verilog_format: on
 
   function automatic logic signed [SUM_W-1:0] sum_clamp(input logic signed [SUM_W:0] value);
@@ -161,13 +178,271 @@ module cdm_trk_dop
   end
 
   // ---------------------------------------------------------------------------
+  // Gain factors
+  // ---------------------------------------------------------------------------
+  // Factors of the current pass and the two before it, each a mantissa in
+  // [1, 2) with FACTOR_FRAC fraction bits and an exponent.
+  function automatic logic [$clog2(STEP_W)-1:0] leading_one(input logic [STEP_W-1:0] value);
+    leading_one = '0;
+    for (int bit_index = 0; bit_index < STEP_W; bit_index++) begin
+      if (value[bit_index]) leading_one = ($clog2(STEP_W))'(bit_index);
+    end
+  endfunction
+
+  function automatic logic signed [EXP_W-1:0] exp_clamp(input logic signed [EXP_W+1:0] value);
+    if (value > (EXP_W + 2)'(EXP_LIMIT)) return EXP_LIMIT;
+    if (value < -(EXP_W + 2)'(EXP_LIMIT)) return -EXP_LIMIT;
+    return EXP_W'(value);
+  endfunction
+
+  localparam int unsigned LEAD_W = $clog2(STEP_W);
+
+  logic        [     FACTOR_W-1:0] mant0_r;
+  logic        [     FACTOR_W-1:0] mant1_r;
+  logic        [     FACTOR_W-1:0] mant2_r;
+  logic signed [        EXP_W-1:0] exp0_r;
+  logic signed [        EXP_W-1:0] exp1_r;
+  logic signed [        EXP_W-1:0] exp2_r;
+  logic                            rebase_r;
+  logic                            step_go_r;
+  logic        [ GAIN_RATIO_W-1:0] inverse_r;
+  logic                            step_product_go_r;
+  logic        [       STEP_W-1:0] step_product_r;
+  logic                            step_lead_go_r;
+  logic        [       STEP_W-1:0] step_held_r;
+  logic        [       LEAD_W-1:0] step_lead_r;
+  logic                            lag_go_r;
+  logic        [LAG_PRODUCT_W-1:0] lag1_factor_product_r;
+  logic        [LAG_PRODUCT_W-1:0] lag2_factor_product_r;
+  logic signed [          EXP_W:0] lag1_exp_sum_r;
+  logic signed [          EXP_W:0] lag2_exp_sum_r;
+  logic        [     FACTOR_W-1:0] lag1_mant_r;
+  logic        [     FACTOR_W-1:0] lag2_mant_r;
+  logic signed [        EXP_W+1:0] lag1_exp_r;
+  logic signed [        EXP_W+1:0] lag2_exp_r;
+  logic                            block_done;
+
+  // Shift the history at every pass start. After a block end or a clear the
+  // newest exponent is taken from all three, which rescales the whole history
+  // by a power of two and leaves the coherence ratio as it is.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mant0_r           <= FACTOR_ONE;
+      mant1_r           <= FACTOR_ONE;
+      mant2_r           <= FACTOR_ONE;
+      exp0_r            <= '0;
+      exp1_r            <= '0;
+      exp2_r            <= '0;
+      rebase_r          <= 1'b0;
+      step_go_r         <= 1'b0;
+      inverse_r         <= '0;
+      step_product_go_r <= 1'b0;
+      step_product_r    <= '0;
+      step_lead_go_r    <= 1'b0;
+      step_held_r       <= '0;
+      step_lead_r       <= '0;
+      lag_go_r          <= 1'b0;
+    end else begin
+      step_go_r         <= i_pass_start && i_gain_step && (i_gain_inverse != '0);
+      step_product_go_r <= step_go_r;
+      step_lead_go_r    <= step_product_go_r;
+      lag_go_r          <= i_pass_start || step_lead_go_r;
+      if (i_pass_start) begin
+        inverse_r <= i_gain_inverse;
+        mant2_r   <= mant1_r;
+        mant1_r   <= mant0_r;
+        rebase_r  <= 1'b0;
+        if (rebase_r) begin
+          exp2_r <= exp_clamp((EXP_W + 2)'(exp1_r) - (EXP_W + 2)'(exp0_r));
+          exp1_r <= '0;
+          exp0_r <= '0;
+        end else begin
+          exp2_r <= exp1_r;
+          exp1_r <= exp0_r;
+        end
+      end
+      if (block_done || i_clear) begin
+        rebase_r <= 1'b1;
+      end
+      if (step_go_r) begin
+        step_product_r <= STEP_W'(mant0_r) * STEP_W'(inverse_r);
+      end
+      if (step_product_go_r) begin
+        step_held_r <= step_product_r;
+        step_lead_r <= leading_one(step_product_r);
+      end
+      if (step_lead_go_r) begin
+        mant0_r <= FACTOR_W'(step_held_r >> (step_lead_r - LEAD_W'(FACTOR_FRAC)));
+        exp0_r <= exp_clamp(
+            (EXP_W + 2)'(exp0_r) + (EXP_W + 2)'(step_lead_r)
+                             - (EXP_W + 2)'(FACTOR_FRAC + GAIN_RATIO_FRAC_W)
+        );
+      end
+    end
+  end
+
+  // The product of two mantissas lies in [1, 4), so one bit renormalizes it.
+  logic lag_norm_go_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      lag_norm_go_r         <= 1'b0;
+      lag1_factor_product_r <= '0;
+      lag2_factor_product_r <= '0;
+      lag1_exp_sum_r        <= '0;
+      lag2_exp_sum_r        <= '0;
+      lag1_mant_r           <= FACTOR_ONE;
+      lag2_mant_r           <= FACTOR_ONE;
+      lag1_exp_r            <= '0;
+      lag2_exp_r            <= '0;
+    end else begin
+      lag_norm_go_r <= lag_go_r;
+      if (lag_go_r) begin
+        lag1_factor_product_r <= LAG_PRODUCT_W'(mant0_r) * LAG_PRODUCT_W'(mant1_r);
+        lag2_factor_product_r <= LAG_PRODUCT_W'(mant0_r) * LAG_PRODUCT_W'(mant2_r);
+        lag1_exp_sum_r        <= (EXP_W + 1)'(exp0_r) + (EXP_W + 1)'(exp1_r);
+        lag2_exp_sum_r        <= (EXP_W + 1)'(exp0_r) + (EXP_W + 1)'(exp2_r);
+      end
+      if (lag_norm_go_r) begin
+        if (lag1_factor_product_r[LAG_PRODUCT_W-1]) begin
+          lag1_mant_r <= lag1_factor_product_r[LAG_PRODUCT_W-1-:FACTOR_W];
+          lag1_exp_r  <= (EXP_W + 2)'(lag1_exp_sum_r) + (EXP_W + 2)'(1);
+        end else begin
+          lag1_mant_r <= lag1_factor_product_r[LAG_PRODUCT_W-2-:FACTOR_W];
+          lag1_exp_r  <= (EXP_W + 2)'(lag1_exp_sum_r);
+        end
+        if (lag2_factor_product_r[LAG_PRODUCT_W-1]) begin
+          lag2_mant_r <= lag2_factor_product_r[LAG_PRODUCT_W-1-:FACTOR_W];
+          lag2_exp_r  <= (EXP_W + 2)'(lag2_exp_sum_r) + (EXP_W + 2)'(1);
+        end else begin
+          lag2_mant_r <= lag2_factor_product_r[LAG_PRODUCT_W-2-:FACTOR_W];
+          lag2_exp_r  <= (EXP_W + 2)'(lag2_exp_sum_r);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scaled pass sums
+  // ---------------------------------------------------------------------------
+  // A taken pass latches its shifted sums and factors. Each sum splits into
+  // a signed high part and a 15-bit low part, so that both products stay
+  // within one 16x16 multiply.
+  typedef logic signed [CONTRIB_W-1:0] contrib_t;
+  typedef logic signed [FULL_W-1:0] full_t;
+
+  function automatic logic signed [SUM_W-1:0] scale_clamp(
+      input logic signed [SCALED_SUM_W-1:0] value);
+    if (value > SCALED_SUM_W'(SUM_MAX)) return SUM_W'(SUM_MAX);
+    if (value < -SCALED_SUM_W'(SUM_MAX)) return SUM_W'(-SUM_MAX);
+    return SUM_W'(value);
+  endfunction
+
+  // Shift by exponent - FACTOR_FRAC, limited to where the result saturates
+  // or is all sign.
+  function automatic logic signed [SCALED_SUM_W-1:0] scale_shift(
+      input full_t value, input logic signed [EXP_W+1:0] exponent);
+    logic signed [EXP_W+1:0] amount;
+    amount = exponent - (EXP_W + 2)'(FACTOR_FRAC);
+    if (amount >= 0) begin
+      if (amount > (EXP_W + 2)'(LEFT_MAX)) amount = (EXP_W + 2)'(LEFT_MAX);
+      return SCALED_SUM_W'(value) <<< amount;
+    end
+    if (-amount > (EXP_W + 2)'(RIGHT_MAX)) amount = -(EXP_W + 2)'(RIGHT_MAX);
+    return SCALED_SUM_W'(value) >>> (-amount);
+  endfunction
+
+  logic                             accept_go_r;
+  contrib_t                         contrib_r         [4];
+  logic        [      FACTOR_W-1:0] accept1_mant_r;
+  logic        [      FACTOR_W-1:0] accept2_mant_r;
+  logic signed [         EXP_W+1:0] accept1_exp_r;
+  logic signed [         EXP_W+1:0] accept2_exp_r;
+  logic                             part_product_go_r;
+  logic signed [PART_PRODUCT_W-1:0] high_product_r    [4];
+  logic signed [PART_PRODUCT_W-1:0] low_product_r     [4];
+  logic                             join_go_r;
+  full_t                            full_r            [4];
+  logic                             shift_go_r;
+  logic signed [  SCALED_SUM_W-1:0] shifted_r         [4];
+  logic                             add_go_r;
+  logic signed [         SUM_W-1:0] weighted_r        [4];
+  logic signed [         SUM_W-1:0] pass_sum          [4];
+  logic        [      FACTOR_W-1:0] lane_mant         [4];
+  logic signed [         EXP_W+1:0] lane_exp          [4];
+
+  assign pass_sum[0]  = pass1_re_r;
+  assign pass_sum[1]  = pass1_im_r;
+  assign pass_sum[2]  = pass2_re_r;
+  assign pass_sum[3]  = pass2_im_r;
+  assign lane_mant[0] = accept1_mant_r;
+  assign lane_mant[1] = accept1_mant_r;
+  assign lane_mant[2] = accept2_mant_r;
+  assign lane_mant[3] = accept2_mant_r;
+  assign lane_exp[0]  = accept1_exp_r;
+  assign lane_exp[1]  = accept1_exp_r;
+  assign lane_exp[2]  = accept2_exp_r;
+  assign lane_exp[3]  = accept2_exp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_clear) begin
+      part_product_go_r <= 1'b0;
+      join_go_r         <= 1'b0;
+      shift_go_r        <= 1'b0;
+      add_go_r          <= 1'b0;
+    end else begin
+      part_product_go_r <= accept_go_r;
+      join_go_r         <= part_product_go_r;
+      shift_go_r        <= join_go_r;
+      add_go_r          <= shift_go_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept_go_r) begin
+      accept1_mant_r <= lag1_mant_r;
+      accept2_mant_r <= lag2_mant_r;
+      accept1_exp_r  <= lag1_exp_r;
+      accept2_exp_r  <= lag2_exp_r;
+    end
+    for (int lane = 0; lane < 4; lane++) begin
+      if (accept_go_r) begin
+        contrib_r[lane] <= CONTRIB_W'(pass_sum[lane] >>> PASS_SHIFT);
+      end
+      if (part_product_go_r) begin
+        high_product_r[lane] <= $signed(
+            contrib_r[lane][CONTRIB_W-1:LOW_W]
+        ) * $signed(
+            {1'b0, lane_mant[lane]}
+        );
+        low_product_r[lane] <= $signed(
+            {1'b0, contrib_r[lane][LOW_W-1:0]}
+        ) * $signed(
+            {1'b0, lane_mant[lane]}
+        );
+      end
+      if (join_go_r) begin
+        full_r[lane] <= {
+          high_product_r[lane] + (low_product_r[lane] >>> LOW_W), low_product_r[lane][LOW_W-1:0]
+        };
+      end
+      if (shift_go_r) begin
+        shifted_r[lane] <= scale_shift(full_r[lane], lane_exp[lane]);
+      end
+      if (add_go_r) begin
+        weighted_r[lane] <= scale_clamp(shifted_r[lane]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Block sums
   // ---------------------------------------------------------------------------
   // A pass enters the block only when the loops took it and the one before
   // it, so that the lag-2 pilots come from two clean steps.
   logic                            taken_r;
   logic                            prev_taken_r;
-  logic                            add_go_r;
+  logic                            sum_go_r;
   logic                            clamp_go_r;
   logic signed [          SUM_W:0] block1_re_sum_r;
   logic signed [          SUM_W:0] block1_im_sum_r;
@@ -179,7 +454,6 @@ module cdm_trk_dop
   logic signed [        SUM_W-1:0] block2_im_r;
   logic        [BLOCK_COUNT_W-1:0] count_r;
   logic        [  BLOCK_COUNT_W:0] count_next;
-  logic                            block_done;
   logic                            compute_go_r;
   logic signed [        SUM_W-1:0] held1_re_r;
   logic signed [        SUM_W-1:0] held1_im_r;
@@ -193,7 +467,8 @@ module cdm_trk_dop
     if (!i_rst_n || i_flush || i_clear) begin
       taken_r         <= 1'b0;
       prev_taken_r    <= 1'b0;
-      add_go_r        <= 1'b0;
+      accept_go_r     <= 1'b0;
+      sum_go_r        <= 1'b0;
       clamp_go_r      <= 1'b0;
       block1_re_sum_r <= '0;
       block1_im_sum_r <= '0;
@@ -216,14 +491,15 @@ module cdm_trk_dop
       end else if (i_commit) begin
         taken_r <= 1'b1;
       end
-      add_go_r     <= i_commit && prev_taken_r && !i_pass_start;
-      clamp_go_r   <= add_go_r;
+      accept_go_r  <= i_commit && prev_taken_r && !i_pass_start;
+      sum_go_r     <= add_go_r;
+      clamp_go_r   <= sum_go_r;
       compute_go_r <= block_done;
-      if (add_go_r) begin
-        block1_re_sum_r <= (SUM_W + 1)'(block1_re_r) + (SUM_W + 1)'(pass1_re_r >>> PASS_SHIFT);
-        block1_im_sum_r <= (SUM_W + 1)'(block1_im_r) + (SUM_W + 1)'(pass1_im_r >>> PASS_SHIFT);
-        block2_re_sum_r <= (SUM_W + 1)'(block2_re_r) + (SUM_W + 1)'(pass2_re_r >>> PASS_SHIFT);
-        block2_im_sum_r <= (SUM_W + 1)'(block2_im_r) + (SUM_W + 1)'(pass2_im_r >>> PASS_SHIFT);
+      if (sum_go_r) begin
+        block1_re_sum_r <= (SUM_W + 1)'(block1_re_r) + (SUM_W + 1)'(weighted_r[0]);
+        block1_im_sum_r <= (SUM_W + 1)'(block1_im_r) + (SUM_W + 1)'(weighted_r[1]);
+        block2_re_sum_r <= (SUM_W + 1)'(block2_re_r) + (SUM_W + 1)'(weighted_r[2]);
+        block2_im_sum_r <= (SUM_W + 1)'(block2_im_r) + (SUM_W + 1)'(weighted_r[3]);
       end
       if (block_done) begin
         held1_re_r  <= sum_clamp(block1_re_sum_r);
@@ -524,6 +800,22 @@ module cdm_trk_dop
   a_block_apart :
   assert property (p_block_apart)
   else $error("cdm_trk_dop: blocks closer than the ratio pipeline");
+
+  property p_factors_settled;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pass_start |=> !i_commit [* 8];
+  endproperty
+  a_factors_settled :
+  assert property (p_factors_settled)
+  else $error("cdm_trk_dop: commit before the gain factors of its pass settled");
+
+  property p_scale_idle;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
+      i_commit |-> !(accept_go_r || part_product_go_r || join_go_r || shift_go_r || add_go_r
+                     || sum_go_r);
+  endproperty
+  a_scale_idle :
+  assert property (p_scale_idle)
+  else $error("cdm_trk_dop: commit while the previous pass is being scaled");
 `endif
 
 endmodule
