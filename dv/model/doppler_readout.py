@@ -38,6 +38,9 @@ MODERATE_ENTER = 576
 ACCURACY_SHARE = 0.01
 ACCURACY_LSB = 32
 
+# Unit of the descriptor's gain_inverse
+GAIN_UNIT = 2 ** 14
+
 
 def symbol_seconds(mode, guard=0.25, bandwidth_mhz=8):
     return NU[mode] * (1 + guard) / (BASEBAND_RATE * bandwidth_mhz / 8)
@@ -95,9 +98,22 @@ def block_sums(pilots, taken):
     return lag1, lag2, adds
 
 
-def readouts(pilots, taken, avg_log2, first=0):
+def gain_factors(steps, inverses):
+    """Factor that brings each pass to the gain of the first pass, the
+    running product of the gain_inverse fields of the passes that carry a
+    step. A field of 0 is no step."""
+    inverses = np.asarray(inverses, dtype=np.float64)
+    stepped = np.asarray(steps, dtype=bool) & (inverses > 0)
+    return np.cumprod(np.where(stepped, inverses / GAIN_UNIT, 1.0))
+
+
+def readouts(pilots, taken, avg_log2, first=0, factors=None):
     """Every block of 2^n adding passes from pass `first`, each as
-    (last pass, spread, q)."""
+    (last pass, spread, q). With factors, the pilots of each pass are first
+    brought to one gain, which leaves q free of the described steps."""
+    pilots = np.asarray(pilots)
+    if factors is not None:
+        pilots = pilots * np.asarray(factors)[:len(pilots), None]
     lag1, lag2, adds = block_sums(pilots, taken)
     rows = np.flatnonzero(adds[first:]) + first
     size = 1 << avg_log2

@@ -10,6 +10,8 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import doppler_loop  # noqa: E402
+sys.path.insert(0, os.path.join(HERE, "..", ".."))
+from model import doppler_readout  # noqa: E402
 
 PROD_SHIFT = 8
 PASS_SHIFT = 8
@@ -26,8 +28,28 @@ def lag_sum(new_re, new_im, old_re, old_im):
     return int(re.sum()), int(im.sum())
 
 
+def reference(name, avg_log2, clear_after, taken, re, im, steps, inverses):
+    """Readouts of the floating-point reference with the descriptor's gain
+    steps taken out, the passes before a clear and those after it apart."""
+    pilots = np.array(re, dtype=np.float64) + 1j * np.array(im, dtype=np.float64)
+    taken = np.array(taken, dtype=bool)
+    factors = doppler_readout.gain_factors(steps, inverses)
+    if clear_after < 0:
+        spans = [(len(pilots), 0)]
+    else:
+        spans = [(clear_after, 0), (len(pilots), clear_after + 1)]
+    expected = []
+    for end, first in spans:
+        for last, spread, _ in doppler_readout.readouts(pilots[:end], taken[:end], avg_log2,
+                                                        first, factors):
+            expected.append((name, last, spread))
+    return expected
+
+
 def model(cases_path):
-    """Readouts of the datasheet rule, with the spread from the exact Jakes ratio."""
+    """Readouts of the datasheet rule, with the spread from the exact Jakes
+    ratio, or of the floating-point reference where the descriptor carries
+    gain steps."""
     expected = []
     with open(cases_path) as handle:
         count = int(handle.readline())
@@ -37,8 +59,14 @@ def model(cases_path):
                                                      int(clear_after))
             rows = [np.array(handle.readline().split(), dtype=np.int64) for _ in range(passes)]
             taken = [int(row[0]) for row in rows]
-            re = [row[1::2] for row in rows]
-            im = [row[2::2] for row in rows]
+            steps = [int(row[1]) for row in rows]
+            inverses = [int(row[2]) for row in rows]
+            re = [row[3::2] for row in rows]
+            im = [row[4::2] for row in rows]
+            if any(steps):
+                expected += reference(name, avg_log2, clear_after, taken, re, im, steps,
+                                      inverses)
+                continue
             block = np.zeros(4, dtype=np.int64)
             filled = 0
             previous = False

@@ -18,31 +18,35 @@ module tb;
   // ---------------------------------------------------------------------------
   // Device
   // ---------------------------------------------------------------------------
-  logic                  clear;
-  logic  [          3:0] avg_log2;
-  logic                  pass_start;
-  logic                  pilot_valid;
-  logic  [  PILOT_W-1:0] pilot_index;
-  cplx_t                 pilot_new;
-  cplx_t                 pilot_old;
-  logic                  commit;
-  logic                  spread_valid;
-  logic  [DOPPLER_W-1:0] spread;
+  logic                     clear;
+  logic  [             3:0] avg_log2;
+  logic                     pass_start;
+  logic                     gain_step;
+  logic  [GAIN_RATIO_W-1:0] gain_inverse;
+  logic                     pilot_valid;
+  logic  [     PILOT_W-1:0] pilot_index;
+  cplx_t                    pilot_new;
+  cplx_t                    pilot_old;
+  logic                     commit;
+  logic                     spread_valid;
+  logic  [   DOPPLER_W-1:0] spread;
 
   cdm_trk_dop u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_flush      (1'b0),
-      .i_clear      (clear),
-      .i_avg_log2   (avg_log2),
-      .i_pass_start (pass_start),
-      .i_pilot_valid(pilot_valid),
-      .i_pilot_index(pilot_index),
-      .i_pilot_new  (pilot_new),
-      .i_pilot_old  (pilot_old),
-      .i_commit     (commit),
-      .o_valid      (spread_valid),
-      .o_spread     (spread)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (1'b0),
+      .i_clear       (clear),
+      .i_avg_log2    (avg_log2),
+      .i_pass_start  (pass_start),
+      .i_gain_step   (gain_step),
+      .i_gain_inverse(gain_inverse),
+      .i_pilot_valid (pilot_valid),
+      .i_pilot_index (pilot_index),
+      .i_pilot_new   (pilot_new),
+      .i_pilot_old   (pilot_old),
+      .i_commit      (commit),
+      .o_valid       (spread_valid),
+      .o_spread      (spread)
   );
 
   // ---------------------------------------------------------------------------
@@ -79,6 +83,8 @@ module tb;
   int    pilots;
   int    clear_after;
   int    taken;
+  int    step;
+  int    inverse;
   int    value_re;
   int    value_im;
   cplx_t history     [MAX_PILOTS];
@@ -86,11 +92,15 @@ module tb;
   // A clear lands between the pilots and the commit of its pass, as a restart
   // can, so that pass must not enter the new block.
   task automatic run_pass(input int symbol, input bit clear_first);
-    if ($fscanf(file, "%d", taken) != 1) $fatal(1, "tb: short cases.txt");
+    if ($fscanf(file, "%d %d %d", taken, step, inverse) != 3) $fatal(1, "tb: short cases.txt");
     pass_number = symbol;
-    pass_start <= 1'b1;
+    pass_start   <= 1'b1;
+    gain_step    <= step != 0;
+    gain_inverse <= GAIN_RATIO_W'(inverse);
     @(posedge clk);
-    pass_start <= 1'b0;
+    pass_start   <= 1'b0;
+    gain_step    <= 1'b0;
+    gain_inverse <= '0;
     for (int pilot = 0; pilot < pilots; pilot++) begin
       if ($fscanf(file, "%d %d", value_re, value_im) != 2) $fatal(1, "tb: short pass");
       pilot_valid  <= 1'b1;
@@ -132,6 +142,8 @@ module tb;
     readouts = 0;
     clear = 1'b0;
     pass_start = 1'b0;
+    gain_step = 1'b0;
+    gain_inverse = '0;
     pilot_valid = 1'b0;
     pilot_index = '0;
     pilot_new = '0;
