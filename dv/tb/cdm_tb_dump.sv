@@ -42,8 +42,9 @@ module cdm_tb_dump
                   int'(i_win.data.im), int'(i_win_desc.seq));
         end
         if (i_bin_valid === 1'b1 && i_bin.pass == PASS_CARRIER) begin
-          $fwrite(boundary_file, "N %0d %0d %0d %0d %0d\n", i_bin.first, int'(i_bin.carrier),
-                  int'(i_bin.data.re), int'(i_bin.data.im), int'(i_bin_desc.seq));
+          $fwrite(boundary_file, "N %0d %0d %0d %0d %0d %0d %0d\n", i_bin.first,
+                  int'(i_bin.carrier), int'(i_bin.data.re), int'(i_bin.data.im),
+                  int'(i_bin_desc.seq), i_bin_desc.gain_step, int'(i_bin_desc.gain_inverse));
         end
         if (i_cell_valid === 1'b1) begin
           $fwrite(boundary_file, "R %0d %0d %0d %0d %0d\n", i_cell.first, int'(i_cell.carrier),
