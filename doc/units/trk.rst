@@ -1311,8 +1311,15 @@ the loop model's channels, quantized to 16 bits at a unit cell of 4096, and
 compares every readout with an independent model of section 6.5 that uses
 the exact coherence curve instead of the tables. One pass of each channel
 is not taken, and one channel is cleared in the middle, so the model must
-follow which passes enter a block. The last case has real pilots, so both
-sums have no imaginary part. The results are below.
+follow which passes enter a block. One case has real pilots, so both sums
+have no imaginary part. Two more cases step the pilot level every 8 passes
+towards the mean level of the last 8, by up to 6 dB in steps of 1/16 dB as
+the held in-band gain does, and pass R(−n) as ``gain_inverse``. Their
+readouts are compared with the floating-point reference of the verification
+plan (section 4.7), which takes the steps out with the running product of
+the ``gain_inverse`` fields, and the 100 Hz case is cleared in the middle.
+Without the gain factors, 7 of their 8 readouts fall outside the limit, by
+up to 1,070 LSB. The results are below.
 
 .. table:: Results of trk_doppler
 
@@ -1322,10 +1329,14 @@ sums have no imaginary part. The results are below.
    2K static, 15 dB C/N            3         6         86            84          6
    2K two paths 45 Hz, 30 dB       3         6         771           773         3
    2K two paths 100 Hz, 30 dB      3         6         1,313         1,311       5
-   2K two paths 180 Hz, 30 dB      5         5         3,016         3,013       6
+   2K two paths 180 Hz, 30 dB      5         5         3,007         3,004       6
    8K two paths 45 Hz, 30 dB       3         4         2,518         2,512       19
    2K real pilots, amplitude       2         4         1,790         1,790       3
    swing of 0.4 over 9 symbols
+   2K two paths 45 Hz, 30 dB,      3         6         747           748         3
+   level steps
+   2K two paths 100 Hz, 30 dB,     5         5         1,737         1,739       6
+   level steps, cleared
    ==============================  ========  ========  ============  ==========  ==========
 
 The limit is 1 % of the model reading plus 32 LSB. The short blocks keep the

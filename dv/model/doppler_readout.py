@@ -223,13 +223,16 @@ TEST_SEED = 1
 RAYLEIGH_SEED = TEST_SEED * 11 + 5
 SEQ_SPAN = 256
 SOURCES = ("true channel", "model pilots", "block pilots", "block estimates")
+STEPS_OUT = "block pilots, steps out"
 
 
 def read_dump(path, cp, carriers):
     """Whole W windows as (key, samples), and per carrier pass the bins N,
     rotated cells R and estimates E (y, h) at the continual pilots, by key.
-    A key is the flush count and the 8-bit seq unwrapped within it. A pass
-    cut by a flush or by the end of the file is dropped."""
+    A bin pass also keeps the gain_step and gain_inverse of its descriptor,
+    or None where the dump does not carry them. A key is the flush count and
+    the 8-bit seq unwrapped within it. A pass cut by a flush or by the end of
+    the file is dropped."""
     order = {int(c): i for i, c in enumerate(cp)}
     windows = []
     streams = {tag: {} for tag in "NRE"}
@@ -269,8 +272,10 @@ def read_dump(path, cp, carriers):
             fields = line.split()
             if fields[1] == "1":
                 key = key_of(tag, int(fields[7] if tag == "E" else fields[5]))
+                gain = (int(fields[6]), int(fields[7])) if tag == "N" and len(fields) >= 8 \
+                    else None
                 current[tag] = [key, np.full(len(cp), np.nan + 0j), np.full(len(cp), np.nan + 0j),
-                                np.zeros(len(cp)), 0]
+                                np.zeros(len(cp)), 0, gain]
             record = current[tag]
             if record is None:
                 continue
@@ -444,6 +449,15 @@ def capture_report(outdir, hertz, delays=(0, 250), seed=RAYLEIGH_SEED):
                    / np.sum(np.abs(rows["model pilots"]) ** 2, axis=1))
     rows["block pilots, gain undone"] = rows["block pilots"] / gain[:, None]
     rows["model pilots, block gain"] = rows["model pilots"] * gain[:, None]
+
+    # Block pilots with the described steps taken out as the readout does,
+    # the running product taken over every bin pass of the dump
+    described = sorted(streams["N"])
+    fields = [streams["N"][key][5] for key in described]
+    if fields and all(field is not None for field in fields):
+        running = gain_factors([f[0] for f in fields], [f[1] for f in fields])
+        factor_of = dict(zip(described, running))
+        rows[STEPS_OUT] = rows["block pilots"] * np.array([factor_of[k] for k in keys])[:, None]
     passes = np.array(passes)
     taken = np.concatenate([[False], (np.diff(passes[:, 0]) == 0) & (np.diff(passes[:, 1]) == 1)])
     return {"passes": passes, "taken": taken, "rows": rows, "gain": gain, "mode": mode,
@@ -512,14 +526,21 @@ def spec_figures(level=False, avg_log2=8):
     results = {}
     for mode, hertz, cn_db in cases:
         channel = doppler_loop.Channel(mode, 0.25, hertz, cn_db, (0, 250), 2100, 16, 2)
-        for stepped in (False, True) if level else (False,):
+        for variant in ("", "level steps", "steps out") if level else ("",):
             spreads = []
             for draw in range(channel.draws):
                 pilots = channel.y[draw]
-                if stepped:
-                    pilots = pilots * level_steps(pilots, channel.period)[:, None]
+                factors = None
+                if variant:
+                    gain = level_steps(pilots, channel.period)
+                    pilots = pilots * gain[:, None]
+                if variant == "steps out":
+                    # Descriptor fields of each step, in the unit of gain_inverse
+                    moved = np.concatenate([[False], gain[1:] != gain[:-1]])
+                    inverses = np.concatenate([[0], np.round(GAIN_UNIT * gain[:-1] / gain[1:])])
+                    factors = gain_factors(moved, inverses)
                 spreads += [spread for _, spread, _ in readouts(pilots, np.ones(len(pilots)),
-                                                                avg_log2)]
+                                                                avg_log2, factors=factors)]
             low, high = np.percentile(spreads, (5, 95))
             true = spread_of_hertz(mode, hertz)
             if hertz:
@@ -527,9 +548,9 @@ def spec_figures(level=False, avg_log2=8):
                                                                           reading_limit(hertz))
             else:
                 inside = np.array(spreads) < MODERATE_ENTER
-            if not stepped:
+            if not variant:
                 results[(mode, hertz)] = (low, high)
-            print(f"  {mode} {hertz:5.0f} Hz {cn_db:4.0f} dB {'level steps' if stepped else '':11s}"
+            print(f"  {mode} {hertz:5.0f} Hz {cn_db:4.0f} dB {variant:11s}"
                   f" true {true:6.0f}  mean {np.mean(spreads):6.0f}  5% {low:6.0f}  95% {high:6.0f}"
                   f"  within the limit {100 * np.mean(inside):3.0f} %")
     return results
@@ -544,7 +565,8 @@ def main():
     parser.add_argument("--first", type=int, default=None,
                         help="symbol of the first adding pass, instead of the lock states")
     parser.add_argument("--spec", action="store_true", help="figures of the readout table")
-    parser.add_argument("--level", action="store_true", help="the same with level steps")
+    parser.add_argument("--level", action="store_true",
+                        help="the same with level steps, and with the steps taken out")
     args = parser.parse_args()
     if args.spec or args.level:
         spec_figures(args.level, args.avg_log2)
@@ -585,8 +607,9 @@ def main():
         text = ", ".join(f"{spread} at {time}" for spread, time in seen)
         print(f"{int(passes[last, 2]):8d}   {cells}  {text or '-'}")
 
-        # Register against the reference on the block's own pilots
-        expected = spreads["block pilots"]
+        # Register against the reference on the block's own pilots, with the
+        # described steps taken out where the dump carries them
+        expected = spreads.get(STEPS_OUT, spreads["block pilots"])
         for spread, time in seen:
             compared += 1
             if abs(spread - expected) > ACCURACY_SHARE * expected + ACCURACY_LSB:
