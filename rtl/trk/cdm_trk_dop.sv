@@ -47,21 +47,23 @@ module cdm_trk_dop
   localparam int unsigned ESTIMATE_W    = 16;
   localparam int unsigned CORRECTED_W   = 32;
   localparam logic signed [SUM_W:0] SUM_MAX = (SUM_W + 1)'(2 ** (SUM_W - 1) - 1);
-  localparam int unsigned FACTOR_W      = 15;
-  localparam int unsigned FACTOR_FRAC   = FACTOR_W - 1;
-  localparam int unsigned EXP_W         = 8;
-  localparam int unsigned STEP_W        = FACTOR_W + GAIN_RATIO_W;
-  localparam int unsigned LAG_PRODUCT_W = 2 * FACTOR_W;
-  localparam int unsigned PART_W        = 16;
-  localparam int unsigned LOW_W         = PART_W - 1;
-  localparam int unsigned CONTRIB_W     = SUM_W - PASS_SHIFT;
+  localparam int unsigned FACTOR_W       = 15;
+  localparam int unsigned FACTOR_FRAC    = FACTOR_W - 1;
+  localparam int unsigned EXP_W          = 8;
+  localparam int unsigned STEP_W         = FACTOR_W + GAIN_RATIO_W;
+  localparam int unsigned LEAD_W         = $clog2(STEP_W);
+  localparam int unsigned LAG_PRODUCT_W  = 2 * FACTOR_W;
+  localparam int unsigned PART_W         = 16;
+  localparam int unsigned LOW_W          = PART_W - 1;
+  localparam int unsigned CONTRIB_W      = SUM_W - PASS_SHIFT;
+  localparam int unsigned HIGH_W         = CONTRIB_W - LOW_W;
   localparam int unsigned PART_PRODUCT_W = PART_W + FACTOR_W + 1;
-  localparam int unsigned FULL_W        = PART_PRODUCT_W + LOW_W;
-  localparam int unsigned SCALED_SUM_W  = FULL_W + SUM_W;
-  localparam int unsigned LEFT_MAX      = SUM_W;
-  localparam int unsigned RIGHT_MAX     = FULL_W;
-  localparam logic [FACTOR_W-1:0] FACTOR_ONE = FACTOR_W'(2 ** FACTOR_FRAC);
-  localparam logic signed [EXP_W-1:0] EXP_LIMIT = EXP_W'(2 ** (EXP_W - 2));
+  localparam int unsigned FULL_W         = PART_PRODUCT_W + LOW_W;
+  localparam int unsigned SCALED_SUM_W   = FULL_W + SUM_W;
+  localparam int unsigned LEFT_MAX       = SUM_W;
+  localparam int unsigned RIGHT_MAX      = FULL_W;
+  localparam logic [FACTOR_W-1:0]     FACTOR_ONE = FACTOR_W'(2 ** FACTOR_FRAC);
+  localparam logic signed [EXP_W-1:0] EXP_LIMIT  = EXP_W'(2 ** (EXP_W - 2));
   // verilog_format: on
 
   function automatic logic signed [SUM_W-1:0] sum_clamp(input logic signed [SUM_W:0] value);
@@ -182,10 +184,10 @@ module cdm_trk_dop
   // ---------------------------------------------------------------------------
   // Factors of the current pass and the two before it, each a mantissa in
   // [1, 2) with FACTOR_FRAC fraction bits and an exponent.
-  function automatic logic [$clog2(STEP_W)-1:0] leading_one(input logic [STEP_W-1:0] value);
+  function automatic logic [LEAD_W-1:0] leading_one(input logic [STEP_W-1:0] value);
     leading_one = '0;
     for (int bit_index = 0; bit_index < STEP_W; bit_index++) begin
-      if (value[bit_index]) leading_one = ($clog2(STEP_W))'(bit_index);
+      if (value[bit_index]) leading_one = LEAD_W'(bit_index);
     end
   endfunction
 
@@ -194,8 +196,6 @@ module cdm_trk_dop
     if (value < -(EXP_W + 2)'(EXP_LIMIT)) return -EXP_LIMIT;
     return EXP_W'(value);
   endfunction
-
-  localparam int unsigned LEAD_W = $clog2(STEP_W);
 
   logic        [     FACTOR_W-1:0] mant0_r;
   logic        [     FACTOR_W-1:0] mant1_r;
@@ -220,7 +220,13 @@ module cdm_trk_dop
   logic        [     FACTOR_W-1:0] lag2_mant_r;
   logic signed [        EXP_W+1:0] lag1_exp_r;
   logic signed [        EXP_W+1:0] lag2_exp_r;
+  logic signed [        EXP_W+1:0] step_exp;
   logic                            block_done;
+
+  // A step product lies in [2^14, 2^31), so the leading one is at bit 14 or
+  // above and the new exponent is the old one plus its position less 28.
+  assign step_exp = (EXP_W + 2)'(exp0_r) + (EXP_W + 2)'(step_lead_r)
+      - (EXP_W + 2)'(FACTOR_FRAC + GAIN_RATIO_FRAC_W);
 
   // Shift the history at every pass start. After a block end or a clear the
   // newest exponent is taken from all three, which rescales the whole history
@@ -273,10 +279,7 @@ module cdm_trk_dop
       end
       if (step_lead_go_r) begin
         mant0_r <= FACTOR_W'(step_held_r >> (step_lead_r - LEAD_W'(FACTOR_FRAC)));
-        exp0_r <= exp_clamp(
-            (EXP_W + 2)'(exp0_r) + (EXP_W + 2)'(step_lead_r)
-                             - (EXP_W + 2)'(FACTOR_FRAC + GAIN_RATIO_FRAC_W)
-        );
+        exp0_r  <= exp_clamp(step_exp);
       end
     end
   end
@@ -370,6 +373,10 @@ module cdm_trk_dop
   logic signed [         SUM_W-1:0] pass_sum          [4];
   logic        [      FACTOR_W-1:0] lane_mant         [4];
   logic signed [         EXP_W+1:0] lane_exp          [4];
+  logic signed [        HIGH_W-1:0] high_part         [4];
+  logic signed [        PART_W-1:0] low_part          [4];
+  logic signed [        PART_W-1:0] mant_part         [4];
+  logic signed [PART_PRODUCT_W-1:0] joined            [4];
 
   assign pass_sum[0]  = pass1_re_r;
   assign pass_sum[1]  = pass1_im_r;
@@ -383,6 +390,13 @@ module cdm_trk_dop
   assign lane_exp[1]  = accept1_exp_r;
   assign lane_exp[2]  = accept2_exp_r;
   assign lane_exp[3]  = accept2_exp_r;
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    assign high_part[lane] = contrib_r[lane][CONTRIB_W-1:LOW_W];
+    assign low_part[lane]  = {1'b0, contrib_r[lane][LOW_W-1:0]};
+    assign mant_part[lane] = {1'b0, lane_mant[lane]};
+    assign joined[lane]    = high_product_r[lane] + (low_product_r[lane] >>> LOW_W);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_clear) begin
@@ -410,21 +424,11 @@ module cdm_trk_dop
         contrib_r[lane] <= CONTRIB_W'(pass_sum[lane] >>> PASS_SHIFT);
       end
       if (part_product_go_r) begin
-        high_product_r[lane] <= $signed(
-            contrib_r[lane][CONTRIB_W-1:LOW_W]
-        ) * $signed(
-            {1'b0, lane_mant[lane]}
-        );
-        low_product_r[lane] <= $signed(
-            {1'b0, contrib_r[lane][LOW_W-1:0]}
-        ) * $signed(
-            {1'b0, lane_mant[lane]}
-        );
+        high_product_r[lane] <= high_part[lane] * mant_part[lane];
+        low_product_r[lane]  <= low_part[lane] * mant_part[lane];
       end
       if (join_go_r) begin
-        full_r[lane] <= {
-          high_product_r[lane] + (low_product_r[lane] >>> LOW_W), low_product_r[lane][LOW_W-1:0]
-        };
+        full_r[lane] <= {joined[lane], low_product_r[lane][LOW_W-1:0]};
       end
       if (shift_go_r) begin
         shifted_r[lane] <= scale_shift(full_r[lane], lane_exp[lane]);
