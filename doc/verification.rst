@@ -793,12 +793,18 @@ the pilots of every carrier pass of the capture from four sources:
   readout takes,
 * the block's channel estimates at the continual pilots.
 
+The block's pilots are also read with the described gain steps taken out,
+by the running product of the ``gain_inverse`` fields that the boundary dump
+gives for every carrier pass, as the readout does (tracking unit datasheet,
+section 6.5).
+
 The regenerated channel is confirmed by a least-squares fit of both path
 gains to the capture. Blocks start at the first pass that adds after the
 integer word (tracking unit datasheet, section 7.3), taken from the lock
 states of the run. Each block is printed beside the register readings that
 fall on it. The script fails when a reading lies further from the reference
-on the block's own pilots than the accuracy of the tracking unit datasheet
+on the block's own pilots, with the described steps taken out, than the
+accuracy of the tracking unit datasheet
 (1 % plus 32 LSB), or when no reading falls on a block. The command is
 ``python dv/model/doppler_readout.py build/tests/top_2k_doppler_readout_45 --hertz 45``,
 and ``--spec`` or ``--level`` prints the loop model's table instead.
