@@ -821,50 +821,63 @@ first pass that adds is that of symbol 21.
    True channel                938 (51.1 Hz)    844 (46.0 Hz)    680 (37.1 Hz)
    Model pilots                934 (50.9 Hz)    847 (46.2 Hz)    681 (37.1 Hz)
    Block pilots                1,211 (66.0 Hz)  1,211 (66.0 Hz)  1,319 (71.9 Hz)
-   Block estimates             1,329 (72.4 Hz)  1,149 (62.6 Hz)  1,190 (64.9 Hz)
+   Block estimates             1,320 (71.9 Hz)  1,149 (62.6 Hz)  1,190 (64.9 Hz)
    Block pilots, gain undone   933 (50.9 Hz)    840 (45.8 Hz)    678 (37.0 Hz)
    Model pilots, block gain    1,225 (66.8 Hz)  1,218 (66.4 Hz)  1,325 (72.2 Hz)
-   DOPPLER register            1,211            1,211            1,317
+   Block pilots, steps out     1,027 (56.0 Hz)  817 (44.5 Hz)    733 (39.9 Hz)
+   DOPPLER register            1,029            819              730
    ==========================  ===============  ===============  ===============
 
-The block computes the specified readout of its own pilots within 2 LSB.
-The channel of the run reads within the limit of a reading in every block,
-and the model's pilots, which carry the noise and the inter-carrier
-interference of the capture, read within 8 LSB of it. The excess therefore
-comes from none of these. The block's pilots differ from the model's by a real gain per
+The block computes the specified readout of its own pilots, with the
+described steps taken out, within 3 LSB. The channel of the run reads within
+the limit of a reading in every block, and the model's pilots, which carry
+the noise and the inter-carrier interference of the capture, read within 8
+LSB of it. The block's pilots differ from the model's by a real gain per
 symbol, which the tuner AGC and the in-band gain of the front end set
 (front-end datasheet, sections 4.5 and 4.7). Over the run it spans −6.9 to
 +9.2 dB about its median, 3.3 dB rms, and moves against the pilot level
 (correlation −0.77 between the two in dB). Taken out of the block's pilots,
 it gives the model's readings, and put on the model's pilots, it gives the
-register's. The readout of section 6.5 therefore reads high wherever the
-gain moves within a block, and the block does not depart from it.
+readings of the unscaled sums (1,211, 1,211 and 1,317 before the gain
+factors of section 6.5).
 
-The script was also run on the captures of top_2k_doppler_readout_100 and
-top_2k_doppler_readout_180 from a long-tier run of the merged tree, and on
-that of top_8k_doppler_45 (paths at 0 and 1000 samples), which holds no
-register reading in its 206 symbols and was read with ``--avg-log2 7``.
-The first block of each is listed below with the rms of the block's gain
-over the model.
+After the described steps are taken out, the gain left over the model is
+0.59 dB rms from the first lock at symbol 61 to symbol 277 and 0.55 dB rms
+from symbol 533 on. Before the first lock the gain is not held, so it moves
+by about 0.5 dB a symbol with no descriptor. In the locked period the
+remainder comes from three tuner word changes of 7.8, −6.4 and 7.3 dB (at
+symbols 251, 283 and 732), each described as a 6.0 dB step, because the
+front end limits the description of a tuner change to its step table.
+Taking that remainder out too gives 933, 840 and 678, the readings with the
+gain undone.
+
+The script was also run on the capture of top_2k_doppler_readout_100 with
+the gain factors, and on those of top_2k_doppler_readout_180 and
+top_8k_doppler_45 (paths at 0 and 1000 samples) from a long-tier run before
+them. The last holds no register reading in its 206 symbols and was read
+with ``--avg-log2 7``. The first block of each is listed below with the rms
+of the block's gain over the model.
 
 .. table:: First readout block of other captures
 
    ==========================  ========  ========  ================  ================  ================
    Test                        Gain rms  Register  Block pilots      True channel      Gain undone
    ==========================  ========  ========  ================  ================  ================
-   top_2k_doppler_readout_100  3.5 dB    2,053     2,056 (112.1 Hz)  1,911 (104.1 Hz)  1,898 (103.4 Hz)
+   top_2k_doppler_readout_100  3.5 dB    1,711     2,056 (112.1 Hz)  1,911 (104.1 Hz)  1,898 (103.4 Hz)
    top_2k_doppler_readout_180  3.6 dB    3,338     3,343 (182.2 Hz)  3,168 (172.7 Hz)  3,245 (176.9 Hz)
    top_8k_doppler_45           2.5 dB    none      3,368 (45.9 Hz)   3,337 (45.5 Hz)   3,325 (45.3 Hz)
    ==========================  ========  ========  ================  ================  ================
 
-The second block of top_2k_doppler_readout_100 reads 2,320 (126.4 Hz)
-against a limit of 120 Hz, and the reference gives 2,326 on the block's
-pilots and 1,844 (100.5 Hz) with the gain undone. Later blocks of the 100 Hz
-and 180 Hz runs do not line up with the reference, because it takes every
-pass after the integer word while the loops leave out the passes of a fade
-hold (tracking unit datasheet, section 7.5), which the dump does not show.
-The script therefore reports one of five readings at 100 Hz and two of five
-at 180 Hz as departures, and these have not been traced.
+On top_2k_doppler_readout_100 the register reads 1,711, 1,711, 1,787 and
+1,787 (93.2 to 97.4 Hz), and all four lie within 1 % plus 32 LSB of the
+reference on the block's pilots with the steps out, which gives 1,711, 1,788
+and 1,825 for the three blocks. With the gain undone the reference gives
+1,898, 1,844 and 1,729. In the run of the 180 Hz capture, later blocks do
+not line up with the reference, because it takes every pass after the
+integer word while the loops leave out the passes of a fade hold (tracking
+unit datasheet, section 7.5), which the dump does not show. The script
+reported two of five readings at 180 Hz as departures, and these have not
+been traced.
 
 On top_2k_doppler_readout_0 the gain stays within 0.1 dB rms, and every
 reading is 0 as the reference gives on the block's pilots.
