@@ -334,11 +334,15 @@ module cdm_trk_dop
   typedef logic signed [CONTRIB_W-1:0] contrib_t;
   typedef logic signed [FULL_W-1:0] full_t;
 
+  // Saturation is read from the bits above the result, which all equal the
+  // sign when it fits, so that no wide compare sits in the stage.
   function automatic logic signed [SUM_W-1:0] scale_clamp(
       input logic signed [SCALED_SUM_W-1:0] value);
-    if (value > SCALED_SUM_W'(SUM_MAX)) return SUM_W'(SUM_MAX);
-    if (value < -SCALED_SUM_W'(SUM_MAX)) return SUM_W'(-SUM_MAX);
-    return SUM_W'(value);
+    logic [SCALED_SUM_W-SUM_W:0] top;
+    top = value[SCALED_SUM_W-1:SUM_W-1];
+    if (!(&top) && (|top)) return value[SCALED_SUM_W-1] ? -SUM_W'(SUM_MAX) : SUM_W'(SUM_MAX);
+    if (&top && (value[SUM_W-2:0] == '0)) return -SUM_W'(SUM_MAX);
+    return value[SUM_W-1:0];
   endfunction
 
   // Shift by exponent - FACTOR_FRAC, limited to where the result saturates
