@@ -359,60 +359,80 @@ module cdm_trk_dop
     return SCALED_SUM_W'(value) >>> (-amount);
   endfunction
 
+  // The four parts of a pass go through one lane on consecutive clocks,
+  // lag-1 real and imaginary first, because a pass comes once a symbol.
+  localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_W = 2;
+  localparam logic [LANE_W-1:0] LANE_LAST = LANE_W'(LANES - 1);
+
   logic                             accept_go_r;
-  contrib_t                         contrib_r         [4];
+  contrib_t                         contrib_r         [LANES];
   logic        [      FACTOR_W-1:0] accept1_mant_r;
   logic        [      FACTOR_W-1:0] accept2_mant_r;
   logic signed [         EXP_W+1:0] accept1_exp_r;
   logic signed [         EXP_W+1:0] accept2_exp_r;
+  logic                             issue_go_r;
+  logic        [        LANE_W-1:0] issue_lane_r;
   logic                             part_product_go_r;
-  logic signed [PART_PRODUCT_W-1:0] high_product_r    [4];
-  logic signed [PART_PRODUCT_W-1:0] low_product_r     [4];
+  logic        [        LANE_W-1:0] part_lane_r;
+  logic signed [PART_PRODUCT_W-1:0] high_product_r;
+  logic signed [PART_PRODUCT_W-1:0] low_product_r;
   logic                             join_go_r;
-  full_t                            full_r            [4];
+  logic        [        LANE_W-1:0] join_lane_r;
+  full_t                            full_r;
   logic                             shift_go_r;
-  logic signed [  SCALED_SUM_W-1:0] shifted_r         [4];
+  logic        [        LANE_W-1:0] shift_lane_r;
+  logic signed [  SCALED_SUM_W-1:0] shifted_r;
   logic                             add_go_r;
-  logic signed [         SUM_W-1:0] weighted_r        [4];
-  logic signed [         SUM_W-1:0] pass_sum          [4];
-  logic        [      FACTOR_W-1:0] lane_mant         [4];
-  logic signed [         EXP_W+1:0] lane_exp          [4];
-  logic signed [        HIGH_W-1:0] high_part         [4];
-  logic signed [        PART_W-1:0] low_part          [4];
-  logic signed [        PART_W-1:0] mant_part         [4];
-  logic signed [PART_PRODUCT_W-1:0] joined            [4];
+  logic        [        LANE_W-1:0] add_lane_r;
+  logic signed [         SUM_W-1:0] weighted_r        [LANES];
+  logic signed [         SUM_W-1:0] pass_sum          [LANES];
+  contrib_t                         issue_contrib;
+  logic signed [        HIGH_W-1:0] high_part;
+  logic signed [        PART_W-1:0] low_part;
+  logic signed [        PART_W-1:0] mant_part;
+  logic signed [PART_PRODUCT_W-1:0] joined;
+  logic signed [         EXP_W+1:0] shift_exp;
 
-  assign pass_sum[0]  = pass1_re_r;
-  assign pass_sum[1]  = pass1_im_r;
-  assign pass_sum[2]  = pass2_re_r;
-  assign pass_sum[3]  = pass2_im_r;
-  assign lane_mant[0] = accept1_mant_r;
-  assign lane_mant[1] = accept1_mant_r;
-  assign lane_mant[2] = accept2_mant_r;
-  assign lane_mant[3] = accept2_mant_r;
-  assign lane_exp[0]  = accept1_exp_r;
-  assign lane_exp[1]  = accept1_exp_r;
-  assign lane_exp[2]  = accept2_exp_r;
-  assign lane_exp[3]  = accept2_exp_r;
-
-  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
-    assign high_part[lane] = contrib_r[lane][CONTRIB_W-1:LOW_W];
-    assign low_part[lane]  = {1'b0, contrib_r[lane][LOW_W-1:0]};
-    assign mant_part[lane] = {1'b0, lane_mant[lane]};
-    assign joined[lane]    = high_product_r[lane] + (low_product_r[lane] >>> LOW_W);
-  end
+  assign pass_sum[0]   = pass1_re_r;
+  assign pass_sum[1]   = pass1_im_r;
+  assign pass_sum[2]   = pass2_re_r;
+  assign pass_sum[3]   = pass2_im_r;
+  assign issue_contrib = contrib_r[issue_lane_r];
+  assign high_part     = issue_contrib[CONTRIB_W-1:LOW_W];
+  assign low_part      = {1'b0, issue_contrib[LOW_W-1:0]};
+  assign mant_part     = {1'b0, issue_lane_r[1] ? accept2_mant_r : accept1_mant_r};
+  assign joined        = high_product_r + (low_product_r >>> LOW_W);
+  assign shift_exp     = join_lane_r[1] ? accept2_exp_r : accept1_exp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_clear) begin
+      issue_go_r        <= 1'b0;
+      issue_lane_r      <= '0;
       part_product_go_r <= 1'b0;
+      part_lane_r       <= '0;
       join_go_r         <= 1'b0;
+      join_lane_r       <= '0;
       shift_go_r        <= 1'b0;
+      shift_lane_r      <= '0;
       add_go_r          <= 1'b0;
+      add_lane_r        <= '0;
     end else begin
-      part_product_go_r <= accept_go_r;
+      if (accept_go_r) begin
+        issue_go_r   <= 1'b1;
+        issue_lane_r <= '0;
+      end else if (issue_go_r) begin
+        issue_go_r   <= issue_lane_r != LANE_LAST;
+        issue_lane_r <= issue_lane_r + LANE_W'(1);
+      end
+      part_product_go_r <= issue_go_r;
+      part_lane_r       <= issue_lane_r;
       join_go_r         <= part_product_go_r;
+      join_lane_r       <= part_lane_r;
       shift_go_r        <= join_go_r;
+      shift_lane_r      <= join_lane_r;
       add_go_r          <= shift_go_r;
+      add_lane_r        <= shift_lane_r;
     end
   end
 
@@ -422,24 +442,22 @@ module cdm_trk_dop
       accept2_mant_r <= lag2_mant_r;
       accept1_exp_r  <= lag1_exp_r;
       accept2_exp_r  <= lag2_exp_r;
-    end
-    for (int lane = 0; lane < 4; lane++) begin
-      if (accept_go_r) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         contrib_r[lane] <= CONTRIB_W'(pass_sum[lane] >>> PASS_SHIFT);
       end
-      if (part_product_go_r) begin
-        high_product_r[lane] <= high_part[lane] * mant_part[lane];
-        low_product_r[lane]  <= low_part[lane] * mant_part[lane];
-      end
-      if (join_go_r) begin
-        full_r[lane] <= {joined[lane], low_product_r[lane][LOW_W-1:0]};
-      end
-      if (shift_go_r) begin
-        shifted_r[lane] <= scale_shift(full_r[lane], lane_exp[lane]);
-      end
-      if (add_go_r) begin
-        weighted_r[lane] <= scale_clamp(shifted_r[lane]);
-      end
+    end
+    if (issue_go_r) begin
+      high_product_r <= high_part * mant_part;
+      low_product_r  <= low_part * mant_part;
+    end
+    if (part_product_go_r) begin
+      full_r <= {joined, low_product_r[LOW_W-1:0]};
+    end
+    if (join_go_r) begin
+      shifted_r <= scale_shift(full_r, shift_exp);
+    end
+    if (shift_go_r) begin
+      weighted_r[shift_lane_r] <= scale_clamp(shifted_r);
     end
   end
 
@@ -500,7 +518,7 @@ module cdm_trk_dop
         taken_r <= 1'b1;
       end
       accept_go_r  <= i_commit && prev_taken_r && !i_pass_start;
-      sum_go_r     <= add_go_r;
+      sum_go_r     <= add_go_r && (add_lane_r == LANE_LAST);
       clamp_go_r   <= sum_go_r;
       compute_go_r <= block_done;
       if (sum_go_r) begin
@@ -818,8 +836,8 @@ module cdm_trk_dop
 
   property p_scale_idle;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
-      i_commit |-> !(accept_go_r || part_product_go_r || join_go_r || shift_go_r || add_go_r
-                     || sum_go_r);
+      i_commit |-> !(accept_go_r || issue_go_r || part_product_go_r || join_go_r || shift_go_r
+                     || add_go_r || sum_go_r);
   endproperty
   a_scale_idle :
   assert property (p_scale_idle)
