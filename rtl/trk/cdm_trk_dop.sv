@@ -366,27 +366,27 @@ module cdm_trk_dop
   localparam logic [LANE_W-1:0] LANE_LAST = LANE_W'(LANES - 1);
 
   logic                             accept_go_r;
-  contrib_t                         contrib_r         [LANES];
+  contrib_t                         contrib_r       [LANES];
   logic        [      FACTOR_W-1:0] accept1_mant_r;
   logic        [      FACTOR_W-1:0] accept2_mant_r;
   logic signed [         EXP_W+1:0] accept1_exp_r;
   logic signed [         EXP_W+1:0] accept2_exp_r;
   logic                             issue_go_r;
   logic        [        LANE_W-1:0] issue_lane_r;
-  logic                             part_product_go_r;
-  logic        [        LANE_W-1:0] part_lane_r;
-  logic signed [PART_PRODUCT_W-1:0] high_product_r;
-  logic signed [PART_PRODUCT_W-1:0] low_product_r;
   logic                             join_go_r;
   logic        [        LANE_W-1:0] join_lane_r;
-  full_t                            full_r;
+  logic signed [PART_PRODUCT_W-1:0] high_product_r;
+  logic signed [PART_PRODUCT_W-1:0] low_product_r;
   logic                             shift_go_r;
   logic        [        LANE_W-1:0] shift_lane_r;
+  full_t                            full_r;
+  logic                             weight_go_r;
+  logic        [        LANE_W-1:0] weight_lane_r;
   logic signed [  SCALED_SUM_W-1:0] shifted_r;
-  logic                             add_go_r;
-  logic        [        LANE_W-1:0] add_lane_r;
-  logic signed [         SUM_W-1:0] weighted_r        [LANES];
-  logic signed [         SUM_W-1:0] pass_sum          [LANES];
+  logic                             weighted_go_r;
+  logic        [        LANE_W-1:0] weighted_lane_r;
+  logic signed [         SUM_W-1:0] weighted_r      [LANES];
+  logic signed [         SUM_W-1:0] pass_sum        [LANES];
   contrib_t                         issue_contrib;
   logic signed [        HIGH_W-1:0] high_part;
   logic signed [        PART_W-1:0] low_part;
@@ -403,20 +403,20 @@ module cdm_trk_dop
   assign low_part      = {1'b0, issue_contrib[LOW_W-1:0]};
   assign mant_part     = {1'b0, issue_lane_r[1] ? accept2_mant_r : accept1_mant_r};
   assign joined        = high_product_r + (low_product_r >>> LOW_W);
-  assign shift_exp     = join_lane_r[1] ? accept2_exp_r : accept1_exp_r;
+  assign shift_exp     = shift_lane_r[1] ? accept2_exp_r : accept1_exp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_clear) begin
-      issue_go_r        <= 1'b0;
-      issue_lane_r      <= '0;
-      part_product_go_r <= 1'b0;
-      part_lane_r       <= '0;
-      join_go_r         <= 1'b0;
-      join_lane_r       <= '0;
-      shift_go_r        <= 1'b0;
-      shift_lane_r      <= '0;
-      add_go_r          <= 1'b0;
-      add_lane_r        <= '0;
+      issue_go_r      <= 1'b0;
+      issue_lane_r    <= '0;
+      join_go_r       <= 1'b0;
+      join_lane_r     <= '0;
+      shift_go_r      <= 1'b0;
+      shift_lane_r    <= '0;
+      weight_go_r     <= 1'b0;
+      weight_lane_r   <= '0;
+      weighted_go_r   <= 1'b0;
+      weighted_lane_r <= '0;
     end else begin
       if (accept_go_r) begin
         issue_go_r   <= 1'b1;
@@ -425,14 +425,14 @@ module cdm_trk_dop
         issue_go_r   <= issue_lane_r != LANE_LAST;
         issue_lane_r <= issue_lane_r + LANE_W'(1);
       end
-      part_product_go_r <= issue_go_r;
-      part_lane_r       <= issue_lane_r;
-      join_go_r         <= part_product_go_r;
-      join_lane_r       <= part_lane_r;
-      shift_go_r        <= join_go_r;
-      shift_lane_r      <= join_lane_r;
-      add_go_r          <= shift_go_r;
-      add_lane_r        <= shift_lane_r;
+      join_go_r       <= issue_go_r;
+      join_lane_r     <= issue_lane_r;
+      shift_go_r      <= join_go_r;
+      shift_lane_r    <= join_lane_r;
+      weight_go_r     <= shift_go_r;
+      weight_lane_r   <= shift_lane_r;
+      weighted_go_r   <= weight_go_r;
+      weighted_lane_r <= weight_lane_r;
     end
   end
 
@@ -450,14 +450,14 @@ module cdm_trk_dop
       high_product_r <= high_part * mant_part;
       low_product_r  <= low_part * mant_part;
     end
-    if (part_product_go_r) begin
+    if (join_go_r) begin
       full_r <= {joined, low_product_r[LOW_W-1:0]};
     end
-    if (join_go_r) begin
+    if (shift_go_r) begin
       shifted_r <= scale_shift(full_r, shift_exp);
     end
-    if (shift_go_r) begin
-      weighted_r[shift_lane_r] <= scale_clamp(shifted_r);
+    if (weight_go_r) begin
+      weighted_r[weight_lane_r] <= scale_clamp(shifted_r);
     end
   end
 
@@ -518,7 +518,7 @@ module cdm_trk_dop
         taken_r <= 1'b1;
       end
       accept_go_r  <= i_commit && prev_taken_r && !i_pass_start;
-      sum_go_r     <= add_go_r && (add_lane_r == LANE_LAST);
+      sum_go_r     <= weighted_go_r && (weighted_lane_r == LANE_LAST);
       clamp_go_r   <= sum_go_r;
       compute_go_r <= block_done;
       if (sum_go_r) begin
@@ -836,8 +836,8 @@ module cdm_trk_dop
 
   property p_scale_idle;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush || i_clear)
-      i_commit |-> !(accept_go_r || issue_go_r || part_product_go_r || join_go_r || shift_go_r
-                     || add_go_r || sum_go_r);
+      i_commit |-> !(accept_go_r || issue_go_r || join_go_r || shift_go_r || weight_go_r
+                     || weighted_go_r || sum_go_r);
   endproperty
   a_scale_idle :
   assert property (p_scale_idle)
