@@ -130,9 +130,9 @@ alone.
 The window generator sets the three gain fields from the front end. The channel
 estimator scales the pilots of the symbols on either side of a step by
 ``gain_ratio`` or ``gain_inverse``, and the Doppler readout of the tracking
-unit brings its pilot sums to one gain with ``gain_inverse``. A tuner word change reaches the FFT input
-in the guard, so the symbol after it is decoded like any other. A zero
-descriptor carries no step.
+unit brings its pilot sums to one gain with ``gain_inverse``. A tuner word
+change reaches the FFT input in the guard, so the symbol after it is decoded
+like any other. A zero descriptor carries no step.
 
 Any unit that discards a symbol sets ``seq_break`` on the next symbol it
 passes on. A unit that receives a symbol whose ``seq`` is not one more than
