@@ -393,6 +393,24 @@ after each block, and reset, flush, a timing report and the integer word
 clear them and the valid bit. The readout keeps its value until the next
 block ends. A block can give the value of the block before it.
 
+The pilots carry the in-band and tuner gain of their own symbol, and a step
+between symbols would weight the two lags apart. Each pass sum is therefore
+brought to one gain for the whole block. The unit keeps a factor a_s for
+each of the last three passes. A pass whose descriptor has ``gain_step`` set
+takes a_s = a_{s−1}·g·2^-14, with g its ``gain_inverse``, and any other
+pass takes a_s = a_{s−1}. The lag-1 pass sum is multiplied by a_s·a_{s−1}
+and the lag-2 pass sum by a_s·a_{s−2}, after the shift by 2^-8, with a
+floor, and saturated to 32 bits before it enters the block sum. A
+``gain_inverse`` of 0 counts as no step. The factors are kept as a 15-bit
+mantissa from 1 to 2 with a signed exponent, and all three return to 1 after
+reset and flush. At the first pass after the end of a block or a clear, the
+exponent of the newest factor is taken from all three. The block is then
+scaled to within a factor of 2 of the gain of the pass before it, so the
+block sums keep their headroom, and q does not depend on that constant.
+Without a step every factor is exactly 1 and the sums are bit for bit those
+of the unscaled rule. Gain moves that the front end makes while its gain is
+not held carry no descriptor and stay in the sums.
+
 The arithmetic uses one multiply per stage. Both block sums take the shift
 that brings the larger part of C1 to 15 bits, so \|C1\|² lies between
 2^28 and 2^31. The quotient q comes from the reciprocal of \|C1\|² (the
@@ -1331,8 +1349,15 @@ the loop model's channels, quantized to 16 bits at a unit cell of 4096, and
 compares every readout with an independent model of section 6.5 that uses
 the exact coherence curve instead of the tables. One pass of each channel
 is not taken, and one channel is cleared in the middle, so the model must
-follow which passes enter a block. The last case has real pilots, so both
-sums have no imaginary part. The results are below.
+follow which passes enter a block. One case has real pilots, so both sums
+have no imaginary part. Two more cases step the pilot level every 8 passes
+towards the mean level of the last 8, by up to 6 dB in steps of 1/16 dB as
+the held in-band gain does, and pass R(−n) as ``gain_inverse``. Their
+readouts are compared with the floating-point reference of the verification
+plan (section 4.7), which takes the steps out with the running product of
+the ``gain_inverse`` fields, and the 100 Hz case is cleared in the middle.
+Without the gain factors, 7 of their 8 readouts fall outside the limit, by
+up to 1,070 LSB. The results are below.
 
 .. table:: Results of trk_doppler
 
@@ -1342,10 +1367,14 @@ sums have no imaginary part. The results are below.
    2K static, 15 dB C/N            3         6         86            84          6
    2K two paths 45 Hz, 30 dB       3         6         771           773         3
    2K two paths 100 Hz, 30 dB      3         6         1,313         1,311       5
-   2K two paths 180 Hz, 30 dB      5         5         3,016         3,013       6
+   2K two paths 180 Hz, 30 dB      5         5         3,007         3,004       6
    8K two paths 45 Hz, 30 dB       3         4         2,518         2,512       19
    2K real pilots, amplitude       2         4         1,790         1,790       3
    swing of 0.4 over 9 symbols
+   2K two paths 45 Hz, 30 dB,      3         6         747           748         3
+   level steps
+   2K two paths 100 Hz, 30 dB,     5         5         1,737         1,739       6
+   level steps, cleared
    ==============================  ========  ========  ============  ==========  ==========
 
 The limit is 1 % of the model reading plus 32 LSB. The short blocks keep the
