@@ -5,7 +5,7 @@
 """Mutation testing of the RTL.
 
 draw: picks lines with shuf across the units named, or only their files
-named, half of them control logic, picks each line's fault from a fixed list of operators, and appends
+named, or only the lines changed since a revision, half of them control logic, picks each line's fault from a fixed list of operators, and appends
 the rows to the table. Rows already in the table are never redrawn.
 
 run: applies each row to a copy of its file and runs the row's test against
@@ -143,6 +143,18 @@ def write_table(path, rows):
         writer.writerows(rows)
 
 
+def changed_lines(revision, rel):
+    """Line numbers of rel that differ from revision, by git diff."""
+    proc = subprocess.run(["git", "diff", "-U0", revision, "--", rel], cwd=ROOT,
+                          capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", proc.stdout, re.M):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def draw(args):
     table = pathlib.Path(args.table)
     rows = read_table(table)
@@ -153,8 +165,11 @@ def draw(args):
             rel = path.relative_to(ROOT).as_posix()
             if args.files and rel not in args.files:
                 continue
+            changed = changed_lines(args.changed_since, rel) if args.changed_since else None
             for number, text in candidate_lines(path):
                 if (rel, str(number)) in taken:
+                    continue
+                if changed is not None and number not in changed:
                     continue
                 key = f"{unit}|{rel}|{number}"
                 is_control = unit == "ctrl" or CONTROL_WORDS.search(text.split("//")[0])
@@ -405,6 +420,8 @@ def main():
     p_draw.add_argument("--seed", type=int, default=1)
     p_draw.add_argument("--test", action="append", default=[],
                         help="unit=test or file=test that catches its faults")
+    p_draw.add_argument("--changed-since", default="",
+                        help="draw only lines changed since this git revision")
     p_draw.add_argument("--files", nargs="+", default=[],
                         help="draw only from these files of the units")
     p_run = sub.add_parser("run")
