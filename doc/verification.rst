@@ -514,6 +514,12 @@ covers. Tests of units not in this release are kept in the plan.
                                   and −50 ppm, several start phases
    top_2k_acq_echo_*,             First correct packet within 140 symbols and lock held through a 0     R12, R3
    top_8k_acq_echo_*              dB static echo at 0.5 to 0.95 Ng and at 460 samples, 30 dB C/N
+   top_2k_image_lock_mer,         Two starts that acquisition reads on the Nu/3 image of a noiseless   R3, X1
+   top_2k_image_lock_mer_b,       0 dB echo at 460.8 samples and one that it reads right, 2K 64-QAM
+   top_2k_lock_mer_start_246      2/3: every equalized symbol from the rise of o_lock at least 45 dB
+                                  against the transmitted cells, each carrier weighted by the
+                                  squared magnitude of the channel, lock held 30 symbols, no packet
+                                  missing or flagged, no decoded bit wrong
    top_2k_gain_static,            No gain change after FILL on a static channel, counted at            Numeric budget
    top_8k_gain_static_echo        o_agc_gain and against GAIN_CHANGES
    top_2k_64qam_echo_floor,       Implementation MER and the 8K channel-estimate line at their         Numeric budget

@@ -7,6 +7,9 @@
 // ADC sample at a chosen baseband time into it. Lock must come within
 // lock_limit symbols of reset and hold, and once o_lock has risen no packet
 // may be flagged. The state, EXTENT and first packet are printed either way.
+// With record_cells the equalized cells of every symbol from the rise of
+// o_lock to the end of the hold go to cells.txt, for check.py to judge
+// against the transmitted cells, and no decoded bit may be wrong after lock.
 class cdm_echo_start_test extends cdm_top_test;
   localparam int unsigned HOLD_SYMBOLS = 30;
   localparam int unsigned PACKETS      = 24;
@@ -28,6 +31,9 @@ class cdm_echo_start_test extends cdm_top_test;
   // Limits, in symbols from reset
   real                    lock_limit         = 140.0;
   real                    first_packet_limit = -1.0;
+
+  // Equalized cells after lock
+  bit                     record_cells       = 1'b0;
 
   local cdm_top_env       env;
   local logic       [2:0] last_state         = 3'd0;
@@ -67,6 +73,44 @@ class cdm_echo_start_test extends cdm_top_test;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Equalized cells after lock
+  // ---------------------------------------------------------------------------
+  local task automatic open_cells(output int unsigned measured, output int unsigned unmatched,
+                                  output longint bit_errors);
+    measured = (mer_monitor_h == null) ? 0 : mer_monitor_h.measured();
+    unmatched = (mer_monitor_h == null) ? 0 : mer_monitor_h.unmatched;
+    bit_errors = (bit_checker_h == null) ? 0 : bit_checker_h.bit_errors;
+    cells_file = $fopen({env.outdir, "/cells.txt"}, "w");
+    if (cells_file == 0) env.fail("cannot open cells.txt");
+  endtask
+
+  // Every symbol that reached the equalizer after lock must have been matched
+  // and written, so that check.py judges all of them
+  local task automatic close_cells(int unsigned measured, int unsigned unmatched,
+                                   longint bit_errors);
+    int unsigned written = (mer_monitor_h == null) ? 0 : mer_monitor_h.measured() - measured;
+    longint      wrong = (bit_checker_h == null) ? 0 : bit_checker_h.bit_errors - bit_errors;
+    if (cells_file != 0) $fclose(cells_file);
+    cells_file = 0;
+    if (mer_monitor_h == null || bit_checker_h == null) begin
+      env.fail("no MER monitor or bit checker");
+      return;
+    end
+    $display("METRIC %s cells %0d symbols after lock, worst %.2f dB weighted by CSI, %0d unmatched, decoded bit errors %0d of %0d",
+             name, written, mer_monitor_h.worst_symbol_db(measured, mer_monitor_h.measured() - 1),
+             mer_monitor_h.unmatched - unmatched, wrong, bit_checker_h.bits_checked);
+    if (written + 2 < HOLD_SYMBOLS) begin
+      env.fail($sformatf("%0d equalized symbols measured in the %0d after lock", written,
+                         HOLD_SYMBOLS));
+    end
+    if (mer_monitor_h.unmatched != unmatched) begin
+      env.fail($sformatf("%0d equalized symbols after lock match no transmitted symbol",
+                         mer_monitor_h.unmatched - unmatched));
+    end
+    if (wrong != 0) env.fail($sformatf("%0d decoded bits wrong after lock", wrong));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   task body();
@@ -78,6 +122,9 @@ class cdm_echo_start_test extends cdm_top_test;
     logic  [2:0] state;
     bit          lock;
     logic [31:0] extent;
+    int unsigned measured_at_lock;
+    int unsigned unmatched_at_lock;
+    longint      bit_errors_at_lock;
 
     env = new_env();
     env.config_h.mode = mode;
@@ -97,6 +144,14 @@ class cdm_echo_start_test extends cdm_top_test;
     fork
       watch_state();
     join_none
+    if (record_cells) begin
+      fork
+        begin
+          while (env.pins.lock !== 1'b1) @(posedge env.pins.clk);
+          open_cells(measured_at_lock, unmatched_at_lock, bit_errors_at_lock);
+        end
+      join_none
+    end
 
     // Lock, with the first correct packet timed on the way
     while (env.symbols_now() < lock_limit && lock_at < 0.0) begin
@@ -141,6 +196,7 @@ class cdm_echo_start_test extends cdm_top_test;
                (unlocked ? lost_at : env.symbols_now()) - lock_at, lock_at, HOLD_SYMBOLS,
                unlocked ? ", lock lost" : "");
       if (unlocked) env.fail($sformatf("lock lost at symbol %.1f", lost_at));
+      if (record_cells) close_cells(measured_at_lock, unmatched_at_lock, bit_errors_at_lock);
       env.finish_hold();
       $display("METRIC %s flagged_after_lock %0d of %0d packets", name,
                env.scoreboard.flagged - flagged_at_lock, env.scoreboard.delivered);

@@ -174,6 +174,9 @@ package cdm_top_tests_pkg;
   `include "top_8k_acq_echo_1843_start_b/test.svh"
   `include "top_2k_nyquist_then_static/test.svh"
   `include "top_2k_rayleigh_99_moderate/test.svh"
+  `include "top_2k_image_lock_mer/test.svh"
+  `include "top_2k_image_lock_mer_b/test.svh"
+  `include "top_2k_lock_mer_start_246/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -337,6 +340,9 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_8k_acq_echo_1843_start_b)
     `CDM_TOP_TEST(top_2k_nyquist_then_static)
     `CDM_TOP_TEST(top_2k_rayleigh_99_moderate)
+    `CDM_TOP_TEST(top_2k_image_lock_mer)
+    `CDM_TOP_TEST(top_2k_image_lock_mer_b)
+    `CDM_TOP_TEST(top_2k_lock_mer_start_246)
     return null;
   endfunction
 
