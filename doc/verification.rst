@@ -538,6 +538,10 @@ covers. Tests of units not in this release are kept in the plan.
    top_8k_doppler_45              and 2 % in 2K (section 4.6), class chosen by firmware from DOPPLER
    top_2k_rayleigh_30_hold,       Lock held for 300 symbols at 30 Hz in 2K and 150 at 10 Hz in 8K at    Doppler
    top_8k_rayleigh_10_hold        the reset settings, packets and bit errors as in section 4.6
+   top_2k_rayleigh_28_fixed       Two Rayleigh paths 250 samples apart at 28 Hz, 30 dB C/N, 16-QAM     Doppler, X1
+                                  2/3, fixed class, from symbol 122: lock held 300 symbols, every FFT
+                                  window of a locked period holds both paths inside its guard span,
+                                  packets and bit errors as in section 4.6
    top_2k_doppler_readout_*,      DOPPLER within 20 % or 10 Hz of the channel's Doppler at 0 to 180     Doppler, W3
    top_8k_doppler_readout,        Hz, and below the moderate class on a static channel at 15 dB C/N,
    top_2k_doppler_static          four readings over two averages of the sums, packets and bit errors

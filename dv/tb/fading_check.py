@@ -33,6 +33,7 @@ BURST_GAP = 2
 BURSTS_SHOWN = 40
 MER_GROUP = 16
 PACKET_BITS = CODEWORD_BYTES * 8
+WINDOW_TOLERANCE = 1.0
 
 
 # -----------------------------------------------------------------------------
@@ -42,8 +43,9 @@ def read_boundary(path, nu):
     """Windows of the W stream in order, each (seq, samples), the estimated
     symbols of the E stream, each (window, y, h, est_valid), and the
     equalized symbols of the Q stream, each (window, z, csi), window being
-    the index of the latest window of the same seq."""
-    windows, estimated, equalized = [], [], []
+    the index of the latest window of the same seq. Marks of o_lock are
+    (label, symbol, number of windows opened before it)."""
+    windows, estimated, equalized, marks = [], [], [], []
     latest = {}
     window = cells = estimate = None
     with open(path) as handle:
@@ -51,6 +53,10 @@ def read_boundary(path, nu):
             tag = line[0]
             if tag == "F":
                 window = cells = estimate = None
+                continue
+            if tag == "M":
+                fields = line.split()
+                marks.append((fields[1], float(fields[2]), len(windows)))
                 continue
             if tag == "E":
                 fields = line.split()
@@ -79,7 +85,7 @@ def read_boundary(path, nu):
                     cells[2].append(int(fields[4]))
     windows = [(seq, np.array(samples)) if len(samples) == nu else (seq, None)
                for seq, samples in windows]
-    return windows, estimated, equalized
+    return windows, estimated, equalized, marks
 
 
 def read_fading(path):
@@ -173,9 +179,10 @@ def locate(baseband, window, guess):
     return start, match
 
 
-def window_starts(baseband, windows, period, ng, lead):
+def window_starts(baseband, windows, period, ng, lead, placed=None):
     """Transmitted symbol and start of every whole window, the first window
-    of a symbol kept."""
+    of a symbol kept. Given a dict, placed takes the start of every window
+    located, by its order."""
     starts, symbol_of = {}, {}
     previous = None
     for order, (_, samples) in enumerate(windows):
@@ -188,6 +195,8 @@ def window_starts(baseband, windows, period, ng, lead):
         if match < MATCH_LEVEL:
             continue
         previous = start
+        if placed is not None:
+            placed[order] = start
         symbol = int(round((start - ng - lead) / period))
         symbol_of[order] = symbol
         starts.setdefault(symbol, start)
@@ -209,7 +218,42 @@ def bursts(symbols, block, model):
             for a, b in runs]
 
 
-def check(outdir, name, doppler_hz, reported, run_limit=None):
+def check_windows(name, marks, windows, placed, paths, period, ng, lead):
+    """Failures for every window opened while o_lock was high that is not
+    located or holds a path outside its guard span. A path of delay d lies
+    at d - o in the frame of a window o samples after the end of the guard,
+    and is free of intersymbol interference from 0 to Ng."""
+    failures = []
+    for start, end in lock_periods(marks):
+        outside = unplaced = 0
+        first = last = None
+        for order in range(start[2], end[2]):
+            # The last window of the record is cut short by the end of the run
+            if windows[order][1] is None and order == len(windows) - 1 and end[0] == "end":
+                continue
+            if windows[order][1] is None or order not in placed:
+                unplaced += 1
+                continue
+            offset = placed[order] - lead - ng
+            offset -= round(offset / period) * period
+            positions = [delay - offset for delay in paths]
+            first = min(positions) if first is None else min(first, min(positions))
+            last = max(positions) if last is None else max(last, max(positions))
+            if min(positions) < -WINDOW_TOLERANCE or max(positions) > ng + WINDOW_TOLERANCE:
+                outside += 1
+        count = end[2] - start[2]
+        span = "none" if first is None else f"{first:.1f} to {last:.1f}"
+        print(f"METRIC {name} lock_windows {start[1]:.1f} to {end[1]:.1f} windows {count} "
+              f"outside {outside} unplaced {unplaced}, paths {span} in the window frame, "
+              f"guard {ng}")
+        if outside or unplaced:
+            failures.append(f"{outside} of {count} windows while locked from symbol "
+                            f"{start[1]:.1f} to {end[1]:.1f} hold a path outside the guard span, "
+                            f"{unplaced} not located")
+    return failures
+
+
+def check(outdir, name, doppler_hz, reported, run_limit=None, paths=None):
     failures = []
     samples, sidecar = rx.read_capture(os.path.join(outdir, "adc.bin"))
     config = rx.config_from_sidecar(sidecar)
@@ -221,17 +265,24 @@ def check(outdir, name, doppler_hz, reported, run_limit=None):
     nu, ng, period = receiver.nu, receiver.ng, receiver.period
     lead = sidecar.get("lead_samples", 0) or 0
     marks, spans, block_errors, gains, clipped = read_fading(os.path.join(outdir, "fading.txt"))
-    windows, estimated, equalized = read_boundary(os.path.join(outdir, "boundary.txt"), nu)
+    windows, estimated, equalized, window_marks = read_boundary(
+        os.path.join(outdir, "boundary.txt"), nu)
 
     # The block's windows in the model's baseband
     baseband = rx.if_to_baseband(samples, config.bandwidth)
-    starts, symbol_of = window_starts(baseband, windows, period, ng, lead)
+    placed = {}
+    starts, symbol_of = window_starts(baseband, windows, period, ng, lead, placed)
     whole = sum(1 for _, w in windows if w is not None)
     if len(starts) < 8:
         raise RuntimeError(f"{len(starts)} of {whole} block windows located in the capture")
     moves = np.array([starts[s] - (lead + s * period + ng) for s in sorted(starts)])
     print(f"METRIC {name} model_windows {len(starts)} of {whole} located, offsets "
           f"{moves.min()} to {moves.max()} samples, {np.count_nonzero(np.diff(moves))} moves")
+
+    if paths is not None:
+        if not lock_periods(window_marks) and not reported:
+            failures.append("no lock period marked in the boundary record")
+        failures += check_windows(name, window_marks, windows, placed, paths, period, ng, lead)
 
     # Model decode at those windows, with the tuner's steps undone
     print(f"METRIC {name} tuner_steps {max(len(gains) - 1, 0)}")
@@ -430,14 +481,15 @@ def block_symbol_mer(config, equalized, symbol_of):
     return mer
 
 
-def main(name, doppler_hz, reported=False, run_limit=None):
+def main(name, doppler_hz, reported=False, run_limit=None, paths=None):
     """Checks a Rayleigh test at doppler_hz, or with reported only prints
-    its figures."""
+    its figures. Given the path delays, every window of a lock period must
+    hold them all inside its guard span."""
     if len(sys.argv) != 2:
         print("usage: check.py OUTDIR")
         return 2
     try:
-        return check(sys.argv[1], name, doppler_hz, reported, run_limit)
+        return check(sys.argv[1], name, doppler_hz, reported, run_limit, paths)
     except Exception as error:  # a record that cannot be read or decoded fails
         print(f"FAIL {name}: {type(error).__name__}: {error}")
         return 1

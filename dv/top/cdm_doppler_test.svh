@@ -29,6 +29,11 @@ class cdm_doppler_test extends cdm_top_test;
   real                    rayleigh_power_db   = 0.0;
   int unsigned            rayleigh_oscillators = cdm_rayleigh_stage::OSCILLATORS;
 
+  // Start of the transmission at a symbol of the superframe, and the first
+  // ADC sample that many baseband samples into it
+  int unsigned            first_symbol        = 0;
+  real                    lead_samples        = 0.0;
+
   // Fading stops at this transmitted symbol, every path then static at its
   // mean amplitude and phase 0
   int                     static_from_symbol  = -1;
@@ -390,7 +395,8 @@ class cdm_doppler_test extends cdm_top_test;
   // Each rise and fall of o_lock is written with the packet and bit counts so
   // far, and the alignment and position of the bit checker, so that check.py
   // can split the run into lock periods and count the model's bit errors over
-  // exactly the bits that the block's were counted on.
+  // exactly the bits that the block's were counted on. The boundary record
+  // takes the same mark, which places the FFT windows in the lock periods.
   local function void write_mark(string label);
     longint checked = (bit_checker_h == null) ? 0 : bit_checker_h.bits_checked;
     longint errors = (bit_checker_h == null) ? 0 : bit_checker_h.bit_errors;
@@ -398,6 +404,7 @@ class cdm_doppler_test extends cdm_top_test;
     longint position = (span < 0) ? -1 : bit_checker_h.span_end[span];
     $fwrite(fading_file, "%s %.3f %0d %0d %0d %0d %0d %0d\n", label, env.symbols_now(),
             env.scoreboard.delivered, env.scoreboard.flagged, checked, errors, span, position);
+    if (boundary_file != 0) $fwrite(boundary_file, "M %s %.3f\n", label, env.symbols_now());
   endfunction
 
   local task automatic watch_fading();
@@ -487,7 +494,9 @@ class cdm_doppler_test extends cdm_top_test;
     env.config_h.guard = guard;
     env.config_h.constellation = constellation;
     env.config_h.rate = rate;
+    env.config_h.skip_samples = first_symbol * (env.config_h.nu() + env.config_h.ng());
     env.build();
+    env.source.lead_time = lead_samples;
     add_channel();
     if (!lock_required) env.allow_lock_loss("lock only reported", 1'b1);
     if (fixed_class >= 0) begin

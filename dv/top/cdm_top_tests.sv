@@ -177,6 +177,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_image_lock_mer/test.svh"
   `include "top_2k_image_lock_mer_b/test.svh"
   `include "top_2k_lock_mer_start_246/test.svh"
+  `include "top_2k_rayleigh_28_fixed/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -343,6 +344,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_image_lock_mer)
     `CDM_TOP_TEST(top_2k_image_lock_mer_b)
     `CDM_TOP_TEST(top_2k_lock_mer_start_246)
+    `CDM_TOP_TEST(top_2k_rayleigh_28_fixed)
     return null;
   endfunction
 
