@@ -198,6 +198,16 @@ every long-tier test (section 1.4).
                                                decoded bit is wrong. At echo phase 0.67 rad the same start
                                                locks at symbol 74.8 with 49.79 dB or more
                                                (top_2k_image_lock_mer_b).
+   top_2k_rayleigh_28_fixed@seed7              Fading draw 7 of two equal Rayleigh paths 250 samples apart at
+                                               28 Hz in the fixed class. Acquisition reads the paths on the
+                                               image of the profile period (EXTENT.span 440 to 437 from
+                                               symbol 40.1), and o_lock rises at symbol 61.3 and falls 15.6
+                                               symbols later against 300 held. All 15 windows of the locked
+                                               period hold the first path 209 samples ahead of the guard
+                                               span, and 15 of 38 packets of the locked period are flagged,
+                                               with 10,849 of 61,824 decoded bits wrong where the model
+                                               decoding the same windows has none (make test). Draw 1 reads
+                                               the paths right and passes.
    ==========================================  ==============================================================
 
 1.3 Targets

@@ -539,7 +539,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_rayleigh_30_hold,       Lock held for 300 symbols at 30 Hz in 2K and 150 at 10 Hz in 8K at    Doppler
    top_8k_rayleigh_10_hold        the reset settings, packets and bit errors as in section 4.6
    top_2k_rayleigh_28_fixed       Two Rayleigh paths 250 samples apart at 28 Hz, 30 dB C/N, 16-QAM     Doppler, X1
-                                  2/3, fixed class, from symbol 122: lock held 300 symbols, every FFT
+                                  2/3, fixed class, from symbol 122, fading draws 1 and 7 (the second
+                                  read on the image at acquisition): lock held 300 symbols, every FFT
                                   window of a locked period holds both paths inside its guard span,
                                   packets and bit errors as in section 4.6
    top_2k_doppler_readout_*,      DOPPLER within 20 % or 10 Hz of the channel's Doppler at 0 to 180     Doppler, W3
