@@ -520,6 +520,8 @@ covers. Tests of units not in this release are kept in the plan.
                                   against the transmitted cells, each carrier weighted by the
                                   squared magnitude of the channel, lock held 30 symbols, no packet
                                   missing or flagged, no decoded bit wrong
+   top_8k_image_lock_mer          The same in 8K through a 0 dB echo at 1843.2 samples (0.9 Ng) from   R3, X1
+                                  a start that acquisition reads on the image (EXTENT.span 889)
    top_2k_gain_static,            No gain change after FILL on a static channel, counted at            Numeric budget
    top_8k_gain_static_echo        o_agc_gain and against GAIN_CHANGES
    top_2k_64qam_echo_floor,       Implementation MER and the 8K channel-estimate line at their         Numeric budget

@@ -178,6 +178,7 @@ package cdm_top_tests_pkg;
   `include "top_2k_image_lock_mer_b/test.svh"
   `include "top_2k_lock_mer_start_246/test.svh"
   `include "top_2k_rayleigh_28_fixed/test.svh"
+  `include "top_8k_image_lock_mer/test.svh"
 
   // ---------------------------------------------------------------------------
   // Registry
@@ -345,6 +346,7 @@ package cdm_top_tests_pkg;
     `CDM_TOP_TEST(top_2k_image_lock_mer_b)
     `CDM_TOP_TEST(top_2k_lock_mer_start_246)
     `CDM_TOP_TEST(top_2k_rayleigh_28_fixed)
+    `CDM_TOP_TEST(top_8k_image_lock_mer)
     return null;
   endfunction
 
