@@ -521,6 +521,14 @@ covers. Tests of units not in this release are kept in the plan.
                                   and −50 ppm, several start phases
    top_2k_acq_echo_*,             First correct packet within 140 symbols and lock held through a 0     R12, R3
    top_8k_acq_echo_*              dB static echo at 0.5 to 0.95 Ng and at 460 samples, 30 dB C/N
+   top_2k_image_lock_mer,         Two starts that acquisition reads on the Nu/3 image of a noiseless   R3, X1
+   top_2k_image_lock_mer_b,       0 dB echo at 460.8 samples and one that it reads right, 2K 64-QAM
+   top_2k_lock_mer_start_246      2/3: every equalized symbol from the rise of o_lock at least 45 dB
+                                  against the transmitted cells, each carrier weighted by the
+                                  squared magnitude of the channel, lock held 30 symbols, no packet
+                                  missing or flagged, no decoded bit wrong
+   top_8k_image_lock_mer          The same in 8K through a 0 dB echo at 1843.2 samples (0.9 Ng) from   R3, X1
+                                  a start that acquisition reads on the image (EXTENT.span 889)
    top_2k_gain_static,            No gain change after FILL on a static channel, counted at            Numeric budget
    top_8k_gain_static_echo        o_agc_gain and against GAIN_CHANGES
    top_2k_64qam_echo_floor,       Implementation MER and the 8K channel-estimate line at their         Numeric budget
@@ -540,7 +548,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_rayleigh_30_hold,       Lock held for 300 symbols at 30 Hz in 2K and 150 at 10 Hz in 8K at    Doppler
    top_8k_rayleigh_10_hold        the reset settings, packets and bit errors as in section 4.6
    top_2k_rayleigh_28_fixed       Two Rayleigh paths 250 samples apart at 28 Hz, 30 dB C/N, 16-QAM     Doppler, X1
-                                  2/3, fixed class, from symbol 122: lock held 300 symbols, every FFT
+                                  2/3, fixed class, from symbol 122, fading draws 1 and 7 (the second
+                                  read on the image at acquisition): lock held 300 symbols, every FFT
                                   window of a locked period holds both paths inside its guard span,
                                   packets and bit errors as in section 4.6
    top_2k_doppler_readout_*,      DOPPLER within 20 % or 10 Hz of the channel's Doppler at 0 to 180     Doppler, W3
