@@ -128,9 +128,10 @@ move of m samples (positive is later) is applied, W becomes (W − m) modulo
 Nu, and the next window starts P + m samples after the current one. The NCO
 and sampling words are sent if they have changed (section 8).
 
-The first move after a restart is at most Ng/2 samples and later moves at
-most 15, against a guard of at least 64 samples, so a move never reaches the
-next window start. W is the number of
+Moves come from the timing loop of section 7.1, which centres the window
+extent of section 6.4 in the guard. The first move after a restart is at
+most Ng/2 samples and later moves at most 15, against a guard of at least 64
+samples, so a move never reaches the next window start. W is the number of
 samples by which the window has moved earlier since the timing report.
 
 3.3 Descriptor
@@ -292,9 +293,10 @@ The first profile after reset, flush, a timing report or an integer word
 only records its peak and gives neither an error nor an extent. A profile
 with no tap at or above the level gives neither either.
 
-The timing error is the middle of the extent minus Ng/2,
+The timing error is the middle of the window extent of section 6.4 minus
+Ng/2,
 
-   e = (v_first + v_last − Nu)·8/3,
+   e = (w_first + w_last − Nu)·8/3,
 
 in 1/16 sample. A positive error means that the paths lie late in the
 window, so the window moves later. Note that the frame adds W, because a
@@ -350,9 +352,9 @@ earlier).
 The margin of 2 samples is needed because the edge tap of a fading path
 wanders by a tap or two as its power changes against the level. Without it
 the edge that the path set would age while the path is present, and decay
-at its next fade. The error, the extent fields and the extent sent to the
-estimator are formed from the chosen edges, which become the held edges
-with the W of the profile. A path that stays below the level for up to
+at its next fade. The extent fields and the extent sent to the estimator are
+formed from the chosen edges, which become the held edges with the W of the
+profile. A path that stays below the level for up to
 ``hold`` profiles in a row therefore leaves the extent as it was, and a path
 that has gone for good leaves it after ``hold`` profiles and a few halving
 steps. With the reset value of 8 the hold spans 16 symbols. Profiles that
@@ -361,9 +363,46 @@ first one after a restart, those of a fade hold (section 7.5) and those that
 the loops do not take because their symbol was windowed before the integer
 word was applied or too soon after a fade hold (sections 7.3 and 7.5).
 
-Reset, flush, a timing report and an integer word clear the held edges.
-After such a restart the first hold − 1 profiles that give an extent only
-gather edges, and give neither an error nor an extent. The first move of
+A path that stays in a fade for longer than the hold would still pull the
+window onto the other paths, and it would return outside the guard span. The
+timing error is therefore formed from a window extent, which widens at once
+and narrows only when it must. Its edges w_first and w_last are held with the
+same W as the held edges and moved into the frame of each new profile in the
+same way, as m_first and m_last. The union fits when both moved window edges
+lie in the read range and neither the chosen edges c_first and c_last nor the
+moved ones leave the guard span of section 7.2 (Nu/2 − ⌊3Ng/2⌋ to
+Nu/2 + ⌊3Ng/2⌋ thirds). Once the edges of a profile have been chosen, the
+first window edge is found by the rule below, and the last one by the same
+rule mirrored.
+
+.. table:: First edge of the window extent
+
+   ======  ========================================================  ============  =========
+   Case    Condition                                                 First edge    Age
+   ======  ========================================================  ============  =========
+   Chosen  No window edges held, the union does not fit, c_first at  c_first       0
+           most 6 thirds (2 samples) after m_first, or the age at
+           ``forget``
+   Kept    Otherwise                                                 m_first       Age + 1
+   ======  ========================================================  ============  =========
+
+While the union fits, a path that fades for longer than the hold therefore
+leaves the window where it is for up to ``forget`` profiles (128 symbols at
+the reset value of 64), the time for which the anchor of section 6.6 also
+waits for it. A wider chosen extent is taken at once, and the window moves
+to centre it. A window that would leave a path outside the guard span is
+centred on the chosen extent again. A first path that the anchor forgets
+falls outside the read range and leaves the window extent on that profile. A
+path that has gone for good leaves the window off the middle of the other
+paths for ``forget`` profiles, by up to half the spread they had, which costs
+no margin against intersymbol interference. When the chosen extent does not
+fit the guard span, the window extent equals it, so the jump test of section
+7.1 is unchanged. Profiles that give no extent leave the window edges and
+their ages alone.
+
+Reset, flush, a timing report and an integer word clear the held edges and
+the window edges. After such a restart the first hold − 1 profiles that give
+an extent only gather edges, and give neither an error nor an extent. The first move of
 section 7.1 therefore acts on the edges of ``hold`` profiles and also sees a
 path that was in a fade during part of them. This delays the first move by
 2·(hold − 1) symbols, 14 with the reset value.
