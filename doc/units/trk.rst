@@ -1426,11 +1426,12 @@ last 40 windows and the loop locked. The scenarios and results are below.
    window 100
    ====================================================  ======  ============  ======  ======
 
-The test runs with ``TIM_CFG.hold`` at 8. In the two-path case W holds at −64
-for the 60 windows before the path moves, and the extent keeps the old last
-edge up to window 218, then decays to the new one, and W settles at −14 from
-window 263. In the fade case W stays at 41 and the lock bit stays set from
-window 100 to window 161, both checked against the channel as well as
+The test runs with ``TIM_CFG.hold`` at 8 and ``forget`` at 64. In the
+two-path case W holds at −64 for the 60 windows before the path moves. The
+chosen extent decays to the new last edge, but the window extent keeps the
+old one for 64 profiles because the union fits the guard, so W leaves −64 at
+window 347 and settles at −14 from window 377. In the fade case W stays at 41
+and the lock bit stays set from window 100 to window 161, both checked against the channel as well as
 against the model. With the hold off the same profiles move the window by
 up to 28 samples and clear the lock at the first fade. In the last case the
 first move already places the window at 41 and W never changes after it,
@@ -1447,9 +1448,10 @@ throughout. The path at 0.9·Ng in guard 1/4 lies beyond the centred range
 and is read where it is only because the range is anchored on the first
 path. The check asks for both paths inside the guard within 16 windows
 of the switch. When the echo is switched off, the held last edge decays
-after 8 profiles, the window walks back to the one path at the step limit
-and reaches 226 at window 239, and the timing lock stays set, because the
-extent fits the guard all along.
+after 8 profiles and the window extent keeps it for 64 profiles more. The
+window then walks back to the one path at the step limit from window 247 and
+reaches 226 at window 367, and the timing lock stays set, because the extent
+fits the guard all along. These two scenarios run for 480 windows.
 
 The test ``trk_profile`` drives ``cdm_trk_profile`` alone with synthetic
 profiles made as for ``trk_timing`` (level 16, hold 8, step limit 4), one
@@ -1474,8 +1476,11 @@ the channel itself, as listed below.
    2K guard 1/4, 0 dB path at exactly Ng            50        Jump on the first profile, span 513 around 256
    switched on, following
    8K guard 1/4, 0 dB path at exactly Ng            50        Jump on the first profile, span 2049 around 1024
-   2K guard 1/4, two paths 0.8·Ng apart, the first  80        Anchor unchanged in the frame of the taps, jump back
-   absent for 25 profiles, following                          on the first profile after the return, span 411
+   2K guard 1/4, two paths 0.8·Ng apart, the first  80        Anchor unchanged in the frame of the taps, W unchanged
+   absent for 25 profiles, following                          from the first move, no jump, span 411
+   The same with the first path absent for 40       90        W unchanged through the fade (at most 2 samples
+   profiles, following                                        allowed), both paths inside the guard span on every
+                                                              profile after the return, span 411
    The same with the first path off for good and    80        Anchor moved 1224 thirds later on the 16th profile
    ``forget`` 16                                              without it (paths 409.6 samples apart)
    2K guard 1/4, a path 6 dB down switched on       50        Anchor moved 102 thirds earlier on the second profile
@@ -1502,11 +1507,10 @@ The delay of each path in the frame of the profile's window is its delay at
 W = 0 plus W, and the fit must be set when every path lies from 0 to Ng and
 clear when a path lies more than 4 samples outside that span. Paths between
 the two are not judged, because their edge taps depend on the main lobe. Over
-all scenarios 602 usable profiles have every path inside and 252 have a path
+all scenarios 685 usable profiles have every path inside and 251 have a path
 outside, and the check fails with fewer than 100 and 6.
 
-Every profile of every scenario matches the model, and the simulation runs
-in 13 seconds.
+Every profile of every scenario matches the model.
 
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier

@@ -294,18 +294,25 @@ module cdm_trk_profile
   logic        [        3:0] last_age_r;
   logic        [        3:0] hold_count_r;
   logic        [        3:0] gathered_r;
+  logic                      window_valid_r;
+  logic signed [MOVED_W-1:0] window_held_first_r;
+  logic signed [MOVED_W-1:0] window_held_last_r;
+  logic signed [MOVED_W-1:0] window_moved_first_r;
+  logic signed [MOVED_W-1:0] window_moved_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      frame_go_r     <= 1'b0;
-      delta_go_r     <= 1'b0;
-      thirds_go_r    <= 1'b0;
-      delta_mod_r    <= '0;
-      delta_r        <= '0;
-      delta_thirds_r <= '0;
-      moved_first_r  <= '0;
-      moved_last_r   <= '0;
-      hold_count_r   <= '0;
+      frame_go_r           <= 1'b0;
+      delta_go_r           <= 1'b0;
+      thirds_go_r          <= 1'b0;
+      delta_mod_r          <= '0;
+      delta_r              <= '0;
+      delta_thirds_r       <= '0;
+      moved_first_r        <= '0;
+      moved_last_r         <= '0;
+      hold_count_r         <= '0;
+      window_moved_first_r <= '0;
+      window_moved_last_r  <= '0;
     end else begin
       frame_go_r   <= i_ir_valid && i_ir.first;
       delta_go_r   <= frame_go_r;
@@ -322,7 +329,9 @@ module cdm_trk_profile
         delta_thirds_r <= MOVED_W'(delta_r) + MOVED_W'(delta_r <<< 1);
       end
       moved_first_r <= held_first_r + delta_thirds_r;
-      moved_last_r  <= held_last_r + delta_thirds_r;
+      moved_last_r <= held_last_r + delta_thirds_r;
+      window_moved_first_r <= window_held_first_r + delta_thirds_r;
+      window_moved_last_r <= window_held_last_r + delta_thirds_r;
     end
   end
 
@@ -435,6 +444,102 @@ module cdm_trk_profile
   end
 
   // ---------------------------------------------------------------------------
+  // Window extent
+  // ---------------------------------------------------------------------------
+  // The window edges narrow to the chosen ones only when the union of the two
+  // pairs would leave the guard span, when a moved edge leaves the read range
+  // or after forget profiles beyond the chosen edge. A path that fades for
+  // longer than the hold therefore does not pull the window away from the
+  // place it will return to.
+  localparam int unsigned AGE_W = 8;
+
+  logic        [  POS_W-1:0] fit_low_r;
+  logic        [  POS_W-1:0] fit_high_r;
+  logic                      window_fit_r;
+  logic                      window_go_r;
+  logic                      window_usable_r;
+  logic                      window_gathered_r;
+  logic signed [MOVED_W-1:0] window_first_r;
+  logic signed [MOVED_W-1:0] window_last_r;
+  logic        [  AGE_W-1:0] window_first_age_r;
+  logic        [  AGE_W-1:0] window_last_age_r;
+  logic        [  AGE_W-1:0] forget_r;
+  logic                      window_union_fits;
+  logic                      window_first_kept;
+  logic                      window_last_kept;
+  logic signed [MOVED_W-1:0] window_first_gap;
+  logic signed [MOVED_W-1:0] window_last_gap;
+  logic                      gathered;
+
+  // After a restart the first hold_count - 1 profiles with an extent only
+  // gather edges, so that the first move sees a path that was in a fade.
+  assign gathered = 5'(gathered_r) + 5'd1 >= 5'(hold_count_r);
+
+  assign window_first_gap = select_first_r - window_moved_first_r;
+  assign window_last_gap = window_moved_last_r - select_last_r;
+  assign window_union_fits = window_fit_r && (select_first_r >= $signed(
+      PLACE_W'(fit_low_r)
+  )) && (select_last_r <= $signed(
+      PLACE_W'(fit_high_r)
+  ));
+  assign window_first_kept = window_union_fits && (window_first_gap > NEAR) &&
+                             (window_first_age_r < forget_r);
+  assign window_last_kept = window_union_fits && (window_last_gap > NEAR) &&
+                            (window_last_age_r < forget_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      window_fit_r        <= 1'b0;
+      window_go_r         <= 1'b0;
+      window_usable_r     <= 1'b0;
+      window_gathered_r   <= 1'b0;
+      window_first_r      <= '0;
+      window_last_r       <= '0;
+      window_first_age_r  <= '0;
+      window_last_age_r   <= '0;
+      forget_r            <= '0;
+      window_valid_r      <= 1'b0;
+      window_held_first_r <= '0;
+      window_held_last_r  <= '0;
+    end else begin
+      window_go_r <= select_go_r;
+      forget_r    <= i_forget;
+
+      // Moved window edges inside the read range and the guard span
+      if (edge_go_r) begin
+        window_fit_r <= window_valid_r && (window_moved_first_r >= range_start) &&
+            (window_moved_last_r <= range_end_r) && (window_moved_first_r >= $signed(
+            PLACE_W'(fit_low_r))) && (window_moved_last_r <= $signed(PLACE_W'(fit_high_r)));
+      end
+
+      if (select_go_r) begin
+        window_usable_r   <= select_usable_r;
+        window_gathered_r <= gathered;
+        window_first_r    <= window_first_kept ? window_moved_first_r : select_first_r;
+        window_last_r     <= window_last_kept ? window_moved_last_r : select_last_r;
+      end
+      if (select_go_r && select_usable_r) begin
+        if (!window_first_kept) begin
+          window_first_age_r <= '0;
+        end else if (window_first_age_r != '1) begin
+          window_first_age_r <= window_first_age_r + 1'b1;
+        end
+        if (!window_last_kept) begin
+          window_last_age_r <= '0;
+        end else if (window_last_age_r != '1) begin
+          window_last_age_r <= window_last_age_r + 1'b1;
+        end
+      end
+
+      if (window_go_r && window_usable_r) begin
+        window_valid_r      <= 1'b1;
+        window_held_first_r <= window_first_r;
+        window_held_last_r  <= window_last_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Error and extent
   // ---------------------------------------------------------------------------
   // e = (v_first + v_last - Nu)*8/3 in 1/16 sample, centre in samples
@@ -453,14 +558,12 @@ module cdm_trk_profile
   logic                       sixths_misfit_r;
   logic                       scale_jump_r;
   logic                       scale_misfit_r;
-  logic        [   POS_W-1:0] fit_low_r;
-  logic        [   POS_W-1:0] fit_high_r;
   logic signed [   SUM_W-1:0] far_r;
   logic signed [   SUM_W-1:0] pair_sum_r;
+  logic signed [   SUM_W-1:0] window_sum_r;
   logic signed [   SUM_W-1:0] centre_offset_r;
   logic                       scale_go_r;
   logic                       scale_usable_r;
-  logic                       gathered;
   logic signed [   SUM_W-1:0] error_sixths_r;
   logic signed [   SUM_W-1:0] centre_sixths_r;
   logic        [   SUM_W-1:0] span_thirds_r;
@@ -475,9 +578,6 @@ module cdm_trk_profile
   logic        [THIRDS_W-1:0] useful_now;
   // verilator lint_on UNUSEDSIGNAL
 
-  // After a restart the first hold_count - 1 profiles with an extent only
-  // gather edges, so that the first move sees a path that was in a fade.
-  assign gathered   = 5'(gathered_r) + 5'd1 >= 5'(hold_count_r);
   assign guard_now  = guard_samples(mode_r, guard_r);
   assign useful_now = useful_samples(mode_r);
 
@@ -497,6 +597,7 @@ module cdm_trk_profile
       fit_high_r      <= '0;
       far_r           <= '0;
       pair_sum_r      <= '0;
+      window_sum_r    <= '0;
       centre_offset_r <= '0;
       scale_go_r      <= 1'b0;
       scale_usable_r  <= 1'b0;
@@ -508,7 +609,7 @@ module cdm_trk_profile
       centre_wide_r   <= '0;
       span_wide_r     <= '0;
     end else begin
-      pair_go_r       <= select_go_r;
+      pair_go_r       <= window_go_r;
       scale_go_r      <= pair_go_r;
       result_go_r     <= scale_go_r;
       centre_offset_r <= SUM_W'(3 * guard_now) - SUM_W'(useful_now);
@@ -517,20 +618,21 @@ module cdm_trk_profile
       span_low_r      <= $signed(PLACE_W'(fit_low_r)) - FIT_MARGIN;
       span_high_r     <= $signed(PLACE_W'(fit_high_r)) + FIT_MARGIN;
       far_r           <= SUM_W'(6 * i_max_step + 3);
-      if (select_go_r) begin
-        pair_usable_r <= select_usable_r && gathered;
+      if (window_go_r) begin
+        pair_usable_r <= window_usable_r && window_gathered_r;
         pair_misfit_r <= (select_first_r < $signed(
             PLACE_W'(fit_low_r)
         )) || (select_last_r > $signed(
             PLACE_W'(fit_high_r)
         ));
         pair_sum_r <= SUM_W'(select_first_r) + SUM_W'(select_last_r);
+        window_sum_r <= SUM_W'(window_first_r) + SUM_W'(window_last_r);
         span_thirds_r <= SUM_W'(select_last_r - select_first_r);
       end
       if (pair_go_r) begin
         scale_usable_r  <= pair_usable_r;
         sixths_misfit_r <= pair_misfit_r;
-        error_sixths_r  <= $signed(pair_sum_r) - $signed(SUM_W'(useful_now));
+        error_sixths_r  <= $signed(window_sum_r) - $signed(SUM_W'(useful_now));
         centre_sixths_r <= $signed(pair_sum_r) + centre_offset_r;
       end
       if (scale_go_r) begin
@@ -646,6 +748,14 @@ module cdm_trk_profile
   a_held_order :
   assert property (p_held_order)
   else $error("cdm_trk_profile: held first edge after the held last edge");
+
+  property p_window_covers;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        window_go_r |-> (window_first_r <= select_first_r) && (window_last_r >= select_last_r);
+  endproperty
+  a_window_covers :
+  assert property (p_window_covers)
+  else $error("cdm_trk_profile: window extent narrower than the chosen extent");
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ ANCHOR_TOLERANCE = 9        # thirds, anchor against the path it should sit on
 SETTLED = 10                # last profiles of a scenario checked against the channel
 FIT_INSIDE = 0.0            # samples outside the guard span that still must fit
 FIT_OUTSIDE = 4.0           # samples outside the guard span that must not fit
+FADE_WALK = 2               # samples the window may move while a path fades
 
 
 def signed(value, bits):
@@ -37,6 +38,10 @@ def compare(number, expected, seen):
         if values != model:
             return [f"profile {index}: {values} against model {model}"]
     return []
+
+
+def signed_window(shift, nu):
+    return shift - nu if shift >= nu // 2 else shift
 
 
 def physical(shift, start, nu):
@@ -106,6 +111,19 @@ def against_channel(number, scenario, seen, shifts):
             faults.append(f"anchor moved from {before} to {after} thirds through a fade")
         if abs(spans[-1] - spread(phases[0][1])) > SPAN_TOLERANCE:
             faults.append(f"final span {spans[-1]} after the first path returned")
+    elif name == "first_long_fade":
+        # The window must hold its place through the fade, so that the first
+        # path returns inside the guard span
+        fade_end = switch + phases[1][0]
+        walk = max(abs(signed_window(shifts[i], nu) - signed_window(shifts[switch - 1], nu))
+                   for i in range(switch, fade_end))
+        if walk > FADE_WALK:
+            faults.append(f"window moved {walk} samples while the first path faded")
+        for i in range(fade_end, len(seen)):
+            window = signed_window(shifts[i], nu)
+            if any(not 0 <= delay + window <= ng for delay, _ in phases[2][1]):
+                faults.append(f"profile {i}: a returned path outside the guard span, W {window}")
+                break
     elif name == "first_late":
         target = spread(phases[1][1])
         for i in range(len(seen) - SETTLED, len(seen)):

@@ -37,6 +37,11 @@ SCENARIOS = [
     dict(name="first_fade", mode=0, guard=3, forget=64, follow=True,
          phases=[(30, [(100.0, 1.0), (509.6, 0.8j)]), (25, [(509.6, 0.8j)]),
                  (25, [(100.0, 1.0), (509.6, 0.8j)])]),
+    # first of two paths 0.8 Ng apart absent for 40 profiles, longer than the
+    # hold and its decay, then back
+    dict(name="first_long_fade", mode=0, guard=3, forget=64, follow=True,
+         phases=[(30, [(100.0, 1.0), (509.6, 0.8j)]), (40, [(509.6, 0.8j)]),
+                 (20, [(100.0, 1.0), (509.6, 0.8j)])]),
     # first path switched off for good, with a forget time of 16 profiles
     dict(name="first_off", mode=0, guard=3, forget=16, follow=True,
          phases=[(30, [(100.0, 1.0), (509.6, 0.8j)]), (50, [(509.6, 0.8j)])]),

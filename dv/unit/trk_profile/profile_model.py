@@ -2,7 +2,8 @@
 # profile_model.py : profile scan, extent hold and read-range anchor
 # =============================================================================
 """Model of the impulse-response profile of the tracking datasheet, sections
-6.3, 6.4 and 6.6 and the jump test of section 7.1, in thirds of a sample."""
+6.3, 6.4 (with the window extent) and 6.6 and the jump test of section 7.1,
+in thirds of a sample."""
 
 import numpy as np
 
@@ -12,6 +13,7 @@ NEAR = 6
 LOBE = 6
 FIT_MARGIN = 6
 MAX_COUNT = 255
+MAX_AGE = 255
 
 
 class ProfileModel:
@@ -29,6 +31,8 @@ class ProfileModel:
         self.peak = 0
         self.held = None            # first, last, W
         self.ages = [0, 0]
+        self.window = None          # window first and last, in the frame of held
+        self.window_ages = [0, 0]
         self.gathered = 0
         self.anchor = None          # range start, in the frame of the held edges
         self.absent = 0
@@ -64,6 +68,30 @@ class ProfileModel:
                 edges.append(kept)
             else:
                 edges.append(own - sign * ((sign * (own - kept)) // 2))
+        return edges[0], edges[1]
+
+    def window_edges(self, first, last, shift, start):
+        """Window extent: the union with the moved window edges while it fits
+        the guard span, both moved edges lie in the read range and each kept
+        edge is younger than forget"""
+        low = self.pre
+        high = (self.nu >> 1) + ((3 * self.ng) >> 1)
+        if self.window is None:
+            self.window_ages = [0, 0]
+            return first, last
+        moved_first = self.moved(self.window[0], shift)
+        moved_last = self.moved(self.window[1], shift)
+        fits = (start <= moved_first and moved_last <= start + self.nu - 1 and
+                moved_first >= low and moved_last <= high and first >= low and last <= high)
+        edges = []
+        for index, (chosen, kept) in enumerate(((first, moved_first), (last, moved_last))):
+            sign = 1 if index == 0 else -1
+            if fits and sign * (chosen - kept) > NEAR and self.window_ages[index] < self.forget:
+                self.window_ages[index] = min(MAX_AGE, self.window_ages[index] + 1)
+                edges.append(kept)
+            else:
+                self.window_ages[index] = 0
+                edges.append(chosen)
         return edges[0], edges[1]
 
     def decide_anchor(self, first, last, own_first, start):
@@ -114,20 +142,22 @@ class ProfileModel:
                              own_last <= (self.nu >> 1) + ((3 * self.ng) >> 1) + FIT_MARGIN)
         result["guard_fit"] = self.guard_fit
         first, last = self.hold_edges(own_first, own_last, shift, start)
+        window_first, window_last = self.window_edges(first, last, shift, start)
         self.gathered += 1
         if self.gathered >= self.hold:
             self.decide_anchor(first, last, own_first, start)
         self.held = (first, last, shift)
+        self.window = (window_first, window_last)
         misfit = first < self.pre or last > (self.nu >> 1) + ((3 * self.ng) >> 1)
         result["fits"] = int(not misfit)
         result["first"] = first
         result["last"] = last
         if self.gathered < self.hold:
             return result
-        far = abs(first + last - self.nu) > 6 * self.max_step + 3
+        far = abs(window_first + window_last - self.nu) > 6 * self.max_step + 3
         result["usable"] = 1
         result["jump"] = int(misfit and far)
-        result["error"] = ((first + last - self.nu) * 43691 + 2 ** 13) >> 14
+        result["error"] = ((window_first + window_last - self.nu) * 43691 + 2 ** 13) >> 14
         result["centre"] = ((first + last + 3 * self.ng - self.nu) * 10923 + 2 ** 15) >> 16
         result["span"] = ((last - first) * 21845 + 2 ** 15) >> 16
         return result

@@ -32,8 +32,9 @@ SCENARIOS = [
     # one path, 30 samples late in the guard
     dict(mode=0, guard=3, windows=180, paths=[(30.0, 1.0)]),
     # two paths at 40 and 501 with the window 50 samples early, then the
-    # second path moves to 400
-    dict(mode=0, guard=3, windows=330, paths=[(90.0, 1.0), (551.0, 0.7j)],
+    # second path moves to 400, which the window extent follows after forget
+    # profiles
+    dict(mode=0, guard=3, windows=480, paths=[(90.0, 1.0), (551.0, 0.7j)],
          change=200, paths2=[(90.0, 1.0), (450.0, 0.7j)]),
     # 0 dB echo at 0.9 Ng, first path 80 samples early
     dict(mode=0, guard=3, windows=120, paths=[(-80.0, 1.0), (-80.0 + 460.8, -1.0)]),
@@ -63,8 +64,9 @@ SCENARIOS = [
     dict(mode=0, guard=3, windows=180, paths=[(30.0, 1.0)],
          change=100, paths2=[(30.0, 1.0), (30.0 + 460.8, 1.0)], jump=True),
     # a 0 dB echo at 0.9 Ng switched off, after which the window comes back
-    # to the one path at the step limit with the lock held
-    dict(mode=0, guard=3, windows=320, paths=[(30.0, 1.0), (30.0 + 460.8, 1.0)],
+    # to the one path at the step limit, forget profiles later, with the lock
+    # held
+    dict(mode=0, guard=3, windows=480, paths=[(30.0, 1.0), (30.0 + 460.8, 1.0)],
          change=100, paths2=[(30.0, 1.0)], jump=True),
 ]
 
