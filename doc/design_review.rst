@@ -476,13 +476,13 @@ came from those runs.
                    never transmitted. The test passed before the outer       decoder datasheet, section 3.6). top_2k_signal_loss
                    flywheel (X3).                                            passes: 131 packets, 55 flagged, none missing, none
                                                                              unflagged and wrong.
-   Y10   Serious   top_2k_sfn_first_fade, two Rayleigh paths 410 samples     Not fixed. Proposed: the estimator's extent hold of Y2,   top_2k_sfn_first_fade (known failure).
-                   apart at 20 Hz in 2K guard 1/4. The first path stays      or a window that does not move while its held extent
-                   below the extent level for longer than the extent hold,   fits the guard span.
-                   the window moves later by 4 samples a profile, 116
-                   samples by symbol 177, and the first path returns 61
-                   samples ahead of the guard span, so the fit is right and
-                   o_lock falls 115.9 symbols after first lock. A run
+   Y10   Serious   top_2k_sfn_first_fade, two Rayleigh paths 410 samples     Fixed. The timing error is formed from a window extent    trk_profile (first_long_fade, 40 profiles
+                   apart at 20 Hz in 2K guard 1/4. The first path stays      (tracking datasheet, section 6.4). It takes a wider       without the first path, failed on the
+                   below the extent level for longer than the extent hold,   chosen extent at once and keeps a narrower one off for    earlier RTL). top_2k_sfn_first_fade (lock
+                   the window moves later by 4 samples a profile, 116        up to forget profiles (128 symbols at reset) while the    held 300.1 symbols, 606 packets, none
+                   samples by symbol 177, and the first path returns 61      union of the two fits the guard span and the read range.  flagged, one window move of 20 samples, at
+                   samples ahead of the guard span, so the fit is right and  The extent sent to the estimator, the anchor, the fit     the first move).
+                   o_lock falls 115.9 symbols after first lock. A run        flags and the jump test keep the chosen edges.
                    before timing lock meant the fit held lock but flagged
                    39 of 557 packets.
    Y11   Medium    top_2k_doppler_readout_45 reads 66.0 Hz for 45 Hz and     Not fixed. Proposed for the specification first: bring    top_2k_doppler_readout_45 and _100 (known

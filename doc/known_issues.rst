@@ -163,12 +163,6 @@ every long-tier test (section 1.4).
                                                outer decoder datasheet (design review Y14), and the packet
                                                count after the removal makes no allowance for the codewords
                                                the datasheet lets go.
-   top_2k_sfn_first_fade                       O_lock falls in LOCKED 115.9 symbols after first lock, when a
-                                               profile does not fit the guard span, against 300 required. 264
-                                               packets, none flagged. The fit is right, because the window
-                                               moved 116 samples later while the first path faded and that
-                                               path returned 61 samples ahead of the guard span (design
-                                               review Y10).
 
    top_2k_doppler_readout_100                  DOPPLER reads 2053 (111.9 Hz) at symbols 277.3 and 448.3 and
                                                2320 (126.4 Hz) at 619.3 and 790.3 against 100 Hz and a limit
@@ -812,14 +806,16 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                and later blocks of the 100 and 180 Hz runs cannot be placed
                                                because the dump does not show the passes that a fade hold
                                                leaves out.
-   Window walk through a long fade             When the first of two paths stays below the extent level for
-                                               longer than the extent hold, the profile shows one path, the
-                                               window moves later by 4 samples a profile and the faded path
-                                               can return ahead of the guard span, which lowers o_lock
-                                               through the fit (top_2k_sfn_first_fade, design review Y10).
-                                               The estimator's own extent hold (design review Y2) keeps its
-                                               interpolator set wide, but the window follows the tracking
-                                               unit's extent, so it does not stop the walk.
+   Window through a long fade                  The window stays put while a faded path is held in the window
+                                               extent, for up to forget profiles (128 symbols at reset) and
+                                               only while the union fits the guard span (design review Y10).
+                                               A path in a fade for longer returns where the anchor has also
+                                               forgotten it, outside the guard span or read as a post-echo. A
+                                               path gone for good leaves the window off the middle of the
+                                               other paths for forget profiles. A single path drifting
+                                               against the window widens the window extent until the union
+                                               leaves the guard span, so the window follows the drift at half
+                                               its rate and then catches up at the step limit.
    Relock after a loss of signal               In top_2k_signal_loss_64qam the signal returns at symbol 76.1
                                                on a clean channel, but the lock state stays in LOOP until the
                                                TO_LOOP restart at symbol 264.0 and locks at 324.2. The test
