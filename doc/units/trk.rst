@@ -301,7 +301,8 @@ Ng/2,
 in 1/16 sample. A positive error means that the paths lie late in the
 window, so the window moves later. Note that the frame adds W, because a
 window that moved W samples earlier sees every path W samples later. The
-extent is reported in samples, rounded to nearest, as listed below.
+window extent is also the extent reported to the estimator and in the
+status, in samples and rounded to nearest, as listed below.
 
 .. table:: Extent fields
 
@@ -311,8 +312,8 @@ extent is reported in samples, rounded to nearest, as listed below.
    valid    A profile has given an extent since reset, flush, timing report or
             integer word
    centre   Middle of the extent in the frame of the producing window,
-            (v_first + v_last)/6 + Ng/2 − Nu/6
-   span     Last tap minus first tap, (v_last − v_first)/3
+            (w_first + w_last)/6 + Ng/2 − Nu/6
+   span     Last edge minus first edge, (w_last − w_first)/3
    shift    W of the window that produced the profile, the frame of centre
    =======  ==================================================================
 
@@ -352,8 +353,7 @@ earlier).
 The margin of 2 samples is needed because the edge tap of a fading path
 wanders by a tap or two as its power changes against the level. Without it
 the edge that the path set would age while the path is present, and decay
-at its next fade. The extent fields and the extent sent to the estimator are
-formed from the chosen edges, which become the held edges with the W of the
+at its next fade. The chosen edges become the held edges with the W of the
 profile. A path that stays below the level for up to
 ``hold`` profiles in a row therefore leaves the extent as it was, and a path
 that has gone for good leaves it after ``hold`` profiles and a few halving
@@ -389,7 +389,10 @@ rule mirrored.
 While the union fits, a path that fades for longer than the hold therefore
 leaves the window where it is for up to ``forget`` profiles (128 symbols at
 the reset value of 64), the time for which the anchor of section 6.6 also
-waits for it. A wider chosen extent is taken at once, and the window moves
+waits for it. The estimator receives the same extent, so its coefficient set
+and centre keep covering the faded path, which is still received below the
+level and must still be interpolated. The anchor and the jump test use the
+chosen edges. A wider chosen extent is taken at once, and the window moves
 to centre it. A window that would leave a path outside the guard span is
 centred on the chosen extent again. A first path that the anchor forgets
 falls outside the read range and leaves the window extent on that profile. A
