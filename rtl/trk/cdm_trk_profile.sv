@@ -559,7 +559,6 @@ module cdm_trk_profile
   logic                       scale_jump_r;
   logic                       scale_misfit_r;
   logic signed [   SUM_W-1:0] far_r;
-  logic signed [   SUM_W-1:0] pair_sum_r;
   logic signed [   SUM_W-1:0] window_sum_r;
   logic signed [   SUM_W-1:0] centre_offset_r;
   logic                       scale_go_r;
@@ -596,7 +595,6 @@ module cdm_trk_profile
       fit_low_r       <= '0;
       fit_high_r      <= '0;
       far_r           <= '0;
-      pair_sum_r      <= '0;
       window_sum_r    <= '0;
       centre_offset_r <= '0;
       scale_go_r      <= 1'b0;
@@ -625,15 +623,14 @@ module cdm_trk_profile
         )) || (select_last_r > $signed(
             PLACE_W'(fit_high_r)
         ));
-        pair_sum_r <= SUM_W'(select_first_r) + SUM_W'(select_last_r);
         window_sum_r <= SUM_W'(window_first_r) + SUM_W'(window_last_r);
-        span_thirds_r <= SUM_W'(select_last_r - select_first_r);
+        span_thirds_r <= SUM_W'(window_last_r - window_first_r);
       end
       if (pair_go_r) begin
         scale_usable_r  <= pair_usable_r;
         sixths_misfit_r <= pair_misfit_r;
         error_sixths_r  <= $signed(window_sum_r) - $signed(SUM_W'(useful_now));
-        centre_sixths_r <= $signed(pair_sum_r) + centre_offset_r;
+        centre_sixths_r <= $signed(window_sum_r) + centre_offset_r;
       end
       if (scale_go_r) begin
         scale_jump_r <= sixths_misfit_r && ((error_sixths_r > far_r) || (error_sixths_r < -far_r));

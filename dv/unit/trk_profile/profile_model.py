@@ -158,6 +158,7 @@ class ProfileModel:
         result["usable"] = 1
         result["jump"] = int(misfit and far)
         result["error"] = ((window_first + window_last - self.nu) * 43691 + 2 ** 13) >> 14
-        result["centre"] = ((first + last + 3 * self.ng - self.nu) * 10923 + 2 ** 15) >> 16
-        result["span"] = ((last - first) * 21845 + 2 ** 15) >> 16
+        result["centre"] = ((window_first + window_last + 3 * self.ng - self.nu) * 10923 +
+                            2 ** 15) >> 16
+        result["span"] = ((window_last - window_first) * 21845 + 2 ** 15) >> 16
         return result
