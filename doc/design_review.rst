@@ -431,12 +431,18 @@ came from those runs.
                                                                              now 4.0 dB (22.4 against 26.4 dB). Y10 is not affected,
                                                                              because the window follows the tracking unit's extent,
                                                                              not the estimator's.
-   Y3    Serious   top_2k_rayleigh_30_hold. The window walks by +4 samples   Not traced. The suspect is the time interpolation across  top_2k_rayleigh_30_hold and its fading check
-                   every second symbol from symbol 90 to 120 and back by     a window move. Listed in the known issues.                (known failure).
-                   symbol 160. Over symbols 98 to 113 the block's equalized
-                   MER averages 14.3 dB and its estimate error −14.1 dB,
-                   while the model on the same windows gives 25 to 27 dB
-                   and −21 to −23 dB.
+   Y3    Serious   top_2k_rayleigh_30_hold. The window walks by +4 samples   Fixed with Y10. The walk came from the decay of the       top_2k_rayleigh_30_hold: 3 window moves (37
+                   every second symbol from symbol 90 to 120 and back by     tracking extent while the first path faded (span 32 down  before), MER over symbols 98 to 113 26.8 dB
+                   symbol 160. Over symbols 98 to 113 the block's equalized  to 1 sample), as in Y10. The MER loss did not come from   against the model's 26.4 dB (estimate error
+                   MER averages 14.3 dB and its estimate error −14.1 dB,     the walk, because with the walk removed and the window    −22.9 against −22.6 dB), lock held 300.1
+                   while the model on the same windows gives 25 to 27 dB     held still from symbol 74 to 127 the MER over symbols 98  symbols, 1,223 packets, none flagged.
+                   and −21 to −23 dB.                                        to 113 stayed at 22.4 dB. It came from the estimator's
+                                                                             held extent, which took the narrowed extent of the
+                                                                             second path at once because its set (2) was not lower
+                                                                             than the held one. Its centre moved from 170 to 233
+                                                                             samples and the faded path fell outside set 2. The
+                                                                             window extent is now also the extent sent to the
+                                                                             estimator (tracking datasheet, section 6.3).
    Y4    Medium    top_2k_doppler_180 after X1. The reading moves once to    Not traced. Listed in the known issues.                   top_2k_doppler_180 (known failure).
                    the true first path and stays, lock is held 300 symbols,
                    but 230 of 279 packets are flagged. Starts of the read
@@ -476,13 +482,13 @@ came from those runs.
                    never transmitted. The test passed before the outer       decoder datasheet, section 3.6). top_2k_signal_loss
                    flywheel (X3).                                            passes: 131 packets, 55 flagged, none missing, none
                                                                              unflagged and wrong.
-   Y10   Serious   top_2k_sfn_first_fade, two Rayleigh paths 410 samples     Fixed. The timing error is formed from a window extent    trk_profile (first_long_fade, 40 profiles
-                   apart at 20 Hz in 2K guard 1/4. The first path stays      (tracking datasheet, section 6.4). It takes a wider       without the first path, failed on the
-                   below the extent level for longer than the extent hold,   chosen extent at once and keeps a narrower one off for    earlier RTL). top_2k_sfn_first_fade (lock
-                   the window moves later by 4 samples a profile, 116        up to forget profiles (128 symbols at reset) while the    held 300.1 symbols, 606 packets, none
-                   samples by symbol 177, and the first path returns 61      union of the two fits the guard span and the read range.  flagged, one window move of 20 samples, at
-                   samples ahead of the guard span, so the fit is right and  The extent sent to the estimator, the anchor, the fit     the first move).
-                   o_lock falls 115.9 symbols after first lock. A run        flags and the jump test keep the chosen edges.
+   Y10   Serious   top_2k_sfn_first_fade, two Rayleigh paths 410 samples     Fixed. The timing error and the extent sent to the        trk_profile (first_long_fade, 40 profiles
+                   apart at 20 Hz in 2K guard 1/4. The first path stays      estimator are formed from a window extent (tracking       without the first path, failed on the
+                   below the extent level for longer than the extent hold,   datasheet, sections 6.3 and 6.4). It takes a wider        earlier RTL). top_2k_sfn_first_fade: lock
+                   the window moves later by 4 samples a profile, 116        chosen extent at once and keeps a narrower one off for    held 300.1 symbols, 606 packets, none
+                   samples by symbol 177, and the first path returns 61      up to forget profiles (128 symbols at reset) while the    flagged, no decoded bit wrong, one window
+                   samples ahead of the guard span, so the fit is right and  union of the two fits the guard span and the read range.  move (the first).
+                   o_lock falls 115.9 symbols after first lock. A run        The anchor and the jump test keep the chosen edges.
                    before timing lock meant the fit held lock but flagged
                    39 of 557 packets.
    Y11   Medium    top_2k_doppler_readout_45 reads 66.0 Hz for 45 Hz and     Not fixed. Proposed for the specification first: bring    top_2k_doppler_readout_45 and _100 (known

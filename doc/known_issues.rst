@@ -644,14 +644,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                second path while the first fades (Y2, channel estimator
                                                datasheet, section 4.8). top_2k_rayleigh_30_hold flags none of
                                                1,112 packets of the locked period and top_8k_rayleigh_10_hold
-                                               none of 2,228, with no decoded bit wrong in either. The walk
-                                               of the window by 4 samples every second symbol (Y3) is not
-                                               traced, and over symbols 98 to 113 of top_2k_rayleigh_30_hold
-                                               the block's equalized MER averages 22.4 dB against the model's
-                                               26.4 dB on the same windows. The outer decoder no longer
-                                               excuses misses next to erased pairs, because sync is kept
-                                               through misses (design review X3), and it still fails a
-                                               codeword with more than 8 bytes from erased bits.
+                                               none of 2,228, with no decoded bit wrong in either. The window
+                                               no longer walks while a path fades, and over symbols 98 to 113
+                                               of top_2k_rayleigh_30_hold the block's equalized MER averages
+                                               26.8 dB against the model's 26.4 dB on the same windows (Y3).
+                                               The outer decoder no longer excuses misses next to erased
+                                               pairs, because sync is kept through misses (design review
+                                               X3), and it still fails a codeword with more than 8 bytes
+                                               from erased bits.
    First path read as a post-echo              The read range cannot tell a first path from a post-echo P
                                                later than it when the first path is below the level on every
                                                profile that the extent hold gathers after a restart, or when
@@ -812,7 +812,8 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                A path in a fade for longer returns where the anchor has also
                                                forgotten it, outside the guard span or read as a post-echo. A
                                                path gone for good leaves the window off the middle of the
-                                               other paths for forget profiles. A single path drifting
+                                               other paths and the estimator on the set of the wider extent
+                                               for forget profiles. A single path drifting
                                                against the window widens the window extent until the union
                                                leaves the guard span, so the window follows the drift at half
                                                its rate and then catches up at the step limit.

@@ -355,9 +355,9 @@ wanders by a tap or two as its power changes against the level. Without it
 the edge that the path set would age while the path is present, and decay
 at its next fade. The chosen edges become the held edges with the W of the
 profile. A path that stays below the level for up to
-``hold`` profiles in a row therefore leaves the extent as it was, and a path
-that has gone for good leaves it after ``hold`` profiles and a few halving
-steps. With the reset value of 8 the hold spans 16 symbols. Profiles that
+``hold`` profiles in a row therefore leaves the chosen extent as it was, and
+a path that has gone for good leaves it after ``hold`` profiles and a few
+halving steps. With the reset value of 8 the hold spans 16 symbols. Profiles that
 give no extent leave the held edges and their ages alone. These are the
 first one after a restart, those of a fade hold (section 7.5) and those that
 the loops do not take because their symbol was windowed before the integer
