@@ -156,12 +156,6 @@ every long-tier test (section 1.4).
                                                packets come in the 20 symbols after the removal against 387,
                                                o_lock stays high from the relock and none leaves unflagged
                                                and wrong.
-   top_2k_sfn_first_fade                       O_lock falls in LOCKED 115.9 symbols after first lock, when a
-                                               profile does not fit the guard span, against 300 required. 264
-                                               packets, none flagged. The fit is right, because the window
-                                               moved 116 samples later while the first path faded and that
-                                               path returned 61 samples ahead of the guard span (design
-                                               review Y10).
 
    top_2k_doppler_readout_100                  DOPPLER reads 2053 (111.9 Hz) at symbols 277.3 and 448.3 and
                                                2320 (126.4 Hz) at 619.3 and 790.3 against 100 Hz and a limit
@@ -671,14 +665,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                second path while the first fades (Y2, channel estimator
                                                datasheet, section 4.8). top_2k_rayleigh_30_hold flags none of
                                                1,112 packets of the locked period and top_8k_rayleigh_10_hold
-                                               none of 2,228, with no decoded bit wrong in either. The walk
-                                               of the window by 4 samples every second symbol (Y3) is not
-                                               traced, and over symbols 98 to 113 of top_2k_rayleigh_30_hold
-                                               the block's equalized MER averages 22.4 dB against the model's
-                                               26.4 dB on the same windows. The outer decoder no longer
-                                               excuses misses next to erased pairs, because sync is kept
-                                               through misses (design review X3), and it still fails a
-                                               codeword with more than 8 bytes from erased bits.
+                                               none of 2,228, with no decoded bit wrong in either. The window
+                                               no longer walks while a path fades, and over symbols 98 to 113
+                                               of top_2k_rayleigh_30_hold the block's equalized MER averages
+                                               26.8 dB against the model's 26.4 dB on the same windows (Y3).
+                                               The outer decoder no longer excuses misses next to erased
+                                               pairs, because sync is kept through misses (design review
+                                               X3), and it still fails a codeword with more than 8 bytes
+                                               from erased bits.
    First path read as a post-echo              The read range cannot tell a first path from a post-echo P
                                                later than it when the first path is below the level on every
                                                profile that the extent hold gathers after a restart, or when
@@ -834,14 +828,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                and later blocks of the 100 and 180 Hz runs cannot be placed
                                                because the dump does not show the passes that a fade hold
                                                leaves out.
-   Window walk through a long fade             When the first of two paths stays below the extent level for
-                                               longer than the extent hold, the profile shows one path, the
-                                               window moves later by 4 samples a profile and the faded path
-                                               can return ahead of the guard span, which lowers o_lock
-                                               through the fit (top_2k_sfn_first_fade, design review Y10).
-                                               The estimator's own extent hold (design review Y2) keeps its
-                                               interpolator set wide, but the window follows the tracking
-                                               unit's extent, so it does not stop the walk.
+   Window through a long fade                  The window stays put while a faded path is held in the window
+                                               extent, for up to forget profiles (128 symbols at reset) and
+                                               only while the union fits the guard span (design review Y10).
+                                               A path in a fade for longer returns where the anchor has also
+                                               forgotten it, outside the guard span or read as a post-echo. A
+                                               path gone for good leaves the window off the middle of the
+                                               other paths and the estimator on the set of the wider extent
+                                               for forget profiles. A single path drifting
+                                               against the window widens the window extent until the union
+                                               leaves the guard span, so the window follows the drift at half
+                                               its rate and then catches up at the step limit.
    Relock after a loss of signal               In top_2k_signal_loss_64qam the signal returns at symbol 76.1
                                                on a clean channel, but the lock state stays in LOOP until the
                                                TO_LOOP restart at symbol 264.0 and locks at 324.2. The test

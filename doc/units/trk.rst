@@ -128,9 +128,10 @@ move of m samples (positive is later) is applied, W becomes (W − m) modulo
 Nu, and the next window starts P + m samples after the current one. The NCO
 and sampling words are sent if they have changed (section 8).
 
-The first move after a restart is at most Ng/2 samples and later moves at
-most 15, against a guard of at least 64 samples, so a move never reaches the
-next window start. W is the number of
+Moves come from the timing loop of section 7.1, which centres the window
+extent of section 6.4 in the guard. The first move after a restart is at
+most Ng/2 samples and later moves at most 15, against a guard of at least 64
+samples, so a move never reaches the next window start. W is the number of
 samples by which the window has moved earlier since the timing report.
 
 3.3 Descriptor
@@ -292,14 +293,16 @@ The first profile after reset, flush, a timing report or an integer word
 only records its peak and gives neither an error nor an extent. A profile
 with no tap at or above the level gives neither either.
 
-The timing error is the middle of the extent minus Ng/2,
+The timing error is the middle of the window extent of section 6.4 minus
+Ng/2,
 
-   e = (v_first + v_last − Nu)·8/3,
+   e = (w_first + w_last − Nu)·8/3,
 
 in 1/16 sample. A positive error means that the paths lie late in the
 window, so the window moves later. Note that the frame adds W, because a
 window that moved W samples earlier sees every path W samples later. The
-extent is reported in samples, rounded to nearest, as listed below.
+window extent is also the extent reported to the estimator and in the
+status, in samples and rounded to nearest, as listed below.
 
 .. table:: Extent fields
 
@@ -309,8 +312,8 @@ extent is reported in samples, rounded to nearest, as listed below.
    valid    A profile has given an extent since reset, flush, timing report or
             integer word
    centre   Middle of the extent in the frame of the producing window,
-            (v_first + v_last)/6 + Ng/2 − Nu/6
-   span     Last tap minus first tap, (v_last − v_first)/3
+            (w_first + w_last)/6 + Ng/2 − Nu/6
+   span     Last edge minus first edge, (w_last − w_first)/3
    shift    W of the window that produced the profile, the frame of centre
    reread   First extent after a move of the reading check (section 6.7),
             whose paths can lie a profile period from the previous extent
@@ -352,20 +355,59 @@ earlier).
 The margin of 2 samples is needed because the edge tap of a fading path
 wanders by a tap or two as its power changes against the level. Without it
 the edge that the path set would age while the path is present, and decay
-at its next fade. The error, the extent fields and the extent sent to the
-estimator are formed from the chosen edges, which become the held edges
-with the W of the profile. A path that stays below the level for up to
-``hold`` profiles in a row therefore leaves the extent as it was, and a path
-that has gone for good leaves it after ``hold`` profiles and a few halving
-steps. With the reset value of 8 the hold spans 16 symbols. Profiles that
+at its next fade. The chosen edges become the held edges with the W of the
+profile. A path that stays below the level for up to
+``hold`` profiles in a row therefore leaves the chosen extent as it was, and
+a path that has gone for good leaves it after ``hold`` profiles and a few
+halving steps. With the reset value of 8 the hold spans 16 symbols. Profiles that
 give no extent leave the held edges and their ages alone. These are the
 first one after a restart, those of a fade hold (section 7.5) and those that
 the loops do not take because their symbol was windowed before the integer
 word was applied or too soon after a fade hold (sections 7.3 and 7.5).
 
-Reset, flush, a timing report and an integer word clear the held edges.
-After such a restart the first hold − 1 profiles that give an extent only
-gather edges, and give neither an error nor an extent. The first move of
+A path that stays in a fade for longer than the hold would still pull the
+window onto the other paths, and it would return outside the guard span. The
+timing error is therefore formed from a window extent, which widens at once
+and narrows only when it must. Its edges w_first and w_last are held with the
+same W as the held edges and moved into the frame of each new profile in the
+same way, as m_first and m_last. The union fits when both moved window edges
+lie in the read range and neither the chosen edges c_first and c_last nor the
+moved ones leave the guard span of section 7.2 (Nu/2 − ⌊3Ng/2⌋ to
+Nu/2 + ⌊3Ng/2⌋ thirds). Once the edges of a profile have been chosen, the
+first window edge is found by the rule below, and the last one by the same
+rule mirrored.
+
+.. table:: First edge of the window extent
+
+   ======  ========================================================  ============  =========
+   Case    Condition                                                 First edge    Age
+   ======  ========================================================  ============  =========
+   Chosen  No window edges held, the union does not fit, c_first at  c_first       0
+           most 6 thirds (2 samples) after m_first, or the age at
+           ``forget``
+   Kept    Otherwise                                                 m_first       Age + 1
+   ======  ========================================================  ============  =========
+
+While the union fits, a path that fades for longer than the hold therefore
+leaves the window where it is for up to ``forget`` profiles (128 symbols at
+the reset value of 64), the time for which the anchor of section 6.6 also
+waits for it. The estimator receives the same extent, so its coefficient set
+and centre keep covering the faded path, which is still received below the
+level and must still be interpolated. The anchor and the jump test use the
+chosen edges. A wider chosen extent is taken at once, and the window moves
+to centre it. A window that would leave a path outside the guard span is
+centred on the chosen extent again. A first path that the anchor forgets
+falls outside the read range and leaves the window extent on that profile. A
+path that has gone for good leaves the window off the middle of the other
+paths for ``forget`` profiles, by up to half the spread they had, which costs
+no margin against intersymbol interference. When the chosen extent does not
+fit the guard span, the window extent equals it, so the jump test of section
+7.1 is unchanged. Profiles that give no extent leave the window edges and
+their ages alone.
+
+Reset, flush, a timing report and an integer word clear the held edges and
+the window edges. After such a restart the first hold − 1 profiles that give
+an extent only gather edges, and give neither an error nor an extent. The first move of
 section 7.1 therefore acts on the edges of ``hold`` profiles and also sees a
 path that was in a fade during part of them. This delays the first move by
 2·(hold − 1) symbols, 14 with the reset value.
@@ -1454,11 +1496,12 @@ last 40 windows and the loop locked. The scenarios and results are below.
    window 100
    ====================================================  ======  ============  ======  ======
 
-The test runs with ``TIM_CFG.hold`` at 8. In the two-path case W holds at −64
-for the 60 windows before the path moves, and the extent keeps the old last
-edge up to window 218, then decays to the new one, and W settles at −14 from
-window 263. In the fade case W stays at 41 and the lock bit stays set from
-window 100 to window 161, both checked against the channel as well as
+The test runs with ``TIM_CFG.hold`` at 8 and ``forget`` at 64. In the
+two-path case W holds at −64 for the 60 windows before the path moves. The
+chosen extent decays to the new last edge, but the window extent keeps the
+old one for 64 profiles because the union fits the guard, so W leaves −64 at
+window 347 and settles at −14 from window 377. In the fade case W stays at 41
+and the lock bit stays set from window 100 to window 161, both checked against the channel as well as
 against the model. With the hold off the same profiles move the window by
 up to 28 samples and clear the lock at the first fade. In the last case the
 first move already places the window at 41 and W never changes after it,
@@ -1475,9 +1518,10 @@ throughout. The path at 0.9·Ng in guard 1/4 lies beyond the centred range
 and is read where it is only because the range is anchored on the first
 path. The check asks for both paths inside the guard within 16 windows
 of the switch. When the echo is switched off, the held last edge decays
-after 8 profiles, the window walks back to the one path at the step limit
-and reaches 226 at window 239, and the timing lock stays set, because the
-extent fits the guard all along.
+after 8 profiles and the window extent keeps it for 64 profiles more. The
+window then walks back to the one path at the step limit from window 247 and
+reaches 226 at window 367, and the timing lock stays set, because the extent
+fits the guard all along. These two scenarios run for 480 windows.
 
 The test ``trk_profile`` drives ``cdm_trk_profile`` alone with synthetic
 profiles made as for ``trk_timing`` (level 16, hold 8, step limit 4), one
@@ -1502,8 +1546,11 @@ the channel itself, as listed below.
    2K guard 1/4, 0 dB path at exactly Ng            50        Jump on the first profile, span 513 around 256
    switched on, following
    8K guard 1/4, 0 dB path at exactly Ng            50        Jump on the first profile, span 2049 around 1024
-   2K guard 1/4, two paths 0.8·Ng apart, the first  80        Anchor unchanged in the frame of the taps, jump back
-   absent for 25 profiles, following                          on the first profile after the return, span 411
+   2K guard 1/4, two paths 0.8·Ng apart, the first  80        Anchor unchanged in the frame of the taps, W unchanged
+   absent for 25 profiles, following                          from the first move, no jump, span 411
+   The same with the first path absent for 40       90        W unchanged through the fade (at most 2 samples
+   profiles, following                                        allowed), both paths inside the guard span on every
+                                                              profile after the return, span 411
    The same with the first path off for good and    80        Anchor moved 1224 thirds later on the 16th profile
    ``forget`` 16                                              without it (paths 409.6 samples apart)
    2K guard 1/4, a path 6 dB down switched on       50        Anchor moved 102 thirds earlier on the second profile
@@ -1530,11 +1577,10 @@ The delay of each path in the frame of the profile's window is its delay at
 W = 0 plus W, and the fit must be set when every path lies from 0 to Ng and
 clear when a path lies more than 4 samples outside that span. Paths between
 the two are not judged, because their edge taps depend on the main lobe. Over
-all scenarios 602 usable profiles have every path inside and 252 have a path
+all scenarios 685 usable profiles have every path inside and 251 have a path
 outside, and the check fails with fewer than 100 and 6.
 
-Every profile of every scenario matches the model, and the simulation runs
-in 13 seconds.
+Every profile of every scenario matches the model.
 
 The top-level tests run all three loops with the reset gains on the FFT's
 profiles. Their channels have no carrier or sampling offset, so the carrier
