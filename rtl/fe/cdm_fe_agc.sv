@@ -421,6 +421,8 @@ module cdm_fe_agc
 
   // A flush alone keeps the integrator, so that the tuner stays where it is
   // while the datapath restarts. Only a restart returns it to the initial gain.
+  // Under the gain hold a span that ends while a word waits is dropped, so
+  // that one word never carries more than the 6 dB that its ratio can describe.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gain_acc_r <= ACC_W'({GAIN_RESET, GAIN_FRAC_W'(0)});
@@ -436,7 +438,7 @@ module cdm_fe_agc
       end else begin
         gain_acc_r <= ACC_W'(gain_sum_r);
       end
-    end else if (span_move_r && !i_hold && !i_flush) begin
+    end else if (span_move_r && !i_hold && !i_flush && !(i_gain_hold && word_waiting)) begin
       if (span_gain_sum_r < 0) begin
         gain_acc_r <= '0;
       end else if (span_gain_sum_r > (ACC_W + 1)'({AGC_GAIN_W'('1), GAIN_FRAC_W'('1)})) begin

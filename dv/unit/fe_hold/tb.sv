@@ -420,6 +420,126 @@ module tb;
   endtask
 
   // ===========================================================================
+  // Tuner word held back by the in-band gain
+  // ===========================================================================
+  // A fade of 14 dB while the in-band gain keeps the word waiting for three
+  // spans. Every word after fill must stay within the 96/16 dB that the ratio
+  // table describes, and the words together must still take the fade.
+  localparam int WAIT_FADE_DB = 14;
+  localparam int WAIT_WINDOWS = 48;
+  localparam int WAIT_STEP_LIMIT = 96;
+  // The tuner band of 0xC0 leaves up to 3 dB to the in-band gain
+  localparam int WAIT_BAND = 48;
+  localparam int WAIT_SLACK = 8;
+
+  logic                         wait_adc_valid;
+  logic signed [     ADC_W-1:0] wait_adc_data;
+  logic                         wait_bb_valid;
+  logic                         wait_window;
+  logic                         wait_hold;
+  logic                         wait_allow;
+  logic        [AGC_GAIN_W-1:0] wait_gain;
+  logic                         wait_update;
+  logic                         wait_tuner_step;
+  logic signed [  AGC_GAIN_W:0] wait_delta;
+  fe_status_t                   wait_status;
+  int                           wait_sample = 0;
+  int                           wait_words = 0;
+  int                           wait_largest = 0;
+  int                           wait_before;
+
+  cdm_fe_agc u_wait (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (1'b0),
+      .i_restart     (1'b0),
+      .i_valid       (wait_adc_valid),
+      .i_data        (wait_adc_data),
+      .i_target      (12'd192),
+      .i_window_log2 (4'd10),
+      .i_gain_shift  (4'd1),
+      .i_lock_band   (8'd8),
+      .i_gain_init   (12'h800),
+      .i_hold        (1'b0),
+      .i_bb_valid    (wait_bb_valid),
+      .i_window_start(wait_window),
+      .i_mode        (MODE_2K),
+      .i_gain_hold   (wait_hold),
+      .i_tuner_band  (8'hC0),
+      .i_tuner_allow (wait_allow),
+      .o_gain        (wait_gain),
+      .o_update      (wait_update),
+      .o_tuner_step  (wait_tuner_step),
+      .o_tuner_delta (wait_delta),
+      .o_tuner_busy  (),
+      .o_status      (wait_status)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && wait_tuner_step) begin
+      wait_words <= wait_words + 1;
+      if (int'(wait_delta) > wait_largest || -int'(wait_delta) > wait_largest) begin
+        wait_largest <= (wait_delta < 0) ? -int'(wait_delta) : int'(wait_delta);
+      end
+      $display("held-back tuner word moved by %0d/16 dB", wait_delta);
+      if (wait_delta > WAIT_STEP_LIMIT || wait_delta < -WAIT_STEP_LIMIT) begin
+        $error("tuner word moved by %0d/16 dB after fill, limit %0d", wait_delta,
+               WAIT_STEP_LIMIT);
+        failures++;
+      end
+    end
+  end
+
+  task automatic send_wait(input int count, input real level_db);
+    real scale;
+    int  code;
+    for (int n = 0; n < count; n++) begin
+      scale = 2048.0 * $pow(10.0, (level_db - 12.0) / 20.0) *
+          $pow(10.0, (real'(wait_gain) - 2048.0) / 320.0);
+      code = $rtoi(normal() * scale);
+      if (code > 2047) code = 2047;
+      if (code < -2048) code = -2048;
+      @(negedge clk);
+      wait_adc_valid = 1'b1;
+      wait_adc_data = ADC_W'(code);
+      wait_bb_valid = (wait_sample % ADC_PER_BB) == 0;
+      wait_window = wait_bb_valid && ((wait_sample / ADC_PER_BB) % PERIOD) == 0;
+      wait_sample++;
+      @(negedge clk);
+      wait_adc_valid = 1'b0;
+      wait_bb_valid = 1'b0;
+      wait_window = 1'b0;
+      repeat (ADC_SLOT - 2) @(negedge clk);
+    end
+  endtask
+
+  task automatic run_wait();
+    wait_hold  = 1'b0;
+    wait_allow = 1'b1;
+    send_wait(80 * 1024, 0.0);
+    wait_hold   = 1'b1;
+    wait_before = int'(wait_gain);
+
+    // The fade starts while the in-band gain holds the word back
+    wait_allow  = 1'b0;
+    send_wait(WAIT_WINDOWS * 1024, -real'(WAIT_FADE_DB));
+    wait_allow = 1'b1;
+    send_wait(120 * 1024, -real'(WAIT_FADE_DB));
+    $display("held-back tuner word %0d to %0d in %0d words, largest %0d", wait_before, wait_gain,
+             wait_words, wait_largest);
+    if (wait_words < 2) begin
+      $error("%0d tuner words for a fade of %0d dB", wait_words, WAIT_FADE_DB);
+      failures++;
+    end
+    if (int'(wait_gain) - wait_before < 16 * WAIT_FADE_DB - WAIT_BAND - WAIT_SLACK
+        || int'(wait_gain) - wait_before > 16 * WAIT_FADE_DB + WAIT_SLACK) begin
+      $error("tuner word moved by %0d/16 dB for a fade of %0d dB", int'(wait_gain) - wait_before,
+             WAIT_FADE_DB);
+      failures++;
+    end
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -434,12 +554,19 @@ module tb;
     agc_bb_valid = 1'b0;
     agc_window   = 1'b0;
     agc_hold     = 1'b0;
+    wait_adc_valid = 1'b0;
+    wait_adc_data  = '0;
+    wait_bb_valid  = 1'b0;
+    wait_window    = 1'b0;
+    wait_hold      = 1'b0;
+    wait_allow     = 1'b1;
     void'($urandom(17));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     fork
       run_gain();
       run_agc();
+      run_wait();
     join
     $display("METRIC fe_hold held_steps %0d tuner_changes %0d", steps, tuner_updates);
     if (failures == 0) begin
