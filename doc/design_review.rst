@@ -545,4 +545,32 @@ came from those runs.
                    and stopped the simulation. a_update_on_change of the
                    tuner AGC fired the same way when the word differed from
                    its reset value.
+   Y19   Serious   top_2k_rayleigh_99_moderate, seed 1. The estimate error   Fixed. The tracking unit's common phase follows the       chest_common_phase (two fading paths with
+                   of symbols 134 to 137 was −13.5, −9.8, −8.5 and −11.2     power-weighted phase of the channel, which bends hard     the common phase taken off, 72 dB from the
+                   dB, where the model on the same windows has −16.0,        where two paths cancel, and linear time interpolation of  model; 16.3 dB off with the phase held at
+                   −13.8, −12.8 and −14.5 dB, and these symbols held 6,821   pilots that carry it misses the channel. The tracking     zero, as the earlier estimator took it).
+                   decoded bit errors against the model's 201. The block's   unit passes the phase with each cell, and the estimator   top_2k_rayleigh_99_moderate.
+                   rotated cells carried a common phase that turned by 6 to  turns each cell back by it before its pilot value is
+                   24° a symbol there, and mostly by less than 5° away from  taken and turns the estimate by −c_t (channel estimator
+                   the fades.                                                datasheet, section 4.3). The locked period of the run
+                                                                             then flags 18 of 1,112 packets with 5,007 bits wrong,
+                                                                             the model 20 and 5,254.
+   Y20   Serious   top_2k_rayleigh_99_moderate after Y19. In a deep fade     Fixed. Every span that ended while the in-band gain held  fe_hold (14 dB fade held back three spans:
+                   the tuner word moved by 207/16 dB at once at symbol 218,  a word back moved the tuner integrator again. Such a      two words of 96, the earlier RTL gave one of
+                   under the gain hold. The step is described from a table   span now leaves the integrator alone (front-end           192). top_2k_rayleigh_99_moderate.
+                   of up to 96/16 dB, so the estimator scaled the pilots     datasheet, section 4.7), so no word after fill moves by
+                   across it by 6 dB only, the estimate error of symbols     more than 96. Lock is then held from symbol 55.1 to the
+                   216 and 217 was −9.3 and −4.8 dB against −11.2 and −10.6  end of the run at 355.2. Why a step described 6.9 dB
+                   dB for the model, and o_lock fell at symbol 222.1 in      short cleared the guard fit was not traced.
+                   LOCKED, on the guard fit, with the three loop locks and
+                   the pilot phase set.
+   Y21   Serious   top_2k_rayleigh_99_moderate after Y20. In LOOP, from      Not fixed. Proposed for the specification first:          top_2k_rayleigh_99_moderate (known failure).
+                   symbol 18 to 37, the tuner word changes twice a symbol    describe every tuner word change once FFT windows run,
+                   by up to 24/16 dB, in the gap after a window but with no  with the spacing of section 4.5 of the front-end
+                   step description, because only the steps under the gain   datasheet, or hold the tuner word from the end of the
+                   hold are described. The estimator mixes pilots taken at   integer search. Listed in the known issues.
+                   different gains, and symbols 25 to 30 hold 10,383
+                   decoded bit errors against the model's 206 (MER 10.1
+                   against 17.7 dB). 28 of the run's 46 flagged packets
+                   come before first lock at symbol 55.1.
    ====  ========  ========================================================  ========================================================  ============================================

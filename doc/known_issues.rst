@@ -183,12 +183,14 @@ every long-tier test (section 1.4).
                                                guard span, while o_lock stays high and the 6 codewords lying
                                                wholly in the judged symbols leave correct (design review
                                                Y15).
-   top_2k_rayleigh_99_moderate                 Lock at symbol 55.1 held 167.0 symbols against 300, o_lock
-                                               falling at 222.1 with the three loop locks set. 33 of 619
-                                               packets of the locked period are flagged (5.33 %, limit 2 %)
-                                               where the model flags 2, and 9,489 of 1,009,984 decoded bits
-                                               are wrong where the model has 1,061 (limit 2,132.1). 57 of 724
-                                               packets are flagged over the run.
+   top_2k_rayleigh_99_moderate                 Lock from symbol 55.1 is held to the end of the run at 355.2,
+                                               and the locked period meets the fading limits (18 of 1,112
+                                               packets flagged, 1.62 %, and 5,007 decoded bits wrong where
+                                               the model has 5,254). 46 of 1,217 packets are flagged over the
+                                               run against 2 %. 28 of them come before first lock, where the
+                                               tuner word moves twice a symbol by up to 1.5 dB with no step
+                                               description, and the block has 10,383 bit errors at symbols 25
+                                               to 30 where the model has 206 (design review Y21).
    ==========================================  ==============================================================
 
 1.3 Targets
