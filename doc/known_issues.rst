@@ -132,9 +132,6 @@ every long-tier test (section 1.4).
                                                of 316 flagged packets fall later than 12 symbols after the
                                                switch. The model decoding the capture at windows free of ISI
                                                flags 142 of 185 packets (design review Y12).
-   top_2k_64qam_echo_floor                     Equalizer MER 60.898 dB, 0.002 dB below the earlier 60.9 dB.
-                                               Top_2k_64qam_echo passes its 45 dB requirement with the same
-                                               figure.
    top_8k_64qam_echo_floor                     Equalizer MER 61.239 dB against the earlier 61.5 dB after two
                                                attempts, worst symbol 59.78 dB. The estimate error of
                                                top_8k_budget_held on the same channel is what its
