@@ -549,12 +549,15 @@ came from those runs.
                    of symbols 134 to 137 was −13.5, −9.8, −8.5 and −11.2     power-weighted phase of the channel, which bends hard     the common phase taken off, 72 dB from the
                    dB, where the model on the same windows has −16.0,        where two paths cancel, and linear time interpolation of  model; 16.3 dB off with the phase held at
                    −13.8, −12.8 and −14.5 dB, and these symbols held 6,821   pilots that carry it misses the channel. The tracking     zero, as the earlier estimator took it).
-                   decoded bit errors against the model's 201. The block's   unit passes the phase with each cell, and the estimator   top_2k_rayleigh_99_moderate.
-                   rotated cells carried a common phase that turned by 6 to  turns each cell back by it before its pilot value is
+                   decoded bit errors against the model's 201. The block's   unit passes the phase with each cell, and the estimator   top_2k_rayleigh_99_moderate,
+                   rotated cells carried a common phase that turned by 6 to  turns each cell back by it before its pilot value is      top_8k_doppler_45.
                    24° a symbol there, and mostly by less than 5° away from  taken and turns the estimate by −c_t (channel estimator
                    the fades.                                                datasheet, section 4.3). The locked period of the run
                                                                              then flags 18 of 1,112 packets with 5,007 bits wrong,
-                                                                             the model 20 and 5,254.
+                                                                             the model 20 and 5,254. With Y20 as well,
+                                                                             top_8k_doppler_45 flags none of its 1,348 packets (27
+                                                                             before) and has 5 decoded bits wrong where the model has
+                                                                             2.
    Y20   Serious   top_2k_rayleigh_99_moderate after Y19. In a deep fade     Fixed. Every span that ended while the in-band gain held  fe_hold (14 dB fade held back three spans:
                    the tuner word moved by 207/16 dB at once at symbol 218,  a word back moved the tuner integrator again. Such a      two words of 96, the earlier RTL gave one of
                    under the gain hold. The step is described from a table   span now leaves the integrator alone (front-end           192). top_2k_rayleigh_99_moderate.

@@ -99,10 +99,6 @@ every long-tier test (section 1.4).
                                                held, with 9 packets of which 6 flagged against 2 %. The run
                                                with the check off held lock 233.4 symbols and flagged 203 of
                                                216 packets.
-   top_8k_doppler_45                           Moderate class from the set-up. Lock held 150.0 symbols, but
-                                               27 of 1,114 packets of the locked period are flagged (2.42 %,
-                                               limit 1 % in 16-QAM) and 3,641 decoded bits are wrong where
-                                               the model on the same capture has 2.
    top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at the first three readings from
                                                symbol 277.3 and 1317 (71.8 Hz) at symbol 790.3 against 45 Hz
                                                and a limit of 10 Hz. The model on the block's own pilots

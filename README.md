@@ -187,7 +187,7 @@ reading, and their tests passed again on this tree.
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
 | Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 1,223 packets with none flagged; 10 Hz: lock held 150.0 symbols, 2,713 packets with none flagged; no decoded bit wrong in either locked period, as in the model on the same capture | held 300 and 150 symbols, flagged at most 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
 | Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz at every reading for 0 Hz; 66.0 to 71.8 Hz for 45 Hz (failing); 111.9 Hz, then 126.4 Hz for 100 Hz (failing, and o_lock falls in one hold); 169.4 to 205.4 Hz for 180 Hz (failing, o_lock falls in three holds); the front end's gain steps raise the readings, and the floating-point reference with them undone reads within the limit (design review Y11); 8K: 45.3 to 50.0 Hz for 45 Hz, stopped by the run's time-out with o_lock falling in two holds (failing); the static channel reads 0, 0, 6.5 and 0 Hz, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
-| Rayleigh paths at 100 Hz, 99 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz (16-QAM 1/2): lock held 300 symbols, 604 packets with none flagged; 99 Hz (64-QAM 2/3, extent level 2/256): lock held 300.1 symbols, 18 of 1,112 packets of the locked period flagged and 5,007 decoded bits wrong where the model has 5,254, but 46 of 1,217 flagged over the run, 28 of them before first lock (failing, design review Y21); 180 Hz: o_lock fell 9.4 symbols after first lock at symbol 83.8 (failing); 8K 45 Hz: lock held 150.0 symbols, 27 of 1,348 packets flagged where the model flags none (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_rayleigh_99_moderate, top_2k_doppler_180, top_8k_doppler_45) |
+| Rayleigh paths at 100 Hz, 99 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz (16-QAM 1/2): lock held 300 symbols, 604 packets with none flagged; 99 Hz (64-QAM 2/3, extent level 2/256): lock held 300.1 symbols, 18 of 1,112 packets of the locked period flagged and 5,007 decoded bits wrong where the model has 5,254, but 46 of 1,217 flagged over the run, 28 of them before first lock (failing, design review Y21); 180 Hz: o_lock fell 9.4 symbols after first lock at symbol 83.8 (failing); 8K 45 Hz: lock held 150.0 symbols, 1,348 packets with none flagged, 5 decoded bits wrong in the locked period where the model has 2; no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_rayleigh_99_moderate, top_2k_doppler_180, top_8k_doppler_45) |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
 | Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | o_lock fell in LOCKED 115.9 symbols after first lock, when the window had moved 116 samples while the first path faded and that path returned 61 samples ahead of the guard span (design review Y10), 264 packets, none flagged (failing) | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
 | 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.09 to 4.10 symbols after a switch-on (2K and 8K), rising within the bound of the interface specification (section 8.4), and not at all after the switch-off, the pre-echo and the weak echo; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6, codewords wholly before the switch, design review Y13) and at Ng (71 in 2K, 142 in 8K, where the model on the same capture flags 126 of 126 and 142 of 185 because the echo nulls every fourth carrier, design review Y12); the switch-on at 0.9 Ng, the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
