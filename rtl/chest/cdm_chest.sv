@@ -38,17 +38,17 @@ module cdm_chest
   // ---------------------------------------------------------------------------
   // Common phase turned back
   // ---------------------------------------------------------------------------
-  logic                    turned_valid;
-  cell_beat_t              turned_cell;
-  cplx_t                   turned;
-  desc_t                   turned_desc;
-  logic [PILOT_SEED_W-1:0] held_pilot_seed;
-  logic [       SET_W-1:0] held_interp_set;
-  logic                    held_interp_force;
-  logic [       THR_W-1:0] held_interp_thr0;
-  logic [       THR_W-1:0] held_interp_thr1;
-  logic [       THR_W-1:0] held_interp_thr2;
-  extent_t                 held_extent;
+  logic                          turned_valid;
+  cell_beat_t                    turned_cell;
+  cplx_t                         turned;
+  desc_t                         turned_desc;
+  logic       [PILOT_SEED_W-1:0] held_pilot_seed;
+  logic       [       SET_W-1:0] held_interp_set;
+  logic                          held_interp_force;
+  logic       [       THR_W-1:0] held_interp_thr0;
+  logic       [       THR_W-1:0] held_interp_thr1;
+  logic       [       THR_W-1:0] held_interp_thr2;
+  extent_t                       held_extent;
 
   cdm_chest_turn u_turn (
       .i_clk         (i_clk),

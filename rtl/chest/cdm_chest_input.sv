@@ -102,26 +102,26 @@ module cdm_chest_input
   // ---------------------------------------------------------------------------
   // Symbol state
   // ---------------------------------------------------------------------------
-  logic                      start;
-  logic                      restart;
-  logic  [       SLOT_W-1:0] slot_r;
-  logic  [       SLOT_W-1:0] slot_nxt;
-  logic                      out_exists_r;
-  logic                      classify_r;
-  logic                      classify_nxt;
-  logic  [              1:0] phase_r;
-  logic  [              1:0] phase_nxt;
-  logic  [CLASS_COUNT_W-1:0] class_count_r;
-  logic  [CLASS_COUNT_W-1:0] class_count_nxt;
-  logic                      est_valid_r;
-  logic                      est_valid_nxt;
-  desc_t                     desc_hist_r     [DELAY_SLOTS];
-  logic  [COMMON_PHASE_W-1:0] common_hist_r  [DELAY_SLOTS];
-  logic                      request_r;
-  logic                      request_nxt;
-  desc_t                     request_desc_r;
-  desc_t                     out_desc;
-  logic  [              1:0] out_phase;
+  logic                       start;
+  logic                       restart;
+  logic  [        SLOT_W-1:0] slot_r;
+  logic  [        SLOT_W-1:0] slot_nxt;
+  logic                       out_exists_r;
+  logic                       classify_r;
+  logic                       classify_nxt;
+  logic  [               1:0] phase_r;
+  logic  [               1:0] phase_nxt;
+  logic  [ CLASS_COUNT_W-1:0] class_count_r;
+  logic  [ CLASS_COUNT_W-1:0] class_count_nxt;
+  logic                       est_valid_r;
+  logic                       est_valid_nxt;
+  desc_t                      desc_hist_r     [DELAY_SLOTS];
+  logic  [COMMON_PHASE_W-1:0] common_hist_r   [DELAY_SLOTS];
+  logic                       request_r;
+  logic                       request_nxt;
+  desc_t                      request_desc_r;
+  desc_t                      out_desc;
+  logic  [               1:0] out_phase;
 
   assign start        = i_cell_valid && i_cell.first;
   assign restart      = start && i_cell_desc.seq_break;

@@ -6,30 +6,30 @@ module cdm_chest_turn
   import cdm_pkg::*;
   import cdm_chest_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_flush,
-    input  logic                            i_cell_valid,
-    input  cell_beat_t                      i_cell,
-    input  desc_t                           i_cell_desc,
-    input  logic         [PILOT_SEED_W-1:0] i_pilot_seed,
-    input  logic         [       SET_W-1:0] i_interp_set,
-    input  logic                            i_interp_force,
-    input  logic         [       THR_W-1:0] i_interp_thr0,
-    input  logic         [       THR_W-1:0] i_interp_thr1,
-    input  logic         [       THR_W-1:0] i_interp_thr2,
-    input  extent_t                         i_extent,
-    output logic                            o_cell_valid,
-    output cell_beat_t                      o_cell,
-    output cplx_t                           o_turned,
-    output desc_t                           o_cell_desc,
-    output logic         [PILOT_SEED_W-1:0] o_pilot_seed,
-    output logic         [       SET_W-1:0] o_interp_set,
-    output logic                            o_interp_force,
-    output logic         [       THR_W-1:0] o_interp_thr0,
-    output logic         [       THR_W-1:0] o_interp_thr1,
-    output logic         [       THR_W-1:0] o_interp_thr2,
-    output extent_t                         o_extent
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_flush,
+    input  logic                          i_cell_valid,
+    input  cell_beat_t                    i_cell,
+    input  desc_t                         i_cell_desc,
+    input  logic       [PILOT_SEED_W-1:0] i_pilot_seed,
+    input  logic       [       SET_W-1:0] i_interp_set,
+    input  logic                          i_interp_force,
+    input  logic       [       THR_W-1:0] i_interp_thr0,
+    input  logic       [       THR_W-1:0] i_interp_thr1,
+    input  logic       [       THR_W-1:0] i_interp_thr2,
+    input  extent_t                       i_extent,
+    output logic                          o_cell_valid,
+    output cell_beat_t                    o_cell,
+    output cplx_t                         o_turned,
+    output desc_t                         o_cell_desc,
+    output logic       [PILOT_SEED_W-1:0] o_pilot_seed,
+    output logic       [       SET_W-1:0] o_interp_set,
+    output logic                          o_interp_force,
+    output logic       [       THR_W-1:0] o_interp_thr0,
+    output logic       [       THR_W-1:0] o_interp_thr1,
+    output logic       [       THR_W-1:0] o_interp_thr2,
+    output extent_t                       o_extent
 );
 
   localparam int unsigned TURN_ITER = 16;
@@ -73,10 +73,10 @@ module cdm_chest_turn
   // ---------------------------------------------------------------------------
   // Turn by +c_s
   // ---------------------------------------------------------------------------
-  logic                           turned_valid;
-  logic signed [TURN_OUT_W-1:0]   turned_re;
-  logic signed [TURN_OUT_W-1:0]   turned_im;
-  logic        [     TAG_W-1:0]   turned_tag;
+  logic                         turned_valid;
+  logic signed [TURN_OUT_W-1:0] turned_re;
+  logic signed [TURN_OUT_W-1:0] turned_im;
+  logic        [     TAG_W-1:0] turned_tag;
 
   // verilator lint_off PINCONNECTEMPTY
   // The angle output is not needed.
