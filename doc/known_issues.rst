@@ -99,10 +99,6 @@ every long-tier test (section 1.4).
                                                held, with 9 packets of which 6 flagged against 2 %. The run
                                                with the check off held lock 233.4 symbols and flagged 203 of
                                                216 packets.
-   top_8k_doppler_45                           Moderate class from the set-up. Lock held 150.0 symbols, but
-                                               27 of 1,114 packets of the locked period are flagged (2.42 %,
-                                               limit 1 % in 16-QAM) and 3,641 decoded bits are wrong where
-                                               the model on the same capture has 2.
    top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at the first three readings from
                                                symbol 277.3 and 1317 (71.8 Hz) at symbol 790.3 against 45 Hz
                                                and a limit of 10 Hz. The model on the block's own pilots
@@ -132,9 +128,6 @@ every long-tier test (section 1.4).
                                                of 316 flagged packets fall later than 12 symbols after the
                                                switch. The model decoding the capture at windows free of ISI
                                                flags 142 of 185 packets (design review Y12).
-   top_2k_64qam_echo_floor                     Equalizer MER 60.898 dB, 0.002 dB below the earlier 60.9 dB.
-                                               Top_2k_64qam_echo passes its 45 dB requirement with the same
-                                               figure.
    top_8k_64qam_echo_floor                     Equalizer MER 61.239 dB against the earlier 61.5 dB after two
                                                attempts, worst symbol 59.78 dB. The estimate error of
                                                top_8k_budget_held on the same channel is what its
@@ -172,12 +165,14 @@ every long-tier test (section 1.4).
                                                extent hold keeps the union of the two readings, one profile
                                                period wide, on set 3 for 64 symbols after the move (design
                                                review Y15).
-   top_2k_rayleigh_99_moderate                 Lock at symbol 55.1 held 167.0 symbols against 300, o_lock
-                                               falling at 222.1 with the three loop locks set. 33 of 619
-                                               packets of the locked period are flagged (5.33 %, limit 2 %)
-                                               where the model flags 2, and 9,489 of 1,009,984 decoded bits
-                                               are wrong where the model has 1,061 (limit 2,132.1). 57 of 724
-                                               packets are flagged over the run.
+   top_2k_rayleigh_99_moderate                 Lock from symbol 55.1 is held to the end of the run at 355.2,
+                                               and the locked period meets the fading limits (18 of 1,112
+                                               packets flagged, 1.62 %, and 5,007 decoded bits wrong where
+                                               the model has 5,254). 46 of 1,217 packets are flagged over the
+                                               run against 2 %. 28 of them come before first lock, where the
+                                               tuner word moves twice a symbol by up to 1.5 dB with no step
+                                               description, and the block has 10,383 bit errors at symbols 25
+                                               to 30 where the model has 206 (design review Y21).
    top_8k_image_lock_mer                       Acquisition reads the 0 dB echo at 1843.2 samples on the image
                                                of the profile period (EXTENT.span 889 from 8K symbol 20.3 to
                                                56.3, then 1844 from 60.3), and o_lock rises at symbol 69.4
