@@ -1039,6 +1039,8 @@ the status registers (section 4.1). The derived conditions below are used.
    frame         ``LOCK_CFG.need_frame`` is 0 or ``frame_sync`` is 1
    output        The outer decoder delivers: ``sync`` is 1 and the first packet after the present
                  outer lock has left the decoder (outer decoder datasheet, section 9)
+   settled       The tracking unit reports no re-acquisition of its carrier and sampling loops
+                 after a move of the reading check (tracking unit datasheet, section 7.9)
    ============  ===================================================================================
 
 The timing loop's own detector (``tim_lock``) is waited for in LOOP only.
@@ -1050,6 +1052,11 @@ causes no relock, so neither the channel estimator nor the outer decoder
 restarts. The timing loop is then already moving the window, and a relock
 would discard packets of a multiplex that the outer code can still correct.
 ``tim_fit`` acts on ``o_lock`` alone (section 8.4).
+
+The settled condition keeps the state in SYNC while the loops re-acquire,
+because the symbols of that time, and the channel estimates built on them,
+still hold the residual that the wrong reading left. It never moves the state
+out of LOCKED.
 
 A frame position that disagrees with the scattered-pilot phase while TPS frame
 sync is held (``phase_mismatch``) means that the pilot phase decision was
@@ -1073,7 +1080,7 @@ decided under the wrong phase may be flagged, and none is delivered wrong.
    FILL        est_valid                                     SYNC
    SYNC        not offsets or not phase                      LOOP        Relock, no flush
    SYNC        not est_valid                                 FILL        Relock, no flush
-   SYNC        output and frame                              LOCKED
+   SYNC        output and frame and settled                  LOCKED
    LOCKED      not offsets or not phase                      LOOP        Relock, no flush
    LOCKED      not est_valid                                 FILL        Relock, no flush
    LOCKED      not output or not frame                       SYNC        Relock, no flush
@@ -1177,14 +1184,17 @@ acquisition unless the output condition returns first.
 ---------------
 
 ``o_lock`` is a register. It is set at the end of cycle E when the state
-after E is LOCKED and the fit condition (section 8.2) holds in E, and it is
+after E is LOCKED, the fit condition (section 8.2) holds in E, and
+``o_lock`` is already set or the settled condition holds in E. It is
 cleared at the end of every other cycle. It therefore falls in the cycle in
 which the state leaves LOCKED, whether by relock, restart, retune, soft reset
 or clearing ``acq_enable``. In LOCKED it falls in E+1 when ``tim_fit`` falls
 in E with ``loop_wait`` bit 2 set, which happens on the profile that first
 shows a path outside the guard span, and it rises in E+1 when a later profile
 fits again. LOCKED may be entered with the fit lost, and ``o_lock`` then
-rises with the first fitting profile. ``LOCK_STATE.lock`` copies ``o_lock``.
+rises with the first fitting profile. A re-acquisition that begins while
+``o_lock`` is low holds it low until the settled condition returns, and one
+that begins while it is set leaves it set. ``LOCK_STATE.lock`` copies ``o_lock``.
 
 The fit of a window is known only once its profile has been made. The
 channel estimator sends the pilot grid of every second window to the FFT as

@@ -1179,10 +1179,23 @@ the detector keeps the accumulated one. A further move starts the wait again,
 and a move that does not lower the fit leaves the loops alone until the fit
 next falls and rises. Reset, flush, a timing report and an integer word
 cancel the wait. The timing loop is not affected, because the jump of
-section 7.1 already places the window. The test ``trk_loops_reacquire``
-checks the lock bit, integrator and output of the filter against the loop
-model through re-acquisitions given with an error, while an update is under
-way, while locked and while a step clears lock.
+section 7.1 already places the window.
+
+The unit reports the re-acquisition in ``reacquiring`` of its status (section
+9), and the lock state machine holds a low ``o_lock`` low while it is set
+(interface specification, sections 8.2 and 8.4). The flag is set from the
+first fall of the fit after a move, and each loop keeps it set for
+``lock_count`` + 7 updates from the rise that starts its re-acquisition. The
+7 updates after the acquisition gains are one for the word to reach a window
+and six for that window to pass through the channel estimator, whose estimate
+of symbol t takes pilots up to three symbols before and after it. A further
+move loads the count again, and reset, flush, a timing report and an integer
+word clear it.
+
+The test ``trk_loops_reacquire`` checks the lock bit, integrator, output and
+``reacquiring`` of the filter against the loop model through re-acquisitions
+given with an error, while an update is under way, while locked and while a
+step clears lock.
 
 8. Front-end words
 ==================
@@ -1232,6 +1245,8 @@ intercarrier interference below −100 dB. Both lie far inside the NCO line
    car_lock, sam_lock,        Lock bits of the three detectors
    tim_lock
    tim_fit                    Guard fit of the latest profile (section 7.2)
+   reacquiring                The carrier or sampling loop re-acquires after a reading move
+                              (section 7.9)
    car_error, sam_error,      Last error of each loop, in the units of section 7.2
    tim_error
    car_integ, sam_integ,      Integrators, with 8 fraction bits below the output LSB
