@@ -187,13 +187,6 @@ every long-tier test (section 1.4).
                                                decoded bit is wrong. At echo phase 0.67 rad the same start
                                                locks at symbol 74.8 with 49.79 dB or more
                                                (top_2k_image_lock_mer_b).
-   top_8k_image_lock_mer                       Acquisition reads the 0 dB echo at 1843.2 samples on the image
-                                               of the profile period (EXTENT.span 889 from 8K symbol 20.3 to
-                                               56.3, then 1844 from 60.3) and o_lock rises at symbol 70.4,
-                                               but the first 8 equalized symbols after lock lie at 42.93 to
-                                               44.61 dB against the transmitted cells, under 45 dB, and the
-                                               30th reaches 57.47 dB (make test). No packet is flagged and no
-                                               decoded bit is wrong.
    top_2k_rayleigh_28_fixed@seed7              Fading draw 7 of two equal Rayleigh paths 250 samples apart at
                                                28 Hz in the fixed class. Acquisition reads the paths on the
                                                image of the profile period (EXTENT.span 440 to 437 from

@@ -526,6 +526,7 @@ package cdm_pkg;
     logic                         sam_lock;
     logic                         tim_lock;
     logic                         tim_fit;    // latest profile inside the guard span
+    logic                         reacquiring;  // loops re-acquire after a reading move
     logic signed [31:0]           car_error;
     logic signed [31:0]           car_integ;
     logic signed [31:0]           sam_error;

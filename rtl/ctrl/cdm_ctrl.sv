@@ -222,6 +222,7 @@ module cdm_ctrl
       .i_outer_status  (i_outer_status),
       .i_loop_lock     ({i_trk_status.tim_lock, i_trk_status.sam_lock, i_trk_status.car_lock}),
       .i_tim_fit       (i_trk_status.tim_fit),
+      .i_reacquiring   (i_trk_status.reacquiring),
       .i_frame_sync    (i_tps_status.frame_sync),
       .i_phase_mismatch(i_tps_status.phase_mismatch),
       .o_flush         (o_flush),

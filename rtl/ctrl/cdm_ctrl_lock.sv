@@ -27,6 +27,7 @@ module cdm_ctrl_lock
     input outer_status_t       i_outer_status,
     input logic          [2:0] i_loop_lock,      // timing, sampling, carrier
     input logic                i_tim_fit,
+    input logic                i_reacquiring,
     input logic                i_frame_sync,
     input logic                i_phase_mismatch,
 
@@ -190,7 +191,7 @@ module cdm_ctrl_lock
               state_nxt = LOCK_LOOP;
             end else if (!i_chest_status.est_valid) begin
               state_nxt = LOCK_FILL;
-            end else if (i_outer_status.delivering && !frame_lost) begin
+            end else if (i_outer_status.delivering && !frame_lost && !i_reacquiring) begin
               state_nxt = LOCK_LOCKED;
             end
           end
@@ -223,8 +224,11 @@ module cdm_ctrl_lock
 
   assign step_clear = (state_nxt != state_r) || flush_nxt;
 
-  // o_lock waits in LOCKED for a profile that fits the guard span
-  assign lock_nxt = (state_nxt == LOCK_LOCKED) && !fit_lost;
+  // o_lock waits in LOCKED for a profile that fits the guard span. A
+  // re-acquisition of the loops keeps a low o_lock low until it has settled,
+  // because the symbols and estimates it began on hold the wrong residual, but
+  // it never lowers a held lock.
+  assign lock_nxt = (state_nxt == LOCK_LOCKED) && !fit_lost && (lock_r || !i_reacquiring);
 
   // ---------------------------------------------------------------------------
   // Relock count
@@ -412,6 +416,13 @@ module cdm_ctrl_lock
   assert property (p_locked_with_loops)
   else $error("cdm_ctrl_lock: LOCKED held after a loop lost lock");
 
+  property p_lock_waits_reacquisition;
+    @(posedge i_clk) disable iff (!i_rst_n) !o_lock && i_reacquiring |=> !o_lock;
+  endproperty
+  a_lock_waits_reacquisition :
+  assert property (p_lock_waits_reacquisition)
+  else $error("cdm_ctrl_lock: o_lock rose during a re-acquisition of the loops");
+
   property p_lock_needs_fit;
     @(posedge i_clk) disable iff (!i_rst_n) fit_lost |=> !o_lock;
   endproperty
@@ -510,7 +521,8 @@ module cdm_ctrl_lock
   else $error("cdm_ctrl_lock: IDLE held with acquisition enabled");
 
   property p_lock_in_locked;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_nxt == LOCK_LOCKED) && !fit_lost |=> o_lock;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_nxt == LOCK_LOCKED) && !fit_lost && (o_lock || !i_reacquiring) |=> o_lock;
   endproperty
   a_lock_in_locked :
   assert property (p_lock_in_locked)

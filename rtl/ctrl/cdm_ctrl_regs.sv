@@ -662,6 +662,7 @@ module cdm_ctrl_regs
   assign unused_status = ^{i_acq_status.mode_change, i_vit_status.ber_done,
                            i_vit_status.total_errors, i_vit_status.total_bits,
                            i_outer_status.delivering, i_outer_status.drop_pulse,
+                           i_trk_status.reacquiring,
                            i_tps_status.frame_pulse,
                            i_meas_status.carrier_pulse, i_meas_status.capture_pulse};
 

@@ -291,6 +291,8 @@ module cdm_trk
   logic reread_r;
   logic reread_low_r;
   logic reacquire;
+  logic car_reacquiring;
+  logic sam_reacquiring;
 
   assign reacquire = reread_r && reread_low_r && guard_fit;
 
@@ -527,7 +529,8 @@ module cdm_trk
       .o_out(car_out),
       .o_error(car_error_seen),
       .o_integ(car_integ),
-      .o_lock(car_lock)
+      .o_lock(car_lock),
+      .o_reacquiring(car_reacquiring)
   );
 
   cdm_trk_loop #(
@@ -551,7 +554,8 @@ module cdm_trk
       .o_out(sam_out),
       .o_error(sam_error_seen),
       .o_integ(sam_integ),
-      .o_lock(sam_lock)
+      .o_lock(sam_lock),
+      .o_reacquiring(sam_reacquiring)
   );
 
   cdm_trk_loop #(
@@ -574,7 +578,10 @@ module cdm_trk
       .o_out(tim_out),
       .o_error(tim_error_seen),
       .o_integ(tim_integ),
-      .o_lock(tim_lock)
+      .o_lock(tim_lock),
+      // verilator lint_off PINCONNECTEMPTY
+      .o_reacquiring()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // ---------------------------------------------------------------------------
@@ -762,6 +769,7 @@ module cdm_trk
     o_status.sam_lock       = sam_lock;
     o_status.tim_lock       = tim_lock;
     o_status.tim_fit        = guard_fit;
+    o_status.reacquiring    = (reread_r && reread_low_r) || car_reacquiring || sam_reacquiring;
     o_status.car_error      = car_error_seen;
     o_status.car_integ      = car_integ;
     o_status.sam_error      = sam_error_seen;

@@ -25,7 +25,8 @@ module cdm_trk_loop
     output logic signed [  OUT_W-1:0] o_out,
     output logic signed [       31:0] o_error,
     output logic signed [       31:0] o_integ,
-    output logic                      o_lock
+    output logic                      o_lock,
+    output logic                      o_reacquiring
 );
 
   localparam int unsigned ACC_W = 32;
@@ -40,6 +41,8 @@ module cdm_trk_loop
   localparam int unsigned RAMP_WAIT_W = $clog2(RAMP_WAIT + 1);
   localparam int unsigned ACQ_FILTER_SHIFT = 2;
   localparam int unsigned SETTLE_W = 2 ** DET_SHIFT_W + 1;
+  localparam int unsigned REACQUIRE_SETTLE = 7;
+  localparam int unsigned BUSY_W = LOOP_COUNT_W + 1;
 
   function automatic logic signed [ACC_W-1:0] clamp(input logic signed [ACC_W:0] value);
     if (value > ACC_MAX) return ACC_W'(ACC_MAX);
@@ -67,6 +70,7 @@ module cdm_trk_loop
   det_state_e                     state_r;
   logic                           track;
   logic        [LOOP_COUNT_W-1:0] reacquire_r;
+  logic        [      BUSY_W-1:0] busy_r;
   logic                           track_gains;
   logic                           use_acc;
   logic                           detect_acc;
@@ -116,6 +120,22 @@ module cdm_trk_loop
       reacquire_r <= reacquire_r - 1'b1;
     end
   end
+
+  // The re-acquisition is reported until REACQUIRE_SETTLE updates after the
+  // last one on the acquisition gains. One takes the word to a window, and six
+  // take that window through the delay and pilot history of the channel
+  // estimator, whose estimates of earlier symbols hold the old residual.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      busy_r <= '0;
+    end else if (i_reacquire) begin
+      busy_r <= BUSY_W'(i_cfg.lock_count) + BUSY_W'(REACQUIRE_SETTLE);
+    end else if (i_valid && busy_r != '0) begin
+      busy_r <= busy_r - 1'b1;
+    end
+  end
+
+  assign o_reacquiring = busy_r != '0;
 
   // The ramp term skips the first RAMP_WAIT updates after a clear or a fall
   // of lock. Their errors come from windows that the loop's output has not
@@ -421,6 +441,13 @@ module cdm_trk_loop
   a_reacquire_counts_updates :
   assert property (p_reacquire_counts_updates)
   else $error("cdm_trk_loop: acquisition gains after a reading move changed without an update");
+
+  property p_reacquiring_covers_gains;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear) (reacquire_r != '0) |-> o_reacquiring;
+  endproperty
+  a_reacquiring_covers_gains :
+  assert property (p_reacquiring_covers_gains)
+  else $error("cdm_trk_loop: acquisition gains after a reading move without the report");
 
   property p_handover_settles;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear || i_hold) handover |=> state_r == DET_SETTLE;

@@ -44,8 +44,8 @@ module tb;
   cfg_rsp_t             eqm_rsp;
   logic                 carrier_arm;
   logic                 capture_start;
-  pos_rd_req_t          pos_req      [POS_PORTS];
-  pos_rd_data_t         pos_data     [POS_PORTS];
+  pos_rd_req_t          pos_req       [POS_PORTS];
+  pos_rd_data_t         pos_data      [POS_PORTS];
   fe_status_t           fe_status;
   acq_status_t          acq_status;
   fft_status_t          fft_status;
@@ -154,77 +154,79 @@ module tb;
     C_COUNT
   } cause_e;
 
-  state_e            m_state;
-  bit                m_lock;
-  int unsigned       fit_falls = 0;
-  int unsigned       fit_rises = 0;
-  int unsigned       fit_entries = 0;
-  state_e            m_previous;
-  bit                m_flush;
-  bit                m_agc_restart;
-  bit                m_acq_start;
-  bit                m_relocking;
-  int unsigned       relock_timeouts = 0;
-  int unsigned       relock_entries = 0;
-  int unsigned       sync_relocks = 0;
-  int unsigned       m_guard;
-  int unsigned       m_clocks;
-  int unsigned       m_ticks;
-  int unsigned       m_restarts;
-  logic        [7:0] m_raw;
-  logic        [7:0] m_enable;
-  int unsigned       m_stat_symbols;
-  int unsigned       m_stat_ticks;
-  int unsigned       stat_windows = 0;
-  int unsigned       stat_busy_windows = 0;
-  int unsigned       stat_reads = 0;
-  logic       [31:0] m_stat_base         [7];
-  logic       [31:0] m_stat_counts       [7];
-  bit                m_soft_reset;
-  bit                m_acq_enable;
-  bit                m_auto_mode;
-  logic        [2:0] m_loop_wait;
-  bit                m_need_frame;
-  int unsigned       m_tick_clocks;
-  int unsigned       m_timeout           [S_AGC:S_SYNC];
-  int unsigned       errors = 0;
-  int unsigned       cycle = 0;
-  int unsigned       seen                [           8] [8][C_COUNT];
-  int unsigned       timeouts_seen       [           8];
-  int unsigned       lock_collisions = 0;
+  state_e             m_state;
+  bit                 m_lock;
+  int unsigned        fit_falls = 0;
+  int unsigned        fit_rises = 0;
+  int unsigned        fit_entries = 0;
+  int unsigned        reacquire_waits = 0;
+  int unsigned        reacquire_kept = 0;
+  state_e             m_previous;
+  bit                 m_flush;
+  bit                 m_agc_restart;
+  bit                 m_acq_start;
+  bit                 m_relocking;
+  int unsigned        relock_timeouts = 0;
+  int unsigned        relock_entries = 0;
+  int unsigned        sync_relocks = 0;
+  int unsigned        m_guard;
+  int unsigned        m_clocks;
+  int unsigned        m_ticks;
+  int unsigned        m_restarts;
+  logic        [ 7:0] m_raw;
+  logic        [ 7:0] m_enable;
+  int unsigned        m_stat_symbols;
+  int unsigned        m_stat_ticks;
+  int unsigned        stat_windows = 0;
+  int unsigned        stat_busy_windows = 0;
+  int unsigned        stat_reads = 0;
+  logic        [31:0] m_stat_base           [           7];
+  logic        [31:0] m_stat_counts         [           7];
+  bit                 m_soft_reset;
+  bit                 m_acq_enable;
+  bit                 m_auto_mode;
+  logic        [ 2:0] m_loop_wait;
+  bit                 m_need_frame;
+  int unsigned        m_tick_clocks;
+  int unsigned        m_timeout             [S_AGC:S_SYNC];
+  int unsigned        errors = 0;
+  int unsigned        cycle = 0;
+  int unsigned        seen                  [           8] [8][C_COUNT];
+  int unsigned        timeouts_seen         [           8];
+  int unsigned        lock_collisions = 0;
 
   function automatic void model_reset();
-    m_state       = S_IDLE;
-    m_lock        = 1'b0;
-    m_previous    = S_IDLE;
-    m_flush       = 1'b0;
-    m_agc_restart = 1'b0;
-    m_acq_start   = 1'b0;
-    m_relocking   = 1'b0;
-    m_guard       = 0;
-    m_clocks      = 0;
-    m_ticks       = 0;
-    m_restarts    = 0;
-    m_raw         = '0;
-    m_enable      = '0;
-    m_soft_reset  = 1'b0;
-    m_acq_enable  = 1'b0;
-    m_auto_mode   = 1'b0;
-    m_loop_wait   = (LOCK_CFG_RESET & LOCK_CFG_LOOP_WAIT_MASK) >> LOCK_CFG_LOOP_WAIT_SHIFT;
-    m_need_frame  = (LOCK_CFG_RESET & LOCK_CFG_NEED_FRAME_MASK) >> LOCK_CFG_NEED_FRAME_SHIFT;
+    m_state        = S_IDLE;
+    m_lock         = 1'b0;
+    m_previous     = S_IDLE;
+    m_flush        = 1'b0;
+    m_agc_restart  = 1'b0;
+    m_acq_start    = 1'b0;
+    m_relocking    = 1'b0;
+    m_guard        = 0;
+    m_clocks       = 0;
+    m_ticks        = 0;
+    m_restarts     = 0;
+    m_raw          = '0;
+    m_enable       = '0;
+    m_soft_reset   = 1'b0;
+    m_acq_enable   = 1'b0;
+    m_auto_mode    = 1'b0;
+    m_loop_wait    = (LOCK_CFG_RESET & LOCK_CFG_LOOP_WAIT_MASK) >> LOCK_CFG_LOOP_WAIT_SHIFT;
+    m_need_frame   = (LOCK_CFG_RESET & LOCK_CFG_NEED_FRAME_MASK) >> LOCK_CFG_NEED_FRAME_SHIFT;
     m_stat_symbols = (STAT_CFG_RESET & STAT_CFG_SYMBOLS_MASK) >> STAT_CFG_SYMBOLS_SHIFT;
-    m_stat_ticks  = 0;
+    m_stat_ticks   = 0;
     for (int count = 0; count < 7; count++) begin
       m_stat_base[count]   = '0;
       m_stat_counts[count] = '0;
     end
     m_tick_clocks = (TICK_CLOCKS_RESET & TICK_CLOCKS_CLOCKS_MASK) >> TICK_CLOCKS_CLOCKS_SHIFT;
-    m_timeout[S_AGC]        = TO_AGC_RESET & TO_AGC_SYMBOLS_MASK;
-    m_timeout[S_CP_SEARCH]  = TO_CP_RESET & TO_CP_SYMBOLS_MASK;
+    m_timeout[S_AGC] = TO_AGC_RESET & TO_AGC_SYMBOLS_MASK;
+    m_timeout[S_CP_SEARCH] = TO_CP_RESET & TO_CP_SYMBOLS_MASK;
     m_timeout[S_INT_SEARCH] = TO_INT_RESET & TO_INT_SYMBOLS_MASK;
-    m_timeout[S_LOOP]       = TO_LOOP_RESET & TO_LOOP_SYMBOLS_MASK;
-    m_timeout[S_FILL]       = TO_FILL_RESET & TO_FILL_SYMBOLS_MASK;
-    m_timeout[S_SYNC]       = TO_SYNC_RESET & TO_SYNC_SYMBOLS_MASK;
+    m_timeout[S_LOOP] = TO_LOOP_RESET & TO_LOOP_SYMBOLS_MASK;
+    m_timeout[S_FILL] = TO_FILL_RESET & TO_FILL_SYMBOLS_MASK;
+    m_timeout[S_SYNC] = TO_SYNC_RESET & TO_SYNC_SYMBOLS_MASK;
   endfunction
 
   // derived conditions of the specification
@@ -276,12 +278,12 @@ module tb;
     unique case (int'({
       addr[17:2], 2'b00
     }))
-      LOCK_STATE:    return (32'(m_lock) << LOCK_STATE_LOCK_SHIFT) | 32'(m_state);
-      RESTART_COUNT: return m_restarts;
-      IRQ_RAW:       return 32'(m_raw);
-      IRQ_STATUS:    return 32'(m_raw) & 32'(m_enable);
-      IRQ_ENABLE:    return 32'(m_enable);
-      CTRL:          return (32'(m_acq_enable) << CTRL_ACQ_ENABLE_SHIFT) | 32'(m_soft_reset);
+      LOCK_STATE:         return (32'(m_lock) << LOCK_STATE_LOCK_SHIFT) | 32'(m_state);
+      RESTART_COUNT:      return m_restarts;
+      IRQ_RAW:            return 32'(m_raw);
+      IRQ_STATUS:         return 32'(m_raw) & 32'(m_enable);
+      IRQ_ENABLE:         return 32'(m_enable);
+      CTRL:               return (32'(m_acq_enable) << CTRL_ACQ_ENABLE_SHIFT) | 32'(m_soft_reset);
       STAT_BER_ERRORS:    return m_stat_counts[0];
       STAT_BER_BITS:      return m_stat_counts[1];
       STAT_RS_BYTES:      return m_stat_counts[2];
@@ -289,7 +291,7 @@ module tb;
       STAT_UNCORRECTABLE: return m_stat_counts[4];
       STAT_PACKETS:       return m_stat_counts[5];
       STAT_DROPS:         return m_stat_counts[6];
-      default:       return 'x;
+      default:            return 'x;
     endcase
   endfunction
 
@@ -437,7 +439,9 @@ module tb;
             S_SYNC: begin
               if (track_lost()) next = S_LOOP;
               else if (!chest_status.est_valid) next = S_FILL;
-              else if (outer_status.delivering && !frame_lost()) next = S_LOCKED;
+              else if (outer_status.delivering && !frame_lost() && !trk_status.reacquiring) begin
+                next = S_LOCKED;
+              end
             end
             S_LOCKED: begin
               if (track_lost()) next = S_LOOP;
@@ -488,8 +492,13 @@ module tb;
         for (int count = 0; count < 7; count++) m_stat_base[count] = stat_total(count);
       end
 
-      // o_lock follows LOCKED and the fit of the latest profile
-      lock_next = (next == S_LOCKED) && !fit_lost();
+      // o_lock follows LOCKED and the fit of the latest profile, and a
+      // re-acquisition of the loops holds a low one low
+      lock_next = (next == S_LOCKED) && !fit_lost() && (m_lock || !trk_status.reacquiring);
+      if (next == S_LOCKED && !fit_lost() && trk_status.reacquiring) begin
+        if (m_lock) reacquire_kept++;
+        else reacquire_waits++;
+      end
       if (m_state == S_LOCKED && next == S_LOCKED) begin
         if (m_lock && !lock_next) fit_falls++;
         if (!m_lock && lock_next) fit_rises++;
@@ -608,9 +617,9 @@ module tb;
     for (int port = 0; port < POS_PORTS; port++) pos_req[port] = '0;
     forever begin
       @(negedge clk);
-      symbol_tick             = ($urandom_range(tick_period - 1, 0) == 0);
-      acq_status.mode_change  = 1'b0;
-      vit_status.ber_done     = random_status && ($urandom_range(500, 0) == 0);
+      symbol_tick            = ($urandom_range(tick_period - 1, 0) == 0);
+      acq_status.mode_change = 1'b0;
+      vit_status.ber_done    = random_status && ($urandom_range(500, 0) == 0);
       drive_totals();
       outer_status.drop_pulse = random_status && ($urandom_range(500, 0) == 0);
       if (random_status) begin
@@ -632,6 +641,9 @@ module tb;
         if ($urandom_range(2 * flip_range, 0) == 0) trk_status.sam_lock = !trk_status.sam_lock;
         if ($urandom_range(2 * flip_range, 0) == 0) trk_status.tim_lock = !trk_status.tim_lock;
         if ($urandom_range(flip_range / 4, 0) == 0) trk_status.tim_fit = !trk_status.tim_fit;
+        if ($urandom_range(flip_range / 2, 0) == 0) begin
+          trk_status.reacquiring = !trk_status.reacquiring;
+        end
         if ($urandom_range(2 * flip_range, 0) == 0) tps_status.frame_sync = !tps_status.frame_sync;
         if ($urandom_range(6 * flip_range, 0) == 0) begin
           tps_status.phase_mismatch = !tps_status.phase_mismatch;
@@ -797,7 +809,7 @@ module tb;
       repeat (30) @(negedge clk);
       if (m_state != S_LOOP) begin
         $error("left LOOP with loop lock detectors %b", {trk_status.tim_lock, trk_status.sam_lock,
-                                                          trk_status.car_lock});
+                                                         trk_status.car_lock});
         errors++;
       end
       if (loop == 0) trk_status.car_lock = 1'b1;
@@ -1029,8 +1041,7 @@ module tb;
         trk_status.car_lock = !trk_status.car_lock;
       end
     end
-    if (dut.u_lock.o_state !== 3'(S_AGC) ||
-        dut.u_lock.o_restart_count != restarts_before + 1) begin
+    if (dut.u_lock.o_state !== 3'(S_AGC) || dut.u_lock.o_restart_count != restarts_before + 1) begin
       $error("no restart after %0d cycles of relock cycling, state %0d", waited,
              dut.u_lock.o_state);
       errors++;
@@ -1225,6 +1236,13 @@ module tb;
     end
     $display("METRIC ctrl_lock fit_falls=%0d fit_rises=%0d fit_entries=%0d", fit_falls, fit_rises,
              fit_entries);
+    if (reacquire_waits == 0 || reacquire_kept == 0) begin
+      $error("re-acquisition stimulus weak: %0d clocks held low, %0d kept", reacquire_waits,
+             reacquire_kept);
+      errors++;
+    end
+    $display("METRIC ctrl_lock reacquire_waits=%0d reacquire_kept=%0d", reacquire_waits,
+             reacquire_kept);
     $display("METRIC ctrl_lock relocks=%0d relock_timeouts=%0d sync_relocks=%0d", relock_entries,
              relock_timeouts, sync_relocks);
     if (errors == 0) $display("TEST PASSED");

@@ -16,21 +16,24 @@ def main():
         print(f"FAIL {result.shape[0]} updates recorded for {model.shape[0]}")
         sys.exit(1)
     failed = False
-    for column, name in ((0, "lock"), (1, "integrator"), (2, "output")):
-        mismatch = np.nonzero(result[:, column] != model[:, column])[0]
+    for column, name, model_column in ((0, "lock", 0), (1, "integrator", 1), (2, "output", 2),
+                                       (3, "reacquiring", 4)):
+        mismatch = np.nonzero(result[:, column] != model[:, model_column])[0]
         if len(mismatch):
             update = int(mismatch[0])
-            print(f"FAIL {name} {result[update, column]} against model {model[update, column]} "
-                  f"at update {update}")
+            print(f"FAIL {name} {result[update, column]} against model "
+                  f"{model[update, model_column]} at update {update}")
             failed = True
 
     # Rows must include acquisition gains under a held lock, or they prove
     # nothing about the re-acquisition
     held = int(np.count_nonzero((model[:, 0] == 1) & (model[:, 3] == 1)))
     falls = int(np.count_nonzero(np.diff(model[:, 0]) < 0))
-    print(f"METRIC updates {len(model)} locked_on_acquisition_gains {held} lock_falls {falls}")
-    if held == 0 or falls == 0:
-        print("FAIL rows without a re-acquisition under lock or without a fall")
+    settling = int(np.count_nonzero((model[:, 4] == 1) & (model[:, 3] == 0)))
+    print(f"METRIC updates {len(model)} locked_on_acquisition_gains {held} lock_falls {falls} "
+          f"reported_on_tracking_gains {settling}")
+    if held == 0 or falls == 0 or settling == 0:
+        print("FAIL rows without a re-acquisition under lock, a fall or a settling report")
         failed = True
     sys.exit(1 if failed else 0)
 

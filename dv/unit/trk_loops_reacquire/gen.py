@@ -14,6 +14,7 @@ LIMIT = 2 ** 31 - 1
 RAMP_LIMIT = 2 ** 30 - 1
 RAMP_WAIT = 3
 ACQ_WINDOW = 2
+REACQUIRE_SETTLE = 7
 
 
 def scaled(error, shift):
@@ -26,10 +27,10 @@ def clamp(value, limit):
 
 def model(rows):
     """Loop filter and detector of the tracking datasheet, sections 7.1 and
-    7.2, with the re-acquisition of section 7.3 after the update of a row
-    that carries one."""
+    7.2, with the re-acquisition of section 7.9 and its report after the
+    update of a row that carries one."""
     acq_kp, acq_ki, acq_kr, trk_kp, trk_ki, trk_kr, thr, count_max, _, window = CFG
-    updates = ramp = integ = filt = count = reacquire = 0
+    updates = ramp = integ = filt = count = reacquire = busy = 0
     locked = False
     result = []
     for error, event, _ in rows:
@@ -38,6 +39,8 @@ def model(rows):
         kr = trk_kr if locked else acq_kr
         if reacquire:
             reacquire -= 1
+        if busy:
+            busy -= 1
         if updates < RAMP_WAIT:
             updates += 1
         else:
@@ -59,8 +62,9 @@ def model(rows):
             updates = 0
         if event:
             reacquire = count_max
+            busy = count_max + REACQUIRE_SETTLE
             ramp = 0
-        result.append((int(locked), integ, out, int(fast)))
+        result.append((int(locked), integ, out, int(fast), int(busy > 0)))
     return result
 
 

@@ -27,6 +27,7 @@ module tb;
   logic signed [       31:0] error_seen;
   logic signed [       31:0] integ;
   logic                      lock;
+  logic                      reacquiring;
 
   cdm_trk_loop #(
       .ERROR_W(ERROR_W),
@@ -47,7 +48,8 @@ module tb;
       .o_out(out),
       .o_error(error_seen),
       .o_integ(integ),
-      .o_lock(lock)
+      .o_lock(lock),
+      .o_reacquiring(reacquiring)
   );
 
   // ---------------------------------------------------------------------------
@@ -107,7 +109,7 @@ module tb;
       valid     <= 1'b0;
       reacquire <= 1'b0;
       @(posedge clk);
-      $fwrite(result_file, "%0d %0d %0d\n", lock, integ, int'(out));
+      $fwrite(result_file, "%0d %0d %0d %0d\n", lock, integ, int'(out), reacquiring);
       if (outputs != update + 1) begin
         $error("tb: %0d outputs after %0d errors", outputs, update + 1);
         errors++;
