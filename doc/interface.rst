@@ -1184,17 +1184,16 @@ acquisition unless the output condition returns first.
 ---------------
 
 ``o_lock`` is a register. It is set at the end of cycle E when the state
-after E is LOCKED, the fit condition (section 8.2) holds in E, and
-``o_lock`` is already set or the settled condition holds in E. It is
+after E is LOCKED and the fit condition (section 8.2) holds in E, and it is
 cleared at the end of every other cycle. It therefore falls in the cycle in
 which the state leaves LOCKED, whether by relock, restart, retune, soft reset
 or clearing ``acq_enable``. In LOCKED it falls in E+1 when ``tim_fit`` falls
 in E with ``loop_wait`` bit 2 set, which happens on the profile that first
 shows a path outside the guard span, and it rises in E+1 when a later profile
 fits again. LOCKED may be entered with the fit lost, and ``o_lock`` then
-rises with the first fitting profile. A re-acquisition that begins while
-``o_lock`` is low holds it low until the settled condition returns, and one
-that begins while it is set leaves it set. ``LOCK_STATE.lock`` copies ``o_lock``.
+rises with the first fitting profile. The settled condition acts only on the
+entry into LOCKED, so a re-acquisition that begins in LOCKED leaves ``o_lock``
+to the fit. ``LOCK_STATE.lock`` copies ``o_lock``.
 
 The fit of a window is known only once its profile has been made. The
 channel estimator sends the pilot grid of every second window to the FFT as

@@ -217,10 +217,9 @@ following details.
   LOOP waits for all three detectors, the relocks from FILL, SYNC and LOCKED
   look at bits 0 and 1 only, and the fit reaches ``o_lock`` alone.
 * ``i_reacquiring`` carries ``reacquiring`` of the tracking status. While it
-  is set, SYNC does not enter LOCKED and a low ``o_lock`` stays low, and a set
-  ``o_lock`` is kept.
-* ``o_lock`` is a register of its own, loaded with LOCKED as the next state,
-  the fit condition and, while it is low, the settled condition. The lock events for the interrupts are decoded from
+  is set, SYNC does not enter LOCKED. It has no effect in LOCKED.
+* ``o_lock`` is a register of its own, loaded with LOCKED as the next state
+  and the fit condition. The lock events for the interrupts are decoded from
   its next value, so ``IRQ_RAW`` and ``o_irq`` change in the same clock as
   ``o_lock``.
 

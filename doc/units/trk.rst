@@ -1182,8 +1182,8 @@ cancel the wait. The timing loop is not affected, because the jump of
 section 7.1 already places the window.
 
 The unit reports the re-acquisition in ``reacquiring`` of its status (section
-9), and the lock state machine holds a low ``o_lock`` low while it is set
-(interface specification, sections 8.2 and 8.4). The flag is set from the
+9), and the lock state machine does not enter LOCKED from SYNC while it is
+set (interface specification, sections 8.2 and 8.4). The flag is set from the
 first fall of the fit after a move, and each loop keeps it set for
 ``lock_count`` + 7 updates from the rise that starts its re-acquisition. The
 7 updates after the acquisition gains are one for the word to reach a window

@@ -192,6 +192,8 @@ module cdm_ctrl_lock
             end else if (!i_chest_status.est_valid) begin
               state_nxt = LOCK_FILL;
             end else if (i_outer_status.delivering && !frame_lost && !i_reacquiring) begin
+              // The loops' re-acquisition and the estimates of its symbols
+              // still hold the residual of the wrong reading.
               state_nxt = LOCK_LOCKED;
             end
           end
@@ -224,11 +226,8 @@ module cdm_ctrl_lock
 
   assign step_clear = (state_nxt != state_r) || flush_nxt;
 
-  // o_lock waits in LOCKED for a profile that fits the guard span. A
-  // re-acquisition of the loops keeps a low o_lock low until it has settled,
-  // because the symbols and estimates it began on hold the wrong residual, but
-  // it never lowers a held lock.
-  assign lock_nxt = (state_nxt == LOCK_LOCKED) && !fit_lost && (lock_r || !i_reacquiring);
+  // o_lock waits in LOCKED for a profile that fits the guard span
+  assign lock_nxt = (state_nxt == LOCK_LOCKED) && !fit_lost;
 
   // ---------------------------------------------------------------------------
   // Relock count
@@ -416,12 +415,13 @@ module cdm_ctrl_lock
   assert property (p_locked_with_loops)
   else $error("cdm_ctrl_lock: LOCKED held after a loop lost lock");
 
-  property p_lock_waits_reacquisition;
-    @(posedge i_clk) disable iff (!i_rst_n) !o_lock && i_reacquiring |=> !o_lock;
+  property p_locked_after_reacquisition;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == LOCK_SYNC) && i_reacquiring |=> (state_r != LOCK_LOCKED);
   endproperty
-  a_lock_waits_reacquisition :
-  assert property (p_lock_waits_reacquisition)
-  else $error("cdm_ctrl_lock: o_lock rose during a re-acquisition of the loops");
+  a_locked_after_reacquisition :
+  assert property (p_locked_after_reacquisition)
+  else $error("cdm_ctrl_lock: LOCKED entered during a re-acquisition of the loops");
 
   property p_lock_needs_fit;
     @(posedge i_clk) disable iff (!i_rst_n) fit_lost |=> !o_lock;
@@ -521,8 +521,7 @@ module cdm_ctrl_lock
   else $error("cdm_ctrl_lock: IDLE held with acquisition enabled");
 
   property p_lock_in_locked;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (state_nxt == LOCK_LOCKED) && !fit_lost && (o_lock || !i_reacquiring) |=> o_lock;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_nxt == LOCK_LOCKED) && !fit_lost |=> o_lock;
   endproperty
   a_lock_in_locked :
   assert property (p_lock_in_locked)

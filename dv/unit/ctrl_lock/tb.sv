@@ -492,12 +492,11 @@ module tb;
         for (int count = 0; count < 7; count++) m_stat_base[count] = stat_total(count);
       end
 
-      // o_lock follows LOCKED and the fit of the latest profile, and a
-      // re-acquisition of the loops holds a low one low
-      lock_next = (next == S_LOCKED) && !fit_lost() && (m_lock || !trk_status.reacquiring);
-      if (next == S_LOCKED && !fit_lost() && trk_status.reacquiring) begin
-        if (m_lock) reacquire_kept++;
-        else reacquire_waits++;
+      // o_lock follows LOCKED and the fit of the latest profile
+      lock_next = (next == S_LOCKED) && !fit_lost();
+      if (usable && trk_status.reacquiring) begin
+        if (m_state == S_SYNC && next == S_SYNC) reacquire_waits++;
+        if (m_state == S_LOCKED && next == S_LOCKED) reacquire_kept++;
       end
       if (m_state == S_LOCKED && next == S_LOCKED) begin
         if (m_lock && !lock_next) fit_falls++;
@@ -1237,8 +1236,8 @@ module tb;
     $display("METRIC ctrl_lock fit_falls=%0d fit_rises=%0d fit_entries=%0d", fit_falls, fit_rises,
              fit_entries);
     if (reacquire_waits == 0 || reacquire_kept == 0) begin
-      $error("re-acquisition stimulus weak: %0d clocks held low, %0d kept", reacquire_waits,
-             reacquire_kept);
+      $error("re-acquisition stimulus weak: %0d clocks held in SYNC, %0d kept in LOCKED",
+             reacquire_waits, reacquire_kept);
       errors++;
     end
     $display("METRIC ctrl_lock reacquire_waits=%0d reacquire_kept=%0d", reacquire_waits,
