@@ -178,15 +178,6 @@ every long-tier test (section 1.4).
                                                where the model flags 2, and 9,489 of 1,009,984 decoded bits
                                                are wrong where the model has 1,061 (limit 2,132.1). 57 of 724
                                                packets are flagged over the run.
-   top_2k_image_lock_mer                       Acquisition reads the 0 dB echo at 460.8 samples on the image
-                                               of the profile period (EXTENT.span 223 from symbol 24.6). The
-                                               anchor moves near symbol 63 and o_lock rises at symbol 76.8,
-                                               but the first 8 equalized symbols after lock lie at 43.38 to
-                                               44.78 dB against the transmitted cells, under 45 dB, and the
-                                               20th reaches 48.45 dB (make test). No packet is flagged and no
-                                               decoded bit is wrong. At echo phase 0.67 rad the same start
-                                               locks at symbol 74.8 with 49.79 dB or more
-                                               (top_2k_image_lock_mer_b).
    top_2k_rayleigh_28_fixed@seed7              Fading draw 7 of two equal Rayleigh paths 250 samples apart at
                                                28 Hz in the fixed class. Acquisition reads the paths on the
                                                image of the profile period (EXTENT.span 440 to 437 from
