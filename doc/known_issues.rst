@@ -173,15 +173,6 @@ every long-tier test (section 1.4).
                                                tuner word moves twice a symbol by up to 1.5 dB with no step
                                                description, and the block has 10,383 bit errors at symbols 25
                                                to 30 where the model has 206 (design review Y21).
-   top_8k_image_lock_mer                       Acquisition reads the 0 dB echo at 1843.2 samples on the image
-                                               of the profile period (EXTENT.span 889 from 8K symbol 20.3 to
-                                               56.3, then 1844 from 60.3), and o_lock rises at symbol 69.4
-                                               while the carrier and sampling loops re-acquire after the
-                                               anchor move (tracking datasheet, section 7.9). The first three
-                                               equalized symbols after lock lie at 34.85, 43.05 and 43.47 dB
-                                               against the transmitted cells, under 45 dB, the sixth at
-                                               58.85 dB, and 9 of 446 packets after lock are flagged (make
-                                               test).
    top_2k_rayleigh_28_fixed@seed7              Fading draw 7 of two equal Rayleigh paths 250 samples apart at
                                                28 Hz in the fixed class. Acquisition reads the paths on the
                                                image of the profile period (EXTENT.span 440 to 437 from

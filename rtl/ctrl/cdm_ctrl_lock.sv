@@ -27,6 +27,7 @@ module cdm_ctrl_lock
     input outer_status_t       i_outer_status,
     input logic          [2:0] i_loop_lock,      // timing, sampling, carrier
     input logic                i_tim_fit,
+    input logic                i_reacquiring,
     input logic                i_frame_sync,
     input logic                i_phase_mismatch,
 
@@ -190,7 +191,9 @@ module cdm_ctrl_lock
               state_nxt = LOCK_LOOP;
             end else if (!i_chest_status.est_valid) begin
               state_nxt = LOCK_FILL;
-            end else if (i_outer_status.delivering && !frame_lost) begin
+            end else if (i_outer_status.delivering && !frame_lost && !i_reacquiring) begin
+              // The loops' re-acquisition and the estimates of its symbols
+              // still hold the residual of the wrong reading.
               state_nxt = LOCK_LOCKED;
             end
           end
@@ -411,6 +414,14 @@ module cdm_ctrl_lock
   a_locked_with_loops :
   assert property (p_locked_with_loops)
   else $error("cdm_ctrl_lock: LOCKED held after a loop lost lock");
+
+  property p_locked_after_reacquisition;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == LOCK_SYNC) && i_reacquiring |=> (state_r != LOCK_LOCKED);
+  endproperty
+  a_locked_after_reacquisition :
+  assert property (p_locked_after_reacquisition)
+  else $error("cdm_ctrl_lock: LOCKED entered during a re-acquisition of the loops");
 
   property p_lock_needs_fit;
     @(posedge i_clk) disable iff (!i_rst_n) fit_lost |=> !o_lock;
