@@ -501,15 +501,15 @@ came from those runs.
                    o_lock falls 115.9 symbols after first lock. A run        The anchor and the jump test keep the chosen edges.
                    before timing lock meant the fit held lock but flagged
                    39 of 557 packets.
-   Y11   Medium    top_2k_doppler_readout_45 reads 66.0 Hz for 45 Hz and     Not fixed. Proposed for the specification first: bring    top_2k_doppler_readout_45 and _100 (known
-                   top_2k_doppler_readout_100 reads 126.4 Hz for 100 Hz.     every pilot product to the gain of the first pass of its  failures), doppler_readout.py on their
-                   The floating-point reference of the readout gives the     block with the running product of the descriptor's        captures (verification plan, section 4.7).
-                   register's values within 2 LSB on the block's own         gain_inverse fields. On the 45 Hz capture this gives
-                   pilots, and the limit on the true channel and on the      933, 840 and 678 (50.9 to 37.0 Hz), within the limit.
-                   model's pilots. The block's pilots carry the front end's
-                   gain, which moves by −6.9 to +9.2 dB between symbols,
-                   and the readout of the tracking datasheet (section 6.5)
-                   does not take it out.
+   Y11   Medium    top_2k_doppler_readout_45 reads 66.0 Hz for 45 Hz and     Fixed in part. Each pass keeps a gain factor updated      trk_doppler (two gain-step cases from the
+                   top_2k_doppler_readout_100 reads 126.4 Hz for 100 Hz.     from the descriptor's gain_inverse, and the lag-1 and     reference, 7 of 8 readouts off by up to
+                   The floating-point reference of the readout gives the     lag-2 pass sums are scaled by the product of their        1,070 LSB on the earlier RTL).
+                   register's values within 2 LSB on the block's own         symbols' factors before they enter the block sums         top_2k_doppler_readout_45 (known failure),
+                   pilots, and the limit on the true channel and on the      (tracking datasheet, section 6.5). The 100 Hz readout     top_2k_doppler_readout_100.
+                   model's pilots. The block's pilots carry the front end's  reads 93.2 to 97.4 Hz. At 45 Hz the first block reads
+                   gain, which moves by −6.9 to +9.2 dB between symbols,     56.1 Hz against a limit of 55 Hz, from gain that no
+                   and the readout of the tracking datasheet (section 6.5)   descriptor gives: the moves of the tuner word before
+                   did not take it out.                                      LOCKED (Y21).
    Y12   Serious   top_2k_echo_ng_on and top_8k_echo_ng_on switch on a 0 dB  Not changed. The test channel or the judgement of late    top_2k_echo_ng_on, top_8k_echo_ng_on (known
                    echo of phase 0 at exactly Ng = Nu/4, which nulls every   flags against the model's decode of the same capture is   failures).
                    fourth carrier. The floating-point model decoding the     a decision for the test plan. Listed in the known
@@ -598,4 +598,46 @@ came from those runs.
                    decoded bit errors against the model's 206 (MER 10.1
                    against 17.7 dB). 28 of the run's 46 flagged packets
                    come before first lock at symbol 55.1.
+   Y22   Serious   top_2k_image_lock_mer, 2K 64-QAM 2/3 guard 1/4,           Fixed. After a move of the reading check the carrier and  trk_loops_reacquire (integrator against the
+                   noiseless 0 dB echo at 460.8 samples, a start that        sampling loops wait until the guard fit has fallen and    loop model, failed on the earlier loop).
+                   acquisition reads on the Nu/3 image of the profile        risen again, then clear the ramp accumulator and take     top_2k_image_lock_mer,
+                   period (EXTENT.span 223). While the reading is on the     lock_count updates with the acquisition gains (tracking   top_2k_image_lock_mer_b,
+                   image the carrier and sampling loops integrate errors     datasheet, section 7.9). The tracking kr, the lock bit    top_2k_lock_mer_start_246.
+                   from windows that hold a path outside the guard span.     and the detector are kept, so a held lock stays up.
+                   The anchor move corrects the reading but leaves that
+                   frequency in the loops, whose tracking gains remove it
+                   slowly, and the first 8 symbols after lock lie at 43.38
+                   to 44.78 dB against the transmitted cells.
+   Y23   Serious   top_8k_image_lock_mer, 8K 64-QAM guard 1/4, noiseless 0   Fixed. Each loop reports its re-acquisition for           ctrl_lock (the flag toggled at random
+                   dB echo at 1843.2 samples read on the image (EXTENT.span  lock_count + 7 updates, and the tracking unit joins this  against the model, failed with the SYNC gate
+                   889), after Y22. The lock state machine entered LOCKED    with the wait for the fit into the status field           removed), trk_loops_reacquire.
+                   at symbol 69.4 in the middle of the loops'                reacquiring. SYNC does not enter LOCKED while it is set,  top_8k_image_lock_mer (lock at symbol 77.3,
+                   re-acquisition, before the estimator had passed the       and it does nothing in LOCKED, so a held lock is never    worst 58.03 dB, none of 563 packets
+                   symbols it started on. The first three symbols after      dropped by it (interface specification, sections 8.2 and  flagged).
+                   lock read 34.85, 43.05 and 43.47 dB and 9 of 446 packets  8.4, control unit datasheet, section 6).
+                   after lock were flagged.
+   Y24   Serious   top_2k_doppler_readout_180, two 0 dB Rayleigh paths 250   Fixed. The first extent after a move of the reading       chest_extent (reread case, −4.2 dB on the
+                   samples apart at 180 Hz. After the reading check moved    check carries the new field reread, and the estimator     earlier RTL, −73.5 dB now), trk_reading (the
+                   the anchor from the image (span 434) to the true          takes that extent at once with no union and no narrowing  flag on exactly the first extent after each
+                   reading, the estimator's extent hold kept the union of    run (channel estimator datasheet, section 4.8, tracking   move). top_2k_doppler_readout_180 (9 of 153
+                   the old and new extents for 64 symbols on set 3, the      datasheet, section 6.3).                                  flagged in that period).
+                   estimate error was −8 to +3 dB against the model's −14
+                   to −20 dB, and 54 of 153 packets of the locked period
+                   97.2 to 263.1 were flagged where the model flags none.
+                   The hold treated a move of the reading as a path fade.
+   Y25   Medium    top_2k_doppler_readout_180 at symbols 263.1, 351.1 and    Not fixed. The impulse response equals the inverse FFT    top_2k_doppler_readout_180 (known failure).
+                   359.2. A tap 19 to 20 dB below the peak at ±P/4 (170.7    of the request, so the tap is in the estimator's request
+                   samples) passes the extent level, because section 6.3 of  at a fast fade. Listed in the known issues.
+                   the tracking datasheet measures the level against the
+                   previous response's peak, and the peak rose by 7.2, 9.6
+                   and 3.7 dB. EXTENT then reads 421, 423 or 514, the fit
+                   falls and the window jumps by 85, 84 or 46 samples.
+   Y26   Serious   top_2k_doppler_180 (Y4). The first centroid of the        Not fixed. A mend that carries the centroid's window      top_2k_doppler_180 (known failure).
+                   reading check, gathered by symbol 49.7, is dropped by a   into the check and keeps the gather through rule moves
+                   window jump, the gather restarts at the Earlier move of   of the anchor compared at symbol 81.2 and held lock
+                   symbol 57.2, and the first comparison comes at symbol     175.8 symbols, but it moved the anchor earlier in
+                   91.2, after o_lock has risen at 83.8 on the image.        top_2k_acq_echo_461_start (8 of 112 packets flagged
+                                                                             after lock) and top_2k_sfn_on (o_lock low 7.99 symbols,
+                                                                             73 flagged packets late), so it was not taken. Listed in
+                                                                             the known issues.
    ====  ========  ========================================================  ========================================================  ============================================
