@@ -849,4 +849,78 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                packet leaves at 8K symbol 22.9 while the lock state is LOOP
                                                until symbol 55.7. Whether that agrees with the interface
                                                specification (section 8.2) was not checked.
+   Loops after a reading move                  The carrier and sampling loops re-acquire once the guard fit
+                                               has fallen and risen after a move of the reading check
+                                               (tracking datasheet, section 7.9). A move that never lowers
+                                               the fit leaves the wait armed, and a later fall and rise of
+                                               the fit for another cause then starts a re-acquisition.
+                                               Clearing the ramp accumulator drops a true tuner ramp learned
+                                               before the move. With accumulated errors on (Doppler classes)
+                                               the lock_count updates after the move take per-symbol errors
+                                               with the acquisition gains. The field reacquiring is in no
+                                               register, its settle count of 7 updates was reasoned from the
+                                               estimator's delay and not swept, and no unit test checks the
+                                               join of the loops' flags with the fit wait in cdm_trk.
+                                               top_8k_image_lock_mer locks at symbol 77.3 against its limit
+                                               of 80.
+   Fixed class at 28 Hz, draw 3                Found by a probe: top_2k_rayleigh_28_fixed on fading draw 3
+                                               reads the paths right but loses lock 10.0 symbols after lock
+                                               at symbol 44.8, with car_lock 0 and a carrier error of 0.0402
+                                               spacings against the threshold of 0.025, and no packet
+                                               flagged. The fixed class is specified to 30 Hz. No test runs
+                                               this draw.
+   Doppler readout gain factors                Only steps that a descriptor gives are taken out, so the moves
+                                               of the tuner word before LOCKED stay in the first block
+                                               (design review Y21). Saturation of a scaled pass sum is
+                                               covered by no test, and a gain step carried by a symbol that
+                                               is dropped before the rotator is lost from the running factor.
+   Estimator extent after a move               Only moves of the reading check set reread. Earlier, Forget
+                                               and Drift moves of the anchor keep the hold, because Earlier
+                                               widens the extent anyway and Drift moves every profile. A tap
+                                               that arrived within about 3 clocks of a reading move would be
+                                               read partly over the old range. Taps are blocked during the
+                                               candidate pass and profiles come every second symbol, so this
+                                               cannot happen, but no assertion covers it. The hold compares
+                                               sets, not coverage, so a narrower extent of the same set
+                                               replaces the held one at once.
+   Window extent                               A path gone for good keeps the window off the middle of the
+                                               remaining paths, and the estimator on the wider set, for
+                                               TIM_CFG.forget profiles. A single drifting path is followed at
+                                               half its drift rate and then caught up at the step limit. A
+                                               fade longer than forget still returns the path outside the
+                                               guard span. cdm_trk_profile.sv holds 619 lines of logic, past
+                                               the house limit of about 600, and is not split. EXTENT now
+                                               reads the window extent, and the register's wording in the
+                                               interface specification was not changed with it.
+   Common phase in the estimator               The estimator turns each cell back by the tracking unit's
+                                               common phase before it takes its pilots, so the wander of the
+                                               carrier loop now enters time interpolation. Its cost at 180 Hz
+                                               was not measured. The estimator's latency grew by 21 clocks.
+   Reading gather across window moves          A window jump drops the gathered centroid and a rule move of
+                                               the anchor restarts the gather (design review Y26), so the
+                                               first comparison can come after first lock.
+   Outer decoder move                          The testbench bound of the new phase after a removed symbol
+                                               (23 codewords) still follows the earlier rule of the outer
+                                               decoder datasheet, section 3.4, and counts from the removed
+                                               symbol's codewords, while the datasheet's bound counts from
+                                               the first correct bits. In 8K the pilot phase is found lost
+                                               5.6 symbols after a removal, about 110 codewords. The
+                                               floating-point outer model has no flags of doubtful group
+                                               phase (section 3.6). A codeword that straddles a slip of whole
+                                               packets can pass RS when both sync bytes are 0x47, which
+                                               section 3.4 does not say, and only the rule of section 3.6
+                                               flags it. The datasheet leaves open which byte of a cut packet
+                                               is passed last and whether the codeword leaving on the byte
+                                               that sets or clears the moved-phase state carries it.
+   Fading test judgement                       A fading test's check.py does not run once the simulation has
+                                               failed, so a failing run prints no per-period or model
+                                               figures. Packets lost while o_lock is high are not counted
+                                               against the flagged limit, and a locked period with no packets
+                                               counts as 0 % flagged. In the last locked period of
+                                               top_2k_doppler_readout_180 the model itself flags 2.49 %,
+                                               above the 2 % limit. The guard fit accepts a window with
+                                               inter-symbol interference whenever the profile reads the wrong
+                                               alias. Window positions are judged to within one sample,
+                                               because the capture records a fractional start to the nearest
+                                               sample.
    ==========================================  ==============================================================
