@@ -844,7 +844,10 @@ The weaknesses below were found by tests, the reviews or reasoning.
    Repeated testbench code                     The fractional echo stage of the testbench channel repeats
                                                the power, description and carrier-shift functions of the
                                                static echo stage instead of sharing them, and the one-cycle
-                                               reset cases of ctrl_regs repeat one block per seed.
+                                               reset cases of ctrl_regs repeat one block per seed. The new
+                                               cases of fe_hold repeat a block of about 30 lines, and the
+                                               testbench of trk_loops_reacquire repeats the loop set-up of
+                                               trk_lock and trk_handover.
    Packets before LOCKED in 8K                 In top_8k_acq_echo_1843_start_a and _b the first correct
                                                packet leaves at 8K symbol 22.9 while the lock state is LOOP
                                                until symbol 55.7. Whether that agrees with the interface
