@@ -294,10 +294,13 @@ their 14 entries.
 Each unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
 configuration and SDC of section 4, one unit at a time, and ``make
 pnr-report`` reads the results. The units are listed below by their cell
-count after synthesis. Every unit was laid out on commit ca2945e, which
-carries the flags of doubtful group phase in the outer decoder, the wider
-sum of the tuner AGC, the reading check on at reset and the extent hold of
-the channel estimator. Every unit listed was routed clean.
+count after synthesis. The units whose RTL changed last were laid out again:
+``cdm_trk`` and ``cdm_ctrl`` on commit 1ad563c, and ``cdm_chest``,
+``cdm_outer`` and ``cdm_fe`` on commit cd1d2b5, whose sources of those three
+units are those of 1ad563c (the package differs only in a status field that
+they do not use). The other six units were laid out on commit ca2945e, and
+their sources and the types they use are unchanged since. Every unit listed
+was routed clean.
 
 .. table:: Unit size after layout (make pnr, make pnr-report)
 
@@ -306,15 +309,15 @@ the channel estimator. Every unit listed was routed clean.
    =========  =======  ===============  ============  ===============  =========================================  ================  ===============
    cdm_sdm    ca2945e  5,814            50,004        2,418            96 fakeram_512x8, 12 fakeregfile_128x64    20,225            104,889
    cdm_tps    ca2945e  7,093            8,865         1,424            none                                       0                 6,574
-   cdm_outer  ca2945e  11,797           43,658        3,231            51 fakeregfile_128x64                      14,326            79,654
+   cdm_outer  cd1d2b5  11,844           39,524        2,878            51 fakeregfile_128x64                      14,326            79,654
    cdm_vit    ca2945e  19,666           23,705        3,002            4 fakeregfile_128x64                       1,124             19,425
    cdm_fft    ca2945e  22,015           52,766        4,150            8 fakeram7_2048x39, 16 fakeram7_256x32     32,714            177,933
-   cdm_ctrl   ca2945e  29,929           38,535        4,772            none                                       0                 20,811
-   cdm_fe     ca2945e  38,081           43,977        5,839            none                                       0                 27,251
+   cdm_ctrl   1ad563c  29,788           38,716        4,788            none                                       0                 20,803
+   cdm_fe     cd1d2b5  37,889           44,028        5,847            none                                       0                 27,242
    cdm_acq    ca2945e  50,201           130,968       11,604           136 fakeregfile_128x64                     38,202            228,543
-   cdm_chest  ca2945e  51,310           95,447        9,952            11 fakeram7_2048x39, 9 fakeram_256x64      43,577            257,192
-   cdm_trk    ca2945e  74,605           91,015        12,134           4 fakeregfile_128x64                       1,124             60,302
+   cdm_chest  cd1d2b5  59,376           102,399       11,222           11 fakeram7_2048x39, 9 fakeram_256x64      43,577            264,084
    cdm_eqm    ca2945e  77,343           127,312       13,672           2 fakeram7_2048x39, 54 fakeregfile_128x64  21,942            164,528
+   cdm_trk    1ad563c  80,609           97,764        13,006           4 fakeregfile_128x64                       1,124             64,606
    =========  =======  ===============  ============  ===============  =========================================  ================  ===============
 
 The standard cells after routing include tap and tie cells and exclude fill
@@ -333,22 +336,21 @@ and the run times are wall times on a machine shared with other jobs.
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
    cdm_sdm    +1,209.0  +74.7    +1,799.1  +19.1    0    0         proved       130         12
    cdm_tps    +1,115.2  +52.5    +2,043.7  +26.9    0    0         proved       97          7
-   cdm_outer  +925.1    +74.5    +1,440.4  +33.8    0    0         proved       605         38
+   cdm_outer  +770.7    +69.1    +1,313.9  +21.4    0    0         proved       58          4
    cdm_vit    +1,570.5  +72.9    +2,023.3  +20.7    0    0         proved       123         12
    cdm_fft    +497.4    +54.0    +1,536.1  +23.0    0    0         proved       224         29
-   cdm_ctrl   +550.8    +64.8    +1,471.0  +34.9    0    0         proved       289         37
-   cdm_fe     +654.1    +61.0    +1,581.7  +23.3    0    0         proved       311         50
+   cdm_ctrl   +533.3    +40.1    +1,525.0  +15.9    0    0         proved       165         20
+   cdm_fe     +585.9    +55.7    +1,542.4  +25.9    0    0         proved       74          16
    cdm_acq    +564.9    +37.6    +1,581.4  +17.5    0    0         proved       605         38
-   cdm_chest  +706.5    +44.2    +1,659.5  +17.8    0    0         proved       330         158
-   cdm_trk    +221.9    +46.9    +1,387.6  +7.4     0    0         proved       307         73
+   cdm_chest  +943.7    +38.5    +1,811.8  +14.9    0    0         proved       128         18
    cdm_eqm    +509.6    +35.3    +1,588.4  +18.2    0    0         proved       419         67
+   cdm_trk    +200.7    +42.6    +1,378.8  +9.2     0    0         proved       263         51
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
 
 Every unit therefore passes ``make pnr``: every net routed, no router DRC
 violation, no negative setup or hold slack at either corner and the routed
 netlist proved equal to its RTL. The runs shared the machine with a run of
-the long tier of tests and a CI run, so their times are wall times under
-load.
+the long tier of tests, so their times are wall times under load.
 
 The unrouted count covers every signal net with two or more pins. The
 equivalence proofs treat the registers as free (not paired one to one) and
@@ -384,8 +386,8 @@ path runs from the normalization shift of the centroid quotient in
 ``cdm_acq_read`` to its remainder and missed by 23.5 ps, the path that the
 full design keeps at +118.9 ps (section 5.1). The routed unit meets the
 clock with +564.9 ps at WC. The lowest routed setup slack of all units is
-that of ``cdm_trk`` (+221.9 ps at WC) and the lowest hold slack that of
-``cdm_trk`` at BC (+7.4 ps).
+that of ``cdm_trk`` (+200.7 ps at WC, commit 1ad563c) and the lowest hold
+slack that of ``cdm_trk`` at BC (+9.2 ps).
 
 5.3 Netlist from Unknown State
 ------------------------------
