@@ -244,7 +244,7 @@ violation, an unrouted net or an equivalence that was not proved.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on this tree. The slacks
+The full design was synthesized by ``make synth`` on commit 1ad563c. The slacks
 below are taken with ideal clocks and wires estimated from fan-out, at the
 slow corner, before any repair. Hold, the fast corner and routed wires are
 not covered by this run.
@@ -254,13 +254,13 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              393,875
-   Registers                          81,318
-   Area, cells and macros             227,028 um2
-   Worst setup slack                  +118.9 ps
+   Cells                              408,255
+   Registers                          85,288
+   Area, cells and macros             229,283 um2
+   Worst setup slack                  +59.2 ps
    Total negative slack               0 ps
    Endpoints within 200 ps            5
-   Run time                           143 s wall, 138 s CPU
+   Run time                           139 s wall, 112 s CPU
    =================================  ===============
 
 Synthesis trades all spare time for area and keeps no margin of its own, so
@@ -274,16 +274,18 @@ are listed below.
    ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
    ==============================================  ==========  =================
-   Normalization shift to the remainder of the     3           +118.9 to +167.0
+   Normalization shift to the remainder of the     4           +59.2 to +176.0
    centroid quotient (cdm_acq_read)
-   Interpolator tap to the frequency product       2           +178.1 to +192.5
-   (cdm_chest_freq)
+   Class gain of the MER classes (cdm_eqm_class)   1           +147.1
    ==============================================  ==========  =================
 
 The shift register of the quotient drives 128 loads before repair, which
-sets the path. Earlier runs of the tree before the reading check was turned
-on at reset gave +118.0 ps (the class gain of ``cdm_eqm_class``) and +145.9
-ps, so the worst slack moves by tens of ps between runs. The class sum
+sets the path. Its RTL has not changed since the run on commit ca2945e,
+which gave +118.9 ps on the same path, and earlier runs gave +118.0 ps (the
+class gain of ``cdm_eqm_class``) and +145.9 ps, so the worst slack moves by
+tens of ps between runs as the rest of the design changes. The 200 ps kept
+for layout is therefore not met in synthesis. The routed ``cdm_acq`` meets
+the clock with +564.9 ps at WC (section 5.2). The class sum
 arrays of ``cdm_eqm_class`` are read through views of 16 entries whose last
 two read zero, because their 4-bit index could otherwise pass the end of
 their 14 entries.
