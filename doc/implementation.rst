@@ -464,10 +464,10 @@ below.
    Tuner word                                   0 updates, 0x800 throughout      36 updates, 0x800 to 0x859
    ``LOCK_STATE`` at the end                    0x2 (CP_SEARCH)                  0x2 (CP_SEARCH)
    Errors                                       0                                0
-   Run time                                     501 s wall, build included       358 s wall, build included
+   Run time                                     398 s wall, build included       206 s wall, build included
    ===========================================  ===============================  ===============================
 
-Both cases pass on the netlist of commit ca2945e.
+Both cases pass on the netlist of commit 1ad563c.
 
 Earlier runs of the bench had no tuner, read the registers only before the
 signal and did not check ``o_agc_gain`` while it ran. Before the OFDM signal
