@@ -273,15 +273,16 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                138 tests (99.0 % of lines, 97.5 % of branches, 146 of 385
                                                bins). The bins still at 0 are not yet listed one by one with
                                                their reasons (coverage document, section 3.2).
-   Mutants                                     The table holds 99 rows. Rows 31, 82 and 83 left it because
-                                               their lines are gone. Rows 100 to 102 were drawn over the
-                                               estimator's extent hold and committed before they were run.
-                                               make mutants in a clean-clone run of bash .ci/run on this
-                                               tree killed 79 rows, proved 18 equivalent and waived 2. Rows
-                                               27 and 38 are waived, so the waiver limit of two is used up
-                                               (verification plan, section 6). No rows were drawn over the
-                                               changed lines of the outer decoder, the tuner AGC or the
-                                               correlator centroid.
+   Mutants                                     The table holds 112 rows. Rows 31, 82 and 83 left it because
+                                               their lines are gone. make mutants in a clean-clone run of
+                                               bash .ci/run on an earlier tree killed 79 rows, proved 18
+                                               equivalent and waived 2. Rows 27 and 38 are waived, so the
+                                               waiver limit of two is used up (verification plan, section
+                                               6). Rows 103 to 115 were run on their own. Rows 108 and 114
+                                               survive, row 114 without a finished proof, and row 115 names
+                                               no test that holds its file, so make mutants fails on them.
+                                               No rows were drawn over the changed lines of the outer
+                                               decoder, the tuner AGC or the correlator centroid.
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete

@@ -1197,20 +1197,65 @@ below.
    ===  ======================  ========  ===============================================  ============  ==========
 
 Rows 103 and 104 were written by hand over the move of outer sync to
-another phase in ``cdm_outer_sync.sv`` and committed before they were run.
-Each was run alone with ``scripts/mutants.py run --ids`` and killed. They
-are listed below.
+another phase in ``cdm_outer_sync.sv``. Rows 105 to 107 were drawn over the
+lines of the estimator changed since the previous draw, and rows 108 to 115
+over those of the tracking unit. Every row was committed before it was run
+with ``scripts/mutants.py run --ids``. They are listed below.
 
-.. table:: Mutant rows 103 and 104
+.. table:: Mutant rows 103 to 115
 
-   ===  ======================  ========  ===============================================  ============  ==========
-   Row  File                    Kind      Fault                                            Test          Result
-   ===  ======================  ========  ===============================================  ============  ==========
-   103  cdm_outer_sync.sv       control   Sync byte passed again at a move at the kept     outer_stream  Killed
+   ===  ======================  ========  ===============================================  ===================  ================
+   Row  File                    Kind      Fault                                            Test                 Result
+   ===  ======================  ========  ===============================================  ===================  ================
+   103  cdm_outer_sync.sv       control   Sync byte passed again at a move at the kept     outer_stream         Killed
                                           position
-   104  cdm_outer_sync.sv       control   Moved-phase doubt cleared by a move at the kept  outer_stream  Killed
+   104  cdm_outer_sync.sv       control   Moved-phase doubt cleared by a move at the kept  outer_stream         Killed
                                           position
-   ===  ======================  ========  ===============================================  ============  ==========
+   105  cdm_chest_extent.sv     control   Narrower set taken at an equal set               chest_extent         Killed
+   106  cdm_chest_input.sv      datapath  Negated pilot cast two bits narrower             chest_echo           Killed
+   107  cdm_chest_turn.sv       datapath  Held force flag reset to 1                       chest_common_phase   Equivalent
+   108  cdm_trk_read.sv         control   Last flag of the difference stage reset to 1     trk_reading          Survived
+   109  cdm_trk_profile.sv      control   Held window never marked valid                   trk_profile          Killed
+   110  cdm_trk_loop.sv         control   Re-acquisition settle count runs up              trk_loops_reacquire  Killed
+   111  cdm_trk_profile.sv      control   Gathering ends one profile late                  trk_profile          Killed
+   112  cdm_trk_dop.sv          datapath  Mantissa part with its top bit set               trk_doppler          Killed
+   113  cdm_trk_dop.sv          datapath  Sum started on any weighted lane                 trk_doppler          Killed
+   114  cdm_trk_dop.sv          datapath  Lag product strobe reset to 1                    trk_doppler          Not proved
+   115  cdm_trk.sv              datapath  Reading-move wait set by reset and restart       trk_loops_reacquire  Not in test
+   ===  ======================  ========  ===============================================  ===================  ================
+
+Row 106 survived ``chest_common_phase`` and the first five scenarios of
+``chest_echo``, because the narrower cast changes only negated pilots of half
+full scale or more. The sixth scenario of ``chest_echo`` receives the echo
+channel at three times the unit level, which puts many pilots past half full
+scale without clipping a cell. The product keeps its quantization error there
+at −73.8 dB, and the row fails it with +4.8 dB.
+
+Row 107 is proved equivalent. The input stage reads the held force flag only
+into the set of a symbol, on a first cell leaving the CORDIC, and every such
+cell set the flag on its way in after the last reset or flush. The job
+compares the flag through a model of that read point
+(``dv/mutants/eqy/cdm_chest_turn_read.sv``), with the valid and tag pipelines
+of the CORDIC in the flag's partition, and proves it in about 400 s.
+
+Row 114 survives ``trk_doppler`` and has no proof yet. The stray strobe after
+a reset or flush multiplies the mantissas and adds the exponents as the reset
+left them, which gives the lag factors their own reset values again, so no
+test can see it. An equivalence job that takes the factor registers from the
+pass mantissas to the normalized lag factors out of the matching proved the
+exponent partition of the first lag in about ten minutes. No run of it has
+yet finished the mantissa partitions, which hold two 15 by 15 bit multipliers
+on either side.
+
+Row 108 survives ``trk_reading``. The stray last flag ends a pass four clocks
+after a reset, clear or restart of the reading check, and the end of the pass
+clears the gathered taps and the count of profiles. The fault can reach the
+ports only when taps or the end of a profile reach the check within those
+four clocks, and no test places a restart there yet. Row 115 has no
+test, because no unit test holds ``cdm_trk.sv``. The fault sets the
+reading-move wait at every restart of the loops, so the status can report a
+re-acquisition and the loops can re-acquire without a reading move. Rows 108,
+114 and 115 are open, and the totals below do not include rows 103 to 115.
 
 .. table:: Mutant results (make mutants)
 
@@ -1225,7 +1270,7 @@ are listed below.
 
 The waived rows are 27 (an equivalent bank mapping, reason in the table) and
 38. The table above counts the run of ``make mutants`` with 8 jobs in a
-clean-clone run of ``bash .ci/run`` on this tree.
+clean-clone run of ``bash .ci/run`` on the tree before rows 103 to 115 were drawn.
 
 7. Feature Test Results
 =======================
