@@ -45,13 +45,20 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   window jump when the paths leave the guard. Timing lock from the estimate
   fill on means that every path of the latest profile lies inside the guard
   span, and its fall lowers o_lock without restarting the estimator or the
-  outer decoder. A check that chooses the reading of the profile period by the
-  correlator's centroid is on from acquisition.
+  outer decoder. The timing error and the reported extent come from a window
+  extent that widens at once and narrows only when it must or after a
+  programmable number of profiles. A check that chooses the reading of the
+  profile period by the correlator's centroid is on from acquisition, and
+  after each of its moves the carrier and sampling loops re-acquire on their
+  acquisition gains. A Doppler readout from the coherence of the continual
+  pilots takes out every gain step that the descriptor gives.
 - Channel estimator with four-symbol scattered-pilot phase detection held
-  through a programmable run of disagreeing symbols, linear
-  time interpolation of pilots brought to the gain of the output symbol, and a programmable frequency interpolator whose set and
-  centre follow the measured channel extent, widened at once and narrowed
-  only after 64 symbols in a row.
+  through a programmable run of disagreeing symbols, linear time
+  interpolation of pilots turned back by the tracking unit's common phase and
+  brought to the gain of the output symbol, and a programmable frequency
+  interpolator whose set and centre follow the measured channel extent,
+  widened at once, narrowed only after 64 symbols in a row, and taken at once
+  after a move of the reading.
 - One-tap equalizer with CSI, per-symbol and averaged MER in 1/256 dB,
   per-carrier MER and noise variance, each corrected for the estimate noise
   of the active interpolator set and for decision bias, and a 4096-word
@@ -65,13 +72,14 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   channel bit error count.
 - Outer decoder with programmable sync search that keeps the byte phase, the
   packet counter and the Forney contents through missed sync bytes until a
-  restart, another confirmed phase or a programmable run of packets, and
-  flags every codeword of a dead or slipped stream that the kept phase
-  delivers, Forney deinterleaver, RS(204,188), descrambler and a 16-packet FIFO that
+  restart or a programmable run of packets, moves to another confirmed phase
+  without losing sync, the fill or the Forney contents, and flags every
+  codeword of a dead or slipped stream that the kept phase delivers, Forney deinterleaver, RS(204,188), descrambler and a 16-packet FIFO that
   drops whole packets.
 - APB4 control unit with register map, pilot position lists, configuration
-  bus to the table banks, lock state machine with relock (also from SYNC)
-  and retune, statistics windows and interrupts. The register header for software is
+  bus to the table banks, lock state machine with relock (also from SYNC),
+  entry into LOCKED only once the loops' re-acquisition has passed, and
+  retune, statistics windows and interrupts. The register header for software is
   `include/cdm_regs.h`.
 
 Every mode, guard, constellation, code rate and bandwidth delivers packets at
