@@ -278,9 +278,11 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                bash .ci/run on an earlier tree killed 79 rows, proved 18
                                                equivalent and waived 2. Rows 27 and 38 are waived, so the
                                                waiver limit of two is used up (verification plan, section
-                                               6). Rows 103 to 115 were run on their own. Rows 108 and 114
-                                               survive, row 114 without a finished proof, and row 115 names
-                                               no test that holds its file, so make mutants fails on them.
+                                               6). Rows 103 to 115 were run on their own, and trk_status
+                                               kills row 115. Rows 108 and 114 survive, so make mutants
+                                               fails on them. Row 114 has no finished proof, and row 108
+                                               needs a proof that assumes a minimum gap between profiles,
+                                               which the tracking datasheet does not yet state.
                                                No rows were drawn over the changed lines of the outer
                                                decoder, the tuner AGC or the correlator centroid.
    ==========================================  ==============================================================

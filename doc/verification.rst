@@ -446,6 +446,9 @@ covers. Tests of units not in this release are kept in the plan.
    fft_*                          SQNR against a floating-point FFT, back-to-back symbols,              R11
                                   pre-pass length, overrun
    trk_*                          Window placement, single-symbol phase step, window ramp               R5, S4
+   trk_status                     The whole tracking unit with idle inputs: every field of its status   Status
+                                  table at 0 after reset, 2K and 8K timing reports, an integer word,
+                                  a flush and a second reset, with no window, carrier or word sent
    inner_ppm                      Front end, acquisition and window generator at ±100 ppm, 8K guard     R7
                                   1/32, no sample lost, window lengths and spacing
    chest_*                        Estimation error on static echoes up to 0.9 Ng, pilot phase with     R9
@@ -1221,7 +1224,7 @@ with ``scripts/mutants.py run --ids``. They are listed below.
    112  cdm_trk_dop.sv          datapath  Mantissa part with its top bit set               trk_doppler          Killed
    113  cdm_trk_dop.sv          datapath  Sum started on any weighted lane                 trk_doppler          Killed
    114  cdm_trk_dop.sv          datapath  Lag product strobe reset to 1                    trk_doppler          Not proved
-   115  cdm_trk.sv              datapath  Reading-move wait set by reset and restart       trk_loops_reacquire  Not in test
+   115  cdm_trk.sv              datapath  Reading-move wait set by reset and restart       trk_status           Killed
    ===  ======================  ========  ===============================================  ===================  ================
 
 Row 106 survived ``chest_common_phase`` and the first five scenarios of
@@ -1247,15 +1250,34 @@ exponent partition of the first lag in about ten minutes. No run of it has
 yet finished the mantissa partitions, which hold two 15 by 15 bit multipliers
 on either side.
 
-Row 108 survives ``trk_reading``. The stray last flag ends a pass four clocks
-after a reset, clear or restart of the reading check, and the end of the pass
-clears the gathered taps and the count of profiles. The fault can reach the
-ports only when taps or the end of a profile reach the check within those
-four clocks, and no test places a restart there yet. Row 115 has no
-test, because no unit test holds ``cdm_trk.sv``. The fault sets the
-reading-move wait at every restart of the loops, so the status can report a
-re-acquisition and the loops can re-acquire without a reading move. Rows 108,
-114 and 115 are open, and the totals below do not include rows 103 to 115.
+Row 108 survives ``trk_reading``, and no test that keeps to the specified
+timing can kill it, because that timing never presents what the row drops.
+The stray last flag ends
+a pass four clocks after a reset, clear or restart of the reading check, and
+the end of the pass clears the gathered taps and the count of profiles. Only
+a tap or a profile end that reaches the check within those four clocks is
+lost.
+
+* After reset, flush, a timing report or an integer word the check gathers
+  only while an anchor is held. The anchor is first set on the profile that
+  ends the gathering of edges, and the first profile after the clear only
+  records its peak (tracking datasheet, sections 6.3, 6.4, 6.6 and 6.7). At
+  least one whole profile of 1,024 taps, 2 clocks apart, therefore lies
+  between the clear and the first gathered tap.
+* A restart follows a rule move of the anchor or a move of the check. Both
+  are decided after the last tap of a profile has passed the gather, and the
+  end of that profile reaches the check no later than the clock of the
+  restart. The next tap belongs to the next profile, which the FFT reads back
+  only after a new request of 569 or 2,273 beats, at most one per 32 clocks,
+  and its inverse transform (FFT datasheet, sections 6.1 to 6.3). That is
+  more than 18,000 clocks later.
+
+The tracking datasheet does not state a minimum gap between profiles at its
+own ports, so a proof of the row needs that gap as an assumption on the tap
+strobe. Row 115 is killed by ``trk_status``, which holds the whole tracking
+unit. The fault sets the reading-move wait at every reset and restart, and
+``reacquiring`` rises in the second clock after reset. Rows 108 and 114 are
+open, and the totals below do not include rows 103 to 115.
 
 .. table:: Mutant results (make mutants)
 
