@@ -89,9 +89,10 @@ module tb;
   // Status check
   // ---------------------------------------------------------------------------
   // Reset, flush, a timing report and an integer word clear the loops, the
-  // guard fit, the extent valid bit and the re-acquisition. W is 0 after each
-  // of them, and without a window end no word goes to the front end. Reset
-  // and flush also clear the rest of the extent.
+  // guard fit, the extent valid bit and the re-acquisition. Reset, flush and
+  // a timing report set W to 0, and without samples no window ends, so W stays
+  // there and no word goes to the front end. Reset and flush also clear the
+  // rest of the extent.
   localparam int unsigned FIELDS = 20;
 
   int phase = -1;
