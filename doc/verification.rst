@@ -1220,7 +1220,7 @@ with ``scripts/mutants.py run --ids``. They are listed below.
    111  cdm_trk_profile.sv      control   Gathering ends one profile late                  trk_profile          Killed
    112  cdm_trk_dop.sv          datapath  Mantissa part with its top bit set               trk_doppler          Killed
    113  cdm_trk_dop.sv          datapath  Sum started on any weighted lane                 trk_doppler          Killed
-   114  cdm_trk_dop.sv          datapath  Lag product strobe reset to 1                    trk_doppler          Not proved
+   114  cdm_trk_dop.sv          datapath  Lag product strobe reset to 1                    trk_doppler          Equivalent
    115  cdm_trk.sv              datapath  Reading-move wait set by reset and restart       trk_loops_reacquire  Not in test
    ===  ======================  ========  ===============================================  ===================  ================
 
@@ -1238,14 +1238,14 @@ compares the flag through a model of that read point
 (``dv/mutants/eqy/cdm_chest_turn_read.sv``), with the valid and tag pipelines
 of the CORDIC in the flag's partition, and proves it in about 400 s.
 
-Row 114 survives ``trk_doppler`` and has no proof yet. The stray strobe after
-a reset or flush multiplies the mantissas and adds the exponents as the reset
-left them, which gives the lag factors their own reset values again, so no
-test can see it. An equivalence job that takes the factor registers from the
-pass mantissas to the normalized lag factors out of the matching proved the
-exponent partition of the first lag in about ten minutes. No run of it has
-yet finished the mantissa partitions, which hold two 15 by 15 bit multipliers
-on either side.
+Row 114 is proved equivalent. The stray strobe after a reset or flush
+multiplies the pass mantissas and adds the exponents as the reset left them,
+which gives the lag factors their own reset values again. The job takes the
+pass factors, the strobes and the lag products out of the matching, compares
+each pass factor as an added output, and proves those outputs together with
+the step product and the lag factors in one partition. Signal correspondence
+over four clocks shows the pass factors of both sides equal, which makes the
+two products of each lag one term, and the whole job finishes in under 90 s.
 
 Row 108 survives ``trk_reading``. The stray last flag ends a pass four clocks
 after a reset, clear or restart of the reading check, and the end of the pass
@@ -1254,8 +1254,8 @@ ports only when taps or the end of a profile reach the check within those
 four clocks, and no test places a restart there yet. Row 115 has no
 test, because no unit test holds ``cdm_trk.sv``. The fault sets the
 reading-move wait at every restart of the loops, so the status can report a
-re-acquisition and the loops can re-acquire without a reading move. Rows 108,
-114 and 115 are open, and the totals below do not include rows 103 to 115.
+re-acquisition and the loops can re-acquire without a reading move. Rows 108
+and 115 are open, and the totals below do not include rows 103 to 115.
 
 .. table:: Mutant results (make mutants)
 
