@@ -1223,7 +1223,7 @@ with ``scripts/mutants.py run --ids``. They are listed below.
    111  cdm_trk_profile.sv      control   Gathering ends one profile late                  trk_profile          Killed
    112  cdm_trk_dop.sv          datapath  Mantissa part with its top bit set               trk_doppler          Killed
    113  cdm_trk_dop.sv          datapath  Sum started on any weighted lane                 trk_doppler          Killed
-   114  cdm_trk_dop.sv          datapath  Lag product strobe reset to 1                    trk_doppler          Not proved
+   114  cdm_trk_dop.sv          datapath  Lag product strobe reset to 1                    trk_doppler          Equivalent
    115  cdm_trk.sv              datapath  Reading-move wait set by reset and restart       trk_status           Killed
    ===  ======================  ========  ===============================================  ===================  ================
 
@@ -1241,14 +1241,14 @@ compares the flag through a model of that read point
 (``dv/mutants/eqy/cdm_chest_turn_read.sv``), with the valid and tag pipelines
 of the CORDIC in the flag's partition, and proves it in about 400 s.
 
-Row 114 survives ``trk_doppler`` and has no proof yet. The stray strobe after
-a reset or flush multiplies the mantissas and adds the exponents as the reset
-left them, which gives the lag factors their own reset values again, so no
-test can see it. An equivalence job that takes the factor registers from the
-pass mantissas to the normalized lag factors out of the matching proved the
-exponent partition of the first lag in about ten minutes. No run of it has
-yet finished the mantissa partitions, which hold two 15 by 15 bit multipliers
-on either side.
+Row 114 is proved equivalent. The stray strobe after a reset or flush
+multiplies the pass mantissas and adds the exponents as the reset left them,
+which gives the lag factors their own reset values again. The job takes the
+pass factors, the strobes and the lag products out of the matching, compares
+each pass factor as an added output, and proves those outputs together with
+the step product and the lag factors in one partition. Signal correspondence
+over four clocks shows the pass factors of both sides equal, which makes the
+two products of each lag one term, and the whole job finishes in under 90 s.
 
 Row 108 survives ``trk_reading``, and no test that keeps to the specified
 timing can kill it, because that timing never presents what the row drops.
@@ -1276,7 +1276,7 @@ The tracking datasheet does not state a minimum gap between profiles at its
 own ports, so a proof of the row needs that gap as an assumption on the tap
 strobe. Row 115 is killed by ``trk_status``, which holds the whole tracking
 unit. The fault sets the reading-move wait at every reset and restart, and
-``reacquiring`` rises in the second clock after reset. Rows 108 and 114 are
+``reacquiring`` rises in the second clock after reset. Row 108 is
 open, and the totals below do not include rows 103 to 115.
 
 .. table:: Mutant results (make mutants)
