@@ -215,8 +215,7 @@ Every carrier-pass bin (``pass`` = ``PASS_CARRIER``) is rotated by
    exp(j·(ramp(k) − c_s))
 
 in the CORDIC, rounded to nearest and saturated to 16 bits, and leaves as
-``o_cell`` with the carrier index of the bin and the c_s that turned it
-(``common_phase``), so that the channel estimator can turn its pilots back. ``o_cell_desc`` is the bin
+``o_cell`` with the carrier index of the bin. ``o_cell_desc`` is the bin
 descriptor of the carrier pass. Carriers wait in a four-entry queue while c_s
 of their symbol is formed, which takes about 70 clocks after the last
 pre-pass bin. A carrier leaves the queue no sooner than 32 clocks after the

@@ -11,7 +11,6 @@ module cdm_chest_input
     input  logic                            i_flush,
     input  logic                            i_cell_valid,
     input  cell_beat_t                      i_cell,
-    input  cplx_t                           i_turned,
     input  desc_t                           i_cell_desc,
     input  logic         [PILOT_SEED_W-1:0] i_pilot_seed,
     input  logic         [       SET_W-1:0] i_interp_set,
@@ -102,26 +101,25 @@ module cdm_chest_input
   // ---------------------------------------------------------------------------
   // Symbol state
   // ---------------------------------------------------------------------------
-  logic                       start;
-  logic                       restart;
-  logic  [        SLOT_W-1:0] slot_r;
-  logic  [        SLOT_W-1:0] slot_nxt;
-  logic                       out_exists_r;
-  logic                       classify_r;
-  logic                       classify_nxt;
-  logic  [               1:0] phase_r;
-  logic  [               1:0] phase_nxt;
-  logic  [ CLASS_COUNT_W-1:0] class_count_r;
-  logic  [ CLASS_COUNT_W-1:0] class_count_nxt;
-  logic                       est_valid_r;
-  logic                       est_valid_nxt;
-  desc_t                      desc_hist_r     [DELAY_SLOTS];
-  logic  [COMMON_PHASE_W-1:0] common_hist_r   [DELAY_SLOTS];
-  logic                       request_r;
-  logic                       request_nxt;
-  desc_t                      request_desc_r;
-  desc_t                      out_desc;
-  logic  [               1:0] out_phase;
+  logic                      start;
+  logic                      restart;
+  logic  [       SLOT_W-1:0] slot_r;
+  logic  [       SLOT_W-1:0] slot_nxt;
+  logic                      out_exists_r;
+  logic                      classify_r;
+  logic                      classify_nxt;
+  logic  [              1:0] phase_r;
+  logic  [              1:0] phase_nxt;
+  logic  [CLASS_COUNT_W-1:0] class_count_r;
+  logic  [CLASS_COUNT_W-1:0] class_count_nxt;
+  logic                      est_valid_r;
+  logic                      est_valid_nxt;
+  desc_t                     desc_hist_r     [DELAY_SLOTS];
+  logic                      request_r;
+  logic                      request_nxt;
+  desc_t                     request_desc_r;
+  desc_t                     out_desc;
+  logic  [              1:0] out_phase;
 
   assign start        = i_cell_valid && i_cell.first;
   assign restart      = start && i_cell_desc.seq_break;
@@ -192,16 +190,13 @@ module cdm_chest_input
       o_sym_info.set                <= set_nxt;
       o_sym_info.measured           <= extent_valid;
       o_sym_info.centre             <= extent_centre;
-      o_sym_info.common             <= common_hist_r[DELAY_SLOTS-1];
       desc_hist_r[0]                <= i_cell_desc;
-      common_hist_r[0]              <= i_cell.common_phase;
       request_desc_r                <= i_cell_desc;
       request_desc_r.sym_idx        <= SYM_IDX_W'(phase_nxt);
       request_desc_r.pilot_phase_ok <= 1'b1;
       request_desc_r.est_valid      <= 1'b1;
       for (int index = 1; index < DELAY_SLOTS; index++) begin
-        desc_hist_r[index]   <= desc_hist_r[index-1];
-        common_hist_r[index] <= common_hist_r[index-1];
+        desc_hist_r[index] <= desc_hist_r[index-1];
       end
     end
   end
@@ -327,10 +322,10 @@ module cdm_chest_input
       mode0_r <= i_cell.first ? i_cell_desc.mode : mode_r;
       mod12_0_r <= mod12_in;
       grid0_r <= grid_in;
-      pilot0_r.re     <= prbs_now[PILOT_SEED_W-1] ? -(SAMPLE_W + 1)'(i_turned.re)
-                                                  : (SAMPLE_W + 1)'(i_turned.re);
-      pilot0_r.im     <= prbs_now[PILOT_SEED_W-1] ? -(SAMPLE_W + 1)'(i_turned.im)
-                                                  : (SAMPLE_W + 1)'(i_turned.im);
+      pilot0_r.re     <= prbs_now[PILOT_SEED_W-1] ? -(SAMPLE_W + 1)'(i_cell.data.re)
+                                                  : (SAMPLE_W + 1)'(i_cell.data.re);
+      pilot0_r.im     <= prbs_now[PILOT_SEED_W-1] ? -(SAMPLE_W + 1)'(i_cell.data.im)
+                                                  : (SAMPLE_W + 1)'(i_cell.data.im);
       delay_addr0_r <= (i_cell.first ? slot_base(
           slot_nxt
       ) : slot_base(
@@ -357,10 +352,7 @@ module cdm_chest_input
   // because the stage registers are unknown until the first reset clock.
   logic                          grid0;
   logic                          valid1_r;
-  // verilator lint_off UNUSEDSIGNAL
-  // The common phase of a symbol is taken from its first input cell.
   cell_beat_t                    cell1_r;
-  // verilator lint_on UNUSEDSIGNAL
   logic       [DELAY_ADDR_W-1:0] delay_addr1_r;
   cplx_t                         delay_rdata;
   logic       [2*2*SAMPLE_W-1:0] history_rdata;

@@ -85,20 +85,18 @@ package cdm_chest_pkg;
   } delay_entry_t;
 
   typedef struct packed {
-    desc_t                     desc;
-    logic [1:0]                phase;
-    logic [SET_W-1:0]          set;
-    logic                      measured;  // centre from the measured extent
-    logic [CENTRE_W-1:0]       centre;
-    logic [COMMON_PHASE_W-1:0] common;    // c_t taken off by the tracking unit
+    desc_t               desc;
+    logic [1:0]          phase;
+    logic [SET_W-1:0]    set;
+    logic                measured;  // centre from the measured extent
+    logic [CENTRE_W-1:0] centre;
   } sym_info_t;
 
   typedef struct packed {
-    desc_t                     desc;
-    logic [1:0]                phase;
-    logic [SET_W-1:0]          set;
-    logic [CENTRE_W-1:0]       back_centre;  // minus the centre delay
-    logic [COMMON_PHASE_W-1:0] back_common;  // minus c_t
+    desc_t               desc;
+    logic [1:0]          phase;
+    logic [SET_W-1:0]    set;
+    logic [CENTRE_W-1:0] back_centre;  // minus the centre delay
   } out_sym_t;
 
   typedef logic [ENERGY_W-1:0] energy_t;

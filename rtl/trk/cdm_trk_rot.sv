@@ -515,14 +515,11 @@ module cdm_trk_rot
     end else begin
       o_cell_valid <= result_valid && (result_tag.kind == KIND_CARRIER);
       if (result_valid && result_tag.kind == KIND_CARRIER) begin
-        // The carrier's phase register holds until the next carrier issues,
-        // at least 32 clocks on, so this carrier has left the CORDIC by then.
-        o_cell.first        <= result_tag.first;
-        o_cell.last         <= result_tag.last;
-        o_cell.carrier      <= result_tag.carrier;
-        o_cell.data.re      <= saturate(result_x);
-        o_cell.data.im      <= saturate(result_y);
-        o_cell.common_phase <= COMMON_PHASE_W'(carrier_phase_r);
+        o_cell.first   <= result_tag.first;
+        o_cell.last    <= result_tag.last;
+        o_cell.carrier <= result_tag.carrier;
+        o_cell.data.re <= saturate(result_x);
+        o_cell.data.im <= saturate(result_y);
         if (result_tag.first) begin
           o_cell_desc <= carrier_desc_r;
         end
