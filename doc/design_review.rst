@@ -567,20 +567,20 @@ came from those runs.
                    and stopped the simulation. a_update_on_change of the
                    tuner AGC fired the same way when the word differed from
                    its reset value.
-   Y19   Serious   top_2k_rayleigh_99_moderate, seed 1. The estimate error   Fixed. The tracking unit's common phase follows the       chest_common_phase (two fading paths with
-                   of symbols 134 to 137 was −13.5, −9.8, −8.5 and −11.2     power-weighted phase of the channel, which bends hard     the common phase taken off, 72 dB from the
-                   dB, where the model on the same windows has −16.0,        where two paths cancel, and linear time interpolation of  model; 16.3 dB off with the phase held at
-                   −13.8, −12.8 and −14.5 dB, and these symbols held 6,821   pilots that carry it misses the channel. The tracking     zero, as the earlier estimator took it).
-                   decoded bit errors against the model's 201. The block's   unit passes the phase with each cell, and the estimator   top_2k_rayleigh_99_moderate,
-                   rotated cells carried a common phase that turned by 6 to  turns each cell back by it before its pilot value is      top_8k_doppler_45.
-                   24° a symbol there, and mostly by less than 5° away from  taken and turns the estimate by −c_t (channel estimator
-                   the fades.                                                datasheet, section 4.3). The locked period of the run
-                                                                             then flags 18 of 1,112 packets with 5,007 bits wrong,
-                                                                             the model 20 and 5,254. With Y20 as well,
-                                                                             top_8k_doppler_45 flags none of its 1,348 packets (27
-                                                                             before) and has 5 decoded bits wrong where the model has
-                                                                             2.
-   Y20   Serious   top_2k_rayleigh_99_moderate after Y19. In a deep fade     Fixed. Every span that ended while the in-band gain held  fe_hold (14 dB fade held back three spans:
+   Y19   Serious   top_2k_rayleigh_99_moderate, seed 1. The estimate error   Not fixed. The tracking unit's common phase follows the   top_2k_rayleigh_99_moderate (known failure),
+                   of symbols 134 to 137 was −13.5, −9.8, −8.5 and −11.2     power-weighted phase of the channel, which bends hard     top_2k_detector_fast,
+                   dB, where the model on the same windows has −16.0,        where two paths cancel, and linear time interpolation of  top_2k_detector_moderate.
+                   −13.8, −12.8 and −14.5 dB, and these symbols held 6,821   pilots that carry it misses the channel. Turning each
+                   decoded bit errors against the model's 201. The block's   cell back by the common phase before the estimator takes
+                   rotated cells carried a common phase that turned by 6 to  its pilots, and the estimate by −c_t, brought the locked
+                   24° a symbol there, and mostly by less than 5° away from  period to 18 of 1,112 packets flagged (the model 20),
+                   the fades.                                                but it was taken back: the carrier residual after a step
+                                                                             then enters time interpolation, and top_2k_detector_fast
+                                                                             and _moderate relocked after their carrier step and lost
+                                                                             lock again inside the hold. A mend must take out the
+                                                                             channel's bends without the carrier loop's residual.
+                                                                             Listed in the known issues.
+   Y20   Serious   top_2k_rayleigh_99_moderate with Y19. In a deep fade      Fixed. Every span that ended while the in-band gain held  fe_hold (14 dB fade held back three spans:
                    the tuner word moved by 207/16 dB at once at symbol 218,  a word back moved the tuner integrator again. Such a      two words of 96, the earlier RTL gave one of
                    under the gain hold. The step is described from a table   span now leaves the integrator alone (front-end           192). top_2k_rayleigh_99_moderate.
                    of up to 96/16 dB, so the estimator scaled the pilots     datasheet, section 4.7), so no word after fill moves by

@@ -898,10 +898,14 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                the house limit of about 600, and is not split. EXTENT now
                                                reads the window extent, and the register's wording in the
                                                interface specification was not changed with it.
-   Common phase in the estimator               The estimator turns each cell back by the tracking unit's
-                                               common phase before it takes its pilots, so the wander of the
-                                               carrier loop now enters time interpolation. Its cost at 180 Hz
-                                               was not measured. The estimator's latency grew by 21 clocks.
+   Common phase under fading                   The tracking unit's common phase follows the power-weighted
+                                               phase of the channel, which bends by 6 to 24° a symbol where
+                                               two paths cancel, and the pilots that time interpolation takes
+                                               carry it (design review Y19). Turning the cells back by it
+                                               before the estimator was tried and taken back, because the
+                                               carrier residual after a step then entered time interpolation
+                                               and lock fell after the relock in top_2k_detector_fast and
+                                               _moderate.
    Reading gather across window moves          A window jump drops the gathered centroid and a rule move of
                                                the anchor restarts the gather (design review Y26), so the
                                                first comparison can come after first lock.

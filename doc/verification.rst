@@ -1215,8 +1215,6 @@ with ``scripts/mutants.py run --ids``. They are listed below.
    104  cdm_outer_sync.sv       control   Moved-phase doubt cleared by a move at the kept  outer_stream         Killed
                                           position
    105  cdm_chest_extent.sv     control   Narrower set taken at an equal set               chest_extent         Killed
-   106  cdm_chest_input.sv      datapath  Negated pilot cast two bits narrower             chest_echo           Killed
-   107  cdm_chest_turn.sv       datapath  Held force flag reset to 1                       chest_common_phase   Equivalent
    108  cdm_trk_read.sv         control   Last flag of the difference stage reset to 1     trk_reading          Survived
    109  cdm_trk_profile.sv      control   Held window never marked valid                   trk_profile          Killed
    110  cdm_trk_loop.sv         control   Re-acquisition settle count runs up              trk_loops_reacquire  Killed
@@ -1227,19 +1225,14 @@ with ``scripts/mutants.py run --ids``. They are listed below.
    115  cdm_trk.sv              datapath  Reading-move wait set by reset and restart       trk_status           Killed
    ===  ======================  ========  ===============================================  ===================  ================
 
-Row 106 survived ``chest_common_phase`` and the first five scenarios of
-``chest_echo``, because the narrower cast changes only negated pilots of half
-full scale or more. The sixth scenario of ``chest_echo`` receives the echo
-channel at three times the unit level, which puts many pilots past half full
-scale without clipping a cell. The product keeps its quantization error there
-at −73.8 dB, and the row fails it with +4.8 dB.
-
-Row 107 is proved equivalent. The input stage reads the held force flag only
-into the set of a symbol, on a first cell leaving the CORDIC, and every such
-cell set the flag on its way in after the last reset or flush. The job
-compares the flag through a model of that read point
-(``dv/mutants/eqy/cdm_chest_turn_read.sv``), with the valid and tag pipelines
-of the CORDIC in the flag's partition, and proves it in about 400 s.
+Rows 106 and 107 were drawn over the estimator's turn of each cell by the
+common phase and left the table when that turn was taken back (design review
+Y19), because their lines were gone. Row 106, a negated pilot cast two bits
+narrower, had survived the first five scenarios of ``chest_echo``, which
+never turn a pilot of half full scale or more. The sixth scenario, added for
+it, receives the echo channel at three times the unit level, which puts many
+pilots past half full scale without clipping a cell, and stays in the test.
+Row 107 had been proved equivalent.
 
 Row 114 is proved equivalent. The stray strobe after a reset or flush
 multiplies the pass mantissas and adds the exponents as the reset left them,

@@ -680,30 +680,6 @@ hold three valid output symbols and two requests each, and hold, narrow,
 union and reread hold 64, 66, 30 and 20 valid output symbols. ``chest_echo`` forces its
 sets.
 
-``chest_common_phase`` passes two paths 256 samples apart in 2K at guard
-1/4 through 40 symbols. Each path is a sum of sinusoids of up to 0.0277
-cycles per symbol (99 Hz), and the first fades deeply near symbol 20. The
-bench takes off every symbol's common phase as the tracking unit forms it
-and gives it with the cells. The phase turns by up to 30° a symbol near the
-fade and bends by up to 18.3° from one step to the next. Every valid output
-is compared with the model's estimate of set 3 on the cells turned back,
-turned by −c_t. The same model on the cells left as delivered shows what a
-unit that ignores the phase would give, and the case fails unless the two
-differ by more than the limit. ``make test TESTS=chest_common_phase``
-measured the figures below.
-
-.. table:: Results of chest_common_phase
-
-   ====================================================  ==========  ==========
-   Figure                                                Measured    Limit
-   ====================================================  ==========  ==========
-   Estimate against the model, worst output              −72.4 dB    −55 dB
-   Estimate against the channel at output 21             −41.9 dB    ·
-   Model against the channel at output 21                −41.9 dB    ·
-   Estimate of the cells as delivered, at output 21      −16.5 dB    ·
-   Estimate of the cells as delivered against the model  −16.3 dB    above −55 dB
-   ====================================================  ==========  ==========
-
 In AWGN the estimate carries part of the cell noise. Pilots scaled by 3/4
 give (3/4)^2, the linear time weights average 11/16 over the four values of
 d, and the taps of the Nu/16 set (set 1) sum in square to 0.344 on average

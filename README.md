@@ -54,8 +54,8 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   pilots takes out every gain step that the descriptor gives.
 - Channel estimator with four-symbol scattered-pilot phase detection held
   through a programmable run of disagreeing symbols, linear time
-  interpolation of pilots turned back by the tracking unit's common phase and
-  brought to the gain of the output symbol, and a programmable frequency
+  interpolation of pilots brought to the gain of the output symbol, and a
+  programmable frequency
   interpolator whose set and centre follow the measured channel extent,
   widened at once, narrowed only after 64 symbols in a row, and taken at once
   after a move of the reading.
