@@ -286,6 +286,13 @@ an anchor a is 0 and the range is the centred one, Ng/2 − P/2 to Ng/2 + P/2.
 With an anchor on a path at v = g, a = g − (Nu/2 − ⌊3Ng/2⌋), so the range runs
 from (P − Ng)/2 before that path to Ng + (P − Ng)/2 after it.
 
+The taps of a profile arrive in order, at least 2 clocks apart. The first
+tap of a profile follows the last tap of the profile before it by more than
+18,000 clocks, because the FFT reads a profile back only after a complete new
+request and its inverse transform (FFT datasheet, sections 6.1 to 6.3). A
+request holds 569 or 2,273 beats, at least 32 clocks apart (channel
+estimator datasheet, section 2).
+
 The tap power is re² + im². A tap belongs to the extent when its power is at
 least ``i_tim_level``/256 of the peak power of the previous profile, and the
 smallest and largest v among those taps give the first and last tap. The
