@@ -280,9 +280,9 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                waiver limit of two is used up (verification plan, section
                                                6). Rows 103 to 115 were run on their own, and trk_status
                                                kills row 115. Rows 108 and 114 survive, so make mutants
-                                               fails on them. Row 114 has no finished proof, and row 108
-                                               needs a proof that assumes a minimum gap between profiles,
-                                               which the tracking datasheet does not yet state.
+                                               fails on them. Neither row has a finished proof. The proof
+                                               of row 108 assumes the gap between profiles that the
+                                               tracking datasheet states.
                                                No rows were drawn over the changed lines of the outer
                                                decoder, the tuner AGC or the correlator centroid.
    ==========================================  ==============================================================

@@ -1272,12 +1272,12 @@ lost.
   and its inverse transform (FFT datasheet, sections 6.1 to 6.3). That is
   more than 18,000 clocks later.
 
-The tracking datasheet does not state a minimum gap between profiles at its
-own ports, so a proof of the row needs that gap as an assumption on the tap
-strobe. Row 115 is killed by ``trk_status``, which holds the whole tracking
-unit. The fault sets the reading-move wait at every reset and restart, and
-``reacquiring`` rises in the second clock after reset. Rows 108 and 114 are
-open, and the totals below do not include rows 103 to 115.
+The tracking datasheet states the gap between profiles (section 6.3), which
+a proof of the row takes as an assumption on the tap strobe. No proof of the
+row has finished yet. Row 115 is killed by ``trk_status``, which holds the
+whole tracking unit. The fault sets the reading-move wait at every reset and
+restart, and ``reacquiring`` rises in the second clock after reset. Rows 108
+and 114 are open, and the totals below do not include rows 103 to 115.
 
 .. table:: Mutant results (make mutants)
 
