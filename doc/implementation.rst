@@ -297,12 +297,11 @@ Each unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
 configuration and SDC of section 4, one unit at a time, and ``make
 pnr-report`` reads the results. The units are listed below by their cell
 count after synthesis. The units whose RTL changed last were laid out again:
-``cdm_trk`` and ``cdm_ctrl`` on commit 1ad563c, and ``cdm_chest``,
-``cdm_outer`` and ``cdm_fe`` on commit cd1d2b5, whose sources of those three
-units are those of 1ad563c (the package differs only in a status field that
-they do not use). The other six units were laid out on commit ca2945e, and
-their sources and the types they use are unchanged since. Every unit listed
-was routed clean.
+``cdm_trk`` and ``cdm_chest`` on commit 7b37852, ``cdm_ctrl`` on commit
+1ad563c, and ``cdm_outer`` and ``cdm_fe`` on commit cd1d2b5. The sources of
+each of these units and the types it uses are those of 7b37852. The other six
+units were laid out on commit ca2945e, and their sources and the types they
+use are unchanged since. Every unit listed was routed clean.
 
 .. table:: Unit size after layout (make pnr, make pnr-report)
 
@@ -317,9 +316,9 @@ was routed clean.
    cdm_ctrl   1ad563c  29,788           38,716        4,788            none                                       0                 20,803
    cdm_fe     cd1d2b5  37,889           44,028        5,847            none                                       0                 27,242
    cdm_acq    ca2945e  50,201           130,968       11,604           136 fakeregfile_128x64                     38,202            228,543
-   cdm_chest  cd1d2b5  59,376           102,399       11,222           11 fakeram7_2048x39, 9 fakeram_256x64      43,577            264,084
+   cdm_chest  7b37852  51,300           94,040        9,812            11 fakeram7_2048x39, 9 fakeram_256x64      43,577            257,192
    cdm_eqm    ca2945e  77,343           127,312       13,672           2 fakeram7_2048x39, 54 fakeregfile_128x64  21,942            164,528
-   cdm_trk    1ad563c  80,609           97,764        13,006           4 fakeregfile_128x64                       1,124             64,606
+   cdm_trk    7b37852  81,108           98,353        13,081           4 fakeregfile_128x64                       1,124             64,744
    =========  =======  ===============  ============  ===============  =========================================  ================  ===============
 
 The standard cells after routing include tap and tie cells and exclude fill
@@ -344,9 +343,9 @@ and the run times are wall times on a machine shared with other jobs.
    cdm_ctrl   +533.3    +40.1    +1,525.0  +15.9    0    0         proved       165         20
    cdm_fe     +585.9    +55.7    +1,542.4  +25.9    0    0         proved       74          16
    cdm_acq    +564.9    +37.6    +1,581.4  +17.5    0    0         proved       605         38
-   cdm_chest  +943.7    +38.5    +1,811.8  +14.9    0    0         proved       128         18
+   cdm_chest  +727.9    +38.4    +1,679.2  +18.1    0    0         proved       290         36
    cdm_eqm    +509.6    +35.3    +1,588.4  +18.2    0    0         proved       419         67
-   cdm_trk    +200.7    +42.6    +1,378.8  +9.2     0    0         proved       263         51
+   cdm_trk    +209.9    +41.9    +1,405.6  +8.8     0    0         proved       306         58
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
 
 Every unit therefore passes ``make pnr``: every net routed, no router DRC
@@ -388,8 +387,8 @@ path runs from the normalization shift of the centroid quotient in
 ``cdm_acq_read`` to its remainder and missed by 23.5 ps, the path that the
 full design keeps at +118.9 ps (section 5.1). The routed unit meets the
 clock with +564.9 ps at WC. The lowest routed setup slack of all units is
-that of ``cdm_trk`` (+200.7 ps at WC, commit 1ad563c) and the lowest hold
-slack that of ``cdm_trk`` at BC (+9.2 ps).
+that of ``cdm_trk`` (+209.9 ps at WC, commit 7b37852) and the lowest hold
+slack that of ``cdm_trk`` at BC (+8.8 ps).
 
 5.3 Netlist from Unknown State
 ------------------------------
