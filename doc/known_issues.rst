@@ -279,10 +279,10 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                equivalent and waived 2. Rows 27 and 38 are waived, so the
                                                waiver limit of two is used up (verification plan, section
                                                6). Rows 103 to 115 were run on their own, and trk_status
-                                               kills row 115. Rows 108 and 114 survive, so make mutants
-                                               fails on them. Neither row has a finished proof. The proof
-                                               of row 108 assumes the gap between profiles that the
-                                               tracking datasheet states.
+                                               kills row 115. Rows 108 and 114 are proved equivalent. The
+                                               proof of row 108 assumes the gap between profiles that the
+                                               tracking datasheet states. make mutants has not been run
+                                               over the whole table since rows 103 to 115 were drawn.
                                                No rows were drawn over the changed lines of the outer
                                                decoder, the tuner AGC or the correlator centroid.
    ==========================================  ==============================================================

@@ -1215,7 +1215,7 @@ with ``scripts/mutants.py run --ids``. They are listed below.
    104  cdm_outer_sync.sv       control   Moved-phase doubt cleared by a move at the kept  outer_stream         Killed
                                           position
    105  cdm_chest_extent.sv     control   Narrower set taken at an equal set               chest_extent         Killed
-   108  cdm_trk_read.sv         control   Last flag of the difference stage reset to 1     trk_reading          Survived
+   108  cdm_trk_read.sv         control   Last flag of the difference stage reset to 1     trk_reading          Equivalent
    109  cdm_trk_profile.sv      control   Held window never marked valid                   trk_profile          Killed
    110  cdm_trk_loop.sv         control   Re-acquisition settle count runs up              trk_loops_reacquire  Killed
    111  cdm_trk_profile.sv      control   Gathering ends one profile late                  trk_profile          Killed
@@ -1243,13 +1243,12 @@ the step product and the lag factors in one partition. Signal correspondence
 over four clocks shows the pass factors of both sides equal, which makes the
 two products of each lag one term, and the whole job finishes in under 90 s.
 
-Row 108 survives ``trk_reading``, and no test that keeps to the specified
-timing can kill it, because that timing never presents what the row drops.
-The stray last flag ends
-a pass four clocks after a reset, clear or restart of the reading check, and
-the end of the pass clears the gathered taps and the count of profiles. Only
-a tap or a profile end that reaches the check within those four clocks is
-lost.
+Row 108 is proved equivalent under the gap between profiles that the
+tracking datasheet states (section 6.3). The stray last flag ends a pass four
+clocks after a reset, clear or restart of the reading check, and the end of
+the pass clears the gathered taps, the count of profiles and the busy flag.
+Only a tap or a profile end that reached the check within those four clocks
+would be lost, and the unit never presents one there.
 
 * After reset, flush, a timing report or an integer word the check gathers
   only while an anchor is held. The anchor is first set on the profile that
@@ -1265,12 +1264,20 @@ lost.
   and its inverse transform (FFT datasheet, sections 6.1 to 6.3). That is
   more than 18,000 clocks later.
 
-The tracking datasheet states the gap between profiles (section 6.3), which
-a proof of the row takes as an assumption on the tap strobe. No proof of the
-row has finished yet. Row 115 is killed by ``trk_status``, which holds the whole tracking
-unit. The fault sets the reading-move wait at every reset and restart, and
-``reacquiring`` rises in the second clock after reset. Row 108 is
-open, and the totals below do not include rows 103 to 115.
+The job sees the check through a model (``dv/mutants/eqy/cdm_trk_read_gap.sv``)
+that drops a tap in the four clocks after a reset, clear or restart, and a
+restart on the clock of a tap or in the three clocks after one. The gather
+registers, the valid flags of the candidate pass and the outputs are proved
+in one partition by induction at depth 12, and the candidate datapath in
+partitions of its own. The job finishes in under 2 minutes with 2 jobs
+(``scripts/mutants.py run --ids 108``). It fails when the tap window of the
+model is cut to three clocks, and on a copy that ends a pass on every
+candidate.
+
+Row 115 is killed by ``trk_status``, which holds the whole tracking unit. The
+fault sets the reading-move wait at every reset and restart, and
+``reacquiring`` rises in the second clock after reset. The totals below do
+not include rows 103 to 115.
 
 .. table:: Mutant results (make mutants)
 
