@@ -1269,7 +1269,7 @@ that drops a tap in the four clocks after a reset, clear or restart, and a
 restart on the clock of a tap or in the three clocks after one. The gather
 registers, the valid flags of the candidate pass and the outputs are proved
 in one partition by induction at depth 12, and the candidate datapath in
-partitions of its own. The job finishes in under 2 minutes with 2 jobs
+partitions of its own. The job finishes in about 2 minutes with 2 jobs
 (``scripts/mutants.py run --ids 108``). It fails when the tap window of the
 model is cut to three clocks, and on a copy that ends a pass on every
 candidate.
