@@ -244,7 +244,7 @@ violation, an unrouted net or an equivalence that was not proved.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on commit 1ad563c. The slacks
+The full design was synthesized by ``make synth`` on commit 7b37852. The slacks
 below are taken with ideal clocks and wires estimated from fan-out, at the
 slow corner, before any repair. Hold, the fast corner and routed wires are
 not covered by this run.
@@ -254,13 +254,13 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              408,255
-   Registers                          85,288
-   Area, cells and macros             229,283 um2
-   Worst setup slack                  +59.2 ps
+   Cells                              400,189
+   Registers                          82,330
+   Area, cells and macros             227,903 um2
+   Worst setup slack                  +138.7 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            5
-   Run time                           139 s wall, 112 s CPU
+   Endpoints within 200 ps            2
+   Run time                           143 s wall
    =================================  ===============
 
 Synthesis trades all spare time for area and keeps no margin of its own, so
@@ -274,17 +274,16 @@ are listed below.
    ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
    ==============================================  ==========  =================
-   Normalization shift to the remainder of the     4           +59.2 to +176.0
+   Normalization shift to the remainder of the     2           +138.7 to +153.0
    centroid quotient (cdm_acq_read)
-   Class gain of the MER classes (cdm_eqm_class)   1           +147.1
    ==============================================  ==========  =================
 
 The shift register of the quotient drives 128 loads before repair, which
 sets the path. Its RTL has not changed since the run on commit ca2945e,
-which gave +118.9 ps on the same path, and earlier runs gave +118.0 ps (the
-class gain of ``cdm_eqm_class``) and +145.9 ps, so the worst slack moves by
-tens of ps between runs as the rest of the design changes. The 200 ps kept
-for layout is therefore not met in synthesis. The routed ``cdm_acq`` meets
+which gave +118.9 ps on the same path, and a run on commit 1ad563c, with
+the estimator's common-phase turn, gave +59.2 ps there, so the worst slack
+moves by tens of ps between runs as the rest of the design changes. The 200
+ps kept for layout is therefore not met in synthesis on this path. The routed ``cdm_acq`` meets
 the clock with +564.9 ps at WC (section 5.2). The class sum
 arrays of ``cdm_eqm_class`` are read through views of 16 entries whose last
 two read zero, because their 4-bit index could otherwise pass the end of
@@ -463,10 +462,10 @@ below.
    Tuner word                                   0 updates, 0x800 throughout      36 updates, 0x800 to 0x859
    ``LOCK_STATE`` at the end                    0x2 (CP_SEARCH)                  0x2 (CP_SEARCH)
    Errors                                       0                                0
-   Run time                                     398 s wall, build included       206 s wall, build included
+   Run time                                     330 s wall, build included       346 s wall, build included
    ===========================================  ===============================  ===============================
 
-Both cases pass on the netlist of commit 1ad563c.
+Both cases pass on the netlist of commit 7b37852.
 
 Earlier runs of the bench had no tuner, read the registers only before the
 signal and did not check ``o_agc_gain`` while it ran. Before the OFDM signal
