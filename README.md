@@ -218,13 +218,13 @@ reading, and their tests passed again on this tree.
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, within 0.07 dB at 20 to 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput* | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo* | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.8 % lines (9,002 of 9,113), 97.1 % branches (4,160 of 4,286) after the waivers, 51 tests passed | 90% | `make coverage` |
+| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7 % lines (9,271 of 9,391), 96.8 % branches (4,259 of 4,398) after the waivers, 53 tests passed, 99 of 412 cover bins hit | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
-| Mutants | 99 rows on this tree: 79 killed, 18 proved equivalent, 2 waived in a clean-clone `bash .ci/run`; rows 100 to 102 were drawn over the extent hold and committed before they ran (verification plan, section 6) | at most 2 waived | `make mutants` |
-| CI in a clean clone with an empty HOME | passed on this tree on eight cores shared with the long tier and the layouts in 51.8 minutes (lint 0.7, test 16.5, elab 0.0, mutants 6.3, formal 1.4, coverage 24.7); not run held to two cores, where the last measured run took 96 minutes (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +118.9 ps (the remainder of the centroid quotient), five endpoints within 200 ps (three on that quotient, two on the estimator's frequency products), 393,875 cells, 81,318 registers; earlier runs gave +118.0 and +145.9 ps, so the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
-| Layout of every unit from one configuration and SDC | all eleven units laid out on this tree's RTL: every net routed, no router DRC violation, worst setup slack +221.9 ps (cdm_trk, WC) and hold +7.4 ps (cdm_trk, BC), every routed netlist proved equal to its RTL (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
+| Mutants | 110 rows on this tree in a clean-clone `bash .ci/run`: 88 killed, 20 proved equivalent, 2 waived; rows 103 to 115 were drawn over the lines changed by this work (rows 106, 107 and the turn they covered were taken back) and committed before they ran (verification plan, section 6) | at most 2 waived | `make mutants` |
+| CI in a clean clone with an empty HOME | passed on this tree on eight cores shared with the long tier in 38.4 minutes (lint 0.2, test 8.4, elab 0.0, mutants 6.2, formal 1.0, coverage 22.2); not run held to two cores, where the last measured run took 96 minutes (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +138.7 ps on the remainder of the centroid quotient, two endpoints within 200 ps (both on that quotient), 400,189 cells, 82,330 registers; a run with the estimator's common-phase turn gave +59.2 ps on the same path, so the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
+| Layout of every unit from one configuration and SDC | all eleven units laid out on RTL equal to this tree's (cdm_trk and cdm_chest on commit 7b37852, cdm_ctrl, cdm_outer and cdm_fe on earlier commits of this work with the same unit sources, the other six on ca2945e): every net routed, no router DRC violation, worst setup slack +209.9 ps (cdm_trk, WC) and hold +8.8 ps (cdm_trk, BC), every routed netlist proved equal to its RTL (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not run on this tree; its last run did 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
 
 The layout figures of each unit, the commit it was laid out from and the
