@@ -95,31 +95,45 @@ every long-tier test (section 1.4).
    Test                                        Reason
    ==========================================  ==============================================================
    top_2k_doppler_180                          Moderate class from the set-up, reading check on at reset.
-                                               Lock at symbol 83.8 falls 9.43 symbols later against 300
-                                               held, with 9 packets of which 6 flagged against 2 %. The run
-                                               with the check off held lock 233.4 symbols and flagged 203 of
-                                               216 packets.
-   top_2k_doppler_readout_45                   DOPPLER reads 1211 (66.0 Hz) at the first three readings from
-                                               symbol 277.3 and 1317 (71.8 Hz) at symbol 790.3 against 45 Hz
-                                               and a limit of 10 Hz. The model on the block's own pilots
-                                               gives the same values and with the front end's gain steps
-                                               undone reads 933 to 678 (verification plan, section 4.7). Lock
-                                               from symbol 61.1 holds, 687 packets, none flagged or wrong.
-                                               Design review Y11.
-   top_2k_doppler_readout_180                  DOPPLER reads 3338 (181.9 Hz), 3338, 3769 (205.4 Hz) and 3109
-                                               (169.4 Hz) from symbol 281.8 against 180 Hz, the third outside
-                                               the limit, and o_lock falls inside three holds of the high
-                                               class (17.95, 16.00 and 70.01 symbols after rises at 321.2,
-                                               343.2 and 361.2). 659 packets, 627 flagged, none wrong.
-   top_8k_doppler_readout                      Stopped by the run's time-out of 3,600 s on a loaded machine
-                                               after its reading at symbol 443.3. DOPPLER read 3327 (45.3
-                                               Hz) at symbols 272.3 and 443.3 against 45 Hz, within the
-                                               limit, the firmware moved to the high class, and
-                                               o_lock fell inside two holds (2.00 and 67.96 symbols after
-                                               rises at 360.1 and 364.1).
+                                               Lock at symbol 83.8 falls 9.43 symbols later against 300 held,
+                                               with 9 packets of which 6 flagged against 2 %. The run with
+                                               the check off held lock 233.4 symbols and flagged 203 of 216
+                                               packets.
+   top_2k_doppler_readout_100                  DOPPLER reads 1711 (93.2 Hz) at symbols 277.3 and 448.3 and
+                                               1849 (100.8 Hz) at 619.3 and 790.3 against 100 Hz, within the
+                                               limit, and lock from symbol 61.1 holds, but 15 of 676 packets
+                                               of the locked period are flagged against 1 % (design review
+                                               Y19).
+   top_2k_doppler_readout_180                  DOPPLER reads 3306 (180.2 Hz), 3306, 3382 (184.3 Hz) and 3242
+                                               (176.7 Hz) from symbol 281.8 against 180 Hz, within the limit,
+                                               but o_lock falls 9.43 symbols after its rise at 83.8 (hold 83,
+                                               the reading check's first move, design review Y26) and 71.96
+                                               symbols after its rise at 361.1 (hold 154, design review Y25).
+                                               659 packets, 31 flagged, none wrong.
+   top_8k_doppler_readout                      DOPPLER reads 3220 (43.9 Hz), 3220, 3306 (45.0 Hz) and 3138
+                                               (42.8 Hz) from symbol 272.3 against 45 Hz, within the limit,
+                                               but o_lock falls inside two holds of the high class, 2.00 and
+                                               77.96 symbols after rises at 360.1 and 364.1. 2,811 packets,
+                                               28 flagged, none wrong.
+   top_8k_doppler_45                           Moderate class from the set-up. Lock held 150.0 symbols, but
+                                               28 of 1,114 packets of the locked period are flagged (2.51 %,
+                                               limit 1 % in 16-QAM) and 3,636 decoded bits are wrong where
+                                               the model on the same capture has 2 (design review Y19).
+   top_2k_rayleigh_99_moderate                 Lock from symbol 55.1 held 300.1 symbols, but 77 of 1,112
+                                               packets of the locked period are flagged (6.9 %, limit 2 %)
+                                               and 17,882 of 1,815,360 decoded bits are wrong where the model
+                                               has 5,074 (limit 10,166.2), from the common phase of the fades
+                                               (design review Y19). 101 of 1,217 packets flagged over the
+                                               run, some before first lock (design review Y21).
+   top_2k_rayleigh_28_fixed@seed7              Acquisition reads the two paths 250 apart on the image
+                                               (EXTENT.span 440 to 437 from symbol 40.1), o_lock rises at
+                                               symbol 61.3 and falls 15.67 symbols later against 300 held.
+                                               All 15 windows of the locked period hold the first path 209
+                                               samples ahead of the guard span, and 15 of 39 packets are
+                                               flagged (design review Y26).
    top_2k_echo_ng_on                           No packet missing and o_lock low 4.10 symbols, rising in the
-                                               last clock that the bound of the lock output allows, but 71
-                                               of 127 flagged packets fall later than 12 symbols after the
+                                               last clock that the bound of the lock output allows, but 71 of
+                                               127 flagged packets fall later than 12 symbols after the
                                                switch. The model decoding the capture at windows free of ISI
                                                flags 126 of 126 packets, because the echo at exactly Nu/4
                                                nulls every fourth carrier (design review Y12).
@@ -128,11 +142,6 @@ every long-tier test (section 1.4).
                                                of 316 flagged packets fall later than 12 symbols after the
                                                switch. The model decoding the capture at windows free of ISI
                                                flags 142 of 185 packets (design review Y12).
-   top_8k_64qam_echo_floor                     Equalizer MER 61.239 dB against the earlier 61.5 dB after two
-                                               attempts, worst symbol 59.78 dB. The estimate error of
-                                               top_8k_budget_held on the same channel is what its
-                                               interpolator sets give, with no gain step left in it, and the
-                                               rest of the 0.26 dB was not found.
    top_2k_sfn_off                              O_lock stays high and no packet is missing, but 6 of the 25
                                                flagged packets fall later than 12 symbols after the switch-
                                                off. They are codewords lying wholly in the 5 symbols before
@@ -140,49 +149,23 @@ every long-tier test (section 1.4).
                                                it (design review Y13).
    top_8k_symbol_removed                       197 codewords after those of the removed symbol are not
                                                correct against a limit of 23. The decoded bits stay wrong
-                                               from the removal at symbol 66.0 until the relock at 79.0
-                                               that follows the loss of the pilot phase at 71.62, and the
-                                               outer decoder datasheet (section 3.4) counts its bound from
-                                               the first correct bits (design review Y14). The outer decoder
+                                               from the removal at symbol 66.0 until the relock at 79.0 that
+                                               follows the loss of the pilot phase at 71.62, and the outer
+                                               decoder datasheet (section 3.4) counts its bound from the
+                                               first correct bits (design review Y14). The outer decoder
                                                keeps sync through the slip and moves to the new phase, so 20
                                                packets are missing, all carried by the removed symbol, 389
                                                packets come in the 20 symbols after the removal against 387,
                                                o_lock stays high from the relock and none leaves unflagged
                                                and wrong.
-
-   top_2k_doppler_readout_100                  DOPPLER reads 2053 (111.9 Hz) at symbols 277.3 and 448.3 and
-                                               2320 (126.4 Hz) at 619.3 and 790.3 against 100 Hz and a limit
-                                               of 20 Hz, with the same gain bias as the 45 Hz readout (the
-                                               model gives 1844 with the gain undone), and o_lock falls 2.00
-                                               symbols after a rise at symbol 559.1 in the high class. Design
-                                               review Y11.
-   top_2k_reading_250_p6                       The anchor move comes 36.94 symbols after the last window
-                                               jump, within the wait of 66, and from the end of the wait
-                                               EXTENT.span reads 251 for paths 250 apart with no window
-                                               holding a path outside the guard span. The 6 codewords lying
-                                               wholly in the judged symbols leave flagged, and 83 of 109
-                                               packets are flagged over the run, because the estimator's
-                                               extent hold keeps the union of the two readings, one profile
-                                               period wide, on set 3 for 64 symbols after the move (design
-                                               review Y15).
-   top_2k_rayleigh_99_moderate                 Lock from symbol 55.1 is held to the end of the run at 355.2,
-                                               and the locked period meets the fading limits (18 of 1,112
-                                               packets flagged, 1.62 %, and 5,007 decoded bits wrong where
-                                               the model has 5,254). 46 of 1,217 packets are flagged over the
-                                               run against 2 %. 28 of them come before first lock, where the
-                                               tuner word moves twice a symbol by up to 1.5 dB with no step
-                                               description, and the block has 10,383 bit errors at symbols 25
-                                               to 30 where the model has 206 (design review Y21).
-   top_2k_rayleigh_28_fixed@seed7              Fading draw 7 of two equal Rayleigh paths 250 samples apart at
-                                               28 Hz in the fixed class. Acquisition reads the paths on the
-                                               image of the profile period (EXTENT.span 440 to 437 from
-                                               symbol 40.1), and o_lock rises at symbol 61.3 and falls 15.6
-                                               symbols later against 300 held. All 15 windows of the locked
-                                               period hold the first path 209 samples ahead of the guard
-                                               span, and 15 of 38 packets of the locked period are flagged,
-                                               with 10,849 of 61,824 decoded bits wrong where the model
-                                               decoding the same windows has none (make test). Draw 1 reads
-                                               the paths right and passes.
+   top_2k_64qam_echo_floor                     Equalizer MER 60.898 dB, 0.002 dB below the earlier 60.9 dB.
+                                               Top_2k_64qam_echo passes its 45 dB requirement with the same
+                                               figure.
+   top_8k_64qam_echo_floor                     Equalizer MER 61.239 dB against the earlier 61.5 dB after two
+                                               attempts, worst symbol 59.78 dB. The estimate error of
+                                               top_8k_budget_held on the same channel is what its
+                                               interpolator sets give, with no gain step left in it, and the
+                                               rest of the 0.26 dB was not found.
    ==========================================  ==============================================================
 
 1.3 Targets
