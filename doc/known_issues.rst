@@ -239,6 +239,16 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                (top_2k_agc_step) pass.
    CI within half an hour on 8 cores and 100   Not measured on two cores. bash .ci/run passed in a clean
    minutes on 2                                clone of this tree with an empty HOME on eight cores shared
+                                               with the long tier and the layouts, in 38.4 minutes of wall
+                                               time: lint 0.2, test 8.4, elab 0.0, mutants 6.2, formal 1.0
+                                               and coverage 22.2 minutes. The last run held to two cores took
+                                               96 minutes. This tree adds two unit tests (trk_loops_reacquire
+                                               and trk_status, each under a minute), new unit cases and
+                                               mutant rows 103 to 115 with three equivalence jobs of up to 2
+                                               minutes, so it is expected near or above the 100 minutes
+                                               required on two cores, but this was not measured. Every new
+                                               top-level test is in the long tier.
+   minutes on 2                                clone of this tree with an empty HOME on eight cores shared
                                                with the long tier and the layouts, in 51.8 minutes of wall
                                                time: lint 0.7, test 16.5, elab 0.0, mutants 6.3, formal 1.4
                                                and coverage 24.7 minutes. The last run held to two cores
@@ -248,7 +258,14 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                it is expected near 97 minutes, within the 100 required and
                                                over the 80 aimed for, but this was not measured. Every new
                                                top-level test is in the long tier.
-   Coverage of every test and every cover      Not met. make coverage on the CI list of the merged tree
+   Coverage of every test and every cover      Not met. make coverage on the CI list of this tree measured
+   point                                       98.7 % of lines and 96.8 % of branches after the waivers and
+                                               hits 99 of the 412 cover bins. A run of make coverage-full
+                                               over every test needs about 15 hours of CPU. The last run
+                                               made, on an earlier tree, was stopped after 50 of its 138
+                                               tests (99.0 % of lines, 97.5 % of branches, 146 of 385 bins).
+                                               The bins still at 0 are not yet listed one by one with their
+                                               reasons (coverage document, section 3.2).
    point                                       measured 98.8 % of lines and 97.1 % of branches after the
                                                waivers and hits 99 of the 412 cover bins. A run of make
                                                coverage-full over every test needs about 15 hours of CPU. The
@@ -256,18 +273,17 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                138 tests (99.0 % of lines, 97.5 % of branches, 146 of 385
                                                bins). The bins still at 0 are not yet listed one by one with
                                                their reasons (coverage document, section 3.2).
-   Mutants                                     The table holds 112 rows. Rows 31, 82 and 83 left it because
-                                               their lines are gone. make mutants in a clean-clone run of
-                                               bash .ci/run on an earlier tree killed 79 rows, proved 18
-                                               equivalent and waived 2. Rows 27 and 38 are waived, so the
-                                               waiver limit of two is used up (verification plan, section
-                                               6). Rows 103 to 115 were run on their own, and trk_status
-                                               kills row 115. Rows 108 and 114 are proved equivalent. The
-                                               proof of row 108 assumes the gap between profiles that the
-                                               tracking datasheet states. make mutants has not been run
-                                               over the whole table since rows 103 to 115 were drawn.
-                                               No rows were drawn over the changed lines of the outer
-                                               decoder, the tuner AGC or the correlator centroid.
+   Mutants                                     The table holds 110 rows. Rows 31, 82 and 83 left it because
+                                               their lines are gone, and rows 106 and 107 when the
+                                               estimator's common-phase turn they were drawn over was taken
+                                               back. make mutants in the clean-clone run of bash .ci/run on
+                                               this tree killed 88 rows, proved 20 equivalent and waived 2.
+                                               Rows 27 and 38 are waived, so the waiver limit of two is used
+                                               up (verification plan, section 6). The proof of row 108
+                                               assumes the gap between profiles that the tracking datasheet
+                                               states, and nothing checks that gap in simulation. The changed
+                                               lines of the tuner AGC held no line the draw can mutate, and
+                                               no rows were drawn over the correlator centroid.
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete
@@ -280,12 +296,13 @@ The sign-off steps below have not been run in full.
    ==========================================  ==============================================================
    Step                                        State
    ==========================================  ==============================================================
-   make pnr                                    Passed on this tree's RTL for every unit (implementation
-                                               datasheet, section 5.2). The full design is laid out only
-                                               unit by unit, so paths between units are timed by make synth
-                                               alone, with ideal clocks (+118.9 ps worst slack, five
-                                               endpoints within the 200 ps kept for layout, implementation
-                                               datasheet, section 5.1). No KLayout DRC or LVS was run.
+   make pnr                                    Passed on RTL equal to this tree's for every unit
+                                               (implementation datasheet, section 5.2). The full design is
+                                               laid out only unit by unit, so paths between units are timed
+                                               by make synth alone, with ideal clocks (+138.7 ps worst slack,
+                                               two endpoints within the 200 ps kept for layout,
+                                               implementation datasheet, section 5.1). No KLayout DRC or LVS
+                                               was run.
    Netlist simulation                          make netlist-reset passed both cases on the netlist of this
                                                tree's RTL (implementation datasheet, section 5.3). make
                                                netlist-top (top_2k_qpsk on the netlist of make synth) was not
@@ -293,20 +310,20 @@ The sign-off steps below have not been run in full.
                                                500,000 clocks, about 90 clocks a second, where the test needs
                                                about 6.85 million clocks (about 21 hours). The netlist bench
                                                leaves out the monitors that read nets inside the block.
-   Long tier on this tree                      make test-long (seed 1) ran every one of the 127 long-tier
-                                               tests on the RTL and testbench of this tree, 133 runs with the
-                                               seeds and random starts, as three runner processes that shared
-                                               the list (6, 2 and 2 jobs, each run once) on a machine shared
-                                               with the CI run and the layouts. 117 passed and 16 failed,
-                                               every one listed in section 1.2 before the run,
-                                               top_8k_doppler_readout among them by the run's time-out of
-                                               3,600 s. top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold,
-                                               top_2k_signal_loss, top_2k_sfn_on, top_8k_sfn_on, nine points
-                                               of the reading sweep and the new loss-of-signal, AGC, reset
-                                               and echo start tests passed. The CI tier, make mutants, make
-                                               formal and make coverage passed in a clean-clone run of bash
-                                               .ci/run on this tree, and only documents and the known
-                                               failures changed after it.
+   Long tier on this tree                      make test-long (seed 1) ran every one of the 132 long-tier
+                                               tests on the RTL and testbench of this tree, 139 runs with the
+                                               seeds and random starts, with seven jobs in 84 minutes on a
+                                               machine shared with the CI run and the layouts. 126 passed and
+                                               13 failed. Eleven of the failures were listed in section 1.2
+                                               before the run. top_8k_doppler_45 and top_2k_64qam_echo_floor,
+                                               listed on the tree before this work, had passed with the
+                                               estimator's common-phase turn and failed again once it was
+                                               taken back, and are listed again. top_2k_detector_fast and
+                                               top_2k_detector_moderate, which failed with the turn in an
+                                               earlier run of this work, passed. The CI tier, make mutants,
+                                               make formal and make coverage passed in a clean-clone run of
+                                               bash .ci/run on this tree, and only documents, the known
+                                               failures and the test times changed after it.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only

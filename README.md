@@ -87,26 +87,29 @@ the top level, and the implementation MER, MER readout, sensitivity and
 acquisition targets are met. With the MER sums kept per CSI class the MER
 readout and the noise variance follow the true MER within 0.3 dB from 40 to
 20 dB C/N on flat channels and through echoes. Both gains are held after the
-estimate fill, which brings the 8K implementation MER back to 61.2 dB (61.5 dB
-before the tuner word was confined to the guard) and a static channel to no
-gain change after lock. Acquisition passes through 0 dB echoes from 0.5 to
-0.95 Ng in 2K and in 8K, with the reading of the profile period by the
-correlator's centroid on from reset. Lock holds through tuner drift, tuner
-phase noise of 2 Hz linewidth and ±100 ppm with the tuner on its own
-oscillator. The tracking errors come from accumulated pilot products, lock
-settings follow a Doppler class chosen by firmware from the block's Doppler
-readout, and the profile read range is anchored on the earliest path. The
-outer decoder keeps its phase through missed sync bytes, so a 0 dB SFN path
-switched on or off, a 20 dB flat fade and two Rayleigh paths at 100 Hz lose
-no packet, and it flags every codeword of a dead or slipped stream, so no
-known case of data corruption remains. With the estimator's extent held
-wide through fades, Rayleigh fading at 30 Hz in 2K and 10 Hz in 8K flags no
-packet. Fading at 99 Hz and 180 Hz in 2K and 45 Hz in 8K still flags more
-packets than allowed, and the Doppler readout reads high when the front
-end's gain moves. The whole long tier ran on this tree, with 16 tests
-failing as listed in `dv/known_failures.txt`. Every unit was laid out on
-this tree's RTL and signed off, and synthesis keeps 118.9 ps of the 200 ps
-aimed for layout.
+estimate fill, which brings the 8K implementation MER back to 61.2 dB and a
+static channel to no gain change after lock. Acquisition passes through 0 dB
+echoes from 0.5 to 0.95 Ng in 2K and in 8K, with the reading of the profile
+period by the correlator's centroid on from reset, and a start read on the
+image of the profile period reaches 56 dB or more from lock, because the
+loops re-acquire after the reading moves and LOCKED waits for them. Lock
+holds through tuner drift, tuner phase noise of 2 Hz linewidth and ±100 ppm
+with the tuner on its own oscillator. The tracking errors come from
+accumulated pilot products, lock settings follow a Doppler class chosen by
+firmware from the block's Doppler readout, which now reads within its limit
+at 0, 45, 100 and 180 Hz in 2K and 45 Hz in 8K, and the profile read range is
+anchored on the earliest path. The outer decoder keeps its phase through
+missed sync bytes and moves to a new phase without losing sync, so a 0 dB
+SFN path switched on or off, a 20 dB flat fade, a removed 2K symbol and two
+Rayleigh paths at 100 Hz lose no packet beyond those removed, and it flags
+every codeword of a dead or slipped stream, so no known case of data
+corruption remains. Rayleigh fading at 30 Hz in 2K, 28 Hz in the fixed class
+and 10 Hz in 8K flags no packet where acquisition reads the paths right.
+Fading at 99 Hz in 2K and 45 Hz in 8K still flags more packets than allowed,
+and at 180 Hz lock falls after the first move of the reading check. The
+whole long tier ran on this tree, with 13 tests failing as listed in
+`dv/known_failures.txt`. Every unit was laid out on RTL equal to this tree's
+and signed off, and synthesis keeps 138.7 ps of the 200 ps aimed for layout.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -144,9 +147,9 @@ top_2k_7mhz, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_tps_acq,
 top_2k_mer_qpsk, top_2k_mer, top_2k_true_mer, top_2k_true_mer_16qam,
 top_2k_true_mer_qpsk, top_2k_capture, top_2k_fifo_overflow, top_2k_stats and
 top_2k_cover_carrier. Every other top-level test is in the long tier, listed
-with its reason in `dv/long_tests.txt`. The long tier now holds 127 tests, and
-its whole run on this tree took 111 minutes as three runner processes
-sharing the list (6, 2 and 2 jobs) on eight cores shared with other work. Every test that expects lock runs on
+with its reason in `dv/long_tests.txt`. The long tier now holds 132 tests, and
+its whole run on this tree took 84 minutes with seven jobs on eight cores
+shared with a CI run and the layouts. Every test that expects lock runs on
 for the invariant's period count plus four symbols after each rise of o_lock
 (testbench datasheet, section 4.8). A change under `rtl/`, `dv/tb`, `dv/top` or `dv/model`
 passes `make test-long` as well as CI before it lands (verification plan,
@@ -166,13 +169,14 @@ reading, and their tests passed again on this tree.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests on this tree | make test-long ran all 127 long-tier tests (133 runs with seeds and random starts): 117 passed and 16 failed, every one listed in `dv/known_failures.txt` before the run (top_8k_doppler_readout by the run's time-out); the CI tier (test-model 31, the unit tests and 23 top-level tests, 86 runs) passed in a clean-clone `bash .ci/run` of this tree | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests on this tree | make test-long ran all 132 long-tier tests (139 runs with seeds and random starts): 126 passed and 13 failed; 11 of the failures were listed in `dv/known_failures.txt` before the run, and top_8k_doppler_45 and top_2k_64qam_echo_floor, listed on the tree before this work, failed again once the estimator's common-phase turn that had made them pass was taken back, and are listed again; the CI tier (test-model 32, the unit tests and 23 top-level tests, 88 runs) passed in a clean-clone `bash .ci/run` of this tree | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked, gains held after the estimate fill | 79 packets, none wrong, missing or flagged, MER within 0.3 dB of its level before each step, in a copy of this tree with a per-symbol monitor added (24 of 79 flagged before the symbol after a tuner change was decoded) | every packet correct or flagged, MER back within 8 symbols | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.2 to 49.4 symbols in the long tier; top_2k_acq_m84 passes in CI | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
-| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples), 8K 16-QAM (0.5 to 0.95 Ng), and noiseless starts that read the echo as a post-echo without the reading check (2K at 460.8 samples, 8K at 0.9 Ng) | 2K: lock and packets correct from 0.5 to 0.95 Ng, 460 samples passes in CI, the start at 460.8 samples gives its first correct packet at symbol 74.8 (none within 140 symbols with the check off); 8K: lock held in every case; all with the reading check on at reset | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
+| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples), 8K 16-QAM (0.5 to 0.95 Ng), and noiseless starts that read the echo as a post-echo or on the image of the profile period (2K at 460.8 samples, 8K at 0.9 Ng) | 2K: lock and packets correct from 0.5 to 0.95 Ng, 460 samples passes in CI, the start at 460.8 samples gives its first correct packet at symbol 74.8 (none within 140 symbols with the check off); 8K: lock held in every case; all with the reading check on at reset | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
+| Implementation MER from lock after a start read on the image of the profile period, noiseless 64-QAM, 0 dB echo at 0.9 Ng | 2K: worst symbol from lock 57.53 dB (echo phase −0.0132 rad, lock at symbol 80.6) and 59.86 dB (0.67 rad), 56.00 dB from a start read right; 8K: 58.03 dB (lock at symbol 77.3); every packet after lock correct | 45 dB from lock on | `make test-long` (top_2k_image_lock_mer, top_2k_image_lock_mer_b, top_2k_lock_mer_start_246, top_8k_image_lock_mer) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than N symbol periods while o_lock is high (20 at the reset settings, interface specification section 8.6) | `make test`, `make test-long` (every top-level test, tb_lock_invariant, tb_lock_invariant_det) |
 | Hold after lock, N + 4 symbol periods after each rise of o_lock (24 at reset) | every CI top-level test that locks held lock through each hold, with the stream at the multiplex's packet rate from its first packet, and so did every long-tier test that passed; the falls inside a hold are those of the failing tests (known issues, section 1.2) | no fall without a cause the test applies, every packet checked | `make test` (the CI top-level tests, run with `TESTS`) |
 | Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.91 dB (2K) | 45 dB | `make test-long` (top_8k_64qam_echo, top_2k_64qam_echo) |
@@ -193,14 +197,14 @@ reading, and their tests passed again on this tree.
 | Carrier step of 0.035 spacings in 8K guard 1/32 | o_lock falls 11.6 symbol periods after the step, relock without a restart | within 19.1 periods | `make test-long` (top_8k_carrier_step) |
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
-| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 1,223 packets with none flagged; 10 Hz: lock held 150.0 symbols, 2,713 packets with none flagged; no decoded bit wrong in either locked period, as in the model on the same capture | held 300 and 150 symbols, flagged at most 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold) |
-| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz at every reading for 0 Hz; 66.0 to 71.8 Hz for 45 Hz (failing); 111.9 Hz, then 126.4 Hz for 100 Hz (failing, and o_lock falls in one hold); 169.4 to 205.4 Hz for 180 Hz (failing, o_lock falls in three holds); the front end's gain steps raise the readings, and the floating-point reference with them undone reads within the limit (design review Y11); 8K: 45.3 to 50.0 Hz for 45 Hz, stopped by the run's time-out with o_lock falling in two holds (failing); the static channel reads 0, 0, 6.5 and 0 Hz, below the moderate class | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
-| Rayleigh paths at 100 Hz, 99 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz (16-QAM 1/2): lock held 300 symbols, 604 packets with none flagged; 99 Hz (64-QAM 2/3, extent level 2/256): lock held 300.1 symbols, 18 of 1,112 packets of the locked period flagged and 5,007 decoded bits wrong where the model has 5,254, but 46 of 1,217 flagged over the run, 28 of them before first lock (failing, design review Y21); 180 Hz: o_lock fell 9.4 symbols after first lock at symbol 83.8 (failing); 8K 45 Hz: lock held 150.0 symbols, 1,348 packets with none flagged, 5 decoded bits wrong in the locked period where the model has 2; no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_rayleigh_99_moderate, top_2k_doppler_180, top_8k_doppler_45) |
+| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings), 28 Hz in the fixed class (2K 16-QAM 2/3, two fading draws) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 1,223 packets with none flagged; 28 Hz: draw 1 held lock 300.1 symbols with 776 packets and none flagged, draw 7 is read on the image at acquisition and loses lock 15.7 symbols after it rose (failing, design review Y26); 10 Hz: lock held 150.0 symbols, 2,713 packets with none flagged; no decoded bit wrong in the locked periods that pass | held 300 and 150 symbols, flagged at most 1 % (16-QAM) and 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_2k_rayleigh_28_fixed, top_8k_rayleigh_10_hold) |
+| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz at every reading for 0 Hz; 50.5, 50.5, 45.9 and 36.8 Hz for 45 Hz; 93.2 to 100.8 Hz for 100 Hz (its locked period flags 15 of 676 packets, failing); 176.7 to 184.3 Hz for 180 Hz (o_lock falls in two holds, failing); 8K: 42.8 to 45.0 Hz for 45 Hz (o_lock falls in two holds, failing); the static channel reads 0, 0, 6.5 and 0 Hz, below the moderate class; each readout spans 513 symbols | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
+| Rayleigh paths at 100 Hz, 99 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz (16-QAM 1/2): lock held 300.1 symbols, 604 packets with none flagged; 99 Hz (64-QAM 2/3, extent level 2/256): lock held 300.1 symbols, but 77 of 1,112 packets of the locked period flagged and 17,882 decoded bits wrong where the model has 5,074 (failing, design review Y19); 180 Hz: o_lock fell 9.4 symbols after first lock at symbol 83.8 (failing); 8K 45 Hz: lock held 150.0 symbols, 28 of 1,114 packets flagged where the model flags none (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_rayleigh_99_moderate, top_2k_doppler_180, top_8k_doppler_45) |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
-| Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | o_lock fell in LOCKED 115.9 symbols after first lock, when the window had moved 116 samples while the first path faded and that path returned 61 samples ahead of the guard span (design review Y10), 264 packets, none flagged (failing) | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
+| Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | lock held 300.1 symbols from symbol 62.3, 606 packets, none flagged | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
 | 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.09 to 4.10 symbols after a switch-on (2K and 8K), rising within the bound of the interface specification (section 8.4), and not at all after the switch-off, the pre-echo and the weak echo; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6, codewords wholly before the switch, design review Y13) and at Ng (71 in 2K, 142 in 8K, where the model on the same capture flags 126 of 126 and 142 of 185 because the echo nulls every fourth carrier, design review Y12); the switch-on at 0.9 Ng, the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
-| One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | 2K QPSK 1/2: no packet missing, but o_lock fell and 26 packets came in the 40 symbols after the removal against 35 (failing); 8K 64-QAM 7/8: 36 packets missing, 31 of them carried by the removed symbol, none delivered unflagged and wrong (failing on the packet counts); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
-| First path switched on after lock 250, 461 and 512 samples ahead of another at −6, 0 and +6 dB, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | one anchor move in each, 10.2 to 44.3 symbols after the last window jump against a wait of 66; nine pass, judged from the end of the wait, with the extent within 1 sample of the true spread, every window fitting and o_lock high; 250 samples at +6 dB reads 251 with every window fitting, but its 6 judged codewords leave flagged while the estimator holds the union of the two readings (failing, design review Y15) | move within 2^(n+1) + 2 symbols of the last jump, then extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
+| One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | 2K QPSK 1/2: 1 packet missing of the 12 the removed symbol carries, 20 codewords not correct past them (limit 23), no outer restart; 8K 64-QAM 7/8: 20 packets missing, all carried by the removed symbol, none delivered unflagged and wrong, but 197 codewords not correct past them against 23, because the bits stay wrong until the pilot phase relocks (failing, design review Y14); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
+| First path switched on after lock 250, 461 and 512 samples ahead of another at −6, 0 and +6 dB, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | one anchor move in each, within the wait of 66 symbols after the last window jump; all ten pass, judged from the end of the wait, with the extent within 1 sample of the true spread (251 for 250 samples at +6 dB), every window fitting and o_lock high | move within 2^(n+1) + 2 symbols of the last jump, then extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
 | Fade of 34 symbols without a flush, loss of signal with restart (2K QPSK 1/2 and 2K 64-QAM 7/8 guard 1/32) | fade: relock 28 symbols after the signal returns, no restart; loss of signal: every packet correct or flagged, none unflagged and wrong, relock after the restart (the 64-QAM case relocks only after the TO_LOOP restart, 248 symbols after the signal returns) | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss, top_2k_signal_loss_64qam) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
