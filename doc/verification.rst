@@ -1276,23 +1276,22 @@ candidate.
 
 Row 115 is killed by ``trk_status``, which holds the whole tracking unit. The
 fault sets the reading-move wait at every reset and restart, and
-``reacquiring`` rises in the second clock after reset. The totals below do
-not include rows 103 to 115.
+``reacquiring`` rises in the second clock after reset.
 
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
    Outcome                         Rows
    ==============================  ========
-   Killed by a test                79
-   Proved equivalent               18
+   Killed by a test                88
+   Proved equivalent               20
    Waived with a reason            2
    Surviving                       0
    ==============================  ========
 
 The waived rows are 27 (an equivalent bank mapping, reason in the table) and
-38. The table above counts the run of ``make mutants`` with 8 jobs in a
-clean-clone run of ``bash .ci/run`` on the tree before rows 103 to 115 were drawn.
+38. The table above counts the 110 rows of the run of ``make mutants`` with 8
+jobs in a clean-clone run of ``bash .ci/run`` on this tree.
 
 7. Feature Test Results
 =======================
