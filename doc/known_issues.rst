@@ -248,16 +248,6 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                minutes, so it is expected near or above the 100 minutes
                                                required on two cores, but this was not measured. Every new
                                                top-level test is in the long tier.
-   minutes on 2                                clone of this tree with an empty HOME on eight cores shared
-                                               with the long tier and the layouts, in 51.8 minutes of wall
-                                               time: lint 0.7, test 16.5, elab 0.0, mutants 6.3, formal 1.4
-                                               and coverage 24.7 minutes. The last run held to two cores
-                                               took 96 minutes, and this tree adds only longer unit tests
-                                               (outer_stream, chest_extent, acq_reading, fe_agc, ctrl_regs,
-                                               about half a minute of CPU in all) and three mutant rows, so
-                                               it is expected near 97 minutes, within the 100 required and
-                                               over the 80 aimed for, but this was not measured. Every new
-                                               top-level test is in the long tier.
    Coverage of every test and every cover      Not met. make coverage on the CI list of this tree measured
    point                                       98.7 % of lines and 96.8 % of branches after the waivers and
                                                hits 99 of the 412 cover bins. A run of make coverage-full
@@ -266,13 +256,6 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                tests (99.0 % of lines, 97.5 % of branches, 146 of 385 bins).
                                                The bins still at 0 are not yet listed one by one with their
                                                reasons (coverage document, section 3.2).
-   point                                       measured 98.8 % of lines and 97.1 % of branches after the
-                                               waivers and hits 99 of the 412 cover bins. A run of make
-                                               coverage-full over every test needs about 15 hours of CPU. The
-                                               last run made, on an earlier tree, was stopped after 50 of its
-                                               138 tests (99.0 % of lines, 97.5 % of branches, 146 of 385
-                                               bins). The bins still at 0 are not yet listed one by one with
-                                               their reasons (coverage document, section 3.2).
    Mutants                                     The table holds 110 rows. Rows 31, 82 and 83 left it because
                                                their lines are gone, and rows 106 and 107 when the
                                                estimator's common-phase turn they were drawn over was taken
