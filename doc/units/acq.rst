@@ -240,8 +240,10 @@ first whole frame after the timing report and ends after 2^n frames
 (n = ``i_read_log2``). The weight is then shifted down to 16 bits and the
 moment with it, the quotient is formed one bit a clock over 13 clocks and
 rounded to nearest. With W added, ``o_centroid`` carries it for one clock in
-samples, two's complement (14 bits). No report is made when the weight is not
-positive or the centroid lies outside ±8191 samples. The next gather starts
+samples, two's complement (14 bits), together with W itself in the same
+format, so that tracking can move it into the frame of a later window. No
+report is made when the weight is not positive or the centroid lies outside
+±8191 samples. The next gather starts
 with the next frame, so reports come every 2^n symbols. With
 ``i_read_log2`` at 0 nothing is gathered. A flush or a new timing report
 restarts the gather.

@@ -24,22 +24,24 @@ The sub-modules are listed below.
 
 .. table:: Sub-modules
 
-   ===================  =======================================================
-   Module               Function
-   ===================  =======================================================
-   ``cdm_trk_win``      Window generator, window moves and descriptor stamp
-   ``cdm_trk_rot``      Pilot selection, common phase, carrier rotator
-   ``cdm_trk_err``      Sampling error from the half-band pilot sums
-   ``cdm_trk_signal``   Pilot coherence test for the fade hold
-   ``cdm_trk_profile``  Impulse-response scan, extent, timing error and jump
-   ``cdm_trk_anchor``   Read-range anchor of the profile
-   ``cdm_trk_loop``     PI filter and lock detector, one per loop
-   ``cdm_trk_dop``      Doppler spread from the lag-1 and lag-2 pilot coherences
-   ``cdm_trk_dop_pkg``  Square-root and coherence tables of the readout
-   ``cdm_trk_pkg``      Types and sizes shared by the sub-modules
-   ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
-   ``cdm_recip``        Reciprocal of the pilot distance, see its datasheet
-   ===================  =======================================================
+   ====================  =======================================================
+   Module                Function
+   ====================  =======================================================
+   ``cdm_trk_win``       Window generator, window moves and descriptor stamp
+   ``cdm_trk_rot``       Pilot selection, common phase, carrier rotator
+   ``cdm_trk_err``       Sampling error from the half-band pilot sums
+   ``cdm_trk_signal``    Pilot coherence test for the fade hold
+   ``cdm_trk_profile``   Impulse-response scan, extent, timing error and jump
+   ``cdm_trk_anchor``    Read-range anchor of the profile
+   ``cdm_trk_read``      Reading check of the profile period by the centroid
+   ``cdm_trk_centroid``  Centroid held in the frame of the latest profile
+   ``cdm_trk_loop``      PI filter and lock detector, one per loop
+   ``cdm_trk_dop``       Doppler spread from the lag-1 and lag-2 pilot coherences
+   ``cdm_trk_dop_pkg``   Square-root and coherence tables of the readout
+   ``cdm_trk_pkg``       Types and sizes shared by the sub-modules
+   ``cdm_cordic``        Rotator and pilot-sum angles, see the CORDIC datasheet
+   ``cdm_recip``         Reciprocal of the pilot distance, see its datasheet
+   ====================  =======================================================
 
 2. Ports
 ========
@@ -592,15 +594,46 @@ alone.
    ======  =====  ===========================================================
 
 A centroid c from the acquisition unit waits for the end of the next gathered
-profile. If at least 2^(n−1) profiles have been gathered
-(n = ``i_tim_read_log2``), the candidates are then compared in one pass over
-the bins, one bin a clock and one clock more, and the gather restarts. The
-gather also restarts when it reaches 2^(n+1) profiles without a centroid,
-after every rule move of section 6.6 other than Keep, and after every move of
-this check, so that no gather mixes two readings. A range start that steps by
-more than 12 thirds between two profiles (the first move or a jump of the
-window) restarts it too and drops a waiting centroid, because the centroid
-follows the window several symbols sooner than the profiles do.
+profile. If enough profiles have been gathered, the candidates are then
+compared in one pass over the bins, one bin a clock and one clock more, and
+the gather restarts. The gather also restarts when it reaches 2^(n+1)
+profiles without a centroid (n = ``i_tim_read_log2``) and after every move of
+this check, so that no gather mixes two readings.
+
+The centroid is placed by the window of the last symbol it gathered, which the
+profiles reach several symbols later. It is therefore held in the frame of the
+latest profile. ``cdm_trk_centroid`` adds the step from the window shift W that
+came with the centroid to the ``win_shift`` of the latest profile, taken
+modulo Nu into [−Nu/2, Nu/2), and the comparison reads the held value when it
+starts.
+
+The first comparison after the anchor is set must come before the loops can
+lock on a wrong reading, while the window still jumps onto the extent and the
+Earlier rule still moves the anchor by a few thirds whenever the first tap of
+a fading path wanders. The rules of the gather therefore change at the first
+comparison, as listed below. A range start step counts as a jump when it
+exceeds 12 thirds between two gathered profiles. The rule moves are summed
+from the start of the gather, which bounds the error of the mean offset at 4
+samples before the first comparison, well inside the margin.
+
+.. table:: Gather rules
+
+   ======================  ==========================  ==========================
+   Event                   Before the first            From the first
+                           comparison                  comparison on
+   ======================  ==========================  ==========================
+   Profiles to compare     2^(n−2), at least one       2^(n−1)
+   Window jump             Gather and centroid kept    Gather restarts, waiting
+                                                       centroid dropped
+   Rule move of 6.6        Restart once the sum of     Restart
+                           moves leaves ±12 thirds
+   ======================  ==========================  ==========================
+
+From the first comparison on, a jump or a rule move marks a change of the
+channel, such as a path switched on, and a centroid gathered across it would
+be compared with profiles of the new channel. The profile end is taken two
+clocks after the anchor decision of the same profile, so that a restart from
+that decision comes first.
 
 A candidate is a bin b ≥ 1 that follows an empty bin b − 1, with power in some
 bin before it, and whose run holds at least 1/32 of the gathered power. The
@@ -618,7 +651,8 @@ counted around the wrap, number at most 3Ng·64/Nu + 2. With B_b the total of
 the bins before b, M the moment and S the total, the mean offset of the
 candidate in thirds is (M + Nu·B_b)/S and that of the anchored reading (bin 0)
 is M/S. The centroid lies at 3c + Nu/2 − ⌊3Ng/2⌋ − a = q·Nu + C from the range
-start, with 0 ≤ C < Nu. The profile places the channel as a whole only modulo
+start, with 0 ≤ C < Nu, where a is the range start of the last gathered
+profile. The profile places the channel as a whole only modulo
 P, while the centroid places it absolutely, so each distance is taken modulo
 Nu into [−Nu/2, Nu/2) and the count of periods k_b that this removes is kept.
 The distances are compared multiplied by S, so no divider is needed:
@@ -657,7 +691,8 @@ The status below is reported in ``trk_status_t``.
    =============  ======  ===========================================================
 
 Reset, flush, a timing report and an integer word clear the gather, the
-status and the waiting centroid.
+status and the waiting centroid, and return the gather to its rules before
+the first comparison.
 
 7. Loop filters and lock detectors
 ==================================
