@@ -38,6 +38,7 @@ rtl/trk/cdm_trk_win.sv
 rtl/trk/cdm_trk_rot.sv
 rtl/trk/cdm_trk_err.sv
 rtl/trk/cdm_trk_signal.sv
+rtl/trk/cdm_trk_centroid.sv
 rtl/trk/cdm_trk_read.sv
 rtl/trk/cdm_trk_anchor.sv
 rtl/trk/cdm_trk_profile.sv

@@ -509,10 +509,11 @@ package cdm_pkg;
   } tps_status_t;
 
   // Correlator centroid, one clock per gathered reading, samples in the
-  // window frame
+  // window frame, with the window shift W that placed it there
   typedef struct packed {
     logic                       valid;
     logic signed [FFT_ADDR_W:0] value;
+    logic signed [FFT_ADDR_W:0] shift;
   } centroid_t;
 
   typedef struct packed {

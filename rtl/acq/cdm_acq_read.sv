@@ -326,6 +326,7 @@ module cdm_acq_read
       end
       if (divide_r && step_r == '0 && usable_r) begin
         o_centroid.valid <= 1'b1;
+        o_centroid.shift <= (FFT_ADDR_W + 1)'(shift_close_r);
         o_centroid.value <= negative_r ? (FFT_ADDR_W + 1)'(shift_close_r - $signed(
             REL_W'(quotient_final)
         )) : (FFT_ADDR_W + 1)'(shift_close_r + $signed(

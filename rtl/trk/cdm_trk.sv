@@ -240,6 +240,23 @@ module cdm_trk
   );
 
   // ---------------------------------------------------------------------------
+  // Centroid in the profile frame
+  // ---------------------------------------------------------------------------
+  centroid_t centroid_framed;
+
+  cdm_trk_centroid u_centroid (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_clear   (restart),
+      .i_ir_valid(i_ir_valid),
+      .i_ir_first(i_ir.first),
+      .i_ir_mode (i_ir_desc.mode),
+      .i_ir_shift(i_ir_desc.win_shift),
+      .i_centroid(i_centroid),
+      .o_centroid(centroid_framed)
+  );
+
+  // ---------------------------------------------------------------------------
   // Impulse-response scan
   // ---------------------------------------------------------------------------
   logic                      profile_valid;
@@ -269,7 +286,7 @@ module cdm_trk
       .i_forget     (i_tim_forget),
       .i_read_log2  (i_tim_read_log2),
       .i_read_margin(i_tim_read_margin),
-      .i_centroid   (i_centroid),
+      .i_centroid   (centroid_framed),
       .o_reading    (reading),
       .o_read_move  (read_move),
       .o_valid      (profile_valid),

@@ -109,13 +109,15 @@ module cdm_trk_anchor
   // ---------------------------------------------------------------------------
   // Reading check
   // ---------------------------------------------------------------------------
-  // A rule move other than the window's own shift starts a new gather, because
-  // it can carry taps across the wrap.
   logic                      rule_move;
+  logic signed [PLACE_W-1:0] rule_start;
+  logic signed [PLACE_W-1:0] rule_step;
   logic                      read_move;
   logic signed [PLACE_W-1:0] read_offset;
 
   assign rule_move   = decide_r && anchor_valid_r && (earlier || forget_due || drift);
+  assign rule_start  = (earlier || forget_due) ? first_start_r : last_start_r;
+  assign rule_step   = rule_start - o_start;
   assign o_read_move = read_move;
 
   cdm_trk_read #(
@@ -125,7 +127,9 @@ module cdm_trk_anchor
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (i_clear),
-      .i_restart  (rule_move || read_move),
+      .i_restart  (read_move),
+      .i_move     (rule_move),
+      .i_move_step(rule_step),
       .i_enable   (anchor_valid_r),
       .i_log2     (i_read_log2),
       .i_margin   (i_read_margin),

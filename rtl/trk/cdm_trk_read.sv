@@ -12,6 +12,8 @@ module cdm_trk_read
     input  logic                      i_rst_n,
     input  logic                      i_clear,
     input  logic                      i_restart,
+    input  logic                      i_move,
+    input  logic signed [PLACE_W-1:0] i_move_step,
     input  logic                      i_enable,
     input  logic        [        3:0] i_log2,
     input  logic        [        7:0] i_margin,
@@ -23,7 +25,9 @@ module cdm_trk_read
     input  logic                      i_tap_above,
     input  logic        [       31:0] i_tap_power,
     input  logic signed [PLACE_W-1:0] i_tap_place,
+    // verilator lint_off UNUSEDSIGNAL
     input  centroid_t                 i_centroid,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                      o_move,
     output logic signed [PLACE_W-1:0] o_offset,
     output reading_t                  o_reading
@@ -131,6 +135,17 @@ module cdm_trk_read
 
   assign offset = POS_W'(i_tap_place - i_start) & i_mask;
 
+  // Range start of the last gathered profile, the frame of its taps
+  logic signed [PLACE_W-1:0] scan_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      scan_start_r <= '0;
+    end else if (i_tap_valid && i_tap_last) begin
+      scan_start_r <= i_start;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       weigh_valid_r  <= 1'b0;
@@ -208,43 +223,85 @@ module cdm_trk_read
   // ---------------------------------------------------------------------------
   // Gather control
   // ---------------------------------------------------------------------------
-  // A centroid waits for the end of the next gathered profile. It is compared
-  // when at least half the programmed number of profiles has been gathered,
-  // and the gather restarts after every comparison and every anchor move. A
-  // range start that steps by more than JUMP thirds between profiles (a first
-  // move or a jump of the window) also restarts it and drops the centroid,
-  // because the centroid follows the window sooner than the profiles do.
-  localparam logic signed [PLACE_W-1:0] JUMP = PLACE_W'(12);
+  // A centroid waits for the end of the next gathered profile, and the gather
+  // restarts after every comparison and every reading move. Until the first
+  // comparison after the anchor is set, the loops are still settling, so
+  // window jumps keep the gather and the waiting centroid, rule moves restart
+  // the gather only once their sum leaves +-MOVE_LIMIT thirds, and 2^(n-2)
+  // profiles suffice. After it, a jump or a rule move marks a new channel, so
+  // every rule move and every jump restart the gather, a jump also drops the
+  // waiting centroid, and 2^(n-1) profiles are needed. The profile end waits
+  // two clocks for the sum of its own anchor decision.
+  localparam logic signed [PLACE_W-1:0] MOVE_LIMIT = PLACE_W'(12);
 
-  logic                       profile_end_r;
-  logic                       pending_r;
-  logic signed [FFT_ADDR_W:0] centroid_r;
-  logic                       eval_start;
-  logic                       overrun;
-  logic signed [ PLACE_W-1:0] last_start_r;
-  logic signed [ PLACE_W-1:0] start_step;
-  logic                       start_jump;
+  logic                              profile_end_r;
+  logic        [                1:0] close_delay_r;
+  logic                              profile_close;
+  logic                              pending_r;
+  logic                              eval_start;
+  logic                              overrun;
+  logic                              restart;
+  logic                              move_valid_r;
+  logic signed [        PLACE_W-1:0] move_step_r;
+  logic                              move_sum_valid_r;
+  logic signed [        PLACE_W-1:0] move_sum_r;
+  logic signed [        PLACE_W-1:0] moved_r;
+  logic                              far_move;
+  logic                              checked_r;
+  logic signed [        PLACE_W-1:0] last_start_r;
+  logic signed [        PLACE_W-1:0] start_step;
+  logic                              start_jump;
+  logic        [PROFILE_COUNT_W-1:0] profile_minimum;
 
-  assign start_step = i_start - last_start_r;
-  assign start_jump = profile_end_r && ((start_step > JUMP) || (start_step < -JUMP));
-  assign eval_start = profile_end_r && !start_jump && pending_r && (i_log2 != '0) &&
-                      !eval_busy_r && (profiles_r >= (profile_limit >> 2));
-  assign overrun = profile_end_r && (profiles_r >= profile_limit);
-  assign gather_clear = i_restart || eval_done || overrun || start_jump || (i_log2 == '0);
+  assign profile_close = close_delay_r[1];
+  assign far_move = move_sum_valid_r &&
+      (checked_r || (move_sum_r > MOVE_LIMIT) || (move_sum_r < -MOVE_LIMIT));
+  assign restart = i_restart || far_move;
+  assign start_step = scan_start_r - last_start_r;
+  assign start_jump = profile_close && checked_r && ((start_step > MOVE_LIMIT) ||
+                                                     (start_step < -MOVE_LIMIT));
+  assign profile_minimum = checked_r ? (profile_limit >> 2) : (profile_limit >> 3);
+  assign eval_start = profile_close && !far_move && !start_jump && pending_r && (i_log2 != '0) &&
+                      !eval_busy_r && (profiles_r >= profile_minimum);
+  assign overrun = profile_close && (profiles_r >= profile_limit);
+  assign gather_clear = restart || eval_done || overrun || start_jump || (i_log2 == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      profile_end_r <= 1'b0;
-      profiles_r    <= '0;
-      last_start_r  <= '0;
+      profile_end_r    <= 1'b0;
+      close_delay_r    <= '0;
+      profiles_r       <= '0;
+      move_valid_r     <= 1'b0;
+      move_step_r      <= '0;
+      move_sum_valid_r <= 1'b0;
+      move_sum_r       <= '0;
+      moved_r          <= '0;
+      checked_r        <= 1'b0;
+      last_start_r     <= '0;
     end else begin
       profile_end_r <= high_valid_r && high_last_r;
-      if (profile_end_r) begin
-        last_start_r <= i_start;
+      close_delay_r <= {close_delay_r[0], profile_end_r};
+      if (profile_close) begin
+        last_start_r <= scan_start_r;
       end
+      if (eval_start) begin
+        checked_r <= 1'b1;
+      end
+
+      // Anchor moves since the gather started
+      move_valid_r     <= i_move;
+      move_step_r      <= i_move_step;
+      move_sum_valid_r <= move_valid_r;
+      move_sum_r       <= moved_r + move_step_r;
+      if (gather_clear) begin
+        moved_r <= '0;
+      end else if (move_sum_valid_r) begin
+        moved_r <= move_sum_r;
+      end
+
       if (gather_clear) begin
         profiles_r <= '0;
-      end else if (profile_end_r && profiles_r != '1) begin
+      end else if (profile_close && profiles_r != '1) begin
         profiles_r <= profiles_r + 1'b1;
       end
     end
@@ -252,11 +309,9 @@ module cdm_trk_read
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      pending_r  <= 1'b0;
-      centroid_r <= '0;
+      pending_r <= 1'b0;
     end else if (i_centroid.valid) begin
-      pending_r  <= 1'b1;
-      centroid_r <= i_centroid.value;
+      pending_r <= 1'b1;
     end else if (eval_start || start_jump) begin
       pending_r <= 1'b0;
     end
@@ -267,7 +322,8 @@ module cdm_trk_read
   // ---------------------------------------------------------------------------
   // The total is shifted to 15 bits and the moment with it, so that every
   // product below is at most 16 by 16 bits. The centroid is taken into the
-  // offset frame modulo Nu, 3c + Nu/2 - 3Ng/2 - a.
+  // offset frame modulo Nu, 3c + Nu/2 - 3Ng/2 - a. Its value is read when the
+  // comparison starts, because it follows the frame of the latest profile.
   localparam int unsigned PREP_STEPS = 4;
   localparam int unsigned PERIOD_W = 8;
 
@@ -290,7 +346,7 @@ module cdm_trk_read
   assign total_top = leading_one(32'(total_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_restart) begin
+    if (!i_rst_n || i_clear || restart) begin
       prep_r           <= '0;
       norm_shift_r     <= '0;
       thirds_r         <= '0;
@@ -309,7 +365,7 @@ module cdm_trk_read
       prep_r <= {prep_r[PREP_STEPS-2:0], eval_start};
       if (eval_start) begin
         norm_shift_r <= (total_top > 6'(NORM_W - 1)) ? total_top - 6'(NORM_W - 1) : '0;
-        thirds_r     <= 16'(centroid_r) + (16'(centroid_r) <<< 1);
+        thirds_r     <= 16'(i_centroid.value) + (16'(i_centroid.value) <<< 1);
         margin_r     <= (12'(i_margin) + (12'(i_margin) << 1)) << (mode_8k ? 2 : 0);
         guard_bins_r <= 7'((POS_W'(i_mask) + 1'b1 - POS_W'(i_pre << 1)) >> bin_log2);
       end
@@ -319,8 +375,8 @@ module cdm_trk_read
         centre_r      <= thirds_r + $signed(16'(i_pre));
       end
       if (prep_r[1]) begin
-        centre_offset_r <= POS_W'(PLACE_W'(centre_r) - i_start) & i_mask;
-        centre_periods_r <= PERIOD_W'((PLACE_W'(centre_r) - i_start) >>> useful_log2);
+        centre_offset_r <= POS_W'(PLACE_W'(centre_r) - scan_start_r) & i_mask;
+        centre_periods_r <= PERIOD_W'((PLACE_W'(centre_r) - scan_start_r) >>> useful_log2);
         period_cross_r  <= CROSS_W'(total_norm_r) << useful_log2;
         half_cross_r    <= CROSS_W'(total_norm_r) << (useful_log2 - 1'b1);
       end
@@ -420,7 +476,7 @@ module cdm_trk_read
   assign before_norm = cand_before_r >> norm_shift_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_restart) begin
+    if (!i_rst_n || i_clear || restart) begin
       pass_r           <= 1'b0;
       tail_r           <= 1'b0;
       index_r          <= '0;
@@ -597,7 +653,7 @@ module cdm_trk_read
   assign eval_done   = pass_end_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_restart) begin
+    if (!i_rst_n || i_clear || restart) begin
       eval_busy_r <= 1'b0;
     end else if (eval_start) begin
       eval_busy_r <= 1'b1;
@@ -614,7 +670,7 @@ module cdm_trk_read
       o_reading.moves    <= '0;
       o_reading.centroid <= '0;
     end else begin
-      o_move <= pass_end_r && wins && !i_restart;
+      o_move <= pass_end_r && wins && !restart;
       o_offset <= ((best_index_r == '0) ? '0 : $signed(
           PLACE_W'(32'(best_index_r) + 1) << bin_log2
       ) - $signed(
@@ -624,7 +680,7 @@ module cdm_trk_read
         o_reading.valid    <= 1'b1;
         o_reading.centroid <= i_centroid.value;
       end
-      if (pass_end_r && wins && !i_restart && o_reading.moves != '1) begin
+      if (pass_end_r && wins && !restart && o_reading.moves != '1) begin
         o_reading.moves <= o_reading.moves + 1'b1;
       end
     end
