@@ -51,6 +51,15 @@ CASES.append(dict(name="ahead_lobe_6dB", mode=0, guard=3,
                   before=[(-944 / 3, 2.0), (-208 / 3, 1.0j)],
                   after=[(-944 / 3, 2.0), (-208 / 3, 1.0j)], moves=1,
                   flicker=(-948 / 3, 0.8, 4)))
+# As spread_250_+0dB with the first path on from profile 6, after the anchor
+# is set, and the window jumping by 30 samples and back on the profile after
+# every centroid. The centroid already lies in the frame of the jumped window.
+CASES.append(dict(two_paths("jump_250", 0, 40.0, 250.0, 0), before_count=6, jump=30))
+# As spread_250_+0dB with the first path on from profile 6 and every path
+# stepping 4 thirds earlier on every second profile up to profile 56, so the
+# Earlier rule moves the anchor as often
+CASES.append(dict(two_paths("creep_250", 0, 60.0, 250.0, 0), before_count=6,
+                  creep=(-4 / 3, 2, 28)))
 # Control: both paths present from the start, so the anchor is right at once
 CASES.append(dict(name="kept_250", mode=0, guard=3,
                   before=[(40.0, 0.5), (290.0, 1.0j)],
@@ -62,6 +71,23 @@ def centroid(paths):
     power = np.array([abs(gain) ** 2 for _, gain in paths])
     delay = np.array([d for d, _ in paths])
     return int(np.rint(np.sum(power * delay) / np.sum(power)))
+
+
+def paths_of(case, profile):
+    """Paths of a profile, moved by their creep"""
+    paths = case["before"] if profile < case.get("before_count", BEFORE) else case["after"]
+    if "creep" in case:
+        step, every, steps = case["creep"]
+        moved = step * min(profile // every, steps)
+        paths = [(delay + moved, gain) for delay, gain in paths]
+    return paths
+
+
+def window_shift(case, profile, period):
+    """W of a profile, in samples"""
+    if "jump" not in case:
+        return 0
+    return case["jump"] if (profile // period) % 2 == 0 else 0
 
 
 def main():
@@ -80,17 +106,19 @@ def main():
             count = BEFORE + AFTER
             spec.write(f"{mode} {guard} 64 {count}\n")
             for profile in range(count):
-                paths = case["before"] if profile < BEFORE else case["after"]
+                paths = paths_of(case, profile)
                 # A centroid closes every period profiles, over the paths then on
                 flag = int(profile % period == 0 and profile >= period)
-                spec.write(f"0 0 0 1 {flag} {centroid(paths) if flag else 0}\n")
+                shift = window_shift(case, profile, period)
+                value = centroid(paths) + shift if flag else 0
+                spec.write(f"{shift % nu} 0 0 1 {flag} {value} {shift if flag else 0}\n")
                 if "flicker" in case:
                     delay, gain, every = case["flicker"]
                     if profile % every == 0:
                         paths = paths + [(delay, gain)]
                 re, im = taps(mode, paths, rng)
                 spec.write(" ".join(f"{a} {b}" for a, b in zip(re, im)) + "\n")
-            delays = sorted(d for d, _ in case["after"])
+            delays = sorted(d for d, _ in paths_of(case, count - 1))
             first = 3 * delays[0] + pre
             span = 3 * (delays[-1] - delays[0])
             moves = case.get("moves", int(sorted(d for d, _ in case["before"])[0] != delays[0]))

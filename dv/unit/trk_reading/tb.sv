@@ -29,6 +29,7 @@ module tb;
   logic        [        3:0] read_log2;
   logic        [        7:0] read_margin;
   centroid_t                 centroid;
+  centroid_t                 centroid_framed;
   reading_t                  reading;
   logic                      out_valid;
   logic                      usable;
@@ -37,6 +38,18 @@ module tb;
   logic signed [ERROR_W-1:0] error;
   extent_t                   extent;
   logic        [  SEQ_W-1:0] seq;
+
+  cdm_trk_centroid u_centroid (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_clear   (clear),
+      .i_ir_valid(ir_valid),
+      .i_ir_first(ir.first),
+      .i_ir_mode (ir_desc.mode),
+      .i_ir_shift(ir_desc.win_shift),
+      .i_centroid(centroid),
+      .o_centroid(centroid_framed)
+  );
 
   cdm_trk_profile #(
       .ERROR_W(ERROR_W)
@@ -55,7 +68,7 @@ module tb;
       .i_forget    (forget),
       .i_read_log2 (read_log2),
       .i_read_margin(read_margin),
-      .i_centroid  (centroid),
+      .i_centroid  (centroid_framed),
       .o_reading   (reading),
       .o_valid     (out_valid),
       .o_usable    (usable),
@@ -131,6 +144,7 @@ module tb;
     int accept_flag;
     int centroid_flag;
     int centroid_value;
+    int centroid_shift;
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "tb: +outdir missing");
     spec_file = $fopen({outdir, "/profiles.txt"}, "r");
     if (spec_file == 0) $fatal(1, "tb: profiles.txt missing");
@@ -166,8 +180,8 @@ module tb;
       clear <= 1'b0;
       repeat (4) @(posedge clk);
       for (int profile = 0; profile < count; profile++) begin
-        if ($fscanf(spec_file, "%d %d %d %d %d %d", shift, clear_flag, hold_flag, accept_flag,
-                    centroid_flag, centroid_value) != 6)
+        if ($fscanf(spec_file, "%d %d %d %d %d %d %d", shift, clear_flag, hold_flag, accept_flag,
+                    centroid_flag, centroid_value, centroid_shift) != 7)
           $fatal(1, "tb: short profile line");
         for (int tap = 0; tap < points; tap++) begin
           if ($fscanf(spec_file, "%d %d", tap_re[tap], tap_im[tap]) != 2)
@@ -186,6 +200,7 @@ module tb;
         if (centroid_flag != 0) begin
           centroid.valid <= 1'b1;
           centroid.value <= (FFT_ADDR_W + 1)'(centroid_value);
+          centroid.shift <= (FFT_ADDR_W + 1)'(centroid_shift);
           @(posedge clk);
           centroid.valid <= 1'b0;
         end

@@ -1,4 +1,5 @@
 rtl/cdm_pkg.sv
+rtl/trk/cdm_trk_centroid.sv
 rtl/trk/cdm_trk_read.sv
 rtl/trk/cdm_trk_anchor.sv
 rtl/trk/cdm_trk_profile.sv
