@@ -25,12 +25,21 @@ delayed cell Y, the estimate H, the carrier index and the cell type. On every
 second symbol the grid values also go to the FFT as an impulse-response
 request, from which the tracking unit measures the extent.
 
+The tracking unit turns every symbol by its common phase, which follows the
+power-weighted phase of the channel and swings by tens of degrees per symbol
+while one Rayleigh path fades under another. It passes the part of that
+phase that bends away from a smooth rate with every cell, as the bend b_s.
+The unit turns each pilot back by b_s before its value is taken, so that
+time interpolation sees a smoothly turning channel, and turns the estimate
+of symbol t by −b_t at the end (section 4.3).
+
 The scattered-pilot phase is found from pilot power summed over four
 symbols. Until it is known, and until the pilot history is full, the output
 symbols carry ``est_valid`` low and H reads zero.
 
-The unit is built from ``cdm_chest_input`` (classification, delay memory,
-pilot history, time interpolation), ``cdm_chest_phase`` (pilot phase),
+The unit is built from ``cdm_chest_turn`` (cells turned back by the bend),
+``cdm_chest_input`` (classification, delay memory, pilot history, time
+interpolation), ``cdm_chest_phase`` (pilot phase),
 ``cdm_chest_freq`` (rotation, FIR, output) and ``cdm_chest_coef`` (coefficient
 bank and bus port). The rotations use the common ``cdm_cordic``.
 
@@ -46,7 +55,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    ==============  ===  ===================  ======================================================
    i_cell_valid    in   logic                Cell strobe, at least 32 clocks apart
    i_cell          in   ``cell_beat_t``      Rotated carrier. Carriers 0 to K − 1 in order,
-                                             ``first`` on carrier 0, ``last`` on K − 1
+                                             ``first`` on carrier 0, ``last`` on K − 1,
+                                             ``common_phase`` b_s of the symbol
    i_cell_desc     in   ``desc_t``           Descriptor, sampled with ``first``
    i_pilot_seed    in   11 bits              Pilot PRBS seed, sampled with ``first``
    i_interp_set    in   2 bits               Coefficient set while forced, sampled with ``first``
@@ -93,6 +103,8 @@ All complex values have the unit of the architecture (a unit channel reads
    Quantity                    Format                        Note
    ==========================  ============================  =============================================
    Cell Y                      2 x 16-bit signed             As received
+   Bend b_s                    16-bit                        Turns, 2^-16 per LSB
+   Cell turned back by b_s     2 x 16-bit signed             Rounded, saturated to ±32767
    Raw pilot estimate          2 x 16-bit signed             round(3·(±Y)/4), sign from the reference
    Pilot history entry         4 x 16-bit signed             Latest and previous raw estimate
    Time-interpolated value     2 x 18-bit signed, 2 frac     Exact weighted sum of two history values
@@ -125,7 +137,8 @@ stages 1 to 11, stage i + 1 loaded from bit i of ``i_pilot_seed`` on every
 ``first``, the output taken from stage 11 and stage 11 XOR stage 9 fed into
 stage 1. It advances once per carrier, starting with the bit of carrier 0.
 Bit 0 means a pilot of +4/3 and bit 1 a pilot of −4/3, so the raw estimate is
-Y·(+3/4) or Y·(−3/4).
+Y·(+3/4) or Y·(−3/4). Y is here the cell turned back by the bend of its
+symbol, Y·exp(+j2π·b_s), as section 4.3 describes.
 
 4.2 Scattered-pilot phase
 -------------------------
@@ -206,6 +219,25 @@ t < q ≤ u, and passes unchanged otherwise:
 
    G = (d·f_A·A + (4 − d)·f_B·B) / 4.
 
+The common phase c_s that the tracking unit takes off symbol s follows the
+power-weighted phase change of the continual pilots. Under Rayleigh fading
+that phase turns fastest where the paths cancel, by up to 24° from one
+symbol to the next at 99 Hz in 2K, while the channel of each carrier still
+turns smoothly. Linear interpolation over four symbols of pilots that carry
+such a phase misses the channel by −9 dB where it would miss it by −13 dB
+without it. The tracking unit therefore splits c_s into a smooth phase ĉ_s,
+which turns at the mean rate of the last passes and holds the residual of
+the carrier loop, and the bend b_s = c_s − ĉ_s (tracking unit datasheet,
+section 4.4). Every cell is turned by +b_s in a CORDIC of its own before it
+enters the unit's pipeline, and only the pilot values take the turned cell.
+The delayed cell Y and the pilot power keep the cell as received. The pilot
+history so holds the channel with ĉ_s alone taken off, and the estimate of
+symbol t is turned by −b_t in the rotation back of section 4.4, which puts
+it in the frame of the cell Y of t. The pilots must not be turned back by the
+whole of c_s. After a carrier step the loop's residual turns the cells by
+tens of degrees a symbol for many symbols, which linear interpolation over
+four symbols cannot follow, and it stays in ĉ_s.
+
 The factors follow from the steps of symbols s − 6 to s, which the unit keeps
 from their descriptors. The front end spaces its steps by at least 8 windows,
 so at most one of these symbols carries a step and each factor is 1, k or
@@ -226,7 +258,7 @@ Before filtering, grid value G(m) is rotated by exp(+j2π·3m·c) and the FIR
 output of carrier k by exp(−j2π·k·c), where c is the centre delay as a
 fraction of Nu (section 4.6). The estimate is
 
-   H(k) = exp(−j2πkc) · Σ_i coef(set, p, i) · exp(+j2π·3(w0 + i)·c) · G(w0 + i).
+   H(k) = exp(−j2π·(kc + b_t)) · Σ_i coef(set, p, i) · exp(+j2π·3(w0 + i)·c) · G(w0 + i).
 
 The sixteen products of a carrier take sixteen clocks on one pair of
 multipliers.
@@ -294,7 +326,8 @@ held extent. Otherwise c is the centre word of the set (section 5).
 
 From the first symbol s whose output symbol t has ``est_valid``, every second
 symbol carries a request, during its own input: the time-interpolated grid
-values of symbol t, rounded to integers and saturated to ±32767, at
+values of symbol t, in the frame of the cells turned back by b_t (section 4.3),
+rounded to integers and saturated to ±32767, at
 addresses 0 to M in ascending order, ``first`` on 0 and ``last`` on M. A beat
 follows its grid carrier's cell by 10 clocks, so beats are at least 32 clocks
 apart and the last leaves 10 clocks after the last cell of s. The request
@@ -466,11 +499,16 @@ specification, section 4.4) or sets ``thr0`` to 0, which returns spans up to
 6. Latency and memories
 =======================
 
-Output carrier k of symbol t leaves 1,517 clocks after input carrier k of
+Output carrier k of symbol t leaves 1,538 clocks after input carrier k of
 symbol t + 3 when cells arrive every 32 clocks. This is the 1,512 clocks
 measured in ``chest_echo`` before the FIR product was split into a multiply
-stage and a rounding stage, plus those two stages and the three stages of the
-gain-step scaling, and has not been measured again. Most of this is the wait for the 16 grid values at the low band edge, which
+stage and a rounding stage, plus those two stages, the three stages of the
+gain-step scaling and the 21 stages of the turning CORDIC at the input,
+and has not been measured again. The CORDIC takes fewer clocks than the
+spacing of the cells, so the descriptor and the inputs sampled with ``first``
+are held in a register from the input ``first`` until the turned cells have
+left it. The clock counts of section 4 run from the turned cell, which leaves
+the CORDIC 21 clocks after the input cell. Most of this is the wait for the 16 grid values at the low band edge, which
 then holds the output 47 carriers behind the input. The delayed cells wait in
 a FIFO of 64 entries, of which at most 46 were seen in use.
 
@@ -564,6 +602,32 @@ to 12 of the same capture, against −71.1 to −70.6 dB with the scaling. ``che
 delay, the descriptor fields of section 4.5, every cell type, zero estimates
 while ``est_valid`` is low, a flush in mid-symbol, and the bank under random
 reads and writes while the datapath runs.
+
+``chest_common_phase`` feeds 40 symbols of 2K guard 1/4 through two paths
+256 samples apart whose gains are sums of tones at up to 0.0277 cycles per
+symbol (99 Hz). The first path fades deeply near symbol 20, where the
+power-weighted common phase swings by 18.3° from one symbol to the next. The
+generator takes c_s off every cell as the tracking unit does and gives the
+unit the bend b_s of tracking unit datasheet section 4.4, formed in floating
+point. The model interpolates the cells turned back by b_s with set 3 and
+turns each estimate by −b_t. ``make test TESTS=chest_common_phase`` gave the
+figures below over the 30 valid outputs.
+
+.. table:: Results of chest_common_phase
+
+   ===============================================  ===========  ===========
+   Figure                                           Measured     Limit
+   ===============================================  ===========  ===========
+   Estimate against the model, worst output         −72.0 dB     −55 dB
+   Model estimate in the rotated frame, worst       −17.3 dB     above −55 dB
+   ===============================================  ===========  ===========
+
+The second row is the estimate that a unit blind to the bend would form,
+taken against the model, and shows that the stimulus tells the two frames
+apart. At the fade (outputs 19 to 22) it misses the true channel by −16.5 to
+−22.1 dB, where the estimate on the turned cells misses it by −32.1 to
+−36.6 dB. The block's estimate must also stay within 0.5 dB of the model's
+error against the true channel on every output, and does.
 
 ``chest_pilot_phase`` feeds cells built the same way and compares every
 output descriptor (``pilot_phase_ok``, ``est_valid``, ``sym_idx``) and the

@@ -89,7 +89,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    o_win              out  ``win_beat_t``        Window sample, ``first`` on the first of Nu beats
    o_win_desc         out  ``desc_t``            Descriptor of the window, changes with ``first``
    o_cell_valid       out  logic                 Rotated carrier strobe, at least 32 clocks apart
-   o_cell             out  ``cell_beat_t``       Rotated carrier, ``first`` on k = 0, ``last`` on k = K−1
+   o_cell             out  ``cell_beat_t``       Rotated carrier, ``first`` on k = 0, ``last`` on k = K−1,
+                                                    bend b_s in ``common_phase``
    o_cell_desc        out  ``desc_t``            Descriptor of the carrier pass, changes with ``first``
    o_nco_mode         out  ``mode_e``            Mode of the last timing report
    o_nco_word         out  signed [23:0]         NCO word, carrier spacings with 16 fraction bits
@@ -207,6 +208,54 @@ replaced in every case. Because the correction is the accumulated phase and
 not the increment, a phase error on one symbol alone is removed from that
 symbol and leaves the next one untouched.
 
+4.4 Smooth phase and bend
+-------------------------
+
+c_s carries three parts. The residual of the carrier loop turns it at a
+rate that changes slowly, over the settling time of the loop (section 7.7).
+Phase noise of the tuner is common to every carrier and differs from one
+symbol to the next. The third part is the phase of the channel weighted by
+pilot power, which under Rayleigh fading swings by up to 24° a symbol where
+two paths cancel, while the channel of each carrier still turns smoothly.
+The channel estimator interpolates pilots four symbols apart in time, so the
+first part must stay on its pilots and the other two must come off them.
+
+The unit therefore splits c_s into a smooth phase ĉ_s and a bend
+b_s = c_s − ĉ_s. The smooth phase advances by the angle of a leaked sum of
+the pilot-product sums,
+
+   P_s = P_{s−1} + (Σ_p z_p − P_{s−1})·2^-3,  ĉ_s = ĉ_{s−1} + arg P_{s−1},
+
+so it turns at the mean rate of the last eight or so passes, weighted by
+their pilot power. The symbols of a fade, whose products are weak, move it
+little. The rate is taken from the sum of the pass before, so that the
+vector of P_s never delays the carriers of pass s. Both sums hold 32 bits,
+the step of the leak is rounded towards minus infinity, and P is normalized
+to 16 bits before its angle is taken, as the sum of section 4.3 is.
+
+A step of the carrier offset moves the increment of every later pass at
+full power, which the leak would follow only over eight passes. A pass whose
+increment differs from the rate by more than 1/16 turn (22.5°) is therefore
+taken as such a step when its pilot sum is strong, that is when the top set
+bit of the larger component of Σ_p z_p lies at most one bit below that of P,
+so that a sum of about half the magnitude of P counts as strong. The
+smooth phase then advances by the whole increment, ĉ_s = ĉ_{s−1} + arg Σ_p
+z_p, and P restarts from the pass's sum. The bend of that pass is the bend
+of the pass before. The swings of up to 24° a symbol seen under two 99 Hz
+Rayleigh paths come where the paths cancel, where the sum is expected to be
+weak, so they are meant to stay in the bend. A pass whose increment is skipped leaves c_s and ĉ_s
+unchanged, clears P and sets the rate to zero, so the next strong pass that
+turns by more than 1/16 turn snaps. Both phases are 0 after reset or flush.
+
+b_s goes with every carrier of the symbol to the channel estimator, which
+turns its pilots back by it and its estimate of the symbol forward by it
+(channel estimator datasheet, section 4.3). The estimator so interpolates
+the channel with the smooth phase alone on it. A step of the carrier offset
+of more than 1/16 turn a symbol enters ĉ_s in the pass that sees it, and a
+smaller step within about eight passes. A carrier loop that settles after a
+step leaves its residual in ĉ_s, where time interpolation handles it as it
+did before the split.
+
 5. Carrier rotator
 ==================
 
@@ -215,8 +264,8 @@ Every carrier-pass bin (``pass`` = ``PASS_CARRIER``) is rotated by
    exp(j·(ramp(k) − c_s))
 
 in the CORDIC, rounded to nearest and saturated to 16 bits, and leaves as
-``o_cell`` with the carrier index of the bin. ``o_cell_desc`` is the bin
-descriptor of the carrier pass. Carriers wait in a four-entry queue while c_s
+``o_cell`` with the carrier index of the bin and the bend b_s of section 4.4
+(``common_phase``). ``o_cell_desc`` is the bin descriptor of the carrier pass. Carriers wait in a four-entry queue while c_s
 of their symbol is formed, which takes about 70 clocks after the last
 pre-pass bin. A carrier leaves the queue no sooner than 32 clocks after the
 one before it, so ``o_cell_valid`` is at least 32 clocks apart whatever the
@@ -226,9 +275,11 @@ c_s is ready, as it does after a widened pre-pass, the carriers that queued
 stay that many slots late until the end of the pass.
 
 Only the first carrier of a pass waits for c_s. The rest of the pass keeps
-the c_s taken with its first carrier, so the late carriers of one pass are
-not turned by the phase of a pre-pass that follows at once. A carrier pass
-with no pre-pass before it uses the last c_s.
+the c_s and b_s taken with its first carrier, so the late carriers of one
+pass are not turned by the phase of a pre-pass that follows at once. A
+carrier pass with no pre-pass before it uses the last c_s and b_s. The vector
+of P (section 4.4) takes the rotator for one issue slot after the vector of
+the pilot sum, ahead of the carriers.
 
 6. Loop errors
 ==============
@@ -1310,13 +1361,15 @@ ends with their words and the two sampling-word pulses match.
 
 The test ``trk_rot`` drives 14 symbols of 2K guard 1/8 through an echo of
 0.5 at 40 samples and AWGN at 40 dB, with a common phase drift of 0.37 rad
-per symbol and an extra 5° on symbol 6 only. The window moves 1 sample
+per symbol and an extra 5° on symbol 6 only. From symbol 10 the drift
+rises by 0.8 rad per symbol, as a step of the carrier offset would turn it. The window moves 1 sample
 earlier at symbol 9 and 3 samples at symbol 11 (``win_shift`` 1 and 3), and
 the pre-pass of symbol 4 is widened. Every carrier pass starts right after
 its pre-pass, and the pre-pass after every odd symbol follows the last
 carrier bin by 2 clocks, so late carriers still leave while the next c_s is
 formed. The bins come from numpy FFTs of the time-domain windows, and the
-numpy model applies the centred ramp and the accumulated phase. The test
+numpy model applies the centred ramp and the accumulated phase, and forms
+the smooth phase and the bend of section 4.4 in floating point. The test
 also checks that rotated carriers are at least 32 clocks apart. The results
 are below.
 
@@ -1330,10 +1383,20 @@ are below.
    Accumulated phase c_s against the model, worst symbol       0.006°       0.05°
    Residual common phase, step between symbols, worst          0.11°        0.3°
    Residual common phase, worst symbol                         0.13°        1°
+   Bend b_s against the model, worst symbol                    0.012°       0.05°
+   Rate of the smooth phase against the drift, last symbol     0.06°        1°
+   Extra 5° of symbol 6 in the bend                            5.03°        5 ± 0.3°
+   Move of the bend a symbol from symbol 9 on, worst           0.10°        0.3°
    ==========================================================  ===========  ===========
 
 The residual phase is measured against the channel seen on the first
 symbol. It stays flat through the 5° step and through both window moves.
+The drift goes to the smooth phase from the second symbol on, so the bend
+holds near 21° and moves only by the 5° of symbol 6 and the small pull of
+that symbol on the rate. The step of symbol 10 departs from the rate by 46°,
+so the smooth phase takes it in that pass and the bend stays within 0.1° of
+20.2° to the end. The rate in the table is taken on the last symbol against
+the drift after the step.
 
 The test ``trk_loops`` closes the carrier and sampling loops over synthetic
 pre-pass bins in 2K guard 1/4. The testbench turns the pilots of every window
