@@ -22,6 +22,7 @@ package cdm_pkg;
   localparam int unsigned ADC_W = 12;
   localparam int unsigned AGC_GAIN_W = 12;
   localparam int unsigned SAMPLE_W = 16;  // baseband and FFT component
+  localparam int unsigned COMMON_PHASE_W = 16;  // common-phase bend, 2^-16 turn
   localparam int unsigned ACQ_SAMPLE_W = 8;  // correlator component
   localparam int unsigned CARRIER_W = 13;  // carrier index 0 to 6816
   localparam int unsigned BIN_W = 14;  // signed bin index, -8 to 6824
@@ -183,10 +184,11 @@ package cdm_pkg;
 
   // Rotated carriers, tracking to channel estimator, K beats per symbol
   typedef struct packed {
-    logic                 first;
-    logic                 last;
-    logic [CARRIER_W-1:0] carrier;
-    cplx_t                data;
+    logic                      first;
+    logic                      last;
+    logic [CARRIER_W-1:0]      carrier;
+    cplx_t                     data;
+    logic [COMMON_PHASE_W-1:0] common_phase;  // bend b_s, 2^-16 turn
   } cell_beat_t;
 
   // One 16-bit word for each frequency interpolator coefficient set

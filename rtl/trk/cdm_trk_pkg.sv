@@ -23,7 +23,8 @@ package cdm_trk_pkg;
   typedef enum logic [1:0] {
     KIND_PILOT   = 2'd0,
     KIND_VECTOR  = 2'd1,
-    KIND_CARRIER = 2'd2
+    KIND_CARRIER = 2'd2,
+    KIND_RATE    = 2'd3
   } kind_e;
 
   // Request tag through the CORDIC

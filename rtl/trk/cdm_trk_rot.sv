@@ -37,6 +37,8 @@ module cdm_trk_rot
   localparam int unsigned SPAN = 2 * INT_SEARCH_SPAN + 1;
   localparam int unsigned SUM_W = 32;
   localparam int unsigned PROD_SHIFT = 8;
+  localparam int unsigned RATE_LEAK = 3;
+  localparam logic signed [ANGLE_W-1:0] RATE_SNAP = ANGLE_W'(2 ** (ANGLE_W - 4));
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned SLOT_W = $clog2(CARRIER_SLOT);
   // The last pilot product reaches the sum within this many clocks of the
@@ -188,6 +190,13 @@ module cdm_trk_rot
   logic signed [ SAMPLE_W-1:0] vector_re;
   logic signed [ SAMPLE_W-1:0] vector_im;
   logic signed [  ANGLE_W-1:0] phase_r;
+  logic signed [  ANGLE_W-1:0] smooth_r;
+  logic signed [  ANGLE_W-1:0] rate_r;
+  logic signed [  ANGLE_W-1:0] bend_r;
+  logic signed [  ANGLE_W-1:0] departure;
+  logic                        strong_r;
+  logic                        rate_snap;
+  logic                        snap_r;
   logic                        issue_valid_r;
   logic                        issue_vector_r;
   cplx_t                       issue_data_r;
@@ -196,11 +205,16 @@ module cdm_trk_rot
   logic                        issue_carrier_r;
   rot_tag_t                    issue_tag_r;
   logic                        vector_grant;
+  logic                        rate_req;
+  logic signed [ SAMPLE_W-1:0] rate_re;
+  logic signed [ SAMPLE_W-1:0] rate_im;
+  logic                        rate_grant;
   logic        [   SLOT_W-1:0] pop_wait_r;
 
   assign vector_grant = vector_req && !release_pilot;
+  assign rate_grant = rate_req && !release_pilot && !vector_req;
   assign queue_pop    = !queue_empty && !(pending_r && queue_out.first) && !release_pilot &&
-                        !vector_req && (pop_wait_r == '0);
+                        !vector_req && !rate_req && (pop_wait_r == '0);
 
   // Carriers queued behind a late common phase would otherwise leave on
   // consecutive clocks, so every pop waits one carrier slot after the last.
@@ -220,10 +234,10 @@ module cdm_trk_rot
     if (!i_rst_n || i_flush) begin
       issue_valid_r <= 1'b0;
     end else begin
-      issue_valid_r <= release_pilot || vector_grant || queue_pop;
+      issue_valid_r <= release_pilot || vector_grant || rate_grant || queue_pop;
     end
-    issue_vector_r  <= !release_pilot && vector_grant;
-    issue_carrier_r <= !release_pilot && !vector_grant;
+    issue_vector_r  <= !release_pilot && (vector_grant || rate_grant);
+    issue_carrier_r <= !release_pilot && !vector_grant && !rate_grant;
     if (release_pilot) begin
       issue_data_r        <= hold_r.data;
       issue_product_r     <= PRODUCT_W'(hold_centred_r) * PRODUCT_W'(pass_shift_r);
@@ -240,6 +254,13 @@ module cdm_trk_rot
       issue_mode_r     <= MODE_2K;
       issue_tag_r      <= '0;
       issue_tag_r.kind <= KIND_VECTOR;
+    end else if (rate_grant) begin
+      issue_data_r.re  <= rate_re;
+      issue_data_r.im  <= rate_im;
+      issue_product_r  <= '0;
+      issue_mode_r     <= MODE_2K;
+      issue_tag_r      <= '0;
+      issue_tag_r.kind <= KIND_RATE;
     end else begin
       issue_data_r        <= queue_out.data;
       issue_product_r     <= PRODUCT_W'(queue_out.centred) * PRODUCT_W'(carrier_desc_r.win_shift);
@@ -262,14 +283,19 @@ module cdm_trk_rot
   rot_tag_t                  angle_tag_r;
   logic signed [ANGLE_W-1:0] carrier_phase;
   logic signed [ANGLE_W-1:0] carrier_phase_r;
+  logic signed [ANGLE_W-1:0] carrier_bend;
+  logic signed [ANGLE_W-1:0] carrier_bend_r;
 
   assign carrier_phase = issue_tag_r.first ? phase_r : carrier_phase_r;
+  assign carrier_bend  = issue_tag_r.first ? bend_r : carrier_bend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       carrier_phase_r <= '0;
+      carrier_bend_r  <= '0;
     end else if (issue_valid_r && issue_carrier_r) begin
       carrier_phase_r <= carrier_phase;
+      carrier_bend_r  <= carrier_bend;
     end
   end
 
@@ -427,18 +453,20 @@ module cdm_trk_rot
   // ---------------------------------------------------------------------------
   // The sum is normalized to 16 bits before its angle is taken. The phase
   // is the running sum of the increments, c_s = c_(s-1) + arg(sum z_p).
-  logic [SUM_W-1:0] magnitude_bits;
-  logic [      4:0] norm_shift;
-  logic             increment_ok;
+  logic [4:0] norm_shift;
+  logic       increment_ok;
 
-  always_comb begin
-    magnitude_bits = (sum_re_r[SUM_W-1] ? ~sum_re_r : sum_re_r) |
-                     (sum_im_r[SUM_W-1] ? ~sum_im_r : sum_im_r);
-    norm_shift = '0;
+  function automatic logic [4:0] normalize_shift(input logic signed [SUM_W-1:0] sum_re,
+                                                 input logic signed [SUM_W-1:0] sum_im);
+    logic [SUM_W-1:0] magnitude_bits;
+    magnitude_bits  = (sum_re[SUM_W-1] ? ~sum_re : sum_re) | (sum_im[SUM_W-1] ? ~sum_im : sum_im);
+    normalize_shift = '0;
     for (int bit_index = SAMPLE_W - 1; bit_index < SUM_W; bit_index++) begin
-      if (magnitude_bits[bit_index]) norm_shift = 5'(bit_index - SAMPLE_W + 2);
+      if (magnitude_bits[bit_index]) normalize_shift = 5'(bit_index - SAMPLE_W + 2);
     end
-  end
+  endfunction
+
+  assign norm_shift = normalize_shift(sum_re_r, sum_im_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -465,6 +493,8 @@ module cdm_trk_rot
       prev_seq_r    <= '0;
       prev_count_r  <= '0;
       phase_r       <= '0;
+      smooth_r      <= '0;
+      rate_r        <= '0;
     end else begin
       if (pilot_in && i_bin.first) begin
         pilot_index_r <= '0;
@@ -478,9 +508,82 @@ module cdm_trk_rot
         prev_seq_r   <= pass_seq_r;
         prev_count_r <= pilot_index_r;
         if (increment_ok) begin
-          phase_r <= phase_r + result_angle;
+          phase_r  <= phase_r + result_angle;
+          smooth_r <= smooth_r + (rate_snap ? result_angle : rate_r);
         end
       end
+      if (result_valid && result_tag.kind == KIND_RATE) begin
+        rate_r <= result_angle;
+      end else if (result_valid && result_tag.kind == KIND_VECTOR && !increment_ok) begin
+        rate_r <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Smooth phase and bend
+  // ---------------------------------------------------------------------------
+  // The smooth phase turns by the angle of a leaked sum of the pilot sums,
+  // taken one pass late so that its vector never holds the carriers back.
+  // The bend b_s = c_s - smooth goes with the carriers to the estimator.
+  logic signed [SUM_W-1:0] leak_re_r;
+  logic signed [SUM_W-1:0] leak_im_r;
+  logic signed [  SUM_W:0] leak_diff_re_r;
+  logic signed [  SUM_W:0] leak_diff_im_r;
+  logic                    leak_go_r;
+  logic                    rate_go_r;
+  logic        [      4:0] rate_shift;
+
+  assign rate_shift = normalize_shift(leak_re_r, leak_im_r);
+
+  // A pass at full power whose increment leaves the rate by more than 1/16
+  // turn is a step of the carrier offset, not a fade, so the smooth phase
+  // takes its whole increment and the leaked sum restarts from it.
+  assign departure  = result_angle - rate_r;
+  assign rate_snap  = strong_r && (departure > RATE_SNAP || departure < -RATE_SNAP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      leak_re_r <= '0;
+      leak_im_r <= '0;
+      leak_go_r <= 1'b0;
+      snap_r    <= 1'b0;
+      rate_go_r <= 1'b0;
+      rate_req  <= 1'b0;
+      rate_re   <= '0;
+      rate_im   <= '0;
+    end else begin
+      leak_go_r <= result_valid && (result_tag.kind == KIND_VECTOR) && increment_ok;
+      snap_r    <= rate_snap;
+      rate_go_r <= leak_go_r;
+      if (result_valid && result_tag.kind == KIND_VECTOR && !increment_ok) begin
+        leak_re_r <= '0;
+        leak_im_r <= '0;
+      end else if (leak_go_r && snap_r) begin
+        leak_re_r <= sum_re_r;
+        leak_im_r <= sum_im_r;
+      end else if (leak_go_r) begin
+        leak_re_r <= SUM_W'((SUM_W + 1)'(leak_re_r) + (leak_diff_re_r >>> RATE_LEAK));
+        leak_im_r <= SUM_W'((SUM_W + 1)'(leak_im_r) + (leak_diff_im_r >>> RATE_LEAK));
+      end
+      if (rate_go_r) begin
+        rate_req <= 1'b1;
+        rate_re  <= SAMPLE_W'(leak_re_r >>> rate_shift);
+        rate_im  <= SAMPLE_W'(leak_im_r >>> rate_shift);
+      end else if (rate_grant) begin
+        rate_req <= 1'b0;
+      end
+    end
+    strong_r       <= (norm_shift + 5'd1 >= rate_shift);
+    leak_diff_re_r <= (SUM_W + 1)'(sum_re_r) - (SUM_W + 1)'(leak_re_r);
+    leak_diff_im_r <= (SUM_W + 1)'(sum_im_r) - (SUM_W + 1)'(leak_im_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      bend_r <= '0;
+    end else begin
+      bend_r <= phase_r - smooth_r;
     end
   end
 
@@ -515,11 +618,14 @@ module cdm_trk_rot
     end else begin
       o_cell_valid <= result_valid && (result_tag.kind == KIND_CARRIER);
       if (result_valid && result_tag.kind == KIND_CARRIER) begin
-        o_cell.first   <= result_tag.first;
-        o_cell.last    <= result_tag.last;
-        o_cell.carrier <= result_tag.carrier;
-        o_cell.data.re <= saturate(result_x);
-        o_cell.data.im <= saturate(result_y);
+        // The carrier's bend register holds until the next carrier issues,
+        // at least 32 clocks on, so this carrier has left the CORDIC by then.
+        o_cell.first        <= result_tag.first;
+        o_cell.last         <= result_tag.last;
+        o_cell.carrier      <= result_tag.carrier;
+        o_cell.data.re      <= saturate(result_x);
+        o_cell.data.im      <= saturate(result_y);
+        o_cell.common_phase <= COMMON_PHASE_W'(carrier_bend_r);
         if (result_tag.first) begin
           o_cell_desc <= carrier_desc_r;
         end
@@ -559,6 +665,13 @@ module cdm_trk_rot
   a_cell_spacing :
   assert property (p_cell_spacing)
   else $error("cdm_trk_rot: rotated carriers closer than one carrier slot");
+
+  property p_rate_granted;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) rate_go_r |-> !rate_req;
+  endproperty
+  a_rate_granted :
+  assert property (p_rate_granted)
+  else $error("cdm_trk_rot: rate vector of the last pass never issued");
 `endif
 
 endmodule

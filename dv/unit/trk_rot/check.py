@@ -12,6 +12,12 @@ ERROR_DB_LIMIT = -60.0
 MODEL_PHASE_LIMIT_DEG = 0.05
 RESIDUAL_LIMIT_DEG = 1.0
 STEP_LIMIT_DEG = 0.3
+DRIFT_RAD = 0.37
+RATE_STEP_RAD = 0.8
+RATE_STEP_SYMBOL = 10
+STEP_RAD = np.deg2rad(5.0)
+STEP_SYMBOL = 6
+SETTLED_LIMIT_DEG = 1.0
 
 
 def main():
@@ -67,6 +73,40 @@ def main():
     if np.max(np.abs(phase_error)) > MODEL_PHASE_LIMIT_DEG:
         print(f"FAIL accumulated common phase differs from the model by "
               f"{np.max(np.abs(phase_error)):.3f} deg")
+        failed = True
+
+    # Bend b_s = c_s - smooth phase, carried with the cells, against the model.
+    # The drift must go to the smooth phase, so the bend settles, the
+    # one-symbol error at STEP_SYMBOL must stay in the bend, and the carrier
+    # step at RATE_STEP_SYMBOL must go to the smooth phase at once.
+    bend = np.loadtxt(os.path.join(outdir, "bend.txt"), ndmin=1) * 360.0 / 65536.0
+    model_bend = np.degrees(np.loadtxt(os.path.join(outdir, "model_bend.txt"), ndmin=1))
+    if len(bend) != symbols:
+        print(f"FAIL {len(bend)} bend readings for {symbols} symbols")
+        sys.exit(1)
+    bend_error = (bend - model_bend + 180.0) % 360.0 - 180.0
+    print(f"METRIC bend_error_deg_max {np.max(np.abs(bend_error)):.4f}")
+    if np.max(np.abs(bend_error)) > MODEL_PHASE_LIMIT_DEG:
+        print(f"FAIL bend differs from the model by {np.max(np.abs(bend_error)):.3f} deg")
+        failed = True
+    smooth = (phase - bend + 180.0) % 360.0 - 180.0
+    smooth_turn = (np.diff(smooth) + 180.0) % 360.0 - 180.0
+    for symbol in range(symbols):
+        print(f"METRIC bend_deg_sym{symbol} {bend[symbol]:.3f}")
+    settled = np.abs(smooth_turn[-1] - np.degrees(DRIFT_RAD + RATE_STEP_RAD))
+    print(f"METRIC smooth_rate_error_deg_last {settled:.3f}")
+    if settled > SETTLED_LIMIT_DEG:
+        print(f"FAIL smooth phase turns {settled:.3f} deg a symbol away from the drift")
+        failed = True
+    jump = (bend[STEP_SYMBOL] - bend[STEP_SYMBOL - 1] - (bend[STEP_SYMBOL - 1] - bend[STEP_SYMBOL - 2]))
+    print(f"METRIC bend_step_deg {jump:.3f}")
+    if abs(jump - np.degrees(STEP_RAD)) > STEP_LIMIT_DEG:
+        print(f"FAIL one-symbol error shows as {jump:.3f} deg in the bend")
+        failed = True
+    carried = np.max(np.abs(np.diff(bend[RATE_STEP_SYMBOL - 1:])))
+    print(f"METRIC bend_move_after_rate_step_deg {carried:.3f}")
+    if carried > STEP_LIMIT_DEG:
+        print(f"FAIL bend moves by {carried:.3f} deg a symbol after the carrier step")
         failed = True
     sys.exit(1 if failed else 0)
 

@@ -17,7 +17,13 @@ CELL_UNIT = 4096
 STEP_SYMBOL = 6
 STEP_RAD = np.deg2rad(5.0)
 DRIFT_RAD = 0.37
+# Carrier step: the drift rises by RATE_STEP_RAD a symbol from RATE_STEP_SYMBOL
+RATE_STEP_RAD = 0.8
+RATE_STEP_SYMBOL = 10
 WIDENED_SYMBOL = 4
+# Leak and snap of the smooth phase's rate, tracking unit datasheet section 4.4
+RATE_LEAK = 3
+RATE_SNAP_RAD = 2 * np.pi / 16
 # Window shift W per symbol, samples the window has moved earlier
 SHIFTS = [0] * 9 + [1, 1, 3, 3, 3]
 
@@ -39,6 +45,10 @@ def main():
     bins = centred % nu
 
     model_phase = 0.0
+    smooth = 0.0
+    leaked = 0.0
+    rate = 0.0
+    model_bends = []
     previous = None
     meta = []
     expected_rows = []
@@ -50,6 +60,7 @@ def main():
             start = symbol * (nu + ng) + ng - shift
             spectrum = np.fft.fft(stream[start:start + nu]) * scale
             common = DRIFT_RAD * symbol + (STEP_RAD if symbol == STEP_SYMBOL else 0.0)
+            common += RATE_STEP_RAD * max(symbol - RATE_STEP_SYMBOL, 0)
             spectrum = spectrum * np.exp(1j * common)
             values = spectrum[bins]
             quantized = np.round(values.real) + 1j * np.round(values.imag)
@@ -72,9 +83,22 @@ def main():
             rotated = quantized * np.exp(1j * ramp)
             pilot_now = rotated[pilots]
             if previous is not None:
-                model_phase += np.angle(np.sum(pilot_now * np.conj(previous)))
+                product = np.sum(pilot_now * np.conj(previous))
+                increment = np.angle(product)
+                model_phase += increment
+                departure = (increment - rate + np.pi) % (2 * np.pi) - np.pi
+                # The power of every pass of this stimulus is the same, so
+                # each pass is strong enough to snap
+                if abs(departure) > RATE_SNAP_RAD:
+                    smooth += increment
+                    leaked = product
+                else:
+                    smooth += rate
+                    leaked += (product - leaked) / 2**RATE_LEAK
+                rate = np.angle(leaked)
             previous = pilot_now
             model_phases.append(model_phase)
+            model_bends.append(model_phase - smooth)
             expected = rotated * np.exp(-1j * model_phase)
             for k in range(count):
                 expected_rows.append((symbol, k, expected[k].real, expected[k].imag,
@@ -85,6 +109,7 @@ def main():
             handle.write(" ".join(str(v) for v in row) + "\n")
     np.savetxt(os.path.join(outdir, "expected.txt"), np.array(expected_rows), fmt="%.4f")
     np.savetxt(os.path.join(outdir, "model_phase.txt"), np.array(model_phases), fmt="%.8f")
+    np.savetxt(os.path.join(outdir, "model_bend.txt"), np.array(model_bends), fmt="%.8f")
 
 
 if __name__ == "__main__":

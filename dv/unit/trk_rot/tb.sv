@@ -97,6 +97,7 @@ module tb;
   int    received = 0;
   int    expected_file;
   int    phase_file;
+  int    bend_file;
   int    cycle = 0;
   int    last_cell_cycle = -1;
 
@@ -132,6 +133,7 @@ module tb;
       // The accumulated common phase is internal until the carrier loop
       // exists, so it is probed here to check the pre-pass ramp.
       if (cell_out.first) $fwrite(phase_file, "%0d\n", u_dut.u_rot.phase_r);
+      if (cell_out.first) $fwrite(bend_file, "%0d\n", cell_out.common_phase);
       if (cell_out.carrier != CARRIER_W'(carrier) || cell_out.first != (carrier == 0) ||
           cell_out.last != (carrier == carriers - 1)) begin
         $error("tb: symbol %0d beat %0d carrier %0d first %0d last %0d", symbol, carrier,
@@ -170,6 +172,7 @@ module tb;
       $fatal(1, "tb: input files missing");
     result_file = $fopen({outdir, "/result.txt"}, "w");
     phase_file  = $fopen({outdir, "/phase.txt"}, "w");
+    bend_file   = $fopen({outdir, "/bend.txt"}, "w");
     void'($fscanf(meta_file, "%d %d", symbols, carriers));
 
     flush     = 1'b0;
@@ -225,6 +228,7 @@ module tb;
     end
     $fclose(result_file);
     $fclose(phase_file);
+    $fclose(bend_file);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
