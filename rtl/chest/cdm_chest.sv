@@ -36,6 +36,50 @@ module cdm_chest
 );
 
   // ---------------------------------------------------------------------------
+  // Common phase turned back
+  // ---------------------------------------------------------------------------
+  logic                            turned_valid;
+  cell_beat_t                      turned_cell;
+  cplx_t                           turned;
+  logic       [COMMON_PHASE_W-1:0] bend_late;
+  desc_t                           turned_desc;
+  logic       [  PILOT_SEED_W-1:0] held_pilot_seed;
+  logic       [         SET_W-1:0] held_interp_set;
+  logic                            held_interp_force;
+  logic       [         THR_W-1:0] held_interp_thr0;
+  logic       [         THR_W-1:0] held_interp_thr1;
+  logic       [         THR_W-1:0] held_interp_thr2;
+  extent_t                         held_extent;
+
+  cdm_chest_turn u_turn (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_cell_valid  (i_cell_valid),
+      .i_cell        (i_cell),
+      .i_cell_desc   (i_cell_desc),
+      .i_pilot_seed  (i_pilot_seed),
+      .i_interp_set  (i_interp_set),
+      .i_interp_force(i_interp_force),
+      .i_interp_thr0 (i_interp_thr0),
+      .i_interp_thr1 (i_interp_thr1),
+      .i_interp_thr2 (i_interp_thr2),
+      .i_extent      (i_extent),
+      .o_cell_valid  (turned_valid),
+      .o_cell        (turned_cell),
+      .o_turned      (turned),
+      .o_bend_late   (bend_late),
+      .o_cell_desc   (turned_desc),
+      .o_pilot_seed  (held_pilot_seed),
+      .o_interp_set  (held_interp_set),
+      .o_interp_force(held_interp_force),
+      .o_interp_thr0 (held_interp_thr0),
+      .o_interp_thr1 (held_interp_thr1),
+      .o_interp_thr2 (held_interp_thr2),
+      .o_extent      (held_extent)
+  );
+
+  // ---------------------------------------------------------------------------
   // Classification, delay and time interpolation
   // ---------------------------------------------------------------------------
   logic               phase_decided;
@@ -58,16 +102,18 @@ module cdm_chest
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
-      .i_cell_valid   (i_cell_valid),
-      .i_cell         (i_cell),
-      .i_cell_desc    (i_cell_desc),
-      .i_pilot_seed   (i_pilot_seed),
-      .i_interp_set   (i_interp_set),
-      .i_interp_force (i_interp_force),
-      .i_interp_thr0  (i_interp_thr0),
-      .i_interp_thr1  (i_interp_thr1),
-      .i_interp_thr2  (i_interp_thr2),
-      .i_extent       (i_extent),
+      .i_cell_valid   (turned_valid),
+      .i_cell         (turned_cell),
+      .i_turned       (turned),
+      .i_bend_late    (bend_late),
+      .i_cell_desc    (turned_desc),
+      .i_pilot_seed   (held_pilot_seed),
+      .i_interp_set   (held_interp_set),
+      .i_interp_force (held_interp_force),
+      .i_interp_thr0  (held_interp_thr0),
+      .i_interp_thr1  (held_interp_thr1),
+      .i_interp_thr2  (held_interp_thr2),
+      .i_extent       (held_extent),
       .o_pos_cp_req   (o_pos_cp_req),
       .i_pos_cp_data  (i_pos_cp_data),
       .o_pos_tps_req  (o_pos_tps_req),

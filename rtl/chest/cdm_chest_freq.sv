@@ -107,6 +107,7 @@ module cdm_chest_freq
   assign sym_push_entry.set    = sym_info_r.set;
   assign sym_centre = sym_info_r.measured ? sym_info_r.centre : centre;
   assign sym_push_entry.back_centre = -sym_centre;
+  assign sym_push_entry.back_common = -sym_info_r.common;
 
   // verilator lint_off PINCONNECTEMPTY
   // The queue and FIFO counts and the rotators' angle outputs are not needed.
@@ -355,6 +356,8 @@ module cdm_chest_freq
   logic        [      SET_W-1:0] mac_set_r;
   est_tag_t                      carrier_tag_r;
   logic signed [    ANGLE_W-1:0] back_angle_r;
+  logic signed [    ANGLE_W-1:0] back_product_r;
+  logic signed [    ANGLE_W-1:0] back_common_r;
   logic        [  DATA_PIPE-1:0] data_valid_r;
   logic        [  DATA_PIPE-2:0] data_first_r;
   logic        [  DATA_PIPE-1:0] data_last_r;
@@ -418,8 +421,15 @@ module cdm_chest_freq
       carrier_tag_r.last      <= (out_carrier_r == carrier_last);
       carrier_tag_r.cell_type <= out_type;
       carrier_tag_r.y         <= delay_head.y;
-      back_angle_r            <= ANGLE_W'(out_carrier_r * cur_r.back_centre);
+      back_product_r          <= ANGLE_W'(out_carrier_r * cur_r.back_centre);
+      back_common_r           <= ANGLE_W'(cur_r.back_common);
     end
+  end
+
+  // The back angle is first used 16 clocks after the carrier starts, so its
+  // sum is taken in a stage of its own without an enable.
+  always_ff @(posedge i_clk) begin
+    back_angle_r <= back_product_r + back_common_r;
   end
 
   // Stage 1: RAM data and tap, stage 2: products, stage 3: rounding,

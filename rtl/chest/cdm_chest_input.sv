@@ -6,40 +6,42 @@ module cdm_chest_input
   import cdm_pkg::*;
   import cdm_chest_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_flush,
-    input  logic                            i_cell_valid,
-    input  cell_beat_t                      i_cell,
-    input  desc_t                           i_cell_desc,
-    input  logic         [PILOT_SEED_W-1:0] i_pilot_seed,
-    input  logic         [       SET_W-1:0] i_interp_set,
-    input  logic                            i_interp_force,
-    input  logic         [       THR_W-1:0] i_interp_thr0,
-    input  logic         [       THR_W-1:0] i_interp_thr1,
-    input  logic         [       THR_W-1:0] i_interp_thr2,
-    input  extent_t                         i_extent,
-    output pos_rd_req_t                     o_pos_cp_req,
-    input  pos_rd_data_t                    i_pos_cp_data,
-    output pos_rd_req_t                     o_pos_tps_req,
-    input  pos_rd_data_t                    i_pos_tps_data,
-    input  logic                            i_phase_decided,
-    input  logic                            i_phase_ok,
-    input  logic         [             1:0] i_phase_prev,
-    input  logic                            i_phase_busy,
-    output logic                            o_restart,
-    output logic                            o_energy_valid,
-    output energy_t                         o_energy       [PILOT_PERIOD],
-    output logic                            o_delay_push,
-    output delay_entry_t                    o_delay_entry,
-    output logic                            o_grid_valid,
-    output grid_beat_t                      o_grid,
-    output logic                            o_sym_push,
-    output sym_info_t                       o_sym_info,
-    output logic                            o_ir_req_valid,
-    output ir_req_beat_t                    o_ir_req,
-    output desc_t                           o_ir_req_desc,
-    output logic                            o_est_valid
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_flush,
+    input  logic                              i_cell_valid,
+    input  cell_beat_t                        i_cell,
+    input  cplx_t                             i_turned,
+    input  logic         [COMMON_PHASE_W-1:0] i_bend_late,
+    input  desc_t                             i_cell_desc,
+    input  logic         [  PILOT_SEED_W-1:0] i_pilot_seed,
+    input  logic         [         SET_W-1:0] i_interp_set,
+    input  logic                              i_interp_force,
+    input  logic         [         THR_W-1:0] i_interp_thr0,
+    input  logic         [         THR_W-1:0] i_interp_thr1,
+    input  logic         [         THR_W-1:0] i_interp_thr2,
+    input  extent_t                           i_extent,
+    output pos_rd_req_t                       o_pos_cp_req,
+    input  pos_rd_data_t                      i_pos_cp_data,
+    output pos_rd_req_t                       o_pos_tps_req,
+    input  pos_rd_data_t                      i_pos_tps_data,
+    input  logic                              i_phase_decided,
+    input  logic                              i_phase_ok,
+    input  logic         [               1:0] i_phase_prev,
+    input  logic                              i_phase_busy,
+    output logic                              o_restart,
+    output logic                              o_energy_valid,
+    output energy_t                           o_energy       [PILOT_PERIOD],
+    output logic                              o_delay_push,
+    output delay_entry_t                      o_delay_entry,
+    output logic                              o_grid_valid,
+    output grid_beat_t                        o_grid,
+    output logic                              o_sym_push,
+    output sym_info_t                         o_sym_info,
+    output logic                              o_ir_req_valid,
+    output ir_req_beat_t                      o_ir_req,
+    output desc_t                             o_ir_req_desc,
+    output logic                              o_est_valid
 );
 
   localparam int unsigned SLOT_W = 2;
@@ -190,6 +192,7 @@ module cdm_chest_input
       o_sym_info.set                <= set_nxt;
       o_sym_info.measured           <= extent_valid;
       o_sym_info.centre             <= extent_centre;
+      o_sym_info.common             <= i_bend_late;
       desc_hist_r[0]                <= i_cell_desc;
       request_desc_r                <= i_cell_desc;
       request_desc_r.sym_idx        <= SYM_IDX_W'(phase_nxt);
@@ -322,10 +325,10 @@ module cdm_chest_input
       mode0_r <= i_cell.first ? i_cell_desc.mode : mode_r;
       mod12_0_r <= mod12_in;
       grid0_r <= grid_in;
-      pilot0_r.re     <= prbs_now[PILOT_SEED_W-1] ? -(SAMPLE_W + 1)'(i_cell.data.re)
-                                                  : (SAMPLE_W + 1)'(i_cell.data.re);
-      pilot0_r.im     <= prbs_now[PILOT_SEED_W-1] ? -(SAMPLE_W + 1)'(i_cell.data.im)
-                                                  : (SAMPLE_W + 1)'(i_cell.data.im);
+      pilot0_r.re     <= prbs_now[PILOT_SEED_W-1] ? -(SAMPLE_W + 1)'(i_turned.re)
+                                                  : (SAMPLE_W + 1)'(i_turned.re);
+      pilot0_r.im     <= prbs_now[PILOT_SEED_W-1] ? -(SAMPLE_W + 1)'(i_turned.im)
+                                                  : (SAMPLE_W + 1)'(i_turned.im);
       delay_addr0_r <= (i_cell.first ? slot_base(
           slot_nxt
       ) : slot_base(
@@ -352,7 +355,10 @@ module cdm_chest_input
   // because the stage registers are unknown until the first reset clock.
   logic                          grid0;
   logic                          valid1_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // The bend of a symbol comes from the turning stage.
   cell_beat_t                    cell1_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic       [DELAY_ADDR_W-1:0] delay_addr1_r;
   cplx_t                         delay_rdata;
   logic       [2*2*SAMPLE_W-1:0] history_rdata;

@@ -85,18 +85,20 @@ package cdm_chest_pkg;
   } delay_entry_t;
 
   typedef struct packed {
-    desc_t               desc;
-    logic [1:0]          phase;
-    logic [SET_W-1:0]    set;
-    logic                measured;  // centre from the measured extent
-    logic [CENTRE_W-1:0] centre;
+    desc_t                     desc;
+    logic [1:0]                phase;
+    logic [SET_W-1:0]          set;
+    logic                      measured;  // centre from the measured extent
+    logic [CENTRE_W-1:0]       centre;
+    logic [COMMON_PHASE_W-1:0] common;    // bend b_t of the tracking unit
   } sym_info_t;
 
   typedef struct packed {
-    desc_t               desc;
-    logic [1:0]          phase;
-    logic [SET_W-1:0]    set;
-    logic [CENTRE_W-1:0] back_centre;  // minus the centre delay
+    desc_t                     desc;
+    logic [1:0]                phase;
+    logic [SET_W-1:0]          set;
+    logic [CENTRE_W-1:0]       back_centre;  // minus the centre delay
+    logic [COMMON_PHASE_W-1:0] back_common;  // minus b_t
   } out_sym_t;
 
   typedef logic [ENERGY_W-1:0] energy_t;

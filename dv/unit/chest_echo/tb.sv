@@ -48,6 +48,8 @@ module tb;
   int                               step_centre         [ MAX_STEPS];
   int                               step_span           [ MAX_STEPS];
   int                               step_reread         [ MAX_STEPS];
+  int                               common_steps;
+  int                               common_phase        [ MAX_STEPS];
   int                               phase_file = 0;
   logic          [            31:0] cells               [ MAX_CELLS];
   logic          [            15:0] cp_list             [       256];
@@ -325,6 +327,8 @@ module tb;
         cell_in.last             <= (carrier == carriers - 1);
         cell_in.carrier          <= CARRIER_W'(carrier);
         cell_in.data             <= cells[symbol*carriers+carrier];
+        cell_in.common_phase     <= (symbol < common_steps) ? COMMON_PHASE_W'(common_phase[symbol])
+                                                            : '0;
         cell_desc.mode           <= mode_e'(mode_8k);
         cell_desc.guard          <= guard_e'(guard);
         cell_desc.constellation  <= CONST_64QAM;
@@ -423,6 +427,20 @@ module tb;
         $fclose(run_file);
         if (extent_steps != symbols) begin
           $error("extent_%0d.txt holds %0d symbols of %0d", scenario, extent_steps, symbols);
+          errors++;
+        end
+      end
+      // Optional common phase per symbol in 2^-16 turn, 0 otherwise
+      common_steps = 0;
+      run_file = $fopen($sformatf("%s/common_%0d.txt", outdir, scenario), "r");
+      if (run_file != 0) begin
+        while (common_steps < MAX_STEPS
+            && $fscanf(run_file, "%d", common_phase[common_steps]) == 1) begin
+          common_steps++;
+        end
+        $fclose(run_file);
+        if (common_steps != symbols) begin
+          $error("common_%0d.txt holds %0d symbols of %0d", scenario, common_steps, symbols);
           errors++;
         end
       end

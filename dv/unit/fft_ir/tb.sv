@@ -100,6 +100,7 @@ module tb;
   assign rot_cell.last    = bin.last;
   assign rot_cell.carrier = CARRIER_W'(bin.carrier);
   assign rot_cell.data    = bin.data;
+  assign rot_cell.common_phase = '0;
 
   cdm_chest u_chest (
       .i_clk         (clk),
