@@ -386,7 +386,7 @@ answer PSLVERR.
    ACQ_CFG     15:8   acq_margin       RW      0x14   Winner over runner-up, 1/16 per LSB
    ACQ_CFG     7:0    acq_edge_frac    RW      0xC0   Leading-edge level, 1/256 of the peak, below 171 illegal
    INT_CFG     7:0    int_ratio        RW      0x20   Best over second, 1/16 per LSB
-   CHEST_CFG   27:24  phase_run        RW      0x4    Disagreeing symbols in a row that drop the pilot phase, 0 illegal
+   CHEST_CFG   27:24  phase_run        RW      0x4    Run count that moves or drops the pilot phase, 0 illegal
    CHEST_CFG   20     interp_force     RW      0x0    1 uses interp_set, 0 follows the measured extent
    CHEST_CFG   17:16  interp_set       RW      0x0    Frequency interpolator coefficient set
    CHEST_CFG   10:0   pilot_seed       RW      0x0    Pilot PRBS seed, loaded by firmware, 0 illegal
@@ -754,16 +754,19 @@ path must be absent before the read range of the impulse-response profile may
 move later than that path (tracking unit datasheet). A fade shorter than that
 never moves it.
 
-``CHEST_CFG.phase_run`` is the number of disagreeing symbols in a row at
-which the channel estimator drops its scattered-pilot phase and raises
-``pilot_phase_fail`` (channel estimator datasheet, section 4.2). The TPS
+``CHEST_CFG.phase_run`` is the run count of disagreeing symbols at which the
+channel estimator moves or drops its scattered-pilot phase (channel estimator
+datasheet, section 4.2). A disagreeing symbol counts 1, or 2 when its winner
+continues the run's new phase with a metric of at least 3/2 of the held
+phase's. A run that continues one new phase throughout moves the phase in
+place, and any other run drops it and raises ``pilot_phase_fail``. The TPS
 decoder applies the same number to ``phase_mismatch`` while frame sync holds
 (TPS datasheet, section 4.4). The reset value of 4 holds the phase through
 the two disagreeing symbols that a 0 dB echo at Nu/4 switched on or off can
-cause. A true change of the phase, such as a lost symbol that carries no
-sequence break, is dropped only at the end of the run, and until then the
-descriptors carry the held phase, so a larger value keeps wrong cells longer.
-A write takes effect at the next symbol.
+cause. A symbol missing from the ADC stream is moved in place four or five
+symbols later, and until then the descriptors carry the held phase, so a
+larger value keeps wrong cells longer. A write takes effect at the next
+symbol.
 
 ``TIM_ANCHOR.read_log2`` sets the length of the reading check to 2^n symbols.
 Over that many symbols the acquisition correlator gathers its centroid and
@@ -1035,7 +1038,7 @@ the status registers (section 4.1). The derived conditions below are used.
    fit           ``loop_wait`` bit 2 is 0 or ``tim_fit`` is 1
    phase         ``pilot_phase_ok`` is 1, ``pilot_phase_fail`` is 0, and ``phase_mismatch`` is 0
                  or ``frame_sync`` is 0. Both ``pilot_phase_fail`` and ``phase_mismatch`` rise
-                 only at the end of ``CHEST_CFG.phase_run`` disagreeing symbols in a row
+                 only at the end of a run of ``CHEST_CFG.phase_run`` disagreeing symbols
    frame         ``LOCK_CFG.need_frame`` is 0 or ``frame_sync`` is 1
    output        The outer decoder delivers: ``sync`` is 1 and the first packet after the present
                  outer lock has left the decoder (outer decoder datasheet, section 9)

@@ -55,8 +55,8 @@ The unit has the ports below besides ``i_clk``, ``i_rst_n`` and ``i_flush``.
    i_interp_thr1   in   13 bits              Span above which set 2 or higher is used, samples
    i_interp_thr2   in   13 bits              Span above which set 3 is used, samples
    i_extent        in   ``extent_t``         Measured extent, held value, sampled with ``first``
-   i_phase_run     in   4 bits               Disagreeing symbols in a row that drop the pilot
-                                             phase, 0 acts as 1
+   i_phase_run     in   4 bits               Run count that moves or drops the pilot phase,
+                                             0 acts as 1
    i_cfg_req       in   ``cfg_req_t``        Configuration bus request
    o_cfg_rsp       out  ``cfg_rsp_t``        Answer to ``TABLE_INTERP`` requests only
    o_pos_cp_req    out  ``pos_rd_req_t``     Continual-pilot list read, ``LIST_CONTINUAL``
@@ -141,34 +141,58 @@ The first time four symbols are available, the winner is taken as the phase
 of the newest symbol, and ``pilot_phase_ok`` is set. After every later symbol
 the held phase is advanced by one and compared with the new winner. The
 symbol disagrees when the winner of the raw sums over its window differs from
-the advanced held phase. The rules below follow, with R the value of
+the advanced held phase.
+
+A disagreeing symbol continues the run when it is the first of the run or
+when its winner is one more than the winner of the disagreeing symbol before
+it, which is what a phase that has moved gives. It is strong when its
+winning metric is at least 3/2 of the metric of the advanced held phase. A
+continuing strong symbol adds 2 to the run count, and every other
+disagreeing symbol adds 1. The rules below follow, with R the value of
 ``i_phase_run`` (``CHEST_CFG.phase_run``, 4 at reset, 0 acting as 1).
 
 .. table:: Phase decision after each symbol
 
-   ==================  ==========================  ==========================================
-   Phase state         Symbol                      Result
-   ==================  ==========================  ==========================================
-   Held                Agrees                      Phase advanced, run count cleared
-   Held                Disagrees, run below R − 1  Phase advanced, run count raised by one
-   Held                Disagrees, run at R − 1     Phase dropped and the winner taken,
-                                                   ``pilot_phase_ok`` cleared,
-                                                   ``pilot_phase_fail`` set, run count cleared
-   Dropped             Agrees                      Phase advanced, ``pilot_phase_ok`` set,
-                                                   ``pilot_phase_fail`` cleared
-   Dropped             Disagrees                   The winner is taken
-   ==================  ==========================  ==========================================
+   ==================  ================================  ==========================================
+   Phase state         Symbol                            Result
+   ==================  ================================  ==========================================
+   Held                Agrees                            Phase advanced, run cleared
+   Held                Disagrees, count stays below R    Phase advanced, run counted
+   Held                Disagrees, count reaches R, and   Phase moved to the winner,
+                       each symbol of the run continued  ``pilot_phase_ok`` kept, run cleared,
+                                                         history count restarted
+   Held                Disagrees, count reaches R, and   Phase dropped and the winner taken,
+                       a symbol of the run did not       ``pilot_phase_ok`` cleared,
+                       continue                          ``pilot_phase_fail`` set, run cleared
+   Dropped             Agrees                            Phase advanced, ``pilot_phase_ok`` set,
+                                                         ``pilot_phase_fail`` cleared
+   Dropped             Disagrees                         The winner is taken
+   ==================  ================================  ==========================================
 
-During a run shorter than R the held phase goes on being used. ``pilot_phase_ok``
-stays set, the descriptors and the classification carry the held phase, and
-the history count is not restarted. Only the last symbol of a run of R sets
-``pilot_phase_fail``, which is what the lock state machine reads. The unit
-relocks after a fade or a lost symbol without a flush. The history count
-restarts with every symbol that starts while ``pilot_phase_ok`` is low, so
-``est_valid`` returns seven symbols after the phase. A true change of the
-transmitter's phase, such as a lost symbol that carries no sequence break, is
-dropped at the R-th disagreeing symbol, and the symbols classified before
-that carry the held phase.
+During a run the held phase goes on being used. ``pilot_phase_ok`` stays
+set, the descriptors and the classification carry the held phase, and the
+history count is not restarted.
+
+A symbol missing from the ADC stream moves the transmitter's phase by one
+against the held phase and changes nothing else, so its run continues one
+phase. The phase is then moved in place, and the symbol after the move is
+classified at the new phase and counted as the first of a new history. Pilots
+classified at the held phase during the run are not used for any output that
+carries ``est_valid``, which returns with output t = m + 4 for a move decided
+after symbol m, as after the first decision. ``pilot_phase_fail`` stays clear
+and no mark is put on the decoded stream, so the lock state machine and the
+outer decoder see only the outputs without ``est_valid``. On a flat channel
+the second symbol after the missing one ties the two phases, the new phase
+wins the third by about 1.3 times the metric of the held phase and is strong
+from the fourth on, at about 1.78. With R = 4 the move is therefore decided
+after the fourth symbol when the tie disagrees and after the fifth when it
+does not.
+
+A run whose winners do not continue one phase drops the phase at the symbol
+that brings the count to R. Only this sets ``pilot_phase_fail``, which is what the lock state
+machine reads. The unit relocks after a fade without a flush. The history
+count restarts with every symbol that starts while ``pilot_phase_ok`` is
+low, so ``est_valid`` returns seven symbols after the phase.
 
 Summing over four symbols is what holds the decision under a steady 0 dB echo
 at Nu/4, where \|H\|^2 is 4, 2, 0 and 2 on the four offsets and a one-symbol
@@ -178,10 +202,12 @@ hypothesis alike and cannot change the winner. The same echo switched on or
 off inside the history can make a wrong phase win for up to two symbols in a
 row. A history of two symbols before a switch-on and two after it gives 7.1
 for the right phase against 8 for a wrong one, in units of the power of one
-offset of one symbol without the echo. The reset value of R holds the phase
-through such a run with one symbol to spare.
+offset of one symbol without the echo, which is weak evidence. In the cases of
+section 8 such a winner reaches at most 1.34 of the held phase's metric. The
+reset value of R holds the phase through a run of two weak symbols with one
+symbol to spare.
 
-The decision for symbol s − 1 is ready 10 clocks after its last cell, before
+The decision for symbol s − 1 is ready 12 clocks after its last cell, before
 the first cell of symbol s. Classification of scattered pilots starts with
 the first symbol after the decision.
 
@@ -504,8 +530,8 @@ gap in the symbol sequence gives ``est_valid`` low until the history has
 refilled.
 
 ``i_phase_run`` is compared at every decision, so a new value applies from the
-next symbol. A value at or below the run already counted drops the phase at
-the next disagreeing symbol.
+next symbol. A value at or below the run already counted ends the run at the
+next disagreeing symbol.
 
 A change of mode between symbols needs a flush, because the three symbols
 in the delay memory were stored for the other carrier count.
@@ -583,8 +609,13 @@ is the echo at Nu/4.
                           transmitter phases (8 cases)
    gain up, down, dip     2K, flat channel, 20 dB step up or down at        4
                           symbol 6, or symbol 6 alone 20 dB down
-   jump                   2K, echo at Nu/4, transmitter skips one symbol    2, 4, 6
+   jump                   2K, echo at Nu/4, transmitter skips one symbol    2, 3, 4, 6
                           before symbol 7, no sequence break
+   jump 8K                8K, echo at Nu/4, skip before symbol 7            4
+   jump flat              2K, flat channel, skip before symbol 7            4
+   removed twice          2K, echo at Nu/4, skips before symbols 7 and 10   4
+   removed and repeated   2K, echo at Nu/4, phase steps 2, 2, 0, 2, 2, 0    4
+                          from symbol 7
    break                  2K, echo at half the guard, skip and sequence     4
                           break on symbol 7
    =====================  ================================================  ===
@@ -599,16 +630,21 @@ symbol equal the model's.
    Case                   Result
    =====================  ==============================================================
    echo                   A one-symbol decision is wrong on 75 % (2K) and 70 % (8K) of
-                          the symbols. The phase is never dropped, and every output
-                          symbol after the first carries the transmitter's phase.
-   switch on, off         The winner disagrees for two symbols in a row in four of the
-                          eight cases. The phase is never dropped, and every output
-                          symbol after the first carries the transmitter's phase.
-   gain up, down, dip     No disagreeing symbol, the phase is never dropped
-   jump                   Dropped after exactly R disagreeing symbols (2, 4 and 6),
-                          with the held phase on 1, 2 and 5 output symbols before it,
-                          then decided again with ``pilot_phase_ok`` set and
-                          ``pilot_phase_fail`` clear
+                          the symbols. The phase is never dropped or moved, and every
+                          output symbol after the first carries the transmitter's phase.
+   switch on, off         The winner disagrees for two symbols in a row in three of the
+                          eight cases, at most 1.34 of the held phase's metric. The phase
+                          is never dropped or moved, and every output symbol after the
+                          first carries the transmitter's phase.
+   gain up, down, dip     No disagreeing symbol, the phase is never dropped or moved
+   jump                   Moved in place after symbol 9 (R = 2 and 3), 10 (R = 4) and
+                          11 (R = 6, two strong symbols) with ``pilot_phase_ok`` held
+                          and ``pilot_phase_fail`` clear, ``est_valid`` back at output
+                          m + 4 for a move after symbol m
+   jump 8K, jump flat     Moved after symbol 11 and 10
+   removed twice          Moved after symbols 11 and 13
+   removed and repeated   Dropped after symbol 11, then decided again with
+                          ``pilot_phase_ok`` set and ``pilot_phase_fail`` clear
    break                  Restart at the break and the new phase decided
    =====================  ==============================================================
 

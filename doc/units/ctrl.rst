@@ -203,6 +203,16 @@ following details.
   sync leaves LOCKED as it did before. The outer decoder keeps both flags
   through a move to another phase (outer decoder datasheet, section 3.3), so
   LOCKED is kept while it finds the new phase of a stream that slipped.
+* A move of the pilot phase in place (channel estimator datasheet, section
+  4.2) is not a loss of the phase, because ``pilot_phase_ok`` stays set and
+  ``pilot_phase_fail`` stays clear. The estimator restarts its history at the
+  move, so ``est_valid`` is low for seven symbols and LOCKED goes to FILL
+  with ``o_lock`` low, then returns through SYNC once ``est_valid`` is back
+  and the outer decoder is delivering. No flush and no restart mark is given,
+  so the loops, the TPS frame position and the outer decoder's phase and
+  deinterleaver contents are kept. Note that a kept frame position then
+  disagrees with the moved phase, so while TPS frame sync is held the
+  mismatch that follows is taken as a loss of the phase, as below.
 * A phase mismatch with frame sync held counts as a loss of the pilot phase.
   A relock flushes neither the estimator's phase decision nor the TPS frame
   position, so a mismatch that lasts holds LOOP until ``TO_LOOP`` restarts
