@@ -40,6 +40,7 @@ module cdm_chest
   // ---------------------------------------------------------------------------
   logic               phase_decided;
   logic               phase_ok;
+  logic               phase_moved;
   logic               phase_fail;
   logic         [1:0] phase_prev;
   logic               phase_busy;
@@ -74,6 +75,7 @@ module cdm_chest
       .i_pos_tps_data (i_pos_tps_data),
       .i_phase_decided(phase_decided),
       .i_phase_ok     (phase_ok),
+      .i_phase_moved  (phase_moved),
       .i_phase_prev   (phase_prev),
       .i_phase_busy   (phase_busy),
       .o_restart      (restart),
@@ -105,6 +107,7 @@ module cdm_chest
       .o_decided     (phase_decided),
       .o_ok          (phase_ok),
       .o_fail        (phase_fail),
+      .o_moved       (phase_moved),
       .o_phase       (phase_prev),
       .o_busy        (phase_busy)
   );

@@ -25,6 +25,7 @@ module cdm_chest_input
     input  pos_rd_data_t                    i_pos_tps_data,
     input  logic                            i_phase_decided,
     input  logic                            i_phase_ok,
+    input  logic                            i_phase_moved,
     input  logic         [             1:0] i_phase_prev,
     input  logic                            i_phase_busy,
     output logic                            o_restart,
@@ -129,7 +130,9 @@ module cdm_chest_input
 
   always_comb begin
     class_count_nxt = '0;
-    if (classify_nxt && i_phase_ok) begin
+    if (classify_nxt && i_phase_ok && i_phase_moved) begin
+      class_count_nxt = CLASS_COUNT_W'(1);
+    end else if (classify_nxt && i_phase_ok) begin
       class_count_nxt = (class_count_r == CLASS_COUNT_W'(HISTORY_FULL)) ? class_count_r
                                                                  : class_count_r + 1'b1;
     end

@@ -16,11 +16,12 @@ module cdm_chest_phase
     output logic          o_decided,
     output logic          o_ok,
     output logic          o_fail,
+    output logic          o_moved,
     output logic    [1:0] o_phase,
     output logic          o_busy
 );
 
-  localparam int unsigned STEPS = 4;
+  localparam int unsigned STEPS = 6;
 
   // ---------------------------------------------------------------------------
   // Energy history
@@ -86,53 +87,99 @@ module cdm_chest_phase
   assign winner = (best_high_r > best_low_r) ? index_high_r : index_low_r;
 
   // ---------------------------------------------------------------------------
-  // Decision and flywheel
+  // Evidence
+  // ---------------------------------------------------------------------------
+  // A winner is strong when its metric reaches 3/2 of the metric of the
+  // counted phase. A 0 dB echo at Nu/4 switched inside the history stays
+  // below about 1.4, while four symbols of a moved phase give about 1.78.
+  logic [METRIC_W-1:0] predicted_metric_r;
+  logic [METRIC_W-1:0] best_r;
+  logic [  METRIC_W:0] threshold_r;
+  logic [         1:0] winner_r;
+  logic [         1:0] decided_winner_r;
+  logic                strong_r;
+  logic [         1:0] phase_r;
+
+  always_ff @(posedge i_clk) begin
+    predicted_metric_r <= metric_r[phase_r+2'd1];
+
+    best_r <= (best_high_r > best_low_r) ? best_high_r : best_low_r;
+    winner_r <= winner;
+    threshold_r <= (METRIC_W + 1)'(predicted_metric_r) + (METRIC_W + 1)'(predicted_metric_r >> 1);
+
+    strong_r <= ((METRIC_W + 1)'(best_r) >= threshold_r);
+    decided_winner_r <= winner_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision, flywheel and move
   // ---------------------------------------------------------------------------
   // The first full history decides, and the phase is then counted forward.
-  // A winner other than the counted phase is a disagreement. The held phase
-  // is kept through a run of disagreements shorter than i_phase_run, because
-  // an echo switched on or off inside the history can outvote the right phase
-  // for two symbols in a row. The last symbol of the run drops the phase and
-  // takes the winner, and the next agreement restores it.
+  // A winner other than the counted phase is a disagreement, and the held
+  // phase is kept through the run of disagreements that follows. Each one
+  // adds 1 to the run count, or 2 when it is strong and continues the
+  // candidate of the one before (the first of a run always continues). When
+  // the count reaches i_phase_run, a run that always continued moves the
+  // phase to the winner in place, and any other run drops the phase.
   logic       decided_r;
   logic       ok_r;
   logic       fail_r;
-  logic [1:0] phase_r;
+  logic       moved_r;
   logic [3:0] run_r;
+  logic [1:0] candidate_r;
+  logic       mixed_r;
   logic [3:0] run_limit;
   logic [1:0] predicted;
   logic       disagree;
+  logic       continues;
+  logic [4:0] count;
   logic       run_end;
+  logic       decide;
 
+  assign decide    = step_r[STEPS-1] && filled_r == 3'(PILOT_PERIOD);
   assign run_limit = (i_phase_run == '0) ? 4'd1 : i_phase_run;
   assign predicted = phase_r + 2'd1;
-  assign disagree  = (winner != predicted);
-  assign run_end   = (5'(run_r) + 5'd1 >= 5'(run_limit));
+  assign disagree  = (decided_winner_r != predicted);
+  assign continues = (run_r == '0) || (decided_winner_r == candidate_r + 2'd1);
+  assign count     = 5'(run_r) + ((continues && strong_r) ? 5'd2 : 5'd1);
+  assign run_end   = (count >= 5'(run_limit));
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
-      decided_r <= 1'b0;
-      ok_r      <= 1'b0;
-      fail_r    <= 1'b0;
-      phase_r   <= '0;
-      run_r     <= '0;
-    end else if (step_r[STEPS-1] && filled_r == 3'(PILOT_PERIOD)) begin
-      run_r <= '0;
+      decided_r   <= 1'b0;
+      ok_r        <= 1'b0;
+      fail_r      <= 1'b0;
+      moved_r     <= 1'b0;
+      phase_r     <= '0;
+      run_r       <= '0;
+      candidate_r <= '0;
+      mixed_r     <= 1'b0;
+    end else if (decide) begin
+      moved_r <= 1'b0;
+      run_r   <= '0;
+      mixed_r <= 1'b0;
       if (!decided_r) begin
         decided_r <= 1'b1;
         ok_r      <= 1'b1;
-        phase_r   <= winner;
+        phase_r   <= decided_winner_r;
       end else if (!disagree) begin
         phase_r <= predicted;
         ok_r    <= 1'b1;
         fail_r  <= 1'b0;
-      end else if (!ok_r || run_end) begin
+      end else if (!ok_r) begin
+        phase_r <= decided_winner_r;
+      end else if (run_end && !mixed_r && continues) begin
+        phase_r <= decided_winner_r;
+        moved_r <= 1'b1;
+      end else if (run_end) begin
         ok_r    <= 1'b0;
         fail_r  <= 1'b1;
-        phase_r <= winner;
+        phase_r <= decided_winner_r;
       end else begin
-        phase_r <= predicted;
-        run_r   <= run_r + 1'b1;
+        phase_r     <= predicted;
+        run_r       <= count[3:0];
+        candidate_r <= decided_winner_r;
+        mixed_r     <= mixed_r || !continues;
       end
     end
   end
@@ -140,6 +187,7 @@ module cdm_chest_phase
   assign o_decided = decided_r;
   assign o_ok      = ok_r;
   assign o_fail    = fail_r;
+  assign o_moved   = moved_r;
   assign o_phase   = phase_r;
   assign o_busy    = |step_r;
 
@@ -160,6 +208,20 @@ module cdm_chest_phase
   a_energy_spacing :
   assert property (p_energy_spacing)
   else $error("cdm_chest_phase: symbol energy while a decision is running");
+
+  property p_move_while_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_moved |-> o_ok && !o_fail;
+  endproperty
+  a_move_while_held :
+  assert property (p_move_while_held)
+  else $error("cdm_chest_phase: phase moved without a held phase");
+
+  property p_mixed_in_run;
+    @(posedge i_clk) disable iff (!i_rst_n) mixed_r |-> run_r != '0;
+  endproperty
+  a_mixed_in_run :
+  assert property (p_mixed_in_run)
+  else $error("cdm_chest_phase: mixed run flagged outside a run");
 
   property p_run_while_held;
     @(posedge i_clk) disable iff (!i_rst_n) run_r != '0 |-> o_ok;
