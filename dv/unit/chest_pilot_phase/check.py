@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "chest_echo"))
 import chest_model as model  # noqa: E402
+import phase_rule  # noqa: E402
 
 
 def read_phase_log(outdir, index):
@@ -40,11 +41,14 @@ def check_scenario(outdir, index, failures, summary):
 
     energy = model.pilot_energy(cells, types)
     breaks = {0} | ({break_at} if break_at else set())
-    result = model.expected_flags(energy, breaks, phase_run)
+    result = phase_rule.expected_flags(energy, breaks, phase_run)
     flags = result["flags"]
     final_ok, final_fail = result["final"]
     print(f"METRIC {name}_longest_disagreement_run {result['longest']}")
     summary.setdefault(kind, []).append(result["longest"])
+    if result["close"]:
+        failures.append(f"{name}: strong test within the guard of its threshold, ratios "
+                        f"{result['close']}")
 
     # A steady echo at the guard must defeat a one-symbol decision
     if kind == "echo":
@@ -54,24 +58,52 @@ def check_scenario(outdir, index, failures, summary):
         if wrong == 0.0:
             failures.append(f"{name}: stimulus does not defeat a one-symbol decision")
 
-    # Channel changes never drop the phase at the reset run
-    if kind in ("echo", "switch", "gain") and result["failed"]:
-        failures.append(f"{name}: the model drops the phase at decisions {result['drops']}")
+    # A switched echo must stay weak evidence
+    if kind == "switch" and result["ratios"]:
+        strongest = max(result["ratios"])
+        print(f"METRIC {name}_strongest_disagreement {strongest:.3f}")
+        summary.setdefault("switch_ratio", []).append(strongest)
 
-    # A true phase change is dropped once, after exactly phase_run disagreeing
-    # decisions, and decided again
-    drop = None
+    # Channel changes never drop or move the phase at the reset run
+    if kind in ("echo", "switch", "gain") and (result["drops"] or result["moves"]):
+        failures.append(f"{name}: the model drops the phase at {result['drops']} and moves it "
+                        f"at {result['moves']}")
+
+    # A removed symbol moves the phase once in place, within phase_run
+    # disagreeing symbols, and never drops it
+    move = None
     if kind == "jump":
-        if len(result["drops"]) != 1:
-            failures.append(f"{name}: the model drops the phase at {result['drops']}")
+        if len(result["moves"]) != 1 or result["drops"]:
+            failures.append(f"{name}: the model moves the phase at {result['moves']} and drops "
+                            f"it at {result['drops']}")
+        else:
+            move = result["moves"][0]
+            print(f"METRIC {name}_moved_after {result['longest']}")
+            print(f"METRIC {name}_moved_at_symbol {move}")
+            if result["longest"] > phase_run:
+                failures.append(f"{name}: moved after {result['longest']} disagreeing symbols, "
+                                f"phase_run {phase_run}")
+        if not (final_ok and not final_fail):
+            failures.append(f"{name}: the phase is not held after the move")
+
+    # Two removed symbols give two moves
+    if kind == "removed":
+        if len(result["moves"]) != 2 or result["drops"]:
+            failures.append(f"{name}: the model moves the phase at {result['moves']} and drops "
+                            f"it at {result['drops']}")
+        print(f"METRIC {name}_moved_at_symbols {' '.join(str(at) for at in result['moves'])}")
+
+    # Winners that do not continue one phase drop it once
+    drop = None
+    if kind == "mixed":
+        if len(result["drops"]) != 1 or result["moves"]:
+            failures.append(f"{name}: the model drops the phase at {result['drops']} and moves "
+                            f"it at {result['moves']}")
         else:
             drop = result["drops"][0]
-            if result["longest"] != phase_run:
-                failures.append(f"{name}: dropped after {result['longest']} disagreeing "
-                                f"decisions, phase_run {phase_run}")
-            print(f"METRIC {name}_dropped_after {result['longest']}")
+            print(f"METRIC {name}_dropped_at_symbol {drop}")
         if not (final_ok and not final_fail):
-            failures.append(f"{name}: the phase is not decided again after the jump")
+            failures.append(f"{name}: the phase is not decided again after the drop")
 
     # Status at the start of every symbol against the model
     log = read_phase_log(outdir, index)
@@ -85,9 +117,21 @@ def check_scenario(outdir, index, failures, summary):
         if rise != drop + 1:
             failures.append(f"{name}: pilot_phase_fail first seen at symbol {rise}, "
                             f"expected {drop + 1}")
+    if move is not None and not all(ok and not fail for ok, fail in log[4:]):
+        failures.append(f"{name}: pilot_phase_ok fell or pilot_phase_fail rose across the move")
 
-    # Descriptors of every output symbol. While a true jump is flywheeled the
-    # held phase is stamped, so only there may sym_idx differ from the truth.
+    # Estimates return exactly seven symbols after the move
+    if move is not None:
+        back = [t for t in range(len(flags)) if t + 3 > move and flags[t][1]]
+        first = back[0] if back else None
+        print(f"METRIC {name}_est_valid_back_at_output {first}")
+        if first != move + 4:
+            failures.append(f"{name}: est_valid back at output {first}, expected {move + 4}")
+
+    # Descriptors of every output symbol. While a removed symbol is
+    # flywheeled the held phase is stamped, and after the move the new phase
+    # is stamped on symbols without estimates, so only there may sym_idx
+    # differ from the truth.
     output = model.read_output(outdir, index)
     if len(output) != symbols - 3:
         failures.append(f"{name}: {len(output)} output symbols, {symbols - 3} due")
@@ -107,7 +151,7 @@ def check_scenario(outdir, index, failures, summary):
             failures.append(f"{where}: sym_idx {symbol['sym_idx']}, model {phase}")
         if symbol["sym_idx"] == truth[t]:
             matched += 1
-        elif kind == "jump" and in_run:
+        elif kind in ("jump", "removed", "mixed") and (in_run or not est_valid):
             held += 1
         else:
             failures.append(f"{where}: sym_idx {symbol['sym_idx']}, transmitter {truth[t]}")
@@ -150,6 +194,11 @@ def main():
     print(f"METRIC chest_pilot_phase_switch_longest_run {longest}")
     if longest < 2:
         failures.append(f"switched echo: longest disagreement run {longest}, 2 expected")
+    strongest = max(summary.get("switch_ratio", [0.0]))
+    print(f"METRIC chest_pilot_phase_switch_strongest_disagreement {strongest:.3f}")
+    if strongest >= phase_rule.STRONG_RATIO:
+        failures.append(f"switched echo: a disagreeing winner at {strongest:.3f} of the held "
+                        "phase counts as strong")
     for failure in failures[:30]:
         print(failure)
     return 1 if failures else 0

@@ -12,16 +12,32 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import chest_model as model  # noqa: E402
 
 # Steady channels: mode, symbols, transmitter phase of the first symbol, first
-# seq, echo spread as a fraction of the guard, symbol before which the
-# transmitter skips one, symbol that carries a sequence break, phase_run
+# seq, echo spread as a fraction of the guard (0 for a flat channel), symbol
+# before which the transmitter skips one, symbol that carries a sequence
+# break, phase_run
 STEADY = (
     ("2k", 12, 1, 90, 1.0, 0, 0, 4),
     ("8k", 10, 3, 3, 1.0, 0, 0, 4),
-    ("2k", 16, 0, 60, 1.0, 7, 0, 4),
+    ("2k", 20, 0, 60, 1.0, 7, 0, 4),
     ("2k", 18, 2, 30, 0.5, 7, 7, 4),
     ("2k", 20, 1, 120, 1.0, 7, 0, 2),
     ("2k", 22, 3, 200, 1.0, 7, 0, 6),
+    ("8k", 19, 2, 10, 1.0, 7, 0, 4),
+    ("2k", 18, 0, 40, 1.0, 7, 0, 3),
+    ("2k", 18, 1, 70, 0.0, 7, 0, 4),
 )
+
+# Phase steps of the transmitter from symbol REMOVAL_AT on: kind, name, first
+# phase, first seq, phase_run, steps. A step of 2 follows a removed symbol and a step
+# of 0 a repeated one. Two removals three symbols apart give two moves. Two
+# removals and a repeat, twice, give winners that do not continue one phase,
+# which drops the phase.
+REMOVAL_AT = 7
+REMOVALS = (
+    ("removed", "twice", 3, 150, 4, (2, 1, 1, 2)),
+    ("mixed", "repeat", 1, 180, 4, (2, 2, 0, 2, 2, 0)),
+)
+REMOVAL_SYMBOLS = 20
 
 # A 0 dB echo at the guard length (Nu/4) switched on or off before SWITCH_AT.
 # The first phases 0 to 3 put the switch on each of the four symbol phases.
@@ -69,6 +85,22 @@ def main():
         kind = "jump" if jump_at and not break_at else ("break" if break_at else "echo")
         write(outdir, index, words, mode, cells, types, cp, tps, seed, seq_start, break_at,
               phase_run, truth, f"{mode}_{kind}_{index}", response)
+        index += 1
+
+    mode = "2k"
+    cp, tps, seed = model.load_lists(mode)
+    response = model.channel(mode, model.echo_paths(mode, GUARD, 1.0, (1.0, 1.0)))
+    for kind, name, phase, seq_start, phase_run, steps in REMOVALS:
+        truth = [phase]
+        for s in range(1, REMOVAL_SYMBOLS):
+            step = steps[s - REMOVAL_AT] if 0 <= s - REMOVAL_AT < len(steps) else 1
+            truth.append((truth[-1] + step) % 4)
+        symbols = [model.transmit(rng, mode, 1, value, response, cp, tps, seed)
+                   for value in truth]
+        cells = np.concatenate([cells for cells, _, _ in symbols])
+        types = np.concatenate([types for _, types, _ in symbols])
+        write(outdir, index, words, mode, cells, types, cp, tps, seed, seq_start, 0, phase_run,
+              truth, f"{mode}_{kind}_{name}_{index}", response)
         index += 1
 
     # The main path keeps its gain, so the switch adds or removes the echo only
