@@ -24,22 +24,23 @@ The sub-modules are listed below.
 
 .. table:: Sub-modules
 
-   ===================  =======================================================
-   Module               Function
-   ===================  =======================================================
-   ``cdm_trk_win``      Window generator, window moves and descriptor stamp
-   ``cdm_trk_rot``      Pilot selection, common phase, carrier rotator
-   ``cdm_trk_err``      Sampling error from the half-band pilot sums
-   ``cdm_trk_signal``   Pilot coherence test for the fade hold
-   ``cdm_trk_profile``  Impulse-response scan, extent, timing error and jump
-   ``cdm_trk_anchor``   Read-range anchor of the profile
-   ``cdm_trk_loop``     PI filter and lock detector, one per loop
-   ``cdm_trk_dop``      Doppler spread from the lag-1 and lag-2 pilot coherences
-   ``cdm_trk_dop_pkg``  Square-root and coherence tables of the readout
-   ``cdm_trk_pkg``      Types and sizes shared by the sub-modules
-   ``cdm_cordic``       Rotator and pilot-sum angles, see the CORDIC datasheet
-   ``cdm_recip``        Reciprocal of the pilot distance, see its datasheet
-   ===================  =======================================================
+   =====================  =======================================================
+   Module                 Function
+   =====================  =======================================================
+   ``cdm_trk_win``        Window generator, window moves and descriptor stamp
+   ``cdm_trk_rot``        Pilot selection, common phase, carrier rotator
+   ``cdm_trk_err``        Sampling error from the half-band pilot sums
+   ``cdm_trk_signal``     Pilot coherence test for the fade hold
+   ``cdm_trk_profile``    Impulse-response scan, extent, timing error and jump
+   ``cdm_trk_anchor``     Read-range anchor of the profile
+   ``cdm_trk_loop``       PI filter and lock detector, one per loop
+   ``cdm_trk_reacquire``  Wait for the guard fit after a reading move
+   ``cdm_trk_dop``        Doppler spread from the lag-1 and lag-2 pilot coherences
+   ``cdm_trk_dop_pkg``    Square-root and coherence tables of the readout
+   ``cdm_trk_pkg``        Types and sizes shared by the sub-modules
+   ``cdm_cordic``         Rotator and pilot-sum angles, see the CORDIC datasheet
+   ``cdm_recip``          Reciprocal of the pilot distance, see its datasheet
+   =====================  =======================================================
 
 2. Ports
 ========
@@ -1182,11 +1183,22 @@ and takes its next ``lock_count`` updates with the acquisition kp and ki.
 The tracking kr is kept, so R does not take up the wander of a fading
 channel. The lock bit and the detector are left alone, so a held lock stays
 up, and with accumulation on these updates take the per-symbol error while
-the detector keeps the accumulated one. A further move starts the wait again,
-and a move that does not lower the fit leaves the loops alone until the fit
-next falls and rises. Reset, flush, a timing report and an integer word
-cancel the wait. The timing loop is not affected, because the jump of
-section 7.1 already places the window.
+the detector keeps the accumulated one. A further move starts the wait again.
+Reset, flush, a timing report and an integer word cancel the wait. The
+timing loop is not affected, because the jump of section 7.1 already places
+the window.
+
+The wait ends without a re-acquisition when the fit is still set at the
+fourth profile after the move that judges it (the latest profiles of section
+7.2). A move leaves the window where it was until the timing loop jumps, and
+a window that fits the guard on the new reading has held every path before
+the move as well, so the loops have followed clean errors and keep tracking.
+Four profiles are allowed rather than one, because a path in a fade drops out
+of the fit and can hide the fall for a profile or two. Profiles held for a
+fade do not count. Once the fit has fallen the wait lasts until it rises,
+however long that takes, because ``o_lock`` stays low while the fit is clear
+(section 7.2). A later fall of the fit for another cause therefore starts no
+re-acquisition.
 
 The unit reports the re-acquisition in ``reacquiring`` of its status (section
 9), and the lock state machine does not enter LOCKED from SYNC while it is
@@ -1202,7 +1214,12 @@ word clear it.
 The test ``trk_loops_reacquire`` checks the lock bit, integrator, output and
 ``reacquiring`` of the filter against the loop model through re-acquisitions
 given with an error, while an update is under way, while locked and while a
-step clears lock.
+step clears lock. It also drives the wait of ``cdm_trk_reacquire`` with moves,
+clears, fit levels and profiles and checks its re-acquisitions and report
+against the rule above, slot by slot. The cases are a fall at the first and
+at the fourth profile, a fit held through four profiles with a later fall and
+rise, a move while the fit is low, a long fall, a second move, slots without
+a profile and clears before and after the fall.
 
 8. Front-end words
 ==================
