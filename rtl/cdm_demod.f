@@ -42,6 +42,7 @@ rtl/trk/cdm_trk_read.sv
 rtl/trk/cdm_trk_anchor.sv
 rtl/trk/cdm_trk_profile.sv
 rtl/trk/cdm_trk_loop.sv
+rtl/trk/cdm_trk_reacquire.sv
 rtl/trk/cdm_trk_dop.sv
 rtl/trk/cdm_trk.sv
 rtl/fft/cdm_fft_pkg.sv

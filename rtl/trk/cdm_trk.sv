@@ -285,31 +285,21 @@ module cdm_trk
   // ---------------------------------------------------------------------------
   // Re-acquisition after a reading move
   // ---------------------------------------------------------------------------
-  // The carrier and sampling errors are clean again once a profile of a window
-  // placed on the new reading fits the guard, so the re-acquisition waits for
-  // the guard fit to fall and rise after the move.
-  logic reread_r;
-  logic reread_low_r;
   logic reacquire;
+  logic reacquire_wait;
   logic car_reacquiring;
   logic sam_reacquiring;
 
-  assign reacquire = reread_r && reread_low_r && guard_fit;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) begin
-      reread_r     <= 1'b0;
-      reread_low_r <= 1'b0;
-    end else if (read_move) begin
-      reread_r     <= 1'b1;
-      reread_low_r <= 1'b0;
-    end else if (reacquire) begin
-      reread_r     <= 1'b0;
-      reread_low_r <= 1'b0;
-    end else if (reread_r && !guard_fit) begin
-      reread_low_r <= 1'b1;
-    end
-  end
+  cdm_trk_reacquire u_reacquire (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (restart),
+      .i_move     (read_move),
+      .i_profile  (profile_valid && profile_usable),
+      .i_fit      (guard_fit),
+      .o_reacquire(reacquire),
+      .o_waiting  (reacquire_wait)
+  );
 
   // ---------------------------------------------------------------------------
   // Loop start
@@ -769,7 +759,7 @@ module cdm_trk
     o_status.sam_lock       = sam_lock;
     o_status.tim_lock       = tim_lock;
     o_status.tim_fit        = guard_fit;
-    o_status.reacquiring    = (reread_r && reread_low_r) || car_reacquiring || sam_reacquiring;
+    o_status.reacquiring    = reacquire_wait || car_reacquiring || sam_reacquiring;
     o_status.car_error      = car_error_seen;
     o_status.car_integ      = car_integ;
     o_status.sam_error      = sam_error_seen;

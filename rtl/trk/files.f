@@ -8,5 +8,6 @@ rtl/trk/cdm_trk_read.sv
 rtl/trk/cdm_trk_anchor.sv
 rtl/trk/cdm_trk_profile.sv
 rtl/trk/cdm_trk_loop.sv
+rtl/trk/cdm_trk_reacquire.sv
 rtl/trk/cdm_trk_dop.sv
 rtl/trk/cdm_trk.sv
