@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# check.py : re-acquisition against the loop model
+# check.py : re-acquisition and fit wait against their models
 # =============================================================================
 import os
 import sys
@@ -34,6 +34,27 @@ def main():
           f"reported_on_tracking_gains {settling}")
     if held == 0 or falls == 0 or settling == 0:
         print("FAIL rows without a re-acquisition under lock, a fall or a settling report")
+        failed = True
+
+    # Guard fit wait, slot by slot
+    fit_model = np.loadtxt(os.path.join(outdir, "fit_model.txt"), dtype=np.int64, ndmin=2)
+    fit_result = np.loadtxt(os.path.join(outdir, "fit_result.txt"), dtype=np.int64, ndmin=2)
+    if fit_result.shape != fit_model.shape:
+        print(f"FAIL {fit_result.shape[0]} fit slots recorded for {fit_model.shape[0]}")
+        sys.exit(1)
+    for column, name in ((0, "re-acquisitions"), (1, "wait report")):
+        mismatch = np.nonzero(fit_result[:, column] != fit_model[:, column])[0]
+        if len(mismatch):
+            slot = int(mismatch[0])
+            print(f"FAIL fit wait {name} {fit_result[slot, column]} against model "
+                  f"{fit_model[slot, column]} at slot {slot}, {len(mismatch)} slots differ")
+            failed = True
+    starts = int(fit_model[:, 0].sum())
+    reported = int(np.count_nonzero(fit_model[:, 1]))
+    print(f"METRIC fit_slots {len(fit_model)} fit_reacquisitions {starts} "
+          f"fit_wait_slots {reported}")
+    if starts == 0 or reported == 0:
+        print("FAIL fit slots without a re-acquisition or a reported wait")
         failed = True
     sys.exit(1 if failed else 0)
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen.py : re-acquisition of the loop filter after a reading move
+# gen.py : loop re-acquisition and fit wait after a reading move
 # =============================================================================
 import os
 import sys
@@ -15,6 +15,7 @@ RAMP_LIMIT = 2 ** 30 - 1
 RAMP_WAIT = 3
 ACQ_WINDOW = 2
 REACQUIRE_SETTLE = 7
+FIT_PROFILES = 4
 
 
 def scaled(error, shift):
@@ -68,6 +69,84 @@ def model(rows):
     return result
 
 
+def fit_model(slots):
+    """Wait of section 7.9 for the guard fit to fall and rise after a move.
+    Rows are the re-acquisitions started in a slot and the report of the
+    wait at its end."""
+    armed = fallen = False
+    profiles = 0
+    result = []
+    for move, clear, fit, profile in slots:
+        started = 0
+        if clear:
+            armed = fallen = False
+        if move:
+            armed, fallen, profiles = True, False, 0
+        if armed and not fit:
+            fallen = True
+        if armed and fallen and fit:
+            started = 1
+            armed = fallen = False
+        if armed and not fallen and profile:
+            profiles += 1
+            if profiles == FIT_PROFILES:
+                armed = False
+        result.append((started, int(armed and fallen)))
+    return result
+
+
+def fit_slots():
+    """Slots of (move, clear, fit, profile)."""
+    slots = []
+
+    def profiles(fits):
+        slots.extend([0, 0, fit, 1] for fit in fits)
+
+    def idle(count):
+        slots.extend([0, 0, 1, 0] for _ in range(count))
+
+    def move():
+        slots.append([1, 0, 1, 0])
+
+    # Fall at the first profile after the move and rise two profiles later
+    idle(3)
+    move()
+    profiles([0, 0, 1, 1, 1])
+    # A fit held through four profiles ends the wait, and a later fall and
+    # rise starts nothing
+    move()
+    profiles([1, 1, 1, 1, 1])
+    profiles([0, 0, 1, 1])
+    # A fall at the fourth profile is still in time
+    move()
+    profiles([1, 1, 1, 0, 1])
+    # A move while the fit is low, and a fall that lasts many profiles
+    profiles([0])
+    move()
+    slots[-1][2] = 0
+    profiles([0] * 9 + [1])
+    # A second move starts the count again
+    move()
+    profiles([1, 1])
+    move()
+    profiles([1, 1, 1, 0, 0, 1])
+    # Slots without a profile, as under a fade hold, do not count
+    move()
+    profiles([1, 1])
+    idle(12)
+    profiles([1, 0, 1])
+    # A clear cancels the wait before and after the fall
+    move()
+    profiles([1])
+    slots.append([0, 1, 1, 0])
+    profiles([0, 1])
+    move()
+    profiles([0, 0])
+    slots.append([0, 1, 0, 0])
+    profiles([0, 1, 1])
+    return slots
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -110,6 +189,15 @@ def main():
             handle.write(f"{error} {kind} {delay}\n")
     with open(os.path.join(outdir, "model.txt"), "w") as handle:
         for row in model(rows):
+            handle.write(" ".join(str(v) for v in row) + "\n")
+
+    slots = fit_slots()
+    with open(os.path.join(outdir, "fit.txt"), "w") as handle:
+        handle.write(f"{len(slots)}\n")
+        for slot in slots:
+            handle.write(" ".join(str(v) for v in slot) + "\n")
+    with open(os.path.join(outdir, "fit_model.txt"), "w") as handle:
+        for row in fit_model(slots):
             handle.write(" ".join(str(v) for v in row) + "\n")
 
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb.sv : re-acquisition of the loop filter after a reading move
+// tb.sv : loop re-acquisition and fit wait after a reading move
 // =============================================================================
 
 module tb;
@@ -9,6 +9,9 @@ module tb;
   localparam int unsigned ERROR_W = 20;
   localparam int unsigned OUT_W = 24;
   localparam int unsigned UPDATE_CLOCKS = 24;
+  localparam int unsigned SLOT_CLOCKS = 16;
+  localparam int unsigned FIT_CLOCK = 2;
+  localparam int unsigned PROFILE_CLOCK = 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,6 +56,27 @@ module tb;
   );
 
   // ---------------------------------------------------------------------------
+  // Guard fit wait
+  // ---------------------------------------------------------------------------
+  logic clear;
+  logic move;
+  logic profile;
+  logic fit;
+  logic fit_reacquire;
+  logic fit_waiting;
+
+  cdm_trk_reacquire u_wait (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_clear    (clear),
+      .i_move     (move),
+      .i_profile  (profile),
+      .i_fit      (fit),
+      .o_reacquire(fit_reacquire),
+      .o_waiting  (fit_waiting)
+  );
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   string outdir;
@@ -65,6 +89,12 @@ module tb;
   int    delay;
   int    outputs;
   int    errors;
+  int    slots;
+  int    slot_move;
+  int    slot_fit;
+  int    slot_profile;
+  int    slot_clear;
+  int    pulses;
 
   always @(posedge clk) begin
     if (!rst_n) outputs <= 0;
@@ -92,6 +122,10 @@ module tb;
     valid = 1'b0;
     reacquire = 1'b0;
     error = '0;
+    clear = 1'b0;
+    move = 1'b0;
+    profile = 1'b0;
+    fit = 1'b1;
     errors = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -118,6 +152,31 @@ module tb;
     $fclose(file);
     $fclose(result_file);
     $display("tb: %0d updates, %0d outputs", count, outputs);
+
+    // Each slot gives a move or a clear first, then the fit level, then a
+    // profile that judges the fit
+    file = $fopen({outdir, "/fit.txt"}, "r");
+    if (file == 0) $fatal(1, "tb: fit.txt missing");
+    if ($fscanf(file, "%d", slots) != 1) $fatal(1, "tb: empty fit.txt");
+    result_file = $fopen({outdir, "/fit_result.txt"}, "w");
+    for (int slot = 0; slot < slots; slot++) begin
+      if ($fscanf(file, "%d %d %d %d", slot_move, slot_clear, slot_fit, slot_profile) != 4) begin
+        $fatal(1, "tb: short fit.txt");
+      end
+      pulses = 0;
+      for (int clock = 0; clock < SLOT_CLOCKS; clock++) begin
+        move    <= (clock == 0) && (slot_move != 0);
+        clear   <= (clock == 0) && (slot_clear != 0);
+        profile <= (clock == PROFILE_CLOCK) && (slot_profile != 0);
+        if (clock == FIT_CLOCK) fit <= slot_fit != 0;
+        @(posedge clk);
+        pulses += int'(fit_reacquire);
+      end
+      $fwrite(result_file, "%0d %0d\n", pulses, fit_waiting);
+    end
+    $fclose(file);
+    $fclose(result_file);
+    $display("tb: %0d fit slots", slots);
     if (errors != 0) $fatal(1, "tb: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
