@@ -1189,8 +1189,8 @@ timing loop is not affected, because the jump of section 7.1 already places
 the window.
 
 The wait ends without a re-acquisition when the fit is still set at the
-fourth profile after the move that judges it (the latest profiles of section
-7.2). A move leaves the window where it was until the timing loop jumps, and
+fourth profile after the move that is taken for the fit (a latest profile of
+section 7.2). A move leaves the window where it was until the timing loop jumps, and
 a window that fits the guard on the new reading has held every path before
 the move as well, so the loops have followed clean errors and keep tracking.
 Four profiles are allowed rather than one, because a path in a fade drops out
