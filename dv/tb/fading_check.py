@@ -34,6 +34,7 @@ BURSTS_SHOWN = 40
 MER_GROUP = 16
 PACKET_BITS = CODEWORD_BYTES * 8
 WINDOW_TOLERANCE = 1.0
+MARK_FIELDS = 10
 
 
 # -----------------------------------------------------------------------------
@@ -108,6 +109,8 @@ def read_fading(path):
                 clipped = int(fields[1])
     if not marks or marks[-1][0] != "end":
         raise RuntimeError("fading.txt holds no end mark")
+    if any(len(mark) != MARK_FIELDS for mark in marks):
+        raise RuntimeError(f"a mark of fading.txt does not hold {MARK_FIELDS} fields")
     return marks, spans, np.array(errors, dtype=np.int64), gains, clipped
 
 
@@ -307,13 +310,15 @@ def check(outdir, name, doppler_hz, reported, run_limit=None, paths=None):
 
     # Every lock period against its limits
     info_bits = config.info_bits_per_symbol
-    total_bits = total_block = total_model = 0
+    total_bits = total_block = total_model = total_covered = 0
+    model_locked_packets = model_locked_flagged = 0
     periods = lock_periods(marks)
     if not periods and not reported:
         failures.append("no lock period recorded")
     for start, end in periods:
         delivered, flagged = end[2] - start[2], end[3] - start[3]
         period_errors = end[5] - start[5]
+        lost = end[8] - start[8]
         segments = checked_segments(spans, start, end)
         length = sum(b - a for a, b in segments)
         if length != end[4] - start[4]:
@@ -332,29 +337,39 @@ def check(outdir, name, doppler_hz, reported, run_limit=None, paths=None):
         low = min((a for a, _ in segments), default=0) // PACKET_BITS
         high = max((b for _, b in segments), default=0) // PACKET_BITS
         model_packets = [error for number, error in placed if low <= number < high]
-        bit_limit = BIT_ERROR_FACTOR * model + BIT_ERROR_FLOOR * checked
+        # Errors on bits past the model's decode count against the block too
+        bit_limit = BIT_ERROR_FACTOR * model + BIT_ERROR_FLOOR * length
         fraction = flagged / delivered if delivered else 0.0
         print(f"METRIC {name} lock_period {start[1]:.1f} to {end[1]:.1f} packets {delivered} "
               f"flagged {flagged} ({100 * fraction:.2f} %) model_flagged "
-              f"{sum(model_packets)} of {len(model_packets)}, bit_errors {errors} of {checked} "
-              f"model {model} limit {bit_limit:.1f} ({length - checked} bits past the model, "
-              f"{period_errors} errors in all)")
+              f"{sum(model_packets)} of {len(model_packets)}, bit_errors {period_errors} of "
+              f"{length} model {model} limit {bit_limit:.1f} ({errors} of {checked} on the "
+              f"model's bits, {length - checked} bits past the model), lost {lost}")
+        if lost:
+            failures.append(f"{lost} packets lost while locked from symbol {start[1]:.1f} to "
+                            f"{end[1]:.1f}")
         if flagged_limit is not None:
             if fraction > flagged_limit:
                 failures.append(f"{flagged} of {delivered} packets flagged while locked from "
                                 f"symbol {start[1]:.1f} to {end[1]:.1f}, limit "
                                 f"{100 * flagged_limit:.0f} %")
-            if errors > bit_limit:
-                failures.append(f"{errors} of {checked} decoded bits wrong while locked from "
-                                f"symbol {start[1]:.1f} to {end[1]:.1f}, the model has {model}, "
-                                f"limit {bit_limit:.1f}")
-        total_bits += checked
-        total_block += errors
+            if period_errors > bit_limit:
+                failures.append(f"{period_errors} of {length} decoded bits wrong while locked "
+                                f"from symbol {start[1]:.1f} to {end[1]:.1f}, the model has "
+                                f"{model}, limit {bit_limit:.1f}")
+        total_bits += length
+        total_block += period_errors
         total_model += model
+        total_covered += checked
+        model_locked_packets += len(model_packets)
+        model_locked_flagged += sum(model_packets)
     final = marks[-1]
-    print(f"METRIC {name} baseline block flagged {final[3]} of {final[2]} packets, bit_errors "
-          f"{total_block} of {total_bits} while locked ({final[5]} of {final[4]} in all); "
-          f"model bit_errors {total_model} on the same bits; ADC clipped {clipped}")
+    print(f"METRIC {name} baseline model flagged {model_locked_flagged} of "
+          f"{model_locked_packets} packets, bit_errors {total_model} of {total_covered} while "
+          f"locked")
+    print(f"METRIC {name} block flagged {final[3]} of {final[2]} packets, bit_errors "
+          f"{total_block} of {total_bits} while locked ({final[5]} of {final[4]} in all), "
+          f"lost {final[8]} while locked and {final[9]} while not, ADC clipped {clipped}")
     if run_limit is not None and final[2] and final[3] / final[2] > run_limit:
         failures.append(f"{final[3]} of {final[2]} packets flagged over the run, limit "
                         f"{100 * run_limit:.0f} %")

@@ -82,6 +82,8 @@ class cdm_doppler_test extends cdm_top_test;
   local carrier_step_stage step;
   local int unsigned       switched_path;
   local int                fading_file;
+  local int unsigned       lost_locked;
+  local int unsigned       lost_unlocked;
 
   function new(string name);
     super.new(name);
@@ -418,26 +420,50 @@ class cdm_doppler_test extends cdm_top_test;
   // Fading record
   // ---------------------------------------------------------------------------
   // Each rise and fall of o_lock is written with the packet and bit counts so
-  // far, and the alignment and position of the bit checker, so that check.py
-  // can split the run into lock periods and count the model's bit errors over
-  // exactly the bits that the block's were counted on. The boundary record
-  // takes the same mark, which places the FFT windows in the lock periods.
+  // far, the alignment and position of the bit checker and the packets lost,
+  // so that check.py can split the run into lock periods and count the
+  // model's bit errors over exactly the bits that the block's were counted on.
+  // The boundary record takes the same mark, which places the FFT windows in
+  // the lock periods.
   local function void write_mark(string label);
     longint checked = (bit_checker_h == null) ? 0 : bit_checker_h.bits_checked;
     longint errors = (bit_checker_h == null) ? 0 : bit_checker_h.bit_errors;
     int     span = (bit_checker_h == null) ? -1 : int'(bit_checker_h.span_end.size()) - 1;
     longint position = (span < 0) ? -1 : bit_checker_h.span_end[span];
-    $fwrite(fading_file, "%s %.3f %0d %0d %0d %0d %0d %0d\n", label, env.symbols_now(),
-            env.scoreboard.delivered, env.scoreboard.flagged, checked, errors, span, position);
+    $fwrite(fading_file, "%s %.3f %0d %0d %0d %0d %0d %0d %0d %0d\n", label, env.symbols_now(),
+            env.scoreboard.delivered, env.scoreboard.flagged, checked, errors, span, position,
+            lost_locked, lost_unlocked);
     if (boundary_file != 0) $fwrite(boundary_file, "M %s %.3f\n", label, env.symbols_now());
   endfunction
 
+  // A jump in the packet numbers counts as lost while locked only when o_lock
+  // stayed high since the packet before it. The packets after a relock jump
+  // over those lost while o_lock was low, which the lock periods allow.
   local task automatic watch_fading();
-    bit lock_before = 1'b0;
-    bit lock_now;
+    bit          lock_before = 1'b0;
+    bit          lock_now;
+    bit          low_since_packet = 1'b1;
+    int unsigned delivered = 0;
+    longint      sequence_number = -1;
+    longint      skipped;
     forever begin
       repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
       lock_now = (env.pins.lock === 1'b1);
+      if (!lock_now) low_since_packet = 1'b1;
+
+      // Packets lost
+      if (env.scoreboard.delivered != delivered) begin
+        skipped = env.scoreboard.last_sequence - sequence_number -
+            longint'(env.scoreboard.delivered - delivered);
+        if (sequence_number >= 0 && env.scoreboard.last_sequence >= 0 && skipped > 0) begin
+          if (low_since_packet) lost_unlocked += int'(skipped);
+          else lost_locked += int'(skipped);
+        end
+        low_since_packet = !lock_now;
+        delivered = env.scoreboard.delivered;
+        sequence_number = env.scoreboard.last_sequence;
+      end
+
       if (lock_now != lock_before) write_mark(lock_now ? "rise" : "fall");
       lock_before = lock_now;
     end
