@@ -165,6 +165,7 @@ class cdm_doppler_test extends cdm_top_test;
     int unsigned index;
     real         first_read = 0.0;
     real         span;
+    int unsigned average = 1 << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4];
 
     while (!valid && env.symbols_now() < limit) begin
       repeat (env.symbol_clocks()) @(posedge env.pins.clk);
@@ -181,8 +182,9 @@ class cdm_doppler_test extends cdm_top_test;
       env.firmware.read_doppler(valid, spread);
       seen = spread_hz(spread);
       index = cdm_firmware::doppler_class_of(spread);
-      $display("METRIC %s doppler_readout %0d (%.1f Hz) at symbol %.1f, channel %.1f Hz, %s class",
-               name, spread, seen, env.symbols_now(), expected,
+      $display("METRIC %s doppler_readout %0d (%.1f Hz) at symbol %.1f, block %0d after the first valid, channel %.1f Hz, %s class",
+               name, spread, seen, env.symbols_now(),
+               int'($floor((env.symbols_now() - first_read) / real'(average))), expected,
                cdm_firmware::doppler_class_name(index));
       if (!valid) env.fail($sformatf("DOPPLER.valid fell at symbol %.1f", env.symbols_now()));
       if (check_readout && (seen > expected + tolerance || seen < expected - tolerance)) begin
@@ -197,8 +199,8 @@ class cdm_doppler_test extends cdm_top_test;
     end
     span = env.symbols_now() - first_read;
     $display("METRIC %s doppler_readout_span %.1f symbols, limit %0d", name, span,
-             READOUT_BLOCKS << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4]);
-    if (span < real'(READOUT_BLOCKS << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4])) begin
+             READOUT_BLOCKS * average);
+    if (span < real'(READOUT_BLOCKS * average)) begin
       env.fail($sformatf("DOPPLER readings span %.1f symbols, under %0d averages", span,
                          READOUT_BLOCKS));
     end
