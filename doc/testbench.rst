@@ -694,8 +694,11 @@ unit-boundary streams to ``boundary.txt`` and a record of the run to
 ``fading.txt`` in the output folder. The record holds one line at each rise
 and fall of ``o_lock`` (sampled 16 times a symbol) and one at the end, each
 with the symbol, the packets delivered and flagged, the bits checked and
-wrong at the decoded-bit checker (section 4.4), and the checker's alignment
-and position. Each change of the tuner word that the ADC applies is written
+wrong at the decoded-bit checker (section 4.4), the checker's alignment
+and position, and the packets lost so far while locked and while not. A
+jump in the packet numbers between two deliveries counts as lost while
+locked only when ``o_lock`` was high at every sample since the earlier
+delivery. Each change of the tuner word that the ADC applies is written
 with the number of samples converted before it. The checker's spans and
 wrong bits, and the ADC samples clipped, follow at the end.
 
@@ -753,19 +756,22 @@ A lock period runs from a rise to the next fall or to the end. For each
 period the check counts the block's packets and bits from the record and the
 model's wrong bits at exactly the information bits that the block's checker
 compared, and places the model's packets in the period by their sequence
-numbers. It prints one ``METRIC`` line per period, the totals as the test's
-baseline, and one line per burst of the block's bit errors (symbols with
+numbers. It prints one ``METRIC`` line per period, the model's flagged
+packets and wrong bits over the lock periods as the test's baseline, the
+block's totals, and one line per burst of the block's bit errors (symbols with
 errors, gaps of up to two symbols joined) with the model's errors and the
 worst CSI-weighted MER of the block's equalized cells and of the model's on
 those symbols. For every 16 symbols it also prints the MER of both and the
 error of both channel estimates on the data cells against the channel that
 the cells themselves carry (the received cell over the cell sent), so that a
-designer can find the symbols where the block departs. The limits are those of the verification plan (section 4.6) and
-apply to the bits that both decoded. The model leaves out the last three
-symbols and 128 bits of the capture, so a period fails when more than 5 %
-of its checked bits lie outside the model's decode. A period whose bit count
-disagrees with the spans, or fewer than eight windows located, also fails
-the check. A test with a record leaves its whole-run flagged-packet limit
+designer can find the symbols where the block departs. The limits are those
+of the verification plan (section 4.6). The model's wrong bits are counted on
+the bits that both decoded, and the block's on every bit its checker
+compared. The model leaves out the last three symbols and 128 bits of the
+capture, so a period fails when more than 5 % of its checked bits lie
+outside the model's decode. A period in which a packet was lost while
+locked fails, and so does a period whose bit count disagrees with the spans
+or a run with fewer than eight windows located. A test with a record leaves its whole-run flagged-packet limit
 to the check, so that the model's figures are printed when it fails.
 
 ``fading_trace.py`` takes the output folder of a recorded run and prints one
@@ -1188,10 +1194,11 @@ C/N and two Rayleigh paths of equal mean power, every packet must be correct
 or flagged, a gap in the packet stream is allowed only where
 ``cdm_lock_periods`` allows one, and the lock invariant runs with the
 settings the firmware wrote.
-Every test of the table with Rayleigh paths also records its run and passes
-the fading check of section 4.9, with the packet and bit-error limits of
-the verification plan (section 4.6). top_2k_rayleigh_nyquist only reports
-the check's figures.
+Every test of the table with Rayleigh paths, and top_2k_doppler_static,
+also records its run and passes the fading check of section 4.9, with the
+packet and bit-error limits of the verification plan (section 4.6).
+top_2k_rayleigh_nyquist only reports the check's figures, apart from packets
+lost while locked.
 
 .. table:: Doppler, detector and profile anchor tests
 
@@ -1199,7 +1206,8 @@ the check's figures.
    Test                         Stimulus                                         Passes when
    ===========================  ===============================================  ==================================
    top_2k_doppler_readout_0,    Rayleigh paths at 0 and 250 samples, 0, 45,      Lock within 150 symbols, four
-   _45, _100, _180              100 and 180 Hz                                   readings within 20 % or 10 Hz
+   _45, _100, _180              100 and 180 Hz                                   readings within the limit of the
+                                                                                 verification plan (section 4.7)
    top_8k_doppler_readout       8K, Rayleigh paths at 0 and 1000 samples, 45 Hz  Lock within 100 symbols, as above
    top_2k_doppler_static        Static channel, 15 dB C/N                        Four readings below 576, the
                                                                                  moderate class
@@ -1207,10 +1215,10 @@ the check's figures.
                                 reset settings                                   first lock, 300 packets
    top_8k_rayleigh_10_hold      8K 64-QAM 2/3, paths at 0 and 1000 samples,      Lock within 100 symbols, held for
                                 10 Hz, reset settings                            150, 150 packets
-   top_2k_rayleigh_100          16-QAM, paths at 0 and 250 samples, 100 Hz       Lock held for 300 symbols, at most
-                                                                                 1 % flagged, 300 packets
-   top_2k_doppler_180           Paths at 0 and 250 samples, 180 Hz (0.4 of       Lock held for 300 symbols, at most
-                                1/(2·Ds·Ts), 446 Hz)                             2 % flagged, 150 packets
+   top_2k_rayleigh_100          16-QAM, paths at 0 and 250 samples, 100 Hz       Lock held for 300 symbols, 300
+                                                                                 packets
+   top_2k_doppler_180           Paths at 0 and 250 samples, 180 Hz (0.4 of       Lock held for 300 symbols, 150
+                                1/(2·Ds·Ts), 446 Hz)                             packets
    top_8k_doppler_45            8K 16-QAM, paths at 0 and 1000 samples, 45 Hz    Lock within 100 symbols, held for
                                 (0.4 of the 8K bound, 112 Hz)                    150, 150 packets
    top_2k_detector_moderate     Static channel, moderate class, carrier step of  o_lock falls within N = 79 periods
@@ -1228,8 +1236,8 @@ the check's figures.
                                 446 Hz for the first 16 transmitted symbols,     flagged after it, 100 packets
                                 then static with equal phase, high class, seeds
                                 1 and 6
-   top_2k_rayleigh_99_moderate  64-QAM 2/3, paths of 24 sinusoids at 0 and 250   Lock held for 300 symbols, at most
-                                samples, 99 Hz, moderate class, TIM_CFG          2 % flagged, 300 packets
+   top_2k_rayleigh_99_moderate  64-QAM 2/3, paths of 24 sinusoids at 0 and 250   Lock held for 300 symbols, 300
+                                samples, 99 Hz, moderate class, TIM_CFG          packets
                                 0x00008402, ACQ_CFG 0x000114C0, SAM_LOCK
                                 0x00020200, TIM_LOCK 0x00020010
    ===========================  ===============================================  ==================================

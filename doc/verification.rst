@@ -546,8 +546,8 @@ covers. Tests of units not in this release are kept in the plan.
    top_2k_rayleigh_*,             Rayleigh paths at 100 Hz and at 1/(2·Ds·Ts), phase noise of 20 Hz     Doppler, phase
    top_2k_phase_noise             linewidth                                                             noise
    top_2k_rayleigh_100,           Lock held for 300 symbols (150 in 8K) through two Rayleigh paths at   Doppler
-   top_2k_doppler_180,            100 Hz and at 0.4 of the Doppler bound, flagged packets at most 1 %
-   top_8k_doppler_45              and 2 % in 2K (section 4.6), class chosen by firmware from DOPPLER
+   top_2k_doppler_180,            100 Hz and at 0.4 of the Doppler bound, packets and bit errors as
+   top_8k_doppler_45              in section 4.6, class chosen by firmware from DOPPLER
    top_2k_rayleigh_30_hold,       Lock held for 300 symbols at 30 Hz in 2K and 150 at 10 Hz in 8K at    Doppler
    top_8k_rayleigh_10_hold        the reset settings, packets and bit errors as in section 4.6
    top_2k_rayleigh_28_fixed       Two Rayleigh paths 250 samples apart at 28 Hz, 30 dB C/N, 16-QAM     Doppler, X1
@@ -555,10 +555,11 @@ covers. Tests of units not in this release are kept in the plan.
                                   read on the image at acquisition): lock held 300 symbols, every FFT
                                   window of a locked period holds both paths inside its guard span,
                                   packets and bit errors as in section 4.6
-   top_2k_doppler_readout_*,      DOPPLER within 20 % or 10 Hz of the channel's Doppler at 0 to 180     Doppler, W3
-   top_8k_doppler_readout,        Hz, and below the moderate class on a static channel at 15 dB C/N,
-   top_2k_doppler_static          four readings over two averages of the sums, packets and bit errors
-                                  of the Rayleigh runs as in section 4.6
+   top_2k_doppler_readout_*,      DOPPLER within the limit of a reading (section 4.7) at 0 to 180      Doppler, W3
+   top_8k_doppler_readout,        Hz, and below the moderate class on a static channel at 15 dB
+   top_2k_doppler_static          C/N, four readings over two averages of the sums, no fall of
+                                  o_lock inside a hold after lock, packets and bit errors as in
+                                  section 4.6
    top_2k_detector_moderate,      A carrier step of twice the invariant threshold drops o_lock within   Lock invariant
    top_2k_detector_fast           N periods under the moderate and high classes
    top_2k_lorentz_2hz,            Tuner phase noise of 2 Hz Lorentzian linewidth: first packet within   Phase noise
@@ -750,7 +751,10 @@ errors are each test's baseline, and the test prints them.
 
 Every period of ``o_lock`` high of a Rayleigh or Doppler test must meet the
 limits below. Decoded bits are the information bits that the decoded-bit
-checker compares at the Viterbi output.
+checker compares at the Viterbi output. The block's wrong bits are counted
+over every bit that the checker compared in the period, including the few
+that lie past the end of the model's decode. No packet may be lost while
+``o_lock`` stays high, and packets lost while it is low are printed.
 
 .. table:: Limits in each lock period through Rayleigh fading
 
@@ -765,11 +769,15 @@ checker compares at the Viterbi output.
 
 The limits apply to top_2k_rayleigh_30_hold, top_8k_rayleigh_10_hold,
 top_2k_rayleigh_100, top_2k_doppler_180, top_8k_doppler_45, every
-top_*_doppler_readout_* test and top_2k_sfn_first_fade. top_2k_rayleigh_nyquist
-stays reported only for lock (section 4.1) and prints the same figures
-without limits, while its packets must still be correct or flagged.
-top_2k_rayleigh_100 and top_2k_doppler_180 also keep their limit on the
-packets flagged over the whole run.
+top_*_doppler_readout_* test, top_2k_doppler_static, top_2k_sfn_first_fade,
+top_2k_rayleigh_99_moderate and top_2k_rayleigh_28_fixed. The static test
+has no Rayleigh path and is held to the same limits on its own capture.
+top_2k_rayleigh_nyquist stays reported only for lock (section 4.1) and
+prints the same figures without the packet and bit-error limits, while its
+packets must still be correct or flagged and none may be lost while it is
+locked. top_2k_rayleigh_100, top_2k_doppler_180 and
+top_2k_rayleigh_99_moderate also keep their limit on the packets flagged over
+the whole run.
 
 4.7 Doppler readout against the model
 -------------------------------------
@@ -904,7 +912,8 @@ been traced.
 
 On top_2k_doppler_readout_0 the gain stays within 0.1 dB rms, and every
 reading is 0 as the reference gives on the block's pilots.
-top_2k_doppler_static records no capture, so the script cannot run on it.
+top_2k_doppler_static has no Rayleigh path to regenerate, and the script has
+not been run on its capture.
 
 The loop model has no level control. ``--level`` puts on its pilots the
 inverse RMS of the last 16,384 samples, in steps of 1/16 dB at most every 8
