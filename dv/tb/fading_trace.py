@@ -148,7 +148,7 @@ def trace(outdir, first_symbol, last_symbol):
     frequency = np.arange(carriers) - (carriers - 1) // 2
     marks, _, _, gains, _ = fading_check.read_fading(os.path.join(outdir, "fading.txt"))
     boundary = os.path.join(outdir, "boundary.txt")
-    windows, _, _ = fading_check.read_boundary(boundary, nu)
+    windows = fading_check.read_boundary(boundary, nu)[0]
     streams = read_streams(boundary)
 
     # Model at the block's windows
@@ -283,7 +283,7 @@ def trace_profiles(outdir, first_symbol, last_symbol, level):
     carriers = K[config.mode]
     _, _, _, gains, _ = fading_check.read_fading(os.path.join(outdir, "fading.txt"))
     boundary = os.path.join(outdir, "boundary.txt")
-    windows, _, _ = fading_check.read_boundary(boundary, nu)
+    windows = fading_check.read_boundary(boundary, nu)[0]
     requests, responses, extents = read_profiles(boundary)
     baseband = rx.if_to_baseband(samples, config.bandwidth)
     starts, symbol_of = fading_check.window_starts(baseband, windows, period, ng, lead)
