@@ -82,6 +82,8 @@ class cdm_doppler_test extends cdm_top_test;
   local carrier_step_stage step;
   local int unsigned       switched_path;
   local int                fading_file;
+  local int unsigned       lost_locked;
+  local int unsigned       lost_unlocked;
 
   function new(string name);
     super.new(name);
@@ -163,6 +165,7 @@ class cdm_doppler_test extends cdm_top_test;
     int unsigned index;
     real         first_read = 0.0;
     real         span;
+    int unsigned average = 1 << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4];
 
     while (!valid && env.symbols_now() < limit) begin
       repeat (env.symbol_clocks()) @(posedge env.pins.clk);
@@ -179,8 +182,9 @@ class cdm_doppler_test extends cdm_top_test;
       env.firmware.read_doppler(valid, spread);
       seen = spread_hz(spread);
       index = cdm_firmware::doppler_class_of(spread);
-      $display("METRIC %s doppler_readout %0d (%.1f Hz) at symbol %.1f, channel %.1f Hz, %s class",
-               name, spread, seen, env.symbols_now(), expected,
+      $display("METRIC %s doppler_readout %0d (%.1f Hz) at symbol %.1f, block %0d after the first valid, channel %.1f Hz, %s class",
+               name, spread, seen, env.symbols_now(),
+               int'($floor((env.symbols_now() - first_read) / real'(average))), expected,
                cdm_firmware::doppler_class_name(index));
       if (!valid) env.fail($sformatf("DOPPLER.valid fell at symbol %.1f", env.symbols_now()));
       if (check_readout && (seen > expected + tolerance || seen < expected - tolerance)) begin
@@ -195,8 +199,8 @@ class cdm_doppler_test extends cdm_top_test;
     end
     span = env.symbols_now() - first_read;
     $display("METRIC %s doppler_readout_span %.1f symbols, limit %0d", name, span,
-             READOUT_BLOCKS << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4]);
-    if (span < real'(READOUT_BLOCKS << DOPPLER_CFG_RESET[DOPPLER_CFG_AVG_LOG2_SHIFT+:4])) begin
+             READOUT_BLOCKS * average);
+    if (span < real'(READOUT_BLOCKS * average)) begin
       env.fail($sformatf("DOPPLER readings span %.1f symbols, under %0d averages", span,
                          READOUT_BLOCKS));
     end
@@ -418,26 +422,50 @@ class cdm_doppler_test extends cdm_top_test;
   // Fading record
   // ---------------------------------------------------------------------------
   // Each rise and fall of o_lock is written with the packet and bit counts so
-  // far, and the alignment and position of the bit checker, so that check.py
-  // can split the run into lock periods and count the model's bit errors over
-  // exactly the bits that the block's were counted on. The boundary record
-  // takes the same mark, which places the FFT windows in the lock periods.
+  // far, the alignment and position of the bit checker and the packets lost,
+  // so that check.py can split the run into lock periods and count the
+  // model's bit errors over exactly the bits that the block's were counted on.
+  // The boundary record takes the same mark, which places the FFT windows in
+  // the lock periods.
   local function void write_mark(string label);
     longint checked = (bit_checker_h == null) ? 0 : bit_checker_h.bits_checked;
     longint errors = (bit_checker_h == null) ? 0 : bit_checker_h.bit_errors;
     int     span = (bit_checker_h == null) ? -1 : int'(bit_checker_h.span_end.size()) - 1;
     longint position = (span < 0) ? -1 : bit_checker_h.span_end[span];
-    $fwrite(fading_file, "%s %.3f %0d %0d %0d %0d %0d %0d\n", label, env.symbols_now(),
-            env.scoreboard.delivered, env.scoreboard.flagged, checked, errors, span, position);
+    $fwrite(fading_file, "%s %.3f %0d %0d %0d %0d %0d %0d %0d %0d\n", label, env.symbols_now(),
+            env.scoreboard.delivered, env.scoreboard.flagged, checked, errors, span, position,
+            lost_locked, lost_unlocked);
     if (boundary_file != 0) $fwrite(boundary_file, "M %s %.3f\n", label, env.symbols_now());
   endfunction
 
+  // A jump in the packet numbers counts as lost while locked only when o_lock
+  // stayed high since the packet before it. The packets after a relock jump
+  // over those lost while o_lock was low, which the lock periods allow.
   local task automatic watch_fading();
-    bit lock_before = 1'b0;
-    bit lock_now;
+    bit          lock_before = 1'b0;
+    bit          lock_now;
+    bit          low_since_packet = 1'b1;
+    int unsigned delivered = 0;
+    longint      sequence_number = -1;
+    longint      skipped;
     forever begin
       repeat (env.symbol_clocks() / 16) @(posedge env.pins.clk);
       lock_now = (env.pins.lock === 1'b1);
+      if (!lock_now) low_since_packet = 1'b1;
+
+      // Packets lost
+      if (env.scoreboard.delivered != delivered) begin
+        skipped = env.scoreboard.last_sequence - sequence_number -
+            longint'(env.scoreboard.delivered - delivered);
+        if (sequence_number >= 0 && env.scoreboard.last_sequence >= 0 && skipped > 0) begin
+          if (low_since_packet) lost_unlocked += int'(skipped);
+          else lost_locked += int'(skipped);
+        end
+        low_since_packet = !lock_now;
+        delivered = env.scoreboard.delivered;
+        sequence_number = env.scoreboard.last_sequence;
+      end
+
       if (lock_now != lock_before) write_mark(lock_now ? "rise" : "fall");
       lock_before = lock_now;
     end
