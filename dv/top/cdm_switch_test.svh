@@ -255,6 +255,162 @@ endclass
 cdm_window_locator window_locator_h;
 
 // =============================================================================
+// Decoded-bit watch
+// =============================================================================
+// Finds the first packet of the new phase whose bits are decoded without
+// error after a removed symbol. The decoded bits are aligned with the
+// transmitted information bits by an exact match of ALIGN_BITS over the last
+// SEARCH_SYMBOLS symbols sent, and a block of BLOCK_BITS with more than
+// DROP_ERRORS wrong bits drops the alignment, so the stream is found again at
+// its place after the slip. On alignment the right run is traced back through
+// the bits kept since, so the start of the right bits is exact.
+class cdm_decoded_watch;
+  localparam int unsigned ALIGN_BITS = 128;
+  localparam int unsigned RETRY_BITS = 4096;
+  localparam int unsigned KEEP_BITS = 8192;
+  localparam int unsigned SEARCH_SYMBOLS = 6;
+  localparam int unsigned BLOCK_BITS = 512;
+  localparam int unsigned DROP_ERRORS = 128;
+
+  cdm_top_env        env;
+  bit                enabled;
+
+  // Start of the new phase in the information bits, and what was found
+  longint            new_phase_bit;
+  longint            first_packet;
+  longint            first_packet_cycle;
+  longint            run_start_cycle;
+  longint            position;
+  longint            errors_after;
+  int unsigned       alignments;
+
+  local bit          aligned;
+  local longint      run_start;
+  local longint      run_cycle;
+  local int unsigned block_bits;
+  local int unsigned block_errors;
+  local int unsigned since_attempt;
+  local bit          kept      [$];
+  local longint      kept_cycle[$];
+
+  function new(cdm_top_env env);
+    this.env = env;
+    enabled = 1'b0;
+    new_phase_bit = -1;
+    first_packet = -1;
+    first_packet_cycle = -1;
+    run_start_cycle = -1;
+    position = 0;
+    errors_after = 0;
+    alignments = 0;
+    aligned = 1'b0;
+    since_attempt = 0;
+  endfunction
+
+  function void beat(logic rst_n, logic flush, logic valid, logic value);
+    bit right;
+    if (rst_n !== 1'b1 || flush === 1'b1) begin
+      aligned = 1'b0;
+      kept.delete();
+      kept_cycle.delete();
+      return;
+    end
+    if (valid !== 1'b1 || !enabled) return;
+    kept.push_back(value === 1'b1);
+    kept_cycle.push_back(env.cycle);
+    if (kept.size() > KEEP_BITS) begin
+      void'(kept.pop_front());
+      void'(kept_cycle.pop_front());
+    end
+
+    if (!aligned) begin
+      if (since_attempt != 0) since_attempt--;
+      else if (kept.size() >= ALIGN_BITS) align();
+      return;
+    end
+    if (position >= longint'(env.source.tx.info_history.size())) return;
+
+    right = (kept[$] == env.source.tx.info_history[position]);
+    position++;
+    block_bits++;
+    if (!right) begin
+      block_errors++;
+      if (first_packet >= 0) errors_after++;
+      run_start = position;
+      run_cycle = -1;
+    end else begin
+      if (run_cycle < 0) run_cycle = env.cycle;
+      take_packet();
+    end
+    if (block_bits == BLOCK_BITS) begin
+      if (block_errors > DROP_ERRORS) begin
+        aligned = 1'b0;
+        since_attempt = RETRY_BITS;
+      end
+      block_bits = 0;
+      block_errors = 0;
+    end
+  endfunction
+
+  // Exact match of the newest ALIGN_BITS, then the right run traced back
+  local function void align();
+    longint history = longint'(env.source.tx.info_history.size());
+    longint bits = longint'(env.config_h.info_bits_per_symbol());
+    longint lowest = history - longint'(SEARCH_SYMBOLS) * bits;
+    int     newest = kept.size() - int'(ALIGN_BITS);
+    int     back;
+    bit     found;
+
+    if (lowest < 0) lowest = 0;
+    for (longint start = history - longint'(ALIGN_BITS); start >= lowest; start--) begin
+      found = 1'b1;
+      for (int unsigned i = 0; i < ALIGN_BITS; i++) begin
+        if (env.source.tx.info_history[start+i] != kept[newest+i]) begin
+          found = 1'b0;
+          break;
+        end
+      end
+      if (!found) continue;
+      back = 0;
+      while (newest - back - 1 >= 0 && start - back - 1 >= 0 &&
+             env.source.tx.info_history[start-back-1] == kept[newest-back-1])
+        back++;
+      aligned = 1'b1;
+      alignments++;
+      position = start + longint'(ALIGN_BITS);
+      run_start = start - back;
+      run_cycle = kept_cycle[newest-back];
+      block_bits = 0;
+      block_errors = 0;
+      take_packet();
+      return;
+    end
+    since_attempt = RETRY_BITS;
+  endfunction
+
+  // Packet k of the stream starts at information bit 8·(204·k − 2244). The
+  // first one of the new phase lying wholly in a right run is packet 0 of the
+  // outer decoder datasheet's count.
+  local function void take_packet();
+    longint from;
+    longint packet;
+    longint last_bit;
+    longint index;
+    if (first_packet >= 0 || new_phase_bit < 0) return;
+    from = (run_start > new_phase_bit) ? run_start : new_phase_bit;
+    packet = ((from + 7) / 8 + longint'(PREROLL_BYTES) + 203) / 204;
+    last_bit = 8 * (204 * (packet + 1) - longint'(PREROLL_BYTES)) - 1;
+    if (last_bit >= position) return;
+    index = longint'(kept.size()) - position + last_bit;
+    first_packet = packet;
+    first_packet_cycle = (index >= 0) ? kept_cycle[index] : env.cycle;
+    run_start_cycle = run_cycle;
+  endfunction
+endclass
+
+cdm_decoded_watch decoded_watch_h;
+
+// =============================================================================
 // Switch test
 // =============================================================================
 // Locks on a static channel and then changes it once at a transmitted symbol:
@@ -265,6 +421,7 @@ class cdm_switch_test extends cdm_top_test;
   localparam int unsigned LOCK_SYMBOLS = 150;
   localparam int unsigned SETTLE_PACKETS = 12;
   localparam real SETTLE_SYMBOLS = 8.0;
+  localparam int unsigned PACKET_BITS = 1632;
 
   // Limits of the path switch (testbench description, section 5)
   localparam real LOW_LIMIT_SYMBOLS = 8.0;
@@ -462,6 +619,9 @@ class cdm_switch_test extends cdm_top_test;
     end else if (remove) begin
       what = "symbol removed";
       channel.remove_symbol(int'(event_symbol));
+      decoded_watch_h.new_phase_bit = (event_symbol + 1) *
+          longint'(env.config_h.info_bits_per_symbol());
+      decoded_watch_h.enabled = 1'b1;
       env.scoreboard.drops_allowed = 1'b1;
     end else begin
       what = $sformatf("flat fade of %.0f dB for %0d symbols", fade_db, fade_symbols);
@@ -702,8 +862,12 @@ class cdm_switch_test extends cdm_top_test;
   endfunction
 
   // Removed symbol: packets in order and none repeated (the scoreboard), only
-  // codewords with a byte in the removed symbol missing, and no more than
-  // phase_limit() codewords after them that fail to leave correct.
+  // codewords with a byte in the removed symbol missing and no more than
+  // ⌈B / 1632⌉ + 1 of them, and the outer decoder's bound on the new phase
+  // counted from packet 0, the first packet of the new phase whose bits are
+  // decoded without error (outer decoder datasheet, section 3.4). No document
+  // bounds the time from the removal to packet 0, so the count of codewords
+  // past the removed symbol's against phase_limit() is kept as well.
   protected task automatic check_removal(int unsigned delivered_before);
     real         low_symbols;
     int unsigned unexcused;
@@ -719,8 +883,32 @@ class cdm_switch_test extends cdm_top_test;
     longint      high = ((event_symbol + 1) * bits / 8 + longint'(PREROLL_BYTES)) / 204 + 1;
     int unsigned bad_gaps = 0;
     int unsigned in_gap;
+    int unsigned lost_limit = int'((bits + PACKET_BITS - 1) / PACKET_BITS) + 1;
+    int unsigned new_phase_limit;
+    longint      packet_zero;
+    longint      last_correct = -1;
+    longint      wanted;
+    int unsigned late = 0;
+    longint      first_late = -1;
+    real         right_at = -1.0;
+    real         zero_at = -1.0;
 
+    new_phase_bound(new_phase_limit);
     watch_lock(event_at + observe_symbols, 1'b0, low_symbols, unexcused, phase_lost);
+
+    // Codeword n of the new phase leaves once packet n + 11 has arrived, and
+    // the decoder latency is well below a symbol
+    packet_zero = decoded_watch_h.first_packet;
+    if (packet_zero >= 0) begin
+      wanted = 8 * (204 * (packet_zero + longint'(new_phase_limit) + 12) - longint'(PREROLL_BYTES));
+      while (decoded_watch_h.position < wanted && env.symbols_now() < event_at + 2.0 * observe_symbols)
+        @(posedge env.pins.clk);
+      repeat (env.symbol_clocks()) @(posedge env.pins.clk);
+      right_at = real'(decoded_watch_h.run_start_cycle) / real'(env.symbol_clocks()) - event_at;
+      zero_at = real'(decoded_watch_h.first_packet_cycle) / real'(env.symbol_clocks()) - event_at;
+    end
+    decoded_watch_h.enabled = 1'b0;
+
     for (longint n = (low < 0) ? 0 : low; n <= high; n++) begin
       if (!codeword_touches(n, event_symbol, event_symbol)) continue;
       if (first_carried < 0) first_carried = n;
@@ -739,16 +927,32 @@ class cdm_switch_test extends cdm_top_test;
       carried += in_gap;
       if (gap_missing[i] > in_gap) bad_gaps++;
     end
+
     // Codewords past the carried ones that did not leave correct, up to the
     // last correct one
     beyond = 0;
     for (longint n = last_carried + 1; n < env.scoreboard.last_sequence; n++) begin
       if (!correct_numbers.exists(n)) beyond++;
     end
+
+    // From codeword n of the new phase on, every codeword leaves correct
+    foreach (correct_numbers[n]) last_correct = n;
+    if (packet_zero >= 0) begin
+      for (longint n = packet_zero + longint'(new_phase_limit); n <= last_correct; n++) begin
+        if (correct_numbers.exists(n)) continue;
+        if (first_late < 0) first_late = n;
+        late++;
+      end
+    end
+
     $display(
-        "METRIC %s removed symbol %0d carries codewords %0d to %0d, %0d missing (%0d of them carried), %0d not correct past them, limit %0d, o_lock low %.2f symbols, pilot phase lost %0d samples, outer restarts %0d",
-        name, event_symbol, first_carried, last_carried, missing, carried, beyond, limit,
-        low_symbols, phase_lost, outer_restarts);
+        "METRIC %s removed symbol %0d carries codewords %0d to %0d, %0d missing (%0d of them carried), limit %0d, %0d not correct past them, limit %0d, o_lock low %.2f symbols, pilot phase lost %0d samples, outer restarts %0d",
+        name, event_symbol, first_carried, last_carried, missing, carried, lost_limit, beyond,
+        limit, low_symbols, phase_lost, outer_restarts);
+    $display(
+        "METRIC %s decoded bits right from %.2f symbols after the removal, packet 0 of the new phase is codeword %0d, whole at %.2f symbols, %0d wrong bits after it, %0d codewords not correct from codeword %0d (packet 0 + %0d) to the last correct %0d",
+        name, right_at, packet_zero, zero_at, decoded_watch_h.errors_after, late,
+        packet_zero + longint'(new_phase_limit), new_phase_limit, last_correct);
     if (bad_gaps != 0) begin
       env.fail($sformatf(
                "%0d packets missing in %0d gaps, more than the removed symbol carries in %0d of them",
@@ -756,6 +960,10 @@ class cdm_switch_test extends cdm_top_test;
                gap_missing.size(),
                bad_gaps
                ));
+    end
+    if (missing > lost_limit) begin
+      env.fail($sformatf("%0d packets missing after the removal of %0d bits, limit %0d", missing,
+                         bits, lost_limit));
     end
     if (beyond > limit) begin
       env.fail(
@@ -767,15 +975,30 @@ class cdm_switch_test extends cdm_top_test;
                "no correct packet after codeword %0d, the last of the removed symbol", last_carried
                ));
     end
+    if (packet_zero < 0) begin
+      env.fail($sformatf("no packet of the new phase decoded without error by symbol %.2f",
+                         env.symbols_now()));
+    end else begin
+      if (last_correct < packet_zero + longint'(new_phase_limit)) begin
+        env.fail($sformatf(
+                 "codeword %0d, packet 0 + %0d of the new phase, not delivered correct by symbol %.2f",
+                 packet_zero + longint'(new_phase_limit), new_phase_limit, env.symbols_now()));
+      end
+      if (late != 0) begin
+        env.fail($sformatf(
+                 "%0d codewords not correct from codeword %0d on, the first %0d, where packet 0 of the new phase is %0d and the limit %0d",
+                 late, packet_zero + longint'(new_phase_limit), first_late, packet_zero,
+                 new_phase_limit));
+      end
+    end
     check_flow(delivered_before);
   endtask
 
-  // After a slip the first codeword of the new phase that leaves correct
-  // leaves once packet D = 26 + 8·⌈(O + max(0, C − 9)) / 8⌉ of the new phase
-  // has arrived (outer decoder datasheet, section 3.4), and it is the
-  // codeword whose sync byte is packet n = D − 11 of the new phase at the
-  // latest. The codewords before it and past those of the removed symbol
-  // number at most n.
+  // Codewords counted from the removal: at most D − 11 past those of the
+  // removed symbol, with D = 26 + 8·⌈(O + max(0, C − 9)) / 8⌉ at the reset
+  // values. The outer decoder datasheet counts its own bound from packet 0
+  // (new_phase_bound), and no document bounds the time from the removal to
+  // packet 0, so this count stands in for that bound.
   protected function int unsigned phase_limit();
     int unsigned confirm = OUTER_CFG_RESET[OUTER_CFG_SYNC_CONFIRM_SHIFT+:4];
     int unsigned other = OUTER_SYNC_RESET[OUTER_SYNC_SYNC_OTHER_SHIFT+:4];
@@ -784,6 +1007,23 @@ class cdm_switch_test extends cdm_top_test;
     if (other == 0) other = 1;
     return 26 + 8 * ((other + late + 7) / 8) - 11;
   endfunction
+
+  // The first correct codeword of the new phase is codeword
+  // n = max(15, C − 1) + O − 1 of it at the latest (outer decoder datasheet,
+  // section 3.4), with C and O as programmed
+  protected task automatic new_phase_bound(output int unsigned n);
+    logic        [31:0] outer_cfg;
+    logic        [31:0] outer_sync;
+    int unsigned        confirm;
+    int unsigned        other;
+    env.firmware.read_register(OUTER_CFG, outer_cfg);
+    env.firmware.read_register(OUTER_SYNC, outer_sync);
+    confirm = outer_cfg[OUTER_CFG_SYNC_CONFIRM_SHIFT+:4];
+    other = outer_sync[OUTER_SYNC_SYNC_OTHER_SHIFT+:4];
+    if (confirm == 0) confirm = 1;
+    if (other == 0) other = 1;
+    n = ((confirm > 16) ? confirm - 1 : 15) + other - 1;
+  endtask
 
   // Flat fade: no packet missing (the scoreboard and the flow), and no
   // restart of acquisition or of the outer decoder
@@ -998,6 +1238,7 @@ class cdm_switch_test extends cdm_top_test;
     env.build();
     add_channel();
     window_locator_h = new(env);
+    decoded_watch_h = new(env);
     watchdog_cycles = longint'(lock_symbols + 200 + int'(observe_symbols)) *
         longint'(env.symbol_clocks());
     outer_restarts = 0;
@@ -1024,6 +1265,7 @@ class cdm_switch_test extends cdm_top_test;
       else check_fade(delivered_before, restarts_before);
     end
     window_locator_h.enabled = 1'b0;
+    decoded_watch_h.enabled = 1'b0;
     env.finish(min_packets, 1'b0);
   endtask
 endclass

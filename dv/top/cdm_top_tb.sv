@@ -67,6 +67,14 @@ module tb;
     end
   end
 
+  // Decoded bits to the decoded-bit watch of the removed symbol tests
+  always @(posedge clk) begin
+    if (decoded_watch_h != null) begin
+      decoded_watch_h.beat(u_bench.dut.i_rst_n, u_bench.dut.datapath_flush, u_bench.dut.dec_valid,
+                           u_bench.dut.dec.bit_value);
+    end
+  end
+
   cdm_tb_dump u_dump (
       .i_clk           (clk),
       .i_rst_n         (u_bench.dut.i_rst_n),
