@@ -1286,14 +1286,36 @@ The removed symbol tests take the samples of one whole transmitted symbol
 from the transmitter and throw them away before the channel. Each gap in the
 stream may lack only codewords with a byte in the removed symbol, counted
 among the numbers between the correct packets on either side of it, because a
-flagged packet carries no trusted number. Past the last such codeword, at
-most D − 11 codewords may fail to leave correct, where
-D = 26 + 8·⌈(O + max(0, C − 9)) / 8⌉ is the packet of the new phase by which
-its first codeword leaves (outer decoder datasheet, section 3.4), C being
-sync_confirm and O sync_other. This bounds the packets taken to find the new
-byte phase, 23 codewords at the reset values.
-A correct packet past the last such codeword must arrive. ``o_lock`` and the
-pilot phase are reported, not checked.
+flagged packet carries no trusted number. In all, at most ⌈B / 1632⌉ + 1
+packets may be missing for the B information bits of the removed symbol
+(outer decoder datasheet, section 3.4), 2 in 2K QPSK 1/2 and 21 in 8K 64-QAM
+7/8.
+
+The bound on the new byte phase is counted as the outer decoder datasheet
+counts it (section 3.4), from packet 0, the first packet of the new phase
+whose bits are all decoded without error. A decoded-bit watch finds it. It
+aligns the decoded bits with the transmitted information bits by an exact
+match of 128 bits over the last six symbols sent, drops the alignment when a
+block of 512 bits holds more than 128 wrong ones, and then aligns again every
+4096 bits, so it follows the stream across the slip. Packet k starts at
+information bit 8·(204·k − 2244), and packet 0 is the first whose 1632 bits lie
+after the removed symbol and in one run of right bits. Every codeword from
+codeword n of the new phase on, up to the last correct one, must leave
+correct, and codeword n must have left correct, with
+n = max(15, C − 1) + O − 1 (17 at the reset values), C being
+``OUTER_CFG.sync_confirm`` and O ``OUTER_SYNC.sync_other`` as programmed. The
+test watches on after its 40 symbols until the bits of packet n + 12 have
+been decoded and one symbol more has passed, at most another 40 symbols
+(20 in 8K). A run with no packet 0 fails.
+
+No document bounds the time from the removal to packet 0, in which the
+channel estimator finds the new pilot phase and refills its history and the
+lock state machine relocks. The test prints that time, and it keeps a count
+from the removal as well. Past the last codeword with a byte in the removed
+symbol, at most D − 11 codewords may fail to leave correct, with
+D = 26 + 8·⌈(O + max(0, C − 9)) / 8⌉, which is 23 codewords at the reset
+values. A correct packet past the last such codeword must arrive. ``o_lock``
+and the pilot phase are reported, not checked.
 
 The flat fade test scales the signal ahead of the noise by −20 dB for 10
 symbols, so C/N is 10 dB while it lasts. It passes with no gap in the

@@ -577,8 +577,10 @@ covers. Tests of units not in this release are kept in the plan.
                                   switch checks above on a change that needs no window move
    top_2k_symbol_removed,         One whole symbol removed from the ADC stream while locked, 2K QPSK    Outer sync
    top_8k_symbol_removed          1/2 and 8K 64-QAM 7/8: packets in order and none repeated, only
-                                  codewords of the removed symbol missing, the new byte phase within
-                                  the bound of the outer decoder datasheet, section 3.4
+                                  codewords of the removed symbol missing and no more than the outer
+                                  decoder datasheet allows, the new byte phase within its bound
+                                  counted from the first packet decoded without error (section 3.4),
+                                  the time to that packet printed
    top_2k_flat_fade               A 20 dB flat fade of 10 symbols at 30 dB C/N while locked, no         Outer sync
                                   packet missing, no restart
    top_2k_reading_*               A first path at −6, 0 and +6 dB switched on after lock 250, 461      X1
