@@ -949,10 +949,15 @@ class cdm_switch_test extends cdm_top_test;
         "METRIC %s removed symbol %0d carries codewords %0d to %0d, %0d missing (%0d of them carried), limit %0d, %0d not correct past them, limit %0d, o_lock low %.2f symbols, pilot phase lost %0d samples, outer restarts %0d",
         name, event_symbol, first_carried, last_carried, missing, carried, lost_limit, beyond,
         limit, low_symbols, phase_lost, outer_restarts);
-    $display(
-        "METRIC %s decoded bits right from %.2f symbols after the removal, packet 0 of the new phase is codeword %0d, whole at %.2f symbols, %0d wrong bits after it, %0d codewords not correct from codeword %0d (packet 0 + %0d) to the last correct %0d",
-        name, right_at, packet_zero, zero_at, decoded_watch_h.errors_after, late,
-        packet_zero + longint'(new_phase_limit), new_phase_limit, last_correct);
+    if (packet_zero < 0) begin
+      $display("METRIC %s no packet of the new phase decoded without error, last correct %0d",
+               name, last_correct);
+    end else begin
+      $display(
+          "METRIC %s decoded bits right from %.2f symbols after the removal, packet 0 of the new phase is codeword %0d, whole at %.2f symbols, %0d wrong bits after it, %0d codewords not correct from codeword %0d (packet 0 + %0d) to the last correct %0d",
+          name, right_at, packet_zero, zero_at, decoded_watch_h.errors_after, late,
+          packet_zero + longint'(new_phase_limit), new_phase_limit, last_correct);
+    end
     if (bad_gaps != 0) begin
       env.fail($sformatf(
                "%0d packets missing in %0d gaps, more than the removed symbol carries in %0d of them",
