@@ -1639,6 +1639,44 @@ model of the outer decoder datasheet, section 3, ``make test-model`` passes,
 and tx_model_loopback and top_2k_stats, which decode their captures with it,
 pass too.
 
+The removed symbol tests were then given the bound of the outer decoder
+datasheet counted from packet 0, as the testbench description (section 5)
+gives it, and were run with the path switch and fade tests on the present
+tree through the runner of ``make test``, seed 1, one test at a time on a
+loaded machine. The figures are listed below, with times in symbols after
+the change and wall times of the simulator.
+
+.. table:: Switch, removed symbol and fade tests with the bound counted from packet 0
+
+   =====================  ====================================================================  ======  ======
+   Test                   Figures                                                               Time s  Result
+   =====================  ====================================================================  ======  ======
+   top_2k_sfn_on          o_lock low 4.09 symbols, 5 windows with the path outside, 29          301     Passes
+                          flagged, none outside the 12 symbols, 148 packets against 146
+   top_2k_sfn_off         o_lock high, every window fits, 25 flagged, 6 of them outside the     289     Fails
+                          12 symbols, 148 packets against 146
+   top_2k_echo_ng_on      o_lock low 4.10 symbols, 5 windows with the path outside, 127         197     Fails
+                          flagged, 71 of them outside the 12 symbols
+   top_2k_pre_echo_on     Every window fits, o_lock high, no packet flagged or missing          173     Passes
+   top_2k_flat_fade       o_lock low 6.10 symbols, 81 flagged, none missing, 148 packets        254     Passes
+                          against 146, no restart
+   top_2k_symbol_removed  1 packet missing against 2, decoded bits right from 15.12 symbols,    222     Passes
+                          packet 0 is codeword 87, the first correct codeword 98 (packet 0 +
+                          11, limit 17), 20 codewords not correct past the removed symbol's
+                          against 23
+   top_8k_symbol_removed  20 packets missing against 21, decoded bits right from 14.00          838     Fails
+                          symbols, packet 0 is codeword 1490, the first correct codeword 1512
+                          (packet 0 + 22, limit 17), 197 codewords not correct past the
+                          removed symbol's against 23
+   =====================  ====================================================================  ======  ======
+
+In 2K the first correct codeword falls exactly where the table of events of
+section 3.4 of the outer decoder datasheet puts it for packet 0 at codeword
+87 (g = 1, so m = 11). In 8K the same table gives codeword 1506 (g = 6,
+m = 16), and codewords 1507 to 1511 are still missing or flagged, although
+no decoded bit is wrong from packet 0 on. No document bounds the time from
+the removal to the first right bits.
+
 The first correct packet of top_2k_lorentz_2hz came 29.2 symbols after
 reset, inside its limit of 140. The reference receiver decoded 294 packets
 of each tuner capture with none wrong. The sampling residual stayed below
