@@ -892,16 +892,19 @@ class cdm_switch_test extends cdm_top_test;
     longint      first_late = -1;
     real         right_at = -1.0;
     real         zero_at = -1.0;
+    real         deadline = event_at + 2.0 * observe_symbols;
 
     new_phase_bound(new_phase_limit);
     watch_lock(event_at + observe_symbols, 1'b0, low_symbols, unexcused, phase_lost);
 
     // Codeword n of the new phase leaves once packet n + 11 has arrived, and
     // the decoder latency is well below a symbol
+    while (decoded_watch_h.first_packet < 0 && env.symbols_now() < deadline)
+      @(posedge env.pins.clk);
     packet_zero = decoded_watch_h.first_packet;
     if (packet_zero >= 0) begin
       wanted = 8 * (204 * (packet_zero + longint'(new_phase_limit) + 12) - longint'(PREROLL_BYTES));
-      while (decoded_watch_h.position < wanted && env.symbols_now() < event_at + 2.0 * observe_symbols)
+      while (decoded_watch_h.position < wanted && env.symbols_now() < deadline)
         @(posedge env.pins.clk);
       repeat (env.symbol_clocks()) @(posedge env.pins.clk);
       right_at = real'(decoded_watch_h.run_start_cycle) / real'(env.symbol_clocks()) - event_at;
