@@ -1641,26 +1641,30 @@ pass too.
 
 The removed symbol tests were then given the bound of the outer decoder
 datasheet counted from packet 0, as the testbench description (section 5)
-gives it, and were run with the path switch and fade tests on the present
-tree through the runner of ``make test``, seed 1, one test at a time on a
-loaded machine. The figures are listed below, with times in symbols after
+gives it, and were run with the path switch, fade and reading sweep tests on
+the present tree through the runner of ``make test``, seed 1, at most two
+tests at a time on a loaded machine. The figures are listed below, with times in symbols after
 the change and wall times of the simulator.
 
-.. table:: Switch, removed symbol and fade tests with the bound counted from packet 0
+.. table:: Switch, removed symbol, fade and reading tests with the bound counted from packet 0
 
    =====================  ====================================================================  ======  ======
    Test                   Figures                                                               Time s  Result
    =====================  ====================================================================  ======  ======
    top_2k_sfn_on          o_lock low 4.09 symbols, 5 windows with the path outside, 29          301     Passes
                           flagged, none outside the 12 symbols, 148 packets against 146
+   top_8k_sfn_on          o_lock low 4.09 symbols, 5 windows with the path outside, 86          1020    Passes
+                          flagged, none outside the 12 symbols, 444 packets against 442
    top_2k_sfn_off         o_lock high, every window fits, 25 flagged, 6 of them outside the     289     Fails
                           12 symbols, 148 packets against 146
    top_2k_echo_ng_on      o_lock low 4.10 symbols, 5 windows with the path outside, 127         197     Fails
                           flagged, 71 of them outside the 12 symbols
+   top_8k_echo_ng_on      o_lock low 4.10 symbols, 5 windows with the path outside, 316         1083    Fails
+                          flagged, 142 of them outside the 12 symbols
    top_2k_pre_echo_on     Every window fits, o_lock high, no packet flagged or missing          173     Passes
    top_2k_flat_fade       o_lock low 6.10 symbols, 81 flagged, none missing, 148 packets        254     Passes
                           against 146, no restart
-   top_2k_symbol_removed  1 packet missing against 2, decoded bits right from 15.12 symbols,    222     Passes
+   top_2k_symbol_removed  1 packet missing against 2, decoded bits right from 15.12 symbols,    298     Passes
                           packet 0 is codeword 87, the first correct codeword 98 (packet 0 +
                           11, limit 17), 20 codewords not correct past the removed symbol's
                           against 23
@@ -1668,6 +1672,23 @@ the change and wall times of the simulator.
                           symbols, packet 0 is codeword 1490, the first correct codeword 1512
                           (packet 0 + 22, limit 17), 197 codewords not correct past the
                           removed symbol's against 23
+   top_2k_reading_250_m6  Anchor move 42.93 symbols after the last jump (wait 66), EXTENT.span  300     Passes
+                          251 for paths 250 apart, 24 windows fit, o_lock high, 6 codewords
+                          correct, none flagged or missing
+   top_2k_reading_250_0   Anchor move after 40.93 symbols, EXTENT.span 251, 24 windows fit,     222     Passes
+                          o_lock high, 6 codewords correct, none flagged or missing
+   top_2k_reading_250_p6  Anchor move after 36.94 symbols, EXTENT.span 251, 24 windows fit,     357     Passes
+                          o_lock high, 6 codewords correct, none flagged or missing
+   top_2k_reading_461_m6  Anchor move after 44.26 symbols, EXTENT.span 462 for paths 461        362     Passes
+                          apart, 24 windows fit, o_lock high, 5 codewords correct
+   top_2k_reading_461_p6  Anchor move after 36.93 symbols, EXTENT.span 462, 24 windows fit,     390     Passes
+                          o_lock high, 6 codewords correct
+   top_2k_reading_512_0   Anchor move after 10.26 symbols, EXTENT.span 513 for paths 512        302     Passes
+                          apart, 24 windows fit, o_lock high, 6 codewords correct
+   top_2k_reading_512_p6  Anchor move after 36.93 symbols, EXTENT.span 513, 24 windows fit,     310     Passes
+                          o_lock high, 6 codewords correct
+   top_2k_reading_three   Anchor move after 36.92 symbols, EXTENT.span 501 for paths 500        409     Passes
+                          apart, 24 windows fit, o_lock high, 6 codewords correct
    =====================  ====================================================================  ======  ======
 
 In 2K the first correct codeword falls exactly where the table of events of
@@ -1675,7 +1696,8 @@ section 3.4 of the outer decoder datasheet puts it for packet 0 at codeword
 87 (g = 1, so m = 11). In 8K the same table gives codeword 1506 (g = 6,
 m = 16), and codewords 1507 to 1511 are still missing or flagged, although
 no decoded bit is wrong from packet 0 on. No document bounds the time from
-the removal to the first right bits.
+the removal to the first right bits. top_2k_reading_461_0,
+top_2k_reading_512_m6 and top_2k_weak_echo_on were not run in this pass.
 
 The first correct packet of top_2k_lorentz_2hz came 29.2 symbols after
 reset, inside its limit of 140. The reference receiver decoded 294 packets
