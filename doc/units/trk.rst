@@ -31,7 +31,8 @@ The sub-modules are listed below.
    ``cdm_trk_rot``      Pilot selection, common phase, carrier rotator
    ``cdm_trk_err``      Sampling error from the half-band pilot sums
    ``cdm_trk_signal``   Pilot coherence test for the fade hold
-   ``cdm_trk_profile``  Impulse-response scan, extent, timing error and jump
+   ``cdm_trk_scan``     Impulse-response tap placement and extent level
+   ``cdm_trk_profile``  Extent hold, timing error and jump
    ``cdm_trk_anchor``   Read-range anchor of the profile
    ``cdm_trk_loop``     PI filter and lock detector, one per loop
    ``cdm_trk_dop``      Doppler spread from the lag-1 and lag-2 pilot coherences
@@ -292,13 +293,35 @@ request and its inverse transform (FFT datasheet, sections 6.1 to 6.3). A
 request holds 569 or 2,273 beats, at least 32 clocks apart (channel
 estimator datasheet, section 2).
 
-The tap power is re² + im². A tap belongs to the extent when its power is at
-least ``i_tim_level``/256 of the peak power of the previous profile, and the
-smallest and largest v among those taps give the first and last tap. The
-previous peak is used because the profile is read once and is not stored.
+The tap power is re² + im². The extent level is T·2^k, which follows the
+peak tap power Q of the previous profile and the rise of the profile's own
+peak Q' over it in whole steps of 3 dB:
+
+   T = ⌊Q·``i_tim_level``/256⌋,
+
+where k is the largest integer from 1 to 7 with Q·2^k ≤ Q', or 0 when
+Q' < 2Q. A tap belongs to the extent when its power is at least the level,
+and the smallest and largest v among those taps give the first and last tap. Because
+the profile is read once and is not stored, each tap is compared with all
+eight levels T·2^k as it arrives, the first and last tap are kept for each,
+and k selects one pair at the end of the profile.
+
+The level follows a rising peak because the estimator's time interpolation
+fails at a fast fade. Its error repeats with the four pilot phases, every 12
+carriers, so the response shows an image of each path at ±P/4 (Nu/12
+samples). With two 0 dB paths at 180 Hz in 2K, images 16 to 18 dB below the
+own peak were seen on a profile whose peak had risen 6.0 dB, and against Q
+alone they passed the reset level of 12 dB. Against a falling peak the level
+stays at Q, so that a profile read while the channel fades is not measured
+against its own noise. While the peak rises by up to 21 dB, the level lies
+from 0 to 3 dB below ``i_tim_level``/256 of the own peak. An image within
+3 dB of that level can therefore still pass after a small rise. The tap flag
+that the reading check gathers (section 6.7) is needed as each tap arrives
+and keeps the level T.
+
 The first profile after reset, flush, a timing report or an integer word
 only records its peak and gives neither an error nor an extent. A profile
-with no tap at or above the level gives neither either.
+with no tap at or above its level gives neither either.
 
 The timing error is the middle of the window extent of section 6.4 minus
 Ng/2,
