@@ -40,6 +40,7 @@ rtl/trk/cdm_trk_err.sv
 rtl/trk/cdm_trk_signal.sv
 rtl/trk/cdm_trk_read.sv
 rtl/trk/cdm_trk_anchor.sv
+rtl/trk/cdm_trk_scan.sv
 rtl/trk/cdm_trk_profile.sv
 rtl/trk/cdm_trk_loop.sv
 rtl/trk/cdm_trk_dop.sv

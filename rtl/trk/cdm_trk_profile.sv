@@ -1,5 +1,5 @@
 // =============================================================================
-// cdm_trk_profile.sv : impulse-response scan, extent and timing error
+// cdm_trk_profile.sv : profile extent, edge hold and timing error
 // =============================================================================
 
 module cdm_trk_profile
@@ -108,164 +108,49 @@ module cdm_trk_profile
   end
 
   // ---------------------------------------------------------------------------
-  // Tap power and position
+  // Tap scan
   // ---------------------------------------------------------------------------
-  logic                  square_valid_r;
-  logic                  square_last_r;
-  logic [2*SAMPLE_W-1:0] square_re_r;
-  logic [2*SAMPLE_W-1:0] square_im_r;
-  logic [     POS_W-1:0] square_pos_r;
-  logic                  power_valid_r;
-  logic                  power_last_r;
-  logic [   POWER_W-1:0] power_r;
-  logic [     POS_W-1:0] power_pos_r;
-  logic [  2*SAMPLE_W:0] power_sum;
-
-  assign power_sum = (2 * SAMPLE_W + 1)'(square_re_r) + (2 * SAMPLE_W + 1)'(square_im_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      square_valid_r <= 1'b0;
-      power_valid_r  <= 1'b0;
-    end else begin
-      square_valid_r <= tap_valid_r;
-      power_valid_r  <= square_valid_r;
-    end
-    square_last_r <= tap_last_r;
-    square_re_r   <= (2 * SAMPLE_W)'($signed(tap_data_r.re) * $signed(tap_data_r.re));
-    square_im_r   <= (2 * SAMPLE_W)'($signed(tap_data_r.im) * $signed(tap_data_r.im));
-    square_pos_r  <= ({tap_r, 1'b0} + base_r) & mask_r;
-    power_last_r  <= square_last_r;
-    power_r       <= power_sum[2*SAMPLE_W] ? '1 : POWER_W'(power_sum);
-    power_pos_r   <= square_pos_r;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Range placement
-  // ---------------------------------------------------------------------------
-  // The range start of a profile is ready five clocks after its first tap,
-  // from the window shift in its descriptor, so every tap waits four clocks.
-  localparam int unsigned WAIT = 4;
-
-  logic                      wait_valid_r [WAIT];
-  logic                      wait_last_r  [WAIT];
-  logic        [POWER_W-1:0] wait_power_r [WAIT];
-  logic        [  POS_W-1:0] wait_pos_r   [   2];
-  logic        [  POS_W-1:0] offset_pos_r;
-  logic signed [PLACE_W-1:0] place_pos_r;
-  logic signed [PLACE_W-1:0] range_start;
-  logic signed [PLACE_W-1:0] range_end_r;
   logic                      scan_valid;
   logic                      scan_last;
   logic        [POWER_W-1:0] scan_power;
+  logic signed [PLACE_W-1:0] tap_place;
+  logic                      tap_above;
+  logic signed [PLACE_W-1:0] range_start;
+  logic signed [PLACE_W-1:0] range_end;
+  logic                      scan_done;
+  logic                      scan_usable;
+  logic signed [PLACE_W-1:0] own_first;
+  logic signed [PLACE_W-1:0] own_last;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      for (int stage = 0; stage < WAIT; stage++) begin
-        wait_valid_r[stage] <= 1'b0;
-      end
-    end else begin
-      wait_valid_r[0] <= power_valid_r;
-      for (int stage = 1; stage < WAIT; stage++) begin
-        wait_valid_r[stage] <= wait_valid_r[stage-1];
-      end
-    end
-    wait_last_r[0]  <= power_last_r;
-    wait_power_r[0] <= power_r;
-    for (int stage = 1; stage < WAIT; stage++) begin
-      wait_last_r[stage]  <= wait_last_r[stage-1];
-      wait_power_r[stage] <= wait_power_r[stage-1];
-    end
-    wait_pos_r[0] <= power_pos_r;
-    wait_pos_r[1] <= wait_pos_r[0];
-    offset_pos_r  <= (wait_pos_r[1] - POS_W'(range_start)) & mask_r;
-    place_pos_r   <= range_start + $signed(PLACE_W'(offset_pos_r));
-    range_end_r   <= range_start + $signed(PLACE_W'(mask_r));
-  end
-
-  assign scan_valid = wait_valid_r[WAIT-1];
-  assign scan_last  = wait_last_r[WAIT-1];
-  assign scan_power = wait_power_r[WAIT-1];
-
-  // ---------------------------------------------------------------------------
-  // Extent scan
-  // ---------------------------------------------------------------------------
-  // The level applies to the peak of the previous profile, because the
-  // profile is read once and not stored.
-  logic                      peak_known_r;
-  logic        [POWER_W-1:0] last_peak_r;
-  logic        [POWER_W-1:0] peak_r;
-  logic        [POWER_W-1:0] threshold_r;
-  logic                      found_r;
-  logic signed [PLACE_W-1:0] first_pos_r;
-  logic signed [PLACE_W-1:0] last_pos_r;
-  logic                      scan_done_r;
-  logic                      scan_usable_r;
-  logic        [POWER_W+7:0] threshold_wide;
-  logic        [        7:0] level_r;
-  logic        [       23:0] part_high_r;
-  logic        [       23:0] part_low_r;
-  logic                      above;
-
-  // The peak changes at the end of a profile and the level only by a
-  // register write, so the split product is ready long before the next
-  // profile's first tap.
-  assign threshold_wide = {part_high_r, 16'b0} + (POWER_W + 8)'(part_low_r);
-  assign above          = scan_power >= threshold_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      peak_known_r  <= 1'b0;
-      last_peak_r   <= '0;
-      peak_r        <= '0;
-      threshold_r   <= '0;
-      found_r       <= 1'b0;
-      first_pos_r   <= '0;
-      last_pos_r    <= '0;
-      scan_done_r   <= 1'b0;
-      scan_usable_r <= 1'b0;
-      level_r       <= '0;
-      part_high_r   <= '0;
-      part_low_r    <= '0;
-    end else begin
-      scan_done_r <= 1'b0;
-      // The level is registered here so that the control unit's wire does
-      // not reach the threshold multiply.
-      level_r     <= i_level;
-      part_high_r <= last_peak_r[POWER_W-1:16] * level_r;
-      part_low_r  <= last_peak_r[15:0] * level_r;
-      if (i_ir_valid && i_ir.first) begin
-        threshold_r <= POWER_W'(threshold_wide >> 8);
-        peak_r      <= '0;
-        found_r     <= 1'b0;
-      end
-      if (scan_valid) begin
-        if (scan_power > peak_r) begin
-          peak_r <= scan_power;
-        end
-        if (above && peak_known_r) begin
-          found_r <= 1'b1;
-          if (!found_r || place_pos_r < first_pos_r) begin
-            first_pos_r <= place_pos_r;
-          end
-          if (!found_r || place_pos_r > last_pos_r) begin
-            last_pos_r <= place_pos_r;
-          end
-        end
-        // A profile made during a fade leaves the peak of the last one
-        // before it, so the first profile after the fade is read against
-        // the channel and not against noise.
-        if (scan_last) begin
-          scan_done_r   <= 1'b1;
-          scan_usable_r <= peak_known_r && (found_r || above) && !i_hold;
-          if (!i_hold) begin
-            peak_known_r <= (scan_power > peak_r) || (peak_r != '0);
-            last_peak_r  <= (scan_power > peak_r) ? scan_power : peak_r;
-          end
-        end
-      end
-    end
-  end
+  cdm_trk_scan #(
+      .POS_W  (POS_W),
+      .PLACE_W(PLACE_W),
+      .POWER_W(POWER_W)
+  ) u_scan (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear),
+      .i_hold         (i_hold),
+      .i_profile_first(i_ir_valid && i_ir.first),
+      .i_tap_valid    (tap_valid_r),
+      .i_tap_last     (tap_last_r),
+      .i_tap          (tap_r),
+      .i_tap_data     (tap_data_r),
+      .i_base         (base_r),
+      .i_mask         (mask_r),
+      .i_level        (i_level),
+      .i_range_start  (range_start),
+      .o_tap_valid    (scan_valid),
+      .o_tap_last     (scan_last),
+      .o_tap_power    (scan_power),
+      .o_tap_place    (tap_place),
+      .o_tap_above    (tap_above),
+      .o_range_end    (range_end),
+      .o_done         (scan_done),
+      .o_usable       (scan_usable),
+      .o_first        (own_first),
+      .o_last         (own_last)
+  );
 
   // ---------------------------------------------------------------------------
   // Edge hold
@@ -359,10 +244,10 @@ module cdm_trk_profile
   logic                      last_in_range;
   logic                      hold_on;
 
-  assign first_gap_wide = first_pos_r - moved_first_r;
-  assign last_gap_wide  = moved_last_r - last_pos_r;
-  assign first_in_range = (moved_first_r >= range_start) && (moved_first_r <= range_end_r);
-  assign last_in_range  = (moved_last_r >= range_start) && (moved_last_r <= range_end_r);
+  assign first_gap_wide = own_first - moved_first_r;
+  assign last_gap_wide  = moved_last_r - own_last;
+  assign first_in_range = (moved_first_r >= range_start) && (moved_first_r <= range_end);
+  assign last_in_range  = (moved_last_r >= range_start) && (moved_last_r <= range_end);
   assign hold_on        = held_valid_r && (hold_count_r != '0);
 
   always_ff @(posedge i_clk) begin
@@ -387,14 +272,14 @@ module cdm_trk_profile
       last_age_r      <= '0;
       gathered_r      <= '0;
     end else begin
-      edge_go_r   <= scan_done_r;
+      edge_go_r   <= scan_done;
       select_go_r <= edge_go_r;
 
       // Gap of each held edge beyond the profile's own
-      if (scan_done_r) begin
-        edge_usable_r <= scan_usable_r && i_accept;
-        edge_first_r  <= first_pos_r;
-        edge_last_r   <= last_pos_r;
+      if (scan_done) begin
+        edge_usable_r <= scan_usable && i_accept;
+        edge_first_r  <= own_first;
+        edge_last_r   <= own_last;
         first_kept_r  <= hold_on && first_in_range && (first_gap_wide > NEAR);
         last_kept_r   <= hold_on && last_in_range && (last_gap_wide > NEAR);
         first_gap_r   <= POS_W'(first_gap_wide);
@@ -509,7 +394,7 @@ module cdm_trk_profile
       // Moved window edges inside the read range and the guard span
       if (edge_go_r) begin
         window_fit_r <= window_valid_r && (window_moved_first_r >= range_start) &&
-            (window_moved_last_r <= range_end_r) && (window_moved_first_r >= $signed(
+            (window_moved_last_r <= range_end) && (window_moved_first_r >= $signed(
             PLACE_W'(fit_low_r))) && (window_moved_last_r <= $signed(PLACE_W'(fit_high_r)));
       end
 
@@ -687,9 +572,9 @@ module cdm_trk_profile
       .i_read_margin(i_read_margin),
       .i_tap_valid  (scan_valid && !i_hold),
       .i_tap_last   (scan_last),
-      .i_tap_above  (above && peak_known_r),
+      .i_tap_above  (tap_above),
       .i_tap_power  (scan_power),
-      .i_tap_place  (place_pos_r),
+      .i_tap_place  (tap_place),
       .i_centroid   (i_centroid),
       .o_valid      (anchor_valid),
       .o_start      (range_start),
