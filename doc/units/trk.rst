@@ -1615,6 +1615,14 @@ the channel itself, as listed below.
    centred path switched on, following
    2K guard 1/4, the later of two paths 0.9·Ng      50        Guard fit set on every usable profile
    apart switched off, following
+   2K guard 1/4, paths at 0 and 250 samples whose   57        Span 250 or 251 and guard fit set on every usable
+   peak rises by 9.6, 7.1 and 4.0 dB on single                profile, no jump after the first move
+   profiles that also carry an image at ±P/4,
+   19.5, 18 and 15.4 dB below their own peak,
+   following
+   The same paths, joined by a path at 400 samples  36        Jump on the first profile of the rise, span 401 from
+   10.5 dB below the peak on a rise of 9.6 dB,                there on
+   following
    ===============================================  ========  ========================================================
 
 The guard fit of every usable profile is also held against the stimulus.
@@ -1622,7 +1630,7 @@ The delay of each path in the frame of the profile's window is its delay at
 W = 0 plus W, and the fit must be set when every path lies from 0 to Ng and
 clear when a path lies more than 4 samples outside that span. Paths between
 the two are not judged, because their edge taps depend on the main lobe. Over
-all scenarios 685 usable profiles have every path inside and 251 have a path
+all scenarios 761 usable profiles have every path inside and 252 have a path
 outside, and the check fails with fewer than 100 and 6.
 
 Every profile of every scenario matches the model.

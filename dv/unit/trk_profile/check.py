@@ -161,6 +161,24 @@ def against_channel(number, scenario, seen, shifts):
             faults.append("anchor set on a path in the main lobe of the wrap point")
         if starts[-1] == 0:
             faults.append("no anchor once the path left the wrap point")
+    elif name == "image_rise":
+        target = spread(phases[0][1])
+        for i in range(len(seen)):
+            if usable[i] and abs(spans[i] - target) > SPAN_TOLERANCE:
+                faults.append(f"profile {i}: span {spans[i]} with paths {target:.1f} apart, "
+                              "an image at P/4 taken into the extent")
+                break
+        if sum(usable) < len(seen) // 2:
+            faults.append(f"only {sum(usable)} of {len(seen)} profiles usable")
+    elif name == "weak_rise":
+        target = spread(phases[1][1])
+        if not usable[switch] or abs(spans[switch] - target) > SPAN_TOLERANCE:
+            faults.append(f"profile {switch}: span {spans[switch]} on the rise that brings a "
+                          f"path 10.5 dB below the new peak, paths {target:.1f} apart")
+        for i in range(len(seen) - SETTLED, len(seen)):
+            if not usable[i] or abs(spans[i] - target) > SPAN_TOLERANCE:
+                faults.append(f"profile {i}: span {spans[i]}, paths {target:.1f} apart")
+                break
     elif name == "restart":
         cleared = sum(phase[0] for phase in phases[:3])
         if starts[cleared] != 0:

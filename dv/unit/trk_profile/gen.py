@@ -17,11 +17,14 @@ NOISE_DB = -30.0
 LEVEL = 16
 HOLD = 8
 MAX_STEP = 4
+TWO_PATHS = [(0.0, 1.0), (250.0, 0.8j)]
 
 # Each phase is (profiles, paths as (delay at W = 0, gain)). follow moves W
 # as a timing loop without a filter would, from the model's error. A phase may
 # also carry hold (the fade hold input), reject (i_accept low) or clear (a
-# restart before its first profile).
+# restart before its first profile), then the peak amplitude of its profiles
+# against PEAK, and then images, taps that the response carries but the
+# channel does not. A scenario may set its own noise level.
 SCENARIOS = [
     # 0 dB echo at 0.9 Ng switched on while locked, 2K and 8K guard 1/4
     dict(name="sfn_on_2k", mode=0, guard=3, forget=64, follow=True,
@@ -74,10 +77,27 @@ SCENARIOS = [
     # the later of two paths 0.9 Ng apart switched off
     dict(name="sfn_off_2k", mode=0, guard=3, forget=64, follow=True,
          phases=[(30, [(30.0, 1.0), (30.0 + 460.8, 1.0j)]), (20, [(30.0, 1.0)])]),
+    # two paths 250 samples apart whose peak rises by 9.6, 7.1 and 4.0 dB in
+    # one profile, which then also shows an image 15 to 19.5 dB below its own
+    # peak at +P/4 of the later path or -P/4 of the earlier one, as a fast
+    # fade leaves in the estimator's request
+    dict(name="image_rise", mode=0, guard=3, forget=64, follow=True, noise=-40.0,
+         phases=[(24, TWO_PATHS, "", 0.33),
+                 (1, TWO_PATHS, "", 1.0, [(250.0 + 2048 / 12, 0.106)]),
+                 (1, TWO_PATHS, "", 1.0),
+                 (10, TWO_PATHS, "", 0.33),
+                 (1, TWO_PATHS, "", 0.75, [(-2048 / 12, 0.125)]),
+                 (1, TWO_PATHS, "", 0.75),
+                 (10, TWO_PATHS, "", 0.33),
+                 (1, TWO_PATHS, "", 0.52, [(250.0 + 2048 / 12, 0.17)]),
+                 (8, TWO_PATHS, "", 0.33)]),
+    # a real path 10.5 dB below the new peak that comes with a rise of 9.6 dB
+    dict(name="weak_rise", mode=0, guard=3, forget=64, follow=True, noise=-40.0,
+         phases=[(24, TWO_PATHS, "", 0.33), (12, TWO_PATHS + [(400.0, 0.3)], "", 1.0)]),
 ]
 
 
-def taps(mode, paths, rng):
+def taps(mode, paths, rng, scale=1.0, noise_db=NOISE_DB):
     nu = NU[mode]
     centre = (K[mode] - 1) // 2
     k = np.arange(0, K[mode], 3)
@@ -85,8 +105,8 @@ def taps(mode, paths, rng):
     for delay, gain in paths:
         grid[:len(k)] += gain * np.exp(-2j * np.pi * (k - centre) * delay / nu)
     values = np.fft.ifft(grid)
-    values *= PEAK / np.max(np.abs(values))
-    sigma = PEAK * 10 ** (NOISE_DB / 20) / np.sqrt(2)
+    values *= PEAK * scale / np.max(np.abs(values))
+    sigma = PEAK * 10 ** (noise_db / 20) / np.sqrt(2)
     values += sigma * (rng.standard_normal(POINTS[mode]) + 1j * rng.standard_normal(POINTS[mode]))
     return np.round(values.real).astype(int), np.round(values.imag).astype(int)
 
@@ -96,9 +116,12 @@ def profiles_of(scenario):
     for phase in scenario["phases"]:
         count, paths = phase[0], phase[1]
         flag = phase[2] if len(phase) > 2 else ""
+        scale = phase[3] if len(phase) > 3 else 1.0
+        images = phase[4] if len(phase) > 4 else []
         for index in range(count):
             rows.append(dict(paths=paths, clear=int(flag == "clear" and index == 0),
-                             hold=int(flag == "hold"), accept=int(flag != "reject")))
+                             hold=int(flag == "hold"), accept=int(flag != "reject"),
+                             scale=scale, images=images))
     return rows
 
 
@@ -115,7 +138,8 @@ def run(scenario, rng):
         if row["clear"]:
             model.clear()
             moved_once = False
-        re, im = taps(mode, row["paths"], rng)
+        re, im = taps(mode, row["paths"] + row["images"], rng, row["scale"],
+                      scenario.get("noise", NOISE_DB))
         result = model.profile(re, im, shift, bool(row["hold"]), bool(row["accept"]))
         out.append((row, shift, re, im, result))
         if scenario["follow"] and result["usable"]:

@@ -2,8 +2,9 @@
 # profile_model.py : profile scan, extent hold and read-range anchor
 # =============================================================================
 """Model of the impulse-response profile of the tracking datasheet, sections
-6.3, 6.4 (with the window extent) and 6.6 and the jump test of section 7.1,
-in thirds of a sample."""
+6.3 (with the level raised in 3 dB steps by a rising peak), 6.4 (with the
+window extent) and 6.6 and the jump test of section 7.1, in thirds of a
+sample."""
 
 import numpy as np
 
@@ -14,6 +15,7 @@ LOBE = 6
 FIT_MARGIN = 6
 MAX_COUNT = 255
 MAX_AGE = 255
+LEVEL_STEPS = 8
 
 
 class ProfileModel:
@@ -124,7 +126,12 @@ class ProfileModel:
         start = self.range_start(shift)
         place = self.positions(len(power), shift, start)
         threshold = (self.peak * self.level) >> 8
-        above = power >= threshold
+        own_peak = int(power.max())
+        step = 0
+        for candidate in range(1, LEVEL_STEPS):
+            if self.peak > 0 and own_peak >= self.peak << candidate:
+                step = candidate
+        above = (power >> step) >= threshold
         usable = self.peak > 0 and bool(np.any(above)) and not hold_in
         if not hold_in:
             self.peak = int(power.max())
