@@ -203,8 +203,11 @@ module cdm_trk_scan
   // ---------------------------------------------------------------------------
   // Step choice
   // ---------------------------------------------------------------------------
-  logic              rise_go_r;
-  logic              choose_go_r;
+  // The rise of the own peak is gathered tap by tap, since Q' >= Q * 2^k
+  // holds exactly when some tap has floor(p / 2^k) >= Q. The choice is then
+  // ready on the clock after the last tap, which keeps the latency of the
+  // extent that the lock output's bound allows.
+  logic              done_r;
   logic              counted_r;
   logic [ STEPS-1:1] rise_r;
   logic [STEP_W-1:0] chosen_step;
@@ -220,36 +223,34 @@ module cdm_trk_scan
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      rise_go_r   <= 1'b0;
-      choose_go_r <= 1'b0;
-      counted_r   <= 1'b0;
-      rise_r      <= '0;
-      o_done      <= 1'b0;
-      o_usable    <= 1'b0;
-      o_first     <= '0;
-      o_last      <= '0;
+      done_r    <= 1'b0;
+      counted_r <= 1'b0;
+      rise_r    <= '0;
     end else begin
-      rise_go_r   <= scan_valid && scan_last;
-      choose_go_r <= rise_go_r;
-      o_done      <= choose_go_r;
-      if (scan_valid && scan_last) begin
-        counted_r <= peak_known_r && !i_hold;
+      done_r <= scan_valid && scan_last;
+      if (i_profile_first) begin
+        rise_r <= '0;
       end
-      if (rise_go_r) begin
+      if (scan_valid) begin
         for (int candidate = 1; candidate < STEPS; candidate++) begin
-          rise_r[candidate] <= (peak_r >> candidate) >= reference_r;
+          if ((scan_power >> candidate) >= reference_r) begin
+            rise_r[candidate] <= 1'b1;
+          end
         end
-      end
-      if (choose_go_r) begin
-        o_usable <= counted_r && found_r[chosen_step];
-        o_first  <= first_pos_r[chosen_step];
-        o_last   <= last_pos_r[chosen_step];
+        if (scan_last) begin
+          counted_r <= peak_known_r && !i_hold;
+        end
       end
     end
   end
 
+  assign o_done = done_r;
+  assign o_usable = counted_r && found_r[chosen_step];
+  assign o_first = first_pos_r[chosen_step];
+  assign o_last = last_pos_r[chosen_step];
+
   assign o_tap_valid = scan_valid;
-  assign o_tap_last  = scan_last;
+  assign o_tap_last = scan_last;
   assign o_tap_power = scan_power;
   assign o_tap_place = place_pos_r;
   assign o_tap_above = step_above[0] && peak_known_r;
@@ -268,7 +269,7 @@ module cdm_trk_scan
 
   property p_peak_in_step;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-        choose_go_r && counted_r && (chosen_step != '0) |-> found_r[chosen_step];
+        done_r && counted_r && (chosen_step != '0) |-> found_r[chosen_step];
   endproperty
   a_peak_in_step :
   assert property (p_peak_in_step)
