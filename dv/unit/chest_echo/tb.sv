@@ -302,6 +302,23 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Phase state at each turned first cell
+  // ---------------------------------------------------------------------------
+  // The decision of the symbol before is due by the first cell that leaves
+  // the turning CORDIC, which is where the estimator reads it.
+  int phase_symbol = 0;
+
+  always @(posedge clk) begin
+    if (phase_file == 0) begin
+      phase_symbol <= 0;
+    end else if (u_dut.turned_valid && u_dut.turned_cell.first) begin
+      $fwrite(phase_file, "P %0d %0d %0d\n", phase_symbol, status.pilot_phase_ok,
+              status.pilot_phase_fail);
+      phase_symbol <= phase_symbol + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Cell stream
   // ---------------------------------------------------------------------------
   task automatic load_extent(input int symbol);
@@ -317,11 +334,8 @@ module tb;
         if (abort_cells != 0 && symbol * carriers + carrier == abort_cells) begin
           return;
         end
-        // Phase state after the decision of the symbol before
-        if (carrier == 0 && phase_file != 0) begin
-          $fwrite(phase_file, "P %0d %0d %0d\n", symbol, status.pilot_phase_ok,
-                  status.pilot_phase_fail);
-        end
+
+        // Next cell
         cell_valid               <= 1'b1;
         cell_in.first            <= (carrier == 0);
         cell_in.last             <= (carrier == carriers - 1);

@@ -14,7 +14,7 @@ import phase_rule  # noqa: E402
 
 
 def read_phase_log(outdir, index):
-    """Status (ok, fail) at the first cell of every symbol."""
+    """Status (ok, fail) at the first turned cell of every symbol."""
     log = []
     with open(os.path.join(outdir, f"phase_{index}.txt")) as handle:
         for line in handle:
