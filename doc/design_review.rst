@@ -640,4 +640,60 @@ came from those runs.
                                                                              after lock) and top_2k_sfn_on (o_lock low 7.99 symbols,
                                                                              73 flagged packets late), so it was not taken. Listed in
                                                                              the known issues.
+   Y27   Medium    Found by reading. After a move of the reading check the   Fixed. The wait ends with no re-acquisition when the fit  trk_loops_reacquire (77 fit-wait slots
+                   carrier and sampling loops wait for the guard fit to      is still set at the fourth profile after the move that    against a model of the rule, one re-
+                   fall and rise again (Y22). After a move that never        updates the fit, and profiles held for a fade do not      acquisition too many at slot 17 on the
+                   lowers the fit the wait stayed armed with no limit, and   count (tracking datasheet, section 7.9). The wait is a    earlier logic).
+                   a later fall and rise for another cause started a re-     module of its own, cdm_trk_reacquire.
+                   acquisition and set reacquiring, which holds SYNC for
+                   lock_count + 7 updates.
+   Y28   Serious   top_2k_rayleigh_28_fixed@seed3, fixed class, two 28 Hz    Not fixed. Clearing the ramp at first lock in the fixed   top_2k_rayleigh_28_fixed@seed3 (new, known
+                   Rayleigh paths 250 samples apart. During acquisition the  class held this draw 300.1 symbols with none of 781       failure).
+                   carrier ramp accumulator reaches −31,152 (about −0.0019   packets flagged in a trial, but it is expected to cost
+                   spacings a symbol) while the error stays within ±800.     the drift tracking of top_2k_drift, which relies on the
+                   Without accumulation the first lock keeps it, the         ramp learned during acquisition, and it was not run
+                   tracking gains take it out too slowly, the carrier        against the regression. How the fixed class treats the
+                   residual reaches 0.0402 spacings against 0.025 and        acquisition ramp at first lock is to be decided in the
+                   car_lock falls at symbol 54.7, 10.0 symbols after first   specification first. Listed in the known issues.
+                   lock (300 held required, 64 packets, none flagged).
+   Y29   Serious   top_2k_detector_fast with the common phase split into a   Fixed. A strong pass, whose pilot sum lies within one     top_2k_detector_fast,
+                   smooth phase that follows a leaked, power-weighted pilot  top bit of the leaked sum, that leaves the smooth rate    top_2k_detector_moderate, trk_rot (rate step
+                   sum and a bend (Y19). The leak needs about eight passes   by more than 1/16 turn is taken whole by the smooth       case).
+                   to catch a carrier step of 0.1 spacings, and the pilots   phase, and the leak restarts from it (tracking
+                   in between carry the step, so o_lock fell 6.00 symbols    datasheet, section 4.4). An exact top-bit power test
+                   after the step, rose at symbol 71.1 and fell again 39.89  gave the same failure.
+                   symbols later.
+   Y30   Medium    chest_pilot_phase on the merged estimator. The testbench  Fixed in the testbench. The status is taken at the first  chest_pilot_phase (mutant rows 93, 94, 119,
+                   took the pilot phase status at the first input cell of    cell that leaves the turning CORDIC, where the estimator  122 and 125 killed).
+                   each symbol, but the turning CORDIC in front of the       reads it. Every mutant row of the test was run again on
+                   estimator delays the cells by 21 clocks, and the          the fixed testbench.
+                   decision of the symbol before is due 12 clocks after its
+                   last turned cell (channel estimator datasheet, sections
+                   4.2 and 6), 33 clocks after the last input cell against
+                   32 between cells. Every scenario then read ok low at
+                   symbol 4.
+   Y31   Serious   top_8k_symbol_removed. The test counted the bound of the  The test now finds that packet by aligning the decoded    top_8k_symbol_removed (known failure),
+                   outer decoder from the codewords of the removed symbol,   bits with the transmitted bits after the slip, requires   top_2k_symbol_removed (first correct
+                   where the outer decoder datasheet (section 3.4) counts    every codeword from n packets after it to leave correct   codeword 11 packets after it, limit 17).
+                   it from the first packet of the new phase whose bits are  and at most ⌈B/1632⌉ + 1 packets to be missing (21 in 8K
+                   decoded without error (n = 17 at the reset values), and   64-QAM 7/8, 2 in 2K QPSK 1/2), and keeps the count from
+                   it did not bound the packets missing. Counted as the      the removal, because no document bounds the time from a
+                   datasheet counts it, the first correct codeword came 22   removal to the first correct bits. The outer decoder's
+                   packets after the first packet decoded without error,     move past the bound is not traced. Listed in the known
+                   against 17.                                               issues.
+   Y32   Medium    Fading check of the testbench. Packets lost while o_lock  Fixed in the testbench. Every lock period now fails on    Every Rayleigh and Doppler test of the long
+                   stayed high were never counted, because the scoreboard    any packet lost while o_lock stayed high since the        tier.
+                   allows a gap after any decoder restart or loss of outer   previous delivery, the block's wrong bits are counted
+                   sync, and wrong decoded bits that lay past the end of     over every bit its checker compared in the period, and
+                   the model's decode were not counted against the limit of  top_2k_doppler_static is judged like the other Doppler
+                   twice the model's. top_2k_doppler_static had no fading    tests (verification plan, section 4.6). Each check was
+                   check at all.                                             seen to fail on a broken copy of the stimulus or of a
+                                                                             record.
+   Y33   Medium    Found by reading. After a move of the pilot phase in      Not fixed. The frame index is to move with the phase      None yet.
+                   place (Y14) the TPS frame index is kept, so it is one     (TPS unit), stated in the control unit datasheet,
+                   off the new phase. With TPS frame sync held, the phase    section 6. Listed in the known issues.
+                   mismatch would rise after phase_run symbols and send
+                   LOCKED to LOOP until TO_LOOP. The earlier drop of the
+                   phase had the same hazard. Neither symbol-removal test
+                   holds frame sync at the removal.
    ====  ========  ========================================================  ========================================================  ============================================
