@@ -524,15 +524,19 @@ came from those runs.
                    takes pilots of up to 3 symbols after the switch. The
                    model on a synthetic switch-off flags 7 codewords wholly
                    before the switch.
-   Y14   Serious   top_8k_symbol_removed. After the relock at symbol 79.00   Decided. Neither a loss of the pilot phase nor a relock   top_8k_symbol_removed (known failure, on the
-                   that follows the loss of the pilot phase, o_lock falls    marks the stream, because a mark would drop sync and      estimator's relock time).
-                   again 1.53 symbols later with every loop, the pilot       discard the Forney contents that the move of Y5 keeps
-                   phase and outer sync up, when the outer decoder leaves    (outer decoder datasheet, section 3.4, control unit
-                   the dead byte phase about 14.6 symbols (some 280          datasheet, section 6). With the move o_lock no longer
-                   packets) after the slip, where the outer decoder          falls after the relock. The decoded bits stay wrong from
-                   datasheet (section 3.4) bounds the loss at about 1.4      the removal at symbol 66.0 until the relock at 79.0, so
-                   symbols.                                                  197 codewords past the removed symbol's are still not
-                                                                             correct. The bound counts from the first correct bits.
+   Y14   Serious   top_8k_symbol_removed. After the relock at symbol 79.00   Fixed in part. A run of disagreeing symbols that follows  chest_pilot_phase (moves, two removals,
+                   that follows the loss of the pilot phase, o_lock falls    one new phase throughout moves the pilot phase in place,  repeats), top_8k_symbol_removed (known
+                   again 1.53 symbols later with every loop, the pilot       and a strong symbol, whose metric is at least 3/2 of the  failure), top_2k_symbol_removed.
+                   phase and outer sync up, when the outer decoder leaves    held phase's, counts twice (channel estimator datasheet,
+                   the dead byte phase about 14.6 symbols (some 280          section 4.2). The phase is no longer lost, the history
+                   packets) after the slip, where the outer decoder          restarts at the move, and LOCKED passes through FILL
+                   datasheet (section 3.4) bounds the loss at about 1.4      with no flush and no mark. In the long tier the decoded
+                   symbols.                                                  bits are right again 12.00 symbols after the removal
+                                                                             (the relock came 13 symbols after it before), o_lock is
+                                                                             low 6.00 symbols, and 157 codewords past the removed
+                                                                             symbol's are not correct against the test's 23, which no
+                                                                             estimator that needs a four-symbol history can meet
+                                                                             (Y31).
    Y15   Medium    top_2k_reading_250_p6, first path switched on at +6 dB    Fixed in part. The candidate share was taken from bin b   trk_reading (ahead_lobe_6dB, failed before
                    250 samples ahead of the second, reading check on. The    alone, and the lobe of the +6 dB path left 216 of 31,206  the fix with the first edge a period away).
                    reading moves once and ends on the wrong reading,         in the bin before its peak bin, so that path was no       top_2k_reading_250_p6 (known failure).
@@ -567,19 +571,22 @@ came from those runs.
                    and stopped the simulation. a_update_on_change of the
                    tuner AGC fired the same way when the word differed from
                    its reset value.
-   Y19   Serious   top_2k_rayleigh_99_moderate, seed 1. The estimate error   Not fixed. The tracking unit's common phase follows the   top_2k_rayleigh_99_moderate (known failure),
-                   of symbols 134 to 137 was −13.5, −9.8, −8.5 and −11.2     power-weighted phase of the channel, which bends hard     top_2k_detector_fast,
-                   dB, where the model on the same windows has −16.0,        where two paths cancel, and linear time interpolation of  top_2k_detector_moderate.
-                   −13.8, −12.8 and −14.5 dB, and these symbols held 6,821   pilots that carry it misses the channel. Turning each
-                   decoded bit errors against the model's 201. The block's   cell back by the common phase before the estimator takes
-                   rotated cells carried a common phase that turned by 6 to  its pilots, and the estimate by −c_t, brought the locked
-                   24° a symbol there, and mostly by less than 5° away from  period to 18 of 1,112 packets flagged (the model 20),
-                   the fades.                                                but it was taken back: the carrier residual after a step
-                                                                             then enters time interpolation, and top_2k_detector_fast
-                                                                             and _moderate relocked after their carrier step and lost
-                                                                             lock again inside the hold. A mend must take out the
-                                                                             channel's bends without the carrier loop's residual.
-                                                                             Listed in the known issues.
+   Y19   Serious   top_2k_rayleigh_99_moderate, seed 1. The estimate error   Fixed in part. The tracking unit splits its common phase  trk_rot, chest_common_phase,
+                   of symbols 134 to 137 was −13.5, −9.8, −8.5 and −11.2     into a smooth phase, which turns by the angle of a        top_2k_rayleigh_99_moderate and
+                   dB, where the model on the same windows has −16.0,        leaked, power-weighted sum of the pilot sums and takes a  top_8k_doppler_45 (known failures),
+                   −13.8, −12.8 and −14.5 dB, and these symbols held 6,821   strong step whole (Y29), and the bend that is left. The   top_2k_doppler_readout_100,
+                   decoded bit errors against the model's 201. The block's   bend travels with every carrier, the estimator turns its  top_2k_detector_fast,
+                   rotated cells carried a common phase that turned by 6 to  pilots back by it and its estimate of symbol t by −b_t,   top_2k_detector_moderate.
+                   24° a symbol there, and mostly by less than 5° away from  and the carrier loop's residual stays in the smooth
+                   the fades.                                                phase (tracking datasheet, section 4.4, channel
+                                                                             estimator datasheet, section 4.1). In the long tier
+                                                                             top_2k_rayleigh_99_moderate flags 27 of 1,112 packets of
+                                                                             the locked period (2.43 %, the model 19) with 5,917
+                                                                             decoded bits wrong against the model's 5,267, within the
+                                                                             bit limit, and top_8k_doppler_45 flags 14 of 1,114 (1.26
+                                                                             %) with 895 bits wrong against the model's 2.
+                                                                             top_2k_doppler_readout_100 and top_2k_64qam_echo_floor
+                                                                             pass. Listed in the known issues.
    Y20   Serious   top_2k_rayleigh_99_moderate with Y19. In a deep fade      Fixed. Every span that ended while the in-band gain held  fe_hold (14 dB fade held back three spans:
                    the tuner word moved by 207/16 dB at once at symbol 218,  a word back moved the tuner integrator again. Such a      two words of 96, the earlier RTL gave one of
                    under the gain hold. The step is described from a table   span now leaves the integrator alone (front-end           192). top_2k_rayleigh_99_moderate.
@@ -589,15 +596,19 @@ came from those runs.
                    dB for the model, and o_lock fell at symbol 222.1 in      short cleared the guard fit was not traced.
                    LOCKED, on the guard fit, with the three loop locks and
                    the pilot phase set.
-   Y21   Serious   top_2k_rayleigh_99_moderate after Y20. In LOOP, from      Not fixed. Proposed for the specification first:          top_2k_rayleigh_99_moderate (known failure).
-                   symbol 18 to 37, the tuner word changes twice a symbol    describe every tuner word change once FFT windows run,
-                   by up to 24/16 dB, in the gap after a window but with no  with the spacing of section 4.5 of the front-end
-                   step description, because only the steps under the gain   datasheet, or hold the tuner word from the end of the
-                   hold are described. The estimator mixes pilots taken at   integer search. Listed in the known issues.
-                   different gains, and symbols 25 to 30 hold 10,383
-                   decoded bit errors against the model's 206 (MER 10.1
-                   against 17.7 dB). 28 of the run's 46 flagged packets
-                   come before first lock at symbol 55.1.
+   Y21   Serious   top_2k_rayleigh_99_moderate after Y20. In LOOP, from      Not fixed. A rule that described every tuner word while   top_2k_rayleigh_99_moderate (known failure).
+                   symbol 18 to 37, the tuner word changes twice a symbol    windows run, moved it by at most 96 and spaced it 8
+                   by up to 24/16 dB, in the gap after a window but with no  windows from the last described step was built and
+                   step description, because only the steps under the gain   tried. fe_hold reproduced the cause on the earlier RTL
+                   hold are described. The estimator mixes pilots taken at   (44 undescribed words, two in some gaps) and passed with
+                   different gains, and symbols 25 to 30 hold 10,383         the rule, but top_2k_rayleigh_99_moderate got worse
+                   decoded bit errors against the model's 206 (MER 10.1      (9,123 bit errors before lock, 101 of 1,112 flagged in
+                   against 17.7 dB). 28 of the run's 46 flagged packets      the locked period), because the in-band gain, not held
+                   come before first lock at symbol 55.1.                    before fill, then took the fade between the words with
+                                                                             steps that no descriptor gives. The first DOPPLER block
+                                                                             of top_2k_doppler_readout_45 went from 56.1 to 49.9 Hz.
+                                                                             A mend must describe the in-band gain's steps as well
+                                                                             once windows run. Not taken, listed in the known issues.
    Y22   Serious   top_2k_image_lock_mer, 2K 64-QAM 2/3 guard 1/4,           Fixed. After a move of the reading check the carrier and  trk_loops_reacquire (integrator against the
                    noiseless 0 dB echo at 460.8 samples, a start that        sampling loops wait until the guard fit has fallen and    loop model, failed on the earlier loop).
                    acquisition reads on the Nu/3 image of the profile        risen again, then clear the ramp accumulator and take     top_2k_image_lock_mer,
@@ -625,13 +636,21 @@ came from those runs.
                    to −20 dB, and 54 of 153 packets of the locked period
                    97.2 to 263.1 were flagged where the model flags none.
                    The hold treated a move of the reading as a path fade.
-   Y25   Medium    top_2k_doppler_readout_180 at symbols 263.1, 351.1 and    Not fixed. The impulse response equals the inverse FFT    top_2k_doppler_readout_180 (known failure).
-                   359.2. A tap 19 to 20 dB below the peak at ±P/4 (170.7    of the request, so the tap is in the estimator's request
-                   samples) passes the extent level, because section 6.3 of  at a fast fade. Listed in the known issues.
-                   the tracking datasheet measures the level against the
-                   previous response's peak, and the peak rose by 7.2, 9.6
-                   and 3.7 dB. EXTENT then reads 421, 423 or 514, the fit
-                   falls and the window jumps by 85, 84 or 46 samples.
+   Y25   Medium    top_2k_doppler_readout_180 at symbols 263.1, 351.1 and    Fixed. The extent level follows a rising peak in whole    trk_profile (image_rise fails on the earlier
+                   359.2. A tap 19 to 20 dB below the peak at ±P/4 (170.7    steps of 3 dB: it is T·2^k with T taken from the          RTL with span 425 and a jump, weak_rise),
+                   samples) passes the extent level, because section 6.3 of  previous peak and k the largest step from 1 to 7 by       top_2k_doppler_readout_180,
+                   the tracking datasheet measures the level against the     which the profile's own peak exceeds it, and stays at T   top_8k_doppler_readout.
+                   previous response's peak, and the peak rose by 7.2, 9.6   when the peak falls (tracking datasheet, section 6.3).
+                   and 3.7 dB. EXTENT then reads 421, 423 or 514, the fit    Each tap is compared with the eight levels as it arrives
+                   falls and the window jumps by 85, 84 or 46 samples.       and the pair of edges is chosen on the clock after the
+                                                                             last tap, so the latency is unchanged. The scan moved
+                                                                             into cdm_trk_scan, which brought cdm_trk_profile to 549
+                                                                             lines of logic. top_2k_doppler_readout_180 holds lock
+                                                                             from symbol 102.1 to the end of its run with none of 642
+                                                                             packets flagged, and top_8k_doppler_readout holds lock
+                                                                             from 56.1 with 12 of 2,702 flagged. A rise of 2.3 dB (k
+                                                                             = 0) still lets images 13 to 14 dB down through, with no
+                                                                             lock fall seen.
    Y26   Serious   top_2k_doppler_180 (Y4). The first centroid of the        Not fixed. A mend that carries the centroid's window      top_2k_doppler_180 (known failure).
                    reading check, gathered by symbol 49.7, is dropped by a   into the check and keeps the gather through rule moves
                    window jump, the gather restarts at the Earlier move of   of the anchor compared at symbol 81.2 and held lock
@@ -677,10 +696,10 @@ came from those runs.
                    where the outer decoder datasheet (section 3.4) counts    every codeword from n packets after it to leave correct   codeword 11 packets after it, limit 17).
                    it from the first packet of the new phase whose bits are  and at most ⌈B/1632⌉ + 1 packets to be missing (21 in 8K
                    decoded without error (n = 17 at the reset values), and   64-QAM 7/8, 2 in 2K QPSK 1/2), and keeps the count from
-                   it did not bound the packets missing. Counted as the      the removal, because no document bounds the time from a
-                   datasheet counts it, the first correct codeword came 22   removal to the first correct bits. The outer decoder's
-                   packets after the first packet decoded without error,     move past the bound is not traced. Listed in the known
-                   against 17.                                               issues.
+                   it did not bound the packets missing. With the pilot-     the removal, because no document bounds the time from a
+                   phase move of Y14 that packet is codeword 1451, 12.04     removal to the first correct bits. The 4 late codewords
+                   symbols after the removal, and 4 codewords from codeword  of the outer decoder's move are not traced. Listed in
+                   1468 (packet 0 + 17) on still leave not correct.          the known issues.
    Y32   Medium    Fading check of the testbench. Packets lost while o_lock  Fixed in the testbench. Every lock period now fails on    Every Rayleigh and Doppler test of the long
                    stayed high were never counted, because the scoreboard    any packet lost while o_lock stayed high since the        tier.
                    allows a gap after any decoder restart or loss of outer   previous delivery, the block's wrong bits are counted

@@ -244,7 +244,7 @@ violation, an unrouted net or an equivalence that was not proved.
 5.1 Synthesis
 -------------
 
-The full design was synthesized by ``make synth`` on commit 7b37852. The slacks
+The full design was synthesized by ``make synth`` on commit ef2751d. The slacks
 below are taken with ideal clocks and wires estimated from fan-out, at the
 slow corner, before any repair. Hold, the fast corner and routed wires are
 not covered by this run.
@@ -254,13 +254,13 @@ not covered by this run.
    =================================  ===============
    Figure                             Value
    =================================  ===============
-   Cells                              400,189
-   Registers                          82,330
-   Area, cells and macros             227,903 um2
-   Worst setup slack                  +138.7 ps
+   Cells                              409,811
+   Registers                          85,796
+   Area, cells and macros             229,689 um2
+   Worst setup slack                  +129.1 ps
    Total negative slack               0 ps
-   Endpoints within 200 ps            2
-   Run time                           143 s wall
+   Endpoints within 200 ps            8
+   Run time                           192 s wall
    =================================  ===============
 
 Synthesis trades all spare time for area and keeps no margin of its own, so
@@ -274,15 +274,22 @@ are listed below.
    ==============================================  ==========  =================
    Path                                            Endpoints   Slack (ps)
    ==============================================  ==========  =================
-   Normalization shift to the remainder of the     2           +138.7 to +153.0
+   Normalization shift to the remainder of the     3           +129.1 to +179.6
    centroid quotient (cdm_acq_read)
+   Held pass factor to the lag products            3           +147.6 to +181.2
+   (cdm_trk_dop)
+   Gain bin to the error gain of a CSI class       2           +160.2 to +185.8
+   (cdm_eqm_class)
    ==============================================  ==========  =================
 
 The shift register of the quotient drives 128 loads before repair, which
-sets the path. Its RTL has not changed since the run on commit ca2945e,
-which gave +118.9 ps on the same path, and a run on commit 1ad563c, with
-the estimator's common-phase turn, gave +59.2 ps there, so the worst slack
-moves by tens of ps between runs as the rest of the design changes. The 200
+sets the path. Its logic has not changed since the run on commit ca2945e,
+which gave +118.9 ps on the same path, and an earlier run of the estimator's
+common-phase turn gave +59.2 ps there, so the worst slack moves by tens of
+ps between runs as the rest of the design changes. The Doppler readout and
+the CSI classes did not change either, and their paths moved inside 200 ps
+in this run. None of the logic added for the reading check, the extent
+level, the smooth phase or the pilot-phase move has a path within 200 ps. The 200
 ps kept for layout is therefore not met in synthesis on this path. The routed ``cdm_acq`` meets
 the clock with +564.9 ps at WC (section 5.2). The class sum
 arrays of ``cdm_eqm_class`` are read through views of 16 entries whose last

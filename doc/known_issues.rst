@@ -559,12 +559,17 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                7/8.
    Mutant proofs                               Rows 1, 5 and 12 match memories whole, row 19 uses a RAM model
                                                that passes write data only with its enable, and row 27 is
-                                               waived as an equivalent bank mapping. Row 38 is waived because
-                                               it changes only the bank address while the banks are disabled
-                                               and the impulse-response payload while its valid is low. Row
-                                               11 mutates the rewritten bank select of the APB slave, since
-                                               its first line no longer exists. The new lock-state-machine
-                                               and capture lines were not drawn.
+                                               waived as an equivalent bank mapping. Row 38 is proved under a
+                                               model that passes the done strobe only in the transform state,
+                                               as cdm_fft drives it. Row 118 is waived: it survives
+                                               trk_profile, can change the fit only after a move of the
+                                               reading check, and bounded searches with the check's offsets
+                                               found no trace, but it is not proved. Row 123 is proved with
+                                               the arrays kept as registers, because memory inference would
+                                               wrap the write past the array. Row 108 assumes the tap and
+                                               move gaps of the tracking datasheet, which nothing checks in
+                                               simulation. Row 11 mutates the rewritten bank select of the
+                                               APB slave, since its first line no longer exists.
    Proofs                                      The lock state machine proof reads state_r, clock_count_r and
                                                tick_count_r by name. The FFT proof cuts out the engine,
                                                read-out and impulse-response block and assumes their
@@ -698,24 +703,25 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                that has moved more than Nu/2 in all since the timing report
                                                would put the centroid Nu samples, three profile periods, away
                                                from its profiles, and the check would move the anchor by as
-                                               much (by reasoning, not run). In the reading sweep the
-                                               decision comes 42 to 46 symbols after the switch, because a
-                                               window jump restarts the gather and drops the first centroid,
-                                               and a centroid that arrives within the profile latency after a
-                                               jump is compared with a profile in the old frame (by
-                                               reasoning). The centroid carries about 72 samples of data
-                                               self-noise a symbol in 2K guard 1/4 (estimated, 20 samples
-                                               measured over 32 symbols), tracking compares at the first
-                                               profile end after a centroid arrives, so the two gathers line
-                                               up only roughly, and tap weights are scaled per profile to the
-                                               previous peak, which skews the power shares across a fade. Tap
-                                               bins are 10.7 samples wide in 2K, and the run of bins that
-                                               starts a candidate needs 1/32 of the gathered power. The sums
-                                               stay within 32 bits only while range positions stay within
-                                               ±2·Nu/3, and an 8K centroid plus W is not clipped.
-                                               TIM_READING.moves also clears at a timing report or integer
-                                               word. The bit-serial quotient of cdm_acq_read holds the worst
-                                               synthesis path (section 1.4).
+                                               much (by reasoning, not run). The centroid is now held in the
+                                               frame of the latest profile, but after the first comparison a
+                                               window jump still restarts the gather and drops the waiting
+                                               centroid (see Reading gather across window moves). The
+                                               centroid carries about 72 samples of data self-noise a symbol
+                                               in 2K guard 1/4 (estimated, 20 samples measured over 32
+                                               symbols), tracking compares at the first profile end after a
+                                               centroid arrives, so the two gathers line up only roughly, and
+                                               tap weights are scaled per profile to the previous peak, which
+                                               skews the power shares across a fade. Tap bins are 10.7
+                                               samples wide in 2K, and the run of bins that starts a
+                                               candidate needs 1/32 of the gathered power. The sums stay
+                                               within 32 bits only while range positions stay within ±2·Nu/3,
+                                               and an 8K centroid plus W is not clipped. TIM_READING.moves
+                                               also clears at a timing report or integer word. The bit-serial
+                                               quotient of cdm_acq_read holds the worst synthesis path
+                                               (section 1.4). The report now also carries the window shift W,
+                                               and cdm_trk_centroid moves the value by the step from W to the
+                                               latest profile's shift, modulo Nu.
    Centroid frame                              cdm_acq_read skips the first position of every frame after the
                                                first, because the sample that ends a frame starts the next
                                                one and is taken by neither, where the acquisition datasheet
@@ -731,19 +737,21 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                guard end wraps round the read range and can read as inside
                                                the span (later work on the read range).
    Pilot phase run                             The raw sums are immune to a gain change only on a flat
-                                               channel. Under a 0 dB echo at Nu/4, a 20 dB step up gave runs
-                                               of up to 3 disagreeing symbols and a one-symbol 20 dB dip gave
-                                               4, which drops the phase at the reset phase_run (a one-off
-                                               run, not in the suite). A larger phase_run keeps a wrong phase
-                                               on the descriptors longer after a true phase change.
+                                               channel. A run that follows one new phase moves the phase in
+                                               place, and a symbol whose metric is at least 3/2 of the held
+                                               phase's counts twice (channel estimator datasheet, section
+                                               4.2). A switched 0 dB echo at Nu/4 reached at most 1.34 of the
+                                               held metric in the unit cases, so the threshold keeps a margin
+                                               only against the cases that were run. After a move the TPS
+                                               frame index stays one off the new phase, and with TPS frame
+                                               sync held the phase mismatch would send LOCKED to LOOP (design
+                                               review Y33, not simulated). A larger phase_run keeps a wrong
+                                               phase on the descriptors longer after a true phase change.
    Fading check                                The model's decode takes the channel extent and the CSI mean
                                                from the whole capture, assigns its packets to lock periods by
-                                               sequence number and does not undo ADC clipping. Its check.py
-                                               runs only after the simulation passes, so a failed simulation
-                                               prints no baseline. A lock period in which no packet is
-                                               delivered counts 0 % flagged, the block's bit errors in the
-                                               bits that the model did not decode (up to 5 % of a period) are
-                                               not compared, and top_2k_rayleigh_nyquist is reported only.
+                                               sequence number and does not undo ADC clipping. Each check.py
+                                               repeats the Doppler figure of its test instead of reading it
+                                               from the capture.
    Path switch checks                          O_lock is judged at every clock against the bound of the
                                                interface specification (section 8.4) after the first window
                                                that fits, taken from the last beat of each window as the
@@ -839,30 +847,34 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                until symbol 55.7. Whether that agrees with the interface
                                                specification (section 8.2) was not checked.
    Loops after a reading move                  The carrier and sampling loops re-acquire once the guard fit
-                                               has fallen and risen after a move of the reading check
-                                               (tracking datasheet, section 7.9). A move that never lowers
-                                               the fit leaves the wait armed, and a later fall and rise of
-                                               the fit for another cause then starts a re-acquisition.
-                                               Clearing the ramp accumulator drops a true tuner ramp learned
-                                               before the move. With accumulated errors on (Doppler classes)
-                                               the lock_count updates after the move take per-symbol errors
-                                               with the acquisition gains. The field reacquiring is in no
-                                               register, its settle count of 7 updates was reasoned from the
-                                               estimator's delay and not swept, and no unit test checks the
-                                               join of the loops' flags with the fit wait in cdm_trk.
-                                               top_8k_image_lock_mer locks at symbol 77.3 against its limit
-                                               of 80.
-   Fixed class at 28 Hz, draw 3                Found by a probe: top_2k_rayleigh_28_fixed on fading draw 3
-                                               reads the paths right but loses lock 10.0 symbols after lock
-                                               at symbol 44.8, with car_lock 0 and a carrier error of 0.0402
-                                               spacings against the threshold of 0.025, and no packet
-                                               flagged. The fixed class is specified to 30 Hz. No test runs
-                                               this draw.
+                                               has fallen and risen after a move of the reading check, and
+                                               the wait ends without a re-acquisition when the fit still
+                                               holds at the fourth profile after the move (tracking
+                                               datasheet, section 7.9, design review Y27). Four profiles were
+                                               chosen to leave room for a path in a fade hiding the fall, and
+                                               were not swept. Clearing the ramp accumulator drops a true
+                                               tuner ramp learned before the move. With accumulated errors on
+                                               (Doppler classes) the lock_count updates after the move take
+                                               per-symbol errors with the acquisition gains. The field
+                                               reacquiring is in no register, and its settle count of 7
+                                               updates was reasoned from the estimator's delay and not swept.
+   Fixed class at 28 Hz, draw 3                top_2k_rayleigh_28_fixed now runs fading draw 3 (design review
+                                               Y28). Acquisition leaves a carrier ramp of about −0.0019
+                                               spacings a symbol in the accumulator, the fixed class keeps it
+                                               at first lock, and car_lock falls 10.0 symbols after lock at
+                                               symbol 44.8 with a carrier error of 0.0402 spacings against
+                                               0.025. Clearing the ramp at first lock held the draw in a
+                                               trial but is expected to cost top_2k_drift, so the rule is
+                                               left to the specification.
    Doppler readout gain factors                Only steps that a descriptor gives are taken out, so the moves
                                                of the tuner word before LOCKED stay in the first block
-                                               (design review Y21). Saturation of a scaled pass sum is
-                                               covered by no test, and a gain step carried by a symbol that
-                                               is dropped before the rotator is lost from the running factor.
+                                               (design review Y21), and the first reading of
+                                               top_2k_doppler_readout_45 is 50.5 Hz for 45 Hz. Saturation of
+                                               a scaled pass sum is covered by no test, and a gain step
+                                               carried by a symbol that is dropped before the rotator is lost
+                                               from the running factor. top_2k_doppler_readout_100 clips
+                                               59,938 ADC samples over its run and passes; the clipping was
+                                               not traced.
    Estimator extent after a move               Only moves of the reading check set reread. Earlier, Forget
                                                and Drift moves of the anchor keep the hold, because Earlier
                                                widens the extent anyway and Drift moves every profile. A tap
@@ -877,43 +889,59 @@ The weaknesses below were found by tests, the reviews or reasoning.
                                                TIM_CFG.forget profiles. A single drifting path is followed at
                                                half its drift rate and then caught up at the step limit. A
                                                fade longer than forget still returns the path outside the
-                                               guard span. cdm_trk_profile.sv holds 619 lines of logic, past
-                                               the house limit of about 600, and is not split. EXTENT now
-                                               reads the window extent, and the register's wording in the
-                                               interface specification was not changed with it.
-   Common phase under fading                   The tracking unit's common phase follows the power-weighted
-                                               phase of the channel, which bends by 6 to 24° a symbol where
-                                               two paths cancel, and the pilots that time interpolation takes
-                                               carry it (design review Y19). Turning the cells back by it
-                                               before the estimator was tried and taken back, because the
-                                               carrier residual after a step then entered time interpolation
-                                               and lock fell after the relock in top_2k_detector_fast and
-                                               _moderate.
-   Reading gather across window moves          A window jump drops the gathered centroid and a rule move of
-                                               the anchor restarts the gather (design review Y26), so the
-                                               first comparison can come after first lock.
-   Outer decoder move                          The testbench bound of the new phase after a removed symbol
-                                               (23 codewords) still follows the earlier rule of the outer
-                                               decoder datasheet, section 3.4, and counts from the removed
-                                               symbol's codewords, while the datasheet's bound counts from
-                                               the first correct bits. In 8K the pilot phase is found lost
-                                               5.6 symbols after a removal, about 110 codewords. The
-                                               floating-point outer model has no flags of doubtful group
-                                               phase (section 3.6). A codeword that straddles a slip of whole
-                                               packets can pass RS when both sync bytes are 0x47, which
-                                               section 3.4 does not say, and only the rule of section 3.6
-                                               flags it. The datasheet leaves open which byte of a cut packet
-                                               is passed last and whether the codeword leaving on the byte
-                                               that sets or clears the moved-phase state carries it.
+                                               guard span. The extent level follows a rising peak in steps of
+                                               3 dB only (design review Y25), so a rise of less than 3 dB
+                                               still lets images at ±P/4 some 13 to 14 dB down pass, as at
+                                               symbol 357 of top_2k_doppler_readout_180, where the window
+                                               moved by 130 samples without a lock fall. EXTENT reads the
+                                               window extent, and the register's wording in the interface
+                                               specification was not changed with it.
+   Common phase under fading                   The bend of the common phase is now taken out of the pilots
+                                               before time interpolation (design review Y19), which brought
+                                               top_2k_rayleigh_99_moderate from 77 to 27 flagged packets of
+                                               1,112 and top_8k_doppler_45 from 28 to 14 of 1,114, both still
+                                               above their limits (section 1.2). The smooth phase takes a
+                                               pass whole when it is within one top bit of the leaked power
+                                               and leaves the rate by more than 1/16 turn (Y29), a threshold
+                                               set by top_2k_detector_fast and not swept. A deep fade that is
+                                               also a carrier step of more than 1/16 turn a symbol would be
+                                               followed late.
+   Reading gather across window moves          The centroid now carries its window shift and is held in the
+                                               frame of the latest profile, and before the first comparison
+                                               window jumps keep the gather and rule moves of the anchor
+                                               restart it only beyond ±12 thirds in sum (design review Y26).
+                                               After the first comparison a window jump still drops the
+                                               waiting centroid and every rule move restarts the gather, as
+                                               before. In top_2k_reading_461_p6 o_lock rises at symbol 76.3
+                                               on the wrong reading after the switch and the move comes at
+                                               112.29, after the hold. The profile minimum of 2^(n−2) before
+                                               the first comparison is 0 in the RTL at n = 1, where the
+                                               tracking datasheet (section 6.7) says at least one, which was
+                                               noted in the proof of mutant row 108 and not checked.
+   Outer decoder move                          The test of a removed symbol counts the bound of the outer
+                                               decoder from the first packet of the new phase decoded without
+                                               error, as its datasheet does (section 3.4), and keeps its
+                                               older count from the removed symbol's codewords (23), which no
+                                               document backs, because no document bounds the time from a
+                                               removal to the first correct bits (design review Y31). In 8K,
+                                               4 codewords leave not correct after packet 0 + 17 and the
+                                               cause is not traced. The floating-point outer model has no
+                                               flags of doubtful group phase (section 3.6). A codeword that
+                                               straddles a slip of whole packets can pass RS when both sync
+                                               bytes are 0x47, which section 3.4 does not say, and only the
+                                               rule of section 3.6 flags it. The datasheet leaves open which
+                                               byte of a cut packet is passed last and whether the codeword
+                                               leaving on the byte that sets or clears the moved-phase state
+                                               carries it.
    Fading test judgement                       A fading test's check.py does not run once the simulation has
                                                failed, so a failing run prints no per-period or model
-                                               figures. Packets lost while o_lock is high are not counted
-                                               against the flagged limit, and a locked period with no packets
-                                               counts as 0 % flagged. In the last locked period of
-                                               top_2k_doppler_readout_180 the model itself flags 2.49 %,
-                                               above the 2 % limit. The guard fit accepts a window with
-                                               inter-symbol interference whenever the profile reads the wrong
-                                               alias. Window positions are judged to within one sample,
-                                               because the capture records a fractional start to the nearest
-                                               sample.
+                                               figures. A locked period with no packets counts as 0 %
+                                               flagged. Packets lost while o_lock is high and wrong bits past
+                                               the model's decode now fail a period (design review Y32), but
+                                               gaps after a fall of o_lock are still allowed, as the
+                                               testbench description specifies. The guard fit accepts a
+                                               window with inter-symbol interference whenever the profile
+                                               reads the wrong alias. Window positions are judged to within
+                                               one sample, because the capture records a fractional start to
+                                               the nearest sample.
    ==========================================  ==============================================================

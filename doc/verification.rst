@@ -1254,55 +1254,79 @@ the step product and the lag factors in one partition. Signal correspondence
 over four clocks shows the pass factors of both sides equal, which makes the
 two products of each lag one term, and the whole job finishes in under 90 s.
 
-Row 108 is proved equivalent under the gap between profiles that the
-tracking datasheet states (section 6.3). The stray last flag ends a pass four
-clocks after a reset, clear or restart of the reading check, and the end of
-the pass clears the gathered taps, the count of profiles and the busy flag.
-Only a tap or a profile end that reached the check within those four clocks
-would be lost, and the unit never presents one there.
+Row 108 is proved equivalent under the tap and move gaps that the tracking
+datasheet states (sections 6.3, 6.6 and 6.7). The stray last flag ends a pass
+five clocks after a reset, clear or restart of the reading check, and the end
+of the pass clears the gathered taps, the count of profiles, the sum of rule
+moves and the busy flag. Only a tap, a rule move or a restart that reached
+the check within those clocks would be lost, and the unit never presents
+one there.
 
 * After reset, flush, a timing report or an integer word the check gathers
   only while an anchor is held. The anchor is first set on the profile that
   ends the gathering of edges, and the first profile after the clear only
-  records its peak (tracking datasheet, sections 6.3, 6.4, 6.6 and 6.7). At
-  least one whole profile of 1,024 taps, 2 clocks apart, therefore lies
-  between the clear and the first gathered tap.
-* A restart follows a rule move of the anchor or a move of the check. Both
-  are decided after the last tap of a profile has passed the gather, and the
-  end of that profile reaches the check no later than the clock of the
-  restart. The next tap belongs to the next profile, which the FFT reads back
-  only after a new request of 569 or 2,273 beats, at most one per 32 clocks,
-  and its inverse transform (FFT datasheet, sections 6.1 to 6.3). That is
-  more than 18,000 clocks later.
+  records its peak. A reset or clear also empties the tap pipeline of the
+  scan, so the first tap reaches the check eight clocks later at the
+  earliest.
+* A rule move of the anchor is decided four clocks after the last tap of a
+  profile, once a profile. A restart is a move of the check at the end of a
+  candidate pass, which starts six clocks after the last tap and lasts more
+  than 70 clocks. The next tap and the next rule move belong to the next
+  profile, which the FFT reads back only after a new request of 569 or 2,273
+  beats, at most one per 32 clocks, and its inverse transform (FFT
+  datasheet, sections 6.1 to 6.3). That is more than 18,000 clocks later.
 
 The job sees the check through a model (``dv/mutants/eqy/cdm_trk_read_gap.sv``)
-that drops a tap in the four clocks after a reset, clear or restart, and a
-restart on the clock of a tap or in the three clocks after one. The gather
-registers, the valid flags of the candidate pass and the outputs are proved
-in one partition by induction at depth 12, and the candidate datapath in
-partitions of its own. The job finishes in about 2 minutes with 2 jobs
-(``scripts/mutants.py run --ids 108``). It fails when the tap window of the
-model is cut to three clocks, and on a copy that ends a pass on every
-candidate.
+that drops a tap in the six clocks after a reset, clear, restart or rule
+move, a rule move on the clock of a tap or in the three clocks after one, a
+restart on the clock of a tap or in the five clocks after one, and a restart
+or rule move in the six clocks after any of these events. The gather
+registers, the profile end delay, the move strobes and their sum, the valid
+flags of the candidate pass and the outputs are proved in one partition by
+induction at depth 16, and the candidate datapath in partitions of its own.
+The job finishes in about 4 minutes with 2 jobs (``scripts/mutants.py run
+--ids 108``), and it fails on a copy whose gathered total adds one.
 
-Row 115 is killed by ``trk_status``, which holds the whole tracking unit. The
-fault sets the reading-move wait at every reset and restart, and
-``reacquiring`` rises in the second clock after reset.
+Row 38 is proved equivalent. The copy loads the read-back scale and clears
+the tap counter on every clock of the transform state, where the product
+does so on the done strobe only. cdm_fft drives the strobe with the engine's
+done gated by the transform state (FFT datasheet, sections 6.3 and 6.5), and
+the proof model (``dv/mutants/eqy/cdm_fft_ir_done.sv``) passes it the same
+way, presents the tap payload as zero while its strobe is low and compares
+the bank ports only where an enabled bank acts on them. The job takes about
+9 minutes, most of it one partition for the property-directed solver.
+
+Rows 115 and 116 to 127 were drawn over the lines that the reading check,
+the profile scan, the common phase, the pilot phase and the re-acquisition
+wait changed, with seed 20261226, and committed before they ran. Row 115 of
+the earlier table left it, because the re-acquisition wait it mutated moved
+into cdm_trk_reacquire under other names, and its number is not reused. Row
+94 follows its statement to the realigned line of the reworked pilot phase.
+Rows 121 and 123 are proved equivalent: an equal tap power keeps the same
+peak, and the loop bound past the last wait stage writes an index outside
+the array, which the language drops (the job keeps the arrays as registers,
+because memory inference would wrap that write). Row 118, the range-end
+term of the window fit, survives trk_profile. It can only change the fit
+after a move of the reading check, which trk_profile does not make, and
+bounded searches with the check's offsets found no trace up to 51 clocks. It
+is waived with that reason, and row 38, proved now, no longer needs its
+waiver. The rows of chest_pilot_phase ran again after its testbench was
+fixed (design review, finding Y30).
 
 .. table:: Mutant results (make mutants)
 
    ==============================  ========
    Outcome                         Rows
    ==============================  ========
-   Killed by a test                88
-   Proved equivalent               20
+   Killed by a test                96
+   Proved equivalent               23
    Waived with a reason            2
    Surviving                       0
    ==============================  ========
 
-The waived rows are 27 (an equivalent bank mapping, reason in the table) and
-38. The table above counts the 110 rows of the run of ``make mutants`` with 8
-jobs in a clean-clone run of ``bash .ci/run`` on this tree.
+The waived rows are 27 (an equivalent bank mapping) and 118, each with its
+reason in the table. The table above counts the 121 rows of the run of ``make
+mutants`` with 2 jobs in a clean-clone run of ``bash .ci/run`` on this tree.
 
 7. Feature Test Results
 =======================
