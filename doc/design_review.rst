@@ -444,16 +444,11 @@ came from those runs.
                                                                              samples and the faded path fell outside set 2. The
                                                                              window extent is now also the extent sent to the
                                                                              estimator (tracking datasheet, section 6.3).
-   Y4    Medium    top_2k_doppler_180 after X1. The reading moves once to    Traced, not fixed. With the check on at reset, o_lock     top_2k_doppler_180 (known failure).
-                   the true first path and stays, lock is held 300 symbols,  rises at symbol 83.8 on the reading that acquisition
-                   but 230 of 279 packets are flagged. Starts of the read    gave. The first centroid (symbol 49.7) is dropped by a
-                   range jump by about 85 samples while locked.              window jump, the gather restarts at the Earlier move of
-                                                                             symbol 57.2, and the first comparison, at symbol 91.2,
-                                                                             moves the anchor to the true reading (span 252). The
-                                                                             window then holds the first path outside its guard span,
-                                                                             so the fit and o_lock fall at symbol 93.2. Lock is not
-                                                                             held back until the reading has been checked once.
-                                                                             Listed in the known issues.
+   Y4    Medium    top_2k_doppler_180 after X1. The reading moves once to    Fixed with Y26. The first comparison comes at symbol      top_2k_doppler_180.
+                   the true first path and stays, lock is held 300 symbols,  65.2, before first lock, and lock is held 300.1 symbols
+                   but 230 of 279 packets are flagged. Starts of the read    from symbol 102.3 with none of 279 packets flagged in
+                   range jump by about 85 samples while locked.              the locked period, where the model on the same capture
+                                                                             flags 12.
    Y5    Minor     The outer flywheel after a removed symbol. Codewords      Fixed. The confirmation that reaches                      outer_stream (8K slip 20 packets never left
                    that straddle the slip leave flagged, and the codewords   OUTER_SYNC.sync_other moves sync to the new phase with    against a bound of 21, was 36, first correct
                    of the new phase before the first group start after the   the fill, the Forney contents and the output kept (outer  packet 12; 2K slip 1 and 18; failing on the
@@ -651,14 +646,24 @@ came from those runs.
                                                                              from 56.1 with 12 of 2,702 flagged. A rise of 2.3 dB (k
                                                                              = 0) still lets images 13 to 14 dB down through, with no
                                                                              lock fall seen.
-   Y26   Serious   top_2k_doppler_180 (Y4). The first centroid of the        Not fixed. A mend that carries the centroid's window      top_2k_doppler_180 (known failure).
-                   reading check, gathered by symbol 49.7, is dropped by a   into the check and keeps the gather through rule moves
-                   window jump, the gather restarts at the Earlier move of   of the anchor compared at symbol 81.2 and held lock
-                   symbol 57.2, and the first comparison comes at symbol     175.8 symbols, but it moved the anchor earlier in
-                   91.2, after o_lock has risen at 83.8 on the image.        top_2k_acq_echo_461_start (8 of 112 packets flagged
-                                                                             after lock) and top_2k_sfn_on (o_lock low 7.99 symbols,
-                                                                             73 flagged packets late), so it was not taken. Listed in
-                                                                             the known issues.
+   Y26   Serious   top_2k_doppler_180 (Y4). The first centroid of the        Fixed. The acquisition unit sends the window shift W      trk_reading (jump_250 and creep_250 fail on
+                   reading check, gathered by symbol 49.7, is dropped by a   with the centroid, and cdm_trk_centroid holds the value   the earlier RTL), top_2k_doppler_180,
+                   window jump, the gather restarts at the Earlier move of   in the frame of the latest profile, so a jump no longer   top_2k_rayleigh_28_fixed@seed7,
+                   symbol 57.2, and the first comparison comes at symbol     drops a centroid that was already placed in the new       top_2k_acq_echo_461_start, top_2k_sfn_on.
+                   91.2, after o_lock has risen at 83.8 on the image.        frame, and the earlier mend's wrong moves, which carried
+                                                                             such a centroid by the jump a second time, are gone.
+                                                                             Before the first comparison window jumps keep the gather
+                                                                             and the waiting centroid, rule moves of the anchor are
+                                                                             summed and restart the gather only beyond ±12 thirds,
+                                                                             and 2^(n−2) profiles are enough to compare. From the
+                                                                             first comparison on the earlier rules apply (tracking
+                                                                             datasheet, section 6.7). top_2k_doppler_180 compares at
+                                                                             symbol 65.2 and holds lock 300.1 symbols from symbol
+                                                                             102.3 with none of 279 packets flagged,
+                                                                             top_2k_rayleigh_28_fixed@seed7 holds lock 300.1 symbols
+                                                                             from 91.8 with none of 741 flagged, and
+                                                                             top_2k_acq_echo_461_start locks at 60.6 (80.6 before)
+                                                                             with its first correct packet at 55.2.
    Y27   Medium    Found by reading. After a move of the reading check the   Fixed. The wait ends with no re-acquisition when the fit  trk_loops_reacquire (77 fit-wait slots
                    carrier and sampling loops wait for the guard fit to      is still set at the fourth profile after the move that    against a model of the rule, one re-
                    fall and rise again (Y22). After a move that never        updates the fit, and profiles held for a fade do not      acquisition too many at slot 17 on the
@@ -692,9 +697,9 @@ came from those runs.
                    32 between cells. Every scenario then read ok low at
                    symbol 4.
    Y31   Serious   top_8k_symbol_removed. The test counted the bound of the  The test now finds that packet by aligning the decoded    top_8k_symbol_removed (known failure),
-                   outer decoder from the codewords of the removed symbol,   bits with the transmitted bits after the slip, requires   top_2k_symbol_removed (first correct
-                   where the outer decoder datasheet (section 3.4) counts    every codeword from n packets after it to leave correct   codeword 11 packets after it, limit 17).
-                   it from the first packet of the new phase whose bits are  and at most ⌈B/1632⌉ + 1 packets to be missing (21 in 8K
+                   outer decoder from the codewords of the removed symbol,   bits with the transmitted bits after the slip, requires   top_2k_symbol_removed (packet 0 of the new
+                   where the outer decoder datasheet (section 3.4) counts    every codeword from n packets after it to leave correct   phase is codeword 86 and every codeword from
+                   it from the first packet of the new phase whose bits are  and at most ⌈B/1632⌉ + 1 packets to be missing (21 in 8K  packet 0 + 17 on is correct).
                    decoded without error (n = 17 at the reset values), and   64-QAM 7/8, 2 in 2K QPSK 1/2), and keeps the count from
                    it did not bound the packets missing. With the pilot-     the removal, because no document bounds the time from a
                    phase move of Y14 that packet is codeword 1451, 12.04     removal to the first correct bits. The 4 late codewords

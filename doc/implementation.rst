@@ -303,9 +303,10 @@ Each unit is laid out whole by ``make pnr UNIT=<unit>`` from the one
 configuration and SDC of section 4, one unit at a time, and ``make
 pnr-report`` reads the results. The units are listed below by their cell
 count after synthesis. The units whose RTL changed last were laid out again:
-``cdm_trk`` and ``cdm_chest`` on commit 7b37852, ``cdm_ctrl`` on commit
-1ad563c, and ``cdm_outer`` and ``cdm_fe`` on commit cd1d2b5. The sources of
-each of these units and the types it uses are those of 7b37852. The other six
+``cdm_trk``, ``cdm_chest`` and ``cdm_acq`` on commit 8c754d5, whose RTL is
+that of ef2751d and of this tree, ``cdm_ctrl`` on commit 1ad563c, and
+``cdm_outer`` and ``cdm_fe`` on commit cd1d2b5. The sources of each of the
+last three units and the types it uses are unchanged since. The other five
 units were laid out on commit ca2945e, and their sources and the types they
 use are unchanged since. Every unit listed was routed clean.
 
@@ -321,10 +322,10 @@ use are unchanged since. Every unit listed was routed clean.
    cdm_fft    ca2945e  22,015           52,766        4,150            8 fakeram7_2048x39, 16 fakeram7_256x32     32,714            177,933
    cdm_ctrl   1ad563c  29,788           38,716        4,788            none                                       0                 20,803
    cdm_fe     cd1d2b5  37,889           44,028        5,847            none                                       0                 27,242
-   cdm_acq    ca2945e  50,201           130,968       11,604           136 fakeregfile_128x64                     38,202            228,543
-   cdm_chest  7b37852  51,300           94,040        9,812            11 fakeram7_2048x39, 9 fakeram_256x64      43,577            257,192
+   cdm_acq    8c754d5  50,132           137,281       12,129           136 fakeregfile_128x64                     38,202            228,698
+   cdm_chest  8c754d5  59,277           101,048       11,054           11 fakeram7_2048x39, 9 fakeram_256x64      43,577            263,862
    cdm_eqm    ca2945e  77,343           127,312       13,672           2 fakeram7_2048x39, 54 fakeregfile_128x64  21,942            164,528
-   cdm_trk    7b37852  81,108           98,353        13,081           4 fakeregfile_128x64                       1,124             64,744
+   cdm_trk    8c754d5  82,887           100,377       13,554           4 fakeregfile_128x64                       1,124             66,989
    =========  =======  ===============  ============  ===============  =========================================  ================  ===============
 
 The standard cells after routing include tap and tie cells and exclude fill
@@ -348,10 +349,10 @@ and the run times are wall times on a machine shared with other jobs.
    cdm_fft    +497.4    +54.0    +1,536.1  +23.0    0    0         proved       224         29
    cdm_ctrl   +533.3    +40.1    +1,525.0  +15.9    0    0         proved       165         20
    cdm_fe     +585.9    +55.7    +1,542.4  +25.9    0    0         proved       74          16
-   cdm_acq    +564.9    +37.6    +1,581.4  +17.5    0    0         proved       605         38
-   cdm_chest  +727.9    +38.4    +1,679.2  +18.1    0    0         proved       290         36
+   cdm_acq    +457.6    +34.2    +1,549.8  +14.5    0    0         proved       1,055       121
+   cdm_chest  +936.8    +35.4    +1,743.2  +15.9    0    0         proved       855         127
    cdm_eqm    +509.6    +35.3    +1,588.4  +18.2    0    0         proved       419         67
-   cdm_trk    +209.9    +41.9    +1,405.6  +8.8     0    0         proved       306         58
+   cdm_trk    +169.0    +39.9    +1,378.9  +8.6     0    0         proved       956         242
    =========  ========  =======  ========  =======  ===  ========  ===========  ==========  =========
 
 Every unit therefore passes ``make pnr``: every net routed, no router DRC

@@ -21,52 +21,51 @@ The features below are built only in part.
    ==========================================  ==============================================================
    Feature                                     State
    ==========================================  ==============================================================
-   Lock through Doppler                        The carrier and sampling loops can now take their locked
-                                               errors from accumulated pilot sums, hand over to the tracking
-                                               set through settling updates, and the block reads the Doppler
-                                               spread from the pilot coherences (tracking datasheet, sections
-                                               6.5 and 7.8). Firmware chooses the lock settings by Doppler
-                                               class (interface specification, section 8.7). The three
-                                               Doppler tests in this tree still run at the reset settings,
-                                               which are those of the fixed class, so they fail as before
-                                               until the firmware model of the testbench programs the class.
-                                               With the moderate class programmed in a copy of
-                                               top_2k_rayleigh_100 (make test), lock held 300.1 symbols from
-                                               first lock at symbol 61.3, all 604 packets were correct and
-                                               the carrier residual stayed within 0.0028 spacings. With the
-                                               high class programmed in a copy of top_2k_doppler_180, the
-                                               outer decoder lost sync 1.5 symbols after first lock at symbol
-                                               67.3 while all three loops stayed locked and the carrier
-                                               residual stayed within 0.0046 spacings, and no packet was
-                                               delivered, so at 180 Hz the failure lies beyond the loops, in
-                                               the estimate or the decoding of the data carriers. A copy of
-                                               top_8k_doppler_45 with the high class was started and stopped
-                                               for machine time, so the 8K class settings rest on the loop
-                                               model alone. The tracking set of the moderate and high classes
-                                               has no ramp term, so it holds a carrier drift of at most about
-                                               9·10^-5 spacings per symbol (tracking datasheet, section 7.8).
-                                               Packets stay correct or flagged in every run. Lock holds under
-                                               phase noise of 2 Hz linewidth (top_2k_lorentz_2hz,
+   Lock through Doppler                        The carrier and sampling loops take their locked errors from
+                                               accumulated pilot sums and hand over to the tracking set
+                                               through settling updates, the block reads the Doppler spread
+                                               from the pilot coherences (tracking datasheet, sections 6.5
+                                               and 7.8), and firmware chooses the lock settings by Doppler
+                                               class (interface specification, section 8.7). The Doppler
+                                               tests program the class from the set-up or follow the readout.
+                                               Lock holds and the flagged packets stay within their limits at
+                                               30, 100 and 180 Hz in 2K, in every Doppler readout test and at
+                                               10 Hz in 8K, and in two of the three fading draws of the fixed
+                                               class at 28 Hz. Fading at 99 Hz in 2K (64-QAM 2/3) and 45 Hz
+                                               in 8K (16-QAM) still flags more packets than allowed, from the
+                                               bends of the common phase that the estimator's turn leaves
+                                               (design review Y19), draw 3 of the fixed class loses carrier
+                                               lock on the ramp learned in acquisition (Y28), and the moves
+                                               of the tuner word before LOCKED are not described (Y21). The
+                                               tracking set of the moderate and high classes has no ramp
+                                               term, so it holds a carrier drift of at most about 9·10^-5
+                                               spacings per symbol (tracking datasheet, section 7.8). Packets
+                                               stay correct or flagged in every run. Lock holds under phase
+                                               noise of 2 Hz linewidth (top_2k_lorentz_2hz,
                                                top_8k_lorentz_2hz) and is still withheld at 20 Hz
                                                (top_2k_phase_noise, reported only).
-   Staying locked through a new path           The outer decoder now keeps its byte phase, packet counter and
+   Staying locked through a new path           The outer decoder keeps its byte phase, packet counter and
                                                Forney contents through missed sync bytes (outer decoder
                                                datasheet, section 3), timing lock from FILL on means that
                                                every path of the latest profile fits the guard span, whose
                                                fall lowers o_lock without a restart (interface specification,
                                                sections 8.2 and 8.4), and the pilot phase is held through
-                                               CHEST_CFG.phase_run disagreeing symbols (channel estimator
-                                               datasheet, section 4.2). Top_2k_sfn_on and top_8k_sfn_on lose
-                                               no packet, flag their 29 and 86 only within 12 symbols of the
-                                               switch and raise o_lock within the bound of the interface
-                                               specification (section 8.4), 4.09 symbols after it fell. The
-                                               path switch checks still fail on the points listed in section
-                                               1.2: some flagged packets fall later than 12 symbols after the
-                                               switch (6 in top_2k_sfn_off, 71 in top_2k_echo_ng_on), and a
-                                               removed symbol still costs packets, though none leaves
-                                               unflagged and wrong. The reading of the profile period by the
-                                               correlator's centroid (tracking datasheet, section 6.7) is on
-                                               at reset (section 1.5).
+                                               CHEST_CFG.phase_run disagreeing symbols and moved in place
+                                               when the run follows one new phase (channel estimator
+                                               datasheet, section 4.2). The reading of the profile period by
+                                               the correlator's centroid is on at reset and holds its
+                                               centroid in the frame of the latest profile (tracking
+                                               datasheet, section 6.7), so top_2k_doppler_180 and the reading
+                                               sweep settle on the true first path. top_2k_sfn_on and
+                                               top_8k_sfn_on lose no packet, flag their 29 and 86 only within
+                                               12 symbols of the switch and raise o_lock within the bound of
+                                               the interface specification (section 8.4), 4.09 symbols after
+                                               it fell. The path switch checks still fail on the points
+                                               listed in section 1.2: some flagged packets fall later than 12
+                                               symbols after the switch (6 in top_2k_sfn_off, 73 in
+                                               top_2k_echo_ng_on, 139 in top_8k_echo_ng_on), and in 8K a
+                                               removed symbol costs 12 symbols of wrong bits, though no
+                                               packet leaves unflagged and wrong.
    MER readout against the true MER            The readouts remove the decision bias of each CSI class and the
                                                estimate noise of the active set (equalizer datasheet,
                                                sections 6.8 and 6.9). Through the 0 dB echo at 0.9·Ng in 2K
@@ -94,78 +93,56 @@ every long-tier test (section 1.4).
    ==========================================  ==============================================================
    Test                                        Reason
    ==========================================  ==============================================================
-   top_2k_doppler_180                          Moderate class from the set-up, reading check on at reset.
-                                               Lock at symbol 83.8 falls 9.43 symbols later against 300 held,
-                                               with 9 packets of which 6 flagged against 2 %. The run with
-                                               the check off held lock 233.4 symbols and flagged 203 of 216
-                                               packets.
-   top_2k_doppler_readout_100                  DOPPLER reads 1711 (93.2 Hz) at symbols 277.3 and 448.3 and
-                                               1849 (100.8 Hz) at 619.3 and 790.3 against 100 Hz, within the
-                                               limit, and lock from symbol 61.1 holds, but 15 of 676 packets
-                                               of the locked period are flagged against 1 % (design review
+   top_8k_doppler_45                           Moderate class from the set-up. Lock held 150.0 symbols from
+                                               symbol 56.1, but 14 of 1,114 packets of the locked period are
+                                               flagged (1.26 %, limit 1 % in 16-QAM) and 895 decoded bits are
+                                               wrong where the model on the same capture has 2 (limit 22.2),
+                                               from the bends of the common phase that remain (design review
                                                Y19).
-   top_2k_doppler_readout_180                  DOPPLER reads 3306 (180.2 Hz), 3306, 3382 (184.3 Hz) and 3242
-                                               (176.7 Hz) from symbol 281.8 against 180 Hz, within the limit,
-                                               but o_lock falls 9.43 symbols after its rise at 83.8 (hold 83,
-                                               the reading check's first move, design review Y26) and 71.96
-                                               symbols after its rise at 361.1 (hold 154, design review Y25).
-                                               659 packets, 31 flagged, none wrong.
-   top_8k_doppler_readout                      DOPPLER reads 3220 (43.9 Hz), 3220, 3306 (45.0 Hz) and 3138
-                                               (42.8 Hz) from symbol 272.3 against 45 Hz, within the limit,
-                                               but o_lock falls inside two holds of the high class, 2.00 and
-                                               77.96 symbols after rises at 360.1 and 364.1. 2,811 packets,
-                                               28 flagged, none wrong.
-   top_8k_doppler_45                           Moderate class from the set-up. Lock held 150.0 symbols, but
-                                               28 of 1,114 packets of the locked period are flagged (2.51 %,
-                                               limit 1 % in 16-QAM) and 3,636 decoded bits are wrong where
-                                               the model on the same capture has 2 (design review Y19).
-   top_2k_rayleigh_99_moderate                 Lock from symbol 55.1 held 300.1 symbols, but 77 of 1,112
-                                               packets of the locked period are flagged (6.9 %, limit 2 %)
-                                               and 17,882 of 1,815,360 decoded bits are wrong where the model
-                                               has 5,074 (limit 10,166.2), from the common phase of the fades
-                                               (design review Y19). 101 of 1,217 packets flagged over the
-                                               run, some before first lock (design review Y21).
-   top_2k_rayleigh_28_fixed@seed7              Acquisition reads the two paths 250 apart on the image
-                                               (EXTENT.span 440 to 437 from symbol 40.1), o_lock rises at
-                                               symbol 61.3 and falls 15.67 symbols later against 300 held.
-                                               All 15 windows of the locked period hold the first path 209
-                                               samples ahead of the guard span, and 15 of 39 packets are
-                                               flagged (design review Y26).
+   top_2k_rayleigh_99_moderate                 Lock from symbol 55.1 held 300.1 symbols, but 27 of 1,112
+                                               packets of the locked period are flagged (2.43 %, limit 2 %,
+                                               the model 19), with 5,917 of 1,815,360 decoded bits wrong
+                                               where the model has 5,267 (limit 10,552.2), and 54 of 1,217
+                                               packets are flagged over the run, some before first lock
+                                               (design review Y19, Y21).
+   top_2k_rayleigh_28_fixed@seed3              Fixed class on fading draw 3. The carrier ramp learned during
+                                               acquisition stays in the loop at first lock, the carrier
+                                               residual reaches 0.0402 spacings against 0.025 and o_lock
+                                               falls 9.95 symbols after its rise at symbol 44.8 against 300
+                                               held, with 64 packets and none flagged (design review Y28).
    top_2k_echo_ng_on                           No packet missing and o_lock low 4.10 symbols, rising in the
-                                               last clock that the bound of the lock output allows, but 71 of
-                                               127 flagged packets fall later than 12 symbols after the
-                                               switch. The model decoding the capture at windows free of ISI
-                                               flags 126 of 126 packets, because the echo at exactly Nu/4
-                                               nulls every fourth carrier (design review Y12).
+                                               last clock that the bound of the lock output allows, but 73 of
+                                               129 flagged packets fall later than 12 symbols after the
+                                               switch. The model decoding an earlier capture of this test at
+                                               windows free of ISI flags 126 of 126 packets, because the echo
+                                               at exactly Nu/4 nulls every fourth carrier (design review
+                                               Y12).
    top_8k_echo_ng_on                           No packet missing and o_lock low 4.10 symbols, rising in the
-                                               last clock that the bound of the lock output allows, but 142
-                                               of 316 flagged packets fall later than 12 symbols after the
-                                               switch. The model decoding the capture at windows free of ISI
-                                               flags 142 of 185 packets (design review Y12).
+                                               last clock that the bound of the lock output allows, but 139
+                                               of 314 flagged packets fall later than 12 symbols after the
+                                               switch. The model decoding an earlier capture of this test at
+                                               windows free of ISI flags 142 of 185 packets (design review
+                                               Y12).
    top_2k_sfn_off                              O_lock stays high and no packet is missing, but 6 of the 25
                                                flagged packets fall later than 12 symbols after the switch-
                                                off. They are codewords lying wholly in the 5 symbols before
                                                the switch, whose time interpolation takes pilots from after
                                                it (design review Y13).
-   top_8k_symbol_removed                       197 codewords after those of the removed symbol are not
-                                               correct against a limit of 23. The decoded bits stay wrong
-                                               from the removal at symbol 66.0 until the relock at 79.0 that
-                                               follows the loss of the pilot phase at 71.62, and the outer
-                                               decoder datasheet (section 3.4) counts its bound from the
-                                               first correct bits (design review Y14). The outer decoder
-                                               keeps sync through the slip and moves to the new phase, so 20
-                                               packets are missing, all carried by the removed symbol, 389
-                                               packets come in the 20 symbols after the removal against 387,
-                                               o_lock stays high from the relock and none leaves unflagged
-                                               and wrong.
-   top_2k_64qam_echo_floor                     Equalizer MER 60.898 dB, 0.002 dB below the earlier 60.9 dB.
-                                               Top_2k_64qam_echo passes its 45 dB requirement with the same
-                                               figure.
-   top_8k_64qam_echo_floor                     Equalizer MER 61.239 dB against the earlier 61.5 dB after two
-                                               attempts, worst symbol 59.78 dB. The estimate error of
-                                               top_8k_budget_held on the same channel is what its
-                                               interpolator sets give, with no gain step left in it, and the
-                                               rest of the 0.26 dB was not found.
+   top_8k_symbol_removed                       The pilot phase moves in place and is never lost, o_lock is
+                                               low 6.00 symbols, 20 packets are missing (limit 21), all
+                                               carried by the removed symbol, and none leaves unflagged and
+                                               wrong, but the decoded bits are right again only 12.00 symbols
+                                               after the removal, so 157 codewords after those of the removed
+                                               symbol are not correct against the test's count of 23 from the
+                                               removal, and 4 codewords from packet 0 + 17 of the new phase
+                                               on (packet 0 is codeword 1451) are not correct against the
+                                               outer decoder datasheet's bound of 17 (design review Y14,
+                                               Y31).
+   top_8k_64qam_echo_floor                     Equalizer MER 61.196 dB against the earlier 61.5 dB, worst
+                                               symbol 59.80 dB. The estimate error of top_8k_budget_held on
+                                               the same channel is what its interpolator sets give, with no
+                                               gain step left in it, and the rest of the 0.30 dB was not
+                                               found.
    ==========================================  ==============================================================
 
 1.3 Targets
@@ -179,40 +156,44 @@ The customer targets and sign-off aims below are missed, or met only in part.
    Target                                      Measured
    ==========================================  ==============================================================
    Implementation MER of 45 dB                 Met. 8K 64-QAM through a 0 dB echo at 0.9 Ng, measured at the
-                                               equalizer against the transmitted cells, gives 61.239 dB with
-                                               the gains held after fill (make test-long,
-                                               top_8k_64qam_echo_floor, worst symbol 59.78 dB), against 54.73
-                                               dB before the hold and 61.5 dB before the tuner word was
-                                               confined to the guard, so the earlier figure is missed by 0.26
-                                               dB after two attempts. Before the hold the in-band gain
-                                               stepped three times by about 0.065 dB in the 16 measured
-                                               symbols, and each step biased the time interpolation of the
-                                               symbols around it. The second attempt split the error of
-                                               top_8k_budget_held (make test-long, equalized MER 61.22 dB,
-                                               channel-estimate line −59.44 dB against its limit of −49.6 dB,
-                                               −50.5 dB before the hold and −53.3 dB before the gating) off-
-                                               line from its boundary dump, with each figure below taken
-                                               against a unit path. The cells at the estimator carry −60.55
-                                               dB of noise. The estimate adds −65.8 dB that varies from
-                                               symbol to symbol, close to the Nu/4 set's noise gain (0.356)
-                                               on that cell noise, and a static error of −64.4 dB in mid-
-                                               band. The quantized taps of that set, applied to the measured
-                                               channel at the centre the block used, predict −65.7 dB of it,
-                                               and the rest matches the noise of the reference. The band
-                                               edges add the error given in section 1.5. The gain of the
-                                               estimate against the channel stays within 0.99990 to 0.99994
-                                               on all 19 symbols, so no step reached the estimator and the
-                                               held-step scaling passed the pilots unchanged. The rest of the
-                                               estimate line is the front end's own response against the
-                                               ideal two- path channel (−61.9 dB), which the estimate follows
-                                               and the equalizer removes. The decision bias gains of the CSI
-                                               classes act on the readouts only, not on this figure. None of
-                                               these parts depends on when the tuner word moves, so the last
-                                               0.26 dB was not found in the estimator or the equalizer. By
-                                               the same split, a design ridge of 10^-7 for the Nu/4 set would
-                                               lower the estimate error by about 0.4 dB and raise the MER by
-                                               about 0.15 dB. That change was not made, because it alters the
-                                               table set of every test.
+                                               equalizer against the transmitted cells, gives 61.196 dB on
+                                               this tree (make test-long, top_8k_64qam_echo_floor, worst
+                                               symbol 59.80 dB), against 61.239 dB on the tree before the
+                                               estimator turned its pilots by the bend of the common phase,
+                                               54.73 dB before the gains were held after fill and 61.5 dB
+                                               before the tuner word was confined to the guard, so the
+                                               earlier figure is missed by 0.30 dB. The 0.26 dB of the tree
+                                               before was left after two attempts, and the further 0.04 dB of
+                                               this tree was not traced. In 2K the same channel gives 60.907
+                                               dB (top_2k_64qam_echo_floor), which meets its earlier figure
+                                               again. Before the hold the in-band gain stepped three times by
+                                               about 0.065 dB in the 16 measured symbols, and each step
+                                               biased the time interpolation of the symbols around it. The
+                                               second attempt split the error of top_8k_budget_held (make
+                                               test-long, equalized MER 61.22 dB, channel-estimate line
+                                               −59.44 dB against its limit of −49.6 dB, −50.5 dB before the
+                                               hold and −53.3 dB before the gating) off-line from its
+                                               boundary dump, with each figure below taken against a unit
+                                               path. The cells at the estimator carry −60.55 dB of noise. The
+                                               estimate adds −65.8 dB that varies from symbol to symbol,
+                                               close to the Nu/4 set's noise gain (0.356) on that cell noise,
+                                               and a static error of −64.4 dB in mid-band. The quantized taps
+                                               of that set, applied to the measured channel at the centre the
+                                               block used, predict −65.7 dB of it, and the rest matches the
+                                               noise of the reference. The band edges add the error given in
+                                               section 1.5. The gain of the estimate against the channel
+                                               stays within 0.99990 to 0.99994 on all 19 symbols, so no step
+                                               reached the estimator and the held-step scaling passed the
+                                               pilots unchanged. The rest of the estimate line is the front
+                                               end's own response against the ideal two-path channel (−61.9
+                                               dB), which the estimate follows and the equalizer removes. The
+                                               decision bias gains of the CSI classes act on the readouts
+                                               only, not on this figure. None of these parts depends on when
+                                               the tuner word moves, so the last 0.26 dB was not found in the
+                                               estimator or the equalizer. By the same split, a design ridge
+                                               of 10^-7 for the Nu/4 set would lower the estimate error by
+                                               about 0.4 dB and raise the MER by about 0.15 dB. That change
+                                               was not made, because it alters the table set of every test.
    MER readout within 0.3 dB of the model      Met where run. The reference model carries the same estimate
                                                noise correction. Readout minus model at 40, 35, 30, 25 and 20
                                                dB C/N: 64-QAM −0.01, −0.04, 0.00, +0.01 and −0.07 dB in 2K
@@ -229,7 +210,9 @@ The customer targets and sign-off aims below are missed, or met only in part.
    First packet within 140 symbols             Met: 48.1 to 49.3 symbols at +8.4, −8.4, +0.5 and −7.5
                                                spacings with ±50 ppm at guards 1/4 and 1/32, waiting for all
                                                three loops (make test-long, top_2k_acq_*). top_2k_acq_m84
-                                               runs in CI.
+                                               runs in CI. top_2k_acq_echo_461_start now gives its first
+                                               correct packet at symbol 55.2, where it gave 74.8 before the
+                                               reading check held its centroid through window jumps.
    Corner cases of the requirements            Echo at exactly the guard length passes. Half a spacing
                                                delivers every packet and meets the lock invariant. At the
                                                Doppler bound no lock comes with all three loops awaited, the
@@ -256,17 +239,20 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                tests (99.0 % of lines, 97.5 % of branches, 146 of 385 bins).
                                                The bins still at 0 are not yet listed one by one with their
                                                reasons (coverage document, section 3.2).
-   Mutants                                     The table holds 110 rows. Rows 31, 82 and 83 left it because
-                                               their lines are gone, and rows 106 and 107 when the
+   Mutants                                     Met. The table holds 121 rows. Rows 31, 82 and 83 left it
+                                               because their lines are gone, rows 106 and 107 when the
                                                estimator's common-phase turn they were drawn over was taken
-                                               back. make mutants in the clean-clone run of bash .ci/run on
-                                               this tree killed 88 rows, proved 20 equivalent and waived 2.
-                                               Rows 27 and 38 are waived, so the waiver limit of two is used
-                                               up (verification plan, section 6). The proof of row 108
-                                               assumes the gap between profiles that the tracking datasheet
-                                               states, and nothing checks that gap in simulation. The changed
-                                               lines of the tuner AGC held no line the draw can mutate, and
-                                               no rows were drawn over the correlator centroid.
+                                               back, and row 115 when the re-acquisition wait moved into a
+                                               module of its own. Rows 116 to 127 were drawn over the lines
+                                               changed on this tree and committed before they ran. make
+                                               mutants in the clean-clone run of bash .ci/run on this tree,
+                                               held to two cores, killed 96 rows, proved 23 equivalent and
+                                               waived 2 (rows 27 and 118), so the waiver limit of two is used
+                                               up (verification plan, section 6). Row 38 is now proved and
+                                               row 118 is waived with its reason: it survives trk_profile and
+                                               was not proved equivalent. The proof of row 108 assumes the
+                                               tap and move gaps that the tracking datasheet states, and
+                                               nothing checks those gaps in simulation.
    ==========================================  ==============================================================
 
 1.4 Sign-off steps not complete
@@ -280,10 +266,13 @@ The sign-off steps below have not been run in full.
    Step                                        State
    ==========================================  ==============================================================
    make pnr                                    Passed on RTL equal to this tree's for every unit
-                                               (implementation datasheet, section 5.2). The full design is
-                                               laid out only unit by unit, so paths between units are timed
-                                               by make synth alone, with ideal clocks (+138.7 ps worst slack,
-                                               two endpoints within the 200 ps kept for layout,
+                                               (implementation datasheet, section 5.2). cdm_trk, cdm_chest
+                                               and cdm_acq were laid out again on this tree (worst setup
+                                               slack +169.0 ps, cdm_trk at WC, worst hold +8.6 ps, cdm_trk at
+                                               BC). The full design is laid out only unit by unit, so paths
+                                               between units are timed by make synth alone, with ideal clocks
+                                               (+129.1 ps worst slack, eight endpoints within the 200 ps kept
+                                               for layout, none of them in logic changed on this tree,
                                                implementation datasheet, section 5.1). No KLayout DRC or LVS
                                                was run.
    Netlist simulation                          make netlist-reset passed both cases on the netlist of this
@@ -294,19 +283,20 @@ The sign-off steps below have not been run in full.
                                                about 6.85 million clocks (about 21 hours). The netlist bench
                                                leaves out the monitors that read nets inside the block.
    Long tier on this tree                      make test-long (seed 1) ran every one of the 132 long-tier
-                                               tests on the RTL and testbench of this tree, 139 runs with the
-                                               seeds and random starts, with seven jobs in 84 minutes on a
-                                               machine shared with the CI run and the layouts. 126 passed and
-                                               13 failed. Eleven of the failures were listed in section 1.2
-                                               before the run. top_8k_doppler_45 and top_2k_64qam_echo_floor,
-                                               listed on the tree before this work, had passed with the
-                                               estimator's common-phase turn and failed again once it was
-                                               taken back, and are listed again. top_2k_detector_fast and
-                                               top_2k_detector_moderate, which failed with the turn in an
-                                               earlier run of this work, passed. The CI tier, make mutants,
-                                               make formal and make coverage passed in a clean-clone run of
-                                               bash .ci/run on this tree, and only documents, the known
-                                               failures and the test times changed after it.
+                                               tests on the RTL and testbench of this tree, 140 runs with the
+                                               seeds and random starts, with six jobs in 121 minutes on a
+                                               machine shared with the CI run held to two cores and the
+                                               layouts. 132 passed and 8 failed. Seven of the failures were
+                                               listed in section 1.2 before the run, and
+                                               top_2k_rayleigh_28_fixed@seed3, the fading draw added on this
+                                               tree, failed as its trial had shown. Six tests listed before
+                                               the run passed: top_2k_doppler_180,
+                                               top_2k_doppler_readout_100, top_2k_doppler_readout_180,
+                                               top_8k_doppler_readout, top_2k_rayleigh_28_fixed@seed7 and
+                                               top_2k_64qam_echo_floor. The CI tier, make mutants, make
+                                               formal and make coverage passed in a clean-clone run of bash
+                                               .ci/run on this tree held to two cores, and only documents,
+                                               the known failures and the test times changed after it.
    Register-file write mask                    The mask is tied high on the reading that 1 enables a bit. The
                                                PDK's Liberty file declares wmask_in with the same write group
                                                as the data and no function attribute, and the LEF gives only

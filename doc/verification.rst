@@ -1675,7 +1675,8 @@ pass too.
 The removed symbol tests were then given the bound of the outer decoder
 datasheet counted from packet 0, as the testbench description (section 5)
 gives it, and were run with the path switch, fade and reading sweep tests on
-the present tree through the runner of ``make test``, seed 1, at most two
+the RTL before the pilot-phase move (design review, finding Y14) through the
+runner of ``make test``, seed 1, at most two
 tests at a time on a loaded machine. The figures are listed below, with times in symbols after
 the change and wall times of the simulator.
 
@@ -1723,6 +1724,16 @@ the change and wall times of the simulator.
    top_2k_reading_three   Anchor move after 36.92 symbols, EXTENT.span 501 for paths 500        409     Passes
                           apart, 24 windows fit, o_lock high, 6 codewords correct
    =====================  ====================================================================  ======  ======
+
+In the run of ``make test-long`` on this tree, with the pilot-phase move,
+top_8k_symbol_removed has its decoded bits right from 12.00 symbols after the
+removal, packet 0 at codeword 1451, 4 codewords not correct from packet 0 +
+17 on and 157 past the removed symbol's, and still fails.
+top_2k_symbol_removed has packet 0 at codeword 86 and every codeword from
+packet 0 + 17 on correct. Both keep the pilot phase and hold o_lock low 6.00
+symbols. top_2k_echo_ng_on flags 129 packets, 73 outside the 12 symbols, and
+top_8k_echo_ng_on 314, 139 outside. The other tests of the table give the
+figures above.
 
 In 2K the first correct codeword falls exactly where the table of events of
 section 3.4 of the outer decoder datasheet puts it for packet 0 at codeword

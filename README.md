@@ -47,13 +47,17 @@ transport packets on AXI4-Stream, with APB4 registers, in one clock domain at
   span, and its fall lowers o_lock without restarting the estimator or the
   outer decoder. The timing error and the reported extent come from a window
   extent that widens at once and narrows only when it must or after a
-  programmable number of profiles. A check that chooses the reading of the
-  profile period by the correlator's centroid is on from acquisition, and
-  after each of its moves the carrier and sampling loops re-acquire on their
-  acquisition gains. A Doppler readout from the coherence of the continual
-  pilots takes out every gain step that the descriptor gives.
+  programmable number of profiles, with an extent level that follows a
+  rising profile peak. A check that chooses the reading of the profile
+  period by the correlator's centroid, held in the frame of the latest
+  profile, is on from acquisition, and after each of its moves the carrier
+  and sampling loops re-acquire on their acquisition gains unless the fit
+  holds. The common phase is split into a smooth phase and a bend that the
+  estimator takes out of its pilots. A Doppler readout from the coherence of
+  the continual pilots takes out every gain step that the descriptor gives.
 - Channel estimator with four-symbol scattered-pilot phase detection held
-  through a programmable run of disagreeing symbols, linear time
+  through a programmable run of disagreeing symbols and moved in place when
+  the run follows one new phase, linear time
   interpolation of pilots brought to the gain of the output symbol, and a
   programmable frequency
   interpolator whose set and centre follow the measured channel extent,
@@ -103,13 +107,14 @@ missed sync bytes and moves to a new phase without losing sync, so a 0 dB
 SFN path switched on or off, a 20 dB flat fade, a removed 2K symbol and two
 Rayleigh paths at 100 Hz lose no packet beyond those removed, and it flags
 every codeword of a dead or slipped stream, so no known case of data
-corruption remains. Rayleigh fading at 30 Hz in 2K, 28 Hz in the fixed class
-and 10 Hz in 8K flags no packet where acquisition reads the paths right.
-Fading at 99 Hz in 2K and 45 Hz in 8K still flags more packets than allowed,
-and at 180 Hz lock falls after the first move of the reading check. The
-whole long tier ran on this tree, with 13 tests failing as listed in
+corruption remains. Rayleigh fading at 30 Hz and 100 Hz in 2K, at 180 Hz in
+2K, in every Doppler readout test and at 10 Hz in 8K flags no packet beyond
+the limits and holds lock, and so do two of the three fading draws of the
+fixed class at 28 Hz. Fading at 99 Hz in 2K and 45 Hz in 8K still flags more
+packets than allowed, and draw 3 of the fixed class loses carrier lock. The
+whole long tier ran on this tree, with 8 tests failing as listed in
 `dv/known_failures.txt`. Every unit was laid out on RTL equal to this tree's
-and signed off, and synthesis keeps 138.7 ps of the 200 ps aimed for layout.
+and signed off, and synthesis keeps 129.1 ps of the 200 ps aimed for layout.
 See [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Build and test
@@ -169,17 +174,17 @@ reading, and their tests passed again on this tree.
 
 | Figure | Measured | Limit | Target (test) |
 |---|---|---|---|
-| Unit and top-level tests on this tree | make test-long ran all 132 long-tier tests (139 runs with seeds and random starts): 126 passed and 13 failed; 11 of the failures were listed in `dv/known_failures.txt` before the run, and top_8k_doppler_45 and top_2k_64qam_echo_floor, listed on the tree before this work, failed again once the estimator's common-phase turn that had made them pass was taken back, and are listed again; the CI tier (test-model 32, the unit tests and 23 top-level tests, 88 runs) passed in a clean-clone `bash .ci/run` of this tree | every test passes | `make test`, `make test-long` |
+| Unit and top-level tests on this tree | make test-long ran all 132 long-tier tests (140 runs with seeds and random starts): 132 passed and 8 failed; 7 of the failures were listed in `dv/known_failures.txt` before the run, and the new fading draw top_2k_rayleigh_28_fixed@seed3 fails (design review Y28); six tests listed before the run pass now (top_2k_doppler_180, top_2k_doppler_readout_100, top_2k_doppler_readout_180, top_8k_doppler_readout, top_2k_rayleigh_28_fixed@seed7, top_2k_64qam_echo_floor); the CI tier (test-model 32, the unit tests and 23 top-level tests, 89 runs) passed in a clean-clone `bash .ci/run` of this tree held to two cores | every test passes | `make test`, `make test-long` |
 | 2K at every guard, 8K at every guard, 16-QAM and 64-QAM at rates 2/3 to 7/8, 5, 6 and 7 MHz, random configurations on 4 seeds | every packet correct and in order, none flagged | every packet correct | `make test` (top_2k_guard_1_16, top_8k_guard_1_32, top_2k_16qam_2_3, top_2k_64qam_7_8, top_2k_7mhz), `make test-long` (the other top_2k_guard_*, top_8k_guard_*, top_2k_16qam_*, top_2k_64qam_*, top_2k_5mhz, _6mhz, top_random) |
 | Hard and soft reset in mid-traffic, from a random start state, and an APB access in the first cycle after each reset | re-lock, packets correct | every packet correct or flagged | `make test` (top_2k_reset_apb), `make test-long` (top_2k_hard_reset, top_2k_soft_reset) |
 | Sink stalls overflowing the packet FIFO | whole packets dropped and counted by DROP_COUNT, the rest delivered correct | whole packets dropped and counted | `make test` (top_2k_fifo_overflow) |
 | 6 dB level step in mid-symbol while locked, gains held after the estimate fill | 79 packets, none wrong, missing or flagged, MER within 0.3 dB of its level before each step, in a copy of this tree with a per-symbol monitor added (24 of 79 flagged before the symbol after a tuner change was decoded) | every packet correct or flagged, MER back within 8 symbols | `make test-long` (top_2k_agc_step) |
 | First correct packet after reset, 2K QPSK 1/2, +8.4, −8.4, +0.5 and −7.5 spacings, ±50 ppm, guards 1/4 and 1/32, lock waiting for all three loops | 48.2 to 49.4 symbols in the long tier; top_2k_acq_m84 passes in CI | 140 symbols | `make test` (top_2k_acq_m84), `make test-long` (the other top_2k_acq_*) |
-| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples), 8K 16-QAM (0.5 to 0.95 Ng), and noiseless starts that read the echo as a post-echo or on the image of the profile period (2K at 460.8 samples, 8K at 0.9 Ng) | 2K: lock and packets correct from 0.5 to 0.95 Ng, 460 samples passes in CI, the start at 460.8 samples gives its first correct packet at symbol 74.8 (none within 140 symbols with the check off); 8K: lock held in every case; all with the reading check on at reset | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
+| First correct packet through a 0 dB static echo, 2K 64-QAM 2/3 guard 1/4 at 30 dB C/N (0.5 to 0.95 Ng and 460 samples), 8K 16-QAM (0.5 to 0.95 Ng), and noiseless starts that read the echo as a post-echo or on the image of the profile period (2K at 460.8 samples, 8K at 0.9 Ng) | 2K: lock and packets correct from 0.5 to 0.95 Ng, 460 samples passes in CI, the start at 460.8 samples gives its first correct packet at symbol 55.2 and locks at 60.6 (none within 140 symbols with the check off); 8K: lock held in every case; all with the reading check on at reset | 140 symbols, lock held | `make test` (top_2k_acq_echo_460), `make test-long` (top_2k_acq_echo_*, top_8k_acq_echo_*) |
 | Implementation MER from lock after a start read on the image of the profile period, noiseless 64-QAM, 0 dB echo at 0.9 Ng | 2K: worst symbol from lock 57.53 dB (echo phase −0.0132 rad, lock at symbol 80.6) and 59.86 dB (0.67 rad), 56.00 dB from a start read right; 8K: 58.03 dB (lock at symbol 77.3); every packet after lock correct | 45 dB from lock on | `make test-long` (top_2k_image_lock_mer, top_2k_image_lock_mer_b, top_2k_lock_mer_start_246, top_8k_image_lock_mer) |
 | Lock invariant in every top-level test | no violation in any run | no residual above 0.025 spacings or 48.8 ppm (guard 1/4, reset thresholds) for more than N symbol periods while o_lock is high (20 at the reset settings, interface specification section 8.6) | `make test`, `make test-long` (every top-level test, tb_lock_invariant, tb_lock_invariant_det) |
 | Hold after lock, N + 4 symbol periods after each rise of o_lock (24 at reset) | every CI top-level test that locks held lock through each hold, with the stream at the multiplex's packet rate from its first packet, and so did every long-tier test that passed; the falls inside a hold are those of the failing tests (known issues, section 1.2) | no fall without a cause the test applies, every packet checked | `make test` (the CI top-level tests, run with `TESTS`) |
-| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.24 dB (8K, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.91 dB (2K) | 45 dB | `make test-long` (top_8k_64qam_echo, top_2k_64qam_echo) |
+| Implementation MER, 64-QAM, 0 dB echo at 0.9 Ng, noiseless | 61.20 dB (8K, 61.24 dB before the estimator turned its pilots by the bend of the common phase, 54.7 dB before the gains were held after fill, 61.5 dB before the tuner word was confined to the guard), 60.91 dB (2K) | 45 dB | `make test-long` (top_8k_64qam_echo, top_2k_64qam_echo) |
 | Error at the unit boundaries, noiseless 64-QAM | 2K flat: ADC −66.3 dB, front end −69.7 dB, FFT −71.6 dB; 2K echo: ADC −63.4 dB, front end −65.6 dB, FFT −68.6 dB; 8K with the gains held after fill: ADC −63.1 dB, front end −67.0 dB, FFT −67.7 dB, channel estimate −59.4 dB (−50.5 dB before the hold), equalizer −79.5 dB, equalized MER 61.2 dB; channel estimate −61.8 dB (2K flat) and −58.9 dB (2K echo held) | budget lines of the architecture | `make test-long` (top_2k_budget_flat, top_2k_budget_echo, top_2k_budget_held, top_8k_budget_held) |
 | MER readout against the reference model on the same symbols, 20 to 40 dB C/N | 64-QAM 2K −0.01, −0.04, 0.00, +0.01 and −0.07 dB; 8K −0.03 to 0.00 dB; 16-QAM 0.00 dB at 30 dB; QPSK within 0.3 dB at 25 dB | 0.3 dB | `make test` (top_2k_mer, top_2k_mer_qpsk), `make test-long` (top_8k_mer, top_2k_mer_16qam) |
 | MER readout against the true MER of the received signal, 40 to 20 dB C/N, with the sums kept per CSI class | flat 64-QAM 2K and 8K within 0.06 dB; 16-QAM and QPSK within 0.3 dB; through the 0 dB echo at 0.9 Ng −0.20 to −0.06 dB (2K) and −0.06 to +0.03 dB (8K); through a 6 dB echo at 0.3 Ng within 0.3 dB at 20, 25 and 30 dB | 0.3 dB | `make test` (top_2k_true_mer, top_2k_true_mer_16qam, top_2k_true_mer_qpsk), `make test-long` (top_2k_true_mer_echo, top_8k_true_mer_echo, top_2k_true_mer_echo6) |
@@ -197,14 +202,14 @@ reading, and their tests passed again on this tree.
 | Carrier step of 0.035 spacings in 8K guard 1/32 | o_lock falls 11.6 symbol periods after the step, relock without a restart | within 19.1 periods | `make test-long` (top_8k_carrier_step) |
 | Carrier ramp of 0.0025 spacings a symbol (tuner drift) | lock at symbol 61 held to the end, 67 packets correct | lock held | `make test-long` (top_2k_drift) |
 | Phase noise, Lorentzian 2 Hz linewidth, 30 dB C/N | 2K 64-QAM 2/3: first correct packet at 29.2 symbols, lock at 59.2 held 300 symbols, 1224 packets correct; 8K 16-QAM: lock at 56.4 held 60 symbols | lock held, every packet correct | `make test-long` (top_2k_lorentz_2hz, top_8k_lorentz_2hz) |
-| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings), 28 Hz in the fixed class (2K 16-QAM 2/3, two fading draws) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 1,223 packets with none flagged; 28 Hz: draw 1 held lock 300.1 symbols with 776 packets and none flagged, draw 7 is read on the image at acquisition and loses lock 15.7 symbols after it rose (failing, design review Y26); 10 Hz: lock held 150.0 symbols, 2,713 packets with none flagged; no decoded bit wrong in the locked periods that pass | held 300 and 150 symbols, flagged at most 1 % (16-QAM) and 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_2k_rayleigh_28_fixed, top_8k_rayleigh_10_hold) |
-| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz at every reading for 0 Hz; 50.5, 50.5, 45.9 and 36.8 Hz for 45 Hz; 93.2 to 100.8 Hz for 100 Hz (its locked period flags 15 of 676 packets, failing); 176.7 to 184.3 Hz for 180 Hz (o_lock falls in two holds, failing); 8K: 42.8 to 45.0 Hz for 45 Hz (o_lock falls in two holds, failing); the static channel reads 0, 0, 6.5 and 0 Hz, below the moderate class; each readout spans 513 symbols | within 20 % or 10 Hz; below the moderate class | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
-| Rayleigh paths at 100 Hz, 99 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz (16-QAM 1/2): lock held 300.1 symbols, 604 packets with none flagged; 99 Hz (64-QAM 2/3, extent level 2/256): lock held 300.1 symbols, but 77 of 1,112 packets of the locked period flagged and 17,882 decoded bits wrong where the model has 5,074 (failing, design review Y19); 180 Hz: o_lock fell 9.4 symbols after first lock at symbol 83.8 (failing); 8K 45 Hz: lock held 150.0 symbols, 28 of 1,114 packets flagged where the model flags none (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged | `make test-long` (top_2k_rayleigh_100, top_2k_rayleigh_99_moderate, top_2k_doppler_180, top_8k_doppler_45) |
+| Rayleigh paths at 30 Hz (2K 64-QAM 2/3, reset settings), 28 Hz in the fixed class (2K 16-QAM 2/3, three fading draws) and 10 Hz (8K 64-QAM, reset settings) | 30 Hz: lock held 300.1 symbols, 1,223 packets with none flagged; 28 Hz: draws 1 and 7 hold lock 300.1 symbols with 776 and 817 packets and none flagged, draw 3 loses carrier lock 9.95 symbols after first lock on the carrier ramp learned in acquisition (failing, design review Y28); 10 Hz: lock held 150.0 symbols, 2,713 packets with none flagged; no decoded bit wrong in the locked periods that pass | held 300 and 150 symbols, flagged at most 1 % (16-QAM) and 2 % (64-QAM), decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_30_hold, top_2k_rayleigh_28_fixed, top_8k_rayleigh_10_hold) |
+| Doppler readout, two Rayleigh paths, and a static channel at 15 dB C/N | 2K: 0 Hz at every reading for 0 Hz; 50.5, 50.5, 45.9 and 36.8 Hz for 45 Hz; 93.2 to 100.8 Hz for 100 Hz; 176.7 to 183.2 Hz for 180 Hz; 8K: 42.8 to 45.0 Hz for 45 Hz; o_lock held through every hold, none of 676, 676 and 642 packets of the 2K locked periods flagged and 12 of 2,702 in 8K; the static channel reads 0, 0, 6.5 and 0 Hz, below the moderate class, with none of 687 packets flagged; the four readings of each test lie in three blocks of the average over 513 symbols | within 20 % or 10 Hz; below the moderate class; flagged at most 1 % (2 % at 180 Hz) | `make test-long` (top_2k_doppler_readout_*, top_8k_doppler_readout, top_2k_doppler_static) |
+| Rayleigh paths at 100 Hz, 99 Hz and 180 Hz (2K) and 45 Hz (8K), moderate Doppler class from the set-up | 100 Hz (16-QAM 1/2): lock held 300.1 symbols, 604 packets with none flagged; 99 Hz (64-QAM 2/3, extent level 2/256): lock held 300.1 symbols, but 27 of 1,112 packets of the locked period flagged (2.43 %, the model 19) with 5,917 decoded bits wrong against the model's 5,267 (failing, design review Y19); 180 Hz (QPSK): lock held 300.1 symbols from symbol 102.3, none of 279 packets flagged; 8K 45 Hz: lock held 150.0 symbols, 14 of 1,114 packets flagged and 895 bits wrong where the model has 0 and 2 (failing); no packet wrong | held 300, 300 and 150 symbols, at most 1 % and 2 % flagged, decoded bit errors at most twice the model's plus 10^-5 | `make test-long` (top_2k_rayleigh_100, top_2k_rayleigh_99_moderate, top_2k_doppler_180, top_8k_doppler_45) |
 | Carrier step of twice the invariant threshold under the moderate class | o_lock falls 27.5 symbol periods after the step | within N = 79 periods | `make test-long` (top_2k_detector_moderate) |
 | Two Rayleigh paths 0.8 Ng apart at 20 Hz with the read range anchored on the first path, 2K 16-QAM guard 1/4 | lock held 300.1 symbols from symbol 62.3, 606 packets, none flagged | held 300 symbols | `make test-long` (top_2k_sfn_first_fade) |
-| 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.09 to 4.10 symbols after a switch-on (2K and 8K), rising within the bound of the interface specification (section 8.4), and not at all after the switch-off, the pre-echo and the weak echo; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6, codewords wholly before the switch, design review Y13) and at Ng (71 in 2K, 142 in 8K, where the model on the same capture flags 126 of 126 and 142 of 185 because the echo nulls every fourth carrier, design review Y12); the switch-on at 0.9 Ng, the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
-| One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | 2K QPSK 1/2: 1 packet missing of the 12 the removed symbol carries, 20 codewords not correct past them (limit 23), no outer restart; 8K 64-QAM 7/8: 20 packets missing, all carried by the removed symbol, none delivered unflagged and wrong, but 197 codewords not correct past them against 23, because the bits stay wrong until the pilot phase relocks (failing, design review Y14); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
-| First path switched on after lock 250, 461 and 512 samples ahead of another at −6, 0 and +6 dB, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | one anchor move in each, within the wait of 66 symbols after the last window jump; all ten pass, judged from the end of the wait, with the extent within 1 sample of the true spread (251 for 250 samples at +6 dB), every window fitting and o_lock high | move within 2^(n+1) + 2 symbols of the last jump, then extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
+| 0 dB SFN path switched on at 0.9 Ng or at Ng while locked, switched off, a 6 dB pre-echo and a weak echo inside the guard | no packet missing in any of them; o_lock low 4.09 to 4.10 symbols after a switch-on (2K and 8K), rising within the bound of the interface specification (section 8.4), and not at all after the switch-off, the pre-echo and the weak echo; the pilot phase never lost; flagged packets within 12 symbols of the switch at 0.9 Ng (29 in 2K, 86 in 8K) but also later after the switch-off (6, codewords wholly before the switch, design review Y13) and at Ng (73 of 129 in 2K, 139 of 314 in 8K, where the model on an earlier capture flags 126 of 126 and 142 of 185 because the echo nulls every fourth carrier, design review Y12); the switch-on at 0.9 Ng, the pre-echo and the weak echo pass | o_lock low only while a path lies outside the guard span and at most 8 symbols, no packet missing, flagged packets within 12 symbols, pilot phase kept | `make test-long` (top_2k_sfn_on, top_8k_sfn_on, top_2k_sfn_off, top_2k_echo_ng_on, top_8k_echo_ng_on, top_2k_pre_echo_on, top_2k_weak_echo_on) |
+| One symbol removed from the ADC stream while locked, and a 20 dB flat fade of 10 symbols at 30 dB C/N | the pilot phase moves in place and is never lost, o_lock low 6.00 symbols; 2K QPSK 1/2: 1 packet missing of the 12 the removed symbol carries (limit 2), every codeword from packet 0 + 17 of the new phase on correct, 20 codewords not correct past the removed symbol's (the test's own count, 23), no outer restart; 8K 64-QAM 7/8: 20 packets missing (limit 21), all carried by the removed symbol, none delivered unflagged and wrong, bits right again 12.00 symbols after the removal, but 4 codewords from packet 0 + 17 on not correct and 157 past the removed symbol's against 23 (failing, design review Y14, Y31); flat fade: no packet missing, no restart | new phase within the bound of the outer decoder datasheet, only the removed symbol's packets missing, every packet correct or flagged; no packet missing | `make test-long` (top_2k_symbol_removed, top_8k_symbol_removed, top_2k_flat_fade) |
+| First path switched on after lock 250, 461 and 512 samples ahead of another at −6, 0 and +6 dB, and three equal paths at 0, 250 and 500 samples, with the reading check turned on | one anchor move in each, within the wait after the last window jump; all ten pass, judged from the end of the wait, with the extent within 1 sample of the true spread (251, 462, 513 and 501 samples), every window fitting and o_lock high | move within 2^(n+1) + 2 symbols of the last jump, then extent within 8 samples of the spread, every window fits, packets correct | `make test-long` (top_2k_reading_*) |
 | 8K guard 1/32 at ±100 ppm, IF tied to the ADC clock and on the tuner's own oscillator | lock at symbol 56, held, every packet correct | locks and holds | `make test-long` (top_8k_ppm_p100, top_8k_ppm_m100, top_8k_tuner_p100, top_8k_tuner_m100) |
 | Fade of 34 symbols without a flush, loss of signal with restart (2K QPSK 1/2 and 2K 64-QAM 7/8 guard 1/32) | fade: relock 28 symbols after the signal returns, no restart; loss of signal: every packet correct or flagged, none unflagged and wrong, relock after the restart (the 64-QAM case relocks only after the TO_LOOP restart, 248 symbols after the signal returns) | every packet correct or flagged | `make test-long` (top_2k_fade, top_2k_signal_loss, top_2k_signal_loss_64qam) |
 | Phase noise of 20 Hz linewidth, Doppler at the slanted grid's bound | no lock, no hang, no packet wrong | reported only | `make test-long` (top_2k_phase_noise, top_2k_rayleigh_nyquist) |
@@ -225,10 +230,10 @@ reading, and their tests passed again on this tree.
 | Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7 % lines (9,271 of 9,391), 96.8 % branches (4,259 of 4,398) after the waivers, 53 tests passed, 99 of 412 cover bins hit | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
-| Mutants | 110 rows on this tree in a clean-clone `bash .ci/run`: 88 killed, 20 proved equivalent, 2 waived; rows 103 to 115 were drawn over the lines changed by this work (rows 106, 107 and the turn they covered were taken back) and committed before they ran (verification plan, section 6) | at most 2 waived | `make mutants` |
+| Mutants | 121 rows on this tree in a clean-clone `bash .ci/run` held to two cores: 96 killed, 23 proved equivalent, 2 waived (27 and 118); rows 116 to 127 were drawn over the lines changed by this work and committed before they ran, and row 38 is now proved (verification plan, section 6) | at most 2 waived | `make mutants` |
 | CI in a clean clone with an empty HOME | passed on this tree on eight cores shared with the long tier in 38.4 minutes (lint 0.2, test 8.4, elab 0.0, mutants 6.2, formal 1.0, coverage 22.2); not run held to two cores, where the last measured run took 96 minutes (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
-| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +138.7 ps on the remainder of the centroid quotient, two endpoints within 200 ps (both on that quotient), 400,189 cells, 82,330 registers; a run with the estimator's common-phase turn gave +59.2 ps on the same path, so the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
-| Layout of every unit from one configuration and SDC | all eleven units laid out on RTL equal to this tree's (cdm_trk and cdm_chest on commit 7b37852, cdm_ctrl, cdm_outer and cdm_fe on earlier commits of this work with the same unit sources, the other six on ca2945e): every net routed, no router DRC violation, worst setup slack +209.9 ps (cdm_trk, WC) and hold +8.8 ps (cdm_trk, BC), every routed netlist proved equal to its RTL (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
+| Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +129.1 ps on the remainder of the centroid quotient, eight endpoints within 200 ps (the quotient, the Doppler lag products and a CSI class gain, none in logic changed on this tree), 409,811 cells, 85,796 registers; the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
+| Layout of every unit from one configuration and SDC | all eleven units laid out on RTL equal to this tree's (cdm_trk, cdm_chest and cdm_acq on commit 8c754d5 of this tree, cdm_ctrl, cdm_outer and cdm_fe on earlier commits with the same unit sources, the other five on ca2945e): every net routed, no router DRC violation, worst setup slack +169.0 ps (cdm_trk, WC) and hold +8.6 ps (cdm_trk, BC), every routed netlist proved equal to its RTL (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not run on this tree; its last run did 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
 
 The layout figures of each unit, the commit it was laid out from and the
