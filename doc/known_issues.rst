@@ -220,25 +220,24 @@ The customer targets and sign-off aims below are missed, or met only in part.
                                                (top_2k_rayleigh_nyquist, lock reported only). Retune under
                                                traffic (top_2k_retune) and the AGC step in mid-symbol
                                                (top_2k_agc_step) pass.
-   CI within half an hour on 8 cores and 100   Not measured on two cores. bash .ci/run passed in a clean
-   minutes on 2                                clone of this tree with an empty HOME on eight cores shared
-                                               with the long tier and the layouts, in 38.4 minutes of wall
-                                               time: lint 0.2, test 8.4, elab 0.0, mutants 6.2, formal 1.0
-                                               and coverage 22.2 minutes. The last run held to two cores took
-                                               96 minutes. This tree adds two unit tests (trk_loops_reacquire
-                                               and trk_status, each under a minute), new unit cases and
-                                               mutant rows 103 to 115 with three equivalence jobs of up to 2
-                                               minutes, so it is expected near or above the 100 minutes
-                                               required on two cores, but this was not measured. Every new
-                                               top-level test is in the long tier.
+   CI within half an hour on 8 cores and 100   Met on two cores. bash .ci/run passed in a clean clone of this
+   minutes on 2                                tree with an empty HOME, held to two cores (taskset) on a
+                                               machine that ran the long tier and the layouts on its other
+                                               cores, in 81.3 minutes of wall time: lint 0.2, test 20.2, elab
+                                               0.0, mutants 26.1, formal 1.2 and coverage 33.3 minutes,
+                                               within the 100 minutes required and near the 80 aimed for. It
+                                               was not run on eight cores on this tree. The proof of mutant
+                                               row 38 takes about 9 minutes of one core. Every new top-level
+                                               test is in the long tier.
    Coverage of every test and every cover      Not met. make coverage on the CI list of this tree measured
-   point                                       98.7 % of lines and 96.8 % of branches after the waivers and
-                                               hits 99 of the 412 cover bins. A run of make coverage-full
-                                               over every test needs about 15 hours of CPU. The last run
-                                               made, on an earlier tree, was stopped after 50 of its 138
-                                               tests (99.0 % of lines, 97.5 % of branches, 146 of 385 bins).
-                                               The bins still at 0 are not yet listed one by one with their
-                                               reasons (coverage document, section 3.2).
+   point                                       98.8 % of lines (9,480 of 9,595) and 96.9 % of branches (4,327
+                                               of 4,467) after the waivers, with 54 tests passed, and hits 99
+                                               of the 412 cover bins. A run of make coverage-full over every
+                                               test needs about 15 hours of CPU. The last run made, on an
+                                               earlier tree, was stopped after 50 of its 138 tests (99.0 % of
+                                               lines, 97.5 % of branches, 146 of 385 bins). The bins still at
+                                               0 are not yet listed one by one with their reasons (coverage
+                                               document, section 3.2).
    Mutants                                     Met. The table holds 121 rows. Rows 31, 82 and 83 left it
                                                because their lines are gone, rows 106 and 107 when the
                                                estimator's common-phase turn they were drawn over was taken
@@ -283,11 +282,14 @@ The sign-off steps below have not been run in full.
                                                about 6.85 million clocks (about 21 hours). The netlist bench
                                                leaves out the monitors that read nets inside the block.
    Long tier on this tree                      make test-long (seed 1) ran every one of the 132 long-tier
-                                               tests on the RTL and testbench of this tree, 140 runs with the
-                                               seeds and random starts, with six jobs in 121 minutes on a
-                                               machine shared with the CI run held to two cores and the
-                                               layouts. 132 passed and 8 failed. Seven of the failures were
-                                               listed in section 1.2 before the run, and
+                                               tests on the RTL and testbench of commit ef2751d, whose RTL
+                                               and top-level testbench are this tree's (after it only the
+                                               estimator's unit testbench, design review Y30, the mutant
+                                               table and its proofs changed, and they ran in the CI run), 140
+                                               runs with the seeds and random starts, with six jobs in 121
+                                               minutes on a machine shared with the CI run held to two cores
+                                               and the layouts. 132 passed and 8 failed. Seven of the
+                                               failures were listed in section 1.2 before the run, and
                                                top_2k_rayleigh_28_fixed@seed3, the fading draw added on this
                                                tree, failed as its trial had shown. Six tests listed before
                                                the run passed: top_2k_doppler_180,

@@ -167,7 +167,7 @@ in [tools/README.rst](tools/README.rst).
 
 Each figure names the make target that measured it and the test inside it.
 Targets are the specification's limits. The long-tier figures come from one
-run of `make test-long` on the RTL and testbench of this tree, and the CI
+run of `make test-long` on the RTL and top-level testbench of this tree, and the CI
 figures from a clean-clone run of `bash .ci/run` on this tree (known issues, section 1.4).
 Unit-test rows marked with an asterisk keep the figures of their last
 reading, and their tests passed again on this tree.
@@ -227,11 +227,11 @@ reading, and their tests passed again on this tree.
 | Equalizer arithmetic, per-symbol MER against a NumPy model | −81.8 dB, within 0.07 dB at 20 to 40 dB | −60 dB, 0.3 dB | `make test` (eqm_arith, eqm_mer) |
 | Viterbi throughput* | 4.000 clocks per trellis step | 4 clocks | `make test` (vit_stream) |
 | RS(204,188) against reedsolo* | 366 codewords, 0 mismatches | exact | `make test` (rs_decoder) |
-| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.7 % lines (9,271 of 9,391), 96.8 % branches (4,259 of 4,398) after the waivers, 53 tests passed, 99 of 412 cover bins hit | 90% | `make coverage` |
+| Line and branch coverage in Verilator, the unit tests, top_2k_qpsk_echo and top_2k_stats (the CI list) | 98.8 % lines (9,480 of 9,595), 96.9 % branches (4,327 of 4,467) after the waivers, 54 tests passed, 99 of 412 cover bins hit | 90% | `make coverage` |
 | Coverage of every test | not complete: 43 of 130 tests on an earlier tree, 98.9% lines, 97.4% branches, 67 of 370 bins | 90%, every bin hit or listed | `make coverage-full` (outside CI) |
 | Proofs: FIFO, packet FIFO, APB slave, FFT input buffers, deinterleaver buffer, lock state machine | all pass, unbounded, on this tree | every property | `make formal` |
 | Mutants | 121 rows on this tree in a clean-clone `bash .ci/run` held to two cores: 96 killed, 23 proved equivalent, 2 waived (27 and 118); rows 116 to 127 were drawn over the lines changed by this work and committed before they ran, and row 38 is now proved (verification plan, section 6) | at most 2 waived | `make mutants` |
-| CI in a clean clone with an empty HOME | passed on this tree on eight cores shared with the long tier in 38.4 minutes (lint 0.2, test 8.4, elab 0.0, mutants 6.2, formal 1.0, coverage 22.2); not run held to two cores, where the last measured run took 96 minutes (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
+| CI in a clean clone with an empty HOME | passed on this tree held to two cores in 81.3 minutes (lint 0.2, test 20.2, elab 0.0, mutants 26.1, formal 1.2, coverage 33.3), on a machine running the long tier and layouts on its other cores; not run on eight cores on this tree (known issues, section 1.3) | 30 min on 8 cores, 100 min on 2 (80 aimed) | `bash .ci/run` |
 | Synthesis at 329.14 MHz, slow corner, ideal clocks | worst slack +129.1 ps on the remainder of the centroid quotient, eight endpoints within 200 ps (the quotient, the Doppler lag products and a CSI class gain, none in logic changed on this tree), 409,811 cells, 85,796 registers; the figure moves by tens of ps between runs (implementation datasheet, section 5.1) | no negative slack, 200 ps kept for layout | `make synth` |
 | Layout of every unit from one configuration and SDC | all eleven units laid out on RTL equal to this tree's (cdm_trk, cdm_chest and cdm_acq on commit 8c754d5 of this tree, cdm_ctrl, cdm_outer and cdm_fe on earlier commits with the same unit sources, the other five on ca2945e): every net routed, no router DRC violation, worst setup slack +169.0 ps (cdm_trk, WC) and hold +8.6 ps (cdm_trk, BC), every routed netlist proved equal to its RTL (implementation datasheet, section 5.2) | every unit | `make pnr UNIT=<unit>`, `make pnr-report` |
 | Top-level test on the synthesized netlist | not run on this tree; its last run did 500,000 clocks in 5,625 s, about 21 hours needed | one test passes | `make netlist-top` (outside CI) |
